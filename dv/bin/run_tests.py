@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Build and run the self-checking simulation tests."""
+import argparse
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build" / "sim"
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-j", "0",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
+    "-CFLAGS", "-O1", "-O1",
+]
+
+
+def read_list(path):
+    if not path.exists():
+        return []
+    lines = [l.split("#", 1)[0].strip() for l in path.read_text().splitlines()]
+    return [l for l in lines if l]
+
+
+def discover(pattern):
+    tests = sorted(p.parent for p in ROOT.glob("dv/*/*/files.f"))
+    return [t for t in tests if pattern in str(t.relative_to(ROOT))]
+
+
+def build(test, log):
+    name = test.name
+    mdir = BUILD / name
+    mdir.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-o", "sim",
+           "-f", str(test / "files.f")]
+    result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=1800)
+    return result.returncode == 0, mdir / "sim"
+
+
+def run(binary, test, seed, log, timeout):
+    args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"]
+    args += read_list(test / "plusargs")
+    try:
+        result = subprocess.run(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                timeout=timeout, text=True)
+    except subprocess.TimeoutExpired:
+        log.write(f"timeout after {timeout} s\n")
+        return False
+    log.write(result.stdout)
+    return result.returncode == 0 and "TEST PASSED" in result.stdout and "TEST FAILED" not in result.stdout
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("pattern", nargs="?", default="")
+    parser.add_argument("--timeout", type=int, default=900)
+    opts = parser.parse_args()
+    known = set(read_list(ROOT / "dv" / "known_failures.txt"))
+    tests = discover(opts.pattern)
+    if not tests:
+        print("no tests found")
+        print("0 passed, 1 failed")
+        return 1
+    passed = failed = known_failed = 0
+    (ROOT / "build").mkdir(exist_ok=True)
+    for test in tests:
+        rel = str(test.relative_to(ROOT))
+        seeds = read_list(test / "seeds") or ["1"]
+        log_path = BUILD / f"{test.name}.log"
+        log_path.parent.mkdir(parents=True, exist_ok=True)
+        start = time.time()
+        with open(log_path, "w") as log:
+            ok, binary = build(test, log)
+            log.flush()
+            results = []
+            if ok:
+                for seed in seeds:
+                    results.append(run(binary, test, seed, log, opts.timeout))
+                    log.flush()
+        good = ok and all(results)
+        tag = "PASS" if good else ("KNOWN-FAIL" if rel in known else "FAIL")
+        what = "build" if not ok else f"{sum(results)}/{len(results)} seeds"
+        print(f"{tag:10s} {rel} ({what}, {time.time() - start:.0f} s)", flush=True)
+        if good:
+            passed += 1
+        elif rel in known:
+            known_failed += 1
+        else:
+            failed += 1
+            print(f"           log: {log_path.relative_to(ROOT)}")
+    print(f"{known_failed} known failures listed in dv/known_failures.txt")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
