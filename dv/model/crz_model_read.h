@@ -1,0 +1,104 @@
+/* Read-side bit-exact model */
+
+#ifndef CRZ_MODEL_READ_H
+#define CRZ_MODEL_READ_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Every entry point is plain C on fixed-size arrays. From SystemVerilog, declare a sized
+ * unpacked array of byte (int8_t), byte unsigned (uint8_t), int (int32_t) or int unsigned
+ * (uint32_t) for each array argument, for example
+ *
+ *   import "DPI-C" function void crz_model_sova_sector(
+ *       input byte y[38738], input byte unsigned erase[38738], input byte apriori[38738],
+ *       input byte unsigned param[40], output byte llr[38690]);
+ *
+ * Structures are never passed through DPI. The SV side passes a flat byte image of a
+ * parameter set instead, and the *_unpack functions below fill the structure.
+ */
+
+/* Sector format */
+#define CRZ_PREAMBLE_BITS 160
+#define CRZ_SYNC_BITS 32
+#define CRZ_GAP_BITS 160
+#define CRZ_DATA_BITS 38690
+#define CRZ_POSTAMBLE_BITS 24
+#define CRZ_SECTOR_BITS 39098
+#define CRZ_SYNC_A_OFFSET 160
+#define CRZ_SYNC_B_OFFSET 352
+#define CRZ_DATA_OFFSET 384
+#define CRZ_FRAME_LEAD 24
+#define CRZ_FRAME_BITS (CRZ_FRAME_LEAD + CRZ_DATA_BITS + CRZ_POSTAMBLE_BITS)
+#define CRZ_FRAME_OFFSET (CRZ_DATA_OFFSET - CRZ_FRAME_LEAD)
+
+/* User data, modulation and parity placement */
+#define CRZ_SECTOR_WORDS 1024
+#define CRZ_USER_BITS 32800
+#define CRZ_MOD_IN_W 16
+#define CRZ_MOD_OUT_W 17
+#define CRZ_MOD_WORDS 2050
+#define CRZ_CODED_BITS 34850
+#define CRZ_PARITY_GROUP 2
+#define CRZ_BLOCK_CODEWORDS 16
+#define CRZ_BLOCKS 128
+#define CRZ_BLOCK_BITS 302
+
+/* LDPC code */
+#define CRZ_LDPC_Z 256
+#define CRZ_LDPC_ROWS 15
+#define CRZ_LDPC_COLS 152
+#define CRZ_LDPC_INFO_COLS 137
+#define CRZ_LDPC_N 38912
+#define CRZ_LDPC_K 35072
+#define CRZ_LDPC_SHORTEN 222
+#define CRZ_LDPC_PARITY 3840
+
+/* Datapath */
+#define CRZ_EQ_W 8
+#define CRZ_TARGET_TAPS 3
+#define CRZ_TARGET_SHIFT 4
+#define CRZ_LLR_MAX 31
+
+/* Layout and position maps (read_layout.c) */
+
+/* Codeword bit (0..38,911) that carries data-field bit d (0..38,689), or -1 out of range. */
+int crz_model_data_to_codeword(int d);
+
+/* Inverse map: data-field bit of each codeword bit, -1 for the shortened bits 0..221. */
+void crz_model_codeword_map(int32_t codeword_to_data[CRZ_LDPC_N]);
+
+/* Channel LLR buffer image of one sector: data-field LLRs in codeword order, +31 on 0..221. */
+void crz_model_data_to_llr_buffer(const int8_t data_llr[CRZ_DATA_BITS],
+                                  int8_t codeword_llr[CRZ_LDPC_N]);
+
+/* Data-field bits (recording order) of a codeword. */
+void crz_model_codeword_to_data(const uint8_t codeword[CRZ_LDPC_N], uint8_t data[CRZ_DATA_BITS]);
+
+/* Code bits of a whole sector (preamble through postamble) around its data field. */
+void crz_model_sector_code_bits(const uint8_t data[CRZ_DATA_BITS], uint8_t c[CRZ_SECTOR_BITS]);
+
+/* Write precoder x(k) = c(k) xor x(k-1), x(-1) = 0. */
+void crz_model_precode(const uint8_t *c, int count, uint8_t *x);
+
+/* Noiseless equalized samples 16 * (g0 a(k) + g1 a(k-1) + g2 a(k-2)), a(-1) = a(-2) = -1. */
+void crz_model_ideal_samples(const uint8_t *x, int count, const int8_t g[CRZ_TARGET_TAPS],
+                             int8_t *y);
+
+int crz_model_clamp(int value, int low, int high);
+int crz_model_sat_llr(int value);
+
+/* Self-checks (read_selfcheck.c) */
+
+/* Runs every read-model self-check with the given seed, printing progress; returns failures. */
+int crz_model_read_selfcheck(int seed);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
