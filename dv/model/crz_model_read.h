@@ -92,6 +92,18 @@ void crz_model_ideal_samples(const uint8_t *x, int count, const int8_t g[CRZ_TAR
 int crz_model_clamp(int value, int low, int high);
 int crz_model_sat_llr(int value);
 
+/* Read output (read_output.c) */
+
+/* Standard reflected CRC-32 (0x04C11DB7, init and final xor 0xFFFFFFFF). */
+uint32_t crz_model_read_crc32(const uint8_t *bytes, int count);
+
+/* User bit stream u (32,800 bits, bytes LSB first) to the 1,024 AXI words and the stored CRC. */
+void crz_model_user_to_words(const uint8_t u[CRZ_USER_BITS], uint32_t words[CRZ_SECTOR_WORDS],
+                             uint32_t *stored_crc);
+
+/* 1 when the CRC over the 4,096 bytes of words equals stored_crc. */
+int crz_model_read_crc_ok(const uint32_t words[CRZ_SECTOR_WORDS], uint32_t stored_crc);
+
 /* Self-checks (read_selfcheck.c) */
 
 /* Runs every read-model self-check with the given seed, printing progress; returns failures. */

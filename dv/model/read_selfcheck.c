@@ -57,12 +57,42 @@ static int check_position_map(void)
   return failures;
 }
 
+static int check_crc(void)
+{
+  static const uint8_t check_string[9] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  uint8_t *u;
+  uint32_t words[CRZ_SECTOR_WORDS];
+  uint32_t stored;
+  int failures = 0;
+  int k;
+
+  /* check the standard test vector */
+  if (crz_model_read_crc32(check_string, 9) != 0xCBF43926u)
+    failures++;
+
+  /* pack a known user stream and check byte order */
+  u = (uint8_t *)calloc(CRZ_USER_BITS, 1);
+  u[0] = 1;
+  u[8 + 7] = 1;
+  u[32 * 1023 + 31] = 1;
+  for (k = 0; k < 32; k++)
+    u[32768 + k] = (uint8_t)((0x80000001u >> k) & 1u);
+  crz_model_user_to_words(u, words, &stored);
+  if (words[0] != 0x00008001u || words[1023] != 0x80000000u || stored != 0x80000001u)
+    failures++;
+  free(u);
+
+  printf("read model: CRC and word packing %s\n", failures ? "FAILED" : "ok");
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
 
   printf("read model: self-check, seed %d\n", seed);
   failures += check_position_map();
+  failures += check_crc();
   printf("read model: %d failures\n", failures);
   return failures;
 }
