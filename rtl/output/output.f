@@ -1,0 +1,2 @@
+rtl/output/crz_status_judge.sv
+rtl/output/crz_read_output.sv

@@ -1,0 +1,90 @@
+# Cierzo-RDC build and check targets
+
+SHELL := /bin/bash
+BUILDS := 8 4
+BUILD_DIR := build
+SIM_MODELS := rtl/ram/sim_models.f
+export TMPDIR := /tmp
+
+.PHONY: all ci lint test elab formal mutants synth pnr model clean
+CI_TARGETS := lint test elab formal mutants
+
+all: lint test elab
+
+# Run every CI target, keep going past failures and add up the counts
+ci:
+	@pass=0; fail=0; \
+	for t in $(CI_TARGETS); do \
+	  echo "== make $$t"; \
+	  $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; \
+	  line=$$(grep -E '[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci_$$t.log | tail -n 1); \
+	  if [ -z "$$line" ]; then fail=$$((fail+1)); echo "$$t: no summary line"; continue; fi; \
+	  p=$$(echo "$$line" | sed -E 's/.*[^0-9]?([0-9]+) passed.*/\1/'); \
+	  f=$$(echo "$$line" | sed -E 's/.* ([0-9]+) failed.*/\1/'); \
+	  pass=$$((pass+p)); fail=$$((fail+f)); \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@pass=0; fail=0; \
+	for b in $(BUILDS); do \
+	  echo "lint: verilator crz_rdc$$b"; \
+	  if verilator --lint-only -Wall rtl/lint.vlt -f $(SIM_MODELS) -f rtl/crz_rdc$$b.f \
+	       --top-module crz_rdc$$b > $(BUILD_DIR)/lint_verilator_$$b.log 2>&1; then \
+	    pass=$$((pass+1)); else fail=$$((fail+1)); grep -E '^%(Warning|Error)' $(BUILD_DIR)/lint_verilator_$$b.log | head -40; fi; \
+	  echo "lint: slang crz_rdc$$b"; \
+	  if slang --top crz_rdc$$b -f $(SIM_MODELS) -f rtl/crz_rdc$$b.f \
+	       > $(BUILD_DIR)/lint_slang_$$b.log 2>&1; then \
+	    pass=$$((pass+1)); else fail=$$((fail+1)); grep -E 'error|warning' $(BUILD_DIR)/lint_slang_$$b.log | head -40; fi; \
+	done; \
+	echo "lint: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# Self-checking simulation tests and the script checks they rely on
+test:
+	@python3 dv/bin/run_tests.py
+
+# Elaborate every build in Yosys and reject latches, loops and bad drivers
+elab:
+	@pass=0; fail=0; \
+	for b in $(BUILDS); do \
+	  echo "elab: yosys crz_rdc$$b"; \
+	  if yosys -q -l $(BUILD_DIR)/elab_$$b.log -p "read_slang -D SYNTHESIS --top crz_rdc$$b \
+	       -f $(SIM_MODELS) -f rtl/crz_rdc$$b.f; hierarchy -check -top crz_rdc$$b; proc; \
+	       flatten; opt_clean; check -assert; \
+	       select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	       > /dev/null 2>&1; then \
+	    pass=$$((pass+1)); else fail=$$((fail+1)); grep -iE 'error|warning|problem' $(BUILD_DIR)/elab_$$b.log | head -40; fi; \
+	done; \
+	echo "elab: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# SymbiYosys proofs
+formal:
+	@pass=0; fail=0; \
+	for f in dv/formal/*/*.sby; do \
+	  d=$$(dirname $$f); n=$$(basename $$f .sby); \
+	  echo "formal: $$n"; \
+	  if (cd $$d && timeout 900 sby -f $$n.sby > /dev/null 2>&1) && grep -q PASS $$d/$$n/status; then \
+	    pass=$$((pass+1)); else fail=$$((fail+1)); echo "formal: $$n FAILED"; fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# Planted one-line faults, each against its named test
+mutants:
+	@python3 dv/mutants/run_mutants.py
+
+# Synthesis of the full design and layout of the unit configurations
+synth:
+	@$(MAKE) -C syn synth
+
+pnr:
+	@$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+$(shell mkdir -p $(BUILD_DIR))

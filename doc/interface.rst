@@ -1,0 +1,348 @@
+Interface specification
+=======================
+
+Cierzo-RDC connects to the analog front end (AFE) on one side and to the disk controller on the
+other. It is delivered as two top modules with flat ports: ``crz_rdc8`` takes eight samples per
+clock (3.4 GS/s at 425 MHz) and ``crz_rdc4`` takes four (1.7 GS/s). Both have the same ports
+except for the widths that scale with the lane count (``LANES`` below). Everything that is seen
+at these ports and in the registers is specified here. The unit pages under ``units/`` describe
+how the block reaches that behaviour.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Within a clock, lane 0 carries the earliest sample or bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 14 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Channel clock, 425 MHz. It is the interpolated sampling clock divided by ``LANES``. APB
+       uses it as PCLK.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset of the whole block.
+   * - ``adc_data``
+     - in
+     - LANES x 6
+     - ADC samples, two's complement. Lane *i* is in bits [6i+5:6i]. A sample arrives every clock
+       and the read gate qualifies it.
+   * - ``afe_gain_code``
+     - out
+     - 8
+     - VGA gain code, dB-linear with 0.1 dB per step. Code 128 is the nominal gain.
+   * - ``afe_phase_code``
+     - out
+     - 7
+     - Phase-interpolator code, 128 steps per bit period. A larger code samples later. The code
+       wraps, so a change from 127 to 0 is a step of +1.
+   * - ``afe_ta_flag``
+     - out
+     - 1
+     - Thermal-asperity flag, asserted while the front end detects an asperity.
+   * - ``wr_nrz``
+     - out
+     - LANES
+     - NRZ write bits. A 1 records magnetization +1.
+   * - ``wr_precomp``
+     - out
+     - LANES x 3
+     - Write precompensation code of each bit (lane *i* in bits [3i+2:3i]). The transition of a
+       bit is delayed by code x T/32. The code is 0 on a bit without a transition.
+   * - ``wr_enable``
+     - out
+     - 1
+     - Write current enable. It is high exactly while a sector's bits are on ``wr_nrz``.
+   * - ``rd_gate``
+     - in
+     - 1
+     - Read gate. One assertion frames one sector.
+   * - ``wr_gate``
+     - in
+     - 1
+     - Write gate. One assertion frames one sector.
+   * - ``s_axis_wr_*``
+     - in
+     - 32
+     - AXI4-Stream sector write data (``tvalid``, ``tready``, ``tdata``, ``tlast``).
+   * - ``m_axis_rd_*``
+     - out
+     - 32
+     - AXI4-Stream sector read data (``tvalid``, ``tready``, ``tdata``, ``tlast``).
+   * - ``m_axis_st_*``
+     - out
+     - 64
+     - AXI4-Stream sector status (``tvalid``, ``tready``, ``tdata``). Every transfer is one
+       complete status, so the stream has no ``tlast``.
+   * - ``paddr`` .. ``pslverr``
+     - 
+     - 
+     - APB4 completer: ``paddr`` [15:0], ``psel``, ``penable``, ``pwrite``, ``pwdata`` [31:0],
+       ``pstrb`` [3:0], ``pprot`` [2:0], ``pready``, ``prdata`` [31:0], ``pslverr``.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt causes.
+
+Clock and reset
+---------------
+
+The block has one clock domain. Because ``clk`` is derived from the interpolated sampling clock,
+its period moves with the phase code. The timing loop limits a phase-code change to 8 codes per
+clock, so the shortest clock period is (LANES x 128 - 8)/(LANES x 128) of the nominal period,
+further shortened by the largest frequency offset of 1000 ppm. For the 8-lane build that is
+2.332 ns against 2.353 ns, and for the 4-lane build 2.315 ns. The constraints in ``syn/`` carry
+this difference as clock uncertainty.
+
+``rst_n`` resets every control register. Ports return to their idle values in the clock after
+``rst_n`` is sampled low: ``wr_enable`` low, every ``tvalid`` low, ``pready`` high, ``irq`` low,
+the gain and phase codes at their reset values. No port accepts a transfer while ``rst_n`` is low
+(``s_axis_wr_tready`` is low). An APB access or a gate rise in the first clock after reset ends is
+handled normally, with one exception: a gate that is already high when the reset ends is
+ignored, without a status, until it falls.
+
+The soft channel reset (the ``CHAN_RESET`` bit of the ``CONTROL`` register) empties the datapath
+and keeps the registers, the zone table and the statistics. It lasts 16 clocks. Because the AXI
+links are not reset, their protocol is kept:
+
+* A read data packet that has started is padded with zero words to its 1,024th word, which
+  carries TLAST. Its status reports ``ABORTED``.
+* Every gate that is owed a status receives one with result ``ABORTED``, in gate order.
+* Write data is discarded up to the next TLAST only if a write packet was partly accepted when
+  the reset began. A packet that had not started is kept for the next write gate.
+* A gate that is high when the soft reset ends is ignored, without a status, until it falls.
+* ``s_axis_wr_tready`` is low during the 16 clocks.
+
+Sector format
+-------------
+
+A sector on the medium is the following sequence of code bits *c*. The NRZ bits written are
+x(k) = c(k) xor x(k-1), starting from x(-1) = 0 at every write gate rise. The read side
+recovers c(k) = x(k) xor x(k-1), so the polarity of the read signal does not matter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - Preamble
+     - 160
+     - c = 0, 1, 0, 1, ... (a 2T pattern in NRZ)
+   * - Sync mark A
+     - 32
+     - ``SYNC_MARK_A`` = 0x31EE6C16, bit 31 first
+   * - Gap
+     - 160
+     - c = 0, 1, 0, 1, ...
+   * - Sync mark B
+     - 32
+     - ``SYNC_MARK_B`` = 0xC27B0352, bit 31 first
+   * - Data
+     - 38,690
+     - 2,050 modulation codewords of 17 bits with 3,840 LDPC parity bits interleaved
+   * - Postamble
+     - 24
+     - c = 0, 1, 0, 1, ...
+   * - Total
+     - 39,098
+     - 4,887.25 clocks at 8 lanes, 9,774.5 clocks at 4 lanes
+
+The gap is longer than the longest erased span (a 128-bit defect plus guard bands of 16 bits on
+each side), so one defect cannot hide both sync marks.
+
+The data field is 128 blocks of 302 bits followed by the last two codewords (34 bits). A block is
+16 codewords, with a group of two parity bits after each of its first 15 codewords. Parity group
+*g* carries parity bits p(2g) and p(2g+1). Block *b* holds codewords 16b to 16b+15 and parity
+groups 15b to 15b+14.
+
+User data, CRC and modulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A sector carries 4,096 bytes, sent as 1,024 AXI words. Byte *b* is word b/4, bits
+[8(b mod 4)+7 : 8(b mod 4)]. The user bit stream *u* is the bytes in order, each byte least
+significant bit first. The CRC is the standard reflected CRC-32 (polynomial 0x04C11DB7, initial
+value 0xFFFFFFFF, reflected input and output, final XOR 0xFFFFFFFF) over the 4,096 bytes. Its
+value follows as four bytes, least significant byte first, giving 32,800 bits of *u*. In other
+words, bit *i* of AXI word *w* is u(32w + i), and the CRC value is word 1024 in the same packing.
+
+The rate-16/17 modulation code takes u in 16-bit words. Word *m* is u(16m) .. u(16m+15), with
+u(16m) as its most significant bit. Its 17-bit codeword is recorded from bit 16 down to bit 0.
+The code and its run-length limits are described in :doc:`units/modulation`.
+
+The LDPC codeword has 38,912 bits in 152 block columns of 256. Codeword bit *j* is in block
+column j/256. Bits 0 to 221 are known zeros that are never recorded (shortening). Bits 222 to
+35,071 are the 34,850 modulation-coded bits in recording order, and bits 35,072 to 38,911 are
+the parity bits p(0) to p(3,839). The code is described in :doc:`units/ldpc_code`.
+
+Gates
+-----
+
+The controller frames each sector with one assertion of ``rd_gate`` or ``wr_gate``. A gate must
+stay low for at least 8 clocks between sectors, and it stays high for the sector's length (4,888
+clocks at 8 lanes, 9,775 clocks at 4 lanes) or longer. On the read side, the first sample of the
+sector window is lane 0 of the first clock in which ``rd_gate`` is high. The read path looks for
+the preamble and the sync marks inside the window, so the sector need not start at lane 0.
+
+.. list-table:: Gate outcomes
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A gate rises while the other gate is high
+     - The gate is ignored. It gets a status with result ``GATE_OVERLAP``, and the interrupt
+       cause ``GATE`` is set. If both gates rise in the same clock, the read gate is taken and
+       the write gate is ignored.
+   * - A gate rises while a requested zone load is not complete
+     - The gate is ignored with result ``ZONE_NOT_READY``.
+   * - A read gate falls before the sector's postamble has been read
+     - The sector ends with result ``GATE_ERROR`` and no data.
+   * - A write gate falls before the sector has been written
+     - Writing stops in the next clock (``wr_enable`` low). Result ``GATE_ERROR``.
+   * - A gate is high when a reset ends
+     - Ignored until it falls, without a status.
+
+Every gate that is not ignored by a reset produces exactly one status transfer. Read statuses
+come out in read gate order and write statuses in write gate order. The two directions are
+merged with alternating priority, so the order between a read status and a write status is
+free.
+
+Write data stream
+-----------------
+
+The controller sends one packet of exactly 1,024 words per sector, TLAST on the last. The write
+path takes at most one word per clock and deasserts ``tready`` while both sector buffer slots are
+full. Each accepted write gate is paired with exactly one packet, in order. A sector is written
+only when its packet has been received and encoded completely before the gate rises.
+
+.. list-table:: Write errors
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Write gate rises with no encoded sector ready (underrun)
+     - Nothing is written (``wr_enable`` stays low). Result ``UNDERRUN``. The packet paired with
+       this gate is discarded through its TLAST, whether it is still arriving or has not started.
+   * - Packet of a length other than 1,024 words
+     - The packet is discarded and its gate reports ``LENGTH_ERROR`` without writing.
+   * - Gate ignored or cut short
+     - The paired packet is discarded through its TLAST.
+
+Read data stream
+----------------
+
+Every sector that is decoded (result ``GOOD`` or ``UNCORRECTABLE``) sends 1,024 words with TLAST
+on the last, in sector order, before its status. The data of an uncorrectable sector is the
+decoder's best estimate. Sectors without data (``SYNC_MISSED``, ``OVERRUN``, ``GATE_ERROR``,
+``GATE_OVERLAP``, ``ZONE_NOT_READY``, ``ABORTED`` before any word was sent) send the status alone.
+The read data port sends one word per clock while ``tready`` is high. The controller may hold
+``tready`` low for as long as it likes, but a read sector that finds no free buffer slot because
+of the stall is not captured and reports ``OVERRUN``.
+
+Status stream
+-------------
+
+A status is one 64-bit transfer.
+
+.. list-table:: Status word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - ``seq``
+     - Sequence number of the gate. Read and write gates are numbered separately from 0 after
+       reset, every gate that gets a status taking the next number.
+   * - [19:16]
+     - ``zone``
+     - Zone whose parameters the sector used.
+   * - [20]
+     - ``write``
+     - 1 for a write gate, 0 for a read gate.
+   * - [24:21]
+     - ``result``
+     - Result code, below.
+   * - [25]
+     - ``retained``
+     - The sector's samples were kept in the retained slot.
+   * - [27:26]
+     - ``global_iters``
+     - Detector passes used (1 or 2). 0 for a sector without data.
+   * - [33:28]
+     - ``local_iters``
+     - Decoder iterations over both passes, saturating at 63.
+   * - [47:34]
+     - ``erased_bits``
+     - Data bits marked as erased, saturating at 16,383.
+   * - [63:48]
+     - ``corrected_bits``
+     - Hard decisions of the final decode that differ from the sign of the channel LLRs,
+       saturating at 65,535.
+
+.. list-table:: Result codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``GOOD``
+     - Decoded with a zero syndrome and a matching CRC. No other sector is ever reported good.
+   * - 1
+     - ``UNCORRECTABLE``
+     - Decoded, but the syndrome is not zero after the iterations allowed, or the CRC does not
+       match. Data is sent.
+   * - 2
+     - ``SYNC_MISSED``
+     - Neither sync mark was found.
+   * - 3
+     - ``OVERRUN``
+     - No buffer slot was free when the sector was framed.
+   * - 4
+     - ``UNDERRUN``
+     - Write gate with no encoded sector.
+   * - 5
+     - ``GATE_ERROR``
+     - The gate fell before the sector ended.
+   * - 6
+     - ``GATE_OVERLAP``
+     - The gate rose while the other gate was high, and was ignored.
+   * - 7
+     - ``ABORTED``
+     - The sector was cut off by a soft channel reset.
+   * - 8
+     - ``LENGTH_ERROR``
+     - The write packet did not have 1,024 words.
+   * - 9
+     - ``ZONE_NOT_READY``
+     - The gate rose while a requested zone load was incomplete, and was ignored.
+   * - 10
+     - ``REDECODE_REFUSED``
+     - Reserved for the re-decode command's status.
+
+AFE interface timing
+--------------------
+
+The AFE applies a new gain or phase code to the samples that it delivers two clocks later. The
+gain code is dB-linear with 0.1 dB per step around code 128. The phase code has 128 steps per bit
+period and wraps. The timing loop never changes the phase code by more than 8 steps in one
+clock, so a zero-phase start of up to 64 steps is spread over 8 clocks. The round trip from
+``adc_data`` through the codes and back into the samples is about 14 clocks.
+
+Configuration
+-------------
+
+The register map is given in :doc:`registers`. Zone parameters are shadowed: a write of the
+``NEXT_ZONE`` register loads that zone into a pending bank in the background, and the next gate to
+rise takes it. The live units change parameters exactly when the new sector reaches them, and the
+units working on older sectors use the copy in each sector's context. An APB write to the zone in
+use therefore affects only sectors whose gates rise after the zone is loaded again.

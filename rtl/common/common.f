@@ -1,0 +1,2 @@
+rtl/common/crz_fifo.sv
+rtl/common/crz_fifo_checker.sv

@@ -1,0 +1,2 @@
+-f rtl/crz_rdc.f
+rtl/top/crz_rdc8.sv
