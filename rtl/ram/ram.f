@@ -1,0 +1,2 @@
+rtl/ram/crz_ram_sp.sv
+rtl/ram/crz_ram_1r1w.sv
