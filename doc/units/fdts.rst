@@ -1,0 +1,183 @@
+FDTS/DF detector
+================
+
+The fast decision detector (``crz_fdts``) turns the equalized samples into NRZ decisions for
+the gain and timing loops, the offset loop, the equalizer adaptation and the sync-mark search.
+It is a fixed-delay tree search with decision feedback, with tree depth 2 on the 3-tap causal
+target G = [g0, g1, g2] of the zone. Every lane decides one bit per clock, and the unit never
+stalls.
+
+Signal model
+------------
+
+You can read the equalized sample of bit k as
+
+.. math::
+
+   r(k) = 16\,(g_0 a(k) + g_1 a(k-1) + g_2 a(k-2)) + n(k), \qquad a(k) = 2x(k) - 1
+
+where x(k) is the NRZ bit. The root of the tree is bit d, and its three observations are
+r(d), r(d+1) and r(d+2). The two older bits a(d-1) and a(d-2) come from the unit's own earlier
+decisions (decision feedback). The eight look-ahead paths are the eight values of
+(a(d), a(d+1), a(d+2)). With the feedback bits fixed, the noiseless level of a path at time t is
+16 s(t), with s(t) = g0 a(t) + g1 a(t-1) + g2 a(t-2), and its metric is
+
+.. math::
+
+   M = -\sum_{t=d}^{d+2} (r(t) - 16\,s(t))^2
+
+Decision rule
+-------------
+
+The decision x(d) is 1 when the best path with a(d) = +1 has a metric at least as large as the
+best path with a(d) = -1, and 0 otherwise. A tie therefore goes to x = 1. This is the
+maximum-metric decision of *The Role of SP in Data-Storage*, section "Fixed-Delay Tree
+Search", and the hardware evaluates it in the signal-space form of the section "Signal-Space
+Formulation of FDTs".
+
+Each of the 16 pairs (i, j), with path i = (+1, b1, b2) and path j = (-1, c1, c2), gives one
+bisecting plane. Dividing the metric difference by 64 gives exact integers:
+
+.. math::
+
+   (M_i - M_j)/64 = F_{ij} - K_{ij}
+
+.. math::
+
+   F_{ij} = A + \delta_1 B + \delta_2 C, \quad
+   A = g_0 r(d) + g_1 r(d+1) + g_2 r(d+2), \quad
+   B = g_0 r(d+1) + g_1 r(d+2), \quad
+   C = g_0 r(d+2)
+
+.. math::
+
+   \delta_1 = (b_1 - c_1)/2, \quad \delta_2 = (b_2 - c_2)/2, \quad
+   K_{ij} = 4 \sum_{t=d}^{d+2} (s_i(t)^2 - s_j(t)^2)
+
+F depends only on the samples and the target, so the 16 planes use 9 distinct linear forms.
+K depends on the target and on the two feedback bits. The decision is
+
+.. math::
+
+   x(d) = \bigvee_{i} \bigwedge_{j} (F_{ij} \ge K_{ij})
+
+with i over the four paths with a(d) = +1 and j over the four with a(d) = -1. The OR of ANDs
+equals the maximum-metric decision for every input and every 4-bit target, so your model can
+compute either form.
+
+Feedback across the lanes
+-------------------------
+
+Each lane evaluates the rule for all four values of the feedback pair
+h = (x(d-1), x(d-2)). A chain of 4-to-1 multiplexers across the lanes then picks each lane's
+result with the decisions of the two bits before it. Lane 0 takes lanes LANES-1 and LANES-2 of
+the previous clock.
+
+Arithmetic
+----------
+
+All arithmetic is exact, so no rounding or saturation occurs inside the unit. The widths cover
+every signed 4-bit target, including targets outside the zone rule that the sum of the tap
+magnitudes is at most 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Range
+     - Width (signed)
+   * - r(k)
+     - -128 to 127
+     - 8
+   * - g0, g1, g2 (``cfg.bank[b].target.g[0..2]``)
+     - -8 to 7
+     - 4
+   * - products g r
+     - -1,016 to 1,024
+     - 12
+   * - F
+     - -6,144 to 6,144
+     - 14
+   * - K
+     - -6,912 to 6,912
+     - 14
+   * - F - K
+     - -13,056 to 13,056
+     - 15
+
+Tap g0 is field ``g[0]`` (bits 3..0), g1 is ``g[1]`` and g2 is ``g[2]``.
+
+Sector edges and invalid clocks
+-------------------------------
+
+The samples of a clock with ``eq.valid`` low are taken as 0, both as roots and as look-ahead
+samples. The last two bits of a sector therefore see zeros after them. The decisions of a clock
+with ``eq.valid`` low are output as 0. The two decisions before the first valid clock of a
+sector (``eq.valid`` and ``eq.tag.start``) are taken as 0.
+
+The target is taken from the bank named by the tag of the clock in which a sample enters. The
+bank does not change inside a sector, and samples outside it are zero, so every decision of a
+sector uses that sector's target.
+
+Latency
+-------
+
+The decision and the copies of its sample, erasure bit and tag leave the unit exactly 4 clocks
+after the sample enters it. A sample on lane i of ``eq`` in clock n gives, in clock n+4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``dec.valid``
+     - ``eq.valid`` of clock n
+   * - ``dec.x[i]``
+     - x of that sample (0 when the clock is not valid)
+   * - ``dec.y[i]``
+     - r of that sample (0 when the clock is not valid)
+   * - ``dec.erase[i]``
+     - ``eq.erase[i]`` of clock n, and-ed with ``eq.valid``
+   * - ``dec.tag``
+     - ``eq.tag`` of clock n
+
+The pipeline has four stages. The first forms the products g r of each arriving sample. The
+second waits for the next clock's first two samples, because the last two lanes look ahead into
+it. The third forms the nine linear forms and the 64 plane tests and reduces them to four
+hypothesis bits per lane. The fourth runs the multiplexer chain. The constants K are computed
+from the target in two stages that run beside the first two.
+
+Reset
+-----
+
+``rst_n`` low or ``cfg.chan_rst`` high clears the valid bits of the pipeline and the feedback
+decisions. ``dec.valid`` is low in the clock after either is seen and stays low until valid
+samples have passed through the pipeline again.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``cfg``
+     - in
+     - ``bank[eq.tag.bank].target``, ``chan_rst``
+   * - ``eq``
+     - in
+     - equalized samples, EQ_W bits, with erasure bits and tag
+   * - ``dec``
+     - out
+     - decisions with their aligned samples, erasure bits and tag
+
+Checks
+------
+
+The bound checker ``crz_fdts_checker`` recomputes every decision by brute force over the eight
+path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
+decisions that the unit actually gave for the two bits before. It compares them with ``dec.x``
+on every valid clock. The unit tests and the SymbiYosys proof in ``dv/formal/fdts`` use the
+same comparison.
