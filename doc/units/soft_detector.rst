@@ -1,0 +1,335 @@
+Soft detector
+=============
+
+The soft detector (``crz_soft_detector``) turns a framed sector of equalized samples into
+6-bit channel LLRs on the code bits of the data field. It is a 16-state noise-predictive
+soft-output Viterbi detector (NP-SOVA). The sector is cut into overlapping windows, six
+engines work on different windows at the same time, and a reorder stage puts the LLRs back
+into recording order. Every engine performs one radix-4 step (two bits) per clock.
+
+The same module serves the live pass, the replay pass and, in the 4-lane build, both at once.
+The parameters ``LIVE`` and ``REPLAY`` select which inputs exist.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset.
+   * - ``cfg``
+     - in
+     - Only ``cfg.chan_rst`` is used. It clears the unit like ``rst_n``. All detector
+       parameters come from the frame context.
+   * - ``live``
+     - in
+     - Live framed samples (``crz_frame_if.dst``). ``live.ready`` is 1 at every clock, and the
+       unit never makes the live stream wait. Ignored when ``LIVE`` is 0.
+   * - ``replay``
+     - in
+     - Replayed samples with a-priori LLRs. ``replay.ready`` applies backpressure. Ignored
+       when ``REPLAY`` is 0, and then ``replay.ready`` is 0.
+   * - ``live_llr``
+     - out
+     - LLRs of live sectors in bit order. Held at 0 when ``LIVE`` is 0.
+   * - ``replay_llr``
+     - out
+     - LLRs of replayed sectors in bit order. Held at 0 when ``REPLAY`` is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Parameter
+     - Meaning
+   * - ``LANES``
+     - Samples per clock on the inputs and LLRs per clock on the outputs (8 or 4).
+   * - ``LIVE``, ``REPLAY``
+     - Inputs present. The 8-lane build uses one instance of each kind. The 4-lane build uses
+       one instance with both set, and then ``LANES`` must be 4.
+
+Input frame
+-----------
+
+A frame is the span of one sector from the last 24 bits of sync mark B through the postamble:
+``FRAME_BITS`` = 24 + 38,690 + 24 = 38,738 samples. Frame sample f is lane f mod ``LANES`` of
+the clock that is f div ``LANES`` clocks after ``first``. ``last`` marks the clock that holds
+sample 38,737, and the lanes after it on that clock are ignored. Frame sample 24 is data bit 0,
+the first bit after sync mark B.
+
+Each sample carries ``y`` (signed 8-bit), ``erase`` and ``apriori`` (signed 6-bit LLR on the
+code bit of the same position, positive for c = 0). ``apriori`` is used only at data
+positions and only by the replay source. The live source treats it as 0. The context
+``ctx`` and ``llr_slot`` are sampled with ``first`` and hold for the whole sector. The detector
+uses ``ctx.target.g`` (g0 is ``g[0]``), ``ctx.sd.np`` and ``ctx.sd.llr_shift``.
+
+Windows
+-------
+
+Window w (0 to 302) covers frame samples 128w to 128w + N - 1. Its first 24 samples are the
+warm-up, the next P are its payload and the last 24 are the tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Length N
+     - Payload P
+     - Payload data bits
+     - Special bits
+   * - 0
+     - 176
+     - 128
+     - 0 to 127
+     - warm-up is the known tail of sync mark B
+   * - 1 to 301
+     - 176
+     - 128
+     - 128w to 128w + 127
+     - none
+   * - 302
+     - 82
+     - 34
+     - 38,656 to 38,689
+     - tail is the known postamble
+
+Inside a window, t is the local position (0 to N-1), and sample t is frame sample 128w + t.
+Every window is decoded on its own, from its own samples only. The payload positions are t =
+24 to 24 + P - 1, and only they produce LLRs. Window w and window w+1 share 48 samples.
+
+Trellis
+-------
+
+x(t) is the NRZ bit at local position t, a(t) = 2x(t) - 1, and c(t) = x(t) xor x(t-1) is the
+code bit. The state after bit t holds the four newest NRZ bits:
+
+.. math::
+
+   S(t) = 8x(t) + 4x(t-1) + 2x(t-2) + x(t-3)
+
+A branch at bit t goes from S(t-1) to S(t) and is fixed by the five bits x(t) to x(t-4). Its
+pattern, which selects the noise-predictor entry, is the three newest bits:
+
+.. math::
+
+   p = 4x(t) + 2x(t-1) + x(t-2)
+
+The state before t = 0 is free. It is not set from the known bits, and every state starts
+with the same path metric.
+
+Branch metric
+-------------
+
+Every quantity below is an exact integer. ``>>>`` is an arithmetic right shift (floor
+division by a power of two), and clamp(v, lo, hi) limits v to the range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 55 30
+
+   * - Quantity
+     - Definition
+     - Range and width
+   * - d(p)
+     - 16 (g0 a(t) + g1 a(t-1) + g2 a(t-2)) for the three bits of pattern p
+     - -384 to 384, signed 10-bit
+   * - e(j)
+     - y(j) - d of the bits x(j), x(j-1), x(j-2) on the branch
+     - -512 to 511, signed 10-bit
+   * - e1, e2
+     - e(t-1) and e(t-2), each replaced by 0 when its position is below 0 or its sample is
+       erased
+     - signed 10-bit
+   * - pred
+     - (q0 e1 + q1 e2 + 64) >>> 7, where q0 = ``np[p].taps[0]`` and q1 = ``np[p].taps[1]``
+       are signed 8-bit with 7 fraction bits
+     - -1,024 to 1,024
+   * - v
+     - clamp(e(t) - pred, -255, 255)
+     - signed 9-bit
+   * - m
+     - min((v² · ``np[p].weight``) >> 10, 1023) + ``np[p].bias``, with weight and bias
+       unsigned 8-bit. m is 0 when sample t is erased.
+     - 0 to 1,278
+   * - bm
+     - m + u, where u is the a-priori term below
+     - 0 to 5,246, unsigned 13-bit
+
+All three values e(t), e(t-1) and e(t-2) are taken with the bits of the same five-bit branch,
+so one bit position has 32 different branch metrics. Positions below 0 are those before the
+window start, even where the frame has samples there.
+
+The a-priori term uses the shift k = min(``llr_shift``, 7) and L = clamp(``apriori``(t),
+-31, 31), with L = 0 outside the data positions and on the live source:
+
+.. math::
+
+   u = \begin{cases} \max(L, 0) \cdot 2^k & c(t) = 1 \\ \max(-L, 0) \cdot 2^k & c(t) = 0 \end{cases}
+
+The metric is a cost, so the smaller path metric wins, and the difference between the c = 1
+and c = 0 branches of an otherwise equal pair is exactly L · 2^k.
+
+Known bits
+----------
+
+Window 0 starts on the last 24 bits of sync mark B. Their NRZ values follow from the write
+precoder, which starts from x = 0 at the write-gate rise and runs over the preamble, mark A,
+the gap and mark B. For t = 0 to 23 of window 0, the known x(t) is bit 23 - t of 0xADFD9C
+(so x(0) = 1 and x(23) = 0).
+
+The postamble is known only as code bits, because its NRZ polarity depends on the data. For
+t = 58 to 81 of window 302, the known code bit is c(t) = 0 for even t - 58 and 1 for odd
+t - 58.
+
+At a known position, every branch that disagrees with the known bit (x(t) in window 0, c(t)
+in window 302) gets bm = 4,095 in place of its computed metric. Branches that agree keep
+their metric. The first window therefore settles on the true polarity of the mark, and the
+last window keeps both polarities of the postamble and lets the samples choose.
+
+Add-compare-select
+------------------
+
+Step n of a window handles bits t = 2n and 2n + 1. The step metric of a two-bit path is the sum
+of its two branch metrics (at most 10,492). For the new state s, the four candidate
+predecessors are
+
+.. math::
+
+   r_q = 4\,(s \bmod 4) + q, \qquad q = 0 \ldots 3
+
+and candidate q has the metric M_q = PM(r_q) + bm(2n) + bm(2n + 1), taken along the path
+r_q, then the state with x(2n), then s. PM is 0 for every state before step 0.
+
+Path metrics are 16-bit unsigned and wrap modulo 2^16. They are never rescaled. A comparison
+of a and b means the sign of the 16-bit difference: a is below b when (a - b) mod 2^16 is at
+least 2^15. The survivor q* is the candidate below all others, and among equal metrics the
+one with the smallest q. The new path metric is PM(s) = M_q*.
+
+Because every state can be reached from every other in two steps and each step metric is at
+most 10,492, the largest difference between two path metrics is 20,984, and two candidates
+never differ by more than 31,476. Both stay below 2^15, so the wrapped comparison is always
+exact. This bound is the invariant that the path-metric proof shows.
+
+Reliability update
+------------------
+
+Each state s holds a register of 21 entries after step n. Entry i (0 to 20) is the decided
+code bit h(i) and its reliability R(i) (unsigned, 0 to 63) of position 2n - 2 - i on the
+survivor path into s. The three newest code bits c(2n + 1), c(2n) and c(2n - 1) follow from
+s itself and are not held.
+
+The competitor distances of step n are
+
+.. math::
+
+   \Delta_q = \min\left(\left((M_q - M_{q^*}) \bmod 2^{16}\right) \gg k,\ 63\right)
+
+with k = min(``llr_shift``, 7). Candidate q proposes the entries
+
+* entry 0: c(2n - 2) = (s mod 2) xor (q div 2),
+* entry 1: c(2n - 3) = (q div 2) xor (q mod 2),
+* entry i for i = 2 to 20: h(i - 2) of state r_q from step n - 1.
+
+The new register of s takes the bits of candidate q*. Its reliabilities are
+
+.. math::
+
+   R_{new}(i) = \min\left(R_{old}(i),\ \min_{q \ne q^*,\ h_q(i) \ne h_{q^*}(i)} \Delta_q \right)
+
+where R_old(i) is 63 for entries 0 and 1 and R(i - 2) of state r_q* otherwise, and the inner
+minimum is 63 when no competitor differs. This is the Hagenauer update with the three radix-4
+competitors.
+
+The two entries that leave the register at step n are entries 19 and 20 of state r_q* from
+step n - 1, before this step's update. They are positions 2n - 23 and 2n - 24. The output of
+step n is the pair that leaves the register of the best state, which is the state with the
+smallest PM after step n (wrapped comparison, ties to the smallest s). Contents of the
+registers before step 0 of a window are arbitrary, and they leave before any payload
+position does.
+
+Payload position t therefore leaves at step (t + 24) / 2 for even t, together with t + 1.
+The payload of a full window leaves at steps 24 to 87, and that of window 302 at steps 24 to
+40.
+
+Output LLRs
+-----------
+
+For a payload position with decided bit h and reliability R:
+
+.. math::
+
+   \mathrm{LLR} = \begin{cases} 0 & \text{sample erased} \\
+   \mathrm{clamp}((1 - 2h) R - L,\ -31,\ 31) & \text{otherwise} \end{cases}
+
+L is the clamped a-priori LLR of the position (0 on the live source), so the replay pass
+sends extrinsic information. A positive LLR means c = 0 is more likely, and -32 is never sent.
+A replay frame with all a-priori LLRs at 0 gives the same LLRs as the live pass.
+
+Output stream
+-------------
+
+The 38,690 LLRs of a sector leave on ``live_llr`` or ``replay_llr`` in data-bit order, LANES
+per clock, lane 0 first. Every window's payload starts a new clock, so window w fills
+128 / LANES clocks and window 302 fills 34 / LANES rounded up. The last clock carries 2 LLRs
+in lanes 0 and 1 and zeros in the other lanes. ``first`` is set on the clock of data bit 0,
+``last`` on the clock of data bit 38,689, and ``llr_slot`` repeats the frame's ``llr_slot`` on
+every clock. ``valid`` can drop between clocks of a sector, and the receiver has no ready.
+Sectors leave in the order their frames came in.
+
+Engines and scheduling
+----------------------
+
+Each of the 6 engines has two window stores and two output halves. A window is processed in
+N/2 consecutive clocks, and an engine can start its next window one clock after its last
+step, so a full window occupies an engine for 89 clocks. Six engines therefore take
+6 x 128 / 89 = 8.6 payload bits per clock.
+
+On a single-source instance, window w of the stream goes to engine (w mod 6), counted over
+all sectors of that source, and the two stores and output halves of each engine are used in
+turn. On the shared 4-lane instance, every engine keeps store 0 for live windows and store 1
+for replay windows. Live and replay windows are each dealt round-robin over the engines.
+An idle engine takes a full live store first. It takes a full replay store only when its live
+store is empty, so a replay window always ends before the live window behind it has to start.
+
+The replay frame is accepted (``replay.ready`` = 1) unless its clock starts a new window
+whose store or output half is still in use. The live frame is never held, and the checker
+flags a live window that finds its store in use.
+
+Latency
+-------
+
+The engine pipeline takes 12 clocks from the read of a step's samples to the write of its
+output pair. An output half is read out as soon as it is complete and every earlier window
+of the same source has been read out. At 8 lanes the last LLR of a sector leaves 128 clocks
+or less after the clock that carries the frame's ``last`` when the engines are not held by
+the output order. The testbench measures this figure on every sector.
+
+Reset
+-----
+
+``rst_n`` low or ``cfg.chan_rst`` high clears the window stores, the engines, the output
+halves and the reorder pointers at the next clock edge. The outputs are not valid while
+either is active, and ``replay.ready`` is 0. A frame that is partly received when the reset
+ends is dropped up to its ``last``. The next frame with ``first`` starts at window 0 on
+engine 0.
+
+Checks
+------
+
+The bound checker ``crz_soft_detector_checker`` asserts the following properties in
+simulation:
+
+* the spread of the path metrics of every engine is at most 20,984,
+* ``live.ready`` is 1 whenever ``live.valid`` is 1,
+* no live window finds its store or output half in use,
+* ``last`` on a frame comes exactly at sample 38,737,
+* on each output, ``first`` and ``last`` frame exactly 38,690 LLRs.
+
+The SymbiYosys proof ``sd_pm`` shows the first property on the add-compare-select alone, for
+any step metrics from 0 to 10,492, by k-induction.
