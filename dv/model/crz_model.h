@@ -1,0 +1,132 @@
+/* Cierzo-RDC reference models */
+
+#ifndef CRZ_MODEL_H
+#define CRZ_MODEL_H
+
+#include <stdint.h>
+
+#include "crz_model_read.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Calling pattern from SystemVerilog. Arrays are sized unpacked arrays: byte for int8_t,
+ * byte unsigned for uint8_t, int unsigned for uint32_t. A C function that takes a count reads
+ * exactly that many elements, so the SV array only has to be at least that long. The channel
+ * is reached through a small integer handle, and its parameters are set by name, for example
+ *
+ *   import "DPI-C" function int crz_chan_open(input int track_bits, input int lanes,
+ *                                             input int seed);
+ *   import "DPI-C" function int crz_chan_set(input int h, input string name, input real v);
+ *   import "DPI-C" function void crz_chan_clock(input int h, input int gain_code,
+ *                                               input int phase_code, output byte adc[8]);
+ *
+ * dv/tb/crz_tb_dpi_pkg.sv holds every import.
+ */
+
+/* Random numbers (xoshiro256**, Gaussian by the polar method) */
+
+typedef struct {
+  uint64_t s[4];
+  int spare_valid;
+  double spare;
+} crz_rng;
+
+void crz_rng_seed(crz_rng *rng, uint64_t seed);
+uint64_t crz_rng_next(crz_rng *rng);
+double crz_rng_uniform(crz_rng *rng);
+double crz_rng_gauss(crz_rng *rng);
+
+/* Head, medium and AFE (chan_medium.c) */
+
+/* User bits and data-field bits of a sector, which set the code rate for the density */
+#define CRZ_CHAN_USER_BITS 32768
+#define CRZ_CHAN_DATA_BITS 38690
+
+/* Reference user density Du = PW50 / user bit period */
+#define CRZ_CHAN_DU_REF 2.0
+
+/* An SNR at or above this value turns the additive noise off */
+#define CRZ_CHAN_SNR_OFF 200.0
+
+/* ADC LSBs per unit isolated step peak at the nominal gain code */
+#define CRZ_CHAN_ADC_SCALE 16.0
+#define CRZ_CHAN_GAIN_NOMINAL 128
+
+#define CRZ_SHAPE_LORENTZIAN 0
+#define CRZ_SHAPE_MR 1
+
+typedef struct {
+  double user_density;    /* Du */
+  int shape;              /* CRZ_SHAPE_* */
+  double mr_ratio;        /* MR shape: trailing to leading half width */
+  double snr_db;          /* peak of isolated step over RMS noise in 0..1/PW50 */
+  double jitter_position; /* RMS transition position jitter, in T */
+  double jitter_width;    /* RMS transition width jitter, as a fraction of PW50 */
+  double nlts1;           /* earlier shift of a transition that follows one at k-1, in T */
+  double nlts2;           /* earlier shift when the previous transition is at k-2, in T */
+  double partial_erasure; /* amplitude loss per transition in an adjacent bit */
+  double mr_asymmetry;    /* coefficient of the quadratic readback term */
+  double ppm;             /* sample spacing is (1 + ppm * 1e-6) T */
+  double gain_error_db;   /* AFE gain error */
+  double adc_scale;       /* ADC LSBs per unit readback at the nominal gain code */
+  double read_offset;     /* sampling instant offset, in T */
+} crz_chan_param;
+
+typedef struct crz_chan crz_chan;
+
+void crz_chan_default(crz_chan_param *param);
+double crz_chan_code_rate(void);
+double crz_chan_pw50_for(double user_density);
+double crz_chan_sigma_for(double snr_db, double pw50);
+int crz_chan_quantize(double value);
+
+/* Pointer interface for C callers */
+crz_chan *crz_chan_new(const crz_chan_param *param, int track_bits, int lanes, uint64_t seed);
+void crz_chan_free(crz_chan *chan);
+void crz_chan_configure(crz_chan *chan, const crz_chan_param *param);
+const crz_chan_param *crz_chan_get_param(const crz_chan *chan);
+double crz_chan_pw50_ptr(const crz_chan *chan);
+double crz_chan_sigma_ptr(const crz_chan *chan);
+int crz_chan_write_ptr(crz_chan *chan, int position, int count, const uint8_t *nrz,
+                       const uint8_t *precomp);
+int crz_chan_bit_ptr(const crz_chan *chan, int position);
+void crz_chan_erase_ptr(crz_chan *chan);
+int crz_chan_add_defect_ptr(crz_chan *chan, int position, int length, double depth);
+int crz_chan_add_asperity_ptr(crz_chan *chan, int position, double amplitude, int decay_bits);
+void crz_chan_clear_events_ptr(crz_chan *chan);
+double crz_chan_analog_ptr(const crz_chan *chan, double t);
+double crz_chan_noise_ptr(crz_chan *chan);
+double crz_chan_sample_time_ptr(const crz_chan *chan, long sample, double phase);
+void crz_chan_read_begin_ptr(crz_chan *chan, double position);
+void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *analog,
+                        int8_t *adc);
+
+/* Handle interface for DPI; every function returns -1 (or 0.0) for a bad handle */
+int crz_chan_open(int track_bits, int lanes, int seed);
+void crz_chan_close(int h);
+crz_chan *crz_chan_handle(int h);
+int crz_chan_set(int h, const char *name, double value);
+int crz_chan_write(int h, int position, int count, const uint8_t *nrz, const uint8_t *precomp);
+int crz_chan_bit(int h, int position);
+int crz_chan_add_defect(int h, int position, int length, double depth);
+int crz_chan_add_asperity(int h, int position, double amplitude, int decay_bits);
+void crz_chan_clear_events(int h);
+void crz_chan_read_begin(int h, double position);
+void crz_chan_clock(int h, int gain_code, int phase_code, int8_t *adc);
+double crz_chan_analog(int h, double position);
+double crz_chan_noise(int h);
+double crz_chan_pw50(int h);
+
+/* Channel checks (chan_check.c); each prints its progress and returns the failure count */
+int crz_chan_check_snr(int seed);
+int crz_chan_check_afe(int seed);
+int crz_chan_check_medium(int seed);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,67 @@
+// Reference model imports
+
+package crz_tb_dpi_pkg;
+
+  // Channel handle and parameters
+  import "DPI-C" function int crz_chan_open(
+    input int track_bits,
+    input int lanes,
+    input int seed
+  );
+  import "DPI-C" function void crz_chan_close(input int h);
+  import "DPI-C" function int crz_chan_set(
+    input int h,
+    input string name,
+    input real value
+  );
+  import "DPI-C" function real crz_chan_pw50(input int h);
+
+  // Medium
+  import "DPI-C" function int crz_chan_write(
+    input int h,
+    input int position,
+    input int count,
+    input byte unsigned nrz[8],
+    input byte unsigned precomp[8]
+  );
+  import "DPI-C" function int crz_chan_bit(
+    input int h,
+    input int position
+  );
+  import "DPI-C" function int crz_chan_add_defect(
+    input int  h,
+    input int  position,
+    input int  length,
+    input real depth
+  );
+  import "DPI-C" function int crz_chan_add_asperity(
+    input int  h,
+    input int  position,
+    input real amplitude,
+    input int  decay_bits
+  );
+  import "DPI-C" function void crz_chan_clear_events(input int h);
+
+  // AFE
+  import "DPI-C" function void crz_chan_read_begin(
+    input int  h,
+    input real position
+  );
+  import "DPI-C" function void crz_chan_clock(
+    input int h,
+    input int gain_code,
+    input int phase_code,
+    output byte adc[8]
+  );
+  import "DPI-C" function real crz_chan_analog(
+    input int  h,
+    input real position
+  );
+  import "DPI-C" function real crz_chan_noise(input int h);
+
+  // Channel checks
+  import "DPI-C" function int crz_chan_check_snr(input int seed);
+  import "DPI-C" function int crz_chan_check_afe(input int seed);
+  import "DPI-C" function int crz_chan_check_medium(input int seed);
+
+endpackage
