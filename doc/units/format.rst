@@ -1,0 +1,295 @@
+Format unit
+===========
+
+The format unit (``crz_format``) watches the FDTS decision stream of a read gate, finds the
+preamble and a sync mark, and frames the sector. It then sends the span from the last 24 bits of
+sync mark B through the postamble, with the matching equalized samples, to the live soft detector
+and the sector manager. It also builds the erasure ranges of the sector, and it gives the sector
+manager one record per read gate, in gate order, that carries the gate's outcome.
+
+Everything in this unit works on code bits. With the decisions ``x(b)`` of one sector, the code
+bit is ``c(b) = x(b) xor x(b-1)`` with ``x(-1) = 0``. Bit ``b`` counts from 0 at lane 0 of the
+clock that carries ``dec.tag.start``. The erasure flag of bit ``b`` is ``dec.erase`` of its lane.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Channel clock and synchronous active-low reset
+   * - ``cfg``
+     - in
+     - Zone banks and ``chan_rst``. The unit reads ``cfg.bank[tag.bank].fmt`` and copies
+       ``target``, ``sd`` and ``dec`` of that bank into the sector context.
+   * - ``gate``
+     - in
+     - Qualified read gate. Only ``start``, ``ignore``, ``ignore_result``, ``tag`` and ``seq``
+       are used.
+   * - ``dec``
+     - in
+     - Decisions ``x``, aligned samples ``y``, ``erase`` and ``tag``. ``valid`` is high while
+       the qualified read gate is high.
+   * - ``acq``
+     - out
+     - ``preamble``, ``sync`` and ``sector_end`` pulses to the gain and timing loops
+   * - ``frame``
+     - out
+     - Framed samples to the live soft detector (``ready`` must be 1 whenever ``valid`` is 1)
+   * - ``mgr``
+     - out/in
+     - ``crz_fmt_mgr_if.fmt``: slot requests and sector records
+   * - ``release_bank_valid``, ``release_bank``
+     - out
+     - One pulse per read sector when its zone bank is no longer needed
+
+Preamble detection
+------------------
+
+A bit ``b >= 1`` continues the preamble run when ``c(b) != c(b-1)`` and neither bit ``b`` nor
+bit ``b-1`` is erased. The run length is ``R(0) = 0`` and ``R(b) = R(b-1) + 1`` for a bit that
+continues the run, otherwise 0. With ``T = max(fmt.preamble_threshold, 1)``, the preamble is
+detected at the first bit ``P`` with ``P < 160`` and ``R(P) >= T``. Only one detection is made
+per sector, and no detection is made from bit 160 on.
+
+``acq.preamble`` is asserted for one clock, 3 clocks after the ``dec`` clock that carries bit
+``P``.
+
+Sync search
+-----------
+
+The distance of a mark ``M`` (``SYNC_MARK_A`` or ``SYNC_MARK_B``) at end position ``q`` compares
+code bit ``c(q-31+i)`` with ``M[31-i]`` for ``i = 0..31``, so that bit 31 of the mark is the
+earliest bit. Erased bits are left out. ``D(q)`` is the number of unerased bits that differ and
+``N(q)`` is the number of unerased bits. The mark matches at ``q`` when
+``D(q) <= fmt.sync_max_distance`` and ``N(q) >= fmt.sync_min_bits``. In each window, the first
+(smallest) matching position is taken, and a match at the last position of a window is accepted
+like any other.
+
+The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = fmt.sync_late``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Nominal end
+     - First position
+     - Last position
+   * - A, preamble detected
+     - ``EA = P - T + 191``
+     - ``max(EA - early, P + 32)``
+     - ``EA + late``
+   * - B, after a miss in window A
+     - ``EB = EA + 192``
+     - ``max(EB - early, EA + late + 1)``
+     - ``EB + late``
+   * - B, no preamble detected
+     - ``EB = 383``
+     - ``max(EB - early, 192)``
+     - ``EB + late``
+
+Mark A is searched only when the preamble was detected. When A matches, mark B is not searched.
+A window whose first position lies after its last position contains no position and ends without
+a match.
+
+Framing
+-------
+
+The framing position ``F`` is the sector bit that becomes frame bit 0. It is the first of the
+last 24 bits of mark B.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - ``F``
+   * - Mark A matched at ``qA``
+     - ``qA + 169``
+   * - Mark B matched at ``qB``
+     - ``qB - 23``
+   * - No match, ``tag.retry = RETRY_FORCE_SYNC``
+     - ``EB - 23``
+   * - No match, any other retry mode
+     - none: the sector reports ``SYNC_MISSED``
+
+``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
+end position, or, for a forced frame, the last position of window B. A sector with no match and
+no forced frame has no ``acq.sync``.
+
+When the framing is decided and bit ``F`` has arrived, the unit requests a sample slot and an LLR
+slot from the sector manager (``mgr.alloc_req``). If the manager refuses, no frame is sent and the
+sector reports ``OVERRUN``. Otherwise frame bit ``f`` (``0 <= f < FRAME_BITS``) is sector bit
+``F + f``, and frame clock ``k`` carries frame bits ``k*LANES`` to ``k*LANES + LANES - 1`` in
+lanes 0 to ``LANES - 1``. The frame clock ``k`` appears exactly ``FRAME_DELAY`` clocks after the
+``dec`` clock that carries sector bit ``F + k*LANES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``FRAME_DELAY``
+     - Frame clocks
+     - Valid lanes in the last clock
+   * - 8 lanes
+     - 48
+     - 4,843
+     - 2
+   * - 4 lanes
+     - 84
+     - 9,685
+     - 2
+
+``frame.first`` is high on the first frame clock and ``frame.last`` on the clock that holds the
+last sample. Lanes past the last sample carry ``y = 0`` and ``erase = 0``. ``frame.apriori`` is
+always 0. ``frame.llr_slot`` is the LLR slot granted by the manager, and ``frame.ctx`` holds the
+gate's ``seq``, the tag's ``zone`` and ``retry``, and ``target``, ``sd`` and ``dec`` of
+``cfg.bank[tag.bank]`` as they were in the clock of the slot request. ``llr_slot`` and ``ctx``
+are constant for the whole frame, and ``valid`` is high on every clock from ``first`` to
+``last``.
+
+Erasure ranges
+--------------
+
+The erasure ranges cover data bits only. Data bit ``d`` (0 to 38,689) is frame bit ``d + 24``. A
+run is a maximal group of consecutive erased data bits. The first 15 runs each get a range
+(``first`` and ``last`` data bit, both inclusive). Range 16 starts at the first bit of run 16 and
+ends at the last erased data bit of the sector, so it covers every later run and the unerased bits
+between them. The range count is 0 to 16. ``erased_bits`` is the number of erased data bits,
+saturated at 16,383. Ranges and the count are reported for a completed frame only.
+
+Records
+-------
+
+The unit sends one record per read gate to the manager, in the order of ``gate.start``. A gate
+with ``gate.ignore`` set gives a record at once (after the records of earlier gates), with the
+result ``gate.ignore_result``. Every other gate is paired with the next sector on ``dec``, and its
+record is sent when the sector is closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``result``
+     - ``captured``
+     - ``has_data``
+   * - Frame completed
+     - ``GOOD`` (the decoder decides)
+     - 1
+     - 1
+   * - Framed, manager refused the slots
+     - ``OVERRUN``
+     - 0
+     - 0
+   * - No match and no forced frame
+     - ``SYNC_MISSED``
+     - 0
+     - 0
+   * - Gate fell before the sector closed, no slots held
+     - ``GATE_ERROR``
+     - 0
+     - 0
+   * - Gate fell during the frame
+     - ``GATE_ERROR``
+     - 1
+     - 0
+   * - Ignored gate
+     - ``gate.ignore_result``
+     - 0
+     - 0
+
+Every record carries ``seq`` (``gate.seq`` at the gate's start) and ``zone`` (``gate.tag.zone``).
+A record with ``has_data`` also carries ``erased_bits``, the range count and the ranges. The
+record of a completed frame is sent after ``frame.last``.
+
+Sector end and early gate fall
+------------------------------
+
+A framed sector closes when sector bit ``F + FRAME_BITS - 1`` arrives, and a sector without a
+match closes when the last position of window B arrives. If ``dec.valid`` falls before that, the
+sector reports ``GATE_ERROR``. When this happens during the frame, the frame is cut short:
+``frame.last`` comes on the clock that holds the last received sample, and later lanes are zero.
+You must therefore expect a frame shorter than ``FRAME_BITS`` in a soft detector, and only for a
+sector whose record has ``captured = 1`` and ``has_data = 0``. Bits that arrive after a sector
+has closed are not used.
+
+``acq.sector_end`` is asserted for one clock per non-ignored gate, 3 clocks after the ``dec``
+clock that carries the closing bit, or 3 clocks after the last valid clock of a gate that fell
+early.
+
+``release_bank_valid`` is asserted for one clock, 1 clock after the last valid ``dec`` clock of
+every non-ignored gate, with ``release_bank`` equal to the ``tag.bank`` of that sector. Ignored
+gates take no bank and release none.
+
+Retry modes
+-----------
+
+The retry mode comes from ``tag.retry`` and travels in ``frame.ctx.retry``. Only
+``RETRY_FORCE_SYNC`` changes the behaviour of this unit. The unit asserts the ``acq`` pulses in
+every mode, and the loops decide what to do with them in ``RETRY_FROZEN``.
+
+Soft reset
+----------
+
+While ``cfg.chan_rst`` is high, the search and frame state is cleared, ``frame.valid`` and the
+``acq`` outputs are low, and no record or slot request is sent. A frame in progress stops without
+``frame.last``, because every receiver of the frame is in reset too. Every gate that has started
+and not yet been recorded is given the result ``ABORTED``, and these records are sent in gate
+order after ``chan_rst`` falls. No ``release_bank_valid`` pulse is given for a sector cut by the
+soft reset, so the control block must clear its bank use counts with the soft reset.
+
+Format-to-manager interface
+---------------------------
+
+``crz_fmt_mgr_if`` carries the slot requests and the records. Neither direction has
+backpressure: the manager must take every request and record in the clock it is offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``alloc_req``
+     - fmt to mgr
+     - One-clock request for a sample slot and an LLR slot
+   * - ``alloc_ack``
+     - mgr to fmt
+     - High exactly one clock after ``alloc_req``
+   * - ``alloc_ok``
+     - mgr to fmt
+     - With ``alloc_ack``: 1 when both slots are granted
+   * - ``alloc_llr_slot``
+     - mgr to fmt
+     - With ``alloc_ack``: the granted LLR slot
+   * - ``rec_valid``
+     - fmt to mgr
+     - One record in this clock
+   * - ``rec_seq``, ``rec_zone``
+     - fmt to mgr
+     - Sequence number and zone of the gate
+   * - ``rec_result``
+     - fmt to mgr
+     - ``crz_result_e`` as in the record table
+   * - ``rec_captured``
+     - fmt to mgr
+     - The record belongs to the oldest granted request that has no record yet
+   * - ``rec_has_data``
+     - fmt to mgr
+     - The frame completed and the sector is to be decoded
+   * - ``rec_erased_bits``
+     - fmt to mgr
+     - Erased data bits, saturated at 16,383
+   * - ``rec_range_count``
+     - fmt to mgr
+     - Number of valid erasure ranges, 0 to 16
+   * - ``rec_ranges``
+     - fmt to mgr
+     - ``ERASE_RANGES`` entries of ``crz_erase_range_t`` (entry 0 first)
+
+Frames are sent in the order of the granted requests, so the manager pairs each frame and each
+captured record with its grant by order alone.
