@@ -15,3 +15,4 @@ rtl/if/crz_col_wr_if.sv
 rtl/if/crz_desc_if.sv
 rtl/if/crz_status_if.sv
 rtl/if/crz_retain_if.sv
+rtl/if/crz_fmt_mgr_if.sv
