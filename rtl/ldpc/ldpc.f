@@ -1,0 +1,1 @@
+rtl/ldpc/crz_ldpc_code_pkg.sv
