@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to the mutant table.
+
+Lines are drawn with shuf from the units' RTL, half from control logic and half from datapath
+logic, and each line gets the first operator of a fixed list that applies to it. Rows already
+in the table are kept; a new draw only adds rows.
+"""
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
+
+# Unit directories, and the test that each unit's faults run against
+UNIT_TESTS = {
+    "control": "dv/unit/control_",
+    "write": "dv/unit/write_path",
+    "modcode": "dv/unit/mod_",
+    "frontend": "dv/unit/fe_",
+    "equalizer": "dv/unit/eq_",
+    "fdts": "dv/unit/fdts_",
+    "loops": "dv/unit/loop_",
+    "soft": "dv/unit/sd_",
+    "format": "dv/unit/fmt_",
+    "manager": "dv/unit/mgr_",
+    "ldpc": "dv/unit/ldpc_",
+    "output": "dv/unit/out_",
+    "top": "dv/unit/gate_",
+}
+
+CONTROL_HINT = re.compile(
+    r"\b(state|valid|ready|start|last|first|busy|count|slot|req|ack|done|stop|gate|"
+    r"enable|pending|active|free|abort|index|ptr|seq)\w*\b")
+
+# Fixed operator list, tried in order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"<=(?=\s*[^=])", None),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r">=", ">"),
+    (r"\+ 1'b1", "+ 1'b0"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"\^", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+
+def candidate_lines(path):
+    lines = path.read_text().splitlines()
+    result = []
+    in_checker = "checker" in path.name
+    for number, text in enumerate(lines, start=1):
+        stripped = text.strip()
+        if in_checker or not stripped or stripped.startswith("//"):
+            continue
+        if re.match(r"^(module|endmodule|import|localparam|parameter|typedef|logic|input|output|"
+                    r"genvar|end|begin|else\s*begin|default|case|endcase|\)|\(|`)", stripped):
+            continue
+        if not re.search(r"(assign|<=|=|if \(|\?)", stripped):
+            continue
+        result.append((number, text))
+    return result
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        if replacement is None:
+            continue
+        match = re.search(pattern, code)
+        if match:
+            new_code = code[:match.start()] + replacement + code[match.end():]
+            return new_code + (("//" + comment) if comment else "")
+    return None
+
+
+def shuffled(items, seed):
+    data = "\n".join(items) + "\n"
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
+                            capture_output=True).stdout
+    pathlib.Path("/tmp/crz_shuf_source").write_bytes(source)
+    out = subprocess.run(["shuf", "--random-source=/tmp/crz_shuf_source"], input=data,
+                         capture_output=True, text=True, check=True).stdout
+    return [l for l in out.splitlines() if l]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=2026)
+    opts = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        with open(TABLE) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(r["file"], r["line"]) for r in rows}
+
+    pools = {"control": [], "data": []}
+    for unit in UNIT_TESTS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            rel = str(path.relative_to(ROOT))
+            for number, text in candidate_lines(path):
+                if (rel, str(number)) in taken or mutate(text) is None:
+                    continue
+                kind = "control" if CONTROL_HINT.search(text) else "data"
+                pools[kind].append(f"{unit}\t{rel}\t{number}")
+
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        for entry in shuffled(pools[kind], opts.seed)[: opts.count // 2]:
+            unit, rel, number = entry.split("\t")
+            old = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "class": kind, "file": rel,
+                         "line": number, "old": old.strip(), "new": mutate(old).strip(),
+                         "test": UNIT_TESTS[unit]})
+            next_id += 1
+
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"mutant table: {len(rows)} rows")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Apply each planted fault to a copy of the tree and run its test against it."""
+import concurrent.futures
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+WORK = ROOT / "build" / "mutants"
+TIMEOUT = 1200
+
+
+def read_rows(name):
+    path = HERE / name
+    if not path.exists():
+        return []
+    with open(path) as handle:
+        lines = [l for l in handle if not l.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv", "sw"):
+        if (ROOT / part).exists():
+            shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("build"))
+
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    try:
+        result = subprocess.run(["python3", "dv/bin/run_tests.py", row["test"]], cwd=copy,
+                                capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock time-out"
+    output = result.stdout
+    if "(build," in output:
+        return row, "does not build"
+    if "no tests found" in output:
+        return row, "no test"
+    if result.returncode != 0 and "FAIL" in output:
+        return row, "killed"
+    return row, "survived"
+
+
+def main():
+    rows = read_rows("mutants.tsv")
+    active = {l.split("#", 1)[0].strip() for l in (HERE / "active_units.txt").read_text().splitlines()}
+    active.discard("")
+    waived = {r["id"]: r["reason"] for r in read_rows("waivers.tsv")}
+    selected = [r for r in rows if r["unit"] in active]
+    print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI", flush=True)
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
+        for row, outcome in pool.map(run_one, selected):
+            ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+            note = f" (waived: {waived[row['id']]})" if outcome == "survived" and ok else ""
+            print(f"{row['id']} {row['unit']:9s} {row['file']}:{row['line']} {outcome}{note}",
+                  flush=True)
+            if ok:
+                passed += 1
+            else:
+                failed += 1
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

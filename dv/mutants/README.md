@@ -1,0 +1,12 @@
+# Planted faults
+
+Every row of `mutants.tsv` is a deliberate test bug: a one-line change to the RTL that a test
+must catch. `draw.py` drew the lines with `shuf` across the units, half from control logic and
+half from datapath logic, and took each fault from its fixed operator list. The table was
+committed before any run. A row leaves it only if it does not build or its line is gone, and a
+later draw only adds rows.
+
+`run_mutants.py` applies each row of a unit listed in `active_units.txt` (units whose own tests
+pass) to a copy of the tree and runs the row's test there. A row passes when the test fails on
+the mutant. A build error or a wall-clock time-out is not a kill; the testbench's own cycle
+watchdog is. `waivers.tsv` holds at most two surviving rows, each with its reason.
