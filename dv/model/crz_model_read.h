@@ -92,6 +92,69 @@ void crz_model_ideal_samples(const uint8_t *x, int count, const int8_t g[CRZ_TAR
 int crz_model_clamp(int value, int low, int high);
 int crz_model_sat_llr(int value);
 
+/* NP-SOVA soft detector (read_sova.c) */
+
+#define CRZ_SD_PATTERNS 8
+#define CRZ_SD_PAYLOAD 128
+#define CRZ_SD_WARMUP 24
+#define CRZ_SD_TAIL 24
+#define CRZ_SD_SPAN (CRZ_SD_WARMUP + CRZ_SD_PAYLOAD + CRZ_SD_TAIL)
+#define CRZ_SD_WINDOWS 303
+#define CRZ_SD_PARAM_BYTES 36
+
+typedef struct {
+  int8_t taps[2];  /* q0, q1: signed, 7 fraction bits */
+  uint8_t weight;
+  uint8_t bias;
+} crz_sd_np_entry;
+
+typedef struct {
+  int8_t g[CRZ_TARGET_TAPS];  /* ctx.target.g, g[0] applies to a(k) */
+  crz_sd_np_entry np[CRZ_SD_PATTERNS];
+  uint8_t llr_shift;
+} crz_sd_param;
+
+/*
+ * Byte image of crz_sd_param for DPI (CRZ_SD_PARAM_BYTES bytes): g[0], g[1], g[2], then for
+ * pattern p = 0..7 the four bytes taps[0], taps[1], weight, bias, then llr_shift.
+ */
+void crz_model_sd_param_unpack(const uint8_t image[CRZ_SD_PARAM_BYTES], crz_sd_param *param);
+
+/* Window w (0..302): length N (176, or 82 for the last) and payload P (128, or 34). */
+int crz_model_sova_window_length(int window);
+int crz_model_sova_window_payload(int window);
+
+/*
+ * Branch metric bm of local position t and five-bit branch 16 x(t) + 8 x(t-1) + 4 x(t-2) +
+ * 2 x(t-3) + x(t-4), known-bit forcing included. y, erase and apriori are the window's own
+ * samples (index t); apriori is 0 on the live pass.
+ */
+int crz_model_sova_branch_metric(int window, int t, int branch, const int8_t *y, const uint8_t *erase,
+                                 const int8_t *apriori, const crz_sd_param *param);
+
+/*
+ * One window from its own N samples. llr receives the P payload LLRs (data bits 128w on);
+ * decision (may be 0) receives the decided code bits of the same positions. apriori is 0 on
+ * the live pass; otherwise it is read at data positions only.
+ */
+void crz_model_sova_window(int window, const int8_t *y, const uint8_t *erase, const int8_t *apriori,
+                           const crz_sd_param *param, int8_t *llr, uint8_t *decision);
+
+/*
+ * Whole sector from the frame (frame sample f is index f, data bit 0 is frame sample 24).
+ * apriori is indexed by frame sample and is 0 for the live pass.
+ */
+void crz_model_sova_sector(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
+                           const int8_t *apriori, const crz_sd_param *param, int8_t llr[CRZ_DATA_BITS]);
+
+/* DPI forms of the two entry points above, with the parameter byte image; replay = 0 ignores apriori. */
+void crz_model_sova_sector_image(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
+                                 const int8_t apriori[CRZ_FRAME_BITS], int replay,
+                                 const uint8_t image[CRZ_SD_PARAM_BYTES], int8_t llr[CRZ_DATA_BITS]);
+void crz_model_sova_window_image(int window, const int8_t y[CRZ_SD_SPAN], const uint8_t erase[CRZ_SD_SPAN],
+                                 const int8_t apriori[CRZ_SD_SPAN], int replay,
+                                 const uint8_t image[CRZ_SD_PARAM_BYTES], int8_t llr[CRZ_SD_PAYLOAD]);
+
 /* Read output (read_output.c) */
 
 /* Standard reflected CRC-32 (0x04C11DB7, init and final xor 0xFFFFFFFF). */

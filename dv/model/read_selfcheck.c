@@ -6,6 +6,14 @@
 
 #include "crz_model_read.h"
 
+static uint32_t next_random(uint32_t *state)
+{
+  *state ^= *state << 13;
+  *state ^= *state >> 17;
+  *state ^= *state << 5;
+  return *state;
+}
+
 static int check_position_map(void)
 {
   int32_t *owner;
@@ -86,6 +94,100 @@ static int check_crc(void)
   return failures;
 }
 
+static void ideal_frame(uint32_t *random, const int8_t g[CRZ_TARGET_TAPS], uint8_t *c, int8_t *frame)
+{
+  uint8_t *data;
+  uint8_t *x;
+  int8_t *y;
+  int k;
+
+  data = (uint8_t *)malloc(CRZ_DATA_BITS);
+  x = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  y = (int8_t *)malloc(CRZ_SECTOR_BITS);
+  for (k = 0; k < CRZ_DATA_BITS; k++)
+    data[k] = (uint8_t)(next_random(random) & 1u);
+  crz_model_sector_code_bits(data, c);
+  crz_model_precode(c, CRZ_SECTOR_BITS, x);
+  crz_model_ideal_samples(x, CRZ_SECTOR_BITS, g, y);
+  memcpy(frame, y + CRZ_FRAME_OFFSET, CRZ_FRAME_BITS);
+  free(data);
+  free(x);
+  free(y);
+}
+
+static int check_sova_ideal(int seed)
+{
+  static const int8_t targets[3][CRZ_TARGET_TAPS] = {{2, 3, 1}, {3, 1, -2}, {1, 2, 1}};
+  uint32_t random = 0x9E3779B9u ^ (uint32_t)seed;
+  crz_sd_param param;
+  uint8_t *c;
+  uint8_t *x;
+  uint8_t *erase;
+  int8_t *frame;
+  int8_t *llr;
+  int failures = 0;
+  int target;
+  int p;
+  int k;
+
+  c = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  x = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  erase = (uint8_t *)calloc(CRZ_FRAME_BITS, 1);
+  frame = (int8_t *)malloc(CRZ_FRAME_BITS);
+  llr = (int8_t *)malloc(CRZ_DATA_BITS);
+
+  /* compare the known mark B tail with the precoder */
+  crz_model_sector_code_bits(erase, c);
+  crz_model_precode(c, CRZ_SECTOR_BITS, x);
+  for (k = 0; k < CRZ_FRAME_LEAD; k++)
+    if (x[CRZ_FRAME_OFFSET + k] != ((0xADFD9Cu >> (23 - k)) & 1u))
+      failures++;
+  printf("read model: mark B tail NRZ %s\n", failures ? "FAILED" : "ok");
+
+  for (target = 0; target < 3; target++) {
+    int wrong = 0;
+    int erased_wrong = 0;
+
+    /* noiseless sector on a plain predictor */
+    memset(&param, 0, sizeof(param));
+    memcpy(param.g, targets[target], sizeof(param.g));
+    for (p = 0; p < CRZ_SD_PATTERNS; p++) {
+      param.np[p].taps[0] = (int8_t)((int)(next_random(&random) % 61) - 30);
+      param.np[p].taps[1] = (int8_t)((int)(next_random(&random) % 31) - 15);
+      param.np[p].weight = (uint8_t)(64 + next_random(&random) % 128);
+      param.np[p].bias = 10;
+    }
+    param.llr_shift = (uint8_t)(2 + target);
+    ideal_frame(&random, param.g, c, frame);
+
+    /* erase a 128-bit span in the data */
+    memset(erase, 0, CRZ_FRAME_BITS);
+    for (k = 0; k < 128; k++)
+      erase[CRZ_FRAME_LEAD + 5000 + k] = 1;
+
+    crz_model_sova_sector(frame, erase, 0, &param, llr);
+    for (k = 0; k < CRZ_DATA_BITS; k++) {
+      int code = c[CRZ_DATA_OFFSET + k];
+      if (erase[CRZ_FRAME_LEAD + k]) {
+        if (llr[k] != 0)
+          erased_wrong++;
+      } else if ((code == 0 && llr[k] <= 0) || (code == 1 && llr[k] >= 0)) {
+        wrong++;
+      }
+    }
+    printf("read model: SOVA ideal target [%d %d %d]: %d sign errors, %d nonzero erased LLRs\n",
+           param.g[0], param.g[1], param.g[2], wrong, erased_wrong);
+    failures += wrong + erased_wrong;
+  }
+
+  free(c);
+  free(x);
+  free(erase);
+  free(frame);
+  free(llr);
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -93,6 +195,7 @@ int crz_model_read_selfcheck(int seed)
   printf("read model: self-check, seed %d\n", seed);
   failures += check_position_map();
   failures += check_crc();
+  failures += check_sova_ideal(seed);
   printf("read model: %d failures\n", failures);
   return failures;
 }

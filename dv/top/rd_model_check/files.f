@@ -1,5 +1,6 @@
 dv/model/read_layout.c
 dv/model/read_output.c
+dv/model/read_sova.c
 dv/model/read_selfcheck.c
 dv/top/rd_model_check/rd_model_check_tb.sv
 --top-module rd_model_check_tb
