@@ -248,14 +248,21 @@ double crz_chan_analog_ptr(const crz_chan *chan, double t)
     if (k >= 0 && k < chan->track_bits) {
       position += chan->precomp[k] / 32.0 + chan->shift[k];
     }
-    if (transition_at(chan, k - 1))
-      position -= p->nlts1;
-    else if (transition_at(chan, k - 2))
-      position -= p->nlts2;
+    if (p->nlts1 != 0.0 || p->nlts2 != 0.0) {
+      if (transition_at(chan, k - 1))
+        position -= p->nlts1;
+      else if (transition_at(chan, k - 2))
+        position -= p->nlts2;
+    }
 
     /* partial erasure of close neighbours, and media defects */
-    neighbours = transition_at(chan, k - 1) + transition_at(chan, k + 1);
-    amplitude = pow(1.0 - p->partial_erasure, neighbours) * defect_gain(chan, k);
+    amplitude = 1.0;
+    if (p->partial_erasure != 0.0) {
+      neighbours = transition_at(chan, k - 1) + transition_at(chan, k + 1);
+      amplitude = pow(1.0 - p->partial_erasure, neighbours);
+    }
+    if (chan->defects)
+      amplitude *= defect_gain(chan, k);
 
     z += sign * amplitude *
          step_response(chan, t - position,

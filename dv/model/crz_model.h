@@ -120,6 +120,42 @@ double crz_chan_analog(int h, double position);
 double crz_chan_noise(int h);
 double crz_chan_pw50(int h);
 
+/* Floating-point read channel (chan_float.c) */
+
+typedef struct {
+  crz_chan_param channel; /* medium and noise; the AFE is ideal */
+  int target[3];          /* integer target g0, g1, g2; all zero picks the best */
+  int eq_taps;            /* least-squares FIR length */
+  int noise_predictive;   /* 1: data-dependent 2-tap noise prediction, 0: plain Viterbi */
+  long train_bits;        /* bits used to train the equalizer and predictors */
+  long bits;              /* bits counted for the error rate */
+  uint64_t seed;
+} crz_float_cfg;
+
+typedef struct {
+  long bits;
+  long errors_c;     /* code-bit errors, c(k) = x(k) xor x(k-1) */
+  long errors_x;     /* NRZ bit errors */
+  double ber;        /* errors_c / bits */
+  int target[3];
+  int eq_delay;
+  double eq[32];
+  double mse;        /* equalized error power, target units */
+  double snr_eq_db;  /* target energy over equalized error */
+} crz_float_result;
+
+void crz_float_default(crz_float_cfg *cfg);
+int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result);
+
+/* Detector code-bit error rate at an SNR and user density, with the best target */
+double crz_float_ber(double snr_db, double user_density, int bits, int seed);
+
+/* SNR (1 dB steps, log-linear interpolation) at which the code-bit error rate falls to target */
+double crz_float_snr_for_ber(double target_ber, double user_density, int bits, int seed);
+
+/* Floating-point model checks; prints progress and returns the failure count */
+int crz_float_check(int seed);
+
 /* Channel checks (chan_check.c); each prints its progress and returns the failure count */
 int crz_chan_check_snr(int seed);
 int crz_chan_check_afe(int seed);

@@ -64,4 +64,19 @@ package crz_tb_dpi_pkg;
   import "DPI-C" function int crz_chan_check_afe(input int seed);
   import "DPI-C" function int crz_chan_check_medium(input int seed);
 
+  // Floating-point channel
+  import "DPI-C" function real crz_float_ber(
+    input real snr_db,
+    input real user_density,
+    input int  bits,
+    input int  seed
+  );
+  import "DPI-C" function real crz_float_snr_for_ber(
+    input real target_ber,
+    input real user_density,
+    input int  bits,
+    input int  seed
+  );
+  import "DPI-C" function int crz_float_check(input int seed);
+
 endpackage
