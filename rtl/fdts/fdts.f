@@ -1,0 +1,4 @@
+rtl/fdts/crz_fdts_const.sv
+rtl/fdts/crz_fdts_lane.sv
+rtl/fdts/crz_fdts.sv
+rtl/fdts/crz_fdts_checker.sv

@@ -1,0 +1,170 @@
+// FDTS/DF detector
+
+module crz_fdts
+  import crz_pkg::*;
+#(
+    parameter int unsigned LANES = 8
+) (
+    input logic               clk,
+    input logic               rst_n,
+          crz_cfg_if.unit     cfg,
+          crz_sample_if.dst   eq,
+          crz_decision_if.src dec
+);
+
+  localparam int unsigned PROD_W = 12;
+  localparam int unsigned K_W = 14;
+
+  typedef logic [TARGET_TAPS-1:0][PROD_W-1:0] sample_products_t;
+
+  logic flush;
+
+  logic signed [EQ_W-1:0] sample_in[LANES];
+  logic signed [PROD_W-1:0] tap_in[TARGET_TAPS];
+  crz_target_t target_in;
+
+  sample_products_t [LANES-1:0] product_s1;
+  sample_products_t [LANES-1:0] product_s2;
+  logic [LANES-1:0][EQ_W-1:0] sample_s1;
+  logic [LANES-1:0][EQ_W-1:0] sample_s2;
+  logic [LANES-1:0][EQ_W-1:0] sample_s3;
+  logic [LANES-1:0] erase_s1;
+  logic [LANES-1:0] erase_s2;
+  logic [LANES-1:0] erase_s3;
+  crz_tag_t tag_s1;
+  crz_tag_t tag_s2;
+  crz_tag_t tag_s3;
+  logic valid_s1;
+  logic valid_s2;
+  logic valid_s3;
+
+  logic [3:0][15:0][K_W-1:0] threshold;
+  logic [LANES-1:0][3:0] hypothesis;
+  logic [LANES-1:0][3:0] hypothesis_s3;
+  logic [LANES-1:0] decision;
+
+  logic valid_out;
+  logic [LANES-1:0] x_out;
+  logic [LANES-1:0][EQ_W-1:0] y_out;
+  logic [LANES-1:0] erase_out;
+  crz_tag_t tag_out;
+
+  assign flush = !rst_n || cfg.chan_rst;
+
+  // Zero samples outside the gate
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      sample_in[i] = eq.valid ? $signed(eq.data[i]) : '0;
+    end
+  end
+
+  // Select this clock's target
+  assign target_in = cfg.bank[eq.tag.bank].target;
+
+  always_comb begin
+    for (int m = 0; m < TARGET_TAPS; m++) begin
+      tap_in[m] = PROD_W'($signed(target_in.g[m]));
+    end
+  end
+
+  // Multiply each sample by the three taps
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      for (int m = 0; m < TARGET_TAPS; m++) begin
+        logic signed [PROD_W-1:0] wide_sample;
+        wide_sample = PROD_W'(sample_in[i]);
+        product_s1[i][m] <= tap_in[m] * wide_sample;
+      end
+      sample_s1[i] <= sample_in[i];
+    end
+    erase_s1 <= eq.erase & {LANES{eq.valid}};
+    tag_s1   <= eq.tag;
+  end
+
+  // Thresholds follow the target two clocks behind
+  crz_fdts_const #(
+      .K_W(K_W)
+  ) u_const (
+      .clk      (clk),
+      .target   (target_in),
+      .threshold(threshold)
+  );
+
+  // Hold one clock for the look-ahead samples
+  always_ff @(posedge clk) begin
+    product_s2 <= product_s1;
+    sample_s2  <= sample_s1;
+    erase_s2   <= erase_s1;
+    tag_s2     <= tag_s1;
+  end
+
+  // Evaluate the four feedback hypotheses per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [2:0][2:0][PROD_W-1:0] window;
+
+    for (genvar t = 0; t < 3; t++) begin : g_window
+      if (lane + t < LANES) begin : g_this_clock
+        assign window[t] = product_s2[lane+t];
+      end else begin : g_next_clock
+        assign window[t] = product_s1[lane+t-LANES];
+      end
+    end
+
+    crz_fdts_lane #(
+        .PROD_W(PROD_W),
+        .K_W   (K_W)
+    ) u_lane (
+        .product   (window),
+        .threshold (threshold),
+        .hypothesis(hypothesis[lane])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    hypothesis_s3 <= hypothesis;
+    sample_s3     <= sample_s2;
+    erase_s3      <= erase_s2;
+    tag_s3        <= tag_s2;
+  end
+
+  // Resolve the feedback across the lanes
+  always_comb begin
+    logic [1:0] history;
+    history = (valid_s3 && tag_s3.start) ? 2'b00 : {x_out[LANES-1], x_out[LANES-2]};
+    for (int i = 0; i < LANES; i++) begin
+      decision[i] = hypothesis_s3[i][history];
+      history = {decision[i], history[1]};
+    end
+  end
+
+  // Pipeline valid bits
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      valid_s1  <= 1'b0;
+      valid_s2  <= 1'b0;
+      valid_s3  <= 1'b0;
+      valid_out <= 1'b0;
+      x_out     <= '0;
+    end else begin
+      valid_s1  <= eq.valid;
+      valid_s2  <= valid_s1;
+      valid_s3  <= valid_s2;
+      valid_out <= valid_s3;
+      x_out     <= valid_s3 ? decision : '0;
+    end
+  end
+
+  // Register the aligned sample copies
+  always_ff @(posedge clk) begin
+    y_out     <= sample_s3;
+    erase_out <= erase_s3;
+    tag_out   <= tag_s3;
+  end
+
+  assign dec.valid = valid_out;
+  assign dec.x     = x_out;
+  assign dec.y     = y_out;
+  assign dec.erase = erase_out;
+  assign dec.tag   = tag_out;
+
+endmodule

@@ -1,0 +1,132 @@
+// FDTS decision checker
+
+module crz_fdts_checker
+  import crz_pkg::*;
+#(
+    parameter int unsigned LANES = 8
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              chan_rst,
+    input crz_target_t                       target,
+    input logic                              eq_valid,
+    input logic        [LANES-1:0][EQ_W-1:0] eq_data,
+    input logic                              dec_valid,
+    input logic        [LANES-1:0]           dec_x,
+    input logic                              dec_start
+);
+
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned DIST_W = 21;
+
+  logic flush;
+  logic [LANES-1:0][EQ_W-1:0] sample_history[LATENCY];
+  crz_target_t target_history[LATENCY];
+  logic [LANES-1:0] previous_x;
+  logic [LANES-1:0] expected;
+  logic armed;
+
+  // Decide one root bit by comparing all eight path metrics
+  function automatic logic brute_force(input logic signed [EQ_W-1:0] r0,
+                                       input logic signed [EQ_W-1:0] r1,
+                                       input logic signed [EQ_W-1:0] r2, input crz_target_t g,
+                                       input logic older, input logic oldest);
+    logic [DIST_W-1:0] best_one;
+    logic [DIST_W-1:0] best_zero;
+    logic signed [5:0] g0;
+    logic signed [5:0] g1;
+    logic signed [5:0] g2;
+    best_one = '1;
+    best_zero = '1;
+    g0 = 6'($signed(g.g[0]));
+    g1 = 6'($signed(g.g[1]));
+    g2 = 6'($signed(g.g[2]));
+    for (int p = 0; p < 8; p++) begin
+      logic signed [5:0] a[5];
+      logic signed [5:0] level[3];
+      logic signed [10:0] miss[3];
+      logic [DIST_W-1:0] distance;
+      a[0] = oldest ? 6'sd1 : -6'sd1;
+      a[1] = older ? 6'sd1 : -6'sd1;
+      a[2] = p[2] ? 6'sd1 : -6'sd1;
+      a[3] = p[1] ? 6'sd1 : -6'sd1;
+      a[4] = p[0] ? 6'sd1 : -6'sd1;
+      distance = '0;
+      for (int t = 0; t < 3; t++) begin
+        level[t] = g0 * a[t+2] + g1 * a[t+1] + g2 * a[t];
+      end
+      miss[0] = 11'(r0) - 11'(level[0]) * 11'sd16;
+      miss[1] = 11'(r1) - 11'(level[1]) * 11'sd16;
+      miss[2] = 11'(r2) - 11'(level[2]) * 11'sd16;
+      for (int t = 0; t < 3; t++) begin
+        logic signed [DIST_W-1:0] wide;
+        wide = DIST_W'(miss[t]);
+        distance = distance + DIST_W'(wide * wide);
+      end
+      if (p[2]) begin
+        if (distance < best_one) best_one = distance;
+      end else begin
+        if (distance < best_zero) best_zero = distance;
+      end
+    end
+    return best_one <= best_zero;
+  endfunction
+
+  assign flush = !rst_n || chan_rst;
+
+  // Keep the samples and targets of the last four clocks
+  always_ff @(posedge clk) begin
+    sample_history[0] <= eq_valid ? eq_data : '0;
+    target_history[0] <= target;
+    for (int n = 1; n < LATENCY; n++) begin
+      sample_history[n] <= sample_history[n-1];
+      target_history[n] <= target_history[n-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) previous_x <= '0;
+    else previous_x <= dec_x;
+  end
+
+  // Recompute every decision from the unit's own feedback
+  always_comb begin
+    logic [1:0] history;
+    history = (dec_valid && dec_start) ? 2'b00 : {previous_x[LANES-1], previous_x[LANES-2]};
+    for (int i = 0; i < LANES; i++) begin
+      logic signed [EQ_W-1:0] r[3];
+      for (int t = 0; t < 3; t++) begin
+        if (i + t < LANES) r[t] = $signed(sample_history[LATENCY-1][i+t]);
+        else r[t] = $signed(sample_history[LATENCY-2][i+t-LANES]);
+      end
+      expected[i] =
+          brute_force(r[0], r[1], r[2], target_history[LATENCY-1], history[1], history[0]);
+      history = {dec_x[i], history[1]};
+    end
+  end
+
+  assign armed = dec_valid && !flush;
+
+  // Decision equals the maximum-metric path
+  assert property (@(posedge clk) !armed || dec_x == expected);
+
+  // Outputs stay quiet between sectors
+  assert property (@(posedge clk) flush || dec_valid || dec_x == '0);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind crz_fdts crz_fdts_checker #(
+    .LANES(LANES)
+) u_fdts_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .chan_rst (cfg.chan_rst),
+    .target   (cfg.bank[eq.tag.bank].target),
+    .eq_valid (eq.valid),
+    .eq_data  (eq.data),
+    .dec_valid(dec.valid),
+    .dec_x    (dec.x),
+    .dec_start(dec.tag.start)
+);
+`endif

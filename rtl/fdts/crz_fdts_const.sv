@@ -1,0 +1,68 @@
+// FDTS plane thresholds
+
+module crz_fdts_const
+  import crz_pkg::*;
+#(
+    parameter int unsigned K_W = 14
+) (
+    input  logic                             clk,
+    input  crz_target_t                      target,
+    output logic        [3:0][15:0][K_W-1:0] threshold
+);
+
+  localparam int unsigned SQUARE_W = 10;
+  localparam int unsigned ENERGY_W = 12;
+
+  logic signed [SQUARE_W-1:0] g0;
+  logic signed [SQUARE_W-1:0] g1;
+  logic signed [SQUARE_W-1:0] g2;
+  logic signed [SQUARE_W-1:0] level[4];
+  logic [SQUARE_W-1:0] square[4];
+  logic [ENERGY_W-1:0] energy[4][8];
+
+  // Pick the square of one level from its three symbol signs
+  function automatic int unsigned square_index(input logic first, input logic second,
+                                               input logic third);
+    return {30'd0, first != second, first != third};
+  endfunction
+
+  assign g0 = SQUARE_W'($signed(target.g[0]));
+  assign g1 = SQUARE_W'($signed(target.g[1]));
+  assign g2 = SQUARE_W'($signed(target.g[2]));
+
+  // Form the four level magnitudes
+  assign level[0] = g0 + g1 + g2;
+  assign level[1] = g0 + g1 - g2;
+  assign level[2] = g0 - g1 + g2;
+  assign level[3] = g0 - g1 - g2;
+
+  // Square them
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < 4; q++) begin
+      square[q] <= level[q] * level[q];
+    end
+  end
+
+  // Sum path energies for every feedback pair
+  always_comb begin
+    for (int h = 0; h < 4; h++) begin
+      for (int p = 0; p < 8; p++) begin
+        energy[h][p] = ENERGY_W'(square[square_index(p[2], h[1], h[0])]) +
+            ENERGY_W'(square[square_index(p[1], p[2], h[1])]) +
+            ENERGY_W'(square[square_index(p[0], p[1], p[2])]);
+      end
+    end
+  end
+
+  // Take four times the energy difference of each root-differing pair
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 4; h++) begin
+      for (int plane = 0; plane < 16; plane++) begin
+        logic signed [K_W-1:0] difference;
+        difference = $signed({2'b00, energy[h][4+plane/4]}) - $signed({2'b00, energy[h][plane%4]});
+        threshold[h][plane] <= difference <<< 2;
+      end
+    end
+  end
+
+endmodule
