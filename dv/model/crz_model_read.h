@@ -155,6 +155,105 @@ void crz_model_sova_window_image(int window, const int8_t y[CRZ_SD_SPAN], const 
                                  const int8_t apriori[CRZ_SD_SPAN], int replay,
                                  const uint8_t image[CRZ_SD_PARAM_BYTES], int8_t llr[CRZ_SD_PAYLOAD]);
 
+/* Live read path: front end, equalizer, FDTS and loops, clock by clock (read_live.c) */
+
+#define CRZ_MAX_LANES 8
+#define CRZ_EQ_TAPS 10
+#define CRZ_RETRY_FROZEN 3
+#define CRZ_LIVE_BANK_WORDS 21
+#define CRZ_LIVE_OUT_WORDS 104
+
+typedef struct {
+  uint8_t start;
+  uint8_t bank;
+  uint8_t zone;
+  uint8_t retry;
+} crz_live_tag;
+
+/* One clock of a sample or decision stream; x is used on the decision stream only */
+typedef struct {
+  uint8_t valid;
+  int16_t data[CRZ_MAX_LANES];
+  uint8_t erase[CRZ_MAX_LANES];
+  uint8_t x[CRZ_MAX_LANES];
+  crz_live_tag tag;
+} crz_live_lanes;
+
+/* The zone fields that the live units read (crz_fe_param_t, eq.taps, target, defaults) */
+typedef struct {
+  uint8_t dc_shift;
+  int8_t asym_coef;
+  uint8_t ta_threshold;
+  uint8_t dropout_threshold;
+  uint8_t dropout_length;
+  uint8_t guard_bits;
+  int16_t eq_taps[CRZ_EQ_TAPS];
+  int8_t target[CRZ_TARGET_TAPS];
+  uint8_t gain_default;
+  int32_t freq_default;
+} crz_live_bank;
+
+typedef struct {
+  crz_live_bank bank[2];
+  uint8_t dc_freeze;
+  uint8_t chan_rst;
+} crz_live_cfg;
+
+typedef struct {
+  uint8_t rst_n;
+  uint8_t valid;
+  int8_t adc[CRZ_MAX_LANES];
+  uint8_t erase[CRZ_MAX_LANES];
+  crz_live_tag tag;
+} crz_live_input;
+
+typedef struct {
+  crz_live_lanes fe;
+  crz_live_lanes eq;
+  crz_live_lanes dec;
+  uint8_t ta_flag;
+  uint8_t ta_event;
+  uint8_t dropout_event;
+  int8_t dc_offset;
+  uint8_t gain_code;
+  uint8_t phase_code;
+  int32_t freq;
+  int16_t taps[CRZ_EQ_TAPS];
+} crz_live_output;
+
+typedef struct crz_live crz_live;
+
+/* Front-end latency in clocks: 9 at 8 lanes, 15 at 4 lanes. */
+int crz_model_fe_latency(int lanes);
+
+/*
+ * The live model holds the state of the front end, equalizer, FDTS and loop units. Each call
+ * of crz_live_step is one clock: it takes that clock's ADC port inputs (adc qualified by
+ * valid, with the tag of the gate) and the configuration in force, and returns what the units
+ * drive in the same clock (fe, eq and dec streams, dc_offset and the loop codes). rst_n low or
+ * chan_rst high clears the state.
+ */
+crz_live *crz_live_new(int lanes);
+void crz_live_free(crz_live *live);
+void crz_live_reset(crz_live *live);
+void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input *in, crz_live_output *out);
+
+/*
+ * DPI form. A bank image holds, in order: dc_shift, asym_coef, ta_threshold,
+ * dropout_threshold, dropout_length, guard_bits, eq taps t0..t9, target g0..g2, gain_default,
+ * freq_default. tag is start, bank, zone, retry. result holds three streams of 29 words (fe at
+ * 0, eq at 29, dec at 58: valid, data[8], erase[8], x[8], tag start, bank, zone, retry), then
+ * ta_flag (87), ta_event, dropout_event, dc_offset, gain_code, phase_code, freq (93) and the
+ * equalizer taps t0..t9 (94..103).
+ */
+int crz_live_open(int lanes);
+void crz_live_close(int h);
+void crz_live_bank_unpack(const int32_t image[CRZ_LIVE_BANK_WORDS], crz_live_bank *bank);
+int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS]);
+int crz_live_clock(int h, int rst_n, int chan_rst, int dc_freeze, int valid, const int32_t tag[4],
+                   const int8_t adc[CRZ_MAX_LANES], const uint8_t erase[CRZ_MAX_LANES],
+                   int32_t result[CRZ_LIVE_OUT_WORDS]);
+
 /* Read output (read_output.c) */
 
 /* Standard reflected CRC-32 (0x04C11DB7, init and final xor 0xFFFFFFFF). */

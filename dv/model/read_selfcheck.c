@@ -188,6 +188,98 @@ static int check_sova_ideal(int seed)
   return failures;
 }
 
+static int check_live_ideal(int seed, int lanes, int dc)
+{
+  static const int8_t target[CRZ_TARGET_TAPS] = {2, 3, 1};
+  uint32_t random = 0x85EBCA6Bu ^ (uint32_t)seed;
+  crz_live_cfg cfg;
+  crz_live_input in;
+  crz_live_output out;
+  crz_live *live;
+  uint8_t *data;
+  uint8_t *c;
+  uint8_t *x;
+  int8_t *y;
+  int failures = 0;
+  int wrong_x = 0;
+  int wrong_y = 0;
+  int wrong_offset = 0;
+  int decided = 0;
+  int clocks = (CRZ_SECTOR_BITS + lanes - 1) / lanes;
+  int latency = crz_model_fe_latency(lanes) + 8;
+  int n;
+  int i;
+  int b;
+
+  data = (uint8_t *)malloc(CRZ_DATA_BITS);
+  c = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  x = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  y = (int8_t *)malloc(CRZ_SECTOR_BITS);
+  for (i = 0; i < CRZ_DATA_BITS; i++)
+    data[i] = (uint8_t)(next_random(&random) & 1u);
+  crz_model_sector_code_bits(data, c);
+  crz_model_precode(c, CRZ_SECTOR_BITS, x);
+  crz_model_ideal_samples(x, CRZ_SECTOR_BITS, target, y);
+
+  /* identity equalizer, detectors off */
+  memset(&cfg, 0, sizeof(cfg));
+  for (b = 0; b < 2; b++) {
+    cfg.bank[b].eq_taps[3] = 128;
+    memcpy(cfg.bank[b].target, target, sizeof(target));
+    cfg.bank[b].ta_threshold = 255;
+    cfg.bank[b].dc_shift = 4;
+    cfg.bank[b].gain_default = 140;
+  }
+  live = crz_live_new(lanes);
+
+  /* reset, idle, then one sector at lane 0 */
+  for (n = 0; n < clocks + 40 + latency; n++) {
+    int k0 = (n - 20) * lanes;
+
+    memset(&in, 0, sizeof(in));
+    in.rst_n = (uint8_t)(n >= 4);
+    in.valid = (uint8_t)(n >= 20 && n < 20 + clocks);
+    in.tag.start = (uint8_t)(n == 20);
+    for (i = 0; i < lanes && in.valid; i++) {
+      int k = k0 + i;
+      in.adc[i] = (int8_t)(k < CRZ_SECTOR_BITS ? y[k] / 4 + dc : 0);
+    }
+    crz_live_step(live, &cfg, &in, &out);
+
+    /* compare decisions and samples in bit order */
+    if (out.dec.valid) {
+      for (i = 0; i < lanes; i++) {
+        int k = (n - 20 - latency) * lanes + i;
+        if (k < 0 || k >= CRZ_SECTOR_BITS - 2)
+          continue;
+        decided++;
+        if (out.dec.x[i] != x[k])
+          wrong_x++;
+        if (dc == 0 && out.dec.data[i] != y[k])
+          wrong_y++;
+      }
+    }
+    if (dc == 0 && out.dc_offset != 0)
+      wrong_offset++;
+    if (n == 20 + clocks && dc != 0 && abs(out.dc_offset - 4 * dc) > 1)
+      wrong_offset++;
+  }
+  if (decided != CRZ_SECTOR_BITS - 2)
+    failures++;
+  if (out.gain_code != 140)
+    failures++;
+  printf("read model: live path %d lanes, ADC offset %d: %d bits, %d decision errors, %d sample errors, "
+         "offset %s\n", lanes, dc, decided, wrong_x, wrong_y, wrong_offset ? "wrong" : "ok");
+  failures += wrong_x + wrong_y + wrong_offset;
+
+  crz_live_free(live);
+  free(data);
+  free(c);
+  free(x);
+  free(y);
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -196,6 +288,10 @@ int crz_model_read_selfcheck(int seed)
   failures += check_position_map();
   failures += check_crc();
   failures += check_sova_ideal(seed);
+  failures += check_live_ideal(seed, 8, 0);
+  failures += check_live_ideal(seed, 4, 0);
+  failures += check_live_ideal(seed, 8, 2);
+  failures += check_live_ideal(seed, 4, -1);
   printf("read model: %d failures\n", failures);
   return failures;
 }
