@@ -254,6 +254,51 @@ int crz_live_clock(int h, int rst_n, int chan_rst, int dc_freeze, int valid, con
                    const int8_t adc[CRZ_MAX_LANES], const uint8_t erase[CRZ_MAX_LANES],
                    int32_t result[CRZ_LIVE_OUT_WORDS]);
 
+/* Format unit, one read gate at a time (read_format.c) */
+
+#define CRZ_FORMAT_MAX_BITS 65536
+#define CRZ_ERASE_RANGES 16
+#define CRZ_RETRY_FORCE_SYNC 2
+
+#define CRZ_RESULT_GOOD 0
+#define CRZ_RESULT_UNCORRECTABLE 1
+#define CRZ_RESULT_SYNC_MISSED 2
+#define CRZ_RESULT_OVERRUN 3
+#define CRZ_RESULT_GATE_ERROR 5
+#define CRZ_RESULT_ABORTED 7
+
+typedef struct {
+  int sync_max_distance;
+  int sync_min_bits;
+  int sync_early;
+  int sync_late;
+  int preamble_threshold;
+} crz_fmt_param;
+
+typedef struct {
+  int preamble;        /* bit P of the preamble detection, -1 without one */
+  int sync_a;          /* matched end position of mark A, or -1 */
+  int sync_b;          /* matched end position of mark B, or -1 */
+  int window_b_last;   /* last position of window B */
+  int frame_start;     /* framing position F, or -1 */
+  int frame_bits;      /* frame bits received */
+  int result;          /* CRZ_RESULT_GOOD (frame completed), SYNC_MISSED or GATE_ERROR */
+  int has_data;
+  int captured_partial; /* gate fell during the frame */
+  int erased_bits;
+  int range_count;
+  int range_first[CRZ_ERASE_RANGES];
+  int range_last[CRZ_ERASE_RANGES];
+} crz_fmt_result;
+
+/*
+ * One read gate from its decisions x(b) and erasure bits, b = 0 at lane 0 of the start clock,
+ * count bits in all. Slot refusal (OVERRUN) is the manager's and is not modelled here. The frame
+ * of a completed sector is sector bits F .. F + 38,737.
+ */
+void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, const crz_fmt_param *param,
+                             int retry, crz_fmt_result *result);
+
 /* Read output (read_output.c) */
 
 /* Standard reflected CRC-32 (0x04C11DB7, init and final xor 0xFFFFFFFF). */

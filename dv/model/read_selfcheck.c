@@ -280,6 +280,82 @@ static int check_live_ideal(int seed, int lanes, int dc)
   return failures;
 }
 
+static int check_format(int seed)
+{
+  uint32_t random = 0x27D4EB2Fu ^ (uint32_t)seed;
+  crz_fmt_param param;
+  crz_fmt_result result;
+  uint8_t *data;
+  uint8_t *c;
+  uint8_t *x;
+  uint8_t *erase;
+  int count;
+  int shift = 3 + (int)(next_random(&random) % 40);
+  int failures = 0;
+  int k;
+  int run;
+
+  data = (uint8_t *)malloc(CRZ_DATA_BITS);
+  c = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  x = (uint8_t *)calloc(CRZ_SECTOR_BITS + 200, 1);
+  erase = (uint8_t *)calloc(CRZ_SECTOR_BITS + 200, 1);
+  for (k = 0; k < CRZ_DATA_BITS; k++)
+    data[k] = (uint8_t)(next_random(&random) & 1u);
+  crz_model_sector_code_bits(data, c);
+  crz_model_precode(c, CRZ_SECTOR_BITS, x + shift);
+  count = CRZ_SECTOR_BITS + shift + 16;
+
+  param.sync_max_distance = 3;
+  param.sync_min_bits = 24;
+  param.sync_early = 16;
+  param.sync_late = 16;
+  param.preamble_threshold = 40;
+
+  /* nominal sector behind a few idle bits */
+  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  if (result.preamble != shift + 40 || result.sync_a != shift + 191 || result.frame_start != shift + 360 ||
+      result.result != CRZ_RESULT_GOOD || !result.has_data || result.range_count != 0)
+    failures++;
+
+  /* mark A erased, so mark B frames the sector */
+  for (k = 0; k < 32; k++)
+    erase[shift + CRZ_SYNC_A_OFFSET + k] = 1;
+  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  if (result.sync_a != -1 || result.sync_b != shift + 383 || result.frame_start != shift + 360)
+    failures++;
+
+  /* twenty erased runs in the data: 15 ranges and one merged range */
+  memset(erase, 0, CRZ_SECTOR_BITS + 200);
+  for (run = 0; run < 20; run++)
+    for (k = 0; k < 3; k++)
+      erase[shift + CRZ_DATA_OFFSET + 100 * run + k] = 1;
+  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  if (result.range_count != 16 || result.erased_bits != 60 || result.range_first[14] != 1400 ||
+      result.range_last[14] != 1402 || result.range_first[15] != 1500 || result.range_last[15] != 1902)
+    failures++;
+
+  /* gate falls inside the frame */
+  crz_model_format_sector(x, erase, shift + 20000, &param, 0, &result);
+  if (result.result != CRZ_RESULT_GATE_ERROR || !result.captured_partial || result.has_data)
+    failures++;
+
+  /* no marks at all, with and without forced sync */
+  memset(x, 0, CRZ_SECTOR_BITS + 200);
+  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  if (result.result != CRZ_RESULT_SYNC_MISSED || result.preamble != -1)
+    failures++;
+  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  if (result.frame_start != 360)
+    failures++;
+
+  printf("read model: format framing and erasure ranges %s\n", failures ? "FAILED" : "ok");
+  free(data);
+  free(c);
+  free(x);
+  free(erase);
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -288,6 +364,7 @@ int crz_model_read_selfcheck(int seed)
   failures += check_position_map();
   failures += check_crc();
   failures += check_sova_ideal(seed);
+  failures += check_format(seed);
   failures += check_live_ideal(seed, 8, 0);
   failures += check_live_ideal(seed, 4, 0);
   failures += check_live_ideal(seed, 8, 2);

@@ -1,0 +1,147 @@
+/* Format unit model: preamble, sync search, framing and erasure ranges */
+
+#include <string.h>
+
+#include "crz_model_read.h"
+
+static const uint32_t mark_a = 0x31EE6C16u;
+static const uint32_t mark_b = 0xC27B0352u;
+
+static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
+                      const crz_fmt_param *param)
+{
+  int distance = 0;
+  int used = 0;
+  int i;
+
+  if (q < 31 || q >= count)
+    return 0;
+  for (i = 0; i < 32; i++) {
+    int b = q - 31 + i;
+    if (erase[b])
+      continue;
+    used++;
+    if (c[b] != ((mark >> (31 - i)) & 1u))
+      distance++;
+  }
+  return distance <= param->sync_max_distance && used >= param->sync_min_bits;
+}
+
+static int search(const uint8_t *c, const uint8_t *erase, int count, int first, int last, uint32_t mark,
+                  const crz_fmt_param *param)
+{
+  int q;
+
+  for (q = first; q <= last; q++)
+    if (mark_match(c, erase, count, q, mark, param))
+      return q;
+  return -1;
+}
+
+static int max_int(int a, int b)
+{
+  return a > b ? a : b;
+}
+
+void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, const crz_fmt_param *param,
+                             int retry, crz_fmt_result *result)
+{
+  static uint8_t c[CRZ_FORMAT_MAX_BITS];
+  int threshold = param->preamble_threshold > 1 ? param->preamble_threshold : 1;
+  int run = 0;
+  int ea = 0;
+  int eb;
+  int first;
+  int last;
+  int close;
+  int b;
+  int d;
+  int in_run = 0;
+
+  memset(result, 0, sizeof(*result));
+  result->preamble = -1;
+  result->sync_a = -1;
+  result->sync_b = -1;
+  result->frame_start = -1;
+  if (count > CRZ_FORMAT_MAX_BITS)
+    count = CRZ_FORMAT_MAX_BITS;
+
+  /* code bits of the gate */
+  for (b = 0; b < count; b++)
+    c[b] = (uint8_t)((x[b] ^ (b > 0 ? x[b - 1] : 0)) & 1u);
+
+  /* preamble run */
+  for (b = 1; b < count && b < CRZ_PREAMBLE_BITS; b++) {
+    if (c[b] != c[b - 1] && !erase[b] && !erase[b - 1])
+      run++;
+    else
+      run = 0;
+    if (run >= threshold) {
+      result->preamble = b;
+      break;
+    }
+  }
+
+  /* mark A, then mark B */
+  if (result->preamble >= 0) {
+    ea = result->preamble - threshold + 191;
+    first = max_int(ea - param->sync_early, result->preamble + 32);
+    last = ea + param->sync_late;
+    result->sync_a = search(c, erase, count, first, last, mark_a, param);
+    eb = ea + 192;
+    first = max_int(eb - param->sync_early, ea + param->sync_late + 1);
+  } else {
+    eb = 383;
+    first = max_int(eb - param->sync_early, 192);
+  }
+  last = eb + param->sync_late;
+  result->window_b_last = last;
+  if (result->sync_a < 0)
+    result->sync_b = search(c, erase, count, first, last, mark_b, param);
+
+  /* framing position */
+  if (result->sync_a >= 0)
+    result->frame_start = result->sync_a + 169;
+  else if (result->sync_b >= 0)
+    result->frame_start = result->sync_b - 23;
+  else if (retry == CRZ_RETRY_FORCE_SYNC)
+    result->frame_start = eb - 23;
+
+  /* outcome at the closing bit */
+  if (result->frame_start < 0) {
+    close = result->sync_a >= 0 ? result->sync_a : last;
+    result->result = count > close ? CRZ_RESULT_SYNC_MISSED : CRZ_RESULT_GATE_ERROR;
+    return;
+  }
+  close = result->frame_start + CRZ_FRAME_BITS - 1;
+  result->frame_bits = count - result->frame_start;
+  if (result->frame_bits > CRZ_FRAME_BITS)
+    result->frame_bits = CRZ_FRAME_BITS;
+  if (result->frame_bits < 0)
+    result->frame_bits = 0;
+  if (count <= close) {
+    result->result = CRZ_RESULT_GATE_ERROR;
+    result->captured_partial = result->frame_bits > 0;
+    return;
+  }
+  result->result = CRZ_RESULT_GOOD;
+  result->has_data = 1;
+
+  /* erasure ranges over the data bits */
+  for (d = 0; d < CRZ_DATA_BITS; d++) {
+    int erased = erase[result->frame_start + CRZ_FRAME_LEAD + d];
+    if (erased) {
+      result->erased_bits++;
+      if (!in_run) {
+        if (result->range_count < CRZ_ERASE_RANGES) {
+          result->range_first[result->range_count] = d;
+          result->range_count++;
+        }
+      }
+      result->range_last[result->range_count - 1] = d;
+    }
+    in_run = erased;
+  }
+  if (result->erased_bits > 16383)
+    result->erased_bits = 16383;
+}
