@@ -299,6 +299,14 @@ typedef struct {
 void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, const crz_fmt_param *param,
                              int retry, crz_fmt_result *result);
 
+/* LDPC code and decoder (read_ldpc.c) */
+
+/* Number of unsatisfied checks of a codeword (bits 0..38,911, one per byte). */
+int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N]);
+
+/* Fills the parity bits 35,072..38,911 of codeword from its information bits. */
+void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N]);
+
 /* Read output (read_output.c) */
 
 /* Standard reflected CRC-32 (0x04C11DB7, init and final xor 0xFFFFFFFF). */

@@ -356,6 +356,30 @@ static int check_format(int seed)
   return failures;
 }
 
+static int check_ldpc_encoder(int seed)
+{
+  uint32_t random = 0x165667B1u ^ (uint32_t)seed;
+  uint8_t *codeword;
+  int failures = 0;
+  int weight;
+  int k;
+
+  /* random shortened word: zero syndrome, then one flipped bit */
+  codeword = (uint8_t *)calloc(CRZ_LDPC_N, 1);
+  for (k = CRZ_LDPC_SHORTEN; k < CRZ_LDPC_K; k++)
+    codeword[k] = (uint8_t)(next_random(&random) & 1u);
+  crz_model_ldpc_encode_ref(codeword);
+  weight = crz_model_ldpc_syndrome_weight(codeword);
+  if (weight != 0)
+    failures++;
+  codeword[CRZ_LDPC_K + 1000] ^= 1u;
+  if (crz_model_ldpc_syndrome_weight(codeword) == 0)
+    failures++;
+  free(codeword);
+  printf("read model: LDPC reference encoder and syndrome %s\n", failures ? "FAILED" : "ok");
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -365,6 +389,7 @@ int crz_model_read_selfcheck(int seed)
   failures += check_crc();
   failures += check_sova_ideal(seed);
   failures += check_format(seed);
+  failures += check_ldpc_encoder(seed);
   failures += check_live_ideal(seed, 8, 0);
   failures += check_live_ideal(seed, 4, 0);
   failures += check_live_ideal(seed, 8, 2);
