@@ -380,6 +380,69 @@ static int check_ldpc_encoder(int seed)
   return failures;
 }
 
+static int check_sova_noisy(int seed)
+{
+  static const int8_t target[CRZ_TARGET_TAPS] = {2, 3, 1};
+  uint32_t random = 0xC2B2AE35u ^ (uint32_t)seed;
+  crz_sd_param param;
+  uint8_t *c;
+  uint8_t *erase;
+  int8_t *frame;
+  int8_t *llr;
+  long right_sum = 0;
+  long wrong_sum = 0;
+  int wrong = 0;
+  int failures = 0;
+  int p;
+  int k;
+
+  c = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  erase = (uint8_t *)calloc(CRZ_FRAME_BITS, 1);
+  frame = (int8_t *)malloc(CRZ_FRAME_BITS);
+  llr = (int8_t *)malloc(CRZ_DATA_BITS);
+
+  /* white noise of about 22 LSB RMS on the ideal samples */
+  memset(&param, 0, sizeof(param));
+  memcpy(param.g, target, sizeof(param.g));
+  for (p = 0; p < CRZ_SD_PATTERNS; p++)
+    param.np[p].weight = 64;
+  param.llr_shift = 4;
+  ideal_frame(&random, param.g, c, frame);
+  for (k = 0; k < CRZ_FRAME_BITS; k++) {
+    int noise = 0;
+    int j;
+    for (j = 0; j < 6; j++)
+      noise += (int)(next_random(&random) % 31) - 15;
+    frame[k] = (int8_t)crz_model_clamp(frame[k] + noise, -128, 127);
+  }
+
+  /* wrong decisions must carry lower reliability than right ones */
+  crz_model_sova_sector(frame, erase, 0, &param, llr);
+  for (k = 0; k < CRZ_DATA_BITS; k++) {
+    int code = c[CRZ_DATA_OFFSET + k];
+    int magnitude = llr[k] < 0 ? -llr[k] : llr[k];
+    if ((code == 0) != (llr[k] > 0)) {
+      wrong++;
+      wrong_sum += magnitude;
+    } else {
+      right_sum += magnitude;
+    }
+  }
+  if (wrong == 0 || wrong > CRZ_DATA_BITS / 20)
+    failures++;
+  else if (wrong_sum * (CRZ_DATA_BITS - wrong) >= right_sum * wrong)
+    failures++;
+  printf("read model: SOVA noisy sector: %d sign errors, mean |LLR| %.1f wrong, %.1f right %s\n", wrong,
+         wrong ? (double)wrong_sum / wrong : 0.0, (double)right_sum / (CRZ_DATA_BITS - wrong),
+         failures ? "FAILED" : "ok");
+
+  free(c);
+  free(erase);
+  free(frame);
+  free(llr);
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -388,6 +451,7 @@ int crz_model_read_selfcheck(int seed)
   failures += check_position_map();
   failures += check_crc();
   failures += check_sova_ideal(seed);
+  failures += check_sova_noisy(seed);
   failures += check_format(seed);
   failures += check_ldpc_encoder(seed);
   failures += check_live_ideal(seed, 8, 0);
