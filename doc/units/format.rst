@@ -203,6 +203,8 @@ record is sent when the sector is closed.
      - 0
 
 Every record carries ``seq`` (``gate.seq`` at the gate's start) and ``zone`` (``gate.tag.zone``).
+The unit holds up to 16 gates that are owed a record. A decision sector that starts when no gate
+is waiting for it (after a soft reset) is not searched and gives no record.
 A record with ``has_data`` also carries ``erased_bits``, the range count and the ranges. The
 record of a completed frame is sent after ``frame.last``.
 
@@ -217,13 +219,16 @@ You must therefore expect a frame shorter than ``FRAME_BITS`` in a soft detector
 sector whose record has ``captured = 1`` and ``has_data = 0``. Bits that arrive after a sector
 has closed are not used.
 
-``acq.sector_end`` is asserted for one clock per non-ignored gate, 3 clocks after the ``dec``
-clock that carries the closing bit, or 3 clocks after the last valid clock of a gate that fell
+``acq.sector_end`` is asserted for one clock per non-ignored gate, 5 clocks after the ``dec``
+clock that carries the closing bit, or 5 clocks after the first clock in which ``dec.valid`` is
+low for a gate that fell early.
+
+A sector whose slot request was refused keeps the result ``OVERRUN`` even when its gate falls
 early.
 
-``release_bank_valid`` is asserted for one clock, 1 clock after the last valid ``dec`` clock of
-every non-ignored gate, with ``release_bank`` equal to the ``tag.bank`` of that sector. Ignored
-gates take no bank and release none.
+``release_bank_valid`` is asserted for one clock per non-ignored gate, in the clock after the
+first clock in which ``dec.valid`` is low, with ``release_bank`` equal to the ``tag.bank`` of
+that sector. Ignored gates take no bank and release none.
 
 Retry modes
 -----------

@@ -1,0 +1,784 @@
+// Format unit testbench
+
+module crz_fmt_tb #(
+    parameter int unsigned LANES = 8
+);
+  import crz_pkg::*;
+
+  localparam int unsigned FRAME_DELAY = (LANES == 8) ? 48 : 84;
+  localparam int unsigned GATE_LATENCY = 7;
+
+  typedef struct {
+    int unsigned seq;
+    int unsigned zone;
+    crz_result_e result;
+    bit          captured;
+    bit          has_data;
+    int unsigned erased;
+    int unsigned range_count;
+    int unsigned first[ERASE_RANGES];
+    int unsigned last[ERASE_RANGES];
+    bit          aborted_ok;
+  } record_t;
+
+  typedef struct {
+    int    cycle;
+    string what;
+  } pulse_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+  int   seed = 1;
+  string scenario = "random";
+
+  crz_cfg_if cfg (.clk(clk));
+  crz_gate_if gate (.clk(clk));
+  crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
+  crz_acq_if acq (.clk(clk));
+  crz_frame_if #(.LANES(LANES)) frame (.clk(clk));
+  crz_fmt_mgr_if mgr (.clk(clk));
+  logic release_bank_valid;
+  logic release_bank;
+
+  crz_format #(
+      .LANES(LANES)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .gate              (gate),
+      .dec               (dec),
+      .acq               (acq),
+      .frame             (frame),
+      .mgr               (mgr),
+      .release_bank_valid(release_bank_valid),
+      .release_bank      (release_bank)
+  );
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Sector under test
+  bit          code[];
+  bit          erase[];
+  logic [7:0]  sample[];
+  int          dec_cycle[];
+  int unsigned seq_next = 100;
+  int unsigned sector_count = 0;
+
+  // Expectations
+  record_t     expect_rec[$];
+  pulse_t      expect_pulse[$];
+  int          frame_expect_first[$];
+  int          frame_expect_len[$];
+  logic [7:0]  frame_expect_y[$][];
+  bit          frame_expect_e[$][];
+  int          frame_expect_cycle0[$];
+  crz_ctx_t    frame_expect_ctx[$];
+  bit          grant_plan[$];
+  int          releases_expected = 0;
+  int          releases_seen = 0;
+  int          frames_seen = 0;
+  int          records_seen = 0;
+
+  // Parameters per bank
+  crz_zone_t   bank_value[2];
+
+  function automatic record_t blank_record();
+    record_t r;
+    r.seq = 0;
+    r.zone = 0;
+    r.result = RESULT_GOOD;
+    r.captured = 0;
+    r.has_data = 0;
+    r.erased = 0;
+    r.range_count = 0;
+    r.aborted_ok = 0;
+    for (int i = 0; i < ERASE_RANGES; i++) begin
+      r.first[i] = 0;
+      r.last[i] = 0;
+    end
+    return r;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Build one sector in the code domain
+  function automatic void build_sector(int lead, int pre_len, int data_tail, int total_bits);
+    int b;
+    code = new[total_bits];
+    erase = new[total_bits];
+    sample = new[total_bits];
+    for (int i = 0; i < total_bits; i++) begin
+      code[i] = 1'($urandom_range(0, 1));
+      erase[i] = 1'b0;
+      sample[i] = 8'($urandom_range(0, 255));
+    end
+    b = lead;
+    for (int i = 0; i < pre_len; i++) code[b+i] = 1'(i % 2);
+    b += pre_len;
+    for (int i = 0; i < SYNC_BITS; i++) code[b+i] = SYNC_MARK_A[SYNC_BITS-1-i];
+    b += SYNC_BITS;
+    for (int i = 0; i < GAP_BITS; i++) code[b+i] = 1'(i % 2);
+    b += GAP_BITS;
+    for (int i = 0; i < SYNC_BITS; i++) code[b+i] = SYNC_MARK_B[SYNC_BITS-1-i];
+    b += SYNC_BITS + DATA_BITS;
+    for (int i = 0; i < POSTAMBLE_BITS && b + i < total_bits; i++) code[b+i] = 1'(i % 2);
+  endfunction
+
+  // Reference outcome of one sector
+  typedef struct {
+    int          preamble;
+    int          framed;
+    int          first;
+    int          decide_bit;
+    int          close_bit;
+    bit          missed;
+  } outcome_t;
+
+  function automatic outcome_t reference(crz_fmt_param_t p, crz_retry_e retry, int bits);
+    outcome_t o;
+    int t, run, ea, eb, low_a, high_a, low_b, high_b;
+    bit have_a;
+    o.preamble = -1;
+    o.framed = 0;
+    o.first = 0;
+    o.missed = 0;
+    t = (p.preamble_threshold == 0) ? 1 : int'(p.preamble_threshold);
+    run = 0;
+    for (int b = 1; b < PREAMBLE_BITS && b < bits; b++) begin
+      if (code[b] != code[b-1] && !erase[b] && !erase[b-1]) run++;
+      else run = 0;
+      if (run >= t) begin
+        o.preamble = b;
+        break;
+      end
+    end
+    have_a = o.preamble >= 0;
+    if (have_a) begin
+      ea = o.preamble - t + 191;
+      eb = ea + 192;
+      low_a = (ea - int'(p.sync_early) > o.preamble + 32) ? ea - int'(p.sync_early) :
+          o.preamble + 32;
+      high_a = ea + int'(p.sync_late);
+      low_b = (eb - int'(p.sync_early) > ea + int'(p.sync_late) + 1) ? eb - int'(p.sync_early) :
+          ea + int'(p.sync_late) + 1;
+    end else begin
+      eb = 383;
+      low_b = (eb - int'(p.sync_early) > 192) ? eb - int'(p.sync_early) : 192;
+      low_a = 1;
+      high_a = 0;
+    end
+    high_b = eb + int'(p.sync_late);
+    for (int q = low_a; q <= high_a; q++) begin
+      if (distance_ok(q, SYNC_MARK_A, p)) begin
+        o.framed = 1;
+        o.first = q + 169;
+        o.decide_bit = q;
+        break;
+      end
+    end
+    if (!o.framed) begin
+      for (int q = low_b; q <= high_b; q++) begin
+        if (distance_ok(q, SYNC_MARK_B, p)) begin
+          o.framed = 1;
+          o.first = q - 23;
+          o.decide_bit = q;
+          break;
+        end
+      end
+    end
+    if (!o.framed && retry == RETRY_FORCE_SYNC) begin
+      o.framed = 1;
+      o.first = eb - 23;
+      o.decide_bit = high_b;
+    end
+    if (o.framed) o.close_bit = o.first + FRAME_BITS - 1;
+    else begin
+      o.missed = 1;
+      o.decide_bit = high_b;
+      o.close_bit = high_b;
+    end
+    return o;
+  endfunction
+
+  function automatic bit distance_ok(int q, logic [31:0] mark, crz_fmt_param_t p);
+    int d, n;
+    d = 0;
+    n = 0;
+    for (int i = 0; i < 32; i++) begin
+      int b;
+      b = q - 31 + i;
+      if (b < 0 || erase[b]) continue;
+      n++;
+      if (code[b] != mark[31-i]) d++;
+    end
+    return (d <= int'(p.sync_max_distance)) && (n >= int'(p.sync_min_bits));
+  endfunction
+
+  // Erasure ranges of a complete frame
+  function automatic void reference_ranges(int first, ref record_t r);
+    int runs;
+    bit prev;
+    runs = 0;
+    prev = 0;
+    r.erased = 0;
+    for (int i = 0; i < ERASE_RANGES; i++) begin
+      r.first[i] = 0;
+      r.last[i] = 0;
+    end
+    for (int d = 0; d < DATA_BITS; d++) begin
+      bit e;
+      e = erase[first+FRAME_LEAD+d];
+      if (e) begin
+        r.erased++;
+        if (!prev) begin
+          runs++;
+          if (runs <= ERASE_RANGES) r.first[runs-1] = d;
+        end
+        r.last[(runs > ERASE_RANGES) ? ERASE_RANGES - 1 : runs - 1] = d;
+      end
+      prev = e;
+    end
+    if (r.erased > 16383) r.erased = 16383;
+    r.range_count = (runs > ERASE_RANGES) ? ERASE_RANGES : runs;
+  endfunction
+
+  // Gate and decision drivers
+  task automatic idle(int clocks);
+    repeat (clocks) @(negedge clk);
+  endtask
+
+  task automatic ignored_gate(crz_result_e result);
+    record_t r;
+    @(negedge clk);
+    gate.start = 1'b1;
+    gate.ignore = 1'b1;
+    gate.ignore_result = result;
+    gate.seq = SEQ_W'(seq_next);
+    gate.tag.zone = 4'd9;
+    r = blank_record();
+    r.seq = seq_next;
+    r.zone = 9;
+    r.result = result;
+    expect_rec.push_back(r);
+    seq_next++;
+    @(negedge clk);
+    gate.start = 1'b0;
+    gate.ignore = 1'b0;
+  endtask
+
+  // Run one read gate over the sector in code/erase/sample
+  task automatic run_sector(int gate_bits, crz_retry_e retry, bit bank, bit grant,
+                            int ignore_at, int reset_at);
+    outcome_t o;
+    record_t r;
+    crz_fmt_param_t p;
+    int clocks, last_bit, fall_clock;
+    bit x_prev;
+    bit early;
+    int zone;
+    p = bank_value[bank].fmt;
+    zone = int'($urandom_range(0, 15));
+    clocks = (gate_bits + LANES - 1) / LANES;
+    last_bit = clocks * LANES - 1;
+    o = reference(p, retry, clocks * LANES);
+    dec_cycle = new[clocks];
+
+    r = blank_record();
+    r.seq = seq_next;
+    r.zone = zone;
+
+    // Gate start ahead of the decisions
+    @(negedge clk);
+    gate.start = 1'b1;
+    gate.ignore = 1'b0;
+    gate.seq = SEQ_W'(seq_next);
+    gate.tag.zone = ZONE_W'(zone);
+    gate.tag.bank = bank;
+    seq_next++;
+    @(negedge clk);
+    gate.start = 1'b0;
+    repeat (GATE_LATENCY - 1) @(negedge clk);
+
+    // Work out the outcome before driving
+    early = 0;
+    if (o.close_bit > last_bit) early = 1;
+    if (early) begin
+      r.result = RESULT_GATE_ERROR;
+      if (o.framed && o.decide_bit <= last_bit && o.first <= last_bit) begin
+        grant_plan.push_back(grant);
+        r.captured = grant;
+        if (!grant) r.result = RESULT_OVERRUN;
+      end
+    end else if (o.missed) begin
+      r.result = RESULT_SYNC_MISSED;
+    end else begin
+      grant_plan.push_back(grant);
+      r.captured = grant;
+      r.has_data = grant;
+      r.result = grant ? RESULT_GOOD : RESULT_OVERRUN;
+      if (grant) reference_ranges(o.first, r);
+    end
+    if (reset_at < 0) expect_rec.push_back(r);
+    else begin
+      r.result = RESULT_ABORTED;
+      r.captured = 0;
+      r.has_data = 0;
+      r.range_count = 0;
+      r.erased = 0;
+      expect_rec.push_back(r);
+    end
+    releases_expected++;
+
+    // Predict the clock of every decision word
+    for (int k = 0; k < clocks; k++) dec_cycle[k] = cycle + k;
+    fall_clock = dec_cycle[clocks-1] + 1;
+
+    // Acquisition pulses
+    if (o.preamble >= 0) expect_pulse.push_back('{dec_cycle[o.preamble/LANES] + 3, "preamble"});
+    if (o.framed && o.decide_bit <= last_bit) begin
+      expect_pulse.push_back('{dec_cycle[o.decide_bit/LANES] + 5, "sync"});
+    end
+    if (reset_at >= 0) begin
+    end else if (early) expect_pulse.push_back('{fall_clock + 5, "sector_end"});
+    else expect_pulse.push_back('{dec_cycle[o.close_bit/LANES] + 5, "sector_end"});
+
+    // Frame contents
+    if (o.framed && o.decide_bit <= last_bit && o.first <= last_bit && grant) begin
+      int len;
+      logic [7:0] ys[];
+      bit es[];
+      crz_ctx_t ctx;
+      len = early ? last_bit - o.first + 1 : int'(FRAME_BITS);
+      ys = new[len];
+      es = new[len];
+      for (int f = 0; f < len; f++) begin
+        ys[f] = sample[o.first+f];
+        es[f] = erase[o.first+f];
+      end
+      ctx = '0;
+      ctx.seq = SEQ_W'(r.seq);
+      ctx.zone = ZONE_W'(zone);
+      ctx.retry = retry;
+      ctx.target = bank_value[bank].target;
+      ctx.sd = bank_value[bank].sd;
+      ctx.dec = bank_value[bank].dec;
+      frame_expect_first.push_back(o.first);
+      frame_expect_len.push_back(len);
+      frame_expect_y.push_back(ys);
+      frame_expect_e.push_back(es);
+      frame_expect_cycle0.push_back(dec_cycle[o.first/LANES] + FRAME_DELAY);
+      frame_expect_ctx.push_back(ctx);
+    end
+    // Drive the decisions
+    x_prev = 1'b0;
+    for (int k = 0; k < clocks; k++) begin
+      if (k == reset_at) break;
+      dec.valid = 1'b1;
+      dec.tag.start = (k == 0);
+      dec.tag.bank = bank;
+      dec.tag.zone = ZONE_W'(zone);
+      dec.tag.retry = retry;
+      for (int i = 0; i < LANES; i++) begin
+        int b;
+        b = k * LANES + i;
+        x_prev = code[b] ^ x_prev;
+        dec.x[i] = x_prev;
+        dec.erase[i] = erase[b];
+        dec.y[i] = sample[b];
+      end
+      gate.start = (k == ignore_at);
+      gate.ignore = (k == ignore_at);
+      if (k == ignore_at) begin
+        record_t ri;
+        gate.ignore_result = RESULT_GATE_OVERLAP;
+        gate.seq = SEQ_W'(seq_next);
+        gate.tag.zone = 4'd3;
+        ri = blank_record();
+        ri.seq = seq_next;
+        ri.zone = 3;
+        ri.result = (reset_at >= 0) ? RESULT_ABORTED : RESULT_GATE_OVERLAP;
+        expect_rec.push_back(ri);
+        seq_next++;
+      end
+      @(posedge clk);
+      if (dec_cycle[k] != cycle) fail("testbench lost a clock");
+      @(negedge clk);
+      gate.start = 1'b0;
+      gate.ignore = 1'b0;
+    end
+    dec.valid = 1'b0;
+    dec.tag.start = 1'b0;
+
+    sector_count++;
+  endtask
+
+  // Manager model
+  int unsigned slot_next = 0;
+  logic        request_seen = 1'b0;
+  bit          request_ok = 1'b1;
+
+  always @(posedge clk) begin
+    request_seen <= rst_n && mgr.alloc_req;
+    if (rst_n && mgr.alloc_req) begin
+      if (grant_plan.size() == 0) begin
+        fail("unexpected slot request");
+        request_ok <= 1'b1;
+      end else request_ok <= grant_plan.pop_front();
+    end
+  end
+
+  always @(negedge clk) begin
+    mgr.alloc_ack <= request_seen;
+    mgr.alloc_ok <= request_seen && request_ok;
+    mgr.alloc_llr_slot <= 2'(slot_next % 3);
+  end
+
+  // Frame monitor
+  int          frame_word = -1;
+  int          frame_slot_expect = 0;
+  int unsigned granted_slots[$];
+
+  always @(posedge clk) begin
+    if (rst_n && mgr.alloc_ack && mgr.alloc_ok) begin
+      granted_slots.push_back(slot_next % 3);
+      slot_next++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && frame.valid && !(frame_word == -2 && !frame.first)) begin
+      if (!frame.ready) fail("frame valid without ready");
+      if (frame.first) begin
+        if (frame_word >= 0) fail("frame.first inside a frame");
+        frame_word = 0;
+        if (frame_expect_len.size() == 0) fail("unexpected frame");
+        else if (cycle != frame_expect_cycle0[0]) begin
+          fail($sformatf("frame start at %0d, expected %0d", cycle, frame_expect_cycle0[0]));
+        end
+        if (granted_slots.size() != 0) frame_slot_expect = int'(granted_slots.pop_front());
+      end
+      if (frame_word < 0) fail("frame data without first");
+      else if (frame_expect_len.size() != 0) begin
+        int len;
+        len = frame_expect_len[0];
+        if (frame.llr_slot != 2'(frame_slot_expect)) fail("frame llr_slot");
+        if (frame.ctx != frame_expect_ctx[0]) fail("frame ctx");
+        for (int i = 0; i < LANES; i++) begin
+          int f;
+          f = frame_word * LANES + i;
+          if (f < len) begin
+            if (frame.y[i] != frame_expect_y[0][f] || frame.erase[i] != frame_expect_e[0][f]) begin
+              fail($sformatf("frame bit %0d: got y %0d e %0d, expected y %0d e %0d", f,
+                             frame.y[i], frame.erase[i], frame_expect_y[0][f],
+                             frame_expect_e[0][f]));
+            end
+          end else if (frame.y[i] != 0 || frame.erase[i] != 0) begin
+            fail("frame lane past the end is not zero");
+          end
+        end
+        if (frame.last != ((frame_word + 1) * LANES >= len)) begin
+          fail($sformatf("frame.last at word %0d of %0d bits", frame_word, len));
+        end
+        if (frame.last) begin
+          frame_expect_first.pop_front();
+          frame_expect_len.pop_front();
+          frame_expect_y.pop_front();
+          frame_expect_e.pop_front();
+          frame_expect_cycle0.pop_front();
+          frame_expect_ctx.pop_front();
+          frames_seen++;
+          frame_word = -1;
+        end else frame_word++;
+      end
+    end
+  end
+
+  // Record monitor
+  always @(posedge clk) begin
+    if (rst_n && mgr.rec_valid) begin
+      record_t e;
+      records_seen++;
+      if (expect_rec.size() == 0) fail("unexpected record");
+      else begin
+        e = expect_rec.pop_front();
+        if (mgr.rec_seq != SEQ_W'(e.seq) || mgr.rec_zone != ZONE_W'(e.zone) ||
+            mgr.rec_result != e.result || mgr.rec_captured != e.captured ||
+            mgr.rec_has_data != e.has_data) begin
+          fail($sformatf("record seq %0d: got seq %0d result %0d cap %0d data %0d, expected seq %0d result %0d cap %0d data %0d",
+                         e.seq, mgr.rec_seq, mgr.rec_result, mgr.rec_captured,
+                         mgr.rec_has_data, e.seq, e.result, e.captured, e.has_data));
+        end
+        if (e.has_data) begin
+          if (mgr.rec_erased_bits != 14'(e.erased) ||
+              mgr.rec_range_count != 5'(e.range_count)) begin
+            fail($sformatf("record seq %0d: erased %0d ranges %0d, expected %0d and %0d", e.seq,
+                           mgr.rec_erased_bits, mgr.rec_range_count, e.erased, e.range_count));
+          end
+          for (int i = 0; i < int'(e.range_count); i++) begin
+            if (mgr.rec_ranges[i].first != POS_W'(e.first[i]) ||
+                mgr.rec_ranges[i].last != POS_W'(e.last[i])) begin
+              fail($sformatf("record seq %0d range %0d: %0d..%0d, expected %0d..%0d", e.seq, i,
+                             mgr.rec_ranges[i].first, mgr.rec_ranges[i].last, e.first[i],
+                             e.last[i]));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pulse monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (release_bank_valid) releases_seen++;
+      if (acq.preamble) check_pulse("preamble");
+      if (acq.sync) check_pulse("sync");
+      if (acq.sector_end) check_pulse("sector_end");
+    end
+  end
+
+  function automatic void check_pulse(string what);
+    for (int i = 0; i < expect_pulse.size(); i++) begin
+      if (expect_pulse[i].what == what && expect_pulse[i].cycle == cycle) begin
+        expect_pulse.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("unexpected acq.%s", what));
+  endfunction
+
+  // Scenarios
+  function automatic void set_banks(int early, int late, int threshold, int max_distance,
+                                    int min_bits);
+    for (int b = 0; b < 2; b++) begin
+      crz_zone_t z;
+      for (int w = 0; w < $bits(crz_zone_t) / 32 + 1; w++) begin
+        z = crz_zone_t'({z, $urandom()});
+      end
+      z.fmt.sync_early = 8'(early);
+      z.fmt.sync_late = 8'(late);
+      z.fmt.preamble_threshold = 8'(threshold);
+      z.fmt.sync_max_distance = 6'(max_distance);
+      z.fmt.sync_min_bits = 6'(min_bits);
+      bank_value[b] = z;
+      cfg.bank[b] = z;
+    end
+  endfunction
+
+  task automatic sector_window_sweep();
+    int early, late;
+    early = int'(bank_value[0].fmt.sync_early);
+    late = int'(bank_value[0].fmt.sync_late);
+    $display("sweeping mark A over %0d..%0d", -early - 1, late + 1);
+    for (int delta = -early - 1; delta <= late + 1; delta++) begin
+      build_sector(0, PREAMBLE_BITS + delta, 0, SECTOR_BITS + 64);
+      run_sector(SECTOR_BITS + delta + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("sweeping mark B with mark A erased");
+    for (int delta = -early - 1; delta <= late + 1; delta++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = SYNC_B_OFFSET; i < SYNC_B_OFFSET + SYNC_BITS; i++) code[i] = 1'b0;
+      for (int i = 0; i < SYNC_BITS; i++) begin
+        code[SYNC_B_OFFSET+delta+i] = SYNC_MARK_B[SYNC_BITS-1-i];
+      end
+      for (int i = SYNC_A_OFFSET - 40; i < SYNC_A_OFFSET + SYNC_BITS + 40; i++) erase[i] = 1'b1;
+      run_sector(SECTOR_BITS + delta + 16, RETRY_NORMAL, 1'b1, 1'b1, -1, -1);
+      idle(10);
+    end
+  endtask
+
+  task automatic sector_missed();
+    $display("both marks corrupted, normal and forced");
+    for (int n = 0; n < 4; n++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = 0; i < 12; i++) begin
+        code[SYNC_A_OFFSET+2*i] ^= 1'b1;
+        code[SYNC_B_OFFSET+2*i] ^= 1'b1;
+      end
+      run_sector(SECTOR_BITS + 16, (n % 2) ? RETRY_FORCE_SYNC : RETRY_NORMAL, 1'(n / 2), 1'b1,
+                 -1, -1);
+      idle(12);
+    end
+    $display("no preamble, mark B framed from the gate");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    for (int i = 0; i < PREAMBLE_BITS; i++) erase[i] = (i % 9 == 4);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+    idle(12);
+  endtask
+
+  task automatic sector_erasures();
+    int base;
+    base = DATA_OFFSET;
+    $display("erasure ranges: few, sixteen, many, alternating, edges");
+    for (int n = 0; n < 6; n++) begin
+      int runs;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      runs = (n == 0) ? 3 : (n == 1) ? 16 : (n == 2) ? 17 : 40;
+      if (n < 4) begin
+        for (int r = 0; r < runs; r++) begin
+          int start, len;
+          start = base + r * 900 + int'($urandom_range(0, 400));
+          len = (n == 3) ? 1 : int'($urandom_range(1, 200));
+          for (int i = 0; i < len; i++) erase[start+i] = 1'b1;
+        end
+      end else if (n == 4) begin
+        for (int i = 0; i < 64; i++) erase[base+i] = (i % 2 == 0);
+        for (int i = DATA_BITS - 5; i < DATA_BITS + 10; i++) erase[base+i] = 1'b1;
+        for (int i = -30; i < 0; i++) erase[base+i] = 1'b1;
+      end else begin
+        for (int i = 0; i < DATA_BITS; i++) erase[base+i] = 1'b1;
+      end
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(9);
+    end
+  endtask
+
+  task automatic sector_gates();
+    int cut[6];
+    $display("early gate falls and ignored gates");
+    cut = '{100, 250, 400, 2000, SECTOR_BITS - 1, SECTOR_BITS - 30};
+    for (int n = 0; n < 6; n++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      ignored_gate(RESULT_ZONE_NOT_READY);
+      run_sector(cut[n], RETRY_NORMAL, 1'(n % 2), 1'b1, (n == 3) ? 40 : -1, -1);
+      idle(9);
+    end
+    $display("refused slots");
+    for (int n = 0; n < 3; n++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      run_sector((n == 2) ? 3000 : SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b0, -1, -1);
+      idle(9);
+    end
+  endtask
+
+  task automatic sector_reset();
+    $display("soft reset in the middle of a sector");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+    idle(9);
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    fork
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b1, 1'b1, 30, 1500);
+    join
+    grant_plan.delete();
+    expect_pulse.delete();
+    frame_expect_first.delete();
+    frame_expect_len.delete();
+    frame_expect_y.delete();
+    frame_expect_e.delete();
+    frame_expect_cycle0.delete();
+    frame_expect_ctx.delete();
+    granted_slots.delete();
+    frame_word = -2;
+    @(negedge clk);
+    cfg.chan_rst = 1'b1;
+    repeat (CHAN_RESET_CLOCKS) @(negedge clk);
+    cfg.chan_rst = 1'b0;
+    idle(9);
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+  endtask
+
+  task automatic sector_random(int count);
+    $display("random sectors: %0d", count);
+    for (int n = 0; n < count; n++) begin
+      int lead, pre, bits, gap, flips;
+      lead = int'($urandom_range(0, 12));
+      pre = PREAMBLE_BITS - int'($urandom_range(0, 10)) + 5;
+      build_sector(lead, pre, 0, SECTOR_BITS + 128);
+      if ($urandom_range(0, 3) == 0) begin
+        int start;
+        start = int'($urandom_range(0, SECTOR_BITS - 200));
+        for (int i = 0; i < 160; i++) erase[start+i] = 1'b1;
+      end
+      flips = int'($urandom_range(0, 30));
+      for (int i = 0; i < flips; i++) begin
+        int where;
+        where = int'($urandom_range(0, SECTOR_BITS));
+        code[where] = !code[where];
+      end
+      bits = ($urandom_range(0, 7) == 0) ? int'($urandom_range(50, SECTOR_BITS)) :
+          SECTOR_BITS + lead + pre - PREAMBLE_BITS + int'($urandom_range(0, 40));
+      if ($urandom_range(0, 5) == 0) ignored_gate(RESULT_GATE_OVERLAP);
+      run_sector(bits, ($urandom_range(0, 3) == 0) ? RETRY_FORCE_SYNC : RETRY_NORMAL,
+                 1'($urandom_range(0, 1)), 1'($urandom_range(0, 5) != 0),
+                 ($urandom_range(0, 5) == 0) ? int'($urandom_range(0, 4000)) : -1, -1);
+      gap = int'($urandom_range(8, 30));
+      idle(gap);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("scenario=%s", scenario));
+    void'($urandom(seed));
+    $display("format unit test, %0d lanes, scenario %s, seed %0d", LANES, scenario, seed);
+
+    gate.gate = 1'b0;
+    gate.start = 1'b0;
+    gate.ignore = 1'b0;
+    gate.ignore_result = RESULT_GOOD;
+    gate.tag = '0;
+    gate.seq = '0;
+    dec.valid = 1'b0;
+    dec.x = '0;
+    dec.y = '0;
+    dec.erase = '0;
+    dec.tag = '0;
+    frame.ready = 1'b1;
+    cfg.chan_rst = 1'b0;
+    cfg.glb = '0;
+    mgr.alloc_llr_slot = '0;
+    if (scenario == "random") begin
+      set_banks(int'($urandom_range(8, 60)), int'($urandom_range(8, 60)),
+                int'($urandom_range(4, 40)), int'($urandom_range(2, 6)),
+                int'($urandom_range(20, 28)));
+    end else begin
+      set_banks(16, 16, 16, 4, 24);
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    case (scenario)
+      "window": sector_window_sweep();
+      "missed": sector_missed();
+      "erase": sector_erasures();
+      "gates": sector_gates();
+      "reset": sector_reset();
+      default: sector_random(24);
+    endcase
+
+    idle(FRAME_DELAY + 200);
+    if (expect_rec.size() != 0) fail($sformatf("%0d records missing", expect_rec.size()));
+    if (expect_pulse.size() != 0) begin
+      fail($sformatf("%0d acq pulses missing, first %s at %0d", expect_pulse.size(),
+                     expect_pulse[0].what, expect_pulse[0].cycle));
+    end
+    if (frame_expect_len.size() != 0) fail("frames missing");
+    if (scenario != "reset" && releases_seen != releases_expected) begin
+      fail($sformatf("%0d bank releases, expected %0d", releases_seen, releases_expected));
+    end
+    $display("sectors %0d, records %0d, frames %0d, errors %0d", sector_count, records_seen,
+             frames_seen, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #400ms;
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+// Preamble run detector
+
+module crz_format_preamble #(
+    parameter int unsigned LANES = 8
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  logic                      in_valid,
+    input  logic                      in_start,
+    input  logic [crz_pkg::POS_W-1:0] in_base,
+    input  logic [         LANES-1:0] in_code,
+    input  logic [         LANES-1:0] in_erase,
+    input  logic [               7:0] threshold,
+    output logic                      found,
+    output logic [crz_pkg::POS_W-1:0] found_pos,
+    output logic                      expired
+);
+  import crz_pkg::*;
+
+  localparam int unsigned RUN_W = 9;
+  localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam logic [RUN_W-1:0] RUN_MAX = '1;
+
+  logic                          prev_code;
+  logic                          prev_erase;
+  logic [LANES-1:0]              good;
+  logic [LANES-1:0][COUNT_W-1:0] trail;
+  logic [LANES-1:0]              all_good;
+
+  logic                          stage_valid;
+  logic                          stage_start;
+  logic [POS_W-1:0]              stage_base;
+  logic [LANES-1:0][COUNT_W-1:0] stage_trail;
+  logic [LANES-1:0]              stage_all;
+
+  logic [RUN_W-1:0]              run;
+  logic [RUN_W-1:0]              run_in;
+  logic                          armed;
+  logic                          armed_in;
+  logic [RUN_W-1:0]              need;
+  logic [LANES-1:0][  RUN_W-1:0] lane_run;
+  logic [LANES-1:0]              lane_hit;
+  logic                          any_hit;
+  logic [POS_W-1:0]              hit_pos;
+  logic [POS_W-1:0]              last_pos;
+
+  // Mark bits that continue the alternation
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      if (i == 0) begin
+        good[i] = !in_start && (in_code[0] != prev_code) && !in_erase[0] && !prev_erase;
+      end else begin
+        good[i] = (in_code[i] != in_code[i-1]) && !in_erase[i] && !in_erase[i-1];
+      end
+    end
+  end
+
+  // Count trailing good bits per lane
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      if (i == 0) begin
+        trail[i] = COUNT_W'(good[0]);
+        all_good[i] = good[0];
+      end else begin
+        trail[i] = good[i] ? trail[i-1] + COUNT_W'(1) : '0;
+        all_good[i] = all_good[i-1] && good[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      prev_code   <= 1'b0;
+      prev_erase  <= 1'b1;
+      stage_valid <= 1'b0;
+      stage_start <= 1'b0;
+      stage_base  <= '0;
+      stage_trail <= '0;
+      stage_all   <= '0;
+    end else begin
+      stage_valid <= in_valid;
+      stage_start <= in_start && in_valid;
+      if (in_valid) begin
+        prev_code   <= in_code[LANES-1];
+        prev_erase  <= in_erase[LANES-1];
+        stage_base  <= in_base;
+        stage_trail <= trail;
+        stage_all   <= all_good;
+      end
+    end
+  end
+
+  // Extend the run across clocks
+  assign run_in = stage_start ? '0 : run;
+  assign armed_in = stage_start ? 1'b1 : armed;
+  assign need = (threshold == 8'd0) ? RUN_W'(1) : RUN_W'(threshold);
+  assign last_pos = stage_base + POS_W'(LANES - 1);
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      if (stage_all[i]) begin
+        lane_run[i] = (run_in > RUN_MAX - RUN_W'(i + 1)) ? RUN_MAX : run_in + RUN_W'(i + 1);
+      end else begin
+        lane_run[i] = RUN_W'(stage_trail[i]);
+      end
+      lane_hit[i] = stage_valid && armed_in && (lane_run[i] >= need) &&
+          (stage_base + POS_W'(i) < POS_W'(PREAMBLE_BITS));
+    end
+  end
+
+  // Pick the first lane over the threshold
+  always_comb begin
+    any_hit = 1'b0;
+    hit_pos = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (lane_hit[i]) begin
+        any_hit = 1'b1;
+        hit_pos = stage_base + POS_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      run <= '0;
+      armed <= 1'b0;
+      found <= 1'b0;
+      found_pos <= '0;
+      expired <= 1'b0;
+    end else begin
+      found   <= any_hit;
+      expired <= stage_valid && armed_in && !any_hit && (last_pos >= POS_W'(PREAMBLE_BITS - 1));
+      if (any_hit) found_pos <= hit_pos;
+      if (stage_valid) begin
+        run   <= lane_run[LANES-1];
+        armed <= armed_in && !any_hit && (last_pos < POS_W'(PREAMBLE_BITS - 1));
+      end
+    end
+  end
+
+endmodule
