@@ -33,8 +33,9 @@ UNIT_TESTS = {
 }
 
 CONTROL_HINT = re.compile(
-    r"\b(state|valid|ready|start|last|first|busy|count|slot|req|ack|done|stop|gate|"
-    r"enable|pending|active|free|abort|index|ptr|seq)\w*\b")
+    r"(state|valid|ready|start|last|first|busy|count|slot|req|ack|done|stop|gate|"
+    r"enable|pending|active|free|abort|index|ptr|seq|rst_n|take|grant|full|empty)")
+DATA_HINT = re.compile(r"[-+*^]|<<|>>|\bmax\b|\bmin\b|sum|metric|llr|sample|data|code|crc")
 
 # Fixed operator list, tried in order
 OPERATORS = [
@@ -68,7 +69,7 @@ def candidate_lines(path):
         if in_checker or not stripped or stripped.startswith("//"):
             continue
         if re.match(r"^(module|endmodule|import|localparam|parameter|typedef|logic|input|output|"
-                    r"genvar|end|begin|else\s*begin|default|case|endcase|\)|\(|`)", stripped):
+                    r"genvar|for\s*\(|end|begin|else\s*begin|default|case|endcase|\)|\(|`)", stripped):
             continue
         if not re.search(r"(assign|<=|=|if \(|\?)", stripped):
             continue
@@ -76,15 +77,25 @@ def candidate_lines(path):
     return result
 
 
+def outside_brackets(code, position):
+    depth = 0
+    for char in code[:position]:
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+    return depth == 0
+
+
 def mutate(text):
     code, _, comment = text.partition("//")
     for pattern, replacement in OPERATORS:
         if replacement is None:
             continue
-        match = re.search(pattern, code)
-        if match:
-            new_code = code[:match.start()] + replacement + code[match.end():]
-            return new_code + (("//" + comment) if comment else "")
+        for match in re.finditer(pattern, code):
+            if outside_brackets(code, match.start()):
+                new_code = code[:match.start()] + replacement + code[match.end():]
+                return new_code + (("//" + comment) if comment else "")
     return None
 
 
@@ -117,7 +128,12 @@ def main():
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken or mutate(text) is None:
                     continue
-                kind = "control" if CONTROL_HINT.search(text) else "data"
+                if CONTROL_HINT.search(text):
+                    kind = "control"
+                elif DATA_HINT.search(text):
+                    kind = "data"
+                else:
+                    continue
                 pools[kind].append(f"{unit}\t{rel}\t{number}")
 
     next_id = len(rows) + 1
