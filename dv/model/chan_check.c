@@ -369,43 +369,24 @@ int crz_chan_check_afe(int seed)
     failures += expect_clock(chan, 128, 0, t, 1.0, "nominal");
   }
 
-  /* a code seen now applies one call later, that is two DUT clocks */
+  /* a code applies two calls later, and the phase unwraps by the shorter way */
   printf("chan_afe: code latency and phase wrap\n");
-  crz_chan_read_begin_ptr(chan, 200.0);
-  for (i = 0; i < 8; i++)
-    t[i] = 200.0 + i + 0.5;
-  failures += expect_clock(chan, 128, 120, t, 1.0, "first code seen");
-  for (i = 0; i < 8; i++)
-    t[i] = 208.0 + i + 0.5 - 8.0 / 128.0;
-  failures += expect_clock(chan, 128, 2, t, 1.0, "0 to 120 is 8 steps earlier");
-  for (i = 0; i < 8; i++)
-    t[i] = 216.0 + i + 0.5 + 2.0 / 128.0;
-  failures += expect_clock(chan, 128, 2, t, 1.0, "wrap 120 to 2 is 10 steps later");
+  {
+    static const int phase_codes[8] = {120, 2, 2, 65, 1, 1, 1, 1};
+    static const double applied[8] = {0, 0, -8, 2, 2, 65, 1, 1};
+    static const int gain_codes[8] = {188, 68, 68, 128, 128, 128, 128, 128};
+    static const double gain_db[8] = {0, 0, 6, -6, -6, 0, 0, 0};
 
-  /* steps up to 63 codes go forward and 64 goes back */
-  for (i = 0; i < 8; i++)
-    t[i] = 224.0 + i + 0.5 + 2.0 / 128.0;
-  failures += expect_clock(chan, 128, 65, t, 1.0, "hold");
-  for (i = 0; i < 8; i++)
-    t[i] = 232.0 + i + 0.5 + 65.0 / 128.0;
-  failures += expect_clock(chan, 128, 1, t, 1.0, "step of +63 codes");
-  for (i = 0; i < 8; i++)
-    t[i] = 240.0 + i + 0.5 + 1.0 / 128.0;
-  failures += expect_clock(chan, 128, 1, t, 1.0, "step of -64 codes");
-
-  /* gain code in 0.1 dB steps */
-  printf("chan_afe: gain code\n");
-  crz_chan_read_begin_ptr(chan, 300.0);
-  for (i = 0; i < 8; i++)
-    t[i] = 300.0 + i + 0.5;
-  failures += expect_clock(chan, 188, 0, t, 1.0, "gain seen");
-  gain = pow(10.0, 6.0 / 20.0);
-  for (i = 0; i < 8; i++)
-    t[i] = 308.0 + i + 0.5;
-  failures += expect_clock(chan, 68, 0, t, gain, "gain +6 dB");
-  for (i = 0; i < 8; i++)
-    t[i] = 316.0 + i + 0.5;
-  failures += expect_clock(chan, 68, 0, t, 1.0 / gain, "gain -6 dB");
+    crz_chan_read_begin_ptr(chan, 200.0);
+    for (clock = 0; clock < 8; clock++) {
+      char what[64];
+      for (i = 0; i < 8; i++)
+        t[i] = 200.0 + clock * 8 + i + 0.5 + applied[clock] / 128.0;
+      gain = pow(10.0, gain_db[clock] / 20.0);
+      snprintf(what, sizeof(what), "code sequence clock %d", clock);
+      failures += expect_clock(chan, gain_codes[clock], phase_codes[clock], t, gain, what);
+    }
+  }
 
   /* frequency offset stretches the sample spacing */
   printf("chan_afe: frequency offset\n");

@@ -49,8 +49,8 @@ struct crz_chan {
   long samples;
   double phase;
   int last_phase_code;
-  int delayed_gain;
-  int delayed_phase;
+  int pending_gain[CRZ_CHAN_CODE_LATENCY];
+  int pending_phase[CRZ_CHAN_CODE_LATENCY];
 };
 
 static crz_chan *handle_table[CHAN_HANDLES];
@@ -419,8 +419,10 @@ void crz_chan_read_begin_ptr(crz_chan *chan, double position)
   chan->samples = 0;
   chan->phase = 0.0;
   chan->last_phase_code = -1;
-  chan->delayed_gain = CRZ_CHAN_GAIN_NOMINAL;
-  chan->delayed_phase = 0;
+  for (int i = 0; i < CRZ_CHAN_CODE_LATENCY; i++) {
+    chan->pending_gain[i] = CRZ_CHAN_GAIN_NOMINAL;
+    chan->pending_phase[i] = 0;
+  }
 }
 
 double crz_chan_noise_ptr(crz_chan *chan)
@@ -450,20 +452,22 @@ int crz_chan_quantize(double value)
 void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *analog,
                         int8_t *adc)
 {
+  int applied_gain = chan->pending_gain[0];
+  int applied_phase = chan->pending_phase[0];
   double gain;
   int delta;
   int i;
 
   /* unwrap the applied phase code, so 127 to 0 is one step later */
   if (chan->last_phase_code < 0) {
-    chan->phase = chan->delayed_phase;
+    chan->phase = applied_phase;
   } else {
-    delta = ((chan->delayed_phase - chan->last_phase_code + 64) & 127) - 64;
+    delta = ((applied_phase - chan->last_phase_code + 64) & 127) - 64;
     chan->phase += delta;
   }
-  chan->last_phase_code = chan->delayed_phase;
+  chan->last_phase_code = applied_phase;
 
-  gain = pow(10.0, ((chan->delayed_gain - CRZ_CHAN_GAIN_NOMINAL) * 0.1 +
+  gain = pow(10.0, ((applied_gain - CRZ_CHAN_GAIN_NOMINAL) * 0.1 +
                     chan->param.gain_error_db) / 20.0);
 
   /* sample, scale and quantize every lane */
@@ -478,9 +482,13 @@ void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *a
   }
   chan->samples += chan->lanes;
 
-  /* hold the codes seen now for the next clock's samples */
-  chan->delayed_gain = gain_code & 255;
-  chan->delayed_phase = phase_code & 127;
+  /* queue this clock's codes for the samples two clocks later */
+  for (i = 0; i + 1 < CRZ_CHAN_CODE_LATENCY; i++) {
+    chan->pending_gain[i] = chan->pending_gain[i + 1];
+    chan->pending_phase[i] = chan->pending_phase[i + 1];
+  }
+  chan->pending_gain[CRZ_CHAN_CODE_LATENCY - 1] = gain_code & 255;
+  chan->pending_phase[CRZ_CHAN_CODE_LATENCY - 1] = phase_code & 127;
 }
 
 /* Handle layer for DPI */

@@ -54,6 +54,7 @@ double crz_rng_gauss(crz_rng *rng);
 /* ADC LSBs per unit isolated step peak at the nominal gain code */
 #define CRZ_CHAN_ADC_SCALE 16.0
 #define CRZ_CHAN_GAIN_NOMINAL 128
+#define CRZ_CHAN_CODE_LATENCY 2
 
 #define CRZ_SHAPE_LORENTZIAN 0
 #define CRZ_SHAPE_MR 1
@@ -100,6 +101,12 @@ void crz_chan_clear_events_ptr(crz_chan *chan);
 double crz_chan_analog_ptr(const crz_chan *chan, double t);
 double crz_chan_noise_ptr(crz_chan *chan);
 double crz_chan_sample_time_ptr(const crz_chan *chan, long sample, double phase);
+/*
+ * Call crz_chan_clock once per DUT clock with the codes the DUT drives in that clock. It
+ * returns the ADC samples of that same clock, which use the codes of two calls earlier
+ * (nominal codes before any). A testbench that reads the codes and drives adc_data in the
+ * same half cycle (at the falling edge) matches the port timing.
+ */
 void crz_chan_read_begin_ptr(crz_chan *chan, double position);
 void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *analog,
                         int8_t *adc);
@@ -155,6 +162,30 @@ double crz_float_snr_for_ber(double target_ber, double user_density, int bits, i
 
 /* Floating-point model checks; prints progress and returns the failure count */
 int crz_float_check(int seed);
+
+/* Write path (wr_model.c) */
+
+uint32_t crz_wr_crc32(const uint8_t *bytes, int count);
+uint32_t crz_wr_sector_crc(const uint32_t words[CRZ_SECTOR_WORDS]);
+void crz_wr_user_bits(const uint32_t words[CRZ_SECTOR_WORDS], uint8_t u[CRZ_USER_BITS]);
+void crz_wr_ldpc_encode(const uint8_t v[CRZ_CODED_BITS], uint8_t p[CRZ_LDPC_PARITY]);
+int crz_wr_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N]);
+void crz_wr_data_field(const uint8_t v[CRZ_CODED_BITS], const uint8_t p[CRZ_LDPC_PARITY],
+                       uint8_t data[CRZ_DATA_BITS]);
+void crz_wr_sector_bits(const uint8_t data[CRZ_DATA_BITS], uint8_t c[CRZ_SECTOR_BITS]);
+
+/*
+ * NRZ and precompensation codes of a sector's code bits. The table is indexed by c(k-1),
+ * c(k-2), c(k-3) with c(k-1) as bit 0, and bits before the sector count as 0.
+ */
+void crz_wr_precode(const uint8_t c[CRZ_SECTOR_BITS], const uint8_t table[8], int enable,
+                    uint8_t nrz[CRZ_SECTOR_BITS], uint8_t precomp[CRZ_SECTOR_BITS]);
+
+/* Longest runs of the data field of a written sector, on c(k) = x(k) xor x(k-1) */
+void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, int *i_run);
+
+/* Write model checks (wr_check.c) */
+int crz_wr_check(int seed);
 
 /* Channel checks (chan_check.c); each prints its progress and returns the failure count */
 int crz_chan_check_snr(int seed);

@@ -64,6 +64,22 @@ package crz_tb_dpi_pkg;
   import "DPI-C" function int crz_chan_check_afe(input int seed);
   import "DPI-C" function int crz_chan_check_medium(input int seed);
 
+  // Write path model
+  import "DPI-C" function void crz_model_write_sector(
+    input int unsigned words[1024],
+    input byte unsigned precomp_table[8],
+    input int enable,
+    output byte unsigned nrz[39098],
+    output byte unsigned precomp[39098]
+  );
+  import "DPI-C" function void crz_wr_stream_runs(
+    input byte unsigned nrz[39098],
+    output int k,
+    output int mtr,
+    output int i_run
+  );
+  import "DPI-C" function int crz_wr_check(input int seed);
+
   // Floating-point channel
   import "DPI-C" function real crz_float_ber(
     input real snr_db,
