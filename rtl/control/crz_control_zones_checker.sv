@@ -29,8 +29,19 @@ module crz_control_zones_checker
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     crz_zone_t params;
+    crz_zone_t previous;
+    logic      was_used;
+    logic      changed;
 
     assign params = bank[b];
+
+    // Compare in a flop, because Verilator samples the wide struct wrongly in a property
+    always_ff @(posedge clk) begin
+      previous <= params;
+      was_used <= rst_n && bank_users[b] != '0;
+      changed  <= was_used && (params != previous);
+    end
+
     assign releases[b] = 2'(release_fmt && release_fmt_bank == 1'(b))
         + 2'(release_wr && release_wr_bank == 1'(b));
 
@@ -45,9 +56,7 @@ module crz_control_zones_checker
     endproperty
 
     property used_bank_frozen;
-      @(posedge clk) disable iff (!rst_n) bank_users[b] != '0 |=> $stable(
-          params
-      );
+      @(posedge clk) disable iff (!rst_n) !changed;
     endproperty
 
     assert property (no_release_without_user)
