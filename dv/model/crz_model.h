@@ -168,6 +168,16 @@ int crz_float_check(int seed);
 uint32_t crz_wr_crc32(const uint8_t *bytes, int count);
 uint32_t crz_wr_sector_crc(const uint32_t words[CRZ_SECTOR_WORDS]);
 void crz_wr_user_bits(const uint32_t words[CRZ_SECTOR_WORDS], uint8_t u[CRZ_USER_BITS]);
+/*
+ * Modulation code. crz_wr_mod_encode maps a user word (u[16m] as bit 15) to its codeword (bit 16
+ * recorded first); crz_wr_mod_decode returns 0 for a word outside the codeword set.
+ */
+int crz_wr_mod_valid(uint32_t word);
+int crz_wr_mod_valid_count(void);
+uint32_t crz_wr_mod_encode(uint32_t user_word);
+uint32_t crz_wr_mod_decode(uint32_t code);
+void crz_wr_modulate(const uint8_t u[CRZ_USER_BITS], uint8_t v[CRZ_CODED_BITS]);
+
 void crz_wr_ldpc_encode(const uint8_t v[CRZ_CODED_BITS], uint8_t p[CRZ_LDPC_PARITY]);
 int crz_wr_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N]);
 void crz_wr_data_field(const uint8_t v[CRZ_CODED_BITS], const uint8_t p[CRZ_LDPC_PARITY],
@@ -180,6 +190,11 @@ void crz_wr_sector_bits(const uint8_t data[CRZ_DATA_BITS], uint8_t c[CRZ_SECTOR_
  */
 void crz_wr_precode(const uint8_t c[CRZ_SECTOR_BITS], const uint8_t table[8], int enable,
                     uint8_t nrz[CRZ_SECTOR_BITS], uint8_t precomp[CRZ_SECTOR_BITS]);
+
+/* Write port bits and codes of one sector, from its 1,024 AXI words */
+void crz_model_write_sector(const uint32_t words[CRZ_SECTOR_WORDS], const uint8_t table[8],
+                            int enable, uint8_t nrz[CRZ_SECTOR_BITS],
+                            uint8_t precomp[CRZ_SECTOR_BITS]);
 
 /* Longest runs of the data field of a written sector, on c(k) = x(k) xor x(k-1) */
 void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, int *i_run);

@@ -25,6 +25,66 @@ static int check_crc(void)
   return failures;
 }
 
+static int check_modulation(crz_rng *rng)
+{
+  static const uint32_t examples[5][2] = {{0x0000, 0x00201}, {0x0001, 0x00203},
+                                          {0x1234, 0x01A2C}, {0x8000, 0x0B170},
+                                          {0xFFFF, 0x16583}};
+  static uint8_t u[CRZ_USER_BITS];
+  static uint8_t v[CRZ_CODED_BITS];
+  int failures = 0;
+  int bad = 0;
+  int zeros = 0;
+  int ones = 0;
+  int interleave[2] = {0, 0};
+  int k = 0;
+  int mtr = 0;
+  int i_run = 0;
+  uint32_t w;
+  int i;
+  int trial;
+
+  /* codeword count and the documented examples */
+  printf("wr_model: %d valid 17-bit words\n", crz_wr_mod_valid_count());
+  if (crz_wr_mod_valid_count() != 82158)
+    failures++;
+  for (i = 0; i < 5; i++)
+    if (crz_wr_mod_encode(examples[i][0]) != examples[i][1]) {
+      printf("wr_model: word %04X encodes to %05X, expected %05X\n", (unsigned)examples[i][0],
+             (unsigned)crz_wr_mod_encode(examples[i][0]), (unsigned)examples[i][1]);
+      failures++;
+    }
+
+  /* every word round trip, and every non-codeword decodes to 0 */
+  for (w = 0; w < 65536; w++)
+    if (crz_wr_mod_decode(crz_wr_mod_encode(w)) != w || !crz_wr_mod_valid(crz_wr_mod_encode(w)))
+      bad++;
+  for (w = 0; w < (1u << CRZ_MOD_OUT_W); w++)
+    if ((!crz_wr_mod_valid(w) || w > 0x16583u) && crz_wr_mod_decode(w) != 0)
+      bad++;
+  printf("wr_model: modulation round trip: %d mismatches\n", bad);
+  failures += bad != 0;
+
+  /* run limits of a random coded stream */
+  for (trial = 0; trial < 8; trial++) {
+    for (i = 0; i < CRZ_USER_BITS; i++)
+      u[i] = (uint8_t)(crz_rng_next(rng) >> 63);
+    crz_wr_modulate(u, v);
+    for (i = 0; i < CRZ_CODED_BITS; i++) {
+      zeros = v[i] ? 0 : zeros + 1;
+      ones = v[i] ? ones + 1 : 0;
+      interleave[i & 1] = v[i] ? 0 : interleave[i & 1] + 1;
+      k = zeros > k ? zeros : k;
+      mtr = ones > mtr ? ones : mtr;
+      i_run = interleave[i & 1] > i_run ? interleave[i & 1] : i_run;
+    }
+  }
+  printf("wr_model: random coded stream runs: k %d, MTR %d, I %d\n", k, mtr, i_run);
+  if (k > 14 || mtr > 4 || i_run > 15)
+    failures++;
+  return failures;
+}
+
 static int check_ldpc(crz_rng *rng)
 {
   static uint8_t v[CRZ_CODED_BITS];
@@ -126,6 +186,7 @@ int crz_wr_check(int seed)
   crz_rng_seed(&rng, (uint64_t)(uint32_t)seed);
   failures += check_crc();
   failures += check_precode();
+  failures += check_modulation(&rng);
   failures += check_ldpc(&rng);
   failures += check_layout(&rng);
   printf("wr_model: %d failures\n", failures);

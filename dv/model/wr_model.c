@@ -49,6 +49,114 @@ void crz_wr_user_bits(const uint32_t words[CRZ_SECTOR_WORDS], uint8_t u[CRZ_USER
   }
 }
 
+/* Modulation code: the 65,536 smallest valid 17-bit words, in increasing order */
+
+static uint32_t mod_code[65536];
+static int32_t mod_rank[1 << CRZ_MOD_OUT_W];
+static int mod_ready;
+static int mod_valid_count;
+
+/* Position i of a codeword is its bit 16 - i, recorded i-th */
+static int mod_bit(uint32_t word, int position)
+{
+  return (int)((word >> (CRZ_MOD_OUT_W - 1 - position)) & 1u);
+}
+
+int crz_wr_mod_valid(uint32_t word)
+{
+  int ones = 0;
+  int lead_ones = 0;
+  int lead_zeros = 0;
+  int trail_ones = 0;
+  int trail_zeros = 0;
+  int even = 0;
+  int odd = 0;
+  int i;
+
+  /* no run of more than 4 ones, and a 1 in each interleave */
+  for (i = 0; i < CRZ_MOD_OUT_W; i++) {
+    int bit = mod_bit(word, i);
+    ones = bit ? ones + 1 : 0;
+    if (ones > 4)
+      return 0;
+    if (bit && (i & 1))
+      odd = 1;
+    if (bit && !(i & 1))
+      even = 1;
+  }
+  if (!even || !odd)
+    return 0;
+
+  /* leading and trailing runs */
+  while (lead_ones < CRZ_MOD_OUT_W && mod_bit(word, lead_ones))
+    lead_ones++;
+  while (lead_zeros < CRZ_MOD_OUT_W && !mod_bit(word, lead_zeros))
+    lead_zeros++;
+  while (trail_ones < CRZ_MOD_OUT_W && mod_bit(word, CRZ_MOD_OUT_W - 1 - trail_ones))
+    trail_ones++;
+  while (trail_zeros < CRZ_MOD_OUT_W && !mod_bit(word, CRZ_MOD_OUT_W - 1 - trail_zeros))
+    trail_zeros++;
+  return lead_ones <= 2 && trail_ones <= 2 && lead_zeros <= 7 && trail_zeros <= 7;
+}
+
+static void mod_build(void)
+{
+  uint32_t word;
+  int rank = 0;
+
+  if (mod_ready)
+    return;
+  for (word = 0; word < (1u << CRZ_MOD_OUT_W); word++) {
+    mod_rank[word] = -1;
+    if (!crz_wr_mod_valid(word))
+      continue;
+    if (rank < 65536) {
+      mod_code[rank] = word;
+      mod_rank[word] = rank;
+    }
+    rank++;
+  }
+  mod_valid_count = rank;
+  mod_ready = 1;
+}
+
+int crz_wr_mod_valid_count(void)
+{
+  mod_build();
+  return mod_valid_count;
+}
+
+uint32_t crz_wr_mod_encode(uint32_t user_word)
+{
+  mod_build();
+  return mod_code[user_word & 0xFFFFu];
+}
+
+uint32_t crz_wr_mod_decode(uint32_t code)
+{
+  mod_build();
+  code &= (1u << CRZ_MOD_OUT_W) - 1u;
+  return mod_rank[code] < 0 ? 0u : (uint32_t)mod_rank[code];
+}
+
+void crz_wr_modulate(const uint8_t u[CRZ_USER_BITS], uint8_t v[CRZ_CODED_BITS])
+{
+  int m;
+  int i;
+
+  for (m = 0; m < CRZ_MOD_WORDS; m++) {
+    uint32_t word = 0;
+    uint32_t code;
+
+    /* u[16m] is the most significant bit of the word */
+    for (i = 0; i < CRZ_MOD_IN_W; i++)
+      word = (word << 1) | (u[CRZ_MOD_IN_W * m + i] & 1u);
+    code = crz_wr_mod_encode(word);
+    for (i = 0; i < CRZ_MOD_OUT_W; i++)
+      v[CRZ_MOD_OUT_W * m + i] = (uint8_t)mod_bit(code, i);
+  }
+}
+
 /* LDPC encoder */
 
 static void rotate_xor(uint8_t *acc, const uint8_t *block, int shift)
@@ -189,6 +297,25 @@ void crz_wr_precode(const uint8_t c[CRZ_SECTOR_BITS], const uint8_t table[8], in
     nrz[k] = x;
     precomp[k] = (uint8_t)((enable && c[k]) ? table[c1 | (c2 << 1) | (c3 << 2)] & 7u : 0u);
   }
+}
+
+/* Whole sector from the AXI words to the write port */
+void crz_model_write_sector(const uint32_t words[CRZ_SECTOR_WORDS], const uint8_t table[8],
+                            int enable, uint8_t nrz[CRZ_SECTOR_BITS],
+                            uint8_t precomp[CRZ_SECTOR_BITS])
+{
+  uint8_t u[CRZ_USER_BITS];
+  uint8_t v[CRZ_CODED_BITS];
+  uint8_t p[CRZ_LDPC_PARITY];
+  uint8_t data[CRZ_DATA_BITS];
+  uint8_t c[CRZ_SECTOR_BITS];
+
+  crz_wr_user_bits(words, u);
+  crz_wr_modulate(u, v);
+  crz_wr_ldpc_encode(v, p);
+  crz_wr_data_field(v, p, data);
+  crz_wr_sector_bits(data, c);
+  crz_wr_precode(c, table, enable, nrz, precomp);
 }
 
 /* Longest runs in the written data field: zeros, ones, and zeros of each interleave */
