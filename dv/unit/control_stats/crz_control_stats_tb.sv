@@ -1,0 +1,277 @@
+// Statistics counters, snapshots and interrupt causes
+
+module crz_control_stats_tb;
+  import crz_pkg::*;
+  import crz_regs_tb_pkg::*;
+  import crz_control_tb_pkg::*;
+
+  localparam int unsigned COUNTERS = 28;
+  localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
+
+  logic clk = 0;
+  logic rst_n;
+  crz_loop_state_t loop_state;
+  crz_event_t events;
+  logic irq;
+
+  always #1 clk = ~clk;
+
+  crz_apb_if apb (.clk(clk));
+  crz_cfg_if cfg (.clk(clk));
+  crz_zone_ctl_if zone (.clk(clk));
+  crz_retain_if retain (.clk(clk));
+  crz_status_if status (.clk(clk));
+
+  crz_control u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb       (apb),
+      .cfg       (cfg),
+      .zone      (zone),
+      .retain    (retain),
+      .loop_state(loop_state),
+      .events    (events),
+      .status    (status),
+      .irq       (irq)
+  );
+
+  crz_apb_driver bus;
+  int errors = 0;
+  bit running = 0;
+  int valid_percent = 50;
+  bit saturate = 0;
+
+  // Reference counters in register order, histogram after the twelve scalars
+  longint unsigned count[COUNTERS];
+  longint unsigned shadow[COUNTERS];
+  logic [11:0] irq_status_model;
+  logic [11:0] irq_pending;
+  logic [11:0] irq_enable_model;
+  int snapshots_with_traffic = 0;
+  int transfers = 0;
+  int clear_collisions = 0;
+  logic [11:0] irq_read_expected;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 20) $display("ERROR: %t: %s", $time, message);
+  endfunction
+
+  function automatic logic [15:0] stat_offset(int index);
+    return index < 12 ? STAT_READ_SECTORS + 16'(4 * index) : STAT_ITER_HIST_0 + 16'(4 * (index - 12));
+  endfunction
+
+  // Reference increments of one clock
+  function automatic void increments(input bit fire, input crz_status_t word,
+                                     input crz_event_t flags,
+                                     output longint unsigned add[COUNTERS]);
+    bit read = fire && !word.write;
+    foreach (add[i]) add[i] = 0;
+    add[0]  = read;
+    add[1]  = read && word.result == RESULT_GOOD;
+    add[2]  = read && word.result == RESULT_UNCORRECTABLE;
+    add[3]  = read && word.result == RESULT_SYNC_MISSED;
+    add[4]  = read && word.result == RESULT_OVERRUN;
+    add[5]  = fire && word.write;
+    add[6]  = fire && word.write && word.result == RESULT_UNDERRUN;
+    add[7]  = longint'(flags.ta_event) + longint'(flags.dropout_event);
+    add[8]  = read ? word.erased_bits : 0;
+    add[9]  = read ? word.local_iters : 0;
+    add[10] = read && word.global_iters >= 2;
+    add[11] = read ? word.corrected_bits : 0;
+    if (read && (word.result == RESULT_GOOD || word.result == RESULT_UNCORRECTABLE))
+      add[12+(word.local_iters>15?15 : word.local_iters)] = 1;
+  endfunction
+
+  // Reference interrupt causes of one clock
+  function automatic logic [11:0] causes(input bit fire, input crz_status_t word,
+                                         input crz_event_t flags, input bit refused);
+    logic [11:0] set = '0;
+    if (fire) begin
+      set[0] = !word.write && word.result == RESULT_UNCORRECTABLE;
+      set[1] = !word.write && word.result == RESULT_SYNC_MISSED;
+      set[2] = !word.write && word.result == RESULT_OVERRUN;
+      set[3] = word.write && word.result == RESULT_UNDERRUN;
+      set[4] = word.result == RESULT_GATE_ERROR || word.result == RESULT_LENGTH_ERROR;
+      set[5] = word.result == RESULT_GATE_OVERLAP;
+      set[6] = word.result == RESULT_ABORTED;
+      set[7] = word.result == RESULT_ZONE_NOT_READY;
+      set[8] = word.result == RESULT_REDECODE_REFUSED;
+    end
+    set[5] |= flags.gate_overlap;
+    set[8] |= flags.redecode_refused || refused;
+    set[9] = flags.ta_event || flags.dropout_event;
+    return set;
+  endfunction
+
+  // Follow the DUT clock by clock from the sampled inputs
+  always @(posedge clk) begin
+    longint unsigned add[COUNTERS];
+    bit fire;
+    bit complete;
+    bit snapshot_write;
+    bit clear_write;
+    logic [11:0] next_pending;
+
+    if (!rst_n) begin
+      foreach (count[i]) count[i] = 0;
+      foreach (shadow[i]) shadow[i] = 0;
+      irq_status_model = '0;
+      irq_pending = '0;
+      irq_enable_model = '0;
+    end else begin
+      if (irq !== |(irq_status_model & irq_enable_model))
+        fail($sformatf("irq %0d, expected %0d", irq, |(irq_status_model & irq_enable_model)));
+
+      // A read returns the value of its setup clock
+      if (apb.psel && !apb.penable && !apb.pwrite && apb.paddr == IRQ_STATUS)
+        irq_read_expected = irq_status_model;
+
+      fire = status.valid && status.ready;
+      if (fire) transfers++;
+      complete = apb.psel && apb.penable && apb.pready && apb.pwrite && !apb.pslverr;
+      snapshot_write = complete && apb.paddr == STATS_CTRL && apb.pwdata[0];
+      clear_write = complete && apb.paddr == IRQ_STATUS;
+      increments(fire, status.status, events, add);
+
+      // Count; a snapshot starts the new period with this clock's increment
+      if (snapshot_write) begin
+        if (fire || events.ta_event || events.dropout_event) snapshots_with_traffic++;
+        foreach (count[i]) begin
+          shadow[i] = count[i];
+          count[i]  = add[i];
+        end
+      end else begin
+        foreach (count[i])
+        count[i] = (count[i] + add[i] > COUNT_MAX) ? COUNT_MAX : count[i] + add[i];
+      end
+
+      // Interrupt causes land one clock after their source
+      next_pending = causes(fire, status.status, events, retain.refused);
+      if (snapshot_write) next_pending[IRQ_STATUS_SNAPSHOT_DONE_LSB] = 1;
+      if (clear_write) begin
+        if ((apb.pwdata[11:0] & irq_pending) != 0) clear_collisions++;
+        irq_status_model = (irq_status_model & ~apb.pwdata[11:0]) | irq_pending;
+      end else begin
+        irq_status_model |= irq_pending;
+      end
+      irq_pending = next_pending;
+      if (complete && apb.paddr == IRQ_ENABLE) irq_enable_model = apb.pwdata[11:0];
+    end
+  end
+
+  // Offer random statuses and events
+  initial begin
+    crz_status_t word;
+    status.valid = 0;
+    status.ready = 0;
+    status.status = '0;
+    events = '0;
+    retain.refused = 0;
+    wait (running);
+    while (running) begin
+      @(negedge clk);
+      if (!status.valid || status.ready) begin
+        status.valid = $urandom_range(99) < valid_percent;
+        for (int i = 0; i < $bits(word); i += 32) word[i+:32] = $urandom;
+        word.result = crz_result_e'($urandom_range(10));
+        word.local_iters = $urandom_range(3) == 0 ? 6'($urandom) : 6'($urandom_range(17));
+        if (saturate) begin
+          word.write = 0;
+          word.corrected_bits = '1;
+        end
+        status.status = word;
+      end
+      status.ready = saturate || $urandom_range(3) != 0;
+      events = saturate ? '0 : crz_event_t'($urandom_range(15) & $urandom_range(15));
+      retain.refused = !saturate && $urandom_range(15) == 0;
+    end
+    @(negedge clk);
+    status.valid = 0;
+    events = '0;
+    retain.refused = 0;
+  end
+
+  // Take a snapshot and compare every counter
+  task automatic snapshot_and_check(string phase);
+    bit error;
+    logic [31:0] data;
+    longint unsigned expected[COUNTERS];
+    bus.write(STATS_CTRL, 1, error);
+    if (error) fail("STATS_CTRL write gave PSLVERR");
+    expected = shadow;
+    for (int i = 0; i < COUNTERS; i++) begin
+      bus.read(stat_offset(i), data, error, 1'($urandom_range(1)));
+      if (error || data !== 32'(expected[i]))
+        fail($sformatf("%s: counter %0d reads %h, expected %h", phase, i, data, expected[i]));
+    end
+    bus.idle();
+  endtask
+
+  initial begin
+    int seed;
+    bit error;
+    logic [31:0] data;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("control_stats: seed %0d", seed);
+
+    zone.take = 0;
+    zone.release_fmt = 0;
+    zone.release_fmt_bank = 0;
+    zone.release_wr = 0;
+    zone.release_wr_bank = 0;
+    retain.retained = 0;
+    retain.retained_seq = '0;
+    retain.busy = 0;
+    loop_state = '0;
+    bus = new(apb);
+    bus.init();
+
+    rst_n = 0;
+    repeat (4) @(negedge clk);
+    rst_n   = 1;
+    running = 1;
+
+    // Random traffic with snapshots at random times
+    for (int n = 0; n < 60; n++) begin
+      valid_percent = $urandom_range(100);
+      bus.idle($urandom_range(300));
+      if ($urandom_range(2) == 0) bus.write(IRQ_ENABLE, $urandom, error);
+      snapshot_and_check("random");
+      bus.read(IRQ_STATUS, data, error);
+      if (data[11:0] !== irq_read_expected)
+        fail($sformatf("IRQ_STATUS %h, expected %h", data[11:0], irq_read_expected));
+      bus.write(IRQ_STATUS, $urandom, error);
+      if (n % 20 == 19)
+        $display(
+            "control_stats: %0d snapshots, %0d transfers, %0d errors", n + 1, transfers, errors
+        );
+    end
+
+    // Saturate the corrected-bit counter
+    saturate = 1;
+    valid_percent = 100;
+    snapshot_and_check("before saturation");
+    bus.idle(70000);
+    snapshot_and_check("saturation");
+    if (shadow[11] != COUNT_MAX) fail("corrected-bit counter did not reach saturation");
+    saturate = 0;
+    running  = 0;
+    bus.idle(4);
+    snapshot_and_check("after saturation");
+    snapshot_and_check("empty period");
+
+    $display("control_stats: %0d transfers, %0d snapshots with traffic in their clock", transfers,
+             snapshots_with_traffic);
+    $display("control_stats: %0d interrupt clears met a new cause", clear_collisions);
+    if (snapshots_with_traffic == 0 || clear_collisions == 0)
+      fail("snapshot or clear collisions not exercised");
+    $display("control_stats: %0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
