@@ -301,11 +301,113 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
 
 /* LDPC code and decoder (read_ldpc.c) */
 
+typedef struct {
+  int iterations;
+  int syndrome_ok;
+  int corrected_bits;
+} crz_ldpc_result;
+
+/*
+ * Layered normalized min-sum decode of one job. llr holds the channel LLR buffer image (bits
+ * 0..221 are taken as known zeros whatever it holds). cap is the iteration cap and second
+ * marks a second-pass job. decision receives the hard decisions and ext (may be 0) the
+ * extrinsic LLRs of every codeword bit.
+ */
+void crz_model_ldpc_decode(const int8_t llr[CRZ_LDPC_N], int cap, int second, uint8_t decision[CRZ_LDPC_N],
+                           int8_t ext[CRZ_LDPC_N], crz_ldpc_result *result);
+
 /* Number of unsatisfied checks of a codeword (bits 0..38,911, one per byte). */
 int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N]);
 
 /* Fills the parity bits 35,072..38,911 of codeword from its information bits. */
 void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N]);
+
+/* Whole read channel, ADC port to sector results (read_chain.c) */
+
+#define CRZ_ZONE_WORDS 64
+#define CRZ_RETRY_EXTENDED 1
+
+typedef struct {
+  uint8_t zone;
+  crz_live_bank live;
+  crz_sd_param sd;
+  crz_fmt_param fmt;
+  int cap_first;
+  int cap_second;
+  int cap_first_ext;
+  int cap_second_ext;
+} crz_read_zone;
+
+typedef struct {
+  int seq;
+  int zone;
+  int bits;            /* decisions received during the gate */
+  int frame_start;
+  int sync_a;
+  int sync_b;
+  int result;          /* format outcome, or the decode outcome of a framed sector */
+  int has_data;
+  int syndrome_ok;
+  int global_iters;
+  int local_iters;
+  int first_iters;
+  int erased_bits;
+  int corrected_bits;
+  int retained;
+  int8_t frame_y[CRZ_FRAME_BITS];
+  uint8_t frame_erase[CRZ_FRAME_BITS];
+  uint8_t codeword[CRZ_LDPC_N];
+} crz_read_sector;
+
+typedef struct crz_read_model crz_read_model;
+
+/* Modulation decoder: 17-bit codeword (bit 16 recorded first) to its 16-bit word. */
+typedef uint32_t (*crz_mod_decoder)(uint32_t codeword);
+void crz_model_set_mod_decoder(crz_mod_decoder decoder);
+
+/* Zone table words (the register map's 64-word zone layout) to the read-side parameters. */
+void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_read_zone *image);
+
+/*
+ * Decodes one frame as the soft detector, sector manager and decoder do. global_iters = 2 runs
+ * the replay and the second pass when the first pass fails. stop_iters >= 0 limits the final
+ * pass to that many iterations (a deadline stop), -1 leaves the caps alone.
+ */
+void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
+                            const crz_read_zone *zone, int retry, int global_iters, int stop_iters,
+                            crz_read_sector *sector);
+
+/* User words of a decoded codeword; returns the CRC check (1 or 0), or -1 without a decoder. */
+int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CRZ_SECTOR_WORDS]);
+
+/*
+ * The read model runs the live model in lockstep with the design, one call per clock with the
+ * ADC samples and the qualified read gate (valid, start, bank, retry). When a gate's decision
+ * stream ends, the sector is framed and decoded and its expected result is queued in gate
+ * order. The retained slot is modelled as free until the first uncorrectable sector.
+ */
+crz_read_model *crz_read_model_new(int lanes);
+void crz_read_model_free(crz_read_model *model);
+void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zone *zone);
+void crz_read_model_set_retained(crz_read_model *model, int retained);
+void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
+                          int retry, const int8_t *adc, crz_live_output *out);
+int crz_read_model_pending(const crz_read_model *model);
+const crz_read_sector *crz_read_model_peek(const crz_read_model *model);
+void crz_read_model_pop(crz_read_model *model);
+
+/*
+ * DPI form. crz_read_clock returns the number of queued results. crz_read_next pops the
+ * oldest: status[0] and status[1] are the low and high halves of the expected crz_status_t,
+ * words the expected read data, and info holds has_data, syndrome_ok, crc_ok (-1 without a
+ * modulation decoder), frame_start, sync_a, sync_b, decision bits and first-pass iterations.
+ * It returns 1, or 0 when the queue is empty.
+ */
+int crz_read_open(int lanes);
+void crz_read_close(int h);
+int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int zone);
+int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int bank, int retry, const int8_t *adc);
+int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[8]);
 
 /* Read output (read_output.c) */
 

@@ -120,7 +120,7 @@ void crz_model_ideal_samples(const uint8_t *x, int count, const int8_t g[CRZ_TAR
     level = 0;
     for (t = 0; t < CRZ_TARGET_TAPS; t++)
       level += g[t] * a[t];
-    level <<= CRZ_TARGET_SHIFT;
+    level *= 1 << CRZ_TARGET_SHIFT;
     y[k] = (int8_t)crz_model_clamp(level, -128, 127);
   }
 }

@@ -443,6 +443,114 @@ static int check_sova_noisy(int seed)
   return failures;
 }
 
+static void default_zone(crz_read_zone *zone, const int8_t g[CRZ_TARGET_TAPS])
+{
+  int p;
+
+  memset(zone, 0, sizeof(*zone));
+  zone->live.eq_taps[3] = 128;
+  zone->live.dc_shift = 8;
+  zone->live.ta_threshold = 255;
+  zone->live.guard_bits = 8;
+  zone->live.dropout_length = 16;
+  zone->live.gain_default = 128;
+  memcpy(zone->live.target, g, CRZ_TARGET_TAPS);
+  memcpy(zone->sd.g, g, CRZ_TARGET_TAPS);
+  for (p = 0; p < CRZ_SD_PATTERNS; p++)
+    zone->sd.np[p].weight = 64;
+  zone->sd.llr_shift = 4;
+  zone->fmt.sync_max_distance = 4;
+  zone->fmt.sync_min_bits = 24;
+  zone->fmt.preamble_threshold = 32;
+  zone->fmt.sync_early = 8;
+  zone->fmt.sync_late = 16;
+  zone->cap_first = 8;
+  zone->cap_second = 4;
+  zone->cap_first_ext = 12;
+  zone->cap_second_ext = 8;
+}
+
+static int check_chain(int seed, int lanes, int noise_span, int expect_iterations)
+{
+  static const int8_t g[CRZ_TARGET_TAPS] = {2, 3, 1};
+  uint32_t random = 0x2545F491u ^ (uint32_t)seed;
+  crz_read_model *model;
+  crz_read_zone zone;
+  const crz_read_sector *sector;
+  uint8_t *codeword;
+  uint8_t *data;
+  uint8_t *c;
+  uint8_t *x;
+  int8_t *y;
+  int8_t adc[CRZ_MAX_LANES];
+  int lead = 3 * lanes + 5;
+  int clocks = (CRZ_SECTOR_BITS + lead + lanes - 1) / lanes + 4;
+  int failures = 0;
+  int wrong = 0;
+  int n;
+  int i;
+  int k;
+
+  codeword = (uint8_t *)calloc(CRZ_LDPC_N, 1);
+  data = (uint8_t *)malloc(CRZ_DATA_BITS);
+  c = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  x = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  y = (int8_t *)malloc(CRZ_SECTOR_BITS);
+
+  /* encoded sector on an ideal target with uniform noise */
+  for (k = CRZ_LDPC_SHORTEN; k < CRZ_LDPC_K; k++)
+    codeword[k] = (uint8_t)(next_random(&random) & 1u);
+  crz_model_ldpc_encode_ref(codeword);
+  crz_model_codeword_to_data(codeword, data);
+  crz_model_sector_code_bits(data, c);
+  crz_model_precode(c, CRZ_SECTOR_BITS, x);
+  crz_model_ideal_samples(x, CRZ_SECTOR_BITS, g, y);
+
+  default_zone(&zone, g);
+  model = crz_read_model_new(lanes);
+  crz_read_model_set_zone(model, 0, &zone);
+  for (n = 0; n < clocks + 60; n++) {
+    int valid = n >= 10 && n < 10 + clocks;
+    for (i = 0; i < lanes; i++) {
+      k = (n - 10) * lanes + i - lead;
+      adc[i] = 0;
+      if (k >= 0 && k < CRZ_SECTOR_BITS)
+        adc[i] = (int8_t)(y[k] / 4);
+      if (noise_span > 0)
+        adc[i] = (int8_t)crz_model_clamp(adc[i] + (int)(next_random(&random) % (2 * noise_span + 1)) - noise_span,
+                                         -32, 31);
+    }
+    crz_read_model_clock(model, n >= 2, 0, valid, n == 10, 0, 0, adc, 0);
+  }
+
+  /* one GOOD sector framed at the right bit */
+  sector = crz_read_model_peek(model);
+  if (sector == 0) {
+    failures++;
+  } else {
+    for (k = 0; k < CRZ_LDPC_N; k++)
+      wrong += sector->codeword[k] != codeword[k];
+    if (sector->frame_start != lead + CRZ_FRAME_OFFSET || sector->result != CRZ_RESULT_GOOD ||
+        !sector->syndrome_ok || wrong != 0)
+      failures++;
+    if (expect_iterations >= 0 && sector->local_iters != expect_iterations)
+      failures++;
+    if (expect_iterations < 0 && sector->local_iters == 0)
+      failures++;
+    printf("read model: chain %d lanes, noise +-%d: frame at %d, result %d, %d iterations, %d corrected, "
+           "%d wrong bits %s\n", lanes, noise_span, sector->frame_start, sector->result, sector->local_iters,
+           sector->corrected_bits, wrong, failures ? "FAILED" : "ok");
+  }
+
+  crz_read_model_free(model);
+  free(codeword);
+  free(data);
+  free(c);
+  free(x);
+  free(y);
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -454,6 +562,9 @@ int crz_model_read_selfcheck(int seed)
   failures += check_sova_noisy(seed);
   failures += check_format(seed);
   failures += check_ldpc_encoder(seed);
+  failures += check_chain(seed, 8, 0, 0);
+  failures += check_chain(seed, 4, 1, 0);
+  failures += check_chain(seed, 8, 8, -1);
   failures += check_live_ideal(seed, 8, 0);
   failures += check_live_ideal(seed, 4, 0);
   failures += check_live_ideal(seed, 8, 2);
