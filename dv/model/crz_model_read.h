@@ -302,19 +302,29 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
 /* LDPC code and decoder (read_ldpc.c) */
 
 typedef struct {
-  int iterations;
+  int layers;          /* layer updates completed */
+  int iterations;      /* done.iters: layers / 15 rounded up */
   int syndrome_ok;
-  int corrected_bits;
+  int corrected_bits;  /* over all 38,912 bits */
 } crz_ldpc_result;
 
 /*
  * Layered normalized min-sum decode of one job. llr holds the channel LLR buffer image (bits
- * 0..221 are taken as known zeros whatever it holds). cap is the iteration cap and second
- * marks a second-pass job. decision receives the hard decisions and ext (may be 0) the
- * extrinsic LLRs of every codeword bit.
+ * 0..221 are taken as known zeros whatever it holds). cap is the iteration cap (0 counts as 1).
+ * max_layers >= 0 ends the job after that many layer updates, as a stop does; -1 runs to the
+ * early stop or the cap. decision receives the hard decisions and ext (may be 0) the extrinsic
+ * LLRs of every codeword bit.
  */
+void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max_layers,
+                                  uint8_t decision[CRZ_LDPC_N], int8_t ext[CRZ_LDPC_N], crz_ldpc_result *result);
+
+/* The same without a stop; second (a replayed pass) decodes the same way. */
 void crz_model_ldpc_decode(const int8_t llr[CRZ_LDPC_N], int cap, int second, uint8_t decision[CRZ_LDPC_N],
                            int8_t ext[CRZ_LDPC_N], crz_ldpc_result *result);
+
+/* DPI form: info receives iterations, syndrome_ok, corrected_bits and layers. */
+int crz_ldpc_decode_dpi(const int8_t llr[CRZ_LDPC_N], int cap, int max_layers, uint8_t decision[CRZ_LDPC_N],
+                        int8_t ext[CRZ_LDPC_N], int32_t info[4]);
 
 /* Number of unsatisfied checks of a codeword (bits 0..38,911, one per byte). */
 int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N]);
@@ -370,11 +380,11 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 
 /*
  * Decodes one frame as the soft detector, sector manager and decoder do. global_iters = 2 runs
- * the replay and the second pass when the first pass fails. stop_iters >= 0 limits the final
- * pass to that many iterations (a deadline stop), -1 leaves the caps alone.
+ * the replay and the second pass when the first pass fails. stop_layers >= 0 ends the final
+ * pass after that many layer updates (a deadline stop), -1 leaves the caps alone.
  */
 void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
-                            const crz_read_zone *zone, int retry, int global_iters, int stop_iters,
+                            const crz_read_zone *zone, int retry, int global_iters, int stop_layers,
                             crz_read_sector *sector);
 
 /* User words of a decoded codeword; returns the CRC check (1 or 0), or -1 without a decoder. */

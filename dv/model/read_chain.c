@@ -74,7 +74,7 @@ void crz_read_model_set_retained(crz_read_model *model, int retained)
 
 /* Decode a framed sector and fill its expected result */
 void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
-                            const crz_read_zone *zone, int retry, int global_iters, int stop_iters,
+                            const crz_read_zone *zone, int retry, int global_iters, int stop_layers,
                             crz_read_sector *sector)
 {
   int8_t *data_llr = (int8_t *)malloc(CRZ_DATA_BITS);
@@ -91,9 +91,7 @@ void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[
   /* first pass */
   crz_model_sova_sector(y, erase, 0, &zone->sd, data_llr);
   crz_model_data_to_llr_buffer(data_llr, channel);
-  if (global_iters < 2 && stop_iters >= 0 && stop_iters < cap_first)
-    cap_first = stop_iters;
-  crz_model_ldpc_decode(channel, cap_first, 0, decision, ext, &first);
+  crz_model_ldpc_decode_layers(channel, cap_first, global_iters < 2 ? stop_layers : -1, decision, ext, &first);
   final = first;
 
   /* replay with the extrinsic as a-priori input, then the second pass */
@@ -102,9 +100,7 @@ void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[
       apriori[CRZ_FRAME_LEAD + d] = ext[crz_model_data_to_codeword(d)];
     crz_model_sova_sector(y, erase, apriori, &zone->sd, data_llr);
     crz_model_data_to_llr_buffer(data_llr, channel);
-    if (stop_iters >= 0 && stop_iters < cap_second)
-      cap_second = stop_iters;
-    crz_model_ldpc_decode(channel, cap_second, 1, decision, ext, &final);
+    crz_model_ldpc_decode_layers(channel, cap_second, stop_layers, decision, ext, &final);
   }
 
   sector->has_data = 1;

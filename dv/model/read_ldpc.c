@@ -71,122 +71,217 @@ void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N])
   }
 }
 
-/*
- * The decoder page does not give the message widths yet. This model takes 8-bit APP values,
- * 6-bit check messages, a factor of 0.75 as m - (m >> 2), channel LLR +31 on the shortened
- * bits, a syndrome check before every iteration and a hard decision of 1 for APP below 0.
- */
 #define APP_MAX 127
+#define Q_MAGNITUDE_MAX 63
 #define MSG_MAX 31
+#define MAX_DEGREE 32
 
-static int hard_decision(int app)
+typedef struct {
+  uint8_t min1;
+  uint8_t min2;
+  uint8_t idx;
+  uint8_t sign;
+} check_state;
+
+typedef struct {
+  int count;
+  int row[CRZ_LDPC_ROWS];
+  int shift[CRZ_LDPC_ROWS];
+} column_rows;
+
+/* Rows of every block column, for the running syndrome */
+static void column_table(column_rows *columns)
 {
-  return app < 0;
+  int r;
+  int c;
+
+  for (c = 0; c < CRZ_LDPC_COLS; c++) {
+    columns[c].count = 0;
+    for (r = 0; r < CRZ_LDPC_ROWS; r++) {
+      if (crz_ldpc_shift[r][c] >= 0) {
+        columns[c].row[columns[c].count] = r;
+        columns[c].shift[columns[c].count] = crz_ldpc_shift[r][c];
+        columns[c].count++;
+      }
+    }
+  }
 }
 
-static int syndrome_zero(const int16_t *app)
+static void flip_checks(const column_rows *columns, uint8_t *syndrome, int *unsatisfied, int bit)
 {
-  uint8_t *bits = (uint8_t *)malloc(CRZ_LDPC_N);
-  int j;
-  int weight;
+  const column_rows *column = &columns[bit / CRZ_LDPC_Z];
+  int position = bit % CRZ_LDPC_Z;
+  int n;
 
-  for (j = 0; j < CRZ_LDPC_N; j++)
-    bits[j] = (uint8_t)hard_decision(app[j]);
-  weight = crz_model_ldpc_syndrome_weight(bits);
-  free(bits);
-  return weight == 0;
+  for (n = 0; n < column->count; n++) {
+    int check = CRZ_LDPC_Z * column->row[n] + (position - column->shift[n] + CRZ_LDPC_Z) % CRZ_LDPC_Z;
+    syndrome[check] ^= 1u;
+    *unsatisfied += syndrome[check] ? 1 : -1;
+  }
+}
+
+static int old_message(const check_state *state, int qsign, int k)
+{
+  int magnitude = k == state->idx ? state->min2 : state->min1;
+  return (state->sign ^ qsign) ? -magnitude : magnitude;
 }
 
 static int normalize(int magnitude)
 {
-  return magnitude - (magnitude >> 2);
+  int value = (3 * magnitude) >> 2;
+  return value > MSG_MAX ? MSG_MAX : value;
+}
+
+void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max_layers,
+                                  uint8_t decision[CRZ_LDPC_N], int8_t ext[CRZ_LDPC_N], crz_ldpc_result *result)
+{
+  static column_rows columns[CRZ_LDPC_COLS];
+  int16_t *app = (int16_t *)malloc(sizeof(int16_t) * CRZ_LDPC_N);
+  int8_t *channel = (int8_t *)malloc(CRZ_LDPC_N);
+  uint8_t *syndrome = (uint8_t *)calloc(CRZ_LDPC_PARITY, 1);
+  check_state *state = (check_state *)calloc((size_t)CRZ_LDPC_ROWS * CRZ_LDPC_Z, sizeof(check_state));
+  uint8_t *qsign = (uint8_t *)calloc((size_t)CRZ_LDPC_EDGES * CRZ_LDPC_Z, 1);
+  uint8_t visited[CRZ_LDPC_ROWS];
+  int layer_first[CRZ_LDPC_ROWS];
+  int layer_degree[CRZ_LDPC_ROWS];
+  int unsatisfied = 0;
+  int layers = 0;
+  int limit;
+  int edge = 0;
+  int layer;
+  int j;
+
+  column_table(columns);
+  if (cap < 1)
+    cap = 1;
+  limit = CRZ_LDPC_ROWS * cap;
+  if (max_layers >= 0 && max_layers < limit)
+    limit = max_layers;
+
+  /* layer boundaries in the edge table */
+  for (layer = 0; layer < CRZ_LDPC_ROWS; layer++) {
+    layer_first[layer] = edge;
+    layer_degree[layer] = 0;
+    while (edge < CRZ_LDPC_EDGES && crz_ldpc_edge_row[edge] == crz_ldpc_layer_row[layer]) {
+      edge++;
+      layer_degree[layer]++;
+    }
+  }
+  memset(visited, 0, sizeof(visited));
+
+  /* load the channel LLRs and the running syndrome */
+  for (j = 0; j < CRZ_LDPC_N; j++) {
+    channel[j] = (int8_t)(j < CRZ_LDPC_SHORTEN ? MSG_MAX : crz_model_sat_llr(llr[j]));
+    app[j] = (int16_t)(j < CRZ_LDPC_SHORTEN ? APP_MAX : channel[j]);
+    if (app[j] < 0)
+      flip_checks(columns, syndrome, &unsatisfied, j);
+  }
+
+  while (layers < limit) {
+    int index = layers % CRZ_LDPC_ROWS;
+    int row = crz_ldpc_layer_row[index];
+    int first = layer_first[index];
+    int degree = layer_degree[index];
+    int i;
+    int k;
+
+    for (i = 0; i < CRZ_LDPC_Z; i++) {
+      check_state *check = &state[row * CRZ_LDPC_Z + i];
+      int q[MAX_DEGREE];
+      int bit[MAX_DEGREE];
+      int m1 = 0;
+      int m2 = Q_MAGNITUDE_MAX;
+      int idx = 0;
+      int sign = 0;
+
+      /* variable-to-check messages and the minimum search */
+      for (k = 0; k < degree; k++) {
+        int e = first + k;
+        int r_old = visited[index] ? old_message(check, qsign[e * CRZ_LDPC_Z + i], k) : 0;
+        int m;
+
+        bit[k] = CRZ_LDPC_Z * crz_ldpc_edge_col[e] + (i + crz_ldpc_edge_shift[e]) % CRZ_LDPC_Z;
+        q[k] = crz_model_clamp(app[bit[k]] - r_old, -APP_MAX, APP_MAX);
+        m = q[k] < 0 ? -q[k] : q[k];
+        if (m > Q_MAGNITUDE_MAX)
+          m = Q_MAGNITUDE_MAX;
+        sign ^= q[k] < 0;
+        if (k == 0) {
+          m1 = m;
+        } else if (m < m1) {
+          m2 = m1;
+          m1 = m;
+          idx = k;
+        } else if (m < m2) {
+          m2 = m;
+        }
+      }
+
+      /* store the compressed state */
+      check->min1 = (uint8_t)normalize(m1);
+      check->min2 = (uint8_t)normalize(m2);
+      check->idx = (uint8_t)idx;
+      check->sign = (uint8_t)sign;
+      for (k = 0; k < degree; k++)
+        qsign[(first + k) * CRZ_LDPC_Z + i] = (uint8_t)(q[k] < 0);
+
+      /* new messages and APP values */
+      for (k = 0; k < degree; k++) {
+        int before = app[bit[k]] < 0;
+        int value = crz_model_clamp(q[k] + old_message(check, q[k] < 0, k), -APP_MAX, APP_MAX);
+
+        if (bit[k] < CRZ_LDPC_SHORTEN)
+          value = APP_MAX;
+        app[bit[k]] = (int16_t)value;
+        if ((value < 0) != before)
+          flip_checks(columns, syndrome, &unsatisfied, bit[k]);
+      }
+    }
+    visited[index] = 1;
+    layers++;
+
+    /* early stop on the exact syndrome */
+    if (layers >= CRZ_LDPC_ROWS && unsatisfied == 0)
+      break;
+  }
+
+  /* decisions, corrections and extrinsic */
+  result->layers = layers;
+  result->iterations = (layers + CRZ_LDPC_ROWS - 1) / CRZ_LDPC_ROWS;
+  result->syndrome_ok = layers >= CRZ_LDPC_ROWS && unsatisfied == 0;
+  result->corrected_bits = 0;
+  for (j = 0; j < CRZ_LDPC_N; j++) {
+    decision[j] = (uint8_t)(app[j] < 0);
+    if (decision[j] != (channel[j] < 0))
+      result->corrected_bits++;
+    if (ext != 0)
+      ext[j] = (int8_t)crz_model_sat_llr(app[j] - channel[j]);
+  }
+
+  free(app);
+  free(channel);
+  free(syndrome);
+  free(state);
+  free(qsign);
 }
 
 void crz_model_ldpc_decode(const int8_t llr[CRZ_LDPC_N], int cap, int second, uint8_t decision[CRZ_LDPC_N],
                            int8_t ext[CRZ_LDPC_N], crz_ldpc_result *result)
 {
-  int16_t *app = (int16_t *)malloc(sizeof(int16_t) * CRZ_LDPC_N);
-  int8_t *message = (int8_t *)calloc((size_t)CRZ_LDPC_EDGES * CRZ_LDPC_Z, 1);
-  int16_t q[32];
-  int iteration = 0;
-  int layer;
-  int j;
-
+  /* check messages start cleared on every job, so second changes nothing */
   (void)second;
+  crz_model_ldpc_decode_layers(llr, cap, -1, decision, ext, result);
+}
 
-  /* channel LLRs, shortened bits known */
-  for (j = 0; j < CRZ_LDPC_N; j++)
-    app[j] = (int16_t)(j < CRZ_LDPC_SHORTEN ? MSG_MAX : crz_model_sat_llr(llr[j]));
+int crz_ldpc_decode_dpi(const int8_t llr[CRZ_LDPC_N], int cap, int max_layers, uint8_t decision[CRZ_LDPC_N],
+                        int8_t ext[CRZ_LDPC_N], int32_t info[4])
+{
+  crz_ldpc_result result;
 
-  while (!syndrome_zero(app) && iteration < cap) {
-    int edge = 0;
-
-    for (layer = 0; layer < CRZ_LDPC_ROWS; layer++) {
-      int row = crz_ldpc_layer_row[layer];
-      int first = edge;
-      int degree = 0;
-      int i;
-      int e;
-
-      while (edge < CRZ_LDPC_EDGES && crz_ldpc_edge_row[edge] == row) {
-        edge++;
-        degree++;
-      }
-
-      /* one check of the layer at a time */
-      for (i = 0; i < CRZ_LDPC_Z; i++) {
-        int min1 = MSG_MAX + 1;
-        int min2 = MSG_MAX + 1;
-        int min_index = 0;
-        int sign = 0;
-
-        for (e = 0; e < degree; e++) {
-          int col = crz_ldpc_edge_col[first + e];
-          int bit = CRZ_LDPC_Z * col + (i + crz_ldpc_edge_shift[first + e]) % CRZ_LDPC_Z;
-          int value = app[bit] - message[(first + e) * CRZ_LDPC_Z + i];
-          int magnitude;
-
-          value = crz_model_clamp(value, -APP_MAX, APP_MAX);
-          q[e] = (int16_t)value;
-          magnitude = value < 0 ? -value : value;
-          if (magnitude > MSG_MAX)
-            magnitude = MSG_MAX;
-          sign ^= value < 0;
-          if (magnitude < min1) {
-            min2 = min1;
-            min1 = magnitude;
-            min_index = e;
-          } else if (magnitude < min2) {
-            min2 = magnitude;
-          }
-        }
-        for (e = 0; e < degree; e++) {
-          int col = crz_ldpc_edge_col[first + e];
-          int bit = CRZ_LDPC_Z * col + (i + crz_ldpc_edge_shift[first + e]) % CRZ_LDPC_Z;
-          int magnitude = normalize(e == min_index ? min2 : min1);
-          int negative = sign ^ (q[e] < 0);
-          int value = negative ? -magnitude : magnitude;
-
-          message[(first + e) * CRZ_LDPC_Z + i] = (int8_t)value;
-          app[bit] = (int16_t)crz_model_clamp(q[e] + value, -APP_MAX, APP_MAX);
-        }
-      }
-    }
-    iteration++;
-  }
-
-  /* decisions, corrections and extrinsic */
-  result->iterations = iteration;
-  result->syndrome_ok = syndrome_zero(app);
-  result->corrected_bits = 0;
-  for (j = 0; j < CRZ_LDPC_N; j++) {
-    int channel = j < CRZ_LDPC_SHORTEN ? MSG_MAX : crz_model_sat_llr(llr[j]);
-    decision[j] = (uint8_t)hard_decision(app[j]);
-    if (decision[j] != (channel < 0))
-      result->corrected_bits++;
-    if (ext != 0)
-      ext[j] = (int8_t)crz_model_sat_llr(app[j] - channel);
-  }
-  free(app);
-  free(message);
+  crz_model_ldpc_decode_layers(llr, cap, max_layers, decision, ext, &result);
+  info[0] = result.iterations;
+  info[1] = result.syndrome_ok;
+  info[2] = result.corrected_bits;
+  info[3] = result.layers;
+  return result.syndrome_ok;
 }

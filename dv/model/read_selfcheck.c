@@ -356,6 +356,63 @@ static int check_format(int seed)
   return failures;
 }
 
+static int check_ldpc_decoder(uint32_t *random, const uint8_t *codeword)
+{
+  int8_t *llr = (int8_t *)malloc(CRZ_LDPC_N);
+  int8_t *ext = (int8_t *)malloc(CRZ_LDPC_N);
+  uint8_t *decision = (uint8_t *)malloc(CRZ_LDPC_N);
+  crz_ldpc_result result;
+  int failures = 0;
+  int wrong;
+  int flips = 0;
+  int k;
+
+  /* noiseless codeword: one iteration, nothing corrected */
+  for (k = 0; k < CRZ_LDPC_N; k++)
+    llr[k] = (int8_t)(codeword[k] ? -20 : 20);
+  crz_model_ldpc_decode(llr, 8, 0, decision, ext, &result);
+  if (!result.syndrome_ok || result.iterations != 1 || result.layers != 15 || result.corrected_bits != 0)
+    failures++;
+  printf("read model: LDPC noiseless: %d layers, %d iterations, syndrome %d\n", result.layers,
+         result.iterations, result.syndrome_ok);
+
+  /* stop during the load gives the channel decisions */
+  crz_model_ldpc_decode_layers(llr, 8, 0, decision, ext, &result);
+  if (result.syndrome_ok || result.iterations != 0 || memcmp(decision, codeword, CRZ_LDPC_N) != 0)
+    failures++;
+
+  /* a 128-bit erased burst and weak random errors */
+  for (k = 0; k < 128; k++)
+    llr[CRZ_LDPC_SHORTEN + 7000 + k] = 0;
+  for (k = 0; k < CRZ_LDPC_N; k += 97) {
+    if (k >= CRZ_LDPC_SHORTEN && (next_random(random) & 3u) == 0) {
+      llr[k] = (int8_t)(codeword[k] ? 3 : -3);
+      flips++;
+    }
+  }
+  crz_model_ldpc_decode(llr, 8, 0, decision, ext, &result);
+  wrong = 0;
+  for (k = 0; k < CRZ_LDPC_N; k++)
+    wrong += decision[k] != codeword[k];
+  if (!result.syndrome_ok || wrong != 0 || crz_model_ldpc_syndrome_weight(decision) != 0)
+    failures++;
+  printf("read model: LDPC erased burst and %d flips: %d iterations, %d corrected, %d wrong %s\n", flips,
+         result.iterations, result.corrected_bits, wrong, failures ? "FAILED" : "ok");
+
+  /* hopeless word: cap reached, syndrome flag matches a full check */
+  for (k = CRZ_LDPC_SHORTEN; k < CRZ_LDPC_N; k++)
+    llr[k] = (int8_t)((int)(next_random(random) % 9) - 4);
+  crz_model_ldpc_decode(llr, 3, 0, decision, ext, &result);
+  if (result.syndrome_ok || result.iterations != 3 || crz_model_ldpc_syndrome_weight(decision) == 0)
+    failures++;
+  printf("read model: LDPC random word: %d iterations, syndrome %d\n", result.iterations, result.syndrome_ok);
+
+  free(llr);
+  free(ext);
+  free(decision);
+  return failures;
+}
+
 static int check_ldpc_encoder(int seed)
 {
   uint32_t random = 0x165667B1u ^ (uint32_t)seed;
@@ -375,8 +432,10 @@ static int check_ldpc_encoder(int seed)
   codeword[CRZ_LDPC_K + 1000] ^= 1u;
   if (crz_model_ldpc_syndrome_weight(codeword) == 0)
     failures++;
-  free(codeword);
   printf("read model: LDPC reference encoder and syndrome %s\n", failures ? "FAILED" : "ok");
+  codeword[CRZ_LDPC_K + 1000] ^= 1u;
+  failures += check_ldpc_decoder(&random, codeword);
+  free(codeword);
   return failures;
 }
 
@@ -535,7 +594,7 @@ static int check_chain(int seed, int lanes, int noise_span, int expect_iteration
       failures++;
     if (expect_iterations >= 0 && sector->local_iters != expect_iterations)
       failures++;
-    if (expect_iterations < 0 && sector->local_iters == 0)
+    if (expect_iterations < 0 && sector->corrected_bits == 0)
       failures++;
     printf("read model: chain %d lanes, noise +-%d: frame at %d, result %d, %d iterations, %d corrected, "
            "%d wrong bits %s\n", lanes, noise_span, sector->frame_start, sector->result, sector->local_iters,
@@ -562,8 +621,8 @@ int crz_model_read_selfcheck(int seed)
   failures += check_sova_noisy(seed);
   failures += check_format(seed);
   failures += check_ldpc_encoder(seed);
-  failures += check_chain(seed, 8, 0, 0);
-  failures += check_chain(seed, 4, 1, 0);
+  failures += check_chain(seed, 8, 0, 1);
+  failures += check_chain(seed, 4, 1, 1);
   failures += check_chain(seed, 8, 8, -1);
   failures += check_live_ideal(seed, 8, 0);
   failures += check_live_ideal(seed, 4, 0);
