@@ -1,0 +1,1 @@
+rtl/equalizer/crz_equalizer.sv
