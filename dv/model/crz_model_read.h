@@ -371,10 +371,6 @@ typedef struct {
 
 typedef struct crz_read_model crz_read_model;
 
-/* Modulation decoder: 17-bit codeword (bit 16 recorded first) to its 16-bit word. */
-typedef uint32_t (*crz_mod_decoder)(uint32_t codeword);
-void crz_model_set_mod_decoder(crz_mod_decoder decoder);
-
 /* Zone table words (the register map's 64-word zone layout) to the read-side parameters. */
 void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_read_zone *image);
 
@@ -387,7 +383,7 @@ void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[
                             const crz_read_zone *zone, int retry, int global_iters, int stop_layers,
                             crz_read_sector *sector);
 
-/* User words of a decoded codeword; returns the CRC check (1 or 0), or -1 without a decoder. */
+/* User words of a decoded codeword through the write model's modulation decoder; returns the CRC check. */
 int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CRZ_SECTOR_WORDS]);
 
 /*
@@ -409,8 +405,8 @@ void crz_read_model_pop(crz_read_model *model);
 /*
  * DPI form. crz_read_clock returns the number of queued results. crz_read_next pops the
  * oldest: status[0] and status[1] are the low and high halves of the expected crz_status_t,
- * words the expected read data, and info holds has_data, syndrome_ok, crc_ok (-1 without a
- * modulation decoder), frame_start, sync_a, sync_b, decision bits and first-pass iterations.
+ * words the expected read data, and info holds has_data, syndrome_ok, crc_ok, frame_start,
+ * sync_a, sync_b, decision bits and first-pass iterations.
  * It returns 1, or 0 when the queue is empty.
  */
 int crz_read_open(int lanes);

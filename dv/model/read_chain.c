@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "crz_model_read.h"
+#include "crz_model.h"
 
 #define CHAIN_HANDLES 4
 #define CHAIN_QUEUE 64
@@ -33,12 +33,6 @@ struct crz_read_model {
 };
 
 static crz_read_model *chain_handles[CHAIN_HANDLES];
-static crz_mod_decoder mod_decoder;
-
-void crz_model_set_mod_decoder(crz_mod_decoder decoder)
-{
-  mod_decoder = decoder;
-}
 
 crz_read_model *crz_read_model_new(int lanes)
 {
@@ -225,8 +219,6 @@ int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CR
   int m;
   int i;
 
-  if (mod_decoder == 0)
-    return -1;
   u = (uint8_t *)malloc(CRZ_USER_BITS);
   for (m = 0; m < CRZ_MOD_WORDS; m++) {
     uint32_t code = 0;
@@ -235,7 +227,7 @@ int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CR
     /* recorded first is bit 16 */
     for (i = 0; i < CRZ_MOD_OUT_W; i++)
       code = (code << 1) | (codeword[CRZ_LDPC_SHORTEN + CRZ_MOD_OUT_W * m + i] & 1u);
-    word = mod_decoder(code);
+    word = crz_wr_mod_decode(code);
     for (i = 0; i < CRZ_MOD_IN_W; i++)
       u[CRZ_MOD_IN_W * m + i] = (uint8_t)((word >> (15 - i)) & 1u);
   }
@@ -306,8 +298,8 @@ int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], i
   /* status word in the crz_status_t layout */
   value = (uint64_t)(sector->seq & 0xFFFF);
   value |= (uint64_t)(sector->zone & 15) << 16;
-  value |= (uint64_t)(sector->has_data && !(sector->syndrome_ok && crc_ok > 0) ? CRZ_RESULT_UNCORRECTABLE
-                                                                                : sector->result)
+  value |= (uint64_t)(sector->has_data && !(sector->syndrome_ok && crc_ok) ? CRZ_RESULT_UNCORRECTABLE
+                                                                            : sector->result)
            << 21;
   value |= (uint64_t)(sector->retained & 1) << 25;
   value |= (uint64_t)(sector->global_iters & 3) << 26;
@@ -319,7 +311,7 @@ int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], i
 
   info[0] = sector->has_data;
   info[1] = sector->syndrome_ok;
-  info[2] = crc_ok;  /* -1 without a modulation decoder */
+  info[2] = crc_ok;
   info[3] = sector->frame_start;
   info[4] = sector->sync_a;
   info[5] = sector->sync_b;

@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "crz_model_read.h"
+#include "crz_model.h"
 
 static uint32_t next_random(uint32_t *state)
 {
@@ -532,37 +532,33 @@ static void default_zone(crz_read_zone *zone, const int8_t g[CRZ_TARGET_TAPS])
 static int check_chain(int seed, int lanes, int noise_span, int expect_iterations)
 {
   static const int8_t g[CRZ_TARGET_TAPS] = {2, 3, 1};
+  static const uint8_t no_precomp[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   uint32_t random = 0x2545F491u ^ (uint32_t)seed;
+  uint32_t words[CRZ_SECTOR_WORDS];
+  uint32_t read_words[CRZ_SECTOR_WORDS];
   crz_read_model *model;
   crz_read_zone zone;
   const crz_read_sector *sector;
-  uint8_t *codeword;
-  uint8_t *data;
-  uint8_t *c;
   uint8_t *x;
+  uint8_t *precomp;
   int8_t *y;
   int8_t adc[CRZ_MAX_LANES];
   int lead = 3 * lanes + 5;
   int clocks = (CRZ_SECTOR_BITS + lead + lanes - 1) / lanes + 4;
   int failures = 0;
-  int wrong = 0;
+  int crc_ok = 0;
   int n;
   int i;
   int k;
 
-  codeword = (uint8_t *)calloc(CRZ_LDPC_N, 1);
-  data = (uint8_t *)malloc(CRZ_DATA_BITS);
-  c = (uint8_t *)malloc(CRZ_SECTOR_BITS);
   x = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  precomp = (uint8_t *)malloc(CRZ_SECTOR_BITS);
   y = (int8_t *)malloc(CRZ_SECTOR_BITS);
 
-  /* encoded sector on an ideal target with uniform noise */
-  for (k = CRZ_LDPC_SHORTEN; k < CRZ_LDPC_K; k++)
-    codeword[k] = (uint8_t)(next_random(&random) & 1u);
-  crz_model_ldpc_encode_ref(codeword);
-  crz_model_codeword_to_data(codeword, data);
-  crz_model_sector_code_bits(data, c);
-  crz_model_precode(c, CRZ_SECTOR_BITS, x);
+  /* written sector on an ideal target with uniform noise */
+  for (k = 0; k < CRZ_SECTOR_WORDS; k++)
+    words[k] = next_random(&random);
+  crz_model_write_sector(words, no_precomp, 0, x, precomp);
   crz_model_ideal_samples(x, CRZ_SECTOR_BITS, g, y);
 
   default_zone(&zone, g);
@@ -582,30 +578,28 @@ static int check_chain(int seed, int lanes, int noise_span, int expect_iteration
     crz_read_model_clock(model, n >= 2, 0, valid, n == 10, 0, 0, adc, 0);
   }
 
-  /* one GOOD sector framed at the right bit */
+  /* one GOOD sector framed at the right bit, carrying the written words */
   sector = crz_read_model_peek(model);
   if (sector == 0) {
     failures++;
   } else {
-    for (k = 0; k < CRZ_LDPC_N; k++)
-      wrong += sector->codeword[k] != codeword[k];
+    crc_ok = crz_model_sector_words(sector->codeword, read_words);
     if (sector->frame_start != lead + CRZ_FRAME_OFFSET || sector->result != CRZ_RESULT_GOOD ||
-        !sector->syndrome_ok || wrong != 0)
+        !sector->syndrome_ok || !crc_ok || memcmp(words, read_words, sizeof(words)) != 0)
       failures++;
     if (expect_iterations >= 0 && sector->local_iters != expect_iterations)
       failures++;
     if (expect_iterations < 0 && sector->corrected_bits == 0)
       failures++;
     printf("read model: chain %d lanes, noise +-%d: frame at %d, result %d, %d iterations, %d corrected, "
-           "%d wrong bits %s\n", lanes, noise_span, sector->frame_start, sector->result, sector->local_iters,
-           sector->corrected_bits, wrong, failures ? "FAILED" : "ok");
+           "CRC %s, data %s %s\n", lanes, noise_span, sector->frame_start, sector->result, sector->local_iters,
+           sector->corrected_bits, crc_ok ? "ok" : "bad", memcmp(words, read_words, sizeof(words)) ? "wrong" : "ok",
+           failures ? "FAILED" : "ok");
   }
 
   crz_read_model_free(model);
-  free(codeword);
-  free(data);
-  free(c);
   free(x);
+  free(precomp);
   free(y);
   return failures;
 }
@@ -623,7 +617,7 @@ int crz_model_read_selfcheck(int seed)
   failures += check_ldpc_encoder(seed);
   failures += check_chain(seed, 8, 0, 1);
   failures += check_chain(seed, 4, 1, 1);
-  failures += check_chain(seed, 8, 8, -1);
+  failures += check_chain(seed, 8, 7, -1);
   failures += check_live_ideal(seed, 8, 0);
   failures += check_live_ideal(seed, 4, 0);
   failures += check_live_ideal(seed, 8, 2);

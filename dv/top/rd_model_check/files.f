@@ -5,6 +5,7 @@ dv/model/read_live.c
 dv/model/read_format.c
 dv/model/read_ldpc.c
 dv/model/read_chain.c
+dv/model/wr_model.c
 dv/model/read_selfcheck.c
 dv/top/rd_model_check/rd_model_check_tb.sv
 --top-module rd_model_check_tb
