@@ -34,9 +34,9 @@ package crz_control_tb_pkg;
 
     // Run one transfer and leave the bus in its access phase with pready high
     task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
+                            output logic [31:0] rdata, output bit error, input bit now = 0);
       int unsigned waits;
-      @(negedge vif.clk);
+      if (!now) @(negedge vif.clk);
       vif.psel = 1;
       vif.penable = 0;
       vif.pwrite = write;
@@ -62,15 +62,15 @@ package crz_control_tb_pkg;
     endtask
 
     task automatic write(input logic [15:0] addr, input logic [31:0] data, output bit error,
-                         input bit chain = 0);
+                         input bit chain = 0, input bit now = 0);
       logic [31:0] unused;
-      transfer(1, addr, data, unused, error);
+      transfer(1, addr, data, unused, error, now);
       if (!chain) idle();
     endtask
 
     task automatic read(input logic [15:0] addr, output logic [31:0] data, output bit error,
-                        input bit chain = 0);
-      transfer(0, addr, '0, data, error);
+                        input bit chain = 0, input bit now = 0);
+      transfer(0, addr, '0, data, error, now);
       if (!chain) idle();
     endtask
   endclass
