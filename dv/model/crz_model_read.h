@@ -374,6 +374,17 @@ typedef struct crz_read_model crz_read_model;
 /* Zone table words (the register map's 64-word zone layout) to the read-side parameters. */
 void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_read_zone *image);
 
+/* Register reset values of a zone (64 words, words 30 and up zero). */
+void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS]);
+
+/*
+ * Zone for the test channel at a user density and SNR: register defaults, with the factory
+ * equalizer from the floating-point model's least-squares design toward target (0 or all zero
+ * lets the design pick the target). Returns the design's delay (3 keeps every tap), or -1.
+ */
+int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
+                          uint32_t words[CRZ_ZONE_WORDS]);
+
 /*
  * Decodes one frame as the soft detector, sector manager and decoder do. global_iters = 2 runs
  * the replay and the second pass when the first pass fails. stop_layers >= 0 ends the final

@@ -375,3 +375,70 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
   image->cap_first_ext = field(words[28], 16, 6);
   image->cap_second_ext = field(words[28], 24, 6);
 }
+
+/* Zone design for the test channel */
+
+static uint32_t put_field(uint32_t word, int value, int low, int width)
+{
+  uint32_t mask = ((1u << width) - 1u) << low;
+  return (word & ~mask) | (((uint32_t)value << low) & mask);
+}
+
+void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
+{
+  int p;
+
+  memset(words, 0, sizeof(uint32_t) * CRZ_ZONE_WORDS);
+  words[0] = 0x00FF0008u;
+  words[1] = 0x00000810u;
+  words[5] = 0x00000080u;
+  words[12] = 0x00000008u;
+  words[13] = 0x00000121u;
+  words[14] = 0x00008480u;
+  words[16] = 0x0000A462u;
+  for (p = 0; p < CRZ_SD_PATTERNS; p++)
+    words[17 + p] = 0x00400000u;
+  words[25] = 0x00000004u;
+  words[26] = 0x00201804u;
+  words[27] = 0x00001008u;
+  words[28] = 0x080C0408u;
+}
+
+int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
+                          uint32_t words[CRZ_ZONE_WORDS])
+{
+  crz_float_cfg cfg;
+  crz_float_result result;
+  double scale;
+  int i;
+
+  crz_model_zone_defaults(words);
+
+  /* least-squares equalizer and target from the floating-point channel */
+  crz_float_default(&cfg);
+  cfg.channel.user_density = user_density;
+  cfg.channel.snr_db = snr_db;
+  cfg.eq_taps = CRZ_EQ_TAPS;
+  cfg.train_bits = 20000;
+  cfg.bits = 1000;
+  cfg.seed = (uint64_t)seed;
+  for (i = 0; i < CRZ_TARGET_TAPS; i++)
+    cfg.target[i] = target != 0 ? target[i] : 0;
+  if (crz_float_run(&cfg, &result) != 0)
+    return -1;
+
+  /* tap j multiplies f(m + 3 - j), with f = 4 x ADC and ADC = adc_scale x readback */
+  scale = 16.0 * 128.0 / (4.0 * cfg.channel.adc_scale);
+  for (i = 0; i < CRZ_EQ_TAPS; i++) {
+    int j = i + 3 - result.eq_delay;
+    double tap = scale * result.eq[i];
+    int value = (int)(tap < 0 ? tap - 0.5 : tap + 0.5);
+    if (j < 0 || j >= CRZ_EQ_TAPS)
+      continue;
+    words[2 + j] = put_field(0, crz_model_clamp(value, -512, 511), 0, 10);
+  }
+  words[13] = put_field(0, result.target[0], 0, 4);
+  words[13] = put_field(words[13], result.target[1], 4, 4);
+  words[13] = put_field(words[13], result.target[2], 8, 4);
+  return result.eq_delay;
+}

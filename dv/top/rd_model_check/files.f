@@ -6,6 +6,8 @@ dv/model/read_format.c
 dv/model/read_ldpc.c
 dv/model/read_chain.c
 dv/model/wr_model.c
+dv/model/chan_medium.c
+dv/model/chan_float.c
 dv/model/read_selfcheck.c
 dv/top/rd_model_check/rd_model_check_tb.sv
 --top-module rd_model_check_tb
