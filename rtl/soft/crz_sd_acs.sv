@@ -9,12 +9,12 @@ module crz_sd_acs
     input  logic                                in_valid,
     input  logic                                in_start,
     input  logic [    PATHS-1:0][STEP_BM_W-1:0] in_bm,
-    output logic                                primed,
     output logic [SD_STATES-1:0][     PM_W-1:0] pm,
     output logic [SD_STATES-1:0][          1:0] survivor,
     output logic [    PATHS-1:0][     PM_W-1:0] cand
 );
 
+  logic                                primed;
   logic [SD_STATES-1:0][3:0][PM_W-1:0] metric;
   logic [SD_STATES-1:0][1:0]           pick;
 

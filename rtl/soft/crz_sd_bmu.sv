@@ -4,16 +4,16 @@ module crz_sd_bmu
   import crz_pkg::*;
   import crz_sd_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  crz_sd_tag_t                              in_tag,
-    input  logic          [      1:0][     EQ_W-1:0] in_y,
-    input  logic          [      1:0]                in_erase,
-    input  logic          [      1:0][    LLR_W-1:0] in_apriori,
-    input  crz_target_t                              in_target,
-    input  crz_sd_param_t                            in_sd,
-    output crz_sd_tag_t                              out_tag,
-    output logic          [PATHS-1:0][STEP_BM_W-1:0] out_bm
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  crz_sd_tag_t                                    in_tag,
+    input  logic          [            1:0][     EQ_W-1:0] in_y,
+    input  logic          [            1:0]                in_erase,
+    input  logic          [            1:0][    LLR_W-1:0] in_apriori,
+    input  crz_target_t                                    in_target,
+    input  crz_np_entry_t [NP_PATTERNS-1:0]                in_np,
+    output crz_sd_tag_t                                    out_tag,
+    output logic          [      PATHS-1:0][STEP_BM_W-1:0] out_bm
 );
 
   localparam int unsigned PATTERNS = NP_PATTERNS;
@@ -55,12 +55,12 @@ module crz_sd_bmu
     end
   end
 
-  // Stage 1 parameters for the later stages
-  crz_sd_param_t sd1;
+  // Hold the predictor table of the window
+  crz_np_entry_t [NP_PATTERNS-1:0] np1;
 
   always_ff @(posedge clk) begin
     if (in_tag.valid && in_tag.start) begin
-      sd1 <= in_sd;
+      np1 <= in_np;
     end
   end
 
@@ -122,12 +122,14 @@ module crz_sd_bmu
     end
   end
 
-  // Stage 2 parameters
-  crz_sd_param_t sd2;
+  // Copy the taps as the window reaches stage 2
+  logic [NP_PATTERNS-1:0][NP_TAPS-1:0][NP_TAP_W-1:0] taps2;
 
   always_ff @(posedge clk) begin
     if (tag1.valid && tag1.start) begin
-      sd2 <= sd1;
+      for (int p = 0; p < NP_PATTERNS; p++) begin
+        taps2[p] <= np1[p].taps;
+      end
     end
   end
 
@@ -160,12 +162,12 @@ module crz_sd_bmu
     for (int b = 0; b < 2; b++) begin
       for (int u = 0; u < BRANCHES / 2; u++) begin
         logic signed [NP_TAP_W-1:0] tap;
-        tap = sd2.np[u>>1].taps[0];
+        tap = taps2[u>>1][0];
         prod_near3[b][u] <= PROD_W'(tap) * PROD_W'(err_masked2[1+b][u&7]);
       end
       for (int br = 0; br < BRANCHES; br++) begin
         logic signed [NP_TAP_W-1:0] tap;
-        tap = sd2.np[br>>2].taps[1];
+        tap = taps2[br>>2][1];
         prod_far3[b][br] <= PROD_W'(tap) * PROD_W'(err_masked2[b][br&7]);
       end
     end
@@ -204,7 +206,7 @@ module crz_sd_bmu
         pred  = PRED_W'(sum >>> NP_TAP_FRAC);
         white = (PRED_W + 2)'(err_own3[b][br>>2]) - (PRED_W + 2)'(pred);
         size  = white[PRED_W+1] ? -white : white;
-        mag4[b][br] <= (size > MAG_CLAMP) ? MAG_W'(MAG_CLAMP) : size[MAG_W-1:0];
+        mag4[b][br] <= (size > (PRED_W + 2)'(MAG_CLAMP)) ? MAG_W'(MAG_CLAMP) : size[MAG_W-1:0];
       end
     end
   end
@@ -239,16 +241,18 @@ module crz_sd_bmu
     end
   end
 
-  // Stage 5 and 6 parameters
-  crz_sd_param_t sd5;
-  crz_sd_param_t sd6;
+  // Copy the weights and biases as the window reaches stages 5 and 6
+  logic [NP_PATTERNS-1:0][NP_WEIGHT_W-1:0] weight5;
+  logic [NP_PATTERNS-1:0][  NP_BIAS_W-1:0] bias6;
 
   always_ff @(posedge clk) begin
-    if (tag4.valid && tag4.start) begin
-      sd5 <= sd2;
-    end
-    if (tag5.valid && tag5.start) begin
-      sd6 <= sd5;
+    for (int p = 0; p < NP_PATTERNS; p++) begin
+      if (tag4.valid && tag4.start) begin
+        weight5[p] <= np1[p].weight;
+      end
+      if (tag5.valid && tag5.start) begin
+        bias6[p] <= np1[p].bias;
+      end
     end
   end
 
@@ -277,7 +281,7 @@ module crz_sd_bmu
     apriori6         <= apriori5;
     for (int b = 0; b < 2; b++) begin
       for (int br = 0; br < BRANCHES; br++) begin
-        weighted6[b][br] <= WSQ_W'(square5[b][br]) * WSQ_W'(sd5.np[br>>2].weight);
+        weighted6[b][br] <= WSQ_W'(square5[b][br]) * WSQ_W'(weight5[br>>2]);
       end
     end
   end
@@ -302,13 +306,13 @@ module crz_sd_bmu
     tag7.out_erase   <= tag6.out_erase;
     tag7.out_apriori <= tag6.out_apriori;
     for (int b = 0; b < 2; b++) begin
-      logic        [ STEP_W:0] pos;
+      int                      pos;
       logic signed [LLR_W-1:0] apriori;
       logic        [ BM_W-1:0] cost_one;
       logic        [ BM_W-1:0] cost_zero;
       logic                    known_nrz;
       logic                    known_code;
-      pos = {tag6.step, 1'b0} + (STEP_W + 1)'(b);
+      pos = 2 * int'(tag6.step) + b;
       apriori = apriori6[b];
       if (apriori == -32) begin
         apriori = -31;
@@ -326,8 +330,8 @@ module crz_sd_bmu
         logic                          code;
         logic [WSQ_W-WEIGHT_SHIFT-1:0] scaled;
         scaled  = weighted6[b][br][WSQ_W-1:WEIGHT_SHIFT];
-        channel = (scaled > CH_CLAMP) ? CH_W'(CH_CLAMP) : CH_W'(scaled);
-        channel = channel + CH_W'(sd6.np[br>>2].bias);
+        channel = (scaled > (WSQ_W - WEIGHT_SHIFT)'(CH_CLAMP)) ? CH_W'(CH_CLAMP) : CH_W'(scaled);
+        channel = channel + CH_W'(bias6[br>>2]);
         if (erase6[b]) begin
           channel = '0;
         end

@@ -21,7 +21,10 @@ module crz_sd_dispatch
     input  logic          [   LANES-1:0]               erase,
     input  logic          [   LANES-1:0][   LLR_W-1:0] apriori,
     input  logic          [         1:0]               llr_slot,
+    // Only the target and the detector parameters of the context are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  crz_ctx_t                                   ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                       ready,
     input  crz_sd_store_e [ ENGINES-1:0][         1:0] store_state,
     output logic                                       alloc,
@@ -68,7 +71,7 @@ module crz_sd_dispatch
   logic          [   OFF_W-1:0] row_offset;
   logic          [   OFF_W-1:0] prev_offset;
 
-  assign need_window = !in_frame || (offset == WIN_PAYLOAD && window != LAST_WINDOW);
+  assign need_window = !in_frame || (offset == OFF_W'(WIN_PAYLOAD) && window != WIN_W'(LAST_WINDOW));
   assign ready = (HOLD && need_window) ? store_state[next_engine][next_buffer] == STORE_EMPTY :
       1'b1;
   assign take = valid && ready && (first || in_frame);
@@ -80,7 +83,7 @@ module crz_sd_dispatch
   // Allocate the store of a new window
   always_comb begin
     alloc_win.first_win = row_window == '0;
-    alloc_win.last_win  = row_window == LAST_WINDOW;
+    alloc_win.last_win  = row_window == WIN_W'(LAST_WINDOW);
     alloc_win.llr_slot  = first ? llr_slot : slot_q;
     alloc_win.target    = first ? ctx.target : target_q;
     alloc_win.sd        = first ? ctx.sd : sd_q;
@@ -96,7 +99,7 @@ module crz_sd_dispatch
   assign cur_engine = new_window ? next_engine : engine;
   assign cur_buffer = new_window ? next_buffer : engine_buffer;
   assign cur_row = ROW_W'(row_offset / LANES);
-  assign prev_en = take && row_window != '0 && row_offset < OVERLAP;
+  assign prev_en = take && row_window != '0 && row_offset < OFF_W'(OVERLAP);
   assign prev_engine = new_window ? engine : prev_engine_q;
   assign prev_buffer = new_window ? engine_buffer : prev_buffer_q;
   assign prev_row = ROW_W'(prev_offset / LANES);
@@ -111,13 +114,13 @@ module crz_sd_dispatch
   logic prev_full;
   logic cur_full;
 
-  assign prev_full = prev_en && row_offset + LANES == OVERLAP;
+  assign prev_full = prev_en && row_offset + OFF_W'(LANES) == OFF_W'(OVERLAP);
   assign cur_full = take && last;
   assign complete = prev_full || cur_full;
   assign complete_engine = prev_full ? prev_engine : cur_engine;
   assign complete_buffer = prev_full ? prev_buffer : cur_buffer;
   assign length_error = take && last &&
-      (row_window != LAST_WINDOW || row_offset != OFF_W'(LAST_SPAN / LANES * LANES));
+      (row_window != WIN_W'(LAST_WINDOW) || row_offset != OFF_W'(LAST_SPAN / LANES * LANES));
 
   // Advance the stream
   always_ff @(posedge clk) begin

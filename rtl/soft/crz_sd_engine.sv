@@ -12,27 +12,26 @@ module crz_sd_engine
     localparam int unsigned OUT_ROW_W = $clog2(OUT_ROWS),
     localparam int unsigned SAMPLE_W  = EQ_W + 1 + LLR_W
 ) (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic          [          1:0]                            alloc,
-    input  crz_sd_win_t   [          1:0]                            alloc_win,
-    input  logic          [          1:0]                            complete,
-    input  logic          [          1:0]                            wr_en,
-    input  logic          [          1:0][  ROW_W-1:0]               wr_row,
-    input  logic          [          1:0][  LANES-1:0][SAMPLE_W-1:0] wr_data,
-    output crz_sd_store_e [          1:0]                            store_state,
-    output crz_sd_half_e  [          1:0]                            half_state,
-    output logic          [          1:0]                            half_first,
-    output logic          [          1:0]                            half_last,
-    output logic          [          1:0][        1:0]               half_slot,
-    input  logic          [          1:0]                            rd_free,
-    input  logic          [          1:0][OUT_ROW_W:0]               rd_row,
-    output logic          [          1:0][  LANES-1:0][   LLR_W-1:0] rd_llr,
-    output logic                                                     primed,
-    output logic          [SD_STATES-1:0][   PM_W-1:0]               pm
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic          [1:0]                            alloc,
+    input  crz_sd_win_t   [1:0]                            alloc_win,
+    input  logic          [1:0]                            complete,
+    input  logic          [1:0]                            wr_en,
+    input  logic          [1:0][  ROW_W-1:0]               wr_row,
+    input  logic          [1:0][  LANES-1:0][SAMPLE_W-1:0] wr_data,
+    output crz_sd_store_e [1:0]                            store_state,
+    output crz_sd_half_e  [1:0]                            half_state,
+    output logic          [1:0]                            half_first,
+    output logic          [1:0]                            half_last,
+    output logic          [1:0][        1:0]               half_slot,
+    input  logic          [1:0]                            rd_free,
+    input  logic          [1:0][OUT_ROW_W:0]               rd_row,
+    output logic          [1:0][  LANES-1:0][   LLR_W-1:0] rd_llr
 );
 
   localparam int unsigned DELAY = (FIRST_OUT_STEP / 2);
+  localparam logic signed [LLR_W+1:0] TOTAL_MAX = (LLR_W + 2)'(LLR_MAX);
 
   // Window stores
   logic        [1:0][ROWS-1:0][LANES-1:0][SAMPLE_W-1:0] store;
@@ -139,26 +138,32 @@ module crz_sd_engine
   end
 
   // Read one pair of samples
-  crz_sd_win_t                           win;
-  logic        [LANES-1:0][SAMPLE_W-1:0] row_data;
-  logic        [      1:0][SAMPLE_W-1:0] pair;
-  logic        [      1:0][    EQ_W-1:0] pair_y;
-  logic        [      1:0]               pair_erase;
-  logic        [      1:0][   LLR_W-1:0] pair_apriori;
-  crz_sd_tag_t                           read_tag;
+  logic                                    win_first;
+  logic                                    win_last;
+  crz_target_t                             win_target;
+  crz_sd_param_t                           win_sd;
+  logic          [LANES-1:0][SAMPLE_W-1:0] row_data;
+  logic          [      1:0][SAMPLE_W-1:0] pair;
+  logic          [      1:0][    EQ_W-1:0] pair_y;
+  logic          [      1:0]               pair_erase;
+  logic          [      1:0][   LLR_W-1:0] pair_apriori;
+  crz_sd_tag_t                             read_tag;
 
-  assign win = store_win[buffer];
+  assign win_first = store_win[buffer].first_win;
+  assign win_last = store_win[buffer].last_win;
+  assign win_target = store_win[buffer].target;
+  assign win_sd = store_win[buffer].sd;
   assign row_data = store[buffer][ROW_W'((2*step)/LANES)];
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      logic [STEP_W:0] pos;
-      pos = {step, 1'b0} + (STEP_W + 1)'(j);
+      int pos;
+      pos = 2 * int'(step) + j;
       pair[j] = row_data[(2*step+j)%LANES];
       pair_y[j] = pair[j][EQ_W-1:0];
       pair_erase[j] = pair[j][EQ_W];
       pair_apriori[j] = pair[j][SAMPLE_W-1:EQ_W+1];
-      if ((win.first_win && pos < WIN_WARMUP) || (win.last_win && pos >= POSTAMBLE_START)) begin
+      if ((win_first && pos < WIN_WARMUP) || (win_last && pos >= POSTAMBLE_START)) begin
         pair_apriori[j] = '0;
       end
     end
@@ -180,15 +185,15 @@ module crz_sd_engine
   end
 
   always_comb begin
-    read_tag.valid       = running;
-    read_tag.start       = step == '0;
-    read_tag.finish      = read_done;
-    read_tag.first_win   = win.first_win;
-    read_tag.last_win    = win.last_win;
-    read_tag.half        = buffer;
-    read_tag.step        = step;
-    read_tag.shift       = (win.sd.llr_shift > SHIFT_MAX) ? 3'(SHIFT_MAX) : win.sd.llr_shift[2:0];
-    read_tag.out_erase   = delay_erase[DELAY-1];
+    read_tag.valid = running;
+    read_tag.start = step == '0;
+    read_tag.finish = read_done;
+    read_tag.first_win = win_first;
+    read_tag.last_win = win_last;
+    read_tag.half = buffer;
+    read_tag.step = step;
+    read_tag.shift = (win_sd.llr_shift > 4'(SHIFT_MAX)) ? 3'(SHIFT_MAX) : win_sd.llr_shift[2:0];
+    read_tag.out_erase = delay_erase[DELAY-1];
     read_tag.out_apriori = delay_apriori[DELAY-1];
   end
 
@@ -203,14 +208,15 @@ module crz_sd_engine
       .in_y      (pair_y),
       .in_erase  (pair_erase),
       .in_apriori(pair_apriori),
-      .in_target (win.target),
-      .in_sd     (win.sd),
+      .in_target (win_target),
+      .in_np     (win_sd.np),
       .out_tag   (bm_tag),
       .out_bm    (bm)
   );
 
   // Add-compare-select
   crz_sd_tag_t                           acs_tag;
+  logic        [SD_STATES-1:0][PM_W-1:0] pm;
   logic        [SD_STATES-1:0][     1:0] survivor;
   logic        [    PATHS-1:0][PM_W-1:0] cand;
 
@@ -220,7 +226,6 @@ module crz_sd_engine
       .in_valid(bm_tag.valid),
       .in_start(bm_tag.start),
       .in_bm   (bm),
-      .primed  (primed),
       .pm      (pm),
       .survivor(survivor),
       .cand    (cand)
@@ -244,7 +249,10 @@ module crz_sd_engine
   end
 
   // Reliability update
+  // The tag carries every field to the end of the pipeline, where only a few are read
+  /* verilator lint_off UNUSEDSIGNAL */
   crz_sd_tag_t                  sova_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [1:0]            sova_bit;
   logic        [1:0][REL_W-1:0] sova_rel;
 
@@ -277,9 +285,9 @@ module crz_sd_engine
       total = total - (LLR_W + 2)'(apriori);
       if (sova_tag.out_erase[j]) begin
         llr_pair[j] = '0;
-      end else if (total > LLR_MAX) begin
+      end else if (total > TOTAL_MAX) begin
         llr_pair[j] = LLR_W'(LLR_MAX);
-      end else if (total < -LLR_MAX) begin
+      end else if (total < -TOTAL_MAX) begin
         llr_pair[j] = LLR_W'(-LLR_MAX);
       end else begin
         llr_pair[j] = total[LLR_W-1:0];
@@ -287,7 +295,7 @@ module crz_sd_engine
     end
   end
 
-  assign pair_write = sova_tag.valid && sova_tag.step >= FIRST_OUT_STEP;
+  assign pair_write = sova_tag.valid && sova_tag.step >= STEP_W'(FIRST_OUT_STEP);
 
   always_ff @(posedge clk) begin
     if (pair_write) begin
@@ -306,7 +314,7 @@ module crz_sd_engine
       for (int lane = 0; lane < LANES; lane++) begin
         logic [PAIR_W:0] index;
         index = (PAIR_W + 1)'(rd_row[h] * (LANES / 2) + lane / 2);
-        rd_llr[h][lane] = (index < PAIRS) ? llr_store[h][index[PAIR_W-1:0]][lane%2] : '0;
+        rd_llr[h][lane] = (index < (PAIR_W + 1)'(PAIRS)) ? llr_store[h][index[PAIR_W-1:0]][lane%2] : '0;
       end
     end
   end

@@ -24,7 +24,6 @@ package crz_sd_pkg;
 
   // Metric bounds behind the modulo comparison
   localparam int unsigned BM_MAX = 5246;
-  localparam int unsigned STEP_BM_MAX = 2 * BM_MAX;
   localparam int unsigned SPREAD_MAX = 4 * BM_MAX;
   localparam int unsigned KNOWN_COST = 4095;
 

@@ -76,9 +76,9 @@ module crz_sd_reorder
       out_last  <= ready && last_win && last_row;
       out_slot  <= ready ? half_slot[rd_engine][rd_half] : '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        logic [OUT_ROW_W+4:0] pos;
-        pos = (OUT_ROW_W + 5)'(rd_row_q) * LANES + lane;
-        out_llr[lane] <= (ready && (!last_win || pos < 2 * PAIRS_LAST)) ?
+        int pos;
+        pos = int'(rd_row_q) * LANES + lane;
+        out_llr[lane] <= (ready && (!last_win || pos < int'(2 * PAIRS_LAST))) ?
             rd_llr[rd_engine][rd_half][lane] : '0;
       end
     end

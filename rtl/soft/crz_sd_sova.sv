@@ -44,9 +44,9 @@ module crz_sd_sova
       for (int q = 0; q < 4; q++) begin
         logic [PM_W-1:0] gap;
         logic [PM_W-1:0] scaled;
-        gap    = in_cand[4*s+q] - in_cand[4*s+in_survivor[s]];
+        gap    = in_cand[4*s+q] - in_cand[4*s+int'(in_survivor[s])];
         scaled = gap >> in_tag.shift;
-        delta9[s][q] <= (scaled > REL_MAX) ? REL_W'(REL_MAX) : REL_W'(scaled);
+        delta9[s][q] <= (scaled > PM_W'(REL_MAX)) ? REL_W'(REL_MAX) : REL_W'(scaled);
       end
     end
     for (int g = 0; g < GROUPS; g++) begin

@@ -31,54 +31,52 @@ module crz_soft_detector
   always_comb unit_rst_n = rst_n && !cfg.chan_rst;
 
   // Per-source signals, index 0 live and 1 replay
-  logic                                                              src_ready          [2];
-  logic                                                              src_alloc          [2];
-  logic          [ENGINE_W-1:0]                                      src_alloc_engine   [2];
-  logic                                                              src_alloc_buffer   [2];
-  crz_sd_win_t                                                       src_alloc_win      [2];
-  logic                                                              src_cur_en         [2];
-  logic          [ENGINE_W-1:0]                                      src_cur_engine     [2];
-  logic                                                              src_cur_buffer     [2];
-  logic          [   ROW_W-1:0]                                      src_cur_row        [2];
-  logic                                                              src_prev_en        [2];
-  logic          [ENGINE_W-1:0]                                      src_prev_engine    [2];
-  logic                                                              src_prev_buffer    [2];
-  logic          [   ROW_W-1:0]                                      src_prev_row       [2];
-  logic          [   LANES-1:0][ SAMPLE_W-1:0]                       src_row_data       [2];
-  logic                                                              src_complete       [2];
-  logic          [ENGINE_W-1:0]                                      src_complete_engine[2];
-  logic                                                              src_complete_buffer[2];
-  logic                                                              src_conflict       [2];
-  logic                                                              src_length_error   [2];
-  logic          [ENGINE_W-1:0]                                      src_rd_engine      [2];
-  logic                                                              src_rd_half        [2];
-  logic          [ OUT_ROW_W:0]                                      src_rd_row         [2];
-  logic                                                              src_rd_free        [2];
-  logic                                                              src_out_valid      [2];
-  logic                                                              src_out_first      [2];
-  logic                                                              src_out_last       [2];
-  logic          [   LANES-1:0][    LLR_W-1:0]                       src_out_llr        [2];
-  logic          [         1:0]                                      src_out_slot       [2];
+  logic                                                             src_ready          [2];
+  logic                                                             src_alloc          [2];
+  logic          [ENGINE_W-1:0]                                     src_alloc_engine   [2];
+  logic                                                             src_alloc_buffer   [2];
+  crz_sd_win_t                                                      src_alloc_win      [2];
+  logic                                                             src_cur_en         [2];
+  logic          [ENGINE_W-1:0]                                     src_cur_engine     [2];
+  logic                                                             src_cur_buffer     [2];
+  logic          [   ROW_W-1:0]                                     src_cur_row        [2];
+  logic                                                             src_prev_en        [2];
+  logic          [ENGINE_W-1:0]                                     src_prev_engine    [2];
+  logic                                                             src_prev_buffer    [2];
+  logic          [   ROW_W-1:0]                                     src_prev_row       [2];
+  logic          [   LANES-1:0][SAMPLE_W-1:0]                       src_row_data       [2];
+  logic                                                             src_complete       [2];
+  logic          [ENGINE_W-1:0]                                     src_complete_engine[2];
+  logic                                                             src_complete_buffer[2];
+  logic                                                             src_conflict       [2];
+  logic                                                             src_length_error   [2];
+  logic          [ENGINE_W-1:0]                                     src_rd_engine      [2];
+  logic                                                             src_rd_half        [2];
+  logic          [ OUT_ROW_W:0]                                     src_rd_row         [2];
+  logic                                                             src_rd_free        [2];
+  logic                                                             src_out_valid      [2];
+  logic                                                             src_out_first      [2];
+  logic                                                             src_out_last       [2];
+  logic          [   LANES-1:0][   LLR_W-1:0]                       src_out_llr        [2];
+  logic          [         1:0]                                     src_out_slot       [2];
 
   // Engine-side signals
-  crz_sd_store_e [ ENGINES-1:0][          1:0]                       store_state;
-  crz_sd_half_e  [ ENGINES-1:0][          1:0]                       half_state;
-  logic          [ ENGINES-1:0][          1:0]                       half_first;
-  logic          [ ENGINES-1:0][          1:0]                       half_last;
-  logic          [ ENGINES-1:0][          1:0][      1:0]            half_slot;
-  logic          [ ENGINES-1:0][          1:0][LANES-1:0][LLR_W-1:0] rd_llr;
-  logic          [ ENGINES-1:0]                                      primed;
-  logic          [ ENGINES-1:0][SD_STATES-1:0][ PM_W-1:0]            pm;
+  crz_sd_store_e [ ENGINES-1:0][         1:0]                       store_state;
+  crz_sd_half_e  [ ENGINES-1:0][         1:0]                       half_state;
+  logic          [ ENGINES-1:0][         1:0]                       half_first;
+  logic          [ ENGINES-1:0][         1:0]                       half_last;
+  logic          [ ENGINES-1:0][         1:0][      1:0]            half_slot;
+  logic          [ ENGINES-1:0][         1:0][LANES-1:0][LLR_W-1:0] rd_llr;
 
   // Frame inputs
-  logic                                                              frame_valid        [2];
-  logic                                                              frame_first        [2];
-  logic                                                              frame_last         [2];
-  logic          [   LANES-1:0][     EQ_W-1:0]                       frame_y            [2];
-  logic          [   LANES-1:0]                                      frame_erase        [2];
-  logic          [   LANES-1:0][    LLR_W-1:0]                       frame_apriori      [2];
-  logic          [         1:0]                                      frame_slot         [2];
-  crz_ctx_t                                                          frame_ctx          [2];
+  logic                                                             frame_valid        [2];
+  logic                                                             frame_first        [2];
+  logic                                                             frame_last         [2];
+  logic          [   LANES-1:0][    EQ_W-1:0]                       frame_y            [2];
+  logic          [   LANES-1:0]                                     frame_erase        [2];
+  logic          [   LANES-1:0][   LLR_W-1:0]                       frame_apriori      [2];
+  logic          [         1:0]                                     frame_slot         [2];
+  crz_ctx_t                                                         frame_ctx          [2];
 
   always_comb begin
     frame_valid[0]   = live.valid;
@@ -210,8 +208,8 @@ module crz_soft_detector
     // Route each buffer to the source that owns it
     always_comb begin
       for (int b = 0; b < 2; b++) begin
-        int src;
-        src = SHARED ? b : (LIVE ? 0 : 1);
+        logic src;
+        src = SHARED ? b[0] : !LIVE;
         alloc[b] = src_alloc[src] && src_alloc_engine[src] == ENGINE_W'(e) &&
             src_alloc_buffer[src] == b[0];
         alloc_win[b] = src_alloc_win[src];
@@ -254,9 +252,7 @@ module crz_soft_detector
         .half_slot  (half_slot[e]),
         .rd_free    (rd_free),
         .rd_row     (rd_row),
-        .rd_llr     (rd_llr[e]),
-        .primed     (primed[e]),
-        .pm         (pm[e])
+        .rd_llr     (rd_llr[e])
     );
   end
 

@@ -6,3 +6,6 @@ rtl/soft/crz_sd_engine.sv
 rtl/soft/crz_sd_dispatch.sv
 rtl/soft/crz_sd_reorder.sv
 rtl/soft/crz_soft_detector.sv
+rtl/soft/crz_sd_acs_checker.sv
+rtl/soft/crz_sd_engine_checker.sv
+rtl/soft/crz_soft_detector_checker.sv

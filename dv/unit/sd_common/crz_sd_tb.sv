@@ -38,7 +38,7 @@ module crz_sd_tb
 
   always #1 clk = !clk;
 
-  always_ff @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : '0;
 
   crz_cfg_if cfg (.clk(clk));
   crz_frame_if #(.LANES(LANES)) live (.clk(clk));
@@ -395,7 +395,6 @@ module crz_sd_tb
     end
     void'($urandom(seed));
     errors = 0;
-    cycle = 0;
     live_sectors = LIVE ? 3 : 0;
     replay_sectors = REPLAY ? 3 : 0;
     abort_sector = -1;
