@@ -76,8 +76,9 @@ given in the access phase:
      - Written at the end of the access clock.
 
 ``pready`` is high only in the last clock of an access phase. It is low in
-every other clock and during reset, so no transfer is accepted while
-``rst_n`` is low. A setup phase in the first clock after reset is handled
+every other clock and in every clock in which ``rst_n`` is low, so no
+transfer is accepted during reset. ``pready`` and ``pslverr`` are the only
+outputs with a path from ``rst_n`` that does not pass through a flop. A setup phase in the first clock after reset is handled
 normally. If ``rst_n`` is released while the requester is already in an
 access phase, the block prepares the response in that clock and completes the
 transfer one clock later (two clocks later for a table read). A transfer in
@@ -309,7 +310,7 @@ Assertions
 block in simulation. They check the following:
 
 * ``pready`` only in an access phase, ``pslverr`` only with ``pready``, at
-  most two wait states, and ``pready`` low after a clock of reset,
+  most two wait states, and ``pready`` low in every reset clock,
 * a setup phase followed by an access phase, and a waiting transfer held
   stable by the requester,
 * ``chan_rst`` high for at least 16 clocks once it rises,
@@ -343,8 +344,8 @@ reference models written from this page. They run with
    * - ``control_apb``
      - Random transfers against a register model (back to back and with gaps),
        accesses in the first clock after reset, reset in mid-access with the
-       transfer dropped and with it held, soft-reset pulse length and restart,
-       command pulses
+       transfer dropped and with it held, reset in the access clock of a table
+       write, soft-reset pulse length and restart, command pulses
      - 1 to 3
    * - ``control_zones``
      - Defaults after reset, load timing, loads held while a bank is in use,

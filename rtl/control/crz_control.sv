@@ -179,9 +179,9 @@ module crz_control
 
   // Prepare read data and the response one clock ahead, so every APB output is a flop
   assign prepare = apb.psel && !armed;
-  assign complete = apb.psel && apb.penable && ready;
+  assign complete = apb.psel && apb.penable && apb.pready;
   assign write_done = complete && apb.pwrite && write_ok;
-  assign table_read = prepare && !apb.pwrite && is_table;
+  assign table_read = rst_n && prepare && !apb.pwrite && is_table;
   assign table_write = write_done && is_table;
 
   always_ff @(posedge clk) begin
@@ -223,9 +223,10 @@ module crz_control
     end
   end
 
-  assign apb.pready  = ready;
+  // Hold pready low in every reset clock, because the flops still show the old transfer
+  assign apb.pready  = rst_n && ready;
   assign apb.prdata  = read_data;
-  assign apb.pslverr = read_error;
+  assign apb.pslverr = rst_n && read_error;
 
   // Write the registers
   always_ff @(posedge clk) begin

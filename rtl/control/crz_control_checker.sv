@@ -29,7 +29,7 @@ module crz_control_checker
   endproperty
 
   property quiet_in_reset;
-    @(posedge clk) !rst_n |=> !pready;
+    @(posedge clk) !rst_n |-> !pready;
   endproperty
 
   property soft_reset_length;

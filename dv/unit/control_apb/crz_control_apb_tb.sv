@@ -61,7 +61,6 @@ module crz_control_apb_tb;
   int last_pulse = 0;
   int pulses = 0;
   int control_writes = 0;
-  bit in_reset = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -134,11 +133,8 @@ module crz_control_apb_tb;
     bit complete;
     if (!rst_n) begin
       reset_model();
-      if (apb.pready !== 1'b0 && in_reset) fail("pready high during reset");
-      in_reset = 1;
+      if (apb.pready !== 1'b0) fail("pready high during reset");
     end else begin
-      in_reset = 0;
-
       // Soft reset lasts while the model counts
       if (cfg.chan_rst !== (chan_remaining > 0))
         fail($sformatf("chan_rst %0d, expected %0d", cfg.chan_rst, chan_remaining > 0));
@@ -330,6 +326,38 @@ module crz_control_apb_tb;
     checked(0, IRQ_ENABLE, '0);
     if (irq_enable !== 12'hABC) fail("held write after reset was not applied once");
     $display("control_apb: reset in mid-access with the transfer held checked");
+
+    // Reset in the access clock of a table write, dropped and then held
+    checked(1, ZONE_TABLE + 16'h20, 32'h1111_1111);
+    @(negedge clk);
+    apb.psel = 1;
+    apb.penable = 0;
+    apb.pwrite = 1;
+    apb.paddr = ZONE_TABLE + 16'h20;
+    apb.pwdata = 32'h2222_2222;
+    @(negedge clk);
+    apb.penable = 1;
+    rst_n = 0;
+    @(negedge clk);
+    apb.psel = 0;
+    apb.penable = 0;
+    rst_n = 1;
+    checked(0, ZONE_TABLE + 16'h20, '0, 0, 1);
+    @(negedge clk);
+    apb.psel = 1;
+    apb.penable = 0;
+    apb.pwrite = 1;
+    apb.paddr = ZONE_TABLE + 16'h20;
+    apb.pwdata = 32'h3333_3333;
+    @(negedge clk);
+    apb.penable = 1;
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    while (apb.pready !== 1'b1) @(negedge clk);
+    bus.idle();
+    checked(0, ZONE_TABLE + 16'h20, '0);
+    $display("control_apb: reset in the access clock of a table write checked");
 
     // Random traffic, back to back or with gaps
     for (int n = 0; n < 4000; n++) begin
