@@ -13,7 +13,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-j", "0",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
-    "-CFLAGS", "-O1", "-O1",
+    "-CFLAGS", "-O1",
 ]
 
 

@@ -166,8 +166,10 @@ module tb_read_output;
         $display("ERROR: read data beyond the last sector");
         errors++;
       end else begin
-        sector_t s = sectors[data_sector];
-        logic [31:0] expected = s.data[word_index];
+        sector_t s;
+        logic [31:0] expected;
+        s = sectors[data_sector];
+        expected = s.data[word_index];
         if (s.abort && abort_at_word >= 0 && word_index >= abort_at_word) begin
           // After the reset, words still in flight are real, then zero padding follows
           if (!pad_started && rd.tdata !== expected) pad_started = 1'b1;
@@ -198,8 +200,9 @@ module tb_read_output;
 
   always @(posedge clk) begin
     if (rst_n && status.valid && status.ready) begin
-      sector_t s = sectors[status_index];
+      sector_t s;
       crz_result_e expected;
+      s = sectors[status_index];
       if (!s.has_data) expected = s.desc.result;
       else if (s.abort) expected = RESULT_ABORTED;
       else if (s.syndrome_ok && !s.bad_crc) expected = RESULT_GOOD;
