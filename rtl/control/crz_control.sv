@@ -332,6 +332,12 @@ module crz_control
 
   assign irq = |(irq_status & irq_enable);
 
+  // Every write writes the whole word, so the strobes and protection bits are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ignored_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ignored_inputs = ^{apb.pstrb, apb.pprot};
+
   // Drive the channel configuration
   assign cfg.glb = glb;
   assign cfg.chan_rst = (chan_count != '0);
