@@ -360,5 +360,13 @@ reference models written from this page. They run with
      - 1 to 3
 
 Saturation is driven only on ``STAT_CORRECTED_BITS``. The other counters use
-the same adder and are checked below saturation. No formal proof covers the
-block.
+the same adder and are checked below saturation.
+
+The SymbiYosys proof in ``dv/formal/control_banks`` shows, for every input
+sequence that keeps the gate rule (no take while a load is incomplete or the
+soft reset is high) and releases no sector that was not taken, that a load
+writes only a bank that is neither active nor in use, and that a pending bank
+is never marked valid during a load. It is an unbounded proof (abc pdr) on
+``crz_control_zones`` with the real table RAM. Its cover task reaches a
+completed load and a take of the pending bank in 36 clocks. The checker
+carries the same two properties as concurrent assertions.
