@@ -195,8 +195,8 @@ macros, because the PDK views carry only timing.
 Test
 ----
 
-``dv/unit/ram_wrappers`` drives random reads and writes into 7 single-port and
-7 1R1W shapes for 20,000 clocks each, checks every read against a behavioural
+``dv/unit/ram_wrappers`` drives random reads and writes into 8 single-port and
+8 1R1W shapes for 20,000 clocks each, checks every read against a behavioural
 array, and checks that each shape was tiled as the rule above predicts. Reads
 are biased towards a few addresses so that reads meet recent writes and, in
 the 1R1W case, writes to the same address in the same clock.

@@ -2,8 +2,8 @@
 
 module crz_ram_wrappers_tb;
 
-  localparam int unsigned SP_SHAPES = 7;
-  localparam int unsigned RF_SHAPES = 7;
+  localparam int unsigned SP_SHAPES = 8;
+  localparam int unsigned RF_SHAPES = 8;
 
   logic clk = 0;
   logic [SP_SHAPES-1:0] sp_done;
@@ -83,6 +83,17 @@ module crz_ram_wrappers_tb;
       .errors(sp_errors[6])
   );
 
+  crz_ram_sp_check #(
+      .WORDS(15),
+      .WIDTH(600),
+      .EXPECTED_MACRO("64x28"),
+      .EXPECTED_COLS(22)
+  ) u_sp_shallow (
+      .clk   (clk),
+      .done  (sp_done[7]),
+      .errors(sp_errors[7])
+  );
+
   // 1R1W shapes
   crz_ram_1r1w_check #(
       .WORDS(32),
@@ -151,6 +162,17 @@ module crz_ram_wrappers_tb;
       .clk   (clk),
       .done  (rf_done[6]),
       .errors(rf_errors[6])
+  );
+
+  crz_ram_1r1w_check #(
+      .WORDS(15),
+      .WIDTH(700),
+      .EXPECTED_MACRO("32x46"),
+      .EXPECTED_COLS(16)
+  ) u_rf_shallow (
+      .clk   (clk),
+      .done  (rf_done[7]),
+      .errors(rf_errors[7])
   );
 
   // Seed the generator and wait for every shape
