@@ -298,3 +298,35 @@ backpressure: the manager must take every request and record in the clock it is 
 
 Frames are sent in the order of the granted requests, so the manager pairs each frame and each
 captured record with its grant by order alone.
+
+Tests
+-----
+
+Each test drives the decision stream from sectors built in the code domain, and a testbench
+model written from this page predicts the framing, the frame contents and timing, the records and
+the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<name>_4``) with
+``python3 dv/bin/run_tests.py fmt_``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``fmt_window``
+     - Mark A at every position of its window and one position outside on each side, then
+       mark B the same way with mark A erased
+   * - ``fmt_missed``
+     - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
+       detection framed by mark B from the gate
+   * - ``fmt_erase``
+     - 3, 16, 17 and 40 erasure runs, single-bit runs, runs at both ends of the data field and
+       a fully erased data field
+   * - ``fmt_gates``
+     - Gates that fall before the preamble, in the search, between framing and ``F``, in the
+       frame and near its end, ignored gates in between and during a sector, and refused slots
+   * - ``fmt_reset``
+     - Soft reset in the middle of a sector with an ignored gate owed a record, then a normal
+       sector
+   * - ``fmt_random``
+     - Random lead-in, preamble length, bit errors, 160-bit erasures, gate lengths, retry mode,
+       ignored gates and refusals, on several seeds

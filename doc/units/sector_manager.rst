@@ -294,3 +294,48 @@ queued entry that has not been accepted on ``desc`` becomes ``ABORTED`` without 
 descriptors are sent in order after ``chan_rst`` falls, followed by the records that the format
 unit sends for its own aborted gates. A ``desc.free_valid`` for an output slot that is not
 allocated is ignored.
+
+Implementation status and tests
+-------------------------------
+
+The slot allocation, the sample buffer writes, the channel LLR buffer with its column reads, the
+first-pass jobs with the earliest-deadline choice and the deadline stop, the output slot rule,
+the descriptor queue, the retained slot with its release, and the soft reset are built. The
+a-priori buffer, the replay frame, the second global iteration and the re-decode are not built
+yet. In this state no first-pass job asks for extrinsic, every sector is final after its first
+pass, ``replay.valid`` stays low and every ``retain.redecode_cmd`` is refused.
+
+The tests drive the manager from behavioural models of the format unit, the soft detectors, the
+decoder and the read output. The decoder model reads all 152 columns of every job and compares
+them with a position map built by walking the block layout. Run them with
+``python3 dv/bin/run_tests.py mgr_``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - Result
+   * - ``mgr_basic``
+     - Back-to-back sectors that converge, records without data in between, a frame cut by an
+       early gate fall
+     - Passes
+   * - ``mgr_deadline``
+     - Back-to-back sectors that never converge with a cap of 63, normal and extended retry,
+       stop clock checked against ``S``
+     - Passes
+   * - ``mgr_order``
+     - A sector whose LLRs arrive late, so that a younger sector is decoded first and the
+       earliest deadline must be chosen next
+     - Passes
+   * - ``mgr_overrun``
+     - Read output stalled for nine sector periods, refusals checked against the testbench's
+       own slot count
+     - Passes
+   * - ``mgr_reset``
+     - Soft reset with sectors in flight and a job in the decoder, then new traffic
+     - Passes
+   * - ``mgr_retain``
+     - Uncorrectable sectors, the retained flag, a re-decode with a wrong and with the right
+       sequence number, release
+     - Fails: the re-decode is refused because it is not built

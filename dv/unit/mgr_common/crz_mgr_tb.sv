@@ -1,0 +1,790 @@
+// Sector manager testbench
+
+module crz_mgr_tb #(
+    parameter int unsigned LANES = 8
+);
+  import crz_pkg::*;
+
+  localparam int unsigned FRAME_WORDS = (FRAME_BITS + LANES - 1) / LANES;
+  localparam int unsigned DATA_WORDS = (DATA_BITS + LANES - 1) / LANES;
+  localparam int DEADLINE_CLOCKS = (LANES == 8) ? 14600 : 29200;
+  localparam int STOP_MARGIN = 600;
+  localparam int SECTOR_PERIOD = FRAME_WORDS + 53;
+  localparam int SD_LATENCY = 250;
+  localparam int ITER_CLOCKS = 540;
+  localparam int STOP_LATENCY = 300;
+
+  typedef struct {
+    int          seq;
+    int          zone;
+    bit          captured;
+    bit          has_data;
+    crz_result_e result;
+    int          llr_slot;
+    int          grant_cycle;
+    int          converge;
+    int          cap;
+    int          erased;
+    int          corrected;
+    int          sd_delay;
+    bit          short_frame;
+    bit          expect_aborted;
+  } sector_t;
+
+  typedef struct {
+    int slot;
+    int seq;
+    int release_at;
+    int words;
+  } llr_job_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+  int   seed = 1;
+  string scenario = "basic";
+
+  crz_cfg_if cfg (.clk(clk));
+  crz_fmt_mgr_if fmt (.clk(clk));
+  crz_frame_if #(.LANES(LANES)) frame (.clk(clk));
+  crz_llr_if #(.LANES(LANES)) live_llr (.clk(clk));
+  crz_llr_if #(.LANES(LANES)) replay_llr (.clk(clk));
+  crz_frame_if #(.LANES(LANES)) replay (.clk(clk));
+  crz_dec_job_if job (.clk(clk));
+  crz_llr_rd_if llr_rd (.clk(clk));
+  crz_col_wr_if #(.W(LLR_W)) ext (.clk(clk));
+  crz_desc_if desc (.clk(clk));
+  crz_retain_if retain (.clk(clk));
+
+  crz_sector_manager #(
+      .LANES(LANES)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .fmt       (fmt),
+      .frame     (frame),
+      .live_llr  (live_llr),
+      .replay_llr(replay_llr),
+      .replay    (replay),
+      .job       (job),
+      .llr_rd    (llr_rd),
+      .ext       (ext),
+      .desc      (desc),
+      .retain    (retain)
+  );
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors < 25) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Sectors by sequence number, and the expected descriptor order
+  sector_t     sector[int];
+  int          desc_order[$];
+  int          seq_next = 1;
+  int          llr_busy[3];
+  int          sample_used = 0;
+  int          retained_seq = -1;
+  logic signed [LLR_W-1:0] sector_llr[int][];
+
+  // Independent position map: recording order to codeword bit
+  int          codeword_pos[DATA_BITS];
+
+  function automatic void build_map();
+    int d, v, p;
+    d = 0;
+    v = 0;
+    p = 0;
+    for (int b = 0; b < int'(BLOCKS); b++) begin
+      for (int s = 0; s < int'(BLOCK_CODEWORDS); s++) begin
+        for (int k = 0; k < int'(MOD_OUT_W); k++) codeword_pos[d++] = 222 + v++;
+        if (s < int'(BLOCK_CODEWORDS) - 1) begin
+          for (int k = 0; k < int'(PARITY_GROUP); k++) codeword_pos[d++] = 35072 + p++;
+        end
+      end
+    end
+    while (d < int'(DATA_BITS)) codeword_pos[d++] = 222 + v++;
+    if (v != int'(CODED_BITS) || p != int'(LDPC_PARITY)) $fatal(1, "map totals wrong");
+  endfunction
+
+  // Format model: request slots, send the frame and the record
+  int llr_queue_release[$];
+  llr_job_t llr_queue[$];
+
+  task automatic send_sector(int converge, int cap, int short_bits, int sd_delay,
+                             crz_retry_e retry);
+    sector_t s;
+    bit ok;
+    int slot;
+    int words;
+    s.seq = seq_next++;
+    s.zone = int'($urandom_range(0, 15));
+    s.converge = converge;
+    s.cap = cap;
+    s.erased = int'($urandom_range(0, 16383));
+    s.corrected = int'($urandom_range(0, 65535));
+    s.sd_delay = sd_delay;
+    s.short_frame = short_bits > 0;
+    s.expect_aborted = 0;
+    s.llr_slot = -1;
+
+    // Request and take the answer
+    @(negedge clk);
+    fmt.alloc_req = 1'b1;
+    @(negedge clk);
+    fmt.alloc_req = 1'b0;
+    if (!fmt.alloc_ack) fail("no acknowledge one clock after the request");
+    ok = fmt.alloc_ok;
+    slot = int'(fmt.alloc_llr_slot);
+    s.grant_cycle = cycle;
+    check_grant(ok, slot);
+    s.captured = ok;
+    s.has_data = ok && !s.short_frame;
+    s.result = ok ? RESULT_GOOD : RESULT_OVERRUN;
+    if (ok && s.short_frame) s.result = RESULT_GATE_ERROR;
+    if (ok) begin
+      s.llr_slot = slot;
+      llr_busy[slot] = s.seq;
+      sample_used++;
+    end
+    sector[s.seq] = s;
+    desc_order.push_back(s.seq);
+
+    // Stream the frame
+    words = s.short_frame ? (short_bits + LANES - 1) / LANES : FRAME_WORDS;
+    if (ok) begin
+      for (int k = 0; k < words; k++) begin
+        frame.valid = 1'b1;
+        frame.first = (k == 0);
+        frame.last = (k == words - 1);
+        frame.llr_slot = 2'(slot);
+        frame.ctx = '0;
+        frame.ctx.seq = SEQ_W'(s.seq);
+        frame.ctx.zone = ZONE_W'(s.zone);
+        frame.ctx.retry = retry;
+        frame.ctx.dec.cap_first = ITER_W'(cap);
+        frame.ctx.dec.cap_first_ext = ITER_W'(cap);
+        for (int i = 0; i < LANES; i++) begin
+          frame.y[i] = 8'($urandom());
+          frame.erase[i] = 1'($urandom_range(0, 1));
+        end
+        @(negedge clk);
+      end
+      frame.valid = 1'b0;
+      frame.first = 1'b0;
+      frame.last = 1'b0;
+      begin
+        llr_job_t lj;
+        lj.slot = slot;
+        lj.seq = s.seq;
+        lj.release_at = cycle + sd_delay;
+        lj.words = s.short_frame ? words : int'(DATA_WORDS);
+        llr_queue.push_back(lj);
+      end
+    end else begin
+      repeat (FRAME_WORDS) @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    send_record(s.seq, s.captured, s.has_data, s.result, s.erased);
+    if (s.captured) begin
+      if (s.short_frame) sample_used--;
+      rec_done[s.seq] = cycle;
+      note_ready(s.seq);
+    end
+  endtask
+
+  // Records leave in gate order, as the format unit sends them
+  typedef struct {
+    int          seq;
+    bit          captured;
+    bit          has_data;
+    crz_result_e result;
+    int          erased;
+  } record_t;
+
+  record_t record_wait[int];
+  int      record_next = 1;
+
+  task automatic send_record(int seq, bit captured, bit has_data, crz_result_e result,
+                             int erased);
+    record_t r;
+    r.seq = seq;
+    r.captured = captured;
+    r.has_data = has_data;
+    r.result = result;
+    r.erased = erased;
+    record_wait[seq] = r;
+    while (record_wait.exists(seq)) @(negedge clk);
+  endtask
+
+  always @(negedge clk) begin
+    if (record_wait.exists(record_next)) begin
+      record_t r;
+      r = record_wait[record_next];
+      record_wait.delete(record_next);
+      record_next++;
+      fmt.rec_valid <= 1'b1;
+      fmt.rec_seq <= SEQ_W'(r.seq);
+      fmt.rec_zone <= ZONE_W'(sector.exists(r.seq) ? sector[r.seq].zone : 0);
+      fmt.rec_result <= r.result;
+      fmt.rec_captured <= r.captured;
+      fmt.rec_has_data <= r.has_data;
+      fmt.rec_erased_bits <= 14'(r.erased);
+      fmt.rec_range_count <= '0;
+      fmt.rec_ranges <= '0;
+    end else begin
+      fmt.rec_valid <= 1'b0;
+    end
+  end
+
+  task automatic send_nodata(crz_result_e result);
+    sector_t s;
+    s.captured = 0;
+    s.has_data = 0;
+    s.grant_cycle = 0;
+    s.converge = 0;
+    s.cap = 0;
+    s.erased = 0;
+    s.corrected = 0;
+    s.sd_delay = 0;
+    s.short_frame = 0;
+    s.expect_aborted = 0;
+    s.seq = seq_next++;
+    s.zone = int'($urandom_range(0, 15));
+    s.result = result;
+    s.llr_slot = -1;
+    sector[s.seq] = s;
+    desc_order.push_back(s.seq);
+    @(negedge clk);
+    send_record(s.seq, 1'b0, 1'b0, result, 0);
+  endtask
+
+  // Expected grant from the testbench's own slot count
+  function automatic void check_grant(bit ok, int slot);
+    int free_llr;
+    bit expect_ok;
+    free_llr = 0;
+    for (int i = 0; i < 3; i++) if (llr_busy[i] == 0) free_llr++;
+    expect_ok = (free_llr > 0) && (sample_used + ((retained_seq >= 0) ? 1 : 0) < 4);
+    if (ok != expect_ok) begin
+      fail($sformatf("grant %0d, expected %0d (free LLR slots %0d, samples used %0d)", ok,
+                     expect_ok, free_llr, sample_used));
+    end
+    if (ok && llr_busy[slot] != 0) fail($sformatf("LLR slot %0d granted twice", slot));
+  endfunction
+
+  // Soft detector model
+  initial begin
+    live_llr.valid = 1'b0;
+    live_llr.first = 1'b0;
+    live_llr.last = 1'b0;
+    live_llr.llr = '0;
+    live_llr.llr_slot = '0;
+    replay_llr.valid = 1'b0;
+    replay_llr.first = 1'b0;
+    replay_llr.last = 1'b0;
+    replay_llr.llr = '0;
+    replay_llr.llr_slot = '0;
+    forever begin
+      @(negedge clk);
+      if (llr_queue.size() != 0) begin
+        int pick;
+        pick = 0;
+        for (int i = 1; i < llr_queue.size(); i++) begin
+          if (llr_queue[i].release_at < llr_queue[pick].release_at) pick = i;
+        end
+        if (llr_queue[pick].release_at <= cycle) begin
+          llr_job_t lj;
+          logic signed [LLR_W-1:0] values[];
+          lj = llr_queue[pick];
+          llr_queue.delete(pick);
+          values = new[DATA_BITS];
+          for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
+          sector_llr[lj.seq] = values;
+          for (int k = 0; k < lj.words; k++) begin
+            live_llr.valid = 1'b1;
+            live_llr.first = (k == 0);
+            live_llr.last = (k == lj.words - 1);
+            live_llr.llr_slot = 2'(lj.slot);
+            for (int i = 0; i < LANES; i++) begin
+              int d;
+              d = k * LANES + i;
+              live_llr.llr[i] = (d < int'(DATA_BITS)) ? values[d] : '0;
+            end
+            @(negedge clk);
+            if (cfg.chan_rst) break;
+          end
+          live_llr.valid = 1'b0;
+          live_llr.first = 1'b0;
+          live_llr.last = 1'b0;
+          if (!cfg.chan_rst) begin
+            llr_done[lj.seq] = cycle;
+            note_ready(lj.seq);
+          end
+        end
+      end
+    end
+  end
+
+  // Decoder model
+  int  jobs_seen = 0;
+  int  stops_seen = 0;
+  int  job_deadline_order_errors = 0;
+
+  initial begin
+    job.req_ready = 1'b0;
+    job.done_valid = 1'b0;
+    job.done = '0;
+    llr_rd.en = 1'b0;
+    llr_rd.slot = '0;
+    llr_rd.col = '0;
+    forever begin
+      crz_dec_job_t req;
+      int seq, iters, stop_cycle, iter_start;
+      bit ok;
+      @(negedge clk);
+      job.req_ready = 1'b1;
+      while (!job.req_valid || cfg.chan_rst) @(negedge clk);
+      @(posedge clk);
+      req = job.req;
+      @(negedge clk);
+      job.req_ready = 1'b0;
+      jobs_seen++;
+      seq = int'(req.seq);
+      check_job(req);
+
+      // Read every column and compare with the position map
+      fork
+        begin
+          for (int c = 0; c < int'(LDPC_COLS); c++) begin
+            llr_rd.en = 1'b1;
+            llr_rd.slot = req.llr_slot;
+            llr_rd.col = LDPC_COL_W'(c);
+            @(negedge clk);
+          end
+          llr_rd.en = 1'b0;
+        end
+        begin
+          @(negedge clk);
+          for (int c = 0; c < int'(LDPC_COLS); c++) begin
+            @(negedge clk);
+            check_column(seq, c);
+          end
+        end
+      join
+
+      // Iterate until converged, capped or stopped
+      iters = 0;
+      ok = 0;
+      stop_cycle = -1;
+      iter_start = cycle + 1;
+      while (iters < int'(req.cap)) begin
+        repeat (ITER_CLOCKS) begin
+          @(negedge clk);
+          if (job.stop && stop_cycle < 0) stop_cycle = cycle;
+          if (cfg.chan_rst) break;
+        end
+        if (cfg.chan_rst) break;
+        iters++;
+        if (sector[seq].converge > 0 && iters >= sector[seq].converge) begin
+          ok = 1;
+          break;
+        end
+        if (stop_cycle >= 0) break;
+      end
+      if (cfg.chan_rst) continue;
+      if (stop_cycle >= 0) begin
+        stops_seen++;
+        repeat (STOP_LATENCY - ITER_CLOCKS / 2) @(negedge clk);
+      end else repeat (150) @(negedge clk);
+      check_stop(seq, stop_cycle, iter_start);
+      job.done_valid = 1'b1;
+      job.done.llr_slot = req.llr_slot;
+      job.done.syndrome_ok = ok;
+      job.done.iters = ITER_W'(iters);
+      job.done.corrected_bits = 16'(sector[seq].corrected);
+      sector[seq].converge = ok ? iters : -iters - 1;
+      @(negedge clk);
+      job.done_valid = 1'b0;
+      if (sector[seq].llr_slot >= 0) llr_busy[sector[seq].llr_slot] = 0;
+      if (!ok && retained_seq < 0) retained_seq = seq;
+      else sample_used--;
+      if (!ok && retained_seq == seq) sample_used--;
+    end
+  end
+
+  function automatic void check_column(int seq, int c);
+    for (int i = 0; i < int'(LDPC_Z); i++) begin
+      int pos;
+      logic signed [LLR_W-1:0] expect_value;
+      pos = c * int'(LDPC_Z) + i;
+      if (pos < 222) expect_value = LLR_W'(31);
+      else expect_value = 'x;
+      if (pos >= 222 && sector_llr.exists(seq)) expect_value = column_value(seq, pos);
+      if (llr_rd.data[i] !== expect_value) begin
+        fail($sformatf("sector %0d codeword bit %0d: LLR %0d, expected %0d", seq, pos,
+                       $signed(llr_rd.data[i]), expect_value));
+        return;
+      end
+    end
+  endfunction
+
+  logic signed [LLR_W-1:0] inverse[int][];
+
+  function automatic logic signed [LLR_W-1:0] column_value(int seq, int pos);
+    if (!inverse.exists(seq)) begin
+      logic signed [LLR_W-1:0] table_value[];
+      table_value = new[LDPC_N];
+      for (int d = 0; d < int'(DATA_BITS); d++) table_value[codeword_pos[d]] = sector_llr[seq][d];
+      inverse[seq] = table_value;
+    end
+    return inverse[seq][pos];
+  endfunction
+
+  // Earliest deadline among ready sectors
+  int ready_since[int];
+  int record_seen[int];
+
+  function automatic void check_job(crz_dec_job_t req);
+    int seq;
+    seq = int'(req.seq);
+    if (!sector.exists(seq)) begin
+      fail($sformatf("job for unknown sequence %0d", seq));
+      return;
+    end
+    if (int'(req.llr_slot) != sector[seq].llr_slot) fail("job names the wrong LLR slot");
+    if (int'(req.cap) != sector[seq].cap) fail("job cap");
+    if (req.second || req.write_ext) fail("job asks for a second pass");
+    foreach (ready_since[other]) begin
+      if (other != seq && ready_since[other] < cycle - 20 &&
+          sector[other].grant_cycle < sector[seq].grant_cycle) begin
+        fail($sformatf("job %0d chosen while %0d with an earlier deadline was ready", seq,
+                       other));
+        job_deadline_order_errors++;
+      end
+    end
+    ready_since.delete(seq);
+  endfunction
+
+  function automatic void check_stop(int seq, int stop_cycle, int iter_start);
+    int expect_stop;
+    expect_stop = sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN;
+    if (expect_stop < iter_start) expect_stop = iter_start;
+    if (stop_cycle < 0 && expect_stop < cycle - STOP_LATENCY) begin
+      fail($sformatf("no stop for %0d, expected at %0d", seq, expect_stop));
+    end
+    if (stop_cycle >= 0 && stop_cycle != expect_stop) begin
+      fail($sformatf("stop for %0d at %0d, expected %0d", seq, stop_cycle, expect_stop));
+    end
+  endfunction
+
+  // Note when a sector becomes ready
+  int llr_done[int];
+  int rec_done[int];
+
+  function automatic void note_ready(int seq);
+    if (!llr_done.exists(seq) || !rec_done.exists(seq)) return;
+    if (sector[seq].short_frame) begin
+      if (sector[seq].llr_slot >= 0 && llr_busy[sector[seq].llr_slot] == seq) begin
+        llr_busy[sector[seq].llr_slot] = 0;
+      end
+      return;
+    end
+    ready_since[seq] = (llr_done[seq] > rec_done[seq]) ? llr_done[seq] : rec_done[seq];
+  endfunction
+
+  // Read output model
+  int  stall_until = 0;
+  int  out_owner[2] = '{0, 0};
+  int  descs_seen = 0;
+
+  initial begin
+    desc.ready = 1'b0;
+    desc.free_valid = 1'b0;
+    desc.free_slot = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    desc.ready <= (cycle >= stall_until) && ($urandom_range(0, 3) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && desc.valid && desc.ready) begin
+      crz_desc_t d;
+      int seq;
+      d = desc.desc;
+      seq = int'(d.seq);
+      descs_seen++;
+      if (desc_order.size() == 0) fail("descriptor with nothing owed");
+      else begin
+        int expect_seq;
+        expect_seq = desc_order.pop_front();
+        if (seq != expect_seq) fail($sformatf("descriptor %0d, expected %0d", seq, expect_seq));
+        else check_desc(d, sector[seq]);
+      end
+      if (d.has_data) fork
+        begin
+          automatic int slot = int'(d.out_slot);
+          repeat (1100) @(negedge clk);
+          desc.free_valid = 1'b1;
+          desc.free_slot = 1'(slot);
+          @(negedge clk);
+          desc.free_valid = 1'b0;
+        end
+      join_none
+    end
+  end
+
+  function automatic void check_desc(crz_desc_t d, sector_t s);
+    if (s.expect_aborted) begin
+      if (d.result != RESULT_ABORTED || d.has_data) fail($sformatf("seq %0d not aborted", s.seq));
+      return;
+    end
+    if (d.zone != ZONE_W'(s.zone)) fail($sformatf("seq %0d zone", s.seq));
+    if (!s.has_data) begin
+      if (d.has_data || d.result != s.result) begin
+        fail($sformatf("seq %0d: has_data %0d result %0d, expected no data and %0d", s.seq,
+                       d.has_data, d.result, s.result));
+      end
+      return;
+    end
+    if (!d.has_data) fail($sformatf("seq %0d lost its data", s.seq));
+    if (s.converge > 0) begin
+      if (d.result != RESULT_GOOD || !d.syndrome_ok || d.local_iters != ITER_W'(s.converge)) begin
+        fail($sformatf("seq %0d: result %0d iters %0d, expected good in %0d", s.seq, d.result,
+                       d.local_iters, s.converge));
+      end
+    end else begin
+      if (d.result != RESULT_UNCORRECTABLE || d.syndrome_ok ||
+          d.local_iters != ITER_W'(-s.converge - 1)) begin
+        fail($sformatf("seq %0d: result %0d iters %0d, expected uncorrectable after %0d", s.seq,
+                       d.result, d.local_iters, -s.converge - 1));
+      end
+      if (d.retained != (retained_seq == s.seq)) fail($sformatf("seq %0d retained flag", s.seq));
+    end
+    if (d.global_iters != 2'd1 || d.erased_bits != 14'(s.erased) ||
+        d.corrected_bits != 16'(s.corrected)) begin
+      fail($sformatf("seq %0d counts", s.seq));
+    end
+  endfunction
+
+  // Output slots are never shared
+  always @(posedge clk) begin
+    if (rst_n && job.req_valid && job.req_ready) begin
+      if (out_owner[job.req.out_slot] != 0) begin
+        fail($sformatf("output slot %0d given to %0d while %0d holds it", job.req.out_slot,
+                       job.req.seq, out_owner[job.req.out_slot]));
+      end
+      out_owner[job.req.out_slot] = int'(job.req.seq);
+    end
+    if (rst_n && desc.free_valid && !cfg.chan_rst) out_owner[desc.free_slot] = 0;
+  end
+
+  // Scenarios
+  task automatic run_basic(int count);
+    $display("back-to-back sectors that converge: %0d", count);
+    for (int n = 0; n < count; n++) begin
+      fork
+        send_sector(int'($urandom_range(1, 4)), 8, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      if (n % 4 == 1) begin
+        repeat (100) @(negedge clk);
+        send_nodata(RESULT_SYNC_MISSED);
+      end
+      if (n % 5 == 3) begin
+        repeat (300) @(negedge clk);
+        send_nodata(RESULT_GATE_OVERLAP);
+      end
+      wait_sector_period();
+    end
+    $display("a sector cut by an early gate fall");
+    send_sector(2, 8, 5000, SD_LATENCY, RETRY_NORMAL);
+    repeat (200) @(negedge clk);
+    send_sector(2, 8, 0, SD_LATENCY, RETRY_NORMAL);
+  endtask
+
+  task automatic wait_sector_period();
+    int start;
+    start = cycle;
+    while (cycle < start + SECTOR_PERIOD - 10) @(negedge clk);
+  endtask
+
+  task automatic run_deadline(int count);
+    $display("back-to-back sectors that never converge: %0d", count);
+    for (int n = 0; n < count; n++) begin
+      fork
+        send_sector(0, 63, 0, SD_LATENCY, (n % 2) ? RETRY_EXTENDED : RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+  endtask
+
+  task automatic run_order();
+    $display("late LLRs make a younger sector ready first");
+    fork
+      send_sector(0, 6, 0, 3500, RETRY_NORMAL);
+    join_none
+    wait_sector_period();
+    fork
+      send_sector(1, 6, 0, SD_LATENCY, RETRY_NORMAL);
+    join_none
+    wait_sector_period();
+    fork
+      send_sector(2, 6, 0, SD_LATENCY, RETRY_NORMAL);
+    join_none
+    wait_sector_period();
+    send_sector(1, 6, 0, SD_LATENCY, RETRY_NORMAL);
+  endtask
+
+  task automatic run_overrun();
+    $display("read output stalled for a long time");
+    stall_until = cycle + 9 * SECTOR_PERIOD;
+    for (int n = 0; n < 9; n++) begin
+      fork
+        send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+  endtask
+
+  task automatic run_reset();
+    $display("soft reset with sectors in flight");
+    for (int n = 0; n < 3; n++) begin
+      fork
+        send_sector(2, 8, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+    repeat (5000) @(negedge clk);
+    cfg.chan_rst = 1'b1;
+    out_owner[0] = 0;
+    out_owner[1] = 0;
+    llr_queue.delete();
+    foreach (sector[s]) begin
+      bit owed;
+      owed = 0;
+      foreach (desc_order[i]) if (desc_order[i] == s) owed = 1;
+      if (owed) sector[s].expect_aborted = 1;
+    end
+    for (int i = 0; i < 3; i++) llr_busy[i] = 0;
+    sample_used = 0;
+    retained_seq = -1;
+    ready_since.delete();
+    repeat (CHAN_RESET_CLOCKS) @(negedge clk);
+    cfg.chan_rst = 1'b0;
+    $display("traffic after the reset");
+    for (int n = 0; n < 3; n++) begin
+      fork
+        send_sector(1, 8, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+  endtask
+
+  task automatic run_retain();
+    $display("uncorrectable sectors and the retained slot");
+    for (int n = 0; n < 3; n++) begin
+      fork
+        send_sector(0, 3, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+    repeat (6000) @(negedge clk);
+    if (!retain.retained || int'(retain.retained_seq) != retained_seq) fail("retained slot state");
+    $display("re-decode with a wrong sequence number");
+    @(negedge clk);
+    retain.redecode_cmd = 1'b1;
+    retain.redecode_seq = SEQ_W'(retained_seq + 7);
+    @(negedge clk);
+    retain.redecode_cmd = 1'b0;
+    @(posedge clk);
+    if (!retain.refused) fail("mismatched re-decode not refused");
+    $display("re-decode of the retained sector");
+    @(negedge clk);
+    retain.redecode_cmd = 1'b1;
+    retain.redecode_seq = SEQ_W'(retained_seq);
+    @(negedge clk);
+    retain.redecode_cmd = 1'b0;
+    @(posedge clk);
+    if (retain.refused) fail("matching re-decode refused");
+    @(negedge clk);
+    if (!retain.busy) fail("re-decode not running");
+    $display("release the retained slot");
+    @(negedge clk);
+    retain.release_cmd = 1'b1;
+    @(negedge clk);
+    retain.release_cmd = 1'b0;
+    repeat (3) @(negedge clk);
+    if (retain.retained && !retain.busy) fail("retained slot not released");
+    if (!retain.busy) begin
+      sample_used = sample_used - 0;
+      retained_seq = -1;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("scenario=%s", scenario));
+    void'($urandom(seed));
+    $display("sector manager test, %0d lanes, scenario %s, seed %0d", LANES, scenario, seed);
+    build_map();
+    cfg.chan_rst = 1'b0;
+    cfg.glb = '0;
+    cfg.bank[0] = '0;
+    cfg.bank[1] = '0;
+    fmt.alloc_req = 1'b0;
+    frame.valid = 1'b0;
+    frame.first = 1'b0;
+    frame.last = 1'b0;
+    frame.y = '0;
+    frame.erase = '0;
+    frame.apriori = '0;
+    frame.llr_slot = '0;
+    frame.ctx = '0;
+    frame.ready = 1'b1;
+    replay.ready = 1'b1;
+    ext.valid = 1'b0;
+    ext.slot = 1'b0;
+    ext.col = '0;
+    ext.data = '0;
+    retain.release_cmd = 1'b0;
+    retain.redecode_cmd = 1'b0;
+    retain.redecode_seq = '0;
+    for (int i = 0; i < 3; i++) llr_busy[i] = 0;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    case (scenario)
+      "deadline": run_deadline(6);
+      "order": run_order();
+      "overrun": run_overrun();
+      "reset": run_reset();
+      "retain": run_retain();
+      default: run_basic(8);
+    endcase
+
+    begin
+      int quiet;
+      quiet = 0;
+      while (desc_order.size() != 0 && quiet < 8 * SECTOR_PERIOD) begin
+        @(negedge clk);
+        quiet++;
+      end
+    end
+    repeat (2000) @(negedge clk);
+    if (desc_order.size() != 0) fail($sformatf("%0d descriptors missing", desc_order.size()));
+    $display("sectors %0d, jobs %0d, stops %0d, descriptors %0d, errors %0d", seq_next - 1,
+             jobs_seen, stops_seen, descs_seen, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

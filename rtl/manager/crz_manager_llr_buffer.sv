@@ -1,0 +1,128 @@
+// Channel LLR buffer
+
+module crz_manager_llr_buffer (
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic             [1:0]                                          write_info_we,
+    input  logic             [1:0][                1:0]                     write_info_slot,
+    input  logic             [1:0][                7:0]                     write_info_col,
+    input  logic             [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_info_data,
+    input  logic             [1:0]                                          write_parity_we,
+    input  logic             [1:0][                1:0]                     write_parity_slot,
+    input  logic             [1:0][                3:0]                     write_parity_col,
+    input  logic             [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
+           crz_llr_rd_if.rsp                                                rd,
+    output logic                                                            collision
+);
+  import crz_pkg::*;
+
+  localparam int unsigned WORD_W = LDPC_Z * LLR_W;
+  localparam int unsigned INFO_W = $clog2(LDPC_INFO_COLS);
+  localparam int unsigned PARITY_W = $clog2(LDPC_ROWS);
+
+  logic [LLR_SLOTS-1:0]               info_en;
+  logic [LLR_SLOTS-1:0]               info_we;
+  logic [LLR_SLOTS-1:0][  INFO_W-1:0] info_addr;
+  logic [LLR_SLOTS-1:0][  WORD_W-1:0] info_wdata;
+  logic [LLR_SLOTS-1:0][  WORD_W-1:0] info_rdata;
+  logic [LLR_SLOTS-1:0]               par_en;
+  logic [LLR_SLOTS-1:0]               par_we;
+  logic [LLR_SLOTS-1:0][PARITY_W-1:0] par_addr;
+  logic [LLR_SLOTS-1:0][  WORD_W-1:0] par_wdata;
+  logic [LLR_SLOTS-1:0][  WORD_W-1:0] par_rdata;
+  logic [LLR_SLOTS-1:0]               hit;
+
+  logic                               read_parity;
+  logic [          1:0]               read_slot;
+  logic                               read_valid;
+
+  // Steer writes and reads to the slot macros
+  always_comb begin
+    collision = 1'b0;
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      info_en[s] = 1'b0;
+      info_we[s] = 1'b0;
+      info_addr[s] = '0;
+      info_wdata[s] = '0;
+      par_en[s] = 1'b0;
+      par_we[s] = 1'b0;
+      par_addr[s] = '0;
+      par_wdata[s] = '0;
+      for (int w = 0; w < 2; w++) begin
+        if (write_info_we[w] && write_info_slot[w] == 2'(s)) begin
+          collision = collision | info_we[s];
+          info_en[s] = 1'b1;
+          info_we[s] = 1'b1;
+          info_addr[s] = INFO_W'(write_info_col[w]);
+          info_wdata[s] = write_info_data[w];
+        end
+        if (write_parity_we[w] && write_parity_slot[w] == 2'(s)) begin
+          collision = collision | par_we[s];
+          par_en[s] = 1'b1;
+          par_we[s] = 1'b1;
+          par_addr[s] = PARITY_W'(write_parity_col[w]);
+          par_wdata[s] = write_parity_data[w];
+        end
+      end
+      hit[s] = rd.en && rd.slot == 2'(s);
+      if (hit[s] && rd.col < LDPC_COL_W'(LDPC_INFO_COLS)) begin
+        collision = collision | info_we[s];
+        if (!info_we[s]) begin
+          info_en[s]   = 1'b1;
+          info_addr[s] = INFO_W'(rd.col);
+        end
+      end
+      if (hit[s] && rd.col >= LDPC_COL_W'(LDPC_INFO_COLS)) begin
+        collision = collision | par_we[s];
+        if (!par_we[s]) begin
+          par_en[s]   = 1'b1;
+          par_addr[s] = PARITY_W'(rd.col - LDPC_COL_W'(LDPC_INFO_COLS));
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < int'(LLR_SLOTS); s++) begin : g_slot
+    crz_ram_sp #(
+        .WORDS(LDPC_INFO_COLS),
+        .WIDTH(WORD_W)
+    ) u_info (
+        .clk  (clk),
+        .en   (info_en[s]),
+        .we   (info_we[s]),
+        .addr (info_addr[s]),
+        .wdata(info_wdata[s]),
+        .rdata(info_rdata[s])
+    );
+
+    crz_ram_sp #(
+        .WORDS(LDPC_ROWS),
+        .WIDTH(WORD_W)
+    ) u_parity (
+        .clk  (clk),
+        .en   (par_en[s]),
+        .we   (par_we[s]),
+        .addr (par_addr[s]),
+        .wdata(par_wdata[s]),
+        .rdata(par_rdata[s])
+    );
+  end
+
+  // Register the column for the second clock of latency
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_slot <= '0;
+      read_parity <= 1'b0;
+      rd.data <= '0;
+    end else begin
+      read_valid  <= rd.en;
+      read_slot   <= rd.slot;
+      read_parity <= rd.col >= LDPC_COL_W'(LDPC_INFO_COLS);
+      if (read_valid && read_slot < 2'(LLR_SLOTS)) begin
+        rd.data <= read_parity ? par_rdata[read_slot] : info_rdata[read_slot];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,81 @@
+// Sector manager checker
+
+module crz_sector_manager_checker (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        chan_rst,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input crz_pkg::crz_dec_job_t       req,
+    input logic                        done_valid,
+    input logic                        job_active,
+    input logic                        desc_valid,
+    input logic                        desc_ready,
+    input crz_pkg::crz_desc_t          desc_value,
+    input logic                        alloc_req,
+    input logic                        alloc_ack,
+    input logic                        rec_valid,
+    input logic                        desc_full,
+    input logic                        llr_collision,
+    input logic                  [1:0] out_busy,
+    input logic                  [2:0] sector_busy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || chan_rst);
+
+  // Handshakes hold until taken
+  a_job_hold :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req))
+  else $error("job request changed before it was taken");
+
+  a_desc_hold :
+  assert property (desc_valid && !desc_ready |=> chan_rst || (desc_valid && $stable(desc_value)))
+  else $error("descriptor changed before it was taken");
+
+  a_alloc_ack :
+  assert property (alloc_req |=> alloc_ack)
+  else $error("slot request without acknowledge");
+
+  // Buffers and queues
+  a_done_owned :
+  assert property (done_valid |-> job_active)
+  else $error("decoder done without a job");
+
+  a_desc_room :
+  assert property (rec_valid |-> !desc_full)
+  else $error("descriptor queue overflow");
+
+  a_llr_ports :
+  assert property (!llr_collision)
+  else $error("two accesses met on one LLR buffer macro");
+
+  a_job_has_slot :
+  assert property (req_valid |-> out_busy[req.out_slot] && sector_busy[req.llr_slot])
+  else $error("job without its output slot or LLR slot");
+
+endmodule
+
+`ifndef SYNTHESIS
+bind crz_sector_manager crz_sector_manager_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .chan_rst     (chan_rst),
+    .req_valid    (job.req_valid),
+    .req_ready    (job.req_ready),
+    .req          (job.req),
+    .done_valid   (job.done_valid),
+    .job_active   (job_active),
+    .desc_valid   (desc.valid),
+    .desc_ready   (desc.ready),
+    .desc_value   (desc.desc),
+    .alloc_req    (fmt.alloc_req),
+    .alloc_ack    (fmt.alloc_ack),
+    .rec_valid    (fmt.rec_valid),
+    .desc_full    (desc_full),
+    .llr_collision(llr_collision),
+    .out_busy     (out_busy),
+    .sector_busy  (sector_busy)
+);
+`endif
