@@ -71,6 +71,7 @@ module crz_control
   // Registers
   crz_global_t                        glb;
   logic            [CHAN_COUNT_W-1:0] chan_count;
+  logic                               chan_active;
   logic            [      ZONE_W-1:0] next_zone;
   logic            [             2:0] retry_mode;
   logic            [       IRQ_W-1:0] irq_enable;
@@ -121,7 +122,7 @@ module crz_control
           glb.gain_freeze,
           glb.eq_adapt
         };
-        reg_value[8] = (chan_count != '0);
+        reg_value[8] = chan_active;
       end
       ADDR_NEXT_ZONE: begin
         reg_writable = 1'b1;
@@ -233,6 +234,7 @@ module crz_control
     if (!rst_n) begin
       glb          <= '0;
       chan_count   <= '0;
+      chan_active  <= 1'b0;
       next_zone    <= '0;
       retry_mode   <= 3'(RETRY_NORMAL);
       irq_enable   <= '0;
@@ -244,7 +246,10 @@ module crz_control
       release_cmd  <= 1'b0;
       redecode_cmd <= 1'b0;
       snapshot     <= 1'b0;
-      if (chan_count != '0) chan_count <= chan_count - 1'b1;
+      if (chan_count != '0) begin
+        chan_count  <= chan_count - 1'b1;
+        chan_active <= (chan_count != CHAN_COUNT_W'(1));
+      end
 
       if (write_done) begin
         case (apb.paddr)
@@ -255,7 +260,10 @@ module crz_control
             glb.dc_freeze        <= apb.pwdata[3];
             glb.precomp_enable   <= apb.pwdata[4];
             glb.redecode_allowed <= apb.pwdata[5];
-            if (apb.pwdata[8]) chan_count <= CHAN_COUNT_W'(CHAN_RESET_CLOCKS);
+            if (apb.pwdata[8]) begin
+              chan_count  <= CHAN_COUNT_W'(CHAN_RESET_CLOCKS);
+              chan_active <= 1'b1;
+            end
           end
           ADDR_NEXT_ZONE: next_zone <= apb.pwdata[ZONE_W-1:0];
           ADDR_RETRY: retry_mode <= apb.pwdata[2:0];
@@ -340,7 +348,7 @@ module crz_control
 
   // Drive the channel configuration
   assign cfg.glb = glb;
-  assign cfg.chan_rst = (chan_count != '0);
+  assign cfg.chan_rst = chan_active;
   assign zone.retry = crz_retry_e'(retry_mode);
   assign retain.release_cmd = release_cmd;
   assign retain.redecode_cmd = redecode_cmd;
