@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build and run the self-checking simulation tests."""
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import subprocess
@@ -10,7 +11,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "sim"
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-j", "0",
+    "--binary", "--timing", "--assert", "-j", "2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
     "-CFLAGS", "-O1",
@@ -56,6 +57,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("pattern", nargs="?", default="")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=4)
     opts = parser.parse_args()
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
     tests = discover(opts.pattern)
@@ -65,31 +67,38 @@ def main():
         return 1
     passed = failed = known_failed = 0
     (ROOT / "build").mkdir(exist_ok=True)
-    for test in tests:
-        rel = str(test.relative_to(ROOT))
+
+    def run_test(test):
         seeds = read_list(test / "seeds") or ["1"]
         log_path = BUILD / f"{test.name}.log"
         log_path.parent.mkdir(parents=True, exist_ok=True)
         start = time.time()
+        results = []
         with open(log_path, "w") as log:
             ok, binary = build(test, log)
             log.flush()
-            results = []
             if ok:
                 for seed in seeds:
                     results.append(run(binary, test, seed, log, opts.timeout))
                     log.flush()
-        good = ok and all(results)
-        tag = "PASS" if good else ("KNOWN-FAIL" if rel in known else "FAIL")
-        what = "build" if not ok else f"{sum(results)}/{len(results)} seeds"
-        print(f"{tag:10s} {rel} ({what}, {time.time() - start:.0f} s)", flush=True)
-        if good:
-            passed += 1
-        elif rel in known:
-            known_failed += 1
-        else:
-            failed += 1
-            print(f"           log: {log_path.relative_to(ROOT)}")
+        return test, ok, results, time.time() - start, log_path
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futures = [pool.submit(run_test, t) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, results, elapsed, log_path = future.result()
+            rel = str(test.relative_to(ROOT))
+            good = ok and all(results)
+            tag = "PASS" if good else ("KNOWN-FAIL" if rel in known else "FAIL")
+            what = "build" if not ok else f"{sum(results)}/{len(results)} seeds"
+            print(f"{tag:10s} {rel} ({what}, {elapsed:.0f} s)", flush=True)
+            if good:
+                passed += 1
+            elif rel in known:
+                known_failed += 1
+            else:
+                failed += 1
+                print(f"           log: {log_path.relative_to(ROOT)}", flush=True)
     print(f"{known_failed} known failures listed in dv/known_failures.txt")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -181,7 +181,7 @@ module crz_read_output
 
   always_ff @(posedge clk) begin
     if (step) begin
-      extract_bits <= window[offset+:PAIR_W];
+      extract_bits <= window[9'(offset)+:PAIR_W];
     end
   end
 

@@ -81,39 +81,39 @@ module crz_core
   crz_llr_rd_if llr_rd (.clk(clk));
   crz_col_wr_if #(.W(1)) hd (.clk(clk));
   crz_col_wr_if #(.W(LLR_W)) ext (.clk(clk));
-  crz_desc_if desc (.clk(clk));
+  crz_desc_if sector_desc (.clk(clk));
   crz_axis_if #(.W(AXI_W)) wr_axis (.clk(clk));
   crz_axis_if #(.W(AXI_W)) rd_axis (.clk(clk));
   crz_status_if rd_status (.clk(clk));
   crz_status_if wr_status (.clk(clk));
-  crz_status_if status (.clk(clk));
+  crz_status_if merged_status (.clk(clk));
 
   // APB pins
-  assign apb.paddr        = paddr;
-  assign apb.psel         = psel;
-  assign apb.penable      = penable;
-  assign apb.pwrite       = pwrite;
-  assign apb.pwdata       = pwdata;
-  assign apb.pstrb        = pstrb;
-  assign apb.pprot        = pprot;
-  assign pready           = apb.pready;
-  assign prdata           = apb.prdata;
-  assign pslverr          = apb.pslverr;
+  assign apb.paddr           = paddr;
+  assign apb.psel            = psel;
+  assign apb.penable         = penable;
+  assign apb.pwrite          = pwrite;
+  assign apb.pwdata          = pwdata;
+  assign apb.pstrb           = pstrb;
+  assign apb.pprot           = pprot;
+  assign pready              = apb.pready;
+  assign prdata              = apb.prdata;
+  assign pslverr             = apb.pslverr;
 
   // AXI pins
-  assign wr_axis.tvalid   = s_axis_wr_tvalid;
-  assign wr_axis.tdata    = s_axis_wr_tdata;
-  assign wr_axis.tlast    = s_axis_wr_tlast;
-  assign s_axis_wr_tready = wr_axis.tready;
+  assign wr_axis.tvalid      = s_axis_wr_tvalid;
+  assign wr_axis.tdata       = s_axis_wr_tdata;
+  assign wr_axis.tlast       = s_axis_wr_tlast;
+  assign s_axis_wr_tready    = wr_axis.tready;
 
-  assign m_axis_rd_tvalid = rd_axis.tvalid;
-  assign m_axis_rd_tdata  = rd_axis.tdata;
-  assign m_axis_rd_tlast  = rd_axis.tlast;
-  assign rd_axis.tready   = m_axis_rd_tready;
+  assign m_axis_rd_tvalid    = rd_axis.tvalid;
+  assign m_axis_rd_tdata     = rd_axis.tdata;
+  assign m_axis_rd_tlast     = rd_axis.tlast;
+  assign rd_axis.tready      = m_axis_rd_tready;
 
-  assign m_axis_st_tvalid = status.valid;
-  assign m_axis_st_tdata  = status.status;
-  assign status.ready     = m_axis_st_tready;
+  assign m_axis_st_tvalid    = merged_status.valid;
+  assign m_axis_st_tdata     = merged_status.status;
+  assign merged_status.ready = m_axis_st_tready;
 
   // Register control and statistics
   crz_loop_state_t                             loop_state;
@@ -144,7 +144,7 @@ module crz_core
       .retain    (retain),
       .loop_state(loop_state),
       .events    (events),
-      .status    (status),
+      .status    (merged_status),
       .irq       (irq)
   );
 
@@ -319,7 +319,7 @@ module crz_core
       .job       (job),
       .llr_rd    (llr_rd),
       .ext       (ext),
-      .desc      (desc),
+      .desc      (sector_desc),
       .retain    (retain)
   );
 
@@ -338,7 +338,7 @@ module crz_core
       .rst_n (rst_n),
       .cfg   (cfg),
       .hd    (hd),
-      .desc  (desc),
+      .desc  (sector_desc),
       .rd    (rd_axis),
       .status(rd_status)
   );
@@ -370,7 +370,7 @@ module crz_core
       .rst_n    (rst_n),
       .rd_status(rd_status),
       .wr_status(wr_status),
-      .out      (status)
+      .out      (merged_status)
   );
 
 endmodule
