@@ -163,7 +163,7 @@ module crz_control
       ADDR_LOOP_DC_OFFSET: reg_value = APB_DATA_W'(loop.dc_offset);
       default: begin
         if (apb.paddr >= ADDR_EQ_TAP && apb.paddr < ADDR_EQ_TAP + 16'(4 * EQ_TAPS)) begin
-          reg_value = APB_DATA_W'($signed(loop.eq_taps[apb.paddr[5:2]-4'd0]));
+          reg_value = APB_DATA_W'($signed(loop.eq_taps[apb.paddr[5:2]]));
         end else if (apb.paddr >= ADDR_STAT && apb.paddr < ADDR_STAT + 16'h0030) begin
           reg_value = stat_data;
         end else if (apb.paddr >= ADDR_STAT + 16'h0040 && apb.paddr < ADDR_STAT + 16'h0080) begin
