@@ -94,7 +94,8 @@ lane of a ``dec`` clock t, with a(k) = 2 x(k) - 1 from ``dec.x``:
    e_i = y_i - 16\,(g_0 a(k) + g_1 a(k-1) + g_2 a(k-2))
 
 where y_i is ``dec.y[i]``, G = [g0, g1, g2] is the target of the bank in ``dec.tag``, and lane
-0 takes a(k-1) and a(k-2) from lanes LANES-1 and LANES-2 of the previous ``dec`` clock. A lane
+0 takes a(k-1) and a(k-2) from lanes LANES-1 and LANES-2 of the previous ``dec`` clock (0 when
+that clock was not valid or reset was applied in it). A lane
 contributes e_i when ``dec.valid`` is high and ``dec.erase[i]`` is low, and 0 otherwise. Let E
 be the sum over the lanes and sigma the sign (-1, 0 or +1) of the sum of the ten factory taps
 ``cfg.bank[b].eq.taps``, which gives the direction in which an offset appears at the equalizer

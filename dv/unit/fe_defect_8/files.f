@@ -1,0 +1,5 @@
+-f rtl/crz_pkgif.f
+-f rtl/frontend/frontend.f
+dv/unit/fe_tb/tb_frontend.sv
+-GLANES=8
+--top-module tb_frontend
