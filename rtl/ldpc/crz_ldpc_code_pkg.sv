@@ -3,6 +3,8 @@
 
 package crz_ldpc_code_pkg;
 
+  // The encoder and the decoder each use part of the table
+  /* verilator lint_off UNUSEDPARAM */
   // verilog_format: off
   localparam int unsigned LDPC_EDGES = 442;
   localparam int unsigned LDPC_LAYERS = 15;
@@ -408,5 +410,6 @@ package crz_ldpc_code_pkg;
       }
   };
   // verilog_format: on
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,735 @@
+// Layered min-sum LDPC decoder
+
+module crz_ldpc_decoder
+  import crz_pkg::*;
+  import crz_ldpc_code_pkg::*;
+  import crz_ldpc_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          crz_cfg_if.unit    cfg,
+          crz_dec_job_if.dec job,
+          crz_llr_rd_if.req  llr_rd,
+          crz_col_wr_if.src  hd,
+          crz_col_wr_if.src  ext
+);
+
+  typedef enum logic [2:0] {
+    DEC_IDLE,
+    DEC_LOAD,
+    DEC_ITER,
+    DEC_DRAIN,
+    DEC_OUTPUT
+  } crz_dec_state_e;
+
+  localparam int unsigned APP_WORD_W = LDPC_Z * APP_W;
+  localparam int unsigned QFIFO_W = APP_WORD_W + LDPC_Z;
+  localparam int unsigned R_STAGES = 4;
+  localparam int unsigned W_STAGES = 5;
+
+  crz_dec_state_e state;
+  logic dp_rst_n;
+
+  // Job registers
+  logic [1:0] job_llr_slot;
+  logic job_out_slot;
+  logic job_ap_slot;
+  logic job_write_ext;
+  logic [1:0] next_llr_slot;
+  logic next_out_slot;
+  logic next_ap_slot;
+  logic next_write_ext;
+  logic [ITER_W-1:0] next_cap;
+  logic next_valid;
+  logic stop_seen;
+  logic start_job;
+  logic [LAYER_COUNT_W-1:0] layer_limit;
+
+  // Load and output sequencing
+  logic [LDPC_COL_W-1:0] sweep_col;
+  logic sweep_last;
+  logic [LLR_RD_LATENCY-1:0] load_valid_pipe;
+  logic [LLR_RD_LATENCY-1:0][LDPC_COL_W-1:0] load_col_pipe;
+  logic [LLR_RD_LATENCY-1:0] load_last_pipe;
+  logic [LDPC_Z-1:0][APP_W-1:0] load_data;
+  logic [LLR_RD_LATENCY-1:0] out_valid_pipe;
+  logic [LLR_RD_LATENCY-1:0] out_last_pipe;
+  logic [LLR_RD_LATENCY-1:0][LDPC_COL_W-1:0] out_col_pipe;
+  logic [LDPC_Z-1:0][APP_W-1:0] out_app;
+
+  // Issue side
+  logic [EDGE_W-1:0] issue_edge;
+  logic [IDX_W-1:0] issue_index;
+  logic [LAYER_W-1:0] issue_layer;
+  logic [LAYER_COUNT_W-1:0] issue_count;
+  logic issue_parity;
+  logic [LDPC_COL_W-1:0] issue_col;
+  logic [SHIFT_W-1:0] issue_shift;
+  logic issue_first;
+  logic issue_last;
+  logic issue_go;
+  logic [QFIFO_ADDR_W:0] qfifo_count;
+
+  // Read pipeline R1..R4
+  logic [R_STAGES:1] r_valid;
+  logic [R_STAGES:1][EDGE_W-1:0] r_edge;
+  logic [R_STAGES:1][LAYER_W-1:0] r_layer;
+  logic [3:1][IDX_W-1:0] r_index;
+  logic [2:1][SHIFT_W-1:0] r_shift;
+  logic [3:1] r_first;
+  logic [3:1] r_last;
+  logic [3:1] r_parity;
+  logic [LDPC_Z-1:0][APP_W-1:0] app_rdata;
+  logic [LDPC_Z-1:0][APP_W-1:0] rotate_half;
+  logic [LDPC_Z-1:0][APP_W-1:0] rotate_half_q;
+  logic [LDPC_Z-1:0][APP_W-1:0] app_rotated;
+  logic [LDPC_Z-1:0][APP_W-1:0] app_rotated_q;
+  logic [LDPC_Z-1:0] qsign_rdata;
+  logic [LDPC_Z-1:0] qsign_r2;
+  logic [LDPC_Z-1:0] qsign_r3;
+
+  // Check state
+  crz_ldpc_chk_t [1:0][LDPC_Z-1:0] old_state;
+  crz_ldpc_chk_t [LDPC_Z-1:0] state_rdata;
+  crz_ldpc_chk_t [2:0][LDPC_Z-1:0] wb_state;
+  logic [LDPC_LAYERS-1:0] layer_valid;
+  logic state_fetch;
+  logic state_capture;
+  logic capture_parity;
+
+  // Layer datapath outputs
+  logic q_valid;
+  logic [LDPC_Z-1:0][APP_W-1:0] q_data;
+  logic [LDPC_Z-1:0] q_sign;
+  logic [LDPC_Z-1:0] q_hd_old;
+  logic final_valid;
+  crz_ldpc_chk_t [LDPC_Z-1:0] final_state;
+  logic [QFIFO_ADDR_W-1:0] qfifo_wptr;
+  logic [QFIFO_ADDR_W-1:0] qfifo_rptr;
+  logic [QFIFO_W-1:0] qfifo_rdata;
+  logic [LAYER_COUNT_W-1:0] final_count;
+  logic [1:0] final_slot;
+
+  // Write-back side
+  logic wb_active;
+  logic wb_go;
+  logic wb_start;
+  logic [EDGE_W-1:0] wb_edge;
+  logic [IDX_W-1:0] wb_index;
+  logic [LAYER_W-1:0] wb_layer;
+  logic [1:0] wb_slot;
+  logic [LAYER_COUNT_W-1:0] wb_started;
+  logic [LAYER_COUNT_W-1:0] wb_released;
+  logic [LAYER_COUNT_W-1:0] layers_done;
+  logic [ITER_W-1:0] iterations;
+  logic halt;
+  logic verdict;
+  logic syndrome_ok;
+
+  // Write pipeline W1..W4
+  logic [W_STAGES-1:1] w_valid;
+  logic [IDX_W-1:0] w_index;
+  logic [W_STAGES-1:1][LAYER_W-1:0] w_layer;
+  logic [3:1][LAYER_W-1:0] w_row;
+  logic [W_STAGES-1:1][LDPC_COL_W-1:0] w_col;
+  logic [3:1][SHIFT_W-1:0] w_shift;
+  logic [3:1] w_first;
+  logic [W_STAGES-1:1] w_last;
+  logic [1:0] w_slot;
+  logic [3:1][1:0] w_other_valid;
+  logic [3:1][1:0][LAYER_W-1:0] w_other_row;
+  logic [2:1][1:0][SHIFT_W-1:0] w_other_shift;
+  logic [LDPC_Z-1:0][APP_W-1:0] update_app;
+  logic [LDPC_Z-1:0] update_hd;
+  logic [LDPC_Z-1:0] update_flip;
+  logic [LDPC_Z-1:0][APP_W-1:0] w2_app;
+  logic [LDPC_Z-1:0] w2_hd;
+  logic [LDPC_Z-1:0] w2_flip;
+  logic [LDPC_Z-1:0][APP_W-1:0] w2_rotated;
+  logic [LDPC_Z-1:0][APP_W-1:0] w3_app;
+  logic [LDPC_Z-1:0] w3_hd;
+  logic [1:0][LDPC_Z-1:0] w2_other_flip;
+  logic [1:0][LDPC_Z-1:0] w3_other_flip;
+  logic [LDPC_Z-1:0][APP_W-1:0] w3_rotated;
+  logic [LDPC_Z-1:0][APP_W-1:0] w4_app;
+  logic [LDPC_Z-1:0][APP_W-1:0] w4_forced;
+  logic kill_w3;
+  logic all_zero;
+  logic all_known;
+
+  // APP memory
+  logic app_rd_en;
+  logic app_rd_mark;
+  logic [LDPC_COL_W-1:0] app_rd_col;
+  logic app_wr_en;
+  logic [LDPC_COLS-1:0] pending;
+  logic [LDPC_BANKS-1:0] bank_queued;
+  logic queues_empty;
+  logic pipes_empty;
+
+  assign dp_rst_n = rst_n && !cfg.chan_rst;
+
+  // Accept a job while idle or while writing out the last one
+  assign job.req_ready = dp_rst_n && !next_valid && (state == DEC_IDLE || state == DEC_OUTPUT);
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      next_valid <= 1'b0;
+    end else if (job.req_valid && job.req_ready) begin
+      next_valid <= 1'b1;
+    end else if (start_job) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job.req_valid && job.req_ready) begin
+      next_llr_slot <= job.req.llr_slot;
+      next_out_slot <= job.req.out_slot;
+      next_ap_slot <= job.req.ap_slot;
+      next_write_ext <= job.req.write_ext;
+      next_cap <= job.req.cap;
+    end
+  end
+
+  assign start_job = next_valid && (state == DEC_IDLE || job.done_valid);
+
+  always_ff @(posedge clk) begin
+    if (start_job) begin
+      job_llr_slot <= next_llr_slot;
+      job_out_slot <= next_out_slot;
+      job_ap_slot <= next_ap_slot;
+      job_write_ext <= next_write_ext;
+      layer_limit <= LAYER_COUNT_W'(LDPC_LAYERS) *
+          LAYER_COUNT_W'((next_cap == '0) ? ITER_W'(1) : next_cap);
+    end
+  end
+
+  // Latch stop for the job in progress
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      stop_seen <= 1'b0;
+    end else if (job.stop && (state == DEC_LOAD || state == DEC_ITER)) begin
+      stop_seen <= 1'b1;
+    end
+  end
+
+  // Phase sequencing
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      state <= DEC_IDLE;
+    end else begin
+      case (state)
+        DEC_IDLE:  if (start_job) state <= DEC_LOAD;
+        DEC_LOAD:
+        if (load_valid_pipe[LLR_RD_LATENCY-1] && load_last_pipe[LLR_RD_LATENCY-1]) begin
+          state <= stop_seen ? DEC_DRAIN : DEC_ITER;
+        end
+        DEC_ITER: begin
+          if (halt || (stop_seen && !wb_active && !wb_start)) state <= DEC_DRAIN;
+        end
+        DEC_DRAIN: if (pipes_empty && queues_empty) state <= DEC_OUTPUT;
+        DEC_OUTPUT: begin
+          if (start_job) state <= DEC_LOAD;
+          else if (job.done_valid) state <= DEC_IDLE;
+        end
+        default:   state <= DEC_IDLE;
+      endcase
+    end
+  end
+
+  // Sweep the columns for load and output
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job || (state == DEC_DRAIN)) begin
+      sweep_col <= '0;
+    end else if ((state == DEC_LOAD || state == DEC_OUTPUT) && !sweep_last) begin
+      sweep_col <= sweep_col + 1'b1;
+    end
+  end
+
+  logic sweep_done;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job || (state == DEC_DRAIN)) begin
+      sweep_done <= 1'b0;
+    end else if ((state == DEC_LOAD || state == DEC_OUTPUT)
+                 && sweep_col == LDPC_COL_W'(LDPC_COLS - 1)) begin
+      sweep_done <= 1'b1;
+    end
+  end
+
+  assign sweep_last = sweep_done;
+
+  logic sweep_active;
+  assign sweep_active = (state == DEC_LOAD || state == DEC_OUTPUT) && !sweep_done;
+
+  assign llr_rd.en = sweep_active;
+  assign llr_rd.slot = job_llr_slot;
+  assign llr_rd.col = sweep_col;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      load_valid_pipe <= '0;
+      out_valid_pipe  <= '0;
+    end else begin
+      load_valid_pipe <= {load_valid_pipe[LLR_RD_LATENCY-2:0], sweep_active && state == DEC_LOAD};
+      out_valid_pipe  <= {out_valid_pipe[LLR_RD_LATENCY-2:0], sweep_active && state == DEC_OUTPUT};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_col_pipe <= {load_col_pipe[LLR_RD_LATENCY-2:0], sweep_col};
+    load_last_pipe <= {load_last_pipe[LLR_RD_LATENCY-2:0], sweep_col == LDPC_COL_W'(LDPC_COLS - 1)};
+    out_col_pipe <= {out_col_pipe[LLR_RD_LATENCY-2:0], sweep_col};
+    out_last_pipe <= {out_last_pipe[LLR_RD_LATENCY-2:0], sweep_col == LDPC_COL_W'(LDPC_COLS - 1)};
+    out_app <= app_rdata;
+  end
+
+  // Sign-extend channel LLRs, with the shortened bits fixed at zero
+  for (genvar i = 0; i < LDPC_Z; i++) begin : g_load
+    logic signed [LLR_W-1:0] channel;
+    assign channel = llr_rd.data[i];
+    assign load_data[i] = (load_col_pipe[LLR_RD_LATENCY-1] == '0 && i < SHORTEN_BITS)
+        ? APP_W'(APP_MAX) : APP_W'(channel);
+  end
+
+  // Issue one circulant per clock
+  assign issue_col = LDPC_COL_W'(LDPC_EDGE_COL[issue_edge]);
+  assign issue_shift = SHIFT_W'(LDPC_EDGE_SHIFT[issue_edge]);
+  assign issue_first = (issue_index == '0);
+  assign issue_last = (issue_index == IDX_W'(LDPC_LAYER_DEGREE[issue_layer] - 1));
+
+  assign issue_go = (state == DEC_ITER) && !halt && !stop_seen && (issue_count < layer_limit)
+      && !pending[issue_col] && !bank_queued[issue_col[BANK_W-1:0]]
+      && (qfifo_count < (QFIFO_ADDR_W + 1)'(QFIFO_WORDS))
+      && !(issue_first && (issue_count - wb_released) > LAYER_COUNT_W'(2));
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      issue_edge   <= '0;
+      issue_index  <= '0;
+      issue_layer  <= '0;
+      issue_count  <= '0;
+      issue_parity <= 1'b0;
+    end else if (issue_go) begin
+      if (issue_last) begin
+        issue_index  <= '0;
+        issue_count  <= issue_count + 1'b1;
+        issue_parity <= !issue_parity;
+        if (issue_layer == LAYER_W'(LDPC_LAYERS - 1)) begin
+          issue_layer <= '0;
+          issue_edge  <= '0;
+        end else begin
+          issue_layer <= issue_layer + 1'b1;
+          issue_edge  <= issue_edge + 1'b1;
+        end
+      end else begin
+        issue_index <= issue_index + 1'b1;
+        issue_edge  <= issue_edge + 1'b1;
+      end
+    end
+  end
+
+  // Carry the edge through the read pipeline
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      r_valid <= '0;
+    end else begin
+      r_valid <= {r_valid[R_STAGES-1:1], issue_go};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_edge   <= {r_edge[R_STAGES-1:1], issue_edge};
+    r_layer  <= {r_layer[R_STAGES-1:1], issue_layer};
+    r_index  <= {r_index[2:1], issue_index};
+    r_shift  <= {r_shift[1], issue_shift};
+    r_first  <= {r_first[2:1], issue_first};
+    r_last   <= {r_last[2:1], issue_last};
+    r_parity <= {r_parity[2:1], issue_parity};
+  end
+
+  // Rotate the APP word into check order in two steps
+  crz_ldpc_rotate #(
+      .W        (APP_W),
+      .LEFT     (1'b1),
+      .FIRST_BIT(0),
+      .LAST_BIT (3)
+  ) u_read_rotate_low (
+      .data_in (app_rdata),
+      .amount  (r_shift[1]),
+      .data_out(rotate_half)
+  );
+
+  always_ff @(posedge clk) begin
+    rotate_half_q <= rotate_half;
+    qsign_r2 <= qsign_rdata;
+  end
+
+  crz_ldpc_rotate #(
+      .W        (APP_W),
+      .LEFT     (1'b1),
+      .FIRST_BIT(4),
+      .LAST_BIT (7)
+  ) u_read_rotate_high (
+      .data_in (rotate_half_q),
+      .amount  (r_shift[2]),
+      .data_out(app_rotated)
+  );
+
+  always_ff @(posedge clk) begin
+    app_rotated_q <= app_rotated;
+    qsign_r3 <= qsign_r2;
+  end
+
+  // Fetch the next layer's old check state while this one starts
+  assign state_fetch = r_valid[2] && r_first[2];
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      state_capture <= 1'b0;
+    end else begin
+      state_capture <= state_fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_fetch) capture_parity <= !r_parity[2];
+    if (state_capture) old_state[capture_parity] <= state_rdata;
+  end
+
+  logic [LAYER_W-1:0] fetch_layer;
+  assign fetch_layer = (r_layer[2] == LAYER_W'(LDPC_LAYERS - 1)) ? '0 : r_layer[2] + 1'b1;
+
+  crz_ram_1r1w #(
+      .WORDS(LDPC_LAYERS),
+      .WIDTH(LDPC_Z * CHK_STATE_W)
+  ) u_state_ram (
+      .clk  (clk),
+      .re   (state_fetch),
+      .raddr(fetch_layer),
+      .rdata(state_rdata),
+      .we   (final_valid),
+      .waddr(r_layer[R_STAGES]),
+      .wdata(final_state)
+  );
+
+  crz_ram_1r1w #(
+      .WORDS(LDPC_EDGES),
+      .WIDTH(LDPC_Z)
+  ) u_sign_ram (
+      .clk  (clk),
+      .re   (issue_go),
+      .raddr(issue_edge),
+      .rdata(qsign_rdata),
+      .we   (q_valid),
+      .waddr(r_edge[R_STAGES]),
+      .wdata(q_sign)
+  );
+
+  // Form variable-to-check messages and the new check state
+  crz_ldpc_layer u_layer (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .in_valid   (r_valid[3]),
+      .in_first   (r_first[3]),
+      .in_last    (r_last[3]),
+      .in_index   (r_index[3]),
+      .layer_valid(layer_valid[r_layer[3]]),
+      .old_state  (old_state[r_parity[3]]),
+      .old_qsign  (qsign_r3),
+      .app        (app_rotated_q),
+      .q_valid    (q_valid),
+      .q          (q_data),
+      .q_sign     (q_sign),
+      .hd_old     (q_hd_old),
+      .final_valid(final_valid),
+      .final_state(final_state)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      layer_valid <= '0;
+      final_count <= '0;
+      final_slot  <= '0;
+    end else if (final_valid) begin
+      layer_valid[r_layer[R_STAGES]] <= 1'b1;
+      final_count <= final_count + 1'b1;
+      final_slot <= (final_slot == 2'd2) ? 2'd0 : final_slot + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid) wb_state[final_slot] <= final_state;
+  end
+
+  // Hold messages until the layer's check state is complete
+  crz_ram_1r1w #(
+      .WORDS(QFIFO_WORDS),
+      .WIDTH(QFIFO_W)
+  ) u_qfifo (
+      .clk  (clk),
+      .re   (wb_go),
+      .raddr(qfifo_rptr),
+      .rdata(qfifo_rdata),
+      .we   (q_valid),
+      .waddr(qfifo_wptr),
+      .wdata({q_hd_old, q_data})
+  );
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      qfifo_wptr  <= '0;
+      qfifo_rptr  <= '0;
+      qfifo_count <= '0;
+    end else begin
+      if (q_valid) qfifo_wptr <= qfifo_wptr + 1'b1;
+      if (wb_go) qfifo_rptr <= qfifo_rptr + 1'b1;
+      qfifo_count <= qfifo_count + (QFIFO_ADDR_W + 1)'(issue_go) - (QFIFO_ADDR_W + 1)'(wb_go);
+    end
+  end
+
+  // Write back one layer after another
+  assign wb_start = (state == DEC_ITER) && !wb_active && !halt && !stop_seen
+      && (final_count != wb_started);
+  assign wb_go = wb_start || wb_active;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      wb_active <= 1'b0;
+      wb_edge <= '0;
+      wb_index <= '0;
+      wb_layer <= '0;
+      wb_slot <= '0;
+      wb_started <= '0;
+    end else if (wb_go) begin
+      if (wb_index == IDX_W'(LDPC_LAYER_DEGREE[wb_layer] - 1)) begin
+        wb_active <= 1'b0;
+        wb_index  <= '0;
+        wb_slot   <= (wb_slot == 2'd2) ? 2'd0 : wb_slot + 1'b1;
+        if (wb_layer == LAYER_W'(LDPC_LAYERS - 1)) begin
+          wb_layer <= '0;
+          wb_edge  <= '0;
+        end else begin
+          wb_layer <= wb_layer + 1'b1;
+          wb_edge  <= wb_edge + 1'b1;
+        end
+      end else begin
+        wb_active <= 1'b1;
+        wb_index  <= wb_index + 1'b1;
+        wb_edge   <= wb_edge + 1'b1;
+      end
+      if (wb_start) wb_started <= wb_started + 1'b1;
+    end
+  end
+
+  // Carry the edge through the write pipeline
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      w_valid <= '0;
+    end else begin
+      w_valid <= {w_valid[W_STAGES-2:1], wb_go};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    w_index <= wb_index;
+    w_slot  <= wb_slot;
+    w_layer <= {w_layer[W_STAGES-2:1], wb_layer};
+    w_row   <= {w_row[2:1], LAYER_W'(LDPC_EDGE_ROW[wb_edge])};
+    w_col   <= {w_col[W_STAGES-2:1], LDPC_COL_W'(LDPC_EDGE_COL[wb_edge])};
+    w_shift <= {w_shift[2:1], SHIFT_W'(LDPC_EDGE_SHIFT[wb_edge])};
+    w_first <= {w_first[2:1], wb_index == '0};
+    w_last  <= {w_last[W_STAGES-2:1], wb_index == IDX_W'(LDPC_LAYER_DEGREE[wb_layer] - 1)};
+    for (int o = 0; o < 2; o++) begin
+      w_other_valid[1][o] <= LDPC_EDGE_OTHER_ROW[wb_edge][o] >= 0;
+      w_other_row[1][o]   <= LAYER_W'(LDPC_EDGE_OTHER_ROW[wb_edge][o]);
+      w_other_shift[1][o] <= SHIFT_W'(LDPC_EDGE_OTHER_SHIFT[wb_edge][o]);
+    end
+    w_other_valid[3:2] <= w_other_valid[2:1];
+    w_other_row[3:2]   <= w_other_row[2:1];
+    w_other_shift[2]   <= w_other_shift[1];
+  end
+
+  // Add the new check messages
+  crz_ldpc_update u_update (
+      .index (w_index),
+      .state (wb_state[w_slot]),
+      .q     (qfifo_rdata[APP_WORD_W-1:0]),
+      .hd_old(qfifo_rdata[QFIFO_W-1:APP_WORD_W]),
+      .app   (update_app),
+      .hd    (update_hd),
+      .flip  (update_flip)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      wb_released <= '0;
+    end else if (w_valid[1] && w_last[1]) begin
+      wb_released <= wb_released + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    w2_app  <= update_app;
+    w2_hd   <= update_hd;
+    w2_flip <= update_flip;
+  end
+
+  // Rotate back to column order and spread flips to the other rows
+  crz_ldpc_rotate #(
+      .W        (APP_W),
+      .LEFT     (1'b0),
+      .FIRST_BIT(0),
+      .LAST_BIT (3)
+  ) u_write_rotate_low (
+      .data_in (w2_app),
+      .amount  (w_shift[2]),
+      .data_out(w2_rotated)
+  );
+
+  for (genvar o = 0; o < 2; o++) begin : g_other
+    crz_ldpc_rotate #(
+        .W        (1),
+        .LEFT     (1'b1),
+        .FIRST_BIT(0),
+        .LAST_BIT (SHIFT_W - 1)
+    ) u_flip_rotate (
+        .data_in (w2_flip),
+        .amount  (w_other_shift[2][o]),
+        .data_out(w2_other_flip[o])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    w3_app <= w2_rotated;
+    w3_hd <= w2_hd;
+    w3_other_flip <= w2_other_flip;
+  end
+
+  crz_ldpc_rotate #(
+      .W        (APP_W),
+      .LEFT     (1'b0),
+      .FIRST_BIT(4),
+      .LAST_BIT (7)
+  ) u_write_rotate_high (
+      .data_in (w3_app),
+      .amount  (w_shift[3]),
+      .data_out(w3_rotated)
+  );
+
+  always_ff @(posedge clk) begin
+    w4_app <= w3_rotated;
+  end
+
+  // Track the syndrome of the current decisions
+  assign kill_w3 = halt || verdict;
+
+  crz_ldpc_syndrome u_syndrome (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .clear      (start_job),
+      .update     (w_valid[3] && !kill_w3),
+      .row        (w_row[3]),
+      .first      (w_first[3]),
+      .hd         (w3_hd),
+      .other_valid(w_other_valid[3]),
+      .other_row  (w_other_row[3]),
+      .other_flip (w3_other_flip),
+      .all_zero   (all_zero),
+      .all_known  (all_known)
+  );
+
+  // Stop after a layer that leaves a zero syndrome or ends the cap
+  assign verdict = w_valid[4] && w_last[4] && !halt
+      && ((all_known && all_zero) || (layers_done + 1'b1 == layer_limit));
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      halt <= 1'b0;
+      layers_done <= '0;
+      iterations <= '0;
+    end else if (w_valid[4] && w_last[4] && !halt) begin
+      layers_done <= layers_done + 1'b1;
+      if (w_layer[4] == '0) iterations <= iterations + 1'b1;
+      if (verdict) halt <= 1'b1;
+    end
+  end
+
+  // Keep the shortened bits at their known value
+  for (genvar i = 0; i < LDPC_Z; i++) begin : g_force
+    assign w4_forced[i] = (w_col[4] == '0 && i < SHORTEN_BITS) ? APP_W'(APP_MAX) : w4_app[i];
+  end
+
+  assign app_wr_en   = w_valid[4] && !halt;
+
+  assign pipes_empty = !(|r_valid) && !(|w_valid) && !wb_active;
+
+  assign app_rd_en   = issue_go || (sweep_active && state == DEC_OUTPUT);
+  assign app_rd_mark = issue_go;
+  assign app_rd_col  = issue_go ? issue_col : sweep_col;
+
+  crz_ldpc_app_mem u_app (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .clear_pending(start_job),
+      .rd_en        (app_rd_en),
+      .rd_mark      (app_rd_mark),
+      .rd_col       (app_rd_col),
+      .rd_data      (app_rdata),
+      .wr_en        (app_wr_en),
+      .wr_col       (w_col[4]),
+      .wr_data      (w4_forced),
+      .load_en      (load_valid_pipe[LLR_RD_LATENCY-1]),
+      .load_col     (load_col_pipe[LLR_RD_LATENCY-1]),
+      .load_data    (load_data),
+      .pending      (pending),
+      .bank_queued  (bank_queued),
+      .queues_empty (queues_empty)
+  );
+
+  // Report the syndrome once the pipelines are empty
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || start_job) begin
+      syndrome_ok <= 1'b0;
+    end else if (state == DEC_DRAIN) begin
+      syndrome_ok <= all_known && all_zero;
+    end
+  end
+
+  // Write out decisions and extrinsic values
+  logic count_valid;
+  logic [15:0] corrected;
+  logic [LDPC_COL_W-1:0] out_col;
+
+  crz_ldpc_output u_output (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .clear      (start_job),
+      .in_valid   (out_valid_pipe[LLR_RD_LATENCY-1]),
+      .in_last    (out_last_pipe[LLR_RD_LATENCY-1]),
+      .in_col     (out_col_pipe[LLR_RD_LATENCY-1]),
+      .write_ext  (job_write_ext),
+      .app        (out_app),
+      .llr        (llr_rd.data),
+      .hd_valid   (hd.valid),
+      .ext_valid  (ext.valid),
+      .out_col    (out_col),
+      .hd         (hd.data),
+      .ext        (ext.data),
+      .count_valid(count_valid),
+      .corrected  (corrected)
+  );
+
+  assign hd.slot = job_out_slot;
+  assign hd.col = out_col;
+  assign ext.slot = job_ap_slot;
+  assign ext.col = out_col;
+
+  assign job.done_valid = count_valid && (state == DEC_OUTPUT);
+  assign job.done.llr_slot = job_llr_slot;
+  assign job.done.syndrome_ok = syndrome_ok;
+  assign job.done.iters = iterations;
+  assign job.done.corrected_bits = corrected;
+
+endmodule
