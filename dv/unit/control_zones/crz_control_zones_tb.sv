@@ -60,6 +60,9 @@ module crz_control_zones_tb;
   int restarts = 0;
   int double_requests = 0;
   int takes = 0;
+  int double_releases = 0;
+  int take_range = 7;
+  int release_range = 11;
   int take_with_release = 0;
   int soft_reset_clears = 0;
   int active_writes = 0;
@@ -171,6 +174,8 @@ module crz_control_zones_tb;
         takes++;
         if (zone.release_fmt || zone.release_wr) take_with_release++;
       end
+      if (zone.release_fmt && zone.release_wr && zone.release_fmt_bank == zone.release_wr_bank)
+        double_releases++;
       if (zone.release_fmt) delta[zone.release_fmt_bank]--;
       if (zone.release_wr) delta[zone.release_wr_bank]--;
       if (cfg.chan_rst) begin
@@ -224,20 +229,29 @@ module crz_control_zones_tb;
     zone.release_wr_bank = 0;
     wait (checking);
     while (!traffic_done) begin
+      int b;
+      int taken;
       @(negedge clk);
-      zone.take = !zone.pending_loading && !cfg.chan_rst && $urandom_range(7) == 0;
+
+      // Alternate between filling the banks and draining them
+      if (cycle % 256 == 0) begin
+        take_range = $urandom_range(12, 2);
+        release_range = $urandom_range(12, 1);
+      end
+      zone.take = !zone.pending_loading && !cfg.chan_rst && $urandom_range(take_range) == 0 &&
+          users[0] + users[1] < 12;
       zone.release_fmt = 0;
       zone.release_wr = 0;
-      if ($urandom_range(11) == 0) begin
-        int b = $urandom_range(1);
+      if ($urandom_range(release_range) == 0) begin
+        b = $urandom_range(1);
         if (users[b] > 0) begin
           zone.release_fmt = 1;
           zone.release_fmt_bank = 1'(b);
         end
       end
-      if ($urandom_range(11) == 0) begin
-        int b = $urandom_range(1);
-        int taken = (zone.release_fmt && zone.release_fmt_bank == 1'(b)) ? 1 : 0;
+      if ($urandom_range(release_range) == 0) begin
+        b = $urandom_range(1);
+        taken = (zone.release_fmt && zone.release_fmt_bank == 1'(b)) ? 1 : 0;
         if (users[b] > taken) begin
           zone.release_wr = 1;
           zone.release_wr_bank = 1'(b);
@@ -345,8 +359,10 @@ module crz_control_zones_tb;
              double_requests, takes, take_with_release);
     $display("control_zones: %0d soft-reset clears, %0d writes to the active zone",
              soft_reset_clears, active_writes);
+    $display("control_zones: %0d double releases of one bank", double_releases);
     if (loads_done < 10 || loads_waited == 0 || restarts == 0 || double_requests == 0
-        || take_with_release == 0 || soft_reset_clears == 0 || active_writes == 0)
+        || take_with_release == 0 || soft_reset_clears == 0 || active_writes == 0
+        || double_releases == 0)
       fail("a bank rule was not exercised");
     $display("control_zones: %0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
