@@ -1,0 +1,41 @@
+// Read model imports
+
+package crz_rd_dpi_pkg;
+
+  // Read channel model, one handle per build
+  import "DPI-C" function int crz_read_open(input int lanes);
+  import "DPI-C" function void crz_read_close(input int h);
+  import "DPI-C" function int crz_read_set_zone(
+    input int h,
+    input int bank,
+    input int unsigned words[64],
+    input int zone
+  );
+  import "DPI-C" function int crz_read_clock(
+    input int h,
+    input int rst_n,
+    input int chan_rst,
+    input int valid,
+    input int start,
+    input int bank,
+    input int retry,
+    input byte adc[8]
+  );
+  import "DPI-C" function int crz_read_next(
+    input int h,
+    output int unsigned status[2],
+    output int unsigned words[1024],
+    output int info[8]
+  );
+
+  // Zone images
+  import "DPI-C" function void crz_model_zone_defaults(output int unsigned words[64]);
+  import "DPI-C" function int crz_model_design_zone(
+    input real user_density,
+    input real snr_db,
+    input int target[3],
+    input int seed,
+    output int unsigned words[64]
+  );
+
+endpackage
