@@ -7,12 +7,15 @@ module crz_fe_defect
     // Clocks from the input to the registered flags
     parameter int unsigned LATENCY = 9
 ) (
-    input  logic                                 clk,
-    input  logic                                 valid_in,
-    input  logic          [LANES-1:0][ADC_W-1:0] sample_in,
-    input  crz_fe_param_t                        param_in,
-    output logic          [LANES-1:0]            ta_flag,
-    output logic          [LANES-1:0]            dropout_flag
+    input  logic                        clk,
+    input  logic                        valid_in,
+    input  logic [LANES-1:0][ADC_W-1:0] sample_in,
+    input  logic [      7:0]            ta_threshold,
+    input  logic [      7:0]            dropout_threshold,
+    input  logic [      4:0]            dropout_length,
+    input  logic [      4:0]            guard_bits,
+    output logic [LANES-1:0]            ta_flag,
+    output logic [LANES-1:0]            dropout_flag
 );
 
   localparam int unsigned TA_SPAN = 8;
@@ -49,9 +52,9 @@ module crz_fe_defect
     sample_r[0] <= valid_in ? sample_in : '0;
     for (int n = 1; n <= SAMPLE_HISTORY; n++) sample_r[n] <= sample_r[n-1];
     valid_r <= valid_in;
-    ta_threshold_r <= param_in.ta_threshold;
-    dropout_threshold_r <= param_in.dropout_threshold;
-    dropout_length_r <= param_in.dropout_length;
+    ta_threshold_r <= ta_threshold;
+    dropout_threshold_r <= dropout_threshold;
+    dropout_length_r <= dropout_length;
   end
 
   // Return the sample at lane offset o of the registered clock
@@ -107,8 +110,8 @@ module crz_fe_defect
 
   // Delay the widening parameters to the clock being flagged
   always_ff @(posedge clk) begin
-    guard_pipe[0]  <= param_in.guard_bits;
-    length_pipe[0] <= param_in.dropout_length;
+    guard_pipe[0]  <= guard_bits;
+    length_pipe[0] <= dropout_length;
     for (int n = 1; n < PARAM_DELAY; n++) begin
       guard_pipe[n]  <= guard_pipe[n-1];
       length_pipe[n] <= length_pipe[n-1];
@@ -129,10 +132,10 @@ module crz_fe_defect
       for (int d = -int'(GUARD_MAX); d <= int'(LOOK_AHEAD); d++) begin
         int o;
         int ahead;
-        logic [7:0] stage;
+        logic [$clog2(HIT_CLOCKS)-1:0] stage;
         o = i + d;
         ahead = (o >= 0) ? o / int'(LANES) : -((-o + int'(LANES) - 1) / int'(LANES));
-        stage = 8'(int'(AHEAD_CLOCKS) - ahead);
+        stage = $clog2(HIT_CLOCKS)'(int'(AHEAD_CLOCKS) - ahead);
         if (d >= -int'(guard) && d <= int'(guard) + int'(TA_SPAN) - 1) begin
           ta_any |= ta_hits[stage][o-ahead*int'(LANES)];
         end

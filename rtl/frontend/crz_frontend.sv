@@ -25,7 +25,10 @@ module crz_frontend
   localparam int unsigned ASYM_SHIFT = 14;
 
   logic flush;
+  // The offset loop takes dc_shift from the bank of the dec stream instead
+  /* verilator lint_off UNUSEDSIGNAL */
   crz_fe_param_t param_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0][ADC_W-1:0] sample_in;
 
   logic signed [U_W-1:0] centred[LANES];
@@ -123,12 +126,15 @@ module crz_frontend
       .LANES  (LANES),
       .LATENCY(LATENCY)
   ) u_defect (
-      .clk         (clk),
-      .valid_in    (adc.valid),
-      .sample_in   (sample_in),
-      .param_in    (param_in),
-      .ta_flag     (ta_raw),
-      .dropout_flag(dropout_raw)
+      .clk              (clk),
+      .valid_in         (adc.valid),
+      .sample_in        (sample_in),
+      .ta_threshold     (param_in.ta_threshold),
+      .dropout_threshold(param_in.dropout_threshold),
+      .dropout_length   (param_in.dropout_length),
+      .guard_bits       (param_in.guard_bits),
+      .ta_flag          (ta_raw),
+      .dropout_flag     (dropout_raw)
   );
 
   assign ta_masked = ta_raw & {LANES{valid_pipe[LATENCY-1]}};

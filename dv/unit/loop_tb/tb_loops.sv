@@ -123,7 +123,8 @@ module tb_loops
 
     // Short sectors with gaps, random retry modes and occasional channel resets
     while (cycle < CLOCKS) begin
-      int length = 5 + int'($urandom_range(0, 40));
+      int length;
+      length = 5 + int'($urandom_range(0, 40));
       repeat (GATE_GAP_MIN + $urandom_range(0, 4)) step(0, 0);
       for (int n = 0; n < length; n++) step(1, n == 0);
       if (cycle % 500 < 50) $display("tb_loops: %0d clocks, %0d loads", cycle, loads);
