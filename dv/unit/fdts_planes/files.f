@@ -1,0 +1,5 @@
+-f rtl/crz_pkgif.f
+rtl/fdts/crz_fdts_const.sv
+rtl/fdts/crz_fdts_lane.sv
+dv/unit/fdts_planes/tb_fdts_planes.sv
+--top-module tb_fdts_planes

@@ -1,0 +1,133 @@
+// FDTS plane logic sweep over every target
+
+module tb_fdts_planes
+  import crz_pkg::*;
+;
+
+  localparam int unsigned PROD_W = 12;
+  localparam int unsigned K_W = 14;
+  localparam int unsigned SAMPLES_PER_TARGET = 48;
+
+  logic clk = 1'b0;
+  int unsigned seed;
+  int unsigned errors;
+  int unsigned checked;
+  int unsigned ties;
+  crz_target_t target;
+  logic [3:0][15:0][K_W-1:0] threshold;
+  logic [2:0][2:0][PROD_W-1:0] product;
+  logic [3:0] hypothesis;
+
+  crz_fdts_const #(
+      .K_W(K_W)
+  ) u_const (
+      .clk      (clk),
+      .target   (target),
+      .threshold(threshold)
+  );
+
+  crz_fdts_lane #(
+      .PROD_W(PROD_W),
+      .K_W   (K_W)
+  ) u_lane (
+      .product   (product),
+      .threshold (threshold),
+      .hypothesis(hypothesis)
+  );
+
+  // Best metric on each side of the root, as path distances
+  task automatic brute_force(int r[3], crz_target_t g, bit older, bit oldest, output bit decision,
+                             output bit tie);
+    longint best_one = 64'h7fffffffffff;
+    longint best_zero = 64'h7fffffffffff;
+    int a[5];
+    a[0] = oldest ? 1 : -1;
+    a[1] = older ? 1 : -1;
+    for (int p = 0; p < 8; p++) begin
+      longint distance = 0;
+      a[2] = p[2] ? 1 : -1;
+      a[3] = p[1] ? 1 : -1;
+      a[4] = p[0] ? 1 : -1;
+      for (int t = 0; t < 3; t++) begin
+        int level = int'($signed(
+            g.g[0]
+        )) * a[t+2] + int'($signed(
+            g.g[1]
+        )) * a[t+1] + int'($signed(
+            g.g[2]
+        )) * a[t];
+        distance += longint'(r[t] - 16 * level) * longint'(r[t] - 16 * level);
+      end
+      if (p[2] && distance < best_one) best_one = distance;
+      if (!p[2] && distance < best_zero) best_zero = distance;
+    end
+    decision = best_one <= best_zero;
+    tie = best_one == best_zero;
+  endtask
+
+  // Apply one sample triple and compare all four hypotheses
+  task automatic check_samples(int r[3]);
+    for (int t = 0; t < 3; t++) begin
+      for (int m = 0; m < 3; m++) begin
+        product[t][m] = PROD_W'(int'($signed(target.g[m])) * r[t]);
+      end
+    end
+    #1;
+    for (int h = 0; h < 4; h++) begin
+      bit decision;
+      bit tie;
+      brute_force(r, target, h[1], h[0], decision, tie);
+      checked++;
+      if (tie) ties++;
+      if (hypothesis[h] !== decision) begin
+        if (errors < 10) begin
+          $display("ERROR target %0d %0d %0d samples %0d %0d %0d history %0d: got %b, expected %b",
+                   $signed(target.g[0]), $signed(target.g[1]), $signed(target.g[2]), r[0], r[1],
+                   r[2], h, hypothesis[h], decision);
+        end
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_fdts_planes: seed %0d", seed);
+    errors = 0;
+    checked = 0;
+    ties = 0;
+
+    // Sweep every signed 4-bit target
+    for (int code = 0; code < 4096; code++) begin
+      target = crz_target_t'(code);
+      repeat (2) begin
+        #1 clk = 1'b1;
+        #1 clk = 1'b0;
+      end
+      for (int n = 0; n < int'(SAMPLES_PER_TARGET); n++) begin
+        int r[3];
+        for (int t = 0; t < 3; t++) begin
+          case ($urandom_range(
+              0, 7
+          ))
+            0: r[t] = -128;
+            1: r[t] = 127;
+            2: r[t] = 16 * (int'($urandom_range(0, 14)) - 7);
+            default: r[t] = int'($urandom_range(0, 255)) - 128;
+          endcase
+        end
+        check_samples(r);
+      end
+      if (code % 1024 == 1023)
+        $display("tb_fdts_planes: %0d targets, %0d checks", code + 1, checked);
+    end
+
+    $display("tb_fdts_planes: %0d checks, %0d ties, %0d errors", checked, ties, errors);
+    if (errors == 0 && checked == 4096 * SAMPLES_PER_TARGET * 4 && ties > 0)
+      $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
