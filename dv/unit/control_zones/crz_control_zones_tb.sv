@@ -61,6 +61,8 @@ module crz_control_zones_tb;
   int double_requests = 0;
   int takes = 0;
   int double_releases = 0;
+  logic [31:0] status_expected;
+  int status_reads = 0;
   int take_range = 7;
   int release_range = 11;
   int take_with_release = 0;
@@ -155,6 +157,18 @@ module crz_control_zones_tb;
       for (int b = 0; b < 2; b++) begin
         if ((b == active_bank || users[b] != 0 || pending_valid) && cfg.bank[b] !== bank_model[b])
           fail($sformatf("bank %0d differs from the reference", b));
+      end
+
+      // A ZONE_STATUS read returns the state of its setup clock
+      if (apb.psel && !apb.penable && !apb.pwrite && apb.paddr == ZONE_STATUS) begin
+        status_expected = '0;
+        status_expected[3:0] = active_zone;
+        status_expected[4] = active_bank;
+        status_expected[5] = pending_valid;
+        status_expected[6] = loading;
+        status_expected[11:8] = pending_zone;
+        status_expected[20:16] = 5'(users[0]);
+        status_expected[28:24] = 5'(users[1]);
       end
 
       // Sample this clock's requests
@@ -334,6 +348,9 @@ module crz_control_zones_tb;
         6: if ($urandom_range(5) == 0) bus.write(CONTROL, 32'h100, error);
         default: begin
           bus.read(ZONE_STATUS, data, error);
+          status_reads++;
+          if (error || data !== status_expected)
+            fail($sformatf("ZONE_STATUS %h, expected %h", data, status_expected));
           bus.idle($urandom_range(40));
         end
       endcase
