@@ -97,3 +97,18 @@ Ports
    * - ``taps``
      - out
      - current tap register, for loop-state readback
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``dv/unit/eq_fir_8``, ``eq_fir_4``
+     - 40 sectors per seed, each with new factory taps in one of the banks (a quarter of them
+       random over the whole tap range with full-scale samples, so the output saturates),
+       random erasure bits and a channel reset in mid-sector. Every output sample, the erasure
+       bits, the tags, the latency and the ``taps`` output after the sector start are compared
+       with a testbench filter written from this page.

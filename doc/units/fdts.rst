@@ -179,5 +179,27 @@ Checks
 The bound checker ``crz_fdts_checker`` recomputes every decision by brute force over the eight
 path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
 decisions that the unit actually gave for the two bits before. It compares them with ``dec.x``
-on every valid clock. The unit tests and the SymbiYosys proof in ``dv/formal/fdts`` use the
-same comparison.
+on every valid clock, and it also checks that ``dec.x`` is 0 between sectors. The assertions are
+clocked single expressions, so the same checker runs in Verilator and in SymbiYosys.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test or proof
+     - What it covers
+   * - ``dv/unit/fdts_random_8``, ``fdts_random_4``
+     - 60 sectors per seed with random, noiseless and noisy samples, random legal and
+       out-of-range targets, random erasure bits, a channel reset in mid-sector, and both
+       banks. Decisions, samples, erasure bits, tags and the latency are compared with a
+       testbench reference, and noiseless sectors must return the written bits.
+   * - ``dv/unit/fdts_planes``
+     - The plane logic and the thresholds for all 4,096 signed 4-bit targets, 48 sample triples
+       each (including full-scale and noiseless levels), and all four feedback pairs, against
+       the brute-force decision.
+   * - ``dv/formal/fdts`` task ``lane``
+     - The same comparison as a k-induction proof over every sample triple and every target.
+   * - ``dv/formal/fdts`` task ``pipeline``
+     - The whole unit with 4 lanes, random reset, valid and start inputs, against the checker,
+       as a bounded check of 12 clocks.
+   * - ``dv/formal/fdts`` task ``cover``
+     - A valid clock with decisions of both values is reachable.

@@ -158,3 +158,21 @@ Ports
    * - ``dc_offset``
      - out
      - offset estimate D, for loop-state readback
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``dv/unit/fe_defect_8``, ``fe_defect_4``
+     - 30 sectors per seed with random zone parameters (guard bands above 16 included),
+       injected asperities (a baseline jump of 20 to 32 steps with a stepwise decay) and
+       dropouts (20 to 148 bits at one eighth of the amplitude), full-scale sectors, ADC
+       erasure bits, a random decision stream with freezes and frozen retries, and a channel
+       reset in mid-sector. ``fe.data``, ``fe.erase``, ``fe.valid``, ``fe.tag``, ``ta_flag``,
+       ``events`` and ``dc_offset`` are compared every clock with a testbench reference
+       written from this page, and the first sample of every injected asperity must be
+       flagged.

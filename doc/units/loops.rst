@@ -72,3 +72,20 @@ Ports
      - timing
      - out
      - frequency register, for loop-state readback
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``dv/unit/loop_defaults_8``, ``loop_defaults_4``
+     - 3,000 clocks per seed of short sectors with random banks, defaults that change between
+       sectors, random retry modes (a quarter frozen), random ``acq`` events and channel
+       resets. ``gain_code``, ``phase_code`` and ``freq`` are compared with the rules above
+       every clock.
+
+The bound checker ``crz_loops_checker`` asserts that the phase code never moves by more than
+PHASE_STEP_MAX codes in one clock, with the wrap from 127 to 0 counted as one code.
