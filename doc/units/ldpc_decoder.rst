@@ -1,0 +1,293 @@
+LDPC decoder
+============
+
+The decoder (``crz_ldpc_decoder``) corrects one sector at a time with layered normalized
+min-sum decoding of the code described in the LDPC code page. It takes a job from the sector
+manager, reads the sector's channel LLRs from the LLR buffer, iterates until the hard decisions
+satisfy every parity check or the iteration cap is reached, and writes the hard decisions and,
+when asked, the extrinsic LLRs back column by column. The 15 base rows are processed as 15
+layers, and one circulant (256 edges) is processed every clock.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Channel clock and synchronous active-low reset
+   * - ``cfg``
+     - in
+     - Only ``cfg.chan_rst`` is used. It resets the decoder like ``rst_n``.
+   * - ``job``
+     - ``crz_dec_job_if.dec``
+     - Job request, ``stop`` and the result (``done_valid``, ``done``)
+   * - ``llr_rd``
+     - ``crz_llr_rd_if.req``
+     - Column reads of the channel LLR buffer. Data arrives ``LLR_RD_LATENCY`` (2) clocks
+       after ``en``.
+   * - ``hd``
+     - ``crz_col_wr_if.src``, ``W = 1``
+     - Hard decisions of block columns 0 to 136, to output slot ``req.out_slot``
+   * - ``ext``
+     - ``crz_col_wr_if.src``, ``W = LLR_W``
+     - Extrinsic LLRs of all 152 block columns, to a-priori slot ``req.ap_slot``, only for jobs
+       with ``req.write_ext`` set
+
+Lane ``i`` of a column word at block column ``c`` always carries codeword bit ``256 c + i``.
+
+Fixed-point arithmetic
+----------------------
+
+Every value is a two's-complement integer. ``sat(v, m)`` clips ``v`` to ``-m..+m``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Range
+   * - Channel LLR ``L``
+     - 6 bits
+     - -31 to +31, positive means 0
+   * - APP value ``A``
+     - 8 bits
+     - -127 to +127
+   * - Variable-to-check message ``Q``
+     - 8 bits
+     - -127 to +127
+   * - Magnitude used by the minimum search ``m``
+     - 6 bits
+     - 0 to 63
+   * - Check-to-variable message ``R``
+     - sign and 5-bit magnitude
+     - -31 to +31
+   * - Extrinsic LLR ``E``
+     - 6 bits
+     - -31 to +31
+
+Codeword bits 0 to 221 are the shortened zeros. Whatever the LLR buffer holds for them, the
+decoder uses ``L = +31`` for these bits and keeps their APP value at +127.
+
+Decoding
+--------
+
+At the start of a job the APP value of every bit is its channel LLR, ``A[j] = L[j]`` (with
+``A[j] = 127`` for ``j < 222``), and every check message is zero. Check messages are cleared in
+this way for every job, whether ``req.second`` is set or not, so a second global iteration
+starts from the replayed LLRs with cleared check messages.
+
+The layers are processed in the order of ``LDPC_LAYER_ROW``, and within a layer the edges in the
+order of the edge table, so edge ``k`` of a layer is its ``k``-th circulant (``k`` from 0). For
+base row ``r``, check ``i`` and edge ``k`` with block column ``c`` and shift ``s``, the bit is
+``b(k) = 256 c + ((i + s) mod 256)``. One layer update does the following for every check
+``i`` of the row at once.
+
+1. Old message. If the layer has already been processed in this job, the old message of edge
+   ``k`` is ``R_old(k) = sgn * mag`` with ``mag = min2`` if ``k = idx`` and ``mag = min1``
+   otherwise, and ``sgn = -1`` if ``sign xor qsign(k)`` is 1. These are the values stored by the
+   previous update of the same layer. In the first pass over a layer ``R_old(k) = 0``.
+2. Variable-to-check message. ``Q(k) = sat(A[b(k)] - R_old(k), 127)``, ``qsign(k) = 1`` if
+   ``Q(k) < 0``, and ``m(k) = min(|Q(k)|, 63)``.
+3. Minimum search, in edge order. At ``k = 0``: ``m1 = m(0)``, ``m2 = 63``, ``idx = 0``. For each
+   later ``k``: if ``m(k) < m1`` then ``m2 = m1``, ``m1 = m(k)``, ``idx = k``; otherwise, if
+   ``m(k) < m2`` then ``m2 = m(k)``. The sign is ``sign = qsign(0) xor ... xor qsign(d-1)``.
+4. Normalization by 0.75. ``min1 = min(31, (3 m1) >> 2)`` and ``min2 = min(31, (3 m2) >> 2)``,
+   where ``>>`` truncates. ``min1``, ``min2``, ``idx``, ``sign`` and every ``qsign(k)`` are
+   stored for the next pass over this layer.
+5. New message and APP. ``R_new(k) = sgn * mag`` as in step 1, with the values just stored.
+   ``A[b(k)] = sat(Q(k) + R_new(k), 127)``, and then ``A[b] = 127`` again for ``b < 222``.
+
+The hard decision of bit ``j`` is ``x[j] = 1`` when ``A[j] < 0`` and 0 otherwise.
+
+Stopping
+--------
+
+After every layer update the decoder checks the stopping rules in this order.
+
+1. Early stop. Once at least 15 layers have been processed in the job, the decoder stops when
+   the hard decisions satisfy all 3,840 parity checks.
+2. Cap. The decoder stops after ``15 * cap`` layers. A ``cap`` of 0 is treated as 1.
+
+The syndrome is kept exactly. Each layer recomputes its own 256 checks from the decisions it has
+just written, and each decision that a layer flips is passed to the checks of the other rows of
+its block column. The early stop is therefore exact, and it can happen after any layer, not only
+at the end of an iteration.
+
+``done.iters`` is the number of iterations begun, ``ceil(layers / 15)``, where ``layers`` is the
+number of layer updates that were completed. ``done.syndrome_ok`` is 1 when at least 15 layers
+were completed and the final decisions satisfy every check. It is 0 otherwise, even for a word
+that happens to be a codeword after fewer than 15 layers.
+
+Output
+------
+
+The decoder writes the columns in order 0 to 151, one column per clock. For column ``c``, ``hd``
+carries ``x[256 c + i]`` in lane ``i`` when ``c < 137``, and ``ext`` carries
+``E[j] = sat(A[j] - L[j], 31)`` for every column when ``write_ext`` is set. For the shortened bits
+``L = 31`` is used, so their extrinsic value is +31. ``hd.valid`` and ``ext.valid`` are asserted
+together for columns 0 to 136, and ``ext.valid`` alone for columns 137 to 151.
+
+``done.corrected_bits`` counts the bits of all 38,912 whose decision differs from the channel
+decision, where the channel decision is 1 when ``L[j] < 0`` (an LLR of 0 counts as a channel
+decision of 0). ``done.llr_slot`` returns ``req.llr_slot``. ``done_valid`` is asserted for one
+clock, 4 clocks after the last column is written.
+
+Jobs and stop
+-------------
+
+A job is taken when ``req_valid`` and ``req_ready`` are both high. ``req_ready`` is high while the
+decoder is idle or writing out the previous job, and only one job is held in reserve. A job taken
+during write-out starts in the clock that ``done_valid`` of the previous job is asserted, so the
+next load follows the last result without a gap. ``req_ready`` is low during reset and while
+``cfg.chan_rst`` is high.
+
+.. list-table:: Phases of a job
+   :header-rows: 1
+
+   * - Phase
+     - Clocks
+     - Work
+   * - Load
+     - 154
+     - Read the 152 LLR columns and write the APP memory
+   * - Iterate
+     - see Throughput
+     - Layer updates until a stopping rule holds
+   * - Drain
+     - a few
+     - Let the last writes reach the APP memory
+   * - Write-out
+     - 159
+     - Read the APP memory and the LLRs again, write ``hd`` and ``ext``, count corrected bits
+
+``stop`` is a level. The decoder samples it in the load and iterate phases of the job in
+progress, and you must lower it no later than the clock of ``done_valid``. When ``stop`` is seen
+during the iterate phase, no new layer is started, the layer whose results are being written
+back is completed, layers read but not yet written back are discarded, and the write-out begins.
+The first ``hd`` column then follows within 64 clocks. When ``stop`` is seen during the load
+phase, the load is finished, no layer is run, and the write-out gives the channel decisions with
+``iters = 0`` and ``syndrome_ok = 0``. Because the point at which a stop lands depends on the
+pipeline, a stopped job is not expected to match the reference model bit for bit, and the
+model can be run for the number of layers that the decoder completed.
+
+A reset (``rst_n`` low or ``cfg.chan_rst`` high) abandons the job in progress and the job held
+in reserve. No ``done_valid`` is given for them.
+
+Architecture
+------------
+
+APP memory
+~~~~~~~~~~
+
+The APP values are held one block column per word (256 x 8 bits) in four single-port banks,
+with block column ``c`` in bank ``c mod 4`` at address ``c / 4``. A read and a write can be made
+in the same clock when they fall in different banks. A write that meets a read in its bank, or
+a write that waits behind another, is held in a one-word write buffer per bank and written in the
+next clock in which its bank is free. A read is not issued to a bank whose buffer is occupied,
+so a buffer never overflows. A word is never shared by two block columns.
+
+Each block column has a pending bit that is set when a layer reads it and cleared when that
+layer's new value reaches the RAM. A read of a pending column waits. Because two layers that
+share a block column are at least three layers apart in the schedule, such a wait does not occur
+in normal operation.
+
+Pipeline
+~~~~~~~~
+
+Layer processing is split into a read side and a write-back side that run at the same time. The
+read side reads one APP word per clock, rotates it into check order, subtracts the old message
+and runs the minimum search. The messages ``Q`` are kept in a 64-entry buffer. When the last edge
+of a layer has passed the minimum search, the write-back side reads the messages back, adds the
+new check messages, rotates the result back to column order and writes the APP memory, while the
+read side is already working on the next layers. The compressed check state (``min1``, ``min2``,
+``idx``, ``sign``, 16 bits per check) is kept in a 15-word memory and the ``qsign`` bits in a
+442-word memory, both one-read one-write.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+
+   * - Stage
+     - Read side
+     - Write-back side
+   * - 0
+     - Issue the APP read and the ``qsign`` read
+     - Read the message buffer
+   * - 1
+     - Rotate by the low four shift bits
+     - Add the new message and saturate
+   * - 2
+     - Rotate by the high four shift bits
+     - Rotate back by the low four bits and route flips to the other rows
+   * - 3
+     - Subtract the old message
+     - Rotate back by the high four bits and update the syndrome
+   * - 4
+     - Minimum search
+     - Write the APP word, check the stopping rules
+
+An edge is written to the APP memory 8 clocks plus the layer length after it is read. The
+write-back of a layer waits until the write-back of the layer before it is complete, and the read
+side does not start a layer until the write-back of the layer three before it has taken its check
+state.
+
+Throughput
+----------
+
+With one circulant per clock and no stalls, one iteration takes 442 clocks. The schedule keeps
+layers that share a block column three layers apart, and in the measured runs an iteration took
+exactly 442 clocks, so no read waited on a pending bit or a full write buffer. Load, pipeline fill, drain and
+write-out add a fixed overhead of about 354 clocks per job.
+
+.. list-table:: Measured in the decoder testbench (``ldpc_control``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Clocks per iteration (cap 10 job minus cap 9 job)
+     - 442
+   * - Job with a cap of 9, from acceptance to ``done_valid``
+     - 4,332 clocks
+   * - Iterations per large-build sector time (4,888 clocks)
+     - 10.26
+   * - First ``hd`` column after ``stop`` in the iterate phase
+     - 24 and 33 clocks in the two runs, 64 allowed
+
+Verification
+------------
+
+The decoder testbench encodes random codewords by the rule of the LDPC code page, sends them
+through a BPSK channel with Gaussian noise, and quantizes ``8 y / sigma^2`` to 6-bit LLRs, where
+``sigma`` follows from Eb/N0 at the code rate. This scale uses the 6-bit range well. A smaller
+scale loses decoding margin to the truncating normalization. Every job is compared with a
+reference decoder written in C from this page (decisions, extrinsic values, iterations,
+``syndrome_ok`` and ``corrected_bits``), and the reference's early stop is checked against a full
+syndrome computation. A job that reports ``syndrome_ok`` must also return the codeword that was
+sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``ldpc_decode``
+     - Noiseless word, AWGN at 5.0, 4.5 and 4.2 dB, a 128-bit erasure burst, a failing word at
+       3.0 dB with a cap of 4, random LLRs, and three jobs back to back with the next job taken
+       during write-out
+   * - ``ldpc_control``
+     - Caps of 9 and 10 on words that never converge (throughput), ``stop`` during the iterate
+       and the load phase, a channel reset in the middle of a job followed by a normal job
+   * - ``ldpc_model``
+     - Both sets above, also compared with the project's bit-exact C model
+   * - ``ldpc_app_mem``
+     - The APP memory alone under random reads, late write-backs and reads right behind a
+       write, checked against a copy of the memory and the pending bits
+
+The bound checkers assert the job handshake, one ``done_valid`` per job, the iteration cap, the
+stop latency, the message buffer count, and on the APP memory that every read returns the last
+value written to its word, that no read meets a write of its word, that no read is made of a
+pending word and that no write buffer overflows.
