@@ -28,6 +28,25 @@ package crz_rd_dpi_pkg;
     output int info[8]
   );
 
+  // Live path model, clock by clock
+  import "DPI-C" function int crz_live_open(input int lanes);
+  import "DPI-C" function int crz_live_set_bank(
+    input int h,
+    input int bank,
+    input int image[21]
+  );
+  import "DPI-C" function int crz_live_clock(
+    input int h,
+    input int rst_n,
+    input int chan_rst,
+    input int dc_freeze,
+    input int valid,
+    input int tag[4],
+    input byte adc[8],
+    input byte unsigned erase[8],
+    output int result[104]
+  );
+
   // Zone images
   import "DPI-C" function void crz_model_zone_defaults(output int unsigned words[64]);
   import "DPI-C" function int crz_model_design_zone(

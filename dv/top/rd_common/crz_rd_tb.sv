@@ -268,7 +268,7 @@ module crz_rd_tb;
     write_sectors(sectors);
     expect_uncorrectable[1] = 1;
     allow_uncorrectable[1]  = 1;
-    read_sectors(0, sectors, 1, 12.0);
+    read_sectors(0, sectors, 1, 20.0);
     check_reads(0, sectors, 400000);
   endtask
 
