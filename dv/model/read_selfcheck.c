@@ -604,6 +604,72 @@ static int check_chain(int seed, int lanes, int noise_span, int expect_iteration
   return failures;
 }
 
+static int check_channel(int seed, int lanes)
+{
+  static const uint8_t no_precomp[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  uint32_t random = 0x68E31DA4u ^ (uint32_t)seed;
+  uint32_t zone_words[CRZ_ZONE_WORDS];
+  uint32_t words[CRZ_SECTOR_WORDS];
+  uint32_t read_words[CRZ_SECTOR_WORDS];
+  crz_read_zone zone;
+  crz_read_model *model;
+  const crz_read_sector *sector;
+  crz_chan_param param;
+  crz_chan *chan;
+  uint8_t *nrz;
+  uint8_t *precomp;
+  double analog[CRZ_MAX_LANES];
+  int8_t adc[CRZ_MAX_LANES];
+  int clocks = (CRZ_SECTOR_BITS + lanes - 1) / lanes + 5;
+  int failures = 0;
+  int n;
+  int k;
+
+  nrz = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  precomp = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+
+  /* equalizer for the reference channel */
+  if (crz_model_design_zone(2.0, 23.0, target, seed, zone_words) < 0)
+    failures++;
+  crz_model_zone_unpack(zone_words, 0, &zone);
+  model = crz_read_model_new(lanes);
+  crz_read_model_set_zone(model, 0, &zone);
+
+  /* one written sector read back at 23 dB and user density 2.0 */
+  crz_chan_default(&param);
+  param.user_density = 2.0;
+  param.snr_db = 23.0;
+  chan = crz_chan_new(&param, 1 << 17, lanes, (uint64_t)seed);
+  for (k = 0; k < CRZ_SECTOR_WORDS; k++)
+    words[k] = next_random(&random);
+  crz_model_write_sector(words, no_precomp, 0, nrz, precomp);
+  crz_chan_write_ptr(chan, 1000, CRZ_SECTOR_BITS, nrz, precomp);
+  crz_chan_read_begin_ptr(chan, 1000 - 5 * lanes);
+  for (n = 0; n < clocks + 60; n++) {
+    crz_chan_clock_ptr(chan, 128, 0, analog, adc);
+    crz_read_model_clock(model, 1, 0, n < clocks, n == 0, 0, 0, adc, 0);
+  }
+
+  sector = crz_read_model_peek(model);
+  if (sector == 0 || !sector->has_data) {
+    failures++;
+  } else {
+    int crc_ok = crz_model_sector_words(sector->codeword, read_words);
+    if (sector->result != CRZ_RESULT_GOOD || !crc_ok || memcmp(words, read_words, sizeof(words)) != 0)
+      failures++;
+    printf("read model: channel sector at 23 dB, %d lanes: frame at %d, result %d, %d iterations, %d corrected %s\n",
+           lanes, sector->frame_start, sector->result, sector->local_iters, sector->corrected_bits,
+           failures ? "FAILED" : "ok");
+  }
+
+  crz_chan_free(chan);
+  crz_read_model_free(model);
+  free(nrz);
+  free(precomp);
+  return failures;
+}
+
 int crz_model_read_selfcheck(int seed)
 {
   int failures = 0;
@@ -618,6 +684,8 @@ int crz_model_read_selfcheck(int seed)
   failures += check_chain(seed, 8, 0, 1);
   failures += check_chain(seed, 4, 1, 1);
   failures += check_chain(seed, 8, 7, -1);
+  failures += check_channel(seed, 8);
+  failures += check_channel(seed, 4);
   failures += check_live_ideal(seed, 8, 0);
   failures += check_live_ideal(seed, 4, 0);
   failures += check_live_ideal(seed, 8, 2);
