@@ -69,7 +69,7 @@ module crz_control_stats
     for (int b = 0; b < BINS; b++) increment[SCALARS+b] = 16'(decoded && bin == 4'(b));
   end
 
-  // Add with saturation; a snapshot restarts each counter from this clock's increment
+  // Add with saturation, and restart from this clock's increment on a snapshot
   for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
     logic [COUNT_W:0] sum;
 

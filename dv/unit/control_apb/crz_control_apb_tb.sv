@@ -81,7 +81,7 @@ module crz_control_apb_tb;
     return addr[1:0] == 0 && addr >= ZONE_TABLE && addr < ZONE_TABLE + ZONE_STRIDE * 16'(ZONE_COUNT);
   endfunction
 
-  // Reference value of a register; volatile zone and interrupt state is not modelled
+  // Reference value of a register, without the volatile zone and interrupt state
   function automatic void model_read(input logic [15:0] addr, output logic [31:0] data,
                                      output bit known);
     data  = '0;
@@ -288,7 +288,7 @@ module crz_control_apb_tb;
       fail($sformatf("restarted soft reset lasted %0d clocks", last_pulse));
     $display("control_apb: soft-reset pulses of %0d and %0d clocks", CHAN_RESET_CLOCKS, last_pulse);
 
-    // Reset during a table read; the requester gives up the transfer
+    // Reset during a table read with the transfer given up
     checked(1, ZONE_TABLE + 16'h10, 32'h1234_5678);
     checked(1, CONTROL, 32'h3F);
     @(negedge clk);
@@ -308,7 +308,7 @@ module crz_control_apb_tb;
     checked(0, ZONE_TABLE + 16'h10, '0);
     $display("control_apb: reset in mid-access with the transfer abandoned checked");
 
-    // Reset during a write phase; the requester holds the transfer through reset
+    // Reset during a write with the transfer held through reset
     @(negedge clk);
     apb.psel = 1;
     apb.penable = 0;

@@ -134,7 +134,7 @@ module crz_control_stats_tb;
       clear_write = complete && apb.paddr == IRQ_STATUS;
       increments(fire, status.status, events, add);
 
-      // Count; a snapshot starts the new period with this clock's increment
+      // Count, starting the new period with this clock's increment on a snapshot
       if (snapshot_write) begin
         if (fire || events.ta_event || events.dropout_event) snapshots_with_traffic++;
         foreach (count[i]) begin

@@ -78,7 +78,7 @@ module crz_control_zones_tb;
     return unpack_zone(table_model[index]);
   endfunction
 
-  // Follow every clock: compare, then advance the reference
+  // Compare and then advance the reference every clock
   always @(posedge clk) begin
     logic apb_complete;
     logic apb_table_write;

@@ -13,7 +13,7 @@ module crz_ram_wrappers_tb;
 
   always #1 clk = ~clk;
 
-  // Single-port shapes: flop, one macro, width, depth and both tiled
+  // Single-port shapes from flops to macros tiled in width and depth
   crz_ram_sp_check #(
       .WORDS(64),
       .WIDTH(32),
