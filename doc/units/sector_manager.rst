@@ -232,6 +232,12 @@ the extrinsic LLR of codeword bit ``j(d)`` for the data bit ``d`` in that lane (
 second-pass job is then ready with ``second = 1`` and the cap ``ctx.dec.cap_second``
 (``cap_second_ext`` in ``RETRY_EXTENDED``), and it keeps the output slot of the first pass.
 
+The replay detector takes one sector at a time. It is held from the start of a replay until the
+last replay LLR of that sector is stored, and the a-priori slot is freed at the same time. When
+several sectors wait for it, the one with the smallest ``D`` goes first. A waiting replay is
+checked against the rule above again when it would start, and if the rule no longer holds, the
+sector is closed as uncorrectable with the result of its first pass.
+
 Worst-case schedule
 -------------------
 
@@ -298,16 +304,13 @@ allocated is ignored.
 Implementation status and tests
 -------------------------------
 
-The slot allocation, the sample buffer writes, the channel LLR buffer with its column reads, the
-first-pass jobs with the earliest-deadline choice and the deadline stop, the output slot rule,
-the descriptor queue, the retained slot with its release, and the soft reset are built. The
-a-priori buffer, the replay frame, the second global iteration and the re-decode are not built
-yet. In this state no first-pass job asks for extrinsic, every sector is final after its first
-pass, ``replay.valid`` stays low and every ``retain.redecode_cmd`` is refused.
+Everything on this page is built except the re-decode. In this state every
+``retain.redecode_cmd`` is refused and ``retain.busy`` stays low.
 
 The tests drive the manager from behavioural models of the format unit, the soft detectors, the
 decoder and the read output. The decoder model reads all 152 columns of every job and compares
-them with a position map built by walking the block layout. Run them with
+them with a position map built by walking the block layout, and the replay model compares every
+replayed sample and a-priori LLR with what was stored and written. Run them with
 ``python3 dv/bin/run_tests.py mgr_``.
 
 .. list-table::
@@ -318,15 +321,18 @@ them with a position map built by walking the block layout. Run them with
      - Result
    * - ``mgr_basic``
      - Back-to-back sectors that converge, records without data in between, a frame cut by an
-       early gate fall
+       early gate fall followed by a full sector
      - Passes
    * - ``mgr_deadline``
      - Back-to-back sectors that never converge with a cap of 63, normal and extended retry,
        stop clock checked against ``S``
      - Passes
    * - ``mgr_order``
-     - A sector whose LLRs arrive late, so that a younger sector is decoded first and the
-       earliest deadline must be chosen next
+     - A sector whose LLRs arrive late, so that a younger sector is decoded first
+     - Passes
+   * - ``mgr_replay``
+     - Back-to-back sectors that fail a first pass of 2 iterations, replays with every sample
+       and a-priori LLR checked, second passes that converge or are stopped, dropped replays
      - Passes
    * - ``mgr_overrun``
      - Read output stalled for nine sector periods, refusals checked against the testbench's
@@ -339,3 +345,7 @@ them with a position map built by walking the block layout. Run them with
      - Uncorrectable sectors, the retained flag, a re-decode with a wrong and with the right
        sequence number, release
      - Fails: the re-decode is refused because it is not built
+
+First-pass jobs never compete for the decoder in these tests, because each sector becomes ready
+one sector period after the one before. The earliest-deadline choice only matters between a
+second pass and a first pass.

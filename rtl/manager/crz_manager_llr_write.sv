@@ -87,8 +87,8 @@ module crz_manager_llr_write #(
     for (int i = 0; i < LANES; i++) begin
       logic [9:0] offset;
       logic [7:0] lane_block;
-      offset = 10'(phase) + 10'(i);
-      lane_block = block;
+      offset = 10'(llr.first ? 9'd0 : phase) + 10'(i);
+      lane_block = llr.first ? 8'd0 : block;
       if (offset >= 10'(BLOCK_BITS)) begin
         offset = offset - 10'(BLOCK_BITS);
         lane_block = block + 8'd1;

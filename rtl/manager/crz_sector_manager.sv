@@ -25,93 +25,132 @@ module crz_sector_manager #(
   localparam int unsigned DESC_W = $clog2(DESC_ENTRIES);
   localparam int unsigned TIME_W = 16;
   localparam int unsigned ORDER_W = 8;
+  localparam int unsigned REPLAY_CLOCKS = (FRAME_BITS + LANES - 1) / LANES + 400;
+  localparam int unsigned MIN_DECODE_CLOCKS = 900;
+  localparam int unsigned LOAD_CLOCKS = LDPC_COLS;
+  localparam int unsigned ITER_CLOCKS = 540;
+  localparam int unsigned MARGIN_W = 18;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SECTOR_WAIT,
     SECTOR_QUEUED,
     SECTOR_RUNNING,
+    SECTOR_REPLAY_WAIT,
+    SECTOR_REPLAY,
+    SECTOR_SECOND_WAIT,
     SECTOR_FINAL
   } sector_state_e;
 
-  logic                                                     chan_rst;
-  logic          [      TIME_W-1:0]                         now;
-  logic          [     ORDER_W-1:0]                         order_next;
+  logic chan_rst;
+  logic [TIME_W-1:0] now;
+  logic [ORDER_W-1:0] order_next;
 
   // Sector table, indexed by LLR slot
-  logic          [   LLR_SLOTS-1:0]                         sector_busy;
-  sector_state_e [   LLR_SLOTS-1:0]                         sector_state;
-  logic          [   LLR_SLOTS-1:0][        1:0]            sector_sample;
-  logic          [   LLR_SLOTS-1:0][ TIME_W-1:0]            sector_stop;
-  logic          [   LLR_SLOTS-1:0]                         sector_expired;
-  logic          [   LLR_SLOTS-1:0]                         sector_full;
-  logic          [   LLR_SLOTS-1:0]                         sector_recorded;
-  logic          [   LLR_SLOTS-1:0]                         sector_discard;
-  logic          [   LLR_SLOTS-1:0][ORDER_W-1:0]            sector_order;
-  logic          [   LLR_SLOTS-1:0]                         sector_has_out;
-  logic          [   LLR_SLOTS-1:0]                         sector_out;
-  logic          [   LLR_SLOTS-1:0][ DESC_W-1:0]            sector_desc;
-  logic          [   LLR_SLOTS-1:0][       13:0]            sector_erased;
-  crz_ctx_t      [   LLR_SLOTS-1:0]                         sector_ctx;
+  logic [LLR_SLOTS-1:0] sector_busy;
+  sector_state_e [LLR_SLOTS-1:0] sector_state;
+  logic [LLR_SLOTS-1:0][1:0] sector_sample;
+  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_stop;
+  logic [LLR_SLOTS-1:0] sector_expired;
+  logic [LLR_SLOTS-1:0] sector_full;
+  logic [LLR_SLOTS-1:0] sector_recorded;
+  logic [LLR_SLOTS-1:0] sector_discard;
+  logic [LLR_SLOTS-1:0][ORDER_W-1:0] sector_order;
+  logic [LLR_SLOTS-1:0] sector_has_out;
+  logic [LLR_SLOTS-1:0] sector_out;
+  logic [LLR_SLOTS-1:0][DESC_W-1:0] sector_desc;
+  logic [LLR_SLOTS-1:0][13:0] sector_erased;
+  crz_ctx_t [LLR_SLOTS-1:0] sector_ctx;
+  logic [LLR_SLOTS-1:0] sector_second;
+  logic [LLR_SLOTS-1:0] sector_has_ap;
+  logic [LLR_SLOTS-1:0] sector_ap;
+  logic [LLR_SLOTS-1:0][ITER_W-1:0] sector_iters;
+  logic [LLR_SLOTS-1:0][15:0] sector_corrected;
+  logic signed [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_margin;
+  logic [APRIORI_SLOTS-1:0] ap_busy;
+  logic ap_free_any;
+  logic ap_free;
+  logic [MARGIN_W-1:0] first_need;
+  logic first_ext;
+  logic replay_busy;
+  logic replay_start;
+  logic replay_pick_any;
+  logic [1:0] replay_pick;
+  logic replay_drop;
+  logic sample_en;
+  logic [$clog2((FRAME_BITS+LANES-1)/LANES)-1:0] sample_addr;
+  logic [LANES-1:0][EQ_W:0] sample_data;
+  logic [1:0] replay_sample;
+  logic sample_collision;
+  logic ap_collision;
+  logic done_replay;
+  logic finish;
+  logic [1:0] finish_slot;
+  logic finish_ok;
+  logic [ITER_W-1:0] finish_iters;
+  logic [15:0] finish_corrected;
+  logic finish_retain;
+  logic replay_start_q;
+  logic [1:0] replay_slot_q;
+  logic replay_reader_busy;
 
-  logic          [SAMPLE_SLOTS-1:0]                         sample_busy;
-  logic          [OUTPUT_SLOTS-1:0]                         out_busy;
+  logic [SAMPLE_SLOTS-1:0] sample_busy;
+  logic [OUTPUT_SLOTS-1:0] out_busy;
 
   // Grants waiting for their record
-  logic          [   LLR_SLOTS-1:0][        1:0]            capture_slot;
-  logic          [             1:0]                         capture_count;
+  logic [LLR_SLOTS-1:0][1:0] capture_slot;
+  logic [1:0] capture_count;
 
   // Allocation
-  logic                                                     free_llr_any;
-  logic          [             1:0]                         free_llr;
-  logic                                                     free_sample_any;
-  logic          [             1:0]                         free_sample;
+  logic free_llr_any;
+  logic [1:0] free_llr;
+  logic free_sample_any;
+  logic [1:0] free_sample;
 
   // Scheduling
-  logic          [   LLR_SLOTS-1:0]                         ready;
-  logic          [   LLR_SLOTS-1:0]                         pending;
-  logic                                                     oldest_any;
-  logic          [             1:0]                         oldest;
-  logic                                                     pick_any;
-  logic          [             1:0]                         pick;
-  logic                                                     out_free_any;
-  logic                                                     out_free;
-  logic                                                     out_allowed;
-  logic                                                     job_active;
-  logic          [             1:0]                         job_slot;
-  logic                                                     job_accepted;
+  logic [LLR_SLOTS-1:0] ready;
+  logic [LLR_SLOTS-1:0] pending;
+  logic oldest_any;
+  logic [1:0] oldest;
+  logic pick_any;
+  logic [1:0] pick;
+  logic out_free_any;
+  logic out_free;
+  logic out_allowed;
+  logic job_active;
+  logic [1:0] job_slot;
+  logic job_accepted;
 
   // Retained slot
-  logic                                                     retained_valid;
-  logic          [             1:0]                         retained_sample;
-  logic          [       SEQ_W-1:0]                         retained_seq;
+  logic retained_valid;
+  logic [1:0] retained_sample;
+  logic [SEQ_W-1:0] retained_seq;
 
   // Buffer traffic
-  logic          [             1:0]                         info_we;
-  logic          [             1:0][        1:0]            info_slot;
-  logic          [             1:0][        7:0]            info_col;
-  logic          [             1:0][ LDPC_Z-1:0][LLR_W-1:0] info_data;
-  logic          [             1:0]                         parity_we;
-  logic          [             1:0][        1:0]            parity_slot;
-  logic          [             1:0][        3:0]            parity_col;
-  logic          [             1:0][ LDPC_Z-1:0][LLR_W-1:0] parity_data;
-  logic          [             1:0]                         fill_done;
-  logic          [             1:0][        1:0]            fill_slot;
-  logic                                                     llr_collision;
+  logic [1:0] info_we;
+  logic [1:0][1:0] info_slot;
+  logic [1:0][7:0] info_col;
+  logic [1:0][LDPC_Z-1:0][LLR_W-1:0] info_data;
+  logic [1:0] parity_we;
+  logic [1:0][1:0] parity_slot;
+  logic [1:0][3:0] parity_col;
+  logic [1:0][LDPC_Z-1:0][LLR_W-1:0] parity_data;
+  logic [1:0] fill_done;
+  logic [1:0][1:0] fill_slot;
+  logic llr_collision;
 
   // Descriptor queue
-  logic                                                     desc_push;
-  logic                                                     desc_push_complete;
-  crz_desc_t                                                desc_push_value;
-  logic          [      DESC_W-1:0]                         desc_push_index;
-  logic                                                     desc_full;
-  logic                                                     desc_fill;
-  logic          [      DESC_W-1:0]                         desc_fill_index;
-  crz_desc_t                                                desc_fill_value;
+  logic desc_push;
+  logic desc_push_complete;
+  crz_desc_t desc_push_value;
+  logic [DESC_W-1:0] desc_push_index;
+  logic desc_full;
+  logic desc_fill;
+  logic [DESC_W-1:0] desc_fill_index;
+  crz_desc_t desc_fill_value;
 
   // Final result of a decode
-  logic                                                     done_final;
-  logic          [             1:0]                         done_slot;
-  logic                                                     done_retain;
+  logic done_final;
+  logic [1:0] done_slot;
 
   assign chan_rst = cfg.chan_rst;
 
@@ -154,7 +193,7 @@ module crz_sector_manager #(
     pick = '0;
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       ready[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] && !sector_discard[s] &&
-          sector_state[s] == SECTOR_WAIT;
+          (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
       if (ready[s] && (!pick_any || $signed(sector_stop[s] - sector_stop[pick]) < 0)) begin
         pick_any = 1'b1;
         pick = 2'(s);
@@ -162,13 +201,77 @@ module crz_sector_manager #(
     end
     out_free_any = out_busy != '1;
     out_free = out_busy[0];
-    out_allowed = out_free_any && ((oldest_any && oldest == pick) ||
-        (oldest_any && sector_has_out[oldest]) || (out_busy == '0));
+    out_allowed = sector_has_out[pick] || (out_free_any && ((oldest_any && oldest == pick) ||
+        (oldest_any && sector_has_out[oldest]) || (out_busy == '0)));
   end
 
-  assign done_final  = job.done_valid && job_active;
-  assign done_slot   = job_slot;
-  assign done_retain = !job.done.syndrome_ok && !retained_valid;
+  // Time left before each stop, and what a first pass with a replay needs
+  always_comb begin
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      sector_margin[s] = sector_expired[s] ? -MARGIN_W'(1) :
+          MARGIN_W'($signed(sector_stop[s] - now));
+    end
+    ap_free_any = ap_busy != '1;
+    ap_free = ap_busy[0];
+    first_need = MARGIN_W'(LOAD_CLOCKS + REPLAY_CLOCKS + MIN_DECODE_CLOCKS) +
+        MARGIN_W'(ITER_CLOCKS) * MARGIN_W'(pick_cap(pick));
+    first_ext = ap_free_any && (sector_state[pick] == SECTOR_WAIT) &&
+        (sector_margin[pick] >= $signed(first_need));
+  end
+
+  function automatic logic [ITER_W-1:0] pick_cap(input logic [1:0] slot);
+    if (sector_state[slot] == SECTOR_SECOND_WAIT) begin
+      return (sector_ctx[slot].retry == RETRY_EXTENDED) ? sector_ctx[slot].dec.cap_second_ext :
+          sector_ctx[slot].dec.cap_second;
+    end
+    return (sector_ctx[slot].retry == RETRY_EXTENDED) ? sector_ctx[slot].dec.cap_first_ext :
+        sector_ctx[slot].dec.cap_first;
+  endfunction
+
+  // Decide what a finished decode leads to
+  assign done_slot = job_slot;
+  assign done_final = job.done_valid && job_active;
+  assign done_replay = done_final && !job.done.syndrome_ok && !sector_second[done_slot] &&
+      sector_has_ap[done_slot] &&
+      (sector_margin[done_slot] >= $signed(
+      MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS)
+  ));
+
+  // Start the earliest replay that can still meet its deadline
+  always_comb begin
+    replay_pick_any = 1'b0;
+    replay_pick = '0;
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      if (sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT && (!replay_pick_any || $signed(
+              sector_stop[s] - sector_stop[replay_pick]
+          ) < 0)) begin
+        replay_pick_any = 1'b1;
+        replay_pick = 2'(s);
+      end
+    end
+    replay_start = replay_pick_any && !replay_busy && !done_final &&
+        (sector_margin[replay_pick] >= $signed(MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS)));
+    replay_drop = replay_pick_any && !replay_busy && !done_final && !replay_start;
+  end
+
+  // Close a sector with its last result
+  always_comb begin
+    finish = 1'b0;
+    finish_slot = done_slot;
+    finish_ok = job.done.syndrome_ok;
+    finish_iters = job.done.iters;
+    finish_corrected = job.done.corrected_bits;
+    if (done_final && !done_replay) begin
+      finish = 1'b1;
+    end else if (replay_drop) begin
+      finish = 1'b1;
+      finish_slot = replay_pick;
+      finish_ok = 1'b0;
+      finish_iters = sector_iters[replay_pick];
+      finish_corrected = sector_corrected[replay_pick];
+    end
+    finish_retain = !finish_ok && !retained_valid;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
@@ -188,6 +291,13 @@ module crz_sector_manager #(
       sector_desc <= '0;
       sector_erased <= '0;
       sector_ctx <= '0;
+      sector_second <= '0;
+      sector_has_ap <= '0;
+      sector_ap <= '0;
+      sector_iters <= '0;
+      sector_corrected <= '0;
+      ap_busy <= '0;
+      replay_sample <= '0;
       sample_busy <= '0;
       out_busy <= '0;
       capture_slot <= '0;
@@ -222,6 +332,8 @@ module crz_sector_manager #(
         sector_discard[free_llr] <= 1'b0;
         sector_order[free_llr] <= order_next;
         sector_has_out[free_llr] <= 1'b0;
+        sector_second[free_llr] <= 1'b0;
+        sector_has_ap[free_llr] <= 1'b0;
         sample_busy[free_sample] <= 1'b1;
         order_next <= order_next + ORDER_W'(1);
         capture_slot[capture_count] <= free_llr;
@@ -276,16 +388,22 @@ module crz_sector_manager #(
         job.req_valid <= 1'b1;
         job.req.seq <= sector_ctx[pick].seq;
         job.req.llr_slot <= pick;
-        job.req.out_slot <= out_free;
-        job.req.ap_slot <= 1'b0;
-        job.req.second <= 1'b0;
-        job.req.write_ext <= 1'b0;
-        job.req.cap <= (sector_ctx[pick].retry == RETRY_EXTENDED) ?
-            sector_ctx[pick].dec.cap_first_ext : sector_ctx[pick].dec.cap_first;
+        job.req.out_slot <= sector_has_out[pick] ? sector_out[pick] : out_free;
+        job.req.ap_slot <= ap_free;
+        job.req.second <= sector_state[pick] == SECTOR_SECOND_WAIT;
+        job.req.write_ext <= first_ext;
+        job.req.cap <= pick_cap(pick);
         sector_state[pick] <= SECTOR_QUEUED;
-        sector_has_out[pick] <= 1'b1;
-        sector_out[pick] <= out_free;
-        out_busy[out_free] <= 1'b1;
+        if (!sector_has_out[pick]) begin
+          sector_has_out[pick] <= 1'b1;
+          sector_out[pick] <= out_free;
+          out_busy[out_free] <= 1'b1;
+        end
+        if (first_ext) begin
+          sector_has_ap[pick] <= 1'b1;
+          sector_ap[pick] <= ap_free;
+          ap_busy[ap_free] <= 1'b1;
+        end
       end
       if (job.req_valid && job.req_ready) begin
         job.req_valid <= 1'b0;
@@ -293,25 +411,48 @@ module crz_sector_manager #(
         sector_state[job_slot] <= SECTOR_RUNNING;
       end
 
-      // Finish a sector on its last decode
+      // Queue a replay after a failed first pass
       if (done_final) begin
         job_active <= 1'b0;
         job_accepted <= 1'b0;
-        sector_state[done_slot] <= SECTOR_FINAL;
-        sector_busy[done_slot] <= 1'b0;
-        if (done_retain) begin
+        sector_iters[done_slot] <= job.done.iters;
+        sector_corrected[done_slot] <= job.done.corrected_bits;
+        if (done_replay) sector_state[done_slot] <= SECTOR_REPLAY_WAIT;
+      end
+
+      // Start the replay into the same LLR slot
+      if (replay_start) begin
+        sector_state[replay_pick] <= SECTOR_REPLAY;
+        sector_full[replay_pick] <= 1'b0;
+        sector_second[replay_pick] <= 1'b1;
+        replay_sample <= sector_sample[replay_pick];
+      end
+      if (fill_done[1] && sector_busy[fill_slot[1]] &&
+          sector_state[fill_slot[1]] == SECTOR_REPLAY) begin
+        sector_state[fill_slot[1]] <= SECTOR_SECOND_WAIT;
+        sector_has_ap[fill_slot[1]] <= 1'b0;
+        ap_busy[sector_ap[fill_slot[1]]] <= 1'b0;
+      end
+
+      // Close a sector and free its slots
+      if (finish) begin
+        sector_state[finish_slot] <= SECTOR_FINAL;
+        sector_busy[finish_slot]  <= 1'b0;
+        if (sector_has_ap[finish_slot]) ap_busy[sector_ap[finish_slot]] <= 1'b0;
+        sector_has_ap[finish_slot] <= 1'b0;
+        if (finish_retain) begin
           retained_valid <= 1'b1;
-          retained_sample <= sector_sample[done_slot];
-          retained_seq <= sector_ctx[done_slot].seq;
+          retained_sample <= sector_sample[finish_slot];
+          retained_seq <= sector_ctx[finish_slot].seq;
         end
-        sample_busy[sector_sample[done_slot]] <= 1'b0;
+        sample_busy[sector_sample[finish_slot]] <= 1'b0;
       end
 
       // Return output slots
       if (desc.free_valid && out_busy[desc.free_slot]) out_busy[desc.free_slot] <= 1'b0;
 
       // Release the retained samples
-      if (retain.release_cmd && !(done_final && done_retain)) retained_valid <= 1'b0;
+      if (retain.release_cmd && !(finish && finish_retain)) retained_valid <= 1'b0;
     end
   end
 
@@ -327,20 +468,20 @@ module crz_sector_manager #(
     // Abort a captured record that has no grant to pair with
     if (fmt.rec_captured && capture_count == '0) desc_push_value.result = RESULT_ABORTED;
 
-    desc_fill = done_final;
-    desc_fill_index = sector_desc[done_slot];
+    desc_fill = finish;
+    desc_fill_index = sector_desc[finish_slot];
     desc_fill_value = '0;
-    desc_fill_value.seq = sector_ctx[done_slot].seq;
-    desc_fill_value.zone = sector_ctx[done_slot].zone;
+    desc_fill_value.seq = sector_ctx[finish_slot].seq;
+    desc_fill_value.zone = sector_ctx[finish_slot].zone;
     desc_fill_value.has_data = 1'b1;
-    desc_fill_value.out_slot = sector_out[done_slot];
-    desc_fill_value.result = job.done.syndrome_ok ? RESULT_GOOD : RESULT_UNCORRECTABLE;
-    desc_fill_value.syndrome_ok = job.done.syndrome_ok;
-    desc_fill_value.global_iters = 2'd1;
-    desc_fill_value.local_iters = job.done.iters;
-    desc_fill_value.erased_bits = sector_erased[done_slot];
-    desc_fill_value.corrected_bits = job.done.corrected_bits;
-    desc_fill_value.retained = done_retain;
+    desc_fill_value.out_slot = sector_out[finish_slot];
+    desc_fill_value.result = finish_ok ? RESULT_GOOD : RESULT_UNCORRECTABLE;
+    desc_fill_value.syndrome_ok = finish_ok;
+    desc_fill_value.global_iters = sector_second[finish_slot] ? 2'd2 : 2'd1;
+    desc_fill_value.local_iters = finish_iters;
+    desc_fill_value.erased_bits = sector_erased[finish_slot];
+    desc_fill_value.corrected_bits = finish_corrected;
+    desc_fill_value.retained = finish_retain;
   end
 
   crz_manager_desc #(
@@ -425,18 +566,47 @@ module crz_sector_manager #(
       .rst_n     (rst_n),
       .clear     (chan_rst),
       .frame     (frame),
-      .frame_slot(sector_sample[frame.llr_slot])
+      .frame_slot(sector_sample[frame.llr_slot]),
+      .read_en   (sample_en),
+      .read_slot (replay_sample),
+      .read_addr (sample_addr),
+      .read_data (sample_data),
+      .collision (sample_collision)
   );
 
-  // Replay is not started, so its frame stays idle
-  assign replay.valid = 1'b0;
-  assign replay.first = 1'b0;
-  assign replay.last = 1'b0;
-  assign replay.y = '0;
-  assign replay.erase = '0;
-  assign replay.apriori = '0;
-  assign replay.llr_slot = '0;
-  assign replay.ctx = '0;
+  crz_manager_replay #(
+      .LANES(LANES)
+  ) u_replay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (chan_rst),
+      .ext           (ext),
+      .start         (replay_start_q),
+      .start_llr_slot(replay_slot_q),
+      .start_ap_slot (sector_ap[replay_slot_q]),
+      .start_ctx     (sector_ctx[replay_slot_q]),
+      .busy          (replay_reader_busy),
+      .sample_en     (sample_en),
+      .sample_addr   (sample_addr),
+      .sample_data   (sample_data),
+      .replay        (replay),
+      .collision     (ap_collision)
+  );
+
+  // Hold the replay detector from the start until the reader has drained
+  always_ff @(posedge clk) begin
+    if (!rst_n || chan_rst) begin
+      replay_start_q <= 1'b0;
+      replay_slot_q  <= '0;
+    end else begin
+      replay_start_q <= replay_start;
+      if (replay_start) replay_slot_q <= replay_pick;
+    end
+  end
+
+  assign replay_busy = replay_start_q || replay_reader_busy ||
+      (|(sector_busy & {sector_state[2] == SECTOR_REPLAY, sector_state[1] == SECTOR_REPLAY,
+                        sector_state[0] == SECTOR_REPLAY}));
 
   // Report the retained slot
   assign retain.retained = retained_valid;

@@ -17,6 +17,8 @@ module crz_sector_manager_checker (
     input logic                        rec_valid,
     input logic                        desc_full,
     input logic                        llr_collision,
+    input logic                        sample_collision,
+    input logic                        ap_collision,
     input logic                  [1:0] out_busy,
     input logic                  [2:0] sector_busy
 );
@@ -51,6 +53,14 @@ module crz_sector_manager_checker (
   assert property (!llr_collision)
   else $error("two accesses met on one LLR buffer macro");
 
+  a_sample_ports :
+  assert property (!sample_collision)
+  else $error("live write and replay read met on one sample macro");
+
+  a_apriori_ports :
+  assert property (!ap_collision)
+  else $error("extrinsic write and replay read met on one a-priori macro");
+
   a_job_has_slot :
   assert property (req_valid |-> out_busy[req.out_slot] && sector_busy[req.llr_slot])
   else $error("job without its output slot or LLR slot");
@@ -59,23 +69,25 @@ endmodule
 
 `ifndef SYNTHESIS
 bind crz_sector_manager crz_sector_manager_checker u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .chan_rst     (chan_rst),
-    .req_valid    (job.req_valid),
-    .req_ready    (job.req_ready),
-    .req          (job.req),
-    .done_valid   (job.done_valid),
-    .job_active   (job_active),
-    .desc_valid   (desc.valid),
-    .desc_ready   (desc.ready),
-    .desc_value   (desc.desc),
-    .alloc_req    (fmt.alloc_req),
-    .alloc_ack    (fmt.alloc_ack),
-    .rec_valid    (fmt.rec_valid),
-    .desc_full    (desc_full),
-    .llr_collision(llr_collision),
-    .out_busy     (out_busy),
-    .sector_busy  (sector_busy)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .chan_rst        (chan_rst),
+    .req_valid       (job.req_valid),
+    .req_ready       (job.req_ready),
+    .req             (job.req),
+    .done_valid      (job.done_valid),
+    .job_active      (job_active),
+    .desc_valid      (desc.valid),
+    .desc_ready      (desc.ready),
+    .desc_value      (desc.desc),
+    .alloc_req       (fmt.alloc_req),
+    .alloc_ack       (fmt.alloc_ack),
+    .rec_valid       (fmt.rec_valid),
+    .desc_full       (desc_full),
+    .llr_collision   (llr_collision),
+    .sample_collision(sample_collision),
+    .ap_collision    (ap_collision),
+    .out_busy        (out_busy),
+    .sector_busy     (sector_busy)
 );
 `endif

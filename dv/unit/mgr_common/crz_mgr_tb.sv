@@ -29,6 +29,11 @@ module crz_mgr_tb #(
     int          sd_delay;
     bit          short_frame;
     bit          expect_aborted;
+    int          converge2;
+    bit          replayed;
+    bit          final_ok;
+    int          final_iters;
+    int          final_corrected;
   } sector_t;
 
   typedef struct {
@@ -91,6 +96,9 @@ module crz_mgr_tb #(
   int          sample_used = 0;
   int          retained_seq = -1;
   logic signed [LLR_W-1:0] sector_llr[int][];
+  logic signed [LLR_W-1:0] inverse[int][];
+  logic [LANES-1:0][EQ_W:0] sector_frame[int][];
+  logic signed [LLR_W-1:0] sector_ext[int][];
 
   // Independent position map: recording order to codeword bit
   int          codeword_pos[DATA_BITS];
@@ -117,7 +125,7 @@ module crz_mgr_tb #(
   llr_job_t llr_queue[$];
 
   task automatic send_sector(int converge, int cap, int short_bits, int sd_delay,
-                             crz_retry_e retry);
+                             crz_retry_e retry, int converge2 = 0, int cap2 = 4);
     sector_t s;
     bit ok;
     int slot;
@@ -132,6 +140,11 @@ module crz_mgr_tb #(
     s.short_frame = short_bits > 0;
     s.expect_aborted = 0;
     s.llr_slot = -1;
+    s.converge2 = converge2;
+    s.replayed = 0;
+    s.final_ok = 0;
+    s.final_iters = 0;
+    s.final_corrected = 0;
 
     // Request and take the answer
     @(negedge clk);
@@ -158,6 +171,14 @@ module crz_mgr_tb #(
     // Stream the frame
     words = s.short_frame ? (short_bits + LANES - 1) / LANES : FRAME_WORDS;
     if (ok) begin
+      logic [LANES-1:0][EQ_W:0] stored[];
+      llr_job_t lj;
+      lj.slot = slot;
+      lj.seq = s.seq;
+      lj.release_at = cycle + sd_delay;
+      lj.words = s.short_frame ? words : int'(DATA_WORDS);
+      llr_queue.push_back(lj);
+      stored = new[words];
       for (int k = 0; k < words; k++) begin
         frame.valid = 1'b1;
         frame.first = (k == 0);
@@ -169,23 +190,24 @@ module crz_mgr_tb #(
         frame.ctx.retry = retry;
         frame.ctx.dec.cap_first = ITER_W'(cap);
         frame.ctx.dec.cap_first_ext = ITER_W'(cap);
+        frame.ctx.dec.cap_second = ITER_W'(cap2);
+        frame.ctx.dec.cap_second_ext = ITER_W'(cap2);
         for (int i = 0; i < LANES; i++) begin
-          frame.y[i] = 8'($urandom());
-          frame.erase[i] = 1'($urandom_range(0, 1));
+          if (k * LANES + i < int'(FRAME_BITS)) begin
+            frame.y[i] = 8'($urandom());
+            frame.erase[i] = 1'($urandom_range(0, 1));
+          end else begin
+            frame.y[i] = '0;
+            frame.erase[i] = 1'b0;
+          end
+          stored[k][i] = {frame.erase[i], frame.y[i]};
         end
         @(negedge clk);
       end
       frame.valid = 1'b0;
       frame.first = 1'b0;
       frame.last = 1'b0;
-      begin
-        llr_job_t lj;
-        lj.slot = slot;
-        lj.seq = s.seq;
-        lj.release_at = cycle + sd_delay;
-        lj.words = s.short_frame ? words : int'(DATA_WORDS);
-        llr_queue.push_back(lj);
-      end
+      sector_frame[s.seq] = stored;
     end else begin
       repeat (FRAME_WORDS) @(negedge clk);
     end
@@ -254,6 +276,11 @@ module crz_mgr_tb #(
     s.sd_delay = 0;
     s.short_frame = 0;
     s.expect_aborted = 0;
+    s.converge2 = 0;
+    s.replayed = 0;
+    s.final_ok = 0;
+    s.final_iters = 0;
+    s.final_corrected = 0;
     s.seq = seq_next++;
     s.zone = int'($urandom_range(0, 15));
     s.result = result;
@@ -305,7 +332,7 @@ module crz_mgr_tb #(
           llr_queue.delete(pick);
           values = new[DATA_BITS];
           for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
-          sector_llr[lj.seq] = values;
+          set_llr(lj.seq, values);
           for (int k = 0; k < lj.words; k++) begin
             live_llr.valid = 1'b1;
             live_llr.first = (k == 0);
@@ -391,7 +418,8 @@ module crz_mgr_tb #(
         end
         if (cfg.chan_rst) break;
         iters++;
-        if (sector[seq].converge > 0 && iters >= sector[seq].converge) begin
+        if (!req.second && sector[seq].converge > 0 && iters >= sector[seq].converge ||
+            req.second && sector[seq].converge2 > 0 && iters >= sector[seq].converge2) begin
           ok = 1;
           break;
         end
@@ -403,20 +431,156 @@ module crz_mgr_tb #(
         repeat (STOP_LATENCY - ITER_CLOCKS / 2) @(negedge clk);
       end else repeat (150) @(negedge clk);
       check_stop(seq, stop_cycle, iter_start);
+
+      // Write the extrinsic of every column
+      if (req.write_ext) begin
+        logic signed [LLR_W-1:0] extrinsic[];
+        extrinsic = new[LDPC_N];
+        for (int c = 0; c < int'(LDPC_COLS); c++) begin
+          ext.valid = 1'b1;
+          ext.slot = req.ap_slot;
+          ext.col = LDPC_COL_W'(c);
+          for (int i = 0; i < int'(LDPC_Z); i++) begin
+            extrinsic[c*LDPC_Z+i] = LLR_W'($urandom_range(0, 62) - 31);
+            ext.data[i] = extrinsic[c*LDPC_Z+i];
+          end
+          @(negedge clk);
+        end
+        ext.valid = 1'b0;
+        sector_ext[seq] = extrinsic;
+      end
       job.done_valid = 1'b1;
       job.done.llr_slot = req.llr_slot;
       job.done.syndrome_ok = ok;
       job.done.iters = ITER_W'(iters);
       job.done.corrected_bits = 16'(sector[seq].corrected);
-      sector[seq].converge = ok ? iters : -iters - 1;
+      sector[seq].final_ok = ok;
+      sector[seq].final_iters = iters;
+      sector[seq].final_corrected = sector[seq].corrected;
       @(negedge clk);
       job.done_valid = 1'b0;
-      if (sector[seq].llr_slot >= 0) llr_busy[sector[seq].llr_slot] = 0;
-      if (!ok && retained_seq < 0) retained_seq = seq;
-      else sample_used--;
-      if (!ok && retained_seq == seq) sample_used--;
+      if (!ok && !req.second && req.write_ext) begin
+        if (!expect_replay.exists(seq)) expect_replay[seq] = cycle;
+      end else close_sector(seq, ok);
     end
   end
+
+  int expect_replay[int];
+
+  function automatic void close_sector(int seq, bit ok);
+    if (sector[seq].llr_slot >= 0) llr_busy[sector[seq].llr_slot] = 0;
+    if (!ok && retained_seq < 0) retained_seq = seq;
+    sample_used--;
+  endfunction
+
+  // Predict a replay that is dropped because its deadline is too close
+  localparam int REPLAY_CLOCKS = int'(FRAME_WORDS) + 400;
+  localparam int MIN_DECODE_CLOCKS = 900;
+  bit replay_busy_tb = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !cfg.chan_rst && !replay_busy_tb) begin
+      foreach (expect_replay[seq]) begin
+        if (sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN - cycle <
+            REPLAY_CLOCKS + MIN_DECODE_CLOCKS) begin
+          expect_replay.delete(seq);
+          close_sector(seq, 1'b0);
+        end
+      end
+    end
+  end
+
+  // Replay soft detector model
+  int replay_seq = -1;
+  int replay_words = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !cfg.chan_rst && replay.valid && replay.ready) begin
+      if (replay.first) begin
+        replay_busy_tb = 1;
+        replay_seq = int'(replay.ctx.seq);
+        replay_words = 0;
+        if (!sector.exists(replay_seq) || !sector_frame.exists(replay_seq) ||
+            !sector_ext.exists(replay_seq)) begin
+          fail($sformatf("replay of unknown or unprepared sector %0d", replay_seq));
+          replay_seq = -1;
+        end else begin
+          sector[replay_seq].replayed = 1;
+          expect_replay.delete(replay_seq);
+          if (int'(replay.llr_slot) != sector[replay_seq].llr_slot) begin
+            fail("replay names the wrong LLR slot");
+          end
+        end
+      end
+      if (replay_seq >= 0) begin
+        check_replay_word(replay_seq, replay_words);
+        replay_words++;
+        if (replay.last) begin
+          if (replay_words != int'(FRAME_WORDS)) begin
+            fail($sformatf("replay of %0d has %0d words", replay_seq, replay_words));
+          end
+          fork
+            automatic int seq = replay_seq;
+            begin
+              repeat (SD_LATENCY) @(negedge clk);
+              emit_replay(seq);
+            end
+          join_none
+          replay_seq = -1;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) replay.ready <= ($urandom_range(0, 3) != 0);
+
+  function automatic void check_replay_word(int seq, int k);
+    for (int i = 0; i < LANES; i++) begin
+      int f, d;
+      logic signed [LLR_W-1:0] expect_apriori;
+      f = k * LANES + i;
+      d = f - int'(FRAME_LEAD);
+      expect_apriori = (d >= 0 && d < int'(DATA_BITS)) ? sector_ext[seq][codeword_pos[d]] : '0;
+      if ({replay.erase[i], replay.y[i]} != sector_frame[seq][k][i] ||
+          replay.apriori[i] != expect_apriori) begin
+        fail($sformatf("replay of %0d frame bit %0d: sample %0h apriori %0d, expected %0h and %0d",
+                       seq, f, {replay.erase[i], replay.y[i]}, $signed(replay.apriori[i]),
+                       sector_frame[seq][k][i], expect_apriori));
+      end
+    end
+    if (replay.first != (k == 0) || replay.last != (k == int'(FRAME_WORDS) - 1)) begin
+      fail($sformatf("replay of %0d word %0d first or last", seq, k));
+    end
+  endfunction
+
+  task automatic emit_replay(int seq);
+    logic signed [LLR_W-1:0] values[];
+    values = new[DATA_BITS];
+    for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
+    set_llr(seq, values);
+    for (int k = 0; k < int'(DATA_WORDS); k++) begin
+      replay_llr.valid = 1'b1;
+      replay_llr.first = (k == 0);
+      replay_llr.last = (k == int'(DATA_WORDS) - 1);
+      replay_llr.llr_slot = 2'(sector[seq].llr_slot);
+      for (int i = 0; i < LANES; i++) begin
+        int d;
+        d = k * LANES + i;
+        replay_llr.llr[i] = (d < int'(DATA_BITS)) ? values[d] : '0;
+      end
+      @(negedge clk);
+      if (cfg.chan_rst) break;
+    end
+    replay_llr.valid = 1'b0;
+    replay_llr.first = 1'b0;
+    replay_llr.last = 1'b0;
+    replay_busy_tb = 0;
+    if (!cfg.chan_rst) begin
+      llr_done[seq] = cycle;
+      rec_done[seq] = cycle;
+      ready_since[seq] = cycle;
+    end
+  endtask
 
   function automatic void check_column(int seq, int c);
     for (int i = 0; i < int'(LDPC_Z); i++) begin
@@ -434,16 +598,17 @@ module crz_mgr_tb #(
     end
   endfunction
 
-  logic signed [LLR_W-1:0] inverse[int][];
-
   function automatic logic signed [LLR_W-1:0] column_value(int seq, int pos);
-    if (!inverse.exists(seq)) begin
-      logic signed [LLR_W-1:0] table_value[];
-      table_value = new[LDPC_N];
-      for (int d = 0; d < int'(DATA_BITS); d++) table_value[codeword_pos[d]] = sector_llr[seq][d];
-      inverse[seq] = table_value;
-    end
     return inverse[seq][pos];
+  endfunction
+
+  // Place fresh LLRs at their codeword bits
+  function automatic void set_llr(int seq, logic signed [LLR_W-1:0] values[]);
+    logic signed [LLR_W-1:0] table_value[];
+    table_value = new[LDPC_N];
+    for (int d = 0; d < int'(DATA_BITS); d++) table_value[codeword_pos[d]] = values[d];
+    sector_llr[seq] = values;
+    inverse[seq] = table_value;
   endfunction
 
   // Earliest deadline among ready sectors
@@ -458,8 +623,8 @@ module crz_mgr_tb #(
       return;
     end
     if (int'(req.llr_slot) != sector[seq].llr_slot) fail("job names the wrong LLR slot");
-    if (int'(req.cap) != sector[seq].cap) fail("job cap");
-    if (req.second || req.write_ext) fail("job asks for a second pass");
+    if (!req.second && int'(req.cap) != sector[seq].cap) fail("job cap");
+    if (req.second && !sector[seq].replayed) fail("second pass without a replay");
     foreach (ready_since[other]) begin
       if (other != seq && ready_since[other] < cycle - 20 &&
           sector[other].grant_cycle < sector[seq].grant_cycle) begin
@@ -524,12 +689,13 @@ module crz_mgr_tb #(
       else begin
         int expect_seq;
         expect_seq = desc_order.pop_front();
+        if (expect_replay.exists(seq)) fail($sformatf("seq %0d finished without its replay", seq));
         if (seq != expect_seq) fail($sformatf("descriptor %0d, expected %0d", seq, expect_seq));
         else check_desc(d, sector[seq]);
       end
       if (d.has_data) fork
+        automatic int slot = int'(d.out_slot);
         begin
-          automatic int slot = int'(d.out_slot);
           repeat (1100) @(negedge clk);
           desc.free_valid = 1'b1;
           desc.free_slot = 1'(slot);
@@ -554,20 +720,22 @@ module crz_mgr_tb #(
       return;
     end
     if (!d.has_data) fail($sformatf("seq %0d lost its data", s.seq));
-    if (s.converge > 0) begin
-      if (d.result != RESULT_GOOD || !d.syndrome_ok || d.local_iters != ITER_W'(s.converge)) begin
+    if (s.final_ok) begin
+      if (d.result != RESULT_GOOD || !d.syndrome_ok || d.local_iters != ITER_W'(s.final_iters)) begin
         fail($sformatf("seq %0d: result %0d iters %0d, expected good in %0d", s.seq, d.result,
-                       d.local_iters, s.converge));
+                       d.local_iters, s.final_iters));
       end
     end else begin
       if (d.result != RESULT_UNCORRECTABLE || d.syndrome_ok ||
-          d.local_iters != ITER_W'(-s.converge - 1)) begin
+          d.local_iters != ITER_W'(s.final_iters)) begin
         fail($sformatf("seq %0d: result %0d iters %0d, expected uncorrectable after %0d", s.seq,
-                       d.result, d.local_iters, -s.converge - 1));
+                       d.result, d.local_iters, s.final_iters));
       end
-      if (d.retained != (retained_seq == s.seq)) fail($sformatf("seq %0d retained flag", s.seq));
+      if (d.retained != (retained_seq == s.seq)) begin
+        fail($sformatf("seq %0d retained flag %0d, retained sector %0d", s.seq, d.retained, retained_seq));
+      end
     end
-    if (d.global_iters != 2'd1 || d.erased_bits != 14'(s.erased) ||
+    if (d.global_iters != (s.replayed ? 2'd2 : 2'd1) || d.erased_bits != 14'(s.erased) ||
         d.corrected_bits != 16'(s.corrected)) begin
       fail($sformatf("seq %0d counts", s.seq));
     end
@@ -576,7 +744,7 @@ module crz_mgr_tb #(
   // Output slots are never shared
   always @(posedge clk) begin
     if (rst_n && job.req_valid && job.req_ready) begin
-      if (out_owner[job.req.out_slot] != 0) begin
+      if (out_owner[job.req.out_slot] != 0 && out_owner[job.req.out_slot] != int'(job.req.seq)) begin
         fail($sformatf("output slot %0d given to %0d while %0d holds it", job.req.out_slot,
                        job.req.seq, out_owner[job.req.out_slot]));
       end
@@ -639,6 +807,17 @@ module crz_mgr_tb #(
     join_none
     wait_sector_period();
     send_sector(1, 6, 0, SD_LATENCY, RETRY_NORMAL);
+  endtask
+
+  task automatic run_replay(int count);
+    $display("sectors that fail the first pass and converge after a replay: %0d", count);
+    for (int n = 0; n < count; n++) begin
+      fork
+        send_sector(0, 2, 0, SD_LATENCY, RETRY_NORMAL, (n % 3 == 2) ? 0 : int'($urandom_range(1, 2)),
+                    (n % 3 == 2) ? 2 : 4);
+      join_none
+      wait_sector_period();
+    end
   endtask
 
   task automatic run_overrun();
@@ -747,7 +926,6 @@ module crz_mgr_tb #(
     frame.llr_slot = '0;
     frame.ctx = '0;
     frame.ready = 1'b1;
-    replay.ready = 1'b1;
     ext.valid = 1'b0;
     ext.slot = 1'b0;
     ext.col = '0;
@@ -763,6 +941,7 @@ module crz_mgr_tb #(
 
     case (scenario)
       "deadline": run_deadline(6);
+      "replay": run_replay(6);
       "order": run_order();
       "overrun": run_overrun();
       "reset": run_reset();
