@@ -8,7 +8,8 @@ module crz_fifo_checker #(
     input logic push,
     input logic pop,
     input logic empty,
-    input logic full
+    input logic full,
+    input logic [$clog2(DEPTH+1)-1:0] count
 );
 
   property no_overflow;
@@ -19,6 +20,14 @@ module crz_fifo_checker #(
     @(posedge clk) disable iff (!rst_n) !(pop && empty);
   endproperty
 
+  property count_in_range;
+    @(posedge clk) disable iff (!rst_n) count <= ($clog2(
+        DEPTH + 1
+    ))'(DEPTH);
+  endproperty
+
+  assert property (count_in_range)
+  else $error("crz_fifo: count beyond depth");
   assert property (no_overflow)
   else $error("crz_fifo: push while full");
   assert property (no_underflow)
@@ -35,6 +44,7 @@ bind crz_fifo crz_fifo_checker #(
     .push (push),
     .pop  (pop),
     .empty(empty),
-    .full (full)
+    .full (full),
+    .count(count)
 );
 `endif

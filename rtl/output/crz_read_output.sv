@@ -194,7 +194,10 @@ module crz_read_output
 
   // Decode both codewords
   logic                decoded_valid;
+  // The two decoders run in lockstep, so only the first one's valid is used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                decoded_valid_second;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [MOD_IN_W-1:0] word_first;
   logic [MOD_IN_W-1:0] word_second;
   logic [   AXI_W-1:0] user_word;
@@ -237,7 +240,10 @@ module crz_read_output
   logic [       AXI_W:0] fifo_head;
   logic                  fifo_empty;
   logic                  fifo_full;
+  // The credits already bound the FIFO, so its count is left unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  CREDIT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  pad_push;
   logic                  last_word;
 

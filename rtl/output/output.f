@@ -1,2 +1,3 @@
 rtl/output/crz_status_judge.sv
 rtl/output/crz_read_output.sv
+rtl/output/crz_read_output_checker.sv

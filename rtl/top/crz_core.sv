@@ -117,7 +117,10 @@ module crz_core
 
   // Register control and statistics
   crz_loop_state_t                             loop_state;
+  // The front end drives only the asperity and dropout event bits
+  /* verilator lint_off UNUSEDSIGNAL */
   crz_event_t                                  fe_events;
+  /* verilator lint_on UNUSEDSIGNAL */
   crz_event_t                                  events;
   logic                                        overlap_event;
   logic            [EQ_TAPS-1:0][EQ_TAP_W-1:0] eq_taps;
