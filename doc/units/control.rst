@@ -142,8 +142,9 @@ not active (the target bank). The sequence is as follows:
    the last word is read. The ``ZONE_LOADED`` interrupt cause is set and
    ``pending_zone`` names the loaded zone.
 
-Without APB table traffic, ``pending_loading`` therefore stays high for 33
-clocks after the start clock of step 2. While it is high, the gate unit
+Without APB table traffic, ``pending_loading`` therefore falls 33 clocks
+after the start clock of step 2, and a load that does not wait keeps it high
+for 33 clocks. While it is high, the gate unit
 ignores a gate that rises and reports ``ZONE_NOT_READY``.
 
 Taking a bank
