@@ -294,3 +294,45 @@ after the last word.
 The encoder adds three circulants to the syndrome for each completed block column, one clock per
 column. Every information column has weight 3. The parity blocks are solved in 15 clocks in the
 order given by the LDPC code page, and the row 14 check is asserted on every sector.
+
+Verification
+------------
+
+The bound checker ``crz_write_path_checker`` asserts the following in every simulation:
+
+* The AXI source holds TVALID, TDATA and TLAST until TREADY, and TREADY is low in either reset.
+* The status stream holds a status until it is taken, and the status queue never overflows.
+* Every gate gets exactly one status, and no status is produced without a gate.
+* Every accepted gate releases its bank exactly once.
+* At most one slot is being written, a new packet only takes a free slot, and the serializer only
+  runs on the slot being written.
+* The write port carries only zeros while ``wr_enable`` is low.
+* The parity of every encoded sector satisfies base row 14, which the parity solution does not
+  use.
+* The serializer's bit queue never runs dry in the data field, and the next parity block is
+  loaded before it is needed.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``dv/unit/write_crc``
+     - Four known vectors and eight random sectors against a bytewise reference, with random
+       gaps between words
+   * - ``dv/unit/write_path``
+     - 8 lanes, seeds 1 to 3. Four random sectors back to back at the minimum gate gap, then the
+       error cases and the resets below, with random AXI valid gaps and status backpressure
+   * - ``dv/unit/write_path_4``
+     - The same at 4 lanes, seed 1
+
+The error cases are an underrun before the packet starts, a packet of 1,000 words, a packet of
+1,030 words, an ignored gate, a gate that falls after 2,000 clocks, and an underrun while the
+packet arrives. The reset cases are a soft reset during a write with the next packet half
+received, a soft reset between packets, and a hard reset in the middle of a packet with the next
+packet offered in the first clock after the reset. Every written sector is compared bit for bit,
+NRZ bits and precompensation codes, with a reference in the testbench that ranks the modulation
+codewords by scanning all 17-bit values, computes the parity from the base matrix, and checks
+every one of the 3,840 parity checks of the codeword before it is used. The same sectors are
+compared with the project's C model of the write path. Each status is compared with the expected
+result, and ``crz_write_field_monitor`` checks the data field limits above on every sector.

@@ -3,6 +3,7 @@
 module tb_write_path;
   import crz_pkg::*;
   import crz_ldpc_code_pkg::LDPC_SHIFT;
+  import crz_tb_dpi_pkg::crz_model_write_sector;
 
 `ifndef TB_LANES
   localparam int unsigned LANES = 8;
@@ -397,6 +398,36 @@ module tb_write_path;
     end
     if (mismatches != 0) fail($sformatf("%s: %0d write bits differ", what, mismatches));
     else $display("  %s: %0d clocks written match the reference", what, cap.clocks);
+    check_model(words, bank, cap, what);
+  endtask
+
+  // Compare a capture with the project's C model of the write path
+  task automatic check_model(words_t words, int bank, capture_t cap, string what);
+    int unsigned  model_words    [ 1024];
+    byte unsigned model_table    [    8];
+    byte unsigned model_nrz      [39098];
+    byte unsigned model_precomp  [39098];
+    int           mismatches = 0;
+    for (int i = 0; i < SECTOR_WORDS; i++) model_words[i] = words[i];
+    for (int i = 0; i < 8; i++) model_table[i] = 8'(precomp_bank[bank][i]);
+    crz_model_write_sector(model_words, model_table, precomp_on, model_nrz, model_precomp);
+    for (int k = 0; k < cap.clocks * LANES && k < SECTOR_BITS; k++) begin
+      if (cap.nrz[k] != model_nrz[k] || cap.precomp[k] != model_precomp[k]) begin
+        if (mismatches < 5)
+          $display(
+              "  %s bit %0d: nrz %0d precomp %0d, C model %0d %0d",
+              what,
+              k,
+              cap.nrz[k],
+              cap.precomp[k],
+              model_nrz[k],
+              model_precomp[k]
+          );
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) fail($sformatf("%s: %0d bits differ from the C model", what, mismatches));
+    else $display("  %s: matches the C model", what);
   endtask
 
   // ---------------------------------------------------------------- gates
