@@ -186,5 +186,16 @@ asserts the MTR, *k* and *I* limits above on every codeword, together with the f
 test ``dv/unit/mod_exhaustive`` encodes all 65,536 user words with random gaps and compares each
 codeword with a reference that ranks the valid words by scanning all 17-bit values. It checks the
 word rules on every codeword, decodes every codeword back to its user word, and decodes all
-131,072 17-bit words against the same reference. The proof in ``dv/formal/modcode`` shows that
-the encoder's output stream never breaks the three limits for any input sequence.
+131,072 17-bit words against the same reference.
+
+The proof in ``dv/formal/modcode`` shows that the encoder's output stream never breaks the three
+limits for any input sequence, with any gaps between words and any reset. A wrapper counts the
+runs of ones, the runs of zeros and the zero runs of each interleave across the words that leave
+the encoder. The ``prove`` task uses ``abc pdr``, so the result is unbounded, and it passes in
+about 30 seconds. The ``cover`` task reaches each of the three limits exactly, which shows that
+the monitors are not vacuous and that the limits are tight. Run both from the proof directory:
+
+.. code-block:: text
+
+   sby -f modcode.sby prove
+   sby -f modcode.sby cover

@@ -144,7 +144,9 @@ these cases:
 * Both slots hold sectors (encoded, being encoded, or being written).
 * The encoder is still finishing the previous sector. This lasts about 35 clocks after its TLAST.
 * For one clock after the 1,024th word, while the CRC word enters the encoder.
-* During a hard reset and during the 16 clocks of a soft reset.
+* During a hard reset, during the 16 clocks of a soft reset, and for up to 19 clocks after a soft
+  reset while the modulation encoders drain. A packet that is being discarded is still taken
+  during those 19 clocks.
 
 A sector is ready in the buffer 1,060 clocks after its first word when the words arrive every
 clock. One slot can be filled while the other is written.
@@ -193,7 +195,9 @@ Every paired gate produces one status with ``write = 1``, ``seq`` from ``gate.se
 ``gate.tag.zone`` and the result above, in gate order. The other fields are 0. A status is
 produced when its gate arrives (``UNDERRUN``, ``LENGTH_ERROR``, ignored gates), when the last
 clock of its sector enters the port (``GOOD``), or when writing stops (``GATE_ERROR``,
-``ABORTED``). Statuses wait in a queue of 4 entries for ``status.ready``.
+``ABORTED``). Statuses wait in a queue of 4 entries for ``status.ready``. The consumer must not
+hold ``status.ready`` low while more than 4 write gates finish, because a fifth status would be
+lost. The checker asserts that this never happens.
 
 ``release_bank_valid`` pulses for one clock, with the gate's bank on ``release_bank``, once per
 accepted gate. The pulse comes one clock after the status is decided, so at the end of the write
