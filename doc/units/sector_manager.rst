@@ -346,6 +346,14 @@ replayed sample and a-priori LLR with what was stored and written. Run them with
        sequence number, release
      - Fails: the re-decode is refused because it is not built
 
+``mgr_basic_4``, ``mgr_deadline_4`` and ``mgr_replay_4`` repeat three of the scenarios in the
+4-lane build, and they pass.
+
+The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue
+of 4 entries, that every descriptor leaves the queue exactly once, in the order it was pushed,
+never before it is complete, and with the contents of its fill. Run it with
+``sby -f mgr_desc_order.sby prove`` in that directory.
+
 First-pass jobs never compete for the decoder in these tests, because each sector becomes ready
 one sector period after the one before. The earliest-deadline choice only matters between a
 second pass and a first pass.
