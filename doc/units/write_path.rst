@@ -148,8 +148,8 @@ these cases:
   reset while the modulation encoders drain. A packet that is being discarded is still taken
   during those 19 clocks.
 
-A sector is ready in the buffer 1,060 clocks after its first word when the words arrive every
-clock. One slot can be filled while the other is written.
+When the words arrive every clock, the encoder finishes a sector 1,060 clocks after its first
+word, and the slot is ready one clock later. One slot can be filled while the other is written.
 
 Pairing packets with gates
 --------------------------
@@ -329,6 +329,9 @@ The bound checker ``crz_write_path_checker`` asserts the following in every simu
        error cases and the resets below, with random AXI valid gaps and status backpressure
    * - ``dv/unit/write_path_4``
      - The same at 4 lanes, seed 1
+   * - ``dv/unit/write_encode_time``
+     - Three sectors at one word per clock, encoded within 1,100 clocks, with 1,025 code words
+       and 15 parity words stored for each
 
 The error cases are an underrun before the packet starts, a packet of 1,000 words, a packet of
 1,030 words, an ignored gate, a gate that falls after 2,000 clocks, and an underrun while the
