@@ -196,6 +196,11 @@ void crz_model_write_sector(const uint32_t words[CRZ_SECTOR_WORDS], const uint8_
                             int enable, uint8_t nrz[CRZ_SECTOR_BITS],
                             uint8_t precomp[CRZ_SECTOR_BITS]);
 
+/*
+ * DPI forms of the two calls above on open arrays (svOpenArrayHandle), bound in SV to the names
+ * crz_model_write_sector and crz_wr_stream_runs. They live in wr_model.c and need svdpi.h.
+ */
+
 /* Longest runs of the data field of a written sector, on c(k) = x(k) xor x(k-1) */
 void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, int *i_run);
 

@@ -5,6 +5,7 @@
 
 #include "crz_ldpc_code.h"
 #include "crz_model.h"
+#include "svdpi.h"
 
 static const uint32_t wr_sync_mark_a = 0x31EE6C16u;
 static const uint32_t wr_sync_mark_b = 0xC27B0352u;
@@ -344,3 +345,36 @@ void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, in
       *i_run = interleave[d & 1];
   }
 }
+
+/* Open-array DPI entry points */
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Take open arrays here, so the simulator passes a pointer instead of copying every element
+ * in generated code. Sized arrays of 39,098 elements make the DPI glue too large to compile.
+ */
+void crz_dpi_write_sector(const svOpenArrayHandle words, const svOpenArrayHandle table,
+                          int enable, const svOpenArrayHandle nrz,
+                          const svOpenArrayHandle precomp);
+void crz_dpi_stream_runs(const svOpenArrayHandle nrz, int *k, int *mtr, int *i_run);
+
+void crz_dpi_write_sector(const svOpenArrayHandle words, const svOpenArrayHandle table,
+                          int enable, const svOpenArrayHandle nrz,
+                          const svOpenArrayHandle precomp)
+{
+  crz_model_write_sector((const uint32_t *)svGetArrayPtr(words),
+                         (const uint8_t *)svGetArrayPtr(table), enable,
+                         (uint8_t *)svGetArrayPtr(nrz), (uint8_t *)svGetArrayPtr(precomp));
+}
+
+void crz_dpi_stream_runs(const svOpenArrayHandle nrz, int *k, int *mtr, int *i_run)
+{
+  crz_wr_stream_runs((const uint8_t *)svGetArrayPtr(nrz), k, mtr, i_run);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -58,26 +58,25 @@ package crz_tb_dpi_pkg;
     input real position
   );
   import "DPI-C" function real crz_chan_noise(input int h);
+  import "DPI-C" function int crz_chan_quantize(input real value);
 
   // Channel checks
   import "DPI-C" function int crz_chan_check_snr(input int seed);
   import "DPI-C" function int crz_chan_check_afe(input int seed);
   import "DPI-C" function int crz_chan_check_medium(input int seed);
 
-  // Write path model
-  import "DPI-C" function void crz_model_write_sector(
-    input int unsigned words[1024],
-    input byte unsigned precomp_table[8],
+  // Write path model, on open arrays of 1,024 words, 8 table entries and 39,098 bits
+  import "DPI-C" crz_dpi_write_sector = function void crz_model_write_sector(
+    input int unsigned words[],
+    input byte unsigned precomp_table[],
     input int enable,
-    output byte unsigned nrz[39098],
-    output byte unsigned precomp[39098]
-  );
-  import "DPI-C" function void crz_wr_stream_runs(
-    input byte unsigned nrz[39098],
+    output byte unsigned nrz[],
+    output byte unsigned precomp[]);
+  import "DPI-C" crz_dpi_stream_runs = function void crz_wr_stream_runs(
+    input byte unsigned nrz[],
     output int k,
     output int mtr,
-    output int i_run
-  );
+    output int i_run);
   import "DPI-C" function int crz_wr_check(input int seed);
 
   // Floating-point channel

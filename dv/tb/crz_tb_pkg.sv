@@ -52,6 +52,15 @@ package crz_tb_pkg;
 
   typedef virtual crz_tb_if crz_tb_vif;
 
+  // Clock period of every testbench top, which starts clk at 0
+  localparam int CLOCK_PERIOD = 2;
+
+  // Count of rising edges so far, the same from any process at any time. Reading a counter
+  // that another process bumps at the same edge would race.
+  function automatic longint crz_tb_clock();
+    return longint'(($time + CLOCK_PERIOD / 2) / CLOCK_PERIOD);
+  endfunction
+
   // One AXI packet, written or read
   class crz_tb_packet;
     int unsigned words[$];
@@ -182,7 +191,7 @@ package crz_tb_pkg;
       forever begin
         // Take the handshake at the rising edge
         @(posedge bus.clk);
-        clock++;
+        clock = crz_tb_clock();
         moved = bus.s_axis_wr_tvalid && bus.s_axis_wr_tready;
         if (moved) begin
           if (index == 0) queue[0].first_clock = clock;
@@ -226,7 +235,7 @@ package crz_tb_pkg;
     task automatic run();
       forever begin
         @(posedge bus.clk);
-        clock++;
+        clock = crz_tb_clock();
         if (bus.m_axis_rd_tvalid && bus.m_axis_rd_tready) begin
           if (current.words.size() == 0) current.first_clock = clock;
           current.words.push_back(bus.m_axis_rd_tdata);
@@ -260,7 +269,7 @@ package crz_tb_pkg;
 
       forever begin
         @(posedge bus.clk);
-        clock++;
+        clock = crz_tb_clock();
         if (bus.m_axis_st_tvalid && bus.m_axis_st_tready) begin
           item = new();
           item.status = crz_status_t'(bus.m_axis_st_tdata);
@@ -282,13 +291,11 @@ package crz_tb_pkg;
   // Controller side: read and write gates with the minimum gap
   class crz_tb_gates;
     crz_tb_vif bus;
-    longint clock;
     longint rd_fall;
     longint wr_fall;
 
     function new(crz_tb_vif vif);
       bus = vif;
-      clock = 0;
       rd_fall = -1000;
       wr_fall = -1000;
     endfunction
@@ -298,28 +305,21 @@ package crz_tb_pkg;
       bus.wr_gate = 0;
     endfunction
 
-    task automatic count();
-      forever begin
-        @(posedge bus.clk);
-        clock++;
-      end
-    endtask
-
     // Raise the gate so the DUT sees it from the returned clock, then hold it high
     task automatic pulse(input bit write, input int unsigned high_clocks, output longint rise);
       longint fall = write ? wr_fall : rd_fall;
 
       // Keep the gap of at least GATE_GAP_MIN low clocks
-      while (clock + 1 - fall < longint'(GATE_GAP_MIN)) @(posedge bus.clk);
+      while (crz_tb_clock() + 1 - fall < longint'(GATE_GAP_MIN)) @(posedge bus.clk);
       @(negedge bus.clk);
       if (write) bus.wr_gate = 1;
       else bus.rd_gate = 1;
-      rise = clock + 1;
+      rise = crz_tb_clock() + 1;
       repeat (high_clocks) @(negedge bus.clk);
       if (write) bus.wr_gate = 0;
       else bus.rd_gate = 0;
-      if (write) wr_fall = clock + 1;
-      else rd_fall = clock + 1;
+      if (write) wr_fall = crz_tb_clock() + 1;
+      else rd_fall = crz_tb_clock() + 1;
     endtask
   endclass
 
@@ -360,7 +360,7 @@ package crz_tb_pkg;
       forever begin
         // Record written bits at the rising edge
         @(posedge bus.clk);
-        clock++;
+        clock = crz_tb_clock();
         if (bus.wr_enable) begin
           for (int i = 0; i < 8; i++) begin
             nrz[i] = i < lanes ? 8'(bus.wr_nrz[i]) : 8'd0;
@@ -402,7 +402,7 @@ package crz_tb_pkg;
     task automatic run();
       forever begin
         @(posedge bus.clk);
-        clock++;
+        clock = crz_tb_clock();
         if (bus.wr_gate && !gate_seen) gate_rises.push_back(clock);
         gate_seen = bus.wr_gate;
 
@@ -444,9 +444,12 @@ package crz_tb_pkg;
       lanes  = lane_count;
       enable = 0;
       foreach (precomp_table[i]) precomp_table[i] = 0;
-      limit_k   = -1;
-      limit_mtr = -1;
-      limit_i   = -1;
+
+      // Codewords start with at most 7 zeros and 1 one and end with at most 7 zeros and 2 ones,
+      // and a parity group adds 2 free bits between them.
+      limit_k   = 16;
+      limit_mtr = 5;
+      limit_i   = 16;
       checked   = 0;
     endfunction
 
@@ -549,7 +552,6 @@ package crz_tb_pkg;
         wr_source.run();
         rd_sink.run();
         status_sink.run();
-        gates.count();
         afe.run();
         wr_monitor.run();
       join_none
@@ -563,7 +565,7 @@ package crz_tb_pkg;
     endtask
 
     function longint clock();
-      return gates.clock;
+      return crz_tb_clock();
     endfunction
 
     // Load a zone image into the table and make it pending for the next gate
