@@ -71,11 +71,8 @@ module crz_core
   crz_acq_if acq (.clk(clk));
   crz_frame_if #(.LANES(LANES)) live_frame (.clk(clk));
   crz_frame_if #(.LANES(LANES)) replay_frame (.clk(clk));
-  crz_frame_if #(.LANES(LANES)) idle_frame (.clk(clk));
   crz_llr_if #(.LANES(LANES)) live_llr (.clk(clk));
   crz_llr_if #(.LANES(LANES)) replay_llr (.clk(clk));
-  crz_llr_if #(.LANES(LANES)) unused_llr_live (.clk(clk));
-  crz_llr_if #(.LANES(LANES)) unused_llr_replay (.clk(clk));
   crz_fmt_mgr_if fmt_mgr (.clk(clk));
   crz_dec_job_if job (.clk(clk));
   crz_llr_rd_if llr_rd (.clk(clk));
@@ -254,14 +251,6 @@ module crz_core
   );
 
   // Soft detectors: live and replay instances, or one shared instance
-  assign idle_frame.valid    = 1'b0;
-  assign idle_frame.first    = 1'b0;
-  assign idle_frame.last     = 1'b0;
-  assign idle_frame.y        = '0;
-  assign idle_frame.erase    = '0;
-  assign idle_frame.apriori  = '0;
-  assign idle_frame.llr_slot = '0;
-  assign idle_frame.ctx      = '0;
 
   if (SHARED_DETECTOR) begin : g_shared_detector
     crz_soft_detector #(
@@ -278,6 +267,29 @@ module crz_core
         .replay_llr(replay_llr)
     );
   end else begin : g_two_detectors
+    crz_frame_if #(.LANES(LANES)) idle_live_frame (.clk(clk));
+    crz_frame_if #(.LANES(LANES)) idle_replay_frame (.clk(clk));
+    crz_llr_if #(.LANES(LANES)) unused_llr_live (.clk(clk));
+    crz_llr_if #(.LANES(LANES)) unused_llr_replay (.clk(clk));
+
+    // Tie off the input that each instance does not use
+    assign idle_live_frame.valid      = 1'b0;
+    assign idle_live_frame.first      = 1'b0;
+    assign idle_live_frame.last       = 1'b0;
+    assign idle_live_frame.y          = '0;
+    assign idle_live_frame.erase      = '0;
+    assign idle_live_frame.apriori    = '0;
+    assign idle_live_frame.llr_slot   = '0;
+    assign idle_live_frame.ctx        = '0;
+    assign idle_replay_frame.valid    = 1'b0;
+    assign idle_replay_frame.first    = 1'b0;
+    assign idle_replay_frame.last     = 1'b0;
+    assign idle_replay_frame.y        = '0;
+    assign idle_replay_frame.erase    = '0;
+    assign idle_replay_frame.apriori  = '0;
+    assign idle_replay_frame.llr_slot = '0;
+    assign idle_replay_frame.ctx      = '0;
+
     crz_soft_detector #(
         .LANES (LANES),
         .LIVE  (1'b1),
@@ -287,7 +299,7 @@ module crz_core
         .rst_n     (rst_n),
         .cfg       (cfg),
         .live      (live_frame),
-        .replay    (idle_frame),
+        .replay    (idle_replay_frame),
         .live_llr  (live_llr),
         .replay_llr(unused_llr_replay)
     );
@@ -300,7 +312,7 @@ module crz_core
         .clk       (clk),
         .rst_n     (rst_n),
         .cfg       (cfg),
-        .live      (idle_frame),
+        .live      (idle_live_frame),
         .replay    (replay_frame),
         .live_llr  (unused_llr_live),
         .replay_llr(replay_llr)
