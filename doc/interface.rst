@@ -103,7 +103,7 @@ further shortened by the largest frequency offset of 1000 ppm. For the 8-lane bu
 this difference as clock uncertainty.
 
 ``rst_n`` resets every control register. Ports return to their idle values in the clock after
-``rst_n`` is sampled low: ``wr_enable`` low, every ``tvalid`` low, ``pready`` high, ``irq`` low,
+``rst_n`` is sampled low: ``wr_enable`` low, every ``tvalid`` low, ``pready`` low, ``irq`` low,
 the gain and phase codes at their reset values. No port accepts a transfer while ``rst_n`` is low
 (``s_axis_wr_tready`` is low). An APB access or a gate rise in the first clock after reset ends is
 handled normally, with one exception: a gate that is already high when the reset ends is
@@ -341,7 +341,12 @@ clock, so a zero-phase start of up to 64 steps is spread over 8 clocks. The roun
 Configuration
 -------------
 
-The register map is given in :doc:`registers`. Zone parameters are shadowed: a write of the
+The APB4 completer runs on ``clk``. ``pready`` is high only in the last clock of an access phase,
+and low in every other clock and while ``rst_n`` is low. Register reads and writes and zone-table
+writes complete with no wait state. Zone-table reads take one wait state. ``pstrb`` and ``pprot``
+are ignored, and every write writes the whole word. ``pslverr`` is asserted, with no other
+effect, for an unmapped or unaligned address, a write to a read-only register, or a retry mode
+above 4. The register map is given in :doc:`registers`. Zone parameters are shadowed: a write of the
 ``NEXT_ZONE`` register loads that zone into a pending bank in the background, and the next gate to
 rise takes it. The live units change parameters exactly when the new sector reaches them, and the
 units working on older sectors use the copy in each sector's context. An APB write to the zone in
