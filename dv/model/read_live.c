@@ -383,6 +383,9 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   /* front end */
   ingest(live, cfg, in, offset);
   front_end_output(live, &live->fe_out[slot], &out->ta_flag, &out->ta_event, &out->dropout_event);
+
+  /* the tap register shows a load from the next clock on */
+  memcpy(out->taps, live->eq_taps, sizeof(out->taps));
   if (live->fe_out[slot].valid && live->fe_out[slot].tag.start)
     memcpy(live->eq_taps, cfg->bank[live->fe_out[slot].tag.bank & 1].eq_taps, sizeof(live->eq_taps));
   memcpy(live->fe_taps[slot], live->eq_taps, sizeof(live->eq_taps));
@@ -392,7 +395,6 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   equalizer_output(live, &live->eq_out[slot]);
   memcpy(live->eq_target[slot], cfg->bank[live->eq_out[slot].tag.bank & 1].target, CRZ_TARGET_TAPS);
   out->eq = live->eq_out[slot];
-  memcpy(out->taps, live->eq_taps, sizeof(out->taps));
 
   /* FDTS and the loops */
   fdts_output(live, &live->dec_out[slot]);

@@ -87,7 +87,7 @@ module crz_rd_live_tb;
 
   function automatic void fail(string message);
     errors++;
-    if (errors <= 20) $display("TEST FAILED: [%0d] %s", clock, message);
+    if (errors <= 200) $display("TEST FAILED: [%0d] %s", clock, message);
   endfunction
 
   function automatic int field(int unsigned word, int low, int width);
@@ -198,7 +198,15 @@ module crz_rd_live_tb;
         if (int'(ta_flag) != result[87])
           fail($sformatf("ta_flag %0d, model %0d", ta_flag, result[87]));
         if (int'(events.ta_event) != result[88] || int'(events.dropout_event) != result[89])
-          fail("defect event pulses differ from the model");
+          fail($sformatf(
+               "events ta %0d dropout %0d, model %0d %0d (ta_flag %0d, fe.valid %0d)",
+               events.ta_event,
+               events.dropout_event,
+               result[88],
+               result[89],
+               ta_flag,
+               fe.valid
+               ));
         if (int'(dc_offset) != result[90])
           fail($sformatf("dc_offset %0d, model %0d", dc_offset, result[90]));
         for (int j = 0; j < EQ_TAPS; j++)

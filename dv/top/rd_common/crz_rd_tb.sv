@@ -142,8 +142,7 @@ module crz_rd_tb;
     env.afe.align(start_clock, real'(base));
     for (int s = first; s < first + count; s++) begin
       rise = start_clock + (track_position[s] - longint'(LEAD_CLOCKS * LANES) - base) / LANES;
-      while (env.clock() + 1 < rise) @(negedge clk);
-      @(negedge clk);
+      do @(negedge clk); while (env.clock() + 1 < rise);
       if (s == noisy_sector) env.afe.set("snr_db", noisy_snr);
       bus.rd_gate = 1;
       repeat (READ_HOLD) @(negedge clk);
