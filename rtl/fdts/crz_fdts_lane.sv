@@ -9,63 +9,20 @@ module crz_fdts_lane #(
     output logic [3:0]                   hypothesis
 );
 
-  localparam int unsigned FORM_W = K_W + 1;
+  logic [3:0][15:0] wins;
 
-  logic signed [FORM_W-1:0] sum_a;
-  logic signed [FORM_W-1:0] sum_b;
-  logic signed [FORM_W-1:0] sum_c;
-  logic signed [FORM_W-1:0] form[3][3];
-  logic wins[4][16];
+  crz_fdts_planes #(
+      .PROD_W(PROD_W),
+      .K_W   (K_W)
+  ) u_planes (
+      .product  (product),
+      .threshold(threshold),
+      .wins     (wins)
+  );
 
-  // Return product of sample d+t with tap m
-  function automatic logic signed [FORM_W-1:0] tap_product(input int t, input int m);
-    return FORM_W'($signed(product[t][m]));
-  endfunction
-
-  // Form the three matched sums
-  assign sum_a = tap_product(0, 0) + tap_product(1, 1) + tap_product(2, 2);
-  assign sum_b = tap_product(1, 0) + tap_product(2, 1);
-  assign sum_c = tap_product(2, 0);
-
-  // Build the nine distinct plane forms, indexed by delta + 1
-  always_comb begin
-    for (int d1 = 0; d1 < 3; d1++) begin
-      for (int d2 = 0; d2 < 3; d2++) begin
-        form[d1][d2] = sum_a;
-        if (d1 == 0) form[d1][d2] = form[d1][d2] - sum_b;
-        if (d1 == 2) form[d1][d2] = form[d1][d2] + sum_b;
-        if (d2 == 0) form[d1][d2] = form[d1][d2] - sum_c;
-        if (d2 == 2) form[d1][d2] = form[d1][d2] + sum_c;
-      end
-    end
-  end
-
-  // Test every plane against its threshold
-  always_comb begin
-    for (int h = 0; h < 4; h++) begin
-      for (int plane = 0; plane < 16; plane++) begin
-        logic [1:0] d1;
-        logic [1:0] d2;
-        d1 = 2'd1 + 2'(plane[3]) - 2'(plane[1]);
-        d2 = 2'd1 + 2'(plane[2]) - 2'(plane[0]);
-        wins[h][plane] = form[d1][d2] >= FORM_W'($signed(threshold[h][plane]));
-      end
-    end
-  end
-
-  // Combine the planes as an OR of ANDs
-  always_comb begin
-    for (int h = 0; h < 4; h++) begin
-      hypothesis[h] = 1'b0;
-      for (int upper = 0; upper < 4; upper++) begin
-        logic all_lower;
-        all_lower = 1'b1;
-        for (int lower = 0; lower < 4; lower++) begin
-          all_lower &= wins[h][upper*4+lower];
-        end
-        hypothesis[h] |= all_lower;
-      end
-    end
-  end
+  crz_fdts_vote u_vote (
+      .wins      (wins),
+      .hypothesis(hypothesis)
+  );
 
 endmodule

@@ -1,0 +1,43 @@
+[tasks]
+planes
+vote
+pipeline
+cover
+
+[options]
+planes: mode prove
+planes: depth 3
+vote: mode prove
+vote: depth 1
+pipeline: mode bmc
+pipeline: depth 12
+cover: mode cover
+cover: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+planes: read_slang --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
+planes: prep -top crz_fdts_planes_formal
+vote: read_slang --top crz_fdts_vote_formal crz_fdts_vote.sv crz_fdts_vote_formal.sv
+vote: prep -top crz_fdts_vote_formal
+pipeline: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
+pipeline: prep -top crz_fdts_formal
+cover: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
+cover: prep -top crz_fdts_formal
+
+[files]
+../../../rtl/pkg/crz_pkg.sv
+../../../rtl/if/crz_sample_if.sv
+../../../rtl/if/crz_decision_if.sv
+../../../rtl/if/crz_cfg_if.sv
+../../../rtl/fdts/crz_fdts_const.sv
+../../../rtl/fdts/crz_fdts_planes.sv
+../../../rtl/fdts/crz_fdts_vote.sv
+../../../rtl/fdts/crz_fdts_lane.sv
+../../../rtl/fdts/crz_fdts.sv
+../../../rtl/fdts/crz_fdts_checker.sv
+crz_fdts_formal.sv
+crz_fdts_planes_formal.sv
+crz_fdts_vote_formal.sv
