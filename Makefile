@@ -19,8 +19,8 @@ ci:
 	  $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; \
 	  line=$$(grep -E '[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci_$$t.log | tail -n 1); \
 	  if [ -z "$$line" ]; then fail=$$((fail+1)); echo "$$t: no summary line"; continue; fi; \
-	  p=$$(echo "$$line" | sed -E 's/.*[^0-9]?([0-9]+) passed.*/\1/'); \
-	  f=$$(echo "$$line" | sed -E 's/.* ([0-9]+) failed.*/\1/'); \
+	  p=$$(echo "$$line" | grep -oE '[0-9]+ passed' | grep -oE '[0-9]+'); \
+	  f=$$(echo "$$line" | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+'); \
 	  pass=$$((pass+p)); fail=$$((fail+f)); \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
@@ -42,9 +42,21 @@ lint:
 	echo "lint: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# Self-checking simulation tests and the script checks they rely on
+# Generated-file and code-table checks, then the self-checking simulation tests
+SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py"
+
 test:
-	@python3 dv/bin/run_tests.py
+	@pass=0; fail=0; \
+	for c in $(SCRIPT_CHECKS); do \
+	  echo "check: $$c"; \
+	  if $$c > $(BUILD_DIR)/check.log 2>&1; then pass=$$((pass+1)); else fail=$$((fail+1)); tail -5 $(BUILD_DIR)/check.log; fi; \
+	done; \
+	python3 dv/bin/run_tests.py | tee $(BUILD_DIR)/test.log; \
+	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/test.log | tail -n 1); \
+	if [ -z "$$line" ]; then fail=$$((fail+1)); else \
+	  pass=$$((pass+$$(echo $$line | cut -d' ' -f1))); fail=$$((fail+$$(echo $$line | cut -d' ' -f3))); fi; \
+	echo "test: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
 
 # Elaborate every build in Yosys and reject latches, loops and bad drivers
 elab:
