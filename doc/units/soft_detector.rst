@@ -29,12 +29,13 @@ Ports
        parameters come from the frame context.
    * - ``live``
      - in
-     - Live framed samples (``crz_frame_if.dst``). ``live.ready`` is 1 at every clock, and the
-       unit never makes the live stream wait. Ignored when ``LIVE`` is 0.
+     - Live framed samples (``crz_frame_if.dst``). ``live.ready`` is 1 on every clock outside
+       reset, and the unit never makes the live stream wait. When ``LIVE`` is 0 the port is
+       ignored and ``live.ready`` is 0.
    * - ``replay``
      - in
-     - Replayed samples with a-priori LLRs. ``replay.ready`` applies backpressure. Ignored
-       when ``REPLAY`` is 0, and then ``replay.ready`` is 0.
+     - Replayed samples with a-priori LLRs. ``replay.ready`` applies backpressure. When
+       ``REPLAY`` is 0 the port is ignored and ``replay.ready`` is 0.
    * - ``live_llr``
      - out
      - LLRs of live sectors in bit order. Held at 0 when ``LIVE`` is 0.
@@ -297,39 +298,108 @@ for replay windows. Live and replay windows are each dealt round-robin over the 
 An idle engine takes a full live store first. It takes a full replay store only when its live
 store is empty, so a replay window always ends before the live window behind it has to start.
 
-The replay frame is accepted (``replay.ready`` = 1) unless its clock starts a new window
-whose store or output half is still in use. The live frame is never held, and the checker
-flags a live window that finds its store in use.
+The replay frame is accepted (``replay.ready`` = 1) unless its clock starts a new window whose
+store is still in use. The live frame is never held, and the checker flags a live window that
+finds its store in use. An engine starts a window only when the output half of that window is
+free, so no LLR is overwritten before the reorder stage has sent it.
 
 Latency
 -------
 
-The engine pipeline takes 12 clocks from the read of a step's samples to the write of its
-output pair. An output half is read out as soon as it is complete and every earlier window
-of the same source has been read out. At 8 lanes the last LLR of a sector leaves 128 clocks
-or less after the clock that carries the frame's ``last`` when the engines are not held by
-the output order. The testbench measures this figure on every sector.
+The samples of a step are read in one clock, and its output pair is written 13 clocks later.
+An output half is sent as soon as it is complete and every earlier window of the same source
+has been sent. The latency of a sector is set by window 301, which can start only when the
+last sample of its tail has arrived and which then needs 89 clocks in its engine.
+
+The table gives the largest latency that the unit testbench measured, in clocks from the clock
+that carries the frame's ``last`` to the clock that carries the LLR stream's ``last``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Source
+     - Latency
+   * - 8 lanes, live only
+     - live
+     - 118
+   * - 8 lanes, replay only
+     - replay
+     - 118
+   * - 4 lanes, shared
+     - live
+     - 179
+   * - 4 lanes, shared
+     - replay
+     - 257
+
+On the shared instance the latency depends on how the live and replay windows meet in the
+engines, so the figures for that instance are measured values and not bounds. With a replay
+frame offered on every clock, the shared instance took both streams at 4 samples per clock
+in the testbench.
 
 Reset
 -----
 
 ``rst_n`` low or ``cfg.chan_rst`` high clears the window stores, the engines, the output
 halves and the reorder pointers at the next clock edge. The outputs are not valid while
-either is active, and ``replay.ready`` is 0. A frame that is partly received when the reset
+either is active, and both ``ready`` signals are 0. A frame that is partly received when the reset
 ends is dropped up to its ``last``. The next frame with ``first`` starts at window 0 on
 engine 0.
 
 Checks
 ------
 
-The bound checker ``crz_soft_detector_checker`` asserts the following properties in
-simulation:
+The bound checkers assert the following properties in simulation:
 
-* the spread of the path metrics of every engine is at most 20,984,
-* ``live.ready`` is 1 whenever ``live.valid`` is 1,
-* no live window finds its store or output half in use,
+* the spread of the path metrics of every engine is at most 20,984 (``crz_sd_acs_checker``),
+* a store is allocated only when empty, written only while filling, and an output half is
+  freed only after it is complete (``crz_sd_engine_checker``),
+* ``live.ready`` is 1 whenever ``live.valid`` is 1 outside reset,
+* no live window finds its store in use,
 * ``last`` on a frame comes exactly at sample 38,737,
-* on each output, ``first`` and ``last`` frame exactly 38,690 LLRs.
+* on each output, ``first`` and ``last`` frame exactly 38,690 LLRs, and no LLR is sent outside
+  a sector (``crz_soft_detector_checker``).
 
-The SymbiYosys proof ``sd_pm`` shows the first property on the add-compare-select alone, for
-any step metrics from 0 to 10,492, by k-induction.
+The SymbiYosys proof ``sd_pm`` states the spread property on ``crz_sd_acs`` for any step
+metrics in range, at reduced widths: 6-bit path metrics and branch metrics of at most 5 per
+bit (step metrics at most 10, spread at most 20), which keeps the same margin below half the
+modulo range as the full widths. A clock without ``in_valid`` leaves every metric unchanged,
+so the proof takes a step on every clock after reset. The induction uses one more invariant,
+which the proof also asserts: every group of four states that shares its predecessors (states
+4g to 4g + 3) holds a state whose metric is at most one step metric above the smallest.
+Together with the spread bound it holds after any single step.
+
+Note that the proof has not completed. Its base case passes, but no solver (yices, boolector,
+bitwuzla or abc pdr) finished the induction step within 15 minutes at any width from 4 to 16
+bits. Until it completes, the spread property is covered only by the concurrent assertion in
+simulation, which fires on a deliberately broken add-compare-select.
+
+Verification
+------------
+
+The unit testbench drives whole frames into the detector, compares every LLR with the
+project's bit-exact model, and checks ``first``, ``last``, ``llr_slot`` and the zero lanes of the
+last clock. Each run contains an ideal noiseless sector, whose LLR signs must also match the
+written code bits, noisy sectors with random targets and predictor tables, and a sector with
+erased spans at both frame edges and a 160-bit burst. Replay sectors carry random a-priori LLRs,
+including -32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Instance
+     - Contents
+   * - ``sd_live_8``
+     - 8 lanes, live
+     - three sectors back to back with gaps of 8 to 30 clocks
+   * - ``sd_replay_8``
+     - 8 lanes, replay
+     - three sectors with random valid gaps and backpressure
+   * - ``sd_shared_4``
+     - 4 lanes, shared
+     - three live and three replay sectors at the same time
+   * - ``sd_reset_8``
+     - 8 lanes, live
+     - a channel reset in the middle of a sector, then a full sector

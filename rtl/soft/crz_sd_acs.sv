@@ -3,35 +3,38 @@
 module crz_sd_acs
   import crz_pkg::*;
   import crz_sd_pkg::*;
-(
+#(
+    parameter int unsigned METRIC_W = PM_W,
+    parameter int unsigned BRANCH_W = STEP_BM_W
+) (
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                in_valid,
     input  logic                                in_start,
-    input  logic [    PATHS-1:0][STEP_BM_W-1:0] in_bm,
-    output logic [SD_STATES-1:0][     PM_W-1:0] pm,
+    input  logic [PATHS-1:0][BRANCH_W-1:0] in_bm,
+    output logic [SD_STATES-1:0][METRIC_W-1:0] pm,
     output logic [SD_STATES-1:0][          1:0] survivor,
-    output logic [    PATHS-1:0][     PM_W-1:0] cand
+    output logic [PATHS-1:0][METRIC_W-1:0] cand
 );
 
   logic                                primed;
-  logic [SD_STATES-1:0][3:0][PM_W-1:0] metric;
+  logic [SD_STATES-1:0][3:0][METRIC_W-1:0] metric;
   logic [SD_STATES-1:0][1:0]           pick;
 
   // Compare two wrapped metrics
-  function automatic logic below(input logic [PM_W-1:0] a, input logic [PM_W-1:0] b);
-    logic [PM_W-1:0] diff;
+  function automatic logic below(input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b);
+    logic [METRIC_W-1:0] diff;
     diff = a - b;
-    return diff[PM_W-1];
+    return diff[METRIC_W-1];
   endfunction
 
   // Add the step metrics to the four predecessors
   always_comb begin
     for (int s = 0; s < SD_STATES; s++) begin
       for (int q = 0; q < 4; q++) begin
-        logic [PM_W-1:0] base;
+        logic [METRIC_W-1:0] base;
         base = in_start ? '0 : pm[4*(s%4)+q];
-        metric[s][q] = base + PM_W'(in_bm[4*s+q]);
+        metric[s][q] = base + METRIC_W'(in_bm[4*s+q]);
       end
     end
   end
