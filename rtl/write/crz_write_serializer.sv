@@ -26,7 +26,6 @@ module crz_write_serializer
 );
 
   localparam int unsigned POS_BITS = 16;
-  localparam int unsigned CHUNKS = (SECTOR_BITS + LANES - 1) / LANES;
   localparam int unsigned DATA_END = DATA_OFFSET + DATA_BITS;
   localparam int unsigned QUEUE_BITS = 64;
   localparam int unsigned COUNT_W = $clog2(QUEUE_BITS + 1);
