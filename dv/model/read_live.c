@@ -188,6 +188,13 @@ static void front_end_output(crz_live *live, crz_live_lanes *out, uint8_t *ta_fl
 
     out->data[i] = live->f[b];
     out->erase[i] = (uint8_t)(live->w_valid[b] && (live->w_erase[b] || ta || dropout));
+
+    /*
+     * Only a valid lane carries a flag to ta_flag and the event pulses. The page leaves this open
+     * for bits of invalid clocks that fall inside a widened hit.
+     */
+    ta = ta && live->w_valid[b];
+    dropout = dropout && live->w_valid[b];
     if (ta)
       *ta_flag = 1;
     if (ta && !live->previous_ta)
