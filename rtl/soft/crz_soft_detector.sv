@@ -258,7 +258,7 @@ module crz_soft_detector
 
   // Drive the ports
   always_comb begin
-    live.ready          = LIVE ? 1'b1 : 1'b0;
+    live.ready          = LIVE ? unit_rst_n : 1'b0;
     replay.ready        = REPLAY ? src_ready[1] && unit_rst_n : 1'b0;
     live_llr.valid      = src_out_valid[0];
     live_llr.first      = src_out_first[0];
