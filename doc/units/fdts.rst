@@ -176,6 +176,11 @@ Ports
 Checks
 ------
 
+The three proof steps chain into the full property: the unit's thresholds are the reference
+thresholds, the plane tests on them are the pairwise metric comparisons, and the vote over the
+comparisons is the maximum-metric decision. Each step is combinational once the target has been
+held for two clocks, so a bounded check of three steps covers every input.
+
 The bound checker ``crz_fdts_checker`` recomputes every decision by brute force over the eight
 path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
 decisions that the unit actually gave for the two bits before. It compares them with ``dec.x``
@@ -196,8 +201,16 @@ clocked single expressions, so the same checker runs in Verilator and in SymbiYo
      - The plane logic and the thresholds for all 4,096 signed 4-bit targets, 48 sample triples
        each (including full-scale and noiseless levels), and all four feedback pairs, against
        the brute-force decision.
-   * - ``dv/formal/fdts`` task ``lane``
-     - The same comparison as a k-induction proof over every sample triple and every target.
+   * - ``dv/formal/fdts`` task ``thresholds``
+     - The 64 thresholds equal four times the energy difference of their two paths, computed
+       from the path levels, for every target.
+   * - ``dv/formal/fdts`` tasks ``planes0`` to ``planes3``
+     - Fed with those thresholds, each plane test of one feedback pair equals the comparison of
+       the two path metrics, for any value of the nine tap products. The metric leaves out the
+       square of the samples, which every path shares.
+   * - ``dv/formal/fdts`` task ``vote``
+     - The OR of ANDs equals the maximum-metric decision with ties to one, for any eight
+       metrics.
    * - ``dv/formal/fdts`` task ``pipeline``
      - The whole unit with 4 lanes, random reset, valid and start inputs, against the checker,
        as a bounded check of 12 clocks.

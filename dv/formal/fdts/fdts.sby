@@ -1,11 +1,15 @@
 [tasks]
-planes
+thresholds planes
+planes0 planes
+planes1 planes
+planes2 planes
+planes3 planes
 vote
 pipeline
 cover
 
 [options]
-planes: mode prove
+planes: mode bmc
 planes: depth 3
 vote: mode prove
 vote: depth 1
@@ -18,7 +22,11 @@ cover: depth 8
 smtbmc yices
 
 [script]
-planes: read_slang --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
+thresholds: read_slang -G CHECK=0 --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
+planes0: read_slang -G CHECK=1 -G HISTORY=0 --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
+planes1: read_slang -G CHECK=1 -G HISTORY=1 --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
+planes2: read_slang -G CHECK=1 -G HISTORY=2 --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
+planes3: read_slang -G CHECK=1 -G HISTORY=3 --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
 planes: prep -top crz_fdts_planes_formal
 vote: read_slang --top crz_fdts_vote_formal crz_fdts_vote.sv crz_fdts_vote_formal.sv
 vote: prep -top crz_fdts_vote_formal
