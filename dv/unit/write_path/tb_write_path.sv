@@ -69,7 +69,7 @@ module tb_write_path;
     if (errors <= 20) $display("ERROR at %0t: %s", $time, message);
   endtask
 
-  // ---------------------------------------------------------------- reference
+  // Reference sector
 
   int unsigned mod_table[65536];
 
@@ -201,7 +201,7 @@ module tb_write_path;
     return c;
   endfunction
 
-  // ---------------------------------------------------------------- packets
+  // Packets
 
   typedef struct {
     words_t words;
@@ -263,7 +263,7 @@ module tb_write_path;
     end
   end
 
-  // ---------------------------------------------------------------- write port capture
+  // Write port capture
 
   typedef struct {
     bits_t nrz;
@@ -315,7 +315,7 @@ module tb_write_path;
     end
   end
 
-  // ---------------------------------------------------------------- expected results
+  // Expected results
 
   typedef struct {
     int          seq;
@@ -430,7 +430,7 @@ module tb_write_path;
     else $display("  %s: matches the C model", what);
   endtask
 
-  // ---------------------------------------------------------------- gates
+  // Gates
 
   int gate_seq = 0;
 
@@ -485,7 +485,7 @@ module tb_write_path;
     send_queue.push_back(p);
   endtask
 
-  // ---------------------------------------------------------------- scenarios
+  // Scenarios
 
   task automatic scenario_random(int sectors);
     words_t data[$];
@@ -622,7 +622,7 @@ module tb_write_path;
     check_capture(data[5], 0, CHUNKS, "packet after hard reset");
   endtask
 
-  // ---------------------------------------------------------------- main
+  // Main sequence
 
   initial begin
     int sectors;
