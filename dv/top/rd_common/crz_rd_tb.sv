@@ -402,17 +402,22 @@ module crz_rd_tb;
 
     write_sectors(sectors);
 
-    // Reset in the middle of the last sector, with the earlier ones still decoding
+    // Reset in the middle of the last sector, with the earlier ones still decoding. The inner
+    // fork keeps disable fork away from the environment's own threads.
     fork
-      read_sectors(0, sectors);
       begin
-        while (gate_count < sectors || !bus.rd_gate) @(posedge clk);
-        repeat (SECTOR_CLOCKS / 2) @(posedge clk);
-        @(negedge clk);
-        bus.rst_n = 0;
+        fork
+          read_sectors(0, sectors);
+          begin
+            while (gate_count < sectors || !bus.rd_gate) @(posedge clk);
+            repeat (SECTOR_CLOCKS / 2) @(posedge clk);
+            @(negedge clk);
+            bus.rst_n = 0;
+          end
+        join_any
+        disable fork;
       end
-    join_any
-    disable fork;
+    join
     bus.rd_gate = 0;
     env.status_sink.select(0, statuses);
     reported = statuses.size();
