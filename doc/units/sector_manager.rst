@@ -210,6 +210,13 @@ held as a result, new sectors report ``OVERRUN``.
 ``job.stop`` is high from clock ``S`` of the job in the decoder until its ``done_valid``. A job
 that ends with ``syndrome_ok = 0`` after a stop is final and reported uncorrectable.
 
+A sector whose LLR slot is full but which is still waiting at clock ``S`` (for its first pass, for
+the replay detector or for its second pass) is closed then as uncorrectable, so that it frees its
+LLR slot in time. A sector that was decoded once reports the result of its first pass
+(``global_iters`` 1). A sector that was never decoded reports ``UNCORRECTABLE`` without data
+(``has_data`` 0, ``global_iters`` 0). A waiting sector is never offered to the decoder after its
+``S``.
+
 When ``done_valid`` arrives, the sector's decisions are in its output slot. With
 ``syndrome_ok = 1`` the result is final. With ``syndrome_ok = 0`` after the first pass, a replay
 follows if the first-pass job wrote its extrinsic (see below) and
@@ -334,6 +341,11 @@ replayed sample and a-priori LLR with what was stored and written. Run them with
      - Back-to-back sectors that fail a first pass of 2 iterations, replays with every sample
        and a-priori LLR checked, second passes that converge or are stopped, dropped replays
      - Passes
+   * - ``mgr_expire``
+     - A first pass with a cap of 9 holds the decoder past the stop time of an older sector that
+       waits for its second pass, which is closed with its first-pass result, and the sector
+       three behind still gets a slot
+     - Passes
    * - ``mgr_overrun``
      - Read output stalled for nine sector periods, refusals checked against the testbench's
        own slot count
@@ -354,6 +366,7 @@ of 4 entries, that every descriptor leaves the queue exactly once, in the order 
 never before it is complete, and with the contents of its fill. Run it with
 ``sby -f mgr_desc_order.sby prove`` in that directory.
 
-First-pass jobs never compete for the decoder in these tests, because each sector becomes ready
-one sector period after the one before. The earliest-deadline choice only matters between a
-second pass and a first pass.
+Two jobs are never ready together in these tests before the older one's stop time, because each
+sector becomes ready one sector period after the one before and a second pass is ready less than
+one period before its stop time. A test that makes the earliest-deadline choice decide between two
+ready jobs is still missing.

@@ -108,6 +108,11 @@ module crz_sector_manager #(
 
   // Scheduling
   logic [LLR_SLOTS-1:0] ready;
+  logic [LLR_SLOTS-1:0] runnable;
+  logic expire_any;
+  logic [1:0] expire_pick;
+  logic finish_data;
+  logic finish_second;
   logic [LLR_SLOTS-1:0] pending;
   logic oldest_any;
   logic [1:0] oldest;
@@ -187,22 +192,25 @@ module crz_sector_manager #(
     end
   end
 
-  // Choose the ready job with the earliest deadline
+  // Choose the earliest deadline among the ready jobs that can get an output slot
   always_comb begin
     pick_any = 1'b0;
     pick = '0;
+    out_free_any = out_busy != '1;
+    out_free = out_busy[0];
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       ready[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] && !sector_discard[s] &&
+          !sector_expired[s] &&
           (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
-      if (ready[s] && (!pick_any || $signed(sector_stop[s] - sector_stop[pick]) < 0)) begin
+      runnable[s] = ready[s] && (sector_has_out[s] || (out_free_any &&
+          ((oldest_any && oldest == 2'(s)) || (oldest_any && sector_has_out[oldest]) ||
+           (out_busy == '0))));
+      if (runnable[s] && (!pick_any || $signed(sector_stop[s] - sector_stop[pick]) < 0)) begin
         pick_any = 1'b1;
         pick = 2'(s);
       end
     end
-    out_free_any = out_busy != '1;
-    out_free = out_busy[0];
-    out_allowed = sector_has_out[pick] || (out_free_any && ((oldest_any && oldest == pick) ||
-        (oldest_any && sector_has_out[oldest]) || (out_busy == '0)));
+    out_allowed = pick_any;
   end
 
   // Time left before each stop, and what a first pass with a replay needs
@@ -254,6 +262,21 @@ module crz_sector_manager #(
     replay_drop = replay_pick_any && !replay_busy && !done_final && !replay_start;
   end
 
+  // Close a waiting sector whose stop time has passed, so that it frees its LLR slot
+  always_comb begin
+    expire_any  = 1'b0;
+    expire_pick = '0;
+    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+      if (sector_busy[s] && sector_expired[s] && sector_full[s] && sector_recorded[s] &&
+          !sector_discard[s] && (sector_state[s] == SECTOR_WAIT ||
+                                 sector_state[s] == SECTOR_REPLAY_WAIT ||
+                                 sector_state[s] == SECTOR_SECOND_WAIT)) begin
+        expire_any  = 1'b1;
+        expire_pick = 2'(s);
+      end
+    end
+  end
+
   // Close a sector with its last result
   always_comb begin
     finish = 1'b0;
@@ -261,6 +284,8 @@ module crz_sector_manager #(
     finish_ok = job.done.syndrome_ok;
     finish_iters = job.done.iters;
     finish_corrected = job.done.corrected_bits;
+    finish_data = 1'b1;
+    finish_second = sector_second[done_slot];
     if (done_final && !done_replay) begin
       finish = 1'b1;
     end else if (replay_drop) begin
@@ -269,6 +294,15 @@ module crz_sector_manager #(
       finish_ok = 1'b0;
       finish_iters = sector_iters[replay_pick];
       finish_corrected = sector_corrected[replay_pick];
+      finish_second = 1'b0;
+    end else if (expire_any && !done_final) begin
+      finish = 1'b1;
+      finish_slot = expire_pick;
+      finish_ok = 1'b0;
+      finish_iters = sector_iters[expire_pick];
+      finish_corrected = sector_corrected[expire_pick];
+      finish_data = sector_has_out[expire_pick];
+      finish_second = 1'b0;
     end
     finish_retain = !finish_ok && !retained_valid;
   end
@@ -334,6 +368,8 @@ module crz_sector_manager #(
         sector_has_out[free_llr] <= 1'b0;
         sector_second[free_llr] <= 1'b0;
         sector_has_ap[free_llr] <= 1'b0;
+        sector_iters[free_llr] <= '0;
+        sector_corrected[free_llr] <= '0;
         sample_busy[free_sample] <= 1'b1;
         order_next <= order_next + ORDER_W'(1);
         capture_slot[capture_count] <= free_llr;
@@ -473,11 +509,11 @@ module crz_sector_manager #(
     desc_fill_value = '0;
     desc_fill_value.seq = sector_ctx[finish_slot].seq;
     desc_fill_value.zone = sector_ctx[finish_slot].zone;
-    desc_fill_value.has_data = 1'b1;
-    desc_fill_value.out_slot = sector_out[finish_slot];
+    desc_fill_value.has_data = finish_data;
+    desc_fill_value.out_slot = finish_data && sector_out[finish_slot];
     desc_fill_value.result = finish_ok ? RESULT_GOOD : RESULT_UNCORRECTABLE;
     desc_fill_value.syndrome_ok = finish_ok;
-    desc_fill_value.global_iters = sector_second[finish_slot] ? 2'd2 : 2'd1;
+    desc_fill_value.global_iters = !finish_data ? 2'd0 : (finish_second ? 2'd2 : 2'd1);
     desc_fill_value.local_iters = finish_iters;
     desc_fill_value.erased_bits = sector_erased[finish_slot];
     desc_fill_value.corrected_bits = finish_corrected;

@@ -34,6 +34,8 @@ module crz_mgr_tb #(
     bit          final_ok;
     int          final_iters;
     int          final_corrected;
+    bit          expired;
+    bit          decoded;
   } sector_t;
 
   typedef struct {
@@ -145,6 +147,8 @@ module crz_mgr_tb #(
     s.final_ok = 0;
     s.final_iters = 0;
     s.final_corrected = 0;
+    s.expired = 0;
+    s.decoded = 0;
 
     // Request and take the answer
     @(negedge clk);
@@ -281,6 +285,8 @@ module crz_mgr_tb #(
     s.final_ok = 0;
     s.final_iters = 0;
     s.final_corrected = 0;
+    s.expired = 0;
+    s.decoded = 0;
     s.seq = seq_next++;
     s.zone = int'($urandom_range(0, 15));
     s.result = result;
@@ -455,6 +461,7 @@ module crz_mgr_tb #(
       job.done.iters = ITER_W'(iters);
       job.done.corrected_bits = 16'(sector[seq].corrected);
       sector[seq].final_ok = ok;
+      sector[seq].decoded = 1;
       sector[seq].final_iters = iters;
       sector[seq].final_corrected = sector[seq].corrected;
       @(negedge clk);
@@ -479,13 +486,35 @@ module crz_mgr_tb #(
   bit replay_busy_tb = 0;
 
   always @(negedge clk) begin
-    if (rst_n && !cfg.chan_rst && !replay_busy_tb) begin
+    if (rst_n && !cfg.chan_rst) begin
+      int closing[$];
+      closing.delete();
       foreach (expect_replay[seq]) begin
-        if (sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN - cycle <
-            REPLAY_CLOCKS + MIN_DECODE_CLOCKS) begin
-          expect_replay.delete(seq);
-          close_sector(seq, 1'b0);
+        int stop_at;
+        stop_at = sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN;
+        if ((!replay_busy_tb && stop_at - cycle < REPLAY_CLOCKS + MIN_DECODE_CLOCKS) ||
+            cycle >= stop_at + 3) begin
+          closing.push_back(seq);
         end
+      end
+      foreach (closing[i]) begin
+        expect_replay.delete(closing[i]);
+        close_sector(closing[i], 1'b0);
+      end
+
+      // A ready sector that the decoder has not taken by its stop time is closed
+      closing.delete();
+      foreach (ready_since[seq]) begin
+        if (cycle >= sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN &&
+            !(job.req_valid && int'(job.req.seq) == seq)) begin
+          closing.push_back(seq);
+        end
+      end
+      foreach (closing[i]) begin
+        ready_since.delete(closing[i]);
+        sector[closing[i]].expired = 1;
+        sector[closing[i]].final_ok = 0;
+        close_sector(closing[i], 1'b0);
       end
     end
   end
@@ -493,12 +522,21 @@ module crz_mgr_tb #(
   // Replay soft detector model
   int replay_seq = -1;
   int replay_words = 0;
+  int replay_consumed = 0;
 
   always @(posedge clk) begin
     if (rst_n && !cfg.chan_rst && replay.valid && replay.ready) begin
       if (replay.first) begin
         replay_busy_tb = 1;
+        replay_consumed = 0;
         replay_seq = int'(replay.ctx.seq);
+        fork
+          automatic int seq = replay_seq;
+          begin
+            repeat (SD_LATENCY) @(negedge clk);
+            emit_replay(seq);
+          end
+        join_none
         replay_words = 0;
         if (!sector.exists(replay_seq) || !sector_frame.exists(replay_seq) ||
             !sector_ext.exists(replay_seq)) begin
@@ -515,17 +553,12 @@ module crz_mgr_tb #(
       if (replay_seq >= 0) begin
         check_replay_word(replay_seq, replay_words);
         replay_words++;
+        replay_consumed = replay_words;
         if (replay.last) begin
           if (replay_words != int'(FRAME_WORDS)) begin
             fail($sformatf("replay of %0d has %0d words", replay_seq, replay_words));
           end
-          fork
-            automatic int seq = replay_seq;
-            begin
-              repeat (SD_LATENCY) @(negedge clk);
-              emit_replay(seq);
-            end
-          join_none
+          replay_consumed = int'(FRAME_WORDS) + 64;
           replay_seq = -1;
         end
       end
@@ -559,6 +592,10 @@ module crz_mgr_tb #(
     for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
     set_llr(seq, values);
     for (int k = 0; k < int'(DATA_WORDS); k++) begin
+      while (replay_consumed < k + 30 && !cfg.chan_rst) begin
+        replay_llr.valid = 1'b0;
+        @(negedge clk);
+      end
       replay_llr.valid = 1'b1;
       replay_llr.first = (k == 0);
       replay_llr.last = (k == int'(DATA_WORDS) - 1);
@@ -719,6 +756,13 @@ module crz_mgr_tb #(
       end
       return;
     end
+    if (s.expired && !s.decoded) begin
+      if (d.has_data || d.result != RESULT_UNCORRECTABLE) begin
+        fail($sformatf("seq %0d expired before decoding: has_data %0d result %0d", s.seq,
+                       d.has_data, d.result));
+      end
+      return;
+    end
     if (!d.has_data) fail($sformatf("seq %0d lost its data", s.seq));
     if (s.final_ok) begin
       if (d.result != RESULT_GOOD || !d.syndrome_ok || d.local_iters != ITER_W'(s.final_iters)) begin
@@ -735,7 +779,8 @@ module crz_mgr_tb #(
         fail($sformatf("seq %0d retained flag %0d, retained sector %0d", s.seq, d.retained, retained_seq));
       end
     end
-    if (d.global_iters != (s.replayed ? 2'd2 : 2'd1) || d.erased_bits != 14'(s.erased) ||
+    if (d.global_iters != ((s.replayed && !s.expired) ? 2'd2 : 2'd1) ||
+        d.erased_bits != 14'(s.erased) ||
         d.corrected_bits != 16'(s.corrected)) begin
       fail($sformatf("seq %0d counts", s.seq));
     end
@@ -818,6 +863,23 @@ module crz_mgr_tb #(
       join_none
       wait_sector_period();
     end
+  endtask
+
+  task automatic run_expire();
+    $display("a long first pass makes an older sector pass its stop time while waiting");
+    fork
+      send_sector(0, 2, 0, SD_LATENCY, RETRY_NORMAL, 1, 4);
+    join_none
+    wait_sector_period();
+    fork
+      send_sector(0, 9, 0, SD_LATENCY, RETRY_NORMAL);
+    join_none
+    wait_sector_period();
+    fork
+      send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
+    join_none
+    wait_sector_period();
+    send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
   endtask
 
   task automatic run_overrun();
@@ -942,6 +1004,7 @@ module crz_mgr_tb #(
     case (scenario)
       "deadline": run_deadline(6);
       "replay": run_replay(6);
+      "expire": run_expire();
       "order": run_order();
       "overrun": run_overrun();
       "reset": run_reset();
