@@ -79,7 +79,7 @@ formal:
 	for f in dv/formal/*/*.sby; do \
 	  d=$$(dirname $$f); n=$$(basename $$f .sby); \
 	  echo "formal: $$n"; \
-	  if (cd $$d && timeout 900 sby -f $$n.sby > /dev/null 2>&1) && grep -q PASS $$d/$$n/status; then \
+	  if (cd $$d && timeout 900 sby -f $$n.sby > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
 	    pass=$$((pass+1)); else fail=$$((fail+1)); echo "formal: $$n FAILED"; fi; \
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \

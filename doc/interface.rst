@@ -210,6 +210,13 @@ the preamble and the sync marks inside the window, so the sector need not start 
    * - A gate is high when a reset ends
      - Ignored until it falls, without a status.
 
+On the write side, ``wr_enable`` rises 5 clocks after the first clock in which ``wr_gate`` is
+high, with the first preamble bit on lane 0 of ``wr_nrz``. It stays high for 4,888 clocks at 8
+lanes and 9,775 clocks at 4 lanes. In the last of these clocks only the lanes that still carry
+sector bits (lanes 0 and 1 at 8 lanes, lanes 0 and 1 at 4 lanes) carry data, and the other lanes
+carry NRZ 0 with code 0. When the write gate falls early, ``wr_enable`` and every bit and code
+are 0 from about 3 clocks after the pin falls.
+
 Every gate that is not ignored by a reset produces exactly one status transfer. Read statuses
 come out in read gate order and write statuses in write gate order. The two directions are
 merged with alternating priority, so the order between a read status and a write status is

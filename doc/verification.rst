@@ -1,0 +1,105 @@
+Verification
+============
+
+The design is checked against reference models that were written from this specification by
+engineers who did not read the RTL. Where a model and the RTL disagree, the specification decides
+which one is fixed.
+
+Reference models
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Location
+     - Used by
+   * - Bit-exact write path: CRC-32, modulation encoder and decoder, LDPC encoder, sector layout,
+       precoder and precompensation
+     - ``dv/model`` (C, called over DPI)
+     - write-path unit and top-level tests
+   * - Bit-exact read side: front end, equalizer, FDTS/DF, loops, format unit, NP-SOVA, layered
+       min-sum decoder, read output
+     - ``dv/model`` (C, over DPI)
+     - soft-detector and decoder unit tests, top-level read tests
+   * - Head and medium, AFE
+     - ``dv/model`` (C, over DPI)
+     - channel tests and every top-level read test
+   * - Floating-point detection chain
+     - ``dv/model`` (C)
+     - accuracy reference
+   * - Register description
+     - ``sw/crz_regs.yaml``
+     - register tests, header generation
+
+The head-and-medium model follows *The Role of SP in Data-Storage*, sections "Communication
+Channel Model for the Read/Write Process", "Media Noise" and "Nonlinearity": Lorentzian or MR
+step response, transition position and width jitter, nonlinear transition shift, partial
+erasure, and additive noise scaled by the SNR of equation (33) in "Performance Comparison".
+Thermal asperities and media defects can be injected at any bit position. The AFE model applies
+gain and phase codes two clocks after they change and quantizes to 6 bits.
+
+Test kinds
+----------
+
+Every simulation test is self-checking, runs with assertions on and from random initial state
+(``+verilator+rand+reset+2`` with unique X initialization), on fixed seeds listed in its
+``seeds`` file. A test passes only if it prints ``TEST PASSED`` and exits cleanly. Each test has a
+cycle watchdog, so a hang fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefix
+     - Scope
+   * - ``dv/unit/control_*``, ``ram_*``
+     - register block, zone banks, statistics, RAM wrappers
+   * - ``dv/unit/mod_*``, ``write_*``
+     - modulation code, CRC, write path
+   * - ``dv/unit/fe_*``, ``eq_*``, ``fdts_*``, ``loop_*``
+     - live read-path units
+   * - ``dv/unit/sd_*``
+     - soft detector against the bit-exact model
+   * - ``dv/unit/fmt_*``, ``mgr_*``
+     - format unit and sector manager
+   * - ``dv/unit/ldpc_*``
+     - LDPC decoder and its APP memory
+   * - ``dv/unit/out_*``, ``gate_*``
+     - read output, gate qualification
+   * - ``dv/unit/chan_*``
+     - channel model checks (SNR scaling, AFE, floating-point model)
+   * - ``dv/top/wr_*``, ``ctl_*``
+     - top-level write path, resets, zones, gates and statistics
+   * - ``dv/top/rd_*``, ``e2e_*``
+     - top-level read path and end-to-end sectors
+
+Proofs
+------
+
+SymbiYosys proofs are in ``dv/formal``. Each property is also written as a concurrent assertion in
+the unit's bound checker, so it runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+   * - ``modcode``
+     - The modulation encoder's output stream never violates its k, I and MTR limits
+   * - ``fdts``
+     - The FDTS/DF decision equals the maximum-metric path decision
+   * - ``sd_pm``
+     - Normalized path metrics never overflow
+   * - ``status_judge``
+     - A sector is reported good only with a zero syndrome and a matching CRC
+   * - ``control_banks``
+     - Zone bank hand-over rules
+   * - ``mgr_desc_order``
+     - Sector descriptors leave the sector manager in sector order
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` lists one-line RTL faults. Every row is a deliberate test bug, applied
+only to a copy of the tree. ``make mutants`` runs the rows of the units whose own tests pass
+against each row's test.
