@@ -9,8 +9,11 @@ module crz_soft_detector_checker
 ) (
     input logic       clk,
     input logic       rst_n,
+    // The replay-only instance has no live stream to check
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic       live_valid,
     input logic       live_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] conflict,
     input logic [1:0] length_error,
     input logic [1:0] out_valid,
