@@ -380,10 +380,10 @@ Verification
 
 The unit testbench drives whole frames into the detector, compares every LLR with the
 project's bit-exact model, and checks ``first``, ``last``, ``llr_slot`` and the zero lanes of the
-last clock. Each run contains an ideal noiseless sector, whose LLR signs must also match the
-written code bits, noisy sectors with random targets and predictor tables, and a sector with
-erased spans at both frame edges and a 160-bit burst. Replay sectors carry random a-priori LLRs,
-including -32.
+last clock. The live runs start with an ideal noiseless sector, whose LLR signs must also match
+the written code bits. The other sectors are noisy, with random targets and predictor tables,
+and one sector of each source has erased spans at both frame edges and a 160-bit burst. Replay
+sectors carry random a-priori LLRs, including -32. Every test below passed on the seeds listed.
 
 .. list-table::
    :header-rows: 1
@@ -391,15 +391,20 @@ including -32.
    * - Test
      - Instance
      - Contents
+     - Seeds
    * - ``sd_live_8``
      - 8 lanes, live
      - three sectors back to back with gaps of 8 to 30 clocks
+     - 1, 2
    * - ``sd_replay_8``
      - 8 lanes, replay
      - three sectors with random valid gaps and backpressure
+     - 1, 2
    * - ``sd_shared_4``
      - 4 lanes, shared
      - three live and three replay sectors at the same time
+     - 1
    * - ``sd_reset_8``
      - 8 lanes, live
      - a channel reset in the middle of a sector, then a full sector
+     - 3
