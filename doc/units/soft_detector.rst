@@ -60,7 +60,8 @@ Input frame
 
 A frame is the span of one sector from the last 24 bits of sync mark B through the postamble:
 ``FRAME_BITS`` = 24 + 38,690 + 24 = 38,738 samples. Frame sample f is lane f mod ``LANES`` of
-the clock that is f div ``LANES`` clocks after ``first``. ``last`` marks the clock that holds
+transfer f div ``LANES``, where the transfer with ``first`` is number 0 and a transfer is a
+clock with ``valid`` and ``ready`` both high. ``last`` marks the clock that holds
 sample 38,737, and the lanes after it on that clock are ignored. Frame sample 24 is data bit 0,
 the first bit after sync mark B. Every frame must end with ``last`` at sample 38,737. A frame
 that stops early leaves its last windows unfilled, and the LLRs of every later window of that
