@@ -63,9 +63,10 @@ A frame is the span of one sector from the last 24 bits of sync mark B through t
 transfer f div ``LANES``, where the transfer with ``first`` is number 0 and a transfer is a
 clock with ``valid`` and ``ready`` both high. ``last`` marks the clock that holds
 sample 38,737, and the lanes after it on that clock are ignored. Frame sample 24 is data bit 0,
-the first bit after sync mark B. Every frame must end with ``last`` at sample 38,737. A frame
-that stops early leaves its last windows unfilled, and the LLRs of every later window of that
-source are then held back until a reset.
+the first bit after sync mark B. Note that the unit does not yet handle a frame that ends
+early (a read gate that falls during the frame). Such a frame flags a length error in the
+checker, and its LLR stream has no ``last``. If it ends less than 48 samples into a window, the
+window before stays unfilled, and the output of that source stops until a reset.
 
 Each sample carries ``y`` (signed 8-bit), ``erase`` and ``apriori`` (signed 6-bit LLR on the
 code bit of the same position, positive for c = 0). ``apriori`` is used only at data
