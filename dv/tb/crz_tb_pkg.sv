@@ -424,8 +424,12 @@ package crz_tb_pkg;
         end
         enable_seen = bus.wr_enable;
 
-        // Expect zero bits and codes while the write current is off
-        if (!bus.wr_enable && (bus.wr_nrz != '0 || bus.wr_precomp != '0)) pad_errors++;
+        // Expect zero bits and codes while the write current is off, once out of reset
+        if (bus.rst_n && !bus.wr_enable && (bus.wr_nrz != '0 || bus.wr_precomp != '0)) begin
+          if (pad_errors == 0)
+            $display("write port: bits or codes with wr_enable low at clock %0d", clock);
+          pad_errors++;
+        end
       end
     endtask
   endclass
