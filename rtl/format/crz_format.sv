@@ -154,6 +154,7 @@ module crz_format #(
   logic             [     ENTRY_W-1:0]              pending_rd;
   logic             [       ENTRY_W:0]              pending_used;
   logic                                             gate_take;
+  logic                                             gate_event;
   logic                                             pending_pop;
   logic                                             close_now;
   crz_result_e                                      close_result;
@@ -173,6 +174,9 @@ module crz_format #(
 
   assign dec_base = dec.tag.start ? '0 : base_count;
   assign gate_take = gate.start && !gate.ignore && !chan_rst;
+
+  // An ignored gate pulses ignore without start and still owes a status
+  assign gate_event = gate.start || gate.ignore;
   assign pending_pop = dec.valid && dec.tag.start && !chan_rst;
 
   always_ff @(posedge clk) begin
@@ -570,7 +574,7 @@ module crz_format #(
       pending_wr   <= '0;
       pending_used <= '0;
     end else begin
-      if (gate.start && entry_used != (ENTRY_W + 1)'(ENTRIES)) begin
+      if (gate_event && entry_used != (ENTRY_W + 1)'(ENTRIES)) begin
         entry[entry_wr].seq <= gate.seq;
         entry[entry_wr].zone <= gate.tag.zone;
         entry[entry_wr].result <= gate.ignore ? gate.ignore_result : RESULT_GOOD;
@@ -599,7 +603,7 @@ module crz_format #(
       end
 
       if (emit) entry_rd <= entry_rd + ENTRY_W'(1);
-      entry_used <= entry_used + (ENTRY_W + 1)'(gate.start && entry_used != (ENTRY_W + 1)'(ENTRIES))
+      entry_used <= entry_used + (ENTRY_W + 1)'(gate_event && entry_used != (ENTRY_W + 1)'(ENTRIES))
           - (ENTRY_W + 1)'(emit);
     end
   end

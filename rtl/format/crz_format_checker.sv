@@ -77,7 +77,7 @@ bind crz_format crz_format_checker #(
     .alloc_req    (mgr.alloc_req),
     .alloc_ack    (mgr.alloc_ack),
     .rec_valid    (mgr.rec_valid),
-    .gate_start   (gate.start),
+    .gate_start   (gate.start || gate.ignore),
     .entry_used   (entry_used),
     .push         (push),
     .queue_full   (u_frame.queue[1].valid),
