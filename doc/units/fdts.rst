@@ -205,9 +205,10 @@ clocked single expressions, so the same checker runs in Verilator and in SymbiYo
      - The 64 thresholds equal four times the energy difference of their two paths, computed
        from the path levels, for every target.
    * - ``dv/formal/fdts`` tasks ``planes0`` to ``planes3``
-     - Fed with those thresholds, each plane test of one feedback pair equals the comparison of
-       the two path metrics, for any value of the nine tap products. The metric leaves out the
-       square of the samples, which every path shares.
+     - Fed with thresholds of four times the energy difference, each plane test of one
+       feedback pair equals the comparison of the two path metrics, for any value of the nine
+       tap products and any path energies. The metric leaves out the square of the samples,
+       which every path shares.
    * - ``dv/formal/fdts`` task ``vote``
      - The OR of ANDs equals the maximum-metric decision with ties to one, for any eight
        metrics.

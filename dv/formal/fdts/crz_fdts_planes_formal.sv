@@ -6,12 +6,16 @@ module crz_fdts_planes_formal
     // 0 checks the thresholds, 1 the plane tests of one feedback pair
     parameter int unsigned CHECK   = 0,
     // Feedback pair whose plane tests are checked
-    parameter int unsigned HISTORY = 0
+    parameter int unsigned HISTORY = 0,
+    // Products are drawn from this many bits and sign-extended
+    parameter int unsigned FREE_W  = 12
 ) (
-    input logic                         clk,
+    input logic                               clk,
     // Tap products are free, which covers every sample value
-    input logic        [2:0][2:0][11:0] product,
-    input crz_target_t                  target
+    input logic        [2:0][2:0][FREE_W-1:0] free_product,
+    input crz_target_t                        target,
+    // Path energies for the plane check, any value the thresholds can carry
+    input logic        [3:0][7:0][      10:0] free_energy
 );
 
   localparam int unsigned PROD_W = 12;
@@ -26,6 +30,13 @@ module crz_fdts_planes_formal
   logic [3:0][15:0] expected;
   logic signed [METRIC_W-1:0] energy[4][8];
   logic signed [METRIC_W-1:0] metric[4][8];
+  logic [2:0][2:0][PROD_W-1:0] product;
+
+  always_comb begin
+    for (int t = 0; t < 3; t++) begin
+      for (int m = 0; m < 3; m++) product[t][m] = PROD_W'($signed(free_product[t][m]));
+    end
+  end
 
   // Path energies and metrics straight from the path levels
   always_comb begin
@@ -55,6 +66,8 @@ module crz_fdts_planes_formal
           square = 12'(level) * 12'(level);
           energy[h][path] = energy[h][path] + METRIC_W'(square);
         end
+        // The plane check holds for any energies, so it takes them free
+        if (CHECK == 1) energy[h][path] = METRIC_W'(free_energy[h][path]);
         // The metric drops the square of the samples, which every path shares
         metric[h][path] = (correlation <<< 1) - (energy[h][path] <<< 4);
       end
