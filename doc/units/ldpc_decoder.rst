@@ -241,9 +241,9 @@ Throughput
 With one circulant per clock and no stalls, one iteration takes 442 clocks. The schedule keeps
 layers that share a block column three layers apart, and in the measured runs an iteration took
 exactly 442 clocks, so no read waited on a pending bit or a full write buffer. Load, pipeline fill, drain and
-write-out add a fixed overhead of about 354 clocks per job.
+write-out add a fixed overhead of about 353 clocks per job.
 
-.. list-table:: Measured in the decoder testbench (``ldpc_control``)
+.. list-table:: Measured in the decoder testbench
    :header-rows: 1
 
    * - Figure
@@ -251,11 +251,11 @@ write-out add a fixed overhead of about 354 clocks per job.
    * - Clocks per iteration (cap 10 job minus cap 9 job)
      - 442
    * - Job with a cap of 9, from acceptance to ``done_valid``
-     - 4,332 clocks
+     - 4,331 clocks
    * - Iterations per large-build sector time (4,888 clocks)
      - 10.26
    * - First ``hd`` column after ``stop`` in the iterate phase
-     - 24 and 33 clocks in the two runs, 64 allowed
+     - 23 and 32 clocks in the two stops, 64 allowed
 
 Verification
 ------------
@@ -274,15 +274,13 @@ sent.
 
    * - Test
      - Contents
-   * - ``ldpc_decode``
+   * - ``ldpc_decoder``
      - Noiseless word, AWGN at 5.0, 4.5 and 4.2 dB, a 128-bit erasure burst, a failing word at
-       3.0 dB with a cap of 4, random LLRs, and three jobs back to back with the next job taken
-       during write-out
-   * - ``ldpc_control``
-     - Caps of 9 and 10 on words that never converge (throughput), ``stop`` during the iterate
-       and the load phase, a channel reset in the middle of a job followed by a normal job
-   * - ``ldpc_model``
-     - Both sets above, also compared with the project's bit-exact C model
+       3.0 dB with a cap of 4, random LLRs, three jobs back to back with the next job taken
+       during write-out, caps of 9 and 10 on words that never converge (throughput), ``stop``
+       during the iterate and the load phase, a channel reset in the middle of a job followed by
+       a normal job, and a reset in the middle of a job followed by a job handed over in the
+       first clock after it. Every job is also compared with the project's bit-exact C model.
    * - ``ldpc_app_mem``
      - The APP memory alone under random reads, late write-backs and reads right behind a
        write, checked against a copy of the memory and the pending bits
