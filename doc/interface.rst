@@ -286,14 +286,15 @@ A status is one 64-bit transfer.
      - Detector passes used (1 or 2). 0 for a sector without data.
    * - [33:28]
      - ``local_iters``
-     - Decoder iterations over both passes, saturating at 63.
+     - Decoder iterations begun over both passes (completed layer updates divided by 15, rounded
+       up), saturating at 63.
    * - [47:34]
      - ``erased_bits``
      - Data bits marked as erased, saturating at 16,383.
    * - [63:48]
      - ``corrected_bits``
-     - Hard decisions of the final decode that differ from the sign of the channel LLRs,
-       saturating at 65,535.
+     - Codeword bits, of all 38,912 including parity, whose final decision differs from the sign
+       of the channel LLR (an LLR of 0 counts as a 0), saturating at 65,535.
 
 .. list-table:: Result codes
    :header-rows: 1
