@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -27,7 +28,7 @@ def read_list(path):
 
 def discover(pattern):
     tests = sorted(p.parent for p in ROOT.glob("dv/*/*/files.f"))
-    return [t for t in tests if pattern in str(t.relative_to(ROOT))]
+    return [t for t in tests if re.search(pattern, str(t.relative_to(ROOT)))]
 
 
 def build(test, log):

@@ -17,20 +17,24 @@ FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
 # Unit directories, and the test that each unit's faults run against
 UNIT_TESTS = {
-    "control": "dv/unit/control_",
-    "write": "dv/unit/write_path",
-    "modcode": "dv/unit/mod_",
-    "frontend": "dv/unit/fe_",
-    "equalizer": "dv/unit/eq_",
-    "fdts": "dv/unit/fdts_",
-    "loops": "dv/unit/loop_",
-    "soft": "dv/unit/sd_",
-    "format": "dv/unit/fmt_",
-    "manager": "dv/unit/mgr_",
-    "ldpc": "dv/unit/ldpc_",
-    "output": "dv/unit/out_",
-    "top": "dv/unit/gate_",
+    "control": "dv/unit/control_(apb|zones|stats)$",
+    "write": "dv/unit/write_path$",
+    "modcode": "dv/unit/mod_exhaustive$",
+    "frontend": "dv/unit/fe_defect_8$",
+    "equalizer": "dv/unit/eq_fir_8$",
+    "fdts": "dv/unit/fdts_random_8$",
+    "loops": "dv/unit/loop_defaults_8$",
+    "soft": "dv/unit/sd_live_8$",
+    "format": "dv/unit/fmt_(random|gates|missed)_8$",
+    "manager": "dv/unit/mgr_(basic|deadline|replay)$",
+    "ldpc": "dv/unit/ldpc_(decoder|app_mem)$",
+    "output": "dv/unit/out_sector$",
+    "top": "dv/unit/gate_qual$",
 }
+
+# Top-level wiring and the status merge are checked only by top-level tests, so they are not drawn
+SKIP_FILES = {"rtl/top/crz_core.sv", "rtl/top/crz_status_merge.sv", "rtl/top/crz_rdc8.sv",
+              "rtl/top/crz_rdc4.sv"}
 
 CONTROL_HINT = re.compile(
     r"(state|valid|ready|start|last|first|busy|count|slot|req|ack|done|stop|gate|"
@@ -125,6 +129,8 @@ def main():
     for unit in UNIT_TESTS:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             rel = str(path.relative_to(ROOT))
+            if rel in SKIP_FILES or path.name.endswith("_pkg.sv"):
+                continue
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken or mutate(text) is None:
                     continue
