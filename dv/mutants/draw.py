@@ -34,7 +34,8 @@ UNIT_TESTS = {
 
 # Top-level wiring and the status merge are checked only by top-level tests, so they are not drawn
 SKIP_FILES = {"rtl/top/crz_core.sv", "rtl/top/crz_status_merge.sv", "rtl/top/crz_rdc8.sv",
-              "rtl/top/crz_rdc4.sv"}
+              "rtl/top/crz_rdc4.sv", "rtl/ldpc/crz_ldpc_code_pkg.sv",
+              "rtl/modcode/crz_mod_count_pkg.sv"}
 
 CONTROL_HINT = re.compile(
     r"(state|valid|ready|start|last|first|busy|count|slot|req|ack|done|stop|gate|"
@@ -129,7 +130,7 @@ def main():
     for unit in UNIT_TESTS:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             rel = str(path.relative_to(ROOT))
-            if rel in SKIP_FILES or path.name.endswith("_pkg.sv"):
+            if rel in SKIP_FILES:
                 continue
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken or mutate(text) is None:
