@@ -401,7 +401,9 @@ int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CR
  * The read model runs the live model in lockstep with the design, one call per clock with the
  * ADC samples and the qualified read gate (valid, start, bank, retry). When a gate's decision
  * stream ends, the sector is framed and decoded and its expected result is queued in gate
- * order. The retained slot is modelled as free until the first uncorrectable sector.
+ * order. The retained slot is modelled as free until the first uncorrectable sector. A hard
+ * reset numbers the gates from 0 again and frees the retained slot; a soft reset keeps both,
+ * because the page says only that it keeps the registers.
  */
 crz_read_model *crz_read_model_new(int lanes);
 void crz_read_model_free(crz_read_model *model);

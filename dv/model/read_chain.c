@@ -169,6 +169,10 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
   crz_live_step(model->live, &model->cfg, &in, out);
 
   /* collect the decision stream of each gate */
+  if (!rst_n) {
+    model->seq = 0;
+    model->retained = 0;
+  }
   if (!rst_n || chan_rst) {
     model->in_gate = 0;
     return;
