@@ -179,7 +179,8 @@ Checks
 The three proof steps chain into the full property: the unit's thresholds are the reference
 thresholds, the plane tests on them are the pairwise metric comparisons, and the vote over the
 comparisons is the maximum-metric decision. Each step is combinational once the target has been
-held for two clocks, so a bounded check of three steps covers every input.
+held for two clocks, so a bounded check of three steps covers every input. The plane step has
+not yet completed in the solver, so the chain is closed in simulation by ``fdts_planes`` only.
 
 The bound checker ``crz_fdts_checker`` recomputes every decision by brute force over the eight
 path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
@@ -192,28 +193,36 @@ clocked single expressions, so the same checker runs in Verilator and in SymbiYo
 
    * - Test or proof
      - What it covers
+     - Result
    * - ``dv/unit/fdts_random_8``, ``fdts_random_4``
      - 60 sectors per seed with random, noiseless and noisy samples, random legal and
        out-of-range targets, random erasure bits, a channel reset in mid-sector, and both
        banks. Decisions, samples, erasure bits, tags and the latency are compared with a
        testbench reference, and noiseless sectors must return the written bits.
+     - passed, seeds 1 to 3
    * - ``dv/unit/fdts_planes``
      - The plane logic and the thresholds for all 4,096 signed 4-bit targets, 48 sample triples
        each (including full-scale and noiseless levels), and all four feedback pairs, against
        the brute-force decision.
+     - passed, seeds 1 and 2
    * - ``dv/formal/fdts`` task ``thresholds``
      - The 64 thresholds equal four times the energy difference of their two paths, computed
        from the path levels, for every target.
+     - passed
    * - ``dv/formal/fdts`` tasks ``planes0`` to ``planes3``
      - Fed with thresholds of four times the energy difference, each plane test of one
        feedback pair equals the comparison of the two path metrics, for any value of the nine
        tap products and any path energies. The metric leaves out the square of the samples,
        which every path shares.
+     - not finished, stopped after 20 minutes each
    * - ``dv/formal/fdts`` task ``vote``
      - The OR of ANDs equals the maximum-metric decision with ties to one, for any eight
        metrics.
+     - passed
    * - ``dv/formal/fdts`` task ``pipeline``
      - The whole unit with 4 lanes, random reset, valid and start inputs, against the checker,
        as a bounded check of 12 clocks.
+     - not finished, stopped after 30 minutes
    * - ``dv/formal/fdts`` task ``cover``
      - A valid clock with decisions of both values is reachable.
+     - passed
