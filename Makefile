@@ -78,8 +78,9 @@ formal:
 	@pass=0; fail=0; known=0; \
 	for f in dv/formal/*/*.sby; do \
 	  d=$$(dirname $$f); n=$$(basename $$f .sby); \
-	  echo "formal: $$n"; \
-	  if (cd $$d && timeout 900 sby -f $$n.sby > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
+	  echo "formal: $$n $$( [ -f $$d/tasks ] && grep -v '^#' $$d/tasks | tr '\n' ' ' )"; \
+	  tasks=$$( [ -f $$d/tasks ] && grep -v '^#' $$d/tasks | tr '\n' ' ' ); \
+	  if (cd $$d && timeout 900 sby -f $$n.sby $$tasks > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
 	    pass=$$((pass+1)); \
 	  elif grep -qx "$$d" dv/known_failures.txt 2>/dev/null; then \
 	    known=$$((known+1)); echo "formal: $$n KNOWN-FAIL (listed in dv/known_failures.txt)"; \

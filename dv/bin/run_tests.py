@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Build and run the self-checking simulation tests."""
 import argparse
+import hashlib
+import threading
 import concurrent.futures
 import os
 import pathlib
@@ -31,14 +33,28 @@ def discover(pattern):
     return [t for t in tests if re.search(pattern, str(t.relative_to(ROOT)))]
 
 
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+LOCKS_GUARD = threading.Lock()
+
+
 def build(test, log):
-    name = test.name
-    mdir = BUILD / name
-    mdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-o", "sim",
-           "-f", str(test / "files.f")]
-    result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=1800)
-    return result.returncode == 0, mdir / "sim"
+    """Build a test's binary once for every test with the same file list."""
+    text = (test / "files.f").read_text()
+    key = hashlib.sha1(text.encode()).hexdigest()[:12]
+    with LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        mdir = BUILD / f"{test.name}_{key}" if key not in BUILD_RESULTS else BUILD_RESULTS[key][1].parent
+        if key in BUILD_RESULTS:
+            log.write(f"reusing the build in {mdir}\n")
+            return BUILD_RESULTS[key]
+        mdir.mkdir(parents=True, exist_ok=True)
+        cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-o", "sim",
+               "-f", str(test / "files.f")]
+        result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=3600)
+        BUILD_RESULTS[key] = (result.returncode == 0, mdir / "sim")
+        return BUILD_RESULTS[key]
 
 
 def run(binary, test, seed, log, timeout):

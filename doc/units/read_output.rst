@@ -1,0 +1,73 @@
+Read output
+===========
+
+The read output (``crz_read_output``) turns decoded sectors into read data and status. It owns the
+two-slot output buffer that the LDPC decoder writes, removes the parity and the shortened bits,
+runs the modulation decoder and the CRC check, and sends one status per read gate in sector order.
+
+Output buffer
+-------------
+
+Each slot holds the hard decisions of block columns 0 to 136 of one codeword, one 256-bit word per
+column, with codeword bit 256c + i in bit *i* of word *c*. A slot is a single-port RAM of 137 words
+of 256 bits (one ``fakeram7_256x256`` macro), so the decoder can write one slot while the other is
+read. The decoder writes a slot only after the sector manager has allocated it, and the read
+output returns the slot to the sector manager (``free_valid``) as soon as it has read the last
+column, before the sector's data has left the port.
+
+Sector sequence
+---------------
+
+Descriptors arrive from the sector manager in sector order, one per read gate, and are taken one
+at a time. A descriptor without data produces its status at once. For a descriptor with data, the
+read output reads the columns of its slot in order and extracts one pair of codewords per clock.
+Pair *t* (0 to 1,024) holds codewords 2t and 2t+1, which start at codeword bit 222 + 34t. Within a
+codeword, the bit that was recorded first becomes bit 16 of the 17-bit code. Two modulation
+decoders turn the pair into two 16-bit words, which form one 32-bit user word with the first
+recorded bit in bit 0, as in the user-data packing of the interface. Pairs 0 to 1,023 are the 1,024
+data words. Pair 1,024 is the received CRC and is not sent.
+
+The data words go through a 16-word FIFO to the read data port. A pair is started only when the
+FIFO has room for it and for every pair still in the decoders, so backpressure never loses a word.
+Without backpressure the port sends one word per clock. TLAST is set on word 1,024.
+
+The CRC of the 1,024 data words is computed as they enter the FIFO and compared with the received
+CRC. After the last word has been accepted, the status is sent with the fields of the descriptor
+and this result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor
+     - Result
+   * - No data
+     - The descriptor's result (a descriptor without data never reports ``GOOD``)
+   * - Data, cut off by a soft reset
+     - ``ABORTED``
+   * - Data, zero syndrome and matching CRC
+     - ``GOOD``
+   * - Data, any other case
+     - ``UNCORRECTABLE``
+
+The rule that only a zero syndrome with a matching CRC gives ``GOOD`` sits in one small module
+(``crz_status_judge``). It is proved with SymbiYosys and checked by a concurrent assertion on
+every status that leaves the unit.
+
+Soft reset
+----------
+
+A soft channel reset stops the column reads. Pairs already in the decoders are finished. If at
+least one word of the sector has entered the FIFO, the packet is padded with zero words up to word
+1,024, which carries TLAST, so the controller never sees a packet without its end. The sector's
+status then reports ``ABORTED``. If no word had entered the FIFO, only the ``ABORTED`` status is
+sent. A status that is already waiting for ``tready`` when the reset begins is sent unchanged. The
+slot of an interrupted sector is not returned, because the sector manager frees every slot during
+the reset. Descriptors are not accepted while the reset lasts.
+
+Latency
+-------
+
+From the acceptance of a descriptor with data, the first word is offered about 8 clocks later (two
+column reads, the extraction stage and the modulation decoder). The sector's 1,024 words then
+take 1,024 clocks without backpressure, and the status follows 2 to 3 clocks after the last word
+is accepted.
