@@ -286,8 +286,8 @@ A status is one 64-bit transfer.
      - Detector passes used (1 or 2). 0 for a sector without data.
    * - [33:28]
      - ``local_iters``
-     - Decoder iterations begun over both passes (completed layer updates divided by 15, rounded
-       up), saturating at 63.
+     - Decoder iterations begun in the final decoder pass (completed layer updates divided by 15,
+       rounded up), saturating at 63.
    * - [47:34]
      - ``erased_bits``
      - Data bits marked as erased, saturating at 16,383.
@@ -342,9 +342,19 @@ AFE interface timing
 
 The AFE applies a new gain or phase code to the samples that it delivers two clocks later. The
 gain code is dB-linear with 0.1 dB per step around code 128. The phase code has 128 steps per bit
-period and wraps. The timing loop never changes the phase code by more than 8 steps in one
-clock, so a zero-phase start of up to 64 steps is spread over 8 clocks. The round trip from
-``adc_data`` through the codes and back into the samples is about 14 clocks.
+period and wraps. The phase code never changes by more than 8 steps in one clock, so a zero-phase
+start of up to 64 steps would be spread over 8 clocks.
+
+In this release the gain and timing loops hold their codes. After a hard or soft reset the gain
+code is 128 and the phase code is 0. In the clock after the first valid decision clock of a read
+sector, the gain code takes the zone's default gain and the frequency register the zone's
+default frequency, unless the sector's retry mode freezes the loops. The phase code is held.
+Closed-loop gain and timing control is listed in :doc:`known_issues`.
+
+``afe_ta_flag`` is high in every clock in which a sample leaving the front end carries the
+asperity erasure flag, so it trails the ADC samples by the front-end latency of 9 clocks (8
+lanes) or 15 clocks (4 lanes). From ``adc_data`` to an FDTS decision takes 17 clocks at 8 lanes
+and 23 clocks at 4 lanes.
 
 Configuration
 -------------
