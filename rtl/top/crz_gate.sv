@@ -51,14 +51,15 @@ module crz_gate
     end
   end
 
-  // Mask a gate that is high when a reset ends until it falls
+  // Mask a gate that is high when a reset ends until it falls; the pin is used because the
+  // registered level reads 0 in the first clock after a hard reset
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
       rd_mask <= 1'b1;
       wr_mask <= 1'b1;
     end else begin
-      rd_mask <= rd_mask & rd_level;
-      wr_mask <= wr_mask & wr_level;
+      rd_mask <= rd_mask & rd_gate_in;
+      wr_mask <= wr_mask & wr_gate_in;
     end
   end
 
