@@ -1,0 +1,128 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who worked concrete cases through
+it. A second set of cases was found later by reading the plan and the requirements. Each row
+gives the failing case, its severity, the fix or the reason for none, and the test or run that
+covers it. A test named here is in ``dv/``. Where the covering test does not exist or does not
+pass yet, the row says so, and the gap is also listed in :doc:`known_issues`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Sector N fills its LLR slot near clock 4,920. A first decode of 9 iterations and a replay
+       leave no time before sector N+3 needs the slot, and sending data from the LLR slot drops
+       N+3 as an overrun without any controller stall.
+     - Critical
+     - A two-slot output buffer frees the LLR slot when decoding ends. The decoder takes the ready
+       job with the earliest deadline, and a job stops at its cap or at the last stop that meets
+       its deadline. The schedule is in :doc:`units/sector_manager`.
+     - ``mgr_deadline``, ``mgr_deadline_4``, ``mgr_order``, ``mgr_replay``, ``mgr_replay_4``
+       (unit level, behavioural decoder). The top-level run with every sector failing its first
+       pass is not in place yet. The 8-lane schedule gives the second pass about 2 iterations,
+       not 4.
+   * - A soft reset with a read packet half sent, the decoder full and a gate high left the
+       packet without TLAST, dropped TVALID without a handshake, lost three statuses and let the
+       high gate produce nothing.
+     - Critical
+     - A started read packet is padded to TLAST, every gate owed a status gets ``ABORTED``, write
+       data is discarded only if a packet was partly accepted, and a gate high at the end of the
+       reset is ignored until it falls.
+     - ``out_sector`` (soft reset mid-packet), ``write_path`` (soft reset mid-write and between
+       packets), ``mgr_reset``, ``fmt_reset_8``, ``fmt_reset_4``, ``sd_reset_8``, ``gate_qual``
+       (masking after either reset), ``ctl_soft_reset_8``, ``ctl_soft_reset_4``, ``ctl_reset_8``,
+       ``ctl_reset_4`` (top level).
+   * - A 128-bit asperity with guard bands covers the only sync mark on every revolution, and a
+       preamble phase measured on flagged samples loads a large frequency error.
+     - Major
+     - A second sync mark follows after a gap longer than the longest erased span. Erased bits
+       are left out of the sync distance. Acquisition uses unflagged samples only.
+     - ``fmt_missed_8``, ``fmt_missed_4`` (mark A erased, framed by B), ``rd_asperity_sync_a_8``
+       (top level). The acquisition part waits for the closed-loop timing unit, which is not built.
+   * - A zone switch between back-to-back sectors gave sector N the next zone's predictors, and
+       N's replay ran with a reloaded shadow bank.
+     - Major
+     - The bank travels as a tag with the samples through the live units. Each sector's context
+       carries the parameters that replay, decoder and output need.
+     - ``control_zones``, ``control_banks`` proof, ``ctl_zone_switch_8``, ``ctl_zone_switch_4``
+       (write side), ``rd_zone_switch_8`` (read side).
+   * - Sectors M and M+1 both fail. M's retained samples are replaced by M+1's and then
+       overwritten, possibly under a re-decode.
+     - Major
+     - The retained slot stays until software releases it and is locked during a re-decode. A
+       later failure reports that it was not retained. A re-decode names the sequence number and
+       is refused on a mismatch.
+     - Retention and release are built. Re-decode is not built, and ``mgr_retain`` fails on it
+       (listed in ``dv/known_failures.txt``).
+   * - Two block columns sharing one double-width APP word lose an update when layer 3 reads the
+       word before layer 2 writes it back.
+     - Major
+     - The APP memory is banked on block columns, with a bank-aware layer order, a write buffer
+       and a pending bit per column. No word holds two columns.
+     - ``ldpc_app_mem``, ``ldpc_decoder`` (bit-exact against the model), and the assertion in
+       ``crz_ldpc_app_mem_checker`` that no read returns a value older than the last write.
+   * - The last window had only a 16-bit postamble after it, and the replay's first window had
+       no samples before the first data bit.
+     - Minor
+     - The postamble is 24 bits. Each sample slot holds samples from the last 24 bits of sync
+       mark B through the postamble, and the trellis starts and ends on those known bits.
+     - ``sd_live_8`` and ``sd_replay_8`` (both sector edges, erased edges, against the model).
+       The re-decode with zero a-priori input is not run, because re-decode is not built.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Gates and packets are paired by arrival order only. After an underrun, every later gate
+       writes the previous sector's data with a good status.
+     - Critical
+     - Each accepted write gate is paired with exactly one packet. The packet of a gate that
+       underruns, is ignored or is cut short is discarded through its TLAST. After a soft reset,
+       data is discarded only if a packet was partly accepted.
+     - ``write_path``, ``write_path_4`` (underrun before and during a packet, ignored gate, early
+       fall, soft resets), ``wr_errors`` (top level).
+   * - In extended-cap retry, two younger sectors take both output slots while an older one is in
+       replay, so the older one can never be written and reads hang.
+     - Critical
+     - A job may take an output slot only if its sector is the oldest unfinished one, or the
+       oldest already holds a slot, or both slots are free. A replay starts only if it and a final
+       decode can meet the deadline, otherwise the sector is reported uncorrectable.
+     - ``mgr_replay``, ``mgr_replay_4``, ``mgr_deadline`` (unit level).
+   * - A re-decode of the retained sector takes the third LLR slot and the replay detector, so a
+       live sector is dropped as an overrun.
+     - Major
+     - The rule is in :doc:`units/sector_manager`: a re-decode has the lowest priority for every
+       shared resource and is cancelled when a live sector needs one.
+     - Not built yet: every re-decode command is refused in this release.
+   * - ``clk`` must follow the phase code, so a zero-phase start of 64 codes shortens one clock
+       period by 147 ps, which static timing at a constant period never sees.
+     - Major
+     - The interface states that ``clk`` is the interpolated sampling clock divided by
+       ``LANES``. The timing loop limits the phase-code change to 8 codes per clock, and the
+       shortest period with a 1000 ppm offset is carried as 40 ps of setup uncertainty in
+       ``syn/constraint.sdc``.
+     - The SDC uncertainty is in every layout run. The step limit is tested by ``loop_defaults``
+       only in so far as the loop unit is built (see :doc:`units/loops`).
+   * - The pending zone bank is refilled while the previous sector's tag is still in the live
+       units, or a gate takes a half-loaded bank.
+     - Major
+     - A load into a bank waits until no live sector uses it, counted by gate starts and
+       releases. A gate that rises while a requested load is incomplete is ignored with
+       ``ZONE_NOT_READY``.
+     - ``control_zones``, ``control_banks`` proof, ``gate_qual``, ``ctl_zone_switch_8``,
+       ``ctl_zone_switch_4``.

@@ -1,0 +1,110 @@
+Known issues
+============
+
+This list holds every feature that is not built, every test that fails and every target that has
+not been met or measured, each with its reason. A failing test stays in the suite and is named in
+``dv/known_failures.txt``, so that it is reported without failing CI.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason and effect
+   * - Closed-loop gain control
+     - The zero-forcing AGC with acquire and track gains is not built. The gain code takes the
+       zone's default at each read sector and holds. ``acq`` events and the ``gain_freeze`` control
+       have no effect.
+   * - Closed-loop timing recovery
+     - The decision-directed phase detector, the second-order loop, the zero-phase and zero-gain
+       start and the frequency measurement are not built. The phase code is held, so a frequency
+       offset is not tracked. The phase-step limit is asserted but never exercised by a moving
+       code.
+   * - Equalizer adaptation
+     - LMS adaptation is not built. The taps are the zone's factory taps, loaded at each sector
+       start, and ``eq_adapt`` has no effect.
+   * - Re-decode of the retained sector
+     - Every re-decode command is refused. Retention and release work. ``dv/unit/mgr_retain``
+       fails on the re-decode step and is listed.
+   * - Erasure pointers into the decoder
+     - The format unit builds up to 16 erasure ranges per sector, but no port carries them to the
+       decoder. Erased samples still reach the decoder as zero LLRs from the soft detector.
+   * - Overlap of decoder load and write-out with iterations
+     - The decoder takes one job at a time. Loading (154 clocks) and write-out (159 clocks) add
+       about 353 clocks per job.
+
+Failing or incomplete checks
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Reason
+   * - ``dv/unit/mgr_retain``
+     - Fails because re-decode is not built (listed in ``dv/known_failures.txt``).
+   * - FDTS proof, tasks ``planes0`` to ``planes3`` and ``pipeline``
+     - The solvers did not finish in 20 to 30 minutes, so ``make formal`` runs only the
+       ``thresholds``, ``vote`` and ``cover`` tasks (``dv/formal/fdts/tasks``). The plane step is
+       covered by the ``fdts_planes`` simulation sweep over all 4,096 targets and by the brute-force
+       decision assertion in ``crz_fdts_checker`` in every simulation.
+   * - ``wr_errors`` at 4 lanes
+     - Only the 8-lane variant exists.
+   * - RAM address-range checkers
+     - Written but not bound into the wrappers.
+   * - Replay at the top level
+     - No end-to-end run needed a second detector pass, so the replay path is checked only by the
+       unit tests of the sector manager and the soft detector.
+   * - Earliest-deadline choice
+     - No unit test has two decoding jobs ready together before the older one's stop time.
+
+Design limits
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Limit
+     - Detail
+   * - Second pass in the 8-lane worst case
+     - With every sector failing its first pass, the 8-lane schedule leaves the second pass about
+       2 iterations before the deadline instead of 4, because the replay pass reads samples at
+       ``LANES`` per clock. The 4-lane build fits 4 plus 4.
+   * - Write status queue
+     - The write path holds 4 statuses. If the status port is held off while more than 4 write
+       gates finish, a status is lost. A checker assertion flags it, but the design does not
+       prevent it.
+   * - Job waiting for an output slot at its deadline
+     - A sector whose first decoding job never started because both output slots were held by a
+       stalled controller reports ``UNCORRECTABLE`` with ``global_iters`` 2 and ``local_iters`` 0.
+       The specification does not yet define this case.
+   * - ``s_axis_wr_tready`` after a soft reset
+     - It stays low for up to 19 clocks after the reset ends, while the modulation encoders drain.
+   * - ADC-to-decision latency
+     - 17 clocks at 8 lanes and 23 at 4 lanes (front end 9 or 15, equalizer 4, FDTS 4), longer than
+       the 14-clock round trip that the loop design assumed.
+
+Targets not measured
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Status
+   * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
+     - Not measured, because the closed loops are not built.
+   * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
+     - Not measured. The floating-point model reaches 1e-5 at about 23.3 dB at user density 2.0
+       (``dv/unit/chan_float``), but no fixed-point BER sweep has been run.
+   * - Timing closure of the full design at 425 MHz
+     - ``make synth`` has not been run on the full design. See the README for the blocks that have
+       been laid out.
+   * - Line and branch coverage, mutants at 30 rows
+     - Coverage is not collected yet. The mutant results are in the README.
