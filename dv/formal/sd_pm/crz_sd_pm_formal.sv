@@ -4,23 +4,34 @@ module crz_sd_pm_formal
   import crz_pkg::*;
   import crz_sd_pkg::*;
 #(
-    parameter int unsigned METRIC_W = 6,
-    parameter int unsigned BRANCH_W = 4,
-    parameter int unsigned BIT_MAX  = 5
+    parameter int unsigned METRIC_W = PM_W,
+    parameter int unsigned BRANCH_W = STEP_BM_W,
+    parameter int unsigned STEP_MAX = 2 * BM_MAX,
+    parameter int unsigned CHECK    = 0
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           in_valid,
-    input logic                           in_start,
-    input logic [PATHS-1:0][BRANCH_W-1:0] in_bm
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             in_valid,
+    input logic                             in_start,
+    input logic [  PATHS-1:0][BRANCH_W-1:0] in_bm,
+    input logic [STATE_W-1:0]               best
 );
+
+  localparam int unsigned SPREAD_LIMIT = 2 * STEP_MAX;
+  localparam int unsigned GROUPS = SD_STATES / 4;
+  localparam int unsigned LEMMAS = SD_STATES + GROUPS;
 
   logic [SD_STATES-1:0][METRIC_W-1:0] pm;
   logic [SD_STATES-1:0][         1:0] survivor;
   logic [    PATHS-1:0][METRIC_W-1:0] cand;
   logic                               primed;
+  logic                               active;
+  logic                               best_ok;
   logic                               spread_ok;
-  logic                               groups_ok;
+  logic [ METRIC_W-1:0]               floor_pm;
+  logic [          1:0]               floor_group;
+  logic [   LEMMAS-1:0]               lemma;
+  logic [   LEMMAS-1:0]               lemma_held;
 
   crz_sd_acs #(
       .METRIC_W(METRIC_W),
@@ -49,27 +60,71 @@ module crz_sd_pm_formal
     end
   end
 
-  // Step on every clock, because a clock without in_valid leaves every metric unchanged
-  always_comb begin
-    if (!first_cycle) begin
-      assume (in_valid);
-    end
-  end
-
   // Limit each step metric to two branch metrics
   always_comb begin
     for (int path = 0; path < PATHS; path++) begin
-      assume (in_bm[path] <= BRANCH_W'(2 * BIT_MAX));
+      assume (in_bm[path] <= BRANCH_W'(STEP_MAX));
     end
   end
 
-  // Note when the metrics hold a window
+  // Track whether the metrics hold a window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       primed <= 1'b0;
     end else if (in_valid && in_start) begin
       primed <= 1'b1;
     end
+  end
+
+  assign active = !first_cycle && primed;
+
+  // Find the best state
+  always_comb begin
+    best_ok = 1'b1;
+    for (int j = 0; j < SD_STATES; j++) begin
+      logic [METRIC_W-1:0] above;
+      above = pm[j] - pm[best];
+      if (above[METRIC_W-1]) begin
+        best_ok = 1'b0;
+      end
+    end
+  end
+
+  // The best state is a free input rather than a compare tree, because the solvers stall on
+  // the tree. It is constrained only while the state lemmas hold, so the assumption can
+  // always be met and cannot hide a failing trace.
+  always_comb begin
+    if (&lemma[SD_STATES-1:0]) begin
+      assume (best_ok);
+    end
+  end
+
+  // Keep the best metric and its group from the step before
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      floor_pm    <= in_start ? '0 : pm[best];
+      floor_group <= best[STATE_W-1:2];
+    end
+  end
+
+  // Bound every state, and one state of every group, from the floor
+  always_comb begin
+    for (int s = 0; s < SD_STATES; s++) begin
+      lemma[s] = !active || METRIC_W'(pm[s] - floor_pm) <= METRIC_W'(SPREAD_LIMIT);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      lemma[SD_STATES+g] = !active ||
+          METRIC_W'(pm[4*g+floor_group] - floor_pm) <= METRIC_W'(STEP_MAX);
+    end
+  end
+
+  // Assume every lemma one clock back
+  always_ff @(posedge clk) begin
+    lemma_held <= lemma;
+  end
+
+  always_comb begin
+    assume (&lemma_held);
   end
 
   // Compare every pair of states in both directions
@@ -81,40 +136,19 @@ module crz_sd_pm_formal
         logic [METRIC_W-1:0] behind;
         ahead  = pm[i] - pm[j];
         behind = pm[j] - pm[i];
-        if (ahead > METRIC_W'(4 * BIT_MAX) && behind > METRIC_W'(4 * BIT_MAX)) begin
+        if (ahead > METRIC_W'(SPREAD_LIMIT) && behind > METRIC_W'(SPREAD_LIMIT)) begin
           spread_ok = 1'b0;
         end
       end
     end
   end
 
-  // Keep a state near the minimum in every predecessor group, which makes the spread inductive
+  // Check one lemma, or the spread once every state lemma holds
   always_comb begin
-    groups_ok = 1'b1;
-    for (int g = 0; g < SD_STATES / 4; g++) begin
-      logic near;
-      near = 1'b0;
-      for (int q = 0; q < 4; q++) begin
-        logic low;
-        low = 1'b1;
-        for (int j = 0; j < SD_STATES; j++) begin
-          logic [METRIC_W-1:0] ahead;
-          ahead = pm[4*g+q] - pm[j];
-          if (!ahead[METRIC_W-1] && ahead > METRIC_W'(2 * BIT_MAX)) begin
-            low = 1'b0;
-          end
-        end
-        near = near | low;
-      end
-      groups_ok = groups_ok & near;
-    end
-  end
-
-  // Check the spread in every state
-  always_ff @(posedge clk) begin
-    if (!first_cycle && primed) begin
+    if (CHECK < LEMMAS) begin
+      assert (lemma[CHECK]);
+    end else if (active && &lemma[SD_STATES-1:0]) begin
       assert (spread_ok);
-      assert (groups_ok);
     end
   end
 
