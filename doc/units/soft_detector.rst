@@ -63,10 +63,8 @@ A frame is the span of one sector from the last 24 bits of sync mark B through t
 transfer f div ``LANES``, where the transfer with ``first`` is number 0 and a transfer is a
 clock with ``valid`` and ``ready`` both high. ``last`` marks the clock that holds
 sample 38,737, and the lanes after it on that clock are ignored. Frame sample 24 is data bit 0,
-the first bit after sync mark B. Note that the unit does not yet handle a frame that ends
-early (a read gate that falls during the frame). Such a frame flags a length error in the
-checker, and its LLR stream has no ``last``. If it ends less than 48 samples into a window, the
-window before stays unfilled, and the output of that source stops until a reset.
+the first bit after sync mark B. A frame can also end early, which is described under
+`Short frames`_.
 
 Each sample carries ``y`` (signed 8-bit), ``erase`` and ``apriori`` (signed 6-bit LLR on the
 code bit of the same position, positive for c = 0). ``apriori`` is used only at data
@@ -287,6 +285,33 @@ in lanes 0 and 1 and zeros in the other lanes. ``first`` is set on the clock of 
 every clock. ``valid`` can drop between clocks of a sector, and the receiver has no ready.
 Sectors leave in the order their frames came in.
 
+Short frames
+------------
+
+When the read gate falls during a frame, ``last`` comes before sample 38,737. Every lane of the
+clock with ``last`` counts as received, so a frame of T transfers holds samples 0 to
+``LANES`` T - 1. Every later frame sample is treated as erased, with its a-priori LLR at 0.
+
+The windows that are still open when ``last`` arrives are finished from the samples they hold.
+These are the window that holds the last sample and, when that sample lies less than 48 samples
+into its window, the window before. Each of them runs its full N/2 steps, and its missing
+samples give LLR 0 at their payload positions.
+
+The LLR stream of a short sector ends with the window W that holds the last received sample.
+
+.. math::
+
+   W = \min\left(\left\lfloor \frac{\texttt{LANES}\,T - 1}{128} \right\rfloor,\ 302\right)
+
+The stream carries 128 (W + 1) LLRs for W below 302 and all 38,690 for W = 302. They are
+exactly the first LLRs that the model gives for the whole sector with every sample from
+``LANES`` T on erased. ``first`` and ``llr_slot`` are as for a full sector, and ``last`` is set
+on the clock of the final LLR, which is always a full clock for W below 302. The sector
+manager discards these LLRs and frees the slot at ``last``.
+
+Nothing else carries over. The next frame with ``first`` starts at window 0 on the engine
+after the last window of the short frame, as for any other sector.
+
 Engines and scheduling
 ----------------------
 
@@ -361,9 +386,9 @@ The bound checkers assert the following properties in simulation:
   freed only after it is complete (``crz_sd_engine_checker``),
 * ``live.ready`` is 1 whenever ``live.valid`` is 1 outside reset,
 * no live window finds its store in use,
-* ``last`` on a frame comes exactly at sample 38,737,
-* on each output, ``first`` and ``last`` frame exactly 38,690 LLRs, and no LLR is sent outside
-  a sector (``crz_soft_detector_checker``).
+* no frame runs past sample 38,737 without ``last``,
+* on each output, ``first`` and ``last`` frame either 38,690 LLRs or a whole number of windows
+  below that, and no LLR is sent outside a sector (``crz_soft_detector_checker``).
 
 The SymbiYosys proof ``sd_pm`` states the spread property on ``crz_sd_acs`` for any step
 metrics in range, at reduced widths: 6-bit path metrics and branch metrics of at most 5 per

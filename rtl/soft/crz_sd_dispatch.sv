@@ -40,9 +40,9 @@ module crz_sd_dispatch
     output logic                                       prev_buffer,
     output logic          [   ROW_W-1:0]               prev_row,
     output logic          [   LANES-1:0][SAMPLE_W-1:0] row_data,
-    output logic                                       complete,
-    output logic          [ENGINE_W-1:0]               complete_engine,
-    output logic                                       complete_buffer,
+    output logic                                       prev_done,
+    output logic                                       cur_done,
+    output logic                                       cut,
     output logic                                       conflict,
     output logic                                       length_error
 );
@@ -111,16 +111,19 @@ module crz_sd_dispatch
   end
 
   // Mark full windows
-  logic prev_full;
-  logic cur_full;
+  logic end_row;
 
-  assign prev_full = prev_en && row_offset + OFF_W'(LANES) == OFF_W'(OVERLAP);
-  assign cur_full = take && last;
-  assign complete = prev_full || cur_full;
-  assign complete_engine = prev_full ? prev_engine : cur_engine;
-  assign complete_buffer = prev_full ? prev_buffer : cur_buffer;
-  assign length_error = take && last &&
-      (row_window != WIN_W'(LAST_WINDOW) || row_offset != OFF_W'(LAST_SPAN / LANES * LANES));
+  assign end_row = row_window == WIN_W'(LAST_WINDOW) &&
+      row_offset == OFF_W'(LAST_SPAN / LANES * LANES);
+  assign prev_done = prev_en && (last || row_offset + OFF_W'(LANES) == OFF_W'(OVERLAP));
+  assign cur_done = take && last;
+
+  // Close both open windows when the frame ends early
+  // A short frame comes from a read gate that fell early. The rows that never arrive are read
+  // as erased samples, so the windows finish and the sector's LLR stream still ends.
+  assign cut = take && last && !end_row;
+  assign length_error = take && !last && row_window == WIN_W'(LAST_WINDOW) &&
+      row_offset >= OFF_W'(LAST_SPAN / LANES * LANES);
 
   // Advance the stream
   always_ff @(posedge clk) begin

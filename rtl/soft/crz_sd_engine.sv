@@ -17,6 +17,9 @@ module crz_sd_engine
     input  logic          [1:0]                            alloc,
     input  crz_sd_win_t   [1:0]                            alloc_win,
     input  logic          [1:0]                            complete,
+    input  logic          [1:0]                            complete_cut,
+    input  logic          [1:0]                            complete_end,
+    input  logic          [1:0][  ROW_W-1:0]               complete_row,
     input  logic          [1:0]                            wr_en,
     input  logic          [1:0][  ROW_W-1:0]               wr_row,
     input  logic          [1:0][  LANES-1:0][SAMPLE_W-1:0] wr_data,
@@ -24,6 +27,7 @@ module crz_sd_engine
     output crz_sd_half_e  [1:0]                            half_state,
     output logic          [1:0]                            half_first,
     output logic          [1:0]                            half_last,
+    output logic          [1:0]                            half_end,
     output logic          [1:0][        1:0]               half_slot,
     input  logic          [1:0]                            rd_free,
     input  logic          [1:0][OUT_ROW_W:0]               rd_row,
@@ -44,6 +48,28 @@ module crz_sd_engine
       end
       if (alloc[b]) begin
         store_win[b] <= alloc_win[b];
+      end
+    end
+  end
+
+  // Note where the frame ended
+  logic [1:0]            store_cut;
+  logic [1:0]            store_end;
+  logic [1:0][ROW_W-1:0] store_last_row;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (!rst_n) begin
+        store_cut[b] <= 1'b0;
+        store_end[b] <= 1'b0;
+        store_last_row[b] <= '0;
+      end else if (complete[b]) begin
+        store_cut[b] <= complete_cut[b];
+        store_end[b] <= complete_end[b];
+        store_last_row[b] <= complete_row[b];
+      end else if (alloc[b]) begin
+        store_cut[b] <= 1'b0;
+        store_end[b] <= 1'b0;
       end
     end
   end
@@ -106,7 +132,7 @@ module crz_sd_engine
       if (!rst_n) begin
         store_state[b] <= STORE_EMPTY;
       end else if (alloc[b]) begin
-        store_state[b] <= STORE_FILL;
+        store_state[b] <= complete[b] ? STORE_FULL : STORE_FILL;
       end else if (complete[b]) begin
         store_state[b] <= STORE_FULL;
       end else if (can_start && start_buffer == b) begin
@@ -132,6 +158,7 @@ module crz_sd_engine
       if (can_start && start_buffer == b) begin
         half_first[b] <= store_win[b].first_win;
         half_last[b]  <= store_win[b].last_win;
+        half_end[b]   <= store_end[b];
         half_slot[b]  <= store_win[b].llr_slot;
       end
     end
@@ -147,13 +174,17 @@ module crz_sd_engine
   logic          [      1:0][    EQ_W-1:0] pair_y;
   logic          [      1:0]               pair_erase;
   logic          [      1:0][   LLR_W-1:0] pair_apriori;
+  logic          [ROW_W-1:0]               read_row;
+  logic                                    missing;
   crz_sd_tag_t                             read_tag;
 
   assign win_first = store_win[buffer].first_win;
   assign win_last = store_win[buffer].last_win;
   assign win_target = store_win[buffer].target;
   assign win_sd = store_win[buffer].sd;
-  assign row_data = store[buffer][ROW_W'((2*step)/LANES)];
+  assign read_row = ROW_W'((2 * step) / LANES);
+  assign row_data = store[buffer][read_row];
+  assign missing = store_cut[buffer] && read_row > store_last_row[buffer];
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
@@ -164,6 +195,13 @@ module crz_sd_engine
       pair_erase[j] = pair[j][EQ_W];
       pair_apriori[j] = pair[j][SAMPLE_W-1:EQ_W+1];
       if ((win_first && pos < WIN_WARMUP) || (win_last && pos >= POSTAMBLE_START)) begin
+        pair_apriori[j] = '0;
+      end
+
+      // Erase samples after an early frame end
+      if (missing) begin
+        pair_y[j] = '0;
+        pair_erase[j] = 1'b1;
         pair_apriori[j] = '0;
       end
     end

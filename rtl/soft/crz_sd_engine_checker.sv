@@ -21,7 +21,7 @@ module crz_sd_engine_checker
     endproperty
 
     property complete_filling;
-      @(posedge clk) disable iff (!rst_n) complete[b] |-> store_state[b] == STORE_FILL;
+      @(posedge clk) disable iff (!rst_n) complete[b] && !alloc[b] |-> store_state[b] == STORE_FILL;
     endproperty
 
     property write_filling;

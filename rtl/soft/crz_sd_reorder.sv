@@ -16,6 +16,7 @@ module crz_sd_reorder
     input  crz_sd_half_e [ ENGINES-1:0][      1:0]                       half_state,
     input  logic         [ ENGINES-1:0][      1:0]                       half_first,
     input  logic         [ ENGINES-1:0][      1:0]                       half_last,
+    input  logic         [ ENGINES-1:0][      1:0]                       half_end,
     input  logic         [ ENGINES-1:0][      1:0][      1:0]            half_slot,
     input  logic         [ ENGINES-1:0][      1:0][LANES-1:0][LLR_W-1:0] rd_llr,
     output logic         [ENGINE_W-1:0]                                  rd_engine,
@@ -73,7 +74,7 @@ module crz_sd_reorder
     end else begin
       out_valid <= ready;
       out_first <= ready && half_first[rd_engine][rd_half] && rd_row_q == '0;
-      out_last  <= ready && last_win && last_row;
+      out_last  <= ready && half_end[rd_engine][rd_half] && last_row;
       out_slot  <= ready ? half_slot[rd_engine][rd_half] : '0;
       for (int lane = 0; lane < LANES; lane++) begin
         int pos;

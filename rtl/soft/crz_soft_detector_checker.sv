@@ -23,6 +23,7 @@ module crz_soft_detector_checker
 
   localparam int unsigned LLR_ROWS = (DATA_BITS + LANES - 1) / LANES;
   localparam int unsigned COUNT_W = $clog2(LLR_ROWS + 1);
+  localparam int unsigned WINDOW_ROWS = WIN_PAYLOAD / LANES;
 
   // Count output rows of each sector
   logic [1:0][COUNT_W-1:0] rows;
@@ -44,6 +45,11 @@ module crz_soft_detector_checker
     end
   end
 
+  function automatic logic sector_length(input logic [COUNT_W-1:0] count);
+    return count == COUNT_W'(LLR_ROWS) ||
+        (count < COUNT_W'(LLR_ROWS) && count % COUNT_W'(WINDOW_ROWS) == '0);
+  endfunction
+
   if (LIVE) begin : g_live
     property live_never_waits;
       @(posedge clk) disable iff (!rst_n) live_valid |-> live_ready;
@@ -62,10 +68,11 @@ module crz_soft_detector_checker
       @(posedge clk) disable iff (!rst_n) !length_error[s];
     endproperty
 
+    // A short sector ends on a whole window
     property sector_rows;
-      @(posedge clk) disable iff (!rst_n)
-          out_valid[s] && out_last[s] |-> (out_first[s] ? COUNT_W'(1) : rows[s] + 1'b1) ==
-          COUNT_W'(LLR_ROWS);
+      @(posedge clk) disable iff (!rst_n) out_valid[s] && out_last[s] |-> sector_length(
+          out_first[s] ? COUNT_W'(1) : rows[s] + 1'b1
+      );
     endproperty
 
     property rows_inside;
@@ -75,9 +82,9 @@ module crz_soft_detector_checker
     assert property (store_free)
     else $error("crz_soft_detector: source %0d window found its store in use", s);
     assert property (frame_length)
-    else $error("crz_soft_detector: source %0d frame last at the wrong sample", s);
+    else $error("crz_soft_detector: source %0d frame runs past its last sample", s);
     assert property (sector_rows)
-    else $error("crz_soft_detector: source %0d sector without %0d LLR rows", s, LLR_ROWS);
+    else $error("crz_soft_detector: source %0d sector ends between windows", s);
     assert property (rows_inside)
     else $error("crz_soft_detector: source %0d LLRs outside a sector", s);
   end
