@@ -437,3 +437,18 @@ sectors carry random a-priori LLRs, including -32. Every test below passed on th
      - 8 lanes, live
      - a channel reset in the middle of a sector, then a full sector
      - 3
+   * - ``sd_short_8``
+     - 8 lanes, live
+     - five short frames (ending in window 0, on the first clock of window 10, 24 samples into
+       window 20, in window 151 and in window 302), then a full sector
+     - 1
+   * - ``sd_short_4``
+     - 4 lanes, shared
+     - the same frames on the live source, and in reverse order on the replay source
+     - 1
+
+The short frame tests also check that each short sector ends with exactly one ``last`` after
+the number of LLRs given under `Short frames`_, and they stop with a failure when the run does
+not end within 60,000 clocks. The latency of a short sector is not covered by the latency
+table. The largest measured values were 139 clocks on the 8-lane live instance, and 215 (live)
+and 250 (replay) clocks on the shared instance.
