@@ -390,19 +390,13 @@ The bound checkers assert the following properties in simulation:
 * on each output, ``first`` and ``last`` frame either 38,690 LLRs or a whole number of windows
   below that, and no LLR is sent outside a sector (``crz_soft_detector_checker``).
 
-The SymbiYosys proof ``sd_pm`` states the spread property on ``crz_sd_acs`` for any step
-metrics in range, at reduced widths: 6-bit path metrics and branch metrics of at most 5 per
-bit (step metrics at most 10, spread at most 20), which keeps the same margin below half the
-modulo range as the full widths. A clock without ``in_valid`` leaves every metric unchanged,
-so the proof takes a step on every clock after reset. The induction uses one more invariant,
-which the proof also asserts: every group of four states that shares its predecessors (states
-4g to 4g + 3) holds a state whose metric is at most one step metric above the smallest.
-Together with the spread bound it holds after any single step.
-
-Note that the proof has not completed. Its base case passes, but no solver (yices, boolector,
-bitwuzla or abc pdr) finished the induction step within 15 minutes at any width from 4 to 16
-bits. Until it completes, the spread property is covered only by the concurrent assertion in
-simulation, which fires on a deliberately broken add-compare-select.
+The SymbiYosys proof ``sd_pm`` proves the spread property on ``crz_sd_acs`` by induction at
+reduced widths: 6-bit path metrics and step metrics of at most 10, so a spread of at most 20,
+which keeps the same margin below half the modulo range as the full widths. ``in_valid``,
+``in_start`` and ``rst_n`` are free after the first clock. It uses two more invariants, which it
+also proves. Every metric lies within 20 above the best metric of the step before. In every group
+of states 4g to 4g + 3, the state whose low two bits equal the group number of that best state
+lies within 10 above it. Note that the proof has not been run at the full widths.
 
 Verification
 ------------
