@@ -1,0 +1,94 @@
+# Cierzo-RDC
+
+Cierzo-RDC is the digital read channel of a nearline disk-drive SoC, written in SystemVerilog. It
+takes 6-bit ADC samples at 8 or 4 samples per clock (3.4 or 1.7 GS/s at 425 MHz), closes the gain
+and timing loops on FDTS/DF decisions, detects with a windowed noise-predictive SOVA and corrects
+4 KiB sectors with a layered QC-LDPC decoder that iterates with a second detector pass. It also
+contains the write path (CRC-32, a rate-16/17 modulation code, the LDPC encoder, NRZI precoding
+and write precompensation), APB4 control with zone tables, and statistics.
+
+```
+              +------------------------------ crz_core -------------------------------+
+ adc_data --->| frontend -> equalizer -> fdts --+--> format --> soft detector (live)  |
+ gain code <--| gain loop <---------------------+      |            |                 |
+ phase code <-| timing loop <-------------------+      v            v                 |
+ ta flag <----|                                   sector manager <- LLRs              |
+              |                                 samples | jobs ^  | replay            |
+              |                                         v      |  v                   |
+              |                                  LDPC decoder   soft detector (replay) |
+              |                                         |                             |
+ read AXIS <--|                                    read output --> status merge ------|--> status AXIS
+ write AXIS ->| write path: CRC, modulation, LDPC encoder, buffer, serializer,        |
+ wr_nrz <-----|             precoder, precompensation -------------------------------|--> status merge
+ APB, irq <-->| control: registers, zone banks, statistics        gate qualification |<-- rd_gate, wr_gate
+              +-----------------------------------------------------------------------+
+```
+
+Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) and `crz_rdc4`
+(4 lanes, one shared instance). The specification is in `doc/` (reStructuredText), starting at
+`doc/index.rst`; the ports and registers are in `doc/interface.rst` and `doc/registers.rst`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/crz_rdc8.f`, `rtl/crz_rdc4.f`) |
+| `dv/` | testbenches, C reference models, proofs (`dv/formal`), planted faults (`dv/mutants`) |
+| `doc/` | specification and user guide |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `sw/` | register header |
+
+## Running the checks
+
+The test command is `make ci`, which runs the `lint`, `test`, `elab`, `formal` and `mutants`
+targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing and calls
+it. Each target can also be run alone. `make synth` and `make pnr` run the OpenROAD flow outside
+CI.
+
+## Features in this release
+
+- Both builds, `crz_rdc8` and `crz_rdc4`, from one tree, with every unit of the architecture
+  instantiated at its final boundary.
+- Write path: CRC-32, a table-free rate-16/17 enumerative modulation code (MTR 4, k 14, I 15 at
+  its output), the systematic QC-LDPC encoder, a two-slot sector buffer with gate and packet
+  pairing, serializer, NRZI precoder and pattern-dependent precompensation.
+- Read path: front end with DC offset loop, asymmetry correction and asperity and dropout
+  detection; 10-tap equalizer per lane with factory taps; FDTS/DF with tree depth 2; windowed
+  16-state NP-SOVA with 6 engines per instance; format unit with two sync marks and a late
+  window; sector manager with sample, LLR and a-priori buffers, earliest-deadline jobs, deadline
+  stop, replay and second global iteration; layered normalized min-sum LDPC decoder (our own
+  code, Z = 256, rate 0.901) with banked APP memory and syndrome early stop; read output with
+  modulation decoding and CRC check.
+- APB4 control with 16 zones shadowed into two banks, statistics with snapshot-and-clear, and an
+  interrupt. The register header is `sw/crz_regs.h`, generated from `sw/crz_regs.yaml`.
+
+Not built yet: closed-loop gain and timing recovery (the codes hold the zone defaults), LMS
+equalizer adaptation, re-decode of the retained sector, and erasure pointers into the decoder.
+`doc/known_issues.rst` lists these with every failing check and unmet target.
+
+## Measured results
+
+Figures measured in the testbench channel (user density 2.0, 23 dB SNR, target [3, 0, -3]) or by
+the flow, each with the make target that measured it.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Back-to-back read sectors, 8 lanes | 5 of 5 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
+| Back-to-back read sectors, 4 lanes | 3 of 3 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
+| Sector with a 128-bit erasure burst | decodes good | decodes | `make test` (`dv/top/rd_erasure_burst_8`) |
+| Decoder iterations per 4,888-clock sector time | 10.26 (442 clocks per iteration) | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
+| Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
+| Fixed point against floating point at BER 1e-5 | not measured | within 0.5 dB | |
+| Acquisition in a 160-bit preamble | not measured (loops not built) | 1000 ppm, 6 dB | |
+| `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
+
+The full design has not been synthesized (`make synth` not run), and the other blocks have not
+been laid out yet.
+
+## Checks
+
+`make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
+(Yosys) pass on both builds. `make formal` proves the modulation limits, the good-status rule, the
+zone bank rules, the descriptor order, the FDTS threshold and vote steps, and the path-metric
+spread at reduced widths. Failing tests that stay in the suite are listed in
+`dv/known_failures.txt`.
