@@ -36,30 +36,23 @@ module crz_gate
   logic [SEQ_W-1:0] wr_seq;
   crz_tag_t start_tag;
 
-  // Register the gate pins
+  // Register the gate pins; they are sampled through reset so that the level at the end of a
+  // reset is known
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_level <= 1'b0;
-      wr_level <= 1'b0;
-      rd_prev  <= 1'b0;
-      wr_prev  <= 1'b0;
-    end else begin
-      rd_level <= rd_gate_in;
-      wr_level <= wr_gate_in;
-      rd_prev  <= rd_level;
-      wr_prev  <= wr_level;
-    end
+    rd_level <= rd_gate_in;
+    wr_level <= wr_gate_in;
+    rd_prev  <= rd_level;
+    wr_prev  <= wr_level;
   end
 
-  // Mask a gate that is high when a reset ends until it falls; the pin is used because the
-  // registered level reads 0 in the first clock after a hard reset
+  // Mask a gate that is high in the last clock of a reset until it falls
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
       rd_mask <= 1'b1;
       wr_mask <= 1'b1;
     end else begin
-      rd_mask <= rd_mask & rd_gate_in;
-      wr_mask <= wr_mask & wr_gate_in;
+      rd_mask <= rd_mask & rd_level;
+      wr_mask <= wr_mask & wr_level;
     end
   end
 

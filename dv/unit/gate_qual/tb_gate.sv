@@ -86,16 +86,11 @@ module tb_gate;
       if (!rst_n) begin
         ref_rd.seq = 0;
         ref_wr.seq = 0;
-        ref_rd.level = 1'b0;
-        ref_wr.level = 1'b0;
-        ref_rd.prev = 1'b0;
-        ref_wr.prev = 1'b0;
-      end else begin
-        ref_rd.prev = ref_rd.level;
-        ref_wr.prev = ref_wr.level;
-        ref_rd.level = rd_pin;
-        ref_wr.level = wr_pin;
       end
+      ref_rd.prev = ref_rd.level;
+      ref_wr.prev = ref_wr.level;
+      ref_rd.level = rd_pin;
+      ref_wr.level = wr_pin;
       exp_take = 1'b0;
     end else begin
       // The read gate wins a tie, so the write side sees a read gate that is high now
@@ -119,8 +114,8 @@ module tb_gate;
       exp_wr_result = wr_result;
       ref_rd.active = exp_rd_gate;
       ref_wr.active = exp_wr_gate;
-      ref_rd.masked = ref_rd.masked && rd_pin;
-      ref_wr.masked = ref_wr.masked && wr_pin;
+      ref_rd.masked = ref_rd.masked && ref_rd.level;
+      ref_wr.masked = ref_wr.masked && ref_wr.level;
       ref_rd.prev = ref_rd.level;
       ref_wr.prev = ref_wr.level;
       ref_rd.level = rd_pin;
