@@ -47,6 +47,12 @@ Failing or incomplete checks
      - Reason
    * - ``dv/unit/mgr_retain``
      - Fails because re-decode is not built (listed in ``dv/known_failures.txt``).
+   * - ``dv/top/rd_overrun_8``
+     - Fails (listed). With read data stalled over several sectors, the test expects the sectors
+       already captured to decode after the stall and later sectors to report ``OVERRUN``. The
+       design reports the captured sectors ``UNCORRECTABLE`` without data when their jobs wait
+       for an output slot past the deadline, and no sector overruns. The specification does not
+       yet say which outcome is right.
    * - FDTS proof, tasks ``planes0`` to ``planes3`` and ``pipeline``
      - The solvers did not finish in 20 to 30 minutes, so ``make formal`` runs only the
        ``thresholds``, ``vote`` and ``cover`` tasks (``dv/formal/fdts/tasks``). The plane step is
@@ -79,10 +85,6 @@ Design limits
      - The write path holds 4 statuses. If the status port is held off while more than 4 write
        gates finish, a status is lost. A checker assertion flags it, but the design does not
        prevent it.
-   * - Job waiting for an output slot at its deadline
-     - A sector whose first decoding job never started because both output slots were held by a
-       stalled controller reports ``UNCORRECTABLE`` with ``global_iters`` 2 and ``local_iters`` 0.
-       The specification does not yet define this case.
    * - ``s_axis_wr_tready`` after a soft reset
      - It stays low for up to 19 clocks after the reset ends, while the modulation encoders drain.
    * - ADC-to-decision latency
