@@ -11,12 +11,20 @@ CI_TARGETS := lint test elab formal mutants
 
 all: lint test elab
 
-# Run every CI target, keep going past failures and add up the counts
+# Run every CI target and add up the counts. Elaboration and proofs are single-threaded, so they
+# run beside the simulation targets.
 ci:
-	@pass=0; fail=0; \
-	for t in $(CI_TARGETS); do \
+	@$(MAKE) --no-print-directory elab > $(BUILD_DIR)/ci_elab.log 2>&1 & elab_pid=$$!; \
+	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal_pid=$$!; \
+	for t in lint test mutants; do \
 	  echo "== make $$t"; \
 	  $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; \
+	done; \
+	wait $$elab_pid; wait $$formal_pid; \
+	echo "== make elab"; cat $(BUILD_DIR)/ci_elab.log; \
+	echo "== make formal"; cat $(BUILD_DIR)/ci_formal.log; \
+	pass=0; fail=0; \
+	for t in $(CI_TARGETS); do \
 	  line=$$(grep -E '[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci_$$t.log | tail -n 1); \
 	  if [ -z "$$line" ]; then fail=$$((fail+1)); echo "$$t: no summary line"; continue; fi; \
 	  p=$$(echo "$$line" | grep -oE '[0-9]+ passed' | grep -oE '[0-9]+'); \
