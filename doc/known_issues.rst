@@ -106,7 +106,9 @@ Targets not measured
      - Not measured. The floating-point model reaches 1e-5 at about 23.3 dB at user density 2.0
        (``dv/unit/chan_float``), but no fixed-point BER sweep has been run.
    * - Timing closure of the full design at 425 MHz
-     - ``make synth`` has not been run on the full design. See the README for the blocks that have
-       been laid out.
+     - ``make synth`` has not been run on the full design. Only ``crz_mod_encoder`` has been laid
+       out and checked at both corners. The 8-lane ``crz_fdts`` block reached global routing with
+       positive slack, but its detailed routing was stopped twice (once by the system running
+       out of memory, once to free memory), so it has no sign-off result.
    * - Line and branch coverage, mutants at 30 rows
      - Coverage is not collected yet. The mutant results are in the README.

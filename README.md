@@ -82,6 +82,8 @@ the flow, each with the make target that measured it.
 | Acquisition in a 160-bit preamble | not measured (loops not built) | 1000 ppm, 6 dB | |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 
+| `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
+
 The full design has not been synthesized (`make synth` not run), and the other blocks have not
 been laid out yet.
 
