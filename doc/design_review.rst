@@ -2,7 +2,7 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who worked concrete cases through
-it. A second set of cases was found later by reading the plan and the requirements. Each row
+it. A second set of cases was found later by reading the architecture and the requirements. Each row
 gives the failing case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test named here is in ``dv/``. Where the covering test does not exist or does not
 pass yet, the row says so, and the gap is also listed in :doc:`known_issues`.
