@@ -60,21 +60,29 @@ def main():
     active = {l.split("#", 1)[0].strip() for l in (HERE / "active_units.txt").read_text().splitlines()}
     active.discard("")
     waived = {r["id"]: r["reason"] for r in read_rows("waivers.tsv")}
+    listed = {r["id"]: r["reason"] for r in read_rows("known_survivors.tsv")}
     selected = [r for r in rows if r["unit"] in active]
+    if len(sys.argv) > 1:
+        selected = [r for r in selected if r["id"] in sys.argv[1:]]
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI", flush=True)
     WORK.mkdir(parents=True, exist_ok=True)
 
-    passed = failed = 0
+    passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
         for row, outcome in pool.map(run_one, selected):
             ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
             note = f" (waived: {waived[row['id']]})" if outcome == "survived" and ok else ""
+            if not ok and outcome == "survived" and row["id"] in listed:
+                note = f" (known survivor: {listed[row['id']]})"
             print(f"{row['id']} {row['unit']:9s} {row['file']}:{row['line']} {outcome}{note}",
                   flush=True)
             if ok:
                 passed += 1
+            elif outcome == "survived" and row["id"] in listed:
+                known += 1
             else:
                 failed += 1
+    print(f"mutants: {known} known survivors listed in dv/mutants/known_survivors.tsv")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 

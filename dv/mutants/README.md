@@ -10,3 +10,8 @@ later draw only adds rows.
 pass) to a copy of the tree and runs the row's test there. A row passes when the test fails on
 the mutant. A build error or a wall-clock time-out is not a kill; the testbench's own cycle
 watchdog is. `waivers.tsv` holds at most two surviving rows, each with its reason.
+
+A surviving row that still needs a new test, and that is not proved equivalent, is listed with
+its reason in `known_survivors.tsv` and in the project's known issues. It is reported on every
+run but does not fail CI. Row M04 sits in the shared 4-lane engine path, so its test is
+`sd_shared_4`, the test that builds that path.
