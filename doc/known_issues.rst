@@ -58,6 +58,10 @@ Failing or incomplete checks
        ``thresholds``, ``vote`` and ``cover`` tasks (``dv/formal/fdts/tasks``). The plane step is
        covered by the ``fdts_planes`` simulation sweep over all 4,096 targets and by the brute-force
        decision assertion in ``crz_fdts_checker`` in every simulation.
+   * - Planted fault M20 survives
+     - Changing the mark B distance sum from an add to a subtract is not caught by the format
+       tests, which never frame a sector on mark B alone at the distance limit. It is listed in
+       ``dv/mutants/known_survivors.tsv``. Row M25 is waived as equivalent.
    * - ``wr_errors`` at 4 lanes
      - Only the 8-lane variant exists.
    * - RAM address-range checkers
