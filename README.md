@@ -94,3 +94,9 @@ been laid out yet.
 zone bank rules, the descriptor order, the FDTS threshold and vote steps, and the path-metric
 spread at reduced widths. Failing tests that stay in the suite are listed in
 `dv/known_failures.txt`.
+
+`make mutants` runs the 23 rows of `dv/mutants/mutants.tsv` whose units' own tests pass (the
+sector manager's 7 rows wait for its re-decode test). In the last run, the rows M01 to M25
+that had finished were killed except M20 (listed as a known survivor) and M25 (waived as
+equivalent). M04 first survived against `sd_live_8`, which does not build the shared engine path
+it sits in, and was killed by `sd_shared_4`.
