@@ -96,7 +96,6 @@ spread at reduced widths. Failing tests that stay in the suite are listed in
 `dv/known_failures.txt`.
 
 `make mutants` runs the 23 rows of `dv/mutants/mutants.tsv` whose units' own tests pass (the
-sector manager's 7 rows wait for its re-decode test). In the last run, the rows M01 to M25
-that had finished were killed except M20 (listed as a known survivor) and M25 (waived as
-equivalent). M04 first survived against `sd_live_8`, which does not build the shared engine path
+sector manager's 7 rows wait for its re-decode test). In the last run, 20 of the 23 were killed.
+M20 survived and is listed as a known survivor, and M25 survived and is waived as equivalent. M04 first survived against `sd_live_8`, which does not build the shared engine path
 it sits in, and was killed by `sd_shared_4`.
