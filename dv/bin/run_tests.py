@@ -45,10 +45,10 @@ def build(test, log):
     with LOCKS_GUARD:
         lock = BUILD_LOCKS.setdefault(key, threading.Lock())
     with lock:
-        mdir = BUILD / f"{test.name}_{key}" if key not in BUILD_RESULTS else BUILD_RESULTS[key][1].parent
         if key in BUILD_RESULTS:
-            log.write(f"reusing the build in {mdir}\n")
+            log.write(f"reusing the build in {BUILD_RESULTS[key][1].parent}\n")
             return BUILD_RESULTS[key]
+        mdir = BUILD / f"{test.name}_{key}"
         mdir.mkdir(parents=True, exist_ok=True)
         cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-o", "sim",
                "-f", str(test / "files.f")]
