@@ -326,6 +326,8 @@ static int expect_clock(crz_chan *chan, int gain_code, int phase_code, const dou
                         double gain, const char *what)
 {
   double analog[8];
+  double next = crz_chan_next_instant_ptr(chan);
+  long first = crz_chan_samples_ptr(chan);
   int8_t adc[8];
   int bad = 0;
   int i;
@@ -335,10 +337,42 @@ static int expect_clock(crz_chan *chan, int gain_code, int phase_code, const dou
     double want = CRZ_CHAN_ADC_SCALE * gain * crz_chan_analog_ptr(chan, instants[i]);
     if (fabs(analog[i] - want) > 1e-9 || adc[i] != crz_chan_quantize(want))
       bad++;
+    if (fabs(crz_chan_instant_ptr(chan, first + i) - instants[i]) > 1e-9)
+      bad++;
   }
+  if (fabs(next - instants[0]) > 1e-9)
+    bad++;
   if (bad)
     printf("chan_afe: %s: %d lanes differ\n", what, bad);
   return bad ? 1 : 0;
+}
+
+/* Run a fixed frequency offset and gain error with nominal codes */
+static int expect_offset(crz_chan *chan, crz_chan_param *param, double ppm, double gain_db,
+                         int clocks)
+{
+  double t[8];
+  double gain = pow(10.0, gain_db / 20.0);
+  char what[64];
+  int failures = 0;
+  int clock;
+  int i;
+
+  param->ppm = ppm;
+  param->gain_error_db = gain_db;
+  crz_chan_configure(chan, param);
+  crz_chan_read_begin_ptr(chan, 0.0);
+  snprintf(what, sizeof(what), "%.0f ppm, %.0f dB", ppm, gain_db);
+  printf("chan_afe: %s\n", what);
+  for (clock = 0; clock < clocks; clock++) {
+    for (i = 0; i < 8; i++)
+      t[i] = (clock * 8 + i) * (1.0 + ppm * 1e-6) + 0.5;
+    failures += expect_clock(chan, 128, 0, t, gain, what);
+  }
+  param->ppm = 0.0;
+  param->gain_error_db = 0.0;
+  crz_chan_configure(chan, param);
+  return failures;
 }
 
 int crz_chan_check_afe(int seed)
@@ -388,15 +422,56 @@ int crz_chan_check_afe(int seed)
     }
   }
 
-  /* frequency offset stretches the sample spacing */
-  printf("chan_afe: frequency offset\n");
-  param.ppm = 1000.0;
-  crz_chan_configure(chan, &param);
-  crz_chan_read_begin_ptr(chan, 0.0);
-  for (clock = 0; clock < 400; clock++) {
+  /* a phase ramp of -1 code per clock unwraps through 0 into negative time */
+  printf("chan_afe: phase ramp through the wrap\n");
+  crz_chan_read_begin_ptr(chan, 300.0);
+  for (clock = 0; clock < 300; clock++) {
+    double applied = clock < 2 ? 0.0 : -(double)(clock - 2);
     for (i = 0; i < 8; i++)
-      t[i] = (clock * 8 + i) * 1.001 + 0.5;
-    failures += expect_clock(chan, 128, 0, t, 1.0, "1000 ppm");
+      t[i] = 300.0 + clock * 8 + i + 0.5 + applied / 128.0;
+    failures += expect_clock(chan, 128, (128 - clock % 128) & 127, t, 1.0, "phase ramp");
+  }
+
+  /* frequency offsets stretch or shrink the sample spacing; gain errors scale the samples */
+  failures += expect_offset(chan, &param, 1000.0, 0.0, 400);
+  failures += expect_offset(chan, &param, -1000.0, 0.0, 400);
+  failures += expect_offset(chan, &param, 0.0, 6.0, 40);
+  failures += expect_offset(chan, &param, 0.0, -6.0, 40);
+  failures += expect_offset(chan, &param, -500.0, 6.0, 40);
+
+  /* the gain code takes out the gain error */
+  printf("chan_afe: gain code against a 6 dB error\n");
+  param.gain_error_db = 6.0;
+  crz_chan_configure(chan, &param);
+  crz_chan_read_begin_ptr(chan, 400.0);
+  for (clock = 0; clock < 6; clock++) {
+    for (i = 0; i < 8; i++)
+      t[i] = 400.0 + clock * 8 + i + 0.5;
+    gain = pow(10.0, (clock < 2 ? 6.0 : 0.0) / 20.0);
+    failures += expect_clock(chan, 68, 0, t, gain, "gain error");
+  }
+  param.gain_error_db = 0.0;
+  crz_chan_configure(chan, &param);
+
+  /* timing error against the nearest bit centre */
+  printf("chan_afe: timing error\n");
+  {
+    static const double instant[5] = {10.5, 10.75, 11.0, 11.25, 10.2};
+    static const double error[5] = {0.0, 0.25, -0.5, -0.25, -0.3};
+    for (i = 0; i < 5; i++) {
+      if (fabs(crz_chan_timing_error(instant[i]) - error[i]) > 1e-12) {
+        printf("chan_afe: timing error of %.2f is %.3f, expected %.3f\n", instant[i],
+               crz_chan_timing_error(instant[i]), error[i]);
+        failures++;
+      }
+    }
+  }
+
+  /* instants older than the record are refused */
+  if (!isnan(crz_chan_instant_ptr(chan, -1)) ||
+      !isnan(crz_chan_instant_ptr(chan, crz_chan_samples_ptr(chan)))) {
+    printf("chan_afe: an instant outside the record was returned\n");
+    failures++;
   }
 
   crz_chan_free(chan);

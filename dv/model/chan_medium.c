@@ -9,6 +9,7 @@
 #define CHAN_HANDLES 8
 #define CHAN_EVENTS 32
 #define CHAN_PI 3.14159265358979323846
+#define CHAN_INSTANTS (1 << 17)
 
 typedef struct {
   int position;
@@ -51,6 +52,9 @@ struct crz_chan {
   int last_phase_code;
   int pending_gain[CRZ_CHAN_CODE_LATENCY];
   int pending_phase[CRZ_CHAN_CODE_LATENCY];
+
+  /* sampling instants of the newest samples, by sample number */
+  double *instant;
 };
 
 static crz_chan *handle_table[CHAN_HANDLES];
@@ -295,7 +299,8 @@ crz_chan *crz_chan_new(const crz_chan_param *param, int track_bits, int lanes, u
   chan->precomp = (uint8_t *)calloc((size_t)track_bits, 1);
   chan->shift = (float *)calloc((size_t)track_bits, sizeof(float));
   chan->widen = (float *)calloc((size_t)track_bits, sizeof(float));
-  if (!chan->x || !chan->precomp || !chan->shift || !chan->widen) {
+  chan->instant = (double *)calloc(CHAN_INSTANTS, sizeof(double));
+  if (!chan->x || !chan->precomp || !chan->shift || !chan->widen || !chan->instant) {
     crz_chan_free(chan);
     return NULL;
   }
@@ -315,6 +320,7 @@ void crz_chan_free(crz_chan *chan)
   free(chan->precomp);
   free(chan->shift);
   free(chan->widen);
+  free(chan->instant);
   free(chan);
 }
 
@@ -438,6 +444,39 @@ double crz_chan_sample_time_ptr(const crz_chan *chan, long sample, double phase)
          chan->param.read_offset + phase / 128.0;
 }
 
+/* Unwrapped phase, in codes, that a clock with this applied code will use */
+static double unwrap_phase(const crz_chan *chan, int applied_phase)
+{
+  int delta;
+
+  if (chan->last_phase_code < 0)
+    return applied_phase;
+  delta = ((applied_phase - chan->last_phase_code + 64) & 127) - 64;
+  return chan->phase + delta;
+}
+
+double crz_chan_next_instant_ptr(const crz_chan *chan)
+{
+  return crz_chan_sample_time_ptr(chan, chan->samples, unwrap_phase(chan, chan->pending_phase[0]));
+}
+
+long crz_chan_samples_ptr(const crz_chan *chan)
+{
+  return chan->samples;
+}
+
+double crz_chan_instant_ptr(const crz_chan *chan, long sample)
+{
+  if (sample < 0 || sample >= chan->samples || sample < chan->samples - CHAN_INSTANTS)
+    return NAN;
+  return chan->instant[sample & (CHAN_INSTANTS - 1)];
+}
+
+double crz_chan_timing_error(double instant)
+{
+  return instant - floor(instant) - 0.5;
+}
+
 int crz_chan_quantize(double value)
 {
   long code = lround(value);
@@ -455,16 +494,10 @@ void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *a
   int applied_gain = chan->pending_gain[0];
   int applied_phase = chan->pending_phase[0];
   double gain;
-  int delta;
   int i;
 
   /* unwrap the applied phase code, so 127 to 0 is one step later */
-  if (chan->last_phase_code < 0) {
-    chan->phase = applied_phase;
-  } else {
-    delta = ((applied_phase - chan->last_phase_code + 64) & 127) - 64;
-    chan->phase += delta;
-  }
+  chan->phase = unwrap_phase(chan, applied_phase);
   chan->last_phase_code = applied_phase;
 
   gain = pow(10.0, ((applied_gain - CRZ_CHAN_GAIN_NOMINAL) * 0.1 +
@@ -474,6 +507,8 @@ void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *a
   for (i = 0; i < chan->lanes; i++) {
     double t = crz_chan_sample_time_ptr(chan, chan->samples + i, chan->phase);
     double v = crz_chan_analog_ptr(chan, t) + crz_chan_noise_ptr(chan);
+
+    chan->instant[(chan->samples + i) & (CHAN_INSTANTS - 1)] = t;
     v *= gain * chan->param.adc_scale;
     if (analog)
       analog[i] = v;
@@ -631,6 +666,26 @@ double crz_chan_noise(int h)
   crz_chan *chan = crz_chan_handle(h);
 
   return chan ? crz_chan_noise_ptr(chan) : 0.0;
+}
+
+void crz_chan_instants(int h, double *instant)
+{
+  crz_chan *chan = crz_chan_handle(h);
+  int i;
+
+  for (i = 0; i < CRZ_MAX_LANES; i++)
+    instant[i] = NAN;
+  if (chan == NULL)
+    return;
+  for (i = 0; i < chan->lanes && i < CRZ_MAX_LANES; i++)
+    instant[i] = crz_chan_instant_ptr(chan, chan->samples - chan->lanes + i);
+}
+
+double crz_chan_next_instant(int h)
+{
+  crz_chan *chan = crz_chan_handle(h);
+
+  return chan ? crz_chan_next_instant_ptr(chan) : NAN;
 }
 
 double crz_chan_pw50(int h)

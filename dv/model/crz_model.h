@@ -111,6 +111,18 @@ void crz_chan_read_begin_ptr(crz_chan *chan, double position);
 void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *analog,
                         int8_t *adc);
 
+/*
+ * Sampling instants. crz_chan_instant_ptr returns the track time of a sample counted from the
+ * last crz_chan_read_begin, or NaN once it is more than 131,072 samples old or not yet taken.
+ * crz_chan_next_instant_ptr is the instant of lane 0 of the next crz_chan_clock call, whose
+ * phase code is already known. crz_chan_timing_error gives instant minus the nearest bit
+ * centre, in -0.5 .. 0.5 T.
+ */
+long crz_chan_samples_ptr(const crz_chan *chan);
+double crz_chan_instant_ptr(const crz_chan *chan, long sample);
+double crz_chan_next_instant_ptr(const crz_chan *chan);
+double crz_chan_timing_error(double instant);
+
 /* Handle interface for DPI; every function returns -1 (or 0.0) for a bad handle */
 int crz_chan_open(int track_bits, int lanes, int seed);
 void crz_chan_close(int h);
@@ -126,6 +138,9 @@ void crz_chan_clock(int h, int gain_code, int phase_code, int8_t *adc);
 double crz_chan_analog(int h, double position);
 double crz_chan_noise(int h);
 double crz_chan_pw50(int h);
+/* Instants of the LANES samples of the last crz_chan_clock call (NaN in unused lanes) */
+void crz_chan_instants(int h, double *instant);
+double crz_chan_next_instant(int h);
 
 /* Floating-point read channel (chan_float.c) */
 
