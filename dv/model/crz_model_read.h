@@ -179,7 +179,16 @@ typedef struct {
   crz_live_tag tag;
 } crz_live_lanes;
 
-/* The zone fields that the live units read (crz_fe_param_t, eq.taps, target, defaults) */
+/* Sync search fields of a zone (read by the format unit and, for acq.sync, the loop model) */
+typedef struct {
+  int sync_max_distance;
+  int sync_min_bits;
+  int sync_early;
+  int sync_late;
+  int preamble_threshold;
+} crz_fmt_param;
+
+/* The zone fields that the live units read (crz_fe_param_t, eq.taps, target, loops) */
 typedef struct {
   uint8_t dc_shift;
   int8_t asym_coef;
@@ -191,11 +200,21 @@ typedef struct {
   int8_t target[CRZ_TARGET_TAPS];
   uint8_t gain_default;
   int32_t freq_default;
+  uint8_t gain_acq_shift;
+  uint8_t gain_trk_shift;
+  uint16_t gain_acq_level;
+  uint8_t kp_acq_shift;
+  uint8_t ki_acq_shift;
+  uint8_t kp_trk_shift;
+  uint8_t ki_trk_shift;
+  crz_fmt_param fmt;
 } crz_live_bank;
 
 typedef struct {
   crz_live_bank bank[2];
   uint8_t dc_freeze;
+  uint8_t gain_freeze;
+  uint8_t timing_freeze;
   uint8_t chan_rst;
 } crz_live_cfg;
 
@@ -220,6 +239,86 @@ typedef struct {
   int32_t freq;
   int16_t taps[CRZ_EQ_TAPS];
 } crz_live_output;
+
+/* Gain and timing loops with the preamble acquisition (read_loops.c) */
+
+#define CRZ_LOOP_RING 64
+#define CRZ_LOOP_SYNC_BITS 1024
+
+typedef struct {
+  uint8_t ok;
+  int32_t timing_error;
+  int32_t gain_error;
+  uint8_t kp;
+  uint8_t ki;
+  uint8_t gain_shift;
+} crz_loop_update;
+
+typedef struct {
+  /* loop registers */
+  uint32_t phase;
+  int32_t freq_integrator;
+  int32_t correction;
+  int32_t applied;
+  uint32_t gain;
+  uint8_t track;
+  uint8_t sector_frozen;
+  long adc_starts;
+  long dec_starts;
+
+  /* acquisition of the last sector started on adc */
+  long start;
+  uint8_t start_bank;
+  uint8_t measuring;
+  long acq_end;
+  long first_end;
+  int32_t first_tau;
+  int32_t first_mean;
+  int32_t first_level;
+  uint8_t second_ok;
+  int32_t second_tau;
+  int32_t second_mean;
+
+  /* adc history by clock: window sums, flags and the U visible in the clock */
+  int16_t sum_i[CRZ_LOOP_RING];
+  int16_t sum_q[CRZ_LOOP_RING];
+  int16_t sum_e[CRZ_LOOP_RING];
+  int16_t sum_r[CRZ_LOOP_RING];
+  uint8_t flagged[CRZ_LOOP_RING];
+  int32_t applied_seen[CRZ_LOOP_RING];
+
+  /* decision-directed updates by dec clock, applied five clocks later */
+  crz_loop_update update[CRZ_LOOP_RING];
+
+  /* previous dec clock */
+  uint8_t previous_valid;
+  uint8_t previous_x[3];
+  int16_t previous_y;
+  uint8_t previous_erase;
+  long dec_start;
+
+  /* sync search of the dec sector, for acq.sync */
+  uint8_t sync_x[CRZ_LOOP_SYNC_BITS];
+  uint8_t sync_erase[CRZ_LOOP_SYNC_BITS];
+  int sync_count;
+  uint8_t sync_open;
+  uint8_t sync_retry;
+  crz_fmt_param sync_param;
+  long sync_clock;
+} crz_loops;
+
+/* Reset state: phase 0, frequency 0, gain code 128, acquire mode */
+void crz_loops_reset(crz_loops *loops);
+
+/*
+ * One clock. in is the adc interface of the clock, flag the raw defect flag of each of its
+ * samples (valid low, erase, or the front end's asperity or dropout hit before widening), dec
+ * the decision stream of the same clock. out receives gain_code, phase_code and freq as
+ * visible in the clock.
+ */
+void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg *cfg,
+                    const crz_live_input *in, const uint8_t *flag, const crz_live_lanes *dec,
+                    crz_live_output *out);
 
 typedef struct crz_live crz_live;
 
@@ -266,14 +365,6 @@ int crz_live_clock(int h, int rst_n, int chan_rst, int dc_freeze, int valid, con
 #define CRZ_RESULT_OVERRUN 3
 #define CRZ_RESULT_GATE_ERROR 5
 #define CRZ_RESULT_ABORTED 7
-
-typedef struct {
-  int sync_max_distance;
-  int sync_min_bits;
-  int sync_early;
-  int sync_late;
-  int preamble_threshold;
-} crz_fmt_param;
 
 typedef struct {
   int preamble;        /* bit P of the preamble detection, -1 without one */
@@ -427,6 +518,9 @@ void crz_read_close(int h);
 int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int zone);
 int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int bank, int retry, const int8_t *adc);
 int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[8]);
+
+/* Loop codes of the last clock: gain_code, phase_code and freq */
+int crz_read_loops(int h, int32_t state[3]);
 
 /* Read output (read_output.c) */
 

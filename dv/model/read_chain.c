@@ -14,6 +14,7 @@ struct crz_read_model {
   crz_live *live;
   crz_live_cfg cfg;
   crz_read_zone zone[2];
+  int32_t loops[3];
 
   /* decisions of the gate in progress */
   int in_gate;
@@ -167,6 +168,9 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
     in.adc[i] = adc[i];
   model->cfg.chan_rst = (uint8_t)chan_rst;
   crz_live_step(model->live, &model->cfg, &in, out);
+  model->loops[0] = out->gain_code;
+  model->loops[1] = out->phase_code;
+  model->loops[2] = out->freq;
 
   /* collect the decision stream of each gate */
   if (!rst_n) {
@@ -283,6 +287,14 @@ int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int ban
   return crz_read_model_pending(chain_handles[h]);
 }
 
+int crz_read_loops(int h, int32_t state[3])
+{
+  if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
+    return -1;
+  memcpy(state, chain_handles[h]->loops, sizeof(chain_handles[h]->loops));
+  return 0;
+}
+
 int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[8])
 {
   const crz_read_sector *sector;
@@ -358,6 +370,13 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
   }
   image->live.gain_default = (uint8_t)field(words[14], 0, 8);
   image->live.freq_default = signed_field(words[15], 0, 20);
+  image->live.gain_acq_shift = (uint8_t)field(words[14], 8, 4);
+  image->live.gain_trk_shift = (uint8_t)field(words[14], 12, 4);
+  image->live.gain_acq_level = (uint16_t)field(words[14], 16, 13);
+  image->live.kp_acq_shift = (uint8_t)field(words[16], 0, 4);
+  image->live.ki_acq_shift = (uint8_t)field(words[16], 4, 4);
+  image->live.kp_trk_shift = (uint8_t)field(words[16], 8, 4);
+  image->live.ki_trk_shift = (uint8_t)field(words[16], 12, 4);
 
   /* noise predictors */
   for (j = 0; j < CRZ_SD_PATTERNS; j++) {
@@ -378,6 +397,7 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
   image->cap_second = field(words[28], 8, 6);
   image->cap_first_ext = field(words[28], 16, 6);
   image->cap_second_ext = field(words[28], 24, 6);
+  image->live.fmt = image->fmt;
 }
 
 /* Zone design for the test channel */
@@ -398,7 +418,7 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[5] = 0x00000080u;
   words[12] = 0x00000008u;
   words[13] = 0x00000121u;
-  words[14] = 0x00008480u;
+  words[14] = 0x0EEE8480u;
   words[16] = 0x0000A462u;
   for (p = 0; p < CRZ_SD_PATTERNS; p++)
     words[17 + p] = 0x00400000u;

@@ -49,9 +49,7 @@ struct crz_live {
   /* loops */
   int32_t offset_acc;
   int32_t offset_hist[RING_CLOCKS];
-  uint8_t gain_code;
-  uint8_t phase_code;
-  int32_t freq;
+  crz_loops loops;
 };
 
 static int ring_bit(long k)
@@ -101,7 +99,7 @@ void crz_live_reset(crz_live *live)
   live->lanes = lanes;
   live->fe_latency = crz_model_fe_latency(lanes);
   live->clock = clock;
-  live->gain_code = 128;
+  crz_loops_reset(&live->loops);
 }
 
 /* Front-end conditioning of one sample */
@@ -373,12 +371,14 @@ static void offset_update(crz_live *live, const crz_live_cfg *cfg, const crz_liv
 void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input *in, crz_live_output *out)
 {
   int slot = ring_clock(live->clock);
+  uint8_t flag[CRZ_MAX_LANES];
   int offset;
+  int i;
 
   memset(out, 0, sizeof(*out));
   if (!in->rst_n || cfg->chan_rst) {
     crz_live_reset(live);
-    out->gain_code = live->gain_code;
+    out->gain_code = (uint8_t)(live->loops.gain >> 12);
     live->clock++;
     return;
   }
@@ -409,13 +409,12 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   offset_update(live, cfg, &live->dec_out[slot]);
   live->offset_hist[slot] = live->offset_acc;
 
-  out->gain_code = live->gain_code;
-  out->phase_code = live->phase_code;
-  out->freq = live->freq;
-  if (out->dec.valid && out->dec.tag.start && out->dec.tag.retry != CRZ_RETRY_FROZEN) {
-    live->gain_code = cfg->bank[out->dec.tag.bank & 1].gain_default;
-    live->freq = cfg->bank[out->dec.tag.bank & 1].freq_default;
+  /* gain and timing loops, with the raw defect flags of this clock's samples */
+  for (i = 0; i < live->lanes; i++) {
+    int b = ring_bit(live->clock * live->lanes + i);
+    flag[i] = (uint8_t)(!in->valid || live->w_erase[b] || live->ta_hit[b] || live->dropout_hit[b]);
   }
+  crz_loops_step(&live->loops, live->lanes, live->clock, cfg, in, flag, &live->dec_out[slot], out);
 
   live->clock++;
 }

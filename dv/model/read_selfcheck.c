@@ -245,6 +245,8 @@ static int check_live_ideal(int seed, int lanes, int dc)
       in.adc[i] = (int8_t)(k < CRZ_SECTOR_BITS ? y[k] / 4 + dc : 0);
     }
     crz_live_step(live, &cfg, &in, &out);
+    if (n == 21 && out.gain_code != 140)
+      failures++;
 
     /* compare decisions and samples in bit order */
     if (out.dec.valid) {
@@ -265,8 +267,6 @@ static int check_live_ideal(int seed, int lanes, int dc)
       wrong_offset++;
   }
   if (decided != CRZ_SECTOR_BITS - 2)
-    failures++;
-  if (out.gain_code != 140)
     failures++;
   printf("read model: live path %d lanes, ADC offset %d: %d bits, %d decision errors, %d sample errors, "
          "offset %s\n", lanes, dc, decided, wrong_x, wrong_y, wrong_offset ? "wrong" : "ok");
