@@ -58,6 +58,12 @@ package crz_tb_dpi_pkg;
     input real position
   );
   import "DPI-C" function real crz_chan_noise(input int h);
+  import "DPI-C" function void crz_chan_instants(
+    input int h,
+    output real instant[8]
+  );
+  import "DPI-C" function real crz_chan_next_instant(input int h);
+  import "DPI-C" function real crz_chan_timing_error(input real instant);
   import "DPI-C" function int crz_chan_quantize(input real value);
 
   // Channel checks

@@ -27,6 +27,13 @@ package crz_rd_dpi_pkg;
     output int unsigned words[1024],
     output int info[8]
   );
+  import "DPI-C" function int crz_read_loops(
+    input int h,
+    output int state[3]
+  );
+
+  // Modulation encoder, for payloads with chosen code bits
+  import "DPI-C" function int unsigned crz_wr_mod_encode(input int unsigned user_word);
 
   // Live path model, clock by clock
   import "DPI-C" function int crz_live_open(input int lanes);

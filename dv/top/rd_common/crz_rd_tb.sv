@@ -14,6 +14,23 @@ module crz_rd_tb;
   localparam int READ_HOLD = SECTOR_CLOCKS + LEAD_CLOCKS + 4;
   localparam real USER_DENSITY = 2.0;
   localparam real SNR_REF = 23.0;
+  localparam logic [APB_ADDR_W-1:0] REG_RETRY = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_CODES = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_FREQ = 16'h0034;
+
+  // Timing figures, in T
+  localparam real JITTER_TARGET = 0.03;
+  localparam real SLIP_LIMIT = 0.5;
+
+  // Lock criterion: the last 8 preamble samples within 0.125 T of a bit centre, and the applied
+  // gain error within 1 dB
+  localparam int LOCK_SAMPLES = 8;
+  localparam real LOCK_PHASE = 0.125;
+  localparam real LOCK_GAIN_DB = 1.0;
+
+  // The samples on the ADC pins reach the loops two clocks later, and the model is fed from the
+  // pins, so its codes lead the design's by two clocks
+  localparam int PIN_TO_ADC = 2;
 
   logic clk = 0;
   always #1 clk = ~clk;
@@ -28,6 +45,36 @@ module crz_rd_tb;
   string scenario;
   int errors = 0;
 
+  // Channel offsets of the run and the retry mode written to RETRY
+  real ppm = 0.0;
+  real gain_error_db = 0.0;
+  real read_offset = 0.0;
+  int retry_mode = 0;
+  int gate_retry = 0;
+
+  // Loop codes against the model
+  int loop_state[3];
+  int loop_errors = 0;
+  longint loop_clocks = 0;
+  int model_codes[PIN_TO_ADC+1][2];
+  int reset_clocks = 0;
+
+  // Sampling instants and applied gain codes of the last gate
+  real gate_instant[$];
+  int gate_gain[$];
+  int gain_history[3] = '{128, 128, 128};
+
+  // Timing result of the last gate
+  bit phase_locked;
+  bit gain_locked;
+  bit slipped;
+  real lock_phase_error;
+  real lock_gain_error;
+  real jitter_rms;
+  real jitter_mean;
+  real worst_drift;
+  int gain_default = 128;
+
   // Zone images and written sectors
   logic [31:0] zone_image[2][64];
   int unsigned zone_words[64];
@@ -41,10 +88,12 @@ module crz_rd_tb;
   bit allow_uncorrectable[int];
   bit expect_uncorrectable[int];
 
-  // Feed the model with what the design samples
+  // Feed the model with what the design samples, compare the loop codes and record the
+  // sampling instants of the gate
   bit rd_gate_seen = 0;
   always @(posedge clk) begin
     byte adc[8];
+    real instant[8];
     int start;
 
     if (model >= 0) begin
@@ -52,12 +101,47 @@ module crz_rd_tb;
       start = bus.rst_n && bus.rd_gate && !rd_gate_seen;
       if (start) begin
         gate_bank = gate_count & 1;
+        gate_retry = retry_mode;
         gate_count++;
       end
       void'(crz_read_clock(
-          model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, 0, adc
+          model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, gate_retry, adc
       ));
       rd_gate_seen = bus.rst_n && bus.rd_gate;
+
+      void'(crz_read_loops(model, loop_state));
+      for (int d = PIN_TO_ADC; d > 0; d--) model_codes[d] = model_codes[d-1];
+      model_codes[0] = '{loop_state[0], loop_state[1]};
+      reset_clocks = bus.rst_n ? reset_clocks + 1 : 0;
+      if (reset_clocks > PIN_TO_ADC + 2) begin
+        loop_clocks++;
+        if (int'(bus.afe_gain_code) != model_codes[PIN_TO_ADC][0] ||
+            int'(bus.afe_phase_code) != model_codes[PIN_TO_ADC][1]) begin
+          loop_errors++;
+          if (loop_errors <= 10)
+            fail($sformatf(
+                 "clock %0d gate %0d: gain_code %0d phase_code %0d, model %0d %0d",
+                 env.clock() - 1,
+                 gate_count - 1,
+                 bus.afe_gain_code,
+                 bus.afe_phase_code,
+                 model_codes[PIN_TO_ADC][0],
+                 model_codes[PIN_TO_ADC][1]
+                 ));
+        end
+      end
+
+      // Record the instants and the gain code that the AFE applied to them
+      if (env != null && bus.rst_n && bus.rd_gate) begin
+        if (start) begin
+          gate_instant.delete();
+          gate_gain.delete();
+        end
+        crz_chan_instants(env.afe.handle, instant);
+        for (int i = 0; i < LANES; i++) gate_instant.push_back(instant[i]);
+        gate_gain.push_back(gain_history[1]);
+      end
+      gain_history = '{int'(bus.afe_gain_code), gain_history[0], gain_history[1]};
     end
   end
 
@@ -95,6 +179,9 @@ module crz_rd_tb;
     if (failed) fail($sformatf("zone %0d load reported PSLVERR", zone));
   endtask
 
+  // Fixed payload of the next sectors written, random when empty
+  int unsigned payload[$];
+
   // Write sectors back to back and record where each one lies on the track
   task automatic write_sectors(int count);
     int sectors_before = env.wr_monitor.sectors.size();
@@ -103,7 +190,8 @@ module crz_rd_tb;
 
     for (int s = 0; s < count; s++) begin
       crz_tb_packet packet = new();
-      for (int w = 0; w < SECTOR_WORDS; w++) packet.words.push_back($urandom());
+      for (int w = 0; w < SECTOR_WORDS; w++)
+        packet.words.push_back(payload.size() == SECTOR_WORDS ? payload[w] : $urandom());
       written.push_back(packet);
       env.wr_source.send(packet);
     end
@@ -126,11 +214,14 @@ module crz_rd_tb;
     $display("wrote %0d sectors", count);
   endtask
 
-  // Read sectors first to last, the gate opening LEAD_CLOCKS sectors_before each sector
-  task automatic read_sectors(int first, int count, int noisy_sector = -1, real noisy_snr = 0.0);
+  // Read sectors first to last. Each gate rises on the clock whose first sample lies nearest
+  // LEAD_CLOCKS clocks of bits ahead of its sector, which follows any frequency offset and phase.
+  task automatic read_sectors(int first, int count, int noisy_sector = -1, real noisy_snr = 0.0,
+                              real initial_phase = 9.0);
     longint start_clock = env.clock() + 20;
     longint base;
-    longint rise;
+    real target;
+    real shift;
 
     if (track_position.size() < first + count) begin
       fail($sformatf(
@@ -140,15 +231,152 @@ module crz_rd_tb;
     base = track_position[first] - longint'(LEAD_CLOCKS * LANES) - 10 * LANES;
 
     env.afe.align(start_clock, real'(base));
+    while (env.clock() < start_clock) @(posedge clk);
     for (int s = first; s < first + count; s++) begin
-      rise = start_clock + (track_position[s] - longint'(LEAD_CLOCKS * LANES) - base) / LANES;
-      do @(negedge clk); while (env.clock() + 1 < rise);
+      target = real'(track_position[s] - longint'(LEAD_CLOCKS * LANES)) + 0.5 - real'(LANES) / 2.0;
+      do @(posedge clk); while (crz_chan_next_instant(env.afe.handle) < target);
+
+      // Move the first sample of the gate to the requested offset from its bit centre
+      if (initial_phase < 1.0) begin
+        shift = initial_phase - crz_chan_timing_error(crz_chan_next_instant(env.afe.handle));
+        shift -= $floor(shift + 0.5);
+        env.afe.set("read_offset", read_offset + shift);
+        read_offset += shift;
+      end
+      @(negedge clk);
       if (s == noisy_sector) env.afe.set("snr_db", noisy_snr);
       bus.rd_gate = 1;
       repeat (READ_HOLD) @(negedge clk);
       bus.rd_gate = 0;
       if (s == noisy_sector) env.afe.set("snr_db", SNR_REF);
     end
+  endtask
+
+  // Set the frequency offset, gain error and initial phase of the channel
+  task automatic set_offsets(real ppm_value, real gain_db, real offset);
+    env.afe.set("ppm", ppm_value);
+    env.afe.set("gain_error_db", gain_db);
+    env.afe.set("read_offset", offset);
+  endtask
+
+  // Lock at the end of the preamble, jitter over the data field and slips of the last gate of
+  // sector s. Bits from skip_first to skip_last (track positions) stay out of the jitter.
+  task automatic measure_timing(int s, int skip_first = -1, int skip_last = -1);
+    longint sector_start = track_position[s];
+    longint offset;
+    real error;
+    real reference = 0.0;
+    real drift;
+    real sum = 0.0;
+    real square = 0.0;
+    int count = 0;
+    int lock_count = 0;
+    int lock_index = -1;
+
+    phase_locked = 1;
+    gain_locked = 1;
+    lock_phase_error = 0.0;
+    lock_gain_error = 0.0;
+    worst_drift = 0.0;
+
+    foreach (gate_instant[k]) begin
+      offset = longint'($floor(gate_instant[k])) - sector_start;
+      error = crz_chan_timing_error(gate_instant[k]);
+
+      // Phase and gain of the last preamble samples
+      if (offset >= PREAMBLE_BITS - LOCK_SAMPLES && offset < PREAMBLE_BITS) begin
+        real gain_error = 0.1 * real'(gate_gain[k/LANES] - gain_default) + gain_error_db;
+        lock_count++;
+        if (error > LOCK_PHASE || error < -LOCK_PHASE) phase_locked = 0;
+        if (gain_error > LOCK_GAIN_DB || gain_error < -LOCK_GAIN_DB) gain_locked = 0;
+        if (error * error > lock_phase_error * lock_phase_error) lock_phase_error = error;
+        if (gain_error * gain_error > lock_gain_error * lock_gain_error)
+          lock_gain_error = gain_error;
+        lock_index = k;
+        reference = gate_instant[k] - real'(k);
+      end
+
+      // Drift from the last preamble sample and jitter over the data field
+      if (lock_index >= 0) begin
+        drift = gate_instant[k] - real'(k) - reference;
+        if (drift < 0.0) drift = -drift;
+        if (drift > worst_drift) worst_drift = drift;
+      end
+      if (offset >= DATA_OFFSET && offset < DATA_OFFSET + DATA_BITS &&
+          !(offset + sector_start >= skip_first && offset + sector_start <= skip_last)) begin
+        sum += error;
+        square += error * error;
+        count++;
+      end
+    end
+    if (lock_count == 0 || count < DATA_BITS / 2) begin
+      fail($sformatf("gate of sector %0d: %0d preamble and %0d data samples measured", s,
+                     lock_count, count));
+      phase_locked = 0;
+      gain_locked = 0;
+      count = count == 0 ? 1 : count;
+    end
+    jitter_mean = sum / real'(count);
+    jitter_rms = $sqrt(square / real'(count) - jitter_mean * jitter_mean);
+    slipped = worst_drift > SLIP_LIMIT;
+  endtask
+
+  // RMS timing error of the samples of track bits first to last
+  function automatic real span_rms(int first, int last);
+    real square = 0.0;
+    int count = 0;
+    foreach (gate_instant[k]) begin
+      if ($floor(gate_instant[k]) >= first && $floor(gate_instant[k]) <= last) begin
+        real error = crz_chan_timing_error(gate_instant[k]);
+        square += error * error;
+        count++;
+      end
+    end
+    return count == 0 ? 1.0 : $sqrt(square / real'(count));
+  endfunction
+
+  // Drop the read results of earlier gates before a new check_reads
+  function automatic void clear_reads();
+    env.rd_sink.packets.delete();
+    env.rd_sink.current = new();
+    env.status_sink.statuses.delete();
+  endfunction
+
+  // Compare the loop registers on APB with the model
+  task automatic check_loop_registers();
+    logic [31:0] codes;
+    logic [31:0] freq;
+    bit failed;
+
+    env.apb.read(REG_LOOP_FREQ, freq, failed);
+    if (failed) fail("LOOP_FREQ read reported PSLVERR");
+    if (int'(freq) != loop_state[2])
+      fail($sformatf("LOOP_FREQ %0d, model freq %0d", $signed(freq), loop_state[2]));
+    env.apb.read(REG_LOOP_CODES, codes, failed);
+    if (failed) fail("LOOP_CODES read reported PSLVERR");
+    if (int'(codes[7:0]) != loop_state[0])
+      fail($sformatf("LOOP_CODES gain %0d, model %0d", codes[7:0], loop_state[0]));
+    $display("loop registers: gain %0d phase %0d freq %0d", codes[7:0], codes[14:8],
+             $signed(freq));
+  endtask
+
+  // Read one sector and report lock, jitter, slips and the decode
+  task automatic read_point(int s, string name, output bit good, input real initial_phase = 9.0);
+    crz_tb_status statuses[$];
+    int errors_before = errors;
+
+    clear_reads();
+    read_sectors(s, 1, -1, 0.0, initial_phase);
+    check_reads(s, 1, 200000);
+    measure_timing(s);
+    env.status_sink.select(0, statuses);
+    good = errors == errors_before && statuses.size() == 1 &&
+        statuses[0].status.result == RESULT_GOOD;
+    $display(
+        "point %s: gain lock %s (%0.1f dB), phase lock %s (%0.3f T), jitter %0.2f %% T RMS (mean %0.2f %%), drift %0.3f T, slip %s, sector %s",
+        name, gain_locked ? "yes" : "NO", lock_gain_error, phase_locked ? "yes" : "NO",
+        lock_phase_error, 100.0 * jitter_rms, 100.0 * jitter_mean, worst_drift,
+        slipped ? "YES" : "no", good ? "good" : "FAILED");
   endtask
 
   // Compare each read status and packet with the model, in gate order
@@ -254,6 +482,7 @@ module crz_rd_tb;
     model_zone(0, 0);
     model_zone(1, 0);
     load_zone(0);
+    gain_default = int'(zone_image[0][14][7:0]);
   endtask
 
   // Scenarios
@@ -465,6 +694,180 @@ module crz_rd_tb;
       fail($sformatf("first sector after reset has seq %0d", statuses[0].status.seq));
   endtask
 
+  // Acquisition sweep over frequency offset, gain error and initial phase
+  task automatic acquisition();
+    string sweep;
+    real ppm_points[$];
+    real gain_points[$];
+    real offset_points[$];
+    real worst_phase = 0.0;
+    int misses = 0;
+    int points = 0;
+    real worst = 0.0;
+    bit good;
+
+    if (!$value$plusargs("sweep=%s", sweep)) sweep = "corners";
+    if (sweep == "full") begin
+      ppm_points = '{-1000.0, -500.0, 0.0, 500.0, 1000.0};
+      gain_points = '{-6.0, 0.0, 6.0};
+      offset_points = '{0.0, 0.25, -0.45};
+    end else begin
+      ppm_points = '{-1000.0, 1000.0};
+      gain_points = '{-6.0, 6.0};
+      offset_points = '{0.3};
+    end
+    write_sectors(1);
+
+    foreach (ppm_points[p])
+    foreach (gain_points[g])
+    foreach (offset_points[o]) begin
+      string name = $sformatf(
+          "%0d lanes, %0.0f ppm, %0.0f dB, initial phase %0.2f T",
+          LANES,
+          ppm_points[p],
+          gain_points[g],
+          offset_points[o]
+      );
+      set_offsets(ppm_points[p], gain_points[g], read_offset);
+      gain_error_db = gain_points[g];
+      read_point(0, name, good, offset_points[o]);
+      points++;
+      if (jitter_rms > worst) worst = jitter_rms;
+      if (!good || !gain_locked || !phase_locked || slipped || jitter_rms >= JITTER_TARGET) begin
+        misses++;
+        fail($sformatf("point %s missed", name));
+      end
+      $display("acq row | %0d | %0.0f | %0.0f | %0.2f | %s | %s | %0.2f | %s", LANES, ppm_points[p],
+               gain_points[g], offset_points[o], gain_locked ? "yes" : "no",
+               phase_locked ? "yes" : "no", 100.0 * jitter_rms,
+               good ? (slipped ? "good, slipped" : "good") : "failed");
+    end
+    check_loop_registers();
+    $display("acquisition: %0d points, %0d missed, worst jitter %0.2f %% T RMS", points, misses,
+             100.0 * worst);
+  endtask
+
+  // Longest zero run of the modulation code at +1000 and -1000 ppm
+  task automatic k_run();
+    int unsigned best_word = 0;
+    int unsigned half = 0;
+    int best_zeros = -1;
+    int k;
+    int mtr;
+    int i_run;
+    byte unsigned nrz[SECTOR_BITS];
+    real k_ppm[2] = '{1000.0, -1000.0};
+    bit good;
+
+    // Find the codeword with the most leading plus trailing zeros, so every boundary between two
+    // copies holds the longest run that the code allows
+    for (int unsigned w = 0; w < 65536; w++) begin
+      int unsigned code = crz_wr_mod_encode(w);
+      int lead = 0;
+      int trail = 0;
+      while (lead < MOD_OUT_W && !code[MOD_OUT_W-1-lead]) lead++;
+      while (trail < MOD_OUT_W && !code[trail]) trail++;
+      if (lead + trail > best_zeros) begin
+        best_zeros = lead + trail;
+        best_word = w;
+      end
+    end
+
+    // Place the user word in every 16-bit slot, first bit of the stream as its bit 15
+    for (int i = 0; i < 16; i++) half[i] = best_word[15-i];
+    payload.delete();
+    for (int w = 0; w < SECTOR_WORDS; w++) payload.push_back({half[15:0], half[15:0]});
+    $display("k run: user word %04h, codeword %05h, %0d zeros across each boundary", best_word,
+             crz_wr_mod_encode(best_word), best_zeros);
+    write_sectors(1);
+    payload.delete();
+
+    // Confirm the longest run on the written data field
+    foreach (nrz[j]) nrz[j] = env.wr_monitor.sectors[$].nrz[j];
+    crz_wr_stream_runs(nrz, k, mtr, i_run);
+    $display("k run: written data field k %0d MTR %0d I %0d", k, mtr, i_run);
+    if (k < best_zeros) fail($sformatf("written k %0d, below the %0d of the code", k, best_zeros));
+
+    foreach (k_ppm[p]) begin
+      set_offsets(k_ppm[p], gain_error_db, read_offset);
+      read_point(0, $sformatf("k run at %0.0f ppm", k_ppm[p]), good);
+      if (slipped) fail($sformatf("cycle slip at %0.0f ppm", k_ppm[p]));
+      if (!good) fail($sformatf("sector not good at %0.0f ppm", k_ppm[p]));
+    end
+  endtask
+
+  // Thermal asperity in sector 0 and a 128-bit dropout in sector 1, mid-sector
+  task automatic defect_timing();
+    int asperity_at;
+    int dropout_at;
+    real rms;
+    bit good;
+
+    set_field(0, 0, 16, 8, 60);
+    set_field(0, 0, 24, 8, 4);
+    set_field(0, 1, 0, 5, 24);
+    set_field(0, 1, 8, 5, 8);
+    reload_zone();
+    write_sectors(2);
+    asperity_at = int'(track_position[0]) + DATA_OFFSET + 12000;
+    dropout_at = int'(track_position[1]) + DATA_OFFSET + 20000;
+    if (crz_chan_add_asperity(env.afe.handle, asperity_at, 3.0, 40) != 0)
+      fail("asperity not accepted by the channel model");
+    if (crz_chan_add_defect(env.afe.handle, dropout_at, 128, 1.0) != 0)
+      fail("defect not accepted by the channel model");
+
+    // The asperity baseline has decayed below 0.02 after five decay lengths
+    read_point(0, "asperity at 1000 ppm", good);
+    rms = span_rms(asperity_at + 232, asperity_at + 487);
+    $display("asperity: timing error %0.2f %% T RMS over the 256 bits after it", 100.0 * rms);
+    if (!good || slipped || rms > JITTER_TARGET) fail("asperity: decode, slip or phase after it");
+
+    read_point(1, "dropout at 1000 ppm", good);
+    rms = span_rms(dropout_at + 160, dropout_at + 415);
+    $display("dropout: timing error %0.2f %% T RMS over the 256 bits after it", 100.0 * rms);
+    if (!good || slipped || rms > JITTER_TARGET) fail("dropout: decode, slip or phase after it");
+  endtask
+
+  // Asperity inside the preamble; acquisition has to use the clean samples
+  task automatic asperity_preamble();
+    bit good;
+
+    set_field(0, 0, 16, 8, 60);
+    reload_zone();
+    write_sectors(1);
+    if (crz_chan_add_asperity(env.afe.handle, int'(track_position[0]) + 24, 3.0, 16) != 0)
+      fail("asperity not accepted by the channel model");
+    read_point(0, "asperity in the preamble", good);
+    if (!good || slipped) fail("asperity in the preamble: decode or slip");
+    if (!phase_locked || !gain_locked) $display("asperity in the preamble: not locked at its end");
+  endtask
+
+  // Frozen-loops retry of a sector after a normal read of it
+  task automatic frozen_retry();
+    bit good;
+    bit failed;
+
+    // The phase does not advance during a frozen sector, so only a channel without a frequency
+    // offset can be read that way
+    set_offsets(0.0, gain_error_db, read_offset);
+    write_sectors(1);
+    read_point(0, "normal read", good);
+    if (!good) fail("normal read before the retry failed");
+    check_loop_registers();
+
+    env.apb.write(REG_RETRY, 32'd3, failed);
+    if (failed) fail("RETRY write reported PSLVERR");
+    retry_mode = 3;
+    read_point(0, "frozen-loops retry", good);
+    if (!good) fail("frozen-loops retry failed");
+    check_loop_registers();
+
+    env.apb.write(REG_RETRY, 32'd0, failed);
+    retry_mode = 0;
+    read_point(0, "normal read after the retry", good);
+    if (!good) fail("normal read after the retry failed");
+  endtask
+
   initial begin
     model = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -474,7 +877,14 @@ module crz_rd_tb;
     $display("%s, %0d lanes, seed %0d, user density %0.2f, SNR %0.1f dB", scenario, LANES, seed,
              USER_DENSITY, SNR_REF);
 
+    void'($value$plusargs("ppm=%f", ppm));
+    void'($value$plusargs("gain_error_db=%f", gain_error_db));
+    void'($value$plusargs("read_offset=%f", read_offset));
+    $display("channel: %0.0f ppm, gain error %0.1f dB, read offset %0.2f T", ppm, gain_error_db,
+             read_offset);
+
     setup(scenario == "zone_switch" ? 2 : 1);
+    set_offsets(ppm, gain_error_db, read_offset);
     case (scenario)
       "back_to_back": back_to_back();
       "uncorrectable": uncorrectable();
@@ -485,9 +895,17 @@ module crz_rd_tb;
       "overrun": overrun();
       "zone_switch": zone_switch();
       "hard_reset": hard_reset();
+      "acquisition": acquisition();
+      "k_run": k_run();
+      "defect_timing": defect_timing();
+      "asperity_preamble": asperity_preamble();
+      "frozen_retry": frozen_retry();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
+    $display("loop codes: %0d clocks compared with the model, %0d differ", loop_clocks,
+             loop_errors);
+    if (loop_clocks == 0) fail("no clock of loop codes compared");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
