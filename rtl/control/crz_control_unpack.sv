@@ -28,6 +28,7 @@ module crz_control_unpack
     params.gain.gain_default = GAIN_CODE_NOMINAL;
     params.gain.acq_shift = 4'd4;
     params.gain.trk_shift = 4'd8;
+    params.gain.acq_level = 13'd3822;
     params.timing.kp_acq_shift = 4'd2;
     params.timing.ki_acq_shift = 4'd6;
     params.timing.kp_trk_shift = 4'd4;
@@ -77,6 +78,7 @@ module crz_control_unpack
             bank[b].gain.gain_default <= data[7:0];
             bank[b].gain.acq_shift <= data[11:8];
             bank[b].gain.trk_shift <= data[15:12];
+            bank[b].gain.acq_level <= data[28:16];
           end
           6'd15:   bank[b].timing.freq_default <= data[FREQ_W-1:0];
           6'd16: begin

@@ -163,6 +163,7 @@ package crz_pkg;
     logic [GAIN_CODE_W-1:0] gain_default;
     logic [3:0]             acq_shift;
     logic [3:0]             trk_shift;
+    logic [12:0]            acq_level;
   } crz_gain_param_t;
 
   typedef struct packed {
