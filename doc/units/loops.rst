@@ -262,7 +262,7 @@ The window average of the applied phase is
    \bar U_w = \left(\sum_{c = a_w - C + 1}^{a_w} U(c - 4)\right) \ggg \log_2 C
 
 where U(c-4) is the value of U visible in clock c-4, the one that was applied to the samples of
-clock c.
+clock c. The values enter the sum as signed 26-bit numbers.
 
 First measurement: zero-phase and zero-gain start
 --------------------------------------------------
@@ -288,8 +288,8 @@ In clock a1+9 (the gain load) the gain loop loads
    \Delta G = (\mathrm{gain.acq\_level} - L(M_1) + 4) \ggg 3, \qquad
    GA \leftarrow \mathrm{clamp}(G + \Delta G, 0, 255) \cdot 4096
 
-where G is ``gain_code`` in that clock. ``gain.acq_level`` is the preamble magnitude that the
-zone expects at its nominal gain, in the units of L: 1600 log10(M_ref). For a preamble of
+where G is ``gain_code`` in that clock. ``gain.acq_level`` comes from the bank in the tag of
+the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in the units of L: 1600 log10(M_ref). For a preamble of
 fundamental amplitude A ADC steps, M_ref is close to 16 x 1.647 x A. The reference channel
 (Lorentzian, Du = 2.0, ``adc_scale`` 16) has A = 9.29 and acq_level = 3822, which is also the
 reset value.
@@ -418,7 +418,8 @@ A ``dec`` clock t gives an update, applied in clock u = t+5, when all of these h
 * ``dec.valid`` is high and no lane of ``dec.erase`` is set (a clock with an erased lane is a
   hold and updates nothing).
 * ``dec.tag.retry`` is not RETRY_FROZEN.
-* The acquisition of the sector has ended and j >= jD.
+* The acquisition of the sector that last started on ``adc`` before clock t has ended
+  (cF < t), and j >= jD for that sector.
 * In clock u, no start occurs and the ``adc`` side has not started a later sector (the number
   of ``adc`` starts seen before clock u equals the number of ``dec`` starts seen before clock
   u).
