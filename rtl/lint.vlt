@@ -2,14 +2,15 @@
 
 // Interfaces carry clk for the checkers bound to them, so it is unused in most of them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loops/crz_acq_est_if.sv" -match "*'clk'*"
 
 // Package constants are shared by every unit and each build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crz_pkg.sv"
 
-// The closed gain and timing loops that read the acquisition events are not built yet.
+// The loops read only the sync event; nothing reads the preamble and sector-end events.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_acq_if.sv" -match "*not used: '*'"
 
-// LMS adaptation, loop freezes and re-decode, which read these controls, are not built yet.
+// LMS adaptation and re-decode, which read the other controls, are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_cfg_if.sv" -match "*'glb'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_retain_if.sv" -match "*'redecode_seq'*"
 

@@ -105,23 +105,30 @@ The gain code is dB-linear with a step of 0.1 dB, and the AFE scales the samples
 Phase advance
 -------------
 
-In every clock c the phase accumulator moves by an increment inc(c):
+In every clock c the phase accumulator moves by an increment inc(c). In a clock with a
+decision-directed update (see below), whose proportional term is p:
 
 .. math::
 
-   r(c) = \mathrm{clamp}(F + R, -\mathrm{STEP}, \mathrm{STEP}) - F, \qquad
-   \mathrm{inc}(c) = \mathrm{clamp}(F + r(c) + p(c), -\mathrm{STEP}, \mathrm{STEP})
+   \mathrm{inc}(c) = \mathrm{clamp}(F + p, -\mathrm{STEP}, \mathrm{STEP})
+
+and R does not change. In every other clock:
 
 .. math::
 
-   P \leftarrow (P + \mathrm{inc}) \bmod 2^{20}, \qquad U \leftarrow U + \mathrm{inc}, \qquad
-   R \leftarrow R - r
+   \mathrm{inc}(c) = \mathrm{clamp}(F + R, -\mathrm{STEP}, \mathrm{STEP}), \qquad
+   R \leftarrow F + R - \mathrm{inc}(c)
 
-where F and R are the values visible in clock c and p(c) is the proportional term of a
-decision-directed update applied in clock c (0 in every other clock). p is never nonzero while
-R is nonzero. Because |F| is at most 2^15, the correction R is applied at the largest rate that
-keeps every code step within PHASE_STEP_MAX codes. A load of R in clock c (see below) replaces
-the value R - r. U is loaded with 0 at a sector start and otherwise follows the line above.
+In both cases
+
+.. math::
+
+   P \leftarrow (P + \mathrm{inc}) \bmod 2^{20}, \qquad U \leftarrow U + \mathrm{inc}
+
+where F and R are the values visible in clock c. The pending correction R is thus applied at
+the largest rate that keeps every code step within PHASE_STEP_MAX codes. A load of R in clock c
+(see below) replaces the value that the line above gives, and inc(c) still uses the old R. U is
+loaded with 0 at a sector start and otherwise follows the line above.
 
 The accumulator holds (P, U and R keep their values, and no load or update of P, U, R or FI
 takes place) in every clock c in which the timing loop is frozen:
@@ -133,8 +140,8 @@ takes place) in every clock c in which the timing loop is frozen:
    \mathrm{sector\_frozen} & \text{otherwise} \end{cases}
 
 where a start is a clock with ``adc.valid`` and ``adc.tag.start`` high, and ``sector_frozen``
-is the retry test of the last start, kept until the next one. Outside a hold or a freeze the
-phase keeps advancing by F, also between sectors.
+is the retry test of the last start, kept until the next one. Outside a freeze the phase keeps
+advancing by F, also during a hold and between sectors.
 
 Sector start
 ------------
@@ -148,7 +155,8 @@ from ``cfg.bank[adc.tag.bank]``:
 * GA is loaded with ``gain.gain_default`` x 4,096, unless ``cfg.glb.gain_freeze`` is high.
 * The acquisition of the previous sector is abandoned and a new one starts.
 
-P is not loaded. The new gain code reaches the ADC samples of clock s+5, so the measurement
+P is not loaded. A start also cancels every acquisition load of the previous sector that is
+still due, including one due in the start clock itself. The new gain code reaches the ADC samples of clock s+5, so the measurement
 windows begin at s+5 or later. A sector that starts with RETRY_FROZEN loads nothing, runs no
 acquisition and makes no decision-directed update, so it is read with the phase, frequency and
 gain left by the previous sector.
@@ -427,7 +435,8 @@ A ``dec`` clock t gives an update, applied in clock u = t+5, when all of these h
 The shifts are taken from ``cfg.bank[dec.tag.bank]`` in clock t, with the acquire shifts while
 the loop is in acquire mode and the track shifts otherwise. The mode is set to acquire by
 reset, channel reset and a ``dec`` clock with ``dec.tag.start``, and it is set to track in the
-clock after ``acq.sync``. The mode of clock t decides.
+clock after ``acq.sync``. A start wins when both come in one clock. The mode of clock t
+decides.
 
 In clock u the timing loop (unless it is frozen in clock u) applies
 

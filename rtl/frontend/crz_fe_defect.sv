@@ -15,7 +15,8 @@ module crz_fe_defect
     input  logic [      4:0]            dropout_length,
     input  logic [      4:0]            guard_bits,
     output logic [LANES-1:0]            ta_flag,
-    output logic [LANES-1:0]            dropout_flag
+    output logic [LANES-1:0]            dropout_flag,
+    output logic [LANES-1:0]            raw_hit
 );
 
   localparam int unsigned TA_SPAN = 8;
@@ -107,6 +108,9 @@ module crz_fe_defect
       dropout_hits[n] <= dropout_hits[n-1];
     end
   end
+
+  // Give the loop acquisition the hits before widening, two clocks after their samples
+  assign raw_hit = ta_hits[0] | dropout_hits[0];
 
   // Delay the widening parameters to the clock being flagged
   always_ff @(posedge clk) begin

@@ -5,15 +5,16 @@ module crz_frontend
 #(
     parameter int unsigned LANES = 8
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-           crz_cfg_if.unit           cfg,
-           crz_sample_if.dst         adc,
-           crz_decision_if.dst       dec,
-           crz_sample_if.src         fe,
-    output logic                     ta_flag,
-    output crz_event_t               events,
-    output logic signed        [7:0] dc_offset
+    input  logic                           clk,
+    input  logic                           rst_n,
+           crz_cfg_if.unit                 cfg,
+           crz_sample_if.dst               adc,
+           crz_decision_if.dst             dec,
+           crz_sample_if.src               fe,
+    output logic                           ta_flag,
+    output logic               [LANES-1:0] acq_flag,
+    output crz_event_t                     events,
+    output logic signed        [      7:0] dc_offset
 );
 
   // Flags look 47 bits ahead, so the data waits for them
@@ -44,6 +45,7 @@ module crz_frontend
   logic [LANES-1:0] erase_pipe[LATENCY];
   crz_tag_t tag_pipe[LATENCY];
 
+  logic [LANES-1:0] raw_hit;
   logic [LANES-1:0] ta_raw;
   logic [LANES-1:0] dropout_raw;
   logic [LANES-1:0] ta_masked;
@@ -134,8 +136,11 @@ module crz_frontend
       .dropout_length   (param_in.dropout_length),
       .guard_bits       (param_in.guard_bits),
       .ta_flag          (ta_raw),
-      .dropout_flag     (dropout_raw)
+      .dropout_flag     (dropout_raw),
+      .raw_hit          (raw_hit)
   );
+
+  assign acq_flag = raw_hit | erase_pipe[1];
 
   assign ta_masked = ta_raw & {LANES{valid_pipe[LATENCY-1]}};
   assign dropout_masked = dropout_raw & {LANES{valid_pipe[LATENCY-1]}};

@@ -1,3 +1,6 @@
+rtl/loops/crz_acq_est_if.sv
+rtl/loops/crz_loop_acq.sv
+rtl/loops/crz_loop_error.sv
 rtl/loops/crz_gain_loop.sv
 rtl/loops/crz_timing_loop.sv
 rtl/loops/crz_loops_checker.sv

@@ -69,6 +69,7 @@ module crz_core
   );
   crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
   crz_acq_if acq (.clk(clk));
+  crz_acq_est_if est (.clk(clk));
   crz_frame_if #(.LANES(LANES)) live_frame (.clk(clk));
   crz_frame_if #(.LANES(LANES)) replay_frame (.clk(clk));
   crz_llr_if #(.LANES(LANES)) live_llr (.clk(clk));
@@ -176,6 +177,11 @@ module crz_core
   assign adc.tag   = rd_gate_q.tag;
 
   // Live read path
+  logic [LANES-1:0] acq_flag;
+  logic [LANES-1:0][ADC_W-1:0] next_samples;
+
+  assign next_samples = adc_stage1;
+
   crz_frontend #(
       .LANES(LANES)
   ) u_frontend (
@@ -186,6 +192,7 @@ module crz_core
       .dec      (dec),
       .fe       (fe),
       .ta_flag  (afe_ta_flag),
+      .acq_flag (acq_flag),
       .events   (fe_events),
       .dc_offset(dc_offset)
   );
@@ -212,6 +219,20 @@ module crz_core
       .dec  (dec)
   );
 
+  // Preamble acquisition from the samples ahead of the front end
+  crz_loop_acq #(
+      .LANES(LANES)
+  ) u_loop_acq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .adc      (adc),
+      .next_data(next_samples),
+      .acq_flag (acq_flag),
+      .dec      (dec),
+      .est      (est)
+  );
+
   crz_gain_loop #(
       .LANES(LANES)
   ) u_gain_loop (
@@ -220,6 +241,7 @@ module crz_core
       .cfg      (cfg),
       .dec      (dec),
       .acq      (acq),
+      .est      (est),
       .gain_code(afe_gain_code)
   );
 
@@ -231,6 +253,7 @@ module crz_core
       .cfg       (cfg),
       .dec       (dec),
       .acq       (acq),
+      .est       (est),
       .phase_code(afe_phase_code),
       .freq      (freq)
   );

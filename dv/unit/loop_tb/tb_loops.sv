@@ -6,26 +6,50 @@ module tb_loops
     parameter int unsigned LANES = 8
 );
 
-  localparam int unsigned CLOCKS = 3000;
+  localparam int CLOCKS = LANES == 8 ? 7000 : 9000;
+  localparam int WINDOW = 32 / LANES;
+  localparam int LOOK = 8 / LANES;
+  localparam int LAST_INDEX = 192 / LANES - 1;
+  localparam int DRIFT = 64 / LANES;
+  localparam int DRIFT_SHIFT = LANES == 8 ? 3 : 4;
+  localparam int WINDOW_SHIFT = LANES == 8 ? 2 : 3;
+  localparam int LEAD_FIRST = 23 + WINDOW;
+  localparam int LEAD_SECOND = 25 + WINDOW;
+  localparam int DEC_DELAY = LANES == 8 ? 17 : 23;
+  localparam int STEP = PHASE_STEP_MAX * 8192;
 
   logic clk = 1'b0;
   logic rst_n;
   int unsigned seed;
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned loads;
-  int unsigned frozen_starts;
-  int unsigned flushes;
 
   crz_cfg_if cfg (.clk(clk));
+  crz_sample_if #(
+      .LANES(LANES),
+      .W(ADC_W)
+  ) adc (
+      .clk(clk)
+  );
   crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
   crz_acq_if acq (.clk(clk));
+  crz_acq_est_if est (.clk(clk));
+  logic [LANES-1:0][ADC_W-1:0] next_data;
+  logic [LANES-1:0] acq_flag;
   logic [GAIN_CODE_W-1:0] gain_code;
   logic [PHASE_CODE_W-1:0] phase_code;
   logic signed [FREQ_W-1:0] freq;
 
-  logic [GAIN_CODE_W-1:0] expect_gain;
-  logic signed [FREQ_W-1:0] expect_freq;
+  crz_loop_acq #(
+      .LANES(LANES)
+  ) u_acq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .adc      (adc),
+      .next_data(next_data),
+      .acq_flag (acq_flag),
+      .dec      (dec),
+      .est      (est)
+  );
 
   crz_gain_loop #(
       .LANES(LANES)
@@ -35,6 +59,7 @@ module tb_loops
       .cfg      (cfg),
       .dec      (dec),
       .acq      (acq),
+      .est      (est),
       .gain_code(gain_code)
   );
 
@@ -46,94 +71,698 @@ module tb_loops
       .cfg       (cfg),
       .dec       (dec),
       .acq       (acq),
+      .est       (est),
       .phase_code(phase_code),
       .freq      (freq)
   );
 
   always #1 clk = ~clk;
 
-  // Check the codes, then drive the next clock and update the reference
-  task automatic step(bit in_sector, bit start);
-    bit flush;
-    @(negedge clk);
-    if (gain_code !== expect_gain || freq !== expect_freq || phase_code !== '0) begin
-      $display("ERROR cycle %0d: gain %0d/%0d freq %0d/%0d phase %0d", cycle, gain_code,
-               expect_gain, freq, expect_freq, phase_code);
-      errors++;
+  // Stimulus, one entry per clock
+  bit in_rst_n[CLOCKS];
+  bit in_chan_rst[CLOCKS];
+  bit in_gain_freeze[CLOCKS];
+  bit in_timing_freeze[CLOCKS];
+  crz_zone_t in_bank[CLOCKS][2];
+  bit in_adc_valid[CLOCKS];
+  bit in_adc_start[CLOCKS];
+  bit in_adc_bank[CLOCKS];
+  crz_retry_e in_adc_retry[CLOCKS];
+  int in_w[CLOCKS][LANES];
+  bit in_flag[CLOCKS][LANES];
+  bit in_dec_valid[CLOCKS];
+  bit in_dec_start[CLOCKS];
+  bit in_dec_bank[CLOCKS];
+  crz_retry_e in_dec_retry[CLOCKS];
+  bit in_x[CLOCKS][LANES];
+  int in_y[CLOCKS][LANES];
+  bit in_erase[CLOCKS][LANES];
+  bit in_sync[CLOCKS];
+
+  // Expected outputs, one entry per clock
+  int exp_gain[CLOCKS];
+  int exp_phase[CLOCKS];
+  int exp_freq[CLOCKS];
+
+  // Reference statistics
+  int first_loads;
+  int second_loads;
+  int gain_loads;
+  int give_ups;
+  int timing_updates;
+  int gain_updates;
+  int frozen_sectors;
+  int resets;
+  int large_steps;
+  int sectors;
+  int bare_sectors;
+
+  function automatic int clamp(longint value, longint low, longint high);
+    return int'(value < low ? low : value > high ? high : value);
+  endfunction
+
+  function automatic int wrap(longint value, int bits);
+    longint m;
+    m = value & ((longint'(1) << bits) - 1);
+    if (m >= (longint'(1) << (bits - 1))) m -= longint'(1) << bits;
+    return int'(m);
+  endfunction
+
+  function automatic int floor_shift(longint value, int shift);
+    return int'(value >>> shift);
+  endfunction
+
+  function automatic int signed_sample(int value);
+    return clamp(value, -32, 31);
+  endfunction
+
+  // Build a random zone
+  function automatic crz_zone_t random_zone();
+    crz_zone_t zone;
+    zone = '0;
+    for (int m = 0; m < 3; m++) zone.target.g[m] = TARGET_W'($urandom_range(0, 15));
+    zone.gain.gain_default = GAIN_CODE_W'($urandom_range(60, 200));
+    zone.gain.acq_level = 13'($urandom_range(1500, 5200));
+    zone.gain.acq_shift = 4'($urandom_range(0, 10));
+    zone.gain.trk_shift = 4'($urandom_range(2, 15));
+    zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ?
+        int'($urandom_range(0, 160000)) - 80000 : int'($urandom_range(0, 20000)) - 10000);
+    zone.timing.kp_acq_shift = 4'($urandom_range(0, 8));
+    zone.timing.ki_acq_shift = 4'($urandom_range(0, 15));
+    zone.timing.kp_trk_shift = 4'($urandom_range(0, 12));
+    zone.timing.ki_trk_shift = 4'($urandom_range(0, 15));
+    return zone;
+  endfunction
+
+  // Lay out sectors with preambles, defects, overlapping decision streams, freezes and resets
+  task automatic build_stimulus();
+    int c;
+    int n;
+    for (int k = 0; k < CLOCKS; k++) begin
+      in_rst_n[k] = k >= 4;
+      in_chan_rst[k] = 0;
+      in_gain_freeze[k] = 0;
+      in_timing_freeze[k] = 0;
+      in_adc_valid[k] = 0;
+      in_adc_start[k] = 0;
+      in_adc_bank[k] = 0;
+      in_adc_retry[k] = RETRY_NORMAL;
+      in_dec_valid[k] = 0;
+      in_dec_start[k] = 0;
+      in_dec_bank[k] = 0;
+      in_dec_retry[k] = RETRY_NORMAL;
+      in_sync[k] = 0;
+      for (int i = 0; i < LANES; i++) begin
+        in_w[k][i] = int'($urandom_range(0, 4)) - 2;
+        in_flag[k][i] = $urandom_range(0, 300) == 0;
+        in_x[k][i] = 1'($urandom);
+        in_y[k][i] = int'($urandom_range(0, 255)) - 128;
+        in_erase[k][i] = 0;
+      end
     end
-    cycle++;
-    rst_n = (cycle > 3);
-    flush = !rst_n || ($urandom_range(0, 400) == 0);
-    cfg.chan_rst = rst_n && flush;
-    dec.valid = in_sector;
-    dec.tag = '0;
-    dec.tag.start = start;
-    dec.tag.bank = 1'($urandom);
-    dec.tag.retry = ($urandom_range(0, 3) == 0) ? RETRY_FROZEN : crz_retry_e'($urandom_range(0, 2));
-    dec.x = LANES'($urandom);
-    dec.y = '0;
-    for (int i = 0; i < LANES; i++) dec.y[i] = EQ_W'($urandom);
-    dec.erase = LANES'($urandom);
-    acq.preamble = ($urandom_range(0, 50) == 0);
-    acq.sync = ($urandom_range(0, 50) == 0);
-    acq.sector_end = ($urandom_range(0, 50) == 0);
-    if ($urandom_range(0, 20) == 0) begin
-      cfg.bank[1'($urandom)].gain.gain_default   = GAIN_CODE_W'($urandom);
-      cfg.bank[1'($urandom)].timing.freq_default = FREQ_W'($urandom);
+    begin
+      crz_zone_t zone0, zone1;
+      zone0 = random_zone();
+      zone1 = random_zone();
+      for (int k = 0; k < CLOCKS; k++) begin
+        in_bank[k][0] = zone0;
+        in_bank[k][1] = zone1;
+      end
     end
-    if (flush) begin
-      expect_gain = GAIN_CODE_NOMINAL;
-      expect_freq = '0;
-      flushes++;
-    end else if (dec.valid && dec.tag.start) begin
-      if (dec.tag.retry == RETRY_FROZEN) begin
-        frozen_starts++;
+
+    c = 10;
+    n = 0;
+    while (c < CLOCKS - 400) begin
+      int length;
+      int lead;
+      int preamble;
+      real amplitude;
+      real phase;
+      real drift;
+      real noise;
+      bit bank;
+      crz_retry_e retry;
+
+      // Change the next sector's bank during the gap
+      bank = 1'(n);
+      if (n >= 2) begin
+        crz_zone_t zone;
+        zone = random_zone();
+        for (int k = c; k < CLOCKS; k++) in_bank[k][bank] = zone;
+      end
+      c += 8 + int'($urandom_range(0, 6));
+
+      length = (LANES == 8 ? 70 : 100) + int'($urandom_range(0, 150));
+      retry = $urandom_range(0, 6) == 0 ? RETRY_FROZEN : crz_retry_e'($urandom_range(0, 2));
+      lead = int'($urandom_range(0, 7));
+      preamble = $urandom_range(0, 4) == 0 ? 0 : int'($urandom_range(10, 48 / (LANES / 4)));
+      if (preamble == 0) bare_sectors++;
+      amplitude = 3.0 + 18.0 * real'($urandom_range(0, 1000)) / 1000.0;
+      phase = 6.2832 * real'($urandom_range(0, 1000)) / 1000.0;
+      drift = 0.004 * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
+      noise = 1.5 * real'($urandom_range(0, 1000)) / 1000.0;
+
+      for (int k = 0; k < length; k++) begin
+        in_adc_valid[c+k] = 1;
+        in_adc_start[c+k] = k == 0;
+        in_adc_bank[c+k] = bank;
+        in_adc_retry[c+k] = retry;
+        for (int i = 0; i < LANES; i++) begin
+          int b;
+          real value;
+          b = k * LANES + i;
+          if (k < lead) value = 0.0;
+          else if (k < lead + preamble)
+            value = amplitude * $cos(1.5708 * real'(b) + phase + drift * real'(b));
+          else value = amplitude * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
+          value += noise * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
+          in_w[c+k][i] = signed_sample(int'($rtoi(value + (value < 0 ? -0.5 : 0.5))));
+        end
+      end
+
+      // Hit the preamble or the track with flags
+      if ($urandom_range(0, 2) == 0) begin
+        int at;
+        at = c + int'($urandom_range(0, 60 / (LANES / 4)));
+        for (int k = at; k < at + int'($urandom_range(1, 3)); k++)
+          for (int i = 0; i < LANES; i++) in_flag[k+2][i] = $urandom_range(0, 2) == 0;
+      end
+
+      // Decisions of the same sector after the detector latency
+      for (int k = 0; k < length; k++) begin
+        int t;
+        t = c + k + DEC_DELAY;
+        in_dec_valid[t] = 1;
+        in_dec_start[t] = k == 0;
+        in_dec_bank[t] = bank;
+        in_dec_retry[t] = retry;
+        for (int i = 0; i < LANES; i++) begin
+          in_erase[t][i] = 0;
+          in_y[t][i] = int'($urandom_range(0, 255)) - 128;
+        end
+      end
+      if ($urandom_range(0, 2) == 0) begin
+        int at;
+        at = c + DEC_DELAY + int'($urandom_range(20, 70));
+        for (int k = at; k < at + int'($urandom_range(1, 4)); k++)
+          for (int i = 0; i < LANES; i++) in_erase[k][i] = $urandom_range(0, 3) == 0;
+      end
+      if ($urandom_range(0, 4) != 0) in_sync[c+DEC_DELAY+int'($urandom_range(20, 60))] = 1;
+
+      // Freeze a loop for a while, or reset the channel
+      if ($urandom_range(0, 8) == 0) begin
+        int at;
+        at = c + int'($urandom_range(0, 80));
+        for (int k = at; k < at + int'($urandom_range(5, 60)); k++) in_timing_freeze[k] = 1;
+      end
+      if ($urandom_range(0, 8) == 0) begin
+        int at;
+        at = c + int'($urandom_range(0, 80));
+        for (int k = at; k < at + int'($urandom_range(5, 60)); k++) in_gain_freeze[k] = 1;
+      end
+      if ($urandom_range(0, 10) == 0) begin
+        int at;
+        at = c + int'($urandom_range(0, length));
+        for (int k = at; k < at + int'($urandom_range(1, 16)); k++) in_chan_rst[k] = 1;
+      end
+
+      c += length;
+      n++;
+    end
+  endtask
+
+  // Reference model written from the loop specification
+  int prev_x[3];
+  int prev_y;
+  bit prev_usable;
+
+  function automatic int level_of(crz_zone_t zone, int bits[LANES+3], int position);
+    int sum;
+    sum = 0;
+    for (int m = 0; m < 3; m++) begin
+      int g;
+      g = int'($signed(zone.target.g[m]));
+      sum += bits[position-m] ? g : -g;
+    end
+    return sum;
+  endfunction
+
+  typedef struct {
+    int si;
+    int sq;
+    int se;
+    int sr;
+  } window_t;
+
+  function automatic window_t window_sums(int last);
+    window_t sums;
+    sums = '{0, 0, 0, 0};
+    for (int k = last - WINDOW + 1; k <= last; k++) begin
+      for (int g = 0; g < LANES / 4; g++) begin
+        int w0, w1, w2, w3;
+        w0 = in_w[k][4*g];
+        w1 = in_w[k][4*g+1];
+        w2 = in_w[k][4*g+2];
+        w3 = in_w[k][4*g+3];
+        sums.si += w0 - w2;
+        sums.sq += w3 - w1;
+        sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
+        sums.sr += (w0 + w2 < 0 ? -(w0 + w2) : w0 + w2) + (w1 + w3 < 0 ? -(w1 + w3) : w1 + w3);
+      end
+    end
+    return sums;
+  endfunction
+
+  function automatic bit window_clean(int last);
+    for (int k = last - WINDOW + 1; k <= last + LOOK; k++) begin
+      if (!in_adc_valid[k]) return 0;
+      for (int i = 0; i < LANES; i++) if (in_flag[k+2][i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit window_accepted(int last, int start);
+    window_t sums;
+    if (last - WINDOW + 1 - start < 5) return 0;
+    if (!window_clean(last)) return 0;
+    sums = window_sums(last);
+    return sums.se >= 3 * sums.sr && sums.se >= 48;
+  endfunction
+
+  // Vectoring CORDIC with 16-bit x and y and a 13-bit angle
+  localparam int ATAN[8] = '{1024, 605, 319, 162, 81, 41, 20, 10};
+
+  task automatic cordic(input int si, input int sq, output int angle, output int magnitude);
+    int x, y, z;
+    if (si >= 0) begin
+      x = 8 * si;
+      y = 8 * sq;
+      z = 0;
+    end else begin
+      x = -8 * si;
+      y = -8 * sq;
+      z = 4096;
+    end
+    for (int i = 0; i < 8; i++) begin
+      int nx, ny;
+      if (y >= 0) begin
+        nx = x + (y >>> i);
+        ny = y - (x >>> i);
+        z += ATAN[i];
       end else begin
-        expect_gain = cfg.bank[dec.tag.bank].gain.gain_default;
-        expect_freq = cfg.bank[dec.tag.bank].timing.freq_default;
-        loads++;
+        nx = x - (y >>> i);
+        ny = y + (x >>> i);
+        z -= ATAN[i];
+      end
+      x = wrap(nx, 16);
+      y = wrap(ny, 16);
+      z &= 8191;
+    end
+    angle = z;
+    magnitude = x >>> 3;
+  endtask
+
+  function automatic int log_level(int magnitude);
+    int e;
+    int m;
+    int exp_table[12];
+    if (magnitude == 0) return 0;
+    e = 0;
+    while ((magnitude >> (e + 1)) != 0) e++;
+    m = (magnitude * 64) / (1 << e) - 64;
+    for (int k = 0; k < 12; k++) exp_table[k] = int'($floor(1600.0 * $log10(2.0) * k + 0.5));
+    return exp_table[e] + int'($floor(1600.0 * $log10(1.0 + m / 64.0) + 0.5));
+  endfunction
+
+  longint applied_seen[CLOCKS];
+  bit dd_valid[CLOCKS+8];
+  int dd_p[CLOCKS+8];
+  int dd_i[CLOCKS+8];
+  int dd_g[CLOCKS+8];
+
+  task automatic run_model();
+    longint phase_acc, integrator, remaining, applied, accumulator;
+    bit track;
+    bit sector_frozen;
+    bit sector_bank;
+    bit have_start;
+    int start_clock;
+    int state;
+    int first_end;
+    int first_tau, first_mean;
+    int end_index;
+    bit end_known;
+    int gain_load_clock;
+    int first_magnitude;
+    int adc_starts, dec_starts;
+    int last_dec_start;
+
+    for (int k = 0; k < CLOCKS + 8; k++) dd_valid[k] = 0;
+    phase_acc = 0;
+    integrator = 0;
+    remaining = 0;
+    applied = 0;
+    accumulator = 128 * 4096;
+    track = 0;
+    sector_frozen = 0;
+    sector_bank = 0;
+    have_start = 0;
+    start_clock = 0;
+    state = 0;
+    end_known = 0;
+    end_index = 0;
+    gain_load_clock = -1;
+    adc_starts = 0;
+    dec_starts = 0;
+    last_dec_start = -1;
+    prev_usable = 0;
+    prev_x = '{0, 0, 0};
+    prev_y = 0;
+    first_end = 0;
+    first_tau = 0;
+    first_mean = 0;
+    first_magnitude = 0;
+
+    for (int c = 0; c < CLOCKS; c++) begin
+      bit flush;
+      int frequency;
+      bit frozen;
+      bit start;
+      bit apply_timing;
+      bit apply_gain;
+      longint increment;
+      longint next_phase, next_integrator, next_remaining, next_applied, next_accumulator;
+      crz_zone_t zone;
+
+      // Outputs visible in this clock
+      exp_phase[c] = int'(phase_acc >> 13);
+      frequency = int'(integrator >>> 8);
+      exp_freq[c] = frequency;
+      exp_gain[c] = int'(accumulator >> 12);
+      applied_seen[c] = applied;
+
+      flush = !in_rst_n[c] || in_chan_rst[c];
+      start = in_adc_valid[c] && in_adc_start[c];
+
+      // Decision-directed error of this decision clock, applied five clocks later
+      if (!flush) begin
+        int bits[LANES+3];
+        int levels[LANES+1];
+        int samples[LANES+1];
+        bit first_usable;
+        bit any_erase;
+        bit ready;
+        int lane_index;
+        longint timing_error, gain_error;
+        int kp, ki, shift;
+
+        zone = in_bank[c][in_dec_bank[c]];
+        first_usable = prev_usable && !in_dec_start[c];
+        for (int m = 0; m < 3; m++) bits[m] = in_dec_start[c] ? 0 : prev_x[m];
+        for (int i = 0; i < LANES; i++) bits[i+3] = in_x[c][i];
+        for (int j = 0; j <= LANES; j++) levels[j] = level_of(zone, bits, j + 2);
+        samples[0] = first_usable ? prev_y : 0;
+        if (!first_usable) levels[0] = 0;
+        for (int i = 0; i < LANES; i++) samples[i+1] = in_y[c][i];
+        timing_error = 0;
+        gain_error = 0;
+        any_erase = 0;
+        for (int i = 0; i < LANES; i++) begin
+          timing_error += samples[i] * levels[i+1] - samples[i+1] * levels[i];
+          gain_error += samples[i+1] * levels[i+1] - 16 * levels[i+1] * levels[i+1];
+          any_erase |= in_erase[c][i];
+        end
+
+        lane_index = in_dec_start[c] ? 0 : (last_dec_start < 0 ? 255
+            : (c - last_dec_start > 255 ? 255 : c - last_dec_start));
+        ready = end_known && have_start && (c - 1 - start_clock >= end_index)
+            && lane_index >= end_index + 12;
+        kp = track ? zone.timing.kp_trk_shift : zone.timing.kp_acq_shift;
+        ki = track ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
+        shift = track ? zone.gain.trk_shift : zone.gain.acq_shift;
+        dd_valid[c+5] = in_dec_valid[c] && !any_erase && in_dec_retry[c] != RETRY_FROZEN && ready;
+        dd_p[c+5] = -floor_shift(timing_error * 8, kp);
+        dd_i[c+5] = floor_shift(timing_error * 128, ki);
+        dd_g[c+5] = floor_shift(gain_error * 16, shift);
+      end
+
+      frozen = in_timing_freeze[c] || (start ? in_adc_retry[c] == RETRY_FROZEN : sector_frozen);
+      apply_timing = dd_valid[c] && !flush && (adc_starts - dec_starts) % 8 == 0 && !start
+          && !frozen;
+      apply_gain = dd_valid[c] && !flush && (adc_starts - dec_starts) % 8 == 0 && !start
+          && !in_gain_freeze[c];
+
+      // Phase advance
+      if (apply_timing) begin
+        increment = clamp(frequency + dd_p[c], -STEP, STEP);
+        next_remaining = remaining;
+      end else begin
+        increment = clamp(frequency + remaining, -STEP, STEP);
+        next_remaining = frequency + remaining - increment;
+      end
+      next_phase = (phase_acc + increment) & 20'hFFFFF;
+      next_applied = wrap(applied + increment, 26);
+      next_integrator = integrator;
+      next_accumulator = accumulator;
+
+      if (apply_timing) begin
+        next_integrator = clamp(integrator - dd_i[c], -(1 << 23), (1 << 23) - 1);
+        timing_updates++;
+      end
+      if (apply_gain) begin
+        next_accumulator = clamp(accumulator - dd_g[c], 0, (1 << 20) - 1);
+        gain_updates++;
+      end
+      if (increment == STEP || increment == -STEP) large_steps++;
+
+      // Acquisition events of the current sector
+      if (!flush && !start && have_start && state == 1) begin
+        int last;
+        int index;
+        last = c - 7;
+        index = last - start_clock;
+        if (index >= WINDOW + 4 && window_accepted(last, start_clock) && index <= LAST_INDEX) begin
+          window_t sums;
+          int angle, magnitude, tau, mean;
+          longint sum;
+          sums = window_sums(last);
+          cordic(sums.si, sums.sq, angle, magnitude);
+          tau = (angle % 2048) * 512 - (1 << 19);
+          sum = 0;
+          for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
+          mean = int'(sum >>> WINDOW_SHIFT);
+          first_end = last;
+          first_tau = tau;
+          first_mean = mean;
+          first_magnitude = magnitude;
+          end_index = index + DRIFT + 8;
+          end_known = 1;
+          state = 2;
+          gain_load_clock = c + 2;
+          if (!frozen) begin
+            next_remaining = -wrap(
+                longint'(tau) - mean + frequency - ((longint'(frequency) * LEAD_FIRST) >>> 1)
+                + applied, 20);
+            first_loads++;
+          end
+        end else if (index >= LAST_INDEX) begin
+          end_index = LAST_INDEX + 7;
+          end_known = 1;
+          state = 3;
+          give_ups++;
+        end
+      end else if (!flush && !start && have_start && state == 2 && c == first_end + DRIFT + 8) begin
+        int last;
+        last = first_end + DRIFT;
+        state = 3;
+        if (window_accepted(last, start_clock)) begin
+          window_t sums;
+          int angle, magnitude, tau, mean, drift, drift_per_clock, new_frequency;
+          longint sum;
+          sums = window_sums(last);
+          cordic(sums.si, sums.sq, angle, magnitude);
+          tau = (angle % 2048) * 512 - (1 << 19);
+          sum = 0;
+          for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
+          mean = int'(sum >>> WINDOW_SHIFT);
+          drift = wrap(longint'(tau) - first_tau - (longint'(mean) - first_mean), 20);
+          drift_per_clock = drift >>> DRIFT_SHIFT;
+          new_frequency = clamp(-drift_per_clock, -(1 << 15), (1 << 15) - 1);
+          if (!frozen) begin
+            next_remaining = -wrap(longint'(tau) - mean + frequency
+                + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied, 20);
+            next_integrator = longint'(new_frequency) * 256;
+            second_loads++;
+          end
+        end
+      end
+
+      // Zero-gain start
+      if (!flush && !start && c == gain_load_clock && !in_gain_freeze[c]) begin
+        int delta;
+        delta = (int'(in_bank[c][sector_bank].gain.acq_level) - log_level(first_magnitude) + 4)
+            >>> 3;
+        next_accumulator = longint'(clamp(exp_gain[c] + delta, 0, 255)) * 4096;
+        gain_loads++;
+      end
+      if (start || flush) gain_load_clock = -1;
+
+      // Sector start
+      if (start && !flush) begin
+        zone = in_bank[c][in_adc_bank[c]];
+        if (!frozen) begin
+          next_integrator = longint'(clamp(longint'($signed(zone.timing.freq_default)),
+                                           -(1 << 15), (1 << 15) - 1)) * 256;
+          next_remaining = 0;
+          next_applied = 0;
+        end
+        if (in_adc_retry[c] != RETRY_FROZEN && !in_gain_freeze[c])
+          next_accumulator = longint'(zone.gain.gain_default) * 4096;
+        if (in_adc_retry[c] == RETRY_FROZEN) frozen_sectors++;
+        sectors++;
+      end
+
+      // Commit the clock
+      if (flush) begin
+        phase_acc = 0;
+        integrator = 0;
+        remaining = 0;
+        applied = 0;
+        accumulator = 128 * 4096;
+        track = 0;
+        sector_frozen = 0;
+        sector_bank = 0;
+        have_start = 0;
+        state = 0;
+        end_known = 0;
+        adc_starts = 0;
+        dec_starts = 0;
+        last_dec_start = -1;
+        prev_usable = 0;
+        prev_x = '{0, 0, 0};
+        prev_y = 0;
+        for (int k = c + 1; k <= c + 5; k++) dd_valid[k] = 0;
+        if (in_rst_n[c]) resets++;
+        continue;
+      end
+      if (!frozen) begin
+        phase_acc = next_phase;
+        integrator = next_integrator;
+        remaining = next_remaining;
+        applied = next_applied;
+      end
+      if (!in_gain_freeze[c]) accumulator = next_accumulator;
+      if (start) begin
+        have_start = 1;
+        start_clock = c;
+        sector_frozen = in_adc_retry[c] == RETRY_FROZEN;
+        sector_bank = in_adc_bank[c];
+        state = sector_frozen ? 0 : 1;
+        end_known = 0;
+      end
+      adc_starts += int'(start);
+      if (in_dec_valid[c] && in_dec_start[c]) begin
+        track = 0;
+        dec_starts++;
+        last_dec_start = c;
+      end else if (in_sync[c]) begin
+        track = 1;
+      end
+      if (in_dec_valid[c]) begin
+        prev_x = '{in_x[c][LANES-3], in_x[c][LANES-2], in_x[c][LANES-1]};
+        prev_y = in_y[c][LANES-1];
+        prev_usable = !in_erase[c][LANES-1];
+      end else begin
+        prev_x = '{0, 0, 0};
+        prev_y = 0;
+        prev_usable = 0;
       end
     end
   endtask
 
+  // Drive the inputs of clock k
+  task automatic drive(int k);
+    cfg.chan_rst = in_chan_rst[k];
+    cfg.glb = '0;
+    cfg.glb.gain_freeze = in_gain_freeze[k];
+    cfg.glb.timing_freeze = in_timing_freeze[k];
+    cfg.bank[0] = in_bank[k][0];
+    cfg.bank[1] = in_bank[k][1];
+    rst_n = in_rst_n[k];
+    adc.valid = in_adc_valid[k];
+    adc.tag = '0;
+    adc.tag.start = in_adc_start[k];
+    adc.tag.bank = in_adc_bank[k];
+    adc.tag.retry = in_adc_retry[k];
+    adc.erase = '0;
+    for (int i = 0; i < LANES; i++) begin
+      adc.data[i] = ADC_W'(in_w[k][i]);
+      next_data[i] = k + 1 < CLOCKS ? ADC_W'(in_w[k+1][i]) : '0;
+      acq_flag[i] = in_flag[k][i];
+    end
+    dec.valid = in_dec_valid[k];
+    dec.tag = '0;
+    dec.tag.start = in_dec_start[k];
+    dec.tag.bank = in_dec_bank[k];
+    dec.tag.retry = in_dec_retry[k];
+    for (int i = 0; i < LANES; i++) begin
+      dec.x[i] = in_x[k][i];
+      dec.y[i] = EQ_W'(in_y[k][i]);
+      dec.erase[i] = in_erase[k][i];
+    end
+    acq.preamble = 1'b0;
+    acq.sync = in_sync[k];
+    acq.sector_end = 1'b0;
+  endtask
+
   initial begin
+    int errors;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_loops: LANES %0d, seed %0d", LANES, seed);
-    cycle = 0;
+    $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
+    first_loads = 0;
+    second_loads = 0;
+    gain_loads = 0;
+    give_ups = 0;
+    timing_updates = 0;
+    gain_updates = 0;
+    frozen_sectors = 0;
+    resets = 0;
+    large_steps = 0;
+    sectors = 0;
+    bare_sectors = 0;
     errors = 0;
-    loads = 0;
-    frozen_starts = 0;
-    flushes = 0;
-    rst_n = 1'b0;
-    expect_gain = GAIN_CODE_NOMINAL;
-    expect_freq = '0;
-    cfg.glb = '0;
-    cfg.chan_rst = 1'b0;
-    cfg.bank[0] = '0;
-    cfg.bank[1] = '0;
-    dec.valid = 1'b0;
-    dec.x = '0;
-    dec.y = '0;
-    dec.erase = '0;
-    dec.tag = '0;
-    acq.preamble = 1'b0;
-    acq.sync = 1'b0;
-    acq.sector_end = 1'b0;
 
-    // Short sectors with gaps, random retry modes and occasional channel resets
-    while (cycle < CLOCKS) begin
-      int length;
-      length = 5 + int'($urandom_range(0, 40));
-      repeat (GATE_GAP_MIN + $urandom_range(0, 4)) step(0, 0);
-      for (int n = 0; n < length; n++) step(1, n == 0);
-      if (cycle % 500 < 50) $display("tb_loops: %0d clocks, %0d loads", cycle, loads);
+    build_stimulus();
+    $display("tb_loops: stimulus built, running the reference");
+    run_model();
+    $display("tb_loops: %0d sectors (%0d frozen), %0d zero-phase loads, %0d frequency loads,",
+             sectors, frozen_sectors, first_loads, second_loads);
+    $display("tb_loops: %0d gain loads, %0d give-ups, %0d timing and %0d gain updates,",
+             gain_loads, give_ups, timing_updates, gain_updates);
+    $display("tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
+             large_steps, resets, bare_sectors);
+
+    drive(0);
+    for (int k = 0; k < CLOCKS - 1; k++) begin
+      @(negedge clk);
+      // The outputs after k+1 rising edges belong to clock k+1
+      if (k + 1 >= 5 && (int'(phase_code) != exp_phase[k+1] || int'(freq) != exp_freq[k+1]
+                         || int'(gain_code) != exp_gain[k+1])) begin
+        if (errors < 10)
+          $display("ERROR clock %0d: phase %0d/%0d freq %0d/%0d gain %0d/%0d", k + 1,
+                   phase_code, exp_phase[k+1], freq, exp_freq[k+1], gain_code, exp_gain[k+1]);
+        errors++;
+      end
+      if (k % 2000 == 0) $display("tb_loops: clock %0d, %0d errors", k, errors);
+      drive(k + 1);
     end
-    step(0, 0);
 
-    $display("tb_loops: %0d loads, %0d frozen starts, %0d resets, %0d errors", loads,
-             frozen_starts, flushes, errors);
-    if (errors == 0 && loads > 10 && frozen_starts > 5 && flushes > 3) $display("TEST PASSED");
+    $display("tb_loops: %0d mismatching clocks", errors);
+    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && gain_loads >= 5 && give_ups >= 1
+        && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
+        && large_steps >= 5)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

@@ -1,0 +1,167 @@
+// Decision-directed timing and gain errors
+
+module crz_loop_error
+  import crz_pkg::*;
+#(
+    parameter int unsigned LANES = 8
+) (
+    input  logic                                    clk,
+    input  logic                                    flush,
+           crz_cfg_if.unit                          cfg,
+           crz_decision_if.dst                      dec,
+    input  logic                                    dd_ready,
+    input  logic                                    track,
+    output logic                                    update,
+    output logic                                    hold,
+    output logic signed        [TIMING_ERROR_W-1:0] timing_error,
+    output logic signed        [  GAIN_ERROR_W-1:0] gain_error,
+    output logic               [               3:0] kp_shift,
+    output logic               [               3:0] ki_shift,
+    output logic               [               3:0] gain_shift
+);
+
+  localparam int unsigned LEVEL_W = 6;
+  localparam int unsigned PRODUCT_W = EQ_W + LEVEL_W;
+  localparam int unsigned SQUARE_W = 2 * LEVEL_W;
+  localparam int unsigned LANE_T_W = PRODUCT_W + 1;
+  localparam int unsigned LANE_G_W = PRODUCT_W + 2;
+  localparam int unsigned PAIRS = LANES / 2;
+  localparam int unsigned STAGES = 4;
+
+  crz_target_t target;
+
+  logic [2:0] previous_x;
+  logic signed [EQ_W-1:0] previous_y;
+  logic previous_usable;
+
+  logic signed [LEVEL_W-1:0] level[LANES+1];
+  logic signed [EQ_W-1:0] sample[LANES+1];
+
+  logic signed [PRODUCT_W-1:0] late_term[LANES];
+  logic signed [PRODUCT_W-1:0] early_term[LANES];
+  logic signed [PRODUCT_W-1:0] gain_term[LANES];
+  logic [SQUARE_W-1:0] energy_term[LANES];
+
+  logic signed [LANE_T_W+1:0] timing_pair[PAIRS];
+  logic signed [LANE_G_W+1:0] gain_pair[PAIRS];
+
+  logic update_pipe[STAGES];
+  logic hold_pipe[STAGES];
+  logic [3:0] kp_pipe[STAGES];
+  logic [3:0] ki_pipe[STAGES];
+  logic [3:0] gain_shift_pipe[STAGES];
+
+  assign target = cfg.bank[dec.tag.bank].target;
+
+  // Keep the last decisions and sample for the first lanes of the next clock
+  always_ff @(posedge clk) begin
+    if (flush || !dec.valid) begin
+      previous_x <= '0;
+      previous_y <= '0;
+      previous_usable <= 1'b0;
+    end else begin
+      previous_x <= {dec.x[LANES-1], dec.x[LANES-2], dec.x[LANES-3]};
+      previous_y <= $signed(dec.y[LANES-1]);
+      previous_usable <= !dec.erase[LANES-1];
+    end
+  end
+
+  // Form the target levels of every bit and the one before lane 0
+  always_ff @(posedge clk) begin
+    logic [LANES+2:0] bits;
+    logic first_usable;
+    first_usable = previous_usable && !dec.tag.start;
+    bits = {dec.x, dec.tag.start ? 3'b000 : previous_x};
+    for (int i = 0; i <= LANES; i++) begin
+      logic signed [LEVEL_W-1:0] sum;
+      sum = '0;
+      for (int m = 0; m < TARGET_TAPS; m++) begin
+        logic signed [LEVEL_W-1:0] tap;
+        tap = LEVEL_W'($signed(target.g[m]));
+        sum = bits[i+2-m] ? sum + tap : sum - tap;
+      end
+      level[i] <= (i == 0 && !first_usable) ? '0 : sum;
+    end
+    sample[0] <= first_usable ? previous_y : '0;
+    for (int i = 0; i < LANES; i++) sample[i+1] <= $signed(dec.y[i]);
+  end
+
+  // Multiply the samples by the levels
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      late_term[i]   <= PRODUCT_W'(sample[i]) * PRODUCT_W'(level[i+1]);
+      early_term[i]  <= PRODUCT_W'(sample[i+1]) * PRODUCT_W'(level[i]);
+      gain_term[i]   <= PRODUCT_W'(sample[i+1]) * PRODUCT_W'(level[i+1]);
+      energy_term[i] <= SQUARE_W'(SQUARE_W'(level[i+1]) * SQUARE_W'(level[i+1]));
+    end
+  end
+
+  // Take the lane errors and add them in pairs
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PAIRS; p++) begin
+      logic signed [LANE_T_W-1:0] timing_lane[2];
+      logic signed [LANE_G_W-1:0] gain_lane  [2];
+      for (int n = 0; n < 2; n++) begin
+        timing_lane[n] = LANE_T_W'(late_term[2*p+n]) - LANE_T_W'(early_term[2*p+n]);
+        gain_lane[n]   = LANE_G_W'(gain_term[2*p+n]) - (LANE_G_W'(energy_term[2*p+n]) <<< 4);
+      end
+      timing_pair[p] <= (LANE_T_W + 2)'(timing_lane[0]) + (LANE_T_W + 2)'(timing_lane[1]);
+      gain_pair[p]   <= (LANE_G_W + 2)'(gain_lane[0]) + (LANE_G_W + 2)'(gain_lane[1]);
+    end
+  end
+
+  // Sum the pairs
+  always_ff @(posedge clk) begin
+    logic signed [TIMING_ERROR_W-1:0] timing_sum;
+    logic signed [  GAIN_ERROR_W-1:0] gain_sum;
+    timing_sum = '0;
+    gain_sum   = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      timing_sum += TIMING_ERROR_W'(timing_pair[p]);
+      gain_sum += GAIN_ERROR_W'(gain_pair[p]);
+    end
+    timing_error <= timing_sum;
+    gain_error   <= gain_sum;
+  end
+
+  // Carry the update qualifier and the shifts beside the data
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      for (int n = 0; n < STAGES; n++) begin
+        update_pipe[n] <= 1'b0;
+        hold_pipe[n]   <= 1'b0;
+      end
+    end else begin
+      update_pipe[0] <= dec.valid && !(|dec.erase) && dec.tag.retry != RETRY_FROZEN && dd_ready;
+      hold_pipe[0]   <= dec.valid && |dec.erase;
+      for (int n = 1; n < STAGES; n++) begin
+        update_pipe[n] <= update_pipe[n-1];
+        hold_pipe[n]   <= hold_pipe[n-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track) begin
+      kp_pipe[0] <= cfg.bank[dec.tag.bank].timing.kp_trk_shift;
+      ki_pipe[0] <= cfg.bank[dec.tag.bank].timing.ki_trk_shift;
+      gain_shift_pipe[0] <= cfg.bank[dec.tag.bank].gain.trk_shift;
+    end else begin
+      kp_pipe[0] <= cfg.bank[dec.tag.bank].timing.kp_acq_shift;
+      ki_pipe[0] <= cfg.bank[dec.tag.bank].timing.ki_acq_shift;
+      gain_shift_pipe[0] <= cfg.bank[dec.tag.bank].gain.acq_shift;
+    end
+    for (int n = 1; n < STAGES; n++) begin
+      kp_pipe[n] <= kp_pipe[n-1];
+      ki_pipe[n] <= ki_pipe[n-1];
+      gain_shift_pipe[n] <= gain_shift_pipe[n-1];
+    end
+  end
+
+  assign update = update_pipe[STAGES-1];
+  assign hold = hold_pipe[STAGES-1];
+  assign kp_shift = kp_pipe[STAGES-1];
+  assign ki_shift = ki_pipe[STAGES-1];
+  assign gain_shift = gain_shift_pipe[STAGES-1];
+
+endmodule
