@@ -314,7 +314,6 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   long next_integrator;
   long next_gain;
   long proportional = 0;
-  long step;
   long increment;
   int32_t tau;
   int32_t level;
@@ -385,11 +384,14 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   next_correction = loops->correction;
   next_integrator = loops->freq_integrator;
   if (!frozen) {
-    step = clamp_long(freq + loops->correction, -PHASE_STEP, PHASE_STEP) - freq;
-    increment = clamp_long(freq + step + proportional, -PHASE_STEP, PHASE_STEP);
+    if (apply) {
+      increment = clamp_long(freq + proportional, -PHASE_STEP, PHASE_STEP);
+    } else {
+      increment = clamp_long(freq + loops->correction, -PHASE_STEP, PHASE_STEP);
+      next_correction = freq + loops->correction - increment;
+    }
     next_phase = (loops->phase + (unsigned long)increment) & ((1UL << PHASE_BITS) - 1);
     next_applied = wrap_bits(loops->applied + increment, 26);
-    next_correction = loops->correction - step;
     if (apply)
       next_integrator = clamp_long(loops->freq_integrator -
                                        shift_down((long)due->timing_error * 128, due->ki),
