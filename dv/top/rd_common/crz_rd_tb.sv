@@ -53,6 +53,7 @@ module crz_rd_tb;
   int gate_retry = 0;
 
   // Loop codes against the model
+  int model_pending = 0;
   int loop_state[3];
   int loop_errors = 0;
   longint loop_clocks = 0;
@@ -104,9 +105,9 @@ module crz_rd_tb;
         gate_retry = retry_mode;
         gate_count++;
       end
-      void'(crz_read_clock(
+      model_pending = crz_read_clock(
           model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, gate_retry, adc
-      ));
+      );
       rd_gate_seen = bus.rst_n && bus.rd_gate;
 
       void'(crz_read_loops(model, loop_state));
@@ -342,11 +343,14 @@ module crz_rd_tb;
     env.status_sink.statuses.delete();
   endfunction
 
-  // Compare the loop registers on APB with the model
+  // Compare the loop registers on APB with the model, once the last updates of the gate are in
   task automatic check_loop_registers();
     logic [31:0] codes;
     logic [31:0] freq;
     bit failed;
+
+    while (bus.rd_gate) @(posedge clk);
+    repeat (64) @(posedge clk);
 
     env.apb.read(REG_LOOP_FREQ, freq, failed);
     if (failed) fail("LOOP_FREQ read reported PSLVERR");
@@ -401,10 +405,15 @@ module crz_rd_tb;
       crz_status_t want;
       int sector = first + s;
 
+      // A sector that misses its sync is reported before its gate ends, and the model
+      // reports it only when the decisions of the gate are complete
+      for (int wait_clocks = 0; model_pending == 0 && wait_clocks < 2000; wait_clocks++)
+        @(posedge clk);
       if (crz_read_next(model, status_words, want_words, info) != 1) begin
         fail($sformatf("sector %0d: the model has no result", sector));
         continue;
       end
+      model_pending--;
       want = crz_status_t'({status_words[1], status_words[0]});
       $display(
           "sector %0d: status seq %0d result %0d iters %0d/%0d corrected %0d erased %0d, model result %0d iters %0d corrected %0d erased %0d frame %0d sync A %0d B %0d",
