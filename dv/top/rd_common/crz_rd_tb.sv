@@ -86,6 +86,7 @@ module crz_rd_tb;
   int gate_bank = 0;
   int gate_count = 0;
   bit allow_overrun = 0;
+  bit require_good = 1;
   bit allow_uncorrectable[int];
   bit expect_uncorrectable[int];
 
@@ -318,7 +319,8 @@ module crz_rd_tb;
       count = count == 0 ? 1 : count;
     end
     jitter_mean = sum / real'(count);
-    jitter_rms = $sqrt(square / real'(count) - jitter_mean * jitter_mean);
+    jitter_rms = square / real'(count) - jitter_mean * jitter_mean;
+    jitter_rms = jitter_rms > 0.0 ? $sqrt(jitter_rms) : 0.0;
     slipped = worst_drift > SLIP_LIMIT;
   endtask
 
@@ -430,6 +432,10 @@ module crz_rd_tb;
 
       if (expect_uncorrectable.exists(sector) && got.result == RESULT_GOOD)
         fail($sformatf("sector %0d: reported GOOD, expected never GOOD", sector));
+
+      // Every other sector is read at the reference SNR and must decode, whatever the model says
+      if (require_good && got.result != RESULT_GOOD && !allow_uncorrectable.exists(sector))
+        fail($sformatf("sector %0d: result %0d, expected GOOD", sector, got.result));
 
       // Sectors that went around twice or were stopped are checked by their result only
       if (got.global_iters == 2 || (got.result == RESULT_UNCORRECTABLE && allow_uncorrectable.exists(
@@ -582,6 +588,7 @@ module crz_rd_tb;
 
   task automatic overrun();
     allow_overrun = 1;
+    require_good = 0;
     write_sectors(sectors);
     env.rd_sink.stall_percent = 100;
     read_sectors(0, sectors);
