@@ -105,11 +105,9 @@ mutants:
 # Acquisition sweep of both builds at the reference SNR. The binary of each build's corner test
 # is reused with the full point list, and the two builds run side by side.
 acq:
-	@for b in $(BUILDS); do \
-	  echo "acq: building and running the corners of crz_rdc$$b"; \
-	  python3 dv/bin/run_tests.py "dv/top/rd_acq_corners_$$b$$" --jobs 1 > $(BUILD_DIR)/acq_build_$$b.log 2>&1; \
-	  tail -n 1 $(BUILD_DIR)/acq_build_$$b.log; \
-	done; \
+	@echo "acq: building and running the corners of both builds"; \
+	python3 dv/bin/run_tests.py "dv/top/rd_acq_corners_[48]$$" --jobs 2 > $(BUILD_DIR)/acq_build.log 2>&1; \
+	tail -n 1 $(BUILD_DIR)/acq_build.log; \
 	for b in $(BUILDS); do \
 	  key=$$(python3 -c 'import hashlib, sys; print(hashlib.sha1(open(sys.argv[1]).read().encode()).hexdigest()[:12])' dv/top/rd_acq_corners_$$b/files.f); \
 	  sim=$$(ls $(BUILD_DIR)/sim/*_$$key/sim 2>/dev/null | head -n 1); \
