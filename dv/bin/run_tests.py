@@ -74,7 +74,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("pattern", nargs="?", default="")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=6)
+    parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
     opts = parser.parse_args()
     known = set(read_list(ROOT / "dv" / "known_failures.txt"))
     tests = discover(opts.pattern)

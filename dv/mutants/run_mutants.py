@@ -4,6 +4,7 @@ import concurrent.futures
 import csv
 import pathlib
 import shutil
+import os
 import subprocess
 import sys
 
@@ -22,6 +23,14 @@ def read_rows(name):
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
+def locate(lines, index, text):
+    """Find the drawn line at its number, or else as the only line with its text."""
+    if index < len(lines) and lines[index].strip() == text:
+        return index
+    matches = [i for i, line in enumerate(lines) if line.strip() == text]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -32,9 +41,11 @@ def run_one(row):
             shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("build"))
 
     target = copy / row["file"]
+    if not target.exists():
+        return row, "line gone"
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return row, "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -68,7 +79,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
 
     passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(4, (os.cpu_count() or 2) // 2))) as pool:
         for row, outcome in pool.map(run_one, selected):
             ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
             note = f" (waived: {waived[row['id']]})" if outcome == "survived" and ok else ""
