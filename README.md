@@ -79,7 +79,7 @@ the flow, each with the make target that measured it.
 | Decoder iterations per 4,888-clock sector time | 10.26 (442 clocks per iteration) | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 | not measured | within 0.5 dB | |
-| Acquisition in a 160-bit preamble, 8 lanes | 18 of 45 sweep points locked, 1 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 1 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Acquisition in a 160-bit preamble, 4 lanes | 42 of 45 sweep points locked, 3 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Residual timing jitter after lock | 0.73 % T RMS best, 31.65 % T worst (cycle slips) | under 3 % T RMS | `make acq` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
