@@ -11,6 +11,7 @@
 #define INTEGRATOR_LIMIT (1L << 23)
 #define GAIN_LIMIT ((1L << 20) - 1)
 #define UPDATE_DELAY 5
+#define ACQUIRE_CLOCKS 100
 #define RETRY_FROZEN 3
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -30,6 +31,8 @@ typedef struct {
   int last_end;
   int distance;
   int distance_log2;
+  int gap_distance;
+  int gap_log2;
   int lead_first;
   int lead_second;
 } build_constants;
@@ -44,12 +47,16 @@ static build_constants constants_for(int lanes)
     k.last_end = 23;
     k.distance = 8;
     k.distance_log2 = 3;
+    k.gap_distance = 32;
+    k.gap_log2 = 5;
   } else {
     k.clocks = 8;
     k.look = 2;
     k.last_end = 47;
     k.distance = 16;
     k.distance_log2 = 4;
+    k.gap_distance = 64;
+    k.gap_log2 = 6;
   }
   k.lead_first = 23 + k.clocks;
   k.lead_second = 25 + k.clocks;
@@ -330,6 +337,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   memset(next, 0, sizeof(*next));
   if (dec->valid) {
     int erased = 0;
+    int track;
     long index = dec->tag.start ? 0 : clock - loops->dec_start;
     int i;
 
@@ -340,9 +348,11 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
                loops->acq_end >= 0 && loops->acq_end < clock && !dec->tag.start &&
                loops->dec_start >= 0 &&
                index >= loops->acq_end - loops->start + 12;
-    next->kp = loops->track ? dec_bank->kp_trk_shift : dec_bank->kp_acq_shift;
-    next->ki = loops->track ? dec_bank->ki_trk_shift : dec_bank->ki_acq_shift;
-    next->gain_shift = loops->track ? dec_bank->gain_trk_shift : dec_bank->gain_acq_shift;
+    track = loops->track && loops->acq_end >= 0 &&
+            index >= loops->acq_end - loops->start + 12 + ACQUIRE_CLOCKS;
+    next->kp = track ? dec_bank->kp_trk_shift : dec_bank->kp_acq_shift;
+    next->ki = track ? dec_bank->ki_trk_shift : dec_bank->ki_acq_shift;
+    next->gain_shift = track ? dec_bank->gain_trk_shift : dec_bank->gain_acq_shift;
   }
 
   /* freeze of this clock */
@@ -361,12 +371,13 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
         loops->first_tau = tau;
         loops->first_level = level;
         loops->first_mean = mean;
-        loops->acq_end = end + k.distance + 8;
+        loops->acq_end = end + k.gap_distance + 8;
       } else if (end == loops->start + k.last_end) {
         loops->measuring = 0;
         loops->acq_end = loops->start + k.last_end + 7;
       }
-    } else if (loops->first_end >= 0 && end == loops->first_end + k.distance) {
+    } else if (loops->first_end >= 0 && (end == loops->first_end + k.distance ||
+                                         end == loops->first_end + k.gap_distance)) {
       loops->second_ok = (uint8_t)window(loops, &k, end, &tau, &level, &mean);
       loops->second_tau = tau;
       loops->second_mean = mean;
@@ -415,19 +426,22 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       long delta = shift_down((long)cfg->bank[loops->start_bank].gain_acq_level - loops->first_level + 4, 3);
       next_gain = clamp_long((long)(loops->gain >> 12) + delta, 0, 255) << 12;
     }
-    if (clock == first + k.distance + 8) {
+    if (clock == first + k.distance + 8 || clock == first + k.gap_distance + 8) {
+      int gap = clock == first + k.gap_distance + 8;
+
       if (loops->second_ok && !frozen) {
         long drift = wrap_bits((long)loops->second_tau - loops->first_tau -
                                    ((long)loops->second_mean - loops->first_mean),
                                20);
-        long scaled = shift_down(drift, k.distance_log2);
+        long scaled = shift_down(drift, gap ? k.gap_log2 : k.distance_log2);
 
         next_integrator = clamp_long(-scaled, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
         next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq +
                                          shift_down(scaled * k.lead_second, 1) + loops->applied,
                                      20);
       }
-      loops->measuring = 0;
+      if (gap)
+        loops->measuring = 0;
     }
   }
 
