@@ -595,6 +595,38 @@ Zone fields
      - 4, 10
      - track shifts
 
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+     - Result
+   * - ``dv/unit/loop_random_8``, ``loop_random_4``
+     - About 45 sectors per seed (7,000 and 9,000 clocks) with random zones, 2T preambles of
+       random amplitude, phase and drift or none at all, random data, flag bursts, a decision
+       stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
+       freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
+       ``freq`` are compared every clock with a testbench reference written from this page.
+     - passed, seeds 1 to 3
+   * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
+     - The estimator and both loops against a sampled 2T pattern whose sampling instant and
+       gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
+       Offsets of -1000 to +1000 ppm and gain errors of -6, 0 and +6 dB, 20 sectors per point
+       with random initial phase. The mean and RMS residuals must stay within 4 and 6 codes of
+       phase (after the part that the frequency error adds since the second window), 0.5 and
+       1 dB of gain and 450 and 900 ppm of frequency, and the codes must move at the clocks of
+       the timeline.
+     - passed, seeds 1 and 2
+
+In ``loop_acquire`` the frequency error is about 400 to 600 ppm RMS at every point in both
+builds, the gain error about 0.3 dB RMS, and the phase error 2 to 3.5 codes RMS at 8 lanes and
+2 to 5 codes at 4 lanes. The frequency load is therefore only a coarse start, and the
+decision-directed loop must take out the rest. In the 4-lane build the second window overlaps
+the landing of the first phase and gain corrections, which adds spread at a gain error of 6 dB.
+
 Checks
 ------
 

@@ -145,8 +145,8 @@ module tb_loops
     zone.gain.acq_level = 13'($urandom_range(1500, 5200));
     zone.gain.acq_shift = 4'($urandom_range(0, 10));
     zone.gain.trk_shift = 4'($urandom_range(2, 15));
-    zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ?
-        int'($urandom_range(0, 160000)) - 80000 : int'($urandom_range(0, 20000)) - 10000);
+    zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ? int'($urandom_range(0, 160000)) -
+                                       80000 : int'($urandom_range(0, 20000)) - 10000);
     zone.timing.kp_acq_shift = 4'($urandom_range(0, 8));
     zone.timing.ki_acq_shift = 4'($urandom_range(0, 15));
     zone.timing.kp_trk_shift = 4'($urandom_range(0, 12));
@@ -225,10 +225,10 @@ module tb_loops
       for (int k = 0; k < length; k++) begin
         in_adc_valid[c+k] = 1;
         in_adc_start[c+k] = k == 0;
-        in_adc_bank[c+k] = bank;
+        in_adc_bank[c+k]  = bank;
         in_adc_retry[c+k] = retry;
         for (int i = 0; i < LANES; i++) begin
-          int b;
+          int  b;
           real value;
           b = k * LANES + i;
           if (k < lead) value = 0.0;
@@ -245,7 +245,7 @@ module tb_loops
         int at;
         at = c + int'($urandom_range(0, 60 / (LANES / 4)));
         for (int k = at; k < at + int'($urandom_range(1, 3)); k++)
-          for (int i = 0; i < LANES; i++) in_flag[k+2][i] = $urandom_range(0, 2) == 0;
+        for (int i = 0; i < LANES; i++) in_flag[k+2][i] = $urandom_range(0, 2) == 0;
       end
 
       // Decisions of the same sector after the detector latency
@@ -265,7 +265,7 @@ module tb_loops
         int at;
         at = c + DEC_DELAY + int'($urandom_range(20, 70));
         for (int k = at; k < at + int'($urandom_range(1, 4)); k++)
-          for (int i = 0; i < LANES; i++) in_erase[k][i] = $urandom_range(0, 3) == 0;
+        for (int i = 0; i < LANES; i++) in_erase[k][i] = $urandom_range(0, 3) == 0;
       end
       if ($urandom_range(0, 4) != 0) in_sync[c+DEC_DELAY+int'($urandom_range(20, 60))] = 1;
 
@@ -539,7 +539,7 @@ module tb_loops
       if (!flush && !start && have_start && state == 1) begin
         int last;
         int index;
-        last = c - 7;
+        last  = c - 7;
         index = last - start_clock;
         if (index >= WINDOW + 4 && window_accepted(last, start_clock) && index <= LAST_INDEX) begin
           window_t sums;
@@ -562,7 +562,9 @@ module tb_loops
           if (!frozen) begin
             next_remaining = -wrap(
                 longint'(tau) - mean + frequency - ((longint'(frequency) * LEAD_FIRST) >>> 1)
-                + applied, 20);
+                + applied,
+                20
+            );
             first_loads++;
           end
         end else if (index >= LAST_INDEX) begin
@@ -573,7 +575,7 @@ module tb_loops
         end
       end else if (!flush && !start && have_start && state == 2 && c == first_end + DRIFT + 8) begin
         int last;
-        last = first_end + DRIFT;
+        last  = first_end + DRIFT;
         state = 3;
         if (window_accepted(last, start_clock)) begin
           window_t sums;
@@ -589,8 +591,11 @@ module tb_loops
           drift_per_clock = drift >>> DRIFT_SHIFT;
           new_frequency = clamp(-drift_per_clock, -(1 << 15), (1 << 15) - 1);
           if (!frozen) begin
-            next_remaining = -wrap(longint'(tau) - mean + frequency
-                + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied, 20);
+            next_remaining = -wrap(
+                longint'(tau) - mean + frequency
+                + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied,
+                20
+            );
             next_integrator = longint'(new_frequency) * 256;
             second_loads++;
           end
@@ -600,8 +605,8 @@ module tb_loops
       // Zero-gain start
       if (!flush && !start && c == gain_load_clock && !in_gain_freeze[c]) begin
         int delta;
-        delta = (int'(in_bank[c][sector_bank].gain.acq_level) - log_level(first_magnitude) + 4)
-            >>> 3;
+        delta = (int'(in_bank[c][sector_bank].gain.acq_level) - log_level(first_magnitude) + 4) >>>
+            3;
         next_accumulator = longint'(clamp(exp_gain[c] + delta, 0, 255)) * 4096;
         gain_loads++;
       end
@@ -611,8 +616,8 @@ module tb_loops
       if (start && !flush) begin
         zone = in_bank[c][in_adc_bank[c]];
         if (!frozen) begin
-          next_integrator = longint'(clamp(longint'($signed(zone.timing.freq_default)),
-                                           -(1 << 15), (1 << 15) - 1)) * 256;
+          next_integrator = longint'(
+              clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15), (1 << 15) - 1)) * 256;
           next_remaining = 0;
           next_applied = 0;
         end
@@ -696,9 +701,9 @@ module tb_loops
     adc.tag.retry = in_adc_retry[k];
     adc.erase = '0;
     for (int i = 0; i < LANES; i++) begin
-      adc.data[i] = ADC_W'(in_w[k][i]);
+      adc.data[i]  = ADC_W'(in_w[k][i]);
       next_data[i] = k + 1 < CLOCKS ? ADC_W'(in_w[k+1][i]) : '0;
-      acq_flag[i] = in_flag[k][i];
+      acq_flag[i]  = in_flag[k][i];
     end
     dec.valid = in_dec_valid[k];
     dec.tag = '0;
@@ -740,8 +745,9 @@ module tb_loops
              sectors, frozen_sectors, first_loads, second_loads);
     $display("tb_loops: %0d gain loads, %0d give-ups, %0d timing and %0d gain updates,",
              gain_loads, give_ups, timing_updates, gain_updates);
-    $display("tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
-             large_steps, resets, bare_sectors);
+    $display(
+        "tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
+        large_steps, resets, bare_sectors);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -750,8 +756,16 @@ module tb_loops
       if (k + 1 >= 5 && (int'(phase_code) != exp_phase[k+1] || int'(freq) != exp_freq[k+1]
                          || int'(gain_code) != exp_gain[k+1])) begin
         if (errors < 10)
-          $display("ERROR clock %0d: phase %0d/%0d freq %0d/%0d gain %0d/%0d", k + 1,
-                   phase_code, exp_phase[k+1], freq, exp_freq[k+1], gain_code, exp_gain[k+1]);
+          $display(
+              "ERROR clock %0d: phase %0d/%0d freq %0d/%0d gain %0d/%0d",
+              k + 1,
+              phase_code,
+              exp_phase[k+1],
+              freq,
+              exp_freq[k+1],
+              gain_code,
+              exp_gain[k+1]
+          );
         errors++;
       end
       if (k % 2000 == 0) $display("tb_loops: clock %0d, %0d errors", k, errors);

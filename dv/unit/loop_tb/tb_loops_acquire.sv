@@ -1,0 +1,319 @@
+// Preamble acquisition against a sampled 2T pattern
+
+module tb_loops_acquire
+  import crz_pkg::*;
+#(
+    parameter int unsigned LANES = 8
+);
+
+  localparam real PI = 3.14159265358979;
+  localparam int GAP = 12;
+  localparam int LEAD = 4;
+  localparam int LENGTH = LANES == 8 ? 48 : 72;
+  // Clocks from the estimator's first result to the first moved phase and gain codes, the
+  // earliest first result after the sector start, and an adc clock after every correction has
+  // reached the samples
+  localparam int PHASE_MOVES = 3;
+  localparam int GAIN_MOVES = 4;
+  localparam int FIRST_RESULT = LANES == 8 ? 14 : 18;
+  localparam int SETTLED = LANES == 8 ? 36 : 48;
+  localparam real NOMINAL = 9.29;
+  // Noise of the reference channel at the ADC, in steps at the nominal gain
+  localparam real NOISE = 1.23;
+  localparam int REPEATS = 20;
+  // Limits from the expected spread at the reference noise: about 2.8 codes of phase per window
+  // and 480 ppm of frequency for windows 64 bits apart. The phase is judged after the part that
+  // the frequency error adds since the second window is taken out.
+  localparam real PHASE_MEAN_LIMIT = 4.0;
+  localparam real PHASE_RMS_LIMIT = 6.0;
+  localparam real SECOND_CENTRE = LANES == 8 ? 14.5 : 24.5;
+  localparam real GAIN_MEAN_LIMIT = 0.5;
+  localparam real GAIN_RMS_LIMIT = 1.0;
+  localparam real PPM_MEAN_LIMIT = 450.0;
+  localparam real PPM_RMS_LIMIT = 900.0;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned seed;
+
+  crz_cfg_if cfg (.clk(clk));
+  crz_sample_if #(
+      .LANES(LANES),
+      .W(ADC_W)
+  ) adc (
+      .clk(clk)
+  );
+  crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
+  crz_acq_if acq (.clk(clk));
+  crz_acq_est_if est (.clk(clk));
+  logic [LANES-1:0][ADC_W-1:0] next_data;
+  logic [LANES-1:0] acq_flag;
+  logic [GAIN_CODE_W-1:0] gain_code;
+  logic [PHASE_CODE_W-1:0] phase_code;
+  logic signed [FREQ_W-1:0] freq;
+
+  crz_loop_acq #(
+      .LANES(LANES)
+  ) u_acq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .adc      (adc),
+      .next_data(next_data),
+      .acq_flag (acq_flag),
+      .dec      (dec),
+      .est      (est)
+  );
+
+  crz_gain_loop #(
+      .LANES(LANES)
+  ) u_gain (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .dec      (dec),
+      .acq      (acq),
+      .est      (est),
+      .gain_code(gain_code)
+  );
+
+  crz_timing_loop #(
+      .LANES(LANES)
+  ) u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .dec       (dec),
+      .acq       (acq),
+      .est       (est),
+      .phase_code(phase_code),
+      .freq      (freq)
+  );
+
+  always #1 clk = ~clk;
+
+  // AFE state: codes of every clock, with the phase unwrapped the shorter way
+  int clock;
+  real unwrapped[$];
+  int gains[$];
+  int phases[$];
+  real noise_sigma;
+  int errors;
+  int first_result;
+  int earliest;
+  int exact_moves;
+  int sectors;
+  real sum_phase, sum_phase2, sum_gain, sum_gain2, sum_ppm, sum_ppm2;
+
+  function automatic real gaussian();
+    real u1, u2;
+    u1 = (real'($urandom_range(1, 1000000))) / 1000001.0;
+    u2 = (real'($urandom_range(0, 1000000))) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // Timing offset of adc clock m, in T, from the codes applied four clocks before
+  function automatic real offset_of(int m, int start, real phase0, real ppm, int lane);
+    int  code_clock;
+    real bit_index;
+    code_clock = m - 4 < 0 ? 0 : m - 4;
+    bit_index  = real'((m - start) * LANES + lane);
+    return phase0 + ppm * 1.0e-6 * bit_index + unwrapped[code_clock] / 128.0;
+  endfunction
+
+  function automatic int sample_of(int m, int start, int lane, real phase0, real ppm, real gain_db);
+    int code_clock;
+    real scale, t, value;
+    if (m - start < LEAD) return 0;
+    code_clock = m - 4 < 0 ? 0 : m - 4;
+    scale = NOMINAL * $pow(10.0, ((gains[code_clock] - 128) * 0.1 + gain_db) / 20.0);
+    t = real'((m - start) * LANES + lane) + 0.5 + offset_of(m, start, phase0, ppm, lane);
+    value = scale * $cos(PI / 2.0 * t);
+    if (noise_sigma > 0.0) value += noise_sigma * scale / NOMINAL * gaussian();
+    value = value < 0 ? value - 0.5 : value + 0.5;
+    return int'($rtoi(value)) > 31 ? 31 : int'($rtoi(value)) < -32 ? -32 : int'($rtoi(value));
+  endfunction
+
+  function automatic real wrap_bit(real value);
+    real w;
+    w = value - $floor(value + 0.5);
+    return w;
+  endfunction
+
+  // Record this clock's codes and drive the samples of this clock and the next
+  task automatic step(int start, bit valid, bit first, real phase0, real ppm, real gain_db);
+    @(negedge clk);
+    clock++;
+    if (phases.size() > 0) begin
+      int delta;
+      delta = (int'(phase_code) - phases[$] + 128) % 128;
+      if (delta > 64 || (delta == 64)) delta -= 128;
+      unwrapped.push_back(unwrapped[$] + real'(delta));
+    end else begin
+      unwrapped.push_back(real'(phase_code));
+    end
+    phases.push_back(int'(phase_code));
+    if (est.first) first_result = clock;
+    gains.push_back(int'(gain_code));
+    adc.valid = valid;
+    adc.tag = '0;
+    adc.tag.start = first;
+    for (int i = 0; i < LANES; i++) begin
+      adc.data[i]  = valid ? ADC_W'(sample_of(clock, start, i, phase0, ppm, gain_db)) : '0;
+      next_data[i] = ADC_W'(sample_of(clock + 1, start, i, phase0, ppm, gain_db));
+    end
+  endtask
+
+  // Acquire one sector and collect its residual errors
+  task automatic acquire(real phase0, real ppm, real gain_db, bit stored);
+    int  start;
+    int  ideal;
+    int  phase_first;
+    int  gain_first;
+    real settled_offset;
+    real gain_left;
+    real ppm_left;
+
+    ideal = int'($rtoi(-ppm * 1.0e-6 * LANES * 1048576.0));
+    cfg.bank[0].timing.freq_default = FREQ_W'(stored ? ideal : 0);
+    repeat (GAP) step(clock + 2, 0, 0, phase0, ppm, gain_db);
+
+    start = clock + 1;
+    phase_first = -1;
+    gain_first = -1;
+    first_result = -1;
+    for (int k = 0; k < LENGTH; k++) begin
+      step(start, 1, k == 0, phase0, ppm, gain_db);
+      if (k > 1 && phase_first < 0 && phases[clock] != phases[clock-1]) phase_first = k;
+      if (k > 1 && gain_first < 0 && gains[clock] != gains[clock-1]) gain_first = k;
+    end
+
+    ppm_left = (real'(freq) - real'(ideal)) / (LANES * 1048576.0) * 1.0e6;
+    settled_offset = 128.0 * wrap_bit(offset_of(start + SETTLED, start, phase0, ppm, LANES / 2)) -
+        ppm_left * 1.0e-6 * LANES * 128.0 *
+        (SETTLED - (first_result - start - FIRST_RESULT + SECOND_CENTRE));
+    gain_left = (gains[start+SETTLED-4] - 128) * 0.1 + gain_db;
+    sectors++;
+    sum_phase += settled_offset;
+    sum_phase2 += settled_offset * settled_offset;
+    sum_gain += gain_left;
+    sum_gain2 += gain_left * gain_left;
+    sum_ppm += ppm_left;
+    sum_ppm2 += ppm_left * ppm_left;
+
+    // The corrections move the codes exactly when the timeline says
+    if (first_result < 0 || first_result - start < FIRST_RESULT) begin
+      $display("ERROR: first result at %0d", first_result - start);
+      errors++;
+    end
+    if (first_result - start == FIRST_RESULT) earliest++;
+    if (!stored && phase_first >= 0 && phase_first < first_result - start + PHASE_MOVES) begin
+      $display("ERROR: first phase move at %0d, result at %0d", phase_first, first_result - start);
+      errors++;
+    end
+    if (stored || phase_first == first_result - start + PHASE_MOVES) exact_moves++;
+    if (gain_first >= 0 && gain_first != first_result - start + GAIN_MOVES) begin
+      $display("ERROR: first gain move at %0d, result at %0d", gain_first, first_result - start);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    real ppms[5] = '{-1000.0, -500.0, 0.0, 500.0, 1000.0};
+    real gains_db[3] = '{-6.0, 0.0, 6.0};
+    int points;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_loops_acquire: LANES %0d, seed %0d, %0d sectors per point, noise %0.2f LSB",
+             LANES, seed, REPEATS, NOISE);
+    clock = -1;
+    errors = 0;
+    earliest = 0;
+    exact_moves = 0;
+    sectors = 0;
+    points = 0;
+    noise_sigma = NOISE;
+    rst_n = 1'b0;
+    cfg.chan_rst = 1'b0;
+    cfg.glb = '0;
+    cfg.bank[0] = '0;
+    cfg.bank[0].gain.gain_default = GAIN_CODE_NOMINAL;
+    cfg.bank[0].gain.acq_level = 13'd3822;
+    cfg.bank[0].gain.acq_shift = 4'd4;
+    cfg.bank[0].gain.trk_shift = 4'd8;
+    cfg.bank[0].timing.kp_acq_shift = 4'd2;
+    cfg.bank[0].timing.ki_acq_shift = 4'd6;
+    cfg.bank[0].timing.kp_trk_shift = 4'd4;
+    cfg.bank[0].timing.ki_trk_shift = 4'd10;
+    cfg.bank[1] = cfg.bank[0];
+    adc.valid = 1'b0;
+    adc.tag = '0;
+    adc.erase = '0;
+    adc.data = '0;
+    next_data = '0;
+    acq_flag = '0;
+    dec.valid = 1'b0;
+    dec.x = '0;
+    dec.y = '0;
+    dec.erase = '0;
+    dec.tag = '0;
+    acq.preamble = 1'b0;
+    acq.sync = 1'b0;
+    acq.sector_end = 1'b0;
+    repeat (4) step(0, 0, 0, 0.0, 0.0, 0.0);
+    rst_n = 1'b1;
+
+    // Sweep frequency offset and gain error, with random initial phases
+    foreach (ppms[f])
+    foreach (gains_db[g]) begin
+      real phase_mean, phase_rms, gain_mean, gain_rms, ppm_mean, ppm_rms;
+      sum_phase = 0.0;
+      sum_phase2 = 0.0;
+      sum_gain = 0.0;
+      sum_gain2 = 0.0;
+      sum_ppm = 0.0;
+      sum_ppm2 = 0.0;
+      for (int r = 0; r < REPEATS; r++)
+      acquire(real'($urandom_range(0, 1000)) / 1000.0 - 0.5, ppms[f], gains_db[g], 1'b0);
+      phase_mean = sum_phase / REPEATS;
+      phase_rms = $sqrt(sum_phase2 / REPEATS);
+      gain_mean = sum_gain / REPEATS;
+      gain_rms = $sqrt(sum_gain2 / REPEATS);
+      ppm_mean = sum_ppm / REPEATS;
+      ppm_rms = $sqrt(sum_ppm2 / REPEATS);
+      $display(
+          "acquire: %6.0f ppm, %3.0f dB: phase %6.2f mean %6.2f rms codes, gain %5.2f mean %5.2f rms dB, frequency %5.0f mean %5.0f rms ppm",
+          ppms[f], gains_db[g], phase_mean, phase_rms, gain_mean, gain_rms, ppm_mean, ppm_rms);
+      if (phase_mean > PHASE_MEAN_LIMIT || phase_mean < -PHASE_MEAN_LIMIT
+            || phase_rms > PHASE_RMS_LIMIT || gain_mean > GAIN_MEAN_LIMIT
+            || gain_mean < -GAIN_MEAN_LIMIT || gain_rms > GAIN_RMS_LIMIT
+            || ppm_mean > PPM_MEAN_LIMIT || ppm_mean < -PPM_MEAN_LIMIT || ppm_rms > PPM_RMS_LIMIT)
+        begin
+        $display("ERROR: residual errors outside the limits");
+        errors++;
+      end
+      points++;
+    end
+
+    // A stored frequency that matches the channel is kept by the drift measurement
+    sum_ppm  = 0.0;
+    sum_ppm2 = 0.0;
+    for (int r = 0; r < REPEATS; r++)
+    acquire(real'($urandom_range(0, 1000)) / 1000.0 - 0.5, 1000.0, 0.0, 1'b1);
+    $display("acquire: stored frequency, 1000 ppm: frequency %5.0f mean %5.0f rms ppm",
+             sum_ppm / REPEATS, $sqrt(sum_ppm2 / REPEATS));
+    if ($sqrt(sum_ppm2 / REPEATS) > PPM_RMS_LIMIT) begin
+      $display("ERROR: stored frequency disturbed");
+      errors++;
+    end
+
+    $display("tb_loops_acquire: %0d points, %0d of %0d sectors found at the earliest window,",
+             points, earliest, sectors);
+    $display("tb_loops_acquire: %0d phase moves on time, %0d errors", exact_moves, errors);
+    if (errors == 0 && points == 15 && exact_moves >= sectors * 9 / 10) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
