@@ -10,9 +10,11 @@ interface crz_acq_est_if (
   logic        sector_frozen;
   logic        first;
   logic        second;
+  logic        third;
   logic [10:0] angle;
   logic [10:0] magnitude;
   logic        dd_ready;
+  logic        dd_settled;
   logic        same_sector;
 
   modport src(
@@ -23,9 +25,11 @@ interface crz_acq_est_if (
       output sector_frozen,
       output first,
       output second,
+      output third,
       output angle,
       output magnitude,
       output dd_ready,
+      output dd_settled,
       output same_sector
   );
   modport dst(
@@ -36,9 +40,11 @@ interface crz_acq_est_if (
       input sector_frozen,
       input first,
       input second,
+      input third,
       input angle,
       input magnitude,
       input dd_ready,
+      input dd_settled,
       input same_sector
   );
 endinterface

@@ -147,7 +147,7 @@ module crz_gain_loop
       .cfg         (cfg),
       .dec         (dec),
       .dd_ready    (est.dd_ready),
-      .track       (track),
+      .track       (track && est.dd_settled),
       .update      (update),
       .hold        (hold),
       .timing_error(timing_error),

@@ -20,6 +20,7 @@ module crz_loop_acq
   localparam int unsigned LOOK = 8 / LANES;
   localparam int unsigned LAST_INDEX = 192 / LANES - 1;
   localparam int unsigned DRIFT = 64 / LANES;
+  localparam int unsigned DRIFT_GAP = 256 / LANES;
   localparam int unsigned FIRST_INDEX = 5;
   localparam int unsigned ENERGY_MIN = 48;
   localparam int unsigned INDEX_W = 8;
@@ -33,14 +34,17 @@ module crz_loop_acq
   // Clocks from a window's verdict to its CORDIC result
   localparam int unsigned RESULT_WAIT = 3 - LOOK;
   // Acquisition end index after an accepted first window, from its verdict index
-  localparam int unsigned END_AFTER_SECOND = DRIFT + 8 - LOOK;
+  localparam int unsigned END_AFTER_FIRST = DRIFT_GAP + 8 - LOOK;
   localparam int unsigned END_NO_WINDOW = LAST_INDEX + 7;
   localparam int unsigned DD_WAIT = 12;
+  // Decision clocks with acquire shifts after the updates begin
+  localparam int unsigned DD_HOLD = 100;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ACQ_IDLE,
     ACQ_SEARCH,
     ACQ_SECOND,
+    ACQ_THIRD,
     ACQ_DONE
   } acq_state_e;
 
@@ -115,8 +119,10 @@ module crz_loop_acq
   logic end_known;
   logic first_pipe[RESULT_WAIT];
   logic second_pipe[RESULT_WAIT];
+  logic third_pipe[RESULT_WAIT];
   logic first_found;
   logic second_found;
+  logic third_found;
   logic give_up;
 
   logic [INDEX_W-1:0] dec_index_reg;
@@ -314,6 +320,8 @@ module crz_loop_acq
       && verdict_index >= INDEX_W'(LAST_INDEX + LOOK);
   assign second_found = state == ACQ_SECOND && verdict_current && verdict_valid && verdict_accept
       && verdict_index == first_index + INDEX_W'(DRIFT);
+  assign third_found = state == ACQ_THIRD && verdict_current && verdict_valid && verdict_accept
+      && verdict_index == first_index + INDEX_W'(DRIFT_GAP);
 
   always_ff @(posedge clk) begin
     if (flush) begin
@@ -328,7 +336,7 @@ module crz_loop_acq
           if (first_found) begin
             state <= ACQ_SECOND;
             first_index <= verdict_index;
-            end_index <= verdict_index + INDEX_W'(END_AFTER_SECOND);
+            end_index <= verdict_index + INDEX_W'(END_AFTER_FIRST);
             end_known <= 1'b1;
           end else if (give_up) begin
             state <= ACQ_DONE;
@@ -338,6 +346,11 @@ module crz_loop_acq
         end
         ACQ_SECOND: begin
           if (verdict_current && verdict_index >= first_index + INDEX_W'(DRIFT)) begin
+            state <= ACQ_THIRD;
+          end
+        end
+        ACQ_THIRD: begin
+          if (verdict_current && verdict_index >= first_index + INDEX_W'(DRIFT_GAP)) begin
             state <= ACQ_DONE;
           end
         end
@@ -352,19 +365,23 @@ module crz_loop_acq
       for (int n = 0; n < RESULT_WAIT; n++) begin
         first_pipe[n]  <= 1'b0;
         second_pipe[n] <= 1'b0;
+        third_pipe[n]  <= 1'b0;
       end
     end else begin
       first_pipe[0]  <= first_found;
       second_pipe[0] <= second_found;
+      third_pipe[0]  <= third_found;
       for (int n = 1; n < RESULT_WAIT; n++) begin
         first_pipe[n]  <= first_pipe[n-1];
         second_pipe[n] <= second_pipe[n-1];
+        third_pipe[n]  <= third_pipe[n-1];
       end
     end
   end
 
   assign est.first = first_pipe[RESULT_WAIT-1] && !start;
   assign est.second = second_pipe[RESULT_WAIT-1] && !start;
+  assign est.third = third_pipe[RESULT_WAIT-1] && !start;
 
   // Index the decision stream and keep the sectors of both sides in step
   assign dec_start = dec.valid && dec.tag.start;
@@ -395,5 +412,7 @@ module crz_loop_acq
   assign est.same_sector = start_balance == '0;
   assign est.dd_ready = end_known && index_reg >= end_index
       && {1'b0, dec_index} >= {1'b0, end_index} + (INDEX_W + 1)'(DD_WAIT);
+  assign est.dd_settled = est.dd_ready
+      && {1'b0, dec_index} >= {1'b0, end_index} + (INDEX_W + 1)'(DD_WAIT + DD_HOLD);
 
 endmodule

@@ -18,6 +18,7 @@ module crz_timing_loop
   localparam int unsigned WINDOW = 32 / LANES;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
   localparam int unsigned DRIFT_SHIFT = $clog2(64 / LANES);
+  localparam int unsigned DRIFT_GAP_SHIFT = $clog2(256 / LANES);
   localparam int LEAD_FIRST = 23 + int'(WINDOW);
   localparam int LEAD_SECOND = 25 + int'(WINDOW);
   localparam int unsigned FI_W = 24;
@@ -73,6 +74,7 @@ module crz_timing_loop
   logic [19:0] base_first;
   logic [19:0] reference;
   logic drift_valid;
+  logic drift_gap;
   logic [19:0] drift;
   logic [19:0] base_second;
   logic load_second;
@@ -98,7 +100,7 @@ module crz_timing_loop
       .cfg         (cfg),
       .dec         (dec),
       .dd_ready    (est.dd_ready),
-      .track       (track),
+      .track       (track && est.dd_settled),
       .update      (update),
       .hold        (hold),
       .timing_error(timing_error),
@@ -158,23 +160,24 @@ module crz_timing_loop
     end
   end
 
-  // Frequency from the drift between the windows, and a second zero-phase start
+  // Frequency from the drift since the first window, and a new zero-phase start
   always_ff @(posedge clk) begin
     if (flush || est.start) begin
       drift_valid <= 1'b0;
       load_second <= 1'b0;
     end else begin
-      drift_valid <= est.second;
+      drift_valid <= est.second || est.third;
       load_second <= drift_valid;
     end
-    if (est.second) begin
+    if (est.second || est.third) begin
+      drift_gap <= est.third;
       drift <= offset - reference;
       base_second <= offset + 20'(frequency);
     end
     if (drift_valid) begin
       logic signed [19:0] drift_per_clock;
       logic signed [20:0] negated;
-      drift_per_clock = $signed(drift) >>> DRIFT_SHIFT;
+      drift_per_clock = $signed(drift) >>> (drift_gap ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
       negated = -21'(drift_per_clock);
       frequency_new <= negated > 21'(F_MAX) ? F_W'(F_MAX)
           : negated < 21'(F_MIN) ? F_W'(F_MIN) : F_W'(negated);

@@ -12,6 +12,10 @@ module tb_loops
   localparam int LAST_INDEX = 192 / LANES - 1;
   localparam int DRIFT = 64 / LANES;
   localparam int DRIFT_SHIFT = LANES == 8 ? 3 : 4;
+  localparam int DRIFT_GAP = 256 / LANES;
+  localparam int DRIFT_GAP_SHIFT = LANES == 8 ? 5 : 6;
+  localparam int SYNC_CLOCKS = 32 / LANES;
+  localparam int GAP_CLOCKS = 160 / LANES;
   localparam int WINDOW_SHIFT = LANES == 8 ? 2 : 3;
   localparam int LEAD_FIRST = 23 + WINDOW;
   localparam int LEAD_SECOND = 25 + WINDOW;
@@ -107,6 +111,7 @@ module tb_loops
   // Reference statistics
   int first_loads;
   int second_loads;
+  int third_loads;
   int gain_loads;
   int give_ups;
   int timing_updates;
@@ -200,6 +205,8 @@ module tb_loops
       real phase;
       real drift;
       real noise;
+      real gap_phase;
+      bit gap;
       bit bank;
       crz_retry_e retry;
 
@@ -221,6 +228,8 @@ module tb_loops
       phase = 6.2832 * real'($urandom_range(0, 1000)) / 1000.0;
       drift = 0.004 * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
       noise = 1.5 * real'($urandom_range(0, 1000)) / 1000.0;
+      gap = $urandom_range(0, 1) == 0;
+      gap_phase = phase + 1.5708 * real'($urandom_range(0, 3));
 
       for (int k = 0; k < length; k++) begin
         in_adc_valid[c+k] = 1;
@@ -234,6 +243,9 @@ module tb_loops
           if (k < lead) value = 0.0;
           else if (k < lead + preamble)
             value = amplitude * $cos(1.5708 * real'(b) + phase + drift * real'(b));
+          else if (gap && k >= lead + preamble + SYNC_CLOCKS
+                   && k < lead + preamble + SYNC_CLOCKS + GAP_CLOCKS)
+            value = amplitude * $cos(1.5708 * real'(b) + gap_phase + drift * real'(b));
           else value = amplitude * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
           value += noise * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
           in_w[c+k][i] = signed_sample(int'($rtoi(value + (value < 0 ? -0.5 : 0.5))));
@@ -472,6 +484,7 @@ module tb_loops
         bit first_usable;
         bit any_erase;
         bit ready;
+        bit settled;
         int lane_index;
         longint timing_error, gain_error;
         int kp, ki, shift;
@@ -497,9 +510,10 @@ module tb_loops
             : (c - last_dec_start > 255 ? 255 : c - last_dec_start));
         ready = end_known && have_start && (c - 1 - start_clock >= end_index)
             && lane_index >= end_index + 12;
-        kp = track ? zone.timing.kp_trk_shift : zone.timing.kp_acq_shift;
-        ki = track ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
-        shift = track ? zone.gain.trk_shift : zone.gain.acq_shift;
+        settled = ready && lane_index >= end_index + 112;
+        kp = track && settled ? zone.timing.kp_trk_shift : zone.timing.kp_acq_shift;
+        ki = track && settled ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
+        shift = track && settled ? zone.gain.trk_shift : zone.gain.acq_shift;
         dd_valid[c+5] = in_dec_valid[c] && !any_erase && in_dec_retry[c] != RETRY_FROZEN && ready;
         dd_p[c+5] = -floor_shift(timing_error * 8, kp);
         dd_i[c+5] = floor_shift(timing_error * 128, ki);
@@ -555,7 +569,7 @@ module tb_loops
           first_tau = tau;
           first_mean = mean;
           first_magnitude = magnitude;
-          end_index = index + DRIFT + 8;
+          end_index = index + DRIFT_GAP + 8;
           end_known = 1;
           state = 2;
           gain_load_clock = c + 2;
@@ -573,10 +587,14 @@ module tb_loops
           state = 3;
           give_ups++;
         end
-      end else if (!flush && !start && have_start && state == 2 && c == first_end + DRIFT + 8) begin
+      end else if (!flush && !start && have_start
+                   && ((state == 2 && c == first_end + DRIFT + 8)
+                       || (state == 4 && c == first_end + DRIFT_GAP + 8))) begin
         int last;
-        last  = first_end + DRIFT;
-        state = 3;
+        bit third;
+        third = state == 4;
+        last  = first_end + (third ? DRIFT_GAP : DRIFT);
+        state = third ? 3 : 4;
         if (window_accepted(last, start_clock)) begin
           window_t sums;
           int angle, magnitude, tau, mean, drift, drift_per_clock, new_frequency;
@@ -588,7 +606,7 @@ module tb_loops
           for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
           mean = int'(sum >>> WINDOW_SHIFT);
           drift = wrap(longint'(tau) - first_tau - (longint'(mean) - first_mean), 20);
-          drift_per_clock = drift >>> DRIFT_SHIFT;
+          drift_per_clock = drift >>> (third ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
           new_frequency = clamp(-drift_per_clock, -(1 << 15), (1 << 15) - 1);
           if (!frozen) begin
             next_remaining = -wrap(
@@ -597,7 +615,8 @@ module tb_loops
                 20
             );
             next_integrator = longint'(new_frequency) * 256;
-            second_loads++;
+            if (third) third_loads++;
+            else second_loads++;
           end
         end
       end
@@ -727,6 +746,7 @@ module tb_loops
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
     first_loads = 0;
     second_loads = 0;
+    third_loads = 0;
     gain_loads = 0;
     give_ups = 0;
     timing_updates = 0;
@@ -741,8 +761,9 @@ module tb_loops
     build_stimulus();
     $display("tb_loops: stimulus built, running the reference");
     run_model();
-    $display("tb_loops: %0d sectors (%0d frozen), %0d zero-phase loads, %0d frequency loads,",
-             sectors, frozen_sectors, first_loads, second_loads);
+    $display(
+        "tb_loops: %0d sectors (%0d frozen), %0d zero-phase loads, %0d and %0d frequency loads,",
+        sectors, frozen_sectors, first_loads, second_loads, third_loads);
     $display("tb_loops: %0d gain loads, %0d give-ups, %0d timing and %0d gain updates,",
              gain_loads, give_ups, timing_updates, gain_updates);
     $display(
@@ -773,7 +794,8 @@ module tb_loops
     end
 
     $display("tb_loops: %0d mismatching clocks", errors);
-    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && gain_loads >= 5 && give_ups >= 1
+    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && third_loads >= 3 && gain_loads >= 5
+        && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && large_steps >= 5)
       $display("TEST PASSED");

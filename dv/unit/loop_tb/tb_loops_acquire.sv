@@ -9,28 +9,28 @@ module tb_loops_acquire
   localparam real PI = 3.14159265358979;
   localparam int GAP = 12;
   localparam int LEAD = 4;
-  localparam int LENGTH = LANES == 8 ? 48 : 72;
+  localparam int LENGTH = LANES == 8 ? 64 : 104;
   // Clocks from the estimator's first result to the first moved phase and gain codes, the
   // earliest first result after the sector start, and an adc clock after every correction has
   // reached the samples
   localparam int PHASE_MOVES = 3;
   localparam int GAIN_MOVES = 4;
   localparam int FIRST_RESULT = LANES == 8 ? 14 : 18;
-  localparam int SETTLED = LANES == 8 ? 36 : 48;
+  localparam int SETTLED = LANES == 8 ? 58 : 96;
   localparam real NOMINAL = 9.29;
   // Noise of the reference channel at the ADC, in steps at the nominal gain
   localparam real NOISE = 1.23;
   localparam int REPEATS = 20;
   // Limits from the expected spread at the reference noise: about 2.8 codes of phase per window
-  // and 480 ppm of frequency for windows 64 bits apart. The phase is judged after the part that
-  // the frequency error adds since the second window is taken out.
+  // and 150 ppm of frequency for windows 256 bits apart. The phase is judged after the part that
+  // the frequency error adds since the last window is taken out.
   localparam real PHASE_MEAN_LIMIT = 4.0;
   localparam real PHASE_RMS_LIMIT = 6.0;
-  localparam real SECOND_CENTRE = LANES == 8 ? 14.5 : 24.5;
+  localparam real LAST_CENTRE = LANES == 8 ? 38.5 : 72.5;
   localparam real GAIN_MEAN_LIMIT = 0.5;
   localparam real GAIN_RMS_LIMIT = 1.0;
-  localparam real PPM_MEAN_LIMIT = 450.0;
-  localparam real PPM_RMS_LIMIT = 900.0;
+  localparam real PPM_MEAN_LIMIT = 150.0;
+  localparam real PPM_RMS_LIMIT = 300.0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -191,7 +191,7 @@ module tb_loops_acquire
     ppm_left = (real'(freq) - real'(ideal)) / (LANES * 1048576.0) * 1.0e6;
     settled_offset = 128.0 * wrap_bit(offset_of(start + SETTLED, start, phase0, ppm, LANES / 2)) -
         ppm_left * 1.0e-6 * LANES * 128.0 *
-        (SETTLED - (first_result - start - FIRST_RESULT + SECOND_CENTRE));
+        (SETTLED - (first_result - start - FIRST_RESULT + LAST_CENTRE));
     gain_left = (gains[start+SETTLED-4] - 128) * 0.1 + gain_db;
     sectors++;
     sum_phase += settled_offset;
