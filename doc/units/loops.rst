@@ -6,7 +6,8 @@ The gain loop (``crz_gain_loop``) drives the VGA gain code and the timing loop
 feed-forward acquisition on the preamble, computed by the acquisition estimator
 (``crz_loop_acq``) from nearly raw ADC samples. A zero-phase start and a zero-gain start are
 applied from a first measurement, and a second measurement later in the preamble loads the
-frequency register. After that, both loops close on the FDTS decisions: a Mueller-Muller phase
+frequency register. A third measurement on the 2T gap field between the sync marks refines the
+frequency, because two windows 64 bits apart leave an error of about 500 ppm. After that, both loops close on the FDTS decisions: a Mueller-Muller phase
 detector feeds a second-order loop (proportional path plus frequency register), and a
 zero-forcing error drives the gain code.
 
@@ -59,6 +60,14 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - log2 of ``DM``
      - 3
      - 4
+   * - ``DG``
+     - clocks between the first and the third window ends (256 bits)
+     - 32
+     - 64
+   * - ``DGS``
+     - log2 of ``DG``
+     - 5
+     - 6
    * - ``E1``
      - twice the phase lead of the first load in clocks, 23 + C
      - 27
@@ -330,11 +339,22 @@ second measurement never waits for the first correction. The new R re-zeroes the
 new frequency. The phase and frequency loads are dropped in a clock in which the timing loop is
 frozen, and the gain load is dropped in a clock with ``gain_freeze`` high.
 
+Third measurement: gap field
+----------------------------
+
+The third measurement is the window that ends exactly in clock a3 = a1 + DG. With the nominal
+format it lies in the 2T gap field after sync mark A. If it is accepted (rules 1 to 3, without
+the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with
+window 3 in place of window 2 and DGS in place of DS. D is still taken against window 1, so the
+frequency comes from windows 256 bits apart. The lead factor stays E2, because the load again
+comes 8 clocks after the window end. If the window is not accepted, the values of the second
+measurement are kept.
+
 Acquisition end
 ---------------
 
-The acquisition ends in clock cF, which is a2+8 when the first measurement was accepted (even
-if the second was not) and s + J_LAST + 7 otherwise. Decision-directed updates use only the
+The acquisition ends in clock cF, which is a3+8 when the first measurement was accepted (even
+if the later ones were not) and s + J_LAST + 7 otherwise. Decision-directed updates use only the
 ``dec`` clocks whose index j (counted from 0 at the ``dec`` clock with ``dec.tag.start``) is at
 least jD = (cF - s) + 12, so the loops never see samples taken before the last correction
 landed. A sample keeps its index from ``adc`` to ``dec``.
@@ -388,15 +408,21 @@ The table gives the earliest acquisition, with the sector's preamble starting at
    * - New frequency and phase on ``adc``
      - 30
      - 42
+   * - Third window on ``adc`` (gap field at 28 to 47 and 52 to 91)
+     - 37 to 40
+     - 69 to 76
+   * - Third frequency load, its samples on ``adc``
+     - 48, 54
+     - 84, 90
    * - First ``dec`` index with decision-directed updates (jD)
-     - 36
-     - 48
+     - 60
+     - 96
 
 In the 4-lane build both corrections land inside the preamble. In the 8-lane build the gain
 lands inside it, but only the first three phase steps (24 codes) do, and the frequency load
 lands 7 clocks after it. The phase-step limit and the 20-clock preamble leave no room for a
 longer window or a later measurement, so a larger initial phase error is taken out during sync
-mark A.
+mark A. The third load lands in the gap field in both builds.
 
 Decision-directed loops
 -----------------------
@@ -432,11 +458,11 @@ A ``dec`` clock t gives an update, applied in clock u = t+5, when all of these h
   of ``adc`` starts seen before clock u equals the number of ``dec`` starts seen before clock
   u).
 
-The shifts are taken from ``cfg.bank[dec.tag.bank]`` in clock t, with the acquire shifts while
-the loop is in acquire mode and the track shifts otherwise. The mode is set to acquire by
-reset, channel reset and a ``dec`` clock with ``dec.tag.start``, and it is set to track in the
-clock after ``acq.sync``. A start wins when both come in one clock. The mode of clock t
-decides.
+The shifts are taken from ``cfg.bank[dec.tag.bank]`` in clock t. The track shifts are used when
+the sync flag is set and j >= jD + 100, and the acquire shifts otherwise, so the loop always
+starts with 100 clocks of acquire shifts. The sync flag is cleared by reset, channel reset and a
+``dec`` clock with ``dec.tag.start``, and it is set in the clock after ``acq.sync``. A start
+wins when both come in one clock. The flag of clock t decides.
 
 In clock u the timing loop (unless it is frozen in clock u) applies
 
@@ -457,9 +483,9 @@ with sh = ``gain.acq_shift`` or ``gain.trk_shift``. During a hold the integrator
 change and the phase keeps advancing by F, so an asperity or a dropout that is flagged never
 slips a cycle.
 
-With the reference target [3, 0, -3], e_t gives about 6 per lane per code of timing error and
-e_g about 3.3 per lane per gain code. With kp = 2 and ki = 6 (the reset values) the timing loop
-has a proportional gain of about 0.012 per clock at 8 lanes and a damping near 0.9.
+The reset values of the timing shifts (0 and 4 to acquire, 1 and 5 to track) suit the reference
+channel in both builds. Much smaller gains cannot pull in the frequency error that the
+acquisition leaves within the 100 acquire clocks.
 
 Latency
 -------
@@ -588,11 +614,11 @@ Zone fields
      - frequency loaded at the sector start
    * - ``timing.kp_acq_shift``, ``ki_acq_shift``
      - 4
-     - 2, 6
+     - 0, 4
      - acquire shifts
    * - ``timing.kp_trk_shift``, ``ki_trk_shift``
      - 4
-     - 4, 10
+     - 1, 5
      - track shifts
 
 Tests
@@ -606,7 +632,8 @@ Tests
      - Result
    * - ``dv/unit/loop_random_8``, ``loop_random_4``
      - About 45 sectors per seed (7,000 and 9,000 clocks) with random zones, 2T preambles of
-       random amplitude, phase and drift or none at all, random data, flag bursts, a decision
+       random amplitude, phase and drift or none at all, gap fields in half of them, random
+       data, flag bursts, a decision
        stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
        freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
        ``freq`` are compared every clock with a testbench reference written from this page.
@@ -615,17 +642,17 @@ Tests
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
        Offsets of -1000 to +1000 ppm and gain errors of -6, 0 and +6 dB, 20 sectors per point
-       with random initial phase. The mean and RMS residuals must stay within 4 and 6 codes of
-       phase (after the part that the frequency error adds since the second window), 0.5 and
-       1 dB of gain and 450 and 900 ppm of frequency, and the codes must move at the clocks of
-       the timeline.
+       with random initial phase and the pattern also in the gap field. The mean and RMS
+       residuals must stay within 4 and 6 codes of phase (after the part that the frequency
+       error adds since the third window), 0.5 and 1 dB of gain and 150 and 300 ppm of
+       frequency, and the codes must move at the clocks of the timeline.
      - passed, seeds 1 and 2
 
-In ``loop_acquire`` the frequency error is about 400 to 600 ppm RMS at every point in both
-builds, the gain error about 0.3 dB RMS, and the phase error 2 to 3.5 codes RMS at 8 lanes and
-2 to 5 codes at 4 lanes. The frequency load is therefore only a coarse start, and the
-decision-directed loop must take out the rest. In the 4-lane build the second window overlaps
-the landing of the first phase and gain corrections, which adds spread at a gain error of 6 dB.
+In ``loop_acquire`` the frequency error after the third load is about 90 to 170 ppm RMS at
+every point in both builds, the gain error about 0.3 dB RMS and the phase error 2 to 5 codes
+RMS. The second load alone leaves 400 to 600 ppm RMS, more than the decision-directed loop can
+pull in without slipping at 8 lanes. In the 4-lane build the second window overlaps the landing
+of the first phase and gain corrections, which adds spread at a gain error of 6 dB.
 
 Checks
 ------

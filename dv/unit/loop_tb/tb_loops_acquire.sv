@@ -242,10 +242,10 @@ module tb_loops_acquire
     cfg.bank[0].gain.acq_level = 13'd3822;
     cfg.bank[0].gain.acq_shift = 4'd4;
     cfg.bank[0].gain.trk_shift = 4'd8;
-    cfg.bank[0].timing.kp_acq_shift = 4'd2;
-    cfg.bank[0].timing.ki_acq_shift = 4'd6;
-    cfg.bank[0].timing.kp_trk_shift = 4'd4;
-    cfg.bank[0].timing.ki_trk_shift = 4'd10;
+    cfg.bank[0].timing.kp_acq_shift = 4'd0;
+    cfg.bank[0].timing.ki_acq_shift = 4'd4;
+    cfg.bank[0].timing.kp_trk_shift = 4'd1;
+    cfg.bank[0].timing.ki_trk_shift = 4'd5;
     cfg.bank[1] = cfg.bank[0];
     adc.valid = 1'b0;
     adc.tag = '0;
