@@ -12,6 +12,10 @@ module tb_loops
   localparam int LAST_INDEX = 192 / LANES - 1;
   localparam int DRIFT = 64 / LANES;
   localparam int DRIFT_SHIFT = LANES == 8 ? 3 : 4;
+  localparam int DRIFT_GAP = 256 / LANES;
+  localparam int DRIFT_GAP_SHIFT = LANES == 8 ? 5 : 6;
+  localparam int SYNC_CLOCKS = 32 / LANES;
+  localparam int GAP_CLOCKS = 160 / LANES;
   localparam int WINDOW_SHIFT = LANES == 8 ? 2 : 3;
   localparam int LEAD_FIRST = 23 + WINDOW;
   localparam int LEAD_SECOND = 25 + WINDOW;
@@ -107,6 +111,7 @@ module tb_loops
   // Reference statistics
   int first_loads;
   int second_loads;
+  int third_loads;
   int gain_loads;
   int give_ups;
   int timing_updates;
@@ -145,8 +150,8 @@ module tb_loops
     zone.gain.acq_level = 13'($urandom_range(1500, 5200));
     zone.gain.acq_shift = 4'($urandom_range(0, 10));
     zone.gain.trk_shift = 4'($urandom_range(2, 15));
-    zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ?
-        int'($urandom_range(0, 160000)) - 80000 : int'($urandom_range(0, 20000)) - 10000);
+    zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ? int'($urandom_range(0, 160000)) -
+                                       80000 : int'($urandom_range(0, 20000)) - 10000);
     zone.timing.kp_acq_shift = 4'($urandom_range(0, 8));
     zone.timing.ki_acq_shift = 4'($urandom_range(0, 15));
     zone.timing.kp_trk_shift = 4'($urandom_range(0, 12));
@@ -200,6 +205,8 @@ module tb_loops
       real phase;
       real drift;
       real noise;
+      real gap_phase;
+      bit gap;
       bit bank;
       crz_retry_e retry;
 
@@ -221,19 +228,24 @@ module tb_loops
       phase = 6.2832 * real'($urandom_range(0, 1000)) / 1000.0;
       drift = 0.004 * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
       noise = 1.5 * real'($urandom_range(0, 1000)) / 1000.0;
+      gap = $urandom_range(0, 1) == 0;
+      gap_phase = phase + 1.5708 * real'($urandom_range(0, 3));
 
       for (int k = 0; k < length; k++) begin
         in_adc_valid[c+k] = 1;
         in_adc_start[c+k] = k == 0;
-        in_adc_bank[c+k] = bank;
+        in_adc_bank[c+k]  = bank;
         in_adc_retry[c+k] = retry;
         for (int i = 0; i < LANES; i++) begin
-          int b;
+          int  b;
           real value;
           b = k * LANES + i;
           if (k < lead) value = 0.0;
           else if (k < lead + preamble)
             value = amplitude * $cos(1.5708 * real'(b) + phase + drift * real'(b));
+          else if (gap && k >= lead + preamble + SYNC_CLOCKS
+                   && k < lead + preamble + SYNC_CLOCKS + GAP_CLOCKS)
+            value = amplitude * $cos(1.5708 * real'(b) + gap_phase + drift * real'(b));
           else value = amplitude * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
           value += noise * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
           in_w[c+k][i] = signed_sample(int'($rtoi(value + (value < 0 ? -0.5 : 0.5))));
@@ -245,7 +257,7 @@ module tb_loops
         int at;
         at = c + int'($urandom_range(0, 60 / (LANES / 4)));
         for (int k = at; k < at + int'($urandom_range(1, 3)); k++)
-          for (int i = 0; i < LANES; i++) in_flag[k+2][i] = $urandom_range(0, 2) == 0;
+        for (int i = 0; i < LANES; i++) in_flag[k+2][i] = $urandom_range(0, 2) == 0;
       end
 
       // Decisions of the same sector after the detector latency
@@ -265,7 +277,7 @@ module tb_loops
         int at;
         at = c + DEC_DELAY + int'($urandom_range(20, 70));
         for (int k = at; k < at + int'($urandom_range(1, 4)); k++)
-          for (int i = 0; i < LANES; i++) in_erase[k][i] = $urandom_range(0, 3) == 0;
+        for (int i = 0; i < LANES; i++) in_erase[k][i] = $urandom_range(0, 3) == 0;
       end
       if ($urandom_range(0, 4) != 0) in_sync[c+DEC_DELAY+int'($urandom_range(20, 60))] = 1;
 
@@ -472,6 +484,7 @@ module tb_loops
         bit first_usable;
         bit any_erase;
         bit ready;
+        bit settled;
         int lane_index;
         longint timing_error, gain_error;
         int kp, ki, shift;
@@ -497,9 +510,10 @@ module tb_loops
             : (c - last_dec_start > 255 ? 255 : c - last_dec_start));
         ready = end_known && have_start && (c - 1 - start_clock >= end_index)
             && lane_index >= end_index + 12;
-        kp = track ? zone.timing.kp_trk_shift : zone.timing.kp_acq_shift;
-        ki = track ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
-        shift = track ? zone.gain.trk_shift : zone.gain.acq_shift;
+        settled = ready && lane_index >= end_index + 112;
+        kp = track && settled ? zone.timing.kp_trk_shift : zone.timing.kp_acq_shift;
+        ki = track && settled ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
+        shift = track && settled ? zone.gain.trk_shift : zone.gain.acq_shift;
         dd_valid[c+5] = in_dec_valid[c] && !any_erase && in_dec_retry[c] != RETRY_FROZEN && ready;
         dd_p[c+5] = -floor_shift(timing_error * 8, kp);
         dd_i[c+5] = floor_shift(timing_error * 128, ki);
@@ -539,7 +553,7 @@ module tb_loops
       if (!flush && !start && have_start && state == 1) begin
         int last;
         int index;
-        last = c - 7;
+        last  = c - 7;
         index = last - start_clock;
         if (index >= WINDOW + 4 && window_accepted(last, start_clock) && index <= LAST_INDEX) begin
           window_t sums;
@@ -555,14 +569,16 @@ module tb_loops
           first_tau = tau;
           first_mean = mean;
           first_magnitude = magnitude;
-          end_index = index + DRIFT + 8;
+          end_index = index + DRIFT_GAP + 8;
           end_known = 1;
           state = 2;
           gain_load_clock = c + 2;
           if (!frozen) begin
             next_remaining = -wrap(
                 longint'(tau) - mean + frequency - ((longint'(frequency) * LEAD_FIRST) >>> 1)
-                + applied, 20);
+                + applied,
+                20
+            );
             first_loads++;
           end
         end else if (index >= LAST_INDEX) begin
@@ -571,10 +587,14 @@ module tb_loops
           state = 3;
           give_ups++;
         end
-      end else if (!flush && !start && have_start && state == 2 && c == first_end + DRIFT + 8) begin
+      end else if (!flush && !start && have_start
+                   && ((state == 2 && c == first_end + DRIFT + 8)
+                       || (state == 4 && c == first_end + DRIFT_GAP + 8))) begin
         int last;
-        last = first_end + DRIFT;
-        state = 3;
+        bit third;
+        third = state == 4;
+        last  = first_end + (third ? DRIFT_GAP : DRIFT);
+        state = third ? 3 : 4;
         if (window_accepted(last, start_clock)) begin
           window_t sums;
           int angle, magnitude, tau, mean, drift, drift_per_clock, new_frequency;
@@ -586,13 +606,17 @@ module tb_loops
           for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
           mean = int'(sum >>> WINDOW_SHIFT);
           drift = wrap(longint'(tau) - first_tau - (longint'(mean) - first_mean), 20);
-          drift_per_clock = drift >>> DRIFT_SHIFT;
+          drift_per_clock = drift >>> (third ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
           new_frequency = clamp(-drift_per_clock, -(1 << 15), (1 << 15) - 1);
           if (!frozen) begin
-            next_remaining = -wrap(longint'(tau) - mean + frequency
-                + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied, 20);
+            next_remaining = -wrap(
+                longint'(tau) - mean + frequency
+                + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied,
+                20
+            );
             next_integrator = longint'(new_frequency) * 256;
-            second_loads++;
+            if (third) third_loads++;
+            else second_loads++;
           end
         end
       end
@@ -600,8 +624,8 @@ module tb_loops
       // Zero-gain start
       if (!flush && !start && c == gain_load_clock && !in_gain_freeze[c]) begin
         int delta;
-        delta = (int'(in_bank[c][sector_bank].gain.acq_level) - log_level(first_magnitude) + 4)
-            >>> 3;
+        delta = (int'(in_bank[c][sector_bank].gain.acq_level) - log_level(first_magnitude) + 4) >>>
+            3;
         next_accumulator = longint'(clamp(exp_gain[c] + delta, 0, 255)) * 4096;
         gain_loads++;
       end
@@ -611,8 +635,8 @@ module tb_loops
       if (start && !flush) begin
         zone = in_bank[c][in_adc_bank[c]];
         if (!frozen) begin
-          next_integrator = longint'(clamp(longint'($signed(zone.timing.freq_default)),
-                                           -(1 << 15), (1 << 15) - 1)) * 256;
+          next_integrator = longint'(
+              clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15), (1 << 15) - 1)) * 256;
           next_remaining = 0;
           next_applied = 0;
         end
@@ -696,9 +720,9 @@ module tb_loops
     adc.tag.retry = in_adc_retry[k];
     adc.erase = '0;
     for (int i = 0; i < LANES; i++) begin
-      adc.data[i] = ADC_W'(in_w[k][i]);
+      adc.data[i]  = ADC_W'(in_w[k][i]);
       next_data[i] = k + 1 < CLOCKS ? ADC_W'(in_w[k+1][i]) : '0;
-      acq_flag[i] = in_flag[k][i];
+      acq_flag[i]  = in_flag[k][i];
     end
     dec.valid = in_dec_valid[k];
     dec.tag = '0;
@@ -722,6 +746,7 @@ module tb_loops
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
     first_loads = 0;
     second_loads = 0;
+    third_loads = 0;
     gain_loads = 0;
     give_ups = 0;
     timing_updates = 0;
@@ -736,12 +761,14 @@ module tb_loops
     build_stimulus();
     $display("tb_loops: stimulus built, running the reference");
     run_model();
-    $display("tb_loops: %0d sectors (%0d frozen), %0d zero-phase loads, %0d frequency loads,",
-             sectors, frozen_sectors, first_loads, second_loads);
+    $display(
+        "tb_loops: %0d sectors (%0d frozen), %0d zero-phase loads, %0d and %0d frequency loads,",
+        sectors, frozen_sectors, first_loads, second_loads, third_loads);
     $display("tb_loops: %0d gain loads, %0d give-ups, %0d timing and %0d gain updates,",
              gain_loads, give_ups, timing_updates, gain_updates);
-    $display("tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
-             large_steps, resets, bare_sectors);
+    $display(
+        "tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
+        large_steps, resets, bare_sectors);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -750,8 +777,16 @@ module tb_loops
       if (k + 1 >= 5 && (int'(phase_code) != exp_phase[k+1] || int'(freq) != exp_freq[k+1]
                          || int'(gain_code) != exp_gain[k+1])) begin
         if (errors < 10)
-          $display("ERROR clock %0d: phase %0d/%0d freq %0d/%0d gain %0d/%0d", k + 1,
-                   phase_code, exp_phase[k+1], freq, exp_freq[k+1], gain_code, exp_gain[k+1]);
+          $display(
+              "ERROR clock %0d: phase %0d/%0d freq %0d/%0d gain %0d/%0d",
+              k + 1,
+              phase_code,
+              exp_phase[k+1],
+              freq,
+              exp_freq[k+1],
+              gain_code,
+              exp_gain[k+1]
+          );
         errors++;
       end
       if (k % 2000 == 0) $display("tb_loops: clock %0d, %0d errors", k, errors);
@@ -759,7 +794,8 @@ module tb_loops
     end
 
     $display("tb_loops: %0d mismatching clocks", errors);
-    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && gain_loads >= 5 && give_ups >= 1
+    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && third_loads >= 3 && gain_loads >= 5
+        && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && large_steps >= 5)
       $display("TEST PASSED");
