@@ -119,7 +119,9 @@ the other sectors the decisions are wrong in the preamble until the zero-phase c
 so the format unit detects the preamble late or not at all, places window A too late and misses
 both marks (SYNC_MISSED with a jitter near 1 %). Note that the figures were taken with the
 binaries that `dv/bin/run_tests.py` had just built from the same sources, because a rebuild by
-`make acq` did not fit in the time left.
+`make acq` did not fit in the time left. They belong to the first build of the loops, with two
+preamble measurements. The third measurement on the gap field and the 100-clock acquire hold,
+added since to the loops and to the model, have not been swept yet.
 
 ## Checks
 
