@@ -79,9 +79,9 @@ the flow, each with the make target that measured it.
 | Decoder iterations per 4,888-clock sector time | 10.26 (442 clocks per iteration) | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 | not measured | within 0.5 dB | |
-| Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 1 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Acquisition in a 160-bit preamble, 4 lanes | 42 of 45 sweep points locked, 3 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter after lock | 0.73 % T RMS best, 31.65 % T worst (cycle slips) | under 3 % T RMS | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 4 lanes | first loop version only: 42 of 45 points locked, 3 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Residual timing jitter after lock, 8 lanes | 1.22 to 4.91 % T RMS, no cycle slip | under 3 % T RMS | `make acq` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
@@ -96,32 +96,29 @@ been laid out yet.
 and -0.45 T from the bit centre), with the loops of `doc/units/loops.rst` closed. A point is
 locked when the last 8 preamble samples lie within 0.125 T of a bit centre and the applied gain
 error is within 1 dB. The jitter is the RMS of the sampling offset over the data field with its
-mean removed. The gain and phase codes matched the bit-exact model in all 942,414 clocks of the
-sweep, so the misses below belong to the specified loops and not to the RTL.
+mean removed. The gain and phase codes matched the bit-exact model in every clock of the sweep,
+so the misses below belong to the specified loops and not to the RTL.
 
 | Lanes | Offset (ppm) | Points locked | Sectors good | Jitter (% T RMS) |
 |---|---|---|---|---|
-| 8 | -1000 | 3 of 9 | 0 of 9 | 1.23 to 29.98 |
-| 8 | -500 | 6 of 9 | 0 of 9 | 0.78 to 29.69 |
-| 8 | 0 | 6 of 9 | 0 of 9 | 1.86 to 29.72 |
-| 8 | +500 | 3 of 9 | 1 of 9 | 0.85 to 29.96 |
-| 8 | +1000 | 3 of 9 | 0 of 9 | 1.00 to 30.00 |
-| 4 | -1000 | 7 of 9 | 0 of 9 | 0.81 to 29.66 |
-| 4 | -500 | 9 of 9 | 1 of 9 | 0.73 to 29.26 |
-| 4 | 0 | 9 of 9 | 1 of 9 | 1.09 to 29.31 |
-| 4 | +500 | 9 of 9 | 0 of 9 | 2.43 to 30.67 |
-| 4 | +1000 | 8 of 9 | 1 of 9 | 1.01 to 31.65 |
+| 8 | -1000 | 4 of 9 | 3 of 9 | 1.24 to 4.37 |
+| 8 | -500 | 6 of 9 | 3 of 9 | 1.22 to 4.91 |
+| 8 | 0 | 6 of 9 | 2 of 9 | 1.30 to 4.58 |
+| 8 | +500 | 3 of 9 | 3 of 9 | 1.22 to 4.57 |
+| 8 | +1000 | 2 of 9 | 3 of 9 | 1.24 to 4.62 |
 
-Two effects account for the misses. The frequency load comes from two 32-sample windows 64 bits
-apart, and at 23 dB its error is several hundred ppm, which the track gains cannot pull in
-before the phase slips (a jitter near 29 % T means the sampling walked through whole bits). In
-the other sectors the decisions are wrong in the preamble until the zero-phase correction lands,
-so the format unit detects the preamble late or not at all, places window A too late and misses
-both marks (SYNC_MISSED with a jitter near 1 %). Note that the figures were taken with the
-binaries that `dv/bin/run_tests.py` had just built from the same sources, because a rebuild by
-`make acq` did not fit in the time left. They belong to the first build of the loops, with two
-preamble measurements. The third measurement on the gap field and the 100-clock acquire hold,
-added since to the loops and to the model, have not been swept yet.
+With the gap-field frequency measurement no sector slips a cycle. Most misses are SYNC_MISSED.
+The decisions are wrong in the preamble until the zero-phase correction lands, so the format
+unit detects the preamble late or not at all, places window A too late and misses both marks.
+The 8-lane preamble also ends before a large correction has landed, so the points with an
+initial phase of -0.45 T are not locked at its end.
+
+The 4-lane sweep was measured only with the first version of the loops, which had no gap-field
+measurement. There, 42 of 45 points locked but only 3 sectors decoded, and most sectors slipped
+cycles (jitter up to 31.65 % T) because the two preamble windows left a frequency error of
+several hundred ppm. Note that the figures were taken with binaries that `dv/bin/run_tests.py`
+had just built from the same sources, because a rebuild by `make acq` did not fit in the time
+left.
 
 ## Checks
 
