@@ -217,10 +217,19 @@ sector bits (lanes 0 and 1 at 8 lanes, lanes 0 and 1 at 4 lanes) carry data, and
 carry NRZ 0 with code 0. When the write gate falls early, ``wr_enable`` and every bit and code
 are 0 from about 3 clocks after the pin falls.
 
-Every gate that is not ignored by a reset produces exactly one status transfer. Read statuses
-come out in read gate order and write statuses in write gate order. The two directions are
-merged with alternating priority, so the order between a read status and a write status is
-free.
+Every gate that is not ignored by a reset produces exactly one status transfer, with the one
+exception below. Read statuses come out in read gate order and write statuses in write gate
+order. The two directions are merged with alternating priority, so the order between a read
+status and a write status is free.
+
+The write side holds at most 4 write statuses that the port has not taken, besides the one in the
+port's output register. A write status that is decided while those 4 are waiting and the port
+takes none of them is dropped, because write gates can't be held back. The dropped status is
+never sent, and its sequence number is missing from the stream. The interrupt cause
+``WR_STATUS_LOST`` is set and ``STAT_WR_STATUS_LOST`` counts the status, both by the third clock
+after the drop. With ``m_axis_st_tready`` held low and no read status waiting, the first 5
+write statuses are kept and every later one is dropped. The exact rule is given in the write
+path page.
 
 Write data stream
 -----------------

@@ -195,14 +195,39 @@ Every paired gate produces one status with ``write = 1``, ``seq`` from ``gate.se
 ``gate.tag.zone`` and the result above, in gate order. The other fields are 0. A status is
 produced when its gate arrives (``UNDERRUN``, ``LENGTH_ERROR``, ignored gates), when the last
 clock of its sector enters the port (``GOOD``), or when writing stops (``GATE_ERROR``,
-``ABORTED``). Statuses wait in a queue of 4 entries for ``status.ready``. The consumer must not
-hold ``status.ready`` low while more than 4 write gates finish, because a fifth status would be
-lost. The checker asserts that this never happens.
+``ABORTED``).
 
 ``release_bank_valid`` pulses for one clock, with the gate's bank on ``release_bank``, once per
 accepted gate. The pulse comes one clock after the status is decided, so at the end of the write
 for a written sector and one clock after the gate start for a gate that writes nothing. Ignored
 gates do not pulse.
+
+Status queue
+------------
+
+Statuses wait for ``status.ready`` in a queue of 4 entries, in gate order. Because the gates come
+from the controller and can't be held back, no queue depth covers a status port that is held off
+for an unlimited time. A status is therefore dropped when it is decided in a clock in which the
+queue holds 4 statuses and ``status.ready`` is low. The queued statuses keep their order and
+contents. Every dropped status has these effects:
+
+* ``status_lost`` is high for one clock, in the clock after the drop.
+* The control unit sets the sticky interrupt cause ``WR_STATUS_LOST`` (bit 12 of ``IRQ_STATUS``),
+  and ``irq`` rises if bit 12 of ``IRQ_ENABLE`` is set.
+* The statistics counter read as ``STAT_WR_STATUS_LOST`` counts it.
+
+The interrupt cause and the counter are updated by the third clock after the drop. The gate of a
+dropped status still releases its bank, and its sequence number is missing from the status
+stream, so you can tell which gates lost their statuses. The ``ABORTED`` status of a write
+stopped by a soft reset is dropped and reported in the same way when it finds the queue full. A
+hard reset empties the queue without reporting.
+
+At the top level the status merge holds one more status in its output register. While the
+controller holds ``m_axis_st_tready`` low and no read status is waiting, the block keeps the
+first 5 write statuses, and the sixth and every later one is dropped until the port takes a
+status. A written sector ends at most once per sector time (4,888 clocks at 8 lanes), but a gate
+that writes nothing (``UNDERRUN``, ``LENGTH_ERROR``, an ignored gate) is decided when it rises,
+so such gates can fill the queue within about 50 clocks.
 
 Resets
 ------
@@ -271,6 +296,10 @@ Ports
      - out
      - 1, 1
      - Bank release, once per accepted gate
+   * - ``status_lost``
+     - out
+     - 1
+     - One clock per status dropped at a full status queue
 
 Internal units
 --------------
@@ -305,7 +334,9 @@ Verification
 The bound checker ``crz_write_path_checker`` asserts the following in every simulation:
 
 * The AXI source holds TVALID, TDATA and TLAST until TREADY, and TREADY is low in either reset.
-* The status stream holds a status until it is taken, and the status queue never overflows.
+* The status stream holds a status until it is taken. A status decided while the queue is full
+  and not being read is dropped with ``status_lost``, and ``status_lost`` is never raised
+  otherwise.
 * Every gate gets exactly one status, and no status is produced without a gate.
 * Every accepted gate releases its bank exactly once.
 * At most one slot is being written, a new packet only takes a free slot, and the serializer only

@@ -21,7 +21,7 @@ package crz_regs_tb_pkg;
 
   typedef logic [31:0] zone_words_t[64];
 
-  localparam int unsigned REG_COUNT = 51;
+  localparam int unsigned REG_COUNT = 52;
   localparam logic [15:0] ZONE_TABLE = 16'h1000;
   localparam logic [15:0] ZONE_STRIDE = 16'h0100;
   localparam int unsigned ZONE_COUNT = 16;
@@ -63,6 +63,7 @@ package crz_regs_tb_pkg;
   localparam logic [15:0] STAT_LOCAL_ITERS = 16'h0124;
   localparam logic [15:0] STAT_SECOND_GLOBAL = 16'h0128;
   localparam logic [15:0] STAT_CORRECTED_BITS = 16'h012C;
+  localparam logic [15:0] STAT_WR_STATUS_LOST = 16'h0130;
   localparam logic [15:0] STAT_ITER_HIST_0 = 16'h0140;
   localparam logic [15:0] STAT_ITER_HIST_1 = 16'h0144;
   localparam logic [15:0] STAT_ITER_HIST_2 = 16'h0148;
@@ -113,7 +114,7 @@ package crz_regs_tb_pkg;
   localparam int unsigned RETRY_MODE_LSB = 0;
   localparam int unsigned RETRY_MODE_WIDTH = 3;
   localparam int unsigned IRQ_ENABLE_ENABLE_LSB = 0;
-  localparam int unsigned IRQ_ENABLE_ENABLE_WIDTH = 12;
+  localparam int unsigned IRQ_ENABLE_ENABLE_WIDTH = 13;
   localparam int unsigned IRQ_STATUS_UNCORRECTABLE_LSB = 0;
   localparam int unsigned IRQ_STATUS_UNCORRECTABLE_WIDTH = 1;
   localparam int unsigned IRQ_STATUS_SYNC_MISSED_LSB = 1;
@@ -138,6 +139,8 @@ package crz_regs_tb_pkg;
   localparam int unsigned IRQ_STATUS_SNAPSHOT_DONE_WIDTH = 1;
   localparam int unsigned IRQ_STATUS_ZONE_LOADED_LSB = 11;
   localparam int unsigned IRQ_STATUS_ZONE_LOADED_WIDTH = 1;
+  localparam int unsigned IRQ_STATUS_WR_STATUS_LOST_LSB = 12;
+  localparam int unsigned IRQ_STATUS_WR_STATUS_LOST_WIDTH = 1;
   localparam int unsigned RETAIN_RELEASE_RELEASE_LSB = 0;
   localparam int unsigned RETAIN_RELEASE_RELEASE_WIDTH = 1;
   localparam int unsigned REDECODE_START_LSB = 0;
@@ -186,6 +189,8 @@ package crz_regs_tb_pkg;
   localparam int unsigned STAT_SECOND_GLOBAL_COUNT_WIDTH = 32;
   localparam int unsigned STAT_CORRECTED_BITS_COUNT_LSB = 0;
   localparam int unsigned STAT_CORRECTED_BITS_COUNT_WIDTH = 32;
+  localparam int unsigned STAT_WR_STATUS_LOST_COUNT_LSB = 0;
+  localparam int unsigned STAT_WR_STATUS_LOST_COUNT_WIDTH = 32;
   localparam int unsigned STAT_ITER_HIST_COUNT_LSB = 0;
   localparam int unsigned STAT_ITER_HIST_COUNT_WIDTH = 32;
 
@@ -256,7 +261,7 @@ package crz_regs_tb_pkg;
         r.name = "IRQ_ENABLE";
         r.offset = 16'h0010;
         r.reset = 32'h00000000;
-        r.rw_mask = 32'h00000FFF;
+        r.rw_mask = 32'h00001FFF;
         r.ro_mask = 32'h00000000;
         r.w1c_mask = 32'h00000000;
         r.w1s_mask = 32'h00000000;
@@ -273,7 +278,7 @@ package crz_regs_tb_pkg;
         r.reset = 32'h00000000;
         r.rw_mask = 32'h00000000;
         r.ro_mask = 32'h00000000;
-        r.w1c_mask = 32'h00000FFF;
+        r.w1c_mask = 32'h00001FFF;
         r.w1s_mask = 32'h00000000;
         r.cmd_mask = 32'h00000000;
         r.wo_mask = 32'h00000000;
@@ -718,6 +723,21 @@ package crz_regs_tb_pkg;
         r.side_effect = 0;
       end
       35: begin
+        r.name = "STAT_WR_STATUS_LOST";
+        r.offset = 16'h0130;
+        r.reset = 32'h00000000;
+        r.rw_mask = 32'h00000000;
+        r.ro_mask = 32'hFFFFFFFF;
+        r.w1c_mask = 32'h00000000;
+        r.w1s_mask = 32'h00000000;
+        r.cmd_mask = 32'h00000000;
+        r.wo_mask = 32'h00000000;
+        r.limit_mask = 32'h00000000;
+        r.limit_max = 32'h00000000;
+        r.writable = 0;
+        r.side_effect = 0;
+      end
+      36: begin
         r.name = "STAT_ITER_HIST_0";
         r.offset = 16'h0140;
         r.reset = 32'h00000000;
@@ -732,7 +752,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      36: begin
+      37: begin
         r.name = "STAT_ITER_HIST_1";
         r.offset = 16'h0144;
         r.reset = 32'h00000000;
@@ -747,7 +767,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      37: begin
+      38: begin
         r.name = "STAT_ITER_HIST_2";
         r.offset = 16'h0148;
         r.reset = 32'h00000000;
@@ -762,7 +782,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      38: begin
+      39: begin
         r.name = "STAT_ITER_HIST_3";
         r.offset = 16'h014C;
         r.reset = 32'h00000000;
@@ -777,7 +797,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      39: begin
+      40: begin
         r.name = "STAT_ITER_HIST_4";
         r.offset = 16'h0150;
         r.reset = 32'h00000000;
@@ -792,7 +812,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      40: begin
+      41: begin
         r.name = "STAT_ITER_HIST_5";
         r.offset = 16'h0154;
         r.reset = 32'h00000000;
@@ -807,7 +827,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      41: begin
+      42: begin
         r.name = "STAT_ITER_HIST_6";
         r.offset = 16'h0158;
         r.reset = 32'h00000000;
@@ -822,7 +842,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      42: begin
+      43: begin
         r.name = "STAT_ITER_HIST_7";
         r.offset = 16'h015C;
         r.reset = 32'h00000000;
@@ -837,7 +857,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      43: begin
+      44: begin
         r.name = "STAT_ITER_HIST_8";
         r.offset = 16'h0160;
         r.reset = 32'h00000000;
@@ -852,7 +872,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      44: begin
+      45: begin
         r.name = "STAT_ITER_HIST_9";
         r.offset = 16'h0164;
         r.reset = 32'h00000000;
@@ -867,7 +887,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      45: begin
+      46: begin
         r.name = "STAT_ITER_HIST_10";
         r.offset = 16'h0168;
         r.reset = 32'h00000000;
@@ -882,7 +902,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      46: begin
+      47: begin
         r.name = "STAT_ITER_HIST_11";
         r.offset = 16'h016C;
         r.reset = 32'h00000000;
@@ -897,7 +917,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      47: begin
+      48: begin
         r.name = "STAT_ITER_HIST_12";
         r.offset = 16'h0170;
         r.reset = 32'h00000000;
@@ -912,7 +932,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      48: begin
+      49: begin
         r.name = "STAT_ITER_HIST_13";
         r.offset = 16'h0174;
         r.reset = 32'h00000000;
@@ -927,7 +947,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      49: begin
+      50: begin
         r.name = "STAT_ITER_HIST_14";
         r.offset = 16'h0178;
         r.reset = 32'h00000000;
@@ -942,7 +962,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      50: begin
+      51: begin
         r.name = "STAT_ITER_HIST_15";
         r.offset = 16'h017C;
         r.reset = 32'h00000000;
