@@ -140,11 +140,11 @@ clock, 4 clocks after the last column is written.
 Jobs and stop
 -------------
 
+The decoder holds up to two jobs, each in its own APP buffer. While one job iterates, the other
+can be loaded or written out, so that back-to-back jobs cost their iterations and little more.
 A job is taken when ``req_valid`` and ``req_ready`` are both high. ``req_ready`` is high while the
-decoder is idle or writing out the previous job, and only one job is held in reserve. A job taken
-during write-out starts in the clock that ``done_valid`` of the previous job is asserted, so the
-next load follows the last result without a gap. ``req_ready`` is low during reset and while
-``cfg.chan_rst`` is high.
+decoder holds fewer than two jobs, where a job is held from the clock it is taken until its
+``done_valid``. ``req_ready`` is low during reset and while ``cfg.chan_rst`` is high.
 
 .. list-table:: Phases of a job
    :header-rows: 1
@@ -154,29 +154,50 @@ next load follows the last result without a gap. ``req_ready`` is low during res
      - Work
    * - Load
      - 154
-     - Read the 152 LLR columns and write the APP memory
+     - Read the 152 LLR columns and write the job's APP buffer
+   * - Wait
+     - 0 or more
+     - Wait until the other job has finished its iterations
    * - Iterate
      - see Throughput
      - Layer updates until a stopping rule holds
    * - Drain
-     - a few
-     - Let the last writes reach the APP memory
+     - about 6
+     - Let the last writes reach the APP buffer
+   * - Hold
+     - 0 or more
+     - Wait until the LLR read port is free
    * - Write-out
      - 159
-     - Read the APP memory and the LLRs again, write ``hd`` and ``ext``, count corrected bits
+     - Read the APP buffer and the LLRs again, write ``hd`` and ``ext``, count corrected bits
 
-``stop`` is a level. The decoder samples it in the load and iterate phases of the job in
-progress, and you must lower it no later than the clock of ``done_valid``. When ``stop`` is seen
-during the iterate phase, no new layer is started, the layer whose results are being written
-back is completed, layers read but not yet written back are discarded, and the write-out begins.
-The first ``hd`` column then follows within 64 clocks. When ``stop`` is seen during the load
-phase, the load is finished, no layer is run, and the write-out gives the channel decisions with
-``iters = 0`` and ``syndrome_ok = 0``. Because the point at which a stop lands depends on the
-pipeline, a stopped job is not expected to match the reference model bit for bit, and the
+Load and write-out both use the single LLR read port, so they never run at the same time. The
+layer pipeline serves one job at a time. Jobs are loaded, iterated and written out in the order
+they were taken, so ``done_valid`` comes in that order too. A write-out has priority over a load.
+When a job ends its iterations while the other job is being loaded, that load is abandoned, the
+write-out runs, and the load then starts again from column 0. This happens only when the first
+job was stopped, because a job that is not stopped runs at least 15 layers (442 clocks), which is
+longer than a load.
+
+``stop`` is a level that applies to the older of the jobs held, which is the job taken first. In
+the clock after that job's ``done_valid`` it applies to the other job. The decoder acts on it
+while the job is in its load, wait or iterate phase and ignores it from the end of the job's
+iterations until its ``done_valid``. You can therefore drive ``stop`` from the state of the
+oldest job you have handed over and not yet seen return. To stop the younger job earlier, you
+must stop the older one first.
+
+When ``stop`` is seen during the iterate phase, no new layer is started, the layer whose results
+are being written back is completed, layers read but not yet written back are discarded, and the
+write-out begins. The first ``hd`` column then follows within 64 clocks and ``done_valid`` within
+224 clocks, including the case in which the other job was being loaded. When ``stop`` is seen
+during the load phase, the load is finished, no layer is run, and the write-out gives the channel
+decisions with ``iters = 0`` and ``syndrome_ok = 0``. When it is seen during the wait phase, the
+write-out starts at once with the same result. Because the point at which a stop lands depends
+on the pipeline, a stopped job is not expected to match the reference model bit for bit, and the
 model can be run for the number of layers that the decoder completed.
 
-A reset (``rst_n`` low or ``cfg.chan_rst`` high) abandons the job in progress and the job held
-in reserve. No ``done_valid`` is given for them.
+A reset (``rst_n`` low or ``cfg.chan_rst`` high) abandons both jobs. No ``done_valid`` is given for
+them.
 
 Architecture
 ------------
@@ -184,17 +205,20 @@ Architecture
 APP memory
 ~~~~~~~~~~
 
-The APP values are held one block column per word (256 x 8 bits) in four single-port banks,
-with block column ``c`` in bank ``c mod 4`` at address ``c / 4``. A read and a write can be made
-in the same clock when they fall in different banks. A write that meets a read in its bank, or
-a write that waits behind another, is held in a one-word write buffer per bank and written in the
-next clock in which its bank is free. A read is not issued to a bank whose buffer is occupied,
-so a buffer never overflows. A word is never shared by two block columns.
+The APP values are held one block column per word (256 x 8 bits). Each of the two APP buffers
+has four single-port banks, with block column ``c`` in bank ``c mod 4`` at address ``c / 4``, so
+the memory has eight banks. The layer pipeline works on one buffer and the load or write-out on
+the other, so those two never meet in a bank. Inside the buffer that iterates, a read and a write
+can be made in the same clock when they fall in different banks. A write that meets a read in
+its bank, or a write that waits behind another, is held in a one-word write buffer per bank and
+written in the next clock in which its bank is free. A read is not issued to a bank whose buffer
+is occupied, so a buffer never overflows. A word is never shared by two block columns. The
+write buffers are empty before the pipeline moves to the other APP buffer.
 
 Each block column has a pending bit that is set when a layer reads it and cleared when that
 layer's new value reaches the RAM. A read of a pending column waits. Because two layers that
 share a block column are at least three layers apart in the schedule, such a wait does not occur
-in normal operation.
+in normal operation. The pending bits are cleared when a job starts its iterations.
 
 Pipeline
 ~~~~~~~~
@@ -240,22 +264,71 @@ Throughput
 
 With one circulant per clock and no stalls, one iteration takes 442 clocks. The schedule keeps
 layers that share a block column three layers apart, and in the measured runs an iteration took
-exactly 442 clocks, so no read waited on a pending bit or a full write buffer. Load, pipeline fill, drain and
-write-out add a fixed overhead of about 353 clocks per job.
+exactly 442 clocks, so no read waited on a pending bit or a full write buffer.
 
-.. list-table:: Measured in the decoder testbench
+A job that finds the decoder empty takes its load, its iterations, the pipeline fill and drain
+and its write-out, so ``done_valid`` comes ``353 + 442 n`` clocks after the job is taken, for a
+job that runs ``n`` full iterations. When the next job is taken while the current one iterates,
+its load is hidden, and the write-out of the current job runs during the iterations of the next.
+The layer pipeline then moves from one job to the next within the drain and fill time, and the
+jobs' ``done_valid`` pulses are ``442 n + 48`` clocks apart or less.
+
+.. list-table:: Measured in the decoder testbench (``make test`` runs ``dv/unit/ldpc_decoder``)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Clocks per iteration (cap 10 job minus cap 9 job)
      - 442
-   * - Job with a cap of 9, from acceptance to ``done_valid``
+   * - Job with a cap of 9 in an empty decoder, from acceptance to ``done_valid``
      - 4,331 clocks
+   * - Back-to-back jobs with a cap of 4, clocks between ``done_valid`` pulses
+     - to be measured
    * - Iterations per large-build sector time (4,888 clocks)
      - 10.26
    * - First ``hd`` column after ``stop`` in the iterate phase
      - 23 and 32 clocks in the two stops, 64 allowed
+
+Worst-case schedule
+-------------------
+
+The table follows one sector when every sector fails its first pass and both passes have a cap
+of 4, with times counted from the gate grant as in the sector manager page. It takes the live
+frame and replay times from that page and the decoder times from this one. A job is assumed to
+be taken 2 clocks after it becomes ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - 8 lanes
+     - 4 lanes
+   * - Live frame and LLRs complete
+     - 5,093
+     - 9,935
+   * - First pass ``done_valid`` (4 iterations)
+     - 7,216
+     - 12,058
+   * - Replay complete
+     - 12,309
+     - 21,993
+   * - Second pass, fourth iteration complete
+     - 14,267
+     - 23,951
+   * - Second pass ``done_valid``
+     - 14,432
+     - 24,116
+   * - Deadline ``D``
+     - 14,600
+     - 29,200
+
+The second pass gets its 4 iterations at 8 lanes only if the stop time ``S`` is no earlier than
+the end of its fourth iteration, so ``STOP_MARGIN`` must be at most 333 clocks at 8 lanes. With the
+decoder holding no other job, 224 clocks from ``stop`` to ``done_valid`` are enough. When the
+decoder also holds an older job that is being written out, a stop for the younger job reaches it
+only after the older job's ``done_valid``, up to 159 clocks later. In the back-to-back worst case
+above, the first pass of the next sector ends at 12,112 and the one after it starts at 14,887, so
+the second pass runs alone. At 4 lanes the second pass ends about 5,100 clocks before ``D``.
 
 Verification
 ------------
