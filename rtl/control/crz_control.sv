@@ -12,10 +12,11 @@ module crz_control
     input  crz_pkg::crz_loop_state_t loop_state,
     input  crz_pkg::crz_event_t      events,
            crz_status_if.mon         status,
+    input  logic                     wr_status_lost,
     output logic                     irq
 );
 
-  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned IRQ_W = 13;
   localparam int unsigned USERS_W = 5;
   localparam int unsigned CHAN_COUNT_W = $clog2(CHAN_RESET_CLOCKS + 1);
 
@@ -50,6 +51,7 @@ module crz_control
   localparam int unsigned IRQ_DEFECT = 9;
   localparam int unsigned IRQ_SNAPSHOT_DONE = 10;
   localparam int unsigned IRQ_ZONE_LOADED = 11;
+  localparam int unsigned IRQ_WR_STATUS_LOST = 12;
 
   // APB transfer state
   logic                               armed;
@@ -86,6 +88,7 @@ module crz_control
   logic                               status_fire;
   crz_status_t                        status_word;
   crz_event_t                         event_flags;
+  logic                               status_lost_flag;
   logic                               refused;
   crz_loop_state_t                    loop;
   logic                               retained;
@@ -98,7 +101,7 @@ module crz_control
   logic            [    ZONE_W+6-1:0] table_addr;
   logic            [  APB_DATA_W-1:0] table_rdata;
   logic                               next_zone_write;
-  logic            [     USERS_W-1:0] bank_users      [2];
+  logic            [     USERS_W-1:0] bank_users       [2];
   logic                               load_done;
   logic            [  APB_DATA_W-1:0] stat_data;
 
@@ -164,7 +167,7 @@ module crz_control
       default: begin
         if (apb.paddr >= ADDR_EQ_TAP && apb.paddr < ADDR_EQ_TAP + 16'(4 * EQ_TAPS)) begin
           reg_value = APB_DATA_W'($signed(loop.eq_taps[apb.paddr[5:2]]));
-        end else if (apb.paddr >= ADDR_STAT && apb.paddr < ADDR_STAT + 16'h0030) begin
+        end else if (apb.paddr >= ADDR_STAT && apb.paddr < ADDR_STAT + 16'h0034) begin
           reg_value = stat_data;
         end else if (apb.paddr >= ADDR_STAT + 16'h0040 && apb.paddr < ADDR_STAT + 16'h0080) begin
           reg_value = stat_data;
@@ -285,13 +288,15 @@ module crz_control
   // Sample the status stream, events and live state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status_fire <= 1'b0;
-      event_flags <= '0;
-      refused     <= 1'b0;
+      status_fire      <= 1'b0;
+      event_flags      <= '0;
+      status_lost_flag <= 1'b0;
+      refused          <= 1'b0;
     end else begin
-      status_fire <= status.valid && status.ready;
-      event_flags <= events;
-      refused     <= retain.refused;
+      status_fire      <= status.valid && status.ready;
+      event_flags      <= events;
+      status_lost_flag <= wr_status_lost;
+      refused          <= retain.refused;
     end
   end
 
@@ -325,6 +330,7 @@ module crz_control
     if (event_flags.ta_event || event_flags.dropout_event) irq_set[IRQ_DEFECT] = 1'b1;
     if (snapshot) irq_set[IRQ_SNAPSHOT_DONE] = 1'b1;
     if (load_done) irq_set[IRQ_ZONE_LOADED] = 1'b1;
+    if (status_lost_flag) irq_set[IRQ_WR_STATUS_LOST] = 1'b1;
   end
 
   // A cause raised in the clock of its clear stays set
@@ -388,6 +394,7 @@ module crz_control
       .status_valid(status_fire),
       .status      (status_word),
       .events      (event_flags),
+      .status_lost (status_lost_flag),
       .snapshot    (snapshot),
       .read_index  (apb.paddr[7:2]),
       .read_data   (stat_data)

@@ -12,13 +12,14 @@ module crz_control_stats
     // Overlaps and refusals are interrupt causes only
     input  crz_event_t                   events,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         status_lost,
     input  logic                         snapshot,
     input  logic        [           5:0] read_index,
     output logic        [APB_DATA_W-1:0] read_data
 );
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned SCALARS = 12;
+  localparam int unsigned SCALARS = 13;
   localparam int unsigned BINS = 16;
   localparam int unsigned COUNTERS = SCALARS + BINS;
   localparam int unsigned HIST_BASE = 16;
@@ -35,7 +36,8 @@ module crz_control_stats
     STAT_ERASED,
     STAT_LOCAL_ITERS,
     STAT_SECOND_GLOBAL,
-    STAT_CORRECTED
+    STAT_CORRECTED,
+    STAT_WR_STATUS_LOST
   } stat_e;
 
   logic [COUNTERS-1:0][15:0] increment;
@@ -66,6 +68,7 @@ module crz_control_stats
     increment[STAT_LOCAL_ITERS] = read_sector ? 16'(status.local_iters) : '0;
     increment[STAT_SECOND_GLOBAL] = 16'(read_sector && status.global_iters >= 2'd2);
     increment[STAT_CORRECTED] = read_sector ? status.corrected_bits : '0;
+    increment[STAT_WR_STATUS_LOST] = 16'(status_lost);
     for (int b = 0; b < BINS; b++) increment[SCALARS+b] = 16'(decoded && bin == 4'(b));
   end
 

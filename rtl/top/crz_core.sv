@@ -83,6 +83,7 @@ module crz_core
   crz_axis_if #(.W(AXI_W)) rd_axis (.clk(clk));
   crz_status_if rd_status (.clk(clk));
   crz_status_if wr_status (.clk(clk));
+  logic wr_status_lost;
   crz_status_if merged_status (.clk(clk));
 
   // APB pins
@@ -136,16 +137,17 @@ module crz_core
   assign events.gate_overlap     = overlap_event;
 
   crz_control u_control (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .apb       (apb),
-      .cfg       (cfg),
-      .zone      (zone),
-      .retain    (retain),
-      .loop_state(loop_state),
-      .events    (events),
-      .status    (merged_status),
-      .irq       (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb           (apb),
+      .cfg           (cfg),
+      .zone          (zone),
+      .retain        (retain),
+      .loop_state    (loop_state),
+      .events        (events),
+      .status        (merged_status),
+      .wr_status_lost(wr_status_lost),
+      .irq           (irq)
   );
 
   // Gate qualification
@@ -374,7 +376,8 @@ module crz_core
       .wr_enable         (wr_enable),
       .status            (wr_status),
       .release_bank_valid(zone.release_wr),
-      .release_bank      (zone.release_wr_bank)
+      .release_bank      (zone.release_wr_bank),
+      .status_lost       (wr_status_lost)
   );
 
   assign wr_precomp = precomp_lanes;

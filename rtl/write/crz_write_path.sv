@@ -16,7 +16,8 @@ module crz_write_path
     output logic                                        wr_enable,
            crz_status_if.src                            status,
     output logic                                        release_bank_valid,
-    output logic                                        release_bank
+    output logic                                        release_bank,
+    output logic                                        status_lost
 );
 
   localparam int unsigned SLOTS = 2;
@@ -379,16 +380,23 @@ module crz_write_path
   crz_status_t [  STATUS_DEPTH-1:0] status_queue;
   logic        [STATUS_COUNT_W-1:0] status_count;
   logic                             status_pop;
+  logic                             status_drop;
 
   assign status_pop    = status.valid && status.ready;
   assign status.valid  = status_count != '0;
   assign status.status = status_queue[0];
 
+  // Drop a status that finds the queue full; the gates can't be held back
+  assign status_drop   = push && status_count == STATUS_COUNT_W'(STATUS_DEPTH) && !status_pop;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_count <= '0;
+      status_lost  <= 1'b0;
     end else begin
-      status_count <= status_count - STATUS_COUNT_W'(status_pop) + STATUS_COUNT_W'(push);
+      status_count <= status_count - STATUS_COUNT_W'(status_pop)
+          + STATUS_COUNT_W'(push && !status_drop);
+      status_lost <= status_drop;
     end
   end
 
@@ -404,7 +412,7 @@ module crz_write_path
     if (chan_rst) begin
       for (int i = 0; i < STATUS_DEPTH; i++) next_queue[i].result = RESULT_ABORTED;
     end
-    if (push && tail < STATUS_COUNT_W'(STATUS_DEPTH)) next_queue[tail[1:0]] = push_status;
+    if (push && !status_drop) next_queue[tail[1:0]] = push_status;
     status_queue <= next_queue;
   end
 

@@ -17,6 +17,7 @@ module crz_write_path_checker
     input logic                    gate_ignore,
     input logic                    push,
     input logic        [      2:0] status_count,
+    input logic                    status_lost,
     input logic                    release_valid,
     input logic                    ser_start,
     input logic                    ser_busy,
@@ -48,16 +49,25 @@ module crz_write_path_checker
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n || chan_rst |-> !tready);
 
-  // Status stream: held until taken, queue never overflows
+  // Status stream: held until taken, and a status that finds the queue full is flagged
+  logic drop_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) drop_seen <= 1'b0;
+    else drop_seen <= push && status_count == 3'(STATUS_DEPTH) && !(status_valid && status_ready);
+  end
+
   a_status_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    status_valid && !status_ready && !chan_rst |=> status_valid && $stable(
       status
   ));
 
-  a_status_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   push |-> status_count < 3'(STATUS_DEPTH) || (status_valid && status_ready));
+  a_status_count :
+  assert property (@(posedge clk) disable iff (!rst_n) status_count <= 3'(STATUS_DEPTH));
+
+  a_status_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) status_lost == drop_seen);
 
   // One status per gate, in order
   logic [2:0] owed;
@@ -135,6 +145,7 @@ bind crz_write_path crz_write_path_checker u_checker (
     .gate_ignore        (gate.ignore),
     .push               (push),
     .status_count       (status_count),
+    .status_lost        (status_lost),
     .release_valid      (release_bank_valid),
     .ser_start          (ser_start),
     .ser_busy           (ser_busy),

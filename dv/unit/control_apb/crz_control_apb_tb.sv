@@ -28,8 +28,9 @@ module crz_control_apb_tb;
       .retain    (retain),
       .loop_state(loop_state),
       .events    (events),
-      .status    (status),
-      .irq       (irq)
+      .status        (status),
+      .wr_status_lost(1'b0),
+      .irq           (irq)
   );
 
   crz_apb_driver bus;
@@ -40,7 +41,7 @@ module crz_control_apb_tb;
   int chan_remaining;
   logic [3:0] next_zone;
   logic [2:0] retry;
-  logic [11:0] irq_enable;
+  logic [12:0] irq_enable;
   logic [31:0] table_model[logic [11:0]];
   crz_loop_state_t loop_before;
   logic retained_before;
@@ -180,7 +181,7 @@ module crz_control_apb_tb;
             end
             NEXT_ZONE: next_zone = apb.pwdata[3:0];
             RETRY: retry = apb.pwdata[2:0];
-            IRQ_ENABLE: irq_enable = apb.pwdata[11:0];
+            IRQ_ENABLE: irq_enable = apb.pwdata[12:0];
             RETAIN_RELEASE: expect_release = apb.pwdata[0];
             REDECODE: begin
               expect_redecode = apb.pwdata[0];

@@ -28,8 +28,9 @@ module crz_control_regs_tb;
       .retain    (retain),
       .loop_state(loop_state),
       .events    (events),
-      .status    (status),
-      .irq       (irq)
+      .status        (status),
+      .wr_status_lost(1'b0),
+      .irq           (irq)
   );
 
   crz_apb_driver bus;

@@ -5,13 +5,15 @@ module crz_control_stats_tb;
   import crz_regs_tb_pkg::*;
   import crz_control_tb_pkg::*;
 
-  localparam int unsigned COUNTERS = 28;
+  localparam int unsigned COUNTERS = 29;
+  localparam int unsigned SCALARS = 13;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
   logic clk = 0;
   logic rst_n;
   crz_loop_state_t loop_state;
   crz_event_t events;
+  logic wr_status_lost;
   logic irq;
 
   always #1 clk = ~clk;
@@ -31,8 +33,9 @@ module crz_control_stats_tb;
       .retain    (retain),
       .loop_state(loop_state),
       .events    (events),
-      .status    (status),
-      .irq       (irq)
+      .status        (status),
+      .wr_status_lost(wr_status_lost),
+      .irq           (irq)
   );
 
   crz_apb_driver bus;
@@ -41,16 +44,16 @@ module crz_control_stats_tb;
   int valid_percent = 50;
   bit saturate = 0;
 
-  // Reference counters in register order, histogram after the twelve scalars
+  // Reference counters in register order, histogram after the thirteen scalars
   longint unsigned count[COUNTERS];
   longint unsigned shadow[COUNTERS];
-  logic [11:0] irq_status_model;
-  logic [11:0] irq_pending;
-  logic [11:0] irq_enable_model;
+  logic [12:0] irq_status_model;
+  logic [12:0] irq_pending;
+  logic [12:0] irq_enable_model;
   int snapshots_with_traffic = 0;
   int transfers = 0;
   int clear_collisions = 0;
-  logic [11:0] irq_read_expected;
+  logic [12:0] irq_read_expected;
 
   function automatic void fail(string message);
     errors++;
@@ -58,12 +61,13 @@ module crz_control_stats_tb;
   endfunction
 
   function automatic logic [15:0] stat_offset(int index);
-    return index < 12 ? STAT_READ_SECTORS + 16'(4 * index) : STAT_ITER_HIST_0 + 16'(4 * (index - 12));
+    return index < int'(SCALARS) ? STAT_READ_SECTORS + 16'(4 * index)
+        : STAT_ITER_HIST_0 + 16'(4 * (index - int'(SCALARS)));
   endfunction
 
   // Reference increments of one clock
   function automatic void increments(input bit fire, input crz_status_t word,
-                                     input crz_event_t flags,
+                                     input crz_event_t flags, input bit lost,
                                      output longint unsigned add[COUNTERS]);
     bit read = fire && !word.write;
     foreach (add[i]) add[i] = 0;
@@ -79,14 +83,16 @@ module crz_control_stats_tb;
     add[9]  = read ? word.local_iters : 0;
     add[10] = read && word.global_iters >= 2;
     add[11] = read ? word.corrected_bits : 0;
+    add[12] = lost;
     if (read && (word.result == RESULT_GOOD || word.result == RESULT_UNCORRECTABLE))
-      add[12+(word.local_iters>15?15 : word.local_iters)] = 1;
+      add[SCALARS+(word.local_iters>15?15 : word.local_iters)] = 1;
   endfunction
 
   // Reference interrupt causes of one clock
-  function automatic logic [11:0] causes(input bit fire, input crz_status_t word,
-                                         input crz_event_t flags, input bit refused);
-    logic [11:0] set = '0;
+  function automatic logic [12:0] causes(input bit fire, input crz_status_t word,
+                                         input crz_event_t flags, input bit refused,
+                                         input bit lost);
+    logic [12:0] set = '0;
     if (fire) begin
       set[0] = !word.write && word.result == RESULT_UNCORRECTABLE;
       set[1] = !word.write && word.result == RESULT_SYNC_MISSED;
@@ -101,6 +107,7 @@ module crz_control_stats_tb;
     set[5] |= flags.gate_overlap;
     set[8] |= flags.redecode_refused || refused;
     set[9] = flags.ta_event || flags.dropout_event;
+    set[12] = lost;
     return set;
   endfunction
 
@@ -111,7 +118,7 @@ module crz_control_stats_tb;
     bit complete;
     bit snapshot_write;
     bit clear_write;
-    logic [11:0] next_pending;
+    logic [12:0] next_pending;
 
     if (!rst_n) begin
       foreach (count[i]) count[i] = 0;
@@ -132,7 +139,7 @@ module crz_control_stats_tb;
       complete = apb.psel && apb.penable && apb.pready && apb.pwrite && !apb.pslverr;
       snapshot_write = complete && apb.paddr == STATS_CTRL && apb.pwdata[0];
       clear_write = complete && apb.paddr == IRQ_STATUS;
-      increments(fire, status.status, events, add);
+      increments(fire, status.status, events, wr_status_lost, add);
 
       // Count, starting the new period with this clock's increment on a snapshot
       if (snapshot_write) begin
@@ -147,16 +154,16 @@ module crz_control_stats_tb;
       end
 
       // Interrupt causes land one clock after their source
-      next_pending = causes(fire, status.status, events, retain.refused);
+      next_pending = causes(fire, status.status, events, retain.refused, wr_status_lost);
       if (snapshot_write) next_pending[IRQ_STATUS_SNAPSHOT_DONE_LSB] = 1;
       if (clear_write) begin
-        if ((apb.pwdata[11:0] & irq_pending) != 0) clear_collisions++;
-        irq_status_model = (irq_status_model & ~apb.pwdata[11:0]) | irq_pending;
+        if ((apb.pwdata[12:0] & irq_pending) != 0) clear_collisions++;
+        irq_status_model = (irq_status_model & ~apb.pwdata[12:0]) | irq_pending;
       end else begin
         irq_status_model |= irq_pending;
       end
       irq_pending = next_pending;
-      if (complete && apb.paddr == IRQ_ENABLE) irq_enable_model = apb.pwdata[11:0];
+      if (complete && apb.paddr == IRQ_ENABLE) irq_enable_model = apb.pwdata[12:0];
     end
   end
 
@@ -167,6 +174,7 @@ module crz_control_stats_tb;
     status.ready = 0;
     status.status = '0;
     events = '0;
+    wr_status_lost = 0;
     retain.refused = 0;
     wait (running);
     while (running) begin
@@ -185,10 +193,12 @@ module crz_control_stats_tb;
       status.ready = saturate || $urandom_range(3) != 0;
       events = saturate ? '0 : crz_event_t'($urandom_range(15) & $urandom_range(15));
       retain.refused = !saturate && $urandom_range(15) == 0;
+      wr_status_lost = !saturate && $urandom_range(15) == 0;
     end
     @(negedge clk);
     status.valid = 0;
     events = '0;
+    wr_status_lost = 0;
     retain.refused = 0;
   end
 
@@ -241,8 +251,8 @@ module crz_control_stats_tb;
       if ($urandom_range(2) == 0) bus.write(IRQ_ENABLE, $urandom, error);
       snapshot_and_check("random");
       bus.read(IRQ_STATUS, data, error);
-      if (data[11:0] !== irq_read_expected)
-        fail($sformatf("IRQ_STATUS %h, expected %h", data[11:0], irq_read_expected));
+      if (data[12:0] !== irq_read_expected)
+        fail($sformatf("IRQ_STATUS %h, expected %h", data[12:0], irq_read_expected));
       bus.write(IRQ_STATUS, $urandom, error);
       if (n % 20 == 19)
         $display(

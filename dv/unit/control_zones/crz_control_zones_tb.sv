@@ -30,8 +30,9 @@ module crz_control_zones_tb;
       .retain    (retain),
       .loop_state(loop_state),
       .events    (events),
-      .status    (status),
-      .irq       (irq)
+      .status        (status),
+      .wr_status_lost(1'b0),
+      .irq           (irq)
   );
 
   crz_apb_driver bus;

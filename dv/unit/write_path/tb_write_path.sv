@@ -31,6 +31,7 @@ module tb_write_path;
   logic                            wr_enable;
   logic                            release_bank_valid;
   logic                            release_bank;
+  logic                            status_lost;
 
   crz_write_path #(
       .LANES(LANES)
@@ -45,7 +46,8 @@ module tb_write_path;
       .wr_enable         (wr_enable),
       .status            (status),
       .release_bank_valid(release_bank_valid),
-      .release_bank      (release_bank)
+      .release_bank      (release_bank),
+      .status_lost       (status_lost)
   );
 
   crz_write_field_monitor #(
@@ -355,7 +357,12 @@ module tb_write_path;
     end
   end
 
-  always @(posedge clk) status.ready <= ($urandom_range(99) < 70);
+  bit hold_status = 1'b0;
+  int lost_count = 0;
+
+  always @(posedge clk) status.ready <= !hold_status && ($urandom_range(99) < 70);
+
+  always @(posedge clk) if (rst_n && status_lost) lost_count++;
 
   // Compare a capture with the reference, whole or up to an early stop
   task automatic check_capture(words_t words, int bank, int expect_clocks, string what);
@@ -622,6 +629,37 @@ module tb_write_path;
     check_capture(data[5], 0, CHUNKS, "packet after hard reset");
   endtask
 
+  task automatic scenario_held();
+    int lost_before;
+    int seen_before;
+    int waited;
+    $display("status port held while seven gates finish");
+    while (expect_status.size() != 0) @(posedge clk);
+    hold_status = 1'b1;
+    repeat (2) @(posedge clk);
+    lost_before = lost_count;
+    seen_before = statuses_seen;
+    for (int g = 0; g < 7; g++) begin
+      if (g < 4) expect_result(8 + g, RESULT_GATE_OVERLAP);
+      else $display("  gate seq %0d finds the queue full", gate_seq);
+      run_gate(1, 0, 8 + g, 1, RESULT_GATE_OVERLAP);
+    end
+    repeat (4) @(posedge clk);
+    if (statuses_seen != seen_before) fail("a status was taken while the port was held");
+    if (lost_count - lost_before != 3) begin
+      fail($sformatf("%0d lost statuses flagged, 3 expected", lost_count - lost_before));
+    end
+    $display("  %0d statuses dropped and flagged", lost_count - lost_before);
+    hold_status = 1'b0;
+    waited = 0;
+    while (expect_status.size() != 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (lost_count - lost_before != 3) fail("status_lost raised after the port was released");
+  endtask
+
   // Main sequence
 
   initial begin
@@ -658,10 +696,12 @@ module tb_write_path;
       "random": scenario_random(sectors);
       "errors": scenario_errors();
       "reset":  scenario_reset();
+      "held":   scenario_held();
       default: begin
         scenario_random(sectors);
         scenario_errors();
         scenario_reset();
+        scenario_held();
       end
     endcase
 
