@@ -14,48 +14,34 @@ module crz_ldpc_decoder
           crz_col_wr_if.src  ext
 );
 
-  typedef enum logic [2:0] {
-    DEC_IDLE,
-    DEC_LOAD,
-    DEC_ITER,
-    DEC_DRAIN,
-    DEC_OUTPUT
-  } crz_dec_state_e;
+  typedef enum logic [1:0] {
+    ENG_IDLE,
+    ENG_ITER,
+    ENG_DRAIN
+  } crz_engine_state_e;
 
   localparam int unsigned APP_WORD_W = LDPC_Z * APP_W;
   localparam int unsigned QFIFO_W = APP_WORD_W + LDPC_Z;
   localparam int unsigned R_STAGES = 4;
   localparam int unsigned W_STAGES = 5;
 
-  crz_dec_state_e state;
+  crz_engine_state_e state;
   logic dp_rst_n;
 
-  // Job registers
-  logic [1:0] job_llr_slot;
-  logic job_out_slot;
-  logic job_ap_slot;
-  logic job_write_ext;
-  logic [1:0] next_llr_slot;
-  logic next_out_slot;
-  logic next_ap_slot;
-  logic next_write_ext;
-  logic [ITER_W-1:0] next_cap;
-  logic next_valid;
-  logic stop_seen;
-  logic start_job;
+  // Job pipeline handshake
+  logic engine_start;
+  logic engine_buffer;
+  logic engine_stop;
+  logic engine_done;
   logic [LAYER_COUNT_W-1:0] layer_limit;
-
-  // Load and output sequencing
-  logic [LDPC_COL_W-1:0] sweep_col;
-  logic sweep_last;
-  logic [LLR_RD_LATENCY-1:0] load_valid_pipe;
-  logic [LLR_RD_LATENCY-1:0][LDPC_COL_W-1:0] load_col_pipe;
-  logic [LLR_RD_LATENCY-1:0] load_last_pipe;
+  logic load_en;
+  logic load_buffer;
+  logic [LDPC_COL_W-1:0] load_col;
   logic [LDPC_Z-1:0][APP_W-1:0] load_data;
-  logic [LLR_RD_LATENCY-1:0] out_valid_pipe;
-  logic [LLR_RD_LATENCY-1:0] out_last_pipe;
-  logic [LLR_RD_LATENCY-1:0][LDPC_COL_W-1:0] out_col_pipe;
-  logic [LDPC_Z-1:0][APP_W-1:0] out_app;
+  logic out_en;
+  logic out_buffer;
+  logic [LDPC_COL_W-1:0] out_col;
+  logic [LDPC_Z-1:0][APP_W-1:0] out_data;
 
   // Issue side
   logic [EDGE_W-1:0] issue_edge;
@@ -124,7 +110,6 @@ module crz_ldpc_decoder
   logic [ITER_W-1:0] iterations;
   logic halt;
   logic verdict;
-  logic syndrome_ok;
 
   // Write pipeline W1..W4
   logic [W_STAGES-1:1] w_valid;
@@ -158,9 +143,6 @@ module crz_ldpc_decoder
   logic all_known;
 
   // APP memory
-  logic app_rd_en;
-  logic app_rd_mark;
-  logic [LDPC_COL_W-1:0] app_rd_col;
   logic app_wr_en;
   logic [LDPC_COLS-1:0] pending;
   logic [LDPC_BANKS-1:0] bank_queued;
@@ -169,129 +151,49 @@ module crz_ldpc_decoder
 
   assign dp_rst_n = rst_n && !cfg.chan_rst;
 
-  // Accept a job while idle or while writing out the last one
-  assign job.req_ready = dp_rst_n && !next_valid && (state == DEC_IDLE || state == DEC_OUTPUT);
+  // Load, write out and order the jobs
+  crz_ldpc_jobs u_jobs (
+      .clk               (clk),
+      .rst_n             (dp_rst_n),
+      .job               (job),
+      .llr_rd            (llr_rd),
+      .hd                (hd),
+      .ext               (ext),
+      .engine_idle       (state == ENG_IDLE),
+      .engine_start      (engine_start),
+      .engine_buffer     (engine_buffer),
+      .engine_layer_limit(layer_limit),
+      .engine_stop       (engine_stop),
+      .engine_done       (engine_done),
+      .engine_iters      (iterations),
+      .engine_syndrome_ok(all_known && all_zero),
+      .load_en           (load_en),
+      .load_buffer       (load_buffer),
+      .load_col          (load_col),
+      .load_data         (load_data),
+      .out_en            (out_en),
+      .out_buffer        (out_buffer),
+      .out_col           (out_col),
+      .out_data          (out_data)
+  );
 
+  // Run the layer pipeline on one job at a time
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
-      next_valid <= 1'b0;
-    end else if (job.req_valid && job.req_ready) begin
-      next_valid <= 1'b1;
-    end else if (start_job) begin
-      next_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job.req_valid && job.req_ready) begin
-      next_llr_slot <= job.req.llr_slot;
-      next_out_slot <= job.req.out_slot;
-      next_ap_slot <= job.req.ap_slot;
-      next_write_ext <= job.req.write_ext;
-      next_cap <= job.req.cap;
-    end
-  end
-
-  assign start_job = next_valid && (state == DEC_IDLE || job.done_valid);
-
-  always_ff @(posedge clk) begin
-    if (start_job) begin
-      job_llr_slot <= next_llr_slot;
-      job_out_slot <= next_out_slot;
-      job_ap_slot <= next_ap_slot;
-      job_write_ext <= next_write_ext;
-      layer_limit <= LAYER_COUNT_W'(LDPC_LAYERS) *
-          LAYER_COUNT_W'((next_cap == '0) ? ITER_W'(1) : next_cap);
-    end
-  end
-
-  // Latch stop for the job in progress
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
-      stop_seen <= 1'b0;
-    end else if (job.stop && (state == DEC_LOAD || state == DEC_ITER)) begin
-      stop_seen <= 1'b1;
-    end
-  end
-
-  // Phase sequencing
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n) begin
-      state <= DEC_IDLE;
+      state <= ENG_IDLE;
     end else begin
       case (state)
-        DEC_IDLE:  if (start_job) state <= DEC_LOAD;
-        DEC_LOAD:
-        if (load_valid_pipe[LLR_RD_LATENCY-1] && load_last_pipe[LLR_RD_LATENCY-1]) begin
-          state <= stop_seen ? DEC_DRAIN : DEC_ITER;
+        ENG_IDLE:  if (engine_start) state <= ENG_ITER;
+        ENG_ITER: begin
+          if (halt || (engine_stop && !wb_active && !wb_start)) state <= ENG_DRAIN;
         end
-        DEC_ITER: begin
-          if (halt || (stop_seen && !wb_active && !wb_start)) state <= DEC_DRAIN;
-        end
-        DEC_DRAIN: if (pipes_empty && queues_empty) state <= DEC_OUTPUT;
-        DEC_OUTPUT: begin
-          if (start_job) state <= DEC_LOAD;
-          else if (job.done_valid) state <= DEC_IDLE;
-        end
-        default:   state <= DEC_IDLE;
+        ENG_DRAIN: if (pipes_empty && queues_empty) state <= ENG_IDLE;
+        default:   state <= ENG_IDLE;
       endcase
     end
   end
 
-  // Sweep the columns for load and output
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job || (state == DEC_DRAIN)) begin
-      sweep_col <= '0;
-    end else if ((state == DEC_LOAD || state == DEC_OUTPUT) && !sweep_last) begin
-      sweep_col <= sweep_col + 1'b1;
-    end
-  end
-
-  logic sweep_done;
-
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job || (state == DEC_DRAIN)) begin
-      sweep_done <= 1'b0;
-    end else if ((state == DEC_LOAD || state == DEC_OUTPUT)
-                 && sweep_col == LDPC_COL_W'(LDPC_COLS - 1)) begin
-      sweep_done <= 1'b1;
-    end
-  end
-
-  assign sweep_last = sweep_done;
-
-  logic sweep_active;
-  assign sweep_active = (state == DEC_LOAD || state == DEC_OUTPUT) && !sweep_done;
-
-  assign llr_rd.en = sweep_active;
-  assign llr_rd.slot = job_llr_slot;
-  assign llr_rd.col = sweep_col;
-
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n) begin
-      load_valid_pipe <= '0;
-      out_valid_pipe  <= '0;
-    end else begin
-      load_valid_pipe <= {load_valid_pipe[LLR_RD_LATENCY-2:0], sweep_active && state == DEC_LOAD};
-      out_valid_pipe  <= {out_valid_pipe[LLR_RD_LATENCY-2:0], sweep_active && state == DEC_OUTPUT};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    load_col_pipe <= {load_col_pipe[LLR_RD_LATENCY-2:0], sweep_col};
-    load_last_pipe <= {load_last_pipe[LLR_RD_LATENCY-2:0], sweep_col == LDPC_COL_W'(LDPC_COLS - 1)};
-    out_col_pipe <= {out_col_pipe[LLR_RD_LATENCY-2:0], sweep_col};
-    out_last_pipe <= {out_last_pipe[LLR_RD_LATENCY-2:0], sweep_col == LDPC_COL_W'(LDPC_COLS - 1)};
-    out_app <= app_rdata;
-  end
-
-  // Sign-extend channel LLRs, with the shortened bits fixed at zero
-  for (genvar i = 0; i < LDPC_Z; i++) begin : g_load
-    logic signed [LLR_W-1:0] channel;
-    assign channel = llr_rd.data[i];
-    assign load_data[i] = (load_col_pipe[LLR_RD_LATENCY-1] == '0 && i < SHORTEN_BITS)
-        ? APP_W'(APP_MAX) : APP_W'(channel);
-  end
+  assign engine_done = (state == ENG_DRAIN) && pipes_empty && queues_empty;
 
   // Issue one circulant per clock
   assign issue_col = LDPC_COL_W'(LDPC_EDGE_COL[issue_edge]);
@@ -299,13 +201,13 @@ module crz_ldpc_decoder
   assign issue_first = (issue_index == '0);
   assign issue_last = (issue_index == IDX_W'(LDPC_LAYER_DEGREE[issue_layer] - 1));
 
-  assign issue_go = (state == DEC_ITER) && !halt && !stop_seen && (issue_count < layer_limit)
+  assign issue_go = (state == ENG_ITER) && !halt && !engine_stop && (issue_count < layer_limit)
       && !pending[issue_col] && !bank_queued[issue_col[BANK_W-1:0]]
       && (qfifo_count < (QFIFO_ADDR_W + 1)'(QFIFO_WORDS))
       && !(issue_first && (issue_count - wb_released) > LAYER_COUNT_W'(2));
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
+    if (!dp_rst_n || engine_start) begin
       issue_edge   <= '0;
       issue_index  <= '0;
       issue_layer  <= '0;
@@ -448,7 +350,7 @@ module crz_ldpc_decoder
   );
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
+    if (!dp_rst_n || engine_start) begin
       layer_valid <= '0;
       final_count <= '0;
       final_slot  <= '0;
@@ -478,7 +380,7 @@ module crz_ldpc_decoder
   );
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
+    if (!dp_rst_n || engine_start) begin
       qfifo_wptr  <= '0;
       qfifo_rptr  <= '0;
       qfifo_count <= '0;
@@ -490,12 +392,12 @@ module crz_ldpc_decoder
   end
 
   // Write back one layer after another
-  assign wb_start = (state == DEC_ITER) && !wb_active && !halt && !stop_seen
+  assign wb_start = (state == ENG_ITER) && !wb_active && !halt && !engine_stop
       && (final_count != wb_started);
   assign wb_go = wb_start || wb_active;
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
+    if (!dp_rst_n || engine_start) begin
       wb_active <= 1'b0;
       wb_edge <= '0;
       wb_index <= '0;
@@ -563,7 +465,7 @@ module crz_ldpc_decoder
   );
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
+    if (!dp_rst_n || engine_start) begin
       wb_released <= '0;
     end else if (w_valid[1] && w_last[1]) begin
       wb_released <= wb_released + 1'b1;
@@ -628,7 +530,7 @@ module crz_ldpc_decoder
   crz_ldpc_syndrome u_syndrome (
       .clk        (clk),
       .rst_n      (dp_rst_n),
-      .clear      (start_job),
+      .clear      (engine_start),
       .update     (w_valid[3] && !kill_w3),
       .row        (w_row[3]),
       .first      (w_first[3]),
@@ -645,7 +547,7 @@ module crz_ldpc_decoder
       && ((all_known && all_zero) || (layers_done + 1'b1 == layer_limit));
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
+    if (!dp_rst_n || engine_start) begin
       halt <= 1'b0;
       layers_done <= '0;
       iterations <= '0;
@@ -663,73 +565,31 @@ module crz_ldpc_decoder
 
   assign app_wr_en   = w_valid[4] && !halt;
 
-  assign pipes_empty = !(|r_valid) && !(|w_valid) && !wb_active;
-
-  assign app_rd_en   = issue_go || (sweep_active && state == DEC_OUTPUT);
-  assign app_rd_mark = issue_go;
-  assign app_rd_col  = issue_go ? issue_col : sweep_col;
+  // Include the message stage so that no read of a stopped job reaches the next one
+  assign pipes_empty = !(|r_valid) && !q_valid && !(|w_valid) && !wb_active;
 
   crz_ldpc_app_mem u_app (
       .clk          (clk),
       .rst_n        (dp_rst_n),
-      .clear_pending(start_job),
-      .rd_en        (app_rd_en),
-      .rd_mark      (app_rd_mark),
-      .rd_col       (app_rd_col),
+      .clear_pending(engine_start),
+      .iter_buffer  (engine_buffer),
+      .rd_en        (issue_go),
+      .rd_col       (issue_col),
       .rd_data      (app_rdata),
       .wr_en        (app_wr_en),
       .wr_col       (w_col[4]),
       .wr_data      (w4_forced),
-      .load_en      (load_valid_pipe[LLR_RD_LATENCY-1]),
-      .load_col     (load_col_pipe[LLR_RD_LATENCY-1]),
+      .load_en      (load_en),
+      .load_buffer  (load_buffer),
+      .load_col     (load_col),
       .load_data    (load_data),
+      .out_en       (out_en),
+      .out_buffer   (out_buffer),
+      .out_col      (out_col),
+      .out_data     (out_data),
       .pending      (pending),
       .bank_queued  (bank_queued),
       .queues_empty (queues_empty)
   );
-
-  // Report the syndrome once the pipelines are empty
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n || start_job) begin
-      syndrome_ok <= 1'b0;
-    end else if (state == DEC_DRAIN) begin
-      syndrome_ok <= all_known && all_zero;
-    end
-  end
-
-  // Write out decisions and extrinsic values
-  logic count_valid;
-  logic [15:0] corrected;
-  logic [LDPC_COL_W-1:0] out_col;
-
-  crz_ldpc_output u_output (
-      .clk        (clk),
-      .rst_n      (dp_rst_n),
-      .clear      (start_job),
-      .in_valid   (out_valid_pipe[LLR_RD_LATENCY-1]),
-      .in_last    (out_last_pipe[LLR_RD_LATENCY-1]),
-      .in_col     (out_col_pipe[LLR_RD_LATENCY-1]),
-      .write_ext  (job_write_ext),
-      .app        (out_app),
-      .llr        (llr_rd.data),
-      .hd_valid   (hd.valid),
-      .ext_valid  (ext.valid),
-      .out_col    (out_col),
-      .hd         (hd.data),
-      .ext        (ext.data),
-      .count_valid(count_valid),
-      .corrected  (corrected)
-  );
-
-  assign hd.slot = job_out_slot;
-  assign hd.col = out_col;
-  assign ext.slot = job_ap_slot;
-  assign ext.col = out_col;
-
-  assign job.done_valid = count_valid && (state == DEC_OUTPUT);
-  assign job.done.llr_slot = job_llr_slot;
-  assign job.done.syndrome_ok = syndrome_ok;
-  assign job.done.iters = iterations;
-  assign job.done.corrected_bits = corrected;
 
 endmodule

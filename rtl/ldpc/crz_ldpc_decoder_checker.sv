@@ -4,32 +4,42 @@ module crz_ldpc_decoder_checker
   import crz_pkg::*;
   import crz_ldpc_pkg::*;
 #(
-    parameter int unsigned STOP_BOUND = 64
+    parameter int unsigned STOP_BOUND = 64,
+    parameter int unsigned STOP_DONE_BOUND = 224
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             req_valid,
-    input logic                             req_ready,
-    input crz_dec_job_t                     req,
-    input logic                             stop_seen,
-    input logic                             iterating,
-    input logic                             writing_out,
-    input logic                             done_valid,
-    input logic         [       ITER_W-1:0] done_iters,
-    input logic         [LAYER_COUNT_W-1:0] layer_limit,
-    input logic                             hd_valid,
-    input logic                             ext_valid,
-    input logic         [   QFIFO_ADDR_W:0] qfifo_count
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          req_valid,
+    input logic                          req_ready,
+    input crz_dec_job_t                  req,
+    input logic                          engine_stop,
+    input logic                          iterating,
+    input logic                          done_valid,
+    input logic         [           1:0] done_slot,
+    input logic         [    ITER_W-1:0] done_iters,
+    input logic                          hd_valid,
+    input logic         [QFIFO_ADDR_W:0] qfifo_count
 );
 
   logic [1:0] outstanding;
+  logic [1:0] order_slot[2];
+  logic [ITER_W-1:0] slot_cap[LLR_SLOTS];
 
-  // Count jobs taken and not yet finished
+  // Count jobs taken and not yet finished, and remember their order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
     end else begin
       outstanding <= outstanding + 2'(req_valid && req_ready) - 2'(done_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) order_slot[0] <= order_slot[1];
+    if (req_valid && req_ready) begin
+      if (outstanding == 2'd0 || (outstanding == 2'd1 && done_valid)) order_slot[0] <= req.llr_slot;
+      else order_slot[1] <= req.llr_slot;
+      slot_cap[req.llr_slot] <= (req.cap == '0) ? ITER_W'(1) : req.cap;
     end
   end
 
@@ -43,6 +53,10 @@ module crz_ldpc_decoder_checker
     );
   endproperty
 
+  property ready_while_room;
+    @(posedge clk) disable iff (!rst_n) req_ready == (outstanding < 2'd2);
+  endproperty
+
   property done_needs_job;
     @(posedge clk) disable iff (!rst_n) done_valid |-> outstanding != 2'd0;
   endproperty
@@ -51,23 +65,28 @@ module crz_ldpc_decoder_checker
     @(posedge clk) disable iff (!rst_n) outstanding <= 2'd2;
   endproperty
 
+  property done_in_order;
+    @(posedge clk) disable iff (!rst_n) done_valid |-> done_slot == order_slot[0];
+  endproperty
+
   property done_is_pulse;
     @(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid;
   endproperty
 
   property done_within_cap;
-    @(posedge clk) disable iff (!rst_n)
-        done_valid |-> LAYER_COUNT_W'(done_iters) * LAYER_COUNT_W'(LDPC_ROWS) <= layer_limit;
+    @(posedge clk) disable iff (!rst_n) done_valid |-> done_iters <= slot_cap[done_slot];
   endproperty
 
   property stop_is_prompt;
     @(posedge clk) disable iff (!rst_n) $rose(
-        stop_seen
+        engine_stop
     ) && iterating |-> ##[1:STOP_BOUND] hd_valid;
   endproperty
 
-  property output_only_when_writing;
-    @(posedge clk) disable iff (!rst_n) hd_valid || ext_valid |-> writing_out;
+  property stop_done_prompt;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        engine_stop
+    ) && iterating |-> ##[1:STOP_DONE_BOUND] done_valid;
   endproperty
 
   property qfifo_in_range;
@@ -78,18 +97,22 @@ module crz_ldpc_decoder_checker
   else $error("crz_ldpc_decoder: req_ready during reset");
   assert property (request_held)
   else $error("crz_ldpc_decoder: job request changed before it was taken");
+  assert property (ready_while_room)
+  else $error("crz_ldpc_decoder: req_ready %0d with %0d jobs held", req_ready, outstanding);
   assert property (done_needs_job)
   else $error("crz_ldpc_decoder: done_valid without a job");
   assert property (at_most_two_jobs)
   else $error("crz_ldpc_decoder: more than two jobs taken");
+  assert property (done_in_order)
+  else $error("crz_ldpc_decoder: done for LLR slot %0d out of order", done_slot);
   assert property (done_is_pulse)
   else $error("crz_ldpc_decoder: done_valid held for two clocks");
   assert property (done_within_cap)
   else $error("crz_ldpc_decoder: %0d iterations exceed the cap", done_iters);
   assert property (stop_is_prompt)
   else $error("crz_ldpc_decoder: no results within %0d clocks of stop", STOP_BOUND);
-  assert property (output_only_when_writing)
-  else $error("crz_ldpc_decoder: column write outside the output phase");
+  assert property (stop_done_prompt)
+  else $error("crz_ldpc_decoder: no done_valid within %0d clocks of stop", STOP_DONE_BOUND);
   assert property (qfifo_in_range)
   else $error("crz_ldpc_decoder: message buffer count %0d out of range", qfifo_count);
 
@@ -102,14 +125,12 @@ bind crz_ldpc_decoder crz_ldpc_decoder_checker decoder_checker (
     .req_valid  (job.req_valid),
     .req_ready  (job.req_ready),
     .req        (job.req),
-    .stop_seen  (stop_seen),
-    .iterating  (state == DEC_ITER),
-    .writing_out(state == DEC_OUTPUT),
+    .engine_stop(engine_stop),
+    .iterating  (state == ENG_ITER),
     .done_valid (job.done_valid),
+    .done_slot  (job.done.llr_slot),
     .done_iters (job.done.iters),
-    .layer_limit(layer_limit),
     .hd_valid   (hd.valid),
-    .ext_valid  (ext.valid),
     .qfifo_count(qfifo_count)
 );
 `endif

@@ -25,6 +25,7 @@ package crz_ldpc_pkg;
   localparam int unsigned CHK_STATE_W = $bits(crz_ldpc_chk_t);
 
   // Schedule and memory sizes
+  localparam int unsigned APP_BUFFERS = 2;
   localparam int unsigned EDGE_W = $clog2(LDPC_EDGES);
   localparam int unsigned LAYER_W = $clog2(LDPC_LAYERS);
   localparam int unsigned SHIFT_W = $clog2(LDPC_Z);

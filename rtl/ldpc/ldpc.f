@@ -7,5 +7,6 @@ rtl/ldpc/crz_ldpc_layer.sv
 rtl/ldpc/crz_ldpc_update.sv
 rtl/ldpc/crz_ldpc_syndrome.sv
 rtl/ldpc/crz_ldpc_output.sv
+rtl/ldpc/crz_ldpc_jobs.sv
 rtl/ldpc/crz_ldpc_decoder.sv
 rtl/ldpc/crz_ldpc_decoder_checker.sv

@@ -12,16 +12,21 @@ module crz_ldpc_app_mem_tb;
   logic clk = 1'b0;
   logic rst_n;
   logic clear_pending;
+  logic iter_buffer;
   logic rd_en;
-  logic rd_mark;
   logic [LDPC_COL_W-1:0] rd_col;
   logic [LDPC_Z-1:0][APP_W-1:0] rd_data;
   logic wr_en;
   logic [LDPC_COL_W-1:0] wr_col;
   logic [LDPC_Z-1:0][APP_W-1:0] wr_data;
   logic load_en;
+  logic load_buffer;
   logic [LDPC_COL_W-1:0] load_col;
   logic [LDPC_Z-1:0][APP_W-1:0] load_data;
+  logic out_en;
+  logic out_buffer;
+  logic [LDPC_COL_W-1:0] out_col;
+  logic [LDPC_Z-1:0][APP_W-1:0] out_data;
   logic [LDPC_COLS-1:0] pending;
   logic [LDPC_BANKS-1:0] bank_queued;
   logic queues_empty;
@@ -32,29 +37,37 @@ module crz_ldpc_app_mem_tb;
       .clk          (clk),
       .rst_n        (rst_n),
       .clear_pending(clear_pending),
+      .iter_buffer  (iter_buffer),
       .rd_en        (rd_en),
-      .rd_mark      (rd_mark),
       .rd_col       (rd_col),
       .rd_data      (rd_data),
       .wr_en        (wr_en),
       .wr_col       (wr_col),
       .wr_data      (wr_data),
       .load_en      (load_en),
+      .load_buffer  (load_buffer),
       .load_col     (load_col),
       .load_data    (load_data),
+      .out_en       (out_en),
+      .out_buffer   (out_buffer),
+      .out_col      (out_col),
+      .out_data     (out_data),
       .pending      (pending),
       .bank_queued  (bank_queued),
       .queues_empty (queues_empty)
   );
 
-  // Reference contents and columns waiting for their new value
-  logic [LDPC_Z-1:0][APP_W-1:0] model[LDPC_COLS];
+  // Reference contents of both buffers and columns waiting for their new value
+  logic [LDPC_Z-1:0][APP_W-1:0] model[APP_BUFFERS][LDPC_COLS];
   int due[LDPC_COLS];
   int errors = 0;
   int reads = 0;
   int held_reads = 0;
   int raw_reads = 0;
   int queued_writes = 0;
+  int sweep_reads = 0;
+  int sweep_loads = 0;
+  int swaps = 0;
   int last_written;
 
   function automatic logic [LDPC_Z-1:0][APP_W-1:0] random_word();
@@ -65,7 +78,6 @@ module crz_ldpc_app_mem_tb;
 
   task automatic idle_inputs();
     rd_en = 1'b0;
-    rd_mark = 1'b0;
     rd_col = '0;
     wr_en = 1'b0;
     wr_col = '0;
@@ -73,40 +85,74 @@ module crz_ldpc_app_mem_tb;
     load_en = 1'b0;
     load_col = '0;
     load_data = '0;
+    out_en = 1'b0;
+    out_col = '0;
     clear_pending = 1'b0;
+  endtask
+
+  // Drain the late write-backs so that the layer pipeline can move to the other buffer
+  task automatic drain_writes(input int t);
+    for (int c = 0; c < LDPC_COLS; c++) begin
+      if (due[c] >= 0) begin
+        idle_inputs();
+        wr_en = 1'b1;
+        wr_col = LDPC_COL_W'(c);
+        wr_data = random_word();
+        model[iter_buffer][c] = wr_data;
+        due[c] = -1;
+        @(negedge clk);
+      end
+    end
+    idle_inputs();
+    while (!queues_empty) @(negedge clk);
   endtask
 
   initial begin
     int seed;
     logic check_pending;
+    logic check_out;
     logic [LDPC_Z-1:0][APP_W-1:0] expected;
+    logic [LDPC_Z-1:0][APP_W-1:0] out_expected;
     int read_col;
+    int out_read_col;
+    int sweep_col;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("crz_ldpc_app_mem_tb: seed %0d, %0d clocks of mixed traffic", seed, CLOCKS);
     idle_inputs();
+    iter_buffer = 1'b0;
+    load_buffer = 1'b1;
+    out_buffer = 1'b1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     clear_pending = 1'b1;
     @(negedge clk);
 
-    // Load every column
-    for (int c = 0; c < LDPC_COLS; c++) begin
-      idle_inputs();
-      load_en = 1'b1;
-      load_col = LDPC_COL_W'(c);
-      load_data = random_word();
-      model[c] = load_data;
-      due[c] = -1;
-      @(negedge clk);
+    // Load every column of both buffers
+    for (int u = 0; u < APP_BUFFERS; u++) begin
+      for (int c = 0; c < LDPC_COLS; c++) begin
+        idle_inputs();
+        load_en = 1'b1;
+        load_buffer = 1'(u);
+        load_col = LDPC_COL_W'(c);
+        load_data = random_word();
+        model[u][c] = load_data;
+        due[c] = -1;
+        @(negedge clk);
+      end
     end
     idle_inputs();
     last_written  = 0;
     check_pending = 1'b0;
-    $display("  loaded %0d columns", LDPC_COLS);
+    check_out = 1'b0;
+    sweep_col = 0;
+    load_buffer = 1'b1;
+    out_buffer = 1'b1;
+    $display("  loaded %0d columns in each of %0d buffers", LDPC_COLS, APP_BUFFERS);
 
-    // Mix marked reads, late write-backs and reads right behind them
+    // Mix marked reads, late write-backs and reads right behind them in one buffer, with
+    // loads and write-out reads in the other
     for (int t = 0; t < CLOCKS; t++) begin
       int write_col;
       int candidate;
@@ -118,6 +164,26 @@ module crz_ldpc_app_mem_tb;
         end
         check_pending = 1'b0;
       end
+      if (check_out) begin
+        if (out_data !== out_expected) begin
+          $display("ERROR: clock %0d write-out read of column %0d returned old data", t,
+                   out_read_col);
+          errors++;
+        end
+        check_out = 1'b0;
+      end
+
+      // Swap the buffers now and then, after the write-backs have landed
+      if (t % 2500 == 2499) begin
+        drain_writes(t);
+        iter_buffer = !iter_buffer;
+        load_buffer = !iter_buffer;
+        out_buffer = !iter_buffer;
+        clear_pending = 1'b1;
+        swaps++;
+        @(negedge clk);
+        idle_inputs();
+      end
 
       // Write back the column whose delay ran out first
       write_col = -1;
@@ -128,7 +194,7 @@ module crz_ldpc_app_mem_tb;
         wr_en = 1'b1;
         wr_col = LDPC_COL_W'(write_col);
         wr_data = random_word();
-        model[write_col] = wr_data;
+        model[iter_buffer][write_col] = wr_data;
         due[write_col] = -1;
         last_written = write_col;
       end
@@ -147,16 +213,32 @@ module crz_ldpc_app_mem_tb;
           end
           rd_en = 1'b1;
           rd_col = LDPC_COL_W'(candidate);
-          rd_mark = $urandom_range(0, 2) != 0;
-          expected = model[candidate];
+          expected = model[iter_buffer][candidate];
           read_col = candidate;
           check_pending = 1'b1;
           reads++;
           if (candidate == last_written && write_col < 0) raw_reads++;
-          if (rd_mark) due[candidate] = t + 1 + $urandom_range(0, MAX_DELAY);
+          due[candidate] = t + 1 + $urandom_range(0, MAX_DELAY);
         end
       end
       if (wr_en && rd_en && (wr_col % LDPC_BANKS) == (rd_col % LDPC_BANKS)) queued_writes++;
+
+      // Sweep the other buffer, loading or reading a column
+      if ($urandom_range(0, 1) == 0) begin
+        load_en = 1'b1;
+        load_col = LDPC_COL_W'(sweep_col);
+        load_data = random_word();
+        model[load_buffer][sweep_col] = load_data;
+        sweep_loads++;
+      end else begin
+        out_en = 1'b1;
+        out_col = LDPC_COL_W'(sweep_col);
+        out_expected = model[out_buffer][sweep_col];
+        out_read_col = sweep_col;
+        check_out = 1'b1;
+        sweep_reads++;
+      end
+      sweep_col = (sweep_col + 1 + $urandom_range(0, 2)) % LDPC_COLS;
       @(negedge clk);
     end
     idle_inputs();
@@ -168,7 +250,11 @@ module crz_ldpc_app_mem_tb;
     $display("  %0d reads, %0d held by a pending column or a full buffer, %0d right behind a write",
              reads, held_reads, raw_reads);
     $display("  %0d writes met a read in their bank", queued_writes);
-    if (errors == 0 && reads > CLOCKS / 3 && queued_writes > 100) $display("TEST PASSED");
+    $display("  %0d loads and %0d write-out reads in the other buffer, %0d buffer swaps",
+             sweep_loads, sweep_reads, swaps);
+    if (errors == 0 && reads > CLOCKS / 3 && queued_writes > 100 && sweep_reads > CLOCKS / 4
+        && swaps >= 4)
+      $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end

@@ -9,6 +9,9 @@ module crz_ldpc_decoder_tb;
   localparam int unsigned STOP_BOUND = 64;
   localparam int LOAD_CLOCKS = 160;
   localparam int JOB_TIMEOUT = 40000;
+  localparam int ITERATION_CLOCKS = 442;
+  localparam int SWITCH_CLOCKS = 48;
+  localparam int STOP_DONE_BOUND = 224;
 
   import "DPI-C" function int tb_ldpc_prepare(
     input int  seed,
@@ -46,6 +49,7 @@ module crz_ldpc_decoder_tb;
     int    cap;
     bit    write_ext;
     int    stop_after;
+    bit    stop_in_output;
     string name;
   } job_spec_t;
 
@@ -97,6 +101,8 @@ module crz_ldpc_decoder_tb;
   int expect_corrected[LLR_SLOTS];
   int expect_stop[LLR_SLOTS];
   job_spec_t slot_spec[LLR_SLOTS];
+  int slot_word[LLR_SLOTS];
+  int words_prepared = 0;
 
   // Captured outputs
   bit got_hd[N];
@@ -104,6 +110,16 @@ module crz_ldpc_decoder_tb;
   int hd_columns;
   int ext_columns;
   int first_hd_cycle;
+  int last_done_cycle;
+
+  // Note when the last layer of a job has been written, for the schedule figures
+  int last_layer_cycle;
+  logic halt_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.halt && !halt_seen) last_layer_cycle <= cycle;
+    halt_seen <= dut.halt;
+  end
 
   always @(posedge clk) begin
     if (hd.valid) begin
@@ -121,7 +137,11 @@ module crz_ldpc_decoder_tb;
   // Load a job into an LLR slot and compute its expected result
   task automatic prepare(input int slot, input job_spec_t spec);
     int weight;
-    weight = tb_ldpc_prepare(seed * 31 + slot, spec.kind, spec.snr_db, spec.burst);
+
+    // Give every job its own word, and remember it for a later reference run
+    slot_word[slot] = seed * 31 + words_prepared;
+    words_prepared++;
+    weight = tb_ldpc_prepare(slot_word[slot], spec.kind, spec.snr_db, spec.burst);
     if (weight != 0) begin
       $display("ERROR: encoder produced a word with syndrome weight %0d", weight);
       errors++;
@@ -191,6 +211,9 @@ module crz_ldpc_decoder_tb;
     if (spec.stop_after >= 0) begin
       int matched;
       matched = 0;
+
+      // Another job may have been prepared since, so restore this job's word first
+      void'(tb_ldpc_prepare(slot_word[slot], spec.kind, spec.snr_db, spec.burst));
 
       // Find the layer count that the stop left, within the reported iteration
       for (
@@ -302,6 +325,7 @@ module crz_ldpc_decoder_tb;
     end
     done   = job.done;
     clocks = cycle - start;
+    last_done_cycle = cycle;
     job.stop <= 1'b0;
     @(negedge clk);
     if (stop_cycle >= 0) begin
@@ -329,6 +353,7 @@ module crz_ldpc_decoder_tb;
     spec.cap = cap;
     spec.write_ext = write_ext;
     spec.stop_after = stop_after;
+    spec.stop_in_output = 1'b0;
     spec.name = name;
     return spec;
   endfunction
@@ -403,6 +428,165 @@ module crz_ldpc_decoder_tb;
     end
   endtask
 
+  // Hand over a list of jobs as fast as the decoder takes them. stop is driven from the
+  // oldest job not yet returned, as the sector manager drives it: a job with stop_after >= 0
+  // asks for a stop from that clock of the run on, and a job with stop_in_output asks for one
+  // from its own first decision column, which the decoder must ignore.
+  task automatic run_stream(input job_spec_t specs[$], output int done_at[$]);
+    int count;
+    int submitted;
+    int finished;
+    int start;
+    int outstanding[$];
+    bit presenting;
+    bit taken;
+    bit head_writing;
+    count = specs.size();
+    submitted = 0;
+    finished = 0;
+    presenting = 1'b0;
+    taken = 1'b0;
+    head_writing = 1'b0;
+    done_at.delete();
+    hd_columns = 0;
+    ext_columns = 0;
+    start = cycle;
+    while (finished < count) begin
+      @(negedge clk);
+      if (taken) begin
+        taken = 1'b0;
+        presenting = 1'b0;
+        outstanding.push_back(submitted);
+        submitted++;
+        job.req_valid <= 1'b0;
+      end
+      if (!presenting && submitted < count) begin
+        prepare(submitted % LLR_SLOTS, specs[submitted]);
+        job.req <= make_job(submitted % LLR_SLOTS, specs[submitted]);
+        job.req_valid <= 1'b1;
+        presenting = 1'b1;
+      end
+      if (presenting && job.req_ready) begin
+        $display("  %s taken at clock %0d", specs[submitted].name, cycle - start);
+        taken = 1'b1;
+      end
+      if (hd.valid) head_writing = 1'b1;
+
+      // Drive stop for the oldest job
+      if (outstanding.size() > 0) begin
+        job_spec_t head;
+        head = specs[outstanding[0]];
+        job.stop <= (head.stop_after >= 0 && cycle - start >= head.stop_after)
+            || (head.stop_in_output && head_writing);
+      end else begin
+        job.stop <= 1'b0;
+      end
+
+      if (job.done_valid) begin
+        if (outstanding.size() == 0) begin
+          $display("ERROR: done_valid with no job outstanding");
+          errors++;
+        end else begin
+          compare(outstanding[0] % LLR_SLOTS, job.done, cycle - start);
+          void'(outstanding.pop_front());
+        end
+        done_at.push_back(cycle - start);
+        finished++;
+        hd_columns = 0;
+        ext_columns = 0;
+        head_writing = 1'b0;
+      end
+    end
+    job.stop <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Overlapped jobs: throughput, and stop with a second job held
+  task automatic overlap_scenarios();
+    job_spec_t specs[$];
+    int done_at[$];
+    int worst;
+    int caps[5] = '{4, 4, 4, 4, 4};
+    int mixed[4] = '{3, 5, 2, 4};
+
+    // Jobs that never converge, handed over back to back
+    $display("  back-to-back jobs with a cap of 4");
+    for (int k = 0; k < 5; k++) begin
+      specs.push_back(spec_of(3, 0.0, 0, caps[k], k % 2 == 1, -1, $sformatf("cap 4 job %0d", k)));
+    end
+    run_stream(specs, done_at);
+    worst = 0;
+    for (int k = 1; k < 5; k++) begin
+      $display("  done_valid %0d follows the one before by %0d clocks", k, done_at[k] - done_at[k-1]);
+      if (done_at[k] - done_at[k-1] > worst) worst = done_at[k] - done_at[k-1];
+    end
+    $display("  back-to-back job with a cap of 4: %0d clocks, %0d over its iterations", worst,
+             worst - 4 * ITERATION_CLOCKS);
+    if (worst > 4 * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
+      $display("ERROR: back-to-back jobs %0d clocks apart, %0d allowed", worst,
+               4 * ITERATION_CLOCKS + SWITCH_CLOCKS);
+      errors++;
+    end
+
+    // Mixed caps, each job costing its own iterations
+    specs.delete();
+    for (int k = 0; k < 4; k++) begin
+      specs.push_back(spec_of(3, 0.0, 0, mixed[k], 1'b0, -1, $sformatf("cap %0d job", mixed[k])));
+    end
+    run_stream(specs, done_at);
+    for (int k = 1; k < 4; k++) begin
+      if (done_at[k] - done_at[k-1] > mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
+        $display("ERROR: cap %0d job %0d clocks after the one before, %0d allowed", mixed[k],
+                 done_at[k] - done_at[k-1], mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS);
+        errors++;
+      end
+    end
+
+    // Converging and failing words mixed, with extrinsic output
+    specs.delete();
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, -1, "overlap 4.5 dB"));
+    specs.push_back(spec_of(1, 3.0, 0, 3, 1'b1, -1, "overlap 3.0 dB, cap 3"));
+    specs.push_back(spec_of(0, 0.0, 0, 20, 1'b0, -1, "overlap noiseless"));
+    specs.push_back(spec_of(1, 5.0, 0, 20, 1'b1, -1, "overlap 5.0 dB"));
+    run_stream(specs, done_at);
+
+    // Stop the older job while the younger one is loaded, so the load is abandoned and redone
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 215, "stopped during the next load"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, -1, "reloaded after the stop"));
+    run_stream(specs, done_at);
+
+    // A stop for a job in write-out is ignored, and reaches the next job after done_valid
+    specs.delete();
+    specs.push_back(spec_of(1, 5.0, 0, 20, 1'b1, -1, "stop ignored in write-out"));
+    specs[0].stop_in_output = 1'b1;
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b0, 0, "stopped after the older job"));
+    run_stream(specs, done_at);
+    if (done_at[1] - done_at[0] > STOP_DONE_BOUND) begin
+      $display("ERROR: stopped job done %0d clocks after the older one, %0d allowed",
+               done_at[1] - done_at[0], STOP_DONE_BOUND);
+      errors++;
+    end
+
+    // Stop the older job while the younger one waits; the younger one starts during the
+    // older one's write-out and is stopped after its done_valid
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b0, 600, "stopped with a job waiting"));
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 0, "started in the write-out, then stopped"));
+    run_stream(specs, done_at);
+
+    // Stop both jobs while the younger one is loaded, so it runs no layer
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 215, "stopped during the next load"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, 0, "stopped while reloading"));
+    run_stream(specs, done_at);
+    if (done_at[1] - done_at[0] > int'(LDPC_COLS) + LOAD_CLOCKS + 20) begin
+      $display("ERROR: job stopped in its load done %0d clocks after the older one",
+               done_at[1] - done_at[0]);
+      errors++;
+    end
+  endtask
+
   // Caps, stop, throughput and channel reset
   task automatic control_scenarios();
     int clocks_9;
@@ -412,6 +596,8 @@ module crz_ldpc_decoder_tb;
     run_job(1, spec_of(3, 0.0, 0, 10, 1'b0, -1, "random LLRs, cap 10"), clocks_10);
     $display("  one iteration takes %0d clocks, a 9-iteration job %0d clocks (sector %0d)",
              clocks_10 - clocks_9, clocks_9, SECTOR_CLOCKS);
+    $display("  the last layer of the cap 10 job was written %0d clocks before done_valid",
+             last_done_cycle - last_layer_cycle);
     $display(
         "  iterations per sector time: %0.2f",
         real'(SECTOR_CLOCKS - (clocks_9 - 9 * (clocks_10 - clocks_9))) / real'(clocks_10 - clocks_9));
@@ -423,9 +609,11 @@ module crz_ldpc_decoder_tb;
     run_job(0, spec_of(3, 0.0, 0, 40, 1'b1, 60, "stop during load"), clocks);
     run_job(1, spec_of(1, 3.0, 0, 63, 1'b0, 2345, "stop at 3.0 dB"), clocks);
 
-    // Reset the channel in the middle of a job, then decode normally
+    // Reset the channel with two jobs held, then decode normally
     prepare(2, spec_of(3, 0.0, 0, 30, 1'b0, -1, "abandoned"));
     submit(2, slot_spec[2]);
+    prepare(0, spec_of(3, 0.0, 0, 30, 1'b1, -1, "abandoned while held"));
+    submit(0, slot_spec[0]);
     repeat (700) @(posedge clk);
     cfg.chan_rst <= 1'b1;
     @(negedge clk);
@@ -464,6 +652,7 @@ module crz_ldpc_decoder_tb;
       decode_scenarios();
       back_to_back();
     end
+    if (scenario == "overlap" || scenario == "all") overlap_scenarios();
     if (scenario == "control" || scenario == "all") control_scenarios();
     if (jobs_checked == 0) begin
       $display("ERROR: scenario %s ran no job", scenario);
@@ -483,7 +672,7 @@ module crz_ldpc_decoder_tb;
     else busy_clocks <= busy_clocks + 1;
     if (busy_clocks == JOB_TIMEOUT) begin
       $display(
-          "TEST FAILED: no result after %0d clocks, state %0d, issued %0d, final %0d, written %0d, halt %0d",
+          "TEST FAILED: no result after %0d clocks, engine %0d, issued %0d, final %0d, written %0d, halt %0d",
           JOB_TIMEOUT, dut.state, dut.issue_count, dut.final_count, dut.wb_started, dut.halt);
       $finish;
     end
