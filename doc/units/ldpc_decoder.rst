@@ -166,7 +166,7 @@ decoder holds fewer than two jobs, where a job is held from the clock it is take
      - Let the last writes reach the APP buffer
    * - Hold
      - 0 or more
-     - Wait until the LLR read port is free
+     - Wait while the other job is written out
    * - Write-out
      - 159
      - Read the APP buffer and the LLRs again, write ``hd`` and ``ext``, count corrected bits
@@ -175,9 +175,9 @@ Load and write-out both use the single LLR read port, so they never run at the s
 layer pipeline serves one job at a time. Jobs are loaded, iterated and written out in the order
 they were taken, so ``done_valid`` comes in that order too. A write-out has priority over a load.
 When a job ends its iterations while the other job is being loaded, that load is abandoned, the
-write-out runs, and the load then starts again from column 0. This happens only when the first
-job was stopped, because a job that is not stopped runs at least 15 layers (442 clocks), which is
-longer than a load.
+write-out runs, and the load then starts again from column 0. This happens when the older job is
+stopped, or when the younger job is taken less than a load time before the older one ends. It
+keeps the stop latency below and delays only the younger job.
 
 ``stop`` is a level that applies to the older of the jobs held, which is the job taken first. In
 the clock after that job's ``done_valid`` it applies to the other job. The decoder acts on it
@@ -207,7 +207,8 @@ APP memory
 
 The APP values are held one block column per word (256 x 8 bits). Each of the two APP buffers
 has four single-port banks, with block column ``c`` in bank ``c mod 4`` at address ``c / 4``, so
-the memory has eight banks. The layer pipeline works on one buffer and the load or write-out on
+the memory has eight banks. A bank holds 38 words of 2,048 bits in eight 64 x 256 macros, and the
+second buffer doubles the APP memory from 32 to 64 macros. The layer pipeline works on one buffer and the load or write-out on
 the other, so those two never meet in a bank. Inside the buffer that iterates, a read and a write
 can be made in the same clock when they fall in different banks. A write that meets a read in
 its bank, or a write that waits behind another, is held in a one-word write buffer per bank and
@@ -267,11 +268,28 @@ layers that share a block column three layers apart, and in the measured runs an
 exactly 442 clocks, so no read waited on a pending bit or a full write buffer.
 
 A job that finds the decoder empty takes its load, its iterations, the pipeline fill and drain
-and its write-out, so ``done_valid`` comes ``353 + 442 n`` clocks after the job is taken, for a
+and its write-out, so ``done_valid`` comes ``355 + 442 n`` clocks after the job is taken, for a
 job that runs ``n`` full iterations. When the next job is taken while the current one iterates,
 its load is hidden, and the write-out of the current job runs during the iterations of the next.
 The layer pipeline then moves from one job to the next within the drain and fill time, and the
-jobs' ``done_valid`` pulses are ``442 n + 48`` clocks apart or less.
+``done_valid`` of such a job comes ``442 n + 41`` clocks after the one before it. The testbench
+allows 48 clocks over the iterations.
+
+.. list-table:: Decoder figures for the deadline arithmetic
+   :header-rows: 1
+
+   * - Figure
+     - Clocks
+   * - One iteration
+     - 442
+   * - Job in an empty decoder, from acceptance to ``done_valid``
+     - 355 + 442 n
+   * - Job taken while the one before it iterates, from that job's ``done_valid`` to its own
+     - 442 n + 41
+   * - ``stop`` to ``done_valid`` of the older job held
+     - 224 at most
+   * - ``stop`` to ``done_valid`` of the younger job held
+     - 224 at most after the older job's ``done_valid``
 
 .. list-table:: Measured in the decoder testbench (``make test`` runs ``dv/unit/ldpc_decoder``)
    :header-rows: 1
@@ -281,21 +299,21 @@ jobs' ``done_valid`` pulses are ``442 n + 48`` clocks apart or less.
    * - Clocks per iteration (cap 10 job minus cap 9 job)
      - 442
    * - Job with a cap of 9 in an empty decoder, from acceptance to ``done_valid``
-     - 4,331 clocks
+     - 4,333 clocks
    * - Back-to-back jobs with a cap of 4, clocks between ``done_valid`` pulses
-     - to be measured
+     - 1,809 (41 over the iterations)
    * - Iterations per large-build sector time (4,888 clocks)
      - 10.26
    * - First ``hd`` column after ``stop`` in the iterate phase
-     - 23 and 32 clocks in the two stops, 64 allowed
+     - 25 and 34 clocks in the two single-job stops, 64 allowed
 
 Worst-case schedule
 -------------------
 
 The table follows one sector when every sector fails its first pass and both passes have a cap
 of 4, with times counted from the gate grant as in the sector manager page. It takes the live
-frame and replay times from that page and the decoder times from this one. A job is assumed to
-be taken 2 clocks after it becomes ready.
+frame and replay times from that page and the decoder figures above. A job is assumed to be taken
+2 clocks after it becomes ready, and the replay to start at the first pass's ``done_valid``.
 
 .. list-table::
    :header-rows: 1
@@ -307,28 +325,30 @@ be taken 2 clocks after it becomes ready.
      - 5,093
      - 9,935
    * - First pass ``done_valid`` (4 iterations)
-     - 7,216
-     - 12,058
+     - 7,218
+     - 12,060
    * - Replay complete
-     - 12,309
-     - 21,993
+     - 12,311
+     - 21,995
    * - Second pass, fourth iteration complete
-     - 14,267
-     - 23,951
+     - 14,269
+     - 23,953
    * - Second pass ``done_valid``
-     - 14,432
-     - 24,116
+     - 14,436
+     - 24,120
    * - Deadline ``D``
      - 14,600
      - 29,200
 
-The second pass gets its 4 iterations at 8 lanes only if the stop time ``S`` is no earlier than
-the end of its fourth iteration, so ``STOP_MARGIN`` must be at most 333 clocks at 8 lanes. With the
-decoder holding no other job, 224 clocks from ``stop`` to ``done_valid`` are enough. When the
-decoder also holds an older job that is being written out, a stop for the younger job reaches it
-only after the older job's ``done_valid``, up to 159 clocks later. In the back-to-back worst case
-above, the first pass of the next sector ends at 12,112 and the one after it starts at 14,887, so
-the second pass runs alone. At 4 lanes the second pass ends about 5,100 clocks before ``D``.
+The fourth iteration is taken to end 167 clocks before ``done_valid`` (drain, hand-over and
+write-out). The second pass gets its 4 iterations at 8 lanes only if the stop time ``S`` is no
+earlier than the end of its fourth iteration, so ``STOP_MARGIN`` must be at most 331 clocks at 8
+lanes. With ``STOP_MARGIN`` at 600, ``S`` falls at 14,000 and the second pass gets 3 iterations.
+In this schedule the first pass of the next sector ends at 12,114 and the one after it is taken
+at 14,887, so the second pass is the only job held and 224 clocks from ``stop`` to
+``done_valid`` are enough. A younger job held behind an older one in write-out can need up to 159
+clocks more, because ``stop`` reaches it only after the older job's ``done_valid``. At 4 lanes
+the second pass ends about 5,080 clocks before ``D``.
 
 Verification
 ------------
@@ -349,16 +369,24 @@ sent.
      - Contents
    * - ``ldpc_decoder``
      - Noiseless word, AWGN at 5.0, 4.5 and 4.2 dB, a 128-bit erasure burst, a failing word at
-       3.0 dB with a cap of 4, random LLRs, three jobs back to back with the next job taken
-       during write-out, caps of 9 and 10 on words that never converge (throughput), ``stop``
-       during the iterate and the load phase, a channel reset in the middle of a job followed by
-       a normal job, and a reset in the middle of a job followed by a job handed over in the
-       first clock after it. Every job is also compared with the project's bit-exact C model.
+       3.0 dB with a cap of 4, random LLRs, three jobs handed over back to back, caps of 9 and
+       10 on words that never converge (clocks per iteration), ``stop`` during the iterate and
+       the load phase, a channel reset with two jobs held followed by a normal job, and a reset
+       in the middle of a job followed by a job handed over in the first clock after it.
+       Overlapped jobs: five jobs with a cap of 4 and four with caps of 3, 5, 2 and 4 handed
+       over as fast as they are taken (clocks per job), converging and failing words mixed, the
+       older job stopped while the younger one loads (load abandoned and redone), a stop that
+       arrives during the older job's write-out (ignored, then applied to the younger job), the
+       older job stopped while the younger one waits, and both jobs stopped with the younger
+       one still loading. Every job is also compared with the project's bit-exact C model.
    * - ``ldpc_app_mem``
      - The APP memory alone under random reads, late write-backs and reads right behind a
-       write, checked against a copy of the memory and the pending bits
+       write in one buffer, with loads and write-out reads in the other and the buffers swapped
+       every 2,500 clocks, checked against a copy of both buffers and the pending bits
 
-The bound checkers assert the job handshake, one ``done_valid`` per job, the iteration cap, the
-stop latency, the message buffer count, and on the APP memory that every read returns the last
-value written to its word, that no read meets a write of its word, that no read is made of a
-pending word and that no write buffer overflows.
+The bound checkers assert the job handshake, ``req_ready`` while fewer than two jobs are held,
+one ``done_valid`` per job in the order the jobs were taken, the iteration cap, the stop
+latency to the first column and to ``done_valid``, the message buffer count, and on the APP
+memory that every read and write-out read returns the last value written to its word, that no
+read meets a write of its word, that no read is made of a pending word, that no write buffer
+overflows and that no load or write-out read touches the buffer that the layer pipeline uses.
