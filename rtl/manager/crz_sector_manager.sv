@@ -539,7 +539,11 @@ module crz_sector_manager #(
       .out_ready    (desc.ready)
   );
 
-  assign job.stop = job_accepted && sector_expired[job_slot];
+  always_comb begin
+    job.stop_slots = '0;
+    job.stop_slots[job_slot] = job_accepted && sector_expired[job_slot];
+  end
+  assign job.stop = |job.stop_slots;
 
   // Write LLRs in codeword order
   crz_manager_llr_write #(
