@@ -250,9 +250,20 @@ Every sector that is decoded (result ``GOOD`` or ``UNCORRECTABLE``) sends 1,024 
 on the last, in sector order, before its status. The data of an uncorrectable sector is the
 decoder's best estimate. Sectors without data (``SYNC_MISSED``, ``OVERRUN``, ``GATE_ERROR``,
 ``GATE_OVERLAP``, ``ZONE_NOT_READY``, ``ABORTED`` before any word was sent) send the status alone.
-The read data port sends one word per clock while ``tready`` is high. The controller may hold
-``tready`` low for as long as it likes, but a read sector that finds no free buffer slot because
-of the stall is not captured and reports ``OVERRUN``.
+The read data port sends one word per clock while ``tready`` is high. You may hold ``tready`` low
+for as long as you like, and the block then follows these rules:
+
+* A sector is reported ``UNCORRECTABLE`` only when it ran out of iterations or out of decoder time
+  inside the channel. A sector that is held up only because the read data port is stalled is
+  never reported ``UNCORRECTABLE`` on that account.
+* Sectors captured before the stall keep their buffer slots. They are decoded and delivered in
+  order, with their normal iteration budget, once the port drains.
+* A read sector that is framed while no buffer slot is free is not captured and reports
+  ``OVERRUN``. With three sectors held, this is every sector framed during the rest of the
+  stall.
+
+The statuses of the gates that wait behind a stalled sector are held in a queue of 16 entries.
+A stall during which more than 16 read gates are owed a status is outside the specification.
 
 Status stream
 -------------
@@ -307,14 +318,16 @@ A status is one 64-bit transfer.
      - Decoded with a zero syndrome and a matching CRC. No other sector is ever reported good.
    * - 1
      - ``UNCORRECTABLE``
-     - Decoded, but the syndrome is not zero after the iterations allowed, or the CRC does not
-       match. Data is sent.
+     - Decoded, but the syndrome is not zero after the iterations allowed or after the decoder
+       time that the sector's deadline leaves, or the CRC does not match. Data is sent. A
+       sector that was never decoded before its deadline reports it without data.
    * - 2
      - ``SYNC_MISSED``
      - Neither sync mark was found.
    * - 3
      - ``OVERRUN``
-     - No buffer slot was free when the sector was framed.
+     - No buffer slot was free when the sector was framed, because earlier sectors were held
+       by a stalled read data port.
    * - 4
      - ``UNDERRUN``
      - Write gate with no encoded sector.
@@ -335,7 +348,87 @@ A status is one 64-bit transfer.
      - The gate rose while a requested zone load was incomplete, and was ignored.
    * - 10
      - ``REDECODE_REFUSED``
-     - Reserved for the re-decode command's status.
+     - Reserved. A refused re-decode command sets the ``REDECODE_REFUSED`` interrupt cause and
+       sends no status.
+
+Erased bits
+^^^^^^^^^^^
+
+``erased_bits`` counts the data bits whose samples the front end flagged as erased. The format
+unit turns the flags into up to 16 erasure ranges per sector, and the sector manager sets the
+channel LLRs and the a-priori LLRs inside each range, widened by a guard of 8 data bits on each
+side, to zero before the decoder or the replay pass reads them. This is done on the live pass, on
+the replay pass and on a re-decode. The exact rule is given in :doc:`units/sector_manager`
+(Erasure pointers).
+
+Re-decode of the retained sector
+--------------------------------
+
+When a read sector ends ``UNCORRECTABLE`` and no sector is retained, its samples are kept and its
+status has ``retained`` set. ``RETAIN_STATUS`` then shows ``RETAINED`` and the sector's ``SEQ``
+until you release it with ``RETAIN_RELEASE``. A later failure while a sector is retained reports
+``retained`` = 0.
+
+To re-decode the retained sector, set ``CONTROL.REDECODE_ALLOWED``, choose the parameters, and
+write ``REDECODE`` with ``START`` = 1 and the retained sector's sequence number in ``SEQ``. The
+re-decode takes:
+
+* the iteration caps of ``RETRY.MODE`` at the time of the write (extended caps in mode 1, normal
+  caps in every other mode),
+* the zone parameters of the bank that the next read gate would take. To use another zone, write
+  ``NEXT_ZONE`` and wait for ``ZONE_LOADED`` first.
+
+The command is refused, with the ``REDECODE_REFUSED`` interrupt cause and no other effect, when
+``REDECODE_ALLOWED`` is 0, when no sector is retained, when ``SEQ`` does not match the retained
+sector, or when an earlier re-decode is still running (``RETAIN_STATUS.BUSY``). An accepted
+command sets ``BUSY`` until the re-decode's result has been queued.
+
+The result is an ordinary read status with the retained sector's ``seq``, the zone used,
+``retained`` = 1 and ``global_iters`` = 1, preceded by its 1,024 data words when it decodes
+(results ``GOOD`` and ``UNCORRECTABLE``). It is counted in the statistics like any read status.
+The read statuses of gates stay in gate order. The re-decode status is placed among them where the
+re-decode ends, so its position relative to the gate statuses is free, but it always follows the
+write of ``REDECODE`` that started it.
+
+A re-decode only uses resources that no live sector needs, and every live sector that is framed
+while it runs cancels it. A cancelled re-decode restarts from the retained samples when no live
+sector is in the channel, so under back-to-back reads it waits for a gap in the traffic. No live
+sector is refused, delayed or reported differently because of a re-decode. A write of
+``RETAIN_RELEASE`` while ``BUSY`` is set abandons the re-decode without a status, and a soft
+channel reset ends it without a status.
+
+Shared resources
+----------------
+
+Where requests meet on one resource inside the block, the outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Resource
+     - Rule
+   * - LLR slot (3)
+     - A framed read sector takes the lowest free slot. When none is free it reports
+       ``OVERRUN``. A re-decode takes a slot only while no live sector holds one, and a live grant
+       cancels it.
+   * - Sample slot (4, one retained)
+     - Taken with the LLR slot. The retained slot is never given to a live sector while retained.
+   * - Replay detector
+     - Live sectors that wait for a second pass go first by earliest deadline. A re-decode uses
+       it only while no live sector holds an LLR slot.
+   * - Decoder
+     - The ready job with the earliest deadline, chosen when the decoder can take a job. A
+       re-decode job has no deadline and is chosen only when no live job is ready.
+   * - A-priori slot (2)
+     - Live first passes only. A re-decode never takes one.
+   * - Output slot (2)
+     - Taken by the oldest captured sector without a final result, or by a younger one when that
+       sector already holds a slot or both are free. A slot is returned when the read output
+       has read it, so a stalled read data port holds both slots.
+   * - Descriptor queue, status port
+     - Gate order for every read gate. A re-decode status joins where the re-decode ends. Read
+       and write statuses are merged with alternating priority.
 
 AFE interface timing
 --------------------

@@ -162,6 +162,10 @@ ends at the last erased data bit of the sector, so it covers every later run and
 between them. The range count is 0 to 16. ``erased_bits`` is the number of erased data bits,
 saturated at 16,383. Ranges and the count are reported for a completed frame only.
 
+The ranges travel to the sector manager in the record. It zeroes the channel and a-priori LLRs
+inside each range, widened by a guard, before the decoder or the replay pass reads them (see
+:doc:`sector_manager`, Erasure pointers).
+
 Records
 -------
 

@@ -4,9 +4,11 @@ Sector manager
 The sector manager (``crz_sector_manager``) owns the sector buffers and decides what the LDPC
 decoder works on. A sector framed by the format unit takes a sample slot and a channel LLR slot.
 Its samples are stored from the live frame, and its live LLRs are stored in LDPC codeword order.
-When the LLR slot is full, the sector becomes a decoding job. The decoder always takes the ready
-job with the earliest deadline, and a job that would miss its deadline is stopped and reported
-uncorrectable. Descriptors go to the read output strictly in gate order.
+When the LLR slot is full, the LLRs inside the sector's erasure ranges are set to zero and the
+sector becomes a decoding job. The decoder always takes the ready job with the earliest deadline,
+and a job that would miss its deadline is stopped and reported uncorrectable. Descriptors go to the
+read output strictly in gate order. The manager also keeps one failed sector's samples for
+software and re-decodes them on command, using only resources that no live sector needs.
 
 Ports
 -----
@@ -37,7 +39,7 @@ Ports
      - Stored samples and a-priori LLRs to the replay soft detector
    * - ``job``
      - out/in
-     - Decoding jobs, stop and done
+     - Decoding jobs, one stop line per LLR slot (``stop_slots``) and done
    * - ``llr_rd``
      - in/out
      - Column reads of the channel LLR buffer by the decoder
@@ -49,7 +51,8 @@ Ports
      - Descriptors to the read output and output slot release
    * - ``retain``
      - in/out
-     - Retained-sector commands and state
+     - Retained-sector commands and state. With ``redecode_cmd`` the register block also gives
+       ``redecode_bank``, ``redecode_zone`` and ``redecode_retry`` (see Re-decode).
 
 Buffers
 -------
@@ -85,9 +88,8 @@ The manager answers every ``fmt.alloc_req`` in the next clock with ``alloc_ack``
 granted (``alloc_ok = 1``) when a sample slot and an LLR slot are both free, and the lowest free
 slot number of each kind is taken. The clock of ``alloc_ack`` is the grant clock ``G`` of the
 sector. If a slot of either kind is missing, the request is refused, the format unit reports the
-sector as ``OVERRUN`` and nothing of it is stored. A re-decode never causes a refusal: when a
-live request finds no free LLR slot and the re-decode holds one, the re-decode is cancelled and
-its LLR slot is granted.
+sector as ``OVERRUN`` and nothing of it is stored. A re-decode never causes a refusal, because
+it runs only while no live sector holds an LLR slot and every grant cancels it (see Re-decode).
 
 Frames arrive in the order of the grants. Frame clock ``k`` is written to word ``k`` of the
 granted sample slot, and the sector's ``frame.ctx`` is kept beside it.
@@ -117,6 +119,39 @@ The slot is full when the clock with ``last`` for that slot has been stored. The
 frame that was cut short by a falling gate are discarded, and its slot is freed at that ``last``.
 Every soft detector must therefore end the LLR output of every frame, short or not, with
 ``last``.
+
+Erasure pointers
+----------------
+
+The record of a completed frame carries up to 16 erasure ranges in data bits (see the format
+unit). The manager keeps them with the sector and widens each range by ``ERASE_GUARD`` = 8 data
+bits on each side. Range ``r`` (``r < rec_range_count``) covers the data bits
+
+``max(first - 8, 0)`` to ``min(last + 8, 38,689)``
+
+and the erased set ``Z`` of the sector is the union of these intervals. The guard covers bits whose
+LLRs were formed from erased samples through the detector memory, because the soft detector only
+zeroes the LLRs of the flagged samples themselves.
+
+For every data bit ``d`` in ``Z``, the LLR at codeword bit ``j(d)`` is set to 0:
+
+* in the channel LLR slot after the live pass, before the first-pass job can read it,
+* in the channel LLR slot after the replay pass, before the second-pass job can read it,
+* in the a-priori slot after the first-pass job has written its extrinsic, before the replay reads
+  it, so that the ``apriori`` lane of bit ``d`` in the replay frame is 0.
+
+Every other LLR is left as written, and codeword bits 0 to 221 still read as +31. A re-decode uses
+the ranges of the retained sector in the same way.
+
+The zeroing is done by one erase engine that reads, masks and writes back every block column
+that ``Z`` touches. The info bits of an interval form one run of codeword bits from 222 on, and
+its parity bits form one run from 35,072 on, so an interval touches at most a few columns. The
+engine serves one slot at a time, in the order of the requests, and a pass takes at most
+8 clocks per range plus 3 clocks per column written. A sector with no ranges skips the pass. The
+job of a sector becomes ready, and a waiting replay may start, only when its pass has ended.
+
+The status reports ``erased_bits`` from the record, which counts the flagged data bits without
+the guard.
 
 Records and descriptors
 -----------------------
@@ -194,12 +229,18 @@ needs the LLR slot no earlier than ``D``. ``STOP_MARGIN`` covers the decoder's t
      - 900
      - 900
 
-A sector's first-pass job is ready when its LLR slot is full and its record has arrived with
-``has_data``. The cap is ``ctx.dec.cap_first``, or ``ctx.dec.cap_first_ext`` when
-``ctx.retry = RETRY_EXTENDED``. The decoder holds at most one job. When it has none, the manager
-chooses among the ready jobs the one with the smallest ``D`` (a re-decode has no deadline and is
-chosen only when nothing else is ready), reserves an output slot for it, and offers it on
-``job.req`` until ``req_ready``.
+A sector's first-pass job is ready when its LLR slot is full, its record has arrived with
+``has_data`` and its erase pass has ended. The cap is ``ctx.dec.cap_first``, or
+``ctx.dec.cap_first_ext`` when ``ctx.retry = RETRY_EXTENDED``.
+
+The decoder may hold several jobs, for example one loading while another iterates. It raises
+``job.req_ready`` whenever it can take one more, and ``req_ready`` never depends on
+``req_valid``. In a clock after one in which ``req_ready`` was high and no job was on offer, the
+manager chooses among the ready jobs the one with the smallest ``D``, reserves an output slot for
+it, and offers it on ``job.req``. The offer holds until ``req_ready``. Choosing this late keeps
+the earliest-deadline choice for the moment the decoder can take the job. A re-decode has no
+deadline and is chosen only when no live job is ready. ``job.done`` names the LLR slot of the job
+it ends, and jobs may end in any order.
 
 A job may take a free output slot only if its sector is the oldest captured sector without a
 final result, or that sector already holds an output slot, or both output slots are free. A job
@@ -207,8 +248,10 @@ that finds no slot under this rule waits. A sector keeps its output slot until t
 returns it on ``desc.free_valid``, so a slow controller holds up decoding. When all LLR slots are
 held as a result, new sectors report ``OVERRUN``.
 
-``job.stop`` is high from clock ``S`` of the job in the decoder until its ``done_valid``. A job
-that ends with ``syndrome_ok = 0`` after a stop is final and reported uncorrectable.
+``job.stop_slots[s]`` is high from clock ``S`` of the sector in LLR slot ``s`` while its job is
+in the decoder, until its ``done_valid``. It is also raised to cancel a re-decode. ``job.stop`` is
+the OR of ``stop_slots`` for a decoder that holds one job. A job that ends with
+``syndrome_ok = 0`` after a stop is final and reported uncorrectable.
 
 A sector whose LLR slot is full but which is still waiting at clock ``S`` (for its first pass, for
 the replay detector or for its second pass) is closed then as uncorrectable, so that it frees its
@@ -216,6 +259,23 @@ LLR slot in time. A sector that was decoded once reports the result of its first
 (``global_iters`` 1). A sector that was never decoded reports ``UNCORRECTABLE`` without data
 (``has_data`` 0, ``global_iters`` 0). A waiting sector is never offered to the decoder after its
 ``S``.
+
+Read-data stall
+---------------
+
+A sector is reported ``UNCORRECTABLE`` only when it ran out of iterations or out of decoder time.
+A stall of the read-data port must never make a sector uncorrectable. An output slot is held by
+the port when its sector has its final result and the read output has not yet returned the slot.
+In every clock in which both output slots are held by the port, the stop time ``S`` and the
+deadline ``D`` of every sector whose job is ready but has no output slot move one clock later.
+Such a sector therefore keeps its LLR slot through the stall, and when a slot comes back it is
+decoded with the time it had left when the stall began. Sectors behind it find no free LLR slot
+and report ``OVERRUN``, as the read data stream specifies.
+
+Only these waiting sectors move. A sector whose LLRs are still arriving, or which waits for the
+replay detector or for the decoder, keeps its ``S``. In the example of ``rd_overrun_8``, the
+sectors captured before the stall decode after it and are delivered in order, and the sectors
+that are framed while all three LLR slots are held report ``OVERRUN``.
 
 When ``done_valid`` arrives, the sector's decisions are in its output slot. With
 ``syndrome_ok = 1`` the result is final. With ``syndrome_ok = 0`` after the first pass, a replay
@@ -229,7 +289,8 @@ Second global iteration
 A first-pass job is sent with ``write_ext = 1`` and an a-priori slot when an a-priori slot is free
 and ``now + job time + REPLAY_CLOCKS + MIN_DECODE_CLOCKS <= S`` at the start of the job, where the
 job time is ``152 + 540 x cap`` clocks. The a-priori slot is freed when that job ends with a zero
-syndrome or when no replay follows.
+syndrome or when no replay follows. When a replay follows, the erase pass of the a-priori slot
+runs first, and the sector waits for the replay detector only after it.
 
 A replay runs on the replay soft detector, which the manager feeds from the sector's sample slot
 through the ``replay`` frame: the same clocks, lanes, ``first``, ``last`` and short last clock as
@@ -240,7 +301,8 @@ second-pass job is then ready with ``second = 1`` and the cap ``ctx.dec.cap_seco
 (``cap_second_ext`` in ``RETRY_EXTENDED``), and it keeps the output slot of the first pass.
 
 The replay detector takes one sector at a time. It is held from the start of a replay until the
-last replay LLR of that sector is stored, and the a-priori slot is freed at the same time. When
+last replay LLR of that sector is stored, and the a-priori slot is freed at the same time. The
+erase pass of the LLR slot follows, and the second-pass job is ready when it ends. When
 several sectors wait for it, the one with the smallest ``D`` goes first. A waiting replay is
 checked against the rule above again when it would start, and if the rule no longer holds, the
 sector is closed as uncorrectable with the result of its first pass.
@@ -284,25 +346,100 @@ Retained sector
 
 When a sector's final result is uncorrectable and no slot is retained, its sample slot becomes the
 retained slot: ``retain.retained`` is 1, ``retain.retained_seq`` is its ``ctx.seq`` and its
-descriptor has ``retained = 1``. Otherwise its sample slot is freed and ``retained = 0``. The
-retained slot is freed by ``retain.release_cmd``. A release during a re-decode takes effect when
-the re-decode ends.
+descriptor has ``retained = 1``. Its erased-bit count and erasure ranges are kept with the slot.
+Otherwise its sample slot is freed and ``retained = 0``. The retained slot is freed by
+``retain.release_cmd``, and it stays retained after a re-decode, whatever the result.
 
-``retain.redecode_cmd`` starts a re-decode when a slot is retained, ``redecode_seq`` equals
-``retained_seq`` and no re-decode is running. Otherwise ``retain.refused`` is asserted for one
-clock. ``retain.busy`` is high while the re-decode runs. It replays the retained samples with
-zero a-priori input into a free LLR slot, decodes with the first-pass cap, and may take a second
-global iteration under the rules above (without a deadline). A re-decode has the lowest priority
-for the LLR slots, the a-priori slots, the replay detector and the decoder. When a live sector
-needs one of them, the re-decode is cancelled, every resource it holds is freed, and it restarts
-from the beginning when all are free again. Its descriptor joins the queue when it finishes, with
-``seq`` and ``zone`` of the retained sector, ``has_data = 1`` and ``retained = 1``.
+Re-decode
+---------
+
+A re-decode runs the retained samples through the replay detector with zero a-priori input and
+then through the decoder, and sends the result to the read output like a decoded sector. It
+takes one detector pass and one decoder pass (``global_iters`` = 1).
+
+``retain.redecode_cmd`` is accepted when all of the following hold in its clock:
+
+* ``cfg.glb.redecode_allowed`` is 1,
+* a slot is retained and ``redecode_seq`` equals ``retained_seq``,
+* no re-decode has been accepted that has not yet ended.
+
+Otherwise ``retain.refused`` is asserted for one clock, one clock after the command, and nothing
+else changes. A refusal sends no status. ``retain.busy`` is high from the clock after an
+accepted command until the re-decode ends.
+
+On acceptance the manager builds the context of the re-decode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``seq``
+     - ``retained_seq``
+   * - ``zone``
+     - ``retain.redecode_zone``, the zone of the bank that the next read gate would take
+   * - ``target``, ``sd``, ``dec``
+     - ``cfg.bank[retain.redecode_bank]`` in the clock of the command
+   * - ``retry``
+     - ``retain.redecode_retry`` (``RETRY.MODE`` when the command was written)
+   * - Erasure ranges and ``erased_bits``
+     - those kept with the retained slot
+
+To decode with another zone's parameters, load that zone with ``NEXT_ZONE`` and wait for
+``ZONE_LOADED`` before the command. The cap is ``dec.cap_first_ext`` when ``retry`` is
+``RETRY_EXTENDED`` and ``dec.cap_first`` in every other mode.
+
+Once accepted, the re-decode starts in the first clock in which no live sector holds an LLR slot,
+the replay detector is idle and ``fmt.alloc_req`` is low. It takes the lowest free LLR slot, and
+its replay frame is built like a live sector's replay with every ``apriori`` lane at 0. The erase
+pass of the LLR slot follows. Its job is then offered like any other with ``write_ext = 0`` and a
+free output slot, as soon as no live job is ready. When it ends, the manager pushes a complete
+descriptor into the queue and frees the LLR slot, and ``retain.busy`` falls in that clock. If a
+record arrives in the same clock, the record goes first and the re-decode descriptor follows in
+the next free clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Re-decode descriptor
+   * - ``seq``, ``zone``
+     - from the re-decode context
+   * - ``has_data``, ``out_slot``
+     - 1, the output slot of its job
+   * - ``result``, ``syndrome_ok``
+     - ``GOOD`` and 1 when the syndrome is zero, otherwise ``UNCORRECTABLE`` and 0
+   * - ``global_iters``, ``local_iters``, ``corrected_bits``
+     - 1, ``done.iters``, ``done.corrected_bits``
+   * - ``erased_bits``, ``retained``
+     - the retained sector's count, 1
+
+A re-decode has the lowest priority for every shared resource. Because it starts only when no
+live sector holds an LLR slot, it can hold an LLR slot, the replay detector, the decoder and an
+output slot only between live sectors. A grant to a live sector (``alloc_ok``) while the re-decode
+holds an LLR slot cancels it:
+
+* A replay in progress is cut. The reader stops and marks its current word ``last``, the replay
+  LLRs of the re-decode are dropped, and its LLR slot is freed at their ``last``.
+* A job that has been offered or is in the decoder gets ``stop_slots`` of its LLR slot. Its
+  ``done`` is discarded, and its LLR slot and output slot are freed then.
+* A re-decode that is waiting between these steps frees its LLR slot at once.
+
+A cancelled re-decode stays accepted (``busy`` stays high) and starts again from its first step
+under the start rule above. Nothing of a cancelled run reaches the read output. Because the grant
+took one of two free LLR slots, the re-decode has freed its own slot long before the next grant
+can need it (at most ``STOP_MARGIN`` plus the replay drain, against a gate period of at least
+4,888 clocks), so no live sector is refused or delayed on its account. It holds no a-priori slot.
+
+A ``release_cmd`` while ``busy`` is high abandons the re-decode. It is cancelled as above, sends
+no status, and the retained slot is freed when its last resource is freed, in the clock in which
+``busy`` falls.
 
 Soft reset
 ----------
 
-While ``cfg.chan_rst`` is high, every slot is freed (the retained slot included), jobs are
-dropped, ``job.req_valid`` and ``desc.valid`` are low and no request or record is taken. Every
+While ``cfg.chan_rst`` is high, every slot is freed (the retained slot included), a re-decode
+ends without a status, jobs are dropped, ``job.req_valid`` and ``desc.valid`` are low and no request or record is taken. Every
 queued entry that has not been accepted on ``desc`` becomes ``ABORTED`` without data, and these
 descriptors are sent in order after ``chan_rst`` falls, followed by the records that the format
 unit sends for its own aborted gates. A ``desc.free_valid`` for an output slot that is not
@@ -311,8 +448,10 @@ allocated is ignored.
 Implementation status and tests
 -------------------------------
 
-Everything on this page is built except the re-decode. In this state every
-``retain.redecode_cmd`` is refused and ``retain.busy`` stays low.
+The re-decode, the erase engine, the read-data stall rule and the offer rule for a decoder that
+holds several jobs are specified on this page ahead of their RTL. Until they are built, every
+``retain.redecode_cmd`` is refused, no LLR is zeroed by the erasure pointers, a sector that waits
+for an output slot through a long stall is closed at ``S``, and the decoder gets one job at a time.
 
 The tests drive the manager from behavioural models of the format unit, the soft detectors, the
 decoder and the read output. The decoder model reads all 152 columns of every job and compares
