@@ -80,6 +80,9 @@ module crz_control
   logic                               release_cmd;
   logic                               redecode_cmd;
   logic            [       SEQ_W-1:0] redecode_seq;
+  logic                               redecode_bank;
+  logic            [      ZONE_W-1:0] redecode_zone;
+  crz_retry_e                         redecode_retry;
   logic                               snapshot;
 
   // Sampled inputs
@@ -232,16 +235,19 @@ module crz_control
   // Write the registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      glb          <= '0;
-      chan_count   <= '0;
-      chan_active  <= 1'b0;
-      next_zone    <= '0;
-      retry_mode   <= 3'(RETRY_NORMAL);
-      irq_enable   <= '0;
-      release_cmd  <= 1'b0;
-      redecode_cmd <= 1'b0;
-      redecode_seq <= '0;
-      snapshot     <= 1'b0;
+      glb            <= '0;
+      chan_count     <= '0;
+      chan_active    <= 1'b0;
+      next_zone      <= '0;
+      retry_mode     <= 3'(RETRY_NORMAL);
+      irq_enable     <= '0;
+      release_cmd    <= 1'b0;
+      redecode_cmd   <= 1'b0;
+      redecode_seq   <= '0;
+      redecode_bank  <= 1'b0;
+      redecode_zone  <= '0;
+      redecode_retry <= RETRY_NORMAL;
+      snapshot       <= 1'b0;
     end else begin
       release_cmd  <= 1'b0;
       redecode_cmd <= 1'b0;
@@ -271,7 +277,13 @@ module crz_control
           ADDR_RETAIN_RELEASE: release_cmd <= apb.pwdata[0];
           ADDR_REDECODE: begin
             redecode_cmd <= apb.pwdata[0];
-            if (apb.pwdata[0]) redecode_seq <= apb.pwdata[31:16];
+            // Take the bank that the next read gate would take, and the retry mode
+            if (apb.pwdata[0]) begin
+              redecode_seq   <= apb.pwdata[31:16];
+              redecode_bank  <= zone.pending_valid ? ~zone.active_bank : zone.active_bank;
+              redecode_zone  <= zone.pending_valid ? zone.pending_zone : zone.active_zone;
+              redecode_retry <= crz_retry_e'(retry_mode);
+            end
           end
           ADDR_STATS_CTRL: snapshot <= apb.pwdata[0];
           default: ;
@@ -353,6 +365,9 @@ module crz_control
   assign retain.release_cmd = release_cmd;
   assign retain.redecode_cmd = redecode_cmd;
   assign retain.redecode_seq = redecode_seq;
+  assign retain.redecode_bank = redecode_bank;
+  assign retain.redecode_zone = redecode_zone;
+  assign retain.redecode_retry = redecode_retry;
 
   crz_control_zones #(
       .USERS_W(USERS_W)

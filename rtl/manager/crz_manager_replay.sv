@@ -10,7 +10,9 @@ module crz_manager_replay #(
     input logic start,
     input logic [1:0] start_llr_slot,
     input logic start_ap_slot,
+    input logic start_zero_ap,
     input crz_pkg::crz_ctx_t start_ctx,
+    input logic cut,
     output logic busy,
     output logic sample_en,
     output logic [$clog2((crz_pkg::FRAME_BITS+LANES-1)/LANES)-1:0] sample_addr,
@@ -57,6 +59,8 @@ module crz_manager_replay #(
   logic        [              2:0]                         load_step;
   logic        [              1:0]                         llr_slot;
   logic                                                    ap_slot;
+  logic                                                    zero_ap;
+  logic                                                    final_word;
   crz_ctx_t                                                ctx;
   logic        [       ADDR_W-1:0]                         word;
   logic signed [             10:0]                         phase;
@@ -113,8 +117,9 @@ module crz_manager_replay #(
     end
   end
 
+  // Leave the a-priori macros alone for a replay with zero a-priori input
   function automatic logic fetch_request_valid();
-    return (loading && load_step < 3'd4) || (running && (info_need || par_need));
+    return !zero_ap && ((loading && load_step < 3'd4) || (running && (info_need || par_need)));
   endfunction
 
   function automatic logic [LDPC_COL_W-1:0] fetch_request_col();
@@ -165,17 +170,18 @@ module crz_manager_replay #(
       lane_apriori[i] = '0;
       if (lane_data[i] && lane_parity[i]) begin
         at = 9'(par_ptr) + 9'(par_used);
-        lane_apriori[i] = at[8] ? par_next[at[7:0]] : par_cur[at[7:0]];
+        if (!zero_ap) lane_apriori[i] = at[8] ? par_next[at[7:0]] : par_cur[at[7:0]];
         par_used = par_used + COUNT_W'(1);
       end else if (lane_data[i]) begin
         at = 9'(info_ptr) + 9'(info_used);
-        lane_apriori[i] = at[8] ? info_next[at[7:0]] : info_cur[at[7:0]];
+        if (!zero_ap) lane_apriori[i] = at[8] ? info_next[at[7:0]] : info_cur[at[7:0]];
         info_used = info_used + COUNT_W'(1);
       end
     end
   end
 
   assign issue = running && !loading && (32'(fifo_count) + 32'(issued) < FIFO_DEPTH - 1);
+  assign final_word = (word == ADDR_W'(WORDS - 1)) || cut;
   assign sample_en = issue;
   assign sample_addr = word;
   assign pop = replay.valid && replay.ready;
@@ -187,6 +193,7 @@ module crz_manager_replay #(
       load_step <= '0;
       llr_slot <= '0;
       ap_slot <= 1'b0;
+      zero_ap <= 1'b0;
       ctx <= '0;
       word <= '0;
       phase <= '0;
@@ -220,6 +227,7 @@ module crz_manager_replay #(
         load_step <= '0;
         llr_slot <= start_llr_slot;
         ap_slot <= start_ap_slot;
+        zero_ap <= start_zero_ap;
         ctx <= start_ctx;
         word <= '0;
         phase <= -11'(FRAME_LEAD);
@@ -255,7 +263,7 @@ module crz_manager_replay #(
         logic [8:0] info_end;
         logic [8:0] par_end;
         issued_info.first <= word == '0;
-        issued_info.last <= word == ADDR_W'(WORDS - 1);
+        issued_info.last <= final_word;
         issued_info.apriori <= lane_apriori;
         issued_info.pad <= '0;
         for (int i = 0; i < LANES; i++) begin
@@ -283,7 +291,7 @@ module crz_manager_replay #(
           par_col  <= par_col + LDPC_COL_W'(1);
           par_need <= par_col + LDPC_COL_W'(2) < LDPC_COL_W'(LDPC_COLS);
         end
-        if (word == ADDR_W'(WORDS - 1)) running <= 1'b0;
+        if (final_word) running <= 1'b0;
       end
     end
   end

@@ -121,14 +121,34 @@ module crz_sector_manager #(
   logic out_free_any;
   logic out_free;
   logic out_allowed;
-  logic job_active;
-  logic [1:0] job_slot;
-  logic job_accepted;
+  logic ready_seen;
+  logic [1:0] offer_slot;
+  logic pick_redecode;
+  logic port_hold;
 
   // Retained slot
   logic retained_valid;
   logic [1:0] retained_sample;
   logic [SEQ_W-1:0] retained_seq;
+  logic [13:0] retained_erased;
+
+  // Re-decode of the retained slot
+  logic redecode_accept;
+  logic redecode_accepted;
+  logic redecode_running;
+  logic [1:0] redecode_slot;
+  logic redecode_cancel;
+  logic redecode_abandon;
+  logic redecode_start;
+  logic redecode_stop;
+  logic redecode_ready;
+  logic redecode_push;
+  crz_desc_t redecode_desc;
+  crz_ctx_t redecode_ctx;
+  logic [LLR_SLOTS-1:0] is_redecode;
+  logic replay_zero_q;
+  logic replay_cut;
+  logic done_redecode;
 
   // Buffer traffic
   logic [1:0] info_we;
@@ -156,6 +176,7 @@ module crz_sector_manager #(
   // Final result of a decode
   logic done_final;
   logic [1:0] done_slot;
+  logic done_owned;
 
   assign chan_rst = cfg.chan_rst;
 
@@ -184,7 +205,8 @@ module crz_sector_manager #(
     oldest_any = 1'b0;
     oldest = '0;
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-      pending[s] = sector_busy[s] && sector_state[s] != SECTOR_FINAL && !sector_discard[s];
+      pending[s] = sector_busy[s] && sector_state[s] != SECTOR_FINAL && !sector_discard[s] &&
+          !is_redecode[s];
       if (pending[s] && (!oldest_any || $signed(sector_order[s] - sector_order[oldest]) < 0)) begin
         oldest_any = 1'b1;
         oldest = 2'(s);
@@ -200,7 +222,7 @@ module crz_sector_manager #(
     out_free = out_busy[0];
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       ready[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] && !sector_discard[s] &&
-          !sector_expired[s] &&
+          !sector_expired[s] && !is_redecode[s] &&
           (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
       runnable[s] = ready[s] && (sector_has_out[s] || (out_free_any &&
           ((oldest_any && oldest == 2'(s)) || (oldest_any && sector_has_out[oldest]) ||
@@ -209,6 +231,14 @@ module crz_sector_manager #(
         pick_any = 1'b1;
         pick = 2'(s);
       end
+    end
+
+    // Give the decoder to a re-decode only when no live job is ready
+    pick_redecode = 1'b0;
+    if (!pick_any && redecode_ready && !redecode_stop && out_free_any) begin
+      pick_any = 1'b1;
+      pick = redecode_slot;
+      pick_redecode = 1'b1;
     end
     out_allowed = pick_any;
   end
@@ -223,7 +253,7 @@ module crz_sector_manager #(
     ap_free = ap_busy[0];
     first_need = MARGIN_W'(LOAD_CLOCKS + REPLAY_CLOCKS + MIN_DECODE_CLOCKS) +
         MARGIN_W'(ITER_CLOCKS) * MARGIN_W'(pick_cap(pick));
-    first_ext = ap_free_any && (sector_state[pick] == SECTOR_WAIT) &&
+    first_ext = ap_free_any && (sector_state[pick] == SECTOR_WAIT) && !pick_redecode &&
         (sector_margin[pick] >= $signed(first_need));
   end
 
@@ -237,9 +267,12 @@ module crz_sector_manager #(
   endfunction
 
   // Decide what a finished decode leads to
-  assign done_slot = job_slot;
-  assign done_final = job.done_valid && job_active;
-  assign done_replay = done_final && !job.done.syndrome_ok && !sector_second[done_slot] &&
+  assign done_slot = job.done.llr_slot;
+  assign done_owned = sector_busy[done_slot] && sector_state[done_slot] == SECTOR_RUNNING;
+  assign done_final = job.done_valid && done_owned;
+  assign done_redecode = done_final && is_redecode[done_slot];
+  assign done_replay = done_final && !done_redecode && !job.done.syndrome_ok &&
+      !sector_second[done_slot] &&
       sector_has_ap[done_slot] &&
       (sector_margin[done_slot] >= $signed(
       MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS)
@@ -257,7 +290,7 @@ module crz_sector_manager #(
         replay_pick = 2'(s);
       end
     end
-    replay_start = replay_pick_any && !replay_busy && !done_final &&
+    replay_start = replay_pick_any && !replay_busy && !done_final && !redecode_start &&
         (sector_margin[replay_pick] >= $signed(MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS)));
     replay_drop = replay_pick_any && !replay_busy && !done_final && !replay_start;
   end
@@ -286,7 +319,7 @@ module crz_sector_manager #(
     finish_corrected = job.done.corrected_bits;
     finish_data = 1'b1;
     finish_second = sector_second[done_slot];
-    if (done_final && !done_replay) begin
+    if (done_final && !done_replay && !done_redecode) begin
       finish = 1'b1;
     end else if (replay_drop) begin
       finish = 1'b1;
@@ -295,7 +328,7 @@ module crz_sector_manager #(
       finish_iters = sector_iters[replay_pick];
       finish_corrected = sector_corrected[replay_pick];
       finish_second = 1'b0;
-    end else if (expire_any && !done_final) begin
+    end else if (expire_any && !(done_final && !done_redecode)) begin
       finish = 1'b1;
       finish_slot = expire_pick;
       finish_ok = 1'b0;
@@ -341,12 +374,20 @@ module crz_sector_manager #(
       fmt.alloc_llr_slot <= '0;
       job.req_valid <= 1'b0;
       job.req <= '0;
-      job_active <= 1'b0;
-      job_slot <= '0;
-      job_accepted <= 1'b0;
+      ready_seen <= 1'b0;
+      offer_slot <= '0;
       retained_valid <= 1'b0;
       retained_sample <= '0;
       retained_seq <= '0;
+      retained_erased <= '0;
+      redecode_accepted <= 1'b0;
+      redecode_running <= 1'b0;
+      redecode_slot <= '0;
+      redecode_cancel <= 1'b0;
+      redecode_abandon <= 1'b0;
+      redecode_push <= 1'b0;
+      redecode_desc <= '0;
+      redecode_ctx <= '0;
     end else begin
       now <= now + TIME_W'(1);
       fmt.alloc_ack <= fmt.alloc_req;
@@ -380,7 +421,16 @@ module crz_sector_manager #(
 
       // Mark stop times that have passed
       for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-        if (sector_busy[s] && $signed(now - sector_stop[s]) >= 0) sector_expired[s] <= 1'b1;
+        if (sector_busy[s] && !is_redecode[s] && $signed(now - sector_stop[s]) >= 0) begin
+          sector_expired[s] <= 1'b1;
+        end
+      end
+
+      // Hold the stop time of a ready sector while the read port holds both output slots
+      for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+        if (port_hold && ready[s] && !sector_has_out[s]) begin
+          sector_stop[s] <= sector_stop[s] + TIME_W'(1);
+        end
       end
 
       // Note full LLR slots
@@ -416,11 +466,10 @@ module crz_sector_manager #(
         capture_count <= capture_count + 2'(add) - 2'(pop);
       end
 
-      // Offer the chosen job with an output slot
-      if (!job_active && pick_any && out_allowed) begin
-        job_active <= 1'b1;
-        job_slot <= pick;
-        job_accepted <= 1'b0;
+      // Offer the chosen job with an output slot once the decoder can take one
+      ready_seen <= job.req_ready && !(job.req_valid && job.req_ready);
+      if (!job.req_valid && ready_seen && pick_any && out_allowed) begin
+        offer_slot <= pick;
         job.req_valid <= 1'b1;
         job.req.seq <= sector_ctx[pick].seq;
         job.req.llr_slot <= pick;
@@ -443,14 +492,11 @@ module crz_sector_manager #(
       end
       if (job.req_valid && job.req_ready) begin
         job.req_valid <= 1'b0;
-        job_accepted <= 1'b1;
-        sector_state[job_slot] <= SECTOR_RUNNING;
+        sector_state[offer_slot] <= SECTOR_RUNNING;
       end
 
       // Queue a replay after a failed first pass
       if (done_final) begin
-        job_active <= 1'b0;
-        job_accepted <= 1'b0;
         sector_iters[done_slot] <= job.done.iters;
         sector_corrected[done_slot] <= job.done.corrected_bits;
         if (done_replay) sector_state[done_slot] <= SECTOR_REPLAY_WAIT;
@@ -463,11 +509,78 @@ module crz_sector_manager #(
         sector_second[replay_pick] <= 1'b1;
         replay_sample <= sector_sample[replay_pick];
       end
-      if (fill_done[1] && sector_busy[fill_slot[1]] &&
+      if (fill_done[1] && sector_busy[fill_slot[1]] && !sector_discard[fill_slot[1]] &&
           sector_state[fill_slot[1]] == SECTOR_REPLAY) begin
-        sector_state[fill_slot[1]] <= SECTOR_SECOND_WAIT;
-        sector_has_ap[fill_slot[1]] <= 1'b0;
-        ap_busy[sector_ap[fill_slot[1]]] <= 1'b0;
+        if (is_redecode[fill_slot[1]]) begin
+          sector_state[fill_slot[1]] <= SECTOR_WAIT;
+        end else begin
+          sector_state[fill_slot[1]]  <= SECTOR_SECOND_WAIT;
+          sector_has_ap[fill_slot[1]] <= 1'b0;
+          if (sector_has_ap[fill_slot[1]]) ap_busy[sector_ap[fill_slot[1]]] <= 1'b0;
+        end
+      end
+
+      // Accept a re-decode and copy its context
+      if (redecode_accept) begin
+        redecode_accepted <= 1'b1;
+        redecode_abandon <= 1'b0;
+        redecode_ctx.seq <= retained_seq;
+        redecode_ctx.zone <= retain.redecode_zone;
+        redecode_ctx.retry <= retain.redecode_retry;
+        redecode_ctx.target <= cfg.bank[retain.redecode_bank].target;
+        redecode_ctx.sd <= cfg.bank[retain.redecode_bank].sd;
+        redecode_ctx.dec <= cfg.bank[retain.redecode_bank].dec;
+      end
+
+      // Start a re-decode run between live sectors
+      if (redecode_start) begin
+        redecode_running <= 1'b1;
+        redecode_slot <= free_llr;
+        redecode_cancel <= 1'b0;
+        sector_busy[free_llr] <= 1'b1;
+        sector_state[free_llr] <= SECTOR_REPLAY;
+        sector_sample[free_llr] <= retained_sample;
+        sector_expired[free_llr] <= 1'b0;
+        sector_full[free_llr] <= 1'b0;
+        sector_recorded[free_llr] <= 1'b1;
+        sector_discard[free_llr] <= 1'b0;
+        sector_has_out[free_llr] <= 1'b0;
+        sector_second[free_llr] <= 1'b0;
+        sector_has_ap[free_llr] <= 1'b0;
+        sector_iters[free_llr] <= '0;
+        sector_corrected[free_llr] <= '0;
+        sector_erased[free_llr] <= retained_erased;
+        sector_ctx[free_llr] <= redecode_ctx;
+        replay_sample <= retained_sample;
+      end
+
+      // Cancel a re-decode run for a live grant or a release
+      if (redecode_stop) begin
+        redecode_cancel <= 1'b1;
+        if (sector_state[redecode_slot] == SECTOR_REPLAY) sector_discard[redecode_slot] <= 1'b1;
+        if (sector_state[redecode_slot] == SECTOR_WAIT) sector_busy[redecode_slot] <= 1'b0;
+      end
+      if (redecode_running && redecode_cancel && !sector_busy[redecode_slot]) begin
+        redecode_running <= 1'b0;
+        redecode_cancel  <= 1'b0;
+      end
+
+      // Close a re-decode run when its job ends
+      if (done_redecode) begin
+        sector_busy[done_slot] <= 1'b0;
+        sector_state[done_slot] <= SECTOR_FINAL;
+        redecode_running <= 1'b0;
+        redecode_cancel <= 1'b0;
+        if (redecode_cancel || redecode_abandon) begin
+          out_busy[sector_out[done_slot]] <= 1'b0;
+        end else begin
+          redecode_push <= 1'b1;
+          redecode_desc <= redecode_fill(done_slot);
+        end
+      end
+      if (redecode_push && !fmt.rec_valid && !desc_full && !redecode_abandon) begin
+        redecode_push <= 1'b0;
+        redecode_accepted <= 1'b0;
       end
 
       // Close a sector and free its slots
@@ -480,6 +593,7 @@ module crz_sector_manager #(
           retained_valid <= 1'b1;
           retained_sample <= sector_sample[finish_slot];
           retained_seq <= sector_ctx[finish_slot].seq;
+          retained_erased <= sector_erased[finish_slot];
         end
         sample_busy[sector_sample[finish_slot]] <= 1'b0;
       end
@@ -487,10 +601,59 @@ module crz_sector_manager #(
       // Return output slots
       if (desc.free_valid && out_busy[desc.free_slot]) out_busy[desc.free_slot] <= 1'b0;
 
-      // Release the retained samples
-      if (retain.release_cmd && !(finish && finish_retain)) retained_valid <= 1'b0;
+      // Release the retained samples, after abandoning a re-decode
+      if (retain.release_cmd && !(finish && finish_retain)) begin
+        if (redecode_accepted) redecode_abandon <= 1'b1;
+        else retained_valid <= 1'b0;
+      end
+      if (redecode_abandon && !redecode_running) begin
+        redecode_abandon <= 1'b0;
+        redecode_accepted <= 1'b0;
+        retained_valid <= 1'b0;
+        if (redecode_push) begin
+          redecode_push <= 1'b0;
+          out_busy[redecode_desc.out_slot] <= 1'b0;
+        end
+      end
     end
   end
+
+  // Decide on a re-decode command, its start and its cancellation
+  assign redecode_accept = retain.redecode_cmd && cfg.glb.redecode_allowed && retained_valid &&
+      retain.redecode_seq == retained_seq && !redecode_accepted;
+  assign redecode_start = redecode_accepted && !redecode_abandon && !redecode_running &&
+      !redecode_push && retained_valid && sector_busy == '0 && !replay_busy && !fmt.alloc_req;
+  assign redecode_stop = redecode_running && !redecode_cancel &&
+      ((fmt.alloc_req && free_llr_any && free_sample_any) ||
+       (retain.release_cmd && !(finish && finish_retain)) || redecode_abandon);
+  assign redecode_ready = redecode_running && !redecode_cancel &&
+      sector_busy[redecode_slot] && sector_full[redecode_slot] &&
+      sector_state[redecode_slot] == SECTOR_WAIT;
+
+  always_comb begin
+    is_redecode = '0;
+    if (redecode_running) is_redecode[redecode_slot] = 1'b1;
+  end
+
+  function automatic crz_desc_t redecode_fill(input logic [1:0] slot);
+    crz_desc_t value;
+    value = '0;
+    value.seq = sector_ctx[slot].seq;
+    value.zone = sector_ctx[slot].zone;
+    value.has_data = 1'b1;
+    value.out_slot = sector_out[slot];
+    value.result = job.done.syndrome_ok ? RESULT_GOOD : RESULT_UNCORRECTABLE;
+    value.syndrome_ok = job.done.syndrome_ok;
+    value.global_iters = 2'd1;
+    value.local_iters = job.done.iters;
+    value.erased_bits = sector_erased[slot];
+    value.corrected_bits = job.done.corrected_bits;
+    value.retained = 1'b1;
+    return value;
+  endfunction
+
+  // Both output slots wait for the read port and no sector in flight holds one
+  assign port_hold = (out_busy == '1) && ((sector_busy & sector_has_out) == '0);
 
   // Build descriptors
   always_comb begin
@@ -503,6 +666,13 @@ module crz_sector_manager #(
 
     // Abort a captured record that has no grant to pair with
     if (fmt.rec_captured && capture_count == '0) desc_push_value.result = RESULT_ABORTED;
+
+    // Push a finished re-decode in a clock without a record
+    if (!fmt.rec_valid && redecode_push && !desc_full && !redecode_abandon) begin
+      desc_push = 1'b1;
+      desc_push_complete = 1'b1;
+      desc_push_value = redecode_desc;
+    end
 
     desc_fill = finish;
     desc_fill_index = sector_desc[finish_slot];
@@ -539,9 +709,12 @@ module crz_sector_manager #(
       .out_ready    (desc.ready)
   );
 
+  // Stop jobs at their stop time, and a cancelled re-decode at once
   always_comb begin
-    job.stop_slots = '0;
-    job.stop_slots[job_slot] = job_accepted && sector_expired[job_slot];
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      job.stop_slots[s] = sector_busy[s] && sector_state[s] == SECTOR_RUNNING &&
+          (sector_expired[s] || (is_redecode[s] && redecode_cancel));
+    end
   end
   assign job.stop = |job.stop_slots;
 
@@ -624,7 +797,9 @@ module crz_sector_manager #(
       .start         (replay_start_q),
       .start_llr_slot(replay_slot_q),
       .start_ap_slot (sector_ap[replay_slot_q]),
+      .start_zero_ap (replay_zero_q),
       .start_ctx     (sector_ctx[replay_slot_q]),
+      .cut           (replay_cut),
       .busy          (replay_reader_busy),
       .sample_en     (sample_en),
       .sample_addr   (sample_addr),
@@ -638,11 +813,18 @@ module crz_sector_manager #(
     if (!rst_n || chan_rst) begin
       replay_start_q <= 1'b0;
       replay_slot_q  <= '0;
+      replay_zero_q  <= 1'b0;
     end else begin
-      replay_start_q <= replay_start;
+      replay_start_q <= replay_start || redecode_start;
       if (replay_start) replay_slot_q <= replay_pick;
+      if (redecode_start) replay_slot_q <= free_llr;
+      if (replay_start || redecode_start) replay_zero_q <= redecode_start;
     end
   end
+
+  // End a cancelled re-decode replay early
+  assign replay_cut = redecode_running && redecode_cancel && replay_slot_q == redecode_slot &&
+      sector_state[redecode_slot] == SECTOR_REPLAY;
 
   assign replay_busy = replay_start_q || replay_reader_busy ||
       (|(sector_busy & {sector_state[2] == SECTOR_REPLAY, sector_state[1] == SECTOR_REPLAY,
@@ -651,11 +833,11 @@ module crz_sector_manager #(
   // Report the retained slot
   assign retain.retained = retained_valid;
   assign retain.retained_seq = retained_seq;
-  assign retain.busy = 1'b0;
+  assign retain.busy = redecode_accepted;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || chan_rst) retain.refused <= 1'b0;
-    else retain.refused <= retain.redecode_cmd;
+    if (!rst_n) retain.refused <= 1'b0;
+    else retain.refused <= retain.redecode_cmd && !(redecode_accept && !chan_rst);
   end
 
 endmodule

@@ -8,7 +8,7 @@ module crz_sector_manager_checker (
     input logic                        req_ready,
     input crz_pkg::crz_dec_job_t       req,
     input logic                        done_valid,
-    input logic                        job_active,
+    input logic                        done_owned,
     input logic                        desc_valid,
     input logic                        desc_ready,
     input crz_pkg::crz_desc_t          desc_value,
@@ -42,7 +42,7 @@ module crz_sector_manager_checker (
 
   // Buffers and queues
   a_done_owned :
-  assert property (done_valid |-> job_active)
+  assert property (done_valid |-> done_owned)
   else $error("decoder done without a job");
 
   a_desc_room :
@@ -76,7 +76,7 @@ bind crz_sector_manager crz_sector_manager_checker u_checker (
     .req_ready       (job.req_ready),
     .req             (job.req),
     .done_valid      (job.done_valid),
-    .job_active      (job_active),
+    .done_owned      (done_owned),
     .desc_valid      (desc.valid),
     .desc_ready      (desc.ready),
     .desc_value      (desc.desc),

@@ -13,6 +13,8 @@ module crz_mgr_tb #(
   localparam int SD_LATENCY = 250;
   localparam int ITER_CLOCKS = 540;
   localparam int STOP_LATENCY = 300;
+  // The testbench sees the output slots change a few clocks apart from the manager
+  localparam int STALL_SLACK = 6;
 
   typedef struct {
     int          seq;
@@ -97,6 +99,38 @@ module crz_mgr_tb #(
   int          llr_busy[3];
   int          sample_used = 0;
   int          retained_seq = -1;
+  // Stop times, moved while the read port holds both output slots with finished sectors
+  int stop_at[int];
+  int stall_moved[int];
+  bit closed_seq[int];
+
+  // Re-decode of the retained sector
+  typedef struct {
+    int seq;
+    bit ok;
+    int iters;
+    int zone;
+    int erased;
+    int corrected;
+  } redecode_result_t;
+
+  bit               redecode_open = 0;
+  int               redecode_seq_tb = -1;
+  int               redecode_zone_tb = 0;
+  crz_retry_e       redecode_retry_tb = RETRY_NORMAL;
+  int               redecode_cap_tb = 0;
+  int               redecode_converge = 0;
+  bit               redecode_cut_allowed = 0;
+  int               redecode_slot_tb = -1;
+  int               redecode_runs = 0;
+  int               redecode_cuts = 0;
+  int               redecode_cancels = 0;
+  bit               redecode_in_decoder = 0;
+
+  // Decoder held off so that jobs pile up, and the job expected next
+  bit               decoder_hold = 0;
+  int               expect_next_job = -1;
+  redecode_result_t redecode_expect[$];
   logic signed [LLR_W-1:0] sector_llr[int][];
   logic signed [LLR_W-1:0] inverse[int][];
   logic [LANES-1:0][EQ_W:0] sector_frame[int][];
@@ -159,6 +193,7 @@ module crz_mgr_tb #(
     ok = fmt.alloc_ok;
     slot = int'(fmt.alloc_llr_slot);
     s.grant_cycle = cycle;
+    stop_at[s.seq] = cycle + DEADLINE_CLOCKS - STOP_MARGIN;
     check_grant(ok, slot);
     s.captured = ok;
     s.has_data = ok && !s.short_frame;
@@ -380,7 +415,9 @@ module crz_mgr_tb #(
       crz_dec_job_t req;
       int seq, iters, stop_cycle, iter_start;
       bit ok;
+      bit is_redecode_job;
       @(negedge clk);
+      while (decoder_hold) @(negedge clk);
       job.req_ready = 1'b1;
       while (!job.req_valid || cfg.chan_rst) @(negedge clk);
       @(posedge clk);
@@ -389,7 +426,14 @@ module crz_mgr_tb #(
       job.req_ready = 1'b0;
       jobs_seen++;
       seq = int'(req.seq);
-      check_job(req);
+      is_redecode_job = redecode_open && seq == redecode_seq_tb && closed_seq.exists(seq);
+      if (expect_next_job >= 0) begin
+        $display("first job after the hold: sector %0d, expected %0d", seq, expect_next_job);
+        if (seq != expect_next_job) fail($sformatf("job %0d taken before %0d", seq, expect_next_job));
+        expect_next_job = -1;
+      end
+      if (is_redecode_job) check_redecode_job(req);
+      else check_job(req);
 
       // Read every column and compare with the position map
       fork
@@ -424,6 +468,14 @@ module crz_mgr_tb #(
         end
         if (cfg.chan_rst) break;
         iters++;
+        if (is_redecode_job) begin
+          if (redecode_converge > 0 && iters >= redecode_converge) begin
+            ok = 1;
+            break;
+          end
+          if (stop_cycle >= 0) break;
+          continue;
+        end
         if (!req.second && sector[seq].converge > 0 && iters >= sector[seq].converge ||
             req.second && sector[seq].converge2 > 0 && iters >= sector[seq].converge2) begin
           ok = 1;
@@ -432,6 +484,10 @@ module crz_mgr_tb #(
         if (stop_cycle >= 0) break;
       end
       if (cfg.chan_rst) continue;
+      if (is_redecode_job) begin
+        finish_redecode_job(req, ok, iters, stop_cycle >= 0);
+        continue;
+      end
       if (stop_cycle >= 0) begin
         stops_seen++;
         repeat (STOP_LATENCY - ITER_CLOCKS / 2) @(negedge clk);
@@ -474,7 +530,25 @@ module crz_mgr_tb #(
 
   int expect_replay[int];
 
+
+  function automatic bit holds_output(int seq);
+    return out_owner[0] == seq || out_owner[1] == seq;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !cfg.chan_rst && out_owner[0] != 0 && out_owner[1] != 0 &&
+        closed_seq.exists(out_owner[0]) && closed_seq.exists(out_owner[1])) begin
+      foreach (ready_since[seq]) begin
+        if (!holds_output(seq)) begin
+          stop_at[seq]++;
+          stall_moved[seq] = 1;
+        end
+      end
+    end
+  end
+
   function automatic void close_sector(int seq, bit ok);
+    closed_seq[seq] = 1;
     if (sector[seq].llr_slot >= 0) llr_busy[sector[seq].llr_slot] = 0;
     if (!ok && retained_seq < 0) retained_seq = seq;
     sample_used--;
@@ -490,10 +564,8 @@ module crz_mgr_tb #(
       int closing[$];
       closing.delete();
       foreach (expect_replay[seq]) begin
-        int stop_at;
-        stop_at = sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN;
-        if ((!replay_busy_tb && stop_at - cycle < REPLAY_CLOCKS + MIN_DECODE_CLOCKS) ||
-            cycle >= stop_at + 3) begin
+        if ((!replay_busy_tb && stop_at[seq] - cycle < REPLAY_CLOCKS + MIN_DECODE_CLOCKS) ||
+            cycle >= stop_at[seq] + 3) begin
           closing.push_back(seq);
         end
       end
@@ -505,7 +577,7 @@ module crz_mgr_tb #(
       // A ready sector that the decoder has not taken by its stop time is closed
       closing.delete();
       foreach (ready_since[seq]) begin
-        if (cycle >= sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN &&
+        if (cycle >= stop_at[seq] + (stall_moved.exists(seq) ? STALL_SLACK : 0) &&
             !(job.req_valid && int'(job.req.seq) == seq)) begin
           closing.push_back(seq);
         end
@@ -523,22 +595,36 @@ module crz_mgr_tb #(
   int replay_seq = -1;
   int replay_words = 0;
   int replay_consumed = 0;
+  int replay_cut_words = 0;
+  bit replay_redecode = 0;
 
   always @(posedge clk) begin
     if (rst_n && !cfg.chan_rst && replay.valid && replay.ready) begin
       if (replay.first) begin
         replay_busy_tb = 1;
         replay_consumed = 0;
+        replay_cut_words = 0;
         replay_seq = int'(replay.ctx.seq);
+        replay_redecode = redecode_open && replay_seq == redecode_seq_tb &&
+            closed_seq.exists(replay_seq);
         fork
           automatic int seq = replay_seq;
+          automatic int slot = int'(replay.llr_slot);
           begin
             repeat (SD_LATENCY) @(negedge clk);
-            emit_replay(seq);
+            emit_replay(seq, slot);
           end
         join_none
         replay_words = 0;
-        if (!sector.exists(replay_seq) || !sector_frame.exists(replay_seq) ||
+        if (replay_redecode) begin
+          redecode_runs++;
+          redecode_slot_tb = int'(replay.llr_slot);
+          if (!sector_frame.exists(replay_seq)) fail("re-decode of a sector without samples");
+          if (replay.ctx.zone != ZONE_W'(redecode_zone_tb) ||
+              replay.ctx.retry != redecode_retry_tb) begin
+            fail("re-decode context does not follow the command");
+          end
+        end else if (!sector.exists(replay_seq) || !sector_frame.exists(replay_seq) ||
             !sector_ext.exists(replay_seq)) begin
           fail($sformatf("replay of unknown or unprepared sector %0d", replay_seq));
           replay_seq = -1;
@@ -551,12 +637,17 @@ module crz_mgr_tb #(
         end
       end
       if (replay_seq >= 0) begin
-        check_replay_word(replay_seq, replay_words);
+        check_replay_word(replay_seq, replay_words, replay_redecode);
         replay_words++;
         replay_consumed = replay_words;
         if (replay.last) begin
           if (replay_words != int'(FRAME_WORDS)) begin
-            fail($sformatf("replay of %0d has %0d words", replay_seq, replay_words));
+            if (replay_redecode && redecode_cut_allowed) begin
+              redecode_cuts++;
+              replay_cut_words = replay_words;
+            end else begin
+              fail($sformatf("replay of %0d has %0d words", replay_seq, replay_words));
+            end
           end
           replay_consumed = int'(FRAME_WORDS) + 64;
           replay_seq = -1;
@@ -567,13 +658,14 @@ module crz_mgr_tb #(
 
   always @(negedge clk) replay.ready <= ($urandom_range(0, 3) != 0);
 
-  function automatic void check_replay_word(int seq, int k);
+  function automatic void check_replay_word(int seq, int k, bit zero_apriori);
     for (int i = 0; i < LANES; i++) begin
       int f, d;
       logic signed [LLR_W-1:0] expect_apriori;
       f = k * LANES + i;
       d = f - int'(FRAME_LEAD);
-      expect_apriori = (d >= 0 && d < int'(DATA_BITS)) ? sector_ext[seq][codeword_pos[d]] : '0;
+      expect_apriori = (d >= 0 && d < int'(DATA_BITS) && !zero_apriori) ?
+          sector_ext[seq][codeword_pos[d]] : '0;
       if ({replay.erase[i], replay.y[i]} != sector_frame[seq][k][i] ||
           replay.apriori[i] != expect_apriori) begin
         fail($sformatf("replay of %0d frame bit %0d: sample %0h apriori %0d, expected %0h and %0d",
@@ -581,38 +673,44 @@ module crz_mgr_tb #(
                        sector_frame[seq][k][i], expect_apriori));
       end
     end
-    if (replay.first != (k == 0) || replay.last != (k == int'(FRAME_WORDS) - 1)) begin
+    if (replay.first != (k == 0) ||
+        (replay.last != (k == int'(FRAME_WORDS) - 1) && !(zero_apriori && redecode_cut_allowed))) begin
       fail($sformatf("replay of %0d word %0d first or last", seq, k));
     end
   endfunction
 
-  task automatic emit_replay(int seq);
+  task automatic emit_replay(int seq, int slot);
     logic signed [LLR_W-1:0] values[];
+    bit cut;
     values = new[DATA_BITS];
     for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
     set_llr(seq, values);
+    cut = 0;
     for (int k = 0; k < int'(DATA_WORDS); k++) begin
       while (replay_consumed < k + 30 && !cfg.chan_rst) begin
         replay_llr.valid = 1'b0;
         @(negedge clk);
       end
+
+      // End a cut frame early, as a soft detector ends a short frame
+      cut = replay_cut_words > 0 && k + 1 >= replay_cut_words;
       replay_llr.valid = 1'b1;
       replay_llr.first = (k == 0);
-      replay_llr.last = (k == int'(DATA_WORDS) - 1);
-      replay_llr.llr_slot = 2'(sector[seq].llr_slot);
+      replay_llr.last = (k == int'(DATA_WORDS) - 1) || cut;
+      replay_llr.llr_slot = 2'(slot);
       for (int i = 0; i < LANES; i++) begin
         int d;
         d = k * LANES + i;
         replay_llr.llr[i] = (d < int'(DATA_BITS)) ? values[d] : '0;
       end
       @(negedge clk);
-      if (cfg.chan_rst) break;
+      if (cfg.chan_rst || cut) break;
     end
     replay_llr.valid = 1'b0;
     replay_llr.first = 1'b0;
     replay_llr.last = 1'b0;
     replay_busy_tb = 0;
-    if (!cfg.chan_rst) begin
+    if (!cfg.chan_rst && !closed_seq.exists(seq)) begin
       llr_done[seq] = cycle;
       rec_done[seq] = cycle;
       ready_since[seq] = cycle;
@@ -664,7 +762,7 @@ module crz_mgr_tb #(
     if (req.second && !sector[seq].replayed) fail("second pass without a replay");
     foreach (ready_since[other]) begin
       if (other != seq && ready_since[other] < cycle - 20 &&
-          sector[other].grant_cycle < sector[seq].grant_cycle) begin
+          stop_at[other] + STALL_SLACK < stop_at[seq]) begin
         fail($sformatf("job %0d chosen while %0d with an earlier deadline was ready", seq,
                        other));
         job_deadline_order_errors++;
@@ -675,12 +773,14 @@ module crz_mgr_tb #(
 
   function automatic void check_stop(int seq, int stop_cycle, int iter_start);
     int expect_stop;
-    expect_stop = sector[seq].grant_cycle + DEADLINE_CLOCKS - STOP_MARGIN;
+    int slack;
+    expect_stop = stop_at[seq];
     if (expect_stop < iter_start) expect_stop = iter_start;
-    if (stop_cycle < 0 && expect_stop < cycle - STOP_LATENCY) begin
+    slack = stall_moved.exists(seq) ? STALL_SLACK : 0;
+    if (stop_cycle < 0 && expect_stop + slack < cycle - STOP_LATENCY) begin
       fail($sformatf("no stop for %0d, expected at %0d", seq, expect_stop));
     end
-    if (stop_cycle >= 0 && stop_cycle != expect_stop) begin
+    if (stop_cycle >= 0 && (stop_cycle > expect_stop + slack || stop_cycle < expect_stop - slack)) begin
       fail($sformatf("stop for %0d at %0d, expected %0d", seq, stop_cycle, expect_stop));
     end
   endfunction
@@ -722,7 +822,10 @@ module crz_mgr_tb #(
       d = desc.desc;
       seq = int'(d.seq);
       descs_seen++;
-      if (desc_order.size() == 0) fail("descriptor with nothing owed");
+      if (redecode_expect.size() != 0 && seq == redecode_expect[0].seq &&
+          (desc_order.size() == 0 || desc_order[0] != seq)) begin
+        check_redecode_desc(d, redecode_expect.pop_front());
+      end else if (desc_order.size() == 0) fail("descriptor with nothing owed");
       else begin
         int expect_seq;
         expect_seq = desc_order.pop_front();
@@ -783,6 +886,60 @@ module crz_mgr_tb #(
         d.erased_bits != 14'(s.erased) ||
         d.corrected_bits != 16'(s.corrected)) begin
       fail($sformatf("seq %0d counts", s.seq));
+    end
+  endfunction
+
+  // Re-decode jobs, results and descriptors
+  function automatic void check_redecode_job(crz_dec_job_t req);
+    if (int'(req.cap) != redecode_cap_tb) begin
+      fail($sformatf("re-decode cap %0d, expected %0d", req.cap, redecode_cap_tb));
+    end
+    if (req.second || req.write_ext) fail("re-decode job asks for a second pass");
+    if (int'(req.llr_slot) != redecode_slot_tb) fail("re-decode job names the wrong LLR slot");
+    foreach (ready_since[other]) begin
+      if (ready_since[other] < cycle - 20) begin
+        fail($sformatf("re-decode job chosen while live sector %0d was ready", other));
+      end
+    end
+    redecode_in_decoder = 1;
+  endfunction
+
+  task automatic finish_redecode_job(crz_dec_job_t req, bit ok, int iters, bit stopped);
+    redecode_result_t r;
+    repeat (stopped ? STOP_LATENCY - ITER_CLOCKS / 2 : 150) @(negedge clk);
+    job.done_valid = 1'b1;
+    job.done.llr_slot = req.llr_slot;
+    job.done.syndrome_ok = ok;
+    job.done.iters = ITER_W'(iters);
+    job.done.corrected_bits = 16'(sector[int'(req.seq)].corrected ^ 16'h00ff);
+    @(negedge clk);
+    job.done_valid = 1'b0;
+    redecode_in_decoder = 0;
+    if (stopped) begin
+      if (!redecode_cut_allowed) fail("re-decode job stopped without a live grant or release");
+      redecode_cancels++;
+      out_owner[req.out_slot] = 0;
+      return;
+    end
+    r.seq = int'(req.seq);
+    r.ok = ok;
+    r.iters = iters;
+    r.zone = redecode_zone_tb;
+    r.erased = sector[r.seq].erased;
+    r.corrected = sector[r.seq].corrected ^ 16'h00ff;
+    redecode_expect.push_back(r);
+  endtask
+
+  function automatic void check_redecode_desc(crz_desc_t d, redecode_result_t r);
+    $display("re-decode of %0d reported at cycle %0d: result %0d after %0d iterations", r.seq,
+             cycle, d.result, d.local_iters);
+    if (!d.has_data || !d.retained || d.global_iters != 2'd1 ||
+        d.local_iters != ITER_W'(r.iters) || d.syndrome_ok != r.ok ||
+        d.result != (r.ok ? RESULT_GOOD : RESULT_UNCORRECTABLE) || d.zone != ZONE_W'(r.zone) ||
+        d.erased_bits != 14'(r.erased) || d.corrected_bits != 16'(r.corrected)) begin
+      fail($sformatf("re-decode descriptor of %0d: data %0d retained %0d global %0d local %0d result %0d zone %0d",
+                     r.seq, d.has_data, d.retained, d.global_iters, d.local_iters, d.result,
+                     d.zone));
     end
   endfunction
 
@@ -882,6 +1039,44 @@ module crz_mgr_tb #(
     send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
   endtask
 
+  task automatic run_edf();
+    int start;
+    $display("a second pass and a younger first pass ready together, the second pass ready later");
+    fork
+      send_sector(0, 1, 0, SD_LATENCY, RETRY_NORMAL, 1, 4);
+    join_none
+    fork
+      begin
+        while (jobs_seen < 1) @(negedge clk);
+        decoder_hold = 1;
+        $display("decoder held from cycle %0d", cycle);
+      end
+    join_none
+    wait_sector_period();
+    fork
+      send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
+    join_none
+    start = cycle;
+    while (!(ready_since.exists(1) && ready_since.exists(2)) && cycle < start + 6 * SECTOR_PERIOD) begin
+      @(negedge clk);
+    end
+    repeat (100) @(negedge clk);
+    if (!(ready_since.exists(1) && ready_since.exists(2))) begin
+      fail("setup: the two jobs never became ready together");
+    end else begin
+      $display("sector 1 second pass ready at %0d with stop %0d, sector 2 ready at %0d with stop %0d",
+               ready_since[1], stop_at[1], ready_since[2], stop_at[2]);
+      if (!(ready_since[2] < ready_since[1] && stop_at[1] < stop_at[2] && cycle + 500 < stop_at[1]))
+      begin
+        fail("setup: the two jobs are not ready together in the intended order");
+      end
+    end
+    expect_next_job = 1;
+    decoder_hold = 0;
+    $display("decoder released at cycle %0d", cycle);
+    wait_sector_period();
+  endtask
+
   task automatic run_overrun();
     $display("read output stalled for a long time");
     stall_until = cycle + 9 * SECTOR_PERIOD;
@@ -927,7 +1122,48 @@ module crz_mgr_tb #(
     end
   endtask
 
+  // Issue a re-decode command and check its answer
+  task automatic redecode_command(int seq, bit expect_refused);
+    bit was_busy;
+    was_busy = retain.busy;
+    @(negedge clk);
+    retain.redecode_cmd = 1'b1;
+    retain.redecode_seq = SEQ_W'(seq);
+    @(negedge clk);
+    retain.redecode_cmd = 1'b0;
+    if (retain.refused != expect_refused) begin
+      fail($sformatf("re-decode of %0d: refused %0d, expected %0d", seq, retain.refused,
+                     expect_refused));
+    end
+    if (!expect_refused) begin
+      if (!retain.busy) fail("accepted re-decode not busy");
+      redecode_open = 1;
+      redecode_seq_tb = seq;
+    end else if (retain.busy != was_busy) fail("refused re-decode changed the busy flag");
+  endtask
+
+  task automatic set_redecode(int bank, int zone, crz_retry_e retry, int cap, int converge);
+    retain.redecode_bank = 1'(bank);
+    retain.redecode_zone = ZONE_W'(zone);
+    retain.redecode_retry = retry;
+    redecode_zone_tb = zone;
+    redecode_retry_tb = retry;
+    redecode_cap_tb = cap;
+    redecode_converge = converge;
+  endtask
+
+  task automatic wait_redecode_end(int bound);
+    int start;
+    start = cycle;
+    while (retain.busy && cycle < start + bound) @(negedge clk);
+    if (retain.busy) fail($sformatf("re-decode still busy after %0d clocks", bound));
+    redecode_open = 0;
+    $display("re-decode ended at cycle %0d: runs %0d, cut replays %0d, stopped jobs %0d", cycle,
+             redecode_runs, redecode_cuts, redecode_cancels);
+  endtask
+
   task automatic run_retain();
+    int runs_before;
     $display("uncorrectable sectors and the retained slot");
     for (int n = 0; n < 3; n++) begin
       fork
@@ -937,35 +1173,69 @@ module crz_mgr_tb #(
     end
     repeat (6000) @(negedge clk);
     if (!retain.retained || int'(retain.retained_seq) != retained_seq) fail("retained slot state");
-    $display("re-decode with a wrong sequence number");
-    @(negedge clk);
-    retain.redecode_cmd = 1'b1;
-    retain.redecode_seq = SEQ_W'(retained_seq + 7);
-    @(negedge clk);
-    retain.redecode_cmd = 1'b0;
-    @(posedge clk);
-    if (!retain.refused) fail("mismatched re-decode not refused");
-    $display("re-decode of the retained sector");
-    @(negedge clk);
-    retain.redecode_cmd = 1'b1;
-    retain.redecode_seq = SEQ_W'(retained_seq);
-    @(negedge clk);
-    retain.redecode_cmd = 1'b0;
-    @(posedge clk);
-    if (retain.refused) fail("matching re-decode refused");
-    @(negedge clk);
-    if (!retain.busy) fail("re-decode not running");
-    $display("release the retained slot");
-    @(negedge clk);
+
+    $display("re-decode with a wrong sequence number, and while not allowed");
+    cfg.glb.redecode_allowed = 1'b1;
+    redecode_command(retained_seq + 7, 1'b1);
+    cfg.glb.redecode_allowed = 1'b0;
+    redecode_command(retained_seq, 1'b1);
+    cfg.glb.redecode_allowed = 1'b1;
+
+    $display("re-decode in another zone with extended caps, then a command while busy");
+    cfg.bank[1] = '0;
+    cfg.bank[1].dec.cap_first = ITER_W'(5);
+    cfg.bank[1].dec.cap_first_ext = ITER_W'(7);
+    set_redecode(1, 9, RETRY_EXTENDED, 7, 2);
+    redecode_command(retained_seq, 1'b0);
+    redecode_command(retained_seq, 1'b1);
+    wait_redecode_end(40000);
+    if (redecode_expect.size() != 1 && descs_seen == 0) fail("re-decode result missing");
+    if (!retain.retained) fail("retained slot lost after a re-decode");
+
+    $display("re-decode cut in its replay by live reads, restarted after them");
+    cfg.bank[0] = '0;
+    cfg.bank[0].dec.cap_first = ITER_W'(4);
+    cfg.bank[0].dec.cap_first_ext = ITER_W'(9);
+    set_redecode(0, 3, RETRY_NORMAL, 4, 0);
+    redecode_cut_allowed = 1;
+    runs_before = redecode_runs;
+    redecode_command(retained_seq, 1'b0);
+    repeat (2000) @(negedge clk);
+    for (int n = 0; n < 3; n++) begin
+      fork
+        send_sector(1, 8, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+    wait_redecode_end(80000);
+    if (redecode_cuts == 0) fail("no re-decode replay was cut");
+    if (redecode_runs < runs_before + 2) fail("re-decode did not restart");
+
+    $display("re-decode stopped in the decoder by a live read");
+    redecode_command(retained_seq, 1'b0);
+    begin
+      int start;
+      start = cycle;
+      while (!redecode_in_decoder && cycle < start + 20000) @(negedge clk);
+      if (!redecode_in_decoder) fail("re-decode never reached the decoder");
+    end
+    repeat (200) @(negedge clk);
+    fork
+      send_sector(1, 8, 0, SD_LATENCY, RETRY_NORMAL);
+    join_none
+    wait_redecode_end(80000);
+    if (redecode_cancels == 0) fail("no re-decode job was stopped");
+
+    $display("release while a re-decode runs");
+    redecode_command(retained_seq, 1'b0);
+    repeat (1500) @(negedge clk);
     retain.release_cmd = 1'b1;
     @(negedge clk);
     retain.release_cmd = 1'b0;
-    repeat (3) @(negedge clk);
-    if (retain.retained && !retain.busy) fail("retained slot not released");
-    if (!retain.busy) begin
-      sample_used = sample_used - 0;
-      retained_seq = -1;
-    end
+    wait_redecode_end(3000);
+    if (retain.retained) fail("retained slot not released");
+    retained_seq = -1;
+    redecode_cut_allowed = 0;
   endtask
 
   initial begin
@@ -995,6 +1265,9 @@ module crz_mgr_tb #(
     retain.release_cmd = 1'b0;
     retain.redecode_cmd = 1'b0;
     retain.redecode_seq = '0;
+    retain.redecode_bank = 1'b0;
+    retain.redecode_zone = '0;
+    retain.redecode_retry = RETRY_NORMAL;
     for (int i = 0; i < 3; i++) llr_busy[i] = 0;
 
     repeat (5) @(negedge clk);
@@ -1006,6 +1279,7 @@ module crz_mgr_tb #(
       "replay": run_replay(6);
       "expire": run_expire();
       "order": run_order();
+      "edf": run_edf();
       "overrun": run_overrun();
       "reset": run_reset();
       "retain": run_retain();
@@ -1022,6 +1296,24 @@ module crz_mgr_tb #(
     end
     repeat (2000) @(negedge clk);
     if (desc_order.size() != 0) fail($sformatf("%0d descriptors missing", desc_order.size()));
+    if (redecode_expect.size() != 0) fail("re-decode descriptor missing");
+    if (expect_next_job >= 0) fail("the expected job was never taken");
+
+    // A stalled read port must not make a captured sector uncorrectable
+    if (scenario == "overrun") begin
+      int captured;
+      captured = 0;
+      foreach (sector[s]) begin
+        if (sector[s].has_data) begin
+          captured++;
+          if (sector[s].expired || !sector[s].decoded) begin
+            fail($sformatf("seq %0d was closed during the read stall", s));
+          end
+        end
+      end
+      $display("captured sectors decoded after the stall: %0d", captured);
+      if (captured == 0) fail("no sector was captured");
+    end
     $display("sectors %0d, jobs %0d, stops %0d, descriptors %0d, errors %0d", seq_next - 1,
              jobs_seen, stops_seen, descs_seen, errors);
     if (errors == 0) $display("TEST PASSED");
