@@ -19,5 +19,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_fmt_mgr_if.sv" -match "*'rec_rang
 // The sector manager runs one decoding job at a time, so it does not need the slot echoed back.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'done'*"
 
-// The decoder stops its one job on the shared stop line until it holds overlapped jobs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'stop_slots'*"
+// The decoder holds two jobs and stops each on its own slot line, so the shared line has no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'stop'*"

@@ -25,7 +25,8 @@ Ports
      - Only ``cfg.chan_rst`` is used. It resets the decoder like ``rst_n``.
    * - ``job``
      - ``crz_dec_job_if.dec``
-     - Job request, ``stop`` and the result (``done_valid``, ``done``)
+     - Job request, one stop line per LLR slot (``stop_slots``) and the result (``done_valid``,
+       ``done``)
    * - ``llr_rd``
      - ``crz_llr_rd_if.req``
      - Column reads of the channel LLR buffer. Data arrives ``LLR_RD_LATENCY`` (2) clocks
@@ -172,29 +173,33 @@ decoder holds fewer than two jobs, where a job is held from the clock it is take
      - Read the APP buffer and the LLRs again, write ``hd`` and ``ext``, count corrected bits
 
 Load and write-out both use the single LLR read port, so they never run at the same time. The
-layer pipeline serves one job at a time. Jobs are loaded, iterated and written out in the order
-they were taken, so ``done_valid`` comes in that order too. A write-out has priority over a load.
-When a job ends its iterations while the other job is being loaded, that load is abandoned, the
-write-out runs, and the load then starts again from column 0. This happens when the older job is
-stopped, or when the younger job is taken less than a load time before the older one ends. It
-keeps the stop latency below and delays only the younger job.
+layer pipeline serves one job at a time. Jobs are loaded and iterated in the order they were
+taken, and a write-out has priority over a load. When a job ends its iterations while the other
+job is being loaded, that load is abandoned, the write-out runs, and the load then starts again
+from column 0. This happens when the older job is stopped, or when the younger job is taken less
+than a load time before the older one ends. It keeps the stop latency below and delays only the
+younger job.
 
-``stop`` is a level that applies to the older of the jobs held, which is the job taken first. In
-the clock after that job's ``done_valid`` it applies to the other job. The decoder acts on it
-while the job is in its load, wait or iterate phase and ignores it from the end of the job's
-iterations until its ``done_valid``. You can therefore drive ``stop`` from the state of the
-oldest job you have handed over and not yet seen return. To stop the younger job earlier, you
-must stop the older one first.
+Jobs end in the order they were taken, with one exception. A job that is stopped before it
+starts iterating is written out as soon as the LLR read port is free, so it can end before an
+older job that is still iterating. ``done.llr_slot`` names the job that ends.
 
-When ``stop`` is seen during the iterate phase, no new layer is started, the layer whose results
-are being written back is completed, layers read but not yet written back are discarded, and the
-write-out begins. The first ``hd`` column then follows within 64 clocks and ``done_valid`` within
-224 clocks, including the case in which the other job was being loaded. When ``stop`` is seen
-during the load phase, the load is finished, no layer is run, and the write-out gives the channel
-decisions with ``iters = 0`` and ``syndrome_ok = 0``. When it is seen during the wait phase, the
-write-out starts at once with the same result. Because the point at which a stop lands depends
-on the pipeline, a stopped job is not expected to match the reference model bit for bit, and the
-model can be run for the number of layers that the decoder completed.
+Each job is stopped by the line of its own LLR slot, ``stop_slots[llr_slot]``. The shared
+``stop`` line is not used. A stop line is a level. The decoder acts on it while the job is in its
+load, wait or iterate phase, and ignores it from the end of the job's iterations until the job's
+``done_valid``. You must lower it no later than that ``done_valid``.
+
+When a job's stop line is seen during the iterate phase, no new layer is started, the layer whose
+results are being written back is completed, layers read but not yet written back are discarded,
+and the write-out begins. When the other job is not being written out at that time, the first
+``hd`` column follows within 64 clocks and ``done_valid`` within 224 clocks, including the case
+in which the other job was being loaded. Otherwise the write-out waits for the other job's
+``done_valid``, which adds up to 159 clocks. When the stop line is seen during the load phase,
+the load is finished, no layer is run, and the write-out gives the channel decisions with
+``iters = 0`` and ``syndrome_ok = 0``. When it is seen during the wait phase, the job goes to its
+write-out at once with the same result. Because the point at which a stop lands depends on the
+pipeline, a stopped job is not expected to match the reference model bit for bit, and the model
+can be run for the number of layers that the decoder completed.
 
 A reset (``rst_n`` low or ``cfg.chan_rst`` high) abandons both jobs. No ``done_valid`` is given for
 them.
@@ -286,10 +291,10 @@ allows 48 clocks over the iterations.
      - 355 + 442 n
    * - Job taken while the one before it iterates, from that job's ``done_valid`` to its own
      - 442 n + 41
-   * - ``stop`` to ``done_valid`` of the older job held
+   * - Stop line to ``done_valid``, no other write-out running
      - 224 at most
-   * - ``stop`` to ``done_valid`` of the younger job held
-     - 224 at most after the older job's ``done_valid``
+   * - Stop line to ``done_valid``, the other job being written out
+     - 383 at most
 
 .. list-table:: Measured in the decoder testbench (``make test`` runs ``dv/unit/ldpc_decoder``)
    :header-rows: 1
@@ -345,10 +350,9 @@ write-out). The second pass gets its 4 iterations at 8 lanes only if the stop ti
 earlier than the end of its fourth iteration, so ``STOP_MARGIN`` must be at most 331 clocks at 8
 lanes. With ``STOP_MARGIN`` at 600, ``S`` falls at 14,000 and the second pass gets 3 iterations.
 In this schedule the first pass of the next sector ends at 12,114 and the one after it is taken
-at 14,887, so the second pass is the only job held and 224 clocks from ``stop`` to
-``done_valid`` are enough. A younger job held behind an older one in write-out can need up to 159
-clocks more, because ``stop`` reaches it only after the older job's ``done_valid``. At 4 lanes
-the second pass ends about 5,080 clocks before ``D``.
+at 14,887, so the second pass is the only job held and 224 clocks from the stop line to
+``done_valid`` are enough. A stop that lands while the other job is being written out needs up to
+383 clocks. At 4 lanes the second pass ends about 5,080 clocks before ``D``.
 
 Verification
 ------------
@@ -376,17 +380,18 @@ sent.
        Overlapped jobs: five jobs with a cap of 4 and four with caps of 3, 5, 2 and 4 handed
        over as fast as they are taken (clocks per job), converging and failing words mixed, the
        older job stopped while the younger one loads (load abandoned and redone), a stop that
-       arrives during the older job's write-out (ignored, then applied to the younger job), the
-       older job stopped while the younger one waits, and both jobs stopped with the younger
-       one still loading. Every job is also compared with the project's bit-exact C model.
+       arrives during the job's own write-out (ignored), the older job stopped while the younger
+       one waits and the younger one stopped during the older one's write-out, the younger job
+       stopped while it waits (it ends first), and both jobs stopped with the younger one still
+       loading. Every job is also compared with the project's bit-exact C model.
    * - ``ldpc_app_mem``
      - The APP memory alone under random reads, late write-backs and reads right behind a
        write in one buffer, with loads and write-out reads in the other and the buffers swapped
        every 2,500 clocks, checked against a copy of both buffers and the pending bits
 
 The bound checkers assert the job handshake, ``req_ready`` while fewer than two jobs are held,
-one ``done_valid`` per job in the order the jobs were taken, the iteration cap, the stop
-latency to the first column and to ``done_valid``, the message buffer count, and on the APP
+one ``done_valid`` per job and only for a job held, the iteration cap, the stop latency to the
+first column and to ``done_valid`` when no other write-out runs, the message buffer count, and on the APP
 memory that every read and write-out read returns the last value written to its word, that no
 read meets a write of its word, that no read is made of a pending word, that no write buffer
 overflows and that no load or write-out read touches the buffer that the layer pipeline uses.

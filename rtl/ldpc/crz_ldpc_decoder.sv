@@ -42,6 +42,7 @@ module crz_ldpc_decoder
   logic out_buffer;
   logic [LDPC_COL_W-1:0] out_col;
   logic [LDPC_Z-1:0][APP_W-1:0] out_data;
+  logic writing_out;
 
   // Issue side
   logic [EDGE_W-1:0] issue_edge;
@@ -174,6 +175,7 @@ module crz_ldpc_decoder
       .out_en            (out_en),
       .out_buffer        (out_buffer),
       .out_col           (out_col),
+      .writing_out       (writing_out),
       .out_data          (out_data)
   );
 

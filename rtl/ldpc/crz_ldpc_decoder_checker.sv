@@ -14,6 +14,7 @@ module crz_ldpc_decoder_checker
     input crz_dec_job_t                  req,
     input logic                          engine_stop,
     input logic                          iterating,
+    input logic                          writing_out,
     input logic                          done_valid,
     input logic         [           1:0] done_slot,
     input logic         [    ITER_W-1:0] done_iters,
@@ -22,10 +23,10 @@ module crz_ldpc_decoder_checker
 );
 
   logic [1:0] outstanding;
-  logic [1:0] order_slot[2];
+  logic [LLR_SLOTS-1:0] held_slots;
   logic [ITER_W-1:0] slot_cap[LLR_SLOTS];
 
-  // Count jobs taken and not yet finished, and remember their order
+  // Count jobs taken and not yet finished, and note their LLR slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
@@ -35,12 +36,16 @@ module crz_ldpc_decoder_checker
   end
 
   always_ff @(posedge clk) begin
-    if (done_valid) order_slot[0] <= order_slot[1];
-    if (req_valid && req_ready) begin
-      if (outstanding == 2'd0 || (outstanding == 2'd1 && done_valid)) order_slot[0] <= req.llr_slot;
-      else order_slot[1] <= req.llr_slot;
-      slot_cap[req.llr_slot] <= (req.cap == '0) ? ITER_W'(1) : req.cap;
+    if (!rst_n) begin
+      held_slots <= '0;
+    end else begin
+      if (done_valid) held_slots[done_slot] <= 1'b0;
+      if (req_valid && req_ready) held_slots[req.llr_slot] <= 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) slot_cap[req.llr_slot] <= (req.cap == '0) ? ITER_W'(1) : req.cap;
   end
 
   property no_ready_in_reset;
@@ -65,8 +70,8 @@ module crz_ldpc_decoder_checker
     @(posedge clk) disable iff (!rst_n) outstanding <= 2'd2;
   endproperty
 
-  property done_in_order;
-    @(posedge clk) disable iff (!rst_n) done_valid |-> done_slot == order_slot[0];
+  property done_for_held_job;
+    @(posedge clk) disable iff (!rst_n) done_valid |-> held_slots[done_slot];
   endproperty
 
   property done_is_pulse;
@@ -80,13 +85,13 @@ module crz_ldpc_decoder_checker
   property stop_is_prompt;
     @(posedge clk) disable iff (!rst_n) $rose(
         engine_stop
-    ) && iterating |-> ##[1:STOP_BOUND] hd_valid;
+    ) && iterating && !writing_out |-> ##[1:STOP_BOUND] hd_valid;
   endproperty
 
   property stop_done_prompt;
     @(posedge clk) disable iff (!rst_n) $rose(
         engine_stop
-    ) && iterating |-> ##[1:STOP_DONE_BOUND] done_valid;
+    ) && iterating && !writing_out |-> ##[1:STOP_DONE_BOUND] done_valid;
   endproperty
 
   property qfifo_in_range;
@@ -103,8 +108,8 @@ module crz_ldpc_decoder_checker
   else $error("crz_ldpc_decoder: done_valid without a job");
   assert property (at_most_two_jobs)
   else $error("crz_ldpc_decoder: more than two jobs taken");
-  assert property (done_in_order)
-  else $error("crz_ldpc_decoder: done for LLR slot %0d out of order", done_slot);
+  assert property (done_for_held_job)
+  else $error("crz_ldpc_decoder: done for LLR slot %0d, which holds no job", done_slot);
   assert property (done_is_pulse)
   else $error("crz_ldpc_decoder: done_valid held for two clocks");
   assert property (done_within_cap)
@@ -127,6 +132,7 @@ bind crz_ldpc_decoder crz_ldpc_decoder_checker decoder_checker (
     .req        (job.req),
     .engine_stop(engine_stop),
     .iterating  (state == ENG_ITER),
+    .writing_out(writing_out),
     .done_valid (job.done_valid),
     .done_slot  (job.done.llr_slot),
     .done_iters (job.done.iters),

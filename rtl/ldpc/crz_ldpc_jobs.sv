@@ -26,6 +26,7 @@ module crz_ldpc_jobs
     output logic                                             out_en,
     output logic                                             out_buffer,
     output logic              [   LDPC_COL_W-1:0]            out_col,
+    output logic                                             writing_out,
     input  logic              [       LDPC_Z-1:0][APP_W-1:0] out_data
 );
 
@@ -104,24 +105,26 @@ module crz_ldpc_jobs
     end
   end
 
-  // Keep the older job at the head; done_valid always belongs to it
+  // Keep the older job at the head; a job stopped before its iterations can end first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head <= 1'b0;
     end else if (take && phase[0] == JOB_FREE && phase[1] == JOB_FREE) begin
       head <= take_buffer;
-    end else if (job.done_valid) begin
+    end else if (job.done_valid && sweep_entry == head) begin
       head <= !head;
     end
   end
 
-  // Apply stop to the head job until its iterations end
+  // Take each job's own stop line until its iterations end
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_stop[0] <= 1'b0;
       entry_stop[1] <= 1'b0;
     end else begin
-      if (job.stop && active(phase[head])) entry_stop[head] <= 1'b1;
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        if (job.stop_slots[entry_llr_slot[e]] && active(phase[e])) entry_stop[e] <= 1'b1;
+      end
       if (take) entry_stop[take_buffer] <= 1'b0;
     end
   end
@@ -293,6 +296,7 @@ module crz_ldpc_jobs
   assign ext.slot = entry_ap_slot[sweep_entry];
   assign ext.col = written_col;
 
+  assign writing_out = sweep_busy && sweep_out;
   assign job.done_valid = count_valid && sweep_busy && sweep_out;
   assign job.done.llr_slot = entry_llr_slot[sweep_entry];
   assign job.done.syndrome_ok = entry_ok[sweep_entry];

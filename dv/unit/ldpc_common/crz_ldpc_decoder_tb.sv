@@ -319,6 +319,7 @@ module crz_ldpc_decoder_tb;
     while (!job.done_valid) begin
       if (spec.stop_after >= 0 && cycle - start >= spec.stop_after && stop_cycle < 0) begin
         job.stop <= 1'b1;
+        job.stop_slots <= LLR_SLOTS'(1) << slot;
         stop_cycle = cycle;
       end
       @(negedge clk);
@@ -327,6 +328,7 @@ module crz_ldpc_decoder_tb;
     clocks = cycle - start;
     last_done_cycle = cycle;
     job.stop <= 1'b0;
+    job.stop_slots <= '0;
     @(negedge clk);
     if (stop_cycle >= 0) begin
       $display("  stop at clock %0d, first decision column %0d clocks later", stop_cycle - start,
@@ -363,6 +365,7 @@ module crz_ldpc_decoder_tb;
     cfg.chan_rst <= 1'b0;
     job.req_valid <= 1'b0;
     job.stop <= 1'b0;
+    job.stop_slots <= '0;
     job.req <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -428,10 +431,11 @@ module crz_ldpc_decoder_tb;
     end
   endtask
 
-  // Hand over a list of jobs as fast as the decoder takes them. stop is driven from the
-  // oldest job not yet returned, as the sector manager drives it: a job with stop_after >= 0
-  // asks for a stop from that clock of the run on, and a job with stop_in_output asks for one
-  // from its own first decision column, which the decoder must ignore.
+  // Hand over a list of jobs as fast as the decoder takes them, and drive each job's stop line
+  // as the sector manager does. A job with stop_after >= 0 asks for a stop from that clock of
+  // the run on. A job with stop_in_output asks for one from its own first decision column,
+  // which the decoder must ignore; it is found by its output slot, so the other job held must
+  // use the other output slot.
   task automatic run_stream(input job_spec_t specs[$], output int done_at[$]);
     int count;
     int submitted;
@@ -440,13 +444,13 @@ module crz_ldpc_decoder_tb;
     int outstanding[$];
     bit presenting;
     bit taken;
-    bit head_writing;
+    bit writing[LLR_SLOTS];
+    logic [LLR_SLOTS-1:0] stops;
     count = specs.size();
     submitted = 0;
     finished = 0;
     presenting = 1'b0;
     taken = 1'b0;
-    head_writing = 1'b0;
     done_at.delete();
     hd_columns = 0;
     ext_columns = 0;
@@ -457,6 +461,7 @@ module crz_ldpc_decoder_tb;
         taken = 1'b0;
         presenting = 1'b0;
         outstanding.push_back(submitted);
+        writing[submitted%LLR_SLOTS] = 1'b0;
         submitted++;
         job.req_valid <= 1'b0;
       end
@@ -470,55 +475,69 @@ module crz_ldpc_decoder_tb;
         $display("  %s taken at clock %0d", specs[submitted].name, cycle - start);
         taken = 1'b1;
       end
-      if (hd.valid) head_writing = 1'b1;
 
-      // Drive stop for the oldest job
-      if (outstanding.size() > 0) begin
-        job_spec_t head;
-        head = specs[outstanding[0]];
-        job.stop <= (head.stop_after >= 0 && cycle - start >= head.stop_after)
-            || (head.stop_in_output && head_writing);
-      end else begin
-        job.stop <= 1'b0;
+      // Drive the stop line of every job held
+      stops = '0;
+      foreach (outstanding[k]) begin
+        int slot;
+        job_spec_t spec;
+        slot = outstanding[k] % LLR_SLOTS;
+        spec = specs[outstanding[k]];
+        if (hd.valid && hd.slot == make_job(slot, spec).out_slot) writing[slot] = 1'b1;
+        stops[slot] = (spec.stop_after >= 0 && cycle - start >= spec.stop_after)
+            || (spec.stop_in_output && writing[slot]);
       end
+      job.stop_slots <= stops;
+      job.stop <= |stops;
 
       if (job.done_valid) begin
-        if (outstanding.size() == 0) begin
-          $display("ERROR: done_valid with no job outstanding");
+        int index;
+        index = -1;
+        foreach (outstanding[k]) if (outstanding[k] % LLR_SLOTS == int'(job.done.llr_slot)) index = k;
+        if (index < 0) begin
+          $display("ERROR: done_valid for LLR slot %0d, which holds no job", job.done.llr_slot);
           errors++;
         end else begin
-          compare(outstanding[0] % LLR_SLOTS, job.done, cycle - start);
-          void'(outstanding.pop_front());
+          compare(int'(job.done.llr_slot), job.done, cycle - start);
+          done_at.push_back(outstanding[index]);
+          done_at.push_back(cycle - start);
+          outstanding.delete(index);
         end
-        done_at.push_back(cycle - start);
         finished++;
         hd_columns = 0;
         ext_columns = 0;
-        head_writing = 1'b0;
       end
     end
     job.stop <= 1'b0;
+    job.stop_slots <= '0;
     @(negedge clk);
   endtask
+
+  // Clock of the done_valid of job k of the last run
+  function automatic int done_clock(input int done_at[$], input int k);
+    for (int i = 0; i + 1 < done_at.size(); i += 2) if (done_at[i] == k) return done_at[i+1];
+    return -1;
+  endfunction
 
   // Overlapped jobs: throughput, and stop with a second job held
   task automatic overlap_scenarios();
     job_spec_t specs[$];
     int done_at[$];
     int worst;
-    int caps[5] = '{4, 4, 4, 4, 4};
+    int gap;
     int mixed[4] = '{3, 5, 2, 4};
 
     // Jobs that never converge, handed over back to back
     $display("  back-to-back jobs with a cap of 4");
     for (int k = 0; k < 5; k++) begin
-      specs.push_back(spec_of(3, 0.0, 0, caps[k], k % 2 == 1, -1, $sformatf("cap 4 job %0d", k)));
+      specs.push_back(spec_of(3, 0.0, 0, 4, k % 2 == 1, -1, $sformatf("cap 4 job %0d", k)));
     end
     run_stream(specs, done_at);
     worst = 0;
     for (int k = 1; k < 5; k++) begin
-      $display("  done_valid %0d follows the one before by %0d clocks", k, done_at[k] - done_at[k-1]);
-      if (done_at[k] - done_at[k-1] > worst) worst = done_at[k] - done_at[k-1];
+      gap = done_clock(done_at, k) - done_clock(done_at, k - 1);
+      $display("  done_valid %0d follows the one before by %0d clocks", k, gap);
+      if (gap > worst) worst = gap;
     end
     $display("  back-to-back job with a cap of 4: %0d clocks, %0d over its iterations", worst,
              worst - 4 * ITERATION_CLOCKS);
@@ -535,9 +554,10 @@ module crz_ldpc_decoder_tb;
     end
     run_stream(specs, done_at);
     for (int k = 1; k < 4; k++) begin
-      if (done_at[k] - done_at[k-1] > mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
+      gap = done_clock(done_at, k) - done_clock(done_at, k - 1);
+      if (gap > mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
         $display("ERROR: cap %0d job %0d clocks after the one before, %0d allowed", mixed[k],
-                 done_at[k] - done_at[k-1], mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS);
+                 gap, mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS);
         errors++;
       end
     end
@@ -556,33 +576,44 @@ module crz_ldpc_decoder_tb;
     specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, -1, "reloaded after the stop"));
     run_stream(specs, done_at);
 
-    // A stop for a job in write-out is ignored, and reaches the next job after done_valid
+    // A stop that comes during the job's own write-out is ignored
     specs.delete();
     specs.push_back(spec_of(1, 5.0, 0, 20, 1'b1, -1, "stop ignored in write-out"));
     specs[0].stop_in_output = 1'b1;
-    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b0, 0, "stopped after the older job"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b0, -1, "decoded after the ignored stop"));
     run_stream(specs, done_at);
-    if (done_at[1] - done_at[0] > STOP_DONE_BOUND) begin
-      $display("ERROR: stopped job done %0d clocks after the older one, %0d allowed",
-               done_at[1] - done_at[0], STOP_DONE_BOUND);
+
+    // Stop the older job while the younger one waits, then stop the younger one while it
+    // iterates during the older one's write-out
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b0, 600, "stopped with a job waiting"));
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 700, "stopped during the older write-out"));
+    run_stream(specs, done_at);
+    gap = done_clock(done_at, 1) - 700;
+    $display("  stop to done_valid with the other job in write-out: %0d clocks", gap);
+    if (gap > STOP_DONE_BOUND + int'(LDPC_COLS) + 7) begin
+      $display("ERROR: stop to done_valid %0d clocks behind a write-out", gap);
       errors++;
     end
 
-    // Stop the older job while the younger one waits; the younger one starts during the
-    // older one's write-out and is stopped after its done_valid
+    // Stop the younger one while it waits, so it ends first with no layer run
     specs.delete();
-    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b0, 600, "stopped with a job waiting"));
-    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 0, "started in the write-out, then stopped"));
+    specs.push_back(spec_of(3, 0.0, 0, 6, 1'b0, -1, "iterating past a stopped job"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, 400, "stopped while waiting"));
     run_stream(specs, done_at);
+    if (!(done_clock(done_at, 1) < done_clock(done_at, 0))) begin
+      $display("ERROR: the job stopped while waiting did not end first");
+      errors++;
+    end
 
     // Stop both jobs while the younger one is loaded, so it runs no layer
     specs.delete();
     specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 215, "stopped during the next load"));
-    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, 0, "stopped while reloading"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, 0, "stopped while loading"));
     run_stream(specs, done_at);
-    if (done_at[1] - done_at[0] > int'(LDPC_COLS) + LOAD_CLOCKS + 20) begin
-      $display("ERROR: job stopped in its load done %0d clocks after the older one",
-               done_at[1] - done_at[0]);
+    gap = done_clock(done_at, 1) - done_clock(done_at, 0);
+    if (gap > int'(LDPC_COLS) + LOAD_CLOCKS + 20) begin
+      $display("ERROR: job stopped in its load done %0d clocks after the older one", gap);
       errors++;
     end
   endtask
