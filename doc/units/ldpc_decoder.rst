@@ -307,6 +307,10 @@ allows 48 clocks over the iterations.
      - 4,333 clocks
    * - Back-to-back jobs with a cap of 4, clocks between ``done_valid`` pulses
      - 1,809 (41 over the iterations)
+   * - Last layer written to ``done_valid``
+     - 161 clocks
+   * - Stop line to ``done_valid`` with the other job in write-out
+     - 228 clocks
    * - Iterations per large-build sector time (4,888 clocks)
      - 10.26
    * - First ``hd`` column after ``stop`` in the iterate phase
@@ -336,8 +340,8 @@ frame and replay times from that page and the decoder figures above. A job is as
      - 12,311
      - 21,995
    * - Second pass, fourth iteration complete
-     - 14,269
-     - 23,953
+     - 14,275
+     - 23,959
    * - Second pass ``done_valid``
      - 14,436
      - 24,120
@@ -345,14 +349,15 @@ frame and replay times from that page and the decoder figures above. A job is as
      - 14,600
      - 29,200
 
-The fourth iteration is taken to end 167 clocks before ``done_valid`` (drain, hand-over and
-write-out). The second pass gets its 4 iterations at 8 lanes only if the stop time ``S`` is no
-earlier than the end of its fourth iteration, so ``STOP_MARGIN`` must be at most 331 clocks at 8
-lanes. With ``STOP_MARGIN`` at 600, ``S`` falls at 14,000 and the second pass gets 3 iterations.
-In this schedule the first pass of the next sector ends at 12,114 and the one after it is taken
-at 14,887, so the second pass is the only job held and 224 clocks from the stop line to
-``done_valid`` are enough. A stop that lands while the other job is being written out needs up to
-383 clocks. At 4 lanes the second pass ends about 5,080 clocks before ``D``.
+The last layer of a job is written 161 clocks before its ``done_valid`` (drain, hand-over and
+write-out, measured in the decoder testbench). The second pass gets its 4 iterations at 8 lanes
+only if the stop time ``S`` is no earlier than the end of its fourth iteration, so
+``STOP_MARGIN`` must be at most 325 clocks at 8 lanes. With ``STOP_MARGIN`` at 600, ``S`` falls
+at 14,000 and the second pass gets 3 iterations. In this schedule the first pass of the next
+sector ends at 12,114 and the one after it is taken at 14,887, so the second pass is the only job
+held and 224 clocks from the stop line to ``done_valid`` are enough. A stop that lands while the
+other job is being written out needs up to 383 clocks. At 4 lanes the second pass ends about
+5,080 clocks before ``D``.
 
 Verification
 ------------
