@@ -357,7 +357,10 @@ The bound checker ``crz_write_path_checker`` asserts the following in every simu
        gaps between words
    * - ``dv/unit/write_path``
      - 8 lanes, seeds 1 to 3. Four random sectors back to back at the minimum gate gap, then the
-       error cases and the resets below, with random AXI valid gaps and status backpressure
+       error cases and the resets below, with random AXI valid gaps and status backpressure.
+       Last, ``status.ready`` is held low while seven ignored gates finish. The first 4 statuses
+       must come out in order once it is released, and ``status_lost`` must pulse exactly 3
+       times.
    * - ``dv/unit/write_path_4``
      - The same at 4 lanes, seed 1
    * - ``dv/unit/write_encode_time``
