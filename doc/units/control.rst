@@ -45,6 +45,9 @@ Ports
      - ``crz_status_if.mon``
      - The merged status stream. A transfer is counted when ``valid`` and ``ready`` are
        both high.
+   * - ``wr_status_lost``
+     - input
+     - One-clock pulse for each write status dropped at the write path's full status queue.
    * - ``irq``
      - output
      - Level interrupt.
@@ -252,13 +255,14 @@ high while any cause is set whose bit in ``IRQ_ENABLE`` is 1.
      - ``REDECODE_REFUSED``
 
 The events add ``GATE_OVERLAP`` (``events.gate_overlap``),
-``REDECODE_REFUSED`` (``events.redecode_refused`` or ``retain.refused``) and
-``DEFECT`` (``events.ta_event`` or ``events.dropout_event``).
+``REDECODE_REFUSED`` (``events.redecode_refused`` or ``retain.refused``),
+``DEFECT`` (``events.ta_event`` or ``events.dropout_event``) and
+``WR_STATUS_LOST`` (``wr_status_lost``).
 
 Statistics
 ----------
 
-The block counts the merged status stream and the events in 28 counters of
+The block counts the merged status stream and the events in 29 counters of
 32 bits, which saturate at 0xFFFFFFFF. A read status is a transfer with
 ``write`` = 0, and a write status one with ``write`` = 1.
 
@@ -292,6 +296,8 @@ The block counts the merged status stream and the events in 28 counters of
      - 1 per read status with ``global_iters`` of 2 or 3
    * - ``STAT_CORRECTED_BITS``
      - ``corrected_bits`` of a read status
+   * - ``STAT_WR_STATUS_LOST``
+     - 1 per ``wr_status_lost`` pulse
    * - ``STAT_ITER_HIST_n``
      - 1 per read status with result ``GOOD`` or ``UNCORRECTABLE`` and
        min(``local_iters``, 15) = n
