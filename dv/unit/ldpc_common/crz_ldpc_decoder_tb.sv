@@ -9,6 +9,9 @@ module crz_ldpc_decoder_tb;
   localparam int unsigned STOP_BOUND = 64;
   localparam int LOAD_CLOCKS = 160;
   localparam int JOB_TIMEOUT = 40000;
+  localparam int ITERATION_CLOCKS = 442;
+  localparam int SWITCH_CLOCKS = 48;
+  localparam int STOP_DONE_BOUND = 224;
 
   import "DPI-C" function int tb_ldpc_prepare(
     input int  seed,
@@ -46,6 +49,7 @@ module crz_ldpc_decoder_tb;
     int    cap;
     bit    write_ext;
     int    stop_after;
+    bit    stop_in_output;
     string name;
   } job_spec_t;
 
@@ -97,6 +101,8 @@ module crz_ldpc_decoder_tb;
   int expect_corrected[LLR_SLOTS];
   int expect_stop[LLR_SLOTS];
   job_spec_t slot_spec[LLR_SLOTS];
+  int slot_word[LLR_SLOTS];
+  int words_prepared = 0;
 
   // Captured outputs
   bit got_hd[N];
@@ -104,6 +110,16 @@ module crz_ldpc_decoder_tb;
   int hd_columns;
   int ext_columns;
   int first_hd_cycle;
+  int last_done_cycle;
+
+  // Note when the last layer of a job has been written, for the schedule figures
+  int last_layer_cycle;
+  logic halt_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.halt && !halt_seen) last_layer_cycle <= cycle;
+    halt_seen <= dut.halt;
+  end
 
   always @(posedge clk) begin
     if (hd.valid) begin
@@ -121,7 +137,11 @@ module crz_ldpc_decoder_tb;
   // Load a job into an LLR slot and compute its expected result
   task automatic prepare(input int slot, input job_spec_t spec);
     int weight;
-    weight = tb_ldpc_prepare(seed * 31 + slot, spec.kind, spec.snr_db, spec.burst);
+
+    // Give every job its own word, and remember it for a later reference run
+    slot_word[slot] = seed * 31 + words_prepared;
+    words_prepared++;
+    weight = tb_ldpc_prepare(slot_word[slot], spec.kind, spec.snr_db, spec.burst);
     if (weight != 0) begin
       $display("ERROR: encoder produced a word with syndrome weight %0d", weight);
       errors++;
@@ -191,6 +211,9 @@ module crz_ldpc_decoder_tb;
     if (spec.stop_after >= 0) begin
       int matched;
       matched = 0;
+
+      // Another job may have been prepared since, so restore this job's word first
+      void'(tb_ldpc_prepare(slot_word[slot], spec.kind, spec.snr_db, spec.burst));
 
       // Find the layer count that the stop left, within the reported iteration
       for (
@@ -296,13 +319,16 @@ module crz_ldpc_decoder_tb;
     while (!job.done_valid) begin
       if (spec.stop_after >= 0 && cycle - start >= spec.stop_after && stop_cycle < 0) begin
         job.stop <= 1'b1;
+        job.stop_slots <= LLR_SLOTS'(1) << slot;
         stop_cycle = cycle;
       end
       @(negedge clk);
     end
     done   = job.done;
     clocks = cycle - start;
+    last_done_cycle = cycle;
     job.stop <= 1'b0;
+    job.stop_slots <= '0;
     @(negedge clk);
     if (stop_cycle >= 0) begin
       $display("  stop at clock %0d, first decision column %0d clocks later", stop_cycle - start,
@@ -329,6 +355,7 @@ module crz_ldpc_decoder_tb;
     spec.cap = cap;
     spec.write_ext = write_ext;
     spec.stop_after = stop_after;
+    spec.stop_in_output = 1'b0;
     spec.name = name;
     return spec;
   endfunction
@@ -338,6 +365,7 @@ module crz_ldpc_decoder_tb;
     cfg.chan_rst <= 1'b0;
     job.req_valid <= 1'b0;
     job.stop <= 1'b0;
+    job.stop_slots <= '0;
     job.req <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -403,6 +431,193 @@ module crz_ldpc_decoder_tb;
     end
   endtask
 
+  // Hand over a list of jobs as fast as the decoder takes them, and drive each job's stop line
+  // as the sector manager does. A job with stop_after >= 0 asks for a stop from that clock of
+  // the run on. A job with stop_in_output asks for one from its own first decision column,
+  // which the decoder must ignore; it is found by its output slot, so the other job held must
+  // use the other output slot.
+  task automatic run_stream(input job_spec_t specs[$], output int done_at[$]);
+    int count;
+    int submitted;
+    int finished;
+    int start;
+    int outstanding[$];
+    bit presenting;
+    bit taken;
+    bit writing[LLR_SLOTS];
+    logic [LLR_SLOTS-1:0] stops;
+    count = specs.size();
+    submitted = 0;
+    finished = 0;
+    presenting = 1'b0;
+    taken = 1'b0;
+    done_at.delete();
+    hd_columns = 0;
+    ext_columns = 0;
+    start = cycle;
+    while (finished < count) begin
+      @(negedge clk);
+      if (taken) begin
+        taken = 1'b0;
+        presenting = 1'b0;
+        outstanding.push_back(submitted);
+        writing[submitted%LLR_SLOTS] = 1'b0;
+        submitted++;
+        job.req_valid <= 1'b0;
+      end
+      if (!presenting && submitted < count) begin
+        prepare(submitted % LLR_SLOTS, specs[submitted]);
+        job.req <= make_job(submitted % LLR_SLOTS, specs[submitted]);
+        job.req_valid <= 1'b1;
+        presenting = 1'b1;
+      end
+      if (presenting && job.req_ready) begin
+        $display("  %s taken at clock %0d", specs[submitted].name, cycle - start);
+        taken = 1'b1;
+      end
+
+      // Drive the stop line of every job held
+      stops = '0;
+      foreach (outstanding[k]) begin
+        int slot;
+        job_spec_t spec;
+        slot = outstanding[k] % LLR_SLOTS;
+        spec = specs[outstanding[k]];
+        if (hd.valid && hd.slot == make_job(slot, spec).out_slot) writing[slot] = 1'b1;
+        stops[slot] = (spec.stop_after >= 0 && cycle - start >= spec.stop_after)
+            || (spec.stop_in_output && writing[slot]);
+      end
+      job.stop_slots <= stops;
+      job.stop <= |stops;
+
+      if (job.done_valid) begin
+        int index;
+        index = -1;
+        foreach (outstanding[k]) if (outstanding[k] % LLR_SLOTS == int'(job.done.llr_slot)) index = k;
+        if (index < 0) begin
+          $display("ERROR: done_valid for LLR slot %0d, which holds no job", job.done.llr_slot);
+          errors++;
+        end else begin
+          compare(int'(job.done.llr_slot), job.done, cycle - start);
+          done_at.push_back(outstanding[index]);
+          done_at.push_back(cycle - start);
+          outstanding.delete(index);
+        end
+        finished++;
+        hd_columns = 0;
+        ext_columns = 0;
+      end
+    end
+    job.stop <= 1'b0;
+    job.stop_slots <= '0;
+    @(negedge clk);
+  endtask
+
+  // Clock of the done_valid of job k of the last run
+  function automatic int done_clock(input int done_at[$], input int k);
+    for (int i = 0; i + 1 < done_at.size(); i += 2) if (done_at[i] == k) return done_at[i+1];
+    return -1;
+  endfunction
+
+  // Overlapped jobs: throughput, and stop with a second job held
+  task automatic overlap_scenarios();
+    job_spec_t specs[$];
+    int done_at[$];
+    int worst;
+    int gap;
+    int mixed[4] = '{3, 5, 2, 4};
+
+    // Jobs that never converge, handed over back to back
+    $display("  back-to-back jobs with a cap of 4");
+    for (int k = 0; k < 5; k++) begin
+      specs.push_back(spec_of(3, 0.0, 0, 4, k % 2 == 1, -1, $sformatf("cap 4 job %0d", k)));
+    end
+    run_stream(specs, done_at);
+    worst = 0;
+    for (int k = 1; k < 5; k++) begin
+      gap = done_clock(done_at, k) - done_clock(done_at, k - 1);
+      $display("  done_valid %0d follows the one before by %0d clocks", k, gap);
+      if (gap > worst) worst = gap;
+    end
+    $display("  back-to-back job with a cap of 4: %0d clocks, %0d over its iterations", worst,
+             worst - 4 * ITERATION_CLOCKS);
+    if (worst > 4 * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
+      $display("ERROR: back-to-back jobs %0d clocks apart, %0d allowed", worst,
+               4 * ITERATION_CLOCKS + SWITCH_CLOCKS);
+      errors++;
+    end
+
+    // Mixed caps, each job costing its own iterations
+    specs.delete();
+    for (int k = 0; k < 4; k++) begin
+      specs.push_back(spec_of(3, 0.0, 0, mixed[k], 1'b0, -1, $sformatf("cap %0d job", mixed[k])));
+    end
+    run_stream(specs, done_at);
+    for (int k = 1; k < 4; k++) begin
+      gap = done_clock(done_at, k) - done_clock(done_at, k - 1);
+      if (gap > mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
+        $display("ERROR: cap %0d job %0d clocks after the one before, %0d allowed", mixed[k],
+                 gap, mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS);
+        errors++;
+      end
+    end
+
+    // Converging and failing words mixed, with extrinsic output
+    specs.delete();
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, -1, "overlap 4.5 dB"));
+    specs.push_back(spec_of(1, 3.0, 0, 3, 1'b1, -1, "overlap 3.0 dB, cap 3"));
+    specs.push_back(spec_of(0, 0.0, 0, 20, 1'b0, -1, "overlap noiseless"));
+    specs.push_back(spec_of(1, 5.0, 0, 20, 1'b1, -1, "overlap 5.0 dB"));
+    run_stream(specs, done_at);
+
+    // Stop the older job while the younger one is loaded, so the load is abandoned and redone
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 215, "stopped during the next load"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, -1, "reloaded after the stop"));
+    run_stream(specs, done_at);
+
+    // A stop that comes during the job's own write-out is ignored
+    specs.delete();
+    specs.push_back(spec_of(1, 5.0, 0, 20, 1'b1, -1, "stop ignored in write-out"));
+    specs[0].stop_in_output = 1'b1;
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b0, -1, "decoded after the ignored stop"));
+    run_stream(specs, done_at);
+
+    // Stop the older job while the younger one waits, then stop the younger one while it
+    // iterates during the older one's write-out
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b0, 600, "stopped with a job waiting"));
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 700, "stopped during the older write-out"));
+    run_stream(specs, done_at);
+    gap = done_clock(done_at, 1) - 700;
+    $display("  stop to done_valid with the other job in write-out: %0d clocks", gap);
+    if (gap > STOP_DONE_BOUND + int'(LDPC_COLS) + 7) begin
+      $display("ERROR: stop to done_valid %0d clocks behind a write-out", gap);
+      errors++;
+    end
+
+    // Stop the younger one while it waits, so it ends first with no layer run
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 6, 1'b0, -1, "iterating past a stopped job"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, 400, "stopped while waiting"));
+    run_stream(specs, done_at);
+    if (!(done_clock(done_at, 1) < done_clock(done_at, 0))) begin
+      $display("ERROR: the job stopped while waiting did not end first");
+      errors++;
+    end
+
+    // Stop both jobs while the younger one is loaded, so it runs no layer
+    specs.delete();
+    specs.push_back(spec_of(3, 0.0, 0, 40, 1'b1, 215, "stopped during the next load"));
+    specs.push_back(spec_of(1, 4.5, 0, 20, 1'b1, 0, "stopped while loading"));
+    run_stream(specs, done_at);
+    gap = done_clock(done_at, 1) - done_clock(done_at, 0);
+    if (gap > int'(LDPC_COLS) + LOAD_CLOCKS + 20) begin
+      $display("ERROR: job stopped in its load done %0d clocks after the older one", gap);
+      errors++;
+    end
+  endtask
+
   // Caps, stop, throughput and channel reset
   task automatic control_scenarios();
     int clocks_9;
@@ -412,6 +627,8 @@ module crz_ldpc_decoder_tb;
     run_job(1, spec_of(3, 0.0, 0, 10, 1'b0, -1, "random LLRs, cap 10"), clocks_10);
     $display("  one iteration takes %0d clocks, a 9-iteration job %0d clocks (sector %0d)",
              clocks_10 - clocks_9, clocks_9, SECTOR_CLOCKS);
+    $display("  the last layer of the cap 10 job was written %0d clocks before done_valid",
+             last_done_cycle - last_layer_cycle);
     $display(
         "  iterations per sector time: %0.2f",
         real'(SECTOR_CLOCKS - (clocks_9 - 9 * (clocks_10 - clocks_9))) / real'(clocks_10 - clocks_9));
@@ -423,9 +640,11 @@ module crz_ldpc_decoder_tb;
     run_job(0, spec_of(3, 0.0, 0, 40, 1'b1, 60, "stop during load"), clocks);
     run_job(1, spec_of(1, 3.0, 0, 63, 1'b0, 2345, "stop at 3.0 dB"), clocks);
 
-    // Reset the channel in the middle of a job, then decode normally
+    // Reset the channel with two jobs held, then decode normally
     prepare(2, spec_of(3, 0.0, 0, 30, 1'b0, -1, "abandoned"));
     submit(2, slot_spec[2]);
+    prepare(0, spec_of(3, 0.0, 0, 30, 1'b1, -1, "abandoned while held"));
+    submit(0, slot_spec[0]);
     repeat (700) @(posedge clk);
     cfg.chan_rst <= 1'b1;
     @(negedge clk);
@@ -464,6 +683,7 @@ module crz_ldpc_decoder_tb;
       decode_scenarios();
       back_to_back();
     end
+    if (scenario == "overlap" || scenario == "all") overlap_scenarios();
     if (scenario == "control" || scenario == "all") control_scenarios();
     if (jobs_checked == 0) begin
       $display("ERROR: scenario %s ran no job", scenario);
@@ -483,7 +703,7 @@ module crz_ldpc_decoder_tb;
     else busy_clocks <= busy_clocks + 1;
     if (busy_clocks == JOB_TIMEOUT) begin
       $display(
-          "TEST FAILED: no result after %0d clocks, state %0d, issued %0d, final %0d, written %0d, halt %0d",
+          "TEST FAILED: no result after %0d clocks, engine %0d, issued %0d, final %0d, written %0d, halt %0d",
           JOB_TIMEOUT, dut.state, dut.issue_count, dut.final_count, dut.wb_started, dut.halt);
       $finish;
     end
