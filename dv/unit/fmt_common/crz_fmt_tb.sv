@@ -687,6 +687,81 @@ module crz_fmt_tb #(
     run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
   endtask
 
+  // Flip or erase some bits of mark B at its nominal place
+  function automatic void spoil_mark_b(int flips, int erasures);
+    int place[SYNC_BITS];
+    foreach (place[i]) place[i] = i;
+    place.shuffle();
+    for (int i = 0; i < erasures; i++) erase[SYNC_B_OFFSET+place[i]] = 1'b1;
+    for (int i = erasures; i < erasures + flips; i++) begin
+      code[SYNC_B_OFFSET+place[i]] = !code[SYNC_B_OFFSET+place[i]];
+    end
+  endfunction
+
+  // Miss mark A by erasing it or by one flip past the distance limit
+  function automatic void miss_mark_a(bit by_erasure, int max_distance);
+    if (by_erasure) begin
+      for (int i = SYNC_A_OFFSET - 40; i < SYNC_A_OFFSET + SYNC_BITS + 40; i++) erase[i] = 1'b1;
+    end else begin
+      int place[SYNC_BITS];
+      foreach (place[i]) place[i] = i;
+      place.shuffle();
+      for (int i = 0; i <= max_distance; i++) begin
+        code[SYNC_A_OFFSET+place[i]] = !code[SYNC_A_OFFSET+place[i]];
+      end
+    end
+  endfunction
+
+  // Mark B alone at the distance limit, then one step past each limit
+  task automatic sector_mark_b();
+    int distances[6] = '{1, 2, 3, 4, 5, 6};
+    int min_bits[6] = '{32, 30, 26, 24, 22, 20};
+    int nominal_b = SYNC_B_OFFSET + SYNC_BITS - 1;
+
+    distances.shuffle();
+    for (int n = 0; n < 6; n++) begin
+      int limit = distances[n];
+      int minimum = min_bits[n];
+      int erasures = SYNC_BITS - minimum;
+      outcome_t o;
+
+      set_banks(16, 16, 16, limit, minimum);
+      $display("mark B alone: %0d differences allowed, %0d unerased bits needed", limit, minimum);
+
+      // Frame on mark B at exactly both limits
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      miss_mark_a(n % 2 == 0, limit);
+      spoil_mark_b(limit, erasures);
+      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      if (!o.framed || o.decide_bit != nominal_b)
+        fail($sformatf("case %0d: sector is not framed on mark B at bit %0d", n, nominal_b));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+
+      // One difference too many
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      miss_mark_a(n % 2 == 1, limit);
+      spoil_mark_b(limit + 1, erasures);
+      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      if (o.framed && o.decide_bit == nominal_b)
+        fail($sformatf("case %0d: over-distance mark B still matches", n));
+      $display("mark B alone: %0d differences give %s", limit + 1,
+               o.missed ? "a miss" : $sformatf("a frame at bit %0d", o.first));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+
+      // One unerased bit too few
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      miss_mark_a(1'b1, limit);
+      spoil_mark_b(0, erasures + 1);
+      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      if (o.framed && o.decide_bit == nominal_b)
+        fail($sformatf("case %0d: mark B with too few bits still matches", n));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+  endtask
+
   task automatic sector_random(int count);
     $display("random sectors: %0d", count);
     for (int n = 0; n < count; n++) begin
@@ -755,6 +830,7 @@ module crz_fmt_tb #(
       "erase": sector_erasures();
       "gates": sector_gates();
       "reset": sector_reset();
+      "mark_b": sector_mark_b();
       default: sector_random(24);
     endcase
 
