@@ -176,17 +176,83 @@ Ports
 Checks
 ------
 
-The three proof steps chain into the full property: the unit's thresholds are the reference
-thresholds, the plane tests on them are the pairwise metric comparisons, and the vote over the
-comparisons is the maximum-metric decision. Each step is combinational once the target has been
-held for two clocks, so a bounded check of three steps covers every input. The plane step has
-not yet completed in the solver, so the chain is closed in simulation by ``fdts_planes`` only.
-
 The bound checker ``crz_fdts_checker`` recomputes every decision by brute force over the eight
 path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
 decisions that the unit actually gave for the two bits before. It compares them with ``dec.x``
 on every valid clock, and it also checks that ``dec.x`` is 0 between sectors. The assertions are
 clocked single expressions, so the same checker runs in Verilator and in SymbiYosys.
+
+Whole-decision proof
+^^^^^^^^^^^^^^^^^^^^
+
+The ``decision`` tasks of ``dv/formal/fdts`` prove the whole 4-lane unit (products, thresholds,
+plane tests, vote, feedback multiplexers and pipeline) against ``crz_fdts_checker``. The harness
+``crz_fdts_decision_formal`` draws each sample from ``SAMPLE_W`` bits, sign-extends it to EQ_W,
+and holds the bank select and both targets for the whole trace.
+
+A decision depends only on the samples of the clock it leaves 4 clocks later, the next clock's
+first two samples, the target and the two decisions before it. The proof therefore has two parts.
+``decision_reset`` starts in reset and checks the first 5 clocks, in which no decision is valid
+and ``dec.x`` must be 0. ``decision_a`` and ``decision_b`` start from any state and check only the
+clock 4 clocks later (``skip 5``). A clock of a trace from reset at 4 clocks or later is reached in
+exactly 4 clocks from some state, and the two feedback decisions are then unconstrained, so this
+one check covers every later clock. Every task runs in ``make formal``, and on a loaded machine
+they took 45 seconds, 3 minutes 19 seconds and 7 minutes 31 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Samples
+     - Target
+     - Depth
+     - Result
+   * - ``decision_reset``
+     - 8 bits, -128 to 127
+     - any signed 4-bit taps
+     - 6
+     - passed
+   * - ``decision_a``
+     - 3 bits, -4 to 3
+     - [3, 0, -3]
+     - 6, first 5 steps skipped
+     - passed
+   * - ``decision_b``
+     - 3 bits, -4 to 3
+     - [2, 1, -3]
+     - 6, first 5 steps skipped
+     - passed
+
+The two targets are those of the read tests' zones. The same check with 4-bit samples (-8 to 7)
+at [3, 0, -3] passed in a separate run of 12 minutes 48 seconds on a loaded machine. It is not
+in ``make formal``, which allows 900 seconds for all the tasks of the file. The following runs
+were stopped without a result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples
+     - Target
+     - Check
+     - Stopped after
+   * - 2 bits, -2 to 1
+     - any taps from -2 to 1
+     - from any state, as above
+     - 20 minutes
+   * - 3 bits, -4 to 3
+     - any taps from -2 to 1
+     - from reset, depth 8
+     - 20 minutes
+
+A copy of the unit with the two feedback bits swapped in the multiplexer chain fails
+``decision_a`` at once. A copy whose plane tests use ``>`` in place of ``>=`` passes it, so ties
+at that target and sample width never change the vote. A bank change between sectors and the
+full sample and tap ranges are covered by the simulation tests and the SVA below only.
+
+The older tasks split the property into three steps: the unit's thresholds are the reference
+thresholds, the plane tests on them are the pairwise metric comparisons, and the vote over the
+comparisons is the maximum-metric decision. The plane step has not completed in the solver, so
+that chain is closed in simulation by ``fdts_planes`` only.
 
 .. list-table::
    :header-rows: 1
@@ -220,9 +286,13 @@ clocked single expressions, so the same checker runs in Verilator and in SymbiYo
        metrics.
      - passed
    * - ``dv/formal/fdts`` task ``pipeline``
-     - The whole unit with 4 lanes, random reset, valid and start inputs, against the checker,
-       as a bounded check of 12 clocks.
+     - The whole unit with 4 lanes and full widths, random reset, valid and start inputs,
+       against the checker, as a bounded check of 12 clocks. It is replaced by the
+       ``decision`` tasks and is not run in ``make formal``.
      - not finished, stopped after 30 minutes
+   * - ``dv/formal/fdts`` tasks ``decision_reset``, ``decision_a``, ``decision_b``
+     - The whole decision, as described above.
+     - passed
    * - ``dv/formal/fdts`` task ``cover``
      - A valid clock with decisions of both values is reachable.
      - passed

@@ -6,6 +6,9 @@ planes2 planes
 planes3 planes
 vote
 pipeline
+decision_reset decision
+decision_a decision
+decision_b decision
 cover
 
 [options]
@@ -15,6 +18,10 @@ vote: mode prove
 vote: depth 1
 pipeline: mode bmc
 pipeline: depth 12
+decision: mode bmc
+decision: depth 6
+decision_a: skip 5
+decision_b: skip 5
 cover: mode cover
 cover: depth 8
 
@@ -32,6 +39,16 @@ vote: read_slang --top crz_fdts_vote_formal crz_fdts_vote.sv crz_fdts_vote_forma
 vote: prep -top crz_fdts_vote_formal
 pipeline: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
 pipeline: prep -top crz_fdts_formal
+decision_reset: read_slang -G FROM_RESET=1 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_a: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD03 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_b: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD12 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision: prep -top crz_fdts_decision_formal
+decision: flatten
+decision: opt -full
+decision: wreduce
+decision: opt -full
+decision: wreduce
+decision: opt_clean
 cover: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
 cover: prep -top crz_fdts_formal
 
@@ -47,5 +64,6 @@ cover: prep -top crz_fdts_formal
 ../../../rtl/fdts/crz_fdts.sv
 ../../../rtl/fdts/crz_fdts_checker.sv
 crz_fdts_formal.sv
+crz_fdts_decision_formal.sv
 crz_fdts_planes_formal.sv
 crz_fdts_vote_formal.sv
