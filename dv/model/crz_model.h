@@ -204,6 +204,32 @@ void crz_model_write_sector(const uint32_t words[CRZ_SECTOR_WORDS], const uint8_
 /* Longest runs of the data field of a written sector, on c(k) = x(k) xor x(k-1) */
 void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, int *i_run);
 
+/*
+ * Write statuses held for the status port: a queue of CRZ_WR_STATUS_QUEUE plus the port's output
+ * register. The model follows events in the order of one clock, a port take before a decision,
+ * and holds only for a port that carries no read status.
+ */
+#define CRZ_WR_STATUS_QUEUE 4
+#define CRZ_WR_STATUS_HELD (CRZ_WR_STATUS_QUEUE + 1)
+
+typedef struct {
+  int held;
+  uint32_t lost;
+} crz_wr_status_queue;
+
+/* Hard reset: empty, nothing counted */
+void crz_wr_status_reset(crz_wr_status_queue *queue);
+/* A write status is decided; returns 1 when it is kept and 0 when it is dropped and counted */
+int crz_wr_status_decide(crz_wr_status_queue *queue);
+/* The port takes a write status; returns 0 when none was held */
+int crz_wr_status_take(crz_wr_status_queue *queue);
+
+/*
+ * DPI form on one queue per simulation, bound in SV to crz_model_wr_status: event 0 resets,
+ * 1 decides (returns 1 kept, 0 dropped), 2 takes (returns 1 taken), 3 returns the lost count.
+ */
+int crz_dpi_wr_status(int event);
+
 /* Write model checks (wr_check.c) */
 int crz_wr_check(int seed);
 

@@ -178,6 +178,41 @@ static int check_precode(void)
   return failures ? 1 : 0;
 }
 
+static int check_status_queue(void)
+{
+  crz_wr_status_queue queue;
+  int kept = 0;
+  int failures = 0;
+  int i;
+
+  /* port held off: the first 5 are kept, every later one dropped */
+  crz_wr_status_reset(&queue);
+  for (i = 0; i < 8; i++)
+    kept += crz_wr_status_decide(&queue);
+  if (kept != 5 || queue.lost != 3)
+    failures++;
+
+  /* one take makes room for exactly one more */
+  if (!crz_wr_status_take(&queue) || !crz_wr_status_decide(&queue) || crz_wr_status_decide(&queue))
+    failures++;
+  if (queue.lost != 4)
+    failures++;
+
+  /* drained, nothing more to take, and a hard reset counts nothing */
+  for (i = 0; i < CRZ_WR_STATUS_HELD; i++)
+    if (!crz_wr_status_take(&queue))
+      failures++;
+  if (crz_wr_status_take(&queue))
+    failures++;
+  crz_wr_status_decide(&queue);
+  crz_wr_status_reset(&queue);
+  if (queue.held != 0 || queue.lost != 0)
+    failures++;
+  printf("wr_model: write status queue keeps %d of 8 with the port held off: %s\n", kept,
+         failures ? "wrong" : "ok");
+  return failures ? 1 : 0;
+}
+
 int crz_wr_check(int seed)
 {
   crz_rng rng;
@@ -189,6 +224,7 @@ int crz_wr_check(int seed)
   failures += check_modulation(&rng);
   failures += check_ldpc(&rng);
   failures += check_layout(&rng);
+  failures += check_status_queue();
   printf("wr_model: %d failures\n", failures);
   return failures;
 }

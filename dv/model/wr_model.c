@@ -348,6 +348,33 @@ void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, in
 
 /* Open-array DPI entry points */
 
+/* Write status queue */
+
+void crz_wr_status_reset(crz_wr_status_queue *queue)
+{
+  queue->held = 0;
+  queue->lost = 0;
+}
+
+int crz_wr_status_decide(crz_wr_status_queue *queue)
+{
+  if (queue->held >= CRZ_WR_STATUS_HELD) {
+    if (queue->lost != 0xFFFFFFFFu)
+      queue->lost++;
+    return 0;
+  }
+  queue->held++;
+  return 1;
+}
+
+int crz_wr_status_take(crz_wr_status_queue *queue)
+{
+  if (queue->held == 0)
+    return 0;
+  queue->held--;
+  return 1;
+}
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -360,6 +387,7 @@ void crz_dpi_write_sector(const svOpenArrayHandle words, const svOpenArrayHandle
                           int enable, const svOpenArrayHandle nrz,
                           const svOpenArrayHandle precomp);
 void crz_dpi_stream_runs(const svOpenArrayHandle nrz, int *k, int *mtr, int *i_run);
+int crz_dpi_wr_status(int event);
 
 void crz_dpi_write_sector(const svOpenArrayHandle words, const svOpenArrayHandle table,
                           int enable, const svOpenArrayHandle nrz,
@@ -373,6 +401,23 @@ void crz_dpi_write_sector(const svOpenArrayHandle words, const svOpenArrayHandle
 void crz_dpi_stream_runs(const svOpenArrayHandle nrz, int *k, int *mtr, int *i_run)
 {
   crz_wr_stream_runs((const uint8_t *)svGetArrayPtr(nrz), k, mtr, i_run);
+}
+
+int crz_dpi_wr_status(int event)
+{
+  static crz_wr_status_queue queue;
+
+  switch (event) {
+  case 0:
+    crz_wr_status_reset(&queue);
+    return 0;
+  case 1:
+    return crz_wr_status_decide(&queue);
+  case 2:
+    return crz_wr_status_take(&queue);
+  default:
+    return (int)queue.lost;
+  }
 }
 
 #ifdef __cplusplus
