@@ -196,8 +196,9 @@ first two samples, the target and the two decisions before it. The proof therefo
 and ``dec.x`` must be 0. ``decision_a`` and ``decision_b`` start from any state and check only the
 clock 4 clocks later (``skip 5``). A clock of a trace from reset at 4 clocks or later is reached in
 exactly 4 clocks from some state, and the two feedback decisions are then unconstrained, so this
-one check covers every later clock. Every task runs in ``make formal``, and on a loaded machine
-they took 45 seconds, 3 minutes 19 seconds and 7 minutes 31 seconds.
+one check covers every later clock. Every task runs in ``make formal``. On a loaded machine the
+six tasks of ``dv/formal/fdts/tasks`` took 5 minutes 35 seconds with two solvers at a time
+(``sby -j 2``), and ``decision_b`` was the last to finish.
 
 .. list-table::
    :header-rows: 1
