@@ -250,7 +250,13 @@ module rst_tb;
     if (got.seq != SEQ_W'(seq)) fail($sformatf("sector %0d: seq %0d, expected %0d", sector, got.seq, seq));
     want.seq = got.seq;
     if (got != want) fail($sformatf("sector %0d: status %016h, model %016h", sector, got, want));
-    if (got.result != RESULT_GOOD) fail($sformatf("sector %0d: result %0d", sector, got.result));
+
+    // A sector that the model cannot frame from the same samples has no data to check
+    if (want.result != RESULT_GOOD) begin
+      note($sformatf("sector %0d: the model gives result %0d for these samples", sector, want.result));
+      if (got.result == RESULT_UNCORRECTABLE) packet++;
+      return;
+    end
     if (packet >= env.rd_sink.packets.size()) begin
       fail($sformatf("sector %0d: no read data packet", sector));
       return;
