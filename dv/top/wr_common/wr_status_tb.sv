@@ -57,6 +57,9 @@ module wr_status_tb;
   int write_seq;
   int taken;
 
+  // A snapshot clears the counter, so it is compared with the drops since the last one
+  int lost_before;
+
   function automatic void fail(string text);
     $display("wr_status: ERROR at clock %0d: %s", crz_tb_clock(), text);
     failures++;
@@ -67,9 +70,12 @@ module wr_status_tb;
   endfunction
 
   // Tell the model about every write status the port takes
+  crz_status_t port_status;
+  assign port_status = crz_status_t'(bus.m_axis_st_tdata);
+
   always @(posedge clk) begin
     if (env != null && bus.rst_n && bus.m_axis_st_tvalid && bus.m_axis_st_tready &&
-        crz_status_t'(bus.m_axis_st_tdata).write) begin
+        port_status.write) begin
       if (crz_model_wr_status(QUEUE_TAKE) == 0)
         fail("the port sent a write status that the model does not hold");
       taken++;
@@ -113,22 +119,28 @@ module wr_status_tb;
                    item.kept ? "kept" : "dropped"));
   endfunction
 
-  // Underrun gate, with a check on irq around a drop
+  // Underrun gate, decided when it rises, with a check on irq around a drop
   task automatic underrun_gate(string name);
     longint rise;
-    bit was_high;
+    bit was_high = bus.irq;
 
-    was_high = bus.irq;
-    env.gates.pulse(1, UNDERRUN_HOLD, rise);
-    decided(name, RESULT_UNDERRUN);
-    if (!gates[$].kept && !was_high) begin
-      while (!bus.irq && env.clock() < rise + IRQ_WINDOW) @(posedge clk);
-      if (!bus.irq) fail($sformatf("%s: irq low %0d clocks after the dropped gate rose", name,
-                                   IRQ_WINDOW));
-      else note($sformatf("%s: irq high %0d clocks after the gate rose", name, env.clock() - rise));
-    end else if (gates[$].kept && bus.irq && !was_high) begin
+    fork
+      env.gates.pulse(1, UNDERRUN_HOLD, rise);
+      begin
+        longint seen;
+        @(posedge bus.wr_gate);
+        seen = env.clock();
+        decided(name, RESULT_UNDERRUN);
+        if (!gates[$].kept && !was_high) begin
+          while (!bus.irq && env.clock() < seen + IRQ_WINDOW) @(posedge clk);
+          if (!bus.irq) fail($sformatf("%s: irq low %0d clocks after the dropped gate rose", name,
+                                       IRQ_WINDOW));
+          else note($sformatf("%s: irq high %0d clocks after the gate rose", name, env.clock() - seen));
+        end
+      end
+    join
+    if (gates[$].kept && bus.irq && !was_high)
       fail($sformatf("%s: irq high with no status dropped", name));
-    end
   endtask
 
   // Release the port and compare the statuses with the kept gates
@@ -146,6 +158,9 @@ module wr_status_tb;
     end
     env.wait_clocks(200);
     env.status_sink.select(1, got);
+    foreach (got[i])
+      note($sformatf("taken: seq %0d result %0d at clock %0d", got[i].status.seq,
+                     got[i].status.result, got[i].clock));
     if (got.size() != want) fail($sformatf("%0d write statuses, expected %0d", got.size(), want));
     for (int i = first_gate; i < gates.size(); i++) begin
       if (!gates[i].kept) continue;
@@ -174,10 +189,11 @@ module wr_status_tb;
     logic [31:0] data;
     reg_write(REG_STATS_CTRL, 1);
     reg_read(REG_STAT_WR_STATUS_LOST, data);
-    if (data != 32'(crz_model_wr_status(QUEUE_LOST)))
+    if (data != 32'(crz_model_wr_status(QUEUE_LOST) - lost_before))
       fail($sformatf("%s: STAT_WR_STATUS_LOST reads %0d, model %0d", name, data,
-                     crz_model_wr_status(QUEUE_LOST)));
+                     crz_model_wr_status(QUEUE_LOST) - lost_before));
     else note($sformatf("%s: STAT_WR_STATUS_LOST %0d", name, data));
+    lost_before = crz_model_wr_status(QUEUE_LOST);
     reg_read(REG_IRQ_STATUS, data);
     if (data[IRQ_WR_STATUS_LOST] != cause)
       fail($sformatf("%s: WR_STATUS_LOST cause %0d, expected %0d", name,
@@ -200,8 +216,14 @@ module wr_status_tb;
     int count_before = env.wr_monitor.sectors.size();
 
     wait_encoded(packet);
-    env.gates.pulse(1, WRITE_HOLD, rise);
-    decided(name, RESULT_GOOD);
+    fork
+      env.gates.pulse(1, WRITE_HOLD, rise);
+      begin
+        @(posedge bus.wr_enable);
+        @(negedge bus.wr_enable);
+        decided(name, RESULT_GOOD);
+      end
+    join
     env.wait_clocks(50);
     if (env.wr_monitor.sectors.size() != count_before + 1) fail($sformatf("%s: nothing written", name));
     else if (sector_check.check(env.wr_monitor.sectors[count_before], packet, name) != 0)
@@ -272,6 +294,7 @@ module wr_status_tb;
     while (env.wr_source.busy()) env.wait_clocks(1);
     env.reset(8);
     void'(crz_model_wr_status(QUEUE_RESET));
+    lost_before = 0;
     gates.delete();
     write_seq = 0;
     env.status_sink.stall_percent = 30;
@@ -294,6 +317,7 @@ module wr_status_tb;
     failures = 0;
     write_seq = 0;
     taken = 0;
+    lost_before = 0;
 
     env = new(bus, LANES, seed);
     sector_check = new(LANES);
