@@ -223,10 +223,13 @@ void crz_wr_status_reset(crz_wr_status_queue *queue);
 int crz_wr_status_decide(crz_wr_status_queue *queue);
 /* The port takes a write status; returns 0 when none was held */
 int crz_wr_status_take(crz_wr_status_queue *queue);
+/* Soft reset: the statuses behind the port register turn ABORTED; returns how many */
+int crz_wr_status_soft_reset(const crz_wr_status_queue *queue);
 
 /*
  * DPI form on one queue per simulation, bound in SV to crz_model_wr_status: event 0 resets,
- * 1 decides (returns 1 kept, 0 dropped), 2 takes (returns 1 taken), 3 returns the lost count.
+ * 1 decides (returns 1 kept, 0 dropped), 2 takes (returns 1 taken), 3 returns the lost count,
+ * 4 is a soft reset (returns the statuses turned ABORTED).
  */
 int crz_dpi_wr_status(int event);
 

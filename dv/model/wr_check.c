@@ -198,6 +198,10 @@ static int check_status_queue(void)
   if (queue.lost != 4)
     failures++;
 
+  /* a soft reset turns the four queued statuses ABORTED, not the one at the port */
+  if (crz_wr_status_soft_reset(&queue) != CRZ_WR_STATUS_QUEUE)
+    failures++;
+
   /* drained, nothing more to take, and a hard reset counts nothing */
   for (i = 0; i < CRZ_WR_STATUS_HELD; i++)
     if (!crz_wr_status_take(&queue))

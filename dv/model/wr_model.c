@@ -375,6 +375,11 @@ int crz_wr_status_take(crz_wr_status_queue *queue)
   return 1;
 }
 
+int crz_wr_status_soft_reset(const crz_wr_status_queue *queue)
+{
+  return queue->held > 1 ? queue->held - 1 : 0;
+}
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -415,6 +420,8 @@ int crz_dpi_wr_status(int event)
     return crz_wr_status_decide(&queue);
   case 2:
     return crz_wr_status_take(&queue);
+  case 4:
+    return crz_wr_status_soft_reset(&queue);
   default:
     return (int)queue.lost;
   }

@@ -32,6 +32,7 @@ module wr_status_tb;
   localparam int QUEUE_DECIDE = 1;
   localparam int QUEUE_TAKE = 2;
   localparam int QUEUE_LOST = 3;
+  localparam int QUEUE_SOFT_RESET = 4;
 
   typedef struct {
     string name;
@@ -117,6 +118,17 @@ module wr_status_tb;
     gates.push_back(item);
     note($sformatf("%s: seq %0d %s, %s", name, item.seq, item.result.name(),
                    item.kept ? "kept" : "dropped"));
+  endfunction
+
+  // The newest queued statuses, behind the one at the port, turn ABORTED at a soft reset
+  function automatic void turn_aborted(int count);
+    for (int i = gates.size() - 1; i >= 0 && count > 0; i--) begin
+      if (!gates[i].kept) continue;
+      gates[i].result = RESULT_ABORTED;
+      note($sformatf("%s: seq %0d queued at the soft reset, now ABORTED", gates[i].name,
+                     gates[i].seq));
+      count--;
+    end
   endfunction
 
   // Underrun gate, decided when it rises, with a check on irq around a drop
@@ -270,6 +282,7 @@ module wr_status_tb;
         env.wait_clocks(1000);
         env.apb.write(REG_CONTROL, 32'(1) << CONTROL_CHAN_RESET, error);
         if (error) fail("PSLVERR on CHAN_RESET");
+        turn_aborted(crz_model_wr_status(QUEUE_SOFT_RESET));
         decided("cut by the soft reset", RESULT_ABORTED);
         env.wait_clocks(IRQ_WINDOW);
         if (!bus.irq) fail("irq low after the ABORTED status met a full queue");
