@@ -23,6 +23,12 @@ void crz_float_default(crz_float_cfg *cfg)
   cfg->train_bits = 20000;
   cfg->bits = 1000000;
   cfg->seed = 1;
+  cfg->detune = 0.5;
+  cfg->lms_step = 0.002;
+  cfg->gain_step = 0.001;
+  cfg->timing_kp = 0.002;
+  cfg->timing_ki = 0.00001;
+  cfg->adapt_bits = 60000;
 }
 
 /* Solve a symmetric positive system in place by Cholesky */
@@ -62,15 +68,28 @@ static int solve(double *a, double *b, int n)
   return 0;
 }
 
-/* Record a chunk of random NRZ bits and sample it at the bit centres */
-static void make_chunk(crz_chan *chan, crz_rng *rng, uint8_t *x, double *r, int count)
+/* Record a chunk of NRZ bits */
+static void record_chunk(const crz_float_cfg *cfg, crz_chan *chan, crz_rng *rng, uint8_t *x, int count)
 {
   int k;
 
-  for (k = 0; k < count; k++)
-    x[k] = (uint8_t)(crz_rng_next(rng) >> 63);
+  if (cfg->source != NULL) {
+    cfg->source(cfg->source_context, x, count);
+  } else {
+    for (k = 0; k < count; k++)
+      x[k] = (uint8_t)(crz_rng_next(rng) >> 63);
+  }
   crz_chan_erase_ptr(chan);
   crz_chan_write_ptr(chan, 0, count, x, NULL);
+}
+
+/* Record a chunk and sample it at the bit centres */
+static void make_chunk(const crz_float_cfg *cfg, crz_chan *chan, crz_rng *rng, uint8_t *x, double *r,
+                       int count)
+{
+  int k;
+
+  record_chunk(cfg, chan, rng, x, count);
   for (k = 0; k < count; k++)
     r[k] = crz_chan_analog_ptr(chan, k + 0.5) + crz_chan_noise_ptr(chan);
 }
@@ -295,6 +314,118 @@ static int target_valid(const int *g)
          g[1] <= 7 && g[2] >= -8;
 }
 
+/* Floating-point loops: LMS equalizer, AGC and timing, all driven by the written bits */
+typedef struct {
+  int taps;
+  int delay;
+  int main_tap;
+  double f[FLOAT_MAX_TAPS];
+  double step;
+  double gain;
+  double phase;
+  double freq;
+  double energy;
+  double amplitude;
+  double drift;
+  long samples;
+} float_loops;
+
+/*
+ * Sample one chunk through the loops and equalize it. Sample n is taken at n + 0.5 plus the
+ * read offset, the frequency drift and the loop phase, so the loop sees the same impairments as
+ * the AFE model. Adaptation skips the chunk edges, where the track was rewritten.
+ */
+static double run_loops(const crz_float_cfg *cfg, crz_chan *chan, float_loops *loops, const int *g,
+                        const uint8_t *x, double *r, double *y, int count, int adapt, double *phase_min,
+                        double *phase_max)
+{
+  const crz_chan_param *channel = &cfg->channel;
+  double error_power = 0.0;
+  long counted = 0;
+  int n;
+
+  for (n = 0; n < count + loops->delay; n++) {
+    int k = n - loops->delay;
+    int i;
+
+    /* sample at the loop phase */
+    if (n < count) {
+      double t = n + 0.5 + channel->read_offset + loops->drift + loops->phase;
+      r[n] = loops->amplitude * loops->gain * (crz_chan_analog_ptr(chan, t) + crz_chan_noise_ptr(chan));
+      loops->drift += channel->ppm * 1e-6;
+    }
+    if (k < 0)
+      continue;
+
+    /* equalize bit k */
+    y[k] = 0.0;
+    for (i = 0; i < loops->taps; i++) {
+      int m = k + loops->delay - i;
+      if (m >= 0 && m < count)
+        y[k] += loops->f[i] * r[m];
+    }
+
+    if (k >= FLOAT_EDGE && k < count - FLOAT_EDGE) {
+      double want = ideal(g, x, k);
+      double error = y[k] - want;
+      double detector;
+
+      error_power += error * error;
+      counted++;
+      if (phase_min != NULL && loops->phase < *phase_min)
+        *phase_min = loops->phase;
+      if (phase_max != NULL && loops->phase > *phase_max)
+        *phase_max = loops->phase;
+      if (!adapt)
+        continue;
+
+      /* LMS on every tap but the main one, which the AGC owns */
+      for (i = 0; i < loops->taps; i++)
+        if (i != loops->main_tap)
+          loops->f[i] -= loops->step * error * r[k + loops->delay - i];
+
+      /* zero-forcing AGC */
+      loops->gain -= cfg->gain_step * error * want / loops->energy;
+
+      /* Mueller-Muller timing detector and second-order loop */
+      detector = (ideal(g, x, k - 1) * y[k] - want * y[k - 1]) / loops->energy;
+      loops->freq += cfg->timing_ki * detector;
+      loops->phase += cfg->timing_kp * detector + loops->freq;
+    }
+  }
+  loops->samples += count;
+  return counted > 0 ? error_power / (double)counted : 0.0;
+}
+
+/* Start the loops from the least-squares taps, detuned */
+static void start_loops(const crz_float_cfg *cfg, const int *g, const double *f, int taps, int delay,
+                        const double *r, int count, float_loops *loops)
+{
+  double power = 0.0;
+  double largest = 0.0;
+  int i;
+  int k;
+
+  memset(loops, 0, sizeof(*loops));
+  loops->taps = taps;
+  loops->delay = delay;
+  for (i = 0; i < taps; i++) {
+    if (fabs(f[i]) > largest) {
+      largest = fabs(f[i]);
+      loops->main_tap = i;
+    }
+  }
+  for (i = 0; i < taps; i++)
+    loops->f[i] = i == loops->main_tap ? f[i] : (1.0 - cfg->detune) * f[i];
+  for (k = 0; k < count; k++)
+    power += r[k] * r[k];
+  power = count > 0 ? power / count : 1.0;
+  loops->step = cfg->lms_step / (taps * (power > 0.0 ? power : 1.0));
+  loops->gain = 1.0;
+  loops->energy = g[0] * g[0] + g[1] * g[1] + g[2] * g[2];
+  loops->amplitude = pow(10.0, cfg->channel.gain_error_db / 20.0);
+}
+
 int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
 {
   crz_chan *chan;
@@ -306,11 +437,14 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   double f[FLOAT_MAX_TAPS];
   double predictor[FLOAT_PATTERNS][2];
   double variance[FLOAT_PATTERNS];
+  float_loops loops;
   int g[3];
   int delay = 0;
   int taps = cfg->eq_taps > 0 && cfg->eq_taps <= FLOAT_MAX_TAPS ? cfg->eq_taps : 10;
   int train = cfg->train_bits < FLOAT_CHUNK ? (int)cfg->train_bits : FLOAT_CHUNK;
   long counted = 0;
+  double error_power = 0.0;
+  long error_chunks = 0;
   int p;
 
   memset(result, 0, sizeof(*result));
@@ -324,7 +458,7 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   crz_rng_seed(&rng, cfg->seed ^ 0x5A5A5A5Aull);
 
   /* train the equalizer and pick the target */
-  make_chunk(chan, &rng, x, r, train);
+  make_chunk(cfg, chan, &rng, x, r, train);
   memcpy(g, cfg->target, sizeof(g));
   if (g[0] == 0 && g[1] == 0 && g[2] == 0) {
     double best = -1e300;
@@ -351,11 +485,35 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   result->mse = design_equalizer(g, taps, x, r, train, f, &delay);
   memcpy(result->target, g, sizeof(g));
   result->eq_delay = delay;
+
+  /* adapt from detuned taps, then train the predictors on the adapted output */
+  if (cfg->adaptive) {
+    long adapted = 0;
+    int first = 1;
+
+    start_loops(cfg, g, f, taps, delay, r, train, &loops);
+    while (adapted < cfg->adapt_bits) {
+      double mse;
+      record_chunk(cfg, chan, &rng, x, FLOAT_CHUNK);
+      mse = run_loops(cfg, chan, &loops, g, x, r, y, first ? 2000 + 2 * FLOAT_EDGE : FLOAT_CHUNK, 1, NULL,
+                      NULL);
+      if (first)
+        result->start_mse = mse;
+      adapted += first ? 2000 : FLOAT_CHUNK - 2 * FLOAT_EDGE;
+      first = 0;
+    }
+    record_chunk(cfg, chan, &rng, x, train);
+    result->mse = run_loops(cfg, chan, &loops, g, x, r, y, train, 1, NULL, NULL);
+    memcpy(f, loops.f, sizeof(double) * (size_t)taps);
+    result->phase_min = loops.phase;
+    result->phase_max = loops.phase;
+  } else {
+    equalize(f, taps, delay, r, train, y);
+  }
   memcpy(result->eq, f, sizeof(double) * (size_t)taps);
   result->snr_eq_db = 10.0 * log10((g[0] * g[0] + g[1] * g[1] + g[2] * g[2]) / result->mse);
 
   /* train the noise predictors on equalized samples */
-  equalize(f, taps, delay, r, train, y);
   if (cfg->noise_predictive) {
     train_predictors(g, x, y, train, predictor, variance);
   } else {
@@ -369,8 +527,15 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   /* detect chunk by chunk, leaving out the chunk edges */
   while (counted < cfg->bits) {
     int k;
-    make_chunk(chan, &rng, x, r, FLOAT_CHUNK);
-    equalize(f, taps, delay, r, FLOAT_CHUNK, y);
+    if (cfg->adaptive) {
+      record_chunk(cfg, chan, &rng, x, FLOAT_CHUNK);
+      error_power += run_loops(cfg, chan, &loops, g, x, r, y, FLOAT_CHUNK, 1, &result->phase_min,
+                               &result->phase_max);
+      error_chunks++;
+    } else {
+      make_chunk(cfg, chan, &rng, x, r, FLOAT_CHUNK);
+      equalize(f, taps, delay, r, FLOAT_CHUNK, y);
+    }
     viterbi(g, y, FLOAT_CHUNK, predictor, variance, decided);
     for (k = FLOAT_EDGE; k < FLOAT_CHUNK - FLOAT_EDGE && counted < cfg->bits; k++) {
       int c_true = x[k] ^ x[k - 1];
@@ -382,6 +547,13 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   }
   result->bits = counted;
   result->ber = (double)result->errors_c / (double)counted;
+  if (cfg->adaptive) {
+    result->mse = error_power / (double)error_chunks;
+    result->snr_eq_db = 10.0 * log10((g[0] * g[0] + g[1] * g[1] + g[2] * g[2]) / result->mse);
+    result->gain = loops.gain;
+    result->phase = loops.phase;
+    memcpy(result->eq, loops.f, sizeof(double) * (size_t)taps);
+  }
 
   crz_chan_free(chan);
   free(x);
@@ -436,6 +608,7 @@ int crz_float_check(int seed)
   crz_float_result result;
   double previous = 1.0;
   double plain;
+  double detuned;
   int failures = 0;
   size_t i;
 
@@ -472,6 +645,36 @@ int crz_float_check(int seed)
   crz_float_run(&cfg, &result);
   printf("chan_float: SNR 20 dB: noise-predictive BER %.3g, plain BER %.3g\n", result.ber, plain);
   if (!(result.ber < plain))
+    failures++;
+
+  /* the loops must recover detuned taps, a phase offset, a frequency offset and a gain error */
+  cfg.target[0] = 3;
+  cfg.target[1] = 0;
+  cfg.target[2] = -3;
+  crz_float_run(&cfg, &result);
+  plain = result.ber;
+  cfg.adaptive = 1;
+  cfg.lms_step = 0.0;
+  cfg.gain_step = 0.0;
+  cfg.timing_kp = 0.0;
+  cfg.timing_ki = 0.0;
+  crz_float_run(&cfg, &result);
+  detuned = result.ber;
+  crz_float_default(&cfg);
+  cfg.seed = (uint64_t)(uint32_t)seed;
+  cfg.bits = 200000;
+  cfg.target[0] = 3;
+  cfg.target[1] = 0;
+  cfg.target[2] = -3;
+  cfg.adaptive = 1;
+  cfg.channel.read_offset = 0.15;
+  cfg.channel.ppm = 300.0;
+  cfg.channel.gain_error_db = 2.0;
+  crz_float_run(&cfg, &result);
+  printf("chan_float: SNR 20 dB, target [3 0 -3]: least squares BER %.3g, detuned taps %.3g, adaptive with "
+         "a 0.15 T offset, 300 ppm and +2 dB %.3g (gain %.3f)\n",
+         plain, detuned, result.ber, result.gain);
+  if (!(result.ber < 1.3 * plain) || !(result.ber < 0.5 * detuned))
     failures++;
 
   printf("chan_float: %d failures\n", failures);

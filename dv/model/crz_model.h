@@ -129,6 +129,9 @@ double crz_chan_pw50(int h);
 
 /* Floating-point read channel (chan_float.c) */
 
+/* NRZ data source for the floating-point channel; the default is independent random bits */
+typedef void (*crz_float_source)(void *context, uint8_t *x, int count);
+
 typedef struct {
   crz_chan_param channel; /* medium and noise; the AFE is ideal */
   int target[3];          /* integer target g0, g1, g2; all zero picks the best */
@@ -137,6 +140,17 @@ typedef struct {
   long train_bits;        /* bits used to train the equalizer and predictors */
   long bits;              /* bits counted for the error rate */
   uint64_t seed;
+
+  /* adaptive mode: LMS from detuned taps with gain and timing loops, all in floating point */
+  int adaptive;
+  double detune;          /* fraction taken off every tap but the main one at the start */
+  double lms_step;        /* LMS step, per unit input power */
+  double gain_step;       /* AGC step */
+  double timing_kp;       /* timing loop proportional gain, T per unit detector output */
+  double timing_ki;       /* timing loop integral gain */
+  long adapt_bits;        /* bits of adaptation before the predictors are trained */
+  crz_float_source source;
+  void *source_context;
 } crz_float_cfg;
 
 typedef struct {
@@ -149,6 +163,11 @@ typedef struct {
   double eq[32];
   double mse;        /* equalized error power, target units */
   double snr_eq_db;  /* target energy over equalized error */
+  double start_mse;  /* adaptive mode: error power over the first 2,000 bits */
+  double gain;       /* adaptive mode: AGC gain at the end */
+  double phase;      /* adaptive mode: sampling phase at the end, in T */
+  double phase_min;  /* adaptive mode: phase range over the detected bits */
+  double phase_max;
 } crz_float_result;
 
 void crz_float_default(crz_float_cfg *cfg);
