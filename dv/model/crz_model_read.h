@@ -160,7 +160,7 @@ void crz_model_sova_window_image(int window, const int8_t y[CRZ_SD_SPAN], const 
 #define CRZ_MAX_LANES 8
 #define CRZ_EQ_TAPS 10
 #define CRZ_RETRY_FROZEN 3
-#define CRZ_LIVE_BANK_WORDS 21
+#define CRZ_LIVE_BANK_WORDS 22
 #define CRZ_LIVE_OUT_WORDS 104
 
 typedef struct {
@@ -191,12 +191,14 @@ typedef struct {
   int8_t target[CRZ_TARGET_TAPS];
   uint8_t gain_default;
   int32_t freq_default;
+  uint8_t lms_shift;
 } crz_live_bank;
 
 typedef struct {
   crz_live_bank bank[2];
   uint8_t dc_freeze;
   uint8_t chan_rst;
+  uint8_t eq_adapt;
 } crz_live_cfg;
 
 typedef struct {
@@ -223,6 +225,35 @@ typedef struct {
 
 typedef struct crz_live crz_live;
 
+/* Equalizer tap accumulators and LMS adaptation (read_lms.c) */
+
+#define CRZ_EQ_ACC_W 24
+#define CRZ_EQ_ACC_SHIFT 14
+#define CRZ_LMS_LATENCY 4
+#define CRZ_LMS_STAGES (CRZ_LMS_LATENCY + 1)
+#define CRZ_LMS_RING 1024
+
+typedef struct {
+  int32_t acc[CRZ_EQ_TAPS];
+  int32_t step[CRZ_LMS_STAGES][CRZ_EQ_TAPS];
+  uint8_t step_valid[CRZ_LMS_STAGES];
+  uint8_t start;
+  uint8_t count;
+  uint8_t previous_x[2];  /* lanes LANES-1 and LANES-2 of the previous decision clock */
+  int16_t sample[CRZ_LMS_RING];
+  uint8_t usable[CRZ_LMS_RING];
+} crz_lms;
+
+/*
+ * Both calls are made once per clock, crz_lms_fe with the equalizer's fe input before the
+ * filter and crz_lms_dec with the FDTS output after it. crz_lms_fe returns the taps output
+ * and the taps that multiply this clock's samples; crz_lms_dec applies the step of four clocks
+ * earlier and computes this clock's. A reset clears the whole structure.
+ */
+void crz_lms_fe(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes *fe, int lanes, long clock,
+                int16_t readback[CRZ_EQ_TAPS], int16_t in_force[CRZ_EQ_TAPS]);
+void crz_lms_dec(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes *dec, int lanes, long clock);
+
 /* Front-end latency in clocks: 9 at 8 lanes, 15 at 4 lanes. */
 int crz_model_fe_latency(int lanes);
 
@@ -241,7 +272,8 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
 /*
  * DPI form. A bank image holds, in order: dc_shift, asym_coef, ta_threshold,
  * dropout_threshold, dropout_length, guard_bits, eq taps t0..t9, target g0..g2, gain_default,
- * freq_default. tag is start, bank, zone, retry. result holds three streams of 29 words (fe at
+ * freq_default, lms_shift. tag is start, bank, zone, retry. crz_live_set_adapt sets
+ * cfg.glb.eq_adapt for the following clocks. result holds three streams of 29 words (fe at
  * 0, eq at 29, dec at 58: valid, data[8], erase[8], x[8], tag start, bank, zone, retry), then
  * ta_flag (87), ta_event, dropout_event, dc_offset, gain_code, phase_code, freq (93) and the
  * equalizer taps t0..t9 (94..103).
@@ -250,6 +282,7 @@ int crz_live_open(int lanes);
 void crz_live_close(int h);
 void crz_live_bank_unpack(const int32_t image[CRZ_LIVE_BANK_WORDS], crz_live_bank *bank);
 int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS]);
+int crz_live_set_adapt(int h, int eq_adapt);
 int crz_live_clock(int h, int rst_n, int chan_rst, int dc_freeze, int valid, const int32_t tag[4],
                    const int8_t adc[CRZ_MAX_LANES], const uint8_t erase[CRZ_MAX_LANES],
                    int32_t result[CRZ_LIVE_OUT_WORDS]);

@@ -352,6 +352,7 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
   image->live.guard_bits = (uint8_t)field(words[1], 8, 5);
   for (j = 0; j < CRZ_EQ_TAPS; j++)
     image->live.eq_taps[j] = (int16_t)signed_field(words[2 + j], 0, 10);
+  image->live.lms_shift = (uint8_t)field(words[12], 0, 4);
   for (j = 0; j < CRZ_TARGET_TAPS; j++) {
     image->live.target[j] = (int8_t)signed_field(words[13], 4 * j, 4);
     image->sd.g[j] = image->live.target[j];

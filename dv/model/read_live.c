@@ -33,8 +33,8 @@ struct crz_live {
 
   /* front-end output and equalizer input */
   crz_live_lanes fe_out[RING_CLOCKS];
-  int16_t eq_taps[CRZ_EQ_TAPS];
   int16_t fe_taps[RING_CLOCKS][CRZ_EQ_TAPS];
+  crz_lms lms;
   uint8_t previous_ta;
   uint8_t previous_dropout;
 
@@ -391,11 +391,8 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   ingest(live, cfg, in, offset);
   front_end_output(live, &live->fe_out[slot], &out->ta_flag, &out->ta_event, &out->dropout_event);
 
-  /* the tap register shows a load from the next clock on */
-  memcpy(out->taps, live->eq_taps, sizeof(out->taps));
-  if (live->fe_out[slot].valid && live->fe_out[slot].tag.start)
-    memcpy(live->eq_taps, cfg->bank[live->fe_out[slot].tag.bank & 1].eq_taps, sizeof(live->eq_taps));
-  memcpy(live->fe_taps[slot], live->eq_taps, sizeof(live->eq_taps));
+  /* taps of this clock's samples */
+  crz_lms_fe(&live->lms, cfg, &live->fe_out[slot], live->lanes, live->clock, out->taps, live->fe_taps[slot]);
   out->fe = live->fe_out[slot];
 
   /* equalizer */
@@ -406,6 +403,7 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   /* FDTS and the loops */
   fdts_output(live, &live->dec_out[slot]);
   out->dec = live->dec_out[slot];
+  crz_lms_dec(&live->lms, cfg, &live->dec_out[slot], live->lanes, live->clock);
   offset_update(live, cfg, &live->dec_out[slot]);
   live->offset_hist[slot] = live->offset_acc;
 
@@ -465,6 +463,7 @@ void crz_live_bank_unpack(const int32_t image[CRZ_LIVE_BANK_WORDS], crz_live_ban
     bank->target[j] = (int8_t)image[16 + j];
   bank->gain_default = (uint8_t)image[19];
   bank->freq_default = image[20];
+  bank->lms_shift = (uint8_t)image[21];
 }
 
 int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS])
@@ -472,6 +471,14 @@ int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS])
   if (h < 0 || h >= LIVE_HANDLES || live_handles[h] == 0 || bank < 0 || bank > 1)
     return -1;
   crz_live_bank_unpack(image, &live_cfgs[h].bank[bank]);
+  return 0;
+}
+
+int crz_live_set_adapt(int h, int eq_adapt)
+{
+  if (h < 0 || h >= LIVE_HANDLES || live_handles[h] == 0)
+    return -1;
+  live_cfgs[h].eq_adapt = (uint8_t)(eq_adapt != 0);
   return 0;
 }
 

@@ -33,7 +33,11 @@ package crz_rd_dpi_pkg;
   import "DPI-C" function int crz_live_set_bank(
     input int h,
     input int bank,
-    input int image[21]
+    input int image[22]
+  );
+  import "DPI-C" function int crz_live_set_adapt(
+    input int h,
+    input int eq_adapt
   );
   import "DPI-C" function int crz_live_clock(
     input int h,

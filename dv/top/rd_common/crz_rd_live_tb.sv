@@ -4,6 +4,7 @@ module crz_rd_live_tb;
   import crz_pkg::*;
   import crz_tb_dpi_pkg::*;
   import crz_rd_dpi_pkg::*;
+  import crz_acc_dpi_pkg::*;
 
   parameter int unsigned LANES = 8;
 
@@ -84,6 +85,21 @@ module crz_rd_live_tb;
   int compared = 0;
   longint clock = 0;
   int unsigned zone_words[2][64];
+  string scenario;
+  int lms_shift;
+  int adapt;
+
+  // Tap rule checks on the design's own outputs
+  logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] taps_before;
+  logic [5:0] zero_step;
+  logic [5:0] all_erased;
+  logic [5:0] load_clock;
+  logic [5:0] quiet;
+  bit adapt_before = 0;
+  int freeze_checked = 0;
+  int defect_checked = 0;
+  int tap_changes = 0;
+  bit collect = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -101,7 +117,7 @@ module crz_rd_live_tb;
 
   // Zone words into the bank and into the model
   task automatic set_bank(int bank, int zone);
-    int image[21];
+    int image[22];
     crz_zone_t value;
     int unsigned w[64];
 
@@ -114,6 +130,7 @@ module crz_rd_live_tb;
     value.fe.dropout_length = 5'(field(w[1], 0, 5));
     value.fe.guard_bits = 5'(field(w[1], 8, 5));
     for (int j = 0; j < EQ_TAPS; j++) value.eq.taps[j] = EQ_TAP_W'(field(w[2+j], 0, 10));
+    value.eq.lms_shift = 4'(field(w[12], 0, 4));
     for (int j = 0; j < TARGET_TAPS; j++) value.target.g[j] = TARGET_W'(field(w[13], 4 * j, 4));
     value.gain.gain_default = 8'(field(w[14], 0, 8));
     value.timing.freq_default = FREQ_W'(field(w[15], 0, 20));
@@ -129,6 +146,7 @@ module crz_rd_live_tb;
     for (int j = 0; j < TARGET_TAPS; j++) image[16+j] = signed_field(w[13], 4 * j, 4);
     image[19] = field(w[14], 0, 8);
     image[20] = signed_field(w[15], 0, 20);
+    image[21] = field(w[12], 0, 4);
     void'(crz_live_set_bank(model, bank, image));
   endtask
 
@@ -175,6 +193,7 @@ module crz_rd_live_tb;
         lanes[i] = i < LANES ? byte'($signed(adc.data[i])) : 8'sd0;
         erase[i] = i < LANES ? 8'(adc.erase[i]) : 8'd0;
       end
+      void'(crz_live_set_adapt(model, int'(cfg.glb.eq_adapt)));
       void'(crz_live_clock(
           model,
           int'(rst_n),
@@ -209,11 +228,72 @@ module crz_rd_live_tb;
                ));
         if (int'(dc_offset) != result[90])
           fail($sformatf("dc_offset %0d, model %0d", dc_offset, result[90]));
-        for (int j = 0; j < EQ_TAPS; j++)
-        if (int'($signed(taps[j])) != result[94+j])
-          fail($sformatf("tap %0d is %0d, model %0d", j, $signed(taps[j]), result[94+j]));
+        for (int j = 0; j < EQ_TAPS; j++) begin
+          int tap = signed_field(32'(taps[j]), 0, EQ_TAP_W);
+          if (tap != result[94+j]) fail($sformatf("tap %0d is %0d, model %0d", j, tap, result[94+j]));
+        end
         if (fe.valid || eq.valid || dec.valid) compared++;
       end
+    end
+  end
+
+  // Freeze, zero-step and constraint rules, from the taps port alone
+  always @(posedge clk) begin
+    logic erased;
+    logic held;
+
+    erased = dec.valid;
+    for (int i = 0; i < LANES; i++) if (!dec.erase[i]) erased = 0;
+    if (!rst_n || cfg.chan_rst) begin
+      quiet <= '0;
+      adapt_before <= 0;
+    end else begin
+      quiet <= {quiet[4:0], 1'b1};
+      zero_step <= {zero_step[4:0], !dec.valid || dec.tag.retry == RETRY_FROZEN || erased};
+      all_erased <= {all_erased[4:0], erased};
+      load_clock <= {load_clock[4:0], fe.valid && fe.tag.start && fe.tag.retry != RETRY_FROZEN};
+      adapt_before <= cfg.glb.eq_adapt;
+
+      if (quiet[0]) begin
+        held = taps == taps_before;
+        if (!held) tap_changes++;
+
+        // eq_adapt low in the clock before, and no load, holds every tap
+        if (!adapt_before && !load_clock[0]) begin
+          freeze_checked++;
+          if (!held) fail("taps moved while eq_adapt was low");
+        end
+
+        // a decision clock without a usable lane gives a step of 0 five clocks later
+        if (&quiet[5:0] && zero_step[4] && !load_clock[0]) begin
+          if (all_erased[4]) defect_checked++;
+          if (!held) fail("taps moved on the step of a decision clock with no usable lane");
+        end
+
+        // t3 only loads, and t4 - t2 only loads or saturates
+        if (!load_clock[0] && taps[3] != taps_before[3]) fail("t3 changed outside a load");
+        if (!load_clock[0] && $signed(taps[4]) - $signed(taps[2]) !=
+            $signed(taps_before[4]) - $signed(taps_before[2]) &&
+            !(taps[2] inside {10'h200, 10'h1FF} || taps[4] inside {10'h200, 10'h1FF}))
+          fail("t4 - t2 changed outside a load");
+      end
+      taps_before <= taps;
+    end
+  end
+
+  // Keep the design's decision stream of a read for the measurements
+  always @(posedge clk) begin
+    byte y[8];
+    byte unsigned x[8];
+    byte unsigned erase[8];
+
+    if (collect && rst_n && dec.valid) begin
+      for (int i = 0; i < 8; i++) begin
+        y[i] = i < LANES ? byte'($signed(dec.y[i])) : 8'sd0;
+        x[i] = i < LANES ? 8'(dec.x[i]) : 8'd0;
+        erase[i] = i < LANES ? 8'(dec.erase[i]) : 8'd0;
+      end
+      crz_acc_stream_push(LANES, y, x, erase);
     end
   end
 
@@ -241,7 +321,8 @@ module crz_rd_live_tb;
   endtask
 
   // Read a span of the track through the AFE model, with the gate high for one sector
-  task automatic read_sector(int position, int bank, int zone, int gap);
+  task automatic read_sector(int position, int bank, int zone, int gap,
+                             crz_retry_e retry = RETRY_NORMAL);
     byte samples[8];
 
     @(negedge clk);
@@ -254,48 +335,14 @@ module crz_rd_live_tb;
       adc.tag.start = n == 0;
       adc.tag.bank = bank[0];
       adc.tag.zone = ZONE_W'(zone);
-      adc.tag.retry = RETRY_NORMAL;
+      adc.tag.retry = retry;
       @(negedge clk);
     end
   endtask
 
-  initial begin
-    int target[3];
-    model = -1;
-    rst_n = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("live path lockstep, %0d lanes, seed %0d", LANES, seed);
-
-    // Two zones: defect detectors, asymmetry and offset loop on
-    target = '{3, 0, -3};
-    if (crz_model_design_zone(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
-      fail("zone 0 design");
-    target = '{2, 1, -3};
-    if (crz_model_design_zone(USER_DENSITY, SNR_REF, target, seed, zone_words[1]) < 0)
-      fail("zone 1 design");
-    zone_words[0][0] = 32'h0440_0804;
-    zone_words[0][1] = 32'h0000_0818;
-    zone_words[1][0] = 32'h0338_F806;
-    zone_words[1][1] = 32'h0000_1014;
-
-    chan = crz_chan_open(1 << 20, LANES, seed);
-    void'(crz_chan_set(chan, "user_density", USER_DENSITY));
-    void'(crz_chan_set(chan, "snr_db", SNR_REF));
-    void'(crz_chan_set(chan, "mr_asymmetry", 0.05));
-    model = crz_live_open(LANES);
-
-    cfg.glb = '0;
-    cfg.chan_rst = 0;
-    adc.valid = 0;
-    adc.data = '0;
-    adc.erase = '0;
-    adc.tag = '0;
-    set_bank(0, 0);
-    set_bank(1, 1);
-    repeat (5) @(negedge clk);
-    rst_n = 1;
-
-    // Three sectors: clean, with a defect, with an asperity across mark A
+  // Three sectors (clean, with a defect, with an asperity across mark A), a soft reset in the
+  // middle of a fourth and one more
+  task automatic live_sectors();
     write_track(10000);
     write_track(60000);
     write_track(110000);
@@ -321,7 +368,174 @@ module crz_rd_live_tb;
     read_sector(60000, 0, 0, 40);
     $display("soft reset and one more sector, %0d errors, %0d clocks compared", errors, compared);
 
-    if (compared < 4 * SECTOR_CLOCKS) fail($sformatf("only %0d clocks compared", compared));
+  endtask
+
+  // Move every tap but t3 by a random amount in -12..12, t2 and t4 by the same one
+  function automatic void detune(int zone);
+    int pair = $urandom_range(24) - 12;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      int tap = signed_field(zone_words[zone][2+j], 0, 10);
+      if (j == 3) continue;
+      tap += j == 2 || j == 4 ? pair : $urandom_range(24) - 12;
+      if (tap > 511) tap = 511;
+      if (tap < -512) tap = -512;
+      zone_words[zone][2+j] = 32'(tap) & 32'h3FF;
+    end
+  endfunction
+
+  // Read the sector at position once with the zone image given, keeping the decision stream
+  task automatic measured_read(int position, int unsigned words[64], bit enable, int shift,
+                               output real mse, output int bit_errors);
+    int target[3];
+
+    zone_words[0] = words;
+    zone_words[0][12] = 32'(shift);
+    set_bank(0, 0);
+    cfg.glb.eq_adapt = enable;
+    crz_acc_stream_clear();
+    collect = 1;
+    read_sector(position, 0, 0, 40);
+    collect = 0;
+    for (int j = 0; j < 3; j++) target[j] = signed_field(words[13], 4 * j, 4);
+    mse = crz_acc_stream_mse(target, 4 * LANES + 20480, 4 * LANES + 24575);
+    bit_errors = crz_acc_stream_errors(chan, position - 4 * LANES, position, zone_words[0]);
+    if (mse < 0.0 || bit_errors < 0) fail("decision stream too short to measure");
+  endtask
+
+  // Detuned factory taps converge with lms_shift 1; the loops hold their defaults here
+  task automatic converge();
+    int unsigned factory[64];
+    int unsigned detuned[64];
+    real mse[3];
+    int bit_errors[3];
+    string name[3] = '{"factory taps, adaptation off", "detuned taps, adaptation off",
+                       "detuned taps, adaptation on"};
+    real excess;
+
+    factory = zone_words[0];
+    detune(0);
+    detuned = zone_words[0];
+    write_track(10000);
+    measured_read(10000, factory, 0, 1, mse[0], bit_errors[0]);
+    measured_read(10000, detuned, 0, 1, mse[1], bit_errors[1]);
+    measured_read(10000, detuned, 1, 1, mse[2], bit_errors[2]);
+    for (int r = 0; r < 3; r++)
+      $display("converge: %s: MSE %0.2f over bits 20480..24575, %0d detector errors in the sector",
+               name[r], mse[r], bit_errors[r]);
+    excess = 10.0 * $log10(mse[2] / mse[0]);
+    $display("converge: adapted MSE %0.2f dB above the factory taps (limit 0.5 dB)", excess);
+    if (excess > 0.5) fail($sformatf("adapted MSE %0.2f dB above the factory taps", excess));
+    if (!(bit_errors[2] < bit_errors[1]))
+      fail($sformatf("detector errors %0d with adaptation, %0d without", bit_errors[2],
+                     bit_errors[1]));
+  endtask
+
+  // eq_adapt low in mid-sector and a frozen retry both hold the taps bit for bit
+  task automatic freeze();
+    logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] held;
+    int checked;
+    int changes;
+
+    detune(0);
+    zone_words[0][12] = 32'd3;
+    set_bank(0, 0);
+    cfg.glb.eq_adapt = 1;
+    write_track(10000);
+    changes = tap_changes;
+    fork
+      read_sector(10000, 0, 0, 40);
+      begin
+        repeat (SECTOR_CLOCKS / 3) @(negedge clk);
+        checked = freeze_checked;
+        cfg.glb.eq_adapt = 0;
+        repeat (1500) @(negedge clk);
+        cfg.glb.eq_adapt = 1;
+        checked = freeze_checked - checked;
+      end
+    join
+    $display("freeze: %0d clocks checked with eq_adapt low, %0d tap changes in the sector",
+             checked, tap_changes - changes);
+    if (checked < 1500) fail($sformatf("only %0d frozen clocks checked", checked));
+    if (tap_changes - changes < 10) fail("the taps hardly moved while adapting");
+
+    // Frozen retry: no load and no step for the whole sector
+    @(negedge clk);
+    held = taps;
+    changes = tap_changes;
+    read_sector(10000, 0, 0, 40, RETRY_FROZEN);
+    $display("freeze: frozen retry sector, %0d tap changes", tap_changes - changes);
+    if (taps != held || tap_changes != changes) fail("taps moved in a frozen retry sector");
+    read_sector(10000, 0, 0, 40);
+  endtask
+
+  // A 128-bit dropout in mid-sector leaves the taps alone through its flagged span
+  task automatic defect();
+    detune(0);
+    zone_words[0][0] = 32'h0338_F806;
+    zone_words[0][1] = 32'h0000_1014;
+    zone_words[0][12] = 32'd3;
+    set_bank(0, 0);
+    cfg.glb.eq_adapt = 1;
+    write_track(60000);
+    void'(crz_chan_add_defect(chan, 60000 + DATA_OFFSET + 9000, 128, 1.0));
+    read_sector(60000, 0, 0, 40);
+    $display("defect: %0d fully flagged decision clocks checked, %0d tap changes", defect_checked,
+             tap_changes);
+    if (defect_checked < 128 / LANES - 4)
+      fail($sformatf("only %0d flagged decision clocks seen", defect_checked));
+  endtask
+
+  initial begin
+    int target[3];
+    model = -1;
+    rst_n = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "live";
+    if (!$value$plusargs("lms_shift=%d", lms_shift)) lms_shift = 8;
+    if (!$value$plusargs("adapt=%d", adapt)) adapt = 0;
+    $display("live path lockstep, %0d lanes, seed %0d, scenario %s", LANES, seed, scenario);
+
+    // Two zones: defect detectors, asymmetry and offset loop on
+    target = '{3, 0, -3};
+    if (crz_model_design_zone(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
+      fail("zone 0 design");
+    target = '{2, 1, -3};
+    if (crz_model_design_zone(USER_DENSITY, SNR_REF, target, seed, zone_words[1]) < 0)
+      fail("zone 1 design");
+    zone_words[0][0] = 32'h0440_0804;
+    zone_words[0][1] = 32'h0000_0818;
+    zone_words[1][0] = 32'h0338_F806;
+    zone_words[1][1] = 32'h0000_1014;
+    for (int z = 0; z < 2; z++) zone_words[z][12] = 32'(lms_shift);
+
+    chan = crz_chan_open(1 << 20, LANES, seed);
+    void'(crz_chan_set(chan, "user_density", USER_DENSITY));
+    void'(crz_chan_set(chan, "snr_db", SNR_REF));
+    void'(crz_chan_set(chan, "mr_asymmetry", 0.05));
+    model = crz_live_open(LANES);
+
+    cfg.glb = '0;
+    cfg.glb.eq_adapt = adapt != 0;
+    cfg.chan_rst = 0;
+    adc.valid = 0;
+    adc.data = '0;
+    adc.erase = '0;
+    adc.tag = '0;
+    set_bank(0, 0);
+    set_bank(1, 1);
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+
+    case (scenario)
+      "live": live_sectors();
+      "converge": converge();
+      "freeze": freeze();
+      "defect": defect();
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+
+    if (compared < (scenario == "live" ? 4 : 1) * SECTOR_CLOCKS)
+      fail($sformatf("only %0d clocks compared", compared));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;

@@ -5,11 +5,13 @@
 -GLANES=8
 dv/tb/crz_tb_dpi_pkg.sv
 dv/top/rd_common/crz_rd_dpi_pkg.sv
+dv/top/rd_common/crz_acc_dpi_pkg.sv
 dv/top/rd_common/crz_rd_live_tb.sv
 dv/model/read_layout.c
 dv/model/read_output.c
 dv/model/read_sova.c
 dv/model/read_live.c
+dv/model/read_lms.c
 dv/model/read_format.c
 dv/model/read_ldpc.c
 dv/model/read_chain.c
@@ -17,4 +19,5 @@ dv/model/wr_model.c
 dv/model/chan_medium.c
 dv/model/chan_float.c
 dv/model/chan_check.c
+dv/accuracy/crz_accuracy.c
 --top-module crz_rd_live_tb

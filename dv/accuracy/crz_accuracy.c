@@ -1,0 +1,649 @@
+/* Detector accuracy of the fixed-point and floating-point chains */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../model/crz_model.h"
+
+/* Entry points called over DPI, where this file is compiled as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int crz_accuracy_check(int seed);
+void crz_acc_stream_clear(void);
+void crz_acc_stream_push(int lanes, const int8_t y[CRZ_MAX_LANES], const uint8_t x[CRZ_MAX_LANES],
+                         const uint8_t erase[CRZ_MAX_LANES]);
+double crz_acc_stream_mse(const int target[CRZ_TARGET_TAPS], int first, int last);
+int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS]);
+#ifdef __cplusplus
+}
+#endif
+
+#define ACC_POSITION 1024
+#define ACC_TRACK_BITS (ACC_POSITION + CRZ_SECTOR_BITS + 1024)
+#define ACC_GAP_CLOCKS 48
+#define ACC_WARMUP_SECTORS 2
+#define ACC_TRAIN_SECTORS 2
+#define ACC_MAX_BITS (CRZ_SECTOR_BITS + 128 * CRZ_MAX_LANES)
+
+typedef struct {
+  double user_density;
+  int target[CRZ_TARGET_TAPS];
+  int lanes;
+  int adapt;
+  int lms_shift;
+  uint64_t seed;
+} acc_setup;
+
+typedef struct {
+  double snr_db;
+  long bits;
+  long errors;
+  int sectors;
+  int frame_misses;
+  double mse;
+} acc_point;
+
+typedef struct {
+  int lanes;
+  int adapt;
+  crz_chan *chan;
+  crz_live *live;
+  crz_live_cfg cfg;
+  crz_read_zone zone;
+  crz_rng rng;
+  uint8_t gain_code;
+  uint8_t phase_code;
+  uint8_t nrz[CRZ_SECTOR_BITS];
+  uint8_t x[ACC_MAX_BITS];
+  uint8_t erase[ACC_MAX_BITS];
+  int8_t y[ACC_MAX_BITS];
+  int count;
+  double np_a[CRZ_SD_PATTERNS][3];
+  double np_b[CRZ_SD_PATTERNS][2];
+  double np_n[CRZ_SD_PATTERNS];
+  double np_e[CRZ_SD_PATTERNS][3];
+} acc_fixed;
+
+/* Data field of written sectors, for the floating-point chain */
+typedef struct {
+  crz_rng rng;
+  uint8_t nrz[CRZ_SECTOR_BITS];
+  int used;
+} acc_source;
+
+static void random_sector(crz_rng *rng, uint8_t nrz[CRZ_SECTOR_BITS])
+{
+  static uint32_t words[CRZ_SECTOR_WORDS];
+  static uint8_t precomp[CRZ_SECTOR_BITS];
+  static const uint8_t table[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int w;
+
+  for (w = 0; w < CRZ_SECTOR_WORDS; w++)
+    words[w] = (uint32_t)(crz_rng_next(rng) >> 32);
+  crz_model_write_sector(words, table, 0, nrz, precomp);
+}
+
+static void source_bits(void *context, uint8_t *x, int count)
+{
+  acc_source *source = (acc_source *)context;
+  int k;
+
+  for (k = 0; k < count; k++) {
+    if (source->used == 0 || source->used >= CRZ_DATA_BITS) {
+      random_sector(&source->rng, source->nrz);
+      source->used = 0;
+    }
+    x[k] = source->nrz[CRZ_DATA_OFFSET + source->used];
+    source->used++;
+  }
+}
+
+/* Noiseless level of bit b of the sector on the detector scale */
+static int level_at(const int8_t *g, const uint8_t *nrz, int b)
+{
+  int sum = 0;
+  int j;
+
+  for (j = 0; j < CRZ_TARGET_TAPS; j++) {
+    int bit = b - j >= 0 ? nrz[b - j] : 0;
+    sum += g[j] * (bit ? 1 : -1);
+  }
+  return 16 * sum;
+}
+
+/* Read one sector through the AFE model and the live path, keeping its decision stream */
+static void read_sector(acc_fixed *fixed)
+{
+  int clocks = (CRZ_SECTOR_BITS + fixed->lanes - 1) / fixed->lanes + 4;
+  crz_live_input in;
+  crz_live_output out;
+  int8_t adc[CRZ_MAX_LANES];
+  int n;
+  int i;
+
+  random_sector(&fixed->rng, fixed->nrz);
+  crz_chan_erase_ptr(fixed->chan);
+  crz_chan_write_ptr(fixed->chan, ACC_POSITION, CRZ_SECTOR_BITS, fixed->nrz, NULL);
+  crz_chan_read_begin_ptr(fixed->chan, ACC_POSITION - 4 * fixed->lanes);
+
+  fixed->count = 0;
+  for (n = 0; n < clocks + ACC_GAP_CLOCKS; n++) {
+    crz_chan_clock_ptr(fixed->chan, fixed->gain_code, fixed->phase_code, NULL, adc);
+    memset(&in, 0, sizeof(in));
+    in.rst_n = 1;
+    in.valid = (uint8_t)(n < clocks);
+    in.tag.start = (uint8_t)(n == 0);
+    for (i = 0; i < fixed->lanes; i++)
+      in.adc[i] = adc[i];
+    crz_live_step(fixed->live, &fixed->cfg, &in, &out);
+    fixed->gain_code = out.gain_code;
+    fixed->phase_code = out.phase_code;
+    if (!out.dec.valid)
+      continue;
+    for (i = 0; i < fixed->lanes && fixed->count < ACC_MAX_BITS; i++) {
+      fixed->x[fixed->count] = out.dec.x[i];
+      fixed->erase[fixed->count] = out.dec.erase[i];
+      fixed->y[fixed->count] = (int8_t)out.dec.data[i];
+      fixed->count++;
+    }
+  }
+}
+
+/* Gather the noise statistics of the data field against the written bits */
+static void gather_noise(acc_fixed *fixed)
+{
+  const int8_t *g = fixed->zone.live.target;
+  int lead = 4 * fixed->lanes;
+  int d;
+
+  for (d = 2; d < CRZ_DATA_BITS; d++) {
+    int b = CRZ_DATA_OFFSET + d;
+    double e0 = fixed->y[lead + b] - level_at(g, fixed->nrz, b);
+    double e1 = fixed->y[lead + b - 1] - level_at(g, fixed->nrz, b - 1);
+    double e2 = fixed->y[lead + b - 2] - level_at(g, fixed->nrz, b - 2);
+    int p = 4 * fixed->nrz[b] + 2 * fixed->nrz[b - 1] + fixed->nrz[b - 2];
+
+    fixed->np_a[p][0] += e1 * e1;
+    fixed->np_a[p][1] += e1 * e2;
+    fixed->np_a[p][2] += e2 * e2;
+    fixed->np_b[p][0] += e0 * e1;
+    fixed->np_b[p][1] += e0 * e2;
+    fixed->np_e[p][0] += e0 * e0;
+    fixed->np_n[p] += 1.0;
+  }
+}
+
+/*
+ * Quantize the predictors and pattern weights into the zone. The metric is scaled so that the
+ * smallest variance gets weight 255, and the bias carries the log variance on the same scale.
+ */
+static void set_predictors(acc_fixed *fixed)
+{
+  double variance[CRZ_SD_PATTERNS];
+  double smallest = 1e300;
+  double scale;
+  int p;
+
+  for (p = 0; p < CRZ_SD_PATTERNS; p++) {
+    double a0 = fixed->np_a[p][0];
+    double a1 = fixed->np_a[p][1];
+    double a2 = fixed->np_a[p][2];
+    double det = a0 * a2 - a1 * a1;
+    double q0 = 0.0;
+    double q1 = 0.0;
+    double n = fixed->np_n[p];
+    int t0;
+    int t1;
+
+    if (n > 16.0 && det > 0.0) {
+      q0 = (fixed->np_b[p][0] * a2 - fixed->np_b[p][1] * a1) / det;
+      q1 = (fixed->np_b[p][1] * a0 - fixed->np_b[p][0] * a1) / det;
+    }
+    t0 = crz_model_clamp((int)lround(128.0 * q0), -128, 127);
+    t1 = crz_model_clamp((int)lround(128.0 * q1), -128, 127);
+    fixed->zone.sd.np[p].taps[0] = (int8_t)t0;
+    fixed->zone.sd.np[p].taps[1] = (int8_t)t1;
+    q0 = t0 / 128.0;
+    q1 = t1 / 128.0;
+
+    /* residual power with the quantized taps */
+    variance[p] = n > 0.0 ? (fixed->np_e[p][0] - 2.0 * q0 * fixed->np_b[p][0] - 2.0 * q1 * fixed->np_b[p][1] +
+                             q0 * q0 * a0 + 2.0 * q0 * q1 * a1 + q1 * q1 * a2) / n
+                          : 0.0;
+    if (variance[p] < 1.0)
+      variance[p] = 1.0;
+    if (variance[p] < smallest)
+      smallest = variance[p];
+  }
+
+  scale = 255.0 * smallest / 1024.0;
+  for (p = 0; p < CRZ_SD_PATTERNS; p++) {
+    fixed->zone.sd.np[p].weight = (uint8_t)crz_model_clamp((int)lround(scale * 1024.0 / variance[p]), 1, 255);
+    fixed->zone.sd.np[p].bias = (uint8_t)crz_model_clamp((int)lround(scale * log(variance[p] / smallest)), 0, 255);
+  }
+}
+
+/* Detect the data field of the last sector and count code-bit errors */
+static void count_errors(acc_fixed *fixed, acc_point *point)
+{
+  static uint8_t decision[CRZ_DATA_BITS];
+  static int8_t llr[CRZ_DATA_BITS];
+  static int8_t frame_y[CRZ_FRAME_BITS];
+  static uint8_t frame_erase[CRZ_FRAME_BITS];
+  crz_fmt_result format;
+  int expected = 4 * fixed->lanes + CRZ_FRAME_OFFSET;
+  int window;
+  int d;
+
+  /* frame by the format model and check it against the written position */
+  crz_model_format_sector(fixed->x, fixed->erase, fixed->count, &fixed->zone.fmt, 0, &format);
+  if (format.frame_start != expected)
+    point->frame_misses++;
+  memcpy(frame_y, fixed->y + expected, CRZ_FRAME_BITS);
+  memcpy(frame_erase, fixed->erase + expected, CRZ_FRAME_BITS);
+
+  for (window = 0; window < CRZ_SD_WINDOWS; window++) {
+    int start = CRZ_SD_PAYLOAD * window;
+    crz_model_sova_window(window, frame_y + start, frame_erase + start, 0, &fixed->zone.sd, llr + start,
+                          decision + start);
+  }
+  for (d = 0; d < CRZ_DATA_BITS; d++) {
+    int b = CRZ_DATA_OFFSET + d;
+    int c = fixed->nrz[b] ^ fixed->nrz[b - 1];
+    point->errors += decision[d] != c;
+  }
+  point->bits += CRZ_DATA_BITS;
+  point->sectors++;
+
+  /* equalized error power of the data field, in target units */
+  for (d = 0; d < CRZ_DATA_BITS; d++) {
+    int b = CRZ_DATA_OFFSET + d;
+    double e = (fixed->y[4 * fixed->lanes + b] - level_at(fixed->zone.live.target, fixed->nrz, b)) / 16.0;
+    point->mse += e * e / CRZ_DATA_BITS;
+  }
+}
+
+/* Fixed-point chain at one SNR: zone design, predictor training, then counted sectors */
+static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, long max_bits, acc_point *point)
+{
+  acc_fixed *fixed = (acc_fixed *)calloc(1, sizeof(acc_fixed));
+  crz_chan_param param;
+  uint32_t words[CRZ_ZONE_WORDS];
+  int s;
+
+  memset(point, 0, sizeof(*point));
+  point->snr_db = snr_db;
+  fixed->lanes = setup->lanes;
+  fixed->adapt = setup->adapt;
+  fixed->gain_code = CRZ_CHAN_GAIN_NOMINAL;
+  crz_rng_seed(&fixed->rng, setup->seed * 7919u + (uint64_t)lround(snr_db * 100.0));
+
+  /* factory zone from the least-squares design at this SNR */
+  crz_model_design_zone(setup->user_density, snr_db, setup->target, (int)setup->seed, words);
+  crz_model_zone_unpack(words, 0, &fixed->zone);
+  fixed->cfg.bank[0] = fixed->zone.live;
+  fixed->cfg.bank[1] = fixed->zone.live;
+  fixed->cfg.eq_adapt = (uint8_t)setup->adapt;
+  fixed->cfg.bank[0].lms_shift = (uint8_t)setup->lms_shift;
+  fixed->cfg.bank[1].lms_shift = (uint8_t)setup->lms_shift;
+
+  crz_chan_default(&param);
+  param.user_density = setup->user_density;
+  param.snr_db = snr_db;
+  fixed->chan = crz_chan_new(&param, ACC_TRACK_BITS, fixed->lanes, setup->seed + 17u);
+  fixed->live = crz_live_new(fixed->lanes);
+
+  /* settle the taps, then train the predictors on known sectors */
+  for (s = 0; s < ACC_WARMUP_SECTORS; s++)
+    read_sector(fixed);
+  for (s = 0; s < ACC_TRAIN_SECTORS; s++) {
+    read_sector(fixed);
+    gather_noise(fixed);
+  }
+  set_predictors(fixed);
+
+  while (point->errors < min_errors && point->bits < max_bits) {
+    read_sector(fixed);
+    count_errors(fixed, point);
+  }
+  point->mse /= point->sectors > 0 ? point->sectors : 1;
+
+  crz_live_free(fixed->live);
+  crz_chan_free(fixed->chan);
+  free(fixed);
+}
+
+/* Floating-point chain at one SNR on the same kind of data */
+static void float_point(const acc_setup *setup, double snr_db, long min_errors, long max_bits, acc_point *point)
+{
+  crz_float_cfg cfg;
+  crz_float_result result;
+  acc_source source;
+  long batch = 1000000;
+
+  memset(point, 0, sizeof(*point));
+  memset(&source, 0, sizeof(source));
+  point->snr_db = snr_db;
+  crz_rng_seed(&source.rng, setup->seed * 104729u + (uint64_t)lround(snr_db * 100.0));
+
+  crz_float_default(&cfg);
+  cfg.channel.user_density = setup->user_density;
+  cfg.channel.snr_db = snr_db;
+  memcpy(cfg.target, setup->target, sizeof(cfg.target));
+  cfg.adaptive = 1;
+  cfg.source = source_bits;
+  cfg.source_context = &source;
+
+  while (point->errors < min_errors && point->bits < max_bits) {
+    cfg.bits = max_bits - point->bits < batch ? max_bits - point->bits : batch;
+    cfg.seed = setup->seed + 31u * (uint64_t)point->sectors;
+    crz_float_run(&cfg, &result);
+    point->bits += result.bits;
+    point->errors += result.errors_c;
+    point->mse += result.mse;
+    point->sectors++;
+  }
+  point->mse /= point->sectors > 0 ? point->sectors : 1;
+}
+
+/*
+ * SNR at which the error rate crosses target_ber, by log-linear interpolation between the two
+ * points around it. Returns 1 with *snr set, 0 when the sweep did not reach it, and -1 with
+ * *snr as an upper bound when the first point below has no error.
+ */
+static int crossing(const acc_point *points, int count, double target_ber, double *snr)
+{
+  int i;
+
+  for (i = 1; i < count; i++) {
+    double upper = (double)points[i - 1].errors / (double)points[i - 1].bits;
+    double lower = (double)points[i].errors / (double)points[i].bits;
+    if (upper >= target_ber && lower < target_ber) {
+      if (points[i].errors == 0) {
+        *snr = points[i].snr_db;
+        return -1;
+      }
+      *snr = points[i - 1].snr_db + (points[i].snr_db - points[i - 1].snr_db) *
+                                        (log10(upper) - log10(target_ber)) / (log10(upper) - log10(lower));
+      return 1;
+    }
+  }
+  return 0;
+}
+
+typedef void (*acc_runner)(const acc_setup *, double, long, long, acc_point *);
+
+static int sweep(const char *name, acc_runner runner, const acc_setup *setup, double first, double step,
+                 int max_points, long min_errors, long max_bits, double target_ber, double *snr)
+{
+  acc_point points[64];
+  int count = 0;
+  int found = 0;
+
+  while (count < max_points && count < 64) {
+    acc_point *point = &points[count];
+    runner(setup, first + step * count, min_errors, max_bits, point);
+    printf("accuracy: %-14s SNR %5.2f dB: BER %.3e (%ld errors in %ld bits, %d frame misses), MSE %.4f\n",
+           name, point->snr_db, (double)point->errors / (double)point->bits, point->errors, point->bits,
+           point->frame_misses, point->mse);
+    fflush(stdout);
+    count++;
+    found = crossing(points, count, target_ber, snr);
+    if (found != 0)
+      break;
+  }
+  return found;
+}
+
+/*
+ * Target picked by the floating-point model at the reference SNR. The float search does not
+ * see scale, so the pick is multiplied up as far as the 4-bit taps and the detector levels
+ * (16 times the sum of |g| within 127) allow, which gives the fixed chain its full resolution.
+ */
+static void pick_target(double user_density, uint64_t seed, int target[CRZ_TARGET_TAPS])
+{
+  crz_float_cfg cfg;
+  crz_float_result result;
+  int factor;
+  int j;
+
+  crz_float_default(&cfg);
+  cfg.channel.user_density = user_density;
+  cfg.channel.snr_db = 23.0;
+  cfg.bits = 1000;
+  cfg.seed = seed;
+  crz_float_run(&cfg, &result);
+  for (factor = 1;; factor++) {
+    int next = factor + 1;
+    int sum = 0;
+    int fits = 1;
+    for (j = 0; j < CRZ_TARGET_TAPS; j++) {
+      sum += abs(next * result.target[j]);
+      if (next * result.target[j] > 7 || next * result.target[j] < -8)
+        fits = 0;
+    }
+    if (!fits || 16 * sum > 127)
+      break;
+  }
+  for (j = 0; j < CRZ_TARGET_TAPS; j++)
+    target[j] = factor * result.target[j];
+}
+
+/* Short check for make test: fixed point at S against floating point at S - 0.5 dB */
+int crz_accuracy_check(int seed)
+{
+  acc_setup setup;
+  acc_point fixed;
+  acc_point floating;
+  acc_point floating_low;
+  int failures = 0;
+
+  memset(&setup, 0, sizeof(setup));
+  setup.user_density = CRZ_CHAN_DU_REF;
+  setup.lanes = 8;
+  setup.adapt = 1;
+  setup.lms_shift = 8;
+  setup.seed = (uint64_t)(uint32_t)seed;
+  pick_target(setup.user_density, setup.seed, setup.target);
+  printf("accuracy: Du %.2f, target [%d %d %d], seed %d\n", setup.user_density, setup.target[0],
+         setup.target[1], setup.target[2], seed);
+
+  fixed_point(&setup, 20.0, 1000000, 4L * CRZ_DATA_BITS, &fixed);
+  printf("accuracy: fixed point    20.0 dB: BER %.3e (%ld errors in %ld bits), MSE %.4f\n",
+         (double)fixed.errors / fixed.bits, fixed.errors, fixed.bits, fixed.mse);
+  float_point(&setup, 20.0, 1000000, 300000, &floating);
+  printf("accuracy: floating point 20.0 dB: BER %.3e (%ld errors in %ld bits), MSE %.4f\n",
+         (double)floating.errors / floating.bits, floating.errors, floating.bits, floating.mse);
+  float_point(&setup, 19.5, 1000000, 300000, &floating_low);
+  printf("accuracy: floating point 19.5 dB: BER %.3e (%ld errors in %ld bits), MSE %.4f\n",
+         (double)floating_low.errors / floating_low.bits, floating_low.errors, floating_low.bits,
+         floating_low.mse);
+
+  /* the fixed chain must not lose more than 0.5 dB at this error rate either */
+  if (fixed.frame_misses != 0) {
+    printf("accuracy: %d sectors framed away from their written position\n", fixed.frame_misses);
+    failures++;
+  }
+  if (fixed.errors == 0 || floating.errors == 0) {
+    printf("accuracy: no errors counted, so the comparison cannot be made\n");
+    failures++;
+  }
+  if ((double)fixed.errors / fixed.bits > (double)floating_low.errors / floating_low.bits) {
+    printf("accuracy: fixed point at 20.0 dB is worse than floating point at 19.5 dB\n");
+    failures++;
+  }
+  printf("accuracy: %d failures\n", failures);
+  return failures;
+}
+
+/* Decision stream of one read gate, kept for the testbench measurements */
+
+static struct {
+  int count;
+  int8_t y[ACC_MAX_BITS];
+  uint8_t x[ACC_MAX_BITS];
+  uint8_t erase[ACC_MAX_BITS];
+} stream;
+
+void crz_acc_stream_clear(void)
+{
+  stream.count = 0;
+}
+
+void crz_acc_stream_push(int lanes, const int8_t y[CRZ_MAX_LANES], const uint8_t x[CRZ_MAX_LANES],
+                         const uint8_t erase[CRZ_MAX_LANES])
+{
+  int i;
+
+  for (i = 0; i < lanes && stream.count < ACC_MAX_BITS; i++) {
+    stream.y[stream.count] = y[i];
+    stream.x[stream.count] = (uint8_t)(x[i] & 1u);
+    stream.erase[stream.count] = (uint8_t)(erase[i] & 1u);
+    stream.count++;
+  }
+}
+
+/*
+ * Mean of e squared over stream bits first..last, with e taken against the stream's own
+ * decisions as the LMS forms it. Returns -1 when the stream is too short.
+ */
+double crz_acc_stream_mse(const int target[CRZ_TARGET_TAPS], int first, int last)
+{
+  double sum = 0.0;
+  int b;
+
+  if (first < 2 || last >= stream.count || last < first)
+    return -1.0;
+  for (b = first; b <= last; b++) {
+    int level = 16 * (target[0] * (2 * stream.x[b] - 1) + target[1] * (2 * stream.x[b - 1] - 1) +
+                      target[2] * (2 * stream.x[b - 2] - 1));
+    double e = stream.y[b] - level;
+    sum += e * e;
+  }
+  return sum / (double)(last - first + 1);
+}
+
+/*
+ * Soft-detector code-bit errors over the data field of the stream, whose bit b lies at track
+ * position origin + b, against the bits that the channel holds there. The zone image gives the
+ * target and the predictor tables. Returns -1 when the stream does not cover the frame.
+ */
+int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS])
+{
+  static uint8_t decision[CRZ_DATA_BITS];
+  static int8_t llr[CRZ_DATA_BITS];
+  crz_read_zone zone;
+  int frame = sector_position + CRZ_FRAME_OFFSET - origin;
+  int errors = 0;
+  int window;
+  int d;
+
+  if (frame < 0 || frame + CRZ_FRAME_BITS > stream.count)
+    return -1;
+  crz_model_zone_unpack(words, 0, &zone);
+  for (window = 0; window < CRZ_SD_WINDOWS; window++) {
+    int start = CRZ_SD_PAYLOAD * window;
+    crz_model_sova_window(window, stream.y + frame + start, stream.erase + frame + start, 0, &zone.sd,
+                          llr + start, decision + start);
+  }
+  for (d = 0; d < CRZ_DATA_BITS; d++) {
+    int position = sector_position + CRZ_DATA_OFFSET + d;
+    int c = crz_chan_bit(chan, position) ^ crz_chan_bit(chan, position - 1);
+    errors += decision[d] != c;
+  }
+  return errors;
+}
+
+#ifdef CRZ_ACCURACY_MAIN
+
+static void usage(void)
+{
+  fprintf(stderr, "usage: crz_accuracy [--du D] [--start SNR] [--step DB] [--points N] [--errors N]\n"
+                  "                    [--fixed-bits N] [--float-bits N] [--seed N] [--lms-shift N]\n"
+                  "                    [--target G0 G1 G2]\n"
+                  "                    [--no-adapt]\n");
+}
+
+int main(int argc, char **argv)
+{
+  acc_setup setup;
+  double start = 21.0;
+  double step = 0.5;
+  int points = 16;
+  long min_errors = 200;
+  long fixed_bits = 40L * CRZ_DATA_BITS;
+  long float_bits = 4000000;
+  double fixed_snr = 0.0;
+  double float_snr = 0.0;
+  int fixed_found;
+  int float_found;
+  int i;
+
+  memset(&setup, 0, sizeof(setup));
+  setup.user_density = CRZ_CHAN_DU_REF;
+  setup.lanes = 8;
+  setup.adapt = 1;
+  setup.lms_shift = 8;
+  setup.seed = 1;
+  for (i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--no-adapt"))
+      setup.adapt = 0;
+    else if (i + 1 >= argc)
+      return usage(), 2;
+    else if (!strcmp(argv[i], "--du"))
+      setup.user_density = atof(argv[++i]);
+    else if (!strcmp(argv[i], "--start"))
+      start = atof(argv[++i]);
+    else if (!strcmp(argv[i], "--step"))
+      step = atof(argv[++i]);
+    else if (!strcmp(argv[i], "--points"))
+      points = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "--errors"))
+      min_errors = atol(argv[++i]);
+    else if (!strcmp(argv[i], "--fixed-bits"))
+      fixed_bits = atol(argv[++i]);
+    else if (!strcmp(argv[i], "--float-bits"))
+      float_bits = atol(argv[++i]);
+    else if (!strcmp(argv[i], "--target") && i + 3 < argc) {
+      int j;
+      for (j = 0; j < CRZ_TARGET_TAPS; j++)
+        setup.target[j] = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--lms-shift"))
+      setup.lms_shift = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "--seed"))
+      setup.seed = (uint64_t)atol(argv[++i]);
+    else
+      return usage(), 2;
+  }
+
+  /* same target for both chains */
+  if (setup.target[0] == 0 && setup.target[1] == 0 && setup.target[2] == 0)
+    pick_target(setup.user_density, setup.seed, setup.target);
+  printf("accuracy: Du %.2f, target [%d %d %d], LMS %s with lms_shift %d, detector BER target 1e-5\n",
+         setup.user_density, setup.target[0], setup.target[1], setup.target[2], setup.adapt ? "on" : "off",
+         setup.lms_shift);
+
+  float_found = sweep("floating point", float_point, &setup, start, step, points, min_errors, float_bits, 1e-5,
+                      &float_snr);
+  fixed_found = sweep("fixed point", fixed_point, &setup, start, step, points, min_errors, fixed_bits, 1e-5,
+                      &fixed_snr);
+
+  if (float_found == 0 || fixed_found == 0) {
+    printf("accuracy: FAILED, a chain did not cross 1e-5 within the sweep\n");
+    return 1;
+  }
+  printf("accuracy: floating point crosses 1e-5 at %s%.2f dB\n", float_found < 0 ? "or below " : "", float_snr);
+  printf("accuracy: fixed point crosses 1e-5 at %s%.2f dB\n", fixed_found < 0 ? "or below " : "", fixed_snr);
+  if (float_found < 0 || fixed_found < 0) {
+    printf("accuracy: FAILED, a crossing is only bounded; run more bits per point\n");
+    return 1;
+  }
+  printf("accuracy: fixed-point loss %.2f dB (target at most 0.5 dB): %s\n", fixed_snr - float_snr,
+         fixed_snr - float_snr <= 0.5 ? "met" : "MISSED");
+  return fixed_snr - float_snr <= 0.5 ? 0 : 1;
+}
+
+#endif
