@@ -6,7 +6,7 @@ BUILD_DIR := build
 SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal mutants synth pnr model clean
+.PHONY: all ci lint test elab formal mutants synth pnr model accuracy clean
 CI_TARGETS := lint test elab formal mutants
 
 all: lint test elab
@@ -101,6 +101,12 @@ formal:
 # Planted one-line faults, each against its named test
 mutants:
 	@python3 dv/mutants/run_mutants.py
+
+# Detector BER sweep of the fixed-point chain against the floating-point model, outside CI
+ACCURACY_ARGS ?=
+
+accuracy:
+	@dv/accuracy/run_accuracy.sh $(ACCURACY_ARGS)
 
 # Synthesis of the full design and layout of the unit configurations
 synth:
