@@ -12,7 +12,7 @@ echo "accuracy: building the harness"
 svdpi=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
 gcc -O2 -DCRZ_ACCURACY_MAIN -I"$svdpi" -ffunction-sections -Wl,--gc-sections \
   "$root/dv/accuracy/crz_accuracy.c" \
-  "$model"/chan_float.c "$model"/chan_medium.c "$model"/read_live.c "$model"/read_lms.c \
+  "$model"/chan_float.c "$model"/chan_medium.c "$model"/read_live.c "$model"/read_lms.c "$model"/read_loops.c \
   "$model"/read_sova.c "$model"/read_format.c "$model"/read_layout.c "$model"/read_chain.c \
   "$model"/read_ldpc.c "$model"/read_output.c "$model"/wr_model.c \
   -lm -o "$build/crz_accuracy"
