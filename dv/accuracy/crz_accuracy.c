@@ -11,7 +11,7 @@
 #ifdef __cplusplus
 extern "C" {
 #endif
-int crz_accuracy_check(int seed);
+int crz_accuracy_check(int seed, int hold_loops);
 void crz_acc_stream_clear(void);
 void crz_acc_stream_push(int lanes, const int8_t y[CRZ_MAX_LANES], const uint8_t x[CRZ_MAX_LANES],
                          const uint8_t erase[CRZ_MAX_LANES]);
@@ -22,8 +22,11 @@ int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint3
 #endif
 
 #define ACC_POSITION 1024
-#define ACC_TRACK_BITS (ACC_POSITION + CRZ_SECTOR_BITS + 1024)
+#define ACC_TRACK_SECTORS 24
+#define ACC_PITCH (((CRZ_SECTOR_BITS + 7) / 8) * 8 + 512)
+#define ACC_TRACK_BITS (ACC_POSITION + ACC_TRACK_SECTORS * ACC_PITCH + 1024)
 #define ACC_GAP_CLOCKS 48
+#define ACC_PIN_CLOCKS 2
 #define ACC_WARMUP_SECTORS 2
 #define ACC_TRAIN_SECTORS 2
 #define ACC_MAX_BITS (CRZ_SECTOR_BITS + 128 * CRZ_MAX_LANES)
@@ -34,6 +37,7 @@ typedef struct {
   int lanes;
   int adapt;
   int lms_shift;
+  int hold_loops;
   uint64_t seed;
 } acc_setup;
 
@@ -54,8 +58,11 @@ typedef struct {
   crz_live_cfg cfg;
   crz_read_zone zone;
   crz_rng rng;
-  uint8_t gain_code;
-  uint8_t phase_code;
+  uint8_t track[ACC_TRACK_SECTORS][CRZ_SECTOR_BITS];
+  int next;
+  long track_clock;
+  int pin_gain[ACC_PIN_CLOCKS];
+  int pin_phase[ACC_PIN_CLOCKS];
   uint8_t nrz[CRZ_SECTOR_BITS];
   uint8_t x[ACC_MAX_BITS];
   uint8_t erase[ACC_MAX_BITS];
@@ -114,33 +121,72 @@ static int level_at(const int8_t *g, const uint8_t *nrz, int b)
   return 16 * sum;
 }
 
-/* Read one sector through the AFE model and the live path, keeping its decision stream */
+/* Record a fresh track of sectors and start reading it, with the live path reset */
+static void start_track(acc_fixed *fixed)
+{
+  crz_live_input in;
+  crz_live_output out;
+  int s;
+  int n;
+
+  crz_chan_erase_ptr(fixed->chan);
+  for (s = 0; s < ACC_TRACK_SECTORS; s++) {
+    random_sector(&fixed->rng, fixed->track[s]);
+    crz_chan_write_ptr(fixed->chan, ACC_POSITION + s * ACC_PITCH, CRZ_SECTOR_BITS, fixed->track[s], NULL);
+  }
+  crz_chan_read_begin_ptr(fixed->chan, ACC_POSITION - 4 * fixed->lanes);
+
+  /* the AFE model starts at phase 0 and nominal gain, and so does the live path */
+  memset(&in, 0, sizeof(in));
+  for (n = 0; n < 2; n++)
+    crz_live_step(fixed->live, &fixed->cfg, &in, &out);
+  for (n = 0; n < ACC_PIN_CLOCKS; n++) {
+    fixed->pin_gain[n] = CRZ_CHAN_GAIN_NOMINAL;
+    fixed->pin_phase[n] = 0;
+  }
+  fixed->track_clock = 0;
+}
+
+/*
+ * Read the next sector of the track through the AFE model and the live path, keeping its
+ * decision stream. The gate opens 4 clocks ahead of the sector, and the codes reach the AFE
+ * model two clocks after the live path drives them, as they do through the pins of the top.
+ */
 static void read_sector(acc_fixed *fixed)
 {
-  int clocks = (CRZ_SECTOR_BITS + fixed->lanes - 1) / fixed->lanes + 4;
+  long gate;
+  long end;
   crz_live_input in;
   crz_live_output out;
   int8_t adc[CRZ_MAX_LANES];
-  int n;
   int i;
 
-  random_sector(&fixed->rng, fixed->nrz);
-  crz_chan_erase_ptr(fixed->chan);
-  crz_chan_write_ptr(fixed->chan, ACC_POSITION, CRZ_SECTOR_BITS, fixed->nrz, NULL);
-  crz_chan_read_begin_ptr(fixed->chan, ACC_POSITION - 4 * fixed->lanes);
+  if (fixed->next == 0)
+    start_track(fixed);
+  memcpy(fixed->nrz, fixed->track[fixed->next], CRZ_SECTOR_BITS);
+  gate = (long)fixed->next * ACC_PITCH / fixed->lanes;
+  end = gate + (CRZ_SECTOR_BITS + fixed->lanes - 1) / fixed->lanes + 4;
+  fixed->next = (fixed->next + 1) % ACC_TRACK_SECTORS;
 
   fixed->count = 0;
-  for (n = 0; n < clocks + ACC_GAP_CLOCKS; n++) {
-    crz_chan_clock_ptr(fixed->chan, fixed->gain_code, fixed->phase_code, NULL, adc);
+  for (; fixed->track_clock < end + ACC_GAP_CLOCKS; fixed->track_clock++) {
+    long clock = fixed->track_clock;
+
+    crz_chan_clock_ptr(fixed->chan, fixed->pin_gain[ACC_PIN_CLOCKS - 1], fixed->pin_phase[ACC_PIN_CLOCKS - 1],
+                       NULL, adc);
+    for (i = ACC_PIN_CLOCKS - 1; i > 0; i--) {
+      fixed->pin_gain[i] = fixed->pin_gain[i - 1];
+      fixed->pin_phase[i] = fixed->pin_phase[i - 1];
+    }
     memset(&in, 0, sizeof(in));
     in.rst_n = 1;
-    in.valid = (uint8_t)(n < clocks);
-    in.tag.start = (uint8_t)(n == 0);
+    in.valid = (uint8_t)(clock >= gate && clock < end);
+    in.tag.start = (uint8_t)(clock == gate);
     for (i = 0; i < fixed->lanes; i++)
       in.adc[i] = adc[i];
     crz_live_step(fixed->live, &fixed->cfg, &in, &out);
-    fixed->gain_code = out.gain_code;
-    fixed->phase_code = out.phase_code;
+    fixed->pin_gain[0] = out.gain_code;
+    fixed->pin_phase[0] = out.phase_code;
     if (!out.dec.valid)
       continue;
     for (i = 0; i < fixed->lanes && fixed->count < ACC_MAX_BITS; i++) {
@@ -278,7 +324,6 @@ static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, 
   point->snr_db = snr_db;
   fixed->lanes = setup->lanes;
   fixed->adapt = setup->adapt;
-  fixed->gain_code = CRZ_CHAN_GAIN_NOMINAL;
   crz_rng_seed(&fixed->rng, setup->seed * 7919u + (uint64_t)lround(snr_db * 100.0));
 
   /* factory zone from the least-squares design at this SNR */
@@ -287,6 +332,8 @@ static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, 
   fixed->cfg.bank[0] = fixed->zone.live;
   fixed->cfg.bank[1] = fixed->zone.live;
   fixed->cfg.eq_adapt = (uint8_t)setup->adapt;
+  fixed->cfg.gain_freeze = (uint8_t)setup->hold_loops;
+  fixed->cfg.timing_freeze = (uint8_t)setup->hold_loops;
   fixed->cfg.bank[0].lms_shift = (uint8_t)setup->lms_shift;
   fixed->cfg.bank[1].lms_shift = (uint8_t)setup->lms_shift;
 
@@ -433,7 +480,7 @@ static void pick_target(double user_density, uint64_t seed, int target[CRZ_TARGE
 }
 
 /* Short check for make test: fixed point at S against floating point at S - 0.5 dB */
-int crz_accuracy_check(int seed)
+int crz_accuracy_check(int seed, int hold_loops)
 {
   acc_setup setup;
   acc_point fixed;
@@ -446,10 +493,11 @@ int crz_accuracy_check(int seed)
   setup.lanes = 8;
   setup.adapt = 1;
   setup.lms_shift = 8;
+  setup.hold_loops = hold_loops;
   setup.seed = (uint64_t)(uint32_t)seed;
   pick_target(setup.user_density, setup.seed, setup.target);
-  printf("accuracy: Du %.2f, target [%d %d %d], seed %d\n", setup.user_density, setup.target[0],
-         setup.target[1], setup.target[2], seed);
+  printf("accuracy: Du %.2f, target [%d %d %d], gain and timing loops %s, seed %d\n", setup.user_density,
+         setup.target[0], setup.target[1], setup.target[2], hold_loops ? "held" : "closed", seed);
 
   fixed_point(&setup, 20.0, 1000000, 4L * CRZ_DATA_BITS, &fixed);
   printf("accuracy: fixed point    20.0 dB: BER %.3e (%ld errors in %ld bits), MSE %.4f\n",
@@ -563,7 +611,7 @@ static void usage(void)
   fprintf(stderr, "usage: crz_accuracy [--du D] [--start SNR] [--step DB] [--points N] [--errors N]\n"
                   "                    [--fixed-bits N] [--float-bits N] [--seed N] [--lms-shift N]\n"
                   "                    [--target G0 G1 G2]\n"
-                  "                    [--no-adapt]\n");
+                  "                    [--no-adapt] [--hold-loops]\n");
 }
 
 int main(int argc, char **argv)
@@ -590,6 +638,8 @@ int main(int argc, char **argv)
   for (i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--no-adapt"))
       setup.adapt = 0;
+    else if (!strcmp(argv[i], "--hold-loops"))
+      setup.hold_loops = 1;
     else if (i + 1 >= argc)
       return usage(), 2;
     else if (!strcmp(argv[i], "--du"))
@@ -621,9 +671,10 @@ int main(int argc, char **argv)
   /* same target for both chains */
   if (setup.target[0] == 0 && setup.target[1] == 0 && setup.target[2] == 0)
     pick_target(setup.user_density, setup.seed, setup.target);
-  printf("accuracy: Du %.2f, target [%d %d %d], LMS %s with lms_shift %d, detector BER target 1e-5\n",
+  printf("accuracy: Du %.2f, target [%d %d %d], LMS %s with lms_shift %d, gain and timing loops %s, "
+         "detector BER target 1e-5\n",
          setup.user_density, setup.target[0], setup.target[1], setup.target[2], setup.adapt ? "on" : "off",
-         setup.lms_shift);
+         setup.lms_shift, setup.hold_loops ? "held" : "closed");
 
   float_found = sweep("floating point", float_point, &setup, start, step, points, min_errors, float_bits, 1e-5,
                       &float_snr);

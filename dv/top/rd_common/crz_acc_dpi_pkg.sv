@@ -23,6 +23,9 @@ package crz_acc_dpi_pkg;
   );
 
   // Short accuracy comparison of the two chains
-  import "DPI-C" function int crz_accuracy_check(input int seed);
+  import "DPI-C" function int crz_accuracy_check(
+    input int seed,
+    input int hold_loops
+  );
 
 endpackage

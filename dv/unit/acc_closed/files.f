@@ -1,5 +1,5 @@
 dv/top/rd_common/crz_acc_dpi_pkg.sv
-dv/unit/acc_check/acc_check_tb.sv
+dv/unit/acc_closed/acc_check_tb.sv
 dv/accuracy/crz_accuracy.c
 dv/model/read_layout.c
 dv/model/read_output.c
