@@ -12,6 +12,7 @@
 extern "C" {
 #endif
 int crz_accuracy_check(int seed, int hold_loops);
+int crz_acc_long_run(int seed, int lanes, int sectors);
 void crz_acc_stream_clear(void);
 void crz_acc_stream_push(int lanes, const int8_t y[CRZ_MAX_LANES], const uint8_t x[CRZ_MAX_LANES],
                          const uint8_t erase[CRZ_MAX_LANES]);
@@ -27,6 +28,7 @@ int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint3
 #define ACC_TRACK_BITS (ACC_POSITION + ACC_TRACK_SECTORS * ACC_PITCH + 1024)
 #define ACC_GAP_CLOCKS 48
 #define ACC_PIN_CLOCKS 2
+#define ACC_MAX_CLOCKS (CRZ_SECTOR_BITS / 4 + 8)
 #define ACC_WARMUP_SECTORS 2
 #define ACC_TRAIN_SECTORS 2
 #define ACC_MAX_BITS (CRZ_SECTOR_BITS + 128 * CRZ_MAX_LANES)
@@ -64,6 +66,9 @@ typedef struct {
   int pin_gain[ACC_PIN_CLOCKS];
   int pin_phase[ACC_PIN_CLOCKS];
   uint8_t nrz[CRZ_SECTOR_BITS];
+  double trace_phase[ACC_MAX_CLOCKS];
+  double trace_gain[ACC_MAX_CLOCKS];
+  double trace_energy[ACC_MAX_CLOCKS];
   uint8_t x[ACC_MAX_BITS];
   uint8_t erase[ACC_MAX_BITS];
   int8_t y[ACC_MAX_BITS];
@@ -185,6 +190,18 @@ static void read_sector(acc_fixed *fixed)
     for (i = 0; i < fixed->lanes; i++)
       in.adc[i] = adc[i];
     crz_live_step(fixed->live, &fixed->cfg, &in, &out);
+
+    /* loop codes and tap energy of the gate, the phase unwrapped the shorter way */
+    if (in.valid) {
+      long index = clock - gate;
+      double energy = 0.0;
+      double step = (double)((out.phase_code - fixed->pin_phase[0] + 64 + 128) % 128 - 64);
+      for (i = 0; i < CRZ_EQ_TAPS; i++)
+        energy += (double)out.taps[i] * out.taps[i];
+      fixed->trace_phase[index] = index == 0 ? out.phase_code : fixed->trace_phase[index - 1] + step;
+      fixed->trace_gain[index] = out.gain_code;
+      fixed->trace_energy[index] = energy;
+    }
     fixed->pin_gain[0] = out.gain_code;
     fixed->pin_phase[0] = out.phase_code;
     if (!out.dec.valid)
@@ -397,55 +414,6 @@ static void float_point(const acc_setup *setup, double snr_db, long min_errors, 
 }
 
 /*
- * SNR at which the error rate crosses target_ber, by log-linear interpolation between the two
- * points around it. Returns 1 with *snr set, 0 when the sweep did not reach it, and -1 with
- * *snr as an upper bound when the first point below has no error.
- */
-static int crossing(const acc_point *points, int count, double target_ber, double *snr)
-{
-  int i;
-
-  for (i = 1; i < count; i++) {
-    double upper = (double)points[i - 1].errors / (double)points[i - 1].bits;
-    double lower = (double)points[i].errors / (double)points[i].bits;
-    if (upper >= target_ber && lower < target_ber) {
-      if (points[i].errors == 0) {
-        *snr = points[i].snr_db;
-        return -1;
-      }
-      *snr = points[i - 1].snr_db + (points[i].snr_db - points[i - 1].snr_db) *
-                                        (log10(upper) - log10(target_ber)) / (log10(upper) - log10(lower));
-      return 1;
-    }
-  }
-  return 0;
-}
-
-typedef void (*acc_runner)(const acc_setup *, double, long, long, acc_point *);
-
-static int sweep(const char *name, acc_runner runner, const acc_setup *setup, double first, double step,
-                 int max_points, long min_errors, long max_bits, double target_ber, double *snr)
-{
-  acc_point points[64];
-  int count = 0;
-  int found = 0;
-
-  while (count < max_points && count < 64) {
-    acc_point *point = &points[count];
-    runner(setup, first + step * count, min_errors, max_bits, point);
-    printf("accuracy: %-14s SNR %5.2f dB: BER %.3e (%ld errors in %ld bits, %d frame misses), MSE %.4f\n",
-           name, point->snr_db, (double)point->errors / (double)point->bits, point->errors, point->bits,
-           point->frame_misses, point->mse);
-    fflush(stdout);
-    count++;
-    found = crossing(points, count, target_ber, snr);
-    if (found != 0)
-      break;
-  }
-  return found;
-}
-
-/*
  * Target picked by the floating-point model at the reference SNR. The float search does not
  * see scale, so the pick is multiplied up as far as the 4-bit taps and the detector levels
  * (16 times the sum of |g| within 127) allow, which gives the fixed chain its full resolution.
@@ -523,6 +491,80 @@ int crz_accuracy_check(int seed, int hold_loops)
     failures++;
   }
   printf("accuracy: %d failures\n", failures);
+  return failures;
+}
+
+/*
+ * Long run with the gain loop, the timing loop and the LMS closed: every 512-bit average of the
+ * phase code, the gain code and the tap energy from bit 8,192 to the end of each sector must stay
+ * within 6 codes, 3 codes and 0.5 dB of the average at bit 8,192.
+ */
+int crz_acc_long_run(int seed, int lanes, int sectors)
+{
+  acc_fixed *fixed = (acc_fixed *)calloc(1, sizeof(acc_fixed));
+  crz_chan_param param;
+  uint32_t words[CRZ_ZONE_WORDS];
+  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  double worst[3] = {0.0, 0.0, 0.0};
+  int failures = 0;
+  int s;
+
+  fixed->lanes = lanes;
+  crz_rng_seed(&fixed->rng, (uint64_t)(uint32_t)seed * 7919u + 23u);
+  crz_model_design_zone(CRZ_CHAN_DU_REF, 23.0, target, seed, words);
+  crz_model_zone_unpack(words, 0, &fixed->zone);
+  fixed->cfg.bank[0] = fixed->zone.live;
+  fixed->cfg.bank[0].lms_shift = 3;
+  fixed->cfg.bank[1] = fixed->cfg.bank[0];
+  fixed->cfg.eq_adapt = 1;
+  crz_chan_default(&param);
+  param.snr_db = 23.0;
+  fixed->chan = crz_chan_new(&param, ACC_TRACK_BITS, lanes, (uint64_t)(uint32_t)seed + 17u);
+  fixed->live = crz_live_new(lanes);
+  printf("long run: %d lanes, %d sectors at 23 dB, 0 ppm, lms_shift 3, loops closed\n", lanes, sectors);
+
+  for (s = 0; s < sectors; s++) {
+    int first = 8192 / lanes;
+    int span = 512 / lanes;
+    int clocks = CRZ_SECTOR_BITS / lanes;
+    double reference[3] = {0.0, 0.0, 0.0};
+    double deviation[3] = {0.0, 0.0, 0.0};
+    int start;
+    int k;
+
+    read_sector(fixed);
+    for (start = first; start + span <= clocks; start += span) {
+      double mean[3] = {0.0, 0.0, 0.0};
+      double change[3];
+      for (k = start; k < start + span; k++) {
+        mean[0] += fixed->trace_phase[k] / span;
+        mean[1] += fixed->trace_gain[k] / span;
+        mean[2] += fixed->trace_energy[k] / span;
+      }
+      if (start == first)
+        memcpy(reference, mean, sizeof(mean));
+      change[0] = fabs(mean[0] - reference[0]);
+      change[1] = fabs(mean[1] - reference[1]);
+      change[2] = fabs(10.0 * log10(mean[2] / reference[2]));
+      for (k = 0; k < 3; k++)
+        if (change[k] > deviation[k])
+          deviation[k] = change[k];
+    }
+    printf("long run: sector %d: largest drift %.2f phase codes, %.2f gain codes, %.3f dB tap energy\n", s,
+           deviation[0], deviation[1], deviation[2]);
+    if (deviation[0] > 6.0 || deviation[1] > 3.0 || deviation[2] > 0.5)
+      failures++;
+    for (k = 0; k < 3; k++)
+      if (deviation[k] > worst[k])
+        worst[k] = deviation[k];
+  }
+  printf("long run: worst drift %.2f phase codes (limit 6), %.2f gain codes (limit 3), %.3f dB tap energy "
+         "(limit 0.5), %d sectors over a limit\n",
+         worst[0], worst[1], worst[2], failures);
+
+  crz_live_free(fixed->live);
+  crz_chan_free(fixed->chan);
+  free(fixed);
   return failures;
 }
 
@@ -606,6 +648,56 @@ int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint3
 
 #ifdef CRZ_ACCURACY_MAIN
 
+/*
+ * SNR at which the error rate crosses target_ber, by log-linear interpolation between the two
+ * points around it. Returns 1 with *snr set, 0 when the sweep did not reach it, and -1 with
+ * *snr as an upper bound when the first point below has no error.
+ */
+static int crossing(const acc_point *points, int count, double target_ber, double *snr)
+{
+  int i;
+
+  for (i = 1; i < count; i++) {
+    double upper = (double)points[i - 1].errors / (double)points[i - 1].bits;
+    double lower = (double)points[i].errors / (double)points[i].bits;
+    if (upper >= target_ber && lower < target_ber) {
+      if (points[i].errors == 0) {
+        *snr = points[i].snr_db;
+        return -1;
+      }
+      *snr = points[i - 1].snr_db + (points[i].snr_db - points[i - 1].snr_db) *
+                                        (log10(upper) - log10(target_ber)) / (log10(upper) - log10(lower));
+      return 1;
+    }
+  }
+  return 0;
+}
+
+typedef void (*acc_runner)(const acc_setup *, double, long, long, acc_point *);
+
+static int sweep(const char *name, acc_runner runner, const acc_setup *setup, double first, double step,
+                 int max_points, long min_errors, long max_bits, double target_ber, double *snr)
+{
+  acc_point points[64];
+  int count = 0;
+  int found = 0;
+
+  while (count < max_points && count < 64) {
+    acc_point *point = &points[count];
+    runner(setup, first + step * count, min_errors, max_bits, point);
+    printf("accuracy: %-14s SNR %5.2f dB: BER %.3e (%ld errors in %ld bits, %d frame misses), MSE %.4f\n",
+           name, point->snr_db, (double)point->errors / (double)point->bits, point->errors, point->bits,
+           point->frame_misses, point->mse);
+    fflush(stdout);
+    count++;
+    found = crossing(points, count, target_ber, snr);
+    if (found != 0)
+      break;
+  }
+  return found;
+}
+
+
 static void usage(void)
 {
   fprintf(stderr, "usage: crz_accuracy [--du D] [--start SNR] [--step DB] [--points N] [--errors N]\n"
@@ -620,9 +712,9 @@ int main(int argc, char **argv)
   double start = 21.0;
   double step = 0.5;
   int points = 16;
-  long min_errors = 200;
-  long fixed_bits = 40L * CRZ_DATA_BITS;
-  long float_bits = 4000000;
+  long min_errors = 100;
+  long fixed_bits = 15000000;
+  long float_bits = 20000000;
   double fixed_snr = 0.0;
   double float_snr = 0.0;
   int fixed_found;

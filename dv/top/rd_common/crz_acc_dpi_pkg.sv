@@ -28,4 +28,11 @@ package crz_acc_dpi_pkg;
     input int hold_loops
   );
 
+  // Long run of the live model with every loop closed
+  import "DPI-C" function int crz_acc_long_run(
+    input int seed,
+    input int lanes,
+    input int sectors
+  );
+
 endpackage
