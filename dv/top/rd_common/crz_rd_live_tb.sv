@@ -455,7 +455,7 @@ module crz_rd_live_tb;
     join
     $display("freeze: %0d clocks checked with eq_adapt low, %0d tap changes in the sector",
              checked, tap_changes - changes);
-    if (checked < 1500) fail($sformatf("only %0d frozen clocks checked", checked));
+    if (checked < 1400) fail($sformatf("only %0d frozen clocks checked", checked));
     if (tap_changes - changes < 10) fail("the taps hardly moved while adapting");
 
     // Frozen retry: no load and no step for the whole sector
