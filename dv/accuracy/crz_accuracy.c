@@ -703,7 +703,7 @@ static void usage(void)
   fprintf(stderr, "usage: crz_accuracy [--du D] [--start SNR] [--step DB] [--points N] [--errors N]\n"
                   "                    [--fixed-bits N] [--float-bits N] [--seed N] [--lms-shift N]\n"
                   "                    [--target G0 G1 G2]\n"
-                  "                    [--no-adapt] [--hold-loops]\n");
+                  "                    [--no-adapt] [--hold-loops] [--chain fixed|float|both]\n");
 }
 
 int main(int argc, char **argv)
@@ -717,8 +717,9 @@ int main(int argc, char **argv)
   long float_bits = 20000000;
   double fixed_snr = 0.0;
   double float_snr = 0.0;
-  int fixed_found;
-  int float_found;
+  const char *chain = "both";
+  int fixed_found = 0;
+  int float_found = 0;
   int i;
 
   memset(&setup, 0, sizeof(setup));
@@ -754,6 +755,8 @@ int main(int argc, char **argv)
         setup.target[j] = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--lms-shift"))
       setup.lms_shift = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "--chain"))
+      chain = argv[++i];
     else if (!strcmp(argv[i], "--seed"))
       setup.seed = (uint64_t)atol(argv[++i]);
     else
@@ -768,17 +771,26 @@ int main(int argc, char **argv)
          setup.user_density, setup.target[0], setup.target[1], setup.target[2], setup.adapt ? "on" : "off",
          setup.lms_shift, setup.hold_loops ? "held" : "closed");
 
-  float_found = sweep("floating point", float_point, &setup, start, step, points, min_errors, float_bits, 1e-5,
-                      &float_snr);
-  fixed_found = sweep("fixed point", fixed_point, &setup, start, step, points, min_errors, fixed_bits, 1e-5,
-                      &fixed_snr);
+  if (strcmp(chain, "fixed") != 0) {
+    float_found = sweep("floating point", float_point, &setup, start, step, points, min_errors, float_bits, 1e-5,
+                        &float_snr);
+    if (float_found != 0)
+      printf("accuracy: floating point crosses 1e-5 at %s%.2f dB\n", float_found < 0 ? "or below " : "",
+             float_snr);
+  }
+  if (strcmp(chain, "float") != 0) {
+    fixed_found = sweep("fixed point", fixed_point, &setup, start, step, points, min_errors, fixed_bits, 1e-5,
+                        &fixed_snr);
+    if (fixed_found != 0)
+      printf("accuracy: fixed point crosses 1e-5 at %s%.2f dB\n", fixed_found < 0 ? "or below " : "", fixed_snr);
+  }
+  if (strcmp(chain, "both") != 0)
+    return float_found > 0 || fixed_found > 0 ? 0 : 1;
 
   if (float_found == 0 || fixed_found == 0) {
     printf("accuracy: FAILED, a chain did not cross 1e-5 within the sweep\n");
     return 1;
   }
-  printf("accuracy: floating point crosses 1e-5 at %s%.2f dB\n", float_found < 0 ? "or below " : "", float_snr);
-  printf("accuracy: fixed point crosses 1e-5 at %s%.2f dB\n", fixed_found < 0 ? "or below " : "", fixed_snr);
   if (float_found < 0 || fixed_found < 0) {
     printf("accuracy: FAILED, a crossing is only bounded; run more bits per point\n");
     return 1;
