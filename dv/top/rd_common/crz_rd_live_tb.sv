@@ -229,7 +229,8 @@ module crz_rd_live_tb;
         if (int'(dc_offset) != result[90])
           fail($sformatf("dc_offset %0d, model %0d", dc_offset, result[90]));
         for (int j = 0; j < EQ_TAPS; j++) begin
-          int tap = signed_field(32'(taps[j]), 0, EQ_TAP_W);
+          int tap;
+          tap = signed_field(32'(taps[j]), 0, EQ_TAP_W);
           if (tap != result[94+j]) fail($sformatf("tap %0d is %0d, model %0d", j, tap, result[94+j]));
         end
         if (fe.valid || eq.valid || dec.valid) compared++;
