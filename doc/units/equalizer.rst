@@ -4,7 +4,8 @@ Equalizer
 The equalizer (``crz_equalizer``) shapes the front-end samples to the zone's partial-response
 target. It runs LANES copies of one 10-tap FIR filter, all with the same tap set, and produces
 one equalized sample per lane per clock. The taps are loaded from the zone table at the start
-of every sector and are then frozen for the rest of the sector.
+of every sector. While ``cfg.glb.eq_adapt`` is high they then adapt by LMS toward the target
+G = [g0, g1, g2], using the FDTS decisions that come back on ``dec``. Otherwise they hold.
 
 Filter
 ------
@@ -26,18 +27,239 @@ where the noiseless level of bit m is 16 (g0 a(m) + g1 a(m-1) + g2 a(m-2)).
 The samples of a clock with ``fe.valid`` low are taken as 0, so the filter sees zeros before
 the first and after the last sample of a sector.
 
-Taps
-----
+Each sample is multiplied by the taps in force in the clock in which it enters. When the taps
+change inside a sector, one output can therefore combine products formed with the taps of up
+to four different clocks (the newest sample of its window, and samples of up to two older
+clocks in the 4-lane build). Your model must keep the tap set of every clock for this.
 
-The tap register holds t0..t9 in the layout of ``crz_eq_param_t.taps`` (tj is bits
-10j+9..10j). It is cleared by reset. In every clock with ``fe.valid`` and ``fe.tag.start``
-high, it is loaded with ``cfg.bank[fe.tag.bank].eq.taps``, and the samples of that clock are
-already filtered with the new taps. Each sample is multiplied by the taps in force in the clock
-in which it enters.
+Taps and accumulators
+---------------------
 
-The ``taps`` output shows the tap register. LMS adaptation is not built, so the taps stay at
-the factory values for the whole sector and ``cfg.glb.eq_adapt`` has no effect. The ``dec``
-port is connected but unused.
+Every tap is the top of a 24-bit signed accumulator A_j (EQ_ACC_W) with 14 bits below the tap
+LSB (EQ_ACC_SHIFT):
+
+.. math::
+
+   t_j = \left\lfloor A_j / 2^{14} \right\rfloor
+
+so t_j is bits 23..14 of A_j. The taps in force in clock n are those of the accumulators
+in clock n, except in a load clock (below).
+
+Factory load
+~~~~~~~~~~~~
+
+A clock with ``fe.valid`` and ``fe.tag.start`` high is a load clock, unless ``fe.tag.retry``
+is RETRY_FROZEN. In a load clock, every accumulator is set to
+A_j = ``cfg.bank[fe.tag.bank].eq.taps[j]`` x 2^14, and the samples of that clock are already
+filtered with these taps. The load happens whether adaptation is enabled or not, so with
+``cfg.glb.eq_adapt`` low the equalizer behaves exactly like a fixed filter with the zone's
+factory taps.
+
+Adapted taps do not carry over to the next sector. Every sector starts from the factory taps
+of its bank, even when it is in the same zone as the sector before. A sector then never
+depends on the history of the ones before it, and a re-read starts from the same taps as the
+first read. If you want a sector to start from adapted taps, read them from the ``EQ_TAP``
+registers at the end of a sector and write them into the zone's factory taps, which takes
+effect at the next sector of that zone.
+
+Adaptation
+----------
+
+The LMS update minimizes the squared error between the equalized sample and the target
+response to the FDTS decisions. The gradient of every lane is gathered each clock, so one
+update is made per clock from up to LANES error samples.
+
+Alignment
+~~~~~~~~~
+
+The ``dec`` clock t carries the decisions of the bits whose front-end samples entered the
+equalizer in clock t-8 (4 clocks of equalizer and 4 clocks of FDTS latency). Lane i of ``dec``
+in clock t holds bit m, the bit on lane i of ``fe`` in clock t-8. The equalizer keeps its own
+copies of the front-end samples and erasure bits for this, and the decision stream must have
+exactly this alignment.
+
+For the adaptation, F(k) is the sample of bit k as the filter saw it (0 in a clock with
+``fe.valid`` low) and U(k) is its usable bit:
+
+.. math::
+
+   U(k) = \mathrm{fe.valid} \wedge \neg\,\mathrm{fe.erase}[\mathrm{lane}] \wedge
+   (c \ge 160 / \mathrm{LANES})
+
+all taken in the ``fe`` clock of bit k, where c is the clock count of the sector. c is 0 in a
+clock with ``fe.valid`` and ``fe.tag.start`` high, c + 1 in any other clock with ``fe.valid``
+high (saturating at 63), and held when ``fe.valid`` is low. The first 160 bits of a sector
+(the preamble, 20 clocks in the 8-lane build and 40 in the 4-lane build) are therefore never
+usable. The preamble is a single tone, which tells the taps nothing about the rest of the
+band, and the gain and timing loops are still acquiring on it. Reset sets c to 0 and makes the
+kept F and U of the clocks before it 0.
+
+Error
+~~~~~
+
+For lane i of the ``dec`` clock t, with a(k) = 2 x(k) - 1 from ``dec.x``:
+
+.. math::
+
+   e_i = y_i - 16\,(g_0 a(m) + g_1 a(m-1) + g_2 a(m-2))
+
+where y_i is ``dec.y[i]`` and G is ``cfg.bank[dec.tag.bank].target`` in clock t. Lanes 0 and
+1 take a(m-1) and a(m-2) from lanes LANES-1 and LANES-2 of the previous clock. Those
+decisions are taken as x = 0 (a = -1) when the previous clock had ``dec.valid`` low or reset
+applied. e_i lies in -512..511 (11 bits signed) for every 4-bit target.
+
+Lane selection
+~~~~~~~~~~~~~~
+
+Lane i of clock t takes part (w_i = 1) only when all of the following hold in clock t, and
+w_i = 0 otherwise:
+
+- ``dec.valid`` is high
+- ``dec.tag.retry`` is not RETRY_FROZEN
+- U(k) is 1 for every sample of the lane's window, k = m-6 to m+3
+
+An erased sample, a sample in the guard band of a defect and a sample outside the sector
+therefore stop every lane whose window contains it, so the taps do not move through a flagged
+span and its filter span on both sides. The window rule also drops the last three bits of a
+sector, whose FDTS decisions were made against zeros.
+
+Gradient
+~~~~~~~~
+
+The sums over the lanes of clock t are
+
+.. math::
+
+   G_j = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i\, F(m_i + 3 - j), \qquad j \in \{0, 1, 5, 6,
+   7, 8, 9\}
+
+.. math::
+
+   G_P = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i \left(F(m_i + 1) + F(m_i - 1)\right)
+
+where m_i is the bit on lane i and F(m+1) and F(m-1) are the samples under t2 and t4. All sums
+are exact. A product with the pair sum needs 19 bits and every gradient fits in 22 bits signed
+(EQ_GRAD_W).
+
+Step and update
+~~~~~~~~~~~~~~~
+
+With s = ``cfg.bank[dec.tag.bank].eq.lms_shift`` in clock t, the steps are
+
+.. math::
+
+   \Delta_j = \left\lfloor G_j / 2^{s} \right\rfloor \;(j \ne 2, 3, 4), \qquad
+   \Delta_2 = \Delta_4 = \left\lfloor G_P / 2^{s+1} \right\rfloor, \qquad \Delta_3 = 0
+
+Note the floor. A negative gradient smaller than 2^s in magnitude still gives a step of -1.
+The step of ``dec`` clock t is applied in clock t+4:
+
+.. math::
+
+   A_j \leftarrow \mathrm{sat}_{24}(A_j - \Delta_j)
+
+where sat24 clamps to -2^23..2^23-1 (a tap of -512..511), each accumulator on its own. The new
+taps show on ``taps`` from clock t+5 and multiply the samples that enter from clock t+5 on.
+
+The update of clock t+4 is skipped, and all accumulators hold, when any of these holds:
+
+- ``cfg.glb.eq_adapt`` is low in clock t+4
+- clock t+4 is a load clock (the load wins)
+- a load clock or a reset lies in clocks t to t+3, which discards the step
+
+A load in clock n thus discards the steps of the ``dec`` clocks n-4 to n, which belong to the
+previous sector or to the gap. A clock in which every w_i is 0 gives steps of 0 and leaves the
+accumulators unchanged.
+
+Constraints
+~~~~~~~~~~~
+
+Two constraints keep the LMS from fighting the gain and timing loops.
+
+The main tap t3 is never adapted. The AGC owns the signal amplitude, and an adapted main tap
+would be a second integrator on the same quantity. The two loops would then trade gain between
+them without limit, which shows as a slow drift of the gain code against the tap energy.
+
+The taps beside the main tap, t2 and t4, always get the same step, so t4 - t2 stays at its
+factory value through the sector. A small sampling-phase error appears in the equalized pulse
+mainly as equal and opposite changes on the two sides of the main cursor. Holding the
+difference of t2 and t4 fixes the centroid of the taps around t3 and leaves the phase to the
+timing loop. The shared step is the gradient of t2 and t4 together, halved, which is the LMS
+step in the constrained direction. The difference can change only when one of the two
+accumulators saturates.
+
+Freeze and retry
+~~~~~~~~~~~~~~~~
+
+``cfg.glb.eq_adapt`` low freezes the taps. It acts in the clock in which it is seen, so the
+taps of clock n+1 equal those of clock n whenever it is low in clock n and clock n is not a
+load clock. Steps in flight while it is low are lost. The factory load still happens at every
+sector start.
+
+In RETRY_FROZEN the equalizer holds, like the gain and timing loops. The start clock of such a
+sector loads nothing, every lane of the sector has w_i = 0, and the steps in flight from the
+sector before are discarded at its start clock. The sector is therefore filtered from start to
+end with the taps left in the accumulators when it started.
+
+Latency and stability
+~~~~~~~~~~~~~~~~~~~~~
+
+The loop delay, from the taps that formed an error sample to the clock in which its step
+changes the taps, is 11 to 14 clocks (the newest and the oldest samples of a window). The LMS
+update per clock, in units of tap gain, is
+
+.. math::
+
+   \Delta w = -\mu \sum_i w_i\, e_i\, F, \qquad \mu = 2^{-(21+s)}
+
+For a delayed LMS with a delay of D updates, a mode of eigenvalue lambda is stable when
+mu LANES lambda < 2 sin(pi / (2 (2D + 1))). With D = 14 the bound is
+
+.. math::
+
+   2^{-(21+s)} \cdot \mathrm{LANES} \cdot \lambda_{max} < 0.108
+
+The largest eigenvalue of the sample correlation in the adapted directions is at most 10 P,
+with P the mean square of F in integer units (the shared t2/t4 direction counts at most 2 P).
+At full scale (P up to 2^14) the bound holds for any input with ``lms_shift`` of at least 3 in
+the 8-lane build and at least 2 in the 4-lane build. With samples of 32 RMS (P = 1,024),
+``lms_shift`` 0 is stable in both builds. The time constant of a mode is about
+2^(21+s) / (LANES lambda) clocks, which is the same number of bits in both builds.
+
+Convergence targets
+-------------------
+
+These are the figures that the top-level tests measure, on the reference test channel at the
+reference SNR with the gain and timing loops closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Requirement
+   * - Convergence
+     - The factory taps are the floating-point model's least-squares taps, rounded. Every tap
+       except t3 is then moved by a random amount in -12..12 LSB, with t2 and t4 moved by the
+       same amount. With ``lms_shift`` 1, the MSE of e over bits 20,480 to 24,575 of the
+       sector must be no more than 0.5 dB above the MSE over the same bits and data with the
+       undisturbed taps and ``eq_adapt`` low, and the detector BER over the sector must be
+       lower than with the disturbed taps and ``eq_adapt`` low.
+   * - Long run
+     - At zero frequency offset, with ``lms_shift`` 3, over every sector of a run of at least
+       20 sectors, the 512-bit averages of the phase code, the gain code and the tap energy
+       (the sum of t_j squared) from bit 8,192 to the end of the sector must stay within 6
+       codes, 3 codes and 0.5 dB of their values at bit 8,192.
+
+The MSE counts only the lanes with w_i = 1.
+
+Live tap readback
+-----------------
+
+The ``taps`` output shows t0..t9 of the accumulators in every clock (0 after reset). It feeds
+the loop-state readback, and the ``EQ_TAP`` registers (offset 0x0040 + 4 n) return t_n,
+sign-extended, with the timing described in :doc:`control`. Because the taps change every
+clock while adaptation runs, ten separate reads can show the taps of ten different clocks.
+Clear ``EQ_ADAPT`` first if you need a consistent set.
 
 Latency
 -------
@@ -63,15 +285,19 @@ clocks in the 4-lane build.
 The erasure bit of y(m) is the one of its main-tap sample f(m). The front end's guard bands
 cover the filter span on both sides.
 
-The pipeline has four stages: the products of each arriving sample with all ten taps, a wait
-for the next clock's samples, two partial sums of five products each, and the final sum with
-rounding and saturation.
+The filter pipeline has four stages: the products of each arriving sample with all ten taps, a
+wait for the next clock's samples, two partial sums of five products each, and the final sum
+with rounding and saturation. The adaptation pipeline has five: the error and the lane
+selection, the products e F (one multiply per adapted tap and lane), a sum over groups of four
+lanes, the sum of the groups with the shift, and the accumulator update.
 
 Reset
 -----
 
-``rst_n`` low or ``cfg.chan_rst`` high clears the tap register and the valid bits of the
-pipeline.
+``rst_n`` low or ``cfg.chan_rst`` high clears the accumulators (all taps 0), the sector clock
+count, the kept samples and usable bits, the kept decisions of lanes LANES-1 and LANES-2, and
+the valid bits of both pipelines. Reset takes precedence over a load, and a load over an
+update.
 
 Ports
 -----
@@ -84,19 +310,33 @@ Ports
      - Use
    * - ``cfg``
      - in
-     - ``bank[fe.tag.bank].eq.taps``, ``chan_rst``
+     - ``bank[fe.tag.bank].eq.taps``, ``bank[dec.tag.bank].eq.lms_shift``,
+       ``bank[dec.tag.bank].target``, ``glb.eq_adapt``, ``chan_rst``
    * - ``fe``
      - in
      - front-end samples, FE_W bits
    * - ``dec``
      - in
-     - decisions (reserved for LMS adaptation)
+     - FDTS decisions with their equalized samples, erasure bits and tag
    * - ``eq``
      - out
      - equalized samples, EQ_W bits
    * - ``taps``
      - out
-     - current tap register, for loop-state readback
+     - current taps t0..t9, for loop-state readback
+
+Checker
+-------
+
+The bound checker ``crz_equalizer_checker`` asserts, with reset as the disable condition:
+
+- while ``cfg.glb.eq_adapt`` is low and no load occurs, the accumulators of the next clock
+  equal those of this clock
+- a ``dec`` clock whose lanes all have w_i = 0 (a flagged span, a frozen retry or the gap)
+  leaves the accumulators unchanged in the clock of its update
+- a lane with w_i = 0 contributes an error of 0
+- t3 changes only in a load clock, and t4 - t2 changes only in a load clock or when an
+  accumulator of t2 or t4 saturates.
 
 Tests
 -----
@@ -109,6 +349,19 @@ Tests
    * - ``dv/unit/eq_fir_8``, ``eq_fir_4``
      - 40 sectors per seed, each with new factory taps in one of the banks (a quarter of them
        random over the whole tap range with full-scale samples, so the output saturates),
-       random erasure bits and a channel reset in mid-sector. Every output sample, the erasure
-       bits, the tags, the latency and the ``taps`` output after the sector start are compared
-       with a testbench filter written from this page.
+       random erasure bits and a channel reset in mid-sector, with adaptation off. Every output
+       sample, the erasure bits, the tags, the latency and the ``taps`` output after the
+       sector start are compared with a testbench filter written from this page.
+   * - ``dv/unit/eq_lms_8``, ``eq_lms_4``
+     - Short sectors with random targets, step sizes, factory taps, erasure bursts, freezes,
+       frozen retries, banks, channel resets and gaps, with the true bits fed back as
+       decisions at the stated alignment. The ``taps`` output and every output sample are
+       compared each clock with a testbench model written from this page. Each seed ends with a convergence sector (below).
+
+The convergence sector of ``eq_lms`` has 24,576 bits. Its front-end samples are
+f(k) = 16 (a(k) + 2 a(k-1) + a(k-2)) + v(k) with the target [1, 2, 1] and v(k) a uniform
+integer in -5..5 (variance 10), so the ideal taps are t3 = 128 and all others 0. The factory
+taps are this ideal set with every tap except t3 moved by a random amount in -12..12 LSB (t2
+and t4 by the same amount), and ``lms_shift`` is 1. The test passes when the MSE of e over bits
+20,480 to 24,575 is below 12.5 (about 1 dB above the noise) and below the MSE over the same
+bits of the testbench filter that keeps the detuned taps.
