@@ -164,11 +164,12 @@ taps show on ``taps`` from clock t+5 and multiply the samples that enter from cl
 The update of clock t+4 is skipped, and all accumulators hold, when any of these holds:
 
 - ``cfg.glb.eq_adapt`` is low in clock t+4
-- clock t+4 is a load clock (the load wins)
-- a load clock or a reset lies in clocks t to t+3, which discards the step
+- clock t+4 is a sector start clock (``fe.valid`` and ``fe.tag.start`` high), which loads the
+  factory taps instead unless the sector is in RETRY_FROZEN
+- a sector start clock or a reset lies in clocks t to t+3, which discards the step
 
-A load in clock n thus discards the steps of the ``dec`` clocks n-4 to n, which belong to the
-previous sector or to the gap. A clock in which every w_i is 0 gives steps of 0 and leaves the
+A sector start in clock n thus discards the steps of the ``dec`` clocks n-4 to n, which belong
+to the previous sector or to the gap. A clock in which every w_i is 0 gives steps of 0 and leaves the
 accumulators unchanged.
 
 Constraints
