@@ -92,7 +92,7 @@ high (saturating at 63), and held when ``fe.valid`` is low. The first 160 bits o
 (the preamble, 20 clocks in the 8-lane build and 40 in the 4-lane build) are therefore never
 usable. The preamble is a single tone, which tells the taps nothing about the rest of the
 band, and the gain and timing loops are still acquiring on it. Reset sets c to 0 and makes the
-kept F and U of the clocks before it 0.
+kept F and U of its own clock and of every clock before it 0.
 
 Error
 ~~~~~
@@ -194,8 +194,9 @@ Freeze and retry
 
 ``cfg.glb.eq_adapt`` low freezes the taps. It acts in the clock in which it is seen, so the
 taps of clock n+1 equal those of clock n whenever it is low in clock n and clock n is not a
-load clock. Steps in flight while it is low are lost. The factory load still happens at every
-sector start.
+load clock. A step whose update clock has it low is lost, while a step formed during a freeze
+is applied if it is high again in the step's update clock. The factory load still happens at
+every sector start.
 
 In RETRY_FROZEN the equalizer holds, like the gain and timing loops. The start clock of such a
 sector loads nothing, every lane of the sector has w_i = 0, and the steps in flight from the
@@ -357,7 +358,9 @@ Tests
      - Short sectors with random targets, step sizes, factory taps, erasure bursts, freezes,
        frozen retries, banks, channel resets and gaps, with the true bits fed back as
        decisions at the stated alignment. The ``taps`` output and every output sample are
-       compared each clock with a testbench model written from this page. Each seed ends with a convergence sector (below).
+       compared each clock with a testbench model written from this page. Each seed ends with a
+       sector whose gradient has one sign, which drives the adapted taps into saturation at
+       different times for t2 and t4, and a convergence sector (below).
 
 The convergence sector of ``eq_lms`` has 24,576 bits. Its front-end samples are
 f(k) = 16 (a(k) + 2 a(k-1) + a(k-2)) + v(k) with the target [1, 2, 1] and v(k) a uniform
