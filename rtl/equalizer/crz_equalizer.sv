@@ -27,8 +27,9 @@ module crz_equalizer
   typedef logic signed [PROD_W-1:0] product_t;
 
   logic flush;
+  logic start;
   logic load;
-  logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] tap_reg;
+  logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] factory_taps;
   logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] tap_now;
   logic signed [FE_W-1:0] sample_in[LANES];
 
@@ -55,16 +56,25 @@ module crz_equalizer
 
   assign flush = !rst_n || cfg.chan_rst;
 
-  // Load the factory taps at each sector start
-  assign load = fe.valid && fe.tag.start;
-  assign tap_now = load ? cfg.bank[fe.tag.bank].eq.taps : tap_reg;
+  // Load the factory taps at each sector start unless the loops are frozen
+  assign start = fe.valid && fe.tag.start;
+  assign load = start && fe.tag.retry != RETRY_FROZEN;
+  assign factory_taps = cfg.bank[fe.tag.bank].eq.taps;
+  assign tap_now = load ? factory_taps : taps;
 
-  always_ff @(posedge clk) begin
-    if (flush) tap_reg <= '0;
-    else tap_reg <= tap_now;
-  end
-
-  assign taps = tap_reg;
+  crz_eq_lms #(
+      .LANES(LANES)
+  ) u_lms (
+      .clk         (clk),
+      .flush       (flush),
+      .cfg         (cfg),
+      .fe          (fe),
+      .dec         (dec),
+      .start       (start),
+      .load        (load),
+      .factory_taps(factory_taps),
+      .taps        (taps)
+  );
 
   // Zero samples outside the gate
   always_comb begin
