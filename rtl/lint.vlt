@@ -18,3 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_fmt_mgr_if.sv" -match "*'rec_rang
 
 // The sector manager runs one decoding job at a time, so it does not need the slot echoed back.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'done'*"
+
+// A RAM of power-of-two depth has no address past its end, so its address checker reads nothing.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/crz_ram_checker.sv" -match "*not used: '*'"

@@ -181,6 +181,16 @@ needs a large buffer with one read and one write per clock should bank
      - 32 x 200
      - 5 columns of ``fakeregfile_32x46``
 
+Checker
+-------
+
+``crz_ram_checker`` is bound into both wrappers outside synthesis. It asserts that every access
+(``en`` of ``crz_ram_sp``, and ``re`` and ``we`` of ``crz_ram_1r1w`` on their own) uses an
+address below ``WORDS``. The assertion exists only when ``WORDS`` is not a power of two, because
+otherwise the address port cannot name a word past the end. Each port is checked from the clock
+after it is first seen idle. The wrappers have no reset, and their controls are undefined until
+the reset of the driving unit has taken effect, so accesses before that are not checked.
+
 Simulation models
 -----------------
 
