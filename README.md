@@ -78,7 +78,7 @@ the flow, each with the make target that measured it.
 | Sector with a 128-bit erasure burst | decodes good | decodes | `make test` (`dv/top/rd_erasure_burst_8`) |
 | Decoder iterations per 4,888-clock sector time | 10.26 (442 clocks per iteration) | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
-| Fixed point against floating point at BER 1e-5 | not measured | within 0.5 dB | |
+| Fixed point against floating point at BER 1e-5 (Du 2.0, detector BER before the decoder) | 0.58 dB with target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB), 0.45 dB with [2, 0, -2], both with the gain and timing loops held; not reached with the loops closed | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` (`dv/accuracy/accuracy.rst`) |
 | Acquisition in a 160-bit preamble | not measured (loops not built) | 1000 ppm, 6 dB | |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 
