@@ -53,6 +53,7 @@ module crz_rd_tb;
   int gate_retry = 0;
 
   // Loop codes against the model
+  int model_pending = 0;
   int loop_state[3];
   int loop_errors = 0;
   longint loop_clocks = 0;
@@ -85,6 +86,7 @@ module crz_rd_tb;
   int gate_bank = 0;
   int gate_count = 0;
   bit allow_overrun = 0;
+  bit require_good = 1;
   bit allow_uncorrectable[int];
   bit expect_uncorrectable[int];
 
@@ -104,9 +106,9 @@ module crz_rd_tb;
         gate_retry = retry_mode;
         gate_count++;
       end
-      void'(crz_read_clock(
+      model_pending = crz_read_clock(
           model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, gate_retry, adc
-      ));
+      );
       rd_gate_seen = bus.rst_n && bus.rd_gate;
 
       void'(crz_read_loops(model, loop_state));
@@ -317,7 +319,8 @@ module crz_rd_tb;
       count = count == 0 ? 1 : count;
     end
     jitter_mean = sum / real'(count);
-    jitter_rms = $sqrt(square / real'(count) - jitter_mean * jitter_mean);
+    jitter_rms = square / real'(count) - jitter_mean * jitter_mean;
+    jitter_rms = jitter_rms > 0.0 ? $sqrt(jitter_rms) : 0.0;
     slipped = worst_drift > SLIP_LIMIT;
   endtask
 
@@ -342,11 +345,14 @@ module crz_rd_tb;
     env.status_sink.statuses.delete();
   endfunction
 
-  // Compare the loop registers on APB with the model
+  // Compare the loop registers on APB with the model, once the last updates of the gate are in
   task automatic check_loop_registers();
     logic [31:0] codes;
     logic [31:0] freq;
     bit failed;
+
+    while (bus.rd_gate) @(posedge clk);
+    repeat (64) @(posedge clk);
 
     env.apb.read(REG_LOOP_FREQ, freq, failed);
     if (failed) fail("LOOP_FREQ read reported PSLVERR");
@@ -401,10 +407,15 @@ module crz_rd_tb;
       crz_status_t want;
       int sector = first + s;
 
+      // A sector that misses its sync is reported before its gate ends, and the model
+      // reports it only when the decisions of the gate are complete
+      for (int wait_clocks = 0; model_pending == 0 && wait_clocks < 2000; wait_clocks++)
+        @(posedge clk);
       if (crz_read_next(model, status_words, want_words, info) != 1) begin
         fail($sformatf("sector %0d: the model has no result", sector));
         continue;
       end
+      model_pending--;
       want = crz_status_t'({status_words[1], status_words[0]});
       $display(
           "sector %0d: status seq %0d result %0d iters %0d/%0d corrected %0d erased %0d, model result %0d iters %0d corrected %0d erased %0d frame %0d sync A %0d B %0d",
@@ -421,6 +432,10 @@ module crz_rd_tb;
 
       if (expect_uncorrectable.exists(sector) && got.result == RESULT_GOOD)
         fail($sformatf("sector %0d: reported GOOD, expected never GOOD", sector));
+
+      // Every other sector is read at the reference SNR and must decode, whatever the model says
+      if (require_good && got.result != RESULT_GOOD && !allow_uncorrectable.exists(sector))
+        fail($sformatf("sector %0d: result %0d, expected GOOD", sector, got.result));
 
       // Sectors that went around twice or were stopped are checked by their result only
       if (got.global_iters == 2 || (got.result == RESULT_UNCORRECTABLE && allow_uncorrectable.exists(
@@ -573,6 +588,7 @@ module crz_rd_tb;
 
   task automatic overrun();
     allow_overrun = 1;
+    require_good = 0;
     write_sectors(sectors);
     env.rd_sink.stall_percent = 100;
     read_sectors(0, sectors);
