@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'done'*"
 
 // The decoder holds two jobs and stops each on its own slot line, so the shared line has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'stop'*"
+
+// A RAM of power-of-two depth has no address past its end, so its address checker reads nothing.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/crz_ram_checker.sv" -match "*not used: '*'"

@@ -111,6 +111,18 @@ void crz_chan_read_begin_ptr(crz_chan *chan, double position);
 void crz_chan_clock_ptr(crz_chan *chan, int gain_code, int phase_code, double *analog,
                         int8_t *adc);
 
+/*
+ * Sampling instants. crz_chan_instant_ptr returns the track time of a sample counted from the
+ * last crz_chan_read_begin, or NaN once it is more than 131,072 samples old or not yet taken.
+ * crz_chan_next_instant_ptr is the instant of lane 0 of the next crz_chan_clock call, whose
+ * phase code is already known. crz_chan_timing_error gives instant minus the nearest bit
+ * centre, in -0.5 .. 0.5 T.
+ */
+long crz_chan_samples_ptr(const crz_chan *chan);
+double crz_chan_instant_ptr(const crz_chan *chan, long sample);
+double crz_chan_next_instant_ptr(const crz_chan *chan);
+double crz_chan_timing_error(double instant);
+
 /* Handle interface for DPI; every function returns -1 (or 0.0) for a bad handle */
 int crz_chan_open(int track_bits, int lanes, int seed);
 void crz_chan_close(int h);
@@ -126,8 +138,14 @@ void crz_chan_clock(int h, int gain_code, int phase_code, int8_t *adc);
 double crz_chan_analog(int h, double position);
 double crz_chan_noise(int h);
 double crz_chan_pw50(int h);
+/* Instants of the LANES samples of the last crz_chan_clock call (NaN in unused lanes) */
+void crz_chan_instants(int h, double *instant);
+double crz_chan_next_instant(int h);
 
 /* Floating-point read channel (chan_float.c) */
+
+/* NRZ data source for the floating-point channel; the default is independent random bits */
+typedef void (*crz_float_source)(void *context, uint8_t *x, int count);
 
 typedef struct {
   crz_chan_param channel; /* medium and noise; the AFE is ideal */
@@ -137,6 +155,17 @@ typedef struct {
   long train_bits;        /* bits used to train the equalizer and predictors */
   long bits;              /* bits counted for the error rate */
   uint64_t seed;
+
+  /* adaptive mode: LMS from detuned taps with gain and timing loops, all in floating point */
+  int adaptive;
+  double detune;          /* fraction taken off every tap but the main one at the start */
+  double lms_step;        /* LMS step, per unit input power */
+  double gain_step;       /* AGC step */
+  double timing_kp;       /* timing loop proportional gain, T per unit detector output */
+  double timing_ki;       /* timing loop integral gain */
+  long adapt_bits;        /* bits of adaptation before the predictors are trained */
+  crz_float_source source;
+  void *source_context;
 } crz_float_cfg;
 
 typedef struct {
@@ -149,6 +178,11 @@ typedef struct {
   double eq[32];
   double mse;        /* equalized error power, target units */
   double snr_eq_db;  /* target energy over equalized error */
+  double start_mse;  /* adaptive mode: error power over the first 2,000 bits */
+  double gain;       /* adaptive mode: AGC gain at the end */
+  double phase;      /* adaptive mode: sampling phase at the end, in T */
+  double phase_min;  /* adaptive mode: phase range over the detected bits */
+  double phase_max;
 } crz_float_result;
 
 void crz_float_default(crz_float_cfg *cfg);

@@ -33,8 +33,8 @@ struct crz_live {
 
   /* front-end output and equalizer input */
   crz_live_lanes fe_out[RING_CLOCKS];
-  int16_t eq_taps[CRZ_EQ_TAPS];
   int16_t fe_taps[RING_CLOCKS][CRZ_EQ_TAPS];
+  crz_lms lms;
   uint8_t previous_ta;
   uint8_t previous_dropout;
 
@@ -49,9 +49,7 @@ struct crz_live {
   /* loops */
   int32_t offset_acc;
   int32_t offset_hist[RING_CLOCKS];
-  uint8_t gain_code;
-  uint8_t phase_code;
-  int32_t freq;
+  crz_loops loops;
 };
 
 static int ring_bit(long k)
@@ -101,7 +99,7 @@ void crz_live_reset(crz_live *live)
   live->lanes = lanes;
   live->fe_latency = crz_model_fe_latency(lanes);
   live->clock = clock;
-  live->gain_code = 128;
+  crz_loops_reset(&live->loops);
 }
 
 /* Front-end conditioning of one sample */
@@ -373,12 +371,14 @@ static void offset_update(crz_live *live, const crz_live_cfg *cfg, const crz_liv
 void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input *in, crz_live_output *out)
 {
   int slot = ring_clock(live->clock);
+  uint8_t flag[CRZ_MAX_LANES];
   int offset;
+  int i;
 
   memset(out, 0, sizeof(*out));
   if (!in->rst_n || cfg->chan_rst) {
     crz_live_reset(live);
-    out->gain_code = live->gain_code;
+    out->gain_code = (uint8_t)(live->loops.gain >> 12);
     live->clock++;
     return;
   }
@@ -391,11 +391,8 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   ingest(live, cfg, in, offset);
   front_end_output(live, &live->fe_out[slot], &out->ta_flag, &out->ta_event, &out->dropout_event);
 
-  /* the tap register shows a load from the next clock on */
-  memcpy(out->taps, live->eq_taps, sizeof(out->taps));
-  if (live->fe_out[slot].valid && live->fe_out[slot].tag.start)
-    memcpy(live->eq_taps, cfg->bank[live->fe_out[slot].tag.bank & 1].eq_taps, sizeof(live->eq_taps));
-  memcpy(live->fe_taps[slot], live->eq_taps, sizeof(live->eq_taps));
+  /* taps of this clock's samples */
+  crz_lms_fe(&live->lms, cfg, &live->fe_out[slot], live->lanes, live->clock, out->taps, live->fe_taps[slot]);
   out->fe = live->fe_out[slot];
 
   /* equalizer */
@@ -406,16 +403,16 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
   /* FDTS and the loops */
   fdts_output(live, &live->dec_out[slot]);
   out->dec = live->dec_out[slot];
+  crz_lms_dec(&live->lms, cfg, &live->dec_out[slot], live->lanes, live->clock);
   offset_update(live, cfg, &live->dec_out[slot]);
   live->offset_hist[slot] = live->offset_acc;
 
-  out->gain_code = live->gain_code;
-  out->phase_code = live->phase_code;
-  out->freq = live->freq;
-  if (out->dec.valid && out->dec.tag.start && out->dec.tag.retry != CRZ_RETRY_FROZEN) {
-    live->gain_code = cfg->bank[out->dec.tag.bank & 1].gain_default;
-    live->freq = cfg->bank[out->dec.tag.bank & 1].freq_default;
+  /* gain and timing loops, with the raw defect flags of this clock's samples */
+  for (i = 0; i < live->lanes; i++) {
+    int b = ring_bit(live->clock * live->lanes + i);
+    flag[i] = (uint8_t)(!in->valid || live->w_erase[b] || live->ta_hit[b] || live->dropout_hit[b]);
   }
+  crz_loops_step(&live->loops, live->lanes, live->clock, cfg, in, flag, &live->dec_out[slot], out);
 
   live->clock++;
 }
@@ -465,6 +462,7 @@ void crz_live_bank_unpack(const int32_t image[CRZ_LIVE_BANK_WORDS], crz_live_ban
     bank->target[j] = (int8_t)image[16 + j];
   bank->gain_default = (uint8_t)image[19];
   bank->freq_default = image[20];
+  bank->lms_shift = (uint8_t)image[21];
 }
 
 int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS])
@@ -472,6 +470,14 @@ int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS])
   if (h < 0 || h >= LIVE_HANDLES || live_handles[h] == 0 || bank < 0 || bank > 1)
     return -1;
   crz_live_bank_unpack(image, &live_cfgs[h].bank[bank]);
+  return 0;
+}
+
+int crz_live_set_adapt(int h, int eq_adapt)
+{
+  if (h < 0 || h >= LIVE_HANDLES || live_handles[h] == 0)
+    return -1;
+  live_cfgs[h].eq_adapt = (uint8_t)(eq_adapt != 0);
   return 0;
 }
 
