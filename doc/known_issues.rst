@@ -26,12 +26,6 @@ Features not built
    * - Equalizer adaptation
      - LMS adaptation is not built. The taps are the zone's factory taps, loaded at each sector
        start, and ``eq_adapt`` has no effect.
-   * - Re-decode of the retained sector
-     - Every re-decode command is refused. Retention and release work. ``dv/unit/mgr_retain``
-       fails on the re-decode step and is listed.
-   * - Erasure pointers into the decoder
-     - The format unit builds up to 16 erasure ranges per sector, but no port carries them to the
-       decoder. Erased samples still reach the decoder as zero LLRs from the soft detector.
    * - Overlap of decoder load and write-out with iterations
      - The decoder takes one job at a time. Loading (154 clocks) and write-out (159 clocks) add
        about 353 clocks per job.
@@ -45,14 +39,12 @@ Failing or incomplete checks
 
    * - Check
      - Reason
-   * - ``dv/unit/mgr_retain``
-     - Fails because re-decode is not built (listed in ``dv/known_failures.txt``).
-   * - ``dv/top/rd_overrun_8``
-     - Fails (listed). With read data stalled over several sectors, the test expects the sectors
-       already captured to decode after the stall and later sectors to report ``OVERRUN``. The
-       design reports the captured sectors ``UNCORRECTABLE`` without data when their jobs wait
-       for an output slot past the deadline, and no sector overruns. The specification does not
-       yet say which outcome is right.
+   * - Read-data stall at 4 lanes
+     - ``dv/top/rd_overrun_8`` passes under the stall rule of the sector manager. No 4-lane
+       variant exists yet.
+   * - Re-decode and erasure pointers at the top level
+     - Both are checked only by the sector manager unit tests. No top-level test re-decodes a
+       sector or compares a sector with and without its erasure ranges.
    * - FDTS proof, tasks ``planes0`` to ``planes3`` and ``pipeline``
      - The solvers did not finish in 20 to 30 minutes, so ``make formal`` runs only the
        ``thresholds``, ``vote`` and ``cover`` tasks (``dv/formal/fdts/tasks``). The plane step is
@@ -69,8 +61,6 @@ Failing or incomplete checks
    * - Replay at the top level
      - No end-to-end run needed a second detector pass, so the replay path is checked only by the
        unit tests of the sector manager and the soft detector.
-   * - Earliest-deadline choice
-     - No unit test has two decoding jobs ready together before the older one's stop time.
 
 Design limits
 -------------
@@ -85,6 +75,12 @@ Design limits
      - With every sector failing its first pass, the 8-lane schedule leaves the second pass about
        2 iterations before the deadline instead of 4, because the replay pass reads samples at
        ``LANES`` per clock. The 4-lane build fits 4 plus 4.
+   * - Read statuses owed during a stall
+     - The sector manager queues 16 descriptors. A read-data stall during which more than 16
+       read gates are owed a status overflows the queue. A checker assertion flags it.
+   * - Re-decode under traffic
+     - A re-decode runs only while no live sector holds an LLR slot, so under back-to-back
+       reads it waits for a gap in the traffic, and every live grant restarts it.
    * - Write status queue
      - The write path holds 4 statuses. If the status port is held off while more than 4 write
        gates finish, a status is lost. A checker assertion flags it, but the design does not

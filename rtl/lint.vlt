@@ -9,15 +9,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crz_pkg.sv"
 // The closed gain and timing loops that read the acquisition events are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_acq_if.sv" -match "*not used: '*'"
 
-// LMS adaptation, loop freezes and re-decode, which read these controls, are not built yet.
+// LMS adaptation and loop freezes, which read these controls, are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_cfg_if.sv" -match "*'glb'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_retain_if.sv" -match "*'redecode_seq'*"
-
-// No port carries the erasure ranges to the decoder yet; only the erased-bit count is used.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_fmt_mgr_if.sv" -match "*'rec_range*"
-
-// The sector manager runs one decoding job at a time, so it does not need the slot echoed back.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'done'*"
 
 // The decoder stops its one job on the shared stop line until it holds overlapped jobs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'stop_slots'*"

@@ -31,6 +31,11 @@ The data words go through a 16-word FIFO to the read data port. A pair is starte
 FIFO has room for it and for every pair still in the decoders, so backpressure never loses a word.
 Without backpressure the port sends one word per clock. TLAST is set on word 1,024.
 
+While the read data port is stalled, the FIFO fills and the column reads stop, so the slot being
+read and the slot behind it both stay allocated. The sector manager then holds the stop times of
+the sectors that wait for a slot, so that a stall alone never makes a sector uncorrectable (see
+:doc:`sector_manager`, Read-data stall).
+
 The CRC of the 1,024 data words is computed as they enter the FIFO and compared with the received
 CRC. After the last word has been accepted, the status is sent with the fields of the descriptor
 and this result:

@@ -143,12 +143,16 @@ For every data bit ``d`` in ``Z``, the LLR at codeword bit ``j(d)`` is set to 0:
 Every other LLR is left as written, and codeword bits 0 to 221 still read as +31. A re-decode uses
 the ranges of the retained sector in the same way.
 
-The zeroing is done by one erase engine that reads, masks and writes back every block column
-that ``Z`` touches. The info bits of an interval form one run of codeword bits from 222 on, and
-its parity bits form one run from 35,072 on, so an interval touches at most a few columns. The
-engine serves one slot at a time, in the order of the requests, and a pass takes at most
-8 clocks per range plus 3 clocks per column written. A sector with no ranges skips the pass. The
-job of a sector becomes ready, and a waiting replay may start, only when its pass has ended.
+The zeroing is done by one erase engine (``crz_manager_erase``) that reads, masks and writes
+back every block column that an interval touches. The info bits of an interval form one run of
+codeword bits from 222 on, and its parity bits form one run from 35,072 on, so a short interval
+touches only a few columns. The engine finds the ends of both runs from the data bit positions
+with constant reciprocals of the block length (302) and the segment length (19), which are exact
+over the whole data field. It serves one slot at a time, channel LLR passes before a-priori
+passes and the lowest LLR slot first. A pass takes at most 9 clocks per range plus 3 clocks per
+column written. A sector with no ranges skips the pass. The job of a sector becomes ready, and a
+waiting replay may start, only when its pass has ended, and a sector is never closed at ``S``
+while the engine works on its slot.
 
 The status reports ``erased_bits`` from the record, which counts the flagged data bits without
 the guard.
@@ -267,13 +271,14 @@ A sector is reported ``UNCORRECTABLE`` only when it ran out of iterations or out
 A stall of the read-data port must never make a sector uncorrectable. An output slot is held by
 the port when its sector has its final result and the read output has not yet returned the slot.
 In every clock in which both output slots are held by the port, the stop time ``S`` and the
-deadline ``D`` of every sector whose job is ready but has no output slot move one clock later.
+deadline ``D`` move one clock later for every sector that waits for its first pass (LLR slot
+full, record arrived) and has no output slot.
 Such a sector therefore keeps its LLR slot through the stall, and when a slot comes back it is
 decoded with the time it had left when the stall began. Sectors behind it find no free LLR slot
 and report ``OVERRUN``, as the read data stream specifies.
 
 Only these waiting sectors move. A sector whose LLRs are still arriving, or which waits for the
-replay detector or for the decoder, keeps its ``S``. In the example of ``rd_overrun_8``, the
+replay detector or for its second pass, keeps its ``S``. In the example of ``rd_overrun_8``, the
 sectors captured before the stall decode after it and are delivered in order, and the sectors
 that are framed while all three LLR slots are held report ``OVERRUN``.
 
@@ -448,16 +453,17 @@ allocated is ignored.
 Implementation status and tests
 -------------------------------
 
-The re-decode, the erase engine, the read-data stall rule and the offer rule for a decoder that
-holds several jobs are specified on this page ahead of their RTL. Until they are built, every
-``retain.redecode_cmd`` is refused, no LLR is zeroed by the erasure pointers, a sector that waits
-for an output slot through a long stall is closed at ``S``, and the decoder gets one job at a time.
+Everything on this page is built. The decoder in this release takes the next job only while it
+writes out the current one, so the offer rule for several jobs is exercised with one job in the
+decoder at a time.
 
 The tests drive the manager from behavioural models of the format unit, the soft detectors, the
 decoder and the read output. The decoder model reads all 152 columns of every job and compares
-them with a position map built by walking the block layout, and the replay model compares every
-replayed sample and a-priori LLR with what was stored and written. Run them with
-``python3 dv/bin/run_tests.py mgr_``.
+them with a position map built by walking the block layout, with the LLRs of the widened erasure
+ranges expected at 0. The replay model compares every replayed sample and a-priori LLR with what
+was stored and written, with the a-priori LLRs of the erased bits expected at 0. The format model
+draws up to 16 sorted erasure ranges per sector, some at the ends of the data field and some
+long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
 
 .. list-table::
    :header-rows: 1
@@ -485,27 +491,32 @@ replayed sample and a-priori LLR with what was stored and written. Run them with
        waits for its second pass, which is closed with its first-pass result, and the sector
        three behind still gets a slot
      - Passes
+   * - ``mgr_edf``
+     - The decoder is held until a second pass and a younger first pass are both ready, the
+       second pass ready later but with the earlier deadline, and the second pass must be taken
+       first
+     - Passes
    * - ``mgr_overrun``
-     - Read output stalled for nine sector periods, refusals checked against the testbench's
-       own slot count
+     - Read output stalled for nine sector periods. Refusals are checked against the
+       testbench's own slot count, stop times against the stall rule, and every captured
+       sector must decode after the stall.
      - Passes
    * - ``mgr_reset``
      - Soft reset with sectors in flight and a job in the decoder, then new traffic
      - Passes
    * - ``mgr_retain``
-     - Uncorrectable sectors, the retained flag, a re-decode with a wrong and with the right
-       sequence number, release
-     - Fails: the re-decode is refused because it is not built
+     - Uncorrectable sectors and the retained flag. Re-decode commands with a wrong sequence
+       number, without ``redecode_allowed`` and while busy are refused. A re-decode in another
+       zone with extended caps decodes. A re-decode is cut in its replay by live reads and
+       restarts after them, another is stopped in the decoder by a live read and restarts, and
+       a release abandons a third without a status.
+     - Passes
 
-``mgr_basic_4``, ``mgr_deadline_4`` and ``mgr_replay_4`` repeat three of the scenarios in the
-4-lane build, and they pass.
+``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4`` and ``mgr_edf_4`` repeat four of the
+scenarios in the 4-lane build, and they pass. Each test runs one seed.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue
 of 4 entries, that every descriptor leaves the queue exactly once, in the order it was pushed,
 never before it is complete, and with the contents of its fill. Run it with
-``sby -f mgr_desc_order.sby prove`` in that directory.
-
-Two jobs are never ready together in these tests before the older one's stop time, because each
-sector becomes ready one sector period after the one before and a second pass is ready less than
-one period before its stop time. A test that makes the earliest-deadline choice decide between two
-ready jobs is still missing.
+``sby -f mgr_desc_order.sby prove`` in that directory. The re-decode descriptor uses the same
+push port, so the proof covers it unchanged.

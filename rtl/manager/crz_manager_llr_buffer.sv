@@ -1,18 +1,24 @@
 // Channel LLR buffer
 
 module crz_manager_llr_buffer (
-    input  logic                                                            clk,
-    input  logic                                                            rst_n,
-    input  logic             [1:0]                                          write_info_we,
-    input  logic             [1:0][                1:0]                     write_info_slot,
-    input  logic             [1:0][                7:0]                     write_info_col,
-    input  logic             [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_info_data,
-    input  logic             [1:0]                                          write_parity_we,
-    input  logic             [1:0][                1:0]                     write_parity_slot,
-    input  logic             [1:0][                3:0]                     write_parity_col,
-    input  logic             [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
-           crz_llr_rd_if.rsp                                                rd,
-    output logic                                                            collision
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] write_info_we,
+    input logic [1:0][1:0] write_info_slot,
+    input logic [1:0][7:0] write_info_col,
+    input logic [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_info_data,
+    input logic [1:0] write_parity_we,
+    input logic [1:0][1:0] write_parity_slot,
+    input logic [1:0][3:0] write_parity_col,
+    input logic [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
+    crz_llr_rd_if.rsp rd,
+    input logic erase_en,
+    input logic erase_we,
+    input logic [1:0] erase_slot,
+    input logic [crz_pkg::LDPC_COL_W-1:0] erase_col,
+    input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
+    output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
+    output logic collision
 );
   import crz_pkg::*;
 
@@ -35,6 +41,8 @@ module crz_manager_llr_buffer (
   logic                               read_parity;
   logic [          1:0]               read_slot;
   logic                               read_valid;
+  logic                               erase_parity;
+  logic [          1:0]               erase_read_slot;
 
   // Steer writes and reads to the slot macros
   always_comb begin
@@ -79,8 +87,38 @@ module crz_manager_llr_buffer (
           par_addr[s] = PARITY_W'(rd.col - LDPC_COL_W'(LDPC_INFO_COLS));
         end
       end
+
+      // Erase engine, which owns the slot between its fill and its job
+      if (erase_en && erase_slot == 2'(s) && erase_col < LDPC_COL_W'(LDPC_INFO_COLS)) begin
+        collision = collision | info_en[s];
+        info_en[s] = 1'b1;
+        info_we[s] = erase_we;
+        info_addr[s] = INFO_W'(erase_col);
+        info_wdata[s] = erase_wdata;
+      end
+      if (erase_en && erase_slot == 2'(s) && erase_col >= LDPC_COL_W'(LDPC_INFO_COLS)) begin
+        collision = collision | par_en[s];
+        par_en[s] = 1'b1;
+        par_we[s] = erase_we;
+        par_addr[s] = PARITY_W'(erase_col - LDPC_COL_W'(LDPC_INFO_COLS));
+        par_wdata[s] = erase_wdata;
+      end
     end
   end
+
+  // Return the raw macro word to the erase engine one clock after its read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      erase_parity <= 1'b0;
+      erase_read_slot <= '0;
+    end else if (erase_en) begin
+      erase_parity <= erase_col >= LDPC_COL_W'(LDPC_INFO_COLS);
+      erase_read_slot <= erase_slot;
+    end
+  end
+
+  assign erase_rdata = (erase_read_slot >= 2'(LLR_SLOTS)) ? '0 :
+      erase_parity ? par_rdata[erase_read_slot] : info_rdata[erase_read_slot];
 
   for (genvar s = 0; s < int'(LLR_SLOTS); s++) begin : g_slot
     crz_ram_sp #(

@@ -18,6 +18,12 @@ module crz_manager_replay #(
     output logic [$clog2((crz_pkg::FRAME_BITS+LANES-1)/LANES)-1:0] sample_addr,
     input logic [LANES-1:0][crz_pkg::EQ_W:0] sample_data,
     crz_frame_if.src replay,
+    input logic erase_en,
+    input logic erase_we,
+    input logic erase_slot,
+    input logic [crz_pkg::LDPC_COL_W-1:0] erase_col,
+    input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
+    output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
     output logic collision
 );
   import crz_pkg::*;
@@ -52,6 +58,8 @@ module crz_manager_replay #(
   logic        [APRIORI_SLOTS-1:0]                         ap_we;
   logic        [APRIORI_SLOTS-1:0][LDPC_COL_W-1:0]         ap_addr;
   logic        [APRIORI_SLOTS-1:0][    WORD_W-1:0]         ap_rdata;
+  logic        [APRIORI_SLOTS-1:0][    WORD_W-1:0]         ap_wdata;
+  logic                                                    erase_read_slot;
 
   // Replay state
   logic                                                    running;
@@ -104,9 +112,10 @@ module crz_manager_replay #(
   always_comb begin
     collision = 1'b0;
     for (int s = 0; s < int'(APRIORI_SLOTS); s++) begin
-      ap_we[s]   = ext.valid && ext.slot == 1'(s);
-      ap_en[s]   = ap_we[s];
+      ap_we[s] = ext.valid && ext.slot == 1'(s);
+      ap_en[s] = ap_we[s];
       ap_addr[s] = ext.col;
+      ap_wdata[s] = ext.data;
       if (fetch_request_valid() && ap_slot == 1'(s)) begin
         collision = collision | ap_we[s];
         if (!ap_we[s]) begin
@@ -114,8 +123,24 @@ module crz_manager_replay #(
           ap_addr[s] = fetch_request_col();
         end
       end
+
+      // Erase engine, which owns the slot between the extrinsic write and the replay
+      if (erase_en && erase_slot == 1'(s)) begin
+        collision = collision | ap_en[s];
+        ap_en[s] = 1'b1;
+        ap_we[s] = erase_we;
+        ap_addr[s] = erase_col;
+        ap_wdata[s] = erase_wdata;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) erase_read_slot <= 1'b0;
+    else if (erase_en) erase_read_slot <= erase_slot;
+  end
+
+  assign erase_rdata = ap_rdata[erase_read_slot];
 
   // Leave the a-priori macros alone for a replay with zero a-priori input
   function automatic logic fetch_request_valid();
@@ -143,7 +168,7 @@ module crz_manager_replay #(
         .en   (ap_en[s]),
         .we   (ap_we[s]),
         .addr (ap_addr[s]),
-        .wdata(ext.data),
+        .wdata(ap_wdata[s]),
         .rdata(ap_rdata[s])
     );
   end

@@ -173,6 +173,31 @@ module crz_sector_manager #(
   logic [DESC_W-1:0] desc_fill_index;
   crz_desc_t desc_fill_value;
 
+  // Erasure pointers
+  crz_erase_range_t [LLR_SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges;
+  logic [LLR_SLOTS-1:0][4:0] sector_range_count;
+  logic [LLR_SLOTS-1:0] sector_clean;
+  logic [LLR_SLOTS-1:0] sector_ap_clean;
+  crz_erase_range_t [ERASE_RANGES-1:0] retained_ranges;
+  logic [4:0] retained_range_count;
+  logic [LLR_SLOTS-1:0] erase_need_llr;
+  logic [LLR_SLOTS-1:0] erase_need_ap;
+  logic erase_pick_any;
+  logic [1:0] erase_pick;
+  logic erase_pick_ap;
+  logic erase_start;
+  logic erase_busy;
+  logic [1:0] erase_slot;
+  logic erase_ap;
+  logic erase_done;
+  logic erase_mem_en;
+  logic erase_mem_we;
+  logic [LDPC_COL_W-1:0] erase_mem_col;
+  logic [LDPC_Z-1:0][LLR_W-1:0] erase_mem_wdata;
+  logic [LDPC_Z-1:0][LLR_W-1:0] erase_llr_rdata;
+  logic [LDPC_Z-1:0][LLR_W-1:0] erase_ap_rdata;
+  logic [LLR_SLOTS-1:0] erase_owned;
+
   // Final result of a decode
   logic done_final;
   logic [1:0] done_slot;
@@ -222,7 +247,7 @@ module crz_sector_manager #(
     out_free = out_busy[0];
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       ready[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] && !sector_discard[s] &&
-          !sector_expired[s] && !is_redecode[s] &&
+          !sector_expired[s] && !is_redecode[s] && sector_clean[s] &&
           (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
       runnable[s] = ready[s] && (sector_has_out[s] || (out_free_any &&
           ((oldest_any && oldest == 2'(s)) || (oldest_any && sector_has_out[oldest]) ||
@@ -283,7 +308,8 @@ module crz_sector_manager #(
     replay_pick_any = 1'b0;
     replay_pick = '0;
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-      if (sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT && (!replay_pick_any || $signed(
+      if (sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT && sector_ap_clean[s] &&
+          (!replay_pick_any || $signed(
               sector_stop[s] - sector_stop[replay_pick]
           ) < 0)) begin
         replay_pick_any = 1'b1;
@@ -301,7 +327,7 @@ module crz_sector_manager #(
     expire_pick = '0;
     for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
       if (sector_busy[s] && sector_expired[s] && sector_full[s] && sector_recorded[s] &&
-          !sector_discard[s] && (sector_state[s] == SECTOR_WAIT ||
+          !sector_discard[s] && !erase_owned[s] && (sector_state[s] == SECTOR_WAIT ||
                                  sector_state[s] == SECTOR_REPLAY_WAIT ||
                                  sector_state[s] == SECTOR_SECOND_WAIT)) begin
         expire_any  = 1'b1;
@@ -388,6 +414,12 @@ module crz_sector_manager #(
       redecode_push <= 1'b0;
       redecode_desc <= '0;
       redecode_ctx <= '0;
+      sector_ranges <= '0;
+      sector_range_count <= '0;
+      sector_clean <= '0;
+      sector_ap_clean <= '0;
+      retained_ranges <= '0;
+      retained_range_count <= '0;
     end else begin
       now <= now + TIME_W'(1);
       fmt.alloc_ack <= fmt.alloc_req;
@@ -411,6 +443,7 @@ module crz_sector_manager #(
         sector_has_ap[free_llr] <= 1'b0;
         sector_iters[free_llr] <= '0;
         sector_corrected[free_llr] <= '0;
+        sector_clean[free_llr] <= 1'b0;
         sample_busy[free_sample] <= 1'b1;
         order_next <= order_next + ORDER_W'(1);
         capture_slot[capture_count] <= free_llr;
@@ -426,9 +459,11 @@ module crz_sector_manager #(
         end
       end
 
-      // Hold the stop time of a ready sector while the read port holds both output slots
+      // Hold the stop time of a waiting sector while the read port holds both output slots
       for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-        if (port_hold && ready[s] && !sector_has_out[s]) begin
+        if (port_hold && sector_busy[s] && sector_full[s] && sector_recorded[s] &&
+            !sector_discard[s] && !sector_expired[s] && !is_redecode[s] &&
+            sector_state[s] == SECTOR_WAIT && !sector_has_out[s]) begin
           sector_stop[s] <= sector_stop[s] + TIME_W'(1);
         end
       end
@@ -447,6 +482,9 @@ module crz_sector_manager #(
           sector_recorded[capture_slot[0]] <= 1'b1;
           sector_desc[capture_slot[0]] <= desc_push_index;
           sector_erased[capture_slot[0]] <= fmt.rec_erased_bits;
+          sector_ranges[capture_slot[0]] <= fmt.rec_ranges;
+          sector_range_count[capture_slot[0]] <= fmt.rec_range_count;
+          sector_clean[capture_slot[0]] <= fmt.rec_range_count == '0;
         end else begin
           sector_discard[capture_slot[0]] <= 1'b1;
           sample_busy[sector_sample[capture_slot[0]]] <= 1'b0;
@@ -485,6 +523,7 @@ module crz_sector_manager #(
           out_busy[out_free] <= 1'b1;
         end
         if (first_ext) begin
+          sector_ap_clean[pick] <= sector_range_count[pick] == '0;
           sector_has_ap[pick] <= 1'b1;
           sector_ap[pick] <= ap_free;
           ap_busy[ap_free] <= 1'b1;
@@ -506,6 +545,7 @@ module crz_sector_manager #(
       if (replay_start) begin
         sector_state[replay_pick] <= SECTOR_REPLAY;
         sector_full[replay_pick] <= 1'b0;
+        sector_clean[replay_pick] <= sector_range_count[replay_pick] == '0;
         sector_second[replay_pick] <= 1'b1;
         replay_sample <= sector_sample[replay_pick];
       end
@@ -550,6 +590,9 @@ module crz_sector_manager #(
         sector_iters[free_llr] <= '0;
         sector_corrected[free_llr] <= '0;
         sector_erased[free_llr] <= retained_erased;
+        sector_ranges[free_llr] <= retained_ranges;
+        sector_range_count[free_llr] <= retained_range_count;
+        sector_clean[free_llr] <= retained_range_count == '0;
         sector_ctx[free_llr] <= redecode_ctx;
         replay_sample <= retained_sample;
       end
@@ -558,7 +601,9 @@ module crz_sector_manager #(
       if (redecode_stop) begin
         redecode_cancel <= 1'b1;
         if (sector_state[redecode_slot] == SECTOR_REPLAY) sector_discard[redecode_slot] <= 1'b1;
-        if (sector_state[redecode_slot] == SECTOR_WAIT) sector_busy[redecode_slot] <= 1'b0;
+        if (sector_state[redecode_slot] == SECTOR_WAIT && !erase_owned[redecode_slot]) begin
+          sector_busy[redecode_slot] <= 1'b0;
+        end
       end
       if (redecode_running && redecode_cancel && !sector_busy[redecode_slot]) begin
         redecode_running <= 1'b0;
@@ -594,8 +639,19 @@ module crz_sector_manager #(
           retained_sample <= sector_sample[finish_slot];
           retained_seq <= sector_ctx[finish_slot].seq;
           retained_erased <= sector_erased[finish_slot];
+          retained_ranges <= sector_ranges[finish_slot];
+          retained_range_count <= sector_range_count[finish_slot];
         end
         sample_busy[sector_sample[finish_slot]] <= 1'b0;
+      end
+
+      // Note a finished erase pass
+      if (erase_done) begin
+        if (erase_ap) sector_ap_clean[erase_slot] <= 1'b1;
+        else sector_clean[erase_slot] <= 1'b1;
+        if (is_redecode[erase_slot] && redecode_cancel && !erase_ap) begin
+          sector_busy[erase_slot] <= 1'b0;
+        end
       end
 
       // Return output slots
@@ -654,6 +710,56 @@ module crz_sector_manager #(
 
   // Both output slots wait for the read port and no sector in flight holds one
   assign port_hold = (out_busy == '1) && ((sector_busy & sector_has_out) == '0);
+
+  // Queue erase passes, channel LLRs first, lowest slot first
+  always_comb begin
+    erase_pick_any = 1'b0;
+    erase_pick = '0;
+    erase_pick_ap = 1'b0;
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      erase_need_llr[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] &&
+          !sector_discard[s] && !sector_clean[s] && !(is_redecode[s] && redecode_cancel) &&
+          (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
+      erase_need_ap[s] = sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT &&
+          sector_has_ap[s] && !sector_ap_clean[s];
+      erase_owned[s] = erase_busy && erase_slot == 2'(s);
+    end
+    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+      if (erase_need_ap[s]) begin
+        erase_pick_any = 1'b1;
+        erase_pick = 2'(s);
+        erase_pick_ap = 1'b1;
+      end
+    end
+    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+      if (erase_need_llr[s]) begin
+        erase_pick_any = 1'b1;
+        erase_pick = 2'(s);
+        erase_pick_ap = 1'b0;
+      end
+    end
+    erase_start = erase_pick_any && !erase_busy && !erase_done;
+  end
+
+  crz_manager_erase u_erase (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (chan_rst),
+      .start       (erase_start),
+      .start_slot  (erase_pick),
+      .start_ap    (erase_pick_ap),
+      .start_count (sector_range_count[erase_pick]),
+      .start_ranges(sector_ranges[erase_pick]),
+      .busy        (erase_busy),
+      .slot        (erase_slot),
+      .ap          (erase_ap),
+      .done        (erase_done),
+      .mem_en      (erase_mem_en),
+      .mem_we      (erase_mem_we),
+      .mem_col     (erase_mem_col),
+      .mem_wdata   (erase_mem_wdata),
+      .mem_rdata   (erase_ap ? erase_ap_rdata : erase_llr_rdata)
+  );
 
   // Build descriptors
   always_comb begin
@@ -769,6 +875,12 @@ module crz_sector_manager #(
       .write_parity_col (parity_col),
       .write_parity_data(parity_data),
       .rd               (llr_rd),
+      .erase_en         (erase_mem_en && !erase_ap),
+      .erase_we         (erase_mem_we),
+      .erase_slot       (erase_slot),
+      .erase_col        (erase_mem_col),
+      .erase_wdata      (erase_mem_wdata),
+      .erase_rdata      (erase_llr_rdata),
       .collision        (llr_collision)
   );
 
@@ -805,6 +917,12 @@ module crz_sector_manager #(
       .sample_addr   (sample_addr),
       .sample_data   (sample_data),
       .replay        (replay),
+      .erase_en      (erase_mem_en && erase_ap),
+      .erase_we      (erase_mem_we),
+      .erase_slot    (sector_ap[erase_slot]),
+      .erase_col     (erase_mem_col),
+      .erase_wdata   (erase_mem_wdata),
+      .erase_rdata   (erase_ap_rdata),
       .collision     (ap_collision)
   );
 

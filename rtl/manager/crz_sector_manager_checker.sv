@@ -20,7 +20,14 @@ module crz_sector_manager_checker (
     input logic                        sample_collision,
     input logic                        ap_collision,
     input logic                  [1:0] out_busy,
-    input logic                  [2:0] sector_busy
+    input logic                  [2:0] sector_busy,
+    input logic                        free_llr_any,
+    input logic                        redecode_start,
+    input logic                        redecode_running,
+    input logic                        redecode_push,
+    input logic                        erase_start,
+    input logic                        erase_busy,
+    input logic                  [1:0] erase_slot
 );
 
   default clocking cb @(posedge clk);
@@ -65,6 +72,29 @@ module crz_sector_manager_checker (
   assert property (req_valid |-> out_busy[req.out_slot] && sector_busy[req.llr_slot])
   else $error("job without its output slot or LLR slot");
 
+
+  // Re-decode stays out of the way of live sectors
+  a_redecode_start_idle :
+  assert property (redecode_start |-> sector_busy == '0)
+  else $error("re-decode started while a live sector held an LLR slot");
+
+  a_redecode_never_blocks :
+  assert property (alloc_req && redecode_running |-> free_llr_any)
+  else $error("a live slot request found every LLR slot held while a re-decode ran");
+
+  a_redecode_push_after_run :
+  assert property (redecode_push |-> !redecode_running)
+  else $error("re-decode result queued while its run still holds a slot");
+
+  // Erase engine passes
+  a_erase_start_idle :
+  assert property (erase_start |-> !erase_busy)
+  else $error("erase pass started while the engine was busy");
+
+  a_erase_slot_owned :
+  assert property (erase_busy |-> sector_busy[erase_slot])
+  else $error("erase pass on an LLR slot that was freed");
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -88,6 +118,13 @@ bind crz_sector_manager crz_sector_manager_checker u_checker (
     .sample_collision(sample_collision),
     .ap_collision    (ap_collision),
     .out_busy        (out_busy),
-    .sector_busy     (sector_busy)
+    .sector_busy     (sector_busy),
+    .free_llr_any    (free_llr_any),
+    .redecode_start  (redecode_start),
+    .redecode_running(redecode_running),
+    .redecode_push   (redecode_push),
+    .erase_start     (erase_start),
+    .erase_busy      (erase_busy),
+    .erase_slot      (erase_slot)
 );
 `endif

@@ -3,5 +3,6 @@ rtl/manager/crz_manager_llr_buffer.sv
 rtl/manager/crz_manager_samples.sv
 rtl/manager/crz_manager_replay.sv
 rtl/manager/crz_manager_desc.sv
+rtl/manager/crz_manager_erase.sv
 rtl/manager/crz_sector_manager.sv
 rtl/manager/crz_sector_manager_checker.sv

@@ -104,6 +104,16 @@ module crz_mgr_tb #(
   int stall_moved[int];
   bit closed_seq[int];
 
+  // Erasure ranges of each sector and the codeword bits they zero
+  localparam int ERASE_GUARD = 8;
+  int range_first[int][$];
+  int range_last[int][$];
+  bit zero_cw[int][];
+  int ranged_sectors = 0;
+  bit ranges_enabled = 1;
+  // Longest erase pass the testbench draws, in clocks, before a ready job must be taken
+  localparam int ERASE_SLACK = 700;
+
   // Re-decode of the retained sector
   typedef struct {
     int seq;
@@ -251,6 +261,7 @@ module crz_mgr_tb #(
       repeat (FRAME_WORDS) @(negedge clk);
     end
     repeat (4) @(negedge clk);
+    make_ranges(s.seq);
     send_record(s.seq, s.captured, s.has_data, s.result, s.erased);
     if (s.captured) begin
       if (s.short_frame) sample_used--;
@@ -258,6 +269,36 @@ module crz_mgr_tb #(
       note_ready(s.seq);
     end
   endtask
+
+  // Draw sorted, disjoint erasure ranges, sometimes none, sometimes at the ends of the data
+  function automatic void make_ranges(int seq);
+    int count, pos, first, last;
+    bit [DATA_BITS-1:0] zero_data;
+    count = ($urandom_range(0, 3) == 0 || !ranges_enabled) ? 0 : int'($urandom_range(1, 16));
+    pos = ($urandom_range(0, 3) == 0) ? 0 : int'($urandom_range(0, 2000));
+    range_first[seq] = {};
+    range_last[seq] = {};
+    for (int i = 0; i < count && pos < int'(DATA_BITS); i++) begin
+      first = pos;
+      last = first + int'($urandom_range(0, (i == count - 1) ? 3000 : 160));
+      if (i == count - 1 && $urandom_range(0, 3) == 0) last = int'(DATA_BITS) - 1;
+      if (last >= int'(DATA_BITS)) last = int'(DATA_BITS) - 1;
+      range_first[seq].push_back(first);
+      range_last[seq].push_back(last);
+      pos = last + 2 + int'($urandom_range(0, 2400));
+    end
+    if (range_first[seq].size() != 0) ranged_sectors++;
+
+    // Widen by the guard and map to codeword bits
+    zero_data = '0;
+    foreach (range_first[seq][i]) begin
+      for (int d = range_first[seq][i] - ERASE_GUARD; d <= range_last[seq][i] + ERASE_GUARD; d++) begin
+        if (d >= 0 && d < int'(DATA_BITS)) zero_data[d] = 1'b1;
+      end
+    end
+    zero_cw[seq] = new[LDPC_N];
+    for (int d = 0; d < int'(DATA_BITS); d++) zero_cw[seq][codeword_pos[d]] = zero_data[d];
+  endfunction
 
   // Records leave in gate order, as the format unit sends them
   typedef struct {
@@ -298,6 +339,13 @@ module crz_mgr_tb #(
       fmt.rec_erased_bits <= 14'(r.erased);
       fmt.rec_range_count <= '0;
       fmt.rec_ranges <= '0;
+      if (range_first.exists(r.seq)) begin
+        fmt.rec_range_count <= 5'(range_first[r.seq].size());
+        foreach (range_first[r.seq][i]) begin
+          fmt.rec_ranges[i].first <= POS_W'(range_first[r.seq][i]);
+          fmt.rec_ranges[i].last  <= POS_W'(range_last[r.seq][i]);
+        end
+      end
     end else begin
       fmt.rec_valid <= 1'b0;
     end
@@ -666,6 +714,9 @@ module crz_mgr_tb #(
       d = f - int'(FRAME_LEAD);
       expect_apriori = (d >= 0 && d < int'(DATA_BITS) && !zero_apriori) ?
           sector_ext[seq][codeword_pos[d]] : '0;
+      if (d >= 0 && d < int'(DATA_BITS) && zero_cw.exists(seq) && zero_cw[seq][codeword_pos[d]]) begin
+        expect_apriori = '0;
+      end
       if ({replay.erase[i], replay.y[i]} != sector_frame[seq][k][i] ||
           replay.apriori[i] != expect_apriori) begin
         fail($sformatf("replay of %0d frame bit %0d: sample %0h apriori %0d, expected %0h and %0d",
@@ -725,6 +776,7 @@ module crz_mgr_tb #(
       if (pos < 222) expect_value = LLR_W'(31);
       else expect_value = 'x;
       if (pos >= 222 && sector_llr.exists(seq)) expect_value = column_value(seq, pos);
+      if (pos >= 222 && zero_cw.exists(seq) && zero_cw[seq][pos]) expect_value = '0;
       if (llr_rd.data[i] !== expect_value) begin
         fail($sformatf("sector %0d codeword bit %0d: LLR %0d, expected %0d", seq, pos,
                        $signed(llr_rd.data[i]), expect_value));
@@ -761,7 +813,7 @@ module crz_mgr_tb #(
     if (!req.second && int'(req.cap) != sector[seq].cap) fail("job cap");
     if (req.second && !sector[seq].replayed) fail("second pass without a replay");
     foreach (ready_since[other]) begin
-      if (other != seq && ready_since[other] < cycle - 20 &&
+      if (other != seq && ready_since[other] < cycle - ERASE_SLACK &&
           stop_at[other] + STALL_SLACK < stop_at[seq]) begin
         fail($sformatf("job %0d chosen while %0d with an earlier deadline was ready", seq,
                        other));
@@ -1042,6 +1094,7 @@ module crz_mgr_tb #(
   task automatic run_edf();
     int start;
     $display("a second pass and a younger first pass ready together, the second pass ready later");
+    ranges_enabled = 0;
     fork
       send_sector(0, 1, 0, SD_LATENCY, RETRY_NORMAL, 1, 4);
     join_none
@@ -1314,8 +1367,8 @@ module crz_mgr_tb #(
       $display("captured sectors decoded after the stall: %0d", captured);
       if (captured == 0) fail("no sector was captured");
     end
-    $display("sectors %0d, jobs %0d, stops %0d, descriptors %0d, errors %0d", seq_next - 1,
-             jobs_seen, stops_seen, descs_seen, errors);
+    $display("sectors %0d with erasure ranges %0d, jobs %0d, stops %0d, descriptors %0d, errors %0d",
+             seq_next - 1, ranged_sectors, jobs_seen, stops_seen, descs_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
