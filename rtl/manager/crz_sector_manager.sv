@@ -129,11 +129,9 @@ module crz_sector_manager #(
   // Retained slot
   logic retained_valid;
   logic [1:0] retained_sample;
-  logic [SEQ_W-1:0] retained_seq;
   logic [13:0] retained_erased;
 
   // Re-decode of the retained slot
-  logic redecode_accept;
   logic redecode_accepted;
   logic redecode_running;
   logic [1:0] redecode_slot;
@@ -143,6 +141,11 @@ module crz_sector_manager #(
   logic redecode_stop;
   logic redecode_ready;
   logic redecode_push;
+  logic redecode_push_taken;
+  logic redecode_result;
+  logic redecode_drop;
+  logic redecode_drop_slot;
+  logic retain_release;
   crz_desc_t redecode_desc;
   crz_ctx_t redecode_ctx;
   logic [LLR_SLOTS-1:0] is_redecode;
@@ -402,24 +405,13 @@ module crz_sector_manager #(
       job.req <= '0;
       ready_seen <= 1'b0;
       offer_slot <= '0;
-      retained_valid <= 1'b0;
-      retained_sample <= '0;
-      retained_seq <= '0;
-      retained_erased <= '0;
-      redecode_accepted <= 1'b0;
       redecode_running <= 1'b0;
       redecode_slot <= '0;
       redecode_cancel <= 1'b0;
-      redecode_abandon <= 1'b0;
-      redecode_push <= 1'b0;
-      redecode_desc <= '0;
-      redecode_ctx <= '0;
       sector_ranges <= '0;
       sector_range_count <= '0;
       sector_clean <= '0;
       sector_ap_clean <= '0;
-      retained_ranges <= '0;
-      retained_range_count <= '0;
     end else begin
       now <= now + TIME_W'(1);
       fmt.alloc_ack <= fmt.alloc_req;
@@ -560,18 +552,6 @@ module crz_sector_manager #(
         end
       end
 
-      // Accept a re-decode and copy its context
-      if (redecode_accept) begin
-        redecode_accepted <= 1'b1;
-        redecode_abandon <= 1'b0;
-        redecode_ctx.seq <= retained_seq;
-        redecode_ctx.zone <= retain.redecode_zone;
-        redecode_ctx.retry <= retain.redecode_retry;
-        redecode_ctx.target <= cfg.bank[retain.redecode_bank].target;
-        redecode_ctx.sd <= cfg.bank[retain.redecode_bank].sd;
-        redecode_ctx.dec <= cfg.bank[retain.redecode_bank].dec;
-      end
-
       // Start a re-decode run between live sectors
       if (redecode_start) begin
         redecode_running <= 1'b1;
@@ -616,16 +596,7 @@ module crz_sector_manager #(
         sector_state[done_slot] <= SECTOR_FINAL;
         redecode_running <= 1'b0;
         redecode_cancel <= 1'b0;
-        if (redecode_cancel || redecode_abandon) begin
-          out_busy[sector_out[done_slot]] <= 1'b0;
-        end else begin
-          redecode_push <= 1'b1;
-          redecode_desc <= redecode_fill(done_slot);
-        end
-      end
-      if (redecode_push && !fmt.rec_valid && !desc_full && !redecode_abandon) begin
-        redecode_push <= 1'b0;
-        redecode_accepted <= 1'b0;
+        if (redecode_cancel || redecode_abandon) out_busy[sector_out[done_slot]] <= 1'b0;
       end
 
       // Close a sector and free its slots
@@ -634,14 +605,6 @@ module crz_sector_manager #(
         sector_busy[finish_slot]  <= 1'b0;
         if (sector_has_ap[finish_slot]) ap_busy[sector_ap[finish_slot]] <= 1'b0;
         sector_has_ap[finish_slot] <= 1'b0;
-        if (finish_retain) begin
-          retained_valid <= 1'b1;
-          retained_sample <= sector_sample[finish_slot];
-          retained_seq <= sector_ctx[finish_slot].seq;
-          retained_erased <= sector_erased[finish_slot];
-          retained_ranges <= sector_ranges[finish_slot];
-          retained_range_count <= sector_range_count[finish_slot];
-        end
         sample_busy[sector_sample[finish_slot]] <= 1'b0;
       end
 
@@ -657,31 +620,17 @@ module crz_sector_manager #(
       // Return output slots
       if (desc.free_valid && out_busy[desc.free_slot]) out_busy[desc.free_slot] <= 1'b0;
 
-      // Release the retained samples, after abandoning a re-decode
-      if (retain.release_cmd && !(finish && finish_retain)) begin
-        if (redecode_accepted) redecode_abandon <= 1'b1;
-        else retained_valid <= 1'b0;
-      end
-      if (redecode_abandon && !redecode_running) begin
-        redecode_abandon <= 1'b0;
-        redecode_accepted <= 1'b0;
-        retained_valid <= 1'b0;
-        if (redecode_push) begin
-          redecode_push <= 1'b0;
-          out_busy[redecode_desc.out_slot] <= 1'b0;
-        end
-      end
+      // Free the output slot of a result dropped by a release
+      if (redecode_drop) out_busy[redecode_drop_slot] <= 1'b0;
     end
   end
 
   // Decide on a re-decode command, its start and its cancellation
-  assign redecode_accept = retain.redecode_cmd && cfg.glb.redecode_allowed && retained_valid &&
-      retain.redecode_seq == retained_seq && !redecode_accepted;
   assign redecode_start = redecode_accepted && !redecode_abandon && !redecode_running &&
       !redecode_push && retained_valid && sector_busy == '0 && !replay_busy && !fmt.alloc_req;
   assign redecode_stop = redecode_running && !redecode_cancel &&
       ((fmt.alloc_req && free_llr_any && free_sample_any) ||
-       (retain.release_cmd && !(finish && finish_retain)) || redecode_abandon);
+       retain_release || redecode_abandon);
   assign redecode_ready = redecode_running && !redecode_cancel &&
       sector_busy[redecode_slot] && sector_full[redecode_slot] &&
       sector_state[redecode_slot] == SECTOR_WAIT;
@@ -774,7 +723,7 @@ module crz_sector_manager #(
     if (fmt.rec_captured && capture_count == '0) desc_push_value.result = RESULT_ABORTED;
 
     // Push a finished re-decode in a clock without a record
-    if (!fmt.rec_valid && redecode_push && !desc_full && !redecode_abandon) begin
+    if (redecode_push_taken) begin
       desc_push = 1'b1;
       desc_push_complete = 1'b1;
       desc_push_value = redecode_desc;
@@ -948,14 +897,39 @@ module crz_sector_manager #(
       (|(sector_busy & {sector_state[2] == SECTOR_REPLAY, sector_state[1] == SECTOR_REPLAY,
                         sector_state[0] == SECTOR_REPLAY}));
 
-  // Report the retained slot
-  assign retain.retained = retained_valid;
-  assign retain.retained_seq = retained_seq;
-  assign retain.busy = redecode_accepted;
+  // Keep the retained slot and take re-decode commands
+  assign redecode_result = done_redecode && !redecode_cancel && !redecode_abandon;
+  assign redecode_push_taken = redecode_push && !fmt.rec_valid && !desc_full && !redecode_abandon;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) retain.refused <= 1'b0;
-    else retain.refused <= retain.redecode_cmd && !(redecode_accept && !chan_rst);
-  end
+  crz_manager_retain u_retain (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .chan_rst            (chan_rst),
+      .cfg                 (cfg),
+      .retain              (retain),
+      .keep                (finish && finish_retain),
+      .keep_sample         (sector_sample[finish_slot]),
+      .keep_seq            (sector_ctx[finish_slot].seq),
+      .keep_erased         (sector_erased[finish_slot]),
+      .keep_range_count    (sector_range_count[finish_slot]),
+      .keep_ranges         (sector_ranges[finish_slot]),
+      .running             (redecode_running),
+      .result              (redecode_result),
+      .result_desc         (redecode_fill(done_slot)),
+      .push_taken          (redecode_push_taken),
+      .retained_valid      (retained_valid),
+      .retained_sample     (retained_sample),
+      .retained_erased     (retained_erased),
+      .retained_range_count(retained_range_count),
+      .retained_ranges     (retained_ranges),
+      .accepted            (redecode_accepted),
+      .abandon             (redecode_abandon),
+      .release_now         (retain_release),
+      .ctx                 (redecode_ctx),
+      .push                (redecode_push),
+      .push_desc           (redecode_desc),
+      .drop                (redecode_drop),
+      .drop_slot           (redecode_drop_slot)
+  );
 
 endmodule

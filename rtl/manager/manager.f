@@ -4,5 +4,6 @@ rtl/manager/crz_manager_samples.sv
 rtl/manager/crz_manager_replay.sv
 rtl/manager/crz_manager_desc.sv
 rtl/manager/crz_manager_erase.sv
+rtl/manager/crz_manager_retain.sv
 rtl/manager/crz_sector_manager.sv
 rtl/manager/crz_sector_manager_checker.sv
