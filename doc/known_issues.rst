@@ -39,6 +39,12 @@ Failing or incomplete checks
 
    * - Check
      - Reason
+   * - ``dv/top/rd_erasure_burst_8``
+     - Fails (listed). The sector manager now zeroes the channel and a-priori LLRs inside the
+       widened erasure ranges, as the sector manager page specifies, but the reference model
+       does not yet. The burst sector decodes in both with the same iterations, and its
+       ``corrected_bits`` differs (166 in the design, 160 in the model). The model is to follow
+       the specification.
    * - Read-data stall at 4 lanes
      - ``dv/top/rd_overrun_8`` passes under the stall rule of the sector manager. No 4-lane
        variant exists yet.
