@@ -393,7 +393,8 @@ write of ``REDECODE`` that started it.
 A re-decode only uses resources that no live sector needs, and every live sector that is framed
 while it runs cancels it. A cancelled re-decode restarts from the retained samples when no live
 sector is in the channel, so under back-to-back reads it waits for a gap in the traffic. No live
-sector is refused, delayed or reported differently because of a re-decode. A write of
+sector is refused or reported differently because of a re-decode. A finished re-decode whose data
+waits for the read data port holds one output slot like any decoded sector. A write of
 ``RETAIN_RELEASE`` while ``BUSY`` is set abandons the re-decode without a status, and a soft
 channel reset ends it without a status.
 

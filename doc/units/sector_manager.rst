@@ -434,7 +434,9 @@ A cancelled re-decode stays accepted (``busy`` stays high) and starts again from
 under the start rule above. Nothing of a cancelled run reaches the read output. Because the grant
 took one of two free LLR slots, the re-decode has freed its own slot long before the next grant
 can need it (at most ``STOP_MARGIN`` plus the replay drain, against a gate period of at least
-4,888 clocks), so no live sector is refused or delayed on its account. It holds no a-priori slot.
+4,888 clocks), so no live sector is refused on its account. It holds no a-priori slot. Once
+its descriptor is queued, its output slot is returned like any other, after the read output has
+read it.
 
 A ``release_cmd`` while ``busy`` is high abandons the re-decode. It is cancelled as above, sends
 no status, and the retained slot is freed when its last resource is freed, in the clock in which
