@@ -129,11 +129,9 @@ module crz_sector_manager #(
   // Retained slot
   logic retained_valid;
   logic [1:0] retained_sample;
-  logic [SEQ_W-1:0] retained_seq;
   logic [13:0] retained_erased;
 
   // Re-decode of the retained slot
-  logic redecode_accept;
   logic redecode_accepted;
   logic redecode_running;
   logic [1:0] redecode_slot;
@@ -143,6 +141,11 @@ module crz_sector_manager #(
   logic redecode_stop;
   logic redecode_ready;
   logic redecode_push;
+  logic redecode_push_taken;
+  logic redecode_result;
+  logic redecode_drop;
+  logic redecode_drop_slot;
+  logic retain_release;
   crz_desc_t redecode_desc;
   crz_ctx_t redecode_ctx;
   logic [LLR_SLOTS-1:0] is_redecode;
@@ -172,6 +175,31 @@ module crz_sector_manager #(
   logic desc_fill;
   logic [DESC_W-1:0] desc_fill_index;
   crz_desc_t desc_fill_value;
+
+  // Erasure pointers
+  crz_erase_range_t [LLR_SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges;
+  logic [LLR_SLOTS-1:0][4:0] sector_range_count;
+  logic [LLR_SLOTS-1:0] sector_clean;
+  logic [LLR_SLOTS-1:0] sector_ap_clean;
+  crz_erase_range_t [ERASE_RANGES-1:0] retained_ranges;
+  logic [4:0] retained_range_count;
+  logic [LLR_SLOTS-1:0] erase_need_llr;
+  logic [LLR_SLOTS-1:0] erase_need_ap;
+  logic erase_pick_any;
+  logic [1:0] erase_pick;
+  logic erase_pick_ap;
+  logic erase_start;
+  logic erase_busy;
+  logic [1:0] erase_slot;
+  logic erase_ap;
+  logic erase_done;
+  logic erase_mem_en;
+  logic erase_mem_we;
+  logic [LDPC_COL_W-1:0] erase_mem_col;
+  logic [LDPC_Z-1:0][LLR_W-1:0] erase_mem_wdata;
+  logic [LDPC_Z-1:0][LLR_W-1:0] erase_llr_rdata;
+  logic [LDPC_Z-1:0][LLR_W-1:0] erase_ap_rdata;
+  logic [LLR_SLOTS-1:0] erase_owned;
 
   // Final result of a decode
   logic done_final;
@@ -222,7 +250,7 @@ module crz_sector_manager #(
     out_free = out_busy[0];
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       ready[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] && !sector_discard[s] &&
-          !sector_expired[s] && !is_redecode[s] &&
+          !sector_expired[s] && !is_redecode[s] && sector_clean[s] &&
           (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
       runnable[s] = ready[s] && (sector_has_out[s] || (out_free_any &&
           ((oldest_any && oldest == 2'(s)) || (oldest_any && sector_has_out[oldest]) ||
@@ -283,7 +311,8 @@ module crz_sector_manager #(
     replay_pick_any = 1'b0;
     replay_pick = '0;
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-      if (sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT && (!replay_pick_any || $signed(
+      if (sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT && sector_ap_clean[s] &&
+          (!replay_pick_any || $signed(
               sector_stop[s] - sector_stop[replay_pick]
           ) < 0)) begin
         replay_pick_any = 1'b1;
@@ -301,7 +330,7 @@ module crz_sector_manager #(
     expire_pick = '0;
     for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
       if (sector_busy[s] && sector_expired[s] && sector_full[s] && sector_recorded[s] &&
-          !sector_discard[s] && (sector_state[s] == SECTOR_WAIT ||
+          !sector_discard[s] && !erase_owned[s] && (sector_state[s] == SECTOR_WAIT ||
                                  sector_state[s] == SECTOR_REPLAY_WAIT ||
                                  sector_state[s] == SECTOR_SECOND_WAIT)) begin
         expire_any  = 1'b1;
@@ -376,18 +405,13 @@ module crz_sector_manager #(
       job.req <= '0;
       ready_seen <= 1'b0;
       offer_slot <= '0;
-      retained_valid <= 1'b0;
-      retained_sample <= '0;
-      retained_seq <= '0;
-      retained_erased <= '0;
-      redecode_accepted <= 1'b0;
       redecode_running <= 1'b0;
       redecode_slot <= '0;
       redecode_cancel <= 1'b0;
-      redecode_abandon <= 1'b0;
-      redecode_push <= 1'b0;
-      redecode_desc <= '0;
-      redecode_ctx <= '0;
+      sector_ranges <= '0;
+      sector_range_count <= '0;
+      sector_clean <= '0;
+      sector_ap_clean <= '0;
     end else begin
       now <= now + TIME_W'(1);
       fmt.alloc_ack <= fmt.alloc_req;
@@ -411,6 +435,7 @@ module crz_sector_manager #(
         sector_has_ap[free_llr] <= 1'b0;
         sector_iters[free_llr] <= '0;
         sector_corrected[free_llr] <= '0;
+        sector_clean[free_llr] <= 1'b0;
         sample_busy[free_sample] <= 1'b1;
         order_next <= order_next + ORDER_W'(1);
         capture_slot[capture_count] <= free_llr;
@@ -426,9 +451,11 @@ module crz_sector_manager #(
         end
       end
 
-      // Hold the stop time of a ready sector while the read port holds both output slots
+      // Hold the stop time of a waiting sector while the read port holds both output slots
       for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-        if (port_hold && ready[s] && !sector_has_out[s]) begin
+        if (port_hold && sector_busy[s] && sector_full[s] && sector_recorded[s] &&
+            !sector_discard[s] && !sector_expired[s] && !is_redecode[s] &&
+            sector_state[s] == SECTOR_WAIT && !sector_has_out[s]) begin
           sector_stop[s] <= sector_stop[s] + TIME_W'(1);
         end
       end
@@ -447,6 +474,9 @@ module crz_sector_manager #(
           sector_recorded[capture_slot[0]] <= 1'b1;
           sector_desc[capture_slot[0]] <= desc_push_index;
           sector_erased[capture_slot[0]] <= fmt.rec_erased_bits;
+          sector_ranges[capture_slot[0]] <= fmt.rec_ranges;
+          sector_range_count[capture_slot[0]] <= fmt.rec_range_count;
+          sector_clean[capture_slot[0]] <= fmt.rec_range_count == '0;
         end else begin
           sector_discard[capture_slot[0]] <= 1'b1;
           sample_busy[sector_sample[capture_slot[0]]] <= 1'b0;
@@ -485,6 +515,7 @@ module crz_sector_manager #(
           out_busy[out_free] <= 1'b1;
         end
         if (first_ext) begin
+          sector_ap_clean[pick] <= sector_range_count[pick] == '0;
           sector_has_ap[pick] <= 1'b1;
           sector_ap[pick] <= ap_free;
           ap_busy[ap_free] <= 1'b1;
@@ -506,6 +537,7 @@ module crz_sector_manager #(
       if (replay_start) begin
         sector_state[replay_pick] <= SECTOR_REPLAY;
         sector_full[replay_pick] <= 1'b0;
+        sector_clean[replay_pick] <= sector_range_count[replay_pick] == '0;
         sector_second[replay_pick] <= 1'b1;
         replay_sample <= sector_sample[replay_pick];
       end
@@ -518,18 +550,6 @@ module crz_sector_manager #(
           sector_has_ap[fill_slot[1]] <= 1'b0;
           if (sector_has_ap[fill_slot[1]]) ap_busy[sector_ap[fill_slot[1]]] <= 1'b0;
         end
-      end
-
-      // Accept a re-decode and copy its context
-      if (redecode_accept) begin
-        redecode_accepted <= 1'b1;
-        redecode_abandon <= 1'b0;
-        redecode_ctx.seq <= retained_seq;
-        redecode_ctx.zone <= retain.redecode_zone;
-        redecode_ctx.retry <= retain.redecode_retry;
-        redecode_ctx.target <= cfg.bank[retain.redecode_bank].target;
-        redecode_ctx.sd <= cfg.bank[retain.redecode_bank].sd;
-        redecode_ctx.dec <= cfg.bank[retain.redecode_bank].dec;
       end
 
       // Start a re-decode run between live sectors
@@ -550,6 +570,9 @@ module crz_sector_manager #(
         sector_iters[free_llr] <= '0;
         sector_corrected[free_llr] <= '0;
         sector_erased[free_llr] <= retained_erased;
+        sector_ranges[free_llr] <= retained_ranges;
+        sector_range_count[free_llr] <= retained_range_count;
+        sector_clean[free_llr] <= retained_range_count == '0;
         sector_ctx[free_llr] <= redecode_ctx;
         replay_sample <= retained_sample;
       end
@@ -558,7 +581,9 @@ module crz_sector_manager #(
       if (redecode_stop) begin
         redecode_cancel <= 1'b1;
         if (sector_state[redecode_slot] == SECTOR_REPLAY) sector_discard[redecode_slot] <= 1'b1;
-        if (sector_state[redecode_slot] == SECTOR_WAIT) sector_busy[redecode_slot] <= 1'b0;
+        if (sector_state[redecode_slot] == SECTOR_WAIT && !erase_owned[redecode_slot]) begin
+          sector_busy[redecode_slot] <= 1'b0;
+        end
       end
       if (redecode_running && redecode_cancel && !sector_busy[redecode_slot]) begin
         redecode_running <= 1'b0;
@@ -571,16 +596,7 @@ module crz_sector_manager #(
         sector_state[done_slot] <= SECTOR_FINAL;
         redecode_running <= 1'b0;
         redecode_cancel <= 1'b0;
-        if (redecode_cancel || redecode_abandon) begin
-          out_busy[sector_out[done_slot]] <= 1'b0;
-        end else begin
-          redecode_push <= 1'b1;
-          redecode_desc <= redecode_fill(done_slot);
-        end
-      end
-      if (redecode_push && !fmt.rec_valid && !desc_full && !redecode_abandon) begin
-        redecode_push <= 1'b0;
-        redecode_accepted <= 1'b0;
+        if (redecode_cancel || redecode_abandon) out_busy[sector_out[done_slot]] <= 1'b0;
       end
 
       // Close a sector and free its slots
@@ -589,43 +605,32 @@ module crz_sector_manager #(
         sector_busy[finish_slot]  <= 1'b0;
         if (sector_has_ap[finish_slot]) ap_busy[sector_ap[finish_slot]] <= 1'b0;
         sector_has_ap[finish_slot] <= 1'b0;
-        if (finish_retain) begin
-          retained_valid <= 1'b1;
-          retained_sample <= sector_sample[finish_slot];
-          retained_seq <= sector_ctx[finish_slot].seq;
-          retained_erased <= sector_erased[finish_slot];
-        end
         sample_busy[sector_sample[finish_slot]] <= 1'b0;
+      end
+
+      // Note a finished erase pass
+      if (erase_done) begin
+        if (erase_ap) sector_ap_clean[erase_slot] <= 1'b1;
+        else sector_clean[erase_slot] <= 1'b1;
+        if (is_redecode[erase_slot] && redecode_cancel && !erase_ap) begin
+          sector_busy[erase_slot] <= 1'b0;
+        end
       end
 
       // Return output slots
       if (desc.free_valid && out_busy[desc.free_slot]) out_busy[desc.free_slot] <= 1'b0;
 
-      // Release the retained samples, after abandoning a re-decode
-      if (retain.release_cmd && !(finish && finish_retain)) begin
-        if (redecode_accepted) redecode_abandon <= 1'b1;
-        else retained_valid <= 1'b0;
-      end
-      if (redecode_abandon && !redecode_running) begin
-        redecode_abandon <= 1'b0;
-        redecode_accepted <= 1'b0;
-        retained_valid <= 1'b0;
-        if (redecode_push) begin
-          redecode_push <= 1'b0;
-          out_busy[redecode_desc.out_slot] <= 1'b0;
-        end
-      end
+      // Free the output slot of a result dropped by a release
+      if (redecode_drop) out_busy[redecode_drop_slot] <= 1'b0;
     end
   end
 
   // Decide on a re-decode command, its start and its cancellation
-  assign redecode_accept = retain.redecode_cmd && cfg.glb.redecode_allowed && retained_valid &&
-      retain.redecode_seq == retained_seq && !redecode_accepted;
   assign redecode_start = redecode_accepted && !redecode_abandon && !redecode_running &&
       !redecode_push && retained_valid && sector_busy == '0 && !replay_busy && !fmt.alloc_req;
   assign redecode_stop = redecode_running && !redecode_cancel &&
       ((fmt.alloc_req && free_llr_any && free_sample_any) ||
-       (retain.release_cmd && !(finish && finish_retain)) || redecode_abandon);
+       retain_release || redecode_abandon);
   assign redecode_ready = redecode_running && !redecode_cancel &&
       sector_busy[redecode_slot] && sector_full[redecode_slot] &&
       sector_state[redecode_slot] == SECTOR_WAIT;
@@ -655,6 +660,56 @@ module crz_sector_manager #(
   // Both output slots wait for the read port and no sector in flight holds one
   assign port_hold = (out_busy == '1) && ((sector_busy & sector_has_out) == '0);
 
+  // Queue erase passes, channel LLRs first, lowest slot first
+  always_comb begin
+    erase_pick_any = 1'b0;
+    erase_pick = '0;
+    erase_pick_ap = 1'b0;
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      erase_need_llr[s] = sector_busy[s] && sector_full[s] && sector_recorded[s] &&
+          !sector_discard[s] && !sector_clean[s] && !(is_redecode[s] && redecode_cancel) &&
+          (sector_state[s] == SECTOR_WAIT || sector_state[s] == SECTOR_SECOND_WAIT);
+      erase_need_ap[s] = sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT &&
+          sector_has_ap[s] && !sector_ap_clean[s];
+      erase_owned[s] = erase_busy && erase_slot == 2'(s);
+    end
+    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+      if (erase_need_ap[s]) begin
+        erase_pick_any = 1'b1;
+        erase_pick = 2'(s);
+        erase_pick_ap = 1'b1;
+      end
+    end
+    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+      if (erase_need_llr[s]) begin
+        erase_pick_any = 1'b1;
+        erase_pick = 2'(s);
+        erase_pick_ap = 1'b0;
+      end
+    end
+    erase_start = erase_pick_any && !erase_busy && !erase_done;
+  end
+
+  crz_manager_erase u_erase (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (chan_rst),
+      .start       (erase_start),
+      .start_slot  (erase_pick),
+      .start_ap    (erase_pick_ap),
+      .start_count (sector_range_count[erase_pick]),
+      .start_ranges(sector_ranges[erase_pick]),
+      .busy        (erase_busy),
+      .slot        (erase_slot),
+      .ap          (erase_ap),
+      .done        (erase_done),
+      .mem_en      (erase_mem_en),
+      .mem_we      (erase_mem_we),
+      .mem_col     (erase_mem_col),
+      .mem_wdata   (erase_mem_wdata),
+      .mem_rdata   (erase_ap ? erase_ap_rdata : erase_llr_rdata)
+  );
+
   // Build descriptors
   always_comb begin
     desc_push = fmt.rec_valid;
@@ -668,7 +723,7 @@ module crz_sector_manager #(
     if (fmt.rec_captured && capture_count == '0) desc_push_value.result = RESULT_ABORTED;
 
     // Push a finished re-decode in a clock without a record
-    if (!fmt.rec_valid && redecode_push && !desc_full && !redecode_abandon) begin
+    if (redecode_push_taken) begin
       desc_push = 1'b1;
       desc_push_complete = 1'b1;
       desc_push_value = redecode_desc;
@@ -769,6 +824,12 @@ module crz_sector_manager #(
       .write_parity_col (parity_col),
       .write_parity_data(parity_data),
       .rd               (llr_rd),
+      .erase_en         (erase_mem_en && !erase_ap),
+      .erase_we         (erase_mem_we),
+      .erase_slot       (erase_slot),
+      .erase_col        (erase_mem_col),
+      .erase_wdata      (erase_mem_wdata),
+      .erase_rdata      (erase_llr_rdata),
       .collision        (llr_collision)
   );
 
@@ -805,6 +866,12 @@ module crz_sector_manager #(
       .sample_addr   (sample_addr),
       .sample_data   (sample_data),
       .replay        (replay),
+      .erase_en      (erase_mem_en && erase_ap),
+      .erase_we      (erase_mem_we),
+      .erase_slot    (sector_ap[erase_slot]),
+      .erase_col     (erase_mem_col),
+      .erase_wdata   (erase_mem_wdata),
+      .erase_rdata   (erase_ap_rdata),
       .collision     (ap_collision)
   );
 
@@ -830,14 +897,39 @@ module crz_sector_manager #(
       (|(sector_busy & {sector_state[2] == SECTOR_REPLAY, sector_state[1] == SECTOR_REPLAY,
                         sector_state[0] == SECTOR_REPLAY}));
 
-  // Report the retained slot
-  assign retain.retained = retained_valid;
-  assign retain.retained_seq = retained_seq;
-  assign retain.busy = redecode_accepted;
+  // Keep the retained slot and take re-decode commands
+  assign redecode_result = done_redecode && !redecode_cancel && !redecode_abandon;
+  assign redecode_push_taken = redecode_push && !fmt.rec_valid && !desc_full && !redecode_abandon;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) retain.refused <= 1'b0;
-    else retain.refused <= retain.redecode_cmd && !(redecode_accept && !chan_rst);
-  end
+  crz_manager_retain u_retain (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .chan_rst            (chan_rst),
+      .cfg                 (cfg),
+      .retain              (retain),
+      .keep                (finish && finish_retain),
+      .keep_sample         (sector_sample[finish_slot]),
+      .keep_seq            (sector_ctx[finish_slot].seq),
+      .keep_erased         (sector_erased[finish_slot]),
+      .keep_range_count    (sector_range_count[finish_slot]),
+      .keep_ranges         (sector_ranges[finish_slot]),
+      .running             (redecode_running),
+      .result              (redecode_result),
+      .result_desc         (redecode_fill(done_slot)),
+      .push_taken          (redecode_push_taken),
+      .retained_valid      (retained_valid),
+      .retained_sample     (retained_sample),
+      .retained_erased     (retained_erased),
+      .retained_range_count(retained_range_count),
+      .retained_ranges     (retained_ranges),
+      .accepted            (redecode_accepted),
+      .abandon             (redecode_abandon),
+      .release_now         (retain_release),
+      .ctx                 (redecode_ctx),
+      .push                (redecode_push),
+      .push_desc           (redecode_desc),
+      .drop                (redecode_drop),
+      .drop_slot           (redecode_drop_slot)
+  );
 
 endmodule
