@@ -1,0 +1,65 @@
+# Timing and size report of a flow step
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(REPORT_ODB) $::env(REPORT_SDC)
+
+# Name the unit of an instance by its first u_ level below the core
+proc unit_of {name} {
+  regsub -all {\\} $name {} name
+  foreach part [split $name "./"] {
+    if {[string match u_* $part] && $part ne "u_core"} {
+      return $part
+    }
+  }
+  return top
+}
+
+# Report the worst setup and hold slack at every corner of a routed block
+if {$::env(REPORT_KIND) eq "corners"} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  foreach corner $::env(CORNERS) {
+    foreach kind {max min} {
+      set paths [find_timing_paths -path_delay $kind -corner $corner -group_path_count 1]
+      if {[llength $paths] == 0} {
+        puts "corner_slack $corner $kind none"
+      } else {
+        puts "corner_slack $corner $kind [get_property [lindex $paths 0] slack]"
+      }
+    }
+  }
+  return
+}
+
+# Exclude the reset port before placement, because its net is not buffered yet
+set_false_path -from [get_ports rst_n]
+
+# Count cells per unit
+set cells [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  dict incr cells [unit_of [$inst getName]]
+}
+
+# Find the worst setup path per unit at the slow corner
+set worst [dict create]
+set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5000000 \
+  -endpoint_path_count 1]
+puts "unit_report: [llength $paths] endpoints timed at corner WC"
+foreach path $paths {
+  set end [get_full_name [get_property $path endpoint]]
+  set unit [unit_of $end]
+  set slack [get_property $path slack]
+  if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+    set start [get_full_name [get_property $path startpoint]]
+    dict set worst $unit [list $slack $start $end]
+  }
+}
+
+foreach unit [lsort [dict keys $cells]] {
+  if {[dict exists $worst $unit]} {
+    lassign [dict get $worst $unit] slack start end
+    puts [format "unit_report %-20s cells %8d slack %9.1f from %s to %s" $unit \
+      [dict get $cells $unit] $slack $start $end]
+  } else {
+    puts [format "unit_report %-20s cells %8d slack none" $unit [dict get $cells $unit]]
+  }
+}
