@@ -29,7 +29,7 @@ else:
     if not match or int(match[-1]) != 0:
         problems.append(f"detailed routing ends with {match[-1] if match else 'unknown'} violations")
 
-corner_log = logs / "corner_slack.log"
+corner_log = logs / "report.log"
 seen = 0
 for line in corner_log.read_text().splitlines() if corner_log.exists() else []:
     if line.startswith("corner_slack"):
