@@ -10,12 +10,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crz_pkg.sv"
 // The loops read only the sync event; nothing reads the preamble and sector-end events.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_acq_if.sv" -match "*not used: '*'"
 
-// LMS adaptation and re-decode, which read the other controls, are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_cfg_if.sv" -match "*'glb'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_retain_if.sv" -match "*'redecode_seq'*"
 
-// No port carries the erasure ranges to the decoder yet; only the erased-bit count is used.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_fmt_mgr_if.sv" -match "*'rec_range*"
+// The decoder holds two jobs and stops each on its own slot line, so the shared line has no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'stop'*"
 
-// The sector manager runs one decoding job at a time, so it does not need the slot echoed back.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/crz_dec_job_if.sv" -match "*'done'*"
+// A RAM of power-of-two depth has no address past its end, so its address checker reads nothing.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/crz_ram_checker.sv" -match "*not used: '*'"

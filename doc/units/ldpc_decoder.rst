@@ -25,7 +25,8 @@ Ports
      - Only ``cfg.chan_rst`` is used. It resets the decoder like ``rst_n``.
    * - ``job``
      - ``crz_dec_job_if.dec``
-     - Job request, ``stop`` and the result (``done_valid``, ``done``)
+     - Job request, one stop line per LLR slot (``stop_slots``) and the result (``done_valid``,
+       ``done``)
    * - ``llr_rd``
      - ``crz_llr_rd_if.req``
      - Column reads of the channel LLR buffer. Data arrives ``LLR_RD_LATENCY`` (2) clocks
@@ -140,11 +141,11 @@ clock, 4 clocks after the last column is written.
 Jobs and stop
 -------------
 
+The decoder holds up to two jobs, each in its own APP buffer. While one job iterates, the other
+can be loaded or written out, so that back-to-back jobs cost their iterations and little more.
 A job is taken when ``req_valid`` and ``req_ready`` are both high. ``req_ready`` is high while the
-decoder is idle or writing out the previous job, and only one job is held in reserve. A job taken
-during write-out starts in the clock that ``done_valid`` of the previous job is asserted, so the
-next load follows the last result without a gap. ``req_ready`` is low during reset and while
-``cfg.chan_rst`` is high.
+decoder holds fewer than two jobs, where a job is held from the clock it is taken until its
+``done_valid``. ``req_ready`` is low during reset and while ``cfg.chan_rst`` is high.
 
 .. list-table:: Phases of a job
    :header-rows: 1
@@ -154,29 +155,54 @@ next load follows the last result without a gap. ``req_ready`` is low during res
      - Work
    * - Load
      - 154
-     - Read the 152 LLR columns and write the APP memory
+     - Read the 152 LLR columns and write the job's APP buffer
+   * - Wait
+     - 0 or more
+     - Wait until the other job has finished its iterations
    * - Iterate
      - see Throughput
      - Layer updates until a stopping rule holds
    * - Drain
-     - a few
-     - Let the last writes reach the APP memory
+     - about 6
+     - Let the last writes reach the APP buffer
+   * - Hold
+     - 0 or more
+     - Wait while the other job is written out
    * - Write-out
      - 159
-     - Read the APP memory and the LLRs again, write ``hd`` and ``ext``, count corrected bits
+     - Read the APP buffer and the LLRs again, write ``hd`` and ``ext``, count corrected bits
 
-``stop`` is a level. The decoder samples it in the load and iterate phases of the job in
-progress, and you must lower it no later than the clock of ``done_valid``. When ``stop`` is seen
-during the iterate phase, no new layer is started, the layer whose results are being written
-back is completed, layers read but not yet written back are discarded, and the write-out begins.
-The first ``hd`` column then follows within 64 clocks. When ``stop`` is seen during the load
-phase, the load is finished, no layer is run, and the write-out gives the channel decisions with
-``iters = 0`` and ``syndrome_ok = 0``. Because the point at which a stop lands depends on the
-pipeline, a stopped job is not expected to match the reference model bit for bit, and the
-model can be run for the number of layers that the decoder completed.
+Load and write-out both use the single LLR read port, so they never run at the same time. The
+layer pipeline serves one job at a time. Jobs are loaded and iterated in the order they were
+taken, and a write-out has priority over a load. When a job ends its iterations while the other
+job is being loaded, that load is abandoned, the write-out runs, and the load then starts again
+from column 0. This happens when the older job is stopped, or when the younger job is taken less
+than a load time before the older one ends. It keeps the stop latency below and delays only the
+younger job.
 
-A reset (``rst_n`` low or ``cfg.chan_rst`` high) abandons the job in progress and the job held
-in reserve. No ``done_valid`` is given for them.
+Jobs end in the order they were taken, with one exception. A job that is stopped before it
+starts iterating is written out as soon as the LLR read port is free, so it can end before an
+older job that is still iterating. ``done.llr_slot`` names the job that ends.
+
+Each job is stopped by the line of its own LLR slot, ``stop_slots[llr_slot]``. The shared
+``stop`` line is not used. A stop line is a level. The decoder acts on it while the job is in its
+load, wait or iterate phase, and ignores it from the end of the job's iterations until the job's
+``done_valid``. You must lower it no later than that ``done_valid``.
+
+When a job's stop line is seen during the iterate phase, no new layer is started, the layer whose
+results are being written back is completed, layers read but not yet written back are discarded,
+and the write-out begins. When the other job is not being written out at that time, the first
+``hd`` column follows within 64 clocks and ``done_valid`` within 224 clocks, including the case
+in which the other job was being loaded. Otherwise the write-out waits for the other job's
+``done_valid``, which adds up to 159 clocks. When the stop line is seen during the load phase,
+the load is finished, no layer is run, and the write-out gives the channel decisions with
+``iters = 0`` and ``syndrome_ok = 0``. When it is seen during the wait phase, the job goes to its
+write-out at once with the same result. Because the point at which a stop lands depends on the
+pipeline, a stopped job is not expected to match the reference model bit for bit, and the model
+can be run for the number of layers that the decoder completed.
+
+A reset (``rst_n`` low or ``cfg.chan_rst`` high) abandons both jobs. No ``done_valid`` is given for
+them.
 
 Architecture
 ------------
@@ -184,17 +210,21 @@ Architecture
 APP memory
 ~~~~~~~~~~
 
-The APP values are held one block column per word (256 x 8 bits) in four single-port banks,
-with block column ``c`` in bank ``c mod 4`` at address ``c / 4``. A read and a write can be made
-in the same clock when they fall in different banks. A write that meets a read in its bank, or
-a write that waits behind another, is held in a one-word write buffer per bank and written in the
-next clock in which its bank is free. A read is not issued to a bank whose buffer is occupied,
-so a buffer never overflows. A word is never shared by two block columns.
+The APP values are held one block column per word (256 x 8 bits). Each of the two APP buffers
+has four single-port banks, with block column ``c`` in bank ``c mod 4`` at address ``c / 4``, so
+the memory has eight banks. A bank holds 38 words of 2,048 bits in eight 64 x 256 macros, and the
+second buffer doubles the APP memory from 32 to 64 macros. The layer pipeline works on one buffer and the load or write-out on
+the other, so those two never meet in a bank. Inside the buffer that iterates, a read and a write
+can be made in the same clock when they fall in different banks. A write that meets a read in
+its bank, or a write that waits behind another, is held in a one-word write buffer per bank and
+written in the next clock in which its bank is free. A read is not issued to a bank whose buffer
+is occupied, so a buffer never overflows. A word is never shared by two block columns. The
+write buffers are empty before the pipeline moves to the other APP buffer.
 
 Each block column has a pending bit that is set when a layer reads it and cleared when that
 layer's new value reaches the RAM. A read of a pending column waits. Because two layers that
 share a block column are at least three layers apart in the schedule, such a wait does not occur
-in normal operation.
+in normal operation. The pending bits are cleared when a job starts its iterations.
 
 Pipeline
 ~~~~~~~~
@@ -240,22 +270,94 @@ Throughput
 
 With one circulant per clock and no stalls, one iteration takes 442 clocks. The schedule keeps
 layers that share a block column three layers apart, and in the measured runs an iteration took
-exactly 442 clocks, so no read waited on a pending bit or a full write buffer. Load, pipeline fill, drain and
-write-out add a fixed overhead of about 353 clocks per job.
+exactly 442 clocks, so no read waited on a pending bit or a full write buffer.
 
-.. list-table:: Measured in the decoder testbench
+A job that finds the decoder empty takes its load, its iterations, the pipeline fill and drain
+and its write-out, so ``done_valid`` comes ``355 + 442 n`` clocks after the job is taken, for a
+job that runs ``n`` full iterations. When the next job is taken while the current one iterates,
+its load is hidden, and the write-out of the current job runs during the iterations of the next.
+The layer pipeline then moves from one job to the next within the drain and fill time, and the
+``done_valid`` of such a job comes ``442 n + 41`` clocks after the one before it. The testbench
+allows 48 clocks over the iterations.
+
+.. list-table:: Decoder figures for the deadline arithmetic
+   :header-rows: 1
+
+   * - Figure
+     - Clocks
+   * - One iteration
+     - 442
+   * - Job in an empty decoder, from acceptance to ``done_valid``
+     - 355 + 442 n
+   * - Job taken while the one before it iterates, from that job's ``done_valid`` to its own
+     - 442 n + 41
+   * - Stop line to ``done_valid``, no other write-out running
+     - 224 at most
+   * - Stop line to ``done_valid``, the other job being written out
+     - 383 at most
+
+.. list-table:: Measured in the decoder testbench (``make test`` runs ``dv/unit/ldpc_decoder``)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Clocks per iteration (cap 10 job minus cap 9 job)
      - 442
-   * - Job with a cap of 9, from acceptance to ``done_valid``
-     - 4,331 clocks
+   * - Job with a cap of 9 in an empty decoder, from acceptance to ``done_valid``
+     - 4,333 clocks
+   * - Back-to-back jobs with a cap of 4, clocks between ``done_valid`` pulses
+     - 1,809 (41 over the iterations)
+   * - Last layer written to ``done_valid``
+     - 161 clocks
+   * - Stop line to ``done_valid`` with the other job in write-out
+     - 228 clocks
    * - Iterations per large-build sector time (4,888 clocks)
      - 10.26
    * - First ``hd`` column after ``stop`` in the iterate phase
-     - 23 and 32 clocks in the two stops, 64 allowed
+     - 25 and 34 clocks in the two single-job stops, 64 allowed
+
+Worst-case schedule
+-------------------
+
+The table follows one sector when every sector fails its first pass and both passes have a cap
+of 4, with times counted from the gate grant as in the sector manager page. It takes the live
+frame and replay times from that page and the decoder figures above. A job is assumed to be taken
+2 clocks after it becomes ready, and the replay to start at the first pass's ``done_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - 8 lanes
+     - 4 lanes
+   * - Live frame and LLRs complete
+     - 5,093
+     - 9,935
+   * - First pass ``done_valid`` (4 iterations)
+     - 7,218
+     - 12,060
+   * - Replay complete
+     - 12,311
+     - 21,995
+   * - Second pass, fourth iteration complete
+     - 14,275
+     - 23,959
+   * - Second pass ``done_valid``
+     - 14,436
+     - 24,120
+   * - Deadline ``D``
+     - 14,600
+     - 29,200
+
+The last layer of a job is written 161 clocks before its ``done_valid`` (drain, hand-over and
+write-out, measured in the decoder testbench). The second pass gets its 4 iterations at 8 lanes
+only if the stop time ``S`` is no earlier than the end of its fourth iteration, so
+``STOP_MARGIN`` must be at most 325 clocks at 8 lanes. With ``STOP_MARGIN`` at 600, ``S`` falls
+at 14,000 and the second pass gets 3 iterations. In this schedule the first pass of the next
+sector ends at 12,114 and the one after it is taken at 14,887, so the second pass is the only job
+held and 224 clocks from the stop line to ``done_valid`` are enough. A stop that lands while the
+other job is being written out needs up to 383 clocks. At 4 lanes the second pass ends about
+5,080 clocks before ``D``.
 
 Verification
 ------------
@@ -276,16 +378,25 @@ sent.
      - Contents
    * - ``ldpc_decoder``
      - Noiseless word, AWGN at 5.0, 4.5 and 4.2 dB, a 128-bit erasure burst, a failing word at
-       3.0 dB with a cap of 4, random LLRs, three jobs back to back with the next job taken
-       during write-out, caps of 9 and 10 on words that never converge (throughput), ``stop``
-       during the iterate and the load phase, a channel reset in the middle of a job followed by
-       a normal job, and a reset in the middle of a job followed by a job handed over in the
-       first clock after it. Every job is also compared with the project's bit-exact C model.
+       3.0 dB with a cap of 4, random LLRs, three jobs handed over back to back, caps of 9 and
+       10 on words that never converge (clocks per iteration), ``stop`` during the iterate and
+       the load phase, a channel reset with two jobs held followed by a normal job, and a reset
+       in the middle of a job followed by a job handed over in the first clock after it.
+       Overlapped jobs: five jobs with a cap of 4 and four with caps of 3, 5, 2 and 4 handed
+       over as fast as they are taken (clocks per job), converging and failing words mixed, the
+       older job stopped while the younger one loads (load abandoned and redone), a stop that
+       arrives during the job's own write-out (ignored), the older job stopped while the younger
+       one waits and the younger one stopped during the older one's write-out, the younger job
+       stopped while it waits (it ends first), and both jobs stopped with the younger one still
+       loading. Every job is also compared with the project's bit-exact C model.
    * - ``ldpc_app_mem``
      - The APP memory alone under random reads, late write-backs and reads right behind a
-       write, checked against a copy of the memory and the pending bits
+       write in one buffer, with loads and write-out reads in the other and the buffers swapped
+       every 2,500 clocks, checked against a copy of both buffers and the pending bits
 
-The bound checkers assert the job handshake, one ``done_valid`` per job, the iteration cap, the
-stop latency, the message buffer count, and on the APP memory that every read returns the last
-value written to its word, that no read meets a write of its word, that no read is made of a
-pending word and that no write buffer overflows.
+The bound checkers assert the job handshake, ``req_ready`` while fewer than two jobs are held,
+one ``done_valid`` per job and only for a job held, the iteration cap, the stop latency to the
+first column and to ``done_valid`` when no other write-out runs, the message buffer count, and on the APP
+memory that every read and write-out read returns the last value written to its word, that no
+read meets a write of its word, that no read is made of a pending word, that no write buffer
+overflows and that no load or write-out read touches the buffer that the layer pipeline uses.

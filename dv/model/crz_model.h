@@ -144,6 +144,9 @@ double crz_chan_next_instant(int h);
 
 /* Floating-point read channel (chan_float.c) */
 
+/* NRZ data source for the floating-point channel; the default is independent random bits */
+typedef void (*crz_float_source)(void *context, uint8_t *x, int count);
+
 typedef struct {
   crz_chan_param channel; /* medium and noise; the AFE is ideal */
   int target[3];          /* integer target g0, g1, g2; all zero picks the best */
@@ -152,6 +155,17 @@ typedef struct {
   long train_bits;        /* bits used to train the equalizer and predictors */
   long bits;              /* bits counted for the error rate */
   uint64_t seed;
+
+  /* adaptive mode: LMS from detuned taps with gain and timing loops, all in floating point */
+  int adaptive;
+  double detune;          /* fraction taken off every tap but the main one at the start */
+  double lms_step;        /* LMS step, per unit input power */
+  double gain_step;       /* AGC step */
+  double timing_kp;       /* timing loop proportional gain, T per unit detector output */
+  double timing_ki;       /* timing loop integral gain */
+  long adapt_bits;        /* bits of adaptation before the predictors are trained */
+  crz_float_source source;
+  void *source_context;
 } crz_float_cfg;
 
 typedef struct {
@@ -164,6 +178,11 @@ typedef struct {
   double eq[32];
   double mse;        /* equalized error power, target units */
   double snr_eq_db;  /* target energy over equalized error */
+  double start_mse;  /* adaptive mode: error power over the first 2,000 bits */
+  double gain;       /* adaptive mode: AGC gain at the end */
+  double phase;      /* adaptive mode: sampling phase at the end, in T */
+  double phase_min;  /* adaptive mode: phase range over the detected bits */
+  double phase_max;
 } crz_float_result;
 
 void crz_float_default(crz_float_cfg *cfg);
@@ -218,6 +237,35 @@ void crz_model_write_sector(const uint32_t words[CRZ_SECTOR_WORDS], const uint8_
 
 /* Longest runs of the data field of a written sector, on c(k) = x(k) xor x(k-1) */
 void crz_wr_stream_runs(const uint8_t nrz[CRZ_SECTOR_BITS], int *k, int *mtr, int *i_run);
+
+/*
+ * Write statuses held for the status port: a queue of CRZ_WR_STATUS_QUEUE plus the port's output
+ * register. The model follows events in the order of one clock, a port take before a decision,
+ * and holds only for a port that carries no read status.
+ */
+#define CRZ_WR_STATUS_QUEUE 4
+#define CRZ_WR_STATUS_HELD (CRZ_WR_STATUS_QUEUE + 1)
+
+typedef struct {
+  int held;
+  uint32_t lost;
+} crz_wr_status_queue;
+
+/* Hard reset: empty, nothing counted */
+void crz_wr_status_reset(crz_wr_status_queue *queue);
+/* A write status is decided; returns 1 when it is kept and 0 when it is dropped and counted */
+int crz_wr_status_decide(crz_wr_status_queue *queue);
+/* The port takes a write status; returns 0 when none was held */
+int crz_wr_status_take(crz_wr_status_queue *queue);
+/* Soft reset: the statuses behind the port register turn ABORTED; returns how many */
+int crz_wr_status_soft_reset(const crz_wr_status_queue *queue);
+
+/*
+ * DPI form on one queue per simulation, bound in SV to crz_model_wr_status: event 0 resets,
+ * 1 decides (returns 1 kept, 0 dropped), 2 takes (returns 1 taken), 3 returns the lost count,
+ * 4 is a soft reset (returns the statuses turned ABORTED).
+ */
+int crz_dpi_wr_status(int event);
 
 /* Write model checks (wr_check.c) */
 int crz_wr_check(int seed);
