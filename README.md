@@ -80,8 +80,8 @@ the flow, each with the make target that measured it.
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, detector BER before the decoder) | 0.58 dB with target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB), 0.45 dB with [2, 0, -2], both with the gain and timing loops held; not reached with the loops closed | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` (`dv/accuracy/accuracy.rst`) |
 | Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Acquisition in a 160-bit preamble, 4 lanes | first loop version only: 42 of 45 points locked, 3 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter after lock, 8 lanes | 1.22 to 4.91 % T RMS, no cycle slip | under 3 % T RMS | `make acq` |
+| Acquisition in a 160-bit preamble, 4 lanes | 40 of 45 sweep points locked, 16 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Residual timing jitter after lock | 1.22 to 4.91 % T RMS at 8 lanes, 1.00 to 2.15 % T RMS at 4 lanes, no cycle slip | under 3 % T RMS | `make acq` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
@@ -106,6 +106,11 @@ so the misses below belong to the specified loops and not to the RTL.
 | 8 | 0 | 6 of 9 | 2 of 9 | 1.30 to 4.58 |
 | 8 | +500 | 3 of 9 | 3 of 9 | 1.22 to 4.57 |
 | 8 | +1000 | 2 of 9 | 3 of 9 | 1.24 to 4.62 |
+| 4 | -1000 | 7 of 9 | 3 of 9 | 1.02 to 2.11 |
+| 4 | -500 | 8 of 9 | 3 of 9 | 1.22 to 2.15 |
+| 4 | 0 | 9 of 9 | 4 of 9 | 1.00 to 1.98 |
+| 4 | +500 | 8 of 9 | 3 of 9 | 1.15 to 2.09 |
+| 4 | +1000 | 8 of 9 | 3 of 9 | 1.03 to 2.12 |
 
 With the gap-field frequency measurement no sector slips a cycle. Most misses are SYNC_MISSED.
 The decisions are wrong in the preamble until the zero-phase correction lands, so the format
@@ -113,9 +118,8 @@ unit detects the preamble late or not at all, places window A too late and misse
 The 8-lane preamble also ends before a large correction has landed, so the points with an
 initial phase of -0.45 T are not locked at its end.
 
-The 4-lane sweep was measured only with the first version of the loops, which had no gap-field
-measurement. There, 42 of 45 points locked but only 3 sectors decoded, and most sectors slipped
-cycles (jitter up to 31.65 % T) because the two preamble windows left a frequency error of
+The first version of the loops, without the gap-field measurement, slipped cycles in most
+sectors (jitter up to 31.65 % T) because the two preamble windows left a frequency error of
 several hundred ppm. Note that the figures were taken with binaries that `dv/bin/run_tests.py`
 had just built from the same sources, because a rebuild by `make acq` did not fit in the time
 left.
