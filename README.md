@@ -112,7 +112,9 @@ so the misses below belong to the specified loops and not to the RTL.
 | 4 | +500 | 8 of 9 | 3 of 9 | 1.15 to 2.09 |
 | 4 | +1000 | 8 of 9 | 3 of 9 | 1.03 to 2.12 |
 
-With the gap-field frequency measurement no sector slips a cycle. Most misses are SYNC_MISSED.
+With the gap-field frequency measurement no 4-lane sector slips a cycle. At 8 lanes, 4 points
+drift by more than 0.5 T from the last preamble sample, which is where a large initial phase
+error is still being corrected. Every sector that did not decode reported SYNC_MISSED.
 The decisions are wrong in the preamble until the zero-phase correction lands, so the format
 unit detects the preamble late or not at all, places window A too late and misses both marks.
 The 8-lane preamble also ends before a large correction has landed, so the points with an
