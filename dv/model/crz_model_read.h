@@ -336,6 +336,8 @@ void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N]);
 
 #define CRZ_ZONE_WORDS 64
 #define CRZ_RETRY_EXTENDED 1
+#define CRZ_RETRY_REDECODE 4
+#define CRZ_RESULT_REDECODE_REFUSED 10
 
 typedef struct {
   uint8_t zone;
@@ -347,6 +349,16 @@ typedef struct {
   int cap_first_ext;
   int cap_second_ext;
 } crz_read_zone;
+
+/* Data bits added on each side of an erasure range before the LLRs inside are zeroed */
+#define CRZ_ERASE_GUARD 8
+
+/* Erasure ranges of a framed sector, in data bits, both ends inclusive */
+typedef struct {
+  int count;
+  int first[CRZ_ERASE_RANGES];
+  int last[CRZ_ERASE_RANGES];
+} crz_read_ranges;
 
 typedef struct {
   int seq;
@@ -364,6 +376,15 @@ typedef struct {
   int erased_bits;
   int corrected_bits;
   int retained;
+  int final;           /* the schedule has settled the result */
+  int stopped;         /* a pass was cut at its stop time, so iterations and data are not bit exact */
+  int redecode;        /* the result of a re-decode of the retained sector */
+  int plain_iters;     /* first pass without the erasure pointers */
+  int plain_ok;
+  int grant;           /* model clocks */
+  int final_clock;
+  int second_budget;   /* clocks from the start of the second-pass iterations to the stop time */
+  crz_read_ranges ranges;
   int8_t frame_y[CRZ_FRAME_BITS];
   uint8_t frame_erase[CRZ_FRAME_BITS];
   uint8_t codeword[CRZ_LDPC_N];
@@ -386,13 +407,24 @@ int crz_model_design_zone(double user_density, double snr_db, const int target[C
                           uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
- * Decodes one frame as the soft detector, sector manager and decoder do. global_iters = 2 runs
- * the replay and the second pass when the first pass fails. stop_layers >= 0 ends the final
- * pass after that many layer updates (a deadline stop), -1 leaves the caps alone.
+ * Channel LLR buffer image of one detector pass. ext (codeword order) is the extrinsic of the
+ * previous decoder pass, or 0 for a pass without a-priori input. Inside every erasure range,
+ * widened by CRZ_ERASE_GUARD and clipped to the data field, the channel LLRs and the
+ * a-priori values are zero.
+ */
+void crz_model_detect_pass(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
+                           const int8_t *ext, const crz_read_zone *zone, const crz_read_ranges *ranges,
+                           int8_t channel[CRZ_LDPC_N]);
+
+/*
+ * Decodes one frame as the soft detector, sector manager and decoder do, without the schedule.
+ * global_iters = 2 runs the replay and the second pass when the first pass fails. stop_layers >= 0
+ * ends the final pass after that many layer updates (a deadline stop), -1 leaves the caps alone.
+ * ranges may be 0 for a sector without erasure pointers.
  */
 void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
-                            const crz_read_zone *zone, int retry, int global_iters, int stop_layers,
-                            crz_read_sector *sector);
+                            const crz_read_zone *zone, const crz_read_ranges *ranges, int retry, int global_iters,
+                            int stop_layers, crz_read_sector *sector);
 
 /* User words of a decoded codeword through the write model's modulation decoder; returns the CRC check. */
 int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CRZ_SECTOR_WORDS]);
@@ -400,10 +432,12 @@ int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CR
 /*
  * The read model runs the live model in lockstep with the design, one call per clock with the
  * ADC samples and the qualified read gate (valid, start, bank, retry). When a gate's decision
- * stream ends, the sector is framed and decoded and its expected result is queued in gate
- * order. The retained slot is modelled as free until the first uncorrectable sector. A hard
- * reset numbers the gates from 0 again and frees the retained slot; a soft reset keeps both,
- * because the page says only that it keeps the registers.
+ * stream ends, the sector is framed and handed to a clock-level schedule of the sector manager,
+ * replay detector, decoder and read output, which settles its result. Results are queued in
+ * descriptor order and a result is ready once it is final. The clocks of the schedule follow the
+ * specification's constants, so a result that depends on a stop time is flagged as not bit
+ * exact. A hard reset numbers the gates from 0 again and frees the retained slot; a soft reset
+ * keeps both, because the page says only that it keeps the registers.
  */
 crz_read_model *crz_read_model_new(int lanes);
 void crz_read_model_free(crz_read_model *model);
@@ -411,22 +445,40 @@ void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zon
 void crz_read_model_set_retained(crz_read_model *model, int retained);
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
                           int retry, const int8_t *adc, crz_live_output *out);
+
+/* Read-data port ready of the coming clock, which paces the output model (1 when never called). */
+void crz_read_model_port(crz_read_model *model, int tready);
+
+/*
+ * Re-decode command with CONTROL.REDECODE_ALLOWED, the sequence number, RETRY.MODE and the zone
+ * of the bank that the next read gate would take. Returns 1 when the model accepts it and 0 when
+ * it is refused.
+ */
+int crz_read_model_redecode(crz_read_model *model, int seq, int allowed, int retry, const crz_read_zone *zone);
+
+/* Retained-slot state: bit 0 retained, bit 1 re-decode running, bits 31:16 the sequence number. */
+int crz_read_model_retain_status(const crz_read_model *model);
+
 int crz_read_model_pending(const crz_read_model *model);
 const crz_read_sector *crz_read_model_peek(const crz_read_model *model);
 void crz_read_model_pop(crz_read_model *model);
 
 /*
- * DPI form. crz_read_clock returns the number of queued results. crz_read_next pops the
+ * DPI form. crz_read_clock returns the number of final results queued. crz_read_next pops the
  * oldest: status[0] and status[1] are the low and high halves of the expected crz_status_t,
  * words the expected read data, and info holds has_data, syndrome_ok, crc_ok, frame_start,
- * sync_a, sync_b, decision bits and first-pass iterations.
- * It returns 1, or 0 when the queue is empty.
+ * sync_a, sync_b, decision bits, first-pass iterations, stopped, re-decode, first-pass
+ * iterations and syndrome without the erasure pointers, grant clock, final clock, second-pass
+ * budget and range count. It returns 1, or 0 when no final result is queued.
  */
 int crz_read_open(int lanes);
 void crz_read_close(int h);
 int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int zone);
 int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int bank, int retry, const int8_t *adc);
-int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[8]);
+void crz_read_port(int h, int tready);
+int crz_read_redecode(int h, int seq, int allowed, int retry, const uint32_t words[CRZ_ZONE_WORDS], int zone);
+int crz_read_retain_status(int h);
+int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[16]);
 
 /* Read output (read_output.c) */
 

@@ -1,5 +1,6 @@
 /* Read channel model from ADC port to sector results */
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -8,41 +9,153 @@
 
 #define CHAIN_HANDLES 4
 #define CHAIN_QUEUE 64
+#define CHAIN_LLR_SLOTS 3
+#define CHAIN_APRIORI_SLOTS 2
+#define CHAIN_OUTPUT_SLOTS 2
+#define CHAIN_NEVER INT_MAX
+
+/* Decoder job phases in clocks */
+#define DEC_LOAD 154
+#define DEC_ITERATION 442
+#define DEC_SWITCH 48
+#define DEC_TAIL 199
+#define DEC_STOP_TO_DONE 160
+
+/* Read output pacing */
+#define OUT_LATENCY 8
+#define OUT_SLOT_FREE_WORD 1004
+#define OUT_STATUS_DELAY 3
+
+enum chain_stage {
+  STAGE_LIVE,
+  STAGE_READY,
+  STAGE_DECODE,
+  STAGE_REPLAY_WAIT,
+  STAGE_REPLAY,
+  STAGE_FINAL
+};
+
+typedef struct {
+  int frame_delay;
+  int frame_clocks;
+  int live_latency;
+  int deadline;
+  int stop_margin;
+  int replay;
+  int replay_run;
+  int min_decode;
+  int ext_job_base;
+  int ext_job_iteration;
+} chain_timing;
+
+typedef struct {
+  crz_read_sector sector;
+  crz_read_zone zone;
+  int retry;
+  int stage;
+  int pass;
+  int ready;
+  int deadline;
+  int stop;
+  int llr_slot;
+  int ap_slot;
+  int out_slot;
+  int write_ext;
+  int8_t channel[CRZ_LDPC_N];
+  int8_t ext[CRZ_LDPC_N];
+} chain_entry;
+
+typedef struct {
+  chain_entry *entry;
+  int taken;
+  int iter_start;
+  int iter_end;
+  int done;
+  int layers;
+} chain_job;
 
 struct crz_read_model {
   int lanes;
+  chain_timing timing;
   crz_live *live;
   crz_live_cfg cfg;
   crz_read_zone zone[2];
+  int now;
+  int tready;
 
   /* decisions of the gate in progress */
   int in_gate;
   int count;
   int gate_bank;
   int gate_retry;
+  int gate_clock;
   uint8_t *x;
   uint8_t *erase;
   int8_t *y;
 
-  /* sectors in gate order */
+  /* descriptors in gate order; entries from head to tail are not yet popped */
   int seq;
-  int retained;
-  crz_read_sector queue[CHAIN_QUEUE];
+  chain_entry *queue;
   int head;
   int tail;
+
+  /* shared resources */
+  chain_entry *llr_owner[CHAIN_LLR_SLOTS];
+  int llr_free_clock[CHAIN_LLR_SLOTS];
+  int ap_busy[CHAIN_APRIORI_SLOTS];
+  int out_busy[CHAIN_OUTPUT_SLOTS];
+  chain_entry *replay_entry;
+  int replay_end;
+  chain_job job[2];
+  int jobs;
+
+  /* read output */
+  int out_next;
+  int out_words;
+  int out_wait;
+
+  /* retained slot and re-decode */
+  int retained;
+  int retained_seq;
+  chain_entry *kept;
+  chain_entry *redecode;
+  int redecode_running;
 };
 
 static crz_read_model *chain_handles[CHAIN_HANDLES];
 
+static void chain_timing_for(int lanes, chain_timing *timing)
+{
+  timing->frame_delay = lanes == 8 ? 48 : 84;
+  timing->frame_clocks = (CRZ_FRAME_BITS + lanes - 1) / lanes;
+  timing->live_latency = lanes == 8 ? 118 : 179;
+  timing->deadline = lanes == 8 ? 14600 : 29200;
+  timing->stop_margin = 600;
+  timing->replay = lanes == 8 ? 5243 : 10085;
+  timing->replay_run = timing->frame_clocks + (lanes == 8 ? 118 : 257) + 10;
+  timing->min_decode = 900;
+  timing->ext_job_base = 152;
+  timing->ext_job_iteration = 540;
+}
+
 crz_read_model *crz_read_model_new(int lanes)
 {
   crz_read_model *model = (crz_read_model *)calloc(1, sizeof(crz_read_model));
+  int s;
 
   model->lanes = lanes;
+  chain_timing_for(lanes, &model->timing);
   model->live = crz_live_new(lanes);
   model->x = (uint8_t *)malloc(CRZ_FORMAT_MAX_BITS);
   model->erase = (uint8_t *)malloc(CRZ_FORMAT_MAX_BITS);
   model->y = (int8_t *)malloc(CRZ_FORMAT_MAX_BITS);
+  model->queue = (chain_entry *)calloc(CHAIN_QUEUE, sizeof(chain_entry));
+  model->kept = (chain_entry *)calloc(1, sizeof(chain_entry));
+  model->redecode = (chain_entry *)calloc(1, sizeof(chain_entry));
+  model->tready = 1;
+  model->out_words = -1;
+  for (s = 0; s < CHAIN_LLR_SLOTS; s++)
+    model->llr_free_clock[s] = INT_MIN;
   return model;
 }
 
@@ -52,6 +165,9 @@ void crz_read_model_free(crz_read_model *model)
   free(model->x);
   free(model->erase);
   free(model->y);
+  free(model->queue);
+  free(model->kept);
+  free(model->redecode);
   free(model);
 }
 
@@ -66,66 +182,666 @@ void crz_read_model_set_retained(crz_read_model *model, int retained)
   model->retained = retained;
 }
 
-/* Decode a framed sector and fill its expected result */
-void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
-                            const crz_read_zone *zone, int retry, int global_iters, int stop_layers,
-                            crz_read_sector *sector)
+void crz_read_model_port(crz_read_model *model, int tready)
+{
+  model->tready = tready;
+}
+
+/* Detector pass and erasure pointers */
+
+static void pointer_mask(const crz_read_ranges *ranges, uint8_t *masked)
+{
+  int r;
+  int d;
+
+  memset(masked, 0, CRZ_DATA_BITS);
+  if (ranges == 0)
+    return;
+  for (r = 0; r < ranges->count && r < CRZ_ERASE_RANGES; r++) {
+    int first = ranges->first[r] - CRZ_ERASE_GUARD;
+    int last = ranges->last[r] + CRZ_ERASE_GUARD;
+
+    if (first < 0)
+      first = 0;
+    if (last > CRZ_DATA_BITS - 1)
+      last = CRZ_DATA_BITS - 1;
+    for (d = first; d <= last; d++)
+      masked[d] = 1;
+  }
+}
+
+void crz_model_detect_pass(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
+                           const int8_t *ext, const crz_read_zone *zone, const crz_read_ranges *ranges,
+                           int8_t channel[CRZ_LDPC_N])
 {
   int8_t *data_llr = (int8_t *)malloc(CRZ_DATA_BITS);
+  int8_t *apriori = (int8_t *)calloc(CRZ_FRAME_BITS, 1);
+  uint8_t *masked = (uint8_t *)malloc(CRZ_DATA_BITS);
+  int d;
+
+  pointer_mask(ranges, masked);
+
+  /* a-priori input in frame order, zero on pointed bits */
+  if (ext != 0)
+    for (d = 0; d < CRZ_DATA_BITS; d++)
+      apriori[CRZ_FRAME_LEAD + d] = masked[d] ? 0 : ext[crz_model_data_to_codeword(d)];
+
+  crz_model_sova_sector(y, erase, ext != 0 ? apriori : 0, &zone->sd, data_llr);
+  for (d = 0; d < CRZ_DATA_BITS; d++)
+    if (masked[d])
+      data_llr[d] = 0;
+  crz_model_data_to_llr_buffer(data_llr, channel);
+
+  free(data_llr);
+  free(apriori);
+  free(masked);
+}
+
+static int cap_of(const crz_read_zone *zone, int retry, int pass)
+{
+  if (retry == CRZ_RETRY_EXTENDED)
+    return pass == 1 ? zone->cap_first_ext : zone->cap_second_ext;
+  return pass == 1 ? zone->cap_first : zone->cap_second;
+}
+
+static void take_result(crz_read_sector *sector, const crz_ldpc_result *result, const uint8_t *decision)
+{
+  sector->has_data = 1;
+  sector->syndrome_ok = result->syndrome_ok;
+  sector->local_iters = result->iterations;
+  sector->corrected_bits = result->corrected_bits > 65535 ? 65535 : result->corrected_bits;
+  memcpy(sector->codeword, decision, CRZ_LDPC_N);
+}
+
+void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[CRZ_FRAME_BITS],
+                            const crz_read_zone *zone, const crz_read_ranges *ranges, int retry, int global_iters,
+                            int stop_layers, crz_read_sector *sector)
+{
   int8_t *channel = (int8_t *)malloc(CRZ_LDPC_N);
   int8_t *ext = (int8_t *)malloc(CRZ_LDPC_N);
-  int8_t *apriori = (int8_t *)calloc(CRZ_FRAME_BITS, 1);
   uint8_t *decision = (uint8_t *)malloc(CRZ_LDPC_N);
   crz_ldpc_result first;
   crz_ldpc_result final;
-  int cap_first = retry == CRZ_RETRY_EXTENDED ? zone->cap_first_ext : zone->cap_first;
-  int cap_second = retry == CRZ_RETRY_EXTENDED ? zone->cap_second_ext : zone->cap_second;
-  int d;
 
   /* first pass */
-  crz_model_sova_sector(y, erase, 0, &zone->sd, data_llr);
-  crz_model_data_to_llr_buffer(data_llr, channel);
-  crz_model_ldpc_decode_layers(channel, cap_first, global_iters < 2 ? stop_layers : -1, decision, ext, &first);
+  crz_model_detect_pass(y, erase, 0, zone, ranges, channel);
+  crz_model_ldpc_decode_layers(channel, cap_of(zone, retry, 1), global_iters < 2 ? stop_layers : -1, decision, ext,
+                               &first);
   final = first;
 
   /* replay with the extrinsic as a-priori input, then the second pass */
   if (global_iters == 2 && !first.syndrome_ok) {
-    for (d = 0; d < CRZ_DATA_BITS; d++)
-      apriori[CRZ_FRAME_LEAD + d] = ext[crz_model_data_to_codeword(d)];
-    crz_model_sova_sector(y, erase, apriori, &zone->sd, data_llr);
-    crz_model_data_to_llr_buffer(data_llr, channel);
-    crz_model_ldpc_decode_layers(channel, cap_second, stop_layers, decision, ext, &final);
+    crz_model_detect_pass(y, erase, ext, zone, ranges, channel);
+    crz_model_ldpc_decode_layers(channel, cap_of(zone, retry, 2), stop_layers, decision, ext, &final);
   }
 
-  sector->has_data = 1;
-  sector->syndrome_ok = final.syndrome_ok;
+  take_result(sector, &final, decision);
   sector->global_iters = global_iters == 2 && !first.syndrome_ok ? 2 : 1;
-  sector->local_iters = final.iterations;
   sector->first_iters = first.iterations;
-  sector->corrected_bits = final.corrected_bits > 65535 ? 65535 : final.corrected_bits;
-  memcpy(sector->codeword, decision, CRZ_LDPC_N);
 
-  free(data_llr);
   free(channel);
   free(ext);
-  free(apriori);
   free(decision);
 }
+
+/* Schedule of the sector manager, replay detector, decoder and read output */
+
+/* Erase pass: 8 clocks per range and 3 per column written, about four columns a range */
+static int erase_clocks(const crz_read_ranges *ranges)
+{
+  return ranges->count * (8 + 3 * 4);
+}
+
+static chain_entry *entry_at(crz_read_model *model, int index)
+{
+  return &model->queue[index % CHAIN_QUEUE];
+}
+
+static void free_llr(crz_read_model *model, chain_entry *entry)
+{
+  if (entry->llr_slot >= 0) {
+    model->llr_owner[entry->llr_slot] = 0;
+    model->llr_free_clock[entry->llr_slot] = model->now;
+    entry->llr_slot = -1;
+  }
+}
+
+static void free_apriori(crz_read_model *model, chain_entry *entry)
+{
+  if (entry->ap_slot >= 0) {
+    model->ap_busy[entry->ap_slot] = 0;
+    entry->ap_slot = -1;
+  }
+}
+
+static void free_output(crz_read_model *model, chain_entry *entry)
+{
+  if (entry->out_slot >= 0) {
+    model->out_busy[entry->out_slot] = 0;
+    entry->out_slot = -1;
+  }
+}
+
+static void keep_samples(crz_read_model *model, chain_entry *entry)
+{
+  *model->kept = *entry;
+  model->retained = 1;
+  model->retained_seq = entry->sector.seq;
+  entry->sector.retained = 1;
+}
+
+static void finish(crz_read_model *model, chain_entry *entry)
+{
+  crz_read_sector *sector = &entry->sector;
+
+  free_llr(model, entry);
+  free_apriori(model, entry);
+  entry->stage = STAGE_FINAL;
+  sector->final = 1;
+  sector->final_clock = model->now;
+  if (entry == model->redecode)
+    return;
+  if (sector->has_data) {
+    sector->result = sector->syndrome_ok ? CRZ_RESULT_GOOD : CRZ_RESULT_UNCORRECTABLE;
+    if (!sector->syndrome_ok && !model->retained)
+      keep_samples(model, entry);
+  }
+}
+
+/* A live sector closed at its stop time without a decode */
+static void close_unstarted(crz_read_model *model, chain_entry *entry)
+{
+  crz_read_sector *sector = &entry->sector;
+
+  free_output(model, entry);
+  sector->has_data = 0;
+  sector->syndrome_ok = 0;
+  sector->global_iters = 0;
+  sector->local_iters = 0;
+  sector->corrected_bits = 0;
+  sector->result = CRZ_RESULT_UNCORRECTABLE;
+  finish(model, entry);
+}
+
+/* The oldest captured sector without a final result */
+static chain_entry *oldest_open(crz_read_model *model)
+{
+  int index;
+
+  for (index = model->out_next; index < model->tail; index++) {
+    chain_entry *entry = entry_at(model, index);
+    if (entry->stage != STAGE_FINAL && entry->sector.has_data)
+      return entry;
+  }
+  return 0;
+}
+
+static int free_output_slot(crz_read_model *model)
+{
+  int s;
+
+  for (s = 0; s < CHAIN_OUTPUT_SLOTS; s++)
+    if (!model->out_busy[s])
+      return s;
+  return -1;
+}
+
+static int output_allowed(crz_read_model *model, chain_entry *entry)
+{
+  chain_entry *oldest;
+  int free_count = 0;
+  int s;
+
+  if (entry->out_slot >= 0)
+    return 1;
+  for (s = 0; s < CHAIN_OUTPUT_SLOTS; s++)
+    free_count += !model->out_busy[s];
+  if (free_count == 0)
+    return 0;
+  if (free_count == CHAIN_OUTPUT_SLOTS)
+    return 1;
+  oldest = oldest_open(model);
+  return oldest == entry || (oldest != 0 && oldest->out_slot >= 0);
+}
+
+/* Both output slots held by final sectors that wait for the read-data port */
+static int port_stalled(crz_read_model *model)
+{
+  int index;
+  int held = 0;
+
+  for (index = model->out_next; index < model->tail; index++) {
+    chain_entry *entry = entry_at(model, index);
+    if (entry->out_slot >= 0 && entry->stage == STAGE_FINAL)
+      held++;
+  }
+  return held == CHAIN_OUTPUT_SLOTS;
+}
+
+static void plan_job(crz_read_model *model, int n)
+{
+  chain_job *job = &model->job[n];
+  int start = job->taken + DEC_LOAD;
+
+  if (n == 1 && model->job[0].iter_end + DEC_SWITCH > start)
+    start = model->job[0].iter_end + DEC_SWITCH;
+  job->iter_start = start;
+  job->iter_end = start + (job->layers * DEC_ITERATION + CRZ_LDPC_ROWS - 1) / CRZ_LDPC_ROWS;
+  job->done = job->iter_end + DEC_TAIL;
+}
+
+static void start_job(crz_read_model *model, chain_entry *entry)
+{
+  crz_read_sector *sector = &entry->sector;
+  chain_job *job = &model->job[model->jobs];
+  const chain_timing *timing = &model->timing;
+  uint8_t *decision = (uint8_t *)malloc(CRZ_LDPC_N);
+  int cap = cap_of(&entry->zone, entry->retry, entry->pass);
+  crz_ldpc_result result;
+  int slot;
+
+  /* reserve the output slot and decide the extrinsic write */
+  if (entry->out_slot < 0) {
+    slot = free_output_slot(model);
+    model->out_busy[slot] = 1;
+    entry->out_slot = slot;
+  }
+  if (entry->pass == 1 && entry != model->redecode) {
+    int job_time = timing->ext_job_base + timing->ext_job_iteration * (cap < 1 ? 1 : cap);
+    entry->write_ext = 0;
+    for (slot = 0; slot < CHAIN_APRIORI_SLOTS; slot++) {
+      if (!model->ap_busy[slot] &&
+          (entry->stop == CHAIN_NEVER ||
+           (long)model->now + job_time + timing->replay + timing->min_decode <= (long)entry->stop)) {
+        model->ap_busy[slot] = 1;
+        entry->ap_slot = slot;
+        entry->write_ext = 1;
+        break;
+      }
+    }
+  }
+
+  crz_model_ldpc_decode_layers(entry->channel, cap, -1, decision, entry->ext, &result);
+  take_result(sector, &result, decision);
+  sector->global_iters = entry->pass;
+  if (entry->pass == 1)
+    sector->first_iters = result.iterations;
+  free(decision);
+
+  job->entry = entry;
+  job->taken = model->now;
+  job->layers = result.layers;
+  plan_job(model, model->jobs);
+  if (entry->pass == 2)
+    sector->second_budget = entry->stop == CHAIN_NEVER ? -1 : entry->stop - job->iter_start;
+  entry->stage = STAGE_DECODE;
+  model->jobs++;
+}
+
+/* Stop a job at its sector's stop time */
+static void stop_job(crz_read_model *model, int n)
+{
+  chain_job *job = &model->job[n];
+  chain_entry *entry = job->entry;
+  uint8_t *decision;
+  crz_ldpc_result result;
+  int layers;
+
+  if (model->now < entry->stop || model->now >= job->iter_end)
+    return;
+  layers = model->now < job->iter_start ? 0 : (model->now - job->iter_start) * CRZ_LDPC_ROWS / DEC_ITERATION;
+  if (layers >= job->layers)
+    return;
+
+  decision = (uint8_t *)malloc(CRZ_LDPC_N);
+  crz_model_ldpc_decode_layers(entry->channel, cap_of(&entry->zone, entry->retry, entry->pass), layers, decision,
+                               entry->ext, &result);
+  take_result(&entry->sector, &result, decision);
+  if (entry->pass == 1)
+    entry->sector.first_iters = result.iterations;
+  entry->sector.stopped = 1;
+  free(decision);
+
+  job->layers = layers;
+  if (model->now >= job->iter_start) {
+    job->iter_end = model->now;
+    job->done = model->now + DEC_STOP_TO_DONE;
+  } else {
+    job->iter_start = model->now;
+    job->iter_end = model->now;
+    job->done = (n == 1 && model->job[0].done > model->now ? model->job[0].done : model->now) + DEC_STOP_TO_DONE;
+  }
+  if (n == 0 && model->jobs == 2)
+    plan_job(model, 1);
+}
+
+static void end_job(crz_read_model *model)
+{
+  chain_entry *entry = model->job[0].entry;
+  const chain_timing *timing = &model->timing;
+
+  model->job[0] = model->job[1];
+  model->jobs--;
+
+  if (entry->sector.syndrome_ok || entry->pass == 2) {
+    finish(model, entry);
+    return;
+  }
+  if (entry->write_ext && !entry->sector.stopped &&
+      (entry->stop == CHAIN_NEVER ||
+       (long)model->now + timing->replay + timing->min_decode <= (long)entry->stop)) {
+    entry->stage = STAGE_REPLAY_WAIT;
+    return;
+  }
+  finish(model, entry);
+}
+
+static void start_replay(crz_read_model *model, chain_entry *entry)
+{
+  int8_t *channel = (int8_t *)malloc(CRZ_LDPC_N);
+
+  crz_model_detect_pass(entry->sector.frame_y, entry->sector.frame_erase, entry->ext, &entry->zone,
+                        &entry->sector.ranges, channel);
+  memcpy(entry->channel, channel, CRZ_LDPC_N);
+  free(channel);
+  model->replay_entry = entry;
+  model->replay_end = model->now + model->timing.replay_run;
+  entry->stage = STAGE_REPLAY;
+}
+
+/* Waiting live entries, oldest first */
+static chain_entry *next_waiting(crz_read_model *model, int *cursor)
+{
+  while (*cursor < model->tail) {
+    chain_entry *entry = entry_at(model, (*cursor)++);
+    if (entry->stage != STAGE_FINAL && entry->stage != STAGE_LIVE)
+      return entry;
+  }
+  return 0;
+}
+
+static void cancel_redecode(crz_read_model *model);
+
+static void schedule_step(crz_read_model *model)
+{
+  const chain_timing *timing = &model->timing;
+  chain_entry *entry;
+  chain_entry *best;
+  int cursor;
+
+  /* LLR slots that became full */
+  for (cursor = model->out_next; cursor < model->tail; cursor++) {
+    entry = entry_at(model, cursor);
+    if (entry->stage == STAGE_LIVE && model->now >= entry->ready)
+      entry->stage = STAGE_READY;
+  }
+
+  /* decoder stop and done */
+  for (cursor = 0; cursor < model->jobs; cursor++)
+    if (model->job[cursor].entry != model->redecode)
+      stop_job(model, cursor);
+  while (model->jobs > 0 && model->now >= model->job[0].done)
+    end_job(model);
+
+  /* replay complete, then the erase pass of the LLR slot */
+  if (model->replay_entry != 0 && model->replay_entry != model->redecode && model->now >= model->replay_end) {
+    entry = model->replay_entry;
+    model->replay_entry = 0;
+    free_apriori(model, entry);
+    entry->pass = 2;
+    entry->stage = STAGE_LIVE;
+    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+  }
+
+  /* a stalled read-data port moves the times of ready jobs without an output slot */
+  if (port_stalled(model)) {
+    cursor = model->out_next;
+    while ((entry = next_waiting(model, &cursor)) != 0) {
+      if (entry->stage == STAGE_READY && entry->out_slot < 0) {
+        entry->stop++;
+        entry->deadline++;
+      }
+    }
+  }
+
+  /* waiting sectors at their stop time */
+  cursor = model->out_next;
+  while ((entry = next_waiting(model, &cursor)) != 0) {
+    if ((entry->stage != STAGE_READY && entry->stage != STAGE_REPLAY_WAIT) || model->now < entry->stop)
+      continue;
+    if (entry->pass == 1 && entry->stage == STAGE_READY)
+      close_unstarted(model, entry);
+    else
+      finish(model, entry);
+  }
+
+  /* replay detector, earliest deadline first */
+  if (model->replay_entry == 0) {
+    best = 0;
+    cursor = model->out_next;
+    while ((entry = next_waiting(model, &cursor)) != 0)
+      if (entry->stage == STAGE_REPLAY_WAIT && (best == 0 || entry->deadline < best->deadline))
+        best = entry;
+    if (best != 0) {
+      if (best->stop != CHAIN_NEVER && (long)model->now + timing->replay + timing->min_decode > (long)best->stop)
+        finish(model, best);
+      else
+        start_replay(model, best);
+    }
+  }
+
+  /* decoder, earliest deadline first among jobs that may take an output slot */
+  while (model->jobs < 2) {
+    best = 0;
+    cursor = model->out_next;
+    while ((entry = next_waiting(model, &cursor)) != 0)
+      if (entry->stage == STAGE_READY && model->now < entry->stop && output_allowed(model, entry) &&
+          (best == 0 || entry->deadline < best->deadline))
+        best = entry;
+    if (best == 0)
+      break;
+    start_job(model, best);
+  }
+}
+
+/* Read output: descriptors in order, one word per clock while the port is ready */
+static void output_step(crz_read_model *model)
+{
+  chain_entry *entry;
+
+  if (model->out_next >= model->tail)
+    return;
+  entry = entry_at(model, model->out_next);
+  if (entry->stage != STAGE_FINAL)
+    return;
+  if (!entry->sector.has_data) {
+    model->out_next++;
+    return;
+  }
+  if (model->out_words < 0) {
+    model->out_words = 0;
+    model->out_wait = OUT_LATENCY;
+    return;
+  }
+  if (model->out_wait > 0) {
+    model->out_wait--;
+    return;
+  }
+  if (model->out_words < CRZ_SECTOR_WORDS) {
+    if (model->tready)
+      model->out_words++;
+    if (model->out_words >= OUT_SLOT_FREE_WORD)
+      free_output(model, entry);
+    if (model->out_words == CRZ_SECTOR_WORDS)
+      model->out_wait = OUT_STATUS_DELAY;
+    return;
+  }
+  model->out_words = -1;
+  model->out_next++;
+}
+
+/* Re-decode of the retained sector at the lowest priority */
+
+static void cancel_redecode(crz_read_model *model)
+{
+  chain_entry *entry = model->redecode;
+  int n;
+
+  if (!model->redecode_running || entry->llr_slot < 0)
+    return;
+  for (n = 0; n < model->jobs; n++) {
+    if (model->job[n].entry == entry) {
+      if (n == 0)
+        model->job[0] = model->job[1];
+      model->jobs--;
+      if (model->jobs == 1)
+        plan_job(model, 0);
+      break;
+    }
+  }
+  if (model->replay_entry == entry)
+    model->replay_entry = 0;
+  free_llr(model, entry);
+  free_apriori(model, entry);
+  free_output(model, entry);
+  entry->stage = STAGE_LIVE;
+  entry->pass = 1;
+  entry->sector.stopped = 0;
+}
+
+static int live_ready(crz_read_model *model)
+{
+  int index;
+
+  for (index = model->out_next; index < model->tail; index++) {
+    chain_entry *entry = entry_at(model, index);
+    if (entry->stage == STAGE_READY && model->now < entry->stop && output_allowed(model, entry))
+      return 1;
+  }
+  return 0;
+}
+
+static int live_llr_held(crz_read_model *model)
+{
+  int slot;
+
+  for (slot = 0; slot < CHAIN_LLR_SLOTS; slot++)
+    if (model->llr_owner[slot] != 0 && model->llr_owner[slot] != model->redecode)
+      return 1;
+  return model->in_gate;
+}
+
+static void redecode_step(crz_read_model *model)
+{
+  chain_entry *entry = model->redecode;
+  chain_entry *done;
+  int slot;
+
+  if (!model->redecode_running)
+    return;
+
+  /* start, or restart, between live sectors */
+  if (entry->stage == STAGE_LIVE && entry->llr_slot < 0) {
+    if (live_llr_held(model) || model->replay_entry != 0)
+      return;
+    for (slot = 0; slot < CHAIN_LLR_SLOTS; slot++)
+      if (model->llr_owner[slot] == 0)
+        break;
+    model->llr_owner[slot] = entry;
+    entry->llr_slot = slot;
+    entry->pass = 1;
+    memset(entry->ext, 0, CRZ_LDPC_N);
+    start_replay(model, entry);
+    return;
+  }
+
+  /* replay with zero a-priori input, then the erase pass */
+  if (entry->stage == STAGE_REPLAY && model->now >= model->replay_end) {
+    model->replay_entry = 0;
+    entry->stage = STAGE_LIVE;
+    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+  }
+  if (entry->stage == STAGE_LIVE && entry->llr_slot >= 0 && model->now >= entry->ready)
+    entry->stage = STAGE_READY;
+
+  /* one decoder pass when no live job is ready */
+  if (entry->stage == STAGE_READY && model->jobs < 2 && !live_ready(model) && free_output_slot(model) >= 0) {
+    entry->write_ext = 0;
+    start_job(model, entry);
+  }
+
+  /* finished: the descriptor joins the queue */
+  if (entry->stage == STAGE_FINAL && model->tail - model->head < CHAIN_QUEUE) {
+    done = entry_at(model, model->tail);
+    *done = *entry;
+    done->sector.redecode = 1;
+    done->sector.retained = 1;
+    done->sector.global_iters = 1;
+    done->sector.result = done->sector.syndrome_ok ? CRZ_RESULT_GOOD : CRZ_RESULT_UNCORRECTABLE;
+    if (entry->out_slot >= 0)
+      model->out_busy[entry->out_slot] = 1;
+    entry->out_slot = -1;
+    model->tail++;
+    model->redecode_running = 0;
+  }
+}
+
+int crz_read_model_redecode(crz_read_model *model, int seq, int allowed, int retry, const crz_read_zone *zone)
+{
+  chain_entry *entry = model->redecode;
+
+  if (!allowed || !model->retained || model->redecode_running || (seq & 0xFFFF) != model->retained_seq)
+    return 0;
+  *entry = *model->kept;
+  entry->zone = *zone;
+  entry->retry = retry;
+  entry->stage = STAGE_LIVE;
+  entry->pass = 1;
+  entry->stop = CHAIN_NEVER;
+  entry->deadline = CHAIN_NEVER;
+  entry->llr_slot = -1;
+  entry->ap_slot = -1;
+  entry->out_slot = -1;
+  entry->sector.final = 0;
+  entry->sector.stopped = 0;
+  entry->sector.retained = 1;
+  model->redecode_running = 1;
+  return 1;
+}
+
+int crz_read_model_retain_status(const crz_read_model *model)
+{
+  return (model->retained ? 1 : 0) | (model->redecode_running ? 2 : 0) | ((model->retained_seq & 0xFFFF) << 16);
+}
+
+/* Sector framing and slot grant when a gate's decisions end */
 
 static void close_gate(crz_read_model *model)
 {
   const crz_read_zone *zone = &model->zone[model->gate_bank & 1];
+  const chain_timing *timing = &model->timing;
+  chain_entry *entry;
   crz_read_sector *sector;
   crz_fmt_result format;
+  int grant;
+  int slot;
+  int r;
 
-  if (model->tail - model->head >= CHAIN_QUEUE)
+  if (model->tail - (model->out_next < model->head ? model->out_next : model->head) >= CHAIN_QUEUE)
     return;
-  sector = &model->queue[model->tail % CHAIN_QUEUE];
-  memset(sector, 0, sizeof(*sector));
+  entry = entry_at(model, model->tail);
+  memset(entry, 0, sizeof(*entry));
+  entry->llr_slot = -1;
+  entry->ap_slot = -1;
+  entry->out_slot = -1;
+  entry->zone = *zone;
+  entry->retry = model->gate_retry;
+  sector = &entry->sector;
   sector->seq = model->seq & 0xFFFF;
   sector->zone = zone->zone;
   sector->bits = model->count;
   model->seq++;
+  model->tail++;
 
   /* framing */
   crz_model_format_sector(model->x, model->erase, model->count, &zone->fmt, model->gate_retry, &format);
@@ -133,18 +849,106 @@ static void close_gate(crz_read_model *model)
   sector->sync_a = format.sync_a;
   sector->sync_b = format.sync_b;
   sector->result = format.result;
-  if (format.has_data) {
-    sector->erased_bits = format.erased_bits;
-    memcpy(sector->frame_y, model->y + format.frame_start, CRZ_FRAME_BITS);
-    memcpy(sector->frame_erase, model->erase + format.frame_start, CRZ_FRAME_BITS);
-    crz_model_decode_frame(sector->frame_y, sector->frame_erase, zone, model->gate_retry, 1, -1, sector);
-    sector->result = sector->syndrome_ok ? CRZ_RESULT_GOOD : CRZ_RESULT_UNCORRECTABLE;
-    if (!sector->syndrome_ok && !model->retained) {
-      sector->retained = 1;
-      model->retained = 1;
-    }
+  entry->stage = STAGE_FINAL;
+  sector->final = 1;
+  sector->final_clock = model->now;
+  if (!format.has_data)
+    return;
+
+  /* slots as they stood at the grant; a grant cancels a re-decode that holds a slot */
+  grant = model->gate_clock + format.frame_start / model->lanes + 2;
+  sector->grant = grant;
+  slot = model->redecode->llr_slot;
+  cancel_redecode(model);
+  if (slot >= 0)
+    model->llr_free_clock[slot] = INT_MIN;
+  for (slot = 0; slot < CHAIN_LLR_SLOTS; slot++)
+    if (model->llr_owner[slot] == 0 && model->llr_free_clock[slot] <= grant)
+      break;
+  if (slot == CHAIN_LLR_SLOTS) {
+    sector->result = CRZ_RESULT_OVERRUN;
+    return;
   }
-  model->tail++;
+  model->llr_owner[slot] = entry;
+  entry->llr_slot = slot;
+
+  /* frame, erasure pointers and the live pass */
+  sector->erased_bits = format.erased_bits;
+  sector->ranges.count = format.range_count;
+  for (r = 0; r < format.range_count; r++) {
+    sector->ranges.first[r] = format.range_first[r];
+    sector->ranges.last[r] = format.range_last[r];
+  }
+  memcpy(sector->frame_y, model->y + format.frame_start, CRZ_FRAME_BITS);
+  memcpy(sector->frame_erase, model->erase + format.frame_start, CRZ_FRAME_BITS);
+  crz_model_detect_pass(sector->frame_y, sector->frame_erase, 0, zone, &sector->ranges, entry->channel);
+  sector->has_data = 1;
+  sector->final = 0;
+  sector->result = CRZ_RESULT_GOOD;
+
+  /* the same first pass without the pointers, for comparison */
+  sector->plain_iters = -1;
+  if (format.range_count > 0) {
+    crz_read_sector plain;
+    crz_model_decode_frame(sector->frame_y, sector->frame_erase, zone, 0, entry->retry, 1, -1, &plain);
+    sector->plain_iters = plain.local_iters;
+    sector->plain_ok = plain.syndrome_ok;
+  }
+
+  /* provisional first pass without the schedule */
+  {
+    uint8_t *decision = (uint8_t *)malloc(CRZ_LDPC_N);
+    crz_ldpc_result result;
+    crz_model_ldpc_decode_layers(entry->channel, cap_of(zone, entry->retry, 1), -1, decision, 0, &result);
+    take_result(sector, &result, decision);
+    sector->global_iters = 1;
+    sector->first_iters = result.iterations;
+    free(decision);
+  }
+
+  entry->pass = 1;
+  entry->stage = STAGE_LIVE;
+  entry->ready = grant + timing->frame_delay + timing->frame_clocks + timing->live_latency +
+                 erase_clocks(&sector->ranges);
+  entry->deadline = grant + timing->deadline;
+  entry->stop = entry->deadline - timing->stop_margin;
+}
+
+static void clear_schedule(crz_read_model *model, int abort_result)
+{
+  int index;
+  int s;
+
+  for (index = model->head; index < model->tail; index++) {
+    chain_entry *entry = entry_at(model, index);
+    if (entry->stage == STAGE_FINAL)
+      continue;
+    if (abort_result < 0) {
+      model->tail = index;
+      break;
+    }
+    entry->stage = STAGE_FINAL;
+    entry->sector.final = 1;
+    entry->sector.has_data = 0;
+    entry->sector.global_iters = 0;
+    entry->sector.local_iters = 0;
+    entry->sector.corrected_bits = 0;
+    entry->sector.erased_bits = 0;
+    entry->sector.result = abort_result;
+  }
+  for (s = 0; s < CHAIN_LLR_SLOTS; s++) {
+    model->llr_owner[s] = 0;
+    model->llr_free_clock[s] = INT_MIN;
+  }
+  memset(model->ap_busy, 0, sizeof(model->ap_busy));
+  memset(model->out_busy, 0, sizeof(model->out_busy));
+  model->replay_entry = 0;
+  model->jobs = 0;
+  model->redecode_running = 0;
+  model->retained = 0;
+  if (model->out_next > model->tail)
+    model->out_next = model->tail;
+  model->out_words = -1;
 }
 
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
@@ -167,22 +971,29 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
     in.adc[i] = adc[i];
   model->cfg.chan_rst = (uint8_t)chan_rst;
   crz_live_step(model->live, &model->cfg, &in, out);
+  model->now++;
 
-  /* collect the decision stream of each gate */
+  /* resets */
   if (!rst_n) {
     model->seq = 0;
-    model->retained = 0;
+    clear_schedule(model, -1);
+    model->out_next = model->tail;
+  } else if (chan_rst) {
+    clear_schedule(model, CRZ_RESULT_ABORTED);
   }
   if (!rst_n || chan_rst) {
     model->in_gate = 0;
     return;
   }
+
+  /* collect the decision stream of each gate */
   if (out->dec.valid) {
     if (out->dec.tag.start || !model->in_gate) {
       model->in_gate = 1;
       model->count = 0;
       model->gate_bank = out->dec.tag.bank;
       model->gate_retry = out->dec.tag.retry;
+      model->gate_clock = model->now;
     }
     for (i = 0; i < model->lanes && model->count < CRZ_FORMAT_MAX_BITS; i++) {
       model->x[model->count] = out->dec.x[i];
@@ -194,18 +1005,27 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
     model->in_gate = 0;
     close_gate(model);
   }
+
+  schedule_step(model);
+  redecode_step(model);
+  output_step(model);
 }
 
 int crz_read_model_pending(const crz_read_model *model)
 {
-  return model->tail - model->head;
+  int index;
+
+  for (index = model->head; index < model->tail; index++)
+    if (!model->queue[index % CHAIN_QUEUE].sector.final)
+      break;
+  return index - model->head;
 }
 
 const crz_read_sector *crz_read_model_peek(const crz_read_model *model)
 {
   if (model->tail == model->head)
     return 0;
-  return &model->queue[model->head % CHAIN_QUEUE];
+  return &model->queue[model->head % CHAIN_QUEUE].sector;
 }
 
 void crz_read_model_pop(crz_read_model *model)
@@ -283,33 +1103,58 @@ int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int ban
   return crz_read_model_pending(chain_handles[h]);
 }
 
-int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[8])
+void crz_read_port(int h, int tready)
+{
+  if (h >= 0 && h < CHAIN_HANDLES && chain_handles[h] != 0)
+    crz_read_model_port(chain_handles[h], tready);
+}
+
+int crz_read_redecode(int h, int seq, int allowed, int retry, const uint32_t words[CRZ_ZONE_WORDS], int zone)
+{
+  crz_read_zone image;
+
+  if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
+    return -1;
+  crz_model_zone_unpack(words, zone, &image);
+  return crz_read_model_redecode(chain_handles[h], seq, allowed, retry, &image);
+}
+
+int crz_read_retain_status(int h)
+{
+  if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
+    return -1;
+  return crz_read_model_retain_status(chain_handles[h]);
+}
+
+int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[16])
 {
   const crz_read_sector *sector;
   uint64_t value;
   int crc_ok = 0;
+  int result;
 
   if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
     return -1;
-  sector = crz_read_model_peek(chain_handles[h]);
-  if (sector == 0)
+  if (crz_read_model_pending(chain_handles[h]) == 0)
     return 0;
+  sector = crz_read_model_peek(chain_handles[h]);
 
   memset(words, 0, sizeof(uint32_t) * CRZ_SECTOR_WORDS);
   if (sector->has_data)
     crc_ok = crz_model_sector_words(sector->codeword, words);
 
   /* status word in the crz_status_t layout */
+  result = sector->has_data && !(sector->syndrome_ok && crc_ok) ? CRZ_RESULT_UNCORRECTABLE : sector->result;
   value = (uint64_t)(sector->seq & 0xFFFF);
   value |= (uint64_t)(sector->zone & 15) << 16;
-  value |= (uint64_t)(sector->has_data && !(sector->syndrome_ok && crc_ok) ? CRZ_RESULT_UNCORRECTABLE
-                                                                            : sector->result)
-           << 21;
+  value |= (uint64_t)result << 21;
   value |= (uint64_t)(sector->retained & 1) << 25;
-  value |= (uint64_t)(sector->global_iters & 3) << 26;
-  value |= (uint64_t)(sector->local_iters > 63 ? 63 : sector->local_iters) << 28;
-  value |= (uint64_t)(sector->erased_bits & 0x3FFF) << 34;
-  value |= (uint64_t)(sector->corrected_bits & 0xFFFF) << 48;
+  if (sector->has_data) {
+    value |= (uint64_t)(sector->global_iters & 3) << 26;
+    value |= (uint64_t)(sector->local_iters > 63 ? 63 : sector->local_iters) << 28;
+    value |= (uint64_t)(sector->erased_bits & 0x3FFF) << 34;
+    value |= (uint64_t)(sector->corrected_bits & 0xFFFF) << 48;
+  }
   status[0] = (uint32_t)value;
   status[1] = (uint32_t)(value >> 32);
 
@@ -321,6 +1166,14 @@ int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], i
   info[5] = sector->sync_b;
   info[6] = sector->bits;
   info[7] = sector->first_iters;
+  info[8] = sector->stopped;
+  info[9] = sector->redecode;
+  info[10] = sector->plain_iters;
+  info[11] = sector->plain_ok;
+  info[12] = sector->grant;
+  info[13] = sector->final_clock;
+  info[14] = sector->second_budget;
+  info[15] = sector->ranges.count;
   crz_read_model_pop(chain_handles[h]);
   return 1;
 }
