@@ -73,6 +73,51 @@ cycle watchdog, so a hang fails the test.
    * - ``dv/top/rd_*``, ``e2e_*``
      - top-level read path and end-to-end sectors
 
+Read model schedule
+-------------------
+
+The read model follows every framed sector through a clock-level schedule of the sector manager,
+the replay detector, the decoder and the read output. It uses the constants of the
+specification (``DEADLINE_CLOCKS``, ``STOP_MARGIN``, ``REPLAY_CLOCKS``, ``MIN_DECODE_CLOCKS``, the
+job-time rule for ``write_ext``), the decoder's job phases (154 load clocks, 442 clocks per
+iteration, 48 clocks between overlapped jobs, 199 clocks from the last iteration to
+``done_valid``) and the read-data port's ``tready`` of every clock. The grant, LLR-full and
+replay-end clocks of the model are estimates from the frame timing, so a decision that falls
+within a few tens of clocks of a rule's limit can differ from the design.
+
+A sector whose pass the model cuts at its stop time is checked by ``seq``, by its result
+(``GOOD`` or ``UNCORRECTABLE``) and by the presence of its data, because a stopped job is not bit
+exact. Every other read status is compared field by field with the model, and its data word by
+word with the model and, for a ``GOOD`` sector, with the written data.
+
+.. list-table:: Top-level tests of the detector-decoder iteration
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``rd_replay_8``, ``rd_replay_4``
+     - Back-to-back sectors at 21 dB with caps of 4 and 4, some decoded in the second global
+       iteration, statistics read back and compared with the statuses
+   * - ``rd_retry_extended_8``
+     - Three back-to-back sectors in ``RETRY_EXTENDED``, the first in replay while the younger two
+       converge
+   * - ``rd_retry_modes_8``
+     - Extended caps, forced sync on a sector with both marks destroyed, frozen loops
+   * - ``rd_redecode_8``
+     - An uncorrectable retained sector, a refused command with a wrong sequence number, and a
+       re-decode while back-to-back live reads run
+   * - ``rd_overrun_8``, ``rd_overrun_4``
+     - Read-data port stalled through seven gates, sectors captured before the stall delivered
+       after it, later ones ``OVERRUN``, none ``UNCORRECTABLE``
+   * - ``rd_erasure_spread_8``
+     - An asperity whose tail reaches past its flagged samples, first-pass iterations printed with
+       and without the erasure pointers
+   * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
+     - A 128-bit dropout in the data field
+   * - ``rd_deadline_8``, ``rd_deadline_4``
+     - Every sector fails its first pass of 4 iterations and never converges, the fewest
+       second-pass iterations before the stop time is printed and must be at least 4
+
 Proofs
 ------
 

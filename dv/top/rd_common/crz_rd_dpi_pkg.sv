@@ -21,11 +21,24 @@ package crz_rd_dpi_pkg;
     input int retry,
     input byte adc[8]
   );
+  import "DPI-C" function void crz_read_port(
+    input int h,
+    input int tready
+  );
+  import "DPI-C" function int crz_read_redecode(
+    input int h,
+    input int seq,
+    input int allowed,
+    input int retry,
+    input int unsigned words[64],
+    input int zone
+  );
+  import "DPI-C" function int crz_read_retain_status(input int h);
   import "DPI-C" function int crz_read_next(
     input int h,
     output int unsigned status[2],
     output int unsigned words[1024],
-    output int info[8]
+    output int info[16]
   );
 
   // Live path model, clock by clock
