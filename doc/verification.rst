@@ -80,7 +80,7 @@ The read model follows every framed sector through a clock-level schedule of the
 the replay detector, the decoder and the read output. It uses the constants of the
 specification (``DEADLINE_CLOCKS``, ``STOP_MARGIN``, ``REPLAY_CLOCKS``, ``MIN_DECODE_CLOCKS``, the
 job-time rule for ``write_ext``), the decoder's job phases (154 load clocks, 442 clocks per
-iteration, 48 clocks between overlapped jobs, 199 clocks from the last iteration to
+iteration, 41 clocks between overlapped jobs, 201 clocks from the last iteration to
 ``done_valid``) and the read-data port's ``tready`` of every clock. The grant, LLR-full and
 replay-end clocks of the model are estimates from the frame timing, so a decision that falls
 within a few tens of clocks of a rule's limit can differ from the design.
@@ -105,18 +105,20 @@ word with the model and, for a ``GOOD`` sector, with the written data.
      - Extended caps, forced sync on a sector with both marks destroyed, frozen loops
    * - ``rd_redecode_8``
      - An uncorrectable retained sector, a refused command with a wrong sequence number, and a
-       re-decode while back-to-back live reads run
+       re-decode with the extended caps while back-to-back live reads run
    * - ``rd_overrun_8``, ``rd_overrun_4``
      - Read-data port stalled through seven gates, sectors captured before the stall delivered
        after it, later ones ``OVERRUN``, none ``UNCORRECTABLE``
    * - ``rd_erasure_spread_8``
-     - An asperity whose tail reaches past its flagged samples, first-pass iterations printed with
-       and without the erasure pointers
+     - A 128-bit dropout at 21.5 dB with no guard in the front end, so that its effect reaches
+       past the flagged samples. The first-pass iterations with and without the erasure pointers
+       are printed, and the status (``corrected_bits`` included) must match the model with them
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
      - A 128-bit dropout in the data field
    * - ``rd_deadline_8``, ``rd_deadline_4``
-     - Every sector fails its first pass of 4 iterations and never converges, the fewest
-       second-pass iterations before the stop time is printed and must be at least 4
+     - Every sector fails its first pass of 4 iterations and never converges, with the read data
+       drained at full rate. Every sector must get a second pass, and the fewest second-pass
+       iterations before the stop time is printed and must be at least 4
 
 Proofs
 ------

@@ -17,8 +17,8 @@
 /* Decoder job phases in clocks */
 #define DEC_LOAD 154
 #define DEC_ITERATION 442
-#define DEC_SWITCH 48
-#define DEC_TAIL 199
+#define DEC_SWITCH 41
+#define DEC_TAIL 201
 #define DEC_STOP_TO_DONE 160
 
 /* Read output pacing */

@@ -512,7 +512,7 @@ module crz_rd_tb;
 
     reg_write(REG_CONTROL, 32'(1) << CONTROL_REDECODE_ALLOWED);
     write_sectors(sectors);
-    sector_snr[1] = 19.0;
+    sector_snr[1] = 20.0;
     expect_uncorrectable[1] = 1;
     fork
       read_sectors(0, sectors);
@@ -540,8 +540,9 @@ module crz_rd_tb;
         reg_read(REG_RETAIN_STATUS, value);
         if (value[1]) fail("RETAIN_STATUS shows a re-decode after a refused command");
 
-        // The right one runs at the lowest priority
+        // The right one runs at the lowest priority, with the extended caps
         reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_REDECODE_REFUSED);
+        set_retry(RETRY_EXTENDED);
         foreach (zone_words[w]) zone_words[w] = zone_image[0][w];
         reg_write(REG_REDECODE, (32'(retained_seq) << 16) | 1);
         accepted = crz_read_redecode(model, retained_seq, 1, retry_mode, zone_words, 0);
@@ -566,25 +567,21 @@ module crz_rd_tb;
     end
   endtask
 
-  // An asperity whose tail spreads past its flagged samples, with and without the pointers
+  // A dropout whose effect spreads past its flagged samples, with and without the pointers
   task automatic erasure_spread();
-    real amplitude;
-    int decay;
-    int threshold;
+    int length;
 
-    if (!$value$plusargs("asperity=%f", amplitude)) amplitude = 4.0;
-    if (!$value$plusargs("decay=%d", decay)) decay = 600;
-    if (!$value$plusargs("ta_threshold=%d", threshold)) threshold = 120;
-    set_field(0, 0, 16, 8, threshold);
+    // Flag only the samples below the dropout threshold, with no guard in the front end
+    if (!$value$plusargs("dropout=%d", length)) length = 128;
     set_field(0, 0, 24, 8, 4);
     set_field(0, 1, 0, 5, 24);
     set_field(0, 1, 8, 5, 0);
     reload_zone();
     write_sectors(2);
-    $display("asperity of %0.1f decaying over %0d bits, threshold %0d", amplitude, decay, threshold);
-    if (crz_chan_add_asperity(env.afe.handle, int'(track_position[1]) + DATA_OFFSET + 9000,
-                              amplitude, decay) != 0)
-      fail("asperity not accepted by the channel model");
+    $display("dropout of %0d bits in sector 1", length);
+    if (crz_chan_add_defect(env.afe.handle, int'(track_position[1]) + DATA_OFFSET + 9000, length, 1.0
+        ) != 0)
+      fail("defect not accepted by the channel model");
     read_sectors(0, 2);
     check_reads(0, 2, 200000);
     if (model_info.size() >= 32) begin
@@ -602,6 +599,9 @@ module crz_rd_tb;
     int fewest = 64;
     int without = 0;
 
+    // Drain the read data at full rate, so that only the channel's own budget limits the passes
+    env.rd_sink.stall_percent = 0;
+    env.status_sink.stall_percent = 0;
     write_sectors(sectors);
     read_sectors(0, sectors);
     check_reads(0, sectors, 600000);
