@@ -49,7 +49,6 @@ module crz_rd_tb;
   // Per-gate settings the checker reads
   int gate_bank = 0;
   int gate_count = 0;
-  bit allow_overrun = 0;
   real sector_snr[int];
   int sector_retry[int];
   bit allow_uncorrectable[int];
