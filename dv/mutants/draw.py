@@ -21,12 +21,12 @@ UNIT_TESTS = {
     "write": "dv/unit/write_path$",
     "modcode": "dv/unit/mod_exhaustive$",
     "frontend": "dv/unit/fe_defect_8$",
-    "equalizer": "dv/unit/eq_fir_8$",
+    "equalizer": "dv/unit/eq_(fir|lms)_8$",
     "fdts": "dv/unit/fdts_random_8$",
-    "loops": "dv/unit/loop_defaults_8$",
+    "loops": "dv/unit/loop_random_8$",
     "soft": "dv/unit/sd_live_8$",
     "format": "dv/unit/fmt_(random|gates|missed)_8$",
-    "manager": "dv/unit/mgr_(basic|deadline|replay)$",
+    "manager": "dv/unit/mgr_(basic|deadline|replay|retain)$",
     "ldpc": "dv/unit/ldpc_(decoder|app_mem)$",
     "output": "dv/unit/out_sector$",
     "top": "dv/unit/gate_qual$",
@@ -143,7 +143,7 @@ def main():
                     continue
                 pools[kind].append(f"{unit}\t{rel}\t{number}")
 
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind in ("control", "data"):
         for entry in shuffled(pools[kind], opts.seed)[: opts.count // 2]:
             unit, rel, number = entry.split("\t")
