@@ -25,10 +25,12 @@ First review
      - A two-slot output buffer frees the LLR slot when decoding ends. The decoder takes the ready
        job with the earliest deadline, and a job stops at its cap or at the last stop that meets
        its deadline. The schedule is in :doc:`units/sector_manager`.
-     - ``mgr_deadline``, ``mgr_deadline_4``, ``mgr_order``, ``mgr_replay``, ``mgr_replay_4``
-       (unit level, behavioural decoder). The top-level run with every sector failing its first
-       pass is not in place yet. The 8-lane schedule gives the second pass about 2 iterations,
-       not 4.
+     - ``mgr_deadline``, ``mgr_deadline_4``, ``mgr_order``, ``mgr_replay``, ``mgr_replay_4``,
+       ``mgr_edf`` (unit level), ``ldpc_decoder`` (overlapped jobs), and at the top level
+       ``rd_deadline_8`` and ``rd_deadline_4`` (every sector failing its first pass, back to
+       back, no overrun, statuses in order) and ``rd_retry_extended_8``. The 4-lane build gives
+       4 and 14 iterations. The 8-lane build gives the second pass 3 iterations, not 4
+       (``rd_deadline_8`` fails and is listed in :doc:`known_issues`).
    * - A soft reset with a read packet half sent, the decoder full and a gate high left the
        packet without TLAST, dropped TVALID without a handshake, lost three statuses and let the
        high gate produce nothing.
@@ -39,14 +41,18 @@ First review
      - ``out_sector`` (soft reset mid-packet), ``write_path`` (soft reset mid-write and between
        packets), ``mgr_reset``, ``fmt_reset_8``, ``fmt_reset_4``, ``sd_reset_8``, ``gate_qual``
        (masking after either reset), ``ctl_soft_reset_8``, ``ctl_soft_reset_4``, ``ctl_reset_8``,
-       ``ctl_reset_4`` (top level).
+       ``ctl_reset_4``, and ``ctl_soft_reset_busy_8``, ``ctl_soft_reset_busy_4``,
+       ``ctl_reset_busy_8``, ``ctl_reset_busy_4`` (top level, three sectors in flight, a read
+       packet stalled half way and a write packet half accepted).
    * - A 128-bit asperity with guard bands covers the only sync mark on every revolution, and a
        preamble phase measured on flagged samples loads a large frequency error.
      - Major
      - A second sync mark follows after a gap longer than the longest erased span. Erased bits
        are left out of the sync distance. Acquisition uses unflagged samples only.
      - ``fmt_missed_8``, ``fmt_missed_4`` (mark A erased, framed by B), ``rd_asperity_sync_a_8``
-       (top level). The acquisition part waits for the closed-loop timing unit, which is not built.
+       (top level, read in the frozen-loop retry mode). The acquisition part is built
+       (windows with a flagged sample are skipped) and tested by ``rd_asperity_preamble_8``,
+       which fails with the present loops and is listed in :doc:`known_issues`.
    * - A zone switch between back-to-back sectors gave sector N the next zone's predictors, and
        N's replay ran with a reloaded shadow bank.
      - Major
@@ -60,8 +66,10 @@ First review
      - The retained slot stays until software releases it and is locked during a re-decode. A
        later failure reports that it was not retained. A re-decode names the sequence number and
        is refused on a mismatch.
-     - Retention and release are built. Re-decode is not built, and ``mgr_retain`` fails on it
-       (listed in ``dv/known_failures.txt``).
+     - ``mgr_retain`` (two uncorrectable sectors with traffic, a re-decode of the first, a
+       wrong sequence number) and ``rd_redecode_8`` (re-decode under back-to-back live reads, a
+       wrong sequence number refused, no live sector lost). No top-level test has two
+       consecutive uncorrectable sectors.
    * - Two block columns sharing one double-width APP word lose an update when layer 3 reads the
        word before layer 2 writes it back.
      - Major
@@ -75,7 +83,7 @@ First review
      - The postamble is 24 bits. Each sample slot holds samples from the last 24 bits of sync
        mark B through the postamble, and the trellis starts and ends on those known bits.
      - ``sd_live_8`` and ``sd_replay_8`` (both sector edges, erased edges, against the model).
-       The re-decode with zero a-priori input is not run, because re-decode is not built.
+       ``rd_redecode_8`` re-decodes with zero a-priori input and matches the model bit for bit.
 
 Second review
 -------------
@@ -108,7 +116,8 @@ Second review
      - Major
      - The rule is in :doc:`units/sector_manager`: a re-decode has the lowest priority for every
        shared resource and is cancelled when a live sector needs one.
-     - Not built yet: every re-decode command is refused in this release.
+     - ``mgr_retain`` and ``rd_redecode_8``: the re-decode is cancelled by every live grant
+       and no live sector is dropped.
    * - ``clk`` must follow the phase code, so a zero-phase start of 64 codes shortens one clock
        period by 147 ps, which static timing at a constant period never sees.
      - Major
@@ -116,8 +125,9 @@ Second review
        ``LANES``. The timing loop limits the phase-code change to 8 codes per clock, and the
        shortest period with a 1000 ppm offset is carried as 40 ps of setup uncertainty in
        ``syn/constraint.sdc``.
-     - The SDC uncertainty is in every layout run. The step limit is tested by ``loop_defaults``
-       only in so far as the loop unit is built (see :doc:`units/loops`).
+     - The SDC uncertainty is in every layout run. The step limit is asserted in
+       ``crz_loops_checker`` and exercised by a moving code in ``loop_random_8``,
+       ``loop_random_4`` and every top-level read test with closed loops.
    * - The pending zone bank is refilled while the previous sector's tag is still in the live
        units, or a gate takes a half-loaded bank.
      - Major

@@ -1,12 +1,53 @@
 Known issues
 ============
 
-This list holds every feature that is not built, every test that fails and every target that has
+This list holds every feature that is incomplete, every test that fails and every target that has
 not been met or measured, each with its reason. A failing test stays in the suite and is named in
 ``dv/known_failures.txt``, so that it is reported without failing CI.
 
-Features not built
-------------------
+Targets missed
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Status and reason
+   * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
+     - Missed. In the 45-point sweep at 23 dB (``make acq``), 21 points lock at 8 lanes and 40 at
+       4 lanes, and 14 and 16 sectors decode. The loop codes match the bit-exact model in every
+       clock, so the misses belong to the loops as specified in :doc:`units/loops`. At 8 lanes
+       the phase-step limit of 8 codes per clock lets only 24 codes of the zero-phase correction
+       and none of the frequency load land inside the 20-clock preamble. Every sector that does
+       not decode reports ``SYNC_MISSED``, because the decisions are wrong in the preamble until
+       the correction lands, so the format unit detects the preamble late and places window A
+       too late.
+   * - Residual timing jitter under 3 % of T RMS
+     - Missed at 8 lanes (1.22 to 4.91 %), met at 4 lanes (1.00 to 2.15 %), both by ``make acq``.
+       The 8-lane decision-directed loop has a 27-clock round trip against the frequency error
+       left after acquisition.
+   * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
+     - Missed: 0.58 dB with the target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB)
+       and 0.45 dB with [2, 0, -2], both with the gain and timing loops held
+       (``make accuracy``). The 8-bit equalizer output saturates 31 LSB above the outer level of
+       [3, 0, -3]. With the loops closed the fixed chain does not reach 1e-5 (``acc_closed``).
+   * - Four second-pass iterations in the 8-lane worst case
+     - Missed: with every sector failing its first pass, back to back, the second pass gets 3
+       iterations (``rd_deadline_8``, listed). The stop time must leave ``STOP_MARGIN`` = 600
+       clocks for the decoder to finish a stopped job, and 4 iterations need at most 325. The
+       decoder's own stop-to-done bound is 383 clocks while the other job is being written out,
+       so the margin cannot be cut that far. The 4-lane build gives 4 and 14.
+   * - Timing closure of the full design at 425 MHz
+     - Not met. The flattened synthesis of ``crz_rdc8`` ran out of the machine's 24 GB in
+       technology mapping, so ``make synth`` now synthesizes hierarchically. Its per-unit figures
+       are in the README where the run finished. Only ``crz_mod_encoder`` has been laid out and
+       checked at both corners.
+   * - Line and branch coverage
+     - Not collected yet.
+
+Features incomplete
+-------------------
 
 .. list-table::
    :header-rows: 1
@@ -14,24 +55,43 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - Closed-loop gain control
-     - The zero-forcing AGC with acquire and track gains is not built. The gain code takes the
-       zone's default at each read sector and holds. ``acq`` events and the ``gain_freeze`` control
-       have no effect.
-   * - Closed-loop timing recovery
-     - The decision-directed phase detector, the second-order loop, the zero-phase and zero-gain
-       start and the frequency measurement are not built. The phase code is held, so a frequency
-       offset is not tracked. The phase-step limit is asserted but never exercised by a moving
-       code.
-   * - Equalizer adaptation
-     - LMS adaptation is not built. The taps are the zone's factory taps, loaded at each sector
-       start, and ``eq_adapt`` has no effect.
-   * - Overlap of decoder load and write-out with iterations
-     - The decoder takes one job at a time. Loading (154 clocks) and write-out (159 clocks) add
-       about 353 clocks per job.
+   * - Read tests with closed loops
+     - The read and end-to-end tests that passed with held loops read every gate in the
+       frozen-loop retry mode at 0 ppm, so they keep checking the decoding path. The closed loops
+       are run, with nonzero frequency offsets and gain errors, by ``rd_acq_corners_8``,
+       ``rd_acq_corners_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_defect_timing_8``,
+       ``rd_asperity_preamble_8`` and ``rd_frozen_retry_8``, which all fail for the reasons above
+       and are listed. ``e2e_back_to_back_4``, ``rd_live_8`` and ``rd_live_4`` run closed loops
+       and pass.
+   * - Third acquisition measurement
+     - The frequency register is refined by a third window on the 2T gap between the sync marks,
+       because two windows 64 bits apart left about 500 ppm of error, which the decision-directed
+       loop could not pull in without slipping.
+   * - Equalizer adaptation targets
+     - LMS adaptation is built and matches the model every clock. In ``rd_lms_converge_8`` and
+       ``rd_lms_converge_4`` the mean squared error converges, but the detector errors of the one
+       adapted sector exceed those of the detuned taps (150 against 134, and 146 against 88), so
+       both fail. The long runs with every loop closed (``lms_long_run_8``, ``lms_long_run_4``)
+       drift in phase and gain because of the acquisition misses above.
+   * - LMS constraint and the factory taps
+     - The adaptation holds tap 3 and ties taps 2 and 4, but the testbench's factory design puts
+       the main cursor of [3, 0, -3] on tap 4, so tap 4 adapts and gain is not held against the
+       AGC in that zone set-up.
+   * - Re-decode and retry tests at 4 lanes
+     - ``rd_redecode_8``, ``rd_retry_modes_8`` and ``rd_retry_extended_8`` exist at 8 lanes
+       only. No top-level test has two consecutive uncorrectable sectors.
+   * - Second global iteration at 8 lanes with the reset caps
+     - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
+       so no second global iteration runs unless software sets the first-pass cap to 4 or less
+       (``rd_replay_8`` sets 4 and 4).
+   * - FDTS proof
+     - The whole decision (planes, vote and pipeline) is proved against the brute-force
+       reference only for 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] with the bank
+       held (``dv/formal/fdts``), because runs with free taps did not finish in 20 minutes. The
+       simulation sweep ``fdts_planes`` and the bound checker cover the full widths.
 
-Failing or incomplete checks
-----------------------------
+Failing or unexplained checks
+-----------------------------
 
 .. list-table::
    :header-rows: 1
@@ -39,34 +99,14 @@ Failing or incomplete checks
 
    * - Check
      - Reason
-   * - ``dv/top/rd_erasure_burst_8``
-     - Fails (listed). The sector manager now zeroes the channel and a-priori LLRs inside the
-       widened erasure ranges, as the sector manager page specifies, but the reference model
-       does not yet. The burst sector decodes in both with the same iterations, and its
-       ``corrected_bits`` differs (166 in the design, 160 in the model). The model is to follow
-       the specification.
-   * - Read-data stall at 4 lanes
-     - ``dv/top/rd_overrun_8`` passes under the stall rule of the sector manager. No 4-lane
-       variant exists yet.
-   * - Re-decode and erasure pointers at the top level
-     - Both are checked only by the sector manager unit tests. No top-level test re-decodes a
-       sector or compares a sector with and without its erasure ranges.
-   * - FDTS proof, tasks ``planes0`` to ``planes3`` and ``pipeline``
-     - The solvers did not finish in 20 to 30 minutes, so ``make formal`` runs only the
-       ``thresholds``, ``vote`` and ``cover`` tasks (``dv/formal/fdts/tasks``). The plane step is
-       covered by the ``fdts_planes`` simulation sweep over all 4,096 targets and by the brute-force
-       decision assertion in ``crz_fdts_checker`` in every simulation.
-   * - Planted fault M20 survives
-     - Changing the mark B distance sum from an add to a subtract is not caught by the format
-       tests, which never frame a sector on mark B alone at the distance limit. It is listed in
-       ``dv/mutants/known_survivors.tsv``. Row M25 is waived as equivalent.
-   * - ``wr_errors`` at 4 lanes
-     - Only the 8-lane variant exists.
-   * - RAM address-range checkers
-     - Written but not bound into the wrappers.
-   * - Replay at the top level
-     - No end-to-end run needed a second detector pass, so the replay path is checked only by the
-       unit tests of the sector manager and the soft detector.
+   * - ``ctl_soft_reset_busy_8``, seed 1
+     - The second track sector read after the soft reset reports ``SYNC_MISSED`` in the design
+       and in the read model alike, from the same samples. The sector was written before the
+       reset. The test compares each sector with the model, and the cause is not found.
+   * - Sync misses at 23 and 24 dB
+     - The format model frames about one sector in 100 to 400 away from its written position at
+       the default zone sync parameters, mostly with both marks missed (seen in the accuracy
+       harness).
 
 Design limits
 -------------
@@ -77,10 +117,6 @@ Design limits
 
    * - Limit
      - Detail
-   * - Second pass in the 8-lane worst case
-     - With every sector failing its first pass, the 8-lane schedule leaves the second pass about
-       2 iterations before the deadline instead of 4, because the replay pass reads samples at
-       ``LANES`` per clock. The 4-lane build fits 4 plus 4.
    * - Read statuses owed during a stall
      - The sector manager queues 16 descriptors. A read-data stall during which more than 16
        read gates are owed a status overflows the queue. A checker assertion flags it.
@@ -88,33 +124,11 @@ Design limits
      - A re-decode runs only while no live sector holds an LLR slot, so under back-to-back
        reads it waits for a gap in the traffic, and every live grant restarts it.
    * - Write status queue
-     - The write path holds 4 statuses. If the status port is held off while more than 4 write
-       gates finish, a status is lost. A checker assertion flags it, but the design does not
-       prevent it.
+     - The write path holds 4 statuses. A status that finds the queue full is dropped, and the
+       drop is reported by ``IRQ_STATUS.WR_STATUS_LOST`` and counted in
+       ``STAT_WR_STATUS_LOST`` (:doc:`units/write_path`).
    * - ``s_axis_wr_tready`` after a soft reset
      - It stays low for up to 19 clocks after the reset ends, while the modulation encoders drain.
-   * - ADC-to-decision latency
-     - 17 clocks at 8 lanes and 23 at 4 lanes (front end 9 or 15, equalizer 4, FDTS 4), longer than
-       the 14-clock round trip that the loop design assumed.
-
-Targets not measured
---------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Target
-     - Status
-   * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Not measured, because the closed loops are not built.
-   * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
-     - Not measured. The floating-point model reaches 1e-5 at about 23.3 dB at user density 2.0
-       (``dv/unit/chan_float``), but no fixed-point BER sweep has been run.
-   * - Timing closure of the full design at 425 MHz
-     - ``make synth`` has not been run on the full design. Only ``crz_mod_encoder`` has been laid
-       out and checked at both corners. The 8-lane ``crz_fdts`` block reached global routing with
-       positive slack, but its detailed routing was stopped twice (once by the system running
-       out of memory, once to free memory), so it has no sign-off result.
-   * - Line and branch coverage, mutants at 30 rows
-     - Coverage is not collected yet. The mutant results are in the README.
+   * - Decision loop round trip
+     - 27 clocks at 8 lanes and 33 at 4 lanes, so acquisition is feed-forward from samples taken
+       ahead of the front end (:doc:`units/loops`).

@@ -81,6 +81,7 @@ module rst_tb;
         gate_bank = gate_count & 1;
         gate_count++;
       end
+      crz_read_port(model, int'(bus.m_axis_rd_tready));
       void'(crz_read_clock(
           model, int'(bus.rst_n), int'(model_chan_rst), int'(valid), int'(start), gate_bank, 0, adc
       ));
@@ -225,7 +226,7 @@ module rst_tb;
   task automatic check_read(int sector, crz_tb_status item, int seq, ref int packet);
     int unsigned status_words[2];
     int unsigned want_words[1024];
-    int info[8];
+    int info[16];
     crz_status_t got = item.status;
     crz_status_t want;
 
@@ -323,7 +324,7 @@ module rst_tb;
     crz_tb_status writes[$];
     int unsigned status_words[2];
     int unsigned want_words[1024];
-    int info[8];
+    int info[16];
     int read_sectors_after[$];
     longint start_clock;
     longint base;
