@@ -13,6 +13,8 @@ dv/model/read_layout.c
 dv/model/read_output.c
 dv/model/read_sova.c
 dv/model/read_live.c
+dv/model/read_lms.c
+dv/model/read_loops.c
 dv/model/read_format.c
 dv/model/read_ldpc.c
 dv/model/read_chain.c
