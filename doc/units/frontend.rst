@@ -158,6 +158,11 @@ Ports
    * - ``dc_offset``
      - out
      - offset estimate D, for loop-state readback
+   * - ``acq_flag``
+     - out
+     - per-lane flag for the acquisition estimator: the raw asperity or dropout hit of a sample
+       or its input erasure bit, before widening, two clocks after the sample is on ``adc``
+       (see :doc:`loops`)
 
 Tests
 -----
