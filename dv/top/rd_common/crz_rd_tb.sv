@@ -32,7 +32,6 @@ module crz_rd_tb;
   // pins, so its codes lead the design's by two clocks
   localparam int PIN_TO_ADC = 2;
 
-  localparam logic [APB_ADDR_W-1:0] REG_RETRY = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_REDECODE = 16'h0024;
@@ -101,8 +100,6 @@ module crz_rd_tb;
   int sector_retry[int];
   bit allow_uncorrectable[int];
   bit expect_uncorrectable[int];
-  int retry_mode = 0;
-  int gate_retry = 0;
   bit never_uncorrectable = 0;
   int model_info[$];
 
