@@ -593,13 +593,15 @@ void crz_read_model_pop(crz_read_model *model);
  * words the expected read data, and info holds has_data, syndrome_ok, crc_ok, frame_start,
  * sync_a, sync_b, decision bits, first-pass iterations, stopped, re-decode, first-pass
  * iterations and syndrome without the erasure pointers, grant clock, final clock, second-pass
- * budget and range count. It returns 1, or 0 when no final result is queued.
+ * budget and range count. It returns 1, or 0 when no final result is queued. crz_read_hold
+ * sets cfg.glb.gain_freeze and timing_freeze for the following clocks.
  */
 int crz_read_open(int lanes);
 void crz_read_close(int h);
 int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int zone);
 int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int bank, int retry, const int8_t *adc);
 void crz_read_port(int h, int tready);
+void crz_read_hold(int h, int gain_freeze, int timing_freeze);
 int crz_read_redecode(int h, int seq, int allowed, int retry, const uint32_t words[CRZ_ZONE_WORDS], int zone);
 int crz_read_retain_status(int h);
 int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[16]);

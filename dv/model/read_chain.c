@@ -1115,6 +1115,14 @@ int crz_read_loops(int h, int32_t state[3])
   return 0;
 }
 
+void crz_read_hold(int h, int gain_freeze, int timing_freeze)
+{
+  if (h >= 0 && h < CHAIN_HANDLES && chain_handles[h] != 0) {
+    chain_handles[h]->cfg.gain_freeze = (uint8_t)(gain_freeze != 0);
+    chain_handles[h]->cfg.timing_freeze = (uint8_t)(timing_freeze != 0);
+  }
+}
+
 void crz_read_port(int h, int tready)
 {
   if (h >= 0 && h < CHAIN_HANDLES && chain_handles[h] != 0)

@@ -25,6 +25,11 @@ package crz_rd_dpi_pkg;
     input int h,
     input int tready
   );
+  import "DPI-C" function void crz_read_hold(
+    input int h,
+    input int gain_freeze,
+    input int timing_freeze
+  );
   import "DPI-C" function int crz_read_redecode(
     input int h,
     input int seq,

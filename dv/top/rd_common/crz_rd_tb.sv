@@ -39,6 +39,7 @@ module crz_rd_tb;
   localparam logic [APB_ADDR_W-1:0] REG_STATS_CTRL = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_BASE = 16'h0100;
   localparam int CONTROL_REDECODE_ALLOWED = 5;
+  localparam logic [31:0] CONTROL_HOLD_LOOPS = 32'h0000_0006;
   localparam int IRQ_REDECODE_REFUSED = 8;
 
   logic clk = 0;
@@ -102,6 +103,7 @@ module crz_rd_tb;
   bit expect_uncorrectable[int];
   bit never_uncorrectable = 0;
   int model_info[$];
+  logic [31:0] control_bits = '0;
 
   // Feed the model with what the design samples, compare the loop codes and record the
   // sampling instants of the gate
@@ -749,7 +751,8 @@ module crz_rd_tb;
     int retained_seq;
     int accepted;
 
-    reg_write(REG_CONTROL, 32'(1) << CONTROL_REDECODE_ALLOWED);
+    control_bits |= 32'(1) << CONTROL_REDECODE_ALLOWED;
+    reg_write(REG_CONTROL, control_bits);
     write_sectors(sectors);
     sector_snr[1] = 20.0;
     expect_uncorrectable[1] = 1;
@@ -957,6 +960,7 @@ module crz_rd_tb;
     env.status_sink.statuses.delete();
     gate_count = 0;
     reload_zone();
+    if (control_bits != '0) reg_write(REG_CONTROL, control_bits);
     read_sectors(0, 1);
     check_reads(0, 1, 100000);
     env.status_sink.select(0, statuses);
@@ -1139,8 +1143,6 @@ module crz_rd_tb;
   endtask
 
   initial begin
-    int start_retry;
-
     model = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "back_to_back";
@@ -1159,8 +1161,13 @@ module crz_rd_tb;
     setup(scenario == "zone_switch" ? 2 : 1);
     set_offsets(ppm, gain_error_db, read_offset);
 
-    // Read every gate in the retry mode that the test names, for example with frozen loops
-    if ($value$plusargs("retry=%d", start_retry)) set_retry(start_retry);
+    // Hold the gain and timing loops at their reset codes when the test checks decoding alone
+    if ($test$plusargs("hold_loops")) begin
+      control_bits = CONTROL_HOLD_LOOPS;
+      reg_write(REG_CONTROL, control_bits);
+      crz_read_hold(model, 1, 1);
+      $display("gain and timing loops held");
+    end
 
     case (scenario)
       "back_to_back": back_to_back();
