@@ -56,9 +56,10 @@ Features incomplete
    * - Item
      - Reason and effect
    * - Read tests with closed loops
-     - The read and end-to-end tests that passed with held loops read every gate in the
-       frozen-loop retry mode at 0 ppm, so they keep checking the decoding path. The closed loops
-       are run, with nonzero frequency offsets and gain errors, by ``rd_acq_corners_8``,
+     - The read and end-to-end tests that check the decoding path hold the gain and timing loops
+       with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``), as
+       they read before the loops were closed. The closed loops are run, with nonzero frequency
+       offsets and gain errors, by ``rd_acq_corners_8``,
        ``rd_acq_corners_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_defect_timing_8``,
        ``rd_asperity_preamble_8`` and ``rd_frozen_retry_8``, which all fail for the reasons above
        and are listed. ``e2e_back_to_back_4``, ``rd_live_8`` and ``rd_live_4`` run closed loops
