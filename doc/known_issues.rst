@@ -104,6 +104,11 @@ Failing or unexplained checks
      - The second track sector read after the soft reset reports ``SYNC_MISSED`` in the design
        and in the read model alike, from the same samples. The sector was written before the
        reset. The test compares each sector with the model, and the cause is not found.
+   * - Planted faults M07 and M31 survive
+     - M07 keeps an LLR slot busy when a captured sector's record carries no data after its
+       slot has filled, and M31 widens the re-decode cancel condition in the erase pass. No test
+       reaches either case yet. Both are listed in ``dv/mutants/known_survivors.tsv`` with the
+       test they need. Row M25 is waived as equivalent.
    * - Sync misses at 23 and 24 dB
      - The format model frames about one sector in 100 to 400 away from its written position at
        the default zone sync parameters, mostly with both marks missed (seen in the accuracy
