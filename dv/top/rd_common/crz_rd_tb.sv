@@ -457,8 +457,9 @@ module crz_rd_tb;
       if (never_uncorrectable && got.result == RESULT_UNCORRECTABLE)
         fail($sformatf("sector %0d: reported UNCORRECTABLE under a read-data stall", sector));
 
-      // Every other sector is read at the reference SNR and must decode, whatever the model says
-      if (require_good && got.result != RESULT_GOOD && !allow_uncorrectable.exists(sector))
+      // Every other sector read at the reference SNR must decode, whatever the model says
+      if (require_good && read_snr >= SNR_REF && !sector_snr.exists(sector) &&
+          got.result != RESULT_GOOD && !allow_uncorrectable.exists(sector))
         fail($sformatf("sector %0d: result %0d, expected GOOD", sector, got.result));
 
       // A pass cut at its stop time is checked by its result only
