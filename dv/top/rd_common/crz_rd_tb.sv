@@ -752,6 +752,9 @@ module crz_rd_tb;
     int retained_seq;
     int accepted;
 
+    // The re-decode status follows the live ones in the stream, so the live sectors are counted
+    // below instead of by position
+    require_good = 0;
     control_bits |= 32'(1) << CONTROL_REDECODE_ALLOWED;
     reg_write(REG_CONTROL, control_bits);
     write_sectors(sectors);
