@@ -104,6 +104,14 @@ Failing or unexplained checks
      - The second track sector read after the soft reset reports ``SYNC_MISSED`` in the design
        and in the read model alike, from the same samples. The sector was written before the
        reset. The test compares each sector with the model, and the cause is not found.
+   * - ``rd_erasure_burst_4``
+     - Fails (listed). The sector with the 128-bit burst reports ``SYNC_MISSED`` in the design and
+       the read model alike, although the burst lies 5,000 bits into its data field. The cause
+       is not found. The 8-lane test decodes the burst sector.
+   * - ``rd_hard_reset_8``
+     - Fails (listed). With the gate timing that follows the sampling instants, the reset lands
+       while the third sector's read packet is being sent, and the test counts the partial
+       packet as a third packet where it expects two. Statuses and data match the model.
    * - Planted faults M07 and M31 survive
      - M07 keeps an LLR slot busy when a captured sector's record carries no data after its
        slot has filled, and M31 widens the re-decode cancel condition in the erase pass. No test
