@@ -51,20 +51,30 @@ CI.
   instantiated at its final boundary.
 - Write path: CRC-32, a table-free rate-16/17 enumerative modulation code (MTR 4, k 14, I 15 at
   its output), the systematic QC-LDPC encoder, a two-slot sector buffer with gate and packet
-  pairing, serializer, NRZI precoder and pattern-dependent precompensation.
+  pairing, serializer, NRZI precoder and pattern-dependent precompensation. A write status that
+  finds its 4-entry queue full is dropped with a sticky interrupt cause and a statistics count.
 - Read path: front end with DC offset loop, asymmetry correction and asperity and dropout
-  detection; 10-tap equalizer per lane with factory taps; FDTS/DF with tree depth 2; windowed
-  16-state NP-SOVA with 6 engines per instance; format unit with two sync marks and a late
-  window; sector manager with sample, LLR and a-priori buffers, earliest-deadline jobs, deadline
-  stop, replay and second global iteration; layered normalized min-sum LDPC decoder (our own
-  code, Z = 256, rate 0.901) with banked APP memory and syndrome early stop; read output with
-  modulation decoding and CRC check.
-- APB4 control with 16 zones shadowed into two banks, statistics with snapshot-and-clear, and an
-  interrupt. The register header is `sw/crz_regs.h`, generated from `sw/crz_regs.yaml`.
+  detection; gain and timing loops with feed-forward acquisition on the preamble (quadrature
+  phase and amplitude estimate, zero-phase and zero-gain start, frequency from later windows),
+  then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
+  with holds on defects; 10-tap equalizer per lane with factory taps and constrained LMS
+  adaptation; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
+  format unit with two sync marks and a late window.
+- Detector-decoder iteration: sector manager with sample, LLR and a-priori buffers,
+  earliest-deadline jobs, deadline stop, replay and second global iteration, erasure pointers
+  that zero the LLRs inside each flagged range, a read-stall rule under which a stalled read port
+  never makes a sector uncorrectable, and re-decode of the retained sector at the lowest
+  priority; layered normalized min-sum LDPC decoder (our own code, Z = 256, rate 0.901) with two
+  APP buffers, so the load and write-out of one job overlap the iterations of the other; read
+  output with modulation decoding and CRC check.
+- APB4 control with 16 zones shadowed into two banks, live loop state and tap readback,
+  statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
+  generated from `sw/crz_regs.yaml`.
 
-Not built yet: closed-loop gain and timing recovery (the codes hold the zone defaults), LMS
-equalizer adaptation, re-decode of the retained sector, and erasure pointers into the decoder.
-`doc/known_issues.rst` lists these with every failing check and unmet target.
+The closed loops miss the acquisition target at 8 lanes and make most sectors of the
+acquisition sweep miss their sync, so the read tests that check the decoding path hold the
+loops through the control register. `doc/known_issues.rst` lists this with every failing check and unmet
+target.
 
 ## Measured results
 
@@ -73,21 +83,28 @@ the flow, each with the make target that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Back-to-back read sectors, 8 lanes | 5 of 5 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
-| Back-to-back read sectors, 4 lanes | 3 of 3 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
-| Sector with a 128-bit erasure burst | decodes good | decodes | `make test` (`dv/top/rd_erasure_burst_8`) |
-| Decoder iterations per 4,888-clock sector time | 10.26 (442 clocks per iteration) | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
+| Back-to-back read sectors, 8 lanes, loops held | 5 of 5 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
+| Back-to-back read sectors, 4 lanes, loops held | 3 of 3 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
+| Sector with a 128-bit erasure burst | decodes good at 8 lanes; at 4 lanes the burst sector misses its sync (listed) | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
+| Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
+| Decoder job | 355 + 442 n clocks alone; back-to-back jobs of 4 iterations 1,809 clocks apart | little more than the iterations | `make test` (`dv/unit/ldpc_decoder`) |
+| Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, detector BER before the decoder) | 0.58 dB with target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB), 0.45 dB with [2, 0, -2], both with the gain and timing loops held; not reached with the loops closed | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` (`dv/accuracy/accuracy.rst`) |
 | Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Acquisition in a 160-bit preamble, 4 lanes | 40 of 45 sweep points locked, 16 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter after lock | 1.22 to 4.91 % T RMS at 8 lanes, 1.00 to 2.15 % T RMS at 4 lanes, no cycle slip | under 3 % T RMS | `make acq` |
+| Residual timing jitter after lock | 1.22 to 4.91 % T RMS at 8 lanes, 1.00 to 2.15 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
+| Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
-
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
 
-The full design has not been synthesized (`make synth` not run), and the other blocks have not
-been laid out yet.
+The full design has no synthesis result yet. A flattened `make synth` of `crz_rdc8` ran out of
+the machine's 24 GB in technology mapping (20.8 GB at the point it was stopped), so `make synth`
+now synthesizes each build hierarchically from the same config and SDC, maps each module once,
+and reports the cells and the worst setup slack at the slow corner per unit before placement
+(`syn/report.tcl`). That run of `crz_rdc8` had not finished when this release was made, and
+`crz_rdc4` has not been run, so no per-unit figures are given. The other blocks have not been
+laid out.
 
 ### Acquisition sweep
 
@@ -122,19 +139,22 @@ initial phase of -0.45 T are not locked at its end.
 
 The first version of the loops, without the gap-field measurement, slipped cycles in most
 sectors (jitter up to 31.65 % T) because the two preamble windows left a frequency error of
-several hundred ppm. Note that the figures were taken with binaries that `dv/bin/run_tests.py`
-had just built from the same sources, because a rebuild by `make acq` did not fit in the time
-left.
+several hundred ppm. The sweep above was run with the commands of `make acq` on the binaries of
+the corner tests, built by `dv/bin/run_tests.py` from the same sources. `make acq` itself has not
+been run to the end.
 
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
 (Yosys) pass on both builds. `make formal` proves the modulation limits, the good-status rule, the
-zone bank rules, the descriptor order, the FDTS threshold and vote steps, and the path-metric
-spread at reduced widths. Failing tests that stay in the suite are listed in
+zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
+FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
+3-bit samples at two fixed targets. Failing tests that stay in the suite are listed in
 `dv/known_failures.txt`.
 
-`make mutants` runs the 23 rows of `dv/mutants/mutants.tsv` whose units' own tests pass (the
-sector manager's 7 rows wait for its re-decode test). In the last run, 20 of the 23 were killed.
-M20 survived and is listed as a known survivor, and M25 survived and is waived as equivalent. M04 first survived against `sd_live_8`, which does not build the shared engine path
-it sits in, and was killed by `sd_shared_4`.
+`make mutants` runs all 31 rows of `dv/mutants/mutants.tsv`, every unit's own tests now passing.
+Three rows whose lines are gone (M03, M12, M15) left the table and four were drawn (M31 to M34).
+In the last run 27 rows were killed. M25 survived and is waived as equivalent, M07 and M31
+survived and are listed in `dv/mutants/known_survivors.tsv`, each with the test it still needs,
+and M34 survived `sd_live_8`, which feeds no a-priori input, and was killed by `sd_replay_8`,
+now in its test column.
