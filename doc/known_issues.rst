@@ -39,10 +39,11 @@ Targets missed
        decoder's own stop-to-done bound is 383 clocks while the other job is being written out,
        so the margin cannot be cut that far. The 4-lane build gives 4 and 14.
    * - Timing closure of the full design at 425 MHz
-     - Not met. The flattened synthesis of ``crz_rdc8`` ran out of the machine's 24 GB in
-       technology mapping, so ``make synth`` now synthesizes hierarchically. Its per-unit figures
-       are in the README where the run finished. Only ``crz_mod_encoder`` has been laid out and
-       checked at both corners.
+     - Not measured. The flattened synthesis of ``crz_rdc8`` ran out of the machine's 24 GB in
+       technology mapping, and the hierarchical run that ``make synth`` now makes ran out of
+       memory after technology mapping (17.5 GB, with a test run beside it). No per-unit cell
+       count or slack exists yet, and no path has been pipelined from a synthesis result. Only
+       ``crz_mod_encoder`` has been laid out and checked at both corners.
    * - Line and branch coverage
      - Not collected yet.
 

@@ -102,9 +102,10 @@ The full design has no synthesis result yet. A flattened `make synth` of `crz_rd
 the machine's 24 GB in technology mapping (20.8 GB at the point it was stopped), so `make synth`
 now synthesizes each build hierarchically from the same config and SDC, maps each module once,
 and reports the cells and the worst setup slack at the slow corner per unit before placement
-(`syn/report.tcl`). That run of `crz_rdc8` had not finished when this release was made, and
-`crz_rdc4` has not been run, so no per-unit figures are given. The other blocks have not been
-laid out.
+(`syn/report.tcl`). That run of `crz_rdc8` also ran out of memory (17.5 GB, after technology
+mapping, with a test run beside it), and `crz_rdc4` has not been run, so no per-unit figures are
+given. Synthesis unit by unit, each unit in a wrapper with flat ports, is the next step. The other
+blocks have not been laid out.
 
 ### Acquisition sweep
 
