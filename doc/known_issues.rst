@@ -46,6 +46,10 @@ Targets missed
        ``crz_mod_encoder`` has been laid out and checked at both corners.
    * - Line and branch coverage
      - Not collected yet.
+   * - CI time on a 2-core machine
+     - ``.ci/run`` took 39 minutes on 8 cores and 222 CPU-minutes, so on 2 cores it would come
+       close to its 2-hour limit. The test list and the planted-fault runs have to be cut or
+       shared further before CI moves to such a machine.
 
 Features incomplete
 -------------------
