@@ -18,6 +18,8 @@ void crz_acc_stream_push(int lanes, const int8_t y[CRZ_MAX_LANES], const uint8_t
                          const uint8_t erase[CRZ_MAX_LANES]);
 double crz_acc_stream_mse(const int target[CRZ_TARGET_TAPS], int first, int last);
 int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS]);
+int crz_acc_stream_train(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS]);
+void crz_acc_stream_predictors(uint32_t words[CRZ_ZONE_WORDS]);
 #ifdef __cplusplus
 }
 #endif
@@ -32,6 +34,7 @@ int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint3
 #define ACC_WARMUP_SECTORS 2
 #define ACC_TRAIN_SECTORS 2
 #define ACC_MAX_BITS (CRZ_SECTOR_BITS + 128 * CRZ_MAX_LANES)
+#define ACC_PROGRESS_BITS 4000000L
 
 typedef struct {
   double user_density;
@@ -51,6 +54,14 @@ typedef struct {
   int frame_misses;
   double mse;
 } acc_point;
+
+/* Noise statistics per pattern, for the predictor training */
+typedef struct {
+  double a[CRZ_SD_PATTERNS][3];
+  double b[CRZ_SD_PATTERNS][2];
+  double e[CRZ_SD_PATTERNS];
+  double n[CRZ_SD_PATTERNS];
+} acc_noise;
 
 typedef struct {
   int lanes;
@@ -73,10 +84,7 @@ typedef struct {
   uint8_t erase[ACC_MAX_BITS];
   int8_t y[ACC_MAX_BITS];
   int count;
-  double np_a[CRZ_SD_PATTERNS][3];
-  double np_b[CRZ_SD_PATTERNS][2];
-  double np_n[CRZ_SD_PATTERNS];
-  double np_e[CRZ_SD_PATTERNS][3];
+  acc_noise noise;
 } acc_fixed;
 
 /* Data field of written sectors, for the floating-point chain */
@@ -124,6 +132,16 @@ static int level_at(const int8_t *g, const uint8_t *nrz, int b)
     sum += g[j] * (bit ? 1 : -1);
   }
   return 16 * sum;
+}
+
+/* Report a long point while it runs, on stderr so that the sweep log stays one line a point */
+static void progress(const char *name, const acc_point *point, long *next)
+{
+  if (point->bits < *next)
+    return;
+  *next += ACC_PROGRESS_BITS;
+  fprintf(stderr, "accuracy: %s at %.2f dB: %ld errors in %ld bits so far\n", name, point->snr_db, point->errors,
+          point->bits);
 }
 
 /* Record a fresh track of sectors and start reading it, with the live path reset */
@@ -215,35 +233,33 @@ static void read_sector(acc_fixed *fixed)
   }
 }
 
-/* Gather the noise statistics of the data field against the written bits */
-static void gather_noise(acc_fixed *fixed)
+/* Gather the noise statistics of a data field, with y[b] the sample of sector bit b */
+static void gather_noise(acc_noise *noise, const int8_t *g, const int8_t *y, const uint8_t *nrz)
 {
-  const int8_t *g = fixed->zone.live.target;
-  int lead = 4 * fixed->lanes;
   int d;
 
   for (d = 2; d < CRZ_DATA_BITS; d++) {
     int b = CRZ_DATA_OFFSET + d;
-    double e0 = fixed->y[lead + b] - level_at(g, fixed->nrz, b);
-    double e1 = fixed->y[lead + b - 1] - level_at(g, fixed->nrz, b - 1);
-    double e2 = fixed->y[lead + b - 2] - level_at(g, fixed->nrz, b - 2);
-    int p = 4 * fixed->nrz[b] + 2 * fixed->nrz[b - 1] + fixed->nrz[b - 2];
+    double e0 = y[b] - level_at(g, nrz, b);
+    double e1 = y[b - 1] - level_at(g, nrz, b - 1);
+    double e2 = y[b - 2] - level_at(g, nrz, b - 2);
+    int p = 4 * nrz[b] + 2 * nrz[b - 1] + nrz[b - 2];
 
-    fixed->np_a[p][0] += e1 * e1;
-    fixed->np_a[p][1] += e1 * e2;
-    fixed->np_a[p][2] += e2 * e2;
-    fixed->np_b[p][0] += e0 * e1;
-    fixed->np_b[p][1] += e0 * e2;
-    fixed->np_e[p][0] += e0 * e0;
-    fixed->np_n[p] += 1.0;
+    noise->a[p][0] += e1 * e1;
+    noise->a[p][1] += e1 * e2;
+    noise->a[p][2] += e2 * e2;
+    noise->b[p][0] += e0 * e1;
+    noise->b[p][1] += e0 * e2;
+    noise->e[p] += e0 * e0;
+    noise->n[p] += 1.0;
   }
 }
 
 /*
- * Quantize the predictors and pattern weights into the zone. The metric is scaled so that the
- * smallest variance gets weight 255, and the bias carries the log variance on the same scale.
+ * Quantize the predictors and pattern weights. The metric is scaled so that the smallest
+ * variance gets weight 255, and the bias carries the log variance on the same scale.
  */
-static void set_predictors(acc_fixed *fixed)
+static void set_predictors(const acc_noise *noise, crz_sd_param *sd)
 {
   double variance[CRZ_SD_PATTERNS];
   double smallest = 1e300;
@@ -251,30 +267,30 @@ static void set_predictors(acc_fixed *fixed)
   int p;
 
   for (p = 0; p < CRZ_SD_PATTERNS; p++) {
-    double a0 = fixed->np_a[p][0];
-    double a1 = fixed->np_a[p][1];
-    double a2 = fixed->np_a[p][2];
+    double a0 = noise->a[p][0];
+    double a1 = noise->a[p][1];
+    double a2 = noise->a[p][2];
     double det = a0 * a2 - a1 * a1;
     double q0 = 0.0;
     double q1 = 0.0;
-    double n = fixed->np_n[p];
+    double n = noise->n[p];
     int t0;
     int t1;
 
     if (n > 16.0 && det > 0.0) {
-      q0 = (fixed->np_b[p][0] * a2 - fixed->np_b[p][1] * a1) / det;
-      q1 = (fixed->np_b[p][1] * a0 - fixed->np_b[p][0] * a1) / det;
+      q0 = (noise->b[p][0] * a2 - noise->b[p][1] * a1) / det;
+      q1 = (noise->b[p][1] * a0 - noise->b[p][0] * a1) / det;
     }
     t0 = crz_model_clamp((int)lround(128.0 * q0), -128, 127);
     t1 = crz_model_clamp((int)lround(128.0 * q1), -128, 127);
-    fixed->zone.sd.np[p].taps[0] = (int8_t)t0;
-    fixed->zone.sd.np[p].taps[1] = (int8_t)t1;
+    sd->np[p].taps[0] = (int8_t)t0;
+    sd->np[p].taps[1] = (int8_t)t1;
     q0 = t0 / 128.0;
     q1 = t1 / 128.0;
 
     /* residual power with the quantized taps */
-    variance[p] = n > 0.0 ? (fixed->np_e[p][0] - 2.0 * q0 * fixed->np_b[p][0] - 2.0 * q1 * fixed->np_b[p][1] +
-                             q0 * q0 * a0 + 2.0 * q0 * q1 * a1 + q1 * q1 * a2) / n
+    variance[p] = n > 0.0 ? (noise->e[p] - 2.0 * q0 * noise->b[p][0] - 2.0 * q1 * noise->b[p][1] + q0 * q0 * a0 +
+                             2.0 * q0 * q1 * a1 + q1 * q1 * a2) / n
                           : 0.0;
     if (variance[p] < 1.0)
       variance[p] = 1.0;
@@ -284,8 +300,8 @@ static void set_predictors(acc_fixed *fixed)
 
   scale = 255.0 * smallest / 1024.0;
   for (p = 0; p < CRZ_SD_PATTERNS; p++) {
-    fixed->zone.sd.np[p].weight = (uint8_t)crz_model_clamp((int)lround(scale * 1024.0 / variance[p]), 1, 255);
-    fixed->zone.sd.np[p].bias = (uint8_t)crz_model_clamp((int)lround(scale * log(variance[p] / smallest)), 0, 255);
+    sd->np[p].weight = (uint8_t)crz_model_clamp((int)lround(scale * 1024.0 / variance[p]), 1, 255);
+    sd->np[p].bias = (uint8_t)crz_model_clamp((int)lround(scale * log(variance[p] / smallest)), 0, 255);
   }
 }
 
@@ -335,6 +351,7 @@ static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, 
   acc_fixed *fixed = (acc_fixed *)calloc(1, sizeof(acc_fixed));
   crz_chan_param param;
   uint32_t words[CRZ_ZONE_WORDS];
+  long report = ACC_PROGRESS_BITS;
   int s;
 
   memset(point, 0, sizeof(*point));
@@ -365,13 +382,14 @@ static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, 
     read_sector(fixed);
   for (s = 0; s < ACC_TRAIN_SECTORS; s++) {
     read_sector(fixed);
-    gather_noise(fixed);
+    gather_noise(&fixed->noise, fixed->zone.live.target, fixed->y + 4 * fixed->lanes, fixed->nrz);
   }
-  set_predictors(fixed);
+  set_predictors(&fixed->noise, &fixed->zone.sd);
 
   while (point->errors < min_errors && point->bits < max_bits) {
     read_sector(fixed);
     count_errors(fixed, point);
+    progress("fixed point", point, &report);
   }
   point->mse /= point->sectors > 0 ? point->sectors : 1;
 
@@ -387,6 +405,7 @@ static void float_point(const acc_setup *setup, double snr_db, long min_errors, 
   crz_float_result result;
   acc_source source;
   long batch = 1000000;
+  long report = ACC_PROGRESS_BITS;
 
   memset(point, 0, sizeof(*point));
   memset(&source, 0, sizeof(source));
@@ -409,6 +428,7 @@ static void float_point(const acc_setup *setup, double snr_db, long min_errors, 
     point->errors += result.errors_c;
     point->mse += result.mse;
     point->sectors++;
+    progress("floating point", point, &report);
   }
   point->mse /= point->sectors > 0 ? point->sectors : 1;
 }
@@ -575,6 +595,7 @@ static struct {
   int8_t y[ACC_MAX_BITS];
   uint8_t x[ACC_MAX_BITS];
   uint8_t erase[ACC_MAX_BITS];
+  acc_noise noise;
 } stream;
 
 void crz_acc_stream_clear(void)
@@ -646,6 +667,39 @@ int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint3
   return errors;
 }
 
+/*
+ * Add the noise of the stream's data field to the predictor training, against the bits that the
+ * channel holds. Returns -1 when the stream does not cover the sector.
+ */
+int crz_acc_stream_train(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS])
+{
+  static uint8_t nrz[CRZ_SECTOR_BITS];
+  crz_read_zone zone;
+  int start = sector_position - origin;
+  int b;
+
+  if (start < 0 || start + CRZ_SECTOR_BITS > stream.count)
+    return -1;
+  crz_model_zone_unpack(words, 0, &zone);
+  for (b = 0; b < CRZ_SECTOR_BITS; b++)
+    nrz[b] = (uint8_t)crz_chan_bit(chan, sector_position + b);
+  gather_noise(&stream.noise, zone.live.target, stream.y + start, nrz);
+  return 0;
+}
+
+/* Write the predictors trained so far into words 17 to 24 of a zone image and restart the training */
+void crz_acc_stream_predictors(uint32_t words[CRZ_ZONE_WORDS])
+{
+  crz_sd_param sd;
+  int p;
+
+  set_predictors(&stream.noise, &sd);
+  for (p = 0; p < CRZ_SD_PATTERNS; p++)
+    words[17 + p] = (uint32_t)(uint8_t)sd.np[p].taps[0] | (uint32_t)(uint8_t)sd.np[p].taps[1] << 8 |
+                    (uint32_t)sd.np[p].weight << 16 | (uint32_t)sd.np[p].bias << 24;
+  memset(&stream.noise, 0, sizeof(stream.noise));
+}
+
 #ifdef CRZ_ACCURACY_MAIN
 
 /*
@@ -671,6 +725,21 @@ static int crossing(const acc_point *points, int count, double target_ber, doubl
     }
   }
   return 0;
+}
+
+static const char *crossing_text(int found, double snr)
+{
+  static char text[2][64];
+  static int next;
+  char *out = text[next++ & 1];
+
+  if (found > 0)
+    snprintf(out, sizeof(text[0]), "crosses 1e-5 at %.2f dB", snr);
+  else if (found < 0)
+    snprintf(out, sizeof(text[0]), "crosses 1e-5 at or below %.2f dB (no error at that point)", snr);
+  else
+    snprintf(out, sizeof(text[0]), "does not cross 1e-5 within the sweep");
+  return out;
 }
 
 typedef void (*acc_runner)(const acc_setup *, double, long, long, acc_point *);
@@ -774,15 +843,12 @@ int main(int argc, char **argv)
   if (strcmp(chain, "fixed") != 0) {
     float_found = sweep("floating point", float_point, &setup, start, step, points, min_errors, float_bits, 1e-5,
                         &float_snr);
-    if (float_found != 0)
-      printf("accuracy: floating point crosses 1e-5 at %s%.2f dB\n", float_found < 0 ? "or below " : "",
-             float_snr);
+    printf("accuracy: floating point %s\n", crossing_text(float_found, float_snr));
   }
   if (strcmp(chain, "float") != 0) {
     fixed_found = sweep("fixed point", fixed_point, &setup, start, step, points, min_errors, fixed_bits, 1e-5,
                         &fixed_snr);
-    if (fixed_found != 0)
-      printf("accuracy: fixed point crosses 1e-5 at %s%.2f dB\n", fixed_found < 0 ? "or below " : "", fixed_snr);
+    printf("accuracy: fixed point %s\n", crossing_text(fixed_found, fixed_snr));
   }
   if (strcmp(chain, "both") != 0)
     return float_found > 0 || fixed_found > 0 ? 0 : 1;
@@ -795,9 +861,15 @@ int main(int argc, char **argv)
     printf("accuracy: FAILED, a crossing is only bounded; run more bits per point\n");
     return 1;
   }
+  printf("accuracy: crossings %.2f dB floating point, %.2f dB fixed point\n", float_snr, fixed_snr);
   printf("accuracy: fixed-point loss %.2f dB (target at most 0.5 dB): %s\n", fixed_snr - float_snr,
          fixed_snr - float_snr <= 0.5 ? "met" : "MISSED");
-  return fixed_snr - float_snr <= 0.5 ? 0 : 1;
+  if (fixed_snr - float_snr > 0.5) {
+    printf("accuracy: FAILED, the loss is above 0.5 dB\n");
+    return 1;
+  }
+  printf("accuracy: PASSED\n");
+  return 0;
 }
 
 #endif

@@ -22,6 +22,15 @@ package crz_acc_dpi_pkg;
     input int unsigned words[64]
   );
 
+  // Predictor training from the decision stream
+  import "DPI-C" function int crz_acc_stream_train(
+    input int chan,
+    input int origin,
+    input int sector_position,
+    input int unsigned words[64]
+  );
+  import "DPI-C" function void crz_acc_stream_predictors(inout int unsigned words[64]);
+
   // Short accuracy comparison of the two chains
   import "DPI-C" function int crz_accuracy_check(
     input int seed,

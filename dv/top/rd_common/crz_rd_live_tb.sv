@@ -11,6 +11,7 @@ module crz_rd_live_tb;
   localparam int SECTOR_CLOCKS = (SECTOR_BITS + LANES - 1) / LANES;
   localparam real USER_DENSITY = 2.0;
   localparam real SNR_REF = 23.0;
+  localparam int ACCURACY_TRAIN = 2;
 
   logic clk = 0;
   logic rst_n;
@@ -88,6 +89,7 @@ module crz_rd_live_tb;
   string scenario;
   int lms_shift;
   int adapt;
+  int accuracy_sectors;
 
   // Tap rule checks on the design's own outputs
   logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] taps_before;
@@ -486,6 +488,48 @@ module crz_rd_live_tb;
       fail($sformatf("only %0d flagged decision clocks seen", defect_checked));
   endtask
 
+  // Sectors of the accuracy set-up at the reference SNR, with the predictors trained on the
+  // design's own decision stream
+  task automatic accuracy_point();
+    int target[3] = '{3, 0, -3};
+    int position;
+    int bit_errors;
+    int counted_errors = 0;
+    int counted_bits = 0;
+
+    if (crz_model_design_zone(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
+      fail("accuracy zone design");
+    zone_words[0][12] = 32'd8;
+    set_bank(0, 0);
+    cfg.glb.eq_adapt = 1;
+    void'(crz_chan_set(chan, "mr_asymmetry", 0.0));
+    for (int s = 0; s < accuracy_sectors; s++) begin
+      position = 10000 + s % 24 * 42000;
+      write_track(position);
+      crz_acc_stream_clear();
+      collect = 1;
+      read_sector(position, 0, 0, 40);
+      collect = 0;
+
+      // Train on the first sectors, then count detector errors
+      if (s < ACCURACY_TRAIN) begin
+        if (crz_acc_stream_train(chan, position - 4 * LANES, position, zone_words[0]) < 0)
+          fail("decision stream too short to train on");
+        if (s == ACCURACY_TRAIN - 1) crz_acc_stream_predictors(zone_words[0]);
+        $display("accuracy: sector %0d read for training, %0d mismatches so far", s, errors);
+      end else begin
+        bit_errors = crz_acc_stream_errors(chan, position - 4 * LANES, position, zone_words[0]);
+        if (bit_errors < 0) fail("decision stream too short to measure");
+        counted_errors += bit_errors;
+        counted_bits += DATA_BITS;
+        $display("accuracy: sector %0d read, %0d detector errors, %0d mismatches so far", s,
+                 bit_errors, errors);
+      end
+    end
+    $display("accuracy: detector BER %0.2e (%0d errors in %0d bits) at %0.1f dB",
+             real'(counted_errors) / real'(counted_bits), counted_errors, counted_bits, SNR_REF);
+  endtask
+
   initial begin
     int target[3];
     model = -1;
@@ -494,6 +538,7 @@ module crz_rd_live_tb;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "live";
     if (!$value$plusargs("lms_shift=%d", lms_shift)) lms_shift = 8;
     if (!$value$plusargs("adapt=%d", adapt)) adapt = 0;
+    if (!$value$plusargs("sectors=%d", accuracy_sectors)) accuracy_sectors = 6;
     $display("live path lockstep, %0d lanes, seed %0d, scenario %s", LANES, seed, scenario);
 
     // Two zones: defect detectors, asymmetry and offset loop on
@@ -532,10 +577,12 @@ module crz_rd_live_tb;
       "converge": converge();
       "freeze": freeze();
       "defect": defect();
+      "accuracy": accuracy_point();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
-    if (compared < (scenario == "live" ? 4 : 1) * SECTOR_CLOCKS)
+    if (compared < (scenario == "live" ? 4 : scenario == "accuracy" ? accuracy_sectors : 1) *
+        SECTOR_CLOCKS)
       fail($sformatf("only %0d clocks compared", compared));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
