@@ -7,6 +7,7 @@
 #define LMS_FIRST_BITS 160
 #define LMS_COUNT_MAX 63
 #define LMS_DEC_DELAY 8
+#define LMS_CURSOR_TAP 4
 
 static int ring_bit(long k)
 {
@@ -102,15 +103,16 @@ static void gradient(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes
                                  g[2] * (2 * decision(lms, dec, i, 2) - 1));
     for (j = 0; j < CRZ_EQ_TAPS; j++)
       sum[j] += (long long)error * lms->sample[ring_bit(m + 3 - j)];
-    pair += (long long)error * (lms->sample[ring_bit(m + 1)] + lms->sample[ring_bit(m - 1)]);
+    pair += (long long)error * (lms->sample[ring_bit(m + 4 - LMS_CURSOR_TAP)] +
+                                lms->sample[ring_bit(m + 2 - LMS_CURSOR_TAP)]);
   }
 
-  /* main tap fixed, t2 and t4 share the pair step */
+  /* cursor tap fixed, its two neighbours share the pair step */
   for (j = 0; j < CRZ_EQ_TAPS; j++)
     step[j] = (int32_t)floor_shift(sum[j], shift);
-  step[2] = (int32_t)floor_shift(pair, shift + 1);
-  step[3] = 0;
-  step[4] = step[2];
+  step[LMS_CURSOR_TAP - 1] = (int32_t)floor_shift(pair, shift + 1);
+  step[LMS_CURSOR_TAP] = 0;
+  step[LMS_CURSOR_TAP + 1] = step[LMS_CURSOR_TAP - 1];
 
   /* keep lanes LANES-1 and LANES-2 for the next clock */
   lms->previous_x[0] = (uint8_t)(dec->valid ? dec->x[lanes - 1] : 0);
