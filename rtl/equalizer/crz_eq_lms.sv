@@ -25,7 +25,7 @@ module crz_eq_lms
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned SKIP_CLOCKS = PREAMBLE_BITS / LANES;
   localparam int unsigned REGRESSORS = EQ_TAPS - 2;
-  localparam int unsigned PAIR = EQ_MAIN_TAP - 1;
+  localparam int unsigned PAIR = EQ_CURSOR_TAP - 1;
   localparam int unsigned REG_W = FE_W + 1;
   localparam int unsigned PROD_W = EQ_ERROR_W + REG_W;
   localparam int unsigned GROUP = 4;
@@ -145,13 +145,13 @@ module crz_eq_lms
     end
   end
 
-  // Gather the regressors, with the samples under t2 and t4 added
+  // Gather the regressors, with the samples under t3 and t5 added
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
       for (int r = 0; r < int'(REGRESSORS); r++) begin
         if (r == int'(PAIR)) begin
           regressor_s1[i][r] <= REG_W'(window_sample[i][PAIR]) +
-              REG_W'(window_sample[i][EQ_MAIN_TAP+1]);
+              REG_W'(window_sample[i][EQ_CURSOR_TAP+1]);
         end else if (r < int'(PAIR)) begin
           regressor_s1[i][r] <= REG_W'(window_sample[i][r]);
         end else begin
@@ -216,12 +216,12 @@ module crz_eq_lms
 
   assign apply = live_s4 && cfg.glb.eq_adapt && !start;
 
-  // Share the pair step between t2 and t4 and hold the main tap
+  // Share the pair step between t3 and t5 and hold the main cursor
   always_comb begin
     for (int j = 0; j < EQ_TAPS; j++) begin
-      if (j == int'(PAIR) || j == int'(EQ_MAIN_TAP) + 1) tap_step[j] = step_s4[PAIR];
+      if (j == int'(PAIR) || j == int'(EQ_CURSOR_TAP) + 1) tap_step[j] = step_s4[PAIR];
       else if (j < int'(PAIR)) tap_step[j] = step_s4[j];
-      else if (j > int'(EQ_MAIN_TAP) + 1) tap_step[j] = step_s4[j-2];
+      else if (j > int'(EQ_CURSOR_TAP) + 1) tap_step[j] = step_s4[j-2];
       else tap_step[j] = '0;
     end
   end

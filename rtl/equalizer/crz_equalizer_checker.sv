@@ -23,8 +23,8 @@ module crz_equalizer_checker
   logic signed [WIDE_W-1:0] pair_difference;
   logic pair_railed;
 
-  assign pair_low = $signed(accumulators[EQ_MAIN_TAP-1]);
-  assign pair_high = $signed(accumulators[EQ_MAIN_TAP+1]);
+  assign pair_low = $signed(accumulators[EQ_CURSOR_TAP-1]);
+  assign pair_high = $signed(accumulators[EQ_CURSOR_TAP+1]);
   assign pair_difference = WIDE_W'(pair_high) - WIDE_W'(pair_low);
   assign pair_railed = pair_low == ACC_MAX || pair_low == ACC_MIN
       || pair_high == ACC_MAX || pair_high == ACC_MIN;
@@ -45,12 +45,12 @@ module crz_equalizer_checker
     assert property (@(posedge clk) disable iff (flush) !weight[lane] |=> error_s1[lane] == '0);
   end
 
-  // Only a load moves the main tap
-  assert property (@(posedge clk) disable iff (flush) !load |=> accumulators[EQ_MAIN_TAP] == $past(
-      accumulators[EQ_MAIN_TAP]
+  // Only a load moves the main cursor
+  assert property (@(posedge clk) disable iff (flush) !load |=> accumulators[EQ_CURSOR_TAP] == $past(
+      accumulators[EQ_CURSOR_TAP]
   ));
 
-  // The taps beside the main tap move together until one saturates
+  // The taps beside the main cursor move together until one saturates
   assert property (@(posedge clk) disable iff (flush) !load |=> pair_difference == $past(
       pair_difference
   ) || pair_railed);

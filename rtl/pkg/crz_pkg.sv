@@ -23,6 +23,8 @@ package crz_pkg;
   localparam int unsigned EQ_W = 8;
   localparam int unsigned EQ_TAPS = 10;
   localparam int unsigned EQ_MAIN_TAP = 3;
+  // Main cursor of a designed tap set, held by the LMS with its neighbours tied
+  localparam int unsigned EQ_CURSOR_TAP = EQ_MAIN_TAP + 1;
   localparam int unsigned EQ_TAP_W = 10;
   localparam int unsigned EQ_TAP_FRAC = 7;
   localparam int unsigned EQ_ACC_W = 24;

@@ -247,13 +247,13 @@ module tb_eq_lms
         gradient[j] += longint'(error[i]) * longint'(kept_sample(n - ALIGN, i + 3 - j));
       end
     end
-    pair = gradient[EQ_MAIN_TAP-1] + gradient[EQ_MAIN_TAP+1];
+    pair = gradient[EQ_CURSOR_TAP-1] + gradient[EQ_CURSOR_TAP+1];
     entry.dec_clock = n;
     entry.live = 1'b1;
     for (int j = 0; j < EQ_TAPS; j++) entry.delta[j] = gradient[j] >>> shift;
-    entry.delta[EQ_MAIN_TAP-1] = pair >>> (shift + 1);
-    entry.delta[EQ_MAIN_TAP+1] = pair >>> (shift + 1);
-    entry.delta[EQ_MAIN_TAP]   = 0;
+    entry.delta[EQ_CURSOR_TAP-1] = pair >>> (shift + 1);
+    entry.delta[EQ_CURSOR_TAP+1] = pair >>> (shift + 1);
+    entry.delta[EQ_CURSOR_TAP]   = 0;
     pending.push_back(entry);
 
     // A start or reset discards every step still in flight
@@ -368,11 +368,11 @@ module tb_eq_lms
     end
   endtask
 
-  // Factory taps around a main tap of about one, or anywhere in range
+  // Factory taps around a main cursor of about one, or anywhere in range
   task automatic random_zone(logic bank, bit wild);
     for (int j = 0; j < EQ_TAPS; j++) begin
       int t = wild ? int'($urandom_range(0, 1023)) - 512 : int'($urandom_range(0, 80)) - 40;
-      if (!wild && j == EQ_MAIN_TAP) t = 100 + int'($urandom_range(0, 60));
+      if (!wild && j == EQ_CURSOR_TAP) t = 100 + int'($urandom_range(0, 60));
       zone_next[bank].eq.taps[j] = EQ_TAP_W'(t);
     end
     for (int n = 0; n < TARGET_TAPS; n++) begin
@@ -415,9 +415,9 @@ module tb_eq_lms
   task automatic saturation_sector();
     int clocks = SKIP_CLOCKS + 80;
     for (int j = 0; j < EQ_TAPS; j++)
-      zone_next[1].eq.taps[j] = (j == EQ_MAIN_TAP) ? 10'sd128 : -10'sd300;
-    zone_next[1].eq.taps[EQ_MAIN_TAP-1] = -10'sd450;
-    zone_next[1].eq.taps[EQ_MAIN_TAP+1] = -10'sd200;
+      zone_next[1].eq.taps[j] = (j == EQ_CURSOR_TAP) ? 10'sd128 : -10'sd300;
+    zone_next[1].eq.taps[EQ_CURSOR_TAP-1] = -10'sd450;
+    zone_next[1].eq.taps[EQ_CURSOR_TAP+1] = -10'sd200;
     for (int n = 0; n < TARGET_TAPS; n++) zone_next[1].target.g[n] = 4'sd7;
     zone_next[1].eq.lms_shift = 4'd0;
     idle(GATE_GAP_MIN + 1, 1'b1);
@@ -430,16 +430,16 @@ module tb_eq_lms
     $display("tb_eq_lms: saturation sector, %0d saturations", railed);
   endtask
 
-  // Long sector on a channel that equals the target, from detuned factory taps
+  // Long sector on a channel that equals the target one bit early, from detuned factory taps
   task automatic convergence_sector();
     int clocks = CONVERGE_BITS / int'(LANES);
     logic [2:0] recent;
     int shared;
-    for (int j = 0; j < EQ_TAPS; j++) held_tap[j] = (j == EQ_MAIN_TAP) ? 128 : 0;
+    for (int j = 0; j < EQ_TAPS; j++) held_tap[j] = (j == EQ_CURSOR_TAP) ? 128 : 0;
     shared = int'($urandom_range(0, 24)) - 12;
     for (int j = 0; j < EQ_TAPS; j++) begin
-      if (j == EQ_MAIN_TAP - 1 || j == EQ_MAIN_TAP + 1) held_tap[j] += shared;
-      else if (j != EQ_MAIN_TAP) held_tap[j] += int'($urandom_range(0, 24)) - 12;
+      if (j == EQ_CURSOR_TAP - 1 || j == EQ_CURSOR_TAP + 1) held_tap[j] += shared;
+      else if (j != EQ_CURSOR_TAP) held_tap[j] += int'($urandom_range(0, 24)) - 12;
       zone_next[0].eq.taps[j] = EQ_TAP_W'(held_tap[j]);
     end
     zone_next[0].target.g[0]  = 4'sd1;
@@ -454,14 +454,18 @@ module tb_eq_lms
     for (int n = 0; n < clocks; n++) begin
       int sample[LANES];
       logic [LANES-1:0] bits;
+      logic [LANES-1:0] decided;
       bits = LANES'($urandom);
+
+      // Feed back each bit one position late, so the sample of bit k carries bit k+1
       for (int i = 0; i < LANES; i++) begin
         int level;
+        decided[i] = recent[0];
         recent = {recent[1:0], bits[i]};
         level = (recent[0] ? 1 : -1) + 2 * (recent[1] ? 1 : -1) + (recent[2] ? 1 : -1);
         sample[i] = 16 * level + int'($urandom_range(0, 10)) - 5;
       end
-      step(1'b1, n == 0, 1'b0, 1'b0, RETRY_NORMAL, 1'b1, sample, '0, bits);
+      step(1'b1, n == 0, 1'b0, 1'b0, RETRY_NORMAL, 1'b1, sample, '0, decided);
       if (n % (clocks / 4) == clocks / 4 - 1) begin
         string line;
         line = $sformatf("tb_eq_lms: convergence clock %0d, taps", n + 1);
