@@ -11,7 +11,7 @@ Filter
 ------
 
 The taps t0 to t9 are signed 10-bit numbers with 7 fraction bits (a tap of 128 is a gain of
-1). The main tap is t3. The output for bit m is
+1). The output for bit m is
 
 .. math::
 
@@ -20,9 +20,10 @@ The taps t0 to t9 are signed 10-bit numbers with 7 fraction bits (a tap of 128 i
 
 where f(k) is the front-end sample of bit k (signed 8 bits with 2 fraction bits, used as an
 integer) and sat8 clamps to -128..127. Rounding is therefore half up, and the sum is exact
-before it (20 bits signed at most). Tap t0 multiplies the newest sample, so t0..t2 are the
-precursor taps and t4..t9 the postcursor taps. The output is on the scale of the detectors,
-where the noiseless level of bit m is 16 (g0 a(m) + g1 a(m-1) + g2 a(m-2)).
+before it (20 bits signed at most). Tap t0 multiplies the newest sample and t3 the sample of
+bit m itself, so a set with t3 = 128 and every other tap 0 passes the samples through (the
+reset value of the zone table). The output is on the scale of the detectors, where the
+noiseless level of bit m is 16 (g0 a(m) + g1 a(m-1) + g2 a(m-2)).
 
 The samples of a clock with ``fe.valid`` low are taken as 0, so the filter sees zeros before
 the first and after the last sample of a sector.
@@ -31,6 +32,124 @@ Each sample is multiplied by the taps in force in the clock in which it enters. 
 change inside a sector, one output can therefore combine products formed with the taps of up
 to four different clocks (the newest sample of its window, and samples of up to two older
 clocks in the 4-lane build). Your model must keep the tap set of every clock for this.
+
+Main cursor
+~~~~~~~~~~~
+
+The main cursor is t4, the tap under f(m-1). A 3-tap target centres its response on bit m-1,
+so a least-squares design for the 10 taps puts its largest tap on t4, with t3 and t5 as its
+two neighbours of nearly equal size. Factory taps must put the main cursor there, which means
+that t4 has the largest magnitude of the ten taps. The adaptation holds t4 and ties t3 to t5
+(see Constraints), so a set whose main cursor lies on another tap would adapt its real gain tap
+and fight the gain loop.
+
+Scaling
+-------
+
+The equalized sample has ``EQ_W`` = 8 bits, and one unit of the target is 16 LSB
+(``TARGET_SHIFT`` = 4 in ``crz_pkg``). The FDTS, the soft detector's branch metrics, the loops'
+error terms and the sector manager's sample buffer all take y at this width and scale, and
+none of them changes with the zone rules below. With [3, 0, -3] the outer level is 96, and the
+output saturates 31 LSB above it.
+
+Two zone rules set the scale of the path around the equalizer. They cost no hardware, and
+the accuracy target depends on both.
+
+ADC loading
+~~~~~~~~~~~
+
+The readback meets its coarsest quantizer before the equalizer, in the 6-bit ADC. How many of
+its 64 codes the signal uses is set by the zone, because the decision-directed gain loop
+drives y to 16 LSB per target unit through the factory taps, and the acquisition drives the
+preamble to ``gain.acq_level``. Zones must be set up for 28 ADC codes per unit of readback,
+which is 1.75 times the nominal gain of the AFE model (``adc_scale`` 16). On the reference
+channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Zone value
+     - Setting
+   * - ``gain.gain_default``
+     - 177 (4.9 dB above code 128, a gain of 1.758)
+   * - ``gain.acq_level``
+     - 4214, which is 3822 + 8 x 49 for the 49 codes of extra gain
+   * - ``eq.taps``
+     - the least-squares design for a gain of 1.758, with the main cursor on t4 (about 200
+       to 220)
+
+Random data at 23 dB then peak at about 29 codes, inside the ADC range of -32..31. The
+front-end amplitude thresholds (``fe.ta_threshold``, ``fe.dropout_threshold``) are in ADC
+codes, so you must scale them by the same factor. The reset values of the zone table stay at
+code 128 and 3822.
+
+When the gain and timing loops are held for a measurement, the gain code must be held at
+``gain_default``. A frozen gain loop does not load ``gain_default`` at a sector start, so you
+clear ``CONTROL.GAIN_FREEZE`` over the first sector start, which loads it, and set it again
+before the acquisition's gain load (clock 17 after the start at 8 lanes, 21 at 4 lanes).
+
+Branch-metric scale
+~~~~~~~~~~~~~~~~~~~
+
+The soft detector's noise-predictive metric min((v² w) >> 10, 1023) + bias (see
+:doc:`soft_detector`) saturates at |v| = 64 LSB when the weight w is 255. At 16 LSB per target
+unit that is 4 target units, under 4 noise sigma at the accuracy point, so the metrics of
+the competing paths in an error event are clipped. Zones must give the pattern with the
+smallest residual variance the weight 64, and every other pattern 64 times the ratio of that
+variance to its own (at least 1). The clamp then lies at |v| = 128 LSB. The bias carries the
+log of the variance ratio on the same scale, 64 x (smallest variance) / 1024 per natural unit.
+Because the metrics are 4 times smaller than with weight 255, ``sd.llr_shift`` must be 2 lower
+(2 for the reference channel in place of 4) to keep the LLR scale of the decoder.
+
+Measurements
+~~~~~~~~~~~~
+
+The rules come from single-point runs of the accuracy harness with the loops held
+(``make accuracy`` with ``ACCURACY_ARGS="--hold-loops --target 3 0 -3 --chain fixed --start 23
+--points 1"``), each on a copy of the C models with the change in the first column. The
+detector BER counts about 100 errors per point (200 or 300 where marked), so differences under
+about 30 % are within the spread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain and change, at 23.0 dB
+     - BER
+     - MSE (target units)
+   * - Fixed point, 16 codes per unit, weight 255
+     - 4.06e-5 (2.93e-5 with seed 5, 300 errors)
+     - 1.258 (1.244)
+   * - Fixed point, output saturating at ±255 (``EQ_W`` = 9)
+     - 3.98e-5
+     - 1.273
+   * - Fixed point, 8 or 12 LSB per target unit
+     - 3.82e-5, 3.59e-5
+     - 1.277, 1.276
+   * - Fixed point, metric at 4 times the resolution with the same clamp, metric clamp at
+       8,191, or path memory of 48 bits
+     - 4.06e-5, 3.54e-5, 4.06e-5
+     - 1.258
+   * - Fixed point, 22, 24, 28 or 32 codes per unit
+     - 2.78e-5, 3.49e-5, 2.56e-5, 2.37e-5
+     - 1.233, 1.230, 1.222, 1.219
+   * - Fixed point, 28 codes per unit (seed 5, 300 errors)
+     - 2.47e-5
+     - 1.209
+   * - Fixed point, 28 codes per unit, weight 64 or 128 (200 errors)
+     - 1.96e-5 (the same decisions for both)
+     - 1.221
+   * - Floating point
+     - 1.25e-5
+     - 1.531
+   * - Floating point, readback quantized as by the ADC at 16 or 28 codes per unit (200 errors)
+     - 1.78e-5, 1.43e-5
+     - 1.578, 1.542
+
+Saturation of the equalizer output is therefore not what costs the accuracy. Widening the
+output or lowering the level per target unit moves the BER by less than the spread. The ADC at
+16 codes per unit costs the floating-point chain alone a factor of 1.4 in BER, and the clipped
+branch metric costs the fixed chain most of the rest. The design keeps ``EQ_W`` = 8 and 16 LSB
+per target unit and sets the two zone rules instead.
 
 Taps and accumulators
 ---------------------
@@ -130,14 +249,14 @@ The sums over the lanes of clock t are
 
 .. math::
 
-   G_j = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i\, F(m_i + 3 - j), \qquad j \in \{0, 1, 5, 6,
+   G_j = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i\, F(m_i + 3 - j), \qquad j \in \{0, 1, 2, 6,
    7, 8, 9\}
 
 .. math::
 
-   G_P = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i \left(F(m_i + 1) + F(m_i - 1)\right)
+   G_P = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i \left(F(m_i) + F(m_i - 2)\right)
 
-where m_i is the bit on lane i and F(m+1) and F(m-1) are the samples under t2 and t4. All sums
+where m_i is the bit on lane i and F(m) and F(m-2) are the samples under t3 and t5. All sums
 are exact. A product with the pair sum needs 19 bits and every gradient fits in 22 bits signed
 (EQ_GRAD_W).
 
@@ -148,8 +267,8 @@ With s = ``cfg.bank[dec.tag.bank].eq.lms_shift`` in clock t, the steps are
 
 .. math::
 
-   \Delta_j = \left\lfloor G_j / 2^{s} \right\rfloor \;(j \ne 2, 3, 4), \qquad
-   \Delta_2 = \Delta_4 = \left\lfloor G_P / 2^{s+1} \right\rfloor, \qquad \Delta_3 = 0
+   \Delta_j = \left\lfloor G_j / 2^{s} \right\rfloor \;(j \ne 3, 4, 5), \qquad
+   \Delta_3 = \Delta_5 = \left\lfloor G_P / 2^{s+1} \right\rfloor, \qquad \Delta_4 = 0
 
 Note the floor. A negative gradient smaller than 2^s in magnitude still gives a step of -1.
 The step of ``dec`` clock t is applied in clock t+4:
@@ -177,17 +296,22 @@ Constraints
 
 Two constraints keep the LMS from fighting the gain and timing loops.
 
-The main tap t3 is never adapted. The AGC owns the signal amplitude, and an adapted main tap
-would be a second integrator on the same quantity. The two loops would then trade gain between
-them without limit, which shows as a slow drift of the gain code against the tap energy.
+The main cursor t4 is never adapted. The AGC owns the signal amplitude, and an adapted main
+cursor would be a second integrator on the same quantity. The two loops would then trade gain
+between them without limit, which shows as a slow drift of the gain code against the tap
+energy.
 
-The taps beside the main tap, t2 and t4, always get the same step, so t4 - t2 stays at its
+The taps beside the main cursor, t3 and t5, always get the same step, so t5 - t3 stays at its
 factory value through the sector. A small sampling-phase error appears in the equalized pulse
 mainly as equal and opposite changes on the two sides of the main cursor. Holding the
-difference of t2 and t4 fixes the centroid of the taps around t3 and leaves the phase to the
-timing loop. The shared step is the gradient of t2 and t4 together, halved, which is the LMS
+difference of t3 and t5 fixes the centroid of the taps around t4 and leaves the phase to the
+timing loop. The shared step is the gradient of t3 and t5 together, halved, which is the LMS
 step in the constrained direction. The difference can change only when one of the two
 accumulators saturates.
+
+Both constraints act on the right taps only when the factory set has its main cursor on t4
+(see Main cursor). The held tap and the tied pair are fixed in the hardware
+(``EQ_CURSOR_TAP`` = 4 in ``crz_pkg``).
 
 Freeze and retry
 ~~~~~~~~~~~~~~~~
@@ -222,7 +346,7 @@ mu LANES lambda < 2 sin(pi / (2 (2D + 1))). With D = 14 the bound is
    2^{-(21+s)} \cdot \mathrm{LANES} \cdot \lambda_{max} < 0.108
 
 The largest eigenvalue of the sample correlation in the adapted directions is at most 10 P,
-with P the mean square of F in integer units (the shared t2/t4 direction counts at most 2 P).
+with P the mean square of F in integer units (the shared t3/t5 direction counts at most 2 P).
 At full scale (P up to 2^14) the bound holds for any input with ``lms_shift`` of at least 3 in
 the 8-lane build and at least 2 in the 4-lane build. With samples of 32 RMS (P = 1,024),
 ``lms_shift`` 0 is stable in both builds. The time constant of a mode is about
@@ -231,8 +355,9 @@ the 8-lane build and at least 2 in the 4-lane build. With samples of 32 RMS (P =
 Convergence targets
 -------------------
 
-These are the figures that the top-level tests measure, on the reference test channel at the
-reference SNR with the gain and timing loops closed.
+The top-level tests measure these figures on the reference test channel at the reference SNR.
+One sector is too short for a detector error count to show a detuning against the spread from
+sector to sector, so every run of the convergence case replays exactly the same ADC samples.
 
 .. list-table::
    :header-rows: 1
@@ -240,19 +365,25 @@ reference SNR with the gain and timing loops closed.
    * - Case
      - Requirement
    * - Convergence
-     - The factory taps are the floating-point model's least-squares taps, rounded. Every tap
-       except t3 is then moved by a random amount in -12..12 LSB, with t2 and t4 moved by the
-       same amount. With ``lms_shift`` 1, the MSE of e over bits 20,480 to 24,575 of the
-       sector must be no more than 0.5 dB above the MSE over the same bits and data with the
-       undisturbed taps and ``eq_adapt`` low, and the detector BER over the sector must be
-       lower than with the disturbed taps and ``eq_adapt`` low.
+     - The ADC samples of one sector are recorded once with the gain and timing loops held at
+       the zone's ``gain_default`` and phase 0. Three runs replay them: the factory taps held,
+       the detuned taps held, and the detuned taps adapting with ``lms_shift`` 1. The factory
+       taps are the zone design's least-squares taps, with the main cursor on t4. The detuned
+       set moves every tap except t4 by a random amount in -24..24 LSB, t3 and t5 by the same
+       amount, and it is drawn again until, held, it raises the MSE over bits 20,480 to 24,575
+       by at least 1 dB above the factory taps. The adapting run must have an MSE over bits
+       20,480 to 24,575 no more than 0.5 dB above the factory taps, and fewer detector errors
+       over bits 20,480 to the end of the data field than the detuned taps held.
    * - Long run
-     - At zero frequency offset, with ``lms_shift`` 3, over every sector of a run of at least
-       20 sectors, the 512-bit averages of the phase code, the gain code and the tap energy
-       (the sum of t_j squared) from bit 8,192 to the end of the sector must stay within 6
-       codes, 3 codes and 0.5 dB of their values at bit 8,192.
+     - At zero frequency offset, with ``lms_shift`` 3 and factory taps that put the main cursor
+       on t4, over every sector of a run of at least 20 sectors, the 512-bit averages of the
+       phase code, the gain code and the tap energy (the sum of t_j squared) from bit 8,192 to
+       the end of the sector must stay within 6 codes, 3 codes and 0.5 dB of their values at
+       bit 8,192.
 
-The MSE counts only the lanes with w_i = 1.
+Bits are counted from the first bit of the sector. The MSE counts only the lanes with w_i = 1,
+and a detector error is a code bit of the soft detector's hard decisions that differs from the
+written one.
 
 Live tap readback
 -----------------
@@ -337,8 +468,8 @@ The bound checker ``crz_equalizer_checker`` asserts, with reset as the disable c
 - a ``dec`` clock whose lanes all have w_i = 0 (a flagged span, a frozen retry or the gap)
   leaves the accumulators unchanged in the clock of its update
 - a lane with w_i = 0 contributes an error of 0
-- t3 changes only in a load clock, and t4 - t2 changes only in a load clock or when an
-  accumulator of t2 or t4 saturates.
+- t4 changes only in a load clock, and t5 - t3 changes only in a load clock or when an
+  accumulator of t3 or t5 saturates.
 
 Tests
 -----
@@ -360,12 +491,12 @@ Tests
        decisions at the stated alignment. The ``taps`` output and every output sample are
        compared each clock with a testbench model written from this page. Each seed ends with a
        sector whose gradient has one sign, which drives the adapted taps into saturation at
-       different times for t2 and t4, and a convergence sector (below).
+       different times for t3 and t5, and a convergence sector (below).
 
 The convergence sector of ``eq_lms`` has 24,576 bits. Its front-end samples are
-f(k) = 16 (a(k) + 2 a(k-1) + a(k-2)) + v(k) with the target [1, 2, 1] and v(k) a uniform
-integer in -5..5 (variance 10), so the ideal taps are t3 = 128 and all others 0. The factory
-taps are this ideal set with every tap except t3 moved by a random amount in -12..12 LSB (t2
-and t4 by the same amount), and ``lms_shift`` is 1. The test passes when the MSE of e over bits
+f(k) = 16 (a(k+1) + 2 a(k) + a(k-1)) + v(k) with the target [1, 2, 1] and v(k) a uniform
+integer in -5..5 (variance 10), so the ideal taps are t4 = 128 and all others 0, with the main
+cursor on t4. The factory taps are this ideal set with every tap except t4 moved by a random
+amount in -12..12 LSB (t3 and t5 by the same amount), and ``lms_shift`` is 1. The test passes when the MSE of e over bits
 20,480 to 24,575 is below 12.5 (about 1 dB above the noise) and below the MSE over the same
 bits of the testbench filter that keeps the detuned taps.

@@ -308,8 +308,9 @@ In clock a1+9 (the gain load) the gain loop loads
 where G is ``gain_code`` in that clock. ``gain.acq_level`` comes from the bank in the tag of
 the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in the units of L: 1600 log10(M_ref). For a preamble of
 fundamental amplitude A ADC steps, M_ref is close to 16 x 1.647 x A. The reference channel
-(Lorentzian, Du = 2.0, ``adc_scale`` 16) has A = 9.29 and acq_level = 3822, which is also the
-reset value.
+(Lorentzian, Du = 2.0, ``adc_scale`` 16) has A = 9.29 and acq_level = 3822 at code 128, which is
+also the reset value. Zones load the ADC to 28 codes per unit of readback (see :doc:`equalizer`),
+so the reference zone has ``gain_default`` 177, A = 16.3 and acq_level = 4214.
 
 Second measurement: frequency load
 -----------------------------------
