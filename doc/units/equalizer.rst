@@ -149,7 +149,10 @@ Saturation of the equalizer output is therefore not what costs the accuracy. Wid
 output or lowering the level per target unit moves the BER by less than the spread. The ADC at
 16 codes per unit costs the floating-point chain alone a factor of 1.4 in BER, and the clipped
 branch metric costs the fixed chain most of the rest. The design keeps ``EQ_W`` = 8 and 16 LSB
-per target unit and sets the two zone rules instead.
+per target unit and sets the two zone rules instead. With both rules the fixed chain reaches
+8.5e-6 at 23.5 dB (201 errors), so it crosses 1e-5 near 23.41 dB against 23.09 dB for the
+floating-point chain, a loss of about 0.32 dB from one seed. The figure of record is the one
+that ``make accuracy`` reports once the models follow these rules.
 
 Taps and accumulators
 ---------------------
