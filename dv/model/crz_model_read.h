@@ -525,10 +525,19 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS]);
 /*
  * Zone for the test channel at a user density and SNR: register defaults, with the factory
  * equalizer from the floating-point model's least-squares design toward target (0 or all zero
- * lets the design pick the target). Returns the design's delay (3 keeps every tap), or -1.
+ * lets the design pick the target). Returns the design's delay (3 keeps every tap), or -1 when
+ * the design fails or its largest tap, the main cursor, is not t4.
  */
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                           uint32_t words[CRZ_ZONE_WORDS]);
+
+/*
+ * The same design for a zone that loads the ADC to 28 codes per unit of readback: gain_default
+ * 177, acq_level 4214, amplitude thresholds scaled by 1.75, taps for a gain of 1.758 and
+ * llr_shift 2 lower. Returns -1 also when the main cursor is not on t4.
+ */
+int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
+                                 uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
  * Channel LLR buffer image of one detector pass. ext (codeword order) is the extrinsic of the

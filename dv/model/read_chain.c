@@ -1,6 +1,7 @@
 /* Read channel model from ADC port to sector results */
 
 #include <limits.h>
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -1264,6 +1265,10 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 
 /* Zone design for the test channel */
 
+#define ZONE_CURSOR_TAP 4
+#define ZONE_LOADED_GAIN 177
+#define ZONE_LOADED_CODES 28.0
+
 static uint32_t put_field(uint32_t word, int value, int low, int width)
 {
   uint32_t mask = ((1u << width) - 1u) << low;
@@ -1290,17 +1295,20 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[28] = 0x080C0408u;
 }
 
-int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
-                          uint32_t words[CRZ_ZONE_WORDS])
+/*
+ * Least-squares factory taps for an AFE gain, with the main cursor on t4. Returns the design's
+ * delay, or -1 when the design fails or puts its largest tap elsewhere.
+ */
+static int design_taps(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
+                       double gain, uint32_t words[CRZ_ZONE_WORDS])
 {
   crz_float_cfg cfg;
   crz_float_result result;
   double scale;
+  int largest = 0;
+  int cursor = 0;
   int i;
 
-  crz_model_zone_defaults(words);
-
-  /* least-squares equalizer and target from the floating-point channel */
   crz_float_default(&cfg);
   cfg.channel.user_density = user_density;
   cfg.channel.snr_db = snr_db;
@@ -1313,18 +1321,52 @@ int crz_model_design_zone(double user_density, double snr_db, const int target[C
   if (crz_float_run(&cfg, &result) != 0)
     return -1;
 
-  /* tap j multiplies f(m + 3 - j), with f = 4 x ADC and ADC = adc_scale x readback */
-  scale = 16.0 * 128.0 / (4.0 * cfg.channel.adc_scale);
+  /* tap j multiplies f(m + 3 - j), with f = 4 x ADC and ADC = adc_scale x gain x readback */
+  scale = 16.0 * 128.0 / (4.0 * cfg.channel.adc_scale * gain);
   for (i = 0; i < CRZ_EQ_TAPS; i++) {
     int j = i + 3 - result.eq_delay;
     double tap = scale * result.eq[i];
-    int value = (int)(tap < 0 ? tap - 0.5 : tap + 0.5);
+    int value = crz_model_clamp((int)(tap < 0 ? tap - 0.5 : tap + 0.5), -512, 511);
     if (j < 0 || j >= CRZ_EQ_TAPS)
       continue;
-    words[2 + j] = put_field(0, crz_model_clamp(value, -512, 511), 0, 10);
+    words[2 + j] = put_field(0, value, 0, 10);
+    if (abs(value) > largest) {
+      largest = abs(value);
+      cursor = j;
+    }
   }
   words[13] = put_field(0, result.target[0], 0, 4);
   words[13] = put_field(words[13], result.target[1], 4, 4);
   words[13] = put_field(words[13], result.target[2], 8, 4);
-  return result.eq_delay;
+  return cursor == ZONE_CURSOR_TAP ? result.eq_delay : -1;
+}
+
+int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
+                          uint32_t words[CRZ_ZONE_WORDS])
+{
+  crz_model_zone_defaults(words);
+  return design_taps(user_density, snr_db, target, seed, 1.0, words);
+}
+
+int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
+                                 uint32_t words[CRZ_ZONE_WORDS])
+{
+  double gain = pow(10.0, (ZONE_LOADED_GAIN - CRZ_CHAN_GAIN_NOMINAL) * 0.1 / 20.0);
+  double factor = ZONE_LOADED_CODES / CRZ_CHAN_ADC_SCALE;
+  int ta;
+  int dropout;
+
+  crz_model_zone_defaults(words);
+
+  /* gain code, acquisition level and amplitude thresholds for the loading */
+  ta = (int)lround(field(words[0], 16, 8) * factor);
+  dropout = (int)lround(field(words[0], 24, 8) * factor);
+  words[0] = put_field(words[0], crz_model_clamp(ta, 0, 255), 16, 8);
+  words[0] = put_field(words[0], crz_model_clamp(dropout, 0, 255), 24, 8);
+  words[14] = put_field(words[14], ZONE_LOADED_GAIN, 0, 8);
+  words[14] = put_field(words[14], field(words[14], 16, 13) + 8 * (ZONE_LOADED_GAIN - CRZ_CHAN_GAIN_NOMINAL), 16, 13);
+
+  /* metrics at weight 64 in place of 255 keep the LLR scale with a shift 2 lower */
+  words[25] = put_field(words[25], field(words[25], 0, 4) - 2, 0, 4);
+  return design_taps(user_density, snr_db, target, seed, gain, words);
 }

@@ -85,5 +85,12 @@ package crz_rd_dpi_pkg;
     input int seed,
     output int unsigned words[64]
   );
+  import "DPI-C" function int crz_model_design_zone_loaded(
+    input real user_density,
+    input real snr_db,
+    input int target[3],
+    input int seed,
+    output int unsigned words[64]
+  );
 
 endpackage
