@@ -17,7 +17,8 @@ void crz_acc_stream_clear(void);
 void crz_acc_stream_push(int lanes, const int8_t y[CRZ_MAX_LANES], const uint8_t x[CRZ_MAX_LANES],
                          const uint8_t erase[CRZ_MAX_LANES]);
 double crz_acc_stream_mse(const int target[CRZ_TARGET_TAPS], int first, int last);
-int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS]);
+int crz_acc_stream_errors(int chan, int origin, int sector_position, int first,
+                          const uint32_t words[CRZ_ZONE_WORDS]);
 int crz_acc_stream_train(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS]);
 void crz_acc_stream_predictors(uint32_t words[CRZ_ZONE_WORDS]);
 #ifdef __cplusplus
@@ -35,6 +36,7 @@ void crz_acc_stream_predictors(uint32_t words[CRZ_ZONE_WORDS]);
 #define ACC_TRAIN_SECTORS 2
 #define ACC_MAX_BITS (CRZ_SECTOR_BITS + 128 * CRZ_MAX_LANES)
 #define ACC_PROGRESS_BITS 4000000L
+#define ACC_NP_WEIGHT 64.0
 
 typedef struct {
   double user_density;
@@ -66,6 +68,7 @@ typedef struct {
 typedef struct {
   int lanes;
   int adapt;
+  int hold_loops;
   crz_chan *chan;
   crz_live *live;
   crz_live_cfg cfg;
@@ -205,6 +208,9 @@ static void read_sector(acc_fixed *fixed)
     in.rst_n = 1;
     in.valid = (uint8_t)(clock >= gate && clock < end);
     in.tag.start = (uint8_t)(clock == gate);
+
+    /* a held gain loop still loads gain_default at the sector start */
+    fixed->cfg.gain_freeze = (uint8_t)(fixed->hold_loops && !in.tag.start);
     for (i = 0; i < fixed->lanes; i++)
       in.adc[i] = adc[i];
     crz_live_step(fixed->live, &fixed->cfg, &in, &out);
@@ -256,8 +262,9 @@ static void gather_noise(acc_noise *noise, const int8_t *g, const int8_t *y, con
 }
 
 /*
- * Quantize the predictors and pattern weights. The metric is scaled so that the smallest
- * variance gets weight 255, and the bias carries the log variance on the same scale.
+ * Quantize the predictors and pattern weights. The smallest variance gets weight 64, which
+ * keeps the branch metric below its clamp, and the bias carries the log variance on the same
+ * scale.
  */
 static void set_predictors(const acc_noise *noise, crz_sd_param *sd)
 {
@@ -298,7 +305,7 @@ static void set_predictors(const acc_noise *noise, crz_sd_param *sd)
       smallest = variance[p];
   }
 
-  scale = 255.0 * smallest / 1024.0;
+  scale = ACC_NP_WEIGHT * smallest / 1024.0;
   for (p = 0; p < CRZ_SD_PATTERNS; p++) {
     sd->np[p].weight = (uint8_t)crz_model_clamp((int)lround(scale * 1024.0 / variance[p]), 1, 255);
     sd->np[p].bias = (uint8_t)crz_model_clamp((int)lround(scale * log(variance[p] / smallest)), 0, 255);
@@ -358,10 +365,14 @@ static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, 
   point->snr_db = snr_db;
   fixed->lanes = setup->lanes;
   fixed->adapt = setup->adapt;
+  fixed->hold_loops = setup->hold_loops;
   crz_rng_seed(&fixed->rng, setup->seed * 7919u + (uint64_t)lround(snr_db * 100.0));
 
   /* factory zone from the least-squares design at this SNR */
-  crz_model_design_zone(setup->user_density, snr_db, setup->target, (int)setup->seed, words);
+  if (crz_model_design_zone_loaded(setup->user_density, snr_db, setup->target, (int)setup->seed, words) < 0) {
+    printf("accuracy: FAILED, the zone design at %.2f dB does not put the main cursor on t4\n", snr_db);
+    exit(1);
+  }
   crz_model_zone_unpack(words, 0, &fixed->zone);
   fixed->cfg.bank[0] = fixed->zone.live;
   fixed->cfg.bank[1] = fixed->zone.live;
@@ -531,7 +542,10 @@ int crz_acc_long_run(int seed, int lanes, int sectors)
 
   fixed->lanes = lanes;
   crz_rng_seed(&fixed->rng, (uint64_t)(uint32_t)seed * 7919u + 23u);
-  crz_model_design_zone(CRZ_CHAN_DU_REF, 23.0, target, seed, words);
+  if (crz_model_design_zone_loaded(CRZ_CHAN_DU_REF, 23.0, target, seed, words) < 0) {
+    printf("long run: the zone design does not put the main cursor on t4\n");
+    failures++;
+  }
   crz_model_zone_unpack(words, 0, &fixed->zone);
   fixed->cfg.bank[0] = fixed->zone.live;
   fixed->cfg.bank[0].lms_shift = 3;
@@ -637,11 +651,13 @@ double crz_acc_stream_mse(const int target[CRZ_TARGET_TAPS], int first, int last
 }
 
 /*
- * Soft-detector code-bit errors over the data field of the stream, whose bit b lies at track
- * position origin + b, against the bits that the channel holds there. The zone image gives the
- * target and the predictor tables. Returns -1 when the stream does not cover the frame.
+ * Soft-detector code-bit errors over the data field of the stream from sector bit first on,
+ * where stream bit b lies at track position origin + b, against the bits that the channel holds
+ * there. The zone image gives the target and the predictor tables. Returns -1 when the stream
+ * does not cover the frame.
  */
-int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint32_t words[CRZ_ZONE_WORDS])
+int crz_acc_stream_errors(int chan, int origin, int sector_position, int first,
+                          const uint32_t words[CRZ_ZONE_WORDS])
 {
   static uint8_t decision[CRZ_DATA_BITS];
   static int8_t llr[CRZ_DATA_BITS];
@@ -659,7 +675,7 @@ int crz_acc_stream_errors(int chan, int origin, int sector_position, const uint3
     crz_model_sova_window(window, stream.y + frame + start, stream.erase + frame + start, 0, &zone.sd,
                           llr + start, decision + start);
   }
-  for (d = 0; d < CRZ_DATA_BITS; d++) {
+  for (d = first > CRZ_DATA_OFFSET ? first - CRZ_DATA_OFFSET : 0; d < CRZ_DATA_BITS; d++) {
     int position = sector_position + CRZ_DATA_OFFSET + d;
     int c = crz_chan_bit(chan, position) ^ crz_chan_bit(chan, position - 1);
     errors += decision[d] != c;

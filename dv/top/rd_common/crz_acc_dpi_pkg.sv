@@ -19,6 +19,7 @@ package crz_acc_dpi_pkg;
     input int chan,
     input int origin,
     input int sector_position,
+    input int first,
     input int unsigned words[64]
   );
 

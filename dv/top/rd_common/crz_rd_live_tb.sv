@@ -273,12 +273,14 @@ module crz_rd_live_tb;
           if (!held) fail("taps moved on the step of a decision clock with no usable lane");
         end
 
-        // t3 only loads, and t4 - t2 only loads or saturates
-        if (!load_clock[0] && taps[3] != taps_before[3]) fail("t3 changed outside a load");
-        if (!load_clock[0] && $signed(taps[4]) - $signed(taps[2]) !=
-            $signed(taps_before[4]) - $signed(taps_before[2]) &&
-            !(taps[2] inside {10'h200, 10'h1FF} || taps[4] inside {10'h200, 10'h1FF}))
-          fail("t4 - t2 changed outside a load");
+        // the cursor tap only loads, and the difference of its neighbours only loads or saturates
+        if (!load_clock[0] && taps[EQ_CURSOR_TAP] != taps_before[EQ_CURSOR_TAP])
+          fail("cursor tap changed outside a load");
+        if (!load_clock[0] && $signed(taps[EQ_CURSOR_TAP+1]) - $signed(taps[EQ_CURSOR_TAP-1]) !=
+            $signed(taps_before[EQ_CURSOR_TAP+1]) - $signed(taps_before[EQ_CURSOR_TAP-1]) &&
+            !(taps[EQ_CURSOR_TAP-1] inside {10'h200, 10'h1FF} ||
+              taps[EQ_CURSOR_TAP+1] inside {10'h200, 10'h1FF}))
+          fail("difference of the cursor neighbours changed outside a load");
       end
       taps_before <= taps;
     end
@@ -299,6 +301,11 @@ module crz_rd_live_tb;
       crz_acc_stream_push(LANES, y, x, erase);
     end
   end
+
+  // ADC samples of one read, kept so that later reads see exactly the same samples
+  byte kept_samples[$];
+  bit keep_samples = 0;
+  bit replay_samples = 0;
 
   // Write one sector of random words onto the track
   task automatic write_track(int position);
@@ -327,11 +334,14 @@ module crz_rd_live_tb;
   task automatic read_sector(int position, int bank, int zone, int gap,
                              crz_retry_e retry = RETRY_NORMAL);
     byte samples[8];
+    int replayed = 0;
 
     @(negedge clk);
     crz_chan_read_begin(chan, real'(position - 4 * LANES));
     for (int n = 0; n < SECTOR_CLOCKS + 4 + gap; n++) begin
-      crz_chan_clock(chan, 128, 0, samples);
+      if (replay_samples) foreach (samples[i]) samples[i] = kept_samples[replayed++];
+      else crz_chan_clock(chan, int'(cfg.bank[bank[0]].gain.gain_default), 0, samples);
+      if (keep_samples) foreach (samples[i]) kept_samples.push_back(samples[i]);
       for (int i = 0; i < LANES; i++) adc.data[i] = samples[i][ADC_W-1:0];
       adc.valid = n < SECTOR_CLOCKS + 4;
       adc.erase = '0;
@@ -373,13 +383,15 @@ module crz_rd_live_tb;
 
   endtask
 
-  // Move every tap but t3 by a random amount in -12..12, t2 and t4 by the same one
-  function automatic void detune(int zone);
-    int pair = $urandom_range(24) - 12;
+  // Move every tap but the cursor by a random amount in -range..range, its neighbours by the
+  // same one
+  function automatic void detune(int zone, int range);
+    int pair = $urandom_range(2 * range) - range;
     for (int j = 0; j < EQ_TAPS; j++) begin
       int tap = signed_field(zone_words[zone][2+j], 0, 10);
-      if (j == 3) continue;
-      tap += j == 2 || j == 4 ? pair : $urandom_range(24) - 12;
+      if (j == EQ_CURSOR_TAP) continue;
+      tap += j == EQ_CURSOR_TAP - 1 || j == EQ_CURSOR_TAP + 1 ? pair :
+          $urandom_range(2 * range) - range;
       if (tap > 511) tap = 511;
       if (tap < -512) tap = -512;
       zone_words[zone][2+j] = 32'(tap) & 32'h3FF;
@@ -401,11 +413,11 @@ module crz_rd_live_tb;
     collect = 0;
     for (int j = 0; j < 3; j++) target[j] = signed_field(words[13], 4 * j, 4);
     mse = crz_acc_stream_mse(target, 4 * LANES + 20480, 4 * LANES + 24575);
-    bit_errors = crz_acc_stream_errors(chan, position - 4 * LANES, position, zone_words[0]);
+    bit_errors = crz_acc_stream_errors(chan, position - 4 * LANES, position, 20480, zone_words[0]);
     if (mse < 0.0 || bit_errors < 0) fail("decision stream too short to measure");
   endtask
 
-  // Detuned factory taps converge with lms_shift 1; the loops hold their defaults here
+  // Detuned factory taps converge with lms_shift 1 on exactly the samples of the factory read
   task automatic converge();
     int unsigned factory[64];
     int unsigned detuned[64];
@@ -413,17 +425,40 @@ module crz_rd_live_tb;
     int bit_errors[3];
     string name[3] = '{"factory taps, adaptation off", "detuned taps, adaptation off",
                        "detuned taps, adaptation on"};
+    real detuning;
     real excess;
+    int draws = 0;
+    int target[3];
 
+    target = '{3, 0, -3};
+    if (crz_model_design_zone_loaded(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
+      fail("convergence zone design");
     factory = zone_words[0];
-    detune(0);
-    detuned = zone_words[0];
     write_track(10000);
+
+    // Keep the samples of the factory read and replay them for the other two
+    kept_samples.delete();
+    keep_samples = 1;
     measured_read(10000, factory, 0, 1, mse[0], bit_errors[0]);
-    measured_read(10000, detuned, 0, 1, mse[1], bit_errors[1]);
+    keep_samples = 0;
+    replay_samples = 1;
+
+    // Redraw the detuning until it costs at least 1 dB of MSE
+    do begin
+      zone_words[0] = factory;
+      detune(0, 24);
+      detuned = zone_words[0];
+      measured_read(10000, detuned, 0, 1, mse[1], bit_errors[1]);
+      detuning = 10.0 * $log10(mse[1] / mse[0]);
+      draws++;
+      $display("converge: detuning %0d raises the MSE by %0.2f dB", draws, detuning);
+    end while (detuning < 1.0 && draws < 50);
+    if (detuning < 1.0) fail("no detuning in 50 draws raised the MSE by 1 dB");
     measured_read(10000, detuned, 1, 1, mse[2], bit_errors[2]);
+    replay_samples = 0;
+
     for (int r = 0; r < 3; r++)
-      $display("converge: %s: MSE %0.2f over bits 20480..24575, %0d detector errors in the sector",
+      $display("converge: %s: MSE %0.2f over bits 20480..24575, %0d detector errors from bit 20480",
                name[r], mse[r], bit_errors[r]);
     excess = 10.0 * $log10(mse[2] / mse[0]);
     $display("converge: adapted MSE %0.2f dB above the factory taps (limit 0.5 dB)", excess);
@@ -439,7 +474,7 @@ module crz_rd_live_tb;
     int checked;
     int changes;
 
-    detune(0);
+    detune(0, 12);
     zone_words[0][12] = 32'd3;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
@@ -473,7 +508,7 @@ module crz_rd_live_tb;
 
   // A 128-bit dropout in mid-sector leaves the taps alone through its flagged span
   task automatic defect();
-    detune(0);
+    detune(0, 12);
     zone_words[0][0] = 32'h0338_F806;
     zone_words[0][1] = 32'h0000_1014;
     zone_words[0][12] = 32'd3;
@@ -497,7 +532,7 @@ module crz_rd_live_tb;
     int counted_errors = 0;
     int counted_bits = 0;
 
-    if (crz_model_design_zone(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
+    if (crz_model_design_zone_loaded(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
       fail("accuracy zone design");
     zone_words[0][12] = 32'd8;
     set_bank(0, 0);
@@ -518,7 +553,7 @@ module crz_rd_live_tb;
         if (s == ACCURACY_TRAIN - 1) crz_acc_stream_predictors(zone_words[0]);
         $display("accuracy: sector %0d read for training, %0d mismatches so far", s, errors);
       end else begin
-        bit_errors = crz_acc_stream_errors(chan, position - 4 * LANES, position, zone_words[0]);
+        bit_errors = crz_acc_stream_errors(chan, position - 4 * LANES, position, 0, zone_words[0]);
         if (bit_errors < 0) fail("decision stream too short to measure");
         counted_errors += bit_errors;
         counted_bits += DATA_BITS;
