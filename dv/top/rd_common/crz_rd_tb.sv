@@ -903,6 +903,9 @@ module crz_rd_tb;
     int unsigned want_words[1024];
     int info[16];
     int reported;
+    int decoded = 0;
+    int next_sector;
+    int unsigned cut_words[$];
     logic [31:0] zone_status;
     bit failed;
 
@@ -915,8 +918,14 @@ module crz_rd_tb;
         fork
           read_sectors(0, sectors);
           begin
+            int waited = 0;
             while (gate_count < sectors || !bus.rd_gate) @(posedge clk);
-            repeat (SECTOR_CLOCKS / 2) @(posedge clk);
+
+            // Wait for a read packet that is half sent, within the first half of the gate
+            while (env.rd_sink.current.words.size() < SECTOR_WORDS / 2 && waited < SECTOR_CLOCKS / 2) begin
+              @(posedge clk);
+              waited++;
+            end
             @(negedge clk);
             bus.rst_n = 0;
           end
@@ -927,7 +936,50 @@ module crz_rd_tb;
     bus.rd_gate = 0;
     env.status_sink.select(0, statuses);
     reported = statuses.size();
-    repeat (8) @(negedge clk);
+
+    // Every port is idle from the clock after rst_n is sampled low
+    repeat (8) begin
+      @(negedge clk);
+      if (bus.m_axis_rd_tvalid || bus.m_axis_st_tvalid)
+        fail($sformatf("rd_tvalid %0d st_tvalid %0d during the reset", bus.m_axis_rd_tvalid,
+                       bus.m_axis_st_tvalid));
+    end
+
+    // The controller's end of the links is reset too, so a packet cut by rst_n is dropped there
+    cut_words = env.rd_sink.current.words;
+    env.rd_sink.current = new();
+    foreach (statuses[i])
+      if (statuses[i].status.result == RESULT_GOOD || statuses[i].status.result == RESULT_UNCORRECTABLE)
+        decoded++;
+    $display("reset: %0d statuses, %0d complete read packets, %0d words of a cut packet", reported,
+             env.rd_sink.packets.size(), cut_words.size());
+    if (cut_words.size() == 0) fail("the reset did not land in a read packet");
+
+    // A packet that completed before the reset but lost its status to it belongs to the next gate
+    next_sector = reported;
+    if (env.rd_sink.packets.size() == decoded + 1) begin
+      crz_tb_packet orphan = env.rd_sink.packets[decoded];
+      int bad = orphan.words.size() == SECTOR_WORDS && next_sector < written.size() ? 0 : 1;
+      for (int w = 0; bad == 0 && w < SECTOR_WORDS; w++)
+        if (orphan.words[w] != written[next_sector].words[w]) bad = 1;
+      if (bad != 0)
+        fail($sformatf("read packet without a status is not the data of sector %0d", next_sector));
+      else $display("reset: the packet of sector %0d completed and its status was cut", next_sector);
+      void'(env.rd_sink.packets.pop_back());
+      next_sector++;
+    end else if (env.rd_sink.packets.size() != decoded) begin
+      fail($sformatf("%0d read packets for %0d decoded statuses before the reset",
+                     env.rd_sink.packets.size(), decoded));
+    end
+
+    // The cut packet carries the next sector's own words as far as it got
+    foreach (cut_words[w]) begin
+      if (next_sector >= written.size() || cut_words[w] != written[next_sector].words[w]) begin
+        fail($sformatf("cut packet word %0d: %08h, not the data of sector %0d", w, cut_words[w],
+                       next_sector));
+        break;
+      end
+    end
 
     // APB setup phase in the first clock after reset
     bus.rst_n = 1;
@@ -953,6 +1005,8 @@ module crz_rd_tb;
     env.status_sink.select(0, statuses);
     if (statuses.size() != reported)
       fail($sformatf("%0d statuses after the reset", statuses.size() - reported));
+    if (env.rd_sink.current.words.size() != 0 || env.rd_sink.packets.size() != decoded)
+      fail($sformatf("%0d read words after the reset", env.rd_sink.current.words.size()));
 
     // Check what came out before the reset and drop the rest of the model's queue
     check_reads(0, reported, 10);
