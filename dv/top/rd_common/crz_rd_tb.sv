@@ -102,6 +102,7 @@ module crz_rd_tb;
   bit allow_uncorrectable[int];
   bit expect_uncorrectable[int];
   bit never_uncorrectable = 0;
+  int gate_hold[int];
   int model_info[$];
   logic [31:0] control_bits = '0;
 
@@ -267,7 +268,7 @@ module crz_rd_tb;
       else if (sector_snr.exists(s)) env.afe.set("snr_db", sector_snr[s]);
       else env.afe.set("snr_db", read_snr);
       bus.rd_gate = 1;
-      repeat (READ_HOLD) @(negedge clk);
+      repeat (gate_hold.exists(s) ? gate_hold[s] : READ_HOLD) @(negedge clk);
       bus.rd_gate = 0;
       env.afe.set("snr_db", read_snr);
     end
@@ -813,6 +814,145 @@ module crz_rd_tb;
     end
   endtask
 
+  // Gates that fall inside the postamble, then full sectors that need every slot back
+  task automatic postamble_fall();
+    crz_tb_status statuses[$];
+    int cut = sectors - 2;
+    int past[3] = '{6, 14, 22};
+
+    // Each cut gate keeps 6, 14 or 22 postamble bits, so every data bit has been read
+    require_good = 0;
+    write_sectors(sectors);
+    for (int s = 0; s < cut; s++) begin
+      gate_hold[s] = (LEAD_CLOCKS * LANES + DATA_OFFSET + DATA_BITS + past[s%3]) / LANES;
+      $display("postamble fall: gate of sector %0d held %0d clocks, %0d postamble bits", s,
+               gate_hold[s], gate_hold[s] * LANES - LEAD_CLOCKS * LANES - DATA_OFFSET - DATA_BITS);
+    end
+    read_sectors(0, sectors);
+    check_reads(0, sectors, 200000);
+
+    // Cut sectors report GATE_ERROR without data, and the slots come back for the full ones
+    env.status_sink.select(0, statuses);
+    foreach (statuses[i]) begin
+      crz_result_e want = i < cut ? RESULT_GATE_ERROR : RESULT_GOOD;
+      if (statuses[i].status.result != want)
+        fail($sformatf("sector %0d: result %0d, expected %0d", i, statuses[i].status.result, want));
+    end
+    $display("postamble fall: %0d statuses, %0d read packets", statuses.size(),
+             env.rd_sink.packets.size());
+  endtask
+
+  // Two uncorrectable sectors in a row: only the first keeps its samples
+  task automatic uncorrectable_pair();
+    crz_tb_status statuses[$];
+    logic [31:0] value;
+    int first_seq;
+    int second_seq;
+    int model_retain;
+    int waited = 0;
+
+    require_good = 0;
+    control_bits |= 32'(1) << CONTROL_REDECODE_ALLOWED;
+    reg_write(REG_CONTROL, control_bits);
+
+    // A dropout longer than the parity makes sectors 1 and 2 fail whatever the noise, and the
+    // sync marks stay clean. With +flag_dropout the front end flags it, so the retained sector
+    // carries an erasure range and its re-decode runs an erase pass.
+    if ($test$plusargs("flag_dropout")) begin
+      set_field(0, 0, 24, 8, 4);
+      set_field(0, 1, 0, 5, 24);
+      set_field(0, 1, 8, 5, 8);
+      reload_zone();
+    end
+    write_sectors(sectors);
+    for (int s = 1; s <= 2; s++) begin
+      if (crz_chan_add_defect(env.afe.handle, int'(track_position[s]) + DATA_OFFSET + 5000 * s, 6000, 1.0
+          ) != 0)
+        fail("defect not accepted by the channel model");
+      expect_uncorrectable[s] = 1;
+    end
+    read_sectors(0, sectors);
+
+    // Wait for every live status
+    do begin
+      @(posedge clk);
+      waited++;
+      env.status_sink.select(0, statuses);
+    end while (statuses.size() < sectors && waited < 400000);
+    if (statuses.size() < sectors) begin
+      fail($sformatf("%0d read statuses, expected %0d", statuses.size(), sectors));
+      return;
+    end
+    first_seq = int'(statuses[1].status.seq);
+    second_seq = int'(statuses[2].status.seq);
+    for (int s = 1; s <= 2; s++)
+      if (statuses[s].status.result != RESULT_UNCORRECTABLE)
+        fail($sformatf("sector %0d: result %0d, expected UNCORRECTABLE", s,
+                       statuses[s].status.result));
+    if (!statuses[1].status.retained) fail("sector 1 was not retained");
+    if (statuses[2].status.retained) fail("sector 2 reports retained while sector 1 holds the slot");
+
+    // Check the retained state against the model once the model has caught up
+    while (model_pending < sectors && waited < 420000) begin
+      @(posedge clk);
+      waited++;
+    end
+    reg_read(REG_RETAIN_STATUS, value);
+    model_retain = crz_read_retain_status(model);
+    $display("uncorrectable pair: RETAIN_STATUS %08h, model %08h, sequences %0d and %0d", value,
+             model_retain, first_seq, second_seq);
+    if (!value[0] || value[1] || value[31:16] != 16'(first_seq))
+      fail($sformatf("RETAIN_STATUS %08h, expected sequence %0d retained and idle", value, first_seq));
+    if (value != 32'(model_retain)) fail($sformatf("RETAIN_STATUS %08h, model %08h", value, model_retain));
+
+    // The second sector's samples were not kept, so its re-decode is refused
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_REDECODE_REFUSED);
+    reg_write(REG_REDECODE, (32'(second_seq) << 16) | 1);
+    if (crz_read_redecode(model, second_seq, 1, retry_mode, zone_words, 0) != 0)
+      fail("the model accepted a re-decode of the sector that was not retained");
+    repeat (4) @(posedge clk);
+    reg_read(REG_IRQ_STATUS, value);
+    if (!value[IRQ_REDECODE_REFUSED]) fail("a re-decode of the sector that was not retained was accepted");
+
+    // Re-decode the retained one
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_REDECODE_REFUSED);
+    foreach (zone_words[w]) zone_words[w] = zone_image[0][w];
+    reg_write(REG_REDECODE, (32'(first_seq) << 16) | 1);
+    if (crz_read_redecode(model, first_seq, 1, retry_mode, zone_words, 0) != 1)
+      fail("the model refused the re-decode of the retained sector");
+    reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_REDECODE_REFUSED]) fail("the re-decode of the retained sector was refused");
+    $display("uncorrectable pair: re-decode of sequence %0d at clock %0d", first_seq, env.clock());
+    check_reads(0, sectors + 1, 600000);
+    env.status_sink.select(0, statuses);
+    if (statuses.size() == sectors + 1) begin
+      crz_status_t again = statuses[sectors].status;
+      if (again.seq != 16'(first_seq) || !again.retained || again.global_iters != 1)
+        fail($sformatf("re-decode status seq %0d retained %0d global iterations %0d", again.seq,
+                       again.retained, again.global_iters));
+      foreach (statuses[i])
+        if ((i == 0 || (i > 2 && i < sectors)) && statuses[i].status.result != RESULT_GOOD)
+          fail($sformatf("live sector %0d: result %0d, expected GOOD", i, statuses[i].status.result));
+    end
+
+    // After the release nothing is retained and the first sector is refused too
+    reg_write(REG_RETAIN_RELEASE, 1);
+    repeat (4) @(posedge clk);
+    reg_read(REG_RETAIN_STATUS, value);
+    $display("uncorrectable pair: RETAIN_STATUS %08h after the release", value);
+    if (value[1:0] != 2'b00) fail($sformatf("RETAIN_STATUS %08h after the release", value));
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_REDECODE_REFUSED);
+    reg_write(REG_REDECODE, (32'(first_seq) << 16) | 1);
+    repeat (4) @(posedge clk);
+    reg_read(REG_IRQ_STATUS, value);
+    if (!value[IRQ_REDECODE_REFUSED]) fail("a re-decode after the release was accepted");
+    repeat (20000) @(posedge clk);
+    env.status_sink.select(0, statuses);
+    if (statuses.size() != sectors + 1)
+      fail($sformatf("%0d read statuses after the release, expected %0d", statuses.size(),
+                     sectors + 1));
+  endtask
+
   // A dropout whose effect spreads past its flagged samples, with and without the pointers
   task automatic erasure_spread();
     int length;
@@ -1239,6 +1379,8 @@ module crz_rd_tb;
       "extended_caps": extended_caps();
       "retry_modes": retry_modes();
       "redecode": redecode();
+      "postamble_fall": postamble_fall();
+      "uncorrectable_pair": uncorrectable_pair();
       "erasure_spread": erasure_spread();
       "deadline": deadline();
       "zone_switch": zone_switch();
