@@ -2,23 +2,27 @@
 """Build and run the self-checking simulation tests."""
 import argparse
 import hashlib
-import threading
-import concurrent.futures
+import json
 import os
 import pathlib
 import re
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "sim"
+COSTS = ROOT / "dv" / "bin" / "costs.tsv"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-j", "2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
-    "-CFLAGS", "-O1",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt"]
 
 
 def read_list(path):
@@ -33,41 +37,239 @@ def discover(pattern):
     return [t for t in tests if re.search(pattern, str(t.relative_to(ROOT)))]
 
 
-BUILD_LOCKS = {}
-BUILD_RESULTS = {}
-LOCKS_GUARD = threading.Lock()
+def expand(path, seen=None):
+    """Flatten a file list, following -f, and drop repeated source files."""
+    seen = set() if seen is None else seen
+    items = []
+    for line in read_list(path):
+        words = line.split()
+        if words[0] == "-f" and len(words) == 2:
+            items += expand(ROOT / words[1], seen)
+        elif line not in seen:
+            seen.add(line)
+            items.append(line)
+    return items
 
 
-def build(test, log):
-    """Build a test's binary once for every test with the same file list."""
-    text = (test / "files.f").read_text()
-    key = hashlib.sha1(text.encode()).hexdigest()[:12]
-    with LOCKS_GUARD:
-        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
-    with lock:
-        if key in BUILD_RESULTS:
-            log.write(f"reusing the build in {BUILD_RESULTS[key][1].parent}\n")
-            return BUILD_RESULTS[key]
-        mdir = BUILD / f"{test.name}_{key}"
+def build_key(test, coverage):
+    """Name a build by what it compiles, so lists that expand alike share one binary."""
+    items = expand(test / "files.f")
+    sources = [i for i in items if not i.startswith(("-", "+"))]
+    options = sorted(i for i in items if i.startswith(("-", "+")))
+    text = "\n".join(sources + options + (COVERAGE_FLAGS if coverage else []))
+    return hashlib.sha1(text.encode()).hexdigest()[:12]
+
+
+def load_costs():
+    """Read the measured CPU seconds of each build and each test seed."""
+    costs = {}
+    for line in read_list(COSTS):
+        fields = line.split("\t")
+        if len(fields) == 3:
+            costs[(fields[0], fields[1])] = float(fields[2])
+    return costs
+
+
+def save_costs(costs):
+    lines = ["# CPU seconds of each build, test seed and planted fault. Written by --record-costs",
+             "# of dv/bin/run_tests.py and dv/mutants/run_mutants.py, which start the longest first."]
+    for (test, what), seconds in sorted(costs.items()):
+        lines.append(f"{test}\t{what}\t{seconds:.0f}")
+    COSTS.write_text("\n".join(lines) + "\n")
+
+
+def execute(cmd, log, timeout, env=None):
+    """Run one command and return its exit code, wall seconds and CPU seconds."""
+    start = time.time()
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=env,
+                            start_new_session=True)
+    timer = threading.Timer(timeout, lambda: os.killpg(proc.pid, signal.SIGKILL))
+    timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    expired = not timer.is_alive()
+    timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired:
+        log.write(f"\ntimeout after {timeout} s\n".encode())
+        return None, time.time() - start, cpu
+    return proc.returncode, time.time() - start, cpu
+
+
+class Job:
+    def __init__(self, kind, cost, test=None, seed=None, key=None):
+        self.kind = kind
+        self.cost = cost
+        self.test = test
+        self.seed = seed
+        self.key = key
+        self.priority = cost
+        self.ready = kind == "build"
+        self.waiting = []
+
+
+class Runner:
+    def __init__(self, opts, tests):
+        self.opts = opts
+        self.costs = load_costs()
+        self.known = set(read_list(ROOT / "dv" / "known_failures.txt"))
+        self.lock = threading.Condition()
+        self.pending = []
+        self.running_top_builds = 0
+        self.stopped = False
+        self.results = {}
+        self.measured = {}
+        self.env = dict(os.environ)
+        cache = shutil.which("ccache")
+        if cache and not opts.no_cache:
+            self.env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+            self.env["CCACHE_BASEDIR"] = str(ROOT)
+            self.env["CCACHE_NOHASHDIR"] = "1"
+            self.env["CCACHE_MAXSIZE"] = self.env.get("CCACHE_MAXSIZE", "5G")
+            self.env["OBJCACHE"] = "ccache"
+        else:
+            print("tests: no ccache, so every build compiles in full", flush=True)
+        self.plan(tests)
+
+    def cost(self, test, what, default):
+        return self.costs.get((str(test.relative_to(ROOT)), what), default)
+
+    def plan(self, tests):
+        builds = {}
+        for test in tests:
+            key = build_key(test, self.opts.coverage)
+            seeds = read_list(test / "seeds") or ["1"]
+            top = test.parent.name == "top"
+            self.results[test] = {"seeds": seeds, "done": {}, "build": None, "key": key,
+                                  "start": None, "elapsed": 0.0}
+            if key not in builds:
+                default = 300 if top else 40
+                build = Job("build", self.cost(test, "build", default), test=test, key=key)
+                build.top = top
+                builds[key] = build
+                self.pending.append(build)
+            build = builds[key]
+            for seed in seeds:
+                run = Job("run", self.cost(test, f"seed {seed}", 60 if top else 10), test=test,
+                          seed=seed, key=key)
+                build.waiting.append(run)
+                build.priority = max(build.priority, build.cost + run.cost)
+                self.pending.append(run)
+        self.builds = builds
+
+    def take(self):
+        """Pick the ready job with the longest path ahead of it."""
+        with self.lock:
+            while True:
+                if self.stopped or not self.pending:
+                    return None
+                ready = [j for j in self.pending if j.ready and not (
+                    j.kind == "build" and j.top
+                    and self.running_top_builds >= self.opts.top_builds)]
+                if ready:
+                    job = max(ready, key=lambda j: j.priority)
+                    self.pending.remove(job)
+                    if job.kind == "build" and job.top:
+                        self.running_top_builds += 1
+                    return job
+                self.lock.wait()
+
+    def worker(self):
+        while True:
+            job = self.take()
+            if job is None:
+                return
+            if job.kind == "build":
+                self.do_build(job)
+            else:
+                self.do_run(job)
+
+    def do_build(self, job):
+        mdir = BUILD / f"{job.test.name}_{job.key}"
         mdir.mkdir(parents=True, exist_ok=True)
-        cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-o", "sim",
-               "-f", str(test / "files.f")]
-        result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=3600)
-        BUILD_RESULTS[key] = (result.returncode == 0, mdir / "sim")
-        return BUILD_RESULTS[key]
+        log_path = mdir / "build.log"
+        binary = mdir / "sim"
+        flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if self.opts.coverage else [])
+        cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "sim",
+               "-f", str(job.test / "files.f")]
+        with open(log_path, "wb") as log:
+            code, wall, cpu = execute(cmd, log, 3600, self.env)
+        ok = code == 0 and binary.exists()
+        print(f"build      {job.test.relative_to(ROOT)} ({wall:.0f} s, {cpu:.0f} CPU s"
+              f"{'' if ok else ', FAILED'})", flush=True)
+        with self.lock:
+            if job.top:
+                self.running_top_builds -= 1
+            self.measured[(str(job.test.relative_to(ROOT)), "build")] = cpu
+            for run in job.waiting:
+                self.results[run.test]["build"] = (ok, binary, log_path)
+                if ok:
+                    run.ready = True
+                else:
+                    self.pending.remove(run)
+                    self.results[run.test]["done"][run.seed] = (False, 0.0, 0.0)
+            for test in {r.test for r in job.waiting}:
+                self.finish_test(test)
+            self.lock.notify_all()
 
+    def do_run(self, job):
+        _, binary, _ = self.results[job.test]["build"]
+        args = [str(binary), f"+verilator+seed+{job.seed}", "+verilator+rand+reset+2",
+                f"+seed={job.seed}"]
+        args += read_list(job.test / "plusargs")
+        if self.opts.coverage:
+            cov = ROOT / "build" / "coverage" / "data"
+            cov.mkdir(parents=True, exist_ok=True)
+            name = f"{job.test.parent.name}_{job.test.name}_{job.seed}.dat"
+            args.append(f"+verilator+coverage+file+{cov / name}")
+        log_path = BUILD / "seeds" / f"{job.test.name}_{job.seed}.log"
+        log_path.parent.mkdir(parents=True, exist_ok=True)
+        with open(log_path, "wb") as log:
+            code, wall, cpu = execute(args, log, self.opts.timeout, self.env)
+        text = log_path.read_text(errors="replace")
+        ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
 
-def run(binary, test, seed, log, timeout):
-    args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"]
-    args += read_list(test / "plusargs")
-    try:
-        result = subprocess.run(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, text=True)
-    except subprocess.TimeoutExpired:
-        log.write(f"timeout after {timeout} s\n")
-        return False
-    log.write(result.stdout)
-    return result.returncode == 0 and "TEST PASSED" in result.stdout and "TEST FAILED" not in result.stdout
+        # Keep the coverage of passing seeds only
+        if self.opts.coverage and not ok and (cov / name).exists():
+            failed = ROOT / "build" / "coverage" / "failed"
+            failed.mkdir(parents=True, exist_ok=True)
+            (cov / name).replace(failed / name)
+        if self.opts.verbose:
+            print(f"seed {job.seed:5s} {job.test.relative_to(ROOT)} "
+                  f"({'pass' if ok else 'fail'}, {wall:.0f} s)", flush=True)
+        with self.lock:
+            self.measured[(str(job.test.relative_to(ROOT)), f"seed {job.seed}")] = cpu
+            self.results[job.test]["done"][job.seed] = (ok, wall, cpu)
+            self.finish_test(job.test)
+            rel = str(job.test.relative_to(ROOT))
+            if not ok and self.opts.stop_on_fail and rel not in self.known:
+                self.stopped = True
+            self.lock.notify_all()
+
+    def finish_test(self, test):
+        """Report a test once its build and every seed have finished."""
+        state = self.results[test]
+        if state.get("reported") or len(state["done"]) < len(state["seeds"]):
+            return
+        state["reported"] = True
+        built, _, build_log = state["build"]
+        log_path = BUILD / f"{test.name}.log"
+        with open(log_path, "w") as log:
+            log.write(build_log.read_text(errors="replace") if build_log.exists() else "")
+            for seed in state["seeds"]:
+                seed_log = BUILD / "seeds" / f"{test.name}_{seed}.log"
+                if seed_log.exists():
+                    log.write(f"==== seed {seed}\n" + seed_log.read_text(errors="replace"))
+        results = [state["done"][s][0] for s in state["seeds"]]
+        cpu = sum(state["done"][s][2] for s in state["seeds"])
+        rel = str(test.relative_to(ROOT))
+        good = built and all(results)
+        tag = "PASS" if good else ("KNOWN-FAIL" if rel in self.known else "FAIL")
+        what = "build" if not built else f"{sum(results)}/{len(results)} seeds"
+        state["tag"] = tag
+        print(f"{tag:10s} {rel} ({what}, {cpu:.0f} CPU s)", flush=True)
+        if tag == "FAIL":
+            print(f"           log: {log_path.relative_to(ROOT)}", flush=True)
 
 
 def main():
@@ -75,50 +277,59 @@ def main():
     parser.add_argument("pattern", nargs="?", default="")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
+    parser.add_argument("--top-builds", type=int, default=1,
+                        help="top-level builds at a time, each takes 2 to 4 GB")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--stop-on-fail", action="store_true")
+    parser.add_argument("--no-cache", action="store_true")
+    parser.add_argument("--record-costs", action="store_true")
+    parser.add_argument("--binary", action="store_true",
+                        help="print the binary path of each selected test")
+    parser.add_argument("--verbose", action="store_true")
     opts = parser.parse_args()
-    known = set(read_list(ROOT / "dv" / "known_failures.txt"))
     tests = discover(opts.pattern)
+    if opts.binary:
+        for test in tests:
+            print(BUILD / f"*_{build_key(test, opts.coverage)}" / "sim")
+        return 0
     if not tests:
         print("no tests found")
         print("0 passed, 1 failed")
         return 1
-    passed = failed = known_failed = 0
     (ROOT / "build").mkdir(exist_ok=True)
 
-    def run_test(test):
-        seeds = read_list(test / "seeds") or ["1"]
-        log_path = BUILD / f"{test.name}.log"
-        log_path.parent.mkdir(parents=True, exist_ok=True)
-        start = time.time()
-        results = []
-        with open(log_path, "w") as log:
-            ok, binary = build(test, log)
-            log.flush()
-            if ok:
-                for seed in seeds:
-                    results.append(run(binary, test, seed, log, opts.timeout))
-                    log.flush()
-        return test, ok, results, time.time() - start, log_path
+    # Start the longest jobs first
+    runner = Runner(opts, tests)
+    print(f"tests: {len(tests)} tests, {len(runner.builds)} builds, {opts.jobs} jobs", flush=True)
+    start = time.time()
+    threads = [threading.Thread(target=runner.worker) for _ in range(opts.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_test, t) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, results, elapsed, log_path = future.result()
-            rel = str(test.relative_to(ROOT))
-            good = ok and all(results)
-            tag = "PASS" if good else ("KNOWN-FAIL" if rel in known else "FAIL")
-            what = "build" if not ok else f"{sum(results)}/{len(results)} seeds"
-            print(f"{tag:10s} {rel} ({what}, {elapsed:.0f} s)", flush=True)
-            if good:
-                passed += 1
-            elif rel in known:
-                known_failed += 1
-            else:
-                failed += 1
-                print(f"           log: {log_path.relative_to(ROOT)}", flush=True)
-    print(f"{known_failed} known failures listed in dv/known_failures.txt")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    # Count the results
+    passed = failed = known = skipped = 0
+    for test, state in runner.results.items():
+        tag = state.get("tag")
+        if tag == "PASS":
+            passed += 1
+        elif tag == "KNOWN-FAIL":
+            known += 1
+        elif tag == "FAIL":
+            failed += 1
+        else:
+            skipped += 1
+            print(f"SKIPPED    {test.relative_to(ROOT)} (after the first failure)", flush=True)
+    if opts.record_costs:
+        costs = load_costs()
+        costs.update(runner.measured)
+        save_costs(costs)
+    cpu = sum(runner.measured.values())
+    print(f"tests: {time.time() - start:.0f} s wall, {cpu / 60:.1f} CPU minutes")
+    print(f"{known} known failures listed in dv/known_failures.txt")
+    print(f"{passed} passed, {failed + skipped} failed")
+    return 1 if failed or skipped else 0
 
 
 if __name__ == "__main__":
