@@ -2,15 +2,19 @@
 """Apply each planted fault to a copy of the tree and run its test against it."""
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
-import os
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
+COSTS = ROOT / "dv" / "bin" / "costs.tsv"
 TIMEOUT = 1200
 
 
@@ -23,12 +27,44 @@ def read_rows(name):
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
+def read_costs():
+    costs = {}
+    if COSTS.exists():
+        for line in COSTS.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 3 and not line.startswith("#"):
+                costs[(fields[0], fields[1])] = float(fields[2])
+    return costs
+
+
+def write_costs(costs):
+    lines = [l for l in COSTS.read_text().splitlines() if l.startswith("#")] if COSTS.exists() else []
+    lines += [f"{name}\t{what}\t{seconds:.0f}" for (name, what), seconds in sorted(costs.items())]
+    COSTS.write_text("\n".join(lines) + "\n")
+
+
 def locate(lines, index, text):
     """Find the drawn line at its number, or else as the only line with its text."""
     if index < len(lines) and lines[index].strip() == text:
         return index
     matches = [i for i, line in enumerate(lines) if line.strip() == text]
     return matches[0] if len(matches) == 1 else None
+
+
+def run_test(copy, pattern, env):
+    """Run the row's tests in the copy until the first failure, and time them."""
+    cmd = ["python3", "dv/bin/run_tests.py", pattern, "--jobs", "1", "--stop-on-fail"]
+    log_path = copy / "mutant.log"
+    with open(log_path, "wb") as log:
+        proc = subprocess.Popen(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+        timer = threading.Timer(TIMEOUT, lambda: os.killpg(proc.pid, signal.SIGKILL))
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        expired = not timer.is_alive()
+        timer.cancel()
+    return proc.returncode, expired, log_path.read_text(errors="replace"), usage
 
 
 def run_one(row):
@@ -40,30 +76,33 @@ def run_one(row):
         if (ROOT / part).exists():
             shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("build"))
 
+    # Plant the fault
     target = copy / row["file"]
     if not target.exists():
-        return row, "line gone"
+        return row, "line gone", 0.0
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, int(row["line"]) - 1, row["old"])
     if index is None:
-        return row, "line gone"
+        return row, "line gone", 0.0
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    try:
-        result = subprocess.run(["python3", "dv/bin/run_tests.py", row["test"]], cwd=copy,
-                                capture_output=True, text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out"
-    output = result.stdout
+    # Share the compiler cache of the main tree, so only the changed C++ is compiled again
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    code, expired, output, usage = run_test(copy, row["test"], env)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired:
+        return row, "wall-clock time-out", cpu
     if "(build," in output:
-        return row, "does not build"
+        return row, "does not build", cpu
     if "no tests found" in output:
-        return row, "no test"
-    if result.returncode != 0 and "FAIL" in output:
-        return row, "killed"
-    return row, "survived"
+        return row, "no test", cpu
+    if code != 0 and "\nFAIL " in output:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "killed", cpu
+    return row, "survived", cpu
 
 
 def main():
@@ -73,26 +112,44 @@ def main():
     waived = {r["id"]: r["reason"] for r in read_rows("waivers.tsv")}
     listed = {r["id"]: r["reason"] for r in read_rows("known_survivors.tsv")}
     selected = [r for r in rows if r["unit"] in active]
-    if len(sys.argv) > 1:
-        selected = [r for r in selected if r["id"] in sys.argv[1:]]
-    print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI", flush=True)
+    ids = [a for a in sys.argv[1:] if a.startswith("M")]
+    if ids:
+        selected = [r for r in selected if r["id"] in ids]
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    for arg in sys.argv[1:]:
+        if arg.startswith("--jobs="):
+            jobs = int(arg.split("=", 1)[1])
+    print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI, {jobs} at a time",
+          flush=True)
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # Start the costliest rows first
+    costs = read_costs()
+    selected.sort(key=lambda r: -costs.get((f"dv/mutants/{r['id']}", "mutant"), 0.0))
+
+    start = time.time()
+    measured = {}
+    total_cpu = 0.0
     passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(4, (os.cpu_count() or 2) // 2))) as pool:
-        for row, outcome in pool.map(run_one, selected):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome, cpu in pool.map(run_one, selected):
+            total_cpu += cpu
+            measured[(f"dv/mutants/{row['id']}", "mutant")] = cpu
             ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
             note = f" (waived: {waived[row['id']]})" if outcome == "survived" and ok else ""
             if not ok and outcome == "survived" and row["id"] in listed:
                 note = f" (known survivor: {listed[row['id']]})"
-            print(f"{row['id']} {row['unit']:9s} {row['file']}:{row['line']} {outcome}{note}",
-                  flush=True)
+            print(f"{row['id']} {row['unit']:9s} {row['file']}:{row['line']} {outcome}{note}"
+                  f" ({cpu:.0f} CPU s)", flush=True)
             if ok:
                 passed += 1
             elif outcome == "survived" and row["id"] in listed:
                 known += 1
             else:
                 failed += 1
+    if "--record-costs" in sys.argv:
+        write_costs({**read_costs(), **measured})
+    print(f"mutants: {time.time() - start:.0f} s wall, {total_cpu / 60:.1f} CPU minutes")
     print(f"mutants: {known} known survivors listed in dv/mutants/known_survivors.tsv")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
