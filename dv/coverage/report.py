@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Merge the tests' coverage data and report RTL line and branch coverage."""
+import argparse
+import collections
+import fnmatch
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+DATA = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
+GOAL = 90.0
+
+
+def read_exclusions():
+    """Read the coverage_off rules and the comment above each, which gives its reason."""
+    rows = []
+    reason = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        text = line.strip()
+        if text.startswith("//"):
+            reason.append(text.lstrip("/ "))
+            continue
+        match = re.match(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:-(\d+))?)?$', text)
+        if match:
+            if not reason:
+                sys.exit(f"coverage: {EXCLUSIONS.name} line {number} has no reason above it")
+            span = None
+            if match.group(2):
+                span = (int(match.group(2)), int(match.group(3) or match.group(2)))
+            rows.append((match.group(1), span, " ".join(reason)))
+        elif text and not text.startswith("`verilator_config"):
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} is not understood")
+        if not text.startswith("//"):
+            reason = []
+    return rows
+
+
+def excluded(rows, path, line):
+    for pattern, span, _ in rows:
+        if fnmatch.fnmatch(path, pattern) and (span is None or span[0] <= line <= span[1]):
+            return True
+    return False
+
+
+def line_set(text, fallback):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines or {fallback}
+
+
+def read_points(path):
+    """Yield the fields and count of every point in a merged coverage file."""
+    for raw in path.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        body, _, count = raw[3:].rpartition("' ")
+        fields = dict(p.split("\x02", 1) for p in body.split("\x01") if "\x02" in p)
+        yield fields, int(count)
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "packages"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--uncovered", type=int, default=0,
+                        help="list this many uncovered lines and branches per unit")
+    opts = parser.parse_args()
+    rows = read_exclusions()
+
+    # Merge the data of every test seed
+    inputs = sorted((DATA / "data").glob("*.dat"))
+    if not inputs:
+        print("coverage: no coverage data, run the tests with --coverage first")
+        print("coverage: 0 passed, 1 failed")
+        return 1
+    merged = DATA / "merged.dat"
+    print(f"coverage: merging {len(inputs)} data files", flush=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, inputs)], check=True)
+    subprocess.run(["verilator_coverage", "--write-info", str(DATA / "merged.info"), str(merged)],
+                   check=True, stdout=subprocess.DEVNULL)
+
+    # Fold the instances of each point together
+    lines = collections.defaultdict(int)
+    branches = collections.defaultdict(int)
+    covers = collections.defaultdict(int)
+    dropped = collections.Counter()
+    for fields, count in read_points(merged):
+        path = fields.get("f", "")
+        kind = fields.get("page", "").split("/")[0]
+        first = int(fields.get("l", "0"))
+        if kind == "v_user":
+            name = f"{path}:{first} {fields.get('o', '')}"
+            covers[name] += count
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        if excluded(rows, path, first):
+            dropped[path] += 1
+            continue
+        comment = fields.get("o", "")
+        if kind == "v_line":
+            for number in line_set(fields.get("S", ""), first):
+                if not excluded(rows, path, number):
+                    lines[(path, number)] += count
+            if comment.startswith("case"):
+                branches[(path, first, comment, fields.get("S", ""))] += count
+        elif kind == "v_branch":
+            branches[(path, first, comment, fields.get("S", ""))] += count
+
+    # Sum by unit
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), count in lines.items():
+        table[unit_of(path)][0] += count > 0
+        table[unit_of(path)][1] += 1
+    for (path, *_), count in branches.items():
+        table[unit_of(path)][2] += count > 0
+        table[unit_of(path)][3] += 1
+    print(f"{'unit':12s} {'lines':>15s} {'%':>6s} {'branches':>15s} {'%':>6s}")
+    low = []
+    for unit in sorted(table):
+        hit, total, bhit, btotal = table[unit]
+        line_pct, branch_pct = percent(hit, total), percent(bhit, btotal)
+        mark = ""
+        if line_pct < GOAL or branch_pct < GOAL:
+            low.append(unit)
+            mark = "  below 90 %"
+        print(f"{unit:12s} {hit:7d}/{total:<7d} {line_pct:6.1f} {bhit:7d}/{btotal:<7d} "
+              f"{branch_pct:6.1f}{mark}")
+        if opts.uncovered:
+            missed = sorted(k for k, c in lines.items() if c == 0 and unit_of(k[0]) == unit)
+            for path, number in missed[:opts.uncovered]:
+                print(f"    line   {path}:{number}")
+            missed = sorted(k for k, c in branches.items() if c == 0 and unit_of(k[0]) == unit)
+            for path, number, comment, _ in missed[:opts.uncovered]:
+                print(f"    branch {path}:{number} {comment}")
+    hit = sum(v[0] for v in table.values())
+    total = sum(v[1] for v in table.values())
+    bhit = sum(v[2] for v in table.values())
+    btotal = sum(v[3] for v in table.values())
+    line_pct, branch_pct = percent(hit, total), percent(bhit, btotal)
+    print(f"{'total':12s} {hit:7d}/{total:<7d} {line_pct:6.1f} {bhit:7d}/{btotal:<7d} "
+          f"{branch_pct:6.1f}")
+    for pattern, span, reason in rows:
+        where = f" lines {span[0]}-{span[1]}" if span else ""
+        print(f"excluded {pattern}{where}: {reason}")
+    if dropped:
+        print(f"coverage: {sum(dropped.values())} points dropped in {len(dropped)} excluded files")
+
+    # Count the cover properties
+    for name in sorted(covers):
+        print(f"cover {'hit   ' if covers[name] else 'missed'} {name} ({covers[name]})")
+    cover_hit = sum(1 for c in covers.values() if c)
+    print(f"coverage: {cover_hit} of {len(covers)} cover points hit")
+
+    checks = [("lines", line_pct >= GOAL), ("branches", branch_pct >= GOAL),
+              ("cover points", bool(covers) and cover_hit == len(covers))]
+    for name, good in checks:
+        if not good:
+            print(f"coverage: {name} FAILED"
+                  + (" (no cover point is defined)" if name == "cover points" and not covers else ""))
+    if low:
+        print(f"coverage: units below 90 %: {' '.join(low)}")
+    passed = sum(good for _, good in checks)
+    print(f"coverage: {passed} passed, {len(checks) - passed} failed")
+    return 0 if passed == len(checks) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
