@@ -33,7 +33,7 @@ def read_exclusions():
             rows.append((match.group(1), span, " ".join(reason)))
         elif text and not text.startswith("`verilator_config"):
             sys.exit(f"coverage: {EXCLUSIONS.name} line {number} is not understood")
-        if not text.startswith("//"):
+        if not text:
             reason = []
     return rows
 
