@@ -99,7 +99,8 @@ formal:
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# Line and branch coverage over every simulation test, outside CI until it reaches 90 %
+# Line and branch coverage over every simulation test. It stays outside CI because coverage
+# builds cost about 70 % more CPU than the plain test builds, and no cover point is defined yet.
 coverage:
 	@echo "coverage: building and running every test with coverage"; \
 	rm -rf $(BUILD_DIR)/coverage; \

@@ -72,7 +72,8 @@ def load_costs():
 
 def save_costs(costs):
     lines = ["# CPU seconds of each build, test seed and planted fault. Written by --record-costs",
-             "# of dv/bin/run_tests.py and dv/mutants/run_mutants.py, which start the longest first."]
+             "# of dv/bin/run_tests.py and dv/mutants/run_mutants.py, which start the longest first.",
+             "# Only the order matters, so figures from a loaded machine or a coverage build serve."]
     for (test, what), seconds in sorted(costs.items()):
         lines.append(f"{test}\t{what}\t{seconds:.0f}")
     COSTS.write_text("\n".join(lines) + "\n")
