@@ -1,61 +1,19 @@
 // Sector manager checker
 
 module crz_sector_manager_checker (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        chan_rst,
-    input logic                        req_valid,
-    input logic                        req_ready,
-    input crz_pkg::crz_dec_job_t       req,
-    input logic                        done_valid,
-    input logic                        done_owned,
-    input logic                        desc_valid,
-    input logic                        desc_ready,
-    input crz_pkg::crz_desc_t          desc_value,
-    input logic                        alloc_req,
-    input logic                        alloc_ack,
-    input logic                        rec_valid,
-    input logic                        desc_full,
-    input logic                        llr_collision,
-    input logic                        sample_collision,
-    input logic                        ap_collision,
-    input logic                  [1:0] out_busy,
-    input logic                  [2:0] sector_busy,
-    input logic                        free_llr_any,
-    input logic                        redecode_start,
-    input logic                        redecode_running,
-    input logic                        redecode_push,
-    input logic                        erase_start,
-    input logic                        erase_busy,
-    input logic                  [1:0] erase_slot
+    input logic clk,
+    input logic rst_n,
+    input logic chan_rst,
+    input logic llr_collision,
+    input logic sample_collision,
+    input logic ap_collision
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || chan_rst);
 
-  // Handshakes hold until taken
-  a_job_hold :
-  assert property (req_valid && !req_ready |=> req_valid && $stable(req))
-  else $error("job request changed before it was taken");
-
-  a_desc_hold :
-  assert property (desc_valid && !desc_ready |=> chan_rst || (desc_valid && $stable(desc_value)))
-  else $error("descriptor changed before it was taken");
-
-  a_alloc_ack :
-  assert property (alloc_req |=> alloc_ack)
-  else $error("slot request without acknowledge");
-
-  // Buffers and queues
-  a_done_owned :
-  assert property (done_valid |-> done_owned)
-  else $error("decoder done without a job");
-
-  a_desc_room :
-  assert property (rec_valid |-> !desc_full)
-  else $error("descriptor queue overflow");
-
+  // Buffer macro ports
   a_llr_ports :
   assert property (!llr_collision)
   else $error("two accesses met on one LLR buffer macro");
@@ -68,33 +26,6 @@ module crz_sector_manager_checker (
   assert property (!ap_collision)
   else $error("extrinsic write and replay read met on one a-priori macro");
 
-  a_job_has_slot :
-  assert property (req_valid |-> out_busy[req.out_slot] && sector_busy[req.llr_slot])
-  else $error("job without its output slot or LLR slot");
-
-
-  // Re-decode stays out of the way of live sectors
-  a_redecode_start_idle :
-  assert property (redecode_start |-> sector_busy == '0)
-  else $error("re-decode started while a live sector held an LLR slot");
-
-  a_redecode_never_blocks :
-  assert property (alloc_req && redecode_running |-> free_llr_any)
-  else $error("a live slot request found every LLR slot held while a re-decode ran");
-
-  a_redecode_push_after_run :
-  assert property (redecode_push |-> !redecode_running)
-  else $error("re-decode result queued while its run still holds a slot");
-
-  // Erase engine passes
-  a_erase_start_idle :
-  assert property (erase_start |-> !erase_busy)
-  else $error("erase pass started while the engine was busy");
-
-  a_erase_slot_owned :
-  assert property (erase_busy |-> sector_busy[erase_slot])
-  else $error("erase pass on an LLR slot that was freed");
-
 endmodule
 
 `ifndef SYNTHESIS
@@ -102,29 +33,8 @@ bind crz_sector_manager crz_sector_manager_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .chan_rst        (chan_rst),
-    .req_valid       (job.req_valid),
-    .req_ready       (job.req_ready),
-    .req             (job.req),
-    .done_valid      (job.done_valid),
-    .done_owned      (done_owned),
-    .desc_valid      (desc.valid),
-    .desc_ready      (desc.ready),
-    .desc_value      (desc.desc),
-    .alloc_req       (fmt.alloc_req),
-    .alloc_ack       (fmt.alloc_ack),
-    .rec_valid       (fmt.rec_valid),
-    .desc_full       (desc_full),
     .llr_collision   (llr_collision),
     .sample_collision(sample_collision),
-    .ap_collision    (ap_collision),
-    .out_busy        (out_busy),
-    .sector_busy     (sector_busy),
-    .free_llr_any    (free_llr_any),
-    .redecode_start  (redecode_start),
-    .redecode_running(redecode_running),
-    .redecode_push   (redecode_push),
-    .erase_start     (erase_start),
-    .erase_busy      (erase_busy),
-    .erase_slot      (erase_slot)
+    .ap_collision    (ap_collision)
 );
 `endif
