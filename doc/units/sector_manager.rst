@@ -452,6 +452,43 @@ descriptors are sent in order after ``chan_rst`` falls, followed by the records 
 unit sends for its own aborted gates. A ``desc.free_valid`` for an output slot that is not
 allocated is ignored.
 
+Structure
+---------
+
+``crz_sector_manager`` instantiates the modules below. A sub-module that serves one of the ports
+above takes that interface directly, and the sub-modules are connected to each other by named
+ports. Each assertion on a handshake or a slot invariant is bound to the module that holds the
+logic it checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``crz_manager_slots``
+     - Sector table of the LLR slots, slot allocation, the clock count, stop times and their
+       hold during a stall, pairing of records with grants, and the sample, a-priori and output
+       slot pools
+   * - ``crz_manager_scheduler``
+     - Earliest-deadline choice and the job offer, ``stop_slots``, replay start and drop,
+       expiry, the final result of a sector, re-decode start and cancellation, and the erase
+       pass queue
+   * - ``crz_manager_status``
+     - Descriptor contents, the re-decode descriptor push and the descriptor queue
+       (``crz_manager_desc``)
+   * - ``crz_manager_erase``
+     - Erase engine
+   * - ``crz_manager_llr_write``
+     - Codeword-order writes of the live and the replay LLRs (one instance each)
+   * - ``crz_manager_llr_buffer``
+     - Channel LLR buffer
+   * - ``crz_manager_samples``
+     - Sample buffer
+   * - ``crz_manager_replay``
+     - Replay frame reader and a-priori buffer
+   * - ``crz_manager_retain``
+     - Retained slot and re-decode commands
+
 Implementation status and tests
 -------------------------------
 
