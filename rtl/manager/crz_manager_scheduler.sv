@@ -296,7 +296,7 @@ module crz_manager_scheduler
   assign redecode_stop = redecode_running && !redecode_cancel &&
       (grant || retain_release || redecode_abandon);
   assign redecode_ready = redecode_running && !redecode_cancel &&
-      sector_busy[redecode_slot] && sector_full[redecode_slot] &&
+      sector_busy[redecode_slot] && sector_full[redecode_slot] && sector_clean[redecode_slot] &&
       sector_state[redecode_slot] == SECTOR_WAIT;
   assign redecode_result = done_redecode && !redecode_cancel && !redecode_abandon;
 
