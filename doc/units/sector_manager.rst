@@ -552,7 +552,8 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
      - Passes
 
 ``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4`` and ``mgr_edf_4`` repeat four of the
-scenarios in the 4-lane build, and they pass. Each test runs one seed.
+scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
+which runs seeds 1 to 5.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue
 of 4 entries, that every descriptor leaves the queue exactly once, in the order it was pushed,
