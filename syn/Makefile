@@ -22,7 +22,8 @@ crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
 
-.PHONY: synth pnr $(addprefix synth-,$(SYNTH_BLOCKS)) $(addprefix pnr-,$(PNR_BLOCKS))
+.PHONY: synth synth-units synth-group pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
+	$(addprefix pnr-,$(PNR_BLOCKS))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
 	BLOCK=$(1) BLOCK_FLIST="$($(1)_FLIST)" MACROS="$($(1)_MACROS)" NUM_CORES=$(NUM_CORES)
@@ -35,6 +36,58 @@ $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 	$(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=unit_report \
 		REPORT_KIND=units REPORT_ODB=1_synth.odb REPORT_SDC=1_synth.sdc
 	grep '^unit_report' $(WORK)/$*/logs/asap7/$*/base/unit_report.log
+
+# Units of crz_core by instance, in the groups that are synthesized together. A group is
+# synthesized in the real top, so each unit keeps the parameters of its build, and every other
+# unit is replaced by a stub (syn/unit_stub.tcl).
+UNITS := u_control u_gate u_status_merge u_read_output u_write_path u_frontend u_loop_acq \
+	u_gain_loop u_timing_loop u_format u_equalizer u_fdts u_detector u_live_detector \
+	u_replay_detector u_sector_manager u_decoder
+GROUP_misc := u_control u_gate u_status_merge u_read_output u_write_path u_frontend u_loop_acq \
+	u_gain_loop u_timing_loop u_format
+GROUP_datapath := u_equalizer u_fdts
+GROUP_live := u_live_detector u_detector
+GROUP_replay := u_replay_detector
+GROUP_manager := u_sector_manager
+GROUP_decoder := u_decoder
+crz_rdc8_GROUPS := misc decoder live manager datapath replay
+crz_rdc4_GROUPS := misc live manager datapath
+GROUPS ?= $($(BLOCK)_GROUPS)
+
+# Address-space limit in KiB of every synthesis run, so that a run dies instead of taking the
+# machine's memory
+SYNTH_MEMORY_CAP ?= 14000000
+
+# The unit runs map with the flow's area script, because its speed script spent over 15 minutes
+# of a loaded machine on the smallest group. The slack it gives is the more pessimistic one.
+UNIT_ABC_AREA ?= 1
+UNIT_TABLE = $(WORK)/$(BLOCK)-units.txt
+
+# Synthesize one build group by group, one run at a time, with the other units stubbed
+synth-units:
+	@test -n "$(GROUPS)" || (echo "synth-units: set BLOCK to crz_rdc8 or crz_rdc4"; exit 1)
+	mkdir -p $(WORK)
+	rm -f $(UNIT_TABLE)
+	$(foreach group,$(GROUPS),$(MAKE) --no-print-directory synth-group BLOCK=$(BLOCK) \
+		GROUP=$(group) || echo "unit_report $(group) FAILED" >> $(UNIT_TABLE);)
+	@echo "synth-units: $(BLOCK) per-unit cells and worst setup slack at WC before placement"
+	@cat $(UNIT_TABLE)
+	@! grep -q FAILED $(UNIT_TABLE)
+
+synth-group: export UNIT_STUBS = $(filter-out $(GROUP_$(GROUP)),$(UNITS))
+synth-group: export SYNTH_CANONICALIZE_TCL = $(ROOT)/syn/unit_stub.tcl
+synth-group:
+	@echo "synth-group: $(BLOCK) group $(GROUP), stubbed: $(UNIT_STUBS)"
+	rm -rf $(WORK)/$(BLOCK)-$(GROUP)
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$(BLOCK)) WORK_HOME=$(WORK)/$(BLOCK)-$(GROUP) \
+		ABC_AREA=$(UNIT_ABC_AREA) synth
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$(BLOCK)) WORK_HOME=$(WORK)/$(BLOCK)-$(GROUP) \
+		run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=unit_report REPORT_KIND=units \
+		REPORT_ODB=1_synth.odb REPORT_SDC=1_synth.sdc
+	grep '^unit_report' $(WORK)/$(BLOCK)-$(GROUP)/logs/asap7/$(BLOCK)/base/unit_report.log \
+		| sed 's/^unit_report/unit_report $(GROUP)/' >> $(UNIT_TABLE)
+	grep -h 'Peak memory' $(WORK)/$(BLOCK)-$(GROUP)/logs/asap7/$(BLOCK)/base/1_2_yosys.log \
+		| tail -1 | sed 's/.*Peak memory: /unit_report $(GROUP) yosys peak memory /' >> $(UNIT_TABLE)
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 

@@ -33,10 +33,17 @@ if {$::env(REPORT_KIND) eq "corners"} {
 # Exclude the reset port before placement, because its net is not buffered yet
 set_false_path -from [get_ports rst_n]
 
-# Count cells per unit
+# Count cells per unit, leaving out the stubbed units
+set stubs {}
+if {[info exists ::env(UNIT_STUBS)]} {
+  set stubs $::env(UNIT_STUBS)
+}
 set cells [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
-  dict incr cells [unit_of [$inst getName]]
+  set unit [unit_of [$inst getName]]
+  if {[lsearch -exact $stubs $unit] < 0} {
+    dict incr cells $unit
+  }
 }
 
 # Find the worst setup path per unit at the slow corner
