@@ -98,14 +98,49 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
 
-The full design has no synthesis result yet. A flattened `make synth` of `crz_rdc8` ran out of
-the machine's 24 GB in technology mapping (20.8 GB at the point it was stopped), so `make synth`
-now synthesizes each build hierarchically from the same config and SDC, maps each module once,
-and reports the cells and the worst setup slack at the slow corner per unit before placement
-(`syn/report.tcl`). That run of `crz_rdc8` also ran out of memory (17.5 GB, after technology
-mapping, with a test run beside it), and `crz_rdc4` has not been run, so no per-unit figures are
-given. Synthesis unit by unit, each unit in a wrapper with flat ports, is the next step. The other
-blocks have not been laid out.
+### Synthesis by unit
+
+The full design does not fit in the machine's memory. A flattened `make synth` of `crz_rdc8` ran
+out of the 24 GB in technology mapping (20.8 GB when it was stopped), and a hierarchical one ran
+out after technology mapping (17.5 GB, with a test run beside it). Each build is therefore
+synthesized in groups of units by `make -C syn synth-units BLOCK=crz_rdc8` (or `crz_rdc4`), from
+the same config and SDC, at full size and 425 MHz. The groups are listed in `syn/Makefile`, and
+the target ends with the table of every group.
+
+A group is synthesized in the real top, so each unit keeps the parameters of its build. Every unit
+outside the group is replaced by a stub (`syn/unit_stub.tcl`) that registers an XOR fold of its
+inputs into each of its outputs, so the logic on the synthesized side of the boundary is kept. Note
+what this leaves untimed: a path from a unit into a stubbed unit is timed only up to the stub
+register, and a path out of a stubbed unit starts at a stub register, so the logic on the far side
+of every boundary between groups is not timed. Paths between two units of one group are timed in
+full. Each run is limited to 14 GB of address space (`SYNTH_MEMORY_CAP`), so a run that outgrows
+it stops instead of taking the machine. Technology mapping uses the flow's area script
+(`ABC_AREA=1`), because the speed script needed over 15 minutes for the smallest group on the
+shared machine.
+
+The report gives, for each unit (the first `u_` level below `u_core`), the cells and the worst
+setup slack at the slow corner (WC) before placement, with the start and end points of that path.
+Only data pins are timed, because the reset net is not buffered before placement. The row `top`
+counts the cells of `crz_core` outside the units and ends at the output ports. The slack is read
+against the full 2,353 ps period with 40 ps of setup uncertainty and no exception.
+
+| Build | Group | Unit | Cells | WC setup slack (ps) | Worst path |
+|---|---|---|---|---|---|
+| `crz_rdc8` | misc | `top` | 3,007 | +1,264 | `u_read_output/u_fifo/read_ptr[0]/Q` to `m_axis_rd_tdata[8]` |
+| `crz_rdc8` | misc | `u_control` | 17,170 | +1,032 | `penable` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/ce_in` |
+| `crz_rdc8` | misc | `u_format` | 57,653 | +847 | `u_format/s4_base[4]/Q` to `u_format/request_ctx[284]/D` |
+| `crz_rdc8` | misc | `u_frontend` | 30,111 | +1,180 | `u_frontend/u_defect/sample_r[0][7]/Q` to `u_frontend/u_defect/ta_hits[0][1]/D` |
+| `crz_rdc8` | misc | `u_gain_loop` | 20,247 | +1,481 | `u_loop_acq/dec_index_reg[0]/Q` to `u_gain_loop/u_error/gain_shift_pipe[0][3]/D` |
+| `crz_rdc8` | misc | `u_gate` | 64 | +1,591 | `rd_gate` to `u_gate.rd_level/D` |
+| `crz_rdc8` | misc | `u_loop_acq` | 6,101 | +1,362 | `u_loop_acq/cordic[0][31]/Q` to `u_loop_acq/cordic[1][24]/D` |
+| `crz_rdc8` | misc | `u_read_output` | 24,821 | +1,224 | `u_read_output/u_decode_first/stage_state[2]/Q` to `u_read_output/u_crc/remainder_q[22]/D` |
+| `crz_rdc8` | misc | `u_status_merge` | 66 | +1,387 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
+| `crz_rdc8` | misc | `u_timing_loop` | 24,239 | +1,147 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[21]/D` |
+| `crz_rdc8` | misc | `u_write_path` | 129,566 | +698 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[24]/D` |
+
+Every unit of the `misc` group meets 425 MHz at the slow corner before placement, with the least
+slack (+698 ps) on the CRC of the write path behind the `s_axis_wr_tvalid` port budget. The run
+peaked at 1.3 GB.
 
 ### Acquisition sweep
 
