@@ -97,6 +97,7 @@ the flow, each with the make target that measured it.
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` group passes (least slack +698 ps); `u_decoder` fails by 1,516 ps; the other groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
 
 ### Synthesis by unit
 
@@ -137,10 +138,17 @@ against the full 2,353 ps period with 40 ps of setup uncertainty and no exceptio
 | `crz_rdc8` | misc | `u_status_merge` | 66 | +1,387 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
 | `crz_rdc8` | misc | `u_timing_loop` | 24,239 | +1,147 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[21]/D` |
 | `crz_rdc8` | misc | `u_write_path` | 129,566 | +698 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[24]/D` |
+| `crz_rdc8` | decoder | `u_decoder` | 626,993 | -1,516 | `u_decoder/issue_edge[1]/Q` to `u_decoder/u_app/g_buffer[1].g_bank[1].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[5]` |
 
 Every unit of the `misc` group meets 425 MHz at the slow corner before placement, with the least
-slack (+698 ps) on the CRC of the write path behind the `s_axis_wr_tvalid` port budget. The run
-peaked at 1.3 GB.
+slack (+698 ps) on the CRC of the write path behind the `s_axis_wr_tvalid` port budget. The
+`decoder` group fails by 1,516 ps. The report names only the start point, the edge counter
+`issue_edge`, and the end point, the address pin of an APP bank macro. Between them the RTL looks up
+the column in the edge table, checks that column's pending and bank-queue flags to decide
+`issue_go`, and selects the port user in `crz_ldpc_app_mem`, so the path most likely runs through
+all three. It has not been pipelined yet. The two runs peaked at 1.3 GB and 2.8 GB. The `live`,
+`manager`, `datapath` and `replay` groups of `crz_rdc8` and every group of `crz_rdc4` have not been
+run.
 
 ### Acquisition sweep
 
