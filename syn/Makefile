@@ -58,8 +58,8 @@ GROUPS ?= $($(BLOCK)_GROUPS)
 # machine's memory
 SYNTH_MEMORY_CAP ?= 14000000
 
-# The unit runs map with the flow's area script, because its speed script spent over 15 minutes
-# of a loaded machine on the smallest group. The slack it gives is the more pessimistic one.
+# Map the unit runs with the flow's area script, because its speed script spent over 15 minutes
+# of a loaded machine on the smallest group
 UNIT_ABC_AREA ?= 1
 UNIT_TABLE = $(WORK)/$(BLOCK)-units.txt
 
