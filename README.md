@@ -146,9 +146,10 @@ slack (+698 ps) on the CRC of the write path behind the `s_axis_wr_tvalid` port 
 `issue_edge`, and the end point, the address pin of an APP bank macro. Between them the RTL looks up
 the column in the edge table, checks that column's pending and bank-queue flags to decide
 `issue_go`, and selects the port user in `crz_ldpc_app_mem`, so the path most likely runs through
-all three. It has not been pipelined yet. The two runs peaked at 1.3 GB and 2.8 GB. The `live`,
-`manager`, `datapath` and `replay` groups of `crz_rdc8` and every group of `crz_rdc4` have not been
-run.
+all three. It has not been pipelined yet. The two runs peaked at 1.3 GB and 2.8 GB. The `live` group
+of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB and below the
+limit. The `manager`, `datapath` and `replay` groups of `crz_rdc8` and every group of `crz_rdc4`
+have not been run.
 
 ### Acquisition sweep
 
