@@ -15,7 +15,7 @@ proc unit_of {name} {
 }
 
 # Report the worst setup and hold slack at every corner of a routed block
-if {$::env(REPORT_KIND) eq "corners"} {
+proc report_corners {} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   foreach corner $::env(CORNERS) {
     foreach kind {max min} {
@@ -27,46 +27,55 @@ if {$::env(REPORT_KIND) eq "corners"} {
       }
     }
   }
-  return
 }
 
-# Exclude the reset port before placement, because its net is not buffered yet
-set_false_path -from [get_ports rst_n]
+# Report cells and the worst setup slack per unit before placement
+proc report_units {} {
+  # Exclude the reset port before placement, because its net is not buffered yet
+  set_false_path -from [get_ports rst_n]
 
-# Count cells per unit, leaving out the stubbed units
-set stubs {}
-if {[info exists ::env(UNIT_STUBS)]} {
-  set stubs $::env(UNIT_STUBS)
-}
-set cells [dict create]
-foreach inst [[ord::get_db_block] getInsts] {
-  set unit [unit_of [$inst getName]]
-  if {[lsearch -exact $stubs $unit] < 0} {
-    dict incr cells $unit
+  # Count cells per unit, leaving out the stubbed units
+  set stubs {}
+  if {[info exists ::env(UNIT_STUBS)]} {
+    set stubs $::env(UNIT_STUBS)
+  }
+  set cells [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    set unit [unit_of [$inst getName]]
+    if {[lsearch -exact $stubs $unit] < 0} {
+      dict incr cells $unit
+    }
+  }
+
+  # Find the worst setup path per unit at the slow corner
+  set worst [dict create]
+  set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5000000 \
+    -endpoint_path_count 1]
+  puts "unit_report: [llength $paths] endpoints timed at corner WC"
+  foreach path $paths {
+    set end [get_full_name [get_property $path endpoint]]
+    set unit [unit_of $end]
+    set slack [get_property $path slack]
+    if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+      set start [get_full_name [get_property $path startpoint]]
+      dict set worst $unit [list $slack $start $end]
+    }
+  }
+
+  foreach unit [lsort [dict keys $cells]] {
+    if {[dict exists $worst $unit]} {
+      lassign [dict get $worst $unit] slack start end
+      puts [format "unit_report %-20s cells %8d slack %9.1f from %s to %s" $unit \
+        [dict get $cells $unit] $slack $start $end]
+    } else {
+      puts [format "unit_report %-20s cells %8d slack none" $unit [dict get $cells $unit]]
+    }
   }
 }
 
-# Find the worst setup path per unit at the slow corner
-set worst [dict create]
-set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5000000 \
-  -endpoint_path_count 1]
-puts "unit_report: [llength $paths] endpoints timed at corner WC"
-foreach path $paths {
-  set end [get_full_name [get_property $path endpoint]]
-  set unit [unit_of $end]
-  set slack [get_property $path slack]
-  if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
-    set start [get_full_name [get_property $path startpoint]]
-    dict set worst $unit [list $slack $start $end]
-  }
-}
-
-foreach unit [lsort [dict keys $cells]] {
-  if {[dict exists $worst $unit]} {
-    lassign [dict get $worst $unit] slack start end
-    puts [format "unit_report %-20s cells %8d slack %9.1f from %s to %s" $unit \
-      [dict get $cells $unit] $slack $start $end]
-  } else {
-    puts [format "unit_report %-20s cells %8d slack none" $unit [dict get $cells $unit]]
-  }
+# Run the report the flow step asks for
+if {$::env(REPORT_KIND) eq "corners"} {
+  report_corners
+} else {
+  report_units
 }
