@@ -6,7 +6,6 @@
 #include "crz_model_read.h"
 
 #define PHASE_BITS 20
-#define PHASE_STEP (8L << 13)
 #define FREQ_LIMIT (1L << 15)
 #define INTEGRATOR_LIMIT (1L << 23)
 #define GAIN_LIMIT ((1L << 20) - 1)
@@ -35,6 +34,8 @@ typedef struct {
   int gap_log2;
   int lead_first;
   int lead_second;
+  long step;
+  long freq_range;
 } build_constants;
 
 static build_constants constants_for(int lanes)
@@ -60,6 +61,8 @@ static build_constants constants_for(int lanes)
   }
   k.lead_first = 23 + k.clocks;
   k.lead_second = 25 + k.clocks;
+  k.step = (2L * lanes) << 13;
+  k.freq_range = 1536L * lanes;
   return k;
 }
 
@@ -396,9 +399,9 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   next_integrator = loops->freq_integrator;
   if (!frozen) {
     if (apply) {
-      increment = clamp_long(freq + proportional, -PHASE_STEP, PHASE_STEP);
+      increment = clamp_long(freq + proportional, -k.step, k.step);
     } else {
-      increment = clamp_long(freq + loops->correction, -PHASE_STEP, PHASE_STEP);
+      increment = clamp_long(freq + loops->correction, -k.step, k.step);
       next_correction = freq + loops->correction - increment;
     }
     next_phase = (loops->phase + (unsigned long)increment) & ((1UL << PHASE_BITS) - 1);
@@ -429,12 +432,13 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     if (clock == first + k.distance + 8 || clock == first + k.gap_distance + 8) {
       int gap = clock == first + k.gap_distance + 8;
 
-      if (loops->second_ok && !frozen) {
-        long drift = wrap_bits((long)loops->second_tau - loops->first_tau -
-                                   ((long)loops->second_mean - loops->first_mean),
-                               20);
-        long scaled = shift_down(drift, gap ? k.gap_log2 : k.distance_log2);
+      long drift = wrap_bits((long)loops->second_tau - loops->first_tau -
+                                 ((long)loops->second_mean - loops->first_mean),
+                             20);
+      long scaled = shift_down(drift, gap ? k.gap_log2 : k.distance_log2);
 
+      /* drop an estimate outside the build's frequency range */
+      if (loops->second_ok && !frozen && labs(scaled) <= k.freq_range) {
         next_integrator = clamp_long(-scaled, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
         next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq +
                                          shift_down(scaled * k.lead_second, 1) + loops->applied,
