@@ -7,6 +7,10 @@
 static const uint32_t mark_a = 0x31EE6C16u;
 static const uint32_t mark_b = 0xC27B0352u;
 
+/* Detection limit and run-end limit, in sector bits */
+#define DETECT_LIMIT 352
+#define RUN_END_LIMIT 544
+
 static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
                       const crz_fmt_param *param)
 {
@@ -38,6 +42,25 @@ static int search(const uint8_t *c, const uint8_t *erase, int count, int first, 
   return -1;
 }
 
+/* First position in first..last where mark A or mark B matches, A taking a tie */
+static int search_either(const uint8_t *c, const uint8_t *erase, int count, int first, int last,
+                         const crz_fmt_param *param, int *is_b)
+{
+  int q;
+
+  for (q = first; q <= last; q++) {
+    if (mark_match(c, erase, count, q, mark_a, param)) {
+      *is_b = 0;
+      return q;
+    }
+    if (mark_match(c, erase, count, q, mark_b, param)) {
+      *is_b = 1;
+      return q;
+    }
+  }
+  return -1;
+}
+
 static int max_int(int a, int b)
 {
   return a > b ? a : b;
@@ -49,6 +72,9 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   static uint8_t c[CRZ_FORMAT_MAX_BITS];
   int threshold = param->preamble_threshold > 1 ? param->preamble_threshold : 1;
   int run = 0;
+  int run_end = RUN_END_LIMIT;
+  int is_b = 0;
+  int q;
   int ea = 0;
   int eb;
   int first;
@@ -71,7 +97,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     c[b] = (uint8_t)((x[b] ^ (b > 0 ? x[b - 1] : 0)) & 1u);
 
   /* preamble run */
-  for (b = 1; b < count && b < CRZ_PREAMBLE_BITS; b++) {
+  for (b = 1; b < count && b < DETECT_LIMIT; b++) {
     if (c[b] != c[b - 1] && !erase[b] && !erase[b - 1])
       run++;
     else
@@ -82,12 +108,26 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     }
   }
 
-  /* mark A, then mark B */
+  /* end of the detected run; a bit count short of it leaves E at its limit */
   if (result->preamble >= 0) {
-    ea = result->preamble - threshold + 191;
-    first = max_int(ea - param->sync_early, result->preamble + 32);
+    for (b = result->preamble + 1; b < count && b < RUN_END_LIMIT; b++) {
+      if (c[b] == c[b - 1] && !erase[b] && !erase[b - 1]) {
+        run_end = b;
+        break;
+      }
+    }
+  }
+
+  /* window A with either mark, then mark B alone */
+  if (result->preamble >= 0) {
+    ea = run_end + 30;
+    first = max_int(ea - param->sync_early, run_end + 16);
     last = ea + param->sync_late;
-    result->sync_a = search(c, erase, count, first, last, mark_a, param);
+    q = search_either(c, erase, count, first, last, param, &is_b);
+    if (q >= 0 && is_b)
+      result->sync_b = q;
+    else
+      result->sync_a = q;
     eb = ea + 192;
     first = max_int(eb - param->sync_early, ea + param->sync_late + 1);
   } else {
@@ -96,7 +136,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   }
   last = eb + param->sync_late;
   result->window_b_last = last;
-  if (result->sync_a < 0)
+  if (result->sync_a < 0 && result->sync_b < 0)
     result->sync_b = search(c, erase, count, first, last, mark_b, param);
 
   /* framing position */
