@@ -108,35 +108,11 @@ ACCURACY_ARGS ?=
 accuracy:
 	@dv/accuracy/run_accuracy.sh $(ACCURACY_ARGS)
 
-# Acquisition sweep of both builds at the reference SNR. The binary of each build's corner test
-# is reused with the full point list, and the two builds run side by side.
+# Acquisition sweep at the reference SNR, one build after the other to bound memory
+ACQ_ARGS ?=
+
 acq:
-	@echo "acq: building and running the corners of both builds"; \
-	python3 dv/bin/run_tests.py "dv/top/rd_acq_corners_[48]$$" --jobs 2 > $(BUILD_DIR)/acq_build.log 2>&1; \
-	tail -n 1 $(BUILD_DIR)/acq_build.log; \
-	for b in $(BUILDS); do \
-	  key=$$(python3 -c 'import hashlib, sys; print(hashlib.sha1(open(sys.argv[1]).read().encode()).hexdigest()[:12])' dv/top/rd_acq_corners_$$b/files.f); \
-	  sim=$$(ls $(BUILD_DIR)/sim/*_$$key/sim 2>/dev/null | head -n 1); \
-	  if [ -z "$$sim" ]; then echo "acq: no binary for crz_rdc$$b" > $(BUILD_DIR)/acq_$$b.log; continue; fi; \
-	  echo "acq: full sweep of crz_rdc$$b"; \
-	  $$sim +verilator+seed+1 +seed=1 +scenario=acquisition +sweep=full +max_clocks=4000000 > $(BUILD_DIR)/acq_$$b.log 2>&1 & \
-	done; \
-	wait; \
-	fail=0; \
-	echo "| Lanes | ppm | Gain error (dB) | Phase (T) | Gain lock | Phase lock | Jitter (% T RMS) | Sector |"; \
-	echo "|---|---|---|---|---|---|---|---|"; \
-	for b in $(BUILDS); do \
-	  grep '^acq row' $(BUILD_DIR)/acq_$$b.log | sed 's/^acq row //; s/$$/ |/'; \
-	done; \
-	for b in $(BUILDS); do \
-	  grep -E '^acquisition:' $(BUILD_DIR)/acq_$$b.log || echo "acq: crz_rdc$$b gave no summary"; \
-	  if ! grep -q 'TEST PASSED' $(BUILD_DIR)/acq_$$b.log || grep -q 'TEST FAILED' $(BUILD_DIR)/acq_$$b.log; then \
-	    fail=$$((fail+1)); echo "acq: crz_rdc$$b FAILED (see $(BUILD_DIR)/acq_$$b.log)"; \
-	    grep 'TEST FAILED' $(BUILD_DIR)/acq_$$b.log | head -n 20; \
-	  fi; \
-	done; \
-	echo "acq: $$(($(words $(BUILDS))-fail)) passed, $$fail failed"; \
-	test $$fail -eq 0
+	@python3 dv/bin/run_acq.py $(ACQ_ARGS)
 
 # Synthesis of the full design and layout of the unit configurations
 synth:

@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Acquisition sweep of the read channel, one build at a time."""
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+POINTS_PER_BUILD = {"full": 45, "corners": 4}
+ROW = re.compile(r"^acq row \| (\d+) \| (-?\d+) \| (-?\d+) \| (-?[\d.]+) \| (\w+) \| (\w+) \| "
+                 r"([\d.]+) \| (.+)$")
+
+
+def sweep_build(lanes, sweep, seed, max_clocks):
+    test = ROOT / "dv" / "top" / f"rd_acq_corners_{lanes}"
+    log_path = ROOT / "build" / f"acq_{lanes}.log"
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+
+    # Build the corner test's binary, or reuse it
+    print(f"acq: building crz_rdc{lanes}", flush=True)
+    with open(log_path, "w") as log:
+        ok, binary = run_tests.build(test, log)
+    if not ok:
+        print(f"acq: build of crz_rdc{lanes} failed (see {log_path.relative_to(ROOT)})", flush=True)
+        return None, [f"crz_rdc{lanes}: build failed"]
+
+    # Run the sweep and echo each point as it finishes
+    print(f"acq: {sweep} sweep of crz_rdc{lanes}", flush=True)
+    args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}", "+scenario=acquisition",
+            f"+sweep={sweep}", f"+max_clocks={max_clocks}"]
+    rows = []
+    problems = []
+    passed = False
+    with open(log_path, "a") as log:
+        proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        for line in proc.stdout:
+            log.write(line)
+            line = line.rstrip("\n")
+            if line.startswith("point ") or line.startswith("acquisition:"):
+                print(f"  {line}", flush=True)
+            match = ROW.match(line)
+            if match:
+                rows.append(match.groups())
+            if line == "TEST PASSED":
+                passed = True
+            if line.startswith("TEST FAILED"):
+                problems.append(f"crz_rdc{lanes}: {line}")
+        proc.wait()
+    if proc.returncode != 0:
+        problems.append(f"crz_rdc{lanes}: simulator exit code {proc.returncode}")
+    if len(rows) != POINTS_PER_BUILD[sweep]:
+        problems.append(f"crz_rdc{lanes}: {len(rows)} points reported, "
+                        f"{POINTS_PER_BUILD[sweep]} expected")
+    if not passed and not problems:
+        problems.append(f"crz_rdc{lanes}: no TEST PASSED line")
+    return rows, problems
+
+
+def summary(rows):
+    """Points locked, sectors good and the jitter range per build, offset and gain error."""
+    groups = {}
+    for lanes, ppm, gain, _phase, gain_lock, phase_lock, jitter, sector in rows:
+        key = (int(lanes), int(ppm), int(gain))
+        entry = groups.setdefault(key, [0, 0, 0, [], 0])
+        entry[0] += 1
+        entry[1] += gain_lock == "yes" and phase_lock == "yes"
+        entry[2] += sector.startswith("good")
+        entry[3].append(float(jitter))
+        entry[4] += "slipped" in sector
+    lines = ["| Lanes | Offset (ppm) | Gain error (dB) | Points locked | Sectors good | "
+             "Jitter (% T RMS) | Slipped |",
+             "|---|---|---|---|---|---|---|"]
+    for (lanes, ppm, gain), (count, locked, good, jitter, slips) in sorted(
+            groups.items(), key=lambda item: (-item[0][0], item[0][1], item[0][2])):
+        lines.append(f"| {lanes} | {ppm:+d} | {gain:+d} | {locked} of {count} | {good} of {count} | "
+                     f"{min(jitter):.2f} to {max(jitter):.2f} | {slips} |")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--builds", default="8,4")
+    parser.add_argument("--sweep", choices=sorted(POINTS_PER_BUILD), default="full")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--max-clocks", type=int, default=4000000)
+    opts = parser.parse_args()
+
+    all_rows = []
+    problems = []
+    passed = failed = 0
+    for lanes in [int(b) for b in opts.builds.split(",")]:
+        rows, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks)
+        all_rows += rows or []
+        problems += build_problems
+        if build_problems:
+            failed += 1
+        else:
+            passed += 1
+
+    # Print the points and the summary by offset and gain error
+    print("| Lanes | ppm | Gain error (dB) | Phase (T) | Gain lock | Phase lock | "
+          "Jitter (% T RMS) | Sector |")
+    print("|---|---|---|---|---|---|---|---|")
+    for row in all_rows:
+        print("| " + " | ".join(row) + " |")
+    print()
+    for line in summary(all_rows):
+        print(line)
+    for problem in problems:
+        print(f"acq: {problem}")
+    print(f"acq: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
