@@ -96,10 +96,10 @@ Clock and reset
 ---------------
 
 The block has one clock domain. Because ``clk`` is derived from the interpolated sampling clock,
-its period moves with the phase code. The timing loop limits a phase-code change to 8 codes per
-clock, so the shortest clock period is (LANES x 128 - 8)/(LANES x 128) of the nominal period,
-further shortened by the largest frequency offset of 1000 ppm. For the 8-lane build that is
-2.332 ns against 2.353 ns, and for the 4-lane build 2.315 ns. The constraints in ``syn/`` carry
+its period moves with the phase code. The timing loop limits a phase-code change to
+PHASE_STEP_MAX = 2 x LANES codes per clock (16 at 8 lanes, 8 at 4 lanes), so the shortest clock
+period is 63/64 of the nominal period in both builds, further shortened by the largest frequency
+offset of 1000 ppm. That is 2.315 ns against 2.353 ns. The constraints in ``syn/`` carry
 this difference as clock uncertainty.
 
 ``rst_n`` resets every control register. Ports return to their idle values in the clock after

@@ -54,11 +54,23 @@ Preamble detection
 A bit ``b >= 1`` continues the preamble run when ``c(b) != c(b-1)`` and neither bit ``b`` nor
 bit ``b-1`` is erased. The run length is ``R(0) = 0`` and ``R(b) = R(b-1) + 1`` for a bit that
 continues the run, otherwise 0. With ``T = max(fmt.preamble_threshold, 1)``, the preamble is
-detected at the first bit ``P`` with ``P < 160`` and ``R(P) >= T``. Only one detection is made
-per sector, and no detection is made from bit 160 on.
+detected at the first bit ``P`` with ``P < 352`` and ``R(P) >= T``. Only one detection is made
+per sector, and no detection is made from bit 352 on. The decisions can be wrong in much of the
+preamble until the timing correction lands, so the run can start late in the preamble, and a
+sector can also be detected in the 2T gap field before mark B.
 
 ``acq.preamble`` is asserted for one clock, 3 clocks after the ``dec`` clock that carries bit
 ``P``.
+
+Run end
+-------
+
+Because the run can start anywhere in its field, the windows are placed from the end of the run.
+After a detection, the run end ``E`` is the first bit ``b`` with ``P < b < 544`` at which
+``c(b) = c(b-1)`` and neither bit ``b`` nor bit ``b-1`` is erased. Erased bits neither continue
+nor end the run here. When no such bit exists, ``E = 544``. Both marks begin with two equal code
+bits, so on a clean sector ``E`` is the second bit of mark A after the preamble
+(``E = 161``) or the first bit of mark B after the gap field (``E = 352``).
 
 Sync search
 -----------
@@ -77,25 +89,32 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
    :header-rows: 1
 
    * - Window
+     - Marks
      - Nominal end
      - First position
      - Last position
    * - A, preamble detected
-     - ``EA = P - T + 191``
-     - ``max(EA - early, P + 32)``
+     - A and B
+     - ``EA = E + 30``
+     - ``max(EA - early, E + 16)``
      - ``EA + late``
    * - B, after a miss in window A
+     - B
      - ``EB = EA + 192``
      - ``max(EB - early, EA + late + 1)``
      - ``EB + late``
    * - B, no preamble detected
+     - B
      - ``EB = 383``
      - ``max(EB - early, 192)``
      - ``EB + late``
 
-Mark A is searched only when the preamble was detected. When A matches, mark B is not searched.
-A window whose first position lies after its last position contains no position and ends without
-a match.
+Window A is placed only when the preamble was detected, and both marks are searched in it,
+because the run that was detected can be the preamble or the gap field. The first position at
+which either mark matches is taken, and mark A wins when both match at one position. When
+window A gives a match, window B is not searched. Note that window B lies in the data field when
+the detected run was the gap field. A window whose first position lies after its last position
+contains no position and ends without a match.
 
 Framing
 -------
@@ -110,7 +129,7 @@ last 24 bits of mark B.
      - ``F``
    * - Mark A matched at ``qA``
      - ``qA + 169``
-   * - Mark B matched at ``qB``
+   * - Mark B matched at ``qB`` (window A or B)
      - ``qB - 23``
    * - No match, ``tag.retry = RETRY_FORCE_SYNC``
      - ``EB - 23``
@@ -318,7 +337,8 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
      - Cases
    * - ``fmt_window``
      - Mark A at every position of its window and one position outside on each side, then
-       mark B the same way with mark A erased
+       mark B the same way with mark A erased, runs that start late in the preamble, and runs
+       detected in the gap field
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate

@@ -76,8 +76,21 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - twice the phase lead of the second load in clocks, 25 + C
      - 29
      - 33
+   * - ``PHASE_STEP_MAX``
+     - largest phase-code change in one clock, 2 x LANES codes
+     - 16
+     - 8
+   * - ``STEP``
+     - PHASE_STEP_MAX x 2^13, the largest phase change in one clock in units
+     - 131,072
+     - 65,536
+   * - ``FA``
+     - largest accepted frequency estimate, 1,536 x LANES (about 1,465 ppm)
+     - 12,288
+     - 6,144
 
-``STEP`` is PHASE_STEP_MAX x 2^13 = 65,536 units, the largest phase change in one clock.
+The phase-step limit is 2 codes per bit in both builds. The AFE model and the checker take
+PHASE_STEP_MAX from this table.
 
 Loop state
 ----------
@@ -336,7 +349,12 @@ with F and U visible in clock a2+8 (F is the old value). D is the drift of the c
 DM clocks. The phase applied between the two windows, including the part of the first
 correction that had already landed, is taken out through the two window averages, so the
 second measurement never waits for the first correction. The new R re-zeroes the phase for the
-new frequency. The phase and frequency loads are dropped in a clock in which the timing loop is
+new frequency.
+
+An estimate outside the frequency range of the build is rejected. When |D_s| > FA, the frequency
+load is dropped, so FI and R keep their values and the pending correction goes on landing. A
+drift that large comes from a window disturbed by a defect or by the first correction, never from
+an offset of 1000 ppm, which gives |D_s| of about 8,400 at 8 lanes and 4,200 at 4 lanes. The phase and frequency loads are dropped in a clock in which the timing loop is
 frozen, and the gain load is dropped in a clock with ``gain_freeze`` high.
 
 Third measurement: gap field
@@ -345,10 +363,10 @@ Third measurement: gap field
 The third measurement is the window that ends exactly in clock a3 = a1 + DG. With the nominal
 format it lies in the 2T gap field after sync mark A. If it is accepted (rules 1 to 3, without
 the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with
-window 3 in place of window 2 and DGS in place of DS. D is still taken against window 1, so the
+window 3 in place of window 2 and DGS in place of DS, including the range test against FA. D is still taken against window 1, so the
 frequency comes from windows 256 bits apart. The lead factor stays E2, because the load again
-comes 8 clocks after the window end. If the window is not accepted, the values of the second
-measurement are kept.
+comes 8 clocks after the window end. If the window is not accepted or its estimate is rejected,
+the values left by the second measurement are kept.
 
 Acquisition end
 ---------------
@@ -394,7 +412,7 @@ The table gives the earliest acquisition, with the sector's preamble starting at
      - 17, 21
      - 21, 25
    * - Last step of a 64-code correction on ``adc``
-     - 28
+     - 24
      - 32
    * - Gain load, new code, its samples on ``adc``
      - 17, 18, 22
@@ -419,10 +437,11 @@ The table gives the earliest acquisition, with the sector's preamble starting at
      - 96
 
 In the 4-lane build both corrections land inside the preamble. In the 8-lane build the gain
-lands inside it, but only the first three phase steps (24 codes) do, and the frequency load
-lands 7 clocks after it. The phase-step limit and the 20-clock preamble leave no room for a
-longer window or a later measurement, so a larger initial phase error is taken out during sync
-mark A. The third load lands in the gap field in both builds.
+lands inside it and a zero-phase correction of up to 48 codes lands by its last clock (3 steps
+of 16 codes), the rest one clock later. The frequency load lands 7 clocks after the preamble, so
+the decisions can be wrong in most of an 8-lane preamble. The format unit therefore places its
+sync windows from the end of the 2T run and not from its start (see :doc:`format`). The third
+load lands in the gap field in both builds.
 
 Decision-directed loops
 -----------------------
