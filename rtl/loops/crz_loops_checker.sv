@@ -3,7 +3,8 @@
 module crz_loops_checker
   import crz_pkg::*;
 #(
-    parameter int unsigned STATE_W = 24
+    parameter int unsigned STATE_W  = 24,
+    parameter int unsigned STEP_MAX = 16
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -31,8 +32,8 @@ module crz_loops_checker
 
   // The gain loop binds constant phase and frequency, so these two hold trivially there
   assert property (@(posedge clk) !settled || !rst_n || chan_rst
-                   || phase_step <= PHASE_CODE_W'(PHASE_STEP_MAX)
-                   || phase_back <= PHASE_CODE_W'(PHASE_STEP_MAX));
+                   || phase_step <= PHASE_CODE_W'(STEP_MAX)
+                   || phase_back <= PHASE_CODE_W'(STEP_MAX));
 
   assert property (@(posedge clk) !rst_n
                    || (freq >= -FREQ_W'(2 ** 15) && freq <= FREQ_W'(2 ** 15 - 1)));
@@ -50,7 +51,8 @@ endmodule
 
 `ifndef SYNTHESIS
 bind crz_timing_loop crz_loops_checker #(
-    .STATE_W(24)
+    .STATE_W (24),
+    .STEP_MAX(PHASE_STEP_MAX)
 ) u_loops_checker (
     .clk       (clk),
     .rst_n     (rst_n),

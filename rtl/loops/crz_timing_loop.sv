@@ -29,7 +29,9 @@ module crz_timing_loop
   localparam int unsigned INC_W = 22;
   localparam int unsigned TERM_W = 26;
   localparam int unsigned U_DEPTH = 9 + WINDOW;
+  localparam int unsigned PHASE_STEP_MAX = PHASE_STEP_PER_LANE * LANES;
   localparam int signed STEP = PHASE_STEP_MAX * 2 ** 13;
+  localparam int signed FREQUENCY_RANGE = 1536 * LANES;
   localparam int signed F_MAX = 2 ** 15 - 1;
   localparam int signed F_MIN = -(2 ** 15);
 
@@ -76,6 +78,8 @@ module crz_timing_loop
   logic drift_valid;
   logic drift_gap;
   logic [19:0] drift;
+  logic signed [19:0] drift_per_clock;
+  logic drift_in_range;
   logic [19:0] base_second;
   logic load_second;
   logic signed [F_W-1:0] frequency_new;
@@ -161,13 +165,17 @@ module crz_timing_loop
   end
 
   // Frequency from the drift since the first window, and a new zero-phase start
+  assign drift_per_clock = $signed(drift) >>> (drift_gap ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
+  assign drift_in_range = drift_per_clock <= 20'(FREQUENCY_RANGE)
+      && drift_per_clock >= -20'(FREQUENCY_RANGE);
+
   always_ff @(posedge clk) begin
     if (flush || est.start) begin
       drift_valid <= 1'b0;
       load_second <= 1'b0;
     end else begin
       drift_valid <= est.second || est.third;
-      load_second <= drift_valid;
+      load_second <= drift_valid && drift_in_range;
     end
     if (est.second || est.third) begin
       drift_gap <= est.third;
@@ -175,9 +183,7 @@ module crz_timing_loop
       base_second <= offset + 20'(frequency);
     end
     if (drift_valid) begin
-      logic signed [19:0] drift_per_clock;
       logic signed [20:0] negated;
-      drift_per_clock = $signed(drift) >>> (drift_gap ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
       negated = -21'(drift_per_clock);
       frequency_new <= negated > 21'(F_MAX) ? F_W'(F_MAX)
           : negated < 21'(F_MIN) ? F_W'(F_MIN) : F_W'(negated);

@@ -14,8 +14,8 @@ package crz_pkg;
   localparam int unsigned PRECOMP_W = 3;
   localparam int unsigned AFE_CODE_LATENCY = 2;
   localparam logic [GAIN_CODE_W-1:0] GAIN_CODE_NOMINAL = 8'd128;
-  // Largest phase-code change applied in one clock, in codes
-  localparam int unsigned PHASE_STEP_MAX = 8;
+  // Largest phase-code change in one clock is this many codes per lane
+  localparam int unsigned PHASE_STEP_PER_LANE = 2;
 
   // Datapath widths
   localparam int unsigned FE_W = 8;

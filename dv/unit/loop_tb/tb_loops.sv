@@ -20,7 +20,8 @@ module tb_loops
   localparam int LEAD_FIRST = 23 + WINDOW;
   localparam int LEAD_SECOND = 25 + WINDOW;
   localparam int DEC_DELAY = LANES == 8 ? 17 : 23;
-  localparam int STEP = PHASE_STEP_MAX * 8192;
+  localparam int STEP = 2 * LANES * 8192;
+  localparam int FREQUENCY_RANGE = 1536 * LANES;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -112,6 +113,7 @@ module tb_loops
   int first_loads;
   int second_loads;
   int third_loads;
+  int rejected_loads;
   int gain_loads;
   int give_ups;
   int timing_updates;
@@ -608,7 +610,9 @@ module tb_loops
           drift = wrap(longint'(tau) - first_tau - (longint'(mean) - first_mean), 20);
           drift_per_clock = drift >>> (third ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
           new_frequency = clamp(-drift_per_clock, -(1 << 15), (1 << 15) - 1);
-          if (!frozen) begin
+          if (drift_per_clock > FREQUENCY_RANGE || drift_per_clock < -FREQUENCY_RANGE) begin
+            rejected_loads++;
+          end else if (!frozen) begin
             next_remaining = -wrap(
                 longint'(tau) - mean + frequency
                 + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied,
@@ -747,6 +751,7 @@ module tb_loops
     first_loads = 0;
     second_loads = 0;
     third_loads = 0;
+    rejected_loads = 0;
     gain_loads = 0;
     give_ups = 0;
     timing_updates = 0;
@@ -769,6 +774,7 @@ module tb_loops
     $display(
         "tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
         large_steps, resets, bare_sectors);
+    $display("tb_loops: %0d frequency estimates rejected as out of range", rejected_loads);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -794,7 +800,8 @@ module tb_loops
     end
 
     $display("tb_loops: %0d mismatching clocks", errors);
-    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && third_loads >= 3 && gain_loads >= 5
+    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && third_loads >= 3
+        && rejected_loads >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && large_steps >= 5)
