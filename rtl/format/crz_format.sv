@@ -23,6 +23,7 @@ module crz_format #(
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned SPAN_W = 18;
+  localparam int unsigned RUN_END_FLOOR = 16;
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -78,11 +79,11 @@ module crz_format #(
 
   // Preamble and windows
   logic                                             pre_found;
-  logic             [       POS_W-1:0]              pre_pos;
+  logic                                             pre_end;
+  logic             [       POS_W-1:0]              pre_end_pos;
   logic                                             pre_expired;
   logic             [       LANES-1:0]              hit_a;
   logic             [       LANES-1:0]              hit_b;
-  logic             [             7:0]              threshold;
   logic                                             nominal_valid;
   logic                                             nominal_has_a;
   logic signed      [      SPAN_W-1:0]              nominal_a;
@@ -254,18 +255,19 @@ module crz_format #(
   crz_format_preamble #(
       .LANES(LANES)
   ) u_preamble (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (chan_rst),
-      .in_valid (s1_valid),
-      .in_start (s1_start),
-      .in_base  (s1_base),
-      .in_code  (s1_code),
-      .in_erase (s1_erase),
-      .threshold(fmt_param.preamble_threshold),
-      .found    (pre_found),
-      .found_pos(pre_pos),
-      .expired  (pre_expired)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (chan_rst),
+      .in_valid   (s1_valid),
+      .in_start   (s1_start),
+      .in_base    (s1_base),
+      .in_code    (s1_code),
+      .in_erase   (s1_erase),
+      .threshold  (fmt_param.preamble_threshold),
+      .found      (pre_found),
+      .expired    (pre_expired),
+      .run_end    (pre_end),
+      .run_end_pos(pre_end_pos)
   );
 
   crz_format_sync #(
@@ -284,9 +286,7 @@ module crz_format #(
       .hit_b       (hit_b)
   );
 
-  // Place the sync windows
-  assign threshold = (fmt_param.preamble_threshold == 8'd0) ? 8'd1 : fmt_param.preamble_threshold;
-
+  // Place the sync windows from the end of the run
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
       nominal_valid <= 1'b0;
@@ -308,12 +308,12 @@ module crz_format #(
         window_a_valid <= 1'b0;
         window_b_valid <= 1'b0;
       end
-      if (pre_found && !sector_orphan) begin
+      if (pre_end && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b1;
-        nominal_a <= SPAN_W'(pre_pos) - SPAN_W'(threshold) + SPAN_W'(SYNC_A_OFFSET + SYNC_BITS - 1);
-        nominal_b <= SPAN_W'(pre_pos) - SPAN_W'(threshold) + SPAN_W'(SYNC_B_OFFSET + SYNC_BITS - 1);
-        floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
+        nominal_a <= SPAN_W'(pre_end_pos) + SPAN_W'(SYNC_BITS - 2);
+        nominal_b <= SPAN_W'(pre_end_pos) + SPAN_W'(SYNC_BITS - 2 + SYNC_B_OFFSET - SYNC_A_OFFSET);
+        floor_a <= SPAN_W'(pre_end_pos) + SPAN_W'(RUN_END_FLOOR);
       end else if (pre_expired && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b0;
@@ -348,7 +348,7 @@ module crz_format #(
       position = SPAN_W'(s4_base) + SPAN_W'(i);
       in_a[i]  = window_a_valid && (position >= low_a) && (position <= high_a);
       in_b[i]  = window_b_valid && (position >= low_b) && (position <= high_b);
-      match[i] = (hit_a[i] && in_a[i]) || (hit_b[i] && in_b[i]);
+      match[i] = ((hit_a[i] || hit_b[i]) && in_a[i]) || (hit_b[i] && in_b[i]);
     end
   end
 

@@ -7,6 +7,8 @@ module crz_fmt_tb #(
 
   localparam int unsigned FRAME_DELAY = (LANES == 8) ? 48 : 84;
   localparam int unsigned GATE_LATENCY = 7;
+  localparam int DETECT_LIMIT = SYNC_B_OFFSET;
+  localparam int END_LIMIT = SYNC_B_OFFSET + SYNC_BITS + GAP_BITS;
 
   typedef struct {
     int unsigned seq;
@@ -28,9 +30,9 @@ module crz_fmt_tb #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-  int   seed = 1;
+  int cycle = 0;
+  int errors = 0;
+  int seed = 1;
   string scenario = "random";
 
   crz_cfg_if cfg (.clk(clk));
@@ -61,30 +63,30 @@ module crz_fmt_tb #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // Sector under test
-  bit          code[];
-  bit          erase[];
-  logic [7:0]  sample[];
-  int          dec_cycle[];
-  int unsigned seq_next = 100;
-  int unsigned sector_count = 0;
+  bit                code                  [];
+  bit                erase                 [];
+  logic        [7:0] sample                [];
+  int                dec_cycle             [];
+  int unsigned       seq_next = 100;
+  int unsigned       sector_count = 0;
 
   // Expectations
-  record_t     expect_rec[$];
-  pulse_t      expect_pulse[$];
-  int          frame_expect_first[$];
-  int          frame_expect_len[$];
-  logic [7:0]  frame_expect_y[$][];
-  bit          frame_expect_e[$][];
-  int          frame_expect_cycle0[$];
-  crz_ctx_t    frame_expect_ctx[$];
-  bit          grant_plan[$];
-  int          releases_expected = 0;
-  int          releases_seen = 0;
-  int          frames_seen = 0;
-  int          records_seen = 0;
+  record_t           expect_rec            [$ ];
+  pulse_t            expect_pulse          [$ ];
+  int                frame_expect_first    [$ ];
+  int                frame_expect_len      [$ ];
+  logic        [7:0] frame_expect_y        [$ ] [];
+  bit                frame_expect_e        [$ ] [];
+  int                frame_expect_cycle0   [$ ];
+  crz_ctx_t          frame_expect_ctx      [$ ];
+  bit                grant_plan            [$ ];
+  int                releases_expected = 0;
+  int                releases_seen = 0;
+  int                frames_seen = 0;
+  int                records_seen = 0;
 
   // Parameters per bank
-  crz_zone_t   bank_value[2];
+  crz_zone_t         bank_value            [2 ];
 
   function automatic record_t blank_record();
     record_t r;
@@ -98,7 +100,7 @@ module crz_fmt_tb #(
     r.aborted_ok = 0;
     for (int i = 0; i < ERASE_RANGES; i++) begin
       r.first[i] = 0;
-      r.last[i] = 0;
+      r.last[i]  = 0;
     end
     return r;
   endfunction
@@ -111,12 +113,12 @@ module crz_fmt_tb #(
   // Build one sector in the code domain
   function automatic void build_sector(int lead, int pre_len, int data_tail, int total_bits);
     int b;
-    code = new[total_bits];
-    erase = new[total_bits];
+    code   = new[total_bits];
+    erase  = new[total_bits];
     sample = new[total_bits];
     for (int i = 0; i < total_bits; i++) begin
-      code[i] = 1'($urandom_range(0, 1));
-      erase[i] = 1'b0;
+      code[i]   = 1'($urandom_range(0, 1));
+      erase[i]  = 1'b0;
       sample[i] = 8'($urandom_range(0, 255));
     end
     b = lead;
@@ -133,12 +135,13 @@ module crz_fmt_tb #(
 
   // Reference outcome of one sector
   typedef struct {
-    int          preamble;
-    int          framed;
-    int          first;
-    int          decide_bit;
-    int          close_bit;
-    bit          missed;
+    int preamble;
+    int run_end;
+    int framed;
+    int first;
+    int decide_bit;
+    int close_bit;
+    bit missed;
   } outcome_t;
 
   function automatic outcome_t reference(crz_fmt_param_t p, crz_retry_e retry, int bits);
@@ -146,12 +149,13 @@ module crz_fmt_tb #(
     int t, run, ea, eb, low_a, high_a, low_b, high_b;
     bit have_a;
     o.preamble = -1;
+    o.run_end = -1;
     o.framed = 0;
     o.first = 0;
     o.missed = 0;
     t = (p.preamble_threshold == 0) ? 1 : int'(p.preamble_threshold);
     run = 0;
-    for (int b = 1; b < PREAMBLE_BITS && b < bits; b++) begin
+    for (int b = 1; b < DETECT_LIMIT && b < bits; b++) begin
       if (code[b] != code[b-1] && !erase[b] && !erase[b-1]) run++;
       else run = 0;
       if (run >= t) begin
@@ -161,10 +165,16 @@ module crz_fmt_tb #(
     end
     have_a = o.preamble >= 0;
     if (have_a) begin
-      ea = o.preamble - t + 191;
+      o.run_end = END_LIMIT;
+      for (int b = o.preamble + 1; b < END_LIMIT && b < bits; b++) begin
+        if (code[b] == code[b-1] && !erase[b] && !erase[b-1]) begin
+          o.run_end = b;
+          break;
+        end
+      end
+      ea = o.run_end + 30;
       eb = ea + 192;
-      low_a = (ea - int'(p.sync_early) > o.preamble + 32) ? ea - int'(p.sync_early) :
-          o.preamble + 32;
+      low_a = (ea - int'(p.sync_early) > o.run_end + 16) ? ea - int'(p.sync_early) : o.run_end + 16;
       high_a = ea + int'(p.sync_late);
       low_b = (eb - int'(p.sync_early) > ea + int'(p.sync_late) + 1) ? eb - int'(p.sync_early) :
           ea + int'(p.sync_late) + 1;
@@ -179,6 +189,12 @@ module crz_fmt_tb #(
       if (distance_ok(q, SYNC_MARK_A, p)) begin
         o.framed = 1;
         o.first = q + 169;
+        o.decide_bit = q;
+        break;
+      end
+      if (distance_ok(q, SYNC_MARK_B, p)) begin
+        o.framed = 1;
+        o.first = q - 23;
         o.decide_bit = q;
         break;
       end
@@ -230,7 +246,7 @@ module crz_fmt_tb #(
     r.erased = 0;
     for (int i = 0; i < ERASE_RANGES; i++) begin
       r.first[i] = 0;
-      r.last[i] = 0;
+      r.last[i]  = 0;
     end
     for (int d = 0; d < DATA_BITS; d++) begin
       bit e;
@@ -241,7 +257,7 @@ module crz_fmt_tb #(
           runs++;
           if (runs <= ERASE_RANGES) r.first[runs-1] = d;
         end
-        r.last[(runs > ERASE_RANGES) ? ERASE_RANGES - 1 : runs - 1] = d;
+        r.last[(runs>ERASE_RANGES)?ERASE_RANGES-1 : runs-1] = d;
       end
       prev = e;
     end
@@ -269,13 +285,13 @@ module crz_fmt_tb #(
     expect_rec.push_back(r);
     seq_next++;
     @(negedge clk);
-    gate.start = 1'b0;
+    gate.start  = 1'b0;
     gate.ignore = 1'b0;
   endtask
 
   // Run one read gate over the sector in code/erase/sample
-  task automatic run_sector(int gate_bits, crz_retry_e retry, bit bank, bit grant,
-                            int ignore_at, int reset_at);
+  task automatic run_sector(int gate_bits, crz_retry_e retry, bit bank, bit grant, int ignore_at,
+                            int reset_at);
     outcome_t o;
     record_t r;
     crz_fmt_param_t p;
@@ -322,7 +338,7 @@ module crz_fmt_tb #(
       grant_plan.push_back(grant);
       r.captured = grant;
       r.has_data = grant;
-      r.result = grant ? RESULT_GOOD : RESULT_OVERRUN;
+      r.result   = grant ? RESULT_GOOD : RESULT_OVERRUN;
       if (grant) reference_ranges(o.first, r);
     end
     if (reset_at < 0) expect_rec.push_back(r);
@@ -356,8 +372,8 @@ module crz_fmt_tb #(
       bit es[];
       crz_ctx_t ctx;
       len = early ? last_bit - o.first + 1 : int'(FRAME_BITS);
-      ys = new[len];
-      es = new[len];
+      ys  = new[len];
+      es  = new[len];
       for (int f = 0; f < len; f++) begin
         ys[f] = sample[o.first+f];
         es[f] = erase[o.first+f];
@@ -393,7 +409,7 @@ module crz_fmt_tb #(
         dec.erase[i] = erase[b];
         dec.y[i] = sample[b];
       end
-      gate.start = (k == ignore_at);
+      gate.start  = (k == ignore_at);
       gate.ignore = (k == ignore_at);
       if (k == ignore_at) begin
         record_t ri;
@@ -410,7 +426,7 @@ module crz_fmt_tb #(
       @(posedge clk);
       if (dec_cycle[k] != cycle) fail("testbench lost a clock");
       @(negedge clk);
-      gate.start = 1'b0;
+      gate.start  = 1'b0;
       gate.ignore = 1'b0;
     end
     dec.valid = 1'b0;
@@ -443,7 +459,7 @@ module crz_fmt_tb #(
   // Frame monitor
   int          frame_word = -1;
   int          frame_slot_expect = 0;
-  int unsigned granted_slots[$];
+  int unsigned granted_slots         [$];
 
   always @(posedge clk) begin
     if (rst_n && mgr.alloc_ack && mgr.alloc_ok) begin
@@ -475,9 +491,14 @@ module crz_fmt_tb #(
           f = frame_word * LANES + i;
           if (f < len) begin
             if (frame.y[i] != frame_expect_y[0][f] || frame.erase[i] != frame_expect_e[0][f]) begin
-              fail($sformatf("frame bit %0d: got y %0d e %0d, expected y %0d e %0d", f,
-                             frame.y[i], frame.erase[i], frame_expect_y[0][f],
-                             frame_expect_e[0][f]));
+              fail($sformatf(
+                   "frame bit %0d: got y %0d e %0d, expected y %0d e %0d",
+                   f,
+                   frame.y[i],
+                   frame.erase[i],
+                   frame_expect_y[0][f],
+                   frame_expect_e[0][f]
+                   ));
             end
           end else if (frame.y[i] != 0 || frame.erase[i] != 0) begin
             fail("frame lane past the end is not zero");
@@ -511,22 +532,43 @@ module crz_fmt_tb #(
         if (mgr.rec_seq != SEQ_W'(e.seq) || mgr.rec_zone != ZONE_W'(e.zone) ||
             mgr.rec_result != e.result || mgr.rec_captured != e.captured ||
             mgr.rec_has_data != e.has_data) begin
-          fail($sformatf("record seq %0d: got seq %0d result %0d cap %0d data %0d, expected seq %0d result %0d cap %0d data %0d",
-                         e.seq, mgr.rec_seq, mgr.rec_result, mgr.rec_captured,
-                         mgr.rec_has_data, e.seq, e.result, e.captured, e.has_data));
+          fail($sformatf(
+               "record seq %0d: got seq %0d result %0d cap %0d data %0d, expected seq %0d result %0d cap %0d data %0d",
+               e.seq,
+               mgr.rec_seq,
+               mgr.rec_result,
+               mgr.rec_captured,
+               mgr.rec_has_data,
+               e.seq,
+               e.result,
+               e.captured,
+               e.has_data
+               ));
         end
         if (e.has_data) begin
           if (mgr.rec_erased_bits != 14'(e.erased) ||
               mgr.rec_range_count != 5'(e.range_count)) begin
-            fail($sformatf("record seq %0d: erased %0d ranges %0d, expected %0d and %0d", e.seq,
-                           mgr.rec_erased_bits, mgr.rec_range_count, e.erased, e.range_count));
+            fail($sformatf(
+                 "record seq %0d: erased %0d ranges %0d, expected %0d and %0d",
+                 e.seq,
+                 mgr.rec_erased_bits,
+                 mgr.rec_range_count,
+                 e.erased,
+                 e.range_count
+                 ));
           end
           for (int i = 0; i < int'(e.range_count); i++) begin
             if (mgr.rec_ranges[i].first != POS_W'(e.first[i]) ||
                 mgr.rec_ranges[i].last != POS_W'(e.last[i])) begin
-              fail($sformatf("record seq %0d range %0d: %0d..%0d, expected %0d..%0d", e.seq, i,
-                             mgr.rec_ranges[i].first, mgr.rec_ranges[i].last, e.first[i],
-                             e.last[i]));
+              fail($sformatf(
+                   "record seq %0d range %0d: %0d..%0d, expected %0d..%0d",
+                   e.seq,
+                   i,
+                   mgr.rec_ranges[i].first,
+                   mgr.rec_ranges[i].last,
+                   e.first[i],
+                   e.last[i]
+                   ));
             end
           end
         end
@@ -572,14 +614,54 @@ module crz_fmt_tb #(
     end
   endfunction
 
+  // Shift the sector from bit at by count bits and fill the hole with zero code bits
+  function automatic void insert_filler(int at, int count);
+    for (int i = $size(code) - 1; i >= at + count; i--) begin
+      code[i]  = code[i-count];
+      erase[i] = erase[i-count];
+    end
+    for (int i = at; i < at + count; i++) begin
+      code[i]  = 1'b0;
+      erase[i] = 1'b0;
+    end
+  endfunction
+
   task automatic sector_window_sweep();
     int early, late;
+    int erased_head[5] = '{2, 4, 5, 7, 8};
+    set_banks(4, 16, 16, 4, 24);
     early = int'(bank_value[0].fmt.sync_early);
-    late = int'(bank_value[0].fmt.sync_late);
-    $display("sweeping mark A over %0d..%0d", -early - 1, late + 1);
-    for (int delta = -early - 1; delta <= late + 1; delta++) begin
-      build_sector(0, PREAMBLE_BITS + delta, 0, SECTOR_BITS + 64);
+    late  = int'(bank_value[0].fmt.sync_late);
+    $display("moving mark A behind the run end by 0..%0d bits of filler", late + 1);
+    for (int delta = 0; delta <= late + 1; delta++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      insert_filler(SYNC_A_OFFSET, delta);
       run_sector(SECTOR_BITS + delta + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("moving the run end into mark A by erasing its head, window opens %0d early", early);
+    foreach (erased_head[n]) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = 0; i < erased_head[n]; i++) erase[SYNC_A_OFFSET+i] = 1'b1;
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("runs that start late in the preamble");
+    for (int n = 0; n < 4; n++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = 0; i < 40 + 30 * n; i++) code[i] = 1'($urandom_range(0, 1));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("runs detected in the gap field");
+    for (int n = 0; n < 4; n++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = 0; i < SYNC_A_OFFSET + SYNC_BITS + 8 * n; i++) begin
+        code[i] = 1'($urandom_range(0, 1));
+        if (i % 5 == 4) code[i] = code[i-1];
+      end
+      run_sector(SECTOR_BITS + 16, (n == 3) ? RETRY_FORCE_SYNC : RETRY_NORMAL, 1'(n % 2), 1'b1, -1,
+                 -1);
       idle(10);
     end
     $display("sweeping mark B with mark A erased");
@@ -603,13 +685,13 @@ module crz_fmt_tb #(
         code[SYNC_A_OFFSET+2*i] ^= 1'b1;
         code[SYNC_B_OFFSET+2*i] ^= 1'b1;
       end
-      run_sector(SECTOR_BITS + 16, (n % 2) ? RETRY_FORCE_SYNC : RETRY_NORMAL, 1'(n / 2), 1'b1,
-                 -1, -1);
+      run_sector(SECTOR_BITS + 16, (n % 2) ? RETRY_FORCE_SYNC : RETRY_NORMAL, 1'(n / 2), 1'b1, -1,
+                 -1);
       idle(12);
     end
-    $display("no preamble, mark B framed from the gate");
+    $display("no preamble or gap run, mark B framed from the gate");
     build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
-    for (int i = 0; i < PREAMBLE_BITS; i++) erase[i] = (i % 9 == 4);
+    for (int i = 0; i < SYNC_B_OFFSET; i++) erase[i] = (i % 9 == 4);
     run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
     idle(12);
   endtask
@@ -626,7 +708,7 @@ module crz_fmt_tb #(
         for (int r = 0; r < runs; r++) begin
           int start, len;
           start = base + r * 900 + int'($urandom_range(0, 400));
-          len = (n == 3) ? 1 : int'($urandom_range(1, 200));
+          len   = (n == 3) ? 1 : int'($urandom_range(1, 200));
           for (int i = 0; i < len; i++) erase[start+i] = 1'b1;
         end
       end else if (n == 4) begin
@@ -745,8 +827,8 @@ module crz_fmt_tb #(
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       if (o.framed && o.decide_bit == nominal_b)
         fail($sformatf("case %0d: over-distance mark B still matches", n));
-      $display("mark B alone: %0d differences give %s", limit + 1,
-               o.missed ? "a miss" : $sformatf("a frame at bit %0d", o.first));
+      $display("mark B alone: %0d differences give %s", limit + 1, o.missed ? "a miss" : $sformatf
+               ("a frame at bit %0d", o.first));
       run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
       idle(10);
 
@@ -767,7 +849,7 @@ module crz_fmt_tb #(
     for (int n = 0; n < count; n++) begin
       int lead, pre, bits, gap, flips;
       lead = int'($urandom_range(0, 12));
-      pre = PREAMBLE_BITS - int'($urandom_range(0, 10)) + 5;
+      pre  = PREAMBLE_BITS - int'($urandom_range(0, 10)) + 5;
       build_sector(lead, pre, 0, SECTOR_BITS + 128);
       if ($urandom_range(0, 3) == 0) begin
         int start;
@@ -784,8 +866,8 @@ module crz_fmt_tb #(
           SECTOR_BITS + lead + pre - PREAMBLE_BITS + int'($urandom_range(0, 40));
       if ($urandom_range(0, 5) == 0) ignored_gate(RESULT_GATE_OVERLAP);
       run_sector(bits, ($urandom_range(0, 3) == 0) ? RETRY_FORCE_SYNC : RETRY_NORMAL,
-                 1'($urandom_range(0, 1)), 1'($urandom_range(0, 5) != 0),
-                 ($urandom_range(0, 5) == 0) ? int'($urandom_range(0, 4000)) : -1, -1);
+                 1'($urandom_range(0, 1)), 1'($urandom_range(0, 5) != 0), ($urandom_range(0, 5
+                 ) == 0) ? int'($urandom_range(0, 4000)) : -1, -1);
       gap = int'($urandom_range(8, 30));
       idle(gap);
     end
@@ -813,9 +895,8 @@ module crz_fmt_tb #(
     cfg.glb = '0;
     mgr.alloc_llr_slot = '0;
     if (scenario == "random") begin
-      set_banks(int'($urandom_range(8, 60)), int'($urandom_range(8, 60)),
-                int'($urandom_range(4, 40)), int'($urandom_range(2, 6)),
-                int'($urandom_range(20, 28)));
+      set_banks(int'($urandom_range(8, 60)), int'($urandom_range(8, 60)), int'($urandom_range(4, 40
+                )), int'($urandom_range(2, 6)), int'($urandom_range(20, 28)));
     end else begin
       set_banks(16, 16, 16, 4, 24);
     end
@@ -827,18 +908,22 @@ module crz_fmt_tb #(
     case (scenario)
       "window": sector_window_sweep();
       "missed": sector_missed();
-      "erase": sector_erasures();
-      "gates": sector_gates();
-      "reset": sector_reset();
+      "erase":  sector_erasures();
+      "gates":  sector_gates();
+      "reset":  sector_reset();
       "mark_b": sector_mark_b();
-      default: sector_random(24);
+      default:  sector_random(24);
     endcase
 
     idle(FRAME_DELAY + 200);
     if (expect_rec.size() != 0) fail($sformatf("%0d records missing", expect_rec.size()));
     if (expect_pulse.size() != 0) begin
-      fail($sformatf("%0d acq pulses missing, first %s at %0d", expect_pulse.size(),
-                     expect_pulse[0].what, expect_pulse[0].cycle));
+      fail($sformatf(
+           "%0d acq pulses missing, first %s at %0d",
+           expect_pulse.size(),
+           expect_pulse[0].what,
+           expect_pulse[0].cycle
+           ));
     end
     if (frame_expect_len.size() != 0) fail("frames missing");
     if (scenario != "reset" && releases_seen != releases_expected) begin
