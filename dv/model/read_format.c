@@ -73,6 +73,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   int threshold = param->preamble_threshold > 1 ? param->preamble_threshold : 1;
   int run = 0;
   int run_end = RUN_END_LIMIT;
+  uint8_t breaks[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   int is_b = 0;
   int q;
   int ea = 0;
@@ -108,10 +109,12 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     }
   }
 
-  /* end of the detected run; a bit count short of it leaves E at its limit */
+  /* end of the detected run at 3 breaks in 8 bits; a bit count short of it leaves E at its limit */
   if (result->preamble >= 0) {
     for (b = result->preamble + 1; b < count && b < RUN_END_LIMIT; b++) {
-      if (c[b] == c[b - 1] && !erase[b] && !erase[b - 1]) {
+      breaks[b & 7] = c[b] == c[b - 1] && !erase[b] && !erase[b - 1];
+      if (breaks[0] + breaks[1] + breaks[2] + breaks[3] + breaks[4] + breaks[5] + breaks[6] +
+              breaks[7] >= 3) {
         run_end = b;
         break;
       }
@@ -120,7 +123,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
 
   /* window A with either mark, then mark B alone */
   if (result->preamble >= 0) {
-    ea = run_end + 30;
+    ea = run_end + 27;
     first = max_int(ea - param->sync_early, run_end + 16);
     last = ea + param->sync_late;
     q = search_either(c, erase, count, first, last, param, &is_b);
