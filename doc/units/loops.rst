@@ -557,6 +557,10 @@ all live. A read returns the values of the clock before the setup clock.
 Ports
 -----
 
+The decision-directed errors of both loops are formed once, by the error unit
+(``crz_loop_error``) in ``crz_core``, and reach the loops on ``err``
+(``crz_loop_err_if``). The error unit also holds the track-mode flag.
+
 .. list-table::
    :header-rows: 1
 
@@ -581,17 +585,21 @@ Ports
      - in
      - raw defect hits of the ``adc`` clock two clocks earlier, from the front end
    * - ``dec``
-     - all
+     - estimator, error unit
      - in
      - decisions, samples, erasure bits and tag
    * - ``est``
      - all
-     - estimator out, loops in
+     - estimator out, others in
      - measurement results, start and acquisition state
    * - ``acq``
-     - both loops
+     - error unit
      - in
      - ``sync`` sets track mode
+   * - ``err``
+     - error unit, both loops
+     - error unit out, loops in
+     - update and hold qualifiers, e_t with kp and ki, e_g with sh
    * - ``gain_code``
      - gain
      - out
@@ -654,7 +662,8 @@ Tests
        random amplitude, phase and drift or none at all, gap fields in half of them, random
        data, flag bursts, a decision
        stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
-       freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
+       freezes, RETRY_FROZEN sectors and channel resets. The drift reaches about 2,500 ppm, so
+       some frequency estimates fall outside FA and must be rejected. ``gain_code``, ``phase_code`` and
        ``freq`` are compared every clock with a testbench reference written from this page.
      - passed, seeds 1 to 3
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``

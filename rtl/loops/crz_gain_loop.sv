@@ -2,16 +2,13 @@
 
 module crz_gain_loop
   import crz_pkg::*;
-#(
-    parameter int unsigned LANES = 8
-) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-           crz_cfg_if.unit                       cfg,
-           crz_decision_if.dst                   dec,
-           crz_acq_if.dst                        acq,
-           crz_acq_est_if.dst                    est,
-    output logic               [GAIN_CODE_W-1:0] gain_code
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           crz_cfg_if.unit                        cfg,
+           crz_acq_est_if.dst                     est,
+           crz_loop_err_if.gain                   err,
+    output logic                [GAIN_CODE_W-1:0] gain_code
 );
 
   localparam int unsigned GA_W = GAIN_CODE_W + 12;
@@ -102,15 +99,9 @@ module crz_gain_loop
   };
 
   logic flush;
-  logic track;
 
   logic update;
   logic hold;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [TIMING_ERROR_W-1:0] timing_error;
-  logic [3:0] kp_shift;
-  logic [3:0] ki_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [GAIN_ERROR_W-1:0] gain_error;
   logic [3:0] gain_shift;
 
@@ -131,31 +122,10 @@ module crz_gain_loop
 
   assign flush = !rst_n || cfg.chan_rst;
 
-  // Select acquire or track shifts by the sync mark
-  always_ff @(posedge clk) begin
-    if (flush) track <= 1'b0;
-    else if (dec.valid && dec.tag.start) track <= 1'b0;
-    else if (acq.sync) track <= 1'b1;
-  end
-
-  // The timing outputs of the shared error unit are only read by the timing loop
-  crz_loop_error #(
-      .LANES(LANES)
-  ) u_error (
-      .clk         (clk),
-      .flush       (flush),
-      .cfg         (cfg),
-      .dec         (dec),
-      .dd_ready    (est.dd_ready),
-      .track       (track && est.dd_settled),
-      .update      (update),
-      .hold        (hold),
-      .timing_error(timing_error),
-      .gain_error  (gain_error),
-      .kp_shift    (kp_shift),
-      .ki_shift    (ki_shift),
-      .gain_shift  (gain_shift)
-  );
+  assign update = err.update;
+  assign hold = err.hold;
+  assign gain_error = err.gain_error;
+  assign gain_shift = err.gain_shift;
 
   // Scale the gain error
   always_ff @(posedge clk) begin

@@ -5,19 +5,13 @@ module crz_loop_error
 #(
     parameter int unsigned LANES = 8
 ) (
-    input  logic                                    clk,
-    input  logic                                    flush,
-           crz_cfg_if.unit                          cfg,
-           crz_decision_if.dst                      dec,
-    input  logic                                    dd_ready,
-    input  logic                                    track,
-    output logic                                    update,
-    output logic                                    hold,
-    output logic signed        [TIMING_ERROR_W-1:0] timing_error,
-    output logic signed        [  GAIN_ERROR_W-1:0] gain_error,
-    output logic               [               3:0] kp_shift,
-    output logic               [               3:0] ki_shift,
-    output logic               [               3:0] gain_shift
+    input logic               clk,
+    input logic               rst_n,
+          crz_cfg_if.unit     cfg,
+          crz_decision_if.dst dec,
+          crz_acq_if.dst      acq,
+          crz_acq_est_if.dst  est,
+          crz_loop_err_if.src err
 );
 
   localparam int unsigned LEVEL_W = 6;
@@ -29,6 +23,13 @@ module crz_loop_error
   localparam int unsigned STAGES = 4;
 
   crz_target_t target;
+
+  logic flush;
+  logic track_mode;
+  logic track;
+  logic dd_ready;
+  logic signed [TIMING_ERROR_W-1:0] timing_error;
+  logic signed [GAIN_ERROR_W-1:0] gain_error;
 
   logic [2:0] previous_x;
   logic signed [EQ_W-1:0] previous_y;
@@ -51,7 +52,17 @@ module crz_loop_error
   logic [3:0] ki_pipe[STAGES];
   logic [3:0] gain_shift_pipe[STAGES];
 
+  assign flush = !rst_n || cfg.chan_rst;
   assign target = cfg.bank[dec.tag.bank].target;
+  assign dd_ready = est.dd_ready;
+  assign track = track_mode && est.dd_settled;
+
+  // Select acquire or track shifts by the sync mark
+  always_ff @(posedge clk) begin
+    if (flush) track_mode <= 1'b0;
+    else if (dec.valid && dec.tag.start) track_mode <= 1'b0;
+    else if (acq.sync) track_mode <= 1'b1;
+  end
 
   // Keep the last decisions and sample for the first lanes of the next clock
   always_ff @(posedge clk) begin
@@ -158,10 +169,12 @@ module crz_loop_error
     end
   end
 
-  assign update = update_pipe[STAGES-1];
-  assign hold = hold_pipe[STAGES-1];
-  assign kp_shift = kp_pipe[STAGES-1];
-  assign ki_shift = ki_pipe[STAGES-1];
-  assign gain_shift = gain_shift_pipe[STAGES-1];
+  assign err.update = update_pipe[STAGES-1];
+  assign err.hold = hold_pipe[STAGES-1];
+  assign err.timing_error = timing_error;
+  assign err.gain_error = gain_error;
+  assign err.kp_shift = kp_pipe[STAGES-1];
+  assign err.ki_shift = ki_pipe[STAGES-1];
+  assign err.gain_shift = gain_shift_pipe[STAGES-1];
 
 endmodule

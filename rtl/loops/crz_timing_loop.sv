@@ -5,14 +5,13 @@ module crz_timing_loop
 #(
     parameter int unsigned LANES = 8
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-           crz_cfg_if.unit                        cfg,
-           crz_decision_if.dst                    dec,
-           crz_acq_if.dst                         acq,
-           crz_acq_est_if.dst                     est,
-    output logic               [PHASE_CODE_W-1:0] phase_code,
-    output logic signed        [      FREQ_W-1:0] freq
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+           crz_cfg_if.unit                           cfg,
+           crz_acq_est_if.dst                        est,
+           crz_loop_err_if.timing                    err,
+    output logic                  [PHASE_CODE_W-1:0] phase_code,
+    output logic signed           [      FREQ_W-1:0] freq
 );
 
   localparam int unsigned WINDOW = 32 / LANES;
@@ -37,18 +36,12 @@ module crz_timing_loop
 
   logic flush;
   logic frozen;
-  logic track;
 
   logic update;
   logic hold;
   logic signed [TIMING_ERROR_W-1:0] timing_error;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
-  // The shared error unit also forms the gain error, which only the gain loop reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [GAIN_ERROR_W-1:0] gain_error;
-  logic [3:0] gain_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [PHASE_ACC_W-1:0] phase;
   logic signed [FI_W-1:0] integrator;
@@ -89,30 +82,11 @@ module crz_timing_loop
   assign frozen = cfg.glb.timing_freeze || (est.start ? est.start_frozen : est.sector_frozen);
   assign frequency = F_W'(integrator >>> 8);
 
-  // Select acquire or track shifts by the sync mark
-  always_ff @(posedge clk) begin
-    if (flush) track <= 1'b0;
-    else if (dec.valid && dec.tag.start) track <= 1'b0;
-    else if (acq.sync) track <= 1'b1;
-  end
-
-  crz_loop_error #(
-      .LANES(LANES)
-  ) u_error (
-      .clk         (clk),
-      .flush       (flush),
-      .cfg         (cfg),
-      .dec         (dec),
-      .dd_ready    (est.dd_ready),
-      .track       (track && est.dd_settled),
-      .update      (update),
-      .hold        (hold),
-      .timing_error(timing_error),
-      .gain_error  (gain_error),
-      .kp_shift    (kp_shift),
-      .ki_shift    (ki_shift),
-      .gain_shift  (gain_shift)
-  );
+  assign update = err.update;
+  assign hold = err.hold;
+  assign timing_error = err.timing_error;
+  assign kp_shift = err.kp_shift;
+  assign ki_shift = err.ki_shift;
 
   // Scale the phase error for the proportional path and the frequency integrator
   always_ff @(posedge clk) begin

@@ -1,4 +1,5 @@
 rtl/loops/crz_acq_est_if.sv
+rtl/loops/crz_loop_err_if.sv
 rtl/loops/crz_loop_acq.sv
 rtl/loops/crz_loop_error.sv
 rtl/loops/crz_gain_loop.sv

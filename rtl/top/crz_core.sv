@@ -70,6 +70,7 @@ module crz_core
   crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
   crz_acq_if acq (.clk(clk));
   crz_acq_est_if est (.clk(clk));
+  crz_loop_err_if loop_err (.clk(clk));
   crz_frame_if #(.LANES(LANES)) live_frame (.clk(clk));
   crz_frame_if #(.LANES(LANES)) replay_frame (.clk(clk));
   crz_llr_if #(.LANES(LANES)) live_llr (.clk(clk));
@@ -235,15 +236,24 @@ module crz_core
       .est      (est)
   );
 
-  crz_gain_loop #(
+  crz_loop_error #(
       .LANES(LANES)
-  ) u_gain_loop (
+  ) u_loop_error (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .dec  (dec),
+      .acq  (acq),
+      .est  (est),
+      .err  (loop_err)
+  );
+
+  crz_gain_loop u_gain_loop (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg),
-      .dec      (dec),
-      .acq      (acq),
       .est      (est),
+      .err      (loop_err),
       .gain_code(afe_gain_code)
   );
 
@@ -253,9 +263,8 @@ module crz_core
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .dec       (dec),
-      .acq       (acq),
       .est       (est),
+      .err       (loop_err),
       .phase_code(afe_phase_code),
       .freq      (freq)
   );

@@ -46,6 +46,7 @@ module tb_loops_acquire
   crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
   crz_acq_if acq (.clk(clk));
   crz_acq_est_if est (.clk(clk));
+  crz_loop_err_if err (.clk(clk));
   logic [LANES-1:0][ADC_W-1:0] next_data;
   logic [LANES-1:0] acq_flag;
   logic [GAIN_CODE_W-1:0] gain_code;
@@ -65,15 +66,24 @@ module tb_loops_acquire
       .est      (est)
   );
 
-  crz_gain_loop #(
+  crz_loop_error #(
       .LANES(LANES)
-  ) u_gain (
+  ) u_error (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .dec  (dec),
+      .acq  (acq),
+      .est  (est),
+      .err  (err)
+  );
+
+  crz_gain_loop u_gain (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg),
-      .dec      (dec),
-      .acq      (acq),
       .est      (est),
+      .err      (err),
       .gain_code(gain_code)
   );
 
@@ -83,9 +93,8 @@ module tb_loops_acquire
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .dec       (dec),
-      .acq       (acq),
       .est       (est),
+      .err       (err),
       .phase_code(phase_code),
       .freq      (freq)
   );
