@@ -66,11 +66,13 @@ Run end
 -------
 
 Because the run can start anywhere in its field, the windows are placed from the end of the run.
-After a detection, the run end ``E`` is the first bit ``b`` with ``P < b < 544`` at which
-``c(b) = c(b-1)`` and neither bit ``b`` nor bit ``b-1`` is erased. Erased bits neither continue
-nor end the run here. When no such bit exists, ``E = 544``. Both marks begin with two equal code
-bits, so on a clean sector ``E`` is the second bit of mark A after the preamble
-(``E = 161``) or the first bit of mark B after the gap field (``E = 352``).
+After a detection, a bit ``b > P`` is a break when ``c(b) = c(b-1)`` and neither bit ``b`` nor
+bit ``b-1`` is erased. The run end ``E`` is the first bit ``b`` with ``P < b < 544`` at which
+bits ``b-7`` to ``b`` hold at least 3 breaks (bits up to ``P`` hold none). When there is no such
+bit, ``E = 544``. A decision error gives two breaks and a one-bit slip of the decisions gives
+one, so neither ends the run, while both marks break it at once. On a clean sector ``E = 165``
+after the preamble (mark A starts at bit 160) and ``E = 355`` after the gap field (mark B starts
+at bit 352).
 
 Sync search
 -----------
@@ -95,7 +97,7 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
      - Last position
    * - A, preamble detected
      - A and B
-     - ``EA = E + 30``
+     - ``EA = E + 27``
      - ``max(EA - early, E + 16)``
      - ``EA + late``
    * - B, after a miss in window A
@@ -337,8 +339,8 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
      - Cases
    * - ``fmt_window``
      - Mark A at every position of its window and one position outside on each side, then
-       mark B the same way with mark A erased, runs that start late in the preamble, and runs
-       detected in the gap field
+       mark B the same way with mark A erased, runs that start late in the preamble, decision
+       errors and one-bit slips inside the run, and runs detected in the gap field
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate
