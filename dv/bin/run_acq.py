@@ -11,19 +11,30 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 POINTS_PER_BUILD = {"full": 45, "corners": 4}
-ROW = re.compile(r"^acq row \| (\d+) \| (-?\d+) \| (-?\d+) \| (-?[\d.]+) \| (\w+) \| (\w+) \| "
-                 r"([\d.]+) \| (.+)$")
+ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
+                 r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
 
 
-def sweep_build(lanes, sweep, seed, max_clocks):
+def existing_binary(test):
+    """The corner test's binary as run_tests.py left it, without rebuilding."""
+    key = run_tests.hashlib.sha1((test / "files.f").read_text().encode()).hexdigest()[:12]
+    binary = run_tests.BUILD / f"{test.name}_{key}" / "sim"
+    return binary.exists(), binary
+
+
+def sweep_build(lanes, sweep, seed, max_clocks, reuse):
     test = ROOT / "dv" / "top" / f"rd_acq_corners_{lanes}"
     log_path = ROOT / "build" / f"acq_{lanes}.log"
     log_path.parent.mkdir(parents=True, exist_ok=True)
 
-    # Build the corner test's binary, or reuse it
-    print(f"acq: building crz_rdc{lanes}", flush=True)
+    # Build the corner test's binary, or take it as it is
     with open(log_path, "w") as log:
-        ok, binary = run_tests.build(test, log)
+        if reuse:
+            print(f"acq: reusing the binary of crz_rdc{lanes}", flush=True)
+            ok, binary = existing_binary(test)
+        else:
+            print(f"acq: building crz_rdc{lanes}", flush=True)
+            ok, binary = run_tests.build(test, log)
     if not ok:
         print(f"acq: build of crz_rdc{lanes} failed (see {log_path.relative_to(ROOT)})", flush=True)
         return None, [f"crz_rdc{lanes}: build failed"]
@@ -88,13 +99,16 @@ def main():
     parser.add_argument("--sweep", choices=sorted(POINTS_PER_BUILD), default="full")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-clocks", type=int, default=4000000)
+    parser.add_argument("--reuse", action="store_true",
+                        help="run the binary already built for the corner test")
     opts = parser.parse_args()
 
     all_rows = []
     problems = []
     passed = failed = 0
     for lanes in [int(b) for b in opts.builds.split(",")]:
-        rows, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks)
+        rows, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks,
+                                             opts.reuse)
         all_rows += rows or []
         problems += build_problems
         if build_problems:
