@@ -36,8 +36,9 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
             print(f"acq: building crz_rdc{lanes}", flush=True)
             ok, binary = run_tests.build(test, log)
     if not ok:
-        print(f"acq: build of crz_rdc{lanes} failed (see {log_path.relative_to(ROOT)})", flush=True)
-        return None, [f"crz_rdc{lanes}: build failed"]
+        what = "no binary to reuse" if reuse else "build failed"
+        print(f"acq: crz_rdc{lanes}: {what} (see {log_path.relative_to(ROOT)})", flush=True)
+        return None, [f"crz_rdc{lanes}: {what}"]
 
     # Run the sweep and echo each point as it finishes
     print(f"acq: {sweep} sweep of crz_rdc{lanes}", flush=True)
