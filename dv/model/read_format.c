@@ -7,9 +7,11 @@
 static const uint32_t mark_a = 0x31EE6C16u;
 static const uint32_t mark_b = 0xC27B0352u;
 
-/* Detection limit and run-end limit, in sector bits */
+/* Detection limit, search span and forced framing position, in sector bits */
 #define DETECT_LIMIT 352
-#define RUN_END_LIMIT 544
+#define SEARCH_END 415
+#define WINDOW_B_FIRST 360
+#define FORCED_FRAME 360
 
 static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
                       const crz_fmt_param *param)
@@ -72,12 +74,8 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   static uint8_t c[CRZ_FORMAT_MAX_BITS];
   int threshold = param->preamble_threshold > 1 ? param->preamble_threshold : 1;
   int run = 0;
-  int run_end = RUN_END_LIMIT;
-  uint8_t breaks[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   int is_b = 0;
   int q;
-  int ea = 0;
-  int eb;
   int first;
   int last;
   int close;
@@ -109,38 +107,19 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     }
   }
 
-  /* end of the detected run at 3 breaks in 8 bits; a bit count short of it leaves E at its limit */
+  /* window A with either mark after a detection, otherwise window B with mark B */
+  last = SEARCH_END + param->sync_late;
+  result->window_b_last = last;
   if (result->preamble >= 0) {
-    for (b = result->preamble + 1; b < count && b < RUN_END_LIMIT; b++) {
-      breaks[b & 7] = c[b] == c[b - 1] && !erase[b] && !erase[b - 1];
-      if (breaks[0] + breaks[1] + breaks[2] + breaks[3] + breaks[4] + breaks[5] + breaks[6] +
-              breaks[7] >= 3) {
-        run_end = b;
-        break;
-      }
-    }
-  }
-
-  /* window A with either mark, then mark B alone */
-  if (result->preamble >= 0) {
-    ea = run_end + 27;
-    first = max_int(ea - param->sync_early, run_end + 16);
-    last = ea + param->sync_late;
-    q = search_either(c, erase, count, first, last, param, &is_b);
+    q = search_either(c, erase, count, result->preamble + 32, last, param, &is_b);
     if (q >= 0 && is_b)
       result->sync_b = q;
     else
       result->sync_a = q;
-    eb = ea + 192;
-    first = max_int(eb - param->sync_early, ea + param->sync_late + 1);
   } else {
-    eb = 383;
-    first = max_int(eb - param->sync_early, 192);
-  }
-  last = eb + param->sync_late;
-  result->window_b_last = last;
-  if (result->sync_a < 0 && result->sync_b < 0)
+    first = max_int(383 - param->sync_early, WINDOW_B_FIRST);
     result->sync_b = search(c, erase, count, first, last, mark_b, param);
+  }
 
   /* framing position */
   if (result->sync_a >= 0)
@@ -148,7 +127,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   else if (result->sync_b >= 0)
     result->frame_start = result->sync_b - 23;
   else if (retry == CRZ_RETRY_FORCE_SYNC)
-    result->frame_start = eb - 23;
+    result->frame_start = FORCED_FRAME;
 
   /* outcome at the closing bit */
   if (result->frame_start < 0) {
