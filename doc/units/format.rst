@@ -62,18 +62,6 @@ sector can also be detected in the 2T gap field before mark B.
 ``acq.preamble`` is asserted for one clock, 3 clocks after the ``dec`` clock that carries bit
 ``P``.
 
-Run end
--------
-
-Because the run can start anywhere in its field, the windows are placed from the end of the run.
-After a detection, a bit ``b > P`` is a break when ``c(b) = c(b-1)`` and neither bit ``b`` nor
-bit ``b-1`` is erased. The run end ``E`` is the first bit ``b`` with ``P < b < 544`` at which
-bits ``b-7`` to ``b`` hold at least 3 breaks (bits up to ``P`` hold none). When there is no such
-bit, ``E = 544``. A decision error gives two breaks and a one-bit slip of the decisions gives
-one, so neither ends the run, while both marks break it at once. On a clean sector ``E = 165``
-after the preamble (mark A starts at bit 160) and ``E = 355`` after the gap field (mark B starts
-at bit 352).
-
 Sync search
 -----------
 
@@ -92,31 +80,23 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
 
    * - Window
      - Marks
-     - Nominal end
      - First position
      - Last position
    * - A, preamble detected
      - A and B
-     - ``EA = E + 27``
-     - ``max(EA - early, E + 16)``
-     - ``EA + late``
-   * - B, after a miss in window A
-     - B
-     - ``EB = EA + 192``
-     - ``max(EB - early, EA + late + 1)``
-     - ``EB + late``
+     - ``P + 32``
+     - ``415 + late``
    * - B, no preamble detected
      - B
-     - ``EB = 383``
-     - ``max(EB - early, 192)``
-     - ``EB + late``
+     - ``max(383 - early, 192)``
+     - ``383 + late``
 
-Window A is placed only when the preamble was detected, and both marks are searched in it,
-because the run that was detected can be the preamble or the gap field. The first position at
-which either mark matches is taken, and mark A wins when both match at one position. When
-window A gives a match, window B is not searched. Note that window B lies in the data field when
-the detected run was the gap field. A window whose first position lies after its last position
-contains no position and ends without a match.
+Window A is searched from the detection up to the nominal end of mark B plus one mark length and
+the late margin, so the sector is framed wherever its marks lie after the run. The run that was
+detected can start late in the preamble or lie in the gap field, and decision errors inside it
+do not matter. The first position at which either mark matches is taken, and mark A wins when
+both match at one position. A detected sector has no window B. A window whose first position
+lies after its last position contains no position and ends without a match.
 
 Framing
 -------
@@ -134,12 +114,12 @@ last 24 bits of mark B.
    * - Mark B matched at ``qB`` (window A or B)
      - ``qB - 23``
    * - No match, ``tag.retry = RETRY_FORCE_SYNC``
-     - ``EB - 23``
+     - ``360`` (the nominal first bit of the last 24 bits of mark B)
    * - No match, any other retry mode
      - none: the sector reports ``SYNC_MISSED``
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
-end position, or, for a forced frame, the last position of window B. A sector with no match and
+end position, or, for a forced frame, the last position of the window that was searched. A sector with no match and
 no forced frame has no ``acq.sync``.
 
 When the framing is decided and bit ``F`` has arrived, the unit requests a sample slot and an LLR
@@ -237,7 +217,7 @@ Sector end and early gate fall
 ------------------------------
 
 A framed sector closes when sector bit ``F + FRAME_BITS - 1`` arrives, and a sector without a
-match closes when the last position of window B arrives. If ``dec.valid`` falls before that, the
+match closes when the last position of the window that was searched arrives. If ``dec.valid`` falls before that, the
 sector reports ``GATE_ERROR``. When this happens during the frame, the frame is cut short:
 ``frame.last`` comes on the clock that holds the last received sample, and later lanes are zero.
 You must therefore expect a frame shorter than ``FRAME_BITS`` in a soft detector, and only for a
@@ -338,9 +318,10 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
    * - Test
      - Cases
    * - ``fmt_window``
-     - Mark A at every position of its window and one position outside on each side, then
-       mark B the same way with mark A erased, runs that start late in the preamble, decision
-       errors and one-bit slips inside the run, and runs detected in the gap field
+     - Mark A at the first position of window A and around it, mark B at the last position of
+       window A and one past it, runs that start late in the preamble, decision errors and
+       one-bit slips inside the run, runs detected in the gap field, and mark B moved through
+       the gap field with mark A erased
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate

@@ -439,8 +439,8 @@ The table gives the earliest acquisition, with the sector's preamble starting at
 In the 4-lane build both corrections land inside the preamble. In the 8-lane build the gain
 lands inside it and a zero-phase correction of up to 48 codes lands by its last clock (3 steps
 of 16 codes), the rest one clock later. The frequency load lands 7 clocks after the preamble, so
-the decisions can be wrong in most of an 8-lane preamble. The format unit therefore places its
-sync windows from the end of the 2T run and not from its start (see :doc:`format`). The third
+the decisions can be wrong in most of an 8-lane preamble. The format unit therefore searches
+both marks from its detection onward, which may come from the gap field (see :doc:`format`). The third
 load lands in the gap field in both builds.
 
 Decision-directed loops
