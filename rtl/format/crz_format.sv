@@ -23,7 +23,9 @@ module crz_format #(
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned SPAN_W = 18;
-  localparam int unsigned RUN_END_FLOOR = 16;
+  localparam int unsigned NOMINAL_B = DATA_OFFSET - 1;
+  // Window A runs to the nominal end of mark B plus one mark length plus the late margin
+  localparam int unsigned SEARCH_LAST = NOMINAL_B + SYNC_BITS;
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -79,24 +81,19 @@ module crz_format #(
 
   // Preamble and windows
   logic                                             pre_found;
-  logic                                             pre_end;
-  logic             [       POS_W-1:0]              pre_end_pos;
+  logic             [       POS_W-1:0]              pre_pos;
   logic                                             pre_expired;
   logic             [       LANES-1:0]              hit_a;
   logic             [       LANES-1:0]              hit_b;
   logic                                             nominal_valid;
   logic                                             nominal_has_a;
-  logic signed      [      SPAN_W-1:0]              nominal_a;
-  logic signed      [      SPAN_W-1:0]              nominal_b;
   logic signed      [      SPAN_W-1:0]              floor_a;
-  logic signed      [      SPAN_W-1:0]              floor_b;
   logic                                             window_a_valid;
   logic                                             window_b_valid;
   logic signed      [      SPAN_W-1:0]              low_a;
   logic signed      [      SPAN_W-1:0]              high_a;
   logic signed      [      SPAN_W-1:0]              low_b;
   logic signed      [      SPAN_W-1:0]              high_b;
-  logic             [       POS_W-1:0]              nominal_b_end;
 
   // Search decision
   sector_state_e                                    state;
@@ -255,19 +252,18 @@ module crz_format #(
   crz_format_preamble #(
       .LANES(LANES)
   ) u_preamble (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (chan_rst),
-      .in_valid   (s1_valid),
-      .in_start   (s1_start),
-      .in_base    (s1_base),
-      .in_code    (s1_code),
-      .in_erase   (s1_erase),
-      .threshold  (fmt_param.preamble_threshold),
-      .found      (pre_found),
-      .expired    (pre_expired),
-      .run_end    (pre_end),
-      .run_end_pos(pre_end_pos)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (chan_rst),
+      .in_valid (s1_valid),
+      .in_start (s1_start),
+      .in_base  (s1_base),
+      .in_code  (s1_code),
+      .in_erase (s1_erase),
+      .threshold(fmt_param.preamble_threshold),
+      .found    (pre_found),
+      .expired  (pre_expired),
+      .found_pos(pre_pos)
   );
 
   crz_format_sync #(
@@ -286,57 +282,49 @@ module crz_format #(
       .hit_b       (hit_b)
   );
 
-  // Place the sync windows from the end of the run
+  // Place the sync windows
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
       nominal_valid <= 1'b0;
       nominal_has_a <= 1'b0;
-      nominal_a <= '0;
-      nominal_b <= '0;
       floor_a <= '0;
-      floor_b <= '0;
       window_a_valid <= 1'b0;
       window_b_valid <= 1'b0;
       low_a <= '0;
       high_a <= '0;
       low_b <= '0;
       high_b <= '0;
-      nominal_b_end <= '0;
     end else begin
       nominal_valid <= 1'b0;
       if (s3_start) begin
         window_a_valid <= 1'b0;
         window_b_valid <= 1'b0;
       end
-      if (pre_end && !sector_orphan) begin
+      if (pre_found && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b1;
-        nominal_a <= SPAN_W'(pre_end_pos) + SPAN_W'(SYNC_BITS - 2);
-        nominal_b <= SPAN_W'(pre_end_pos) + SPAN_W'(SYNC_BITS - 2 + SYNC_B_OFFSET - SYNC_A_OFFSET);
-        floor_a <= SPAN_W'(pre_end_pos) + SPAN_W'(RUN_END_FLOOR);
+        floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
       end else if (pre_expired && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b0;
-        nominal_b <= SPAN_W'(DATA_OFFSET - 1);
-        floor_b <= SPAN_W'(SYNC_A_OFFSET + SYNC_BITS);
       end
+
+      // An empty window B that ends with window A closes a detected sector without a match
       if (nominal_valid) begin
         window_a_valid <= nominal_has_a;
         window_b_valid <= 1'b1;
-        low_a <= (nominal_a - SPAN_W'(fmt_param.sync_early) > floor_a) ?
-            nominal_a - SPAN_W'(fmt_param.sync_early) : floor_a;
-        high_a <= nominal_a + SPAN_W'(fmt_param.sync_late);
+        low_a <= floor_a;
+        high_a <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         if (nominal_has_a) begin
-          low_b <= (nominal_b - SPAN_W'(fmt_param.sync_early) >
-                    nominal_a + SPAN_W'(fmt_param.sync_late) + SPAN_W'(1)) ?
-              nominal_b - SPAN_W'(fmt_param.sync_early) :
-              nominal_a + SPAN_W'(fmt_param.sync_late) + SPAN_W'(1);
+          low_b  <= SPAN_W'(SEARCH_LAST + 1) + SPAN_W'(fmt_param.sync_late);
+          high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         end else begin
-          low_b <= (nominal_b - SPAN_W'(fmt_param.sync_early) > floor_b) ?
-              nominal_b - SPAN_W'(fmt_param.sync_early) : floor_b;
+          low_b <= (SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) >
+                    SPAN_W'(SYNC_A_OFFSET + SYNC_BITS)) ?
+              SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) :
+              SPAN_W'(SYNC_A_OFFSET + SYNC_BITS);
+          high_b <= SPAN_W'(NOMINAL_B) + SPAN_W'(fmt_param.sync_late);
         end
-        high_b <= nominal_b + SPAN_W'(fmt_param.sync_late);
-        nominal_b_end <= POS_W'(nominal_b);
       end
     end
   end
@@ -377,7 +365,7 @@ module crz_format #(
     end else if (match_any) begin
       frame_first_now = match_pos - POS_W'(FRAME_LEAD - 1);
     end else begin
-      frame_first_now = nominal_b_end - POS_W'(FRAME_LEAD - 1);
+      frame_first_now = POS_W'(NOMINAL_B - (FRAME_LEAD - 1));
     end
   end
 

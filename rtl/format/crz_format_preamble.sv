@@ -13,60 +13,47 @@ module crz_format_preamble #(
     input  logic [         LANES-1:0] in_erase,
     input  logic [               7:0] threshold,
     output logic                      found,
-    output logic                      expired,
-    output logic                      run_end,
-    output logic [crz_pkg::POS_W-1:0] run_end_pos
+    output logic [crz_pkg::POS_W-1:0] found_pos,
+    output logic                      expired
 );
   import crz_pkg::*;
 
   localparam int unsigned RUN_W = 9;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
-  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
-  // Detection stops at mark B, and the end search stops 192 bits later
+  // Detection may come from the gap field when the preamble decisions are still wrong
   localparam int unsigned DETECT_LIMIT = SYNC_B_OFFSET;
-  localparam int unsigned END_LIMIT = SYNC_B_OFFSET + SYNC_BITS + GAP_BITS;
 
-  logic                           prev_code;
-  logic                           prev_erase;
-  logic [ LANES-1:0]              good;
-  logic [ LANES-1:0]              bad;
-  logic [ LANES-1:0][COUNT_W-1:0] trail;
-  logic [ LANES-1:0]              all_good;
+  logic                          prev_code;
+  logic                          prev_erase;
+  logic [LANES-1:0]              good;
+  logic [LANES-1:0][COUNT_W-1:0] trail;
+  logic [LANES-1:0]              all_good;
 
-  logic                           stage_valid;
-  logic                           stage_start;
-  logic [ POS_W-1:0]              stage_base;
-  logic [ LANES-1:0][COUNT_W-1:0] stage_trail;
-  logic [ LANES-1:0]              stage_all;
-  logic [ LANES-1:0]              stage_bad;
+  logic                          stage_valid;
+  logic                          stage_start;
+  logic [POS_W-1:0]              stage_base;
+  logic [LANES-1:0][COUNT_W-1:0] stage_trail;
+  logic [LANES-1:0]              stage_all;
 
-  logic [ RUN_W-1:0]              run;
-  logic [ RUN_W-1:0]              run_in;
-  logic                           armed;
-  logic                           armed_in;
-  logic                           seeking;
-  logic                           seeking_in;
-  logic [ RUN_W-1:0]              need;
-  logic [ LANES-1:0][  RUN_W-1:0] lane_run;
-  logic [ LANES-1:0]              lane_hit;
-  logic                           any_hit;
-  logic [LANE_W-1:0]              hit_lane;
-  logic [ POS_W-1:0]              last_pos;
-  logic [ LANES-1:0]              lane_end;
-  logic                           any_end;
-  logic [ POS_W-1:0]              end_pos;
-  logic                           end_expired;
+  logic [RUN_W-1:0]              run;
+  logic [RUN_W-1:0]              run_in;
+  logic                          armed;
+  logic                          armed_in;
+  logic [RUN_W-1:0]              need;
+  logic [LANES-1:0][  RUN_W-1:0] lane_run;
+  logic [LANES-1:0]              lane_hit;
+  logic                          any_hit;
+  logic [POS_W-1:0]              hit_pos;
+  logic [POS_W-1:0]              last_pos;
 
-  // Mark bits that continue or break the alternation
+  // Mark bits that continue the alternation
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       if (i == 0) begin
         good[i] = !in_start && (in_code[0] != prev_code) && !in_erase[0] && !prev_erase;
-        bad[i]  = !in_start && (in_code[0] == prev_code) && !in_erase[0] && !prev_erase;
       end else begin
         good[i] = (in_code[i] != in_code[i-1]) && !in_erase[i] && !in_erase[i-1];
-        bad[i]  = (in_code[i] == in_code[i-1]) && !in_erase[i] && !in_erase[i-1];
       end
     end
   end
@@ -93,7 +80,6 @@ module crz_format_preamble #(
       stage_base  <= '0;
       stage_trail <= '0;
       stage_all   <= '0;
-      stage_bad   <= '0;
     end else begin
       stage_valid <= in_valid;
       stage_start <= in_start && in_valid;
@@ -103,7 +89,6 @@ module crz_format_preamble #(
         stage_base  <= in_base;
         stage_trail <= trail;
         stage_all   <= all_good;
-        stage_bad   <= bad;
       end
     end
   end
@@ -111,7 +96,6 @@ module crz_format_preamble #(
   // Extend the run across clocks
   assign run_in = stage_start ? '0 : run;
   assign armed_in = stage_start ? 1'b1 : armed;
-  assign seeking_in = stage_start ? 1'b0 : seeking;
   assign need = (threshold == 8'd0) ? RUN_W'(1) : RUN_W'(threshold);
   assign last_pos = stage_base + POS_W'(LANES - 1);
 
@@ -129,58 +113,30 @@ module crz_format_preamble #(
 
   // Pick the first lane over the threshold
   always_comb begin
-    any_hit  = 1'b0;
-    hit_lane = '0;
+    any_hit = 1'b0;
+    hit_pos = '0;
     for (int i = LANES - 1; i >= 0; i--) begin
       if (lane_hit[i]) begin
-        any_hit  = 1'b1;
-        hit_lane = LANE_W'(i);
+        any_hit = 1'b1;
+        hit_pos = stage_base + POS_W'(i);
       end
     end
   end
-
-  // Find the first break after the detected bit
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      lane_end[i] = stage_valid && stage_bad[i] &&
-          (seeking_in || (any_hit && LANE_W'(i) > hit_lane)) &&
-          (stage_base + POS_W'(i) < POS_W'(END_LIMIT));
-    end
-  end
-
-  always_comb begin
-    any_end = 1'b0;
-    end_pos = '0;
-    for (int i = LANES - 1; i >= 0; i--) begin
-      if (lane_end[i]) begin
-        any_end = 1'b1;
-        end_pos = stage_base + POS_W'(i);
-      end
-    end
-  end
-
-  assign end_expired = stage_valid && (seeking_in || any_hit) && !any_end &&
-      (last_pos >= POS_W'(END_LIMIT - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       run <= '0;
       armed <= 1'b0;
-      seeking <= 1'b0;
       found <= 1'b0;
+      found_pos <= '0;
       expired <= 1'b0;
-      run_end <= 1'b0;
-      run_end_pos <= '0;
     end else begin
       found   <= any_hit;
       expired <= stage_valid && armed_in && !any_hit && (last_pos >= POS_W'(DETECT_LIMIT - 1));
-      run_end <= any_end || end_expired;
-      if (any_end) run_end_pos <= end_pos;
-      else if (end_expired) run_end_pos <= POS_W'(END_LIMIT);
+      if (any_hit) found_pos <= hit_pos;
       if (stage_valid) begin
-        run     <= lane_run[LANES-1];
-        armed   <= armed_in && !any_hit && (last_pos < POS_W'(DETECT_LIMIT - 1));
-        seeking <= (seeking_in || any_hit) && !any_end && !end_expired;
+        run   <= lane_run[LANES-1];
+        armed <= armed_in && !any_hit && (last_pos < POS_W'(DETECT_LIMIT - 1));
       end
     end
   end

@@ -8,7 +8,6 @@ module crz_fmt_tb #(
   localparam int unsigned FRAME_DELAY = (LANES == 8) ? 48 : 84;
   localparam int unsigned GATE_LATENCY = 7;
   localparam int DETECT_LIMIT = SYNC_B_OFFSET;
-  localparam int END_LIMIT = SYNC_B_OFFSET + SYNC_BITS + GAP_BITS;
 
   typedef struct {
     int unsigned seq;
@@ -136,7 +135,6 @@ module crz_fmt_tb #(
   // Reference outcome of one sector
   typedef struct {
     int preamble;
-    int run_end;
     int framed;
     int first;
     int decide_bit;
@@ -146,10 +144,9 @@ module crz_fmt_tb #(
 
   function automatic outcome_t reference(crz_fmt_param_t p, crz_retry_e retry, int bits);
     outcome_t o;
-    int t, run, ea, eb, low_a, high_a, low_b, high_b;
+    int t, run, eb, low_a, high_a, low_b, high_b;
     bit have_a;
     o.preamble = -1;
-    o.run_end = -1;
     o.framed = 0;
     o.first = 0;
     o.missed = 0;
@@ -164,27 +161,18 @@ module crz_fmt_tb #(
       end
     end
     have_a = o.preamble >= 0;
+    eb = 383;
     if (have_a) begin
-      o.run_end = END_LIMIT;
-      for (int b = o.preamble + 1; b < END_LIMIT && b < bits; b++) begin
-        if (code[b] == code[b-1] && !erase[b] && !erase[b-1]) begin
-          o.run_end = b;
-          break;
-        end
-      end
-      ea = o.run_end + 30;
-      eb = ea + 192;
-      low_a = (ea - int'(p.sync_early) > o.run_end + 16) ? ea - int'(p.sync_early) : o.run_end + 16;
-      high_a = ea + int'(p.sync_late);
-      low_b = (eb - int'(p.sync_early) > ea + int'(p.sync_late) + 1) ? eb - int'(p.sync_early) :
-          ea + int'(p.sync_late) + 1;
+      low_a  = o.preamble + 32;
+      high_a = 415 + int'(p.sync_late);
+      low_b  = high_a + 1;
+      high_b = high_a;
     end else begin
-      eb = 383;
-      low_b = (eb - int'(p.sync_early) > 192) ? eb - int'(p.sync_early) : 192;
-      low_a = 1;
+      low_b  = (eb - int'(p.sync_early) > 192) ? eb - int'(p.sync_early) : 192;
+      high_b = eb + int'(p.sync_late);
+      low_a  = 1;
       high_a = 0;
     end
-    high_b = eb + int'(p.sync_late);
     for (int q = low_a; q <= high_a; q++) begin
       if (distance_ok(q, SYNC_MARK_A, p)) begin
         o.framed = 1;
@@ -614,42 +602,47 @@ module crz_fmt_tb #(
     end
   endfunction
 
-  // Shift the sector from bit at by count bits and fill the hole with zero code bits
-  function automatic void insert_filler(int at, int count);
-    for (int i = $size(code) - 1; i >= at + count; i--) begin
-      code[i]  = code[i-count];
-      erase[i] = erase[i-count];
-    end
-    for (int i = at; i < at + count; i++) begin
-      code[i]  = 1'b0;
-      erase[i] = 1'b0;
-    end
-  endfunction
-
   task automatic sector_window_sweep();
     int early, late;
-    int erased_head[5] = '{2, 4, 5, 7, 8};
-    set_banks(4, 16, 16, 4, 24);
     early = int'(bank_value[0].fmt.sync_early);
     late  = int'(bank_value[0].fmt.sync_late);
-    $display("moving mark A behind the run end by 0..%0d bits of filler", late + 1);
-    for (int delta = 0; delta <= late + 1; delta++) begin
-      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
-      insert_filler(SYNC_A_OFFSET, delta);
-      run_sector(SECTOR_BITS + delta + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+    $display("mark A at the first position of window A and around it");
+    for (int length = 15; length <= 19; length++) begin
+      build_sector(0, length, 0, SECTOR_BITS + 64);
+      run_sector(SECTOR_BITS + length - PREAMBLE_BITS + 16, RETRY_NORMAL, 1'(length % 2), 1'b1, -1,
+                 -1);
       idle(10);
     end
-    $display("moving the run end into mark A by erasing its head, window opens %0d early", early);
-    foreach (erased_head[n]) begin
-      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
-      for (int i = 0; i < erased_head[n]; i++) erase[SYNC_A_OFFSET+i] = 1'b1;
-      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+    $display("mark B at the last position of window A and one past it, mark A erased");
+    for (int lead = 415 + late - 383 - 2; lead <= 415 + late - 383 + 1; lead++) begin
+      build_sector(lead, PREAMBLE_BITS, 0, SECTOR_BITS + 128);
+      for (int i = lead + SYNC_A_OFFSET; i < lead + SYNC_A_OFFSET + SYNC_BITS; i++) erase[i] = 1'b1;
+      run_sector(SECTOR_BITS + lead + 16, (lead % 2) ? RETRY_FORCE_SYNC : RETRY_NORMAL, 1'b0, 1'b1,
+                 -1, -1);
       idle(10);
     end
     $display("runs that start late in the preamble");
     for (int n = 0; n < 4; n++) begin
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
       for (int i = 0; i < 40 + 30 * n; i++) code[i] = 1'($urandom_range(0, 1));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("decision errors and one-bit slips inside the detected run");
+    for (int n = 0; n < 4; n++) begin
+      int at;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      at = 60 + 20 * n;
+      if (n % 2 == 0) begin
+        code[at] = !code[at];
+        code[at+1] = !code[at+1];
+        code[at+9] = !code[at+9];
+        code[at+10] = !code[at+10];
+      end else begin
+        for (int i = at; i < PREAMBLE_BITS; i++) code[i] = 1'((i + 1) % 2);
+        code[at+12] = !code[at+12];
+        code[at+13] = !code[at+13];
+      end
       run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
       idle(10);
     end
@@ -664,7 +657,7 @@ module crz_fmt_tb #(
                  -1);
       idle(10);
     end
-    $display("sweeping mark B with mark A erased");
+    $display("moving mark B through the gap field with mark A erased");
     for (int delta = -early - 1; delta <= late + 1; delta++) begin
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
       for (int i = SYNC_B_OFFSET; i < SYNC_B_OFFSET + SYNC_BITS; i++) code[i] = 1'b0;
@@ -816,7 +809,13 @@ module crz_fmt_tb #(
       spoil_mark_b(limit, erasures);
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       if (!o.framed || o.decide_bit != nominal_b)
-        fail($sformatf("case %0d: sector is not framed on mark B at bit %0d", n, nominal_b));
+        fail($sformatf(
+             "case %0d: sector is not framed on mark B at bit %0d (framed %0d at %0d)",
+             n,
+             nominal_b,
+             o.framed,
+             o.decide_bit
+             ));
       run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
       idle(10);
 
