@@ -88,15 +88,17 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
      - ``415 + late``
    * - B, no preamble detected
      - B
-     - ``max(383 - early, 192)``
-     - ``383 + late``
+     - ``max(383 - early, 360)``
+     - ``415 + late``
 
 Window A is searched from the detection up to the nominal end of mark B plus one mark length and
 the late margin, so the sector is framed wherever its marks lie after the run. The run that was
 detected can start late in the preamble or lie in the gap field, and decision errors inside it
 do not matter. The first position at which either mark matches is taken, and mark A wins when
-both match at one position. A detected sector has no window B. A window whose first position
-lies after its last position contains no position and ends without a match.
+both match at one position. A detected sector has no window B. Without a detection, window B
+looks for mark B alone over the same span after bit 360, which is the first position the unit
+can still search once detection has expired at bit 351. A window whose first position lies after
+its last position contains no position and ends without a match.
 
 Framing
 -------
