@@ -26,6 +26,8 @@ module crz_format #(
   localparam int unsigned NOMINAL_B = DATA_OFFSET - 1;
   // Window A runs to the nominal end of mark B plus one mark length plus the late margin
   localparam int unsigned SEARCH_LAST = NOMINAL_B + SYNC_BITS;
+  // Without a detection, window B opens no earlier than the first position the search can reach
+  localparam int unsigned BLIND_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -319,11 +321,9 @@ module crz_format #(
           low_b  <= SPAN_W'(SEARCH_LAST + 1) + SPAN_W'(fmt_param.sync_late);
           high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         end else begin
-          low_b <= (SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) >
-                    SPAN_W'(SYNC_A_OFFSET + SYNC_BITS)) ?
-              SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) :
-              SPAN_W'(SYNC_A_OFFSET + SYNC_BITS);
-          high_b <= SPAN_W'(NOMINAL_B) + SPAN_W'(fmt_param.sync_late);
+          low_b <= (SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BLIND_FIRST)) ?
+              SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BLIND_FIRST);
+          high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         end
       end
     end

@@ -168,8 +168,8 @@ module crz_fmt_tb #(
       low_b  = high_a + 1;
       high_b = high_a;
     end else begin
-      low_b  = (eb - int'(p.sync_early) > 192) ? eb - int'(p.sync_early) : 192;
-      high_b = eb + int'(p.sync_late);
+      low_b  = (eb - int'(p.sync_early) > 360) ? eb - int'(p.sync_early) : 360;
+      high_b = 415 + int'(p.sync_late);
       low_a  = 1;
       high_a = 0;
     end
