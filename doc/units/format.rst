@@ -54,8 +54,10 @@ Preamble detection
 A bit ``b >= 1`` continues the preamble run when ``c(b) != c(b-1)`` and neither bit ``b`` nor
 bit ``b-1`` is erased. The run length is ``R(0) = 0`` and ``R(b) = R(b-1) + 1`` for a bit that
 continues the run, otherwise 0. With ``T = max(fmt.preamble_threshold, 1)``, the preamble is
-detected at the first bit ``P`` with ``P < 160`` and ``R(P) >= T``. Only one detection is made
-per sector, and no detection is made from bit 160 on.
+detected at the first bit ``P`` with ``P < 352`` and ``R(P) >= T``. Only one detection is made
+per sector, and no detection is made from bit 352 on. The decisions can be wrong in much of the
+preamble until the timing correction lands, so the run can start late in the preamble, and a
+sector can also be detected in the 2T gap field before mark B.
 
 ``acq.preamble`` is asserted for one clock, 3 clocks after the ``dec`` clock that carries bit
 ``P``.
@@ -77,25 +79,26 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
    :header-rows: 1
 
    * - Window
-     - Nominal end
+     - Marks
      - First position
      - Last position
    * - A, preamble detected
-     - ``EA = P - T + 191``
-     - ``max(EA - early, P + 32)``
-     - ``EA + late``
-   * - B, after a miss in window A
-     - ``EB = EA + 192``
-     - ``max(EB - early, EA + late + 1)``
-     - ``EB + late``
+     - A and B
+     - ``P + 32``
+     - ``415 + late``
    * - B, no preamble detected
-     - ``EB = 383``
-     - ``max(EB - early, 192)``
-     - ``EB + late``
+     - B
+     - ``max(383 - early, 360)``
+     - ``415 + late``
 
-Mark A is searched only when the preamble was detected. When A matches, mark B is not searched.
-A window whose first position lies after its last position contains no position and ends without
-a match.
+Window A is searched from the detection up to the nominal end of mark B plus one mark length and
+the late margin, so the sector is framed wherever its marks lie after the run. The run that was
+detected can start late in the preamble or lie in the gap field, and decision errors inside it
+do not matter. The first position at which either mark matches is taken, and mark A wins when
+both match at one position. A detected sector has no window B. Without a detection, window B
+looks for mark B alone over the same span after bit 360, which is the first position the unit
+can still search once detection has expired at bit 351. A window whose first position lies after
+its last position contains no position and ends without a match.
 
 Framing
 -------
@@ -110,15 +113,15 @@ last 24 bits of mark B.
      - ``F``
    * - Mark A matched at ``qA``
      - ``qA + 169``
-   * - Mark B matched at ``qB``
+   * - Mark B matched at ``qB`` (window A or B)
      - ``qB - 23``
    * - No match, ``tag.retry = RETRY_FORCE_SYNC``
-     - ``EB - 23``
+     - ``360`` (the nominal first bit of the last 24 bits of mark B)
    * - No match, any other retry mode
      - none: the sector reports ``SYNC_MISSED``
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
-end position, or, for a forced frame, the last position of window B. A sector with no match and
+end position, or, for a forced frame, the last position of the window that was searched. A sector with no match and
 no forced frame has no ``acq.sync``.
 
 When the framing is decided and bit ``F`` has arrived, the unit requests a sample slot and an LLR
@@ -216,7 +219,7 @@ Sector end and early gate fall
 ------------------------------
 
 A framed sector closes when sector bit ``F + FRAME_BITS - 1`` arrives, and a sector without a
-match closes when the last position of window B arrives. If ``dec.valid`` falls before that, the
+match closes when the last position of the window that was searched arrives. If ``dec.valid`` falls before that, the
 sector reports ``GATE_ERROR``. When this happens during the frame, the frame is cut short:
 ``frame.last`` comes on the clock that holds the last received sample, and later lanes are zero.
 You must therefore expect a frame shorter than ``FRAME_BITS`` in a soft detector, and only for a
@@ -317,8 +320,10 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
    * - Test
      - Cases
    * - ``fmt_window``
-     - Mark A at every position of its window and one position outside on each side, then
-       mark B the same way with mark A erased
+     - Mark A at the first position of window A and around it, mark B at the last position of
+       window A and one past it, runs that start late in the preamble, decision errors and
+       one-bit slips inside the run, runs detected in the gap field, and mark B moved through
+       the gap field with mark A erased
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate

@@ -7,6 +7,12 @@
 static const uint32_t mark_a = 0x31EE6C16u;
 static const uint32_t mark_b = 0xC27B0352u;
 
+/* Detection limit, search span and forced framing position, in sector bits */
+#define DETECT_LIMIT 352
+#define SEARCH_END 415
+#define WINDOW_B_FIRST 360
+#define FORCED_FRAME 360
+
 static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
                       const crz_fmt_param *param)
 {
@@ -38,6 +44,25 @@ static int search(const uint8_t *c, const uint8_t *erase, int count, int first, 
   return -1;
 }
 
+/* First position in first..last where mark A or mark B matches, A taking a tie */
+static int search_either(const uint8_t *c, const uint8_t *erase, int count, int first, int last,
+                         const crz_fmt_param *param, int *is_b)
+{
+  int q;
+
+  for (q = first; q <= last; q++) {
+    if (mark_match(c, erase, count, q, mark_a, param)) {
+      *is_b = 0;
+      return q;
+    }
+    if (mark_match(c, erase, count, q, mark_b, param)) {
+      *is_b = 1;
+      return q;
+    }
+  }
+  return -1;
+}
+
 static int max_int(int a, int b)
 {
   return a > b ? a : b;
@@ -49,8 +74,8 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   static uint8_t c[CRZ_FORMAT_MAX_BITS];
   int threshold = param->preamble_threshold > 1 ? param->preamble_threshold : 1;
   int run = 0;
-  int ea = 0;
-  int eb;
+  int is_b = 0;
+  int q;
   int first;
   int last;
   int close;
@@ -71,7 +96,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     c[b] = (uint8_t)((x[b] ^ (b > 0 ? x[b - 1] : 0)) & 1u);
 
   /* preamble run */
-  for (b = 1; b < count && b < CRZ_PREAMBLE_BITS; b++) {
+  for (b = 1; b < count && b < DETECT_LIMIT; b++) {
     if (c[b] != c[b - 1] && !erase[b] && !erase[b - 1])
       run++;
     else
@@ -82,22 +107,19 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     }
   }
 
-  /* mark A, then mark B */
-  if (result->preamble >= 0) {
-    ea = result->preamble - threshold + 191;
-    first = max_int(ea - param->sync_early, result->preamble + 32);
-    last = ea + param->sync_late;
-    result->sync_a = search(c, erase, count, first, last, mark_a, param);
-    eb = ea + 192;
-    first = max_int(eb - param->sync_early, ea + param->sync_late + 1);
-  } else {
-    eb = 383;
-    first = max_int(eb - param->sync_early, 192);
-  }
-  last = eb + param->sync_late;
+  /* window A with either mark after a detection, otherwise window B with mark B */
+  last = SEARCH_END + param->sync_late;
   result->window_b_last = last;
-  if (result->sync_a < 0)
+  if (result->preamble >= 0) {
+    q = search_either(c, erase, count, result->preamble + 32, last, param, &is_b);
+    if (q >= 0 && is_b)
+      result->sync_b = q;
+    else
+      result->sync_a = q;
+  } else {
+    first = max_int(383 - param->sync_early, WINDOW_B_FIRST);
     result->sync_b = search(c, erase, count, first, last, mark_b, param);
+  }
 
   /* framing position */
   if (result->sync_a >= 0)
@@ -105,7 +127,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   else if (result->sync_b >= 0)
     result->frame_start = result->sync_b - 23;
   else if (retry == CRZ_RETRY_FORCE_SYNC)
-    result->frame_start = eb - 23;
+    result->frame_start = FORCED_FRAME;
 
   /* outcome at the closing bit */
   if (result->frame_start < 0) {

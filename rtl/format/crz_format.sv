@@ -23,6 +23,11 @@ module crz_format #(
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned SPAN_W = 18;
+  localparam int unsigned NOMINAL_B = DATA_OFFSET - 1;
+  // Window A runs to the nominal end of mark B plus one mark length plus the late margin
+  localparam int unsigned SEARCH_LAST = NOMINAL_B + SYNC_BITS;
+  // Without a detection, window B opens no earlier than the first position the search can reach
+  localparam int unsigned BLIND_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -82,20 +87,15 @@ module crz_format #(
   logic                                             pre_expired;
   logic             [       LANES-1:0]              hit_a;
   logic             [       LANES-1:0]              hit_b;
-  logic             [             7:0]              threshold;
   logic                                             nominal_valid;
   logic                                             nominal_has_a;
-  logic signed      [      SPAN_W-1:0]              nominal_a;
-  logic signed      [      SPAN_W-1:0]              nominal_b;
   logic signed      [      SPAN_W-1:0]              floor_a;
-  logic signed      [      SPAN_W-1:0]              floor_b;
   logic                                             window_a_valid;
   logic                                             window_b_valid;
   logic signed      [      SPAN_W-1:0]              low_a;
   logic signed      [      SPAN_W-1:0]              high_a;
   logic signed      [      SPAN_W-1:0]              low_b;
   logic signed      [      SPAN_W-1:0]              high_b;
-  logic             [       POS_W-1:0]              nominal_b_end;
 
   // Search decision
   sector_state_e                                    state;
@@ -264,8 +264,8 @@ module crz_format #(
       .in_erase (s1_erase),
       .threshold(fmt_param.preamble_threshold),
       .found    (pre_found),
-      .found_pos(pre_pos),
-      .expired  (pre_expired)
+      .expired  (pre_expired),
+      .found_pos(pre_pos)
   );
 
   crz_format_sync #(
@@ -285,23 +285,17 @@ module crz_format #(
   );
 
   // Place the sync windows
-  assign threshold = (fmt_param.preamble_threshold == 8'd0) ? 8'd1 : fmt_param.preamble_threshold;
-
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
       nominal_valid <= 1'b0;
       nominal_has_a <= 1'b0;
-      nominal_a <= '0;
-      nominal_b <= '0;
       floor_a <= '0;
-      floor_b <= '0;
       window_a_valid <= 1'b0;
       window_b_valid <= 1'b0;
       low_a <= '0;
       high_a <= '0;
       low_b <= '0;
       high_b <= '0;
-      nominal_b_end <= '0;
     end else begin
       nominal_valid <= 1'b0;
       if (s3_start) begin
@@ -311,32 +305,26 @@ module crz_format #(
       if (pre_found && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b1;
-        nominal_a <= SPAN_W'(pre_pos) - SPAN_W'(threshold) + SPAN_W'(SYNC_A_OFFSET + SYNC_BITS - 1);
-        nominal_b <= SPAN_W'(pre_pos) - SPAN_W'(threshold) + SPAN_W'(SYNC_B_OFFSET + SYNC_BITS - 1);
         floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
       end else if (pre_expired && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b0;
-        nominal_b <= SPAN_W'(DATA_OFFSET - 1);
-        floor_b <= SPAN_W'(SYNC_A_OFFSET + SYNC_BITS);
       end
+
+      // An empty window B that ends with window A closes a detected sector without a match
       if (nominal_valid) begin
         window_a_valid <= nominal_has_a;
         window_b_valid <= 1'b1;
-        low_a <= (nominal_a - SPAN_W'(fmt_param.sync_early) > floor_a) ?
-            nominal_a - SPAN_W'(fmt_param.sync_early) : floor_a;
-        high_a <= nominal_a + SPAN_W'(fmt_param.sync_late);
+        low_a <= floor_a;
+        high_a <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         if (nominal_has_a) begin
-          low_b <= (nominal_b - SPAN_W'(fmt_param.sync_early) >
-                    nominal_a + SPAN_W'(fmt_param.sync_late) + SPAN_W'(1)) ?
-              nominal_b - SPAN_W'(fmt_param.sync_early) :
-              nominal_a + SPAN_W'(fmt_param.sync_late) + SPAN_W'(1);
+          low_b  <= SPAN_W'(SEARCH_LAST + 1) + SPAN_W'(fmt_param.sync_late);
+          high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         end else begin
-          low_b <= (nominal_b - SPAN_W'(fmt_param.sync_early) > floor_b) ?
-              nominal_b - SPAN_W'(fmt_param.sync_early) : floor_b;
+          low_b <= (SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BLIND_FIRST)) ?
+              SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BLIND_FIRST);
+          high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         end
-        high_b <= nominal_b + SPAN_W'(fmt_param.sync_late);
-        nominal_b_end <= POS_W'(nominal_b);
       end
     end
   end
@@ -348,7 +336,7 @@ module crz_format #(
       position = SPAN_W'(s4_base) + SPAN_W'(i);
       in_a[i]  = window_a_valid && (position >= low_a) && (position <= high_a);
       in_b[i]  = window_b_valid && (position >= low_b) && (position <= high_b);
-      match[i] = (hit_a[i] && in_a[i]) || (hit_b[i] && in_b[i]);
+      match[i] = ((hit_a[i] || hit_b[i]) && in_a[i]) || (hit_b[i] && in_b[i]);
     end
   end
 
@@ -377,7 +365,7 @@ module crz_format #(
     end else if (match_any) begin
       frame_first_now = match_pos - POS_W'(FRAME_LEAD - 1);
     end else begin
-      frame_first_now = nominal_b_end - POS_W'(FRAME_LEAD - 1);
+      frame_first_now = POS_W'(NOMINAL_B - (FRAME_LEAD - 1));
     end
   end
 

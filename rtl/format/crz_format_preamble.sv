@@ -21,6 +21,8 @@ module crz_format_preamble #(
   localparam int unsigned RUN_W = 9;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
+  // Detection may come from the gap field when the preamble decisions are still wrong
+  localparam int unsigned DETECT_LIMIT = SYNC_B_OFFSET;
 
   logic                          prev_code;
   logic                          prev_erase;
@@ -105,7 +107,7 @@ module crz_format_preamble #(
         lane_run[i] = RUN_W'(stage_trail[i]);
       end
       lane_hit[i] = stage_valid && armed_in && (lane_run[i] >= need) &&
-          (stage_base + POS_W'(i) < POS_W'(PREAMBLE_BITS));
+          (stage_base + POS_W'(i) < POS_W'(DETECT_LIMIT));
     end
   end
 
@@ -130,11 +132,11 @@ module crz_format_preamble #(
       expired <= 1'b0;
     end else begin
       found   <= any_hit;
-      expired <= stage_valid && armed_in && !any_hit && (last_pos >= POS_W'(PREAMBLE_BITS - 1));
+      expired <= stage_valid && armed_in && !any_hit && (last_pos >= POS_W'(DETECT_LIMIT - 1));
       if (any_hit) found_pos <= hit_pos;
       if (stage_valid) begin
         run   <= lane_run[LANES-1];
-        armed <= armed_in && !any_hit && (last_pos < POS_W'(PREAMBLE_BITS - 1));
+        armed <= armed_in && !any_hit && (last_pos < POS_W'(DETECT_LIMIT - 1));
       end
     end
   end

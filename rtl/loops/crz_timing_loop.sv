@@ -5,14 +5,13 @@ module crz_timing_loop
 #(
     parameter int unsigned LANES = 8
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-           crz_cfg_if.unit                        cfg,
-           crz_decision_if.dst                    dec,
-           crz_acq_if.dst                         acq,
-           crz_acq_est_if.dst                     est,
-    output logic               [PHASE_CODE_W-1:0] phase_code,
-    output logic signed        [      FREQ_W-1:0] freq
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+           crz_cfg_if.unit                           cfg,
+           crz_acq_est_if.dst                        est,
+           crz_loop_err_if.timing                    err,
+    output logic                  [PHASE_CODE_W-1:0] phase_code,
+    output logic signed           [      FREQ_W-1:0] freq
 );
 
   localparam int unsigned WINDOW = 32 / LANES;
@@ -29,24 +28,20 @@ module crz_timing_loop
   localparam int unsigned INC_W = 22;
   localparam int unsigned TERM_W = 26;
   localparam int unsigned U_DEPTH = 9 + WINDOW;
+  localparam int unsigned PHASE_STEP_MAX = PHASE_STEP_PER_LANE * LANES;
   localparam int signed STEP = PHASE_STEP_MAX * 2 ** 13;
+  localparam int signed FREQUENCY_RANGE = 1536 * LANES;
   localparam int signed F_MAX = 2 ** 15 - 1;
   localparam int signed F_MIN = -(2 ** 15);
 
   logic flush;
   logic frozen;
-  logic track;
 
   logic update;
   logic hold;
   logic signed [TIMING_ERROR_W-1:0] timing_error;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
-  // The shared error unit also forms the gain error, which only the gain loop reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [GAIN_ERROR_W-1:0] gain_error;
-  logic [3:0] gain_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [PHASE_ACC_W-1:0] phase;
   logic signed [FI_W-1:0] integrator;
@@ -76,6 +71,8 @@ module crz_timing_loop
   logic drift_valid;
   logic drift_gap;
   logic [19:0] drift;
+  logic signed [19:0] drift_per_clock;
+  logic drift_in_range;
   logic [19:0] base_second;
   logic load_second;
   logic signed [F_W-1:0] frequency_new;
@@ -85,30 +82,11 @@ module crz_timing_loop
   assign frozen = cfg.glb.timing_freeze || (est.start ? est.start_frozen : est.sector_frozen);
   assign frequency = F_W'(integrator >>> 8);
 
-  // Select acquire or track shifts by the sync mark
-  always_ff @(posedge clk) begin
-    if (flush) track <= 1'b0;
-    else if (dec.valid && dec.tag.start) track <= 1'b0;
-    else if (acq.sync) track <= 1'b1;
-  end
-
-  crz_loop_error #(
-      .LANES(LANES)
-  ) u_error (
-      .clk         (clk),
-      .flush       (flush),
-      .cfg         (cfg),
-      .dec         (dec),
-      .dd_ready    (est.dd_ready),
-      .track       (track && est.dd_settled),
-      .update      (update),
-      .hold        (hold),
-      .timing_error(timing_error),
-      .gain_error  (gain_error),
-      .kp_shift    (kp_shift),
-      .ki_shift    (ki_shift),
-      .gain_shift  (gain_shift)
-  );
+  assign update = err.update;
+  assign hold = err.hold;
+  assign timing_error = err.timing_error;
+  assign kp_shift = err.kp_shift;
+  assign ki_shift = err.ki_shift;
 
   // Scale the phase error for the proportional path and the frequency integrator
   always_ff @(posedge clk) begin
@@ -161,13 +139,17 @@ module crz_timing_loop
   end
 
   // Frequency from the drift since the first window, and a new zero-phase start
+  assign drift_per_clock = $signed(drift) >>> (drift_gap ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
+  assign drift_in_range = drift_per_clock <= 20'(FREQUENCY_RANGE)
+      && drift_per_clock >= -20'(FREQUENCY_RANGE);
+
   always_ff @(posedge clk) begin
     if (flush || est.start) begin
       drift_valid <= 1'b0;
       load_second <= 1'b0;
     end else begin
       drift_valid <= est.second || est.third;
-      load_second <= drift_valid;
+      load_second <= drift_valid && drift_in_range;
     end
     if (est.second || est.third) begin
       drift_gap <= est.third;
@@ -175,9 +157,7 @@ module crz_timing_loop
       base_second <= offset + 20'(frequency);
     end
     if (drift_valid) begin
-      logic signed [19:0] drift_per_clock;
       logic signed [20:0] negated;
-      drift_per_clock = $signed(drift) >>> (drift_gap ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
       negated = -21'(drift_per_clock);
       frequency_new <= negated > 21'(F_MAX) ? F_W'(F_MAX)
           : negated < 21'(F_MIN) ? F_W'(F_MIN) : F_W'(negated);
