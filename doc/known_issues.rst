@@ -15,18 +15,20 @@ Targets missed
    * - Target
      - Status and reason
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Missed. In the 45-point sweep at 23 dB (``make acq``), 21 points lock at 8 lanes and 40 at
-       4 lanes, and 14 and 16 sectors decode. The loop codes match the bit-exact model in every
-       clock, so the misses belong to the loops as specified in :doc:`units/loops`. At 8 lanes
-       the phase-step limit of 8 codes per clock lets only 24 codes of the zero-phase correction
-       and none of the frequency load land inside the 20-clock preamble. Every sector that does
-       not decode reports ``SYNC_MISSED``, because the decisions are wrong in the preamble until
-       the correction lands, so the format unit detects the preamble late and places window A
-       too late.
+     - Missed. The second attempt raises the phase-step limit to 2 x LANES codes per clock,
+       drops acquired frequencies beyond FA, and makes the format unit search both marks from
+       its detection onward (:doc:`units/format`). In ``rd_acq_corners_8`` (seed 1, the four
+       corners at 0.3 T, run before window B of an undetected sector was widened) no corner
+       locks, the phase at the end of the preamble is 0.13 to 0.18 T off, and the design
+       decodes 1 of 4 sectors, the others reporting ``SYNC_MISSED`` with no detection at all. The first zero-phase load carries no frequency and lands at
+       ``adc`` clocks 21 to 23 at 8 lanes, and the second frequency load is off by up to about
+       6,700 units (about 800 ppm) because its windows are only 64 bits apart, so the gap-field
+       decisions are still wrong at 1000 ppm. The full sweep (``make acq``) and the 4-lane
+       build were not run with this design.
    * - Residual timing jitter under 3 % of T RMS
-     - Missed at 8 lanes (1.22 to 4.91 %), met at 4 lanes (1.00 to 2.15 %), both by ``make acq``.
-       The 8-lane decision-directed loop has a 27-clock round trip against the frequency error
-       left after acquisition.
+     - Missed at 8 lanes: 1.16 to 4.67 % in ``rd_acq_corners_8``. Sectors that are framed stay
+       between 1.1 and 2.0 %, and the sectors above 3 % are those that never reach track mode
+       because they have no sync. Not measured at 4 lanes with this design.
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
      - Missed: 0.58 dB with the target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB)
        and 0.45 dB with [2, 0, -2], both with the gain and timing loops held
@@ -122,6 +124,16 @@ Failing or unexplained checks
        slot has filled, and M31 widens the re-decode cancel condition in the erase pass. No test
        reaches either case yet. Both are listed in ``dv/mutants/known_survivors.tsv`` with the
        test they need. Row M25 is waived as equivalent.
+   * - ``fmt_mark_b_8``, ``fmt_mark_b_4``, seed 1
+     - Fail (listed). With 6 differences allowed and 24 bits needed, a sector with mark A
+       spoiled by 7 flips is framed at 381 instead of mark B at 383, because window A now
+       searches both marks from the detection to bit 415 + late. The design and the testbench
+       reference agree. The default limit of 4 differences is not affected in these tests.
+   * - ``rd_asperity_preamble_8``
+     - Fails (listed). The gain code is left 4.0 dB low, so no zero-gain load took place, and
+       the sector reports ``SYNC_MISSED``. Whether the flags covered every window up to J_LAST
+       or the windows failed the preamble test was not probed. A first measurement taken in the
+       gap field when the preamble is flagged is not specified yet.
    * - Sync misses at 23 and 24 dB
      - The format model frames about one sector in 100 to 400 away from its written position at
        the default zone sync parameters, mostly with both marks missed (seen in the accuracy

@@ -91,7 +91,7 @@ the flow, each with the make target that measured it.
 | Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, detector BER before the decoder) | 0.58 dB with target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB), 0.45 dB with [2, 0, -2], both with the gain and timing loops held; not reached with the loops closed | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good (first design); corners of the second design: 0 of 4 locked, 1 of 4 good | every point locked and good, +-1000 ppm, +-6 dB | `make acq`; `make test` (`dv/top/rd_acq_corners_8`) for the corners |
 | Acquisition in a 160-bit preamble, 4 lanes | 40 of 45 sweep points locked, 16 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Residual timing jitter after lock | 1.22 to 4.91 % T RMS at 8 lanes, 1.00 to 2.15 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
@@ -137,6 +137,14 @@ The decisions are wrong in the preamble until the zero-phase correction lands, s
 unit detects the preamble late or not at all, places window A too late and misses both marks.
 The 8-lane preamble also ends before a large correction has landed, so the points with an
 initial phase of -0.45 T are not locked at its end.
+
+The table above belongs to the first design of the loops and the format unit. The second
+design (phase-step limit of 2 x LANES codes per clock, frequency estimates beyond FA dropped,
+both sync marks searched from the preamble detection to bit 415 + late) has not been through the
+full sweep. Its 8-lane corners (`dv/top/rd_acq_corners_8`, seed 1, +-1000 ppm, +-6 dB, 0.3 T,
+run before window B of an undetected sector was widened) lock at no point and decode 1 of 4
+sectors, with 1.16 to 4.67 % T RMS of jitter, and the undecoded sectors detect no preamble at
+all. `doc/known_issues.rst` gives the reasons.
 
 The first version of the loops, without the gap-field measurement, slipped cycles in most
 sectors (jitter up to 31.65 % T) because the two preamble windows left a frequency error of
