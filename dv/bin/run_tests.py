@@ -319,6 +319,15 @@ def main():
             known += 1
         elif tag == "FAIL":
             failed += 1
+        elif any(not done[0] for done in state["done"].values()):
+            # Report a test cut short by --stop-on-fail as failed, because one of its seeds failed
+            rel = str(test.relative_to(ROOT))
+            if rel in runner.known:
+                known += 1
+                print(f"KNOWN-FAIL {rel} (stopped after a failing seed)", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL       {rel} (stopped after a failing seed)", flush=True)
         else:
             skipped += 1
             print(f"SKIPPED    {test.relative_to(ROOT)} (after the first failure)", flush=True)

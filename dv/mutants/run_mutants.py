@@ -3,6 +3,7 @@
 import concurrent.futures
 import csv
 import os
+import re
 import pathlib
 import shutil
 import signal
@@ -67,7 +68,17 @@ def run_test(copy, pattern, env):
     return proc.returncode, expired, log_path.read_text(errors="replace"), usage
 
 
+def listed_failures():
+    path = ROOT / "dv" / "known_failures.txt"
+    lines = [l.split("#", 1)[0].strip() for l in path.read_text().splitlines()]
+    return [l for l in lines if l]
+
+
 def run_one(row):
+    # Refuse a row whose test fails on the design, because its failure would read as a kill
+    if any(re.search(row["test"], test) for test in listed_failures()):
+        return row, "test listed as failing", 0.0
+
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
