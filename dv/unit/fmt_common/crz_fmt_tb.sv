@@ -803,11 +803,17 @@ module crz_fmt_tb #(
       set_banks(16, 16, 16, limit, minimum);
       $display("mark B alone: %0d differences allowed, %0d unerased bits needed", limit, minimum);
 
-      // Frame on mark B at exactly both limits
-      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
-      miss_mark_a(n % 2 == 0, limit);
-      spoil_mark_b(limit, erasures);
-      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      // Frame on mark B at exactly both limits. Draw the spoiled bits again while they let a
+      // shifted copy of mark B match earlier in the window, because that sector is framed early by
+      // the specified search and does not show the limit.
+      for (int draw = 0; draw < 20; draw++) begin
+        build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+        miss_mark_a(n % 2 == 0, limit);
+        spoil_mark_b(limit, erasures);
+        o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+        if (o.framed && o.decide_bit == nominal_b) break;
+        $display("mark B alone: draw %0d frames at bit %0d, drawing again", draw, o.decide_bit);
+      end
       if (!o.framed || o.decide_bit != nominal_b)
         fail($sformatf(
              "case %0d: sector is not framed on mark B at bit %0d (framed %0d at %0d)",
