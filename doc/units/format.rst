@@ -115,10 +115,16 @@ last 24 bits of mark B.
      - ``qA + 169``
    * - Mark B matched at ``qB`` (window A or B)
      - ``qB - 23``
-   * - No match, ``tag.retry = RETRY_FORCE_SYNC``
+   * - No match, ``tag.retry = RETRY_FORCE_SYNC``, preamble detected at ``P``
+     - ``P - T + 360``
+   * - No match, ``tag.retry = RETRY_FORCE_SYNC``, no preamble detected
      - ``360`` (the nominal first bit of the last 24 bits of mark B)
    * - No match, any other retry mode
      - none: the sector reports ``SYNC_MISSED``
+
+A forced frame of a detected sector is placed as if the detected run had started at the first
+preamble bit (``T`` as in the preamble detection), so it follows a sector whose gate opened
+early by the same number of bits.
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
 end position, or, for a forced frame, the last position of the window that was searched. A sector with no match and
