@@ -7,7 +7,7 @@
 static const uint32_t mark_a = 0x31EE6C16u;
 static const uint32_t mark_b = 0xC27B0352u;
 
-/* Detection limit, search span and forced framing position, in sector bits */
+/* Detection limit, search span and forced framing offset, in sector bits */
 #define DETECT_LIMIT 352
 #define SEARCH_END 415
 #define WINDOW_B_FIRST 360
@@ -126,6 +126,8 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     result->frame_start = result->sync_a + 169;
   else if (result->sync_b >= 0)
     result->frame_start = result->sync_b - 23;
+  else if (retry == CRZ_RETRY_FORCE_SYNC && result->preamble >= 0)
+    result->frame_start = result->preamble - threshold + FORCED_FRAME;
   else if (retry == CRZ_RETRY_FORCE_SYNC)
     result->frame_start = FORCED_FRAME;
 

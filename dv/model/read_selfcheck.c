@@ -324,6 +324,24 @@ static int check_format(int seed)
   if (result.sync_a != -1 || result.sync_b != shift + 383 || result.frame_start != shift + 360)
     failures++;
 
+  /* both marks erased, so only a forced frame follows the detection */
+  for (k = 0; k < 32; k++)
+    erase[shift + CRZ_SYNC_B_OFFSET + k] = 1;
+  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  if (result.sync_a != -1 || result.sync_b != -1 || result.frame_start != -1 ||
+      result.result != CRZ_RESULT_SYNC_MISSED)
+    failures++;
+  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  if (result.preamble != shift + 40 || result.frame_start != shift + 360 || result.result != CRZ_RESULT_GOOD)
+    failures++;
+
+  /* a lower threshold detects earlier, and the forced frame stays on the sector */
+  param.preamble_threshold = 8;
+  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  if (result.preamble != shift + 8 || result.frame_start != shift + 360)
+    failures++;
+  param.preamble_threshold = 40;
+
   /* twenty erased runs in the data: 15 ranges and one merged range */
   memset(erase, 0, CRZ_SECTOR_BITS + 200);
   for (run = 0; run < 20; run++)
