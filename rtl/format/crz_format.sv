@@ -28,6 +28,7 @@ module crz_format #(
   localparam int unsigned SEARCH_LAST = NOMINAL_B + SYNC_BITS;
   // Without a detection, window B opens no earlier than the first position the search can reach
   localparam int unsigned BLIND_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
+  localparam int unsigned NOMINAL_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -90,6 +91,8 @@ module crz_format #(
   logic                                             nominal_valid;
   logic                                             nominal_has_a;
   logic signed      [      SPAN_W-1:0]              floor_a;
+  logic             [       POS_W-1:0]              force_lead;
+  logic             [       POS_W-1:0]              force_first;
   logic                                             window_a_valid;
   logic                                             window_b_valid;
   logic signed      [      SPAN_W-1:0]              low_a;
@@ -290,6 +293,8 @@ module crz_format #(
       nominal_valid <= 1'b0;
       nominal_has_a <= 1'b0;
       floor_a <= '0;
+      force_lead <= '0;
+      force_first <= '0;
       window_a_valid <= 1'b0;
       window_b_valid <= 1'b0;
       low_a <= '0;
@@ -298,6 +303,11 @@ module crz_format #(
       high_b <= '0;
     end else begin
       nominal_valid <= 1'b0;
+
+      // Precompute the forced lead
+      force_lead <= (fmt_param.preamble_threshold == '0) ? POS_W'(NOMINAL_FIRST - 1) :
+          POS_W'(NOMINAL_FIRST) - POS_W'(fmt_param.preamble_threshold);
+
       if (s3_start) begin
         window_a_valid <= 1'b0;
         window_b_valid <= 1'b0;
@@ -306,9 +316,13 @@ module crz_format #(
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b1;
         floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
+        // Start a forced frame at the first bit of the detected run, because a gate that opened
+        // early shifts the whole sector by the same number of bits.
+        force_first <= pre_pos + force_lead;
       end else if (pre_expired && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b0;
+        force_first   <= POS_W'(NOMINAL_FIRST);
       end
 
       // An empty window B that ends with window A closes a detected sector without a match
@@ -365,7 +379,7 @@ module crz_format #(
     end else if (match_any) begin
       frame_first_now = match_pos - POS_W'(FRAME_LEAD - 1);
     end else begin
-      frame_first_now = POS_W'(NOMINAL_B - (FRAME_LEAD - 1));
+      frame_first_now = force_first;
     end
   end
 

@@ -199,7 +199,7 @@ module crz_fmt_tb #(
     end
     if (!o.framed && retry == RETRY_FORCE_SYNC) begin
       o.framed = 1;
-      o.first = eb - 23;
+      o.first = have_a ? o.preamble - t + 360 : 360;
       o.decide_bit = high_b;
     end
     if (o.framed) o.close_bit = o.first + FRAME_BITS - 1;
