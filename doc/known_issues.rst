@@ -30,10 +30,13 @@ Targets missed
        between 1.1 and 2.0 %, and the sectors above 3 % are those that never reach track mode
        because they have no sync. Not measured at 4 lanes with this design.
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
-     - Missed: 0.58 dB with the target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB)
-       and 0.45 dB with [2, 0, -2], both with the gain and timing loops held
-       (``make accuracy``). The 8-bit equalizer output saturates 31 LSB above the outer level of
-       [3, 0, -3]. With the loops closed the fixed chain does not reach 1e-5 (``acc_closed``).
+     - Met with the gain and timing loops held: 0.32 dB (floating point 23.11 dB, fixed point
+       23.43 dB, ``make accuracy ACCURACY_ARGS=--hold-loops``), under the zone scaling rules of
+       :doc:`units/equalizer` (ADC loaded to 28 codes per target unit, noise-predictor weight 64).
+       Missed with the loops closed: 1.37 dB (fixed point 24.48 dB, ``make accuracy``), because
+       about one sector in 76 slips a cycle at 23.5 and 24 dB and brings some 20,000 errors. With
+       the same ADC quantization the fixed chain still has about 1.4 times the floating-point BER
+       at 23.0 dB (1.96e-5 against 1.43e-5), and the cause of that residual is not found.
    * - Four second-pass iterations in the 8-lane worst case
      - Missed: with every sector failing its first pass, back to back, the second pass gets 3
        iterations (``rd_deadline_8``, listed). The stop time must leave ``STOP_MARGIN`` = 600
@@ -41,13 +44,16 @@ Targets missed
        decoder's own stop-to-done bound is 383 clocks while the other job is being written out,
        so the margin cannot be cut that far. The 4-lane build gives 4 and 14.
    * - Timing closure of the full design at 425 MHz
-     - Not measured. The flattened synthesis of ``crz_rdc8`` ran out of the machine's 24 GB in
-       technology mapping, and the hierarchical run that ``make synth`` now makes ran out of
-       memory after technology mapping (17.5 GB, with a test run beside it). No per-unit cell
-       count or slack exists yet, and no path has been pipelined from a synthesis result. Only
-       ``crz_mod_encoder`` has been laid out and checked at both corners.
+     - Partly measured. The full design does not fit in the machine's 24 GB, so each build is
+       synthesized in groups of units with the other units stubbed
+       (``make -C syn synth-units``, README). Paths across a group boundary are timed only to or
+       from the stub registers, and the unit runs use the flow's area mapping script. ``u_decoder``
+       of ``crz_rdc8`` fails, and the groups and builds that were not run are named in the README.
    * - Line and branch coverage
-     - Not collected yet.
+     - ``make coverage`` gives 98.7 % of lines and 96.8 % of branches over the unit tests and 18
+       top-level tests, not yet over the full suite. No cover point is defined in the checkers or
+       in the test plan, so its cover-point check fails. Coverage builds cost about 70 % more CPU
+       time, so ``make coverage`` is not part of ``make ci`` yet.
    * - CI time on a 2-core machine
      - ``.ci/run`` took 39 minutes on 8 cores and 222 CPU-minutes, so on 2 cores it would come
        close to its 2-hour limit. The test list and the planted-fault runs have to be cut or
@@ -63,31 +69,28 @@ Features incomplete
    * - Item
      - Reason and effect
    * - Read tests with closed loops
-     - The read and end-to-end tests that check the decoding path hold the gain and timing loops
-       with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``), as
-       they read before the loops were closed. The closed loops are run, with nonzero frequency
-       offsets and gain errors, by ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_defect_timing_8``,
-       ``rd_asperity_preamble_8`` and ``rd_frozen_retry_8``, which all fail for the reasons above
-       and are listed. ``e2e_back_to_back_4``, ``rd_live_8`` and ``rd_live_4`` run closed loops
-       and pass.
+     - The read and end-to-end tests that check the decoding path still hold the gain and timing
+       loops with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``),
+       because closed-loop acquisition does not yet frame every sector. The closed loops are run,
+       with nonzero frequency offsets and gain errors, by ``rd_acq_corners_8``,
+       ``rd_acq_corners_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_asperity_preamble_8``,
+       ``rd_asperity_preamble_4`` and ``rd_asperity_sync_a_8``, which fail and are listed, and by
+       ``rd_defect_timing_8``, ``rd_defect_timing_4``, ``rd_frozen_retry_8``,
+       ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and ``rd_live_4``, which pass.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because two windows 64 bits apart left about 500 ppm of error, which the decision-directed
        loop could not pull in without slipping.
    * - Equalizer adaptation targets
-     - LMS adaptation is built and matches the model every clock. In ``rd_lms_converge_8`` and
-       ``rd_lms_converge_4`` the mean squared error converges, but the detector errors of the one
-       adapted sector exceed those of the detuned taps (150 against 134, and 146 against 88), so
-       both fail. The long runs with every loop closed (``lms_long_run_8``, ``lms_long_run_4``)
-       drift in phase and gain because of the acquisition misses above.
-   * - LMS constraint and the factory taps
-     - The adaptation holds tap 3 and ties taps 2 and 4, but the testbench's factory design puts
-       the main cursor of [3, 0, -3] on tap 4, so tap 4 adapts and gain is not held against the
-       AGC in that zone set-up.
-   * - Re-decode and retry tests at 4 lanes
-     - ``rd_redecode_8``, ``rd_retry_modes_8`` and ``rd_retry_extended_8`` exist at 8 lanes
-       only. No top-level test has two consecutive uncorrectable sectors.
+     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The long runs
+       with every loop closed (``lms_long_run_8``, ``lms_long_run_4``) keep the phase within 6
+       codes and the tap energy steady, but the 512-bit average of the gain code wanders by 4
+       codes at 8 lanes and 5 at 4 lanes against the bound of 3, because the shared step of the
+       tied pair t3 and t5 still moves the pulse amplitude. With adaptation off the wander is 2.52
+       codes.
+   * - Held tap of the LMS
+     - The LMS holds t4 (``EQ_CURSOR_TAP``) in hardware, so a zone whose designed main cursor
+       lies on another tap is not constrained correctly.
    * - Second global iteration at 8 lanes with the reset caps
      - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
        so no second global iteration runs unless software sets the first-pass cap to 4 or less
@@ -107,37 +110,38 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - ``ctl_soft_reset_busy_8``, seed 1
-     - The second track sector read after the soft reset reports ``SYNC_MISSED`` in the design
-       and in the read model alike, from the same samples. The sector was written before the
-       reset. The test compares each sector with the model, and the cause is not found.
-   * - ``rd_erasure_burst_4``
-     - Fails (listed). The sector with the 128-bit burst reports ``SYNC_MISSED`` in the design and
-       the read model alike, although the burst lies 5,000 bits into its data field. The cause
-       is not found. The 8-lane test decodes the burst sector.
-   * - ``rd_hard_reset_8``
-     - Fails (listed). With the gate timing that follows the sampling instants, the reset lands
-       while the third sector's read packet is being sent, and the test counts the partial
-       packet as a third packet where it expects two. Statuses and data match the model.
    * - Planted faults M07 and M31 survive
      - M07 keeps an LLR slot busy when a captured sector's record carries no data after its
-       slot has filled, and M31 widens the re-decode cancel condition in the erase pass. No test
-       reaches either case yet. Both are listed in ``dv/mutants/known_survivors.tsv`` with the
-       test they need. Row M25 is waived as equivalent.
-   * - ``fmt_mark_b_8``, ``fmt_mark_b_4``, seed 1
-     - Fail (listed). With 6 differences allowed and 24 bits needed, a sector with mark A
-       spoiled by 7 flips is framed at 381 instead of mark B at 383, because window A now
-       searches both marks from the detection to bit 415 + late. The design and the testbench
-       reference agree. The default limit of 4 differences is not affected in these tests.
-   * - ``rd_asperity_preamble_8``
-     - Fails (listed). The gain code is left 4.0 dB low, so no zero-gain load took place, and
-       the sector reports ``SYNC_MISSED``. Whether the flags covered every window up to J_LAST
-       or the windows failed the preamble test was not probed. A first measurement taken in the
-       gap field when the preamble is flagged is not specified yet.
+       slot has filled. ``rd_postamble_fall_8`` (six gates that fall in the postamble) does not
+       reach it. M31 widens the re-decode cancel condition in the erase pass, and
+       ``rd_redecode_erased_8`` reaches the erase pass of a re-decode but was not yet run against
+       the row. Both are listed in ``dv/mutants/known_survivors.tsv``. Row M25 is waived as
+       equivalent.
+   * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
+     - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
+       the gain code stays 4.0 dB low and the sector misses both marks. At 4 lanes the loops
+       lock, but the sector still misses both marks. A first measurement taken in the gap field
+       when the preamble is flagged is not specified.
+   * - ``rd_asperity_sync_a_8``
+     - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
+       across mark A misses both marks. Design and model agree.
+   * - ``rd_k_run_8``, ``rd_k_run_4``
+     - Fail (listed). The +1000 ppm read through the longest k run misses both marks in both
+       builds, design and model alike. The -1000 ppm read decodes.
+   * - ``fe_defect_4`` in a coverage build
+     - Seeds 2 and 3 flag 10 of 11 asperity onsets in the coverage build of ``make coverage``,
+       where the plain build flags every onset. The coverage build draws other random values, and
+       the cause is not found.
+   * - ``rd_lms_accuracy_8``
+     - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
+       2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
+       error count (40 errors) and the different channel seed.
    * - Sync misses at 23 and 24 dB
-     - The format model frames about one sector in 100 to 400 away from its written position at
-       the default zone sync parameters, mostly with both marks missed (seen in the accuracy
-       harness).
+     - With the earlier window rule the format model framed about one sector in 100 to 400 away
+       from its written position. About half came from window A being placed from a preamble run
+       restarted by one decision error, which the present rule (search from the detection to
+       mark B) removes, and half from decision error bursts in both marks beyond
+       ``sync_max_distance`` = 4. The rate has not been measured again with the present rule.
 
 Design limits
 -------------
@@ -160,6 +164,13 @@ Design limits
        ``STAT_WR_STATUS_LOST`` (:doc:`units/write_path`).
    * - ``s_axis_wr_tready`` after a soft reset
      - It stays low for up to 19 clocks after the reset ends, while the modulation encoders drain.
+   * - Expired margin in the replay check
+     - A sector whose stored stop margin is -1 is read back unsigned in the sector manager's
+       replay comparison, so a failed first pass stopped at its stop time could still queue a
+       replay instead of being reported uncorrectable. No test reaches this case.
+   * - Reset values of a zone
+     - The reset zone values (gain code 128, ``acq_level`` 3822) do not load the ADC to the 28
+       codes per target unit that the accuracy needs, so software must program every zone.
    * - Decision loop round trip
      - 27 clocks at 8 lanes and 33 at 4 lanes, so acquisition is feed-forward from samples taken
        ahead of the front end (:doc:`units/loops`).
