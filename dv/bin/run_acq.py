@@ -17,9 +17,19 @@ ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[
 
 def existing_binary(test):
     """The corner test's binary as run_tests.py left it, without rebuilding."""
-    key = run_tests.hashlib.sha1((test / "files.f").read_text().encode()).hexdigest()[:12]
-    binary = run_tests.BUILD / f"{test.name}_{key}" / "sim"
-    return binary.exists(), binary
+    key = run_tests.build_key(test, False)
+    binaries = sorted(run_tests.BUILD.glob(f"*_{key}/sim"))
+    if not binaries:
+        return False, run_tests.BUILD / f"{test.name}_{key}" / "sim"
+    return True, binaries[0]
+
+
+def build_binary(test, log):
+    """Build the corner test through run_tests.py, which also runs its reduced corners."""
+    pattern = f"{test.relative_to(ROOT)}$"
+    subprocess.run([sys.executable, str(ROOT / "dv" / "bin" / "run_tests.py"), pattern,
+                    "--jobs", "1"], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    return existing_binary(test)
 
 
 def sweep_build(lanes, sweep, seed, max_clocks, reuse):
@@ -34,7 +44,7 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
             ok, binary = existing_binary(test)
         else:
             print(f"acq: building crz_rdc{lanes}", flush=True)
-            ok, binary = run_tests.build(test, log)
+            ok, binary = build_binary(test, log)
     if not ok:
         what = "no binary to reuse" if reuse else "build failed"
         print(f"acq: crz_rdc{lanes}: {what} (see {log_path.relative_to(ROOT)})", flush=True)
