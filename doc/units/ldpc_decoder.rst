@@ -226,6 +226,11 @@ layer's new value reaches the RAM. A read of a pending column waits. Because two
 share a block column are at least three layers apart in the schedule, such a wait does not occur
 in normal operation. The pending bits are cleared when a job starts its iterations.
 
+The issue decision in stage 0 reads only registers. The block column and shift of the next edge
+are taken from the edge table one clock before that edge issues, and its pending bit is predicted
+in the same clock from the pending bits and the writes that reach the RAM. This look-ahead adds
+no clock to any count on this page.
+
 Pipeline
 ~~~~~~~~
 

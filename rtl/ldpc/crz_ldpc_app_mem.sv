@@ -5,27 +5,29 @@ module crz_ldpc_app_mem
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             clear_pending,
-    input  logic                             iter_buffer,
-    input  logic                             rd_en,
-    input  logic [LDPC_COL_W-1:0]            rd_col,
-    output logic [    LDPC_Z-1:0][APP_W-1:0] rd_data,
-    input  logic                             wr_en,
-    input  logic [LDPC_COL_W-1:0]            wr_col,
-    input  logic [    LDPC_Z-1:0][APP_W-1:0] wr_data,
-    input  logic                             load_en,
-    input  logic                             load_buffer,
-    input  logic [LDPC_COL_W-1:0]            load_col,
-    input  logic [    LDPC_Z-1:0][APP_W-1:0] load_data,
-    input  logic                             out_en,
-    input  logic                             out_buffer,
-    input  logic [LDPC_COL_W-1:0]            out_col,
-    output logic [    LDPC_Z-1:0][APP_W-1:0] out_data,
-    output logic [ LDPC_COLS-1:0]            pending,
-    output logic [LDPC_BANKS-1:0]            bank_queued,
-    output logic                             queues_empty
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear_pending,
+    input  logic                                  iter_buffer,
+    input  logic                                  rd_en,
+    input  logic [LDPC_COL_W-1:0]                 rd_col,
+    output logic [    LDPC_Z-1:0][     APP_W-1:0] rd_data,
+    input  logic                                  wr_en,
+    input  logic [LDPC_COL_W-1:0]                 wr_col,
+    input  logic [    LDPC_Z-1:0][     APP_W-1:0] wr_data,
+    input  logic                                  load_en,
+    input  logic                                  load_buffer,
+    input  logic [LDPC_COL_W-1:0]                 load_col,
+    input  logic [    LDPC_Z-1:0][     APP_W-1:0] load_data,
+    input  logic                                  out_en,
+    input  logic                                  out_buffer,
+    input  logic [LDPC_COL_W-1:0]                 out_col,
+    output logic [    LDPC_Z-1:0][     APP_W-1:0] out_data,
+    output logic [ LDPC_COLS-1:0]                 pending,
+    output logic [LDPC_BANKS-1:0]                 bank_queued,
+    output logic [LDPC_BANKS-1:0]                 write_due,
+    output logic [LDPC_BANKS-1:0][LDPC_COL_W-1:0] write_due_col,
+    output logic                                  queues_empty
 );
 
   localparam int unsigned WORD_W = LDPC_Z * APP_W;
@@ -157,7 +159,14 @@ module crz_ldpc_app_mem
     end
   end
 
-  assign bank_queued  = queue_valid;
-  assign queues_empty = !(|queue_valid);
+  assign bank_queued = queue_valid;
+
+  // Show the writes that take their bank unless a read is issued to it
+  for (genvar b = 0; b < LDPC_BANKS; b++) begin : g_write_due
+    assign write_due[b] = queue_valid[b] || write_bank_hit[b];
+  end
+
+  assign write_due_col = engine_write_col;
+  assign queues_empty  = !(|queue_valid);
 
 endmodule

@@ -56,6 +56,12 @@ module crz_ldpc_decoder
   logic issue_last;
   logic issue_go;
   logic [QFIFO_ADDR_W:0] qfifo_count;
+  logic [EDGE_W-1:0] ahead_edge;
+  logic [LDPC_COL_W-1:0] next_col;
+  logic [SHIFT_W-1:0] next_shift;
+  logic issue_waits;
+  logic stay_waits;
+  logic next_waits;
 
   // Read pipeline R1..R4
   logic [R_STAGES:1] r_valid;
@@ -147,6 +153,8 @@ module crz_ldpc_decoder
   logic app_wr_en;
   logic [LDPC_COLS-1:0] pending;
   logic [LDPC_BANKS-1:0] bank_queued;
+  logic [LDPC_BANKS-1:0] write_due;
+  logic [LDPC_BANKS-1:0][LDPC_COL_W-1:0] write_due_col;
   logic queues_empty;
   logic pipes_empty;
 
@@ -198,13 +206,11 @@ module crz_ldpc_decoder
   assign engine_done = (state == ENG_DRAIN) && pipes_empty && queues_empty;
 
   // Issue one circulant per clock
-  assign issue_col = LDPC_COL_W'(LDPC_EDGE_COL[issue_edge]);
-  assign issue_shift = SHIFT_W'(LDPC_EDGE_SHIFT[issue_edge]);
   assign issue_first = (issue_index == '0);
   assign issue_last = (issue_index == IDX_W'(LDPC_LAYER_DEGREE[issue_layer] - 1));
 
   assign issue_go = (state == ENG_ITER) && !halt && !engine_stop && (issue_count < layer_limit)
-      && !pending[issue_col] && !bank_queued[issue_col[BANK_W-1:0]]
+      && !issue_waits && !bank_queued[issue_col[BANK_W-1:0]]
       && (qfifo_count < (QFIFO_ADDR_W + 1)'(QFIFO_WORDS))
       && !(issue_first && (issue_count - wb_released) > LAYER_COUNT_W'(2));
 
@@ -231,6 +237,44 @@ module crz_ldpc_decoder
         issue_index <= issue_index + 1'b1;
         issue_edge  <= issue_edge + 1'b1;
       end
+    end
+  end
+
+  // Look up the next two edges ahead of the issue
+  // The column and shift come from registers, so the edge table and the 152-way pending select
+  // stay off the path from issue_go to the APP macro address.
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || engine_start) begin
+      ahead_edge  <= EDGE_W'(2);
+      next_col    <= LDPC_COL_W'(LDPC_EDGE_COL[1]);
+      next_shift  <= SHIFT_W'(LDPC_EDGE_SHIFT[1]);
+      issue_col   <= LDPC_COL_W'(LDPC_EDGE_COL[0]);
+      issue_shift <= SHIFT_W'(LDPC_EDGE_SHIFT[0]);
+    end else if (issue_go) begin
+      ahead_edge  <= (ahead_edge == EDGE_W'(LDPC_EDGES - 1)) ? '0 : ahead_edge + 1'b1;
+      next_col    <= LDPC_COL_W'(LDPC_EDGE_COL[ahead_edge]);
+      next_shift  <= SHIFT_W'(LDPC_EDGE_SHIFT[ahead_edge]);
+      issue_col   <= next_col;
+      issue_shift <= next_shift;
+    end
+  end
+
+  // Predict the pending bit of the column issued next clock
+  // A write clears its column only when the read leaves its bank free, and a read sets its own
+  // column after the clears, as in the APP memory.
+  assign stay_waits = pending[issue_col]
+      && !(write_due[issue_col[BANK_W-1:0]] && write_due_col[issue_col[BANK_W-1:0]] == issue_col);
+
+  assign next_waits = (next_col == issue_col)
+      || (pending[next_col]
+      && !(write_due[next_col[BANK_W-1:0]] && write_due_col[next_col[BANK_W-1:0]] == next_col
+      && next_col[BANK_W-1:0] != issue_col[BANK_W-1:0]));
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || engine_start) begin
+      issue_waits <= 1'b0;
+    end else begin
+      issue_waits <= issue_go ? next_waits : stay_waits;
     end
   end
 
@@ -591,6 +635,8 @@ module crz_ldpc_decoder
       .out_data     (out_data),
       .pending      (pending),
       .bank_queued  (bank_queued),
+      .write_due    (write_due),
+      .write_due_col(write_due_col),
       .queues_empty (queues_empty)
   );
 

@@ -2,6 +2,7 @@
 
 module crz_ldpc_decoder_checker
   import crz_pkg::*;
+  import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
 #(
     parameter int unsigned STOP_BOUND = 64,
@@ -19,7 +20,12 @@ module crz_ldpc_decoder_checker
     input logic         [           1:0] done_slot,
     input logic         [    ITER_W-1:0] done_iters,
     input logic                          hd_valid,
-    input logic         [QFIFO_ADDR_W:0] qfifo_count
+    input logic         [QFIFO_ADDR_W:0] qfifo_count,
+    input logic         [    EDGE_W-1:0] issue_edge,
+    input logic         [LDPC_COL_W-1:0] issue_col,
+    input logic         [   SHIFT_W-1:0] issue_shift,
+    input logic                          issue_waits,
+    input logic         [ LDPC_COLS-1:0] pending
 );
 
   logic [1:0] outstanding;
@@ -98,6 +104,15 @@ module crz_ldpc_decoder_checker
     @(posedge clk) disable iff (!rst_n) qfifo_count <= (QFIFO_ADDR_W + 1)'(QFIFO_WORDS);
   endproperty
 
+  property issue_lookup_matches;
+    @(posedge clk) disable iff (!rst_n) issue_col == LDPC_COL_W'(LDPC_EDGE_COL[issue_edge])
+        && issue_shift == SHIFT_W'(LDPC_EDGE_SHIFT[issue_edge]);
+  endproperty
+
+  property issue_waits_matches;
+    @(posedge clk) disable iff (!rst_n) issue_waits == pending[issue_col];
+  endproperty
+
   assert property (no_ready_in_reset)
   else $error("crz_ldpc_decoder: req_ready during reset");
   assert property (request_held)
@@ -118,6 +133,10 @@ module crz_ldpc_decoder_checker
   else $error("crz_ldpc_decoder: no results within %0d clocks of stop", STOP_BOUND);
   assert property (stop_done_prompt)
   else $error("crz_ldpc_decoder: no done_valid within %0d clocks of stop", STOP_DONE_BOUND);
+  assert property (issue_lookup_matches)
+  else $error("crz_ldpc_decoder: issue column or shift does not match edge %0d", issue_edge);
+  assert property (issue_waits_matches)
+  else $error("crz_ldpc_decoder: predicted pending bit of column %0d is wrong", issue_col);
   assert property (qfifo_in_range)
   else $error("crz_ldpc_decoder: message buffer count %0d out of range", qfifo_count);
 
@@ -137,6 +156,11 @@ bind crz_ldpc_decoder crz_ldpc_decoder_checker decoder_checker (
     .done_slot  (job.done.llr_slot),
     .done_iters (job.done.iters),
     .hd_valid   (hd.valid),
-    .qfifo_count(qfifo_count)
+    .qfifo_count(qfifo_count),
+    .issue_edge (issue_edge),
+    .issue_col  (issue_col),
+    .issue_shift(issue_shift),
+    .issue_waits(issue_waits),
+    .pending    (pending)
 );
 `endif
