@@ -11,6 +11,7 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 POINTS_PER_BUILD = {"full": 45, "corners": 4}
+POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
 
@@ -55,6 +56,7 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
     args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}", "+scenario=acquisition",
             f"+sweep={sweep}", f"+max_clocks={max_clocks}"]
     rows = []
+    slips = []
     problems = []
     passed = False
     with open(log_path, "a") as log:
@@ -68,6 +70,9 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
             match = ROW.match(line)
             if match:
                 rows.append(match.groups())
+            match = POINT.match(line)
+            if match:
+                slips.append(match.groups())
             if line == "TEST PASSED":
                 passed = True
             if line.startswith("TEST FAILED"):
@@ -80,11 +85,12 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
                         f"{POINTS_PER_BUILD[sweep]} expected")
     if not passed and not problems:
         problems.append(f"crz_rdc{lanes}: no TEST PASSED line")
-    return rows, problems
+    return (rows, slips), problems
 
 
-def summary(rows):
+def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
+    rows, slips = result
     groups = {}
     for lanes, ppm, gain, _phase, gain_lock, phase_lock, jitter, sector in rows:
         key = (int(lanes), int(ppm), int(gain))
@@ -93,7 +99,8 @@ def summary(rows):
         entry[1] += gain_lock == "yes" and phase_lock == "yes"
         entry[2] += sector.startswith("good")
         entry[3].append(float(jitter))
-        entry[4] += "slipped" in sector
+    for lanes, ppm, gain, slip in slips:
+        groups.setdefault((int(lanes), int(ppm), int(gain)), [0, 0, 0, [0.0], 0])[4] += slip == "YES"
     lines = ["| Lanes | Offset (ppm) | Gain error (dB) | Points locked | Sectors good | "
              "Jitter (% T RMS) | Slipped |",
              "|---|---|---|---|---|---|---|"]
@@ -115,12 +122,15 @@ def main():
     opts = parser.parse_args()
 
     all_rows = []
+    all_slips = []
     problems = []
     passed = failed = 0
     for lanes in [int(b) for b in opts.builds.split(",")]:
-        rows, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks,
+        result, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks,
                                              opts.reuse)
-        all_rows += rows or []
+        if result:
+            all_rows += result[0]
+            all_slips += result[1]
         problems += build_problems
         if build_problems:
             failed += 1
@@ -134,7 +144,7 @@ def main():
     for row in all_rows:
         print("| " + " | ".join(row) + " |")
     print()
-    for line in summary(all_rows):
+    for line in summary((all_rows, all_slips)):
         print(line)
     for problem in problems:
         print(f"acq: {problem}")
