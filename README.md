@@ -42,8 +42,10 @@ Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) a
 
 The test command is `make ci`, which runs the `lint`, `test`, `elab`, `formal` and `mutants`
 targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing and calls
-it. Each target can also be run alone. `make synth` and `make pnr` run the OpenROAD flow outside
-CI.
+it. Each target can also be run alone. Tests are built with Verilator through `ccache` when it is
+installed, and the runner starts the longest builds and seeds first. `make coverage` (line and
+branch coverage per unit), `make acq` (the full acquisition sweep) and `make accuracy` run outside
+CI, as do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROAD flow.
 
 ## Features in this release
 
@@ -71,10 +73,9 @@ CI.
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
 
-The closed loops miss the acquisition target at 8 lanes and make most sectors of the
-acquisition sweep miss their sync, so the read tests that check the decoding path hold the
-loops through the control register. `doc/known_issues.rst` lists this with every failing check and unmet
-target.
+The closed loops miss the acquisition target, and at 8 lanes many sectors of the acquisition
+sweep miss their sync, so the read tests that check the decoding path hold the loops through the
+control register. `doc/known_issues.rst` lists this with every failing check and unmet target.
 
 ## Measured results
 
@@ -85,17 +86,19 @@ the flow, each with the make target that measured it.
 |---|---|---|---|
 | Back-to-back read sectors, 8 lanes, loops held | 5 of 5 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
 | Back-to-back read sectors, 4 lanes, loops held | 3 of 3 good, none dropped | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
-| Sector with a 128-bit erasure burst | decodes good at 8 lanes; at 4 lanes the burst sector misses its sync (listed) | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
+| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Decoder job | 355 + 442 n clocks alone; back-to-back jobs of 4 iterations 1,809 clocks apart | little more than the iterations | `make test` (`dv/unit/ldpc_decoder`) |
 | Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
-| Fixed point against floating point at BER 1e-5 (Du 2.0, detector BER before the decoder) | 0.58 dB with target [3, 0, -3] (floating point 23.09 dB, fixed point 23.67 dB), 0.45 dB with [2, 0, -2], both with the gain and timing loops held; not reached with the loops closed | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` (`dv/accuracy/accuracy.rst`) |
+| Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.32 dB with the gain and timing loops held (floating point 23.11 dB, fixed point 23.43 dB); 1.37 dB with the loops closed (fixed point 24.48 dB), because about one sector in 76 slips | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` and `make accuracy` (`dv/accuracy/accuracy.rst`) |
 | Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good (first design); corners of the second design: 0 of 4 locked, 1 of 4 good | every point locked and good, +-1000 ppm, +-6 dB | `make acq`; `make test` (`dv/top/rd_acq_corners_8`) for the corners |
 | Acquisition in a 160-bit preamble, 4 lanes | 40 of 45 sweep points locked, 16 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Residual timing jitter after lock | 1.22 to 4.91 % T RMS at 8 lanes, 1.00 to 2.15 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
+| Equalizer LMS at the top level, one sector's samples replayed | MSE 314.0 adapted against 326.2 with the factory taps and 482.0 with the detuned taps held; 42 detector errors against 184 (8 lanes), 22 against 178 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
+| `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
 | Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` group passes (least slack +698 ps); `u_decoder` fails by 1,516 ps; the other groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
 
