@@ -100,7 +100,8 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` group passes (least slack +698 ps); `u_decoder` fails by 1,516 ps; the other groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 1,516 ps; the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `datapath` group passes (least slack +1,060 ps); the other groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -125,8 +126,12 @@ shared machine.
 The report gives, for each unit (the first `u_` level below `u_core`), the cells and the worst
 setup slack at the slow corner (WC) before placement, with the start and end points of that path.
 Only data pins are timed, because the reset net is not buffered before placement. The row `top`
-counts the cells of `crz_core` outside the units and ends at the output ports. The slack is read
-against the full 2,353 ps period with 40 ps of setup uncertainty and no exception.
+counts the cells of `crz_core` outside the units and ends at the output ports. It is listed for
+the `misc` group only, because in every other group its worst path starts at a stub register. The
+slack is read against the full 2,353 ps period with 40 ps of setup uncertainty and no exception.
+You can run some of the groups with `GROUPS` (for example `GROUPS="datapath manager"`) and keep
+the table of an earlier run by giving each run its own `UNIT_TABLE`, because the target empties
+the table it writes.
 
 | Build | Group | Unit | Cells | WC setup slack (ps) | Worst path |
 |---|---|---|---|---|---|
@@ -142,17 +147,39 @@ against the full 2,353 ps period with 40 ps of setup uncertainty and no exceptio
 | `crz_rdc8` | misc | `u_timing_loop` | 24,239 | +1,147 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[21]/D` |
 | `crz_rdc8` | misc | `u_write_path` | 129,566 | +698 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[24]/D` |
 | `crz_rdc8` | decoder | `u_decoder` | 626,993 | -1,516 | `u_decoder/issue_edge[1]/Q` to `u_decoder/u_app/g_buffer[1].g_bank[1].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[5]` |
+| `crz_rdc8` | datapath | `u_equalizer` | 191,165 | +1,215 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][895]/D` |
+| `crz_rdc8` | datapath | `u_fdts` | 48,417 | +1,004 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
+| `crz_rdc8` | manager | `u_sector_manager` | 316,525 | -515 | `u_sector_manager/u_slots/sector_stop[17]/Q` to `u_sector_manager/u_slots/sector_ap[1]/D` |
+| `crz_rdc4` | datapath | `u_equalizer` | 99,480 | +1,281 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][589]/D` |
+| `crz_rdc4` | datapath | `u_fdts` | 27,218 | +1,060 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
 
 Every unit of the `misc` group meets 425 MHz at the slow corner before placement, with the least
 slack (+698 ps) on the CRC of the write path behind the `s_axis_wr_tvalid` port budget. The
-`decoder` group fails by 1,516 ps. The report names only the start point, the edge counter
+equalizer and the FDTS detector of the `datapath` group pass in both builds. The worst equalizer
+path starts at the stub register that stands in for the front end, so the front end's own output
+logic is not part of it.
+
+The `decoder` group fails by 1,516 ps. The report names only the start point, the edge counter
 `issue_edge`, and the end point, the address pin of an APP bank macro. Between them the RTL looks up
 the column in the edge table, checks that column's pending and bank-queue flags to decide
 `issue_go`, and selects the port user in `crz_ldpc_app_mem`, so the path most likely runs through
-all three. It has not been pipelined yet. The two runs peaked at 1.3 GB and 2.8 GB. The `live` group
-of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB and below the
-limit. The `manager`, `datapath` and `replay` groups of `crz_rdc8` and every group of `crz_rdc4`
-have not been run.
+all three. It has not been pipelined yet.
+
+The `manager` group of `crz_rdc8` fails by 515 ps. The start point is a stop-time bit of LLR slot 1
+(`sector_stop` holds 16 bits a slot) and the end point is the a-priori slot number of the same slot,
+both in `crz_manager_slots`. In the RTL between them, `crz_manager_scheduler` picks the earliest
+deadline by a chain of stop-time subtractions, each against the stop time of the slot picked so
+far, then looks up the iteration cap of the picked slot, multiplies it by `ITER_CLOCKS` and compares
+the result with that slot's margin to decide `first_ext`, which enables the write of `sector_ap`.
+The path most likely runs through all of these. It can be cut by registering the pairwise
+stop-time comparisons and a per-slot `first_ext` condition one clock ahead, so that `pick` only
+selects them. The margin is then one clock old, which one more clock in `first_need` covers. This
+has not been done.
+
+The runs peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
+The `live` group of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB
+and below the limit. The `replay` group of `crz_rdc8` and the `misc`, `manager` and `live` groups of
+`crz_rdc4` have not been run.
 
 ### Acquisition sweep
 
