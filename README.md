@@ -101,7 +101,7 @@ the flow, each with the make target that measured it.
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
 | Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 1,516 ps; the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `datapath` group passes (least slack +1,060 ps); the other groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); the `manager` and `live` groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -127,7 +127,7 @@ The report gives, for each unit (the first `u_` level below `u_core`), the cells
 setup slack at the slow corner (WC) before placement, with the start and end points of that path.
 Only data pins are timed, because the reset net is not buffered before placement. The row `top`
 counts the cells of `crz_core` outside the units and ends at the output ports. It is listed for
-the `misc` group only, because in every other group its worst path starts at a stub register. The
+the `misc` groups only, because in every other group its worst path starts at a stub register. The
 slack is read against the full 2,353 ps period with 40 ps of setup uncertainty and no exception.
 You can run some of the groups with `GROUPS` (for example `GROUPS="datapath manager"`) and keep
 the table of an earlier run by giving each run its own `UNIT_TABLE`, because the target empties
@@ -150,11 +150,23 @@ the table it writes.
 | `crz_rdc8` | datapath | `u_equalizer` | 191,165 | +1,215 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][895]/D` |
 | `crz_rdc8` | datapath | `u_fdts` | 48,417 | +1,004 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
 | `crz_rdc8` | manager | `u_sector_manager` | 316,525 | -515 | `u_sector_manager/u_slots/sector_stop[17]/Q` to `u_sector_manager/u_slots/sector_ap[1]/D` |
+| `crz_rdc4` | misc | `top` | 4,941 | +1,264 | `u_read_output/u_fifo/read_ptr[0]/Q` to `m_axis_rd_tdata[8]` |
+| `crz_rdc4` | misc | `u_control` | 17,170 | +1,032 | `penable` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/ce_in` |
+| `crz_rdc4` | misc | `u_format` | 46,775 | +908 | `u_format/s4_base[7]/Q` to `u_format/request_ctx[100]/D` |
+| `crz_rdc4` | misc | `u_frontend` | 17,743 | +1,105 | `u_frontend/u_defect/sample_r[0][1]/Q` to `u_frontend/u_defect/ta_hits[0][2]/D` |
+| `crz_rdc4` | misc | `u_gain_loop` | 10,888 | +1,483 | `u_loop_acq/dec_index_reg[0]/Q` to `u_gain_loop/u_error/gain_shift_pipe[0][3]/D` |
+| `crz_rdc4` | misc | `u_gate` | 64 | +1,591 | `rd_gate` to `u_gate.rd_level/D` |
+| `crz_rdc4` | misc | `u_loop_acq` | 5,961 | +1,382 | `u_loop_acq/cordic[0][31]/Q` to `u_loop_acq/cordic[1][27]/D` |
+| `crz_rdc4` | misc | `u_read_output` | 24,810 | +1,224 | `u_read_output/u_decode_first/stage_state[2]/Q` to `u_read_output/u_crc/remainder_q[22]/D` |
+| `crz_rdc4` | misc | `u_status_merge` | 66 | +1,346 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
+| `crz_rdc4` | misc | `u_timing_loop` | 14,872 | +1,158 | `u_gate.rd.gate/Q` to `u_timing_loop/phase[11]/D` |
+| `crz_rdc4` | misc | `u_write_path` | 130,144 | +662 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[26]/D` |
 | `crz_rdc4` | datapath | `u_equalizer` | 99,480 | +1,281 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][589]/D` |
 | `crz_rdc4` | datapath | `u_fdts` | 27,218 | +1,060 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
 
-Every unit of the `misc` group meets 425 MHz at the slow corner before placement, with the least
-slack (+698 ps) on the CRC of the write path behind the `s_axis_wr_tvalid` port budget. The
+Every unit of the `misc` group meets 425 MHz at the slow corner before placement in both builds,
+with the least slack (+698 ps in `crz_rdc8`, +662 ps in `crz_rdc4`) on the CRC of the write path
+behind the `s_axis_wr_tvalid` port budget. The
 equalizer and the FDTS detector of the `datapath` group pass in both builds. The worst equalizer
 path starts at the stub register that stands in for the front end, so the front end's own output
 logic is not part of it.
@@ -178,8 +190,8 @@ has not been done.
 
 The runs peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
 The `live` group of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB
-and below the limit. The `replay` group of `crz_rdc8` and the `misc`, `manager` and `live` groups of
-`crz_rdc4` have not been run.
+and below the limit. The `replay` group of `crz_rdc8` and the `manager` and `live` groups of `crz_rdc4` have not
+been run.
 
 ### Acquisition sweep
 
