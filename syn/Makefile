@@ -41,10 +41,10 @@ $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 # synthesized in the real top, so each unit keeps the parameters of its build, and every other
 # unit is replaced by a stub (syn/unit_stub.tcl).
 UNITS := u_control u_gate u_status_merge u_read_output u_write_path u_frontend u_loop_acq \
-	u_gain_loop u_timing_loop u_format u_equalizer u_fdts u_detector u_live_detector \
-	u_replay_detector u_sector_manager u_decoder
+	u_loop_error u_gain_loop u_timing_loop u_format u_equalizer u_fdts u_detector \
+	u_live_detector u_replay_detector u_sector_manager u_decoder
 GROUP_misc := u_control u_gate u_status_merge u_read_output u_write_path u_frontend u_loop_acq \
-	u_gain_loop u_timing_loop u_format
+	u_loop_error u_gain_loop u_timing_loop u_format
 GROUP_datapath := u_equalizer u_fdts
 GROUP_live := u_live_detector u_detector
 GROUP_replay := u_replay_detector
