@@ -188,10 +188,13 @@ stop-time comparisons and a per-slot `first_ext` condition one clock ahead, so t
 selects them. The margin is then one clock old, which one more clock in `first_need` covers. This
 has not been done.
 
-The runs peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
-The `live` group of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB
-and below the limit. The `replay` group of `crz_rdc8` and the `manager` and `live` groups of `crz_rdc4` have not
-been run.
+Every row was measured before the loop error moved from the gain and timing loops into
+`u_loop_error`, before the forced frame of a detected sector in the format unit and before the
+issue look-ahead of the decoder, so the rows of those units do not cover these changes. The runs
+peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys. The `live`
+group of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB and below
+the limit. The `replay` group of `crz_rdc8` and the `manager` and `live` groups of `crz_rdc4` have
+not been run.
 
 ### Acquisition sweep
 
