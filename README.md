@@ -101,7 +101,7 @@ the flow, each with the make target that measured it.
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
 | Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 1,516 ps; the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); the `manager` and `live` groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; the `live` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -161,6 +161,7 @@ the table it writes.
 | `crz_rdc4` | misc | `u_status_merge` | 66 | +1,346 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
 | `crz_rdc4` | misc | `u_timing_loop` | 14,872 | +1,158 | `u_gate.rd.gate/Q` to `u_timing_loop/phase[11]/D` |
 | `crz_rdc4` | misc | `u_write_path` | 130,144 | +662 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[26]/D` |
+| `crz_rdc4` | manager | `u_sector_manager` | 276,934 | -420 | `u_sector_manager/u_slots/sector_stop[1]/Q` to `u_sector_manager/u_slots/sector_ap[0]/D` |
 | `crz_rdc4` | datapath | `u_equalizer` | 99,480 | +1,281 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][589]/D` |
 | `crz_rdc4` | datapath | `u_fdts` | 27,218 | +1,060 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
 
@@ -177,12 +178,12 @@ the column in the edge table, checks that column's pending and bank-queue flags 
 `issue_go`, and selects the port user in `crz_ldpc_app_mem`, so the path most likely runs through
 all three. It has not been pipelined yet.
 
-The `manager` group of `crz_rdc8` fails by 515 ps. The start point is a stop-time bit of LLR slot 1
-(`sector_stop` holds 16 bits a slot) and the end point is the a-priori slot number of the same slot,
-both in `crz_manager_slots`. In the RTL between them, `crz_manager_scheduler` picks the earliest
-deadline by a chain of stop-time subtractions, each against the stop time of the slot picked so
-far, then looks up the iteration cap of the picked slot, multiplies it by `ITER_CLOCKS` and compares
-the result with that slot's margin to decide `first_ext`, which enables the write of `sector_ap`.
+The `manager` group fails by 515 ps in `crz_rdc8` and by 420 ps in `crz_rdc4`. The start point is
+a stop-time bit of an LLR slot (`sector_stop` holds 16 bits a slot) and the end point is the
+a-priori slot number of the same slot, both in `crz_manager_slots`. In the RTL between them,
+`crz_manager_scheduler` picks the earliest deadline by a chain of stop-time subtractions, each
+against the stop time of the slot picked so far, then looks up the iteration cap of the picked
+slot, multiplies it by `ITER_CLOCKS` and compares the result with that slot's margin to decide `first_ext`, which enables the write of `sector_ap`.
 The path most likely runs through all of these. It can be cut by registering the pairwise
 stop-time comparisons and a per-slot `first_ext` condition one clock ahead, so that `pick` only
 selects them. The margin is then one clock old, which one more clock in `first_need` covers. This
@@ -191,10 +192,13 @@ has not been done.
 Every row was measured before the loop error moved from the gain and timing loops into
 `u_loop_error`, before the forced frame of a detected sector in the format unit and before the
 issue look-ahead of the decoder, so the rows of those units do not cover these changes. The runs
-peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys. The `live`
-group of `crz_rdc8` was stopped after 21 minutes, still in technology mapping at 6.9 GB and below
-the limit. The `replay` group of `crz_rdc8` and the `manager` and `live` groups of `crz_rdc4` have
-not been run.
+peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
+
+The `live` group of `crz_rdc8` has no row. A first run was stopped after 21 minutes, still in
+technology mapping at 6.9 GB. A second run was stopped after 60 minutes at 6.9 GB, below the
+limit, while ABC mapped the branch metric unit of the fifth soft-detector engine, after the
+add-compare-select units of every engine. The `replay` group of `crz_rdc8` and the `live` group of
+`crz_rdc4` have not been run.
 
 ### Acquisition sweep
 
