@@ -183,7 +183,8 @@ a stop-time bit of an LLR slot (`sector_stop` holds 16 bits a slot) and the end 
 a-priori slot number of the same slot, both in `crz_manager_slots`. In the RTL between them,
 `crz_manager_scheduler` picks the earliest deadline by a chain of stop-time subtractions, each
 against the stop time of the slot picked so far, then looks up the iteration cap of the picked
-slot, multiplies it by `ITER_CLOCKS` and compares the result with that slot's margin to decide `first_ext`, which enables the write of `sector_ap`.
+slot, multiplies it by `ITER_CLOCKS` and compares the result with that slot's margin to decide
+`first_ext`, which enables the write of `sector_ap`.
 The path most likely runs through all of these. It can be cut by registering the pairwise
 stop-time comparisons and a per-slot `first_ext` condition one clock ahead, so that `pick` only
 selects them. The margin is then one clock old, which one more clock in `first_need` covers. This
