@@ -92,9 +92,9 @@ the flow, each with the make target that measured it.
 | Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.32 dB with the gain and timing loops held (floating point 23.11 dB, fixed point 23.43 dB); 1.37 dB with the loops closed (fixed point 24.48 dB), because about one sector in 76 slips | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` and `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 21 of 45 sweep points locked, 14 of 45 sectors good (first design); corners of the second design: 0 of 4 locked, 1 of 4 good | every point locked and good, +-1000 ppm, +-6 dB | `make acq`; `make test` (`dv/top/rd_acq_corners_8`) for the corners |
-| Acquisition in a 160-bit preamble, 4 lanes | 40 of 45 sweep points locked, 16 of 45 sectors good | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter after lock | 1.22 to 4.91 % T RMS at 8 lanes, 1.00 to 2.15 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 25 of 45 sweep points locked, 38 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 4 lanes | 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Residual timing jitter | 1.17 to 4.66 % T RMS at 8 lanes (1.17 to 1.94 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 314.0 adapted against 326.2 with the factory taps and 482.0 with the detuned taps held; 42 detector errors against 184 (8 lanes), 22 against 178 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
@@ -205,46 +205,54 @@ add-compare-select units of every engine. The `replay` group of `crz_rdc8` and t
 
 `make acq` reads one sector of each build at 23 dB for every combination of frequency offset
 (-1000, -500, 0, +500 and +1000 ppm), gain error (-6, 0 and +6 dB) and initial phase (0, +0.25
-and -0.45 T from the bit centre), with the loops of `doc/units/loops.rst` closed. A point is
-locked when the last 8 preamble samples lie within 0.125 T of a bit centre and the applied gain
-error is within 1 dB. The jitter is the RMS of the sampling offset over the data field with its
-mean removed. The gain and phase codes matched the bit-exact model in every clock of the sweep,
-so the misses below belong to the specified loops and not to the RTL.
+and -0.45 T from the bit centre), with the loops of `doc/units/loops.rst` closed, and ends with
+the table below. A point is locked when the last 8 preamble samples lie within 0.125 T of a bit
+centre and the applied gain error is within 1 dB. The jitter is the RMS of the sampling offset
+over the data field with its mean removed. `make test` runs four corners of each build
+(`dv/top/rd_acq_corners_8`, `rd_acq_corners_4`). The figures are from the second design of the
+loops and the format unit (phase-step limit of 2 x LANES codes per clock, acquired frequencies
+beyond the build's range dropped, both sync marks searched from the preamble detection to
+mark B), run on the landed RTL before the decoder's issue look-ahead, which changes no clock.
 
-| Lanes | Offset (ppm) | Points locked | Sectors good | Jitter (% T RMS) |
-|---|---|---|---|---|
-| 8 | -1000 | 4 of 9 | 3 of 9 | 1.24 to 4.37 |
-| 8 | -500 | 6 of 9 | 3 of 9 | 1.22 to 4.91 |
-| 8 | 0 | 6 of 9 | 2 of 9 | 1.30 to 4.58 |
-| 8 | +500 | 3 of 9 | 3 of 9 | 1.22 to 4.57 |
-| 8 | +1000 | 2 of 9 | 3 of 9 | 1.24 to 4.62 |
-| 4 | -1000 | 7 of 9 | 3 of 9 | 1.02 to 2.11 |
-| 4 | -500 | 8 of 9 | 3 of 9 | 1.22 to 2.15 |
-| 4 | 0 | 9 of 9 | 4 of 9 | 1.00 to 1.98 |
-| 4 | +500 | 8 of 9 | 3 of 9 | 1.15 to 2.09 |
-| 4 | +1000 | 8 of 9 | 3 of 9 | 1.03 to 2.12 |
+| Lanes | Offset (ppm) | Gain error (dB) | Points locked | Sectors good | Jitter (% T RMS) | Slipped |
+|---|---|---|---|---|---|---|
+| 8 | -1000 | -6 | 0 of 3 | 2 of 3 | 1.34 to 4.07 | 0 |
+| 8 | -1000 | 0 | 0 of 3 | 3 of 3 | 1.49 to 1.79 | 0 |
+| 8 | -1000 | +6 | 0 of 3 | 3 of 3 | 1.31 to 1.35 | 0 |
+| 8 | -500 | -6 | 2 of 3 | 3 of 3 | 1.19 to 1.71 | 0 |
+| 8 | -500 | 0 | 2 of 3 | 2 of 3 | 1.22 to 4.48 | 0 |
+| 8 | -500 | +6 | 2 of 3 | 3 of 3 | 1.17 to 1.67 | 0 |
+| 8 | 0 | -6 | 2 of 3 | 3 of 3 | 1.36 to 1.45 | 0 |
+| 8 | 0 | 0 | 2 of 3 | 3 of 3 | 1.30 to 1.72 | 0 |
+| 8 | 0 | +6 | 2 of 3 | 2 of 3 | 1.56 to 4.66 | 0 |
+| 8 | +500 | -6 | 2 of 3 | 0 of 3 | 3.61 to 4.51 | 1 |
+| 8 | +500 | 0 | 2 of 3 | 3 of 3 | 1.17 to 1.33 | 0 |
+| 8 | +500 | +6 | 3 of 3 | 3 of 3 | 1.29 to 1.94 | 0 |
+| 8 | +1000 | -6 | 3 of 3 | 2 of 3 | 1.40 to 3.77 | 0 |
+| 8 | +1000 | 0 | 2 of 3 | 3 of 3 | 1.27 to 1.75 | 0 |
+| 8 | +1000 | +6 | 1 of 3 | 3 of 3 | 1.22 to 1.50 | 0 |
+| 4 | -1000 | -6 | 2 of 3 | 3 of 3 | 1.05 to 1.15 | 0 |
+| 4 | -1000 | 0 | 3 of 3 | 3 of 3 | 1.04 to 1.27 | 0 |
+| 4 | -1000 | +6 | 2 of 3 | 2 of 3 | 1.04 to 2.06 | 0 |
+| 4 | -500 | -6 | 3 of 3 | 3 of 3 | 1.20 to 1.25 | 0 |
+| 4 | -500 | 0 | 3 of 3 | 3 of 3 | 1.01 to 1.15 | 0 |
+| 4 | -500 | +6 | 3 of 3 | 2 of 3 | 1.09 to 1.99 | 0 |
+| 4 | 0 | -6 | 3 of 3 | 3 of 3 | 1.09 to 1.18 | 0 |
+| 4 | 0 | 0 | 3 of 3 | 3 of 3 | 1.07 to 1.20 | 0 |
+| 4 | 0 | +6 | 2 of 3 | 3 of 3 | 1.03 to 1.37 | 0 |
+| 4 | +500 | -6 | 3 of 3 | 3 of 3 | 1.09 to 1.11 | 0 |
+| 4 | +500 | 0 | 3 of 3 | 3 of 3 | 1.10 to 1.13 | 0 |
+| 4 | +500 | +6 | 2 of 3 | 3 of 3 | 0.98 to 1.30 | 0 |
+| 4 | +1000 | -6 | 3 of 3 | 3 of 3 | 1.05 to 1.14 | 0 |
+| 4 | +1000 | 0 | 2 of 3 | 3 of 3 | 1.07 to 1.33 | 0 |
+| 4 | +1000 | +6 | 2 of 3 | 3 of 3 | 1.22 to 1.29 | 0 |
 
-With the gap-field frequency measurement no 4-lane sector slips a cycle. At 8 lanes, 4 points
-drift by more than 0.5 T from the last preamble sample, which is where a large initial phase
-error is still being corrected. Every sector that did not decode reported SYNC_MISSED.
-The decisions are wrong in the preamble until the zero-phase correction lands, so the format
-unit detects the preamble late or not at all, places window A too late and misses both marks.
-The 8-lane preamble also ends before a large correction has landed, so the points with an
-initial phase of -0.45 T are not locked at its end.
-
-The table above belongs to the first design of the loops and the format unit. The second
-design (phase-step limit of 2 x LANES codes per clock, frequency estimates beyond FA dropped,
-both sync marks searched from the preamble detection to bit 415 + late) has not been through the
-full sweep. Its 8-lane corners (`dv/top/rd_acq_corners_8`, seed 1, +-1000 ppm, +-6 dB, 0.3 T,
-run before window B of an undetected sector was widened) lock at no point and decode 1 of 4
-sectors, with 1.16 to 4.67 % T RMS of jitter, and the undecoded sectors detect no preamble at
-all. `doc/known_issues.rst` gives the reasons.
-
-The first version of the loops, without the gap-field measurement, slipped cycles in most
-sectors (jitter up to 31.65 % T) because the two preamble windows left a frequency error of
-several hundred ppm. The sweep above was run with the commands of `make acq` on the binaries of
-the corner tests, built by `dv/bin/run_tests.py` from the same sources. `make acq` itself has not
-been run to the end.
+At 8 lanes the first phase correction is applied while the frequency register still holds the
+zone value, so at -1000 ppm about 0.13 to 0.34 T is left when the preamble ends and no point
+locks, although most of those sectors still frame and decode. Every 8-lane point with an initial
+phase of -0.45 T is outside the lock criterion at the end of the preamble. Every jitter figure above
+3 % belongs to a sector that did not decode, and every sector that decoded stayed within 1.94 %. The first design of the loops and the format unit framed 14 of 45 sectors
+at 8 lanes and 16 of 45 at 4 lanes in the same sweep.
 
 ## Checks
 
