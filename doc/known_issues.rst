@@ -15,20 +15,19 @@ Targets missed
    * - Target
      - Status and reason
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Missed. The second attempt raises the phase-step limit to 2 x LANES codes per clock,
-       drops acquired frequencies beyond FA, and makes the format unit search both marks from
-       its detection onward (:doc:`units/format`). In ``rd_acq_corners_8`` (seed 1, the four
-       corners at 0.3 T, run before window B of an undetected sector was widened) no corner
-       locks, the phase at the end of the preamble is 0.13 to 0.18 T off, and the design
-       decodes 1 of 4 sectors, the others reporting ``SYNC_MISSED`` with no detection at all. The first zero-phase load carries no frequency and lands at
-       ``adc`` clocks 21 to 23 at 8 lanes, and the second frequency load is off by up to about
-       6,700 units (about 800 ppm) because its windows are only 64 bits apart, so the gap-field
-       decisions are still wrong at 1000 ppm. The full sweep (``make acq``) and the 4-lane
-       build were not run with this design.
+     - Missed after two designs. The second raises the phase-step limit to 2 x LANES codes per
+       clock, drops acquired frequencies beyond FA, and makes the format unit search both marks
+       from its detection onward (:doc:`units/format`). In the 45-point sweep (``make acq``) 25
+       points lock and 38 sectors decode at 8 lanes, and 39 lock and 43 decode at 4 lanes (first
+       design: 21 and 14, 40 and 16). At 8 lanes the first zero-phase load carries no frequency
+       and lands at ``adc`` clocks 21 to 23, and the second frequency load is off by up to about
+       800 ppm because its windows are only 64 bits apart, so no -1000 ppm point and no point
+       with an initial phase of -0.45 T is locked at the end of the preamble, and some sectors
+       read a mark while the phase still drifts.
    * - Residual timing jitter under 3 % of T RMS
-     - Missed at 8 lanes: 1.16 to 4.67 % in ``rd_acq_corners_8``. Sectors that are framed stay
-       between 1.1 and 2.0 %, and the sectors above 3 % are those that never reach track mode
-       because they have no sync. Not measured at 4 lanes with this design.
+     - Missed at 8 lanes: 1.17 to 4.66 % (``make acq``). Every figure above 3 % belongs to a
+       sector that did not decode, and every decoded sector stays within 1.94 %. Met at 4 lanes
+       (0.98 to 2.06 %).
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
      - Met with the gain and timing loops held: 0.32 dB (floating point 23.11 dB, fixed point
        23.43 dB, ``make accuracy ACCURACY_ARGS=--hold-loops``), under the zone scaling rules of
