@@ -46,8 +46,12 @@ Targets missed
      - Partly measured. The full design does not fit in the machine's 24 GB, so each build is
        synthesized in groups of units with the other units stubbed
        (``make -C syn synth-units``, README). Paths across a group boundary are timed only to or
-       from the stub registers, and the unit runs use the flow's area mapping script. ``u_decoder``
-       of ``crz_rdc8`` fails, and the groups and builds that were not run are named in the README.
+       from the stub registers, and the unit runs use the flow's area mapping script. Before
+       placement ``u_decoder`` of ``crz_rdc8`` fails by 2,702 ps on unbuffered macro address nets,
+       and ``u_sector_manager`` fails by 515 ps (``crz_rdc8``) and 420 ps (``crz_rdc4``) through
+       the earliest-deadline pick, the cap multiply and the margin compare in one clock. Neither
+       path is cut yet. The soft-detector groups did not finish in 60 minutes of technology
+       mapping, so their timing is unknown.
    * - Line and branch coverage
      - ``make coverage`` gives 98.7 % of lines and 96.8 % of branches over the unit tests and 18
        top-level tests, not yet over the full suite. No cover point is defined in the checkers or

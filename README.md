@@ -100,7 +100,7 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 1,516 ps; the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 2,702 ps (1,516 ps before the issue look-ahead); the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
 | Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; the `live` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
@@ -176,7 +176,16 @@ The `decoder` group fails by 1,516 ps. The report names only the start point, th
 `issue_edge`, and the end point, the address pin of an APP bank macro. Between them the RTL looks up
 the column in the edge table, checks that column's pending and bank-queue flags to decide
 `issue_go`, and selects the port user in `crz_ldpc_app_mem`, so the path most likely runs through
-all three. It has not been pipelined yet.
+all three. The issue look-ahead now registers the column, the shift and the pending bit of the
+next edge one clock ahead, with no clock count changed (`dv/unit/ldpc_decoder` and the top-level
+tests pass, and the decoder checker asserts the registered values against the table). A run of the
+decoder group on it (`make -C syn synth-group BLOCK=crz_rdc8 GROUP=decoder`) gave 622,606 cells
+and a worst slack of -2,702 ps, on the read address of the decoder's state RAM (`r_layer[5]` to
+`u_state_ram` `raddr_in[1]`), and -1,118 ps on the old APP address path. Both nets drive 74 to 91
+macro pins without buffers before placement (an AND2x2 with 91 loads takes 1,473 ps, an AO21x1
+into 90 macros 3,335 ps), so the figure is dominated by unbuffered fan-out that placement repairs,
+but the slack after buffering has not been measured. Registered copies of each address, one per
+group of macros, would take the fan-out off the path without a latency change.
 
 The `manager` group fails by 515 ps in `crz_rdc8` and by 420 ps in `crz_rdc4`. The start point is
 a stop-time bit of an LLR slot (`sector_stop` holds 16 bits a slot) and the end point is the
