@@ -58,9 +58,12 @@ Targets missed
        in the test plan, so its cover-point check fails. Coverage builds cost about 70 % more CPU
        time, so ``make coverage`` is not part of ``make ci`` yet.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 39 minutes on 8 cores and 222 CPU-minutes, so on 2 cores it would come
-       close to its 2-hour limit. The test list and the planted-fault runs have to be cut or
-       shared further before CI moves to such a machine.
+     - The last ``.ci/run`` took 66 minutes on 8 cores, with an acquisition sweep and two unit
+       synthesis runs beside it for part of the time, and 215 CPU-minutes (lint, 133 tests, 31
+       planted faults at 24 CPU-minutes, elaboration and proofs). Builds now go through ``ccache``,
+       but a cold run still compiles 59 distinct test binaries, 15 of them of the whole chip, so
+       on 2 cores CI would come close to its 2-hour limit. Merging the control and write
+       testbenches into one testbench per build (about 35 CPU-minutes) is the next cut.
 
 Features incomplete
 -------------------
@@ -113,13 +116,10 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Planted faults M07 and M31 survive
+   * - Planted fault M07 survives
      - M07 keeps an LLR slot busy when a captured sector's record carries no data after its
        slot has filled. ``rd_postamble_fall_8`` (six gates that fall in the postamble) does not
-       reach it. M31 widens the re-decode cancel condition in the erase pass, and
-       ``rd_redecode_erased_8`` reaches the erase pass of a re-decode but was not yet run against
-       the row. Both are listed in ``dv/mutants/known_survivors.tsv``. Row M25 is waived as
-       equivalent.
+       reach it. It is listed in ``dv/mutants/known_survivors.tsv``.
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
        the gain code stays 4.0 dB low and the sector misses both marks. At 4 lanes the loops

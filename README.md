@@ -273,8 +273,8 @@ FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-met
 `dv/known_failures.txt`.
 
 `make mutants` runs all 31 rows of `dv/mutants/mutants.tsv`, every unit's own tests now passing.
-Three rows whose lines are gone (M03, M12, M15) left the table and four were drawn (M31 to M34).
-In the last run 27 rows were killed. M25 survived and is waived as equivalent, M07 and M31
-survived and are listed in `dv/mutants/known_survivors.tsv`, each with the test it still needs,
-and M34 survived `sd_live_8`, which feeds no a-priori input, and was killed by `sd_replay_8`,
-now in its test column.
+Rows M01 and M25, whose lines in the format unit are gone after its second design, left the table,
+and two rows were drawn (M35 and M36). In the last full run 28 rows were killed and M07 survived;
+it is listed in `dv/mutants/known_survivors.tsv` with the test it still needs. M31, M35 and M36
+were then run alone and killed. The runner refuses a row whose test is listed as failing, and it
+counts a test stopped after a failing seed as a kill.
