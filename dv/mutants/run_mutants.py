@@ -12,10 +12,12 @@ import sys
 import threading
 import time
 
-ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "bin"))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
 HERE = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
-COSTS = ROOT / "dv" / "bin" / "costs.tsv"
 TIMEOUT = 1200
 
 
@@ -26,22 +28,6 @@ def read_rows(name):
     with open(path) as handle:
         lines = [l for l in handle if not l.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
-
-
-def read_costs():
-    costs = {}
-    if COSTS.exists():
-        for line in COSTS.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) == 3 and not line.startswith("#"):
-                costs[(fields[0], fields[1])] = float(fields[2])
-    return costs
-
-
-def write_costs(costs):
-    lines = [l for l in COSTS.read_text().splitlines() if l.startswith("#")] if COSTS.exists() else []
-    lines += [f"{name}\t{what}\t{seconds:.0f}" for (name, what), seconds in sorted(costs.items())]
-    COSTS.write_text("\n".join(lines) + "\n")
 
 
 def locate(lines, index, text):
@@ -68,15 +54,12 @@ def run_test(copy, pattern, env):
     return proc.returncode, expired, log_path.read_text(errors="replace"), usage
 
 
-def listed_failures():
-    path = ROOT / "dv" / "known_failures.txt"
-    lines = [l.split("#", 1)[0].strip() for l in path.read_text().splitlines()]
-    return [l for l in lines if l]
+LISTED_FAILURES = run_tests.read_list(ROOT / "dv" / "known_failures.txt")
 
 
 def run_one(row):
     # Refuse a row whose test fails on the design, because its failure would read as a kill
-    if any(re.search(row["test"], test) for test in listed_failures()):
+    if any(re.search(row["test"], test) for test in LISTED_FAILURES):
         return row, "test listed as failing", 0.0
 
     copy = WORK / row["id"]
@@ -135,7 +118,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
 
     # Start the costliest rows first
-    costs = read_costs()
+    costs = run_tests.load_costs()
     selected.sort(key=lambda r: -costs.get((f"dv/mutants/{r['id']}", "mutant"), 0.0))
 
     start = time.time()
@@ -159,7 +142,7 @@ def main():
             else:
                 failed += 1
     if "--record-costs" in sys.argv:
-        write_costs({**read_costs(), **measured})
+        run_tests.save_costs({**run_tests.load_costs(), **measured})
     print(f"mutants: {time.time() - start:.0f} s wall, {total_cpu / 60:.1f} CPU minutes")
     print(f"mutants: {known} known survivors listed in dv/mutants/known_survivors.tsv")
     print(f"mutants: {passed} passed, {failed} failed")
