@@ -331,13 +331,12 @@ module crz_format #(
         window_b_valid <= 1'b1;
         low_a <= floor_a;
         high_a <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
+        high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         if (nominal_has_a) begin
-          low_b  <= SPAN_W'(SEARCH_LAST + 1) + SPAN_W'(fmt_param.sync_late);
-          high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
+          low_b <= SPAN_W'(SEARCH_LAST + 1) + SPAN_W'(fmt_param.sync_late);
         end else begin
           low_b <= (SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BLIND_FIRST)) ?
               SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BLIND_FIRST);
-          high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         end
       end
     end
