@@ -6,7 +6,7 @@ BUILD_DIR := build
 SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal mutants synth pnr model clean acq accuracy
+.PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq accuracy
 CI_TARGETS := lint test elab formal mutants
 
 all: lint test elab
@@ -52,6 +52,7 @@ lint:
 
 # Generated-file and code-table checks, then the self-checking simulation tests
 SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py"
+TOP_BUILDS ?= 2
 
 test:
 	@pass=0; fail=0; \
@@ -59,7 +60,7 @@ test:
 	  echo "check: $$c"; \
 	  if $$c > $(BUILD_DIR)/check.log 2>&1; then pass=$$((pass+1)); else fail=$$((fail+1)); tail -5 $(BUILD_DIR)/check.log; fi; \
 	done; \
-	python3 dv/bin/run_tests.py | tee $(BUILD_DIR)/test.log; \
+	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) | tee $(BUILD_DIR)/test.log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/test.log | tail -n 1); \
 	if [ -z "$$line" ]; then fail=$$((fail+1)); else \
 	  pass=$$((pass+$$(echo $$line | cut -d' ' -f1))); fail=$$((fail+$$(echo $$line | cut -d' ' -f3))); fi; \
@@ -97,6 +98,14 @@ formal:
 	echo "formal: $$known known failures listed in dv/known_failures.txt"; \
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# Line and branch coverage over every simulation test, outside CI until it reaches 90 %
+coverage:
+	@echo "coverage: building and running every test with coverage"; \
+	rm -rf $(BUILD_DIR)/coverage; \
+	python3 dv/bin/run_tests.py --coverage --top-builds $(TOP_BUILDS) > $(BUILD_DIR)/coverage_tests.log 2>&1; \
+	grep -E '^(FAIL|KNOWN-FAIL|tests:|[0-9]+ passed)' $(BUILD_DIR)/coverage_tests.log; \
+	python3 dv/coverage/report.py
 
 # Planted one-line faults, each against its named test
 mutants:
