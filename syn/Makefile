@@ -96,3 +96,55 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	$(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=report \
 		REPORT_KIND=corners REPORT_ODB=6_final.odb REPORT_SDC=6_final.sdc
 	python3 $(ROOT)/syn/check_pnr.py $(WORK)/$*
+
+# Gate-level simulation of the synthesized netlist in Icarus at zero delay
+GLS_WORK := $(ROOT)/build/gls
+GLS_SEED ?= 1
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
+GLS_GENERATOR := $(GLS_WORK)/mod_vectors
+VERILATOR_ROOT ?= $(shell verilator --getenv VERILATOR_ROOT)
+crz_mod_encoder_GLS := encoder
+crz_mod_encoder_GLS_DEFINES := -D GLS_MOD_ENCODER
+crz_mod_decoder_GLS := decoder
+crz_mod_decoder_GLS_DEFINES := -D GLS_MOD_DECODER
+
+gls_results = $(WORK)/$(1)/results/asap7/$(1)/base
+
+.PHONY: gls $(addprefix gls-,$(PNR_BLOCKS))
+
+# Run every layout block, one at a time, and fail if any block fails or has no testbench
+gls:
+	mkdir -p $(GLS_WORK)
+	rm -f $(GLS_WORK)/summary.txt
+	$(foreach block,$(PNR_BLOCKS),if $(MAKE) --no-print-directory gls-$(block); then \
+		echo "gls $(block) passed" >> $(GLS_WORK)/summary.txt; else \
+		echo "gls $(block) FAILED" >> $(GLS_WORK)/summary.txt; fi;)
+	@echo "gls: gate-level results"
+	@cat $(GLS_WORK)/summary.txt
+	@! grep -q FAILED $(GLS_WORK)/summary.txt
+
+# Build the vector writer on the write-path model. Its DPI wrappers are dropped at link time, so
+# the writer needs no simulator runtime.
+$(GLS_GENERATOR): $(ROOT)/syn/gls/mod_vectors.c $(ROOT)/dv/model/wr_model.c
+	mkdir -p $(GLS_WORK)
+	cc -O2 -I$(ROOT)/dv/model -I$(VERILATOR_ROOT)/include/vltstd -ffunction-sections \
+		-fdata-sections $^ -Wl,--gc-sections -o $@
+
+# Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
+# neither exists. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
+# paths carry timing only, which -gno-specify leaves out.
+$(addprefix gls-,$(PNR_BLOCKS)): gls-%: $(GLS_GENERATOR)
+	@test -n "$($*_GLS)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
+	test -f $(call gls_results,$*)/6_final.v || test -f $(call gls_results,$*)/1_2_yosys.v || \
+		$(call flow,$*) synth
+	mkdir -p $(GLS_WORK)/$*
+	$(GLS_GENERATOR) $($*_GLS) > $(GLS_WORK)/$*/vectors.txt
+	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
+		netlist=$(call gls_results,$*)/1_2_yosys.v; \
+	echo "gls-$*: netlist $$netlist"; \
+	iverilog -g2012 -gno-specify $($*_GLS_DEFINES) -o $(GLS_WORK)/$*/sim.vvp \
+		$(ROOT)/syn/gls/crz_gls_mod_tb.sv $$netlist $(GLS_CELLS)
+	vvp -n $(GLS_WORK)/$*/sim.vvp +vectors=$(GLS_WORK)/$*/vectors.txt +seed=$(GLS_SEED) \
+		| tee $(GLS_WORK)/$*/gls.log
+	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log
