@@ -106,6 +106,19 @@ Features incomplete
        reference only for 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] with the bank
        held (``dv/formal/fdts``), because runs with free taps did not finish in 20 minutes. The
        simulation sweep ``fdts_planes`` and the bound checker cover the full widths.
+   * - Gate-level simulation of ``crz_fdts_syn``
+     - No gate-level testbench exists for the FDTS block, so ``make -C syn gls`` fails on it. Only
+       ``crz_mod_encoder`` and ``crz_mod_decoder`` are simulated at gate level
+       (``make -C syn gls-<block>``, README).
+   * - Gate-level simulation of the full builds
+     - No top-level test has been run on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
+       full design is synthesized only in groups of units with the other units stubbed.
+   * - Gate-level timing
+     - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
+       static analysis of ``make pnr`` alone.
+   * - Gate-level simulation of a layout netlist
+     - The target takes ``6_final.v`` when a layout exists, but only the synthesis netlists
+       (``1_2_yosys.v``) of the two modulation blocks have been simulated, with seed 1.
 
 Failing or unexplained checks
 -----------------------------

@@ -263,6 +263,49 @@ phase of -0.45 T is outside the lock criterion at the end of the preamble. Every
 3 % belongs to a sector that did not decode, and every sector that decoded stayed within 1.94 %. The first design of the loops and the format unit framed 14 of 45 sectors
 at 8 lanes and 16 of 45 at 4 lanes in the same sweep.
 
+### Gate-level simulation
+
+`make -C syn gls-crz_mod_decoder` and `make -C syn gls-crz_mod_encoder` simulate the synthesized
+netlist of a layout block in Icarus, and `make -C syn gls` runs every block of `PNR_BLOCKS` in turn
+and fails if any block fails or has no testbench. The target uses the block's layout netlist
+`6_final.v` in `build/orfs/<block>/results/asap7/<block>/base/` when a layout exists, and
+otherwise `1_2_yosys.v`, the synthesis netlist that `1_synth.odb` is loaded from (this version of
+the flow writes no `1_synth.v`). It prints the netlist it took. It runs the flow's synthesis step
+only when neither netlist exists, so you must delete the block's flow folder to simulate a newer
+synthesis. The cells are the ASAP7 RVT Verilog models and the empty filler models in
+`$(FLOW_HOME)/platforms/asap7/verilog/stdcell`, read in place. The flow writes no SDF, so the
+run is at zero delay: Icarus is given `-gno-specify`, and every delay in those models is 0 as
+well.
+
+The testbench (`syn/gls/crz_gls_mod_tb.sv`) starts from X. Nothing is initialized, and the inputs
+are driven X through the 4 clocks of reset, so only `rst_n` can clear a flop. The outputs are
+checked at every falling clock edge from the end of reset to the end of the run.
+
+| Check | Fails on |
+|---|---|
+| `out_valid`, the only control output of both blocks | any value other than 0 or 1 |
+| `out_code` or `out_word` while `out_valid` is 1 | any difference from the model, X included |
+| `out_valid` with no word in flight | any occurrence |
+| words sent and received | an input word left unsent, or a received count that differs |
+
+The stimulus is that of `dv/unit/mod_exhaustive`: every 16-bit word into the encoder and every
+17-bit word into the decoder, with 20 % random idle clocks (plusargs `+seed`, set by `GLS_SEED`,
+default 1, and `+gap`). The expected values come from the write-path C model
+(`crz_wr_mod_encode` and `crz_wr_mod_decode`) through `syn/gls/mod_vectors.c`, which the target
+builds and runs into `build/gls/<block>/vectors.txt` on every run, so the vectors always match the
+model and are not committed.
+
+| Block | Netlist | Words | Clocks checked | Result | Measured by |
+|---|---|---|---|---|---|
+| `crz_mod_encoder` | `1_2_yosys.v`, 2,373 cells | 65,536 | 81,718 | passed, no unknown `out_valid` | `make -C syn gls-crz_mod_encoder` |
+| `crz_mod_decoder` | `1_2_yosys.v`, 2,269 cells | 131,072 | 163,854 | passed, no unknown `out_valid` | `make -C syn gls-crz_mod_decoder` |
+| `crz_fdts_syn` | not run | | | fails, no testbench | `make -C syn gls` |
+
+Only seed 1 was run, and no layout netlist was simulated. Each run takes 1 to 3 minutes. The
+checks were tried on edited copies of the netlists, which are not kept. With one XOR cell changed
+to XNOR, the decoder gave 13,298 mismatches and the encoder 65,536. With the decoder's `out_valid`
+flop fed from an unreset datapath flop, the run gave 18 unknown `out_valid` clocks and failed.
+
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
