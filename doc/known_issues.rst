@@ -118,7 +118,7 @@ Features incomplete
        static analysis of ``make pnr`` alone.
    * - Gate-level simulation of a layout netlist
      - The target takes ``6_final.v`` when a layout exists, but only the synthesis netlists
-       (``1_2_yosys.v``) of the two modulation blocks have been simulated, with seed 1.
+       (``1_2_yosys.v``) of the two modulation blocks have been simulated, with seeds 1 and 2.
 
 Failing or unexplained checks
 -----------------------------

@@ -301,10 +301,12 @@ model and are not committed.
 | `crz_mod_decoder` | `1_2_yosys.v`, 2,269 cells | 131,072 | 163,854 | passed, no unknown `out_valid` | `make -C syn gls-crz_mod_decoder` |
 | `crz_fdts_syn` | not run | | | fails, no testbench | `make -C syn gls` |
 
-Only seed 1 was run, and no layout netlist was simulated. Each run takes 1 to 3 minutes. The
-checks were tried on edited copies of the netlists, which are not kept. With one XOR cell changed
-to XNOR, the decoder gave 13,298 mismatches and the encoder 65,536. With the decoder's `out_valid`
-flop fed from an unreset datapath flop, the run gave 18 unknown `out_valid` clocks and failed.
+The clock counts are those of seed 1. Seed 2 passed on both blocks as well (`make -C syn gls
+GLS_SEED=2`, which then failed on `crz_fdts_syn` as expected). No layout netlist was simulated. Each
+block takes 1 to 3 minutes. The checks were tried on edited copies of the netlists, which are not
+kept. With one XOR cell changed to XNOR, the decoder gave 13,298 mismatches and the encoder 65,536.
+With the decoder's `out_valid` flop fed from an unreset datapath flop, the run gave 18 unknown
+`out_valid` clocks and failed.
 
 ## Checks
 
