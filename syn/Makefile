@@ -21,8 +21,9 @@ crz_rdc4_MACROS := $(ALL_MACROS)
 crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
+crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
-.PHONY: synth synth-units synth-group pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
+.PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
 	$(addprefix pnr-,$(PNR_BLOCKS))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
@@ -50,6 +51,13 @@ GROUP_live := u_live_detector u_detector
 GROUP_replay := u_replay_detector
 GROUP_manager := u_sector_manager
 GROUP_decoder := u_decoder
+# The soft-detector engines of a group are stubbed too, and one engine of the build is
+# synthesized on its own in a wrapper, because every engine is the same module with the same
+# parameters and mapping each uniquified copy did not finish in an hour
+GROUP_live_PARTS := g_engine.u_engine
+GROUP_replay_PARTS := g_engine.u_engine
+crz_rdc8_ENGINE_PARAMS := LANES 8 SHARED 0
+crz_rdc4_ENGINE_PARAMS := LANES 4 SHARED 1
 crz_rdc8_GROUPS := misc decoder live manager datapath replay
 crz_rdc4_GROUPS := misc live manager datapath
 GROUPS ?= $($(BLOCK)_GROUPS)
@@ -68,6 +76,8 @@ synth-units:
 	@test -n "$(GROUPS)" || (echo "synth-units: set BLOCK to crz_rdc8 or crz_rdc4"; exit 1)
 	mkdir -p $(WORK)
 	rm -f $(UNIT_TABLE)
+	$(if $(strip $(foreach group,$(GROUPS),$(GROUP_$(group)_PARTS))),$(MAKE) --no-print-directory \
+		synth-engine BLOCK=$(BLOCK) || echo "unit_report engine FAILED" >> $(UNIT_TABLE))
 	$(foreach group,$(GROUPS),$(MAKE) --no-print-directory synth-group BLOCK=$(BLOCK) \
 		GROUP=$(group) || echo "unit_report $(group) FAILED" >> $(UNIT_TABLE);)
 	@echo "synth-units: $(BLOCK) per-unit cells and worst setup slack at WC before placement"
@@ -75,9 +85,10 @@ synth-units:
 	@! grep -q FAILED $(UNIT_TABLE)
 
 synth-group: export UNIT_STUBS = $(filter-out $(GROUP_$(GROUP)),$(UNITS))
+synth-group: export UNIT_PART_STUBS = $(GROUP_$(GROUP)_PARTS)
 synth-group: export SYNTH_CANONICALIZE_TCL = $(ROOT)/syn/unit_stub.tcl
 synth-group:
-	@echo "synth-group: $(BLOCK) group $(GROUP), stubbed: $(UNIT_STUBS)"
+	@echo "synth-group: $(BLOCK) group $(GROUP), stubbed: $(UNIT_STUBS) $(UNIT_PART_STUBS)"
 	rm -rf $(WORK)/$(BLOCK)-$(GROUP)
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$(BLOCK)) WORK_HOME=$(WORK)/$(BLOCK)-$(GROUP) \
 		ABC_AREA=$(UNIT_ABC_AREA) synth
@@ -88,6 +99,26 @@ synth-group:
 		| sed 's/^unit_report/unit_report $(GROUP)/' >> $(UNIT_TABLE)
 	grep -h 'Peak memory' $(WORK)/$(BLOCK)-$(GROUP)/logs/asap7/$(BLOCK)/base/1_2_yosys.log \
 		| tail -1 | sed 's/.*Peak memory: /unit_report $(GROUP) yosys peak memory /' >> $(UNIT_TABLE)
+
+# Synthesize one soft-detector engine with the parameters of a build, in a wrapper that
+# registers every port
+ENGINE_WORK = $(WORK)/$(BLOCK)-engine
+ENGINE_LOGS = $(ENGINE_WORK)/logs/asap7/crz_sd_engine_syn/base
+
+synth-engine:
+	@test -n "$($(BLOCK)_ENGINE_PARAMS)" || (echo "synth-engine: set BLOCK to crz_rdc8 or crz_rdc4"; exit 1)
+	@echo "synth-engine: $(BLOCK) engine with $($(BLOCK)_ENGINE_PARAMS)"
+	mkdir -p $(WORK)
+	rm -rf $(ENGINE_WORK)
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,crz_sd_engine_syn) WORK_HOME=$(ENGINE_WORK) \
+		VERILOG_TOP_PARAMS="$($(BLOCK)_ENGINE_PARAMS)" ABC_AREA=$(UNIT_ABC_AREA) synth
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,crz_sd_engine_syn) WORK_HOME=$(ENGINE_WORK) \
+		run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=unit_report REPORT_KIND=units \
+		REPORT_ODB=1_synth.odb REPORT_SDC=1_synth.sdc
+	grep '^unit_report' $(ENGINE_LOGS)/unit_report.log \
+		| sed 's/^unit_report/unit_report engine/' >> $(UNIT_TABLE)
+	grep -h 'Peak memory' $(ENGINE_LOGS)/1_2_yosys.log | tail -1 \
+		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 

@@ -5,7 +5,7 @@
 # or outputs would let synthesis remove the logic that drives it or reads it. The slang front
 # end names a module after its instance path and flattens interface ports into plain ports.
 proc write_stub {module file} {
-  yosys select =$module
+  yosys select =[string map {[ ? ] ?} $module]
   yosys write_verilog -blackboxes -selected $file.ports
   yosys select -clear
   set inputs {}
@@ -68,17 +68,42 @@ proc write_stub {module file} {
   close $channel
 }
 
+# Replace one module by its stub. Brackets become single-character wildcards, because Yosys
+# reads them in a name as a character class.
+proc stub_module {module file} {
+  set name [string map {[ ? ] ?} $module]
+  puts "unit_stub: $module"
+  blackbox =$name
+  write_stub $module $file
+  delete =$name
+  read_verilog -sv $file
+}
+
 set listed [tee -q -s result.string select -list-mod "*.u_core.*"]
 foreach unit $::env(UNIT_STUBS) {
   foreach module [split $listed "\n"] {
     if {[regexp "\\.u_core\\.(g_\\w+\\.)?$unit\$" $module]} {
-      puts "unit_stub: $module"
-      set file $::env(OBJECTS_DIR)/stub_$unit.v
-      blackbox =$module
-      write_stub $module $file
-      delete =$module
-      read_verilog -sv $file
+      stub_module $module $::env(OBJECTS_DIR)/stub_$unit.v
     }
   }
 }
+
+# Replace each module below a kept unit whose path ends in a name of UNIT_PART_STUBS (for
+# example g_engine.u_engine), with any index on each level of that name
+set parts {}
+if {[info exists ::env(UNIT_PART_STUBS)]} {
+  set parts $::env(UNIT_PART_STUBS)
+}
+set count 0
+foreach part $parts {
+  set pattern [join [lmap level [split $part .] {format {%s(\[\d+\])?} $level}] {\.}]
+  foreach module [split $listed "\n"] {
+    if {[regexp "\\.u_core\\.(g_\\w+\\.)?(u_\\w+)\\.(.*\\.)?$pattern\$" $module -> - unit]
+        && [lsearch -exact $::env(UNIT_STUBS) $unit] < 0} {
+      stub_module $module $::env(OBJECTS_DIR)/stub_${unit}_part$count.v
+      incr count
+    }
+  }
+}
+
 hierarchy -top $::env(DESIGN_NAME)
