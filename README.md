@@ -100,8 +100,8 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 2,702 ps (1,516 ps before the issue look-ahead); the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; the `live` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 2,702 ps (1,516 ps before the issue look-ahead); every part of the soft detector passes, with one engine synthesized on its own (least slack +1,009 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; every part of the soft detector passes, with one engine synthesized on its own (least slack +988 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -204,11 +204,59 @@ Every row was measured before the loop error moved from the gain and timing loop
 issue look-ahead of the decoder, so the rows of those units do not cover these changes. The runs
 peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
 
-The `live` group of `crz_rdc8` has no row. A first run was stopped after 21 minutes, still in
-technology mapping at 6.9 GB. A second run was stopped after 60 minutes at 6.9 GB, below the
-limit, while ABC mapped the branch metric unit of the fifth soft-detector engine, after the
-add-compare-select units of every engine. The `replay` group of `crz_rdc8` and the `live` group of
-`crz_rdc4` have not been run.
+#### Soft detector
+
+Each soft detector holds six engines, and every engine of an instance is the same
+`crz_sd_engine` with the same parameters (`LANES` and `SHARED` of the instance). The engine
+number is used only by the routing logic in `crz_soft_detector`. The slang front end still makes
+a module of each copy, and mapping them one by one had not finished after 60 minutes. The `live`
+and `replay` groups therefore stub every engine below a kept unit as well (`GROUP_live_PARTS` in
+`syn/Makefile`, read by `syn/unit_stub.tcl`), and `synth-units` first synthesizes one engine of
+the build on its own in `syn/wrappers/crz_sd_engine_syn.sv` (`make -C syn synth-engine
+BLOCK=crz_rdc8`, with `LANES 8 SHARED 0`, or `BLOCK=crz_rdc4` with `LANES 4 SHARED 1`). The
+wrapper registers every port of the engine, as a stub does, so each path of the engine is timed
+from a flop to a flop over the full period. Nothing is reduced: the engine keeps its full widths,
+and the detector keeps its six engines as stubs. The rows named `engine` come from this run.
+`u_bmu`, `u_acs` and `u_sova` are the engine's own submodules, and `top` holds the rest of the
+engine (window stores, sample read and LLR stores) with the wrapper registers. The detector
+rows (`u_live_detector`, `u_replay_detector`, `u_detector`) hold the dispatch, routing and reorder
+logic and the six engine stubs.
+
+Every output of an engine is a register except the LLR read (`rd_llr`), so two kinds of path
+cross the cut and are timed only in two pieces. The first runs from the dispatch through the
+routing compare into an engine's store write, store state and window start. The second runs from
+the reorder row pointer through an engine's LLR read multiplexer into the reorder output
+register. The detector run times each up to the stub register, and the engine run times each
+from the wrapper register.
+
+| Build | Group | Unit | Cells | WC setup slack (ps) | Worst path |
+|---|---|---|---|---|---|
+| `crz_rdc8` | engine | `top` | 39,768 | +1,509 | `half_end[0]/Q` to the port `half_end[0]` (wrapper) |
+| `crz_rdc8` | engine | `u_bmu` | 174,637 | +1,411 | `u_bmu/weight5[6]/Q` to `u_bmu/weighted6[41]/D` |
+| `crz_rdc8` | engine | `u_acs` | 29,304 | +1,295 | `u_bmu/out_tag[28]/Q` to `u_acs/pm[129]/D` |
+| `crz_rdc8` | engine | `u_sova` | 103,044 | +1,009 | `u_acs/pm[7]/Q` to `u_sova/group_rel9[1][10]/D` |
+| `crz_rdc8` | live | `u_live_detector` | 3,636 | +1,650 | `u_reorder/rd_engine[0]/Q` to the stub of `g_engine[0].u_engine` |
+| `crz_rdc8` | replay | `u_replay_detector` | 3,964 | +1,631 | `u_dispatch.offset[0]/Q` to the stub of `g_engine[4].u_engine` |
+| `crz_rdc4` | engine | `top` | 38,976 | +1,509 | `half_end[0]/Q` to the port `half_end[0]` (wrapper) |
+| `crz_rdc4` | engine | `u_bmu` | 174,491 | +1,418 | `u_bmu/weight5[39]/Q` to `u_bmu/weighted6[1193]/D` |
+| `crz_rdc4` | engine | `u_acs` | 27,826 | +1,299 | `u_bmu/out_tag[28]/Q` to `u_acs/pm[65]/D` |
+| `crz_rdc4` | engine | `u_sova` | 103,797 | +988 | `u_acs/pm[4]/Q` to `u_sova/group_rel9[3][10]/D` |
+| `crz_rdc4` | live | `u_detector` | 4,422 | +1,666 | `u_dispatch.window[1]/Q` to the stub of `g_engine[0].u_engine` |
+
+The rows were measured by the two steps that `synth-units` runs for these groups, one at a
+time: `make -C syn synth-engine BLOCK=crz_rdc8` (or `crz_rdc4`) and `make -C syn synth-group
+BLOCK=crz_rdc8 GROUP=live` (`GROUP=replay`, and `GROUP=live` for `crz_rdc4`), with
+`SYNTH_MEMORY_CAP=9000000` and `NUM_CORES=2`.
+
+Every part of the soft detector meets 425 MHz at the slow corner before placement in both
+builds. The least slack is in the reliability unit (+988 ps in `crz_rdc4`, +1,009 ps in
+`crz_rdc8`), on the path from the path metrics through the subtractions and the three compares
+that find the best state of each group. The worst path into the add-compare-select metrics starts
+at the window start flag of the branch metric unit and keeps +1,295 ps. The worst `top` path ends
+at a wrapper output port, so every path that ends in the engine's own logic outside its
+submodules has at least +1,509 ps. One engine with its wrapper is about 346,000 cells, so the six
+engines of an instance are about 2.1 million cells, and `crz_rdc8` holds two instances. The engine runs took 20 and 30 minutes
+on the shared machine and peaked at 2.9 GB in Yosys. The detector runs peaked at 0.2 GB.
 
 ### Acquisition sweep
 
