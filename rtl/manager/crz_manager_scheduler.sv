@@ -14,10 +14,11 @@ module crz_manager_scheduler
     input logic grant,
     input logic free_llr_any,
     input logic [1:0] free_llr,
-    input logic [TIME_W-1:0] now,
     input logic [LLR_SLOTS-1:0] sector_busy,
     input sector_state_e [LLR_SLOTS-1:0] sector_state,
-    input logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_stop,
+    input logic [LLR_SLOTS-1:0][LLR_SLOTS-1:0] stop_before,
+    input logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_left,
+    input logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_need,
     input logic [LLR_SLOTS-1:0] sector_expired,
     input logic [LLR_SLOTS-1:0] sector_full,
     input logic [LLR_SLOTS-1:0] sector_recorded,
@@ -81,12 +82,11 @@ module crz_manager_scheduler
     output logic [LLR_SLOTS-1:0] erase_owned
 );
 
-  localparam int unsigned REPLAY_CLOCKS = (FRAME_BITS + LANES - 1) / LANES + 400;
-  localparam int unsigned LOAD_CLOCKS = LDPC_COLS;
+  localparam int unsigned REPLAY_CLOCKS = replay_clocks(LANES);
 
   logic signed [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_margin;
+  logic [LLR_SLOTS-1:0] first_fits;
   logic ap_free_any;
-  logic [MARGIN_W-1:0] first_need;
   logic replay_busy;
   logic replay_pick_any;
   logic replay_drop;
@@ -139,7 +139,7 @@ module crz_manager_scheduler
       runnable[s] = ready[s] && (sector_has_out[s] || (out_free_any &&
           ((oldest_any && oldest == 2'(s)) || (oldest_any && sector_has_out[oldest]) ||
            (out_busy == '0))));
-      if (runnable[s] && (!pick_any || $signed(sector_stop[s] - sector_stop[pick]) < 0)) begin
+      if (runnable[s] && (!pick_any || stop_before[s][pick])) begin
         pick_any = 1'b1;
         pick = 2'(s);
       end
@@ -155,18 +155,16 @@ module crz_manager_scheduler
     out_allowed = pick_any;
   end
 
-  // Time left before each stop, and what a first pass with a replay needs
+  // Time left before each stop, and whether a first pass still leaves room for a replay
   always_comb begin
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-      sector_margin[s] = sector_expired[s] ? -MARGIN_W'(1) :
-          MARGIN_W'($signed(sector_stop[s] - now));
+      sector_margin[s] = sector_expired[s] ? -MARGIN_W'(1) : MARGIN_W'($signed(sector_left[s]));
+      first_fits[s] = sector_margin[s] >= $signed(sector_need[s]);
     end
     ap_free_any = ap_busy != '1;
     ap_free = ap_busy[0];
-    first_need = MARGIN_W'(LOAD_CLOCKS + REPLAY_CLOCKS + MIN_DECODE_CLOCKS) +
-        MARGIN_W'(ITER_CLOCKS) * MARGIN_W'(pick_cap(pick));
     first_ext = ap_free_any && (sector_state[pick] == SECTOR_WAIT) && !pick_redecode &&
-        (sector_margin[pick] >= $signed(first_need));
+        first_fits[pick];
   end
 
   function automatic logic [ITER_W-1:0] pick_cap(input logic [1:0] slot);
@@ -200,9 +198,7 @@ module crz_manager_scheduler
     replay_pick = '0;
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       if (sector_busy[s] && sector_state[s] == SECTOR_REPLAY_WAIT && sector_ap_clean[s] &&
-          (!replay_pick_any || $signed(
-              sector_stop[s] - sector_stop[replay_pick]
-          ) < 0)) begin
+          (!replay_pick_any || stop_before[s][replay_pick])) begin
         replay_pick_any = 1'b1;
         replay_pick = 2'(s);
       end

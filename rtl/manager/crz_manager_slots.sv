@@ -54,11 +54,12 @@ module crz_manager_slots
     output logic grant,
     output logic free_llr_any,
     output logic [1:0] free_llr,
-    output logic [TIME_W-1:0] now,
     output logic [LLR_SLOTS-1:0] sector_busy,
     output sector_state_e [LLR_SLOTS-1:0] sector_state,
     output logic [LLR_SLOTS-1:0][1:0] sector_sample,
-    output logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_stop,
+    output logic [LLR_SLOTS-1:0][LLR_SLOTS-1:0] stop_before,
+    output logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_left,
+    output logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_need,
     output logic [LLR_SLOTS-1:0] sector_expired,
     output logic [LLR_SLOTS-1:0] sector_full,
     output logic [LLR_SLOTS-1:0] sector_recorded,
@@ -85,12 +86,20 @@ module crz_manager_slots
 );
 
   localparam int unsigned DEADLINE_CLOCKS = (LANES == 8) ? 14600 : 29200;
+  localparam int unsigned STOP_AFTER = DEADLINE_CLOCKS - STOP_MARGIN;
 
   logic [ORDER_W-1:0] order_next;
   logic [SAMPLE_SLOTS-1:0] sample_busy;
   logic free_sample_any;
   logic [1:0] free_sample;
   logic port_hold;
+
+  // Stop times and their next values
+  logic [TIME_W-1:0] now;
+  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_stop;
+  logic [LLR_SLOTS-1:0] stop_hold;
+  logic [LLR_SLOTS-1:0][TIME_W-1:0] stop_next;
+  logic [LLR_SLOTS-1:0][TIME_W-1:0] left_next;
 
   // Grants waiting for their record
   logic [LLR_SLOTS-1:0][1:0] capture_slot;
@@ -120,6 +129,31 @@ module crz_manager_slots
   // Both output slots wait for the read port and no sector in flight holds one
   assign port_hold = (out_busy == '1) && ((sector_busy & sector_has_out) == '0);
 
+  // Hold the stop time of a waiting sector while the read port holds both output slots
+  always_comb begin
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      stop_hold[s] = port_hold && sector_busy[s] && sector_full[s] && sector_recorded[s] &&
+          !sector_discard[s] && !sector_expired[s] && !is_redecode[s] &&
+          sector_state[s] == SECTOR_WAIT && !sector_has_out[s];
+    end
+  end
+
+  // Form next stop times and the clocks left before them
+  always_comb begin
+    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      stop_next[s] = sector_stop[s];
+      left_next[s] = sector_left[s] - TIME_W'(1);
+      if (grant && free_llr == 2'(s)) begin
+        stop_next[s] = now + TIME_W'(STOP_AFTER);
+        left_next[s] = TIME_W'(STOP_AFTER - 1);
+      end
+      if (stop_hold[s]) begin
+        stop_next[s] = sector_stop[s] + TIME_W'(1);
+        left_next[s] = sector_left[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || chan_rst) begin
       now <= '0;
@@ -128,6 +162,8 @@ module crz_manager_slots
       sector_state <= {LLR_SLOTS{SECTOR_WAIT}};
       sector_sample <= '0;
       sector_stop <= '0;
+      sector_left <= '0;
+      stop_before <= '0;
       sector_expired <= '0;
       sector_full <= '0;
       sector_recorded <= '0;
@@ -138,6 +174,7 @@ module crz_manager_slots
       sector_desc <= '0;
       sector_erased <= '0;
       sector_ctx <= '0;
+      sector_need <= {LLR_SLOTS{first_need(RETRY_NORMAL, '0, '0, LANES)}};
       sector_second <= '0;
       sector_has_ap <= '0;
       sector_ap <= '0;
@@ -158,7 +195,17 @@ module crz_manager_slots
       sector_ap_clean <= '0;
     end else begin
       now <= now + TIME_W'(1);
+      sector_stop <= stop_next;
+      sector_left <= left_next;
       fmt.alloc_ack <= fmt.alloc_req;
+
+      // Compare next stop times a clock ahead of the pick
+      for (int i = 0; i < int'(LLR_SLOTS); i++) begin
+        for (int j = 0; j < int'(LLR_SLOTS); j++) begin
+          stop_before[i][j] <= $signed(stop_next[i] - stop_next[j]) < 0;
+        end
+      end
+
       fmt.alloc_ok <= 1'b0;
 
       // Grant a sample slot and an LLR slot
@@ -168,7 +215,6 @@ module crz_manager_slots
         sector_busy[free_llr] <= 1'b1;
         sector_state[free_llr] <= SECTOR_WAIT;
         sector_sample[free_llr] <= free_sample;
-        sector_stop[free_llr] <= now + TIME_W'(DEADLINE_CLOCKS - STOP_MARGIN);
         sector_expired[free_llr] <= 1'b0;
         sector_full[free_llr] <= 1'b0;
         sector_recorded[free_llr] <= 1'b0;
@@ -186,21 +232,17 @@ module crz_manager_slots
       end
 
       // Keep the context of each frame
-      if (frame.valid && frame.first) sector_ctx[frame.llr_slot] <= frame.ctx;
+      if (frame.valid && frame.first) begin
+        sector_ctx[frame.llr_slot] <= frame.ctx;
+        sector_need[frame.llr_slot] <= first_need(
+            frame.ctx.retry, frame.ctx.dec.cap_first, frame.ctx.dec.cap_first_ext, LANES
+        );
+      end
 
       // Mark stop times that have passed
       for (int s = 0; s < int'(LLR_SLOTS); s++) begin
         if (sector_busy[s] && !is_redecode[s] && $signed(now - sector_stop[s]) >= 0) begin
           sector_expired[s] <= 1'b1;
-        end
-      end
-
-      // Hold the stop time of a waiting sector while the read port holds both output slots
-      for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-        if (port_hold && sector_busy[s] && sector_full[s] && sector_recorded[s] &&
-            !sector_discard[s] && !sector_expired[s] && !is_redecode[s] &&
-            sector_state[s] == SECTOR_WAIT && !sector_has_out[s]) begin
-          sector_stop[s] <= sector_stop[s] + TIME_W'(1);
         end
       end
 
@@ -302,6 +344,9 @@ module crz_manager_slots
         sector_range_count[free_llr] <= retained_range_count;
         sector_clean[free_llr] <= retained_range_count == '0;
         sector_ctx[free_llr] <= redecode_ctx;
+        sector_need[free_llr] <= first_need(
+            redecode_ctx.retry, redecode_ctx.dec.cap_first, redecode_ctx.dec.cap_first_ext, LANES
+        );
         replay_sample <= retained_sample;
       end
 

@@ -24,11 +24,12 @@ module crz_sector_manager
   logic chan_rst;
 
   // Sector table
-  logic [TIME_W-1:0] now;
   logic [LLR_SLOTS-1:0] sector_busy;
   sector_state_e [LLR_SLOTS-1:0] sector_state;
   logic [LLR_SLOTS-1:0][1:0] sector_sample;
-  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_stop;
+  logic [LLR_SLOTS-1:0][LLR_SLOTS-1:0] stop_before;
+  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_left;
+  logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_need;
   logic [LLR_SLOTS-1:0] sector_expired;
   logic [LLR_SLOTS-1:0] sector_full;
   logic [LLR_SLOTS-1:0] sector_recorded;
@@ -202,11 +203,12 @@ module crz_sector_manager
       .grant               (grant),
       .free_llr_any        (free_llr_any),
       .free_llr            (free_llr),
-      .now                 (now),
       .sector_busy         (sector_busy),
       .sector_state        (sector_state),
       .sector_sample       (sector_sample),
-      .sector_stop         (sector_stop),
+      .stop_before         (stop_before),
+      .sector_left         (sector_left),
+      .sector_need         (sector_need),
       .sector_expired      (sector_expired),
       .sector_full         (sector_full),
       .sector_recorded     (sector_recorded),
@@ -243,10 +245,11 @@ module crz_sector_manager
       .grant             (grant),
       .free_llr_any      (free_llr_any),
       .free_llr          (free_llr),
-      .now               (now),
       .sector_busy       (sector_busy),
       .sector_state      (sector_state),
-      .sector_stop       (sector_stop),
+      .stop_before       (stop_before),
+      .sector_left       (sector_left),
+      .sector_need       (sector_need),
       .sector_expired    (sector_expired),
       .sector_full       (sector_full),
       .sector_recorded   (sector_recorded),
