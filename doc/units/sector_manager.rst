@@ -489,6 +489,19 @@ logic it checks.
    * - ``crz_manager_retain``
      - Retained slot and re-decode commands
 
+To meet 425 MHz, ``crz_manager_slots`` registers three values for the scheduler one clock
+ahead, from the next stop times and contexts, so that no decision moves by a clock:
+
+* ``stop_before[i][j]``, set when the stop time of slot ``i`` is earlier than that of slot ``j``
+  (16-bit difference read as signed), which the earliest-deadline and replay picks select,
+* ``sector_left``, the clocks left before each stop time (``S - now``, 16 bits),
+* ``sector_need``, each slot's first-pass need ``152 + REPLAY_CLOCKS + MIN_DECODE_CLOCKS + 540 x
+  cap``, with the first-pass cap of its context.
+
+The slot checker asserts in every clock that each register equals the value it stands for.
+Every margin compare reads the margin as signed, so an expired sector (margin -1) never queues
+or starts a replay.
+
 Implementation status and tests
 -------------------------------
 
@@ -550,9 +563,14 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
        restarts after them, another is stopped in the decoder by a live read and restarts, and
        a release abandons a third without a status.
      - Passes
+   * - ``mgr_stopped``
+     - The decoder model stalls a first pass that writes its extrinsic until it is stopped at
+       its stop time. The sector must be reported uncorrectable with no replay, and a later
+       sector must decode in the freed slots.
+     - Passes
 
-``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4`` and ``mgr_edf_4`` repeat four of the
-scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
+``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4`` and ``mgr_stopped_4``
+repeat five of the scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
 which runs seeds 1 to 5.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue

@@ -83,9 +83,12 @@ module crz_manager_scheduler
 );
 
   localparam int unsigned REPLAY_CLOCKS = replay_clocks(LANES);
+  localparam logic signed [MARGIN_W-1:0] REPLAY_NEED = MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS);
 
-  logic signed [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_margin;
+  // An element of a signed packed array reads unsigned, so every margin compare casts it
+  logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_margin;
   logic [LLR_SLOTS-1:0] first_fits;
+  logic signed [MARGIN_W-1:0] done_margin;
   logic ap_free_any;
   logic replay_busy;
   logic replay_pick_any;
@@ -159,7 +162,7 @@ module crz_manager_scheduler
   always_comb begin
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       sector_margin[s] = sector_expired[s] ? -MARGIN_W'(1) : MARGIN_W'($signed(sector_left[s]));
-      first_fits[s] = sector_margin[s] >= $signed(sector_need[s]);
+      first_fits[s] = $signed(sector_margin[s]) >= $signed(sector_need[s]);
     end
     ap_free_any = ap_busy != '1;
     ap_free = ap_busy[0];
@@ -185,12 +188,9 @@ module crz_manager_scheduler
   assign done_owned = sector_busy[done_slot] && sector_state[done_slot] == SECTOR_RUNNING;
   assign done_final = job.done_valid && done_owned;
   assign done_redecode = done_final && is_redecode[done_slot];
+  assign done_margin = sector_margin[done_slot];
   assign done_replay = done_final && !done_redecode && !job.done.syndrome_ok &&
-      !sector_second[done_slot] &&
-      sector_has_ap[done_slot] &&
-      (sector_margin[done_slot] >= $signed(
-      MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS)
-  ));
+      !sector_second[done_slot] && sector_has_ap[done_slot] && done_margin >= REPLAY_NEED;
 
   // Start the earliest replay that can still meet its deadline
   always_comb begin
@@ -204,7 +204,7 @@ module crz_manager_scheduler
       end
     end
     replay_start = replay_pick_any && !replay_busy && !done_final && !redecode_start &&
-        (sector_margin[replay_pick] >= $signed(MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS)));
+        $signed(sector_margin[replay_pick]) >= REPLAY_NEED;
     replay_drop = replay_pick_any && !replay_busy && !done_final && !replay_start;
   end
 

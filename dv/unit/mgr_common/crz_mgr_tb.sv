@@ -140,6 +140,7 @@ module crz_mgr_tb #(
   // Decoder held off so that jobs pile up, and the job expected next
   bit               decoder_hold = 0;
   int               expect_next_job = -1;
+  int               load_delay_tb = 0;
   redecode_result_t redecode_expect[$];
   logic signed [LLR_W-1:0] sector_llr[int][];
   logic signed [LLR_W-1:0] inverse[int][];
@@ -451,6 +452,8 @@ module crz_mgr_tb #(
   int  jobs_seen = 0;
   int  stops_seen = 0;
   int  job_deadline_order_errors = 0;
+  int  stopped_ext_jobs = 0;
+  bit  first_stopped[int];
 
   initial begin
     job.req_ready = 1'b0;
@@ -508,7 +511,16 @@ module crz_mgr_tb #(
       ok = 0;
       stop_cycle = -1;
       iter_start = cycle + 1;
-      while (iters < int'(req.cap)) begin
+
+      // Stall a slow job before its first iteration
+      repeat (is_redecode_job ? 0 : load_delay_tb) begin
+        @(negedge clk);
+        if (job.stop && stop_cycle < 0) stop_cycle = cycle;
+        if (cfg.chan_rst) break;
+      end
+      if (cfg.chan_rst) continue;
+
+      while (iters < int'(req.cap) && stop_cycle < 0) begin
         repeat (ITER_CLOCKS) begin
           @(negedge clk);
           if (job.stop && stop_cycle < 0) stop_cycle = cycle;
@@ -570,9 +582,17 @@ module crz_mgr_tb #(
       sector[seq].final_corrected = sector[seq].corrected;
       @(negedge clk);
       job.done_valid = 1'b0;
-      if (!ok && !req.second && req.write_ext) begin
+      if (!ok && !req.second && req.write_ext && stop_cycle < 0) begin
         if (!expect_replay.exists(seq)) expect_replay[seq] = cycle;
-      end else close_sector(seq, ok);
+      end else begin
+        if (!ok && !req.second && req.write_ext) begin
+          first_stopped[seq] = 1;
+          stopped_ext_jobs++;
+          $display("first pass of %0d with its extrinsic stopped at cycle %0d, stop time %0d",
+                   seq, stop_cycle, stop_at[seq]);
+        end
+        close_sector(seq, ok);
+      end
     end
   end
 
@@ -675,6 +695,10 @@ module crz_mgr_tb #(
         end else if (!sector.exists(replay_seq) || !sector_frame.exists(replay_seq) ||
             !sector_ext.exists(replay_seq)) begin
           fail($sformatf("replay of unknown or unprepared sector %0d", replay_seq));
+          replay_seq = -1;
+        end else if (first_stopped.exists(replay_seq) || cycle >= stop_at[replay_seq]) begin
+          fail($sformatf("replay of %0d at cycle %0d, after its stop time %0d", replay_seq, cycle,
+                         stop_at[replay_seq]));
           replay_seq = -1;
         end else begin
           sector[replay_seq].replayed = 1;
@@ -1091,6 +1115,22 @@ module crz_mgr_tb #(
     send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
   endtask
 
+  task automatic run_stopped();
+    int start;
+    $display("a first pass that writes its extrinsic is stopped at its stop time");
+    load_delay_tb = (LANES == 8) ? 9000 : 19000;
+    fork
+      send_sector(0, 2, 0, SD_LATENCY, RETRY_NORMAL, 1, 4);
+    join_none
+    start = cycle;
+    while (stopped_ext_jobs == 0 && cycle < start + 2 * DEADLINE_CLOCKS) @(negedge clk);
+    if (stopped_ext_jobs != 1) fail("setup: no first pass with its extrinsic was stopped");
+    load_delay_tb = 0;
+    $display("a sector that converges in the freed slots");
+    wait_sector_period();
+    send_sector(1, 2, 0, SD_LATENCY, RETRY_NORMAL);
+  endtask
+
   task automatic run_edf();
     int start;
     $display("a second pass and a younger first pass ready together, the second pass ready later");
@@ -1333,6 +1373,7 @@ module crz_mgr_tb #(
       "expire": run_expire();
       "order": run_order();
       "edf": run_edf();
+      "stopped": run_stopped();
       "overrun": run_overrun();
       "reset": run_reset();
       "retain": run_retain();
