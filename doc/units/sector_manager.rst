@@ -498,7 +498,12 @@ ahead, from the next stop times and contexts, so that no decision moves by a clo
 * ``sector_need``, each slot's first-pass need ``152 + REPLAY_CLOCKS + MIN_DECODE_CLOCKS + 540 x
   cap``, with the first-pass cap of its context.
 
-The slot checker asserts in every clock that each register equals the value it stands for.
+The erase engine likewise registers its buffer strobes and, for each LLR slot, the select of
+the info macros and of the parity macros one clock ahead, so that the macro address mux of
+``crz_manager_llr_buffer`` is driven from flip-flops. The info run of a range never reaches
+column 137 and its parity run never starts below it, so the half is known from the run. The slot
+checker and the erase checker assert in every clock that each of these registers equals the value
+it stands for.
 Every margin compare reads the margin as signed, so an expired sector (margin -1) never queues
 or starts a replay.
 

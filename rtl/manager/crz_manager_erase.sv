@@ -1,23 +1,25 @@
 // Erasure pointer engine
 
 module crz_manager_erase (
-    input  logic                                                                      clk,
-    input  logic                                                                      rst_n,
-    input  logic                                                                      clear,
-    input  logic                                                                      start,
-    input  logic                      [                      1:0]                     start_slot,
-    input  logic                                                                      start_ap,
-    input  logic                      [                      4:0]                     start_count,
-    input  crz_pkg::crz_erase_range_t [crz_pkg::ERASE_RANGES-1:0]                     start_ranges,
-    output logic                                                                      busy,
-    output logic                      [                      1:0]                     slot,
-    output logic                                                                      ap,
-    output logic                                                                      done,
-    output logic                                                                      mem_en,
-    output logic                                                                      mem_we,
-    output logic                      [  crz_pkg::LDPC_COL_W-1:0]                     mem_col,
-    output logic                      [      crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_wdata,
-    input  logic                      [      crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_rdata
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic start,
+    input logic [1:0] start_slot,
+    input logic start_ap,
+    input logic [4:0] start_count,
+    input crz_pkg::crz_erase_range_t [crz_pkg::ERASE_RANGES-1:0] start_ranges,
+    output logic busy,
+    output logic [1:0] slot,
+    output logic ap,
+    output logic done,
+    output logic mem_en,
+    output logic mem_we,
+    output logic [crz_pkg::LLR_SLOTS-1:0] llr_info_sel,
+    output logic [crz_pkg::LLR_SLOTS-1:0] llr_parity_sel,
+    output logic [crz_pkg::LDPC_COL_W-1:0] mem_col,
+    output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_wdata,
+    input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_rdata
 );
   import crz_pkg::*;
 
@@ -69,6 +71,8 @@ module crz_manager_erase (
   logic             [  LDPC_COL_W-1:0]             column;
   logic             [      LDPC_Z-1:0][ LLR_W-1:0] held;
   logic             [      LDPC_Z-1:0]             lane_erase;
+  logic                                            access_next;
+  logic                                            parity_next;
 
   function automatic logic [EDGE_W-1:0] widen_first(input logic [EDGE_W-2:0] first);
     return (EDGE_W'(first) < EDGE_W'(GUARD)) ? '0 : EDGE_W'(first) - EDGE_W'(GUARD);
@@ -91,8 +95,42 @@ module crz_manager_erase (
     end
   end
 
-  assign mem_en = (state == ERASE_READ) || (state == ERASE_WRITE);
-  assign mem_we = (state == ERASE_WRITE);
+  // Find the buffer access of the next clock, and which half of the LLR slot it takes
+  always_comb begin
+    access_next = 1'b0;
+    parity_next = run_parity;
+    case (state)
+      ERASE_CONVERT: begin
+        access_next = (step > STEP_W'(5)) && !(info_rank[1] <= info_rank[0]);
+        parity_next = 1'b0;
+      end
+      ERASE_HOLD: access_next = 1'b1;
+      ERASE_WRITE: access_next = column != LDPC_COL_W'(run_last >> 8);
+      ERASE_NEXT: begin
+        access_next = !run_parity && parity_rank[1] > parity_rank[0];
+        parity_next = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Register the buffer strobes and the LLR macro selects a clock ahead
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      mem_en <= 1'b0;
+      mem_we <= 1'b0;
+      llr_info_sel <= '0;
+      llr_parity_sel <= '0;
+    end else begin
+      mem_en <= access_next;
+      mem_we <= state == ERASE_HOLD;
+      for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+        llr_info_sel[s]   <= access_next && !ap && slot == 2'(s) && !parity_next;
+        llr_parity_sel[s] <= access_next && !ap && slot == 2'(s) && parity_next;
+      end
+    end
+  end
+
   assign mem_col = column;
   assign busy = (state != ERASE_IDLE);
 

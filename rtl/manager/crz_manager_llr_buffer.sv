@@ -13,6 +13,8 @@ module crz_manager_llr_buffer (
     input logic [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
     crz_llr_rd_if.rsp rd,
     input logic erase_en,
+    input logic [crz_pkg::LLR_SLOTS-1:0] erase_info_sel,
+    input logic [crz_pkg::LLR_SLOTS-1:0] erase_parity_sel,
     input logic erase_we,
     input logic [1:0] erase_slot,
     input logic [crz_pkg::LDPC_COL_W-1:0] erase_col,
@@ -89,14 +91,14 @@ module crz_manager_llr_buffer (
       end
 
       // Erase engine, which owns the slot between its fill and its job
-      if (erase_en && erase_slot == 2'(s) && erase_col < LDPC_COL_W'(LDPC_INFO_COLS)) begin
+      if (erase_info_sel[s]) begin
         collision = collision | info_en[s];
         info_en[s] = 1'b1;
         info_we[s] = erase_we;
         info_addr[s] = INFO_W'(erase_col);
         info_wdata[s] = erase_wdata;
       end
-      if (erase_en && erase_slot == 2'(s) && erase_col >= LDPC_COL_W'(LDPC_INFO_COLS)) begin
+      if (erase_parity_sel[s]) begin
         collision = collision | par_en[s];
         par_en[s] = 1'b1;
         par_we[s] = erase_we;

@@ -144,6 +144,8 @@ module crz_sector_manager
   logic erase_done;
   logic erase_mem_en;
   logic erase_mem_we;
+  logic [LLR_SLOTS-1:0] erase_info_sel;
+  logic [LLR_SLOTS-1:0] erase_parity_sel;
   logic [LDPC_COL_W-1:0] erase_mem_col;
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_mem_wdata;
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_llr_rdata;
@@ -350,23 +352,25 @@ module crz_sector_manager
   );
 
   crz_manager_erase u_erase (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (chan_rst),
-      .start       (erase_start),
-      .start_slot  (erase_pick),
-      .start_ap    (erase_pick_ap),
-      .start_count (sector_range_count[erase_pick]),
-      .start_ranges(sector_ranges[erase_pick]),
-      .busy        (erase_busy),
-      .slot        (erase_slot),
-      .ap          (erase_ap),
-      .done        (erase_done),
-      .mem_en      (erase_mem_en),
-      .mem_we      (erase_mem_we),
-      .mem_col     (erase_mem_col),
-      .mem_wdata   (erase_mem_wdata),
-      .mem_rdata   (erase_ap ? erase_ap_rdata : erase_llr_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (chan_rst),
+      .start         (erase_start),
+      .start_slot    (erase_pick),
+      .start_ap      (erase_pick_ap),
+      .start_count   (sector_range_count[erase_pick]),
+      .start_ranges  (sector_ranges[erase_pick]),
+      .busy          (erase_busy),
+      .slot          (erase_slot),
+      .ap            (erase_ap),
+      .done          (erase_done),
+      .mem_en        (erase_mem_en),
+      .mem_we        (erase_mem_we),
+      .llr_info_sel  (erase_info_sel),
+      .llr_parity_sel(erase_parity_sel),
+      .mem_col       (erase_mem_col),
+      .mem_wdata     (erase_mem_wdata),
+      .mem_rdata     (erase_ap ? erase_ap_rdata : erase_llr_rdata)
   );
 
   // Write LLRs in codeword order
@@ -421,6 +425,8 @@ module crz_sector_manager
       .write_parity_data(parity_data),
       .rd               (llr_rd),
       .erase_en         (erase_mem_en && !erase_ap),
+      .erase_info_sel   (erase_info_sel),
+      .erase_parity_sel (erase_parity_sel),
       .erase_we         (erase_mem_we),
       .erase_slot       (erase_slot),
       .erase_col        (erase_mem_col),

@@ -13,4 +13,5 @@ rtl/manager/crz_sector_manager.sv
 rtl/manager/crz_manager_slots_checker.sv
 rtl/manager/crz_manager_scheduler_checker.sv
 rtl/manager/crz_manager_status_checker.sv
+rtl/manager/crz_manager_erase_checker.sv
 rtl/manager/crz_sector_manager_checker.sv
