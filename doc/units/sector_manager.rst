@@ -456,9 +456,11 @@ Structure
 ---------
 
 ``crz_sector_manager`` instantiates the modules below. A sub-module that serves one of the ports
-above takes that interface directly, and the sub-modules are connected to each other by named
-ports. Each assertion on a handshake or a slot invariant is bound to the module that holds the
-logic it checks.
+above takes that interface directly. The slot table and the scheduler share one bundle
+(``crz_manager_table_if``, modports ``slots`` and ``scheduler``) that carries the sector table
+one way and the scheduling decisions the other, and the other sub-modules read it or are connected
+by named ports. Each assertion on a handshake or a slot invariant is bound to the module that
+holds the logic it checks.
 
 .. list-table::
    :header-rows: 1

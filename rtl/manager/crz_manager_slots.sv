@@ -9,6 +9,7 @@ module crz_manager_slots
     input logic clk,
     input logic rst_n,
     input logic chan_rst,
+    crz_manager_table_if.slots sector_table,
     crz_fmt_mgr_if.mgr fmt,
     crz_frame_if.mon frame,
     input logic free_valid,
@@ -22,65 +23,20 @@ module crz_manager_slots
     input logic [4:0] retained_range_count,
     input crz_erase_range_t [ERASE_RANGES-1:0] retained_ranges,
     input crz_ctx_t redecode_ctx,
-    input logic offer,
-    input logic [1:0] pick,
-    input logic first_ext,
-    input logic out_free,
-    input logic ap_free,
-    input logic taken,
-    input logic [1:0] offer_slot,
-    input logic done_final,
-    input logic done_replay,
-    input logic done_redecode,
-    input logic [1:0] done_slot,
     input logic [ITER_W-1:0] done_iters,
     input logic [15:0] done_corrected,
-    input logic replay_start,
-    input logic [1:0] replay_pick,
-    input logic redecode_start,
-    input logic redecode_stop,
-    input logic [1:0] redecode_slot,
-    input logic redecode_cancel,
     input logic redecode_abandon,
-    input logic [LLR_SLOTS-1:0] is_redecode,
-    input logic finish,
-    input logic [1:0] finish_slot,
     input logic erase_done,
     input logic [1:0] erase_slot,
     input logic erase_ap,
-    input logic [LLR_SLOTS-1:0] erase_owned,
     input logic redecode_drop,
     input logic redecode_drop_slot,
-    output logic grant,
-    output logic free_llr_any,
-    output logic [1:0] free_llr,
-    output logic [LLR_SLOTS-1:0] sector_busy,
-    output sector_state_e [LLR_SLOTS-1:0] sector_state,
     output logic [LLR_SLOTS-1:0][1:0] sector_sample,
-    output logic [LLR_SLOTS-1:0][LLR_SLOTS-1:0] stop_before,
-    output logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_left,
-    output logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_need,
-    output logic [LLR_SLOTS-1:0] sector_expired,
-    output logic [LLR_SLOTS-1:0] sector_full,
-    output logic [LLR_SLOTS-1:0] sector_recorded,
-    output logic [LLR_SLOTS-1:0] sector_discard,
-    output logic [LLR_SLOTS-1:0][ORDER_W-1:0] sector_order,
-    output logic [LLR_SLOTS-1:0] sector_has_out,
-    output logic [LLR_SLOTS-1:0] sector_out,
     output logic [LLR_SLOTS-1:0][DESC_W-1:0] sector_desc,
     output logic [LLR_SLOTS-1:0][13:0] sector_erased,
-    output crz_ctx_t [LLR_SLOTS-1:0] sector_ctx,
-    output logic [LLR_SLOTS-1:0] sector_second,
-    output logic [LLR_SLOTS-1:0] sector_has_ap,
     output logic [LLR_SLOTS-1:0] sector_ap,
-    output logic [LLR_SLOTS-1:0][ITER_W-1:0] sector_iters,
-    output logic [LLR_SLOTS-1:0][15:0] sector_corrected,
     output crz_erase_range_t [LLR_SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges,
     output logic [LLR_SLOTS-1:0][4:0] sector_range_count,
-    output logic [LLR_SLOTS-1:0] sector_clean,
-    output logic [LLR_SLOTS-1:0] sector_ap_clean,
-    output logic [APRIORI_SLOTS-1:0] ap_busy,
-    output logic [OUTPUT_SLOTS-1:0] out_busy,
     output logic [1:0] replay_sample,
     output logic [1:0] capture_count
 );
@@ -106,12 +62,12 @@ module crz_manager_slots
 
   // Pick the lowest free slots
   always_comb begin
-    free_llr_any = 1'b0;
-    free_llr = '0;
+    sector_table.free_llr_any = 1'b0;
+    sector_table.free_llr = '0;
     for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
-      if (!sector_busy[s]) begin
-        free_llr_any = 1'b1;
-        free_llr = 2'(s);
+      if (!sector_table.sector_busy[s]) begin
+        sector_table.free_llr_any = 1'b1;
+        sector_table.free_llr = 2'(s);
       end
     end
     free_sample_any = 1'b0;
@@ -124,17 +80,19 @@ module crz_manager_slots
     end
   end
 
-  assign grant = fmt.alloc_req && free_llr_any && free_sample_any;
+  assign sector_table.grant = fmt.alloc_req && sector_table.free_llr_any && free_sample_any;
 
   // Both output slots wait for the read port and no sector in flight holds one
-  assign port_hold = (out_busy == '1) && ((sector_busy & sector_has_out) == '0);
+  assign port_hold = (sector_table.out_busy == '1) &&
+      ((sector_table.sector_busy & sector_table.sector_has_out) == '0);
 
   // Hold the stop time of a waiting sector while the read port holds both output slots
   always_comb begin
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-      stop_hold[s] = port_hold && sector_busy[s] && sector_full[s] && sector_recorded[s] &&
-          !sector_discard[s] && !sector_expired[s] && !is_redecode[s] &&
-          sector_state[s] == SECTOR_WAIT && !sector_has_out[s];
+      stop_hold[s] = port_hold && sector_table.sector_busy[s] && sector_table.sector_full[s] &&
+          sector_table.sector_recorded[s] && !sector_table.sector_discard[s] &&
+          !sector_table.sector_expired[s] && !sector_table.is_redecode[s] &&
+          sector_table.sector_state[s] == SECTOR_WAIT && !sector_table.sector_has_out[s];
     end
   end
 
@@ -142,14 +100,14 @@ module crz_manager_slots
   always_comb begin
     for (int s = 0; s < int'(LLR_SLOTS); s++) begin
       stop_next[s] = sector_stop[s];
-      left_next[s] = sector_left[s] - TIME_W'(1);
-      if (grant && free_llr == 2'(s)) begin
+      left_next[s] = sector_table.sector_left[s] - TIME_W'(1);
+      if (sector_table.grant && sector_table.free_llr == 2'(s)) begin
         stop_next[s] = now + TIME_W'(STOP_AFTER);
         left_next[s] = TIME_W'(STOP_AFTER - 1);
       end
       if (stop_hold[s]) begin
         stop_next[s] = sector_stop[s] + TIME_W'(1);
-        left_next[s] = sector_left[s];
+        left_next[s] = sector_table.sector_left[s];
       end
     end
   end
@@ -158,32 +116,32 @@ module crz_manager_slots
     if (!rst_n || chan_rst) begin
       now <= '0;
       order_next <= '0;
-      sector_busy <= '0;
-      sector_state <= {LLR_SLOTS{SECTOR_WAIT}};
+      sector_table.sector_busy <= '0;
+      sector_table.sector_state <= {LLR_SLOTS{SECTOR_WAIT}};
       sector_sample <= '0;
       sector_stop <= '0;
-      sector_left <= '0;
-      stop_before <= '0;
-      sector_expired <= '0;
-      sector_full <= '0;
-      sector_recorded <= '0;
-      sector_discard <= '0;
-      sector_order <= '0;
-      sector_has_out <= '0;
-      sector_out <= '0;
+      sector_table.sector_left <= '0;
+      sector_table.stop_before <= '0;
+      sector_table.sector_expired <= '0;
+      sector_table.sector_full <= '0;
+      sector_table.sector_recorded <= '0;
+      sector_table.sector_discard <= '0;
+      sector_table.sector_order <= '0;
+      sector_table.sector_has_out <= '0;
+      sector_table.sector_out <= '0;
       sector_desc <= '0;
       sector_erased <= '0;
-      sector_ctx <= '0;
-      sector_need <= {LLR_SLOTS{first_need(RETRY_NORMAL, '0, '0, LANES)}};
-      sector_second <= '0;
-      sector_has_ap <= '0;
+      sector_table.sector_ctx <= '0;
+      sector_table.sector_need <= {LLR_SLOTS{first_need(RETRY_NORMAL, '0, '0, LANES)}};
+      sector_table.sector_second <= '0;
+      sector_table.sector_has_ap <= '0;
       sector_ap <= '0;
-      sector_iters <= '0;
-      sector_corrected <= '0;
-      ap_busy <= '0;
+      sector_table.sector_iters <= '0;
+      sector_table.sector_corrected <= '0;
+      sector_table.ap_busy <= '0;
       replay_sample <= '0;
       sample_busy <= '0;
-      out_busy <= '0;
+      sector_table.out_busy <= '0;
       capture_slot <= '0;
       capture_count <= '0;
       fmt.alloc_ack <= 1'b0;
@@ -191,203 +149,214 @@ module crz_manager_slots
       fmt.alloc_llr_slot <= '0;
       sector_ranges <= '0;
       sector_range_count <= '0;
-      sector_clean <= '0;
-      sector_ap_clean <= '0;
+      sector_table.sector_clean <= '0;
+      sector_table.sector_ap_clean <= '0;
     end else begin
       now <= now + TIME_W'(1);
       sector_stop <= stop_next;
-      sector_left <= left_next;
+      sector_table.sector_left <= left_next;
       fmt.alloc_ack <= fmt.alloc_req;
 
-      // Compare next stop times a clock ahead of the pick
+      // Compare next stop times a clock ahead of the sector_table.pick
       for (int i = 0; i < int'(LLR_SLOTS); i++) begin
         for (int j = 0; j < int'(LLR_SLOTS); j++) begin
-          stop_before[i][j] <= $signed(stop_next[i] - stop_next[j]) < 0;
+          sector_table.stop_before[i][j] <= $signed(stop_next[i] - stop_next[j]) < 0;
         end
       end
 
       fmt.alloc_ok <= 1'b0;
 
       // Grant a sample slot and an LLR slot
-      if (grant) begin
+      if (sector_table.grant) begin
         fmt.alloc_ok <= 1'b1;
-        fmt.alloc_llr_slot <= free_llr;
-        sector_busy[free_llr] <= 1'b1;
-        sector_state[free_llr] <= SECTOR_WAIT;
-        sector_sample[free_llr] <= free_sample;
-        sector_expired[free_llr] <= 1'b0;
-        sector_full[free_llr] <= 1'b0;
-        sector_recorded[free_llr] <= 1'b0;
-        sector_discard[free_llr] <= 1'b0;
-        sector_order[free_llr] <= order_next;
-        sector_has_out[free_llr] <= 1'b0;
-        sector_second[free_llr] <= 1'b0;
-        sector_has_ap[free_llr] <= 1'b0;
-        sector_iters[free_llr] <= '0;
-        sector_corrected[free_llr] <= '0;
-        sector_clean[free_llr] <= 1'b0;
+        fmt.alloc_llr_slot <= sector_table.free_llr;
+        sector_table.sector_busy[sector_table.free_llr] <= 1'b1;
+        sector_table.sector_state[sector_table.free_llr] <= SECTOR_WAIT;
+        sector_sample[sector_table.free_llr] <= free_sample;
+        sector_table.sector_expired[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_full[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_recorded[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_discard[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_order[sector_table.free_llr] <= order_next;
+        sector_table.sector_has_out[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_second[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_has_ap[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_iters[sector_table.free_llr] <= '0;
+        sector_table.sector_corrected[sector_table.free_llr] <= '0;
+        sector_table.sector_clean[sector_table.free_llr] <= 1'b0;
         sample_busy[free_sample] <= 1'b1;
         order_next <= order_next + ORDER_W'(1);
-        capture_slot[capture_count] <= free_llr;
+        capture_slot[capture_count] <= sector_table.free_llr;
       end
 
       // Keep the context of each frame
       if (frame.valid && frame.first) begin
-        sector_ctx[frame.llr_slot] <= frame.ctx;
-        sector_need[frame.llr_slot] <= first_need(
+        sector_table.sector_ctx[frame.llr_slot] <= frame.ctx;
+        sector_table.sector_need[frame.llr_slot] <= first_need(
             frame.ctx.retry, frame.ctx.dec.cap_first, frame.ctx.dec.cap_first_ext, LANES
         );
       end
 
       // Mark stop times that have passed
       for (int s = 0; s < int'(LLR_SLOTS); s++) begin
-        if (sector_busy[s] && !is_redecode[s] && $signed(now - sector_stop[s]) >= 0) begin
-          sector_expired[s] <= 1'b1;
+        if (sector_table.sector_busy[s] && !sector_table.is_redecode[s] && $signed(
+                now - sector_stop[s]
+            ) >= 0) begin
+          sector_table.sector_expired[s] <= 1'b1;
         end
       end
 
       // Note full LLR slots
       for (int w = 0; w < 2; w++) begin
-        if (fill_done[w] && sector_busy[fill_slot[w]]) begin
-          sector_full[fill_slot[w]] <= 1'b1;
-          if (sector_discard[fill_slot[w]]) sector_busy[fill_slot[w]] <= 1'b0;
+        if (fill_done[w] && sector_table.sector_busy[fill_slot[w]]) begin
+          sector_table.sector_full[fill_slot[w]] <= 1'b1;
+          if (sector_table.sector_discard[fill_slot[w]])
+            sector_table.sector_busy[fill_slot[w]] <= 1'b0;
         end
       end
 
       // Pair captured records with their grants
       if (fmt.rec_valid && fmt.rec_captured && capture_count != '0) begin
         if (fmt.rec_has_data) begin
-          sector_recorded[capture_slot[0]] <= 1'b1;
+          sector_table.sector_recorded[capture_slot[0]] <= 1'b1;
           sector_desc[capture_slot[0]] <= desc_push_index;
           sector_erased[capture_slot[0]] <= fmt.rec_erased_bits;
           sector_ranges[capture_slot[0]] <= fmt.rec_ranges;
           sector_range_count[capture_slot[0]] <= fmt.rec_range_count;
-          sector_clean[capture_slot[0]] <= fmt.rec_range_count == '0;
+          sector_table.sector_clean[capture_slot[0]] <= fmt.rec_range_count == '0;
         end else begin
-          sector_discard[capture_slot[0]] <= 1'b1;
-          sample_busy[sector_sample[capture_slot[0]]] <= 1'b0;
-          if (sector_full[capture_slot[0]]) sector_busy[capture_slot[0]] <= 1'b0;
+          sector_table.sector_discard[capture_slot[0]] <= 1'b1;
+          sample_busy[sector_sample[capture_slot[0]]]  <= 1'b0;
+          if (sector_table.sector_full[capture_slot[0]])
+            sector_table.sector_busy[capture_slot[0]] <= 1'b0;
         end
       end
       begin
         logic pop;
         logic add;
         pop = fmt.rec_valid && fmt.rec_captured && capture_count != '0;
-        add = grant;
+        add = sector_table.grant;
         if (pop) begin
           capture_slot[0] <= capture_slot[1];
           capture_slot[1] <= capture_slot[2];
-          if (add) capture_slot[capture_count-2'd1] <= free_llr;
+          if (add) capture_slot[capture_count-2'd1] <= sector_table.free_llr;
         end
         capture_count <= capture_count + 2'(add) - 2'(pop);
       end
 
       // Reserve the output and a-priori slots of an offered job
-      if (offer) begin
-        sector_state[pick] <= SECTOR_QUEUED;
-        if (!sector_has_out[pick]) begin
-          sector_has_out[pick] <= 1'b1;
-          sector_out[pick] <= out_free;
-          out_busy[out_free] <= 1'b1;
+      if (sector_table.offer) begin
+        sector_table.sector_state[sector_table.pick] <= SECTOR_QUEUED;
+        if (!sector_table.sector_has_out[sector_table.pick]) begin
+          sector_table.sector_has_out[sector_table.pick] <= 1'b1;
+          sector_table.sector_out[sector_table.pick] <= sector_table.out_free;
+          sector_table.out_busy[sector_table.out_free] <= 1'b1;
         end
-        if (first_ext) begin
-          sector_ap_clean[pick] <= sector_range_count[pick] == '0;
-          sector_has_ap[pick] <= 1'b1;
-          sector_ap[pick] <= ap_free;
-          ap_busy[ap_free] <= 1'b1;
+        if (sector_table.first_ext) begin
+          sector_table.sector_ap_clean[sector_table.pick] <= sector_range_count[sector_table.pick] == '0;
+          sector_table.sector_has_ap[sector_table.pick] <= 1'b1;
+          sector_ap[sector_table.pick] <= sector_table.ap_free;
+          sector_table.ap_busy[sector_table.ap_free] <= 1'b1;
         end
       end
-      if (taken) sector_state[offer_slot] <= SECTOR_RUNNING;
+      if (sector_table.taken) sector_table.sector_state[sector_table.offer_slot] <= SECTOR_RUNNING;
 
       // Queue a replay after a failed first pass
-      if (done_final) begin
-        sector_iters[done_slot] <= done_iters;
-        sector_corrected[done_slot] <= done_corrected;
-        if (done_replay) sector_state[done_slot] <= SECTOR_REPLAY_WAIT;
+      if (sector_table.done_final) begin
+        sector_table.sector_iters[sector_table.done_slot] <= done_iters;
+        sector_table.sector_corrected[sector_table.done_slot] <= done_corrected;
+        if (sector_table.done_replay)
+          sector_table.sector_state[sector_table.done_slot] <= SECTOR_REPLAY_WAIT;
       end
 
       // Start the replay into the same LLR slot
-      if (replay_start) begin
-        sector_state[replay_pick] <= SECTOR_REPLAY;
-        sector_full[replay_pick] <= 1'b0;
-        sector_clean[replay_pick] <= sector_range_count[replay_pick] == '0;
-        sector_second[replay_pick] <= 1'b1;
-        replay_sample <= sector_sample[replay_pick];
+      if (sector_table.replay_start) begin
+        sector_table.sector_state[sector_table.replay_pick] <= SECTOR_REPLAY;
+        sector_table.sector_full[sector_table.replay_pick] <= 1'b0;
+        sector_table.sector_clean[sector_table.replay_pick] <= sector_range_count[sector_table.replay_pick] == '0;
+        sector_table.sector_second[sector_table.replay_pick] <= 1'b1;
+        replay_sample <= sector_sample[sector_table.replay_pick];
       end
-      if (fill_done[1] && sector_busy[fill_slot[1]] && !sector_discard[fill_slot[1]] &&
-          sector_state[fill_slot[1]] == SECTOR_REPLAY) begin
-        if (is_redecode[fill_slot[1]]) begin
-          sector_state[fill_slot[1]] <= SECTOR_WAIT;
+      if (fill_done[1] && sector_table.sector_busy[fill_slot[1]] &&
+          !sector_table.sector_discard[fill_slot[1]] &&
+          sector_table.sector_state[fill_slot[1]] == SECTOR_REPLAY) begin
+        if (sector_table.is_redecode[fill_slot[1]]) begin
+          sector_table.sector_state[fill_slot[1]] <= SECTOR_WAIT;
         end else begin
-          sector_state[fill_slot[1]]  <= SECTOR_SECOND_WAIT;
-          sector_has_ap[fill_slot[1]] <= 1'b0;
-          if (sector_has_ap[fill_slot[1]]) ap_busy[sector_ap[fill_slot[1]]] <= 1'b0;
+          sector_table.sector_state[fill_slot[1]]  <= SECTOR_SECOND_WAIT;
+          sector_table.sector_has_ap[fill_slot[1]] <= 1'b0;
+          if (sector_table.sector_has_ap[fill_slot[1]])
+            sector_table.ap_busy[sector_ap[fill_slot[1]]] <= 1'b0;
         end
       end
 
       // Load the retained sector for a re-decode run
-      if (redecode_start) begin
-        sector_busy[free_llr] <= 1'b1;
-        sector_state[free_llr] <= SECTOR_REPLAY;
-        sector_sample[free_llr] <= retained_sample;
-        sector_expired[free_llr] <= 1'b0;
-        sector_full[free_llr] <= 1'b0;
-        sector_recorded[free_llr] <= 1'b1;
-        sector_discard[free_llr] <= 1'b0;
-        sector_has_out[free_llr] <= 1'b0;
-        sector_second[free_llr] <= 1'b0;
-        sector_has_ap[free_llr] <= 1'b0;
-        sector_iters[free_llr] <= '0;
-        sector_corrected[free_llr] <= '0;
-        sector_erased[free_llr] <= retained_erased;
-        sector_ranges[free_llr] <= retained_ranges;
-        sector_range_count[free_llr] <= retained_range_count;
-        sector_clean[free_llr] <= retained_range_count == '0;
-        sector_ctx[free_llr] <= redecode_ctx;
-        sector_need[free_llr] <= first_need(
+      if (sector_table.redecode_start) begin
+        sector_table.sector_busy[sector_table.free_llr] <= 1'b1;
+        sector_table.sector_state[sector_table.free_llr] <= SECTOR_REPLAY;
+        sector_sample[sector_table.free_llr] <= retained_sample;
+        sector_table.sector_expired[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_full[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_recorded[sector_table.free_llr] <= 1'b1;
+        sector_table.sector_discard[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_has_out[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_second[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_has_ap[sector_table.free_llr] <= 1'b0;
+        sector_table.sector_iters[sector_table.free_llr] <= '0;
+        sector_table.sector_corrected[sector_table.free_llr] <= '0;
+        sector_erased[sector_table.free_llr] <= retained_erased;
+        sector_ranges[sector_table.free_llr] <= retained_ranges;
+        sector_range_count[sector_table.free_llr] <= retained_range_count;
+        sector_table.sector_clean[sector_table.free_llr] <= retained_range_count == '0;
+        sector_table.sector_ctx[sector_table.free_llr] <= redecode_ctx;
+        sector_table.sector_need[sector_table.free_llr] <= first_need(
             redecode_ctx.retry, redecode_ctx.dec.cap_first, redecode_ctx.dec.cap_first_ext, LANES
         );
         replay_sample <= retained_sample;
       end
 
       // Release the slot of a cancelled re-decode run
-      if (redecode_stop) begin
-        if (sector_state[redecode_slot] == SECTOR_REPLAY) sector_discard[redecode_slot] <= 1'b1;
-        if (sector_state[redecode_slot] == SECTOR_WAIT && !erase_owned[redecode_slot]) begin
-          sector_busy[redecode_slot] <= 1'b0;
+      if (sector_table.redecode_stop) begin
+        if (sector_table.sector_state[sector_table.redecode_slot] == SECTOR_REPLAY)
+          sector_table.sector_discard[sector_table.redecode_slot] <= 1'b1;
+        if (sector_table.sector_state[sector_table.redecode_slot] == SECTOR_WAIT &&
+            !sector_table.erase_owned[sector_table.redecode_slot]) begin
+          sector_table.sector_busy[sector_table.redecode_slot] <= 1'b0;
         end
       end
 
       // Close a re-decode run when its job ends
-      if (done_redecode) begin
-        sector_busy[done_slot]  <= 1'b0;
-        sector_state[done_slot] <= SECTOR_FINAL;
-        if (redecode_cancel || redecode_abandon) out_busy[sector_out[done_slot]] <= 1'b0;
+      if (sector_table.done_redecode) begin
+        sector_table.sector_busy[sector_table.done_slot]  <= 1'b0;
+        sector_table.sector_state[sector_table.done_slot] <= SECTOR_FINAL;
+        if (sector_table.redecode_cancel || redecode_abandon)
+          sector_table.out_busy[sector_table.sector_out[sector_table.done_slot]] <= 1'b0;
       end
 
       // Close a sector and free its slots
-      if (finish) begin
-        sector_state[finish_slot] <= SECTOR_FINAL;
-        sector_busy[finish_slot]  <= 1'b0;
-        if (sector_has_ap[finish_slot]) ap_busy[sector_ap[finish_slot]] <= 1'b0;
-        sector_has_ap[finish_slot] <= 1'b0;
-        sample_busy[sector_sample[finish_slot]] <= 1'b0;
+      if (sector_table.finish) begin
+        sector_table.sector_state[sector_table.finish_slot] <= SECTOR_FINAL;
+        sector_table.sector_busy[sector_table.finish_slot]  <= 1'b0;
+        if (sector_table.sector_has_ap[sector_table.finish_slot])
+          sector_table.ap_busy[sector_ap[sector_table.finish_slot]] <= 1'b0;
+        sector_table.sector_has_ap[sector_table.finish_slot] <= 1'b0;
+        sample_busy[sector_sample[sector_table.finish_slot]] <= 1'b0;
       end
 
       // Note a finished erase pass
       if (erase_done) begin
-        if (erase_ap) sector_ap_clean[erase_slot] <= 1'b1;
-        else sector_clean[erase_slot] <= 1'b1;
-        if (is_redecode[erase_slot] && redecode_cancel && !erase_ap) begin
-          sector_busy[erase_slot] <= 1'b0;
+        if (erase_ap) sector_table.sector_ap_clean[erase_slot] <= 1'b1;
+        else sector_table.sector_clean[erase_slot] <= 1'b1;
+        if (sector_table.is_redecode[erase_slot] && sector_table.redecode_cancel && !erase_ap) begin
+          sector_table.sector_busy[erase_slot] <= 1'b0;
         end
       end
 
       // Return output slots
-      if (free_valid && out_busy[free_slot]) out_busy[free_slot] <= 1'b0;
+      if (free_valid && sector_table.out_busy[free_slot]) sector_table.out_busy[free_slot] <= 1'b0;
 
       // Free the output slot of a result dropped by a release
-      if (redecode_drop) out_busy[redecode_drop_slot] <= 1'b0;
+      if (redecode_drop) sector_table.out_busy[redecode_drop_slot] <= 1'b0;
     end
   end
 

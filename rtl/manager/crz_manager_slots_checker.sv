@@ -57,9 +57,9 @@ bind crz_manager_slots crz_manager_slots_checker #(
     .alloc_ack  (fmt.alloc_ack),
     .now        (now),
     .sector_stop(sector_stop),
-    .stop_before(stop_before),
-    .sector_left(sector_left),
-    .sector_ctx (sector_ctx),
-    .sector_need(sector_need)
+    .stop_before(sector_table.stop_before),
+    .sector_left(sector_table.sector_left),
+    .sector_ctx (sector_table.sector_ctx),
+    .sector_need(sector_table.sector_need)
 );
 `endif

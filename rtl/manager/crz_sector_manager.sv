@@ -23,56 +23,21 @@ module crz_sector_manager
 
   logic chan_rst;
 
+  crz_manager_table_if sector_table ();
+
   // Sector table
-  logic [LLR_SLOTS-1:0] sector_busy;
-  sector_state_e [LLR_SLOTS-1:0] sector_state;
   logic [LLR_SLOTS-1:0][1:0] sector_sample;
-  logic [LLR_SLOTS-1:0][LLR_SLOTS-1:0] stop_before;
-  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_left;
-  logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_need;
-  logic [LLR_SLOTS-1:0] sector_expired;
-  logic [LLR_SLOTS-1:0] sector_full;
-  logic [LLR_SLOTS-1:0] sector_recorded;
-  logic [LLR_SLOTS-1:0] sector_discard;
-  logic [LLR_SLOTS-1:0][ORDER_W-1:0] sector_order;
-  logic [LLR_SLOTS-1:0] sector_has_out;
-  logic [LLR_SLOTS-1:0] sector_out;
   logic [LLR_SLOTS-1:0][DESC_W-1:0] sector_desc;
   logic [LLR_SLOTS-1:0][13:0] sector_erased;
-  crz_ctx_t [LLR_SLOTS-1:0] sector_ctx;
-  logic [LLR_SLOTS-1:0] sector_second;
-  logic [LLR_SLOTS-1:0] sector_has_ap;
   logic [LLR_SLOTS-1:0] sector_ap;
-  logic [LLR_SLOTS-1:0][ITER_W-1:0] sector_iters;
-  logic [LLR_SLOTS-1:0][15:0] sector_corrected;
   crz_erase_range_t [LLR_SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges;
   logic [LLR_SLOTS-1:0][4:0] sector_range_count;
-  logic [LLR_SLOTS-1:0] sector_clean;
-  logic [LLR_SLOTS-1:0] sector_ap_clean;
-  logic [APRIORI_SLOTS-1:0] ap_busy;
-  logic [OUTPUT_SLOTS-1:0] out_busy;
   logic [1:0] replay_sample;
   logic [1:0] capture_count;
 
   // Allocation
-  logic grant;
-  logic free_llr_any;
-  logic [1:0] free_llr;
 
   // Scheduling
-  logic offer;
-  logic [1:0] pick;
-  logic first_ext;
-  logic out_free;
-  logic ap_free;
-  logic taken;
-  logic [1:0] offer_slot;
-  logic done_final;
-  logic done_replay;
-  logic done_redecode;
-  logic [1:0] done_slot;
-  logic finish;
-  logic [1:0] finish_slot;
   logic finish_ok;
   logic [ITER_W-1:0] finish_iters;
   logic [15:0] finish_corrected;
@@ -81,8 +46,6 @@ module crz_sector_manager
   logic finish_retain;
 
   // Replay detector
-  logic replay_start;
-  logic [1:0] replay_pick;
   logic replay_start_q;
   logic [1:0] replay_slot_q;
   logic replay_zero_q;
@@ -102,11 +65,7 @@ module crz_sector_manager
   logic [4:0] retained_range_count;
   logic redecode_accepted;
   logic redecode_running;
-  logic [1:0] redecode_slot;
-  logic redecode_cancel;
   logic redecode_abandon;
-  logic redecode_start;
-  logic redecode_stop;
   logic redecode_push;
   logic redecode_push_taken;
   logic redecode_result;
@@ -116,7 +75,6 @@ module crz_sector_manager
   crz_desc_t redecode_desc;
   crz_desc_t redecode_fill_desc;
   crz_ctx_t redecode_ctx;
-  logic [LLR_SLOTS-1:0] is_redecode;
 
   // Buffer traffic
   logic [1:0] info_we;
@@ -150,7 +108,6 @@ module crz_sector_manager
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_mem_wdata;
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_llr_rdata;
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_ap_rdata;
-  logic [LLR_SLOTS-1:0] erase_owned;
 
   assign chan_rst = cfg.chan_rst;
 
@@ -160,6 +117,7 @@ module crz_sector_manager
       .clk                 (clk),
       .rst_n               (rst_n),
       .chan_rst            (chan_rst),
+      .sector_table        (sector_table),
       .fmt                 (fmt),
       .frame               (frame),
       .free_valid          (desc.free_valid),
@@ -173,65 +131,20 @@ module crz_sector_manager
       .retained_range_count(retained_range_count),
       .retained_ranges     (retained_ranges),
       .redecode_ctx        (redecode_ctx),
-      .offer               (offer),
-      .pick                (pick),
-      .first_ext           (first_ext),
-      .out_free            (out_free),
-      .ap_free             (ap_free),
-      .taken               (taken),
-      .offer_slot          (offer_slot),
-      .done_final          (done_final),
-      .done_replay         (done_replay),
-      .done_redecode       (done_redecode),
-      .done_slot           (done_slot),
       .done_iters          (job.done.iters),
       .done_corrected      (job.done.corrected_bits),
-      .replay_start        (replay_start),
-      .replay_pick         (replay_pick),
-      .redecode_start      (redecode_start),
-      .redecode_stop       (redecode_stop),
-      .redecode_slot       (redecode_slot),
-      .redecode_cancel     (redecode_cancel),
       .redecode_abandon    (redecode_abandon),
-      .is_redecode         (is_redecode),
-      .finish              (finish),
-      .finish_slot         (finish_slot),
       .erase_done          (erase_done),
       .erase_slot          (erase_slot),
       .erase_ap            (erase_ap),
-      .erase_owned         (erase_owned),
       .redecode_drop       (redecode_drop),
       .redecode_drop_slot  (redecode_drop_slot),
-      .grant               (grant),
-      .free_llr_any        (free_llr_any),
-      .free_llr            (free_llr),
-      .sector_busy         (sector_busy),
-      .sector_state        (sector_state),
       .sector_sample       (sector_sample),
-      .stop_before         (stop_before),
-      .sector_left         (sector_left),
-      .sector_need         (sector_need),
-      .sector_expired      (sector_expired),
-      .sector_full         (sector_full),
-      .sector_recorded     (sector_recorded),
-      .sector_discard      (sector_discard),
-      .sector_order        (sector_order),
-      .sector_has_out      (sector_has_out),
-      .sector_out          (sector_out),
       .sector_desc         (sector_desc),
       .sector_erased       (sector_erased),
-      .sector_ctx          (sector_ctx),
-      .sector_second       (sector_second),
-      .sector_has_ap       (sector_has_ap),
       .sector_ap           (sector_ap),
-      .sector_iters        (sector_iters),
-      .sector_corrected    (sector_corrected),
       .sector_ranges       (sector_ranges),
       .sector_range_count  (sector_range_count),
-      .sector_clean        (sector_clean),
-      .sector_ap_clean     (sector_ap_clean),
-      .ap_busy             (ap_busy),
-      .out_busy            (out_busy),
       .replay_sample       (replay_sample),
       .capture_count       (capture_count)
   );
@@ -242,32 +155,9 @@ module crz_sector_manager
       .clk               (clk),
       .rst_n             (rst_n),
       .chan_rst          (chan_rst),
+      .sector_table      (sector_table),
       .job               (job),
       .alloc_req         (fmt.alloc_req),
-      .grant             (grant),
-      .free_llr_any      (free_llr_any),
-      .free_llr          (free_llr),
-      .sector_busy       (sector_busy),
-      .sector_state      (sector_state),
-      .stop_before       (stop_before),
-      .sector_left       (sector_left),
-      .sector_need       (sector_need),
-      .sector_expired    (sector_expired),
-      .sector_full       (sector_full),
-      .sector_recorded   (sector_recorded),
-      .sector_discard    (sector_discard),
-      .sector_order      (sector_order),
-      .sector_has_out    (sector_has_out),
-      .sector_out        (sector_out),
-      .sector_ctx        (sector_ctx),
-      .sector_second     (sector_second),
-      .sector_has_ap     (sector_has_ap),
-      .sector_iters      (sector_iters),
-      .sector_corrected  (sector_corrected),
-      .sector_clean      (sector_clean),
-      .sector_ap_clean   (sector_ap_clean),
-      .ap_busy           (ap_busy),
-      .out_busy          (out_busy),
       .retained_valid    (retained_valid),
       .redecode_accepted (redecode_accepted),
       .redecode_abandon  (redecode_abandon),
@@ -277,32 +167,12 @@ module crz_sector_manager
       .erase_busy        (erase_busy),
       .erase_slot        (erase_slot),
       .erase_done        (erase_done),
-      .offer             (offer),
-      .pick              (pick),
-      .first_ext         (first_ext),
-      .out_free          (out_free),
-      .ap_free           (ap_free),
-      .taken             (taken),
-      .offer_slot        (offer_slot),
-      .done_final        (done_final),
-      .done_replay       (done_replay),
-      .done_redecode     (done_redecode),
-      .done_slot         (done_slot),
-      .replay_start      (replay_start),
-      .replay_pick       (replay_pick),
       .replay_start_q    (replay_start_q),
       .replay_slot_q     (replay_slot_q),
       .replay_zero_q     (replay_zero_q),
       .replay_cut        (replay_cut),
-      .redecode_start    (redecode_start),
-      .redecode_stop     (redecode_stop),
       .redecode_running  (redecode_running),
-      .redecode_slot     (redecode_slot),
-      .redecode_cancel   (redecode_cancel),
       .redecode_result   (redecode_result),
-      .is_redecode       (is_redecode),
-      .finish            (finish),
-      .finish_slot       (finish_slot),
       .finish_ok         (finish_ok),
       .finish_iters      (finish_iters),
       .finish_corrected  (finish_corrected),
@@ -311,8 +181,7 @@ module crz_sector_manager
       .finish_retain     (finish_retain),
       .erase_start       (erase_start),
       .erase_pick        (erase_pick),
-      .erase_pick_ap     (erase_pick_ap),
-      .erase_owned       (erase_owned)
+      .erase_pick_ap     (erase_pick_ap)
   );
 
   crz_manager_status u_status (
@@ -327,8 +196,8 @@ module crz_sector_manager
       .rec_captured       (fmt.rec_captured),
       .rec_has_data       (fmt.rec_has_data),
       .capture_count      (capture_count),
-      .finish             (finish),
-      .finish_slot        (finish_slot),
+      .finish             (sector_table.finish),
+      .finish_slot        (sector_table.finish_slot),
       .finish_ok          (finish_ok),
       .finish_iters       (finish_iters),
       .finish_corrected   (finish_corrected),
@@ -336,10 +205,10 @@ module crz_sector_manager
       .finish_second      (finish_second),
       .finish_retain      (finish_retain),
       .sector_desc        (sector_desc),
-      .sector_ctx         (sector_ctx),
-      .sector_out         (sector_out),
+      .sector_ctx         (sector_table.sector_ctx),
+      .sector_out         (sector_table.sector_out),
       .sector_erased      (sector_erased),
-      .done_slot          (done_slot),
+      .done_slot          (sector_table.done_slot),
       .done_ok            (job.done.syndrome_ok),
       .done_iters         (job.done.iters),
       .done_corrected     (job.done.corrected_bits),
@@ -461,7 +330,7 @@ module crz_sector_manager
       .start_llr_slot(replay_slot_q),
       .start_ap_slot (sector_ap[replay_slot_q]),
       .start_zero_ap (replay_zero_q),
-      .start_ctx     (sector_ctx[replay_slot_q]),
+      .start_ctx     (sector_table.sector_ctx[replay_slot_q]),
       .cut           (replay_cut),
       .busy          (replay_reader_busy),
       .sample_en     (sample_en),
@@ -484,12 +353,12 @@ module crz_sector_manager
       .chan_rst            (chan_rst),
       .cfg                 (cfg),
       .retain              (retain),
-      .keep                (finish && finish_retain),
-      .keep_sample         (sector_sample[finish_slot]),
-      .keep_seq            (sector_ctx[finish_slot].seq),
-      .keep_erased         (sector_erased[finish_slot]),
-      .keep_range_count    (sector_range_count[finish_slot]),
-      .keep_ranges         (sector_ranges[finish_slot]),
+      .keep                (sector_table.finish && finish_retain),
+      .keep_sample         (sector_sample[sector_table.finish_slot]),
+      .keep_seq            (sector_table.sector_ctx[sector_table.finish_slot].seq),
+      .keep_erased         (sector_erased[sector_table.finish_slot]),
+      .keep_range_count    (sector_range_count[sector_table.finish_slot]),
+      .keep_ranges         (sector_ranges[sector_table.finish_slot]),
       .running             (redecode_running),
       .result              (redecode_result),
       .result_desc         (redecode_fill_desc),

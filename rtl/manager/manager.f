@@ -1,4 +1,5 @@
 rtl/manager/crz_manager_pkg.sv
+rtl/manager/crz_manager_table_if.sv
 rtl/manager/crz_manager_llr_write.sv
 rtl/manager/crz_manager_llr_buffer.sv
 rtl/manager/crz_manager_samples.sv
