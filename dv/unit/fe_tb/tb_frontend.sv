@@ -240,7 +240,12 @@ module tb_frontend
     dec.tag.bank = 1'($urandom);
     dec.tag.retry = ($urandom_range(0, 9) == 0) ? RETRY_FROZEN : RETRY_NORMAL;
     for (int i = 0; i < LANES; i++) begin
-      dec.x[i] = dec.valid ? 1'($urandom) : 1'b0;
+      // Draw the bit on every clock. The simulator folds a random call inside ?: into an AND in
+      // plain builds but keeps the branch in coverage builds, so a conditional draw would give
+      // the two builds different stimulus.
+      logic draw;
+      draw = 1'($urandom);
+      dec.x[i] = dec.valid ? draw : 1'b0;
       dec.y[i] = EQ_W'($urandom);
       dec.erase[i] = ($urandom_range(0, 5) == 0);
     end
