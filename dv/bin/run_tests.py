@@ -22,7 +22,8 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt",
+                  "-f", "dv/coverage/covers.f"]
 
 
 def read_list(path):
@@ -135,10 +136,14 @@ class Runner:
     def cost(self, test, what, default):
         return self.costs.get((str(test.relative_to(ROOT)), what), default)
 
+    def covered(self, test):
+        rel = str(test.relative_to(ROOT))
+        return self.opts.coverage and re.search(self.opts.coverage_tests, rel) is not None
+
     def plan(self, tests):
         builds = {}
         for test in tests:
-            key = build_key(test, self.opts.coverage)
+            key = build_key(test, self.covered(test))
             seeds = read_list(test / "seeds") or ["1"]
             top = test.parent.name == "top"
             self.results[test] = {"seeds": seeds, "done": {}, "build": None, "key": key,
@@ -190,7 +195,7 @@ class Runner:
         mdir.mkdir(parents=True, exist_ok=True)
         log_path = mdir / "build.log"
         binary = mdir / "sim"
-        flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if self.opts.coverage else [])
+        flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if self.covered(job.test) else [])
         cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "sim",
                "-f", str(job.test / "files.f")]
         with open(log_path, "wb") as log:
@@ -218,10 +223,13 @@ class Runner:
         args = [str(binary), f"+verilator+seed+{job.seed}", "+verilator+rand+reset+2",
                 f"+seed={job.seed}"]
         args += read_list(job.test / "plusargs")
-        if self.opts.coverage:
+        covered = self.covered(job.test)
+        if covered:
             cov = ROOT / "build" / "coverage" / "data"
             cov.mkdir(parents=True, exist_ok=True)
             name = f"{job.test.parent.name}_{job.test.name}_{job.seed}.dat"
+            (cov / name).unlink(missing_ok=True)
+            (cov.parent / "failed" / name).unlink(missing_ok=True)
             args.append(f"+verilator+coverage+file+{cov / name}")
         log_path = BUILD / "seeds" / f"{job.test.name}_{job.seed}.log"
         log_path.parent.mkdir(parents=True, exist_ok=True)
@@ -231,7 +239,7 @@ class Runner:
         ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
 
         # Keep the coverage of passing seeds only
-        if self.opts.coverage and not ok and (cov / name).exists():
+        if covered and not ok and (cov / name).exists():
             failed = ROOT / "build" / "coverage" / "failed"
             failed.mkdir(parents=True, exist_ok=True)
             (cov / name).replace(failed / name)
@@ -281,6 +289,8 @@ def main():
     parser.add_argument("--top-builds", type=int, default=1,
                         help="top-level builds at a time, each takes 2 to 4 GB")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage-tests", default="",
+                        help="with --coverage, build only the tests that match with coverage")
     parser.add_argument("--stop-on-fail", action="store_true")
     parser.add_argument("--no-cache", action="store_true")
     parser.add_argument("--record-costs", action="store_true")
@@ -291,7 +301,8 @@ def main():
     tests = discover(opts.pattern)
     if opts.binary:
         for test in tests:
-            print(BUILD / f"*_{build_key(test, opts.coverage)}" / "sim")
+            covered = opts.coverage and re.search(opts.coverage_tests, str(test.relative_to(ROOT)))
+            print(BUILD / f"*_{build_key(test, bool(covered))}" / "sim")
         return 0
     if not tests:
         print("no tests found")

@@ -11,7 +11,12 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 DATA = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
+COVERS = ROOT / "dv" / "coverage"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 GOAL = 90.0
+
+sys.path.insert(0, str(ROOT / "dv" / "bin"))
+import run_tests  # noqa: E402
 
 
 def read_exclusions():
@@ -53,14 +58,44 @@ def line_set(text, fallback):
     return lines or {fallback}
 
 
-def read_points(path):
+def read_points(path, bad):
     """Yield the fields and count of every point in a merged coverage file."""
-    for raw in path.read_text(errors="replace").splitlines():
-        if not raw.startswith("C '"):
+    for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if raw.startswith("#") or not raw.strip():
             continue
         body, _, count = raw[3:].rpartition("' ")
+        if not raw.startswith("C '") or not count.isdigit():
+            bad.append(f"{path.name} line {number}")
+            continue
         fields = dict(p.split("\x02", 1) for p in body.split("\x01") if "\x02" in p)
         yield fields, int(count)
+
+
+def declared_covers():
+    """List every cover property of the bound cover modules as module.label."""
+    names = []
+    for path in sorted(COVERS.glob("crz_*_cover.sv")):
+        text = path.read_text()
+        module = re.search(r"^module\s+(\w+)", text, re.M)
+        for label in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
+            names.append(f"{module.group(1)}.{label}")
+    return names
+
+
+def missing_data(pattern):
+    """Name the test seeds that should have left a data file and did not."""
+    known = set(run_tests.read_list(ROOT / "dv" / "known_failures.txt"))
+    missing = []
+    for test in run_tests.discover(pattern):
+        rel = str(test.relative_to(ROOT))
+        for seed in run_tests.read_list(test / "seeds") or ["1"]:
+            name = f"{test.parent.name}_{test.name}_{seed}.dat"
+            if (DATA / "data" / name).exists():
+                continue
+            if rel in known and (DATA / "failed" / name).exists():
+                continue
+            missing.append(f"{rel} seed {seed}")
+    return missing
 
 
 def unit_of(path):
@@ -72,10 +107,30 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def list_reaching_tests(inputs):
+    """Print, for every cover point, the tests whose own data file counts it."""
+    reached = collections.defaultdict(set)
+    bad = []
+    for path in inputs:
+        test = path.stem.rsplit("_", 1)[0].split("_", 1)[1]
+        for fields, count in read_points(path, bad):
+            if count and fields.get("f", "").startswith("dv/coverage/"):
+                name = f"{fields.get('page', '').partition('/')[2]}.{fields.get('o', '')}"
+                reached[name].add(test)
+    for name in declared_covers():
+        tests = sorted(reached.get(name, ()))
+        print(f"{name}: {' '.join(tests) if tests else 'none'}")
+    return 1 if bad else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--uncovered", type=int, default=0,
                         help="list this many uncovered lines and branches per unit")
+    parser.add_argument("--by-test", action="store_true",
+                        help="name the tests that reach each cover point, then stop")
+    parser.add_argument("--tests", default="",
+                        help="pattern of the tests whose data must be present, as for run_tests.py")
     opts = parser.parse_args()
     rows = read_exclusions()
 
@@ -85,24 +140,35 @@ def main():
         print("coverage: no coverage data, run the tests with --coverage first")
         print("coverage: 0 passed, 1 failed")
         return 1
+    if opts.by_test:
+        return list_reaching_tests(inputs)
     merged = DATA / "merged.dat"
     print(f"coverage: merging {len(inputs)} data files", flush=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, inputs)], check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(DATA / "merged.info"), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
+    # Check that every test seed left its data
+    missing = missing_data(opts.tests)
+    for name in missing[:20]:
+        print(f"coverage: no data from {name}")
+    if len(missing) > 20:
+        print(f"coverage: {len(missing) - 20} more seeds without data")
+
     # Fold the instances of each point together
+    bad = []
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     covers = collections.defaultdict(int)
     dropped = collections.Counter()
-    for fields, count in read_points(merged):
+    for fields, count in read_points(merged, bad):
         path = fields.get("f", "")
-        kind = fields.get("page", "").split("/")[0]
+        page = fields.get("page", "")
+        kind = page.split("/")[0]
         first = int(fields.get("l", "0"))
         if kind == "v_user":
-            name = f"{path}:{first} {fields.get('o', '')}"
-            covers[name] += count
+            if path.startswith("dv/coverage/"):
+                covers[f"{page.partition('/')[2]}.{fields.get('o', '')}"] += count
             continue
         if not path.startswith("rtl/"):
             continue
@@ -118,6 +184,18 @@ def main():
                 branches[(path, first, comment, fields.get("S", ""))] += count
         elif kind == "v_branch":
             branches[(path, first, comment, fields.get("S", ""))] += count
+
+    # Name the RTL files with always blocks that no covered build compiled
+    seen = {path for path, _ in lines} | set(dropped)
+    unseen = []
+    for source in sorted(ROOT.glob("rtl/**/*.sv")):
+        rel = str(source.relative_to(ROOT))
+        text = source.read_text()
+        has_process = re.search(r"^\s*always", text, re.M)
+        if has_process and rel not in seen and not excluded(rows, rel, 0):
+            unseen.append(rel)
+    for rel in unseen:
+        print(f"coverage: no data for {rel}")
 
     # Sum by unit
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -158,18 +236,34 @@ def main():
     if dropped:
         print(f"coverage: {sum(dropped.values())} points dropped in {len(dropped)} excluded files")
 
-    # Count the cover properties
-    for name in sorted(covers):
-        print(f"cover {'hit   ' if covers[name] else 'missed'} {name} ({covers[name]})")
-    cover_hit = sum(1 for c in covers.values() if c)
-    print(f"coverage: {cover_hit} of {len(covers)} cover points hit")
+    # Count the cover points, a missed one passes only when the known issues name it
+    declared = declared_covers()
+    waived_text = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.exists() else ""
+    unknown = sorted(set(covers) - set(declared))
+    missed = []
+    for name in declared:
+        count = covers.get(name, 0)
+        if count:
+            state = "hit   "
+        elif f"``{name}``" in waived_text:
+            state = "waived"
+        else:
+            state = "missed"
+            missed.append(name)
+        print(f"cover {state} {name} ({count})")
+    for name in unknown:
+        print(f"coverage: cover point {name} is in the data but not in the cover modules")
+    cover_hit = sum(1 for name in declared if covers.get(name, 0))
+    print(f"coverage: {cover_hit} of {len(declared)} cover points hit, {len(missed)} missed")
+    for name in bad[:10]:
+        print(f"coverage: unparsed line in {name}")
 
-    checks = [("lines", line_pct >= GOAL), ("branches", branch_pct >= GOAL),
-              ("cover points", bool(covers) and cover_hit == len(covers))]
+    checks = [("data files", not missing), ("data format", not bad), ("RTL files", not unseen),
+              ("lines", line_pct >= GOAL), ("branches", branch_pct >= GOAL),
+              ("cover points", bool(declared) and not missed and not unknown)]
     for name, good in checks:
         if not good:
-            print(f"coverage: {name} FAILED"
-                  + (" (no cover point is defined)" if name == "cover points" and not covers else ""))
+            print(f"coverage: {name} FAILED")
     if low:
         print(f"coverage: units below 90 %: {' '.join(low)}")
     passed = sum(good for _, good in checks)
