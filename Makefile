@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq accuracy
-CI_TARGETS := lint test elab formal mutants
+CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
 
@@ -99,13 +99,13 @@ formal:
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# Line and branch coverage over every simulation test, outside CI until it reaches 90 %
+# Coverage of the data that make test leaves: lines, branches, cover points and one data file per
+# seed. The 4-lane top-level builds compile the same RTL as the 8-lane ones, so they build plain.
+COVERAGE_TESTS ?= ^dv/unit/|^dv/top/.*_8$$|^dv/top/wr_errors$$
+COVERAGE_ARGS := --coverage --coverage-tests '$(COVERAGE_TESTS)'
+
 coverage:
-	@echo "coverage: building and running every test with coverage"; \
-	rm -rf $(BUILD_DIR)/coverage; \
-	python3 dv/bin/run_tests.py --coverage --top-builds $(TOP_BUILDS) > $(BUILD_DIR)/coverage_tests.log 2>&1; \
-	grep -E '^(FAIL|KNOWN-FAIL|tests:|[0-9]+ passed)' $(BUILD_DIR)/coverage_tests.log; \
-	python3 dv/coverage/report.py
+	@python3 dv/coverage/report.py --tests '$(COVERAGE_TESTS)'
 
 # Planted one-line faults, each against its named test
 mutants:
