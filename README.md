@@ -40,12 +40,13 @@ Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) a
 
 ## Running the checks
 
-The test command is `make ci`, which runs the `lint`, `test`, `elab`, `formal` and `mutants`
-targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing and calls
-it. Each target can also be run alone. Tests are built with Verilator through `ccache` when it is
-installed, and the runner starts the longest builds and seeds first. `make coverage` (line and
-branch coverage per unit), `make acq` (the full acquisition sweep) and `make accuracy` run outside
-CI, as do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROAD flow.
+The test command is `make ci`, which runs the `lint`, `test`, `coverage`, `elab`, `formal` and
+`mutants` targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing
+and calls it. Each target can also be run alone, except that `make coverage` reads the data that
+`make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the
+runner starts the longest builds and seeds first. `make acq` (the full acquisition sweep) and
+`make accuracy` run outside CI, as do `make synth`, `make -C syn synth-units` and `make pnr`,
+which run the OpenROAD flow.
 
 ## Features in this release
 
@@ -271,6 +272,39 @@ zone bank rules, the descriptor order, the path-metric spread at reduced widths,
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets. Failing tests that stay in the suite are listed in
 `dv/known_failures.txt`.
+
+### Coverage
+
+`make test` builds the unit tests and the 8-lane top-level tests with line coverage and the bound
+cover modules of `dv/coverage`, and every passing seed writes its own data file to
+`build/coverage/data`. The 4-lane top-level tests build plain, because they compile the same RTL
+as the 8-lane ones apart from the lane count, which the 4-lane unit tests exercise. `make
+coverage` merges the data and fails if a selected seed left no data file, if an RTL file with an
+`always` block has no data, if lines or branches fall below 90 %, or if a cover point of
+`doc/verification.rst` is missed. A missed cover point passes only while `doc/known_issues.rst`
+names it as `module.label` with its reason. The exclusions are in `dv/coverage/exclusions.vlt`,
+each with its reason, and the report prints them. You can choose other tests with
+`COVERAGE_TESTS` (a regular expression over the test folders) on both targets, and
+`python3 dv/coverage/report.py --by-test` names the tests that reach each cover point.
+
+A coverage build replaces the plain build of its test, so CI pays the coverage overhead once
+instead of running the suite a second time. The overhead was measured on cold builds (no
+`ccache`) of the same three tests, first plain and then with coverage, with
+`python3 dv/bin/run_tests.py '<tests>' --no-cache --jobs 2` and the same command with
+`--coverage`, on the shared machine under load:
+
+| Step | Plain | Coverage | Increase |
+|---|---|---|---|
+| `dv/unit/fe_defect_4` build | 51 CPU s | 63 CPU s | +24 % |
+| `dv/unit/mgr_basic` build | 79 CPU s | 104 CPU s | +32 % |
+| `dv/top/rd_replay_8` build (one binary for 23 tests) | 616 CPU s | 791 CPU s | +28 % |
+| `dv/top/rd_replay_8` seed 1 | 53 CPU s | 65 CPU s | +23 % |
+| All of the above | 13.3 CPU min | 17.1 CPU min | +29 % |
+
+Running every test with coverage would add about 29 % to the CPU time of `make test`. The chosen
+set leaves out about half of the top-level builds, which are the largest part of that time. A
+full `make ci` with coverage on has not been timed yet, so the 2-hour limit on 2 cores is an
+estimate from these ratios and not a measurement.
 
 `make mutants` runs all 31 rows of `dv/mutants/mutants.tsv`, every unit's own tests now passing.
 Rows M01 and M25, whose lines in the format unit are gone after its second design, left the table,
