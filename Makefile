@@ -16,7 +16,7 @@ all: lint test elab
 ci:
 	@$(MAKE) --no-print-directory elab > $(BUILD_DIR)/ci_elab.log 2>&1 & elab_pid=$$!; \
 	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal_pid=$$!; \
-	for t in lint test mutants; do \
+	for t in lint test coverage mutants; do \
 	  echo "== make $$t"; \
 	  $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; \
 	done; \
@@ -60,7 +60,7 @@ test:
 	  echo "check: $$c"; \
 	  if $$c > $(BUILD_DIR)/check.log 2>&1; then pass=$$((pass+1)); else fail=$$((fail+1)); tail -5 $(BUILD_DIR)/check.log; fi; \
 	done; \
-	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) | tee $(BUILD_DIR)/test.log; \
+	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) $(COVERAGE_ARGS) | tee $(BUILD_DIR)/test.log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/test.log | tail -n 1); \
 	if [ -z "$$line" ]; then fail=$$((fail+1)); else \
 	  pass=$$((pass+$$(echo $$line | cut -d' ' -f1))); fail=$$((fail+$$(echo $$line | cut -d' ' -f3))); fi; \
