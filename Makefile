@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq accuracy
-CI_TARGETS := lint test elab formal mutants
+CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
 
@@ -16,7 +16,7 @@ all: lint test elab
 ci:
 	@$(MAKE) --no-print-directory elab > $(BUILD_DIR)/ci_elab.log 2>&1 & elab_pid=$$!; \
 	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal_pid=$$!; \
-	for t in lint test mutants; do \
+	for t in lint test coverage mutants; do \
 	  echo "== make $$t"; \
 	  $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; \
 	done; \
@@ -60,7 +60,7 @@ test:
 	  echo "check: $$c"; \
 	  if $$c > $(BUILD_DIR)/check.log 2>&1; then pass=$$((pass+1)); else fail=$$((fail+1)); tail -5 $(BUILD_DIR)/check.log; fi; \
 	done; \
-	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) | tee $(BUILD_DIR)/test.log; \
+	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) $(COVERAGE_ARGS) | tee $(BUILD_DIR)/test.log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/test.log | tail -n 1); \
 	if [ -z "$$line" ]; then fail=$$((fail+1)); else \
 	  pass=$$((pass+$$(echo $$line | cut -d' ' -f1))); fail=$$((fail+$$(echo $$line | cut -d' ' -f3))); fi; \
@@ -99,13 +99,13 @@ formal:
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# Line and branch coverage over every simulation test, outside CI until it reaches 90 %
+# Coverage of the data that make test leaves: lines, branches, cover points and one data file per
+# seed. The 4-lane top-level builds compile the same RTL as the 8-lane ones, so they build plain.
+COVERAGE_TESTS ?= ^dv/unit/|^dv/top/.*_8$$|^dv/top/wr_errors$$
+COVERAGE_ARGS := --coverage --coverage-tests '$(COVERAGE_TESTS)'
+
 coverage:
-	@echo "coverage: building and running every test with coverage"; \
-	rm -rf $(BUILD_DIR)/coverage; \
-	python3 dv/bin/run_tests.py --coverage --top-builds $(TOP_BUILDS) > $(BUILD_DIR)/coverage_tests.log 2>&1; \
-	grep -E '^(FAIL|KNOWN-FAIL|tests:|[0-9]+ passed)' $(BUILD_DIR)/coverage_tests.log; \
-	python3 dv/coverage/report.py
+	@python3 dv/coverage/report.py --tests '$(COVERAGE_TESTS)'
 
 # Planted one-line faults, each against its named test
 mutants:
