@@ -25,5 +25,5 @@ bind crz_manager_slots crz_manager_slots_cover u_slots_cover (
     .rst_n         (rst_n),
     .chan_rst      (chan_rst),
     .record_no_data(fmt.rec_valid && fmt.rec_captured && capture_count != '0 && !fmt.rec_has_data),
-    .slot_full     (sector_full[capture_slot[0]])
+    .slot_full     (sector_table.sector_full[capture_slot[0]])
 );
