@@ -100,8 +100,8 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 2,702 ps (1,516 ps before the issue look-ahead); the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; the `live` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 201 ps (515 ps before the pick look-ahead) and `u_decoder` by 2,702 ps (1,516 ps before the issue look-ahead); the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` passes with +78 ps (-420 ps before the pick and erase look-aheads); the `live` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -149,7 +149,7 @@ the table it writes.
 | `crz_rdc8` | decoder | `u_decoder` | 626,993 | -1,516 | `u_decoder/issue_edge[1]/Q` to `u_decoder/u_app/g_buffer[1].g_bank[1].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[5]` |
 | `crz_rdc8` | datapath | `u_equalizer` | 191,165 | +1,215 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][895]/D` |
 | `crz_rdc8` | datapath | `u_fdts` | 48,417 | +1,004 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
-| `crz_rdc8` | manager | `u_sector_manager` | 316,525 | -515 | `u_sector_manager/u_slots/sector_stop[17]/Q` to `u_sector_manager/u_slots/sector_ap[1]/D` |
+| `crz_rdc8` | manager | `u_sector_manager` | 320,530 | -201 | `u_sector_manager/u_erase/state[1]/Q` to `u_sector_manager/u_llr/g_slot[1].u_parity/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[1]` |
 | `crz_rdc4` | misc | `top` | 4,941 | +1,264 | `u_read_output/u_fifo/read_ptr[0]/Q` to `m_axis_rd_tdata[8]` |
 | `crz_rdc4` | misc | `u_control` | 17,170 | +1,032 | `penable` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/ce_in` |
 | `crz_rdc4` | misc | `u_format` | 46,775 | +908 | `u_format/s4_base[7]/Q` to `u_format/request_ctx[100]/D` |
@@ -161,7 +161,7 @@ the table it writes.
 | `crz_rdc4` | misc | `u_status_merge` | 66 | +1,346 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
 | `crz_rdc4` | misc | `u_timing_loop` | 14,872 | +1,158 | `u_gate.rd.gate/Q` to `u_timing_loop/phase[11]/D` |
 | `crz_rdc4` | misc | `u_write_path` | 130,144 | +662 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[26]/D` |
-| `crz_rdc4` | manager | `u_sector_manager` | 276,934 | -420 | `u_sector_manager/u_slots/sector_stop[1]/Q` to `u_sector_manager/u_slots/sector_ap[0]/D` |
+| `crz_rdc4` | manager | `u_sector_manager` | 283,059 | +78 | `u_sector_manager/u_live_write/c_slot[0]/Q` to `u_sector_manager/u_llr/g_slot[2].u_parity/g_macro.g_row[0].g_col[0].g_64x28.u_macro/we_in` |
 | `crz_rdc4` | datapath | `u_equalizer` | 99,480 | +1,281 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][589]/D` |
 | `crz_rdc4` | datapath | `u_fdts` | 27,218 | +1,060 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
 
@@ -187,17 +187,19 @@ into 90 macros 3,335 ps), so the figure is dominated by unbuffered fan-out that 
 but the slack after buffering has not been measured. Registered copies of each address, one per
 group of macros, would take the fan-out off the path without a latency change.
 
-The `manager` group fails by 515 ps in `crz_rdc8` and by 420 ps in `crz_rdc4`. The start point is
-a stop-time bit of an LLR slot (`sector_stop` holds 16 bits a slot) and the end point is the
-a-priori slot number of the same slot, both in `crz_manager_slots`. In the RTL between them,
-`crz_manager_scheduler` picks the earliest deadline by a chain of stop-time subtractions, each
-against the stop time of the slot picked so far, then looks up the iteration cap of the picked
-slot, multiplies it by `ITER_CLOCKS` and compares the result with that slot's margin to decide
-`first_ext`, which enables the write of `sector_ap`.
-The path most likely runs through all of these. It can be cut by registering the pairwise
-stop-time comparisons and a per-slot `first_ext` condition one clock ahead, so that `pick` only
-selects them. The margin is then one clock old, which one more clock in `first_need` covers. This
-has not been done.
+The `manager` group failed by 515 ps in `crz_rdc8` and by 420 ps in `crz_rdc4` through the
+earliest-deadline pick, the cap multiply and the margin compare in one clock. The slot table now
+registers the stop-time order of every pair of LLR slots, the clocks left before each stop time
+and each slot's first-pass need one clock ahead, from the next stop times and contexts, so the
+pick only selects registered bits and `first_ext` compares two registers. No decision moves by a
+clock (sector manager page). With this cut alone `crz_rdc8` fails by 201 ps, and its worst path
+runs from the state of the erase engine through the strobe decode and the column compare into an
+address pin of the parity macros of an LLR slot. The erase engine therefore also registers its
+strobes and one macro select per LLR slot and half a clock ahead. `crz_rdc4` was run with both
+cuts and passes with +78 ps, its worst path now ending at the write enable of a parity macro.
+`crz_rdc8` has not been run again with the erase cut, so its -201 ps covers the pick cut only.
+Both manager rows were measured with
+`make -C syn synth-units BLOCK=<build> GROUPS=manager SYNTH_MEMORY_CAP=5000000 NUM_CORES=2`.
 
 Every row was measured before the loop error moved from the gain and timing loops into
 `u_loop_error`, before the forced frame of a detected sector in the format unit and before the
