@@ -139,7 +139,7 @@ class Runner:
         builds = {}
         for test in tests:
             key = build_key(test, self.opts.coverage)
-            seeds = read_list(test / "seeds") or ["1"]
+            seeds = [] if self.opts.build_only else read_list(test / "seeds") or ["1"]
             top = test.parent.name == "top"
             self.results[test] = {"seeds": seeds, "done": {}, "build": None, "key": key,
                                   "start": None, "elapsed": 0.0}
@@ -147,9 +147,11 @@ class Runner:
                 default = 300 if top else 40
                 build = Job("build", self.cost(test, "build", default), test=test, key=key)
                 build.top = top
+                build.tests = []
                 builds[key] = build
                 self.pending.append(build)
             build = builds[key]
+            build.tests.append(test)
             for seed in seeds:
                 run = Job("run", self.cost(test, f"seed {seed}", 60 if top else 10), test=test,
                           seed=seed, key=key)
@@ -202,14 +204,15 @@ class Runner:
             if job.top:
                 self.running_top_builds -= 1
             self.measured[(str(job.test.relative_to(ROOT)), "build")] = cpu
+            for test in job.tests:
+                self.results[test]["build"] = (ok, binary, log_path)
             for run in job.waiting:
-                self.results[run.test]["build"] = (ok, binary, log_path)
                 if ok:
                     run.ready = True
                 else:
                     self.pending.remove(run)
                     self.results[run.test]["done"][run.seed] = (False, 0.0, 0.0)
-            for test in {r.test for r in job.waiting}:
+            for test in job.tests:
                 self.finish_test(test)
             self.lock.notify_all()
 
@@ -267,6 +270,11 @@ class Runner:
         good = built and all(results)
         tag = "PASS" if good else ("KNOWN-FAIL" if rel in self.known else "FAIL")
         what = "build" if not built else f"{sum(results)}/{len(results)} seeds"
+
+        # Judge a build-only test by its build alone, because a listed failure may build well
+        if self.opts.build_only:
+            tag = "BUILT" if built else "FAIL"
+            what = "build only"
         state["tag"] = tag
         print(f"{tag:10s} {rel} ({what}, {cpu:.0f} CPU s)", flush=True)
         if tag == "FAIL":
@@ -277,13 +285,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("pattern", nargs="?", default="")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
+    parser.add_argument("--jobs", type=int, default=min(6, len(os.sched_getaffinity(0))),
+                        help="jobs at a time, by default one per usable core up to 6")
     parser.add_argument("--top-builds", type=int, default=1,
                         help="top-level builds at a time, each takes 2 to 4 GB")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--stop-on-fail", action="store_true")
     parser.add_argument("--no-cache", action="store_true")
     parser.add_argument("--record-costs", action="store_true")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the binaries of the selected tests and run no seed")
     parser.add_argument("--binary", action="store_true",
                         help="print the binary path of each selected test")
     parser.add_argument("--verbose", action="store_true")
@@ -313,7 +324,7 @@ def main():
     passed = failed = known = skipped = 0
     for test, state in runner.results.items():
         tag = state.get("tag")
-        if tag == "PASS":
+        if tag in ("PASS", "BUILT"):
             passed += 1
         elif tag == "KNOWN-FAIL":
             known += 1
@@ -337,6 +348,9 @@ def main():
         save_costs(costs)
     cpu = sum(runner.measured.values())
     print(f"tests: {time.time() - start:.0f} s wall, {cpu / 60:.1f} CPU minutes")
+    if opts.build_only:
+        print(f"{passed} built, {failed} failed to build")
+        return 1 if failed else 0
     print(f"{known} known failures listed in dv/known_failures.txt")
     print(f"{passed} passed, {failed + skipped} failed")
     return 1 if failed or skipped else 0
