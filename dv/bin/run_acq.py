@@ -26,10 +26,13 @@ def existing_binary(test):
 
 
 def build_binary(test, log):
-    """Build the corner test through run_tests.py, which also runs its reduced corners."""
+    """Build the corner test's binary through run_tests.py without running its seeds."""
     pattern = f"{test.relative_to(ROOT)}$"
-    subprocess.run([sys.executable, str(ROOT / "dv" / "bin" / "run_tests.py"), pattern,
-                    "--jobs", "1"], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    done = subprocess.run([sys.executable, str(ROOT / "dv" / "bin" / "run_tests.py"), pattern,
+                           "--jobs", "1", "--build-only"], cwd=ROOT, stdout=log,
+                          stderr=subprocess.STDOUT)
+    if done.returncode != 0:
+        return False, run_tests.BUILD / f"{test.name}_{run_tests.build_key(test, False)}" / "sim"
     return existing_binary(test)
 
 
