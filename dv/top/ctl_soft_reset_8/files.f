@@ -1,12 +1,2 @@
--f rtl/ram/sim_models.f
--f rtl/crz_rdc8.f
-rtl/top/crz_rdc4.sv
-dv/tb/crz_tb_dpi_pkg.sv
-dv/tb/crz_tb_if.sv
-dv/tb/crz_tb_pkg.sv
-dv/tb/crz_tb_dut.sv
-dv/top/ctl_common/ctl_tb.sv
-dv/model/chan_medium.c
-dv/model/wr_model.c
---top-module ctl_tb
+-f dv/top/ctl_common/ctl_wr.f
 -GLANES=8

@@ -1,13 +1,17 @@
 // Write statuses with the status port held off
 
-module wr_status_tb;
+module wr_status_bench #(
+    parameter int unsigned LANES = 8
+) (
+    input logic clk,
+    crz_tb_if bus
+);
   import crz_pkg::*;
   import crz_tb_dpi_pkg::*;
   import crz_tb_pkg::*;
 
   import "DPI-C" crz_dpi_wr_status = function int crz_model_wr_status(input int event_code);
 
-  parameter int unsigned LANES = 8;
 
   localparam int unsigned SECTOR_CLOCKS = (SECTOR_BITS + LANES - 1) / LANES;
   localparam int unsigned WRITE_HOLD = SECTOR_CLOCKS + 32;
@@ -41,15 +45,7 @@ module wr_status_tb;
     bit kept;
   } gate_t;
 
-  logic clk;
-  crz_tb_if bus (.clk(clk));
-  crz_tb_dut #(.LANES(LANES)) dut (.bus(bus));
-
-  initial begin
-    clk = 0;
-    forever #1 clk = ~clk;
-  end
-
+  bit active;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   gate_t gates[$];
@@ -320,7 +316,7 @@ module wr_status_tb;
     drain(0);
   endtask
 
-  initial begin
+  task run_bench();
     logic [31:0] image[ZONE_WORDS];
     bit error;
 
@@ -350,12 +346,24 @@ module wr_status_tb;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d problems", failures);
     $finish;
+  endtask
+
+  function automatic bit chosen();
+    string name;
+    return $value$plusargs("bench=%s", name) != 0 && name == "wr_status";
+  endfunction
+
+  initial begin
+    active = chosen();
+    if (active) run_bench();
   end
 
   // Give up on a hung run
   initial begin
-    #(2 * 16 * SECTOR_CLOCKS + 400000);
-    $display("TEST FAILED: time-out at clock %0d", crz_tb_clock());
-    $finish;
+    if (chosen()) begin
+      #(2 * 16 * SECTOR_CLOCKS + 400000);
+      $display("TEST FAILED: time-out at clock %0d", crz_tb_clock());
+      $finish;
+    end
   end
 endmodule

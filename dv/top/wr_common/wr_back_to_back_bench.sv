@@ -1,12 +1,15 @@
 // Back-to-back write sectors
 
-module wr_back_to_back_tb;
+module wr_back_to_back_bench #(
+    parameter int unsigned LANES   = 8,
+    parameter int unsigned SECTORS = 4
+) (
+    input logic clk,
+    crz_tb_if bus
+);
   import crz_pkg::*;
   import crz_tb_dpi_pkg::*;
   import crz_tb_pkg::*;
-
-  parameter int unsigned LANES = 8;
-  parameter int unsigned SECTORS = 4;
 
   localparam int unsigned SECTOR_CLOCKS = (SECTOR_BITS + LANES - 1) / LANES;
 
@@ -16,15 +19,7 @@ module wr_back_to_back_tb;
   // Clocks allowed from a packet's last word until its sector is encoded
   localparam int unsigned ENCODE_WAIT = 2000;
 
-  logic clk;
-  crz_tb_if bus (.clk(clk));
-  crz_tb_dut #(.LANES(LANES)) dut (.bus(bus));
-
-  initial begin
-    clk = 0;
-    forever #1 clk = ~clk;
-  end
-
+  bit active;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   crz_tb_packet packets[SECTORS];
@@ -36,7 +31,7 @@ module wr_back_to_back_tb;
   int failures;
   bit error;
 
-  initial begin
+  task run_bench();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("wr_back_to_back: %0d lanes, %0d sectors, seed %0d", LANES, SECTORS, seed);
@@ -136,12 +131,24 @@ module wr_back_to_back_tb;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d problems", failures);
     $finish;
+  endtask
+
+  function automatic bit chosen();
+    string name;
+    return $value$plusargs("bench=%s", name) != 0 && name == "wr_back_to_back";
+  endfunction
+
+  initial begin
+    active = chosen();
+    if (active) run_bench();
   end
 
   // Give up on a hung run
   initial begin
-    #(4 * (SECTORS + 2) * SECTOR_CLOCKS + 200000);
-    $display("TEST FAILED: time-out");
-    $finish;
+    if (chosen()) begin
+      #(4 * (SECTORS + 2) * SECTOR_CLOCKS + 200000);
+      $display("TEST FAILED: time-out");
+      $finish;
+    end
   end
 endmodule

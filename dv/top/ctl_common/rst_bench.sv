@@ -1,12 +1,15 @@
 // Resets at the top ports with reads and writes in flight
 
-module rst_tb;
+module rst_bench #(
+    parameter int unsigned LANES = 8
+) (
+    input logic clk,
+    crz_tb_if bus
+);
   import crz_pkg::*;
   import crz_tb_dpi_pkg::*;
   import crz_tb_pkg::*;
   import crz_rd_dpi_pkg::*;
-
-  parameter int unsigned LANES = 8;
 
   localparam int SECTOR_CLOCKS = (SECTOR_BITS + LANES - 1) / LANES;
   localparam int LEAD_CLOCKS = 4;
@@ -27,12 +30,7 @@ module rst_tb;
   // clocks plus 442 per iteration) after sector 1 was captured, so sector 1 is still being decoded.
   localparam int RESET_INTO_GATE = 700;
 
-  logic clk = 0;
-  always #1 clk = ~clk;
-
-  crz_tb_if bus (.clk(clk));
-  crz_tb_dut #(.LANES(LANES)) dut (.bus(bus));
-
+  bit active;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   int model;
@@ -127,11 +125,11 @@ module rst_tb;
   logic [63:0] st_held;
 
   always @(posedge clk) begin
-    if (bus.rst_n && rd_waiting && (!bus.m_axis_rd_tvalid || bus.m_axis_rd_tdata != rd_held)) begin
+    if (active && bus.rst_n && rd_waiting && (!bus.m_axis_rd_tvalid || bus.m_axis_rd_tdata != rd_held)) begin
       if (port_errors < 4) fail("m_axis_rd word changed or withdrawn before it was taken");
       port_errors++;
     end
-    if (bus.rst_n && st_waiting && (!bus.m_axis_st_tvalid || bus.m_axis_st_tdata != st_held)) begin
+    if (active && bus.rst_n && st_waiting && (!bus.m_axis_st_tvalid || bus.m_axis_st_tdata != st_held)) begin
       if (port_errors < 4) fail("m_axis_st status changed or withdrawn before it was taken");
       port_errors++;
     end
@@ -564,8 +562,7 @@ module rst_tb;
       fail($sformatf("%0d read packets, expected %0d", env.rd_sink.packets.size(), packet));
   endtask
 
-  initial begin
-    model = -1;
+  task run_bench();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "hard";
     void'($urandom(seed));
@@ -583,12 +580,25 @@ module rst_tb;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  endtask
+
+  function automatic bit chosen();
+    string name;
+    return $value$plusargs("bench=%s", name) != 0 && name == "rst";
+  endfunction
+
+  initial begin
+    model = -1;
+    active = chosen();
+    if (active) run_bench();
   end
 
   // Give up on a hang
   initial begin
-    repeat (40 * SECTOR_CLOCKS + 200000) @(posedge clk);
-    $display("TEST FAILED: clock limit reached at clock %0d", crz_tb_clock());
-    $finish;
+    if (chosen()) begin
+      repeat (40 * SECTOR_CLOCKS + 200000) @(posedge clk);
+      $display("TEST FAILED: clock limit reached at clock %0d", crz_tb_clock());
+      $finish;
+    end
   end
 endmodule

@@ -1,11 +1,14 @@
 // Channel control at the top ports
 
-module ctl_tb;
+module ctl_bench #(
+    parameter int unsigned LANES = 8
+) (
+    input logic clk,
+    crz_tb_if bus
+);
   import crz_pkg::*;
   import crz_tb_dpi_pkg::*;
   import crz_tb_pkg::*;
-
-  parameter int unsigned LANES = 8;
 
   localparam int unsigned SECTOR_CLOCKS = (SECTOR_BITS + LANES - 1) / LANES;
   localparam int unsigned GATE_EXTRA = 32;
@@ -50,15 +53,7 @@ module ctl_tb;
     bit full;
   } write_case_t;
 
-  logic clk;
-  crz_tb_if bus (.clk(clk));
-  crz_tb_dut #(.LANES(LANES)) dut (.bus(bus));
-
-  initial begin
-    clk = 0;
-    forever #1 clk = ~clk;
-  end
-
+  bit active;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   crz_tb_packet packets[$];
@@ -956,7 +951,7 @@ module ctl_tb;
     check_statuses();
   endtask
 
-  initial begin
+  task run_bench();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "none";
     void'($urandom(seed));
@@ -987,12 +982,24 @@ module ctl_tb;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d problems", failures);
     $finish;
+  endtask
+
+  function automatic bit chosen();
+    string name;
+    return $value$plusargs("bench=%s", name) != 0 && name == "ctl";
+  endfunction
+
+  initial begin
+    active = chosen();
+    if (active) run_bench();
   end
 
   // Give up on a hung run
   initial begin
-    #(2 * 12 * SECTOR_CLOCKS + 200000);
-    $display("TEST FAILED: watchdog expired at clock %0d", crz_tb_clock());
-    $finish;
+    if (chosen()) begin
+      #(2 * 12 * SECTOR_CLOCKS + 200000);
+      $display("TEST FAILED: watchdog expired at clock %0d", crz_tb_clock());
+      $finish;
+    end
   end
 endmodule

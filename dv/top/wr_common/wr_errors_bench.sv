@@ -1,11 +1,14 @@
 // Write error cases and gate-to-packet pairing
 
-module wr_errors_tb;
+module wr_errors_bench #(
+    parameter int unsigned LANES = 8
+) (
+    input logic clk,
+    crz_tb_if bus
+);
   import crz_pkg::*;
   import crz_tb_dpi_pkg::*;
   import crz_tb_pkg::*;
-
-  parameter int unsigned LANES = 8;
 
   localparam int unsigned SECTOR_CLOCKS = (SECTOR_BITS + LANES - 1) / LANES;
   localparam int unsigned GATE_EXTRA = 32;
@@ -25,15 +28,7 @@ module wr_errors_tb;
     bit partial;
   } gate_case_t;
 
-  logic clk;
-  crz_tb_if bus (.clk(clk));
-  crz_tb_dut #(.LANES(LANES)) dut (.bus(bus));
-
-  initial begin
-    clk = 0;
-    forever #1 clk = ~clk;
-  end
-
+  bit active;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   crz_tb_packet packets[$];
@@ -119,7 +114,7 @@ module wr_errors_tb;
     return problems;
   endfunction
 
-  initial begin
+  task run_bench();
     int p;
     int cut;
     longint rise;
@@ -294,12 +289,24 @@ module wr_errors_tb;
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d problems", failures);
     $finish;
+  endtask
+
+  function automatic bit chosen();
+    string name;
+    return $value$plusargs("bench=%s", name) != 0 && name == "wr_errors";
+  endfunction
+
+  initial begin
+    active = chosen();
+    if (active) run_bench();
   end
 
   // Give up on a hung run
   initial begin
-    #(4 * 20 * SECTOR_CLOCKS + 400000);
-    $display("TEST FAILED: time-out");
-    $finish;
+    if (chosen()) begin
+      #(4 * 20 * SECTOR_CLOCKS + 400000);
+      $display("TEST FAILED: time-out");
+      $finish;
+    end
   end
 endmodule
