@@ -20,8 +20,13 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-j", "2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
-    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
+
+# Compile unit binaries at -O0, which builds in about 40 % of the CPU time of -O1 and runs about
+# four times slower. Their seeds take seconds, so the build dominates. Top-level binaries keep -O1
+# because each runs many long seeds.
+TOP_OPT = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+UNIT_OPT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt"]
 
 
@@ -192,7 +197,8 @@ class Runner:
         mdir.mkdir(parents=True, exist_ok=True)
         log_path = mdir / "build.log"
         binary = mdir / "sim"
-        flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if self.opts.coverage else [])
+        flags = VERILATOR_FLAGS + (TOP_OPT if job.top else UNIT_OPT)
+        flags += COVERAGE_FLAGS if self.opts.coverage else []
         cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "sim",
                "-f", str(job.test / "files.f")]
         with open(log_path, "wb") as log:
