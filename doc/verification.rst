@@ -47,6 +47,13 @@ Every simulation test is self-checking, runs with assertions on and from random 
 ``seeds`` file. A test passes only if it prints ``TEST PASSED`` and exits cleanly. Each test has a
 cycle watchdog, so a hang fails the test.
 
+Tests whose file lists expand to the same sources and options share one Verilator binary, and
+they differ only in their ``plusargs``. The control, reset and write tests (``dv/top/ctl_*``,
+``dv/top/wr_*``) are benches of one testbench per build (``ctl_wr_tb``, file list
+``dv/top/ctl_common/ctl_wr.f``), and each test names its bench with ``+bench=ctl``, ``rst``,
+``wr_back_to_back``, ``wr_errors`` or ``wr_status``. A bench that is not named stays idle, and a
+run that names no known bench fails.
+
 .. list-table::
    :header-rows: 1
 
