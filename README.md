@@ -263,6 +263,30 @@ phase of -0.45 T is outside the lock criterion at the end of the preamble. Every
 3 % belongs to a sector that did not decode, and every sector that decoded stayed within 1.94 %. The first design of the loops and the format unit framed 14 of 45 sectors
 at 8 lanes and 16 of 45 at 4 lanes in the same sweep.
 
+### CI time
+
+CI must finish within 2 hours on 8 cores and on a machine with 2 cores. Most of its CPU time goes
+into Verilator builds. A cold `make test` now compiles 51 binaries, 7 of them of the whole chip
+(15 before the control, reset and write tests were moved onto the shared `ctl_wr_tb`). Unit
+binaries are compiled at `-O0` and top-level binaries at `-O1`.
+
+| Figure | Value | Measured by |
+|---|---|---|
+| Whole-chip build, one test binary | 341 to 505 CPU s per binary before the merge (`ctl_*`, `ctl_*_busy_4`), 400 to 503 CPU s for the merged `ctl_wr_tb`, 697 CPU s for `rd_common` | `python3 dv/bin/run_tests.py`, build lines |
+| Unit build of `dv/unit/sd_short_8` | 281 CPU s at `-O1`, 110 CPU s at `-O0`; its seed runs 5 s and 22 s | the same Verilator command at both levels |
+| Unit builds at `-O0` against the `-O1` figures of `dv/bin/costs.tsv` | 0.33 to 0.62 of the CPU time | `make test` build lines |
+| `taskset -c 0,1 make test TOP_BUILDS=1`, cold | stopped after 49.6 minutes with 17 of 51 builds and 12 of 140 tests done, 48.6 CPU-minutes | see below |
+
+The 2-core run was started with `CCACHE_DIR` pointing at an empty folder and `build/sim`
+removed, so every binary was compiled from scratch. The two cores were shared with other jobs
+(load average 20 to 29 on the 8-core machine), so the run got about one core and was stopped
+before its end. The whole `make test` needs an estimated 100 to 180 CPU-minutes, and the upper
+figure counts 60 CPU s for every top-level seed without a row in `dv/bin/costs.tsv`. On 2 idle
+cores that is 50 to 90 minutes. The planted faults add at most 24 CPU-minutes (the last full run,
+at `-O1`). `dv/bin/costs.tsv` holds no rows for `make elab` and `make formal`, which run beside
+the other targets, so they are not in the estimate. A 2-core CI is therefore expected to take
+between 1 and 2 hours, and a clean 2-core run is still needed to confirm it.
+
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
