@@ -11,9 +11,11 @@ module crz_ldpc_app_mem
     input  logic                                  iter_buffer,
     input  logic                                  rd_en,
     input  logic [LDPC_COL_W-1:0]                 rd_col,
+    input  logic [LDPC_COL_W-1:0]                 rd_col_next,
     output logic [    LDPC_Z-1:0][     APP_W-1:0] rd_data,
     input  logic                                  wr_en,
     input  logic [LDPC_COL_W-1:0]                 wr_col,
+    input  logic [LDPC_COL_W-1:0]                 wr_col_next,
     input  logic [    LDPC_Z-1:0][     APP_W-1:0] wr_data,
     input  logic                                  load_en,
     input  logic                                  load_buffer,
@@ -31,19 +33,35 @@ module crz_ldpc_app_mem
 );
 
   localparam int unsigned WORD_W = LDPC_Z * APP_W;
+  localparam int unsigned SLICE_W = APP_SLICE_W;
+  localparam int unsigned SLICES = APP_SLICES;
+  localparam int unsigned LAST_SLICE_W = WORD_W - (SLICES - 1) * SLICE_W;
 
-  logic [ LDPC_BANKS-1:0]                             queue_valid;
-  logic [ LDPC_BANKS-1:0][LDPC_COL_W-1:0]             queue_col;
-  logic [ LDPC_BANKS-1:0][    WORD_W-1:0]             queue_data;
-  logic [ LDPC_BANKS-1:0]                             read_bank_hit;
-  logic [ LDPC_BANKS-1:0]                             write_bank_hit;
-  logic [ LDPC_BANKS-1:0]                             engine_write;
-  logic [ LDPC_BANKS-1:0][LDPC_COL_W-1:0]             engine_write_col;
-  logic [APP_BUFFERS-1:0][LDPC_BANKS-1:0][WORD_W-1:0] bank_rdata;
-  logic [     BANK_W-1:0]                             read_bank;
-  logic                                               read_buffer;
-  logic [     BANK_W-1:0]                             out_bank;
-  logic                                               out_buffer_q;
+  logic [ LDPC_BANKS-1:0]                                  queue_valid;
+  logic [ LDPC_BANKS-1:0][LDPC_COL_W-1:0]                  queue_col;
+  logic [ LDPC_BANKS-1:0]                                  queue_take;
+  logic [ LDPC_BANKS-1:0]                                  queue_valid_next;
+  logic [ LDPC_BANKS-1:0][LDPC_COL_W-1:0]                  queue_col_next;
+  logic [ LDPC_BANKS-1:0][LDPC_COL_W-1:0]                  write_col_next;
+  logic [ LDPC_BANKS-1:0][    SLICES-1:0]                  queued_copy;
+  logic [ LDPC_BANKS-1:0][    SLICES-1:0][BANK_ADDR_W-1:0] read_addr_copy;
+  logic [ LDPC_BANKS-1:0][    SLICES-1:0][BANK_ADDR_W-1:0] write_addr_copy;
+  logic [ LDPC_BANKS-1:0][    WORD_W-1:0]                  queue_data;
+  logic [ LDPC_BANKS-1:0]                                  read_bank_hit;
+  logic [ LDPC_BANKS-1:0]                                  write_bank_hit;
+  logic [ LDPC_BANKS-1:0]                                  engine_write;
+  logic [ LDPC_BANKS-1:0][LDPC_COL_W-1:0]                  engine_write_col;
+  logic [APP_BUFFERS-1:0][LDPC_BANKS-1:0][     WORD_W-1:0] bank_rdata;
+  logic [     BANK_W-1:0]                                  read_bank;
+  logic                                                    read_buffer;
+  logic [     BANK_W-1:0]                                  out_bank;
+  logic                                                    out_buffer_q;
+
+  logic [     WORD_W-1:0]                                  write_word;
+  logic [     WORD_W-1:0]                                  load_word;
+
+  assign write_word = wr_data;
+  assign load_word  = load_data;
 
   function automatic logic [BANK_W-1:0] bank_of(input logic [LDPC_COL_W-1:0] col);
     return BANK_W'(col % LDPC_BANKS);
@@ -63,72 +81,95 @@ module crz_ldpc_app_mem
     assign engine_write_col[b] = queue_valid[b] ? queue_col[b] : wr_col;
 
     // Hold a write that lost the port to a read or an older write
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        queue_valid[b] <= 1'b0;
-      end else if (write_bank_hit[b] && (read_bank_hit[b] || queue_valid[b])) begin
-        queue_valid[b] <= 1'b1;
-      end else if (!read_bank_hit[b]) begin
-        queue_valid[b] <= 1'b0;
-      end
+    assign queue_take[b] = write_bank_hit[b] && (read_bank_hit[b] || queue_valid[b]);
+
+    always_comb begin
+      queue_valid_next[b] = queue_valid[b];
+      if (!rst_n) queue_valid_next[b] = 1'b0;
+      else if (queue_take[b]) queue_valid_next[b] = 1'b1;
+      else if (!read_bank_hit[b]) queue_valid_next[b] = 1'b0;
     end
 
+    assign queue_col_next[b] = queue_take[b] ? wr_col : queue_col[b];
+    assign write_col_next[b] = queue_valid_next[b] ? queue_col_next[b] : wr_col_next;
+
     always_ff @(posedge clk) begin
-      if (write_bank_hit[b] && (read_bank_hit[b] || queue_valid[b])) begin
-        queue_col[b]  <= wr_col;
-        queue_data[b] <= wr_data;
+      queue_valid[b] <= queue_valid_next[b];
+      queue_col[b]   <= queue_col_next[b];
+      if (queue_take[b]) queue_data[b] <= wr_data;
+    end
+
+    // Copy the bank controls once for each slice of macros
+    // The copies are taken a clock ahead from the next-state values, so each slice gets its own
+    // registered address and queue flag and no net drives the whole bank. The keep attribute stops
+    // synthesis from merging the copies.
+    for (genvar s = 0; s < SLICES; s++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        queued_copy[b][s]     <= queue_valid_next[b];
+        read_addr_copy[b][s]  <= addr_of(rd_col_next);
+        write_addr_copy[b][s] <= addr_of(write_col_next[b]);
       end
     end
   end
 
   for (genvar u = 0; u < APP_BUFFERS; u++) begin : g_buffer
     for (genvar b = 0; b < LDPC_BANKS; b++) begin : g_bank
-      logic                   engine_here;
-      logic                   load_here;
-      logic                   out_here;
-      logic                   ram_en;
-      logic                   ram_we;
-      logic [BANK_ADDR_W-1:0] ram_addr;
-      logic [     WORD_W-1:0] ram_wdata;
+      logic engine_here;
+      logic load_here;
+      logic out_here;
 
       assign engine_here = iter_buffer == 1'(u);
       assign load_here = load_en && load_buffer == 1'(u) && bank_of(load_col) == BANK_W'(b);
       assign out_here = out_en && out_buffer == 1'(u) && bank_of(out_col) == BANK_W'(b);
 
-      // Pick the port user: layer read, layer write, load, write-out read
-      always_comb begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_addr = addr_of(engine_write_col[b]);
-        ram_wdata = queue_valid[b] ? queue_data[b] : wr_data;
-        if (engine_here && read_bank_hit[b]) begin
-          ram_we   = 1'b0;
-          ram_addr = addr_of(rd_col);
-        end else if (engine_here && engine_write[b]) begin
-          ram_addr = addr_of(engine_write_col[b]);
-        end else if (load_here) begin
-          ram_addr  = addr_of(load_col);
-          ram_wdata = load_data;
-        end else if (out_here) begin
-          ram_we   = 1'b0;
-          ram_addr = addr_of(out_col);
-        end else begin
-          ram_en = 1'b0;
-          ram_we = 1'b0;
-        end
-      end
+      for (genvar s = 0; s < SLICES; s++) begin : g_slice
+        localparam int unsigned LOW = s * SLICE_W;
+        localparam int unsigned BITS = (s == SLICES - 1) ? LAST_SLICE_W : SLICE_W;
 
-      crz_ram_sp #(
-          .WORDS(BANK_WORDS),
-          .WIDTH(WORD_W)
-      ) u_bank (
-          .clk  (clk),
-          .en   (ram_en),
-          .we   (ram_we),
-          .addr (ram_addr),
-          .wdata(ram_wdata),
-          .rdata(bank_rdata[u][b])
-      );
+        logic                   engine_write_here;
+        logic                   ram_en;
+        logic                   ram_we;
+        logic [BANK_ADDR_W-1:0] ram_addr;
+        logic [       BITS-1:0] ram_wdata;
+
+        assign engine_write_here = !read_bank_hit[b] && (queued_copy[b][s] || write_bank_hit[b]);
+
+        // Pick the port user: layer read, layer write, load, write-out read
+        always_comb begin
+          ram_en = 1'b1;
+          ram_we = 1'b1;
+          ram_addr = write_addr_copy[b][s];
+          ram_wdata = queued_copy[b][s] ? queue_data[b][LOW+:BITS] : write_word[LOW+:BITS];
+          if (engine_here && read_bank_hit[b]) begin
+            ram_we   = 1'b0;
+            ram_addr = read_addr_copy[b][s];
+          end else if (engine_here && engine_write_here) begin
+            ram_addr = write_addr_copy[b][s];
+          end else if (load_here) begin
+            ram_addr  = addr_of(load_col);
+            ram_wdata = load_word[LOW+:BITS];
+          end else if (out_here) begin
+            ram_we   = 1'b0;
+            ram_addr = addr_of(out_col);
+          end else begin
+            ram_en = 1'b0;
+            ram_we = 1'b0;
+          end
+        end
+
+        crz_ram_sp #(
+            .WORDS(BANK_WORDS),
+            .WIDTH(BITS)
+        ) u_bank (
+            .clk  (clk),
+            .en   (ram_en),
+            .we   (ram_we),
+            .addr (ram_addr),
+            .wdata(ram_wdata),
+            .rdata(bank_rdata[u][b][LOW+:BITS])
+        );
+      end
     end
   end
 

@@ -5,26 +5,31 @@ module crz_ldpc_app_mem_checker
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             iter_buffer,
-    input logic                             rd_en,
-    input logic [LDPC_COL_W-1:0]            rd_col,
-    input logic [    LDPC_Z-1:0][APP_W-1:0] rd_data,
-    input logic                             wr_en,
-    input logic [LDPC_COL_W-1:0]            wr_col,
-    input logic [    LDPC_Z-1:0][APP_W-1:0] wr_data,
-    input logic                             load_en,
-    input logic                             load_buffer,
-    input logic [LDPC_COL_W-1:0]            load_col,
-    input logic [    LDPC_Z-1:0][APP_W-1:0] load_data,
-    input logic                             out_en,
-    input logic                             out_buffer,
-    input logic [LDPC_COL_W-1:0]            out_col,
-    input logic [    LDPC_Z-1:0][APP_W-1:0] out_data,
-    input logic [ LDPC_COLS-1:0]            pending,
-    input logic [LDPC_BANKS-1:0]            bank_queued,
-    input logic                             queues_empty
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   iter_buffer,
+    input logic                                                   rd_en,
+    input logic [LDPC_COL_W-1:0]                                  rd_col,
+    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  rd_data,
+    input logic                                                   wr_en,
+    input logic [LDPC_COL_W-1:0]                                  wr_col,
+    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  wr_data,
+    input logic                                                   load_en,
+    input logic                                                   load_buffer,
+    input logic [LDPC_COL_W-1:0]                                  load_col,
+    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  load_data,
+    input logic                                                   out_en,
+    input logic                                                   out_buffer,
+    input logic [LDPC_COL_W-1:0]                                  out_col,
+    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  out_data,
+    input logic [ LDPC_COLS-1:0]                                  pending,
+    input logic [LDPC_BANKS-1:0]                                  bank_queued,
+    input logic                                                   queues_empty,
+    input logic [LDPC_BANKS-1:0]                                  queue_valid,
+    input logic [LDPC_BANKS-1:0][LDPC_COL_W-1:0]                  engine_write_col,
+    input logic [LDPC_BANKS-1:0][APP_SLICES-1:0]                  queued_copy,
+    input logic [LDPC_BANKS-1:0][APP_SLICES-1:0][BANK_ADDR_W-1:0] read_addr_copy,
+    input logic [LDPC_BANKS-1:0][APP_SLICES-1:0][BANK_ADDR_W-1:0] write_addr_copy
 );
 
   // Follow the newest value of every word of both buffers
@@ -92,6 +97,17 @@ module crz_ldpc_app_mem_checker
   else $error("crz_ldpc_app_mem: read of column %0d in the clock of its write", rd_col);
   assert property (read_not_pending)
   else $error("crz_ldpc_app_mem: read of pending column %0d", rd_col);
+  // Every slice copy of the bank controls must match the signal it was taken from
+  for (genvar b = 0; b < LDPC_BANKS; b++) begin : g_bank_copy
+    for (genvar s = 0; s < APP_SLICES; s++) begin : g_slice_copy
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queued_copy[b][s] == queue_valid[b]
+          && read_addr_copy[b][s] == BANK_ADDR_W'(rd_col >> BANK_W)
+          && write_addr_copy[b][s] == BANK_ADDR_W'(engine_write_col[b] >> BANK_W))
+      else $error("crz_ldpc_app_mem: bank %0d slice %0d controls differ from their source", b, s);
+    end
+  end
+
   assert property (buffer_never_overflows)
   else $error("crz_ldpc_app_mem: write buffer overflow in bank %0d", wr_col[BANK_W-1:0]);
   assert property (sweep_apart_from_engine)
@@ -103,25 +119,30 @@ endmodule
 
 `ifndef SYNTHESIS
 bind crz_ldpc_app_mem crz_ldpc_app_mem_checker app_mem_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .iter_buffer (iter_buffer),
-    .rd_en       (rd_en),
-    .rd_col      (rd_col),
-    .rd_data     (rd_data),
-    .wr_en       (wr_en),
-    .wr_col      (wr_col),
-    .wr_data     (wr_data),
-    .load_en     (load_en),
-    .load_buffer (load_buffer),
-    .load_col    (load_col),
-    .load_data   (load_data),
-    .out_en      (out_en),
-    .out_buffer  (out_buffer),
-    .out_col     (out_col),
-    .out_data    (out_data),
-    .pending     (pending),
-    .bank_queued (bank_queued),
-    .queues_empty(queues_empty)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .iter_buffer     (iter_buffer),
+    .rd_en           (rd_en),
+    .rd_col          (rd_col),
+    .rd_data         (rd_data),
+    .wr_en           (wr_en),
+    .wr_col          (wr_col),
+    .wr_data         (wr_data),
+    .load_en         (load_en),
+    .load_buffer     (load_buffer),
+    .load_col        (load_col),
+    .load_data       (load_data),
+    .out_en          (out_en),
+    .out_buffer      (out_buffer),
+    .out_col         (out_col),
+    .out_data        (out_data),
+    .pending         (pending),
+    .bank_queued     (bank_queued),
+    .queues_empty    (queues_empty),
+    .queue_valid     (queue_valid),
+    .engine_write_col(engine_write_col),
+    .queued_copy     (queued_copy),
+    .read_addr_copy  (read_addr_copy),
+    .write_addr_copy (write_addr_copy)
 );
 `endif

@@ -51,6 +51,7 @@ module crz_ldpc_decoder
   logic [LAYER_COUNT_W-1:0] issue_count;
   logic issue_parity;
   logic [LDPC_COL_W-1:0] issue_col;
+  logic [LDPC_COL_W-1:0] issue_col_next;
   logic [SHIFT_W-1:0] issue_shift;
   logic issue_first;
   logic issue_last;
@@ -243,18 +244,23 @@ module crz_ldpc_decoder
   // Look up the next two edges ahead of the issue
   // The column and shift come from registers, so the edge table and the 152-way pending select
   // stay off the path from issue_go to the APP macro address.
+  always_comb begin
+    if (!dp_rst_n || engine_start) issue_col_next = LDPC_COL_W'(LDPC_EDGE_COL[0]);
+    else if (issue_go) issue_col_next = next_col;
+    else issue_col_next = issue_col;
+  end
+
   always_ff @(posedge clk) begin
+    issue_col <= issue_col_next;
     if (!dp_rst_n || engine_start) begin
       ahead_edge  <= EDGE_W'(2);
       next_col    <= LDPC_COL_W'(LDPC_EDGE_COL[1]);
       next_shift  <= SHIFT_W'(LDPC_EDGE_SHIFT[1]);
-      issue_col   <= LDPC_COL_W'(LDPC_EDGE_COL[0]);
       issue_shift <= SHIFT_W'(LDPC_EDGE_SHIFT[0]);
     end else if (issue_go) begin
       ahead_edge  <= (ahead_edge == EDGE_W'(LDPC_EDGES - 1)) ? '0 : ahead_edge + 1'b1;
       next_col    <= LDPC_COL_W'(LDPC_EDGE_COL[ahead_edge]);
       next_shift  <= SHIFT_W'(LDPC_EDGE_SHIFT[ahead_edge]);
-      issue_col   <= next_col;
       issue_shift <= next_shift;
     end
   end
@@ -346,20 +352,22 @@ module crz_ldpc_decoder
     if (state_capture) old_state[capture_parity] <= state_rdata;
   end
 
-  logic [LAYER_W-1:0] fetch_layer;
-  assign fetch_layer = (r_layer[2] == LAYER_W'(LDPC_LAYERS - 1)) ? '0 : r_layer[2] + 1'b1;
+  // Address the state RAM a clock ahead from the stage before
+  logic [LAYER_W-1:0] fetch_layer_next;
+  assign fetch_layer_next = (r_layer[1] == LAYER_W'(LDPC_LAYERS - 1)) ? '0 : r_layer[1] + 1'b1;
 
-  crz_ram_1r1w #(
-      .WORDS(LDPC_LAYERS),
-      .WIDTH(LDPC_Z * CHK_STATE_W)
+  crz_ldpc_state_ram #(
+      .WIDTH      (LDPC_Z * CHK_STATE_W),
+      .SLICE_WIDTH(STATE_SLICE_W)
   ) u_state_ram (
-      .clk  (clk),
-      .re   (state_fetch),
-      .raddr(fetch_layer),
-      .rdata(state_rdata),
-      .we   (final_valid),
-      .waddr(r_layer[R_STAGES]),
-      .wdata(final_state)
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .read_next       (r_valid[1] && r_first[1]),
+      .read_layer_next (fetch_layer_next),
+      .rdata           (state_rdata),
+      .write_next      (r_valid[3] && r_last[3]),
+      .write_layer_next(r_layer[R_STAGES-1]),
+      .wdata           (final_state)
   );
 
   crz_ram_1r1w #(
@@ -621,9 +629,11 @@ module crz_ldpc_decoder
       .iter_buffer  (engine_buffer),
       .rd_en        (issue_go),
       .rd_col       (issue_col),
+      .rd_col_next  (issue_col_next),
       .rd_data      (app_rdata),
       .wr_en        (app_wr_en),
       .wr_col       (w_col[4]),
+      .wr_col_next  (w_col[3]),
       .wr_data      (w4_forced),
       .load_en      (load_en),
       .load_buffer  (load_buffer),

@@ -8,24 +8,32 @@ module crz_ldpc_decoder_checker
     parameter int unsigned STOP_BOUND = 64,
     parameter int unsigned STOP_DONE_BOUND = 224
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          req_valid,
-    input logic                          req_ready,
-    input crz_dec_job_t                  req,
-    input logic                          engine_stop,
-    input logic                          iterating,
-    input logic                          writing_out,
-    input logic                          done_valid,
-    input logic         [           1:0] done_slot,
-    input logic         [    ITER_W-1:0] done_iters,
-    input logic                          hd_valid,
-    input logic         [QFIFO_ADDR_W:0] qfifo_count,
-    input logic         [    EDGE_W-1:0] issue_edge,
-    input logic         [LDPC_COL_W-1:0] issue_col,
-    input logic         [   SHIFT_W-1:0] issue_shift,
-    input logic                          issue_waits,
-    input logic         [ LDPC_COLS-1:0] pending
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         req_valid,
+    input logic                                         req_ready,
+    input crz_dec_job_t                                 req,
+    input logic                                         engine_stop,
+    input logic                                         iterating,
+    input logic                                         writing_out,
+    input logic                                         done_valid,
+    input logic         [             1:0]              done_slot,
+    input logic         [      ITER_W-1:0]              done_iters,
+    input logic                                         hd_valid,
+    input logic         [  QFIFO_ADDR_W:0]              qfifo_count,
+    input logic         [      EDGE_W-1:0]              issue_edge,
+    input logic         [  LDPC_COL_W-1:0]              issue_col,
+    input logic         [     SHIFT_W-1:0]              issue_shift,
+    input logic                                         issue_waits,
+    input logic         [   LDPC_COLS-1:0]              pending,
+    input logic                                         state_fetch,
+    input logic         [     LAYER_W-1:0]              fetch_from_layer,
+    input logic                                         state_write,
+    input logic         [     LAYER_W-1:0]              state_write_layer,
+    input logic         [STATE_SLICES-1:0]              state_read_copy,
+    input logic         [STATE_SLICES-1:0][LAYER_W-1:0] state_read_layer_copy,
+    input logic         [STATE_SLICES-1:0]              state_write_copy,
+    input logic         [STATE_SLICES-1:0][LAYER_W-1:0] state_write_layer_copy
 );
 
   logic [1:0] outstanding;
@@ -113,6 +121,17 @@ module crz_ldpc_decoder_checker
     @(posedge clk) disable iff (!rst_n) issue_waits == pending[issue_col];
   endproperty
 
+  // Every slice copy of the state RAM controls must match the signal it was taken from
+  logic [LAYER_W-1:0] fetch_layer;
+  assign fetch_layer = (fetch_from_layer == LAYER_W'(LDPC_LAYERS - 1)) ? '0 : fetch_from_layer + 1'b1;
+
+  for (genvar s = 0; s < STATE_SLICES; s++) begin : g_state_copy
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_read_copy[s] == state_fetch && state_read_layer_copy[s] == fetch_layer
+        && state_write_copy[s] == state_write && state_write_layer_copy[s] == state_write_layer)
+    else $error("crz_ldpc_decoder: state RAM slice %0d controls differ from their source", s);
+  end
+
   assert property (no_ready_in_reset)
   else $error("crz_ldpc_decoder: req_ready during reset");
   assert property (request_held)
@@ -144,23 +163,31 @@ endmodule
 
 `ifndef SYNTHESIS
 bind crz_ldpc_decoder crz_ldpc_decoder_checker decoder_checker (
-    .clk        (clk),
-    .rst_n      (dp_rst_n),
-    .req_valid  (job.req_valid),
-    .req_ready  (job.req_ready),
-    .req        (job.req),
-    .engine_stop(engine_stop),
-    .iterating  (state == ENG_ITER),
-    .writing_out(writing_out),
-    .done_valid (job.done_valid),
-    .done_slot  (job.done.llr_slot),
-    .done_iters (job.done.iters),
-    .hd_valid   (hd.valid),
-    .qfifo_count(qfifo_count),
-    .issue_edge (issue_edge),
-    .issue_col  (issue_col),
-    .issue_shift(issue_shift),
-    .issue_waits(issue_waits),
-    .pending    (pending)
+    .clk                   (clk),
+    .rst_n                 (dp_rst_n),
+    .req_valid             (job.req_valid),
+    .req_ready             (job.req_ready),
+    .req                   (job.req),
+    .engine_stop           (engine_stop),
+    .iterating             (state == ENG_ITER),
+    .writing_out           (writing_out),
+    .done_valid            (job.done_valid),
+    .done_slot             (job.done.llr_slot),
+    .done_iters            (job.done.iters),
+    .hd_valid              (hd.valid),
+    .qfifo_count           (qfifo_count),
+    .issue_edge            (issue_edge),
+    .issue_col             (issue_col),
+    .issue_shift           (issue_shift),
+    .issue_waits           (issue_waits),
+    .pending               (pending),
+    .state_fetch           (state_fetch),
+    .fetch_from_layer      (r_layer[2]),
+    .state_write           (final_valid),
+    .state_write_layer     (r_layer[4]),
+    .state_read_copy       (u_state_ram.read_copy),
+    .state_read_layer_copy (u_state_ram.read_layer_copy),
+    .state_write_copy      (u_state_ram.write_copy),
+    .state_write_layer_copy(u_state_ram.write_layer_copy)
 );
 `endif

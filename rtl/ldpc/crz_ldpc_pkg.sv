@@ -35,6 +35,12 @@ package crz_ldpc_pkg;
   localparam int unsigned QFIFO_WORDS = 64;
   localparam int unsigned QFIFO_ADDR_W = $clog2(QFIFO_WORDS);
 
+  // Macro slices with their own registered controls, eight macros each, the last one wider
+  localparam int unsigned STATE_SLICE_W = 8 * 46;
+  localparam int unsigned STATE_SLICES = (LDPC_Z * CHK_STATE_W) / STATE_SLICE_W;
+  localparam int unsigned APP_SLICE_W = 8 * 28;
+  localparam int unsigned APP_SLICES = (LDPC_Z * APP_W) / APP_SLICE_W;
+
   // Known zeros at the start of block column 0
   localparam int unsigned SHORTEN_BITS = LDPC_SHORTEN;
 

@@ -15,9 +15,11 @@ module crz_ldpc_app_mem_tb;
   logic iter_buffer;
   logic rd_en;
   logic [LDPC_COL_W-1:0] rd_col;
+  logic [LDPC_COL_W-1:0] rd_col_next;
   logic [LDPC_Z-1:0][APP_W-1:0] rd_data;
   logic wr_en;
   logic [LDPC_COL_W-1:0] wr_col;
+  logic [LDPC_COL_W-1:0] wr_col_next;
   logic [LDPC_Z-1:0][APP_W-1:0] wr_data;
   logic load_en;
   logic load_buffer;
@@ -33,6 +35,12 @@ module crz_ldpc_app_mem_tb;
 
   always #1 clk = !clk;
 
+  // Give the columns a clock ahead, as the layer pipeline does
+  always_ff @(posedge clk) begin
+    rd_col <= rd_col_next;
+    wr_col <= wr_col_next;
+  end
+
   crz_ldpc_app_mem dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -40,9 +48,11 @@ module crz_ldpc_app_mem_tb;
       .iter_buffer  (iter_buffer),
       .rd_en        (rd_en),
       .rd_col       (rd_col),
+      .rd_col_next  (rd_col_next),
       .rd_data      (rd_data),
       .wr_en        (wr_en),
       .wr_col       (wr_col),
+      .wr_col_next  (wr_col_next),
       .wr_data      (wr_data),
       .load_en      (load_en),
       .load_buffer  (load_buffer),
@@ -78,9 +88,7 @@ module crz_ldpc_app_mem_tb;
 
   task automatic idle_inputs();
     rd_en = 1'b0;
-    rd_col = '0;
     wr_en = 1'b0;
-    wr_col = '0;
     wr_data = '0;
     load_en = 1'b0;
     load_col = '0;
@@ -92,16 +100,23 @@ module crz_ldpc_app_mem_tb;
 
   // Drain the late write-backs so that the layer pipeline can move to the other buffer
   task automatic drain_writes(input int t);
+    int columns[$];
     for (int c = 0; c < LDPC_COLS; c++) begin
-      if (due[c] >= 0) begin
-        idle_inputs();
-        wr_en = 1'b1;
-        wr_col = LDPC_COL_W'(c);
-        wr_data = random_word();
-        model[iter_buffer][c] = wr_data;
-        due[c] = -1;
-        @(negedge clk);
-      end
+      if (due[c] >= 0) columns.push_back(c);
+    end
+    if (columns.size() > 0) begin
+      idle_inputs();
+      wr_col_next = LDPC_COL_W'(columns[0]);
+      @(negedge clk);
+    end
+    for (int i = 0; i < columns.size(); i++) begin
+      idle_inputs();
+      wr_en = 1'b1;
+      wr_data = random_word();
+      model[iter_buffer][columns[i]] = wr_data;
+      due[columns[i]] = -1;
+      if (i + 1 < columns.size()) wr_col_next = LDPC_COL_W'(columns[i+1]);
+      @(negedge clk);
     end
     idle_inputs();
     while (!queues_empty) @(negedge clk);
@@ -116,10 +131,14 @@ module crz_ldpc_app_mem_tb;
     int read_col;
     int out_read_col;
     int sweep_col;
+    int planned_write;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("crz_ldpc_app_mem_tb: seed %0d, %0d clocks of mixed traffic", seed, CLOCKS);
     idle_inputs();
+    rd_col_next = '0;
+    wr_col_next = '0;
+    planned_write = -1;
     iter_buffer = 1'b0;
     load_buffer = 1'b1;
     out_buffer = 1'b1;
@@ -143,7 +162,7 @@ module crz_ldpc_app_mem_tb;
       end
     end
     idle_inputs();
-    last_written  = 0;
+    last_written = 0;
     check_pending = 1'b0;
     check_out = 1'b0;
     sweep_col = 0;
@@ -185,22 +204,19 @@ module crz_ldpc_app_mem_tb;
         idle_inputs();
       end
 
-      // Write back the column whose delay ran out first
+      // Write back the column planned a clock ago, unless a drain has written it already
       write_col = -1;
-      for (int c = 0; c < LDPC_COLS; c++) begin
-        if (due[c] >= 0 && due[c] <= t && write_col < 0) write_col = c;
-      end
-      if (write_col >= 0) begin
+      if (planned_write >= 0 && due[planned_write] >= 0 && due[planned_write] <= t) begin
+        write_col = planned_write;
         wr_en = 1'b1;
-        wr_col = LDPC_COL_W'(write_col);
         wr_data = random_word();
         model[iter_buffer][write_col] = wr_data;
         due[write_col] = -1;
         last_written = write_col;
       end
 
-      // Read the column just written half of the time, any column otherwise
-      candidate = ($urandom_range(0, 1) == 0) ? last_written : $urandom_range(0, LDPC_COLS - 1);
+      // Read the column planned a clock ago
+      candidate = int'(rd_col);
       if ($urandom_range(0, 3) != 0) begin
         if (pending[candidate] || bank_queued[candidate%LDPC_BANKS]
             || (write_col == candidate)) begin
@@ -212,7 +228,6 @@ module crz_ldpc_app_mem_tb;
             errors++;
           end
           rd_en = 1'b1;
-          rd_col = LDPC_COL_W'(candidate);
           expected = model[iter_buffer][candidate];
           read_col = candidate;
           check_pending = 1'b1;
@@ -221,6 +236,16 @@ module crz_ldpc_app_mem_tb;
           due[candidate] = t + 1 + $urandom_range(0, MAX_DELAY);
         end
       end
+
+      // Plan the next clock: the column whose delay runs out first, and a read of the column
+      // just written half of the time or of any column otherwise
+      planned_write = -1;
+      for (int c = 0; c < LDPC_COLS; c++) begin
+        if (due[c] >= 0 && due[c] <= t + 1 && planned_write < 0) planned_write = c;
+      end
+      if (planned_write >= 0) wr_col_next = LDPC_COL_W'(planned_write);
+      rd_col_next = ($urandom_range(0, 1) == 0) ? LDPC_COL_W'(last_written) :
+          LDPC_COL_W'($urandom_range(0, LDPC_COLS - 1));
       if (wr_en && rd_en && (wr_col % LDPC_BANKS) == (rd_col % LDPC_BANKS)) queued_writes++;
 
       // Sweep the other buffer, loading or reading a column
