@@ -51,7 +51,7 @@ GROUP_replay := u_replay_detector
 GROUP_manager := u_sector_manager
 GROUP_decoder := u_decoder
 crz_rdc8_GROUPS := misc decoder live manager datapath replay
-crz_rdc4_GROUPS := misc live manager datapath
+crz_rdc4_GROUPS := misc decoder live manager datapath
 GROUPS ?= $($(BLOCK)_GROUPS)
 
 # Address-space limit in KiB of every synthesis run, so that a run dies instead of taking the
