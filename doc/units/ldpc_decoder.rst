@@ -212,9 +212,9 @@ APP memory
 
 The APP values are held one block column per word (256 x 8 bits). Each of the two APP buffers
 has four single-port banks, with block column ``c`` in bank ``c mod 4`` at address ``c / 4``, so
-the memory has eight banks. A bank holds 38 words of 2,048 bits in eight 64 x 256 macros, and the
-second buffer doubles the APP memory from 32 to 64 macros. The layer pipeline works on one buffer and the load or write-out on
-the other, so those two never meet in a bank. Inside the buffer that iterates, a read and a write
+the memory has eight banks. A bank holds 38 words of 2,048 bits in 74 macros of 64 x 28 bits,
+so the two buffers take 592 macros. The layer pipeline works on one buffer and the load or
+write-out on the other, so those two never meet in a bank. Inside the buffer that iterates, a read and a write
 can be made in the same clock when they fall in different banks. A write that meets a read in
 its bank, or a write that waits behind another, is held in a one-word write buffer per bank and
 written in the next clock in which its bank is free. A read is not issued to a bank whose buffer
@@ -230,6 +230,15 @@ The issue decision in stage 0 reads only registers. The block column and shift o
 are taken from the edge table one clock before that edge issues, and its pending bit is predicted
 in the same clock from the pending bits and the writes that reach the RAM. This look-ahead adds
 no clock to any count on this page.
+
+Each APP bank is built as nine slices of macros, eight slices of eight macros and one of ten, and
+the check-state memory as eleven slices of 46-bit register-file macros, ten of eight and one of
+ten. Every slice has its own registers for the addresses, the check-state enables and the APP
+write-buffer flag. They are loaded one clock ahead from the next-state values of the signals they
+stand for, so every access is made in the same clock as before and no single net drives the
+address or enable pins of a whole memory. The port choice of each APP slice (layer read, layer
+write, load or write-out read) is still made in the clock of the access, because the issue
+decision is. The checkers assert that every copy equals the signal it stands for.
 
 Pipeline
 ~~~~~~~~

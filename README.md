@@ -100,8 +100,8 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_sector_manager` fails by 515 ps and `u_decoder` by 2,702 ps (1,516 ps before the issue look-ahead); the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; the `live` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_decoder` passes with +991 ps after the macro slices; `u_sector_manager` fails by 515 ps; the `live` and `replay` groups not run to the end | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` fails by 420 ps; the `decoder` and `live` groups not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -146,7 +146,7 @@ the table it writes.
 | `crz_rdc8` | misc | `u_status_merge` | 66 | +1,387 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
 | `crz_rdc8` | misc | `u_timing_loop` | 24,239 | +1,147 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[21]/D` |
 | `crz_rdc8` | misc | `u_write_path` | 129,566 | +698 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[24]/D` |
-| `crz_rdc8` | decoder | `u_decoder` | 626,993 | -1,516 | `u_decoder/issue_edge[1]/Q` to `u_decoder/u_app/g_buffer[1].g_bank[1].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[5]` |
+| `crz_rdc8` | decoder | `u_decoder` | 627,527 | +991 | `u_decoder/issue_count[7]/Q` to `u_decoder/u_app/g_buffer[0].g_bank[0].g_slice[8].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[0]` |
 | `crz_rdc8` | datapath | `u_equalizer` | 191,165 | +1,215 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][895]/D` |
 | `crz_rdc8` | datapath | `u_fdts` | 48,417 | +1,004 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
 | `crz_rdc8` | manager | `u_sector_manager` | 316,525 | -515 | `u_sector_manager/u_slots/sector_stop[17]/Q` to `u_sector_manager/u_slots/sector_ap[1]/D` |
@@ -172,20 +172,16 @@ equalizer and the FDTS detector of the `datapath` group pass in both builds. The
 path starts at the stub register that stands in for the front end, so the front end's own output
 logic is not part of it.
 
-The `decoder` group fails by 1,516 ps. The report names only the start point, the edge counter
-`issue_edge`, and the end point, the address pin of an APP bank macro. Between them the RTL looks up
-the column in the edge table, checks that column's pending and bank-queue flags to decide
-`issue_go`, and selects the port user in `crz_ldpc_app_mem`, so the path most likely runs through
-all three. The issue look-ahead now registers the column, the shift and the pending bit of the
-next edge one clock ahead, with no clock count changed (`dv/unit/ldpc_decoder` and the top-level
-tests pass, and the decoder checker asserts the registered values against the table). A run of the
-decoder group on it (`make -C syn synth-group BLOCK=crz_rdc8 GROUP=decoder`) gave 622,606 cells
-and a worst slack of -2,702 ps, on the read address of the decoder's state RAM (`r_layer[5]` to
-`u_state_ram` `raddr_in[1]`), and -1,118 ps on the old APP address path. Both nets drive 74 to 91
-macro pins without buffers before placement (an AND2x2 with 91 loads takes 1,473 ps, an AO21x1
-into 90 macros 3,335 ps), so the figure is dominated by unbuffered fan-out that placement repairs,
-but the slack after buffering has not been measured. Registered copies of each address, one per
-group of macros, would take the fan-out off the path without a latency change.
+The `decoder` group of `crz_rdc8` passes with +991 ps. Earlier runs failed by 1,516 ps and then,
+after the issue look-ahead, by 2,702 ps, on the address pins of the check-state RAM and the APP
+banks. Each of those nets drove 74 to 91 macro pins with no buffer before placement. The
+check-state RAM and every APP bank are now split into slices of eight to ten macros, and each
+slice has its own registered copy of its addresses and controls, loaded one clock ahead from the
+next-state values, so no clock count changed. The worst path now runs from the issue counter
+through the issue decision to the port choice of one APP slice. The figure was measured with
+`make -C syn synth-units BLOCK=crz_rdc8 GROUPS=decoder SYNTH_MEMORY_CAP=6000000 NUM_CORES=2`,
+which took 62 minutes and peaked at 2.8 GB in Yosys. The `decoder` group is now listed for
+`crz_rdc4` as well (that build has no replay detector), but it has not been run there yet.
 
 The `manager` group fails by 515 ps in `crz_rdc8` and by 420 ps in `crz_rdc4`. The start point is
 a stop-time bit of an LLR slot (`sector_stop` holds 16 bits a slot) and the end point is the
@@ -199,10 +195,10 @@ stop-time comparisons and a per-slot `first_ext` condition one clock ahead, so t
 selects them. The margin is then one clock old, which one more clock in `first_need` covers. This
 has not been done.
 
-Every row was measured before the loop error moved from the gain and timing loops into
-`u_loop_error`, before the forced frame of a detected sector in the format unit and before the
-issue look-ahead of the decoder, so the rows of those units do not cover these changes. The runs
-peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
+Every row except that of `u_decoder` was measured before the loop error moved from the gain and
+timing loops into `u_loop_error` and before the forced frame of a detected sector in the format
+unit, so the rows of those units do not cover these changes. The runs peaked at 0.6 GB
+(`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
 
 The `live` group of `crz_rdc8` has no row. A first run was stopped after 21 minutes, still in
 technology mapping at 6.9 GB. A second run was stopped after 60 minutes at 6.9 GB, below the
