@@ -59,7 +59,7 @@ GROUP_replay_PARTS := g_engine.u_engine
 crz_rdc8_ENGINE_PARAMS := LANES 8 SHARED 0
 crz_rdc4_ENGINE_PARAMS := LANES 4 SHARED 1
 crz_rdc8_GROUPS := misc decoder live manager datapath replay
-crz_rdc4_GROUPS := misc live manager datapath
+crz_rdc4_GROUPS := misc decoder live manager datapath
 GROUPS ?= $($(BLOCK)_GROUPS)
 
 # Address-space limit in KiB of every synthesis run, so that a run dies instead of taking the
