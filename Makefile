@@ -6,7 +6,7 @@ BUILD_DIR := build
 SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq accuracy
+.PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq acq_model accuracy
 CI_TARGETS := lint test elab formal mutants
 
 all: lint test elab
@@ -122,6 +122,10 @@ ACQ_ARGS ?=
 
 acq:
 	@python3 dv/bin/run_acq.py $(ACQ_ARGS)
+
+# The same sweep on the C read model alone, in seconds and outside CI
+acq_model:
+	@python3 dv/bin/run_acq.py --model $(ACQ_ARGS)
 
 # Synthesis of the full design and layout of the unit configurations
 synth:

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Acquisition sweep of the read channel, one build at a time."""
 import argparse
+import os
 import pathlib
 import re
 import subprocess
@@ -55,6 +56,11 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
     print(f"acq: {sweep} sweep of crz_rdc{lanes}", flush=True)
     args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}", "+scenario=acquisition",
             f"+sweep={sweep}", f"+max_clocks={max_clocks}"]
+    return run_sweep(args, f"crz_rdc{lanes}", sweep, log_path)
+
+
+def run_sweep(args, label, sweep, log_path):
+    """Run one sweep binary, echo its points and collect its rows and slips."""
     rows = []
     slips = []
     problems = []
@@ -76,16 +82,42 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
             if line == "TEST PASSED":
                 passed = True
             if line.startswith("TEST FAILED"):
-                problems.append(f"crz_rdc{lanes}: {line}")
+                problems.append(f"{label}: {line}")
         proc.wait()
-    if proc.returncode != 0:
-        problems.append(f"crz_rdc{lanes}: simulator exit code {proc.returncode}")
+    if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
+        problems.append(f"{label}: exit code {proc.returncode}")
     if len(rows) != POINTS_PER_BUILD[sweep]:
-        problems.append(f"crz_rdc{lanes}: {len(rows)} points reported, "
+        problems.append(f"{label}: {len(rows)} points reported, "
                         f"{POINTS_PER_BUILD[sweep]} expected")
     if not passed and not problems:
-        problems.append(f"crz_rdc{lanes}: no TEST PASSED line")
+        problems.append(f"{label}: no TEST PASSED line")
     return (rows, slips), problems
+
+
+def build_model(log_path):
+    """Compile the model sweep with the C read model, as the accuracy harness is built."""
+    out = ROOT / "build" / "acq_model" / "read_acq_sweep"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    root = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
+                          text=True).stdout.strip()
+    model = ROOT / "dv" / "model"
+    sources = ["read_acq_sweep.c", "chan_float.c", "chan_medium.c", "read_live.c", "read_lms.c",
+               "read_loops.c", "read_sova.c", "read_format.c", "read_layout.c", "read_chain.c",
+               "read_ldpc.c", "read_output.c", "wr_model.c"]
+    cmd = (["gcc", "-O2", f"-I{root}/include/vltstd", "-ffunction-sections",
+            "-Wl,--gc-sections"] + [str(model / name) for name in sources] +
+           ["-lm", "-o", str(out)])
+    with open(log_path, "w") as log:
+        ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+    return ok and os.access(out, os.X_OK), out
+
+
+def sweep_model(lanes, sweep, seed, binary):
+    log_path = ROOT / "build" / f"acq_model_{lanes}.log"
+    log_path.write_text("")
+    print(f"acq: {sweep} sweep of the read model at {lanes} lanes", flush=True)
+    return run_sweep([str(binary), str(lanes), sweep, str(seed)], f"model {lanes} lanes", sweep,
+                     log_path)
 
 
 def summary(result):
@@ -119,15 +151,31 @@ def main():
     parser.add_argument("--max-clocks", type=int, default=4000000)
     parser.add_argument("--reuse", action="store_true",
                         help="run the binary already built for the corner test")
+    parser.add_argument("--model", action="store_true",
+                        help="sweep the C read model alone, without the design")
     opts = parser.parse_args()
+
+    # Build the model sweep once for both builds
+    model_binary = None
+    if opts.model:
+        log_path = ROOT / "build" / "acq_model_build.log"
+        print("acq: building the model sweep", flush=True)
+        ok, model_binary = build_model(log_path)
+        if not ok:
+            print(f"acq: model sweep build failed (see {log_path.relative_to(ROOT)})")
+            print("acq: 0 passed, 1 failed")
+            return 1
 
     all_rows = []
     all_slips = []
     problems = []
     passed = failed = 0
     for lanes in [int(b) for b in opts.builds.split(",")]:
-        result, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks,
-                                             opts.reuse)
+        if opts.model:
+            result, build_problems = sweep_model(lanes, opts.sweep, opts.seed, model_binary)
+        else:
+            result, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks,
+                                                 opts.reuse)
         if result:
             all_rows += result[0]
             all_slips += result[1]

@@ -1,0 +1,378 @@
+/* Acquisition sweep of the read model */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "crz_model.h"
+
+#define SWEEP_TRACK_BITS (1 << 17)
+#define SWEEP_POSITION 4096
+#define SWEEP_LEAD_CLOCKS 4
+#define SWEEP_USER_DENSITY 2.0
+#define SWEEP_SNR 23.0
+#define SWEEP_RESULT_CLOCKS 200000
+#define SWEEP_JITTER_TARGET 0.03
+#define SWEEP_SLIP_LIMIT 0.5
+#define LOCK_SAMPLES 8
+#define LOCK_PHASE 0.125
+#define LOCK_GAIN_DB 1.0
+#define READ_HOLD_MAX ((CRZ_SECTOR_BITS + 3) / 4 + 16)
+
+typedef struct {
+  int lanes;
+  int model;
+  int chan;
+  int gain_default;
+  uint32_t words[CRZ_SECTOR_WORDS];
+  long track_position;
+  double read_offset;
+  double gain_error_db;
+
+  /* codes of the model, on the AFE pins and driven in the last three clocks */
+  int code_gain;
+  int code_phase;
+  int pin_gain;
+  int pin_phase;
+  int driven_gain[3];
+  int8_t adc[CRZ_MAX_LANES];
+  int gate;
+  int gate_seen;
+  long clock;
+
+  /* sampling instants and applied gain of the last gate */
+  double instant[READ_HOLD_MAX * CRZ_MAX_LANES];
+  int gain[READ_HOLD_MAX];
+  int samples;
+  int gate_clocks;
+} sweep_state;
+
+typedef struct {
+  int gain_locked;
+  int phase_locked;
+  int slipped;
+  int good;
+  double lock_gain_error;
+  double lock_phase_error;
+  double jitter_rms;
+  double jitter_mean;
+  double drift;
+  int result;
+  int sync_a;
+  int sync_b;
+  int freq;
+} sweep_point;
+
+/* Model half of a clock: the samples of the clock go in and the codes come out */
+static void model_clock(sweep_state *state)
+{
+  int32_t loops[3];
+  double instant[CRZ_MAX_LANES];
+  int start = state->gate && !state->gate_seen;
+  int i;
+
+  crz_read_port(state->model, 1);
+  crz_read_clock(state->model, 1, 0, state->gate, start, 0, 0, state->adc);
+  crz_read_loops(state->model, loops);
+  state->gate_seen = state->gate;
+  state->code_gain = loops[0];
+  state->code_phase = loops[1];
+
+  /* record the samples of this clock with the gain the AFE applied to them */
+  if (state->gate && state->gate_clocks < READ_HOLD_MAX) {
+    crz_chan_instants(state->chan, instant);
+    for (i = 0; i < state->lanes; i++)
+      state->instant[state->samples++] = instant[i];
+    state->gain[state->gate_clocks++] = state->driven_gain[2];
+  }
+}
+
+/*
+ * AFE half of a clock. The design register shows the model's codes one clock later, and the
+ * AFE applies them to the samples of two calls later, so the samples that the model takes in
+ * clock n carry the gain of its output in clock n-4.
+ */
+static void afe_clock(sweep_state *state)
+{
+  crz_chan_clock(state->chan, state->pin_gain, state->pin_phase, state->adc);
+  state->driven_gain[2] = state->driven_gain[1];
+  state->driven_gain[1] = state->driven_gain[0];
+  state->driven_gain[0] = state->pin_gain;
+  state->pin_gain = state->code_gain;
+  state->pin_phase = state->code_phase;
+  state->clock++;
+}
+
+static void sweep_clock(sweep_state *state)
+{
+  model_clock(state);
+  afe_clock(state);
+}
+
+/* Write one sector of random words to the track */
+static void write_sector(sweep_state *state, crz_rng *rng)
+{
+  static uint8_t nrz[CRZ_SECTOR_BITS];
+  static uint8_t precomp[CRZ_SECTOR_BITS];
+  static const uint8_t table[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int w;
+
+  for (w = 0; w < CRZ_SECTOR_WORDS; w++)
+    state->words[w] = (uint32_t)(crz_rng_next(rng) >> 32);
+  crz_model_write_sector(state->words, table, 0, nrz, precomp);
+  state->track_position = SWEEP_POSITION;
+  crz_chan_write(state->chan, (int)state->track_position, CRZ_SECTOR_BITS, nrz, NULL);
+}
+
+/* Read the sector once, with the first gate sample at initial_phase from its bit centre */
+static void read_sector(sweep_state *state, double initial_phase)
+{
+  int lanes = state->lanes;
+  int hold = (CRZ_SECTOR_BITS + lanes - 1) / lanes + SWEEP_LEAD_CLOCKS + 4;
+  double base = (double)(state->track_position - (SWEEP_LEAD_CLOCKS + 10) * lanes);
+  double target = (double)(state->track_position - SWEEP_LEAD_CLOCKS * lanes) + 0.5 - lanes / 2.0;
+  double shift;
+  int n;
+
+  for (n = 0; n < 20; n++)
+    sweep_clock(state);
+  crz_chan_read_begin(state->chan, base);
+  for (;;) {
+    model_clock(state);
+    if (crz_chan_next_instant(state->chan) >= target)
+      break;
+    afe_clock(state);
+  }
+
+  /* move the first sample of the gate to the requested offset */
+  shift = initial_phase - crz_chan_timing_error(crz_chan_next_instant(state->chan));
+  shift -= floor(shift + 0.5);
+  state->read_offset += shift;
+  crz_chan_set(state->chan, "read_offset", state->read_offset);
+  afe_clock(state);
+
+  state->samples = 0;
+  state->gate_clocks = 0;
+  state->gate = 1;
+  for (n = 0; n < hold; n++)
+    sweep_clock(state);
+  state->gate = 0;
+}
+
+/* Lock at the end of the preamble, jitter over the data field and drift */
+static void measure_timing(const sweep_state *state, sweep_point *point)
+{
+  double reference = 0.0;
+  double sum = 0.0;
+  double square = 0.0;
+  long count = 0;
+  int lock_count = 0;
+  int lock_seen = 0;
+  int k;
+
+  point->phase_locked = 1;
+  point->gain_locked = 1;
+  point->lock_phase_error = 0.0;
+  point->lock_gain_error = 0.0;
+  point->drift = 0.0;
+  for (k = 0; k < state->samples; k++) {
+    double instant = state->instant[k];
+    long offset = (long)floor(instant) - state->track_position;
+    double error = crz_chan_timing_error(instant);
+
+    if (offset >= CRZ_PREAMBLE_BITS - LOCK_SAMPLES && offset < CRZ_PREAMBLE_BITS) {
+      double gain_error = 0.1 * (state->gain[k / state->lanes] - state->gain_default) +
+                          state->gain_error_db;
+      lock_count++;
+      if (fabs(error) > LOCK_PHASE)
+        point->phase_locked = 0;
+      if (fabs(gain_error) > LOCK_GAIN_DB)
+        point->gain_locked = 0;
+      if (fabs(error) > fabs(point->lock_phase_error))
+        point->lock_phase_error = error;
+      if (fabs(gain_error) > fabs(point->lock_gain_error))
+        point->lock_gain_error = gain_error;
+      lock_seen = 1;
+      reference = instant - k;
+    }
+    if (lock_seen && fabs(instant - k - reference) > point->drift)
+      point->drift = fabs(instant - k - reference);
+    if (offset >= CRZ_DATA_OFFSET && offset < CRZ_DATA_OFFSET + CRZ_DATA_BITS) {
+      sum += error;
+      square += error * error;
+      count++;
+    }
+  }
+  if (lock_count == 0 || count < CRZ_DATA_BITS / 2) {
+    printf("measure: %d preamble and %ld data samples in the gate\n", lock_count, count);
+    point->phase_locked = 0;
+    point->gain_locked = 0;
+    count = count == 0 ? 1 : count;
+  }
+  point->jitter_mean = sum / count;
+  point->jitter_rms = square / count - point->jitter_mean * point->jitter_mean;
+  point->jitter_rms = point->jitter_rms > 0.0 ? sqrt(point->jitter_rms) : 0.0;
+  point->slipped = point->drift > SWEEP_SLIP_LIMIT;
+}
+
+/* Wait for the model's status of the gate and compare its data with the written words */
+static int read_result(sweep_state *state, sweep_point *point)
+{
+  static uint32_t words[CRZ_SECTOR_WORDS];
+  uint32_t status[2];
+  int32_t info[16];
+  int32_t loops[3];
+  int waited;
+
+  for (waited = 0; waited < SWEEP_RESULT_CLOCKS; waited++) {
+    if (crz_read_next(state->model, status, words, info) == 1)
+      break;
+    sweep_clock(state);
+  }
+  if (waited == SWEEP_RESULT_CLOCKS)
+    return -1;
+  crz_read_loops(state->model, loops);
+  point->result = (int)((status[0] >> 21) & 15);
+  point->sync_a = info[4];
+  point->sync_b = info[5];
+  point->freq = loops[2];
+  point->good = point->result == CRZ_RESULT_GOOD &&
+                memcmp(words, state->words, sizeof(words)) == 0;
+  return 0;
+}
+
+static void usage(void)
+{
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners] [seed]\n");
+}
+
+int main(int argc, char **argv)
+{
+  static const double full_ppm[] = {-1000.0, -500.0, 0.0, 500.0, 1000.0};
+  static const double full_gain[] = {-6.0, 0.0, 6.0};
+  static const double full_phase[] = {0.0, 0.25, -0.45};
+  static const double corner_ppm[] = {-1000.0, 1000.0};
+  static const double corner_gain[] = {-6.0, 6.0};
+  static const double corner_phase[] = {0.3};
+  static sweep_state state;
+  const double *ppm_points;
+  const double *gain_points;
+  const double *phase_points;
+  int ppm_count;
+  int gain_count;
+  int phase_count;
+  uint32_t zone[CRZ_ZONE_WORDS];
+  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  crz_rng rng;
+  int full;
+  int seed;
+  int points = 0;
+  int misses = 0;
+  int failures = 0;
+  double worst = 0.0;
+  int p;
+  int g;
+  int o;
+  int n;
+
+  if (argc < 2) {
+    usage();
+    return 2;
+  }
+  state.lanes = atoi(argv[1]);
+  full = argc > 2 && strcmp(argv[2], "full") == 0;
+  seed = argc > 3 ? atoi(argv[3]) : 1;
+  if ((state.lanes != 8 && state.lanes != 4) ||
+      (argc > 2 && !full && strcmp(argv[2], "corners") != 0)) {
+    usage();
+    return 2;
+  }
+  ppm_points = full ? full_ppm : corner_ppm;
+  gain_points = full ? full_gain : corner_gain;
+  phase_points = full ? full_phase : corner_phase;
+  ppm_count = full ? 5 : 2;
+  gain_count = full ? 3 : 2;
+  phase_count = full ? 3 : 1;
+  printf("model acquisition, %d lanes, %s sweep, seed %d\n", state.lanes,
+         full ? "full" : "corners", seed);
+
+  /* open the channel and the model with the zone of the top-level tests */
+  state.chan = crz_chan_open(SWEEP_TRACK_BITS, state.lanes, seed);
+  state.model = crz_read_open(state.lanes);
+  if (state.chan < 0 || state.model < 0) {
+    printf("TEST FAILED: channel or model did not open\n");
+    return 1;
+  }
+  crz_chan_set(state.chan, "user_density", SWEEP_USER_DENSITY);
+  crz_chan_set(state.chan, "snr_db", SWEEP_SNR);
+  if (crz_model_design_zone(SWEEP_USER_DENSITY, SWEEP_SNR, target, seed, zone) < 0) {
+    printf("TEST FAILED: zone design failed\n");
+    return 1;
+  }
+  crz_read_set_zone(state.model, 0, zone, 0);
+  crz_read_set_zone(state.model, 1, zone, 0);
+  state.gain_default = (int)(zone[14] & 255);
+  state.code_gain = CRZ_CHAN_GAIN_NOMINAL;
+  state.pin_gain = CRZ_CHAN_GAIN_NOMINAL;
+  for (n = 0; n < 3; n++)
+    state.driven_gain[n] = CRZ_CHAN_GAIN_NOMINAL;
+
+  /* reset the model, then write the sector */
+  for (n = 0; n < 10; n++)
+    crz_read_clock(state.model, 0, 0, 0, 0, 0, 0, state.adc);
+  crz_rng_seed(&rng, (uint64_t)(uint32_t)seed * 7919u + 13u);
+  write_sector(&state, &rng);
+
+  for (p = 0; p < ppm_count; p++) {
+    for (g = 0; g < gain_count; g++) {
+      for (o = 0; o < phase_count; o++) {
+        sweep_point point;
+        char name[96];
+
+        memset(&point, 0, sizeof(point));
+        snprintf(name, sizeof(name), "%d lanes, %.0f ppm, %.0f dB, initial phase %.2f T",
+                 state.lanes, ppm_points[p], gain_points[g], phase_points[o]);
+        crz_chan_set(state.chan, "ppm", ppm_points[p]);
+        crz_chan_set(state.chan, "gain_error_db", gain_points[g]);
+        state.gain_error_db = gain_points[g];
+
+        read_sector(&state, phase_points[o]);
+        if (read_result(&state, &point) != 0) {
+          printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
+                 SWEEP_RESULT_CLOCKS);
+          failures++;
+          continue;
+        }
+        measure_timing(&state, &point);
+        points++;
+        if (point.jitter_rms > worst)
+          worst = point.jitter_rms;
+        printf("point %s: gain lock %s (%.1f dB), phase lock %s (%.3f T), jitter %.2f %% T RMS "
+               "(mean %.2f %%), drift %.3f T, slip %s, sector %s, result %d, sync A %d B %d, "
+               "freq %d\n",
+               name, point.gain_locked ? "yes" : "NO", point.lock_gain_error,
+               point.phase_locked ? "yes" : "NO", point.lock_phase_error,
+               100.0 * point.jitter_rms, 100.0 * point.jitter_mean, point.drift,
+               point.slipped ? "YES" : "no", point.good ? "good" : "FAILED", point.result,
+               point.sync_a, point.sync_b, point.freq);
+        if (!point.good || !point.gain_locked || !point.phase_locked || point.slipped ||
+            point.jitter_rms >= SWEEP_JITTER_TARGET)
+          misses++;
+        printf("acq row | %d | %.0f | %.0f | %.2f | %s | %s | %.2f | %s\n", state.lanes,
+               ppm_points[p], gain_points[g], phase_points[o], point.gain_locked ? "yes" : "no",
+               point.phase_locked ? "yes" : "no", 100.0 * point.jitter_rms,
+               point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+        fflush(stdout);
+      }
+    }
+  }
+
+  printf("acquisition: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * worst);
+  if (failures == 0 && misses == 0)
+    printf("TEST PASSED\n");
+  else
+    printf("TEST FAILED: %d points missed, %d without a result\n", misses, failures);
+  return failures == 0 && misses == 0 ? 0 : 1;
+}
