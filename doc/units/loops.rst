@@ -7,7 +7,9 @@ feed-forward acquisition on the preamble, computed by the acquisition estimator
 (``crz_loop_acq``) from nearly raw ADC samples. A zero-phase start and a zero-gain start are
 applied from a first measurement, and a second measurement later in the preamble loads the
 frequency register. A third measurement on the 2T gap field between the sync marks refines the
-frequency, because two windows 64 bits apart leave an error of about 500 ppm. After that, both loops close on the FDTS decisions: a Mueller-Muller phase
+frequency, because the preamble leaves too short a span for an estimate that the
+decision-directed loop can pull in. After that, both loops close on the FDTS decisions: a
+Mueller-Muller phase
 detector feeds a second-order loop (proportional path plus frequency register), and a
 zero-forcing error drives the gain code.
 
@@ -53,21 +55,13 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - 23
      - 47
    * - ``DM``
-     - clocks between the two window ends (64 bits)
-     - 8
+     - clocks between the first and the second window ends (96 and 64 bits)
+     - 12
      - 16
-   * - ``DS``
-     - log2 of ``DM``
-     - 3
-     - 4
    * - ``DG``
-     - clocks between the first and the third window ends (256 bits)
-     - 32
+     - clocks between the first and the third window ends (192 and 256 bits)
+     - 24
      - 64
-   * - ``DGS``
-     - log2 of ``DG``
-     - 5
-     - 6
    * - ``E1``
      - twice the phase lead of the first load in clocks, 23 + C
      - 27
@@ -88,9 +82,20 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - largest accepted frequency estimate, 1,536 x LANES (about 1,465 ppm)
      - 12,288
      - 6,144
+   * - ``RM``, ``RG``
+     - round(2^15 / DM), round(2^15 / DG)
+     - 2,731, 1,365
+     - 2,048, 512
+   * - ``LM``, ``LG``
+     - round(2^15 x E2 / DM), round(2^15 x E2 / DG)
+     - 79,189, 39,595
+     - 67,584, 16,896
 
 The phase-step limit is 2 codes per bit in both builds. The AFE model and the checker take
-PHASE_STEP_MAX from this table.
+PHASE_STEP_MAX from this table. At 8 lanes DM and DG are not powers of two, so the estimator
+divides by them through the constant products RM, RG, LM and LG in both builds. The second
+window then lies as late as it can while it still ends before the first correction reaches the
+samples (a1 + 13), and the third window is the first whole window of the gap field.
 
 Loop state
 ----------
@@ -335,27 +340,27 @@ a2+8 (the frequency load):
 .. math::
 
    D = \mathrm{wrap20}(\tau_2 - \tau_1 - (\bar U_2 - \bar U_1)), \qquad
-   D_s = D \ggg DS
+   F_n = (-D \cdot RM) \ggg 15, \qquad
+   V = (D \cdot LM) \ggg 16
 
 .. math::
 
-   FI \leftarrow \mathrm{clamp}(-D_s, -2^{15}, 2^{15} - 1) \cdot 256
-
-.. math::
-
-   R \leftarrow -\mathrm{wrap20}\left(\tau_2 - \bar U_2 + F + ((D_s \cdot E_2) \ggg 1)
-   + U\right)
+   FI \leftarrow F_n \cdot 256, \qquad
+   R \leftarrow -\mathrm{wrap20}\left(\tau_2 - \bar U_2 + F + V + U\right)
 
 with F and U visible in clock a2+8 (F is the old value). D is the drift of the channel over
-DM clocks. The phase applied between the two windows, including the part of the first
+DM clocks, F_n the new frequency and V the phase that the new frequency adds between the
+centre of the window and the clock in which the corrected code reaches the samples. The two
+products are formed side by side from the registered D, one clock before the load. The phase applied between the two windows, including the part of the first
 correction that had already landed, is taken out through the two window averages, so the
 second measurement never waits for the first correction. The new R re-zeroes the phase for the
 new frequency.
 
-An estimate outside the frequency range of the build is rejected. When |D_s| > FA, the frequency
-load is dropped, so FI and R keep their values and the pending correction goes on landing. A
-drift that large comes from a window disturbed by a defect or by the first correction, never from
-an offset of 1000 ppm, which gives |D_s| of about 8,400 at 8 lanes and 4,200 at 4 lanes. The phase and frequency loads are dropped in a clock in which the timing loop is
+An estimate outside the frequency range of the build is rejected. When |F_n| > FA, the frequency
+load is dropped, so FI and R keep their values and the pending correction goes on landing.
+Because FA is below 2^15, an accepted F_n never needs a clamp. A drift that large comes from a
+window disturbed by a defect or by the first correction, never from an offset of 1000 ppm, which
+gives |F_n| of about 8,400 at 8 lanes and 4,200 at 4 lanes. The phase and frequency loads are dropped in a clock in which the timing loop is
 frozen, and the gain load is dropped in a clock with ``gain_freeze`` high.
 
 Third measurement: gap field
@@ -363,10 +368,11 @@ Third measurement: gap field
 
 The third measurement is the window that ends exactly in clock a3 = a1 + DG. With the nominal
 format it lies in the 2T gap field after sync mark A. If it is accepted (rules 1 to 3, without
-the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with
-window 3 in place of window 2 and DGS in place of DS, including the range test against FA. D is still taken against window 1, so the
-frequency comes from windows 256 bits apart. The lead factor stays E2, because the load again
-comes 8 clocks after the window end. If the window is not accepted or its estimate is rejected,
+the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with window 3 in place of
+window 2 and RG and LG in place of RM and LM, including the range test against FA. D is still
+taken against window 1, so the frequency comes from windows 192 bits apart at 8 lanes and 256
+bits apart at 4 lanes. LG is built with E2, because the load again comes 8 clocks after the
+window end. If the window is not accepted or its estimate is rejected,
 the values left by the second measurement are kept.
 
 Acquisition end
@@ -419,30 +425,39 @@ The table gives the earliest acquisition, with the sector's preamble starting at
      - 17, 18, 22
      - 21, 22, 26
    * - Second window on ``adc``
-     - 13 to 16
+     - 17 to 20
      - 21 to 28
    * - Frequency load
-     - 24
+     - 28
      - 36
    * - New frequency and phase on ``adc``
-     - 30
+     - 34
      - 42
    * - Third window on ``adc`` (gap field at 28 to 47 and 52 to 91)
-     - 37 to 40
+     - 29 to 32
      - 69 to 76
    * - Third frequency load, its samples on ``adc``
-     - 48, 54
+     - 40, 46
      - 84, 90
+   * - Sync mark B on ``adc``
+     - 48 to 51
+     - 92 to 99
    * - First ``dec`` index with decision-directed updates (jD)
-     - 60
+     - 52
      - 96
 
 In the 4-lane build both corrections land inside the preamble. In the 8-lane build the gain
 lands inside it and a zero-phase correction of up to 48 codes lands by its last clock (3 steps
-of 16 codes), the rest one clock later. The frequency load lands 7 clocks after the preamble, so
-the decisions can be wrong in most of an 8-lane preamble. The format unit therefore searches
-both marks from its detection onward, which may come from the gap field (see :doc:`format`). The third
-load lands in the gap field in both builds.
+of 16 codes), the rest one clock later. The frequency load lands 11 clocks after the preamble, so
+the decisions can be wrong in most of an 8-lane preamble and in sync mark A. The format unit
+therefore searches both marks from its detection onward, which may come from the gap field (see
+:doc:`format`). The third load lands in the gap field in both builds, before sync mark B.
+
+At 8 lanes the last preamble samples are taken 132 bits after the centre of the earliest first
+window, and no frequency estimate can reach the samples before the preamble ends. A frequency
+offset of 1000 ppm therefore leaves about 0.13 T of phase error at the end of the preamble, more
+than the 0.125 T of the lock criterion, whatever the phase estimate. Only a shorter path from
+the window to the samples or a longer preamble can change this.
 
 Decision-directed loops
 -----------------------
@@ -677,10 +692,12 @@ Tests
        frequency, and the codes must move at the clocks of the timeline.
      - passed, seeds 1 and 2
 
-In ``loop_acquire`` the frequency error after the third load is about 90 to 170 ppm RMS at
-every point in both builds, the gain error about 0.3 dB RMS and the phase error 2 to 5 codes
-RMS. The second load alone leaves 400 to 600 ppm RMS, more than the decision-directed loop can
-pull in without slipping at 8 lanes. In the 4-lane build the second window overlaps the landing
+In ``loop_acquire`` the frequency error after the third load is 110 to 240 ppm RMS at 8
+lanes (windows 192 bits apart) and 100 to 180 ppm RMS at 4 lanes, the gain error about 0.3 dB
+RMS and the phase error 2 to 4 codes RMS. With the window noise of about 2.8 codes, a second
+window 64 bits after the first would leave 400 to 600 ppm RMS, which the decision-directed loop
+cannot pull in without slipping at 8 lanes. The 96 bits of the 8-lane build bring this down to
+about 300 ppm. In the 4-lane build the second window overlaps the landing
 of the first phase and gain corrections, which adds spread at a gain error of 6 dB.
 
 Checks

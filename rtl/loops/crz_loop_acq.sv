@@ -19,8 +19,8 @@ module crz_loop_acq
   localparam int unsigned WINDOW = 8 / GROUPS;
   localparam int unsigned LOOK = 8 / LANES;
   localparam int unsigned LAST_INDEX = 192 / LANES - 1;
-  localparam int unsigned DRIFT = 64 / LANES;
-  localparam int unsigned DRIFT_GAP = 256 / LANES;
+  localparam int unsigned DRIFT = LANES == 8 ? 12 : 16;
+  localparam int unsigned DRIFT_GAP = LANES == 8 ? 24 : 64;
   localparam int unsigned FIRST_INDEX = 5;
   localparam int unsigned ENERGY_MIN = 48;
   localparam int unsigned INDEX_W = 8;

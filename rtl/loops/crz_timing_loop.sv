@@ -16,10 +16,18 @@ module crz_timing_loop
 
   localparam int unsigned WINDOW = 32 / LANES;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
-  localparam int unsigned DRIFT_SHIFT = $clog2(64 / LANES);
-  localparam int unsigned DRIFT_GAP_SHIFT = $clog2(256 / LANES);
   localparam int LEAD_FIRST = 23 + int'(WINDOW);
   localparam int LEAD_SECOND = 25 + int'(WINDOW);
+  localparam int DRIFT = LANES == 8 ? 12 : 16;
+  localparam int DRIFT_GAP = LANES == 8 ? 24 : 64;
+  localparam int RECIPROCAL = (2 ** 15 + DRIFT / 2) / DRIFT;
+  localparam int RECIPROCAL_GAP = (2 ** 15 + DRIFT_GAP / 2) / DRIFT_GAP;
+  localparam int LEAD_RECIPROCAL = (2 ** 15 * LEAD_SECOND + DRIFT / 2) / DRIFT;
+  localparam int LEAD_RECIPROCAL_GAP = (2 ** 15 * LEAD_SECOND + DRIFT_GAP / 2) / DRIFT_GAP;
+  localparam int unsigned PRODUCT_W = 40;
+  localparam int unsigned NEW_W = 18;
+  localparam int signed F_MAX = 2 ** 15 - 1;
+  localparam int signed F_MIN = -(2 ** 15);
   localparam int unsigned FI_W = 24;
   localparam int unsigned F_W = 16;
   localparam int unsigned R_W = 21;
@@ -31,8 +39,6 @@ module crz_timing_loop
   localparam int unsigned PHASE_STEP_MAX = PHASE_STEP_PER_LANE * LANES;
   localparam int signed STEP = PHASE_STEP_MAX * 2 ** 13;
   localparam int signed FREQUENCY_RANGE = 1536 * LANES;
-  localparam int signed F_MAX = 2 ** 15 - 1;
-  localparam int signed F_MIN = -(2 ** 15);
 
   logic flush;
   logic frozen;
@@ -71,12 +77,12 @@ module crz_timing_loop
   logic drift_valid;
   logic drift_gap;
   logic [19:0] drift;
-  logic signed [19:0] drift_per_clock;
-  logic drift_in_range;
   logic [19:0] base_second;
   logic load_second;
-  logic signed [F_W-1:0] frequency_new;
+  logic signed [NEW_W-1:0] frequency_new;
   logic [19:0] lead_second;
+  logic new_in_range;
+  logic load_accept;
 
   assign flush = !rst_n || cfg.chan_rst;
   assign frozen = cfg.glb.timing_freeze || (est.start ? est.start_frozen : est.sector_frozen);
@@ -139,31 +145,39 @@ module crz_timing_loop
   end
 
   // Frequency from the drift since the first window, and a new zero-phase start
-  assign drift_per_clock = $signed(drift) >>> (drift_gap ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
-  assign drift_in_range = drift_per_clock <= 20'(FREQUENCY_RANGE)
-      && drift_per_clock >= -20'(FREQUENCY_RANGE);
-
   always_ff @(posedge clk) begin
     if (flush || est.start) begin
       drift_valid <= 1'b0;
       load_second <= 1'b0;
     end else begin
       drift_valid <= est.second || est.third;
-      load_second <= drift_valid && drift_in_range;
+      load_second <= drift_valid;
     end
     if (est.second || est.third) begin
       drift_gap <= est.third;
       drift <= offset - reference;
       base_second <= offset + 20'(frequency);
     end
+  end
+
+  // Divide by the window distance through constant products
+  always_ff @(posedge clk) begin
     if (drift_valid) begin
-      logic signed [20:0] negated;
-      negated = -21'(drift_per_clock);
-      frequency_new <= negated > 21'(F_MAX) ? F_W'(F_MAX)
-          : negated < 21'(F_MIN) ? F_W'(F_MIN) : F_W'(negated);
-      lead_second <= 20'((32'(drift_per_clock) * LEAD_SECOND) >>> 1);
+      logic signed [PRODUCT_W-1:0] wide;
+      logic signed [PRODUCT_W-1:0] frequency_product;
+      logic signed [PRODUCT_W-1:0] lead_product;
+      wide = PRODUCT_W'($signed(drift));
+      frequency_product = wide * -PRODUCT_W'(drift_gap ? RECIPROCAL_GAP : RECIPROCAL);
+      lead_product = wide * PRODUCT_W'(drift_gap ? LEAD_RECIPROCAL_GAP : LEAD_RECIPROCAL);
+      frequency_new <= NEW_W'(frequency_product >>> 15);
+      lead_second   <= 20'(lead_product >>> 16);
     end
   end
+
+  // Drop an estimate outside the frequency range of the build
+  assign new_in_range = frequency_new <= NEW_W'(FREQUENCY_RANGE)
+      && frequency_new >= -NEW_W'(FREQUENCY_RANGE);
+  assign load_accept = load_second && new_in_range;
 
   // Update the loop state
   always_ff @(posedge clk) begin
@@ -185,13 +199,13 @@ module crz_timing_loop
         applied <= applied + U_W'(increment);
         if (load_first) begin
           remaining <= -R_W'($signed(base_first + 20'(applied)));
-        end else if (load_second) begin
+        end else if (load_accept) begin
           remaining  <= -R_W'($signed(base_second + lead_second + 20'(applied)));
           integrator <= FI_W'(frequency_new) <<< 8;
         end else if (!apply) begin
           remaining <= excess;
         end
-        if (apply && !load_second) begin
+        if (apply && !load_accept) begin
           logic signed [TERM_W-1:0] next;
           next = TERM_W'(integrator) - integral;
           integrator <= next > TERM_W'(2 ** (FI_W - 1) - 1) ? FI_W'(2 ** (FI_W - 1) - 1)

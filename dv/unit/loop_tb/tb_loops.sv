@@ -10,15 +10,16 @@ module tb_loops
   localparam int WINDOW = 32 / LANES;
   localparam int LOOK = 8 / LANES;
   localparam int LAST_INDEX = 192 / LANES - 1;
-  localparam int DRIFT = 64 / LANES;
-  localparam int DRIFT_SHIFT = LANES == 8 ? 3 : 4;
-  localparam int DRIFT_GAP = 256 / LANES;
-  localparam int DRIFT_GAP_SHIFT = LANES == 8 ? 5 : 6;
+  localparam int DRIFT = LANES == 8 ? 12 : 16;
+  localparam int DRIFT_GAP = LANES == 8 ? 24 : 64;
+  localparam longint RECIPROCAL = LANES == 8 ? 2731 : 2048;
+  localparam longint RECIPROCAL_GAP = LANES == 8 ? 1365 : 512;
+  localparam longint LEAD_RECIPROCAL = LANES == 8 ? 79189 : 67584;
+  localparam longint LEAD_RECIPROCAL_GAP = LANES == 8 ? 39595 : 16896;
   localparam int SYNC_CLOCKS = 32 / LANES;
   localparam int GAP_CLOCKS = 160 / LANES;
   localparam int WINDOW_SHIFT = LANES == 8 ? 2 : 3;
   localparam int LEAD_FIRST = 23 + WINDOW;
-  localparam int LEAD_SECOND = 25 + WINDOW;
   localparam int DEC_DELAY = LANES == 8 ? 17 : 23;
   localparam int STEP = 2 * LANES * 8192;
   localparam int FREQUENCY_RANGE = 1536 * LANES;
@@ -608,7 +609,8 @@ module tb_loops
         state = third ? 3 : 4;
         if (window_accepted(last, start_clock)) begin
           window_t sums;
-          int angle, magnitude, tau, mean, drift, drift_per_clock, new_frequency;
+          int angle, magnitude, tau, mean, drift;
+          longint new_frequency, lead;
           longint sum;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
@@ -617,16 +619,12 @@ module tb_loops
           for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
           mean = int'(sum >>> WINDOW_SHIFT);
           drift = wrap(longint'(tau) - first_tau - (longint'(mean) - first_mean), 20);
-          drift_per_clock = drift >>> (third ? DRIFT_GAP_SHIFT : DRIFT_SHIFT);
-          new_frequency = clamp(-drift_per_clock, -(1 << 15), (1 << 15) - 1);
-          if (drift_per_clock > FREQUENCY_RANGE || drift_per_clock < -FREQUENCY_RANGE) begin
+          new_frequency = (-longint'(drift) * (third ? RECIPROCAL_GAP : RECIPROCAL)) >>> 15;
+          lead = (longint'(drift) * (third ? LEAD_RECIPROCAL_GAP : LEAD_RECIPROCAL)) >>> 16;
+          if (new_frequency > FREQUENCY_RANGE || new_frequency < -FREQUENCY_RANGE) begin
             rejected_loads++;
           end else if (!frozen) begin
-            next_remaining = -wrap(
-                longint'(tau) - mean + frequency
-                + ((longint'(drift_per_clock) * LEAD_SECOND) >>> 1) + applied,
-                20
-            );
+            next_remaining = -wrap(longint'(tau) - mean + frequency + lead + applied, 20);
             next_integrator = longint'(new_frequency) * 256;
             if (third) third_loads++;
             else second_loads++;

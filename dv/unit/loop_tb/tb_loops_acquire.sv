@@ -22,11 +22,12 @@ module tb_loops_acquire
   localparam real NOISE = 1.23;
   localparam int REPEATS = 20;
   // Limits from the expected spread at the reference noise: about 2.8 codes of phase per window
-  // and 150 ppm of frequency for windows 256 bits apart. The phase is judged after the part that
-  // the frequency error adds since the last window is taken out.
+  // and 150 to 200 ppm of frequency for the third window (192 bits after the first at 8 lanes,
+  // 256 at 4 lanes). The phase is judged after the part that the frequency error adds since the
+  // last window is taken out.
   localparam real PHASE_MEAN_LIMIT = 4.0;
   localparam real PHASE_RMS_LIMIT = 6.0;
-  localparam real LAST_CENTRE = LANES == 8 ? 38.5 : 72.5;
+  localparam real LAST_CENTRE = LANES == 8 ? 30.5 : 72.5;
   localparam real GAIN_MEAN_LIMIT = 0.5;
   localparam real GAIN_RMS_LIMIT = 1.0;
   localparam real PPM_MEAN_LIMIT = 150.0;
