@@ -18,6 +18,7 @@
 #define LOCK_SAMPLES 8
 #define LOCK_PHASE 0.125
 #define LOCK_GAIN_DB 1.0
+#define TRACE_CLOCKS 100
 #define READ_HOLD_MAX ((CRZ_SECTOR_BITS + 3) / 4 + 16)
 
 typedef struct {
@@ -46,6 +47,7 @@ typedef struct {
   int gain[READ_HOLD_MAX];
   int samples;
   int gate_clocks;
+  int trace;
 } sweep_state;
 
 typedef struct {
@@ -81,9 +83,17 @@ static void model_clock(sweep_state *state)
 
   /* record the samples of this clock with the gain the AFE applied to them */
   if (state->gate && state->gate_clocks < READ_HOLD_MAX) {
+    double error = 0.0;
+
     crz_chan_instants(state->chan, instant);
-    for (i = 0; i < state->lanes; i++)
+    for (i = 0; i < state->lanes; i++) {
       state->instant[state->samples++] = instant[i];
+      error += crz_chan_timing_error(instant[i]) / state->lanes;
+    }
+    if (state->trace && state->gate_clocks < TRACE_CLOCKS)
+      printf("trace: adc clock %d, applied gain %d, timing error %.3f T, gain code %d, "
+             "phase code %d, freq %d\n",
+             state->gate_clocks, state->driven_gain[2], error, loops[0], loops[1], loops[2]);
     state->gain[state->gate_clocks++] = state->driven_gain[2];
   }
 }
@@ -244,7 +254,7 @@ static int read_result(sweep_state *state, sweep_point *point)
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners] [seed]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners] [seed] [point to trace]\n");
 }
 
 int main(int argc, char **argv)
@@ -270,6 +280,7 @@ int main(int argc, char **argv)
   int points = 0;
   int misses = 0;
   int failures = 0;
+  int trace_point;
   double worst = 0.0;
   int p;
   int g;
@@ -283,6 +294,7 @@ int main(int argc, char **argv)
   state.lanes = atoi(argv[1]);
   full = argc > 2 && strcmp(argv[2], "full") == 0;
   seed = argc > 3 ? atoi(argv[3]) : 1;
+  trace_point = argc > 4 ? atoi(argv[4]) : -1;
   if ((state.lanes != 8 && state.lanes != 4) ||
       (argc > 2 && !full && strcmp(argv[2], "corners") != 0)) {
     usage();
@@ -337,6 +349,7 @@ int main(int argc, char **argv)
         crz_chan_set(state.chan, "gain_error_db", gain_points[g]);
         state.gain_error_db = gain_points[g];
 
+        state.trace = points + failures == trace_point;
         read_sector(&state, phase_points[o]);
         if (read_result(&state, &point) != 0) {
           printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
