@@ -9,9 +9,8 @@ applied from a first measurement, and a second measurement later in the preamble
 frequency register. A third measurement on the 2T gap field between the sync marks refines the
 frequency, because the preamble leaves too short a span for an estimate that the
 decision-directed loop can pull in. After that, both loops close on the FDTS decisions: a
-Mueller-Muller phase
-detector feeds a second-order loop (proportional path plus frequency register), and a
-zero-forcing error drives the gain code.
+Mueller-Muller phase detector feeds a second-order loop (proportional path plus frequency
+register), and a zero-forcing error drives the gain code.
 
 The decision-directed loops cannot acquire on their own, because their round trip (27 clocks at
 8 lanes, 33 at 4 lanes) is longer than the preamble allows. The estimator therefore taps the
@@ -348,32 +347,33 @@ a2+8 (the frequency load):
    FI \leftarrow F_n \cdot 256, \qquad
    R \leftarrow -\mathrm{wrap20}\left(\tau_2 - \bar U_2 + F + V + U\right)
 
-with F and U visible in clock a2+8 (F is the old value). D is the drift of the channel over
-DM clocks, F_n the new frequency and V the phase that the new frequency adds between the
-centre of the window and the clock in which the corrected code reaches the samples. The two
-products are formed side by side from the registered D, one clock before the load. The phase applied between the two windows, including the part of the first
-correction that had already landed, is taken out through the two window averages, so the
-second measurement never waits for the first correction. The new R re-zeroes the phase for the
-new frequency.
+with F and U visible in clock a2+8 (F is the old value). D is the drift of the channel over DM
+clocks, F_n the new frequency and V the phase that the new frequency adds between the centre of
+the window and the clock in which the corrected code reaches the samples. The two products are
+formed side by side from the registered D, one clock before the load. The phase applied between
+the two windows, including the part of the first correction that had already landed, is taken
+out through the two window averages, so the second measurement never waits for the first
+correction. The new R re-zeroes the phase for the new frequency.
 
 An estimate outside the frequency range of the build is rejected. When |F_n| > FA, the frequency
 load is dropped, so FI and R keep their values and the pending correction goes on landing.
 Because FA is below 2^15, an accepted F_n never needs a clamp. A drift that large comes from a
 window disturbed by a defect or by the first correction, never from an offset of 1000 ppm, which
-gives |F_n| of about 8,400 at 8 lanes and 4,200 at 4 lanes. The phase and frequency loads are dropped in a clock in which the timing loop is
-frozen, and the gain load is dropped in a clock with ``gain_freeze`` high.
+gives |F_n| of about 8,400 at 8 lanes and 4,200 at 4 lanes. The phase and frequency loads are
+dropped in a clock in which the timing loop is frozen, and the gain load is dropped in a clock
+with ``gain_freeze`` high.
 
 Third measurement: gap field
 ----------------------------
 
 The third measurement is the window that ends exactly in clock a3 = a1 + DG. With the nominal
 format it lies in the 2T gap field after sync mark A. If it is accepted (rules 1 to 3, without
-the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with window 3 in place of
-window 2 and RG and LG in place of RM and LM, including the range test against FA. D is still
-taken against window 1, so the frequency comes from windows 192 bits apart at 8 lanes and 256
-bits apart at 4 lanes. LG is built with E2, because the load again comes 8 clocks after the
-window end. If the window is not accepted or its estimate is rejected,
-the values left by the second measurement are kept.
+the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with window
+3 in place of window 2 and RG and LG in place of RM and LM, including the range test against FA.
+D is still taken against window 1, so the frequency comes from windows 192 bits apart at 8 lanes
+and 256 bits apart at 4 lanes. LG is built with E2, because the load again comes 8 clocks after
+the window end. If the window is not accepted or its estimate is rejected, the values left by
+the second measurement are kept.
 
 Acquisition end
 ---------------
