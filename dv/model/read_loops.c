@@ -29,9 +29,11 @@ typedef struct {
   int look;
   int last_end;
   int distance;
-  int distance_log2;
   int gap_distance;
-  int gap_log2;
+  long rate_second;
+  long rate_gap;
+  long lead_second_rate;
+  long lead_gap_rate;
   int lead_first;
   int lead_second;
   long step;
@@ -46,21 +48,23 @@ static build_constants constants_for(int lanes)
     k.clocks = 4;
     k.look = 1;
     k.last_end = 23;
-    k.distance = 8;
-    k.distance_log2 = 3;
-    k.gap_distance = 32;
-    k.gap_log2 = 5;
+    k.distance = 12;
+    k.gap_distance = 24;
   } else {
     k.clocks = 8;
     k.look = 2;
     k.last_end = 47;
     k.distance = 16;
-    k.distance_log2 = 4;
     k.gap_distance = 64;
-    k.gap_log2 = 6;
   }
   k.lead_first = 23 + k.clocks;
   k.lead_second = 25 + k.clocks;
+
+  /* divide by the window distances through rounded constant products */
+  k.rate_second = ((1L << 16) / k.distance + 1) / 2;
+  k.rate_gap = ((1L << 16) / k.gap_distance + 1) / 2;
+  k.lead_second_rate = ((1L << 16) * k.lead_second / k.distance + 1) / 2;
+  k.lead_gap_rate = ((1L << 16) * k.lead_second / k.gap_distance + 1) / 2;
   k.step = (2L * lanes) << 13;
   k.freq_range = 1536L * lanes;
   return k;
@@ -435,13 +439,14 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       long drift = wrap_bits((long)loops->second_tau - loops->first_tau -
                                  ((long)loops->second_mean - loops->first_mean),
                              20);
-      long scaled = shift_down(drift, gap ? k.gap_log2 : k.distance_log2);
+      long estimate = shift_down(-drift * (gap ? k.rate_gap : k.rate_second), 15);
+      long lead = shift_down(drift * (gap ? k.lead_gap_rate : k.lead_second_rate), 16);
 
       /* drop an estimate outside the build's frequency range */
-      if (loops->second_ok && !frozen && labs(scaled) <= k.freq_range) {
-        next_integrator = clamp_long(-scaled, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
-        next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq +
-                                         shift_down(scaled * k.lead_second, 1) + loops->applied,
+      if (loops->second_ok && !frozen && labs(estimate) <= k.freq_range) {
+        next_integrator = estimate * 256;
+        next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq + lead +
+                                         loops->applied,
                                      20);
       }
       if (gap)
