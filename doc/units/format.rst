@@ -84,7 +84,7 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
      - Last position
    * - A, preamble detected
      - A and B
-     - ``P + 32``
+     - ``min(P + 32, max(191 - early, 31))``
      - ``415 + late``
    * - B, no preamble detected
      - B
@@ -99,6 +99,34 @@ both match at one position. A detected sector has no window B. Without a detecti
 looks for mark B alone over the same span after bit 360, which is the first position the unit
 can still search once detection has expired at bit 351. A window whose first position lies after
 its last position contains no position and ends without a match.
+
+Late detection
+~~~~~~~~~~~~~~
+
+The decisions in the preamble are often wrong until the first timing correction lands, so the
+run can be detected late, after mark A has passed (``P + 32 > 191 - early``). Window A then
+starts at the earliest end of mark A that the early margin allows, ``191 - early``, and not at
+``P + 32``, so mark A is still searched behind the detection. The unit counts the mark distances
+at every position from ``max(191 - early, 31)`` on, also before the detection, and keeps the
+first match. For a detection at or before ``159 - early`` the window is the same as without
+this rule.
+
+When both marks match in a late-detected sector, the earlier position is taken as in every
+window, which is mark A for a sector whose marks are where the format puts them. Both marks then
+give the same ``F``. A match behind the detection is taken even when mark B fails later, and a
+false match of either mark in the preamble or gap field before ``P + 32`` frames the sector
+there.
+
+Window A of a late detection holds ``225 + early + late`` positions (249 with the default
+register values) instead of ``384 + late - P``. With the defaults, a detection is late from
+``P = 152`` on, and the window grows from 49 to 248 positions (``P`` from 351 down to 152) to
+249. A random 32-bit word lies within 4 bit errors of a given mark with probability 9.65e-6, so
+either mark matches random code bits at one position with probability 1.93e-5. The false-sync
+probability of a late-detected sector on random data therefore rises from 0.9e-3 to 4.8e-3 at
+most, for ``P`` near 351. The longest window A still belongs to the earliest detection
+(``P = T``, 368 positions with ``T = 32``), so the bound for any detected sector stays at
+7.1e-3. Note that the bits behind a late detection are preamble, mark A and gap field and not
+random data, and each mark lies 16 bits from the 2T pattern in either phase.
 
 Framing
 -------
@@ -127,7 +155,8 @@ preamble bit (``T`` as in the preamble detection), so it follows a sector whose 
 early by the same number of bits.
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
-end position, or, for a forced frame, the last position of the window that was searched. A sector with no match and
+end position or bit ``P``, whichever comes later, or, for a forced frame, the last position of
+the window that was searched. A sector with no match and
 no forced frame has no ``acq.sync``.
 
 When the framing is decided and bit ``F`` has arrived, the unit requests a sample slot and an LLR
@@ -328,8 +357,9 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
    * - ``fmt_window``
      - Mark A at the first position of window A and around it, mark B at the last position of
        window A and one past it, runs that start late in the preamble, decision errors and
-       one-bit slips inside the run, runs detected in the gap field, and mark B moved through
-       the gap field with mark A erased
+       one-bit slips inside the run, runs detected in the gap field with mark A behind the
+       detection, at both ends of its early margin and corrupted, and mark B moved through the
+       gap field with mark A erased
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate
