@@ -84,7 +84,7 @@ The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = 
      - Last position
    * - A, preamble detected
      - A and B
-     - ``min(P + 32, max(191 - early, 31))``
+     - ``min(P + 32, max(191 - early, 95))``
      - ``415 + late``
    * - B, no preamble detected
      - B
@@ -107,9 +107,11 @@ The decisions in the preamble are often wrong until the first timing correction 
 run can be detected late, after mark A has passed (``P + 32 > 191 - early``). Window A then
 starts at the earliest end of mark A that the early margin allows, ``191 - early``, and not at
 ``P + 32``, so mark A is still searched behind the detection. The unit counts the mark distances
-at every position from ``max(191 - early, 31)`` on, also before the detection, and keeps the
-first match. For a detection at or before ``159 - early`` the window is the same as without
-this rule.
+at every position from ``max(191 - early, 95)`` on, also before the detection, and keeps the
+first match. The window never starts before bit 95, because the first frame bit of a mark B
+match there (bit 72) is the oldest bit that the frame delay line of either build still holds at
+the last detection. For a detection at or before ``159 - early`` the window is the same as
+without this rule.
 
 When both marks match in a late-detected sector, the earlier position is taken as in every
 window, which is mark A for a sector whose marks are where the format puts them. Both marks then
