@@ -12,6 +12,8 @@ static const uint32_t mark_b = 0xC27B0352u;
 #define SEARCH_END 415
 #define WINDOW_B_FIRST 360
 #define FORCED_FRAME 360
+#define MARK_A_END 191
+#define WINDOW_A_FLOOR 95
 
 static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
                       const crz_fmt_param *param)
@@ -68,6 +70,11 @@ static int max_int(int a, int b)
   return a > b ? a : b;
 }
 
+static int min_int(int a, int b)
+{
+  return a < b ? a : b;
+}
+
 void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, const crz_fmt_param *param,
                              int retry, crz_fmt_result *result)
 {
@@ -111,7 +118,9 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   last = SEARCH_END + param->sync_late;
   result->window_b_last = last;
   if (result->preamble >= 0) {
-    q = search_either(c, erase, count, result->preamble + 32, last, param, &is_b);
+    /* a late detection still searches mark A behind the run */
+    first = min_int(result->preamble + 32, max_int(MARK_A_END - param->sync_early, WINDOW_A_FLOOR));
+    q = search_either(c, erase, count, first, last, param, &is_b);
     if (q >= 0 && is_b)
       result->sync_b = q;
     else

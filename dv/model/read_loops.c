@@ -301,7 +301,10 @@ static void sync_search(crz_loops *loops, int lanes, const crz_live_lanes *dec)
   } else if (loops->sync_count >= CRZ_LOOP_SYNC_BITS) {
     loops->sync_open = 0;
   }
+  /* a match behind a late detection is known only from the detection on */
   if (q >= 0) {
+    if (result.preamble > q)
+      q = result.preamble;
     loops->sync_open = 0;
     loops->sync_clock = loops->dec_start + q / lanes + 5;
   }
