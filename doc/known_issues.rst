@@ -15,18 +15,22 @@ Targets missed
    * - Target
      - Status and reason
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Missed after two designs. The second raises the phase-step limit to 2 x LANES codes per
-       clock, drops acquired frequencies beyond FA, and makes the format unit search both marks
-       from its detection onward (:doc:`units/format`). In the 45-point sweep (``make acq``) 25
-       points lock and 38 sectors decode at 8 lanes, and 39 lock and 43 decode at 4 lanes (first
-       design: 21 and 14, 40 and 16). At 8 lanes the first zero-phase load carries no frequency
-       and lands at ``adc`` clocks 21 to 23, and the second frequency load is off by up to about
-       800 ppm because its windows are only 64 bits apart, so no -1000 ppm point and no point
-       with an initial phase of -0.45 T is locked at the end of the preamble, and some sectors
-       read a mark while the phase still drifts.
+     - Missed after three designs. The third places the second and third windows 96 and 192 bits
+       after the first at 8 lanes and divides by the window distance through constant products
+       (:doc:`units/loops`). In the 45-point sweep (``make acq``) 24 points lock and 42 sectors
+       decode at 8 lanes, with one slip, and 39 lock and 43 decode at 4 lanes, where only the
+       rounding changed (second design: 25 and 38 with one slip, 39 and 43). At 8 lanes no frequency estimate reaches the
+       samples before the preamble ends, so 1000 ppm leaves about 0.13 T at its end and only 5 of
+       the 18 points at +-1000 ppm lock. The corner tests (``rd_acq_corners_8``,
+       ``rd_acq_corners_4``) decode all 4 sectors in each build but lock 1 of 4. Design and model
+       agree at every clock of both sweeps. These figures predate the late-detection rule of the
+       format unit (:doc:`units/format`), which the read model already follows and the RTL does
+       not yet, so until that RTL lands a top-level test with a sector detected late will find
+       design and model apart. In the model-only sweep (``make acq_model``, 8 lanes, seeds 1 to 4)
+       the rule frames 4 more of 180 sectors.
    * - Residual timing jitter under 3 % of T RMS
-     - Missed at 8 lanes: 1.17 to 4.66 % (``make acq``). Every figure above 3 % belongs to a
-       sector that did not decode, and every decoded sector stays within 1.94 %. Met at 4 lanes
+     - Missed at 8 lanes: 1.09 to 10.71 % (``make acq``). Every figure above 3 % belongs to a
+       sector that did not decode, and every decoded sector stays within 2.97 %. Met at 4 lanes
        (0.98 to 2.06 %).
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
      - Met with the gain and timing loops held: 0.32 dB (floating point 23.11 dB, fixed point
@@ -75,18 +79,29 @@ Features incomplete
    * - Item
      - Reason and effect
    * - Read tests with closed loops
-     - The read and end-to-end tests that check the decoding path still hold the gain and timing
-       loops with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``),
-       because closed-loop acquisition does not yet frame every sector. The closed loops are run,
-       with nonzero frequency offsets and gain errors, by ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_asperity_preamble_8``,
-       ``rd_asperity_preamble_4`` and ``rd_asperity_sync_a_8``, which fail and are listed, and by
+     - Every 8-lane read test now runs with the gain and timing loops closed except
+       ``rd_deadline_8`` and ``rd_redecode_erased_8``, which still hold them with
+       ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``). Closed,
+       ``rd_deadline_8`` also reports a failed first pass that got no second pass, and in
+       ``rd_redecode_erased_8`` sector 1, which must be reported ``UNCORRECTABLE`` and retained,
+       misses both sync marks. At 4 lanes ``rd_deadline_4``, ``rd_erasure_burst_4`` and
+       ``rd_hard_reset_4`` now run closed. ``rd_overrun_4``, ``rd_redecode_4``, ``rd_replay_4``,
+       ``rd_retry_extended_4``, ``rd_retry_modes_4``, ``rd_throughput_4`` and
+       ``rd_uncorrectable_pair_4`` still hold the loops, because their closed-loop runs did not
+       finish in time. The closed loops also run with frequency offsets and gain errors in
+       ``rd_acq_corners_8``, ``rd_acq_corners_4``, ``rd_k_run_4``, ``rd_asperity_preamble_8``,
+       ``rd_asperity_preamble_4``, ``rd_asperity_sync_a_8`` and ``rd_closed_minus1000_8``, which
+       fail and are listed, and in ``rd_closed_plus1000_8``, ``rd_k_run_8``,
        ``rd_defect_timing_8``, ``rd_defect_timing_4``, ``rd_frozen_retry_8``,
        ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and ``rd_live_4``, which pass.
+       ``rd_closed_plus1000_8`` and ``rd_closed_minus1000_8`` read 4 sectors back to back at +1000
+       and -1000 ppm, and at -1000 ppm the fourth sector misses both marks.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
-       because two windows 64 bits apart left about 500 ppm of error, which the decision-directed
-       loop could not pull in without slipping.
+       because the preamble leaves too short a span between the first two windows (96 bits at 8
+       lanes, 64 at 4 lanes) for an estimate that the decision-directed loop can pull in without
+       slipping. At -6 dB the phase of one window scatters by about 0.05 T in the read model, so
+       the second load alone can be several hundred ppm off until the third one lands.
    * - Equalizer adaptation targets
      - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The long runs
        with every loop closed (``lms_long_run_8``, ``lms_long_run_4``) keep the phase within 6
@@ -122,15 +137,19 @@ Failing or unexplained checks
        reach it. It is listed in ``dv/mutants/known_survivors.tsv``.
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
-       the gain code stays 4.0 dB low and the sector misses both marks. At 4 lanes the loops
-       lock, but the sector still misses both marks. A first measurement taken in the gap field
-       when the preamble is flagged is not specified.
+       the gain code stays 4.0 dB low and the sector misses both marks, also with the third
+       design. At 4 lanes, last run on the second design, the loops lock, but the sector still
+       misses both marks. A first measurement taken in the gap field when the preamble is flagged
+       is not specified.
    * - ``rd_asperity_sync_a_8``
      - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
-       across mark A misses both marks. Design and model agree.
-   * - ``rd_k_run_8``, ``rd_k_run_4``
-     - Fail (listed). The +1000 ppm read through the longest k run misses both marks in both
-       builds, design and model alike. The -1000 ppm read decodes.
+       across mark A misses both marks, with the second and the third design. Design and model
+       agree.
+   * - ``rd_k_run_4``
+     - Fails (listed), last run on the second design. The +1000 ppm read through the longest k
+       run misses both marks, design and model alike. ``rd_k_run_8`` passes with the third
+       design, and its +1000 ppm read decodes although it is not locked (0.196 T) at the end of
+       the preamble.
    * - ``fe_defect_4`` in a coverage build
      - Seeds 2 and 3 flag 10 of 11 asperity onsets in the coverage build of ``make coverage``,
        where the plain build flags every onset. The coverage build draws other random values, and

@@ -44,8 +44,9 @@ The test command is `make ci`, which runs the `lint`, `test`, `elab`, `formal` a
 targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing and calls
 it. Each target can also be run alone. Tests are built with Verilator through `ccache` when it is
 installed, and the runner starts the longest builds and seeds first. `make coverage` (line and
-branch coverage per unit), `make acq` (the full acquisition sweep) and `make accuracy` run outside
-CI, as do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROAD flow.
+branch coverage per unit), `make acq` (the full acquisition sweep), `make acq_model` (the same
+sweep on the C read model alone) and `make accuracy` run outside CI, as do `make synth`,
+`make -C syn synth-units` and `make pnr`, which run the OpenROAD flow.
 
 ## Features in this release
 
@@ -73,9 +74,10 @@ CI, as do `make synth`, `make -C syn synth-units` and `make pnr`, which run the 
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
 
-The closed loops miss the acquisition target, and at 8 lanes many sectors of the acquisition
-sweep miss their sync, so the read tests that check the decoding path hold the loops through the
-control register. `doc/known_issues.rst` lists this with every failing check and unmet target.
+The closed loops miss the acquisition target, and at 8 lanes a few sectors of the acquisition
+sweep miss their sync. Most read tests now run with the loops closed, and the few that still hold
+them through the control register are named in `doc/known_issues.rst`, with every failing check
+and unmet target.
 
 ## Measured results
 
@@ -92,9 +94,9 @@ the flow, each with the make target that measured it.
 | Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.32 dB with the gain and timing loops held (floating point 23.11 dB, fixed point 23.43 dB); 1.37 dB with the loops closed (fixed point 24.48 dB), because about one sector in 76 slips | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` and `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 25 of 45 sweep points locked, 38 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 24 of 45 sweep points locked, 42 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Acquisition in a 160-bit preamble, 4 lanes | 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | 1.17 to 4.66 % T RMS at 8 lanes (1.17 to 1.94 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
+| Residual timing jitter | 1.09 to 10.71 % T RMS at 8 lanes (1.09 to 2.97 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 314.0 adapted against 326.2 with the factory taps and 482.0 with the detuned taps held; 42 detector errors against 184 (8 lanes), 22 against 178 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
@@ -218,28 +220,28 @@ and -0.45 T from the bit centre), with the loops of `doc/units/loops.rst` closed
 the table below. A point is locked when the last 8 preamble samples lie within 0.125 T of a bit
 centre and the applied gain error is within 1 dB. The jitter is the RMS of the sampling offset
 over the data field with its mean removed. `make test` runs four corners of each build
-(`dv/top/rd_acq_corners_8`, `rd_acq_corners_4`). The figures are from the second design of the
-loops and the format unit (phase-step limit of 2 x LANES codes per clock, acquired frequencies
-beyond the build's range dropped, both sync marks searched from the preamble detection to
-mark B), run on the landed RTL before the decoder's issue look-ahead, which changes no clock.
+(`dv/top/rd_acq_corners_8`, `rd_acq_corners_4`). The figures are from the third design of the
+loops (second and third windows 96 and 192 bits after the first at 8 lanes, estimates divided by
+the window distance through constant products) with the format unit of the second design. The
+loop codes of the design matched the read model at every clock of both sweeps.
 
 | Lanes | Offset (ppm) | Gain error (dB) | Points locked | Sectors good | Jitter (% T RMS) | Slipped |
 |---|---|---|---|---|---|---|
-| 8 | -1000 | -6 | 0 of 3 | 2 of 3 | 1.34 to 4.07 | 0 |
-| 8 | -1000 | 0 | 0 of 3 | 3 of 3 | 1.49 to 1.79 | 0 |
-| 8 | -1000 | +6 | 0 of 3 | 3 of 3 | 1.31 to 1.35 | 0 |
-| 8 | -500 | -6 | 2 of 3 | 3 of 3 | 1.19 to 1.71 | 0 |
-| 8 | -500 | 0 | 2 of 3 | 2 of 3 | 1.22 to 4.48 | 0 |
-| 8 | -500 | +6 | 2 of 3 | 3 of 3 | 1.17 to 1.67 | 0 |
-| 8 | 0 | -6 | 2 of 3 | 3 of 3 | 1.36 to 1.45 | 0 |
-| 8 | 0 | 0 | 2 of 3 | 3 of 3 | 1.30 to 1.72 | 0 |
-| 8 | 0 | +6 | 2 of 3 | 2 of 3 | 1.56 to 4.66 | 0 |
-| 8 | +500 | -6 | 2 of 3 | 0 of 3 | 3.61 to 4.51 | 1 |
-| 8 | +500 | 0 | 2 of 3 | 3 of 3 | 1.17 to 1.33 | 0 |
-| 8 | +500 | +6 | 3 of 3 | 3 of 3 | 1.29 to 1.94 | 0 |
-| 8 | +1000 | -6 | 3 of 3 | 2 of 3 | 1.40 to 3.77 | 0 |
-| 8 | +1000 | 0 | 2 of 3 | 3 of 3 | 1.27 to 1.75 | 0 |
-| 8 | +1000 | +6 | 1 of 3 | 3 of 3 | 1.22 to 1.50 | 0 |
+| 8 | -1000 | -6 | 0 of 3 | 3 of 3 | 1.70 to 1.95 | 0 |
+| 8 | -1000 | 0 | 0 of 3 | 3 of 3 | 1.26 to 1.50 | 0 |
+| 8 | -1000 | +6 | 1 of 3 | 2 of 3 | 1.19 to 3.67 | 0 |
+| 8 | -500 | -6 | 1 of 3 | 2 of 3 | 1.36 to 10.71 | 1 |
+| 8 | -500 | 0 | 2 of 3 | 2 of 3 | 1.72 to 4.40 | 0 |
+| 8 | -500 | +6 | 1 of 3 | 3 of 3 | 1.16 to 2.17 | 0 |
+| 8 | 0 | -6 | 2 of 3 | 3 of 3 | 1.19 to 2.97 | 0 |
+| 8 | 0 | 0 | 2 of 3 | 3 of 3 | 1.40 to 1.72 | 0 |
+| 8 | 0 | +6 | 2 of 3 | 3 of 3 | 1.12 to 2.36 | 0 |
+| 8 | +500 | -6 | 3 of 3 | 3 of 3 | 1.14 to 1.57 | 0 |
+| 8 | +500 | 0 | 3 of 3 | 3 of 3 | 1.13 to 1.44 | 0 |
+| 8 | +500 | +6 | 3 of 3 | 3 of 3 | 1.22 to 1.73 | 0 |
+| 8 | +1000 | -6 | 2 of 3 | 3 of 3 | 1.09 to 1.45 | 0 |
+| 8 | +1000 | 0 | 1 of 3 | 3 of 3 | 1.19 to 2.24 | 0 |
+| 8 | +1000 | +6 | 1 of 3 | 3 of 3 | 1.42 to 1.85 | 0 |
 | 4 | -1000 | -6 | 2 of 3 | 3 of 3 | 1.05 to 1.15 | 0 |
 | 4 | -1000 | 0 | 3 of 3 | 3 of 3 | 1.04 to 1.27 | 0 |
 | 4 | -1000 | +6 | 2 of 3 | 2 of 3 | 1.04 to 2.06 | 0 |
@@ -256,12 +258,24 @@ mark B), run on the landed RTL before the decoder's issue look-ahead, which chan
 | 4 | +1000 | 0 | 2 of 3 | 3 of 3 | 1.07 to 1.33 | 0 |
 | 4 | +1000 | +6 | 2 of 3 | 3 of 3 | 1.22 to 1.29 | 0 |
 
-At 8 lanes the first phase correction is applied while the frequency register still holds the
-zone value, so at -1000 ppm about 0.13 to 0.34 T is left when the preamble ends and no point
-locks, although most of those sectors still frame and decode. Every 8-lane point with an initial
-phase of -0.45 T is outside the lock criterion at the end of the preamble. Every jitter figure above
-3 % belongs to a sector that did not decode, and every sector that decoded stayed within 1.94 %. The first design of the loops and the format unit framed 14 of 45 sectors
-at 8 lanes and 16 of 45 at 4 lanes in the same sweep.
+At 8 lanes no frequency estimate reaches the samples before the preamble ends, so at +-1000 ppm
+about 0.13 T is left at its end and few of those points lock, although most of their sectors
+frame and decode. Every jitter figure above 3 % belongs to a sector that did not decode. The
+second design locked 25 and decoded 38 of the 45 points at 8 lanes, and 39 and 43 at 4 lanes.
+At 4 lanes the third design changes only the rounding of the estimates, and the sweep gave the
+same figures as the second.
+
+`make acq_model` runs the same points on the C read model alone, closed on the channel model
+(`dv/model/read_acq_sweep.c`), in under a minute. Its noise draw differs from the testbench, so
+its counts differ by a few points. With the third loop design and the late-detection rule of the
+format unit, which the RTL does not follow yet, it gives 29 locked, 44 good and 1 slip at 8 lanes
+and 36 locked and 44 good at 4 lanes. `ACQ_ARGS="--seed 2"` draws other noise, and
+`build/acq_model/read_acq_sweep 8 full 1 N` traces point N clock by clock (N = 9 x offset index +
+3 x gain index + phase index). Over seeds 1 to 4 at 8 lanes and before that rule, the model
+detected the preamble run only in the gap field in 102 of 180 sectors, because the preamble
+decisions are wrong until the first correction lands. Window A then started after mark A, and the
+sector depended on mark B, which got more than 4 FDTS errors in 10 of the 180 sectors (bursts in
+its NRZ run of seven ones). The rule searches mark A behind such a detection.
 
 ## Checks
 
