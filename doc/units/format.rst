@@ -157,8 +157,11 @@ preamble bit (``T`` as in the preamble detection), so it follows a sector whose 
 early by the same number of bits.
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
-end position or bit ``P``, whichever comes later, or, for a forced frame, the last position of
-the window that was searched. A sector with no match and
+end position, or, for a forced frame, the last position of the window that was searched. For a
+match behind a late detection (through the ``dec`` clock that carries bit ``P``), it is asserted
+5 clocks after the next ``dec`` clock, which is one clock later than for a match in that clock.
+If the gate falls right after the clock that carries ``P``, there is no next clock, and the sector
+reports ``GATE_ERROR`` without ``acq.sync``. A sector with no match and
 no forced frame has no ``acq.sync``.
 
 When the framing is decided and bit ``F`` has arrived, the unit requests a sample slot and an LLR

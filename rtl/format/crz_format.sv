@@ -29,6 +29,9 @@ module crz_format #(
   // Without a detection, window B opens no earlier than the first position the search can reach
   localparam int unsigned BLIND_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
   localparam int unsigned NOMINAL_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
+  localparam int unsigned NOMINAL_A = NOMINAL_B - GAP_BITS - SYNC_BITS;
+  // Keep a match behind a late detection inside the frame delay line of either build
+  localparam int unsigned BEHIND_FIRST = 95;
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -93,6 +96,7 @@ module crz_format #(
   logic signed      [      SPAN_W-1:0]              floor_a;
   logic             [       POS_W-1:0]              force_lead;
   logic             [       POS_W-1:0]              force_first;
+  logic signed      [      SPAN_W-1:0]              behind_low;
   logic                                             window_a_valid;
   logic                                             window_b_valid;
   logic signed      [      SPAN_W-1:0]              low_a;
@@ -109,6 +113,14 @@ module crz_format #(
   logic                                             match_is_a;
   logic             [       POS_W-1:0]              match_pos;
   logic                                             window_b_over;
+  logic             [       LANES-1:0]              in_behind;
+  logic                                             behind_any;
+  logic                                             behind_is_a;
+  logic             [       POS_W-1:0]              behind_pos;
+  logic                                             behind_held;
+  logic             [       POS_W-1:0]              behind_first;
+  logic                                             window_a_start;
+  logic                                             behind_take;
   logic                                             force_sync;
   logic                                             framed_now;
   logic             [       POS_W-1:0]              frame_first_now;
@@ -295,6 +307,7 @@ module crz_format #(
       floor_a <= '0;
       force_lead <= '0;
       force_first <= '0;
+      behind_low <= '0;
       window_a_valid <= 1'b0;
       window_b_valid <= 1'b0;
       low_a <= '0;
@@ -307,6 +320,10 @@ module crz_format #(
       // Precompute the forced lead
       force_lead <= (fmt_param.preamble_threshold == '0) ? POS_W'(NOMINAL_FIRST - 1) :
           POS_W'(NOMINAL_FIRST) - POS_W'(fmt_param.preamble_threshold);
+
+      // Precompute the earliest end of mark A
+      behind_low <= (SPAN_W'(NOMINAL_A) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BEHIND_FIRST)) ?
+          SPAN_W'(NOMINAL_A) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BEHIND_FIRST);
 
       if (s3_start) begin
         window_a_valid <= 1'b0;
@@ -329,7 +346,7 @@ module crz_format #(
       if (nominal_valid) begin
         window_a_valid <= nominal_has_a;
         window_b_valid <= 1'b1;
-        low_a <= floor_a;
+        low_a <= (floor_a < behind_low) ? floor_a : behind_low;
         high_a <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         if (nominal_has_a) begin
@@ -366,14 +383,54 @@ module crz_format #(
     end
   end
 
+  // Track the first match before the windows open
+  always_comb begin
+    behind_any  = 1'b0;
+    behind_is_a = 1'b0;
+    behind_pos  = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      logic signed [SPAN_W-1:0] position;
+      position = SPAN_W'(s4_base) + SPAN_W'(i);
+      in_behind[i] = !window_a_valid && !window_b_valid && (position >= behind_low);
+      if ((hit_a[i] || hit_b[i]) && in_behind[i]) begin
+        behind_any  = 1'b1;
+        behind_is_a = hit_a[i];
+        behind_pos  = s4_base + POS_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || chan_rst) begin
+      behind_held <= 1'b0;
+      behind_first <= '0;
+      window_a_start <= 1'b0;
+    end else begin
+      window_a_start <= nominal_valid && nominal_has_a;
+      if (s4_start) begin
+        behind_held <= 1'b0;
+      end else if (s4_valid && state == SECTOR_SEARCH && behind_any && !behind_held) begin
+        behind_held <= 1'b1;
+        behind_first <= behind_is_a ? behind_pos + POS_W'(GAP_BITS + SYNC_BITS - FRAME_LEAD + 1) :
+            behind_pos - POS_W'(FRAME_LEAD - 1);
+      end
+    end
+  end
+
+  // Take a held match in the first clock of window A, which is one clock after the detected bit
+  // reached this stage, to keep the window compare out of the framing path.
+  assign behind_take = window_a_start && behind_held;
+
   assign s4_last_pos = s4_base + POS_W'(LANES - 1);
   assign window_b_over = window_b_valid && (SPAN_W'(s4_last_pos) >= high_b);
   assign force_sync = sector_retry == RETRY_FORCE_SYNC;
-  assign framed_now = s4_valid && (state == SECTOR_SEARCH) && (match_any ||
+  assign framed_now = s4_valid && (state == SECTOR_SEARCH) && (match_any || behind_take ||
       (window_b_over && force_sync));
 
   always_comb begin
-    if (match_any && match_is_a) begin
+    if (behind_take) begin
+      frame_first_now = behind_first;
+    end else if (match_any && match_is_a) begin
       frame_first_now = match_pos + POS_W'(GAP_BITS + SYNC_BITS - FRAME_LEAD + 1);
     end else if (match_any) begin
       frame_first_now = match_pos - POS_W'(FRAME_LEAD - 1);

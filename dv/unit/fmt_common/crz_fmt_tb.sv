@@ -144,7 +144,7 @@ module crz_fmt_tb #(
 
   function automatic outcome_t reference(crz_fmt_param_t p, crz_retry_e retry, int bits);
     outcome_t o;
-    int t, run, eb, low_a, high_a, low_b, high_b;
+    int t, run, eb, low_a, high_a, low_b, high_b, behind;
     bit have_a;
     o.preamble = -1;
     o.framed = 0;
@@ -163,7 +163,9 @@ module crz_fmt_tb #(
     have_a = o.preamble >= 0;
     eb = 383;
     if (have_a) begin
-      low_a  = o.preamble + 32;
+      // Reach back to the earliest end of mark A
+      behind = (191 - int'(p.sync_early) > 95) ? 191 - int'(p.sync_early) : 95;
+      low_a  = (o.preamble + 32 < behind) ? o.preamble + 32 : behind;
       high_a = 415 + int'(p.sync_late);
       low_b  = high_a + 1;
       high_b = high_a;
@@ -186,6 +188,10 @@ module crz_fmt_tb #(
         o.decide_bit = q;
         break;
       end
+    end
+    // Decide a match behind the detection one clock after the detected bit
+    if (o.framed && have_a && o.decide_bit / LANES <= o.preamble / LANES) begin
+      o.decide_bit = (o.preamble / LANES + 1) * LANES;
     end
     if (!o.framed) begin
       for (int q = low_b; q <= high_b; q++) begin
@@ -655,6 +661,68 @@ module crz_fmt_tb #(
       end
       run_sector(SECTOR_BITS + 16, (n == 3) ? RETRY_FORCE_SYNC : RETRY_NORMAL, 1'(n % 2), 1'b1, -1,
                  -1);
+      idle(10);
+    end
+    $display("mark A behind a run detected late");
+    for (int n = 0; n < 10; n++) begin
+      int gap_break, a_end;
+      outcome_t o;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      gap_break = (n == 8) ? 140 : (n == 6) ? 80 : 8 * (n % 3);
+      a_end = SYNC_A_OFFSET + SYNC_BITS - 1;
+
+      // Break the preamble, and the start of the gap field for a later detection
+      for (int i = 0; i < ((n == 9) ? 140 : PREAMBLE_BITS); i++) begin
+        code[i] = 1'($urandom_range(0, 1));
+        if (i % 5 == 4) code[i] = code[i-1];
+      end
+      for (int i = a_end + 1; i < a_end + 1 + gap_break; i++) begin
+        code[i] = 1'($urandom_range(0, 1));
+        if (i % 5 == 4) code[i] = code[i-1];
+      end
+
+      // Corrupt mark B beyond the limit
+      if (n >= 1 && n <= 3 || n == 5) begin
+        for (int i = 0; i < 6; i++) code[SYNC_B_OFFSET+3*i] ^= 1'b1;
+      end
+
+      // Put exactly four or five errors into mark A
+      if (n == 2 || n == 3) begin
+        for (int i = 0; i < n + 2; i++) code[SYNC_A_OFFSET+5*i] ^= 1'b1;
+      end
+
+      // Move mark A to the early margin and one bit past it
+      if (n == 4 || n == 5) begin
+        int shift;
+        shift = early + n - 4;
+        for (int i = 0; i < SYNC_BITS; i++) code[SYNC_A_OFFSET-shift+i] = SYNC_MARK_A[SYNC_BITS-1-i];
+        for (int i = a_end - shift + 1; i <= a_end; i++) begin
+          code[i] = 1'($urandom_range(0, 1));
+          if (i % 5 == 4) code[i] = code[i-1];
+        end
+      end
+
+      // Leave only a copy of mark B in the gap field behind the detection
+      if (n == 6) begin
+        for (int i = 0; i < 12; i++) code[SYNC_A_OFFSET+2*i] ^= 1'b1;
+        for (int i = 0; i < SYNC_BITS; i++) code[a_end+20+i] = SYNC_MARK_B[SYNC_BITS-1-i];
+      end
+      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      $display("  case %0d: detection at bit %0d, %s, decided at bit %0d", n, o.preamble,
+               o.framed ? $sformatf("frame from bit %0d", o.first) : "no match", o.decide_bit);
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("gate falling right after a late detection");
+    for (int n = 0; n < 2; n++) begin
+      outcome_t o;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = 0; i < PREAMBLE_BITS; i++) begin
+        code[i] = 1'($urandom_range(0, 1));
+        if (i % 5 == 4) code[i] = code[i-1];
+      end
+      o = reference(bank_value[n].fmt, RETRY_NORMAL, SECTOR_BITS);
+      run_sector((o.preamble / LANES + n) * LANES + LANES, RETRY_NORMAL, 1'(n), 1'b1, -1, -1);
       idle(10);
     end
     $display("moving mark B through the gap field with mark A erased");
