@@ -672,17 +672,20 @@ module crz_fmt_tb #(
       a_end = SYNC_A_OFFSET + SYNC_BITS - 1;
 
       // Break the preamble, and the start of the gap field for a later detection
-      for (int i = 0; i < ((n == 9) ? 140 : PREAMBLE_BITS); i++) begin
+      for (int i = 0; i < ((n == 9) ? 144 : PREAMBLE_BITS); i++) begin
         code[i] = 1'($urandom_range(0, 1));
         if (i % 5 == 4) code[i] = code[i-1];
       end
+
+      // Start the run at bit 144 so that mark A ends one clock or more after the detection
+      if (n == 9) code[143] = code[144];
       for (int i = a_end + 1; i < a_end + 1 + gap_break; i++) begin
         code[i] = 1'($urandom_range(0, 1));
         if (i % 5 == 4) code[i] = code[i-1];
       end
 
       // Corrupt mark B beyond the limit
-      if (n >= 1 && n <= 3 || n == 5) begin
+      if (n >= 1 && n <= 3 || n == 5 || n == 9) begin
         for (int i = 0; i < 6; i++) code[SYNC_B_OFFSET+3*i] ^= 1'b1;
       end
 
