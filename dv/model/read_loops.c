@@ -12,6 +12,7 @@
 #define UPDATE_DELAY 5
 #define ACQUIRE_CLOCKS 100
 #define RETRY_FROZEN 3
+#define SYNC_BEHIND (-2)
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
 
@@ -274,11 +275,17 @@ static void keep_previous(crz_loops *loops, int lanes, const crz_live_lanes *dec
 }
 
 /* Sync search of the format unit, bit by bit, for the clock of acq.sync */
-static void sync_search(crz_loops *loops, int lanes, const crz_live_lanes *dec)
+static void sync_search(crz_loops *loops, int lanes, long clock, const crz_live_lanes *dec)
 {
   crz_fmt_result result;
   int q = -1;
   int i;
+
+  /* a match behind a late detection signals in the next dec clock, if the gate still runs */
+  if (loops->sync_clock == SYNC_BEHIND) {
+    loops->sync_clock = dec->valid ? clock + 5 : -1;
+    return;
+  }
 
   if (!loops->sync_open || !dec->valid)
     return;
@@ -301,10 +308,10 @@ static void sync_search(crz_loops *loops, int lanes, const crz_live_lanes *dec)
   } else if (loops->sync_count >= CRZ_LOOP_SYNC_BITS) {
     loops->sync_open = 0;
   }
-  /* a match behind a late detection is known only from the detection on */
-  if (q >= 0) {
-    if (result.preamble > q)
-      q = result.preamble;
+  if (q >= 0 && result.preamble >= 0 && q / lanes <= result.preamble / lanes) {
+    loops->sync_open = 0;
+    loops->sync_clock = SYNC_BEHIND;
+  } else if (q >= 0) {
     loops->sync_open = 0;
     loops->sync_clock = loops->dec_start + q / lanes + 5;
   }
@@ -494,7 +501,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     loops->sync_retry = dec->tag.retry;
     loops->sync_param = dec_bank->fmt;
   }
-  sync_search(loops, lanes, dec);
+  sync_search(loops, lanes, clock, dec);
   if (loops->sync_clock >= 0 && clock >= loops->sync_clock)
     loops->track = 1;
 
