@@ -84,18 +84,20 @@ Features incomplete
        ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``). Closed,
        ``rd_deadline_8`` also reports a failed first pass that got no second pass, and in
        ``rd_redecode_erased_8`` sector 1, which must be reported ``UNCORRECTABLE`` and retained,
-       misses both sync marks. At 4 lanes ``rd_deadline_4``, ``rd_erasure_burst_4`` and
-       ``rd_hard_reset_4`` now run closed. ``rd_overrun_4``, ``rd_redecode_4``, ``rd_replay_4``,
-       ``rd_retry_extended_4``, ``rd_retry_modes_4``, ``rd_throughput_4`` and
-       ``rd_uncorrectable_pair_4`` still hold the loops, because their closed-loop runs did not
-       finish in time. The closed loops also run with frequency offsets and gain errors in
-       ``rd_acq_corners_8``, ``rd_acq_corners_4``, ``rd_k_run_4``, ``rd_asperity_preamble_8``,
-       ``rd_asperity_preamble_4``, ``rd_asperity_sync_a_8`` and ``rd_closed_minus1000_8``, which
-       fail and are listed, and in ``rd_closed_plus1000_8``, ``rd_k_run_8``,
-       ``rd_defect_timing_8``, ``rd_defect_timing_4``, ``rd_frozen_retry_8``,
-       ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and ``rd_live_4``, which pass.
-       ``rd_closed_plus1000_8`` and ``rd_closed_minus1000_8`` read 4 sectors back to back at +1000
-       and -1000 ppm, and at -1000 ppm the fourth sector misses both marks.
+       misses both sync marks. At 4 lanes every read test runs closed, including ``rd_deadline_4``,
+       ``rd_erasure_burst_4``, ``rd_hard_reset_4``, ``rd_overrun_4``, ``rd_redecode_4``,
+       ``rd_replay_4``, ``rd_retry_extended_4``, ``rd_retry_modes_4``, ``rd_throughput_4`` and
+       ``rd_uncorrectable_pair_4``, which held them before. The closed loops also run with
+       frequency offsets and gain errors in ``rd_acq_corners_8``, ``rd_acq_corners_4``,
+       ``rd_k_run_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
+       ``rd_asperity_sync_a_8`` and ``rd_closed_minus1000_8``, which fail and are listed, and in
+       ``rd_closed_plus1000_8``, ``rd_k_run_8``, ``rd_defect_timing_8``, ``rd_defect_timing_4``,
+       ``rd_frozen_retry_8``, ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and
+       ``rd_live_4``, which pass. ``rd_closed_plus1000_8`` and ``rd_closed_minus1000_8`` read 4
+       sectors back to back at +1000 and -1000 ppm, and at -1000 ppm the fourth sector misses both
+       marks. These runs used the third loop design with the format unit before its late-detection
+       rule. The tests that left ``+hold_loops`` were run closed with the test binary and the
+       plusargs that ``dv/bin/run_tests.py`` passes, not yet through the runner itself.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because the preamble leaves too short a span between the first two windows (96 bits at 8
