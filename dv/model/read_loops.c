@@ -12,6 +12,7 @@
 #define UPDATE_DELAY 5
 #define ACQUIRE_CLOCKS 100
 #define RETRY_FROZEN 3
+#define SYNC_BEHIND (-2)
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
 
@@ -29,9 +30,11 @@ typedef struct {
   int look;
   int last_end;
   int distance;
-  int distance_log2;
   int gap_distance;
-  int gap_log2;
+  long rate_second;
+  long rate_gap;
+  long lead_second_rate;
+  long lead_gap_rate;
   int lead_first;
   int lead_second;
   long step;
@@ -46,21 +49,23 @@ static build_constants constants_for(int lanes)
     k.clocks = 4;
     k.look = 1;
     k.last_end = 23;
-    k.distance = 8;
-    k.distance_log2 = 3;
-    k.gap_distance = 32;
-    k.gap_log2 = 5;
+    k.distance = 12;
+    k.gap_distance = 24;
   } else {
     k.clocks = 8;
     k.look = 2;
     k.last_end = 47;
     k.distance = 16;
-    k.distance_log2 = 4;
     k.gap_distance = 64;
-    k.gap_log2 = 6;
   }
   k.lead_first = 23 + k.clocks;
   k.lead_second = 25 + k.clocks;
+
+  /* divide by the window distances through rounded constant products */
+  k.rate_second = ((1L << 16) / k.distance + 1) / 2;
+  k.rate_gap = ((1L << 16) / k.gap_distance + 1) / 2;
+  k.lead_second_rate = ((1L << 16) * k.lead_second / k.distance + 1) / 2;
+  k.lead_gap_rate = ((1L << 16) * k.lead_second / k.gap_distance + 1) / 2;
   k.step = (2L * lanes) << 13;
   k.freq_range = 1536L * lanes;
   return k;
@@ -270,11 +275,17 @@ static void keep_previous(crz_loops *loops, int lanes, const crz_live_lanes *dec
 }
 
 /* Sync search of the format unit, bit by bit, for the clock of acq.sync */
-static void sync_search(crz_loops *loops, int lanes, const crz_live_lanes *dec)
+static void sync_search(crz_loops *loops, int lanes, long clock, const crz_live_lanes *dec)
 {
   crz_fmt_result result;
   int q = -1;
   int i;
+
+  /* a match behind a late detection signals in the next dec clock, if the gate still runs */
+  if (loops->sync_clock == SYNC_BEHIND) {
+    loops->sync_clock = dec->valid ? clock + 5 : -1;
+    return;
+  }
 
   if (!loops->sync_open || !dec->valid)
     return;
@@ -297,7 +308,10 @@ static void sync_search(crz_loops *loops, int lanes, const crz_live_lanes *dec)
   } else if (loops->sync_count >= CRZ_LOOP_SYNC_BITS) {
     loops->sync_open = 0;
   }
-  if (q >= 0) {
+  if (q >= 0 && result.preamble >= 0 && q / lanes <= result.preamble / lanes) {
+    loops->sync_open = 0;
+    loops->sync_clock = SYNC_BEHIND;
+  } else if (q >= 0) {
     loops->sync_open = 0;
     loops->sync_clock = loops->dec_start + q / lanes + 5;
   }
@@ -435,13 +449,14 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       long drift = wrap_bits((long)loops->second_tau - loops->first_tau -
                                  ((long)loops->second_mean - loops->first_mean),
                              20);
-      long scaled = shift_down(drift, gap ? k.gap_log2 : k.distance_log2);
+      long estimate = shift_down(-drift * (gap ? k.rate_gap : k.rate_second), 15);
+      long lead = shift_down(drift * (gap ? k.lead_gap_rate : k.lead_second_rate), 16);
 
       /* drop an estimate outside the build's frequency range */
-      if (loops->second_ok && !frozen && labs(scaled) <= k.freq_range) {
-        next_integrator = clamp_long(-scaled, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
-        next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq +
-                                         shift_down(scaled * k.lead_second, 1) + loops->applied,
+      if (loops->second_ok && !frozen && labs(estimate) <= k.freq_range) {
+        next_integrator = estimate * 256;
+        next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq + lead +
+                                         loops->applied,
                                      20);
       }
       if (gap)
@@ -486,7 +501,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     loops->sync_retry = dec->tag.retry;
     loops->sync_param = dec_bank->fmt;
   }
-  sync_search(loops, lanes, dec);
+  sync_search(loops, lanes, clock, dec);
   if (loops->sync_clock >= 0 && clock >= loops->sync_clock)
     loops->track = 1;
 
