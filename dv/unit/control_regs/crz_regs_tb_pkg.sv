@@ -21,7 +21,7 @@ package crz_regs_tb_pkg;
 
   typedef logic [31:0] zone_words_t[64];
 
-  localparam int unsigned REG_COUNT = 52;
+  localparam int unsigned REG_COUNT = 53;
   localparam logic [15:0] ZONE_TABLE = 16'h1000;
   localparam logic [15:0] ZONE_STRIDE = 16'h0100;
   localparam int unsigned ZONE_COUNT = 16;
@@ -64,6 +64,7 @@ package crz_regs_tb_pkg;
   localparam logic [15:0] STAT_SECOND_GLOBAL = 16'h0128;
   localparam logic [15:0] STAT_CORRECTED_BITS = 16'h012C;
   localparam logic [15:0] STAT_WR_STATUS_LOST = 16'h0130;
+  localparam logic [15:0] STAT_RD_STATUS_LOST = 16'h0134;
   localparam logic [15:0] STAT_ITER_HIST_0 = 16'h0140;
   localparam logic [15:0] STAT_ITER_HIST_1 = 16'h0144;
   localparam logic [15:0] STAT_ITER_HIST_2 = 16'h0148;
@@ -114,7 +115,7 @@ package crz_regs_tb_pkg;
   localparam int unsigned RETRY_MODE_LSB = 0;
   localparam int unsigned RETRY_MODE_WIDTH = 3;
   localparam int unsigned IRQ_ENABLE_ENABLE_LSB = 0;
-  localparam int unsigned IRQ_ENABLE_ENABLE_WIDTH = 13;
+  localparam int unsigned IRQ_ENABLE_ENABLE_WIDTH = 14;
   localparam int unsigned IRQ_STATUS_UNCORRECTABLE_LSB = 0;
   localparam int unsigned IRQ_STATUS_UNCORRECTABLE_WIDTH = 1;
   localparam int unsigned IRQ_STATUS_SYNC_MISSED_LSB = 1;
@@ -141,6 +142,8 @@ package crz_regs_tb_pkg;
   localparam int unsigned IRQ_STATUS_ZONE_LOADED_WIDTH = 1;
   localparam int unsigned IRQ_STATUS_WR_STATUS_LOST_LSB = 12;
   localparam int unsigned IRQ_STATUS_WR_STATUS_LOST_WIDTH = 1;
+  localparam int unsigned IRQ_STATUS_RD_STATUS_LOST_LSB = 13;
+  localparam int unsigned IRQ_STATUS_RD_STATUS_LOST_WIDTH = 1;
   localparam int unsigned RETAIN_RELEASE_RELEASE_LSB = 0;
   localparam int unsigned RETAIN_RELEASE_RELEASE_WIDTH = 1;
   localparam int unsigned REDECODE_START_LSB = 0;
@@ -191,6 +194,8 @@ package crz_regs_tb_pkg;
   localparam int unsigned STAT_CORRECTED_BITS_COUNT_WIDTH = 32;
   localparam int unsigned STAT_WR_STATUS_LOST_COUNT_LSB = 0;
   localparam int unsigned STAT_WR_STATUS_LOST_COUNT_WIDTH = 32;
+  localparam int unsigned STAT_RD_STATUS_LOST_COUNT_LSB = 0;
+  localparam int unsigned STAT_RD_STATUS_LOST_COUNT_WIDTH = 32;
   localparam int unsigned STAT_ITER_HIST_COUNT_LSB = 0;
   localparam int unsigned STAT_ITER_HIST_COUNT_WIDTH = 32;
 
@@ -261,7 +266,7 @@ package crz_regs_tb_pkg;
         r.name = "IRQ_ENABLE";
         r.offset = 16'h0010;
         r.reset = 32'h00000000;
-        r.rw_mask = 32'h00001FFF;
+        r.rw_mask = 32'h00003FFF;
         r.ro_mask = 32'h00000000;
         r.w1c_mask = 32'h00000000;
         r.w1s_mask = 32'h00000000;
@@ -278,7 +283,7 @@ package crz_regs_tb_pkg;
         r.reset = 32'h00000000;
         r.rw_mask = 32'h00000000;
         r.ro_mask = 32'h00000000;
-        r.w1c_mask = 32'h00001FFF;
+        r.w1c_mask = 32'h00003FFF;
         r.w1s_mask = 32'h00000000;
         r.cmd_mask = 32'h00000000;
         r.wo_mask = 32'h00000000;
@@ -738,6 +743,21 @@ package crz_regs_tb_pkg;
         r.side_effect = 0;
       end
       36: begin
+        r.name = "STAT_RD_STATUS_LOST";
+        r.offset = 16'h0134;
+        r.reset = 32'h00000000;
+        r.rw_mask = 32'h00000000;
+        r.ro_mask = 32'hFFFFFFFF;
+        r.w1c_mask = 32'h00000000;
+        r.w1s_mask = 32'h00000000;
+        r.cmd_mask = 32'h00000000;
+        r.wo_mask = 32'h00000000;
+        r.limit_mask = 32'h00000000;
+        r.limit_max = 32'h00000000;
+        r.writable = 0;
+        r.side_effect = 0;
+      end
+      37: begin
         r.name = "STAT_ITER_HIST_0";
         r.offset = 16'h0140;
         r.reset = 32'h00000000;
@@ -752,7 +772,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      37: begin
+      38: begin
         r.name = "STAT_ITER_HIST_1";
         r.offset = 16'h0144;
         r.reset = 32'h00000000;
@@ -767,7 +787,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      38: begin
+      39: begin
         r.name = "STAT_ITER_HIST_2";
         r.offset = 16'h0148;
         r.reset = 32'h00000000;
@@ -782,7 +802,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      39: begin
+      40: begin
         r.name = "STAT_ITER_HIST_3";
         r.offset = 16'h014C;
         r.reset = 32'h00000000;
@@ -797,7 +817,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      40: begin
+      41: begin
         r.name = "STAT_ITER_HIST_4";
         r.offset = 16'h0150;
         r.reset = 32'h00000000;
@@ -812,7 +832,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      41: begin
+      42: begin
         r.name = "STAT_ITER_HIST_5";
         r.offset = 16'h0154;
         r.reset = 32'h00000000;
@@ -827,7 +847,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      42: begin
+      43: begin
         r.name = "STAT_ITER_HIST_6";
         r.offset = 16'h0158;
         r.reset = 32'h00000000;
@@ -842,7 +862,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      43: begin
+      44: begin
         r.name = "STAT_ITER_HIST_7";
         r.offset = 16'h015C;
         r.reset = 32'h00000000;
@@ -857,7 +877,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      44: begin
+      45: begin
         r.name = "STAT_ITER_HIST_8";
         r.offset = 16'h0160;
         r.reset = 32'h00000000;
@@ -872,7 +892,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      45: begin
+      46: begin
         r.name = "STAT_ITER_HIST_9";
         r.offset = 16'h0164;
         r.reset = 32'h00000000;
@@ -887,7 +907,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      46: begin
+      47: begin
         r.name = "STAT_ITER_HIST_10";
         r.offset = 16'h0168;
         r.reset = 32'h00000000;
@@ -902,7 +922,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      47: begin
+      48: begin
         r.name = "STAT_ITER_HIST_11";
         r.offset = 16'h016C;
         r.reset = 32'h00000000;
@@ -917,7 +937,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      48: begin
+      49: begin
         r.name = "STAT_ITER_HIST_12";
         r.offset = 16'h0170;
         r.reset = 32'h00000000;
@@ -932,7 +952,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      49: begin
+      50: begin
         r.name = "STAT_ITER_HIST_13";
         r.offset = 16'h0174;
         r.reset = 32'h00000000;
@@ -947,7 +967,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      50: begin
+      51: begin
         r.name = "STAT_ITER_HIST_14";
         r.offset = 16'h0178;
         r.reset = 32'h00000000;
@@ -962,7 +982,7 @@ package crz_regs_tb_pkg;
         r.writable = 0;
         r.side_effect = 0;
       end
-      51: begin
+      52: begin
         r.name = "STAT_ITER_HIST_15";
         r.offset = 16'h017C;
         r.reset = 32'h00000000;
