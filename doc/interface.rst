@@ -217,8 +217,8 @@ sector bits (lanes 0 and 1 at 8 lanes, lanes 0 and 1 at 4 lanes) carry data, and
 carry NRZ 0 with code 0. When the write gate falls early, ``wr_enable`` and every bit and code
 are 0 from about 3 clocks after the pin falls.
 
-Every gate that is not ignored by a reset produces exactly one status transfer, with the one
-exception below. Read statuses come out in read gate order and write statuses in write gate
+Every gate that is not ignored by a reset produces exactly one status transfer, with the two
+exceptions below. Read statuses come out in read gate order and write statuses in write gate
 order. The two directions are merged with alternating priority, so the order between a read
 status and a write status is free.
 
@@ -230,6 +230,15 @@ never sent, and its sequence number is missing from the stream. The interrupt ca
 after the drop. With ``m_axis_st_tready`` held low and no read status waiting, the first 5
 write statuses are kept and every later one is dropped. The exact rule is given in the write
 path page.
+
+The read side owes a status to every read gate. The sector manager queues 16 read descriptors
+that the read output has not yet taken, besides the one in its output register and the one the
+read output is sending. A read status whose record arrives while those 16 are waiting is
+dropped, together with its read data, because read gates can't be held back either. No data
+packet ever goes out without its status. The interrupt cause ``RD_STATUS_LOST`` is set and
+``STAT_RD_STATUS_LOST`` counts the status, both by the third clock after the drop. With
+``m_axis_rd_tready`` held low, about 18 read gates are kept and every later one is dropped. The
+exact rule is given in the sector manager page.
 
 Write data stream
 -----------------

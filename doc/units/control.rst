@@ -48,6 +48,10 @@ Ports
    * - ``wr_status_lost``
      - input
      - One-clock pulse for each write status dropped at the write path's full status queue.
+   * - ``rd_status_lost``
+     - input
+     - One-clock pulse for each read status dropped at the sector manager's full descriptor
+       queue.
    * - ``irq``
      - output
      - Level interrupt.
@@ -256,13 +260,15 @@ high while any cause is set whose bit in ``IRQ_ENABLE`` is 1.
 
 The events add ``GATE_OVERLAP`` (``events.gate_overlap``),
 ``REDECODE_REFUSED`` (``events.redecode_refused`` or ``retain.refused``),
-``DEFECT`` (``events.ta_event`` or ``events.dropout_event``) and
-``WR_STATUS_LOST`` (``wr_status_lost``).
+``DEFECT`` (``events.ta_event`` or ``events.dropout_event``),
+``WR_STATUS_LOST`` (``wr_status_lost``) and ``RD_STATUS_LOST``
+(``rd_status_lost``). Both lost-status pulses are sampled once before they
+set their cause, as the status stream is.
 
 Statistics
 ----------
 
-The block counts the merged status stream and the events in 29 counters of
+The block counts the merged status stream and the events in 30 counters of
 32 bits, which saturate at 0xFFFFFFFF. A read status is a transfer with
 ``write`` = 0, and a write status one with ``write`` = 1.
 
@@ -298,6 +304,8 @@ The block counts the merged status stream and the events in 29 counters of
      - ``corrected_bits`` of a read status
    * - ``STAT_WR_STATUS_LOST``
      - 1 per ``wr_status_lost`` pulse
+   * - ``STAT_RD_STATUS_LOST``
+     - 1 per ``rd_status_lost`` pulse
    * - ``STAT_ITER_HIST_n``
      - 1 per read status with result ``GOOD`` or ``UNCORRECTABLE`` and
        min(``local_iters``, 15) = n

@@ -53,6 +53,9 @@ Ports
      - in/out
      - Retained-sector commands and state. With ``redecode_cmd`` the register block also gives
        ``redecode_bank``, ``redecode_zone`` and ``redecode_retry`` (see Re-decode).
+   * - ``status_lost``
+     - out
+     - One-clock pulse in the clock after a record was dropped at a full descriptor queue
 
 Buffers
 -------
@@ -161,9 +164,21 @@ Records and descriptors
 -----------------------
 
 Every record from the format unit takes an entry in the descriptor queue, in arrival order, which
-is gate order. The queue holds 16 entries. The head entry is offered on ``desc`` as soon as it is
-complete. A record without ``has_data`` is complete on arrival. A captured sector is complete
-when its final decode has finished.
+is gate order. The queue holds 16 entries. The head entry is moved to an output register and
+offered on ``desc`` as soon as it is complete, so the output register is not one of the 16. A
+record without ``has_data`` is complete on arrival. A captured sector is complete when its final
+decode has finished. The entry of a captured sector is noted with its LLR slot when the record
+arrives, and the final decode is written into that entry.
+
+A record that arrives while the queue holds 16 entries is dropped, even when the head entry
+leaves the queue in the same clock. Its status is never sent and its sequence number is missing
+from the status stream. A captured sector whose record is dropped is discarded like a sector
+without data: its sample slot is freed at once, its LLR slot when its last LLR has been stored,
+and it is never decoded, so no read data goes out for it. ``status_lost`` pulses in the clock
+after the drop. The register block sets ``IRQ_STATUS.RD_STATUS_LOST`` and counts the drop in
+``STAT_RD_STATUS_LOST``, both by the third clock after the drop. A drop in the clock before a
+soft reset is still reported. A re-decode descriptor is never dropped, because it waits for a
+clock without a record and with room in the queue.
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +296,13 @@ Only these waiting sectors move. A sector whose LLRs are still arriving, or whic
 replay detector or for its second pass, keeps its ``S``. In the example of ``rd_overrun_8``, the
 sectors captured before the stall decode after it and are delivered in order, and the sectors
 that are framed while all three LLR slots are held report ``OVERRUN``.
+
+Every gate of a stall is owed a status, and the statuses wait in the descriptor queue. With the
+read-data port held low, the read output holds the sector whose packet has stopped, the output
+register holds the next final descriptor, and the queue holds 16 more. The status of every later
+gate is dropped as described in Records and descriptors, until the port takes data again. In
+``rd_status_lost_8`` and ``rd_status_lost_4``, 20 gates are read under the stall, and the
+statuses of the last two are dropped.
 
 When ``done_valid`` arrives, the sector's decisions are in its output slot. With
 ``syndrome_ok = 1`` the result is final. With ``syndrome_ok = 0`` after the first pass, a replay
