@@ -11,6 +11,7 @@ module crz_manager_desc #(
     input  crz_pkg::crz_desc_t                       push_desc,
     output logic               [$clog2(ENTRIES)-1:0] push_index,
     output logic                                     full,
+    output logic                                     drop,
     input  logic                                     fill,
     input  logic               [$clog2(ENTRIES)-1:0] fill_index,
     input  crz_pkg::crz_desc_t                       fill_desc,
@@ -32,6 +33,9 @@ module crz_manager_desc #(
 
   assign push_index = write_ptr;
   assign full = used == (INDEX_W + 1)'(ENTRIES);
+
+  // Refuse a push at a full queue even when the head leaves in the same clock
+  assign drop = push && full && !clear;
   assign accepted = out_valid && out_ready;
   assign take = (used != '0) && complete[read_ptr] && (!out_valid || out_ready) && !clear;
 

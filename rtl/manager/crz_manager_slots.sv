@@ -16,6 +16,7 @@ module crz_manager_slots
     input logic [1:0] fill_done,
     input logic [1:0][1:0] fill_slot,
     input logic [DESC_W-1:0] desc_push_index,
+    input logic rec_dropped,
     input logic retained_valid,
     input logic [1:0] retained_sample,
     input logic [13:0] retained_erased,
@@ -212,9 +213,9 @@ module crz_manager_slots
         end
       end
 
-      // Pair captured records with their grants
+      // Pair captured records with their grants, and discard a sector whose record was dropped
       if (fmt.rec_valid && fmt.rec_captured && capture_count != '0) begin
-        if (fmt.rec_has_data) begin
+        if (fmt.rec_has_data && !rec_dropped) begin
           sector_recorded[capture_slot[0]] <= 1'b1;
           sector_desc[capture_slot[0]] <= desc_push_index;
           sector_erased[capture_slot[0]] <= fmt.rec_erased_bits;

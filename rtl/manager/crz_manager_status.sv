@@ -36,11 +36,14 @@ module crz_manager_status
     input crz_desc_t redecode_desc,
     output logic redecode_push_taken,
     output crz_desc_t redecode_fill_desc,
-    output logic [DESC_W-1:0] desc_push_index
+    output logic [DESC_W-1:0] desc_push_index,
+    output logic rec_dropped,
+    output logic status_lost
 );
 
   logic desc_push;
   logic desc_full;
+  logic desc_drop;
   logic desc_push_complete;
   crz_desc_t desc_push_value;
   logic desc_fill;
@@ -100,6 +103,15 @@ module crz_manager_status
     redecode_fill_desc.retained = 1'b1;
   end
 
+  // Drop a record that finds the queue full, with its sector
+  assign rec_dropped = desc_drop;
+
+  // Report the drop one clock later, also across a soft reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_lost <= 1'b0;
+    else status_lost <= desc_drop;
+  end
+
   crz_manager_desc #(
       .ENTRIES(DESC_ENTRIES)
   ) u_desc (
@@ -111,6 +123,7 @@ module crz_manager_status
       .push_desc    (desc_push_value),
       .push_index   (desc_push_index),
       .full         (desc_full),
+      .drop         (desc_drop),
       .fill         (desc_fill),
       .fill_index   (desc_fill_index),
       .fill_desc    (desc_fill_value),

@@ -6,19 +6,20 @@ module crz_sector_manager
 #(
     parameter int unsigned LANES = 8
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          crz_cfg_if.unit    cfg,
-          crz_fmt_mgr_if.mgr fmt,
-          crz_frame_if.mon   frame,
-          crz_llr_if.dst     live_llr,
-          crz_llr_if.dst     replay_llr,
-          crz_frame_if.src   replay,
-          crz_dec_job_if.mgr job,
-          crz_llr_rd_if.rsp  llr_rd,
-          crz_col_wr_if.dst  ext,
-          crz_desc_if.mgr    desc,
-          crz_retain_if.mgr  retain
+    input  logic              clk,
+    input  logic              rst_n,
+           crz_cfg_if.unit    cfg,
+           crz_fmt_mgr_if.mgr fmt,
+           crz_frame_if.mon   frame,
+           crz_llr_if.dst     live_llr,
+           crz_llr_if.dst     replay_llr,
+           crz_frame_if.src   replay,
+           crz_dec_job_if.mgr job,
+           crz_llr_rd_if.rsp  llr_rd,
+           crz_col_wr_if.dst  ext,
+           crz_desc_if.mgr    desc,
+           crz_retain_if.mgr  retain,
+    output logic              status_lost
 );
 
   logic chan_rst;
@@ -132,6 +133,7 @@ module crz_sector_manager
 
   // Descriptor queue
   logic [DESC_W-1:0] desc_push_index;
+  logic rec_dropped;
 
   // Erasure pointers
   logic erase_start;
@@ -164,6 +166,7 @@ module crz_sector_manager
       .fill_done           (fill_done),
       .fill_slot           (fill_slot),
       .desc_push_index     (desc_push_index),
+      .rec_dropped         (rec_dropped),
       .retained_valid      (retained_valid),
       .retained_sample     (retained_sample),
       .retained_erased     (retained_erased),
@@ -343,7 +346,9 @@ module crz_sector_manager
       .redecode_desc      (redecode_desc),
       .redecode_push_taken(redecode_push_taken),
       .redecode_fill_desc (redecode_fill_desc),
-      .desc_push_index    (desc_push_index)
+      .desc_push_index    (desc_push_index),
+      .rec_dropped        (rec_dropped),
+      .status_lost        (status_lost)
   );
 
   crz_manager_erase u_erase (

@@ -51,6 +51,7 @@ module crz_mgr_desc_formal (
       .push_desc    (push_desc),
       .push_index   (push_index),
       .full         (full),
+      .drop         (),
       .fill         (fill),
       .fill_index   (fill_index),
       .fill_desc    (fill_desc),

@@ -65,6 +65,7 @@ module crz_mgr_tb #(
   crz_col_wr_if #(.W(LLR_W)) ext (.clk(clk));
   crz_desc_if desc (.clk(clk));
   crz_retain_if retain (.clk(clk));
+  logic status_lost;
 
   crz_sector_manager #(
       .LANES(LANES)
@@ -80,8 +81,9 @@ module crz_mgr_tb #(
       .job       (job),
       .llr_rd    (llr_rd),
       .ext       (ext),
-      .desc      (desc),
-      .retain    (retain)
+      .desc       (desc),
+      .retain     (retain),
+      .status_lost(status_lost)
   );
 
   always #5 clk = ~clk;
@@ -865,6 +867,11 @@ module crz_mgr_tb #(
 
   always @(negedge clk) begin
     desc.ready <= (cycle >= stall_until) && ($urandom_range(0, 3) != 0);
+  end
+
+  // Flag a dropped status, because no scenario here owes more than the queue holds
+  always @(posedge clk) begin
+    if (rst_n && status_lost) fail("read status dropped at a full descriptor queue");
   end
 
   always @(posedge clk) begin
