@@ -13,10 +13,11 @@ module crz_control
     input  crz_pkg::crz_event_t      events,
            crz_status_if.mon         status,
     input  logic                     wr_status_lost,
+    input  logic                     rd_status_lost,
     output logic                     irq
 );
 
-  localparam int unsigned IRQ_W = 13;
+  localparam int unsigned IRQ_W = 14;
   localparam int unsigned USERS_W = 5;
   localparam int unsigned CHAN_COUNT_W = $clog2(CHAN_RESET_CLOCKS + 1);
 
@@ -52,6 +53,7 @@ module crz_control
   localparam int unsigned IRQ_SNAPSHOT_DONE = 10;
   localparam int unsigned IRQ_ZONE_LOADED = 11;
   localparam int unsigned IRQ_WR_STATUS_LOST = 12;
+  localparam int unsigned IRQ_RD_STATUS_LOST = 13;
 
   // APB transfer state
   logic                               armed;
@@ -92,6 +94,7 @@ module crz_control
   crz_status_t                        status_word;
   crz_event_t                         event_flags;
   logic                               status_lost_flag;
+  logic                               rd_lost_flag;
   logic                               refused;
   crz_loop_state_t                    loop;
   logic                               retained;
@@ -170,7 +173,7 @@ module crz_control
       default: begin
         if (apb.paddr >= ADDR_EQ_TAP && apb.paddr < ADDR_EQ_TAP + 16'(4 * EQ_TAPS)) begin
           reg_value = APB_DATA_W'($signed(loop.eq_taps[apb.paddr[5:2]]));
-        end else if (apb.paddr >= ADDR_STAT && apb.paddr < ADDR_STAT + 16'h0034) begin
+        end else if (apb.paddr >= ADDR_STAT && apb.paddr < ADDR_STAT + 16'h0038) begin
           reg_value = stat_data;
         end else if (apb.paddr >= ADDR_STAT + 16'h0040 && apb.paddr < ADDR_STAT + 16'h0080) begin
           reg_value = stat_data;
@@ -303,11 +306,13 @@ module crz_control
       status_fire      <= 1'b0;
       event_flags      <= '0;
       status_lost_flag <= 1'b0;
+      rd_lost_flag     <= 1'b0;
       refused          <= 1'b0;
     end else begin
       status_fire      <= status.valid && status.ready;
       event_flags      <= events;
       status_lost_flag <= wr_status_lost;
+      rd_lost_flag     <= rd_status_lost;
       refused          <= retain.refused;
     end
   end
@@ -343,6 +348,7 @@ module crz_control
     if (snapshot) irq_set[IRQ_SNAPSHOT_DONE] = 1'b1;
     if (load_done) irq_set[IRQ_ZONE_LOADED] = 1'b1;
     if (status_lost_flag) irq_set[IRQ_WR_STATUS_LOST] = 1'b1;
+    if (rd_lost_flag) irq_set[IRQ_RD_STATUS_LOST] = 1'b1;
   end
 
   // A cause raised in the clock of its clear stays set
@@ -410,6 +416,7 @@ module crz_control
       .status      (status_word),
       .events      (event_flags),
       .status_lost (status_lost_flag),
+      .rd_lost     (rd_lost_flag),
       .snapshot    (snapshot),
       .read_index  (apb.paddr[7:2]),
       .read_data   (stat_data)

@@ -13,13 +13,14 @@ module crz_control_stats
     input  crz_event_t                   events,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         status_lost,
+    input  logic                         rd_lost,
     input  logic                         snapshot,
     input  logic        [           5:0] read_index,
     output logic        [APB_DATA_W-1:0] read_data
 );
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned SCALARS = 13;
+  localparam int unsigned SCALARS = 14;
   localparam int unsigned BINS = 16;
   localparam int unsigned COUNTERS = SCALARS + BINS;
   localparam int unsigned HIST_BASE = 16;
@@ -37,7 +38,8 @@ module crz_control_stats
     STAT_LOCAL_ITERS,
     STAT_SECOND_GLOBAL,
     STAT_CORRECTED,
-    STAT_WR_STATUS_LOST
+    STAT_WR_STATUS_LOST,
+    STAT_RD_STATUS_LOST
   } stat_e;
 
   logic [COUNTERS-1:0][15:0] increment;
@@ -69,6 +71,7 @@ module crz_control_stats
     increment[STAT_SECOND_GLOBAL] = 16'(read_sector && status.global_iters >= 2'd2);
     increment[STAT_CORRECTED] = read_sector ? status.corrected_bits : '0;
     increment[STAT_WR_STATUS_LOST] = 16'(status_lost);
+    increment[STAT_RD_STATUS_LOST] = 16'(rd_lost);
     for (int b = 0; b < BINS; b++) increment[SCALARS+b] = 16'(decoded && bin == 4'(b));
   end
 

@@ -86,6 +86,7 @@ module crz_core
   crz_status_if rd_status (.clk(clk));
   crz_status_if wr_status (.clk(clk));
   logic wr_status_lost;
+  logic rd_status_lost;
   crz_status_if merged_status (.clk(clk));
 
   // APB pins
@@ -149,6 +150,7 @@ module crz_core
       .events        (events),
       .status        (merged_status),
       .wr_status_lost(wr_status_lost),
+      .rd_status_lost(rd_status_lost),
       .irq           (irq)
   );
 
@@ -357,19 +359,20 @@ module crz_core
   crz_sector_manager #(
       .LANES(LANES)
   ) u_sector_manager (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .fmt       (fmt_mgr),
-      .frame     (live_frame),
-      .live_llr  (live_llr),
-      .replay_llr(replay_llr),
-      .replay    (replay_frame),
-      .job       (job),
-      .llr_rd    (llr_rd),
-      .ext       (ext),
-      .desc      (sector_desc),
-      .retain    (retain)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .fmt        (fmt_mgr),
+      .frame      (live_frame),
+      .live_llr   (live_llr),
+      .replay_llr (replay_llr),
+      .replay     (replay_frame),
+      .job        (job),
+      .llr_rd     (llr_rd),
+      .ext        (ext),
+      .desc       (sector_desc),
+      .retain     (retain),
+      .status_lost(rd_status_lost)
   );
 
   crz_ldpc_decoder u_decoder (

@@ -30,6 +30,7 @@ module crz_control_apb_tb;
       .events    (events),
       .status        (status),
       .wr_status_lost(1'b0),
+      .rd_status_lost(1'b0),
       .irq           (irq)
   );
 
@@ -41,7 +42,7 @@ module crz_control_apb_tb;
   int chan_remaining;
   logic [3:0] next_zone;
   logic [2:0] retry;
-  logic [12:0] irq_enable;
+  logic [13:0] irq_enable;
   logic [31:0] table_model[logic [11:0]];
   crz_loop_state_t loop_before;
   logic retained_before;
@@ -181,7 +182,7 @@ module crz_control_apb_tb;
             end
             NEXT_ZONE: next_zone = apb.pwdata[3:0];
             RETRY: retry = apb.pwdata[2:0];
-            IRQ_ENABLE: irq_enable = apb.pwdata[12:0];
+            IRQ_ENABLE: irq_enable = apb.pwdata[13:0];
             RETAIN_RELEASE: expect_release = apb.pwdata[0];
             REDECODE: begin
               expect_redecode = apb.pwdata[0];

@@ -5,8 +5,8 @@ module crz_control_stats_tb;
   import crz_regs_tb_pkg::*;
   import crz_control_tb_pkg::*;
 
-  localparam int unsigned COUNTERS = 29;
-  localparam int unsigned SCALARS = 13;
+  localparam int unsigned COUNTERS = 30;
+  localparam int unsigned SCALARS = 14;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
   logic clk = 0;
@@ -14,6 +14,7 @@ module crz_control_stats_tb;
   crz_loop_state_t loop_state;
   crz_event_t events;
   logic wr_status_lost;
+  logic rd_status_lost;
   logic irq;
 
   always #1 clk = ~clk;
@@ -35,6 +36,7 @@ module crz_control_stats_tb;
       .events    (events),
       .status        (status),
       .wr_status_lost(wr_status_lost),
+      .rd_status_lost(rd_status_lost),
       .irq           (irq)
   );
 
@@ -44,16 +46,17 @@ module crz_control_stats_tb;
   int valid_percent = 50;
   bit saturate = 0;
 
-  // Reference counters in register order, histogram after the thirteen scalars
+  // Reference counters in register order, histogram after the fourteen scalars
   longint unsigned count[COUNTERS];
   longint unsigned shadow[COUNTERS];
-  logic [12:0] irq_status_model;
-  logic [12:0] irq_pending;
-  logic [12:0] irq_enable_model;
+  logic [13:0] irq_status_model;
+  logic [13:0] irq_pending;
+  logic [13:0] irq_enable_model;
   int snapshots_with_traffic = 0;
   int transfers = 0;
   int clear_collisions = 0;
-  logic [12:0] irq_read_expected;
+  int rd_lost_pulses = 0;
+  logic [13:0] irq_read_expected;
 
   function automatic void fail(string message);
     errors++;
@@ -67,7 +70,7 @@ module crz_control_stats_tb;
 
   // Reference increments of one clock
   function automatic void increments(input bit fire, input crz_status_t word,
-                                     input crz_event_t flags, input bit lost,
+                                     input crz_event_t flags, input bit lost, input bit rd_lost,
                                      output longint unsigned add[COUNTERS]);
     bit read = fire && !word.write;
     foreach (add[i]) add[i] = 0;
@@ -84,15 +87,16 @@ module crz_control_stats_tb;
     add[10] = read && word.global_iters >= 2;
     add[11] = read ? word.corrected_bits : 0;
     add[12] = lost;
+    add[13] = rd_lost;
     if (read && (word.result == RESULT_GOOD || word.result == RESULT_UNCORRECTABLE))
       add[SCALARS+(word.local_iters>15?15 : word.local_iters)] = 1;
   endfunction
 
   // Reference interrupt causes of one clock
-  function automatic logic [12:0] causes(input bit fire, input crz_status_t word,
+  function automatic logic [13:0] causes(input bit fire, input crz_status_t word,
                                          input crz_event_t flags, input bit refused,
-                                         input bit lost);
-    logic [12:0] set = '0;
+                                         input bit lost, input bit rd_lost);
+    logic [13:0] set = '0;
     if (fire) begin
       set[0] = !word.write && word.result == RESULT_UNCORRECTABLE;
       set[1] = !word.write && word.result == RESULT_SYNC_MISSED;
@@ -108,6 +112,7 @@ module crz_control_stats_tb;
     set[8] |= flags.redecode_refused || refused;
     set[9] = flags.ta_event || flags.dropout_event;
     set[12] = lost;
+    set[13] = rd_lost;
     return set;
   endfunction
 
@@ -118,7 +123,7 @@ module crz_control_stats_tb;
     bit complete;
     bit snapshot_write;
     bit clear_write;
-    logic [12:0] next_pending;
+    logic [13:0] next_pending;
 
     if (!rst_n) begin
       foreach (count[i]) count[i] = 0;
@@ -139,7 +144,8 @@ module crz_control_stats_tb;
       complete = apb.psel && apb.penable && apb.pready && apb.pwrite && !apb.pslverr;
       snapshot_write = complete && apb.paddr == STATS_CTRL && apb.pwdata[0];
       clear_write = complete && apb.paddr == IRQ_STATUS;
-      increments(fire, status.status, events, wr_status_lost, add);
+      increments(fire, status.status, events, wr_status_lost, rd_status_lost, add);
+      if (rd_status_lost) rd_lost_pulses++;
 
       // Count, starting the new period with this clock's increment on a snapshot
       if (snapshot_write) begin
@@ -154,16 +160,17 @@ module crz_control_stats_tb;
       end
 
       // Interrupt causes land one clock after their source
-      next_pending = causes(fire, status.status, events, retain.refused, wr_status_lost);
+      next_pending = causes(fire, status.status, events, retain.refused, wr_status_lost,
+                            rd_status_lost);
       if (snapshot_write) next_pending[IRQ_STATUS_SNAPSHOT_DONE_LSB] = 1;
       if (clear_write) begin
-        if ((apb.pwdata[12:0] & irq_pending) != 0) clear_collisions++;
-        irq_status_model = (irq_status_model & ~apb.pwdata[12:0]) | irq_pending;
+        if ((apb.pwdata[13:0] & irq_pending) != 0) clear_collisions++;
+        irq_status_model = (irq_status_model & ~apb.pwdata[13:0]) | irq_pending;
       end else begin
         irq_status_model |= irq_pending;
       end
       irq_pending = next_pending;
-      if (complete && apb.paddr == IRQ_ENABLE) irq_enable_model = apb.pwdata[12:0];
+      if (complete && apb.paddr == IRQ_ENABLE) irq_enable_model = apb.pwdata[13:0];
     end
   end
 
@@ -175,6 +182,7 @@ module crz_control_stats_tb;
     status.status = '0;
     events = '0;
     wr_status_lost = 0;
+    rd_status_lost = 0;
     retain.refused = 0;
     wait (running);
     while (running) begin
@@ -194,11 +202,13 @@ module crz_control_stats_tb;
       events = saturate ? '0 : crz_event_t'($urandom_range(15) & $urandom_range(15));
       retain.refused = !saturate && $urandom_range(15) == 0;
       wr_status_lost = !saturate && $urandom_range(15) == 0;
+      rd_status_lost = !saturate && $urandom_range(15) == 0;
     end
     @(negedge clk);
     status.valid = 0;
     events = '0;
     wr_status_lost = 0;
+    rd_status_lost = 0;
     retain.refused = 0;
   end
 
@@ -251,8 +261,8 @@ module crz_control_stats_tb;
       if ($urandom_range(2) == 0) bus.write(IRQ_ENABLE, $urandom, error);
       snapshot_and_check("random");
       bus.read(IRQ_STATUS, data, error);
-      if (data[12:0] !== irq_read_expected)
-        fail($sformatf("IRQ_STATUS %h, expected %h", data[12:0], irq_read_expected));
+      if (data[13:0] !== irq_read_expected)
+        fail($sformatf("IRQ_STATUS %h, expected %h", data[13:0], irq_read_expected));
       bus.write(IRQ_STATUS, $urandom, error);
       if (n % 20 == 19)
         $display(
@@ -276,6 +286,8 @@ module crz_control_stats_tb;
     $display("control_stats: %0d transfers, %0d snapshots with traffic in their clock", transfers,
              snapshots_with_traffic);
     $display("control_stats: %0d interrupt clears met a new cause", clear_collisions);
+    $display("control_stats: %0d read status drops reported", rd_lost_pulses);
+    if (rd_lost_pulses == 0) fail("no read status drop reported");
     if (snapshots_with_traffic == 0 || clear_collisions == 0)
       fail("snapshot or clear collisions not exercised");
     $display("control_stats: %0d errors", errors);

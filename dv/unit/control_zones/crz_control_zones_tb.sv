@@ -32,6 +32,7 @@ module crz_control_zones_tb;
       .events    (events),
       .status        (status),
       .wr_status_lost(1'b0),
+      .rd_status_lost(1'b0),
       .irq           (irq)
   );
 
