@@ -592,6 +592,12 @@ int crz_read_model_redecode(crz_read_model *model, int seq, int allowed, int ret
 /* Retained-slot state: bit 0 retained, bit 1 re-decode running, bits 31:16 the sequence number. */
 int crz_read_model_retain_status(const crz_read_model *model);
 
+/*
+ * Read statuses dropped since the last hard reset. A record that arrives while the manager's
+ * descriptor queue holds 16 entries is dropped with its sector and never appears in the results.
+ */
+int crz_read_model_status_lost(const crz_read_model *model);
+
 int crz_read_model_pending(const crz_read_model *model);
 const crz_read_sector *crz_read_model_peek(const crz_read_model *model);
 void crz_read_model_pop(crz_read_model *model);
@@ -613,6 +619,7 @@ void crz_read_port(int h, int tready);
 void crz_read_hold(int h, int gain_freeze, int timing_freeze);
 int crz_read_redecode(int h, int seq, int allowed, int retry, const uint32_t words[CRZ_ZONE_WORDS], int zone);
 int crz_read_retain_status(int h);
+int crz_read_status_lost(int h);
 int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[16]);
 
 /* Loop codes of the last clock: gain_code, phase_code and freq */

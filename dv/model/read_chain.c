@@ -27,6 +27,9 @@
 #define OUT_SLOT_FREE_WORD 1004
 #define OUT_STATUS_DELAY 3
 
+/* Descriptor queue of the sector manager, without the entries at the read output */
+#define DESC_ENTRIES 16
+
 enum chain_stage {
   STAGE_LIVE,
   STAGE_READY,
@@ -115,6 +118,9 @@ struct crz_read_model {
   int out_next;
   int out_words;
   int out_wait;
+
+  /* records dropped at a full descriptor queue */
+  int status_lost;
 
   /* retained slot and re-decode */
   int retained;
@@ -682,6 +688,23 @@ static void output_step(crz_read_model *model)
   model->out_next++;
 }
 
+/*
+ * Entries in the manager's descriptor queue. The read output holds the oldest owed descriptor
+ * once it is final, and the queue's output register the next one when that is final too.
+ */
+static int desc_queued(const crz_read_model *model)
+{
+  int owed = model->tail - model->out_next;
+  int outside = 0;
+
+  if (owed > 0 && model->queue[model->out_next % CHAIN_QUEUE].stage == STAGE_FINAL) {
+    outside = 1;
+    if (owed > 1 && model->queue[(model->out_next + 1) % CHAIN_QUEUE].stage == STAGE_FINAL)
+      outside = 2;
+  }
+  return owed - outside;
+}
+
 /* Re-decode of the retained sector at the lowest priority */
 
 static void cancel_redecode(crz_read_model *model)
@@ -773,7 +796,8 @@ static void redecode_step(crz_read_model *model)
   }
 
   /* finished: the descriptor joins the queue */
-  if (entry->stage == STAGE_FINAL && model->tail - model->head < CHAIN_QUEUE) {
+  if (entry->stage == STAGE_FINAL && model->tail - model->head < CHAIN_QUEUE &&
+      desc_queued(model) < DESC_ENTRIES) {
     done = entry_at(model, model->tail);
     *done = *entry;
     done->sector.redecode = 1;
@@ -831,6 +855,21 @@ static void close_gate(crz_read_model *model)
 
   if (model->tail - (model->out_next < model->head ? model->out_next : model->head) >= CHAIN_QUEUE)
     return;
+
+  /* drop a record that finds the descriptor queue full, and its sector with it */
+  if (desc_queued(model) >= DESC_ENTRIES) {
+    crz_model_format_sector(model->x, model->erase, model->count, &zone->fmt, model->gate_retry, &format);
+    if (format.has_data) {
+      slot = model->redecode->llr_slot;
+      cancel_redecode(model);
+      if (slot >= 0)
+        model->llr_free_clock[slot] = INT_MIN;
+    }
+    model->seq++;
+    model->status_lost++;
+    return;
+  }
+
   entry = entry_at(model, model->tail);
   memset(entry, 0, sizeof(*entry));
   entry->llr_slot = -1;
@@ -981,6 +1020,7 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
   /* resets */
   if (!rst_n) {
     model->seq = 0;
+    model->status_lost = 0;
     clear_schedule(model, -1);
     model->out_next = model->tail;
   } else if (chan_rst) {
@@ -1014,6 +1054,11 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
   schedule_step(model);
   redecode_step(model);
   output_step(model);
+}
+
+int crz_read_model_status_lost(const crz_read_model *model)
+{
+  return model->status_lost;
 }
 
 int crz_read_model_pending(const crz_read_model *model)
@@ -1138,6 +1183,13 @@ int crz_read_redecode(int h, int seq, int allowed, int retry, const uint32_t wor
     return -1;
   crz_model_zone_unpack(words, zone, &image);
   return crz_read_model_redecode(chain_handles[h], seq, allowed, retry, &image);
+}
+
+int crz_read_status_lost(int h)
+{
+  if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
+    return -1;
+  return crz_read_model_status_lost(chain_handles[h]);
 }
 
 int crz_read_retain_status(int h)
