@@ -85,6 +85,12 @@ iteration, 41 clocks between overlapped jobs, 201 clocks from the last iteration
 replay-end clocks of the model are estimates from the frame timing, so a decision that falls
 within a few tens of clocks of a rule's limit can differ from the design.
 
+The model counts the entries of the manager's descriptor queue as the owed statuses, less the
+oldest one when it is final (the read output holds it) and the next one when both are final (the
+output register holds it). A record that finds 16 entries is dropped and counted. The model's
+read output takes a status without data in one clock, where the design takes a few, so a drop
+decided while the queue drains can differ from the design.
+
 A sector whose pass the model cuts at its stop time is checked by ``seq``, by its result
 (``GOOD`` or ``UNCORRECTABLE``) and by the presence of its data, because a stopped job is not bit
 exact. Every other read status is compared field by field with the model, and its data word by
@@ -109,6 +115,12 @@ word with the model and, for a ``GOOD`` sector, with the written data.
    * - ``rd_overrun_8``, ``rd_overrun_4``
      - Read-data port stalled through seven gates, sectors captured before the stall delivered
        after it, later ones ``OVERRUN``, none ``UNCORRECTABLE``
+   * - ``rd_status_lost_8``, ``rd_status_lost_4``
+     - Read-data port stalled through 20 gates, then released. Every status that goes out must
+       match the model, whose descriptor queue drops the same records, and every data packet must
+       have its status. ``STAT_RD_STATUS_LOST`` must equal the model's drop count, and
+       ``IRQ_STATUS.RD_STATUS_LOST`` must be set and clear on a write of 1. Two more sectors are
+       then read without a stall and must be ``GOOD`` with no further drop
    * - ``rd_erasure_spread_8``
      - A 128-bit dropout at 21.5 dB with no guard in the front end, so that its effect reaches
        past the flagged samples. The first-pass iterations with and without the erasure pointers

@@ -39,6 +39,7 @@ package crz_rd_dpi_pkg;
     input int zone
   );
   import "DPI-C" function int crz_read_retain_status(input int h);
+  import "DPI-C" function int crz_read_status_lost(input int h);
   import "DPI-C" function int crz_read_next(
     input int h,
     output int unsigned status[2],

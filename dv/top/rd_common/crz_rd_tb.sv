@@ -41,6 +41,8 @@ module crz_rd_tb;
   localparam int CONTROL_REDECODE_ALLOWED = 5;
   localparam logic [31:0] CONTROL_HOLD_LOOPS = 32'h0000_0006;
   localparam int IRQ_REDECODE_REFUSED = 8;
+  localparam int IRQ_RD_STATUS_LOST = 13;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_RD_STATUS_LOST = 16'h0134;
 
   logic clk = 0;
   always #1 clk = ~clk;
@@ -688,6 +690,66 @@ module crz_rd_tb;
     foreach (statuses[i]) if (statuses[i].status.result == RESULT_OVERRUN) overruns++;
     $display("overrun: %0d of %0d sectors reported OVERRUN", overruns, sectors);
     if (overruns == 0) fail("a read data stall over all sectors gave no overrun");
+  endtask
+
+  // Hold the read-data port through more gates than the descriptor queue can owe, then read on
+  task automatic status_lost();
+    crz_tb_status statuses[$];
+    logic [31:0] value;
+    int stalled;
+    int after;
+    int lost;
+    int kept;
+
+    if (!$value$plusargs("stalled=%d", stalled)) stalled = sectors - 2;
+    after = sectors - stalled;
+    reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_RD_STATUS_LOST]) fail("RD_STATUS_LOST set before the stall");
+
+    // Stall the port over the first gates
+    require_good = 0;
+    never_uncorrectable = 1;
+    write_sectors(sectors);
+    env.rd_sink.stall_percent = 100;
+    read_sectors(0, stalled);
+    repeat (4000) @(posedge clk);
+    lost = crz_read_status_lost(model);
+    kept = stalled - lost;
+    $display("status lost: %0d gates under the stall, model drops %0d statuses", stalled, lost);
+    if (lost <= 0) fail("the model drops no status, so the stall is too short to show the case");
+
+    // Release the port and compare what went out
+    env.rd_sink.stall_percent = 0;
+    check_reads(0, kept, 400000);
+    env.status_sink.select(0, statuses);
+    $display("status lost: %0d statuses and %0d packets after the stall", statuses.size(),
+             env.rd_sink.packets.size());
+
+    // Check the interrupt cause and the counter
+    reg_read(REG_IRQ_STATUS, value);
+    if (!value[IRQ_RD_STATUS_LOST]) fail("RD_STATUS_LOST not set after the drops");
+    reg_write(REG_STATS_CTRL, 1);
+    repeat (4) @(posedge clk);
+    reg_read(REG_STAT_RD_STATUS_LOST, value);
+    $display("status lost: STAT_RD_STATUS_LOST reads %0d, model %0d", value, lost);
+    if (int'(value) != lost)
+      fail($sformatf("STAT_RD_STATUS_LOST reads %0d, expected %0d", value, lost));
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RD_STATUS_LOST);
+    reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_RD_STATUS_LOST]) fail("RD_STATUS_LOST did not clear");
+
+    // Read the following sectors without a stall, and expect them good
+    clear_reads();
+    require_good = 1;
+    env.rd_sink.stall_percent = 30;
+    read_sectors(stalled, after);
+    check_reads(stalled, after, 200000);
+    reg_write(REG_STATS_CTRL, 1);
+    repeat (4) @(posedge clk);
+    reg_read(REG_STAT_RD_STATUS_LOST, value);
+    if (value != 0) fail($sformatf("STAT_RD_STATUS_LOST reads %0d after the stall ended", value));
+    reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_RD_STATUS_LOST]) fail("RD_STATUS_LOST set again after the stall ended");
   endtask
 
   // Some first passes fail at the read SNR and the second global iteration converges
@@ -1375,6 +1437,7 @@ module crz_rd_tb;
       "asperity_sync_a": asperity_sync_a();
       "sync_late": sync_late();
       "overrun": overrun();
+      "status_lost": status_lost();
       "replay": replay();
       "extended_caps": extended_caps();
       "retry_modes": retry_modes();
