@@ -562,6 +562,12 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
        testbench's own slot count, stop times against the stall rule, and every captured
        sector must decode after the stall.
      - Passes
+   * - ``mgr_status_lost``
+     - Read output stalled while 17 records without data fill the output register and the
+       queue. The record of the next captured sector must be dropped with exactly one
+       ``status_lost`` pulse, with no job and no descriptor for that sector, and three sectors
+       after the stall must decode normally.
+     - Passes
    * - ``mgr_reset``
      - Soft reset with sectors in flight and a job in the decoder, then new traffic
      - Passes

@@ -265,6 +265,10 @@ module crz_mgr_tb #(
     repeat (4) @(negedge clk);
     make_ranges(s.seq);
     send_record(s.seq, s.captured, s.has_data, s.result, s.erased);
+    if (s.captured && drop_next_record) begin
+      drop_record(s.seq);
+      return;
+    end
     if (s.captured) begin
       if (s.short_frame) sample_used--;
       rec_done[s.seq] = cycle;
@@ -869,10 +873,31 @@ module crz_mgr_tb #(
     desc.ready <= (cycle >= stall_until) && ($urandom_range(0, 3) != 0);
   end
 
-  // Flag a dropped status, because no scenario here owes more than the queue holds
+  // Count dropped statuses
+  bit drop_next_record = 0;
+  int drops_expected = 0;
+  int status_lost_seen = 0;
+
   always @(posedge clk) begin
-    if (rst_n && status_lost) fail("read status dropped at a full descriptor queue");
+    if (rst_n && status_lost) status_lost_seen++;
   end
+
+  // Expect no descriptor and no job for a captured sector whose record is dropped
+  function automatic void drop_record(int seq);
+    drops_expected++;
+    drop_next_record = 0;
+    for (int i = 0; i < desc_order.size(); i++) begin
+      if (desc_order[i] == seq) begin
+        desc_order.delete(i);
+        break;
+      end
+    end
+    sector[seq].short_frame = 1;
+    sector[seq].has_data = 0;
+    sample_used--;
+    rec_done[seq] = cycle;
+    note_ready(seq);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && desc.valid && desc.ready) begin
@@ -1148,6 +1173,24 @@ module crz_mgr_tb #(
     end
   endtask
 
+  // Fill the descriptor queue and its output register with records without data while the read
+  // output is stalled, so that the record of the next captured sector is dropped
+  task automatic run_status_lost();
+    $display("read output stalled while the descriptor queue fills");
+    stall_until = cycle + 3 * SECTOR_PERIOD;
+    for (int n = 0; n < 17; n++) send_nodata(RESULT_SYNC_MISSED);
+    drop_next_record = 1;
+    send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
+    while (cycle < stall_until) @(negedge clk);
+    $display("read output released, %0d descriptors owed", desc_order.size());
+    for (int n = 0; n < 3; n++) begin
+      fork
+        send_sector(1, 4, 0, SD_LATENCY, RETRY_NORMAL);
+      join_none
+      wait_sector_period();
+    end
+  endtask
+
   task automatic run_reset();
     $display("soft reset with sectors in flight");
     for (int n = 0; n < 3; n++) begin
@@ -1342,6 +1385,7 @@ module crz_mgr_tb #(
       "edf": run_edf();
       "overrun": run_overrun();
       "reset": run_reset();
+      "status_lost": run_status_lost();
       "retain": run_retain();
       default: run_basic(8);
     endcase
@@ -1358,6 +1402,8 @@ module crz_mgr_tb #(
     if (desc_order.size() != 0) fail($sformatf("%0d descriptors missing", desc_order.size()));
     if (redecode_expect.size() != 0) fail("re-decode descriptor missing");
     if (expect_next_job >= 0) fail("the expected job was never taken");
+    $display("status drops: %0d reported, %0d expected", status_lost_seen, drops_expected);
+    if (status_lost_seen != drops_expected) fail("status drops reported differ from the expected");
 
     // A stalled read port must not make a captured sector uncorrectable
     if (scenario == "overrun") begin
