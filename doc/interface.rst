@@ -236,9 +236,10 @@ that the read output has not yet taken, besides the one in its output register a
 read output is sending. A read status whose record arrives while those 16 are waiting is
 dropped, together with its read data, because read gates can't be held back either. No data
 packet ever goes out without its status. The interrupt cause ``RD_STATUS_LOST`` is set and
-``STAT_RD_STATUS_LOST`` counts the status, both by the third clock after the drop. With
-``m_axis_rd_tready`` held low, about 18 read gates are kept and every later one is dropped. The
-exact rule is given in the sector manager page.
+``STAT_RD_STATUS_LOST`` counts the status, both by the third clock after the drop. When
+``m_axis_rd_tready`` stays low from the middle of a data packet, the statuses of the 18 gates
+from that packet on are kept and every later one is dropped. The exact rule is given in the
+sector manager page.
 
 Write data stream
 -----------------
