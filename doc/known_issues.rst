@@ -168,9 +168,15 @@ Design limits
 
    * - Limit
      - Detail
-   * - Read statuses owed during a stall
-     - The sector manager queues 16 descriptors. A read-data stall during which more than 16
-       read gates are owed a status overflows the queue. A checker assertion flags it.
+   * - Read status queue
+     - The sector manager queues 16 read descriptors besides the ones at the read output. A
+       record that finds the queue full is dropped with its sector, and the drop is reported by
+       ``IRQ_STATUS.RD_STATUS_LOST`` and counted in ``STAT_RD_STATUS_LOST``
+       (:doc:`units/sector_manager`). When the read-data port stays low from the middle of a
+       data packet, the statuses of every gate after the first 18 from that packet on are
+       lost. A top-level test reaches only the drop of ``OVERRUN``
+       records. The drop of a captured sector is tested in the sector manager alone
+       (``mgr_status_lost``).
    * - Re-decode under traffic
      - A re-decode runs only while no live sector holds an LLR slot, so under back-to-back
        reads it waits for a gap in the traffic, and every live grant restarts it.

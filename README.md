@@ -68,7 +68,9 @@ CI, as do `make synth`, `make -C syn synth-units` and `make pnr`, which run the 
   never makes a sector uncorrectable, and re-decode of the retained sector at the lowest
   priority; layered normalized min-sum LDPC decoder (our own code, Z = 256, rate 0.901) with two
   APP buffers, so the load and write-out of one job overlap the iterations of the other; read
-  output with modulation decoding and CRC check.
+  output with modulation decoding and CRC check. A read status that finds the manager's
+  16-entry descriptor queue full is dropped with its sector, with a sticky interrupt cause and a
+  statistics count.
 - APB4 control with 16 zones shadowed into two banks, live loop state and tap readback,
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
