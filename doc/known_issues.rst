@@ -24,10 +24,9 @@ Targets missed
        the 18 points at +-1000 ppm lock. The corner tests (``rd_acq_corners_8``,
        ``rd_acq_corners_4``) decode all 4 sectors in each build but lock 1 of 4. Design and model
        agree at every clock of both sweeps. These figures predate the late-detection rule of the
-       format unit (:doc:`units/format`), which the read model already follows and the RTL does
-       not yet, so until that RTL lands a top-level test with a sector detected late will find
-       design and model apart. In the model-only sweep (``make acq_model``, 8 lanes, seeds 1 to 4)
-       the rule frames 4 more of 180 sectors.
+       format unit (:doc:`units/format`), under which a preamble detected in the gap field still
+       searches mark A. ``make acq`` has not been run with that rule. In the model-only sweep
+       (``make acq_model``, 8 lanes, seeds 1 to 4) the rule frames 4 more of 180 sectors.
    * - Residual timing jitter under 3 % of T RMS
      - Missed at 8 lanes: 1.09 to 10.71 % (``make acq``). Every figure above 3 % belongs to a
        sector that did not decode, and every decoded sector stays within 2.97 %. Met at 4 lanes
@@ -56,18 +55,15 @@ Targets missed
        the earliest-deadline pick, the cap multiply and the margin compare in one clock. Neither
        path is cut yet. The soft-detector groups did not finish in 60 minutes of technology
        mapping, so their timing is unknown.
-   * - Line and branch coverage
-     - ``make coverage`` gives 98.7 % of lines and 96.8 % of branches over the unit tests and 18
-       top-level tests, not yet over the full suite. No cover point is defined in the checkers or
-       in the test plan, so its cover-point check fails. Coverage builds cost about 70 % more CPU
-       time, so ``make coverage`` is not part of ``make ci`` yet.
    * - CI time on a 2-core machine
-     - The last ``.ci/run`` took 66 minutes on 8 cores, with an acquisition sweep and two unit
-       synthesis runs beside it for part of the time, and 215 CPU-minutes (lint, 133 tests, 31
-       planted faults at 24 CPU-minutes, elaboration and proofs). Builds now go through ``ccache``,
-       but a cold run still compiles 59 distinct test binaries, 15 of them of the whole chip, so
-       on 2 cores CI would come close to its 2-hour limit. Merging the control and write
-       testbenches into one testbench per build (about 35 CPU-minutes) is the next cut.
+     - Not measured to the end. The control, reset and write tests now share one testbench per
+       build and unit binaries are built at ``-O0``, so a cold ``make test`` compiles 51 binaries,
+       7 of them of the whole chip (59 and 15 before). A cold ``taskset -c 0,1 make test`` on the
+       loaded 8-core machine was stopped after 49.6 minutes with 17 of 51 builds done. From the
+       recorded costs, ``make test`` on 2 idle cores is estimated at 50 to 90 minutes and the whole
+       CI at 1 to 2 hours, and coverage builds add about 29 % to the covered tests. ``costs.tsv``
+       has no rows for most top-level seeds or for ``make elab`` and ``make formal``, so the
+       estimate is wide. A clean 2-core run is still needed.
 
 Features incomplete
 -------------------
@@ -89,15 +85,14 @@ Features incomplete
        ``rd_replay_4``, ``rd_retry_extended_4``, ``rd_retry_modes_4``, ``rd_throughput_4`` and
        ``rd_uncorrectable_pair_4``, which held them before. The closed loops also run with
        frequency offsets and gain errors in ``rd_acq_corners_8``, ``rd_acq_corners_4``,
-       ``rd_k_run_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
-       ``rd_asperity_sync_a_8`` and ``rd_closed_minus1000_8``, which fail and are listed, and in
-       ``rd_closed_plus1000_8``, ``rd_k_run_8``, ``rd_defect_timing_8``, ``rd_defect_timing_4``,
+       ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``, ``rd_asperity_sync_a_8`` and
+       ``rd_closed_minus1000_8``, which fail and are listed, and in ``rd_closed_plus1000_8``,
+       ``rd_k_run_8``, ``rd_k_run_4``, ``rd_defect_timing_8``, ``rd_defect_timing_4``,
        ``rd_frozen_retry_8``, ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and
        ``rd_live_4``, which pass. ``rd_closed_plus1000_8`` and ``rd_closed_minus1000_8`` read 4
        sectors back to back at +1000 and -1000 ppm, and at -1000 ppm the fourth sector misses both
-       marks. These runs used the third loop design with the format unit before its late-detection
-       rule. The tests that left ``+hold_loops`` were run closed with the test binary and the
-       plusargs that ``dv/bin/run_tests.py`` passes, not yet through the runner itself.
+       marks. The results above are those of ``make ci`` on the third loop design with the
+       late-detection rule of the format unit.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because the preamble leaves too short a span between the first two windows (96 bits at 8
@@ -146,29 +141,41 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Planted fault M07 survives
-     - M07 keeps an LLR slot busy when a captured sector's record carries no data after its
-       slot has filled. ``rd_postamble_fall_8`` (six gates that fall in the postamble) does not
-       reach it. It is listed in ``dv/mutants/known_survivors.tsv``.
+   * - Cover points not reached
+     - ``make coverage`` counts 88 cover points over the unit tests, the 8-lane top-level tests
+       and ``wr_errors`` (the 4-lane top-level tests are built without coverage). Five are not
+       reached, and no test has been written for them yet:
+       ``crz_format_cover.c_orphan_start`` (a sector start with no frame entry),
+       ``crz_read_output_cover.c_column_queue_full`` (the read output's column queue full),
+       ``crz_sector_manager_cover.c_job_backpressure`` (a manager job waiting for the decoder),
+       ``crz_status_merge_cover.c_both_directions`` (read and write statuses waiting in the same
+       clock) and ``crz_manager_slots_cover.c_no_data_record_slot_full`` (a captured sector's
+       record without data after its slot has filled). The last is the case of the former planted
+       fault M07, which survived every test and left the table when the slot table interface
+       removed its line. A record without data is sent when the gate falls, before the detector
+       can fill the slot, so the case may be unreachable from the top level, and a manager unit
+       test that delays the record would be needed to show it.
+   * - Planted fault M37 survives
+     - M37 holds the format unit's first pipeline valid high during reset, so one extra decision
+       word reaches the preamble, sync and frame delay stages in the first clock after a reset.
+       No format test catches it, and whether it can move the frame of a sector whose gate opens
+       right after a reset is not shown. It is listed in ``dv/mutants/known_survivors.tsv``.
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
        the gain code stays 4.0 dB low and the sector misses both marks, also with the third
-       design. At 4 lanes, last run on the second design, the loops lock, but the sector still
-       misses both marks. A first measurement taken in the gap field when the preamble is flagged
+       design. At 4 lanes the loops lock, but the sector still misses both marks. A first measurement taken in the gap field when the preamble is flagged
        is not specified.
    * - ``rd_asperity_sync_a_8``
      - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
        across mark A misses both marks, with the second and the third design. Design and model
        agree.
-   * - ``rd_k_run_4``
-     - Fails (listed), last run on the second design. The +1000 ppm read through the longest k
-       run misses both marks, design and model alike. ``rd_k_run_8`` passes with the third
-       design, and its +1000 ppm read decodes although it is not locked (0.196 T) at the end of
-       the preamble.
-   * - ``fe_defect_4`` in a coverage build
-     - Seeds 2 and 3 flag 10 of 11 asperity onsets in the coverage build of ``make coverage``,
-       where the plain build flags every onset. The coverage build draws other random values, and
-       the cause is not found.
+   * - Stimulus strength in ``fe_defect_4`` and ``fe_defect_8``
+     - The check that every asperity onset is flagged depends on the drawn asperities being
+       strong enough for the drawn threshold. A coverage build once drew other values (a random
+       draw inside a conditional expression, now drawn every clock), and the reference itself
+       then missed an onset (seed 2, clock 1252, lane 2, threshold 67), with design and reference
+       in agreement. The control statistics, LMS and equalizer testbenches still draw inside
+       conditional expressions, so their stimulus can differ between plain and coverage builds.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
@@ -207,10 +214,12 @@ Design limits
        ``STAT_WR_STATUS_LOST`` (:doc:`units/write_path`).
    * - ``s_axis_wr_tready`` after a soft reset
      - It stays low for up to 19 clocks after the reset ends, while the modulation encoders drain.
-   * - Expired margin in the replay check
-     - A sector whose stored stop margin is -1 is read back unsigned in the sector manager's
-       replay comparison, so a failed first pass stopped at its stop time could still queue a
-       replay instead of being reported uncorrectable. No test reaches this case.
+   * - First-pass job time with a cap of 0
+     - The sector manager times a first-pass job as ``152 + 540 x cap`` clocks
+       (:doc:`units/sector_manager`), while the decoder runs a cap of 0 as 1
+       (:doc:`units/ldpc_decoder`), and the read model times it as a cap of 1. With a first-pass
+       cap of 0 the manager can therefore grant an a-priori slot for a second global iteration
+       that the model refuses. No test sets a cap of 0.
    * - Reset values of a zone
      - The reset zone values (gain code 128, ``acq_level`` 3822) do not load the ADC to the 28
        codes per target unit that the accuracy needs, so software must program every zone.
