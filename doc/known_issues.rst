@@ -17,19 +17,19 @@ Targets missed
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
      - Missed after three designs. The third places the second and third windows 96 and 192 bits
        after the first at 8 lanes and divides by the window distance through constant products
-       (:doc:`units/loops`). In the 45-point sweep (``make acq``) 24 points lock and 42 sectors
+       (:doc:`units/loops`), and the format unit searches mark A behind a preamble detected late
+       (:doc:`units/format`). In the 45-point sweep (``make acq``) 27 points lock and 43 sectors
        decode at 8 lanes, with one slip, and 39 lock and 43 decode at 4 lanes, where only the
-       rounding changed (second design: 25 and 38 with one slip, 39 and 43). At 8 lanes no frequency estimate reaches the
-       samples before the preamble ends, so 1000 ppm leaves about 0.13 T at its end and only 5 of
-       the 18 points at +-1000 ppm lock. The corner tests (``rd_acq_corners_8``,
-       ``rd_acq_corners_4``) decode all 4 sectors in each build but lock 1 of 4. Design and model
-       agree at every clock of both sweeps. These figures predate the late-detection rule of the
-       format unit (:doc:`units/format`), under which a preamble detected in the gap field still
-       searches mark A. ``make acq`` has not been run with that rule. In the model-only sweep
-       (``make acq_model``, 8 lanes, seeds 1 to 4) the rule frames 4 more of 180 sectors.
+       rounding changed (second design: 25 and 38 with one slip, 39 and 43). At 8 lanes no
+       frequency estimate reaches the samples before the preamble ends, so 1000 ppm leaves about
+       0.13 T at its end and only 5 of the 18 points at +-1000 ppm lock. The slip (-500 ppm,
+       -6 dB, initial phase 0) comes from both frequency estimates falling outside the accepted
+       range, because the window phases near +-0.5 T are off by about 0.05 T. The corner tests
+       (``rd_acq_corners_8``, ``rd_acq_corners_4``) decode all 4 sectors in each build but lock 1
+       of 4.
    * - Residual timing jitter under 3 % of T RMS
-     - Missed at 8 lanes: 1.09 to 10.71 % (``make acq``). Every figure above 3 % belongs to a
-       sector that did not decode, and every decoded sector stays within 2.97 %. Met at 4 lanes
+     - Missed at 8 lanes: 1.08 to 11.81 % (``make acq``). Every figure above 3 % belongs to a
+       sector that did not decode, and every decoded sector stays within 2.38 %. Met at 4 lanes
        (0.98 to 2.06 %).
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
      - Met with the gain and timing loops held: 0.32 dB (floating point 23.11 dB, fixed point
@@ -46,24 +46,24 @@ Targets missed
        decoder's own stop-to-done bound is 383 clocks while the other job is being written out,
        so the margin cannot be cut that far. The 4-lane build gives 4 and 14.
    * - Timing closure of the full design at 425 MHz
-     - Partly measured. The full design does not fit in the machine's 24 GB, so each build is
-       synthesized in groups of units with the other units stubbed
-       (``make -C syn synth-units``, README). Paths across a group boundary are timed only to or
-       from the stub registers, and the unit runs use the flow's area mapping script. Before
-       placement ``u_decoder`` of ``crz_rdc8`` fails by 2,702 ps on unbuffered macro address nets,
-       and ``u_sector_manager`` fails by 515 ps (``crz_rdc8``) and 420 ps (``crz_rdc4``) through
-       the earliest-deadline pick, the cap multiply and the margin compare in one clock. Neither
-       path is cut yet. The soft-detector groups did not finish in 60 minutes of technology
-       mapping, so their timing is unknown.
+     - Measured before placement only, unit by unit. The full design does not fit in the
+       machine's 24 GB, so each build is synthesized in groups of units with the other units
+       stubbed, and each soft-detector engine on its own in a wrapper
+       (``make -C syn synth-units``, README). Every unit of both builds passes at the slow corner
+       (least slack +78 ps, the sector manager). Paths across a group boundary or between the
+       detector and an engine are timed only to or from the stub registers, the runs use the
+       flow's area mapping script, and the macro address nets are not buffered. Of the layouts
+       only the two modulation blocks have been finished (``make pnr``), and the FDTS layout had
+       not finished detailed routing. Some rows predate the last manager changes (README), and
+       the decoder's worst path still runs through the unregistered issue decision into the port
+       choice of an APP slice.
    * - CI time on a 2-core machine
      - Not measured to the end. The control, reset and write tests now share one testbench per
        build and unit binaries are built at ``-O0``, so a cold ``make test`` compiles 51 binaries,
-       7 of them of the whole chip (59 and 15 before). A cold ``taskset -c 0,1 make test`` on the
-       loaded 8-core machine was stopped after 49.6 minutes with 17 of 51 builds done. From the
-       recorded costs, ``make test`` on 2 idle cores is estimated at 50 to 90 minutes and the whole
-       CI at 1 to 2 hours, and coverage builds add about 29 % to the covered tests. ``costs.tsv``
-       has no rows for most top-level seeds or for ``make elab`` and ``make formal``, so the
-       estimate is wide. A clean 2-core run is still needed.
+       7 of them of the whole chip (59 and 15 before). The last cold ``.ci/run`` took 39 minutes
+       on the shared 8-core machine and 201 CPU-minutes with coverage on, so on 2 idle cores it
+       needs at least 100 minutes, close to the 2-hour limit. A cold ``taskset -c 0,1 make test``
+       on the loaded machine was stopped after 49.6 minutes with 17 of 51 builds done.
 
 Features incomplete
 -------------------

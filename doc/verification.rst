@@ -162,43 +162,43 @@ after the table.
    * - ``crz_control_cover.c_apb_write_error``
      - Register block
      - A write is refused with ``pslverr``
-     - ``control_apb``, ``control_regs``
+     - ``control_apb`` and ``control_regs``
    * - ``crz_control_cover.c_apb_read_error``
      - Register block
      - A read is refused with ``pslverr``
-     - ``control_apb``, ``control_regs``
+     - ``control_apb`` and ``control_regs``
    * - ``crz_control_cover.c_apb_wait_state``
      - Register block
      - A transfer waits with ``pready`` low (zone table access)
-     - ``control_apb``, ``control_regs``, ``control_zones``
+     - ``control_apb``, ``control_regs``, ``control_zones`` and ``ctl_soft_reset_8``
    * - ``crz_control_cover.c_soft_reset``
      - Register block
      - Software starts a soft channel reset
-     - ``control_apb``, ``control_zones``
+     - ``control_apb``, ``control_zones``, ``ctl_soft_reset_8`` and 3 more
    * - ``crz_control_cover.c_irq``
      - Register block
      - The interrupt line rises
-     - ``control_apb``, ``control_stats``
+     - ``control_apb``, ``control_stats``, ``ctl_gates_8`` and 3 more
    * - ``crz_control_cover.c_wr_status_lost``
      - Register block
      - The write path reports a dropped write status
-     - ``control_stats``
+     - ``control_stats`` and ``wr_status_lost_8``
    * - ``crz_control_cover.c_redecode_command``
      - Register block
      - Software issues a re-decode command
-     - ``control_apb``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and 1 more
+     - ``control_apb``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and ``rd_uncorrectable_pair_8``
    * - ``crz_control_cover.c_redecode_refused``
      - Register block
      - A re-decode command is refused
-     - ``control_stats``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and 1 more
+     - ``control_stats``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and ``rd_uncorrectable_pair_8``
    * - ``crz_control_cover.c_stats_snapshot``
      - Register block
      - The statistics are frozen into a snapshot
-     - ``control_apb``, ``control_stats``, ``rd_replay_8``
+     - ``control_apb``, ``control_stats``, ``ctl_stats_8`` and 3 more
    * - ``crz_control_zones_cover.c_bank_switch``
      - Zone banks
      - A starting sector takes the pending bank
-     - ``control_zones``, ``rd_defect_timing_8``, ``rd_frozen_retry_8`` and 8 more
+     - ``control_zones``, ``ctl_reset_8``, ``ctl_reset_busy_8`` and 28 more
    * - ``crz_control_zones_cover.c_bank_switch_mid_traffic``
      - Zone banks
      - The bank switches while live sectors still use the old bank
@@ -206,27 +206,27 @@ after the table.
    * - ``crz_control_zones_cover.c_zone_loaded``
      - Zone banks
      - A zone finishes loading into the idle bank
-     - ``control_apb``, ``control_zones``, ``rd_defect_timing_8`` and 9 more
+     - ``control_apb``, ``control_zones``, ``ctl_reset_8`` and 29 more
    * - ``crz_control_zones_cover.c_next_zone_while_loading``
      - Zone banks
      - Software names a new zone while a load runs
-     - ``control_apb``, ``control_zones``
+     - ``control_apb`` and ``control_zones``
    * - ``crz_gate_cover.c_retry_normal``
      - Gate qualification
      - A sector starts in ``RETRY_NORMAL``
-     - ``gate_qual``, ``rd_defect_timing_8``, ``rd_frozen_retry_8`` and 8 more
+     - ``ctl_gates_8``, ``ctl_reset_8``, ``ctl_reset_busy_8`` and 28 more
    * - ``crz_gate_cover.c_retry_extended``
      - Gate qualification
      - A sector starts in ``RETRY_EXTENDED``
-     - ``gate_qual``, ``rd_redecode_8``, ``rd_retry_modes_8``
+     - ``gate_qual``, ``rd_redecode_8``, ``rd_retry_extended_8`` and ``rd_retry_modes_8``
    * - ``crz_gate_cover.c_retry_force_sync``
      - Gate qualification
      - A sector starts in ``RETRY_FORCE_SYNC``
-     - ``gate_qual``, ``rd_retry_modes_8``
+     - ``gate_qual`` and ``rd_retry_modes_8``
    * - ``crz_gate_cover.c_retry_frozen``
      - Gate qualification
      - A sector starts in ``RETRY_FROZEN``
-     - ``gate_qual``, ``rd_frozen_retry_8``, ``rd_retry_modes_8``
+     - ``gate_qual``, ``rd_frozen_retry_8`` and ``rd_retry_modes_8``
    * - ``crz_gate_cover.c_retry_redecode``
      - Gate qualification
      - A sector starts in ``RETRY_REDECODE``
@@ -234,127 +234,127 @@ after the table.
    * - ``crz_gate_cover.c_rd_gate_in_write``
      - Gate qualification
      - A read gate rises during a write and is ignored
-     - ``gate_qual``
+     - ``ctl_gates_8``, ``ctl_reset_8`` and ``gate_qual``
    * - ``crz_gate_cover.c_wr_gate_in_read``
      - Gate qualification
      - A write gate rises during a read and is ignored
-     - ``gate_qual``
+     - ``ctl_gates_8``, ``ctl_stats_8``, ``gate_qual`` and ``wr_errors``
    * - ``crz_gate_cover.c_gate_zone_not_ready``
      - Gate qualification
      - A gate rises while a zone loads and is refused
-     - ``gate_qual``
+     - ``ctl_zone_switch_8`` and ``gate_qual``
    * - ``crz_gate_cover.c_gate_overlap``
      - Gate qualification
      - The gate-overlap event is raised
-     - ``gate_qual``
+     - ``ctl_gates_8``, ``ctl_reset_8``, ``ctl_stats_8`` and 2 more
    * - ``crz_write_path_cover.c_wr_backpressure``
      - Write path
      - The write-data port holds ``tready`` low against valid data
-     - ``rd_defect_timing_8``, ``rd_hard_reset_8``, ``rd_overrun_8`` and 6 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_8``, ``ctl_soft_reset_busy_8`` and 24 more
    * - ``crz_write_path_cover.c_wr_host_gap``
      - Write path
      - The host pauses inside a sector
-     - ``rd_defect_timing_8``, ``rd_frozen_retry_8``, ``rd_hard_reset_8`` and 7 more
+     - ``ctl_gates_8``, ``ctl_reset_8``, ``ctl_reset_busy_8`` and 30 more
    * - ``crz_write_path_cover.c_status_backpressure``
      - Write path
      - A write status waits for the status merge
-     - none in this run
+     - ``wr_status_lost_8``, ``write_path`` and ``write_path_4``
    * - ``crz_write_path_cover.c_status_queue_full``
      - Write path
      - The 4-entry write status queue is full
-     - none in this run
+     - ``wr_status_lost_8``, ``write_path`` and ``write_path_4``
    * - ``crz_write_path_cover.c_status_queue_drained``
      - Write path
      - The status queue empties after holding a status
-     - ``rd_defect_timing_8``, ``rd_frozen_retry_8``, ``rd_hard_reset_8`` and 7 more
+     - ``ctl_gates_8``, ``ctl_reset_8``, ``ctl_reset_busy_8`` and 30 more
    * - ``crz_write_path_cover.c_status_dropped``
      - Write path
      - A status finds the queue full and is dropped
-     - none in this run
+     - ``wr_status_lost_8``, ``write_path`` and ``write_path_4``
    * - ``crz_write_path_cover.c_soft_reset_mid_sector``
      - Write path
      - A soft reset arrives while a sector is serialized
-     - none in this run
+     - ``ctl_soft_reset_8``, ``wr_errors``, ``wr_status_lost_8`` and 2 more
    * - ``crz_write_path_cover.c_soft_reset_status_queued``
      - Write path
      - A soft reset arrives with statuses queued
-     - none in this run
+     - ``ctl_soft_reset_8``, ``wr_errors``, ``wr_status_lost_8`` and 2 more
    * - ``crz_write_path_cover.c_encoder_abort``
      - Write path
      - The encoder abandons a sector
-     - none in this run
+     - ``ctl_soft_reset_8``, ``ctl_soft_reset_busy_8``, ``wr_errors`` and 3 more
    * - ``crz_frontend_cover.c_asperity``
      - Front end
      - An asperity onset is flagged
-     - ``fe_defect_4``, ``fe_defect_8``, ``rd_defect_timing_8``
+     - ``fe_defect_4``, ``fe_defect_8``, ``rd_defect_timing_8`` and 2 more
    * - ``crz_frontend_cover.c_dropout``
      - Front end
      - A dropout onset is flagged
-     - ``fe_defect_4``, ``fe_defect_8``, ``rd_defect_timing_8`` and 1 more
+     - ``fe_defect_4``, ``fe_defect_8``, ``rd_defect_timing_8`` and 7 more
    * - ``crz_frontend_cover.c_erased_samples``
      - Front end
      - Samples leave the front end with erasure flags
-     - ``fe_defect_4``, ``fe_defect_8``, ``rd_defect_timing_8`` and 1 more
+     - ``fe_defect_4``, ``fe_defect_8``, ``rd_defect_timing_8`` and 7 more
    * - ``crz_frontend_cover.c_dc_frozen``
      - Front end
      - The offset loop holds on a frozen decision
-     - ``fe_defect_4``, ``fe_defect_8``, ``rd_frozen_retry_8`` and 1 more
+     - ``fe_defect_4``, ``fe_defect_8``, ``rd_frozen_retry_8`` and 2 more
    * - ``crz_eq_lms_cover.c_lms_adapt``
      - Equalizer LMS
      - An LMS step updates the taps
-     - ``eq_lms_4``, ``eq_lms_8``
+     - ``eq_lms_4``, ``eq_lms_8``, ``rd_lms_accuracy_8`` and 4 more
    * - ``crz_eq_lms_cover.c_lms_frozen``
      - Equalizer LMS
      - An LMS step is computed but adaptation is off (freeze)
-     - ``eq_fir_4``, ``eq_fir_8``, ``eq_lms_4`` and 11 more
+     - ``ctl_gates_8``, ``ctl_reset_8``, ``ctl_reset_busy_8`` and 35 more
    * - ``crz_eq_lms_cover.c_lms_factory_load``
      - Equalizer LMS
      - The factory taps are loaded
-     - ``eq_fir_4``, ``eq_fir_8``, ``eq_lms_4`` and 11 more
+     - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8`` and 33 more
    * - ``crz_eq_lms_cover.c_lms_sector_start``
      - Equalizer LMS
      - A sector start restarts the adaptation
-     - ``eq_fir_4``, ``eq_fir_8``, ``eq_lms_4`` and 11 more
+     - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8`` and 33 more
    * - ``crz_gain_loop_cover.c_gain_update``
      - Gain loop
      - A gain error is applied
-     - ``loop_random_4``, ``loop_random_8``, ``rd_defect_timing_8`` and 1 more
+     - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8`` and 23 more
    * - ``crz_gain_loop_cover.c_gain_frozen``
      - Gain loop
      - A gain error arrives while the loop is frozen
-     - ``loop_random_4``, ``loop_random_8``, ``rd_hard_reset_8`` and 7 more
+     - ``loop_random_4``, ``loop_random_8``, ``rd_redecode_erased_8`` and ``rd_status_lost_8``
    * - ``crz_gain_loop_cover.c_gain_hold_on_defect``
      - Gain loop
      - The loop holds on flagged samples
-     - ``loop_random_4``, ``loop_random_8``, ``rd_defect_timing_8`` and 1 more
+     - ``loop_random_4``, ``loop_random_8``, ``rd_defect_timing_8`` and 3 more
    * - ``crz_timing_loop_cover.c_timing_update``
      - Timing loop
      - A timing error is applied
-     - ``loop_random_4``, ``loop_random_8``, ``rd_defect_timing_8`` and 1 more
+     - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8`` and 23 more
    * - ``crz_timing_loop_cover.c_timing_frozen``
      - Timing loop
      - A timing error arrives while the register freeze is set
-     - ``loop_random_8``, ``rd_hard_reset_8``, ``rd_overrun_8`` and 6 more
+     - ``loop_random_8``, ``rd_redecode_erased_8`` and ``rd_status_lost_8``
    * - ``crz_timing_loop_cover.c_timing_retry_frozen``
      - Timing loop
      - A timing error arrives in a sector read in ``RETRY_FROZEN``
-     - ``loop_random_4``, ``loop_random_8``
+     - ``loop_random_4`` and ``loop_random_8``
    * - ``crz_timing_loop_cover.c_timing_hold_on_defect``
      - Timing loop
      - The loop holds on flagged samples
-     - ``loop_random_4``, ``loop_random_8``, ``rd_defect_timing_8`` and 1 more
+     - ``loop_random_4``, ``loop_random_8``, ``rd_defect_timing_8`` and 3 more
    * - ``crz_format_cover.c_frame_mark_a``
      - Format unit
      - A sector is framed on mark A
-     - ``fmt_erase_4``, ``fmt_erase_8``, ``fmt_gates_4`` and 16 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 28 more
    * - ``crz_format_cover.c_frame_mark_b``
      - Format unit
      - A sector is framed on mark B in window A
-     - ``fmt_mark_b_4``, ``fmt_mark_b_8``, ``fmt_random_4`` and 5 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 14 more
    * - ``crz_format_cover.c_frame_window_b``
      - Format unit
      - A sector without a preamble detection is framed in window B
-     - ``fmt_missed_4``, ``fmt_missed_8``
+     - ``fmt_missed_4``, ``fmt_missed_8`` and ``rd_defect_timing_8``
    * - ``crz_format_cover.c_frame_forced``
      - Format unit
      - A sector is framed by force after both marks are missed
@@ -362,107 +362,107 @@ after the table.
    * - ``crz_format_cover.c_sync_missed``
      - Format unit
      - A sector closes as ``SYNC_MISSED``
-     - ``fmt_mark_b_4``, ``fmt_mark_b_8``, ``fmt_missed_4`` and 1 more
+     - ``ctl_gates_8``, ``ctl_stats_8``, ``fmt_mark_b_4`` and 6 more
    * - ``crz_format_cover.c_preamble_expired``
      - Format unit
      - The preamble search expires without a detection
-     - ``fmt_missed_4``, ``fmt_missed_8``
+     - ``ctl_gates_8``, ``ctl_stats_8``, ``fmt_missed_4`` and 3 more
    * - ``crz_format_cover.c_gate_fell``
      - Format unit
      - The read gate falls before the sector is complete
-     - ``fmt_gates_4``, ``fmt_gates_8``, ``fmt_random_4`` and 2 more
+     - ``ctl_stats_8``, ``fmt_gates_4``, ``fmt_gates_8`` and 5 more
    * - ``crz_format_cover.c_orphan_start``
      - Format unit
      - A sector starts that has no entry (orphan)
-     - none in this run
+     - not reached (listed in :doc:`known_issues`)
    * - ``crz_format_cover.c_soft_reset_mid_sector``
      - Format unit
      - A soft reset arrives while a sector is captured
-     - ``fmt_reset_4``, ``fmt_reset_8``
+     - ``ctl_soft_reset_busy_8``, ``fmt_reset_4`` and ``fmt_reset_8``
    * - ``crz_sector_manager_cover.c_alloc_granted``
      - Sector manager
      - The format unit is granted slots
-     - ``mgr_basic``, ``rd_defect_timing_8``, ``rd_frozen_retry_8`` and 8 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 36 more
    * - ``crz_sector_manager_cover.c_alloc_refused``
      - Sector manager
      - A slot request is refused
-     - ``rd_overrun_8``
+     - ``mgr_overrun``, ``rd_overrun_8`` and ``rd_status_lost_8``
    * - ``crz_sector_manager_cover.c_llr_slots_all_busy``
      - Sector manager
      - Every LLR slot is busy
-     - ``mgr_basic``, ``rd_overrun_8``, ``rd_replay_8``
+     - ``mgr_basic``, ``mgr_basic_4``, ``mgr_deadline`` and 11 more
    * - ``crz_sector_manager_cover.c_job_first_pass``
      - Sector manager
      - A first-pass decoding job is accepted
-     - ``mgr_basic``, ``rd_defect_timing_8``, ``rd_frozen_retry_8`` and 8 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 36 more
    * - ``crz_sector_manager_cover.c_job_second_global_iteration``
      - Sector manager
      - A second-pass job is accepted (second global iteration)
-     - ``rd_replay_8``
+     - ``mgr_edf``, ``mgr_edf_4``, ``mgr_replay`` and 4 more
    * - ``crz_sector_manager_cover.c_job_write_ext``
      - Sector manager
      - A job that writes extrinsic values back is accepted
-     - ``rd_replay_8``
+     - ``mgr_basic_4``, ``mgr_edf``, ``mgr_edf_4`` and 10 more
    * - ``crz_sector_manager_cover.c_job_backpressure``
      - Sector manager
      - A job waits for the decoder
-     - none in this run
+     - not reached (listed in :doc:`known_issues`)
    * - ``crz_sector_manager_cover.c_deadline_stop``
      - Sector manager
      - A job is stopped at its deadline
-     - none in this run
+     - ``mgr_deadline``, ``mgr_deadline_4``, ``mgr_replay`` and 4 more
    * - ``crz_sector_manager_cover.c_replay``
      - Sector manager
      - A replay through the soft detector starts
-     - ``rd_replay_8``
+     - ``mgr_edf``, ``mgr_edf_4``, ``mgr_expire`` and 5 more
    * - ``crz_sector_manager_cover.c_replay_cut``
      - Sector manager
      - A replay is cut short
-     - none in this run
+     - ``mgr_retain``
    * - ``crz_sector_manager_cover.c_erasure_pointers``
      - Sector manager
      - Erasure pointers are applied to a slot
-     - ``mgr_basic``, ``rd_defect_timing_8``, ``rd_redecode_erased_8``
+     - ``mgr_basic``, ``mgr_basic_4``, ``mgr_deadline`` and 15 more
    * - ``crz_sector_manager_cover.c_redecode``
      - Sector manager
      - A re-decode of the retained sector starts
-     - ``rd_redecode_8``, ``rd_redecode_erased_8``, ``rd_uncorrectable_pair_8``
+     - ``mgr_retain``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and ``rd_uncorrectable_pair_8``
    * - ``crz_sector_manager_cover.c_redecode_with_erasure``
      - Sector manager
      - A re-decode starts for a sector with erasure ranges
-     - ``rd_redecode_erased_8``
+     - ``mgr_retain`` and ``rd_redecode_erased_8``
    * - ``crz_sector_manager_cover.c_redecode_cancel``
      - Sector manager
      - A re-decode is cancelled
-     - none in this run
+     - ``mgr_retain``
    * - ``crz_sector_manager_cover.c_desc_backpressure``
      - Sector manager
      - A descriptor waits for the read output
-     - ``mgr_basic``, ``rd_overrun_8``
+     - ``ctl_soft_reset_busy_8``, ``mgr_basic``, ``mgr_basic_4`` and 14 more
    * - ``crz_sector_manager_cover.c_soft_reset_mid_sector``
      - Sector manager
      - A soft reset arrives with busy slots
-     - none in this run
+     - ``ctl_soft_reset_busy_8``
    * - ``crz_manager_slots_cover.c_no_data_record_slot_filling``
      - Slot table
      - A captured sector's no-data record arrives before its slot fills
-     - ``mgr_basic``, ``rd_postamble_fall_8``
+     - ``mgr_basic``, ``mgr_basic_4`` and ``rd_postamble_fall_8``
    * - ``crz_manager_slots_cover.c_no_data_record_slot_full``
      - Slot table
      - A captured sector's no-data record arrives after its slot has filled (the case of planted fault M07)
-     - none in this run
+     - not reached (listed in :doc:`known_issues`)
    * - ``crz_ldpc_decoder_cover.c_early_stop``
      - LDPC decoder
      - A job ends early on a zero syndrome
-     - ``ldpc_decoder``, ``rd_defect_timing_8``, ``rd_frozen_retry_8`` and 8 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 21 more
    * - ``crz_ldpc_decoder_cover.c_early_stop_first_iteration``
      - LDPC decoder
      - A job converges in its first iteration
-     - ``ldpc_decoder``, ``rd_defect_timing_8``, ``rd_frozen_retry_8`` and 8 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 18 more
    * - ``crz_ldpc_decoder_cover.c_iteration_cap``
      - LDPC decoder
      - A job ends without converging, at its cap or stopped
-     - ``ldpc_decoder``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and 2 more
+     - ``ldpc_decoder``, ``rd_redecode_8``, ``rd_redecode_erased_8`` and 4 more
    * - ``crz_ldpc_decoder_cover.c_deadline_stop``
      - LDPC decoder
      - The stop line is raised for the job in the engine
@@ -478,49 +478,45 @@ after the table.
    * - ``crz_read_output_cover.c_rd_backpressure``
      - Read output
      - The read-data port holds ``tready`` low against valid data
-     - ``rd_defect_timing_8``, ``rd_frozen_retry_8``, ``rd_hard_reset_8`` and 7 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 20 more
    * - ``crz_read_output_cover.c_status_backpressure``
      - Read output
      - A read status waits for the status merge
-     - none in this run
+     - ``out_sector``
    * - ``crz_read_output_cover.c_fifo_full``
      - Read output
      - The word FIFO is full
-     - ``rd_overrun_8``
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``out_sector`` and 2 more
    * - ``crz_read_output_cover.c_fifo_drained``
      - Read output
      - The word FIFO empties after holding words
-     - ``rd_defect_timing_8``, ``rd_frozen_retry_8``, ``rd_hard_reset_8`` and 7 more
+     - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 21 more
    * - ``crz_read_output_cover.c_column_queue_full``
      - Read output
      - The column queue is full
-     - none in this run
+     - not reached (listed in :doc:`known_issues`)
    * - ``crz_read_output_cover.c_status_only_sector``
      - Read output
      - A sector without data is reported by status only
-     - ``rd_overrun_8``, ``rd_postamble_fall_8``
+     - ``ctl_gates_8``, ``ctl_reset_8``, ``ctl_soft_reset_8`` and 7 more
    * - ``crz_read_output_cover.c_soft_reset_mid_sector``
      - Read output
      - A soft reset arrives while a sector is sent
-     - none in this run
+     - ``ctl_soft_reset_busy_8`` and ``out_sector``
    * - ``crz_status_merge_cover.c_both_directions``
      - Status merge
      - Read and write statuses wait at once
-     - none in this run
+     - not reached (listed in :doc:`known_issues`)
    * - ``crz_status_merge_cover.c_status_backpressure``
      - Status merge
      - The status port holds ``tready`` low against a valid status
-     - ``rd_defect_timing_8``, ``rd_frozen_retry_8``, ``rd_hard_reset_8`` and 7 more
+     - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_8`` and 23 more
 
-The table was filled from a coverage run of part of the covered set, on a loaded machine that
-did not allow the whole set in the time available: every unit test whose folder name starts
-with a to l, ``mgr_basic``, and 14 of the 23 tests of the 8-lane read build (10 passed, 4 are
-listed as failing). Failing seeds keep no data, so a point that only a failing test such as
-``rd_deadline_8`` reaches shows no test. The other ``mgr_*`` unit tests and the ``mod_*``, ``out_*``, ``ram_*``, ``sd_*``
-and ``write_*`` unit tests, the other 8-lane read tests, and the 8-lane control, write and
-live-read builds were not run with coverage, so a point marked "none in this run" may still be
-reached by them. Over the data of that run, ``dv/coverage/report.py`` gave 96.8 % of lines and 92.8 % of
-branches, with 71 of 88 cover points hit.
+The table was filled from the coverage data of a full ``make ci`` run, in which ``make test``
+built the unit tests, the 8-lane top-level tests and ``wr_errors`` with coverage. Failing seeds
+keep no data, so a point that only a listed failing test reaches shows no test. Over that data,
+``dv/coverage/report.py`` gave 99.0 % of lines and 97.3 % of branches, with 83 of 88 cover points
+hit. The five points not reached are listed in :doc:`known_issues`.
 
 Proofs
 ------

@@ -96,16 +96,16 @@ the flow, each with the make target that measured it.
 | Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.32 dB with the gain and timing loops held (floating point 23.11 dB, fixed point 23.43 dB); 1.37 dB with the loops closed (fixed point 24.48 dB), because about one sector in 76 slips | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` and `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 24 of 45 sweep points locked, 42 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 27 of 45 sweep points locked, 43 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Acquisition in a 160-bit preamble, 4 lanes | 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | 1.09 to 10.71 % T RMS at 8 lanes (1.09 to 2.97 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes | under 3 % T RMS | `make acq` |
+| Residual timing jitter | 1.08 to 11.81 % T RMS at 8 lanes (1.08 to 2.38 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes (0.98 to 1.37 % in every good sector) | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 314.0 adapted against 326.2 with the factory taps and 482.0 with the detuned taps held; 42 detector errors against 184 (8 lanes), 22 against 178 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
-| `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +468 ps after global routing; detailed routing not completed | no negative slack | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +698 ps); `u_decoder` passes with +991 ps after the macro slices; `u_sector_manager` fails by 201 ps (515 ps before the pick look-ahead); every part of the soft detector passes, with one engine synthesized on its own (least slack +1,009 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit of the `misc` and `datapath` groups passes (least slack +662 ps); `u_sector_manager` passes with +78 ps (-420 ps before the pick and erase look-aheads); every part of the soft detector passes, with one engine synthesized on its own (least slack +988 ps); the `decoder` group not run | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +439 ps and no negative slack after global routing; detailed routing not completed in two runs (the second stopped after about an hour in its first optimization pass, at 5,986 violations from 7,984) | no negative slack, no DRC | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
+| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit passes: `misc` (least slack +698 ps), `datapath` (+1,004 ps), `decoder` (+991 ps), `manager` (+78 ps), and every part of the soft detector with one engine synthesized on its own (+1,009 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
+| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit passes: `misc` (least slack +662 ps), `datapath` (+1,060 ps), `decoder` (+1,017 ps), `manager` (+78 ps), and every part of the soft detector with one engine synthesized on its own (+988 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
 
 ### Synthesis by unit
 
@@ -140,71 +140,71 @@ the table it writes.
 | Build | Group | Unit | Cells | WC setup slack (ps) | Worst path |
 |---|---|---|---|---|---|
 | `crz_rdc8` | misc | `top` | 3,007 | +1,264 | `u_read_output/u_fifo/read_ptr[0]/Q` to `m_axis_rd_tdata[8]` |
-| `crz_rdc8` | misc | `u_control` | 17,170 | +1,032 | `penable` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/ce_in` |
-| `crz_rdc8` | misc | `u_format` | 57,653 | +847 | `u_format/s4_base[4]/Q` to `u_format/request_ctx[284]/D` |
-| `crz_rdc8` | misc | `u_frontend` | 30,111 | +1,180 | `u_frontend/u_defect/sample_r[0][7]/Q` to `u_frontend/u_defect/ta_hits[0][1]/D` |
-| `crz_rdc8` | misc | `u_gain_loop` | 20,247 | +1,481 | `u_loop_acq/dec_index_reg[0]/Q` to `u_gain_loop/u_error/gain_shift_pipe[0][3]/D` |
+| `crz_rdc8` | misc | `u_control` | 18,147 | +946 | `paddr[0]` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/addr_in[0]` |
+| `crz_rdc8` | misc | `u_format` | 56,145 | +884 | `u_format/s4_base[3]/Q` to `u_format/request_ctx[286]/D` |
+| `crz_rdc8` | misc | `u_frontend` | 29,676 | +1,180 | `u_frontend/u_defect/sample_r[0][7]/Q` to `u_frontend/u_defect/ta_hits[0][1]/D` |
+| `crz_rdc8` | misc | `u_gain_loop` | 1,501 | +1,723 | `u_loop_acq/est.sector_bank/Q` to `u_gain_loop/difference[13]/D` |
 | `crz_rdc8` | misc | `u_gate` | 64 | +1,591 | `rd_gate` to `u_gate.rd_level/D` |
-| `crz_rdc8` | misc | `u_loop_acq` | 6,101 | +1,362 | `u_loop_acq/cordic[0][31]/Q` to `u_loop_acq/cordic[1][24]/D` |
-| `crz_rdc8` | misc | `u_read_output` | 24,821 | +1,224 | `u_read_output/u_decode_first/stage_state[2]/Q` to `u_read_output/u_crc/remainder_q[22]/D` |
+| `crz_rdc8` | misc | `u_loop_acq` | 6,087 | +1,368 | `u_loop_acq/cordic[1][23]/Q` to `u_loop_acq/cordic[2][27]/D` |
+| `crz_rdc8` | misc | `u_loop_error` | 18,461 | +1,518 | `u_loop_acq/dec_index_reg[2]/Q` to `u_loop_error/gain_shift_pipe[0][0]/D` |
+| `crz_rdc8` | misc | `u_read_output` | 24,740 | +1,224 | `u_read_output/u_decode_first/stage_state[2]/Q` to `u_read_output/u_crc/remainder_q[22]/D` |
 | `crz_rdc8` | misc | `u_status_merge` | 66 | +1,387 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
-| `crz_rdc8` | misc | `u_timing_loop` | 24,239 | +1,147 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[21]/D` |
-| `crz_rdc8` | misc | `u_write_path` | 129,566 | +698 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[24]/D` |
+| `crz_rdc8` | misc | `u_timing_loop` | 9,651 | +1,055 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[20]/D` |
+| `crz_rdc8` | misc | `u_write_path` | 130,213 | +698 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[24]/D` |
 | `crz_rdc8` | decoder | `u_decoder` | 627,527 | +991 | `u_decoder/issue_count[7]/Q` to `u_decoder/u_app/g_buffer[0].g_bank[0].g_slice[8].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[0]` |
 | `crz_rdc8` | datapath | `u_equalizer` | 191,165 | +1,215 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][895]/D` |
 | `crz_rdc8` | datapath | `u_fdts` | 48,417 | +1,004 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
-| `crz_rdc8` | manager | `u_sector_manager` | 320,530 | -201 | `u_sector_manager/u_erase/state[1]/Q` to `u_sector_manager/u_llr/g_slot[1].u_parity/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[1]` |
-| `crz_rdc4` | misc | `top` | 4,941 | +1,264 | `u_read_output/u_fifo/read_ptr[0]/Q` to `m_axis_rd_tdata[8]` |
-| `crz_rdc4` | misc | `u_control` | 17,170 | +1,032 | `penable` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/ce_in` |
-| `crz_rdc4` | misc | `u_format` | 46,775 | +908 | `u_format/s4_base[7]/Q` to `u_format/request_ctx[100]/D` |
+| `crz_rdc8` | manager | `u_sector_manager` | 322,127 | +78 | `u_sector_manager/u_live_write/c_slot[0]/Q` to `u_sector_manager/u_llr/g_slot[2].u_parity/g_macro.g_row[0].g_col[0].g_64x28.u_macro/we_in` |
+| `crz_rdc4` | misc | `top` | 4,919 | +1,264 | `u_read_output/u_fifo/read_ptr[0]/Q` to `m_axis_rd_tdata[8]` |
+| `crz_rdc4` | misc | `u_control` | 18,219 | +946 | `paddr[0]` to `u_control/u_zones.u_table/g_macro.g_row[0].g_col[0].g_256x32.u_macro/addr_in[0]` |
+| `crz_rdc4` | misc | `u_format` | 45,686 | +978 | `u_format/s4_base[1]/Q` to `u_format/request_ctx[100]/D` |
 | `crz_rdc4` | misc | `u_frontend` | 17,743 | +1,105 | `u_frontend/u_defect/sample_r[0][1]/Q` to `u_frontend/u_defect/ta_hits[0][2]/D` |
-| `crz_rdc4` | misc | `u_gain_loop` | 10,888 | +1,483 | `u_loop_acq/dec_index_reg[0]/Q` to `u_gain_loop/u_error/gain_shift_pipe[0][3]/D` |
+| `crz_rdc4` | misc | `u_gain_loop` | 1,422 | +1,747 | `u_gain_loop/accumulator[14]/Q` to `u_gain_loop/accumulator[10]/D` |
 | `crz_rdc4` | misc | `u_gate` | 64 | +1,591 | `rd_gate` to `u_gate.rd_level/D` |
 | `crz_rdc4` | misc | `u_loop_acq` | 5,961 | +1,382 | `u_loop_acq/cordic[0][31]/Q` to `u_loop_acq/cordic[1][27]/D` |
-| `crz_rdc4` | misc | `u_read_output` | 24,810 | +1,224 | `u_read_output/u_decode_first/stage_state[2]/Q` to `u_read_output/u_crc/remainder_q[22]/D` |
-| `crz_rdc4` | misc | `u_status_merge` | 66 | +1,346 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
-| `crz_rdc4` | misc | `u_timing_loop` | 14,872 | +1,158 | `u_gate.rd.gate/Q` to `u_timing_loop/phase[11]/D` |
-| `crz_rdc4` | misc | `u_write_path` | 130,144 | +662 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[26]/D` |
-| `crz_rdc4` | manager | `u_sector_manager` | 283,059 | +78 | `u_sector_manager/u_live_write/c_slot[0]/Q` to `u_sector_manager/u_llr/g_slot[2].u_parity/g_macro.g_row[0].g_col[0].g_64x28.u_macro/we_in` |
+| `crz_rdc4` | misc | `u_loop_error` | 9,475 | +1,475 | `u_loop_acq/dec_index_reg[0]/Q` to `u_loop_error/gain_shift_pipe[0][0]/D` |
+| `crz_rdc4` | misc | `u_read_output` | 24,819 | +1,224 | `u_read_output/u_decode_first/stage_state[2]/Q` to `u_read_output/u_crc/remainder_q[22]/D` |
+| `crz_rdc4` | misc | `u_status_merge` | 66 | +1,344 | `m_axis_st_tready` to `u_status_merge.out.status[0]/D` |
+| `crz_rdc4` | misc | `u_timing_loop` | 7,174 | +1,121 | `u_gate.rd.gate/Q` to `u_timing_loop/applied[22]/D` |
+| `crz_rdc4` | misc | `u_write_path` | 130,487 | +662 | `s_axis_wr_tvalid` to `u_write_path/u_crc/remainder_q[26]/D` |
+| `crz_rdc4` | decoder | `u_decoder` | 626,734 | +1,017 | `u_decoder/u_jobs/_3168_/Q` to `u_decoder/u_app/g_buffer[0].g_bank[0].g_slice[8].u_bank/g_macro.g_row[0].g_col[0].g_64x28.u_macro/addr_in[0]` |
 | `crz_rdc4` | datapath | `u_equalizer` | 99,480 | +1,281 | `u_frontend.out_bits[0]/Q` to `u_equalizer/product[0][589]/D` |
 | `crz_rdc4` | datapath | `u_fdts` | 27,218 | +1,060 | `u_equalizer/eq.tag[7]/Q` to `u_fdts/u_const/square[0][8]/D` |
+| `crz_rdc4` | manager | `u_sector_manager` | 283,059 | +78 | `u_sector_manager/u_live_write/c_slot[0]/Q` to `u_sector_manager/u_llr/g_slot[2].u_parity/g_macro.g_row[0].g_col[0].g_64x28.u_macro/we_in` |
 
-Every unit of the `misc` group meets 425 MHz at the slow corner before placement in both builds,
-with the least slack (+698 ps in `crz_rdc8`, +662 ps in `crz_rdc4`) on the CRC of the write path
-behind the `s_axis_wr_tvalid` port budget. The
-equalizer and the FDTS detector of the `datapath` group pass in both builds. The worst equalizer
-path starts at the stub register that stands in for the front end, so the front end's own output
-logic is not part of it.
+Every unit of both builds meets 425 MHz at the slow corner before placement. The least slack of
+the `misc` group (+698 ps in `crz_rdc8`, +662 ps in `crz_rdc4`) is on the CRC of the write path
+behind the `s_axis_wr_tvalid` port budget. The worst equalizer path starts at the stub register
+that stands in for the front end, so the front end's own output logic is not part of it.
 
-The `decoder` group of `crz_rdc8` passes with +991 ps. Earlier runs failed by 1,516 ps and then,
-after the issue look-ahead, by 2,702 ps, on the address pins of the check-state RAM and the APP
-banks. Each of those nets drove 74 to 91 macro pins with no buffer before placement. The
-check-state RAM and every APP bank are now split into slices of eight to ten macros, and each
-slice has its own registered copy of its addresses and controls, loaded one clock ahead from the
-next-state values, so no clock count changed. The worst path now runs from the issue counter
-through the issue decision to the port choice of one APP slice. The figure was measured with
-`make -C syn synth-units BLOCK=crz_rdc8 GROUPS=decoder SYNTH_MEMORY_CAP=6000000 NUM_CORES=2`,
-which took 62 minutes and peaked at 2.8 GB in Yosys. The `decoder` group is now listed for
-`crz_rdc4` as well (that build has no replay detector), but it has not been run there yet.
+The `decoder` group failed by 1,516 ps and then, after the issue look-ahead, by 2,702 ps, on the
+address pins of the check-state RAM and the APP banks. Each of those nets drove 74 to 91 macro
+pins with no buffer before placement. The check-state RAM and every APP bank are now split into
+slices of eight to ten macros, and each slice has its own registered copy of its addresses and
+controls, loaded one clock ahead from the next-state values, so no clock count changed. The worst
+path now runs from the issue logic through the issue decision to the port choice of one APP
+slice, with +991 ps in `crz_rdc8` and +1,017 ps in `crz_rdc4`. Each decoder run took about an
+hour and peaked at 2.8 GB in Yosys.
 
 The `manager` group failed by 515 ps in `crz_rdc8` and by 420 ps in `crz_rdc4` through the
 earliest-deadline pick, the cap multiply and the margin compare in one clock. The slot table now
 registers the stop-time order of every pair of LLR slots, the clocks left before each stop time
 and each slot's first-pass need one clock ahead, from the next stop times and contexts, so the
-pick only selects registered bits and `first_ext` compares two registers. No decision moves by a
-clock (sector manager page). With this cut alone `crz_rdc8` fails by 201 ps, and its worst path
-runs from the state of the erase engine through the strobe decode and the column compare into an
-address pin of the parity macros of an LLR slot. The erase engine therefore also registers its
-strobes and one macro select per LLR slot and half a clock ahead. `crz_rdc4` was run with both
-cuts and passes with +78 ps, its worst path now ending at the write enable of a parity macro.
-`crz_rdc8` has not been run again with the erase cut, so its -201 ps covers the pick cut only.
-Both manager rows were measured with
-`make -C syn synth-units BLOCK=<build> GROUPS=manager SYNTH_MEMORY_CAP=5000000 NUM_CORES=2`.
+pick only selects registered bits and `first_ext` compares two registers. With that cut alone
+`crz_rdc8` still failed by 201 ps, from the state of the erase engine through the strobe decode
+and the column compare into an address pin of the parity macros of an LLR slot, so the erase
+engine also registers its strobes and one macro select per LLR slot a clock ahead. No decision
+moves by a clock (sector manager page). Both builds now pass with +78 ps, the worst path ending at
+the write enable of a parity macro.
 
-Every row except that of `u_decoder` was measured before the loop error moved from the gain and
-timing loops into `u_loop_error` and before the forced frame of a detected sector in the format
-unit, so the rows of those units do not cover these changes. The runs peaked at 0.6 GB
-(`crz_rdc4` `datapath`) to 2.8 GB (`crz_rdc8` `decoder`) in Yosys.
+The rows come from these runs, each with `NUM_CORES=2` and a memory cap of 5 to 6 GB: `misc` of
+both builds on the present tree, `decoder` of `crz_rdc8` before the read status drop was added to
+the manager (no decoder change since), `decoder` of `crz_rdc4` on the tree with that drop,
+`manager` of `crz_rdc8` on the present tree, and `manager` of `crz_rdc4` with both cuts but
+before the slot table interface and the read status drop. The
+`datapath` rows were measured before the loop error moved into `u_loop_error`, and the equalizer
+and FDTS RTL has not changed since. The runs peaked at 0.6 GB (`crz_rdc4` `datapath`) to 2.8 GB
+(`decoder`) in Yosys.
 
 #### Soft detector
 
@@ -270,26 +270,26 @@ centre and the applied gain error is within 1 dB. The jitter is the RMS of the s
 over the data field with its mean removed. `make test` runs four corners of each build
 (`dv/top/rd_acq_corners_8`, `rd_acq_corners_4`). The figures are from the third design of the
 loops (second and third windows 96 and 192 bits after the first at 8 lanes, estimates divided by
-the window distance through constant products) with the format unit of the second design. The
-loop codes of the design matched the read model at every clock of both sweeps.
+the window distance through constant products) with the late-detection rule of the format unit,
+under which a preamble detected in the gap field still searches mark A.
 
 | Lanes | Offset (ppm) | Gain error (dB) | Points locked | Sectors good | Jitter (% T RMS) | Slipped |
 |---|---|---|---|---|---|---|
 | 8 | -1000 | -6 | 0 of 3 | 3 of 3 | 1.70 to 1.95 | 0 |
 | 8 | -1000 | 0 | 0 of 3 | 3 of 3 | 1.26 to 1.50 | 0 |
 | 8 | -1000 | +6 | 1 of 3 | 2 of 3 | 1.19 to 3.67 | 0 |
-| 8 | -500 | -6 | 1 of 3 | 2 of 3 | 1.36 to 10.71 | 1 |
-| 8 | -500 | 0 | 2 of 3 | 2 of 3 | 1.72 to 4.40 | 0 |
-| 8 | -500 | +6 | 1 of 3 | 3 of 3 | 1.16 to 2.17 | 0 |
-| 8 | 0 | -6 | 2 of 3 | 3 of 3 | 1.19 to 2.97 | 0 |
-| 8 | 0 | 0 | 2 of 3 | 3 of 3 | 1.40 to 1.72 | 0 |
-| 8 | 0 | +6 | 2 of 3 | 3 of 3 | 1.12 to 2.36 | 0 |
-| 8 | +500 | -6 | 3 of 3 | 3 of 3 | 1.14 to 1.57 | 0 |
-| 8 | +500 | 0 | 3 of 3 | 3 of 3 | 1.13 to 1.44 | 0 |
-| 8 | +500 | +6 | 3 of 3 | 3 of 3 | 1.22 to 1.73 | 0 |
-| 8 | +1000 | -6 | 2 of 3 | 3 of 3 | 1.09 to 1.45 | 0 |
-| 8 | +1000 | 0 | 1 of 3 | 3 of 3 | 1.19 to 2.24 | 0 |
-| 8 | +1000 | +6 | 1 of 3 | 3 of 3 | 1.42 to 1.85 | 0 |
+| 8 | -500 | -6 | 1 of 3 | 2 of 3 | 1.25 to 11.81 | 1 |
+| 8 | -500 | 0 | 2 of 3 | 3 of 3 | 1.29 to 2.09 | 0 |
+| 8 | -500 | +6 | 2 of 3 | 3 of 3 | 1.57 to 2.38 | 0 |
+| 8 | 0 | -6 | 3 of 3 | 3 of 3 | 1.24 to 1.76 | 0 |
+| 8 | 0 | 0 | 3 of 3 | 3 of 3 | 1.26 to 1.57 | 0 |
+| 8 | 0 | +6 | 2 of 3 | 3 of 3 | 1.08 to 1.45 | 0 |
+| 8 | +500 | -6 | 3 of 3 | 3 of 3 | 1.29 to 1.37 | 0 |
+| 8 | +500 | 0 | 3 of 3 | 3 of 3 | 1.42 to 1.65 | 0 |
+| 8 | +500 | +6 | 2 of 3 | 3 of 3 | 1.77 to 2.00 | 0 |
+| 8 | +1000 | -6 | 2 of 3 | 3 of 3 | 1.58 to 2.10 | 0 |
+| 8 | +1000 | 0 | 1 of 3 | 3 of 3 | 1.22 to 1.87 | 0 |
+| 8 | +1000 | +6 | 2 of 3 | 3 of 3 | 1.25 to 1.84 | 0 |
 | 4 | -1000 | -6 | 2 of 3 | 3 of 3 | 1.05 to 1.15 | 0 |
 | 4 | -1000 | 0 | 3 of 3 | 3 of 3 | 1.04 to 1.27 | 0 |
 | 4 | -1000 | +6 | 2 of 3 | 2 of 3 | 1.04 to 2.06 | 0 |
@@ -309,15 +309,16 @@ loop codes of the design matched the read model at every clock of both sweeps.
 At 8 lanes no frequency estimate reaches the samples before the preamble ends, so at +-1000 ppm
 about 0.13 T is left at its end and few of those points lock, although most of their sectors
 frame and decode. Every jitter figure above 3 % belongs to a sector that did not decode. The
-second design locked 25 and decoded 38 of the 45 points at 8 lanes, and 39 and 43 at 4 lanes.
-At 4 lanes the third design changes only the rounding of the estimates, and the sweep gave the
-same figures as the second.
+second design locked 25 and decoded 38 of the 45 points at 8 lanes, and 39 and 43 at 4 lanes,
+and the third design before the late-detection rule locked 24 and decoded 42 at 8 lanes. At 4
+lanes the third design changes only the rounding of the estimates, and the sweep gives the same
+figures as the second.
 
 `make acq_model` runs the same points on the C read model alone, closed on the channel model
 (`dv/model/read_acq_sweep.c`), in under a minute. Its noise draw differs from the testbench, so
 its counts differ by a few points. With the third loop design and the late-detection rule of the
-format unit, it gives 29 locked, 44 good and 1 slip at 8 lanes
-and 36 locked and 44 good at 4 lanes. `ACQ_ARGS="--seed 2"` draws other noise, and
+format unit, it gives 29 locked, 44 good and 1 slip at 8 lanes and 36 locked and 44 good at 4
+lanes. `ACQ_ARGS="--seed 2"` draws other noise, and
 `build/acq_model/read_acq_sweep 8 full 1 N` traces point N clock by clock (N = 9 x offset index +
 3 x gain index + phase index). Over seeds 1 to 4 at 8 lanes and before that rule, the model
 detected the preamble run only in the gap field in 102 of 180 sectors, because the preamble
@@ -382,6 +383,7 @@ binaries are compiled at `-O0` and top-level binaries at `-O1`.
 | Whole-chip build, one test binary | 341 to 505 CPU s per binary before the merge (`ctl_*`, `ctl_*_busy_4`), 400 to 503 CPU s for the merged `ctl_wr_tb`, 697 CPU s for `rd_common` | `python3 dv/bin/run_tests.py`, build lines |
 | Unit build of `dv/unit/sd_short_8` | 281 CPU s at `-O1`, 110 CPU s at `-O0`; its seed runs 5 s and 22 s | the same Verilator command at both levels |
 | Unit builds at `-O0` against the `-O1` figures of `dv/bin/costs.tsv` | 0.33 to 0.62 of the CPU time | `make test` build lines |
+| `.ci/run`, cold, 8 cores shared with an acquisition sweep and two synthesis runs | 39 minutes, 201 CPU-minutes, coverage on | `.ci/run` |
 | `taskset -c 0,1 make test TOP_BUILDS=1`, cold | stopped after 49.6 minutes with 17 of 51 builds and 12 of 140 tests done, 48.6 CPU-minutes | see below |
 
 The 2-core run was started with `CCACHE_DIR` pointing at an empty folder and `build/sim`
@@ -391,8 +393,9 @@ before its end. The whole `make test` needs an estimated 100 to 180 CPU-minutes,
 figure counts 60 CPU s for every top-level seed without a row in `dv/bin/costs.tsv`. On 2 idle
 cores that is 50 to 90 minutes. The planted faults add at most 24 CPU-minutes (the last full run,
 at `-O1`). `dv/bin/costs.tsv` holds no rows for `make elab` and `make formal`, which run beside
-the other targets, so they are not in the estimate. A 2-core CI is therefore expected to take
-between 1 and 2 hours, and a clean 2-core run is still needed to confirm it.
+the other targets, so they are not in the estimate. The whole cold `.ci/run` used 201
+CPU-minutes, so on 2 idle cores it needs at least 100 minutes, close to the 2-hour limit, and a
+clean 2-core run is still needed to measure it.
 
 ## Checks
 
@@ -432,13 +435,17 @@ instead of running the suite a second time. The overhead was measured on cold bu
 | All of the above | 13.3 CPU min | 17.1 CPU min | +29 % |
 
 Running every test with coverage would add about 29 % to the CPU time of `make test`. The chosen
-set leaves out about half of the top-level builds, which are the largest part of that time. A
-full `make ci` with coverage on has not been timed yet, so the 2-hour limit on 2 cores is an
-estimate from these ratios and not a measurement.
+set leaves out about half of the top-level builds, which are the largest part of that time. The
+last `.ci/run`, in a fresh clone with an empty `HOME` and a cold `ccache`, took 39 minutes on the
+8-core machine with coverage on, while an acquisition sweep and two unit synthesis runs shared the
+machine, and used 201 CPU-minutes. It ended with 189 passed and 0 failed (lint 4, test 140,
+coverage 6, mutants 31, elab 2, formal 6). Over its data the coverage report gave 99.0 % of lines
+and 97.3 % of branches, and 83 of the 88 cover points were hit. The five that were not are listed
+in `doc/known_issues.rst`.
 
-`make mutants` runs all 31 rows of `dv/mutants/mutants.tsv`, every unit's own tests now passing.
-Rows M01 and M25, whose lines in the format unit are gone after its second design, left the table,
-and two rows were drawn (M35 and M36). In the last full run 28 rows were killed and M07 survived;
-it is listed in `dv/mutants/known_survivors.tsv` with the test it still needs. M31, M35 and M36
-were then run alone and killed. The runner refuses a row whose test is listed as failing, and it
-counts a test stopped after a failing seed as a kill.
+`make mutants` runs all 32 rows of `dv/mutants/mutants.tsv`, every unit's own tests now passing.
+Rows M07, M31 and M35, whose lines in the sector manager are gone after the slot table interface,
+left the table, and four rows were drawn with `dv/mutants/draw.py` (M37 to M40). In the last full
+run 31 rows were killed and M37 survived. It is listed in `dv/mutants/known_survivors.tsv` with
+its reason. The runner refuses a row whose test is listed as failing, and it counts a test
+stopped after a failing seed as a kill.
