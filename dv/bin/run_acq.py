@@ -98,18 +98,14 @@ def run_sweep(args, label, sweep, log_path):
 
 
 def build_model(log_path):
-    """Compile the model sweep with the C read model, as the accuracy harness is built."""
+    """Compile the model sweep with the read model files that the tests compile."""
     out = ROOT / "build" / "acq_model" / "read_acq_sweep"
     out.parent.mkdir(parents=True, exist_ok=True)
     root = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
                           text=True).stdout.strip()
-    model = ROOT / "dv" / "model"
-    sources = ["read_acq_sweep.c", "chan_float.c", "chan_medium.c", "read_live.c", "read_lms.c",
-               "read_loops.c", "read_sova.c", "read_format.c", "read_layout.c", "read_chain.c",
-               "read_ldpc.c", "read_output.c", "wr_model.c"]
+    sources = ["dv/model/read_acq_sweep.c"] + run_tests.read_list(ROOT / "dv/model/read_model.f")
     cmd = (["gcc", "-O2", f"-I{root}/include/vltstd", "-ffunction-sections",
-            "-Wl,--gc-sections"] + [str(model / name) for name in sources] +
-           ["-lm", "-o", str(out)])
+            "-Wl,--gc-sections"] + sources + ["-lm", "-o", str(out)])
     with open(log_path, "w") as log:
         ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
     return ok and os.access(out, os.X_OK), out
