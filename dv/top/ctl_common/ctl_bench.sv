@@ -254,21 +254,9 @@ module ctl_bench #(
   // Wait for every expected status, then compare them in gate order
   task automatic check_statuses();
     crz_tb_status got[$];
-    int want_reads = 0;
-    int want_writes = 0;
 
-    foreach (expected[i])
-      if (expected[i].write) want_writes++;
-      else want_reads++;
-    for (int t = 0; t < 2 * SECTOR_CLOCKS; t++) begin
-      env.status_sink.select(0, got);
-      if (got.size() >= want_reads) begin
-        env.status_sink.select(1, got);
-        if (got.size() >= want_writes) break;
-      end
-      env.wait_clocks(1);
-    end
-    env.wait_clocks(300);
+    wait_statuses();
+    env.wait_clocks(250);
 
     for (int direction = 0; direction < 2; direction++) begin
       int index = 0;
