@@ -36,12 +36,13 @@ clocks in the 4-lane build). Your model must keep the tap set of every clock for
 Main cursor
 ~~~~~~~~~~~
 
-The main cursor is t4, the tap under f(m-1). A 3-tap target centres its response on bit m-1,
-so a least-squares design for the 10 taps puts its largest tap on t4, with t3 and t5 as its
-two neighbours of nearly equal size. Factory taps must put the main cursor there, which means
-that t4 has the largest magnitude of the ten taps. The adaptation holds t4 and ties t3 to t5
-(see Constraints), so a set whose main cursor lies on another tap would adapt its real gain tap
-and fight the gain loop.
+The main cursor is the tap of largest magnitude in a factory set, and the zone names it in
+``eq.held_tap`` (h below). A 3-tap target centres its response on bit m-1, so a least-squares
+design for the 10 taps usually puts its main cursor on t4, the tap under f(m-1), with t3 and t5
+as its two neighbours of nearly equal size. The adaptation holds t_h and ties t_(h-1) to
+t_(h+1) (see Constraints), so ``eq.held_tap`` must name the main cursor of the zone's factory
+taps. Otherwise the LMS adapts the real gain tap. The held tap is h = 1 for a field value of 0,
+h = 8 for a value of 9 to 15, and the field value otherwise, so both neighbours always exist.
 
 Scaling
 -------
@@ -77,6 +78,11 @@ channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
    * - ``eq.taps``
      - the least-squares design for a gain of 1.758, with the main cursor on t4 (about 200
        to 220)
+   * - ``eq.held_tap``
+     - 4, the main cursor of ``eq.taps``
+   * - ``eq.amp``
+     - the amplitude vector of the design (see Constraints), about -3, -13, -28, 16, 64, 15,
+       -28, -13, -3, -2 for t0 to t9
 
 Random data at 23 dB then peak at about 29 codes, inside the ADC range of -32..31. The
 front-end amplitude thresholds (``fe.ta_threshold``, ``fe.dropout_threshold``) are in ADC
@@ -252,69 +258,128 @@ The sums over the lanes of clock t are
 
 .. math::
 
-   G_j = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i\, F(m_i + 3 - j), \qquad j \in \{0, 1, 2, 6,
-   7, 8, 9\}
+   G_j = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i\, F(m_i + 3 - j), \qquad j = 0 \ldots 9,
+   \qquad G_P = G_{h-1} + G_{h+1}
 
-.. math::
-
-   G_P = \sum_{i=0}^{\mathrm{LANES}-1} w_i\, e_i \left(F(m_i) + F(m_i - 2)\right)
-
-where m_i is the bit on lane i and F(m) and F(m-2) are the samples under t3 and t5. All sums
-are exact. A product with the pair sum needs 19 bits and every gradient fits in 22 bits signed
-(EQ_GRAD_W).
+where m_i is the bit on lane i and h is the held tap of ``cfg.bank[dec.tag.bank]`` in clock t.
+All sums are exact. |G_j| is at most 2^19 and |G_P| at most 2^20, so every gradient fits in 22
+bits signed (EQ_GRAD_W).
 
 Step and update
 ~~~~~~~~~~~~~~~
 
-With s = ``cfg.bank[dec.tag.bank].eq.lms_shift`` in clock t, the steps are
+The step uses three values of ``cfg.bank[dec.tag.bank]`` in clock t: the step size
+s = ``eq.lms_shift``, the held tap h, and the amplitude vector u_j = ``eq.amp[j]`` (signed 8
+bits). J is the set of the seven free taps, every j other than h-1, h and h+1. With
+u_P = u_(h-1) + u_(h+1), the projection terms are
 
 .. math::
 
-   \Delta_j = \left\lfloor G_j / 2^{s} \right\rfloor \;(j \ne 3, 4, 5), \qquad
-   \Delta_3 = \Delta_5 = \left\lfloor G_P / 2^{s+1} \right\rfloor, \qquad \Delta_4 = 0
+   N = 2 \sum_{j \in J} u_j^2 + u_P^2, \qquad
+   S = 2 \sum_{j \in J} u_j\, G_j + u_P\, G_P
 
-Note the floor. A negative gradient smaller than 2^s in magnitude still gives a step of -1.
-The step of ``dec`` clock t is applied in clock t+4:
+N is taken as 1 when the sum is 0 (S is then 0 too). q is the smallest integer with 2^q >= N,
+so q = 0 for N = 1. The projected gradients are
+
+.. math::
+
+   P_j = N\, G_j - u_j\, S \;(j \in J), \qquad P_P = N\, G_P - u_P\, S
+
+and the steps are
+
+.. math::
+
+   \Delta_j = \left\lfloor P_j / 2^{s+q} \right\rfloor \;(j \in J), \qquad
+   \Delta_{h-1} = \Delta_{h+1} = \left\lfloor P_P / 2^{s+q+1} \right\rfloor, \qquad
+   \Delta_h = 0
+
+N is below 2^19, S fits in 34 bits signed and P in 42 bits signed, and every product and sum is
+exact before the floor. Note the floor. A negative value smaller than 2^(s+q) in magnitude
+still gives a step of -1. Each step fits in 22 bits signed. A zone whose ``eq.amp`` is 0 on
+every tap other than h has N = 1 and S = 0, so its steps are floor(G_j / 2^s) and
+floor(G_P / 2^(s+1)), the rule without the amplitude constraint.
+
+The step of ``dec`` clock t is applied in clock t+8:
 
 .. math::
 
    A_j \leftarrow \mathrm{sat}_{24}(A_j - \Delta_j)
 
 where sat24 clamps to -2^23..2^23-1 (a tap of -512..511), each accumulator on its own. The new
-taps show on ``taps`` from clock t+5 and multiply the samples that enter from clock t+5 on.
+taps show on ``taps`` from clock t+9 and multiply the samples that enter from clock t+9 on.
 
-The update of clock t+4 is skipped, and all accumulators hold, when any of these holds:
+The update of clock t+8 is skipped, and all accumulators hold, when any of these holds:
 
-- ``cfg.glb.eq_adapt`` is low in clock t+4
-- clock t+4 is a sector start clock (``fe.valid`` and ``fe.tag.start`` high), which loads the
+- ``cfg.glb.eq_adapt`` is low in clock t+8
+- clock t+8 is a sector start clock (``fe.valid`` and ``fe.tag.start`` high), which loads the
   factory taps instead unless the sector is in RETRY_FROZEN
-- a sector start clock or a reset lies in clocks t to t+3, which discards the step
+- a sector start clock or a reset lies in clocks t to t+7, which discards the step
 
-A sector start in clock n thus discards the steps of the ``dec`` clocks n-4 to n, which belong
-to the previous sector or to the gap. A clock in which every w_i is 0 gives steps of 0 and leaves the
-accumulators unchanged.
+A sector start in clock n thus discards the steps of the ``dec`` clocks n-8 to n, which belong
+to the previous sector or to the gap. A clock in which every w_i is 0 gives steps of 0 and
+leaves the accumulators unchanged.
 
 Constraints
 ~~~~~~~~~~~
 
-Two constraints keep the LMS from fighting the gain and timing loops.
+Three constraints keep the LMS from fighting the gain and timing loops. All of them act around
+the held tap h of the zone.
 
-The main cursor t4 is never adapted. The AGC owns the signal amplitude, and an adapted main
-cursor would be a second integrator on the same quantity. The two loops would then trade gain
-between them without limit, which shows as a slow drift of the gain code against the tap
-energy.
+The held tap t_h is never adapted. The AGC owns the signal amplitude, and an adapted main
+cursor would be a second integrator on the same quantity.
 
-The taps beside the main cursor, t3 and t5, always get the same step, so t5 - t3 stays at its
-factory value through the sector. A small sampling-phase error appears in the equalized pulse
-mainly as equal and opposite changes on the two sides of the main cursor. Holding the
-difference of t3 and t5 fixes the centroid of the taps around t4 and leaves the phase to the
-timing loop. The shared step is the gradient of t3 and t5 together, halved, which is the LMS
-step in the constrained direction. The difference can change only when one of the two
-accumulators saturates.
+The taps beside it, t_(h-1) and t_(h+1), always get the same step, so t_(h+1) - t_(h-1) stays
+at its factory value through the sector. A small sampling-phase error appears in the equalized
+pulse mainly as equal and opposite changes on the two sides of the main cursor. Holding the
+difference of the pair fixes the centroid of the taps around t_h and leaves the phase to the
+timing loop.
 
-Both constraints act on the right taps only when the factory set has its main cursor on t4
-(see Main cursor). The held tap and the tied pair are fixed in the hardware
-(``EQ_CURSOR_TAP`` = 4 in ``crz_pkg``).
+The step leaves the main-sample amplitude
+
+.. math::
+
+   M = \sum_{j=0}^{9} u_j\, t_j
+
+unchanged. The zone sets u so that M measures what the gain loop measures. With L(m) = g0 a(m)
++ g1 a(m-1) + g2 a(m-2), u_j is proportional to the mean of f(m+3-j) L(m) over random data at
+the zone's gain and phase, which equals the sum over n of g_n times the sample n+3-j of the
+pulse response at the front-end output. M is then proportional to the component of the
+equalized pulse along the target, sum g_n c(n), whose mean the gain loop's error e_g drives to
+16 sum g_n² (see :doc:`loops`). For a target with one non-zero tap, M is the equalized pulse at
+that tap. Scale u so that its largest magnitude lies between 64 and 127, because smaller
+vectors round more coarsely. Only u_j for j in J and the sum u_P matter, because t_h never
+moves and the pair moves together.
+
+Holding t_h alone is not enough. The least-squares taps give the pulse less amplitude than the
+zero-forcing gain loop asks for, and the pair and the outer taps (t2 and t6 above all) still
+carry amplitude, so the LMS shrinks the pulse while the gain loop raises the gain. With the
+amplitude held, the LMS adapts only the shape of the pulse and the gain loop sets its size.
+
+The projected gradient P is the gradient minus its component along u, in the space of the taps
+that move, with the pair counted as two taps (which is why its step takes one more bit of
+shift). The method was chosen for these reasons:
+
+- It is exact. Before the floor, the sum over j in J of u_j P_j, plus u_P P_P / 2, is 0 for any
+  data, with no divide and no reciprocal. A zone-supplied reciprocal of N would leave a
+  residual that builds up from step to step, and solving the pair step from the other steps
+  (the pair as the compensating tap) is an oblique projection, which does not descend the
+  constrained error.
+- It costs a fixed 22 multipliers (eleven of u by G or u by S, eleven of N by G), whatever the
+  number of lanes, and four pipeline clocks (see Latency and stability).
+- The step gain N / 2^q lies between 1/2 and 1, so the projection never makes a step larger
+  than the unprojected one, and the stability bound below still holds.
+
+The floors are the only error. Per update, the change of M is
+
+.. math::
+
+   |\Delta M| < \sum_{j \in J} |u_j| + |u_P|
+
+in units of 2^-14 tap LSB (one accumulator LSB) times u. For the reference vector above this
+is 121, against M of about 2.3 x 10^8 in the same units, or 5.4 x 10^-7 of the amplitude per
+update and 0.023 dB over the 4,900 updates of an 8-lane sector if every floor fell the same way.
+The constraint also breaks when an accumulator saturates, and the pair difference can then
+change too.
 
 Freeze and retry
 ~~~~~~~~~~~~~~~~
@@ -334,7 +399,7 @@ Latency and stability
 ~~~~~~~~~~~~~~~~~~~~~
 
 The loop delay, from the taps that formed an error sample to the clock in which its step
-changes the taps, is 11 to 14 clocks (the newest and the oldest samples of a window). The LMS
+changes the taps, is 15 to 18 clocks (the newest and the oldest samples of a window). The LMS
 update per clock, in units of tap gain, is
 
 .. math::
@@ -342,14 +407,16 @@ update per clock, in units of tap gain, is
    \Delta w = -\mu \sum_i w_i\, e_i\, F, \qquad \mu = 2^{-(21+s)}
 
 For a delayed LMS with a delay of D updates, a mode of eigenvalue lambda is stable when
-mu LANES lambda < 2 sin(pi / (2 (2D + 1))). With D = 14 the bound is
+mu LANES lambda < 2 sin(pi / (2 (2D + 1))). With D = 18 the bound is
 
 .. math::
 
-   2^{-(21+s)} \cdot \mathrm{LANES} \cdot \lambda_{max} < 0.108
+   2^{-(21+s)} \cdot \mathrm{LANES} \cdot \lambda_{max} < 0.0849
 
 The largest eigenvalue of the sample correlation in the adapted directions is at most 10 P,
-with P the mean square of F in integer units (the shared t3/t5 direction counts at most 2 P).
+with P the mean square of F in integer units (the shared pair direction counts at most 2 P).
+The projection removes one direction and scales the step by N / 2^q <= 1, which can only lower
+the effective eigenvalues.
 At full scale (P up to 2^14) the bound holds for any input with ``lms_shift`` of at least 3 in
 the 8-lane build and at least 2 in the 4-lane build. With samples of 32 RMS (P = 1,024),
 ``lms_shift`` 0 is stable in both builds. The time constant of a mode is about
@@ -372,14 +439,15 @@ sector to sector, so every run of the convergence case replays exactly the same 
        the zone's ``gain_default`` and phase 0. Three runs replay them: the factory taps held,
        the detuned taps held, and the detuned taps adapting with ``lms_shift`` 1. The factory
        taps are the zone design's least-squares taps, with the main cursor on t4. The detuned
-       set moves every tap except t4 by a random amount in -24..24 LSB, t3 and t5 by the same
-       amount, and it is drawn again until, held, it raises the MSE over bits 20,480 to 24,575
+       set moves every tap except the held tap by a random amount in -24..24 LSB, the two taps
+       beside it by the same amount, and it is drawn again until, held, it raises the MSE over bits 20,480 to 24,575
        by at least 1 dB above the factory taps. The adapting run must have an MSE over bits
        20,480 to 24,575 no more than 0.5 dB above the factory taps, and fewer detector errors
        over bits 20,480 to the end of the data field than the detuned taps held.
    * - Long run
-     - At zero frequency offset, with ``lms_shift`` 3 and factory taps that put the main cursor
-       on t4, over every sector of a run of at least 20 sectors, the 512-bit averages of the
+     - At zero frequency offset, with ``lms_shift`` 3 and the zone design of the reference
+       channel (factory taps with the main cursor on t4, ``eq.held_tap`` 4 and its amplitude
+       vector), over every sector of a run of at least 20 sectors, the 512-bit averages of the
        phase code, the gain code and the tap energy (the sum of t_j squared) from bit 8,192 to
        the end of the sector must stay within 6 codes, 3 codes and 0.5 dB of their values at
        bit 8,192.
@@ -423,9 +491,10 @@ cover the filter span on both sides.
 
 The filter pipeline has four stages: the products of each arriving sample with all ten taps, a
 wait for the next clock's samples, two partial sums of five products each, and the final sum
-with rounding and saturation. The adaptation pipeline has five: the error and the lane
-selection, the products e F (one multiply per adapted tap and lane), a sum over groups of four
-lanes, the sum of the groups with the shift, and the accumulator update.
+with rounding and saturation. The adaptation pipeline has nine: the error and the lane
+selection, the products e F (ten per lane), a sum over groups of four lanes, the sum of the
+groups with G_P and N, the products u G and N G, the sum S, the products u S, the difference P
+with the shift, and the accumulator update.
 
 Reset
 -----
@@ -447,6 +516,7 @@ Ports
    * - ``cfg``
      - in
      - ``bank[fe.tag.bank].eq.taps``, ``bank[dec.tag.bank].eq.lms_shift``,
+       ``bank[dec.tag.bank].eq.held_tap``, ``bank[dec.tag.bank].eq.amp``,
        ``bank[dec.tag.bank].target``, ``glb.eq_adapt``, ``chan_rst``
    * - ``fe``
      - in
@@ -471,8 +541,9 @@ The bound checker ``crz_equalizer_checker`` asserts, with reset as the disable c
 - a ``dec`` clock whose lanes all have w_i = 0 (a flagged span, a frozen retry or the gap)
   leaves the accumulators unchanged in the clock of its update
 - a lane with w_i = 0 contributes an error of 0
-- t4 changes only in a load clock, and t5 - t3 changes only in a load clock or when an
-  accumulator of t3 or t5 saturates.
+- in an update clock, the held tap of the step does not change, the difference of its two
+  neighbours changes only when one of them saturates, and M changes by less than the bound
+  of Constraints unless an accumulator saturates.
 
 Tests
 -----
@@ -489,9 +560,10 @@ Tests
        sample, the erasure bits, the tags, the latency and the ``taps`` output after the
        sector start are compared with a testbench filter written from this page.
    * - ``dv/unit/eq_lms_8``, ``eq_lms_4``
-     - Short sectors with random targets, step sizes, factory taps, erasure bursts, freezes,
-       frozen retries, banks, channel resets and gaps, with the true bits fed back as
-       decisions at the stated alignment. The ``taps`` output and every output sample are
+     - Short sectors with random targets, step sizes, factory taps, held taps (0 to 15),
+       amplitude vectors (a third of them 0), erasure bursts, freezes, frozen retries, banks,
+       channel resets and gaps, with the true bits fed back as decisions at the stated
+       alignment. The change of M at every update is checked against the rounding bound. The ``taps`` output and every output sample are
        compared each clock with a testbench model written from this page. Each seed ends with a
        sector whose gradient has one sign, which drives the adapted taps into saturation at
        different times for t3 and t5, and a convergence sector (below).
@@ -499,7 +571,9 @@ Tests
 The convergence sector of ``eq_lms`` has 24,576 bits. Its front-end samples are
 f(k) = 16 (a(k+1) + 2 a(k) + a(k-1)) + v(k) with the target [1, 2, 1] and v(k) a uniform
 integer in -5..5 (variance 10), so the ideal taps are t4 = 128 and all others 0, with the main
-cursor on t4. The factory taps are this ideal set with every tap except t4 moved by a random
-amount in -12..12 LSB (t3 and t5 by the same amount), and ``lms_shift`` is 1. The test passes when the MSE of e over bits
+cursor on t4 and ``eq.held_tap`` 4. The amplitude vector is that of this channel,
+u = 16 x (0, 0, 1, 4, 6, 4, 1, 0, 0, 0). The factory taps are the ideal set with every tap
+except t4 moved by a random amount in -12..12 LSB (t3 and t5 by the same amount), and
+``lms_shift`` is 1. The test passes when the MSE of e over bits
 20,480 to 24,575 is below 12.5 (about 1 dB above the noise) and below the MSE over the same
 bits of the testbench filter that keeps the detuned taps.
