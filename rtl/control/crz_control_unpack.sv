@@ -22,6 +22,7 @@ module crz_control_unpack
     params.fe.guard_bits = 5'd8;
     params.eq.taps[EQ_MAIN_TAP] = EQ_TAP_W'(128);
     params.eq.lms_shift = 4'd8;
+    params.eq.held_tap = EQ_HELD_W'(EQ_CURSOR_TAP);
     params.target.g[0] = TARGET_W'(1);
     params.target.g[1] = TARGET_W'(2);
     params.target.g[2] = TARGET_W'(1);
@@ -67,8 +68,12 @@ module crz_control_unpack
           end
           6'd2, 6'd3, 6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11: begin
             bank[b].eq.taps[word-6'd2] <= data[EQ_TAP_W-1:0];
+            bank[b].eq.amp[word-6'd2]  <= data[16+:EQ_AMP_W];
           end
-          6'd12:   bank[b].eq.lms_shift <= data[3:0];
+          6'd12: begin
+            bank[b].eq.lms_shift <= data[3:0];
+            bank[b].eq.held_tap  <= data[4+:EQ_HELD_W];
+          end
           6'd13: begin
             bank[b].target.g[0] <= data[3:0];
             bank[b].target.g[1] <= data[7:4];

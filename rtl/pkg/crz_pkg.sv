@@ -25,6 +25,8 @@ package crz_pkg;
   localparam int unsigned EQ_MAIN_TAP = 3;
   // Main cursor of a designed tap set, held by the LMS with its neighbours tied
   localparam int unsigned EQ_CURSOR_TAP = EQ_MAIN_TAP + 1;
+  localparam int unsigned EQ_HELD_W = 4;
+  localparam int unsigned EQ_AMP_W = 8;
   localparam int unsigned EQ_TAP_W = 10;
   localparam int unsigned EQ_TAP_FRAC = 7;
   localparam int unsigned EQ_ACC_W = 24;
@@ -160,7 +162,9 @@ package crz_pkg;
 
   typedef struct packed {
     logic signed [EQ_TAPS-1:0][EQ_TAP_W-1:0] taps;
+    logic signed [EQ_TAPS-1:0][EQ_AMP_W-1:0] amp;
     logic [3:0]                              lms_shift;
+    logic [EQ_HELD_W-1:0]                    held_tap;
   } crz_eq_param_t;
 
   typedef struct packed {

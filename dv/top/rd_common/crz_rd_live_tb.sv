@@ -131,8 +131,12 @@ module crz_rd_live_tb;
     value.fe.dropout_threshold = 8'(field(w[0], 24, 8));
     value.fe.dropout_length = 5'(field(w[1], 0, 5));
     value.fe.guard_bits = 5'(field(w[1], 8, 5));
-    for (int j = 0; j < EQ_TAPS; j++) value.eq.taps[j] = EQ_TAP_W'(field(w[2+j], 0, 10));
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      value.eq.taps[j] = EQ_TAP_W'(field(w[2+j], 0, 10));
+      value.eq.amp[j]  = EQ_AMP_W'(field(w[2+j], 16, 8));
+    end
     value.eq.lms_shift = 4'(field(w[12], 0, 4));
+    value.eq.held_tap = EQ_HELD_W'(field(w[12], 4, 4));
     for (int j = 0; j < TARGET_TAPS; j++) value.target.g[j] = TARGET_W'(field(w[13], 4 * j, 4));
     value.gain.gain_default = 8'(field(w[14], 0, 8));
     value.timing.freq_default = FREQ_W'(field(w[15], 0, 20));
@@ -394,7 +398,7 @@ module crz_rd_live_tb;
           $urandom_range(2 * range) - range;
       if (tap > 511) tap = 511;
       if (tap < -512) tap = -512;
-      zone_words[zone][2+j] = 32'(tap) & 32'h3FF;
+      zone_words[zone][2+j][9:0] = 10'(tap);
     end
   endfunction
 
@@ -404,7 +408,7 @@ module crz_rd_live_tb;
     int target[3];
 
     zone_words[0] = words;
-    zone_words[0][12] = 32'(shift);
+    zone_words[0][12][3:0] = 4'(shift);
     set_bank(0, 0);
     cfg.glb.eq_adapt = enable;
     crz_acc_stream_clear();
@@ -475,7 +479,7 @@ module crz_rd_live_tb;
     int changes;
 
     detune(0, 12);
-    zone_words[0][12] = 32'd3;
+    zone_words[0][12][3:0] = 4'd3;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
     write_track(10000);
@@ -511,7 +515,7 @@ module crz_rd_live_tb;
     detune(0, 12);
     zone_words[0][0] = 32'h0338_F806;
     zone_words[0][1] = 32'h0000_1014;
-    zone_words[0][12] = 32'd3;
+    zone_words[0][12][3:0] = 4'd3;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
     write_track(60000);
@@ -534,7 +538,7 @@ module crz_rd_live_tb;
 
     if (crz_model_design_zone_loaded(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
       fail("accuracy zone design");
-    zone_words[0][12] = 32'd8;
+    zone_words[0][12][3:0] = 4'd8;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
     void'(crz_chan_set(chan, "mr_asymmetry", 0.0));
@@ -587,7 +591,7 @@ module crz_rd_live_tb;
     zone_words[0][1] = 32'h0000_0818;
     zone_words[1][0] = 32'h0338_F806;
     zone_words[1][1] = 32'h0000_1014;
-    for (int z = 0; z < 2; z++) zone_words[z][12] = 32'(lms_shift);
+    for (int z = 0; z < 2; z++) zone_words[z][12][3:0] = 4'(lms_shift);
 
     chan = crz_chan_open(1 << 20, LANES, seed);
     void'(crz_chan_set(chan, "user_density", USER_DENSITY));
