@@ -364,7 +364,7 @@ shift). The method was chosen for these reasons:
   residual that builds up from step to step, and solving the pair step from the other steps
   (the pair as the compensating tap) is an oblique projection, which does not descend the
   constrained error.
-- It costs a fixed 22 multipliers (eleven of u by G or u by S, eleven of N by G), whatever the
+- It costs a fixed 33 multipliers (eleven each of u by G, N by G and u by S), whatever the
   number of lanes, and four pipeline clocks (see Latency and stability).
 - The step gain N / 2^q lies between 1/2 and 1, so the projection never makes a step larger
   than the unprojected one, and the stability bound below still holds.
@@ -440,8 +440,11 @@ sector to sector, so every run of the convergence case replays exactly the same 
        the detuned taps held, and the detuned taps adapting with ``lms_shift`` 1. The factory
        taps are the zone design's least-squares taps, with the main cursor on t4. The detuned
        set moves every tap except the held tap by a random amount in -24..24 LSB, the two taps
-       beside it by the same amount, and it is drawn again until, held, it raises the MSE over bits 20,480 to 24,575
-       by at least 1 dB above the factory taps. The adapting run must have an MSE over bits
+       beside it by the same amount, and then moves the held tap by the nearest integer to
+       -(sum of u_j times the move of t_j) / u_h, so that M keeps its factory value to within
+       u_h / 2 (no move when u_h is 0). With the loops held nothing else can restore the
+       amplitude. The set is drawn again until, held, it raises the MSE over bits 20,480 to
+       24,575 by at least 1 dB above the factory taps. The adapting run must have an MSE over bits
        20,480 to 24,575 no more than 0.5 dB above the factory taps, and fewer detector errors
        over bits 20,480 to the end of the data field than the detuned taps held.
    * - Long run
@@ -573,7 +576,9 @@ f(k) = 16 (a(k+1) + 2 a(k) + a(k-1)) + v(k) with the target [1, 2, 1] and v(k) a
 integer in -5..5 (variance 10), so the ideal taps are t4 = 128 and all others 0, with the main
 cursor on t4 and ``eq.held_tap`` 4. The amplitude vector is that of this channel,
 u = 16 x (0, 0, 1, 4, 6, 4, 1, 0, 0, 0). The factory taps are the ideal set with every tap
-except t4 moved by a random amount in -12..12 LSB (t3 and t5 by the same amount), and
+except t4 moved by a random amount in -12..12 LSB (t3 and t5 by the same amount), and t4 is
+then moved by the nearest integer to -(sum of u_j times the move of t_j) / 96, so that M stays
+within 48 of its ideal value, because the unit has no gain loop to restore the amplitude.
 ``lms_shift`` is 1. The test passes when the MSE of e over bits
 20,480 to 24,575 is below 12.5 (about 1 dB above the noise) and below the MSE over the same
 bits of the testbench filter that keeps the detuned taps.
