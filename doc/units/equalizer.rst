@@ -375,7 +375,8 @@ The floors are the only error. Per update, the change of M is
 
    |\Delta M| < \sum_{j \in J} |u_j| + |u_P|
 
-in units of 2^-14 tap LSB (one accumulator LSB) times u. For the reference vector above this
+in units of 2^-14 tap LSB (one accumulator LSB) times u, and the change is 0 when the sum is
+0. For the reference vector above this
 is 121, against M of about 2.3 x 10^8 in the same units, or 5.4 x 10^-7 of the amplitude per
 update and 0.023 dB over the 4,900 updates of an 8-lane sector if every floor fell the same way.
 The constraint also breaks when an accumulator saturates, and the pair difference can then
@@ -440,11 +441,10 @@ sector to sector, so every run of the convergence case replays exactly the same 
        the detuned taps held, and the detuned taps adapting with ``lms_shift`` 1. The factory
        taps are the zone design's least-squares taps, with the main cursor on t4. The detuned
        set moves every tap except the held tap by a random amount in -24..24 LSB, the two taps
-       beside it by the same amount, and then moves the held tap by the nearest integer to
-       -(sum of u_j times the move of t_j) / u_h, so that M keeps its factory value to within
-       u_h / 2 (no move when u_h is 0). With the loops held nothing else can restore the
-       amplitude. The set is drawn again until, held, it raises the MSE over bits 20,480 to
-       24,575 by at least 1 dB above the factory taps. The adapting run must have an MSE over bits
+       beside it by the same amount, and then removes the component of the moves along u
+       (below). With the loops held nothing else can restore the amplitude. The set is drawn
+       again until, held, it raises the MSE over bits 20,480 to 24,575 by at least 1 dB above
+       the factory taps. The adapting run must have an MSE over bits
        20,480 to 24,575 no more than 0.5 dB above the factory taps, and fewer detector errors
        over bits 20,480 to the end of the data field than the detuned taps held.
    * - Long run
@@ -576,9 +576,19 @@ f(k) = 16 (a(k+1) + 2 a(k) + a(k-1)) + v(k) with the target [1, 2, 1] and v(k) a
 integer in -5..5 (variance 10), so the ideal taps are t4 = 128 and all others 0, with the main
 cursor on t4 and ``eq.held_tap`` 4. The amplitude vector is that of this channel,
 u = 16 x (0, 0, 1, 4, 6, 4, 1, 0, 0, 0). The factory taps are the ideal set with every tap
-except t4 moved by a random amount in -12..12 LSB (t3 and t5 by the same amount), and t4 is
-then moved by the nearest integer to -(sum of u_j times the move of t_j) / 96, so that M stays
-within 48 of its ideal value, because the unit has no gain loop to restore the amplitude.
-``lms_shift`` is 1. The test passes when the MSE of e over bits
+except t4 moved by a random amount in -12..12 LSB (t3 and t5 by the same amount), after which
+the component of the moves along u is removed (below), because the unit has no gain loop to
+restore the amplitude. ``lms_shift`` is 1.
+
+Both convergence cases remove the component along u from a detuning in the same way. With
+d_j the move of a free tap and d_P the move of each tap of the pair, and
+
+.. math::
+
+   k = \frac{\sum_{j \in J} u_j d_j + u_P d_P}{\sum_{j \in J} u_j^2 + u_P^2 / 2}
+
+(k = 0 when the denominator is 0), each d_j becomes the nearest integer to d_j - u_j k and d_P
+the nearest integer to d_P - u_P k / 2, halves rounded away from zero. M then stays within
+half of the rounding bound of Constraints of its value before the detuning. The test passes when the MSE of e over bits
 20,480 to 24,575 is below 12.5 (about 1 dB above the noise) and below the MSE over the same
 bits of the testbench filter that keeps the detuned taps.

@@ -29,7 +29,7 @@ bind crz_eq_lms crz_eq_lms_cover u_lms_cover (
     .clk   (clk),
     .flush (flush),
     .adapt (apply),
-    .frozen(live_s4 && !cfg.glb.eq_adapt),
+    .frozen(live[STAGES] && !cfg.glb.eq_adapt),
     .load  (load),
     .start (start)
 );

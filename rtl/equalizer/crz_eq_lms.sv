@@ -24,16 +24,25 @@ module crz_eq_lms
   localparam int unsigned DEPTH = ALIGN + BACK_CLOCKS;
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned SKIP_CLOCKS = PREAMBLE_BITS / LANES;
-  localparam int unsigned REGRESSORS = EQ_TAPS - 2;
-  localparam int unsigned PAIR = EQ_CURSOR_TAP - 1;
-  localparam int unsigned REG_W = FE_W + 1;
-  localparam int unsigned PROD_W = EQ_ERROR_W + REG_W;
+  localparam int unsigned PROD_W = EQ_ERROR_W + FE_W;
   localparam int unsigned GROUP = 4;
   localparam int unsigned GROUPS = (LANES + GROUP - 1) / GROUP;
-  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned HELD_MIN = 1;
+  localparam int unsigned HELD_MAX = EQ_TAPS - 2;
+  localparam int unsigned PAIR_AMP_W = EQ_AMP_W + 1;
+  localparam int unsigned SQUARE_W = 2 * PAIR_AMP_W;
+  localparam int unsigned NORM_W = 19;
+  localparam int unsigned LOG_W = 5;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned AMP_PROD_W = EQ_GRAD_W + PAIR_AMP_W;
+  localparam int unsigned DOT_W = 34;
+  localparam int unsigned PROJ_W = 43;
   localparam int unsigned NEXT_W = EQ_ACC_W + 1;
 
   typedef logic signed [EQ_ACC_W-1:0] accumulator_t;
+  typedef logic signed [EQ_GRAD_W-1:0] gradient_t;
+  typedef logic signed [PROJ_W-1:0] projection_t;
 
   logic [COUNT_W-1:0] count_reg;
   logic [COUNT_W-1:0] count_now;
@@ -45,23 +54,79 @@ module crz_eq_lms
   logic [LANES-1:0][EQ_TAPS-1:0] window_usable;
 
   crz_target_t target;
+  logic [3:0] zone_shift;
+  logic [EQ_HELD_W-1:0] zone_held;
+  logic signed [EQ_TAPS-1:0][EQ_AMP_W-1:0] zone_amp;
+  logic [EQ_HELD_W-1:0] held_now;
   logic [1:0] previous_x;
   logic [LANES-1:0] weight;
   logic discard;
 
+  // Error and regressors
   logic signed [EQ_ERROR_W-1:0] error_s1[LANES];
-  logic signed [REG_W-1:0] regressor_s1[LANES][REGRESSORS];
+  logic signed [FE_W-1:0] regressor_s1[LANES][EQ_TAPS];
   logic [3:0] shift_s1;
-  logic live_s1;
-  logic signed [PROD_W-1:0] product_s2[LANES][REGRESSORS];
+  logic [EQ_HELD_W-1:0] held_s1;
+  logic signed [EQ_AMP_W-1:0] amp_s1[EQ_TAPS];
+
+  // Lane products and the amplitude vector of the adapted taps
+  logic signed [PROD_W-1:0] product_s2[LANES][EQ_TAPS];
   logic [3:0] shift_s2;
-  logic live_s2;
-  logic signed [EQ_GRAD_W-1:0] group_s3[GROUPS][REGRESSORS];
+  logic [EQ_HELD_W-1:0] held_s2;
+  logic signed [EQ_AMP_W-1:0] free_amp_s2[EQ_TAPS];
+  logic signed [PAIR_AMP_W-1:0] pair_amp_s2;
+
+  // Group sums and the norm of the amplitude vector
+  gradient_t group_s3[GROUPS][EQ_TAPS];
   logic [3:0] shift_s3;
-  logic live_s3;
-  logic signed [EQ_GRAD_W-1:0] step_s4[REGRESSORS];
-  logic live_s4;
-  logic signed [EQ_GRAD_W-1:0] tap_step[EQ_TAPS];
+  logic [EQ_HELD_W-1:0] held_s3;
+  logic signed [EQ_AMP_W-1:0] free_amp_s3[EQ_TAPS];
+  logic signed [PAIR_AMP_W-1:0] pair_amp_s3;
+  logic [NORM_W-1:0] norm_s3;
+
+  // Gradients and the total shift
+  gradient_t gradient_s4[EQ_TAPS];
+  gradient_t pair_gradient_s4;
+  logic [SHIFT_W-1:0] shift_s4;
+  logic [EQ_HELD_W-1:0] held_s4;
+  logic signed [EQ_AMP_W-1:0] free_amp_s4[EQ_TAPS];
+  logic signed [PAIR_AMP_W-1:0] pair_amp_s4;
+  logic [NORM_W-1:0] norm_s4;
+
+  // Products with the amplitude vector and with the norm
+  logic signed [AMP_PROD_W-1:0] amp_product_s5[EQ_TAPS];
+  logic signed [AMP_PROD_W-1:0] pair_amp_product_s5;
+  projection_t scaled_s5[EQ_TAPS];
+  projection_t pair_scaled_s5;
+  logic [SHIFT_W-1:0] shift_s5;
+  logic [EQ_HELD_W-1:0] held_s5;
+  logic signed [EQ_AMP_W-1:0] free_amp_s5[EQ_TAPS];
+  logic signed [PAIR_AMP_W-1:0] pair_amp_s5;
+
+  // Dot product of the amplitude vector and the gradient
+  logic signed [DOT_W-1:0] dot_s6;
+  projection_t scaled_s6[EQ_TAPS];
+  projection_t pair_scaled_s6;
+  logic [SHIFT_W-1:0] shift_s6;
+  logic [EQ_HELD_W-1:0] held_s6;
+  logic signed [EQ_AMP_W-1:0] free_amp_s6[EQ_TAPS];
+  logic signed [PAIR_AMP_W-1:0] pair_amp_s6;
+
+  // Component along the amplitude vector
+  projection_t along_s7[EQ_TAPS];
+  projection_t pair_along_s7;
+  projection_t scaled_s7[EQ_TAPS];
+  projection_t pair_scaled_s7;
+  logic [SHIFT_W-1:0] shift_s7;
+  logic [EQ_HELD_W-1:0] held_s7;
+
+  // Steps
+  gradient_t step_s8[EQ_TAPS];
+  gradient_t pair_step_s8;
+  logic [EQ_HELD_W-1:0] held_s8;
+
+  logic [STAGES:1] live;
+  gradient_t tap_step[EQ_TAPS];
   logic apply;
 
   logic [EQ_TAPS-1:0][EQ_ACC_W-1:0] accumulator;
@@ -120,8 +185,18 @@ module crz_eq_lms
   end
 
   assign target = cfg.bank[dec.tag.bank].target;
+  assign zone_shift = cfg.bank[dec.tag.bank].eq.lms_shift;
+  assign zone_held = cfg.bank[dec.tag.bank].eq.held_tap;
+  assign zone_amp = cfg.bank[dec.tag.bank].eq.amp;
 
-  // Form the error of every selected lane
+  // Clamp the held tap so that both neighbours exist
+  always_comb begin
+    if (zone_held < EQ_HELD_W'(HELD_MIN)) held_now = EQ_HELD_W'(HELD_MIN);
+    else if (zone_held > EQ_HELD_W'(HELD_MAX)) held_now = EQ_HELD_W'(HELD_MAX);
+    else held_now = zone_held;
+  end
+
+  // Select the lanes whose whole window is usable
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       weight[i] = dec.valid && dec.tag.retry != RETRY_FROZEN && &window_usable[i];
@@ -145,84 +220,155 @@ module crz_eq_lms
     end
   end
 
-  // Gather the regressors, with the samples under t3 and t5 added
+  // Take the regressors and the zone values of the decision clock
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
-      for (int r = 0; r < int'(REGRESSORS); r++) begin
-        if (r == int'(PAIR)) begin
-          regressor_s1[i][r] <= REG_W'(window_sample[i][PAIR]) +
-              REG_W'(window_sample[i][EQ_CURSOR_TAP+1]);
-        end else if (r < int'(PAIR)) begin
-          regressor_s1[i][r] <= REG_W'(window_sample[i][r]);
-        end else begin
-          regressor_s1[i][r] <= REG_W'(window_sample[i][r+2]);
-        end
-      end
+      for (int j = 0; j < EQ_TAPS; j++) regressor_s1[i][j] <= window_sample[i][j];
     end
-    shift_s1 <= cfg.bank[dec.tag.bank].eq.lms_shift;
+    shift_s1 <= zone_shift;
+    held_s1  <= held_now;
+    for (int j = 0; j < EQ_TAPS; j++) amp_s1[j] <= zone_amp[j];
   end
 
   // Multiply every error by its regressors
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
-      for (int r = 0; r < int'(REGRESSORS); r++) begin
-        product_s2[i][r] <= PROD_W'(error_s1[i]) * PROD_W'(regressor_s1[i][r]);
+      for (int j = 0; j < EQ_TAPS; j++) begin
+        product_s2[i][j] <= PROD_W'(error_s1[i]) * PROD_W'(regressor_s1[i][j]);
       end
     end
     shift_s2 <= shift_s1;
+    held_s2  <= held_s1;
+  end
+
+  // Split the amplitude vector into the free taps and the pair
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j + 1 >= int'(held_s1) && j <= int'(held_s1) + 1) free_amp_s2[j] <= '0;
+      else free_amp_s2[j] <= amp_s1[j];
+    end
+    pair_amp_s2 <= PAIR_AMP_W'(amp_s1[held_s1-1]) + PAIR_AMP_W'(amp_s1[held_s1+1]);
   end
 
   // Sum the lanes in groups of four
   always_ff @(posedge clk) begin
     for (int g = 0; g < int'(GROUPS); g++) begin
-      for (int r = 0; r < int'(REGRESSORS); r++) begin
-        logic signed [EQ_GRAD_W-1:0] sum;
+      for (int j = 0; j < EQ_TAPS; j++) begin
+        gradient_t sum;
         sum = '0;
         for (int i = g * GROUP; i < (g + 1) * GROUP && i < int'(LANES); i++) begin
-          sum += EQ_GRAD_W'(product_s2[i][r]);
+          sum += EQ_GRAD_W'(product_s2[i][j]);
         end
-        group_s3[g][r] <= sum;
+        group_s3[g][j] <= sum;
       end
     end
     shift_s3 <= shift_s2;
+    held_s3  <= held_s2;
   end
 
-  // Add the groups and scale by the zone step size
+  // Square and add the amplitude vector, with a zero norm taken as one
   always_ff @(posedge clk) begin
-    for (int r = 0; r < int'(REGRESSORS); r++) begin
-      logic signed [EQ_GRAD_W-1:0] total;
-      logic [SHIFT_W-1:0] amount;
-      total = '0;
-      for (int g = 0; g < int'(GROUPS); g++) total += group_s3[g][r];
-      amount = SHIFT_W'(shift_s3) + ((r == int'(PAIR)) ? SHIFT_W'(1) : SHIFT_W'(0));
-      step_s4[r] <= total >>> amount;
+    logic [NORM_W-1:0] norm;
+    norm = NORM_W'(SQUARE_W'(pair_amp_s2) * SQUARE_W'(pair_amp_s2));
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      norm += NORM_W'(SQUARE_W'(free_amp_s2[j]) * SQUARE_W'(free_amp_s2[j])) << 1;
     end
+    norm_s3 <= (norm == '0) ? NORM_W'(1) : norm;
+    free_amp_s3 <= free_amp_s2;
+    pair_amp_s3 <= pair_amp_s2;
+  end
+
+  // Add the groups, and the pair's two taps on their own
+  always_ff @(posedge clk) begin
+    gradient_t pair_sum;
+    pair_sum = '0;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      gradient_t total;
+      total = '0;
+      for (int g = 0; g < int'(GROUPS); g++) total += group_s3[g][j];
+      gradient_s4[j] <= total;
+    end
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      pair_sum += group_s3[g][held_s3-1] + group_s3[g][held_s3+1];
+    end
+    pair_gradient_s4 <= pair_sum;
+    held_s4 <= held_s3;
+    free_amp_s4 <= free_amp_s3;
+    pair_amp_s4 <= pair_amp_s3;
+    norm_s4 <= norm_s3;
+  end
+
+  // Add the step size and the rounded-up log of the norm
+  always_ff @(posedge clk) begin
+    logic [NORM_W-1:0] below;
+    logic [ LOG_W-1:0] log_norm;
+    below = norm_s3 - 1'b1;
+    log_norm = '0;
+    for (int b = 0; b < int'(NORM_W); b++) if (below[b]) log_norm = LOG_W'(b + 1);
+    shift_s4 <= SHIFT_W'(shift_s3) + SHIFT_W'(log_norm);
+  end
+
+  // Multiply the gradients by the amplitude vector and by the norm
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      amp_product_s5[j] <= AMP_PROD_W'(free_amp_s4[j]) * AMP_PROD_W'(gradient_s4[j]);
+      scaled_s5[j] <= PROJ_W'(gradient_s4[j]) * $signed({1'b0, norm_s4});
+    end
+    pair_amp_product_s5 <= AMP_PROD_W'(pair_amp_s4) * AMP_PROD_W'(pair_gradient_s4);
+    pair_scaled_s5 <= PROJ_W'(pair_gradient_s4) * $signed({1'b0, norm_s4});
+    shift_s5 <= shift_s4;
+    held_s5 <= held_s4;
+    free_amp_s5 <= free_amp_s4;
+    pair_amp_s5 <= pair_amp_s4;
+  end
+
+  // Sum the amplitude products, the free taps counted twice
+  always_ff @(posedge clk) begin
+    logic signed [DOT_W-1:0] dot;
+    dot = DOT_W'(pair_amp_product_s5);
+    for (int j = 0; j < EQ_TAPS; j++) dot += DOT_W'(amp_product_s5[j]) <<< 1;
+    dot_s6 <= dot;
+    scaled_s6 <= scaled_s5;
+    pair_scaled_s6 <= pair_scaled_s5;
+    shift_s6 <= shift_s5;
+    held_s6 <= held_s5;
+    free_amp_s6 <= free_amp_s5;
+    pair_amp_s6 <= pair_amp_s5;
+  end
+
+  // Scale the amplitude vector by the dot product
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < EQ_TAPS; j++) along_s7[j] <= PROJ_W'(free_amp_s6[j]) * PROJ_W'(dot_s6);
+    pair_along_s7 <= PROJ_W'(pair_amp_s6) * PROJ_W'(dot_s6);
+    scaled_s7 <= scaled_s6;
+    pair_scaled_s7 <= pair_scaled_s6;
+    shift_s7 <= shift_s6;
+    held_s7 <= held_s6;
+  end
+
+  // Remove the component along the amplitude vector and scale to a step
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      step_s8[j] <= EQ_GRAD_W'((scaled_s7[j] - along_s7[j]) >>> shift_s7);
+    end
+    pair_step_s8 <= EQ_GRAD_W'((pair_scaled_s7 - pair_along_s7) >>> (shift_s7 + 1'b1));
+    held_s8 <= held_s7;
   end
 
   // Track which steps may still be applied
   always_ff @(posedge clk) begin
-    if (discard) begin
-      live_s1 <= 1'b0;
-      live_s2 <= 1'b0;
-      live_s3 <= 1'b0;
-      live_s4 <= 1'b0;
-    end else begin
-      live_s1 <= 1'b1;
-      live_s2 <= live_s1;
-      live_s3 <= live_s2;
-      live_s4 <= live_s3;
-    end
+    if (discard) live <= '0;
+    else live <= {live[STAGES-1:1], 1'b1};
   end
 
-  assign apply = live_s4 && cfg.glb.eq_adapt && !start;
+  assign apply = live[STAGES] && cfg.glb.eq_adapt && !start;
 
-  // Share the pair step between t3 and t5 and hold the main cursor
+  // Hold the main cursor and give its neighbours the pair step
   always_comb begin
     for (int j = 0; j < EQ_TAPS; j++) begin
-      if (j == int'(PAIR) || j == int'(EQ_CURSOR_TAP) + 1) tap_step[j] = step_s4[PAIR];
-      else if (j < int'(PAIR)) tap_step[j] = step_s4[j];
-      else if (j > int'(EQ_CURSOR_TAP) + 1) tap_step[j] = step_s4[j-2];
-      else tap_step[j] = '0;
+      if (j == int'(held_s8)) tap_step[j] = '0;
+      else if (j + 1 == int'(held_s8) || j == int'(held_s8) + 1) tap_step[j] = pair_step_s8;
+      else tap_step[j] = step_s8[j];
     end
   end
 

@@ -9,8 +9,12 @@ module crz_equalizer_checker
     input logic                                       flush,
     input logic                                       eq_adapt,
     input logic                                       load,
+    input logic                                       apply,
     input logic        [     LANES-1:0]               weight,
-    input logic signed [EQ_ERROR_W-1:0]               error_s1    [LANES],
+    input logic signed [EQ_ERROR_W-1:0]               error_s1    [  LANES],
+    input logic        [ EQ_HELD_W-1:0]               held_s8,
+    input logic signed [  EQ_AMP_W-1:0]               free_amp_s6 [EQ_TAPS],
+    input logic signed [    EQ_AMP_W:0]               pair_amp_s6,
     input logic        [   EQ_TAPS-1:0][EQ_ACC_W-1:0] accumulators
 );
 
@@ -18,16 +22,70 @@ module crz_equalizer_checker
   localparam logic signed [EQ_ACC_W-1:0] ACC_MAX = EQ_ACC_W'(2 ** (EQ_ACC_W - 1) - 1);
   localparam logic signed [EQ_ACC_W-1:0] ACC_MIN = EQ_ACC_W'(-(2 ** (EQ_ACC_W - 1)));
 
-  logic signed [EQ_ACC_W-1:0] pair_low;
-  logic signed [EQ_ACC_W-1:0] pair_high;
-  logic signed [WIDE_W-1:0] pair_difference;
-  logic pair_railed;
+  logic signed [EQ_AMP_W-1:0] free_amp_s7[EQ_TAPS];
+  logic signed [EQ_AMP_W-1:0] free_amp_s8[EQ_TAPS];
+  logic signed [EQ_AMP_W:0] pair_amp_s7;
+  logic signed [EQ_AMP_W:0] pair_amp_s8;
+  logic signed [EQ_AMP_W-1:0] free_amp_before[EQ_TAPS];
+  logic signed [EQ_AMP_W:0] pair_amp_before;
 
-  assign pair_low = $signed(accumulators[EQ_CURSOR_TAP-1]);
-  assign pair_high = $signed(accumulators[EQ_CURSOR_TAP+1]);
-  assign pair_difference = WIDE_W'(pair_high) - WIDE_W'(pair_low);
-  assign pair_railed = pair_low == ACC_MAX || pair_low == ACC_MIN
-      || pair_high == ACC_MAX || pair_high == ACC_MIN;
+  logic [EQ_TAPS-1:0][EQ_ACC_W-1:0] accumulators_before;
+  logic [EQ_HELD_W-1:0] held_before;
+  logic updated;
+  longint bound_before;
+  logic railed;
+  logic signed [WIDE_W-1:0] held_change;
+  logic signed [WIDE_W-1:0] pair_difference;
+  logic signed [WIDE_W-1:0] pair_difference_before;
+  longint amplitude_change;
+  longint bound;
+
+  // Bring the amplitude vector to the update clock
+  always_ff @(posedge clk) begin
+    free_amp_s7 <= free_amp_s6;
+    free_amp_s8 <= free_amp_s7;
+    pair_amp_s7 <= pair_amp_s6;
+    pair_amp_s8 <= pair_amp_s7;
+  end
+
+  // Rounding bound of the amplitude change of this clock's update
+  always_comb begin
+    bound = (pair_amp_s8 < 0) ? -longint'(pair_amp_s8) : longint'(pair_amp_s8);
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      bound += (free_amp_s8[j] < 0) ? -longint'(free_amp_s8[j]) : longint'(free_amp_s8[j]);
+    end
+  end
+
+  // Keep the state and the constraint of every update
+  always_ff @(posedge clk) begin
+    accumulators_before <= accumulators;
+    held_before <= held_s8;
+    bound_before <= bound;
+    free_amp_before <= free_amp_s8;
+    pair_amp_before <= pair_amp_s8;
+    updated <= apply && !load && !flush;
+  end
+
+  // Measure what the last update did
+  always_comb begin
+    railed = 1'b0;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if ($signed(accumulators[j]) == ACC_MAX || $signed(accumulators[j]) == ACC_MIN) railed = 1'b1;
+    end
+    held_change = WIDE_W'($signed(accumulators[held_before])) -
+        WIDE_W'($signed(accumulators_before[held_before]));
+    pair_difference = WIDE_W'($signed(accumulators[held_before+1])) -
+        WIDE_W'($signed(accumulators[held_before-1]));
+    pair_difference_before = WIDE_W'($signed(accumulators_before[held_before+1])) -
+        WIDE_W'($signed(accumulators_before[held_before-1]));
+    amplitude_change = longint'(pair_amp_before) *
+        (longint'($signed(accumulators[held_before-1])) -
+         longint'($signed(accumulators_before[held_before-1])));
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      amplitude_change += longint'(free_amp_before[j]) *
+          (longint'($signed(accumulators[j])) - longint'($signed(accumulators_before[j])));
+    end
+  end
 
   // Freeze holds every accumulator exactly
   assert property (@(posedge clk) disable iff (flush) !eq_adapt && !load |=> accumulators == $past(
@@ -36,7 +94,7 @@ module crz_equalizer_checker
 
   // A clock with no selected lane leaves the taps alone at its update
   assert property (@(posedge clk) disable iff (flush)
-                   weight == '0 ##4 !load |=> accumulators == $past(
+                   weight == '0 ##8 !load |=> accumulators == $past(
       accumulators
   ));
 
@@ -45,15 +103,22 @@ module crz_equalizer_checker
     assert property (@(posedge clk) disable iff (flush) !weight[lane] |=> error_s1[lane] == '0);
   end
 
-  // Only a load moves the main cursor
-  assert property (@(posedge clk) disable iff (flush) !load |=> accumulators[EQ_CURSOR_TAP] == $past(
-      accumulators[EQ_CURSOR_TAP]
+  // Without an update or a load every accumulator holds
+  assert property (@(posedge clk) disable iff (flush) !apply && !load |=> accumulators == $past(
+      accumulators
   ));
 
-  // The taps beside the main cursor move together until one saturates
-  assert property (@(posedge clk) disable iff (flush) !load |=> pair_difference == $past(
-      pair_difference
-  ) || pair_railed);
+  // An update never moves the held tap
+  assert property (@(posedge clk) disable iff (flush) updated |-> held_change == '0);
+
+  // The held tap's neighbours move together until one saturates
+  assert property (@(posedge clk) disable iff (flush)
+                   updated |-> pair_difference == pair_difference_before || railed);
+
+  // The main-sample amplitude moves by rounding alone
+  assert property (@(posedge clk) disable iff (flush)
+                   updated && !railed |-> amplitude_change == 0
+                   || (amplitude_change < bound_before && -amplitude_change < bound_before));
 
 endmodule
 
@@ -65,8 +130,12 @@ bind crz_eq_lms crz_equalizer_checker #(
     .flush       (flush),
     .eq_adapt    (cfg.glb.eq_adapt),
     .load        (load),
+    .apply       (apply),
     .weight      (weight),
     .error_s1    (error_s1),
+    .held_s8     (held_s8),
+    .free_amp_s6 (free_amp_s6),
+    .pair_amp_s6 (pair_amp_s6),
     .accumulators(accumulator)
 );
 `endif

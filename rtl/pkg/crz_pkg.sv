@@ -23,7 +23,7 @@ package crz_pkg;
   localparam int unsigned EQ_W = 8;
   localparam int unsigned EQ_TAPS = 10;
   localparam int unsigned EQ_MAIN_TAP = 3;
-  // Main cursor of a designed tap set, held by the LMS with its neighbours tied
+  // Held tap of the reset zone, where a designed tap set has its main cursor
   localparam int unsigned EQ_CURSOR_TAP = EQ_MAIN_TAP + 1;
   localparam int unsigned EQ_HELD_W = 4;
   localparam int unsigned EQ_AMP_W = 8;

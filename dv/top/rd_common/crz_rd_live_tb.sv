@@ -93,10 +93,11 @@ module crz_rd_live_tb;
 
   // Tap rule checks on the design's own outputs
   logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] taps_before;
-  logic [5:0] zero_step;
-  logic [5:0] all_erased;
-  logic [5:0] load_clock;
-  logic [5:0] quiet;
+  logic [9:0] zero_step;
+  logic [9:0] all_erased;
+  logic [9:0] load_clock;
+  logic [9:0] quiet;
+  logic [9:0] step_bank;
   bit adapt_before = 0;
   int freeze_checked = 0;
   int defect_checked = 0;
@@ -248,6 +249,12 @@ module crz_rd_live_tb;
   always @(posedge clk) begin
     logic erased;
     logic held;
+    int held_field;
+    int cursor;
+
+    // held tap of the decision clock whose step lands now
+    held_field = int'(cfg.bank[step_bank[8]].eq.held_tap);
+    cursor = held_field < 1 ? 1 : held_field > EQ_TAPS - 2 ? EQ_TAPS - 2 : held_field;
 
     erased = dec.valid;
     for (int i = 0; i < LANES; i++) if (!dec.erase[i]) erased = 0;
@@ -255,10 +262,11 @@ module crz_rd_live_tb;
       quiet <= '0;
       adapt_before <= 0;
     end else begin
-      quiet <= {quiet[4:0], 1'b1};
-      zero_step <= {zero_step[4:0], !dec.valid || dec.tag.retry == RETRY_FROZEN || erased};
-      all_erased <= {all_erased[4:0], erased};
-      load_clock <= {load_clock[4:0], fe.valid && fe.tag.start && fe.tag.retry != RETRY_FROZEN};
+      quiet <= {quiet[8:0], 1'b1};
+      zero_step <= {zero_step[8:0], !dec.valid || dec.tag.retry == RETRY_FROZEN || erased};
+      all_erased <= {all_erased[8:0], erased};
+      load_clock <= {load_clock[8:0], fe.valid && fe.tag.start && fe.tag.retry != RETRY_FROZEN};
+      step_bank <= {step_bank[8:0], dec.tag.bank};
       adapt_before <= cfg.glb.eq_adapt;
 
       if (quiet[0]) begin
@@ -271,20 +279,19 @@ module crz_rd_live_tb;
           if (!held) fail("taps moved while eq_adapt was low");
         end
 
-        // a decision clock without a usable lane gives a step of 0 five clocks later
-        if (&quiet[5:0] && zero_step[4] && !load_clock[0]) begin
-          if (all_erased[4]) defect_checked++;
+        // a decision clock without a usable lane gives a step of 0 nine clocks later
+        if (&quiet[9:0] && zero_step[8] && !load_clock[0]) begin
+          if (all_erased[8]) defect_checked++;
           if (!held) fail("taps moved on the step of a decision clock with no usable lane");
         end
 
-        // the cursor tap only loads, and the difference of its neighbours only loads or saturates
-        if (!load_clock[0] && taps[EQ_CURSOR_TAP] != taps_before[EQ_CURSOR_TAP])
-          fail("cursor tap changed outside a load");
-        if (!load_clock[0] && $signed(taps[EQ_CURSOR_TAP+1]) - $signed(taps[EQ_CURSOR_TAP-1]) !=
-            $signed(taps_before[EQ_CURSOR_TAP+1]) - $signed(taps_before[EQ_CURSOR_TAP-1]) &&
-            !(taps[EQ_CURSOR_TAP-1] inside {10'h200, 10'h1FF} ||
-              taps[EQ_CURSOR_TAP+1] inside {10'h200, 10'h1FF}))
-          fail("difference of the cursor neighbours changed outside a load");
+        // the held tap only loads, and the difference of its neighbours only loads or saturates
+        if (!load_clock[0] && taps[cursor] != taps_before[cursor])
+          fail("held tap changed outside a load");
+        if (!load_clock[0] && $signed(taps[cursor+1]) - $signed(taps[cursor-1]) !=
+            $signed(taps_before[cursor+1]) - $signed(taps_before[cursor-1]) &&
+            !(taps[cursor-1] inside {10'h200, 10'h1FF} || taps[cursor+1] inside {10'h200, 10'h1FF}))
+          fail("difference of the held tap's neighbours changed outside a load");
       end
       taps_before <= taps;
     end
@@ -387,15 +394,44 @@ module crz_rd_live_tb;
 
   endtask
 
-  // Move every tap but the cursor by a random amount in -range..range, its neighbours by the
-  // same one
+  // Move every tap but the held one by a random amount in -range..range, its neighbours by the
+  // same one, and take out the part of the moves that would change the main-sample amplitude
   function automatic void detune(int zone, int range);
     int pair = $urandom_range(2 * range) - range;
+    int held_field = field(zone_words[zone][12], 4, 4);
+    int cursor = held_field < 1 ? 1 : held_field > EQ_TAPS - 2 ? EQ_TAPS - 2 : held_field;
+    int move[EQ_TAPS];
+    int amp[EQ_TAPS];
+    int pair_amp;
+    real dot = 0.0;
+    real norm = 0.0;
+    real k;
+
     for (int j = 0; j < EQ_TAPS; j++) begin
-      int tap = signed_field(zone_words[zone][2+j], 0, 10);
-      if (j == EQ_CURSOR_TAP) continue;
-      tap += j == EQ_CURSOR_TAP - 1 || j == EQ_CURSOR_TAP + 1 ? pair :
-          $urandom_range(2 * range) - range;
+      int own = $urandom_range(2 * range) - range;
+      amp[j]  = signed_field(zone_words[zone][2+j], 16, 8);
+      move[j] = (j == cursor) ? 0 : (j == cursor - 1 || j == cursor + 1) ? pair : own;
+    end
+
+    // Remove the component along the amplitude vector
+    pair_amp = amp[cursor-1] + amp[cursor+1];
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j >= cursor - 1 && j <= cursor + 1) continue;
+      dot += real'(amp[j] * move[j]);
+      norm += real'(amp[j] * amp[j]);
+    end
+    dot += real'(pair_amp * pair);
+    norm += real'(pair_amp * pair_amp) / 2.0;
+    k = (norm > 0.0) ? dot / norm : 0.0;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j >= cursor - 1 && j <= cursor + 1) continue;
+      move[j] = int'(real'(move[j]) - real'(amp[j]) * k);
+    end
+    move[cursor-1] = int'(real'(pair) - real'(pair_amp) * k / 2.0);
+    move[cursor+1] = move[cursor-1];
+
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      int tap = signed_field(zone_words[zone][2+j], 0, 10) + move[j];
       if (tap > 511) tap = 511;
       if (tap < -512) tap = -512;
       zone_words[zone][2+j][9:0] = 10'(tap);

@@ -8,7 +8,7 @@ module tb_eq_lms
 
   localparam int FILTER_LATENCY = 4;
   localparam int ALIGN = 8;
-  localparam int UPDATE_DELAY = 4;
+  localparam int UPDATE_DELAY = 8;
   localparam int SKIP_CLOCKS = 160 / LANES;
   localparam int RANDOM_SECTORS = 48;
   localparam int CONVERGE_BITS = 24576;
@@ -66,11 +66,15 @@ module tb_eq_lms
     int tap[EQ_TAPS];
   } clock_t;
 
-  // One gradient step waiting for its update clock
+  // One gradient step waiting for its update clock, with the constraint it must keep
   typedef struct {
     int dec_clock;
     logic live;
     longint delta[EQ_TAPS];
+    int held;
+    longint free_amp[EQ_TAPS];
+    longint pair_amp;
+    longint bound;
   } step_t;
 
   crz_zone_t zone_next[2];
@@ -89,12 +93,14 @@ module tb_eq_lms
   int unsigned excluded_lanes;
   int unsigned railed;
   int unsigned frozen_sectors;
+  int unsigned projected;
+  int unsigned amplitude_checked;
 
   // Convergence measurement
   bit measuring;
   int measure_from;
   int measure_to;
-  int held_tap[EQ_TAPS];
+  int detuned_tap[EQ_TAPS];
   real adapted_energy;
   real held_energy;
   int unsigned measured;
@@ -204,6 +210,12 @@ module tb_eq_lms
     int error[LANES];
     longint gradient[EQ_TAPS];
     longint pair;
+    longint amp[EQ_TAPS];
+    longint norm;
+    longint dot;
+    longint change;
+    int log_norm;
+    int held;
     int shift;
     crz_target_t target;
     step_t entry;
@@ -227,7 +239,7 @@ module tb_eq_lms
       error[i] = int'($signed(dec.y[i])) - ideal(target, bits, i);
       if (dec.valid && !weight[i]) excluded_lanes++;
       if (weight[i] && measuring && n - ALIGN >= measure_from && n - ALIGN < measure_to) begin
-        int held_y = filter(n - ALIGN, i, 1'b0, held_tap);
+        int held_y = filter(n - ALIGN, i, 1'b0, detuned_tap);
         int held_error = held_y - ideal(target, bits, i);
         adapted_energy += real'(error[i] * error[i]);
         held_energy += real'(held_error * held_error);
@@ -237,23 +249,49 @@ module tb_eq_lms
     previous_ok = dec.valid && !now.flush;
     previous_bits = {dec.x[LANES-1], dec.x[LANES-2]};
 
-    // Gradient over every selected lane and the step of this clock
+    // Gradient over every selected lane
     shift = int'(cfg.bank[dec.tag.bank].eq.lms_shift);
     for (int j = 0; j < EQ_TAPS; j++) gradient[j] = 0;
-    pair = 0;
     for (int i = 0; i < LANES; i++) begin
       if (!weight[i]) continue;
       for (int j = 0; j < EQ_TAPS; j++) begin
         gradient[j] += longint'(error[i]) * longint'(kept_sample(n - ALIGN, i + 3 - j));
       end
     end
-    pair = gradient[EQ_CURSOR_TAP-1] + gradient[EQ_CURSOR_TAP+1];
+
+    // Held tap and amplitude vector of the zone, split into free taps and the pair
+    held = int'(cfg.bank[dec.tag.bank].eq.held_tap);
+    if (held < 1) held = 1;
+    if (held > EQ_TAPS - 2) held = EQ_TAPS - 2;
+    pair = gradient[held-1] + gradient[held+1];
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      amp[j] = longint'($signed(cfg.bank[dec.tag.bank].eq.amp[j]));
+      entry.free_amp[j] = (j >= held - 1 && j <= held + 1) ? 0 : amp[j];
+    end
+    entry.pair_amp = amp[held-1] + amp[held+1];
+
+    // Project the gradient off the amplitude vector
+    norm = entry.pair_amp * entry.pair_amp;
+    dot = entry.pair_amp * pair;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      norm += 2 * entry.free_amp[j] * entry.free_amp[j];
+      dot += 2 * entry.free_amp[j] * gradient[j];
+    end
+    if (norm == 0) norm = 1;
+    log_norm = 0;
+    while ((longint'(1) <<< log_norm) < norm) log_norm++;
+    if (norm > 1) projected++;
     entry.dec_clock = n;
     entry.live = 1'b1;
-    for (int j = 0; j < EQ_TAPS; j++) entry.delta[j] = gradient[j] >>> shift;
-    entry.delta[EQ_CURSOR_TAP-1] = pair >>> (shift + 1);
-    entry.delta[EQ_CURSOR_TAP+1] = pair >>> (shift + 1);
-    entry.delta[EQ_CURSOR_TAP]   = 0;
+    entry.held = held;
+    entry.bound = entry.pair_amp < 0 ? -entry.pair_amp : entry.pair_amp;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      entry.delta[j] = (norm * gradient[j] - entry.free_amp[j] * dot) >>> (shift + log_norm);
+      entry.bound += entry.free_amp[j] < 0 ? -entry.free_amp[j] : entry.free_amp[j];
+    end
+    entry.delta[held-1] = (norm * pair - entry.pair_amp * dot) >>> (shift + log_norm + 1);
+    entry.delta[held+1] = entry.delta[held-1];
+    entry.delta[held] = 0;
     pending.push_back(entry);
 
     // A start or reset discards every step still in flight
@@ -265,13 +303,29 @@ module tb_eq_lms
       step_t oldest = pending.pop_front();
       apply = oldest.live && eq_adapt && !now.start && !now.flush;
       if (apply) begin
+        bit saturated = 1'b0;
+        change = 0;
         for (int j = 0; j < EQ_TAPS; j++) begin
           longint next = acc[j] - oldest.delta[j];
           if (next > ACC_MAX) next = ACC_MAX;
           if (next < ACC_MIN) next = ACC_MIN;
+          if (next == ACC_MAX || next == ACC_MIN) saturated = 1'b1;
           if ((next == ACC_MAX || next == ACC_MIN) && next != acc[j]) railed++;
           if (tap_of(next) != tap_of(acc[j])) adapted++;
+          change += oldest.free_amp[j] * (next - acc[j]);
+          if (j == oldest.held - 1) change += oldest.pair_amp * (next - acc[j]);
           acc[j] = next;
+        end
+
+        // The main-sample amplitude may move by rounding alone
+        if (!saturated) begin
+          amplitude_checked++;
+          if (change != 0 && (change >= oldest.bound || -change >= oldest.bound)) begin
+            if (errors < 20)
+              $display("ERROR clock %0d: amplitude moved by %0d, bound %0d", n, change,
+                       oldest.bound);
+            errors++;
+          end
         end
       end
     end
@@ -368,13 +422,21 @@ module tb_eq_lms
     end
   endtask
 
-  // Factory taps around a main cursor of about one, or anywhere in range
-  task automatic random_zone(logic bank, bit wild);
+  // Factory taps around a main cursor of about one, or anywhere in range, with a random held
+  // tap and amplitude vector
+  task automatic random_zone(logic bank, bit wild, bit no_amp);
+    int held_field = int'($urandom_range(0, 15));
+    int held = (held_field < 1) ? 1 : (held_field > EQ_TAPS - 2) ? EQ_TAPS - 2 : held_field;
     for (int j = 0; j < EQ_TAPS; j++) begin
-      int t = wild ? int'($urandom_range(0, 1023)) - 512 : int'($urandom_range(0, 80)) - 40;
-      if (!wild && j == EQ_CURSOR_TAP) t = 100 + int'($urandom_range(0, 60));
+      int wide_tap = int'($urandom_range(0, 1023)) - 512;
+      int small_tap = int'($urandom_range(0, 80)) - 40;
+      int cursor_tap = 100 + int'($urandom_range(0, 60));
+      int amp = int'($urandom_range(0, 255)) - 128;
+      int t = wild ? wide_tap : (j == held) ? cursor_tap : small_tap;
       zone_next[bank].eq.taps[j] = EQ_TAP_W'(t);
+      zone_next[bank].eq.amp[j]  = no_amp ? '0 : EQ_AMP_W'(amp);
     end
+    zone_next[bank].eq.held_tap = EQ_HELD_W'(held_field);
     for (int n = 0; n < TARGET_TAPS; n++) begin
       zone_next[bank].target.g[n] = TARGET_W'(int'($urandom_range(0, 15)) - 8);
     end
@@ -387,12 +449,14 @@ module tb_eq_lms
     bit wild = (index % 4 == 1);
     crz_retry_e retry = (index % 5 == 3) ? RETRY_FROZEN : RETRY_NORMAL;
     int clocks = SKIP_CLOCKS + 20 + int'($urandom_range(0, 120));
-    int reset_at = (index % 7 == 5) ? SKIP_CLOCKS + int'($urandom_range(0, 20)) : -1;
-    int burst_at = (index % 3 == 0) ? SKIP_CLOCKS + int'($urandom_range(0, 10)) : -1;
+    int reset_draw = SKIP_CLOCKS + int'($urandom_range(0, 20));
+    int burst_draw = SKIP_CLOCKS + int'($urandom_range(0, 10));
+    int reset_at = (index % 7 == 5) ? reset_draw : -1;
+    int burst_at = (index % 3 == 0) ? burst_draw : -1;
     int burst_clocks = 1 + int'($urandom_range(0, 4));
     logic eq_adapt = 1'b1;
     idle(1, eq_adapt);
-    random_zone(bank, wild);
+    random_zone(bank, wild, index % 3 == 2);
     if (retry == RETRY_FROZEN) frozen_sectors++;
     idle(GATE_GAP_MIN - 1 + int'($urandom_range(0, 3)), eq_adapt);
     for (int n = 0; n < clocks; n++) begin
@@ -400,11 +464,14 @@ module tb_eq_lms
       logic [LANES-1:0] erase;
       logic [LANES-1:0] bits;
       logic flush = reset_at >= 0 && n >= reset_at && n < reset_at + int'(CHAN_RESET_CLOCKS);
-      if ($urandom_range(0, 19) == 0) eq_adapt = !eq_adapt;
+      bit toggle = $urandom_range(0, 19) == 0;
+      if (toggle) eq_adapt = !eq_adapt;
       for (int i = 0; i < LANES; i++) begin
-        sample[i] = wild ? int'($urandom_range(0, 255)) - 128 : int'($urandom_range(0, 100)) - 50;
-        erase[i]  = (burst_at >= 0 && n >= burst_at && n < burst_at + burst_clocks)
-            || ($urandom_range(0, 63) == 0);
+        int wide_sample = int'($urandom_range(0, 255)) - 128;
+        int small_sample = int'($urandom_range(0, 100)) - 50;
+        bit stray = $urandom_range(0, 63) == 0;
+        sample[i] = wild ? wide_sample : small_sample;
+        erase[i]  = (burst_at >= 0 && n >= burst_at && n < burst_at + burst_clocks) || stray;
       end
       bits = LANES'($urandom);
       step(1'b1, n == 0, flush, bank, retry, eq_adapt, sample, erase, bits);
@@ -414,6 +481,8 @@ module tb_eq_lms
   // Short sector whose gradient has one sign, so the taps run into the lower rail
   task automatic saturation_sector();
     int clocks = SKIP_CLOCKS + 80;
+    zone_next[1].eq.held_tap = EQ_HELD_W'(EQ_CURSOR_TAP);
+    zone_next[1].eq.amp = '0;
     for (int j = 0; j < EQ_TAPS; j++)
       zone_next[1].eq.taps[j] = (j == EQ_CURSOR_TAP) ? 10'sd128 : -10'sd300;
     zone_next[1].eq.taps[EQ_CURSOR_TAP-1] = -10'sd450;
@@ -430,18 +499,49 @@ module tb_eq_lms
     $display("tb_eq_lms: saturation sector, %0d saturations", railed);
   endtask
 
+  // Remove the component along the amplitude vector from a detuning, since no gain loop can
+  // restore the amplitude
+  function automatic void keep_amplitude(int amp[EQ_TAPS], int held, ref int move[EQ_TAPS]);
+    real dot = 0.0;
+    real norm = 0.0;
+    real k;
+    int pair_amp = amp[held-1] + amp[held+1];
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j >= held - 1 && j <= held + 1) continue;
+      dot += real'(amp[j] * move[j]);
+      norm += real'(amp[j] * amp[j]);
+    end
+    dot += real'(pair_amp * move[held-1]);
+    norm += real'(pair_amp * pair_amp) / 2.0;
+    k = (norm > 0.0) ? dot / norm : 0.0;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j >= held - 1 && j <= held + 1) continue;
+      move[j] = int'(real'(move[j]) - real'(amp[j]) * k);
+    end
+    move[held-1] = int'(real'(move[held-1]) - real'(pair_amp) * k / 2.0);
+    move[held+1] = move[held-1];
+  endfunction
+
   // Long sector on a channel that equals the target one bit early, from detuned factory taps
   task automatic convergence_sector();
     int clocks = CONVERGE_BITS / int'(LANES);
     logic [2:0] recent;
     int shared;
-    for (int j = 0; j < EQ_TAPS; j++) held_tap[j] = (j == EQ_CURSOR_TAP) ? 128 : 0;
+    int move[EQ_TAPS];
+    int amp[EQ_TAPS] = '{0, 0, 16, 64, 96, 64, 16, 0, 0, 0};
     shared = int'($urandom_range(0, 24)) - 12;
     for (int j = 0; j < EQ_TAPS; j++) begin
-      if (j == EQ_CURSOR_TAP - 1 || j == EQ_CURSOR_TAP + 1) held_tap[j] += shared;
-      else if (j != EQ_CURSOR_TAP) held_tap[j] += int'($urandom_range(0, 24)) - 12;
-      zone_next[0].eq.taps[j] = EQ_TAP_W'(held_tap[j]);
+      int own = int'($urandom_range(0, 24)) - 12;
+      move[j] = (j == EQ_CURSOR_TAP - 1 || j == EQ_CURSOR_TAP + 1) ? shared :
+          (j == EQ_CURSOR_TAP) ? 0 : own;
     end
+    keep_amplitude(amp, EQ_CURSOR_TAP, move);
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      detuned_tap[j] = ((j == EQ_CURSOR_TAP) ? 128 : 0) + move[j];
+      zone_next[0].eq.taps[j] = EQ_TAP_W'(detuned_tap[j]);
+      zone_next[0].eq.amp[j]  = EQ_AMP_W'(amp[j]);
+    end
+    zone_next[0].eq.held_tap  = EQ_HELD_W'(EQ_CURSOR_TAP);
     zone_next[0].target.g[0]  = 4'sd1;
     zone_next[0].target.g[1]  = 4'sd2;
     zone_next[0].target.g[2]  = 4'sd1;
@@ -490,6 +590,8 @@ module tb_eq_lms
     excluded_lanes = 0;
     railed = 0;
     frozen_sectors = 0;
+    projected = 0;
+    amplitude_checked = 0;
     measuring = 1'b0;
     adapted_energy = 0.0;
     held_energy = 0.0;
@@ -554,8 +656,11 @@ module tb_eq_lms
              railed);
     $display("tb_eq_lms: %0d frozen clocks, %0d excluded lanes, %0d frozen sectors, %0d errors",
              frozen_clocks, excluded_lanes, frozen_sectors, errors);
+    $display("tb_eq_lms: %0d projected steps, %0d updates checked against the amplitude bound",
+             projected, amplitude_checked);
     if (errors == 0 && compared > 5000 && adapted > 100 && railed > 0 && frozen_clocks > 100
-        && excluded_lanes > 100 && frozen_sectors > 0 && measured > 1000)
+        && excluded_lanes > 100 && frozen_sectors > 0 && measured > 1000 && projected > 1000
+        && amplitude_checked > 1000)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -128,7 +128,9 @@ module tb_equalizer
     s.flush = flush || !rst_n;
     s.tag = fe.tag;
     for (int i = 0; i < LANES; i++) begin
-      int v = full_scale ? int'($urandom_range(0, 255)) - 128 : int'($urandom_range(0, 100)) - 50;
+      int wide_sample = int'($urandom_range(0, 255)) - 128;
+      int small_sample = int'($urandom_range(0, 100)) - 50;
+      int v = full_scale ? wide_sample : small_sample;
       fe.data[i]  = FE_W'(v);
       fe.erase[i] = ($urandom_range(0, 7) == 0);
       s.sample[i] = v;
@@ -145,8 +147,10 @@ module tb_equalizer
   // Pick factory taps around a main tap of about one
   task automatic random_taps(logic bank, bit wild);
     for (int j = 0; j < EQ_TAPS; j++) begin
-      int t = wild ? int'($urandom_range(0, 1023)) - 512 : int'($urandom_range(0, 80)) - 40;
-      if (!wild && j == EQ_MAIN_TAP) t = 100 + int'($urandom_range(0, 60));
+      int wide_tap = int'($urandom_range(0, 1023)) - 512;
+      int small_tap = int'($urandom_range(0, 80)) - 40;
+      int main_tap = 100 + int'($urandom_range(0, 60));
+      int t = wild ? wide_tap : (j == EQ_MAIN_TAP) ? main_tap : small_tap;
       cfg.bank[bank].eq.taps[j] = EQ_TAP_W'(t);
     end
   endtask
@@ -183,10 +187,12 @@ module tb_equalizer
       bit   wild;
       int   clocks;
       int   reset_at;
+      int   reset_draw;
       bank = 1'($urandom);
       wild = (s % 4 == 1);
       clocks = 10 + int'($urandom_range(0, 60));
-      reset_at = (s % 6 == 4) ? 2 + int'($urandom_range(0, clocks - 4)) : -1;
+      reset_draw = 2 + int'($urandom_range(0, clocks - 4));
+      reset_at = (s % 6 == 4) ? reset_draw : -1;
       step(1'b0, 1'b0, 1'b0, bank, 1'b0);
       random_taps(bank, wild);
       repeat (GATE_GAP_MIN + $urandom_range(0, 4)) step(1'b0, 1'b0, 1'b0, bank, 1'b0);
