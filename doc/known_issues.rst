@@ -106,9 +106,6 @@ Features incomplete
        codes at 8 lanes and 5 at 4 lanes against the bound of 3, because the shared step of the
        tied pair t3 and t5 still moves the pulse amplitude. With adaptation off the wander is 2.52
        codes.
-   * - Held tap of the LMS
-     - The LMS holds t4 (``EQ_CURSOR_TAP``) in hardware, so a zone whose designed main cursor
-       lies on another tap is not constrained correctly.
    * - Second global iteration at 8 lanes with the reset caps
      - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
        so no second global iteration runs unless software sets the first-pass cap to 4 or less
@@ -174,8 +171,8 @@ Failing or unexplained checks
        strong enough for the drawn threshold. A coverage build once drew other values (a random
        draw inside a conditional expression, now drawn every clock), and the reference itself
        then missed an onset (seed 2, clock 1252, lane 2, threshold 67), with design and reference
-       in agreement. The control statistics, LMS and equalizer testbenches still draw inside
-       conditional expressions, so their stimulus can differ between plain and coverage builds.
+       in agreement. The control statistics testbench still draws inside conditional
+       expressions, so its stimulus can differ between plain and coverage builds.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
