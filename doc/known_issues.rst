@@ -100,11 +100,12 @@ Features incomplete
        slipping. At -6 dB the phase of one window scatters by about 0.05 T in the read model, so
        the second load alone can be several hundred ppm off until the third one lands.
    * - Equalizer adaptation targets
-     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The long runs
-       with every loop closed (``lms_long_run_8``, ``lms_long_run_4``) keep the phase within 6
-       codes and the tap energy steady, but the 512-bit average of the gain code wanders by 4
-       codes at 8 lanes and 5 at 4 lanes against the bound of 3, because the shared step of the
-       tied pair t3 and t5 still moves the pulse amplitude. With adaptation off the wander is 2.52
+     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The model's
+       long runs with every loop closed and the main-sample amplitude held (``lms_long_run_8``,
+       ``lms_long_run_4``, seed 1) keep the phase within 6 codes and the tap energy steady. The
+       512-bit average of the gain code wanders by 3.00 codes at 8 lanes, which meets the bound
+       of 3 with no margin, and by 4.00 at 4 lanes, which fails it. With adaptation off the
+       wander is 2.52
        codes.
    * - Held tap of the LMS
      - The LMS holds t4 (``EQ_CURSOR_TAP``) in hardware, so a zone whose designed main cursor

@@ -172,6 +172,21 @@ static double design_equalizer(const int *g, int taps, const uint8_t *x, const d
   return best;
 }
 
+/* Mean of r(k + delay - i) times the target level of bit k, for every tap i */
+static void amplitude_vector(const int *g, int taps, int delay, const uint8_t *x, const double *r,
+                             int count, double *amp)
+{
+  int i;
+  int k;
+
+  for (i = 0; i < taps; i++) {
+    double sum = 0.0;
+    for (k = taps; k < count - taps; k++)
+      sum += r[k + delay - i] * ideal(g, x, k);
+    amp[i] = sum / (count - 2 * taps);
+  }
+}
+
 /* Pattern index of bits x(k), x(k-1), x(k-2) with x(k) as bit 0 */
 static int pattern_of(int b0, int b1, int b2)
 {
@@ -485,6 +500,7 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   result->mse = design_equalizer(g, taps, x, r, train, f, &delay);
   memcpy(result->target, g, sizeof(g));
   result->eq_delay = delay;
+  amplitude_vector(g, taps, delay, x, r, train, result->eq_amp);
 
   /* adapt from detuned taps, then train the predictors on the adapted output */
   if (cfg->adaptive) {

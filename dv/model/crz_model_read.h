@@ -160,7 +160,7 @@ void crz_model_sova_window_image(int window, const int8_t y[CRZ_SD_SPAN], const 
 #define CRZ_MAX_LANES 8
 #define CRZ_EQ_TAPS 10
 #define CRZ_RETRY_FROZEN 3
-#define CRZ_LIVE_BANK_WORDS 22
+#define CRZ_LIVE_BANK_WORDS 33
 #define CRZ_LIVE_OUT_WORDS 104
 
 typedef struct {
@@ -209,6 +209,8 @@ typedef struct {
   uint8_t ki_trk_shift;
   crz_fmt_param fmt;
   uint8_t lms_shift;
+  uint8_t held_tap;             /* the EQ_HELD_TAP field, 0..15 */
+  int8_t eq_amp[CRZ_EQ_TAPS];
 } crz_live_bank;
 
 typedef struct {
@@ -328,7 +330,7 @@ typedef struct crz_live crz_live;
 
 #define CRZ_EQ_ACC_W 24
 #define CRZ_EQ_ACC_SHIFT 14
-#define CRZ_LMS_LATENCY 4
+#define CRZ_LMS_LATENCY 8
 #define CRZ_LMS_STAGES (CRZ_LMS_LATENCY + 1)
 #define CRZ_LMS_RING 1024
 
@@ -346,7 +348,7 @@ typedef struct {
 /*
  * Both calls are made once per clock, crz_lms_fe with the equalizer's fe input before the
  * filter and crz_lms_dec with the FDTS output after it. crz_lms_fe returns the taps output
- * and the taps that multiply this clock's samples; crz_lms_dec applies the step of four clocks
+ * and the taps that multiply this clock's samples; crz_lms_dec applies the step of eight clocks
  * earlier and computes this clock's. A reset clears the whole structure.
  */
 void crz_lms_fe(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes *fe, int lanes, long clock,
@@ -371,7 +373,8 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
 /*
  * DPI form. A bank image holds, in order: dc_shift, asym_coef, ta_threshold,
  * dropout_threshold, dropout_length, guard_bits, eq taps t0..t9, target g0..g2, gain_default,
- * freq_default, lms_shift. tag is start, bank, zone, retry. crz_live_set_adapt sets
+ * freq_default, lms_shift, the held tap field and the amplitude vector u0..u9. tag is start,
+ * bank, zone, retry. crz_live_set_adapt sets
  * cfg.glb.eq_adapt for the following clocks. result holds three streams of 29 words (fe at
  * 0, eq at 29, dec at 58: valid, data[8], erase[8], x[8], tag start, bank, zone, retry), then
  * ta_flag (87), ta_event, dropout_event, dc_offset, gain_code, phase_code, freq (93) and the

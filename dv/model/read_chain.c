@@ -1276,9 +1276,12 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
   image->live.dropout_threshold = (uint8_t)field(words[0], 24, 8);
   image->live.dropout_length = (uint8_t)field(words[1], 0, 5);
   image->live.guard_bits = (uint8_t)field(words[1], 8, 5);
-  for (j = 0; j < CRZ_EQ_TAPS; j++)
+  for (j = 0; j < CRZ_EQ_TAPS; j++) {
     image->live.eq_taps[j] = (int16_t)signed_field(words[2 + j], 0, 10);
+    image->live.eq_amp[j] = (int8_t)signed_field(words[2 + j], 16, 8);
+  }
   image->live.lms_shift = (uint8_t)field(words[12], 0, 4);
+  image->live.held_tap = (uint8_t)field(words[12], 4, 4);
   for (j = 0; j < CRZ_TARGET_TAPS; j++) {
     image->live.target[j] = (int8_t)signed_field(words[13], 4 * j, 4);
     image->sd.g[j] = image->live.target[j];
@@ -1318,6 +1321,7 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 /* Zone design for the test channel */
 
 #define ZONE_CURSOR_TAP 4
+#define ZONE_AMP_PEAK 64.0
 #define ZONE_LOADED_GAIN 177
 #define ZONE_LOADED_CODES 28.0
 
@@ -1335,7 +1339,7 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[0] = 0x00FF0008u;
   words[1] = 0x00000810u;
   words[5] = 0x00000080u;
-  words[12] = 0x00000008u;
+  words[12] = 0x00000048u;
   words[13] = 0x00000121u;
   words[14] = 0x0EEE8480u;
   words[16] = 0x00005140u;
@@ -1357,6 +1361,7 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   crz_float_cfg cfg;
   crz_float_result result;
   double scale;
+  double amp_peak = 0.0;
   int largest = 0;
   int cursor = 0;
   int i;
@@ -1390,6 +1395,19 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   words[13] = put_field(0, result.target[0], 0, 4);
   words[13] = put_field(words[13], result.target[1], 4, 4);
   words[13] = put_field(words[13], result.target[2], 8, 4);
+
+  /* amplitude vector with its largest magnitude at 64, and the main cursor as the held tap */
+  for (i = 0; i < CRZ_EQ_TAPS; i++) {
+    int j = i + 3 - result.eq_delay;
+    if (j >= 0 && j < CRZ_EQ_TAPS && fabs(result.eq_amp[i]) > amp_peak)
+      amp_peak = fabs(result.eq_amp[i]);
+  }
+  for (i = 0; i < CRZ_EQ_TAPS && amp_peak > 0.0; i++) {
+    int j = i + 3 - result.eq_delay;
+    if (j >= 0 && j < CRZ_EQ_TAPS)
+      words[2 + j] = put_field(words[2 + j], (int)lround(ZONE_AMP_PEAK * result.eq_amp[i] / amp_peak), 16, 8);
+  }
+  words[12] = put_field(words[12], cursor, 4, 4);
   return cursor == ZONE_CURSOR_TAP ? result.eq_delay : -1;
 }
 

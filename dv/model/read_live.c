@@ -463,6 +463,9 @@ void crz_live_bank_unpack(const int32_t image[CRZ_LIVE_BANK_WORDS], crz_live_ban
   bank->gain_default = (uint8_t)image[19];
   bank->freq_default = image[20];
   bank->lms_shift = (uint8_t)image[21];
+  bank->held_tap = (uint8_t)image[22];
+  for (j = 0; j < CRZ_EQ_TAPS; j++)
+    bank->eq_amp[j] = (int8_t)image[23 + j];
 }
 
 int crz_live_set_bank(int h, int bank, const int32_t image[CRZ_LIVE_BANK_WORDS])

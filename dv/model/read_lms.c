@@ -7,7 +7,6 @@
 #define LMS_FIRST_BITS 160
 #define LMS_COUNT_MAX 63
 #define LMS_DEC_DELAY 8
-#define LMS_CURSOR_TAP 4
 
 static int ring_bit(long k)
 {
@@ -22,6 +21,18 @@ static long floor_shift(long long value, int shift)
   if (value % divisor != 0 && value < 0)
     q--;
   return (long)q;
+}
+
+/* Held tap h of a bank, kept off the end taps so that both neighbours exist */
+static int held_tap(const crz_live_bank *bank)
+{
+  int value = bank->held_tap & 15;
+
+  if (value < 1)
+    return 1;
+  if (value > CRZ_EQ_TAPS - 2)
+    return CRZ_EQ_TAPS - 2;
+  return value;
 }
 
 static int tap_of(int32_t acc)
@@ -72,19 +83,25 @@ static int decision(const crz_lms *lms, const crz_live_lanes *dec, int i, int ba
   return lms->previous_x[back - i - 1];
 }
 
-/* Gradient of one decision clock, as the step it will apply */
+/* Gradient of one decision clock, projected off the amplitude vector, as the step it will apply */
 static void gradient(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes *dec, int lanes, long clock,
                      int32_t step[CRZ_EQ_TAPS])
 {
   const crz_live_bank *bank = &cfg->bank[dec->tag.bank & 1];
   const int8_t *g = bank->target;
-  long long sum[CRZ_EQ_TAPS];
-  long long pair = 0;
+  const int8_t *u = bank->eq_amp;
+  long long grad[CRZ_EQ_TAPS];
+  long long grad_pair;
+  long long amp_pair;
+  long long norm;
+  long long along;
   int shift = bank->lms_shift & 15;
+  int h = held_tap(bank);
+  int q = 0;
   int i;
   int j;
 
-  memset(sum, 0, sizeof(sum));
+  memset(grad, 0, sizeof(grad));
   for (i = 0; i < lanes; i++) {
     long m = (clock - LMS_DEC_DELAY) * lanes + i;
     int usable = dec->valid && dec->tag.retry != CRZ_RETRY_FROZEN;
@@ -102,17 +119,31 @@ static void gradient(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes
                                  g[1] * (2 * decision(lms, dec, i, 1) - 1) +
                                  g[2] * (2 * decision(lms, dec, i, 2) - 1));
     for (j = 0; j < CRZ_EQ_TAPS; j++)
-      sum[j] += (long long)error * lms->sample[ring_bit(m + 3 - j)];
-    pair += (long long)error * (lms->sample[ring_bit(m + 4 - LMS_CURSOR_TAP)] +
-                                lms->sample[ring_bit(m + 2 - LMS_CURSOR_TAP)]);
+      grad[j] += (long long)error * lms->sample[ring_bit(m + 3 - j)];
   }
 
-  /* cursor tap fixed, its two neighbours share the pair step */
+  /* projection terms N and S over the free taps and the pair */
+  grad_pair = grad[h - 1] + grad[h + 1];
+  amp_pair = (long long)u[h - 1] + u[h + 1];
+  norm = amp_pair * amp_pair;
+  along = amp_pair * grad_pair;
+  for (j = 0; j < CRZ_EQ_TAPS; j++) {
+    if (j >= h - 1 && j <= h + 1)
+      continue;
+    norm += 2LL * u[j] * u[j];
+    along += 2LL * u[j] * grad[j];
+  }
+  if (norm == 0)
+    norm = 1;
+  while ((1LL << q) < norm)
+    q++;
+
+  /* projected steps, the held tap fixed and its neighbours sharing the pair step */
   for (j = 0; j < CRZ_EQ_TAPS; j++)
-    step[j] = (int32_t)floor_shift(sum[j], shift);
-  step[LMS_CURSOR_TAP - 1] = (int32_t)floor_shift(pair, shift + 1);
-  step[LMS_CURSOR_TAP] = 0;
-  step[LMS_CURSOR_TAP + 1] = step[LMS_CURSOR_TAP - 1];
+    step[j] = (int32_t)floor_shift(norm * grad[j] - (long long)u[j] * along, shift + q);
+  step[h - 1] = (int32_t)floor_shift(norm * grad_pair - amp_pair * along, shift + q + 1);
+  step[h] = 0;
+  step[h + 1] = step[h - 1];
 
   /* keep lanes LANES-1 and LANES-2 for the next clock */
   lms->previous_x[0] = (uint8_t)(dec->valid ? dec->x[lanes - 1] : 0);
@@ -125,7 +156,7 @@ void crz_lms_dec(crz_lms *lms, const crz_live_cfg *cfg, const crz_live_lanes *de
   int oldest = (int)((((clock - CRZ_LMS_LATENCY) % CRZ_LMS_STAGES) + CRZ_LMS_STAGES) % CRZ_LMS_STAGES);
   int j;
 
-  /* apply the step of clock n-4 unless frozen or at a sector start */
+  /* apply the step of clock n-8 unless frozen or at a sector start */
   if (lms->step_valid[oldest] && cfg->eq_adapt && !lms->start) {
     for (j = 0; j < CRZ_EQ_TAPS; j++) {
       long long next = (long long)lms->acc[j] - lms->step[oldest][j];

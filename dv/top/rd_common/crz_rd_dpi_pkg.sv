@@ -59,7 +59,7 @@ package crz_rd_dpi_pkg;
   import "DPI-C" function int crz_live_set_bank(
     input int h,
     input int bank,
-    input int image[22]
+    input int image[33]
   );
   import "DPI-C" function int crz_live_set_adapt(
     input int h,

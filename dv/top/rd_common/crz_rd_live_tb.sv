@@ -119,7 +119,7 @@ module crz_rd_live_tb;
 
   // Zone words into the bank and into the model
   task automatic set_bank(int bank, int zone);
-    int image[22];
+    int image[33];
     crz_zone_t value;
     int unsigned w[64];
 
@@ -149,6 +149,8 @@ module crz_rd_live_tb;
     image[19] = field(w[14], 0, 8);
     image[20] = signed_field(w[15], 0, 20);
     image[21] = field(w[12], 0, 4);
+    image[22] = field(w[12], 4, 4);
+    for (int j = 0; j < EQ_TAPS; j++) image[23+j] = signed_field(w[2+j], 16, 8);
     void'(crz_live_set_bank(model, bank, image));
   endtask
 
