@@ -100,13 +100,13 @@ Features incomplete
        slipping. At -6 dB the phase of one window scatters by about 0.05 T in the read model, so
        the second load alone can be several hundred ppm off until the third one lands.
    * - Equalizer adaptation targets
-     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The model's
-       long runs with every loop closed and the main-sample amplitude held (``lms_long_run_8``,
-       ``lms_long_run_4``, seed 1) keep the phase within 6 codes and the tap energy steady. The
-       512-bit average of the gain code wanders by 3.00 codes at 8 lanes, which meets the bound
-       of 3 with no margin, and by 4.00 at 4 lanes, which fails it. With adaptation off the
-       wander is 2.52
-       codes.
+     - The model's long runs with every loop closed and the main-sample amplitude held
+       (``lms_long_run_8``, ``lms_long_run_4``, seed 1, ``make test``) keep the phase within 6
+       codes (5.52 and 4.98) and the tap energy within 0.031 dB. The 512-bit average of the gain
+       code wanders by 3.00 codes at 8 lanes, which meets the bound of 3 with no margin, and by
+       4.00 at 4 lanes, which fails it in one of the 20 sectors. Within a sector the 4-lane gain
+       code climbs steadily rather than wandering, which points at the gain loop settling from
+       its acquired value toward its zero-forcing level, and not at the LMS.
    * - Second global iteration at 8 lanes with the reset caps
      - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
        so no second global iteration runs unless software sets the first-pass cap to 4 or less
