@@ -107,6 +107,12 @@ Features incomplete
        4.00 at 4 lanes, which fails it in one of the 20 sectors. Within a sector the 4-lane gain
        code climbs steadily rather than wandering, which points at the gain loop settling from
        its acquired value toward its zero-forcing level, and not at the LMS.
+   * - Timing and area of the LMS projection
+     - The projection adds 33 multipliers, about 1,400 flip-flops and four pipeline stages to
+       ``crz_eq_lms`` (:doc:`units/equalizer`). Neither ``make synth`` nor ``make pnr`` has been
+       run since, so the ``u_equalizer`` cell counts and slacks in the README predate it, and
+       the stages that form the dot product S (eleven terms) and the product u S are the ones
+       most at risk at 425 MHz.
    * - Second global iteration at 8 lanes with the reset caps
      - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
        so no second global iteration runs unless software sets the first-pass cap to 4 or less

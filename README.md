@@ -100,7 +100,7 @@ the flow, each with the make target that measured it.
 | Acquisition in a 160-bit preamble, 4 lanes | 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Residual timing jitter | 1.08 to 11.81 % T RMS at 8 lanes (1.08 to 2.38 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes (0.98 to 1.37 % in every good sector) | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
-| Equalizer LMS at the top level, one sector's samples replayed | MSE 314.0 adapted against 326.2 with the factory taps and 482.0 with the detuned taps held; 42 detector errors against 184 (8 lanes), 22 against 178 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
+| Equalizer LMS at the top level, one sector's samples replayed | MSE 324.5 adapted against 326.2 with the factory taps and 437.9 with the detuned taps held; 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
 | `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +439 ps and no negative slack after global routing; detailed routing not completed in two runs (the second stopped after about an hour in its first optimization pass, at 5,986 violations from 7,984) | no negative slack, no DRC | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
