@@ -108,7 +108,7 @@ Features incomplete
        code climbs steadily rather than wandering, which points at the gain loop settling from
        its acquired value toward its zero-forcing level, and not at the LMS.
    * - Timing and area of the LMS projection
-     - The projection adds 33 multipliers, about 1,400 flip-flops and four pipeline stages to
+     - The projection adds 33 multipliers, about 3,300 flip-flops and four pipeline stages to
        ``crz_eq_lms`` (:doc:`units/equalizer`). Neither ``make synth`` nor ``make pnr`` has been
        run since, so the ``u_equalizer`` cell counts and slacks in the README predate it, and
        the stages that form the dot product S (eleven terms) and the product u S are the ones
