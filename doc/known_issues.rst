@@ -100,15 +100,19 @@ Features incomplete
        slipping. At -6 dB the phase of one window scatters by about 0.05 T in the read model, so
        the second load alone can be several hundred ppm off until the third one lands.
    * - Equalizer adaptation targets
-     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The long runs
-       with every loop closed (``lms_long_run_8``, ``lms_long_run_4``) keep the phase within 6
-       codes and the tap energy steady, but the 512-bit average of the gain code wanders by 4
-       codes at 8 lanes and 5 at 4 lanes against the bound of 3, because the shared step of the
-       tied pair t3 and t5 still moves the pulse amplitude. With adaptation off the wander is 2.52
-       codes.
-   * - Held tap of the LMS
-     - The LMS holds t4 (``EQ_CURSOR_TAP``) in hardware, so a zone whose designed main cursor
-       lies on another tap is not constrained correctly.
+     - The model's long runs with every loop closed and the main-sample amplitude held
+       (``lms_long_run_8``, ``lms_long_run_4``, seed 1, ``make test``) keep the phase within 6
+       codes (5.52 and 4.98) and the tap energy within 0.031 dB. The 512-bit average of the gain
+       code wanders by 3.00 codes at 8 lanes, which meets the bound of 3 with no margin, and by
+       4.00 at 4 lanes, which fails it in one of the 20 sectors. Within a sector the 4-lane gain
+       code climbs steadily rather than wandering, which points at the gain loop settling from
+       its acquired value toward its zero-forcing level, and not at the LMS.
+   * - Timing and area of the LMS projection
+     - The projection adds 33 multipliers, about 3,300 flip-flops and four pipeline stages to
+       ``crz_eq_lms`` (:doc:`units/equalizer`). Neither ``make synth`` nor ``make pnr`` has been
+       run since, so the ``u_equalizer`` cell counts and slacks in the README predate it, and
+       the stages that form the dot product S (eleven terms) and the product u S are the ones
+       most at risk at 425 MHz.
    * - Second global iteration at 8 lanes with the reset caps
      - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
        so no second global iteration runs unless software sets the first-pass cap to 4 or less
@@ -174,8 +178,8 @@ Failing or unexplained checks
        strong enough for the drawn threshold. A coverage build once drew other values (a random
        draw inside a conditional expression, now drawn every clock), and the reference itself
        then missed an onset (seed 2, clock 1252, lane 2, threshold 67), with design and reference
-       in agreement. The control statistics, LMS and equalizer testbenches still draw inside
-       conditional expressions, so their stimulus can differ between plain and coverage builds.
+       in agreement. The control statistics testbench still draws inside conditional
+       expressions, so its stimulus can differ between plain and coverage builds.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

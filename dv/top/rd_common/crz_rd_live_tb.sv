@@ -93,10 +93,11 @@ module crz_rd_live_tb;
 
   // Tap rule checks on the design's own outputs
   logic [EQ_TAPS-1:0][EQ_TAP_W-1:0] taps_before;
-  logic [5:0] zero_step;
-  logic [5:0] all_erased;
-  logic [5:0] load_clock;
-  logic [5:0] quiet;
+  logic [9:0] zero_step;
+  logic [9:0] all_erased;
+  logic [9:0] load_clock;
+  logic [9:0] quiet;
+  logic [9:0] step_bank;
   bit adapt_before = 0;
   int freeze_checked = 0;
   int defect_checked = 0;
@@ -119,7 +120,7 @@ module crz_rd_live_tb;
 
   // Zone words into the bank and into the model
   task automatic set_bank(int bank, int zone);
-    int image[22];
+    int image[33];
     crz_zone_t value;
     int unsigned w[64];
 
@@ -131,8 +132,12 @@ module crz_rd_live_tb;
     value.fe.dropout_threshold = 8'(field(w[0], 24, 8));
     value.fe.dropout_length = 5'(field(w[1], 0, 5));
     value.fe.guard_bits = 5'(field(w[1], 8, 5));
-    for (int j = 0; j < EQ_TAPS; j++) value.eq.taps[j] = EQ_TAP_W'(field(w[2+j], 0, 10));
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      value.eq.taps[j] = EQ_TAP_W'(field(w[2+j], 0, 10));
+      value.eq.amp[j]  = EQ_AMP_W'(field(w[2+j], 16, 8));
+    end
     value.eq.lms_shift = 4'(field(w[12], 0, 4));
+    value.eq.held_tap = EQ_HELD_W'(field(w[12], 4, 4));
     for (int j = 0; j < TARGET_TAPS; j++) value.target.g[j] = TARGET_W'(field(w[13], 4 * j, 4));
     value.gain.gain_default = 8'(field(w[14], 0, 8));
     value.timing.freq_default = FREQ_W'(field(w[15], 0, 20));
@@ -149,6 +154,8 @@ module crz_rd_live_tb;
     image[19] = field(w[14], 0, 8);
     image[20] = signed_field(w[15], 0, 20);
     image[21] = field(w[12], 0, 4);
+    image[22] = field(w[12], 4, 4);
+    for (int j = 0; j < EQ_TAPS; j++) image[23+j] = signed_field(w[2+j], 16, 8);
     void'(crz_live_set_bank(model, bank, image));
   endtask
 
@@ -244,6 +251,12 @@ module crz_rd_live_tb;
   always @(posedge clk) begin
     logic erased;
     logic held;
+    int held_field;
+    int cursor;
+
+    // held tap of the decision clock whose step lands now
+    held_field = int'(cfg.bank[step_bank[8]].eq.held_tap);
+    cursor = held_field < 1 ? 1 : held_field > EQ_TAPS - 2 ? EQ_TAPS - 2 : held_field;
 
     erased = dec.valid;
     for (int i = 0; i < LANES; i++) if (!dec.erase[i]) erased = 0;
@@ -251,10 +264,11 @@ module crz_rd_live_tb;
       quiet <= '0;
       adapt_before <= 0;
     end else begin
-      quiet <= {quiet[4:0], 1'b1};
-      zero_step <= {zero_step[4:0], !dec.valid || dec.tag.retry == RETRY_FROZEN || erased};
-      all_erased <= {all_erased[4:0], erased};
-      load_clock <= {load_clock[4:0], fe.valid && fe.tag.start && fe.tag.retry != RETRY_FROZEN};
+      quiet <= {quiet[8:0], 1'b1};
+      zero_step <= {zero_step[8:0], !dec.valid || dec.tag.retry == RETRY_FROZEN || erased};
+      all_erased <= {all_erased[8:0], erased};
+      load_clock <= {load_clock[8:0], fe.valid && fe.tag.start && fe.tag.retry != RETRY_FROZEN};
+      step_bank <= {step_bank[8:0], dec.tag.bank};
       adapt_before <= cfg.glb.eq_adapt;
 
       if (quiet[0]) begin
@@ -267,20 +281,19 @@ module crz_rd_live_tb;
           if (!held) fail("taps moved while eq_adapt was low");
         end
 
-        // a decision clock without a usable lane gives a step of 0 five clocks later
-        if (&quiet[5:0] && zero_step[4] && !load_clock[0]) begin
-          if (all_erased[4]) defect_checked++;
+        // a decision clock without a usable lane gives a step of 0 nine clocks later
+        if (&quiet[9:0] && zero_step[8] && !load_clock[0]) begin
+          if (all_erased[8]) defect_checked++;
           if (!held) fail("taps moved on the step of a decision clock with no usable lane");
         end
 
-        // the cursor tap only loads, and the difference of its neighbours only loads or saturates
-        if (!load_clock[0] && taps[EQ_CURSOR_TAP] != taps_before[EQ_CURSOR_TAP])
-          fail("cursor tap changed outside a load");
-        if (!load_clock[0] && $signed(taps[EQ_CURSOR_TAP+1]) - $signed(taps[EQ_CURSOR_TAP-1]) !=
-            $signed(taps_before[EQ_CURSOR_TAP+1]) - $signed(taps_before[EQ_CURSOR_TAP-1]) &&
-            !(taps[EQ_CURSOR_TAP-1] inside {10'h200, 10'h1FF} ||
-              taps[EQ_CURSOR_TAP+1] inside {10'h200, 10'h1FF}))
-          fail("difference of the cursor neighbours changed outside a load");
+        // the held tap only loads, and the difference of its neighbours only loads or saturates
+        if (!load_clock[0] && taps[cursor] != taps_before[cursor])
+          fail("held tap changed outside a load");
+        if (!load_clock[0] && $signed(taps[cursor+1]) - $signed(taps[cursor-1]) !=
+            $signed(taps_before[cursor+1]) - $signed(taps_before[cursor-1]) &&
+            !(taps[cursor-1] inside {10'h200, 10'h1FF} || taps[cursor+1] inside {10'h200, 10'h1FF}))
+          fail("difference of the held tap's neighbours changed outside a load");
       end
       taps_before <= taps;
     end
@@ -383,18 +396,47 @@ module crz_rd_live_tb;
 
   endtask
 
-  // Move every tap but the cursor by a random amount in -range..range, its neighbours by the
-  // same one
+  // Move every tap but the held one by a random amount in -range..range, its neighbours by the
+  // same one, and take out the part of the moves that would change the main-sample amplitude
   function automatic void detune(int zone, int range);
     int pair = $urandom_range(2 * range) - range;
+    int held_field = field(zone_words[zone][12], 4, 4);
+    int cursor = held_field < 1 ? 1 : held_field > EQ_TAPS - 2 ? EQ_TAPS - 2 : held_field;
+    int move[EQ_TAPS];
+    int amp[EQ_TAPS];
+    int pair_amp;
+    real dot = 0.0;
+    real norm = 0.0;
+    real k;
+
     for (int j = 0; j < EQ_TAPS; j++) begin
-      int tap = signed_field(zone_words[zone][2+j], 0, 10);
-      if (j == EQ_CURSOR_TAP) continue;
-      tap += j == EQ_CURSOR_TAP - 1 || j == EQ_CURSOR_TAP + 1 ? pair :
-          $urandom_range(2 * range) - range;
+      int own = $urandom_range(2 * range) - range;
+      amp[j]  = signed_field(zone_words[zone][2+j], 16, 8);
+      move[j] = (j == cursor) ? 0 : (j == cursor - 1 || j == cursor + 1) ? pair : own;
+    end
+
+    // Remove the component along the amplitude vector
+    pair_amp = amp[cursor-1] + amp[cursor+1];
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j >= cursor - 1 && j <= cursor + 1) continue;
+      dot += real'(amp[j] * move[j]);
+      norm += real'(amp[j] * amp[j]);
+    end
+    dot += real'(pair_amp * pair);
+    norm += real'(pair_amp * pair_amp) / 2.0;
+    k = (norm > 0.0) ? dot / norm : 0.0;
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      if (j >= cursor - 1 && j <= cursor + 1) continue;
+      move[j] = int'(real'(move[j]) - real'(amp[j]) * k);
+    end
+    move[cursor-1] = int'(real'(pair) - real'(pair_amp) * k / 2.0);
+    move[cursor+1] = move[cursor-1];
+
+    for (int j = 0; j < EQ_TAPS; j++) begin
+      int tap = signed_field(zone_words[zone][2+j], 0, 10) + move[j];
       if (tap > 511) tap = 511;
       if (tap < -512) tap = -512;
-      zone_words[zone][2+j] = 32'(tap) & 32'h3FF;
+      zone_words[zone][2+j][9:0] = 10'(tap);
     end
   endfunction
 
@@ -404,7 +446,7 @@ module crz_rd_live_tb;
     int target[3];
 
     zone_words[0] = words;
-    zone_words[0][12] = 32'(shift);
+    zone_words[0][12][3:0] = 4'(shift);
     set_bank(0, 0);
     cfg.glb.eq_adapt = enable;
     crz_acc_stream_clear();
@@ -475,7 +517,7 @@ module crz_rd_live_tb;
     int changes;
 
     detune(0, 12);
-    zone_words[0][12] = 32'd3;
+    zone_words[0][12][3:0] = 4'd3;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
     write_track(10000);
@@ -511,7 +553,7 @@ module crz_rd_live_tb;
     detune(0, 12);
     zone_words[0][0] = 32'h0338_F806;
     zone_words[0][1] = 32'h0000_1014;
-    zone_words[0][12] = 32'd3;
+    zone_words[0][12][3:0] = 4'd3;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
     write_track(60000);
@@ -534,7 +576,7 @@ module crz_rd_live_tb;
 
     if (crz_model_design_zone_loaded(USER_DENSITY, SNR_REF, target, seed, zone_words[0]) < 0)
       fail("accuracy zone design");
-    zone_words[0][12] = 32'd8;
+    zone_words[0][12][3:0] = 4'd8;
     set_bank(0, 0);
     cfg.glb.eq_adapt = 1;
     void'(crz_chan_set(chan, "mr_asymmetry", 0.0));
@@ -587,7 +629,7 @@ module crz_rd_live_tb;
     zone_words[0][1] = 32'h0000_0818;
     zone_words[1][0] = 32'h0338_F806;
     zone_words[1][1] = 32'h0000_1014;
-    for (int z = 0; z < 2; z++) zone_words[z][12] = 32'(lms_shift);
+    for (int z = 0; z < 2; z++) zone_words[z][12][3:0] = 4'(lms_shift);
 
     chan = crz_chan_open(1 << 20, LANES, seed);
     void'(crz_chan_set(chan, "user_density", USER_DENSITY));
