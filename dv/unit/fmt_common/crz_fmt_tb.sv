@@ -285,7 +285,7 @@ module crz_fmt_tb #(
 
   // Run one read gate over the sector in code/erase/sample
   task automatic run_sector(int gate_bits, crz_retry_e retry, bit bank, bit grant, int ignore_at,
-                            int reset_at);
+                            int reset_at, bit gate_now = 1'b0, int latency = GATE_LATENCY);
     outcome_t o;
     record_t r;
     crz_fmt_param_t p;
@@ -304,8 +304,8 @@ module crz_fmt_tb #(
     r.seq = seq_next;
     r.zone = zone;
 
-    // Gate start ahead of the decisions
-    @(negedge clk);
+    // Gate start ahead of the decisions, at once when the caller has just ended a reset
+    if (!gate_now) @(negedge clk);
     gate.start = 1'b1;
     gate.ignore = 1'b0;
     gate.seq = SEQ_W'(seq_next);
@@ -314,7 +314,7 @@ module crz_fmt_tb #(
     seq_next++;
     @(negedge clk);
     gate.start = 1'b0;
-    repeat (GATE_LATENCY - 1) @(negedge clk);
+    repeat (latency - 1) @(negedge clk);
 
     // Work out the outcome before driving
     early = 0;
@@ -805,15 +805,61 @@ module crz_fmt_tb #(
     end
   endtask
 
-  task automatic sector_reset();
-    $display("soft reset in the middle of a sector");
-    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
-    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
-    idle(9);
-    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
-    fork
-      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b1, 1'b1, 30, 1500);
-    join
+  // Hold a reset for its length and release it on a falling edge, so that whatever the caller
+  // drives next is sampled in the first clock after the reset.
+  task automatic pulse_reset(bit hard);
+    @(negedge clk);
+    if (hard) rst_n = 1'b0;
+    else cfg.chan_rst = 1'b1;
+    repeat (hard ? 5 : CHAN_RESET_CLOCKS) @(negedge clk);
+    rst_n = 1'b1;
+    cfg.chan_rst = 1'b0;
+  endtask
+
+  // Open a gate whose decisions a soft reset will cut off
+  task automatic aborted_gate();
+    record_t r;
+    @(negedge clk);
+    gate.start = 1'b1;
+    gate.ignore = 1'b0;
+    gate.seq = SEQ_W'(seq_next);
+    gate.tag.zone = 4'd5;
+    gate.tag.bank = 1'b0;
+    r = blank_record();
+    r.seq = seq_next;
+    r.zone = 5;
+    r.result = RESULT_ABORTED;
+    expect_rec.push_back(r);
+    seq_next++;
+    @(negedge clk);
+    gate.start = 1'b0;
+  endtask
+
+  // Drive a decision sector that no gate waits for. It is forced to sync, so any search of it
+  // would show as a pulse, a slot request or a record.
+  task automatic run_orphan(int gate_bits);
+    bit x_prev;
+    x_prev = 1'b0;
+    for (int k = 0; k < (gate_bits + LANES - 1) / LANES; k++) begin
+      dec.valid = 1'b1;
+      dec.tag.start = (k == 0);
+      dec.tag.bank = 1'b0;
+      dec.tag.zone = 4'd5;
+      dec.tag.retry = RETRY_FORCE_SYNC;
+      for (int i = 0; i < LANES; i++) begin
+        x_prev = code[k*LANES+i] ^ x_prev;
+        dec.x[i] = x_prev;
+        dec.erase[i] = erase[k*LANES+i];
+        dec.y[i] = sample[k*LANES+i];
+      end
+      @(negedge clk);
+    end
+    dec.valid = 1'b0;
+    dec.tag.start = 1'b0;
+  endtask
+
+  // Forget what a soft reset cut off
+  function automatic void drop_expectations();
     grant_plan.delete();
     expect_pulse.delete();
     frame_expect_first.delete();
@@ -824,11 +870,49 @@ module crz_fmt_tb #(
     frame_expect_ctx.delete();
     granted_slots.delete();
     frame_word = -2;
-    @(negedge clk);
-    cfg.chan_rst = 1'b1;
-    repeat (CHAN_RESET_CLOCKS) @(negedge clk);
-    cfg.chan_rst = 1'b0;
-    idle(9);
+  endfunction
+
+  // Let the frame and record of a sector leave before the next reset
+  localparam int SETTLE = FRAME_DELAY + 100;
+
+  task automatic sector_reset();
+    $display("gate in the first clock after a hard reset, decisions one clock later");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    pulse_reset(1'b1);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1, 1'b1, 1);
+    idle(SETTLE);
+
+    $display("soft reset in the middle of a sector");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b1, 1'b1, 30, 1500);
+    drop_expectations();
+
+    $display("gate in the first clock after the soft reset");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    pulse_reset(1'b0);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b1, 1'b1, -1, -1, 1'b1);
+    idle(SETTLE);
+
+    $display("decision sector in the first clock after a soft reset, its gate aborted");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    aborted_gate();
+    pulse_reset(1'b0);
+    run_orphan(SECTOR_BITS + 16);
+    idle(SETTLE);
+
+    $display("gate in the first clock after a soft reset between sectors, decisions one clock later");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    pulse_reset(1'b0);
+    run_sector(SECTOR_BITS + 16, RETRY_FORCE_SYNC, 1'b0, 1'b1, -1, -1, 1'b1, 1);
+    idle(SETTLE);
+
+    $display("gate in the first clock after a hard reset");
+    build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+    pulse_reset(1'b1);
+    run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b1, 1'b1, -1, -1, 1'b1);
+    idle(SETTLE);
+
+    $display("normal sector");
     build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
     run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
   endtask
