@@ -174,7 +174,8 @@ module crz_mgr_tb #(
   llr_job_t llr_queue[$];
 
   task automatic send_sector(int converge, int cap, int short_bits, int sd_delay,
-                             crz_retry_e retry, int converge2 = 0, int cap2 = 4);
+                             crz_retry_e retry, int converge2 = 0, int cap2 = 4,
+                             bit record_after_fill = 1'b0);
     sector_t s;
     bit ok;
     int slot;
@@ -264,6 +265,12 @@ module crz_mgr_tb #(
       repeat (FRAME_WORDS) @(negedge clk);
     end
     repeat (4) @(negedge clk);
+
+    // Hold the record until the slot has filled, well past the manager's write latency
+    if (record_after_fill) begin
+      while (!llr_done.exists(s.seq)) @(negedge clk);
+      repeat (50) @(negedge clk);
+    end
     make_ranges(s.seq);
     send_record(s.seq, s.captured, s.has_data, s.result, s.erased);
     if (s.captured && drop_next_record) begin
@@ -1082,6 +1089,11 @@ module crz_mgr_tb #(
     end
     $display("a sector cut by an early gate fall");
     send_sector(2, 8, 5000, SD_LATENCY, RETRY_NORMAL);
+    repeat (200) @(negedge clk);
+    send_sector(2, 8, 0, SD_LATENCY, RETRY_NORMAL);
+    wait_sector_period();
+    $display("a cut sector whose record arrives after its slot has filled");
+    send_sector(2, 8, 3000, 20, RETRY_NORMAL, 0, 4, 1'b1);
     repeat (200) @(negedge clk);
     send_sector(2, 8, 0, SD_LATENCY, RETRY_NORMAL);
   endtask
