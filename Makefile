@@ -101,7 +101,7 @@ formal:
 
 # Coverage of the data that make test leaves: lines, branches, cover points and one data file per
 # seed. The 4-lane top-level builds compile the same RTL as the 8-lane ones, so they build plain.
-COVERAGE_TESTS ?= ^dv/unit/|^dv/top/.*_8$$|^dv/top/wr_errors$$
+COVERAGE_TESTS ?= ^dv/unit/|^dv/top/.*_8$$|^dv/top/wr_errors$$|^dv/top/rd_(replay|redecode|deadline)_4$$
 COVERAGE_ARGS := --coverage --coverage-tests '$(COVERAGE_TESTS)'
 
 coverage:

@@ -28,8 +28,12 @@ module crz_read_output_cover (
   cover property (fifo_full);
   c_fifo_drained :
   cover property (!fifo_empty ##1 fifo_empty);
-  c_column_queue_full :
-  cover property (column_queue_full);
+
+  // Assert that the third entry stays empty. Column reads stop while the queue and the read in
+  // flight hold two columns, so the queue can never fill.
+  a_column_queue_never_full :
+  assert property (!column_queue_full)
+  else $error("column queue full");
 
   // Sectors without data and soft reset
   c_status_only_sector :

@@ -41,10 +41,14 @@ module crz_sector_manager_cover (
   cover property (job_second);
   c_job_write_ext :
   cover property (job_write_ext);
-  c_job_backpressure :
-  cover property (job_stall);
   c_deadline_stop :
   cover property (deadline_stop);
+
+  // Assert that an offered job never waits. The manager offers a job only in the clock after it
+  // saw req_ready, and the decoder lowers req_ready only when it takes a job.
+  a_job_never_waits :
+  assert property (!job_stall)
+  else $error("decoding job waits for the decoder");
 
   // Replay and erasures
   c_replay :

@@ -12,7 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 DATA = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
 COVERS = ROOT / "dv" / "coverage"
-KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+TEST_PLAN = ROOT / "doc" / "verification.rst"
 GOAL = 90.0
 
 sys.path.insert(0, str(ROOT / "dv" / "bin"))
@@ -71,13 +71,13 @@ def read_points(path, bad):
         yield fields, int(count)
 
 
-def declared_covers():
-    """List every cover property of the bound cover modules as module.label."""
+def declared(kind):
+    """List every cover or assert property of the bound cover modules as module.label."""
     names = []
     for path in sorted(COVERS.glob("crz_*_cover.sv")):
         text = path.read_text()
         module = re.search(r"^module\s+(\w+)", text, re.M)
-        for label in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
+        for label in re.findall(rf"^\s*(\w+)\s*:\s*{kind}\s+property\b", text, re.M):
             names.append(f"{module.group(1)}.{label}")
     return names
 
@@ -117,7 +117,7 @@ def list_reaching_tests(inputs):
             if count and fields.get("f", "").startswith("dv/coverage/"):
                 name = f"{fields.get('page', '').partition('/')[2]}.{fields.get('o', '')}"
                 reached[name].add(test)
-    for name in declared_covers():
+    for name in declared("cover"):
         tests = sorted(reached.get(name, ()))
         print(f"{name}: {' '.join(tests) if tests else 'none'}")
     return 1 if bad else 0
@@ -236,31 +236,36 @@ def main():
     if dropped:
         print(f"coverage: {sum(dropped.values())} points dropped in {len(dropped)} excluded files")
 
-    # Count the cover points, a missed one passes only when the known issues name it
-    declared = declared_covers()
-    waived_text = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.exists() else ""
-    unknown = sorted(set(covers) - set(declared))
+    # Count the cover points, every one must be reached
+    points = declared("cover")
+    unknown = sorted(set(covers) - set(points))
     missed = []
-    for name in declared:
+    for name in points:
         count = covers.get(name, 0)
-        if count:
-            state = "hit   "
-        elif f"``{name}``" in waived_text:
-            state = "waived"
-        else:
-            state = "missed"
+        if not count:
             missed.append(name)
-        print(f"cover {state} {name} ({count})")
+        print(f"cover {'hit   ' if count else 'missed'} {name} ({count})")
     for name in unknown:
         print(f"coverage: cover point {name} is in the data but not in the cover modules")
-    cover_hit = sum(1 for name in declared if covers.get(name, 0))
-    print(f"coverage: {cover_hit} of {len(declared)} cover points hit, {len(missed)} missed")
+    cover_hit = len(points) - len(missed)
+    print(f"coverage: {cover_hit} of {len(points)} cover points hit, {len(missed)} missed")
+
+    # Name the assertions that stand for cases that cannot occur, each with its reason in the plan
+    plan = TEST_PLAN.read_text() if TEST_PLAN.exists() else ""
+    unexplained = []
+    for name in declared("assert"):
+        if f"``{name}``" in plan:
+            print(f"assert {name}: reason in the test plan")
+        else:
+            print(f"assert {name}: no reason in the test plan")
+            unexplained.append(name)
     for name in bad[:10]:
         print(f"coverage: unparsed line in {name}")
 
     checks = [("data files", not missing), ("data format", not bad), ("RTL files", not unseen),
               ("lines", line_pct >= GOAL), ("branches", branch_pct >= GOAL),
-              ("cover points", bool(declared) and not missed and not unknown)]
+              ("cover points", bool(points) and not missed and not unknown),
+              ("assertion reasons", not unexplained)]
     for name, good in checks:
         if not good:
             print(f"coverage: {name} FAILED")
