@@ -2,8 +2,35 @@
 
 package crz_control_tb_pkg;
 
+  // Random stream of one testbench process. The simulator's own random calls share one stream
+  // with every process and with the design's X assignments, and a coverage build orders them
+  // differently from a plain one. A process that draws from its own stream sees the same values
+  // in both builds.
+  class crz_tb_stream;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h6A09_E667_F3BC_C909;
+      if (state == 0) state = 1;
+    endfunction
+
+    // Draw 32 bits (xorshift64*)
+    function automatic int unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    endfunction
+
+    // Draw from 0 to high
+    function automatic int unsigned range(int unsigned high);
+      return next() % (high + 1);
+    endfunction
+  endclass
+
   class crz_apb_driver;
     virtual crz_apb_if vif;
+    crz_tb_stream draws;
     int unsigned transfers;
     int unsigned max_wait;
 
@@ -42,8 +69,13 @@ package crz_control_tb_pkg;
       vif.pwrite = write;
       vif.paddr = addr;
       vif.pwdata = wdata;
-      vif.pstrb = 4'($urandom);
-      vif.pprot = 3'($urandom);
+      if (draws != null) begin
+        vif.pstrb = 4'(draws.next());
+        vif.pprot = 3'(draws.next());
+      end else begin
+        vif.pstrb = 4'($urandom);
+        vif.pprot = 3'($urandom);
+      end
       @(negedge vif.clk);
       vif.penable = 1;
       waits = 0;

@@ -41,6 +41,8 @@ module crz_control_stats_tb;
   );
 
   crz_apb_driver bus;
+  crz_tb_stream stimulus;
+  crz_tb_stream draws;
   int errors = 0;
   bit running = 0;
   int valid_percent = 50;
@@ -177,6 +179,15 @@ module crz_control_stats_tb;
   // Offer random statuses and events
   initial begin
     crz_status_t word;
+    int offer_draw;
+    int iters_pick;
+    logic [5:0] iters_any;
+    logic [5:0] iters_low;
+    int ready_draw;
+    crz_event_t event_draw;
+    int refused_draw;
+    int wr_lost_draw;
+    int rd_lost_draw;
     status.valid = 0;
     status.ready = 0;
     status.status = '0;
@@ -187,22 +198,37 @@ module crz_control_stats_tb;
     wait (running);
     while (running) begin
       @(negedge clk);
+
+      // Draw every value on every clock from the process's own stream, so that plain and
+      // coverage builds see the same stimulus
+      offer_draw = int'(stimulus.range(99));
+      for (int i = 0; i < $bits(word); i += 32) word[i+:32] = stimulus.next();
+      word.result = crz_result_e'(stimulus.range(10));
+      iters_pick = int'(stimulus.range(3));
+      iters_any = 6'(stimulus.next());
+      iters_low = 6'(stimulus.range(17));
+      ready_draw = int'(stimulus.range(3));
+      event_draw = crz_event_t'(stimulus.range(15) & stimulus.range(15));
+      refused_draw = int'(stimulus.range(15));
+      wr_lost_draw = int'(stimulus.range(15));
+      rd_lost_draw = int'(stimulus.range(15));
+
+      // Offer a new status once the last one is taken
+      word.local_iters = (iters_pick == 0) ? iters_any : iters_low;
+      if (saturate) begin
+        word.write = 0;
+        word.corrected_bits = '1;
+      end
       if (!status.valid || status.ready) begin
-        status.valid = $urandom_range(99) < valid_percent;
-        for (int i = 0; i < $bits(word); i += 32) word[i+:32] = $urandom;
-        word.result = crz_result_e'($urandom_range(10));
-        word.local_iters = $urandom_range(3) == 0 ? 6'($urandom) : 6'($urandom_range(17));
-        if (saturate) begin
-          word.write = 0;
-          word.corrected_bits = '1;
-        end
+        status.valid  = offer_draw < valid_percent;
         status.status = word;
       end
-      status.ready = saturate || $urandom_range(3) != 0;
-      events = saturate ? '0 : crz_event_t'($urandom_range(15) & $urandom_range(15));
-      retain.refused = !saturate && $urandom_range(15) == 0;
-      wr_status_lost = !saturate && $urandom_range(15) == 0;
-      rd_status_lost = !saturate && $urandom_range(15) == 0;
+
+      status.ready = saturate || ready_draw != 0;
+      events = saturate ? '0 : event_draw;
+      retain.refused = !saturate && refused_draw == 0;
+      wr_status_lost = !saturate && wr_lost_draw == 0;
+      rd_status_lost = !saturate && rd_lost_draw == 0;
     end
     @(negedge clk);
     status.valid = 0;
@@ -221,7 +247,7 @@ module crz_control_stats_tb;
     if (error) fail("STATS_CTRL write gave PSLVERR");
     expected = shadow;
     for (int i = 0; i < COUNTERS; i++) begin
-      bus.read(stat_offset(i), data, error, 1'($urandom_range(1)));
+      bus.read(stat_offset(i), data, error, 1'(draws.range(1)));
       if (error || data !== 32'(expected[i]))
         fail($sformatf("%s: counter %0d reads %h, expected %h", phase, i, data, expected[i]));
     end
@@ -232,9 +258,13 @@ module crz_control_stats_tb;
     int seed;
     bit error;
     logic [31:0] data;
+    int enable_draw;
+    logic [31:0] enable_value;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    stimulus = new(2 * seed + 1);
+    draws = new(2 * seed);
     $display("control_stats: seed %0d", seed);
 
     zone.take = 0;
@@ -247,6 +277,7 @@ module crz_control_stats_tb;
     retain.busy = 0;
     loop_state = '0;
     bus = new(apb);
+    bus.draws = draws;
     bus.init();
 
     rst_n = 0;
@@ -256,14 +287,16 @@ module crz_control_stats_tb;
 
     // Random traffic with snapshots at random times
     for (int n = 0; n < 60; n++) begin
-      valid_percent = $urandom_range(100);
-      bus.idle($urandom_range(300));
-      if ($urandom_range(2) == 0) bus.write(IRQ_ENABLE, $urandom, error);
+      valid_percent = draws.range(100);
+      bus.idle(draws.range(300));
+      enable_draw = draws.range(2);
+      enable_value = draws.next();
+      if (enable_draw == 0) bus.write(IRQ_ENABLE, enable_value, error);
       snapshot_and_check("random");
       bus.read(IRQ_STATUS, data, error);
       if (data[13:0] !== irq_read_expected)
         fail($sformatf("IRQ_STATUS %h, expected %h", data[13:0], irq_read_expected));
-      bus.write(IRQ_STATUS, $urandom, error);
+      bus.write(IRQ_STATUS, draws.next(), error);
       if (n % 20 == 19)
         $display(
             "control_stats: %0d snapshots, %0d transfers, %0d errors", n + 1, transfers, errors
@@ -287,6 +320,7 @@ module crz_control_stats_tb;
              snapshots_with_traffic);
     $display("control_stats: %0d interrupt clears met a new cause", clear_collisions);
     $display("control_stats: %0d read status drops reported", rd_lost_pulses);
+    $display("control_stats: stream states %h and %h", stimulus.state, draws.state);
     if (rd_lost_pulses == 0) fail("no read status drop reported");
     if (snapshots_with_traffic == 0 || clear_collisions == 0)
       fail("snapshot or clear collisions not exercised");
