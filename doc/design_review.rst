@@ -39,7 +39,9 @@ First review
        data is discarded only if a packet was partly accepted, and a gate high at the end of the
        reset is ignored until it falls.
      - ``out_sector`` (soft reset mid-packet), ``write_path`` (soft reset mid-write and between
-       packets), ``mgr_reset``, ``fmt_reset_8``, ``fmt_reset_4``, ``sd_reset_8``, ``gate_qual``
+       packets), ``mgr_reset``, ``fmt_reset_8`` and ``fmt_reset_4`` (a gate in the first clock
+       after each hard and soft reset, and a decision sector whose gate was aborted, which gives
+       no record), ``sd_reset_8``, ``gate_qual``
        (masking after either reset), ``ctl_soft_reset_8``, ``ctl_soft_reset_4``, ``ctl_reset_8``,
        ``ctl_reset_4``, and ``ctl_soft_reset_busy_8``, ``ctl_soft_reset_busy_4``,
        ``ctl_reset_busy_8``, ``ctl_reset_busy_4`` (top level, three sectors in flight, a read

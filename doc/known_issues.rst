@@ -141,25 +141,18 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Cover points not reached
-     - ``make coverage`` counts 88 cover points over the unit tests, the 8-lane top-level tests
-       and ``wr_errors`` (the 4-lane top-level tests are built without coverage). Five are not
-       reached, and no test has been written for them yet:
-       ``crz_format_cover.c_orphan_start`` (a sector start with no frame entry),
-       ``crz_read_output_cover.c_column_queue_full`` (the read output's column queue full),
-       ``crz_sector_manager_cover.c_job_backpressure`` (a manager job waiting for the decoder),
-       ``crz_status_merge_cover.c_both_directions`` (read and write statuses waiting in the same
-       clock) and ``crz_manager_slots_cover.c_no_data_record_slot_full`` (a captured sector's
-       record without data after its slot has filled). The last is the case of the former planted
-       fault M07, which survived every test and left the table when the slot table interface
-       removed its line. A record without data is sent when the gate falls, before the detector
-       can fill the slot, so the case may be unreachable from the top level, and a manager unit
-       test that delays the record would be needed to show it.
    * - Planted fault M37 survives
-     - M37 holds the format unit's first pipeline valid high during reset, so one extra decision
-       word reaches the preamble, sync and frame delay stages in the first clock after a reset.
-       No format test catches it, and whether it can move the frame of a sector whose gate opens
-       right after a reset is not shown. It is listed in ``dv/mutants/known_survivors.tsv``.
+     - M37 holds the format unit's first pipeline valid high during reset, so one extra word of
+       zeros reaches the preamble, sync and frame delay stages in the first clock after a reset.
+       ``fmt_reset_8`` and ``fmt_reset_4`` open a gate in the first clock after each hard and soft
+       reset and drive a decision sector with no gate right after a soft reset, with the frame
+       position, the frame contents and the records checked against the testbench model. M37
+       survives ``fmt_reset_8`` as well. Every stage ignores the extra word, because the preamble
+       detector is armed and the sync history is cleared only by a sector start, the frame delay
+       line is written on every clock anyway, and the search and framing logic acts only outside
+       the idle state, which a sector start can leave only after the extra word has passed. The
+       fault looks equivalent, but no equivalence proof has been run, so it stays in
+       ``dv/mutants/known_survivors.tsv``.
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
        the gain code stays 4.0 dB low and the sector misses both marks, also with the third
@@ -174,8 +167,8 @@ Failing or unexplained checks
        strong enough for the drawn threshold. A coverage build once drew other values (a random
        draw inside a conditional expression, now drawn every clock), and the reference itself
        then missed an onset (seed 2, clock 1252, lane 2, threshold 67), with design and reference
-       in agreement. The control statistics, LMS and equalizer testbenches still draw inside
-       conditional expressions, so their stimulus can differ between plain and coverage builds.
+       in agreement. The LMS and equalizer testbenches still draw inside conditional expressions,
+       so their stimulus can differ between plain and coverage builds.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

@@ -72,7 +72,7 @@ run that names no known bench fails.
    * - ``dv/unit/ldpc_*``
      - LDPC decoder and its APP memory
    * - ``dv/unit/out_*``, ``gate_*``
-     - read output, gate qualification
+     - read output, status merge, gate qualification
    * - ``dv/unit/chan_*``
      - channel model checks (SNR scaling, AFE, floating-point model)
    * - ``dv/top/wr_*``, ``ctl_*``
@@ -146,10 +146,14 @@ Every unit in the table has its own cover module in ``dv/coverage``
 (``crz_<unit>_cover.sv``), bound to the unit with ``bind`` and compiled only into coverage builds
 through ``dv/coverage/covers.f``. A cover point is an SVA ``cover property`` on the unit's own
 ports and internal signals, so the RTL and its checkers stay unchanged. ``make coverage`` counts
-each point over the merged data of every covered seed and fails if one is missed, unless
-``doc/known_issues.rst`` names it (for example ``crz_format_cover.c_frame_window_b``) with its
-reason. The last column names up to three tests that reached the point in the run described
-after the table.
+each point over the merged data of every covered seed and fails if one is missed. The last
+column names up to three tests that reached the point in the runs described after the table.
+
+``make test`` builds the unit tests, the 8-lane top-level tests, ``wr_errors``, ``rd_replay_4``,
+``rd_redecode_4`` and ``rd_deadline_4`` with coverage. The three 4-lane tests share one binary
+and count the logic that only the 4-lane build has, such as the shared soft-detector instance
+and its dispatch between live and replay windows. Every other 4-lane top-level test is built
+without coverage.
 
 .. list-table::
    :header-rows: 1
@@ -374,7 +378,7 @@ after the table.
    * - ``crz_format_cover.c_orphan_start``
      - Format unit
      - A sector starts that has no entry (orphan)
-     - not reached (listed in :doc:`known_issues`)
+     - ``fmt_reset_4`` and ``fmt_reset_8``
    * - ``crz_format_cover.c_soft_reset_mid_sector``
      - Format unit
      - A soft reset arrives while a sector is captured
@@ -403,10 +407,6 @@ after the table.
      - Sector manager
      - A job that writes extrinsic values back is accepted
      - ``mgr_basic_4``, ``mgr_edf``, ``mgr_edf_4`` and 10 more
-   * - ``crz_sector_manager_cover.c_job_backpressure``
-     - Sector manager
-     - A job waits for the decoder
-     - not reached (listed in :doc:`known_issues`)
    * - ``crz_sector_manager_cover.c_deadline_stop``
      - Sector manager
      - A job is stopped at its deadline
@@ -450,7 +450,7 @@ after the table.
    * - ``crz_manager_slots_cover.c_no_data_record_slot_full``
      - Slot table
      - A captured sector's no-data record arrives after its slot has filled (the case of planted fault M07)
-     - not reached (listed in :doc:`known_issues`)
+     - ``mgr_basic`` and ``mgr_basic_4``
    * - ``crz_ldpc_decoder_cover.c_early_stop``
      - LDPC decoder
      - A job ends early on a zero syndrome
@@ -491,10 +491,6 @@ after the table.
      - Read output
      - The word FIFO empties after holding words
      - ``ctl_reset_busy_8``, ``ctl_soft_reset_busy_8``, ``e2e_back_to_back_8`` and 21 more
-   * - ``crz_read_output_cover.c_column_queue_full``
-     - Read output
-     - The column queue is full
-     - not reached (listed in :doc:`known_issues`)
    * - ``crz_read_output_cover.c_status_only_sector``
      - Read output
      - A sector without data is reported by status only
@@ -506,7 +502,7 @@ after the table.
    * - ``crz_status_merge_cover.c_both_directions``
      - Status merge
      - Read and write statuses wait at once
-     - not reached (listed in :doc:`known_issues`)
+     - ``out_merge``
    * - ``crz_status_merge_cover.c_status_backpressure``
      - Status merge
      - The status port holds ``tready`` low against a valid status
@@ -547,4 +543,22 @@ Planted faults
 
 ``dv/mutants/mutants.tsv`` lists one-line RTL faults. Every row is a deliberate test bug, applied
 only to a copy of the tree. ``make mutants`` runs the rows of the units whose own tests pass
-against each row's test.
+against each row's test. A row is killed when its test fails on the mutant. You can run one row with
+``python3 dv/mutants/run_mutants.py M37``.
+
+The table holds 32 rows, and none is waived. M37 is the only row listed as a survivor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Test
+     - Status
+   * - M37 (format unit, ``s1_valid`` held high during reset)
+     - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_reset_8``
+     - Survives. ``fmt_reset_8`` opens a gate in the first clock after each hard and soft reset
+       and checks the frame position and the records against the testbench model, and the extra
+       word that the fault lets through is ignored by every stage (:doc:`known_issues`). The row
+       is listed in ``dv/mutants/known_survivors.tsv`` until an equivalence proof or a waiver
+       settles it.

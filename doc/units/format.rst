@@ -375,8 +375,10 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
      - Gates that fall before the preamble, in the search, between framing and ``F``, in the
        frame and near its end, ignored gates in between and during a sector, and refused slots
    * - ``fmt_reset``
-     - Soft reset in the middle of a sector with an ignored gate owed a record, then a normal
-       sector
+     - A gate in the first clock after each hard and soft reset, with the decisions one clock
+       after the gate or at the usual distance, a soft reset in the middle of a sector with an
+       ignored gate owed a record, a decision sector that starts in the first clock after a soft
+       reset that aborted its gate, then a normal sector
    * - ``fmt_random``
      - Random lead-in, preamble length, bit errors, 160-bit erasures, gate lengths, retry mode,
        ignored gates and refusals, on several seeds

@@ -554,7 +554,8 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
      - Result
    * - ``mgr_basic``
      - Back-to-back sectors that converge, records without data in between, a frame cut by an
-       early gate fall followed by a full sector
+       early gate fall followed by a full sector, and a cut frame whose record arrives after its
+       slot has filled
      - Passes
    * - ``mgr_deadline``
      - Back-to-back sectors that never converge with a cap of 63, normal and extended retry,
