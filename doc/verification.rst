@@ -511,8 +511,39 @@ without coverage.
 The table was filled from the coverage data of a full ``make ci`` run, in which ``make test``
 built the unit tests, the 8-lane top-level tests and ``wr_errors`` with coverage. Failing seeds
 keep no data, so a point that only a listed failing test reaches shows no test. Over that data,
-``dv/coverage/report.py`` gave 99.0 % of lines and 97.3 % of branches, with 83 of 88 cover points
-hit. The five points not reached are listed in :doc:`known_issues`.
+``dv/coverage/report.py`` gave 99.0 % of lines and 97.3 % of branches, with 83 of the 88 points
+that the cover modules held then. The rows of ``c_orphan_start``, ``c_no_data_record_slot_full``
+and ``c_both_directions`` come from later coverage runs of the tests named in them (``report.py
+--by-test``), and the two points that could not occur became the assertions below. No full
+``make ci`` has been run since, so the line and branch figures do not yet count these tests or
+the 4-lane coverage build.
+
+Cases that cannot occur
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A case that the design rules out cannot be a cover point, because no test can reach it. Its
+cover module asserts instead that the case never happens, and the assertion runs in every
+coverage build that contains the unit, the unit tests and the top-level tests alike.
+``make coverage`` fails on an assertion of a cover module that this table does not name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Assertion
+     - Unit
+     - Why the case cannot occur
+   * - ``crz_read_output_cover.a_column_queue_never_full``
+     - Read output
+     - The column queue has 3 entries, but a column read is issued only while the entries, plus
+       the read in flight, less a pop in the same clock, number fewer than 2. Entries and read in
+       flight together therefore never exceed 2, and the third entry is never written.
+   * - ``crz_sector_manager_cover.a_job_never_waits``
+     - Sector manager
+     - The scheduler offers a job only in the clock after it saw ``req_ready`` high without a
+       take. The decoder holds ``req_ready`` high while it holds fewer than 2 jobs (asserted in
+       ``crz_ldpc_decoder_checker``), so ``req_ready`` falls only when it takes a job, and an
+       offered job is taken in its first clock.
 
 Proofs
 ------
