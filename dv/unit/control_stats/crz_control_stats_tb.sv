@@ -289,7 +289,7 @@ module crz_control_stats_tb;
     for (int n = 0; n < 60; n++) begin
       valid_percent = draws.range(100);
       bus.idle(draws.range(300));
-      enable_draw = draws.range(2);
+      enable_draw  = draws.range(2);
       enable_value = draws.next();
       if (enable_draw == 0) bus.write(IRQ_ENABLE, enable_value, error);
       snapshot_and_check("random");

@@ -900,7 +900,7 @@ module crz_fmt_tb #(
     run_orphan(SECTOR_BITS + 16);
     idle(SETTLE);
 
-    $display("gate in the first clock after a soft reset between sectors, decisions one clock later");
+    $display("gate in the first clock after a soft reset between sectors, decisions next clock");
     build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
     pulse_reset(1'b0);
     run_sector(SECTOR_BITS + 16, RETRY_FORCE_SYNC, 1'b0, 1'b1, -1, -1, 1'b1, 1);

@@ -7,9 +7,9 @@ module crz_merge_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int cycle = 0;
-  int errors = 0;
-  int seed = 1;
+  int   cycle = 0;
+  int   errors = 0;
+  int   seed = 1;
 
   crz_status_if rd_status (.clk(clk));
   crz_status_if wr_status (.clk(clk));
@@ -40,45 +40,38 @@ module crz_merge_tb;
   int both_taken = 0;
   int stalled = 0;
 
-  // Draw every clock, so that plain and coverage builds see the same stimulus
+  // Values drawn on every clock, so that plain and coverage builds see the same stimulus
   int offer_draw[2];
+  crz_status_t status_draw[2];
   int ready_draw;
   int phase = 0;
   bit draining = 0;
   bit taken_now[2] = '{0, 0};
 
-  function automatic crz_status_t make_status(int direction);
-    crz_status_t s;
-    s = crz_status_t'($bits(crz_status_t)'({$urandom(), $urandom()}));
-    s.write = 1'(direction);
-    s.seq = SEQ_W'(sent[direction]);
-    return s;
-  endfunction
-
   // Drive both sources, holding a status until it is taken
   always @(negedge clk) begin
-    offer_draw[0] = int'($urandom_range(0, 99));
-    offer_draw[1] = int'($urandom_range(0, 99));
+    for (int direction = 0; direction < 2; direction++) begin
+      offer_draw[direction] = int'($urandom_range(0, 99));
+      status_draw[direction] = crz_status_t'($bits(crz_status_t)'({$urandom(), $urandom()}));
+      status_draw[direction].write = 1'(direction);
+      status_draw[direction].seq = SEQ_W'(sent[direction]);
+    end
     ready_draw = int'($urandom_range(0, 99));
     if (taken_now[0]) rd_status.valid = 1'b0;
     if (taken_now[1]) wr_status.valid = 1'b0;
     taken_now = '{0, 0};
     if (rst_n && !draining) begin
       if (!rd_status.valid && offer_draw[0] < 40) begin
-        crz_status_t s;
-        s = make_status(0);
-        owed[0].push_back(s);
+        owed[0].push_back(status_draw[0]);
         sent[0]++;
-        rd_status.valid = 1'b1;
-        rd_status.status = s;
+        rd_status.valid  = 1'b1;
+        rd_status.status = status_draw[0];
       end
       if (!wr_status.valid && offer_draw[1] < 40) begin
-        crz_status_t s;
-        s = make_status(1);
-        owed[1].push_back(s);
+        owed[1].push_back(status_draw[1]);
         sent[1]++;
-        wr_status.valid = 1'b1;
-        wr_status.status = s;
+        wr_status.valid  = 1'b1;
+        wr_status.status = status_draw[1];
       end
     end
 
@@ -151,8 +144,12 @@ module crz_merge_tb;
       direction = int'(out.status.write);
       if (owed[direction].size() == 0) fail("status that no source sent");
       else if (out.status != owed[direction][0]) begin
-        fail($sformatf("%s status seq %0d out of order or changed, expected seq %0d",
-                       direction ? "write" : "read", out.status.seq, owed[direction][0].seq));
+        fail($sformatf(
+             "%s status seq %0d out of order or changed, expected seq %0d",
+             direction ? "write" : "read",
+             out.status.seq,
+             owed[direction][0].seq
+             ));
         void'(owed[direction].pop_front());
       end else void'(owed[direction].pop_front());
     end
@@ -179,8 +176,8 @@ module crz_merge_tb;
     // Drain with the port open and no new statuses
     draining = 1'b1;
     repeat (20) @(negedge clk);
-    $display("sent %0d read and %0d write, owed %0d and %0d, both taken %0d, stalled %0d",
-             sent[0], sent[1], owed[0].size(), owed[1].size(), both_taken, stalled);
+    $display("sent %0d read and %0d write, owed %0d and %0d, both taken %0d, stalled %0d", sent[0],
+             sent[1], owed[0].size(), owed[1].size(), both_taken, stalled);
     if (owed[0].size() != 0 || owed[1].size() != 0) fail("statuses never sent");
     if (both_taken == 0) fail("no clock took a status while both directions waited");
     if (stalled == 0) fail("the port never stalled");
