@@ -408,14 +408,16 @@ FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-met
 
 ### Coverage
 
-`make test` builds the unit tests and the 8-lane top-level tests with line coverage and the bound
+`make test` builds the unit tests, the 8-lane top-level tests, `wr_errors`, and the 4-lane
+read tests `rd_replay_4`, `rd_redecode_4` and `rd_deadline_4` with line coverage and the bound
 cover modules of `dv/coverage`, and every passing seed writes its own data file to
-`build/coverage/data`. The 4-lane top-level tests build plain, because they compile the same RTL
-as the 8-lane ones apart from the lane count, which the 4-lane unit tests exercise. `make
-coverage` merges the data and fails if a selected seed left no data file, if an RTL file with an
-`always` block has no data, if lines or branches fall below 90 %, or if a cover point of
-`doc/verification.rst` is missed. A missed cover point passes only while `doc/known_issues.rst`
-names it as `module.label` with its reason. The exclusions are in `dv/coverage/exclusions.vlt`,
+`build/coverage/data`. The three 4-lane tests share one binary and count the logic that only the
+4-lane build has, such as the shared soft-detector instance. The other 4-lane top-level tests
+build plain. `make coverage` merges the data and fails if a selected seed left no data file, if
+an RTL file with an `always` block has no data, if lines or branches fall below 90 %, if a cover
+point of `doc/verification.rst` is missed, or if a cover module holds an assertion that
+`doc/verification.rst` does not name with its reason. An assertion in a cover module stands for a
+case that cannot occur. The exclusions are in `dv/coverage/exclusions.vlt`,
 each with its reason, and the report prints them. You can choose other tests with
 `COVERAGE_TESTS` (a regular expression over the test folders) on both targets, and
 `python3 dv/coverage/report.py --by-test` names the tests that reach each cover point.
