@@ -168,7 +168,13 @@ Failing or unexplained checks
        draw inside a conditional expression, now drawn every clock), and the reference itself
        then missed an onset (seed 2, clock 1252, lane 2, threshold 67), with design and reference
        in agreement. The LMS and equalizer testbenches still draw inside conditional expressions,
-       so their stimulus can differ between plain and coverage builds.
+       so their stimulus can differ between plain and coverage builds. Note that drawing on every
+       clock was not enough in the control statistics testbench, whose stimulus process and bus
+       process both draw. The simulator's ``$urandom`` is one stream for all processes, and the
+       two builds still gave different counts until each process drew from a stream of its own
+       (``crz_tb_stream`` in ``dv/unit/control_common``). Both builds now print the same counts
+       and final stream states on seeds 1 to 3. ``fe_defect_8`` gives the same output in both
+       builds on its three seeds.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

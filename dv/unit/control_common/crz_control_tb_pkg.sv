@@ -3,9 +3,8 @@
 package crz_control_tb_pkg;
 
   // Random stream of one testbench process. The simulator's own random calls share one stream
-  // with every process and with the design's X assignments, and a coverage build orders them
-  // differently from a plain one. A process that draws from its own stream sees the same values
-  // in both builds.
+  // among all processes, and a coverage build can wake the processes in another order than a
+  // plain one. A process that draws from its own stream sees the same values in both builds.
   class crz_tb_stream;
     longint unsigned state;
 
