@@ -512,11 +512,29 @@ The table was filled from the coverage data of a full ``make ci`` run, in which 
 built the unit tests, the 8-lane top-level tests and ``wr_errors`` with coverage. Failing seeds
 keep no data, so a point that only a listed failing test reaches shows no test. Over that data,
 ``dv/coverage/report.py`` gave 99.0 % of lines and 97.3 % of branches, with 83 of the 88 points
-that the cover modules held then. The rows of ``c_orphan_start``, ``c_no_data_record_slot_full``
-and ``c_both_directions`` come from later coverage runs of the tests named in them (``report.py
---by-test``), and the two points that could not occur became the assertions below. No full
-``make ci`` has been run since, so the line and branch figures do not yet count these tests or
-the 4-lane coverage build.
+that the cover modules held then. The two points that could not occur became the assertions
+below. The rows of ``c_orphan_start``, ``c_no_data_record_slot_full`` and ``c_both_directions``
+come from a later run with ``python3 dv/bin/run_tests.py --coverage``, whose results are in the
+table below. Over its data, ``report.py --by-test`` found 85 of the 86 cover points reached. The
+one left, ``crz_sector_manager_cover.c_soft_reset_mid_sector``, is reached only by
+``ctl_soft_reset_busy_8``, which that run did not include. No full ``make ci`` has been run since,
+so the line and branch figures above do not yet count the new tests or the 4-lane coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests built with coverage
+     - Result
+     - CPU time
+   * - Every unit test (``^dv/unit/``)
+     - 71 passed, 2 listed failures (``lms_long_run_4``, ``lms_long_run_8``)
+     - 30.5 CPU minutes, most binaries already built
+   * - ``rd_replay_4``, ``rd_redecode_4``, ``rd_deadline_4``
+     - 3 passed
+     - 9.6 CPU minutes, of which 472 CPU s for the one binary
+   * - ``rd_overrun_8``, ``rd_status_lost_8``
+     - 2 passed
+     - 12.3 CPU minutes, of which 528 CPU s for the one binary
 
 Cases that cannot occur
 ~~~~~~~~~~~~~~~~~~~~~~~
