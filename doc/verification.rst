@@ -514,11 +514,12 @@ keep no data, so a point that only a listed failing test reaches shows no test. 
 ``dv/coverage/report.py`` gave 99.0 % of lines and 97.3 % of branches, with 83 of the 88 points
 that the cover modules held then. The two points that could not occur became the assertions
 below. The rows of ``c_orphan_start``, ``c_no_data_record_slot_full`` and ``c_both_directions``
-come from a later run with ``python3 dv/bin/run_tests.py --coverage``, whose results are in the
-table below. Over its data, ``report.py --by-test`` found 85 of the 86 cover points reached. The
-one left, ``crz_sector_manager_cover.c_soft_reset_mid_sector``, is reached only by
-``ctl_soft_reset_busy_8``, which that run did not include. No full ``make ci`` has been run since,
-so the line and branch figures above do not yet count the new tests or the 4-lane coverage build.
+come from later runs with ``python3 dv/bin/run_tests.py --coverage``, whose results are in the
+table below. Over their data, ``python3 dv/coverage/report.py`` with ``--tests`` set to the same
+tests passed all 7 checks, with 86 of 86 cover points hit, both assertions named here, 99.0 % of
+lines and 97.3 % of branches. These runs left out the 8-lane read tests other than
+``rd_overrun_8`` and ``rd_status_lost_8``, so they are not a ``make coverage`` run, and no full
+``make ci`` has been run since the new tests and the 4-lane coverage build were added.
 
 .. list-table::
    :header-rows: 1
@@ -535,6 +536,9 @@ so the line and branch figures above do not yet count the new tests or the 4-lan
    * - ``rd_overrun_8``, ``rd_status_lost_8``
      - 2 passed
      - 12.3 CPU minutes, of which 528 CPU s for the one binary
+   * - ``ctl_*_8``, ``wr_*_8``, ``wr_errors`` (10 tests)
+     - 10 passed
+     - 13.1 CPU minutes, of which 507 CPU s for the one binary
 
 Cases that cannot occur
 ~~~~~~~~~~~~~~~~~~~~~~~
