@@ -172,18 +172,18 @@ static double design_equalizer(const int *g, int taps, const uint8_t *x, const d
   return best;
 }
 
-/* Mean of r(k + delay - i) times the target level of bit k, for every tap i */
-static void amplitude_vector(const int *g, int taps, int delay, const uint8_t *x, const double *r,
-                             int count, double *amp)
+/* Mean of r(k + delay - i) times the target level of bit k, for i = -8..31 at amp[i + 8] */
+static void amplitude_vector(const int *g, int delay, const uint8_t *x, const double *r, int count,
+                             double *amp)
 {
   int i;
   int k;
 
-  for (i = 0; i < taps; i++) {
+  for (i = -8; i < 32; i++) {
     double sum = 0.0;
-    for (k = taps; k < count - taps; k++)
+    for (k = 48; k < count - 48; k++)
       sum += r[k + delay - i] * ideal(g, x, k);
-    amp[i] = sum / (count - 2 * taps);
+    amp[i + 8] = count > 96 ? sum / (count - 96) : 0.0;
   }
 }
 
@@ -500,7 +500,7 @@ int crz_float_run(const crz_float_cfg *cfg, crz_float_result *result)
   result->mse = design_equalizer(g, taps, x, r, train, f, &delay);
   memcpy(result->target, g, sizeof(g));
   result->eq_delay = delay;
-  amplitude_vector(g, taps, delay, x, r, train, result->eq_amp);
+  amplitude_vector(g, delay, x, r, train, result->eq_amp);
 
   /* adapt from detuned taps, then train the predictors on the adapted output */
   if (cfg->adaptive) {

@@ -176,7 +176,7 @@ typedef struct {
   int target[3];
   int eq_delay;
   double eq[32];
-  double eq_amp[32]; /* mean of r(k + eq_delay - i) L(k) over the training bits, per tap i */
+  double eq_amp[40]; /* mean of r(k + eq_delay - i) L(k) over the training bits, i = -8..31 at i + 8 */
   double mse;        /* equalized error power, target units */
   double snr_eq_db;  /* target energy over equalized error */
   double start_mse;  /* adaptive mode: error power over the first 2,000 bits */

@@ -1361,6 +1361,7 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   crz_float_cfg cfg;
   crz_float_result result;
   double scale;
+  double amp[CRZ_EQ_TAPS];
   double amp_peak = 0.0;
   int largest = 0;
   int cursor = 0;
@@ -1396,17 +1397,14 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   words[13] = put_field(words[13], result.target[1], 4, 4);
   words[13] = put_field(words[13], result.target[2], 8, 4);
 
-  /* amplitude vector with its largest magnitude at 64, and the main cursor as the held tap */
-  for (i = 0; i < CRZ_EQ_TAPS; i++) {
-    int j = i + 3 - result.eq_delay;
-    if (j >= 0 && j < CRZ_EQ_TAPS && fabs(result.eq_amp[i]) > amp_peak)
-      amp_peak = fabs(result.eq_amp[i]);
-  }
-  for (i = 0; i < CRZ_EQ_TAPS && amp_peak > 0.0; i++) {
-    int j = i + 3 - result.eq_delay;
-    if (j >= 0 && j < CRZ_EQ_TAPS)
-      words[2 + j] = put_field(words[2 + j], (int)lround(ZONE_AMP_PEAK * result.eq_amp[i] / amp_peak), 16, 8);
-  }
+  /* amplitude vector of every tap with its largest magnitude at 64, and the main cursor as the held tap */
+  for (i = 0; i < CRZ_EQ_TAPS; i++)
+    amp[i] = result.eq_amp[i + result.eq_delay - 3 + 8];
+  for (i = 0; i < CRZ_EQ_TAPS; i++)
+    if (fabs(amp[i]) > amp_peak)
+      amp_peak = fabs(amp[i]);
+  for (i = 0; i < CRZ_EQ_TAPS && amp_peak > 0.0; i++)
+    words[2 + i] = put_field(words[2 + i], (int)lround(ZONE_AMP_PEAK * amp[i] / amp_peak), 16, 8);
   words[12] = put_field(words[12], cursor, 4, 4);
   return cursor == ZONE_CURSOR_TAP ? result.eq_delay : -1;
 }
