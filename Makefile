@@ -100,16 +100,17 @@ formal:
 	test $$fail -eq 0
 
 # Coverage of the data that make test leaves: lines, branches, cover points and one data file per
-# seed. The 4-lane top-level builds compile the same RTL as the 8-lane ones, so they build plain.
+# seed. Only the tests that COVERAGE_TESTS names build with coverage, and the rest build plain.
 COVERAGE_TESTS ?= ^dv/unit/|^dv/top/.*_8$$|^dv/top/wr_errors$$
 COVERAGE_ARGS := --coverage --coverage-tests '$(COVERAGE_TESTS)'
 
 coverage:
 	@python3 dv/coverage/report.py --tests '$(COVERAGE_TESTS)'
 
-# Planted one-line faults, each against its named test
+# Planted one-line faults, each against its named test. The copies build like make test, so
+# their unchanged objects come from ccache.
 mutants:
-	@python3 dv/mutants/run_mutants.py
+	@python3 dv/mutants/run_mutants.py --coverage-tests='$(COVERAGE_TESTS)'
 
 # Detector BER sweep of the fixed-point chain against the floating-point model, outside CI
 ACCURACY_ARGS ?=

@@ -41,6 +41,11 @@ def locate(lines, index, text):
 def run_test(copy, pattern, env):
     """Run the row's tests in the copy until the first failure, and time them."""
     cmd = ["python3", "dv/bin/run_tests.py", pattern, "--jobs", "1", "--stop-on-fail"]
+
+    # Build with the flags of make test, so ccache reuses its objects of every unchanged file
+    if COVERAGE_TESTS:
+        cmd += ["--coverage", "--coverage-tests", COVERAGE_TESTS]
+
     log_path = copy / "mutant.log"
     with open(log_path, "wb") as log:
         proc = subprocess.Popen(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT, env=env,
@@ -55,6 +60,7 @@ def run_test(copy, pattern, env):
 
 
 LISTED_FAILURES = run_tests.read_list(ROOT / "dv" / "known_failures.txt")
+COVERAGE_TESTS = ""
 
 
 def run_one(row):
@@ -100,6 +106,7 @@ def run_one(row):
 
 
 def main():
+    global COVERAGE_TESTS
     rows = read_rows("mutants.tsv")
     active = {l.split("#", 1)[0].strip() for l in (HERE / "active_units.txt").read_text().splitlines()}
     active.discard("")
@@ -113,6 +120,8 @@ def main():
     for arg in sys.argv[1:]:
         if arg.startswith("--jobs="):
             jobs = int(arg.split("=", 1)[1])
+        if arg.startswith("--coverage-tests="):
+            COVERAGE_TESTS = arg.split("=", 1)[1]
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI, {jobs} at a time",
           flush=True)
     WORK.mkdir(parents=True, exist_ok=True)

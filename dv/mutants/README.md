@@ -11,6 +11,10 @@ pass) to a copy of the tree and runs the row's test there. A row passes when the
 the mutant. A build error or a wall-clock time-out is not a kill; the testbench's own cycle
 watchdog is. `waivers.tsv` holds at most two surviving rows, each with its reason.
 
+`make mutants` passes `COVERAGE_TESTS` on, so each copy builds its test with the same flags as
+`make test`. The copies share the tree's `ccache`, and a fault recompiles only the generated files
+that it changes. Run `make test` first to get those hits.
+
 A surviving row that still needs a new test, and that is not proved equivalent, is listed with
 its reason in `known_survivors.tsv` and in the project's known issues. It is reported on every
 run but does not fail CI. Row M04 sits in the shared 4-lane engine path, so its test is
