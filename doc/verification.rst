@@ -48,11 +48,13 @@ Every simulation test is self-checking, runs with assertions on and from random 
 cycle watchdog, so a hang fails the test.
 
 Tests whose file lists expand to the same sources and options share one Verilator binary, and
-they differ only in their ``plusargs``. The control, reset and write tests (``dv/top/ctl_*``,
-``dv/top/wr_*``) are benches of one testbench per build (``ctl_wr_tb``, file list
-``dv/top/ctl_common/ctl_wr.f``), and each test names its bench with ``+bench=ctl``, ``rst``,
-``wr_back_to_back``, ``wr_errors`` or ``wr_status``. A bench that is not named stays idle, and a
-run that names no known bench fails.
+they differ only in their ``plusargs``. The whole-chip tests of each build share one binary of the
+read testbench ``crz_rd_tb`` (file list ``dv/tb/chip_tb.f``). The control, reset and write tests
+(``dv/top/ctl_*``, ``dv/top/wr_*``) are benches in it, and each test names its bench with
+``+bench=ctl``, ``rst``, ``wr_back_to_back``, ``wr_errors`` or ``wr_status``. ``ctl_wr_benches``
+then runs that bench under its clock limit and prints the result, while the read scenarios wait.
+A run without ``+bench`` runs the read scenario of ``+scenario``. A bench that is not named stays
+idle, and a run that names an unknown bench fails.
 
 .. list-table::
    :header-rows: 1

@@ -15,6 +15,7 @@ module ctl_bench #(
   localparam int unsigned WRITE_HOLD = SECTOR_CLOCKS + GATE_EXTRA;
   localparam int unsigned ENCODE_WAIT = 1500;
   localparam int unsigned SHORT_READ = 30;
+  localparam longint CLOCK_LIMIT = 12 * SECTOR_CLOCKS + 100000;
 
   // Register map beyond the environment's own
   localparam logic [APB_ADDR_W-1:0] REG_RETRY = 16'h000C;
@@ -53,7 +54,6 @@ module ctl_bench #(
     bit full;
   } write_case_t;
 
-  bit active;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   crz_tb_packet packets[$];
@@ -939,7 +939,7 @@ module ctl_bench #(
     check_statuses();
   endtask
 
-  task run_bench();
+  task run_bench(output int problems);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "none";
     void'($urandom(seed));
@@ -967,27 +967,6 @@ module ctl_bench #(
     endcase
 
     check_writes();
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d problems", failures);
-    $finish;
+    problems = failures;
   endtask
-
-  function automatic bit chosen();
-    string name;
-    return $value$plusargs("bench=%s", name) != 0 && name == "ctl";
-  endfunction
-
-  initial begin
-    active = chosen();
-    if (active) run_bench();
-  end
-
-  // Give up on a hung run
-  initial begin
-    if (chosen()) begin
-      #(2 * 12 * SECTOR_CLOCKS + 200000);
-      $display("TEST FAILED: watchdog expired at clock %0d", crz_tb_clock());
-      $finish;
-    end
-  end
 endmodule

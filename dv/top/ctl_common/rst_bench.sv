@@ -30,10 +30,12 @@ module rst_bench #(
   // clocks plus 442 per iteration) after sector 1 was captured, so sector 1 is still being decoded.
   localparam int RESET_INTO_GATE = 700;
 
-  bit active;
+  localparam longint CLOCK_LIMIT = 40 * SECTOR_CLOCKS + 200000;
+
+  bit active = 0;
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
-  int model;
+  int model = -1;
   int seed;
   string scenario;
   int errors = 0;
@@ -562,7 +564,8 @@ module rst_bench #(
       fail($sformatf("%0d read packets, expected %0d", env.rd_sink.packets.size(), packet));
   endtask
 
-  task run_bench();
+  task run_bench(output int problems);
+    active = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "hard";
     void'($urandom(seed));
@@ -577,28 +580,6 @@ module rst_bench #(
     endcase
 
     if (port_errors != 0) fail($sformatf("%0d idle-port errors", port_errors));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    problems = errors;
   endtask
-
-  function automatic bit chosen();
-    string name;
-    return $value$plusargs("bench=%s", name) != 0 && name == "rst";
-  endfunction
-
-  initial begin
-    model = -1;
-    active = chosen();
-    if (active) run_bench();
-  end
-
-  // Give up on a hang
-  initial begin
-    if (chosen()) begin
-      repeat (40 * SECTOR_CLOCKS + 200000) @(posedge clk);
-      $display("TEST FAILED: clock limit reached at clock %0d", crz_tb_clock());
-      $finish;
-    end
-  end
 endmodule

@@ -1,2 +1,2 @@
--f dv/top/ctl_common/ctl_wr.f
+-f dv/tb/chip_tb.f
 -GLANES=8

@@ -50,6 +50,16 @@ module crz_rd_tb;
   crz_tb_if bus (.clk(clk));
   crz_tb_dut #(.LANES(LANES)) dut (.bus(bus));
 
+  // The control, reset and write benches share the binary and run when +bench names one
+`ifdef CRZ_TB_BENCHES
+  ctl_wr_benches #(
+      .LANES(LANES)
+  ) u_benches (
+      .clk(clk),
+      .bus(bus)
+  );
+`endif
+
   crz_tb_env env;
   int model;
   int seed;
@@ -1404,6 +1414,10 @@ module crz_rd_tb;
 
   initial begin
     model = -1;
+
+    // Leave the ports to the bench that +bench names
+    if ($test$plusargs("bench=")) wait (0);
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "back_to_back";
     if (!$value$plusargs("sectors=%d", sectors)) sectors = 4;

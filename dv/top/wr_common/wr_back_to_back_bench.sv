@@ -19,7 +19,8 @@ module wr_back_to_back_bench #(
   // Clocks allowed from a packet's last word until its sector is encoded
   localparam int unsigned ENCODE_WAIT = 2000;
 
-  bit active;
+  localparam longint CLOCK_LIMIT = 2 * (SECTORS + 2) * SECTOR_CLOCKS + 100000;
+
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   crz_tb_packet packets[SECTORS];
@@ -31,7 +32,7 @@ module wr_back_to_back_bench #(
   int failures;
   bit error;
 
-  task run_bench();
+  task run_bench(output int problems);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("wr_back_to_back: %0d lanes, %0d sectors, seed %0d", LANES, SECTORS, seed);
@@ -128,27 +129,6 @@ module wr_back_to_back_bench #(
       failures++;
     end
 
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d problems", failures);
-    $finish;
+    problems = failures;
   endtask
-
-  function automatic bit chosen();
-    string name;
-    return $value$plusargs("bench=%s", name) != 0 && name == "wr_back_to_back";
-  endfunction
-
-  initial begin
-    active = chosen();
-    if (active) run_bench();
-  end
-
-  // Give up on a hung run
-  initial begin
-    if (chosen()) begin
-      #(4 * (SECTORS + 2) * SECTOR_CLOCKS + 200000);
-      $display("TEST FAILED: time-out");
-      $finish;
-    end
-  end
 endmodule

@@ -28,7 +28,8 @@ module wr_errors_bench #(
     bit partial;
   } gate_case_t;
 
-  bit active;
+  localparam longint CLOCK_LIMIT = 40 * SECTOR_CLOCKS + 200000;
+
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   crz_tb_packet packets[$];
@@ -114,7 +115,7 @@ module wr_errors_bench #(
     return problems;
   endfunction
 
-  task run_bench();
+  task run_bench(output int problems);
     int p;
     int cut;
     longint rise;
@@ -286,27 +287,6 @@ module wr_errors_bench #(
       failures += problems;
     end
 
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d problems", failures);
-    $finish;
+    problems = failures;
   endtask
-
-  function automatic bit chosen();
-    string name;
-    return $value$plusargs("bench=%s", name) != 0 && name == "wr_errors";
-  endfunction
-
-  initial begin
-    active = chosen();
-    if (active) run_bench();
-  end
-
-  // Give up on a hung run
-  initial begin
-    if (chosen()) begin
-      #(4 * 20 * SECTOR_CLOCKS + 400000);
-      $display("TEST FAILED: time-out");
-      $finish;
-    end
-  end
 endmodule

@@ -45,7 +45,8 @@ module wr_status_bench #(
     bit kept;
   } gate_t;
 
-  bit active;
+  localparam longint CLOCK_LIMIT = 16 * SECTOR_CLOCKS + 200000;
+
   crz_tb_env env;
   crz_tb_wr_checker sector_check;
   gate_t gates[$];
@@ -316,7 +317,7 @@ module wr_status_bench #(
     drain(0);
   endtask
 
-  task run_bench();
+  task run_bench(output int problems);
     logic [31:0] image[ZONE_WORDS];
     bit error;
 
@@ -343,27 +344,6 @@ module wr_status_bench #(
     hard_reset_empties();
 
     note($sformatf("%0d write statuses taken in all", taken));
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d problems", failures);
-    $finish;
+    problems = failures;
   endtask
-
-  function automatic bit chosen();
-    string name;
-    return $value$plusargs("bench=%s", name) != 0 && name == "wr_status";
-  endfunction
-
-  initial begin
-    active = chosen();
-    if (active) run_bench();
-  end
-
-  // Give up on a hung run
-  initial begin
-    if (chosen()) begin
-      #(2 * 16 * SECTOR_CLOCKS + 400000);
-      $display("TEST FAILED: time-out at clock %0d", crz_tb_clock());
-      $finish;
-    end
-  end
 endmodule

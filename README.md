@@ -373,29 +373,49 @@ With the decoder's `out_valid` flop fed from an unreset datapath flop, the run g
 
 ### CI time
 
-CI must finish within 2 hours on 8 cores and on a machine with 2 cores. Most of its CPU time goes
-into Verilator builds. A cold `make test` now compiles 51 binaries, 7 of them of the whole chip
-(15 before the control, reset and write tests were moved onto the shared `ctl_wr_tb`). Unit
-binaries are compiled at `-O0` and top-level binaries at `-O1`.
+CI must finish within 2 hours on 8 cores and on a machine with 2 cores, so a cold `make ci` must
+stay below 100 CPU-minutes (user plus system time of the whole run). The last full `.ci/run`, in a
+fresh clone with an empty `HOME` and a cold `ccache` on the shared 8-core machine, took 39 minutes
+and used 201 CPU-minutes. That run came before the changes below, and no full run has been made
+since. Most of the time goes into Verilator builds and top-level seeds. Unit binaries are compiled
+at `-O0` and top-level binaries at `-O1`.
 
-| Figure | Value | Measured by |
+The whole-chip tests of each build now share one binary: the control, reset and write benches sit
+in the read testbench `crz_rd_tb` (file list `dv/tb/chip_tb.f`) and run when `+bench` names one.
+A cold `make test` therefore compiles one whole-chip binary for each lane count and coverage
+setting, which is two with the present `COVERAGE_TESTS` where it used to be four. The planted-fault copies build their test with the flags
+of `make test`, so `ccache` serves every object that the fault does not change.
+
+The pieces below were measured one at a time on the shared machine (load average 9 to 18), with
+`ccache` empty or disabled for every build:
+
+| Piece | CPU time | Measured by |
 |---|---|---|
-| Whole-chip build, one test binary | 341 to 505 CPU s per binary before the merge (`ctl_*`, `ctl_*_busy_4`), 400 to 503 CPU s for the merged `ctl_wr_tb`, 697 CPU s for `rd_common` | `python3 dv/bin/run_tests.py`, build lines |
-| Unit build of `dv/unit/sd_short_8` | 281 CPU s at `-O1`, 110 CPU s at `-O0`; its seed runs 5 s and 22 s | the same Verilator command at both levels |
-| Unit builds at `-O0` against the `-O1` figures of `dv/bin/costs.tsv` | 0.33 to 0.62 of the CPU time | `make test` build lines |
-| `.ci/run`, cold, 8 cores shared with an acquisition sweep and two synthesis runs | 39 minutes, 201 CPU-minutes, coverage on | `.ci/run` |
-| `taskset -c 0,1 make test TOP_BUILDS=1`, cold | stopped after 49.6 minutes with 17 of 51 builds and 12 of 140 tests done, 48.6 CPU-minutes | see below |
+| `make lint` | 92 s | `time make lint` |
+| `make elab` | 341 s | `time make elab` |
+| `make formal` | 219 s: `fdts` 109, `sd_pm` 54, `mgr_desc_order` 28, `modcode` 25, `control_banks` 3, `status_judge` 1 | `time sby` of each proof with its tasks |
+| 8-lane read binary with coverage, before the merge | 546 s | `run_tests.py --coverage`, build line |
+| Its 26 seeds | 912 s, of which `rd_status_lost_8` takes 169 s | the same run, seed lines |
+| 4-lane whole-chip binary after the merge (27 tests) | 361 s | `run_tests.py`, build line |
+| 8-lane whole-chip binary after the merge, with coverage (36 tests) | 630 s | the same run |
+| Seeds of the 63 tests on the two merged binaries | 1,802 s (632 s at 4 lanes, 1,170 s at 8 lanes), 56 passed, 7 listed failures | the same run |
+| Planted fault M05 (`mgr_basic` build and seeds), copy built with the plain flags | 35 s, 3 of 12 compiler calls from `ccache` | `run_mutants.py M05` before the change |
+| M05 in a copy built with the flags of `make test` | 27 s, 10 of 14 calls from `ccache` | `run_tests.py --coverage` in a planted copy, after `make test` had built `mgr_basic` |
+| M16 (`mgr_basic`) the same way | 22 s, 12 of 14 calls from `ccache` | `run_mutants.py M16` |
+| Six unit builds with coverage | 26 to 74 s each, 4.4 minutes in all | `run_tests.py --build-only --coverage` |
 
-The 2-core run was started with `CCACHE_DIR` pointing at an empty folder and `build/sim`
-removed, so every binary was compiled from scratch. The two cores were shared with other jobs
-(load average 20 to 29 on the 8-core machine), so the run got about one core and was stopped
-before its end. The whole `make test` needs an estimated 100 to 180 CPU-minutes, and the upper
-figure counts 60 CPU s for every top-level seed without a row in `dv/bin/costs.tsv`. On 2 idle
-cores that is 50 to 90 minutes. The planted faults add at most 24 CPU-minutes (the last full run,
-at `-O1`). `dv/bin/costs.tsv` holds no rows for `make elab` and `make formal`, which run beside
-the other targets, so they are not in the estimate. The whole cold `.ci/run` used 201
-CPU-minutes, so on 2 idle cores it needs at least 100 minutes, close to the 2-hour limit, and a
-clean 2-core run is still needed to measure it.
+Two other changes were measured and left out. Building without module inlining (`-fno-inline`)
+took the 8-lane read binary from 546 to 486 CPU s, but six of its seeds ran 0 to 30 % slower and
+six unit builds took 4 to 38 % more. A profile of `e2e_back_to_back_8` with `perf` puts 87 % of a
+top-level seed in the verilated design (40 % in the twelve SOVA engines) and 5 % in the C models,
+so faster model code would not shorten the seeds.
+
+Against the last run, the merge saves the two binaries of the control and write benches (400 to
+503 CPU s each when they were last built plain, and about a quarter more with coverage), and each
+planted fault saves a quarter to a third of its CPU time. Together that is an estimated 20 to 28
+CPU-minutes, which leaves `make ci` near 175 CPU-minutes and well above the budget of 100. A cold
+run on 2 idle cores would still take longer than the 2-hour limit. A full cold `.ci/run` of the
+merged tree is needed to measure it.
 
 ## Checks
 
@@ -440,8 +460,7 @@ last `.ci/run`, in a fresh clone with an empty `HOME` and a cold `ccache`, took 
 8-core machine with coverage on, while an acquisition sweep and two unit synthesis runs shared the
 machine, and used 201 CPU-minutes. It ended with 189 passed and 0 failed (lint 4, test 140,
 coverage 6, mutants 31, elab 2, formal 6). Over its data the coverage report gave 99.0 % of lines
-and 97.3 % of branches, and 83 of the 88 cover points were hit. The five that were not are listed
-in `doc/known_issues.rst`.
+and 97.3 % of branches, and 83 of the 88 cover points of that time were hit.
 
 `make mutants` runs all 32 rows of `dv/mutants/mutants.tsv`, every unit's own tests now passing.
 Rows M07, M31 and M35, whose lines in the sector manager are gone after the slot table interface,
