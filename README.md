@@ -402,11 +402,11 @@ The pieces below were measured one at a time on the shared machine (load average
 | Planted fault M05 (`mgr_basic` build and seeds), copy built with the plain flags | 35 s, 3 of 12 compiler calls from `ccache` | `run_mutants.py M05` before the change |
 | M05 in a copy built with the flags of `make test` | 27 s, 10 of 14 calls from `ccache` | `run_tests.py --coverage` in a planted copy, after `make test` had built `mgr_basic` |
 | M16 (`mgr_basic`) the same way | 22 s, 12 of 14 calls from `ccache` | `run_mutants.py M16` |
-| Six unit builds with coverage | 26 to 74 s each, 4.4 minutes in all | `run_tests.py --build-only --coverage` |
+| Five unit builds with coverage (`eq_lms_8`, `sd_live_8`, `write_path`, `fmt_erase_8`, `control_apb`) | 26 to 74 s each, 4.4 minutes in all | `run_tests.py --build-only --coverage` |
 
 Two other changes were measured and left out. Building without module inlining (`-fno-inline`)
-took the 8-lane read binary from 546 to 486 CPU s, but six of its seeds ran 0 to 30 % slower and
-six unit builds took 4 to 38 % more. A profile of `e2e_back_to_back_8` with `perf` puts 87 % of a
+took the 8-lane read binary from 546 to 486 CPU s, but six of its seeds took up to 32 % more CPU
+time and five unit builds 4 to 38 % more. A profile of `e2e_back_to_back_8` with `perf` puts 87 % of a
 top-level seed in the verilated design (40 % in the twelve SOVA engines) and 5 % in the C models,
 so faster model code would not shorten the seeds.
 
