@@ -12,6 +12,8 @@ dv/top/ctl_common/rst_bench.sv
 dv/top/wr_common/wr_back_to_back_bench.sv
 dv/top/wr_common/wr_errors_bench.sv
 dv/top/wr_common/wr_status_bench.sv
-dv/top/ctl_common/ctl_wr_tb.sv
+dv/top/ctl_common/ctl_wr_benches.sv
+dv/top/rd_common/crz_rd_tb.sv
++define+CRZ_TB_BENCHES
 -f dv/model/read_model.f
---top-module ctl_wr_tb
+--top-module crz_rd_tb
