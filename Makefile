@@ -6,7 +6,8 @@ BUILD_DIR := build
 SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq acq_model accuracy
+.PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq acq_model acq_phase \
+	accuracy
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -126,6 +127,12 @@ acq:
 # The same sweep on the C read model alone, in seconds and outside CI
 acq_model:
 	@python3 dv/bin/run_acq.py --model $(ACQ_ARGS)
+
+# Estimator error against the sampling phase on the C models, noise-free and at 23 dB
+ACQ_PHASE_ARGS ?=
+
+acq_phase:
+	@python3 dv/bin/run_acq.py --phase $(ACQ_PHASE_ARGS)
 
 # Synthesis of the full design and layout of the unit configurations
 synth:

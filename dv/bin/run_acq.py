@@ -97,13 +97,13 @@ def run_sweep(args, label, sweep, log_path):
     return (rows, slips), problems
 
 
-def build_model(log_path):
-    """Compile the model sweep with the read model files that the tests compile."""
-    out = ROOT / "build" / "acq_model" / "read_acq_sweep"
+def build_model(log_path, name="read_acq_sweep"):
+    """Compile a model sweep with the read model files that the tests compile."""
+    out = ROOT / "build" / "acq_model" / name
     out.parent.mkdir(parents=True, exist_ok=True)
     root = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
                           text=True).stdout.strip()
-    sources = ["dv/model/read_acq_sweep.c"] + run_tests.read_list(ROOT / "dv/model/read_model.f")
+    sources = [f"dv/model/{name}.c"] + run_tests.read_list(ROOT / "dv/model/read_model.f")
     cmd = (["gcc", "-O2", f"-I{root}/include/vltstd", "-ffunction-sections",
             "-Wl,--gc-sections"] + sources + ["-lm", "-o", str(out)])
     with open(log_path, "w") as log:
@@ -117,6 +117,33 @@ def sweep_model(lanes, sweep, seed, binary):
     print(f"acq: {sweep} sweep of the read model at {lanes} lanes", flush=True)
     return run_sweep([str(binary), str(lanes), sweep, str(seed)], f"model {lanes} lanes", sweep,
                      log_path)
+
+
+def phase_sweep(points, repeats):
+    """Noise-free phase sweep of the estimator, then the closed acquisition with noise."""
+    log_path = ROOT / "build" / "acq_phase.log"
+    print("acq_phase: building the phase sweep", flush=True)
+    ok, binary = build_model(ROOT / "build" / "acq_phase_build.log", "read_acq_phase")
+    if not ok:
+        print("acq_phase: build failed (see build/acq_phase_build.log)")
+        print("acq_phase: 0 passed, 1 failed")
+        return 1
+
+    # Echo everything but the per-sector rows, which stay in the log
+    passed = False
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen([str(binary), str(points), str(repeats)], cwd=ROOT,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        for line in proc.stdout:
+            log.write(line)
+            if not line.startswith("loop row"):
+                print(line.rstrip("\n"), flush=True)
+            passed |= line.strip() == "TEST PASSED"
+        proc.wait()
+    failed = proc.returncode != 0 or not passed
+    print(f"acq_phase: rows of every sector in {log_path.relative_to(ROOT)}")
+    print(f"acq_phase: {0 if failed else 1} passed, {1 if failed else 0} failed")
+    return 1 if failed else 0
 
 
 def summary(result):
@@ -152,7 +179,15 @@ def main():
                         help="run the binary already built for the corner test")
     parser.add_argument("--model", action="store_true",
                         help="sweep the C read model alone, without the design")
+    parser.add_argument("--phase", action="store_true",
+                        help="noise-free sweep of the estimator against the sampling phase")
+    parser.add_argument("--points", type=int, default=256,
+                        help="with --phase, offsets per bit period")
+    parser.add_argument("--repeats", type=int, default=300,
+                        help="with --phase, noisy sectors per offset bucket")
     opts = parser.parse_args()
+    if opts.phase:
+        return phase_sweep(opts.points, opts.repeats)
 
     # Build the model sweep once for both builds
     model_binary = None
