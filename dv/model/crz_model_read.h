@@ -273,21 +273,41 @@ typedef struct {
   uint8_t start_bank;
   uint8_t measuring;
   long acq_end;
-  long first_end;
-  int32_t first_tau;
-  int32_t first_mean;
-  int32_t first_level;
-  uint8_t second_ok;
-  int32_t second_tau;
-  int32_t second_mean;
+  int32_t freq_zone;
 
-  /* adc history by clock: window sums, flags and the U visible in the clock */
+  /* coarse window: end, angle, applied-phase average, channel phase, gain code, scaled sums */
+  long coarse_end;
+  int32_t coarse_tau;
+  int32_t coarse_mean;
+  int32_t coarse_phase;
+  int32_t coarse_gain;
+  int64_t scaled_i;
+  int64_t scaled_q;
+
+  /* fit sums, the frequency estimate and the prediction o_p by adc clock */
+  int64_t fit_sum;
+  int64_t fit_moment;
+  int64_t fit_freq;
+  int64_t predicted[CRZ_LOOP_RING];
+  int64_t fit_observed[CRZ_LOOP_RING];
+  int64_t fit_rejected[CRZ_LOOP_RING];
+  uint8_t fit_counted[CRZ_LOOP_RING];
+
+  /* gain start: sum and count of the window values, load clock, single late window */
+  int64_t gain_sum;
+  int gain_count;
+  long gain_load;
+  long gain_late_load;
+  int32_t gain_late_value;
+
+  /* adc history by clock: clock sums, flags, and the U and gain code visible in the clock */
   int16_t sum_i[CRZ_LOOP_RING];
   int16_t sum_q[CRZ_LOOP_RING];
   int16_t sum_e[CRZ_LOOP_RING];
   int16_t sum_r[CRZ_LOOP_RING];
   uint8_t flagged[CRZ_LOOP_RING];
   int32_t applied_seen[CRZ_LOOP_RING];
+  uint8_t gain_seen[CRZ_LOOP_RING];
 
   /* decision-directed updates by dec clock, applied five clocks later */
   crz_loop_update update[CRZ_LOOP_RING];

@@ -170,7 +170,10 @@ static void sample_window(crz_chan *chan, double scale, double tau, double ppm, 
 
 #define LOOP_START 10
 #define LOOP_CLOCKS 160
-#define LOOP_WINDOWS 3
+#define LOOP_WINDOWS 1
+
+/* clocks of erased track on adc between the sector start and the preamble */
+static int gate_lead = 4;
 
 typedef struct {
   int found;
@@ -219,10 +222,7 @@ static void run_loop(crz_chan *chan, const crz_live_bank *bank, int lanes, doubl
   crz_live_lanes dec;
   crz_loops loops;
   int clocks = lanes == 8 ? 4 : 8;
-  int look = lanes == 8 ? 1 : 2;
-  long preamble_sample = (long)(LOOP_START + 2) * lanes;
-  long seen_first = -1;
-  int seen_second = 0;
+  long preamble_sample = (long)(LOOP_START + gate_lead - 2) * lanes;
   long clock;
   int i;
 
@@ -234,7 +234,7 @@ static void run_loop(crz_chan *chan, const crz_live_bank *bank, int lanes, doubl
   memset(result, 0, sizeof(*result));
   crz_loops_reset(&loops);
 
-  /* place the first preamble sample of adc clock LOOP_START + 4 at tau0 */
+  /* place the first preamble sample, gate_lead clocks after the start, at tau0 */
   set_read(chan, ppm, gain_db, tau0 - preamble_sample * ppm * 1e-6);
   crz_chan_read_begin_ptr(chan, PHASE_POSITION - preamble_sample);
 
@@ -255,24 +255,12 @@ static void run_loop(crz_chan *chan, const crz_live_bank *bank, int lanes, doubl
     }
     crz_loops_step(&loops, lanes, clock, &cfg, &in, flag, &dec, &out);
 
-    /* catch each measurement as the model takes it */
-    if (loops.first_end >= 0 && seen_first < 0) {
-      seen_first = loops.first_end;
+    /* catch the coarse window as the model takes it */
+    if (loops.coarse_end >= 0 && !result->window[0].found) {
       result->window[0].found = 1;
-      result->window[0].end = loops.first_end - loops.start;
-      result->window[0].error = (double)loops.first_tau / PHASE_UNITS;
-      result->window[0].mean_error = (double)loops.first_mean / PHASE_UNITS;
-    }
-    if (seen_first >= 0 && seen_second < 2) {
-      long target = seen_first + (seen_second == 0 ? (lanes == 8 ? 12 : 16) : (lanes == 8 ? 24 : 64));
-      if (clock == target + look) {
-        loop_window *w = &result->window[1 + seen_second];
-        w->found = loops.second_ok;
-        w->end = target - loops.start;
-        w->error = (double)loops.second_tau / PHASE_UNITS;
-        w->mean_error = (double)loops.second_mean / PHASE_UNITS;
-        seen_second++;
-      }
+      result->window[0].end = loops.coarse_end - loops.start;
+      result->window[0].error = (double)loops.coarse_tau / PHASE_UNITS;
+      result->window[0].mean_error = (double)loops.coarse_mean / PHASE_UNITS;
     }
 
     /* drive the codes visible in this clock, and delay the samples two clocks */
@@ -312,7 +300,7 @@ static void run_loop(crz_chan *chan, const crz_live_bank *bank, int lanes, doubl
 
   /* lock: the worst of the last eight preamble samples */
   for (i = CRZ_PREAMBLE_BITS - 8; i < CRZ_PREAMBLE_BITS; i++) {
-    double error = crz_chan_timing_error(instant[4 * lanes + i]);
+    double error = crz_chan_timing_error(instant[gate_lead * lanes + i]);
     if (fabs(error) > fabs(result->lock_error))
       result->lock_error = error;
   }
@@ -342,15 +330,15 @@ static int loop_sweep(int points)
     data[k] = (uint8_t)((k * 7 + k / 5) & 1);
   crz_model_sector_code_bits(data, code);
   crz_model_precode(code, CRZ_SECTOR_BITS, nrz);
-  printf("loop row | lanes | ppm | gain (dB) | start (T) | w1 end | w1 error (T) | w2 error (T) | "
-         "w3 error (T) | w1 U error (T) | w2 U error (T) | w3 U error (T) | freq left (ppm) | "
+  printf("loop row | lanes | ppm | gain (dB) | start (T) | coarse end | coarse error (T) | "
+         "coarse U error (T) | freq left (ppm) | "
          "lock (T)\n");
 
   for (build = 0; build < 2; build++) {
     int lanes = build == 0 ? 8 : 4;
     crz_chan_param param;
     crz_chan *chan;
-    double worst[LOOP_WINDOWS][2] = {{0.0, 0.0}, {0.0, 0.0}, {0.0, 0.0}};
+    double worst[LOOP_WINDOWS][2] = {{0.0, 0.0}};
     double worst_u = 0.0;
     double worst_freq = 0.0;
     double worst_lock[2] = {0.0, 0.0};
@@ -380,7 +368,7 @@ static int loop_sweep(int points)
           run_loop(chan, &zone.live, lanes, tau0, ppm_points[f], gain_points[g], &r);
           runs++;
           locked += fabs(r.lock_error) <= 0.125;
-          missing += !r.window[0].found || !r.window[1].found || !r.window[2].found;
+          missing += !r.window[0].found;
           near_edge = fabs(tau0) > 0.375;
           if (ppm_points[f] == 0.0 && fabs(r.lock_error) > fabs(worst_lock[near_edge]))
             worst_lock[near_edge] = r.lock_error;
@@ -395,12 +383,9 @@ static int loop_sweep(int points)
           }
           if (fabs(r.freq_error_ppm) > fabs(worst_freq))
             worst_freq = r.freq_error_ppm;
-          printf("loop row | %d | %+.0f | %+.0f | %+.4f | %ld | %+.4f | %+.4f | %+.4f | %+.4f | "
-                 "%+.4f | %+.4f | %+.0f | %+.3f\n",
+          printf("loop row | %d | %+.0f | %+.0f | %+.4f | %ld | %+.4f | %+.4f | %+.0f | %+.3f\n",
                  lanes, ppm_points[f], gain_points[g], tau0, r.window[0].end, r.window[0].error,
-                 r.window[1].found ? r.window[1].error : NAN,
-                 r.window[2].found ? r.window[2].error : NAN, r.window[0].mean_error,
-                 r.window[1].mean_error, r.window[2].mean_error, r.freq_error_ppm, r.lock_error);
+                 r.window[0].mean_error, r.freq_error_ppm, r.lock_error);
         }
       }
     }
@@ -415,7 +400,7 @@ static int loop_sweep(int points)
              "outside\n",
              lanes, k + 1, worst[k][0], worst[k][1]);
     if (missing || u_outside) {
-      printf("loop sweep: FAILED, %d sectors without all three windows, %d window averages of "
+      printf("loop sweep: FAILED, %d sectors without a coarse window, %d window averages of "
              "the applied phase outside 0 to 1 code\n",
              missing, u_outside);
       failed = 1;
@@ -449,8 +434,8 @@ static int loop_statistics(int buckets, int repeats, double snr_db)
     data[k] = (uint8_t)((k * 7 + k / 5) & 1);
   crz_model_sector_code_bits(data, code);
   crz_model_precode(code, CRZ_SECTOR_BITS, nrz);
-  printf("noise row | lanes | gain (dB) | start (T) | w1 mean (T) | w1 RMS (T) | w2 mean (T) | "
-         "w3 mean (T) | freq left mean (ppm) | freq left RMS (ppm) | locked\n");
+  printf("noise row | lanes | gain (dB) | start (T) | coarse mean (T) | coarse RMS (T) | "
+         "freq left mean (ppm) | freq left RMS (ppm) | locked\n");
 
   for (build = 0; build < 2; build++) {
     int lanes = build == 0 ? 8 : 4;
@@ -469,11 +454,11 @@ static int loop_statistics(int buckets, int repeats, double snr_db)
     crz_chan_write_ptr(chan, PHASE_POSITION, 600, nrz, NULL);
     for (g = 0; g < 3; g++) {
       for (b = 0; b < buckets; b++) {
-        double sum[3] = {0.0, 0.0, 0.0};
+        double sum = 0.0;
         double square = 0.0;
         double freq_sum = 0.0;
         double freq_square = 0.0;
-        int count[3] = {0, 0, 0};
+        int count = 0;
         int runs = 0;
         int locked = 0;
         int n;
@@ -482,29 +467,22 @@ static int loop_statistics(int buckets, int repeats, double snr_db)
           double tau0 = -0.5 + (b + (n + 0.5) / repeats) / buckets;
           int f = n % 3;
           loop_result r;
-          int w;
 
           run_loop(chan, &zone.live, lanes, tau0, ppm_points[f], gain_points[g], &r);
           runs++;
           locked += fabs(r.lock_error) <= 0.125;
-          for (w = 0; w < LOOP_WINDOWS; w++) {
-            if (!r.window[w].found)
-              continue;
-            sum[w] += r.window[w].error;
-            count[w]++;
-            if (w == 0)
-              square += r.window[w].error * r.window[w].error;
+          if (r.window[0].found) {
+            sum += r.window[0].error;
+            square += r.window[0].error * r.window[0].error;
+            count++;
           }
           freq_sum += r.freq_error_ppm;
           freq_square += r.freq_error_ppm * r.freq_error_ppm;
         }
-        for (k = 0; k < 3; k++)
-          count[k] = count[k] ? count[k] : 1;
-        printf("noise row | %d | %+.0f | %+.3f | %+.4f | %.4f | %+.4f | %+.4f | %+.0f | %.0f | "
-               "%d of %d\n",
-               lanes, gain_points[g], -0.5 + (b + 0.5) / buckets, sum[0] / count[0],
-               sqrt(square / count[0]), sum[1] / count[1], sum[2] / count[2], freq_sum / runs,
-               sqrt(freq_square / runs), locked, runs);
+        count = count ? count : 1;
+        printf("noise row | %d | %+.0f | %+.3f | %+.4f | %.4f | %+.0f | %.0f | %d of %d\n", lanes,
+               gain_points[g], -0.5 + (b + 0.5) / buckets, sum / count, sqrt(square / count),
+               freq_sum / runs, sqrt(freq_square / runs), locked, runs);
       }
     }
     crz_chan_free(chan);
@@ -677,10 +655,13 @@ int main(int argc, char **argv)
 {
   int points = argc > 1 ? atoi(argv[1]) : PHASE_POINTS;
   int repeats = argc > 2 ? atoi(argv[2]) : 0;
+
+  gate_lead = argc > 3 ? atoi(argv[3]) : gate_lead;
   int failed = 0;
 
-  if (points < 8 || repeats < 0) {
-    fprintf(stderr, "usage: read_acq_phase [points per T] [sectors per noise bucket]\n");
+  if (points < 8 || repeats < 0 || gate_lead < 0) {
+    fprintf(stderr, "usage: read_acq_phase [points per T] [sectors per noise bucket] "
+                    "[gate lead clocks]\n");
     return 2;
   }
 

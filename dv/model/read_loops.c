@@ -1,5 +1,6 @@
 /* Gain and timing loop model */
 
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -13,6 +14,13 @@
 #define ACQUIRE_CLOCKS 100
 #define RETRY_FROZEN 3
 #define SYNC_BEHIND (-2)
+#define FIT_LEAD 6
+#define FIT_START 7
+#define FIT_LANDING 12
+#define GAIN_WINDOWS 32
+#define GAIN_LEAD 10
+#define NO_WINDOW_LOAD 3
+#define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
 
@@ -25,56 +33,45 @@ static const int level_mant[64] = {
     282, 289, 296, 303, 310, 317, 324, 331, 337, 344, 351, 357, 364, 370, 376, 383,
     389, 395, 401, 407, 413, 419, 425, 431, 437, 443, 448, 454, 460, 465, 471, 476};
 
+#define FIT_TABLE_MAX 80
+
 typedef struct {
+  int groups;
   int clocks;
-  int look;
-  int last_end;
-  int distance;
-  int gap_distance;
-  long rate_second;
-  long rate_gap;
-  long lead_second_rate;
-  long lead_gap_rate;
-  int lead_first;
-  int lead_second;
+  int clock_shift;
+  int last_coarse;
+  int first_gain;
+  int fit_end;
+  int prior;
+  int table_size;
   long step;
   long freq_range;
+  int64_t fit_a[FIT_TABLE_MAX + 1];
+  int64_t fit_b[FIT_TABLE_MAX + 1];
+  int64_t fit_c[FIT_TABLE_MAX + 1];
+  int64_t fit_d[FIT_TABLE_MAX + 1];
 } build_constants;
 
-static build_constants constants_for(int lanes)
-{
-  build_constants k;
-
-  if (lanes == 8) {
-    k.clocks = 4;
-    k.look = 1;
-    k.last_end = 23;
-    k.distance = 12;
-    k.gap_distance = 24;
-  } else {
-    k.clocks = 8;
-    k.look = 2;
-    k.last_end = 47;
-    k.distance = 16;
-    k.gap_distance = 64;
-  }
-  k.lead_first = 23 + k.clocks;
-  k.lead_second = 25 + k.clocks;
-
-  /* divide by the window distances through rounded constant products */
-  k.rate_second = ((1L << 16) / k.distance + 1) / 2;
-  k.rate_gap = ((1L << 16) / k.gap_distance + 1) / 2;
-  k.lead_second_rate = ((1L << 16) * k.lead_second / k.distance + 1) / 2;
-  k.lead_gap_rate = ((1L << 16) * k.lead_second / k.gap_distance + 1) / 2;
-  k.step = (2L * lanes) << 13;
-  k.freq_range = 1536L * lanes;
-  return k;
-}
+/* Tables of the fit reference and the gain average */
+static int32_t table_scale[64];
+static int32_t table_cos[1024];
+static int32_t table_sin[1024];
+static int32_t table_gain[128];
+static int32_t table_reciprocal[GAIN_WINDOWS + 1];
+static build_constants build_table[2];
+static int tables_ready;
 
 /* Arithmetic helpers */
 
 static long shift_down(long value, int bits)
 {
+  return value >= 0 ? value >> bits : -((-value - 1) >> bits) - 1;
+}
+
+static int64_t shift_wide(int64_t value, int bits)
+{
+  if (bits < 0)
+    return value * ((int64_t)1 << -bits);
   return value >= 0 ? value >> bits : -((-value - 1) >> bits) - 1;
 }
 
@@ -91,6 +88,22 @@ static long wrap_bits(long value, int bits)
   return (long)(((unsigned long)value + half) & mask) - (long)half;
 }
 
+/* Nearest integer to a real, halves away from zero */
+static int32_t round_away(double value)
+{
+  return (int32_t)(value >= 0.0 ? floor(value + 0.5) : -floor(-value + 0.5));
+}
+
+/* Nearest integer to 2^24 x numerator / denominator (denominator > 0), halves away from zero */
+static int64_t round_ratio(int64_t numerator, int64_t denominator)
+{
+  int64_t scaled = numerator * ((int64_t)1 << 24);
+  int64_t magnitude = scaled < 0 ? -scaled : scaled;
+  int64_t result = (2 * magnitude + denominator) / (2 * denominator);
+
+  return scaled < 0 ? -result : result;
+}
+
 static int ring(long clock)
 {
   return (int)(((clock % CRZ_LOOP_RING) + CRZ_LOOP_RING) % CRZ_LOOP_RING);
@@ -101,13 +114,86 @@ static long freq_of(const crz_loops *loops)
   return shift_down(loops->freq_integrator, 8);
 }
 
+/* Fit coefficients over the coarse window's clocks and the first n fit clocks */
+static void fit_tables(build_constants *k)
+{
+  int n;
+
+  for (n = 1; n <= k->table_size; n++) {
+    int64_t count = k->clocks + n;
+    int64_t sum = 0;
+    int64_t square = 0;
+    int64_t landing = n + FIT_LANDING;
+    int64_t determinant;
+    int t;
+
+    for (t = -k->clocks + 1; t <= 0; t++) {
+      sum += t;
+      square += (int64_t)t * t;
+    }
+    for (t = FIT_START; t <= n + FIT_LEAD; t++) {
+      sum += t;
+      square += (int64_t)t * t;
+    }
+    determinant = count * (square + k->prior) - sum * sum;
+    k->fit_a[n] = round_ratio(square + k->prior - landing * sum, determinant);
+    k->fit_b[n] = round_ratio(count * landing - sum, determinant);
+    k->fit_c[n] = round_ratio(-sum, determinant);
+    k->fit_d[n] = round_ratio(count, determinant);
+  }
+}
+
+static void build_tables(void)
+{
+  int b;
+  int i;
+
+  for (i = 0; i < 64; i++)
+    table_scale[i] = round_away(4194304.0 / (TABLE_PI * (1.0 + i / 64.0)));
+  for (i = 0; i < 1024; i++) {
+    table_cos[i] = round_away(16384.0 * cos(2.0 * TABLE_PI * i / 1024.0));
+    table_sin[i] = round_away(16384.0 * sin(2.0 * TABLE_PI * i / 1024.0));
+  }
+  for (i = -64; i < 64; i++)
+    table_gain[i + 64] = round_away(16384.0 * pow(10.0, -i / 200.0));
+  for (i = 1; i <= GAIN_WINDOWS; i++)
+    table_reciprocal[i] = round_away(32768.0 / i);
+
+  for (b = 0; b < 2; b++) {
+    build_constants *k = &build_table[b];
+    int lanes = b == 0 ? 8 : 4;
+
+    k->groups = lanes / 4;
+    k->clocks = 32 / lanes;
+    k->clock_shift = lanes == 8 ? 2 : 3;
+    k->last_coarse = lanes == 8 ? 35 : 79;
+    k->first_gain = lanes == 8 ? 14 : 34;
+    k->fit_end = lanes == 8 ? 43 : 87;
+    k->prior = lanes == 8 ? 28 : 225;
+    k->table_size = lanes == 8 ? 40 : 80;
+    k->step = (2L * lanes) << 13;
+    k->freq_range = 1536L * lanes;
+    fit_tables(k);
+  }
+  tables_ready = 1;
+}
+
+static const build_constants *constants_for(int lanes)
+{
+  if (!tables_ready)
+    build_tables();
+  return &build_table[lanes == 8 ? 0 : 1];
+}
+
 void crz_loops_reset(crz_loops *loops)
 {
   memset(loops, 0, sizeof(*loops));
   loops->gain = 128UL << 12;
   loops->start = -1;
   loops->acq_end = -1;
-  loops->first_end = -1;
+  loops->coarse_end = -1;
+  loops->gain_load = -1;
+  loops->gain_late_load = -1;
   loops->dec_start = -1;
   loops->sync_clock = -1;
 }
@@ -166,34 +252,122 @@ static void cordic(long sum_i, long sum_q, int32_t *tau, int32_t *level)
   *level = magnitude_level(shift_down(x, 3));
 }
 
-/* Window of clocks end - C + 1 .. end: accepted, with its phase, level and applied phase */
-static int window(const crz_loops *loops, const build_constants *k, long end, int32_t *tau,
-                  int32_t *level, int32_t *mean)
+typedef struct {
+  long sum_i;
+  long sum_q;
+  int32_t tau;
+  int32_t level;
+  int32_t mean;
+  int one_gain;
+} window_result;
+
+/* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
+static int window(const crz_loops *loops, const build_constants *k, long end, window_result *w)
 {
-  long sum_i = 0;
-  long sum_q = 0;
   long sum_e = 0;
   long sum_r = 0;
   long applied = 0;
   long c;
 
-  if (end - k->clocks + 1 - loops->start < 5)
+  if (end - k->clocks + 1 < loops->start)
     return 0;
-  for (c = end - k->clocks + 1; c <= end + k->look; c++)
+  w->sum_i = 0;
+  w->sum_q = 0;
+  w->one_gain = 1;
+  for (c = end - k->clocks + 1; c <= end; c++) {
     if (loops->flagged[ring(c)])
       return 0;
-  for (c = end - k->clocks + 1; c <= end; c++) {
-    sum_i += loops->sum_i[ring(c)];
-    sum_q += loops->sum_q[ring(c)];
+    w->sum_i += loops->sum_i[ring(c)];
+    w->sum_q += loops->sum_q[ring(c)];
     sum_e += loops->sum_e[ring(c)];
     sum_r += loops->sum_r[ring(c)];
     applied += loops->applied_seen[ring(c - 4)];
+    if (loops->gain_seen[ring(c - 4)] != loops->gain_seen[ring(end - 4)])
+      w->one_gain = 0;
   }
   if (sum_e < 3 * sum_r || sum_e < 48)
     return 0;
-  cordic(sum_i, sum_q, tau, level);
-  *mean = (int32_t)shift_down(applied, k->clocks == 4 ? 2 : 3);
+  cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
+  w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
+}
+
+/* Reference scale of the fit from the coarse sums */
+static void scale_coarse(crz_loops *loops, const build_constants *k, long sum_i, long sum_q)
+{
+  int64_t norm = (int64_t)sum_i * sum_i + (int64_t)sum_q * sum_q;
+  int exponent = 0;
+  int mantissa = 0;
+  int shift;
+
+  if (norm > 0) {
+    while ((norm >> (exponent + 1)) != 0)
+      exponent++;
+    mantissa = (int)((norm * 64) >> exponent) - 64;
+  }
+  shift = exponent + (k->groups == 2 ? 1 : 0) - 2;
+  loops->scaled_i = shift_wide((int64_t)sum_i * table_scale[mantissa], shift);
+  loops->scaled_q = shift_wide((int64_t)sum_q * table_scale[mantissa], shift);
+}
+
+/* Frequency the zone expects, as phase from the coarse window centre to adc clock a */
+static int64_t zone_phase(const crz_loops *loops, const build_constants *k, long a)
+{
+  return shift_wide((int64_t)loops->freq_zone * (2 * (a - loops->coarse_end) + k->clocks - 1), 1);
+}
+
+/* Prediction o_p(a) of the fit for adc clock a */
+static int64_t prediction(const crz_loops *loops, const build_constants *k, long a)
+{
+  if (a < loops->coarse_end + FIT_START + FIT_LEAD)
+    return -zone_phase(loops, k, a);
+  return loops->predicted[ring(a)];
+}
+
+/* Observation of adc clock a against the reference, then the estimate that it completes */
+static void fit_clock(crz_loops *loops, const build_constants *k, long a)
+{
+  long first = loops->coarse_end + FIT_START;
+  int n = (int)(a - first + 1);
+  int64_t time = a - loops->coarse_end;
+  int64_t applied = (int64_t)loops->applied_seen[ring(a - 4)] - loops->coarse_mean;
+  int64_t expected = applied + prediction(loops, k, a);
+  int64_t coarse_step = shift_wide(expected, 12);
+  int psi = (int)(coarse_step & 1023);
+  int difference = (int)clamp_long((long)loops->gain_seen[ring(a - 4)] - loops->coarse_gain, -64, 63);
+  int64_t cos_ref = shift_wide((int64_t)table_cos[psi] * table_gain[difference + 64], 14);
+  int64_t sin_ref = shift_wide((int64_t)table_sin[psi] * table_gain[difference + 64], 14);
+  int64_t c = shift_wide(loops->scaled_i * cos_ref - loops->scaled_q * sin_ref, 14);
+  int64_t s = shift_wide(loops->scaled_i * sin_ref + loops->scaled_q * cos_ref, 14);
+  int64_t offset = (int64_t)loops->sum_q[ring(a)] * c - (int64_t)loops->sum_i[ring(a)] * s;
+  int64_t observed = offset + coarse_step * 4096 - applied;
+  int64_t zone = zone_phase(loops, k, a);
+  int64_t rejected = shift_wide(prediction(loops, k, a) + zone, 6);
+  int pattern = loops->sum_e[ring(a)] >= 3 * loops->sum_r[ring(a)] &&
+                loops->sum_e[ring(a)] >= 6 * k->groups;
+  int64_t value = pattern ? shift_wide(observed + zone, 6) : rejected;
+
+  /* add this clock as it looks now */
+  loops->fit_sum += value;
+  loops->fit_moment += time * value;
+  loops->fit_observed[ring(a)] = value;
+  loops->fit_rejected[ring(a)] = rejected;
+  loops->fit_counted[ring(a)] = 1;
+
+  /* a clock whose flags came in two clocks late leaves the sums now */
+  if (a - 2 >= first && loops->fit_counted[ring(a - 2)] && loops->flagged[ring(a - 2)]) {
+    int64_t change = loops->fit_rejected[ring(a - 2)] - loops->fit_observed[ring(a - 2)];
+
+    loops->fit_sum += change;
+    loops->fit_moment += (time - 2) * change;
+    loops->fit_observed[ring(a - 2)] = loops->fit_rejected[ring(a - 2)];
+  }
+
+  /* predict the clock that this estimate's code reaches, and the frequency */
+  loops->predicted[ring(a + FIT_LEAD)] =
+      shift_wide(k->fit_a[n] * loops->fit_sum + k->fit_b[n] * loops->fit_moment, 18) -
+      zone_phase(loops, k, a + FIT_LEAD);
+  loops->fit_freq = shift_wide(k->fit_c[n] * loops->fit_sum + k->fit_d[n] * loops->fit_moment, 18);
 }
 
 /* Group sums and defect flag of this clock's adc samples */
@@ -319,11 +493,69 @@ static void sync_search(crz_loops *loops, int lanes, long clock, const crz_live_
 
 /* One clock */
 
+/* Windows and fit of the acquisition for the adc clock of this step */
+static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_live_cfg *cfg,
+                          long clock)
+{
+  long j = clock - loops->start;
+  window_result w;
+  int accepted = window(loops, k, clock, &w);
+
+  /* coarse window: the first accepted one up to J_LAST */
+  if (loops->coarse_end < 0) {
+    if (accepted && j <= k->last_coarse) {
+      loops->coarse_end = clock;
+      loops->coarse_tau = w.tau;
+      loops->coarse_mean = w.mean;
+      loops->coarse_phase = (int32_t)wrap_bits((long)w.tau - w.mean, PHASE_BITS);
+      loops->coarse_gain = loops->gain_seen[ring(clock - 4)];
+      scale_coarse(loops, k, w.sum_i, w.sum_q);
+      loops->fit_sum = 0;
+      loops->fit_moment = 0;
+      loops->gain_sum = 0;
+      loops->gain_count = 0;
+      loops->gain_load = clock + GAIN_LEAD > loops->start + k->first_gain
+                             ? clock + GAIN_LEAD
+                             : loops->start + k->first_gain;
+      loops->gain_late_load = -1;
+      loops->acq_end = loops->start + k->fit_end + 1;
+    } else if (j == k->last_coarse) {
+      loops->measuring = 0;
+      loops->acq_end = loops->start + k->last_coarse + NO_WINDOW_LOAD;
+      loops->gain_late_load = loops->acq_end;
+      loops->gain_late_value = (int32_t)cfg->bank[loops->start_bank].gain_default * 8;
+      return;
+    }
+  }
+  if (loops->coarse_end < 0)
+    return;
+
+  /* gain values of the windows with one applied code */
+  if (accepted && w.one_gain) {
+    int32_t value = 8 * loops->gain_seen[ring(clock - 4)] +
+                    (int32_t)cfg->bank[loops->start_bank].gain_acq_level - w.level;
+
+    if (clock <= loops->gain_load - GAIN_LEAD) {
+      if (loops->gain_count < GAIN_WINDOWS) {
+        loops->gain_sum += value;
+        loops->gain_count++;
+      }
+    } else if (loops->gain_count == 0 && loops->gain_late_load < 0 && j <= k->fit_end) {
+      loops->gain_late_load = clock + GAIN_LEAD;
+      loops->gain_late_value = value;
+    }
+  }
+
+  /* fit observation and estimate */
+  if (clock >= loops->coarse_end + FIT_START && j <= k->fit_end)
+    fit_clock(loops, k, clock);
+}
+
 void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg *cfg,
                     const crz_live_input *in, const uint8_t *flag, const crz_live_lanes *dec,
                     crz_live_output *out)
 {
-  build_constants k = constants_for(lanes);
+  const build_constants *k = constants_for(lanes);
   const crz_live_bank *start_bank = &cfg->bank[in->tag.bank & 1];
   const crz_live_bank *dec_bank = &cfg->bank[dec->tag.bank & 1];
   crz_loop_update *due = &loops->update[ring(clock - UPDATE_DELAY)];
@@ -331,6 +563,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   int start = in->valid && in->tag.start;
   int frozen;
   int apply;
+  int following = 0;
   long freq = freq_of(loops);
   long next_phase;
   long next_applied;
@@ -339,15 +572,14 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   long next_gain;
   long proportional = 0;
   long increment;
-  int32_t tau;
-  int32_t level;
-  int32_t mean;
+  int64_t target = 0;
 
   /* registers visible in this clock */
   out->gain_code = (uint8_t)(loops->gain >> 12);
   out->phase_code = (uint8_t)(loops->phase >> 13);
   out->freq = (int32_t)freq;
   loops->applied_seen[ring(clock)] = loops->applied;
+  loops->gain_seen[ring(clock)] = out->gain_code;
   record_samples(loops, lanes, clock, in, flag);
 
   /* update asked for by this dec clock, before this clock's start is counted */
@@ -378,28 +610,16 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   else
     frozen = cfg->timing_freeze || loops->sector_frozen;
 
-  /* measurement windows whose look-ahead ends in this clock */
-  if (!start && loops->measuring) {
-    long end = clock - k.look;
-
-    if (loops->first_end < 0 && end <= loops->start + k.last_end) {
-      if (window(loops, &k, end, &tau, &level, &mean)) {
-        loops->first_end = end;
-        loops->first_tau = tau;
-        loops->first_level = level;
-        loops->first_mean = mean;
-        loops->acq_end = end + k.gap_distance + 8;
-      } else if (end == loops->start + k.last_end) {
-        loops->measuring = 0;
-        loops->acq_end = loops->start + k.last_end + 7;
-      }
-    } else if (loops->first_end >= 0 && (end == loops->first_end + k.distance ||
-                                         end == loops->first_end + k.gap_distance)) {
-      loops->second_ok = (uint8_t)window(loops, &k, end, &tau, &level, &mean);
-      loops->second_tau = tau;
-      loops->second_mean = mean;
-    }
+  /* target of a fit clock, from the estimate of the clock before */
+  if (!start && loops->measuring && loops->coarse_end >= 0 &&
+      clock >= loops->coarse_end + FIT_START && clock <= loops->start + k->fit_end + 1) {
+    following = 1;
+    target = -((int64_t)loops->coarse_phase + prediction(loops, k, clock + FIT_LEAD - 1));
   }
+
+  /* windows and fit of this clock's samples */
+  if (!start && loops->measuring)
+    acquire_clock(loops, k, cfg, clock);
 
   /* decision-directed update due in this clock */
   apply = due->ok && !start && loops->adc_starts == loops->dec_starts;
@@ -412,10 +632,13 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   next_correction = loops->correction;
   next_integrator = loops->freq_integrator;
   if (!frozen) {
-    if (apply) {
-      increment = clamp_long(freq + proportional, -k.step, k.step);
+    if (following) {
+      increment = clamp_long(wrap_bits((long)(target - loops->applied), PHASE_BITS), -k->step,
+                             k->step);
+    } else if (apply) {
+      increment = clamp_long(freq + proportional, -k->step, k->step);
     } else {
-      increment = clamp_long(freq + loops->correction, -k.step, k.step);
+      increment = clamp_long(freq + loops->correction, -k->step, k->step);
       next_correction = freq + loops->correction - increment;
     }
     next_phase = (loops->phase + (unsigned long)increment) & ((1UL << PHASE_BITS) - 1);
@@ -431,57 +654,48 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
                                                            due->gain_shift),
                            0, GAIN_LIMIT);
 
-  /* acquisition loads */
-  if (!start && loops->measuring && loops->first_end >= 0) {
-    long first = loops->first_end;
-
-    if (clock == first + 7 && !frozen)
-      next_correction = -wrap_bits(loops->first_tau - loops->first_mean + freq -
-                                       shift_down(freq * k.lead_first, 1) + loops->applied,
-                                   20);
-    if (clock == first + 9 && !cfg->gain_freeze) {
-      long delta = shift_down((long)cfg->bank[loops->start_bank].gain_acq_level - loops->first_level + 4, 3);
-      next_gain = clamp_long((long)(loops->gain >> 12) + delta, 0, 255) << 12;
+  /* frequency load at the end of the fit */
+  if (!start && loops->measuring && loops->coarse_end >= 0 &&
+      clock == loops->start + k->fit_end + 1) {
+    if (!frozen) {
+      next_integrator = clamp_long(loops->freq_zone - (long)loops->fit_freq, -k->freq_range,
+                                   k->freq_range) * 256;
+      next_correction = 0;
     }
-    if (clock == first + k.distance + 8 || clock == first + k.gap_distance + 8) {
-      int gap = clock == first + k.gap_distance + 8;
+    loops->measuring = 0;
+  }
 
-      long drift = wrap_bits((long)loops->second_tau - loops->first_tau -
-                                 ((long)loops->second_mean - loops->first_mean),
-                             20);
-      long estimate = shift_down(-drift * (gap ? k.rate_gap : k.rate_second), 15);
-      long lead = shift_down(drift * (gap ? k.lead_gap_rate : k.lead_second_rate), 16);
+  /* gain loads: the average of the early windows, or one late window, or the zone default */
+  if (!start && loops->start >= 0 && !cfg->gain_freeze) {
+    if (loops->coarse_end >= 0 && clock == loops->gain_load && loops->gain_count > 0) {
+      int64_t mean = shift_wide(loops->gain_sum * table_reciprocal[loops->gain_count], 15);
 
-      /* drop an estimate outside the build's frequency range */
-      if (loops->second_ok && !frozen && labs(estimate) <= k.freq_range) {
-        next_integrator = estimate * 256;
-        next_correction = -wrap_bits(loops->second_tau - loops->second_mean + freq + lead +
-                                         loops->applied,
-                                     20);
-      }
-      if (gap)
-        loops->measuring = 0;
+      next_gain = clamp_long((long)shift_wide(mean + 4, 3), 0, 255) << 12;
     }
+    if (clock == loops->gain_late_load)
+      next_gain = clamp_long((long)shift_wide((int64_t)loops->gain_late_value + 4, 3), 0, 255)
+                  << 12;
   }
 
   /* sector start */
   if (start) {
     loops->sector_frozen = in->tag.retry == RETRY_FROZEN;
     loops->measuring = 0;
+    loops->gain_load = -1;
+    loops->gain_late_load = -1;
     if (!loops->sector_frozen) {
       if (!cfg->timing_freeze) {
         next_integrator = clamp_long(start_bank->freq_default, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
         next_correction = 0;
         next_applied = 0;
       }
-      if (!cfg->gain_freeze)
-        next_gain = (long)start_bank->gain_default << 12;
+      loops->freq_zone = (int32_t)clamp_long(start_bank->freq_default, -FREQ_LIMIT, FREQ_LIMIT - 1);
       loops->start = clock;
       loops->start_bank = in->tag.bank & 1;
       loops->measuring = 1;
       loops->acq_end = -1;
-      loops->first_end = -1;
-      loops->second_ok = 0;
+      loops->coarse_end = -1;
+      memset(loops->fit_counted, 0, sizeof(loops->fit_counted));
     }
   }
 
