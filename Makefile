@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq acq_model acq_phase \
-	accuracy
+	accuracy slips
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -133,6 +133,12 @@ ACQ_PHASE_ARGS ?=
 
 acq_phase:
 	@python3 dv/bin/run_acq.py --phase $(ACQ_PHASE_ARGS)
+
+# Cycle slips of the closed loops on the read model at 0 and +-1000 ppm, outside CI
+SLIPS_ARGS ?=
+
+slips:
+	@python3 dv/bin/run_slips.py $(SLIPS_ARGS)
 
 # Synthesis of the full design and layout of the unit configurations
 synth:

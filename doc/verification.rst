@@ -139,6 +139,52 @@ word with the model and, for a ``GOOD`` sector, with the written data.
        drained at full rate. Every sector must get a second pass, and the fewest second-pass
        iterations before the stop time is printed and must be at least 4
 
+Loop sweeps and slip count
+--------------------------
+
+The gain and timing loops are measured outside CI by four make targets on the C models, and
+``make acq`` runs the same acquisition sweep on the design. Every target prints a table and ends
+with a pass and fail count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Passes when
+   * - ``make acq``
+     - ``rd_acq_corners_8`` and ``_4`` binaries, 45 points per build (-1000 to +1000 ppm, -6 to
+       +6 dB, three start phases), one sector each
+     - every point locks, decodes and stays under 3 % T RMS of jitter without a slip
+   * - ``make acq_model``
+     - the same sweep on the read model alone
+     - as ``make acq``
+   * - ``make acq_phase``
+     - the estimator against the sampling phase: steady windows without noise (float and
+       bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
+       channel without noise (64 start phases per T) and at 23 dB (300 sectors per phase bucket)
+     - the float windows show the fold predicted from the measured harmonics, every sector has
+       its three windows, and every window average of the applied phase lies within one code
+   * - ``make slips``
+     - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
+       2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase
+     - no sector slips
+
+A sector slips when the true sampling instant of any later sample, unwrapped and taken relative
+to the bit clock, lies more than 0.5 T away from where the last preamble sample sat. The sample
+has then moved into a neighbouring bit. The count runs from the last preamble sample to the end of
+the gate. A correction that lands after that sample moves the instant as well and counts toward
+the 0.5 T. ``make acq``, ``make acq_model``, ``make slips`` and the top-level read tests all count a
+slip this way. ``make slips`` opens each gate 4 clocks ahead of the preamble, as the top-level testbenches do
+(``SLIPS_ARGS=--lead 0`` opens it on the preamble). It uses two jobs and takes about 12 minutes
+on the shared machine.
+
+``make test`` holds a short run of the same check on the design, ``rd_slips_8`` and
+``rd_slips_4``. Each writes two sectors and reads one at +1000 ppm and one at -1000 ppm from a
+cold start. The test fails on a slip, on a sector that is not ``GOOD`` and, as every read test
+does, on any clock in which the gain or phase code differs from the read model. The two tests
+reuse the binaries of ``rd_closed_plus1000_8`` and ``rd_acq_corners_4``.
+
 Cover points
 ------------
 

@@ -1330,6 +1330,20 @@ module crz_rd_tb;
     end
   endtask
 
+  // One sector at +1000 ppm and one at -1000 ppm, each a cold start, with no slip
+  task automatic slips();
+    real slip_ppm[2] = '{1000.0, -1000.0};
+    bit good;
+
+    write_sectors(2);
+    foreach (slip_ppm[p]) begin
+      set_offsets(slip_ppm[p], gain_error_db, read_offset);
+      read_point(p, $sformatf("sector %0d at %0.0f ppm", p, slip_ppm[p]), good);
+      if (slipped) fail($sformatf("cycle slip at %0.0f ppm", slip_ppm[p]));
+      if (!good) fail($sformatf("sector not good at %0.0f ppm", slip_ppm[p]));
+    end
+  endtask
+
   // Thermal asperity in sector 0 and a 128-bit dropout in sector 1, mid-sector
   task automatic defect_timing();
     int asperity_at;
@@ -1450,6 +1464,7 @@ module crz_rd_tb;
       "hard_reset": hard_reset();
       "acquisition": acquisition();
       "k_run": k_run();
+      "slips": slips();
       "defect_timing": defect_timing();
       "asperity_preamble": asperity_preamble();
       "frozen_retry": frozen_retry();
