@@ -277,6 +277,7 @@ typedef struct {
 
   /* coarse window: end, angle, applied-phase average, channel phase, gain code, scaled sums */
   long coarse_end;
+  long fit_last;
   int32_t coarse_tau;
   int32_t coarse_mean;
   int32_t coarse_phase;

@@ -20,6 +20,7 @@
 #define GAIN_WINDOWS 32
 #define GAIN_LEAD 10
 #define NO_WINDOW_LOAD 3
+#define FIT_OUTLIER (1L << 18)
 #define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -40,8 +41,9 @@ typedef struct {
   int clocks;
   int clock_shift;
   int last_coarse;
-  int first_gain;
-  int fit_end;
+  int gain_span;
+  int fit_span;
+  int fit_latest;
   int prior;
   int table_size;
   long step;
@@ -56,7 +58,7 @@ typedef struct {
 static int32_t table_scale[64];
 static int32_t table_cos[1024];
 static int32_t table_sin[1024];
-static int32_t table_gain[128];
+static int32_t table_gain[256];
 static int32_t table_reciprocal[GAIN_WINDOWS + 1];
 static build_constants build_table[2];
 static int tables_ready;
@@ -109,6 +111,12 @@ static int ring(long clock)
   return (int)(((clock % CRZ_LOOP_RING) + CRZ_LOOP_RING) % CRZ_LOOP_RING);
 }
 
+/* U of a clock with its 13 low bits cleared, the phase of the code that the AFE applies */
+static int64_t applied_code(const crz_loops *loops, long clock)
+{
+  return shift_wide(loops->applied_seen[ring(clock)], 13) * 8192;
+}
+
 static long freq_of(const crz_loops *loops)
 {
   return shift_down(loops->freq_integrator, 8);
@@ -154,8 +162,8 @@ static void build_tables(void)
     table_cos[i] = round_away(16384.0 * cos(2.0 * TABLE_PI * i / 1024.0));
     table_sin[i] = round_away(16384.0 * sin(2.0 * TABLE_PI * i / 1024.0));
   }
-  for (i = -64; i < 64; i++)
-    table_gain[i + 64] = round_away(16384.0 * pow(10.0, -i / 200.0));
+  for (i = -128; i < 128; i++)
+    table_gain[i + 128] = round_away(16384.0 * pow(10.0, -i / 200.0));
   for (i = 1; i <= GAIN_WINDOWS; i++)
     table_reciprocal[i] = round_away(32768.0 / i);
 
@@ -166,9 +174,10 @@ static void build_tables(void)
     k->groups = lanes / 4;
     k->clocks = 32 / lanes;
     k->clock_shift = lanes == 8 ? 2 : 3;
-    k->last_coarse = lanes == 8 ? 35 : 79;
-    k->first_gain = lanes == 8 ? 14 : 34;
-    k->fit_end = lanes == 8 ? 43 : 87;
+    k->last_coarse = lanes == 8 ? 39 : 87;
+    k->gain_span = lanes == 8 ? 11 : 27;
+    k->fit_span = lanes == 8 ? 40 : 80;
+    k->fit_latest = lanes == 8 ? 47 : 95;
     k->prior = lanes == 8 ? 28 : 225;
     k->table_size = lanes == 8 ? 40 : 80;
     k->step = (2L * lanes) << 13;
@@ -259,6 +268,7 @@ typedef struct {
   int32_t level;
   int32_t mean;
   int one_gain;
+  int balanced;
 } window_result;
 
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
@@ -274,6 +284,7 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   w->sum_i = 0;
   w->sum_q = 0;
   w->one_gain = 1;
+  w->balanced = 1;
   for (c = end - k->clocks + 1; c <= end; c++) {
     if (loops->flagged[ring(c)])
       return 0;
@@ -281,12 +292,17 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
     w->sum_q += loops->sum_q[ring(c)];
     sum_e += loops->sum_e[ring(c)];
     sum_r += loops->sum_r[ring(c)];
-    applied += loops->applied_seen[ring(c - 4)];
+    applied += applied_code(loops, c - 4);
     if (loops->gain_seen[ring(c - 4)] != loops->gain_seen[ring(end - 4)])
       w->one_gain = 0;
   }
-  if (sum_e < 3 * sum_r || sum_e < 48)
+  if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
+
+  /* a coarse window needs its energy spread over all of its clocks */
+  for (c = end - k->clocks + 1; c <= end; c++)
+    if (2L * k->clocks * loops->sum_e[ring(c)] < sum_e)
+      w->balanced = 0;
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
@@ -330,13 +346,14 @@ static void fit_clock(crz_loops *loops, const build_constants *k, long a)
   long first = loops->coarse_end + FIT_START;
   int n = (int)(a - first + 1);
   int64_t time = a - loops->coarse_end;
-  int64_t applied = (int64_t)loops->applied_seen[ring(a - 4)] - loops->coarse_mean;
+  int64_t applied = applied_code(loops, a - 4) - loops->coarse_mean;
   int64_t expected = applied + prediction(loops, k, a);
   int64_t coarse_step = shift_wide(expected, 12);
   int psi = (int)(coarse_step & 1023);
-  int difference = (int)clamp_long((long)loops->gain_seen[ring(a - 4)] - loops->coarse_gain, -64, 63);
-  int64_t cos_ref = shift_wide((int64_t)table_cos[psi] * table_gain[difference + 64], 14);
-  int64_t sin_ref = shift_wide((int64_t)table_sin[psi] * table_gain[difference + 64], 14);
+  int difference =
+      (int)clamp_long((long)loops->gain_seen[ring(a - 4)] - loops->coarse_gain, -128, 127);
+  int64_t cos_ref = shift_wide((int64_t)table_cos[psi] * table_gain[difference + 128], 14);
+  int64_t sin_ref = shift_wide((int64_t)table_sin[psi] * table_gain[difference + 128], 14);
   int64_t c = shift_wide(loops->scaled_i * cos_ref - loops->scaled_q * sin_ref, 14);
   int64_t s = shift_wide(loops->scaled_i * sin_ref + loops->scaled_q * cos_ref, 14);
   int64_t offset = (int64_t)loops->sum_q[ring(a)] * c - (int64_t)loops->sum_i[ring(a)] * s;
@@ -344,7 +361,8 @@ static void fit_clock(crz_loops *loops, const build_constants *k, long a)
   int64_t zone = zone_phase(loops, k, a);
   int64_t rejected = shift_wide(prediction(loops, k, a) + zone, 6);
   int pattern = loops->sum_e[ring(a)] >= 3 * loops->sum_r[ring(a)] &&
-                loops->sum_e[ring(a)] >= 6 * k->groups;
+                loops->sum_e[ring(a)] >= 3 * k->groups && offset < FIT_OUTLIER &&
+                offset > -FIT_OUTLIER;
   int64_t value = pattern ? shift_wide(observed + zone, 6) : rejected;
 
   /* add this clock as it looks now */
@@ -503,8 +521,11 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
 
   /* coarse window: the first accepted one up to J_LAST */
   if (loops->coarse_end < 0) {
-    if (accepted && j <= k->last_coarse) {
+    if (accepted && w.balanced && w.one_gain && j <= k->last_coarse) {
       loops->coarse_end = clock;
+      loops->fit_last = clock + k->fit_span < loops->start + k->fit_latest
+                            ? clock + k->fit_span
+                            : loops->start + k->fit_latest;
       loops->coarse_tau = w.tau;
       loops->coarse_mean = w.mean;
       loops->coarse_phase = (int32_t)wrap_bits((long)w.tau - w.mean, PHASE_BITS);
@@ -514,11 +535,9 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
       loops->fit_moment = 0;
       loops->gain_sum = 0;
       loops->gain_count = 0;
-      loops->gain_load = clock + GAIN_LEAD > loops->start + k->first_gain
-                             ? clock + GAIN_LEAD
-                             : loops->start + k->first_gain;
+      loops->gain_load = clock + k->gain_span;
       loops->gain_late_load = -1;
-      loops->acq_end = loops->start + k->fit_end + 1;
+      loops->acq_end = loops->fit_last + 1;
     } else if (j == k->last_coarse) {
       loops->measuring = 0;
       loops->acq_end = loops->start + k->last_coarse + NO_WINDOW_LOAD;
@@ -540,14 +559,14 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
         loops->gain_sum += value;
         loops->gain_count++;
       }
-    } else if (loops->gain_count == 0 && loops->gain_late_load < 0 && j <= k->fit_end) {
+    } else if (loops->gain_count == 0 && loops->gain_late_load < 0 && clock <= loops->fit_last) {
       loops->gain_late_load = clock + GAIN_LEAD;
       loops->gain_late_value = value;
     }
   }
 
   /* fit observation and estimate */
-  if (clock >= loops->coarse_end + FIT_START && j <= k->fit_end)
+  if (clock >= loops->coarse_end + FIT_START && clock <= loops->fit_last)
     fit_clock(loops, k, clock);
 }
 
@@ -612,9 +631,9 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
 
   /* target of a fit clock, from the estimate of the clock before */
   if (!start && loops->measuring && loops->coarse_end >= 0 &&
-      clock >= loops->coarse_end + FIT_START && clock <= loops->start + k->fit_end + 1) {
+      clock >= loops->coarse_end + FIT_START && clock <= loops->fit_last + 1) {
     following = 1;
-    target = -((int64_t)loops->coarse_phase + prediction(loops, k, clock + FIT_LEAD - 1));
+    target = 4096 - ((int64_t)loops->coarse_phase + prediction(loops, k, clock + FIT_LEAD - 1));
   }
 
   /* windows and fit of this clock's samples */
@@ -656,7 +675,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
 
   /* frequency load at the end of the fit */
   if (!start && loops->measuring && loops->coarse_end >= 0 &&
-      clock == loops->start + k->fit_end + 1) {
+      clock == loops->fit_last + 1) {
     if (!frozen) {
       next_integrator = clamp_long(loops->freq_zone - (long)loops->fit_freq, -k->freq_range,
                                    k->freq_range) * 256;
@@ -687,7 +706,6 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       if (!cfg->timing_freeze) {
         next_integrator = clamp_long(start_bank->freq_default, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
         next_correction = 0;
-        next_applied = 0;
       }
       loops->freq_zone = (int32_t)clamp_long(start_bank->freq_default, -FREQ_LIMIT, FREQ_LIMIT - 1);
       loops->start = clock;
