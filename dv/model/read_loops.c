@@ -198,6 +198,9 @@ void crz_loops_reset(crz_loops *loops)
 {
   memset(loops, 0, sizeof(*loops));
   loops->gain = 128UL << 12;
+
+  /* the histories keep running through a reset, so they hold the reset codes */
+  memset(loops->gain_seen, 128, sizeof(loops->gain_seen));
   loops->start = -1;
   loops->acq_end = -1;
   loops->coarse_end = -1;
