@@ -89,6 +89,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   int b;
   int d;
   int in_run = 0;
+  int flagged = 0;
 
   memset(result, 0, sizeof(*result));
   result->preamble = -1;
@@ -114,6 +115,11 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     }
   }
 
+  /* a detection behind erased bits tells nothing about where the preamble started */
+  for (b = 0; b < result->preamble; b++)
+    if (erase[b])
+      flagged = 1;
+
   /* window A with either mark after a detection, otherwise window B with mark B */
   last = SEARCH_END + param->sync_late;
   result->window_b_last = last;
@@ -135,7 +141,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     result->frame_start = result->sync_a + 169;
   else if (result->sync_b >= 0)
     result->frame_start = result->sync_b - 23;
-  else if (retry == CRZ_RETRY_FORCE_SYNC && result->preamble >= 0)
+  else if (retry == CRZ_RETRY_FORCE_SYNC && result->preamble >= 0 && !flagged)
     result->frame_start = result->preamble - threshold + FORCED_FRAME;
   else if (retry == CRZ_RETRY_FORCE_SYNC)
     result->frame_start = FORCED_FRAME;

@@ -342,6 +342,14 @@ static int check_format(int seed)
     failures++;
   param.preamble_threshold = 40;
 
+  /* erased preamble bits ahead of the run flag the detection, so a forced frame goes to 360 */
+  for (k = 20; k <= 60; k++)
+    erase[shift + k] = 1;
+  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  if (result.preamble != shift + 101 || result.sync_a != -1 || result.sync_b != -1 ||
+      result.frame_start != 360 || result.result != CRZ_RESULT_GOOD)
+    failures++;
+
   /* twenty erased runs in the data: 15 ranges and one merged range */
   memset(erase, 0, CRZ_SECTOR_BITS + 200);
   for (run = 0; run < 20; run++)
