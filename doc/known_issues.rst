@@ -75,24 +75,17 @@ Features incomplete
    * - Item
      - Reason and effect
    * - Read tests with closed loops
-     - Every 8-lane read test now runs with the gain and timing loops closed except
-       ``rd_deadline_8`` and ``rd_redecode_erased_8``, which still hold them with
-       ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``). Closed,
-       ``rd_deadline_8`` also reports a failed first pass that got no second pass, and in
-       ``rd_redecode_erased_8`` sector 1, which must be reported ``UNCORRECTABLE`` and retained,
-       misses both sync marks. At 4 lanes every read test runs closed, including ``rd_deadline_4``,
-       ``rd_erasure_burst_4``, ``rd_hard_reset_4``, ``rd_overrun_4``, ``rd_redecode_4``,
-       ``rd_replay_4``, ``rd_retry_extended_4``, ``rd_retry_modes_4``, ``rd_throughput_4`` and
-       ``rd_uncorrectable_pair_4``, which held them before. The closed loops also run with
-       frequency offsets and gain errors in ``rd_acq_corners_8``, ``rd_acq_corners_4``,
-       ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``, ``rd_asperity_sync_a_8`` and
-       ``rd_closed_minus1000_8``, which fail and are listed, and in ``rd_closed_plus1000_8``,
-       ``rd_k_run_8``, ``rd_k_run_4``, ``rd_defect_timing_8``, ``rd_defect_timing_4``,
-       ``rd_frozen_retry_8``, ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and
-       ``rd_live_4``, which pass. ``rd_closed_plus1000_8`` and ``rd_closed_minus1000_8`` read 4
-       sectors back to back at +1000 and -1000 ppm, and at -1000 ppm the fourth sector misses both
-       marks. The results above are those of ``make ci`` on the third loop design with the
-       late-detection rule of the format unit.
+     - Every read test runs with the gain and timing loops closed except ``rd_deadline_8``, which
+       holds them with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg
+       ``+hold_loops``), and the frozen-loop retry tests. ``rd_redecode_erased_8``,
+       ``rd_status_lost_8`` and ``rd_status_lost_4`` now run closed and pass. On the continuous
+       fit (acq-design 22a78b3 with the read model of its page, seed 1) these pass with the loops
+       closed: ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_slips_8``,
+       ``rd_slips_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
+       ``rd_asperity_sync_a_4``, ``rd_redecode_erased_8``, ``rd_status_lost_8`` and
+       ``rd_status_lost_4``. ``rd_acq_corners_8``, ``rd_acq_corners_4`` and
+       ``rd_asperity_sync_a_8`` fail and are listed below. The other read tests were not rerun
+       on the continuous fit.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because the preamble leaves too short a span between the first two windows (96 bits at 8
@@ -160,15 +153,16 @@ Failing or unexplained checks
        word reaches the preamble, sync and frame delay stages in the first clock after a reset.
        No format test catches it, and whether it can move the frame of a sector whose gate opens
        right after a reset is not shown. It is listed in ``dv/mutants/known_survivors.tsv``.
-   * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
-     - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
-       the gain code stays 4.0 dB low and the sector misses both marks, also with the third
-       design. At 4 lanes the loops lock, but the sector still misses both marks. A first measurement taken in the gap field when the preamble is flagged
-       is not specified.
    * - ``rd_asperity_sync_a_8``
      - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
-       across mark A misses both marks, with the second and the third design. Design and model
-       agree.
+       across mark A reports ``SYNC_MISSED`` with neither mark matched, also on the continuous
+       fit. Design and model agree, and the 4-lane twin ``rd_asperity_sync_a_4`` passes, framed
+       on mark B. The same asperity in the read model sweep, with other data and gain history,
+       frames on mark B, so the case depends on the decisions at both marks.
+   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
+     - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
+       because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
+       12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
    * - Stimulus strength in ``fe_defect_4`` and ``fe_defect_8``
      - The check that every asperity onset is flagged depends on the drawn asperities being
        strong enough for the drawn threshold. A coverage build once drew other values (a random

@@ -164,7 +164,7 @@ with a pass and fail count.
        bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
        channel without noise (64 start phases per T) and at 23 dB (300 sectors per phase bucket)
      - the float windows show the fold predicted from the measured harmonics, every sector has
-       its three windows, and every window average of the applied phase lies within one code
+       a coarse window, and every window average of the applied phase lies within one code
    * - ``make slips``
      - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
        2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase
