@@ -175,8 +175,9 @@ to the bit clock, lies more than 0.5 T away from where the last preamble sample 
 has then moved into a neighbouring bit. The count runs from the last preamble sample to the end of
 the gate. A correction that lands after that sample moves the instant as well and counts toward
 the 0.5 T. ``make acq``, ``make acq_model``, ``make slips`` and the top-level read tests all count a
-slip this way. ``make slips`` opens each gate 4 clocks ahead of the preamble, as the top-level testbenches do
-(``SLIPS_ARGS=--lead 0`` opens it on the preamble). It takes about 11 CPU minutes, so about 6 minutes
+slip this way. ``make slips`` and ``make acq_phase`` open each gate 4 clocks ahead of the preamble, as the
+top-level testbenches do (``SLIPS_ARGS=--lead 0`` or ``ACQ_PHASE_ARGS=--lead 0`` opens it on the
+preamble). It takes about 11 CPU minutes, so about 6 minutes
 with its two jobs.
 
 ``make test`` holds a short run of the same check on the design, ``rd_slips_8`` and

@@ -119,7 +119,7 @@ def sweep_model(lanes, sweep, seed, binary):
                      log_path)
 
 
-def phase_sweep(points, repeats):
+def phase_sweep(points, repeats, lead):
     """Noise-free phase sweep of the estimator, then the closed acquisition with noise."""
     log_path = ROOT / "build" / "acq_phase.log"
     print("acq_phase: building the phase sweep", flush=True)
@@ -132,7 +132,7 @@ def phase_sweep(points, repeats):
     # Echo everything but the per-sector rows, which stay in the log
     passed = False
     with open(log_path, "w") as log:
-        proc = subprocess.Popen([str(binary), str(points), str(repeats)], cwd=ROOT,
+        proc = subprocess.Popen([str(binary), str(points), str(repeats), str(lead)], cwd=ROOT,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         for line in proc.stdout:
             log.write(line)
@@ -185,9 +185,11 @@ def main():
                         help="with --phase, offsets per bit period")
     parser.add_argument("--repeats", type=int, default=300,
                         help="with --phase, noisy sectors per offset bucket")
+    parser.add_argument("--lead", type=int, default=4,
+                        help="with --phase, clocks between the sector start and the preamble")
     opts = parser.parse_args()
     if opts.phase:
-        return phase_sweep(opts.points, opts.repeats)
+        return phase_sweep(opts.points, opts.repeats, opts.lead)
 
     # Build the model sweep once for both builds
     model_binary = None
