@@ -1338,7 +1338,7 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[12] = 0x00000008u;
   words[13] = 0x00000121u;
   words[14] = 0x0EEE8480u;
-  words[16] = 0x00008261u;
+  words[16] = 0x00006161u;
   for (p = 0; p < CRZ_SD_PATTERNS; p++)
     words[17 + p] = 0x00400000u;
   words[25] = 0x00000004u;

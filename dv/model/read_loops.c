@@ -175,7 +175,7 @@ static void build_tables(void)
     k->clocks = 32 / lanes;
     k->clock_shift = lanes == 8 ? 2 : 3;
     k->last_coarse = lanes == 8 ? 39 : 87;
-    k->gain_span = lanes == 8 ? 11 : 27;
+    k->gain_span = lanes == 8 ? 10 : 26;
     k->fit_span = lanes == 8 ? 40 : 80;
     k->fit_latest = lanes == 8 ? 47 : 95;
     k->prior = lanes == 8 ? 28 : 225;
@@ -302,9 +302,9 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
 
-  /* a coarse window needs its energy spread over all of its clocks */
+  /* a coarse window needs five eighths of the mean energy in every clock */
   for (c = end - k->clocks + 1; c <= end; c++)
-    if (2L * k->clocks * loops->sum_e[ring(c)] < sum_e)
+    if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
       w->balanced = 0;
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
