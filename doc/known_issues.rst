@@ -79,13 +79,14 @@ Features incomplete
        holds them with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg
        ``+hold_loops``), and the frozen-loop retry tests. ``rd_redecode_erased_8``,
        ``rd_status_lost_8`` and ``rd_status_lost_4`` now run closed and pass. On the continuous
-       fit (acq-design 22a78b3 with the read model of its page, seed 1) these pass with the loops
-       closed: ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_slips_8``,
-       ``rd_slips_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
-       ``rd_asperity_sync_a_4``, ``rd_redecode_erased_8``, ``rd_status_lost_8`` and
-       ``rd_status_lost_4``. ``rd_acq_corners_8``, ``rd_acq_corners_4`` and
-       ``rd_asperity_sync_a_8`` fail and are listed below. The other read tests were not rerun
-       on the continuous fit.
+       fit (the loops of acq-design 2d486d4 with the read model of their page, seed 1) these pass
+       with the loops closed: ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``,
+       ``rd_slips_8``, ``rd_slips_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
+       ``rd_asperity_sync_a_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_redecode_erased_8``,
+       ``rd_status_lost_8`` and ``rd_status_lost_4``. ``rd_acq_corners_8``,
+       ``rd_acq_corners_4`` and ``rd_asperity_sync_a_8`` fail and are listed below. In all 15
+       the loop codes equal the model's in every clock. The other read tests were not rerun on
+       the continuous fit.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because the preamble leaves too short a span between the first two windows (96 bits at 8
