@@ -245,7 +245,9 @@ static int check_live_ideal(int seed, int lanes, int dc)
       in.adc[i] = (int8_t)(k < CRZ_SECTOR_BITS ? y[k] / 4 + dc : 0);
     }
     crz_live_step(live, &cfg, &in, &out);
-    if (n == 21 && out.gain_code != 140)
+
+    /* the start keeps the gain code, so the reset code is still visible after it */
+    if (n == 21 && out.gain_code != 128)
       failures++;
 
     /* compare decisions and samples in bit order */
