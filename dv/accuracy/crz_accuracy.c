@@ -35,6 +35,7 @@ void crz_acc_stream_predictors(uint32_t words[CRZ_ZONE_WORDS]);
 #define ACC_WARMUP_SECTORS 2
 #define ACC_TRAIN_SECTORS 2
 #define ACC_MAX_BITS (CRZ_SECTOR_BITS + 128 * CRZ_MAX_LANES)
+#define ACC_GAIN_OPEN(lanes) ((lanes) == 8 ? 60 : 120)
 #define ACC_PROGRESS_BITS 4000000L
 #define ACC_NP_WEIGHT 64.0
 
@@ -209,8 +210,13 @@ static void read_sector(acc_fixed *fixed)
     in.valid = (uint8_t)(clock >= gate && clock < end);
     in.tag.start = (uint8_t)(clock == gate);
 
-    /* a held gain loop still loads gain_default at the sector start */
-    fixed->cfg.gain_freeze = (uint8_t)(fixed->hold_loops && !in.tag.start);
+    /*
+     * A held gain loop still takes the acquisition's gain load, which lands at most 49 clocks
+     * (8 lanes) or 113 clocks (4 lanes) after the start. The freeze is released up to 60 or 120
+     * clocks after it, before the first decision-directed update can arrive.
+     */
+    fixed->cfg.gain_freeze =
+        (uint8_t)(fixed->hold_loops && !(clock >= gate && clock < gate + ACC_GAIN_OPEN(fixed->lanes)));
     for (i = 0; i < fixed->lanes; i++)
       in.adc[i] = adc[i];
     crz_live_step(fixed->live, &fixed->cfg, &in, &out);
