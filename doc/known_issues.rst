@@ -83,10 +83,14 @@ Features incomplete
        with the loops closed: ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``,
        ``rd_slips_8``, ``rd_slips_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
        ``rd_asperity_sync_a_4``, ``rd_k_run_8``, ``rd_k_run_4``, ``rd_redecode_erased_8``,
-       ``rd_status_lost_8`` and ``rd_status_lost_4``. ``rd_acq_corners_8``,
-       ``rd_acq_corners_4`` and ``rd_asperity_sync_a_8`` fail and are listed below. In all 15
-       the loop codes equal the model's in every clock. The other read tests were not rerun on
-       the continuous fit.
+       ``rd_status_lost_8``, ``rd_status_lost_4``, ``rd_defect_timing_8``,
+       ``rd_defect_timing_4``, ``rd_frozen_retry_8``, ``rd_frozen_retry_4``,
+       ``rd_hard_reset_8``, ``rd_hard_reset_4``, ``rd_erasure_burst_8``,
+       ``rd_erasure_burst_4``, ``rd_uncorrectable_pair_8``, ``rd_uncorrectable_pair_4``,
+       ``rd_retry_modes_8``, ``rd_retry_modes_4`` and ``e2e_back_to_back_4``.
+       ``rd_acq_corners_8``, ``rd_acq_corners_4`` and ``rd_asperity_sync_a_8`` fail and are
+       listed below. In every one of them the loop codes equal the model's in every clock. The
+       other read tests were not rerun on the continuous fit.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because the preamble leaves too short a span between the first two windows (96 bits at 8
