@@ -245,7 +245,9 @@ static int check_live_ideal(int seed, int lanes, int dc)
       in.adc[i] = (int8_t)(k < CRZ_SECTOR_BITS ? y[k] / 4 + dc : 0);
     }
     crz_live_step(live, &cfg, &in, &out);
-    if (n == 21 && out.gain_code != 140)
+
+    /* the start keeps the gain code, so the reset code is still visible after it */
+    if (n == 21 && out.gain_code != 128)
       failures++;
 
     /* compare decisions and samples in bit order */
@@ -341,6 +343,14 @@ static int check_format(int seed)
   if (result.preamble != shift + 8 || result.frame_start != shift + 360)
     failures++;
   param.preamble_threshold = 40;
+
+  /* erased preamble bits ahead of the run flag the detection, so a forced frame goes to 360 */
+  for (k = 20; k <= 60; k++)
+    erase[shift + k] = 1;
+  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  if (result.preamble != shift + 101 || result.sync_a != -1 || result.sync_b != -1 ||
+      result.frame_start != 360 || result.result != CRZ_RESULT_GOOD)
+    failures++;
 
   /* twenty erased runs in the data: 15 ranges and one merged range */
   memset(erase, 0, CRZ_SECTOR_BITS + 200);
