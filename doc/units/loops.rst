@@ -3,33 +3,36 @@ Gain and timing loops
 
 The gain loop (``crz_gain_loop``) drives the VGA gain code and the timing loop
 (``crz_timing_loop``) drives the phase-interpolator code of the AFE. Each sector starts with a
-feed-forward acquisition on the preamble, computed by the acquisition estimator
-(``crz_loop_acq``) from nearly raw ADC samples. A zero-phase start and a zero-gain start are
-applied from a first measurement, and a second measurement later in the preamble loads the
-frequency register. A third measurement on the 2T gap field between the sync marks refines the
-frequency, because the preamble leaves too short a span for an estimate that the
-decision-directed loop can pull in. After that, both loops close on the FDTS decisions: a
-Mueller-Muller phase detector feeds a second-order loop (proportional path plus frequency
-register), and a zero-forcing error drives the gain code.
+feed-forward acquisition computed by the acquisition estimator (``crz_loop_acq``) from nearly raw
+ADC samples. A coarse window on the first preamble clocks gives a zero-phase start. From then on,
+every clock refreshes a least-squares fit of phase and frequency over all accepted clocks of the
+preamble and the 2T gap field, and the phase code follows the fit, carried forward to the clock in
+which its samples are taken. The gain is read from every early window against the gain code that
+was applied to its samples, and one averaged gain load lands inside the preamble. When the fit
+ends, its frequency is loaded into the frequency register, and both loops close on the FDTS
+decisions: a Mueller-Muller phase detector feeds a second-order loop (proportional path plus
+frequency register), and a zero-forcing error drives the gain code.
 
 The decision-directed loops cannot acquire on their own, because their round trip (27 clocks at
-8 lanes, 33 at 4 lanes) is longer than the preamble allows. The estimator therefore taps the
-samples before the front end, and its corrections reach the ``adc`` interface 13 or 14 clocks
-after the end of the window that it measured.
+8 lanes, 33 at 4 lanes) is longer than the preamble allows. The fit reads each clock's samples
+one clock before they reach the ``adc`` interface and corrects the code that reaches the
+samples 6 clocks after them, 4 of which are the AFE round trip.
 
 In this page a clock is named by the clock in which a value is visible at a register output or
 on an input port. A register "loaded in clock c" takes its new value at the end of clock c and
 shows it from clock c+1 on. The AFE applies a code that is visible in clock n to the samples on
 the ADC pins in clock n+2, and these samples are on the ``adc`` interface in clock n+4 (two
-alignment registers in ``crz_core``).
+alignment registers in ``crz_core``). The index j of an ``adc`` clock is its distance from the
+last start clock s (j = 0 in the start clock), and the preamble is expected on ``adc`` from
+j = 0 on.
 
 Notation
 --------
 
 All arithmetic is on integers. ``x >>> n`` is an arithmetic shift right, which rounds toward
 minus infinity. ``clamp(v, lo, hi)`` limits v to lo..hi. ``wrap20(v)`` is the value in
--2^19..2^19-1 that equals v modulo 2^20. LANES is 8 or 4, and the lanes of a clock hold
-consecutive bits with lane 0 first.
+-2^19..2^19-1 that equals v modulo 2^20. ``round(v)`` rounds half away from zero. LANES is 8 or
+4, and the lanes of a clock hold consecutive bits with lane 0 first.
 
 Phase units are used throughout the timing loop. One phase code is 1/128 T, and the phase
 accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
@@ -41,34 +44,34 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - Meaning
      - 8 lanes
      - 4 lanes
+   * - ``G``
+     - groups of 4 samples per clock
+     - 2
+     - 1
    * - ``C``
-     - clocks in a measurement window (8 groups of 4 samples)
+     - clocks in a window (8 groups)
      - 4
      - 8
-   * - ``LOOK``
-     - clocks of flag look-ahead after a window (8 samples)
-     - 1
-     - 2
    * - ``J_LAST``
-     - last window end index for the first measurement
-     - 23
-     - 47
-   * - ``DM``
-     - clocks between the first and the second window ends (96 and 64 bits)
-     - 12
-     - 16
-   * - ``DG``
-     - clocks between the first and the third window ends (192 and 256 bits)
-     - 24
-     - 64
-   * - ``E1``
-     - twice the phase lead of the first load in clocks, 23 + C
-     - 27
-     - 31
-   * - ``E2``
-     - twice the phase lead of the second load in clocks, 25 + C
-     - 29
-     - 33
+     - last window end for the coarse window
+     - 35
+     - 79
+   * - ``J_GAIN``
+     - earliest gain load, the last clock whose code still reaches the preamble
+     - 14
+     - 34
+   * - ``J_FIT_END``
+     - last ``adc`` clock of the fit, the end of the gap field
+     - 43
+     - 87
+   * - ``LAMBDA``
+     - weight of the frequency prior in the fit
+     - 28
+     - 225
+   * - ``N_MAX``
+     - fit clocks covered by the coefficient tables
+     - 40
+     - 80
    * - ``PHASE_STEP_MAX``
      - largest phase-code change in one clock, 2 x LANES codes
      - 16
@@ -78,23 +81,12 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - 131,072
      - 65,536
    * - ``FA``
-     - largest accepted frequency estimate, 1,536 x LANES (about 1,465 ppm)
+     - largest loaded frequency, 1,536 x LANES (about 1,465 ppm)
      - 12,288
      - 6,144
-   * - ``RM``, ``RG``
-     - round(2^15 / DM), round(2^15 / DG)
-     - 2,731, 1,365
-     - 2,048, 512
-   * - ``LM``, ``LG``
-     - round(2^15 x E2 / DM), round(2^15 x E2 / DG)
-     - 79,189, 39,595
-     - 67,584, 16,896
 
 The phase-step limit is 2 codes per bit in both builds. The AFE model and the checker take
-PHASE_STEP_MAX from this table. At 8 lanes DM and DG are not powers of two, so the estimator
-divides by them through the constant products RM, RG, LM and LG in both builds. The second
-window then lies as late as it can while it still ends before the first correction reaches the
-samples (a1 + 13), and the third window is the first whole window of the gap field.
+PHASE_STEP_MAX from this table.
 
 Loop state
 ----------
@@ -131,8 +123,15 @@ The gain code is dB-linear with a step of 0.1 dB, and the AFE scales the samples
 Phase advance
 -------------
 
-In every clock c the phase accumulator moves by an increment inc(c). In a clock with a
-decision-directed update (see below), whose proportional term is p:
+In every clock c the phase accumulator moves by an increment inc(c). In a fit clock (see
+"Following the fit"):
+
+.. math::
+
+   \mathrm{inc}(c) = \mathrm{clamp}(\mathrm{wrap20}(U_t(c) - U), -\mathrm{STEP}, \mathrm{STEP})
+
+and R does not change. In a clock with a decision-directed update (see below), whose
+proportional term is p:
 
 .. math::
 
@@ -145,16 +144,14 @@ and R does not change. In every other clock:
    \mathrm{inc}(c) = \mathrm{clamp}(F + R, -\mathrm{STEP}, \mathrm{STEP}), \qquad
    R \leftarrow F + R - \mathrm{inc}(c)
 
-In both cases
+In all cases
 
 .. math::
 
    P \leftarrow (P + \mathrm{inc}) \bmod 2^{20}, \qquad U \leftarrow U + \mathrm{inc}
 
-where F and R are the values visible in clock c. The pending correction R is thus applied at
-the largest rate that keeps every code step within PHASE_STEP_MAX codes. A load of R in clock c
-(see below) replaces the value that the line above gives, and inc(c) still uses the old R. U is
-loaded with 0 at a sector start and otherwise follows the line above.
+where F, R and U are the values visible in clock c. U is loaded with 0 at a sector start and
+otherwise follows the line above.
 
 The accumulator holds (P, U and R keep their values, and no load or update of P, U, R or FI
 takes place) in every clock c in which the timing loop is frozen:
@@ -167,68 +164,66 @@ takes place) in every clock c in which the timing loop is frozen:
 
 where a start is a clock with ``adc.valid`` and ``adc.tag.start`` high, and ``sector_frozen``
 is the retry test of the last start, kept until the next one. Outside a freeze the phase keeps
-advancing by F, also during a hold and between sectors.
+advancing, also during a hold and between sectors.
 
 Sector start
 ------------
 
-In a start clock s that is not frozen by RETRY_FROZEN, both loops load their zone defaults
-from ``cfg.bank[adc.tag.bank]``:
+In a start clock s that is not frozen by RETRY_FROZEN:
 
-* FI is loaded with clamp(``timing.freq_default``, -2^15, 2^15-1) x 256, unless
-  ``timing_freeze`` is high.
+* FI is loaded with clamp(``timing.freq_default``, -2^15, 2^15-1) x 256 from
+  ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high. F0 names this value of F for
+  the rest of the sector.
 * R and U are loaded with 0, unless ``timing_freeze`` is high.
-* GA is loaded with ``gain.gain_default`` x 4,096, unless ``cfg.glb.gain_freeze`` is high.
-* The acquisition of the previous sector is abandoned and a new one starts.
+* GA keeps its value. The zone default gain is not loaded at the start, so every window of the
+  preamble is read at one known gain code (see "Gain start").
+* The acquisition of the previous sector is abandoned and a new one starts. Every acquisition
+  load of the previous sector that is still due is cancelled, including one due in the start
+  clock itself.
 
-P is not loaded. A start also cancels every acquisition load of the previous sector that is
-still due, including one due in the start clock itself. The new gain code reaches the ADC samples of clock s+5, so the measurement
-windows begin at s+5 or later. A sector that starts with RETRY_FROZEN loads nothing, runs no
-acquisition and makes no decision-directed update, so it is read with the phase, frequency and
-gain left by the previous sector.
+P is not loaded. A sector that starts with RETRY_FROZEN loads nothing, runs no acquisition and
+makes no decision-directed update, so it is read with the phase, frequency and gain left by the
+previous sector.
 
 Acquisition tap
 ---------------
 
 The estimator reads the ADC samples w(k) of the ``adc`` interface (taken as 0 when
-``adc.valid`` is low). In the RTL the sample differences are formed from the first alignment
-register, so that they are registered in the same clock in which the samples are on ``adc``.
-The index j of an ``adc`` clock is its distance from the last start clock s (j = 0 in the start
-clock).
+``adc.valid`` is low). The RTL forms the sums of a clock from the first alignment register
+(``next_data``), one clock before the samples are on ``adc``. The applied codes of ``adc``
+clock a are U(a-4), the value of U visible in clock a-4, and G(a), the ``gain_code`` visible in
+clock a-4.
 
-A sample is flagged when any of these holds: ``adc.valid`` is low, ``adc.erase`` is set, or the
-front end's raw hit T(k) or D(k) of the sample is set (the thermal-asperity sum and the dropout
-run as defined for the front end, before widening). The front end delivers the flags of the
-``adc`` clock a on ``acq_flag`` in clock a+2. The widened erasure flags arrive too late for the
-acquisition, so each window instead looks eight samples past its end.
+Clock a is flagged when any of these holds: ``adc.valid`` is low in clock a, a bit of
+``adc.erase`` is set in clock a, or a bit of ``acq_flag`` is set in clock a+2. ``acq_flag``
+carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the dropout run as
+defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
+of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
 
-Groups and windows
-------------------
-
-Every clock is cut into groups of four lanes (lanes 4g to 4g+3), two per clock at 8 lanes and
-one at 4 lanes. Because LANES is a multiple of 4, each group starts at a bit index that is a
-multiple of 4 from the start of the read gate. The 2T preamble has a period of 4T, so the four
-samples w0..w3 of a group are in quadrature. For each group:
+Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
+4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
+2T preamble has a period of 4T, so the four samples w0..w3 of a group are in quadrature. For
+each group:
 
 .. math::
 
    I_g = w_0 - w_2, \quad Q_g = w_3 - w_1, \quad
    E_g = |w_0 - w_2| + |w_1 - w_3|, \quad R_g = |w_0 + w_2| + |w_1 + w_3|
 
-A window is the C clocks a_w-C+1 to a_w, eight groups in both builds. SI, SQ, SE and SR are the
-sums of I, Q, E and R over its groups (10, 10, 10 and 11 bits). A window is accepted when all of
-these hold:
+XI(a), XQ(a), XE(a) and XR(a) are the sums of I, Q, E and R over the G groups of clock a.
+Clock a looks like the preamble when XE(a) >= 3 XR(a) and XE(a) >= 6 G.
 
-#. It lies inside one sector after the gain has settled: its first clock has index j >= 5, and
-   no start occurs in the clocks after s up to a_w + LOOK.
-#. No sample of the clocks a_w-C+1 to a_w+LOOK is flagged.
+Windows
+-------
+
+The window that ends in clock a covers the C clocks a-C+1 to a (eight groups in both builds). SI,
+SQ, SE and SR are the sums of XI, XQ, XE and XR over its clocks. The window is accepted when all
+of these hold:
+
+#. Its first clock has index j >= 0, and no start occurs in its clocks after s.
+#. None of its clocks is flagged. The last flag is known in clock a+2, so acceptance adds no
+   clock to the path.
 #. It looks like the preamble: SE >= 3 SR and SE >= 48.
-
-On the 2T pattern E_g is large and R_g is noise only, while DC-erased track, random data and
-flagged defects fail the third test.
-
-Phase and amplitude estimate
-----------------------------
 
 Every window is sent through an 8-iteration CORDIC in vectoring mode. The angle z is counted in
 units of 1/8,192 turn (13 bits, modulo 8,192), and x and y are 16-bit signed.
@@ -239,41 +234,16 @@ units of 1/8,192 turn (13 bits, modulo 8,192), and x and y are 16-bit signed.
   z' = z + ATAN[i]. Otherwise x' = x - (y >>> i), y' = y + (x >>> i) and z' = z - ATAN[i].
   All three use the values before the iteration.
 
-ATAN[i] = round(8192 atan(2^-i) / 2 pi), with halves rounded up:
-
-.. list-table::
-   :header-rows: 1
-
-   * - i
-     - 0
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 7
-   * - ATAN[i]
-     - 1024
-     - 605
-     - 319
-     - 162
-     - 81
-     - 41
-     - 20
-     - 10
+ATAN[i] = round(8192 atan(2^-i) / 2 pi): 1024, 605, 319, 162, 81, 41, 20, 10.
 
 After the last iteration, z is the angle of (SI, SQ) and M = x >>> 3 is the magnitude times
-the CORDIC gain (about 1.647). The samples of a group are
-w_n = A cos(n pi/2 + phi) + noise with phi = (pi/2)(0.5 + tau - t0), where tau is the timing
-offset in T and t0 the integer position of a transition. The timing offset of the window is
-therefore
+the CORDIC gain (about 1.647). The timing offset of the window in phase units is
 
 .. math::
 
    \tau_w = ((z \bmod 2048) \cdot 512) - 2^{19}
 
-in phase units (-2^19..2^19-1), that is, the bit {~z[10], z[9:0], 9'b0} as a signed number.
+that is, the bit {~z[10], z[9:0], 9'b0} as a signed number.
 
 The amplitude is taken to the log domain from two tables. For M = 0, L(M) = 0. Otherwise
 e = floor(log2 M) (0 to 10), m = floor(M x 64 / 2^e) - 64 (the six bits after the leading
@@ -287,109 +257,242 @@ one) and L(M) = EXP[e] + MANT[m], in units of 1/8 gain code:
   282, 289, 296, 303, 310, 317, 324, 331, 337, 344, 351, 357, 364, 370, 376, 383,
   389, 395, 401, 407, 413, 419, 425, 431, 437, 443, 448, 454, 460, 465, 471, 476.
 
-Rounding is half up in both tables.
-
 The window average of the applied phase is
 
 .. math::
 
-   \bar U_w = \left(\sum_{c = a_w - C + 1}^{a_w} U(c - 4)\right) \ggg \log_2 C
+   \bar U_w = \left(\sum_{c = a - C + 1}^{a} U(c - 4)\right) \ggg \log_2 C
 
-where U(c-4) is the value of U visible in clock c-4, the one that was applied to the samples of
-clock c. The values enter the sum as signed 26-bit numbers.
+with the values of U taken as signed 26-bit numbers.
 
-First measurement: zero-phase and zero-gain start
---------------------------------------------------
+Coarse window
+-------------
 
-The first measurement is the first accepted window whose end a1 has index j <= J_LAST. If none
-is accepted, the sector has no acquisition and the frequency register keeps the zone value.
-
-In clock a1+7 (the phase load) the timing loop loads
-
-.. math::
-
-   R \leftarrow -\mathrm{wrap20}\left(\tau_1 - \bar U_1 + F - ((F \cdot E_1) \ggg 1)
-   + U\right)
-
-where U and F are the values visible in clock a1+7. The term F E1 / 2 is the phase that F
-adds between the centre of the window and the clock in which the corrected code reaches the
-samples, so the correction already lines up the samples that follow it.
-
-In clock a1+9 (the gain load) the gain loop loads
+The coarse window is the first accepted window whose end a1 has index j <= J_LAST. It is
+normally the window of clocks 0 to C-1. If none is accepted, the sector has no acquisition (see
+"Without a coarse window"). Its sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 are kept
+for the sector, together with
 
 .. math::
 
-   \Delta G = (\mathrm{gain.acq\_level} - L(M_1) + 4) \ggg 3, \qquad
-   GA \leftarrow \mathrm{clamp}(G + \Delta G, 0, 255) \cdot 4096
+   \theta_1 = \mathrm{wrap20}(\tau_1 - \bar U_1), \qquad G_1 = G(a_1)
 
-where G is ``gain_code`` in that clock. ``gain.acq_level`` comes from the bank in the tag of
-the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in the units of L: 1600 log10(M_ref). For a preamble of
-fundamental amplitude A ADC steps, M_ref is close to 16 x 1.647 x A. The reference channel
-(Lorentzian, Du = 2.0, ``adc_scale`` 16) has A = 9.29 and acq_level = 3822 at code 128, which is
-also the reset value. Zones load the ADC to 28 codes per unit of readback (see :doc:`equalizer`),
-so the reference zone has ``gain_default`` 177, A = 16.3 and acq_level = 4214.
+θ1 is the phase of the channel at the window centre, free of the phase that was applied.
 
-Second measurement: frequency load
------------------------------------
+Because the window is judged on its own flags, an asperity that starts just after it does not
+stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").
 
-The second measurement is the window that ends exactly in clock a2 = a1 + DM. If it is not
-accepted (rules 1 to 3, without the J_LAST limit), nothing more is loaded. Otherwise, in clock
-a2+8 (the frequency load):
+Fit reference
+-------------
+
+The fit measures each clock against a reference vector, the coarse window's sum vector scaled
+to phase units and turned to the angle at which the clock's samples are expected. The scale
+comes from NS = SI1^2 + SQ1^2. For NS = 0, e = 0 and m = 0. Otherwise e = floor(log2 NS) and
+m = floor(NS x 64 / 2^e) - 64. With
 
 .. math::
 
-   D = \mathrm{wrap20}(\tau_2 - \tau_1 - (\bar U_2 - \bar U_1)), \qquad
-   F_n = (-D \cdot RM) \ggg 15, \qquad
-   V = (D \cdot LM) \ggg 16
+   \mathrm{KTAB}[m] = \mathrm{round}\left(\frac{2^{22}}{\pi (1 + m/64)}\right), \quad
+   m = 0..63
+
+the scaled coarse vector is
 
 .. math::
 
-   FI \leftarrow F_n \cdot 256, \qquad
-   R \leftarrow -\mathrm{wrap20}\left(\tau_2 - \bar U_2 + F + V + U\right)
+   SK_I = (SI_1 \cdot \mathrm{KTAB}[m]) \ggg (e + \log_2 G - 2), \qquad
+   SK_Q = (SQ_1 \cdot \mathrm{KTAB}[m]) \ggg (e + \log_2 G - 2)
 
-with F and U visible in clock a2+8 (F is the old value). D is the drift of the channel over DM
-clocks, F_n the new frequency and V the phase that the new frequency adds between the centre of
-the window and the clock in which the corrected code reaches the samples. The two products are
-formed side by side from the registered D, one clock before the load. The phase applied between
-the two windows, including the part of the first correction that had already landed, is taken
-out through the two window averages, so the second measurement never waits for the first
-correction. The new R re-zeroes the phase for the new frequency.
+A shift by a negative count is a shift left. SK has the length 2^24 / (π G |S1|), so that the
+cross product of a clock sum with it comes out in phase units.
 
-An estimate outside the frequency range of the build is rejected. When |F_n| > FA, the frequency
-load is dropped, so FI and R keep their values and the pending correction goes on landing.
-Because FA is below 2^15, an accepted F_n never needs a clamp. A drift that large comes from a
-window disturbed by a defect or by the first correction, never from an offset of 1000 ppm, which
-gives |F_n| of about 8,400 at 8 lanes and 4,200 at 4 lanes. The phase and frequency loads are
-dropped in a clock in which the timing loop is frozen, and the gain load is dropped in a clock
-with ``gain_freeze`` high.
+For each ``adc`` clock a of the fit (a >= a_f = a1 + 7), the expected offset from the coarse
+window is
 
-Third measurement: gap field
-----------------------------
+.. math::
 
-The third measurement is the window that ends exactly in clock a3 = a1 + DG. With the nominal
-format it lies in the 2T gap field after sync mark A. If it is accepted (rules 1 to 3, without
-the J_LAST limit), clock a3+8 loads FI and R by the rules of the second measurement, with window
-3 in place of window 2 and RG and LG in place of RM and LM, including the range test against FA.
-D is still taken against window 1, so the frequency comes from windows 192 bits apart at 8 lanes
-and 256 bits apart at 4 lanes. LG is built with E2, because the load again comes 8 clocks after
-the window end. If the window is not accepted or its estimate is rejected, the values left by
-the second measurement are kept.
+   \rho(a) = U(a-4) - \bar U_1 + o_p(a), \qquad \psi(a) = (\rho(a) \ggg 12) \bmod 1024
+
+where o_p(a) is the fit's prediction for clock a (see "Fit output"). ψ counts 1/1,024 turn, and
+256 steps of ψ are one bit period. With the tables
+
+.. math::
+
+   \mathrm{COS}[\psi] = \mathrm{round}(2^{14} \cos(2 \pi \psi / 1024)), \quad
+   \mathrm{SIN}[\psi] = \mathrm{round}(2^{14} \sin(2 \pi \psi / 1024)), \quad
+   \mathrm{R10}[d] = \mathrm{round}(2^{14} \cdot 10^{-d/200})
+
+for ψ = 0..1023 and d = -64..63, and d(a) = clamp(G(a) - G1, -64, 63), the reference vector of
+clock a is
+
+.. math::
+
+   C_r = (\mathrm{COS}[\psi] \cdot \mathrm{R10}[d]) \ggg 14, \qquad
+   S_r = (\mathrm{SIN}[\psi] \cdot \mathrm{R10}[d]) \ggg 14
+
+.. math::
+
+   c(a) = (SK_I \cdot C_r - SK_Q \cdot S_r) \ggg 14, \qquad
+   s(a) = (SK_I \cdot S_r + SK_Q \cdot C_r) \ggg 14
+
+R10 scales the reference by the gain change since the coarse window, so a gain load does not
+change the scale of the measurement.
+
+Fit observations
+----------------
+
+The clock's offset from the reference and the observation of clock a are
+
+.. math::
+
+   \nu(a) = XQ(a) \cdot c(a) - XI(a) \cdot s(a)
+
+.. math::
+
+   o(a) = \nu(a) + ((\rho(a) \ggg 12) \ll 12) - (U(a-4) - \bar U_1)
+
+o(a) is the phase of the channel in clock a less θ1, in phase units. ν is the small-angle form
+of the clock's angle against the reference, which is close because the reference already
+contains the fit's prediction. The fit takes out the frequency that the zone expects first:
+
+.. math::
+
+   \pi_0(a) = (F_0 \cdot (2 (a - a_1) + C - 1)) \ggg 1, \qquad
+   q(a) = (o(a) + \pi_0(a)) \ggg 6
+
+A clock is rejected when it is flagged, when it does not look like the preamble, or when a start
+has occurred since s. A rejected clock takes the predicted value in place of its own:
+
+.. math::
+
+   q(a) = (o_p(a) + \pi_0(a)) \ggg 6
+
+so the fit treats it as lying on its own line. The flags of clock a arrive in clock a+2, so the
+estimate of clock a and of clock a+1 use the observation of a flagged clock, and from the
+estimate of clock a+2 on the clock counts as rejected. This cancelled load lands on two clocks of
+samples and is replaced by the next estimate. The pattern test and a start are known in time and
+never reach the estimates.
+
+Fit output
+----------
+
+The n-th fit clock is a = a_f + n - 1, with time k = a - a1 = n + 6. The running sums over
+the fit clocks up to a are
+
+.. math::
+
+   S_y(a) = \sum q, \qquad S_k(a) = \sum k \, q
+
+The fit is least squares with a prior on the frequency, over the coarse window (C clocks at
+k = -C+1 to 0, each with q = 0) and the fit clocks. Its tables, for n = 1..N_MAX, come from the
+time set K(n) = {-C+1, ..., 0} ∪ {7, ..., n+6}, with N = C + n, Σk and Σk² over K(n),
+D = N (Σk² + LAMBDA) - (Σk)² and the landing time k* = n + 12:
+
+.. math::
+
+   A(n) = \mathrm{round}\left(2^{24} \frac{\Sigma k^2 + \mathrm{LAMBDA} - k^* \Sigma k}{D}\right),
+   \quad B(n) = \mathrm{round}\left(2^{24} \frac{N k^* - \Sigma k}{D}\right)
+
+.. math::
+
+   C_f(n) = \mathrm{round}\left(2^{24} \frac{-\Sigma k}{D}\right), \quad
+   D_f(n) = \mathrm{round}\left(2^{24} \frac{N}{D}\right)
+
+The estimate of clock a predicts the offset of clock a+6, the first ``adc`` clock whose code it
+sets:
+
+.. math::
+
+   y(a) = (A(n) \cdot S_y(a) + B(n) \cdot S_k(a)) \ggg 18, \qquad
+   o_p(a + 6) = y(a) - \pi_0(a + 6)
+
+o_p(c) = -π0(c) for c < a_f + 6, which is the coarse start with the zone frequency. The
+frequency estimate, in phase units per clock, is
+
+.. math::
+
+   f(a) = (C_f(n) \cdot S_y(a) + D_f(n) \cdot S_k(a)) \ggg 18
+
+and the channel drifts by f(a) - F0 per clock. LAMBDA is the ratio of the noise of one clock
+observation to the variance of a frequency offset of 1000 ppm, so an estimate from few clocks,
+whose scatter is larger than the offset that it corrects, is weighted toward F0 by its variance.
+
+Following the fit
+-----------------
+
+The fit clocks of the timing loop are the clocks c = a_f to J_FIT_END + 1. In fit clock c the
+target is
+
+.. math::
+
+   U_t(c) = -\left(\theta_1 + o_p(c + 5)\right)
+
+and the phase advance follows it at up to STEP per clock. A target reached in clock c is on the
+code in clock c+1 and on ``adc`` in clock c+5, so each estimate replaces the correction still in
+flight by the fit carried forward to the clock in which it lands. The first target is the zero-phase
+start from the coarse window: with a1 = C-1, a correction of half a bit has its last code step in
+clock 14 at 8 lanes and 21 at 4 lanes.
+
+In clock J_FIT_END + 1 (the frequency load), FI is loaded with clamp(F0 - f(J_FIT_END), -FA,
+FA) x 256 and R with 0, after which the phase advances by F. The fit loads are dropped in a clock
+in which the timing loop is frozen.
+
+Gain start
+----------
+
+Each accepted window whose end lies from a1 to a_g - 10 and to which one gain code was applied
+(G(c) equal for its C clocks) gives a gain value in units of 1/8 code:
+
+.. math::
+
+   T_w = 8 \, G(a_w) + \mathrm{gain.acq\_level} - L(M_w)
+
+The gain load is in clock a_g = max(J_GAIN, a1 + 10). It loads the average of the n_g values
+(up to 32, the first 32 kept):
+
+.. math::
+
+   GA \leftarrow \mathrm{clamp}\left(\left(\left(\left(\textstyle\sum T_w \cdot
+   \mathrm{RG}[n_g]\right) \ggg 15\right) + 4\right) \ggg 3, 0, 255\right) \cdot 4096, \qquad
+   \mathrm{RG}[n] = \mathrm{round}(2^{15} / n)
+
+If no window qualifies by then, the first later window that qualifies, up to an end of
+J_FIT_END, is loaded alone in clock a_w + 10. ``gain.acq_level`` comes from the bank in the tag
+of the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in
+the units of L: 1600 log10(M_ref). For a preamble of fundamental amplitude A ADC steps, M_ref is
+close to 16 x 1.647 x A. The reference channel (Lorentzian, Du = 2.0, ``adc_scale`` 16) has
+A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones load the ADC to
+28 codes per unit of readback (see :doc:`equalizer`), so the reference zone has
+``gain_default`` 177, A = 16.3 and acq_level = 4214.
+
+Because the zone default is never loaded while a window is open, every window reads its samples
+against the code that was applied to them. With a1 = C-1, the windows ending in clocks 3 and 4
+(8 lanes) and 7 to 24 (4 lanes) are averaged, and the new code reaches ``adc`` in clock 19 and
+39, the last preamble clock. The gain load is dropped in a clock with ``gain_freeze`` high.
+
+Without a coarse window
+-----------------------
+
+When no window is accepted by J_LAST, the sector has no acquisition. In clock J_LAST + 3 GA is
+loaded with ``gain.gain_default`` x 4096 (unless ``gain_freeze`` is high), and F keeps F0. J_LAST
+lies in the gap field, so a sector whose preamble is covered by an asperity acquires on the gap
+field: the coarse window is the first clean window there, the fit runs on the rest of the gap
+field, and the format unit frames the sector on mark B.
 
 Acquisition end
 ---------------
 
-The acquisition ends in clock cF, which is a3+8 when the first measurement was accepted (even
-if the later ones were not) and s + J_LAST + 7 otherwise. Decision-directed updates use only the
-``dec`` clocks whose index j (counted from 0 at the ``dec`` clock with ``dec.tag.start``) is at
-least jD = (cF - s) + 12, so the loops never see samples taken before the last correction
-landed. A sample keeps its index from ``adc`` to ``dec``.
+The acquisition ends in clock cF, which is J_FIT_END + 1 when a coarse window was accepted and
+J_LAST + 3 otherwise. Decision-directed updates use only the ``dec`` clocks whose index j
+(counted from 0 at the ``dec`` clock with ``dec.tag.start``) is at least jD = (cF - s) + 12, so
+the loops never see samples taken before the last acquisition load landed. A sample keeps its
+index from ``adc`` to ``dec``.
 
 Timeline
 --------
 
-The table gives the earliest acquisition, with the sector's preamble starting at lane 0 of
-``adc`` clock s+4 (the testbench opens the gate 4 clocks early). The preamble then occupies
-``adc`` clocks s+4 to s+23 at 8 lanes and s+4 to s+43 at 4 lanes. Clocks are counted from s.
+The table gives the earliest acquisition (a1 = C-1), with the preamble on ``adc`` from clock s.
+The preamble occupies ``adc`` clocks 0 to 19 at 8 lanes and 0 to 39 at 4 lanes, mark A the next
+4 or 8 clocks, the gap field clocks 24 to 43 or 48 to 87 and mark B clocks 44 to 47 or 88 to 95.
 
 .. list-table::
    :header-rows: 1
@@ -397,67 +500,70 @@ The table gives the earliest acquisition, with the sector's preamble starting at
    * - Event
      - 8 lanes
      - 4 lanes
-   * - Default gain and frequency loaded
-     - 0
-     - 0
-   * - First window on ``adc``
-     - 5 to 8
-     - 5 to 12
-   * - Flags of the look-ahead known
-     - 11
-     - 16
-   * - Window sums registered
+   * - Coarse window on ``adc``
+     - 0 to 3
+     - 0 to 7
+   * - Coarse window accepted, its sums registered
+     - 5
+     - 9
+   * - Scaled coarse vector SK
+     - 8
+     - 12
+   * - CORDIC result, θ1
+     - 9
+     - 13
+   * - First fit clock a_f, first target
      - 10
      - 14
-   * - CORDIC result
-     - 14
-     - 18
-   * - Phase load (R)
-     - 15
-     - 19
-   * - First moved phase code, and its samples on ``adc``
-     - 17, 21
-     - 21, 25
-   * - Last step of a 64-code correction on ``adc``
-     - 24
-     - 32
+   * - First moved phase code, last step of half a bit
+     - 11, 14
+     - 15, 22
+   * - Last clock whose estimate lands in the preamble (a + 6 = end)
+     - 13
+     - 33
    * - Gain load, new code, its samples on ``adc``
-     - 17, 18, 22
-     - 21, 22, 26
-   * - Second window on ``adc``
-     - 17 to 20
-     - 21 to 28
-   * - Frequency load
-     - 28
-     - 36
-   * - New frequency and phase on ``adc``
-     - 34
-     - 42
-   * - Third window on ``adc`` (gap field at 28 to 47 and 52 to 91)
-     - 29 to 32
-     - 69 to 76
-   * - Third frequency load, its samples on ``adc``
-     - 40, 46
-     - 84, 90
-   * - Sync mark B on ``adc``
-     - 48 to 51
-     - 92 to 99
+     - 14, 15, 19
+     - 34, 35, 39
+   * - Last fit clock, frequency load
+     - 43, 44
+     - 87, 88
    * - First ``dec`` index with decision-directed updates (jD)
-     - 52
-     - 96
+     - 56
+     - 100
 
-In the 4-lane build both corrections land inside the preamble. In the 8-lane build the gain
-lands inside it and a zero-phase correction of up to 48 codes lands by its last clock (3 steps
-of 16 codes), the rest one clock later. The frequency load lands 11 clocks after the preamble, so
-the decisions can be wrong in most of an 8-lane preamble and in sync mark A. The format unit
-therefore searches both marks from its detection onward, which may come from the gap field (see
-:doc:`format`). The third load lands in the gap field in both builds, before sync mark B.
+Expected accuracy
+-----------------
 
-At 8 lanes the last preamble samples are taken 132 bits after the centre of the earliest first
-window, and no frequency estimate can reach the samples before the preamble ends. A frequency
-offset of 1000 ppm therefore leaves about 0.13 T of phase error at the end of the preamble, more
-than the 0.125 T of the lock criterion, whatever the phase estimate. Only a shorter path from
-the window to the samples or a longer preamble can change this.
+The figures below are computed for a clock observation whose noise is that of the reference
+channel (2T amplitude to noise about 7.5, 0.06 T RMS per group), with every clock accepted and
+the small-angle form taken as exact. They were computed with a short script outside the
+repository and are not measurements. The lock failure is the probability that the fit misses
+the phase of the last preamble clock by more than 0.125 T.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 8 lanes
+     - 4 lanes
+   * - Lock failure, 0 ppm, reference SNR and gain error -6 dB
+     - 3.5e-4, 7.5e-4
+     - below 5e-5, below 5e-5
+   * - Lock failure, 1000 ppm, reference SNR and gain error -6 dB
+     - 7.5e-4, 1.8e-3
+     - below 5e-5, below 5e-5
+   * - Frequency scatter at the end of the preamble (RMS)
+     - 320 ppm
+     - 250 ppm
+   * - Frequency pulled toward F0 at 1000 ppm, end of the preamble
+     - 140 ppm
+     - 85 ppm
+   * - Frequency scatter at the end of the gap field (RMS)
+     - 57 ppm
+     - 56 ppm
+
+The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. The measured
+figures are given by ``make acq`` and ``make slips``.
 
 Decision-directed loops
 -----------------------
@@ -530,10 +636,10 @@ Latency
 
    * - Path
      - Clocks
+   * - ``adc`` clock a to the first sample whose code uses its fit observation
+     - 6
    * - ``adc`` samples of window end a_w to CORDIC result
      - 6
-   * - a_w to phase load, gain load, frequency load
-     - 7, 9, 8
    * - Code visible to its samples on ``adc``
      - 4
    * - ``adc`` to ``dec`` (front end, equalizer, FDTS)
@@ -543,10 +649,13 @@ Latency
    * - Decision-directed round trip, code to code
      - 27 at 8 lanes, 33 at 4 lanes
 
-The estimator pipeline has these stages after the group registers of clock a: clock sums (a+1),
-window sums and their negations (a+2), four CORDIC stages of two iterations each (a+3 to a+6),
-then the loads. The decision-directed pipeline has the levels L (t+1), the products (t+2), the
-lane differences and pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5).
+The fit pipeline of ``adc`` clock a has these stages: the expected offset ρ(a) and the gain
+difference d(a) (clock a-4), the table look-ups and C_r, S_r (a-3), the reference vector (a-2),
+the clock sums and ν(a) from ``next_data`` (a-1), the sums and the estimate (a), and the phase
+advance (a+1). The window pipeline has these stages after the group registers of clock a: clock
+sums (a+1), window sums and their negations (a+2), four CORDIC stages of two iterations each (a+3
+to a+6). The decision-directed pipeline has the levels L (t+1), the products (t+2), the lane
+differences and pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5).
 
 Reset
 -----
@@ -557,6 +666,7 @@ history of the previous ``dec`` clock and every pipeline valid bit are cleared.
 
 Lock criterion
 --------------
+
 
 The acquisition target counts a sector as locked when, for each of the last 8 preamble samples,
 the true sampling instant lies within 0.125 T of the nearest bit centre and the applied gain
@@ -674,31 +784,21 @@ Tests
      - What it covers
      - Result
    * - ``dv/unit/loop_random_8``, ``loop_random_4``
-     - About 45 sectors per seed (7,000 and 9,000 clocks) with random zones, 2T preambles of
-       random amplitude, phase and drift or none at all, gap fields in half of them, random
-       data, flag bursts, a decision
+     - About 45 sectors per seed with random zones, 2T preambles of random amplitude, phase and
+       drift or none at all, gap fields in half of them, random data, flag bursts, a decision
        stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
-       freezes, RETRY_FROZEN sectors and channel resets. The drift reaches about 2,500 ppm, so
-       some frequency estimates fall outside FA and must be rejected. ``gain_code``, ``phase_code`` and
-       ``freq`` are compared every clock with a testbench reference written from this page.
-     - passed, seeds 1 to 3
+       freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
+       ``freq`` are compared every clock with a testbench reference.
+     - not run against the continuous fit (the reference in the testbench follows the earlier
+       three-window estimator)
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
        Offsets of -1000 to +1000 ppm and gain errors of -6, 0 and +6 dB, 20 sectors per point
-       with random initial phase and the pattern also in the gap field. The mean and RMS
-       residuals must stay within 4 and 6 codes of phase (after the part that the frequency
-       error adds since the third window), 0.5 and 1 dB of gain and 150 and 300 ppm of
-       frequency, and the codes must move at the clocks of the timeline.
-     - passed, seeds 1 and 2
-
-In ``loop_acquire`` the frequency error after the third load is 110 to 240 ppm RMS at 8
-lanes (windows 192 bits apart) and 100 to 180 ppm RMS at 4 lanes, the gain error about 0.3 dB
-RMS and the phase error 2 to 4 codes RMS. With the window noise of about 2.8 codes, a second
-window 64 bits after the first would leave 400 to 600 ppm RMS, which the decision-directed loop
-cannot pull in without slipping at 8 lanes. The 96 bits of the 8-lane build bring this down to
-about 300 ppm. In the 4-lane build the second window overlaps the landing
-of the first phase and gain corrections, which adds spread at a gain error of 6 dB.
+       with random initial phase, the preamble from the start clock and the pattern also in the
+       gap field. The phase error of the last preamble clock, the gain error and the frequency
+       error after the frequency load are judged against limits from the expected accuracy.
+     - see :doc:`../known_issues`
 
 Checks
 ------
