@@ -54,16 +54,20 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - 8
    * - ``J_LAST``
      - last window end for the coarse window
-     - 35
-     - 79
-   * - ``J_GAIN``
-     - earliest gain load, the last clock whose code still reaches the preamble
-     - 14
-     - 34
-   * - ``J_FIT_END``
-     - last ``adc`` clock of the fit, the end of the gap field
-     - 43
+     - 39
      - 87
+   * - ``GAIN_SPAN``
+     - clocks from the coarse window end to the gain load
+     - 11
+     - 27
+   * - ``FIT_SPAN``
+     - clocks from the coarse window end to the last fit clock
+     - 40
+     - 80
+   * - ``FIT_LATEST``
+     - latest last fit clock, the end of the gap field after a gate that opened 32 bits early
+     - 47
+     - 95
    * - ``LAMBDA``
      - weight of the frequency prior in the fit
      - 28
@@ -108,7 +112,7 @@ Loop state
      - phase correction still to be applied, in phase units
    * - ``U``
      - 26, signed, wraps
-     - phase applied since the sector start, unwrapped
+     - phase applied, unwrapped over 64 T; only differences of U are used
    * - ``GA``
      - 20, unsigned
      - gain accumulator, 0..2^20-1; ``gain_code`` is GA[19:12]
@@ -150,8 +154,9 @@ In all cases
 
    P \leftarrow (P + \mathrm{inc}) \bmod 2^{20}, \qquad U \leftarrow U + \mathrm{inc}
 
-where F, R and U are the values visible in clock c. U is loaded with 0 at a sector start and
-otherwise follows the line above.
+where F, R and U are the values visible in clock c. U is never loaded outside a reset, so the
+phase applied to a window taken in the first clocks of a sector, before any code of the new
+sector reached the samples, is in the same frame as the phase applied later.
 
 The accumulator holds (P, U and R keep their values, and no load or update of P, U, R or FI
 takes place) in every clock c in which the timing loop is frozen:
@@ -174,7 +179,7 @@ In a start clock s that is not frozen by RETRY_FROZEN:
 * FI is loaded with clamp(``timing.freq_default``, -2^15, 2^15-1) x 256 from
   ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high. F0 names this value of F for
   the rest of the sector.
-* R and U are loaded with 0, unless ``timing_freeze`` is high.
+* R is loaded with 0, unless ``timing_freeze`` is high.
 * GA keeps its value. The zone default gain is not loaded at the start, so every window of the
   preamble is read at one known gain code (see "Gain start").
 * The acquisition of the previous sector is abandoned and a new one starts. Every acquisition
@@ -191,8 +196,9 @@ Acquisition tap
 The estimator reads the ADC samples w(k) of the ``adc`` interface (taken as 0 when
 ``adc.valid`` is low). The RTL forms the sums of a clock from the first alignment register
 (``next_data``), one clock before the samples are on ``adc``. The applied codes of ``adc``
-clock a are U(a-4), the value of U visible in clock a-4, and G(a), the ``gain_code`` visible in
-clock a-4.
+clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in clock c with its 13 low
+bits cleared (the phase of the code that the AFE applies) and G(a) is the ``gain_code`` visible
+in clock a-4.
 
 Clock a is flagged when any of these holds: ``adc.valid`` is low in clock a, a bit of
 ``adc.erase`` is set in clock a, or a bit of ``acq_flag`` is set in clock a+2. ``acq_flag``
@@ -211,7 +217,7 @@ each group:
    E_g = |w_0 - w_2| + |w_1 - w_3|, \quad R_g = |w_0 + w_2| + |w_1 + w_3|
 
 XI(a), XQ(a), XE(a) and XR(a) are the sums of I, Q, E and R over the G groups of clock a.
-Clock a looks like the preamble when XE(a) >= 3 XR(a) and XE(a) >= 6 G.
+Clock a looks like the preamble when XE(a) >= 3 XR(a) and XE(a) >= 3 G.
 
 Windows
 -------
@@ -223,7 +229,7 @@ of these hold:
 #. Its first clock has index j >= 0, and no start occurs in its clocks after s.
 #. None of its clocks is flagged. The last flag is known in clock a+2, so acceptance adds no
    clock to the path.
-#. It looks like the preamble: SE >= 3 SR and SE >= 48.
+#. It looks like the preamble: SE >= 3 SR and SE >= 24.
 
 Every window is sent through an 8-iteration CORDIC in vectoring mode. The angle z is counted in
 units of 1/8,192 turn (13 bits, modulo 8,192), and x and y are 16-bit signed.
@@ -261,15 +267,18 @@ The window average of the applied phase is
 
 .. math::
 
-   \bar U_w = \left(\sum_{c = a - C + 1}^{a} U(c - 4)\right) \ggg \log_2 C
+   \bar U_w = \left(\sum_{c = a - C + 1}^{a} U_a(c - 4)\right) \ggg \log_2 C
 
-with the values of U taken as signed 26-bit numbers.
+with the values taken as signed 26-bit numbers.
 
 Coarse window
 -------------
 
-The coarse window is the first accepted window whose end a1 has index j <= J_LAST. It is
-normally the window of clocks 0 to C-1. If none is accepted, the sector has no acquisition (see
+The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which every
+clock c has 2 C XE(c) >= SE, and to all of whose clocks one gain code was applied (G(c) equal
+for its C clocks). It is normally the window of the first C preamble clocks. The energy balance
+keeps out a window that still holds erased track from a gate that opened early, whose short sum
+vector would scale the fit wrongly. If none is accepted, the sector has no acquisition (see
 "Without a coarse window"). Its sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 are kept
 for the sector, together with
 
@@ -310,7 +319,7 @@ window is
 
 .. math::
 
-   \rho(a) = U(a-4) - \bar U_1 + o_p(a), \qquad \psi(a) = (\rho(a) \ggg 12) \bmod 1024
+   \rho(a) = U_a(a-4) - \bar U_1 + o_p(a), \qquad \psi(a) = (\rho(a) \ggg 12) \bmod 1024
 
 where o_p(a) is the fit's prediction for clock a (see "Fit output"). ψ counts 1/1,024 turn, and
 256 steps of ψ are one bit period. With the tables
@@ -321,7 +330,7 @@ where o_p(a) is the fit's prediction for clock a (see "Fit output"). ψ counts 1
    \mathrm{SIN}[\psi] = \mathrm{round}(2^{14} \sin(2 \pi \psi / 1024)), \quad
    \mathrm{R10}[d] = \mathrm{round}(2^{14} \cdot 10^{-d/200})
 
-for ψ = 0..1023 and d = -64..63, and d(a) = clamp(G(a) - G1, -64, 63), the reference vector of
+for ψ = 0..1023 and d = -128..127, and d(a) = clamp(G(a) - G1, -128, 127), the reference vector of
 clock a is
 
 .. math::
@@ -335,7 +344,9 @@ clock a is
    s(a) = (SK_I \cdot S_r + SK_Q \cdot C_r) \ggg 14
 
 R10 scales the reference by the gain change since the coarse window, so a gain load does not
-change the scale of the measurement.
+change the scale of the measurement. The energy limits of the window and the clock tests accept
+a preamble read 12 dB below its level, which happens when a sector follows one with a gain
+error 12 dB apart, because the gain code of the previous sector is kept until the gain load.
 
 Fit observations
 ----------------
@@ -348,7 +359,7 @@ The clock's offset from the reference and the observation of clock a are
 
 .. math::
 
-   o(a) = \nu(a) + ((\rho(a) \ggg 12) \ll 12) - (U(a-4) - \bar U_1)
+   o(a) = \nu(a) + ((\rho(a) \ggg 12) \ll 12) - (U_a(a-4) - \bar U_1)
 
 o(a) is the phase of the channel in clock a less θ1, in phase units. ν is the small-angle form
 of the clock's angle against the reference, which is close because the reference already
@@ -359,8 +370,9 @@ contains the fit's prediction. The fit takes out the frequency that the zone exp
    \pi_0(a) = (F_0 \cdot (2 (a - a_1) + C - 1)) \ggg 1, \qquad
    q(a) = (o(a) + \pi_0(a)) \ggg 6
 
-A clock is rejected when it is flagged, when it does not look like the preamble, or when a start
-has occurred since s. A rejected clock takes the predicted value in place of its own:
+A clock is rejected when it is flagged, when it does not look like the preamble, or when
+|ν(a)| >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
+the fit). A rejected clock takes the predicted value in place of its own:
 
 .. math::
 
@@ -369,8 +381,8 @@ has occurred since s. A rejected clock takes the predicted value in place of its
 so the fit treats it as lying on its own line. The flags of clock a arrive in clock a+2, so the
 estimate of clock a and of clock a+1 use the observation of a flagged clock, and from the
 estimate of clock a+2 on the clock counts as rejected. This cancelled load lands on two clocks of
-samples and is replaced by the next estimate. The pattern test and a start are known in time and
-never reach the estimates.
+samples and is replaced by the next estimate. The pattern test and the test of |ν| are known in
+time and never reach the estimates.
 
 Fit output
 ----------
@@ -419,35 +431,36 @@ whose scatter is larger than the offset that it corrects, is weighted toward F0 
 Following the fit
 -----------------
 
-The fit clocks of the timing loop are the clocks c = a_f to J_FIT_END + 1. In fit clock c the
-target is
+The fit runs on the ``adc`` clocks a_f to e_f = min(a1 + FIT_SPAN, FIT_LATEST). The fit clocks
+of the timing loop are the clocks c = a_f to e_f + 1. In fit clock c the target is
 
 .. math::
 
-   U_t(c) = -\left(\theta_1 + o_p(c + 5)\right)
+   U_t(c) = 4096 - \left(\theta_1 + o_p(c + 5)\right)
 
 and the phase advance follows it at up to STEP per clock. A target reached in clock c is on the
 code in clock c+1 and on ``adc`` in clock c+5, so each estimate replaces the correction still in
-flight by the fit carried forward to the clock in which it lands. The first target is the zero-phase
-start from the coarse window: with a1 = C-1, a correction of half a bit has its last code step in
-clock 14 at 8 lanes and 21 at 4 lanes.
+flight by the fit carried forward to the clock in which it lands. The term 4096 is half a code,
+so that the code, which drops the 13 low bits of P, is the one nearest the target. The first
+target is the zero-phase start from the coarse window: a correction of half a bit has its last
+code step in clock a1 + 11 at 8 lanes and a1 + 15 at 4 lanes.
 
-In clock J_FIT_END + 1 (the frequency load), FI is loaded with clamp(F0 - f(J_FIT_END), -FA,
-FA) x 256 and R with 0, after which the phase advances by F. The fit loads are dropped in a clock
+In clock e_f + 1 (the frequency load), FI is loaded with clamp(F0 - f(e_f), -FA, FA) x 256 and
+R with 0, after which the phase advances by F. The fit loads are dropped in a clock
 in which the timing loop is frozen.
 
 Gain start
 ----------
 
 Each accepted window whose end lies from a1 to a_g - 10 and to which one gain code was applied
-(G(c) equal for its C clocks) gives a gain value in units of 1/8 code:
+gives a gain value in units of 1/8 code:
 
 .. math::
 
    T_w = 8 \, G(a_w) + \mathrm{gain.acq\_level} - L(M_w)
 
-The gain load is in clock a_g = max(J_GAIN, a1 + 10). It loads the average of the n_g values
-(up to 32, the first 32 kept):
+The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g values (up to
+32, the first 32 kept):
 
 .. math::
 
@@ -455,8 +468,8 @@ The gain load is in clock a_g = max(J_GAIN, a1 + 10). It loads the average of th
    \mathrm{RG}[n_g]\right) \ggg 15\right) + 4\right) \ggg 3, 0, 255\right) \cdot 4096, \qquad
    \mathrm{RG}[n] = \mathrm{round}(2^{15} / n)
 
-If no window qualifies by then, the first later window that qualifies, up to an end of
-J_FIT_END, is loaded alone in clock a_w + 10. ``gain.acq_level`` comes from the bank in the tag
+The coarse window always qualifies, so the load always takes place. (A window that qualifies
+later, up to an end of e_f, would be loaded alone in clock a_w + 10 if none had been averaged.) ``gain.acq_level`` comes from the bank in the tag
 of the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in
 the units of L: 1600 log10(M_ref). For a preamble of fundamental amplitude A ADC steps, M_ref is
 close to 16 x 1.647 x A. The reference channel (Lorentzian, Du = 2.0, ``adc_scale`` 16) has
@@ -465,9 +478,9 @@ A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones 
 ``gain_default`` 177, A = 16.3 and acq_level = 4214.
 
 Because the zone default is never loaded while a window is open, every window reads its samples
-against the code that was applied to them. With a1 = C-1, the windows ending in clocks 3 and 4
-(8 lanes) and 7 to 24 (4 lanes) are averaged, and the new code reaches ``adc`` in clock 19 and
-39, the last preamble clock. The gain load is dropped in a clock with ``gain_freeze`` high.
+against the code that was applied to them. The windows ending in clocks a1 and a1 + 1 (8 lanes)
+and a1 to a1 + 17 (4 lanes) are averaged, and the new code reaches ``adc`` in clock a1 + 16 and
+a1 + 32, the last preamble clock when the coarse window is the first preamble window. The gain load is dropped in a clock with ``gain_freeze`` high.
 
 Without a coarse window
 -----------------------
@@ -481,7 +494,7 @@ field, and the format unit frames the sector on mark B.
 Acquisition end
 ---------------
 
-The acquisition ends in clock cF, which is J_FIT_END + 1 when a coarse window was accepted and
+The acquisition ends in clock cF, which is e_f + 1 when a coarse window was accepted and
 J_LAST + 3 otherwise. Decision-directed updates use only the ``dec`` clocks whose index j
 (counted from 0 at the ``dec`` clock with ``dec.tag.start``) is at least jD = (cF - s) + 12, so
 the loops never see samples taken before the last acquisition load landed. A sample keeps its
@@ -490,9 +503,11 @@ index from ``adc`` to ``dec``.
 Timeline
 --------
 
-The table gives the earliest acquisition (a1 = C-1), with the preamble on ``adc`` from clock s.
-The preamble occupies ``adc`` clocks 0 to 19 at 8 lanes and 0 to 39 at 4 lanes, mark A the next
-4 or 8 clocks, the gap field clocks 24 to 43 or 48 to 87 and mark B clocks 44 to 47 or 88 to 95.
+The table gives the acquisition with the preamble on ``adc`` from clock s, so a1 = C-1. The
+preamble occupies ``adc`` clocks 0 to 19 at 8 lanes and 0 to 39 at 4 lanes, mark A the next 4 or
+8 clocks, the gap field clocks 24 to 43 or 48 to 87 and mark B clocks 44 to 47 or 88 to 95. When
+the gate opens 4 clocks early, as in the testbenches, every entry after the start moves 4 clocks
+later.
 
 .. list-table::
    :header-rows: 1
@@ -524,7 +539,7 @@ The preamble occupies ``adc`` clocks 0 to 19 at 8 lanes and 0 to 39 at 4 lanes, 
    * - Gain load, new code, its samples on ``adc``
      - 14, 15, 19
      - 34, 35, 39
-   * - Last fit clock, frequency load
+   * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
    * - First ``dec`` index with decision-directed updates (jD)

@@ -19,6 +19,15 @@ if ! cmp -s "$tmp/committed.sv" rtl/modcode/crz_mod_count_pkg.sv; then
   status=1
 fi
 
+echo "check_generated: acquisition fit tables"
+cp rtl/loops/crz_loop_fit_pkg.sv "$tmp/committed_fit.sv"
+python3 dv/scripts/loop_fit_table.py > /dev/null || status=1
+if ! cmp -s "$tmp/committed_fit.sv" rtl/loops/crz_loop_fit_pkg.sv; then
+  echo "stale: rtl/loops/crz_loop_fit_pkg.sv"
+  cp "$tmp/committed_fit.sv" rtl/loops/crz_loop_fit_pkg.sv
+  status=1
+fi
+
 echo "check_generated: register header"
 python3 sw/gen_regs.py --check > /dev/null || { echo "stale: register files"; status=1; }
 

@@ -62,7 +62,7 @@ bind crz_timing_loop crz_loops_checker #(
     .integrator(integrator),
     .hold      (term_hold),
     .update    (apply),
-    .excused   (est.start || load_second)
+    .excused   (est.start || est.freq_load)
 );
 
 bind crz_gain_loop crz_loops_checker #(
@@ -76,6 +76,6 @@ bind crz_gain_loop crz_loops_checker #(
     .integrator(accumulator),
     .hold      (term_hold),
     .update    (apply),
-    .excused   (est.start || load)
+    .excused   (est.start || est.gain_load)
 );
 `endif

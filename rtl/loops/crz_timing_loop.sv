@@ -8,37 +8,22 @@ module crz_timing_loop
     input  logic                                     clk,
     input  logic                                     rst_n,
            crz_cfg_if.unit                           cfg,
-           crz_acq_est_if.dst                        est,
+           crz_acq_est_if.timing                     est,
            crz_loop_err_if.timing                    err,
     output logic                  [PHASE_CODE_W-1:0] phase_code,
     output logic signed           [      FREQ_W-1:0] freq
 );
 
-  localparam int unsigned WINDOW = 32 / LANES;
-  localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
-  localparam int LEAD_FIRST = 23 + int'(WINDOW);
-  localparam int LEAD_SECOND = 25 + int'(WINDOW);
-  localparam int DRIFT = LANES == 8 ? 12 : 16;
-  localparam int DRIFT_GAP = LANES == 8 ? 24 : 64;
-  localparam int RECIPROCAL = (2 ** 15 + DRIFT / 2) / DRIFT;
-  localparam int RECIPROCAL_GAP = (2 ** 15 + DRIFT_GAP / 2) / DRIFT_GAP;
-  localparam int LEAD_RECIPROCAL = (2 ** 15 * LEAD_SECOND + DRIFT / 2) / DRIFT;
-  localparam int LEAD_RECIPROCAL_GAP = (2 ** 15 * LEAD_SECOND + DRIFT_GAP / 2) / DRIFT_GAP;
-  localparam int unsigned PRODUCT_W = 40;
-  localparam int unsigned NEW_W = 18;
   localparam int signed F_MAX = 2 ** 15 - 1;
   localparam int signed F_MIN = -(2 ** 15);
   localparam int unsigned FI_W = 24;
   localparam int unsigned F_W = 16;
   localparam int unsigned R_W = 21;
   localparam int unsigned U_W = 26;
-  localparam int unsigned SUM_W = U_W + 3;
   localparam int unsigned INC_W = 22;
   localparam int unsigned TERM_W = 26;
-  localparam int unsigned U_DEPTH = 9 + WINDOW;
   localparam int unsigned PHASE_STEP_MAX = PHASE_STEP_PER_LANE * LANES;
   localparam int signed STEP = PHASE_STEP_MAX * 2 ** 13;
-  localparam int signed FREQUENCY_RANGE = 1536 * LANES;
 
   logic flush;
   logic frozen;
@@ -65,24 +50,8 @@ module crz_timing_loop
   logic signed [INC_W-1:0] increment;
   logic signed [R_W-1:0] excess;
 
-  logic signed [U_W-1:0] applied_history[U_DEPTH];
-  logic signed [SUM_W-1:0] applied_sum;
-  logic [19:0] applied_mean;
-  logic [19:0] offset;
-  logic [19:0] lead_first;
-
-  logic load_first;
-  logic [19:0] base_first;
-  logic [19:0] reference;
-  logic drift_valid;
-  logic drift_gap;
-  logic [19:0] drift;
-  logic [19:0] base_second;
-  logic load_second;
-  logic signed [NEW_W-1:0] frequency_new;
-  logic [19:0] lead_second;
-  logic new_in_range;
-  logic load_accept;
+  logic signed [19:0] fit_step;
+  logic signed [INC_W-1:0] fit_increment;
 
   assign flush = !rst_n || cfg.chan_rst;
   assign frozen = cfg.glb.timing_freeze || (est.start ? est.start_frozen : est.sector_frozen);
@@ -115,69 +84,10 @@ module crz_timing_loop
       : target < -INC_W'(STEP) ? -INC_W'(STEP) : target;
   assign excess = R_W'(target - increment);
 
-  // Average the applied phase over the window that ends 6 clocks before the estimate
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      for (int n = 0; n < U_DEPTH; n++) applied_history[n] <= '0;
-      applied_sum <= '0;
-    end else begin
-      applied_history[0] <= applied;
-      for (int n = 1; n < U_DEPTH; n++) applied_history[n] <= applied_history[n-1];
-      applied_sum <= applied_sum + SUM_W'(applied_history[8]) - SUM_W'(applied_history[8+WINDOW]);
-    end
-  end
-
-  assign applied_mean = 20'(applied_sum >>> WINDOW_SHIFT);
-  assign offset = {~est.angle[10], est.angle[9:0], 9'b0} - applied_mean;
-
-  always_ff @(posedge clk) begin
-    lead_first <= 20'((32'(frequency) * LEAD_FIRST) >>> 1);
-  end
-
-  // Zero-phase start from the first window
-  always_ff @(posedge clk) begin
-    if (flush || est.start) load_first <= 1'b0;
-    else load_first <= est.first;
-    if (est.first) begin
-      base_first <= offset + 20'(frequency) - lead_first;
-      reference  <= offset;
-    end
-  end
-
-  // Frequency from the drift since the first window, and a new zero-phase start
-  always_ff @(posedge clk) begin
-    if (flush || est.start) begin
-      drift_valid <= 1'b0;
-      load_second <= 1'b0;
-    end else begin
-      drift_valid <= est.second || est.third;
-      load_second <= drift_valid;
-    end
-    if (est.second || est.third) begin
-      drift_gap <= est.third;
-      drift <= offset - reference;
-      base_second <= offset + 20'(frequency);
-    end
-  end
-
-  // Divide by the window distance through constant products
-  always_ff @(posedge clk) begin
-    if (drift_valid) begin
-      logic signed [PRODUCT_W-1:0] wide;
-      logic signed [PRODUCT_W-1:0] frequency_product;
-      logic signed [PRODUCT_W-1:0] lead_product;
-      wide = PRODUCT_W'($signed(drift));
-      frequency_product = wide * -PRODUCT_W'(drift_gap ? RECIPROCAL_GAP : RECIPROCAL);
-      lead_product = wide * PRODUCT_W'(drift_gap ? LEAD_RECIPROCAL_GAP : LEAD_RECIPROCAL);
-      frequency_new <= NEW_W'(frequency_product >>> 15);
-      lead_second   <= 20'(lead_product >>> 16);
-    end
-  end
-
-  // Drop an estimate outside the frequency range of the build
-  assign new_in_range = frequency_new <= NEW_W'(FREQUENCY_RANGE)
-      && frequency_new >= -NEW_W'(FREQUENCY_RANGE);
-  assign load_accept = load_second && new_in_range;
+  // Follow the fit target by the shorter way, at up to STEP per clock
+  assign fit_step = est.fit_target - applied[19:0];
+  assign fit_increment = INC_W'(fit_step) > INC_W'(STEP) ? INC_W'(STEP)
+      : INC_W'(fit_step) < -INC_W'(STEP) ? -INC_W'(STEP) : INC_W'(fit_step);
 
   // Update the loop state
   always_ff @(posedge clk) begin
@@ -187,25 +97,26 @@ module crz_timing_loop
       remaining <= '0;
       applied <= '0;
     end else if (!frozen) begin
-      phase <= phase + PHASE_ACC_W'(increment);
       if (est.start) begin
         logic signed [FREQ_W-1:0] zone_frequency;
         zone_frequency = cfg.bank[est.start_bank].timing.freq_default;
+        phase <= phase + PHASE_ACC_W'(increment);
         integrator <= zone_frequency > FREQ_W'(F_MAX) ? FI_W'(F_MAX) <<< 8
             : zone_frequency < FREQ_W'(F_MIN) ? FI_W'(F_MIN) <<< 8 : FI_W'(zone_frequency) <<< 8;
         remaining <= '0;
-        applied <= '0;
-      end else begin
         applied <= applied + U_W'(increment);
-        if (load_first) begin
-          remaining <= -R_W'($signed(base_first + 20'(applied)));
-        end else if (load_accept) begin
-          remaining  <= -R_W'($signed(base_second + lead_second + 20'(applied)));
-          integrator <= FI_W'(frequency_new) <<< 8;
-        end else if (!apply) begin
-          remaining <= excess;
+      end else if (est.fit) begin
+        phase <= phase + PHASE_ACC_W'(fit_increment);
+        applied <= applied + U_W'(fit_increment);
+        if (est.freq_load) begin
+          integrator <= FI_W'($signed(est.freq_value)) <<< 8;
+          remaining  <= '0;
         end
-        if (apply && !load_accept) begin
+      end else begin
+        phase <= phase + PHASE_ACC_W'(increment);
+        applied <= applied + U_W'(increment);
+        if (!apply) remaining <= excess;
+        if (apply) begin
           logic signed [TERM_W-1:0] next;
           next = TERM_W'(integrator) - integral;
           integrator <= next > TERM_W'(2 ** (FI_W - 1) - 1) ? FI_W'(2 ** (FI_W - 1) - 1)
@@ -215,6 +126,7 @@ module crz_timing_loop
     end
   end
 
+  assign est.applied_code = applied[U_W-1:13];
   assign phase_code = phase[PHASE_ACC_W-1-:PHASE_CODE_W];
   assign freq = FREQ_W'(frequency);
 

@@ -1,3 +1,4 @@
+rtl/loops/crz_loop_fit_pkg.sv
 rtl/loops/crz_acq_est_if.sv
 rtl/loops/crz_loop_err_if.sv
 rtl/loops/crz_loop_acq.sv

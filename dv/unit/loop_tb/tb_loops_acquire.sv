@@ -8,30 +8,27 @@ module tb_loops_acquire
 
   localparam real PI = 3.14159265358979;
   localparam int GAP = 12;
-  localparam int LEAD = 4;
   localparam int LENGTH = LANES == 8 ? 64 : 104;
-  // Clocks from the estimator's first result to the first moved phase and gain codes, the
-  // earliest first result after the sector start, and an adc clock after every correction has
-  // reached the samples
-  localparam int PHASE_MOVES = 3;
-  localparam int GAIN_MOVES = 4;
-  localparam int FIRST_RESULT = LANES == 8 ? 14 : 18;
-  localparam int SETTLED = LANES == 8 ? 58 : 96;
+  // The gate opens LEAD clocks before the preamble, as in the top-level testbench. Last preamble
+  // clock, first moved phase code, gain code moved by the gain load
+  localparam int LEAD = 4;
+  localparam int PREAMBLE_LAST = LEAD + (LANES == 8 ? 19 : 39);
+  localparam int PHASE_MOVES = LEAD + (LANES == 8 ? 11 : 15);
+  localparam int GAIN_MOVES = LEAD + (LANES == 8 ? 15 : 35);
   localparam real NOMINAL = 9.29;
   // Noise of the reference channel at the ADC, in steps at the nominal gain
   localparam real NOISE = 1.23;
   localparam int REPEATS = 20;
-  // Limits from the expected spread at the reference noise: about 2.8 codes of phase per window
-  // and 150 to 200 ppm of frequency for the third window (192 bits after the first at 8 lanes,
-  // 256 at 4 lanes). The phase is judged after the part that the frequency error adds since the
-  // last window is taken out.
-  localparam real PHASE_MEAN_LIMIT = 4.0;
-  localparam real PHASE_RMS_LIMIT = 6.0;
-  localparam real LAST_CENTRE = LANES == 8 ? 30.5 : 72.5;
+  // Limits from the expected accuracy of the fit: a lock failure below 2e-3 per sector (at most
+  // 2 of the 320 sectors), about 0.035 T RMS of phase error at the last preamble clock and
+  // 57 ppm RMS of frequency error after the gap field
+  localparam int LOCK_FAIL_LIMIT = 2;
+  localparam real LOCK_LIMIT = 0.125;
+  localparam real PHASE_RMS_LIMIT = 0.06;
   localparam real GAIN_MEAN_LIMIT = 0.5;
   localparam real GAIN_RMS_LIMIT = 1.0;
-  localparam real PPM_MEAN_LIMIT = 150.0;
-  localparam real PPM_RMS_LIMIT = 300.0;
+  localparam real PPM_MEAN_LIMIT = 60.0;
+  localparam real PPM_RMS_LIMIT = 150.0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -109,8 +106,7 @@ module tb_loops_acquire
   int phases[$];
   real noise_sigma;
   int errors;
-  int first_result;
-  int earliest;
+  int lock_fails;
   int exact_moves;
   int sectors;
   real sum_phase, sum_phase2, sum_gain, sum_gain2, sum_ppm, sum_ppm2;
@@ -163,7 +159,6 @@ module tb_loops_acquire
       unwrapped.push_back(real'(phase_code));
     end
     phases.push_back(int'(phase_code));
-    if (est.first) first_result = clock;
     gains.push_back(int'(gain_code));
     adc.valid = valid;
     adc.tag = '0;
@@ -180,7 +175,8 @@ module tb_loops_acquire
     int  ideal;
     int  phase_first;
     int  gain_first;
-    real settled_offset;
+    int  fit_first;
+    real lock_offset;
     real gain_left;
     real ppm_left;
 
@@ -191,39 +187,48 @@ module tb_loops_acquire
     start = clock + 1;
     phase_first = -1;
     gain_first = -1;
-    first_result = -1;
+    fit_first = -1;
     for (int k = 0; k < LENGTH; k++) begin
       step(start, 1, k == 0, phase0, ppm, gain_db);
+      if (fit_first < 0 && est.fit) fit_first = k;
       if (k > 1 && phase_first < 0 && phases[clock] != phases[clock-1]) phase_first = k;
       if (k > 1 && gain_first < 0 && gains[clock] != gains[clock-1]) gain_first = k;
     end
 
+    // Judge the last preamble clock by the lock criterion
+    lock_offset = 0.0;
+    for (int i = 0; i < LANES; i++) begin
+      real offset;
+      offset = wrap_bit(offset_of(start + PREAMBLE_LAST, start, phase0, ppm, i));
+      if (offset > LOCK_LIMIT || offset < -LOCK_LIMIT) lock_offset = offset;
+    end
+    if (lock_offset == 0.0) lock_offset = wrap_bit(offset_of(start + PREAMBLE_LAST, start, phase0,
+                                                             ppm, LANES - 1));
+    gain_left = (gains[start+PREAMBLE_LAST-4] - 128) * 0.1 + gain_db;
     ppm_left = (real'(freq) - real'(ideal)) / (LANES * 1048576.0) * 1.0e6;
-    settled_offset = 128.0 * wrap_bit(offset_of(start + SETTLED, start, phase0, ppm, LANES / 2)) -
-        ppm_left * 1.0e-6 * LANES * 128.0 *
-        (SETTLED - (first_result - start - FIRST_RESULT + LAST_CENTRE));
-    gain_left = (gains[start+SETTLED-4] - 128) * 0.1 + gain_db;
+    if (lock_offset > LOCK_LIMIT || lock_offset < -LOCK_LIMIT || gain_left > 1.0 || gain_left < -1.0)
+      begin
+      lock_fails++;
+      $display("acquire: lock missed at %0.0f ppm, %0.0f dB: phase %0.3f T, gain %0.2f dB", ppm,
+               gain_db, lock_offset, gain_left);
+    end
     sectors++;
-    sum_phase += settled_offset;
-    sum_phase2 += settled_offset * settled_offset;
+    sum_phase += lock_offset;
+    sum_phase2 += lock_offset * lock_offset;
     sum_gain += gain_left;
     sum_gain2 += gain_left * gain_left;
     sum_ppm += ppm_left;
     sum_ppm2 += ppm_left * ppm_left;
 
     // The corrections move the codes exactly when the timeline says
-    if (first_result < 0 || first_result - start < FIRST_RESULT) begin
-      $display("ERROR: first result at %0d", first_result - start);
+    if (!stored && phase_first >= 0 && phase_first < PHASE_MOVES) begin
+      $display("ERROR: first phase move at %0d, expected %0d", phase_first, PHASE_MOVES);
       errors++;
     end
-    if (first_result - start == FIRST_RESULT) earliest++;
-    if (!stored && phase_first >= 0 && phase_first < first_result - start + PHASE_MOVES) begin
-      $display("ERROR: first phase move at %0d, result at %0d", phase_first, first_result - start);
-      errors++;
-    end
-    if (stored || phase_first == first_result - start + PHASE_MOVES) exact_moves++;
-    if (gain_first >= 0 && gain_first != first_result - start + GAIN_MOVES) begin
-      $display("ERROR: first gain move at %0d, result at %0d", gain_first, first_result - start);
+    if (stored || phase_first == PHASE_MOVES) exact_moves++;
+    // The gain load follows the first fit clock by a fixed count, wherever the window was found
+    if (gain_first >= 0 && gain_first != fit_first + GAIN_MOVES - PHASE_MOVES + 1) begin
+      $display("ERROR: first gain move at %0d, first fit clock %0d", gain_first, fit_first);
       errors++;
     end
   endtask
@@ -239,7 +244,7 @@ module tb_loops_acquire
              LANES, seed, REPEATS, NOISE);
     clock = -1;
     errors = 0;
-    earliest = 0;
+    lock_fails = 0;
     exact_moves = 0;
     sectors = 0;
     points = 0;
@@ -293,10 +298,9 @@ module tb_loops_acquire
       ppm_mean = sum_ppm / REPEATS;
       ppm_rms = $sqrt(sum_ppm2 / REPEATS);
       $display(
-          "acquire: %6.0f ppm, %3.0f dB: phase %6.2f mean %6.2f rms codes, gain %5.2f mean %5.2f rms dB, frequency %5.0f mean %5.0f rms ppm",
+          "acquire: %6.0f ppm, %3.0f dB: phase %6.3f mean %6.3f rms T, gain %5.2f mean %5.2f rms dB, frequency %5.0f mean %5.0f rms ppm",
           ppms[f], gains_db[g], phase_mean, phase_rms, gain_mean, gain_rms, ppm_mean, ppm_rms);
-      if (phase_mean > PHASE_MEAN_LIMIT || phase_mean < -PHASE_MEAN_LIMIT
-            || phase_rms > PHASE_RMS_LIMIT || gain_mean > GAIN_MEAN_LIMIT
+      if (phase_rms > PHASE_RMS_LIMIT || gain_mean > GAIN_MEAN_LIMIT
             || gain_mean < -GAIN_MEAN_LIMIT || gain_rms > GAIN_RMS_LIMIT
             || ppm_mean > PPM_MEAN_LIMIT || ppm_mean < -PPM_MEAN_LIMIT || ppm_rms > PPM_RMS_LIMIT)
         begin
@@ -318,10 +322,12 @@ module tb_loops_acquire
       errors++;
     end
 
-    $display("tb_loops_acquire: %0d points, %0d of %0d sectors found at the earliest window,",
-             points, earliest, sectors);
+    $display("tb_loops_acquire: %0d points, %0d lock failures in %0d sectors,", points,
+             lock_fails, sectors);
     $display("tb_loops_acquire: %0d phase moves on time, %0d errors", exact_moves, errors);
-    if (errors == 0 && points == 15 && exact_moves >= sectors * 9 / 10) $display("TEST PASSED");
+    if (errors == 0 && points == 15 && lock_fails <= LOCK_FAIL_LIMIT
+        && exact_moves >= sectors * 9 / 10)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
