@@ -52,8 +52,8 @@ module crz_loop_acq
   localparam int unsigned LOG_W = 13;
   localparam int unsigned NORM_W = 20;
   localparam int unsigned VECTOR_W = 25;
-  localparam int unsigned TRIG_W = 17;
-  localparam int unsigned REF_W = 27;
+  localparam int unsigned TRIG_W = 18;
+  localparam int unsigned REF_W = 28;
   localparam int unsigned NU_W = 38;
   localparam int unsigned PHASE_W = 32;
   localparam int unsigned Q_W = 32;
@@ -457,17 +457,20 @@ module crz_loop_acq
 
   // Keep the applied phase and gain code of the clocks that a window covers
   always_ff @(posedge clk) begin
-    if (flush) begin
-      for (int n = 0; n < U_DEPTH; n++) applied_hist[n] <= '0;
-      for (int n = 0; n < G_DEPTH; n++) gain_hist[n] <= GAIN_CODE_NOMINAL;
-      applied_sum <= '0;
-    end else begin
-      applied_hist[0] <= $signed({est.applied_code, 13'b0});
-      for (int n = 1; n < U_DEPTH; n++) applied_hist[n] <= applied_hist[n-1];
-      applied_sum <= applied_sum + U_SUM_W'(applied_hist[4]) - U_SUM_W'(applied_hist[WINDOW+4]);
-      gain_hist[0] <= est.gain_now;
-      for (int n = 1; n < G_DEPTH; n++) gain_hist[n] <= gain_hist[n-1];
-    end
+    applied_hist[0] <= $signed({est.applied_code, 13'b0});
+    for (int n = 1; n < U_DEPTH; n++) applied_hist[n] <= applied_hist[n-1];
+    gain_hist[0] <= est.gain_now;
+    for (int n = 1; n < G_DEPTH; n++) gain_hist[n] <= gain_hist[n-1];
+  end
+
+  always_comb begin
+    applied_sum = '0;
+    for (int n = 5; n < WINDOW + 5; n++) applied_sum += U_SUM_W'(applied_hist[n]);
+  end
+
+  always_comb begin
+    gain_steady = 1'b1;
+    for (int n = 6; n < WINDOW + 5; n++) gain_steady &= gain_hist[n] == gain_hist[5];
   end
 
   // Every clock of the coarse window holds at least half the window's mean energy
@@ -475,11 +478,6 @@ module crz_loop_acq
     window_balanced = 1'b1;
     for (int n = 0; n < WINDOW; n++)
       window_balanced &= (SUM_W + 1)'(hist_e[n]) << (WINDOW_SHIFT + 1) >= (SUM_W + 1)'(window_e);
-  end
-
-  always_comb begin
-    gain_steady = 1'b1;
-    for (int n = 6; n < WINDOW + 5; n++) gain_steady &= gain_hist[n] == gain_hist[5];
   end
 
   // Judge the window that ended two clocks ago, on its own flags

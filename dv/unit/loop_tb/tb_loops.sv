@@ -8,21 +8,20 @@ module tb_loops
 
   localparam int CLOCKS = LANES == 8 ? 7000 : 9000;
   localparam int WINDOW = 32 / LANES;
-  localparam int LOOK = 8 / LANES;
-  localparam int LAST_INDEX = 192 / LANES - 1;
-  localparam int DRIFT = LANES == 8 ? 12 : 16;
-  localparam int DRIFT_GAP = LANES == 8 ? 24 : 64;
-  localparam longint RECIPROCAL = LANES == 8 ? 2731 : 2048;
-  localparam longint RECIPROCAL_GAP = LANES == 8 ? 1365 : 512;
-  localparam longint LEAD_RECIPROCAL = LANES == 8 ? 79189 : 67584;
-  localparam longint LEAD_RECIPROCAL_GAP = LANES == 8 ? 39595 : 16896;
+  localparam int GROUPS = LANES / 4;
+  localparam int LAST_INDEX = LANES == 8 ? 39 : 87;
+  localparam int GAIN_SPAN = LANES == 8 ? 11 : 27;
+  localparam int FIT_SPAN = LANES == 8 ? 40 : 80;
+  localparam int FIT_LATEST = LANES == 8 ? 47 : 95;
+  localparam int FIT_MAX = LANES == 8 ? 40 : 80;
+  localparam longint LAMBDA = LANES == 8 ? 28 : 225;
   localparam int SYNC_CLOCKS = 32 / LANES;
   localparam int GAP_CLOCKS = 160 / LANES;
   localparam int WINDOW_SHIFT = LANES == 8 ? 2 : 3;
-  localparam int LEAD_FIRST = 23 + WINDOW;
   localparam int DEC_DELAY = LANES == 8 ? 17 : 23;
   localparam int STEP = 2 * LANES * 8192;
   localparam int FREQUENCY_RANGE = 1536 * LANES;
+  localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -121,9 +120,9 @@ module tb_loops
 
   // Reference statistics
   int first_loads;
-  int second_loads;
-  int third_loads;
-  int rejected_loads;
+  int frequency_loads;
+  int cancels;
+  int rejected_clocks;
   int gain_loads;
   int give_ups;
   int timing_updates;
@@ -357,20 +356,69 @@ module tb_loops
     return sums;
   endfunction
 
-  function automatic bit window_clean(int last);
-    for (int k = last - WINDOW + 1; k <= last + LOOK; k++) begin
-      if (!in_adc_valid[k]) return 0;
-      for (int i = 0; i < LANES; i++) if (in_flag[k+2][i]) return 0;
-    end
-    return 1;
+  function automatic bit clock_flagged(int k);
+    if (!in_adc_valid[k]) return 1;
+    for (int i = 0; i < LANES; i++) if (in_flag[k+2][i]) return 1;
+    return 0;
   endfunction
 
   function automatic bit window_accepted(int last, int start);
     window_t sums;
-    if (last - WINDOW + 1 - start < 5) return 0;
-    if (!window_clean(last)) return 0;
+    if (last - WINDOW + 1 < start) return 0;
+    for (int k = last - WINDOW + 1; k <= last; k++) if (clock_flagged(k)) return 0;
     sums = window_sums(last);
-    return sums.se >= 3 * sums.sr && sums.se >= 48;
+    return sums.se >= 3 * sums.sr && sums.se >= 24;
+  endfunction
+
+  // Sums of one clock
+  function automatic window_t one_clock(int k);
+    window_t sums;
+    sums = '{0, 0, 0, 0};
+    for (int g = 0; g < GROUPS; g++) begin
+      int w0, w1, w2, w3;
+      w0 = in_w[k][4*g];
+      w1 = in_w[k][4*g+1];
+      w2 = in_w[k][4*g+2];
+      w3 = in_w[k][4*g+3];
+      sums.si += w0 - w2;
+      sums.sq += w3 - w1;
+      sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
+      sums.sr += (w0 + w2 < 0 ? -(w0 + w2) : w0 + w2) + (w1 + w3 < 0 ? -(w1 + w3) : w1 + w3);
+    end
+    return sums;
+  endfunction
+
+  // Tables of the fit, from their formulas
+  function automatic longint round_away(real value);
+    return value >= 0.0 ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+  endfunction
+
+  function automatic longint sine_table(int angle);
+    return round_away(16384.0 * $sin(2.0 * PI * real'(angle) / 1024.0));
+  endfunction
+
+  function automatic void fit_row(int n, output longint a, output longint b, output longint cf,
+                                  output longint df);
+    longint count, sum_k, sum_k2, landing, det;
+    real scale;
+    count = WINDOW + n;
+    sum_k = 0;
+    sum_k2 = 0;
+    for (int k = -WINDOW + 1; k <= 0; k++) begin
+      sum_k += k;
+      sum_k2 += k * k;
+    end
+    for (int k = 7; k <= n + 6; k++) begin
+      sum_k += k;
+      sum_k2 += k * k;
+    end
+    landing = n + 12;
+    det = count * (sum_k2 + LAMBDA) - sum_k * sum_k;
+    scale = 16777216.0;
+    a = round_away(scale * real'(sum_k2 + LAMBDA - landing * sum_k) / real'(det));
+    b = round_away(scale * real'(count * landing - sum_k) / real'(det));
+    cf = round_away(-scale * real'(sum_k) / real'(det));
+    df = round_away(scale * real'(count) / real'(det));
   endfunction
 
   // Vectoring CORDIC with 16-bit x and y and a 13-bit angle
@@ -424,6 +472,24 @@ module tb_loops
   int dd_i[CLOCKS+8];
   int dd_g[CLOCKS+8];
 
+  longint y_at[CLOCKS];
+  longint q_at[CLOCKS];
+  longint qp_at[CLOCKS];
+  bit fit_at[CLOCKS];
+  bit pend_main[CLOCKS+16];
+  bit pend_late[CLOCKS+16];
+  int pend_window[CLOCKS+16];
+  bit pend_load[CLOCKS+16];
+  int pend_code[CLOCKS+16];
+
+  function automatic longint gain_code_of(longint total);
+    return longint'(clamp((total + 4) >>> 3, 0, 255));
+  endfunction
+
+  function automatic longint gain_ratio(int step);
+    return round_away(16384.0 * $pow(10.0, -real'(step) / 200.0));
+  endfunction
+
   task automatic run_model();
     longint phase_acc, integrator, remaining, applied, accumulator;
     bit track;
@@ -432,16 +498,26 @@ module tb_loops
     bit have_start;
     int start_clock;
     int state;
-    int first_end;
-    int first_tau, first_mean;
     int end_index;
     bit end_known;
-    int gain_load_clock;
-    int first_magnitude;
     int adc_starts, dec_starts;
     int last_dec_start;
+    int first_index, fit_end, gain_index;
+    longint first_phase, first_mean, first_gain, scaled_i, scaled_q;
+    longint sector_frequency;
+    longint sum_y, sum_k, y_visible, f_visible;
+    longint gain_sum;
+    int gain_count;
+    bit gain_pending, late_used;
+    int default_clock;
 
     for (int k = 0; k < CLOCKS + 8; k++) dd_valid[k] = 0;
+    for (int k = 0; k < CLOCKS + 16; k++) begin
+      pend_main[k] = 0;
+      pend_late[k] = 0;
+      pend_load[k] = 0;
+    end
+    for (int k = 0; k < CLOCKS; k++) fit_at[k] = 0;
     phase_acc = 0;
     integrator = 0;
     remaining = 0;
@@ -455,17 +531,30 @@ module tb_loops
     state = 0;
     end_known = 0;
     end_index = 0;
-    gain_load_clock = -1;
     adc_starts = 0;
     dec_starts = 0;
     last_dec_start = -1;
     prev_usable = 0;
     prev_x = '{0, 0, 0};
     prev_y = 0;
-    first_end = 0;
-    first_tau = 0;
+    first_index = 0;
+    fit_end = 0;
+    gain_index = 0;
+    first_phase = 0;
     first_mean = 0;
-    first_magnitude = 0;
+    first_gain = 0;
+    scaled_i = 0;
+    scaled_q = 0;
+    sector_frequency = 0;
+    sum_y = 0;
+    sum_k = 0;
+    y_visible = 0;
+    f_visible = 0;
+    gain_sum = 0;
+    gain_count = 0;
+    gain_pending = 0;
+    late_used = 0;
+    default_clock = -1;
 
     for (int c = 0; c < CLOCKS; c++) begin
       bit flush;
@@ -559,88 +648,192 @@ module tb_loops
         next_accumulator = clamp(accumulator - dd_g[c], 0, (1 << 20) - 1);
         gain_updates++;
       end
-      if (increment == STEP || increment == -STEP) large_steps++;
 
-      // Acquisition events of the current sector
-      if (!flush && !start && have_start && state == 1) begin
+      // Acquisition of the current sector: the verdict on the window that ended two clocks ago
+      if (!flush && !start && have_start && state != 0 && c - 2 - WINDOW + 1 >= start_clock) begin
         int last;
         int index;
-        last  = c - 7;
+        bit accept;
+        bit steady;
+        bit balanced;
+        bit coarse;
+        window_t sums;
+        last = c - 2;
         index = last - start_clock;
-        if (index >= WINDOW + 4 && window_accepted(last, start_clock) && index <= LAST_INDEX) begin
-          window_t sums;
-          int angle, magnitude, tau, mean;
-          longint sum;
-          sums = window_sums(last);
+        accept = window_accepted(last, start_clock);
+        sums = window_sums(last);
+        steady = 1;
+        balanced = 1;
+        for (int k = last - WINDOW + 1; k <= last; k++) begin
+          window_t one;
+          one = one_clock(k);
+          if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
+          if ((one.se << (WINDOW_SHIFT + 1)) < sums.se) balanced = 0;
+        end
+        coarse = state == 1 && accept && balanced && steady && index <= LAST_INDEX;
+        if (coarse) begin
+          int angle, magnitude, tau, e, m;
+          longint sum, norm, scale;
           cordic(sums.si, sums.sq, angle, magnitude);
           tau = (angle % 2048) * 512 - (1 << 19);
           sum = 0;
-          for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
-          mean = int'(sum >>> WINDOW_SHIFT);
-          first_end = last;
-          first_tau = tau;
-          first_mean = mean;
-          first_magnitude = magnitude;
-          end_index = index + DRIFT_GAP + 8;
-          end_known = 1;
-          state = 2;
-          gain_load_clock = c + 2;
-          if (!frozen) begin
-            next_remaining = -wrap(
-                longint'(tau) - mean + frequency - ((longint'(frequency) * LEAD_FIRST) >>> 1)
-                + applied,
-                20
-            );
-            first_loads++;
+          for (int k = last - WINDOW + 1; k <= last; k++) sum += (applied_seen[k-4] >>> 13) <<< 13;
+          first_index = index;
+          first_mean = wrap(sum >>> WINDOW_SHIFT, 26);
+          first_gain = exp_gain[last-4];
+          first_phase = wrap(longint'(tau) - first_mean, 20);
+          norm = longint'(sums.si) * sums.si + longint'(sums.sq) * sums.sq;
+          e = 0;
+          while (norm >> (e + 1) != 0) e++;
+          m = norm == 0 ? 0 : int'((norm * 64) / (longint'(1) << e)) - 64;
+          scale = round_away(4194304.0 / (PI * (1.0 + real'(m) / 64.0)));
+          if (e + (LANES == 8 ? 1 : 0) - 2 >= 0) begin
+            scaled_i = (longint'(sums.si) * scale) >>> (e + (LANES == 8 ? 1 : 0) - 2);
+            scaled_q = (longint'(sums.sq) * scale) >>> (e + (LANES == 8 ? 1 : 0) - 2);
+          end else begin
+            scaled_i = (longint'(sums.si) * scale) <<< (2 - e - (LANES == 8 ? 1 : 0));
+            scaled_q = (longint'(sums.sq) * scale) <<< (2 - e - (LANES == 8 ? 1 : 0));
           end
-        end else if (index >= LAST_INDEX) begin
-          end_index = LAST_INDEX + 7;
+          fit_end = index + FIT_SPAN > FIT_LATEST ? FIT_LATEST : index + FIT_SPAN;
+          end_index = fit_end + 1;
+          end_known = 1;
+          gain_index = index + GAIN_SPAN;
+          gain_pending = 1;
+          sum_y = 0;
+          sum_k = 0;
+          y_visible = 0;
+          state = 2;
+          first_loads++;
+        end else if (state == 1 && index >= LAST_INDEX) begin
+          end_index = LAST_INDEX + 3;
           end_known = 1;
           state = 3;
+          default_clock = c + 1;
           give_ups++;
         end
-      end else if (!flush && !start && have_start
-                   && ((state == 2 && c == first_end + DRIFT + 8)
-                       || (state == 4 && c == first_end + DRIFT_GAP + 8))) begin
-        int last;
-        bit third;
-        third = state == 4;
-        last  = first_end + (third ? DRIFT_GAP : DRIFT);
-        state = third ? 3 : 4;
-        if (window_accepted(last, start_clock)) begin
-          window_t sums;
-          int angle, magnitude, tau, mean, drift;
-          longint new_frequency, lead;
-          longint sum;
-          sums = window_sums(last);
-          cordic(sums.si, sums.sq, angle, magnitude);
-          tau = (angle % 2048) * 512 - (1 << 19);
-          sum = 0;
-          for (int k = last - WINDOW + 1; k <= last; k++) sum += applied_seen[k-4];
-          mean = int'(sum >>> WINDOW_SHIFT);
-          drift = wrap(longint'(tau) - first_tau - (longint'(mean) - first_mean), 20);
-          new_frequency = (-longint'(drift) * (third ? RECIPROCAL_GAP : RECIPROCAL)) >>> 15;
-          lead = (longint'(drift) * (third ? LEAD_RECIPROCAL_GAP : LEAD_RECIPROCAL)) >>> 16;
-          if (new_frequency > FREQUENCY_RANGE || new_frequency < -FREQUENCY_RANGE) begin
-            rejected_loads++;
-          end else if (!frozen) begin
-            next_remaining = -wrap(longint'(tau) - mean + frequency + lead + applied, 20);
-            next_integrator = longint'(new_frequency) * 256;
-            if (third) third_loads++;
-            else second_loads++;
-          end
+        if (accept && steady && state == 2 && index >= first_index) begin
+          if (index + 10 <= first_index + GAIN_SPAN) pend_main[c+6] = 1;
+          else if (index <= fit_end) pend_late[c+6] = 1;
+          pend_window[c+6] = last;
         end
       end
 
-      // Zero-gain start
-      if (!flush && !start && c == gain_load_clock && !in_gain_freeze[c]) begin
-        int delta;
-        delta = (int'(in_bank[c][sector_bank].gain.acq_level) - log_level(first_magnitude) + 4) >>>
-            3;
-        next_accumulator = longint'(clamp(exp_gain[c] + delta, 0, 255)) * 4096;
-        gain_loads++;
+      // Fit observation of this clock, the running sums and the estimate
+      if (!flush && !start && have_start && state == 2 && c - start_clock >= first_index + 7
+          && c - start_clock <= fit_end) begin
+        int k, n, psi, step;
+        longint prior, guess, rho, low, ratio, sine, cosine, cr, sr, ref_c, ref_s, nu, q;
+        longint phase_sum, frequency_sum, ta, tb, tcf, tdf;
+        bit like, rejected;
+        window_t one;
+        k = c - start_clock - first_index;
+        n = k - 6;
+        prior = (sector_frequency * (2 * k + WINDOW - 1)) >>> 1;
+        guess = fit_at[c-6] ? y_at[c-6] : 0;
+        rho = wrap(((applied_seen[c-4] >>> 13) <<< 13) - first_mean, 22) + wrap(guess - prior, 22);
+        psi = int'((rho >>> 12) & 1023);
+        low = rho & 4095;
+        step = clamp(exp_gain[c-4] - first_gain, -128, 127);
+        ratio = gain_ratio(step);
+        sine = sine_table(psi);
+        cosine = sine_table((psi + 256) & 1023);
+        cr = (cosine * ratio) >>> 14;
+        sr = (sine * ratio) >>> 14;
+        ref_c = (scaled_i * cr - scaled_q * sr) >>> 14;
+        ref_s = (scaled_i * sr + scaled_q * cr) >>> 14;
+        one = one_clock(c);
+        nu = longint'(one.sq) * ref_c - longint'(one.si) * ref_s;
+        like = one.se >= 3 * one.sr && one.se >= 3 * GROUPS;
+        rejected = !like || nu >= (1 << 18) || nu <= -(1 << 18);
+        q = rejected ? (guess >>> 6) : ((nu + guess - low) >>> 6);
+        if (rejected) rejected_clocks++;
+        q_at[c] = q;
+        qp_at[c] = guess >>> 6;
+        fit_at[c] = 1;
+        sum_y += q;
+        sum_k += q * k;
+        if (fit_at[c-2] && clock_flagged(c - 2)) begin
+          sum_y += qp_at[c-2] - q_at[c-2];
+          sum_k += (qp_at[c-2] - q_at[c-2]) * (k - 2);
+          cancels++;
+        end
+        fit_row(n > FIT_MAX ? FIT_MAX : n, ta, tb, tcf, tdf);
+        phase_sum = ta * sum_y + tb * sum_k;
+        frequency_sum = tcf * sum_y + tdf * sum_k;
+        y_at[c] = wrap(phase_sum >>> 18, 32);
+        f_visible = wrap(frequency_sum >>> 18, 32);
       end
-      if (start || flush) gain_load_clock = -1;
+
+      // Follow the fit target, and hand the frequency over at the end of the fit
+      if (!flush && !start && have_start && state == 2 && c - start_clock >= first_index + 7
+          && c - start_clock <= fit_end + 1) begin
+        longint prior, target;
+        prior = (sector_frequency * (2 * (c + 5 - start_clock - first_index) + WINDOW - 1)) >>> 1;
+        target = wrap(4096 - (first_phase + wrap(y_visible - prior, 20)), 20);
+        increment = clamp(wrap(target - applied, 20), -STEP, STEP);
+        next_phase = (phase_acc + increment) & 20'hFFFFF;
+        next_applied = wrap(applied + increment, 26);
+        next_remaining = remaining;
+        next_integrator = integrator;
+        if (c - start_clock == fit_end + 1) begin
+          next_integrator = longint'(clamp(sector_frequency - f_visible, -FREQUENCY_RANGE,
+                                           FREQUENCY_RANGE)) * 256;
+          next_remaining = 0;
+          state = 3;
+          if (!frozen) frequency_loads++;
+        end
+      end
+
+      if (!frozen && (increment == STEP || increment == -STEP)) large_steps++;
+
+      // Gain: the values of the windows that reached the log tables, and the loads
+      if (!flush && !start && have_start) begin
+        longint value;
+        int last;
+        int angle, magnitude;
+        window_t sums;
+        bit load_now;
+        longint code_now;
+        last = pend_window[c];
+        load_now = 0;
+        code_now = 0;
+        if (pend_main[c] || pend_late[c]) begin
+          sums = window_sums(last);
+          cordic(sums.si, sums.sq, angle, magnitude);
+          value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
+              - log_level(magnitude);
+        end
+        if (gain_pending && c - start_clock == gain_index) begin
+          gain_pending = 0;
+          if (gain_count != 0) begin
+            longint reciprocal;
+            reciprocal = round_away(32768.0 / real'(gain_count));
+            load_now = 1;
+            code_now = gain_code_of((gain_sum * reciprocal) >>> 15);
+          end
+        end else if (pend_load[c]) begin
+          load_now = 1;
+          code_now = pend_code[c];
+        end else if (c == default_clock) begin
+          load_now = 1;
+          code_now = in_bank[c][sector_bank].gain.gain_default;
+        end
+        if (pend_late[c] && gain_count == 0 && !late_used) begin
+          late_used = 1;
+          pend_load[c+2] = 1;
+          pend_code[c+2] = int'(gain_code_of(value));
+        end
+        if (pend_main[c] && gain_count < 32) begin
+          gain_sum += value;
+          gain_count++;
+        end
+        if (load_now) begin
+          next_accumulator = code_now * 4096;
+          gain_loads++;
+        end
+      end
+
+      if (fit_at[c]) y_visible = y_at[c];
 
       // Sector start
       if (start && !flush) begin
@@ -649,10 +842,9 @@ module tb_loops
           next_integrator = longint'(
               clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15), (1 << 15) - 1)) * 256;
           next_remaining = 0;
-          next_applied = 0;
         end
-        if (in_adc_retry[c] != RETRY_FROZEN && !in_gain_freeze[c])
-          next_accumulator = longint'(zone.gain.gain_default) * 4096;
+        sector_frequency = clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15),
+                                 (1 << 15) - 1);
         if (in_adc_retry[c] == RETRY_FROZEN) frozen_sectors++;
         sectors++;
       end
@@ -677,6 +869,19 @@ module tb_loops
         prev_x = '{0, 0, 0};
         prev_y = 0;
         for (int k = c + 1; k <= c + 5; k++) dd_valid[k] = 0;
+        for (int k = c + 1; k <= c + 8; k++) begin
+          pend_main[k] = 0;
+          pend_late[k] = 0;
+          pend_load[k] = 0;
+        end
+        gain_sum = 0;
+        gain_count = 0;
+        gain_pending = 0;
+        late_used = 0;
+        default_clock = -1;
+        y_visible = 0;
+        sum_y = 0;
+        sum_k = 0;
         if (in_rst_n[c]) resets++;
         continue;
       end
@@ -694,6 +899,19 @@ module tb_loops
         sector_bank = in_adc_bank[c];
         state = sector_frozen ? 0 : 1;
         end_known = 0;
+        for (int k = c + 1; k <= c + 8; k++) begin
+          pend_main[k] = 0;
+          pend_late[k] = 0;
+          pend_load[k] = 0;
+        end
+        gain_sum = 0;
+        gain_count = 0;
+        gain_pending = 0;
+        late_used = 0;
+        default_clock = -1;
+        y_visible = 0;
+        sum_y = 0;
+        sum_k = 0;
       end
       adc_starts += int'(start);
       if (in_dec_valid[c] && in_dec_start[c]) begin
@@ -756,9 +974,9 @@ module tb_loops
     void'($urandom(seed));
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
     first_loads = 0;
-    second_loads = 0;
-    third_loads = 0;
-    rejected_loads = 0;
+    frequency_loads = 0;
+    cancels = 0;
+    rejected_clocks = 0;
     gain_loads = 0;
     give_ups = 0;
     timing_updates = 0;
@@ -774,14 +992,15 @@ module tb_loops
     $display("tb_loops: stimulus built, running the reference");
     run_model();
     $display(
-        "tb_loops: %0d sectors (%0d frozen), %0d zero-phase loads, %0d and %0d frequency loads,",
-        sectors, frozen_sectors, first_loads, second_loads, third_loads);
+        "tb_loops: %0d sectors (%0d frozen), %0d coarse windows, %0d frequency loads,", sectors,
+        frozen_sectors, first_loads, frequency_loads);
     $display("tb_loops: %0d gain loads, %0d give-ups, %0d timing and %0d gain updates,",
              gain_loads, give_ups, timing_updates, gain_updates);
     $display(
         "tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
         large_steps, resets, bare_sectors);
-    $display("tb_loops: %0d frequency estimates rejected as out of range", rejected_loads);
+    $display("tb_loops: %0d fit clocks rejected, %0d flagged clocks cancelled", rejected_clocks,
+             cancels);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -807,8 +1026,8 @@ module tb_loops
     end
 
     $display("tb_loops: %0d mismatching clocks", errors);
-    if (errors == 0 && first_loads >= 5 && second_loads >= 3 && third_loads >= 3
-        && rejected_loads >= 1 && gain_loads >= 5
+    if (errors == 0 && first_loads >= 5 && frequency_loads >= 3 && cancels >= 1
+        && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && large_steps >= 5)
