@@ -136,3 +136,64 @@ Second review
        ``ZONE_NOT_READY``.
      - ``control_zones``, ``control_banks`` proof, ``gate_qual``, ``ctl_zone_switch_8``,
        ``ctl_zone_switch_4``.
+
+Acquisition redesign
+--------------------
+
+These rows come from the review of the acquisition plan against the latency budget of the
+8-lane preamble and the slips of the closed loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The first window is on ``adc`` in clocks 5 to 8 and its first moved code is in clock 17,
+       so the zero-phase start lands after the 8-lane preamble by construction, and one early
+       window at 1000 ppm is already 0.13 T off at the last preamble bit.
+     - Critical
+     - The coarse window starts with the preamble and is judged on its own raw hits, with no
+       look-ahead. Its half-bit correction has its last code step 11 clocks after the window
+       end (clock 14 with the preamble on ``adc`` from the start clock). See "Timeline" in
+       :doc:`units/loops`.
+     - ``loop_acquire_8`` and ``loop_acquire_4`` check the clock of the first moved code and the
+       lock of the last preamble clock in every sector (2 and 0 misses of 320 sectors at 8 lanes,
+       none at 4 lanes, seeds 1 and 2). The 45-point sweep (``make acq``) has not been run on
+       this design.
+   * - A frequency from two windows inside the preamble scatters by about 750 ppm and fails one
+       sector in eight.
+     - Critical
+     - Every clock a least-squares fit of phase and frequency over every accepted clock so far,
+       with a prior on the frequency, sets the code that reaches the samples 6 clocks after the
+       newest clock. It runs on over the gap field and hands its frequency to the loop.
+     - ``loop_random_8`` and ``loop_random_4`` compare the codes with a reference written from
+       the page in every clock (seeds 1 to 3). ``loop_acquire_8`` and ``loop_acquire_4`` give 50
+       to 90 ppm RMS of frequency error after the gap field.
+   * - The zone default loaded in the start clock reaches ``adc`` in clock 5, so a window there
+       mixes two gain codes and can be off by several dB.
+     - Major
+     - The default is no longer loaded at the start. A window is read against the code applied
+       to each of its clocks and is used only when one code was applied to all of them, the
+       early windows are averaged, and one gain load lands on the last preamble clock.
+     - ``loop_acquire_8`` and ``loop_acquire_4`` (mean gain error within 0.2 dB, 0.2 to 0.4 dB
+       RMS, the sweep alternating -6, 0 and +6 dB from sector to sector).
+   * - Windows near +-0.5 T were off by about 0.05 T.
+     - Major
+     - The model's phase sweep (``make acq_phase``) traced it to the first correction still
+       landing during the lock samples, not to the estimator. The coarse correction now
+       completes 5 clocks before the preamble ends. The applied phase is read at the code that
+       the AFE applies, and the target is rounded to the nearest code. The folded third harmonic
+       (up to 0.015 T on the coarse angle) is not removed and is listed in
+       :doc:`known_issues`.
+     - ``make acq_phase`` on the model. Not rerun on this design.
+   * - About one sector in 76 slips a cycle at 23.5 to 24 dB with the loops closed.
+     - Critical
+     - The open-loop model of the timing loop with its round trip (27 and 33 clocks) gives the
+       earlier acquire shifts 14 degrees of margin at 8 lanes. The new defaults (1, 6 to
+       acquire, 2, 8 to track) keep at least 45 degrees in both builds ("Loop gains" in
+       :doc:`units/loops`).
+     - ``make slips`` (2,000 sectors per build and offset on the model) and ``make accuracy``.
+       Neither has been run with the new defaults.

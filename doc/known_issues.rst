@@ -15,27 +15,23 @@ Targets missed
    * - Target
      - Status and reason
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Missed after three designs. The third places the second and third windows 96 and 192 bits
-       after the first at 8 lanes and divides by the window distance through constant products
-       (:doc:`units/loops`), and the format unit searches mark A behind a preamble detected late
-       (:doc:`units/format`). In the 45-point sweep (``make acq``) 27 points lock and 43 sectors
-       decode at 8 lanes, with one slip, and 39 lock and 43 decode at 4 lanes, where only the
-       rounding changed (second design: 25 and 38 with one slip, 39 and 43). At 8 lanes no
-       frequency estimate reaches the samples before the preamble ends, so 1000 ppm leaves about
-       0.13 T at its end and only 5 of the 18 points at +-1000 ppm lock. The slip (-500 ppm,
-       -6 dB, initial phase 0) comes from both frequency estimates falling outside the accepted
-       range, because the window phases near +-0.5 T are off by about 0.05 T. The corner tests
-       (``rd_acq_corners_8``, ``rd_acq_corners_4``) decode all 4 sectors in each build but lock 1
-       of 4.
+     - Not yet measured on the continuous fit (:doc:`units/loops`). The unit test against a
+       sampled 2T pattern at the reference noise (``loop_acquire_8``, ``loop_acquire_4``, 15
+       points of +-1000 ppm and +-6 dB, 20 sectors each, seeds 1 and 2) misses the lock of the
+       last preamble clock in 2 and 0 of 320 sectors at 8 lanes and in none at 4 lanes. The
+       45-point sweep (``make acq``) and the corner tests wait for the model of the new page.
+       Earlier design: 27 of 45 points locked at 8 lanes and 39 at 4 lanes.
    * - Residual timing jitter under 3 % of T RMS
-     - Missed at 8 lanes: 1.08 to 11.81 % (``make acq``). Every figure above 3 % belongs to a
+     - Not remeasured on the continuous fit. With the earlier design: missed at 8 lanes, 1.08 to
+       11.81 % (``make acq``). Every figure above 3 % belongs to a
        sector that did not decode, and every decoded sector stays within 2.38 %. Met at 4 lanes
        (0.98 to 2.06 %).
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
      - Met with the gain and timing loops held: 0.32 dB (floating point 23.11 dB, fixed point
        23.43 dB, ``make accuracy ACCURACY_ARGS=--hold-loops``), under the zone scaling rules of
        :doc:`units/equalizer` (ADC loaded to 28 codes per target unit, noise-predictor weight 64).
-       Missed with the loops closed: 1.37 dB (fixed point 24.48 dB, ``make accuracy``), because
+       Missed with the loops closed and the earlier shifts (not remeasured with the new
+       defaults): 1.37 dB (fixed point 24.48 dB, ``make accuracy``), because
        about one sector in 76 slips a cycle at 23.5 and 24 dB and brings some 20,000 errors. With
        the same ADC quantization the fixed chain still has about 1.4 times the floating-point BER
        at 23.0 dB (1.96e-5 against 1.43e-5), and the cause of that residual is not found.
@@ -74,6 +70,19 @@ Features incomplete
 
    * - Item
      - Reason and effect
+   * - Folded third harmonic of the 2T preamble
+     - Not removed. It moves the coarse angle by up to 0.015 T (0.0150 sin(2 pi tau) on the
+       reference channel, ``make acq_phase``) and the level by +-0.22 dB. Clocks taken before the
+       coarse correction lands carry it and later clocks do not, which tilts the fit. The model
+       measured 60 to 115 ppm of bias from it on the earlier three-window design. A table on
+       the coarse angle would depend on the density and needs a zone field.
+   * - Timing of the fit pipeline
+     - Not analysed. The estimate stage forms two wide products (28-bit coefficients by 40 and
+       48-bit sums) and a sum in one clock, and the reference stages chain a table look-up and a
+       multiply. No synthesis was run on this design.
+   * - Loop gains from a computed detector slope
+     - The margins in "Loop gains" (:doc:`units/loops`) use a slope of e_t computed for an ideal
+       band-limited PR4 pulse. The slope has not been measured on the channel model.
    * - Read tests with closed loops
      - Every 8-lane read test now runs with the gain and timing loops closed except
        ``rd_deadline_8`` and ``rd_redecode_erased_8``, which still hold them with

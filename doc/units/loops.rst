@@ -639,9 +639,50 @@ with sh = ``gain.acq_shift`` or ``gain.trk_shift``. During a hold the integrator
 change and the phase keeps advancing by F, so an asperity or a dropout that is flagged never
 slips a cycle.
 
-The reset values of the timing shifts (0 and 4 to acquire, 1 and 5 to track) suit the reference
-channel in both builds. Much smaller gains cannot pull in the frequency error that the
-acquisition leaves within the 100 acquire clocks.
+Loop gains
+~~~~~~~~~~
+
+The timing loop is analysed per clock as a type-2 loop with the decision-directed round trip D
+(27 clocks at 8 lanes, 33 at 4 lanes) as a pure delay:
+
+.. math::
+
+   L(z) = z^{-D} \, \frac{K_p + K_i / (1 - z^{-1})}{1 - z^{-1}}, \qquad
+   K_p = \frac{8 \, K_d}{2^{kp}}, \quad K_i = \frac{K_d}{2 \cdot 2^{ki}}
+
+K_d is the slope of e_t per phase unit. For a channel equalized to the target [3, 0, -3] with
+the gain settled (y close to 16 L) and a band-limited pulse between the samples, each lane
+contributes 768 per bit period, so K_d = 768 LANES / 2^20. This slope is computed, not measured,
+and the margins below move with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shifts (kp, ki)
+     - 8 lanes: margin, crossover
+     - 4 lanes: margin, crossover
+   * - 0, 4 (earlier acquire default)
+     - 14 degrees, 0.0075 per clock
+     - 36 degrees, 0.0038 per clock
+   * - 1, 5 (earlier track default)
+     - 45 degrees, 0.0038 per clock
+     - 50 degrees, 0.0020 per clock
+   * - 1, 6 (acquire default)
+     - 50 degrees, 0.0037 per clock
+     - 59 degrees, 0.0019 per clock
+   * - 2, 8 (track default)
+     - 67 degrees, 0.0019 per clock
+     - 70 degrees, 0.0009 per clock
+
+The crossover is given in cycles per clock. The defaults keep a margin of at least 45 degrees in
+both builds. The closed-loop bandwidth (-3 dB) with the acquire shifts is 0.0090 per clock at 8
+lanes (about 3.8 MHz at 425 MHz) and 0.0037 at 4 lanes, and 0.0031 and 0.0014 with the track
+shifts. In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
+phase error at 8 lanes and 0.031 T at 4 lanes with the acquire shifts. Taking a quarter bit as
+the edge of the detector's linear range, the loop pulls in about 600 ppm at 8 lanes and 800 ppm
+at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. The noise jitter is not computed
+here, because the detector noise depends on the equalized noise. It is measured over the data
+field by ``make acq``, and cycle slips are counted by ``make slips``.
 
 Latency
 -------
@@ -782,11 +823,11 @@ Zone fields
      - frequency loaded at the sector start
    * - ``timing.kp_acq_shift``, ``ki_acq_shift``
      - 4
-     - 0, 4
+     - 1, 6
      - acquire shifts
    * - ``timing.kp_trk_shift``, ``ki_trk_shift``
      - 4
-     - 1, 5
+     - 2, 8
      - track shifts
 
 Tests
