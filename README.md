@@ -57,8 +57,10 @@ do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROA
   pairing, serializer, NRZI precoder and pattern-dependent precompensation. A write status that
   finds its 4-entry queue full is dropped with a sticky interrupt cause and a statistics count.
 - Read path: front end with DC offset loop, asymmetry correction and asperity and dropout
-  detection; gain and timing loops with feed-forward acquisition on the preamble (quadrature
-  phase and amplitude estimate, zero-phase and zero-gain start, frequency from later windows),
+  detection; gain and timing loops with feed-forward acquisition on the preamble (a coarse
+  quadrature window for the zero-phase start, then a least-squares fit of phase and frequency
+  refreshed every clock over the preamble and gap field, and a gain averaged over the early
+  windows and read against the applied code),
   then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
   with holds on defects; 10-tap equalizer per lane with factory taps and constrained LMS
   adaptation; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
@@ -76,8 +78,8 @@ do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROA
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
 
-The closed loops miss the acquisition target, and at 8 lanes a few sectors of the acquisition
-sweep miss their sync. Most read tests now run with the loops closed, and the few that still hold
+The acquisition was redesigned around the continuous fit, and its sweep, jitter and slip figures
+below belong to the earlier design until `make acq` and `make slips` are run on it. Most read tests now run with the loops closed, and the few that still hold
 them through the control register are named in `doc/known_issues.rst`, with every failing check
 and unmet target.
 
@@ -96,9 +98,9 @@ the flow, each with the make target that measured it.
 | Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | at least 4 | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.32 dB with the gain and timing loops held (floating point 23.11 dB, fixed point 23.43 dB); 1.37 dB with the loops closed (fixed point 24.48 dB), because about one sector in 76 slips | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` and `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 27 of 45 sweep points locked, 43 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Acquisition in a 160-bit preamble, 4 lanes | 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | 1.08 to 11.81 % T RMS at 8 lanes (1.08 to 2.38 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes (0.98 to 1.37 % in every good sector) | under 3 % T RMS | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | earlier design: 27 of 45 sweep points locked, 43 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 4 lanes | earlier design: 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Residual timing jitter | earlier design: 1.08 to 11.81 % T RMS at 8 lanes (1.08 to 2.38 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes (0.98 to 1.37 % in every good sector) | under 3 % T RMS | `make acq` |
 | Equalizer LMS from detuned taps (unit) | MSE 9.98 to 10.47 after adaptation against 27.8 to 123 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 314.0 adapted against 326.2 with the factory taps and 482.0 with the detuned taps held; 42 detector errors against 184 (8 lanes), 22 against 178 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
