@@ -455,14 +455,14 @@ AFE interface timing
 
 The AFE applies a new gain or phase code to the samples that it delivers two clocks later. The
 gain code is dB-linear with 0.1 dB per step around code 128. The phase code has 128 steps per bit
-period and wraps. The phase code never changes by more than 8 steps in one clock, so a zero-phase
-start of up to 64 steps would be spread over 8 clocks.
+period and wraps. The phase code never changes by more than 2 x LANES steps in one clock (16 at 8
+lanes, 8 at 4 lanes), so a zero-phase start of 64 steps is spread over 4 or 8 clocks.
 
-In this release the gain and timing loops hold their codes. After a hard or soft reset the gain
-code is 128 and the phase code is 0. In the clock after the first valid decision clock of a read
-sector, the gain code takes the zone's default gain and the frequency register the zone's
-default frequency, unless the sector's retry mode freezes the loops. The phase code is held.
-Closed-loop gain and timing control is listed in :doc:`known_issues`.
+After a hard or soft reset the gain code is 128 and the phase code is 0. At the start of a read
+sector the frequency register takes the zone's default frequency and the gain code is kept,
+unless the sector's retry mode freezes the loops. The acquisition then moves both codes during
+the preamble and the gap field, and the loops close on the decisions after it
+(:doc:`units/loops`). ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` hold them.
 
 ``afe_ta_flag`` is high in every clock in which a sample leaving the front end carries the
 asperity erasure flag, so it trails the ADC samples by the front-end latency of 9 clocks (8

@@ -76,6 +76,18 @@ Features incomplete
        coarse correction lands carry it and later clocks do not, which tilts the fit. The model
        measured 60 to 115 ppm of bias from it on the earlier three-window design. A table on
        the coarse angle would depend on the density and needs a zone field.
+   * - Gain after a sector 12 dB apart
+     - The gain code of the previous sector is kept until the gain load, so a sector at +6 dB
+       after one at -6 dB reads its coarse window 12 dB high (about 37 LSB against the ADC clip
+       at 31). The clipped window reads a low magnitude, and the gain load stays 1.2 to 1.6 dB
+       high at the end of the preamble (``rd_acq_corners_4``, 2 of 4 points, sectors good,
+       design equal to the model). Loading the zone default at the start after a large jump
+       would move the coarse window and the gain load one clock past the preamble when the gate
+       opens 4 clocks early. Leaving clipped windows out of the average needs a rule for a
+       sector in which every window clips.
+   * - Coarse window bias
+     - The coarse window holds the first preamble bits, whose waveform lacks the earlier
+       transitions, and the model measures a mean error of about 0.008 T besides the fold.
    * - Timing of the fit pipeline
      - Not analysed. The estimate stage forms two wide products (28-bit coefficients by 40 and
        48-bit sums) and a sum in one clock, and the reference stages chain a table look-up and a

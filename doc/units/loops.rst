@@ -808,7 +808,7 @@ Zone fields
    * - ``gain.gain_default``
      - 8
      - 128
-     - gain code loaded at the sector start
+     - gain code loaded when a sector has no coarse window
    * - ``gain.acq_shift``, ``gain.trk_shift``
      - 4
      - 4, 8
