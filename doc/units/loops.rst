@@ -577,8 +577,13 @@ the phase of the last preamble clock by more than 0.125 T.
      - 57 ppm
      - 56 ppm
 
-The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. The measured
-figures are given by ``make acq`` and ``make slips``.
+The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. In
+``loop_acquire`` the phase error at the last preamble clock is 0.03 to 0.05 T RMS per point,
+with 2 and 0 lock misses in 320 sectors at 8 lanes and none at 4 lanes, and the frequency error
+after the gap field is 50 to 90 ppm RMS in both builds, above the 57 ppm computed. The model's
+phase sweep (``make acq_phase``) gives 66 to 104 ppm at 8 lanes and 62 to 80 ppm at 4 lanes,
+with a mean that follows the folded third harmonic of the coarse window. The sweep over the full
+channel is given by ``make acq`` and the slip count by ``make slips``.
 
 Decision-directed loops
 -----------------------
@@ -845,16 +850,19 @@ Tests
        stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
        freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
        ``freq`` are compared every clock with a testbench reference.
-     - not run against the continuous fit (the reference in the testbench follows the earlier
-       three-window estimator)
+     - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
+       cancelled flag, gain load and frequency load of the page is reached)
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
        Offsets of -1000 to +1000 ppm and gain errors of -6, 0 and +6 dB, 20 sectors per point
        with random initial phase, the preamble from the start clock and the pattern also in the
-       gap field. The phase error of the last preamble clock, the gain error and the frequency
-       error after the frequency load are judged against limits from the expected accuracy.
-     - see :doc:`../known_issues`
+       gap field, and the gate opening 4 clocks before the preamble. Every sector is judged by
+       the lock criterion at the last preamble clock (at most 2 misses in 320 sectors), the
+       points by the RMS phase error there (0.06 T), the gain error (0.5 dB mean, 1 dB RMS) and
+       the frequency error after the frequency load (60 ppm mean, 150 ppm RMS), and the codes
+       must move at the clocks of the timeline.
+     - passed, seeds 1 and 2 in both builds
 
 Checks
 ------
