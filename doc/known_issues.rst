@@ -89,9 +89,13 @@ Features incomplete
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
    * - Timing of the fit pipeline
-     - Not analysed. The estimate stage forms two wide products (28-bit coefficients by 40 and
-       48-bit sums) and a sum in one clock, and the reference stages chain a table look-up and a
-       multiply. No synthesis was run on this design.
+     - Not analysed, and likely over budget. From ``next_data`` to the phase accumulator the fit
+       has three clocks, and the estimate stage adds q, multiplies the sums by 28-bit
+       coefficients (40 and 48-bit operands) and sums the products in one of them. A form that
+       fits would keep q unshifted, fold A(n) + B(n) k into the reference vector and the
+       predicted terms one clock ahead, and take the products of the older sums in the clock
+       before, so that the last clock only adds. That changes the rounding of the page and needs
+       the model to follow. No synthesis was run on this design.
    * - Loop gains from a computed detector slope
      - The margins in "Loop gains" (:doc:`units/loops`) use a slope of e_t computed for an ideal
        band-limited PR4 pulse. The slope has not been measured on the channel model.
