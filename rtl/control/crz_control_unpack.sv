@@ -31,8 +31,8 @@ module crz_control_unpack
     params.gain.acq_level = 13'd3822;
     params.timing.kp_acq_shift = 4'd1;
     params.timing.ki_acq_shift = 4'd6;
-    params.timing.kp_trk_shift = 4'd2;
-    params.timing.ki_trk_shift = 4'd8;
+    params.timing.kp_trk_shift = 4'd1;
+    params.timing.ki_trk_shift = 4'd6;
     for (int p = 0; p < NP_PATTERNS; p++) params.sd.np[p].weight = NP_WEIGHT_W'(64);
     params.sd.llr_shift = 4'd4;
     params.fmt.sync_max_distance = 6'd4;
