@@ -160,7 +160,7 @@ These rows come from the review of the acquisition plan against the latency budg
        end (clock 14 with the preamble on ``adc`` from the start clock). See "Timeline" in
        :doc:`units/loops`.
      - ``loop_acquire_8`` and ``loop_acquire_4`` check the clock of the first moved code and the
-       lock of the last preamble clock in every sector (2 and 0 misses of 320 sectors at 8 lanes,
+       lock of the last preamble clock in every sector (2 and 1 misses of 320 sectors at 8 lanes,
        none at 4 lanes, seeds 1 and 2). The 45-point sweep (``make acq``) has not been run on
        this design.
    * - A frequency from two windows inside the preamble scatters by about 750 ppm and fails one
@@ -193,7 +193,11 @@ These rows come from the review of the acquisition plan against the latency budg
      - Critical
      - The open-loop model of the timing loop with its round trip (27 and 33 clocks) gives the
        earlier acquire shifts 14 degrees of margin at 8 lanes. The new defaults (1, 6 to
-       acquire, 2, 8 to track) keep at least 45 degrees in both builds ("Loop gains" in
-       :doc:`units/loops`).
-     - ``make slips`` (2,000 sectors per build and offset on the model) and ``make accuracy``.
-       Neither has been run with the new defaults.
+       acquire and to track) keep at least 50 degrees in both builds ("Loop gains" in
+       :doc:`units/loops`). The detector slope was measured on the read model (755 against 768
+       per bit period and lane computed).
+     - ``make slips`` (2,000 sectors per build and offset on the model): with track shifts 2, 8
+       one slip from the shifts and one from a coarse window on erased track at 8 lanes,
+       +1000 ppm, both fixed since (1, 6 to track, and a coarse window needs every clock at
+       five eighths of its mean energy). Not rerun after these fixes. ``make accuracy`` with
+       shifts 1, 6 and 2, 8: 0.42 dB loss, met.

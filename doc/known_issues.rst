@@ -18,7 +18,7 @@ Targets missed
      - Not yet measured on the continuous fit (:doc:`units/loops`). The unit test against a
        sampled 2T pattern at the reference noise (``loop_acquire_8``, ``loop_acquire_4``, 15
        points of +-1000 ppm and +-6 dB, 20 sectors each, seeds 1 and 2) misses the lock of the
-       last preamble clock in 2 and 0 of 320 sectors at 8 lanes and in none at 4 lanes. The
+       last preamble clock in 2 and 1 of 320 sectors at 8 lanes and in none at 4 lanes. The
        45-point sweep (``make acq``) and the corner tests wait for the model of the new page.
        Earlier design: 27 of 45 points locked at 8 lanes and 39 at 4 lanes.
    * - Residual timing jitter under 3 % of T RMS
@@ -96,66 +96,6 @@ Features incomplete
        predicted terms one clock ahead, and take the products of the older sums in the clock
        before, so that the last clock only adds. That changes the rounding of the page and needs
        the model to follow. No synthesis was run on this design.
-   * - Loop gains from a computed detector slope
-     - The margins in "Loop gains" (:doc:`units/loops`) use a slope of e_t computed for an ideal
-       band-limited PR4 pulse. The slope has not been measured on the channel model.
-   * - Read tests with closed loops
-     - Every 8-lane read test now runs with the gain and timing loops closed except
-       ``rd_deadline_8`` and ``rd_redecode_erased_8``, which still hold them with
-       ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg ``+hold_loops``). Closed,
-       ``rd_deadline_8`` also reports a failed first pass that got no second pass, and in
-       ``rd_redecode_erased_8`` sector 1, which must be reported ``UNCORRECTABLE`` and retained,
-       misses both sync marks. At 4 lanes every read test runs closed, including ``rd_deadline_4``,
-       ``rd_erasure_burst_4``, ``rd_hard_reset_4``, ``rd_overrun_4``, ``rd_redecode_4``,
-       ``rd_replay_4``, ``rd_retry_extended_4``, ``rd_retry_modes_4``, ``rd_throughput_4`` and
-       ``rd_uncorrectable_pair_4``, which held them before. The closed loops also run with
-       frequency offsets and gain errors in ``rd_acq_corners_8``, ``rd_acq_corners_4``,
-       ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``, ``rd_asperity_sync_a_8`` and
-       ``rd_closed_minus1000_8``, which fail and are listed, and in ``rd_closed_plus1000_8``,
-       ``rd_k_run_8``, ``rd_k_run_4``, ``rd_defect_timing_8``, ``rd_defect_timing_4``,
-       ``rd_frozen_retry_8``, ``rd_frozen_retry_4``, ``e2e_back_to_back_4``, ``rd_live_8`` and
-       ``rd_live_4``, which pass. ``rd_closed_plus1000_8`` and ``rd_closed_minus1000_8`` read 4
-       sectors back to back at +1000 and -1000 ppm, and at -1000 ppm the fourth sector misses both
-       marks. The results above are those of ``make ci`` on the third loop design with the
-       late-detection rule of the format unit.
-   * - Third acquisition measurement
-     - The frequency register is refined by a third window on the 2T gap between the sync marks,
-       because the preamble leaves too short a span between the first two windows (96 bits at 8
-       lanes, 64 at 4 lanes) for an estimate that the decision-directed loop can pull in without
-       slipping. At -6 dB the phase of one window scatters by about 0.05 T in the read model, so
-       the second load alone can be several hundred ppm off until the third one lands.
-   * - Equalizer adaptation targets
-     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The long runs
-       with every loop closed (``lms_long_run_8``, ``lms_long_run_4``) keep the phase within 6
-       codes and the tap energy steady, but the 512-bit average of the gain code wanders by 4
-       codes at 8 lanes and 5 at 4 lanes against the bound of 3, because the shared step of the
-       tied pair t3 and t5 still moves the pulse amplitude. With adaptation off the wander is 2.52
-       codes.
-   * - Held tap of the LMS
-     - The LMS holds t4 (``EQ_CURSOR_TAP``) in hardware, so a zone whose designed main cursor
-       lies on another tap is not constrained correctly.
-   * - Second global iteration at 8 lanes with the reset caps
-     - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
-       so no second global iteration runs unless software sets the first-pass cap to 4 or less
-       (``rd_replay_8`` sets 4 and 4).
-   * - FDTS proof
-     - The whole decision (planes, vote and pipeline) is proved against the brute-force
-       reference only for 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] with the bank
-       held (``dv/formal/fdts``), because runs with free taps did not finish in 20 minutes. The
-       simulation sweep ``fdts_planes`` and the bound checker cover the full widths.
-   * - Gate-level simulation of ``crz_fdts_syn``
-     - No gate-level testbench exists for the FDTS block, so ``make -C syn gls`` fails on it. Only
-       ``crz_mod_encoder`` and ``crz_mod_decoder`` are simulated at gate level
-       (``make -C syn gls-<block>``, README).
-   * - Gate-level simulation of the full builds
-     - No top-level test has been run on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
-       full design is synthesized only in groups of units with the other units stubbed.
-   * - Gate-level timing
-     - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
-       static analysis of ``make pnr`` alone.
-   * - Gate-level simulation of a layout netlist
-     - The target takes ``6_final.v`` when a layout exists, but only the synthesis netlists
-       (``1_2_yosys.v``) of the two modulation blocks have been simulated, with seeds 1 and 2.
 
 Failing or unexplained checks
 -----------------------------

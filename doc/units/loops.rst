@@ -58,8 +58,8 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - 87
    * - ``GAIN_SPAN``
      - clocks from the coarse window end to the gain load
-     - 11
-     - 27
+     - 10
+     - 26
    * - ``FIT_SPAN``
      - clocks from the coarse window end to the last fit clock
      - 40
@@ -275,7 +275,7 @@ Coarse window
 -------------
 
 The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which every
-clock c has 2 C XE(c) >= SE, and to all of whose clocks one gain code was applied (G(c) equal
+clock c has 8 C XE(c) >= 5 SE, and to all of whose clocks one gain code was applied (G(c) equal
 for its C clocks). It is normally the window of the first C preamble clocks. The energy balance
 keeps out a window that still holds erased track from a gate that opened early, whose short sum
 vector would scale the fit wrongly. If none is accepted, the sector has no acquisition (see
@@ -478,9 +478,11 @@ A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones 
 ``gain_default`` 177, A = 16.3 and acq_level = 4214.
 
 Because the zone default is never loaded while a window is open, every window reads its samples
-against the code that was applied to them. The windows ending in clocks a1 and a1 + 1 (8 lanes)
-and a1 to a1 + 17 (4 lanes) are averaged, and the new code reaches ``adc`` in clock a1 + 16 and
-a1 + 32, the last preamble clock when the coarse window is the first preamble window. The gain load is dropped in a clock with ``gain_freeze`` high.
+against the code that was applied to them. The coarse window alone (8 lanes) and the windows
+ending in clocks a1 to a1 + 16 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
+a1 + 15 and a1 + 31. When the coarse window is the first preamble window, that is one clock
+before the last preamble clock, so the lock samples see the new code also when the preamble
+starts in the middle of a clock. The gain load is dropped in a clock with ``gain_freeze`` high.
 
 Without a coarse window
 -----------------------
@@ -537,8 +539,8 @@ later.
      - 13
      - 33
    * - Gain load, new code, its samples on ``adc``
-     - 14, 15, 19
-     - 34, 35, 39
+     - 13, 14, 18
+     - 33, 34, 38
    * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
@@ -579,7 +581,7 @@ the phase of the last preamble clock by more than 0.125 T.
 
 The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. In
 ``loop_acquire`` the phase error at the last preamble clock is 0.03 to 0.05 T RMS per point,
-with 2 and 0 lock misses in 320 sectors at 8 lanes and none at 4 lanes, and the frequency error
+with 2 and 1 lock misses in 320 sectors at 8 lanes and none at 4 lanes, and the frequency error
 after the gap field is 50 to 90 ppm RMS in both builds, above the 57 ppm computed. The model's
 phase sweep (``make acq_phase``) gives 66 to 104 ppm at 8 lanes and 62 to 80 ppm at 4 lanes,
 with a mean that follows the folded third harmonic of the coarse window. The sweep over the full
@@ -657,8 +659,8 @@ The timing loop is analysed per clock as a type-2 loop with the decision-directe
 
 K_d is the slope of e_t per phase unit. For a channel equalized to the target [3, 0, -3] with
 the gain settled (y close to 16 L) and a band-limited pulse between the samples, each lane
-contributes 768 per bit period, so K_d = 768 LANES / 2^20. This slope is computed, not measured,
-and the margins below move with it.
+contributes 768 per bit period, so K_d = 768 LANES / 2^20. The read model with the timing held
+at fixed offsets gives 755 per bit period and lane in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -672,17 +674,18 @@ and the margins below move with it.
    * - 1, 5 (earlier track default)
      - 45 degrees, 0.0038 per clock
      - 50 degrees, 0.0020 per clock
-   * - 1, 6 (acquire default)
+   * - 1, 6 (acquire and track default)
      - 50 degrees, 0.0037 per clock
      - 59 degrees, 0.0019 per clock
-   * - 2, 8 (track default)
+   * - 2, 8
      - 67 degrees, 0.0019 per clock
      - 70 degrees, 0.0009 per clock
 
 The crossover is given in cycles per clock. The defaults keep a margin of at least 45 degrees in
-both builds. The closed-loop bandwidth (-3 dB) with the acquire shifts is 0.0090 per clock at 8
-lanes (about 3.8 MHz at 425 MHz) and 0.0037 at 4 lanes, and 0.0031 and 0.0014 with the track
-shifts. In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
+both builds. The closed-loop bandwidth (-3 dB) is 0.0090 per clock at 8 lanes (about 3.8 MHz at
+425 MHz) and 0.0037 at 4 lanes. The track shifts equal the acquire shifts, because the slower
+pair 2, 8 lets a residual of 294 ppm that the fit leaves in about one sector in 2,000 run to
+half a bit once the 100 acquire clocks are over (``make slips``, 8 lanes, +1000 ppm). In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
 phase error at 8 lanes and 0.031 T at 4 lanes with the acquire shifts. Taking a quarter bit as
 the edge of the detector's linear range, the loop pulls in about 600 ppm at 8 lanes and 800 ppm
 at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. The noise jitter is not computed
@@ -832,7 +835,7 @@ Zone fields
      - acquire shifts
    * - ``timing.kp_trk_shift``, ``ki_trk_shift``
      - 4
-     - 2, 8
+     - 1, 6
      - track shifts
 
 Tests

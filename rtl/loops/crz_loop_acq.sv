@@ -21,7 +21,7 @@ module crz_loop_acq
   localparam int unsigned WINDOW = 8 / GROUPS;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
   localparam int unsigned LAST_COARSE = LANES == 8 ? 39 : 87;
-  localparam int unsigned GAIN_SPAN = LANES == 8 ? 11 : 27;
+  localparam int unsigned GAIN_SPAN = LANES == 8 ? 10 : 26;
   localparam int unsigned FIT_SPAN = LANES == 8 ? 40 : 80;
   localparam int unsigned FIT_LATEST = LANES == 8 ? 47 : 95;
   localparam int unsigned FIT_MAX = LANES == 8 ? 40 : 80;
@@ -473,11 +473,12 @@ module crz_loop_acq
     for (int n = 6; n < WINDOW + 5; n++) gain_steady &= gain_hist[n] == gain_hist[5];
   end
 
-  // Every clock of the coarse window holds at least half the window's mean energy
+  // Every clock of the coarse window holds at least five eighths of the window's mean energy
   always_comb begin
     window_balanced = 1'b1;
     for (int n = 0; n < WINDOW; n++)
-      window_balanced &= (SUM_W + 1)'(hist_e[n]) << (WINDOW_SHIFT + 1) >= (SUM_W + 1)'(window_e);
+      window_balanced &= (SUM_W + 3)'(hist_e[n]) << (WINDOW_SHIFT + 3)
+          >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
 
   // Judge the window that ended two clocks ago, on its own flags

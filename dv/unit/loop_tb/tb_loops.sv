@@ -10,7 +10,7 @@ module tb_loops
   localparam int WINDOW = 32 / LANES;
   localparam int GROUPS = LANES / 4;
   localparam int LAST_INDEX = LANES == 8 ? 39 : 87;
-  localparam int GAIN_SPAN = LANES == 8 ? 11 : 27;
+  localparam int GAIN_SPAN = LANES == 8 ? 10 : 26;
   localparam int FIT_SPAN = LANES == 8 ? 40 : 80;
   localparam int FIT_LATEST = LANES == 8 ? 47 : 95;
   localparam int FIT_MAX = LANES == 8 ? 40 : 80;
@@ -668,7 +668,7 @@ module tb_loops
           window_t one;
           one = one_clock(k);
           if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
-          if ((one.se << (WINDOW_SHIFT + 1)) < sums.se) balanced = 0;
+          if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) balanced = 0;
         end
         coarse = state == 1 && accept && balanced && steady && index <= LAST_INDEX;
         if (coarse) begin
