@@ -96,6 +96,50 @@ Features incomplete
        predicted terms one clock ahead, and take the products of the older sums in the clock
        before, so that the last clock only adds. That changes the rounding of the page and needs
        the model to follow. No synthesis was run on this design.
+   * - Read tests with closed loops
+     - Every read test runs with the gain and timing loops closed except ``rd_deadline_8``, which
+       holds them with ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` at 0 ppm (plusarg
+       ``+hold_loops``), and the frozen-loop retry tests. ``rd_redecode_erased_8``,
+       ``rd_status_lost_8`` and ``rd_status_lost_4`` now run closed and pass. On the continuous
+       fit (acq-design 22a78b3 with the read model of its page, seed 1) these pass with the loops
+       closed: ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_slips_8``,
+       ``rd_slips_4``, ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``,
+       ``rd_asperity_sync_a_4``, ``rd_redecode_erased_8``, ``rd_status_lost_8`` and
+       ``rd_status_lost_4``. ``rd_acq_corners_8``, ``rd_acq_corners_4`` and
+       ``rd_asperity_sync_a_8`` fail and are listed below. The other read tests were not rerun
+       on the continuous fit.
+   * - Equalizer adaptation targets
+     - ``rd_lms_converge_8`` and ``rd_lms_converge_4`` pass on replayed samples. The long runs
+       with every loop closed (``lms_long_run_8``, ``lms_long_run_4``) keep the phase within 6
+       codes and the tap energy steady, but the 512-bit average of the gain code wanders by 4
+       codes at 8 lanes and 5 at 4 lanes against the bound of 3, because the shared step of the
+       tied pair t3 and t5 still moves the pulse amplitude. With adaptation off the wander is 2.52
+       codes.
+   * - Held tap of the LMS
+     - The LMS holds t4 (``EQ_CURSOR_TAP``) in hardware, so a zone whose designed main cursor
+       lies on another tap is not constrained correctly.
+   * - Second global iteration at 8 lanes with the reset caps
+     - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
+       so no second global iteration runs unless software sets the first-pass cap to 4 or less
+       (``rd_replay_8`` sets 4 and 4).
+   * - FDTS proof
+     - The whole decision (planes, vote and pipeline) is proved against the brute-force
+       reference only for 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] with the bank
+       held (``dv/formal/fdts``), because runs with free taps did not finish in 20 minutes. The
+       simulation sweep ``fdts_planes`` and the bound checker cover the full widths.
+   * - Gate-level simulation of ``crz_fdts_syn``
+     - No gate-level testbench exists for the FDTS block, so ``make -C syn gls`` fails on it. Only
+       ``crz_mod_encoder`` and ``crz_mod_decoder`` are simulated at gate level
+       (``make -C syn gls-<block>``, README).
+   * - Gate-level simulation of the full builds
+     - No top-level test has been run on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
+       full design is synthesized only in groups of units with the other units stubbed.
+   * - Gate-level timing
+     - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
+       static analysis of ``make pnr`` alone.
+   * - Gate-level simulation of a layout netlist
+     - The target takes ``6_final.v`` when a layout exists, but only the synthesis netlists
+       (``1_2_yosys.v``) of the two modulation blocks have been simulated, with seeds 1 and 2.
 
 Failing or unexplained checks
 -----------------------------
@@ -125,15 +169,16 @@ Failing or unexplained checks
        word reaches the preamble, sync and frame delay stages in the first clock after a reset.
        No format test catches it, and whether it can move the frame of a sector whose gate opens
        right after a reset is not shown. It is listed in ``dv/mutants/known_survivors.tsv``.
-   * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
-     - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so
-       the gain code stays 4.0 dB low and the sector misses both marks, also with the third
-       design. At 4 lanes the loops lock, but the sector still misses both marks. A first measurement taken in the gap field when the preamble is flagged
-       is not specified.
    * - ``rd_asperity_sync_a_8``
      - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
-       across mark A misses both marks, with the second and the third design. Design and model
-       agree.
+       across mark A reports ``SYNC_MISSED`` with neither mark matched, also on the continuous
+       fit. Design and model agree, and the 4-lane twin ``rd_asperity_sync_a_4`` passes, framed
+       on mark B. The same asperity in the read model sweep, with other data and gain history,
+       frames on mark B, so the case depends on the decisions at both marks.
+   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
+     - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
+       because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
+       12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
    * - Stimulus strength in ``fe_defect_4`` and ``fe_defect_8``
      - The check that every asperity onset is flagged depends on the drawn asperities being
        strong enough for the drawn threshold. A coverage build once drew other values (a random

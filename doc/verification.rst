@@ -164,7 +164,7 @@ with a pass and fail count.
        bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
        channel without noise (64 start phases per T) and at 23 dB (300 sectors per phase bucket)
      - the float windows show the fold predicted from the measured harmonics, every sector has
-       its three windows, and every window average of the applied phase lies within one code
+       a coarse window, and every window average of the applied phase lies within one code
    * - ``make slips``
      - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
        2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase
@@ -175,9 +175,10 @@ to the bit clock, lies more than 0.5 T away from where the last preamble sample 
 has then moved into a neighbouring bit. The count runs from the last preamble sample to the end of
 the gate. A correction that lands after that sample moves the instant as well and counts toward
 the 0.5 T. ``make acq``, ``make acq_model``, ``make slips`` and the top-level read tests all count a
-slip this way. ``make slips`` opens each gate 4 clocks ahead of the preamble, as the top-level testbenches do
-(``SLIPS_ARGS=--lead 0`` opens it on the preamble). It uses two jobs and takes about 12 minutes
-on the shared machine.
+slip this way. ``make slips`` and ``make acq_phase`` open each gate 4 clocks ahead of the preamble, as the
+top-level testbenches do (``SLIPS_ARGS=--lead 0`` or ``ACQ_PHASE_ARGS=--lead 0`` opens it on the
+preamble). It takes about 11 CPU minutes, so about 6 minutes
+with its two jobs.
 
 ``make test`` holds a short run of the same check on the design, ``rd_slips_8`` and
 ``rd_slips_4``. Each writes two sectors and reads one at +1000 ppm and one at -1000 ppm from a
