@@ -161,8 +161,9 @@ These rows come from the review of the acquisition plan against the latency budg
        :doc:`units/loops`.
      - ``loop_acquire_8`` and ``loop_acquire_4`` check the clock of the first moved code and the
        lock of the last preamble clock in every sector (2 and 1 misses of 320 sectors at 8 lanes,
-       none at 4 lanes, seeds 1 and 2). The 45-point sweep (``make acq``) has not been run on
-       this design.
+       none at 4 lanes, seeds 1 and 2). ``rd_acq_corners_8`` and ``rd_acq_corners_4`` lock the
+       phase at every corner and decode every sector, and miss the gain at the +6 dB corners
+       (listed). The 45-point sweep (``make acq``) has not been run on this design.
    * - A frequency from two windows inside the preamble scatters by about 750 ppm and fails one
        sector in eight.
      - Critical
@@ -199,5 +200,6 @@ These rows come from the review of the acquisition plan against the latency budg
      - ``make slips`` (2,000 sectors per build and offset on the model): with track shifts 2, 8
        one slip from the shifts and one from a coarse window on erased track at 8 lanes,
        +1000 ppm, both fixed since (1, 6 to track, and a coarse window needs every clock at
-       five eighths of its mean energy). Not rerun after these fixes. ``make accuracy`` with
+       five eighths of its mean energy). ``make slips`` not rerun after these fixes, and
+       ``rd_k_run_8``, which slipped at -1000 ppm with 2, 8, passes with 1, 6. ``make accuracy`` with
        shifts 1, 6 and 2, 8: 0.42 dB loss, met.

@@ -15,15 +15,18 @@ Targets missed
    * - Target
      - Status and reason
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Not yet measured on the continuous fit (:doc:`units/loops`). The unit test against a
-       sampled 2T pattern at the reference noise (``loop_acquire_8``, ``loop_acquire_4``, 15
-       points of +-1000 ppm and +-6 dB, 20 sectors each, seeds 1 and 2) misses the lock of the
-       last preamble clock in 2 and 1 of 320 sectors at 8 lanes and in none at 4 lanes. The
-       45-point sweep (``make acq``) and the corner tests wait for the model of the new page.
-       Earlier design: 27 of 45 points locked at 8 lanes and 39 at 4 lanes.
+     - Not yet measured by the 45-point sweep (``make acq``) on the continuous fit
+       (:doc:`units/loops`). The corner tests lock the phase at all 4 points in both builds and
+       decode every sector, but miss the gain at the two +6 dB points (1.2 to 1.7 dB, see "Gain
+       after a sector 12 dB apart" below; ``rd_acq_corners_8``, ``rd_acq_corners_4``, listed).
+       The unit test against a sampled 2T pattern at the reference noise (``loop_acquire_8``,
+       ``loop_acquire_4``, 15 points of +-1000 ppm and +-6 dB, 20 sectors each, seeds 1 and 2)
+       misses the lock of the last preamble clock in 2 and 1 of 320 sectors at 8 lanes and in
+       none at 4 lanes. Earlier design: 27 of 45 points locked at 8 lanes and 39 at 4 lanes.
    * - Residual timing jitter under 3 % of T RMS
-     - Not remeasured on the continuous fit. With the earlier design: missed at 8 lanes, 1.08 to
-       11.81 % (``make acq``). Every figure above 3 % belongs to a
+     - Not measured by ``make acq`` on the continuous fit. The corner tests give 0.91 to 1.43 %
+       T RMS, but the k-run point at -1000 ppm gives 3.70 % (``rd_k_run_8``, which does not check
+       jitter). With the earlier design: missed at 8 lanes, 1.08 to 11.81 % (``make acq``). Every figure above 3 % belongs to a
        sector that did not decode, and every decoded sector stays within 2.38 %. Met at 4 lanes
        (0.98 to 2.06 %).
    * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
