@@ -59,6 +59,9 @@ per sector, and no detection is made from bit 352 on. The decisions can be wrong
 preamble until the timing correction lands, so the run can start late in the preamble, and a
 sector can also be detected in the 2T gap field before mark B.
 
+The detection is flagged when some bit before ``P`` is erased. A flagged detection is searched
+like any other, and only its forced frame is placed differently (see "Flagged preamble").
+
 ``acq.preamble`` is asserted for one clock, 3 clocks after the ``dec`` clock that carries bit
 ``P``.
 
@@ -130,6 +133,25 @@ most, for ``P`` near 351. The longest window A still belongs to the earliest det
 7.1e-3. Note that the bits behind a late detection are preamble, mark A and gap field and not
 random data, and each mark lies 16 bits from the 2T pattern in either phase.
 
+Flagged preamble
+~~~~~~~~~~~~~~~~
+
+An asperity or a dropout that covers the preamble erases its bits, so the run can only start after
+them. When no clean preamble window is left, the loops take their acquisition on the gap field
+(see :doc:`loops`, "Without a coarse window"), and mark A is read before that acquisition has
+landed. Its decisions are then mostly wrong, so mark A does not match and mark B frames the
+sector in window A. If the run is not found before bit 352 either, window B frames the sector on
+mark B. Window A is kept for a flagged detection, because a sector whose mark B is lost can
+still be framed on a mark A that was read correctly.
+
+A forced frame of a flagged detection is placed at bit 360, as without a detection, because the
+start of a run that follows erased bits tells nothing about the start of the preamble.
+
+An asperity across mark A starts after ``P``, so the detection is not flagged. The erased mark A
+bits are left out of its distance, too few remain for a match, and mark B frames the sector in
+window A. Note that the erased track ahead of a gate that opened early is flagged when the zone
+enables the dropout detector, and then every forced frame of that zone is placed at bit 360.
+
 Framing
 -------
 
@@ -145,16 +167,16 @@ last 24 bits of mark B.
      - ``qA + 169``
    * - Mark B matched at ``qB`` (window A or B)
      - ``qB - 23``
-   * - No match, ``tag.retry = RETRY_FORCE_SYNC``, preamble detected at ``P``
+   * - No match, ``tag.retry = RETRY_FORCE_SYNC``, preamble detected at ``P`` and not flagged
      - ``P - T + 360``
-   * - No match, ``tag.retry = RETRY_FORCE_SYNC``, no preamble detected
+   * - No match, ``tag.retry = RETRY_FORCE_SYNC``, no preamble detected or the detection flagged
      - ``360`` (the nominal first bit of the last 24 bits of mark B)
    * - No match, any other retry mode
      - none: the sector reports ``SYNC_MISSED``
 
-A forced frame of a detected sector is placed as if the detected run had started at the first
-preamble bit (``T`` as in the preamble detection), so it follows a sector whose gate opened
-early by the same number of bits.
+A forced frame of a detection that is not flagged is placed as if the detected run had started
+at the first preamble bit (``T`` as in the preamble detection), so it follows a sector whose
+gate opened early by the same number of bits.
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
 end position, or, for a forced frame, the last position of the window that was searched. For a
@@ -368,6 +390,14 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate
+   * - ``fmt_mark_b``
+     - Mark B alone at the distance and erasure limits and one step past each, with mark A
+       erased or corrupted
+   * - ``fmt_flagged``
+     - Erased bits before the detection (over the start, middle and end of the preamble, a single
+       bit next to the run, a gate lead), with mark A read, corrupted and erased, mark B at both
+       ends of its window and corrupted, in normal and forced-sync mode, and an asperity across
+       mark A that starts just after the detection
    * - ``fmt_erase``
      - 3, 16, 17 and 40 erasure runs, single-bit runs, runs at both ends of the data field and
        a fully erased data field
