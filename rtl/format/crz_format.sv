@@ -88,6 +88,7 @@ module crz_format #(
   // Preamble and windows
   logic                                             pre_found;
   logic             [       POS_W-1:0]              pre_pos;
+  logic                                             pre_flagged;
   logic                                             pre_expired;
   logic             [       LANES-1:0]              hit_a;
   logic             [       LANES-1:0]              hit_b;
@@ -269,18 +270,19 @@ module crz_format #(
   crz_format_preamble #(
       .LANES(LANES)
   ) u_preamble (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (chan_rst),
-      .in_valid (s1_valid),
-      .in_start (s1_start),
-      .in_base  (s1_base),
-      .in_code  (s1_code),
-      .in_erase (s1_erase),
-      .threshold(fmt_param.preamble_threshold),
-      .found    (pre_found),
-      .expired  (pre_expired),
-      .found_pos(pre_pos)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (chan_rst),
+      .in_valid     (s1_valid),
+      .in_start     (s1_start),
+      .in_base      (s1_base),
+      .in_code      (s1_code),
+      .in_erase     (s1_erase),
+      .threshold    (fmt_param.preamble_threshold),
+      .found        (pre_found),
+      .expired      (pre_expired),
+      .found_pos    (pre_pos),
+      .found_flagged(pre_flagged)
   );
 
   crz_format_sync #(
@@ -334,8 +336,9 @@ module crz_format #(
         nominal_has_a <= 1'b1;
         floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
         // Start a forced frame at the first bit of the detected run, because a gate that opened
-        // early shifts the whole sector by the same number of bits.
-        force_first <= pre_pos + force_lead;
+        // early shifts the whole sector by the same number of bits. A run after erased bits
+        // says nothing about the preamble start, so that frame stays at the nominal place.
+        force_first <= pre_flagged ? POS_W'(NOMINAL_FIRST) : pre_pos + force_lead;
       end else if (pre_expired && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b0;

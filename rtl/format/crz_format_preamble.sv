@@ -14,6 +14,7 @@ module crz_format_preamble #(
     input  logic [               7:0] threshold,
     output logic                      found,
     output logic [crz_pkg::POS_W-1:0] found_pos,
+    output logic                      found_flagged,
     output logic                      expired
 );
   import crz_pkg::*;
@@ -29,22 +30,27 @@ module crz_format_preamble #(
   logic [LANES-1:0]              good;
   logic [LANES-1:0][COUNT_W-1:0] trail;
   logic [LANES-1:0]              all_good;
+  logic [LANES-1:0]              erased_up_to;
 
   logic                          stage_valid;
   logic                          stage_start;
   logic [POS_W-1:0]              stage_base;
   logic [LANES-1:0][COUNT_W-1:0] stage_trail;
   logic [LANES-1:0]              stage_all;
+  logic [LANES-1:0]              stage_erased;
 
   logic [RUN_W-1:0]              run;
   logic [RUN_W-1:0]              run_in;
   logic                          armed;
   logic                          armed_in;
+  logic                          erased_seen;
+  logic                          erased_in;
   logic [RUN_W-1:0]              need;
   logic [LANES-1:0][  RUN_W-1:0] lane_run;
   logic [LANES-1:0]              lane_hit;
   logic                          any_hit;
   logic [POS_W-1:0]              hit_pos;
+  logic                          hit_flagged;
   logic [POS_W-1:0]              last_pos;
 
   // Mark bits that continue the alternation
@@ -71,24 +77,34 @@ module crz_format_preamble #(
     end
   end
 
+  // Mark lanes with an erased bit at or before them
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      if (i == 0) erased_up_to[i] = in_erase[0];
+      else erased_up_to[i] = erased_up_to[i-1] || in_erase[i];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      prev_code   <= 1'b0;
-      prev_erase  <= 1'b1;
+      prev_code <= 1'b0;
+      prev_erase <= 1'b1;
       stage_valid <= 1'b0;
       stage_start <= 1'b0;
-      stage_base  <= '0;
+      stage_base <= '0;
       stage_trail <= '0;
-      stage_all   <= '0;
+      stage_all <= '0;
+      stage_erased <= '0;
     end else begin
       stage_valid <= in_valid;
       stage_start <= in_start && in_valid;
       if (in_valid) begin
-        prev_code   <= in_code[LANES-1];
-        prev_erase  <= in_erase[LANES-1];
-        stage_base  <= in_base;
+        prev_code <= in_code[LANES-1];
+        prev_erase <= in_erase[LANES-1];
+        stage_base <= in_base;
         stage_trail <= trail;
-        stage_all   <= all_good;
+        stage_all <= all_good;
+        stage_erased <= erased_up_to;
       end
     end
   end
@@ -96,6 +112,7 @@ module crz_format_preamble #(
   // Extend the run across clocks
   assign run_in = stage_start ? '0 : run;
   assign armed_in = stage_start ? 1'b1 : armed;
+  assign erased_in = stage_start ? 1'b0 : erased_seen;
   assign need = (threshold == 8'd0) ? RUN_W'(1) : RUN_W'(threshold);
   assign last_pos = stage_base + POS_W'(LANES - 1);
 
@@ -115,10 +132,12 @@ module crz_format_preamble #(
   always_comb begin
     any_hit = 1'b0;
     hit_pos = '0;
+    hit_flagged = 1'b0;
     for (int i = LANES - 1; i >= 0; i--) begin
       if (lane_hit[i]) begin
         any_hit = 1'b1;
         hit_pos = stage_base + POS_W'(i);
+        hit_flagged = erased_in || stage_erased[i];
       end
     end
   end
@@ -129,13 +148,19 @@ module crz_format_preamble #(
       armed <= 1'b0;
       found <= 1'b0;
       found_pos <= '0;
+      found_flagged <= 1'b0;
       expired <= 1'b0;
+      erased_seen <= 1'b0;
     end else begin
       found   <= any_hit;
       expired <= stage_valid && armed_in && !any_hit && (last_pos >= POS_W'(DETECT_LIMIT - 1));
-      if (any_hit) found_pos <= hit_pos;
+      if (any_hit) begin
+        found_pos <= hit_pos;
+        found_flagged <= hit_flagged;
+      end
       if (stage_valid) begin
-        run   <= lane_run[LANES-1];
+        erased_seen <= erased_in || stage_erased[LANES-1];
+        run <= lane_run[LANES-1];
         armed <= armed_in && !any_hit && (last_pos < POS_W'(DETECT_LIMIT - 1));
       end
     end

@@ -135,6 +135,7 @@ module crz_fmt_tb #(
   // Reference outcome of one sector
   typedef struct {
     int preamble;
+    bit flagged;
     int framed;
     int first;
     int decide_bit;
@@ -147,6 +148,7 @@ module crz_fmt_tb #(
     int t, run, eb, low_a, high_a, low_b, high_b, behind;
     bit have_a;
     o.preamble = -1;
+    o.flagged = 0;
     o.framed = 0;
     o.first = 0;
     o.missed = 0;
@@ -161,6 +163,7 @@ module crz_fmt_tb #(
       end
     end
     have_a = o.preamble >= 0;
+    for (int b = 0; b < o.preamble; b++) if (erase[b]) o.flagged = 1;
     eb = 383;
     if (have_a) begin
       // Reach back to the earliest end of mark A
@@ -205,7 +208,7 @@ module crz_fmt_tb #(
     end
     if (!o.framed && retry == RETRY_FORCE_SYNC) begin
       o.framed = 1;
-      o.first = have_a ? o.preamble - t + 360 : 360;
+      o.first = (have_a && !o.flagged) ? o.preamble - t + 360 : 360;
       o.decide_bit = high_b;
     end
     if (o.framed) o.close_bit = o.first + FRAME_BITS - 1;
@@ -920,6 +923,142 @@ module crz_fmt_tb #(
     end
   endtask
 
+  // Erase a span of bits, clipped to the sector
+  function automatic void erase_span(int first, int last);
+    for (int i = first; i <= last; i++) if (i >= 0 && i < erase.size()) erase[i] = 1'b1;
+  endfunction
+
+  // Report a sector of the flagged scenario before it runs
+  function automatic void show_flagged(string what, int bank, crz_retry_e retry, int bits);
+    outcome_t o;
+    string mark;
+    string outcome;
+    o = reference(bank_value[bank].fmt, retry, bits);
+    mark = o.flagged ? " (flagged)" : "";
+    outcome = o.framed ? $sformatf("frame from bit %0d", o.first) : "no frame";
+    $display("  %s: detection at bit %0d%s, %s", what, o.preamble, mark, outcome);
+  endfunction
+
+  task automatic sector_flagged();
+    int late;
+    int spans[3][2] = '{'{0, 40}, '{30, 100}, '{25, 159}};
+    string names[3] = '{"start", "middle", "end"};
+    string mark_a_names[3] = '{"read", "corrupted", "erased"};
+    string what;
+
+    // Keep the run longer than the clean bits ahead of every span
+    set_banks(16, 16, 32, 4, 24);
+    late = int'(bank_value[0].fmt.sync_late);
+
+    $display("erased spans over the preamble, with mark A read, corrupted and erased");
+    for (int n = 0; n < 9; n++) begin
+      int span = n % 3;
+      int variant = n / 3;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      erase_span(spans[span][0], spans[span][1]);
+      if (variant == 1) begin
+        for (int i = 0; i < 6; i++) code[SYNC_A_OFFSET+5*i] ^= 1'b1;
+      end else if (variant == 2) begin
+        erase_span(SYNC_A_OFFSET, SYNC_A_OFFSET + SYNC_BITS - 1);
+      end
+      what = $sformatf("preamble %s erased, mark A %s", names[span], mark_a_names[variant]);
+      show_flagged(what, n % 2, RETRY_NORMAL, SECTOR_BITS + 16);
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+
+    $display("one erased bit just before and just after the detected run");
+    for (int n = 0; n < 4; n++) begin
+      outcome_t o;
+      crz_retry_e retry;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+
+      // Put the erased bit T + 1 bits ahead of the new detection, the nearest it can be
+      if (n < 2) begin
+        erase[5] = 1'b1;
+        what = "bit before the run";
+      end else begin
+        erase[o.preamble+1] = 1'b1;
+        what = "bit after the run";
+      end
+      retry = RETRY_NORMAL;
+      if (n % 2 == 1) begin
+        for (int i = 0; i < 12; i++) begin
+          code[SYNC_A_OFFSET+2*i] ^= 1'b1;
+          code[SYNC_B_OFFSET+2*i] ^= 1'b1;
+        end
+        what  = {what, ", both marks corrupted, forced"};
+        retry = RETRY_FORCE_SYNC;
+      end
+      show_flagged(what, n % 2, retry, SECTOR_BITS + 16);
+      run_sector(SECTOR_BITS + 16, retry, 1'(n % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+
+    $display("both marks corrupted after a flagged detection, forced and normal");
+    for (int n = 0; n < 4; n++) begin
+      crz_retry_e retry;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      erase_span(spans[n%3][0], spans[n%3][1]);
+      for (int i = 0; i < 12; i++) begin
+        code[SYNC_A_OFFSET+2*i] ^= 1'b1;
+        code[SYNC_B_OFFSET+2*i] ^= 1'b1;
+      end
+      retry = (n < 3) ? RETRY_FORCE_SYNC : RETRY_NORMAL;
+      what  = $sformatf("preamble %s erased, %s", names[n%3], (n < 3) ? "forced" : "normal");
+      show_flagged(what, n % 2, retry, SECTOR_BITS + 16);
+      run_sector(SECTOR_BITS + 16, retry, 1'(n % 2), 1'b1, -1, -1);
+      idle(12);
+    end
+
+    $display("mark B at the last position of window A and one past it after a flagged detection");
+    for (int lead = 415 + late - 383 - 1; lead <= 415 + late - 383 + 1; lead++) begin
+      crz_retry_e retry;
+      build_sector(lead, PREAMBLE_BITS, 0, SECTOR_BITS + 128);
+      erase_span(lead + 5, lead + 50);
+      erase_span(lead + SYNC_A_OFFSET, lead + SYNC_A_OFFSET + SYNC_BITS - 1);
+      retry = (lead % 2) ? RETRY_FORCE_SYNC : RETRY_NORMAL;
+      show_flagged($sformatf("mark B ends at bit %0d", lead + 383), 0, retry,
+                   SECTOR_BITS + lead + 16);
+      run_sector(SECTOR_BITS + lead + 16, retry, 1'b0, 1'b1, -1, -1);
+      idle(10);
+    end
+
+    $display("erased gate lead ahead of the preamble");
+    for (int n = 0; n < 2; n++) begin
+      crz_retry_e retry;
+      build_sector(24, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      erase_span(0, 23);
+      retry = RETRY_NORMAL;
+      what  = "marks read";
+      if (n == 1) begin
+        for (int i = 0; i < 12; i++) begin
+          code[24+SYNC_A_OFFSET+2*i] ^= 1'b1;
+          code[24+SYNC_B_OFFSET+2*i] ^= 1'b1;
+        end
+        retry = RETRY_FORCE_SYNC;
+        what  = "marks corrupted, forced";
+      end
+      show_flagged(what, n, retry, SECTOR_BITS + 40);
+      run_sector(SECTOR_BITS + 40, retry, 1'(n), 1'b1, -1, -1);
+      idle(10);
+    end
+
+    $display("asperity across mark A that starts just after the detection");
+    for (int n = 0; n < 2; n++) begin
+      outcome_t o;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      for (int i = 0; i < 100 + 20 * n; i++) code[i] = 1'($urandom_range(0, 1));
+      o = reference(bank_value[n].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      erase_span(o.preamble + 1, SYNC_A_OFFSET + SYNC_BITS + 40);
+      show_flagged($sformatf("erased from bit %0d", o.preamble + 1), n, RETRY_NORMAL,
+                   SECTOR_BITS + 16);
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n), 1'b1, -1, -1);
+      idle(10);
+    end
+  endtask
+
   task automatic sector_random(int count);
     $display("random sectors: %0d", count);
     for (int n = 0; n < count; n++) begin
@@ -982,13 +1121,14 @@ module crz_fmt_tb #(
     repeat (3) @(negedge clk);
 
     case (scenario)
-      "window": sector_window_sweep();
-      "missed": sector_missed();
-      "erase":  sector_erasures();
-      "gates":  sector_gates();
-      "reset":  sector_reset();
-      "mark_b": sector_mark_b();
-      default:  sector_random(24);
+      "window":  sector_window_sweep();
+      "missed":  sector_missed();
+      "erase":   sector_erasures();
+      "gates":   sector_gates();
+      "reset":   sector_reset();
+      "mark_b":  sector_mark_b();
+      "flagged": sector_flagged();
+      default:   sector_random(24);
     endcase
 
     idle(FRAME_DELAY + 200);
