@@ -50,9 +50,10 @@ First review
      - A second sync mark follows after a gap longer than the longest erased span. Erased bits
        are left out of the sync distance. Acquisition uses unflagged samples only.
      - ``fmt_missed_8``, ``fmt_missed_4`` (mark A erased, framed by B), ``rd_asperity_sync_a_8``
-       (top level, read in the frozen-loop retry mode). The acquisition part is built
-       (windows with a flagged sample are skipped) and tested by ``rd_asperity_preamble_8``,
-       which fails with the present loops and is listed in :doc:`known_issues`.
+       and ``rd_asperity_sync_a_4`` (top level, loops closed). The acquisition part is built
+       (flagged clocks leave the fit) and tested by ``rd_asperity_preamble_8`` and
+       ``rd_asperity_preamble_4``. ``rd_asperity_sync_a_8`` fails and is listed in
+       :doc:`known_issues`. See also "Defects in the acquisition fields" below.
    * - A zone switch between back-to-back sectors gave sector N the next zone's predictors, and
        N's replay ran with a reloaded shadow bank.
      - Major
@@ -197,3 +198,41 @@ These rows come from the review of the acquisition plan against the latency budg
        :doc:`units/loops`).
      - ``make slips`` (2,000 sectors per build and offset on the model) and ``make accuracy``.
        Neither has been run with the new defaults.
+
+Defects in the acquisition fields
+---------------------------------
+
+These rows cover a thermal asperity in the preamble or across mark A with the loops closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the loops closed at -500 ppm and +2 dB, a sector whose mark A is covered by an
+       asperity misses both marks. Its flags erase mark A, and mark B is read after the timing
+       has slipped or never locked.
+     - Major
+     - The slip belongs to the window design of the loops. The fit over the preamble and the
+       gap field leaves flagged clocks out (:doc:`units/loops`), so the timing holds across the
+       asperity. The format unit needs no change here: the erased bits leave too few mark A bits
+       for a match, and mark B frames the sector in window A.
+     - ``rd_asperity_sync_a_4`` passes, framed on mark B. ``rd_asperity_sync_a_8`` fails with
+       neither mark matched, design and model alike, and is listed in :doc:`known_issues`.
+       ``fmt_window`` (mark B moved through the gap field with mark A erased) and
+       ``fmt_flagged`` (an asperity across mark A that starts just after the detection) check
+       the framing at unit level.
+   * - An asperity over the preamble leaves no clean window for the coarse acquisition, and the
+       run that the format unit detects after it says nothing about where the preamble started.
+     - Major
+     - The loops take the coarse window and the fit on the gap field ("Without a coarse window"
+       in :doc:`units/loops`). The format unit flags a detection that follows erased bits. Its
+       sector keeps window A, so mark B frames it when mark A is unreadable, and a forced frame
+       is placed at bit 360 instead of being placed by the run ("Flagged preamble" in
+       :doc:`units/format`).
+     - ``fmt_flagged_8`` and ``fmt_flagged_4`` (erased spans over the start, middle and end of
+       the preamble, erased gate leads, forced frames). ``rd_asperity_preamble_8`` and
+       ``rd_asperity_preamble_4`` pass on the continuous fit, framed on mark B.

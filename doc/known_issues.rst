@@ -183,7 +183,14 @@ Failing or unexplained checks
        across mark A reports ``SYNC_MISSED`` with neither mark matched, also on the continuous
        fit. Design and model agree, and the 4-lane twin ``rd_asperity_sync_a_4`` passes, framed
        on mark B. The same asperity in the read model sweep, with other data and gain history,
-       frames on mark B, so the case depends on the decisions at both marks.
+       frames on mark B, so the case depends on the decisions at both marks. A scratch run of the
+       read model outside the repository (one sector read three times, 8 lanes, 8 seeds) gave
+       one such miss, in which the timing was within 0.01 T and the gain within 0.5 dB at mark
+       B, and yet seven code bits inside the long run of mark B were decided as an alternation.
+       The same read without the asperity decides mark B without an error. The cause therefore
+       lies in the decisions that follow the asperity, whose baseline has decayed only to about
+       a fifth of its height where the flags end (63 bits after its onset, with a 40-bit decay).
+       It is not in the framing, and it was not traced further.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
