@@ -184,7 +184,7 @@ Failing or unexplained checks
        fit. Design and model agree, and the 4-lane twin ``rd_asperity_sync_a_4`` passes, framed
        on mark B. The same asperity in the read model sweep, with other data and gain history,
        frames on mark B, so the case depends on the decisions at both marks. A scratch run of the
-       read model outside the repository (one sector read three times, 8 lanes, 8 seeds) gave
+       read model outside the repository (one sector read three times, 8 lanes, 7 seeds) gave
        one such miss, in which the timing was within 0.01 T and the gain within 0.5 dB at mark
        B, and yet seven code bits inside the long run of mark B were decided as an alternation.
        The same read without the asperity decides mark B without an error. The cause therefore
