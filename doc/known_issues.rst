@@ -185,12 +185,19 @@ Failing or unexplained checks
        on mark B. The same asperity in the read model sweep, with other data and gain history,
        frames on mark B, so the case depends on the decisions at both marks. A scratch run of the
        read model outside the repository (one sector read three times, 8 lanes, 7 seeds) gave
-       one such miss, in which the timing was within 0.01 T and the gain within 0.5 dB at mark
-       B, and yet seven code bits inside the long run of mark B were decided as an alternation.
-       The same read without the asperity decides mark B without an error. The cause therefore
-       lies in the decisions that follow the asperity, whose baseline has decayed only to about
-       a fifth of its height where the flags end (63 bits after its onset, with a 40-bit decay).
-       It is not in the framing, and it was not traced further.
+       one such miss, with the timing within 0.01 T and the gain within 0.5 dB at mark B. Its
+       mark B decisions differ from the mark in 8 code bits, and so do those of mark A (6 bits)
+       and mark B (12 bits) in point 12 of the 8-lane model sweep (``make acq_model``, seed 1,
+       -500 ppm, 0 dB, read through a copy of the format model that prints the decisions),
+       which also locks and misses both marks. Each of the three is a single
+       error event of the target [3, 0, -3] inside a long run of the mark: the wrong bit
+       sequence differs from the written one in only two noiseless target samples, as a
+       one-bit error does, but it flips a whole run of code bits. The marks are not modulation
+       coded, so nothing keeps these runs short. Counting the
+       differences over ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)``
+       would count each of these events as 2, and the marks keep at least 12 differences from
+       their own copies shifted by 1 to 8 bits and 16 from the 2T pattern in that domain. This
+       match is not specified or built, and the read model would have to change with it.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
