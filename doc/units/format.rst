@@ -140,16 +140,16 @@ An asperity or a dropout that covers the preamble erases its bits, so the run ca
 them. When no clean preamble window is left, the loops take their acquisition on the gap field
 (see :doc:`loops`, "Without a coarse window"), and mark A is read before that acquisition has
 landed. Its decisions are then mostly wrong, so mark A does not match and mark B frames the
-sector in window A. If the run is not found before bit 352 either, window B frames the sector on
-mark B. Window A is kept for a flagged detection, because a sector whose mark B is lost can
+sector in window A. If no run is found before bit 352, window B frames the sector on mark B.
+Window A is kept for a flagged detection, because a sector whose mark B is lost can
 still be framed on a mark A that was read correctly.
 
 A forced frame of a flagged detection is placed at bit 360, as without a detection, because the
 start of a run that follows erased bits tells nothing about the start of the preamble.
 
-An asperity across mark A starts after ``P``, so the detection is not flagged. The erased mark A
-bits are left out of its distance, too few remain for a match, and mark B frames the sector in
-window A. Note that the erased track ahead of a gate that opened early is flagged when the zone
+An asperity across mark A usually starts after ``P``, and the detection is then not flagged. In
+either case the erased mark A bits are left out of its distance, too few remain for a match, and
+mark B frames the sector in window A. Note that the erased track ahead of a gate that opened early is flagged when the zone
 enables the dropout detector, and then every forced frame of that zone is placed at bit 360.
 
 Framing
