@@ -219,9 +219,9 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
      - The slip belongs to the window design of the loops. The fit over the preamble and the
        gap field leaves flagged clocks out (:doc:`units/loops`), so the timing holds across the
        asperity. The erased bits leave too few mark A bits for a match, and mark B frames the
-       sector in window A. The miss that remains at 8 lanes is one error event of the target
-       inside mark B, for which a match on ``c(k) xor c(k-1)`` is proposed in
-       :doc:`known_issues` and not built.
+       sector in window A. A scratch model run traces the miss that remains at 8 lanes to one
+       error event of the target inside mark B. A match on ``c(k) xor c(k-1)`` that would
+       count it as 2 differences is proposed in :doc:`known_issues` and not built.
      - ``rd_asperity_sync_a_4`` passes, framed on mark B. ``rd_asperity_sync_a_8`` fails with
        neither mark matched, design and model alike, and is listed in :doc:`known_issues`.
        ``fmt_window`` (mark B moved through the gap field with mark A erased) and
