@@ -142,13 +142,13 @@ are accepted at one per clock for as long as the controller offers them. ``tread
 these cases:
 
 * Both slots hold sectors (encoded, being encoded, or being written).
-* The encoder is still finishing the previous sector. This lasts about 35 clocks after its TLAST.
+* The encoder is still finishing the previous sector. This lasts about 36 clocks after its TLAST.
 * For one clock after the 1,024th word, while the CRC word enters the encoder.
 * During a hard reset, during the 16 clocks of a soft reset, and for up to 19 clocks after a soft
   reset while the modulation encoders drain. A packet that is being discarded is still taken
   during those 19 clocks.
 
-When the words arrive every clock, the encoder finishes a sector 1,060 clocks after its first
+When the words arrive every clock, the encoder finishes a sector 1,061 clocks after its first
 word, and the slot is ready one clock later. One slot can be filled while the other is written.
 
 Pairing packets with gates
@@ -316,17 +316,33 @@ Internal units
    * - ``crz_write_serializer``
      - Field sequencing, parity placement, precoder, precompensation, write port registers
    * - ``crz_ram_sp``
-     - Per slot, a code RAM of 1,025 words of 34 bits (two codewords) and a parity RAM of 15
-       words of 256 bits
+     - Per slot, a code RAM of 1,024 words of 34 bits (two codewords). The 1,025th pair of each
+       slot is held in a register.
+   * - ``crz_ram_1r1w``
+     - The row RAM of 32 words of 256 bits, 16 per slot, which holds the syndrome rows while a
+       sector is encoded and its parity blocks after that
 
 ``crz_crc32`` has the ports ``clk``, ``rst_n``, ``clear``, ``valid``, ``data[31:0]`` (byte 0 in
 bits 7 to 0) and ``crc[31:0]``. ``clear`` restarts the CRC and may come with the first word.
 ``crc`` is the final, inverted value of every word taken so far, and it is valid in the clock
 after the last word.
 
-The encoder adds three circulants to the syndrome for each completed block column, one clock per
-column. Every information column has weight 3. The parity blocks are solved in 15 clocks in the
-order given by the LDPC code page, and the row 14 check is asserted on every sector.
+Every information column has weight 3. For each completed block column the encoder adds its
+three circulants to the syndrome rows in the row RAM, one circulant per clock, by reading the row,
+adding the rotated block and writing it back. A row reads as zero until the sector first writes
+it, so the RAM is never cleared. Block columns complete at least 7 clocks apart, so an update
+never meets a row that is still being written. The sum of all syndrome rows is kept in a register
+for the first parity block.
+
+The parity blocks are then solved in 15 clocks in the order given by the LDPC code page. Step
+*k* reads syndrome row *k* for the next step and writes parity block *k* over row *k* - 1, which
+it no longer needs, so block 0 is stored in row 14. The row 14 check is asserted on every sector
+against a register copy of that syndrome row, which is used by the checker only and is removed
+in synthesis.
+
+The encoder has the read port of the row RAM whenever it reads. The serializer reads the parity
+of the slot being written in the other clocks, and its spare parity block covers the wait, which
+is at most 14 clocks.
 
 Verification
 ------------

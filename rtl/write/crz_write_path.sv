@@ -25,6 +25,8 @@ module crz_write_path
   localparam int unsigned OWED_W = 8;
   localparam int unsigned STATUS_DEPTH = 4;
   localparam int unsigned STATUS_COUNT_W = $clog2(STATUS_DEPTH + 1);
+  localparam int unsigned ROW_RAM_ADDR_W = 1 + ROW_W;
+  localparam int unsigned ROW_RAM_WORDS = 2 ** ROW_RAM_ADDR_W;
 
   typedef enum logic [2:0] {
     SLOT_FREE,
@@ -288,36 +290,51 @@ module crz_write_path
   end
 
   // Encoder
-  logic                     code_we;
-  logic [  CODE_ADDR_W-1:0] code_waddr;
-  logic [  2*MOD_OUT_W-1:0] code_wdata;
-  logic                     parity_we;
-  logic [PARITY_ADDR_W-1:0] parity_waddr;
-  logic [       LDPC_Z-1:0] parity_wdata;
+  logic                   code_we;
+  logic [CODE_ADDR_W-1:0] code_waddr;
+  logic [2*MOD_OUT_W-1:0] code_wdata;
+  logic                   row_re;
+  logic [      ROW_W-1:0] row_raddr;
+  logic                   row_we;
+  logic [      ROW_W-1:0] row_waddr;
+  logic [     LDPC_Z-1:0] row_wdata;
+  logic [     LDPC_Z-1:0] row_rdata;
 
   crz_write_encoder u_encoder (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort       (enc_abort),
-      .word_valid  (enc_word_valid),
-      .word_data   (enc_word_data),
-      .busy        (enc_busy),
-      .done        (enc_done),
-      .code_we     (code_we),
-      .code_addr   (code_waddr),
-      .code_wdata  (code_wdata),
-      .parity_we   (parity_we),
-      .parity_addr (parity_waddr),
-      .parity_wdata(parity_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (enc_abort),
+      .word_valid(enc_word_valid),
+      .word_data (enc_word_data),
+      .busy      (enc_busy),
+      .done      (enc_done),
+      .code_we   (code_we),
+      .code_addr (code_waddr),
+      .code_wdata(code_wdata),
+      .row_re    (row_re),
+      .row_raddr (row_raddr),
+      .row_rdata (row_rdata),
+      .row_we    (row_we),
+      .row_waddr (row_waddr),
+      .row_wdata (row_wdata)
   );
 
-  // Sector buffer, one code RAM and one parity RAM per slot
-  logic                     code_re;
-  logic [  CODE_ADDR_W-1:0] code_raddr;
-  logic [  2*MOD_OUT_W-1:0] code_rdata   [SLOTS];
-  logic                     parity_re;
-  logic [PARITY_ADDR_W-1:0] parity_raddr;
-  logic [       LDPC_Z-1:0] parity_rdata [SLOTS];
+  // Sector buffer, one code RAM per slot. The last of the 1,025 pairs is kept in a register,
+  // because a RAM of 1,025 words would take a fifth macro per slot for that one word.
+  localparam int unsigned CODE_RAM_WORDS = CODE_WORDS - 1;
+  localparam int unsigned CODE_RAM_ADDR_W = $clog2(CODE_RAM_WORDS);
+
+  logic                   code_re;
+  logic [CODE_ADDR_W-1:0] code_raddr;
+  logic [2*MOD_OUT_W-1:0] code_rdata;
+  logic [2*MOD_OUT_W-1:0] ram_rdata   [SLOTS];
+  logic [2*MOD_OUT_W-1:0] last_pair   [SLOTS];
+  logic                   write_last;
+  logic                   read_last;
+  logic                   read_last_q;
+
+  assign write_last = code_waddr == CODE_ADDR_W'(CODE_RAM_WORDS);
+  assign read_last  = code_raddr == CODE_ADDR_W'(CODE_RAM_WORDS);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic reading;
@@ -325,29 +342,52 @@ module crz_write_path
     assign reading = slot_state[s] == SLOT_WRITE;
 
     crz_ram_sp #(
-        .WORDS(CODE_WORDS),
+        .WORDS(CODE_RAM_WORDS),
         .WIDTH(2 * MOD_OUT_W)
     ) u_code_ram (
         .clk  (clk),
-        .en   (reading ? code_re : code_we && enc_slot == 1'(s)),
+        .en   (reading ? code_re && !read_last : code_we && !write_last && enc_slot == 1'(s)),
         .we   (!reading),
-        .addr (reading ? code_raddr : code_waddr),
+        .addr (reading ? CODE_RAM_ADDR_W'(code_raddr) : CODE_RAM_ADDR_W'(code_waddr)),
         .wdata(code_wdata),
-        .rdata(code_rdata[s])
+        .rdata(ram_rdata[s])
     );
 
-    crz_ram_sp #(
-        .WORDS(PARITY_WORDS),
-        .WIDTH(LDPC_Z)
-    ) u_parity_ram (
-        .clk  (clk),
-        .en   (reading ? parity_re : parity_we && enc_slot == 1'(s)),
-        .we   (!reading),
-        .addr (reading ? parity_raddr : parity_waddr),
-        .wdata(parity_wdata),
-        .rdata(parity_rdata[s])
-    );
+    always_ff @(posedge clk) begin
+      if (code_we && write_last && enc_slot == 1'(s)) last_pair[s] <= code_wdata;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (code_re) read_last_q <= read_last;
+  end
+
+  assign code_rdata = read_last_q ? last_pair[write_slot] : ram_rdata[write_slot];
+
+  // Row RAM, one region of syndrome rows per slot, each holding the slot's parity once it is
+  // encoded. The encoder owns the read port whenever it reads, and the serializer waits.
+  logic                      parity_re;
+  logic                      parity_ready;
+  logic [ PARITY_ADDR_W-1:0] parity_raddr;
+  logic                      row_ram_re;
+  logic [ROW_RAM_ADDR_W-1:0] row_ram_raddr;
+
+  assign parity_ready = !row_re;
+  assign row_ram_re = row_re || parity_re;
+  assign row_ram_raddr = row_re ? {enc_slot, row_raddr} : {write_slot, parity_row(parity_raddr)};
+
+  crz_ram_1r1w #(
+      .WORDS(ROW_RAM_WORDS),
+      .WIDTH(LDPC_Z)
+  ) u_row_ram (
+      .clk  (clk),
+      .re   (row_ram_re),
+      .raddr(row_ram_raddr),
+      .rdata(row_rdata),
+      .we   (row_we),
+      .waddr({enc_slot, row_waddr}),
+      .wdata(row_wdata)
+  );
 
   // Serializer
   logic [7:0][PRECOMP_W-1:0] precomp_table;
@@ -365,10 +405,11 @@ module crz_write_path
       .precomp_enable(cfg.glb.precomp_enable),
       .code_re       (code_re),
       .code_addr     (code_raddr),
-      .code_rdata    (code_rdata[write_slot]),
+      .code_rdata    (code_rdata),
       .parity_re     (parity_re),
+      .parity_ready  (parity_ready),
       .parity_addr   (parity_raddr),
-      .parity_rdata  (parity_rdata[write_slot]),
+      .parity_rdata  (row_rdata),
       .busy          (ser_busy),
       .last          (ser_last),
       .wr_nrz        (wr_nrz),

@@ -22,4 +22,9 @@ package crz_write_pkg;
     return (block >> s) | (block << (LDPC_Z - int'(s)));
   endfunction
 
+  // Row of the row RAM that holds parity block k once the sector is encoded
+  function automatic logic [ROW_W-1:0] parity_row(logic [PARITY_ADDR_W-1:0] k);
+    return k == '0 ? ROW_W'(LDPC_ROWS - 1) : ROW_W'(k - 1'b1);
+  endfunction
+
 endpackage

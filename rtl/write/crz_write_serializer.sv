@@ -16,6 +16,7 @@ module crz_write_serializer
     output logic [  CODE_ADDR_W-1:0]                code_addr,
     input  logic [  2*MOD_OUT_W-1:0]                code_rdata,
     output logic                                    parity_re,
+    input  logic                                    parity_ready,
     output logic [PARITY_ADDR_W-1:0]                parity_addr,
     input  logic [       LDPC_Z-1:0]                parity_rdata,
     output logic                                    busy,
@@ -100,7 +101,8 @@ module crz_write_serializer
     cw_fifo <= shifted;
   end
 
-  // Keep the current parity block and the next one
+  // Keep the current parity block and the next one. A read waits while the encoder holds the RAM
+  // read port, which the spare block covers.
   logic [       LDPC_Z-1:0] parity_word;
   logic [       LDPC_Z-1:0] parity_spare;
   logic [PARITY_ADDR_W-1:0] parity_read_addr;
@@ -110,11 +112,13 @@ module crz_write_serializer
   logic [              6:0] group_in_word;
   logic                     group_pop;
   logic                     word_spent;
+  logic                     parity_take;
 
   assign word_spent = group_pop && group_in_word == 7'(GROUPS_PER_WORD - 1);
   assign parity_re   = active && !parity_inflight && !(parity_loaded && spare_loaded) &&
       parity_read_addr != PARITY_ADDR_W'(PARITY_WORDS);
   assign parity_addr = parity_read_addr;
+  assign parity_take = parity_re && parity_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop || start) begin
@@ -124,8 +128,8 @@ module crz_write_serializer
       spare_loaded     <= 1'b0;
       group_in_word    <= '0;
     end else begin
-      parity_inflight <= parity_re;
-      if (parity_re) parity_read_addr <= parity_read_addr + 1'b1;
+      parity_inflight <= parity_take;
+      if (parity_take) parity_read_addr <= parity_read_addr + 1'b1;
       if (group_pop) group_in_word <= group_in_word + 1'b1;
       if (parity_inflight && !parity_loaded) parity_loaded <= 1'b1;
       else if (parity_inflight) spare_loaded <= 1'b1;

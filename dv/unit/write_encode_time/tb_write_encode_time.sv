@@ -6,35 +6,49 @@ module tb_write_encode_time;
 
   localparam int unsigned BUDGET = 1100;
 
-  logic                     clk;
-  logic                     rst_n;
-  logic                     abort;
-  logic                     word_valid;
-  logic [        AXI_W-1:0] word_data;
-  logic                     busy;
-  logic                     done;
-  logic                     code_we;
-  logic [  CODE_ADDR_W-1:0] code_addr;
-  logic [  2*MOD_OUT_W-1:0] code_wdata;
-  logic                     parity_we;
-  logic [PARITY_ADDR_W-1:0] parity_addr;
-  logic [       LDPC_Z-1:0] parity_wdata;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   abort;
+  logic                   word_valid;
+  logic [      AXI_W-1:0] word_data;
+  logic                   busy;
+  logic                   done;
+  logic                   code_we;
+  logic [CODE_ADDR_W-1:0] code_addr;
+  logic [2*MOD_OUT_W-1:0] code_wdata;
+  logic                   row_re;
+  logic [      ROW_W-1:0] row_raddr;
+  logic [     LDPC_Z-1:0] row_rdata;
+  logic                   row_we;
+  logic [      ROW_W-1:0] row_waddr;
+  logic [     LDPC_Z-1:0] row_wdata;
 
   crz_write_encoder u_encoder (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort       (abort),
-      .word_valid  (word_valid),
-      .word_data   (word_data),
-      .busy        (busy),
-      .done        (done),
-      .code_we     (code_we),
-      .code_addr   (code_addr),
-      .code_wdata  (code_wdata),
-      .parity_we   (parity_we),
-      .parity_addr (parity_addr),
-      .parity_wdata(parity_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .word_valid(word_valid),
+      .word_data (word_data),
+      .busy      (busy),
+      .done      (done),
+      .code_we   (code_we),
+      .code_addr (code_addr),
+      .code_wdata(code_wdata),
+      .row_re    (row_re),
+      .row_raddr (row_raddr),
+      .row_rdata (row_rdata),
+      .row_we    (row_we),
+      .row_waddr (row_waddr),
+      .row_wdata (row_wdata)
   );
+
+  // Model the row RAM, read one clock after the address
+  logic [LDPC_Z-1:0] rows[2**ROW_W];
+
+  always @(posedge clk) begin
+    if (row_we) rows[row_waddr] <= row_wdata;
+    if (row_re) row_rdata <= rows[row_raddr];
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -46,7 +60,7 @@ module tb_write_encode_time;
   always @(posedge clk) begin
     cycle++;
     if (code_we) code_writes++;
-    if (parity_we) parity_writes++;
+    if (row_we && u_encoder.solving) parity_writes++;
   end
 
   // Encode sectors at one word per clock and time each one
