@@ -71,16 +71,20 @@ SYNTH_MEMORY_CAP ?= 14000000
 UNIT_ABC_AREA ?= 1
 UNIT_TABLE = $(WORK)/$(BLOCK)-units.txt
 
+# Command put in front of each group run, for example a wrapper that waits for free memory
+UNIT_RUN ?=
+
 # Synthesize one build group by group, one run at a time, with the other units stubbed
 synth-units:
 	@test -n "$(GROUPS)" || (echo "synth-units: set BLOCK to crz_rdc8 or crz_rdc4"; exit 1)
 	mkdir -p $(WORK)
 	rm -f $(UNIT_TABLE)
-	$(if $(strip $(foreach group,$(GROUPS),$(GROUP_$(group)_PARTS))),$(MAKE) --no-print-directory \
-		synth-engine BLOCK=$(BLOCK) || echo "unit_report engine FAILED" >> $(UNIT_TABLE))
-	$(foreach group,$(GROUPS),$(MAKE) --no-print-directory synth-group BLOCK=$(BLOCK) \
+	$(if $(strip $(foreach group,$(GROUPS),$(GROUP_$(group)_PARTS))),$(UNIT_RUN) $(MAKE) \
+		--no-print-directory synth-engine BLOCK=$(BLOCK) \
+		|| echo "unit_report engine FAILED" >> $(UNIT_TABLE))
+	$(foreach group,$(GROUPS),$(UNIT_RUN) $(MAKE) --no-print-directory synth-group BLOCK=$(BLOCK) \
 		GROUP=$(group) || echo "unit_report $(group) FAILED" >> $(UNIT_TABLE);)
-	@echo "synth-units: $(BLOCK) per-unit cells and worst setup slack at WC before placement"
+	@echo "synth-units: $(BLOCK) cells, area, macros and worst setup slack at WC before placement"
 	@cat $(UNIT_TABLE)
 	@! grep -q FAILED $(UNIT_TABLE)
 

@@ -34,16 +34,57 @@ proc report_units {} {
   # Exclude the reset port before placement, because its net is not buffered yet
   set_false_path -from [get_ports rst_n]
 
-  # Count cells per unit, leaving out the stubbed units
+  # Count cells and area per unit, leaving out the stubbed units
   set stubs {}
   if {[info exists ::env(UNIT_STUBS)]} {
     set stubs $::env(UNIT_STUBS)
   }
+  set part_patterns {}
+  if {[info exists ::env(UNIT_PART_STUBS)]} {
+    foreach part $::env(UNIT_PART_STUBS) {
+      set levels [lmap level [split $part .] {format {%s(\[\d+\])?} $level}]
+      lappend part_patterns "^(.*[./])?([join $levels {[./]}])[./]"
+    }
+  }
+  set block [ord::get_db_block]
+  set micron [$block getDbUnitsPerMicron]
+  set parts [dict create]
   set cells [dict create]
-  foreach inst [[ord::get_db_block] getInsts] {
+  set area [dict create]
+  set macros [dict create]
+  set macro_area [dict create]
+  foreach inst [$block getInsts] {
     set unit [unit_of [$inst getName]]
-    if {[lsearch -exact $stubs $unit] < 0} {
+    if {[lsearch -exact $stubs $unit] >= 0} {
+      continue
+    }
+
+    # Count a stubbed part once per instance and leave its stub cells out
+    set name [string map {\\ {}} [$inst getName]]
+    set stubbed 0
+    foreach pattern $part_patterns {
+      if {[regexp $pattern $name -> prefix path]} {
+        dict set parts $unit "$prefix$path" 1
+        set stubbed 1
+      }
+    }
+    if {$stubbed} {
+      continue
+    }
+
+    set master [$inst getMaster]
+    set size [expr {double([$master getWidth]) * [$master getHeight] / ($micron * $micron)}]
+    foreach table {cells area macros macro_area} {
+      if {![dict exists [set $table] $unit]} {
+        dict set $table $unit 0
+      }
+    }
+    if {[$master isBlock]} {
+      dict incr macros $unit
+      dict set macro_area $unit [expr {[dict get $macro_area $unit] + $size}]
+    } else {
       dict incr cells $unit
+      dict set area $unit [expr {[dict get $area $unit] + $size}]
     }
   }
 
@@ -62,13 +103,21 @@ proc report_units {} {
     }
   }
 
+  # Print one row per unit, macros and stubbed parts apart from the standard cells
   foreach unit [lsort [dict keys $cells]] {
+    set stubbed_parts 0
+    if {[dict exists $parts $unit]} {
+      set stubbed_parts [dict size [dict get $parts $unit]]
+    }
+    set size [format "cells %8d area %10.1f macros %3d macro_area %10.1f parts %2d" \
+      [dict get $cells $unit] [dict get $area $unit] [dict get $macros $unit] \
+      [dict get $macro_area $unit] $stubbed_parts]
     if {[dict exists $worst $unit]} {
       lassign [dict get $worst $unit] slack start end
-      puts [format "unit_report %-20s cells %8d slack %9.1f from %s to %s" $unit \
-        [dict get $cells $unit] $slack $start $end]
+      puts [format "unit_report %-20s %s slack %9.1f from %s to %s" $unit $size $slack $start \
+        $end]
     } else {
-      puts [format "unit_report %-20s cells %8d slack none" $unit [dict get $cells $unit]]
+      puts [format "unit_report %-20s %s slack none" $unit $size]
     }
   }
 }
