@@ -74,6 +74,10 @@ UNIT_TABLE = $(WORK)/$(BLOCK)-units.txt
 # Command put in front of each group run, for example a wrapper that waits for free memory
 UNIT_RUN ?=
 
+# Table row of a failed run, which names a run that ran out of memory under the cap
+unit_failure = unit_report $(1) FAILED$$(grep -qsE 'bad_alloc|[Oo]ut of memory|Cannot allocate' \
+	$(2)/logs/asap7/*/base/*.log && echo " out of memory under the cap of $(SYNTH_MEMORY_CAP) KiB")
+
 # Synthesize one build group by group, one run at a time, with the other units stubbed
 synth-units:
 	@test -n "$(GROUPS)" || (echo "synth-units: set BLOCK to crz_rdc8 or crz_rdc4"; exit 1)
@@ -81,9 +85,10 @@ synth-units:
 	rm -f $(UNIT_TABLE)
 	$(if $(strip $(foreach group,$(GROUPS),$(GROUP_$(group)_PARTS))),$(UNIT_RUN) $(MAKE) \
 		--no-print-directory synth-engine BLOCK=$(BLOCK) \
-		|| echo "unit_report engine FAILED" >> $(UNIT_TABLE))
+		|| echo "$(call unit_failure,engine,$(ENGINE_WORK))" >> $(UNIT_TABLE))
 	$(foreach group,$(GROUPS),$(UNIT_RUN) $(MAKE) --no-print-directory synth-group BLOCK=$(BLOCK) \
-		GROUP=$(group) || echo "unit_report $(group) FAILED" >> $(UNIT_TABLE);)
+		GROUP=$(group) || echo "$(call unit_failure,$(group),$(WORK)/$(BLOCK)-$(group))" \
+		>> $(UNIT_TABLE);)
 	@echo "synth-units: $(BLOCK) cells, area, macros and worst setup slack at WC before placement"
 	@cat $(UNIT_TABLE)
 	@! grep -q FAILED $(UNIT_TABLE)
