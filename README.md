@@ -260,6 +260,92 @@ submodules has at least +1,509 ps. One engine with its wrapper is about 346,000 
 engines of an instance are about 2.1 million cells, and `crz_rdc8` holds two instances. The engine runs took 20 and 30 minutes
 on the shared machine and peaked at 2.9 GB in Yosys. The detector runs peaked at 0.2 GB.
 
+### Area by unit
+
+The unit synthesis also gives the size of every unit. For each unit, `syn/report.tcl` counts the
+standard cells and adds up their area, and it counts the macros and their area apart. Areas are
+the cell and macro outlines of the LEF views in um^2, without the 2 um macro halo. The slack is
+the worst setup slack at the slow corner (WC) before placement, read as in the synthesis by unit
+above. Each stubbed engine of a soft detector is left out of its detector's row and counted in
+the report (`parts`). One engine is synthesized on its own, and its rows (`engine`) count once for
+each of the six engines of a detector.
+
+You get the table of a build with `make -C syn synth-units BLOCK=crz_rdc4` (or `crz_rdc8`) and
+`SYNTH_MEMORY_CAP=9000000`. The rows below come from that target, run one group at a time with
+`GROUPS` and `NUM_CORES=2` on the present tree, each group run waiting for free memory through
+`UNIT_RUN`. A group that runs out of memory under the cap is listed as such in the table of the
+target, never with zero cells.
+
+| Build | Group | Unit | Cells | Cell area (um^2) | Macros | Macro area (um^2) | WC setup slack (ps) |
+|---|---|---|---|---|---|---|---|
+| `crz_rdc8` | misc | `top` | 3,007 | 463 | 0 | 0 | +1,264 |
+| `crz_rdc8` | misc | `u_control` | 18,115 | 2,796 | 4 | 1,404 | +1,026 |
+| `crz_rdc8` | misc | `u_format` | 55,420 | 7,483 | 0 | 0 | +873 |
+| `crz_rdc8` | misc | `u_frontend` | 29,000 | 3,396 | 0 | 0 | +1,260 |
+| `crz_rdc8` | misc | `u_gain_loop` | 1,484 | 165 | 0 | 0 | +1,728 |
+| `crz_rdc8` | misc | `u_gate` | 64 | 23 | 0 | 0 | +1,591 |
+| `crz_rdc8` | misc | `u_loop_acq` | 6,083 | 754 | 0 | 0 | +1,376 |
+| `crz_rdc8` | misc | `u_loop_error` | 18,499 | 2,151 | 0 | 0 | +1,522 |
+| `crz_rdc8` | misc | `u_read_output` | 24,714 | 3,220 | 2 | 5,586 | +1,216 |
+| `crz_rdc8` | misc | `u_status_merge` | 66 | 24 | 0 | 0 | +1,387 |
+| `crz_rdc8` | misc | `u_timing_loop` | 9,687 | 1,124 | 0 | 0 | +1,082 |
+| `crz_rdc8` | misc | `u_write_path` | 34,519 | 4,182 | 14 | 3,613 | +598 |
+| `crz_rdc4` | misc | `top` | 4,919 | 748 | 0 | 0 | +1,264 |
+| `crz_rdc4` | misc | `u_control` | 18,155 | 2,793 | 4 | 1,404 | +967 |
+| `crz_rdc4` | misc | `u_format` | 45,315 | 6,224 | 0 | 0 | +960 |
+| `crz_rdc4` | misc | `u_frontend` | 17,360 | 2,140 | 0 | 0 | +1,141 |
+| `crz_rdc4` | misc | `u_gain_loop` | 1,507 | 168 | 0 | 0 | +1,736 |
+| `crz_rdc4` | misc | `u_gate` | 64 | 23 | 0 | 0 | +1,591 |
+| `crz_rdc4` | misc | `u_loop_acq` | 5,961 | 760 | 0 | 0 | +1,382 |
+| `crz_rdc4` | misc | `u_loop_error` | 9,557 | 1,122 | 0 | 0 | +1,475 |
+| `crz_rdc4` | misc | `u_read_output` | 24,709 | 3,213 | 2 | 5,586 | +1,216 |
+| `crz_rdc4` | misc | `u_status_merge` | 66 | 24 | 0 | 0 | +1,344 |
+| `crz_rdc4` | misc | `u_timing_loop` | 7,245 | 900 | 0 | 0 | +1,129 |
+| `crz_rdc4` | misc | `u_write_path` | 34,440 | 4,173 | 14 | 3,613 | +667 |
+
+These groups were not run, because the runs are made one at a time on the shared machine and had
+not reached them: `datapath`, `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and
+`datapath`, `manager`, `engine`, `live`, `decoder` of `crz_rdc4`.
+
+#### Write path
+
+The write path was 129,766 cells and 16,508 um^2 of standard cells in `crz_rdc8`, about five
+times the read output. The rows below were measured on a group of only `u_write_path` (`make -C
+syn synth-group BLOCK=crz_rdc8 GROUP=write GROUP_write=u_write_path SYNTH_MEMORY_CAP=9000000`),
+with the cells of each module from the Yosys statistics of the same run. Two parts held most of
+it. The LDPC encoder kept the 15 syndrome rows of 256 bits in flops and added the three rotated
+circulants of a block column to them in one clock, through three 256-bit rotators. The two parity
+RAMs of 15 words of 256 bits were built from flops, because each is under the 4,096-bit limit of
+the RAM wrapper.
+
+A block column completes at most once every 7 clocks, so the encoder now adds one circulant per
+clock, by reading the syndrome row, adding the rotated block and writing the row back. The
+syndrome rows of the slot being encoded live in a row RAM of 32 words of 256 bits, 16 per slot,
+and the solved parity blocks are written over them, so the row RAM also replaces both parity RAMs.
+It maps to six `fakeregfile_32x46` macros. The 1,025th code pair of each slot moved into a
+register, so that each code RAM takes four `fakeram7_256x34` macros instead of five. A sector now
+takes 1,061 clocks to encode (`dv/unit/write_encode_time`), one more than before.
+
+| Module | Cells before | Cells after |
+|---|---|---|
+| `crz_write_encoder`, without the modulation encoders | 71,002 | 18,691 |
+| `crz_mod_encoder`, two instances | 6,824 | 6,838 |
+| Parity RAMs, two `crz_ram_sp` of 15 x 256 bits in flops | 42,424 | none |
+| Row RAM, `crz_ram_1r1w` of 32 x 256 bits | none | 8 and 6 macros |
+| Code RAMs, two `crz_ram_sp` | 732 and 10 macros | 694 and 8 macros |
+| `crz_write_serializer` | 5,437 | 5,533 |
+| `crz_crc32` | 817 | 817 |
+| `crz_write_path`, own logic | 2,540 | 2,298 |
+| Write path in total | 129,766 | 34,865 |
+| Standard-cell area (um^2) | 16,508 | 4,213 |
+| Macro area (um^2) | 3,751 | 3,613 |
+| WC setup slack (ps) | +698 | +598 |
+
+The worst path of the write path is the same before and after, from the `s_axis_wr_tvalid` port
+through the CRC. The write-path unit tests (`dv/unit/write_path`, `write_path_4`, `write_crc`,
+`write_encode_time`, `mod_exhaustive`) and the top-level tests `dv/top/wr_*` and `dv/top/e2e_*`
+pass bit for bit against the C model, and the write path's checker holds in all of them.
+
 ### Acquisition sweep
 
 `make acq` reads one sector of each build at 23 dB for every combination of frequency offset
