@@ -268,7 +268,8 @@ the cell and macro outlines of the LEF views in um^2, without the 2 um macro hal
 the worst setup slack at the slow corner (WC) before placement, read as in the synthesis by unit
 above. Each stubbed engine of a soft detector is left out of its detector's row and counted in
 the report (`parts`). One engine is synthesized on its own, and its rows (`engine`) count once for
-each of the six engines of a detector.
+each of the six engines of a detector. The row `top` holds the logic of `crz_core` outside the
+units. It is taken from the `misc` group only, so that it is counted once.
 
 You get the table of a build with `make -C syn synth-units BLOCK=crz_rdc4` (or `crz_rdc8`) and
 `SYNTH_MEMORY_CAP=9000000`. The rows below come from that target, run one group at a time with
@@ -302,10 +303,12 @@ target, never with zero cells.
 | `crz_rdc4` | misc | `u_status_merge` | 66 | 24 | 0 | 0 | +1,344 |
 | `crz_rdc4` | misc | `u_timing_loop` | 7,245 | 900 | 0 | 0 | +1,129 |
 | `crz_rdc4` | misc | `u_write_path` | 34,440 | 4,173 | 14 | 3,613 | +667 |
+| `crz_rdc4` | datapath | `u_equalizer` | 96,889 | 10,988 | 0 | 0 | +1,267 |
+| `crz_rdc4` | datapath | `u_fdts` | 27,370 | 3,093 | 0 | 0 | +1,060 |
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
 not reached them: `datapath`, `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and
-`datapath`, `manager`, `engine`, `live`, `decoder` of `crz_rdc4`.
+`manager`, `engine`, `live`, `decoder` of `crz_rdc4`.
 
 #### Write path
 
