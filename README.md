@@ -291,6 +291,8 @@ target, never with zero cells.
 | `crz_rdc8` | misc | `u_status_merge` | 66 | 24 | 0 | 0 | +1,387 |
 | `crz_rdc8` | misc | `u_timing_loop` | 9,687 | 1,124 | 0 | 0 | +1,082 |
 | `crz_rdc8` | misc | `u_write_path` | 34,519 | 4,182 | 14 | 3,613 | +598 |
+| `crz_rdc8` | datapath | `u_equalizer` | 189,352 | 21,294 | 0 | 0 | +1,241 |
+| `crz_rdc8` | datapath | `u_fdts` | 49,023 | 5,366 | 0 | 0 | +1,004 |
 | `crz_rdc4` | misc | `top` | 4,919 | 748 | 0 | 0 | +1,264 |
 | `crz_rdc4` | misc | `u_control` | 18,155 | 2,793 | 4 | 1,404 | +967 |
 | `crz_rdc4` | misc | `u_format` | 45,315 | 6,224 | 0 | 0 | +960 |
@@ -307,8 +309,8 @@ target, never with zero cells.
 | `crz_rdc4` | datapath | `u_fdts` | 27,370 | 3,093 | 0 | 0 | +1,060 |
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `datapath`, `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and
-`manager`, `engine`, `live`, `decoder` of `crz_rdc4`.
+not reached them: `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `manager`,
+`engine`, `live`, `decoder` of `crz_rdc4`.
 
 #### Write path
 
