@@ -307,10 +307,11 @@ target, never with zero cells.
 | `crz_rdc4` | misc | `u_write_path` | 34,440 | 4,173 | 14 | 3,613 | +667 |
 | `crz_rdc4` | datapath | `u_equalizer` | 96,889 | 10,988 | 0 | 0 | +1,267 |
 | `crz_rdc4` | datapath | `u_fdts` | 27,370 | 3,093 | 0 | 0 | +1,060 |
+| `crz_rdc4` | manager | `u_sector_manager` | 280,474 | 33,017 | 215 | 166,013 | +78 |
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `manager`,
-`engine`, `live`, `decoder` of `crz_rdc4`.
+not reached them: `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `engine`,
+`live`, `decoder` of `crz_rdc4`.
 
 #### Write path
 
