@@ -43,7 +43,7 @@ proc report_units {} {
   if {[info exists ::env(UNIT_PART_STUBS)]} {
     foreach part $::env(UNIT_PART_STUBS) {
       set levels [lmap level [split $part .] {format {%s(\[\d+\])?} $level}]
-      lappend part_patterns "^(.*[./])?([join $levels {[./]}])[./]"
+      lappend part_patterns [format {^(.*[./])?(%s)[./]} [join $levels {[./]}]]
     }
   }
   set block [ord::get_db_block]
