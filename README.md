@@ -308,10 +308,21 @@ target, never with zero cells.
 | `crz_rdc4` | datapath | `u_equalizer` | 96,889 | 10,988 | 0 | 0 | +1,267 |
 | `crz_rdc4` | datapath | `u_fdts` | 27,370 | 3,093 | 0 | 0 | +1,060 |
 | `crz_rdc4` | manager | `u_sector_manager` | 280,474 | 33,017 | 215 | 166,013 | +78 |
+| `crz_rdc4` | engine | `top` | 38,976 | 5,863 | 0 | 0 | +1,509 |
+| `crz_rdc4` | engine | `u_acs` | 27,826 | 3,095 | 0 | 0 | +1,299 |
+| `crz_rdc4` | engine | `u_bmu` | 174,491 | 20,043 | 0 | 0 | +1,418 |
+| `crz_rdc4` | engine | `u_sova` | 103,797 | 11,127 | 0 | 0 | +988 |
+| `crz_rdc4` | live | `u_detector` (6 engine stubs left out) | 4,298 | 626 | 0 | 0 | +1,666 |
+
+In `crz_rdc4` one engine with its wrapper registers is 345,090 cells and 40,128 um^2, so the six
+engines of a detector are 2.07 million cells and 240,769 um^2.
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `engine`,
-`live`, `decoder` of `crz_rdc4`.
+not reached them: `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `decoder` of
+`crz_rdc4`.
+
+The report step of the `live` group of `crz_rdc4` failed on a quoting error in `syn/report.tcl`
+and was run again on the same synthesis after the fix.
 
 #### Write path
 
