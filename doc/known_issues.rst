@@ -123,8 +123,14 @@ Features incomplete
        ``crz_mod_encoder`` and ``crz_mod_decoder`` are simulated at gate level
        (``make -C syn gls-<block>``, README).
    * - Gate-level simulation of the full builds
-     - No top-level test has been run on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
-       full design is synthesized only in groups of units with the other units stubbed.
+     - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
+       full design is synthesized only in groups of units with the other units stubbed. One step
+       was tried by hand and is not in the flow: the write path netlist of the ``crz_rdc4``
+       ``misc`` group was placed under the RTL top of ``dv/top/wr_back_to_back_4`` and built with
+       Verilator. It fails that test with a ``wr_enable`` pulse in the first clock, before reset
+       takes hold, and every later sector differs from the model. The cause was not found. Note
+       that the ASAP7 flop models drive their ``delayed_*`` nets only from ``$setuphold``, which
+       Verilator ignores, so those nets must be tied to the pins for a Verilator run.
    * - Gate-level timing
      - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
        static analysis of ``make pnr`` alone.
