@@ -293,6 +293,7 @@ target, never with zero cells.
 | `crz_rdc8` | misc | `u_write_path` | 34,519 | 4,182 | 14 | 3,613 | +598 |
 | `crz_rdc8` | datapath | `u_equalizer` | 189,352 | 21,294 | 0 | 0 | +1,241 |
 | `crz_rdc8` | datapath | `u_fdts` | 49,023 | 5,366 | 0 | 0 | +1,004 |
+| `crz_rdc8` | manager | `u_sector_manager` | 321,908 | 36,734 | 219 | 179,561 | +78 |
 | `crz_rdc4` | misc | `top` | 4,919 | 748 | 0 | 0 | +1,264 |
 | `crz_rdc4` | misc | `u_control` | 18,155 | 2,793 | 4 | 1,404 | +967 |
 | `crz_rdc4` | misc | `u_format` | 45,315 | 6,224 | 0 | 0 | +960 |
@@ -318,8 +319,7 @@ In `crz_rdc4` one engine with its wrapper registers is 345,090 cells and 40,128 
 engines of a detector are 2.07 million cells and 240,769 um^2.
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `manager`, `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `decoder` of
-`crz_rdc4`.
+not reached them: `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `decoder` of `crz_rdc4`.
 
 The report step of the `live` group of `crz_rdc4` failed on a quoting error in `syn/report.tcl`
 and was run again on the same synthesis after the fix.
