@@ -294,6 +294,11 @@ target, never with zero cells.
 | `crz_rdc8` | datapath | `u_equalizer` | 189,352 | 21,294 | 0 | 0 | +1,241 |
 | `crz_rdc8` | datapath | `u_fdts` | 49,023 | 5,366 | 0 | 0 | +1,004 |
 | `crz_rdc8` | manager | `u_sector_manager` | 321,908 | 36,734 | 219 | 179,561 | +78 |
+| `crz_rdc8` | engine | `top` | 39,768 | 5,954 | 0 | 0 | +1,509 |
+| `crz_rdc8` | engine | `u_acs` | 29,304 | 3,310 | 0 | 0 | +1,295 |
+| `crz_rdc8` | engine | `u_bmu` | 174,637 | 20,051 | 0 | 0 | +1,410 |
+| `crz_rdc8` | engine | `u_sova` | 103,044 | 11,127 | 0 | 0 | +1,009 |
+| `crz_rdc8` | live | `u_live_detector` (6 engine stubs left out) | 3,481 | 467 | 0 | 0 | +1,650 |
 | `crz_rdc4` | misc | `top` | 4,919 | 748 | 0 | 0 | +1,264 |
 | `crz_rdc4` | misc | `u_control` | 18,155 | 2,793 | 4 | 1,404 | +967 |
 | `crz_rdc4` | misc | `u_format` | 45,315 | 6,224 | 0 | 0 | +960 |
@@ -315,11 +320,13 @@ target, never with zero cells.
 | `crz_rdc4` | engine | `u_sova` | 103,797 | 11,127 | 0 | 0 | +988 |
 | `crz_rdc4` | live | `u_detector` (6 engine stubs left out) | 4,298 | 626 | 0 | 0 | +1,666 |
 
-In `crz_rdc4` one engine with its wrapper registers is 345,090 cells and 40,128 um^2, so the six
-engines of a detector are 2.07 million cells and 240,769 um^2.
+In `crz_rdc8` one engine with its wrapper registers is 346,753 cells and 40,441 um^2, so the six
+engines of a detector are 2.08 million cells and 242,646 um^2. In `crz_rdc4` one engine with its
+wrapper registers is 345,090 cells and 40,128 um^2, so the six engines of a detector are 2.07
+million cells and 240,769 um^2.
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `engine`, `live`, `replay`, `decoder` of `crz_rdc8`, and `decoder` of `crz_rdc4`.
+not reached them: `replay`, `decoder` of `crz_rdc8`, and `decoder` of `crz_rdc4`.
 
 The report step of the `live` group of `crz_rdc4` failed on a quoting error in `syn/report.tcl`
 and was run again on the same synthesis after the fix.
