@@ -299,6 +299,7 @@ target, never with zero cells.
 | `crz_rdc8` | engine | `u_bmu` | 174,637 | 20,051 | 0 | 0 | +1,410 |
 | `crz_rdc8` | engine | `u_sova` | 103,044 | 11,127 | 0 | 0 | +1,009 |
 | `crz_rdc8` | live | `u_live_detector` (6 engine stubs left out) | 3,481 | 467 | 0 | 0 | +1,650 |
+| `crz_rdc8` | replay | `u_replay_detector` (6 engine stubs left out) | 3,790 | 501 | 0 | 0 | +1,631 |
 | `crz_rdc4` | misc | `top` | 4,919 | 748 | 0 | 0 | +1,264 |
 | `crz_rdc4` | misc | `u_control` | 18,155 | 2,793 | 4 | 1,404 | +967 |
 | `crz_rdc4` | misc | `u_format` | 45,315 | 6,224 | 0 | 0 | +960 |
@@ -326,7 +327,7 @@ wrapper registers is 345,090 cells and 40,128 um^2, so the six engines of a dete
 million cells and 240,769 um^2.
 
 These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `replay`, `decoder` of `crz_rdc8`, and `decoder` of `crz_rdc4`.
+not reached them: `decoder` of `crz_rdc8`, and `decoder` of `crz_rdc4`.
 
 The report step of the `live` group of `crz_rdc4` failed on a quoting error in `syn/report.tcl`
 and was run again on the same synthesis after the fix.
