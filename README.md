@@ -326,8 +326,8 @@ engines of a detector are 2.08 million cells and 242,646 um^2. In `crz_rdc4` one
 wrapper registers is 345,090 cells and 40,128 um^2, so the six engines of a detector are 2.07
 million cells and 240,769 um^2.
 
-These groups were not run, because the runs are made one at a time on the shared machine and had
-not reached them: `decoder` of `crz_rdc8`, and `decoder` of `crz_rdc4`.
+The `decoder` group was not run in either build, because each run takes about an hour and the
+runs are made one at a time on the shared machine, so this table has no row for `u_decoder`.
 
 The report step of the `live` group of `crz_rdc4` failed on a quoting error in `syn/report.tcl`
 and was run again on the same synthesis after the fix.
