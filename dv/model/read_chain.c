@@ -1344,7 +1344,7 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[25] = 0x00000004u;
   words[26] = 0x00201804u;
   words[27] = 0x00001008u;
-  words[28] = 0x080C0408u;
+  words[28] = 0x080C0404u;
 }
 
 /*

@@ -541,7 +541,7 @@ static void default_zone(crz_read_zone *zone, const int8_t g[CRZ_TARGET_TAPS])
   zone->fmt.preamble_threshold = 32;
   zone->fmt.sync_early = 8;
   zone->fmt.sync_late = 16;
-  zone->cap_first = 8;
+  zone->cap_first = 4;
   zone->cap_second = 4;
   zone->cap_first_ext = 12;
   zone->cap_second_ext = 8;

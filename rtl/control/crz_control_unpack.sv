@@ -40,7 +40,7 @@ module crz_control_unpack
     params.fmt.preamble_threshold = 8'd32;
     params.fmt.sync_early = 8'd8;
     params.fmt.sync_late = 8'd16;
-    params.dec.cap_first = ITER_W'(8);
+    params.dec.cap_first = ITER_W'(4);
     params.dec.cap_second = ITER_W'(4);
     params.dec.cap_first_ext = ITER_W'(12);
     params.dec.cap_second_ext = ITER_W'(8);

@@ -1256,7 +1256,7 @@ package crz_regs_tb_pkg;
     params.fmt.preamble_threshold = 8'd32;
     params.fmt.sync_early = 8'd8;
     params.fmt.sync_late = 8'd16;
-    params.dec.cap_first = 6'd8;
+    params.dec.cap_first = 6'd4;
     params.dec.cap_second = 6'd4;
     params.dec.cap_first_ext = 6'd12;
     params.dec.cap_second_ext = 6'd8;
