@@ -33,6 +33,9 @@ package crz_manager_pkg;
       input logic [crz_pkg::ITER_W-1:0] cap_first_ext, input int unsigned lanes);
     logic [crz_pkg::ITER_W-1:0] cap;
     cap = (retry == crz_pkg::RETRY_EXTENDED) ? cap_first_ext : cap_first;
+
+    // Time a cap of 0 as 1, because the decoder runs one iteration for it
+    if (cap == '0) cap = crz_pkg::ITER_W'(1);
     return MARGIN_W'(LOAD_CLOCKS + replay_clocks(
         lanes
     ) + MIN_DECODE_CLOCKS) + MARGIN_W'(ITER_CLOCKS) * MARGIN_W'(cap);

@@ -460,6 +460,9 @@ module crz_mgr_tb #(
   int  job_deadline_order_errors = 0;
   int  stopped_ext_jobs = 0;
   bit  first_stopped[int];
+  bit  first_write_ext[int];
+  int  first_taken[int];
+  int  first_iters[int];
 
   initial begin
     job.req_ready = 1'b0;
@@ -476,7 +479,13 @@ module crz_mgr_tb #(
       @(negedge clk);
       while (decoder_hold) @(negedge clk);
       job.req_ready = 1'b1;
-      while (!job.req_valid || cfg.chan_rst) @(negedge clk);
+
+      // Take no job while held, even one that is ready before the hold
+      while (!job.req_valid || cfg.chan_rst || decoder_hold) begin
+        job.req_ready = !decoder_hold;
+        @(negedge clk);
+      end
+      job.req_ready = 1'b1;
       @(posedge clk);
       req = job.req;
       @(negedge clk);
@@ -491,6 +500,10 @@ module crz_mgr_tb #(
       end
       if (is_redecode_job) check_redecode_job(req);
       else check_job(req);
+      if (!is_redecode_job && !req.second) begin
+        first_write_ext[seq] = req.write_ext;
+        first_taken[seq] = cycle;
+      end
 
       // Read every column and compare with the position map
       fork
@@ -518,19 +531,21 @@ module crz_mgr_tb #(
       stop_cycle = -1;
       iter_start = cycle + 1;
 
-      // Stall a slow job before its first iteration
+      // Stall a slow job before its first iteration, and end the stall at a stop as the decoder
+      // ends its wait phase
       repeat (is_redecode_job ? 0 : load_delay_tb) begin
         @(negedge clk);
         if (job.stop && stop_cycle < 0) stop_cycle = cycle;
-        if (cfg.chan_rst) break;
+        if (cfg.chan_rst || stop_cycle >= 0) break;
       end
       if (cfg.chan_rst) continue;
 
-      while (iters < int'(req.cap) && stop_cycle < 0) begin
+      // Run one iteration for a cap of 0, as the decoder does
+      while (iters < ((req.cap == '0) ? 1 : int'(req.cap)) && stop_cycle < 0) begin
         repeat (ITER_CLOCKS) begin
           @(negedge clk);
           if (job.stop && stop_cycle < 0) stop_cycle = cycle;
-          if (cfg.chan_rst) break;
+          if (cfg.chan_rst || stop_cycle >= 0) break;
         end
         if (cfg.chan_rst) break;
         iters++;
@@ -550,13 +565,14 @@ module crz_mgr_tb #(
         if (stop_cycle >= 0) break;
       end
       if (cfg.chan_rst) continue;
+      if (!is_redecode_job && !req.second) first_iters[seq] = iters;
       if (is_redecode_job) begin
         finish_redecode_job(req, ok, iters, stop_cycle >= 0);
         continue;
       end
       if (stop_cycle >= 0) begin
         stops_seen++;
-        repeat (STOP_LATENCY - ITER_CLOCKS / 2) @(negedge clk);
+        while (cycle < stop_cycle + STOP_LATENCY) @(negedge clk);
       end else repeat (150) @(negedge clk);
       check_stop(seq, stop_cycle, iter_start);
 
@@ -1163,6 +1179,53 @@ module crz_mgr_tb #(
     send_sector(1, 2, 0, SD_LATENCY, RETRY_NORMAL);
   endtask
 
+  // A first-pass cap of 0 is timed and run as a cap of 1
+  task automatic run_cap_zero();
+    int need;
+    int roomy;
+    int tight;
+    int start;
+
+    need = int'(LDPC_COLS) + REPLAY_CLOCKS + MIN_DECODE_CLOCKS + ITER_CLOCKS;
+    $display("a first pass with a cap of 0 needs %0d clocks before its stop time", need);
+
+    // Decode one sector with room for a replay
+    roomy = seq_next;
+    send_sector(0, 0, 0, SD_LATENCY, RETRY_NORMAL, 1, 4);
+    start = cycle;
+    while (!closed_seq.exists(roomy) && cycle < start + 2 * DEADLINE_CLOCKS) @(negedge clk);
+
+    // Offer the next one in the middle of the clocks that the iteration needs
+    decoder_hold = 1;
+    tight = seq_next;
+    fork
+      send_sector(0, 0, 0, SD_LATENCY, RETRY_NORMAL, 1, 4);
+    join_none
+    start = cycle;
+    while (!stop_at.exists(tight) && cycle < start + SECTOR_PERIOD) @(negedge clk);
+    if (!stop_at.exists(tight)) fail("setup: no slot for the second sector");
+    while (stop_at.exists(tight) && cycle < stop_at[tight] - need + ITER_CLOCKS / 2) @(negedge clk);
+    decoder_hold = 0;
+    start = cycle;
+    while (!closed_seq.exists(tight) && cycle < start + 2 * DEADLINE_CLOCKS) @(negedge clk);
+
+    foreach (first_write_ext[seq]) begin
+      $display("sector %0d: first pass taken %0d clocks before its stop time, %0d iterations, extrinsic %0d",
+               seq, stop_at[seq] - first_taken[seq], first_iters[seq], first_write_ext[seq]);
+    end
+    if (!first_write_ext.exists(roomy) || !first_write_ext.exists(tight)) begin
+      fail("setup: a first pass with a cap of 0 was never taken");
+    end else begin
+      if (stop_at[tight] - first_taken[tight] >= need ||
+          stop_at[tight] - first_taken[tight] < need - ITER_CLOCKS)
+        fail("setup: the second first pass was not taken inside the iteration clocks");
+      if (!first_write_ext[roomy]) fail("cap 0 with room for a replay sent without its extrinsic");
+      if (first_write_ext[tight]) fail("cap 0 timed as no iteration: extrinsic asked without room");
+      if (!sector[roomy].replayed) fail("cap 0 with room for a replay got no replay");
+      if (sector[tight].replayed) fail("cap 0 without room for a replay was replayed");
+    end
+  endtask
+
   task automatic run_edf();
     int start;
     $display("a second pass and a younger first pass ready together, the second pass ready later");
@@ -1423,6 +1486,7 @@ module crz_mgr_tb #(
       "expire": run_expire();
       "order": run_order();
       "edf": run_edf();
+      "cap_zero": run_cap_zero();
       "stopped": run_stopped();
       "overrun": run_overrun();
       "reset": run_reset();
