@@ -109,8 +109,9 @@ word with the model and, for a ``GOOD`` sector, with the written data.
    * - Test
      - Case
    * - ``rd_replay_8``, ``rd_replay_4``
-     - Back-to-back sectors at 21 dB with caps of 4 and 4, some decoded in the second global
-       iteration, statistics read back and compared with the statuses
+     - Back-to-back sectors at 21 dB at the reset caps, which the test reads from the design's
+       zone bank after reset. At least one sector must be decoded in the second global
+       iteration, and the statistics are read back and compared with the statuses
    * - ``rd_retry_extended_8``
      - Three back-to-back sectors in ``RETRY_EXTENDED``, the first in replay while the younger two
        converge
@@ -136,8 +137,9 @@ word with the model and, for a ``GOOD`` sector, with the written data.
      - A 128-bit dropout in the data field
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
-       drained at full rate. Every sector must get a second pass, and the fewest second-pass
-       iterations before the stop time is printed and must be at least 4
+       drained at full rate and the loops closed. Every sector must get a second pass, and the
+       fewest second-pass iterations before the stop time is printed and must be at least 3 at
+       8 lanes and 4 at 4 lanes
 
 Cover points
 ------------

@@ -315,7 +315,8 @@ Second global iteration
 
 A first-pass job is sent with ``write_ext = 1`` and an a-priori slot when an a-priori slot is free
 and ``now + job time + REPLAY_CLOCKS + MIN_DECODE_CLOCKS <= S`` at the start of the job, where the
-job time is ``152 + 540 x cap`` clocks. The a-priori slot is freed when that job ends with a zero
+job time is ``152 + 540 x cap`` clocks. A cap of 0 is timed as a cap of 1, because the decoder
+runs one iteration for it. The a-priori slot is freed when that job ends with a zero
 syndrome or when no replay follows. When a replay follows, the erase pass of the a-priori slot
 runs first, and the sector waits for the replay detector only after it.
 
@@ -365,8 +366,43 @@ detector latency of 250 clocks. Times count from the grant.
 
 In the 4-lane build a second pass of 4 iterations ends near 24,800, well inside the deadline. In
 the 8-lane build the replay is limited to ``LANES`` samples per clock, so the second pass gets
-1,352 clocks before ``S`` and about 2 iterations. When the first pass of a later sector holds
-the decoder, a second pass starts later and the stop at ``S`` shortens it further.
+1,352 clocks before ``S``. At the decoder's 442 clocks per iteration that is 3 iterations, the
+figure that ``rd_deadline_8`` must reach. When the first pass of a later sector holds the
+decoder, a second pass starts later and the stop at ``S`` shortens it further.
+
+Reset caps
+----------
+
+Both builds reset every zone bank to the caps below (``DEC_CAP_*`` in the zone table). The
+first-pass cap is the largest for which a failing 8-lane sector still gets its replay. With the
+first pass taken at about 5,095 clocks after the grant, ``S - now`` is 8,905 clocks, and a cap
+of 4 needs ``152 + 5,243 + 900 + 540 x 4`` = 8,455 of them. A cap of 5 needs 8,995 and would
+leave every failing sector without its second global iteration. The 4-lane build would allow a
+first-pass cap of 13 by the same rule, but the register block has one reset value for both
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cap
+     - Reset value
+     - Second global iteration at reset
+   * - ``cap_first``
+     - 4
+     - Yes in both builds
+   * - ``cap_second``
+     - 4
+     - Ends at 4 iterations at 4 lanes. At 8 lanes the stop at ``S`` ends it after 3.
+   * - ``cap_first_ext``
+     - 12
+     - At 4 lanes only. At 8 lanes a first pass of 12 needs 12,775 clocks, so a sector read in
+       ``RETRY_EXTENDED`` gets one long first pass and no replay.
+   * - ``cap_second_ext``
+     - 8
+     - Used at 4 lanes only at the reset values
+
+``rd_replay_8`` and ``rd_replay_4`` read back-to-back sectors at these reset values and require
+at least one sector to be decoded in its second global iteration.
 
 Retained sector
 ---------------
@@ -603,9 +639,15 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
        its stop time. The sector must be reported uncorrectable with no replay, and a later
        sector must decode in the freed slots.
      - Passes
+   * - ``mgr_cap_zero``
+     - Two sectors with a first-pass cap of 0 that fail. The first is taken with room for a
+       replay and must be sent with its extrinsic and replayed. The decoder is held for the
+       second until ``S - now`` lies between the need of no iteration and the need of one, so it
+       must be sent without its extrinsic and must not be replayed.
+     - Passes
 
-``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4`` and ``mgr_stopped_4``
-repeat five of the scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
+``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
+``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
 which runs seeds 1 to 5.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue

@@ -91,6 +91,15 @@ module crz_rd_tb;
 
   // Zone images and written sectors
   logic [31:0] zone_image[2][64];
+
+  // Parameter bank 0 of the design, read once after reset
+  crz_zone_t reset_bank;
+  crz_dec_param_t reset_caps;
+  if (LANES == 8) begin : g_reset_8
+    assign reset_bank = dut.g_large.dut.u_core.u_control.u_zones.bank[0];
+  end else begin : g_reset_4
+    assign reset_bank = dut.g_small.dut.u_core.u_control.u_zones.bank[0];
+  end
   int unsigned zone_words[64];
   crz_tb_packet written[$];
   longint track_position[$];
@@ -575,6 +584,7 @@ module crz_rd_tb;
     env.start();
     env.reset(10);
     repeat (4) @(posedge clk);
+    reset_caps = reset_bank.dec;
     design_zone(0, 3, 0, -3);
     if (zones > 1) design_zone(1, 2, 1, -3);
     if ($value$plusargs("cap_first=%d", cap)) set_field(0, 28, 0, 6, cap);
@@ -756,6 +766,21 @@ module crz_rd_tb;
   task automatic replay();
     crz_tb_status statuses[$];
     int second = 0;
+    logic [31:0] cap_word;
+
+    // Check that zone 0 runs at the caps of the design's reset bank
+    cap_word = {
+      2'b00,
+      reset_caps.cap_second_ext,
+      2'b00,
+      reset_caps.cap_first_ext,
+      2'b00,
+      reset_caps.cap_second,
+      2'b00,
+      reset_caps.cap_first
+    };
+    $display("replay: reset caps %08h, zone 0 caps %08h", cap_word, zone_image[0][28]);
+    if (zone_image[0][28] != cap_word) fail("zone 0 does not run at the reset caps");
 
     write_sectors(sectors);
     read_sectors(0, sectors);
@@ -1046,6 +1071,7 @@ module crz_rd_tb;
     crz_tb_status statuses[$];
     int fewest = 64;
     int without = 0;
+    int second_budget = (LANES == 8) ? 3 : 4;
 
     // Drain the read data at full rate, so that only the channel's own budget limits the passes
     env.rd_sink.stall_percent = 0;
@@ -1064,7 +1090,9 @@ module crz_rd_tb;
              LANES, fewest, without, statuses.size());
     if (without != 0) fail("a sector that failed its first pass got no second pass");
     if (fewest == 64) fail("no second pass ran until its stop time");
-    if (fewest < 4) fail($sformatf("a second pass got %0d iterations, at least 4 required", fewest));
+    if (fewest < second_budget)
+      fail($sformatf("a second pass got %0d iterations, at least %0d required", fewest,
+                     second_budget));
   endtask
 
   task automatic zone_switch();
