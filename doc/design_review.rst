@@ -137,3 +137,45 @@ Second review
        ``ZONE_NOT_READY``.
      - ``control_zones``, ``control_banks`` proof, ``gate_qual``, ``ctl_zone_switch_8``,
        ``ctl_zone_switch_4``.
+
+Found in verification
+---------------------
+
+These cases were found by the slot-table proof and by comparing the manager, the decoder and the
+model against the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A record without data, or a dropped record, that arrives in the clock in which the last
+       LLR of its sector is stored leaves the LLR slot held for ever, so the manager works with
+       one slot less until a soft reset.
+     - Major
+     - The record frees the slot also when the last LLR is stored in the same clock.
+     - ``mgr_slots`` proof, ``a_free_by_deadline`` in ``crz_manager_slots_checker``
+   * - An erase pass can start in the clock in which its LLR slot is released, when a waiting
+       sector expires or when a grant cancels a re-decode that waits for its pass. The engine
+       then zeroes LLRs of a freed slot, possibly of the next sector, and when a pass on a
+       cancelled re-decode ends, it frees the slot of the live sector granted there in the
+       meantime, so that sector is lost.
+     - Major
+     - A pass that starts in a clock owns its slot in that clock, so no release frees it, and
+       no pass starts for an expired sector.
+     - ``mgr_slots`` proof, ``a_erase_slot_owned`` in ``crz_manager_scheduler_checker``
+   * - With the reset caps of 8 and 4, a failing 8-lane first pass never leaves time for the
+       replay, so no sector gets a second global iteration unless software lowers the
+       first-pass cap.
+     - Major
+     - The first-pass cap resets to 4 in both builds (:doc:`units/sector_manager`, Reset caps).
+     - ``rd_replay_8``, ``rd_replay_4`` at the reset caps
+   * - A first-pass cap of 0 is timed as 152 clocks by the manager and run as a cap of 1 by the
+       decoder and the model, so the manager can ask for an extrinsic that leaves no room for
+       the replay.
+     - Minor
+     - The manager times a cap of 0 as a cap of 1, as the specification now states.
+     - ``mgr_cap_zero``, ``mgr_cap_zero_4``

@@ -89,6 +89,13 @@ Features incomplete
        sectors back to back at +1000 and -1000 ppm, and at -1000 ppm the fourth sector misses both
        marks. The results above are those of ``make ci`` on the third loop design with the
        late-detection rule of the format unit.
+   * - Unbounded slot-table proof
+     - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
+       depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
+       on the full set of properties and on each group alone, and it found the design faults of
+       the proof only at depths of 17 to 22, beyond the bound. The proof also takes time as a
+       free value and assumes that the live pass, the record and any replay of a sector end
+       before its stop time, which the deadline arithmetic and not the proof ensures.
    * - Third acquisition measurement
      - The frequency register is refined by a third window on the 2T gap between the sync marks,
        because the preamble leaves too short a span between the first two windows (96 bits at 8

@@ -543,6 +543,11 @@ the unit's bound checker, so it runs in every simulation.
      - Zone bank hand-over rules
    * - ``mgr_desc_order``
      - Sector descriptors leave the sector manager in sector order
+   * - ``mgr_slots``
+     - No LLR, sample, a-priori or output slot is held by two owners, every captured sector is
+       closed once and only then frees its LLR slot, records pair with grants in capture order,
+       and a sector frees its LLR slot within 9 clocks of its stop time. Bounded at 15 clocks
+       (``abc bmc3``), with time abstracted (:doc:`units/sector_manager`)
 
 Planted faults
 --------------

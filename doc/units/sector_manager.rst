@@ -655,3 +655,67 @@ of 4 entries, that every descriptor leaves the queue exactly once, in the order 
 never before it is complete, and with the contents of its fill. Run it with
 ``sby -f mgr_desc_order.sby prove`` in that directory. The re-decode descriptor uses the same
 push port, so the proof covers it unchanged.
+
+Slot-table proof
+----------------
+
+The proof in ``dv/formal/mgr_slots`` runs ``crz_manager_slots``, ``crz_manager_scheduler`` and
+``crz_manager_retain`` together at their own slot counts (3 LLR slots, 4 sample slots, 2 a-priori
+slots and 2 output slots). These counts are already the smallest at which live grants, replays,
+re-decodes and output reservations compete for the same slots, so nothing is scaled down. Run it
+with ``sby -f mgr_slots.sby bmc cover`` in that directory, or with ``make formal``.
+
+The time registers are cut loose: the clock count, the stop times, the clocks left, the
+first-pass needs and the stop-time order take a free value in every clock (Yosys ``abstract
+-state``). A stop time can therefore pass in any clock, and every margin decision can go either
+way, which covers more schedules than the real counters allow. The other inputs are free within
+the rules of the neighbouring units:
+
+* a frame starts only for a granted slot, and its last live LLR follows the frame start,
+* a captured record arrives only for an outstanding grant, and only such a record can be
+  dropped,
+* the replay reader is busy and the replay's last LLR arrives only while a replay runs,
+* the decoder takes a job while it holds fewer than two, ends only jobs it holds, and ends a
+  stopped job within 3 clocks,
+* the erase engine runs one pass at a time, for at most 2 clocks,
+* the read output returns only an output slot whose descriptor is final,
+* the live pass, the record and any replay of a sector end before its stop time, as in the
+  worst-case schedule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - No slot held by two owners
+     - A grant takes a free LLR slot and a free sample slot that is not retained, and a re-decode
+       takes a free LLR slot. No two sectors share a sample, a-priori or output slot. Every slot
+       a sector holds is marked busy, its sample slot is never the retained one, and its output
+       slot is never one that the read output may return. The decoder holds jobs only of busy
+       LLR slots, and the erase engine works only on a busy LLR slot.
+   * - Every captured sector released exactly once
+     - A sector is closed once, by its final result or by a record without data or a dropped
+       record, and its LLR slot is freed only after it has been closed. A sector closed by its
+       record frees its LLR slot once its last LLR is stored.
+   * - Statuses in capture order
+     - Records are paired with grants in grant order, and the order numbers of the sectors in
+       flight follow grant order. With the descriptor queue proof above, statuses leave in
+       capture order.
+   * - Status within a bound
+     - A captured sector frees its LLR slot within 9 clocks after its stop time has passed
+       (the decoder's 3, the erase engine's 2 and 4 clocks of the manager's own).
+
+The proof is bounded. ``abc bmc3`` checks every assertion to a depth of 15 clocks from reset in
+about 1.5 minutes, and the ``cover`` task shows that three busy LLR slots refuse a request, that
+a grant meets a retained slot, that a re-decode job is cancelled by a grant, that a record without
+data meets its last LLR, and that an expired sector and a second pass close, all within 16 clocks.
+The unbounded engine (``abc pdr``) did not finish within 15 minutes, but in its runs it found the
+faults listed under Found in verification in :doc:`../design_review`. To show that 15 clocks
+reach them, each fix was taken out again on a copy of the RTL, and the bounded proof failed every
+time: at step 5 without the record fix, at step 11 without the erase ownership in the clock a
+pass starts, and at step 6 without both erase fixes.
+
+Every property is also a concurrent assertion in ``crz_manager_slots_checker`` (the decoder's
+jobs in ``crz_manager_scheduler_checker``), where it runs in every simulation with the real
+neighbours. There the bound is the deadline itself: a sector must free its LLR slot less than
+``STOP_MARGIN`` clocks after its stop time.

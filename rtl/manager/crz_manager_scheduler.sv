@@ -309,7 +309,8 @@ module crz_manager_scheduler
     end
   end
 
-  // Queue erase passes, channel LLRs first, lowest slot first
+  // Queue erase passes, channel LLRs first, lowest slot first. An expired sector starts no pass,
+  // because expiry may close it in the clock in which the pass would start.
   always_comb begin
     erase_pick_any = 1'b0;
     erase_pick = '0;
@@ -318,11 +319,12 @@ module crz_manager_scheduler
       erase_need_llr[s] = sector_table.sector_busy[s] && sector_table.sector_full[s] &&
           sector_table.sector_recorded[s] &&
           !sector_table.sector_discard[s] && !sector_table.sector_clean[s] &&
+          !sector_table.sector_expired[s] &&
               !(sector_table.is_redecode[s] && sector_table.redecode_cancel) &&
           (sector_table.sector_state[s] == SECTOR_WAIT ||
               sector_table.sector_state[s] == SECTOR_SECOND_WAIT);
       erase_need_ap[s] = sector_table.sector_busy[s] &&
-          sector_table.sector_state[s] == SECTOR_REPLAY_WAIT &&
+          sector_table.sector_state[s] == SECTOR_REPLAY_WAIT && !sector_table.sector_expired[s] &&
           sector_table.sector_has_ap[s] && !sector_table.sector_ap_clean[s];
       sector_table.erase_owned[s] = erase_busy && erase_slot == 2'(s);
     end
@@ -341,6 +343,9 @@ module crz_manager_scheduler
       end
     end
     erase_start = erase_pick_any && !erase_busy && !erase_done;
+
+    // Count a pass that starts in this clock as owning its slot, so that no release frees it
+    if (erase_start) sector_table.erase_owned[erase_pick] = 1'b1;
   end
 
   // Hold the replay detector from the start until the reader has drained

@@ -8,6 +8,7 @@ module crz_manager_scheduler_checker (
     input logic                                              req_ready,
     input crz_pkg::crz_dec_job_t                             req,
     input logic                                              done_valid,
+    input logic                  [                      1:0] done_slot,
     input logic                                              done_owned,
     input logic                                              alloc_req,
     input logic                  [crz_pkg::OUTPUT_SLOTS-1:0] out_busy,
@@ -21,9 +22,21 @@ module crz_manager_scheduler_checker (
     input logic                  [                      1:0] erase_slot
 );
 
+  logic [crz_pkg::LLR_SLOTS-1:0] dec_held;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || chan_rst);
+
+  // Follow the jobs that the decoder holds
+  always_ff @(posedge clk) begin
+    if (!rst_n || chan_rst) begin
+      dec_held <= '0;
+    end else begin
+      if (done_valid) dec_held[done_slot] <= 1'b0;
+      if (req_valid && req_ready) dec_held[req.llr_slot] <= 1'b1;
+    end
+  end
 
   // Job handshake
   a_job_hold :
@@ -37,6 +50,16 @@ module crz_manager_scheduler_checker (
   a_job_has_slot :
   assert property (req_valid |-> out_busy[req.out_slot] && sector_busy[req.llr_slot])
   else $error("job without its output slot or LLR slot");
+
+  a_job_one_per_slot :
+  assert property (req_valid && req_ready |-> !dec_held[req.llr_slot])
+  else $error("second job taken for an LLR slot that the decoder holds");
+
+  for (genvar s = 0; s < int'(crz_pkg::LLR_SLOTS); s++) begin : g_held
+    a_held_slot_busy :
+    assert property (dec_held[s] |-> sector_busy[s])
+    else $error("decoder holds a job of LLR slot %0d, which was freed", s);
+  end
 
   // Re-decode stays out of the way of live sectors
   a_redecode_start_idle :
@@ -71,6 +94,7 @@ bind crz_manager_scheduler crz_manager_scheduler_checker u_checker (
     .req_ready       (job.req_ready),
     .req             (job.req),
     .done_valid      (job.done_valid),
+    .done_slot       (job.done.llr_slot),
     .done_owned      (done_owned),
     .alloc_req       (alloc_req),
     .out_busy        (sector_table.out_busy),

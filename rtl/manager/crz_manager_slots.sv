@@ -228,7 +228,10 @@ module crz_manager_slots
         end else begin
           sector_table.sector_discard[capture_slot[0]] <= 1'b1;
           sample_busy[sector_sample[capture_slot[0]]]  <= 1'b0;
-          if (sector_table.sector_full[capture_slot[0]])
+
+          // Free the slot also when its last LLR is stored in this clock, or it is never freed
+          if (sector_table.sector_full[capture_slot[0]] ||
+              (fill_done[0] && fill_slot[0] == capture_slot[0]))
             sector_table.sector_busy[capture_slot[0]] <= 1'b0;
         end
       end

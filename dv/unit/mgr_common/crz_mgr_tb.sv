@@ -1210,8 +1210,9 @@ module crz_mgr_tb #(
     while (!closed_seq.exists(tight) && cycle < start + 2 * DEADLINE_CLOCKS) @(negedge clk);
 
     foreach (first_write_ext[seq]) begin
-      $display("sector %0d: first pass taken %0d clocks before its stop time, %0d iterations, extrinsic %0d",
-               seq, stop_at[seq] - first_taken[seq], first_iters[seq], first_write_ext[seq]);
+      $display("sector %0d: first pass taken %0d clocks before its stop time, %0d iterations,",
+               seq, stop_at[seq] - first_taken[seq], first_iters[seq],
+               " extrinsic %0d", first_write_ext[seq]);
     end
     if (!first_write_ext.exists(roomy) || !first_write_ext.exists(tight)) begin
       fail("setup: a first pass with a cap of 0 was never taken");
