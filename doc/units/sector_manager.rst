@@ -647,8 +647,8 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
      - Passes
 
 ``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
-``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
-which runs seeds 1 to 5.
+``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test
+runs one seed, except ``mgr_retain``, which runs seeds 1 to 5.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue
 of 4 entries, that every descriptor leaves the queue exactly once, in the order it was pushed,
@@ -665,7 +665,7 @@ slots and 2 output slots). These counts are already the smallest at which live g
 re-decodes and output reservations compete for the same slots, so nothing is scaled down. Run it
 with ``sby -f mgr_slots.sby bmc cover`` in that directory, or with ``make formal``.
 
-The time registers are cut loose: the clock count, the stop times, the clocks left, the
+The time registers are abstracted: the clock count, the stop times, the clocks left, the
 first-pass needs and the stop-time order take a free value in every clock (Yosys ``abstract
 -state``). A stop time can therefore pass in any clock, and every margin decision can go either
 way, which covers more schedules than the real counters allow. The other inputs are free within
@@ -706,9 +706,10 @@ the rules of the neighbouring units:
        (the decoder's 3, the erase engine's 2 and 4 clocks of the manager's own).
 
 The proof is bounded. ``abc bmc3`` checks every assertion to a depth of 15 clocks from reset in
-about 1.5 minutes, and the ``cover`` task shows that three busy LLR slots refuse a request, that
-a grant meets a retained slot, that a re-decode job is cancelled by a grant, that a record without
-data meets its last LLR, and that an expired sector and a second pass close, all within 16 clocks.
+about 2 minutes of CPU time, and the ``cover`` task shows that three busy LLR slots refuse a
+request, that a grant meets a retained slot, that a replay starts while the decoder holds a job,
+that a re-decode job is cancelled by a grant, that a record without data meets its last LLR, and
+that an expired sector and a second pass close, all within 16 clocks.
 The unbounded engine (``abc pdr``) did not finish within 15 minutes, but in its runs it found the
 faults listed under Found in verification in :doc:`../design_review`. To show that 15 clocks
 reach them, each fix was taken out again on a copy of the RTL, and the bounded proof failed every
