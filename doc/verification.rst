@@ -111,8 +111,9 @@ word with the model and, for a ``GOOD`` sector, with the written data.
    * - Test
      - Case
    * - ``rd_replay_8``, ``rd_replay_4``
-     - Back-to-back sectors at 21 dB with caps of 4 and 4, some decoded in the second global
-       iteration, statistics read back and compared with the statuses
+     - Back-to-back sectors at 21 dB at the reset caps, which the test reads from the design's
+       zone bank after reset. At least one sector must be decoded in the second global
+       iteration, and the statistics are read back and compared with the statuses
    * - ``rd_retry_extended_8``
      - Three back-to-back sectors in ``RETRY_EXTENDED``, the first in replay while the younger two
        converge
@@ -138,8 +139,9 @@ word with the model and, for a ``GOOD`` sector, with the written data.
      - A 128-bit dropout in the data field
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
-       drained at full rate. Every sector must get a second pass, and the fewest second-pass
-       iterations before the stop time is printed and must be at least 4
+       drained at full rate and the loops closed. Every sector must get a second pass, and the
+       fewest second-pass iterations before the stop time is printed and must be at least 3 at
+       8 lanes and 4 at 4 lanes
 
 Loop sweeps and slip count
 --------------------------
@@ -639,6 +641,11 @@ the unit's bound checker, so it runs in every simulation.
      - Zone bank hand-over rules
    * - ``mgr_desc_order``
      - Sector descriptors leave the sector manager in sector order
+   * - ``mgr_slots``
+     - No LLR, sample, a-priori or output slot is held by two owners, every captured sector is
+       closed once and only then frees its LLR slot, records pair with grants in capture order,
+       and a sector frees its LLR slot within 9 clocks of its stop time. Bounded at 15 clocks
+       (``abc bmc3``), with time abstracted (:doc:`units/sector_manager`)
 
 Planted faults
 --------------

@@ -315,7 +315,8 @@ Second global iteration
 
 A first-pass job is sent with ``write_ext = 1`` and an a-priori slot when an a-priori slot is free
 and ``now + job time + REPLAY_CLOCKS + MIN_DECODE_CLOCKS <= S`` at the start of the job, where the
-job time is ``152 + 540 x cap`` clocks. The a-priori slot is freed when that job ends with a zero
+job time is ``152 + 540 x cap`` clocks. A cap of 0 is timed as a cap of 1, because the decoder
+runs one iteration for it. The a-priori slot is freed when that job ends with a zero
 syndrome or when no replay follows. When a replay follows, the erase pass of the a-priori slot
 runs first, and the sector waits for the replay detector only after it.
 
@@ -365,8 +366,43 @@ detector latency of 250 clocks. Times count from the grant.
 
 In the 4-lane build a second pass of 4 iterations ends near 24,800, well inside the deadline. In
 the 8-lane build the replay is limited to ``LANES`` samples per clock, so the second pass gets
-1,352 clocks before ``S`` and about 2 iterations. When the first pass of a later sector holds
-the decoder, a second pass starts later and the stop at ``S`` shortens it further.
+1,352 clocks before ``S``. At the decoder's 442 clocks per iteration that is 3 iterations, the
+figure that ``rd_deadline_8`` must reach. When the first pass of a later sector holds the
+decoder, a second pass starts later and the stop at ``S`` shortens it further.
+
+Reset caps
+----------
+
+Both builds reset every zone bank to the caps below (``DEC_CAP_*`` in the zone table). The
+first-pass cap is the largest for which a failing 8-lane sector still gets its replay. With the
+first pass taken at about 5,095 clocks after the grant, ``S - now`` is 8,905 clocks, and a cap
+of 4 needs ``152 + 5,243 + 900 + 540 x 4`` = 8,455 of them. A cap of 5 needs 8,995 and would
+leave every failing sector without its second global iteration. The 4-lane build would allow a
+first-pass cap of 13 by the same rule, but the register block has one reset value for both
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cap
+     - Reset value
+     - Second global iteration at reset
+   * - ``cap_first``
+     - 4
+     - Yes in both builds
+   * - ``cap_second``
+     - 4
+     - Ends at 4 iterations at 4 lanes. At 8 lanes the stop at ``S`` ends it after 3.
+   * - ``cap_first_ext``
+     - 12
+     - At 4 lanes only. At 8 lanes a first pass of 12 needs 12,775 clocks, so a sector read in
+       ``RETRY_EXTENDED`` gets one long first pass and no replay.
+   * - ``cap_second_ext``
+     - 8
+     - Used at 4 lanes only at the reset values
+
+``rd_replay_8`` and ``rd_replay_4`` read back-to-back sectors at these reset values and require
+at least one sector to be decoded in its second global iteration.
 
 Retained sector
 ---------------
@@ -604,13 +640,84 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
        its stop time. The sector must be reported uncorrectable with no replay, and a later
        sector must decode in the freed slots.
      - Passes
+   * - ``mgr_cap_zero``
+     - Two sectors with a first-pass cap of 0 that fail. The first is taken with room for a
+       replay and must be sent with its extrinsic and replayed. The decoder is held for the
+       second until ``S - now`` lies between the need of no iteration and the need of one, so it
+       must be sent without its extrinsic and must not be replayed.
+     - Passes
 
-``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4`` and ``mgr_stopped_4``
-repeat five of the scenarios in the 4-lane build, and they pass. Each test runs one seed, except ``mgr_retain``,
-which runs seeds 1 to 5.
+``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
+``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test
+runs one seed, except ``mgr_retain``, which runs seeds 1 to 5.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue
 of 4 entries, that every descriptor leaves the queue exactly once, in the order it was pushed,
 never before it is complete, and with the contents of its fill. Run it with
 ``sby -f mgr_desc_order.sby prove`` in that directory. The re-decode descriptor uses the same
 push port, so the proof covers it unchanged.
+
+Slot-table proof
+----------------
+
+The proof in ``dv/formal/mgr_slots`` runs ``crz_manager_slots``, ``crz_manager_scheduler`` and
+``crz_manager_retain`` together at their own slot counts (3 LLR slots, 4 sample slots, 2 a-priori
+slots and 2 output slots). These counts are already the smallest at which live grants, replays,
+re-decodes and output reservations compete for the same slots, so nothing is scaled down. Run it
+with ``sby -f mgr_slots.sby bmc cover`` in that directory, or with ``make formal``.
+
+The time registers are abstracted: the clock count, the stop times, the clocks left, the
+first-pass needs and the stop-time order take a free value in every clock (Yosys ``abstract
+-state``). A stop time can therefore pass in any clock, and every margin decision can go either
+way, which covers more schedules than the real counters allow. The other inputs are free within
+the rules of the neighbouring units:
+
+* a frame starts only for a granted slot, and its last live LLR follows the frame start,
+* a captured record arrives only for an outstanding grant, and only such a record can be
+  dropped,
+* the replay reader is busy and the replay's last LLR arrives only while a replay runs,
+* the decoder takes a job while it holds fewer than two, ends only jobs it holds, and ends a
+  stopped job within 3 clocks,
+* the erase engine runs one pass at a time, for at most 2 clocks,
+* the read output returns only an output slot whose descriptor is final,
+* the live pass, the record and any replay of a sector end before its stop time, as in the
+  worst-case schedule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - No slot held by two owners
+     - A grant takes a free LLR slot and a free sample slot that is not retained, and a re-decode
+       takes a free LLR slot. No two sectors share a sample, a-priori or output slot. Every slot
+       a sector holds is marked busy, its sample slot is never the retained one, and its output
+       slot is never one that the read output may return. The decoder holds jobs only of busy
+       LLR slots, and the erase engine works only on a busy LLR slot.
+   * - Every captured sector released exactly once
+     - A sector is closed once, by its final result or by a record without data or a dropped
+       record, and its LLR slot is freed only after it has been closed. A sector closed by its
+       record frees its LLR slot once its last LLR is stored.
+   * - Statuses in capture order
+     - Records are paired with grants in grant order, and the order numbers of the sectors in
+       flight follow grant order. With the descriptor queue proof above, statuses leave in
+       capture order.
+   * - Status within a bound
+     - A captured sector frees its LLR slot within 9 clocks after its stop time has passed
+       (the decoder's 3, the erase engine's 2 and 4 clocks of the manager's own).
+
+The proof is bounded. ``abc bmc3`` checks every assertion to a depth of 15 clocks from reset in
+about 2 minutes of CPU time, and the ``cover`` task shows that three busy LLR slots refuse a
+request, that a grant meets a retained slot, that a replay starts while the decoder holds a job,
+that a re-decode job is cancelled by a grant, that a record without data meets its last LLR, and
+that an expired sector and a second pass close, all within 16 clocks.
+The unbounded engine (``abc pdr``) did not finish within 15 minutes, but in its runs it found the
+faults listed under Found in verification in :doc:`../design_review`. To show that 15 clocks
+reach them, each fix was taken out again on a copy of the RTL, and the bounded proof failed every
+time: at step 5 without the record fix, at step 11 without the erase ownership in the clock a
+pass starts, and at step 6 without both erase fixes.
+
+Every property is also a concurrent assertion in ``crz_manager_slots_checker`` (the decoder's
+jobs in ``crz_manager_scheduler_checker``), where it runs in every simulation with the real
+neighbours. There the bound is the deadline itself: a sector must free its LLR slot less than
+``STOP_MARGIN`` clocks after its stop time.
