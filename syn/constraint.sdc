@@ -4,9 +4,13 @@ set clk_period 2353
 set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
-# The phase code may shorten one period by 8/1024 of it at 8 lanes (8/512 at 4 lanes), and the
-# frequency offset by 1000 ppm more, so the shortest period is kept as uncertainty.
-set_clock_uncertainty -setup 40 [get_clocks clk]
+# The phase code may move by PHASE_STEP_MAX = 2 x LANES codes of 1/128 T in one clock of LANES
+# bits, which shortens a period by 16/1024 of it in both builds (36.8 ps). A frequency offset
+# of 1000 ppm takes 2.4 ps more. The sum, rounded up to 40 ps, is kept as setup uncertainty.
+set phase_step [expr {16.0 / 1024}]
+set frequency_offset 0.001
+set_clock_uncertainty -setup [expr {ceil($clk_period * ($phase_step + $frequency_offset))}] \
+  [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Port budgets: the AFE and controller registers sit next to the block
