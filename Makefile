@@ -6,7 +6,7 @@ BUILD_DIR := build
 SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal mutants coverage synth pnr model clean acq acq_model accuracy
+.PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model accuracy
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -127,12 +127,21 @@ acq:
 acq_model:
 	@python3 dv/bin/run_acq.py --model $(ACQ_ARGS)
 
-# Synthesis of the full design and layout of the unit configurations
+# Synthesis of the full design, and layout and gate-level runs of the layout pieces
 synth:
 	@$(MAKE) -C syn synth
 
 pnr:
 	@$(MAKE) -C syn pnr
+
+pnr-%:
+	@$(MAKE) -C syn $@
+
+gls:
+	@$(MAKE) -C syn gls
+
+gls-%:
+	@$(MAKE) -C syn $@
 
 clean:
 	rm -rf $(BUILD_DIR)

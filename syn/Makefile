@@ -6,25 +6,20 @@ FLOW_HOME ?= /opt/orfs/flow
 NUM_CORES ?= $(shell nproc)
 export TMPDIR := /tmp
 
-# Every macro shape that the RAM wrappers can pick
-ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
-	fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeregfile_128x64 \
-	fakeregfile_64x64 fakeregfile_32x46
+# Layout pieces and their parameters
+PIECE_TABLE_ONLY := 1
+include $(ROOT)/syn/config.mk
 
-# Full builds and layout blocks: name, file list and macros
+# Full builds for synthesis: name, file list and macros
 SYNTH_BLOCKS := crz_rdc8 crz_rdc4
-PNR_BLOCKS := crz_mod_encoder crz_mod_decoder crz_fdts_syn
 crz_rdc8_FLIST := rtl/crz_rdc8.f
 crz_rdc8_MACROS := $(ALL_MACROS)
 crz_rdc4_FLIST := rtl/crz_rdc4.f
 crz_rdc4_MACROS := $(ALL_MACROS)
-crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
-crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
-crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
 .PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
-	$(addprefix pnr-,$(PNR_BLOCKS))
+	$(addprefix pnr-,$(PNR_PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
 	BLOCK=$(1) BLOCK_FLIST="$($(1)_FLIST)" MACROS="$($(1)_MACROS)" NUM_CORES=$(NUM_CORES)
@@ -120,62 +115,92 @@ synth-engine:
 	grep -h 'Peak memory' $(ENGINE_LOGS)/1_2_yosys.log | tail -1 \
 		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
+# 60,000 cells take 18 GB in routing.
+PNR_MEMORY_CAP ?= 20000000
+PNR_WORK := $(ROOT)/build/pnr
 
-$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
-	$(call flow,$*) finish
-	$(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=report \
-		REPORT_KIND=corners REPORT_ODB=6_final.odb REPORT_SDC=6_final.sdc
-	python3 $(ROOT)/syn/check_pnr.py $(WORK)/$*
+# Lay out every piece, one after the other, and fail if any piece fails
+pnr:
+	mkdir -p $(PNR_WORK)
+	rm -f $(PNR_WORK)/summary.txt
+	$(foreach piece,$(PNR_PIECES),if $(MAKE) --no-print-directory pnr-$(piece); then \
+		echo "pnr $(piece) passed" >> $(PNR_WORK)/summary.txt; else \
+		echo "pnr $(piece) FAILED" >> $(PNR_WORK)/summary.txt; fi;)
+	@echo "pnr: sign-off results"
+	@cat $(PNR_WORK)/summary.txt
+	@! grep -q FAILED $(PNR_WORK)/summary.txt
+
+# Route one piece, report its routing state and corners, and check them. The check runs even
+# when a flow step fails, so a failed piece still shows its figures.
+$(addprefix pnr-,$(PNR_PIECES)): pnr-%:
+	mkdir -p $(PNR_WORK)
+	ulimit -v $(PNR_MEMORY_CAP); $(call flow,$*) finish; echo $$? > $(PNR_WORK)/$*.flow_status
+	-ulimit -v $(PNR_MEMORY_CAP); $(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl \
+		RUN_LOG_NAME_STEM=report REPORT_KIND=signoff REPORT_ODB=6_final.odb REPORT_SDC=6_final.sdc
+	python3 $(ROOT)/syn/check_pnr.py $(WORK)/$* $*
+	test "$$(cat $(PNR_WORK)/$*.flow_status)" = 0 || { echo "pnr-$*: FAILED in the flow"; exit 1; }
 
 # Gate-level simulation of the synthesized netlist in Icarus at zero delay
 GLS_WORK := $(ROOT)/build/gls
 GLS_SEED ?= 1
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
-GLS_GENERATOR := $(GLS_WORK)/mod_vectors
+MOD_VECTORS := $(GLS_WORK)/mod_vectors
+FDTS_VECTORS := $(GLS_WORK)/fdts_vectors
 VERILATOR_ROOT ?= $(shell verilator --getenv VERILATOR_ROOT)
-crz_mod_encoder_GLS := encoder
+
+# Testbench, defines and vector command of each piece
+crz_mod_encoder_GLS_TB := crz_gls_mod_tb.sv
 crz_mod_encoder_GLS_DEFINES := -D GLS_MOD_ENCODER
-crz_mod_decoder_GLS := decoder
+crz_mod_encoder_GLS_VECTORS := $(MOD_VECTORS) encoder
+crz_mod_decoder_GLS_TB := crz_gls_mod_tb.sv
 crz_mod_decoder_GLS_DEFINES := -D GLS_MOD_DECODER
+crz_mod_decoder_GLS_VECTORS := $(MOD_VECTORS) decoder
+crz_fdts_syn_GLS_TB := crz_gls_fdts_tb.sv
+crz_fdts_syn_GLS_DEFINES := -D GLS_LANES=8
+crz_fdts_syn_GLS_VECTORS := $(FDTS_VECTORS) 8 $(GLS_SEED)
 
 gls_results = $(WORK)/$(1)/results/asap7/$(1)/base
 
-.PHONY: gls $(addprefix gls-,$(PNR_BLOCKS))
+.PHONY: gls $(addprefix gls-,$(PNR_PIECES))
 
-# Run every layout block, one at a time, and fail if any block fails or has no testbench
+# Run every layout piece, one at a time, and fail if any piece fails or has no testbench
 gls:
 	mkdir -p $(GLS_WORK)
 	rm -f $(GLS_WORK)/summary.txt
-	$(foreach block,$(PNR_BLOCKS),if $(MAKE) --no-print-directory gls-$(block); then \
-		echo "gls $(block) passed" >> $(GLS_WORK)/summary.txt; else \
-		echo "gls $(block) FAILED" >> $(GLS_WORK)/summary.txt; fi;)
+	$(foreach piece,$(PNR_PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
+		echo "gls $(piece) passed" >> $(GLS_WORK)/summary.txt; else \
+		echo "gls $(piece) FAILED" >> $(GLS_WORK)/summary.txt; fi;)
 	@echo "gls: gate-level results"
 	@cat $(GLS_WORK)/summary.txt
 	@! grep -q FAILED $(GLS_WORK)/summary.txt
 
-# Build the vector writer on the write-path model. Its DPI wrappers are dropped at link time, so
-# the writer needs no simulator runtime.
-$(GLS_GENERATOR): $(ROOT)/syn/gls/mod_vectors.c $(ROOT)/dv/model/wr_model.c
+# Build the vector writers. The modulation writer runs the write-path model, and its DPI
+# wrappers are dropped at link time, so it needs no simulator runtime.
+$(MOD_VECTORS): $(ROOT)/syn/gls/mod_vectors.c $(ROOT)/dv/model/wr_model.c
 	mkdir -p $(GLS_WORK)
 	cc -O2 -I$(ROOT)/dv/model -I$(VERILATOR_ROOT)/include/vltstd -ffunction-sections \
 		-fdata-sections $^ -Wl,--gc-sections -o $@
 
+$(FDTS_VECTORS): $(ROOT)/syn/gls/fdts_vectors.c
+	mkdir -p $(GLS_WORK)
+	cc -O2 $^ -o $@
+
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
 # neither exists. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
 # paths carry timing only, which -gno-specify leaves out.
-$(addprefix gls-,$(PNR_BLOCKS)): gls-%: $(GLS_GENERATOR)
-	@test -n "$($*_GLS)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
+$(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS)
+	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -f $(call gls_results,$*)/6_final.v || test -f $(call gls_results,$*)/1_2_yosys.v || \
 		$(call flow,$*) synth
 	mkdir -p $(GLS_WORK)/$*
-	$(GLS_GENERATOR) $($*_GLS) > $(GLS_WORK)/$*/vectors.txt
+	$($*_GLS_VECTORS) > $(GLS_WORK)/$*/vectors.txt
 	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
 		netlist=$(call gls_results,$*)/1_2_yosys.v; \
 	echo "gls-$*: netlist $$netlist"; \
 	iverilog -g2012 -gno-specify $($*_GLS_DEFINES) -o $(GLS_WORK)/$*/sim.vvp \
-		$(ROOT)/syn/gls/crz_gls_mod_tb.sv $$netlist $(GLS_CELLS)
+		$(ROOT)/syn/gls/$($*_GLS_TB) $$netlist $(GLS_CELLS)
 	vvp -n $(GLS_WORK)/$*/sim.vvp +vectors=$(GLS_WORK)/$*/vectors.txt +seed=$(GLS_SEED) \
 		| tee $(GLS_WORK)/$*/gls.log
 	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log

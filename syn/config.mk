@@ -2,12 +2,43 @@
 
 SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
+# Every macro shape that the RAM wrappers can pick
+ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
+	fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeregfile_128x64 \
+	fakeregfile_64x64 fakeregfile_32x46
+
+# Layout pieces in the order that make pnr runs them. A piece is named after its top module
+# unless _TOP names another one.
+PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn
+
+# Piece parameters: file list, macros, top parameters (_PARAMS), utilization and placement
+# density
+crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
+crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
+
+crz_control_syn_FLIST := syn/wrappers/crz_control_syn.f
+crz_control_syn_MACROS := fakeram7_256x32
+crz_control_syn_UTILIZATION := 30
+crz_control_syn_DENSITY := 0.50
+
+# The FDTS stopped twice in detailed routing at about 6,000 violations with 40 % utilization and
+# 0.60 density. Its plane tests fan every product out to many compares, so the cells are spread.
+crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
+crz_fdts_syn_UTILIZATION := 25
+crz_fdts_syn_DENSITY := 0.45
+
+# Stop here when syn/Makefile reads the table
+ifndef PIECE_TABLE_ONLY
+
 export PLATFORM = asap7
-export DESIGN_NAME = $(BLOCK)
+export DESIGN_NAME = $(or $($(BLOCK)_TOP),$(BLOCK))
 export DESIGN_NICKNAME = $(BLOCK)
 export VERILOG_FILES = $(shell python3 $(SYN_DIR)flist.py $(BLOCK_FLIST))
 export VERILOG_DEFINES = -D SYNTHESIS
 export SDC_FILE = $(SYN_DIR)constraint.sdc
+ifneq ($($(BLOCK)_PARAMS),)
+export VERILOG_TOP_PARAMS ?= $($(BLOCK)_PARAMS)
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 # Resource sharing is skipped, because its SAT search on the flattened core ran for 42 minutes
@@ -24,8 +55,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+export CORE_UTILIZATION = $(or $($(BLOCK)_UTILIZATION),40)
+export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
 export SKIP_LAST_GASP = 1
 
 # Constant tables (modulation counts, code tables) become ROMs of up to 32 kbit that map to
@@ -37,3 +68,5 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # and every unit above the keep size stays a module of its own
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
+endif

@@ -14,17 +14,31 @@ proc unit_of {name} {
   return top
 }
 
-# Report the worst setup and hold slack at every corner of a routed block
-proc report_corners {} {
+# Report the routing state and the slack at every corner of a routed block
+proc report_signoff {} {
+  # Count signal nets with two or more pins and no wire
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts "signoff_unrouted $unrouted"
+  puts "signoff_routed [design_is_routed]"
+
+  # Time the extracted parasitics at both corners
   read_spef $::env(RESULTS_DIR)/6_final.spef
   foreach corner $::env(CORNERS) {
     foreach kind {max min} {
-      set paths [find_timing_paths -path_delay $kind -corner $corner -group_path_count 1]
-      if {[llength $paths] == 0} {
-        puts "corner_slack $corner $kind none"
-      } else {
-        puts "corner_slack $corner $kind [get_property [lindex $paths 0] slack]"
-      }
+      set worst [sta::worst_slack -corner $corner -$kind]
+      set total [sta::total_negative_slack -corner $corner -$kind]
+      puts [format "signoff_slack %s %s %.1f %.1f" $corner $kind $worst $total]
     }
   }
 }
@@ -74,8 +88,8 @@ proc report_units {} {
 }
 
 # Run the report the flow step asks for
-if {$::env(REPORT_KIND) eq "corners"} {
-  report_corners
+if {$::env(REPORT_KIND) eq "signoff"} {
+  report_signoff
 } else {
   report_units
 }
