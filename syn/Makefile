@@ -160,6 +160,22 @@ crz_mod_decoder_GLS_VECTORS := $(MOD_VECTORS) decoder
 crz_fdts_syn_GLS_TB := crz_gls_fdts_tb.sv
 crz_fdts_syn_GLS_DEFINES := -D GLS_LANES=8
 crz_fdts_syn_GLS_VECTORS := $(FDTS_VECTORS) 8 $(GLS_SEED)
+crz_control_syn_GLS_TB := crz_gls_control_tb.sv
+crz_control_syn_GLS_MODELS := rtl/ram/sim/fakeram7_256x32.sv
+
+# Unit tests that also run on the netlist, the file list of the unit that they leave out, and
+# the module that puts the netlist behind the unit's own ports
+crz_fdts_syn_UNIT_TESTS := dv/unit/fdts_random_8
+crz_fdts_syn_UNIT_RTL := rtl/fdts/fdts.f
+crz_fdts_syn_ADAPTER := syn/gls/crz_fdts_netlist.sv
+# The zone unit test reads signals inside the register block, which the netlist does not keep
+crz_control_syn_UNIT_TESTS := dv/unit/control_apb dv/unit/control_regs dv/unit/control_stats
+crz_control_syn_UNIT_RTL := rtl/control/control.f
+crz_control_syn_ADAPTER := syn/gls/crz_control_netlist.sv
+GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
+	$(GLS_CELL_DIR)/dff.v $(ROOT)/syn/gls/asap7_dff_verilator.v
+GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 gls_results = $(WORK)/$(1)/results/asap7/$(1)/base
 
@@ -195,12 +211,35 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS)
 	test -f $(call gls_results,$*)/6_final.v || test -f $(call gls_results,$*)/1_2_yosys.v || \
 		$(call flow,$*) synth
 	mkdir -p $(GLS_WORK)/$*
-	$($*_GLS_VECTORS) > $(GLS_WORK)/$*/vectors.txt
+	$(if $($*_GLS_VECTORS),$($*_GLS_VECTORS) > $(GLS_WORK)/$*/vectors.txt)
 	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
 		netlist=$(call gls_results,$*)/1_2_yosys.v; \
 	echo "gls-$*: netlist $$netlist"; \
 	iverilog -g2012 -gno-specify $($*_GLS_DEFINES) -o $(GLS_WORK)/$*/sim.vvp \
-		$(ROOT)/syn/gls/$($*_GLS_TB) $$netlist $(GLS_CELLS)
+		$(ROOT)/syn/gls/$($*_GLS_TB) $$netlist $(GLS_CELLS) \
+		$(addprefix $(ROOT)/,$($*_GLS_MODELS))
 	vvp -n $(GLS_WORK)/$*/sim.vvp +vectors=$(GLS_WORK)/$*/vectors.txt +seed=$(GLS_SEED) \
 		| tee $(GLS_WORK)/$*/gls.log
 	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log
+	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
+
+# Build each unit test of a piece on its netlist in Verilator and run every seed of the test.
+# The flops start from random values, as in the unit runs.
+gls-unit-%:
+	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
+		netlist=$(call gls_results,$*)/1_2_yosys.v; \
+	for test in $($*_UNIT_TESTS); do \
+	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
+	  grep -v -x -e '-f $($*_UNIT_RTL)' $(ROOT)/$$test/files.f > $$build/files.f; \
+	  echo "gls-unit-$*: building $$name on $$netlist"; \
+	  (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
+	    $($*_ADAPTER) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
+	    { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
+	  for seed in $$(cat $(ROOT)/$$test/seeds); do \
+	    if $$build/sim +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed \
+	         > $$build/seed_$$seed.log 2>&1 && grep -q 'TEST PASSED' $$build/seed_$$seed.log && \
+	       ! grep -q 'TEST FAILED' $$build/seed_$$seed.log; then \
+	      echo "gls-unit-$*: $$name seed $$seed passed"; else \
+	      echo "gls-unit-$*: $$name seed $$seed FAILED"; tail -20 $$build/seed_$$seed.log; exit 1; fi; \
+	  done; \
+	done
