@@ -32,6 +32,19 @@ def main():
         problems.append("cell count or area missing from 6_report.json")
     print(f"{piece}: {cells} cells, {macros} macros, area {area} um2")
 
+    # Show the last figures of an unfinished run
+    if not final:
+        grt = logs / "5_1_grt.json"
+        if grt.exists():
+            metrics = json.loads(grt.read_text())
+            print(f"{piece}: after global routing, WC setup WNS "
+                  f"{metrics.get('globalroute__timing__setup__ws')} ps, hold WNS "
+                  f"{metrics.get('globalroute__timing__hold__ws')} ps")
+        for log in (logs / "5_2_route.log", logs / "5_2_route.tmp.log"):
+            counts = re.findall(r"with (\d+) violations", log.read_text()) if log.exists() else []
+            if counts:
+                print(f"{piece}: detailed routing last reported {counts[-1]} violations")
+
     # Check the router's DRC count and report
     route = read_json(logs / "5_2_route.json", problems)
     drc_count = route.get("detailedroute__route__drc_errors")
