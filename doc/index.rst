@@ -26,5 +26,6 @@ and returns corrected data to the disk controller. It also contains the matching
    units/ldpc_decoder
    units/read_output
    verification
+   layout
    design_review
    known_issues

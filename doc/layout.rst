@@ -1,0 +1,204 @@
+Layout
+======
+
+The design is laid out on ASAP7 with the OpenROAD flow scripts, piece by piece, at the full
+425 MHz clock. A build holds several million cells, and about 60,000 cells already take 18 GB in
+routing, so neither build can be placed and routed whole on the project machine. Every piece
+is therefore a block of its own that is taken from the RTL through synthesis, placement, clock
+tree, routing and sign-off. A unit of up to 40,000 cells is laid out whole. A larger unit is
+laid out at a reduced replication (lanes, engines, banks, slices, patterns, code lifting size)
+or sub-unit by sub-unit, and the width and pipeline depth of every stage are kept, so each
+stage and its worst path are laid out as the product has them.
+
+Running the flow
+----------------
+
+You run every piece of the list, one after the other, with ``make pnr``, and one piece with
+``make pnr-<piece>`` (for example ``make pnr-crz_fdts_syn``). Only one layout should run at a
+time, because the runs are limited to 20 GB of address space (``PNR_MEMORY_CAP``), and you
+should give ``NUM_CORES=3`` on the shared machine. The flow folder of a piece is
+``build/orfs/<piece>``. The flow resumes from the last finished step, so you must delete that
+folder to lay out changed RTL.
+
+``make gls`` runs the gate-level checks of every piece, and ``make gls-<piece>`` those of one
+piece. Each run takes the layout netlist ``6_final.v`` when one exists and the synthesis
+netlist ``1_2_yosys.v`` otherwise, and it prints which one it took.
+
+Pieces
+------
+
+Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
+beside it gives its file list, macros, top parameters, core utilization and placement density.
+A piece without a row of its own is laid out at 40 % utilization and a placement density of
+0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
+every interface signal out to a port of its own and adds no logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Contents
+     - Parameters
+     - Left out
+   * - ``crz_mod_encoder``
+     - modulation encoder
+     - none
+     - nothing
+   * - ``crz_mod_decoder``
+     - modulation decoder
+     - none
+     - nothing
+   * - ``crz_control_syn``
+     - register block with its zone table (four ``fakeram7_256x32`` macros) and statistics
+     - utilization 30 %, density 0.50
+     - nothing, because the block has no lane parameter
+   * - ``crz_fdts_syn``
+     - FDTS/DF detector
+     - ``LANES`` 8, utilization 25 %, density 0.45
+     - nothing at 8 lanes, and the 4-lane form differs only in its lane count
+
+The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
+6,000 violations after an hour. Its plane tests send every product to many compares, so the
+piece is spread over a larger core instead.
+
+Constraints
+-----------
+
+Every piece is timed with ``syn/constraint.sdc`` and no exception.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock period
+     - 2,353 ps (425 MHz)
+   * - Setup uncertainty
+     - 40 ps, the phase-step limit of 16/1024 of a period (36.8 ps) and a frequency offset of
+       1000 ppm (2.4 ps), rounded up
+   * - Hold uncertainty
+     - 10 ps
+   * - Input and output delay, maximum
+     - 30 % of the period on every port but the clock
+   * - Input and output delay, minimum
+     - 5 % of the period on every port but the clock
+   * - Corners
+     - WC (slow, setup and hold) and BC (fast, setup and hold)
+
+The port delays stand for the registers of the neighbouring units, so a path through a port is
+timed with 70 % of the period on the side of the piece.
+
+Sign-off check
+--------------
+
+After the flow, ``syn/report.tcl`` reports the routing state of the final database and the
+worst and total slack at each corner with the extracted parasitics, and ``syn/check_pnr.py``
+reads that report with the flow's metrics. The check fails on any of the following, and on any
+report or field that is missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+     - Fails on
+   * - Unrouted nets
+     - sign-off report, every signal net with two or more pins
+     - any net without a wire, or ``design_is_routed`` false
+   * - Router DRC
+     - ``detailedroute__route__drc_errors`` and ``5_route_drc.rpt``
+     - any violation
+   * - Setup slack at WC and BC
+     - sign-off report
+     - a negative worst slack, or no timed path
+   * - Hold slack at WC and BC
+     - sign-off report
+     - a negative worst slack, or no timed path
+
+The check also prints the cells, the area, the total negative slack of each corner, and the
+wall time and peak memory summed and taken over the flow steps.
+
+Gate-level runs
+---------------
+
+Every piece has a testbench in ``syn/gls`` that Icarus runs at zero delay, because the flow
+writes no SDF. The testbench holds reset with every input but ``rst_n`` unknown and no flop
+initialized, so only the reset port can clear a flop. From the end of reset on, it checks at
+every falling clock edge that every control output is 0 or 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Control outputs
+     - Stimulus and expected values
+   * - ``crz_mod_encoder``, ``crz_mod_decoder``
+     - ``out_valid``
+     - every input word, expected words from the write-path C model
+   * - ``crz_fdts_syn``
+     - ``dec_valid``, ``dec_x``
+     - 60 sectors of random, noiseless and noisy samples on random targets, with channel resets
+       inside sectors, written with the expected decisions by ``syn/gls/fdts_vectors.c``
+       (seed ``GLS_SEED``)
+   * - ``crz_control_syn``
+     - ``pready``, ``pslverr``, ``irq``, global controls, channel reset, zone hand-over,
+       retained-sector commands
+     - reset values and limits of the register map over APB
+
+The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
+the maximum-metric decision over the eight paths, computed independently of the RTL.
+
+Each piece that has its own unit tests also runs them on its netlist in Verilator, with the
+netlist placed behind the unit's own ports (``syn/gls/crz_fdts_netlist.sv`` and
+``crz_control_netlist.sv``) and every flop starting from a random value. The SEQ cells of the
+PDK are written with UDP tables, which Verilator does not read, so the flops are modelled at zero
+delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Unit tests on the netlist
+   * - ``crz_fdts_syn``
+     - ``fdts_random_8``
+   * - ``crz_control_syn``
+     - ``control_apb``, ``control_regs``, ``control_stats``
+
+Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
+register block.
+
+Pieces still to be laid out
+---------------------------
+
+The units below have been synthesized only before placement, unit by unit (README). They are
+listed in the order in which they are to be laid out, with the cells of the 8-lane build from
+``make -C syn synth-units BLOCK=crz_rdc8``. None of them is in ``PNR_PIECES`` yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells before placement
+     - Planned form
+   * - sector manager: slot table, scheduler, erase engine, LLR buffer with its macros
+     - 322,127 (whole unit)
+     - sub-unit by sub-unit, the LLR write and buffer together because the least-slack path of the
+       build (+78 ps) runs from the live LLR write into a parity macro
+   * - decoder issue logic with one APP slice and the check-state slice, with their macros
+     - 627,527 (whole unit)
+     - reduced to one slice of each
+   * - soft-detector ACS and SOVA
+     - 29,304 and 103,044 (one engine)
+     - ACS whole, SOVA reduced or sub-unit by sub-unit
+   * - timing and gain loops with the acquisition estimator
+     - 9,651, 1,501 and 6,087
+     - whole, once their RTL has settled
+   * - front end, loop error, read output
+     - 29,676, 18,461 and 24,740
+     - whole
+   * - equalizer with the LMS, format unit, write path, BMU
+     - 191,165, 56,145, 130,213 and 174,637
+     - reduced in replication or sub-unit by sub-unit
+   * - soft-detector dispatch and reorder
+     - 3,636
+     - whole
