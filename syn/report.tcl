@@ -32,7 +32,8 @@ proc report_signoff {} {
   puts "signoff_unrouted $unrouted"
   puts "signoff_routed [design_is_routed]"
 
-  # Time the extracted parasitics at both corners
+  # Time the extracted parasitics with the routed clock tree at both corners
+  set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
   foreach corner $::env(CORNERS) {
     foreach kind {max min} {
