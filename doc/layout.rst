@@ -118,6 +118,54 @@ report or field that is missing.
 The check also prints the cells, the area, the total negative slack of each corner, and the
 wall time and peak memory summed and taken over the flow steps.
 
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC (ps)
+     - Hold WNS, WC and BC (ps)
+     - DRC, unrouted nets
+     - Measured by
+   * - ``crz_fdts_syn``
+     - 30,023
+     - 3,809
+     - +489.4, +1,115.3
+     - +49.5, +17.2
+     - 0, 0
+     - ``make pnr-crz_fdts_syn``
+   * - ``crz_mod_encoder``
+     - 2,652
+     - not recorded
+     - +1,197, +1,430
+     - +14, +22
+     - 0, not counted
+     - ``make pnr-crz_mod_encoder``
+   * - ``crz_mod_decoder``
+     - 2,572
+     - not recorded
+     - +1,110, +1,374
+     - +28, +23
+     - 0, not counted
+     - ``make pnr-crz_mod_decoder``
+
+The cells are the placed instances without filler cells, and they include the tap cells (1,800
+in the FDTS). The total negative slack is 0 at every corner of the FDTS. The FDTS run took
+117 minutes of flow steps with ``NUM_CORES=3``, 89 of them in detailed routing, which went from
+6,672 violations after its first pass to none after seven passes, and it peaked at 11.6 GB. It
+was run on a copy of the tree before the parameter table was added, with the same utilization
+and density given on the command line, and the sign-off report and check of this page were then
+run on its results. The modulation blocks were laid out before the unrouted-net count and the
+total negative slack were added to the check, so their rows come from the earlier check, which
+read the router's DRC report and the worst slack of each corner.
+
+The register block (``crz_control_syn``) has not finished its layout yet. Its synthesis netlist
+has 19,090 cells and four ``fakeram7_256x32`` macros.
+
 Gate-level runs
 ---------------
 
