@@ -250,3 +250,40 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
    * - soft-detector dispatch and reorder
      - 3,636
      - whole
+
+Gate-level results
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Netlist
+     - Icarus run from X
+     - Unit tests on the netlist
+     - Measured by
+   * - ``crz_fdts_syn``
+     - ``6_final.v``
+     - 4,476 clocks, 3,590 valid clocks compared, passed
+     - ``fdts_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_fdts_syn``
+   * - ``crz_fdts_syn``
+     - ``1_2_yosys.v``
+     - passed with ``GLS_SEED`` 1 and 2
+     - ``fdts_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_fdts_syn``
+   * - ``crz_control_syn``
+     - ``1_2_yosys.v``
+     - 161 clocks, 11 register accesses, passed
+     - ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2, ``control_stats`` 1 to 3 passed
+     - ``make gls-crz_control_syn``
+
+The modulation blocks were simulated on their synthesis netlists before this target took its
+present form, and they have not been run through it since (README).
+
+The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
+one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
+expected decisions of five clocks inverted, the Icarus run reported five decision errors, and with
+ties given to x = 0 in the vector writer it reported eight. With the register block's ``pready``
+flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
+after reset as unknown and failed.
