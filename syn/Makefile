@@ -141,7 +141,7 @@ $(addprefix pnr-,$(PNR_PIECES)): pnr-%:
 	python3 $(ROOT)/syn/check_pnr.py $(WORK)/$* $*
 	test "$$(cat $(PNR_WORK)/$*.flow_status)" = 0 || { echo "pnr-$*: FAILED in the flow"; exit 1; }
 
-# Gate-level simulation of the synthesized netlist in Icarus at zero delay
+# Gate-level simulation of the layout or synthesis netlist at zero delay
 GLS_WORK := $(ROOT)/build/gls
 GLS_SEED ?= 1
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
