@@ -280,9 +280,16 @@ Gate-level results
      - 161 clocks, 11 register accesses, passed
      - ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2, ``control_stats`` 1 to 3 passed
      - ``make gls-crz_control_syn``
-
-The modulation blocks were simulated on their synthesis netlists before this target took its
-present form, and they have not been run through it since (README).
+   * - ``crz_mod_encoder``
+     - ``1_2_yosys.v``
+     - 65,536 words, 81,718 clocks, passed
+     - none
+     - ``make gls-crz_mod_encoder``
+   * - ``crz_mod_decoder``
+     - ``1_2_yosys.v``
+     - 131,072 words, 163,854 clocks, passed
+     - none
+     - ``make gls-crz_mod_decoder``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
