@@ -1,0 +1,299 @@
+Layout
+======
+
+The design is laid out on ASAP7 with the OpenROAD flow scripts, piece by piece, at the full
+425 MHz clock. A build holds several million cells, and about 60,000 cells already take 18 GB in
+routing, so neither build can be placed and routed whole on the project machine. Every piece
+is therefore a block of its own that is taken from the RTL through synthesis, placement, clock
+tree, routing and sign-off. A unit of up to 40,000 cells is laid out whole. A larger unit is
+laid out at a reduced replication (lanes, engines, banks, slices, patterns, code lifting size)
+or sub-unit by sub-unit, and the width and pipeline depth of every stage are kept, so each
+stage and its worst path are laid out as the product has them.
+
+Running the flow
+----------------
+
+You run every piece of the list, one after the other, with ``make pnr``, and one piece with
+``make pnr-<piece>`` (for example ``make pnr-crz_fdts_syn``). Only one layout should run at a
+time, because the runs are limited to 20 GB of address space (``PNR_MEMORY_CAP``), and you
+should give ``NUM_CORES=3`` on the shared machine. The flow folder of a piece is
+``build/orfs/<piece>``. The flow resumes from the last finished step, so you must delete that
+folder to lay out changed RTL.
+
+``make gls`` runs the gate-level checks of every piece, and ``make gls-<piece>`` those of one
+piece. Each run takes the layout netlist ``6_final.v`` when one exists and the synthesis
+netlist ``1_2_yosys.v`` otherwise, and it prints which one it took.
+
+Pieces
+------
+
+Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
+beside it gives its file list, macros, top parameters, core utilization and placement density.
+A piece without a row of its own is laid out at 40 % utilization and a placement density of
+0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
+every interface signal out to a port of its own and adds no logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Contents
+     - Parameters
+     - Left out
+   * - ``crz_mod_encoder``
+     - modulation encoder
+     - none
+     - nothing
+   * - ``crz_mod_decoder``
+     - modulation decoder
+     - none
+     - nothing
+   * - ``crz_control_syn``
+     - register block with its zone table (four ``fakeram7_256x32`` macros) and statistics
+     - utilization 30 %, density 0.50
+     - nothing, because the block has no lane parameter
+   * - ``crz_fdts_syn``
+     - FDTS/DF detector
+     - ``LANES`` 8, utilization 25 %, density 0.45
+     - nothing at 8 lanes, and the 4-lane form differs only in its lane count
+
+The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
+6,000 violations after an hour. Its plane tests send every product to many compares, so the
+piece is spread over a larger core instead.
+
+Constraints
+-----------
+
+Every piece is timed with ``syn/constraint.sdc`` and no exception.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock period
+     - 2,353 ps (425 MHz)
+   * - Setup uncertainty
+     - 40 ps, the phase-step limit of 16/1024 of a period (36.8 ps) and a frequency offset of
+       1000 ppm (2.4 ps), rounded up
+   * - Hold uncertainty
+     - 10 ps
+   * - Input and output delay, maximum
+     - 30 % of the period on every port but the clock
+   * - Input and output delay, minimum
+     - 5 % of the period on every port but the clock
+   * - Corners
+     - WC (slow, setup and hold) and BC (fast, setup and hold)
+
+The port delays stand for the registers of the neighbouring units, so a path through a port is
+timed with 70 % of the period on the side of the piece.
+
+Sign-off check
+--------------
+
+After the flow, ``syn/report.tcl`` reports the routing state of the final database and the
+worst and total slack at each corner with the extracted parasitics, and ``syn/check_pnr.py``
+reads that report with the flow's metrics. The check fails on any of the following, and on any
+report or field that is missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+     - Fails on
+   * - Unrouted nets
+     - sign-off report, every signal net with two or more pins
+     - any net without a wire, or ``design_is_routed`` false
+   * - Router DRC
+     - ``detailedroute__route__drc_errors`` and ``5_route_drc.rpt``
+     - any violation
+   * - Setup slack at WC and BC
+     - sign-off report
+     - a negative worst slack, or no timed path
+   * - Hold slack at WC and BC
+     - sign-off report
+     - a negative worst slack, or no timed path
+
+The check also prints the cells, the area, the total negative slack of each corner, and the
+wall time and peak memory summed and taken over the flow steps.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC (ps)
+     - Hold WNS, WC and BC (ps)
+     - DRC, unrouted nets
+     - Measured by
+   * - ``crz_fdts_syn``
+     - 30,023
+     - 3,809
+     - +489.4, +1,115.3
+     - +49.5, +17.2
+     - 0, 0
+     - ``make pnr-crz_fdts_syn``
+   * - ``crz_mod_encoder``
+     - 2,652
+     - not recorded
+     - +1,197, +1,430
+     - +14, +22
+     - 0, not counted
+     - ``make pnr-crz_mod_encoder``
+   * - ``crz_mod_decoder``
+     - 2,572
+     - not recorded
+     - +1,110, +1,374
+     - +28, +23
+     - 0, not counted
+     - ``make pnr-crz_mod_decoder``
+
+The cells are the placed instances without filler cells, and they include the tap cells (1,800
+in the FDTS). The total negative slack is 0 at every corner of the FDTS. The FDTS run took
+117 minutes of flow steps with ``NUM_CORES=3``, 89 of them in detailed routing, which went from
+6,672 violations after its first pass to none after seven passes, and it peaked at 11.6 GB. It
+was run on a copy of the tree before the parameter table was added, with the same utilization
+and density given on the command line, and the sign-off report and check of this page were then
+run on its results. The modulation blocks were laid out before the unrouted-net count and the
+total negative slack were added to the check, so their rows come from the earlier check, which
+read the router's DRC report and the worst slack of each corner.
+
+The layout of the register block (``crz_control_syn``) has not finished. Its synthesis netlist
+has 19,090 cells and four ``fakeram7_256x32`` macros. The run of ``make pnr-crz_control_syn``
+had reached detailed routing when this page was written, and after clock tree synthesis it had
+23,931 cells, 3,114 um2 of standard cells, a WC setup WNS of +460.8 ps and a WC hold WNS of
++0.08 ps, with no negative slack.
+
+Gate-level runs
+---------------
+
+Every piece has a testbench in ``syn/gls`` that Icarus runs at zero delay, because the flow
+writes no SDF. The testbench holds reset with every input but ``rst_n`` unknown and no flop
+initialized, so only the reset port can clear a flop. From the end of reset on, it checks at
+every falling clock edge that every control output is 0 or 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Control outputs
+     - Stimulus and expected values
+   * - ``crz_mod_encoder``, ``crz_mod_decoder``
+     - ``out_valid``
+     - every input word, expected words from the write-path C model
+   * - ``crz_fdts_syn``
+     - ``dec_valid``, ``dec_x``
+     - 60 sectors of random, noiseless and noisy samples on random targets, with channel resets
+       inside sectors, written with the expected decisions by ``syn/gls/fdts_vectors.c``
+       (seed ``GLS_SEED``)
+   * - ``crz_control_syn``
+     - ``pready``, ``pslverr``, ``irq``, global controls, channel reset, zone hand-over,
+       retained-sector commands
+     - reset values and limits of the register map over APB
+
+The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
+the maximum-metric decision over the eight paths, computed independently of the RTL.
+
+Each piece that has its own unit tests also runs them on its netlist in Verilator, with the
+netlist placed behind the unit's own ports (``syn/gls/crz_fdts_netlist.sv`` and
+``crz_control_netlist.sv``) and every flop starting from a random value. The SEQ cells of the
+PDK are written with UDP tables, which Verilator does not read, so the flops are modelled at zero
+delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Unit tests on the netlist
+   * - ``crz_fdts_syn``
+     - ``fdts_random_8``
+   * - ``crz_control_syn``
+     - ``control_apb``, ``control_regs``, ``control_stats``
+
+Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
+register block.
+
+Pieces still to be laid out
+---------------------------
+
+The units below have been synthesized only before placement, unit by unit (README). They are
+listed in the order in which they are to be laid out, with the cells of the 8-lane build from
+``make -C syn synth-units BLOCK=crz_rdc8``. None of them is in ``PNR_PIECES`` yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells before placement
+     - Planned form
+   * - sector manager: slot table, scheduler, erase engine, LLR buffer with its macros
+     - 322,127 (whole unit)
+     - sub-unit by sub-unit, the LLR write and buffer together because the least-slack path of the
+       build (+78 ps) runs from the live LLR write into a parity macro
+   * - decoder issue logic with one APP slice and the check-state slice, with their macros
+     - 627,527 (whole unit)
+     - reduced to one slice of each
+   * - soft-detector ACS and SOVA
+     - 29,304 and 103,044 (one engine)
+     - ACS whole, SOVA reduced or sub-unit by sub-unit
+   * - timing and gain loops with the acquisition estimator
+     - 9,651, 1,501 and 6,087
+     - whole, once their RTL has settled
+   * - front end, loop error, read output
+     - 29,676, 18,461 and 24,740
+     - whole
+   * - equalizer with the LMS, format unit, write path, BMU
+     - 191,165, 56,145, 130,213 and 174,637
+     - reduced in replication or sub-unit by sub-unit
+   * - soft-detector dispatch and reorder
+     - 3,636
+     - whole
+
+Gate-level results
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Netlist
+     - Icarus run from X
+     - Unit tests on the netlist
+     - Measured by
+   * - ``crz_fdts_syn``
+     - ``6_final.v``
+     - 4,476 clocks, 3,590 valid clocks compared, passed
+     - ``fdts_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_fdts_syn``
+   * - ``crz_fdts_syn``
+     - ``1_2_yosys.v``
+     - passed with ``GLS_SEED`` 1 and 2
+     - ``fdts_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_fdts_syn``
+   * - ``crz_control_syn``
+     - ``1_2_yosys.v``
+     - 161 clocks, 11 register accesses, passed
+     - ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2, ``control_stats`` 1 to 3 passed
+     - ``make gls-crz_control_syn``
+   * - ``crz_mod_encoder``
+     - ``1_2_yosys.v``
+     - 65,536 words, 81,718 clocks, passed
+     - none
+     - ``make gls-crz_mod_encoder``
+   * - ``crz_mod_decoder``
+     - ``1_2_yosys.v``
+     - 131,072 words, 163,854 clocks, passed
+     - none
+     - ``make gls-crz_mod_decoder``
+
+The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
+one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
+expected decisions of five clocks inverted, the Icarus run reported five decision errors, and with
+ties given to x = 0 in the vector writer it reported eight. With the register block's ``pready``
+flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
+after reset as unknown and failed.
