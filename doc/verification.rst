@@ -56,6 +56,42 @@ then runs that bench under its clock limit and prints the result, while the read
 A run without ``+bench`` runs the read scenario of ``+scenario``. A bench that is not named stays
 idle, and a run that names an unknown bench fails.
 
+Unit benches that test the same design configuration are built together in the same way. A
+wrapper module instantiates the benches of one family, and the ``-G`` parameters of the test's
+``files.f`` set the configuration (``LANES``, and ``LIVE`` and ``REPLAY`` for the soft detector),
+so tests of different configurations keep their own binaries. The first bench of each family runs
+when no ``+bench`` is given, and the others run when ``+bench`` names them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - File list
+     - Benches
+     - Tests
+   * - ``crz_sd_benches``
+     - ``dv/unit/sd_common/sd_benches.f``
+     - ``crz_sd_tb``, ``crz_sd_short_tb`` (``+bench=short``)
+     - ``sd_*``
+   * - ``crz_eq_benches``
+     - ``dv/unit/eq_tb/eq_benches.f``
+     - ``tb_equalizer``, ``tb_eq_lms`` (``+bench=lms``)
+     - ``eq_fir_*``, ``eq_lms_*``
+   * - ``crz_loop_benches``
+     - ``dv/unit/loop_tb/loop_benches.f``
+     - ``tb_loops``, ``tb_loops_acquire`` (``+bench=acquire``)
+     - ``loop_random_*``, ``loop_acquire_*``
+
+A bench that is not selected keeps its clock stopped, so its design instance stays idle and adds
+little to the run time. Note that this idle instance still evaluates its combinational logic once
+at time zero from random initial state, and that evaluation is counted in line coverage. A bench
+that is built on its own, without the wrapper, runs as before.
+
+To add a test to a shared binary, you give it a ``files.f`` with the ``-f`` line of the family
+list and the same ``-G`` lines as the tests it joins, and name its bench in ``plusargs``. The
+runner names each binary by the expanded file list, so equal lists share one build without
+further changes.
+
 .. list-table::
    :header-rows: 1
 

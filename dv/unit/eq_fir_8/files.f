@@ -1,5 +1,2 @@
--f rtl/crz_pkgif.f
--f rtl/equalizer/equalizer.f
-dv/unit/eq_tb/tb_equalizer.sv
+-f dv/unit/eq_tb/eq_benches.f
 -GLANES=8
---top-module tb_equalizer

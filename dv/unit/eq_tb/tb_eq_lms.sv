@@ -3,7 +3,8 @@
 module tb_eq_lms
   import crz_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter string BENCH = ""
 );
 
   localparam int FILTER_LATENCY = 4;
@@ -50,7 +51,13 @@ module tb_eq_lms
       .taps (taps)
   );
 
-  always #1 clk = ~clk;
+  // Run alone, or when +bench names this bench in a shared binary
+  function automatic bit selected();
+    string name;
+    return BENCH == "" || ($value$plusargs("bench=%s", name) && name == BENCH);
+  endfunction
+
+  initial if (selected()) forever #1 clk = ~clk;
 
   // Everything driven in one clock, kept for the reference model
   typedef struct {
@@ -480,6 +487,9 @@ module tb_eq_lms
   initial begin
     real adapted_mse;
     real held_mse;
+
+    if (!selected()) wait (0);
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_eq_lms: LANES %0d, seed %0d", LANES, seed);

@@ -58,7 +58,8 @@ module tb_equalizer
   stimulus_t driven[$];
   int current_tap[EQ_TAPS];
 
-  always #1 clk = ~clk;
+  // Leave the clock stopped when +bench hands the run to another bench
+  initial if (!$test$plusargs("bench=")) forever #1 clk = ~clk;
 
   // Return the sample of bit offset o relative to lane 0 of clock index n
   function automatic int sample_at(int n, int o);
@@ -152,6 +153,8 @@ module tb_equalizer
   endtask
 
   initial begin
+    if ($test$plusargs("bench=")) wait (0);
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_equalizer: LANES %0d, seed %0d", LANES, seed);

@@ -1,5 +1,2 @@
--f rtl/crz_pkgif.f
--f rtl/loops/loops.f
-dv/unit/loop_tb/tb_loops.sv
+-f dv/unit/loop_tb/loop_benches.f
 -GLANES=4
---top-module tb_loops

@@ -91,7 +91,8 @@ module tb_loops
       .freq      (freq)
   );
 
-  always #1 clk = ~clk;
+  // Leave the clock stopped when +bench hands the run to another bench
+  initial if (!$test$plusargs("bench=")) forever #1 clk = ~clk;
 
   // Stimulus, one entry per clock
   bit in_rst_n[CLOCKS];
@@ -752,6 +753,9 @@ module tb_loops
 
   initial begin
     int errors;
+
+    if ($test$plusargs("bench=")) wait (0);
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);

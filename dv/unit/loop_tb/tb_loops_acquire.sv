@@ -3,7 +3,8 @@
 module tb_loops_acquire
   import crz_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter string BENCH = ""
 );
 
   localparam real PI = 3.14159265358979;
@@ -100,7 +101,13 @@ module tb_loops_acquire
       .freq      (freq)
   );
 
-  always #1 clk = ~clk;
+  // Run alone, or when +bench names this bench in a shared binary
+  function automatic bit selected();
+    string name;
+    return BENCH == "" || ($value$plusargs("bench=%s", name) && name == BENCH);
+  endfunction
+
+  initial if (selected()) forever #1 clk = ~clk;
 
   // AFE state: codes of every clock, with the phase unwrapped the shorter way
   int clock;
@@ -232,6 +239,8 @@ module tb_loops_acquire
     real ppms[5] = '{-1000.0, -500.0, 0.0, 500.0, 1000.0};
     real gains_db[3] = '{-6.0, 0.0, 6.0};
     int points;
+
+    if (!selected()) wait (0);
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));

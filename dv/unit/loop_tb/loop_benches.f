@@ -1,0 +1,6 @@
+-f rtl/crz_pkgif.f
+-f rtl/loops/loops.f
+dv/unit/loop_tb/tb_loops.sv
+dv/unit/loop_tb/tb_loops_acquire.sv
+dv/unit/loop_tb/crz_loop_benches.sv
+--top-module crz_loop_benches
