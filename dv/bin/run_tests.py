@@ -28,7 +28,7 @@ VERILATOR_FLAGS = [
 TOP_OPT = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 UNIT_OPT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt",
-                  "-f", "dv/coverage/covers.f"]
+                  "dv/bin/benches.vlt", "-f", "dv/coverage/covers.f"]
 
 
 def read_list(path):
