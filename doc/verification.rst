@@ -83,8 +83,8 @@ when no ``+bench`` is given, and the others run when ``+bench`` names them:
      - ``loop_random_*``, ``loop_acquire_*``
 
 A bench that is not selected keeps its clock stopped, so its design instance stays idle and adds
-little to the run time. Note that this idle instance still evaluates its combinational logic once
-at time zero from random initial state, and that evaluation is counted in line coverage. A bench
+little to the run time. Note that the idle instance still settles its combinational logic once at
+time zero from random initial state, and that settling can count toward line coverage. A bench
 that is built on its own, without the wrapper, runs as before.
 
 To add a test to a shared binary, you give it a ``files.f`` with the ``-f`` line of the family

@@ -404,18 +404,71 @@ The pieces below were measured one at a time on the shared machine (load average
 | M16 (`mgr_basic`) the same way | 22 s, 12 of 14 calls from `ccache` | `run_mutants.py M16` |
 | Five unit builds with coverage (`eq_lms_8`, `sd_live_8`, `write_path`, `fmt_erase_8`, `control_apb`) | 26 to 74 s each, 4.4 minutes in all | `run_tests.py --build-only --coverage` |
 
+The unit tests were then measured the same way. A cold build of every unit binary with
+coverage, as `make test` builds them, took 1,742 CPU s (29.0 CPU-minutes, 44 binaries) with
+`python3 dv/bin/run_tests.py --coverage --coverage-tests '^dv/unit/' --build-only --jobs 2 dv/unit/`
+and `CCACHE_DISABLE=1` at a load average of 12 to 15. The figures in `dv/bin/costs.tsv` for these
+builds come from that run. The largest were the soft-detector binaries (70 to 86 CPU s), the
+equalizer adaptation binaries (55 and 64 CPU s) and the write path (56 and 65 CPU s).
+
+The unit benches of one design configuration now share one binary, as `doc/verification.rst`
+describes under "Test kinds". Verilator generates a separate copy of the design's code for each
+bench (the merged `sd_live_8` binary has 45 MB of C++ against 24 MB before, and a `no_inline` on
+the detector did not change that), so the merged binary saves the runtime, models and bench code
+of one build but not its design code. The same builds, cold and
+with coverage, before and after the change (the untouched `sd_replay_8` is the control for the
+load, which was higher in the second run):
+
+| Build | Before | After |
+|---|---|---|
+| `sd_live_8`, `sd_reset_8`, `sd_short_8` (LANES 8, LIVE) | 147 CPU s in 2 binaries | 126 CPU s |
+| `sd_shared_4`, `sd_short_4` (LANES 4, LIVE and REPLAY) | 168 CPU s in 2 binaries | 127 CPU s |
+| `sd_replay_8`, unchanged | 75 CPU s | 86 CPU s |
+| `eq_fir_8`, `eq_lms_8` | 100 CPU s in 2 binaries | 80 CPU s |
+| `eq_fir_4`, `eq_lms_4` | 84 CPU s in 2 binaries | 60 CPU s |
+| `loop_random_8`, `loop_acquire_8` | 59 CPU s in 2 binaries | 38 CPU s |
+| `loop_random_4`, `loop_acquire_4` | 63 CPU s in 2 binaries | 37 CPU s |
+| All of the above | 696 CPU s in 13 binaries | 554 CPU s in 7 binaries |
+
+A second cold build of every unit binary, after both changes and with the same command, took
+1,460 CPU s (24.3 CPU-minutes, 38 binaries) at a load average of 9 to 13, against 1,742 CPU s
+before. Single builds vary by up to 20 % between runs on the shared machine (`ldpc_decoder`, the
+largest unit build, took 158 and 189 CPU s with the same sources).
+
+All 14 tests passed on the merged binaries. Their seeds took 0 to 45 CPU s each, and the
+soft-detector seeds took 5 to 20 % more CPU time than on the separate binaries (for example
+`sd_short_4` 36 against 43 CPU s), which adds about 20 CPU s in all. The seeds on the separate
+binaries ran one at a time and those on the merged binaries two at a time, so part of that
+difference can be load.
+
+Line coverage is no longer compiled into the testbench files (`dv/bin/benches.vlt`), because the
+coverage report reads only `rtl/` lines and the cover modules of `dv/coverage`, which stay
+instrumented. This cuts the generated C++ of bench-heavy builds, for example `write_path` from
+6.37 to 5.81 MB (65 to 53 CPU s) and `fmt_erase_8` from 9.41 to 8.30 MB (51 to 45 CPU s), and
+leaves the soft-detector builds, where the design dominates, unchanged.
+
+No seed was shortened, and no whole-chip seed was run for this change. The seeds with the most
+sectors were read against their checks. `rd_status_lost_8` and `rd_status_lost_4` (22 sectors,
+116 to 141 CPU s) must stall more gates than the descriptor queue owes, and with 20 stalled gates
+the model drops only 2 statuses. `rd_postamble_fall_8` cuts six gates, more than the 4 sample
+slots, to show that the slots come back. `rd_overrun_8` and `rd_overrun_4` report 2 overruns in
+7 sectors, so one sector could go, which would save about 5 CPU s per seed and was not tried.
+
 Two other changes were measured and left out. Building without module inlining (`-fno-inline`)
 took the 8-lane read binary from 546 to 486 CPU s, but six of its seeds took up to 32 % more CPU
 time and five unit builds 4 to 38 % more. A profile of `e2e_back_to_back_8` with `perf` puts 87 % of a
 top-level seed in the verilated design (40 % in the twelve SOVA engines) and 5 % in the C models,
 so faster model code would not shorten the seeds.
 
-Against the last run, the merge saves the two binaries of the control and write benches (400 to
-503 CPU s each when they were last built plain, and about a quarter more with coverage), and each
-planted fault saves a quarter to a third of its CPU time. Together that is an estimated 20 to 28
-CPU-minutes, which leaves `make ci` near 175 CPU-minutes and well above the budget of 100. A cold
-run on 2 idle cores would still take longer than the 2-hour limit. A full cold `.ci/run` of the
-merged tree is needed to measure it.
+Against the last run, the whole-chip merge saves the two binaries of the control and write
+benches (400 to 503 CPU s each when they were last built plain, and about a quarter more with
+coverage), and each planted fault saves a quarter to a third of its CPU time. Together that is an
+estimated 20 to 28 CPU-minutes. The unit changes save about 5 CPU-minutes of builds. The estimate
+of 175 CPU-minutes for `make ci` took the unit builds as about 40 CPU-minutes, from figures of a
+loaded machine, and 24 were measured cold, so the estimate falls to about 160 CPU-minutes. That is
+still well above the budget of 100. A cold run on 2 idle cores would still take longer than the
+2-hour limit. A full cold `.ci/run` of the merged
+tree is needed to measure it.
 
 ## Checks
 
