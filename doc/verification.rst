@@ -58,9 +58,9 @@ idle, and a run that names an unknown bench fails.
 
 Unit benches that test the same design configuration are built together in the same way. A
 wrapper module instantiates the benches of one family, and the ``-G`` parameters of the test's
-``files.f`` set the configuration (``LANES``, and ``LIVE`` and ``REPLAY`` for the soft detector),
-so tests of different configurations keep their own binaries. The first bench of each family runs
-when no ``+bench`` is given, and the others run when ``+bench`` names them:
+``files.f`` set the configuration (``LANES``), so tests of different configurations keep their
+own binaries. The first bench of each family runs when no ``+bench`` is given, and the others run
+when ``+bench`` names them:
 
 .. list-table::
    :header-rows: 1
@@ -69,10 +69,6 @@ when no ``+bench`` is given, and the others run when ``+bench`` names them:
      - File list
      - Benches
      - Tests
-   * - ``crz_sd_benches``
-     - ``dv/unit/sd_common/sd_benches.f``
-     - ``crz_sd_tb``, ``crz_sd_short_tb`` (``+bench=short``)
-     - ``sd_*``
    * - ``crz_eq_benches``
      - ``dv/unit/eq_tb/eq_benches.f``
      - ``tb_equalizer``, ``tb_eq_lms`` (``+bench=lms``)
@@ -82,10 +78,13 @@ when no ``+bench`` is given, and the others run when ``+bench`` names them:
      - ``tb_loops``, ``tb_loops_acquire`` (``+bench=acquire``)
      - ``loop_random_*``, ``loop_acquire_*``
 
-A bench that is not selected keeps its clock stopped, so its design instance stays idle and adds
-little to the run time. Note that the idle instance still settles its combinational logic once at
-time zero from random initial state, and that settling can count toward line coverage. A bench
-that is built on its own, without the wrapper, runs as before.
+A bench that is not selected keeps its clock stopped, so its design instance stays idle. Note
+that the idle instance still settles its combinational logic once at time zero from random
+initial state, and that settling can count toward line coverage. A bench that is built on its
+own, without the wrapper, runs as before.
+
+The soft-detector benches keep their own binaries. A shared binary contains a copy of the
+design's code for each bench, so a planted fault in the detector recompiles twice as much code.
 
 To add a test to a shared binary, you give it a ``files.f`` with the ``-f`` line of the family
 list and the same ``-G`` lines as the tests it joins, and name its bench in ``plusargs``. The

@@ -5,8 +5,7 @@ module crz_sd_short_tb
 #(
     parameter int unsigned LANES  = 8,
     parameter bit          LIVE   = 1,
-    parameter bit          REPLAY = 0,
-    parameter string       BENCH  = ""
+    parameter bit          REPLAY = 0
 );
 
   localparam int unsigned SECTORS = 6;
@@ -46,13 +45,7 @@ module crz_sd_short_tb
   int errors;
   longint unsigned cycle;
 
-  // Run alone, or when +bench names this bench in a shared binary
-  function automatic bit selected();
-    string name;
-    return BENCH == "" || ($value$plusargs("bench=%s", name) && name == BENCH);
-  endfunction
-
-  initial if (selected()) forever #1 clk = !clk;
+  always #1 clk = !clk;
 
   always @(posedge clk) cycle <= rst_n ? cycle + 1 : '0;
 
@@ -420,8 +413,6 @@ module crz_sd_short_tb
   endtask
 
   initial begin
-    if (!selected()) wait (0);
-
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end

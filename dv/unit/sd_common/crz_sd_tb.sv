@@ -36,8 +36,7 @@ module crz_sd_tb
   int errors;
   longint unsigned cycle;
 
-  // Leave the clock stopped when +bench hands the run to another bench
-  initial if (!$test$plusargs("bench=")) forever #1 clk = !clk;
+  always #1 clk = !clk;
 
   always @(posedge clk) cycle <= rst_n ? cycle + 1 : '0;
 
@@ -391,8 +390,6 @@ module crz_sd_tb
   endtask
 
   initial begin
-    if ($test$plusargs("bench=")) wait (0);
-
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end

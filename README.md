@@ -411,35 +411,42 @@ and `CCACHE_DISABLE=1` at a load average of 12 to 15. The figures in `dv/bin/cos
 builds come from that run. The largest were the soft-detector binaries (70 to 86 CPU s), the
 equalizer adaptation binaries (55 and 64 CPU s) and the write path (56 and 65 CPU s).
 
-The unit benches of one design configuration now share one binary, as `doc/verification.rst`
+The equalizer and loop benches of one lane count now share one binary, as `doc/verification.rst`
 describes under "Test kinds". Verilator generates a separate copy of the design's code for each
-bench (the merged `sd_live_8` binary has 45 MB of C++ against 24 MB before, and a `no_inline` on
-the detector did not change that), so the merged binary saves the runtime, models and bench code
-of one build but not its design code. The same builds, cold and
-with coverage, before and after the change (the untouched `sd_replay_8` is the control for the
-load, which was higher in the second run):
+bench (a merged soft-detector binary had 45 MB of C++ against 24 MB before, and a `no_inline` on
+the detector did not change that), so a merged binary saves the runtime, models and bench code of
+one build but not its design code. The same builds, cold and with coverage, before and after the
+change (the untouched `sd_replay_8` is the control for the load, which was higher in the second
+run):
 
 | Build | Before | After |
 |---|---|---|
-| `sd_live_8`, `sd_reset_8`, `sd_short_8` (LANES 8, LIVE) | 147 CPU s in 2 binaries | 126 CPU s |
-| `sd_shared_4`, `sd_short_4` (LANES 4, LIVE and REPLAY) | 168 CPU s in 2 binaries | 127 CPU s |
-| `sd_replay_8`, unchanged | 75 CPU s | 86 CPU s |
 | `eq_fir_8`, `eq_lms_8` | 100 CPU s in 2 binaries | 80 CPU s |
 | `eq_fir_4`, `eq_lms_4` | 84 CPU s in 2 binaries | 60 CPU s |
 | `loop_random_8`, `loop_acquire_8` | 59 CPU s in 2 binaries | 38 CPU s |
 | `loop_random_4`, `loop_acquire_4` | 63 CPU s in 2 binaries | 37 CPU s |
-| All of the above | 696 CPU s in 13 binaries | 554 CPU s in 7 binaries |
+| `sd_live_8`, `sd_reset_8`, `sd_short_8`, merged and then left separate | 147 CPU s in 2 binaries | 126 CPU s |
+| `sd_shared_4`, `sd_short_4`, merged and then left separate | 168 CPU s in 2 binaries | 127 CPU s |
+| `sd_replay_8`, unchanged | 75 CPU s | 86 CPU s |
 
-A second cold build of every unit binary, after both changes and with the same command, took
-1,460 CPU s (24.3 CPU-minutes, 38 binaries) at a load average of 9 to 13, against 1,742 CPU s
-before. Single builds vary by up to 20 % between runs on the shared machine (`ldpc_decoder`, the
+The soft-detector merge was taken back because of the planted faults. Seven of them run on these
+tests, and with `ccache` warm from the test build a fault recompiles the detector's code in both
+copies. `run_mutants.py M06` (a fault in `crz_sd_engine`) took 27 CPU s on the separate binary and
+66 CPU s on the merged one, and M11 (in `crz_soft_detector`) 14 and 21 CPU s. That cost more than
+the 62 CPU s that the merge saved in builds. The loop faults M39 and M40 run on `loop_random_8`
+and were not measured on the merged binary. No planted fault runs on the equalizer tests.
+
+A second cold build of every unit binary, with the soft-detector merge and the coverage change
+below and with the same command, took 1,460 CPU s (24.3 CPU-minutes, 38 binaries) at a load
+average of 9 to 13, against 1,742 CPU s before. With the soft-detector binaries separate again,
+their own figures above give about 1,520 CPU s (25.4 CPU-minutes, 40 binaries) for the committed
+tree, which was not built as a whole. Single builds vary by up to 20 % between runs on the shared machine (`ldpc_decoder`, the
 largest unit build, took 158 and 189 CPU s with the same sources).
 
-All 14 tests passed on the merged binaries. Their seeds took 0 to 45 CPU s each, and the
-soft-detector seeds took 5 to 20 % more CPU time than on the separate binaries (for example
-`sd_short_4` 36 against 43 CPU s), which adds about 20 CPU s in all. The seeds on the separate
-binaries ran one at a time and those on the merged binaries two at a time, so part of that
-difference can be load.
+All 14 tests passed on the merged binaries, soft-detector tests included. The seeds of the
+equalizer and loop tests take 0 to 1 CPU s on either binary. The soft-detector seeds took 5 to
+20 % more CPU time on the merged binaries (for example `sd_short_4` 36 against 43 CPU s), where
+the separate binaries ran one seed at a time and the merged ones two at a time.
 
 Line coverage is no longer compiled into the testbench files (`dv/bin/benches.vlt`), because the
 coverage report reads only `rtl/` lines and the cover modules of `dv/coverage`, which stay
@@ -463,9 +470,9 @@ so faster model code would not shorten the seeds.
 Against the last run, the whole-chip merge saves the two binaries of the control and write
 benches (400 to 503 CPU s each when they were last built plain, and about a quarter more with
 coverage), and each planted fault saves a quarter to a third of its CPU time. Together that is an
-estimated 20 to 28 CPU-minutes. The unit changes save about 5 CPU-minutes of builds. The estimate
+estimated 20 to 28 CPU-minutes. The unit changes save about 4 CPU-minutes of builds. The estimate
 of 175 CPU-minutes for `make ci` took the unit builds as about 40 CPU-minutes, from figures of a
-loaded machine, and 24 were measured cold, so the estimate falls to about 160 CPU-minutes. That is
+loaded machine, and about 25 were measured cold, so the estimate falls to about 160 CPU-minutes. That is
 still well above the budget of 100. A cold run on 2 idle cores would still take longer than the
 2-hour limit. A full cold `.ci/run` of the merged
 tree is needed to measure it.
