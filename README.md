@@ -407,8 +407,8 @@ The pieces below were measured one at a time on the shared machine (load average
 The unit tests were then measured the same way. A cold build of every unit binary with
 coverage, as `make test` builds them, took 1,742 CPU s (29.0 CPU-minutes, 44 binaries) with
 `python3 dv/bin/run_tests.py --coverage --coverage-tests '^dv/unit/' --build-only --jobs 2 dv/unit/`
-and `CCACHE_DISABLE=1` at a load average of 12 to 15. The figures in `dv/bin/costs.tsv` for these
-builds come from that run. The largest were the soft-detector binaries (70 to 86 CPU s), the
+and `CCACHE_DISABLE=1` at a load average of 12 to 15. Most unit build figures in `dv/bin/costs.tsv` come
+from that run and the runs below. The largest were the soft-detector binaries (70 to 86 CPU s), the
 equalizer adaptation binaries (55 and 64 CPU s) and the write path (56 and 65 CPU s).
 
 The equalizer and loop benches of one lane count now share one binary, as `doc/verification.rst`
@@ -440,8 +440,8 @@ A second cold build of every unit binary, with the soft-detector merge and the c
 below and with the same command, took 1,460 CPU s (24.3 CPU-minutes, 38 binaries) at a load
 average of 9 to 13, against 1,742 CPU s before. With the soft-detector binaries separate again,
 their own figures above give about 1,520 CPU s (25.4 CPU-minutes, 40 binaries) for the committed
-tree, which was not built as a whole. Single builds vary by up to 20 % between runs on the shared machine (`ldpc_decoder`, the
-largest unit build, took 158 and 189 CPU s with the same sources).
+tree, which was not built as a whole. Single builds vary by up to 20 % between runs on the shared
+machine (`ldpc_decoder`, the largest unit build, took 158 and 189 CPU s with the same sources).
 
 All 14 tests passed on the merged binaries, soft-detector tests included. The seeds of the
 equalizer and loop tests take 0 to 1 CPU s on either binary. The soft-detector seeds took 5 to
@@ -472,10 +472,10 @@ benches (400 to 503 CPU s each when they were last built plain, and about a quar
 coverage), and each planted fault saves a quarter to a third of its CPU time. Together that is an
 estimated 20 to 28 CPU-minutes. The unit changes save about 4 CPU-minutes of builds. The estimate
 of 175 CPU-minutes for `make ci` took the unit builds as about 40 CPU-minutes, from figures of a
-loaded machine, and about 25 were measured cold, so the estimate falls to about 160 CPU-minutes. That is
-still well above the budget of 100. A cold run on 2 idle cores would still take longer than the
-2-hour limit. A full cold `.ci/run` of the merged
-tree is needed to measure it.
+loaded machine, and about 25 were measured cold, so the estimate falls to about 160
+CPU-minutes. That is still well above the budget of 100. A cold run on 2 idle cores would still
+take longer than the 2-hour limit. A full cold `.ci/run` of the merged tree is needed to measure
+it.
 
 ## Checks
 
