@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Apply each planted fault to a copy of the tree and run its test against it."""
 import concurrent.futures
-import csv
 import os
 import re
 import pathlib
@@ -14,6 +13,7 @@ import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "bin"))
 import run_tests  # noqa: E402
+import plant  # noqa: E402
 
 ROOT = run_tests.ROOT
 HERE = ROOT / "dv" / "mutants"
@@ -22,20 +22,17 @@ TIMEOUT = 1200
 
 
 def read_rows(name):
-    path = HERE / name
-    if not path.exists():
-        return []
-    with open(path) as handle:
-        lines = [l for l in handle if not l.startswith("#")]
-    return list(csv.DictReader(lines, delimiter="\t"))
+    return plant.read_rows(HERE / name)
 
 
-def locate(lines, index, text):
-    """Find the drawn line at its number, or else as the only line with its text."""
-    if index < len(lines) and lines[index].strip() == text:
-        return index
-    matches = [i for i, line in enumerate(lines) if line.strip() == text]
-    return matches[0] if len(matches) == 1 else None
+def check_proof(row, proof):
+    """Check that the named proof exists and plants this row."""
+    setup = ROOT / proof / (pathlib.PurePosixPath(proof).name + ".sby")
+    if not setup.exists():
+        return row, "proof missing", 0.0
+    if not re.search(rf"plant\.py mutants\.tsv {row['id']} ", setup.read_text()):
+        return row, "proof does not plant this row", 0.0
+    return row, "proved equivalent", 0.0
 
 
 def run_test(copy, pattern, env):
@@ -74,13 +71,10 @@ def run_one(row):
     target = copy / row["file"]
     if not target.exists():
         return row, "line gone", 0.0
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, int(row["line"]) - 1, row["old"])
-    if index is None:
+    text = plant.plant(target.read_text(), row)
+    if text is None:
         return row, "line gone", 0.0
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    target.write_text(text)
 
     # Share the compiler cache of the main tree, so only the changed C++ is compiled again
     env = dict(os.environ)
@@ -105,6 +99,7 @@ def main():
     active.discard("")
     waived = {r["id"]: r["reason"] for r in read_rows("waivers.tsv")}
     listed = {r["id"]: r["reason"] for r in read_rows("known_survivors.tsv")}
+    equivalent = {r["id"]: r["proof"] for r in read_rows("equivalent.tsv")}
     selected = [r for r in rows if r["unit"] in active]
     ids = [a for a in sys.argv[1:] if a.startswith("M")]
     if ids:
@@ -124,13 +119,24 @@ def main():
     start = time.time()
     measured = {}
     total_cpu = 0.0
-    passed = failed = known = 0
+    passed = failed = known = proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome, cpu in pool.map(run_one, selected):
+        # Take a row proved equivalent from its proof, which make formal runs
+        def judge(row):
+            if row["id"] in equivalent:
+                return check_proof(row, equivalent[row["id"]])
+            return run_one(row)
+
+        for row, outcome, cpu in pool.map(judge, selected):
             total_cpu += cpu
-            measured[(f"dv/mutants/{row['id']}", "mutant")] = cpu
-            ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+            if row["id"] not in equivalent:
+                measured[(f"dv/mutants/{row['id']}", "mutant")] = cpu
+            ok = outcome in ("killed", "proved equivalent") or (outcome == "survived"
+                                                                and row["id"] in waived)
             note = f" (waived: {waived[row['id']]})" if outcome == "survived" and ok else ""
+            if outcome == "proved equivalent":
+                note = f" (by {equivalent[row['id']]} in make formal)"
+                proved += 1
             if not ok and outcome == "survived" and row["id"] in listed:
                 note = f" (known survivor: {listed[row['id']]})"
             print(f"{row['id']} {row['unit']:9s} {row['file']}:{row['line']} {outcome}{note}"
@@ -144,6 +150,7 @@ def main():
     if "--record-costs" in sys.argv:
         run_tests.save_costs({**run_tests.load_costs(), **measured})
     print(f"mutants: {time.time() - start:.0f} s wall, {total_cpu / 60:.1f} CPU minutes")
+    print(f"mutants: {proved} proved equivalent, listed in dv/mutants/equivalent.tsv")
     print(f"mutants: {known} known survivors listed in dv/mutants/known_survivors.tsv")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
