@@ -155,7 +155,10 @@ Failing or unexplained checks
        detector is armed and the sync history is cleared only by a sector start, the frame delay
        line is written on every clock anyway, and the search and framing logic acts only outside
        the idle state, which a sector start can leave only after the extra word has passed. The
-       fault looks equivalent, but no equivalence proof has been run, so it stays in
+       formal comparison of the two copies (``dv/formal/fmt_mutant_m37``, ``make formal``) finds
+       no output difference up to the sixth clock after a hard reset at 8 lanes and the seventh
+       at 4 lanes. That bound ends before a sector can be searched, and the unbounded tasks
+       (abc pdr) gave no result, so the fault is not proved equivalent and stays in
        ``dv/mutants/known_survivors.tsv``.
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - Fail (listed). At 8 lanes no acquisition window is free of the asperity before J_LAST, so

@@ -590,6 +590,20 @@ the unit's bound checker, so it runs in every simulation.
      - Zone bank hand-over rules
    * - ``mgr_desc_order``
      - Sector descriptors leave the sector manager in sector order
+   * - ``fmt_mutant_m37``
+     - The format unit with planted fault M37 drives the same outputs as the original in every
+       clock up to the sixth (8 lanes) or seventh (4 lanes) after a hard reset, with soft resets
+       in those clocks (bounded, ``bmc8`` and ``bmc4``)
+
+The ``fmt_mutant_m37`` check has no checker counterpart, because it compares two copies of the
+format unit. ``dv/mutants/plant.py`` writes the planted copy at run time from the row of the
+fault table. Both copies get the same inputs and the same unknown frame ring contents, and every
+output port is compared from the first clock after the reset clock on. The unbounded tasks
+``prove8`` and ``prove4`` (abc pdr) are not run by ``make formal``, because ``prove8`` had no
+result after 11 minutes. A sector can reach the search state no earlier than the seventh clock
+after the reset clock. The 8-lane check stops one clock short of it, because its seventh clock
+did not finish in 10 minutes, so the bounded checks cover the clocks in which the extra word
+crosses the pipeline but hardly any sector search.
 
 Planted faults
 --------------
@@ -612,6 +626,6 @@ The table holds 32 rows, and none is waived. M37 is the only row listed as a sur
      - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_reset_8``
      - Survives. ``fmt_reset_8`` opens a gate in the first clock after each hard and soft reset
        and checks the frame position and the records against the testbench model, and the extra
-       word that the fault lets through is ignored by every stage (:doc:`known_issues`). The row
-       is listed in ``dv/mutants/known_survivors.tsv`` until an equivalence proof or a waiver
-       settles it.
+       word that the fault lets through is ignored by every stage (:doc:`known_issues`). The
+       bounded check ``fmt_mutant_m37`` finds no output difference, but the unbounded proof has
+       not finished, so the row is listed in ``dv/mutants/known_survivors.tsv``.

@@ -7,11 +7,15 @@ committed before any run. A row leaves it only if it does not build or its line 
 later draw only adds rows.
 
 `run_mutants.py` applies each row of a unit listed in `active_units.txt` (units whose own tests
-pass) to a copy of the tree and runs the row's test there. A row passes when the test fails on
+pass) to a copy of the tree and runs the row's test there. `plant.py` applies one row, and a
+formal check can call it to write a planted copy of a file beside the original. A row passes when the test fails on
 the mutant. A build error or a wall-clock time-out is not a kill; the testbench's own cycle
 watchdog is. `waivers.tsv` holds at most two surviving rows, each with its reason.
 
-A surviving row that still needs a new test, and that is not proved equivalent, is listed with
-its reason in `known_survivors.tsv` and in the project's known issues. It is reported on every
+A row proved equivalent to the design is listed in `equivalent.tsv` with the directory of its
+proof under `dv/formal`. `make formal` runs that proof, and `run_mutants.py` does not run the
+row's test but checks that the proof exists and plants the row. A surviving row that still needs
+a new test, and that is not proved equivalent, is listed with its reason in `known_survivors.tsv`
+and in the project's known issues. It is reported on every
 run but does not fail CI. Row M04 sits in the shared 4-lane engine path, so its test is
 `sd_shared_4`, the test that builds that path.
