@@ -602,8 +602,9 @@ output port is compared from the first clock after the reset clock on. The unbou
 ``prove8`` and ``prove4`` (abc pdr) are not run by ``make formal``, because ``prove8`` had no
 result after 11 minutes. A sector can reach the search state no earlier than the seventh clock
 after the reset clock. The 8-lane check stops one clock short of it, because its seventh clock
-did not finish in 10 minutes, so the bounded checks cover the clocks in which the extra word
-crosses the pipeline but hardly any sector search.
+did not finish in 10 minutes. The bounded checks therefore cover the clocks in which the extra
+word crosses the pipeline, but no sector search at 8 lanes and only its first clock at 4 lanes.
+The two bounded tasks take about 3.5 minutes together in ``make formal``.
 
 Planted faults
 --------------

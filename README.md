@@ -403,7 +403,9 @@ clean 2-core run is still needed to measure it.
 (Yosys) pass on both builds. `make formal` proves the modulation limits, the good-status rule, the
 zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
-3-bit samples at two fixed targets. Failing tests that stay in the suite are listed in
+3-bit samples at two fixed targets. It also compares the format unit with planted fault M37
+against the original up to the sixth (8 lanes) or seventh (4 lanes) clock after a hard reset, a
+bounded check that takes about 3.5 minutes. Failing tests that stay in the suite are listed in
 `dv/known_failures.txt`.
 
 ### Coverage
@@ -449,5 +451,5 @@ in `doc/known_issues.rst`.
 Rows M07, M31 and M35, whose lines in the sector manager are gone after the slot table interface,
 left the table, and four rows were drawn with `dv/mutants/draw.py` (M37 to M40). In the last full
 run 31 rows were killed and M37 survived. It is listed in `dv/mutants/known_survivors.tsv` with
-its reason. The runner refuses a row whose test is listed as failing, and it counts a test
+its reason, because the formal comparison above is bounded and its unbounded tasks gave no result. The runner refuses a row whose test is listed as failing, and it counts a test
 stopped after a failing seed as a kill.
