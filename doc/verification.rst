@@ -599,10 +599,10 @@ The ``fmt_mutant_m37`` check has no checker counterpart, because it compares two
 format unit. ``dv/mutants/plant.py`` writes the planted copy at run time from the row of the
 fault table. Both copies get the same inputs and the same unknown frame ring contents, and every
 output port is compared from the first clock after the reset clock on. The unbounded tasks
-``prove8`` and ``prove4`` (abc pdr) are not run by ``make formal``, because ``prove8`` had no
-result after 11 minutes. A sector can reach the search state no earlier than the seventh clock
+``prove8`` and ``prove4`` (abc pdr) are not run by ``make formal``, because they had no result
+after 11 and 14 minutes. A sector can reach the search state no earlier than the seventh clock
 after the reset clock. The 8-lane check stops one clock short of it, because its seventh clock
-did not finish in 10 minutes. The bounded checks therefore cover the clocks in which the extra
+did not finish in 23 minutes. The bounded checks therefore cover the clocks in which the extra
 word crosses the pipeline, but no sector search at 8 lanes and only its first clock at 4 lanes.
 The two bounded tasks take about 3.5 minutes together in ``make formal``.
 
