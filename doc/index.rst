@@ -27,5 +27,6 @@ and returns corrected data to the disk controller. It also contains the matching
    units/read_output
    verification
    layout
+   results
    design_review
    known_issues
