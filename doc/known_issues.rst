@@ -174,26 +174,41 @@ Failing or unexplained checks
        at 4 lanes. That bound ends before a sector can be searched, and the unbounded tasks
        (abc pdr) gave no result, so the fault is not proved equivalent and stays in
        ``dv/mutants/known_survivors.tsv``.
+   * - Sync marks lost to one error event
+     - The sync marks are not modulation coded, and their long runs admit the error event of the
+       target [3, 0, -3] that flips alternate NRZ bits of a run. Its noiseless samples differ from
+       the written ones in two places only, as a one-bit error does, but an event of n NRZ bits
+       flips 2n code bits of the mark. One such event in each mark exceeds
+       ``sync_max_distance`` = 4 and the sector reports ``SYNC_MISSED``. The three sectors below
+       were traced in the design and the model alike, with a copy of the read model and the
+       channel model that prints the decisions at both marks and the timing error and applied
+       gain code of every clock (not part of the repository). In each one the gain and timing
+       loops are locked at the marks, and the misses come from the decisions alone. Over the 15
+       sectors of the three tests (seed 1), 11 of 29 marks not erased hold at least one wrong code
+       bit, and all 5 marks beyond the limit hold one event of 6 to 10 code bits. Counting the
+       differences over ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)``
+       would count each such event as 2. The marks keep at least 12 differences from their own
+       copies shifted by 1 to 8 bits and 16 from the 2T pattern in that domain. This match is not
+       specified or built, and the format unit, its model and the read model would have to change
+       with it.
+   * - ``rd_postamble_fall_8``
+     - Fails (listed). Sector 4 reports ``SYNC_MISSED`` where ``GATE_ERROR`` is expected, and
+       sector 1 frames on mark B alone. Over mark A of sector 4 the timing error is -0.008 T on
+       average (at most 0.031 T), over mark B +0.004 T (at most 0.008 T), and the gain is 0.3 dB
+       low (code 125 against 128). Mark A holds an event of 3 NRZ bits (code bits 6 to 11) and
+       mark B one of 4 NRZ bits whose first lies in the gap field (code bits 0 to 6). Sector 1
+       holds an event of 4 NRZ bits in mark A (code bits 4 to 11) at 0.008 T and +0.1 dB. Each
+       gate opens 32 bits ahead of its preamble in the 576 erased bits between two sectors, so
+       neither the cut gate of the previous sector nor its postamble reaches the coarse window.
    * - ``rd_asperity_sync_a_8``
      - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
-       across mark A reports ``SYNC_MISSED`` with neither mark matched, also on the continuous
-       fit. Design and model agree, and the 4-lane twin ``rd_asperity_sync_a_4`` passes, framed
-       on mark B. The same asperity in the read model sweep, with other data and gain history,
-       frames on mark B, so the case depends on the decisions at both marks. A scratch run of the
-       read model outside the repository (one sector read three times, 8 lanes, 7 seeds) gave
-       one such miss, with the timing within 0.01 T and the gain within 0.5 dB at mark B. Its
-       mark B decisions differ from the mark in 8 code bits, and so do those of mark A (6 bits)
-       and mark B (12 bits) in point 12 of the 8-lane model sweep (``make acq_model``, seed 1,
-       -500 ppm, 0 dB, read through a copy of the format model that prints the decisions),
-       which also locks and misses both marks. Each of the three is a single
-       error event of the target [3, 0, -3] inside a long run of the mark: the wrong bit
-       sequence differs from the written one in only two noiseless target samples, as a
-       one-bit error does, but it flips a whole run of code bits. The marks are not modulation
-       coded, so nothing keeps these runs short. Counting the
-       differences over ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)``
-       would count each of these events as 2, and the marks keep at least 12 differences from
-       their own copies shifted by 1 to 8 bits and 16 from the 2T pattern in that domain. This
-       match is not specified or built, and the read model would have to change with it.
+       across mark A reports ``SYNC_MISSED``, while the 4-lane twin ``rd_asperity_sync_a_4``
+       passes, framed on mark B. Every bit of mark A is erased. Mark B holds an event of 5 NRZ
+       bits (code bits 13 to 22). At mark B the timing error is +0.043 T (at most 0.047 T) and
+       the gain is 0.7 dB low (code 101 against the 108 that cancels the channel error). The gain
+       load, taken from the coarse window alone at 8 lanes, landed lower in this sector than in
+       sectors 0 and 2 (+0.4 and +0.1 dB), and the fit loses the flagged asperity clocks, so the
+       loops are somewhat worse here than in its neighbours, but the miss is the decision event.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
