@@ -95,11 +95,14 @@ Features incomplete
        the model to follow. No synthesis was run on this design.
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
-       tests. ``rd_deadline_8`` runs closed and fails (listed): at 20 dB its fourth sector misses
-       both sync marks, in the design and the model alike, so that sector gets no second pass. The
-       second passes of the other three sectors reach the 3 iterations that the test requires.
-       ``rd_acq_corners_8``, ``rd_acq_corners_4`` and ``rd_asperity_sync_a_8`` fail and are listed
-       below. In every read test the loop codes equal the model's in every clock.
+       tests. ``rd_deadline_8`` now passes on seed 1 with every sector framed on mark A, and the
+       fewest second-pass iterations are 3. Its fourth sector stays close to a sync miss, because
+       mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
+       marks lost to one error event" below). In that test the design reports 3 second-pass
+       iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
+       counts in every sector, which the test does not compare. ``rd_acq_corners_8``,
+       ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
+       listed below. In every read test the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
