@@ -182,25 +182,25 @@ Failing or unexplained checks
        target [3, 0, -3] that flips alternate NRZ bits of a run. Its noiseless samples differ from
        the written ones in two places only, as a one-bit error does, but an event of n NRZ bits
        flips 2n code bits of the mark. One such event in each mark exceeds
-       ``sync_max_distance`` = 4 and the sector reports ``SYNC_MISSED``. The three sectors below
-       were traced in the design and the model alike, with a copy of the read model and the
+       ``sync_max_distance`` = 4 and the sector reports ``SYNC_MISSED``. The two misses below occur
+       in the design and the model alike. They were traced with a copy of the read model and the
        channel model that prints the decisions at both marks and the timing error and applied
-       gain code of every clock (not part of the repository). In each one the gain and timing
-       loops are locked at the marks, and the misses come from the decisions alone. Over the 15
-       sectors of the three tests (seed 1), 11 of 29 marks not erased hold at least one wrong code
-       bit, and all 5 marks beyond the limit hold one event of 6 to 10 code bits. Counting the
-       differences over ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)``
-       would count each such event as 2. The marks keep at least 12 differences from their own
-       copies shifted by 1 to 8 bits and 16 from the 2T pattern in that domain. This match is not
-       specified or built, and the format unit, its model and the read model would have to change
-       with it.
+       gain code of every clock (not part of the repository). In both the gain and timing loops
+       are locked at the marks, and the misses come from the decisions alone. Over the 15 sectors
+       of ``rd_postamble_fall_8``, ``rd_deadline_8`` and ``rd_asperity_sync_a_8`` (seed 1), 11 of
+       29 marks not erased hold at least one wrong code bit, and each of the 5 marks beyond the
+       limit holds one event of 6 to 10 code bits. Counting the differences over
+       ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)`` would count each
+       such event as 2. The marks keep at least 12 differences from their own copies shifted by
+       1 to 8 bits and 16 from the 2T pattern in that domain. This match is not specified or
+       built, and the format unit, its model and the read model would have to change with it.
    * - ``rd_postamble_fall_8``
      - Fails (listed). Sector 4 reports ``SYNC_MISSED`` where ``GATE_ERROR`` is expected, and
        sector 1 frames on mark B alone. Over mark A of sector 4 the timing error is -0.008 T on
        average (at most 0.031 T), over mark B +0.004 T (at most 0.008 T), and the gain is 0.3 dB
        low (code 125 against 128). Mark A holds an event of 3 NRZ bits (code bits 6 to 11) and
        mark B one of 4 NRZ bits whose first lies in the gap field (code bits 0 to 6). Sector 1
-       holds an event of 4 NRZ bits in mark A (code bits 4 to 11) at 0.008 T and +0.1 dB. Each
+       holds an event of 4 NRZ bits in mark A (code bits 4 to 11) at 0.008 T at most and +0.1 dB. Each
        gate opens 32 bits ahead of its preamble in the 576 erased bits between two sectors, so
        neither the cut gate of the previous sector nor its postamble reaches the coarse window.
    * - ``rd_asperity_sync_a_8``
