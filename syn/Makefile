@@ -51,6 +51,8 @@ GROUP_live := u_live_detector u_detector
 GROUP_replay := u_replay_detector
 GROUP_manager := u_sector_manager
 GROUP_decoder := u_decoder
+# The loops alone, for a quick timing check of the acquisition path
+GROUP_loops := u_loop_acq u_gain_loop u_timing_loop u_loop_error
 # The soft-detector engines of a group are stubbed too, and one engine of the build is
 # synthesized on its own in a wrapper, because every engine is the same module with the same
 # parameters and mapping each uniquified copy did not finish in an hour
