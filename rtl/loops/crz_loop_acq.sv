@@ -273,6 +273,17 @@ module crz_loop_acq
   logic cancel_fit[2];
   logic signed [SY_W-1:0] sum_y;
   logic signed [SK_W-1:0] sum_k;
+  logic signed [SK_W-1:0] cancel_k;
+  logic [INDEX_W-1:0] fit_time_ahead;
+  logic [6:0] fit_limit_ahead;
+  logic signed [27:0] phase_y;
+  logic signed [27:0] phase_k;
+  logic signed [27:0] frequency_y;
+  logic signed [27:0] frequency_k;
+  logic signed [WIDE_W-1:0] phase_weight;
+  logic signed [WIDE_W-1:0] frequency_weight;
+  logic signed [PHASE_W-1:0] landing_prior;
+  logic signed [PHASE_W-1:0] landing_prior_start;
   logic fit_clock;
   logic freq_clock;
 
@@ -693,7 +704,30 @@ module crz_loop_acq
     cancel_time[0] <= fit_time;
     cancel_q[1] <= cancel_q[0];
     cancel_time[1] <= cancel_time[0];
+    cancel_k <= SK_W'(cancel_q[0]) * SK_W'($signed({1'b0, cancel_time[0]}));
   end
+
+  // Look up the next clock's fit coefficients
+  assign fit_time_ahead = (index_now == INDEX_W'(INDEX_MAX) ? index_now : index_now + 1'b1)
+      - first_index;
+  assign fit_limit_ahead = fit_limit_of(7'(fit_time_ahead - INDEX_W'(FIT_DELAY - 1)));
+
+  // The weights fold the observation's two products into one, so stage E multiplies the
+  // observation once. They hold only in a fit clock, which never follows a start or a coarse find.
+  always_ff @(posedge clk) begin
+    phase_y <= fit_a(fit_limit_ahead);
+    phase_k <= fit_b(fit_limit_ahead);
+    frequency_y <= fit_cf(fit_limit_ahead);
+    frequency_k <= fit_df(fit_limit_ahead);
+    phase_weight <= WIDE_W'(fit_a(fit_limit_ahead))
+        + WIDE_W'(fit_b(fit_limit_ahead)) * WIDE_W'($signed({1'b0, fit_time_ahead}));
+    frequency_weight <= WIDE_W'(fit_cf(fit_limit_ahead))
+        + WIDE_W'(fit_df(fit_limit_ahead)) * WIDE_W'($signed({1'b0, fit_time_ahead}));
+  end
+
+  function automatic logic [6:0] fit_limit_of(logic [6:0] count);
+    return count > 7'(FIT_MAX) ? 7'(FIT_MAX) : count;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (flush || start || coarse_found) begin
@@ -705,23 +739,24 @@ module crz_loop_acq
     end else begin
       estimate_prev <= estimate;
       if (fit_data) begin
-        logic signed [SY_W-1:0] next_y;
-        logic signed [SK_W-1:0] next_k;
-        logic [6:0] count;
+        logic signed [  SY_W-1:0] base_y;
+        logic signed [  SK_W-1:0] base_k;
         logic signed [WIDE_W-1:0] phase_sum;
         logic signed [WIDE_W-1:0] frequency_sum;
-        next_y = sum_y + SY_W'(observation);
-        next_k = sum_k + SK_W'(observation) * SK_W'($signed({1'b0, fit_time}));
+        base_y = sum_y;
+        base_k = sum_k;
         if (cancel_fit[1] && clock_flag) begin
-          next_y += SY_W'(cancel_q[1]);
-          next_k += SK_W'(cancel_q[1]) * SK_W'($signed({1'b0, cancel_time[1]}));
+          base_y += SY_W'(cancel_q[1]);
+          base_k += cancel_k;
         end
-        count = fit_count > 7'(FIT_MAX) ? 7'(FIT_MAX) : fit_count;
-        phase_sum = WIDE_W'(fit_a(count)) * WIDE_W'(next_y) + WIDE_W'(fit_b(count)) * WIDE_W'(next_k);
-        frequency_sum = WIDE_W'(fit_cf(count)) * WIDE_W'(next_y)
-            + WIDE_W'(fit_df(count)) * WIDE_W'(next_k);
-        sum_y <= next_y;
-        sum_k <= next_k;
+
+        // Split the sums around the observation, which is exact because neither sum can wrap
+        phase_sum = WIDE_W'(phase_y) * WIDE_W'(base_y) + WIDE_W'(phase_k) * WIDE_W'(base_k)
+            + WIDE_W'(observation) * phase_weight;
+        frequency_sum = WIDE_W'(frequency_y) * WIDE_W'(base_y)
+            + WIDE_W'(frequency_k) * WIDE_W'(base_k) + WIDE_W'(observation) * frequency_weight;
+        sum_y <= base_y + SY_W'(observation);
+        sum_k <= base_k + SK_W'(observation) * SK_W'($signed({1'b0, fit_time}));
         estimate <= PHASE_W'(phase_sum >>> 18);
         frequency_fit <= PHASE_W'(frequency_sum >>> 18);
       end
@@ -746,12 +781,29 @@ module crz_loop_acq
       && index_now <= fit_end + 1'b1;
   assign freq_clock = fit_clock && index_now == fit_end + 1'b1;
 
+  // Compute the next clock's landing prior
+  always_ff @(posedge clk) begin
+    logic signed [F_W-1:0] frequency_ahead;
+    logic [INDEX_W-1:0] first_ahead;
+    logic [INDEX_W-1:0] index_ahead;
+    frequency_ahead = flush ? '0 : start ? zone_frequency : sector_frequency;
+    first_ahead = flush ? '0 : !start && coarse_found ? verdict_index : first_index;
+    index_ahead = flush ? INDEX_W'(1) : index_now == INDEX_W'(INDEX_MAX) ? index_now
+        : index_now + 1'b1;
+    landing_prior <= prior_phase(
+        frequency_ahead, (INDEX_W + 1)'(index_ahead) + 5 - (INDEX_W + 1)'(first_ahead)
+    );
+    landing_prior_start <= prior_phase(
+        frequency_ahead, (INDEX_W + 1)'(5) - (INDEX_W + 1)'(first_ahead)
+    );
+  end
+
+  // Take the landing prior from the look-ahead, which covers a start in the next clock too
   always_comb begin
-    logic [INDEX_W:0] time_landing;
     logic signed [19:0] target;
     logic signed [PHASE_W-1:0] handover;
-    time_landing = (INDEX_W + 1)'(index_now) + 5 - (INDEX_W + 1)'(first_index);
-    target = 20'(HALF_CODE) - (first_phase + 20'(estimate - prior_phase(sector_frequency, time_landing)));
+    target = 20'(HALF_CODE) - first_phase - 20'(estimate)
+        + 20'(start ? landing_prior_start : landing_prior);
     handover = PHASE_W'(sector_frequency) - frequency_fit;
     est.fit_target = target;
     est.freq_value = handover > PHASE_W'(FREQUENCY_RANGE) ? 16'(FREQUENCY_RANGE)

@@ -4,7 +4,9 @@ module crz_loops_checker
   import crz_pkg::*;
 #(
     parameter int unsigned STATE_W  = 24,
-    parameter int unsigned STEP_MAX = 16
+    parameter int unsigned STEP_MAX = 16,
+    parameter int unsigned AHEAD_N  = 1,
+    parameter int unsigned AHEAD_W  = 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -14,7 +16,10 @@ module crz_loops_checker
     input logic        [     STATE_W-1:0] integrator,
     input logic                           hold,
     input logic                           update,
-    input logic                           excused
+    input logic                           excused,
+    input logic        [     AHEAD_N-1:0] ahead_check,
+    input logic        [     AHEAD_W-1:0] ahead_value    [AHEAD_N],
+    input logic        [     AHEAD_W-1:0] ahead_reference[AHEAD_N]
 );
 
   logic [PHASE_CODE_W-1:0] previous_phase;
@@ -47,6 +52,14 @@ module crz_loops_checker
       integrator
   ));
 
+  // Every look-ahead register equals the value it stands for
+  for (genvar i = 0; i < int'(AHEAD_N); i++) begin : g_ahead
+    a_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n || chan_rst)
+                     !ahead_check[i] || ahead_value[i] == ahead_reference[i])
+    else $error("look-ahead register %0d differs from its value", i);
+  end
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -54,28 +67,77 @@ bind crz_timing_loop crz_loops_checker #(
     .STATE_W (24),
     .STEP_MAX(PHASE_STEP_MAX)
 ) u_loops_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .chan_rst  (cfg.chan_rst),
-    .phase_code(phase_code),
-    .freq      (freq),
-    .integrator(integrator),
-    .hold      (term_hold),
-    .update    (apply),
-    .excused   (est.start || est.freq_load)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .chan_rst       (cfg.chan_rst),
+    .phase_code     (phase_code),
+    .freq           (freq),
+    .integrator     (integrator),
+    .hold           (term_hold),
+    .update         (apply),
+    .excused        (est.start || est.freq_load),
+    .ahead_check    ('0),
+    .ahead_value    ('{default: '0}),
+    .ahead_reference('{default: '0})
 );
 
 bind crz_gain_loop crz_loops_checker #(
     .STATE_W(20)
 ) u_loops_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .chan_rst  (cfg.chan_rst),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .chan_rst       (cfg.chan_rst),
+    .phase_code     ('0),
+    .freq           ('0),
+    .integrator     (accumulator),
+    .hold           (term_hold),
+    .update         (apply),
+    .excused        (est.start || est.gain_load),
+    .ahead_check    ('0),
+    .ahead_value    ('{default: '0}),
+    .ahead_reference('{default: '0})
+);
+
+bind crz_loop_acq crz_loops_checker #(
+    .STATE_W(1),
+    .AHEAD_N(9),
+    .AHEAD_W(64)
+) u_loops_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chan_rst(cfg.chan_rst),
     .phase_code('0),
-    .freq      ('0),
-    .integrator(accumulator),
-    .hold      (term_hold),
-    .update    (apply),
-    .excused   (est.start || est.gain_load)
+    .freq('0),
+    .integrator('0),
+    .hold(1'b0),
+    .update(1'b0),
+    .excused(1'b1),
+    .ahead_check({start, !start, 1'b1, {6{fit_data}}}),
+    .ahead_value(
+    '{
+        64'(phase_y),
+        64'(phase_k),
+        64'(frequency_y),
+        64'(frequency_k),
+        phase_weight,
+        frequency_weight,
+        64'(cancel_k),
+        64'(landing_prior),
+        64'(landing_prior_start)
+    }
+    ),
+    .ahead_reference(
+    '{
+        64'(fit_a(fit_limit_of(fit_count))),
+        64'(fit_b(fit_limit_of(fit_count))),
+        64'(fit_cf(fit_limit_of(fit_count))),
+        64'(fit_df(fit_limit_of(fit_count))),
+        64'(fit_a(fit_limit_of(fit_count))) + 64'(fit_b(fit_limit_of(fit_count))) * 64'(fit_time),
+        64'(fit_cf(fit_limit_of(fit_count))) + 64'(fit_df(fit_limit_of(fit_count))) * 64'(fit_time),
+        64'(cancel_q[1]) * 64'(cancel_time[1]),
+        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index))),
+        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index)))
+    }
+    )
 );
 `endif
