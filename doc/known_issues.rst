@@ -15,48 +15,39 @@ Targets missed
    * - Target
      - Status and reason
    * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Not yet measured by the 45-point sweep (``make acq``) on the continuous fit
-       (:doc:`units/loops`). The corner tests lock the phase at all 4 points in both builds and
-       decode every sector, but miss the gain at the two +6 dB points (1.2 to 1.7 dB, see "Gain
-       after a sector 12 dB apart" below; ``rd_acq_corners_8``, ``rd_acq_corners_4``, listed).
-       The unit test against a sampled 2T pattern at the reference noise (``loop_acquire_8``,
-       ``loop_acquire_4``, 15 points of +-1000 ppm and +-6 dB, 20 sectors each, seeds 1 and 2)
-       misses the lock of the last preamble clock in 2 and 1 of 320 sectors at 8 lanes and in
-       none at 4 lanes. Earlier design: 27 of 45 points locked at 8 lanes and 39 at 4 lanes.
-   * - Residual timing jitter under 3 % of T RMS
-     - Not measured by ``make acq`` on the continuous fit. The corner tests give 0.91 to 1.43 %
-       T RMS, but the k-run point at -1000 ppm gives 3.70 % (``rd_k_run_8``, which does not check
-       jitter). With the earlier design: missed at 8 lanes, 1.08 to 11.81 % (``make acq``). Every figure above 3 % belongs to a
-       sector that did not decode, and every decoded sector stays within 2.38 %. Met at 4 lanes
-       (0.98 to 2.06 %).
-   * - Fixed point within 0.5 dB of the floating-point model at a detector BER of 1e-5
-     - Met with the gain and timing loops held: 0.32 dB (floating point 23.11 dB, fixed point
-       23.43 dB, ``make accuracy ACCURACY_ARGS=--hold-loops``), under the zone scaling rules of
-       :doc:`units/equalizer` (ADC loaded to 28 codes per target unit, noise-predictor weight 64).
-       Missed with the loops closed and the earlier shifts (not remeasured with the new
-       defaults): 1.37 dB (fixed point 24.48 dB, ``make accuracy``), because
-       about one sector in 76 slips a cycle at 23.5 and 24 dB and brings some 20,000 errors. With
-       the same ADC quantization the fixed chain still has about 1.4 times the floating-point BER
-       at 23.0 dB (1.96e-5 against 1.43e-5), and the cause of that residual is not found.
+     - Missed by one point at 8 lanes. In the 45-point sweep (``make acq``) 44 points lock at 8
+       lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
+       (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
+       1.1 dB off, against the 1 dB criterion. The corner tests (``rd_acq_corners_8``,
+       ``rd_acq_corners_4``, listed) lock the phase at all 4 points and decode every sector, but
+       miss the gain at the two +6 dB points, which follow a -6 dB point (see "Gain after a
+       sector 12 dB apart" below).
    * - Timing closure of the full design at 425 MHz
-     - Measured before placement only, unit by unit. The full design does not fit in the
-       machine's 24 GB, so each build is synthesized in groups of units with the other units
-       stubbed, and each soft-detector engine on its own in a wrapper
-       (``make -C syn synth-units``, README). Every unit of both builds passes at the slow corner
-       (least slack +78 ps, the sector manager). Paths across a group boundary or between the
-       detector and an engine are timed only to or from the stub registers, the runs use the
-       flow's area mapping script, and the macro address nets are not buffered. Of the layouts
-       only the two modulation blocks have been finished (``make pnr``), and the FDTS layout had
-       not finished detailed routing. Some rows predate the last manager changes (README), and
-       the decoder's worst path still runs through the unregistered issue decision into the port
-       choice of an APP slice.
+     - Measured before placement only, unit by unit, and laid out for three blocks. The full design
+       does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
+       the other units stubbed (``make -C syn synth-units``, :doc:`results`). Paths across a
+       group boundary are timed only to or from the stub registers, the runs use the flow's area
+       mapping script, and the macro address nets are not buffered. The loops pass after the
+       retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, LOOPS4_STATUS).
+       DATAPATH_STATUS. The ``decoder`` group was not run again for the area account. Of the layout
+       pieces of :doc:`layout`, the 8-lane FDTS passes sign-off (``make pnr-crz_fdts_syn``) and
+       the modulation blocks passed with the earlier flow. The register block layout
+       (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
+       negative slack after clock-tree synthesis. The sector manager, the decoder slices, the ACS
+       and SOVA, the loops and the remaining units have not been laid out, and the manager
+       pieces cannot be reduced in their lifting size, because ``LDPC_Z`` and ``LLR_SLOTS`` are
+       package constants rather than parameters.
    * - CI time on a 2-core machine
-     - Not measured to the end. The control, reset and write tests now share one testbench per
-       build and unit binaries are built at ``-O0``, so a cold ``make test`` compiles 51 binaries,
-       7 of them of the whole chip (59 and 15 before). The last cold ``.ci/run`` took 39 minutes
-       on the shared 8-core machine and 201 CPU-minutes with coverage on, so on 2 idle cores it
-       needs at least 100 minutes, close to the 2-hour limit. A cold ``taskset -c 0,1 make test``
-       on the loaded machine was stopped after 49.6 minutes with 17 of 51 builds done.
+     - CI_STATUS
+   * - Long-run gain wander under equalizer adaptation
+     - The model's long runs with every loop closed and the main-sample amplitude held
+       (``lms_long_run_8``, ``lms_long_run_4``, seed 1, listed) keep the phase within 6 codes and
+       the tap energy within 0.03 dB, but the 512-bit average of the gain code wanders by 4.00
+       codes in one of the 20 sectors at either lane count, against the bound of 3. With the
+       earlier loop design the 8-lane run met the bound at 3.00. Within a sector the gain code
+       climbs steadily rather than wandering, and it climbs by as much with the LMS switched off,
+       which points at the gain loop settling from its acquired value toward its zero-forcing
+       level and not at the LMS.
 
 Features incomplete
 -------------------
@@ -85,14 +76,11 @@ Features incomplete
    * - Coarse window bias
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
-   * - Timing of the fit pipeline
-     - Not analysed, and likely over budget. From ``next_data`` to the phase accumulator the fit
-       has three clocks, and the estimate stage adds q, multiplies the sums by 28-bit
-       coefficients (40 and 48-bit operands) and sums the products in one of them. A form that
-       fits would keep q unshifted, fold A(n) + B(n) k into the reference vector and the
-       predicted terms one clock ahead, and take the products of the older sums in the clock
-       before, so that the last clock only adds. That changes the rounding of the page and needs
-       the model to follow. No synthesis was run on this design.
+   * - Area of the acquisition estimator
+     - After the retiming that closed 425 MHz, ``crz_loop_acq`` holds 117,671 cells at 8 lanes
+       (75,982 before the retiming and 6,087 with the earlier window design), because each fit
+       output takes three wide products of look-ahead coefficients and the weight multipliers
+       besides. The observation path could be made narrower, which has not been tried.
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
        tests. ``rd_deadline_8`` now passes on seed 1 with every sector framed on mark A, and the
@@ -110,33 +98,24 @@ Features incomplete
        the proof only at depths of 17 to 22, beyond the bound. The proof also takes time as a
        free value and assumes that the live pass, the record and any replay of a sector end
        before its stop time, which the deadline arithmetic and not the proof ensures.
-   * - Equalizer adaptation targets
-     - The model's long runs with every loop closed and the main-sample amplitude held
-       (``lms_long_run_8``, ``lms_long_run_4``, seed 1, ``make test``) keep the phase within 6
-       codes (5.52 and 4.98) and the tap energy within 0.031 dB. The 512-bit average of the gain
-       code wanders by 3.00 codes at 8 lanes, which meets the bound of 3 with no margin, and by
-       4.00 at 4 lanes, which fails it in one of the 20 sectors. Within a sector the 4-lane gain
-       code climbs steadily rather than wandering, which points at the gain loop settling from
-       its acquired value toward its zero-forcing level, and not at the LMS.
    * - Timing and area of the LMS projection
-     - The projection adds 33 multipliers, about 3,300 flip-flops and four pipeline stages to
-       ``crz_eq_lms`` (:doc:`units/equalizer`). Neither ``make synth`` nor ``make pnr`` has been
-       run since, so the ``u_equalizer`` cell counts and slacks in the README predate it, and
-       the stages that form the dot product S (eleven terms) and the product u S are the ones
-       most at risk at 425 MHz.
-   * - Second global iteration at 8 lanes with the reset caps
-     - With a first-pass cap of 8, a failing 8-lane first pass never leaves time for the replay,
-       so no second global iteration runs unless software sets the first-pass cap to 4 or less
-       (``rd_replay_8`` sets 4 and 4).
+     - LMS_STATUS
+   * - Reset iteration caps shared by both builds
+     - The register block has one reset value for both builds, so the first-pass cap resets to 4
+       in both (:doc:`units/sector_manager`), although the 4-lane budget would allow 13. At 8
+       lanes the extended first-pass cap of 12 leaves no time for a replay, so an extended retry
+       gets one global iteration.
    * - FDTS proof
      - The whole decision (planes, vote and pipeline) is proved against the brute-force
        reference only for 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] with the bank
        held (``dv/formal/fdts``), because runs with free taps did not finish in 20 minutes. The
        simulation sweep ``fdts_planes`` and the bound checker cover the full widths.
-   * - Gate-level simulation of ``crz_fdts_syn``
-     - No gate-level testbench exists for the FDTS block, so ``make -C syn gls`` fails on it. Only
-       ``crz_mod_encoder`` and ``crz_mod_decoder`` are simulated at gate level
-       (``make -C syn gls-<block>``, README).
+   * - Gate-level simulation of the layout pieces
+     - Every piece that has a netlist has a gate-level testbench (``make gls``, :doc:`layout`).
+       The FDTS layout and synthesis netlists, the register block and modulation synthesis
+       netlists pass from X in Icarus, and ``fdts_random_8``, ``control_apb``, ``control_regs``
+       and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
+       the netlist, because it reads signals inside the register block.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
        full design is synthesized only in groups of units with the other units stubbed. One step
@@ -149,9 +128,6 @@ Features incomplete
    * - Gate-level timing
      - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
        static analysis of ``make pnr`` alone.
-   * - Gate-level simulation of a layout netlist
-     - The target takes ``6_final.v`` when a layout exists, but only the synthesis netlists
-       (``1_2_yosys.v``) of the two modulation blocks have been simulated, with seeds 1 and 2.
 
 Failing or unexplained checks
 -----------------------------
@@ -216,17 +192,10 @@ Failing or unexplained checks
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
        12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
-   * - Stimulus strength in ``fe_defect_4`` and ``fe_defect_8``
-     - The check that every asperity onset is flagged depends on the drawn asperities being
-       strong enough for the drawn threshold. A coverage build once drew other values (a random
-       draw inside a conditional expression, now drawn every clock), and the reference itself
-       then missed an onset (seed 2, clock 1252, lane 2, threshold 67), with design and reference
-       in agreement. The testbenches now draw their random values on every clock. In the control
-       statistics testbench that was not enough, because its stimulus process and its bus process
-       both draw, and the simulator's ``$urandom`` is one stream for all processes. Each process
-       there now draws from a stream of its own (``crz_tb_stream`` in ``dv/unit/control_common``),
-       and both builds print the same counts and final stream states on seeds 1 to 3.
-       ``fe_defect_8`` gives the same output in both builds on its three seeds.
+   * - Jitter over the longest k run at -1000 ppm
+     - ``rd_k_run_8`` passes, but its sector at -1000 ppm gives 3.70 % T RMS of jitter, over the
+       3 % target. The test does not check jitter, and no sweep point of ``make acq`` (at most
+       2.31 %) covers the longest k run.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
@@ -265,15 +234,13 @@ Design limits
        ``STAT_WR_STATUS_LOST`` (:doc:`units/write_path`).
    * - ``s_axis_wr_tready`` after a soft reset
      - It stays low for up to 19 clocks after the reset ends, while the modulation encoders drain.
-   * - First-pass job time with a cap of 0
-     - The sector manager times a first-pass job as ``152 + 540 x cap`` clocks
-       (:doc:`units/sector_manager`), while the decoder runs a cap of 0 as 1
-       (:doc:`units/ldpc_decoder`), and the read model times it as a cap of 1. With a first-pass
-       cap of 0 the manager can therefore grant an a-priori slot for a second global iteration
-       that the model refuses. No test sets a cap of 0.
    * - Reset values of a zone
      - The reset zone values (gain code 128, ``acq_level`` 3822) do not load the ADC to the 28
        codes per target unit that the accuracy needs, so software must program every zone.
    * - Decision loop round trip
      - 27 clocks at 8 lanes and 33 at 4 lanes, so acquisition is feed-forward from samples taken
        ahead of the front end (:doc:`units/loops`).
+   * - Read output column queue
+     - Column reads stop once the queue and the read in flight reach 2, so the third entry of the
+       column queue is never written (``a_column_queue_never_full`` in the cover module asserts
+       it). The storage could be removed.

@@ -281,8 +281,8 @@ number is used only by the routing logic in ``crz_soft_detector``. The slang fro
 a module of each copy, and mapping them one by one had not finished after 60 minutes. The ``live``
 and ``replay`` groups therefore stub every engine below a kept unit as well (``GROUP_live_PARTS`` in
 ``syn/Makefile``, read by ``syn/unit_stub.tcl``), and ``synth-units`` first synthesizes one engine of
-the build on its own in ``syn/wrappers/crz_sd_engine_syn.sv`` (`make -C syn synth-engine
-BLOCK=crz_rdc8``, with ``LANES 8 SHARED 0``, or ``BLOCK=crz_rdc4`` with ``LANES 4 SHARED 1`). The
+the build on its own in ``syn/wrappers/crz_sd_engine_syn.sv`` (``make -C syn synth-engine
+BLOCK=crz_rdc8``, with ``LANES 8 SHARED 0``, or ``BLOCK=crz_rdc4`` with ``LANES 4 SHARED 1``). The
 wrapper registers every port of the engine, as a stub does, so each path of the engine is timed
 from a flop to a flop over the full period. Nothing is reduced: the engine keeps its full widths,
 and the detector keeps its six engines as stubs. The rows named ``engine`` come from this run.
@@ -376,8 +376,8 @@ from the wrapper register.
 
 
 The rows were measured by the two steps that ``synth-units`` runs for these groups, one at a
-time: ``make -C syn synth-engine BLOCK=crz_rdc8`` (or ``crz_rdc4``) and `make -C syn synth-group
-BLOCK=crz_rdc8 GROUP=live`` (``GROUP=replay``, and ``GROUP=live`` for ``crz_rdc4`), with
+time: ``make -C syn synth-engine BLOCK=crz_rdc8`` (or ``crz_rdc4``) and ``make -C syn synth-group
+BLOCK=crz_rdc8 GROUP=live`` (``GROUP=replay``, and ``GROUP=live`` for ``crz_rdc4``), with
 ``SYNTH_MEMORY_CAP=9000000`` and ``NUM_CORES=2``.
 
 Every part of the soft detector meets 425 MHz at the slow corner before placement in both
@@ -764,8 +764,8 @@ Write path
 ~~~~~~~~~~
 
 The write path was 129,766 cells and 16,508 um^2 of standard cells in ``crz_rdc8``, about five
-times the read output. The rows below were measured on a group of only ``u_write_path`` (`make -C
-syn synth-group BLOCK=crz_rdc8 GROUP=write GROUP_write=u_write_path SYNTH_MEMORY_CAP=9000000`),
+times the read output. The rows below were measured on a group of only ``u_write_path`` (``make -C
+syn synth-group BLOCK=crz_rdc8 GROUP=write GROUP_write=u_write_path SYNTH_MEMORY_CAP=9000000``),
 with the cells of each module from the Yosys statistics of the same run. Two parts held most of
 it. The LDPC encoder kept the 15 syndrome rows of 256 bits in flops and added the three rotated
 circulants of a block column to them in one clock, through three 256-bit rotators. The two parity
@@ -834,14 +834,13 @@ Acquisition sweep
 
 ``make acq`` reads one sector of each build at 23 dB for every combination of frequency offset
 (-1000, -500, 0, +500 and +1000 ppm), gain error (-6, 0 and +6 dB) and initial phase (0, +0.25
-and -0.45 T from the bit centre), with the loops of ``doc/units/loops.rst`` closed, and ends with
-the table below. A point is locked when the last 8 preamble samples lie within 0.125 T of a bit
-centre and the applied gain error is within 1 dB. The jitter is the RMS of the sampling offset
-over the data field with its mean removed. ``make test`` runs four corners of each build
-(``dv/top/rd_acq_corners_8``, ``rd_acq_corners_4``). The figures are from the third design of the
-loops (second and third windows 96 and 192 bits after the first at 8 lanes, estimates divided by
-the window distance through constant products) with the late-detection rule of the format unit,
-under which a preamble detected in the gap field still searches mark A.
+and -0.45 T from the bit centre), with the loops of :doc:`units/loops` closed, and ends with the
+table below. A point is locked when the last 8 preamble samples lie within 0.125 T of a bit centre
+and the applied gain error is within 1 dB. The jitter is the RMS of the sampling offset over the
+data field with its mean removed. ``make test`` runs four corners of each build
+(``dv/top/rd_acq_corners_8``, ``rd_acq_corners_4``). The figures are those of the continuous-fit
+acquisition (a coarse window and a least-squares fit of phase and frequency refreshed every clock
+over the preamble and the gap field), measured on the merged tree in 14 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -856,234 +855,282 @@ under which a preamble detected in the gap field still searches mark A.
    * - 8
      - -1000
      - -6
-     - 0 of 3
      - 3 of 3
-     - 1.70 to 1.95
+     - 3 of 3
+     - 1.18 to 2.31
      - 0
    * - 8
      - -1000
-     - 0
-     - 0 of 3
+     - +0
      - 3 of 3
-     - 1.26 to 1.50
+     - 3 of 3
+     - 1.14 to 1.36
      - 0
    * - 8
      - -1000
      - +6
-     - 1 of 3
-     - 2 of 3
-     - 1.19 to 3.67
+     - 3 of 3
+     - 3 of 3
+     - 1.05 to 1.26
      - 0
    * - 8
      - -500
      - -6
-     - 1 of 3
-     - 2 of 3
-     - 1.25 to 11.81
-     - 1
-   * - 8
-     - -500
-     - 0
-     - 2 of 3
      - 3 of 3
-     - 1.29 to 2.09
+     - 3 of 3
+     - 1.14 to 1.35
      - 0
    * - 8
      - -500
-     - +6
-     - 2 of 3
+     - +0
      - 3 of 3
-     - 1.57 to 2.38
+     - 3 of 3
+     - 1.04 to 1.52
      - 0
    * - 8
+     - -500
+     - +6
+     - 3 of 3
+     - 3 of 3
+     - 1.07 to 1.62
      - 0
+   * - 8
+     - +0
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.24 to 1.76
+     - 1.11 to 1.52
      - 0
    * - 8
-     - 0
-     - 0
+     - +0
+     - +0
      - 3 of 3
      - 3 of 3
-     - 1.26 to 1.57
+     - 1.06 to 1.15
      - 0
    * - 8
-     - 0
+     - +0
      - +6
-     - 2 of 3
      - 3 of 3
-     - 1.08 to 1.45
+     - 3 of 3
+     - 1.14 to 1.53
      - 0
    * - 8
      - +500
      - -6
+     - 2 of 3
      - 3 of 3
-     - 3 of 3
-     - 1.29 to 1.37
+     - 1.08 to 1.66
      - 0
    * - 8
      - +500
-     - 0
+     - +0
      - 3 of 3
      - 3 of 3
-     - 1.42 to 1.65
+     - 1.14 to 1.60
      - 0
    * - 8
      - +500
      - +6
-     - 2 of 3
      - 3 of 3
-     - 1.77 to 2.00
+     - 3 of 3
+     - 1.20 to 1.23
      - 0
    * - 8
      - +1000
      - -6
-     - 2 of 3
      - 3 of 3
-     - 1.58 to 2.10
+     - 3 of 3
+     - 1.13 to 1.27
      - 0
    * - 8
      - +1000
-     - 0
-     - 1 of 3
+     - +0
      - 3 of 3
-     - 1.22 to 1.87
+     - 3 of 3
+     - 1.11 to 1.33
      - 0
    * - 8
      - +1000
      - +6
-     - 2 of 3
      - 3 of 3
-     - 1.25 to 1.84
+     - 3 of 3
+     - 1.09 to 1.34
      - 0
    * - 4
      - -1000
      - -6
-     - 2 of 3
      - 3 of 3
-     - 1.05 to 1.15
+     - 3 of 3
+     - 0.94 to 0.99
      - 0
    * - 4
      - -1000
-     - 0
+     - +0
      - 3 of 3
      - 3 of 3
-     - 1.04 to 1.27
+     - 0.92 to 0.96
      - 0
    * - 4
      - -1000
      - +6
-     - 2 of 3
-     - 2 of 3
-     - 1.04 to 2.06
+     - 3 of 3
+     - 3 of 3
+     - 0.89 to 1.10
      - 0
    * - 4
      - -500
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.20 to 1.25
+     - 1.03 to 1.24
      - 0
    * - 4
      - -500
-     - 0
+     - +0
      - 3 of 3
      - 3 of 3
-     - 1.01 to 1.15
+     - 1.13 to 1.40
      - 0
    * - 4
      - -500
      - +6
      - 3 of 3
-     - 2 of 3
-     - 1.09 to 1.99
+     - 3 of 3
+     - 0.96 to 1.24
      - 0
    * - 4
-     - 0
+     - +0
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.09 to 1.18
+     - 0.93 to 1.92
      - 0
    * - 4
-     - 0
-     - 0
+     - +0
+     - +0
      - 3 of 3
      - 3 of 3
-     - 1.07 to 1.20
+     - 0.90 to 1.17
      - 0
    * - 4
-     - 0
+     - +0
      - +6
-     - 2 of 3
      - 3 of 3
-     - 1.03 to 1.37
+     - 3 of 3
+     - 1.02 to 1.07
      - 0
    * - 4
      - +500
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.09 to 1.11
+     - 0.88 to 1.12
      - 0
    * - 4
      - +500
-     - 0
+     - +0
      - 3 of 3
      - 3 of 3
-     - 1.10 to 1.13
+     - 1.06 to 1.27
      - 0
    * - 4
      - +500
      - +6
-     - 2 of 3
      - 3 of 3
-     - 0.98 to 1.30
+     - 3 of 3
+     - 0.93 to 1.09
      - 0
    * - 4
      - +1000
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.05 to 1.14
+     - 0.90 to 1.06
      - 0
    * - 4
      - +1000
-     - 0
-     - 2 of 3
+     - +0
      - 3 of 3
-     - 1.07 to 1.33
+     - 3 of 3
+     - 1.11 to 1.29
      - 0
    * - 4
      - +1000
      - +6
-     - 2 of 3
      - 3 of 3
-     - 1.22 to 1.29
+     - 3 of 3
+     - 0.92 to 1.11
      - 0
 
-
-At 8 lanes no frequency estimate reaches the samples before the preamble ends, so at +-1000 ppm
-about 0.13 T is left at its end and few of those points lock, although most of their sectors
-frame and decode. Every jitter figure above 3 % belongs to a sector that did not decode. The
-second design locked 25 and decoded 38 of the 45 points at 8 lanes, and 39 and 43 at 4 lanes,
-and the third design before the late-detection rule locked 24 and decoded 42 at 8 lanes. At 4
-lanes the third design changes only the rounding of the estimates, and the sweep gives the same
-figures as the second.
+The one point that misses at 8 lanes (+500 ppm, -6 dB, initial phase 0) locks its phase
+(-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble. At 8 lanes the gain
+load comes from the early windows of the preamble alone. Every sector of both builds decodes, none
+slips, and the jitter stays between 0.88 and 2.31 % T RMS.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
-(``dv/model/read_acq_sweep.c``), in under a minute. Its noise draw differs from the testbench, so
-its counts differ by a few points. With the third loop design and the late-detection rule of the
-format unit, it gives 29 locked, 44 good and 1 slip at 8 lanes and 36 locked and 44 good at 4
-lanes. ``ACQ_ARGS="--seed 2"`` draws other noise, and
-``build/acq_model/read_acq_sweep 8 full 1 N`` traces point N clock by clock (N = 9 x offset index +
-3 x gain index + phase index). Over seeds 1 to 4 at 8 lanes and before that rule, the model
-detected the preamble run only in the gap field in 102 of 180 sectors, because the preamble
-decisions are wrong until the first correction lands. Window A then started after mark A, and the
-sector depended on mark B, which got more than 4 FDTS errors in 10 of the 180 sectors (bursts in
-its NRZ run of seven ones). The rule searches mark A behind such a detection.
+(``dv/model/read_acq_sweep.c``), in about a minute. Its noise draw differs from the testbench, so
+its counts can differ by a point. On the merged tree it locks 45 of 45 points at 8 lanes and 44 of
+45 at 4 lanes, where the miss is a +6 dB sector read after a -6 dB one (gain -11.4 dB off, see
+:doc:`known_issues`), with every sector good and the jitter at most 1.78 % T RMS.
+``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
+traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
+
+Cycle slips
+-----------
+
+``make slips`` reads 2,000 sectors per build at 0, +1000 and -1000 ppm on the C read model with
+the loops closed from a cold start at 23 dB, and counts a slip when the true sampling offset
+crosses half a bit from the bit on which it started (the definition in :doc:`verification`). It
+takes about 15 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
+-1000 ppm of each build on the design against the model (``dv/top/rd_slips_8``,
+``rd_slips_4``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Offset (ppm)
+     - Sectors
+     - Slipped
+     - Unlocked at the preamble end
+     - Worst drift (T)
+   * - 8
+     - -1000
+     - 2,000
+     - 0
+     - 4
+     - 0.243
+   * - 8
+     - 0
+     - 2,000
+     - 0
+     - 3
+     - 0.234
+   * - 8
+     - +1000
+     - 2,000
+     - 0
+     - 6
+     - 0.213
+   * - 4
+     - -1000
+     - 2,000
+     - 0
+     - 0
+     - 0.137
+   * - 4
+     - 0
+     - 2,000
+     - 0
+     - 0
+     - 0.133
+   * - 4
+     - +1000
+     - 2,000
+     - 0
+     - 1
+     - 0.212
 
 Gate-level simulation
 ---------------------
@@ -1155,8 +1202,8 @@ model and are not committed.
      - ``make -C syn gls``
 
 
-The clock counts are those of seed 1. Seed 2 passed on both blocks as well (`make -C syn gls
-GLS_SEED=2``, which then failed on ``crz_fdts_syn` as expected). No layout netlist was simulated. Each
+The clock counts are those of seed 1. Seed 2 passed on both blocks as well (``make -C syn gls
+GLS_SEED=2``, which then failed on ``crz_fdts_syn`` as expected). No layout netlist was simulated. Each
 block takes 1 to 3 minutes. The checks were tried on edited copies of the netlists, which are not
 kept. With one XOR cell changed to XNOR, the decoder gave 13,298 mismatches and the encoder 65,536.
 With the decoder's ``out_valid`` flop fed from an unreset datapath flop, the run gave 18 unknown

@@ -78,10 +78,9 @@ do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROA
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
 
-The acquisition was redesigned around the continuous fit, and its sweep, jitter and slip figures
-below belong to the earlier design until `make acq` and `make slips` are run on it. Most read tests now run with the loops closed, and the few that still hold
-them through the control register are named in `doc/known_issues.rst`, with every failing check
-and unmet target.
+The gain and timing loops are closed in every read test except the frozen-loop retry tests. The
+tests that still fail and the targets that are not met are listed in `doc/known_issues.rst`, and
+the runs behind the figures below are described in `doc/results.rst`.
 
 ## Measured results
 
@@ -95,19 +94,20 @@ the flow, each with the make target that measured it.
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Decoder job | 355 + 442 n clocks alone; back-to-back jobs of 4 iterations 1,809 clocks apart | little more than the iterations | `make test` (`dv/unit/ldpc_decoder`) |
-| Second-pass iterations, every sector failing its first pass | 3 at 8 lanes, 14 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
-| Sector encoding time | 1,060 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
-| Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.32 dB with the gain and timing loops held (floating point 23.11 dB, fixed point 23.43 dB); 1.37 dB with the loops closed (fixed point 24.48 dB), because about one sector in 76 slips | within 0.5 dB | `make accuracy ACCURACY_ARGS=--hold-loops` and `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | earlier design: 27 of 45 sweep points locked, 43 of 45 sectors good, 1 slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Acquisition in a 160-bit preamble, 4 lanes | earlier design: 39 of 45 sweep points locked, 43 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | earlier design: 1.08 to 11.81 % T RMS at 8 lanes (1.08 to 2.38 % in every good sector), 0.98 to 2.06 % T RMS at 4 lanes (0.98 to 1.37 % in every good sector) | under 3 % T RMS | `make acq` |
+| Second-pass iterations, every sector failing its first pass, reset caps | 3 at 8 lanes, 14 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
+| Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
+| Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.43 dB with the loops closed (floating point 23.11 dB, fixed point 23.54 dB) | within 0.5 dB | `make accuracy` (`dv/accuracy/accuracy.rst`) |
+| Acquisition in a 160-bit preamble, 8 lanes | 44 of 45 sweep points locked, 45 of 45 sectors good, no slip; the miss is a gain 1.1 dB off at +500 ppm, -6 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 4 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Residual timing jitter | 1.04 to 2.31 % T RMS at 8 lanes, 0.88 to 1.92 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
+| Cycle slips, loops closed, cold start at 0 and +-1000 ppm | none in 12,000 sectors (2,000 per build and offset) | none | `make slips` |
 | Equalizer LMS from detuned taps (unit) | MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 324.5 adapted against 326.2 with the factory taps and 437.9 with the detuned taps held; 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
-| `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_encoder`) |
-| `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr` (`pnr-crz_mod_decoder`) |
-| `crz_fdts` 8-lane layout, ASAP7, 425 MHz | 27,099 cells after synthesis, worst setup slack +439 ps and no negative slack after global routing; detailed routing not completed in two runs (the second stopped after about an hour in its first optimization pass, at 5,986 violations from 7,984) | no negative slack, no DRC | `make pnr` (`pnr-crz_fdts_syn`), stopped in detailed routing |
-| Unit synthesis of `crz_rdc8`, ASAP7, 425 MHz, slow corner before placement | every unit passes: `misc` (least slack +698 ps), `datapath` (+1,004 ps), `decoder` (+991 ps), `manager` (+78 ps), and every part of the soft detector with one engine synthesized on its own (+1,009 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` |
-| Unit synthesis of `crz_rdc4`, ASAP7, 425 MHz, slow corner before placement | every unit passes: `misc` (least slack +662 ps), `datapath` (+1,060 ps), `decoder` (+1,017 ps), `manager` (+78 ps), and every part of the soft detector with one engine synthesized on its own (+988 ps) | no negative slack | `make -C syn synth-units BLOCK=crz_rdc4` |
+| `crz_fdts_syn` (8-lane FDTS) layout, ASAP7, 425 MHz | 30,023 cells, 3,809 um2, setup slack +489 ps (slow) and +1,115 ps (fast), hold slack +50 ps and +17 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_fdts_syn` |
+| `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
+| `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
+| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes (LOOPS4_FIGURE); the write path +598 ps (8 lanes) and +667 ps (4 lanes); DATAPATH_FIGURE; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
+| Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
 
 ## Checks
 
