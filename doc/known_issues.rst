@@ -28,8 +28,8 @@ Targets missed
        the other units stubbed (``make -C syn synth-units``, :doc:`results`). Paths across a
        group boundary are timed only to or from the stub registers, the runs use the flow's area
        mapping script, and the macro address nets are not buffered. The loops pass after the
-       retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, LOOPS4_STATUS).
-       DATAPATH_STATUS. The ``decoder`` group was not run again for the area account. Of the layout
+       retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, +401 ps at 4 lanes).
+       The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its 4-lane form was not run again. The ``decoder`` group was not run again for the area account. Of the layout
        pieces of :doc:`layout`, the 8-lane FDTS passes sign-off (``make pnr-crz_fdts_syn``) and
        the modulation blocks passed with the earlier flow. The register block layout
        (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
@@ -38,7 +38,14 @@ Targets missed
        pieces cannot be reduced in their lifting size, because ``LDPC_Z`` and ``LLR_SLOTS`` are
        package constants rather than parameters.
    * - CI time on a 2-core machine
-     - CI_STATUS
+     - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
+       8-core machine with two synthesis runs beside it) used 140 CPU-minutes (7,923 s user and
+       483 s system) in 23 minutes, against the budget of 100 and the 201 of the run before. On 2
+       idle cores that is at least 70 minutes of the 2-hour limit. The whole-chip tests share one
+       binary per lane count, planted-fault copies reuse the test build through ``ccache``, and
+       the equalizer and loop unit tests share binaries (:doc:`results`). The rest is mostly
+       whole-chip seeds (about 30 CPU-minutes), unit builds (about 25), the two whole-chip
+       builds and the planted faults, and no test, proof or planted fault was dropped.
    * - Long-run gain wander under equalizer adaptation
      - The model's long runs with every loop closed and the main-sample amplitude held
        (``lms_long_run_8``, ``lms_long_run_4``, seed 1, listed) keep the phase within 6 codes and
@@ -98,8 +105,12 @@ Features incomplete
        the proof only at depths of 17 to 22, beyond the bound. The proof also takes time as a
        free value and assumes that the live pass, the record and any replay of a sector end
        before its stop time, which the deadline arithmetic and not the proof ensures.
-   * - Timing and area of the LMS projection
-     - LMS_STATUS
+   * - Area of the LMS projection
+     - The projection adds 33 multipliers, about 3,300 flip-flops and four pipeline stages to
+       ``crz_eq_lms`` (:doc:`units/equalizer`). The 8-lane equalizer grew from 191,165 to
+       229,123 cells and meets 425 MHz with +710 ps before placement
+       (``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=datapath``). The 4-lane equalizer was
+       not synthesized again.
    * - Reset iteration caps shared by both builds
      - The register block has one reset value for both builds, so the first-pass cap resets to 4
        in both (:doc:`units/sector_manager`), although the 4-lane budget would allow 13. At 8

@@ -390,6 +390,67 @@ submodules has at least +1,509 ps. One engine with its wrapper is about 346,000 
 engines of an instance are about 2.1 million cells, and ``crz_rdc8`` holds two instances. The engine runs took 20 and 30 minutes
 on the shared machine and peaked at 2.9 GB in Yosys. The detector runs peaked at 0.2 GB.
 
+Loops after the retiming
+------------------------
+
+The rows of ``u_loop_acq``, ``u_timing_loop``, ``u_gain_loop`` and ``u_loop_error`` above, and
+those of ``u_write_path`` and ``u_equalizer``, predate the continuous-fit acquisition, the write
+path encoder on a row RAM and the LMS projection. The loops were synthesized again on their own
+with ``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=loops`` (and ``BLOCK=crz_rdc4``), after the
+fit was retimed with look-ahead registers. Before the retiming the 8-lane run gave -607 ps in
+``u_loop_acq`` (75,982 cells, from the stage-D product into the frequency fit) and -575 ps in
+``u_timing_loop`` (from the fit target into the applied phase).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Cells
+     - WC setup slack (ps)
+     - Worst path
+   * - ``crz_rdc8``
+     - ``u_loop_acq``
+     - 117,671
+     - +358
+     - ``u_gate.out_bits[56]`` to ``u_loop_acq/phase_weight[20]``
+   * - ``crz_rdc8``
+     - ``u_timing_loop``
+     - 3,362
+     - +536
+     - to ``u_timing_loop/applied[20]``
+   * - ``crz_rdc8``
+     - ``u_gain_loop``
+     - 43
+     - +485
+     -
+   * - ``crz_rdc4``
+     - ``u_loop_acq``
+     - 114,006
+     - +401
+     - ``u_loop_acq/sum_k[10]`` to ``u_loop_acq/frequency_fit[21]``
+   * - ``crz_rdc4``
+     - ``u_timing_loop``
+     - 3,346
+     - +541
+     - ``u_format.out_bits[707]`` to ``u_timing_loop/applied[21]``
+   * - ``crz_rdc4``
+     - ``u_gain_loop``
+     - 43
+     - +446
+     - ``u_loop_acq/gain_count[1]`` to ``u_gain_loop.accumulator[19]``
+   * - ``crz_rdc4``
+     - ``u_loop_error``
+     - 9,602
+     - +1,415
+     - ``u_loop_acq/dec_index_reg[0]`` to ``u_loop_error/ki_pipe[0][1]``
+
+The datapath group of ``crz_rdc8`` was synthesized again after the LMS projection
+(``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=datapath``). ``u_equalizer`` has 229,123 cells
+(27,885 um2) and +710 ps of slack, on a path inside the projection (``u_lms/free_amp_s2`` to
+``u_lms/norm_s3``), and ``u_fdts`` has 48,560 cells and +1,004 ps. The 4-lane datapath group was
+not run again.
+
 Area by unit
 ------------
 
@@ -1195,16 +1256,23 @@ model and are not committed.
      - passed, no unknown ``out_valid``
      - ``make -C syn gls-crz_mod_decoder``
    * - ``crz_fdts_syn``
-     - not run
+     - ``6_final.v`` and ``1_2_yosys.v``
      -
-     -
-     - fails, no testbench
-     - ``make -C syn gls``
+     - 4,476 (3,590 valid clocks compared)
+     - passed, every control output known after reset, 0 decision errors
+     - ``make gls-crz_fdts_syn``
+   * - ``crz_control_syn``
+     - ``1_2_yosys.v``
+     - 11 register accesses
+     - 161
+     - passed, every control output known after reset
+     - ``make gls-crz_control_syn``
 
 
-The clock counts are those of seed 1. Seed 2 passed on both blocks as well (``make -C syn gls
-GLS_SEED=2``, which then failed on ``crz_fdts_syn`` as expected). No layout netlist was simulated. Each
-block takes 1 to 3 minutes. The checks were tried on edited copies of the netlists, which are not
+The clock counts are those of seed 1. Seed 2 passed on the modulation blocks and the FDTS
+synthesis netlist as well. The FDTS and register block testbenches and their results are described
+in :doc:`layout`, where the unit tests that also run on these netlists in Verilator are listed.
+Each block takes 1 to 3 minutes. The checks were tried on edited copies of the netlists, which are not
 kept. With one XOR cell changed to XNOR, the decoder gave 13,298 mismatches and the encoder 65,536.
 With the decoder's ``out_valid`` flop fed from an unreset datapath flop, the run gave 18 unknown
 ``out_valid`` clocks and failed.
@@ -1212,12 +1280,17 @@ With the decoder's ``out_valid`` flop fed from an unreset datapath flop, the run
 CI time
 -------
 
+The last full ``.ci/run``, on the merged tree in a fresh clone with an empty ``HOME`` and a cold
+``ccache``, ended with 203 passed and 0 failed (lint 4, test 152, coverage 7, mutants 30 with M37
+a listed survivor, elab 2, formal 8). It took 23 minutes on the 8-core machine, with two unit
+synthesis runs beside it, and used 140 CPU-minutes (7,923 s user and 483 s system, measured with
+``/usr/bin/time -v``), against the budget of 100. The figures below were measured piece by piece
+while the changes were made.
+
 CI must finish within 2 hours on 8 cores and on a machine with 2 cores, so a cold ``make ci`` must
-stay below 100 CPU-minutes (user plus system time of the whole run). The last full ``.ci/run``, in a
-fresh clone with an empty ``HOME`` and a cold ``ccache`` on the shared 8-core machine, took 39 minutes
-and used 201 CPU-minutes. That run came before the changes below, and no full run has been made
-since. Most of the time goes into Verilator builds and top-level seeds. Unit binaries are compiled
-at ``-O0`` and top-level binaries at ``-O1``.
+stay below 100 CPU-minutes (user plus system time of the whole run). The run before the changes
+below used 201 CPU-minutes. Most of the time goes into Verilator builds and top-level seeds. Unit
+binaries are compiled at ``-O0`` and top-level binaries at ``-O1``.
 
 The whole-chip tests of each build now share one binary: the control, reset and write benches sit
 in the read testbench ``crz_rd_tb`` (file list ``dv/tb/chip_tb.f``) and run when ``+bench`` names one.
@@ -1416,17 +1489,16 @@ instead of running the suite a second time. The overhead was measured on cold bu
      - +29 %
 
 
-Running every test with coverage would add about 29 % to the CPU time of ``make test``. The chosen
-set leaves out about half of the top-level builds, which are the largest part of that time. The
-last ``.ci/run``, in a fresh clone with an empty ``HOME`` and a cold ``ccache``, took 39 minutes on the
-8-core machine with coverage on, while an acquisition sweep and two unit synthesis runs shared the
-machine, and used 201 CPU-minutes. It ended with 189 passed and 0 failed (lint 4, test 140,
-coverage 6, mutants 31, elab 2, formal 6). Over its data the coverage report gave 99.0 % of lines
-and 97.3 % of branches, and 83 of the 88 cover points of that time were hit.
+Every top-level test now builds with coverage, because the tests of one lane count share one
+binary, so the coverage overhead is paid once per lane count and the 4-lane-only logic, such as
+the shared soft-detector instance, is counted. In the last ``.ci/run`` the coverage report merged
+212 data files and gave 99.1 % of lines (2,627 of 2,652) and 97.3 % of branches (1,585 of 1,629),
+with 86 of 86 cover points hit and the two cover-module assertions named in the test plan.
 
-``make mutants`` runs all 32 rows of ``dv/mutants/mutants.tsv``, every unit's own tests now passing.
-Rows M07, M31 and M35, whose lines in the sector manager are gone after the slot table interface,
-left the table, and four rows were drawn with ``dv/mutants/draw.py`` (M37 to M40). In the last full
-run 31 rows were killed and M37 survived. It is listed in ``dv/mutants/known_survivors.tsv`` with
-its reason, because the formal comparison above is bounded and its unbounded tasks gave no result. The runner refuses a row whose test is listed as failing, and it counts a test
+``make mutants`` runs the 31 rows of ``dv/mutants/mutants.tsv``, every unit's own tests now
+passing. Row M39 left the table because the continuous-fit acquisition removed its line. In the
+last full run 30 rows were killed and M37 survived. It is listed in
+``dv/mutants/known_survivors.tsv`` with its reason, because the formal comparison above is
+bounded and its unbounded tasks gave no result. The runner refuses a row whose test is listed as
+failing, and it counts a test stopped after a failing seed as a kill.
 
