@@ -45,8 +45,12 @@ The test command is `make ci`, which runs the `lint`, `test`, `coverage`, `elab`
 and calls it. Each target can also be run alone, except that `make coverage` reads the data that
 `make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the
 runner starts the longest builds and seeds first. `make acq` (the full acquisition sweep),
-`make acq_model` (the same sweep on the C read model alone) and `make accuracy` run outside CI, as
-do `make synth`, `make -C syn synth-units` and `make pnr`, which run the OpenROAD flow.
+`make acq_model` (the same sweep on the C read model alone), `make acq_phase` (the estimator error
+against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
+CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
+OpenROAD flow and the gate-level benches. The last cold `.ci/run` ended with 203 passed and 0
+failed in 23 minutes on 8 cores and used 140 CPU-minutes, over the budget of 100 that a 2-core
+machine sets (`doc/known_issues.rst`).
 
 ## Features in this release
 
@@ -115,7 +119,8 @@ the flow, each with the make target that measured it.
 (Yosys) pass on both builds. `make formal` proves the modulation limits, the good-status rule, the
 zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
-3-bit samples at two fixed targets. It also compares the format unit with planted fault M37
+3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
+manager's slot table to a depth of 15 clocks. It also compares the format unit with planted fault M37
 against the original up to the sixth (8 lanes) or seventh (4 lanes) clock after a hard reset, a
 bounded check that takes about 3.5 minutes. Failing tests that stay in the suite are listed in
 `dv/known_failures.txt`.
