@@ -66,11 +66,13 @@ machine sets (`doc/known_issues.rst`).
   refreshed every clock over the preamble and gap field, and a gain averaged over the early
   windows and read against the applied code),
   then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
-  with holds on defects; 10-tap equalizer per lane with factory taps and constrained LMS
-  adaptation; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
-  format unit with two sync marks and a late window.
+  with holds on defects; 10-tap equalizer per lane with factory taps and LMS
+  adaptation projected so that it holds a zone-chosen tap and the equalized main-sample amplitude; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
+  format unit with two sync marks, a late window and a forced frame for a sector whose preamble
+  detection follows erased bits.
 - Detector-decoder iteration: sector manager with sample, LLR and a-priori buffers,
-  earliest-deadline jobs, deadline stop, replay and second global iteration, erasure pointers
+  earliest-deadline jobs, deadline stop, replay and a second global iteration at the reset
+  iteration caps, erasure pointers
   that zero the LLRs inside each flagged range, a read-stall rule under which a stalled read port
   never makes a sector uncorrectable, and re-decode of the retained sector at the lowest
   priority; layered normalized min-sum LDPC decoder (our own code, Z = 256, rate 0.901) with two
