@@ -164,8 +164,8 @@ total negative slack were added to the check, so their rows come from the earlie
 read the router's DRC report and the worst slack of each corner.
 
 The layout of the register block (``crz_control_syn``) has not finished. Its synthesis netlist
-has 19,090 cells and four ``fakeram7_256x32`` macros. The run of ``make pnr-crz_control_syn``
-had reached detailed routing when this page was written, and after clock tree synthesis it had
+has 19,090 cells and four ``fakeram7_256x32`` macros. The one run of ``make pnr-crz_control_syn``
+was stopped in detailed routing, before the router reported, and after clock tree synthesis it had
 23,931 cells, 3,114 um2 of standard cells, a WC setup WNS of +460.8 ps and a WC hold WNS of
 +0.08 ps, with no negative slack.
 
