@@ -307,29 +307,39 @@ static void run_loop(crz_chan *chan, const crz_live_bank *bank, int lanes, doubl
 }
 
 
+/* Design the reference zone and write a fixed data pattern as one NRZ sector */
+static int reference_sector(crz_read_zone *zone, uint8_t *nrz)
+{
+  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  uint32_t words[CRZ_ZONE_WORDS];
+  uint8_t code[CRZ_SECTOR_BITS];
+  uint8_t data[CRZ_DATA_BITS];
+  int k;
+
+  if (crz_model_design_zone(2.0, 23.0, target, 1, words) < 0) {
+    printf("TEST FAILED: zone design failed\n");
+    return -1;
+  }
+  crz_model_zone_unpack(words, 0, zone);
+  for (k = 0; k < CRZ_DATA_BITS; k++)
+    data[k] = (uint8_t)((k * 7 + k / 5) & 1);
+  crz_model_sector_code_bits(data, code);
+  crz_model_precode(code, CRZ_SECTOR_BITS, nrz);
+  return 0;
+}
+
+
 static int loop_sweep(int points)
 {
   int failed = 0;
   static const double ppm_points[5] = {-1000.0, -500.0, 0.0, 500.0, 1000.0};
   static const double gain_points[3] = {-6.0, 0.0, 6.0};
-  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
-  uint32_t words[CRZ_ZONE_WORDS];
   crz_read_zone zone;
-  uint8_t code[CRZ_SECTOR_BITS];
   uint8_t nrz[CRZ_SECTOR_BITS];
-  uint8_t data[CRZ_DATA_BITS];
   int build;
   int k;
 
-  if (crz_model_design_zone(2.0, 23.0, target, 1, words) < 0) {
-    printf("TEST FAILED: zone design failed\n");
-    return 1;
-  }
-  crz_model_zone_unpack(words, 0, &zone);
-  for (k = 0; k < CRZ_DATA_BITS; k++)
-    data[k] = (uint8_t)((k * 7 + k / 5) & 1);
-  crz_model_sector_code_bits(data, code);
-  crz_model_precode(code, CRZ_SECTOR_BITS, nrz);
+  if (reference_sector(&zone, nrz) < 0) return 1;
   printf("loop row | lanes | ppm | gain (dB) | start (T) | coarse end | coarse error (T) | "
          "coarse U error (T) | freq left (ppm) | "
          "lock (T)\n");
@@ -416,24 +426,11 @@ static int loop_statistics(int buckets, int repeats, double snr_db)
 {
   static const double ppm_points[3] = {-1000.0, 0.0, 1000.0};
   static const double gain_points[3] = {-6.0, 0.0, 6.0};
-  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
-  uint32_t words[CRZ_ZONE_WORDS];
   crz_read_zone zone;
-  uint8_t code[CRZ_SECTOR_BITS];
   uint8_t nrz[CRZ_SECTOR_BITS];
-  uint8_t data[CRZ_DATA_BITS];
   int build;
-  int k;
 
-  if (crz_model_design_zone(2.0, 23.0, target, 1, words) < 0) {
-    printf("TEST FAILED: zone design failed\n");
-    return 1;
-  }
-  crz_model_zone_unpack(words, 0, &zone);
-  for (k = 0; k < CRZ_DATA_BITS; k++)
-    data[k] = (uint8_t)((k * 7 + k / 5) & 1);
-  crz_model_sector_code_bits(data, code);
-  crz_model_precode(code, CRZ_SECTOR_BITS, nrz);
+  if (reference_sector(&zone, nrz) < 0) return 1;
   printf("noise row | lanes | gain (dB) | start (T) | coarse mean (T) | coarse RMS (T) | "
          "freq left mean (ppm) | freq left RMS (ppm) | locked\n");
 
