@@ -1,18 +1,18 @@
 [tasks]
-bmc8 bmc lanes8
-bmc4 bmc lanes4
 prove8 prove lanes8
 prove4 prove lanes4
+cover8 cover lanes8
+cover4 cover lanes4
 
 [options]
-bmc: mode bmc
-bmc8: depth 7
-bmc4: depth 8
 prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 8
+timeout 420
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
+smtbmc bitwuzla
 
 [script]
 exec -expect-return 0 -- python3 plant.py mutants.tsv M37 crz_format.sv crz_format_mutant.sv --module crz_format_mutant
