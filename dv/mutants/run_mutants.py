@@ -25,13 +25,41 @@ def read_rows(name):
     return plant.read_rows(HERE / name)
 
 
+def proof_modes(setup, tasks):
+    """Return the mode of every task that make formal runs from a SymbiYosys file."""
+    section = ""
+    tags = {}
+    modes = {}
+    for line in setup.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+        elif section == "[tasks]" and line:
+            name, *rest = line.split()
+            tags[name] = {name, *rest}
+        elif section == "[options]" and re.fullmatch(r"(?:(\w+):\s*)?mode\s+(\w+)", line):
+            prefix, mode = re.fullmatch(r"(?:(\w+):\s*)?mode\s+(\w+)", line).groups()
+            for name in tasks:
+                if prefix is None or prefix in tags.get(name, {name}):
+                    modes[name] = mode
+    return [modes.get(name, "") for name in tasks]
+
+
 def check_proof(row, proof):
-    """Check that the named proof exists and plants this row."""
+    """Check that the named proof exists, plants this row, proves and is not listed as failing."""
     setup = ROOT / proof / (pathlib.PurePosixPath(proof).name + ".sby")
     if not setup.exists():
         return row, "proof missing", 0.0
     if not re.search(rf"plant\.py mutants\.tsv {row['id']} ", setup.read_text()):
         return row, "proof does not plant this row", 0.0
+
+    # Accept only unbounded tasks, because a bounded check does not show equivalence
+    tasks = run_tests.read_list(ROOT / proof / "tasks")
+    modes = proof_modes(setup, tasks) if tasks else []
+    if not modes or any(mode != "prove" for mode in modes):
+        return row, "proof is not unbounded", 0.0
+    if proof in LISTED_FAILURES:
+        return row, "proof listed as failing", 0.0
     return row, "proved equivalent", 0.0
 
 
