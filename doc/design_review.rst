@@ -251,8 +251,8 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
 Found in verification
 ---------------------
 
-These cases were found by the slot-table proof and by comparing the manager, the decoder and the
-model against the specification.
+These cases were found by the slot-table proof, by the planted faults and by comparing the
+manager, the decoder and the model against the specification.
 
 .. list-table::
    :header-rows: 1
@@ -289,3 +289,11 @@ model against the specification.
      - Minor
      - The manager times a cap of 0 as a cap of 1, as the specification now states.
      - ``mgr_cap_zero``, ``mgr_cap_zero_4``
+   * - Planted fault M37, which holds the format unit's ``s1_valid`` high during reset, survived
+       every format test. The extra word of zeros that it passes on after each reset could have
+       armed the preamble detector, filled the sync history or started a frame search.
+     - Minor
+     - None needed. The extra word carries no sector start, so the detector stays disarmed, the
+       next sector start erases the sync history, the delay line is written with the same zeros,
+       and the sector state stays idle until the word has left the pipeline.
+     - ``fmt_mutant_m37`` proof (unbounded, 8 and 4 lanes)

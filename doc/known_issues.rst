@@ -149,21 +149,6 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Planted fault M37 survives
-     - M37 holds the format unit's first pipeline valid high during reset, so one extra word of
-       zeros reaches the preamble, sync and frame delay stages in the first clock after a reset.
-       ``fmt_reset_8`` and ``fmt_reset_4`` open a gate in the first clock after each hard and soft
-       reset and drive a decision sector with no gate right after a soft reset, with the frame
-       position, the frame contents and the records checked against the testbench model. M37
-       survives ``fmt_reset_8`` as well. Every stage ignores the extra word, because the preamble
-       detector is armed and the sync history is cleared only by a sector start, the frame delay
-       line is written on every clock anyway, and the search and framing logic acts only outside
-       the idle state, which a sector start can leave only after the extra word has passed. The
-       formal comparison of the two copies (``dv/formal/fmt_mutant_m37``, ``make formal``) finds
-       no output difference up to the sixth clock after a hard reset at 8 lanes and the seventh
-       at 4 lanes. That bound ends before a sector can be searched, and the unbounded tasks
-       (abc pdr) gave no result, so the fault is not proved equivalent and stays in
-       ``dv/mutants/known_survivors.tsv``.
    * - Sync marks lost to one error event
      - The sync marks are not modulation coded, and their long runs admit the error event of the
        target [3, 0, -3] that flips alternate NRZ bits of a run. Its noiseless samples differ from

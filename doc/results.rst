@@ -1497,8 +1497,8 @@ with 86 of 86 cover points hit and the two cover-module assertions named in the 
 
 ``make mutants`` runs the 31 rows of ``dv/mutants/mutants.tsv``, every unit's own tests now
 passing. Row M39 left the table because the continuous-fit acquisition removed its line. In the
-last full run 30 rows were killed and M37 survived. It is listed in
-``dv/mutants/known_survivors.tsv`` with its reason, because the formal comparison above is
-bounded and its unbounded tasks gave no result. The runner refuses a row whose test is listed as
-failing, and it counts a test stopped after a failing seed as a kill.
+last full run 30 rows were killed and M37 survived. M37 has since been proved equivalent to the
+design by ``fmt_mutant_m37`` in ``make formal`` (:doc:`verification`, Proofs), so the runner counts
+it from ``dv/mutants/equivalent.tsv`` and no longer runs its tests. The runner refuses a row whose
+test is listed as failing, and it counts a test stopped after a failing seed as a kill.
 

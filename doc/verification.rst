@@ -683,19 +683,48 @@ the unit's bound checker, so it runs in every simulation.
        (``abc bmc3``), with time abstracted (:doc:`units/sector_manager`)
    * - ``fmt_mutant_m37``
      - The format unit with planted fault M37 drives the same outputs as the original in every
-       clock up to the sixth (8 lanes) or seventh (4 lanes) after a hard reset, with soft resets
-       in those clocks (bounded, ``bmc8`` and ``bmc4``)
+       clock, from any state the two copies share and with hard and soft resets in any clock
+       (unbounded, ``prove8`` and ``prove4``)
 
 The ``fmt_mutant_m37`` check has no checker counterpart, because it compares two copies of the
 format unit. ``dv/mutants/plant.py`` writes the planted copy at run time from the row of the
-fault table. Both copies get the same inputs and the same unknown frame ring contents, and every
-output port is compared from the first clock after the reset clock on. The unbounded tasks
-``prove8`` and ``prove4`` (abc pdr) are not run by ``make formal``, because they had no result
-after 11 and 14 minutes. A sector can reach the search state no earlier than the seventh clock
-after the reset clock. The 8-lane check stops one clock short of it, because its seventh clock
-did not finish in 23 minutes. The bounded checks therefore cover the clocks in which the extra
-word crosses the pipeline, but no sector search at 8 lanes and only its first clock at 4 lanes.
-The two bounded tasks take about 3.5 minutes together in ``make formal``.
+fault table. Both copies get the same inputs and start from one arbitrary state, because every
+register and every word of the frame ring is assumed equal in the first clock only. Hard and soft
+resets may come in any clock. Every output port is compared in every clock, and the proof is a
+1-induction (``smtbmc`` with bitwuzla) over a relation between the two copies. The relation holds
+every register of the two copies equal except those that the extra word reaches, which may
+differ only under the conditions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Registers
+     - May differ only while
+   * - ``s1_valid`` to ``s5_valid``
+     - The mutant holds the extra word in that stage with start and base zero, no sector start is
+       in a later stage, and the sector state is idle. In stage 1 the preamble detector is also
+       disarmed, and its stage registers and the sync code history are zero.
+   * - ``u_preamble.stage_valid``
+     - The extra word is in the detector's stage with no start and no erased bit, and the detector
+       is disarmed.
+   * - ``u_preamble.prev_erase``, ``stage_trail``, ``stage_all``
+     - No start is in the detector's stage, and the detector is disarmed.
+   * - ``u_preamble.run``
+     - The detector is disarmed, so the next sector start clears the run before it is used.
+   * - ``u_sync.hist_erase``
+     - No sector start is in stages 2 to 4, a start in stage 1 is valid, and the sector state is
+       idle.
+   * - ``u_sync`` partial sums, distances and hits
+     - No sector start is in the stage the value belongs to or a later one, and the sector state
+       is idle.
+
+The two tasks together take 2.3 minutes of wall-clock time and 100 CPU s, measured with
+``/usr/bin/time`` around this proof's line of ``make formal`` on a loaded machine. Each task stops
+as failed after 420 s. The tasks ``cover8`` and ``cover4`` are run by hand. They reach a difference
+in ``s5_valid``, in the preamble run and in both sync hits, so the relation's conditions are not
+empty. As a check of the comparison itself, the same miter with ``acq.sync`` set during reset
+instead of ``s1_valid`` fails in the first clock after the reset. That run is not kept.
 
 Planted faults
 --------------
@@ -705,7 +734,8 @@ only to a copy of the tree. ``make mutants`` runs the rows of the units whose ow
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
 
-The table holds 32 rows, and none is waived. M37 is the only row listed as a survivor:
+The table holds 31 rows, and none is waived or listed as a survivor. M37 survives its tests and
+is proved equivalent to the design:
 
 .. list-table::
    :header-rows: 1
@@ -716,8 +746,7 @@ The table holds 32 rows, and none is waived. M37 is the only row listed as a sur
      - Status
    * - M37 (format unit, ``s1_valid`` held high during reset)
      - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_reset_8``
-     - Survives. ``fmt_reset_8`` opens a gate in the first clock after each hard and soft reset
-       and checks the frame position and the records against the testbench model, and the extra
-       word that the fault lets through is ignored by every stage (:doc:`known_issues`). The
-       bounded check ``fmt_mutant_m37`` finds no output difference, but the unbounded proof has
-       not finished, so the row is listed in ``dv/mutants/known_survivors.tsv``.
+     - Proved equivalent by ``fmt_mutant_m37`` in ``make formal`` and listed in
+       ``dv/mutants/equivalent.tsv``. For such a row ``run_mutants.py`` runs no test. It checks
+       that the proof plants the row, that every task that ``make formal`` runs from it is
+       unbounded, and that the proof is not listed in ``dv/known_failures.txt``.

@@ -122,7 +122,7 @@ the flow, each with the make target that measured it.
 zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
-manager's slot table to a depth of 15 clocks. It also compares the format unit with planted fault M37
-against the original up to the sixth (8 lanes) or seventh (4 lanes) clock after a hard reset, a
-bounded check that takes about 3.5 minutes. Failing tests that stay in the suite are listed in
-`dv/known_failures.txt`.
+manager's slot table to a depth of 15 clocks. It also proves, by induction over both lane counts,
+that the format unit with planted fault M37 drives the same outputs as the original in every clock
+with resets at any time, in about 2.3 minutes of `make formal`. Failing tests that stay in the
+suite are listed in `dv/known_failures.txt`.
