@@ -16,12 +16,12 @@ watchdog is. `waivers.tsv` holds at most two surviving rows, each with its reaso
 `make test`. The copies share the tree's `ccache`, and a fault recompiles only the generated files
 that it changes. Run `make test` first to get those hits.
 
-A row proved equivalent to the design is listed in `equivalent.tsv` with the directory of its
-proof under `dv/formal`. `make formal` runs that proof, and `run_mutants.py` does not run the
-row's test. It checks that the proof exists, plants the row, runs only unbounded (`mode prove`)
-tasks in `make formal` and is not listed in `dv/known_failures.txt`, because a bounded check or a
-failing proof does not show equivalence. M37 is proved this way by `dv/formal/fmt_mutant_m37`. A surviving row that still needs
-a new test, and that is not proved equivalent, is listed with its reason in `known_survivors.tsv`
-and in the project's known issues. It is reported on every
-run but does not fail CI. Row M04 sits in the shared 4-lane engine path, so its test is
-`sd_shared_4`, the test that builds that path.
+A row proved equivalent to the design is listed in `equivalent.tsv` with the directory of its proof
+under `dv/formal`. `make formal` runs that proof, and `run_mutants.py` does not run the row's test.
+It checks that the proof exists, plants the row, runs only unbounded (`mode prove`) tasks in `make
+formal` and is not listed in `dv/known_failures.txt`, because a bounded check or a failing proof
+does not show equivalence. M37 is proved this way by `dv/formal/fmt_mutant_m37`. A surviving row
+that still needs a new test, and that is not proved equivalent, is listed with its reason in
+`known_survivors.tsv` and in the project's known issues. It is reported on every run but does not
+fail CI. Row M04 sits in the shared 4-lane engine path, so its test is `sd_shared_4`, the test that
+builds that path.
