@@ -395,3 +395,6 @@ module crz_format_equiv_formal
   end
 
 endmodule
+
+`undef CRZ_SAME
+`undef CRZ_START
