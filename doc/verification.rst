@@ -719,12 +719,13 @@ differ only under the conditions below.
      - No sector start is in the stage the value belongs to or a later one, and the sector state
        is idle.
 
-The two tasks together take 2.3 minutes of wall-clock time and 100 CPU s, measured with
-``/usr/bin/time`` around this proof's line of ``make formal`` on a loaded machine. Each task stops
-as failed after 420 s. The tasks ``cover8`` and ``cover4`` are run by hand. They reach a difference
-in ``s5_valid``, in the preamble run and in both sync hits, so the relation's conditions are not
-empty. As a check of the comparison itself, the same miter with ``acq.sync`` set during reset
-instead of ``s1_valid`` fails in the first clock after the reset. That run is not kept.
+The two tasks together took 1.4 and 2.3 minutes of wall-clock time (77 and 100 CPU s) in two runs
+of this proof's line of ``make formal`` under ``/usr/bin/time``, on a machine with a load average
+of 15. Each task stops as failed after 420 s. The tasks ``cover8`` and ``cover4`` are run by hand.
+They reach a difference in ``s5_valid``, in the preamble run and in both sync hits, so the
+relation's conditions are not empty. As a check of the comparison itself, the same miter with
+``acq.sync`` set during reset instead of ``s1_valid`` fails in the first clock after the reset.
+That run is not kept.
 
 Planted faults
 --------------

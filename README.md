@@ -124,5 +124,5 @@ FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-met
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
 manager's slot table to a depth of 15 clocks. It also proves, by induction over both lane counts,
 that the format unit with planted fault M37 drives the same outputs as the original in every clock
-with resets at any time, in about 2.3 minutes of `make formal`. Failing tests that stay in the
+with resets at any time, in at most 2.3 minutes of `make formal`. Failing tests that stay in the
 suite are listed in `dv/known_failures.txt`.
