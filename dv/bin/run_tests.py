@@ -171,7 +171,8 @@ class Runner:
         self.builds = builds
 
     def take(self):
-        """Pick the ready job with the longest path ahead of it."""
+        """Pick the ready job with the longest path ahead of it, or the cheapest one when stopping
+        on the first failure."""
         with self.lock:
             while True:
                 if self.stopped or not self.pending:
@@ -181,6 +182,11 @@ class Runner:
                     and self.running_top_builds >= self.opts.top_builds)]
                 if ready:
                     job = max(ready, key=lambda j: j.priority)
+
+                    # Run the seeds of a built test before the next build, cheapest first, so
+                    # that the first failure saves the most work
+                    if self.opts.stop_on_fail:
+                        job = min(ready, key=lambda j: (j.kind == "build", j.priority))
                     self.pending.remove(job)
                     if job.kind == "build" and job.top:
                         self.running_top_builds += 1
