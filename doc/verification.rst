@@ -89,7 +89,11 @@ design's code for each bench, so a planted fault in the detector recompiles twic
 To add a test to a shared binary, you give it a ``files.f`` with the ``-f`` line of the family
 list and the same ``-G`` lines as the tests it joins, and name its bench in ``plusargs``. The
 runner names each binary by the expanded file list, so equal lists share one build without
-further changes.
+further changes. A whole-chip test has exactly two lines in its ``files.f``, ``-f dv/tb/chip_tb.f``
+and ``-GLANES=8`` or ``-GLANES=4``. A new read scenario goes into ``crz_rd_tb`` and a new
+control or write bench into ``ctl_wr_benches``. A top-level test that lists the RTL itself costs
+a whole-chip build of its own (about 10 CPU-minutes with coverage), and ``run_tests.py`` prints a
+line that names it.
 
 .. list-table::
    :header-rows: 1
@@ -704,6 +708,11 @@ Planted faults
 only to a copy of the tree. ``make mutants`` runs the rows of the units whose own tests pass
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
+
+A row whose pattern names several tests stops at the first failure. The runner then builds the
+cheapest of those tests first, by the figures in ``dv/bin/costs.tsv``, and runs its seeds, also
+cheapest first, before it starts the next build. A row that the first test kills therefore
+builds only one binary.
 
 The table holds 32 rows, and none is waived. M37 is the only row listed as a survivor:
 

@@ -151,6 +151,10 @@ class Runner:
             key = build_key(test, self.covered(test))
             seeds = [] if self.opts.build_only else read_list(test / "seeds") or ["1"]
             top = test.parent.name == "top"
+            whole_chip = "rtl/top/crz_rdc8.sv" in expand(test / "files.f")
+            if top and whole_chip and "-f dv/tb/chip_tb.f" not in read_list(test / "files.f"):
+                print(f"tests: {test.relative_to(ROOT)} compiles the whole chip on its own, so it "
+                      "costs a whole-chip build (use -f dv/tb/chip_tb.f)", flush=True)
             self.results[test] = {"seeds": seeds, "done": {}, "build": None, "key": key,
                                   "start": None, "elapsed": 0.0}
             if key not in builds:
