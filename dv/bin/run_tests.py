@@ -24,7 +24,8 @@ VERILATOR_FLAGS = [
 
 # Compile unit binaries at -O0, which builds in about 40 % of the CPU time of -O1 and runs about
 # four times slower. Their seeds take seconds, so the build dominates. Top-level binaries keep -O1
-# because each runs many long seeds.
+# because each runs many long seeds, and so do tests without design RTL, whose C models take most
+# of the run and whose generated code is small.
 TOP_OPT = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 UNIT_OPT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt",
@@ -55,6 +56,12 @@ def expand(path, seen=None):
             seen.add(line)
             items.append(line)
     return items
+
+
+def model_only(test):
+    """Tell whether a test compiles no RTL but the shared packages and interfaces."""
+    shared = set(expand(ROOT / "rtl" / "crz_pkgif.f"))
+    return not any(i.startswith("rtl/") and i not in shared for i in expand(test / "files.f"))
 
 
 def build_key(test, coverage):
@@ -161,6 +168,7 @@ class Runner:
                 default = 300 if top else 40
                 build = Job("build", self.cost(test, "build", default), test=test, key=key)
                 build.top = top
+                build.optimized = top or model_only(test)
                 build.tests = []
                 builds[key] = build
                 self.pending.append(build)
@@ -212,7 +220,7 @@ class Runner:
         mdir.mkdir(parents=True, exist_ok=True)
         log_path = mdir / "build.log"
         binary = mdir / "sim"
-        flags = VERILATOR_FLAGS + (TOP_OPT if job.top else UNIT_OPT)
+        flags = VERILATOR_FLAGS + (TOP_OPT if job.optimized else UNIT_OPT)
         flags += COVERAGE_FLAGS if self.covered(job.test) else []
         cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "sim",
                "-f", str(job.test / "files.f")]
