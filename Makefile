@@ -55,8 +55,11 @@ lint:
 SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py"
 TOP_BUILDS ?= 2
 
-# Jobs at a time for make test and make mutants, one per usable core when empty
+# Jobs at a time for make test and make mutants, one per usable core when empty. TEST_ARGS and
+# MUTANTS_ARGS take further runner options, such as --record-costs.
 JOBS ?=
+TEST_ARGS ?=
+MUTANTS_ARGS ?=
 
 test:
 	@pass=0; fail=0; \
@@ -64,7 +67,7 @@ test:
 	  echo "check: $$c"; \
 	  if $$c > $(BUILD_DIR)/check.log 2>&1; then pass=$$((pass+1)); else fail=$$((fail+1)); tail -5 $(BUILD_DIR)/check.log; fi; \
 	done; \
-	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) $(if $(JOBS),--jobs $(JOBS)) $(COVERAGE_ARGS) | tee $(BUILD_DIR)/test.log; \
+	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) $(if $(JOBS),--jobs $(JOBS)) $(COVERAGE_ARGS) $(TEST_ARGS) | tee $(BUILD_DIR)/test.log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/test.log | tail -n 1); \
 	if [ -z "$$line" ]; then fail=$$((fail+1)); else \
 	  pass=$$((pass+$$(echo $$line | cut -d' ' -f1))); fail=$$((fail+$$(echo $$line | cut -d' ' -f3))); fi; \
@@ -115,7 +118,7 @@ coverage:
 # Planted one-line faults, each against its named test. The copies build like make test, so
 # their unchanged objects come from ccache.
 mutants:
-	@python3 dv/mutants/run_mutants.py --coverage-tests='$(COVERAGE_TESTS)' $(if $(JOBS),--jobs=$(JOBS))
+	@python3 dv/mutants/run_mutants.py --coverage-tests='$(COVERAGE_TESTS)' $(if $(JOBS),--jobs=$(JOBS)) $(MUTANTS_ARGS)
 
 # Detector BER sweep of the fixed-point chain against the floating-point model, outside CI
 ACCURACY_ARGS ?=
