@@ -1437,6 +1437,101 @@ CPU-minutes. That is still well above the budget of 100. A cold run on 2 idle co
 take longer than the 2-hour limit. A full cold ``.ci/run`` of the merged tree is needed to measure
 it.
 
+Cuts after the last full run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The log of the last full run showed four whole-chip builds where two were planned. ``rd_slips_8``,
+``rd_slips_4`` and ``rd_asperity_sync_a_4`` had arrived in a merge with their own list of the
+chip's files, so each lane count compiled a second read testbench without the benches
+(``rd_slips_8`` alone took 558 CPU s). Their ``files.f`` now holds only the two lines of every
+whole-chip test, and ``run_tests.py`` prints a line for a top-level test that compiles the chip on
+its own. Each change below was measured on its own pieces, cold (``CCACHE_DISABLE=1`` or an
+empty private ``CCACHE_DIR``), with the coverage flags of ``make test``, on the shared machine at a
+load average of 10 to 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Before
+     - After
+     - Measured by
+   * - ``rd_slips_8`` in the shared 8-lane binary
+     - 558 CPU s for its own binary (last full run)
+     - no build of its own; the shared binary took 659 CPU s, seed 23 CPU s, passed
+     - ``run_tests.py --coverage``, build and seed lines
+   * - ``rd_slips_4`` and ``rd_asperity_sync_a_4`` in the shared 4-lane binary
+     - one more 4-lane binary (293 CPU s built plain in an earlier run, not measured with coverage)
+     - no build of their own; the shared binary took 586 CPU s, seeds 17 and 25 CPU s, both passed
+     - the same run
+   * - A planted fault whose test pattern names several binaries stops at the first failure and
+       builds the cheapest test first, with its seeds before the next build
+     - M09 25 CPU s, M14 24 CPU s (all three control binaries built)
+     - M09 17 CPU s, M14 17 CPU s
+     - ``run_mutants.py M09`` after the three control tests had filled ``ccache``
+   * - ``rd_closed_plus1000_8``, 4 sectors to 2
+     - 40.1 CPU s
+     - 19.9 CPU s
+     - the seed run alone on the coverage binary
+   * - ``rd_closed_minus1000_8``, 4 sectors to 2
+     - 33.9 CPU s
+     - 18.9 CPU s
+     - the same
+   * - ``rd_erasure_burst_8``, 3 sectors to 2
+     - 26.0 CPU s
+     - 18.5 CPU s
+     - the same
+   * - ``rd_erasure_burst_4``, 3 sectors to 2
+     - 29.3 CPU s
+     - 20.1 CPU s
+     - the same
+   * - ``e2e_back_to_back_8``, 4 sectors to 2
+     - 28.6 CPU s
+     - 18.9 CPU s
+     - the same
+   * - ``e2e_back_to_back_4``, 3 sectors to 2
+     - 27.9 CPU s
+     - 20.1 CPU s
+     - the same
+   * - Tests without design RTL (``chan_*``, ``acc_*``, ``lms_long_run_*``) at ``-O1``
+     - 124 CPU s for ``lms_long_run_8``, ``chan_float``, ``acc_closed`` and ``acc_held``
+       (builds 67, seeds 57)
+     - 93 CPU s (builds 71, seeds 22)
+     - ``run_tests.py --coverage`` with ``CCACHE_DISABLE=1``
+
+The seeds drop from a fixed cost of about 9 CPU s (reset, zone design and load, the drain of the
+last sector) plus about 5 CPU s per sector at 8 lanes. A seed writes its sectors through the
+design's write path before it reads them, so half of each sector's cost is the write.
+
+Three other changes were measured and left out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - Result
+     - Measured by
+   * - ``--output-groups 0``, one compiler call per generated file instead of the two groups that
+       Verilator forms at ``-j 2``
+     - ``mgr_basic`` cold build 45 to 83 CPU s, planted fault M05 28 to 29 CPU s (55 of 59 calls
+       from ``ccache`` against 10 of 14)
+     - ``run_tests.py --coverage`` and ``run_mutants.py M05`` in a clone
+   * - ``--output-groups 1``
+     - ``mgr_basic`` cold build 58 CPU s
+     - the same
+   * - C models at ``-O1`` in every unit build, the generated code kept at ``-O0``
+       (``OPT_FAST=-O1`` with ``-CFLAGS -O0``)
+     - ``sd_shared_4`` build 77 to 81 CPU s and seed 39 to 38, ``ldpc_decoder`` build 164 to 166
+       and its two seeds 148 to 135, 7.1 against 7.0 CPU-minutes in all
+     - ``run_tests.py --coverage`` with ``CCACHE_DISABLE=1``, both variants side by side
+
+A plain 8-lane whole-chip build spends 63 CPU s in Verilator and the rest in the C++ compiler. It
+generates 124 MB of C++, of which 46 MB is one-time code compiled at ``-O0``. The soft-detector
+and decoder seeds run in the design, not in the C models, so a faster model does not shorten
+them. ``ldpc_decoder`` runs the longest unit seeds (74 CPU s each).
+
 Coverage
 --------
 

@@ -121,6 +121,37 @@ line that names it.
    * - ``dv/top/rd_*``, ``e2e_*``
      - top-level read path and end-to-end sectors
 
+Seed length
+~~~~~~~~~~~
+
+A whole-chip seed costs about 9 CPU s of reset, zone load and drain, and about 5 CPU s for each
+sector at 8 lanes, half of it for the write. A test therefore reads the fewest sectors that
+show its case. The following tests were shortened, and each still checks every sector against
+the read model and the loop codes of every clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sectors
+     - Why that many
+   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
+     - 2 (were 4)
+     - The second sector is read back to back after the first, with the loop state carried over
+       at the frequency offset
+   * - ``e2e_back_to_back_8``, ``e2e_back_to_back_4``
+     - 2 (were 4 and 3)
+     - The same, at 0 ppm and at the 4-lane offsets
+   * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
+     - 2 (were 3)
+     - The burst lies in sector 1, and sector 0 gives the clean reference
+
+``rd_status_lost_8`` and ``rd_status_lost_4`` (22 sectors) must stall more gates than the
+descriptor queue owes, ``rd_postamble_fall_8`` cuts more gates than there are sample slots,
+``rd_throughput_8`` gives the back-to-back figure of five sectors, and ``rd_overrun_*`` and
+``rd_redecode_*`` need live sectors behind the stalled or retained one, so these keep their
+length.
+
 Read model schedule
 -------------------
 
@@ -175,7 +206,7 @@ word with the model and, for a ``GOOD`` sector, with the written data.
        past the flagged samples. The first-pass iterations with and without the erasure pointers
        are printed, and the status (``corrected_bits`` included) must match the model with them
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
-     - A 128-bit dropout in the data field
+     - A 128-bit dropout in the data field of the second of two sectors
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
        drained at full rate and the loops closed. Every sector must get a second pass, and the
