@@ -743,7 +743,14 @@ against each row's test. A row is killed when its test fails on the mutant. You 
 A row whose pattern names several tests stops at the first failure. The runner then builds the
 cheapest of those tests first, by the figures in ``dv/bin/costs.tsv``, and runs its seeds, also
 cheapest first, before it starts the next build. A row that the first test kills therefore
-builds only one binary.
+builds only one binary. A build that fails stops the row as well. A build or seed that cannot
+be started (a missing tool, for example) counts as failed and releases its place, so the other
+jobs of the run still finish.
+
+``make test`` checks this behaviour first with ``dv/bin/check_runner.py``, which runs the runner
+on a few stand-in tests with a stand-in Verilator and takes a few seconds. It fails if a failing
+seed or build does not stop the run, if a listed failure does, or if the runner does not return
+within 60 s.
 
 The table holds 32 rows, and none is waived. M37 is the only row listed as a survivor:
 

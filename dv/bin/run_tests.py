@@ -210,10 +210,36 @@ class Runner:
             job = self.take()
             if job is None:
                 return
+            try:
+                if job.kind == "build":
+                    self.do_build(job)
+                else:
+                    self.do_run(job)
+            except Exception as error:
+                self.abandon(job, error)
+
+    def abandon(self, job, error):
+        """Count a job that raised as failed and free what it held, because the other workers
+        would otherwise wait for it forever."""
+        print(f"tests: {job.kind} of {job.test.relative_to(ROOT)} raised {error!r}", flush=True)
+        with self.lock:
             if job.kind == "build":
-                self.do_build(job)
+                if job.top:
+                    self.running_top_builds -= 1
+                for test in job.tests:
+                    self.results[test]["build"] = (False, None, BUILD / "missing.log")
+                for run in job.waiting:
+                    if run in self.pending:
+                        self.pending.remove(run)
+                    self.results[run.test]["done"].setdefault(run.seed, (False, 0.0, 0.0))
+                for test in job.tests:
+                    self.finish_test(test)
             else:
-                self.do_run(job)
+                self.results[job.test]["done"][job.seed] = (False, 0.0, 0.0)
+                self.finish_test(job.test)
+            if self.opts.stop_on_fail:
+                self.stopped = True
+            self.lock.notify_all()
 
     def do_build(self, job):
         mdir = BUILD / f"{job.test.name}_{job.key}"
@@ -243,6 +269,12 @@ class Runner:
                     self.results[run.test]["done"][run.seed] = (False, 0.0, 0.0)
             for test in job.tests:
                 self.finish_test(test)
+
+            # Stop on a failed build too, or a planted fault that breaks the build goes on to
+            # build every other test of its row
+            if not ok and self.opts.stop_on_fail and any(
+                    str(test.relative_to(ROOT)) not in self.known for test in job.tests):
+                self.stopped = True
             self.lock.notify_all()
 
     def do_run(self, job):
