@@ -89,14 +89,18 @@ elab:
 	echo "elab: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# SymbiYosys proofs
+# SymbiYosys proofs. A proof whose solver is missing fails even when it is listed, because a
+# listed failure must still have run.
 formal:
 	@pass=0; fail=0; known=0; \
 	for f in dv/formal/*/*.sby; do \
 	  d=$$(dirname $$f); n=$$(basename $$f .sby); \
 	  echo "formal: $$n $$( [ -f $$d/tasks ] && grep -v '^#' $$d/tasks | tr '\n' ' ' )"; \
 	  tasks=$$( [ -f $$d/tasks ] && grep -v '^#' $$d/tasks | tr '\n' ' ' ); \
-	  if (cd $$d && timeout 900 sby -f $$n.sby $$tasks > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
+	  missing=$$(for s in sby $$(dv/formal/solvers.sh $$f); do command -v $$s > /dev/null || echo $$s; done); \
+	  if [ -n "$$missing" ]; then \
+	    fail=$$((fail+1)); echo "formal: $$n FAILED, not installed:" $$missing; \
+	  elif (cd $$d && timeout 900 sby -f $$n.sby $$tasks > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
 	    pass=$$((pass+1)); \
 	  elif grep -qx "$$d" dv/known_failures.txt 2>/dev/null; then \
 	    known=$$((known+1)); echo "formal: $$n KNOWN-FAIL (listed in dv/known_failures.txt)"; \

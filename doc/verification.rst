@@ -694,6 +694,11 @@ Proofs
 SymbiYosys proofs are in ``dv/formal``. Each property is also written as a concurrent assertion in
 the unit's bound checker, so it runs in every simulation.
 
+The engines call ``yosys-abc``, ``yices-smt2`` and ``bitwuzla``. ``dv/formal/solvers.sh`` lists the
+programs that the engine lines of a setup name, ``.ci/run`` prints a line for each one that is not
+installed, and ``make formal`` fails a proof whose programs are missing without starting it, even
+when the proof is listed in ``dv/known_failures.txt``.
+
 .. list-table::
    :header-rows: 1
 
