@@ -152,6 +152,12 @@ descriptor queue owes, ``rd_postamble_fall_8`` cuts more gates than there are sa
 ``rd_redecode_*`` need live sectors behind the stalled or retained one, so these keep their
 length.
 
+``ldpc_decoder`` runs one seed (it ran seeds 1 and 2). Its ``+scenario=all`` hands the decoder a
+fixed list of jobs, from the noiseless and AWGN decodes through the erased burst, the caps, the
+overlapped and back-to-back jobs, the stops and both resets, and compares each job with the C
+reference. The seed draws only the noise and the position of the burst, so a second seed shows
+no further case. Each seed costs about 105 CPU s at ``-O0``.
+
 Read model schedule
 -------------------
 
