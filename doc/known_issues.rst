@@ -38,14 +38,13 @@ Targets missed
        pieces cannot be reduced in their lifting size, because ``LDPC_Z`` and ``LLR_SLOTS`` are
        package constants rather than parameters.
    * - CI time on a 2-core machine
-     - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
-       8-core machine with two synthesis runs beside it) used 140 CPU-minutes (7,923 s user and
-       483 s system) in 23 minutes, against the budget of 100 and the 201 of the run before. On 2
-       idle cores that is at least 70 minutes of the 2-hour limit. The whole-chip tests share one
-       binary per lane count, planted-fault copies reuse the test build through ``ccache``, and
-       the equalizer and loop unit tests share binaries (:doc:`results`). The rest is mostly
-       whole-chip seeds (about 30 CPU-minutes), unit builds (about 25), the two whole-chip
-       builds and the planted faults, and no test, proof or planted fault was dropped.
+     - Missed. The last cold measurement (fresh clone, empty ``HOME`` and ``CCACHE_DIR``, the
+       targets of ``make ci`` one after the other with ``JOBS=2``) used 177 CPU-minutes on the
+       8-core machine at a load average of 12 to 21, against the budget of 100. The pieces that
+       were also measured earlier took about 1.5 times their earlier CPU time in that run, so the
+       figure on an idle machine is likely near 118, which was not measured. Most of it is
+       top-level seeds (53 CPU-minutes), unit builds (29), the two whole-chip builds (30), the
+       planted faults (22) and the proofs (13). No test, proof or planted fault was dropped.
    * - Long-run gain wander under equalizer adaptation
      - The model's long runs with every loop closed and the main-sample amplitude held
        (``lms_long_run_8``, ``lms_long_run_4``, seed 1, listed) keep the phase within 6 codes and

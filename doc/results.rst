@@ -1537,6 +1537,148 @@ generates 124 MB of C++, of which 46 MB is one-time code compiled at ``-O0``. Th
 and decoder seeds run in the design, not in the C models, so a faster model does not shorten
 them. ``ldpc_decoder`` runs the longest unit seeds (74 CPU s each).
 
+Cold run of the targets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets of ``make ci`` were then measured cold on the tree with the fixed runner and the
+solver check, before the ``ldpc_decoder`` cut. Each ran alone under ``/usr/bin/time -v`` in a fresh
+clone with an empty ``HOME`` and an empty ``CCACHE_DIR``, one after the other, with ``JOBS=2`` and
+``TOP_BUILDS=1`` (one whole-chip build at a time, to stay within one memory slot of the shared
+machine). ``make test``, ``make mutants`` and ``make coverage`` ran in that order in one clone,
+and ``make formal``, ``make lint`` and ``make elab`` in a second one. ``ccache`` was not installed
+on the machine at first, and it was installed from the distribution, as ``.ci/run`` does. The load
+average was 12 to 21 throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - CPU time (user + system)
+     - Wall-clock time
+     - Result
+   * - ``make test``
+     - 7,826 s (130.4 CPU-minutes)
+     - 70.5 minutes
+     - 153 passed, 0 failed, 5 listed failures
+   * - ``make mutants``
+     - 1,341 s (22.3 CPU-minutes)
+     - 11.7 minutes
+     - 30 passed, 0 failed, M37 a listed survivor
+   * - ``make coverage``
+     - 4 s
+     - 4 s
+     - 7 passed, 0 failed
+   * - ``make formal``
+     - 779 s (13.0 CPU-minutes)
+     - 18.2 minutes
+     - 8 passed, 0 failed
+   * - ``make elab``
+     - 542 s (9.0 CPU-minutes)
+     - 8.3 minutes
+     - 2 passed, 0 failed
+   * - ``make lint``
+     - 136 s (2.3 CPU-minutes)
+     - 3.2 minutes
+     - 4 passed, 0 failed
+   * - Sum of the targets
+     - 10,628 s (177.1 CPU-minutes)
+     - 112 minutes, one target after the other
+     - 204 passed, 0 failed
+
+These are the targets of ``make ci`` one after the other, not one ``make ci`` run, which starts
+``make elab`` and ``make formal`` beside the others. The CPU time of the sum is that of
+``make ci`` apart from its own summary step. The run ended over the budget of 100 CPU-minutes. The machine was more loaded than in the earlier
+measurements, and every piece that was measured both times took about half as long again:
+``make lint`` 136 against 92 CPU s, ``make elab`` 542 against 341, the 8-lane whole-chip binary
+1,011 against 630 to 659, ``sd_shared_4`` 128 against 86 and the seed of ``rd_status_lost_8`` 218
+against 141, and ``make mutants`` 1,341 against about 1,150. The figures above are as measured,
+and the run was not repeated on an idle machine. Divided by that factor of about 1.5, the sum
+would be about 118 CPU-minutes, which is an estimate and not a measurement. The cut of
+``ldpc_decoder`` (97 CPU s) came after this run, and no whole run was measured after it.
+
+In ``make test`` the 46 builds took 3,667 CPU s (the two whole-chip binaries 1,011 and 784, the
+two live read binaries 67 and 61, the other 42 binaries 1,744) and the seeds 4,137 CPU s (3,158 in
+the 78 top-level tests and 979 in the 77 unit tests). The tests with the most CPU time in their
+seeds were these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - CPU s
+   * - ``rd_status_lost_4``
+     - 1
+     - 224
+   * - ``rd_status_lost_8``
+     - 1
+     - 218
+   * - ``ldpc_decoder``
+     - 2
+     - 194
+   * - ``wr_errors``
+     - 1
+     - 111
+   * - ``rd_uncorrectable_pair_8``
+     - 1
+     - 95
+   * - ``rd_postamble_fall_8`` (listed failure)
+     - 1
+     - 92
+   * - ``rd_overrun_4``
+     - 1
+     - 87
+   * - ``wr_errors_4``
+     - 1
+     - 86
+   * - ``rd_redecode_4``
+     - 1
+     - 82
+   * - ``rd_redecode_8``
+     - 1
+     - 81
+   * - ``ctl_soft_reset_busy_4``
+     - 1
+     - 76
+   * - ``mgr_retain``
+     - 5
+     - 72
+   * - ``ctl_reset_busy_4``
+     - 1
+     - 67
+   * - ``rd_uncorrectable_pair_4``
+     - 1
+     - 65
+   * - ``rd_overrun_8``
+     - 1
+     - 62
+
+The largest unit builds were ``ldpc_decoder`` (235 CPU s) and the five soft-detector binaries (97
+to 128 CPU s). Of the tests above only ``ldpc_decoder`` runs more than one seed of a fixed case
+list, and its second seed is now gone (see the table of cuts). ``mgr_retain`` keeps its five seeds,
+because they were added with the fix that offers a re-decode job only after the erase pass of its
+LLR slot, and which of them show that race is not recorded. The top-level tests run one seed
+each and keep the sector counts given in :doc:`verification` under "Seed length".
+
+Three build settings were tried on single tests and left out, each cold with the coverage flags:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Change
+     - Result
+     - Measured by
+   * - ``ldpc_decoder`` at ``-O1``
+     - build 723 against 246 CPU s, seeds 35 against 213, so 758 against 459 CPU s in all
+     - ``run_tests.py --coverage``
+   * - The live read binary (``rd_live_8`` and the five ``rd_lms_*_8`` tests) at ``-O0``
+     - build 77 against 105 CPU s, seeds 70 against 15, so 147 against 120
+     - the same
+   * - ``--output-split 5000 --output-split-cfuncs 500`` on the live read binary at ``-O1``
+     - build 103 against 105 CPU s, no change
+     - the same
+
 Coverage
 --------
 

@@ -48,9 +48,11 @@ runner starts the longest builds and seeds first. `make acq` (the full acquisiti
 `make acq_model` (the same sweep on the C read model alone), `make acq_phase` (the estimator error
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
 CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
-OpenROAD flow and the gate-level benches. The last cold `.ci/run` ended with 203 passed and 0
-failed in 23 minutes on 8 cores and used 140 CPU-minutes, over the budget of 100 that a 2-core
-machine sets (`doc/known_issues.rst`).
+OpenROAD flow and the gate-level benches. The last cold measurement ran the targets of `make ci`
+one after the other with `JOBS=2` on the loaded 8-core machine and ended with 204 passed and 0
+failed. The sum of the targets used 177 CPU-minutes (`make test` 130, `make mutants` 22,
+`make formal` 13, `make elab` 9, `make lint` 2), over the budget of 100 that a 2-core machine
+sets (`doc/results.rst`, `doc/known_issues.rst`).
 
 ## Features in this release
 
