@@ -1502,8 +1502,10 @@ load average of 10 to 15.
    * - ``ldpc_decoder``, seeds 1 and 2 to seed 1
      - 195 CPU s of seeds (97 and 98)
      - 97 CPU s. The merged coverage of the same run without seed 2 keeps 2,627 of 2,652 lines,
-       1,585 of 1,629 branches and 86 of 86 cover points, as with it
-     - the cold ``make test`` below, seed lines, and ``dv/coverage/report.py`` on its data
+       1,585 of 1,629 branches and 86 of 86 cover points, as with it. Planted fault M27 is still
+       killed with the one seed (112 CPU s)
+     - the cold ``make test`` below, seed lines, ``dv/coverage/report.py`` on its data, and
+       ``run_mutants.py M27`` in the same clone
 
 The seeds drop from a fixed cost of about 9 CPU s (reset, zone design and load, the drain of the
 last sector) plus about 5 CPU s per sector at 8 lanes. A seed writes its sectors through the

@@ -156,7 +156,7 @@ length.
 fixed list of jobs, from the noiseless and AWGN decodes through the erased burst, the caps, the
 overlapped and back-to-back jobs, the stops and both resets, and compares each job with the C
 reference. The seed draws only the noise and the position of the burst, so a second seed shows
-no further case. Each seed costs about 105 CPU s at ``-O0``.
+no further case. Each seed costs about 100 CPU s at ``-O0``.
 
 Read model schedule
 -------------------
