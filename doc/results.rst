@@ -1684,12 +1684,10 @@ Three build settings were tried on single tests and left out, each cold with the
 Coverage
 --------
 
-``make test`` builds the unit tests, the 8-lane top-level tests, ``wr_errors``, and the 4-lane
-read tests ``rd_replay_4``, ``rd_redecode_4`` and ``rd_deadline_4`` with line coverage and the bound
-cover modules of ``dv/coverage``, and every passing seed writes its own data file to
-``build/coverage/data``. The three 4-lane tests share one binary and count the logic that only the
-4-lane build has, such as the shared soft-detector instance. The other 4-lane top-level tests
-build plain. ``make coverage`` merges the data and fails if a selected seed left no data file, if
+``make test`` builds every unit and top-level test with line coverage and the bound cover modules
+of ``dv/coverage``, and every passing seed writes its own data file to ``build/coverage/data``.
+The 4-lane whole-chip binary counts the logic that only the 4-lane build has, such as the shared
+soft-detector instance. ``make coverage`` merges the data and fails if a selected seed left no data file, if
 an RTL file with an ``always`` block has no data, if lines or branches fall below 90 %, if a cover
 point of ``doc/verification.rst`` is missed, or if a cover module holds an assertion that
 ``doc/verification.rst`` does not name with its reason. An assertion in a cover module stands for a

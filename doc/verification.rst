@@ -276,11 +276,9 @@ ports and internal signals, so the RTL and its checkers stay unchanged. ``make c
 each point over the merged data of every covered seed and fails if one is missed. The last
 column names up to three tests that reached the point in the runs described after the table.
 
-``make test`` builds the unit tests, the 8-lane top-level tests, ``wr_errors``, ``rd_replay_4``,
-``rd_redecode_4`` and ``rd_deadline_4`` with coverage. The three 4-lane tests share one binary
-and count the logic that only the 4-lane build has, such as the shared soft-detector instance
-and its dispatch between live and replay windows. Every other 4-lane top-level test is built
-without coverage.
+``make test`` builds every unit and top-level test with coverage. The top-level tests of a lane
+count share one binary, so the 4-lane tests also count the logic that only the 4-lane build has,
+such as the shared soft-detector instance and its dispatch between live and replay windows.
 
 .. list-table::
    :header-rows: 1
