@@ -52,8 +52,14 @@ lint:
 	test $$fail -eq 0
 
 # Generated-file and code-table checks, then the self-checking simulation tests
-SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py"
+SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py" "python3 dv/bin/check_runner.py"
 TOP_BUILDS ?= 2
+
+# Jobs at a time for make test and make mutants, one per usable core when empty. TEST_ARGS and
+# MUTANTS_ARGS take further runner options, such as --record-costs.
+JOBS ?=
+TEST_ARGS ?=
+MUTANTS_ARGS ?=
 
 test:
 	@pass=0; fail=0; \
@@ -61,7 +67,7 @@ test:
 	  echo "check: $$c"; \
 	  if $$c > $(BUILD_DIR)/check.log 2>&1; then pass=$$((pass+1)); else fail=$$((fail+1)); tail -5 $(BUILD_DIR)/check.log; fi; \
 	done; \
-	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) $(COVERAGE_ARGS) | tee $(BUILD_DIR)/test.log; \
+	python3 dv/bin/run_tests.py --top-builds $(TOP_BUILDS) $(if $(JOBS),--jobs $(JOBS)) $(COVERAGE_ARGS) $(TEST_ARGS) | tee $(BUILD_DIR)/test.log; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/test.log | tail -n 1); \
 	if [ -z "$$line" ]; then fail=$$((fail+1)); else \
 	  pass=$$((pass+$$(echo $$line | cut -d' ' -f1))); fail=$$((fail+$$(echo $$line | cut -d' ' -f3))); fi; \
@@ -83,14 +89,18 @@ elab:
 	echo "elab: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# SymbiYosys proofs
+# SymbiYosys proofs. A proof whose solver is missing fails even when it is listed, because a
+# listed failure must still have run.
 formal:
 	@pass=0; fail=0; known=0; \
 	for f in dv/formal/*/*.sby; do \
 	  d=$$(dirname $$f); n=$$(basename $$f .sby); \
 	  echo "formal: $$n $$( [ -f $$d/tasks ] && grep -v '^#' $$d/tasks | tr '\n' ' ' )"; \
 	  tasks=$$( [ -f $$d/tasks ] && grep -v '^#' $$d/tasks | tr '\n' ' ' ); \
-	  if (cd $$d && timeout 900 sby -f $$n.sby $$tasks > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
+	  missing=$$(for s in sby $$(dv/formal/solvers.sh $$f); do command -v $$s > /dev/null || echo $$s; done); \
+	  if [ -n "$$missing" ]; then \
+	    fail=$$((fail+1)); echo "formal: $$n FAILED, not installed:" $$missing; \
+	  elif (cd $$d && timeout 900 sby -f $$n.sby $$tasks > $(abspath $(BUILD_DIR))/formal_$$n.log 2>&1); then \
 	    pass=$$((pass+1)); \
 	  elif grep -qx "$$d" dv/known_failures.txt 2>/dev/null; then \
 	    known=$$((known+1)); echo "formal: $$n KNOWN-FAIL (listed in dv/known_failures.txt)"; \
@@ -112,7 +122,7 @@ coverage:
 # Planted one-line faults, each against its named test. The copies build like make test, so
 # their unchanged objects come from ccache.
 mutants:
-	@python3 dv/mutants/run_mutants.py --coverage-tests='$(COVERAGE_TESTS)'
+	@python3 dv/mutants/run_mutants.py --coverage-tests='$(COVERAGE_TESTS)' $(if $(JOBS),--jobs=$(JOBS)) $(MUTANTS_ARGS)
 
 # Detector BER sweep of the fixed-point chain against the floating-point model, outside CI
 ACCURACY_ARGS ?=

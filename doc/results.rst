@@ -1437,15 +1437,257 @@ CPU-minutes. That is still well above the budget of 100. A cold run on 2 idle co
 take longer than the 2-hour limit. A full cold ``.ci/run`` of the merged tree is needed to measure
 it.
 
+Cuts after the last full run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The log of the last full run showed four whole-chip builds where two were planned. ``rd_slips_8``,
+``rd_slips_4`` and ``rd_asperity_sync_a_4`` had arrived in a merge with their own list of the
+chip's files, so each lane count compiled a second read testbench without the benches
+(``rd_slips_8`` alone took 558 CPU s). Their ``files.f`` now holds only the two lines of every
+whole-chip test, and ``run_tests.py`` prints a line for a top-level test that compiles the chip on
+its own. Each change below was measured on its own pieces, cold (``CCACHE_DISABLE=1`` or an
+empty private ``CCACHE_DIR``), with the coverage flags of ``make test``, on the shared machine at a
+load average of 10 to 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Before
+     - After
+     - Measured by
+   * - ``rd_slips_8`` in the shared 8-lane binary
+     - 558 CPU s for its own binary (last full run)
+     - no build of its own; the shared binary took 659 CPU s, seed 23 CPU s, passed
+     - ``run_tests.py --coverage``, build and seed lines
+   * - ``rd_slips_4`` and ``rd_asperity_sync_a_4`` in the shared 4-lane binary
+     - one more 4-lane binary (293 CPU s built plain in an earlier run, not measured with coverage)
+     - no build of their own; the shared binary took 586 CPU s, seeds 17 and 25 CPU s, both passed
+     - the same run
+   * - A planted fault whose test pattern names several binaries stops at the first failure and
+       builds the cheapest test first, with its seeds before the next build
+     - M09 25 CPU s, M14 24 CPU s (all three control binaries built)
+     - M09 17 CPU s, M14 17 CPU s
+     - ``run_mutants.py M09`` after the three control tests had filled ``ccache``
+   * - ``rd_closed_plus1000_8``, 4 sectors to 2
+     - 40.1 CPU s
+     - 19.9 CPU s
+     - the seed run alone on the coverage binary
+   * - ``rd_closed_minus1000_8``, 4 sectors to 2
+     - 33.9 CPU s
+     - 18.9 CPU s
+     - the same
+   * - ``rd_erasure_burst_8``, 3 sectors to 2
+     - 26.0 CPU s
+     - 18.5 CPU s
+     - the same
+   * - ``rd_erasure_burst_4``, 3 sectors to 2
+     - 29.3 CPU s
+     - 20.1 CPU s
+     - the same
+   * - ``e2e_back_to_back_8``, 4 sectors to 2
+     - 28.6 CPU s
+     - 18.9 CPU s
+     - the same
+   * - ``e2e_back_to_back_4``, 3 sectors to 2
+     - 27.9 CPU s
+     - 20.1 CPU s
+     - the same
+   * - Tests without design RTL (``chan_*``, ``acc_*``, ``lms_long_run_*``) at ``-O1``
+     - 124 CPU s for ``lms_long_run_8``, ``chan_float``, ``acc_closed`` and ``acc_held``
+       (builds 67, seeds 57)
+     - 93 CPU s (builds 71, seeds 22)
+     - ``run_tests.py --coverage`` with ``CCACHE_DISABLE=1``
+   * - ``ldpc_decoder``, seeds 1 and 2 to seed 1
+     - 195 CPU s of seeds (97 and 98)
+     - 97 CPU s. The merged coverage of the same run without seed 2 keeps 2,627 of 2,652 lines,
+       1,585 of 1,629 branches and 86 of 86 cover points, as with it. Planted fault M27 is still
+       killed with the one seed (112 CPU s)
+     - the cold ``make test`` below, seed lines, ``dv/coverage/report.py`` on its data, and
+       ``run_mutants.py M27`` in the same clone
+
+The seeds drop from a fixed cost of about 9 CPU s (reset, zone design and load, the drain of the
+last sector) plus about 5 CPU s per sector at 8 lanes. A seed writes its sectors through the
+design's write path before it reads them, so half of each sector's cost is the write.
+
+Three other changes were measured and left out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - Result
+     - Measured by
+   * - ``--output-groups 0``, one compiler call per generated file instead of the two groups that
+       Verilator forms at ``-j 2``
+     - ``mgr_basic`` cold build 45 to 83 CPU s, planted fault M05 28 to 29 CPU s (55 of 59 calls
+       from ``ccache`` against 10 of 14)
+     - ``run_tests.py --coverage`` and ``run_mutants.py M05`` in a clone
+   * - ``--output-groups 1``
+     - ``mgr_basic`` cold build 58 CPU s
+     - the same
+   * - C models at ``-O1`` in every unit build, the generated code kept at ``-O0``
+       (``OPT_FAST=-O1`` with ``-CFLAGS -O0``)
+     - ``sd_shared_4`` build 77 to 81 CPU s and seed 39 to 38, ``ldpc_decoder`` build 164 to 166
+       and its two seeds 148 to 135, 7.1 against 7.0 CPU-minutes in all
+     - ``run_tests.py --coverage`` with ``CCACHE_DISABLE=1``, both variants side by side
+
+A plain 8-lane whole-chip build spends 63 CPU s in Verilator and the rest in the C++ compiler. It
+generates 124 MB of C++, of which 46 MB is one-time code compiled at ``-O0``. The soft-detector
+and decoder seeds run in the design, not in the C models, so a faster model does not shorten
+them. ``ldpc_decoder`` runs the longest unit seeds (74 CPU s each).
+
+Cold run of the targets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets of ``make ci`` were then measured cold on the tree with the fixed runner and the
+solver check, before the ``ldpc_decoder`` cut. Each ran alone under ``/usr/bin/time -v`` in a fresh
+clone with an empty ``HOME`` and an empty ``CCACHE_DIR``, one after the other, with ``JOBS=2`` and
+``TOP_BUILDS=1`` (one whole-chip build at a time, to stay within one memory slot of the shared
+machine). ``make test``, ``make mutants`` and ``make coverage`` ran in that order in one clone,
+and ``make formal``, ``make lint`` and ``make elab`` in a second one. ``ccache`` was not installed
+on the machine at first, and it was installed from the distribution, as ``.ci/run`` does. The load
+average was 12 to 21 throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - CPU time (user + system)
+     - Wall-clock time
+     - Result
+   * - ``make test``
+     - 7,826 s (130.4 CPU-minutes)
+     - 70.5 minutes
+     - 153 passed, 0 failed, 5 listed failures
+   * - ``make mutants``
+     - 1,341 s (22.3 CPU-minutes)
+     - 11.7 minutes
+     - 30 passed, 0 failed, M37 a listed survivor
+   * - ``make coverage``
+     - 4 s
+     - 4 s
+     - 7 passed, 0 failed
+   * - ``make formal``
+     - 779 s (13.0 CPU-minutes)
+     - 18.2 minutes
+     - 8 passed, 0 failed
+   * - ``make elab``
+     - 542 s (9.0 CPU-minutes)
+     - 8.3 minutes
+     - 2 passed, 0 failed
+   * - ``make lint``
+     - 136 s (2.3 CPU-minutes)
+     - 3.2 minutes
+     - 4 passed, 0 failed
+   * - Sum of the targets
+     - 10,628 s (177.1 CPU-minutes)
+     - 112 minutes, one target after the other
+     - 204 passed, 0 failed
+
+These are the targets of ``make ci`` one after the other, not one ``make ci`` run, which starts
+``make elab`` and ``make formal`` beside the others. The CPU time of the sum is that of
+``make ci`` apart from its own summary step. The run ended over the budget of 100 CPU-minutes. The machine was more loaded than in the earlier
+measurements, and every piece that was measured both times took about half as long again:
+``make lint`` 136 against 92 CPU s, ``make elab`` 542 against 341, the 8-lane whole-chip binary
+1,011 against 630 to 659, ``sd_shared_4`` 128 against 86 and the seed of ``rd_status_lost_8`` 218
+against 141, and ``make mutants`` 1,341 against about 1,150. The figures above are as measured,
+and the run was not repeated on an idle machine. Divided by that factor of about 1.5, the sum
+would be about 118 CPU-minutes, which is an estimate and not a measurement. The cut of
+``ldpc_decoder`` (97 CPU s) came after this run, and no whole run was measured after it.
+
+In ``make test`` the 46 builds took 3,667 CPU s (the two whole-chip binaries 1,011 and 784, the
+two live read binaries 67 and 61, the other 42 binaries 1,744) and the seeds 4,137 CPU s (3,158 in
+the 78 top-level tests and 979 in the 77 unit tests). The tests with the most CPU time in their
+seeds were these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - CPU s
+   * - ``rd_status_lost_4``
+     - 1
+     - 224
+   * - ``rd_status_lost_8``
+     - 1
+     - 218
+   * - ``ldpc_decoder``
+     - 2
+     - 194
+   * - ``wr_errors``
+     - 1
+     - 111
+   * - ``rd_uncorrectable_pair_8``
+     - 1
+     - 95
+   * - ``rd_postamble_fall_8`` (listed failure)
+     - 1
+     - 92
+   * - ``rd_overrun_4``
+     - 1
+     - 87
+   * - ``wr_errors_4``
+     - 1
+     - 86
+   * - ``rd_redecode_4``
+     - 1
+     - 82
+   * - ``rd_redecode_8``
+     - 1
+     - 81
+   * - ``ctl_soft_reset_busy_4``
+     - 1
+     - 76
+   * - ``mgr_retain``
+     - 5
+     - 72
+   * - ``ctl_reset_busy_4``
+     - 1
+     - 67
+   * - ``rd_uncorrectable_pair_4``
+     - 1
+     - 65
+   * - ``rd_overrun_8``
+     - 1
+     - 62
+
+The largest unit builds were ``ldpc_decoder`` (235 CPU s) and the five soft-detector binaries (97
+to 128 CPU s). Of the tests above only ``ldpc_decoder`` runs more than one seed of a fixed case
+list, and its second seed is now gone (see the table of cuts). ``mgr_retain`` keeps its five seeds,
+because they were added with the fix that offers a re-decode job only after the erase pass of its
+LLR slot, and which of them show that race is not recorded. The top-level tests run one seed
+each and keep the sector counts given in :doc:`verification` under "Seed length".
+
+Three build settings were tried on single tests and left out, each cold with the coverage flags:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Change
+     - Result
+     - Measured by
+   * - ``ldpc_decoder`` at ``-O1``
+     - build 723 against 246 CPU s, seeds 35 against 213, so 758 against 459 CPU s in all
+     - ``run_tests.py --coverage``
+   * - The live read binary (``rd_live_8`` and the five ``rd_lms_*_8`` tests) at ``-O0``
+     - build 77 against 105 CPU s, seeds 70 against 15, so 147 against 120
+     - the same
+   * - ``--output-split 5000 --output-split-cfuncs 500`` on the live read binary at ``-O1``
+     - build 103 against 105 CPU s, no change
+     - the same
+
 Coverage
 --------
 
-``make test`` builds the unit tests, the 8-lane top-level tests, ``wr_errors``, and the 4-lane
-read tests ``rd_replay_4``, ``rd_redecode_4`` and ``rd_deadline_4`` with line coverage and the bound
-cover modules of ``dv/coverage``, and every passing seed writes its own data file to
-``build/coverage/data``. The three 4-lane tests share one binary and count the logic that only the
-4-lane build has, such as the shared soft-detector instance. The other 4-lane top-level tests
-build plain. ``make coverage`` merges the data and fails if a selected seed left no data file, if
+``make test`` builds every unit and top-level test with line coverage and the bound cover modules
+of ``dv/coverage``, and every passing seed writes its own data file to ``build/coverage/data``.
+The 4-lane whole-chip binary counts the logic that only the 4-lane build has, such as the shared
+soft-detector instance. ``make coverage`` merges the data and fails if a selected seed left no data file, if
 an RTL file with an ``always`` block has no data, if lines or branches fall below 90 %, if a cover
 point of ``doc/verification.rst`` is missed, or if a cover module holds an assertion that
 ``doc/verification.rst`` does not name with its reason. An assertion in a cover module stands for a

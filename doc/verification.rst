@@ -89,7 +89,11 @@ design's code for each bench, so a planted fault in the detector recompiles twic
 To add a test to a shared binary, you give it a ``files.f`` with the ``-f`` line of the family
 list and the same ``-G`` lines as the tests it joins, and name its bench in ``plusargs``. The
 runner names each binary by the expanded file list, so equal lists share one build without
-further changes.
+further changes. A whole-chip test has exactly two lines in its ``files.f``, ``-f dv/tb/chip_tb.f``
+and ``-GLANES=8`` or ``-GLANES=4``. A new read scenario goes into ``crz_rd_tb`` and a new
+control or write bench into ``ctl_wr_benches``. A top-level test that lists the RTL itself costs
+a whole-chip build of its own (about 10 CPU-minutes with coverage), and ``run_tests.py`` prints a
+line that names it.
 
 .. list-table::
    :header-rows: 1
@@ -116,6 +120,43 @@ further changes.
      - top-level write path, resets, zones, gates and statistics
    * - ``dv/top/rd_*``, ``e2e_*``
      - top-level read path and end-to-end sectors
+
+Seed length
+~~~~~~~~~~~
+
+A whole-chip seed costs about 9 CPU s of reset, zone load and drain, and about 5 CPU s for each
+sector at 8 lanes, half of it for the write. A test therefore reads the fewest sectors that
+show its case. The following tests were shortened, and each still checks every sector against
+the read model and the loop codes of every clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sectors
+     - Why that many
+   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
+     - 2 (were 4)
+     - The second sector is read back to back after the first, with the loop state carried over
+       at the frequency offset
+   * - ``e2e_back_to_back_8``, ``e2e_back_to_back_4``
+     - 2 (were 4 and 3)
+     - The same, at 0 ppm and at the 4-lane offsets
+   * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
+     - 2 (were 3)
+     - The burst lies in sector 1, and sector 0 gives the clean reference
+
+``rd_status_lost_8`` and ``rd_status_lost_4`` (22 sectors) must stall more gates than the
+descriptor queue owes, ``rd_postamble_fall_8`` cuts more gates than there are sample slots,
+``rd_throughput_8`` gives the back-to-back figure of five sectors, and ``rd_overrun_*`` and
+``rd_redecode_*`` need live sectors behind the stalled or retained one, so these keep their
+length.
+
+``ldpc_decoder`` runs one seed (it ran seeds 1 and 2). Its ``+scenario=all`` hands the decoder a
+fixed list of jobs, from the noiseless and AWGN decodes through the erased burst, the caps, the
+overlapped and back-to-back jobs, the stops and both resets, and compares each job with the C
+reference. The seed draws only the noise and the position of the burst, so a second seed shows
+no further case. Each seed costs about 100 CPU s at ``-O0``.
 
 Read model schedule
 -------------------
@@ -171,7 +212,7 @@ word with the model and, for a ``GOOD`` sector, with the written data.
        past the flagged samples. The first-pass iterations with and without the erasure pointers
        are printed, and the status (``corrected_bits`` included) must match the model with them
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
-     - A 128-bit dropout in the data field
+     - A 128-bit dropout in the data field of the second of two sectors
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
        drained at full rate and the loops closed. Every sector must get a second pass, and the
@@ -235,11 +276,9 @@ ports and internal signals, so the RTL and its checkers stay unchanged. ``make c
 each point over the merged data of every covered seed and fails if one is missed. The last
 column names up to three tests that reached the point in the runs described after the table.
 
-``make test`` builds the unit tests, the 8-lane top-level tests, ``wr_errors``, ``rd_replay_4``,
-``rd_redecode_4`` and ``rd_deadline_4`` with coverage. The three 4-lane tests share one binary
-and count the logic that only the 4-lane build has, such as the shared soft-detector instance
-and its dispatch between live and replay windows. Every other 4-lane top-level test is built
-without coverage.
+``make test`` builds every unit and top-level test with coverage. The top-level tests of a lane
+count share one binary, so the 4-lane tests also count the logic that only the 4-lane build has,
+such as the shared soft-detector instance and its dispatch between live and replay windows.
 
 .. list-table::
    :header-rows: 1
@@ -659,6 +698,11 @@ Proofs
 SymbiYosys proofs are in ``dv/formal``. Each property is also written as a concurrent assertion in
 the unit's bound checker, so it runs in every simulation.
 
+The engines call ``yosys-abc``, ``yices-smt2`` and ``bitwuzla``. ``dv/formal/solvers.sh`` lists the
+programs that the engine lines of a setup name, ``.ci/run`` prints a line for each one that is not
+installed, and ``make formal`` fails a proof whose programs are missing without starting it, even
+when the proof is listed in ``dv/known_failures.txt``.
+
 .. list-table::
    :header-rows: 1
 
@@ -734,6 +778,18 @@ Planted faults
 only to a copy of the tree. ``make mutants`` runs the rows of the units whose own tests pass
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
+
+A row whose pattern names several tests stops at the first failure. The runner then builds the
+cheapest of those tests first, by the figures in ``dv/bin/costs.tsv``, and runs its seeds, also
+cheapest first, before it starts the next build. A row that the first test kills therefore
+builds only one binary. A build that fails stops the row as well. A build or seed that cannot
+be started (a missing tool, for example) counts as failed and releases its place, so the other
+jobs of the run still finish.
+
+``make test`` checks this behaviour first with ``dv/bin/check_runner.py``, which runs the runner
+on a few stand-in tests with a stand-in Verilator and takes a few seconds. It fails if a failing
+seed or build does not stop the run, if a listed failure does, or if the runner does not return
+within 60 s.
 
 The table holds 31 rows, and none is waived or listed as a survivor. M37 survives its tests and
 is proved equivalent to the design:

@@ -24,7 +24,8 @@ VERILATOR_FLAGS = [
 
 # Compile unit binaries at -O0, which builds in about 40 % of the CPU time of -O1 and runs about
 # four times slower. Their seeds take seconds, so the build dominates. Top-level binaries keep -O1
-# because each runs many long seeds.
+# because each runs many long seeds, and so do tests without design RTL, whose C models take most
+# of the run and whose generated code is small.
 TOP_OPT = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 UNIT_OPT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt",
@@ -55,6 +56,12 @@ def expand(path, seen=None):
             seen.add(line)
             items.append(line)
     return items
+
+
+def model_only(test):
+    """Tell whether a test compiles no RTL but the shared packages and interfaces."""
+    shared = set(expand(ROOT / "rtl" / "crz_pkgif.f"))
+    return not any(i.startswith("rtl/") and i not in shared for i in expand(test / "files.f"))
 
 
 def build_key(test, coverage):
@@ -151,12 +158,17 @@ class Runner:
             key = build_key(test, self.covered(test))
             seeds = [] if self.opts.build_only else read_list(test / "seeds") or ["1"]
             top = test.parent.name == "top"
+            whole_chip = "rtl/top/crz_rdc8.sv" in expand(test / "files.f")
+            if top and whole_chip and "-f dv/tb/chip_tb.f" not in read_list(test / "files.f"):
+                print(f"tests: {test.relative_to(ROOT)} compiles the whole chip on its own, so it "
+                      "costs a whole-chip build (use -f dv/tb/chip_tb.f)", flush=True)
             self.results[test] = {"seeds": seeds, "done": {}, "build": None, "key": key,
                                   "start": None, "elapsed": 0.0}
             if key not in builds:
                 default = 300 if top else 40
                 build = Job("build", self.cost(test, "build", default), test=test, key=key)
                 build.top = top
+                build.optimized = top or model_only(test)
                 build.tests = []
                 builds[key] = build
                 self.pending.append(build)
@@ -171,7 +183,8 @@ class Runner:
         self.builds = builds
 
     def take(self):
-        """Pick the ready job with the longest path ahead of it."""
+        """Pick the ready job with the longest path ahead of it, or the cheapest one when stopping
+        on the first failure."""
         with self.lock:
             while True:
                 if self.stopped or not self.pending:
@@ -181,6 +194,11 @@ class Runner:
                     and self.running_top_builds >= self.opts.top_builds)]
                 if ready:
                     job = max(ready, key=lambda j: j.priority)
+
+                    # Run the seeds of a built test before the next build, cheapest first, so
+                    # that the first failure saves the most work
+                    if self.opts.stop_on_fail:
+                        job = min(ready, key=lambda j: (j.kind == "build", j.priority))
                     self.pending.remove(job)
                     if job.kind == "build" and job.top:
                         self.running_top_builds += 1
@@ -192,17 +210,43 @@ class Runner:
             job = self.take()
             if job is None:
                 return
+            try:
+                if job.kind == "build":
+                    self.do_build(job)
+                else:
+                    self.do_run(job)
+            except Exception as error:
+                self.abandon(job, error)
+
+    def abandon(self, job, error):
+        """Count a job that raised as failed and free what it held, because the other workers
+        would otherwise wait for it forever."""
+        print(f"tests: {job.kind} of {job.test.relative_to(ROOT)} raised {error!r}", flush=True)
+        with self.lock:
             if job.kind == "build":
-                self.do_build(job)
+                if job.top:
+                    self.running_top_builds -= 1
+                for test in job.tests:
+                    self.results[test]["build"] = (False, None, BUILD / "missing.log")
+                for run in job.waiting:
+                    if run in self.pending:
+                        self.pending.remove(run)
+                    self.results[run.test]["done"].setdefault(run.seed, (False, 0.0, 0.0))
+                for test in job.tests:
+                    self.finish_test(test)
             else:
-                self.do_run(job)
+                self.results[job.test]["done"][job.seed] = (False, 0.0, 0.0)
+                self.finish_test(job.test)
+            if self.opts.stop_on_fail:
+                self.stopped = True
+            self.lock.notify_all()
 
     def do_build(self, job):
         mdir = BUILD / f"{job.test.name}_{job.key}"
         mdir.mkdir(parents=True, exist_ok=True)
         log_path = mdir / "build.log"
         binary = mdir / "sim"
-        flags = VERILATOR_FLAGS + (TOP_OPT if job.top else UNIT_OPT)
+        flags = VERILATOR_FLAGS + (TOP_OPT if job.optimized else UNIT_OPT)
         flags += COVERAGE_FLAGS if self.covered(job.test) else []
         cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "sim",
                "-f", str(job.test / "files.f")]
@@ -225,6 +269,12 @@ class Runner:
                     self.results[run.test]["done"][run.seed] = (False, 0.0, 0.0)
             for test in job.tests:
                 self.finish_test(test)
+
+            # Stop on a failed build too, or a planted fault that breaks the build goes on to
+            # build every other test of its row
+            if not ok and self.opts.stop_on_fail and any(
+                    str(test.relative_to(ROOT)) not in self.known for test in job.tests):
+                self.stopped = True
             self.lock.notify_all()
 
     def do_run(self, job):
