@@ -11,10 +11,12 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4}
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 54}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
+STEP_ROW = re.compile(r"^step row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
+STEP_PAIR = re.compile(r"^step pair \|(.*)$")
 
 
 def existing_binary(test):
@@ -66,6 +68,8 @@ def run_sweep(args, label, sweep, log_path):
     """Run one sweep binary, echo its points and collect its rows and slips."""
     rows = []
     slips = []
+    steps = []
+    pairs = []
     problems = []
     passed = False
     with open(log_path, "a") as log:
@@ -74,11 +78,17 @@ def run_sweep(args, label, sweep, log_path):
         for line in proc.stdout:
             log.write(line)
             line = line.rstrip("\n")
-            if line.startswith("point ") or line.startswith("acquisition:"):
+            if line.startswith(("point ", "acquisition:", "gain steps:")):
                 print(f"  {line}", flush=True)
             match = ROW.match(line)
             if match:
                 rows.append(match.groups())
+            match = STEP_ROW.match(line)
+            if match:
+                steps.append(match.groups())
+            match = STEP_PAIR.match(line)
+            if match:
+                pairs.append([field.strip() for field in match.group(1).split("|")])
             match = POINT.match(line)
             if match:
                 slips.append(match.groups())
@@ -89,12 +99,13 @@ def run_sweep(args, label, sweep, log_path):
         proc.wait()
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
-    if len(rows) != POINTS_PER_BUILD[sweep]:
-        problems.append(f"{label}: {len(rows)} points reported, "
+    reported = len(steps) if sweep == "steps" else len(rows)
+    if reported != POINTS_PER_BUILD[sweep]:
+        problems.append(f"{label}: {reported} points reported, "
                         f"{POINTS_PER_BUILD[sweep]} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
-    return (rows, slips), problems
+    return (rows, slips, pairs), problems
 
 
 def build_model(log_path, name="read_acq_sweep"):
@@ -148,7 +159,7 @@ def phase_sweep(points, repeats, lead):
 
 def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
-    rows, slips = result
+    rows, slips, _pairs = result
     groups = {}
     for lanes, ppm, gain, _phase, gain_lock, phase_lock, jitter, sector in rows:
         key = (int(lanes), int(ppm), int(gain))
@@ -166,6 +177,17 @@ def summary(result):
             groups.items(), key=lambda item: (-item[0][0], item[0][1], item[0][2])):
         lines.append(f"| {lanes} | {ppm:+d} | {gain:+d} | {locked} of {count} | {good} of {count} | "
                      f"{min(jitter):.2f} to {max(jitter):.2f} | {slips} |")
+    return lines
+
+
+def step_summary(pairs):
+    """Gain lock after a step in gain error, per build and pair of sectors."""
+    lines = ["| Lanes | Before (dB) | After (dB) | Points | Settled before | Clipped in the first "
+             "window (of 32) | Gain error at the preamble end (dB), mean | min | max | "
+             "Points locked | Sectors good |",
+             "|---|---|---|---|---|---|---|---|---|---|---|"]
+    for pair in pairs:
+        lines.append("| " + " | ".join(pair) + " |")
     return lines
 
 
@@ -188,6 +210,10 @@ def main():
     parser.add_argument("--lead", type=int, default=4,
                         help="with --phase, clocks between the sector start and the preamble")
     opts = parser.parse_args()
+    if opts.sweep == "steps" and not opts.model:
+        print("acq: the gain step sweep runs on the read model alone (add --model)")
+        print("acq: 0 passed, 1 failed")
+        return 1
     if opts.phase:
         return phase_sweep(opts.points, opts.repeats, opts.lead)
 
@@ -204,6 +230,7 @@ def main():
 
     all_rows = []
     all_slips = []
+    all_pairs = []
     problems = []
     passed = failed = 0
     for lanes in [int(b) for b in opts.builds.split(",")]:
@@ -215,20 +242,28 @@ def main():
         if result:
             all_rows += result[0]
             all_slips += result[1]
+            all_pairs += result[2]
         problems += build_problems
         if build_problems:
             failed += 1
         else:
             passed += 1
 
-    # Print the points and the summary by offset and gain error
+    # Print the pairs of a step sweep, or the points and the summary by offset and gain error
+    if opts.sweep == "steps":
+        for line in step_summary(all_pairs):
+            print(line)
+        for problem in problems:
+            print(f"acq: {problem}")
+        print(f"acq: {passed} passed, {failed} failed")
+        return 1 if failed else 0
     print("| Lanes | ppm | Gain error (dB) | Phase (T) | Gain lock | Phase lock | "
           "Jitter (% T RMS) | Sector |")
     print("|---|---|---|---|---|---|---|---|")
     for row in all_rows:
         print("| " + " | ".join(row) + " |")
     print()
-    for line in summary((all_rows, all_slips)):
+    for line in summary((all_rows, all_slips, all_pairs)):
         print(line)
     for problem in problems:
         print(f"acq: {problem}")

@@ -19,6 +19,9 @@
 #define LOCK_PHASE 0.125
 #define LOCK_GAIN_DB 1.0
 #define TRACE_CLOCKS 100
+#define COARSE_SAMPLES 32
+#define STEP_PAIRS 6
+#define STEP_POINTS 9
 #define READ_HOLD_MAX ((CRZ_SECTOR_BITS + 3) / 4 + 16)
 
 typedef struct {
@@ -42,8 +45,9 @@ typedef struct {
   int gate_seen;
   long clock;
 
-  /* sampling instants and applied gain of the last gate */
+  /* sampling instants, ADC codes and applied gain of the last gate */
   double instant[READ_HOLD_MAX * CRZ_MAX_LANES];
+  int8_t sample[READ_HOLD_MAX * CRZ_MAX_LANES];
   int gain[READ_HOLD_MAX];
   int samples;
   int gate_clocks;
@@ -64,6 +68,9 @@ typedef struct {
   int sync_a;
   int sync_b;
   int freq;
+  int coarse_clipped;
+  int preamble_clipped;
+  int preamble_sample;
 } sweep_point;
 
 /* Model half of a clock: the samples of the clock go in and the codes come out */
@@ -87,6 +94,7 @@ static void model_clock(sweep_state *state)
 
     crz_chan_instants(state->chan, instant);
     for (i = 0; i < state->lanes; i++) {
+      state->sample[state->samples] = state->adc[i];
       state->instant[state->samples++] = instant[i];
       error += crz_chan_timing_error(instant[i]) / state->lanes;
     }
@@ -186,10 +194,23 @@ static void measure_timing(const sweep_state *state, sweep_point *point)
   point->lock_phase_error = 0.0;
   point->lock_gain_error = 0.0;
   point->drift = 0.0;
+  point->coarse_clipped = 0;
+  point->preamble_clipped = 0;
+  point->preamble_sample = -1;
   for (k = 0; k < state->samples; k++) {
     double instant = state->instant[k];
     long offset = (long)floor(instant) - state->track_position;
     double error = crz_chan_timing_error(instant);
+    int clipped = state->sample[k] == 31 || state->sample[k] == -32;
+
+    if (offset == 0 && point->preamble_sample < 0)
+      point->preamble_sample = k;
+
+    /* count ADC samples on the rails in the first window and the whole preamble */
+    if (offset >= 0 && offset < COARSE_SAMPLES)
+      point->coarse_clipped += clipped;
+    if (offset >= 0 && offset < CRZ_PREAMBLE_BITS)
+      point->preamble_clipped += clipped;
 
     if (offset >= CRZ_PREAMBLE_BITS - LOCK_SAMPLES && offset < CRZ_PREAMBLE_BITS) {
       double gain_error = 0.1 * (state->gain[k / state->lanes] - state->gain_default) +
@@ -254,10 +275,47 @@ static int read_result(sweep_state *state, sweep_point *point)
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners] [seed] [point to trace]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps] [seed] [point to trace]\n");
 }
 
-int main(int argc, char **argv)
+/* Read the sector once at one offset and gain error, and measure it */
+static int read_point(sweep_state *state, double ppm, double gain_db, double phase,
+                      sweep_point *point)
+{
+  memset(point, 0, sizeof(*point));
+  crz_chan_set(state->chan, "ppm", ppm);
+  crz_chan_set(state->chan, "gain_error_db", gain_db);
+  state->gain_error_db = gain_db;
+  read_sector(state, phase);
+  if (read_result(state, point) != 0)
+    return -1;
+  measure_timing(state, point);
+  return 0;
+}
+
+static int point_missed(const sweep_point *point)
+{
+  return !point->good || !point->gain_locked || !point->phase_locked || point->slipped ||
+         point->jitter_rms >= SWEEP_JITTER_TARGET;
+}
+
+static void print_point(const char *name, const sweep_point *point)
+{
+  printf("point %s: gain lock %s (%.1f dB), phase lock %s (%.3f T), jitter %.2f %% T RMS "
+         "(mean %.2f %%), drift %.3f T, slip %s, sector %s, result %d, sync A %d B %d, "
+         "freq %d, preamble from gate sample %d, clipped %d of %d in the first window, %d in the "
+         "preamble\n",
+         name, point->gain_locked ? "yes" : "NO", point->lock_gain_error,
+         point->phase_locked ? "yes" : "NO", point->lock_phase_error,
+         100.0 * point->jitter_rms, 100.0 * point->jitter_mean, point->drift,
+         point->slipped ? "YES" : "no", point->good ? "good" : "FAILED", point->result,
+         point->sync_a, point->sync_b, point->freq, point->preamble_sample, point->coarse_clipped, COARSE_SAMPLES,
+         point->preamble_clipped);
+}
+
+/* Every offset, gain error and initial phase of the full or corner sweep */
+static int level_sweep(sweep_state *state, int full, int trace_point, int *failures,
+                       double *worst)
 {
   static const double full_ppm[] = {-1000.0, -500.0, 0.0, 500.0, 1000.0};
   static const double full_gain[] = {-6.0, 0.0, 6.0};
@@ -265,26 +323,146 @@ int main(int argc, char **argv)
   static const double corner_ppm[] = {-1000.0, 1000.0};
   static const double corner_gain[] = {-6.0, 6.0};
   static const double corner_phase[] = {0.3};
-  static sweep_state state;
-  const double *ppm_points;
-  const double *gain_points;
-  const double *phase_points;
-  int ppm_count;
-  int gain_count;
-  int phase_count;
-  uint32_t zone[CRZ_ZONE_WORDS];
-  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
-  crz_rng rng;
-  int full;
-  int seed;
+  const double *ppm_points = full ? full_ppm : corner_ppm;
+  const double *gain_points = full ? full_gain : corner_gain;
+  const double *phase_points = full ? full_phase : corner_phase;
+  int ppm_count = full ? 5 : 2;
+  int gain_count = full ? 3 : 2;
+  int phase_count = full ? 3 : 1;
   int points = 0;
   int misses = 0;
-  int failures = 0;
-  int trace_point;
-  double worst = 0.0;
   int p;
   int g;
   int o;
+
+  for (p = 0; p < ppm_count; p++) {
+    for (g = 0; g < gain_count; g++) {
+      for (o = 0; o < phase_count; o++) {
+        sweep_point point;
+        char name[96];
+
+        snprintf(name, sizeof(name), "%d lanes, %.0f ppm, %.0f dB, initial phase %.2f T",
+                 state->lanes, ppm_points[p], gain_points[g], phase_points[o]);
+        state->trace = points + *failures == trace_point;
+        if (read_point(state, ppm_points[p], gain_points[g], phase_points[o], &point) != 0) {
+          printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
+                 SWEEP_RESULT_CLOCKS);
+          (*failures)++;
+          continue;
+        }
+        points++;
+        if (point.jitter_rms > *worst)
+          *worst = point.jitter_rms;
+        print_point(name, &point);
+        misses += point_missed(&point);
+        printf("acq row | %d | %.0f | %.0f | %.2f | %s | %s | %.2f | %s\n", state->lanes,
+               ppm_points[p], gain_points[g], phase_points[o], point.gain_locked ? "yes" : "no",
+               point.phase_locked ? "yes" : "no", 100.0 * point.jitter_rms,
+               point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+        fflush(stdout);
+      }
+    }
+  }
+  printf("acquisition: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * *worst);
+  return misses;
+}
+
+/*
+ * Gain steps between two sectors: each point reads the sector twice at the first gain error,
+ * so that the loops leave it settled, then once at the second, which is measured.
+ */
+static int step_sweep(sweep_state *state, int trace_point, int *failures, double *worst)
+{
+  static const double step_from[STEP_PAIRS] = {-6.0, -6.0, -6.0, 6.0, 6.0, 6.0};
+  static const double step_to[STEP_PAIRS] = {6.0, 3.0, 0.0, -6.0, -3.0, 0.0};
+  static const double step_ppm[3] = {-1000.0, 0.0, 1000.0};
+  static const double step_phase[3] = {0.0, 0.25, -0.45};
+  int points = 0;
+  int misses = 0;
+  int pair;
+  int n;
+
+  for (pair = 0; pair < STEP_PAIRS; pair++) {
+    int locked = 0;
+    int good = 0;
+    int settled = 0;
+    long clipped = 0;
+    double low = 1e9;
+    double high = -1e9;
+    double sum = 0.0;
+
+    for (n = 0; n < STEP_POINTS; n++) {
+      double ppm = step_ppm[n / 3];
+      double phase = step_phase[n % 3];
+      sweep_point before;
+      sweep_point point;
+      char name[128];
+      int r;
+
+      /* settle at the first gain error, then step */
+      snprintf(name, sizeof(name), "%d lanes, %.0f ppm, %+.0f dB after %+.0f dB, initial phase "
+               "%.2f T", state->lanes, ppm, step_to[pair], step_from[pair], phase);
+      r = read_point(state, ppm, step_from[pair], phase, &before);
+      if (r == 0)
+        r = read_point(state, ppm, step_from[pair], phase, &before);
+      state->trace = points + *failures == trace_point;
+      if (r == 0)
+        r = read_point(state, ppm, step_to[pair], phase, &point);
+      state->trace = 0;
+      if (r != 0) {
+        printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
+               SWEEP_RESULT_CLOCKS);
+        (*failures)++;
+        continue;
+      }
+      points++;
+      printf("settle row | %d | %+.0f | %.0f | %.2f | %d | %+.1f | %s | %+.3f | %s\n",
+             state->lanes, step_from[pair], ppm, phase, before.preamble_sample,
+             before.lock_gain_error, before.gain_locked ? "yes" : "no", before.lock_phase_error,
+             before.phase_locked ? "yes" : "no");
+      settled += before.gain_locked && before.phase_locked && before.good;
+      locked += point.gain_locked && point.phase_locked;
+      good += point.good;
+      clipped += point.coarse_clipped;
+      sum += point.lock_gain_error;
+      low = point.lock_gain_error < low ? point.lock_gain_error : low;
+      high = point.lock_gain_error > high ? point.lock_gain_error : high;
+      if (point.jitter_rms > *worst)
+        *worst = point.jitter_rms;
+      print_point(name, &point);
+      misses += point_missed(&point);
+      printf("step row | %d | %+.0f | %+.0f | %.0f | %.2f | %d | %d | %+.1f | %s | %+.3f | %s | "
+             "%.2f | %s\n",
+             state->lanes, step_from[pair], step_to[pair], ppm, phase, point.coarse_clipped,
+             point.preamble_clipped, point.lock_gain_error, point.gain_locked ? "yes" : "no",
+             point.lock_phase_error, point.phase_locked ? "yes" : "no",
+             100.0 * point.jitter_rms,
+             point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+      fflush(stdout);
+    }
+    if (points > 0)
+      printf("step pair | %d | %+.0f | %+.0f | %d | %d | %.1f | %+.1f | %+.1f | %+.1f | %d | %d\n",
+             state->lanes, step_from[pair], step_to[pair], STEP_POINTS, settled,
+             (double)clipped / STEP_POINTS, sum / STEP_POINTS, low, high, locked, good);
+  }
+  printf("gain steps: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * *worst);
+  return misses;
+}
+
+int main(int argc, char **argv)
+{
+  static sweep_state state;
+  uint32_t zone[CRZ_ZONE_WORDS];
+  int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  const char *sweep;
+  crz_rng rng;
+  int seed;
+  int misses;
+  int failures = 0;
+  int trace_point;
+  double worst = 0.0;
   int n;
 
   if (argc < 2) {
@@ -292,22 +470,16 @@ int main(int argc, char **argv)
     return 2;
   }
   state.lanes = atoi(argv[1]);
-  full = argc > 2 && strcmp(argv[2], "full") == 0;
+  sweep = argc > 2 ? argv[2] : "corners";
   seed = argc > 3 ? atoi(argv[3]) : 1;
   trace_point = argc > 4 ? atoi(argv[4]) : -1;
   if ((state.lanes != 8 && state.lanes != 4) ||
-      (argc > 2 && !full && strcmp(argv[2], "corners") != 0)) {
+      (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
+       strcmp(sweep, "steps") != 0)) {
     usage();
     return 2;
   }
-  ppm_points = full ? full_ppm : corner_ppm;
-  gain_points = full ? full_gain : corner_gain;
-  phase_points = full ? full_phase : corner_phase;
-  ppm_count = full ? 5 : 2;
-  gain_count = full ? 3 : 2;
-  phase_count = full ? 3 : 1;
-  printf("model acquisition, %d lanes, %s sweep, seed %d\n", state.lanes,
-         full ? "full" : "corners", seed);
+  printf("model acquisition, %d lanes, %s sweep, seed %d\n", state.lanes, sweep, seed);
 
   /* open the channel and the model with the zone of the top-level tests */
   state.chan = crz_chan_open(SWEEP_TRACK_BITS, state.lanes, seed);
@@ -336,53 +508,11 @@ int main(int argc, char **argv)
   crz_rng_seed(&rng, (uint64_t)(uint32_t)seed * 7919u + 13u);
   write_sector(&state, &rng);
 
-  for (p = 0; p < ppm_count; p++) {
-    for (g = 0; g < gain_count; g++) {
-      for (o = 0; o < phase_count; o++) {
-        sweep_point point;
-        char name[96];
+  if (strcmp(sweep, "steps") == 0)
+    misses = step_sweep(&state, trace_point, &failures, &worst);
+  else
+    misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 
-        memset(&point, 0, sizeof(point));
-        snprintf(name, sizeof(name), "%d lanes, %.0f ppm, %.0f dB, initial phase %.2f T",
-                 state.lanes, ppm_points[p], gain_points[g], phase_points[o]);
-        crz_chan_set(state.chan, "ppm", ppm_points[p]);
-        crz_chan_set(state.chan, "gain_error_db", gain_points[g]);
-        state.gain_error_db = gain_points[g];
-
-        state.trace = points + failures == trace_point;
-        read_sector(&state, phase_points[o]);
-        if (read_result(&state, &point) != 0) {
-          printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
-                 SWEEP_RESULT_CLOCKS);
-          failures++;
-          continue;
-        }
-        measure_timing(&state, &point);
-        points++;
-        if (point.jitter_rms > worst)
-          worst = point.jitter_rms;
-        printf("point %s: gain lock %s (%.1f dB), phase lock %s (%.3f T), jitter %.2f %% T RMS "
-               "(mean %.2f %%), drift %.3f T, slip %s, sector %s, result %d, sync A %d B %d, "
-               "freq %d\n",
-               name, point.gain_locked ? "yes" : "NO", point.lock_gain_error,
-               point.phase_locked ? "yes" : "NO", point.lock_phase_error,
-               100.0 * point.jitter_rms, 100.0 * point.jitter_mean, point.drift,
-               point.slipped ? "YES" : "no", point.good ? "good" : "FAILED", point.result,
-               point.sync_a, point.sync_b, point.freq);
-        if (!point.good || !point.gain_locked || !point.phase_locked || point.slipped ||
-            point.jitter_rms >= SWEEP_JITTER_TARGET)
-          misses++;
-        printf("acq row | %d | %.0f | %.0f | %.2f | %s | %s | %.2f | %s\n", state.lanes,
-               ppm_points[p], gain_points[g], phase_points[o], point.gain_locked ? "yes" : "no",
-               point.phase_locked ? "yes" : "no", 100.0 * point.jitter_rms,
-               point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
-        fflush(stdout);
-      }
-    }
-  }
-
-  printf("acquisition: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
-         100.0 * worst);
   if (failures == 0 && misses == 0)
     printf("TEST PASSED\n");
   else
