@@ -11,7 +11,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 54}
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
@@ -61,10 +61,10 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
     print(f"acq: {sweep} sweep of crz_rdc{lanes}", flush=True)
     args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}", "+scenario=acquisition",
             f"+sweep={sweep}", f"+max_clocks={max_clocks}"]
-    return run_sweep(args, f"crz_rdc{lanes}", sweep, log_path)
+    return run_sweep(args, f"crz_rdc{lanes}", sweep, lanes, log_path)
 
 
-def run_sweep(args, label, sweep, log_path):
+def run_sweep(args, label, sweep, lanes, log_path):
     """Run one sweep binary, echo its points and collect its rows and slips."""
     rows = []
     slips = []
@@ -100,9 +100,10 @@ def run_sweep(args, label, sweep, log_path):
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
     reported = len(steps) if sweep == "steps" else len(rows)
-    if reported != POINTS_PER_BUILD[sweep]:
-        problems.append(f"{label}: {reported} points reported, "
-                        f"{POINTS_PER_BUILD[sweep]} expected")
+    # the step sweep takes one preamble position per lane
+    expected = POINTS_PER_BUILD[sweep] * (lanes if sweep == "steps" else 1)
+    if reported != expected:
+        problems.append(f"{label}: {reported} points reported, {expected} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
     return (rows, slips, pairs), problems
@@ -127,7 +128,7 @@ def sweep_model(lanes, sweep, seed, binary):
     log_path.write_text("")
     print(f"acq: {sweep} sweep of the read model at {lanes} lanes", flush=True)
     return run_sweep([str(binary), str(lanes), sweep, str(seed)], f"model {lanes} lanes", sweep,
-                     log_path)
+                     lanes, log_path)
 
 
 def phase_sweep(points, repeats, lead):

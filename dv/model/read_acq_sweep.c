@@ -21,7 +21,6 @@
 #define TRACE_CLOCKS 100
 #define COARSE_SAMPLES 32
 #define STEP_PAIRS 6
-#define STEP_POINTS 9
 #define READ_HOLD_MAX ((CRZ_SECTOR_BITS + 3) / 4 + 16)
 
 typedef struct {
@@ -52,6 +51,9 @@ typedef struct {
   int samples;
   int gate_clocks;
   int trace;
+
+  /* gate sample on which the preamble must start, or -1 for the nearest clock */
+  int preamble_at;
 } sweep_state;
 
 typedef struct {
@@ -166,6 +168,14 @@ static void read_sector(sweep_state *state, double initial_phase)
   /* move the first sample of the gate to the requested offset */
   shift = initial_phase - crz_chan_timing_error(crz_chan_next_instant(state->chan));
   shift -= floor(shift + 0.5);
+
+  /* slide the track by whole bits so that the preamble starts on the requested sample */
+  if (state->preamble_at >= 0) {
+    double first = crz_chan_next_instant(state->chan) + shift;
+    long at = (long)ceil((double)state->track_position - first);
+
+    shift += (double)(at - state->preamble_at);
+  }
   state->read_offset += shift;
   crz_chan_set(state->chan, "read_offset", state->read_offset);
   afe_clock(state);
@@ -370,7 +380,8 @@ static int level_sweep(sweep_state *state, int full, int trace_point, int *failu
 
 /*
  * Gain steps between two sectors: each point reads the sector twice at the first gain error,
- * so that the loops leave it settled, then once at the second, which is measured.
+ * so that the loops leave it settled, then once at the second, which is measured. The preamble
+ * start steps through every sample of the clock around its nominal place.
  */
 static int step_sweep(sweep_state *state, int trace_point, int *failures, double *worst)
 {
@@ -378,6 +389,7 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
   static const double step_to[STEP_PAIRS] = {6.0, 3.0, 0.0, -6.0, -3.0, 0.0};
   static const double step_ppm[3] = {-1000.0, 0.0, 1000.0};
   static const double step_phase[3] = {0.0, 0.25, -0.45};
+  int per_pair = 3 * state->lanes;
   int points = 0;
   int misses = 0;
   int pair;
@@ -392,8 +404,8 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
     double high = -1e9;
     double sum = 0.0;
 
-    for (n = 0; n < STEP_POINTS; n++) {
-      double ppm = step_ppm[n / 3];
+    for (n = 0; n < per_pair; n++) {
+      double ppm = step_ppm[n / state->lanes];
       double phase = step_phase[n % 3];
       sweep_point before;
       sweep_point point;
@@ -403,6 +415,7 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
       /* settle at the first gain error, then step */
       snprintf(name, sizeof(name), "%d lanes, %.0f ppm, %+.0f dB after %+.0f dB, initial phase "
                "%.2f T", state->lanes, ppm, step_to[pair], step_from[pair], phase);
+      state->preamble_at = 4 * state->lanes - state->lanes / 2 + n % state->lanes;
       r = read_point(state, ppm, step_from[pair], phase, &before);
       if (r == 0)
         r = read_point(state, ppm, step_from[pair], phase, &before);
@@ -410,6 +423,7 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
       if (r == 0)
         r = read_point(state, ppm, step_to[pair], phase, &point);
       state->trace = 0;
+      state->preamble_at = -1;
       if (r != 0) {
         printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
                SWEEP_RESULT_CLOCKS);
@@ -432,9 +446,10 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
         *worst = point.jitter_rms;
       print_point(name, &point);
       misses += point_missed(&point);
-      printf("step row | %d | %+.0f | %+.0f | %.0f | %.2f | %d | %d | %+.1f | %s | %+.3f | %s | "
-             "%.2f | %s\n",
-             state->lanes, step_from[pair], step_to[pair], ppm, phase, point.coarse_clipped,
+      printf("step row | %d | %+.0f | %+.0f | %.0f | %.2f | %d | %d | %d | %+.1f | %s | %+.3f | "
+             "%s | %.2f | %s\n",
+             state->lanes, step_from[pair], step_to[pair], ppm, phase, point.preamble_sample,
+             point.coarse_clipped,
              point.preamble_clipped, point.lock_gain_error, point.gain_locked ? "yes" : "no",
              point.lock_phase_error, point.phase_locked ? "yes" : "no",
              100.0 * point.jitter_rms,
@@ -443,8 +458,8 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
     }
     if (points > 0)
       printf("step pair | %d | %+.0f | %+.0f | %d | %d | %.1f | %+.1f | %+.1f | %+.1f | %d | %d\n",
-             state->lanes, step_from[pair], step_to[pair], STEP_POINTS, settled,
-             (double)clipped / STEP_POINTS, sum / STEP_POINTS, low, high, locked, good);
+             state->lanes, step_from[pair], step_to[pair], per_pair, settled,
+             (double)clipped / per_pair, sum / per_pair, low, high, locked, good);
   }
   printf("gain steps: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
          100.0 * *worst);
@@ -470,6 +485,7 @@ int main(int argc, char **argv)
     return 2;
   }
   state.lanes = atoi(argv[1]);
+  state.preamble_at = -1;
   sweep = argc > 2 ? argv[2] : "corners";
   seed = argc > 3 ? atoi(argv[3]) : 1;
   trace_point = argc > 4 ? atoi(argv[4]) : -1;
