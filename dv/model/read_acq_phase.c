@@ -89,6 +89,18 @@ static estimate float_window(const double *w)
   return e;
 }
 
+/* ADC code of a sample as the estimator reads it, with the rails moved 6 steps out */
+static long tap_sample(double value)
+{
+  int code = crz_chan_quantize(value);
+
+  if (code == 31)
+    return 37;
+  if (code == -32)
+    return -38;
+  return code;
+}
+
 /* Bit-exact estimate of a window from the loops page: quantized sums, CORDIC, tables */
 static estimate exact_window(const double *w, long *tau_units)
 {
@@ -104,8 +116,8 @@ static estimate exact_window(const double *w, long *tau_units)
   int i;
 
   for (g = 0; g < PHASE_GROUPS; g++) {
-    si += crz_chan_quantize(w[4 * g]) - crz_chan_quantize(w[4 * g + 2]);
-    sq += crz_chan_quantize(w[4 * g + 3]) - crz_chan_quantize(w[4 * g + 1]);
+    si += tap_sample(w[4 * g]) - tap_sample(w[4 * g + 2]);
+    sq += tap_sample(w[4 * g + 3]) - tap_sample(w[4 * g + 1]);
   }
   if (si >= 0) {
     x = 8 * si;

@@ -21,6 +21,9 @@
 #define GAIN_LEAD 10
 #define NO_WINDOW_LOAD 3
 #define FIT_OUTLIER (1L << 18)
+#define ADC_TOP 31
+#define ADC_BOTTOM (-32)
+#define RAIL_EXTENSION 6
 #define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -175,7 +178,7 @@ static void build_tables(void)
     k->clocks = 32 / lanes;
     k->clock_shift = lanes == 8 ? 2 : 3;
     k->last_coarse = lanes == 8 ? 39 : 87;
-    k->gain_span = lanes == 8 ? 10 : 26;
+    k->gain_span = lanes == 8 ? 10 : 25;
     k->fit_span = lanes == 8 ? 40 : 80;
     k->fit_latest = lanes == 8 ? 47 : 95;
     k->prior = lanes == 8 ? 28 : 225;
@@ -409,8 +412,13 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
       loops->flagged[slot] = 1;
   for (g = 0; g < lanes / 4; g++) {
     int w[4];
-    for (i = 0; i < 4; i++)
+    for (i = 0; i < 4; i++) {
       w[i] = in->valid ? in->adc[4 * g + i] : 0;
+      if (w[i] == ADC_TOP)
+        w[i] = ADC_TOP + RAIL_EXTENSION;
+      else if (w[i] == ADC_BOTTOM)
+        w[i] = ADC_BOTTOM - RAIL_EXTENSION;
+    }
     loops->sum_i[slot] += (int16_t)(w[0] - w[2]);
     loops->sum_q[slot] += (int16_t)(w[3] - w[1]);
     loops->sum_e[slot] += (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
