@@ -354,6 +354,11 @@ static int level_sweep(sweep_state *state, int full, int trace_point, int *failu
         snprintf(name, sizeof(name), "%d lanes, %.0f ppm, %.0f dB, initial phase %.2f T",
                  state->lanes, ppm_points[p], gain_points[g], phase_points[o]);
         state->trace = points + *failures == trace_point;
+
+        /* start the corner preambles half a clock early or late, as rd_acq_corners does */
+        if (!full)
+          state->preamble_at = points % 2 == 0 ? 4 * state->lanes - state->lanes / 2
+                                               : 4 * state->lanes + state->lanes / 2 - 1;
         if (read_point(state, ppm_points[p], gain_points[g], phase_points[o], &point) != 0) {
           printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
                  SWEEP_RESULT_CLOCKS);
@@ -431,10 +436,11 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
         continue;
       }
       points++;
-      printf("settle row | %d | %+.0f | %.0f | %.2f | %d | %+.1f | %s | %+.3f | %s\n",
+      printf("settle row | %d | %+.0f | %.0f | %.2f | %d | %+.1f | %s | %+.3f | %s | %s, result "
+             "%d\n",
              state->lanes, step_from[pair], ppm, phase, before.preamble_sample,
              before.lock_gain_error, before.gain_locked ? "yes" : "no", before.lock_phase_error,
-             before.phase_locked ? "yes" : "no");
+             before.phase_locked ? "yes" : "no", before.good ? "good" : "failed", before.result);
       settled += before.gain_locked && before.phase_locked && before.good;
       locked += point.gain_locked && point.phase_locked;
       good += point.good;
