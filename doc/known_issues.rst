@@ -203,10 +203,13 @@ Failing or unexplained checks
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
        12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
-   * - Jitter over the longest k run at -1000 ppm
-     - ``rd_k_run_8`` passes, but its sector at -1000 ppm gives 3.70 % T RMS of jitter, over the
-       3 % target. The test does not check jitter, and no sweep point of ``make acq`` (at most
-       2.31 %) covers the longest k run.
+   * - ``rd_k_run_8``
+     - Fails (listed). The test now checks the lock at the end of the preamble and the jitter
+       over the data field of each sector. Its sector at -1000 ppm, whose data field repeats
+       the longest zero run of the modulation code (k = 16), gives 3.70 % T RMS of jitter
+       against the 3 % target, with a mean offset of -1.28 % T, the phase and gain locked and
+       the sector good. The sector at +1000 ppm gives 1.67 %. No point of ``make acq`` (at most
+       2.31 %) covers the longest k run. ``rd_k_run_4`` passes the same check (1.03 and 1.10 %).
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

@@ -1130,12 +1130,184 @@ load comes from the early windows of the preamble alone. Every sector of both bu
 slips, and the jitter stays between 0.88 and 2.31 % T RMS.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
-(``dv/model/read_acq_sweep.c``), in about a minute. Its noise draw differs from the testbench, so
-its counts can differ by a point. On the merged tree it locks 45 of 45 points at 8 lanes and 44 of
-45 at 4 lanes, where the miss is a +6 dB sector read after a -6 dB one (gain -11.4 dB off, see
-:doc:`known_issues`), with every sector good and the jitter at most 1.78 % T RMS.
+(``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
+so its counts can differ by a point. With the rail extension of the acquisition tap and the
+earlier 4-lane gain load it locks 45 of 45 points in both builds (seed 1), with every sector good
+and the jitter at most 1.78 % T RMS at 8 lanes and 1.64 % at 4 lanes. With the loops page before
+that change it locked 45 and 44, and the 4-lane miss was a -6 dB sector read after a +6 dB one
+(+1000 ppm, initial phase 0), whose lock samples still carried the code of the sector before
+(gain 11.4 dB low).
 ``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
 traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
+
+Gain steps between sectors
+--------------------------
+
+``make acq_steps`` measures on the C read model alone how a sector acquires when the sector
+before it had another gain error, so that it starts with a gain code that is off by the step.
+Each point reads the sector twice at the first gain error, which leaves the loops settled there,
+and then once at the second, which is measured. The pairs are -6 dB followed by +6, +3 and 0 dB,
+and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm, at 23 dB. A point is
+judged as in ``make acq``. The target also counts the ADC samples on the rails (31 or -32) among
+the first 32 preamble samples, which the coarse window reads when the preamble starts on a clock
+edge.
+
+The gate opens on the clock whose first sample lies nearest 4 clocks ahead of the preamble, so
+the preamble can start on any sample from half a clock before to half a clock after that edge.
+``make acq_steps`` slides the track by whole bits so that, for each pair and offset, the preamble
+starts once on every one of these samples (28 to 35 at 8 lanes, 14 to 17 at 4 lanes), with the
+initial phase cycling through 0, +0.25 and -0.45 T. That gives 24 points per pair at 8 lanes and
+12 at 4 lanes. The phase moves the start by one sample at some points, and each point prints the
+sample on which its preamble started. ``make acq_model`` does not control the start, and on seed
+1 it places the preamble on samples 30 to 33 and 15 to 17 only.
+``build/acq_model/read_acq_sweep 8 steps 1 N`` traces the measured read of point N (N = 3 x
+LANES x pair index + LANES x offset index + position index).
+
+The table compares the loops before and after the change of the acquisition tap (rail samples
+moved 6 steps out) and of the 4-lane gain load (one clock earlier), seed 1. Both runs used the
+same sweep, the first with the read model of the earlier loops page. The gain error of a point
+is the one of its 8 lock samples that lies furthest from 0, and the clipped count is the mean
+over the points of the pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Before (dB)
+     - After (dB)
+     - Clipped of 32, earlier and present loops
+     - Gain error (dB), earlier loops, mean, min to max
+     - Locked, earlier loops
+     - Gain error (dB), present loops, mean, min to max
+     - Locked, present loops
+     - Sectors good, earlier and present loops
+   * - 8
+     - -6
+     - +6
+     - 13.3, 13.2
+     - +1.8, +0.0 to +3.4
+     - 5 of 24
+     - +0.6, -0.3 to +2.1
+     - 17 of 24
+     - 24, 24
+   * - 8
+     - -6
+     - +3
+     - 3.1, 2.8
+     - +0.5, -0.4 to +1.7
+     - 19 of 24
+     - +0.3, -1.1 to +1.7
+     - 20 of 24
+     - 24, 24
+   * - 8
+     - -6
+     - 0
+     - 0.0, 0.1
+     - +0.6, -0.6 to +1.7
+     - 17 of 24
+     - +0.6, -0.6 to +1.9
+     - 18 of 24
+     - 23, 24
+   * - 8
+     - +6
+     - -6
+     - 0.0, 0.0
+     - +0.4, -0.6 to +2.2
+     - 19 of 24
+     - +0.6, -0.6 to +2.0
+     - 15 of 24
+     - 24, 23
+   * - 8
+     - +6
+     - -3
+     - 0.0, 0.0
+     - +0.6, -0.4 to +1.5
+     - 18 of 24
+     - +0.5, -0.4 to +1.5
+     - 18 of 24
+     - 24, 24
+   * - 8
+     - +6
+     - 0
+     - 0.0, 0.0
+     - +0.4, -0.8 to +1.8
+     - 19 of 24
+     - +0.6, -0.4 to +2.0
+     - 19 of 24
+     - 24, 24
+   * - 4
+     - -6
+     - +6
+     - 13.5, 12.8
+     - +7.9, +0.5 to +12.6
+     - 1 of 12
+     - +0.1, -0.3 to +0.6
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - -6
+     - +3
+     - 3.2, 2.8
+     - +4.0, -0.2 to +9.6
+     - 7 of 12
+     - -0.1, -0.8 to +0.5
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - -6
+     - 0
+     - 0.1, 0.0
+     - +2.8, -0.3 to +6.6
+     - 7 of 12
+     - +0.1, -0.2 to +0.5
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - +6
+     - -6
+     - 0.0, 0.0
+     - -1.9, -11.4 to +0.3
+     - 10 of 12
+     - +0.0, -0.6 to +0.6
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - +6
+     - -3
+     - 0.0, 0.0
+     - -3.6, -8.4 to +0.2
+     - 7 of 12
+     - +0.0, -0.4 to +0.5
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - +6
+     - 0
+     - 0.0, 0.0
+     - -0.8, -5.4 to +0.5
+     - 10 of 12
+     - +0.1, -0.4 to +0.9
+     - 12 of 12
+     - 12, 12
+
+With the present loops the 4-lane build locks all 72 points, against 42 before. Before the
+change the 4-lane gain code reached ``adc`` one clock too late for the first lock samples
+whenever the preamble started off the clock edge (7 of 18 points locked on sample 14 and 7 of
+19 on sample 15), and those samples read the old code, off by the whole step.
+
+The 8-lane build locks 107 of 144 points, against 97 before, and every miss is a gain that lands
+more than 1 dB high with the phase locked. The misses follow the preamble start, not the step:
+4 of 18 points lock on sample 28, 16 of 18 on 29, all 16 on 30, 20 of 21 on 31, all 17 on 32,
+12 of 15 on 33, 12 of 21 on 34 and 10 of 18 on 35. The balance test of the coarse window passes
+a first clock that still holds up to 4 samples of erased track, and the 8-lane gain load is
+taken from the coarse window alone, so the magnitude can be read as low as 28/32 of its value
+and the gain lands up to 1.2 dB high, besides the noise. The settling reads at an unchanged gain
+miss in the same way. Two points of -6 dB followed by +3 dB land 1.1 dB low with 7 and 8 samples
+on the rails, because a sample that only just clips is read as 6 steps past the rail.
+
+The phase locks at every point. The jitter stays at or below 2.73 % T RMS at 8 lanes and 1.48 %
+at 4 lanes in both runs. The sector that failed in each 8-lane run reported ``SYNC_MISSED`` with
+both loops locked at the marks, which is the sync-mark error event of :doc:`known_issues`.
 
 Cycle slips
 -----------

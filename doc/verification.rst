@@ -198,6 +198,12 @@ with a pass and fail count.
    * - ``make acq_model``
      - the same sweep on the read model alone
      - as ``make acq``
+   * - ``make acq_steps``
+     - the read model alone, a sector read after one with another gain error (-6 dB followed
+       by +6, +3 and 0 dB, and +6 dB followed by -6, -3 and 0 dB) at -1000, 0 and +1000 ppm,
+       with the preamble starting on every sample of a clock, 144 points at 8 lanes and 72 at
+       4 lanes
+     - as ``make acq``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
        bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
@@ -224,6 +230,52 @@ with its two jobs.
 cold start. The test fails on a slip, on a sector that is not ``GOOD`` and, as every read test
 does, on any clock in which the gain or phase code differs from the read model. The two tests
 reuse the binaries of ``rd_closed_plus1000_8`` and ``rd_acq_corners_4``.
+
+Timing checks of the read tests
+-------------------------------
+
+The read testbench measures the timing of a gate on its own, from the sampling instants of the
+channel model and the gain code that the AFE applied to each sample, so the design's loop
+registers do not enter the measurement. The acquisition requirement is checked with these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured as
+     - Limit
+   * - Phase lock
+     - offset of each of the last 8 preamble samples from its nearest bit centre
+     - within 0.125 T
+   * - Gain lock
+     - 0.1 (applied gain code - ``gain_default``) + channel gain error, at the same samples
+     - within 1 dB
+   * - Jitter
+     - RMS offset from the bit centre over the data field, mean removed
+     - under 3 % T
+   * - Slip
+     - drift of any later sample from the last preamble sample
+     - at most 0.5 T
+
+The tests below fail on any of these. A gate also fails when it holds no lock sample or fewer
+than half the data field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Gates checked
+   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
+     - one sector at each corner of +-1000 ppm and +-6 dB, initial phase 0.3 T, each read
+       after the one before, so every corner is a 12 dB step
+   * - ``rd_k_run_8``, ``rd_k_run_4``
+     - a sector whose data field repeats the longest zero run of the modulation code, read at
+       +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
+   * - ``rd_slips_8``, ``rd_slips_4``
+     - one cold-started sector at +1000 ppm and one at -1000 ppm
+   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
+     - each of 4 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
 
 Cover points
 ------------

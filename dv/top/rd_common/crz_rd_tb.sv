@@ -124,6 +124,7 @@ module crz_rd_tb;
   bit expect_uncorrectable[int];
   bit never_uncorrectable = 0;
   int gate_hold[int];
+  bit check_each_gate = 0;
   int model_info[$];
   logic [31:0] control_bits = '0;
 
@@ -292,6 +293,13 @@ module crz_rd_tb;
       repeat (gate_hold.exists(s) ? gate_hold[s] : READ_HOLD) @(negedge clk);
       bus.rd_gate = 0;
       env.afe.set("snr_db", read_snr);
+
+      // Measure every gate while the next one is still ahead
+      if (check_each_gate) begin
+        measure_timing(s);
+        report_timing($sformatf("sector %0d", s));
+        check_timing($sformatf("sector %0d", s));
+      end
     end
   endtask
 
@@ -364,6 +372,28 @@ module crz_rd_tb;
     jitter_rms = jitter_rms > 0.0 ? $sqrt(jitter_rms) : 0.0;
     slipped = worst_drift > SLIP_LIMIT;
   endtask
+
+  function automatic void report_timing(string name);
+    $display(
+        "timing %s: gain lock %s (%0.1f dB), phase lock %s (%0.3f T), jitter %0.2f %% T RMS (mean %0.2f %%), drift %0.3f T, slip %s",
+        name, gain_locked ? "yes" : "NO", lock_gain_error, phase_locked ? "yes" : "NO",
+        lock_phase_error, 100.0 * jitter_rms, 100.0 * jitter_mean, worst_drift,
+        slipped ? "YES" : "no");
+  endfunction
+
+  // Fail a gate that is not locked at the end of its preamble, slips or jitters too much
+  function automatic void check_timing(string name);
+    if (!phase_locked)
+      fail($sformatf("%s: phase not locked at the end of the preamble (%0.3f T)", name,
+                     lock_phase_error));
+    if (!gain_locked)
+      fail($sformatf("%s: gain not locked at the end of the preamble (%0.1f dB)", name,
+                     lock_gain_error));
+    if (slipped) fail($sformatf("%s: cycle slip (drift %0.3f T)", name, worst_drift));
+    if (jitter_rms >= JITTER_TARGET)
+      fail($sformatf("%s: jitter %0.2f %% T RMS, at or over the %0.0f %% target", name,
+                     100.0 * jitter_rms, 100.0 * JITTER_TARGET));
+  endfunction
 
   // RMS timing error of the samples of track bits first to last
   function automatic real span_rms(int first, int last);
@@ -1363,7 +1393,7 @@ module crz_rd_tb;
     foreach (k_ppm[p]) begin
       set_offsets(k_ppm[p], gain_error_db, read_offset);
       read_point(0, $sformatf("k run at %0.0f ppm", k_ppm[p]), good);
-      if (slipped) fail($sformatf("cycle slip at %0.0f ppm", k_ppm[p]));
+      check_timing($sformatf("k run at %0.0f ppm", k_ppm[p]));
       if (!good) fail($sformatf("sector not good at %0.0f ppm", k_ppm[p]));
     end
   endtask
@@ -1377,7 +1407,7 @@ module crz_rd_tb;
     foreach (slip_ppm[p]) begin
       set_offsets(slip_ppm[p], gain_error_db, read_offset);
       read_point(p, $sformatf("sector %0d at %0.0f ppm", p, slip_ppm[p]), good);
-      if (slipped) fail($sformatf("cycle slip at %0.0f ppm", slip_ppm[p]));
+      check_timing($sformatf("sector %0d at %0.0f ppm", p, slip_ppm[p]));
       if (!good) fail($sformatf("sector not good at %0.0f ppm", slip_ppm[p]));
     end
   endtask
@@ -1474,6 +1504,7 @@ module crz_rd_tb;
     $display("channel: %0.0f ppm, gain error %0.1f dB, read offset %0.2f T", ppm, gain_error_db,
              read_offset);
 
+    check_each_gate = $test$plusargs("check_timing");
     setup(scenario == "zone_switch" ? 2 : 1);
     set_offsets(ppm, gain_error_db, read_offset);
 
