@@ -203,6 +203,25 @@ Failing or unexplained checks
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
        12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
+   * - 8-lane gain load when the preamble starts off a clock edge
+     - The gate opens on the clock nearest 4 clocks ahead of the preamble, so the preamble can
+       start up to half a clock from a clock edge. At 8 lanes the balance test of the coarse
+       window passes a first clock that still holds up to 4 samples of erased track, and the
+       gain load is taken from the coarse window alone, so the gain lands up to 1.2 dB high
+       besides the noise. In ``make acq_steps`` (seed 1, read model) 107 of 144 8-lane points
+       lock, and all but three misses are a gain more than 1 dB high with the phase locked (the
+       other three are listed in :doc:`results`): 4 of 18 points
+       lock with the preamble on gate sample 28 and 10 of 18 on sample 35, against 17 of 17 on
+       sample 32. Reads at an unchanged gain miss in the same way. ``make acq_model`` locks all
+       its 8-lane points because on seed 1 its preambles happen to start on samples 30 to 33,
+       and ``make acq`` did not record where its preambles started. ``rd_acq_corners_8`` now starts its preambles on samples 28 and 35,
+       where the model locks 1 of its 4 corners (gain +1.3 to +1.4 dB,
+       ``make acq_model ACQ_ARGS="--sweep corners"``). The 4-lane build locks all 72 points.
+   * - Rail extension on light clipping
+     - A sample on the rail is read 6 steps beyond it, which suits a preamble 12 dB high. A
+       preamble 9 dB high clips only a few samples by less than that, so its magnitude is read
+       high. In ``make acq_steps`` two 8-lane points of +3 dB after -6 dB end the preamble
+       1.1 dB low with 7 and 8 of their first 32 samples on the rails.
    * - ``rd_k_run_8``
      - Fails (listed). The test now checks the lock at the end of the preamble and the jitter
        over the data field of each sector. Its sector at -1000 ppm, whose data field repeats

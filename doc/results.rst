@@ -1160,8 +1160,9 @@ initial phase cycling through 0, +0.25 and -0.45 T. That gives 24 points per pai
 12 at 4 lanes. The phase moves the start by one sample at some points, and each point prints the
 sample on which its preamble started. ``make acq_model`` does not control the start, and on seed
 1 it places the preamble on samples 30 to 33 and 15 to 17 only.
-``build/acq_model/read_acq_sweep 8 steps 1 N`` traces the measured read of point N (N = 3 x
-LANES x pair index + LANES x offset index + position index).
+You can trace the measured read of point N clock by clock with
+``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair index + LANES x offset
+index + position index).
 
 The table compares the loops before and after the change of the acquisition tap (rail samples
 moved 6 steps out) and of the 4-lane gain load (one clock earlier), seed 1. Both runs used the
@@ -1295,8 +1296,9 @@ change the 4-lane gain code reached ``adc`` one clock too late for the first loc
 whenever the preamble started off the clock edge (7 of 18 points locked on sample 14 and 7 of
 19 on sample 15), and those samples read the old code, off by the whole step.
 
-The 8-lane build locks 107 of 144 points, against 97 before, and every miss is a gain that lands
-more than 1 dB high with the phase locked. The misses follow the preamble start, not the step:
+The 8-lane build locks 107 of 144 points, against 97 before. Apart from the two points and the
+sector described below, every miss is a gain that lands more than 1 dB high with the phase
+locked. The misses follow the preamble start, not the step:
 4 of 18 points lock on sample 28, 16 of 18 on 29, all 16 on 30, 20 of 21 on 31, all 17 on 32,
 12 of 15 on 33, 12 of 21 on 34 and 10 of 18 on 35. The balance test of the coarse window passes
 a first clock that still holds up to 4 samples of erased track, and the 8-lane gain load is

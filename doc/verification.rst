@@ -196,7 +196,8 @@ with a pass and fail count.
        +6 dB, three start phases), one sector each
      - every point locks, decodes and stays under 3 % T RMS of jitter without a slip
    * - ``make acq_model``
-     - the same sweep on the read model alone
+     - the same sweep on the read model alone (``ACQ_ARGS="--sweep corners"`` runs the four
+       corners with the preamble starts of ``rd_acq_corners``)
      - as ``make acq``
    * - ``make acq_steps``
      - the read model alone, a sector read after one with another gain error (-6 dB followed
@@ -268,7 +269,9 @@ than half the data field.
      - Gates checked
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - one sector at each corner of +-1000 ppm and +-6 dB, initial phase 0.3 T, each read
-       after the one before, so every corner is a 12 dB step
+       after the one before, so every corner is a 12 dB step. The preamble starts half a clock
+       before and after the clock edge in turn (gate samples 28 and 35 at 8 lanes, 14 and 17
+       at 4 lanes), where the gain load has the least room
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)

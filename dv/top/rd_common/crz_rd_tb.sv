@@ -97,6 +97,7 @@ module crz_rd_tb;
   real jitter_rms;
   real jitter_mean;
   real worst_drift;
+  int preamble_sample;
   int gain_default = 128;
 
   // Zone images and written sectors
@@ -258,7 +259,7 @@ module crz_rd_tb;
   // Read sectors first to last. Each gate rises on the clock whose first sample lies nearest
   // LEAD_CLOCKS clocks of bits ahead of its sector, which follows any frequency offset and phase.
   task automatic read_sectors(int first, int count, int noisy_sector = -1, real noisy_snr = 0.0,
-                              real initial_phase = 9.0);
+                              real initial_phase = 9.0, int preamble_at = -1);
     longint start_clock = env.clock() + 20;
     longint base;
     real target;
@@ -282,6 +283,12 @@ module crz_rd_tb;
       if (initial_phase < 1.0) begin
         shift = initial_phase - crz_chan_timing_error(crz_chan_next_instant(env.afe.handle));
         shift -= $floor(shift + 0.5);
+
+        // Slide the track by whole bits so that the preamble starts on the requested sample
+        if (preamble_at >= 0)
+          shift += $ceil(
+              real'(track_position[s]) - crz_chan_next_instant(env.afe.handle) - shift
+          ) - real'(preamble_at);
         env.afe.set("read_offset", read_offset + shift);
         read_offset += shift;
       end
@@ -329,10 +336,12 @@ module crz_rd_tb;
     lock_phase_error = 0.0;
     lock_gain_error = 0.0;
     worst_drift = 0.0;
+    preamble_sample = -1;
 
     foreach (gate_instant[k]) begin
       offset = longint'($floor(gate_instant[k])) - sector_start;
       error = crz_chan_timing_error(gate_instant[k]);
+      if (offset == 0 && preamble_sample < 0) preamble_sample = k;
 
       // Phase and gain of the last preamble samples
       if (offset >= PREAMBLE_BITS - LOCK_SAMPLES && offset < PREAMBLE_BITS) begin
@@ -438,22 +447,23 @@ module crz_rd_tb;
   endtask
 
   // Read one sector and report lock, jitter, slips and the decode
-  task automatic read_point(int s, string name, output bit good, input real initial_phase = 9.0);
+  task automatic read_point(int s, string name, output bit good, input real initial_phase = 9.0,
+                            input int preamble_at = -1);
     crz_tb_status statuses[$];
     int errors_before = errors;
 
     clear_reads();
-    read_sectors(s, 1, -1, 0.0, initial_phase);
+    read_sectors(s, 1, -1, 0.0, initial_phase, preamble_at);
     check_reads(s, 1, 200000);
     measure_timing(s);
     env.status_sink.select(0, statuses);
     good = errors == errors_before && statuses.size() == 1 &&
         statuses[0].status.result == RESULT_GOOD;
     $display(
-        "point %s: gain lock %s (%0.1f dB), phase lock %s (%0.3f T), jitter %0.2f %% T RMS (mean %0.2f %%), drift %0.3f T, slip %s, sector %s",
+        "point %s: gain lock %s (%0.1f dB), phase lock %s (%0.3f T), jitter %0.2f %% T RMS (mean %0.2f %%), drift %0.3f T, slip %s, sector %s, preamble from gate sample %0d",
         name, gain_locked ? "yes" : "NO", lock_gain_error, phase_locked ? "yes" : "NO",
         lock_phase_error, 100.0 * jitter_rms, 100.0 * jitter_mean, worst_drift,
-        slipped ? "YES" : "no", good ? "good" : "FAILED");
+        slipped ? "YES" : "no", good ? "good" : "FAILED", preamble_sample);
   endtask
 
   // Compare each read status and packet with the model, in gate order
@@ -1296,6 +1306,11 @@ module crz_rd_tb;
       fail($sformatf("first sector after reset has seq %0d", statuses[0].status.seq));
   endtask
 
+  // Gate sample of the preamble start for corner n, alternately half a clock early and late
+  function automatic int corner_start(int n);
+    return n % 2 == 0 ? LEAD_CLOCKS * LANES - LANES / 2 : LEAD_CLOCKS * LANES + LANES / 2 - 1;
+  endfunction
+
   // Acquisition sweep over frequency offset, gain error and initial phase
   task automatic acquisition();
     string sweep;
@@ -1332,7 +1347,10 @@ module crz_rd_tb;
       );
       set_offsets(ppm_points[p], gain_points[g], read_offset);
       gain_error_db = gain_points[g];
-      read_point(0, name, good, offset_points[o]);
+
+      // Start the corner preambles half a clock early or late, where the gain load has least room
+      if (sweep == "full") read_point(0, name, good, offset_points[o]);
+      else read_point(0, name, good, offset_points[o], corner_start(points));
       points++;
       if (jitter_rms > worst) worst = jitter_rms;
       if (!good || !gain_locked || !phase_locked || slipped || jitter_rms >= JITTER_TARGET) begin
