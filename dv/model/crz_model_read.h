@@ -308,6 +308,7 @@ typedef struct {
   int16_t sum_q[CRZ_LOOP_RING];
   int16_t sum_e[CRZ_LOOP_RING];
   int16_t sum_r[CRZ_LOOP_RING];
+  int16_t group_e[CRZ_LOOP_RING][CRZ_MAX_LANES / 4];
   uint8_t flagged[CRZ_LOOP_RING];
   int32_t applied_seen[CRZ_LOOP_RING];
   uint8_t gain_seen[CRZ_LOOP_RING];

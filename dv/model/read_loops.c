@@ -305,10 +305,14 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
 
-  /* a coarse window needs five eighths of the mean energy in every clock */
-  for (c = end - k->clocks + 1; c <= end; c++)
-    if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
-      w->balanced = 0;
+  /* a coarse window needs five eighths of the mean energy in every group */
+  for (c = end - k->clocks + 1; c <= end; c++) {
+    int g;
+
+    for (g = 0; g < k->groups; g++)
+      if (64L * loops->group_e[ring(c)][g] < 5L * sum_e)
+        w->balanced = 0;
+  }
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
@@ -419,9 +423,10 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
       else if (w[i] == ADC_BOTTOM)
         w[i] = ADC_BOTTOM - RAIL_EXTENSION;
     }
+    loops->group_e[slot][g] = (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
     loops->sum_i[slot] += (int16_t)(w[0] - w[2]);
     loops->sum_q[slot] += (int16_t)(w[3] - w[1]);
-    loops->sum_e[slot] += (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
+    loops->sum_e[slot] += loops->group_e[slot][g];
     loops->sum_r[slot] += (int16_t)(abs(w[0] + w[2]) + abs(w[1] + w[3]));
   }
 }
