@@ -203,25 +203,23 @@ Failing or unexplained checks
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
        12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
-   * - 8-lane gain load when the preamble starts off a clock edge
-     - The gate opens on the clock nearest 4 clocks ahead of the preamble, so the preamble can
-       start up to half a clock from a clock edge. At 8 lanes the balance test of the coarse
-       window passes a first clock that still holds up to 4 samples of erased track, and the
-       gain load is taken from the coarse window alone, so the gain lands up to 1.2 dB high
-       besides the noise. In ``make acq_steps`` (seed 1, read model) 107 of 144 8-lane points
-       lock, and all but three misses are a gain more than 1 dB high with the phase locked (the
-       other three are listed in :doc:`results`): 4 of 18 points
-       lock with the preamble on gate sample 28 and 10 of 18 on sample 35, against 17 of 17 on
-       sample 32. Reads at an unchanged gain miss in the same way. ``make acq_model`` locks all
-       its 8-lane points because on seed 1 its preambles happen to start on samples 30 to 33,
-       and ``make acq`` did not record where its preambles started. ``rd_acq_corners_8`` now starts its preambles on samples 28 and 35,
-       where the model locks 1 of its 4 corners (gain +1.3 to +1.4 dB,
-       ``make acq_model ACQ_ARGS="--sweep corners"``). The 4-lane build locks all 72 points.
-   * - Rail extension on light clipping
-     - A sample on the rail is read 6 steps beyond it, which suits a preamble 12 dB high. A
-       preamble 9 dB high clips only a few samples by less than that, so its magnitude is read
-       high. In ``make acq_steps`` two 8-lane points of +3 dB after -6 dB end the preamble
-       1.1 dB low with 7 and 8 of their first 32 samples on the rails.
+   * - 8-lane acquisition after a gain step
+     - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
+       preamble placed on every sample of a clock and the sector read after one with another
+       gain error, 137 of 144 8-lane points meet every figure, and all 72 4-lane points do.
+       Three 8-lane points end the preamble with the phase 0.136 to 0.148 T off, all of them
+       read 9 to 12 dB away from the code they inherit. Three land the gain 1.1 to 1.5 dB high
+       with the preamble 1 or 3 samples after the clock edge, and three settling reads at an
+       unchanged gain with the preamble 3 samples after the edge miss by +1.1 to +1.4 dB. One
+       point locks but gives 3.27 % T RMS of jitter (-3 dB after +6 dB, +1000 ppm). None of
+       these causes has been traced.
+   * - Coarse window of a preamble read 12 dB low at 8 lanes
+     - The balance test on each group needs every group of the window to hold 5/8 of the mean
+       group energy. A preamble read 12 dB low holds only about 7 energy units per group, so
+       one noisy group fails the test. In ``make acq_model`` (seed 1) the 8-lane sector at
+       -500 ppm and -6 dB, read after one at +6 dB, has a group of 4 against a window sum of
+       54, so its coarse window ends 3 clocks late and the gain ends the preamble 11.5 dB low.
+       The sweep locks 44 of its 45 8-lane points.
    * - ``rd_k_run_8``
      - Fails (listed). The test now checks the lock at the end of the preamble and the jitter
        over the data field of each sector. Its sector at -1000 ppm, whose data field repeats

@@ -1131,12 +1131,17 @@ slips, and the jitter stays between 0.88 and 2.31 % T RMS.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
-so its counts can differ by a point. With the rail extension of the acquisition tap and the
-earlier 4-lane gain load it locks 45 of 45 points in both builds (seed 1), with every sector good
-and the jitter at most 1.78 % T RMS at 8 lanes and 1.64 % at 4 lanes. With the loops page before
-that change it locked 45 and 44, and the 4-lane miss was a -6 dB sector read after a +6 dB one
-(+1000 ppm, initial phase 0), whose lock samples still carried the code of the sector before
-(gain 11.4 dB low).
+so its counts can differ by a point. With the present loops it locks 44 of 45 points at 8 lanes
+and 45 of 45 at 4 lanes (seed 1), with every sector good and the jitter at most 2.02 % T RMS at
+8 lanes and 1.64 % at 4 lanes. The 8-lane miss is a -6 dB sector read after a +6 dB one
+(-500 ppm, initial phase 0), 12 dB low at the code it inherits. A noisy group of its first
+preamble windows fails the balance test, so the coarse window ends 3 clocks late and the new
+gain code reaches ``adc`` after the preamble (gain 11.5 dB low at the lock samples). On the
+earlier loops the sweep locked 45 and 44 points, and the 4-lane miss was also a -6 dB sector
+read after a +6 dB one (+1000 ppm, initial phase 0, gain 11.4 dB low).
+``make acq_model ACQ_ARGS="--sweep corners"`` runs the four corners with the preamble starts of
+``rd_acq_corners`` and locks all of them in both builds with the present loops. On the loops
+before the balance change it locked 1 of 4 at 8 lanes.
 ``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
 traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
 
@@ -1164,11 +1169,12 @@ You can trace the measured read of point N clock by clock with
 ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair index + LANES x offset
 index + position index).
 
-The table compares the loops before and after the change of the acquisition tap (rail samples
-moved 6 steps out) and of the 4-lane gain load (one clock earlier), seed 1. Both runs used the
-same sweep, the first with the read model of the earlier loops page. The gain error of a point
-is the one of its 8 lock samples that lies furthest from 0, and the clipped count is the mean
-over the points of the pair.
+The table compares the earlier loops with the present ones, seed 1. Three changes lie between
+them: rail samples are moved 6 steps out in the acquisition tap, the 4-lane gain load comes one
+clock earlier, and the energy balance of the coarse window is taken on each group instead of each
+clock. Both runs used the same sweep, the first built with the read model of the earlier loops
+page. The gain error of a point is the one of its 8 lock samples that lies furthest from 0, and
+the clipped count is the mean over the points of the pair.
 
 .. list-table::
    :header-rows: 1
@@ -1185,29 +1191,29 @@ over the points of the pair.
    * - 8
      - -6
      - +6
-     - 13.3, 13.2
+     - 13.3, 13.0
      - +1.8, +0.0 to +3.4
      - 5 of 24
-     - +0.6, -0.3 to +2.1
-     - 17 of 24
+     - +0.3, -0.2 to +0.7
+     - 23 of 24
      - 24, 24
    * - 8
      - -6
      - +3
-     - 3.1, 2.8
+     - 3.1, 2.6
      - +0.5, -0.4 to +1.7
      - 19 of 24
-     - +0.3, -1.1 to +1.7
-     - 20 of 24
+     - +0.0, -0.6 to +0.6
+     - 24 of 24
      - 24, 24
    * - 8
      - -6
      - 0
-     - 0.0, 0.1
+     - 0.0, 0.0
      - +0.6, -0.6 to +1.7
      - 17 of 24
-     - +0.6, -0.6 to +1.9
-     - 18 of 24
+     - +0.1, -0.6 to +0.5
+     - 24 of 24
      - 23, 24
    * - 8
      - +6
@@ -1215,17 +1221,17 @@ over the points of the pair.
      - 0.0, 0.0
      - +0.4, -0.6 to +2.2
      - 19 of 24
-     - +0.6, -0.6 to +2.0
-     - 15 of 24
-     - 24, 23
+     - +0.1, -1.0 to +1.5
+     - 21 of 24
+     - 24, 24
    * - 8
      - +6
      - -3
      - 0.0, 0.0
      - +0.6, -0.4 to +1.5
      - 18 of 24
-     - +0.5, -0.4 to +1.5
-     - 18 of 24
+     - +0.4, -0.5 to +1.0
+     - 23 of 24
      - 24, 24
    * - 8
      - +6
@@ -1233,8 +1239,8 @@ over the points of the pair.
      - 0.0, 0.0
      - +0.4, -0.8 to +1.8
      - 19 of 24
-     - +0.6, -0.4 to +2.0
-     - 19 of 24
+     - +0.2, -0.5 to +1.1
+     - 23 of 24
      - 24, 24
    * - 4
      - -6
@@ -1291,25 +1297,35 @@ over the points of the pair.
      - 12 of 12
      - 12, 12
 
-With the present loops the 4-lane build locks all 72 points, against 42 before. Before the
-change the 4-lane gain code reached ``adc`` one clock too late for the first lock samples
+The 4-lane build locks all 72 points with the present loops, against 42 before. On the earlier
+loops the 4-lane gain code reached ``adc`` one clock too late for the first lock samples
 whenever the preamble started off the clock edge (7 of 18 points locked on sample 14 and 7 of
 19 on sample 15), and those samples read the old code, off by the whole step.
 
-The 8-lane build locks 107 of 144 points, against 97 before. Apart from the two points and the
-sector described below, every miss is a gain that lands more than 1 dB high with the phase
-locked. The misses follow the preamble start, not the step:
-4 of 18 points lock on sample 28, 16 of 18 on 29, all 16 on 30, 20 of 21 on 31, all 17 on 32,
-12 of 15 on 33, 12 of 21 on 34 and 10 of 18 on 35. The balance test of the coarse window passes
-a first clock that still holds up to 4 samples of erased track, and the 8-lane gain load is
-taken from the coarse window alone, so the magnitude can be read as low as 28/32 of its value
-and the gain lands up to 1.2 dB high, besides the noise. The settling reads at an unchanged gain
-miss in the same way. Two points of -6 dB followed by +3 dB land 1.1 dB low with 7 and 8 samples
-on the rails, because a sample that only just clips is read as 6 steps past the rail.
+The 8-lane build locks 138 of 144 points, against 97 before, and 137 meet every figure. On the
+earlier loops every 8-lane miss but one was a gain more than 1 dB high with the phase locked,
+and the misses followed the preamble start rather than the step (4 of 18 points locked on
+sample 28 and 4 of 16 on sample 35). The balance test then took each clock as a whole and
+passed a first clock that still held up to 4 samples of erased track, and the 8-lane gain load
+is taken from the coarse window alone. With the rail extension and the 4-lane load alone, the
+8-lane build locked 107 of 144.
 
-The phase locks at every point. The jitter stays at or below 2.73 % T RMS at 8 lanes and 1.48 %
-at 4 lanes in both runs. The sector that failed in each 8-lane run reported ``SYNC_MISSED`` with
-both loops locked at the marks, which is the sync-mark error event of :doc:`known_issues`.
+The present 8-lane misses are these:
+
+* Three points end the preamble with the phase 0.136 to 0.148 T off: +6 dB after -6 dB
+  (-1000 ppm, 9 samples on the rails), -6 dB after +6 dB (0 ppm) and -3 dB after +6 dB
+  (+1000 ppm). The coarse window of the second one ends in the usual clock.
+* Three points land the gain 1.1 to 1.5 dB high with the preamble on samples 33 or 35, after a
+  step down from +6 dB. Three of the 144 settling reads at an unchanged gain, all with the
+  preamble on sample 35, miss by +1.1 to +1.4 dB as well.
+* One point (-3 dB after +6 dB, +1000 ppm, preamble on sample 29) locks but gives 3.27 % T RMS
+  of jitter, with a mean of -1.24 % and a drift of 0.232 T over the sector.
+
+The phase locked at every point of the earlier loops. The jitter stays at or below 2.73 % T RMS
+at 8 lanes on the earlier loops, and at or below 1.48 % at 4 lanes in both runs. Every sector
+that failed reported ``SYNC_MISSED`` with both loops locked at the marks, which is the sync-mark
+error event of :doc:`known_issues`: one of the measured 8-lane sectors on the earlier loops, and
+three settling reads and no measured sector on the present ones.
 
 Cycle slips
 -----------
