@@ -260,7 +260,8 @@ figures:
      - at most 0.5 T
 
 The tests below fail on any of these. A gate also fails when it holds no lock sample or fewer
-than half the data field.
+than half the data field. Each measured gate prints its figures, so you can read them from the
+test log even when the test passes.
 
 .. list-table::
    :header-rows: 1
@@ -269,7 +270,8 @@ than half the data field.
      - Gates checked
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - one sector at each corner of +-1000 ppm and +-6 dB, initial phase 0.3 T, each read
-       after the one before, so every corner is a 12 dB step. The preamble starts half a clock
+       after the one before, so every corner after the first follows a 12 dB step. The
+       preamble starts half a clock
        before and after the clock edge in turn (gate samples 28 and 35 at 8 lanes, 14 and 17
        at 4 lanes), where the gain load has the least room
    * - ``rd_k_run_8``, ``rd_k_run_4``
