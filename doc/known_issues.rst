@@ -220,6 +220,13 @@ Failing or unexplained checks
        -500 ppm and -6 dB, read after one at +6 dB, has a group of 4 against a window sum of
        54, so its coarse window ends 3 clocks late and the gain ends the preamble 11.5 dB low.
        The sweep locks 44 of its 45 8-lane points.
+   * - Late coarse window from one noisy group at 8 lanes
+     - The balance test on each group also rejects clean preamble windows at the nominal level
+       when a single group of 4 samples reads low in the noise. In ``make slips`` (seed 1) the
+       8-lane sector 1662 at +1000 ppm has a group of 13 energy units against a mean of 22, its
+       coarse window ends 4 clocks late, its phase is 0.405 T off at the end of the preamble and
+       it drifts by 0.495 T, 0.005 T short of a slip. With the test on each clock the sector
+       stayed within 0.175 T. How often the coarse window comes late has not been counted.
    * - ``rd_k_run_8``
      - Fails (listed). The test now checks the lock at the end of the preamble and the jitter
        over the data field of each sector. Its sector at -1000 ppm, whose data field repeats

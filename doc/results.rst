@@ -1333,9 +1333,10 @@ Cycle slips
 ``make slips`` reads 2,000 sectors per build at 0, +1000 and -1000 ppm on the C read model with
 the loops closed from a cold start at 23 dB, and counts a slip when the true sampling offset
 crosses half a bit from the bit on which it started (the definition in :doc:`verification`). It
-takes about 15 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
+takes about 4 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
 -1000 ppm of each build on the design against the model (``dv/top/rd_slips_8``,
-``rd_slips_4``).
+``rd_slips_4``). The table gives the present loops, with the balance of the coarse window taken
+on each group.
 
 .. list-table::
    :header-rows: 1
@@ -1362,8 +1363,8 @@ takes about 15 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and
      - +1000
      - 2,000
      - 0
-     - 6
-     - 0.213
+     - 7
+     - 0.495
    * - 4
      - -1000
      - 2,000
@@ -1381,7 +1382,16 @@ takes about 15 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and
      - 2,000
      - 0
      - 1
-     - 0.212
+     - 0.209
+
+No sector slips, but the 8-lane sector 1662 at +1000 ppm comes within 0.005 T of a slip. One
+group of its first clean windows holds 13 energy units against a mean of 22, which fails the
+balance test on each group, so its coarse window ends 4 clocks late. Its phase is 0.405 T off at
+the end of the preamble, and it drifts by 0.495 T before the loops pull it in. With the balance
+taken on each clock the same sector ends the preamble 0.109 T off and drifts by 0.175 T, and the
+8-lane run at +1000 ppm gave 6 unlocked sectors and a worst drift of 0.213 T. The other rows
+are within 0.003 T of that run. You can repeat one sector with
+``build/acq_model/read_slips 8 1000 1662 1 1 4`` after ``make slips``.
 
 Gate-level simulation
 ---------------------
