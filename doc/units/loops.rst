@@ -59,7 +59,7 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
    * - ``GAIN_SPAN``
      - clocks from the coarse window end to the gain load
      - 10
-     - 26
+     - 25
    * - ``FIT_SPAN``
      - clocks from the coarse window end to the last fit clock
      - 40
@@ -194,7 +194,8 @@ Acquisition tap
 ---------------
 
 The estimator reads the ADC samples w(k) of the ``adc`` interface (taken as 0 when
-``adc.valid`` is low). The RTL forms the sums of a clock from the first alignment register
+``adc.valid`` is low). A sample on the rail is moved 6 steps beyond it before any other use, so
+31 is taken as 37 and -32 as -38. All other samples are taken as they are. The RTL forms the sums of a clock from the first alignment register
 (``next_data``), one clock before the samples are on ``adc``. The applied codes of ``adc``
 clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in clock c with its 13 low
 bits cleared (the phase of the code that the AFE applies) and G(a) is the ``gain_code`` visible
@@ -205,6 +206,15 @@ Clock a is flagged when any of these holds: ``adc.valid`` is low in clock a, a b
 carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the dropout run as
 defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
 of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
+
+The rail extension keeps a preamble that clips from reading low. A sector that follows one
+with a gain error 12 dB apart is read 12 dB high at the code that it inherits, and its coarse
+window then holds samples up to 19 steps past the rail. Over the clipped samples of the model's
+corner sweep (``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean
+overshoot is 6.4 steps, counted with a copy of the channel model that records each sample before
+the ADC limits it (not part of the repository). Without the extension the gain of such a sector
+ends the preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). A window that stays within the
+rail is not changed.
 
 Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
 4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
@@ -479,10 +489,10 @@ A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones 
 
 Because the zone default is never loaded while a window is open, every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
-ending in clocks a1 to a1 + 16 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
-a1 + 15 and a1 + 31. When the coarse window is the first preamble window, that is one clock
-before the last preamble clock, so the lock samples see the new code also when the preamble
-starts in the middle of a clock. The gain load is dropped in a clock with ``gain_freeze`` high.
+ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
+a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
+preamble samples lie in that clock or later also when the preamble starts up to LANES - 1 bits
+before a clock boundary, so every lock sample sees the new code. The gain load is dropped in a clock with ``gain_freeze`` high.
 
 Without a coarse window
 -----------------------
@@ -540,7 +550,7 @@ later.
      - 33
    * - Gain load, new code, its samples on ``adc``
      - 13, 14, 18
-     - 33, 34, 38
+     - 32, 33, 37
    * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
