@@ -284,11 +284,15 @@ with the values taken as signed 26-bit numbers.
 Coarse window
 -------------
 
-The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which every
-clock c has 8 C XE(c) >= 5 SE, and to all of whose clocks one gain code was applied (G(c) equal
-for its C clocks). It is normally the window of the first C preamble clocks. The energy balance
-keeps out a window that still holds erased track from a gate that opened early, whose short sum
-vector would scale the fit wrongly. If none is accepted, the sector has no acquisition (see
+The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which each
+of its 8 groups has 64 E_g >= 5 SE, and to all of whose clocks one gain code was applied (G(c)
+equal for its C clocks). It is normally the window of the first 8 preamble groups. The energy
+balance keeps out a window that still holds erased track from a gate that opened early, whose
+short sum vector would scale the fit wrongly and whose level would set the gain high. The
+balance is taken on each group rather than each clock, because the preamble can start anywhere
+in a clock. At 8 lanes a first clock whose second group alone holds preamble carries about two
+thirds of the mean clock energy, and a test on the clock would accept that window with 7 groups
+of preamble in 8, so the gain would land about 1.2 dB high. At 4 lanes a group is a clock. If none is accepted, the sector has no acquisition (see
 "Without a coarse window"). Its sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 are kept
 for the sector, together with
 
