@@ -286,7 +286,7 @@ Coarse window
 
 The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which each
 of its 8 groups has 64 E_g >= 5 SE, and to all of whose clocks one gain code was applied (G(c)
-equal for its C clocks). It is normally the window of the first 8 preamble groups. The energy
+equal for its C clocks). It is normally the window of the first C preamble clocks. The energy
 balance keeps out a window that still holds erased track from a gate that opened early, whose
 short sum vector would scale the fit wrongly and whose level would set the gain high. The
 balance is taken on each group rather than each clock, because the preamble can start anywhere
