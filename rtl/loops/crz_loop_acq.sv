@@ -21,7 +21,7 @@ module crz_loop_acq
   localparam int unsigned WINDOW = 8 / GROUPS;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
   localparam int unsigned LAST_COARSE = LANES == 8 ? 39 : 87;
-  localparam int unsigned GAIN_SPAN = LANES == 8 ? 10 : 26;
+  localparam int unsigned GAIN_SPAN = LANES == 8 ? 10 : 25;
   localparam int unsigned FIT_SPAN = LANES == 8 ? 40 : 80;
   localparam int unsigned FIT_LATEST = LANES == 8 ? 47 : 95;
   localparam int unsigned FIT_MAX = LANES == 8 ? 40 : 80;
@@ -38,8 +38,11 @@ module crz_loop_acq
 
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned INDEX_MAX = 2 ** INDEX_W - 1;
-  localparam int unsigned DIFF_W = ADC_W + 1;
+  localparam int unsigned DIFF_W = ADC_W + 2;
   localparam int unsigned CLOCK_W = DIFF_W + 2;
+  localparam logic signed [ADC_W-1:0] ADC_MAX = ADC_W'(2 ** (ADC_W - 1) - 1);
+  localparam logic signed [ADC_W-1:0] ADC_MIN = ADC_W'(-(2 ** (ADC_W - 1)));
+  localparam int signed RAIL_EXTRA = 6;
   localparam int unsigned SUM_W = 12;
   localparam int unsigned CORDIC_W = 16;
   localparam int unsigned ANGLE_W = 13;
@@ -175,19 +178,23 @@ module crz_loop_acq
   logic signed [CLOCK_W-1:0] next_q;
   logic [CLOCK_W-1:0] next_e;
   logic [CLOCK_W-1:0] next_r;
+  logic [CLOCK_W-1:0] next_group_e[GROUPS];
   logic signed [CLOCK_W-1:0] now_i;
   logic signed [CLOCK_W-1:0] now_q;
   logic [CLOCK_W-1:0] now_e;
   logic [CLOCK_W-1:0] now_r;
+  logic [CLOCK_W-1:0] now_group_e[GROUPS];
 
   logic signed [CLOCK_W-1:0] clock_i;
   logic signed [CLOCK_W-1:0] clock_q;
   logic [CLOCK_W-1:0] clock_e;
   logic [CLOCK_W-1:0] clock_r;
+  logic [CLOCK_W-1:0] clock_group_e[GROUPS];
   logic signed [CLOCK_W-1:0] hist_i[WINDOW];
   logic signed [CLOCK_W-1:0] hist_q[WINDOW];
   logic [CLOCK_W-1:0] hist_e[WINDOW];
   logic [CLOCK_W-1:0] hist_r[WINDOW];
+  logic [CLOCK_W-1:0] hist_group_e[WINDOW][GROUPS];
   logic signed [SUM_W-1:0] window_i;
   logic signed [SUM_W-1:0] window_q;
   logic signed [SUM_W-1:0] window_ni;
@@ -326,18 +333,27 @@ module crz_loop_acq
       logic signed [DIFF_W-1:0] w[4];
       logic signed [DIFF_W-1:0] diff02;
       logic signed [DIFF_W-1:0] diff31;
-      for (int n = 0; n < 4; n++) w[n] = DIFF_W'($signed(next_data[4*g+n]));
+      for (int n = 0; n < 4; n++) w[n] = extended(next_data[4*g+n]);
       diff02 = w[0] - w[2];
       diff31 = w[3] - w[1];
+      next_group_e[g] = magnitude_of(diff02) + magnitude_of(diff31);
       next_i += CLOCK_W'(diff02);
       next_q += CLOCK_W'(diff31);
-      next_e += magnitude_of(diff02) + magnitude_of(diff31);
+      next_e += next_group_e[g];
       next_r += magnitude_of(w[0] + w[2]) + magnitude_of(w[1] + w[3]);
     end
   end
 
   function automatic logic [CLOCK_W-1:0] magnitude_of(logic signed [DIFF_W-1:0] value);
     return value[DIFF_W-1] ? CLOCK_W'(-value) : CLOCK_W'(value);
+  endfunction
+
+  // Move a rail sample past the rail by the mean overshoot of a preamble read 12 dB high,
+  // because a window that clips would read its level low.
+  function automatic logic signed [DIFF_W-1:0] extended(logic signed [ADC_W-1:0] sample);
+    if (sample == ADC_MAX) return DIFF_W'(ADC_MAX) + DIFF_W'(RAIL_EXTRA);
+    if (sample == ADC_MIN) return DIFF_W'(ADC_MIN) - DIFF_W'(RAIL_EXTRA);
+    return DIFF_W'(sample);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -349,6 +365,8 @@ module crz_loop_acq
     clock_q <= now_q;
     clock_e <= now_e;
     clock_r <= now_r;
+    now_group_e <= next_group_e;
+    clock_group_e <= now_group_e;
   end
 
   // Slide the window sums over the last WINDOW clocks
@@ -359,6 +377,7 @@ module crz_loop_acq
         hist_q[n] <= '0;
         hist_e[n] <= '0;
         hist_r[n] <= '0;
+        hist_group_e[n] <= '{default: '0};
       end
       window_i  <= '0;
       window_q  <= '0;
@@ -371,11 +390,13 @@ module crz_loop_acq
       hist_q[0] <= clock_q;
       hist_e[0] <= clock_e;
       hist_r[0] <= clock_r;
+      hist_group_e[0] <= clock_group_e;
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
         hist_q[n] <= hist_q[n-1];
         hist_e[n] <= hist_e[n-1];
         hist_r[n] <= hist_r[n-1];
+        hist_group_e[n] <= hist_group_e[n-1];
       end
       window_i  <= window_i + SUM_W'(clock_i) - SUM_W'(hist_i[WINDOW-1]);
       window_q  <= window_q + SUM_W'(clock_q) - SUM_W'(hist_q[WINDOW-1]);
@@ -484,12 +505,13 @@ module crz_loop_acq
     for (int n = 6; n < WINDOW + 5; n++) gain_steady &= gain_hist[n] == gain_hist[5];
   end
 
-  // Every clock of the coarse window holds at least five eighths of the window's mean energy
+  // Every group of the coarse window holds at least five eighths of the window's mean energy
   always_comb begin
     window_balanced = 1'b1;
     for (int n = 0; n < WINDOW; n++)
-      window_balanced &= (SUM_W + 3)'(hist_e[n]) << (WINDOW_SHIFT + 3)
-          >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
+      for (int g = 0; g < GROUPS; g++)
+        window_balanced &= (SUM_W + 3)'(hist_group_e[n][g]) << (WINDOW_SHIFT + GROUP_SHIFT + 3)
+            >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
 
   // Judge the window that ended two clocks ago, on its own flags

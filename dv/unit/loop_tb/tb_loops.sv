@@ -10,7 +10,7 @@ module tb_loops
   localparam int WINDOW = 32 / LANES;
   localparam int GROUPS = LANES / 4;
   localparam int LAST_INDEX = LANES == 8 ? 39 : 87;
-  localparam int GAIN_SPAN = LANES == 8 ? 10 : 26;
+  localparam int GAIN_SPAN = LANES == 8 ? 10 : 25;
   localparam int FIT_SPAN = LANES == 8 ? 40 : 80;
   localparam int FIT_LATEST = LANES == 8 ? 47 : 95;
   localparam int FIT_MAX = LANES == 8 ? 40 : 80;
@@ -121,6 +121,8 @@ module tb_loops
 
   // Reference statistics
   int first_loads;
+  int clipped_windows;
+  int group_rejects;
   int frequency_loads;
   int cancels;
   int rejected_clocks;
@@ -151,6 +153,11 @@ module tb_loops
 
   function automatic int signed_sample(int value);
     return clamp(value, -32, 31);
+  endfunction
+
+  // Sample as the estimator takes it, 6 steps past the rail when clipped
+  function automatic int tapped(int value);
+    return value == 31 ? 37 : value == -32 ? -38 : value;
   endfunction
 
   // Build a random zone
@@ -212,6 +219,7 @@ module tb_loops
     while (c < CLOCKS - 400) begin
       int length;
       int lead;
+      int skew;
       int preamble;
       real amplitude;
       real phase;
@@ -234,9 +242,13 @@ module tb_loops
       length = (LANES == 8 ? 70 : 100) + int'($urandom_range(0, 150));
       retry = $urandom_range(0, 6) == 0 ? RETRY_FROZEN : crz_retry_e'($urandom_range(0, 2));
       lead = int'($urandom_range(0, 7));
+      // Start one preamble in three inside a clock
+      skew = $urandom_range(0, 2) == 0 ? int'($urandom_range(1, LANES - 1)) : 0;
       preamble = $urandom_range(0, 4) == 0 ? 0 : int'($urandom_range(10, 48 / (LANES / 4)));
       if (preamble == 0) bare_sectors++;
       amplitude = 3.0 + 18.0 * real'($urandom_range(0, 1000)) / 1000.0;
+      // Overload one sector in four past the ADC rail
+      if ($urandom_range(0, 3) == 0) amplitude = 28.0 + 16.0 * real'($urandom_range(0, 1000)) / 1000.0;
       phase = 6.2832 * real'($urandom_range(0, 1000)) / 1000.0;
       drift = 0.004 * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
       noise = 1.5 * real'($urandom_range(0, 1000)) / 1000.0;
@@ -252,8 +264,8 @@ module tb_loops
           int  b;
           real value;
           b = k * LANES + i;
-          if (k < lead) value = 0.0;
-          else if (k < lead + preamble)
+          if (b < lead * LANES + skew) value = 0.0;
+          else if (b < (lead + preamble) * LANES + skew)
             value = amplitude * $cos(1.5708 * real'(b) + phase + drift * real'(b));
           else if (gap && k >= lead + preamble + SYNC_CLOCKS
                    && k < lead + preamble + SYNC_CLOCKS + GAP_CLOCKS)
@@ -344,10 +356,10 @@ module tb_loops
     for (int k = last - WINDOW + 1; k <= last; k++) begin
       for (int g = 0; g < LANES / 4; g++) begin
         int w0, w1, w2, w3;
-        w0 = in_w[k][4*g];
-        w1 = in_w[k][4*g+1];
-        w2 = in_w[k][4*g+2];
-        w3 = in_w[k][4*g+3];
+        w0 = tapped(in_w[k][4*g]);
+        w1 = tapped(in_w[k][4*g+1]);
+        w2 = tapped(in_w[k][4*g+2]);
+        w3 = tapped(in_w[k][4*g+3]);
         sums.si += w0 - w2;
         sums.sq += w3 - w1;
         sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
@@ -377,16 +389,26 @@ module tb_loops
     sums = '{0, 0, 0, 0};
     for (int g = 0; g < GROUPS; g++) begin
       int w0, w1, w2, w3;
-      w0 = in_w[k][4*g];
-      w1 = in_w[k][4*g+1];
-      w2 = in_w[k][4*g+2];
-      w3 = in_w[k][4*g+3];
+      w0 = tapped(in_w[k][4*g]);
+      w1 = tapped(in_w[k][4*g+1]);
+      w2 = tapped(in_w[k][4*g+2]);
+      w3 = tapped(in_w[k][4*g+3]);
       sums.si += w0 - w2;
       sums.sq += w3 - w1;
       sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
       sums.sr += (w0 + w2 < 0 ? -(w0 + w2) : w0 + w2) + (w1 + w3 < 0 ? -(w1 + w3) : w1 + w3);
     end
     return sums;
+  endfunction
+
+  // Energy of group g of clock k
+  function automatic int group_energy(int k, int g);
+    int w0, w1, w2, w3;
+    w0 = tapped(in_w[k][4*g]);
+    w1 = tapped(in_w[k][4*g+1]);
+    w2 = tapped(in_w[k][4*g+2]);
+    w3 = tapped(in_w[k][4*g+3]);
+    return (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
   endfunction
 
   // Tables of the fit, from their formulas
@@ -657,6 +679,7 @@ module tb_loops
         bit accept;
         bit steady;
         bit balanced;
+        bit clock_balanced;
         bit coarse;
         window_t sums;
         last = c - 2;
@@ -665,15 +688,19 @@ module tb_loops
         sums = window_sums(last);
         steady = 1;
         balanced = 1;
+        clock_balanced = 1;
         for (int k = last - WINDOW + 1; k <= last; k++) begin
           window_t one;
           one = one_clock(k);
           if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
-          if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) balanced = 0;
+          if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) clock_balanced = 0;
+          for (int g = 0; g < GROUPS; g++) if ((group_energy(k, g) << 6) < 5 * sums.se) balanced = 0;
         end
+        if (state == 1 && accept && steady && clock_balanced && !balanced) group_rejects++;
         coarse = state == 1 && accept && balanced && steady && index <= LAST_INDEX;
         if (coarse) begin
           int angle, magnitude, tau, e, m;
+          bit clipped;
           longint sum, norm, scale;
           cordic(sums.si, sums.sq, angle, magnitude);
           tau = (angle % 2048) * 512 - (1 << 19);
@@ -705,6 +732,10 @@ module tb_loops
           y_visible = 0;
           state = 2;
           first_loads++;
+          clipped = 0;
+          for (int k = last - WINDOW + 1; k <= last; k++)
+            for (int i = 0; i < LANES; i++) clipped |= in_w[k][i] == 31 || in_w[k][i] == -32;
+          if (clipped) clipped_windows++;
         end else if (state == 1 && index >= LAST_INDEX) begin
           end_index = LAST_INDEX + 3;
           end_known = 1;
@@ -978,6 +1009,8 @@ module tb_loops
     void'($urandom(seed));
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
     first_loads = 0;
+    clipped_windows = 0;
+    group_rejects = 0;
     frequency_loads = 0;
     cancels = 0;
     rejected_clocks = 0;
@@ -1005,6 +1038,8 @@ module tb_loops
         large_steps, resets, bare_sectors);
     $display("tb_loops: %0d fit clocks rejected, %0d flagged clocks cancelled", rejected_clocks,
              cancels);
+    $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
+    $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -1034,7 +1069,7 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
-        && large_steps >= 5)
+        && large_steps >= 5 && clipped_windows >= 1 && (LANES == 4 || group_rejects >= 1))
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
