@@ -1131,17 +1131,55 @@ slips, and the jitter stays between 0.88 and 2.31 % T RMS.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
-so its counts can differ by a point. With the present loops it locks 44 of 45 points at 8 lanes
-and 45 of 45 at 4 lanes (seed 1), with every sector good and the jitter at most 2.02 % T RMS at
-8 lanes and 1.64 % at 4 lanes. The 8-lane miss is a -6 dB sector read after a +6 dB one
-(-500 ppm, initial phase 0), 12 dB low at the code it inherits. A noisy group of its first
-preamble windows fails the balance test, so the coarse window ends 3 clocks late and the new
-gain code reaches ``adc`` after the preamble (gain 11.5 dB low at the lock samples). On the
-earlier loops the sweep locked 45 and 44 points, and the 4-lane miss was also a -6 dB sector
-read after a +6 dB one (+1000 ppm, initial phase 0, gain 11.4 dB low).
+so its counts can differ by a point. The table gives the run on the present loops (rail
+extension, 4-lane ``GAIN_SPAN`` of 25 and the balance of the coarse window on each group), seed
+1, against the acquisition target. The phase and gain errors are the largest over the 8 lock
+samples of each point, and the drift is the largest of any later sample from the last preamble
+sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make acq_model``, seed 1)
+     - 8 lanes
+     - 4 lanes
+     - Target
+   * - Points locked
+     - 44 of 45
+     - 45 of 45
+     - 45 of 45
+   * - Largest phase error at the lock samples
+     - 0.118 T
+     - 0.081 T
+     - 0.125 T
+   * - Largest gain error at the lock samples, locked points
+     - 1.0 dB
+     - 0.5 dB
+     - 1 dB
+   * - Sectors good
+     - 45 of 45
+     - 45 of 45
+     - 45 of 45
+   * - Slipped, largest drift
+     - 0, 0.160 T
+     - 0, 0.108 T
+     - 0, 0.5 T
+   * - Jitter over the data field
+     - 0.97 to 2.02 % T RMS
+     - 0.92 to 1.64 % T RMS
+     - under 3 %
+
+The target is missed at one 8-lane point. It is a -6 dB sector read after a +6 dB one (-500 ppm,
+initial phase 0), 12 dB low at the code it inherits. A noisy group of its first preamble windows
+fails the balance test, so the coarse window ends 3 clocks late and the new gain code reaches
+``adc`` after the preamble. Its phase locks (-0.118 T), but the gain is 11.5 dB low at the lock
+samples. The largest gain error of a locked 8-lane point (+500 ppm, -6 dB) is 1.0 dB, at the
+limit. On the earlier loops the sweep locked 45 and 44 points, and the 4-lane miss was also
+a -6 dB sector read after a +6 dB one (+1000 ppm, initial phase 0, gain 11.4 dB low).
 ``make acq_model ACQ_ARGS="--sweep corners"`` runs the four corners with the preamble starts of
-``rd_acq_corners`` and locks all of them in both builds with the present loops. On the loops
-before the balance change it locked 1 of 4 at 8 lanes.
+``rd_acq_corners`` and locks all of them in both builds with the present loops, with 0.93 to
+1.35 % T RMS of jitter and every sector good. On the loops before the balance change it locked 1
+of 4 at 8 lanes.
 ``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
 traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
 
