@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
-	acq_steps acq_phase accuracy slips
+	acq_steps acq_phase acq_k_run accuracy slips
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -133,6 +133,10 @@ acq_model:
 # Gain lock after a step in gain error between two sectors, on the C read model
 acq_steps:
 	@python3 dv/bin/run_acq.py --model --sweep steps $(ACQ_ARGS)
+
+# Jitter over the longest k run of the modulation code, on the C read model
+acq_k_run:
+	@python3 dv/bin/run_acq.py --k-run $(ACQ_ARGS)
 
 # Estimator error against the sampling phase on the C models, noise-free and at 23 dB
 ACQ_PHASE_ARGS ?=

@@ -158,6 +158,46 @@ def phase_sweep(points, repeats, lead):
     return 1 if failed else 0
 
 
+K_RUN_CASES = [(8, -1000, "k", 23), (8, 1000, "k", 23), (8, -1000, "k", 300),
+               (8, -1000, "random", 23), (4, -1000, "k", 23), (4, 1000, "k", 23),
+               (4, -1000, "random", 23)]
+
+
+def k_run_sweep(sectors, seed):
+    """Jitter of cold-started sectors whose data field repeats the longest k run."""
+    log_path = ROOT / "build" / "acq_k_run.log"
+    print("acq_k_run: building the k-run reads", flush=True)
+    ok, binary = build_model(ROOT / "build" / "acq_k_run_build.log", "read_k_run")
+    if not ok:
+        print("acq_k_run: build failed (see build/acq_k_run_build.log)")
+        print("acq_k_run: 0 passed, 1 failed")
+        return 1
+
+    # Run each case and judge every sector of it against the jitter target
+    passed = failed = 0
+    with open(log_path, "w") as log:
+        for lanes, ppm, data, snr in K_RUN_CASES:
+            done = subprocess.run([str(binary), str(lanes), str(ppm), data, str(snr), "1", "6",
+                                   str(sectors), str(seed)], cwd=ROOT, capture_output=True,
+                                  text=True)
+            log.write(done.stdout)
+            rows = [line for line in done.stdout.splitlines() if line.startswith("k run row")]
+            jitters = [float(re.search(r"jitter ([\d.]+)", row).group(1)) for row in rows]
+            over = sum(j >= 3.0 for j in jitters)
+            total = [line for line in done.stdout.splitlines() if line.startswith("k run: ")]
+            print(total[-1] if total else f"acq_k_run: {lanes} lanes {ppm} ppm: no summary",
+                  flush=True)
+            if done.returncode != 0 or len(rows) != sectors or over:
+                failed += 1
+                print(f"acq_k_run: {lanes} lanes, {ppm:+d} ppm, {data} data, {snr} dB: {over} of "
+                      f"{len(rows)} sectors at or over 3 % T RMS", flush=True)
+            else:
+                passed += 1
+    print(f"acq_k_run: rows of every sector in {log_path.relative_to(ROOT)}")
+    print(f"acq_k_run: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
     rows, slips, _pairs = result
@@ -210,7 +250,13 @@ def main():
                         help="with --phase, noisy sectors per offset bucket")
     parser.add_argument("--lead", type=int, default=4,
                         help="with --phase, clocks between the sector start and the preamble")
+    parser.add_argument("--k-run", action="store_true",
+                        help="jitter over the longest k run on the read model")
+    parser.add_argument("--sectors", type=int, default=20,
+                        help="with --k-run, sectors per case")
     opts = parser.parse_args()
+    if opts.k_run:
+        return k_run_sweep(opts.sectors, opts.seed)
     if opts.sweep == "steps" and not opts.model:
         print("acq: the gain step sweep runs on the read model alone (add --model)")
         print("acq: 0 passed, 1 failed")
