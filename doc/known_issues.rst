@@ -228,12 +228,30 @@ Failing or unexplained checks
        it drifts by 0.495 T, 0.005 T short of a slip. With the test on each clock the sector
        stayed within 0.175 T. How often the coarse window comes late has not been counted.
    * - ``rd_k_run_8``
-     - Fails (listed). The test now checks the lock at the end of the preamble and the jitter
-       over the data field of each sector. Its sector at -1000 ppm, whose data field repeats
-       the longest zero run of the modulation code (k = 16), gives 3.70 % T RMS of jitter
-       against the 3 % target, with a mean offset of -1.28 % T, the phase and gain locked and
-       the sector good. The sector at +1000 ppm gives 1.67 %. No point of ``make acq`` (at most
-       2.31 %) covers the longest k run. ``rd_k_run_4`` passes the same check (1.03 and 1.10 %).
+     - Fails (listed). The test checks the lock at the end of the preamble and the jitter over
+       the data field of each sector. Its sector at -1000 ppm, whose data field repeats the
+       longest zero run of the modulation code (k = 16), gives 3.70 % T RMS of jitter against the
+       3 % target, with a mean offset of -1.28 % T, the phase and gain locked and the sector
+       good. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.03 and 1.10 %).
+       The cause was traced on the read model (``make acq_k_run``, :doc:`results`). The repeated
+       data field holds 0.23 NRZ transitions per bit against 0.45 for random data, and 34 % of
+       its bits enter the timing error with a nonzero level against 79 %, so the detector slope
+       falls from about 820 to 230 per T and bit. The timing loop then runs at 0.28 of the gain
+       of its design, and it pulls in the frequency that the acquisition fit leaves over most of
+       the sector instead of a few hundred clocks. Neither the noise nor the repeated pattern is
+       the cause: noise-free reads spread as widely, the part of the jitter that repeats with the
+       302-bit block is 0.06 % T RMS and the part within a block 0.3 to 0.4 %. Sectors that
+       reach the data field with less than 50 ppm left give 0.7 to 1.6 % T RMS, and sectors with
+       75 ppm or more give 1.8 to 4.7 %, with 3.1 to 8.4 % over the first quarter of the data
+       field and 0.7 to 2.2 % over the last. The linear loop model with the measured slope gives
+       2.4 % T RMS over the data field for 100 ppm at 8 lanes, against 0.7 % at the design
+       slope. The sign of the offset plays no part, and at 4 lanes 1 sector in 20 also reaches
+       3 %, so ``rd_k_run_4`` passes on its draw of the residual. Faster shifts (kp 0, ki 4)
+       keep every k-run sector under 1.9 % but give random data 3.65 % T RMS at 8 lanes.
+       Doubling the timing error while fewer than half the lanes of the last 16 clocks carry a
+       level was tried on a copy of the loop model (not part of the repository). It keeps every
+       k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and never acts
+       on random data. It is not specified or built.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

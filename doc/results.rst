@@ -1431,6 +1431,93 @@ taken on each clock the same sector ends the preamble 0.109 T off and drifts by 
 are within 0.003 T of that run. You can repeat one sector with
 ``build/acq_model/read_slips 8 1000 1662 1 1 4`` after ``make slips``.
 
+Jitter over the longest k run
+-----------------------------
+
+``make acq_k_run`` reads cold-started sectors on the C read model with the loops closed at
+-3 dB of gain error, each with a random start phase. The k-run sectors hold the user word of
+``rd_k_run`` in every 16-bit slot, so that every boundary between two codewords without parity
+bits between them holds the longest zero run of the code. The random sectors are the
+comparison. Each case reads 20 sectors on seed 1 and passes when every sector stays under 3 % T
+RMS. The run takes about 30 seconds. The jitter is the RMS over the 20 sectors of the
+sector jitter of :doc:`verification`, and the slope is the regression of the timing error term
+of each data bit on the true offset of its two samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Offset (ppm)
+     - Data
+     - SNR (dB)
+     - Jitter (% T RMS)
+     - Worst sector (% T RMS)
+     - Sectors at 3 % or more
+     - Detector slope (per T and bit)
+   * - 8
+     - -1000
+     - k run
+     - 23
+     - 1.86
+     - 3.33
+     - 2
+     - 231
+   * - 8
+     - +1000
+     - k run
+     - 23
+     - 2.47
+     - 4.69
+     - 4
+     - 229
+   * - 8
+     - -1000
+     - k run
+     - noise off
+     - 1.84
+     - 3.54
+     - 2
+     - 211
+   * - 8
+     - -1000
+     - random
+     - 23
+     - 1.21
+     - 1.40
+     - 0
+     - 823
+   * - 4
+     - -1000
+     - k run
+     - 23
+     - 1.80
+     - 3.36
+     - 1
+     - 242
+   * - 4
+     - +1000
+     - k run
+     - 23
+     - 1.56
+     - 3.29
+     - 1
+     - 243
+   * - 4
+     - -1000
+     - random
+     - 23
+     - 1.09
+     - 1.35
+     - 0
+     - 842
+
+The target fails in 5 of the 7 cases, every k-run case of both builds. Each row of
+``build/acq_k_run.log`` also gives the frequency left when the data field reaches ``adc`` and
+the jitter of the first and last quarter of the data field, which show the slow pull-in of that
+frequency (:doc:`known_issues`). You can repeat one case with
+``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are
+kp and ki for both modes.
+
 Gate-level simulation
 ---------------------
 

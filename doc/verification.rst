@@ -181,7 +181,7 @@ word with the model and, for a ``GOOD`` sector, with the written data.
 Loop sweeps and slip count
 --------------------------
 
-The gain and timing loops are measured outside CI by four make targets on the C models, and
+The gain and timing loops are measured outside CI by five make targets on the C models, and
 ``make acq`` runs the same acquisition sweep on the design. Every target prints a table and ends
 with a pass and fail count.
 
@@ -211,6 +211,11 @@ with a pass and fail count.
        channel without noise (64 start phases per T) and at 23 dB (300 sectors per phase bucket)
      - the float windows show the fold predicted from the measured harmonics, every sector has
        a coarse window, and every window average of the applied phase lies within one code
+   * - ``make acq_k_run``
+     - the live read model closed on the channel, 20 cold-started sectors per case whose data
+       field repeats the longest k run, at -1000 and +1000 ppm in both builds and noise-free at
+       8 lanes, and random data at -1000 ppm for comparison
+     - every sector stays under 3 % T RMS of jitter
    * - ``make slips``
      - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
        2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase
