@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
-	acq_steps acq_phase acq_k_run accuracy slips
+	acq_steps acq_phase acq_k_run gain_settle accuracy slips
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -137,6 +137,10 @@ acq_steps:
 # Jitter over the longest k run of the modulation code, on the C read model
 acq_k_run:
 	@python3 dv/bin/run_acq.py --k-run $(ACQ_ARGS)
+
+# Gain code over back-to-back sectors against its zero-forcing level, on the C read model
+gain_settle:
+	@python3 dv/bin/run_acq.py --gain-settle $(ACQ_ARGS)
 
 # Estimator error against the sampling phase on the C models, noise-free and at 23 dB
 ACQ_PHASE_ARGS ?=

@@ -48,13 +48,25 @@ Targets missed
        builds and the planted faults, and no test, proof or planted fault was dropped.
    * - Long-run gain wander under equalizer adaptation
      - The model's long runs with every loop closed and the main-sample amplitude held
-       (``lms_long_run_8``, ``lms_long_run_4``, seed 1, listed) keep the phase within 6 codes and
-       the tap energy within 0.03 dB, but the 512-bit average of the gain code wanders by 4.00
-       codes in one of the 20 sectors at either lane count, against the bound of 3. With the
-       earlier loop design the 8-lane run met the bound at 3.00. Within a sector the gain code
-       climbs steadily rather than wandering, and it climbs by as much with the LMS switched off,
-       which points at the gain loop settling from its acquired value toward its zero-forcing
-       level and not at the LMS.
+       (``lms_long_run_8``, ``lms_long_run_4``, seed 1) keep the phase within 6 codes and the tap
+       energy within 0.03 dB. At 8 lanes (listed) the 512-bit average of the gain code moves by
+       4.00 codes in one of the 20 sectors, against the bound of 3. At 4 lanes the test now
+       passes at 3.00 codes, but ``make gain_settle ACQ_ARGS="--seed 2"`` reaches 4.00 there.
+       The movement is the gain loop settling from the acquired code to its
+       zero-forcing level and not the LMS (``make gain_settle``, :doc:`results`). Every sector
+       inherits about 183 from the sector before, which is the zero-forcing level (182.7 to
+       184.3 from the zero crossing of the gain error term). The acquisition loads 172 to 182 at
+       8 lanes, 6.5 codes below that level on average, and 178 to 183 at 4 lanes, 3.2 codes
+       below. In track mode the gain error term changes by 28.6 per code and clock at 8 lanes,
+       so with ``gain.trk_shift`` = 8 the loop closes the gap with a time constant of about
+       2,300 clocks (18,000 bits). At bit 8,192, where the test takes its reference, 2.6 codes
+       of the gap are left on average (1.7 at 4 lanes), and they are gone by the end of the
+       sector. The sector that fails acquired 172, read 179 at bit 8,192 and 183 at the end.
+       With the LMS off the figures are the same within 0.3 codes. An ``acq_level`` 52 units
+       higher at 8 lanes (4266) and 26 higher at 4 lanes (4240) puts the acquired code within
+       0.9 codes of the zero-forcing level on average and keeps every sector within the bound on
+       seeds 1 and 2 (at most 2 codes at 8 lanes and 3 at 4 lanes). The zone design of the model uses 4214 for both builds, so the value
+       would have to depend on the lane count.
 
 Features incomplete
 -------------------

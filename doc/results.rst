@@ -1518,6 +1518,61 @@ frequency (:doc:`known_issues`). You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are
 kp and ki for both modes.
 
+Gain settling over back-to-back sectors
+---------------------------------------
+
+``make gain_settle`` reads 20 back-to-back sectors per build on the C read model with the zone
+and the LMS of ``lms_long_run`` (loaded zone, ``lms_shift`` 3, 0 ppm, 23 dB, seed 1), once with
+the LMS on and once with it off. Each sector is judged as in ``lms_long_run``: the 512-bit
+average of the gain code must stay within 3 codes of its value at bit 8,192. The zero-forcing
+level of a sector is the code at which a line fitted to the 512-bit means of the gain error term
+crosses zero. With the LMS on, the run gives the same worst sector as ``lms_long_run`` in both
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - LMS
+     - Worst drift (codes)
+     - Sectors over 3 codes
+     - Acquired code from the zero-forcing level (codes, mean)
+     - At bit 8,192
+     - At the end
+   * - 8
+     - on
+     - 4.00
+     - 1 of 20
+     - -6.49
+     - -2.56
+     - -0.09
+   * - 8
+     - off
+     - 4.00
+     - 1 of 20
+     - -6.47
+     - -2.55
+     - -0.32
+   * - 4
+     - on
+     - 3.00
+     - 0 of 20
+     - -3.24
+     - -1.65
+     - -0.01
+   * - 4
+     - off
+     - 3.00
+     - 0 of 20
+     - -3.38
+     - -1.76
+     - -0.18
+
+The target fails at 8 lanes. The gain code of every sector climbs from the acquired code to the
+zero-forcing level, so the drift measures how far below that level the acquisition lands
+(:doc:`known_issues`). You can pass another ``acq_level`` as the fifth argument of
+``build/acq_model/read_gain_settle 8 20 1 1``.
+
 Gate-level simulation
 ---------------------
 

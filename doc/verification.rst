@@ -181,7 +181,7 @@ word with the model and, for a ``GOOD`` sector, with the written data.
 Loop sweeps and slip count
 --------------------------
 
-The gain and timing loops are measured outside CI by five make targets on the C models, and
+The gain and timing loops are measured outside CI by six make targets on the C models, and
 ``make acq`` runs the same acquisition sweep on the design. Every target prints a table and ends
 with a pass and fail count.
 
@@ -216,6 +216,11 @@ with a pass and fail count.
        field repeats the longest k run, at -1000 and +1000 ppm in both builds and noise-free at
        8 lanes, and random data at -1000 ppm for comparison
      - every sector stays under 3 % T RMS of jitter
+   * - ``make gain_settle``
+     - the live read model closed on the channel, 20 back-to-back sectors per build with the zone
+       and LMS of ``lms_long_run``, with the LMS on and off
+     - every sector keeps the 512-bit average of the gain code within 3 codes of its value at
+       bit 8,192
    * - ``make slips``
      - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
        2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase

@@ -198,6 +198,42 @@ def k_run_sweep(sectors, seed):
     return 1 if failed else 0
 
 
+def gain_settle(sectors, seed):
+    """Gain code over back-to-back sectors against its zero-forcing level, LMS on and off."""
+    log_path = ROOT / "build" / "gain_settle.log"
+    print("gain_settle: building the back-to-back reads", flush=True)
+    ok, binary = build_model(ROOT / "build" / "gain_settle_build.log", "read_gain_settle")
+    if not ok:
+        print("gain_settle: build failed (see build/gain_settle_build.log)")
+        print("gain_settle: 0 passed, 1 failed")
+        return 1
+
+    # Run each build with the LMS on and off and judge the drift as lms_long_run does
+    passed = failed = 0
+    with open(log_path, "w") as log:
+        for lanes in (8, 4):
+            for lms in (1, 0):
+                done = subprocess.run([str(binary), str(lanes), str(sectors), str(seed), str(lms)],
+                                      cwd=ROOT, capture_output=True, text=True)
+                log.write(done.stdout)
+                rows = [line for line in done.stdout.splitlines()
+                        if line.startswith("settle row")]
+                total = [line for line in done.stdout.splitlines()
+                         if line.startswith("gain settle: ") and "worst" in line]
+                print(total[-1] if total else f"gain_settle: {lanes} lanes: no summary",
+                      flush=True)
+                over = re.search(r"(\d+) over", total[-1]) if total else None
+                if done.returncode != 0 or len(rows) != sectors or not over or int(over.group(1)):
+                    failed += 1
+                    print(f"gain_settle: {lanes} lanes, LMS {'on' if lms else 'off'}: failed",
+                          flush=True)
+                else:
+                    passed += 1
+    print(f"gain_settle: rows of every sector in {log_path.relative_to(ROOT)}")
+    print(f"gain_settle: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
     rows, slips, _pairs = result
@@ -253,8 +289,12 @@ def main():
     parser.add_argument("--k-run", action="store_true",
                         help="jitter over the longest k run on the read model")
     parser.add_argument("--sectors", type=int, default=20,
-                        help="with --k-run, sectors per case")
+                        help="with --k-run or --gain-settle, sectors per case")
+    parser.add_argument("--gain-settle", action="store_true",
+                        help="gain code against its zero-forcing level over back-to-back sectors")
     opts = parser.parse_args()
+    if opts.gain_settle:
+        return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:
         return k_run_sweep(opts.sectors, opts.seed)
     if opts.sweep == "steps" and not opts.model:
