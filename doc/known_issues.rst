@@ -18,10 +18,10 @@ Targets missed
      - Missed by one point at 8 lanes. In the 45-point sweep (``make acq``) 44 points lock at 8
        lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
        (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
-       1.1 dB off, against the 1 dB criterion. The corner tests (``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, listed) lock the phase at all 4 points and decode every sector, but
-       miss the gain at the two +6 dB points, which follow a -6 dB point (see "Gain after a
-       sector 12 dB apart" below).
+       1.1 dB off, against the 1 dB criterion. That sweep was measured before the rail
+       extension and the balance on each group. The corner tests (``rd_acq_corners_8``,
+       ``rd_acq_corners_4``) now lock all 4 points of both builds, with the gain within 0.4 dB,
+       and the model sweep (``make acq_model``) misses one 8-lane point (:doc:`results`).
    * - Timing closure of the full design at 425 MHz
      - Measured before placement only, unit by unit, and laid out for three blocks. The full design
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
@@ -85,13 +85,13 @@ Features incomplete
        the coarse angle would depend on the density and needs a zone field.
    * - Gain after a sector 12 dB apart
      - The gain code of the previous sector is kept until the gain load, so a sector at +6 dB
-       after one at -6 dB reads its coarse window 12 dB high (about 37 LSB against the ADC clip
-       at 31). The clipped window reads a low magnitude, and the gain load stays 1.2 to 1.6 dB
-       high at the end of the preamble (``rd_acq_corners_4``, 2 of 4 points, sectors good,
-       design equal to the model). Loading the zone default at the start after a large jump
-       would move the coarse window and the gain load one clock past the preamble when the gate
-       opens 4 clocks early. Leaving clipped windows out of the average needs a rule for a
-       sector in which every window clips.
+       after one at -6 dB reads its coarse window 12 dB high, with samples up to 19 steps past
+       the ADC rail. The rail extension of the acquisition tap brings these sectors within
+       0.4 dB in ``rd_acq_corners_8`` and ``rd_acq_corners_4``, but a window that clips by more
+       than the 6 extra steps still reads low, and the +6 dB after -6 dB pair of
+       ``make acq_steps`` keeps a mean of +0.3 dB at 8 lanes (:doc:`results`). A sector read
+       12 dB low can instead lose its coarse window to the balance test (see "Coarse window of
+       a preamble read 12 dB low at 8 lanes" below).
    * - Coarse window bias
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
@@ -107,9 +107,12 @@ Features incomplete
        mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
        marks lost to one error event" below). In that test the design reports 3 second-pass
        iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
-       listed below. In every read test the loop codes equal the model's in every clock.
+       counts in every sector, which the test does not compare, because the model marks each
+       of these passes as cut at its stop time. ``rd_deadline_4`` shows the same kind of
+       difference in its corrected-bit counts. ``rd_asperity_sync_a_8``,
+       ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed below. On the present
+       loops the 44 tests of the read testbench (the read tests of ``make test``, seed 1)
+       compare 3,073,515 clocks of loop codes with the model, and none differs.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -211,10 +214,6 @@ Failing or unexplained checks
        load, taken from the coarse window alone at 8 lanes, landed lower in this sector than in
        sectors 0 and 2 (+0.4 and +0.1 dB), and the fit loses the flagged asperity clocks, so the
        loops are somewhat worse here than in its neighbours, but the miss is the decision event.
-   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
-     - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
-       because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
-       12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
    * - 8-lane acquisition after a gain step
      - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
        preamble placed on every sample of a clock and the sector read after one with another
@@ -244,7 +243,7 @@ Failing or unexplained checks
        the data field of each sector. Its sector at -1000 ppm, whose data field repeats the
        longest zero run of the modulation code (k = 16), gives 3.70 % T RMS of jitter against the
        3 % target, with a mean offset of -1.28 % T, the phase and gain locked and the sector
-       good. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.03 and 1.10 %).
+       good. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.01 and 1.10 %).
        The cause was traced on the read model (``make acq_k_run``, :doc:`results`). The repeated
        data field holds 0.23 NRZ transitions per bit against 0.45 for random data, and 34 % of
        its bits enter the timing error with a nonzero level against 79 %, so the detector slope
