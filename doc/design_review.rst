@@ -166,8 +166,8 @@ These rows come from the review of the acquisition plan against the latency budg
      - ``loop_acquire_8`` and ``loop_acquire_4`` check the clock of the first moved code and the
        lock of the last preamble clock in every sector (2 and 1 misses of 320 sectors at 8 lanes,
        none at 4 lanes, seeds 1 and 2). ``rd_acq_corners_8`` and ``rd_acq_corners_4`` lock the
-       phase at every corner and decode every sector, and miss the gain at the +6 dB corners
-       (listed). The 45-point sweep (``make acq``) has not been run on this design.
+       phase and the gain at every corner and decode every sector. The 45-point sweep is given
+       by ``make acq`` (:doc:`results`).
    * - A frequency from two windows inside the preamble scatters by about 750 ppm and fails one
        sector in eight.
      - Critical
@@ -185,6 +185,38 @@ These rows come from the review of the acquisition plan against the latency budg
        early windows are averaged, and one gain load lands on the last preamble clock.
      - ``loop_acquire_8`` and ``loop_acquire_4`` (mean gain error within 0.2 dB, 0.2 to 0.4 dB
        RMS, the sweep alternating -6, 0 and +6 dB from sector to sector).
+   * - A +6 dB sector after a -6 dB sector is read 12 dB high at the inherited code, its coarse
+       window clips the ADC, and the gain ends the preamble 1.2 to 1.7 dB high.
+     - Major
+     - The estimator moves each rail sample 6 steps past the rail before the group sums, the
+       mean overshoot of such a preamble at the sweep zone's loading. A window that stays within
+       the rail is unchanged.
+     - ``rd_acq_corners_8`` and ``rd_acq_corners_4`` pass. ``loop_random_8`` and
+       ``loop_random_4`` overload one sector in four past the rail and compare the codes every
+       clock (4 or 5 clipped coarse windows per seed, seeds 1 to 3). A copy of the RTL without the extension
+       fails ``loop_random_8``.
+   * - At 4 lanes the gain load reached ``adc`` one clock before the last preamble clock, so a
+       preamble that starts 1 to 3 samples before a clock boundary had its first lock sample at
+       the old code (the model's full sweep missed up to 11 points per seed, all at initial
+       phase 0, gain off by 6.5 or 11.4 dB).
+     - Major
+     - ``GAIN_SPAN`` at 4 lanes is 25, so the 16 windows ending a1 to a1 + 15 are averaged and
+       the new code reaches ``adc`` in a1 + 30.
+     - ``make acq_model`` (seeds 1 to 5): every 4-lane point locks phase and gain. The model's
+       gain step sweep (``make acq_steps``), which places the preamble at every sample of a
+       clock, locks all 72 points at 4 lanes. ``loop_acquire_4`` checks the clock of the gain
+       load.
+   * - At 8 lanes a preamble that starts with the second group of a clock left that clock at
+       about two thirds of the mean clock energy, the balance test on clocks accepted it, and
+       the gain, read from that coarse window alone, landed about 1.2 dB high (``make
+       acq_steps``: 107 of 144 points locked).
+     - Major
+     - The balance is taken on each of the 8 groups of the window (64 E_g >= 5 SE), which is
+       the earlier rule at 4 lanes.
+     - ``loop_random_8`` starts one preamble in three inside a clock and counts the windows
+       that the group test keeps out and the clock test would pass (1 to 7 per seed). A copy of
+       the RTL with the clock test fails ``loop_random_8``. ``make acq_steps``: see
+       :doc:`results`.
    * - Windows near +-0.5 T were off by about 0.05 T.
      - Major
      - The model's phase sweep (``make acq_phase``) traced it to the first correction still

@@ -19,9 +19,8 @@ Targets missed
        lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
        (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
        1.1 dB off, against the 1 dB criterion. The corner tests (``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, listed) lock the phase at all 4 points and decode every sector, but
-       miss the gain at the two +6 dB points, which follow a -6 dB point (see "Gain after a
-       sector 12 dB apart" below).
+       ``rd_acq_corners_4``) lock the phase and the gain at all 4 points and decode every sector,
+       including the two +6 dB points that follow a -6 dB point.
    * - Timing closure of the full design at 425 MHz
      - Measured before placement only, unit by unit, and laid out for three blocks. The full design
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
@@ -85,13 +84,16 @@ Features incomplete
        the coarse angle would depend on the density and needs a zone field.
    * - Gain after a sector 12 dB apart
      - The gain code of the previous sector is kept until the gain load, so a sector at +6 dB
-       after one at -6 dB reads its coarse window 12 dB high (about 37 LSB against the ADC clip
-       at 31). The clipped window reads a low magnitude, and the gain load stays 1.2 to 1.6 dB
-       high at the end of the preamble (``rd_acq_corners_4``, 2 of 4 points, sectors good,
-       design equal to the model). Loading the zone default at the start after a large jump
-       would move the coarse window and the gain load one clock past the preamble when the gate
-       opens 4 clocks early. Leaving clipped windows out of the average needs a rule for a
-       sector in which every window clips.
+       after one at -6 dB reads its coarse window 12 dB high, with samples up to 19 steps past
+       the ADC rail. The estimator now moves each rail sample 6 steps past the rail, the mean
+       overshoot at the loading of the sweep zone (:doc:`units/loops`), and the corner tests
+       pass. The extension is a fixed number. In ``make acq_steps`` (seed 1) the 8-lane points
+       of +3 dB after -6 dB, with up to 8 of 32 samples on the rails, end the preamble within
+       0.6 dB, but a zone that loads the ADC harder than the sweep zone clips further and reads
+       low again. The rule does nothing for a sector read 12 dB low, whose 8-lane gain rests on
+       the coarse window alone.
+       Loading the zone default at the start would move the coarse window and the gain load past
+       the preamble when the gate opens on time.
    * - Coarse window bias
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
@@ -107,9 +109,9 @@ Features incomplete
        mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
        marks lost to one error event" below). In that test the design reports 3 second-pass
        iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
-       listed below. In every read test the loop codes equal the model's in every clock.
+       counts in every sector, which the test does not compare. ``rd_asperity_sync_a_8``,
+       ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed below. In every read test
+       the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -211,10 +213,6 @@ Failing or unexplained checks
        load, taken from the coarse window alone at 8 lanes, landed lower in this sector than in
        sectors 0 and 2 (+0.4 and +0.1 dB), and the fit loses the flagged asperity clocks, so the
        loops are somewhat worse here than in its neighbours, but the miss is the decision event.
-   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
-     - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
-       because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
-       12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
    * - 8-lane acquisition after a gain step
      - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
        preamble placed on every sample of a clock and the sector read after one with another

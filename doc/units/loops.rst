@@ -862,13 +862,15 @@ Tests
      - What it covers
      - Result
    * - ``dv/unit/loop_random_8``, ``loop_random_4``
-     - About 45 sectors per seed with random zones, 2T preambles of random amplitude, phase and
-       drift or none at all, gap fields in half of them, random data, flag bursts, a decision
+     - About 45 sectors per seed with random zones, 2T preambles of random amplitude (one
+       sector in four past the ADC rail), phase and drift or none at all, starting inside a
+       clock in one sector in three, gap fields in half of them, random data, flag bursts, a decision
        stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
        freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
        ``freq`` are compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
-       cancelled flag, gain load and frequency load of the page is reached)
+       cancelled flag, gain load and frequency load of the page is reached, and each seed has
+       clipped coarse windows and, at 8 lanes, windows kept out by the group balance alone)
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
