@@ -20,8 +20,9 @@ Targets missed
        (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
        1.1 dB off, against the 1 dB criterion. That sweep was measured before the rail
        extension and the balance on each group. The corner tests (``rd_acq_corners_8``,
-       ``rd_acq_corners_4``) now lock all 4 points of both builds, with the gain within 0.4 dB,
-       and the model sweep (``make acq_model``) misses one 8-lane point (:doc:`results`).
+       ``rd_acq_corners_4``) lock the phase and the gain at all 4 points and decode every sector,
+       including the two +6 dB points that follow a -6 dB point, and the model sweep
+       (``make acq_model``) misses one 8-lane point (:doc:`results`).
    * - Timing closure of the full design at 425 MHz
      - Measured before placement only, unit by unit, and laid out for three blocks. The full design
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
@@ -86,12 +87,15 @@ Features incomplete
    * - Gain after a sector 12 dB apart
      - The gain code of the previous sector is kept until the gain load, so a sector at +6 dB
        after one at -6 dB reads its coarse window 12 dB high, with samples up to 19 steps past
-       the ADC rail. The rail extension of the acquisition tap brings these sectors within
-       0.4 dB in ``rd_acq_corners_8`` and ``rd_acq_corners_4``, but a window that clips by more
-       than the 6 extra steps still reads low, and the +6 dB after -6 dB pair of
-       ``make acq_steps`` keeps a mean of +0.3 dB at 8 lanes (:doc:`results`). A sector read
-       12 dB low can instead lose its coarse window to the balance test (see "Coarse window of
-       a preamble read 12 dB low at 8 lanes" below).
+       the ADC rail. The estimator now moves each rail sample 6 steps past the rail, the mean
+       overshoot at the loading of the sweep zone (:doc:`units/loops`), and the corner tests
+       pass. The extension is a fixed number. In ``make acq_steps`` (seed 1) the 8-lane points
+       of +3 dB after -6 dB, with up to 8 of 32 samples on the rails, end the preamble within
+       0.6 dB, but a zone that loads the ADC harder than the sweep zone clips further and reads
+       low again. The rule does nothing for a sector read 12 dB low, whose 8-lane gain rests on
+       the coarse window alone.
+       Loading the zone default at the start would move the coarse window and the gain load past
+       the preamble when the gate opens on time.
    * - Coarse window bias
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
