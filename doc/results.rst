@@ -901,7 +901,10 @@ and the applied gain error is within 1 dB. The jitter is the RMS of the sampling
 data field with its mean removed. ``make test`` runs four corners of each build
 (``dv/top/rd_acq_corners_8``, ``rd_acq_corners_4``). The figures are those of the continuous-fit
 acquisition (a coarse window and a least-squares fit of phase and frequency refreshed every clock
-over the preamble and the gap field), measured on the merged tree in 14 minutes.
+over the preamble and the gap field), with rail samples extended, the coarse window balanced on
+each group and the 4-lane gain load in a1 + 25, seed 1. The run took 22 minutes at 8 lanes and
+16 minutes at 4 lanes on a loaded machine. The 8-lane rows are the same as before these changes,
+and the 4-lane jitter moved by up to 0.67 % T RMS with every point still locked.
 
 .. list-table::
    :header-rows: 1
@@ -1023,14 +1026,14 @@ over the preamble and the gap field), measured on the merged tree in 14 minutes.
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.94 to 0.99
+     - 0.95 to 0.99
      - 0
    * - 4
      - -1000
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.92 to 0.96
+     - 0.91 to 0.96
      - 0
    * - 4
      - -1000
@@ -1044,90 +1047,92 @@ over the preamble and the gap field), measured on the merged tree in 14 minutes.
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.03 to 1.24
+     - 0.94 to 1.21
      - 0
    * - 4
      - -500
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.13 to 1.40
+     - 1.00 to 1.14
      - 0
    * - 4
      - -500
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.96 to 1.24
+     - 0.98 to 1.15
      - 0
    * - 4
      - +0
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.93 to 1.92
+     - 1.02 to 1.25
      - 0
    * - 4
      - +0
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.90 to 1.17
+     - 0.92 to 1.03
      - 0
    * - 4
      - +0
      - +6
      - 3 of 3
      - 3 of 3
-     - 1.02 to 1.07
+     - 0.94 to 1.11
      - 0
    * - 4
      - +500
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.88 to 1.12
+     - 0.94 to 1.39
      - 0
    * - 4
      - +500
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.06 to 1.27
+     - 0.97 to 1.16
      - 0
    * - 4
      - +500
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.93 to 1.09
+     - 1.11 to 1.37
      - 0
    * - 4
      - +1000
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.90 to 1.06
+     - 0.99 to 1.11
      - 0
    * - 4
      - +1000
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.11 to 1.29
+     - 0.92 to 1.55
      - 0
    * - 4
      - +1000
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.92 to 1.11
+     - 0.95 to 1.10
      - 0
 
 The one point that misses at 8 lanes (+500 ppm, -6 dB, initial phase 0) locks its phase
-(-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble. At 8 lanes the gain
-load comes from the early windows of the preamble alone. Every sector of both builds decodes, none
-slips, and the jitter stays between 0.88 and 2.31 % T RMS.
+(-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble, the same figures as
+before the changes. It follows the point at 0 ppm and +6 dB, so it is read 12 dB low at the code
+it inherits, and its preamble starts on the clock edge. At 8 lanes the gain load comes from the
+coarse window alone. The miss has not been traced further. Every sector of both builds decodes, none
+slips, and the jitter stays between 0.89 and 2.31 % T RMS.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
