@@ -18,11 +18,10 @@ Targets missed
      - Missed by one point at 8 lanes. In the 45-point sweep (``make acq``) 44 points lock at 8
        lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
        (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
-       1.1 dB off, against the 1 dB criterion. That sweep was measured before the rail
-       extension and the balance on each group. The corner tests (``rd_acq_corners_8``,
+       1.1 dB off, against the 1 dB criterion. The corner tests (``rd_acq_corners_8``,
        ``rd_acq_corners_4``) lock the phase and the gain at all 4 points and decode every sector,
        including the two +6 dB points that follow a -6 dB point, and the model sweep
-       (``make acq_model``) misses one 8-lane point (:doc:`results`).
+       (``make acq_model``) misses one other 8-lane point (:doc:`results`).
    * - Timing closure of the full design at 425 MHz
      - Measured before placement only, unit by unit, and laid out for three blocks. The full design
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
