@@ -904,7 +904,9 @@ acquisition (a coarse window and a least-squares fit of phase and frequency refr
 over the preamble and the gap field), with rail samples extended, the coarse window balanced on
 each group and the 4-lane gain load in a1 + 25, seed 1. The run took 22 minutes at 8 lanes and
 16 minutes at 4 lanes on a loaded machine. The 8-lane rows are the same as before these changes,
-and the 4-lane jitter moved by up to 0.67 % T RMS with every point still locked.
+and the 4-lane jitter moved by up to 0.67 % T RMS with every point still locked. A second run
+with ``make acq ACQ_ARGS=--reuse`` on the binaries that ``make test`` built for the read tests
+gave the same 30 rows and the same miss.
 
 .. list-table::
    :header-rows: 1
