@@ -264,8 +264,8 @@ Failing or unexplained checks
        keep every k-run sector under 1.9 % but give random data 3.65 % T RMS at 8 lanes.
        Doubling the timing error while fewer than half the lanes of the last 16 clocks carry a
        level was tried on a copy of the loop model (not part of the repository). It keeps every
-       k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and never acts
-       on random data. It is not specified or built.
+       k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and leaves the
+       random-data figures unchanged. It is not specified or built.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
