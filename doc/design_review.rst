@@ -211,12 +211,23 @@ These rows come from the review of the acquisition plan against the latency budg
        the gain, read from that coarse window alone, landed about 1.2 dB high (``make
        acq_steps``: 107 of 144 points locked).
      - Major
-     - The balance is taken on each of the 8 groups of the window (64 E_g >= 5 SE), which is
-       the earlier rule at 4 lanes.
+     - The balance is taken on each group of the window's first clock (64 E_g >= 5 SE) besides
+       each clock, which is the earlier rule at 4 lanes.
      - ``loop_random_8`` starts one preamble in three inside a clock and counts the windows
-       that the group test keeps out and the clock test would pass (1 to 7 per seed). A copy of
-       the RTL with the clock test fails ``loop_random_8``. ``make acq_steps``: see
+       that the group test keeps out and the clock test would pass (2 to 6 per seed). A copy of
+       the RTL with the clock test alone fails ``loop_random_8``. ``make acq_steps``: see
        :doc:`results`.
+   * - With the groups tested in every clock of the window, one group of 4 samples that read
+       low in the noise kept clean windows out. A preamble read 12 dB low lost its gain
+       (``make acq_model``, 8 lanes, -500 ppm, -6 dB, 11.5 dB low at the lock samples), and
+       a sector at the nominal level came within 0.005 T of a slip (``make slips``, 8 lanes,
+       +1000 ppm, sector 1662).
+     - Major
+     - Erased track can only lead a window, so the groups are tested in its first clock alone.
+     - ``make acq_model`` locks 45 of 45 points at 8 lanes, and sector 1662 drifts by 0.175 T
+       (:doc:`results`). ``loop_random_8`` fades one early preamble group in one sector in four
+       and takes 4 to 8 coarse windows per seed with a weak group after the first clock. A copy
+       of the RTL that tests every group fails ``loop_random_8``.
    * - Windows near +-0.5 T were off by about 0.05 T.
      - Major
      - The model's phase sweep (``make acq_phase``) traced it to the first correction still

@@ -18,7 +18,9 @@ Targets missed
      - Missed by one point at 8 lanes. In the 45-point sweep (``make acq``) 44 points lock at 8
        lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
        (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
-       1.1 dB off, against the 1 dB criterion. The corner tests (``rd_acq_corners_8``,
+       1.1 dB off, against the 1 dB criterion. It is read 12 dB low at the code it inherits, and
+       at 8 lanes the gain comes from the coarse window alone, whose error spreads from -0.6 to
+       +1.1 dB over the four such sectors of the sweep (:doc:`results`). The corner tests (``rd_acq_corners_8``,
        ``rd_acq_corners_4``) lock the phase and the gain at all 4 points and decode every sector,
        including the two +6 dB points that follow a -6 dB point.
    * - Timing closure of the full design at 425 MHz
@@ -223,20 +225,11 @@ Failing or unexplained checks
        unchanged gain with the preamble 3 samples after the edge miss by +1.1 to +1.4 dB. One
        point locks but gives 3.27 % T RMS of jitter (-3 dB after +6 dB, +1000 ppm). None of
        these causes has been traced.
-   * - Coarse window of a preamble read 12 dB low at 8 lanes
-     - The balance test on each group needs every group of the window to hold 5/8 of the mean
-       group energy. A preamble read 12 dB low holds only about 7 energy units per group, so
-       one noisy group fails the test. In ``make acq_model`` (seed 1) the 8-lane sector at
-       -500 ppm and -6 dB, read after one at +6 dB, has a group of 4 against a window sum of
-       54, so its coarse window ends 3 clocks late and the gain ends the preamble 11.5 dB low.
-       The sweep locks 44 of its 45 8-lane points.
-   * - Late coarse window from one noisy group at 8 lanes
-     - The balance test on each group also rejects clean preamble windows at the nominal level
-       when a single group of 4 samples reads low in the noise. In ``make slips`` (seed 1) the
-       8-lane sector 1662 at +1000 ppm has a group of 13 energy units against a mean of 22, its
-       coarse window ends 4 clocks late, its phase is 0.405 T off at the end of the preamble and
-       it drifts by 0.495 T, 0.005 T short of a slip. With the test on each clock the sector
-       stayed within 0.175 T. How often the coarse window comes late has not been counted.
+   * - Noisy first clock of the coarse window at 8 lanes
+     - Each group of the window's first clock must hold 5/8 of the mean group energy, so a
+       first-clock group that reads low in the noise moves the coarse window, the gain load and
+       the fit one clock later. A preamble read 12 dB low is the most exposed. How often this
+       happens has not been counted.
    * - ``rd_k_run_8``
      - Fails (listed). The test checks the lock at the end of the preamble and the jitter over
        the data field of each sector. Its sector at -1000 ppm, whose data field repeats the

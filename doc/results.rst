@@ -1131,14 +1131,20 @@ The one point that misses at 8 lanes (+500 ppm, -6 dB, initial phase 0) locks it
 (-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble, the same figures as
 before the changes. It follows the point at 0 ppm and +6 dB, so it is read 12 dB low at the code
 it inherits, and its preamble starts on the clock edge. At 8 lanes the gain load comes from the
-coarse window alone. The miss has not been traced further. Every sector of both builds decodes, none
-slips, and the jitter stays between 0.89 and 2.31 % T RMS.
+coarse window alone. The other three 8-lane sectors read 12 dB low (-500, 0 and +1000 ppm, -6 dB,
+initial phase 0) end the preamble 0.0, -0.6 and +0.3 dB off, so the miss looks like the tail of
+the spread of one window rather than a bias. The 4-lane build averages 16 windows and lands the
+same sectors within 0.3 dB. A longer 8-lane average would move the new code past the last
+preamble samples. The miss has not been traced further. Every sector of both builds decodes, none
+slips, and the jitter stays between 0.89 and 2.31 % T RMS. The 8-lane sweep was run again with
+the groups of the coarse window tested in its first clock alone and gave the same figures at
+every point. The 4-lane rule did not change.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
 so its counts can differ by a point. The table gives the run on the present loops (rail
-extension, 4-lane ``GAIN_SPAN`` of 25 and the balance of the coarse window on each group), seed
-1, against the acquisition target. The phase and gain errors are the largest over the 8 lock
+extension, 4-lane ``GAIN_SPAN`` of 25, and the balance of the coarse window taken on each clock
+and on each group of its first clock), seed 1, against the acquisition target. The phase and gain errors are the largest over the 8 lock
 samples of each point, and the drift is the largest of any later sample from the last preamble
 sample.
 
@@ -1150,15 +1156,15 @@ sample.
      - 4 lanes
      - Target
    * - Points locked
-     - 44 of 45
+     - 45 of 45
      - 45 of 45
      - 45 of 45
    * - Largest phase error at the lock samples
-     - 0.118 T
+     - 0.125 T
      - 0.081 T
      - 0.125 T
    * - Largest gain error at the lock samples, locked points
-     - 1.0 dB
+     - 0.8 dB
      - 0.5 dB
      - 1 dB
    * - Sectors good
@@ -1166,25 +1172,29 @@ sample.
      - 45 of 45
      - 45 of 45
    * - Slipped, largest drift
-     - 0, 0.160 T
+     - 0, 0.173 T
      - 0, 0.108 T
      - 0, 0.5 T
    * - Jitter over the data field
-     - 0.97 to 2.02 % T RMS
+     - 1.00 to 1.78 % T RMS
      - 0.92 to 1.64 % T RMS
      - under 3 %
 
-The target is missed at one 8-lane point. It is a -6 dB sector read after a +6 dB one (-500 ppm,
-initial phase 0), 12 dB low at the code it inherits. A noisy group of its first preamble windows
-fails the balance test, so the coarse window ends 3 clocks late and the new gain code reaches
-``adc`` after the preamble. Its phase locks (-0.118 T), but the gain is 11.5 dB low at the lock
-samples. The largest gain error of a locked 8-lane point (+500 ppm, -6 dB) is 1.0 dB, at the
-limit. On the earlier loops the sweep locked 45 and 44 points, and the 4-lane miss was also
-a -6 dB sector read after a +6 dB one (+1000 ppm, initial phase 0, gain 11.4 dB low).
+Every point meets the target. The 8-lane point at 0 ppm, 0 dB and initial phase +0.25 T ends
+the preamble with a phase error of 0.125 T, at the limit. With the groups tested in every clock
+of the window, the sweep missed one 8-lane point, a -6 dB sector read after a +6 dB one
+(-500 ppm, initial phase 0) and so 12 dB low at the code it inherits. A group of 4 energy units
+after the first clock of its first preamble window, against a window sum of 54, kept the
+coarse window out for 3 clocks, and the new gain code reached ``adc`` after the preamble (gain 11.5 dB
+low at the lock samples). That window is now taken as the coarse window, and the point locks
+with 0.3 dB. It is the only point of the sweep whose coarse window holds a weak group after its
+first clock, and the later points differ only because the sectors they follow differ. On the
+earlier loops the sweep locked 45 and 44 points, and the 4-lane miss was also a -6 dB sector
+read after a +6 dB one (+1000 ppm, initial phase 0, gain 11.4 dB low).
 ``make acq_model ACQ_ARGS="--sweep corners"`` runs the four corners with the preamble starts of
 ``rd_acq_corners`` and locks all of them in both builds with the present loops, with 0.93 to
-1.35 % T RMS of jitter and every sector good. On the loops before the balance change it locked 1
-of 4 at 8 lanes.
+1.35 % T RMS of jitter and every sector good. On the loops before the balance on groups it
+locked 1 of 4 at 8 lanes.
 ``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
 traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
 
@@ -1214,9 +1224,10 @@ index + position index).
 
 The table compares the earlier loops with the present ones, seed 1. Three changes lie between
 them: rail samples are moved 6 steps out in the acquisition tap, the 4-lane gain load comes one
-clock earlier, and the energy balance of the coarse window is taken on each group instead of each
-clock. Both runs used the same sweep, the first built with the read model of the earlier loops
-page. The gain error of a point is the one of its 8 lock samples that lies furthest from 0, and
+clock earlier, and the energy balance of the coarse window is taken on each group of its first
+clock besides each clock. Both runs used the same sweep, the first built with the read model of
+the earlier loops page. A test on every group of the window gave the same figures at every
+point. The gain error of a point is the one of its 8 lock samples that lies furthest from 0, and
 the clipped count is the mean over the points of the pair.
 
 .. list-table::
@@ -1378,8 +1389,7 @@ the loops closed from a cold start at 23 dB, and counts a slip when the true sam
 crosses half a bit from the bit on which it started (the definition in :doc:`verification`). It
 takes about 4 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
 -1000 ppm of each build on the design against the model (``dv/top/rd_slips_8``,
-``rd_slips_4``). The table gives the present loops, with the balance of the coarse window taken
-on each group.
+``rd_slips_4``). The table gives the present loops.
 
 .. list-table::
    :header-rows: 1
@@ -1406,8 +1416,8 @@ on each group.
      - +1000
      - 2,000
      - 0
-     - 7
-     - 0.495
+     - 6
+     - 0.213
    * - 4
      - -1000
      - 2,000
@@ -1427,13 +1437,14 @@ on each group.
      - 1
      - 0.209
 
-No sector slips, but the 8-lane sector 1662 at +1000 ppm comes within 0.005 T of a slip. One
-group of its first clean windows holds 13 energy units against a mean of 22, which fails the
-balance test on each group, so its coarse window ends 4 clocks late. Its phase is 0.405 T off at
-the end of the preamble, and it drifts by 0.495 T before the loops pull it in. With the balance
-taken on each clock the same sector ends the preamble 0.109 T off and drifts by 0.175 T, and the
-8-lane run at +1000 ppm gave 6 unlocked sectors and a worst drift of 0.213 T. The other rows
-are within 0.003 T of that run. You can repeat one sector with
+No sector slips. With the groups tested in every clock of the coarse window, the 8-lane sector
+1662 at +1000 ppm came within 0.005 T of a slip. One group of its first clean windows holds 13
+energy units against a mean of 22, so its coarse window ended 4 clocks late, its phase was
+0.405 T off at the end of the preamble and it drifted by 0.495 T (7 unlocked sectors at that
+offset). With the groups tested in the first clock alone the sector ends the preamble 0.109 T
+off and drifts by 0.175 T. The 8-lane rows were measured on the present rule (23 minutes for
+the 6,000 8-lane sectors on a loaded machine). The 4-lane rule did not change, so its rows are
+those of the run before. You can repeat one sector with
 ``build/acq_model/read_slips 8 1000 1662 1 1 4`` after ``make slips``.
 
 Jitter over the longest k run

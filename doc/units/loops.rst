@@ -284,23 +284,29 @@ with the values taken as signed 26-bit numbers.
 Coarse window
 -------------
 
-The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which each
-of its 8 groups has 64 E_g >= 5 SE, and to all of whose clocks one gain code was applied (G(c)
-equal for its C clocks). It is normally the window of the first C preamble clocks. The energy
-balance keeps out a window that still holds erased track from a gate that opened early, whose
-short sum vector would scale the fit wrongly and whose level would set the gain high. The
-balance is taken on each group rather than each clock, because the preamble can start anywhere
-in a clock. At 8 lanes a first clock whose second group alone holds preamble carries about two
-thirds of the mean clock energy, and a test on the clock would accept that window with 7 groups
-of preamble in 8, so the gain would land about 1.2 dB high. At 4 lanes a group is a clock. If none is accepted, the sector has no acquisition (see
-"Without a coarse window"). Its sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 are kept
-for the sector, together with
+The coarse window is the first accepted window whose end a1 has index j <= J_LAST, whose energy
+is balanced, and to all of whose clocks one gain code was applied (G(c) equal for its C clocks).
+The energy is balanced when every clock c of the window has 8 C XE(c) >= 5 SE and every group of
+its first clock has 64 E_g >= 5 SE. The coarse window is normally the window of the first C
+preamble clocks. If none is accepted, the sector has no acquisition (see "Without a coarse
+window"). The sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 of the coarse window are
+kept for the sector, together with
 
 .. math::
 
    \theta_1 = \mathrm{wrap20}(\tau_1 - \bar U_1), \qquad G_1 = G(a_1)
 
 θ1 is the phase of the channel at the window centre, free of the phase that was applied.
+
+The balance keeps out a window that still holds erased track from a gate that opened early,
+whose short sum vector would scale the fit wrongly and whose level would set the gain high.
+Erased track can only lead a window, so the groups are tested in its first clock alone. At 8
+lanes a first clock whose second group alone holds preamble carries about two thirds of the mean
+clock energy and passes the test on clocks, and the gain of that window, with 7 groups of
+preamble in 8, would land about 1.2 dB high. A test on every group of the window would instead
+reject clean windows in which one group of four samples reads low in the noise, as it can in a
+preamble read 12 dB low, and the coarse window would come up to 4 clocks late. At 4 lanes
+a group is a clock, so both tests are the test on each clock.
 
 Because the window is judged on its own flags, an asperity that starts just after it does not
 stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").
@@ -864,13 +870,16 @@ Tests
    * - ``dv/unit/loop_random_8``, ``loop_random_4``
      - About 45 sectors per seed with random zones, 2T preambles of random amplitude (one
        sector in four past the ADC rail), phase and drift or none at all, starting inside a
-       clock in one sector in three, gap fields in half of them, random data, flag bursts, a decision
-       stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
-       freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
-       ``freq`` are compared every clock with a testbench reference.
+       clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
+       in four, gap fields in half of them, random data, flag bursts, a decision stream that
+       overlaps the next sector's start, erasure bursts, sync pulses, timing and gain freezes,
+       RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and ``freq`` are
+       compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
-       clipped coarse windows and, at 8 lanes, windows kept out by the group balance alone)
+       clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
+       clock alone (2 to 6 per seed) and takes coarse windows with a weak group in a later clock
+       (4 to 8).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -305,13 +305,16 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
 
-  /* a coarse window needs five eighths of the mean energy in every group */
+  /* five eighths of the mean energy in every clock, and in every group of the first clock */
   for (c = end - k->clocks + 1; c <= end; c++) {
     int g;
 
-    for (g = 0; g < k->groups; g++)
-      if (64L * loops->group_e[ring(c)][g] < 5L * sum_e)
-        w->balanced = 0;
+    if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
+      w->balanced = 0;
+    if (c == end - k->clocks + 1)
+      for (g = 0; g < k->groups; g++)
+        if (64L * loops->group_e[ring(c)][g] < 5L * sum_e)
+          w->balanced = 0;
   }
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);

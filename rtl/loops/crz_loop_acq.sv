@@ -505,13 +505,17 @@ module crz_loop_acq
     for (int n = 6; n < WINDOW + 5; n++) gain_steady &= gain_hist[n] == gain_hist[5];
   end
 
-  // Every group of the coarse window holds at least five eighths of the window's mean energy
+  // Every clock of the coarse window, and every group of its first clock, holds at least five
+  // eighths of the mean. A weak group later in the window is noise, not erased track, so it is
+  // let through to avoid a late coarse window.
   always_comb begin
     window_balanced = 1'b1;
     for (int n = 0; n < WINDOW; n++)
-      for (int g = 0; g < GROUPS; g++)
-        window_balanced &= (SUM_W + 3)'(hist_group_e[n][g]) << (WINDOW_SHIFT + GROUP_SHIFT + 3)
-            >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
+      window_balanced &= (SUM_W + 3)'(hist_e[n]) << (WINDOW_SHIFT + 3)
+          >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
+    for (int g = 0; g < GROUPS; g++)
+      window_balanced &= (SUM_W + 3)'(hist_group_e[WINDOW-1][g]) << (WINDOW_SHIFT + GROUP_SHIFT + 3)
+          >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
 
   // Judge the window that ended two clocks ago, on its own flags

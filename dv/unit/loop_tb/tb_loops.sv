@@ -123,6 +123,7 @@ module tb_loops
   int first_loads;
   int clipped_windows;
   int group_rejects;
+  int late_weak_groups;
   int frequency_loads;
   int cancels;
   int rejected_clocks;
@@ -226,6 +227,7 @@ module tb_loops
       real drift;
       real noise;
       real gap_phase;
+      int faded;
       bit gap;
       bit bank;
       crz_retry_e retry;
@@ -254,6 +256,10 @@ module tb_loops
       noise = 1.5 * real'($urandom_range(0, 1000)) / 1000.0;
       gap = $urandom_range(0, 1) == 0;
       gap_phase = phase + 1.5708 * real'($urandom_range(0, 3));
+      // Fade one early preamble group to 0.4 in one 8-lane sector in four. The draw is skipped
+      // at 4 lanes, where a group is a clock, to keep that build's stimulus as it was.
+      faded = LANES == 8 && $urandom_range(0, 3) == 0
+          ? 4 * ((lead * LANES + skew + 3) / 4 + int'($urandom_range(1, 4))) : -8;
 
       for (int k = 0; k < length; k++) begin
         in_adc_valid[c+k] = 1;
@@ -265,8 +271,10 @@ module tb_loops
           real value;
           b = k * LANES + i;
           if (b < lead * LANES + skew) value = 0.0;
-          else if (b < (lead + preamble) * LANES + skew)
+          else if (b < (lead + preamble) * LANES + skew) begin
             value = amplitude * $cos(1.5708 * real'(b) + phase + drift * real'(b));
+            if (b >= faded && b < faded + 4) value *= 0.4;
+          end
           else if (gap && k >= lead + preamble + SYNC_CLOCKS
                    && k < lead + preamble + SYNC_CLOCKS + GAP_CLOCKS)
             value = amplitude * $cos(1.5708 * real'(b) + gap_phase + drift * real'(b));
@@ -680,6 +688,7 @@ module tb_loops
         bit steady;
         bit balanced;
         bit clock_balanced;
+        bit weak_later;
         bit coarse;
         window_t sums;
         last = c - 2;
@@ -689,15 +698,21 @@ module tb_loops
         steady = 1;
         balanced = 1;
         clock_balanced = 1;
+        weak_later = 0;
         for (int k = last - WINDOW + 1; k <= last; k++) begin
           window_t one;
           one = one_clock(k);
           if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
           if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) clock_balanced = 0;
-          for (int g = 0; g < GROUPS; g++) if ((group_energy(k, g) << 6) < 5 * sums.se) balanced = 0;
+          for (int g = 0; g < GROUPS; g++)
+            if ((group_energy(k, g) << 6) < 5 * sums.se) begin
+              if (k == last - WINDOW + 1) balanced = 0;
+              else weak_later = 1;
+            end
         end
         if (state == 1 && accept && steady && clock_balanced && !balanced) group_rejects++;
-        coarse = state == 1 && accept && balanced && steady && index <= LAST_INDEX;
+        coarse = state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX;
+        if (coarse && weak_later) late_weak_groups++;
         if (coarse) begin
           int angle, magnitude, tau, e, m;
           bit clipped;
@@ -1011,6 +1026,7 @@ module tb_loops
     first_loads = 0;
     clipped_windows = 0;
     group_rejects = 0;
+    late_weak_groups = 0;
     frequency_loads = 0;
     cancels = 0;
     rejected_clocks = 0;
@@ -1040,6 +1056,8 @@ module tb_loops
              cancels);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
+    $display("tb_loops: %0d coarse windows with a weak group after the first clock",
+             late_weak_groups);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -1069,7 +1087,8 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
-        && large_steps >= 5 && clipped_windows >= 1 && (LANES == 4 || group_rejects >= 1))
+        && large_steps >= 5 && clipped_windows >= 1
+        && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
