@@ -66,8 +66,11 @@ Targets missed
        With the LMS off the figures are the same within 0.3 codes. An ``acq_level`` 52 units
        higher at 8 lanes (4266) and 26 higher at 4 lanes (4240) puts the acquired code within
        0.9 codes of the zero-forcing level on average and keeps every sector within the bound on
-       seeds 1 and 2 (at most 2 codes at 8 lanes and 3 at 4 lanes). The zone design of the model uses 4214 for both builds, so the value
-       would have to depend on the lane count.
+       seeds 1 and 2 (at most 2 codes at 8 lanes and 3 at 4 lanes). The zone design of the
+       model uses 4214 for both builds, so the value would have to depend on the lane count.
+       The loops are left as they are for this, because the gap comes from the zone's
+       ``acq_level``. With the groups of the coarse window tested in its first clock alone the
+       8-lane test still moves by 4.00 codes, and the 4-lane test passes at 3.00.
 
 Features incomplete
 -------------------
@@ -254,7 +257,8 @@ Failing or unexplained checks
        Doubling the timing error while fewer than half the lanes of the last 16 clocks carry a
        level was tried on a copy of the loop model (not part of the repository). It keeps every
        k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and never acts
-       on random data. It is not specified or built.
+       on random data. It is not specified or built, because ``make slips``, ``make acq`` and
+       the unit tests have not been run with it.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
