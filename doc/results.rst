@@ -399,7 +399,9 @@ path encoder on a row RAM and the LMS projection. The loops were synthesized aga
 with ``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=loops`` (and ``BLOCK=crz_rdc4``), after the
 fit was retimed with look-ahead registers. Before the retiming the 8-lane run gave -607 ps in
 ``u_loop_acq`` (75,982 cells, from the stage-D product into the frequency fit) and -575 ps in
-``u_timing_loop`` (from the fit target into the applied phase).
+``u_timing_loop`` (from the fit target into the applied phase). The rows below predate the rail
+extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25 and the energy balance of the
+coarse window on groups, and the loops were not synthesized again after them.
 
 .. list-table::
    :header-rows: 1
