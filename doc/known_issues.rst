@@ -261,8 +261,11 @@ Failing or unexplained checks
        Doubling the timing error while fewer than half the lanes of the last 16 clocks carry a
        level was tried on a copy of the loop model (not part of the repository). It keeps every
        k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and leaves the
-       random-data figures unchanged. It is not specified or built, because ``make slips``,
-       ``make acq`` and the unit tests have not been run with it.
+       random-data figures unchanged. On the same copy every point of the model acquisition
+       sweep and of the gain step sweep (both builds) and every 8-lane sector of the slip count
+       at -1000 and +1000 ppm give the same figures as the unchanged model (seed 1). It is not
+       specified or built, because the 4-lane slip count, ``make acq`` on the design and the unit
+       tests have not been run with it.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small
