@@ -263,8 +263,9 @@ Failing or unexplained checks
        k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and leaves the
        random-data figures unchanged. On the same copy every point of the model acquisition
        sweep and of the gain step sweep (both builds) and every 8-lane sector of the slip count
-       at -1000 and +1000 ppm give the same figures as the unchanged model (seed 1). It is not
-       specified or built, because the 4-lane slip count, ``make acq`` on the design and the unit
+       at -1000 and +1000 ppm give the same figures as the unchanged model (seed 1), and the
+       4-lane slip count at +1000 ppm gives those of :doc:`results`. It is not specified or
+       built, because the rest of the 4-lane slip count, ``make acq`` on the design and the unit
        tests have not been run with it.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
