@@ -120,7 +120,9 @@ Features incomplete
        difference in its corrected-bit counts. ``rd_asperity_sync_a_8``,
        ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed below. On the present
        loops the 44 tests of the read testbench (the read tests of ``make test``, seed 1)
-       compare 3,073,515 clocks of loop codes with the model, and none differs.
+       compare 3,073,515 clocks of loop codes with the model, and none differs. After the
+       groups of the coarse window were tested in its first clock alone, the 26 tests of the
+       8-lane build were run again (1,365,031 clocks, none differs), with the same results.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
