@@ -114,7 +114,9 @@ Features incomplete
        mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
        marks lost to one error event" below). In that test the design reports 3 second-pass
        iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_asperity_sync_a_8``,
+       counts in every sector, which the test does not compare. The model marks each of these
+       second passes as stopped at its stop time, so they are not bit exact. ``rd_deadline_4``
+       gives equal iterations and different corrected-bit counts in every sector. ``rd_asperity_sync_a_8``,
        ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed below. In every read test
        the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
