@@ -1146,9 +1146,9 @@ every point. The 4-lane rule did not change.
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
 so its counts can differ by a point. The table gives the run on the present loops (rail
 extension, 4-lane ``GAIN_SPAN`` of 25, and the balance of the coarse window taken on each clock
-and on each group of its first clock), seed 1, against the acquisition target. The phase and gain errors are the largest over the 8 lock
-samples of each point, and the drift is the largest of any later sample from the last preamble
-sample.
+and on each group of its first clock), seed 1, against the acquisition target. The phase and
+gain errors are the largest over the 8 lock samples of each point, and the drift is the largest
+of any later sample from the last preamble sample.
 
 .. list-table::
    :header-rows: 1
