@@ -115,14 +115,15 @@ Features incomplete
        mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
        marks lost to one error event" below). In that test the design reports 3 second-pass
        iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare, because the model marks each
-       of these passes as cut at its stop time. ``rd_deadline_4`` shows the same kind of
-       difference in its corrected-bit counts. ``rd_asperity_sync_a_8``,
-       ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed below. On the present
-       loops the 44 tests of the read testbench (the read tests of ``make test``, seed 1)
-       compare 3,073,515 clocks of loop codes with the model, and none differs. After the
-       groups of the coarse window were tested in its first clock alone, the 26 tests of the
-       8-lane build were run again (1,365,031 clocks, none differs), with the same results.
+       counts in every sector, which the test does not compare. The model marks each of these
+       second passes as stopped at its stop time, so they are not bit exact. ``rd_deadline_4``
+       gives equal iterations and different corrected-bit counts in every sector.
+       ``rd_asperity_sync_a_8``, ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed
+       below. On the present loops the 44 tests of the read testbench (the read tests of
+       ``make test``, seed 1) compare 3,073,515 clocks of loop codes with the model, and none
+       differs. After the groups of the coarse window were tested in its first clock alone, the
+       26 tests of the 8-lane build were run again (1,365,031 clocks, none differs), with the
+       same results.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
