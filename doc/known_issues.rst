@@ -18,10 +18,12 @@ Targets missed
      - Missed by one point at 8 lanes. In the 45-point sweep (``make acq``) 44 points lock at 8
        lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
        (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
-       1.1 dB off, against the 1 dB criterion. The corner tests (``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, listed) lock the phase at all 4 points and decode every sector, but
-       miss the gain at the two +6 dB points, which follow a -6 dB point (see "Gain after a
-       sector 12 dB apart" below).
+       1.1 dB off, against the 1 dB criterion. It is read 12 dB low at the code it inherits, and
+       at 8 lanes the gain comes from the coarse window alone, whose error spreads from -0.6 to
+       +1.1 dB over the four such sectors of the sweep (:doc:`results`). The corner tests (``rd_acq_corners_8``,
+       ``rd_acq_corners_4``) lock the phase and the gain at all 4 points and decode every sector,
+       including the two +6 dB points that follow a -6 dB point, and the model sweep
+       (``make acq_model``) misses one other 8-lane point (:doc:`results`).
    * - Timing closure of the full design at 425 MHz
      - Measured before placement only, unit by unit, and laid out for three blocks. The full design
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
@@ -47,13 +49,28 @@ Targets missed
        planted faults (22) and the proofs (13). No test, proof or planted fault was dropped.
    * - Long-run gain wander under equalizer adaptation
      - The model's long runs with every loop closed and the main-sample amplitude held
-       (``lms_long_run_8``, ``lms_long_run_4``, seed 1, listed) keep the phase within 6 codes and
-       the tap energy within 0.03 dB, but the 512-bit average of the gain code wanders by 4.00
-       codes in one of the 20 sectors at either lane count, against the bound of 3. With the
-       earlier loop design the 8-lane run met the bound at 3.00. Within a sector the gain code
-       climbs steadily rather than wandering, and it climbs by as much with the LMS switched off,
-       which points at the gain loop settling from its acquired value toward its zero-forcing
-       level and not at the LMS.
+       (``lms_long_run_8``, ``lms_long_run_4``, seed 1) keep the phase within 6 codes and the tap
+       energy within 0.03 dB. At 8 lanes (listed) the 512-bit average of the gain code moves by
+       4.00 codes in one of the 20 sectors, against the bound of 3. At 4 lanes the test now
+       passes at 3.00 codes, but ``make gain_settle ACQ_ARGS="--seed 2"`` reaches 4.00 there.
+       The movement is the gain loop settling from the acquired code to its
+       zero-forcing level and not the LMS (``make gain_settle``, :doc:`results`). Every sector
+       inherits about 183 from the sector before, which is the zero-forcing level (182.7 to
+       184.3 from the zero crossing of the gain error term). The acquisition loads 172 to 182 at
+       8 lanes, 6.5 codes below that level on average, and 178 to 183 at 4 lanes, 3.2 codes
+       below. In track mode the gain error term changes by 28.6 per code and clock at 8 lanes,
+       so with ``gain.trk_shift`` = 8 the loop closes the gap with a time constant of about
+       2,300 clocks (18,000 bits). At bit 8,192, where the test takes its reference, 2.6 codes
+       of the gap are left on average (1.7 at 4 lanes), and they are gone by the end of the
+       sector. The sector that fails acquired 172, read 179 at bit 8,192 and 183 at the end.
+       With the LMS off the figures are the same within 0.3 codes. An ``acq_level`` 52 units
+       higher at 8 lanes (4266) and 26 higher at 4 lanes (4240) puts the acquired code within
+       0.9 codes of the zero-forcing level on average and keeps every sector within the bound on
+       seeds 1 and 2 (at most 2 codes at 8 lanes and 3 at 4 lanes). The zone design of the
+       model uses 4214 for both builds, so the value would have to depend on the lane count.
+       The loops are left as they are for this, because the gap comes from the zone's
+       ``acq_level``. With the groups of the coarse window tested in its first clock alone the
+       8-lane test still moves by 4.00 codes, and the 4-lane test passes at 3.00.
 
 Features incomplete
 -------------------
@@ -72,13 +89,16 @@ Features incomplete
        the coarse angle would depend on the density and needs a zone field.
    * - Gain after a sector 12 dB apart
      - The gain code of the previous sector is kept until the gain load, so a sector at +6 dB
-       after one at -6 dB reads its coarse window 12 dB high (about 37 LSB against the ADC clip
-       at 31). The clipped window reads a low magnitude, and the gain load stays 1.2 to 1.6 dB
-       high at the end of the preamble (``rd_acq_corners_4``, 2 of 4 points, sectors good,
-       design equal to the model). Loading the zone default at the start after a large jump
-       would move the coarse window and the gain load one clock past the preamble when the gate
-       opens 4 clocks early. Leaving clipped windows out of the average needs a rule for a
-       sector in which every window clips.
+       after one at -6 dB reads its coarse window 12 dB high, with samples up to 19 steps past
+       the ADC rail. The estimator now moves each rail sample 6 steps past the rail, the mean
+       overshoot at the loading of the sweep zone (:doc:`units/loops`), and the corner tests
+       pass. The extension is a fixed number. In ``make acq_steps`` (seed 1) the 8-lane points
+       of +3 dB after -6 dB, with up to 8 of 32 samples on the rails, end the preamble within
+       0.6 dB, but a zone that loads the ADC harder than the sweep zone clips further and reads
+       low again. The rule does nothing for a sector read 12 dB low, whose 8-lane gain rests on
+       the coarse window alone.
+       Loading the zone default at the start would move the coarse window and the gain load past
+       the preamble when the gate opens on time.
    * - Coarse window bias
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
@@ -94,9 +114,15 @@ Features incomplete
        mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
        marks lost to one error event" below). In that test the design reports 3 second-pass
        iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
-       listed below. In every read test the loop codes equal the model's in every clock.
+       counts in every sector, which the test does not compare. The model marks each of these
+       second passes as stopped at its stop time, so they are not bit exact. ``rd_deadline_4``
+       gives equal iterations and different corrected-bit counts in every sector.
+       ``rd_asperity_sync_a_8``, ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed
+       below. On the present loops the 44 tests of the read testbench (the read tests of
+       ``make test``, seed 1) compare 3,073,515 clocks of loop codes with the model, and none
+       differs. After the groups of the coarse window were tested in its first clock alone, the
+       26 tests of the 8-lane build were run again (1,365,031 clocks, none differs), with the
+       same results.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -183,14 +209,51 @@ Failing or unexplained checks
        load, taken from the coarse window alone at 8 lanes, landed lower in this sector than in
        sectors 0 and 2 (+0.4 and +0.1 dB), and the fit loses the flagged asperity clocks, so the
        loops are somewhat worse here than in its neighbours, but the miss is the decision event.
-   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
-     - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
-       because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
-       12 dB apart" above). The phase locks and every sector decodes, design equal to the model.
-   * - Jitter over the longest k run at -1000 ppm
-     - ``rd_k_run_8`` passes, but its sector at -1000 ppm gives 3.70 % T RMS of jitter, over the
-       3 % target. The test does not check jitter, and no sweep point of ``make acq`` (at most
-       2.31 %) covers the longest k run.
+   * - 8-lane acquisition after a gain step
+     - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
+       preamble placed on every sample of a clock and the sector read after one with another
+       gain error, 137 of 144 8-lane points meet every figure, and all 72 4-lane points do.
+       Three 8-lane points end the preamble with the phase 0.136 to 0.148 T off, all of them
+       read 9 to 12 dB away from the code they inherit. Three land the gain 1.1 to 1.5 dB high
+       with the preamble 1 or 3 samples after the clock edge, and three settling reads at an
+       unchanged gain with the preamble 3 samples after the edge miss by +1.1 to +1.4 dB. One
+       point locks but gives 3.27 % T RMS of jitter (-3 dB after +6 dB, +1000 ppm). None of
+       these causes has been traced.
+   * - Noisy first clock of the coarse window at 8 lanes
+     - Each group of the window's first clock must hold 5/8 of the mean group energy, so a
+       first-clock group that reads low in the noise moves the coarse window, the gain load and
+       the fit one clock later. A preamble read 12 dB low is the most exposed. How often this
+       happens has not been counted.
+   * - ``rd_k_run_8``
+     - Fails (listed). The test checks the lock at the end of the preamble and the jitter over
+       the data field of each sector. Its sector at -1000 ppm, whose data field repeats the
+       longest zero run of the modulation code (k = 16), gives 3.70 % T RMS of jitter against the
+       3 % target, with a mean offset of -1.28 % T, the phase and gain locked and the sector
+       good. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.01 and 1.10 %).
+       The cause was traced on the read model (``make acq_k_run``, :doc:`results`). The repeated
+       data field holds 0.23 NRZ transitions per bit against 0.45 for random data, and 34 % of
+       its bits enter the timing error with a nonzero level against 79 %, so the detector slope
+       falls from about 820 to 230 per T and bit. The timing loop then runs at 0.28 of the gain
+       of its design, and it pulls in the frequency that the acquisition fit leaves over most of
+       the sector instead of a few hundred clocks. Neither the noise nor the repeated pattern is
+       the cause: noise-free reads spread as widely, the part of the jitter that repeats with the
+       302-bit block is 0.06 % T RMS and the part within a block 0.3 to 0.4 %. Sectors that
+       reach the data field with less than 50 ppm left give 0.7 to 1.6 % T RMS, and sectors with
+       75 ppm or more give 1.8 to 4.7 %, with 3.1 to 8.4 % over the first quarter of the data
+       field and 0.7 to 2.2 % over the last. The linear loop model with the measured slope gives
+       2.4 % T RMS over the data field for 100 ppm at 8 lanes, against 0.7 % at the design
+       slope. The sign of the offset plays no part, and at 4 lanes 1 sector in 20 also reaches
+       3 %, so ``rd_k_run_4`` passes on its draw of the residual. Faster shifts (kp 0, ki 4)
+       keep every k-run sector under 1.9 % but give random data 3.65 % T RMS at 8 lanes.
+       Doubling the timing error while fewer than half the lanes of the last 16 clocks carry a
+       level was tried on a copy of the loop model (not part of the repository). It keeps every
+       k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and leaves the
+       random-data figures unchanged. On the same copy every point of the model acquisition
+       sweep and of the gain step sweep (both builds) and every 8-lane sector of the slip count
+       at -1000 and +1000 ppm give the same figures as the unchanged model (seed 1), and the
+       4-lane slip count at +1000 ppm gives those of :doc:`results`. It is not specified or
+       built, because the rest of the 4-lane slip count, ``make acq`` on the design and the unit
+       tests have not been run with it.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

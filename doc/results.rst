@@ -399,7 +399,9 @@ path encoder on a row RAM and the LMS projection. The loops were synthesized aga
 with ``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=loops`` (and ``BLOCK=crz_rdc4``), after the
 fit was retimed with look-ahead registers. Before the retiming the 8-lane run gave -607 ps in
 ``u_loop_acq`` (75,982 cells, from the stage-D product into the frequency fit) and -575 ps in
-``u_timing_loop`` (from the fit target into the applied phase).
+``u_timing_loop`` (from the fit target into the applied phase). The rows below predate the rail
+extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25 and the energy balance of the
+coarse window on groups, and the loops were not synthesized again after them.
 
 .. list-table::
    :header-rows: 1
@@ -901,7 +903,12 @@ and the applied gain error is within 1 dB. The jitter is the RMS of the sampling
 data field with its mean removed. ``make test`` runs four corners of each build
 (``dv/top/rd_acq_corners_8``, ``rd_acq_corners_4``). The figures are those of the continuous-fit
 acquisition (a coarse window and a least-squares fit of phase and frequency refreshed every clock
-over the preamble and the gap field), measured on the merged tree in 14 minutes.
+over the preamble and the gap field), with rail samples extended, the coarse window balanced on
+each group and the 4-lane gain load in a1 + 25, seed 1. The run took 22 minutes at 8 lanes and
+16 minutes at 4 lanes on a loaded machine. The 8-lane rows are the same as before these changes,
+and the 4-lane jitter moved by up to 0.67 % T RMS with every point still locked. A second run
+with ``make acq ACQ_ARGS=--reuse`` on the binaries that ``make test`` built for the read tests
+gave the same 30 rows and the same miss.
 
 .. list-table::
    :header-rows: 1
@@ -1023,14 +1030,14 @@ over the preamble and the gap field), measured on the merged tree in 14 minutes.
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.94 to 0.99
+     - 0.95 to 0.99
      - 0
    * - 4
      - -1000
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.92 to 0.96
+     - 0.91 to 0.96
      - 0
    * - 4
      - -1000
@@ -1044,98 +1051,339 @@ over the preamble and the gap field), measured on the merged tree in 14 minutes.
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.03 to 1.24
+     - 0.94 to 1.21
      - 0
    * - 4
      - -500
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.13 to 1.40
+     - 1.00 to 1.14
      - 0
    * - 4
      - -500
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.96 to 1.24
+     - 0.98 to 1.15
      - 0
    * - 4
      - +0
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.93 to 1.92
+     - 1.02 to 1.25
      - 0
    * - 4
      - +0
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.90 to 1.17
+     - 0.92 to 1.03
      - 0
    * - 4
      - +0
      - +6
      - 3 of 3
      - 3 of 3
-     - 1.02 to 1.07
+     - 0.94 to 1.11
      - 0
    * - 4
      - +500
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.88 to 1.12
+     - 0.94 to 1.39
      - 0
    * - 4
      - +500
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.06 to 1.27
+     - 0.97 to 1.16
      - 0
    * - 4
      - +500
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.93 to 1.09
+     - 1.11 to 1.37
      - 0
    * - 4
      - +1000
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.90 to 1.06
+     - 0.99 to 1.11
      - 0
    * - 4
      - +1000
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.11 to 1.29
+     - 0.92 to 1.55
      - 0
    * - 4
      - +1000
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.92 to 1.11
+     - 0.95 to 1.10
      - 0
 
 The one point that misses at 8 lanes (+500 ppm, -6 dB, initial phase 0) locks its phase
-(-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble. At 8 lanes the gain
-load comes from the early windows of the preamble alone. Every sector of both builds decodes, none
-slips, and the jitter stays between 0.88 and 2.31 % T RMS.
+(-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble, the same figures as
+before the changes. It follows the point at 0 ppm and +6 dB, so it is read 12 dB low at the code
+it inherits, and its preamble starts on the clock edge. At 8 lanes the gain load comes from the
+coarse window alone. The other three 8-lane sectors read 12 dB low (-500, 0 and +1000 ppm, -6 dB,
+initial phase 0) end the preamble 0.0, -0.6 and +0.3 dB off, so the miss looks like the tail of
+the spread of one window rather than a bias. The 4-lane build averages 16 windows and lands the
+same sectors within 0.3 dB. A longer 8-lane average would move the new code past the last
+preamble samples. The miss has not been traced further. Every sector of both builds decodes, none
+slips, and the jitter stays between 0.89 and 2.31 % T RMS. The 8-lane sweep was run again with
+the groups of the coarse window tested in its first clock alone and gave the same figures at
+every point. The 4-lane rule did not change.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
-(``dv/model/read_acq_sweep.c``), in about a minute. Its noise draw differs from the testbench, so
-its counts can differ by a point. On the merged tree it locks 45 of 45 points at 8 lanes and 44 of
-45 at 4 lanes, where the miss is a +6 dB sector read after a -6 dB one (gain -11.4 dB off, see
-:doc:`known_issues`), with every sector good and the jitter at most 1.78 % T RMS.
+(``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
+so its counts can differ by a point. The table gives the run on the present loops (rail
+extension, 4-lane ``GAIN_SPAN`` of 25, and the balance of the coarse window taken on each clock
+and on each group of its first clock), seed 1, against the acquisition target. The phase and
+gain errors are the largest over the 8 lock samples of each point, and the drift is the largest
+of any later sample from the last preamble sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make acq_model``, seed 1)
+     - 8 lanes
+     - 4 lanes
+     - Target
+   * - Points locked
+     - 45 of 45
+     - 45 of 45
+     - 45 of 45
+   * - Largest phase error at the lock samples
+     - 0.125 T
+     - 0.081 T
+     - 0.125 T
+   * - Largest gain error at the lock samples, locked points
+     - 0.8 dB
+     - 0.5 dB
+     - 1 dB
+   * - Sectors good
+     - 45 of 45
+     - 45 of 45
+     - 45 of 45
+   * - Slipped, largest drift
+     - 0, 0.173 T
+     - 0, 0.108 T
+     - 0, 0.5 T
+   * - Jitter over the data field
+     - 1.00 to 1.78 % T RMS
+     - 0.92 to 1.64 % T RMS
+     - under 3 %
+
+Every point meets the target. The 8-lane point at 0 ppm, 0 dB and initial phase +0.25 T ends
+the preamble with a phase error of 0.125 T, at the limit. With the groups tested in every clock
+of the window, the sweep missed one 8-lane point, a -6 dB sector read after a +6 dB one
+(-500 ppm, initial phase 0) and so 12 dB low at the code it inherits. A group of 4 energy units
+after the first clock of its first preamble window, against a window sum of 54, kept the
+coarse window out for 3 clocks, and the new gain code reached ``adc`` after the preamble (gain 11.5 dB
+low at the lock samples). That window is now taken as the coarse window, and the point locks
+with 0.3 dB. It is the only point of the sweep whose coarse window holds a weak group after its
+first clock, and the later points differ only because the sectors they follow differ. On the
+earlier loops the sweep locked 45 and 44 points, and the 4-lane miss was also a -6 dB sector
+read after a +6 dB one (+1000 ppm, initial phase 0, gain 11.4 dB low).
+``make acq_model ACQ_ARGS="--sweep corners"`` runs the four corners with the preamble starts of
+``rd_acq_corners`` and locks all of them in both builds with the present loops, with 0.93 to
+1.35 % T RMS of jitter and every sector good. On the loops before the balance on groups it
+locked 1 of 4 at 8 lanes.
 ``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
 traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
+
+Gain steps between sectors
+--------------------------
+
+``make acq_steps`` measures on the C read model alone how a sector acquires when the sector
+before it had another gain error, so that it starts with a gain code that is off by the step.
+Each point reads the sector twice at the first gain error, which leaves the loops settled there,
+and then once at the second, which is measured. The pairs are -6 dB followed by +6, +3 and 0 dB,
+and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm, at 23 dB. A point is
+judged as in ``make acq``. The target also counts the ADC samples on the rails (31 or -32) among
+the first 32 preamble samples, which the coarse window reads when the preamble starts on a clock
+edge.
+
+The gate opens on the clock whose first sample lies nearest 4 clocks ahead of the preamble, so
+the preamble can start on any sample from half a clock before to half a clock after that edge.
+``make acq_steps`` slides the track by whole bits so that, for each pair and offset, the preamble
+starts once on every one of these samples (28 to 35 at 8 lanes, 14 to 17 at 4 lanes), with the
+initial phase cycling through 0, +0.25 and -0.45 T. That gives 24 points per pair at 8 lanes and
+12 at 4 lanes. The phase moves the start by one sample at some points, and each point prints the
+sample on which its preamble started. ``make acq_model`` does not control the start, and on seed
+1 it places the preamble on samples 30 to 33 and 15 to 17 only.
+You can trace the measured read of point N clock by clock with
+``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair index + LANES x offset
+index + position index).
+
+The table compares the earlier loops with the present ones, seed 1. Three changes lie between
+them: rail samples are moved 6 steps out in the acquisition tap, the 4-lane gain load comes one
+clock earlier, and the energy balance of the coarse window is taken on each group of its first
+clock besides each clock. Both runs used the same sweep, the first built with the read model of
+the earlier loops page. A test on every group of the window gave the same figures at every
+point. The gain error of a point is the one of its 8 lock samples that lies furthest from 0, and
+the clipped count is the mean over the points of the pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Before (dB)
+     - After (dB)
+     - Clipped of 32, earlier and present loops
+     - Gain error (dB), earlier loops, mean, min to max
+     - Locked, earlier loops
+     - Gain error (dB), present loops, mean, min to max
+     - Locked, present loops
+     - Sectors good, earlier and present loops
+   * - 8
+     - -6
+     - +6
+     - 13.3, 13.0
+     - +1.8, +0.0 to +3.4
+     - 5 of 24
+     - +0.3, -0.2 to +0.7
+     - 23 of 24
+     - 24, 24
+   * - 8
+     - -6
+     - +3
+     - 3.1, 2.6
+     - +0.5, -0.4 to +1.7
+     - 19 of 24
+     - +0.0, -0.6 to +0.6
+     - 24 of 24
+     - 24, 24
+   * - 8
+     - -6
+     - 0
+     - 0.0, 0.0
+     - +0.6, -0.6 to +1.7
+     - 17 of 24
+     - +0.1, -0.6 to +0.5
+     - 24 of 24
+     - 23, 24
+   * - 8
+     - +6
+     - -6
+     - 0.0, 0.0
+     - +0.4, -0.6 to +2.2
+     - 19 of 24
+     - +0.1, -1.0 to +1.5
+     - 21 of 24
+     - 24, 24
+   * - 8
+     - +6
+     - -3
+     - 0.0, 0.0
+     - +0.6, -0.4 to +1.5
+     - 18 of 24
+     - +0.4, -0.5 to +1.0
+     - 23 of 24
+     - 24, 24
+   * - 8
+     - +6
+     - 0
+     - 0.0, 0.0
+     - +0.4, -0.8 to +1.8
+     - 19 of 24
+     - +0.2, -0.5 to +1.1
+     - 23 of 24
+     - 24, 24
+   * - 4
+     - -6
+     - +6
+     - 13.5, 12.8
+     - +7.9, +0.5 to +12.6
+     - 1 of 12
+     - +0.1, -0.3 to +0.6
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - -6
+     - +3
+     - 3.2, 2.8
+     - +4.0, -0.2 to +9.6
+     - 7 of 12
+     - -0.1, -0.8 to +0.5
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - -6
+     - 0
+     - 0.1, 0.0
+     - +2.8, -0.3 to +6.6
+     - 7 of 12
+     - +0.1, -0.2 to +0.5
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - +6
+     - -6
+     - 0.0, 0.0
+     - -1.9, -11.4 to +0.3
+     - 10 of 12
+     - +0.0, -0.6 to +0.6
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - +6
+     - -3
+     - 0.0, 0.0
+     - -3.6, -8.4 to +0.2
+     - 7 of 12
+     - +0.0, -0.4 to +0.5
+     - 12 of 12
+     - 12, 12
+   * - 4
+     - +6
+     - 0
+     - 0.0, 0.0
+     - -0.8, -5.4 to +0.5
+     - 10 of 12
+     - +0.1, -0.4 to +0.9
+     - 12 of 12
+     - 12, 12
+
+The 4-lane build locks all 72 points with the present loops, against 42 before. On the earlier
+loops the 4-lane gain code reached ``adc`` one clock too late for the first lock samples
+whenever the preamble started off the clock edge (7 of 18 points locked on sample 14 and 7 of
+19 on sample 15), and those samples read the old code, off by the whole step.
+
+The 8-lane build locks 138 of 144 points, against 97 before, and 137 meet every figure. On the
+earlier loops every 8-lane miss but one was a gain more than 1 dB high with the phase locked,
+and the misses followed the preamble start rather than the step (4 of 18 points locked on
+sample 28 and 4 of 16 on sample 35). The balance test then took each clock as a whole and
+passed a first clock that still held up to 4 samples of erased track, and the 8-lane gain load
+is taken from the coarse window alone. With the rail extension and the 4-lane load alone, the
+8-lane build locked 107 of 144.
+
+The present 8-lane misses are these:
+
+* Three points end the preamble with the phase 0.136 to 0.148 T off: +6 dB after -6 dB
+  (-1000 ppm, 9 samples on the rails), -6 dB after +6 dB (0 ppm) and -3 dB after +6 dB
+  (+1000 ppm). The coarse window of the second one ends in the usual clock.
+* Three points land the gain 1.1 to 1.5 dB high with the preamble on samples 33 or 35, after a
+  step down from +6 dB. Three of the 144 settling reads at an unchanged gain, all with the
+  preamble on sample 35, miss by +1.1 to +1.4 dB as well.
+* One point (-3 dB after +6 dB, +1000 ppm, preamble on sample 29) locks but gives 3.27 % T RMS
+  of jitter, with a mean of -1.24 % and a drift of 0.232 T over the sector.
+
+The phase locked at every point of the earlier loops. The jitter stays at or below 2.73 % T RMS
+at 8 lanes on the earlier loops, and at or below 1.48 % at 4 lanes in both runs. Every sector
+that failed reported ``SYNC_MISSED`` with both loops locked at the marks, which is the sync-mark
+error event of :doc:`known_issues`: one of the measured 8-lane sectors on the earlier loops, and
+three settling reads and no measured sector on the present ones.
 
 Cycle slips
 -----------
@@ -1143,9 +1391,9 @@ Cycle slips
 ``make slips`` reads 2,000 sectors per build at 0, +1000 and -1000 ppm on the C read model with
 the loops closed from a cold start at 23 dB, and counts a slip when the true sampling offset
 crosses half a bit from the bit on which it started (the definition in :doc:`verification`). It
-takes about 15 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
+takes about 4 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
 -1000 ppm of each build on the design against the model (``dv/top/rd_slips_8``,
-``rd_slips_4``).
+``rd_slips_4``). The table gives the present loops.
 
 .. list-table::
    :header-rows: 1
@@ -1191,7 +1439,159 @@ takes about 15 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and
      - 2,000
      - 0
      - 1
-     - 0.212
+     - 0.209
+
+No sector slips. With the groups tested in every clock of the coarse window, the 8-lane sector
+1662 at +1000 ppm came within 0.005 T of a slip. One group of its first clean windows holds 13
+energy units against a mean of 22, so its coarse window ended 4 clocks late, its phase was
+0.405 T off at the end of the preamble and it drifted by 0.495 T (7 unlocked sectors at that
+offset). With the groups tested in the first clock alone the sector ends the preamble 0.109 T
+off and drifts by 0.175 T. The 8-lane rows were measured on the present rule (23 minutes for
+the 6,000 8-lane sectors on a loaded machine). The 4-lane rule did not change, so its rows are
+those of the run before. You can repeat one sector with
+``build/acq_model/read_slips 8 1000 1662 1 1 4`` after ``make slips``.
+
+Jitter over the longest k run
+-----------------------------
+
+``make acq_k_run`` reads cold-started sectors on the C read model with the loops closed at
+-3 dB of gain error, each with a random start phase. The k-run sectors hold the user word of
+``rd_k_run`` in every 16-bit slot, so that every boundary between two codewords without parity
+bits between them holds the longest zero run of the code. The random sectors are the
+comparison. Each case reads 20 sectors on seed 1 and passes when every sector stays under 3 % T
+RMS. The run takes about 30 seconds. The jitter is the RMS over the 20 sectors of the
+sector jitter of :doc:`verification`, and the slope is the regression of the timing error term
+of each data bit on the true offset of its two samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Offset (ppm)
+     - Data
+     - SNR (dB)
+     - Jitter (% T RMS)
+     - Worst sector (% T RMS)
+     - Sectors at 3 % or more
+     - Detector slope (per T and bit)
+   * - 8
+     - -1000
+     - k run
+     - 23
+     - 1.86
+     - 3.33
+     - 2
+     - 231
+   * - 8
+     - +1000
+     - k run
+     - 23
+     - 2.47
+     - 4.69
+     - 4
+     - 229
+   * - 8
+     - -1000
+     - k run
+     - noise off
+     - 1.84
+     - 3.54
+     - 2
+     - 211
+   * - 8
+     - -1000
+     - random
+     - 23
+     - 1.21
+     - 1.40
+     - 0
+     - 823
+   * - 4
+     - -1000
+     - k run
+     - 23
+     - 1.80
+     - 3.36
+     - 1
+     - 242
+   * - 4
+     - +1000
+     - k run
+     - 23
+     - 1.56
+     - 3.29
+     - 1
+     - 243
+   * - 4
+     - -1000
+     - random
+     - 23
+     - 1.09
+     - 1.35
+     - 0
+     - 842
+
+The target fails in 5 of the 7 cases, every k-run case of both builds. Each row of
+``build/acq_k_run.log`` also gives the frequency left when the data field reaches ``adc`` and
+the jitter of the first and last quarter of the data field, which show the slow pull-in of that
+frequency (:doc:`known_issues`). You can repeat one case with
+``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are
+kp and ki for both modes.
+
+Gain settling over back-to-back sectors
+---------------------------------------
+
+``make gain_settle`` reads 20 back-to-back sectors per build on the C read model with the zone
+and the LMS of ``lms_long_run`` (loaded zone, ``lms_shift`` 3, 0 ppm, 23 dB, seed 1), once with
+the LMS on and once with it off. Each sector is judged as in ``lms_long_run``: the 512-bit
+average of the gain code must stay within 3 codes of its value at bit 8,192. The zero-forcing
+level of a sector is the code at which a line fitted to the 512-bit means of the gain error term
+crosses zero. With the LMS on, the run gives the same worst sector as ``lms_long_run`` in both
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - LMS
+     - Worst drift (codes)
+     - Sectors over 3 codes
+     - Acquired code from the zero-forcing level (codes, mean)
+     - At bit 8,192
+     - At the end
+   * - 8
+     - on
+     - 4.00
+     - 1 of 20
+     - -6.49
+     - -2.56
+     - -0.09
+   * - 8
+     - off
+     - 4.00
+     - 1 of 20
+     - -6.47
+     - -2.55
+     - -0.32
+   * - 4
+     - on
+     - 3.00
+     - 0 of 20
+     - -3.24
+     - -1.65
+     - -0.01
+   * - 4
+     - off
+     - 3.00
+     - 0 of 20
+     - -3.38
+     - -1.76
+     - -0.18
+
+The target fails at 8 lanes. The gain code of every sector climbs from the acquired code to the
+zero-forcing level, so the drift measures how far below that level the acquisition lands
+(:doc:`known_issues`). You can pass another ``acq_level`` as the fifth argument of
+``build/acq_model/read_gain_settle 8 20 1 1``.
 
 Gate-level simulation
 ---------------------

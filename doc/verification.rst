@@ -222,7 +222,7 @@ word with the model and, for a ``GOOD`` sector, with the written data.
 Loop sweeps and slip count
 --------------------------
 
-The gain and timing loops are measured outside CI by four make targets on the C models, and
+The gain and timing loops are measured outside CI by six make targets on the C models, and
 ``make acq`` runs the same acquisition sweep on the design. Every target prints a table and ends
 with a pass and fail count.
 
@@ -237,7 +237,14 @@ with a pass and fail count.
        +6 dB, three start phases), one sector each
      - every point locks, decodes and stays under 3 % T RMS of jitter without a slip
    * - ``make acq_model``
-     - the same sweep on the read model alone
+     - the same sweep on the read model alone (``ACQ_ARGS="--sweep corners"`` runs the four
+       corners with the preamble starts of ``rd_acq_corners``)
+     - as ``make acq``
+   * - ``make acq_steps``
+     - the read model alone, a sector read after one with another gain error (-6 dB followed
+       by +6, +3 and 0 dB, and +6 dB followed by -6, -3 and 0 dB) at -1000, 0 and +1000 ppm,
+       with the preamble starting on every sample of a clock, 144 points at 8 lanes and 72 at
+       4 lanes
      - as ``make acq``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
@@ -245,6 +252,16 @@ with a pass and fail count.
        channel without noise (64 start phases per T) and at 23 dB (300 sectors per phase bucket)
      - the float windows show the fold predicted from the measured harmonics, every sector has
        a coarse window, and every window average of the applied phase lies within one code
+   * - ``make acq_k_run``
+     - the live read model closed on the channel, 20 cold-started sectors per case whose data
+       field repeats the longest k run, at -1000 and +1000 ppm in both builds and noise-free at
+       8 lanes, and random data at -1000 ppm for comparison
+     - every sector stays under 3 % T RMS of jitter
+   * - ``make gain_settle``
+     - the live read model closed on the channel, 20 back-to-back sectors per build with the zone
+       and LMS of ``lms_long_run``, with the LMS on and off
+     - every sector keeps the 512-bit average of the gain code within 3 codes of its value at
+       bit 8,192
    * - ``make slips``
      - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
        2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase
@@ -265,6 +282,56 @@ with its two jobs.
 cold start. The test fails on a slip, on a sector that is not ``GOOD`` and, as every read test
 does, on any clock in which the gain or phase code differs from the read model. The two tests
 reuse the binaries of ``rd_closed_plus1000_8`` and ``rd_acq_corners_4``.
+
+Timing checks of the read tests
+-------------------------------
+
+The read testbench measures the timing of a gate on its own, from the sampling instants of the
+channel model and the gain code that the AFE applied to each sample, so the design's loop
+registers do not enter the measurement. The acquisition requirement is checked with these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured as
+     - Limit
+   * - Phase lock
+     - offset of each of the last 8 preamble samples from its nearest bit centre
+     - within 0.125 T
+   * - Gain lock
+     - 0.1 (applied gain code - ``gain_default``) + channel gain error, at the same samples
+     - within 1 dB
+   * - Jitter
+     - RMS offset from the bit centre over the data field, mean removed
+     - under 3 % T
+   * - Slip
+     - drift of any later sample from the last preamble sample
+     - at most 0.5 T
+
+The tests below fail on any of these. A gate also fails when it holds no lock sample or fewer
+than half the data field. Each measured gate prints its figures, so you can read them from the
+test log even when the test passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Gates checked
+   * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
+     - one sector at each corner of +-1000 ppm and +-6 dB, initial phase 0.3 T, each read
+       after the one before, so every corner after the first follows a 12 dB step. The
+       preamble starts half a clock
+       before and after the clock edge in turn (gate samples 28 and 35 at 8 lanes, 14 and 17
+       at 4 lanes), where the gain load has the least room
+   * - ``rd_k_run_8``, ``rd_k_run_4``
+     - a sector whose data field repeats the longest zero run of the modulation code, read at
+       +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
+   * - ``rd_slips_8``, ``rd_slips_4``
+     - one cold-started sector at +1000 ppm and one at -1000 ppm
+   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
+     - each of 4 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
 
 Cover points
 ------------

@@ -59,7 +59,7 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
    * - ``GAIN_SPAN``
      - clocks from the coarse window end to the gain load
      - 10
-     - 26
+     - 25
    * - ``FIT_SPAN``
      - clocks from the coarse window end to the last fit clock
      - 40
@@ -194,7 +194,8 @@ Acquisition tap
 ---------------
 
 The estimator reads the ADC samples w(k) of the ``adc`` interface (taken as 0 when
-``adc.valid`` is low). The RTL forms the sums of a clock from the first alignment register
+``adc.valid`` is low). A sample on the rail is moved 6 steps beyond it before any other use, so
+31 is taken as 37 and -32 as -38. All other samples are taken as they are. The RTL forms the sums of a clock from the first alignment register
 (``next_data``), one clock before the samples are on ``adc``. The applied codes of ``adc``
 clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in clock c with its 13 low
 bits cleared (the phase of the code that the AFE applies) and G(a) is the ``gain_code`` visible
@@ -205,6 +206,15 @@ Clock a is flagged when any of these holds: ``adc.valid`` is low in clock a, a b
 carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the dropout run as
 defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
 of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
+
+The rail extension keeps a preamble that clips from reading low. A sector that follows one
+with a gain error 12 dB apart is read 12 dB high at the code that it inherits, and its coarse
+window then holds samples up to 19 steps past the rail. Over the clipped samples of the model's
+corner sweep (``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean
+overshoot is 6.4 steps, counted with a copy of the channel model that records each sample before
+the ADC limits it (not part of the repository). Without the extension the gain of such a sector
+ends the preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). A window that stays within the
+rail is not changed.
 
 Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
 4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
@@ -274,19 +284,29 @@ with the values taken as signed 26-bit numbers.
 Coarse window
 -------------
 
-The coarse window is the first accepted window whose end a1 has index j <= J_LAST, in which every
-clock c has 8 C XE(c) >= 5 SE, and to all of whose clocks one gain code was applied (G(c) equal
-for its C clocks). It is normally the window of the first C preamble clocks. The energy balance
-keeps out a window that still holds erased track from a gate that opened early, whose short sum
-vector would scale the fit wrongly. If none is accepted, the sector has no acquisition (see
-"Without a coarse window"). Its sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 are kept
-for the sector, together with
+The coarse window is the first accepted window whose end a1 has index j <= J_LAST, whose energy
+is balanced, and to all of whose clocks one gain code was applied (G(c) equal for its C clocks).
+The energy is balanced when every clock c of the window has 8 C XE(c) >= 5 SE and every group of
+its first clock has 64 E_g >= 5 SE. The coarse window is normally the window of the first C
+preamble clocks. If none is accepted, the sector has no acquisition (see "Without a coarse
+window"). The sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 of the coarse window are
+kept for the sector, together with
 
 .. math::
 
    \theta_1 = \mathrm{wrap20}(\tau_1 - \bar U_1), \qquad G_1 = G(a_1)
 
 θ1 is the phase of the channel at the window centre, free of the phase that was applied.
+
+The balance keeps out a window that still holds erased track from a gate that opened early,
+whose short sum vector would scale the fit wrongly and whose level would set the gain high.
+Erased track can only lead a window, so the groups are tested in its first clock alone. At 8
+lanes a first clock whose second group alone holds preamble carries about two thirds of the mean
+clock energy and passes the test on clocks, and the gain of that window, with 7 groups of
+preamble in 8, would land about 1.2 dB high. A test on every group of the window would instead
+reject clean windows in which one group of four samples reads low in the noise, as it can in a
+preamble read 12 dB low, and the coarse window would come up to 4 clocks late. At 4 lanes
+a group is a clock, so both tests are the test on each clock.
 
 Because the window is judged on its own flags, an asperity that starts just after it does not
 stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").
@@ -479,10 +499,10 @@ A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones 
 
 Because the zone default is never loaded while a window is open, every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
-ending in clocks a1 to a1 + 16 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
-a1 + 15 and a1 + 31. When the coarse window is the first preamble window, that is one clock
-before the last preamble clock, so the lock samples see the new code also when the preamble
-starts in the middle of a clock. The gain load is dropped in a clock with ``gain_freeze`` high.
+ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
+a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
+preamble samples lie in that clock or later also when the preamble starts up to LANES - 1 bits
+before a clock boundary, so every lock sample sees the new code. The gain load is dropped in a clock with ``gain_freeze`` high.
 
 Without a coarse window
 -----------------------
@@ -540,7 +560,7 @@ later.
      - 33
    * - Gain load, new code, its samples on ``adc``
      - 13, 14, 18
-     - 33, 34, 38
+     - 32, 33, 37
    * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
@@ -848,13 +868,18 @@ Tests
      - What it covers
      - Result
    * - ``dv/unit/loop_random_8``, ``loop_random_4``
-     - About 45 sectors per seed with random zones, 2T preambles of random amplitude, phase and
-       drift or none at all, gap fields in half of them, random data, flag bursts, a decision
-       stream that overlaps the next sector's start, erasure bursts, sync pulses, timing and gain
-       freezes, RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and
-       ``freq`` are compared every clock with a testbench reference.
+     - About 45 sectors per seed with random zones, 2T preambles of random amplitude (one
+       sector in four past the ADC rail), phase and drift or none at all, starting inside a
+       clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
+       in four, gap fields in half of them, random data, flag bursts, a decision stream that
+       overlaps the next sector's start, erasure bursts, sync pulses, timing and gain freezes,
+       RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and ``freq`` are
+       compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
-       cancelled flag, gain load and frequency load of the page is reached)
+       cancelled flag, gain load and frequency load of the page is reached, and each seed has
+       clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
+       clock alone (2 to 6 per seed) and takes coarse windows with a weak group in a later clock
+       (4 to 8).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -11,10 +11,12 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4}
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
+STEP_ROW = re.compile(r"^step row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
+STEP_PAIR = re.compile(r"^step pair \|(.*)$")
 
 
 def existing_binary(test):
@@ -59,13 +61,15 @@ def sweep_build(lanes, sweep, seed, max_clocks, reuse):
     print(f"acq: {sweep} sweep of crz_rdc{lanes}", flush=True)
     args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}", "+scenario=acquisition",
             f"+sweep={sweep}", f"+max_clocks={max_clocks}"]
-    return run_sweep(args, f"crz_rdc{lanes}", sweep, log_path)
+    return run_sweep(args, f"crz_rdc{lanes}", sweep, lanes, log_path)
 
 
-def run_sweep(args, label, sweep, log_path):
+def run_sweep(args, label, sweep, lanes, log_path):
     """Run one sweep binary, echo its points and collect its rows and slips."""
     rows = []
     slips = []
+    steps = []
+    pairs = []
     problems = []
     passed = False
     with open(log_path, "a") as log:
@@ -74,11 +78,17 @@ def run_sweep(args, label, sweep, log_path):
         for line in proc.stdout:
             log.write(line)
             line = line.rstrip("\n")
-            if line.startswith("point ") or line.startswith("acquisition:"):
+            if line.startswith(("point ", "acquisition:", "gain steps:")):
                 print(f"  {line}", flush=True)
             match = ROW.match(line)
             if match:
                 rows.append(match.groups())
+            match = STEP_ROW.match(line)
+            if match:
+                steps.append(match.groups())
+            match = STEP_PAIR.match(line)
+            if match:
+                pairs.append([field.strip() for field in match.group(1).split("|")])
             match = POINT.match(line)
             if match:
                 slips.append(match.groups())
@@ -89,12 +99,14 @@ def run_sweep(args, label, sweep, log_path):
         proc.wait()
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
-    if len(rows) != POINTS_PER_BUILD[sweep]:
-        problems.append(f"{label}: {len(rows)} points reported, "
-                        f"{POINTS_PER_BUILD[sweep]} expected")
+    reported = len(steps) if sweep == "steps" else len(rows)
+    # the step sweep takes one preamble position per lane
+    expected = POINTS_PER_BUILD[sweep] * (lanes if sweep == "steps" else 1)
+    if reported != expected:
+        problems.append(f"{label}: {reported} points reported, {expected} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
-    return (rows, slips), problems
+    return (rows, slips, pairs), problems
 
 
 def build_model(log_path, name="read_acq_sweep"):
@@ -116,7 +128,7 @@ def sweep_model(lanes, sweep, seed, binary):
     log_path.write_text("")
     print(f"acq: {sweep} sweep of the read model at {lanes} lanes", flush=True)
     return run_sweep([str(binary), str(lanes), sweep, str(seed)], f"model {lanes} lanes", sweep,
-                     log_path)
+                     lanes, log_path)
 
 
 def phase_sweep(points, repeats, lead):
@@ -146,9 +158,85 @@ def phase_sweep(points, repeats, lead):
     return 1 if failed else 0
 
 
+K_RUN_CASES = [(8, -1000, "k", 23), (8, 1000, "k", 23), (8, -1000, "k", 300),
+               (8, -1000, "random", 23), (4, -1000, "k", 23), (4, 1000, "k", 23),
+               (4, -1000, "random", 23)]
+
+
+def k_run_sweep(sectors, seed):
+    """Jitter of cold-started sectors whose data field repeats the longest k run."""
+    log_path = ROOT / "build" / "acq_k_run.log"
+    print("acq_k_run: building the k-run reads", flush=True)
+    ok, binary = build_model(ROOT / "build" / "acq_k_run_build.log", "read_k_run")
+    if not ok:
+        print("acq_k_run: build failed (see build/acq_k_run_build.log)")
+        print("acq_k_run: 0 passed, 1 failed")
+        return 1
+
+    # Run each case and judge every sector of it against the jitter target
+    passed = failed = 0
+    with open(log_path, "w") as log:
+        for lanes, ppm, data, snr in K_RUN_CASES:
+            done = subprocess.run([str(binary), str(lanes), str(ppm), data, str(snr), "1", "6",
+                                   str(sectors), str(seed)], cwd=ROOT, capture_output=True,
+                                  text=True)
+            log.write(done.stdout)
+            rows = [line for line in done.stdout.splitlines() if line.startswith("k run row")]
+            jitters = [float(re.search(r"jitter ([\d.]+)", row).group(1)) for row in rows]
+            over = sum(j >= 3.0 for j in jitters)
+            total = [line for line in done.stdout.splitlines() if line.startswith("k run: ")]
+            print(total[-1] if total else f"acq_k_run: {lanes} lanes {ppm} ppm: no summary",
+                  flush=True)
+            if done.returncode != 0 or len(rows) != sectors or over:
+                failed += 1
+                print(f"acq_k_run: {lanes} lanes, {ppm:+d} ppm, {data} data, {snr} dB: {over} of "
+                      f"{len(rows)} sectors at or over 3 % T RMS", flush=True)
+            else:
+                passed += 1
+    print(f"acq_k_run: rows of every sector in {log_path.relative_to(ROOT)}")
+    print(f"acq_k_run: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def gain_settle(sectors, seed):
+    """Gain code over back-to-back sectors against its zero-forcing level, LMS on and off."""
+    log_path = ROOT / "build" / "gain_settle.log"
+    print("gain_settle: building the back-to-back reads", flush=True)
+    ok, binary = build_model(ROOT / "build" / "gain_settle_build.log", "read_gain_settle")
+    if not ok:
+        print("gain_settle: build failed (see build/gain_settle_build.log)")
+        print("gain_settle: 0 passed, 1 failed")
+        return 1
+
+    # Run each build with the LMS on and off and judge the drift as lms_long_run does
+    passed = failed = 0
+    with open(log_path, "w") as log:
+        for lanes in (8, 4):
+            for lms in (1, 0):
+                done = subprocess.run([str(binary), str(lanes), str(sectors), str(seed), str(lms)],
+                                      cwd=ROOT, capture_output=True, text=True)
+                log.write(done.stdout)
+                rows = [line for line in done.stdout.splitlines()
+                        if line.startswith("settle row")]
+                total = [line for line in done.stdout.splitlines()
+                         if line.startswith("gain settle: ") and "worst" in line]
+                print(total[-1] if total else f"gain_settle: {lanes} lanes: no summary",
+                      flush=True)
+                over = re.search(r"(\d+) over", total[-1]) if total else None
+                if done.returncode != 0 or len(rows) != sectors or not over or int(over.group(1)):
+                    failed += 1
+                    print(f"gain_settle: {lanes} lanes, LMS {'on' if lms else 'off'}: failed",
+                          flush=True)
+                else:
+                    passed += 1
+    print(f"gain_settle: rows of every sector in {log_path.relative_to(ROOT)}")
+    print(f"gain_settle: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
-    rows, slips = result
+    rows, slips, _pairs = result
     groups = {}
     for lanes, ppm, gain, _phase, gain_lock, phase_lock, jitter, sector in rows:
         key = (int(lanes), int(ppm), int(gain))
@@ -166,6 +254,17 @@ def summary(result):
             groups.items(), key=lambda item: (-item[0][0], item[0][1], item[0][2])):
         lines.append(f"| {lanes} | {ppm:+d} | {gain:+d} | {locked} of {count} | {good} of {count} | "
                      f"{min(jitter):.2f} to {max(jitter):.2f} | {slips} |")
+    return lines
+
+
+def step_summary(pairs):
+    """Gain lock after a step in gain error, per build and pair of sectors."""
+    lines = ["| Lanes | Before (dB) | After (dB) | Points | Settled before | Clipped in the first "
+             "window (of 32) | Gain error at the preamble end (dB), mean | min | max | "
+             "Points locked | Sectors good |",
+             "|---|---|---|---|---|---|---|---|---|---|---|"]
+    for pair in pairs:
+        lines.append("| " + " | ".join(pair) + " |")
     return lines
 
 
@@ -187,7 +286,21 @@ def main():
                         help="with --phase, noisy sectors per offset bucket")
     parser.add_argument("--lead", type=int, default=4,
                         help="with --phase, clocks between the sector start and the preamble")
+    parser.add_argument("--k-run", action="store_true",
+                        help="jitter over the longest k run on the read model")
+    parser.add_argument("--sectors", type=int, default=20,
+                        help="with --k-run or --gain-settle, sectors per case")
+    parser.add_argument("--gain-settle", action="store_true",
+                        help="gain code against its zero-forcing level over back-to-back sectors")
     opts = parser.parse_args()
+    if opts.gain_settle:
+        return gain_settle(opts.sectors, opts.seed)
+    if opts.k_run:
+        return k_run_sweep(opts.sectors, opts.seed)
+    if opts.sweep == "steps" and not opts.model:
+        print("acq: the gain step sweep runs on the read model alone (add --model)")
+        print("acq: 0 passed, 1 failed")
+        return 1
     if opts.phase:
         return phase_sweep(opts.points, opts.repeats, opts.lead)
 
@@ -204,6 +317,7 @@ def main():
 
     all_rows = []
     all_slips = []
+    all_pairs = []
     problems = []
     passed = failed = 0
     for lanes in [int(b) for b in opts.builds.split(",")]:
@@ -215,20 +329,28 @@ def main():
         if result:
             all_rows += result[0]
             all_slips += result[1]
+            all_pairs += result[2]
         problems += build_problems
         if build_problems:
             failed += 1
         else:
             passed += 1
 
-    # Print the points and the summary by offset and gain error
+    # Print the pairs of a step sweep, or the points and the summary by offset and gain error
+    if opts.sweep == "steps":
+        for line in step_summary(all_pairs):
+            print(line)
+        for problem in problems:
+            print(f"acq: {problem}")
+        print(f"acq: {passed} passed, {failed} failed")
+        return 1 if failed else 0
     print("| Lanes | ppm | Gain error (dB) | Phase (T) | Gain lock | Phase lock | "
           "Jitter (% T RMS) | Sector |")
     print("|---|---|---|---|---|---|---|---|")
     for row in all_rows:
         print("| " + " | ".join(row) + " |")
     print()
-    for line in summary((all_rows, all_slips)):
+    for line in summary((all_rows, all_slips, all_pairs)):
         print(line)
     for problem in problems:
         print(f"acq: {problem}")

@@ -21,6 +21,9 @@
 #define GAIN_LEAD 10
 #define NO_WINDOW_LOAD 3
 #define FIT_OUTLIER (1L << 18)
+#define ADC_TOP 31
+#define ADC_BOTTOM (-32)
+#define RAIL_EXTENSION 6
 #define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -175,7 +178,7 @@ static void build_tables(void)
     k->clocks = 32 / lanes;
     k->clock_shift = lanes == 8 ? 2 : 3;
     k->last_coarse = lanes == 8 ? 39 : 87;
-    k->gain_span = lanes == 8 ? 10 : 26;
+    k->gain_span = lanes == 8 ? 10 : 25;
     k->fit_span = lanes == 8 ? 40 : 80;
     k->fit_latest = lanes == 8 ? 47 : 95;
     k->prior = lanes == 8 ? 28 : 225;
@@ -302,10 +305,17 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
 
-  /* a coarse window needs five eighths of the mean energy in every clock */
-  for (c = end - k->clocks + 1; c <= end; c++)
+  /* five eighths of the mean energy in every clock, and in every group of the first clock */
+  for (c = end - k->clocks + 1; c <= end; c++) {
+    int g;
+
     if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
       w->balanced = 0;
+    if (c == end - k->clocks + 1)
+      for (g = 0; g < k->groups; g++)
+        if (64L * loops->group_e[ring(c)][g] < 5L * sum_e)
+          w->balanced = 0;
+  }
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
@@ -409,11 +419,17 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
       loops->flagged[slot] = 1;
   for (g = 0; g < lanes / 4; g++) {
     int w[4];
-    for (i = 0; i < 4; i++)
+    for (i = 0; i < 4; i++) {
       w[i] = in->valid ? in->adc[4 * g + i] : 0;
+      if (w[i] == ADC_TOP)
+        w[i] = ADC_TOP + RAIL_EXTENSION;
+      else if (w[i] == ADC_BOTTOM)
+        w[i] = ADC_BOTTOM - RAIL_EXTENSION;
+    }
+    loops->group_e[slot][g] = (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
     loops->sum_i[slot] += (int16_t)(w[0] - w[2]);
     loops->sum_q[slot] += (int16_t)(w[3] - w[1]);
-    loops->sum_e[slot] += (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
+    loops->sum_e[slot] += loops->group_e[slot][g];
     loops->sum_r[slot] += (int16_t)(abs(w[0] + w[2]) + abs(w[1] + w[3]));
   }
 }

@@ -107,14 +107,16 @@ the flow, each with the make target that measured it.
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.43 dB with the loops closed (floating point 23.11 dB, fixed point 23.54 dB) | within 0.5 dB | `make accuracy` (`dv/accuracy/accuracy.rst`) |
 | Acquisition in a 160-bit preamble, 8 lanes | 44 of 45 sweep points locked, 45 of 45 sectors good, no slip; the miss is a gain 1.1 dB off at +500 ppm, -6 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Acquisition in a 160-bit preamble, 4 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | 1.04 to 2.31 % T RMS at 8 lanes, 0.88 to 1.92 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
+| Residual timing jitter | 1.04 to 2.31 % T RMS at 8 lanes, 0.89 to 1.55 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
+| Jitter over the longest k run, read model, 20 cold-started sectors per case | 1.86 and 2.47 % T RMS at -1000 and +1000 ppm with 2 and 4 sectors at 3 % or more (worst 4.69 %) at 8 lanes, 1.80 and 1.56 % with 1 sector each (worst 3.36 %) at 4 lanes; random data 1.21 and 1.09 % | every sector under 3 % T RMS | `make acq_k_run` |
+| Gain drift over back-to-back sectors with the LMS, read model | 4.00 codes in 1 of 20 sectors at 8 lanes, 3.00 at 4 lanes | within 3 codes | `make gain_settle` (`dv/unit/lms_long_run_8`, `lms_long_run_4`) |
 | Cycle slips, loops closed, cold start at 0 and +-1000 ppm | none in 12,000 sectors (2,000 per build and offset) | none | `make slips` |
 | Equalizer LMS from detuned taps (unit) | MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 324.5 adapted against 326.2 with the factory taps and 437.9 with the detuned taps held; 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_fdts_syn` (8-lane FDTS) layout, ASAP7, 425 MHz | 30,023 cells, 3,809 um2, setup slack +489 ps (slow) and +1,115 ps (fast), hold slack +50 ps and +17 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_fdts_syn` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
-| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
+| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit, before the acquisition tap and balance changes: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
 | Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
 
 ## Checks
