@@ -68,13 +68,47 @@ like any other, and only its forced frame is placed differently (see "Flagged pr
 Sync search
 -----------
 
-The distance of a mark ``M`` (``SYNC_MARK_A`` or ``SYNC_MARK_B``) at end position ``q`` compares
-code bit ``c(q-31+i)`` with ``M[31-i]`` for ``i = 0..31``, so that bit 31 of the mark is the
-earliest bit. Erased bits are left out. ``D(q)`` is the number of unerased bits that differ and
-``N(q)`` is the number of unerased bits. The mark matches at ``q`` when
-``D(q) <= fmt.sync_max_distance`` and ``N(q) >= fmt.sync_min_bits``. In each window, the first
-(smallest) matching position is taken, and a match at the last position of a window is accepted
-like any other.
+The marks are searched on transition bits ``s(b) = c(b) xor c(b-1)``, which equal
+``x(b) xor x(b-2)``. The error event of the [3, 0, -3] target that flips alternate NRZ bits of a
+run inverts a whole run of code bits, and its noiseless samples differ from the written ones in
+two places only. Such an event changes exactly two transition bits, at the first flipped code bit
+and one past the last, however long the run is. A single wrong decision also changes two. The
+bit before bit 0 is taken as erased, so ``s(0)`` is always erased, and ``s(b)`` is erased when bit
+``b`` or bit ``b-1`` is erased.
+
+Each mark ``M`` is compared with its own transition pattern ``M'``, with
+``M'[j] = M[j] xor M[j+1]`` for ``j < 31``. The bit ahead of a mark is the last bit of the preamble or of the gap field, and
+it is 1 in both fields, so ``M'[31] = M[31] xor 1``. This gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mark
+     - ``M``
+     - ``M'``
+   * - A
+     - ``SYNC_MARK_A`` = 0x31EE6C16
+     - ``SYNC_DIFF_A`` = 0xA9195A1D
+   * - B
+     - ``SYNC_MARK_B`` = 0xC27B0352
+     - ``SYNC_DIFF_B`` = 0x234682FB
+
+The distance of a mark at end position ``q`` compares ``s(q-31+i)`` with ``M'[31-i]`` for
+``i = 0..31``, so that bit 31 of the mark is the earliest bit. Its first transition bit
+``s(q-31)`` thus takes in the bit ahead of the mark, ``c(q-32)``, which lies in the preamble or
+the gap field, and it is erased when that bit is erased. Erased transition bits are left out.
+``D(q)`` is the number of unerased transition bits that differ and ``N(q)`` is the number of
+unerased transition bits. The mark matches at ``q`` when ``D(q) <= fmt.sync_max_distance`` and
+``N(q) >= fmt.sync_min_bits``. Mark A and mark B follow the same rule with their own ``M'``. In
+each window, the first (smallest) matching position is taken, and a match at the last position of
+a window is accepted like any other.
+
+Both registers therefore count transition bits. An error event or a wrong decision inside a mark
+adds 2 to ``D(q)``. It adds 1 when its flipped code bits include the bit ahead of the mark or the
+last bit of the mark, because its other transition then lies outside the mark. The default limit
+of 4 therefore accepts two events of any length. An erased run of ``m`` code bits inside a mark
+removes ``m + 1`` transition bits from ``N(q)``, or ``m`` when it ends at the last bit of the
+mark.
 
 The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = fmt.sync_late``:
 
@@ -126,12 +160,44 @@ Window A of a late detection holds ``225 + early + late`` positions (249 with th
 register values) instead of ``384 + late - P``. With the defaults, a detection is late from
 ``P = 152`` on, and the window grows from 49 to 248 positions (``P`` from 351 down to 152) to
 249. A random 32-bit word lies within 4 bit errors of a given mark with probability 9.65e-6, so
-either mark matches random code bits at one position with probability 1.93e-5. The false-sync
-probability of a late-detected sector on random data therefore rises from 0.9e-3 to 4.8e-3 at
-most, for ``P`` near 351. The longest window A still belongs to the earliest detection
-(``P = T``, 368 positions with ``T = 32``), so the bound for any detected sector stays at
-7.1e-3. Note that the bits behind a late detection are preamble, mark A and gap field and not
-random data, and each mark lies 16 bits from the 2T pattern in either phase.
+either mark matches random code bits at one position with probability 1.93e-5. The transition
+bits of random code bits are themselves independent and uniform, so these figures are the same in
+the transition domain as for a match on code bits. The false-sync probability of a late-detected
+sector on random data therefore rises from 0.9e-3 to 4.8e-3 at most, for ``P`` near 351. The
+longest window A still belongs to the earliest detection (``P = T``, 368 positions with
+``T = 32``), so the bound for any detected sector stays at 7.1e-3, as it was with the match on
+code bits.
+
+Note that the bits around the marks are not random data. Their distances in the transition domain
+are given below, with the figures of a match on code bits for comparison. A window shifted by 1 to
+8 bits in the written sector counts the data bits after mark B as unknown, and so does the
+nearest window, which is any other end position from bit 31 to bit 447 with at least 24 known
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance
+     - Mark A
+     - Mark B
+     - Code bits (A, B)
+   * - Own copy shifted by 1 to 8 bits
+     - 13
+     - 12
+     - 14, 12
+   * - 2T pattern (a run of ones in the transition domain)
+     - 17
+     - 17
+     - 16, 16
+   * - Nearest other window
+     - 10 (end 390)
+     - 8 (end 204)
+     - 11, 12
+
+The nearest window of mark B covers the end of mark A and the start of the gap field. It can only
+frame the sector when mark A has already failed at bit 191, because the earlier match is taken.
+``python3 dv/scripts/sync_mark_distances.py`` prints these figures and the bounds above and fails
+when one of them falls short of this page.
 
 Flagged preamble
 ~~~~~~~~~~~~~~~~
