@@ -17,14 +17,24 @@ module crz_format_sync #(
 );
   import crz_pkg::*;
 
-  localparam int unsigned HIST = SYNC_BITS - 1;
+  // Keep one bit more than a mark, because its first transition reaches into the field ahead
+  localparam int unsigned HIST = SYNC_BITS;
   localparam int unsigned SPAN = HIST + LANES;
   localparam int unsigned GROUPS = SYNC_BITS / 8;
+
+  // The preamble and the gap field both end on a code bit of 1
+  localparam logic FIELD_LAST = 1'b1;
+  localparam logic [SYNC_BITS-1:0] SYNC_DIFF_A =
+      SYNC_MARK_A ^ {FIELD_LAST, SYNC_MARK_A[SYNC_BITS-1:1]};
+  localparam logic [SYNC_BITS-1:0] SYNC_DIFF_B =
+      SYNC_MARK_B ^ {FIELD_LAST, SYNC_MARK_B[SYNC_BITS-1:1]};
 
   logic [HIST-1:0] hist_code;
   logic [HIST-1:0] hist_erase;
   logic [SPAN-1:0] span_code;
   logic [SPAN-1:0] span_erase;
+  logic [SPAN-2:0] span_trans;
+  logic [SPAN-2:0] span_trans_erase;
 
   logic [LANES-1:0][GROUPS-1:0][3:0] part_a;
   logic [LANES-1:0][GROUPS-1:0][3:0] part_b;
@@ -53,6 +63,10 @@ module crz_format_sync #(
     end
   end
 
+  // Form transition bits
+  assign span_trans = span_code[SPAN-1:1] ^ span_code[SPAN-2:0];
+  assign span_trans_erase = span_erase[SPAN-1:1] | span_erase[SPAN-2:0];
+
   // Count mismatches per group of eight
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -61,10 +75,10 @@ module crz_format_sync #(
         part_b[i][g] = '0;
         part_n[i][g] = '0;
         for (int k = 8 * g; k < 8 * g + 8; k++) begin
-          if (!span_erase[i+k]) begin
+          if (!span_trans_erase[i+k]) begin
             part_n[i][g] = part_n[i][g] + 4'd1;
-            part_a[i][g] = part_a[i][g] + 4'(span_code[i+k] ^ SYNC_MARK_A[SYNC_BITS-1-k]);
-            part_b[i][g] = part_b[i][g] + 4'(span_code[i+k] ^ SYNC_MARK_B[SYNC_BITS-1-k]);
+            part_a[i][g] = part_a[i][g] + 4'(span_trans[i+k] ^ SYNC_DIFF_A[SYNC_BITS-1-k]);
+            part_b[i][g] = part_b[i][g] + 4'(span_trans[i+k] ^ SYNC_DIFF_B[SYNC_BITS-1-k]);
           end
         end
       end
