@@ -692,10 +692,8 @@ module crz_fmt_tb #(
         for (int i = 0; i < 6; i++) code[SYNC_B_OFFSET+3*i] ^= 1'b1;
       end
 
-      // Put exactly four or five errors into mark A
-      if (n == 2 || n == 3) begin
-        for (int i = 0; i < n + 2; i++) code[SYNC_A_OFFSET+5*i] ^= 1'b1;
-      end
+      // Put exactly four or five transition errors into mark A
+      if (n == 2 || n == 3) spoil_mark(SYNC_A_OFFSET, n + 2, 0);
 
       // Move mark A to the early margin and one bit past it
       if (n == 4 || n == 5) begin
@@ -920,28 +918,43 @@ module crz_fmt_tb #(
     run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
   endtask
 
-  // Flip or erase some bits of mark B at its nominal place
-  function automatic void spoil_mark_b(int flips, int erasures);
-    int place[SYNC_BITS];
-    foreach (place[i]) place[i] = i;
+  // Spoil a mark at its nominal place by exactly the given number of transition bits, and erase
+  // exactly the given number of them. A run of flipped code bits changes the transitions at its
+  // two ends only, so the flips are made as runs between the chosen transitions.
+  function automatic void spoil_mark(int offset, int flips, int erasures);
+    int last;
+    int place[$];
+    last = offset + SYNC_BITS - 1;
+
+    // Erase a run that ends on the last bit, or a run one bit shorter inside the mark
+    if (erasures > 1 && $urandom_range(0, 1) == 1) begin
+      int start;
+      start = offset + int'($urandom_range(0, SYNC_BITS - erasures));
+      for (int i = start; i < start + erasures - 1; i++) erase[i] = 1'b1;
+    end else begin
+      for (int i = last - erasures + 1; i <= last; i++) erase[i] = 1'b1;
+    end
+
+    // Pick the transitions among the unerased ones
+    for (int i = offset; i <= last; i++) if (!erase[i] && !erase[i-1]) place.push_back(i);
     place.shuffle();
-    for (int i = 0; i < erasures; i++) erase[SYNC_B_OFFSET+place[i]] = 1'b1;
-    for (int i = erasures; i < erasures + flips; i++) begin
-      code[SYNC_B_OFFSET+place[i]] = !code[SYNC_B_OFFSET+place[i]];
+    place = place[0:flips-1];
+    place.sort();
+
+    // Flip the code bits between pairs, and through the last bit for an odd count
+    for (int j = 0; j < flips; j += 2) begin
+      int stop;
+      stop = (j + 1 < flips) ? place[j+1] - 1 : last;
+      for (int i = place[j]; i <= stop; i++) code[i] = !code[i];
     end
   endfunction
 
-  // Miss mark A by erasing it or by one flip past the distance limit
+  // Miss mark A by erasing it or by one transition past the distance limit
   function automatic void miss_mark_a(bit by_erasure, int max_distance);
     if (by_erasure) begin
       for (int i = SYNC_A_OFFSET - 40; i < SYNC_A_OFFSET + SYNC_BITS + 40; i++) erase[i] = 1'b1;
     end else begin
-      int place[SYNC_BITS];
-      foreach (place[i]) place[i] = i;
-      place.shuffle();
-      for (int i = 0; i <= max_distance; i++) begin
-        code[SYNC_A_OFFSET+place[i]] = !code[SYNC_A_OFFSET+place[i]];
-      end
+      spoil_mark(SYNC_A_OFFSET, max_distance + 1, 0);
     end
   endfunction
 
@@ -967,7 +980,7 @@ module crz_fmt_tb #(
       for (int draw = 0; draw < 20; draw++) begin
         build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
         miss_mark_a(n % 2 == 0, limit);
-        spoil_mark_b(limit, erasures);
+        spoil_mark(SYNC_B_OFFSET, limit, erasures);
         o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
         if (o.framed && o.decide_bit == nominal_b) break;
         $display("mark B alone: draw %0d frames at bit %0d, drawing again", draw, o.decide_bit);
@@ -986,7 +999,7 @@ module crz_fmt_tb #(
       // One difference too many
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
       miss_mark_a(n % 2 == 1, limit);
-      spoil_mark_b(limit + 1, erasures);
+      spoil_mark(SYNC_B_OFFSET, limit + 1, erasures);
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       if (o.framed && o.decide_bit == nominal_b)
         fail($sformatf("case %0d: over-distance mark B still matches", n));
@@ -998,7 +1011,7 @@ module crz_fmt_tb #(
       // One unerased bit too few
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
       miss_mark_a(1'b1, limit);
-      spoil_mark_b(0, erasures + 1);
+      spoil_mark(SYNC_B_OFFSET, 0, erasures + 1);
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       if (o.framed && o.decide_bit == nominal_b)
         fail($sformatf("case %0d: mark B with too few bits still matches", n));
