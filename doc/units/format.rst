@@ -193,11 +193,19 @@ bits.
      - 10 (end 390)
      - 8 (end 204)
      - 11, 12
+   * - Fewest wrong code bits for a match at another window
+     - 3 (end 390)
+     - 3 (end 204)
+     - 7, 8
 
-The nearest window of mark B covers the end of mark A and the start of the gap field. It can only
-frame the sector when mark A has already failed at bit 191, because the earlier match is taken.
+The margin against a false match near the marks is therefore smaller than with a match on code
+bits. The nearest window of mark B covers the end of mark A and the start of the gap field, and
+the nearest window of mark A ends 7 bits after mark B. Because the first match in a window is
+taken, the window at bit 204 can only frame the sector when mark A has failed at bit 191, and the
+window at bit 390 only when mark B has also failed at bit 383.
+
 ``python3 dv/scripts/sync_mark_distances.py`` prints these figures and the bounds above and fails
-when one of them falls short of this page.
+when one of them falls short of this page. ``make test`` runs it with the code-table checks.
 
 Flagged preamble
 ~~~~~~~~~~~~~~~~
@@ -457,8 +465,8 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate
    * - ``fmt_mark_b``
-     - Mark B alone at the distance and erasure limits and one step past each, with mark A
-       erased or corrupted
+     - Mark B alone at the distance and erasure limits and one step past each, counted in
+       transition bits, with mark A erased or corrupted
    * - ``fmt_flagged``
      - Erased bits before the detection (over the start, middle and end of the preamble, a single
        bit next to the run, a gate lead), with mark A read, corrupted and erased, mark B at both

@@ -19,6 +19,7 @@ STATED_DIFF = {"A": 0xA9195A1D, "B": 0x234682FB}
 STATED_SHIFT_MIN = 12
 STATED_PATTERN_MIN = 17
 STATED_NEAREST_MIN = 8
+STATED_FEWEST_ERRORS = 3
 STATED_WINDOW_BOUND = 7.1e-3
 STATED_LATE_BOUND = 4.8e-3
 LONGEST_WINDOW = 368
@@ -62,6 +63,29 @@ def distance(stream, end, reference):
         known += 1
         diff += bit != reference[i]
     return diff, known
+
+
+def fewest_errors(code, end, reference, limit):
+    """Fewest wrong code bits, the bit ahead included, that let the window ending at end match."""
+    first = end - SYNC_BITS
+    # Keep the fewest differences for each error count, by whether the previous bit is wrong
+    best = {0: {0: 0}}
+    if code[first] is not None:
+        best[1] = {1: 0}
+    for i in range(SYNC_BITS):
+        b = first + 1 + i
+        step = {}
+        for wrong in ((0, 1) if code[b] is not None else (0,)):
+            table = step.setdefault(wrong, {})
+            for before, counts in best.items():
+                for errors, diff in counts.items():
+                    if code[b] is not None and code[b - 1] is not None:
+                        diff += ((code[b] ^ wrong) ^ (code[b - 1] ^ before)) != reference[i]
+                    key = errors + wrong
+                    table[key] = min(table.get(key, SYNC_BITS + 1), diff)
+        best = step
+    return min(errors for counts in best.values() for errors, diff in counts.items()
+               if diff <= limit)
 
 
 def word_probability(bits, limit):
@@ -125,6 +149,26 @@ def main():
               f"(code bits {worst['code'][0]} at end {worst['code'][1]})")
         if worst["transition"][0] < STATED_NEAREST_MIN:
             print(f"  FAIL: mark {name} falls below {STATED_NEAREST_MIN}")
+            failures += 1
+
+    # Count the wrong code bits that a false match needs at the nearest windows
+    print(f"sync_mark_distances: fewest wrong code bits for a false match, distance {MAX_DISTANCE}")
+    for name in marks:
+        fewest = (SYNC_BITS, 0)
+        code_fewest = SYNC_BITS
+        for end in range(SYNC_BITS, DATA_OFFSET + 64):
+            if end == ends[name]:
+                continue
+            if distance(stream, end, marks[name])[1] >= 24:
+                errors = fewest_errors(code, end, marks[name], MAX_DISTANCE)
+                if errors < fewest[0]:
+                    fewest = (errors, end)
+            raw_diff, raw_known = distance(code, end, raw[name])
+            if raw_known >= 24:
+                code_fewest = min(code_fewest, raw_diff - MAX_DISTANCE)
+        print(f"  mark {name}: {fewest[0]} at end {fewest[1]} (code bits {code_fewest})")
+        if fewest[0] < STATED_FEWEST_ERRORS:
+            print(f"  FAIL: mark {name} falls below {STATED_FEWEST_ERRORS}")
             failures += 1
 
     # Work out the false-sync bound on random code bits
