@@ -4,8 +4,8 @@
 
 #include "crz_model_read.h"
 
-static const uint32_t mark_a = 0x31EE6C16u;
-static const uint32_t mark_b = 0xC27B0352u;
+static const uint32_t sync_mark_a = 0x31EE6C16u;
+static const uint32_t sync_mark_b = 0xC27B0352u;
 
 /* Detection limit, search span and forced framing offset, in sector bits */
 #define DETECT_LIMIT 352
@@ -15,6 +15,10 @@ static const uint32_t mark_b = 0xC27B0352u;
 #define MARK_A_END 191
 #define WINDOW_A_FLOOR 95
 
+/*
+ * Compare transition bits s(b) = c(b) xor c(b-1). s(b) is left out when bit b or bit b-1 is
+ * erased, and s(0) always, because the bit ahead of bit 0 counts as erased.
+ */
 static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
                       const crz_fmt_param *param)
 {
@@ -26,13 +30,19 @@ static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, 
     return 0;
   for (i = 0; i < 32; i++) {
     int b = q - 31 + i;
-    if (erase[b])
+    if (b < 1 || erase[b] || erase[b - 1])
       continue;
     used++;
-    if (c[b] != ((mark >> (31 - i)) & 1u))
+    if ((c[b] ^ c[b - 1]) != ((mark >> (31 - i)) & 1u))
       distance++;
   }
   return distance <= param->sync_max_distance && used >= param->sync_min_bits;
+}
+
+/* Transition pattern of a mark written after a code bit of 1, as in the preamble and gap field */
+static uint32_t transitions(uint32_t mark)
+{
+  return (mark ^ (mark >> 1)) ^ 0x80000000u;
 }
 
 static int search(const uint8_t *c, const uint8_t *erase, int count, int first, int last, uint32_t mark,
@@ -53,11 +63,11 @@ static int search_either(const uint8_t *c, const uint8_t *erase, int count, int 
   int q;
 
   for (q = first; q <= last; q++) {
-    if (mark_match(c, erase, count, q, mark_a, param)) {
+    if (mark_match(c, erase, count, q, transitions(sync_mark_a), param)) {
       *is_b = 0;
       return q;
     }
-    if (mark_match(c, erase, count, q, mark_b, param)) {
+    if (mark_match(c, erase, count, q, transitions(sync_mark_b), param)) {
       *is_b = 1;
       return q;
     }
@@ -133,7 +143,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
       result->sync_a = q;
   } else {
     first = max_int(383 - param->sync_early, WINDOW_B_FIRST);
-    result->sync_b = search(c, erase, count, first, last, mark_b, param);
+    result->sync_b = search(c, erase, count, first, last, transitions(sync_mark_b), param);
   }
 
   /* framing position */

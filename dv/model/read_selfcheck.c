@@ -319,6 +319,26 @@ static int check_format(int seed)
       result.result != CRZ_RESULT_GOOD || !result.has_data || result.range_count != 0)
     failures++;
 
+  /* one target error event of 3 to 5 NRZ bits in either mark, the other mark erased */
+  for (run = 3; run <= 5; run++) {
+    int mark;
+    for (mark = 0; mark < 2; mark++) {
+      int start = shift + (mark ? CRZ_SYNC_B_OFFSET : CRZ_SYNC_A_OFFSET);
+      int other = shift + (mark ? CRZ_SYNC_A_OFFSET : CRZ_SYNC_B_OFFSET);
+      int end = start + 31;
+      for (k = 0; k < 32; k++)
+        erase[other + k] = 1;
+      for (k = 0; k < run; k++)
+        x[start + 7 + 2 * k] ^= 1;
+      crz_model_format_sector(x, erase, count, &param, 0, &result);
+      if ((mark ? result.sync_b : result.sync_a) != end || result.frame_start != shift + 360)
+        failures++;
+      for (k = 0; k < run; k++)
+        x[start + 7 + 2 * k] ^= 1;
+      memset(erase, 0, CRZ_SECTOR_BITS + 200);
+    }
+  }
+
   /* mark A erased, so mark B frames the sector */
   for (k = 0; k < 32; k++)
     erase[shift + CRZ_SYNC_A_OFFSET + k] = 1;

@@ -220,16 +220,20 @@ module crz_fmt_tb #(
     return o;
   endfunction
 
+  // Transition bits s(b) = code[b] ^ code[b-1] against the mark's own transitions, with a code
+  // bit of 1 taken ahead of the mark. s(0) counts as erased.
   function automatic bit distance_ok(int q, logic [31:0] mark, crz_fmt_param_t p);
     int d, n;
+    logic [31:0] pattern;
+    pattern = (mark ^ (mark >> 1)) ^ 32'h8000_0000;
     d = 0;
     n = 0;
     for (int i = 0; i < 32; i++) begin
       int b;
       b = q - 31 + i;
-      if (b < 0 || erase[b]) continue;
+      if (b < 1 || erase[b] || erase[b-1]) continue;
       n++;
-      if (code[b] != mark[31-i]) d++;
+      if ((code[b] ^ code[b-1]) != pattern[31-i]) d++;
     end
     return (d <= int'(p.sync_max_distance)) && (n >= int'(p.sync_min_bits));
   endfunction
@@ -1172,6 +1176,98 @@ module crz_fmt_tb #(
     end
   endtask
 
+  // Code-bit distance of the earlier match rule, to show what it would have done
+  function automatic bit code_distance_ok(int q, logic [31:0] mark, crz_fmt_param_t p);
+    int d, n;
+    d = 0;
+    n = 0;
+    for (int i = 0; i < 32; i++) begin
+      int b;
+      b = q - 31 + i;
+      if (b < 0 || erase[b]) continue;
+      n++;
+      if (code[b] != mark[31-i]) d++;
+    end
+    return (d <= int'(p.sync_max_distance)) && (n >= int'(p.sync_min_bits));
+  endfunction
+
+  // Invert code bits first..first+2*length-1, as one [3, 0, -3] event of length alternate NRZ
+  // bits does
+  function automatic void put_event(int first, int length);
+    for (int i = first; i < first + 2 * length; i++) code[i] = !code[i];
+  endfunction
+
+  task automatic sector_events();
+    int mark_start[2] = '{SYNC_A_OFFSET, SYNC_B_OFFSET};
+    string mark_name[2] = '{"A", "B"};
+    crz_fmt_param_t p;
+    outcome_t o;
+
+    set_banks(16, 16, 32, 4, 24);
+    p = bank_value[0].fmt;
+
+    // Step each event length through its start positions in each mark, every third one and the
+    // last, with the other mark erased
+    for (int mark = 0; mark < 2; mark++) begin
+      for (int length = 3; length <= 5; length++) begin
+        $display("event of %0d NRZ bits in mark %s, mark %s erased", length, mark_name[mark],
+                 mark_name[1-mark]);
+        for (int offset = 0; offset <= SYNC_BITS - 2 * length; offset++) begin
+          int start, nominal;
+          if (offset % 3 != 0 && offset != SYNC_BITS - 2 * length) continue;
+          start = mark_start[mark];
+          nominal = start + SYNC_BITS - 1;
+          build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+          erase_span(mark_start[1-mark], mark_start[1-mark] + SYNC_BITS - 1);
+          put_event(start + offset, length);
+
+          // Check the case itself before the unit sees it
+          o = reference(p, RETRY_NORMAL, SECTOR_BITS + 16);
+          if (!o.framed || o.decide_bit != nominal)
+            fail($sformatf("mark %s event at bit %0d: reference frames %0d at bit %0d",
+                           mark_name[mark], start + offset, o.framed, o.decide_bit));
+          if (code_distance_ok(nominal, mark ? SYNC_MARK_B : SYNC_MARK_A, p))
+            fail($sformatf("mark %s event at bit %0d: the code-bit rule still matches",
+                           mark_name[mark], start + offset));
+
+          run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(offset % 2), 1'b1, -1, -1);
+          idle(10);
+        end
+      end
+    end
+
+    // One event in each mark, which the code-bit rule reports as a miss
+    $display("one event in each mark");
+    for (int length = 3; length <= 5; length++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      put_event(SYNC_A_OFFSET + 2 * length, length);
+      put_event(SYNC_B_OFFSET + 15 - length, length);
+      o = reference(p, RETRY_NORMAL, SECTOR_BITS + 16);
+      if (!o.framed || o.decide_bit != SYNC_A_OFFSET + SYNC_BITS - 1)
+        fail($sformatf("events of %0d bits in both marks: reference frames %0d at bit %0d", length,
+                       o.framed, o.decide_bit));
+      if (code_distance_ok(SYNC_A_OFFSET + SYNC_BITS - 1, SYNC_MARK_A, p) ||
+          code_distance_ok(SYNC_B_OFFSET + SYNC_BITS - 1, SYNC_MARK_B, p))
+        fail($sformatf("events of %0d bits in both marks: the code-bit rule still matches", length));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(length % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+
+    // Two events in mark B reach the limit, and a third goes past it
+    $display("two and three events in mark B, mark A erased");
+    for (int events = 2; events <= 3; events++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      erase_span(SYNC_A_OFFSET, SYNC_A_OFFSET + SYNC_BITS - 1);
+      for (int e = 0; e < events; e++) put_event(SYNC_B_OFFSET + 1 + 10 * e, 3);
+      o = reference(p, RETRY_NORMAL, SECTOR_BITS + 16);
+      if ((events == 2) != (o.framed && o.decide_bit == SYNC_B_OFFSET + SYNC_BITS - 1))
+        fail($sformatf("%0d events in mark B: reference frames %0d at bit %0d", events, o.framed,
+                       o.decide_bit));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+      idle(10);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("scenario=%s", scenario));
@@ -1212,6 +1308,7 @@ module crz_fmt_tb #(
       "reset":   sector_reset();
       "mark_b":  sector_mark_b();
       "flagged": sector_flagged();
+      "events":  sector_events();
       default:   sector_random(24);
     endcase
 
