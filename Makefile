@@ -52,7 +52,7 @@ lint:
 	test $$fail -eq 0
 
 # Generated-file and code-table checks, then the self-checking simulation tests
-SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py"
+SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py" "python3 dv/scripts/sync_distance.py"
 TOP_BUILDS ?= 2
 
 test:
