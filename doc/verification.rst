@@ -178,6 +178,49 @@ word with the model and, for a ``GOOD`` sector, with the written data.
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
        8 lanes and 4 at 4 lanes
 
+Sync mark figures
+-----------------
+
+The format unit searches the marks on transition bits (:doc:`units/format`, Sync search). The
+distances and false-sync bounds stated there are recomputed by ``dv/scripts/sync_distance.py``,
+which builds the written sector from the field lengths and the two marks and shares no code with
+the format models. ``make test`` runs it among its script checks, and it fails when a figure
+differs from the page at the precision the page gives. It checks 19 figures: the two transition
+patterns, the distance of each mark to its copies shifted by 1 to 8 bits, to the 2T pattern and
+to the nearest other window, each on transition bits and on code bits, and the false-sync
+probabilities on random data. All 19 agree.
+
+The script also prints two figures that the page does not state. A false match needs fewer wrong
+decisions on transition bits than on code bits, because one wrong decision moves two transition
+bits.
+
+.. list-table:: Printed by ``python3 dv/scripts/sync_distance.py`` (run by ``make test``)
+   :header-rows: 1
+
+   * - Figure
+     - Transition bits
+     - Code bits
+   * - Fewest wrong code bits for a false match at any other window, data bits taken as agreeing
+     - 3 (mark A ending at bit 390, mark B at bit 204)
+     - 7 (mark A), 8 (mark B)
+   * - False sync per sector on the preamble, code bit error rate 1e-2, windows from bit 64 to
+       the end of mark A, both marks
+     - 1.5e-11
+     - 7.9e-14
+   * - The same at an error rate of 1e-1
+     - 5.2e-6
+     - 1.1e-6
+
+The errors of the preamble rows are taken as independent, which decisions before the timing
+correction lands are not, so these rows only compare the two rules.
+
+``fmt_events_8`` and ``fmt_events_4`` put one [3, 0, -3] event of 3, 4 or 5 NRZ bits into a
+mark, which inverts 6, 8 or 10 code bits and changes 2 transition bits (1 when the run ends on
+the last bit of the mark). The expected framing comes from the testbench's reference of the
+transition rule, and each case also checks that a match on code bits would miss the mark, so the
+test fails on a unit that still matches on code bits. ``rd_model_check`` runs the same events
+through the read model's format stage.
+
 Loop sweeps and slip count
 --------------------------
 

@@ -412,3 +412,8 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
    * - ``fmt_random``
      - Random lead-in, preamble length, bit errors, 160-bit erasures, gate lengths, retry mode,
        ignored gates and refusals, on several seeds
+   * - ``fmt_events``
+     - One inverted run of 6, 8 or 10 code bits, as a [3, 0, -3] event of 3, 4 or 5 NRZ bits
+       gives, at every third start position in each mark and at the last one, with the other mark
+       erased, then one event in each mark, and two and three events of 3 NRZ bits in mark B. The
+       testbench also checks that a match on code bits would miss every one of these marks
