@@ -257,8 +257,8 @@ Design limits
        at bit 204 (over the end of mark A and the start of the gap field) and mark A ending at
        bit 390 (over mark B and the first data bits) each need 3 wrong code bits, against 7 and 8
        on code bits (``python3 dv/scripts/sync_distance.py``). Mark B at bit 204 is searched
-       only after mark A has failed at bit 191, and mark A at bit 390 only after mark B has failed
-       at bit 383.
+       only after mark A has failed at bit 191, and mark A at bit 390 only after both marks have
+       failed.
    * - Read output column queue
      - Column reads stop once the queue and the read in flight reach 2, so the third entry of the
        column queue is never written (``a_column_queue_never_full`` in the cover module asserts
