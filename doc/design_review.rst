@@ -55,8 +55,7 @@ First review
      - ``fmt_missed_8``, ``fmt_missed_4`` (mark A erased, framed by B), ``rd_asperity_sync_a_8``
        and ``rd_asperity_sync_a_4`` (top level, loops closed). The acquisition part is built
        (flagged clocks leave the fit) and tested by ``rd_asperity_preamble_8`` and
-       ``rd_asperity_preamble_4``. ``rd_asperity_sync_a_8`` fails and is listed in
-       :doc:`known_issues`. See also "Defects in the acquisition fields" below.
+       ``rd_asperity_preamble_4``. See also "Defects in the acquisition fields" below.
    * - A zone switch between back-to-back sectors gave sector N the next zone's predictors, and
        N's replay ran with a reloaded shadow bank.
      - Major
@@ -228,12 +227,11 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
      - The slip belongs to the window design of the loops. The fit over the preamble and the
        gap field leaves flagged clocks out (:doc:`units/loops`), so the timing holds across the
        asperity. The erased bits leave too few mark A bits for a match, and mark B frames the
-       sector in window A. A scratch model run traces the miss that remains at 8 lanes to one
-       error event of the target inside mark B. A match on ``c(k) xor c(k-1)`` that would
-       count it as 2 differences is proposed in :doc:`known_issues` and not built.
-     - ``rd_asperity_sync_a_4`` passes, framed on mark B. ``rd_asperity_sync_a_8`` fails with
-       neither mark matched, design and model alike, and is listed in :doc:`known_issues`.
-       ``fmt_window`` (mark B moved through the gap field with mark A erased) and
+       sector in window A. A scratch model run traced the miss that remained at 8 lanes to one
+       error event of the target inside mark B, and the marks are now matched on transition
+       bits, where such an event counts as 2 differences ("Sync search" in :doc:`units/format`).
+     - ``rd_asperity_sync_a_8`` and ``rd_asperity_sync_a_4`` pass, the asperity sector framed on
+       mark B. ``fmt_window`` (mark B moved through the gap field with mark A erased) and
        ``fmt_flagged`` (an asperity across mark A that starts just after the detection) check
        the framing at unit level.
    * - An asperity over the preamble leaves no clean window for the coarse acquisition, and the
@@ -246,13 +244,14 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
        :doc:`units/format`).
      - ``fmt_flagged_8`` and ``fmt_flagged_4`` (erased spans over the start, middle and end of
        the preamble, erased gate leads, forced frames). ``rd_asperity_preamble_8`` and
-       ``rd_asperity_preamble_4`` pass on the continuous fit, framed on mark B.
+       ``rd_asperity_preamble_4`` pass on the continuous fit, framed on mark B at 8 lanes and on
+       mark A at 4 lanes.
 
 Found in verification
 ---------------------
 
-These cases were found by the slot-table proof and by comparing the manager, the decoder and the
-model against the specification.
+These cases were found by the slot-table proof, by comparing the manager, the decoder and the
+model against the specification, and by the closed-loop read tests.
 
 .. list-table::
    :header-rows: 1
@@ -289,3 +288,13 @@ model against the specification.
      - Minor
      - The manager times a cap of 0 as a cap of 1, as the specification now states.
      - ``mgr_cap_zero``, ``mgr_cap_zero_4``
+   * - One error event of the [3, 0, -3] target in each sync mark, which inverts a run of 6 to 10
+       code bits, put the mark beyond ``sync_max_distance`` = 4, and the sector reported
+       ``SYNC_MISSED`` with the loops locked (``rd_postamble_fall_8``, ``rd_asperity_sync_a_8``).
+     - Major
+     - The marks are matched on transition bits ``c(b) xor c(b-1)``, where one event changes 2
+       bits whatever its length (:doc:`units/format`, Sync search). The false-sync bound on
+       random data stays at 7.1e-3 per detected sector.
+     - ``fmt_events_8``, ``fmt_events_4`` (events stepped through either mark), ``fmt_mark_b_8``,
+       ``fmt_mark_b_4`` (limits counted in transition bits), ``rd_postamble_fall_8`` and
+       ``rd_asperity_sync_a_8`` (every sector framed, design equal to the model)

@@ -91,13 +91,10 @@ Features incomplete
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
        tests. ``rd_deadline_8`` now passes on seed 1 with every sector framed on mark A, and the
-       fewest second-pass iterations are 3. Its fourth sector stays close to a sync miss, because
-       mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
-       marks lost to one error event" below). In that test the design reports 3 second-pass
+       fewest second-pass iterations are 3. In that test the design reports 3 second-pass
        iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
-       listed below. In every read test the loop codes equal the model's in every clock.
+       counts in every sector, which the test does not compare. ``rd_acq_corners_8`` and
+       ``rd_acq_corners_4`` fail and are listed below. In every read test the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -164,41 +161,6 @@ Failing or unexplained checks
        at 4 lanes. That bound ends before a sector can be searched, and the unbounded tasks
        (abc pdr) gave no result, so the fault is not proved equivalent and stays in
        ``dv/mutants/known_survivors.tsv``.
-   * - Sync marks lost to one error event
-     - The sync marks are not modulation coded, and their long runs admit the error event of the
-       target [3, 0, -3] that flips alternate NRZ bits of a run. Its noiseless samples differ from
-       the written ones in two places only, as a one-bit error does, but an event of n NRZ bits
-       flips 2n code bits of the mark. One such event in each mark exceeds
-       ``sync_max_distance`` = 4 and the sector reports ``SYNC_MISSED``. The two misses below occur
-       in the design and the model alike. They were traced with a copy of the read model and the
-       channel model that prints the decisions at both marks and the timing error and applied
-       gain code of every clock (not part of the repository). In both the gain and timing loops
-       are locked at the marks, and the misses come from the decisions alone. Over the 15 sectors
-       of ``rd_postamble_fall_8``, ``rd_deadline_8`` and ``rd_asperity_sync_a_8`` (seed 1), 11 of
-       29 marks not erased hold at least one wrong code bit, and each of the 5 marks beyond the
-       limit holds one event of 6 to 10 code bits. Counting the differences over
-       ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)`` would count each
-       such event as 2. The marks keep at least 12 differences from their own copies shifted by
-       1 to 8 bits and 16 from the 2T pattern in that domain. This match is not specified or
-       built, and the format unit, its model and the read model would have to change with it.
-   * - ``rd_postamble_fall_8``
-     - Fails (listed). Sector 4 reports ``SYNC_MISSED`` where ``GATE_ERROR`` is expected, and
-       sector 1 frames on mark B alone. Over mark A of sector 4 the timing error is -0.008 T on
-       average (at most 0.031 T), over mark B +0.004 T (at most 0.008 T), and the gain is 0.3 dB
-       low (code 125 against 128). Mark A holds an event of 3 NRZ bits (code bits 6 to 11) and
-       mark B one of 4 NRZ bits whose first lies in the gap field (code bits 0 to 6). Sector 1
-       holds an event of 4 NRZ bits in mark A (code bits 4 to 11) at 0.008 T at most and +0.1 dB. Each
-       gate opens 32 bits ahead of its preamble in the 576 erased bits between two sectors, so
-       neither the cut gate of the previous sector nor its postamble reaches the coarse window.
-   * - ``rd_asperity_sync_a_8``
-     - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
-       across mark A reports ``SYNC_MISSED``, while the 4-lane twin ``rd_asperity_sync_a_4``
-       passes, framed on mark B. Every bit of mark A is erased. Mark B holds an event of 5 NRZ
-       bits (code bits 13 to 22). At mark B the timing error is +0.043 T (at most 0.047 T) and
-       the gain is 0.7 dB low (code 101 against the 108 that cancels the channel error). The gain
-       load, taken from the coarse window alone at 8 lanes, landed lower in this sector than in
-       sectors 0 and 2 (+0.4 and +0.1 dB), and the fit loses the flagged asperity clocks, so the
-       loops are somewhat worse here than in its neighbours, but the miss is the decision event.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
@@ -216,7 +178,9 @@ Failing or unexplained checks
        from its written position. About half came from window A being placed from a preamble run
        restarted by one decision error, which the present rule (search from the detection to
        mark B) removes, and half from decision error bursts in both marks beyond
-       ``sync_max_distance`` = 4. The rate has not been measured again with the present rule.
+       ``sync_max_distance`` = 4 on code bits. The marks are now matched on transition bits, where
+       one error event counts as 2 differences. The rate has not been measured again with either
+       change.
 
 Design limits
 -------------

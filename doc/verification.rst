@@ -749,7 +749,8 @@ only to a copy of the tree. ``make mutants`` runs the rows of the units whose ow
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
 
-The table holds 32 rows, and none is waived. M37 is the only row listed as a survivor:
+The table holds 30 rows, and none is waived. Rows M20 and M39 left it when their lines were
+removed from the RTL. M37 is the only row listed as a survivor:
 
 .. list-table::
    :header-rows: 1
