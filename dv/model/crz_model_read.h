@@ -622,6 +622,13 @@ int crz_read_model_retain_status(const crz_read_model *model);
  */
 int crz_read_model_status_lost(const crz_read_model *model);
 
+/*
+ * Runs the final decoder pass of the last result popped again for the given number of layer
+ * updates (-1 for the model's own count), as the decoder page allows for a stopped job, and
+ * writes its hard decisions. Returns 0 when that result had no data.
+ */
+int crz_read_model_rerun(const crz_read_model *model, int layers, crz_ldpc_result *result, uint8_t *decision);
+
 int crz_read_model_pending(const crz_read_model *model);
 const crz_read_sector *crz_read_model_peek(const crz_read_model *model);
 void crz_read_model_pop(crz_read_model *model);
@@ -645,6 +652,12 @@ int crz_read_redecode(int h, int seq, int allowed, int retry, const uint32_t wor
 int crz_read_retain_status(int h);
 int crz_read_status_lost(int h);
 int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], int32_t info[16]);
+
+/*
+ * crz_read_model_rerun in DPI form: info receives iterations, syndrome_ok, corrected_bits and
+ * layers, and words the user words of the decisions.
+ */
+int crz_read_rerun(int h, int layers, int32_t info[4], uint32_t words[CRZ_SECTOR_WORDS]);
 
 /* Loop codes of the last clock: gain_code, phase_code and freq */
 int crz_read_loops(int h, int32_t state[3]);

@@ -2,11 +2,13 @@
 
 #include <limits.h>
 #include <math.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "crz_model.h"
+#include "crz_ldpc_code.h"
 
 #define CHAIN_HANDLES 4
 #define CHAIN_QUEUE 64
@@ -21,6 +23,18 @@
 #define DEC_SWITCH 41
 #define DEC_TAIL 201
 #define DEC_STOP_TO_DONE 160
+#define DEC_WRITE_OUT 159
+#define DEC_DONE_DELAY 4
+
+/*
+ * The first layer read issues DEC_FIRST_READ clocks after the modelled iteration start. The job
+ * time of 355 + 442 n clocks puts it 157 clocks after the job is taken, because the last edge
+ * is written 37 clocks after its read and 161 clocks before done_valid.
+ */
+#define DEC_FIRST_READ 3
+
+/* Write-back of a layer begins this many clocks after its last edge is read */
+#define DEC_WRITE_BACK 4
 
 /* Read output pacing */
 #define OUT_LATENCY 8
@@ -65,8 +79,11 @@ typedef struct {
   int ap_slot;
   int out_slot;
   int write_ext;
+  int layers;
+  int cap;
   int8_t channel[CRZ_LDPC_N];
   int8_t ext[CRZ_LDPC_N];
+  int8_t decoded[CRZ_LDPC_N];
 } chain_entry;
 
 typedef struct {
@@ -128,9 +145,35 @@ struct crz_read_model {
   chain_entry *kept;
   chain_entry *redecode;
   int redecode_running;
+
+  /* final decoder pass of the last result popped, kept for crz_read_rerun */
+  int8_t last_channel[CRZ_LDPC_N];
+  int last_cap;
+  int last_layers;
+  int last_valid;
 };
 
 static crz_read_model *chain_handles[CHAIN_HANDLES];
+
+/*
+ * Print a schedule event with the model clock when CRZ_MODEL_TRACE is set. The decoder's own
+ * timing is not visible at the top, so a stop that differs from the design is placed from this.
+ */
+static void chain_trace(const crz_read_model *model, const char *format, ...)
+{
+  static int enabled = -1;
+  va_list args;
+
+  if (enabled < 0)
+    enabled = getenv("CRZ_MODEL_TRACE") != 0;
+  if (!enabled)
+    return;
+  va_start(args, format);
+  fprintf(stderr, "model %d: ", model->now);
+  vfprintf(stderr, format, args);
+  fputc('\n', stderr);
+  va_end(args);
+}
 
 static void chain_timing_for(int lanes, chain_timing *timing)
 {
@@ -325,6 +368,7 @@ static void free_apriori(crz_read_model *model, chain_entry *entry)
 static void free_output(crz_read_model *model, chain_entry *entry)
 {
   if (entry->out_slot >= 0) {
+    chain_trace(model, "output slot %d free seq %d", entry->out_slot, entry->sector.seq);
     model->out_busy[entry->out_slot] = 0;
     entry->out_slot = -1;
   }
@@ -429,8 +473,25 @@ static int port_stalled(crz_read_model *model)
 static void plan_job(crz_read_model *model, int n)
 {
   chain_job *job = &model->job[n];
-  int start = job->taken + DEC_LOAD;
+  int load = job->taken;
+  int start;
 
+  /*
+   * The younger job's load shares the LLR read port with the older job's load and write-out.
+   * It waits for the older load, and a write-out that begins before it ends abandons it, so it
+   * runs again from column 0 after the write-out.
+   */
+  if (n == 1) {
+    const chain_job *older = &model->job[0];
+    int out_first = older->done - DEC_DONE_DELAY - DEC_WRITE_OUT;
+    int out_last = older->done - DEC_DONE_DELAY;
+
+    if (load < older->taken + DEC_LOAD)
+      load = older->taken + DEC_LOAD;
+    if (load < out_last && load + DEC_LOAD > out_first)
+      load = out_last;
+  }
+  start = load + DEC_LOAD;
   if (n == 1 && model->job[0].iter_end + DEC_SWITCH > start)
     start = model->job[0].iter_end + DEC_SWITCH;
   job->iter_start = start;
@@ -479,11 +540,51 @@ static void start_job(crz_read_model *model, chain_entry *entry)
   job->entry = entry;
   job->taken = model->now;
   job->layers = result.layers;
+  entry->layers = result.layers;
+  entry->cap = cap;
+  memcpy(entry->decoded, entry->channel, CRZ_LDPC_N);
   plan_job(model, model->jobs);
+  chain_trace(model, "job seq %d pass %d place %d iterations %d to %d done %d layers %d stop %d", sector->seq, entry->pass,
+              model->jobs, job->iter_start, job->iter_end, job->done, job->layers, entry->stop);
   if (entry->pass == 2)
     sector->second_budget = entry->stop == CHAIN_NEVER ? -1 : entry->stop - job->iter_start;
   entry->stage = STAGE_DECODE;
   model->jobs++;
+}
+
+/*
+ * Layers completed by a stop seen the given number of clocks after the first layer read. The
+ * layer in write-back is completed and the layers only read are dropped. A write-back waits
+ * for the one before it, so a layer after a longer one begins a clock late.
+ */
+static int layers_written(int clocks)
+{
+  int layers = 0;
+  int read_start = 0;
+  int write_free = 0;
+  int edge = 0;
+
+  for (;;) {
+    int row = crz_ldpc_layer_row[layers % CRZ_LDPC_ROWS];
+    int length = 0;
+    int write_start;
+
+    if (edge == CRZ_LDPC_EDGES)
+      edge = 0;
+    while (edge < CRZ_LDPC_EDGES && crz_ldpc_edge_row[edge] == row) {
+      edge++;
+      length++;
+    }
+
+    write_start = read_start + length + DEC_WRITE_BACK;
+    if (write_start < write_free)
+      write_start = write_free;
+    if (write_start > clocks)
+      return layers;
+    layers++;
+    read_start += length;
+    write_free = write_start + length;
+  }
 }
 
 /* Stop a job at its sector's stop time */
@@ -497,7 +598,7 @@ static void stop_job(crz_read_model *model, int n)
 
   if (model->now < entry->stop || model->now >= job->iter_end)
     return;
-  layers = model->now < job->iter_start ? 0 : (model->now - job->iter_start) * CRZ_LDPC_ROWS / DEC_ITERATION;
+  layers = model->now < job->iter_start ? 0 : layers_written(model->now - job->iter_start - DEC_FIRST_READ);
   if (layers >= job->layers)
     return;
 
@@ -508,6 +609,7 @@ static void stop_job(crz_read_model *model, int n)
   if (entry->pass == 1)
     entry->sector.first_iters = result.iterations;
   entry->sector.stopped = 1;
+  entry->layers = layers;
   free(decision);
 
   job->layers = layers;
@@ -521,6 +623,7 @@ static void stop_job(crz_read_model *model, int n)
   }
   if (n == 0 && model->jobs == 2)
     plan_job(model, 1);
+  chain_trace(model, "stop seq %d pass %d layers %d done %d", entry->sector.seq, entry->pass, layers, job->done);
 }
 
 static void end_job(crz_read_model *model)
@@ -530,6 +633,7 @@ static void end_job(crz_read_model *model)
 
   model->job[0] = model->job[1];
   model->jobs--;
+  chain_trace(model, "end seq %d pass %d", entry->sector.seq, entry->pass);
 
   if (entry->sector.syndrome_ok || entry->pass == 2) {
     finish(model, entry);
@@ -554,6 +658,7 @@ static void start_replay(crz_read_model *model, chain_entry *entry)
   free(channel);
   model->replay_entry = entry;
   model->replay_end = model->now + model->timing.replay_run;
+  chain_trace(model, "replay seq %d end %d", entry->sector.seq, model->replay_end);
   entry->stage = STAGE_REPLAY;
 }
 
@@ -580,8 +685,10 @@ static void schedule_step(crz_read_model *model)
   /* LLR slots that became full */
   for (cursor = model->out_next; cursor < model->tail; cursor++) {
     entry = entry_at(model, cursor);
-    if (entry->stage == STAGE_LIVE && model->now >= entry->ready)
+    if (entry->stage == STAGE_LIVE && model->now >= entry->ready) {
       entry->stage = STAGE_READY;
+      chain_trace(model, "ready seq %d pass %d", entry->sector.seq, entry->pass);
+    }
   }
 
   /* decoder stop and done */
@@ -899,6 +1006,7 @@ static void close_gate(crz_read_model *model)
   /* slots as they stood at the grant; a grant cancels a re-decode that holds a slot */
   grant = model->gate_clock + format.frame_start / model->lanes + 2;
   sector->grant = grant;
+  chain_trace(model, "grant seq %d at %d", sector->seq, grant);
   slot = model->redecode->llr_slot;
   cancel_redecode(model);
   if (slot >= 0)
@@ -1080,8 +1188,27 @@ const crz_read_sector *crz_read_model_peek(const crz_read_model *model)
 
 void crz_read_model_pop(crz_read_model *model)
 {
-  if (model->tail != model->head)
-    model->head++;
+  chain_entry *entry;
+
+  if (model->tail == model->head)
+    return;
+  entry = &model->queue[model->head % CHAIN_QUEUE];
+  model->last_valid = entry->sector.has_data;
+  if (entry->sector.has_data) {
+    memcpy(model->last_channel, entry->decoded, CRZ_LDPC_N);
+    model->last_cap = entry->cap;
+    model->last_layers = entry->layers;
+  }
+  model->head++;
+}
+
+int crz_read_model_rerun(const crz_read_model *model, int layers, crz_ldpc_result *result, uint8_t *decision)
+{
+  if (!model->last_valid)
+    return 0;
+  crz_model_ldpc_decode_layers(model->last_channel, model->last_cap, layers < 0 ? model->last_layers : layers,
+                               decision, 0, result);
+  return 1;
 }
 
 /* User words and CRC check of a decoded codeword */
@@ -1249,6 +1376,27 @@ int crz_read_next(int h, uint32_t status[2], uint32_t words[CRZ_SECTOR_WORDS], i
   info[15] = sector->ranges.count;
   crz_read_model_pop(chain_handles[h]);
   return 1;
+}
+
+int crz_read_rerun(int h, int layers, int32_t info[4], uint32_t words[CRZ_SECTOR_WORDS])
+{
+  crz_ldpc_result result;
+  uint8_t *decision;
+  int ok;
+
+  if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
+    return -1;
+  decision = (uint8_t *)malloc(CRZ_LDPC_N);
+  ok = crz_read_model_rerun(chain_handles[h], layers, &result, decision);
+  if (ok) {
+    info[0] = result.iterations;
+    info[1] = result.syndrome_ok;
+    info[2] = result.corrected_bits > 65535 ? 65535 : result.corrected_bits;
+    info[3] = result.layers;
+    crz_model_sector_words(decision, words);
+  }
+  free(decision);
+  return ok;
 }
 
 static int field(uint32_t word, int low, int width)

@@ -46,6 +46,12 @@ package crz_rd_dpi_pkg;
     output int unsigned words[1024],
     output int info[16]
   );
+  import "DPI-C" function int crz_read_rerun(
+    input int h,
+    input int layers,
+    output int info[4],
+    output int unsigned words[1024]
+  );
   import "DPI-C" function int crz_read_loops(
     input int h,
     output int state[3]

@@ -426,6 +426,33 @@ module crz_rd_tb;
         slipped ? "YES" : "no", good ? "good" : "FAILED");
   endtask
 
+  // Name the layer counts of a stopped pass at which the model's decoder run gives the design's
+  // iterations, corrected bits and data, which places the design's stop against the model's
+  task automatic show_stop_layers(int sector, crz_status_t got, int budget, int packet);
+    int rerun[4];
+    int unsigned rerun_words[1024];
+    int own;
+    string found = "";
+
+    if (crz_read_rerun(model, -1, rerun, rerun_words) != 1) begin
+      fail($sformatf("sector %0d (stopped): the model kept no decoder pass", sector));
+      return;
+    end
+    own = rerun[3];
+    for (int layers = 0; layers <= own + int'(LDPC_ROWS); layers++) begin
+      bit same = 1;
+
+      void'(crz_read_rerun(model, layers, rerun, rerun_words));
+      if (rerun[0] != int'(got.local_iters) || rerun[2] != int'(got.corrected_bits)) continue;
+      if (packet < env.rd_sink.packets.size())
+        foreach (env.rd_sink.packets[packet].words[w])
+          if (w < SECTOR_WORDS && env.rd_sink.packets[packet].words[w] != rerun_words[w]) same = 0;
+      if (same) found = {found, $sformatf(" %0d", layers)};
+    end
+    $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches%s",
+             sector, own, budget, found == "" ? " no layer count" : {" layers", found});
+  endtask
+
   // Compare each read status and packet with the model, in gate order
   task automatic check_reads(int first, int count, int timeout_clocks);
     crz_tb_status statuses[$];
@@ -455,6 +482,7 @@ module crz_rd_tb;
       crz_status_t want;
       int sector = first + s;
       bit exact;
+      bit stopped;
 
       // A sector that misses its sync is reported before its gate ends, and the model
       // reports it only when the decisions of the gate are complete
@@ -484,8 +512,16 @@ module crz_rd_tb;
           got.result != RESULT_GOOD && !allow_uncorrectable.exists(sector))
         fail($sformatf("sector %0d: result %0d, expected GOOD", sector, got.result));
 
-      // A pass cut at its stop time is checked by its result only
-      if (!exact || (got.result == RESULT_UNCORRECTABLE && allow_uncorrectable.exists(sector))) begin
+      // A pass cut at its stop time must give the model's run for the layers completed by then
+      stopped = !exact && info[0] != 0 && got.result != RESULT_GOOD &&
+          !allow_uncorrectable.exists(sector);
+      if (stopped) begin
+        if (got != want)
+          fail($sformatf("sector %0d (stopped, clock %0d): status %016h, expected %016h", sector,
+                         statuses[s].clock, got, want));
+        show_stop_layers(sector, got, info[14], packet);
+      end else if (!exact || (got.result == RESULT_UNCORRECTABLE && allow_uncorrectable.exists(sector)))
+        begin
         if (got.seq != want.seq || (got.result != RESULT_UNCORRECTABLE && got.result != RESULT_GOOD))
           fail($sformatf("sector %0d: seq %0d result %0d, model seq %0d result %0d", sector,
                          got.seq, got.result, want.seq, want.result));
@@ -518,12 +554,14 @@ module crz_rd_tb;
                            written[written_sector].words[w]));
             break;
           end
-          if (exact && got == want && data != want_words[w]) begin
+          if ((exact || stopped) && got == want && data != want_words[w]) begin
             fail($sformatf("sector %0d word %0d: %08h, model %08h", sector, w, data, want_words[w]
                  ));
             break;
           end
         end
+        $display("sector %0d: data from clock %0d, status at clock %0d, model grant %0d final %0d",
+                 sector, env.rd_sink.packets[packet].first_clock, statuses[s].clock, info[12], info[13]);
         packet++;
       end
     end
