@@ -1495,10 +1495,14 @@ the shared soft-detector instance, is counted. In the last ``.ci/run`` the cover
 212 data files and gave 99.1 % of lines (2,627 of 2,652) and 97.3 % of branches (1,585 of 1,629),
 with 86 of 86 cover points hit and the two cover-module assertions named in the test plan.
 
-``make mutants`` runs the 30 rows of ``dv/mutants/mutants.tsv``, every unit's own tests now
+``make mutants`` runs the 31 rows of ``dv/mutants/mutants.tsv``, every unit's own tests now
 passing. Row M39 left the table because the continuous-fit acquisition removed its line, and row
-M20 because the sync correlator now counts transition bits and its line is gone. In the last full
-run, with 31 rows, 30 rows were killed and M37 survived. It is listed in
+M20 because the sync correlator now counts transition bits and its line is gone. Row M41 replaces
+M20 on the new logic. It erases a transition bit only when both of its code bits are erased, and
+``fmt_mark_b_8`` kills it. The format rows alone were run after that change
+(``python3 dv/mutants/run_mutants.py M13 M37 M41``), with M13 and M41 killed and M37 surviving.
+In the last full run, with 31 rows before M20 left, 30 rows were killed and M37 survived. It is
+listed in
 ``dv/mutants/known_survivors.tsv`` with its reason, because the formal comparison above is
 bounded and its unbounded tasks gave no result. The runner refuses a row whose test is listed as
 failing, and it counts a test stopped after a failing seed as a kill.

@@ -762,8 +762,11 @@ only to a copy of the tree. ``make mutants`` runs the rows of the units whose ow
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
 
-The table holds 30 rows, and none is waived. Rows M20 and M39 left it when their lines were
-removed from the RTL. M37 is the only row listed as a survivor:
+The table holds 31 rows, and none is waived. Rows M20 and M39 left it when their lines were
+removed from the RTL. M41 takes the place of M20 in the sync correlator. It turns the erasure of
+a transition bit from either of its code bits into both, so an erased run of ``m`` bits inside a
+mark removes ``m - 1`` transition bits instead of ``m + 1``, and ``fmt_mark_b_8`` fails on it at
+the erasure limit. M37 is the only row listed as a survivor:
 
 .. list-table::
    :header-rows: 1

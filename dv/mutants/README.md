@@ -4,7 +4,9 @@ Every row of `mutants.tsv` is a deliberate test bug: a one-line change to the RT
 must catch. `draw.py` drew the lines with `shuf` across the units, half from control logic and
 half from datapath logic, and took each fault from its fixed operator list. The table was
 committed before any run. A row leaves it only if it does not build or its line is gone, and a
-later draw only adds rows.
+later draw only adds rows. When a row leaves because its logic was rewritten, a new row takes the
+first operator of the list on a line of the new logic and runs against the test of the old row.
+M41 replaces M20 in this way.
 
 `run_mutants.py` applies each row of a unit listed in `active_units.txt` (units whose own tests
 pass) to a copy of the tree and runs the row's test there. `plant.py` applies one row, and a
