@@ -235,6 +235,30 @@ transition rule, and each case also checks that a match on code bits would miss 
 test fails on a unit that still matches on code bits. ``rd_model_check`` runs the same events
 through the read model's format stage.
 
+The whole-chip tests below read sectors whose marks are hard to find, with the loops closed.
+Each compares every status and the loop codes of every clock with the read model, whose format
+stage follows the same transition rule.
+
+.. list-table:: Top-level tests of the sync search
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4``
+     - Three sectors at -500 ppm and +2 dB. A thermal asperity (amplitude 3, decay of 40 bits)
+       starts 16 bits ahead of mark A of the middle sector, and the flagged bits erase mark A,
+       so that sector can only be framed on mark B
+   * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
+     - One sector at -800 ppm, -4 dB and 0.4 T read offset with an asperity (decay of 16 bits)
+       from bit 24 of the preamble. The sector must decode without a slip
+   * - ``rd_postamble_fall_8``
+     - Eight sectors, the first six with gates that fall 6, 14 or 22 bits into the postamble.
+       The cut sectors must report ``GATE_ERROR`` and the last two ``GOOD``, which needs every
+       sector framed
+   * - ``rd_sync_late_8``
+     - Two sectors with ``sync_early`` and ``sync_late`` at 0, so each mark must match at its
+       nominal position
+
 Loop sweeps and slip count
 --------------------------
 

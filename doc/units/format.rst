@@ -7,8 +7,9 @@ sync mark B through the postamble, with the matching equalized samples, to the l
 and the sector manager. It also builds the erasure ranges of the sector, and it gives the sector
 manager one record per read gate, in gate order, that carries the gate's outcome.
 
-Everything in this unit works on code bits. With the decisions ``x(b)`` of one sector, the code
-bit is ``c(b) = x(b) xor x(b-1)`` with ``x(-1) = 0``. Bit ``b`` counts from 0 at lane 0 of the
+The unit works on code bits, and the sync search on transition bits formed from them (see
+"Sync search"). With the decisions ``x(b)`` of one sector, the code bit is
+``c(b) = x(b) xor x(b-1)`` with ``x(-1) = 0``. Bit ``b`` counts from 0 at lane 0 of the
 clock that carries ``dec.tag.start``. The erasure flag of bit ``b`` is ``dec.erase`` of its lane.
 
 Ports
@@ -77,8 +78,9 @@ bit before bit 0 is taken as erased, so ``s(0)`` is always erased, and ``s(b)`` 
 ``b`` or bit ``b-1`` is erased.
 
 Each mark ``M`` is compared with its own transition pattern ``M'``, with
-``M'[j] = M[j] xor M[j+1]`` for ``j < 31``. The bit ahead of a mark is the last bit of the preamble or of the gap field, and
-it is 1 in both fields, so ``M'[31] = M[31] xor 1``. This gives:
+``M'[j] = M[j] xor M[j+1]`` for ``j < 31``. The bit ahead of a mark is the last bit of the
+preamble or of the gap field, and it is 1 in both fields, so ``M'[31] = M[31] xor 1``. This
+gives:
 
 .. list-table::
    :header-rows: 1
@@ -109,6 +111,11 @@ last bit of the mark, because its other transition then lies outside the mark. T
 of 4 therefore accepts two events of any length. An erased run of ``m`` code bits inside a mark
 removes ``m + 1`` transition bits from ``N(q)``, or ``m`` when it ends at the last bit of the
 mark.
+
+The correlator keeps the last 32 code bits and their erasure flags, one more than a mark, because
+the first transition bit of a mark takes in the bit ahead of it. It forms the transition bits over
+that history and the lanes of the current clock ahead of the counters of eight bits, so the
+distances take as many clocks as on code bits and the ``acq.sync`` timing below holds.
 
 The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = fmt.sync_late``:
 
@@ -204,8 +211,11 @@ the nearest window of mark A ends 7 bits after mark B. Because the first match i
 taken, the window at bit 204 can only frame the sector when mark A has failed at bit 191, and the
 window at bit 390 only when mark B has also failed at bit 383.
 
-``python3 dv/scripts/sync_mark_distances.py`` prints these figures and the bounds above and fails
-when one of them falls short of this page. ``make test`` runs it with the code-table checks.
+``make test`` checks every distance and false-sync figure of this section with two scripts.
+``dv/scripts/sync_mark_distances.py`` prints them and fails when one falls short of this page,
+and ``dv/scripts/sync_distance.py`` recomputes them from the field lengths and the marks alone
+and fails when one differs from this page at the precision given (:doc:`../verification`, Sync
+mark figures). You can run either script on its own with ``python3``.
 
 Flagged preamble
 ~~~~~~~~~~~~~~~~

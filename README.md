@@ -68,8 +68,9 @@ machine sets (`doc/known_issues.rst`).
   then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
   with holds on defects; 10-tap equalizer per lane with factory taps and LMS
   adaptation projected so that it holds a zone-chosen tap and the equalized main-sample amplitude; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
-  format unit with two sync marks, a late window and a forced frame for a sector whose preamble
-  detection follows erased bits.
+  format unit with two sync marks matched on transition bits, so that one error event of the
+  target counts as two differences, a late window and a forced frame for a sector whose
+  preamble detection follows erased bits.
 - Detector-decoder iteration: sector manager with sample, LLR and a-priori buffers,
   earliest-deadline jobs, deadline stop, replay and a second global iteration at the reset
   iteration caps, erasure pointers
