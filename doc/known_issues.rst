@@ -90,11 +90,10 @@ Features incomplete
        besides. The observation path could be made narrower, which has not been tried.
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
-       tests. ``rd_deadline_8`` now passes on seed 1 with every sector framed on mark A, and the
-       fewest second-pass iterations are 3. In that test the design reports 3 second-pass
-       iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_acq_corners_8`` and
-       ``rd_acq_corners_4`` fail and are listed below. In every read test the loop codes equal the model's in every clock.
+       tests. ``rd_deadline_8`` frames every sector on mark A on seed 1, and the fewest
+       second-pass iterations are 3. ``rd_acq_corners_8``, ``rd_acq_corners_4`` and the tests
+       with stopped passes in "Stopped passes differ from the model" fail and are listed below.
+       In every read test the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -161,6 +160,58 @@ Failing or unexplained checks
        at 4 lanes. That bound ends before a sector can be searched, and the unbounded tasks
        (abc pdr) gave no result, so the fault is not proved equivalent and stays in
        ``dv/mutants/known_survivors.tsv``.
+   * - Stopped passes differ from the model
+     - ``rd_deadline_8``, ``rd_deadline_4`` and ``rd_redecode_erased_8`` fail (listed). Their
+       second passes are cut at the stop time, and the testbench compares each such sector field
+       by field with the model's decoder run for the layers that the stop rule of
+       :doc:`units/ldpc_decoder` (Jobs and stop) completes. The design stops at another layer.
+       The layer counts below are those at which the model's decoder gives the design's
+       iterations, corrected bits and data (seed 1).
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Test, sector
+            - Design (iterations, corrected bits)
+            - Model (iterations, corrected bits)
+            - Layers, design and rule
+          * - ``rd_deadline_8``, 1
+            - 4, 545
+            - 4, 551
+            - 53 and 51
+          * - ``rd_deadline_8``, 2
+            - 3, 568
+            - 4, 545
+            - 41 and 50
+          * - ``rd_deadline_8``, 3
+            - 3, 687
+            - 4, 681
+            - 41 and 50
+          * - ``rd_redecode_erased_8``, 1
+            - 3, 111
+            - 4, 111
+            - 31 to 45 and 52
+          * - ``rd_redecode_erased_8``, 2
+            - 3, 0
+            - 4, 0
+            - 31 to 45 and 51
+          * - ``rd_deadline_4``, 0
+            - 15, 731
+            - 15, 724
+            - 222 and 217
+          * - ``rd_deadline_4``, 1
+            - 15, 723
+            - 15, 725
+            - 218 and 214
+          * - ``rd_deadline_4``, 2
+            - 14, 714
+            - 14, 712
+            - 208 and 210
+
+       Sector 0 of ``rd_deadline_8`` agrees at 58 layers. The design's stop thus lies from 21
+       layers before the rule's to 5 after it. The stop lies in the decoder and in the stop time
+       that the sector manager gives it, and the cause has not been traced. Every one of these
+       sectors is framed on mark A in the design and the model.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
