@@ -212,6 +212,11 @@ Failing or unexplained checks
        layers before the rule's to 5 after it. The stop lies in the decoder and in the stop time
        that the sector manager gives it, and the cause has not been traced. Every one of these
        sectors is framed on mark A in the design and the model.
+   * - Read status latency
+     - With the read-data port never stalled, every status of ``rd_throughput_8`` and
+       ``rd_deadline_8`` (seed 1) leaves 1,284 clocks after the first data word of its sector,
+       against the 1,024 words and 2 to 3 clocks that :doc:`units/read_output` (Latency) gives.
+       No test checks this latency, and the cause has not been traced.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
