@@ -90,12 +90,11 @@ Features incomplete
        besides. The observation path could be made narrower, which has not been tried.
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
-       tests. ``rd_deadline_8`` now passes on seed 1 with every sector framed on mark A, and the
-       fewest second-pass iterations are 3. Its fourth sector stays close to a sync miss, because
-       mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
-       marks lost to one error event" below). In that test the design reports 3 second-pass
-       iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. ``rd_acq_corners_8``,
+       tests. In ``rd_deadline_8`` (seed 1) every sector frames on mark A, and the fewest
+       second-pass iterations are 3. Its fourth sector stays close to a sync miss, because mark A
+       is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync marks
+       lost to one error event" below). The test now fails on the iteration count of its stopped
+       second passes (see "Second-pass iterations at 8 lanes" below). ``rd_acq_corners_8``,
        ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
        listed below. In every read test the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
@@ -149,6 +148,23 @@ Failing or unexplained checks
 
    * - Check
      - Reason
+   * - Second-pass iterations at 8 lanes
+     - ``rd_deadline_8`` and ``rd_redecode_erased_8`` fail (listed). In ``rd_deadline_8`` (seed 1)
+       the design stops the second passes of sectors 2 and 3 after 3 iterations where the model,
+       which stops them by the decoder's write-back rule, reports 4. The design's corrected bits
+       and data equal the model's decoder after 41 layers in both, which puts the start of their
+       iterations about 240 to 290 clocks later than the model's. ``rd_redecode_erased_8`` shows
+       the same in sectors 1 and 2 (run on the merge with the transition-bit sync search).
+       Sectors 0 and 1 of ``rd_deadline_8`` agree on the iteration count, and the design stops
+       sector 1 two layers later than the model. In the model's schedule the first pass of each
+       later sector waits for the output slot of the sector two ahead, so a late release of that
+       slot delays every later first pass and replay. With the read-data port never stalled, the
+       1,024 words of every sector take 1,276 clocks in ``rd_throughput_8`` and
+       ``rd_deadline_8`` (``make test``), and the status follows 9 clocks after the last word,
+       against 1,024 clocks and 2 to 3 in :doc:`units/read_output` (Latency). That is the likely
+       cause, but it was not confirmed. At
+       4 lanes the iteration counts agree. The cases are listed with their clocks in "Read-chain
+       cases against the specification" at the top of the tree.
    * - Planted fault M37 survives
      - M37 holds the format unit's first pipeline valid high during reset, so one extra word of
        zeros reaches the preamble, sync and frame delay stages in the first clock after a reset.

@@ -135,22 +135,26 @@ output register holds it). A record that finds 16 entries is dropped and counted
 read output takes a status without data in one clock, where the design takes a few, so a drop
 decided while the queue drains can differ from the design.
 
-A stopped job follows the stop rule of :doc:`units/ldpc_decoder` (Jobs and stop). The model
-takes the stop line to be seen at clock ``S``, completes the layer whose write-back has begun and
-drops the layers only read, and then runs its decoder for the layers completed. It places the
-first layer read 157 clocks after the job is taken, which the job time of 355 + 442 n clocks and
-the 161 clocks from the last write to ``done_valid`` give. The write-back of a layer begins
-4 clocks after its last edge is read, or when the write-back of the layer before it ends if that
-is later, so a layer of 29 circulants after one of 30 begins a clock late. An ``UNCORRECTABLE``
-sector whose final pass the model stopped is compared field by field with the model, including
-``local_iters`` and ``corrected_bits``, and its data word by word with the decisions of the
-model's run. The testbench also prints the layer counts at which the model's decoder gives the
-design's iterations, corrected bits and data, so that you can see how far the design's stop lies
-from the model's. Set ``CRZ_MODEL_TRACE`` in the environment of a run to print the model's grant,
-job, stop, replay and output slot events with their clocks. A stopped sector that the design
-reports ``GOOD``, or one that the test allows to be uncorrectable, is checked by ``seq`` and by
-its result alone. Every other read status is compared field by field with the model, and its
-data word by word with the model and, for a ``GOOD`` sector, with the written data.
+A stopped job follows the stop rule of :doc:`units/ldpc_decoder` (Jobs and stop). The model takes
+the stop line to be seen at clock ``S``, completes the layer whose write-back has begun and drops
+the layers only read, and then runs its decoder for the layers completed. It places the first layer
+read 157 clocks after the job is taken, which the job time of 355 + 442 n clocks and the 161 clocks
+from the last write to ``done_valid`` give. The write-back of a layer begins 4 clocks after its
+last edge is read, or when the write-back of the layer before it ends if that is later, so a layer
+of 29 circulants after one of 30 begins a clock late. Where the stop lands inside an iteration
+depends on the decoder's pipeline and on schedule times that the model only estimates, so the
+decoder page lets the model be run for the layers that the decoder completed. For an
+``UNCORRECTABLE`` sector whose final pass the model stopped, every status field except
+``corrected_bits`` must equal the model's, ``local_iters`` included. The testbench then runs the
+model's decoder on the same pass for every layer count up to one iteration past the model's own,
+and the design's ``corrected_bits`` and data must equal those of one run with the design's
+iteration count. It prints the matching layer counts beside the model's, so that you can see how
+far the design's stop lies from the model's. Set ``CRZ_MODEL_TRACE`` in the environment of a run to
+print the model's grant, job, stop, replay and output slot events with their clocks. A stopped
+sector that the design reports ``GOOD``, or one that the test allows to be uncorrectable, is
+checked by ``seq`` and by its result alone. Every other read status is compared field by field with
+the model, and its data word by word with the model and, for a ``GOOD`` sector, with the written
+data.
 
 .. list-table:: Top-level tests of the detector-decoder iteration
    :header-rows: 1
@@ -188,8 +192,8 @@ data word by word with the model and, for a ``GOOD`` sector, with the written da
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
        drained at full rate and the loops closed. Every sector must get a second pass, and the
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
-       8 lanes and 4 at 4 lanes. Each second pass is stopped, and its iterations, corrected bits
-       and data must equal the model's run for the layers completed at the stop
+       8 lanes and 4 at 4 lanes. Each second pass is stopped, so its iteration count must equal
+       the model's, and its corrected bits and data must equal a run of the model's decoder
 
 Sync mark figures
 -----------------

@@ -426,31 +426,48 @@ module crz_rd_tb;
         slipped ? "YES" : "no", good ? "good" : "FAILED");
   endtask
 
-  // Name the layer counts of a stopped pass at which the model's decoder run gives the design's
-  // iterations, corrected bits and data, which places the design's stop against the model's
-  task automatic show_stop_layers(int sector, crz_status_t got, int budget, int packet);
+  // Find the layer counts of a stopped pass at which the model's decoder gives the design's
+  // iterations, corrected bits and data. The point at which a stop lands depends on the decoder's
+  // pipeline, so the design's layer count is taken from its result and only the iteration count
+  // must equal the model's own.
+  task automatic check_stopped(int sector, crz_status_t got, crz_status_t want, int budget,
+                               int packet, longint clock);
+    crz_status_t masked_got = got;
+    crz_status_t masked_want = want;
     int rerun[4];
     int unsigned rerun_words[1024];
     int own;
     string found = "";
+
+    masked_got.corrected_bits = '0;
+    masked_want.corrected_bits = '0;
+    if (masked_got != masked_want)
+      fail($sformatf("sector %0d (stopped, clock %0d): status %016h, expected %016h apart from the corrected bits",
+                     sector, clock, got, want));
 
     if (crz_read_rerun(model, -1, rerun, rerun_words) != 1) begin
       fail($sformatf("sector %0d (stopped): the model kept no decoder pass", sector));
       return;
     end
     own = rerun[3];
+
+    // Try every layer count of the design's iterations
     for (int layers = 0; layers <= own + int'(LDPC_ROWS); layers++) begin
-      bit same = 1;
+      bit same = packet < env.rd_sink.packets.size();
 
       void'(crz_read_rerun(model, layers, rerun, rerun_words));
-      if (rerun[0] != int'(got.local_iters) || rerun[2] != int'(got.corrected_bits)) continue;
-      if (packet < env.rd_sink.packets.size())
+      if (rerun[0] != int'(got.local_iters) || rerun[2] != int'(got.corrected_bits) || rerun[1] != 0)
+        continue;
+      if (same)
         foreach (env.rd_sink.packets[packet].words[w])
           if (w < SECTOR_WORDS && env.rd_sink.packets[packet].words[w] != rerun_words[w]) same = 0;
       if (same) found = {found, $sformatf(" %0d", layers)};
     end
     $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches%s",
              sector, own, budget, found == "" ? " no layer count" : {" layers", found});
+    if (found == "")
+      fail($sformatf("sector %0d (stopped): %0d iterations, %0d corrected bits and the data match the model's decoder at no layer count",
+                     sector, got.local_iters, got.corrected_bits));
   endtask
 
   // Compare each read status and packet with the model, in gate order
@@ -516,10 +533,7 @@ module crz_rd_tb;
       stopped = !exact && info[0] != 0 && got.result != RESULT_GOOD &&
           !allow_uncorrectable.exists(sector);
       if (stopped) begin
-        if (got != want)
-          fail($sformatf("sector %0d (stopped, clock %0d): status %016h, expected %016h", sector,
-                         statuses[s].clock, got, want));
-        show_stop_layers(sector, got, info[14], packet);
+        check_stopped(sector, got, want, info[14], packet, statuses[s].clock);
       end else if (!exact || (got.result == RESULT_UNCORRECTABLE && allow_uncorrectable.exists(sector)))
         begin
         if (got.seq != want.seq || (got.result != RESULT_UNCORRECTABLE && got.result != RESULT_GOOD))
@@ -554,14 +568,15 @@ module crz_rd_tb;
                            written[written_sector].words[w]));
             break;
           end
-          if ((exact || stopped) && got == want && data != want_words[w]) begin
+          if (exact && got == want && data != want_words[w]) begin
             fail($sformatf("sector %0d word %0d: %08h, model %08h", sector, w, data, want_words[w]
                  ));
             break;
           end
         end
-        $display("sector %0d: data from clock %0d, status at clock %0d, model grant %0d final %0d",
-                 sector, env.rd_sink.packets[packet].first_clock, statuses[s].clock, info[12], info[13]);
+        $display("sector %0d: data from clock %0d to %0d, status at clock %0d, model grant %0d final %0d",
+                 sector, env.rd_sink.packets[packet].first_clock, env.rd_sink.packets[packet].last_clock,
+                 statuses[s].clock, info[12], info[13]);
         packet++;
       end
     end
