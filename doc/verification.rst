@@ -188,6 +188,9 @@ data.
        are printed, and the status (``corrected_bits`` included) must match the model with them
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
      - A 128-bit dropout in the data field
+   * - ``rd_throughput_8``, ``rd_throughput_4``
+     - Back-to-back sectors at the reference SNR with the read data drained at full rate. Every
+       sector must be ``GOOD``, and every packet must take one clock per word
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
        drained at full rate and the loops closed. Every sector must get a second pass, and the

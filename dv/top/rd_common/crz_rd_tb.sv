@@ -698,6 +698,17 @@ module crz_rd_tb;
         real'(sectors) * real'(USER_BITS - CRC_W) / real'(last_clock - first_clock),
         last_clock - first_clock);
     if (good != sectors) fail("sectors were dropped or failed at the reference SNR");
+
+    // Check one word per clock in every packet, because the port is never stalled
+    foreach (env.rd_sink.packets[p]) begin
+      longint span = env.rd_sink.packets[p].last_clock - env.rd_sink.packets[p].first_clock + 1;
+
+      $display("throughput: packet %0d takes %0d clocks for %0d words", p, span,
+               env.rd_sink.packets[p].words.size());
+      if (span != longint'(env.rd_sink.packets[p].words.size()))
+        fail($sformatf("packet %0d: %0d words over %0d clocks with tready high", p,
+                       env.rd_sink.packets[p].words.size(), span));
+    end
   endtask
 
 
