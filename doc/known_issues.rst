@@ -90,10 +90,12 @@ Features incomplete
        besides. The observation path could be made narrower, which has not been tried.
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
-       tests. ``rd_deadline_8`` frames every sector on mark A on seed 1, and the fewest
-       second-pass iterations are 3. ``rd_acq_corners_8``, ``rd_acq_corners_4`` and the tests
-       with stopped passes in "Stopped passes differ from the model" fail and are listed below.
-       In every read test the loop codes equal the model's in every clock.
+       tests. In ``rd_deadline_8`` (seed 1) every sector frames on mark A, and the fewest
+       second-pass iterations are 3. The test fails on the iteration count of its stopped second
+       passes (see "Second-pass iterations at 8 lanes" below). ``rd_acq_corners_8``,
+       ``rd_acq_corners_4``, ``rd_redecode_erased_8``, ``rd_throughput_8`` and
+       ``rd_throughput_4`` fail and are listed below. In every read test the loop codes equal the
+       model's in every clock.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -145,6 +147,25 @@ Failing or unexplained checks
 
    * - Check
      - Reason
+   * - Second-pass iterations at 8 lanes
+     - ``rd_deadline_8`` and ``rd_redecode_erased_8`` fail (listed). In ``rd_deadline_8`` (seed 1)
+       the design stops the second passes of sectors 2 and 3 after 3 iterations where the model,
+       which stops them by the decoder's write-back rule, reports 4. The design's corrected bits
+       and data equal the model's decoder after 41 layers in both, which puts the start of their
+       iterations about 240 to 290 clocks later than the model's. ``rd_redecode_erased_8`` shows
+       the same in sectors 1 and 2 (run on the merge with the transition-bit sync search).
+       Sectors 0 and 1 of ``rd_deadline_8`` agree on the iteration count, and the design stops
+       sector 1 two layers later than the model. In the model's schedule the first pass of each
+       later sector waits for the output slot of the sector two ahead, so a late release of that
+       slot delays every later first pass and replay. With the read-data port never stalled, the
+       1,024 words of every sector take 1,276 clocks in ``rd_throughput_8`` and
+       ``rd_deadline_8`` (``make test``), and the status follows 9 clocks after the last word,
+       against 1,024 clocks and 2 to 3 in :doc:`units/read_output` (Latency). That is the likely
+       cause, but it was not confirmed. In ``rd_deadline_4`` the status also comes 1,284 clocks
+       after the first word, and the iteration counts agree. ``rd_throughput_8`` and
+       ``rd_throughput_4`` printed only the bit rate over the whole run and passed. They now
+       check one word per clock in every packet and are listed. The cases are listed with their clocks in "Read-chain
+       cases against the specification" at the top of the tree.
    * - Planted fault M37 survives
      - M37 holds the format unit's first pipeline valid high during reset, so one extra word of
        zeros reaches the preamble, sync and frame delay stages in the first clock after a reset.
@@ -160,63 +181,6 @@ Failing or unexplained checks
        at 4 lanes. That bound ends before a sector can be searched, and the unbounded tasks
        (abc pdr) gave no result, so the fault is not proved equivalent and stays in
        ``dv/mutants/known_survivors.tsv``.
-   * - Stopped passes differ from the model
-     - ``rd_deadline_8``, ``rd_deadline_4`` and ``rd_redecode_erased_8`` fail (listed). Their
-       second passes are cut at the stop time, and the testbench compares each such sector field
-       by field with the model's decoder run for the layers that the stop rule of
-       :doc:`units/ldpc_decoder` (Jobs and stop) completes. The design stops at another layer.
-       The layer counts below are those at which the model's decoder gives the design's
-       iterations, corrected bits and data (seed 1).
-
-       .. list-table::
-          :header-rows: 1
-
-          * - Test, sector
-            - Design (iterations, corrected bits)
-            - Model (iterations, corrected bits)
-            - Layers, design and rule
-          * - ``rd_deadline_8``, 1
-            - 4, 545
-            - 4, 551
-            - 53 and 51
-          * - ``rd_deadline_8``, 2
-            - 3, 568
-            - 4, 545
-            - 41 and 50
-          * - ``rd_deadline_8``, 3
-            - 3, 687
-            - 4, 681
-            - 41 and 50
-          * - ``rd_redecode_erased_8``, 1
-            - 3, 111
-            - 4, 111
-            - 31 to 45 and 52
-          * - ``rd_redecode_erased_8``, 2
-            - 3, 0
-            - 4, 0
-            - 31 to 45 and 51
-          * - ``rd_deadline_4``, 0
-            - 15, 731
-            - 15, 724
-            - 222 and 217
-          * - ``rd_deadline_4``, 1
-            - 15, 723
-            - 15, 725
-            - 218 and 214
-          * - ``rd_deadline_4``, 2
-            - 14, 714
-            - 14, 712
-            - 208 and 210
-
-       Sector 0 of ``rd_deadline_8`` agrees at 58 layers. The design's stop thus lies from 21
-       layers before the rule's to 5 after it. The stop lies in the decoder and in the stop time
-       that the sector manager gives it, and the cause has not been traced. Every one of these
-       sectors is framed on mark A in the design and the model.
-   * - Read status latency
-     - With the read-data port never stalled, every status of ``rd_throughput_8`` and
-       ``rd_deadline_8`` (seed 1) leaves 1,284 clocks after the first data word of its sector,
-       against the 1,024 words and 2 to 3 clocks that :doc:`units/read_output` (Latency) gives.
-       No test checks this latency, and the cause has not been traced.
    * - ``rd_acq_corners_8``, ``rd_acq_corners_4``
      - Fail (listed). Each misses the gain lock at the two +6 dB corners by 1.2 to 1.7 dB,
        because they follow a -6 dB corner and the coarse window clips (see "Gain after a sector
