@@ -1137,6 +1137,54 @@ its counts can differ by a point. On the merged tree it locks 45 of 45 points at
 ``ACQ_ARGS="--seed 2"`` draws other noise, and ``build/acq_model/read_acq_sweep 8 full 1 N``
 traces point N clock by clock (N = 9 x offset index + 3 x gain index + phase index).
 
+Sync search
+-----------
+
+The whole-chip read tests that ``make test`` runs were run on the transition-bit match, seed 1
+of each, on the binaries that ``make test`` builds without coverage. The first run used the read
+model before it stopped cut second passes by the decoder's write-back rule, and the second used
+that rule with the testbench that compares a cut pass field by field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Tests run
+     - Passed
+     - Failed
+   * - Before the stop rule
+     - 8 lanes
+     - 26 (every ``rd_*_8`` and ``e2e_*_8`` test on the chip testbench)
+     - 25
+     - ``rd_acq_corners_8``
+   * - Before the stop rule
+     - 4 lanes
+     - 19 (every ``rd_*_4`` and ``e2e_*_4`` test on the chip testbench)
+     - 18
+     - ``rd_acq_corners_4``
+   * - With the stop rule
+     - 8 lanes
+     - 26
+     - 23
+     - ``rd_acq_corners_8``, ``rd_deadline_8``, ``rd_redecode_erased_8``
+   * - With the stop rule
+     - 4 lanes
+     - 19
+     - 17
+     - ``rd_acq_corners_4``, ``rd_deadline_4``
+
+In both runs every read status that is not a cut pass, and the loop codes of every clock, equal
+the read model's, and the framing is the same. Of the 191 sectors that the tests print, 188 are framed on mark A and 3 on
+mark B, which are the asperity sectors of ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4``
+and ``rd_asperity_preamble_8``. The other 2 are the forced frames of ``rd_retry_modes_8`` and
+``rd_retry_modes_4``, whose marks are destroyed on purpose, and no sector reports
+``SYNC_MISSED``. ``rd_postamble_fall_8`` frames all 8 of its sectors on mark A. The failures of
+the second run come from the cut passes alone (:doc:`known_issues`). ``rd_slips_8``, which has
+its own binary, and the tests of the live read-path testbench (``rd_live_*`` and ``rd_lms_*``),
+which frame no sector, were not run. The format unit tests (18 of 18) and the two sync mark
+scripts pass in the same tree.
+
 Cycle slips
 -----------
 
