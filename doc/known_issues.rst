@@ -162,10 +162,10 @@ Failing or unexplained checks
        1,024 words of every sector take 1,276 clocks in ``rd_throughput_8`` and
        ``rd_deadline_8`` (``make test``), and the status follows 9 clocks after the last word,
        against 1,024 clocks and 2 to 3 in :doc:`units/read_output` (Latency). That is the likely
-       cause, but it was not confirmed. In ``rd_deadline_4`` the status also comes 1,284 clocks
-       after the first word, and the iteration counts agree. ``rd_throughput_8`` and
-       ``rd_throughput_4`` printed only the bit rate over the whole run and passed. They now
-       check one word per clock in every packet and are listed. The cases are listed with their clocks in "Read-chain
+       cause, but it was not confirmed. The 4-lane packets take 1,276 clocks as well
+       (``rd_throughput_4``), and in ``rd_deadline_4`` the iteration counts agree.
+       ``rd_throughput_8`` and ``rd_throughput_4`` printed only the bit rate over the whole run and
+       passed. They now check one word per clock in every packet and are listed. The cases are listed with their clocks in "Read-chain
        cases against the specification" at the top of the tree.
    * - Planted fault M37 survives
      - M37 holds the format unit's first pipeline valid high during reset, so one extra word of
