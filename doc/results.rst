@@ -1182,8 +1182,10 @@ and ``rd_asperity_preamble_8``. The other 2 are the forced frames of ``rd_retry_
 ``SYNC_MISSED``. ``rd_postamble_fall_8`` frames all 8 of its sectors on mark A. The failures of
 the second run come from the cut passes alone (:doc:`known_issues`). The present testbench
 requires only the model's iteration count of a cut pass and one word per clock in every packet.
-With it ``rd_deadline_4`` passes and ``rd_throughput_4`` fails (listed), its 3 packets taking
-1,276 clocks each. ``rd_slips_8``, which has
+With it ``rd_deadline_4`` passes, and ``rd_throughput_4`` and ``rd_throughput_8`` fail (listed),
+every packet taking 1,276 clocks. ``rd_deadline_8`` (sectors 2 and 3) and
+``rd_redecode_erased_8`` (sectors 1 and 2) fail (listed) on cut passes with 3 iterations where
+the model gives 4. ``rd_slips_8``, which has
 its own binary, and the tests of the live read-path testbench (``rd_live_*`` and ``rd_lms_*``),
 which frame no sector, were not run. The format unit tests (18 of 18) and the two sync mark
 scripts pass in the same tree.
