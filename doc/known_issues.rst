@@ -109,20 +109,14 @@ Features incomplete
        besides. The observation path could be made narrower, which has not been tried.
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
-       tests. ``rd_deadline_8`` now passes on seed 1 with every sector framed on mark A, and the
-       fewest second-pass iterations are 3. Its fourth sector stays close to a sync miss, because
-       mark A is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync
-       marks lost to one error event" below). In that test the design reports 3 second-pass
-       iterations in sectors 2 and 3 where the model reports 4, and different corrected-bit
-       counts in every sector, which the test does not compare. The model marks each of these
-       second passes as stopped at its stop time, so they are not bit exact. ``rd_deadline_4``
-       gives equal iterations and different corrected-bit counts in every sector.
-       ``rd_asperity_sync_a_8``, ``rd_postamble_fall_8`` and ``rd_k_run_8`` fail and are listed
-       below. On the present loops the 44 tests of the read testbench (the read tests of
-       ``make test``, seed 1) compare 3,073,515 clocks of loop codes with the model, and none
-       differs. After the groups of the coarse window were tested in its first clock alone, the
-       26 tests of the 8-lane build were run again (1,365,031 clocks, none differs), with the
-       same results.
+       tests. In ``rd_deadline_8`` (seed 1) every sector frames on mark A, and the fewest
+       second-pass iterations are 3. The test fails on the iteration count of its stopped second
+       passes (see "Second-pass iterations at 8 lanes" below). ``rd_redecode_erased_8``,
+       ``rd_throughput_8``, ``rd_throughput_4`` and ``rd_k_run_8`` fail and are listed below. On the
+       loops of this tree the 44 tests of the read testbench (the read tests of ``make test``, seed
+       1) compare 3,073,515 clocks of loop codes with the model, and none differs. After the groups
+       of the coarse window were tested in its first clock alone, the 26 tests of the 8-lane build
+       were run again (1,365,031 clocks, none differs), with the same results.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -174,41 +168,24 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Sync marks lost to one error event
-     - The sync marks are not modulation coded, and their long runs admit the error event of the
-       target [3, 0, -3] that flips alternate NRZ bits of a run. Its noiseless samples differ from
-       the written ones in two places only, as a one-bit error does, but an event of n NRZ bits
-       flips 2n code bits of the mark. One such event in each mark exceeds
-       ``sync_max_distance`` = 4 and the sector reports ``SYNC_MISSED``. The two misses below occur
-       in the design and the model alike. They were traced with a copy of the read model and the
-       channel model that prints the decisions at both marks and the timing error and applied
-       gain code of every clock (not part of the repository). In both the gain and timing loops
-       are locked at the marks, and the misses come from the decisions alone. Over the 15 sectors
-       of ``rd_postamble_fall_8``, ``rd_deadline_8`` and ``rd_asperity_sync_a_8`` (seed 1), 11 of
-       29 marks not erased hold at least one wrong code bit, and each of the 5 marks beyond the
-       limit holds one event of 6 to 10 code bits. Counting the differences over
-       ``c(k) xor c(k-1)`` (that is ``x(k) xor x(k-2)``) instead of ``c(k)`` would count each
-       such event as 2. The marks keep at least 12 differences from their own copies shifted by
-       1 to 8 bits and 16 from the 2T pattern in that domain. This match is not specified or
-       built, and the format unit, its model and the read model would have to change with it.
-   * - ``rd_postamble_fall_8``
-     - Fails (listed). Sector 4 reports ``SYNC_MISSED`` where ``GATE_ERROR`` is expected, and
-       sector 1 frames on mark B alone. Over mark A of sector 4 the timing error is -0.008 T on
-       average (at most 0.031 T), over mark B +0.004 T (at most 0.008 T), and the gain is 0.3 dB
-       low (code 125 against 128). Mark A holds an event of 3 NRZ bits (code bits 6 to 11) and
-       mark B one of 4 NRZ bits whose first lies in the gap field (code bits 0 to 6). Sector 1
-       holds an event of 4 NRZ bits in mark A (code bits 4 to 11) at 0.008 T at most and +0.1 dB. Each
-       gate opens 32 bits ahead of its preamble in the 576 erased bits between two sectors, so
-       neither the cut gate of the previous sector nor its postamble reaches the coarse window.
-   * - ``rd_asperity_sync_a_8``
-     - Fails (listed). With the loops closed at -500 ppm and +2 dB, the sector with the asperity
-       across mark A reports ``SYNC_MISSED``, while the 4-lane twin ``rd_asperity_sync_a_4``
-       passes, framed on mark B. Every bit of mark A is erased. Mark B holds an event of 5 NRZ
-       bits (code bits 13 to 22). At mark B the timing error is +0.043 T (at most 0.047 T) and
-       the gain is 0.7 dB low (code 101 against the 108 that cancels the channel error). The gain
-       load, taken from the coarse window alone at 8 lanes, landed lower in this sector than in
-       sectors 0 and 2 (+0.4 and +0.1 dB), and the fit loses the flagged asperity clocks, so the
-       loops are somewhat worse here than in its neighbours, but the miss is the decision event.
+   * - Second-pass iterations at 8 lanes
+     - ``rd_deadline_8`` and ``rd_redecode_erased_8`` fail (listed). In ``rd_deadline_8`` (seed 1)
+       the design stops the second passes of sectors 2 and 3 after 3 iterations where the model,
+       which stops them by the decoder's write-back rule, reports 4. The design's corrected bits
+       and data equal the model's decoder after 41 layers in both, which puts the start of their
+       iterations about 240 to 290 clocks later than the model's. ``rd_redecode_erased_8`` shows
+       the same in sectors 1 and 2 (run on the merge with the transition-bit sync search).
+       Sectors 0 and 1 of ``rd_deadline_8`` agree on the iteration count, and the design stops
+       sector 1 two layers later than the model. In the model's schedule the first pass of each
+       later sector waits for the output slot of the sector two ahead, so a late release of that
+       slot delays every later first pass and replay. With the read-data port never stalled, the
+       1,024 words of every sector take 1,276 clocks in ``rd_throughput_8`` and
+       ``rd_deadline_8`` (``make test``), and the status follows 9 clocks after the last word,
+       against 1,024 clocks and 2 to 3 in :doc:`units/read_output` (Latency). That is the likely
+       cause, but it was not confirmed. The 4-lane packets take 1,276 clocks as well
+       (``rd_throughput_4``), and in ``rd_deadline_4`` the iteration counts agree.
+       ``rd_throughput_8`` and ``rd_throughput_4`` printed only the bit rate over the whole run and
+       passed. They now check one word per clock in every packet and are listed.
    * - 8-lane acquisition after a gain step
      - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
        preamble placed on every sample of a clock and the sector read after one with another
@@ -263,7 +240,9 @@ Failing or unexplained checks
        from its written position. About half came from window A being placed from a preamble run
        restarted by one decision error, which the present rule (search from the detection to
        mark B) removes, and half from decision error bursts in both marks beyond
-       ``sync_max_distance`` = 4. The rate has not been measured again with the present rule.
+       ``sync_max_distance`` = 4 on code bits. The marks are now matched on transition bits, where
+       one error event counts as 2 differences. The rate has not been measured again with either
+       change.
 
 Design limits
 -------------
@@ -298,6 +277,14 @@ Design limits
    * - Decision loop round trip
      - 27 clocks at 8 lanes and 33 at 4 lanes, so acquisition is feed-forward from samples taken
        ahead of the front end (:doc:`units/loops`).
+   * - False sync near the marks on transition bits
+     - On transition bits each wrong decision moves two compared bits, so the windows next to
+       the marks lie fewer wrong decisions from a false match than on code bits. Mark B ending
+       at bit 204 (over the end of mark A and the start of the gap field) and mark A ending at
+       bit 390 (over mark B and the first data bits) each need 3 wrong code bits, against 7 and 8
+       on code bits (``python3 dv/scripts/sync_distance.py``). Mark B at bit 204 is searched
+       only after mark A has failed at bit 191, and mark A at bit 390 only after both marks have
+       failed.
    * - Read output column queue
      - Column reads stop once the queue and the read in flight reach 2, so the third entry of the
        column queue is never written (``a_column_queue_never_full`` in the cover module asserts

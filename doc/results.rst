@@ -1385,6 +1385,59 @@ that failed reported ``SYNC_MISSED`` with both loops locked at the marks, which 
 error event of :doc:`known_issues`: one of the measured 8-lane sectors on the earlier loops, and
 three settling reads and no measured sector on the present ones.
 
+Sync search
+-----------
+
+The whole-chip read tests that ``make test`` runs were run on the transition-bit match, seed 1
+of each, on the binaries that ``make test`` builds without coverage. The first run used the read
+model before it stopped cut second passes by the decoder's write-back rule, and the second used
+that rule with the testbench that compares a cut pass field by field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Tests run
+     - Passed
+     - Failed
+   * - Before the stop rule
+     - 8 lanes
+     - 26 (every ``rd_*_8`` and ``e2e_*_8`` test on the chip testbench)
+     - 25
+     - ``rd_acq_corners_8``
+   * - Before the stop rule
+     - 4 lanes
+     - 19 (every ``rd_*_4`` and ``e2e_*_4`` test on the chip testbench)
+     - 18
+     - ``rd_acq_corners_4``
+   * - With the stop rule
+     - 8 lanes
+     - 26
+     - 23
+     - ``rd_acq_corners_8``, ``rd_deadline_8``, ``rd_redecode_erased_8``
+   * - With the stop rule
+     - 4 lanes
+     - 19
+     - 17
+     - ``rd_acq_corners_4``, ``rd_deadline_4``
+
+In both runs every read status that is not a cut pass, and the loop codes of every clock, equal
+the read model's, and the framing is the same. Of the 191 sectors that the tests print, 188 are framed on mark A and 3 on
+mark B, which are the asperity sectors of ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4``
+and ``rd_asperity_preamble_8``. The other 2 are the forced frames of ``rd_retry_modes_8`` and
+``rd_retry_modes_4``, whose marks are destroyed on purpose, and no sector reports
+``SYNC_MISSED``. ``rd_postamble_fall_8`` frames all 8 of its sectors on mark A. The failures of
+the second run come from the cut passes alone (:doc:`known_issues`). The present testbench
+requires only the model's iteration count of a cut pass and one word per clock in every packet.
+With it ``rd_deadline_4`` passes, and ``rd_throughput_4`` and ``rd_throughput_8`` fail (listed),
+every packet taking 1,276 clocks. ``rd_deadline_8`` (sectors 2 and 3) and
+``rd_redecode_erased_8`` (sectors 1 and 2) fail (listed) on cut passes with 3 iterations where
+the model gives 4. ``rd_slips_8``, which has
+its own binary, and the tests of the live read-path testbench (``rd_live_*`` and ``rd_lms_*``),
+which frame no sector, were not run. The format unit tests (18 of 18) and the two sync mark
+scripts pass in the same tree.
+
 Cycle slips
 -----------
 
@@ -2138,9 +2191,14 @@ the shared soft-detector instance, is counted. In the last ``.ci/run`` the cover
 with 86 of 86 cover points hit and the two cover-module assertions named in the test plan.
 
 ``make mutants`` runs the 31 rows of ``dv/mutants/mutants.tsv``, every unit's own tests now
-passing. Row M39 left the table because the continuous-fit acquisition removed its line. In the
-last full run 30 rows were killed and M37 survived. M37 has since been proved equivalent to the
-design by ``fmt_mutant_m37`` in ``make formal`` (:doc:`verification`, Proofs), so the runner counts
-it from ``dv/mutants/equivalent.tsv`` and no longer runs its tests. The runner refuses a row whose
-test is listed as failing, and it counts a test stopped after a failing seed as a kill.
+passing. Row M39 left the table because the continuous-fit acquisition removed its line, and row
+M20 because the sync correlator now counts transition bits and its line is gone. Row M41 replaces
+M20 on the new logic. It erases a transition bit only when both of its code bits are erased, and
+``fmt_mark_b_8`` kills it. The format rows alone were run after that change
+(``python3 dv/mutants/run_mutants.py M13 M37 M41``), with M13 and M41 killed. In the last full run,
+with 31 rows before M20 left, 30 rows were killed and M37 survived. M37 has since been proved
+equivalent to the design by ``fmt_mutant_m37`` in ``make formal`` (:doc:`verification`, Proofs),
+so the runner counts it from ``dv/mutants/equivalent.tsv`` and no longer runs its tests. The
+runner refuses a row whose test is listed as failing, and it counts a test stopped after a
+failing seed as a kill.
 

@@ -176,10 +176,26 @@ output register holds it). A record that finds 16 entries is dropped and counted
 read output takes a status without data in one clock, where the design takes a few, so a drop
 decided while the queue drains can differ from the design.
 
-A sector whose pass the model cuts at its stop time is checked by ``seq``, by its result
-(``GOOD`` or ``UNCORRECTABLE``) and by the presence of its data, because a stopped job is not bit
-exact. Every other read status is compared field by field with the model, and its data word by
-word with the model and, for a ``GOOD`` sector, with the written data.
+A stopped job follows the stop rule of :doc:`units/ldpc_decoder` (Jobs and stop). The model takes
+the stop line to be seen at clock ``S``, completes the layer whose write-back has begun and drops
+the layers only read, and then runs its decoder for the layers completed. It places the first layer
+read 157 clocks after the job is taken, which the job time of 355 + 442 n clocks and the 161 clocks
+from the last write to ``done_valid`` give. The write-back of a layer begins 4 clocks after its
+last edge is read, or when the write-back of the layer before it ends if that is later, so a layer
+of 29 circulants after one of 30 begins a clock late. Where the stop lands inside an iteration
+depends on the decoder's pipeline and on schedule times that the model only estimates, so the
+decoder page lets the model be run for the layers that the decoder completed. For an
+``UNCORRECTABLE`` sector whose final pass the model stopped, every status field except
+``corrected_bits`` must equal the model's, ``local_iters`` included. The testbench then runs the
+model's decoder on the same pass for every layer count up to one iteration past the model's own,
+and the design's ``corrected_bits`` and data must equal those of one run with the design's
+iteration count. It prints the matching layer counts beside the model's, so that you can see how
+far the design's stop lies from the model's. Set ``CRZ_MODEL_TRACE`` in the environment of a run to
+print the model's grant, job, stop, replay and output slot events with their clocks. A stopped
+sector that the design reports ``GOOD``, or one that the test allows to be uncorrectable, is
+checked by ``seq`` and by its result alone. Every other read status is compared field by field with
+the model, and its data word by word with the model and, for a ``GOOD`` sector, with the written
+data.
 
 .. list-table:: Top-level tests of the detector-decoder iteration
    :header-rows: 1
@@ -213,11 +229,83 @@ word with the model and, for a ``GOOD`` sector, with the written data.
        are printed, and the status (``corrected_bits`` included) must match the model with them
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
      - A 128-bit dropout in the data field of the second of two sectors
+   * - ``rd_throughput_8``, ``rd_throughput_4``
+     - Back-to-back sectors at the reference SNR with the read data drained at full rate. Every
+       sector must be ``GOOD``, and every packet must take one clock per word
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
        drained at full rate and the loops closed. Every sector must get a second pass, and the
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
-       8 lanes and 4 at 4 lanes
+       8 lanes and 4 at 4 lanes. Each second pass is stopped, so its iteration count must equal
+       the model's, and its corrected bits and data must equal a run of the model's decoder
+
+Sync mark figures
+-----------------
+
+The format unit searches the marks on transition bits (:doc:`units/format`, Sync search). The
+distances and false-sync bounds stated there are recomputed by ``dv/scripts/sync_distance.py``,
+which builds the written sector from the field lengths and the two marks and shares no code with
+the format models. ``make test`` runs it among its script checks, and it fails when a figure
+differs from the page at the precision the page gives. It checks 19 figures: the two transition
+patterns, the distance of each mark to its copies shifted by 1 to 8 bits, to the 2T pattern and
+to the nearest other window, each on transition bits and on code bits, and the false-sync
+probabilities on random data. All 19 agree.
+
+The script also prints two figures that it does not compare with the page (the first is stated
+there and checked by ``dv/scripts/sync_mark_distances.py``). A false match needs fewer wrong
+decisions on transition bits than on code bits, because one wrong decision moves two transition
+bits.
+
+.. list-table:: Printed by ``python3 dv/scripts/sync_distance.py`` (run by ``make test``)
+   :header-rows: 1
+
+   * - Figure
+     - Transition bits
+     - Code bits
+   * - Fewest wrong code bits for a false match at any other window, data bits taken as agreeing
+     - 3 (mark A ending at bit 390, mark B at bit 204)
+     - 7 (mark A), 8 (mark B)
+   * - False sync per sector on the preamble, code bit error rate 1e-2, windows from bit 64 to
+       the end of mark A, both marks
+     - 1.5e-11
+     - 7.9e-14
+   * - The same at an error rate of 1e-1
+     - 5.2e-6
+     - 1.1e-6
+
+The errors of the preamble rows are taken as independent, which decisions before the timing
+correction lands are not, so these rows only compare the two rules.
+
+``fmt_events_8`` and ``fmt_events_4`` put one [3, 0, -3] event of 3, 4 or 5 NRZ bits into a
+mark, which inverts 6, 8 or 10 code bits and changes 2 transition bits (1 when the run ends on
+the last bit of the mark). The expected framing comes from the testbench's reference of the
+transition rule, and each case also checks that a match on code bits would miss the mark, so the
+test fails on a unit that still matches on code bits. ``rd_model_check`` runs the same events
+through the read model's format stage.
+
+The whole-chip tests below read sectors whose marks are hard to find, with the loops closed.
+Each compares every status and the loop codes of every clock with the read model, whose format
+stage follows the same transition rule.
+
+.. list-table:: Top-level tests of the sync search
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4``
+     - Three sectors at -500 ppm and +2 dB. A thermal asperity (amplitude 3, decay of 40 bits)
+       starts 16 bits ahead of mark A of the middle sector, and the flagged bits erase mark A,
+       so that sector can only be framed on mark B
+   * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
+     - One sector at -800 ppm, -4 dB and 0.4 T read offset with an asperity (decay of 16 bits)
+       from bit 24 of the preamble. The sector must decode without a slip
+   * - ``rd_postamble_fall_8``
+     - Eight sectors, the first six with gates that fall 6, 14 or 22 bits into the postamble.
+       The cut sectors must report ``GATE_ERROR`` and the last two ``GOOD``, which needs every
+       sector framed
+   * - ``rd_sync_late_8``
+     - Two sectors with ``sync_early`` and ``sync_late`` at 0, so each mark must match at its
+       nominal position
 
 Loop sweeps and slip count
 --------------------------
@@ -858,8 +946,12 @@ on a few stand-in tests with a stand-in Verilator and takes a few seconds. It fa
 seed or build does not stop the run, if a listed failure does, or if the runner does not return
 within 60 s.
 
-The table holds 31 rows, and none is waived or listed as a survivor. M37 survives its tests and
-is proved equivalent to the design:
+The table holds 31 rows, and none is waived or listed as a survivor. Rows M20 and M39 left it
+when their lines were removed from the RTL. M41 takes the place of M20 in the sync correlator. It
+turns the erasure of a transition bit from either of its code bits into both, so an erased run of
+``m`` bits inside a mark removes ``m - 1`` transition bits instead of ``m + 1``, and
+``fmt_mark_b_8`` fails on it at the erasure limit. M37 survives its tests and is proved
+equivalent to the design:
 
 .. list-table::
    :header-rows: 1

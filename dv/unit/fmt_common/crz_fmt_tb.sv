@@ -220,16 +220,20 @@ module crz_fmt_tb #(
     return o;
   endfunction
 
+  // Transition bits s(b) = code[b] ^ code[b-1] against the mark's own transitions, with a code
+  // bit of 1 taken ahead of the mark. s(0) counts as erased.
   function automatic bit distance_ok(int q, logic [31:0] mark, crz_fmt_param_t p);
     int d, n;
+    logic [31:0] pattern;
+    pattern = (mark ^ (mark >> 1)) ^ 32'h8000_0000;
     d = 0;
     n = 0;
     for (int i = 0; i < 32; i++) begin
       int b;
       b = q - 31 + i;
-      if (b < 0 || erase[b]) continue;
+      if (b < 1 || erase[b] || erase[b-1]) continue;
       n++;
-      if (code[b] != mark[31-i]) d++;
+      if ((code[b] ^ code[b-1]) != pattern[31-i]) d++;
     end
     return (d <= int'(p.sync_max_distance)) && (n >= int'(p.sync_min_bits));
   endfunction
@@ -692,10 +696,8 @@ module crz_fmt_tb #(
         for (int i = 0; i < 6; i++) code[SYNC_B_OFFSET+3*i] ^= 1'b1;
       end
 
-      // Put exactly four or five errors into mark A
-      if (n == 2 || n == 3) begin
-        for (int i = 0; i < n + 2; i++) code[SYNC_A_OFFSET+5*i] ^= 1'b1;
-      end
+      // Put exactly four or five transition errors into mark A
+      if (n == 2 || n == 3) spoil_mark(SYNC_A_OFFSET, n + 2, 0);
 
       // Move mark A to the early margin and one bit past it
       if (n == 4 || n == 5) begin
@@ -920,28 +922,43 @@ module crz_fmt_tb #(
     run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
   endtask
 
-  // Flip or erase some bits of mark B at its nominal place
-  function automatic void spoil_mark_b(int flips, int erasures);
-    int place[SYNC_BITS];
-    foreach (place[i]) place[i] = i;
+  // Spoil a mark at its nominal place by exactly the given number of transition bits, and erase
+  // exactly the given number of them. A run of flipped code bits changes the transitions at its
+  // two ends only, so the flips are made as runs between the chosen transitions.
+  function automatic void spoil_mark(int offset, int flips, int erasures);
+    int last;
+    int place[$];
+    last = offset + SYNC_BITS - 1;
+
+    // Erase a run that ends on the last bit, or a run one bit shorter inside the mark
+    if (erasures > 1 && $urandom_range(0, 1) == 1) begin
+      int start;
+      start = offset + int'($urandom_range(0, SYNC_BITS - erasures));
+      for (int i = start; i < start + erasures - 1; i++) erase[i] = 1'b1;
+    end else begin
+      for (int i = last - erasures + 1; i <= last; i++) erase[i] = 1'b1;
+    end
+
+    // Pick the transitions among the unerased ones
+    for (int i = offset; i <= last; i++) if (!erase[i] && !erase[i-1]) place.push_back(i);
     place.shuffle();
-    for (int i = 0; i < erasures; i++) erase[SYNC_B_OFFSET+place[i]] = 1'b1;
-    for (int i = erasures; i < erasures + flips; i++) begin
-      code[SYNC_B_OFFSET+place[i]] = !code[SYNC_B_OFFSET+place[i]];
+    place = place[0:flips-1];
+    place.sort();
+
+    // Flip the code bits between pairs, and through the last bit for an odd count
+    for (int j = 0; j < flips; j += 2) begin
+      int stop;
+      stop = (j + 1 < flips) ? place[j+1] - 1 : last;
+      for (int i = place[j]; i <= stop; i++) code[i] = !code[i];
     end
   endfunction
 
-  // Miss mark A by erasing it or by one flip past the distance limit
+  // Miss mark A by erasing it or by one transition past the distance limit
   function automatic void miss_mark_a(bit by_erasure, int max_distance);
     if (by_erasure) begin
       for (int i = SYNC_A_OFFSET - 40; i < SYNC_A_OFFSET + SYNC_BITS + 40; i++) erase[i] = 1'b1;
     end else begin
-      int place[SYNC_BITS];
-      foreach (place[i]) place[i] = i;
-      place.shuffle();
-      for (int i = 0; i <= max_distance; i++) begin
-        code[SYNC_A_OFFSET+place[i]] = !code[SYNC_A_OFFSET+place[i]];
-      end
+      spoil_mark(SYNC_A_OFFSET, max_distance + 1, 0);
     end
   endfunction
 
@@ -967,7 +984,7 @@ module crz_fmt_tb #(
       for (int draw = 0; draw < 20; draw++) begin
         build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
         miss_mark_a(n % 2 == 0, limit);
-        spoil_mark_b(limit, erasures);
+        spoil_mark(SYNC_B_OFFSET, limit, erasures);
         o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
         if (o.framed && o.decide_bit == nominal_b) break;
         $display("mark B alone: draw %0d frames at bit %0d, drawing again", draw, o.decide_bit);
@@ -986,7 +1003,7 @@ module crz_fmt_tb #(
       // One difference too many
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
       miss_mark_a(n % 2 == 1, limit);
-      spoil_mark_b(limit + 1, erasures);
+      spoil_mark(SYNC_B_OFFSET, limit + 1, erasures);
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       if (o.framed && o.decide_bit == nominal_b)
         fail($sformatf("case %0d: over-distance mark B still matches", n));
@@ -998,7 +1015,7 @@ module crz_fmt_tb #(
       // One unerased bit too few
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
       miss_mark_a(1'b1, limit);
-      spoil_mark_b(0, erasures + 1);
+      spoil_mark(SYNC_B_OFFSET, 0, erasures + 1);
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       if (o.framed && o.decide_bit == nominal_b)
         fail($sformatf("case %0d: mark B with too few bits still matches", n));
@@ -1172,6 +1189,98 @@ module crz_fmt_tb #(
     end
   endtask
 
+  // Code-bit distance of the earlier match rule, to show what it would have done
+  function automatic bit code_distance_ok(int q, logic [31:0] mark, crz_fmt_param_t p);
+    int d, n;
+    d = 0;
+    n = 0;
+    for (int i = 0; i < 32; i++) begin
+      int b;
+      b = q - 31 + i;
+      if (b < 0 || erase[b]) continue;
+      n++;
+      if (code[b] != mark[31-i]) d++;
+    end
+    return (d <= int'(p.sync_max_distance)) && (n >= int'(p.sync_min_bits));
+  endfunction
+
+  // Invert code bits first..first+2*length-1, as one [3, 0, -3] event of length alternate NRZ
+  // bits does
+  function automatic void put_event(int first, int length);
+    for (int i = first; i < first + 2 * length; i++) code[i] = !code[i];
+  endfunction
+
+  task automatic sector_events();
+    int mark_start[2] = '{SYNC_A_OFFSET, SYNC_B_OFFSET};
+    string mark_name[2] = '{"A", "B"};
+    crz_fmt_param_t p;
+    outcome_t o;
+
+    set_banks(16, 16, 32, 4, 24);
+    p = bank_value[0].fmt;
+
+    // Step each event length through its start positions in each mark, every third one and the
+    // last, with the other mark erased
+    for (int mark = 0; mark < 2; mark++) begin
+      for (int length = 3; length <= 5; length++) begin
+        $display("event of %0d NRZ bits in mark %s, mark %s erased", length, mark_name[mark],
+                 mark_name[1-mark]);
+        for (int offset = 0; offset <= SYNC_BITS - 2 * length; offset++) begin
+          int start, nominal;
+          if (offset % 3 != 0 && offset != SYNC_BITS - 2 * length) continue;
+          start = mark_start[mark];
+          nominal = start + SYNC_BITS - 1;
+          build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+          erase_span(mark_start[1-mark], mark_start[1-mark] + SYNC_BITS - 1);
+          put_event(start + offset, length);
+
+          // Check the case itself before the unit sees it
+          o = reference(p, RETRY_NORMAL, SECTOR_BITS + 16);
+          if (!o.framed || o.decide_bit != nominal)
+            fail($sformatf("mark %s event at bit %0d: reference frames %0d at bit %0d",
+                           mark_name[mark], start + offset, o.framed, o.decide_bit));
+          if (code_distance_ok(nominal, mark ? SYNC_MARK_B : SYNC_MARK_A, p))
+            fail($sformatf("mark %s event at bit %0d: the code-bit rule still matches",
+                           mark_name[mark], start + offset));
+
+          run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(offset % 2), 1'b1, -1, -1);
+          idle(10);
+        end
+      end
+    end
+
+    // One event in each mark, which the code-bit rule reports as a miss
+    $display("one event in each mark");
+    for (int length = 3; length <= 5; length++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      put_event(SYNC_A_OFFSET + 2 * length, length);
+      put_event(SYNC_B_OFFSET + 15 - length, length);
+      o = reference(p, RETRY_NORMAL, SECTOR_BITS + 16);
+      if (!o.framed || o.decide_bit != SYNC_A_OFFSET + SYNC_BITS - 1)
+        fail($sformatf("events of %0d bits in both marks: reference frames %0d at bit %0d", length,
+                       o.framed, o.decide_bit));
+      if (code_distance_ok(SYNC_A_OFFSET + SYNC_BITS - 1, SYNC_MARK_A, p) ||
+          code_distance_ok(SYNC_B_OFFSET + SYNC_BITS - 1, SYNC_MARK_B, p))
+        fail($sformatf("events of %0d bits in both marks: the code-bit rule still matches", length));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(length % 2), 1'b1, -1, -1);
+      idle(10);
+    end
+
+    // Two events in mark B reach the limit, and a third goes past it
+    $display("two and three events in mark B, mark A erased");
+    for (int events = 2; events <= 3; events++) begin
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      erase_span(SYNC_A_OFFSET, SYNC_A_OFFSET + SYNC_BITS - 1);
+      for (int e = 0; e < events; e++) put_event(SYNC_B_OFFSET + 1 + 10 * e, 3);
+      o = reference(p, RETRY_NORMAL, SECTOR_BITS + 16);
+      if ((events == 2) != (o.framed && o.decide_bit == SYNC_B_OFFSET + SYNC_BITS - 1))
+        fail($sformatf("%0d events in mark B: reference frames %0d at bit %0d", events, o.framed,
+                       o.decide_bit));
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
+      idle(10);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("scenario=%s", scenario));
@@ -1212,6 +1321,7 @@ module crz_fmt_tb #(
       "reset":   sector_reset();
       "mark_b":  sector_mark_b();
       "flagged": sector_flagged();
+      "events":  sector_events();
       default:   sector_random(24);
     endcase
 
