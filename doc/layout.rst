@@ -20,6 +20,10 @@ should give ``NUM_CORES=3`` on the shared machine. The flow folder of a piece is
 ``build/orfs/<piece>``. The flow resumes from the last finished step, so you must delete that
 folder to lay out changed RTL.
 
+You can synthesize one piece alone with ``make -C syn synth-<piece>``, which prints its cell
+count and area and leaves the netlist where ``make pnr-<piece>`` and ``make gls-<piece>`` pick it
+up. Give it ``SYNTH_MEMORY_CAP=9000000`` on the shared machine.
+
 ``make gls`` runs the gate-level checks of every piece, and ``make gls-<piece>`` those of one
 piece. Each run takes the layout netlist ``6_final.v`` when one exists and the synthesis
 netlist ``1_2_yosys.v`` otherwise, and it prints which one it took.
@@ -56,10 +60,20 @@ every interface signal out to a port of its own and adds no logic.
      - FDTS/DF detector
      - ``LANES`` 8, utilization 25 %, density 0.45
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
+   * - ``crz_sd_acs_syn``
+     - add-compare-select of one soft-detector engine (``u_acs``)
+     - utilization 25 %, density 0.45
+     - nothing, because the ACS has no lane parameter and every engine of both builds holds the
+       same one
 
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
-piece is spread over a larger core instead.
+piece is spread over a larger core instead. The ACS is given the same core settings on its first
+run, because it has 2,212 pins and every path metric feeds four states.
+
+The ACS piece has no port registers. In the engine its step metrics come from the BMU's output
+flops and its outputs are flops, so the 30 % port budget of the constraints is stricter than the
+engine's own paths.
 
 Constraints
 -----------
@@ -195,9 +209,22 @@ every falling clock edge that every control output is 0 or 1.
      - ``pready``, ``pslverr``, ``irq``, global controls, channel reset, zone hand-over,
        retained-sector commands
      - reset values and limits of the register map over APB
+   * - ``crz_sd_acs_syn``
+     - none
+     - 24 windows (first, last and four random ones) of an ideal, a noisy, an erased and a replay
+       sector drawn as in the soft-detector unit test, with idle clocks and a reset inside one
+       window, written with the step metrics of the C model and the expected ``pm``,
+       ``survivor`` and ``cand`` by ``syn/gls/acs_vectors.c`` (seed ``GLS_SEED``)
 
 The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
 the maximum-metric decision over the eight paths, computed independently of the RTL.
+
+The ACS has no control output and no reset on its metric flops, so its outputs are unknown until
+the first step of a window (``in_start``) and again after a reset until the next window starts.
+Its testbench compares every output on every other clock. The vector writer takes the branch
+metrics from the C model of the soft detector and repeats the model's add-compare-select, with
+ties to the lowest predecessor. The testbenches share their clock, vector reading and verdict in
+``syn/gls/crz_gls_common.svh``.
 
 Each piece that has its own unit tests also runs them on its netlist in Verilator, with the
 netlist placed behind the unit's own ports (``syn/gls/crz_fdts_netlist.sv`` and
@@ -214,9 +241,12 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
      - ``fdts_random_8``
    * - ``crz_control_syn``
      - ``control_apb``, ``control_regs``, ``control_stats``
+   * - ``crz_sd_acs_syn``
+     - ``sd_live_8``, with the netlist in each of the six engines of the live detector
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
-register block.
+register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
+netlist does not keep.
 
 Pieces still to be laid out
 ---------------------------

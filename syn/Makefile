@@ -19,7 +19,7 @@ crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
 .PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
-	$(addprefix pnr-,$(PNR_PIECES))
+	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(PNR_PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
 	BLOCK=$(1) BLOCK_FLIST="$($(1)_FLIST)" MACROS="$($(1)_MACROS)" NUM_CORES=$(NUM_CORES)
@@ -126,6 +126,15 @@ synth-engine:
 	grep -h 'Peak memory' $(ENGINE_LOGS)/1_2_yosys.log | tail -1 \
 		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
 
+# Synthesize one layout piece alone in its layout folder, where pnr-<piece> and gls-<piece> pick
+# up the netlist, and print its cell count
+$(addprefix synth-,$(PNR_PIECES)): synth-%:
+	mkdir -p $(WORK)
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) synth
+	grep -hE '^ +[0-9]+ +[0-9.E+]+ +$*$$|Chip area for top module|Peak memory' \
+		$(WORK)/$*/reports/asap7/$*/base/synth_stat.txt $(WORK)/$*/logs/asap7/$*/base/1_2_yosys.log \
+		| sed 's/^ */synth-$*: /'
+
 # Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
 # 60,000 cells take 18 GB in routing.
 PNR_MEMORY_CAP ?= 20000000
@@ -159,6 +168,7 @@ GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 MOD_VECTORS := $(GLS_WORK)/mod_vectors
 FDTS_VECTORS := $(GLS_WORK)/fdts_vectors
+ACS_VECTORS := $(GLS_WORK)/acs_vectors
 VERILATOR_ROOT ?= $(shell verilator --getenv VERILATOR_ROOT)
 
 # Testbench, defines and vector command of each piece
@@ -173,6 +183,8 @@ crz_fdts_syn_GLS_DEFINES := -D GLS_LANES=8
 crz_fdts_syn_GLS_VECTORS := $(FDTS_VECTORS) 8 $(GLS_SEED)
 crz_control_syn_GLS_TB := crz_gls_control_tb.sv
 crz_control_syn_GLS_MODELS := rtl/ram/sim/fakeram7_256x32.sv
+crz_sd_acs_syn_GLS_TB := crz_gls_acs_tb.sv
+crz_sd_acs_syn_GLS_VECTORS := $(ACS_VECTORS) $(GLS_SEED)
 
 # Unit tests that also run on the netlist, the file list of the unit that they leave out, and
 # the module that puts the netlist behind the unit's own ports
@@ -183,6 +195,13 @@ crz_fdts_syn_ADAPTER := syn/gls/crz_fdts_netlist.sv
 crz_control_syn_UNIT_TESTS := dv/unit/control_apb dv/unit/control_regs dv/unit/control_stats
 crz_control_syn_UNIT_RTL := rtl/control/control.f
 crz_control_syn_ADAPTER := syn/gls/crz_control_netlist.sv
+# Every engine of the live detector takes an ACS netlist. The ACS checker stays out, because it
+# reads a flop that the netlist does not keep.
+crz_sd_acs_syn_UNIT_TESTS := dv/unit/sd_live_8
+crz_sd_acs_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_acs_syn_UNIT_KEEP := $(filter-out rtl/soft/crz_sd_acs.sv rtl/soft/crz_sd_acs_checker.sv, \
+	$(shell cat $(ROOT)/rtl/soft/soft.f))
+crz_sd_acs_syn_ADAPTER := syn/gls/crz_sd_acs_netlist.sv
 GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
 	$(GLS_CELL_DIR)/dff.v $(ROOT)/syn/gls/asap7_dff_verilator.v
 GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
@@ -214,10 +233,14 @@ $(FDTS_VECTORS): $(ROOT)/syn/gls/fdts_vectors.c
 	mkdir -p $(GLS_WORK)
 	cc -O2 $^ -o $@
 
+$(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROOT)/dv/model/read_layout.c
+	mkdir -p $(GLS_WORK)
+	cc -O2 -I$(ROOT)/dv/model $^ -lm -o $@
+
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
 # neither exists. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
 # paths carry timing only, which -gno-specify leaves out.
-$(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS)
+$(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
 	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -f $(call gls_results,$*)/6_final.v || test -f $(call gls_results,$*)/1_2_yosys.v || \
 		$(call flow,$*) synth
@@ -226,7 +249,7 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS)
 	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
 		netlist=$(call gls_results,$*)/1_2_yosys.v; \
 	echo "gls-$*: netlist $$netlist"; \
-	iverilog -g2012 -gno-specify $($*_GLS_DEFINES) -o $(GLS_WORK)/$*/sim.vvp \
+	iverilog -g2012 -gno-specify -I$(ROOT)/syn/gls $($*_GLS_DEFINES) -o $(GLS_WORK)/$*/sim.vvp \
 		$(ROOT)/syn/gls/$($*_GLS_TB) $$netlist $(GLS_CELLS) \
 		$(addprefix $(ROOT)/,$($*_GLS_MODELS))
 	vvp -n $(GLS_WORK)/$*/sim.vvp +vectors=$(GLS_WORK)/$*/vectors.txt +seed=$(GLS_SEED) \
@@ -234,14 +257,15 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS)
 	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
 
-# Build each unit test of a piece on its netlist in Verilator and run every seed of the test.
+# Build each unit test of a piece on its netlist in Verilator and run every seed of the test. The
+# unit's file list is swapped for the files of it that stay (_UNIT_KEEP), if any.
 # The flops start from random values, as in the unit runs.
 gls-unit-%:
 	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
 		netlist=$(call gls_results,$*)/1_2_yosys.v; \
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
-	  grep -v -x -e '-f $($*_UNIT_RTL)' $(ROOT)/$$test/files.f > $$build/files.f; \
+	  sed 's|^-f $($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' $(ROOT)/$$test/files.f > $$build/files.f; \
 	  echo "gls-unit-$*: building $$name on $$netlist"; \
 	  (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
 	    $($*_ADAPTER) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \

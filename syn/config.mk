@@ -9,7 +9,7 @@ ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 
 # Layout pieces in the order that make pnr runs them. A piece is named after its top module
 # unless _TOP names another one.
-PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn
+PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn crz_sd_acs_syn
 
 # Piece parameters: file list, macros, top parameters (_PARAMS), utilization and placement
 # density
@@ -26,6 +26,12 @@ crz_control_syn_DENSITY := 0.50
 crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
 crz_fdts_syn_UTILIZATION := 25
 crz_fdts_syn_DENSITY := 0.45
+
+# The ACS brings 2,212 signals out to pins and sends each path metric to four states, so it gets
+# the spread-out core that routed the FDTS
+crz_sd_acs_syn_FLIST := syn/wrappers/crz_sd_acs_syn.f
+crz_sd_acs_syn_UTILIZATION := 25
+crz_sd_acs_syn_DENSITY := 0.45
 
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY

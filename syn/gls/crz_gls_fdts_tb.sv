@@ -13,9 +13,9 @@ module crz_gls_fdts_tb;
   localparam integer TAG_W = 9;
   localparam integer TARGET_W = 24;
   localparam integer MAX_CLOCKS = 16384;
-  localparam integer REPORT_ERRORS = 10;
 
-  reg                      clk;
+`include "crz_gls_common.svh"
+
   reg                      rst_n;
   reg                      chan_rst;
   reg     [  TARGET_W-1:0] target;
@@ -67,38 +67,28 @@ module crz_gls_fdts_tb;
       .dec_tag  (dec_tag)
   );
 
-  initial clk = 1'b0;
-  always #1.176 clk = !clk;
-
   // Check the outputs of one clock against the model
   task check_outputs(input integer index);
     begin
       checked_clocks = checked_clocks + 1;
       if (^{dec_valid, dec_x} === 1'bx) begin
-        if (unknown_control < REPORT_ERRORS)
-          $display("clock %0d: dec_valid %b, dec_x %b", index, dec_valid, dec_x);
-        unknown_control = unknown_control + 1;
+        note_error(unknown_control, $sformatf("clock %0d: dec_valid %b, dec_x %b", index,
+                                              dec_valid, dec_x));
       end else if (dec_valid !== expect_valid[index]) begin
-        if (valid_errors < REPORT_ERRORS)
-          $display("clock %0d: dec_valid %b, expected %b", index, dec_valid, expect_valid[index]);
-        valid_errors = valid_errors + 1;
+        note_error(valid_errors, $sformatf("clock %0d: dec_valid %b, expected %b", index,
+                                           dec_valid, expect_valid[index]));
       end else if (dec_valid) begin
         compared = compared + 1;
-        if (dec_x !== expect_x[index][LANES-1:0]) begin
-          if (decision_errors < REPORT_ERRORS)
-            $display("clock %0d: dec_x %b, expected %b", index, dec_x, expect_x[index][LANES-1:0]);
-          decision_errors = decision_errors + 1;
-        end
+        if (dec_x !== expect_x[index][LANES-1:0])
+          note_error(decision_errors, $sformatf("clock %0d: dec_x %b, expected %b", index, dec_x,
+                                                expect_x[index][LANES-1:0]));
         if (dec_y !== expect_y[index][LANES*EQ_W-1:0] ||
-            dec_erase !== expect_erase[index][LANES-1:0] || dec_tag !== expect_tag[index]) begin
-          if (copy_errors < REPORT_ERRORS)
-            $display("clock %0d: sample, erasure or tag copy differs", index);
-          copy_errors = copy_errors + 1;
-        end
+            dec_erase !== expect_erase[index][LANES-1:0] || dec_tag !== expect_tag[index])
+          note_error(copy_errors, $sformatf("clock %0d: sample, erasure or tag copy differs",
+                                            index));
       end else if (dec_x !== {LANES{1'b0}}) begin
-        if (idle_errors < REPORT_ERRORS)
-          $display("clock %0d: dec_x %b while dec_valid is low", index, dec_x);
-        idle_errors = idle_errors + 1;
+        note_error(idle_errors, $sformatf("clock %0d: dec_x %b while dec_valid is low", index,
+                                          dec_x));
       end
     end
   endtask
@@ -126,16 +116,11 @@ module crz_gls_fdts_tb;
   endtask
 
   initial begin
-    reg [1023:0] vector_file;
     integer file;
     integer fields;
     integer index;
     integer passed;
 
-    if (!$value$plusargs("vectors=%s", vector_file)) begin
-      $display("GLS FAILED: no +vectors file given");
-      $finish;
-    end
     checked_clocks = 0;
     compared = 0;
     unknown_control = 0;
@@ -145,11 +130,7 @@ module crz_gls_fdts_tb;
     idle_errors = 0;
 
     // Read the model vectors
-    file = $fopen(vector_file, "r");
-    if (file == 0) begin
-      $display("GLS FAILED: cannot open %0s", vector_file);
-      $finish;
-    end
+    open_vectors(file);
     clock_count = 0;
     fields = 12;
     while (fields == 12 && clock_count < MAX_CLOCKS) begin
@@ -171,11 +152,7 @@ module crz_gls_fdts_tb;
       );
       if (fields == 12) clock_count = clock_count + 1;
     end
-    if (!$feof(file)) begin
-      $display("GLS FAILED: unreadable line %0d in %0s", clock_count + 1, vector_file);
-      $finish;
-    end
-    $fclose(file);
+    close_vectors(file, clock_count, fields, 12);
     $display("gls: %0d lanes, %0d clocks of vectors", LANES, clock_count);
 
     // Check every clock after the first reset edge, then drive the next one
@@ -193,9 +170,7 @@ module crz_gls_fdts_tb;
     $display("gls: %0d clocks checked, %0d valid clocks compared", checked_clocks, compared);
     $display("gls: %0d unknown controls, %0d dec_valid, %0d decision, %0d copy, %0d idle errors",
              unknown_control, valid_errors, decision_errors, copy_errors, idle_errors);
-    if (passed) $display("GLS PASSED");
-    else $display("GLS FAILED");
-    $finish;
+    finish_run(passed);
   end
 
 endmodule

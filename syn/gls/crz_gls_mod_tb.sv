@@ -17,9 +17,9 @@ module crz_gls_mod_tb;
   localparam integer RESET_CYCLES = 4;
   localparam integer PIPE_DEPTH = 17;
   localparam integer QUEUE_SIZE = 64;
-  localparam integer REPORT_ERRORS = 10;
 
-  reg                 clk;
+`include "crz_gls_common.svh"
+
   reg                 rst_n;
   reg                 in_valid;
   reg     [ IN_W-1:0] in_data;
@@ -64,34 +64,22 @@ module crz_gls_mod_tb;
   );
 `endif
 
-  initial clk = 1'b0;
-  always #1.176 clk = !clk;
-
   // Check the outputs once they have settled
   task check_outputs;
     begin
       checked_clocks = checked_clocks + 1;
       if (out_valid !== 1'b0 && out_valid !== 1'b1) begin
-        if (unknown_control < REPORT_ERRORS)
-          $display("clock %0d: out_valid is %b", checked_clocks, out_valid);
-        unknown_control = unknown_control + 1;
+        note_error(unknown_control, $sformatf("clock %0d: out_valid is %b", checked_clocks,
+                                              out_valid));
       end else if (out_valid) begin
         if (queue_head == queue_tail) begin
-          if (spurious < REPORT_ERRORS)
-            $display("clock %0d: out_valid with nothing in flight", checked_clocks);
-          spurious = spurious + 1;
+          note_error(spurious, $sformatf("clock %0d: out_valid with nothing in flight",
+                                         checked_clocks));
         end else begin
-          if (out_data !== sent_expected[queue_head%QUEUE_SIZE]) begin
-            if (mismatches < REPORT_ERRORS)
-              $display(
-                  "clock %0d: input %h expected %h got %h",
-                  checked_clocks,
-                  sent_input[queue_head%QUEUE_SIZE],
-                  sent_expected[queue_head%QUEUE_SIZE],
-                  out_data
-              );
-            mismatches = mismatches + 1;
-          end
+          if (out_data !== sent_expected[queue_head%QUEUE_SIZE])
+            note_error(mismatches, $sformatf("clock %0d: input %h expected %h got %h",
+                                             checked_clocks, sent_input[queue_head%QUEUE_SIZE],
+                                             sent_expected[queue_head%QUEUE_SIZE], out_data));
           queue_head = queue_head + 1;
           received   = received + 1;
         end
@@ -119,7 +107,6 @@ module crz_gls_mod_tb;
   endtask
 
   initial begin
-    reg [1023:0] vector_file;
     integer file;
     integer fields;
     integer index;
@@ -128,10 +115,6 @@ module crz_gls_mod_tb;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
-    if (!$value$plusargs("vectors=%s", vector_file)) begin
-      $display("GLS FAILED: no +vectors file given");
-      $finish;
-    end
 
     checked_clocks = 0;
     unknown_control = 0;
@@ -143,11 +126,7 @@ module crz_gls_mod_tb;
     queue_tail = 0;
 
     // Read the model vectors
-    file = $fopen(vector_file, "r");
-    if (file == 0) begin
-      $display("GLS FAILED: cannot open %0s", vector_file);
-      $finish;
-    end
+    open_vectors(file);
     vector_count = 0;
     fields = $fscanf(file, "%h %h\n", stimulus[0], expected[0]);
     while (fields == 2 && vector_count < MAX_VECTORS) begin
@@ -155,11 +134,7 @@ module crz_gls_mod_tb;
       if (vector_count < MAX_VECTORS)
         fields = $fscanf(file, "%h %h\n", stimulus[vector_count], expected[vector_count]);
     end
-    if (fields != 2 && !$feof(file)) begin
-      $display("GLS FAILED: unreadable line %0d in %0s", vector_count + 1, vector_file);
-      $finish;
-    end
-    $fclose(file);
+    close_vectors(file, vector_count, fields, 2);
     $display("gls: %0d vectors, seed %0d, %0d%% idle clocks", vector_count, seed, gap_percent);
 
     // Hold reset with unknown inputs, so only the reset port clears the flops
@@ -199,9 +174,7 @@ module crz_gls_mod_tb;
              sent, 1 << IN_W, received);
     $display("gls: %0d unknown out_valid, %0d mismatches, %0d spurious out_valid", unknown_control,
              mismatches, spurious);
-    if (passed) $display("GLS PASSED");
-    else $display("GLS FAILED");
-    $finish;
+    finish_run(passed);
   end
 
 endmodule
