@@ -56,15 +56,15 @@ every interface signal out to a port of its own and adds no logic.
      - register block with its zone table (four ``fakeram7_256x32`` macros) and statistics
      - utilization 30 %, density 0.50
      - nothing, because the block has no lane parameter
-   * - ``crz_fdts_syn``
-     - FDTS/DF detector
-     - ``LANES`` 8, utilization 25 %, density 0.45
-     - nothing at 8 lanes, and the 4-lane form differs only in its lane count
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine (``u_acs``)
      - utilization 25 %, density 0.45
      - nothing, because the ACS has no lane parameter and every engine of both builds holds the
        same one
+   * - ``crz_fdts_syn``
+     - FDTS/DF detector
+     - ``LANES`` 8, utilization 25 %, density 0.45
+     - nothing at 8 lanes, and the 4-lane form differs only in its lane count
 
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
@@ -221,7 +221,7 @@ the maximum-metric decision over the eight paths, computed independently of the 
 
 The ACS has no control output and no reset on its metric flops, so its outputs are unknown until
 the first step of a window (``in_start``) and again after a reset until the next window starts.
-Its testbench compares every output on every other clock. The vector writer takes the branch
+Its testbench compares every output on every clock at which the model's metrics are known. The vector writer takes the branch
 metrics from the C model of the soft detector and repeats the model's add-compare-select, with
 ties to the lowest predecessor. The testbenches share their clock, vector reading and verdict in
 ``syn/gls/crz_gls_common.svh``.

@@ -21,17 +21,17 @@ crz_control_syn_MACROS := fakeram7_256x32
 crz_control_syn_UTILIZATION := 30
 crz_control_syn_DENSITY := 0.50
 
-# The FDTS stopped twice in detailed routing at about 6,000 violations with 40 % utilization and
-# 0.60 density. Its plane tests fan every product out to many compares, so the cells are spread.
-crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
-crz_fdts_syn_UTILIZATION := 25
-crz_fdts_syn_DENSITY := 0.45
-
 # The ACS brings 2,212 signals out to pins and sends each path metric to four states, so it gets
 # the spread-out core that routed the FDTS
 crz_sd_acs_syn_FLIST := syn/wrappers/crz_sd_acs_syn.f
 crz_sd_acs_syn_UTILIZATION := 25
 crz_sd_acs_syn_DENSITY := 0.45
+
+# The FDTS stopped twice in detailed routing at about 6,000 violations with 40 % utilization and
+# 0.60 density. Its plane tests fan every product out to many compares, so the cells are spread.
+crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
+crz_fdts_syn_UTILIZATION := 25
+crz_fdts_syn_DENSITY := 0.45
 
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY
