@@ -26,7 +26,9 @@ up. Give it ``SYNTH_MEMORY_CAP=9000000`` on the shared machine.
 
 ``make gls`` runs the gate-level checks of every piece, and ``make gls-<piece>`` those of one
 piece. Each run takes the layout netlist ``6_final.v`` when one exists and the synthesis
-netlist ``1_2_yosys.v`` otherwise, and it prints which one it took.
+netlist ``1_2_yosys.v`` otherwise, and it prints which one it took. You can give it another
+netlist with ``GLS_NETLIST=<file>``, for example the ``6_final.v`` of a layout run in another
+tree, and the run fails if that file does not exist.
 
 Pieces
 ------

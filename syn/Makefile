@@ -209,6 +209,14 @@ GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-ini
 
 gls_results = $(WORK)/$(1)/results/asap7/$(1)/base
 
+# Netlist of a piece: GLS_NETLIST if given (for example the 6_final.v of a layout run in another
+# tree), else the layout netlist, else the synthesis netlist
+GLS_NETLIST ?=
+pick_netlist = if test -n "$(GLS_NETLIST)"; then netlist=$(GLS_NETLIST); test -f $$netlist || \
+	{ echo "gls-$(1): FAILED, no netlist $$netlist"; exit 1; }; else \
+	netlist=$(call gls_results,$(1))/6_final.v; test -f $$netlist || \
+	netlist=$(call gls_results,$(1))/1_2_yosys.v; fi
+
 .PHONY: gls $(addprefix gls-,$(PNR_PIECES))
 
 # Run every layout piece, one at a time, and fail if any piece fails or has no testbench
@@ -242,12 +250,11 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 # paths carry timing only, which -gno-specify leaves out.
 $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
 	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
-	test -f $(call gls_results,$*)/6_final.v || test -f $(call gls_results,$*)/1_2_yosys.v || \
-		$(call flow,$*) synth
+	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
+		test -f $(call gls_results,$*)/1_2_yosys.v || $(call flow,$*) synth
 	mkdir -p $(GLS_WORK)/$*
 	$(if $($*_GLS_VECTORS),$($*_GLS_VECTORS) > $(GLS_WORK)/$*/vectors.txt)
-	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
-		netlist=$(call gls_results,$*)/1_2_yosys.v; \
+	$(call pick_netlist,$*); \
 	echo "gls-$*: netlist $$netlist"; \
 	iverilog -g2012 -gno-specify -I$(ROOT)/syn/gls $($*_GLS_DEFINES) -o $(GLS_WORK)/$*/sim.vvp \
 		$(ROOT)/syn/gls/$($*_GLS_TB) $$netlist $(GLS_CELLS) \
@@ -257,12 +264,11 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
 
-# Build each unit test of a piece on its netlist in Verilator and run every seed of the test. The
-# unit's file list is swapped for the files of it that stay (_UNIT_KEEP), if any.
-# The flops start from random values, as in the unit runs.
+# Build each unit test of a piece on its netlist in Verilator and run every seed of the test.
+# The flops start from random values, as in the unit runs. The unit's file list is swapped for
+# the files of it that stay (_UNIT_KEEP), if any.
 gls-unit-%:
-	netlist=$(call gls_results,$*)/6_final.v; test -f $$netlist || \
-		netlist=$(call gls_results,$*)/1_2_yosys.v; \
+	$(call pick_netlist,$*); \
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
 	  sed 's|^-f $($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' $(ROOT)/$$test/files.f > $$build/files.f; \
