@@ -601,6 +601,14 @@ target, never with zero cells.
      - 179,561
      - +78
    * - ``crz_rdc8``
+     - decoder
+     - ``u_decoder``
+     - 625,876
+     - 73,766
+     - 734
+     - 74,080
+     - +1,016
+   * - ``crz_rdc8``
      - engine
      - ``top``
      - 39,768
@@ -815,8 +823,10 @@ engines of a detector are 2.08 million cells and 242,646 um^2. In ``crz_rdc4`` o
 wrapper registers is 345,090 cells and 40,128 um^2, so the six engines of a detector are 2.07
 million cells and 240,769 um^2.
 
-The ``decoder`` group was not run in either build, because each run takes about an hour and the
-runs are made one at a time on the shared machine, so this table has no row for ``u_decoder``.
+The ``decoder`` row of ``crz_rdc8`` comes from ``make -C syn synth-units BLOCK=crz_rdc8
+GROUPS=decoder`` with ``SYNTH_MEMORY_CAP=9000000`` on the present tree, and the ``crz_rdc4`` run
+has not finished yet. The 8-lane run took 30 minutes and Yosys peaked at 2.8 GB. Its worst path runs from
+``u_decoder/wb_released[4]`` to the address pin of an APP buffer macro.
 
 The report step of the ``live`` group of ``crz_rdc4`` failed on a quoting error in ``syn/report.tcl``
 and was run again on the same synthesis after the fix.

@@ -112,8 +112,45 @@ the flow, each with the make target that measured it.
 | `crz_fdts_syn` (8-lane FDTS) layout, ASAP7, 425 MHz | 30,023 cells, 3,809 um2, setup slack +489 ps (slow) and +1,115 ps (fast), hold slack +50 ps and +17 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_fdts_syn` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
-| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
+| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
 | Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
+
+## Area by unit
+
+The table gives the cells and the standard-cell area of every unit of `crz_core` in both builds,
+from the unit synthesis on ASAP7 before placement (`make -C syn synth-units BLOCK=crz_rdc8` and
+`BLOCK=crz_rdc4`, with `SYNTH_MEMORY_CAP=9000000`). Macros are counted apart with the area of
+their outlines. Each soft detector holds six engines, so the engine rows count six times per
+detector (twelve engines in `crz_rdc8`, six in `crz_rdc4`). They come from one engine
+synthesized in a wrapper that registers its ports, and those registers are in the row of the
+engine outside its ACS, BMU and SOVA. A later run of the 8-lane `datapath` group, after the LMS
+projection was added, gave the equalizer 229,123 cells and 27,885 um2.
+The results document describes the runs (section "Area by unit").
+
+| Unit | `crz_rdc8` cells | Cell area (um2) | Macros (area, um2) | `crz_rdc4` cells | Cell area (um2) | Macros (area, um2) |
+|---|---:|---:|---:|---:|---:|---:|
+| `crz_core` outside the units | 3,007 | 463 | 0 | 4,919 | 748 | 0 |
+| `u_control` | 18,115 | 2,796 | 4 (1,404) | 18,155 | 2,793 | 4 (1,404) |
+| `u_gate` | 64 | 23 | 0 | 64 | 23 | 0 |
+| `u_status_merge` | 66 | 24 | 0 | 66 | 24 | 0 |
+| `u_frontend` | 29,000 | 3,396 | 0 | 17,360 | 2,140 | 0 |
+| `u_loop_acq` | 6,083 | 754 | 0 | 5,961 | 760 | 0 |
+| `u_gain_loop` | 1,484 | 165 | 0 | 1,507 | 168 | 0 |
+| `u_timing_loop` | 9,687 | 1,124 | 0 | 7,245 | 900 | 0 |
+| `u_loop_error` | 18,499 | 2,151 | 0 | 9,557 | 1,122 | 0 |
+| `u_equalizer` | 189,352 | 21,294 | 0 | 96,889 | 10,988 | 0 |
+| `u_fdts` | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
+| `u_format` | 55,420 | 7,483 | 0 | 45,315 | 6,224 | 0 |
+| `u_write_path` | 34,519 | 4,182 | 14 (3,613) | 34,440 | 4,173 | 14 (3,613) |
+| `u_read_output` | 24,714 | 3,220 | 2 (5,586) | 24,709 | 3,213 | 2 (5,586) |
+| `u_sector_manager` | 321,908 | 36,734 | 219 (179,561) | 280,474 | 33,017 | 215 (166,013) |
+| `u_decoder` | 625,876 | 73,766 | 734 (74,080) | not run |  |  |
+| live detector without its engines | 3,481 | 467 | 0 | 4,298 | 626 | 0 |
+| replay detector without its engines | 3,790 | 501 | 0 | none |  |  |
+| one engine outside its ACS, BMU and SOVA | 39,768 | 5,954 | 0 | 38,976 | 5,863 | 0 |
+| one engine: `u_acs` | 29,304 | 3,310 | 0 | 27,826 | 3,095 | 0 |
+| one engine: `u_bmu` | 174,637 | 20,051 | 0 | 174,491 | 20,043 | 0 |
+| one engine: `u_sova` | 103,044 | 11,127 | 0 | 103,797 | 11,127 | 0 |
 
 ## Checks
 
