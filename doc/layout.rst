@@ -214,9 +214,10 @@ every falling clock edge that every control output is 0 or 1.
    * - ``crz_sd_acs_syn``
      - none
      - 24 windows (first, last and four random ones) of an ideal, a noisy, an erased and a replay
-       sector drawn as in the soft-detector unit test, with idle clocks and a reset inside one
-       window, written with the step metrics of the C model and the expected ``pm``,
-       ``survivor`` and ``cand`` by ``syn/gls/acs_vectors.c`` (seed ``GLS_SEED``)
+       sector, with parameters and samples drawn as in the soft-detector unit test and more
+       erased spans, idle clocks and a reset inside one window, written with the step metrics
+       of the C model and the expected ``pm``, ``survivor`` and ``cand`` by
+       ``syn/gls/acs_vectors.c`` (seed ``GLS_SEED``)
 
 The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
 the maximum-metric decision over the eight paths, computed independently of the RTL.
@@ -268,11 +269,11 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
      - sub-unit by sub-unit, the LLR write and buffer together because the least-slack path of the
        build (+78 ps) runs from the live LLR write into a parity macro
    * - decoder issue logic with one APP slice and the check-state slice, with their macros
-     - 627,527 (whole unit)
+     - 625,876 (whole unit)
      - reduced to one slice of each
-   * - soft-detector ACS and SOVA
-     - 29,304 and 103,044 (one engine)
-     - ACS whole, SOVA reduced or sub-unit by sub-unit
+   * - soft-detector SOVA
+     - 103,044 (one engine)
+     - reduced or sub-unit by sub-unit
    * - timing and gain loops with the acquisition estimator
      - 9,651, 1,501 and 6,087
      - whole, once their RTL has settled

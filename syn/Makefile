@@ -246,12 +246,12 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 	cc -O2 -I$(ROOT)/dv/model $^ -lm -o $@
 
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
-# neither exists. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
+# neither exists, under the synthesis memory cap. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
 # paths carry timing only, which -gno-specify leaves out.
 $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
 	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
-		test -f $(call gls_results,$*)/1_2_yosys.v || $(call flow,$*) synth
+		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
 	mkdir -p $(GLS_WORK)/$*
 	$(if $($*_GLS_VECTORS),$($*_GLS_VECTORS) > $(GLS_WORK)/$*/vectors.txt)
 	$(call pick_netlist,$*); \
@@ -264,8 +264,9 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
 
-# Build each unit test of a piece on its netlist in Verilator and run every seed of the test.
-# The flops start from random values, as in the unit runs. The unit's file list is swapped for
+# Build each unit test of a piece on its netlist in Verilator and run every seed of the test with
+# its plusargs, or seed 1 when the test lists none, as the test runner does. The flops start from
+# random values, as in the unit runs. The unit's file list is swapped for
 # the files of it that stay (_UNIT_KEEP), if any.
 gls-unit-%:
 	$(call pick_netlist,$*); \
@@ -276,8 +277,10 @@ gls-unit-%:
 	  (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
 	    $($*_ADAPTER) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
 	    { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
-	  for seed in $$(cat $(ROOT)/$$test/seeds); do \
-	    if $$build/sim +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed \
+	  seeds=$$(sed 's/#.*//' $(ROOT)/$$test/seeds 2>/dev/null); test -n "$$(echo $$seeds)" || seeds=1; \
+	  plusargs=$$(sed 's/#.*//' $(ROOT)/$$test/plusargs 2>/dev/null); \
+	  for seed in $$seeds; do \
+	    if $$build/sim +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed $$plusargs \
 	         > $$build/seed_$$seed.log 2>&1 && grep -q 'TEST PASSED' $$build/seed_$$seed.log && \
 	       ! grep -q 'TEST FAILED' $$build/seed_$$seed.log; then \
 	      echo "gls-unit-$*: $$name seed $$seed passed"; else \
