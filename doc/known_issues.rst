@@ -29,7 +29,7 @@ Targets missed
        group boundary are timed only to or from the stub registers, the runs use the flow's area
        mapping script, and the macro address nets are not buffered. The loops pass after the
        retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, +401 ps at 4 lanes).
-       The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its 4-lane form was not run again. The ``decoder`` group was not run again for the area account. Of the layout
+       The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its 4-lane form was not run again. The ``decoder`` group passes in both builds (+1,016 ps at 8 lanes, +964 ps at 4 lanes). Of the layout
        pieces of :doc:`layout`, the 8-lane FDTS passes sign-off (``make pnr-crz_fdts_syn``) and
        the modulation blocks passed with the earlier flow. The register block layout
        (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no

@@ -777,6 +777,14 @@ target, never with zero cells.
      - 166,013
      - +78
    * - ``crz_rdc4``
+     - decoder
+     - ``u_decoder``
+     - 626,925
+     - 73,914
+     - 734
+     - 74,080
+     - +964
+   * - ``crz_rdc4``
      - engine
      - ``top``
      - 38,976
@@ -823,10 +831,11 @@ engines of a detector are 2.08 million cells and 242,646 um^2. In ``crz_rdc4`` o
 wrapper registers is 345,090 cells and 40,128 um^2, so the six engines of a detector are 2.07
 million cells and 240,769 um^2.
 
-The ``decoder`` row of ``crz_rdc8`` comes from ``make -C syn synth-units BLOCK=crz_rdc8
-GROUPS=decoder`` with ``SYNTH_MEMORY_CAP=9000000`` on the present tree, and the ``crz_rdc4`` run
-has not finished yet. The 8-lane run took 30 minutes and Yosys peaked at 2.8 GB. Its worst path runs from
-``u_decoder/wb_released[4]`` to the address pin of an APP buffer macro.
+The ``decoder`` rows come from ``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=decoder`` (and
+``BLOCK=crz_rdc4``) with ``SYNTH_MEMORY_CAP=9000000``, run one after the other on the present tree.
+The runs took 30 and 21 minutes, and Yosys peaked at 2.8 GB in each. The worst path of both ends
+at the address pin of an APP buffer macro, from ``u_decoder/wb_released[4]`` at 8 lanes and from a
+flop of ``u_decoder/u_jobs`` at 4 lanes.
 
 The report step of the ``live`` group of ``crz_rdc4`` failed on a quoting error in ``syn/report.tcl``
 and was run again on the same synthesis after the fix.

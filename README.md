@@ -112,7 +112,7 @@ the flow, each with the make target that measured it.
 | `crz_fdts_syn` (8-lane FDTS) layout, ASAP7, 425 MHz | 30,023 cells, 3,809 um2, setup slack +489 ps (slow) and +1,115 ps (fast), hold slack +50 ps and +17 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_fdts_syn` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
-| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
+| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
 | Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
 
 ## Area by unit
@@ -144,7 +144,7 @@ The results document describes the runs (section "Area by unit").
 | `u_write_path` | 34,519 | 4,182 | 14 (3,613) | 34,440 | 4,173 | 14 (3,613) |
 | `u_read_output` | 24,714 | 3,220 | 2 (5,586) | 24,709 | 3,213 | 2 (5,586) |
 | `u_sector_manager` | 321,908 | 36,734 | 219 (179,561) | 280,474 | 33,017 | 215 (166,013) |
-| `u_decoder` | 625,876 | 73,766 | 734 (74,080) | not run |  |  |
+| `u_decoder` | 625,876 | 73,766 | 734 (74,080) | 626,925 | 73,914 | 734 (74,080) |
 | live detector without its engines | 3,481 | 467 | 0 | 4,298 | 626 | 0 |
 | replay detector without its engines | 3,790 | 501 | 0 | none |  |  |
 | one engine outside its ACS, BMU and SOVA | 39,768 | 5,954 | 0 | 38,976 | 5,863 | 0 |
