@@ -30,11 +30,10 @@ Targets missed
        mapping script, and the macro address nets are not buffered. The loops pass after the
        retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, +401 ps at 4 lanes).
        The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its 4-lane form was not run again. The ``decoder`` group passes in both builds (+1,016 ps at 8 lanes, +964 ps at 4 lanes). Of the layout
-       pieces of :doc:`layout`, the 8-lane FDTS passes sign-off (``make pnr-crz_fdts_syn``) and
-       the modulation blocks passed with the earlier flow. The register block layout
-       (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
-       negative slack after clock-tree synthesis. The sector manager, the decoder slices, the ACS
-       and SOVA, the loops and the remaining units have not been laid out, and the manager
+       pieces of :doc:`layout`, the 8-lane FDTS and the register block pass sign-off
+       (``make pnr-crz_fdts_syn``, ``make pnr-crz_control_syn``) and the modulation blocks passed
+       with the earlier flow. The sector manager, the decoder slices, the ACS and SOVA, the loops
+       and the remaining units have not been laid out, and the manager
        pieces cannot be reduced in their lifting size, because ``LDPC_Z`` and ``LLR_SLOTS`` are
        package constants rather than parameters.
    * - CI time on a 2-core machine

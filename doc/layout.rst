@@ -154,6 +154,13 @@ Results
      - +49.5, +17.2
      - 0, 0
      - ``make pnr-crz_fdts_syn``
+   * - ``crz_control_syn``
+     - 24,935 and 4 macros
+     - 3,236 and 1,404 of macros
+     - +472.1, +698.4
+     - +81.1, +6.5
+     - 0, 0
+     - ``make pnr-crz_control_syn``
    * - ``crz_mod_encoder``
      - 2,652
      - not recorded
@@ -179,11 +186,13 @@ run on its results. The modulation blocks were laid out before the unrouted-net 
 total negative slack were added to the check, so their rows come from the earlier check, which
 read the router's DRC report and the worst slack of each corner.
 
-The layout of the register block (``crz_control_syn``) has not finished. Its synthesis netlist
-has 19,090 cells and four ``fakeram7_256x32`` macros. The one run of ``make pnr-crz_control_syn``
-was stopped in detailed routing, before the router reported, and after clock tree synthesis it had
-23,931 cells, 3,114 um2 of standard cells, a WC setup WNS of +460.8 ps and a WC hold WNS of
-+0.08 ps, with no negative slack.
+The register block (``crz_control_syn``) passed on its second run, with the settings of the first
+(utilization 30 %, density 0.50). The first run was stopped in detailed routing before the router
+reported. The second took 75 minutes with ``NUM_CORES=3``, 41 of them in detailed routing, which
+went from 4,536 violations after its first pass to none after five more, and it peaked at 9.6 GB.
+Its total negative slack is 0 at every corner, and its cells include 1,591 tap cells. It was run
+on a copy of the main tree, whose register block, wrapper and parameter row are those of this
+page.
 
 Gate-level runs
 ---------------
