@@ -27,6 +27,30 @@ crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
 crz_fdts_syn_UTILIZATION := 25
 crz_fdts_syn_DENSITY := 0.45
 
+# Sector manager and LDPC decoder pieces. The manager is laid out sub-unit by sub-unit at its
+# full size. The decoder piece holds the issue logic with one of the nine APP macro slices and one
+# of the eleven check-state slices, so its worst path (issue decision to an APP macro address) is
+# laid out whole.
+PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn
+
+crz_mgr_slots_syn_FLIST := syn/wrappers/crz_mgr_slots_syn.f
+crz_mgr_slots_syn_PARAMS := LANES 8
+
+crz_mgr_sched_syn_FLIST := syn/wrappers/crz_mgr_sched_syn.f
+crz_mgr_sched_syn_PARAMS := LANES 8
+
+# Gate-level testbenches of these pieces. The manager unit tests run on a netlist with the rest
+# of the manager in RTL, and only the 8-lane scenario that needs no plusargs (mgr_basic).
+crz_mgr_slots_syn_GLS_TB := crz_gls_mgr_slots_tb.sv
+crz_mgr_slots_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_slots_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_slots_syn_ADAPTER := -f syn/gls/crz_mgr_slots_netlist.f
+
+crz_mgr_sched_syn_GLS_TB := crz_gls_mgr_sched_tb.sv
+crz_mgr_sched_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_sched_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_sched_syn_ADAPTER := -f syn/gls/crz_mgr_sched_netlist.f
+
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY
 
