@@ -240,6 +240,12 @@ address or enable pins of a whole memory. The port choice of each APP slice (lay
 write, load or write-out read) is still made in the clock of the access, because the issue
 decision is. The checkers assert that every copy equals the signal it stands for.
 
+The issue decision, the edge look-ahead and the pending prediction sit in their own module
+(``crz_ldpc_issue``). The APP memory (``crz_ldpc_app_mem``) takes its word width as the parameter
+``WIDTH`` and the check-state memory (``crz_ldpc_state_ram``) as ``WIDTH``. The decoder uses the
+full widths (2,048 and 4,096 bits). A narrower width keeps fewer slices of the same form, which is
+how the layout piece with one slice of each is built (see the layout page).
+
 Pipeline
 ~~~~~~~~
 

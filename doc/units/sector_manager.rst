@@ -118,6 +118,10 @@ A column read names ``llr_rd.slot`` and ``llr_rd.col`` with ``llr_rd.en`` high, 
 ``256 col + i``. Codeword bits 0 to 221 always read as +31. A slot is read only by the job that
 owns it, after its last LLR has been stored, so reads never meet writes.
 
+The buffer and its live and replay writers form one module (``crz_manager_llr_store``). Its
+parameter ``SLOTS`` (``LLR_SLOTS`` = 3 by default) sets the number of slots, so that a layout can
+be made with fewer of them.
+
 The slot is full when the clock with ``last`` for that slot has been stored. The LLRs of a
 frame that was cut short by a falling gate are discarded, and its slot is freed at that ``last``.
 Every soft detector must therefore end the LLR output of every frame, short or not, with

@@ -4,7 +4,9 @@ module crz_ldpc_app_mem
   import crz_pkg::*;
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
-(
+#(
+    parameter int unsigned WIDTH = LDPC_Z * APP_W
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  clear_pending,
@@ -12,19 +14,19 @@ module crz_ldpc_app_mem
     input  logic                                  rd_en,
     input  logic [LDPC_COL_W-1:0]                 rd_col,
     input  logic [LDPC_COL_W-1:0]                 rd_col_next,
-    output logic [    LDPC_Z-1:0][     APP_W-1:0] rd_data,
+    output logic [     WIDTH-1:0]                 rd_data,
     input  logic                                  wr_en,
     input  logic [LDPC_COL_W-1:0]                 wr_col,
     input  logic [LDPC_COL_W-1:0]                 wr_col_next,
-    input  logic [    LDPC_Z-1:0][     APP_W-1:0] wr_data,
+    input  logic [     WIDTH-1:0]                 wr_data,
     input  logic                                  load_en,
     input  logic                                  load_buffer,
     input  logic [LDPC_COL_W-1:0]                 load_col,
-    input  logic [    LDPC_Z-1:0][     APP_W-1:0] load_data,
+    input  logic [     WIDTH-1:0]                 load_data,
     input  logic                                  out_en,
     input  logic                                  out_buffer,
     input  logic [LDPC_COL_W-1:0]                 out_col,
-    output logic [    LDPC_Z-1:0][     APP_W-1:0] out_data,
+    output logic [     WIDTH-1:0]                 out_data,
     output logic [ LDPC_COLS-1:0]                 pending,
     output logic [LDPC_BANKS-1:0]                 bank_queued,
     output logic [LDPC_BANKS-1:0]                 write_due,
@@ -32,9 +34,10 @@ module crz_ldpc_app_mem
     output logic                                  queues_empty
 );
 
-  localparam int unsigned WORD_W = LDPC_Z * APP_W;
+  // A narrower word keeps fewer macro slices, for a layout of one slice
+  localparam int unsigned WORD_W = WIDTH;
   localparam int unsigned SLICE_W = APP_SLICE_W;
-  localparam int unsigned SLICES = APP_SLICES;
+  localparam int unsigned SLICES = WIDTH / SLICE_W;
   localparam int unsigned LAST_SLICE_W = WORD_W - (SLICES - 1) * SLICE_W;
 
   logic [ LDPC_BANKS-1:0]                                  queue_valid;

@@ -179,7 +179,7 @@ bind crz_ldpc_decoder crz_ldpc_decoder_checker decoder_checker (
     .issue_edge            (issue_edge),
     .issue_col             (issue_col),
     .issue_shift           (issue_shift),
-    .issue_waits           (issue_waits),
+    .issue_waits           (u_issue.issue_waits),
     .pending               (pending),
     .state_fetch           (state_fetch),
     .fetch_from_layer      (r_layer[2]),

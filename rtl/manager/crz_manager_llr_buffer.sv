@@ -1,6 +1,8 @@
 // Channel LLR buffer
 
-module crz_manager_llr_buffer (
+module crz_manager_llr_buffer #(
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+) (
     input logic clk,
     input logic rst_n,
     input logic [1:0] write_info_we,
@@ -13,8 +15,8 @@ module crz_manager_llr_buffer (
     input logic [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
     crz_llr_rd_if.rsp rd,
     input logic erase_en,
-    input logic [crz_pkg::LLR_SLOTS-1:0] erase_info_sel,
-    input logic [crz_pkg::LLR_SLOTS-1:0] erase_parity_sel,
+    input logic [SLOTS-1:0] erase_info_sel,
+    input logic [SLOTS-1:0] erase_parity_sel,
     input logic erase_we,
     input logic [1:0] erase_slot,
     input logic [crz_pkg::LDPC_COL_W-1:0] erase_col,
@@ -28,28 +30,28 @@ module crz_manager_llr_buffer (
   localparam int unsigned INFO_W = $clog2(LDPC_INFO_COLS);
   localparam int unsigned PARITY_W = $clog2(LDPC_ROWS);
 
-  logic [LLR_SLOTS-1:0]               info_en;
-  logic [LLR_SLOTS-1:0]               info_we;
-  logic [LLR_SLOTS-1:0][  INFO_W-1:0] info_addr;
-  logic [LLR_SLOTS-1:0][  WORD_W-1:0] info_wdata;
-  logic [LLR_SLOTS-1:0][  WORD_W-1:0] info_rdata;
-  logic [LLR_SLOTS-1:0]               par_en;
-  logic [LLR_SLOTS-1:0]               par_we;
-  logic [LLR_SLOTS-1:0][PARITY_W-1:0] par_addr;
-  logic [LLR_SLOTS-1:0][  WORD_W-1:0] par_wdata;
-  logic [LLR_SLOTS-1:0][  WORD_W-1:0] par_rdata;
-  logic [LLR_SLOTS-1:0]               hit;
+  logic [SLOTS-1:0]               info_en;
+  logic [SLOTS-1:0]               info_we;
+  logic [SLOTS-1:0][  INFO_W-1:0] info_addr;
+  logic [SLOTS-1:0][  WORD_W-1:0] info_wdata;
+  logic [SLOTS-1:0][  WORD_W-1:0] info_rdata;
+  logic [SLOTS-1:0]               par_en;
+  logic [SLOTS-1:0]               par_we;
+  logic [SLOTS-1:0][PARITY_W-1:0] par_addr;
+  logic [SLOTS-1:0][  WORD_W-1:0] par_wdata;
+  logic [SLOTS-1:0][  WORD_W-1:0] par_rdata;
+  logic [SLOTS-1:0]               hit;
 
-  logic                               read_parity;
-  logic [          1:0]               read_slot;
-  logic                               read_valid;
-  logic                               erase_parity;
-  logic [          1:0]               erase_read_slot;
+  logic                           read_parity;
+  logic [      1:0]               read_slot;
+  logic                           read_valid;
+  logic                           erase_parity;
+  logic [      1:0]               erase_read_slot;
 
   // Steer writes and reads to the slot macros
   always_comb begin
     collision = 1'b0;
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       info_en[s] = 1'b0;
       info_we[s] = 1'b0;
       info_addr[s] = '0;
@@ -119,10 +121,10 @@ module crz_manager_llr_buffer (
     end
   end
 
-  assign erase_rdata = (erase_read_slot >= 2'(LLR_SLOTS)) ? '0 :
+  assign erase_rdata = (erase_read_slot >= 2'(SLOTS)) ? '0 :
       erase_parity ? par_rdata[erase_read_slot] : info_rdata[erase_read_slot];
 
-  for (genvar s = 0; s < int'(LLR_SLOTS); s++) begin : g_slot
+  for (genvar s = 0; s < int'(SLOTS); s++) begin : g_slot
     crz_ram_sp #(
         .WORDS(LDPC_INFO_COLS),
         .WIDTH(WORD_W)
@@ -159,7 +161,7 @@ module crz_manager_llr_buffer (
       read_valid  <= rd.en;
       read_slot   <= rd.slot;
       read_parity <= rd.col >= LDPC_COL_W'(LDPC_INFO_COLS);
-      if (read_valid && read_slot < 2'(LLR_SLOTS)) begin
+      if (read_valid && read_slot < 2'(SLOTS)) begin
         rd.data <= read_parity ? par_rdata[read_slot] : info_rdata[read_slot];
       end
     end

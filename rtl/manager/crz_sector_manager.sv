@@ -78,14 +78,6 @@ module crz_sector_manager
   crz_ctx_t redecode_ctx;
 
   // Buffer traffic
-  logic [1:0] info_we;
-  logic [1:0][1:0] info_slot;
-  logic [1:0][7:0] info_col;
-  logic [1:0][LDPC_Z-1:0][LLR_W-1:0] info_data;
-  logic [1:0] parity_we;
-  logic [1:0][1:0] parity_slot;
-  logic [1:0][3:0] parity_col;
-  logic [1:0][LDPC_Z-1:0][LLR_W-1:0] parity_data;
   logic [1:0] fill_done;
   logic [1:0][1:0] fill_slot;
   logic llr_collision;
@@ -247,66 +239,27 @@ module crz_sector_manager
       .mem_rdata     (erase_ap ? erase_ap_rdata : erase_llr_rdata)
   );
 
-  // Write LLRs in codeword order
-  crz_manager_llr_write #(
+  // Write LLRs in codeword order and keep them for the decoder
+  crz_manager_llr_store #(
       .LANES(LANES)
-  ) u_live_write (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (chan_rst),
-      .llr        (live_llr),
-      .info_we    (info_we[0]),
-      .info_slot  (info_slot[0]),
-      .info_col   (info_col[0]),
-      .info_data  (info_data[0]),
-      .parity_we  (parity_we[0]),
-      .parity_slot(parity_slot[0]),
-      .parity_col (parity_col[0]),
-      .parity_data(parity_data[0]),
-      .done       (fill_done[0]),
-      .done_slot  (fill_slot[0])
-  );
-
-  crz_manager_llr_write #(
-      .LANES(LANES)
-  ) u_replay_write (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (chan_rst),
-      .llr        (replay_llr),
-      .info_we    (info_we[1]),
-      .info_slot  (info_slot[1]),
-      .info_col   (info_col[1]),
-      .info_data  (info_data[1]),
-      .parity_we  (parity_we[1]),
-      .parity_slot(parity_slot[1]),
-      .parity_col (parity_col[1]),
-      .parity_data(parity_data[1]),
-      .done       (fill_done[1]),
-      .done_slot  (fill_slot[1])
-  );
-
-  crz_manager_llr_buffer u_llr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .write_info_we    (info_we),
-      .write_info_slot  (info_slot),
-      .write_info_col   (info_col),
-      .write_info_data  (info_data),
-      .write_parity_we  (parity_we),
-      .write_parity_slot(parity_slot),
-      .write_parity_col (parity_col),
-      .write_parity_data(parity_data),
-      .rd               (llr_rd),
-      .erase_en         (erase_mem_en && !erase_ap),
-      .erase_info_sel   (erase_info_sel),
-      .erase_parity_sel (erase_parity_sel),
-      .erase_we         (erase_mem_we),
-      .erase_slot       (erase_slot),
-      .erase_col        (erase_mem_col),
-      .erase_wdata      (erase_mem_wdata),
-      .erase_rdata      (erase_llr_rdata),
-      .collision        (llr_collision)
+  ) u_llr_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (chan_rst),
+      .live_llr        (live_llr),
+      .replay_llr      (replay_llr),
+      .rd              (llr_rd),
+      .fill_done       (fill_done),
+      .fill_slot       (fill_slot),
+      .erase_en        (erase_mem_en && !erase_ap),
+      .erase_info_sel  (erase_info_sel),
+      .erase_parity_sel(erase_parity_sel),
+      .erase_we        (erase_mem_we),
+      .erase_slot      (erase_slot),
+      .erase_col       (erase_mem_col),
+      .erase_wdata     (erase_mem_wdata),
+      .erase_rdata     (erase_llr_rdata),
+      .collision       (llr_collision)
   );
 
   crz_manager_samples #(

@@ -2,6 +2,7 @@ rtl/manager/crz_manager_pkg.sv
 rtl/manager/crz_manager_table_if.sv
 rtl/manager/crz_manager_llr_write.sv
 rtl/manager/crz_manager_llr_buffer.sv
+rtl/manager/crz_manager_llr_store.sv
 rtl/manager/crz_manager_samples.sv
 rtl/manager/crz_manager_replay.sv
 rtl/manager/crz_manager_desc.sv

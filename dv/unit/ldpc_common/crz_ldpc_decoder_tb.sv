@@ -704,7 +704,7 @@ module crz_ldpc_decoder_tb;
     if (busy_clocks == JOB_TIMEOUT) begin
       $display(
           "TEST FAILED: no result after %0d clocks, engine %0d, issued %0d, final %0d, written %0d, halt %0d",
-          JOB_TIMEOUT, dut.state, dut.issue_count, dut.final_count, dut.wb_started, dut.halt);
+          JOB_TIMEOUT, dut.state, dut.u_issue.issue_count, dut.final_count, dut.wb_started, dut.halt);
       $finish;
     end
   end
