@@ -33,10 +33,12 @@ Targets missed
        pieces of :doc:`layout`, the 8-lane FDTS passes sign-off (``make pnr-crz_fdts_syn``) and
        the modulation blocks passed with the earlier flow. The register block layout
        (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
-       negative slack after clock-tree synthesis. The sector manager, the decoder slices, the ACS
-       and SOVA, the loops and the remaining units have not been laid out, and the manager
-       pieces cannot be reduced in their lifting size, because ``LDPC_Z`` and ``LLR_SLOTS`` are
-       package constants rather than parameters.
+       negative slack after clock-tree synthesis. The sector manager and decoder pieces (slot
+       table, scheduler, erase engine, LLR buffer with its writers, decoder issue logic with one
+       APP and one check-state slice) are defined but not laid out. The other manager sub-units,
+       the decoder's 256-lane datapath, the ACS and SOVA, the loops and the remaining units have
+       no layout piece. The decoder datapath cannot be reduced, because ``LDPC_Z`` is a package
+       constant rather than a parameter.
    * - CI time on a 2-core machine
      - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
        8-core machine with two synthesis runs beside it) used 140 CPU-minutes (7,923 s user and
@@ -127,6 +129,11 @@ Features incomplete
        netlists pass from X in Icarus, and ``fdts_random_8``, ``control_apb``, ``control_regs``
        and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
        the netlist, because it reads signals inside the register block.
+   * - Gate-level runs of the manager and decoder pieces
+     - The manager pieces run only ``mgr_basic`` on their netlists, because the gate-level rule
+       passes no plusargs and the other manager tests choose their scenario with one. The decoder
+       piece runs no unit test on its netlist, because no unit test has its reduced width, so it is
+       checked by its Icarus testbench alone.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
        full design is synthesized only in groups of units with the other units stubbed. One step

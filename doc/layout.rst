@@ -56,6 +56,45 @@ every interface signal out to a port of its own and adds no logic.
      - FDTS/DF detector
      - ``LANES`` 8, utilization 25 %, density 0.45
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
+   * - ``crz_mgr_slots_syn``
+     - sector manager slot table (``crz_manager_slots``)
+     - ``LANES`` 8
+     - the rest of the manager, which is laid out in the pieces below or not yet
+   * - ``crz_mgr_sched_syn``
+     - sector manager decoder job scheduler (``crz_manager_scheduler``)
+     - ``LANES`` 8
+     - the rest of the manager
+   * - ``crz_mgr_erase_syn``
+     - sector manager erase engine (``crz_manager_erase``)
+     - none
+     - the rest of the manager
+   * - ``crz_mgr_llr_syn``
+     - channel LLR buffer with its live and replay writers (``crz_manager_llr_store``), three
+       slots in 165 ``fakeram7_64x28`` and 18 ``fakeram7_256x256`` macros
+     - ``LANES`` 8
+     - the rest of the manager
+   * - ``crz_dec_issue_syn``
+     - LDPC issue logic (``crz_ldpc_issue``), the APP memory with one of its nine slices in every
+       bank of both buffers (64 ``fakeram7_64x28``) and the check-state memory with one of its
+       eleven slices (8 ``fakeregfile_32x46``)
+     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults)
+     - the other APP and check-state slices (among them the wider last slice of each), the
+       rotators, the check-node and update lanes, the syndrome, the sign RAM, the message buffer,
+       the job pipeline and the output
+
+The sector manager holds 321,908 cells and 219 macros at 8 lanes before placement. Its slot count
+and the lifting size are package constants shared with other units, so it is laid out sub-unit by
+sub-unit at its full size. The LLR buffer and its two writers form one piece, because the
+least-slack path of the manager before placement (+78 ps) runs from the live writer into a parity
+macro. That piece has a row in ``syn/config.mk`` but is kept out of ``PNR_PIECES`` until its
+synthesis shows a size that routes. The sample buffer, the replay reader with the a-priori buffer,
+the status and descriptor queue and the retained slot are in no piece yet.
+
+The decoder holds 627,527 cells, most of them in its 256 lanes. Its piece is reduced in the
+number of macro slices only. Every slice has its own registered controls and its own port choice,
+so the worst path of the decoder before placement, from the issue decision through the port choice
+of one APP slice to a macro address pin, is laid out with the product's logic. The 256-lane
+datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
@@ -195,6 +234,31 @@ every falling clock edge that every control output is 0 or 1.
      - ``pready``, ``pslverr``, ``irq``, global controls, channel reset, zone hand-over,
        retained-sector commands
      - reset values and limits of the register map over APB
+   * - ``crz_mgr_slots_syn``
+     - grant, allocation answer, slot states and flags, capture count
+     - four requests after reset, of which the first three take slots 0, 1 and 2 with their stop
+       times and order and the fourth is refused, then a channel reset that frees every slot
+   * - ``crz_mgr_sched_syn``
+     - offer, job request and stop, done and replay decisions, finish, erase start
+     - no job while the table is empty, then one job for the one ready sector in slot 1 and none
+       once it runs
+   * - ``crz_mgr_erase_syn``
+     - ``busy``, ``done``, strobes and slot selects
+     - 40 passes of random erasure ranges on a slot held in the testbench, with every LLR of the
+       slot compared against the erased set computed from the data-to-codeword map and the guard of
+       the sector manager page, and the pass time bound of that page
+   * - ``crz_mgr_llr_syn``
+     - ``fill_done``, ``collision``
+     - one frame of random LLRs into each slot (two live, one replay), two columns rewritten
+       through the erase port, then every column of every slot read and compared against the
+       data-to-codeword map
+   * - ``crz_dec_issue_syn``
+     - issue decision, first and last flags, edge, bank queue flags, ``queues_empty``
+     - both buffers loaded and one read back, every check-state layer written and read, then two
+       iterations issued on one buffer with every read written back 40 clocks later. Every issued
+       column, shift and last flag is compared with the edge table of the code header
+       (``syn/gls/dec_issue_vectors.c``), every read with the newest value written, and the
+       buffer is read back at the end.
 
 The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
 the maximum-metric decision over the eight paths, computed independently of the RTL.
@@ -214,9 +278,20 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
      - ``fdts_random_8``
    * - ``crz_control_syn``
      - ``control_apb``, ``control_regs``, ``control_stats``
+   * - ``crz_mgr_slots_syn``, ``crz_mgr_sched_syn``, ``crz_mgr_erase_syn``, ``crz_mgr_llr_syn``
+     - ``mgr_basic``, with the rest of the manager in RTL
+   * - ``crz_dec_issue_syn``
+     - none
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
 register block.
+
+The manager pieces are placed behind the ports of their own sub-unit
+(``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
+sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
+is added there. Only ``mgr_basic`` runs on these netlists, because the gate-level rule passes no
+plusargs and every other manager test selects its scenario with one. The decoder piece has no
+unit test of its own size, so only its Icarus testbench runs.
 
 Pieces still to be laid out
 ---------------------------
@@ -231,13 +306,14 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
    * - Piece
      - Cells before placement
      - Planned form
-   * - sector manager: slot table, scheduler, erase engine, LLR buffer with its macros
-     - 322,127 (whole unit)
-     - sub-unit by sub-unit, the LLR write and buffer together because the least-slack path of the
-       build (+78 ps) runs from the live LLR write into a parity macro
-   * - decoder issue logic with one APP slice and the check-state slice, with their macros
-     - 627,527 (whole unit)
-     - reduced to one slice of each
+   * - sector manager: sample buffer, replay reader with the a-priori buffer, status and
+       descriptor queue, retained slot
+     - part of 321,908 (whole unit)
+     - sub-unit by sub-unit
+   * - decoder layer datapath: rotators, check-node and update lanes, syndrome, sign RAM, message
+       buffer, job pipeline and output
+     - part of 627,527 (whole unit)
+     - needs a lifting-size parameter, or sub-units narrower than the 256-lane rotators
    * - soft-detector ACS and SOVA
      - 29,304 and 103,044 (one engine)
      - ACS whole, SOVA reduced or sub-unit by sub-unit

@@ -31,13 +31,23 @@ crz_fdts_syn_DENSITY := 0.45
 # full size. The decoder piece holds the issue logic with one of the nine APP macro slices and one
 # of the eleven check-state slices, so its worst path (issue decision to an APP macro address) is
 # laid out whole.
-PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn
+PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
 
 crz_mgr_slots_syn_FLIST := syn/wrappers/crz_mgr_slots_syn.f
 crz_mgr_slots_syn_PARAMS := LANES 8
 
 crz_mgr_sched_syn_FLIST := syn/wrappers/crz_mgr_sched_syn.f
 crz_mgr_sched_syn_PARAMS := LANES 8
+
+crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
+
+crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
+crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
+
+# The LLR buffer piece stays out of the list until its synthesis shows a size that routes
+crz_mgr_llr_syn_FLIST := syn/wrappers/crz_mgr_llr_syn.f
+crz_mgr_llr_syn_MACROS := fakeram7_64x28 fakeram7_256x256
+crz_mgr_llr_syn_PARAMS := LANES 8
 
 # Gate-level testbenches of these pieces. The manager unit tests run on a netlist with the rest
 # of the manager in RTL, and only the 8-lane scenario that needs no plusargs (mgr_basic).
@@ -50,6 +60,24 @@ crz_mgr_sched_syn_GLS_TB := crz_gls_mgr_sched_tb.sv
 crz_mgr_sched_syn_UNIT_TESTS := dv/unit/mgr_basic
 crz_mgr_sched_syn_UNIT_RTL := rtl/manager/manager.f
 crz_mgr_sched_syn_ADAPTER := -f syn/gls/crz_mgr_sched_netlist.f
+
+crz_mgr_erase_syn_GLS_TB := crz_gls_mgr_erase_tb.sv
+crz_mgr_erase_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_erase_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_erase_syn_ADAPTER := -f syn/gls/crz_mgr_erase_netlist.f
+
+crz_mgr_llr_syn_GLS_TB := crz_gls_mgr_llr_tb.sv
+crz_mgr_llr_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeram7_256x256.sv
+crz_mgr_llr_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_llr_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_llr_syn_ADAPTER := -f syn/gls/crz_mgr_llr_netlist.f
+
+# The edge table comes from the code header of the C model. The vector writer is built in the
+# command itself, because the gate-level rule builds only the modulation and FDTS writers.
+crz_dec_issue_syn_GLS_TB := crz_gls_dec_issue_tb.sv
+crz_dec_issue_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeregfile_32x46.sv
+crz_dec_issue_syn_GLS_VECTORS = cc -O2 -I$(ROOT)/dv/model $(ROOT)/syn/gls/dec_issue_vectors.c \
+	-o $(GLS_WORK)/dec_issue_vectors && $(GLS_WORK)/dec_issue_vectors
 
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY
