@@ -96,6 +96,20 @@ so the worst path of the decoder before placement, from the issue decision throu
 of one APP slice to a macro address pin, is laid out with the product's logic. The 256-lane
 datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
+Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
+the table, as ``make pnr-<piece>`` runs it. The cells are the mapped standard cells of
+``1_2_yosys.v``, without macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells after synthesis
+     - Macros
+   * - ``crz_mgr_slots_syn``
+     - 17,159
+     - 0
+
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
 piece is spread over a larger core instead.
@@ -366,10 +380,17 @@ Gate-level results
      - 131,072 words, 163,854 clocks, passed
      - none
      - ``make gls-crz_mod_decoder``
+   * - ``crz_mgr_slots_syn``
+     - ``1_2_yosys.v``
+     - 201 clocks, three grants and one refusal, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_slots_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
 expected decisions of five clocks inverted, the Icarus run reported five decision errors, and with
-ties given to x = 0 in the vector writer it reported eight. With the register block's ``pready``
+ties given to x = 0 in the vector writer it reported eight. With the flop of one stop-time order
+bit of the slot table tied to 0 in a copy of its synthesis netlist, the Icarus run reported the
+order as wrong and failed. With the register block's ``pready``
 flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
 after reset as unknown and failed.

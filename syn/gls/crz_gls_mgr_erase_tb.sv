@@ -163,8 +163,7 @@ module crz_gls_mgr_erase_tb;
     start_ap = pass_ap;
     start_count = 5'(range_count);
     for (int i = 0; i < RANGES; i++) begin
-      start_ranges[i][RANGE_W-1:16] = 16'(range_first[i]);
-      start_ranges[i][15:0] = 16'(range_last[i]);
+      start_ranges[i] = {16'(range_first[i]), 16'(range_last[i])};
     end
     @(negedge clk);
     start = 1'b0;
