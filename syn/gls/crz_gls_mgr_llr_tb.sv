@@ -15,7 +15,12 @@ module crz_gls_mgr_llr_tb;
   localparam integer LLR_W = 6;
   localparam integer COLS = 152;
   localparam integer COL_W = 8;
+`ifdef GLS_SLOTS
+  localparam integer LLR_SLOTS = `GLS_SLOTS;
+`else
   localparam integer LLR_SLOTS = 3;
+`endif
+  localparam integer FILLS = (LLR_SLOTS < 2) ? 2 : LLR_SLOTS;
   localparam integer DATA_BITS = 38690;
   localparam integer DATA_WORDS = (DATA_BITS + LANES - 1) / LANES;
   localparam integer SHORTEN = 222;
@@ -176,8 +181,8 @@ module crz_gls_mgr_llr_tb;
     erase_we = 1'b1;
     erase_slot = 2'(slot);
     erase_col = COL_W'(col);
-    erase_info_sel = (col < 137) ? 3'(1 << slot) : '0;
-    erase_parity_sel = (col < 137) ? '0 : 3'(1 << slot);
+    erase_info_sel = (col < 137) ? LLR_SLOTS'(1 << slot) : '0;
+    erase_parity_sel = (col < 137) ? '0 : LLR_SLOTS'(1 << slot);
     erase_wdata = word;
     @(negedge clk);
     erase_we = 1'b0;
@@ -220,21 +225,19 @@ module crz_gls_mgr_llr_tb;
     $display("gls: reset released");
     repeat (IDLE_CLOCKS) @(negedge clk);
 
-    // Fill every slot, two from the live stream and one from the replay stream
-    fill_slot_from(0, 0);
-    fill_slot_from(1, 1);
-    fill_slot_from(0, 2);
-    $display("gls: %0d slots filled", fills);
+    // Fill every slot, from the live and the replay stream in turn
+    for (int f = 0; f < FILLS; f++) fill_slot_from(f % 2, f % LLR_SLOTS);
+    $display("gls: %0d frames stored", fills);
 
-    // Rewrite an info and a parity column of slot 1, then read every slot back
-    erase_column(1, 40);
-    erase_column(1, 140);
+    // Rewrite an info and a parity column of the last slot, then read every slot back
+    erase_column(LLR_SLOTS - 1, 40);
+    erase_column(LLR_SLOTS - 1, 140);
     for (int s = 0; s < LLR_SLOTS; s++) check_slot(s);
     $display("gls: %0d columns read back", columns_checked);
 
     $display("gls: %0d clocks checked, %0d unknown control clocks, %0d collisions, %0d errors",
              checked_clocks, unknown_control, collisions, errors);
-    if (unknown_control == 0 && errors == 0 && collisions == 0 && fills == LLR_SLOTS &&
+    if (unknown_control == 0 && errors == 0 && collisions == 0 && fills == FILLS &&
         columns_checked == LLR_SLOTS * COLS)
       $display("GLS PASSED");
     else $display("GLS FAILED");
