@@ -109,6 +109,19 @@ the table, as ``make pnr-<piece>`` runs it. The cells are the mapped standard ce
    * - ``crz_mgr_slots_syn``
      - 17,159
      - 0
+   * - ``crz_mgr_sched_syn``
+     - 1,398
+     - 0
+   * - ``crz_mgr_erase_syn``
+     - 18,026
+     - 0
+   * - ``crz_dec_issue_syn``
+     - 21,019
+     - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+
+The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
+path from the slot table through the scheduler and back is timed in two parts, each with the port
+budgets of the constraints below.
 
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
@@ -385,6 +398,21 @@ Gate-level results
      - 201 clocks, three grants and one refusal, passed
      - ``mgr_basic`` seed 1 passed
      - ``make gls-crz_mgr_slots_syn``
+   * - ``crz_mgr_sched_syn``
+     - ``1_2_yosys.v``
+     - 130 clocks, one job offered, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_sched_syn``
+   * - ``crz_mgr_erase_syn``
+     - ``1_2_yosys.v``
+     - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_erase_syn``
+   * - ``crz_dec_issue_syn``
+     - ``1_2_yosys.v``
+     - 1,617 clocks, 884 edges issued and read back, passed
+     - none
+     - ``make gls-crz_dec_issue_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
