@@ -34,8 +34,8 @@ Targets missed
        the modulation blocks passed with the earlier flow. The register block layout
        (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
        negative slack after clock-tree synthesis. The sector manager and decoder pieces (slot
-       table, scheduler, erase engine, LLR buffer with its writers, decoder issue logic with one
-       APP and one check-state slice) are defined but not laid out. The other manager sub-units,
+       table, scheduler, erase engine, one LLR writer, the LLR buffer with one slot, decoder issue
+       logic with one APP and one check-state slice) are defined but not laid out. The other manager sub-units,
        the decoder's 256-lane datapath, the ACS and SOVA, the loops and the remaining units have
        no layout piece. The decoder datapath cannot be reduced, because ``LDPC_Z`` is a package
        constant rather than a parameter.
@@ -131,9 +131,9 @@ Features incomplete
        the netlist, because it reads signals inside the register block.
    * - Gate-level runs of the manager and decoder pieces
      - The manager pieces run only ``mgr_basic`` on their netlists, because the gate-level rule
-       passes no plusargs and the other manager tests choose their scenario with one. The decoder
-       piece runs no unit test on its netlist, because no unit test has its reduced width, so it is
-       checked by its Icarus testbench alone.
+       passes no plusargs and the other manager tests choose their scenario with one. The one-slot
+       LLR buffer and the decoder piece run no unit test on their netlists, because no unit test
+       has their reduced form, so they are checked by their Icarus testbenches alone.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
        full design is synthesized only in groups of units with the other units stubbed. One step

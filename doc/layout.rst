@@ -68,11 +68,15 @@ every interface signal out to a port of its own and adds no logic.
      - sector manager erase engine (``crz_manager_erase``)
      - none
      - the rest of the manager
-   * - ``crz_mgr_llr_syn``
-     - channel LLR buffer with its live and replay writers (``crz_manager_llr_store``), three
-       slots in 165 ``fakeram7_64x28`` and 18 ``fakeram7_256x256`` macros
+   * - ``crz_mgr_llr_write_syn``
+     - one channel LLR writer (``crz_manager_llr_write``)
      - ``LANES`` 8
-     - the rest of the manager
+     - the second writer, which is the same module with the same parameters
+   * - ``crz_mgr_llr_buffer_syn``
+     - channel LLR buffer (``crz_manager_llr_buffer``) with one slot in 55 ``fakeram7_64x28``
+       and 6 ``fakeram7_256x256`` macros
+     - ``SLOTS`` 1
+     - two of the three slots, each with its own steering logic and macros
    * - ``crz_dec_issue_syn``
      - LDPC issue logic (``crz_ldpc_issue``), the APP memory with one of its nine slices in every
        bank of both buffers (64 ``fakeram7_64x28``) and the check-state memory with one of its
@@ -84,11 +88,13 @@ every interface signal out to a port of its own and adds no logic.
 
 The sector manager holds 321,908 cells and 219 macros at 8 lanes before placement. Its slot count
 and the lifting size are package constants shared with other units, so it is laid out sub-unit by
-sub-unit at its full size. The LLR buffer and its two writers form one piece, because the
-least-slack path of the manager before placement (+78 ps) runs from the live writer into a parity
-macro. That piece has a row in ``syn/config.mk`` but is kept out of ``PNR_PIECES`` until its
-synthesis shows a size that routes. The sample buffer, the replay reader with the a-priori buffer,
-the status and descriptor queue and the retained slot are in no piece yet.
+sub-unit at its full size. The LLR buffer with both writers (``crz_manager_llr_store``)
+synthesized to 107,164 cells and 183 macros, so the buffer is laid out with one slot and one
+writer stands for both. The least-slack path of the manager before placement (+78 ps) runs from a
+writer's output register through the slot steering into a parity macro. In the buffer piece it
+starts at an input port, whose delay of 30 % of the period is longer than the clock-to-output delay
+and wire that it stands for. The sample buffer, the replay reader with the a-priori buffer, the
+status and descriptor queue and the retained slot are in no piece yet.
 
 The decoder holds 627,527 cells, most of them in its 256 lanes. Its piece is reduced in the
 number of macro slices only. Every slice has its own registered controls and its own port choice,
@@ -274,11 +280,15 @@ every falling clock edge that every control output is 0 or 1.
      - 40 passes of random erasure ranges on a slot held in the testbench, with every LLR of the
        slot compared against the erased set computed from the data-to-codeword map and the guard of
        the sector manager page, and the pass time bound of that page
-   * - ``crz_mgr_llr_syn``
-     - ``fill_done``, ``collision``
-     - one frame of random LLRs into each slot (two live, one replay), two columns rewritten
-       through the erase port, then every column of every slot read and compared against the
-       data-to-codeword map
+   * - ``crz_mgr_llr_write_syn``
+     - ``info_we``, ``parity_we``, ``done``
+     - three frames of random LLRs into slots 0, 1 and 2, with every column written exactly once
+       to its slot and compared against the data-to-codeword map of the sector manager page
+   * - ``crz_mgr_llr_buffer_syn``
+     - ``collision``
+     - every column of the slot written with random words, info and parity on different writer
+       ports, two columns rewritten and read back through the erase port, every column read back,
+       then the slot filled again from the other writer ports and read back
    * - ``crz_dec_issue_syn``
      - issue decision, first and last flags, edge, bank queue flags, ``queues_empty``
      - both buffers loaded and one read back, every check-state layer written and read, then two
@@ -305,9 +315,10 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
      - ``fdts_random_8``
    * - ``crz_control_syn``
      - ``control_apb``, ``control_regs``, ``control_stats``
-   * - ``crz_mgr_slots_syn``, ``crz_mgr_sched_syn``, ``crz_mgr_erase_syn``, ``crz_mgr_llr_syn``
+   * - ``crz_mgr_slots_syn``, ``crz_mgr_sched_syn``, ``crz_mgr_erase_syn``,
+       ``crz_mgr_llr_write_syn``
      - ``mgr_basic``, with the rest of the manager in RTL
-   * - ``crz_dec_issue_syn``
+   * - ``crz_mgr_llr_buffer_syn``, ``crz_dec_issue_syn``
      - none
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
@@ -317,8 +328,9 @@ The manager pieces are placed behind the ports of their own sub-unit
 (``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
 sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
 is added there. Only ``mgr_basic`` runs on these netlists, because the gate-level rule passes no
-plusargs and every other manager test selects its scenario with one. The decoder piece has no
-unit test of its own size, so only its Icarus testbench runs.
+plusargs and every other manager test selects its scenario with one. The writer netlist stands
+for both writers of the manager. The one-slot buffer and the decoder piece fit no unit test, so
+only their Icarus testbenches run.
 
 Pieces still to be laid out
 ---------------------------

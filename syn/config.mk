@@ -44,10 +44,15 @@ crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
 crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
 crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
 
-# The LLR buffer piece stays out of the list until its synthesis shows a size that routes
-crz_mgr_llr_syn_FLIST := syn/wrappers/crz_mgr_llr_syn.f
-crz_mgr_llr_syn_MACROS := fakeram7_64x28 fakeram7_256x256
-crz_mgr_llr_syn_PARAMS := LANES 8
+# The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
+# one of its three slots and one writer stands for both. They stay out of the list until their
+# synthesis gives their size.
+crz_mgr_llr_write_syn_FLIST := syn/wrappers/crz_mgr_llr_write_syn.f
+crz_mgr_llr_write_syn_PARAMS := LANES 8
+
+crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
+crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
+crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 
 # Gate-level testbenches of these pieces. The manager unit tests run on a netlist with the rest
 # of the manager in RTL, and only the 8-lane scenario that needs no plusargs (mgr_basic).
@@ -66,11 +71,15 @@ crz_mgr_erase_syn_UNIT_TESTS := dv/unit/mgr_basic
 crz_mgr_erase_syn_UNIT_RTL := rtl/manager/manager.f
 crz_mgr_erase_syn_ADAPTER := -f syn/gls/crz_mgr_erase_netlist.f
 
-crz_mgr_llr_syn_GLS_TB := crz_gls_mgr_llr_tb.sv
-crz_mgr_llr_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeram7_256x256.sv
-crz_mgr_llr_syn_UNIT_TESTS := dv/unit/mgr_basic
-crz_mgr_llr_syn_UNIT_RTL := rtl/manager/manager.f
-crz_mgr_llr_syn_ADAPTER := -f syn/gls/crz_mgr_llr_netlist.f
+crz_mgr_llr_write_syn_GLS_TB := crz_gls_mgr_llr_write_tb.sv
+crz_mgr_llr_write_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_llr_write_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_llr_write_syn_ADAPTER := -f syn/gls/crz_mgr_llr_write_netlist.f
+
+# The one-slot buffer fits no manager test, so only its Icarus testbench runs
+crz_mgr_llr_buffer_syn_GLS_TB := crz_gls_mgr_llr_buffer_tb.sv
+crz_mgr_llr_buffer_syn_GLS_DEFINES := -D GLS_SLOTS=1
+crz_mgr_llr_buffer_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeram7_256x256.sv
 
 # The edge table comes from the code header of the C model. The vector writer is built in the
 # command itself, because the gate-level rule builds only the modulation and FDTS writers.

@@ -1,5 +1,7 @@
 rtl/manager/crz_manager_pkg.sv
 rtl/manager/crz_manager_table_if.sv
+rtl/manager/crz_manager_llr_buffer.sv
+rtl/manager/crz_manager_llr_store.sv
 rtl/manager/crz_manager_samples.sv
 rtl/manager/crz_manager_replay.sv
 rtl/manager/crz_manager_desc.sv
@@ -14,4 +16,4 @@ rtl/manager/crz_manager_scheduler_checker.sv
 rtl/manager/crz_manager_status_checker.sv
 rtl/manager/crz_manager_erase_checker.sv
 rtl/manager/crz_sector_manager_checker.sv
-syn/gls/crz_mgr_llr_netlist.sv
+syn/gls/crz_mgr_llr_write_netlist.sv
