@@ -292,10 +292,12 @@ every falling clock edge that every control output is 0 or 1.
    * - ``crz_dec_issue_syn``
      - issue decision, first and last flags, edge, bank queue flags, ``queues_empty``
      - both buffers loaded and one read back, every check-state layer written and read, then two
-       iterations issued on one buffer with every read written back 40 clocks later. Every issued
-       column, shift and last flag is compared with the edge table of the code header
-       (``syn/gls/dec_issue_vectors.c``), every read with the newest value written, and the
-       buffer is read back at the end.
+       iterations issued on each buffer with every read written back 40 and 150 clocks later. In
+       the second run the layer and message counts are held open, so only the pending bits keep a
+       column from being read again before its write-back. Every issued column, shift and last
+       flag is compared with the edge table of the code header (``syn/gls/dec_issue_vectors.c``),
+       every read with the newest value written, no column may be read twice without a
+       write-back in between, and each buffer is read back at the end.
 
 The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
 the maximum-metric decision over the eight paths, computed independently of the RTL.
@@ -422,7 +424,8 @@ Gate-level results
      - ``make gls-crz_mgr_erase_syn``
    * - ``crz_dec_issue_syn``
      - ``1_2_yosys.v``
-     - 1,617 clocks, 884 edges issued and read back, passed
+     - 3,439 clocks, 1,768 edges issued and read back, 631 clocks held back by pending columns,
+       passed
      - none
      - ``make gls-crz_dec_issue_syn``
 
@@ -431,6 +434,9 @@ one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114
 expected decisions of five clocks inverted, the Icarus run reported five decision errors, and with
 ties given to x = 0 in the vector writer it reported eight. With the flop of one stop-time order
 bit of the slot table tied to 0 in a copy of its synthesis netlist, the Icarus run reported the
-order as wrong and failed. With the register block's ``pready``
+order as wrong and failed. With the pending flop of block column 58 tied to 0 in a copy of the
+decoder piece's netlist, the Icarus run reported a second read of that column before its
+write-back and failed. The erase testbench, run on the RTL with its guard set to 7 instead of 8,
+reported 28 of 40 passes wrong. With the register block's ``pready``
 flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
 after reset as unknown and failed.

@@ -7,7 +7,7 @@ module crz_gls_dec_issue_tb;
   localparam integer RESET_CYCLES = 4;
   localparam integer IDLE_CLOCKS = 16;
   localparam integer REPORT_ERRORS = 10;
-  localparam integer TIMEOUT = 4000;
+  localparam integer TIMEOUT = 20000;
 
   // Code and piece sizes, which the netlist ports carry as plain vectors
   localparam integer COLS = 152;
@@ -27,6 +27,7 @@ module crz_gls_dec_issue_tb;
   // Layers issued per run, and the clocks from a read to its write-back
   localparam integer RUN_LAYERS = 2 * LAYERS;
   localparam integer WRITE_DELAY = 40;
+  localparam integer STRESS_DELAY = 150;
 
   logic                     clk;
   logic                     rst_n;
@@ -80,6 +81,7 @@ module crz_gls_dec_issue_tb;
   integer                   issued_col             [TIMEOUT];
   integer                   issued_last            [TIMEOUT];
   logic                     issued                 [TIMEOUT];
+  integer                   outstanding            [   COLS];
 
   integer                   checked_clocks;
   integer                   unknown_control;
@@ -173,11 +175,102 @@ module crz_gls_dec_issue_tb;
     end
   endtask
 
+  // Issue two iterations on one buffer and write every read back after a fixed delay
+  // In the stress run the layer and message counts are held open and the delay exceeds the
+  // distance between two reads of a column, so only the pending bits can hold a read back.
+  task automatic run_issue(input integer buffer, input integer delay, input logic stress);
+    integer edges, reads, layers_issued, stalls;
+    iter_buffer = buffer[0];
+    layer_limit = COUNT_W'(RUN_LAYERS);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    iterating = 1'b1;
+    edges = 0;
+    reads = 0;
+    stalls = 0;
+    layers_issued = 0;
+    writes_done = 0;
+    layers_written = 0;
+    read_pending = 1'b0;
+    for (int t = 0; t < TIMEOUT; t++) issued[t] = 1'b0;
+    for (int c = 0; c < COLS; c++) outstanding[c] = 0;
+    for (clock = 0; clock < TIMEOUT; clock++) begin
+      // Check the word read in the clock before
+      if (read_pending) begin
+        expect_word("issued read of column", read_col, 512'(rd_data), 512'(read_expected));
+        reads = reads + 1;
+      end
+      read_pending = 1'b0;
+
+      // Write back the read taken delay clocks ago
+      wr_en = 1'b0;
+      if (clock >= delay && issued[clock-delay]) begin
+        wr_en   = 1'b1;
+        wr_col  = COL_W'(issued_col[clock-delay]);
+        wr_data = APP_WIDTH'(random_word());
+      end
+      wr_col_next = (clock + 1 >= delay && issued[clock+1-delay]) ?
+          COL_W'(issued_col[clock+1-delay]) : wr_col;
+      wb_released = COUNT_W'(stress ? layers_issued : layers_written);
+      qfifo_count = stress ? 7'd0 : 7'(edges - writes_done);
+      #0.1;
+
+      // Take this clock's read, before this clock's write reaches the model
+      if (issue_go === 1'b1) begin
+        expect_value("issue_col", issue_col, edge_col[edges%EDGES]);
+        expect_value("issue_shift", issue_shift, edge_shift[edges%EDGES]);
+        expect_value("issue_last", issue_last, edge_last[edges%EDGES]);
+
+        // A column must not be read again before its write-back has arrived
+        expect_value("reads of the column without write-back", outstanding[issue_col], 0);
+        outstanding[issue_col] = outstanding[issue_col] + 1;
+        issued[clock] = 1'b1;
+        issued_col[clock] = issue_col;
+        issued_last[clock] = issue_last;
+        read_pending = 1'b1;
+        read_col = issue_col;
+        read_expected = app_model[buffer][issue_col];
+        edges = edges + 1;
+        if (issue_last) layers_issued = layers_issued + 1;
+      end else if (edges < 2 * EDGES) begin
+        stalls = stalls + 1;
+      end
+      if (wr_en) begin
+        app_model[buffer][wr_col] = wr_data;
+        outstanding[wr_col] = outstanding[wr_col] - 1;
+        writes_done = writes_done + 1;
+        if (issued_last[clock-delay]) layers_written = layers_written + 1;
+      end
+      @(negedge clk);
+      if (layers_written == RUN_LAYERS && queues_empty === 1'b1) break;
+    end
+    wr_en = 1'b0;
+    iterating = 1'b0;
+    expect_value("layers written back", layers_written, RUN_LAYERS);
+    expect_value("edges issued", edges, 2 * EDGES);
+    expect_value("reads checked", reads, 2 * EDGES);
+    if (stress && stalls == 0) begin
+      $display("gls: the stress run never held a read back");
+      errors = errors + 1;
+    end
+    $display(
+        "gls: buffer %0d, write delay %0d: %0d edges issued, %0d reads checked, %0d clocks held back",
+        buffer, delay, edges, reads, stalls);
+
+    // Read the written buffer back through the write-out port
+    repeat (4) @(negedge clk);
+    check_buffer(buffer);
+    edge_count = edge_count + edges;
+    reads_checked = reads_checked + reads;
+  endtask
+
   initial begin
     checked_clocks = -1;
     unknown_control = 0;
     errors = 0;
     reads_checked = 0;
+    edge_count = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -253,75 +346,14 @@ module crz_gls_dec_issue_tb;
     end
     $display("gls: check-state slice written and read back");
 
-    // Issue two iterations on buffer 0 and write every read back after a fixed delay
-    iter_buffer = 1'b0;
-    layer_limit = COUNT_W'(RUN_LAYERS);
-    restart = 1'b1;
-    @(negedge clk);
-    restart = 1'b0;
-    iterating = 1'b1;
-    edge_count = 0;
-    writes_done = 0;
-    layers_written = 0;
-    read_pending = 1'b0;
-    for (int t = 0; t < TIMEOUT; t++) issued[t] = 1'b0;
-    for (clock = 0; clock < TIMEOUT; clock++) begin
-      // Check the word read in the clock before
-      if (read_pending) begin
-        expect_word("issued read of column", read_col, 512'(rd_data), 512'(read_expected));
-        reads_checked = reads_checked + 1;
-      end
-      read_pending = 1'b0;
-
-      // Write back the read taken WRITE_DELAY clocks ago
-      wr_en = 1'b0;
-      if (clock >= WRITE_DELAY && issued[clock-WRITE_DELAY]) begin
-        wr_en   = 1'b1;
-        wr_col  = COL_W'(issued_col[clock-WRITE_DELAY]);
-        wr_data = APP_WIDTH'(random_word());
-      end
-      wr_col_next = (clock + 1 >= WRITE_DELAY && issued[clock+1-WRITE_DELAY]) ?
-          COL_W'(issued_col[clock+1-WRITE_DELAY]) : wr_col;
-      wb_released = COUNT_W'(layers_written);
-      qfifo_count = 7'(edge_count - writes_done);
-      #0.1;
-
-      // Take this clock's read, before this clock's write reaches the model
-      if (issue_go === 1'b1) begin
-        expect_value("issue_col", issue_col, edge_col[edge_count%EDGES]);
-        expect_value("issue_shift", issue_shift, edge_shift[edge_count%EDGES]);
-        expect_value("issue_last", issue_last, edge_last[edge_count%EDGES]);
-        issued[clock] = 1'b1;
-        issued_col[clock] = issue_col;
-        issued_last[clock] = issue_last;
-        read_pending = 1'b1;
-        read_col = issue_col;
-        read_expected = app_model[0][issue_col];
-        edge_count = edge_count + 1;
-      end
-      if (wr_en) begin
-        app_model[0][wr_col] = wr_data;
-        writes_done = writes_done + 1;
-        if (issued_last[clock-WRITE_DELAY]) layers_written = layers_written + 1;
-      end
-      @(negedge clk);
-      if (layers_written == RUN_LAYERS && queues_empty === 1'b1) break;
-    end
-    wr_en = 1'b0;
-    iterating = 1'b0;
-    expect_value("layers written back", layers_written, RUN_LAYERS);
-    $display("gls: %0d edges issued, %0d reads checked in %0d clocks", edge_count, reads_checked,
-             clock);
-
-    // Read the written buffer back through the write-out port
-    repeat (4) @(negedge clk);
-    check_buffer(0);
-    $display("gls: buffer 0 read back after the run");
+    // Issue two iterations on each buffer, the second time with reads held back by pending writes
+    run_issue(0, WRITE_DELAY, 1'b0);
+    run_issue(1, STRESS_DELAY, 1'b1);
 
     $display("gls: %0d clocks checked, %0d unknown control clocks, %0d value errors",
              checked_clocks, unknown_control, errors);
-    if (unknown_control == 0 && errors == 0 && edge_count == 2 * EDGES &&
-        reads_checked == 2 * EDGES)
+    if (unknown_control == 0 && errors == 0 && edge_count == 4 * EDGES &&
+        reads_checked == 4 * EDGES)
       $display("GLS PASSED");
     else $display("GLS FAILED");
     $finish;
