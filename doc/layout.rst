@@ -437,6 +437,6 @@ bit of the slot table tied to 0 in a copy of its synthesis netlist, the Icarus r
 order as wrong and failed. With the pending flop of block column 58 tied to 0 in a copy of the
 decoder piece's netlist, the Icarus run reported a second read of that column before its
 write-back and failed. The erase testbench, run on the RTL with its guard set to 7 instead of 8,
-reported 28 of 40 passes wrong. With the register block's ``pready``
+reported 28 errors in 40 passes and failed. With the register block's ``pready``
 flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
 after reset as unknown and failed.
