@@ -67,6 +67,78 @@ every interface signal out to a port of its own and adds no logic.
      - FDTS/DF detector
      - ``LANES`` 8, utilization 25 %, density 0.45
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
+   * - ``crz_mgr_slots_syn``
+     - sector manager slot table (``crz_manager_slots``)
+     - ``LANES`` 8
+     - the rest of the manager, which is laid out in the pieces below or not yet
+   * - ``crz_mgr_sched_syn``
+     - sector manager decoder job scheduler (``crz_manager_scheduler``)
+     - ``LANES`` 8
+     - the rest of the manager
+   * - ``crz_mgr_erase_syn``
+     - sector manager erase engine (``crz_manager_erase``)
+     - none
+     - the rest of the manager
+   * - ``crz_mgr_llr_write_syn``
+     - one channel LLR writer (``crz_manager_llr_write``)
+     - ``LANES`` 8
+     - the second writer, which is the same module with the same parameters
+   * - ``crz_mgr_llr_buffer_syn``
+     - channel LLR buffer (``crz_manager_llr_buffer``) with one slot in 55 ``fakeram7_64x28``
+       and 6 ``fakeram7_256x256`` macros
+     - ``SLOTS`` 1
+     - two of the three slots, each with its own steering logic and macros
+   * - ``crz_dec_issue_syn``
+     - LDPC issue logic (``crz_ldpc_issue``), the APP memory with one of its nine slices in every
+       bank of both buffers (64 ``fakeram7_64x28``) and the check-state memory with one of its
+       eleven slices (8 ``fakeregfile_32x46``)
+     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults)
+     - the other APP and check-state slices (among them the wider last slice of each), the
+       rotators, the check-node and update lanes, the syndrome, the sign RAM, the message buffer,
+       the job pipeline and the output
+
+The sector manager holds 321,908 cells and 219 macros at 8 lanes before placement. Its slot count
+and the lifting size are package constants shared with other units, so it is laid out sub-unit by
+sub-unit at its full size. The LLR buffer with both writers (``crz_manager_llr_store``)
+synthesized to 107,164 cells and 183 macros, so the buffer is laid out with one slot and one
+writer stands for both. The least-slack path of the manager before placement (+78 ps) runs from a
+writer's output register through the slot steering into a parity macro. In the buffer piece it
+starts at an input port, whose delay of 30 % of the period is longer than the clock-to-output delay
+and wire that it stands for. The sample buffer, the replay reader with the a-priori buffer, the
+status and descriptor queue and the retained slot are in no piece yet.
+
+The decoder holds 625,876 cells, most of them in its 256 lanes. Its piece is reduced in the
+number of macro slices only. Every slice has its own registered controls and its own port choice,
+so the worst path of the decoder before placement, from the issue decision through the port choice
+of one APP slice to a macro address pin, is laid out with the product's logic. The 256-lane
+datapath cannot be reduced without a lifting-size parameter and is in no piece.
+
+Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
+the table, as ``make pnr-<piece>`` runs it. The cells are the mapped standard cells of
+``1_2_yosys.v``, without macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells after synthesis
+     - Macros
+   * - ``crz_mgr_slots_syn``
+     - 17,159
+     - 0
+   * - ``crz_mgr_sched_syn``
+     - 1,398
+     - 0
+   * - ``crz_mgr_erase_syn``
+     - 18,026
+     - 0
+   * - ``crz_dec_issue_syn``
+     - 21,019
+     - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+
+The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
+path from the slot table through the scheduler and back is timed in two parts, each with the port
+budgets of the constraints below.
 
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
@@ -227,6 +299,37 @@ every falling clock edge that every control output is 0 or 1.
        erased spans, idle clocks and a reset inside one window, written with the step metrics
        of the C model and the expected ``pm``, ``survivor`` and ``cand`` by
        ``syn/gls/acs_vectors.c`` (seed ``GLS_SEED``)
+   * - ``crz_mgr_slots_syn``
+     - grant, allocation answer, slot states and flags, capture count
+     - four requests after reset, of which the first three take slots 0, 1 and 2 with their stop
+       times and order and the fourth is refused, then a channel reset that frees every slot
+   * - ``crz_mgr_sched_syn``
+     - offer, job request and stop, done and replay decisions, finish, erase start
+     - no job while the table is empty, then one job for the one ready sector in slot 1 and none
+       once it runs
+   * - ``crz_mgr_erase_syn``
+     - ``busy``, ``done``, strobes and slot selects
+     - 40 passes of random erasure ranges on a slot held in the testbench, with every LLR of the
+       slot compared against the erased set computed from the data-to-codeword map and the guard of
+       the sector manager page, and the pass time bound of that page
+   * - ``crz_mgr_llr_write_syn``
+     - ``info_we``, ``parity_we``, ``done``
+     - three frames of random LLRs into slots 0, 1 and 2, with every column written exactly once
+       to its slot and compared against the data-to-codeword map of the sector manager page
+   * - ``crz_mgr_llr_buffer_syn``
+     - ``collision``
+     - every column of the slot written with random words, info and parity on different writer
+       ports, two columns rewritten and read back through the erase port, every column read back,
+       then the slot filled again from the other writer ports and read back
+   * - ``crz_dec_issue_syn``
+     - issue decision, first and last flags, edge, bank queue flags, ``queues_empty``
+     - both buffers loaded and one read back, every check-state layer written and read, then two
+       iterations issued on each buffer with every read written back 40 and 150 clocks later. In
+       the second run the layer and message counts are held open, so only the pending bits keep a
+       column from being read again before its write-back. Every issued column, shift and last
+       flag is compared with the edge table of the code header (``syn/gls/dec_issue_vectors.c``),
+       every read with the newest value written, no column may be read twice without a
+       write-back in between, and each buffer is read back at the end.
 
 The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
 the maximum-metric decision over the eight paths, computed independently of the RTL.
@@ -255,10 +358,21 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
      - ``control_apb``, ``control_regs``, ``control_stats``
    * - ``crz_sd_acs_syn``
      - ``sd_live_8``, with the netlist in each of the six engines of the live detector
+   * - ``crz_mgr_slots_syn``, ``crz_mgr_sched_syn``, ``crz_mgr_erase_syn``,
+       ``crz_mgr_llr_write_syn``
+     - ``mgr_basic``, with the rest of the manager in RTL
+   * - ``crz_mgr_llr_buffer_syn``, ``crz_dec_issue_syn``
+     - none
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
 register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
 netlist does not keep.
+
+The manager pieces are placed behind the ports of their own sub-unit
+(``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
+sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
+is added there. The writer netlist stands for both writers of the manager. The one-slot buffer
+and the decoder piece fit no unit test, so only their Icarus testbenches run.
 
 Pieces still to be laid out
 ---------------------------
@@ -273,13 +387,14 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
    * - Piece
      - Cells before placement
      - Planned form
-   * - sector manager: slot table, scheduler, erase engine, LLR buffer with its macros
-     - 322,127 (whole unit)
-     - sub-unit by sub-unit, the LLR write and buffer together because the least-slack path of the
-       build (+78 ps) runs from the live LLR write into a parity macro
-   * - decoder issue logic with one APP slice and the check-state slice, with their macros
-     - 625,876 (whole unit)
-     - reduced to one slice of each
+   * - sector manager: sample buffer, replay reader with the a-priori buffer, status and
+       descriptor queue, retained slot
+     - part of 321,908 (whole unit)
+     - sub-unit by sub-unit
+   * - decoder layer datapath: rotators, check-node and update lanes, syndrome, sign RAM, message
+       buffer, job pipeline and output
+     - part of 625,876 (whole unit)
+     - needs a lifting-size parameter, or sub-units narrower than the 256-lane rotators
    * - soft-detector SOVA
      - 103,044 (one engine)
      - reduced or sub-unit by sub-unit
@@ -332,10 +447,36 @@ Gate-level results
      - 131,072 words, 163,854 clocks, passed
      - none
      - ``make gls-crz_mod_decoder``
+   * - ``crz_mgr_slots_syn``
+     - ``1_2_yosys.v``
+     - 201 clocks, three grants and one refusal, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_slots_syn``
+   * - ``crz_mgr_sched_syn``
+     - ``1_2_yosys.v``
+     - 130 clocks, one job offered, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_sched_syn``
+   * - ``crz_mgr_erase_syn``
+     - ``1_2_yosys.v``
+     - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_erase_syn``
+   * - ``crz_dec_issue_syn``
+     - ``1_2_yosys.v``
+     - 3,439 clocks, 1,768 edges issued and read back, 631 clocks held back by pending columns,
+       passed
+     - none
+     - ``make gls-crz_dec_issue_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
 expected decisions of five clocks inverted, the Icarus run reported five decision errors, and with
-ties given to x = 0 in the vector writer it reported eight. With the register block's ``pready``
+ties given to x = 0 in the vector writer it reported eight. With the flop of one stop-time order
+bit of the slot table tied to 0 in a copy of its synthesis netlist, the Icarus run reported the
+order as wrong and failed. With the pending flop of block column 58 tied to 0 in a copy of the
+decoder piece's netlist, the Icarus run reported a second read of that column before its
+write-back and failed. The erase testbench, run on the RTL with its guard set to 7 instead of 8,
+reported 28 errors in 40 passes and failed. With the register block's ``pready``
 flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
 after reset as unknown and failed.
