@@ -130,10 +130,10 @@ Features incomplete
        and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
        the netlist, because it reads signals inside the register block.
    * - Gate-level runs of the manager and decoder pieces
-     - The manager pieces run only ``mgr_basic`` on their netlists, because the gate-level rule
-       passes no plusargs and the other manager tests choose their scenario with one. The one-slot
-       LLR buffer and the decoder piece run no unit test on their netlists, because no unit test
-       has their reduced form, so they are checked by their Icarus testbenches alone.
+     - The manager pieces run the 8-lane manager tests on their netlists, and the 4-lane tests
+       cannot run there, because the pieces are synthesized at 8 lanes. The one-slot LLR buffer
+       and the decoder piece run no unit test on their netlists, because no unit test has their
+       reduced form, so they are checked by their Icarus testbenches alone.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
        full design is synthesized only in groups of units with the other units stubbed. One step

@@ -360,7 +360,9 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
      - ``sd_live_8``, with the netlist in each of the six engines of the live detector
    * - ``crz_mgr_slots_syn``, ``crz_mgr_sched_syn``, ``crz_mgr_erase_syn``,
        ``crz_mgr_llr_write_syn``
-     - ``mgr_basic``, with the rest of the manager in RTL
+     - the twelve 8-lane manager tests (``mgr_basic``, ``mgr_cap_zero``, ``mgr_deadline``,
+       ``mgr_edf``, ``mgr_expire``, ``mgr_order``, ``mgr_overrun``, ``mgr_replay``, ``mgr_reset``,
+       ``mgr_retain``, ``mgr_status_lost``, ``mgr_stopped``), with the rest of the manager in RTL
    * - ``crz_mgr_llr_buffer_syn``, ``crz_dec_issue_syn``
      - none
 
@@ -371,7 +373,9 @@ netlist does not keep.
 The manager pieces are placed behind the ports of their own sub-unit
 (``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
 sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
-is added there. The writer netlist stands for both writers of the manager. The one-slot buffer
+is added there. The manager tests differ only in their plusargs, so a run builds the netlist
+once and takes that build for every test with the same file list. The writer netlist stands for
+both writers of the manager. The one-slot buffer
 and the decoder piece fit no unit test, so only their Icarus testbenches run.
 
 Pieces still to be laid out
@@ -433,6 +437,11 @@ Gate-level results
      - ``fdts_random_8`` seeds 1 to 3 passed
      - ``make gls-crz_fdts_syn``
    * - ``crz_control_syn``
+     - ``6_final.v``
+     - 161 clocks, no unknown control clock, no access error, passed
+     - not run, because the layout netlist was removed before the unit tests were built
+     - ``make gls-crz_control_syn``
+   * - ``crz_control_syn``
      - ``1_2_yosys.v``
      - 161 clocks, 11 register accesses, passed
      - ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2, ``control_stats`` 1 to 3 passed
@@ -450,7 +459,8 @@ Gate-level results
    * - ``crz_mgr_slots_syn``
      - ``1_2_yosys.v``
      - 201 clocks, three grants and one refusal, passed
-     - ``mgr_basic`` seed 1 passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
      - ``make gls-crz_mgr_slots_syn``
    * - ``crz_mgr_sched_syn``
      - ``1_2_yosys.v``

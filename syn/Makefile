@@ -268,19 +268,30 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 # its plusargs, or seed 1 when the test lists none, as the test runner does. The flops start from
 # random values, as in the unit runs. The unit's file list is swapped for
 # the files of it that stay (_UNIT_KEEP), if any.
+# A test whose file list equals that of a test built earlier in the same run takes that build,
+# because the manager tests differ only in their plusargs.
 gls-unit-%:
 	$(call pick_netlist,$*); \
+	built=""; \
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
 	  sed 's|^-f $($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' $(ROOT)/$$test/files.f > $$build/files.f; \
-	  echo "gls-unit-$*: building $$name on $$netlist"; \
-	  (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
-	    $($*_ADAPTER) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
-	    { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
+	  sim=""; \
+	  for other in $$built; do \
+	    cmp -s $(GLS_WORK)/$*/$$other/files.f $$build/files.f && { sim=$(GLS_WORK)/$*/$$other/sim; \
+	      echo "gls-unit-$*: $$name takes the build of $$other"; break; }; \
+	  done; \
+	  if test -z "$$sim"; then \
+	    echo "gls-unit-$*: building $$name on $$netlist"; rm -f $$build/sim; \
+	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
+	      $($*_ADAPTER) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
+	      { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
+	    sim=$$build/sim; built="$$built $$name"; \
+	  fi; \
 	  seeds=$$(sed 's/#.*//' $(ROOT)/$$test/seeds 2>/dev/null); test -n "$$(echo $$seeds)" || seeds=1; \
 	  plusargs=$$(sed 's/#.*//' $(ROOT)/$$test/plusargs 2>/dev/null); \
 	  for seed in $$seeds; do \
-	    if $$build/sim +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed $$plusargs \
+	    if $$sim +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed $$plusargs \
 	         > $$build/seed_$$seed.log 2>&1 && grep -q 'TEST PASSED' $$build/seed_$$seed.log && \
 	       ! grep -q 'TEST FAILED' $$build/seed_$$seed.log; then \
 	      echo "gls-unit-$*: $$name seed $$seed passed"; else \

@@ -60,25 +60,28 @@ crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
 crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 
-# Gate-level testbenches of these pieces. The manager unit tests run on a netlist with the rest
-# of the manager in RTL.
+# Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
+# with the rest of the manager in RTL.
+MGR_UNIT_TESTS := $(addprefix dv/unit/mgr_,basic cap_zero deadline edf expire order overrun \
+	replay reset retain status_lost stopped)
+
 crz_mgr_slots_syn_GLS_TB := crz_gls_mgr_slots_tb.sv
-crz_mgr_slots_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_slots_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_slots_syn_UNIT_RTL := rtl/manager/manager.f
 crz_mgr_slots_syn_ADAPTER := -f syn/gls/crz_mgr_slots_netlist.f
 
 crz_mgr_sched_syn_GLS_TB := crz_gls_mgr_sched_tb.sv
-crz_mgr_sched_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_sched_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_sched_syn_UNIT_RTL := rtl/manager/manager.f
 crz_mgr_sched_syn_ADAPTER := -f syn/gls/crz_mgr_sched_netlist.f
 
 crz_mgr_erase_syn_GLS_TB := crz_gls_mgr_erase_tb.sv
-crz_mgr_erase_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_erase_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_erase_syn_UNIT_RTL := rtl/manager/manager.f
 crz_mgr_erase_syn_ADAPTER := -f syn/gls/crz_mgr_erase_netlist.f
 
 crz_mgr_llr_write_syn_GLS_TB := crz_gls_mgr_llr_write_tb.sv
-crz_mgr_llr_write_syn_UNIT_TESTS := dv/unit/mgr_basic
+crz_mgr_llr_write_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_llr_write_syn_UNIT_RTL := rtl/manager/manager.f
 crz_mgr_llr_write_syn_ADAPTER := -f syn/gls/crz_mgr_llr_write_netlist.f
 
