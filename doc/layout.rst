@@ -439,7 +439,7 @@ Gate-level results
    * - ``crz_control_syn``
      - ``6_final.v``
      - 161 clocks, no unknown control clock, no access error, passed
-     - not run, because the layout netlist was removed before the unit tests were built
+     - not run, because the layout results of that run are no longer on the machine
      - ``make gls-crz_control_syn``
    * - ``crz_control_syn``
      - ``1_2_yosys.v``
