@@ -488,7 +488,7 @@ order as wrong and failed. With the pending flop of block column 58 tied to 0 in
 decoder piece's netlist, the Icarus run reported a second read of that column before its
 write-back and failed. With the flop of bit 6 of the slot table's time count (``now``) tied to 0
 in another copy, the Icarus run, ``mgr_basic`` and ``mgr_cap_zero`` passed and ``mgr_deadline``
-failed with five errors (grants refused, a missing stop, missing descriptors). The erase testbench, run on the RTL with its guard set to 7 instead of 8,
-reported 28 errors in 40 passes and failed. With the register block's ``pready``
-flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
-after reset as unknown and failed.
+failed with five errors (grants refused, a missing stop, missing descriptors). The erase
+testbench, run on the RTL with its guard set to 7 instead of 8, reported 28 errors in 40 passes
+and failed. With the register block's ``pready`` flop fed from its own output, so that no reset
+reaches it, the Icarus run reported every clock after reset as unknown and failed.
