@@ -39,8 +39,12 @@ crz_fdts_syn_DENSITY := 0.45
 # laid out whole.
 PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
 
+# The slot table brings 4,763 signals out to pins, which did not fit around the die of 40 %
+# utilization (454 um for 4,668 pin positions), so its core is spread out
 crz_mgr_slots_syn_FLIST := syn/wrappers/crz_mgr_slots_syn.f
 crz_mgr_slots_syn_PARAMS := LANES 8
+crz_mgr_slots_syn_UTILIZATION := 20
+crz_mgr_slots_syn_DENSITY := 0.45
 
 crz_mgr_sched_syn_FLIST := syn/wrappers/crz_mgr_sched_syn.f
 crz_mgr_sched_syn_PARAMS := LANES 8
