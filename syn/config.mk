@@ -46,10 +46,16 @@ crz_mgr_slots_syn_PARAMS := LANES 8
 crz_mgr_slots_syn_UTILIZATION := 20
 crz_mgr_slots_syn_DENSITY := 0.45
 
+# The scheduler has 1,350 pins and about as many cells, and the erase engine 3,617 pins, so both
+# are given cores wide enough to leave a third of the pin positions free
 crz_mgr_sched_syn_FLIST := syn/wrappers/crz_mgr_sched_syn.f
 crz_mgr_sched_syn_PARAMS := LANES 8
+crz_mgr_sched_syn_UTILIZATION := 15
+crz_mgr_sched_syn_DENSITY := 0.40
 
 crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
+crz_mgr_erase_syn_UTILIZATION := 25
+crz_mgr_erase_syn_DENSITY := 0.45
 
 crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
 crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
