@@ -69,15 +69,15 @@ every interface signal out to a port of its own and adds no logic.
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
    * - ``crz_mgr_slots_syn``
      - sector manager slot table (``crz_manager_slots``)
-     - ``LANES`` 8
+     - ``LANES`` 8, utilization 20 %, density 0.45
      - the rest of the manager, which is laid out in the pieces below or not yet
    * - ``crz_mgr_sched_syn``
      - sector manager decoder job scheduler (``crz_manager_scheduler``)
-     - ``LANES`` 8
+     - ``LANES`` 8, utilization 15 %, density 0.40
      - the rest of the manager
    * - ``crz_mgr_erase_syn``
      - sector manager erase engine (``crz_manager_erase``)
-     - none
+     - utilization 25 %, density 0.45
      - the rest of the manager
    * - ``crz_mgr_llr_write_syn``
      - one channel LLR writer (``crz_manager_llr_write``)
@@ -144,6 +144,12 @@ The FDTS stopped in detailed routing twice at 40 % utilization and a density of 
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
 piece is spread over a larger core instead. The ACS is given the same core settings on its first
 run, because it has 2,212 pins and every path metric feeds four states.
+
+The manager pieces bring the slot table state out to pins, so their pins set the die size. The slot
+table has 4,763 pins, and its first run stopped in pin placement, because the die of 40 %
+utilization offered 4,668 pin positions on its 454 um perimeter (two tracks apart on M4 and M5).
+Its second run has a core of 20 % utilization. The scheduler (1,350 pins) and the erase engine
+(3,617 pins) are given cores that leave about a third of the pin positions free.
 
 The ACS piece has no port registers. In the engine its step metrics come from the BMU's output
 flops and its outputs are flops, so the 30 % port budget of the constraints is stricter than the
