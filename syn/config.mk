@@ -11,8 +11,8 @@ ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 # unless _TOP names another one.
 PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn crz_sd_acs_syn
 
-# Piece parameters: file list, macros, top parameters (_PARAMS), utilization and placement
-# density
+# Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size, and
+# placement density
 crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 
@@ -39,22 +39,23 @@ crz_fdts_syn_DENSITY := 0.45
 # laid out whole.
 PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
 
-# The slot table brings 4,763 signals out to pins, which did not fit around the die of 40 %
-# utilization (454 um for 4,668 pin positions), so its core is spread out
+# The slot table brings 4,763 signals out to pins, which did not fit around the die at 40 % or at
+# 20 % utilization (454 um of perimeter, 4,668 pin positions). The die is sized for the pins.
 crz_mgr_slots_syn_FLIST := syn/wrappers/crz_mgr_slots_syn.f
 crz_mgr_slots_syn_PARAMS := LANES 8
-crz_mgr_slots_syn_UTILIZATION := 20
+crz_mgr_slots_syn_DIE_SIZE := 178
 crz_mgr_slots_syn_DENSITY := 0.45
 
-# The scheduler has 1,350 pins and about as many cells, and the erase engine 3,617 pins, so both
-# are given cores wide enough to leave a third of the pin positions free
+# The scheduler has 1,350 pins and about as many cells, and the erase engine 3,617 pins. Their
+# dies are sized for the pins instead (_DIE_SIZE, side in um), so that about a third of the
+# pin positions stay free.
 crz_mgr_sched_syn_FLIST := syn/wrappers/crz_mgr_sched_syn.f
 crz_mgr_sched_syn_PARAMS := LANES 8
-crz_mgr_sched_syn_UTILIZATION := 15
+crz_mgr_sched_syn_DIE_SIZE := 52
 crz_mgr_sched_syn_DENSITY := 0.40
 
 crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
-crz_mgr_erase_syn_UTILIZATION := 25
+crz_mgr_erase_syn_DIE_SIZE := 136
 crz_mgr_erase_syn_DENSITY := 0.45
 
 crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
@@ -135,7 +136,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Size the die from the utilization, or square with a 1 um core margin when _DIE_SIZE is given
+ifneq ($($(BLOCK)_DIE_SIZE),)
+export DIE_AREA = 0 0 $($(BLOCK)_DIE_SIZE) $($(BLOCK)_DIE_SIZE)
+export CORE_AREA = 1 1 $(shell expr $($(BLOCK)_DIE_SIZE) - 1) $(shell expr $($(BLOCK)_DIE_SIZE) - 1)
+else
 export CORE_UTILIZATION = $(or $($(BLOCK)_UTILIZATION),40)
+endif
 export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
 export SKIP_LAST_GASP = 1
 
