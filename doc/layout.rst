@@ -34,7 +34,8 @@ Pieces
 ------
 
 Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
-beside it gives its file list, macros, top parameters, core utilization and placement density.
+beside it gives its file list, macros, top parameters, core utilization or die size and placement
+density.
 A piece without a row of its own is laid out at 40 % utilization and a placement density of
 0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
 every interface signal out to a port of its own and adds no logic.
@@ -69,15 +70,15 @@ every interface signal out to a port of its own and adds no logic.
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
    * - ``crz_mgr_slots_syn``
      - sector manager slot table (``crz_manager_slots``)
-     - ``LANES`` 8, utilization 20 %, density 0.45
+     - ``LANES`` 8, die 178 um square, density 0.45
      - the rest of the manager, which is laid out in the pieces below or not yet
    * - ``crz_mgr_sched_syn``
      - sector manager decoder job scheduler (``crz_manager_scheduler``)
-     - ``LANES`` 8, utilization 15 %, density 0.40
+     - ``LANES`` 8, die 52 um square, density 0.40
      - the rest of the manager
    * - ``crz_mgr_erase_syn``
      - sector manager erase engine (``crz_manager_erase``)
-     - utilization 25 %, density 0.45
+     - die 136 um square, density 0.45
      - the rest of the manager
    * - ``crz_mgr_llr_write_syn``
      - one channel LLR writer (``crz_manager_llr_write``)
@@ -146,10 +147,11 @@ piece is spread over a larger core instead. The ACS is given the same core setti
 run, because it has 2,212 pins and every path metric feeds four states.
 
 The manager pieces bring the slot table state out to pins, so their pins set the die size. The slot
-table has 4,763 pins, and its first run stopped in pin placement, because the die of 40 %
-utilization offered 4,668 pin positions on its 454 um perimeter (two tracks apart on M4 and M5).
-Its second run has a core of 20 % utilization. The scheduler (1,350 pins) and the erase engine
-(3,617 pins) are given cores that leave about a third of the pin positions free.
+table has 4,763 pins. Its first run, at 40 % utilization, stopped in pin placement with 3,304 pin
+positions, and its second, at 20 %, stopped there with 4,668 positions on a perimeter of 454 um
+(pins two tracks apart on M4 and M5). The scheduler (1,350 pins) and the erase engine (3,617 pins)
+are given square dies instead (``_DIE_SIZE``), sized so that about a third of the pin positions
+stay free, with a core margin of 1 um.
 
 The ACS piece has no port registers. In the engine its step metrics come from the BMU's output
 flops and its outputs are flops, so the 30 % port budget of the constraints is stricter than the
