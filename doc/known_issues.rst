@@ -33,10 +33,14 @@ Targets missed
        4-lane form was not run again. The ``decoder`` group passes in both builds (+1,016 ps at 8
        lanes, +964 ps at 4 lanes). Of the layout pieces of :doc:`layout`, the 8-lane FDTS and the
        register block pass sign-off (``make pnr-crz_fdts_syn``, ``make pnr-crz_control_syn``) and
-       the modulation blocks passed with the earlier flow. The ACS and the sector manager and
-       decoder pieces (slot table, scheduler, erase engine, one LLR writer, the LLR buffer with one
-       slot, decoder issue logic with one APP and one check-state slice) are defined but not laid
-       out. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
+       the modulation blocks passed with the earlier flow. The slot table piece
+       (``crz_mgr_slots_syn``) failed, because its 4,763 pins did not fit around the die at 40 %
+       and 20 % utilization and, at 17 %, hold repair at its input ports ran out of buffers in
+       clock-tree synthesis (worst hold slack -143 ps after 3,980 buffers). The minimum input delay
+       of the constraints (5 % of the period) does not include the clock-tree latency at the
+       capture flops. The ACS and the other manager and decoder pieces (scheduler, erase engine,
+       one LLR writer, the LLR buffer with one slot, decoder issue logic with one APP and one
+       check-state slice) are defined but not laid out. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
        the remaining units have no layout piece. The decoder datapath cannot be reduced, because
        ``LDPC_Z`` is a package constant rather than a parameter.
    * - CI time on a 2-core machine

@@ -70,7 +70,7 @@ every interface signal out to a port of its own and adds no logic.
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
    * - ``crz_mgr_slots_syn``
      - sector manager slot table (``crz_manager_slots``)
-     - ``LANES`` 8, die 178 um square, density 0.45
+     - ``LANES`` 8, utilization 17 %
      - the rest of the manager, which is laid out in the pieces below or not yet
    * - ``crz_mgr_sched_syn``
      - sector manager decoder job scheduler (``crz_manager_scheduler``)
@@ -147,11 +147,11 @@ piece is spread over a larger core instead. The ACS is given the same core setti
 run, because it has 2,212 pins and every path metric feeds four states.
 
 The manager pieces bring the slot table state out to pins, so their pins set the die size. The slot
-table has 4,763 pins. Its first run, at 40 % utilization, stopped in pin placement with 3,304 pin
-positions, and its second, at 20 %, stopped there with 4,668 positions on a perimeter of 454 um
-(pins two tracks apart on M4 and M5). The scheduler (1,350 pins) and the erase engine (3,617 pins)
-are given square dies instead (``_DIE_SIZE``), sized so that about a third of the pin positions
-stay free, with a core margin of 1 um.
+table has 4,763 pins. Its run at 40 % utilization stopped in pin placement with 3,304 pin
+positions, and the run at 20 % stopped there with 4,668 positions on a perimeter of 454 um (pins
+two tracks apart on M4 and M5). The run at 17 % is described under the results below. The scheduler
+(1,350 pins) and the erase engine (3,617 pins) are given square dies instead (``_DIE_SIZE``), sized
+so that about a third of the pin positions stay free, with a core margin of 1 um.
 
 The ACS piece has no port registers. In the engine its step metrics come from the BMU's output
 flops and its outputs are flops, so the 30 % port budget of the constraints is stricter than the
@@ -273,6 +273,17 @@ went from 4,536 violations after its first pass to none after five more, and it 
 Its total negative slack is 0 at every corner, and its cells include 1,591 tap cells. It was run
 on a copy of the main tree, whose register block, wrapper and parameter row are those of this
 page.
+
+The slot table (``crz_mgr_slots_syn``) did not pass. At 17 % utilization its pins fit, and it was
+placed with 2,595 um2 of cells, but clock-tree synthesis stopped in hold repair with "Max buffer
+count reached" (RSZ-0060). Hold repair started from 2,770 failing endpoints, a worst slack of
+-188.9 ps and a total of -372.4 ns, and it stopped after 3,980 buffers at -143.3 ps and -243.8 ns.
+The failing endpoints are flops of the sector table (``sector_ranges``, ``sector_ctx``,
+``sector_erased`` and others) that an input port feeds directly. Their hold check compares the
+minimum input delay of 5 % of the period (118 ps) with the clock-tree latency at the capture flop,
+which the port delay does not include. The run took 35 minutes and peaked at 0.8 GB. The piece
+had its two runs with lower utilization, so it stays at these figures. A piece whose inputs feed
+flops without logic between them can fail hold in the same way.
 
 Gate-level runs
 ---------------

@@ -40,11 +40,11 @@ crz_fdts_syn_DENSITY := 0.45
 PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
 
 # The slot table brings 4,763 signals out to pins, which did not fit around the die at 40 % or at
-# 20 % utilization (454 um of perimeter, 4,668 pin positions). The die is sized for the pins.
+# 20 % utilization. At 17 % the pins fit, and the run stops in the hold repair of clock-tree
+# synthesis, because about 2,800 input ports feed flops directly.
 crz_mgr_slots_syn_FLIST := syn/wrappers/crz_mgr_slots_syn.f
 crz_mgr_slots_syn_PARAMS := LANES 8
-crz_mgr_slots_syn_DIE_SIZE := 178
-crz_mgr_slots_syn_DENSITY := 0.45
+crz_mgr_slots_syn_UTILIZATION := 17
 
 # The scheduler has 1,350 pins and about as many cells, and the erase engine 3,617 pins. Their
 # dies are sized for the pins instead (_DIE_SIZE, side in um), so that about a third of the
