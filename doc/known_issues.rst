@@ -31,14 +31,20 @@ Targets missed
        group boundary are timed only to or from the stub registers, the runs use the flow's area
        mapping script, and the macro address nets are not buffered. The loops pass after the
        retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, +401 ps at 4 lanes).
-       The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its 4-lane form was not run again. The ``decoder`` group was not run again for the area account. Of the layout
-       pieces of :doc:`layout`, the 8-lane FDTS passes sign-off (``make pnr-crz_fdts_syn``) and
-       the modulation blocks passed with the earlier flow. The register block layout
-       (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
-       negative slack after clock-tree synthesis. The sector manager, the decoder slices, the ACS
-       and SOVA, the loops and the remaining units have not been laid out, and the manager
-       pieces cannot be reduced in their lifting size, because ``LDPC_Z`` and ``LLR_SLOTS`` are
-       package constants rather than parameters.
+       The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its
+       4-lane form was not run again. The ``decoder`` group passes in both builds (+1,016 ps at 8
+       lanes, +964 ps at 4 lanes). Of the layout pieces of :doc:`layout`, the 8-lane FDTS and the
+       register block pass sign-off (``make pnr-crz_fdts_syn``, ``make pnr-crz_control_syn``) and
+       the modulation blocks passed with the earlier flow. The slot table piece
+       (``crz_mgr_slots_syn``) failed, because its 4,763 pins did not fit around the die at 40 %
+       and 20 % utilization and, at 17 %, hold repair at its input ports ran out of buffers in
+       clock-tree synthesis (worst hold slack -143 ps after 3,980 buffers). The minimum input delay
+       of the constraints (5 % of the period) does not include the clock-tree latency at the
+       capture flops. The ACS and the other manager and decoder pieces (scheduler, erase engine,
+       one LLR writer, the LLR buffer with one slot, decoder issue logic with one APP and one
+       check-state slice) are defined but not laid out. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
+       the remaining units have no layout piece. The decoder datapath cannot be reduced, because
+       ``LDPC_Z`` is a package constant rather than a parameter.
    * - CI time on a 2-core machine
      - Missed. The last cold measurement (fresh clone, empty ``HOME`` and ``CCACHE_DIR``, the
        targets of ``make ci`` one after the other with ``JOBS=2``) used 177 CPU-minutes on the
@@ -146,6 +152,11 @@ Features incomplete
        netlists pass from X in Icarus, and ``fdts_random_8``, ``control_apb``, ``control_regs``
        and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
        the netlist, because it reads signals inside the register block.
+   * - Gate-level runs of the manager and decoder pieces
+     - The manager pieces run the 8-lane manager tests on their netlists, and the 4-lane tests
+       cannot run there, because the pieces are synthesized at 8 lanes. The one-slot LLR buffer
+       and the decoder piece run no unit test on their netlists, because no unit test has their
+       reduced form, so they are checked by their Icarus testbenches alone.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
        full design is synthesized only in groups of units with the other units stubbed. One step

@@ -20,15 +20,22 @@ should give ``NUM_CORES=3`` on the shared machine. The flow folder of a piece is
 ``build/orfs/<piece>``. The flow resumes from the last finished step, so you must delete that
 folder to lay out changed RTL.
 
+You can synthesize one piece alone with ``make -C syn synth-<piece>``, which prints its cell
+count and area and leaves the netlist where ``make pnr-<piece>`` and ``make gls-<piece>`` pick it
+up. Give it ``SYNTH_MEMORY_CAP=9000000`` on the shared machine.
+
 ``make gls`` runs the gate-level checks of every piece, and ``make gls-<piece>`` those of one
 piece. Each run takes the layout netlist ``6_final.v`` when one exists and the synthesis
-netlist ``1_2_yosys.v`` otherwise, and it prints which one it took.
+netlist ``1_2_yosys.v`` otherwise, and it prints which one it took. You can give it another
+netlist with ``GLS_NETLIST=<file>``, for example the ``6_final.v`` of a layout run in another
+tree, and the run fails if that file does not exist.
 
 Pieces
 ------
 
 Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
-beside it gives its file list, macros, top parameters, core utilization and placement density.
+beside it gives its file list, macros, top parameters, core utilization or die size and placement
+density.
 A piece without a row of its own is laid out at 40 % utilization and a placement density of
 0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
 every interface signal out to a port of its own and adds no logic.
@@ -52,14 +59,103 @@ every interface signal out to a port of its own and adds no logic.
      - register block with its zone table (four ``fakeram7_256x32`` macros) and statistics
      - utilization 30 %, density 0.50
      - nothing, because the block has no lane parameter
+   * - ``crz_sd_acs_syn``
+     - add-compare-select of one soft-detector engine (``u_acs``)
+     - utilization 25 %, density 0.45
+     - nothing, because the ACS has no lane parameter and every engine of both builds holds the
+       same one
    * - ``crz_fdts_syn``
      - FDTS/DF detector
      - ``LANES`` 8, utilization 25 %, density 0.45
      - nothing at 8 lanes, and the 4-lane form differs only in its lane count
+   * - ``crz_mgr_slots_syn``
+     - sector manager slot table (``crz_manager_slots``)
+     - ``LANES`` 8, utilization 17 %
+     - the rest of the manager, which is laid out in the pieces below or not yet
+   * - ``crz_mgr_sched_syn``
+     - sector manager decoder job scheduler (``crz_manager_scheduler``)
+     - ``LANES`` 8, die 52 um square, density 0.40
+     - the rest of the manager
+   * - ``crz_mgr_erase_syn``
+     - sector manager erase engine (``crz_manager_erase``)
+     - die 136 um square, density 0.45
+     - the rest of the manager
+   * - ``crz_mgr_llr_write_syn``
+     - one channel LLR writer (``crz_manager_llr_write``)
+     - ``LANES`` 8
+     - the second writer, which is the same module with the same parameters
+   * - ``crz_mgr_llr_buffer_syn``
+     - channel LLR buffer (``crz_manager_llr_buffer``) with one slot in 55 ``fakeram7_64x28``
+       and 6 ``fakeram7_256x256`` macros
+     - ``SLOTS`` 1
+     - two of the three slots, each with its own steering logic and macros
+   * - ``crz_dec_issue_syn``
+     - LDPC issue logic (``crz_ldpc_issue``), the APP memory with one of its nine slices in every
+       bank of both buffers (64 ``fakeram7_64x28``) and the check-state memory with one of its
+       eleven slices (8 ``fakeregfile_32x46``)
+     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults)
+     - the other APP and check-state slices (among them the wider last slice of each), the
+       rotators, the check-node and update lanes, the syndrome, the sign RAM, the message buffer,
+       the job pipeline and the output
+
+The sector manager holds 321,908 cells and 219 macros at 8 lanes before placement. Its slot count
+and the lifting size are package constants shared with other units, so it is laid out sub-unit by
+sub-unit at its full size. The LLR buffer with both writers (``crz_manager_llr_store``)
+synthesized to 107,164 cells and 183 macros, so the buffer is laid out with one slot and one
+writer stands for both. The least-slack path of the manager before placement (+78 ps) runs from a
+writer's output register through the slot steering into a parity macro. In the buffer piece it
+starts at an input port, whose delay of 30 % of the period is longer than the clock-to-output delay
+and wire that it stands for. The sample buffer, the replay reader with the a-priori buffer, the
+status and descriptor queue and the retained slot are in no piece yet.
+
+The decoder holds 625,876 cells, most of them in its 256 lanes. Its piece is reduced in the
+number of macro slices only. Every slice has its own registered controls and its own port choice,
+so the worst path of the decoder before placement, from the issue decision through the port choice
+of one APP slice to a macro address pin, is laid out with the product's logic. The 256-lane
+datapath cannot be reduced without a lifting-size parameter and is in no piece.
+
+Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
+the table, as ``make pnr-<piece>`` runs it. The cells are the mapped standard cells of
+``1_2_yosys.v``, without macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells after synthesis
+     - Macros
+   * - ``crz_mgr_slots_syn``
+     - 17,159
+     - 0
+   * - ``crz_mgr_sched_syn``
+     - 1,398
+     - 0
+   * - ``crz_mgr_erase_syn``
+     - 18,026
+     - 0
+   * - ``crz_dec_issue_syn``
+     - 21,019
+     - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+
+The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
+path from the slot table through the scheduler and back is timed in two parts, each with the port
+budgets of the constraints below.
 
 The FDTS stopped in detailed routing twice at 40 % utilization and a density of 0.60, at about
 6,000 violations after an hour. Its plane tests send every product to many compares, so the
-piece is spread over a larger core instead.
+piece is spread over a larger core instead. The ACS is given the same core settings on its first
+run, because it has 2,212 pins and every path metric feeds four states.
+
+The manager pieces bring the slot table state out to pins, so their pins set the die size. The slot
+table has 4,763 pins. Its run at 40 % utilization stopped in pin placement with 3,304 pin
+positions, and the run at 20 % stopped there with 4,668 positions on a perimeter of 454 um (pins
+two tracks apart on M4 and M5). The run at 17 % is described under the results below. The scheduler
+(1,350 pins) and the erase engine (3,617 pins) are given square dies instead (``_DIE_SIZE``), sized
+so that about a third of the pin positions stay free, with a core margin of 1 um.
+
+The ACS piece has no port registers. In the engine its step metrics come from the BMU's output
+flops and its outputs are flops, so the 30 % port budget of the constraints is stricter than the
+engine's own paths.
 
 Constraints
 -----------
@@ -138,6 +234,13 @@ Results
      - +49.5, +17.2
      - 0, 0
      - ``make pnr-crz_fdts_syn``
+   * - ``crz_control_syn``
+     - 24,935 and 4 macros
+     - 3,236 and 1,404 of macros
+     - +472.1, +698.4
+     - +81.1, +6.5
+     - 0, 0
+     - ``make pnr-crz_control_syn``
    * - ``crz_mod_encoder``
      - 2,652
      - not recorded
@@ -163,11 +266,24 @@ run on its results. The modulation blocks were laid out before the unrouted-net 
 total negative slack were added to the check, so their rows come from the earlier check, which
 read the router's DRC report and the worst slack of each corner.
 
-The layout of the register block (``crz_control_syn``) has not finished. Its synthesis netlist
-has 19,090 cells and four ``fakeram7_256x32`` macros. The one run of ``make pnr-crz_control_syn``
-was stopped in detailed routing, before the router reported, and after clock tree synthesis it had
-23,931 cells, 3,114 um2 of standard cells, a WC setup WNS of +460.8 ps and a WC hold WNS of
-+0.08 ps, with no negative slack.
+The register block (``crz_control_syn``) passed on its second run, with the settings of the first
+(utilization 30 %, density 0.50). The first run was stopped in detailed routing before the router
+reported. The second took 75 minutes with ``NUM_CORES=3``, 41 of them in detailed routing, which
+went from 4,536 violations after its first pass to none after five more, and it peaked at 9.6 GB.
+Its total negative slack is 0 at every corner, and its cells include 1,591 tap cells. It was run
+on a copy of the main tree, whose register block, wrapper and parameter row are those of this
+page.
+
+The slot table (``crz_mgr_slots_syn``) did not pass. At 17 % utilization its pins fit, and it was
+placed with 2,595 um2 of cells, but clock-tree synthesis stopped in hold repair with "Max buffer
+count reached" (RSZ-0060). Hold repair started from 2,770 failing endpoints, a worst slack of
+-188.9 ps and a total of -372.4 ns, and it stopped after 3,980 buffers at -143.3 ps and -243.8 ns.
+The failing endpoints are flops of the sector table (``sector_ranges``, ``sector_ctx``,
+``sector_erased`` and others) that an input port feeds directly. Their hold check compares the
+minimum input delay of 5 % of the period (118 ps) with the clock-tree latency at the capture flop,
+which the port delay does not include. The run took 35 minutes and peaked at 0.8 GB. The piece
+had its two runs with lower utilization, so it stays at these figures. A piece whose inputs feed
+flops without logic between them can fail hold in the same way.
 
 Gate-level runs
 ---------------
@@ -195,9 +311,54 @@ every falling clock edge that every control output is 0 or 1.
      - ``pready``, ``pslverr``, ``irq``, global controls, channel reset, zone hand-over,
        retained-sector commands
      - reset values and limits of the register map over APB
+   * - ``crz_sd_acs_syn``
+     - none
+     - 24 windows (first, last and four random ones) of an ideal, a noisy, an erased and a replay
+       sector, with parameters and samples drawn as in the soft-detector unit test and more
+       erased spans, idle clocks and a reset inside one window, written with the step metrics
+       of the C model and the expected ``pm``, ``survivor`` and ``cand`` by
+       ``syn/gls/acs_vectors.c`` (seed ``GLS_SEED``)
+   * - ``crz_mgr_slots_syn``
+     - grant, allocation answer, slot states and flags, capture count
+     - four requests after reset, of which the first three take slots 0, 1 and 2 with their stop
+       times and order and the fourth is refused, then a channel reset that frees every slot
+   * - ``crz_mgr_sched_syn``
+     - offer, job request and stop, done and replay decisions, finish, erase start
+     - no job while the table is empty, then one job for the one ready sector in slot 1 and none
+       once it runs
+   * - ``crz_mgr_erase_syn``
+     - ``busy``, ``done``, strobes and slot selects
+     - 40 passes of random erasure ranges on a slot held in the testbench, with every LLR of the
+       slot compared against the erased set computed from the data-to-codeword map and the guard of
+       the sector manager page, and the pass time bound of that page
+   * - ``crz_mgr_llr_write_syn``
+     - ``info_we``, ``parity_we``, ``done``
+     - three frames of random LLRs into slots 0, 1 and 2, with every column written exactly once
+       to its slot and compared against the data-to-codeword map of the sector manager page
+   * - ``crz_mgr_llr_buffer_syn``
+     - ``collision``
+     - every column of the slot written with random words, info and parity on different writer
+       ports, two columns rewritten and read back through the erase port, every column read back,
+       then the slot filled again from the other writer ports and read back
+   * - ``crz_dec_issue_syn``
+     - issue decision, first and last flags, edge, bank queue flags, ``queues_empty``
+     - both buffers loaded and one read back, every check-state layer written and read, then two
+       iterations issued on each buffer with every read written back 40 and 150 clocks later. In
+       the second run the layer and message counts are held open, so only the pending bits keep a
+       column from being read again before its write-back. Every issued column, shift and last
+       flag is compared with the edge table of the code header (``syn/gls/dec_issue_vectors.c``),
+       every read with the newest value written, no column may be read twice without a
+       write-back in between, and each buffer is read back at the end.
 
 The FDTS vectors follow the stimulus of the FDTS unit test, and the expected decisions are
 the maximum-metric decision over the eight paths, computed independently of the RTL.
+
+The ACS has no control output and no reset on its metric flops, so its outputs are unknown until
+the first step of a window (``in_start``) and again after a reset until the next window starts.
+Its testbench compares every output on every clock at which the model's metrics are known. The vector writer takes the branch
+metrics from the C model of the soft detector and repeats the model's add-compare-select, with
+ties to the lowest predecessor. The testbenches share their clock, vector reading and verdict in
+``syn/gls/crz_gls_common.svh``.
 
 Each piece that has its own unit tests also runs them on its netlist in Verilator, with the
 netlist placed behind the unit's own ports (``syn/gls/crz_fdts_netlist.sv`` and
@@ -214,9 +375,27 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
      - ``fdts_random_8``
    * - ``crz_control_syn``
      - ``control_apb``, ``control_regs``, ``control_stats``
+   * - ``crz_sd_acs_syn``
+     - ``sd_live_8``, with the netlist in each of the six engines of the live detector
+   * - ``crz_mgr_slots_syn``, ``crz_mgr_sched_syn``, ``crz_mgr_erase_syn``,
+       ``crz_mgr_llr_write_syn``
+     - the twelve 8-lane manager tests (``mgr_basic``, ``mgr_cap_zero``, ``mgr_deadline``,
+       ``mgr_edf``, ``mgr_expire``, ``mgr_order``, ``mgr_overrun``, ``mgr_replay``, ``mgr_reset``,
+       ``mgr_retain``, ``mgr_status_lost``, ``mgr_stopped``), with the rest of the manager in RTL
+   * - ``crz_mgr_llr_buffer_syn``, ``crz_dec_issue_syn``
+     - none
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
-register block.
+register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
+netlist does not keep.
+
+The manager pieces are placed behind the ports of their own sub-unit
+(``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
+sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
+is added there. The manager tests differ only in their plusargs, so a run builds the netlist
+once and takes that build for every test with the same file list. The writer netlist stands for
+both writers of the manager. The one-slot buffer
+and the decoder piece fit no unit test, so only their Icarus testbenches run.
 
 Pieces still to be laid out
 ---------------------------
@@ -231,16 +410,17 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
    * - Piece
      - Cells before placement
      - Planned form
-   * - sector manager: slot table, scheduler, erase engine, LLR buffer with its macros
-     - 322,127 (whole unit)
-     - sub-unit by sub-unit, the LLR write and buffer together because the least-slack path of the
-       build (+78 ps) runs from the live LLR write into a parity macro
-   * - decoder issue logic with one APP slice and the check-state slice, with their macros
-     - 627,527 (whole unit)
-     - reduced to one slice of each
-   * - soft-detector ACS and SOVA
-     - 29,304 and 103,044 (one engine)
-     - ACS whole, SOVA reduced or sub-unit by sub-unit
+   * - sector manager: sample buffer, replay reader with the a-priori buffer, status and
+       descriptor queue, retained slot
+     - part of 321,908 (whole unit)
+     - sub-unit by sub-unit
+   * - decoder layer datapath: rotators, check-node and update lanes, syndrome, sign RAM, message
+       buffer, job pipeline and output
+     - part of 625,876 (whole unit)
+     - needs a lifting-size parameter, or sub-units narrower than the 256-lane rotators
+   * - soft-detector SOVA
+     - 103,044 (one engine)
+     - reduced or sub-unit by sub-unit
    * - timing and gain loops with the acquisition estimator
      - 9,651, 1,501 and 6,087
      - whole, once their RTL has settled
@@ -276,6 +456,11 @@ Gate-level results
      - ``fdts_random_8`` seeds 1 to 3 passed
      - ``make gls-crz_fdts_syn``
    * - ``crz_control_syn``
+     - ``6_final.v``
+     - 161 clocks, no unknown control clock, no access error, passed
+     - not run, because the layout results of that run are no longer on the machine
+     - ``make gls-crz_control_syn``
+   * - ``crz_control_syn``
      - ``1_2_yosys.v``
      - 161 clocks, 11 register accesses, passed
      - ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2, ``control_stats`` 1 to 3 passed
@@ -290,10 +475,39 @@ Gate-level results
      - 131,072 words, 163,854 clocks, passed
      - none
      - ``make gls-crz_mod_decoder``
+   * - ``crz_mgr_slots_syn``
+     - ``1_2_yosys.v``
+     - 201 clocks, three grants and one refusal, passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
+     - ``make gls-crz_mgr_slots_syn``
+   * - ``crz_mgr_sched_syn``
+     - ``1_2_yosys.v``
+     - 130 clocks, one job offered, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_sched_syn``
+   * - ``crz_mgr_erase_syn``
+     - ``1_2_yosys.v``
+     - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
+     - ``mgr_basic`` seed 1 passed
+     - ``make gls-crz_mgr_erase_syn``
+   * - ``crz_dec_issue_syn``
+     - ``1_2_yosys.v``
+     - 3,439 clocks, 1,768 edges issued and read back, 631 clocks held back by pending columns,
+       passed
+     - none
+     - ``make gls-crz_dec_issue_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
 expected decisions of five clocks inverted, the Icarus run reported five decision errors, and with
-ties given to x = 0 in the vector writer it reported eight. With the register block's ``pready``
-flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
-after reset as unknown and failed.
+ties given to x = 0 in the vector writer it reported eight. With the flop of one stop-time order
+bit of the slot table tied to 0 in a copy of its synthesis netlist, the Icarus run reported the
+order as wrong and failed. With the pending flop of block column 58 tied to 0 in a copy of the
+decoder piece's netlist, the Icarus run reported a second read of that column before its
+write-back and failed. With the flop of bit 6 of the slot table's time count (``now``) tied to 0
+in another copy, the Icarus run, ``mgr_basic`` and ``mgr_cap_zero`` passed and ``mgr_deadline``
+failed with five errors (grants refused, a missing stop, missing descriptors). The erase
+testbench, run on the RTL with its guard set to 7 instead of 8, reported 28 errors in 40 passes
+and failed. With the register block's ``pready`` flop fed from its own output, so that no reset
+reaches it, the Icarus run reported every clock after reset as unknown and failed.

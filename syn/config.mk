@@ -9,10 +9,10 @@ ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 
 # Layout pieces in the order that make pnr runs them. A piece is named after its top module
 # unless _TOP names another one.
-PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn
+PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn crz_sd_acs_syn
 
-# Piece parameters: file list, macros, top parameters (_PARAMS), utilization and placement
-# density
+# Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size, and
+# placement density
 crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 
@@ -21,11 +21,92 @@ crz_control_syn_MACROS := fakeram7_256x32
 crz_control_syn_UTILIZATION := 30
 crz_control_syn_DENSITY := 0.50
 
+# The ACS brings 2,212 signals out to pins and sends each path metric to four states, so it gets
+# the spread-out core that routed the FDTS
+crz_sd_acs_syn_FLIST := syn/wrappers/crz_sd_acs_syn.f
+crz_sd_acs_syn_UTILIZATION := 25
+crz_sd_acs_syn_DENSITY := 0.45
+
 # The FDTS stopped twice in detailed routing at about 6,000 violations with 40 % utilization and
 # 0.60 density. Its plane tests fan every product out to many compares, so the cells are spread.
 crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
 crz_fdts_syn_UTILIZATION := 25
 crz_fdts_syn_DENSITY := 0.45
+
+# Sector manager and LDPC decoder pieces. The manager is laid out sub-unit by sub-unit at its
+# full size. The decoder piece holds the issue logic with one of the nine APP macro slices and one
+# of the eleven check-state slices, so its worst path (issue decision to an APP macro address) is
+# laid out whole.
+PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
+
+# The slot table brings 4,763 signals out to pins, which did not fit around the die at 40 % or at
+# 20 % utilization. At 17 % the pins fit, and the run stops in the hold repair of clock-tree
+# synthesis, because about 2,800 input ports feed flops directly.
+crz_mgr_slots_syn_FLIST := syn/wrappers/crz_mgr_slots_syn.f
+crz_mgr_slots_syn_PARAMS := LANES 8
+crz_mgr_slots_syn_UTILIZATION := 17
+
+# The scheduler has 1,350 pins and about as many cells, and the erase engine 3,617 pins. Their
+# dies are sized for the pins instead (_DIE_SIZE, side in um), so that about a third of the
+# pin positions stay free.
+crz_mgr_sched_syn_FLIST := syn/wrappers/crz_mgr_sched_syn.f
+crz_mgr_sched_syn_PARAMS := LANES 8
+crz_mgr_sched_syn_DIE_SIZE := 52
+crz_mgr_sched_syn_DENSITY := 0.40
+
+crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
+crz_mgr_erase_syn_DIE_SIZE := 136
+crz_mgr_erase_syn_DENSITY := 0.45
+
+crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
+crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
+
+# The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
+# one of its three slots and one writer stands for both. They stay out of the list until their
+# synthesis gives their size.
+crz_mgr_llr_write_syn_FLIST := syn/wrappers/crz_mgr_llr_write_syn.f
+crz_mgr_llr_write_syn_PARAMS := LANES 8
+
+crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
+crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
+crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
+
+# Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
+# with the rest of the manager in RTL.
+MGR_UNIT_TESTS := $(addprefix dv/unit/mgr_,basic cap_zero deadline edf expire order overrun \
+	replay reset retain status_lost stopped)
+
+crz_mgr_slots_syn_GLS_TB := crz_gls_mgr_slots_tb.sv
+crz_mgr_slots_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
+crz_mgr_slots_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_slots_syn_ADAPTER := -f syn/gls/crz_mgr_slots_netlist.f
+
+crz_mgr_sched_syn_GLS_TB := crz_gls_mgr_sched_tb.sv
+crz_mgr_sched_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
+crz_mgr_sched_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_sched_syn_ADAPTER := -f syn/gls/crz_mgr_sched_netlist.f
+
+crz_mgr_erase_syn_GLS_TB := crz_gls_mgr_erase_tb.sv
+crz_mgr_erase_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
+crz_mgr_erase_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_erase_syn_ADAPTER := -f syn/gls/crz_mgr_erase_netlist.f
+
+crz_mgr_llr_write_syn_GLS_TB := crz_gls_mgr_llr_write_tb.sv
+crz_mgr_llr_write_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
+crz_mgr_llr_write_syn_UNIT_RTL := rtl/manager/manager.f
+crz_mgr_llr_write_syn_ADAPTER := -f syn/gls/crz_mgr_llr_write_netlist.f
+
+# The one-slot buffer fits no manager test, so only its Icarus testbench runs
+crz_mgr_llr_buffer_syn_GLS_TB := crz_gls_mgr_llr_buffer_tb.sv
+crz_mgr_llr_buffer_syn_GLS_DEFINES := -D GLS_SLOTS=1
+crz_mgr_llr_buffer_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeram7_256x256.sv
+
+# The edge table comes from the code header of the C model. The vector writer is built in the
+# command itself, because the gate-level rule builds only the writers that it lists.
+crz_dec_issue_syn_GLS_TB := crz_gls_dec_issue_tb.sv
+crz_dec_issue_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeregfile_32x46.sv
+crz_dec_issue_syn_GLS_VECTORS = cc -O2 -I$(ROOT)/dv/model $(ROOT)/syn/gls/dec_issue_vectors.c \
+	-o $(GLS_WORK)/dec_issue_vectors && $(GLS_WORK)/dec_issue_vectors
 
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY
@@ -55,7 +136,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Size the die from the utilization, or square with a 1 um core margin when _DIE_SIZE is given
+ifneq ($($(BLOCK)_DIE_SIZE),)
+export DIE_AREA = 0 0 $($(BLOCK)_DIE_SIZE) $($(BLOCK)_DIE_SIZE)
+export CORE_AREA = 1 1 $(shell expr $($(BLOCK)_DIE_SIZE) - 1) $(shell expr $($(BLOCK)_DIE_SIZE) - 1)
+else
 export CORE_UTILIZATION = $(or $($(BLOCK)_UTILIZATION),40)
+endif
 export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
 export SKIP_LAST_GASP = 1
 
