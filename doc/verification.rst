@@ -697,6 +697,35 @@ did not finish in 23 minutes. The bounded checks therefore cover the clocks in w
 word crosses the pipeline, but no sector search at 8 lanes and only its first clock at 4 lanes.
 The two bounded tasks take about 3.5 minutes together in ``make formal``.
 
+Gate-level runs
+---------------
+
+Every layout piece of :doc:`layout` has a testbench in ``syn/gls`` that runs on the piece's
+netlist in Icarus at zero delay. You run all of them with ``make -C syn gls`` and one with
+``make -C syn gls-<piece>``. A run passes only if it prints ``GLS PASSED``. Each testbench holds
+reset with every other input unknown, so a flop that the reset port does not clear shows up as an
+unknown control output, and every control output is checked for 0 or 1 at each falling clock
+edge after reset. The expected values come from the C models or from the tables of the code
+header, never from the RTL. Pieces that fit a unit test also run it in Verilator with the rest
+of their unit in RTL.
+
+The decoder issue piece (``crz_dec_issue_syn``) has no unit test of its width, so its testbench
+stands in for the layer datapath. ``syn/gls/dec_issue_vectors.c`` prints the column, shift and
+last-of-layer flag of every edge in schedule order from the code header, and the testbench keeps
+its own copy of both APP buffers and of the check-state slice. It issues two iterations on each
+buffer and writes every column back a fixed number of clocks after its read (40 clocks on buffer
+0, 150 on buffer 1). On buffer 1 the layer and message counts are held open, so only the pending
+bits of the issue logic can hold a read back. The run fails on any of the following:
+
+- an issued column, shift or last flag that differs from the edge table,
+- a read that differs from the newest word written to its column,
+- a column that is read again before its write-back has arrived,
+- a count of issued edges, checked reads or written-back layers other than two iterations per
+  buffer,
+- a run on buffer 1 in which no read was ever held back,
+- a check-state layer that differs from the word written to it,
+- a word of a buffer that differs from the copy when the buffer is read back after its run.
+
 Planted faults
 --------------
 
