@@ -103,8 +103,10 @@ of one APP slice to a macro address pin, is laid out with the product's logic. T
 datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
 Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
-the table, as ``make pnr-<piece>`` runs it. The cells are the mapped standard cells of
-``1_2_yosys.v``, without macros.
+the table, as ``make pnr-<piece>`` runs it. You can run that step by itself with
+``make -C syn synth-piece PIECE=<piece>``, which prints the cell count and area of the synthesis
+report, also for a piece that is not yet in ``PNR_PIECES``. The cells are the mapped standard
+cells of ``1_2_yosys.v``, without macros.
 
 .. list-table::
    :header-rows: 1

@@ -18,7 +18,7 @@ crz_rdc4_FLIST := rtl/crz_rdc4.f
 crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
-.PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
+.PHONY: synth synth-units synth-group synth-engine synth-piece pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
 	$(addprefix pnr-,$(PNR_PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
@@ -125,6 +125,16 @@ synth-engine:
 		| sed 's/^unit_report/unit_report engine/' >> $(UNIT_TABLE)
 	grep -h 'Peak memory' $(ENGINE_LOGS)/1_2_yosys.log | tail -1 \
 		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
+
+# Synthesize one layout piece alone with its row of the table, as its layout run does, and print
+# its cell count. The flow keeps its results, so you must delete the piece's folder after an RTL change.
+PIECE_REPORTS = $(WORK)/$(PIECE)/reports/asap7/$(PIECE)/base
+
+synth-piece:
+	@test -n "$($(PIECE)_FLIST)" || (echo "synth-piece: set PIECE to a piece of syn/config.mk"; exit 1)
+	@echo "synth-piece: $(PIECE) with $(or $($(PIECE)_PARAMS),no top parameters)"
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$(PIECE)) synth
+	grep -E 'cells$$|Chip area' $(PIECE_REPORTS)/synth_stat.txt | tail -2 | sed 's/^/synth-piece: $(PIECE) /'
 
 # Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
 # 60,000 cells take 18 GB in routing.
@@ -254,3 +264,4 @@ gls-unit-%:
 	      echo "gls-unit-$*: $$name seed $$seed FAILED"; tail -20 $$build/seed_$$seed.log; exit 1; fi; \
 	  done; \
 	done
+
