@@ -136,13 +136,18 @@ Features incomplete
        has their reduced form, so they are checked by their Icarus testbenches alone.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
-       full design is synthesized only in groups of units with the other units stubbed. One step
-       was tried by hand and is not in the flow: the write path netlist of the ``crz_rdc4``
-       ``misc`` group was placed under the RTL top of ``dv/top/wr_back_to_back_4`` and built with
-       Verilator. It fails that test with a ``wr_enable`` pulse in the first clock, before reset
-       takes hold, and every later sector differs from the model. The cause was not found. Note
-       that the ASAP7 flop models drive their ``delayed_*`` nets only from ``$setuphold``, which
-       Verilator ignores, so those nets must be tied to the pins for a Verilator run.
+       full design is synthesized only in groups of units with the other units stubbed.
+       ``make -C syn gls-top`` places unit netlists of one group under the RTL top of the 4-lane
+       chip testbench, runs the back-to-back write bench and one sector written and read back,
+       and checks the write path netlist from unknown state in Icarus (:doc:`layout`). It has
+       not been run, because the ``misc`` group of ``crz_rdc4`` could not be synthesized again in
+       the time available. The earlier failure of the write path netlist in ``wr_back_to_back``
+       came from the write monitor, which read ``wr_enable`` at the first clock edge, before the
+       synchronous reset had taken hold. The monitor now waits for that edge. Only units with a
+       netlist module of their own can be taken, so ``u_gate`` and ``u_status_merge`` stay RTL,
+       and ``u_control`` stays RTL because the read testbench reads its zone bank by name. No
+       other group has been stitched, and the top-level reset check in Icarus cannot run on the
+       RTL top, because Icarus does not read its interface ports.
    * - Gate-level timing
      - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
        static analysis of ``make pnr`` alone.

@@ -442,3 +442,66 @@ write-back and failed. The erase testbench, run on the RTL with its guard set to
 reported 28 errors in 40 passes and failed. With the register block's ``pready``
 flop fed from its own output, so that no reset reaches it, the Icarus run reported every clock
 after reset as unknown and failed.
+
+Top-level run on unit netlists
+------------------------------
+
+The full builds are synthesized only group by group (:doc:`results`), so no top-level test can
+run on one netlist of a whole build. ``make -C syn gls-top`` therefore runs the 4-lane chip
+testbench (``crz_rd_tb``) with the units named in ``GLS_TOP_UNITS`` taken from the netlist of one
+group and every other unit in RTL. The group must be synthesized first, for example with
+``make -C syn synth-units BLOCK=crz_rdc4 GROUPS=misc``, which keeps its netlist in
+``build/orfs/crz_rdc4-misc``.
+
+``syn/gls/stitch_units.py`` finds the netlist module of each unit, which the slang front end names
+after the instance path (for example ``crz_write_path$crz_rdc4.u_core.u_write_path``) and whose
+interface ports it flattens into plain ports (``wr.tvalid``). It writes a module with the unit's
+RTL name and RTL ports around that netlist module, and it writes the test's file list without the
+unit's RTL source and without any checker bound to it. In Verilator the flops are modelled as in
+the unit tests on the piece netlists, so no UDP table is compiled and no ``delayed_*`` net is left
+undriven.
+
+Before the chip runs, the netlist of ``GLS_TOP_XSTART_UNIT`` (by default the write path) is
+checked alone in Icarus, in a testbench that ``syn/gls/xstart_tb.py`` writes from its ports. Reset
+is held for four clocks with every other input unknown, then every input is set to 0, and the
+outputs in ``GLS_TOP_XSTART_OUTPUTS`` (``wr_enable``, ``wr_nrz``, ``wr_precomp``, ``wr.tready``,
+``status.valid``, ``release_bank_valid``, ``status_lost``) must be 0 or 1 at each of the next 64
+falling clock edges. The chip binary then makes two runs with seed ``GLS_TOP_SEED``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Plusargs
+     - Contents
+   * - write
+     - ``+bench=wr_back_to_back``
+     - four sectors written back to back with a random precompensation table, each compared
+       with the write-path C model
+   * - read
+     - ``+scenario=back_to_back +sectors=1``
+     - one sector written through the chip, read back from the channel model and compared with
+       the read model and the written data
+
+Only a unit with a module of its own in the netlist can be taken. A unit below the keep size of
+2,000 cells (``u_gate``, ``u_status_merge``) is merged into ``crz_core`` by synthesis. The
+register block (``u_control``) cannot be taken either, because the read testbench reads its zone
+bank by hierarchical name.
+
+Write port at the first clock
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An earlier try with the write path netlist of the ``crz_rdc4`` ``misc`` group failed
+``wr_back_to_back``. The write monitor saw ``wr_enable`` high at the first rising clock edge,
+and every sector after it differed from the model. Every flop of the design is reset
+synchronously, so until a clock edge has sampled ``rst_n`` low the ports carry the power-up state
+of the flops, and the interface page requires them to be idle only from the clock after that
+edge. The monitor read ``wr_enable`` from the first edge on. In the RTL, ``wr_enable`` is a flop
+variable, and Verilator already shows its reset value to a testbench that wakes on the first
+edge. A port of a netlist is usually driven by a cell behind the flop (an inverter behind a
+``DFFHQN`` flop, for example), and a small case with one such flop and inverter shows the
+inverter output still at its power-up value at the first edge, while a flop variable shows its
+reset value. With ``wr_enable`` seen high for one clock, the monitor opened a sector of one clock
+ahead of the real ones, and the bench compares sectors by their order, so every real sector was
+compared with the packet of the sector before it. The write monitor now reads ``wr_enable`` as
+low until a clock edge has sampled ``rst_n`` low. This fix has not yet been run on the netlist.

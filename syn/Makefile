@@ -127,7 +127,8 @@ synth-engine:
 		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
 
 # Synthesize one layout piece alone with its row of the table, as its layout run does, and print
-# its cell count. The flow keeps its results, so you must delete the piece's folder after an RTL change.
+# its cell count. The flow keeps its results, so the piece's folder must be deleted after an RTL
+# change.
 PIECE_REPORTS = $(WORK)/$(PIECE)/reports/asap7/$(PIECE)/base
 
 synth-piece:
@@ -265,3 +266,56 @@ gls-unit-%:
 	  done; \
 	done
 
+# Top-level runs on unit netlists. The units of GLS_TOP_UNITS are taken from the netlist of one
+# synth-units group and placed under the RTL top of the 4-lane chip testbench, and every other
+# unit stays RTL. The register block cannot be taken, because the read testbench reads its zone
+# bank by hierarchical name.
+GLS_TOP_BUILD ?= crz_rdc4
+GLS_TOP_GROUP ?= misc
+GLS_TOP_UNITS ?= u_write_path
+GLS_TOP_TEST := dv/top/wr_back_to_back_4
+GLS_TOP_SEED ?= 1
+GLS_TOP_WORK = $(GLS_WORK)/top-$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)
+GLS_TOP_NETLIST = $(WORK)/$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)/results/asap7/$(GLS_TOP_BUILD)/base/1_2_yosys.v
+GLS_TOP_RUN_write := +bench=wr_back_to_back
+GLS_TOP_RUN_read := +scenario=back_to_back +sectors=1
+GLS_TOP_XSTART_UNIT ?= u_write_path
+GLS_TOP_XSTART_OUTPUTS ?= wr_enable wr_nrz wr_precomp wr.tready status.valid release_bank_valid \
+	status_lost
+GLS_TOP_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -MAKEFLAGS OPT_FAST=-O1 \
+	-MAKEFLAGS OPT_GLOBAL=-O1
+
+.PHONY: gls-top
+
+# Stitch the unit netlists under the RTL top, check that reset alone clears one unit netlist in
+# Icarus, build the chip testbench on the netlists, and run the back-to-back write bench and one
+# sector written and read back
+gls-top:
+	@test -f $(GLS_TOP_NETLIST) || { echo "gls-top: FAILED, no netlist $(GLS_TOP_NETLIST)," \
+		"run make synth-units BLOCK=$(GLS_TOP_BUILD) GROUPS=$(GLS_TOP_GROUP) first"; exit 1; }
+	rm -rf $(GLS_TOP_WORK)
+	python3 $(ROOT)/syn/gls/stitch_units.py --netlist $(GLS_TOP_NETLIST) --top $(GLS_TOP_BUILD) \
+		--units $(GLS_TOP_UNITS) --files $(GLS_TOP_TEST)/files.f --out $(GLS_TOP_WORK)
+	@echo "gls-top: reset check of $(GLS_TOP_XSTART_UNIT) from unknown state in Icarus"
+	module=$$(awk '$$1 == "$(GLS_TOP_XSTART_UNIT)" {print $$2}' $(GLS_TOP_WORK)/modules.txt); \
+	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $(GLS_TOP_WORK)/units.v --module "$$module" \
+		--check $(GLS_TOP_XSTART_OUTPUTS) --out $(GLS_TOP_WORK)/xstart_tb.v
+	iverilog -g2012 -gno-specify -o $(GLS_TOP_WORK)/xstart.vvp $(GLS_TOP_WORK)/xstart_tb.v \
+		$(GLS_TOP_WORK)/units.v $(GLS_CELLS) $(wildcard $(ROOT)/rtl/ram/sim/*.sv)
+	vvp -n $(GLS_TOP_WORK)/xstart.vvp | tee $(GLS_TOP_WORK)/xstart.log
+	@echo "gls-top: building the chip testbench with $(GLS_TOP_UNITS) from the netlist"
+	(cd $(ROOT) && verilator $(GLS_TOP_FLAGS) --Mdir $(GLS_TOP_WORK)/obj -o sim \
+		-f $(GLS_TOP_WORK)/files.f $(GLS_UNIT_CELLS)) > $(GLS_TOP_WORK)/build.log 2>&1 || \
+		{ echo "gls-top: FAILED to build"; tail -20 $(GLS_TOP_WORK)/build.log; exit 1; }
+	@failed=0; if grep -q '^GLS PASSED' $(GLS_TOP_WORK)/xstart.log; then \
+	  echo "gls-top: reset check passed"; else echo "gls-top: reset check FAILED"; failed=1; fi; \
+	for run in write read; do \
+	  case $$run in write) args="$(GLS_TOP_RUN_write)";; read) args="$(GLS_TOP_RUN_read)";; esac; \
+	  echo "gls-top: $$run run ($$args), seed $(GLS_TOP_SEED)"; \
+	  (cd $(ROOT) && $(GLS_TOP_WORK)/obj/sim +verilator+seed+$(GLS_TOP_SEED) +verilator+rand+reset+2 \
+	    +seed=$(GLS_TOP_SEED) $$args) > $(GLS_TOP_WORK)/$$run.log 2>&1; code=$$?; \
+	  if [ $$code = 0 ] && grep -q 'TEST PASSED' $(GLS_TOP_WORK)/$$run.log && \
+	     ! grep -q 'TEST FAILED' $(GLS_TOP_WORK)/$$run.log; then echo "gls-top: $$run run passed"; \
+	  else echo "gls-top: $$run run FAILED"; tail -20 $(GLS_TOP_WORK)/$$run.log; failed=1; fi; \
+	done; test $$failed = 0

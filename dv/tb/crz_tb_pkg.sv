@@ -388,6 +388,7 @@ package crz_tb_pkg;
     longint gate_rises[$];
     bit gate_seen;
     bit enable_seen;
+    bit reset_taken;
     int unsigned pad_errors;
 
     function new(crz_tb_vif vif, int unsigned lane_count);
@@ -396,33 +397,41 @@ package crz_tb_pkg;
       clock = 0;
       gate_seen = 0;
       enable_seen = 0;
+      reset_taken = 0;
       pad_errors = 0;
     endfunction
 
     task automatic run();
+      bit enable;
+
       forever begin
         @(posedge bus.clk);
         clock = crz_tb_clock();
         if (bus.wr_gate && !gate_seen) gate_rises.push_back(clock);
         gate_seen = bus.wr_gate;
 
+        // Read wr_enable as low until a clock edge has sampled rst_n low. Before that the
+        // flops hold their power-up values, and a pulse there would open a sector.
+        enable = bus.wr_enable && reset_taken;
+        if (!bus.rst_n) reset_taken = 1;
+
         // Open a sector on the first enabled clock
-        if (bus.wr_enable && !enable_seen) begin
+        if (enable && !enable_seen) begin
           current = new();
           current.first_clock = clock;
           current.gate_clock = gate_rises.size() != 0 ? gate_rises[$] : -1;
         end
-        if (bus.wr_enable) begin
+        if (enable) begin
           for (int i = 0; i < lanes; i++) begin
             current.nrz.push_back(8'(bus.wr_nrz[i]));
             current.precomp.push_back(8'(bus.wr_precomp[i]));
           end
         end
-        if (!bus.wr_enable && enable_seen) begin
+        if (!enable && enable_seen) begin
           current.last_clock = clock - 1;
           sectors.push_back(current);
         end
-        enable_seen = bus.wr_enable;
+        enable_seen = enable;
 
         // Expect zero bits and codes while the write current is off, once out of reset
         if (bus.rst_n && !bus.wr_enable && (bus.wr_nrz != '0 || bus.wr_precomp != '0)) begin

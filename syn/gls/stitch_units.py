@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Unit netlists under the RTL top"""
+import argparse
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def expand_list(path, out, seen):
+    """Expand a Verilator file list into options and absolute sources, in order."""
+    for line in (ROOT / path).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            expand_list(line[3:].strip(), out, seen)
+        elif line.endswith((".sv", ".v")):
+            full = ROOT / line
+            if full not in seen:
+                seen.add(full)
+                out.append(full)
+        else:
+            out.append(line)
+
+
+def netlist_modules(text):
+    """Split a Yosys netlist into its modules, keyed by name without the escape."""
+    modules = {}
+    for match in re.finditer(r"^module\s+(" + NAME + r")\s*\((.*?)\);(.*?)^endmodule\s*$",
+                             text, flags=re.S | re.M):
+        name = match.group(1).lstrip("\\")
+        ports = [port.strip().lstrip("\\") for port in match.group(2).split(",") if port.strip()]
+        body = match.group(3)
+        children = set()
+        for child in re.finditer(r"^\s+(" + NAME + r")\s+(?:#\s*\(.*?\)\s*)?" + NAME + r"\s*\(",
+                                 body, flags=re.M | re.S):
+            children.add(child.group(1).lstrip("\\"))
+        modules[name] = (match.group(0), ports, children)
+    return modules
+
+
+def rtl_header(module, sources):
+    """Return the header of an RTL module up to the end of its port list, and its file."""
+    for path in sources:
+        text = strip_comments(path.read_text())
+        match = re.search(r"\bmodule\s+" + re.escape(module) + r"\b", text)
+        if not match:
+            continue
+
+        # Skip the package imports and the parameter list, then take the port list
+        position = match.end()
+        while True:
+            imported = re.match(r"\s*import\s+[^;]+;", text[position:])
+            if not imported:
+                break
+            position += imported.end()
+        depth = 0
+        for index in range(position, len(text)):
+            if text[index] == "(":
+                depth += 1
+            elif text[index] == ")":
+                depth -= 1
+                if depth == 0:
+                    rest = text[index + 1:].lstrip()
+                    if rest.startswith(";"):
+                        return text[match.start():index + 1] + ";", path
+        sys.exit(f"stitch: no port list found for {module} in {path}")
+    sys.exit(f"stitch: no RTL source defines {module}")
+
+
+def reachable(modules, roots):
+    found = []
+    stack = list(roots)
+    while stack:
+        name = stack.pop()
+        if name in found or name not in modules:
+            continue
+        found.append(name)
+        stack.extend(modules[name][2])
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", required=True, help="top module of the synthesized build")
+    parser.add_argument("--units", required=True, nargs="+", help="instance names below u_core")
+    parser.add_argument("--files", required=True, help="file list of the test, from the tree")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    modules = netlist_modules(pathlib.Path(args.netlist).read_text())
+    print(f"stitch: {len(modules)} modules in {args.netlist}")
+
+    entries = []
+    expand_list(args.files, entries, set())
+    sources = [entry for entry in entries if isinstance(entry, pathlib.Path)]
+
+    # Find the netlist module of each unit, named by the front end after its instance path
+    adapters = []
+    roots = []
+    found = []
+    dropped = set()
+    for unit in args.units:
+        pattern = re.compile(r"^(\w+)\$" + re.escape(args.top) + r"\.u_core\.(?:g_\w+\.)?"
+                             + re.escape(unit) + r"$")
+        names = [name for name in modules if pattern.match(name)]
+        if len(names) != 1:
+            sys.exit(f"stitch: {unit} has {len(names)} netlist modules, expected one")
+        name = names[0]
+        rtl = pattern.match(name).group(1)
+        header, path = rtl_header(rtl, sources)
+        dropped.add(path)
+
+        # Drop the checker bound to the RTL module, because it reads internal signals
+        for source in sources:
+            if re.search(r"\bbind\s+" + re.escape(rtl) + r"\b", source.read_text()):
+                dropped.add(source)
+
+        # Connect every netlist port to the RTL port or interface signal of the same name
+        ports = modules[name][1]
+        connections = ",\n".join(f"      .\\{port} ({port})" for port in ports)
+        adapters.append(f"{header}\n\n  \\{name} u_netlist (\n{connections}\n  );\n\nendmodule\n")
+        roots.append(name)
+        found.append(f"{unit} {name}")
+        print(f"stitch: {unit} is {rtl}, netlist module {name} with {len(ports)} ports, "
+              f"replaces {path.relative_to(ROOT)}")
+
+    # Write the unit modules with every module they instantiate, and leave the synthesized top out
+    kept = reachable(modules, roots)
+    with open(out / "units.v", "w") as handle:
+        for name in kept:
+            handle.write(modules[name][0] + "\n\n")
+    (out / "adapters.sv").write_text("// Unit netlists behind their RTL ports\n\n"
+                                     + "\n".join(adapters))
+    (out / "modules.txt").write_text("\n".join(found) + "\n")
+    print(f"stitch: {len(kept)} netlist modules kept")
+
+    # Write the test's file list without the replaced sources
+    lines = []
+    for entry in entries:
+        if isinstance(entry, pathlib.Path):
+            if entry not in dropped:
+                lines.append(str(entry))
+        else:
+            lines.append(entry)
+    lines += [str(out / "adapters.sv"), str(out / "units.v")]
+    (out / "files.f").write_text("\n".join(lines) + "\n")
+    for path in sorted(dropped):
+        print(f"stitch: left out {path.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
