@@ -504,4 +504,10 @@ inverter output still at its power-up value at the first edge, while a flop vari
 reset value. With ``wr_enable`` seen high for one clock, the monitor opened a sector of one clock
 ahead of the real ones, and the bench compares sectors by their order, so every real sector was
 compared with the packet of the sector before it. The write monitor now reads ``wr_enable`` as
-low until a clock edge has sampled ``rst_n`` low. This fix has not yet been run on the netlist.
+low until a clock edge has sampled ``rst_n`` low.
+
+The fix has been run on the RTL only. With it, ``wr_back_to_back_4``, ``wr_status_lost_4``,
+``ctl_reset_4`` and ``e2e_back_to_back_4`` pass
+(``python3 dv/bin/run_tests.py '^dv/top/(wr_back_to_back|wr_status_lost|ctl_reset|e2e_back_to_back)_4$'``),
+and the same binary passes the write run with seeds 2 and 3 and the read run of ``gls-top`` with
+seed 1, in 9.2 CPU seconds. It has not been run on the netlist.
