@@ -457,9 +457,10 @@ group and every other unit in RTL. The group must be synthesized first, for exam
 after the instance path (for example ``crz_write_path$crz_rdc4.u_core.u_write_path``) and whose
 interface ports it flattens into plain ports (``wr.tvalid``). It writes a module with the unit's
 RTL name and RTL ports around that netlist module, and it writes the test's file list without the
-unit's RTL source and without any checker bound to it. In Verilator the flops are modelled as in
-the unit tests on the piece netlists, so no UDP table is compiled and no ``delayed_*`` net is left
-undriven.
+unit's RTL source and without any checker bound to it. Every vector port is connected through a
+left-to-right stream, because the front end flattens an unpacked array (``cfg.bank``) into one
+vector with element 0 at the top. In Verilator the flops are modelled as in the unit tests on the
+piece netlists, so no UDP table is compiled and no ``delayed_*`` net is left undriven.
 
 Before the chip runs, the netlist of ``GLS_TOP_XSTART_UNIT`` (by default the write path) is
 checked alone in Icarus, in a testbench that ``syn/gls/xstart_tb.py`` writes from its ports. Reset

@@ -18,7 +18,8 @@ crz_rdc4_FLIST := rtl/crz_rdc4.f
 crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
-.PHONY: synth synth-units synth-group synth-engine synth-piece pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
+.PHONY: synth synth-units synth-group synth-engine synth-piece pnr \
+	$(addprefix synth-,$(SYNTH_BLOCKS)) \
 	$(addprefix pnr-,$(PNR_PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
@@ -135,7 +136,8 @@ synth-piece:
 	@test -n "$($(PIECE)_FLIST)" || (echo "synth-piece: set PIECE to a piece of syn/config.mk"; exit 1)
 	@echo "synth-piece: $(PIECE) with $(or $($(PIECE)_PARAMS),no top parameters)"
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$(PIECE)) synth
-	grep -E 'cells$$|Chip area' $(PIECE_REPORTS)/synth_stat.txt | tail -2 | sed 's/^/synth-piece: $(PIECE) /'
+	grep -E 'cells$$|Chip area' $(PIECE_REPORTS)/synth_stat.txt | tail -2 \
+		| sed 's/^/synth-piece: $(PIECE) /'
 
 # Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
 # 60,000 cells take 18 GB in routing.
@@ -276,7 +278,8 @@ GLS_TOP_UNITS ?= u_write_path
 GLS_TOP_TEST := dv/top/wr_back_to_back_4
 GLS_TOP_SEED ?= 1
 GLS_TOP_WORK = $(GLS_WORK)/top-$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)
-GLS_TOP_NETLIST = $(WORK)/$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)/results/asap7/$(GLS_TOP_BUILD)/base/1_2_yosys.v
+GLS_TOP_NETLIST = \
+	$(WORK)/$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)/results/asap7/$(GLS_TOP_BUILD)/base/1_2_yosys.v
 GLS_TOP_RUN_write := +bench=wr_back_to_back
 GLS_TOP_RUN_read := +scenario=back_to_back +sectors=1
 GLS_TOP_XSTART_UNIT ?= u_write_path

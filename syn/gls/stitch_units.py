@@ -47,6 +47,17 @@ def netlist_modules(text):
     return modules
 
 
+def port_declarations(module_text):
+    """Direction and width of every port of a netlist module."""
+    declared = {}
+    pattern = r"^\s*(input|output|inout)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?(" + NAME + r")\s*;"
+    for match in re.finditer(pattern, module_text, flags=re.M):
+        direction, high, low, port = match.groups()
+        width = abs(int(high) - int(low)) + 1 if high is not None else 1
+        declared[port.lstrip("\\")] = (direction, width)
+    return declared
+
+
 def rtl_header(module, sources):
     """Return the header of an RTL module up to the end of its port list, and its file."""
     for path in sources:
@@ -127,10 +138,25 @@ def main():
             if re.search(r"\bbind\s+" + re.escape(rtl) + r"\b", source.read_text()):
                 dropped.add(source)
 
-        # Connect every netlist port to the RTL port or interface signal of the same name
+        # Connect every netlist port to the RTL port or interface signal of the same name. The
+        # front end flattens an unpacked array into one vector with element 0 at the top, which
+        # is the order of a left-to-right stream, so every vector port goes through one.
         ports = modules[name][1]
-        connections = ",\n".join(f"      .\\{port} ({port})" for port in ports)
-        adapters.append(f"{header}\n\n  \\{name} u_netlist (\n{connections}\n  );\n\nendmodule\n")
+        declared = port_declarations(modules[name][0])
+        wires = []
+        connections = []
+        for port in ports:
+            direction, width = declared[port]
+            if width == 1:
+                connections.append(f"      .\\{port} ({port})")
+            elif direction == "input":
+                connections.append(f"      .\\{port} ({{>>{{{port}}}}})")
+            else:
+                bits = "out_" + re.sub(r"\W", "_", port)
+                wires.append(f"  wire [{width - 1}:0] {bits};\n  assign {{>>{{{port}}}}} = {bits};")
+                connections.append(f"      .\\{port} ({bits})")
+        adapters.append(f"{header}\n\n" + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n"
+                        + ",\n".join(connections) + "\n  );\n\nendmodule\n")
         roots.append(name)
         found.append(f"{unit} {name}")
         print(f"stitch: {unit} is {rtl}, netlist module {name} with {len(ports)} ports, "

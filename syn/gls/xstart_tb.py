@@ -26,8 +26,8 @@ def main():
         sys.exit(f"xstart: no module {args.module} in {args.netlist}")
     body = text[start:text.find("endmodule", start)]
     ports = []
-    for match in re.finditer(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", body,
-                             flags=re.M):
+    pattern = r"^\s*(input|output)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;"
+    for match in re.finditer(pattern, body, flags=re.M):
         direction, high, low, name = match.groups()
         width = abs(int(high) - int(low)) + 1 if high is not None else 1
         ports.append((direction, width, name.lstrip("\\")))
@@ -74,7 +74,8 @@ def main():
     lines += ["    clocks = 0;",
               "    $display(\"gls: reset released\");",
               f"    repeat ({CHECK_CLOCKS}) @(negedge p_clk);",
-              f"    $display(\"gls: %0d clocks checked, %0d unknown control clocks\", clocks, unknown);",
+              "    $display(\"gls: %0d clocks checked, %0d unknown control clocks\",",
+              "             clocks, unknown);",
               "    if (unknown == 0 && clocks > 0) $display(\"GLS PASSED\");",
               "    else $display(\"GLS FAILED\");",
               "    $finish;", "  end", "", "endmodule", ""]
