@@ -54,7 +54,7 @@ def port_declarations(module_text):
     for match in re.finditer(pattern, module_text, flags=re.M):
         direction, high, low, port = match.groups()
         width = abs(int(high) - int(low)) + 1 if high is not None else 1
-        declared[port.lstrip("\\")] = (direction, width)
+        declared.setdefault(port.lstrip("\\"), (direction, width))
     return declared
 
 

@@ -25,12 +25,16 @@ def main():
     if start < 0:
         sys.exit(f"xstart: no module {args.module} in {args.netlist}")
     body = text[start:text.find("endmodule", start)]
+    header = body[body.find("(") + 1:body.find(");")]
+    listed = [port.strip().lstrip("\\") for port in header.split(",") if port.strip()]
     ports = []
     pattern = r"^\s*(input|output)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;"
     for match in re.finditer(pattern, body, flags=re.M):
         direction, high, low, name = match.groups()
         width = abs(int(high) - int(low)) + 1 if high is not None else 1
-        ports.append((direction, width, name.lstrip("\\")))
+        # Skip the arguments of the functions that the netlist writer declares in the module
+        if name.lstrip("\\") in listed and name.lstrip("\\") not in [port[2] for port in ports]:
+            ports.append((direction, width, name.lstrip("\\")))
     names = [port[2] for port in ports]
     missing = [name for name in args.check if name not in names]
     if missing:
