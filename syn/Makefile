@@ -322,3 +322,22 @@ gls-top:
 	     ! grep -q 'TEST FAILED' $(GLS_TOP_WORK)/$$run.log; then echo "gls-top: $$run run passed"; \
 	  else echo "gls-top: $$run run FAILED"; tail -20 $(GLS_TOP_WORK)/$$run.log; failed=1; fi; \
 	done; test $$failed = 0
+
+# Check the top-level run itself without a synthesis run. The unit GLS_TOP_XSTART_UNIT is only
+# elaborated and lowered to processes, with the module names and flattened ports that synthesis
+# gives it, and gls-top runs on that netlist.
+GLS_ELAB_WORK = $(GLS_WORK)/elab-$(GLS_TOP_BUILD)
+
+.PHONY: gls-top-elab
+
+gls-top-elab:
+	mkdir -p $(GLS_ELAB_WORK)
+	@echo "gls-top-elab: elaborating $(GLS_TOP_XSTART_UNIT) of $(GLS_TOP_BUILD)"
+	ulimit -v 2000000; BUILD=$(GLS_TOP_BUILD) UNIT=$(GLS_TOP_XSTART_UNIT) \
+		MACROS="$(ALL_MACROS)" PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+		SOURCES="$(shell python3 $(ROOT)/syn/flist.py $($(GLS_TOP_BUILD)_FLIST))" \
+		OUTPUT=$(GLS_ELAB_WORK)/units.v yosys -q -m slang -c $(ROOT)/syn/gls/elab_unit.tcl \
+		> $(GLS_ELAB_WORK)/yosys.log 2>&1 || { echo "gls-top-elab: FAILED"; \
+		tail -5 $(GLS_ELAB_WORK)/yosys.log; exit 1; }
+	$(MAKE) --no-print-directory gls-top GLS_TOP_UNITS=$(GLS_TOP_XSTART_UNIT) \
+		GLS_TOP_NETLIST=$(GLS_ELAB_WORK)/units.v GLS_TOP_WORK=$(GLS_ELAB_WORK)/top
