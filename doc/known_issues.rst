@@ -35,7 +35,8 @@ Targets missed
        (``crz_control_syn``) was stopped in detailed routing, with +461 ps of setup slack and no
        negative slack after clock-tree synthesis. The sector manager and decoder pieces (slot
        table, scheduler, erase engine, one LLR writer, the LLR buffer with one slot, decoder issue
-       logic with one APP and one check-state slice) are defined but not laid out. The other manager sub-units,
+       logic with one APP and one check-state slice) are defined but not laid out. The writer and
+       the one-slot buffer have not been synthesized yet, so they are not in ``PNR_PIECES``. The other manager sub-units,
        the decoder's 256-lane datapath, the ACS and SOVA, the loops and the remaining units have
        no layout piece. The decoder datapath cannot be reduced, because ``LDPC_Z`` is a package
        constant rather than a parameter.
@@ -140,8 +141,9 @@ Features incomplete
        ``make -C syn gls-top`` places unit netlists of one group under the RTL top of the 4-lane
        chip testbench, runs the back-to-back write bench and one sector written and read back,
        and checks the write path netlist from unknown state in Icarus (:doc:`layout`). It has
-       not been run, because the ``misc`` group of ``crz_rdc4`` could not be synthesized again in
-       the time available. The earlier failure of the write path netlist in ``wr_back_to_back``
+       not been run on a synthesis netlist, because the ``misc`` group of ``crz_rdc4`` could not
+       be synthesized again in the time available. It has been run only on an elaborated write
+       path without mapped cells (``make -C syn gls-top-elab``). The earlier failure of the write path netlist in ``wr_back_to_back``
        came from the write monitor, which read ``wr_enable`` at the first clock edge, before the
        synchronous reset had taken hold. The monitor now waits for that edge. Only units with a
        netlist module of their own can be taken, so ``u_gate`` and ``u_status_merge`` stay RTL,

@@ -489,6 +489,35 @@ Only a unit with a module of its own in the netlist can be taken. A unit below t
 register block (``u_control``) cannot be taken either, because the read testbench reads its zone
 bank by hierarchical name.
 
+``make -C syn gls-top-elab`` checks the run itself without a synthesis run. It elaborates the
+write path of ``crz_rdc4`` with the slang front end (``syn/gls/elab_unit.tcl``), keeps it and the
+modules below it, lowers its processes and writes it with the module names and flattened ports
+that synthesis gives it. ``gls-top`` then runs on that netlist. Because the netlist has no mapped
+cells, this checks the stitching, the flattened ports and the testbench, not the synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Reset check in Icarus
+     - Write run
+     - Read run
+     - Measured by
+   * - write path of ``crz_rdc4``, elaborated only
+     - 64 clocks, passed
+     - four sectors, latency 5 clocks, passed (15.8 CPU s)
+     - one sector, 123 bits corrected as in the model, passed (9.7 CPU s)
+     - ``make -C syn gls-top-elab``
+   * - ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group
+     - not run
+     - not run
+     - not run
+     - ``make -C syn gls-top``
+
+The chip binary of the elaborated run took 491 s to build with two jobs. The synthesis netlist of
+the ``misc`` group was not made again, because no synthesis slot was free in the time available,
+so the write monitor change has not been tried on mapped cells.
+
 Write port at the first clock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -507,8 +536,8 @@ ahead of the real ones, and the bench compares sectors by their order, so every 
 compared with the packet of the sector before it. The write monitor now reads ``wr_enable`` as
 low until a clock edge has sampled ``rst_n`` low.
 
-The fix has been run on the RTL only. With it, ``wr_back_to_back_4``, ``wr_status_lost_4``,
+With the change, ``wr_back_to_back_4``, ``wr_status_lost_4``,
 ``ctl_reset_4`` and ``e2e_back_to_back_4`` pass
 (``python3 dv/bin/run_tests.py '^dv/top/(wr_back_to_back|wr_status_lost|ctl_reset|e2e_back_to_back)_4$'``),
 and the same binary passes the write run with seeds 2 and 3 and the read run of ``gls-top`` with
-seed 1, in 9.2 CPU seconds. It has not been run on the netlist.
+seed 1, in 9.2 CPU seconds. It has not been run on a synthesis netlist.
