@@ -707,7 +707,8 @@ reset with every other input unknown, so a flop that the reset port does not cle
 unknown control output, and every control output is checked for 0 or 1 at each falling clock
 edge after reset. The expected values come from the C models or from the tables of the code
 header, never from the RTL. Pieces that fit a unit test also run it in Verilator with the rest
-of their unit in RTL.
+of their unit in RTL. ``make -C syn gls-top`` places unit netlists under the RTL top of the chip
+testbench and runs a write and a read scenario on them.
 
 The decoder issue piece (``crz_dec_issue_syn``) has no unit test of its width, so its testbench
 stands in for the layer datapath. ``syn/gls/dec_issue_vectors.c`` prints the column, shift and
