@@ -42,7 +42,8 @@ Targets missed
        of the constraints (5 % of the period) does not include the clock-tree latency at the
        capture flops. The ACS and the other manager and decoder pieces (scheduler, erase engine,
        one LLR writer, the LLR buffer with one slot, decoder issue logic with one APP and one
-       check-state slice) are defined but not laid out. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
+       check-state slice) are defined but not laid out. The writer and the one-slot buffer have not
+       been synthesized, so they are not in ``PNR_PIECES``. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
        the remaining units have no layout piece. The decoder datapath cannot be reduced, because
        ``LDPC_Z`` is a package constant rather than a parameter.
    * - CI time on a 2-core machine
@@ -159,13 +160,19 @@ Features incomplete
        reduced form, so they are checked by their Icarus testbenches alone.
    * - Gate-level simulation of the full builds
      - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
-       full design is synthesized only in groups of units with the other units stubbed. One step
-       was tried by hand and is not in the flow: the write path netlist of the ``crz_rdc4``
-       ``misc`` group was placed under the RTL top of ``dv/top/wr_back_to_back_4`` and built with
-       Verilator. It fails that test with a ``wr_enable`` pulse in the first clock, before reset
-       takes hold, and every later sector differs from the model. The cause was not found. Note
-       that the ASAP7 flop models drive their ``delayed_*`` nets only from ``$setuphold``, which
-       Verilator ignores, so those nets must be tied to the pins for a Verilator run.
+       full design is synthesized only in groups of units with the other units stubbed.
+       ``make -C syn gls-top`` places unit netlists of one group under the RTL top of the 4-lane
+       chip testbench, runs the back-to-back write bench and one sector written and read back,
+       and checks the write path netlist from unknown state in Icarus (:doc:`layout`). It has
+       not been run on a synthesis netlist, because the ``misc`` group of ``crz_rdc4`` could not
+       be synthesized again in the time available. It has been run only on an elaborated write
+       path without mapped cells (``make -C syn gls-top-elab``). The earlier failure of the write path netlist in ``wr_back_to_back``
+       came from the write monitor, which read ``wr_enable`` at the first clock edge, before the
+       synchronous reset had taken hold. The monitor now waits for that edge. Only units with a
+       netlist module of their own can be taken, so ``u_gate`` and ``u_status_merge`` stay RTL,
+       and ``u_control`` stays RTL because the read testbench reads its zone bank by name. No
+       other group has been stitched, and the top-level reset check in Icarus cannot run on the
+       RTL top, because Icarus does not read its interface ports.
    * - Gate-level timing
      - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
        static analysis of ``make pnr`` alone.
