@@ -38,7 +38,8 @@ Targets missed
        and 20 % utilization and, at 17 %, hold repair at its input ports ran out of buffers in
        clock-tree synthesis (worst hold slack -143 ps after 3,980 buffers). The minimum input delay
        of the constraints (5 % of the period) does not include the clock-tree latency at the
-       capture flops. The ACS and the other manager and decoder pieces (scheduler, erase engine,
+       capture flops. The scheduler piece passes (``make pnr-crz_mgr_sched_syn``, +30.6 ps). The
+       ACS and the other manager and decoder pieces (erase engine,
        one LLR writer, the LLR buffer with one slot, decoder issue logic with one APP and one
        check-state slice) are defined but not laid out. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
        the remaining units have no layout piece. The decoder datapath cannot be reduced, because

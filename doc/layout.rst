@@ -241,6 +241,13 @@ Results
      - +81.1, +6.5
      - 0, 0
      - ``make pnr-crz_control_syn``
+   * - ``crz_mgr_sched_syn``
+     - 2,339
+     - 193
+     - +30.6, +496.6
+     - +79.0, +41.7
+     - 0, 0
+     - ``make pnr-crz_mgr_sched_syn``
    * - ``crz_mod_encoder``
      - 2,652
      - not recorded
@@ -273,6 +280,10 @@ went from 4,536 violations after its first pass to none after five more, and it 
 Its total negative slack is 0 at every corner, and its cells include 1,591 tap cells. It was run
 on a copy of the main tree, whose register block, wrapper and parameter row are those of this
 page.
+
+The scheduler (``crz_mgr_sched_syn``) passed on its first run, with a die of 52 um square. Its
+total negative slack is 0 at every corner, and the run took 56 minutes (13 of them in flow steps)
+and peaked at 3.0 GB. Its gate-level runs on the layout netlist were not done.
 
 The slot table (``crz_mgr_slots_syn``) did not pass. At 17 % utilization its pins fit, and it was
 placed with 2,595 um2 of cells, but clock-tree synthesis stopped in hold repair with "Max buffer
