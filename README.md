@@ -111,6 +111,7 @@ the flow, each with the make target that measured it.
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 324.5 adapted against 326.2 with the factory taps and 437.9 with the detuned taps held; 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
 | `crz_fdts_syn` (8-lane FDTS) layout, ASAP7, 425 MHz | 30,023 cells, 3,809 um2, setup slack +489 ps (slow) and +1,115 ps (fast), hold slack +50 ps and +17 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_fdts_syn` |
 | `crz_control_syn` (register block with its zone table) layout, ASAP7, 425 MHz | 24,935 cells, 3,236 um2 and four macros of 1,404 um2, setup slack +472 ps (slow) and +698 ps (fast), hold slack +81 ps and +6.5 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_control_syn` |
+| `crz_mgr_sched_syn` (sector manager scheduler) layout, ASAP7, 425 MHz | 2,339 cells, 193 um2, setup slack +30.6 ps (slow) and +497 ps (fast), hold slack +79 ps and +42 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_mgr_sched_syn` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
 | Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops after the retiming of the fit: `u_loop_acq` +358 ps, `u_timing_loop` +536 ps, `u_gain_loop` +485 ps at 8 lanes and +401 ps, +541 ps, +446 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
