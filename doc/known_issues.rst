@@ -29,8 +29,8 @@ Targets missed
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with
        the other units stubbed (``make -C syn synth-units``, :doc:`results`). Paths across a
        group boundary are timed only to or from the stub registers, the runs use the flow's area
-       mapping script, and the macro address nets are not buffered. The loops pass after the
-       retiming of the fit (``GROUPS=loops``, ``u_loop_acq`` +358 ps at 8 lanes, +401 ps at 4 lanes).
+       mapping script, and the macro address nets are not buffered. The present loops pass
+       (``GROUPS=loops``, ``u_loop_acq`` +417 ps at 8 lanes, +362 ps at 4 lanes).
        The 8-lane equalizer with the LMS projection passes (+710 ps, ``GROUPS=datapath``), and its
        4-lane form was not run again. The ``decoder`` group passes in both builds (+1,016 ps at 8
        lanes, +964 ps at 4 lanes). Of the layout pieces of :doc:`layout`, the 8-lane FDTS and the
@@ -111,8 +111,8 @@ Features incomplete
      - The coarse window holds the first preamble bits, whose waveform lacks the earlier
        transitions, and the model measures a mean error of about 0.008 T besides the fold.
    * - Area of the acquisition estimator
-     - After the retiming that closed 425 MHz, ``crz_loop_acq`` holds 117,671 cells at 8 lanes
-       (75,982 before the retiming and 6,087 with the earlier window design), because each fit
+     - After the retiming that closed 425 MHz, ``crz_loop_acq`` holds 120,057 cells at 8 lanes
+       (117,671 before the rail extension and the coarse-window balance on groups, 75,982 before the retiming and 6,087 with the earlier window design), because each fit
        output takes three wide products of look-ahead coefficients and the weight multipliers
        besides. The observation path could be made narrower, which has not been tried.
    * - Read tests with closed loops

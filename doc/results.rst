@@ -399,9 +399,12 @@ path encoder on a row RAM and the LMS projection. The loops were synthesized aga
 with ``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=loops`` (and ``BLOCK=crz_rdc4``), after the
 fit was retimed with look-ahead registers. Before the retiming the 8-lane run gave -607 ps in
 ``u_loop_acq`` (75,982 cells, from the stage-D product into the frequency fit) and -575 ps in
-``u_timing_loop`` (from the fit target into the applied phase). The rows below predate the rail
-extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25 and the energy balance of the
-coarse window on groups, and the loops were not synthesized again after them.
+``u_timing_loop`` (from the fit target into the applied phase). The rows below are from the
+present loops, with the rail extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25 and
+the energy balance of the coarse window on each clock and on the groups of its first clock. The
+8-lane run took 9.4 minutes and the 4-lane run 8.9 minutes, each at 1.8 GB peak in Yosys. The
+gain loop counts 43 cells in this group against 1,484 in the table above, and the difference
+has not been traced.
 
 .. list-table::
    :header-rows: 1
@@ -413,38 +416,43 @@ coarse window on groups, and the loops were not synthesized again after them.
      - Worst path
    * - ``crz_rdc8``
      - ``u_loop_acq``
-     - 117,671
-     - +358
-     - ``u_gate.out_bits[56]`` to ``u_loop_acq/phase_weight[20]``
+     - 120,057
+     - +417
+     - ``u_loop_acq/stage_d_nu[9]`` to ``u_loop_acq/estimate[22]``
    * - ``crz_rdc8``
      - ``u_timing_loop``
      - 3,362
-     - +536
-     - to ``u_timing_loop/applied[20]``
+     - +518
+     - ``u_gate.out_bits[56]`` to ``u_timing_loop/applied[20]``
    * - ``crz_rdc8``
      - ``u_gain_loop``
      - 43
-     - +485
-     -
+     - +430
+     - ``u_loop_acq/gain_count[1]`` to ``u_gain_loop.accumulator[19]``
+   * - ``crz_rdc8``
+     - ``u_loop_error``
+     - 18,761
+     - +1,410
+     - ``u_loop_acq/dec_index_reg[0]`` to ``u_loop_error/ki_pipe[0][1]``
    * - ``crz_rdc4``
      - ``u_loop_acq``
-     - 114,006
-     - +401
-     - ``u_loop_acq/sum_k[10]`` to ``u_loop_acq/frequency_fit[21]``
+     - 115,345
+     - +362
+     - ``u_format.out_bits[707]`` to ``u_loop_acq/phase_weight[11]``
    * - ``crz_rdc4``
      - ``u_timing_loop``
      - 3,346
-     - +541
+     - +539
      - ``u_format.out_bits[707]`` to ``u_timing_loop/applied[21]``
    * - ``crz_rdc4``
      - ``u_gain_loop``
      - 43
-     - +446
-     - ``u_loop_acq/gain_count[1]`` to ``u_gain_loop.accumulator[19]``
+     - +538
+     - ``u_loop_acq/gain_count[2]`` to ``u_gain_loop.accumulator[19]``
    * - ``crz_rdc4``
      - ``u_loop_error``
-     - 9,602
-     - +1,415
+     - 9,571
+     - +1,445
      - ``u_loop_acq/dec_index_reg[0]`` to ``u_loop_error/ki_pipe[0][1]``
 
 The datapath group of ``crz_rdc8`` was synthesized again after the LMS projection
