@@ -91,12 +91,10 @@ Features incomplete
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
        tests. In ``rd_deadline_8`` (seed 1) every sector frames on mark A, and the fewest
-       second-pass iterations are 3. Its fourth sector stays close to a sync miss, because mark A
+       second-pass iterations are 4. Its fourth sector stays close to a sync miss, because mark A
        is found at distance 2 while mark B holds an error event of 10 code bits (see "Sync marks
-       lost to one error event" below). The test now fails on the iteration count of its stopped
-       second passes (see "Second-pass iterations at 8 lanes" below). ``rd_acq_corners_8``,
-       ``rd_acq_corners_4``, ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are
-       listed below. In every read test the loop codes equal the model's in every clock.
+       lost to one error event" below). ``rd_acq_corners_8``, ``rd_acq_corners_4``,
+       ``rd_asperity_sync_a_8`` and ``rd_postamble_fall_8`` fail and are listed below. In every read test the loop codes equal the model's in every clock.
    * - Unbounded slot-table proof
      - ``dv/formal/mgr_slots`` is bounded at 15 clocks from reset (``abc bmc3``), and deeper
        depths double its time with every clock. ``abc pdr`` ran for 15 minutes without a result
@@ -148,25 +146,23 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Second-pass iterations at 8 lanes
-     - ``rd_deadline_8`` and ``rd_redecode_erased_8`` fail (listed). In ``rd_deadline_8`` (seed 1)
-       the design stops the second passes of sectors 2 and 3 after 3 iterations where the model,
-       which stops them by the decoder's write-back rule, reports 4. The design's corrected bits
-       and data equal the model's decoder after 41 layers in both, which puts the start of their
-       iterations about 240 to 290 clocks later than the model's. ``rd_redecode_erased_8`` shows
-       the same in sectors 1 and 2 (run on the merge with the transition-bit sync search).
-       Sectors 0 and 1 of ``rd_deadline_8`` agree on the iteration count, and the design stops
-       sector 1 two layers later than the model. In the model's schedule the first pass of each
-       later sector waits for the output slot of the sector two ahead, so a late release of that
-       slot delays every later first pass and replay. With the read-data port never stalled, the
-       1,024 words of every sector take 1,276 clocks in ``rd_throughput_8`` and
-       ``rd_deadline_8`` (``make test``), and the status follows 9 clocks after the last word,
-       against 1,024 clocks and 2 to 3 in :doc:`units/read_output` (Latency). That is the likely
-       cause, but it was not confirmed. The 4-lane packets take 1,276 clocks as well
-       (``rd_throughput_4``), and in ``rd_deadline_4`` the iteration counts agree.
-       ``rd_throughput_8`` and ``rd_throughput_4`` printed only the bit rate over the whole run and
-       passed. They now check one word per clock in every packet and are listed. The cases are listed with their clocks in "Read-chain
-       cases against the specification" at the top of the tree.
+   * - Second-pass iterations after the read-output fix
+     - The read output used to take 1,276 clocks for the 1,024 words of a packet with the
+       read-data port never stalled, because its 16-word FIFO was shorter than the 20-clock credit
+       round trip. The FIFO now holds 24 words, and every packet of ``rd_throughput_8``,
+       ``rd_throughput_4``, ``rd_deadline_8`` and ``rd_deadline_4`` takes 1,024 clocks (seed 1).
+       The status reaches the chip's status port 4 clocks after the last word in these tests,
+       against 2 to 3 in :doc:`units/read_output` (Latency). ``rd_deadline_8`` now passes, with the
+       design's stopped second passes within one layer of the model's.
+       ``rd_redecode_erased_8`` still fails (listed). Its second passes of sectors 1 and 2 stop
+       after 3 iterations where the model reports 4, the design's data equals the model's decoder
+       after 31 to 45 layers against the model's 52 and 51, and its packets take 1,427 to 1,527
+       clocks. ``rd_deadline_4`` now fails (listed). The design's stopped second passes run 2 to
+       7 layers beyond the model's, and sector 2 reports 15 iterations where the model reports 14.
+       The model starts each packet 8 clocks after the read output takes the sector, while the
+       design's pipeline (two column reads, the extraction stage and 17 decoder stages) puts its
+       first word about 24 clocks after. This has not been ruled out as the cause. The cases are listed with their clocks in "Read-chain cases against the
+       specification" at the top of the tree.
    * - Planted fault M37 survives
      - M37 holds the format unit's first pipeline valid high during reset, so one extra word of
        zeros reaches the preamble, sync and frame delay stages in the first clock after a reset.

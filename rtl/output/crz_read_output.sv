@@ -16,7 +16,9 @@ module crz_read_output
   localparam int unsigned PAIRS = MOD_WORDS / 2;
   localparam int unsigned PAIR_IDX_W = $clog2(PAIRS + 1);
   localparam int unsigned COL_ADDR_W = $clog2(LDPC_INFO_COLS);
-  localparam int unsigned FIFO_DEPTH = 16;
+  // A credit takes 20 clocks to come back through the extraction stage, the decoders and the
+  // FIFO, so the FIFO must hold at least 20 words to sustain one word per clock.
+  localparam int unsigned FIFO_DEPTH = 24;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned COLQ_DEPTH = 3;
   localparam int unsigned WORD_IDX_W = $clog2(SECTOR_WORDS + 2);
@@ -316,7 +318,6 @@ module crz_read_output
 
   // Judge the sector
   logic        crc_ok;
-  logic        crc_wait;
   crz_result_e verdict;
 
   crz_status_t status_word;
@@ -353,7 +354,6 @@ module crz_read_output
       state           <= ST_IDLE;
       sector          <= '0;
       aborted         <= 1'b0;
-      crc_wait        <= 1'b0;
       sector_freed    <= 1'b0;
       desc.free_valid <= 1'b0;
       desc.free_slot  <= 1'b0;
@@ -361,7 +361,6 @@ module crz_read_output
       status.status   <= '0;
     end else begin
       desc.free_valid <= 1'b0;
-      crc_wait        <= 1'b0;
 
       if (cfg.chan_rst && (state == ST_PRIME || state == ST_RUN || state == ST_DRAIN)) begin
         aborted <= 1'b1;
@@ -396,8 +395,7 @@ module crz_read_output
             if (aborted) begin
               state <= (pushed_count == 0) ? ST_FLUSH : ST_PAD;
             end else begin
-              state    <= ST_FLUSH;
-              crc_wait <= 1'b1;
+              state <= ST_FLUSH;
             end
           end
         end
@@ -410,7 +408,7 @@ module crz_read_output
         end
 
         ST_FLUSH: begin
-          if (fifo_empty && !crc_wait) begin
+          if (fifo_empty) begin
             state         <= ST_STATUS;
             status.valid  <= 1'b1;
             status.status <= status_word;
