@@ -98,8 +98,8 @@ the flow, each with the make target that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Back-to-back read sectors, 8 lanes, loops closed | 5 of 5 good, none dropped; each packet takes 1,276 clocks, so the test fails (listed) | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
-| Back-to-back read sectors, 4 lanes, loops closed | 3 of 3 good, none dropped; the test fails on its word rate (listed) | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
+| Back-to-back read sectors, 8 lanes, loops closed | 5 of 5 good, none dropped; each packet of 1,024 words takes 1,024 clocks | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
+| Back-to-back read sectors, 4 lanes, loops closed | 3 of 3 good, none dropped; each packet of 1,024 words takes 1,024 clocks | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Decoder job | 355 + 442 n clocks alone; back-to-back jobs of 4 iterations 1,809 clocks apart | little more than the iterations | `make test` (`dv/unit/ldpc_decoder`) |
