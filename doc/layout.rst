@@ -284,7 +284,8 @@ page.
 
 The scheduler (``crz_mgr_sched_syn``) passed on its first run, with a die of 52 um square. Its
 total negative slack is 0 at every corner, and the run took 56 minutes (13 of them in flow steps)
-and peaked at 3.0 GB. Its gate-level runs on the layout netlist were not done.
+and peaked at 3.0 GB. Its layout netlist passes the Icarus run from X and the twelve 8-lane
+manager tests (Gate-level results below).
 
 The slot table (``crz_mgr_slots_syn``) did not pass. At 17 % utilization its pins fit, and it was
 placed with 2,595 um2 of cells, but clock-tree synthesis stopped in hold repair with "Max buffer
@@ -494,6 +495,12 @@ Gate-level results
        seed 1
      - ``make gls-crz_mgr_slots_syn``
    * - ``crz_mgr_sched_syn``
+     - ``6_final.v``
+     - 130 clocks, one job offered, no unknown control clock, passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
+     - ``make gls-crz_mgr_sched_syn GLS_NETLIST=<layout run>/6_final.v``
+   * - ``crz_mgr_sched_syn``
      - ``1_2_yosys.v``
      - 130 clocks, one job offered, passed
      - ``mgr_basic`` seed 1 passed
@@ -503,6 +510,11 @@ Gate-level results
      - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
      - ``mgr_basic`` seed 1 passed
      - ``make gls-crz_mgr_erase_syn``
+   * - ``crz_sd_acs_syn``
+     - ``1_2_yosys.v``
+     - 2,061 clocks, 1,974 compared, passed
+     - ``sd_live_8`` seeds 1 and 2 passed
+     - ``make gls-crz_sd_acs_syn``
    * - ``crz_dec_issue_syn``
      - ``1_2_yosys.v``
      - 3,439 clocks, 1,768 edges issued and read back, 631 clocks held back by pending columns,
