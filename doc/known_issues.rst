@@ -48,11 +48,11 @@ Targets missed
        the remaining units have no layout piece. The decoder datapath cannot be reduced, because
        ``LDPC_Z`` is a package constant rather than a parameter.
    * - CI time on a 2-core machine
-     - Missed. The last cold measurement (fresh clone, empty ``HOME`` and ``CCACHE_DIR``, the
-       targets of ``make ci`` one after the other with ``JOBS=2``) used 177 CPU-minutes on the
-       8-core machine at a load average of 12 to 21, against the budget of 100. The pieces that
-       were also measured earlier took about 1.5 times their earlier CPU time in that run, so the
-       figure on an idle machine is likely near 118, which was not measured. Most of it is
+     - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
+       8-core machine with nothing else running) used 183 CPU-minutes (10,535 s user and 442 s
+       system) in 30.5 minutes and ended with 211 passed and 0 failed, against the budget of 100.
+       On 2 cores that is at least 92 minutes of the 2-hour limit. An earlier measurement of the
+       targets one after the other with ``JOBS=2`` on the loaded machine gave 177. Most of it is
        top-level seeds (53 CPU-minutes), unit builds (29), the two whole-chip builds (30), the
        planted faults (22) and the proofs (13). No test, proof or planted fault was dropped.
    * - Long-run gain wander under equalizer adaptation
@@ -119,8 +119,8 @@ Features incomplete
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
        tests. In ``rd_deadline_8`` (seed 1) every sector frames on mark A, and the fewest
        second-pass iterations are 4, and the test passes (see "Second-pass iterations after the
-       read-output fix" below). ``rd_deadline_4``, ``rd_redecode_erased_8`` and ``rd_k_run_8`` fail
-       and are listed below. On the
+       read-output fix" below). ``rd_deadline_4`` and ``rd_redecode_erased_8`` fail and are listed
+       below. On the
        loops of this tree the 44 tests of the read testbench (the read tests of ``make test``, seed
        1) compare 3,073,515 clocks of loop codes with the model, and none differs. After the groups
        of the coarse window were tested in its first clock alone, the 26 tests of the 8-lane build
@@ -218,12 +218,16 @@ Failing or unexplained checks
        first-clock group that reads low in the noise moves the coarse window, the gain load and
        the fit one clock later. A preamble read 12 dB low is the most exposed. How often this
        happens has not been counted.
-   * - ``rd_k_run_8``
-     - Fails (listed). The test checks the lock at the end of the preamble and the jitter over
-       the data field of each sector. Its sector at -1000 ppm, whose data field repeats the
-       longest zero run of the modulation code (k = 16), gives 3.70 % T RMS of jitter against the
-       3 % target, with a mean offset of -1.28 % T, the phase and gain locked and the sector
-       good. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.01 and 1.10 %).
+   * - Jitter over the longest k run at 8 lanes
+     - ``rd_k_run_8`` checks the lock at the end of the preamble and the jitter over the data
+       field of each sector. Its sector at -1000 ppm, whose data field repeats the longest zero
+       run of the modulation code (k = 16), gave 3.70 % T RMS of jitter against the 3 % target,
+       with a mean offset of -1.28 % T, the phase and gain locked and the sector good, and the
+       test was listed. With the deeper read-output FIFO the same sector gives 2.85 % (mean
+       -1.13 %) on seed 1 in ``make test``, and the test passes and is no longer listed. The
+       loops did not change between the two runs, and why the sector reads differently has not
+       been traced. The margin is small, and ``make acq_k_run`` on the read model still fails in 5
+       of its 7 cases. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.01 and 1.10 %).
        The cause was traced on the read model (``make acq_k_run``, :doc:`results`). The repeated
        data field holds 0.23 NRZ transitions per bit against 0.45 for random data, and 34 % of
        its bits enter the timing error with a nonzero level against 79 %, so the detector slope

@@ -1762,7 +1762,14 @@ With the decoder's ``out_valid`` flop fed from an unreset datapath flop, the run
 CI time
 -------
 
-The last full ``.ci/run``, on the merged tree in a fresh clone with an empty ``HOME`` and a cold
+The last full ``.ci/run``, in a fresh clone with an empty ``HOME`` and a cold ``ccache`` on the
+8-core machine with nothing else running, ended with 211 passed and 0 failed (lint 4, test 159,
+coverage 7, mutants 31 with M37 proved equivalent, elab 2, formal 8). It took 30.5 minutes and
+used 183 CPU-minutes (10,535 s user and 442 s system, ``/usr/bin/time -v``), against the budget of
+100. Its peak resident set was 5.1 GB. Where the 43 CPU-minutes above the run before went has not
+been measured target by target.
+
+The run before that, on the merged tree in a fresh clone with an empty ``HOME`` and a cold
 ``ccache``, ended with 203 passed and 0 failed (lint 4, test 152, coverage 7, mutants 30 with M37
 a listed survivor, elab 2, formal 8). It took 23 minutes on the 8-core machine, with two unit
 synthesis runs beside it, and used 140 CPU-minutes (7,923 s user and 483 s system, measured with

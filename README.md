@@ -48,11 +48,11 @@ runner starts the longest builds and seeds first. `make acq` (the full acquisiti
 `make acq_model` (the same sweep on the C read model alone), `make acq_phase` (the estimator error
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
 CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
-OpenROAD flow and the gate-level benches. The last cold measurement ran the targets of `make ci`
-one after the other with `JOBS=2` on the loaded 8-core machine and ended with 204 passed and 0
-failed. The sum of the targets used 177 CPU-minutes (`make test` 130, `make mutants` 22,
-`make formal` 13, `make elab` 9, `make lint` 2), over the budget of 100 that a 2-core machine
-sets (`doc/results.rst`, `doc/known_issues.rst`).
+OpenROAD flow and the gate-level benches. The last cold `.ci/run` (fresh clone, empty `HOME`, cold
+`ccache`, 8 cores) ended with 211 passed and 0 failed in 30.5 minutes and used 183 CPU-minutes
+(10,535 s user, 442 s system), over the budget of 100 that a 2-core machine sets. A measurement of
+the targets one by one with `JOBS=2` gave `make test` 130 CPU-minutes, `make mutants` 22,
+`make formal` 13, `make elab` 9 and `make lint` 2 (`doc/results.rst`, `doc/known_issues.rst`).
 
 ## Features in this release
 
