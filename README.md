@@ -103,7 +103,7 @@ the flow, each with the make target that measured it.
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
 | Decoder job | 355 + 442 n clocks alone; back-to-back jobs of 4 iterations 1,809 clocks apart | little more than the iterations | `make test` (`dv/unit/ldpc_decoder`) |
-| Second-pass iterations, every sector failing its first pass, reset caps | 3 at 8 lanes, 14 at 4 lanes; two 8-lane passes stop an iteration before the model's (listed) | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
+| Second-pass iterations, every sector failing its first pass, reset caps | 4 at 8 lanes, equal to the model; at 4 lanes the stopped passes run 2 to 7 layers beyond the model's, and one reports 15 iterations against 14 (listed) | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.43 dB with the loops closed (floating point 23.11 dB, fixed point 23.54 dB) | within 0.5 dB | `make accuracy` (`dv/accuracy/accuracy.rst`) |
 | Acquisition in a 160-bit preamble, 8 lanes | 44 of 45 sweep points locked, 45 of 45 sectors good, no slip; the miss is a gain 1.1 dB off at +500 ppm, -6 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
