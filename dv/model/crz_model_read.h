@@ -248,6 +248,7 @@ typedef struct {
 
 #define CRZ_LOOP_RING 64
 #define CRZ_LOOP_SYNC_BITS 1024
+#define CRZ_LOOP_LEVEL_CLOCKS 16
 
 typedef struct {
   uint8_t ok;
@@ -315,6 +316,11 @@ typedef struct {
 
   /* decision-directed updates by dec clock, applied five clocks later */
   crz_loop_update update[CRZ_LOOP_RING];
+
+  /* lanes with a level in the last valid dec clocks, for the timing-error doubling */
+  uint8_t level_lanes[CRZ_LOOP_LEVEL_CLOCKS];
+  int level_slot;
+  long level_sum;
 
   /* previous dec clock */
   uint8_t previous_valid;

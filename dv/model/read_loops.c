@@ -436,8 +436,21 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
 
 /* Decision-directed errors */
 
+/* Lanes with a level over the last valid dec clocks, this one included */
+static long level_window(crz_loops *loops, int start, int counted)
+{
+  if (start) {
+    memset(loops->level_lanes, 0, sizeof(loops->level_lanes));
+    loops->level_sum = 0;
+  }
+  loops->level_sum += counted - loops->level_lanes[loops->level_slot];
+  loops->level_lanes[loops->level_slot] = (uint8_t)counted;
+  loops->level_slot = (loops->level_slot + 1) % CRZ_LOOP_LEVEL_CLOCKS;
+  return loops->level_sum;
+}
+
 /* Error terms of one dec clock, and the update it asks for (ok is decided by the caller) */
-static void dec_errors(const crz_loops *loops, int lanes, const crz_live_bank *bank,
+static void dec_errors(crz_loops *loops, int lanes, const crz_live_bank *bank,
                        const crz_live_lanes *dec, crz_loop_update *update)
 {
   int x[CRZ_MAX_LANES + 3];
@@ -445,6 +458,7 @@ static void dec_errors(const crz_loops *loops, int lanes, const crz_live_bank *b
   int has_before;
   long timing = 0;
   long gain = 0;
+  int counted = 0;
   int i;
 
   /* decisions of the last lanes of the previous clock, or zeros */
@@ -465,10 +479,16 @@ static void dec_errors(const crz_loops *loops, int lanes, const crz_live_bank *b
     long y = dec->data[i];
     long y_previous = i > 0 ? dec->data[i - 1] : y_before;
 
-    if (i > 0 || (has_before && !loops->previous_erase))
+    if (i > 0 || (has_before && !loops->previous_erase)) {
       timing += y_previous * level - y * level_before;
+      counted += level != 0 || level_before != 0;
+    }
     gain += y * level - 16 * level * level;
   }
+
+  /* double the timing error while fewer than half the lanes carry a level */
+  if (level_window(loops, dec->tag.start, counted) < (long)CRZ_LOOP_LEVEL_CLOCKS / 2 * lanes)
+    timing *= 2;
   update->timing_error = (int32_t)timing;
   update->gain_error = (int32_t)gain;
 }
