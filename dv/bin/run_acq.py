@@ -182,8 +182,9 @@ def k_run_sweep(sectors, seed):
                                   text=True)
             log.write(done.stdout)
             rows = [line for line in done.stdout.splitlines() if line.startswith("k run row")]
-            jitters = [float(re.search(r"jitter ([\d.]+)", row).group(1)) for row in rows]
-            over = sum(j >= 3.0 for j in jitters)
+            jitters = [re.search(r"jitter ([\d.]+) ", row) for row in rows]
+            # a sector without a jitter figure counts as one over the target
+            over = sum(not j or not float(j.group(1)) < 3.0 for j in jitters)
             total = [line for line in done.stdout.splitlines() if line.startswith("k run: ")]
             print(total[-1] if total else f"acq_k_run: {lanes} lanes {ppm} ppm: no summary",
                   flush=True)

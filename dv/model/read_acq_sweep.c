@@ -226,9 +226,9 @@ static void measure_timing(const sweep_state *state, sweep_point *point)
       double gain_error = 0.1 * (state->gain[k / state->lanes] - state->gain_default) +
                           state->gain_error_db;
       lock_count++;
-      if (fabs(error) > LOCK_PHASE)
+      if (!(fabs(error) <= LOCK_PHASE))
         point->phase_locked = 0;
-      if (fabs(gain_error) > LOCK_GAIN_DB)
+      if (!(fabs(gain_error) <= LOCK_GAIN_DB))
         point->gain_locked = 0;
       if (fabs(error) > fabs(point->lock_phase_error))
         point->lock_phase_error = error;
@@ -253,7 +253,9 @@ static void measure_timing(const sweep_state *state, sweep_point *point)
   }
   point->jitter_mean = sum / count;
   point->jitter_rms = square / count - point->jitter_mean * point->jitter_mean;
-  point->jitter_rms = point->jitter_rms > 0.0 ? sqrt(point->jitter_rms) : 0.0;
+  point->jitter_rms = point->jitter_rms > 0.0 ? sqrt(point->jitter_rms) : point->jitter_rms;
+  if (point->jitter_rms < 0.0)
+    point->jitter_rms = 0.0;
   point->slipped = point->drift > SWEEP_SLIP_LIMIT;
 }
 
@@ -305,8 +307,9 @@ static int read_point(sweep_state *state, double ppm, double gain_db, double pha
 
 static int point_missed(const sweep_point *point)
 {
+  /* compare so that a jitter that is not a number counts as a miss */
   return !point->good || !point->gain_locked || !point->phase_locked || point->slipped ||
-         point->jitter_rms >= SWEEP_JITTER_TARGET;
+         !(point->jitter_rms < SWEEP_JITTER_TARGET);
 }
 
 static void print_point(const char *name, const sweep_point *point)

@@ -378,7 +378,8 @@ module crz_rd_tb;
     end
     jitter_mean = sum / real'(count);
     jitter_rms = square / real'(count) - jitter_mean * jitter_mean;
-    jitter_rms = jitter_rms > 0.0 ? $sqrt(jitter_rms) : 0.0;
+    // keep a jitter that is not a number, so that the checks below fail on it
+    jitter_rms = jitter_rms > 0.0 ? $sqrt(jitter_rms) : (jitter_rms < 0.0 ? 0.0 : jitter_rms);
     slipped = worst_drift > SLIP_LIMIT;
   endtask
 
@@ -399,7 +400,7 @@ module crz_rd_tb;
       fail($sformatf("%s: gain not locked at the end of the preamble (%0.1f dB)", name,
                      lock_gain_error));
     if (slipped) fail($sformatf("%s: cycle slip (drift %0.3f T)", name, worst_drift));
-    if (jitter_rms >= JITTER_TARGET)
+    if (!(jitter_rms < JITTER_TARGET))
       fail($sformatf("%s: jitter %0.2f %% T RMS, at or over the %0.0f %% target", name,
                      100.0 * jitter_rms, 100.0 * JITTER_TARGET));
   endfunction
@@ -1417,7 +1418,7 @@ module crz_rd_tb;
       else read_point(0, name, good, offset_points[o], corner_start(points));
       points++;
       if (jitter_rms > worst) worst = jitter_rms;
-      if (!good || !gain_locked || !phase_locked || slipped || jitter_rms >= JITTER_TARGET) begin
+      if (!good || !gain_locked || !phase_locked || slipped || !(jitter_rms < JITTER_TARGET)) begin
         misses++;
         fail($sformatf("point %s missed", name));
       end
