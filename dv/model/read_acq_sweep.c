@@ -209,9 +209,17 @@ static void measure_timing(const sweep_state *state, sweep_point *point)
   point->preamble_sample = -1;
   for (k = 0; k < state->samples; k++) {
     double instant = state->instant[k];
-    long offset = (long)floor(instant) - state->track_position;
-    double error = crz_chan_timing_error(instant);
+    long offset;
+    double error;
     int clipped = state->sample[k] == 31 || state->sample[k] == -32;
+
+    /* spoil the jitter on a sample without a finite instant, so the point is missed */
+    if (!isfinite(instant)) {
+      sum = NAN;
+      continue;
+    }
+    offset = (long)floor(instant) - state->track_position;
+    error = crz_chan_timing_error(instant);
 
     if (offset == 0 && point->preamble_sample < 0)
       point->preamble_sample = k;

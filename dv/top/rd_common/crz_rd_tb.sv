@@ -339,6 +339,11 @@ module crz_rd_tb;
     preamble_sample = -1;
 
     foreach (gate_instant[k]) begin
+      // spoil the jitter on a sample whose instant is not a number, so the gate fails
+      if (gate_instant[k] != gate_instant[k]) begin
+        sum = gate_instant[k];
+        continue;
+      end
       offset = longint'($floor(gate_instant[k])) - sector_start;
       error = crz_chan_timing_error(gate_instant[k]);
       if (offset == 0 && preamble_sample < 0) preamble_sample = k;
