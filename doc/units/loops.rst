@@ -628,7 +628,22 @@ or clock t carries ``dec.tag.start``, and lane 0 then has no previous sample. Th
 
 where y is ``dec.y``. Lane 0 is left out of e_t when it has no previous sample or that sample
 is erased. e_t is positive when the sampling is late, and e_g is positive when the gain is too
-high. Their widths are 17 and 18 bits signed.
+high. e_g is 18 bits signed.
+
+The timing error that reaches the loop is e_t or 2 e_t, chosen by the share of lanes that carry
+a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is
+the number of counted lanes. W(t) is the sum of n over the last 16 valid ``dec`` clocks up to and
+including t, in which a valid clock before the last ``dec.tag.start`` (counted from t, the start
+clock itself included) or before a reset counts as 0. A clock with an erased lane counts like any
+other. When W(t) < 8 LANES, the loop takes 2 e_t, and otherwise e_t. The result is 18 bits
+signed, and it is named e_t in the rest of this page.
+
+The doubling is needed because the slope of e_t depends on the data. For random data 79 % of the
+lanes carry a level, and over a data field that repeats the longest zero run of the modulation
+code (k = 16) only 34 %, so the slope falls to about 0.28 of the design value. At that slope the
+loop takes most of the sector to pull in the frequency that the fit leaves, and the jitter over
+such a field exceeds 3 % T RMS at 8 lanes (``make acq_k_run``). Over random data W stays far above
+the threshold, so the loop gain of random data is unchanged.
 
 A ``dec`` clock t gives an update, applied in clock u = t+5, when all of these hold:
 
@@ -739,14 +754,17 @@ the clock sums and ν(a) from ``next_data`` (a-1), the sums and the estimate (a)
 advance (a+1). The window pipeline has these stages after the group registers of clock a: clock
 sums (a+1), window sums and their negations (a+2), four CORDIC stages of two iterations each (a+3
 to a+6). The decision-directed pipeline has the levels L (t+1), the products (t+2), the lane
-differences and pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5).
+differences and pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane
+count n(t) is registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane
+sums.
 
 Reset
 -----
 
 ``rst_n`` low or ``cfg.chan_rst`` high sets P, FI, R and U to 0, GA to 128 x 4,096, the mode to
 acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
-history of the previous ``dec`` clock and every pipeline valid bit are cleared.
+history of the previous ``dec`` clock, the lane counts of W and every pipeline valid bit are
+cleared.
 
 Lock criterion
 --------------
@@ -871,7 +889,9 @@ Tests
      - About 45 sectors per seed with random zones, 2T preambles of random amplitude (one
        sector in four past the ADC rail), phase and drift or none at all, starting inside a
        clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
-       in four, gap fields in half of them, random data, flag bursts, a decision stream that
+       in four, gap fields in half of them, random data, or in one sector in three long runs
+       read through a target of the form [g, 0, -g] so that the timing error is doubled in
+       part of the sector, flag bursts, a decision stream that
        overlaps the next sector's start, erasure bursts, sync pulses, timing and gain freezes,
        RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and ``freq`` are
        compared every clock with a testbench reference.
@@ -879,7 +899,7 @@ Tests
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
        clock alone (2 to 6 per seed) and takes coarse windows with a weak group in a later clock
-       (4 to 8).
+       (4 to 8). Every seed has 361 to 616 doubled timing updates, and at least 50 are required.
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -21,6 +21,10 @@ module crz_loop_error
   localparam int unsigned LANE_G_W = PRODUCT_W + 2;
   localparam int unsigned PAIRS = LANES / 2;
   localparam int unsigned STAGES = 4;
+  localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned SPAN = 16;
+  localparam int unsigned WINDOW_W = $clog2(SPAN * LANES + 1);
+  localparam int unsigned SUM_W = TIMING_ERROR_W - 1;
 
   crz_target_t target;
 
@@ -44,6 +48,14 @@ module crz_loop_error
   logic [SQUARE_W-1:0] energy_term[LANES];
 
   logic signed [LANE_T_W+1:0] timing_pair[PAIRS];
+
+  logic first_enters;
+  logic [1:0] count_valid;
+  logic [1:0] count_start;
+  logic [COUNT_W-1:0] lane_count;
+  logic [COUNT_W-1:0] count_history[SPAN];
+  logic [WINDOW_W-1:0] window_count;
+  logic sparse;
   logic signed [LANE_G_W+1:0] gain_pair[PAIRS];
 
   logic update_pipe[STAGES];
@@ -93,6 +105,7 @@ module crz_loop_error
       end
       level[i] <= (i == 0 && !first_usable) ? '0 : sum;
     end
+    first_enters <= first_usable;
     sample[0] <= first_usable ? previous_y : '0;
     for (int i = 0; i < LANES; i++) sample[i+1] <= $signed(dec.y[i]);
   end
@@ -104,6 +117,46 @@ module crz_loop_error
       early_term[i]  <= PRODUCT_W'(sample[i+1]) * PRODUCT_W'(level[i]);
       gain_term[i]   <= PRODUCT_W'(sample[i+1]) * PRODUCT_W'(level[i+1]);
       energy_term[i] <= SQUARE_W'(SQUARE_W'(level[i+1]) * SQUARE_W'(level[i+1]));
+    end
+  end
+
+  // Count the lanes that carry a level
+  always_ff @(posedge clk) begin
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < LANES; i++)
+      if ((i > 0 || first_enters) && (level[i] != '0 || level[i+1] != '0)) count += COUNT_W'(1);
+    lane_count <= count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      count_valid <= '0;
+      count_start <= '0;
+    end else begin
+      count_valid <= {count_valid[0], dec.valid};
+      count_start <= {count_start[0], dec.valid && dec.tag.start};
+    end
+  end
+
+  // Sum the counts of the last 16 valid clocks of the sector
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      for (int n = 0; n < SPAN; n++) count_history[n] <= '0;
+      window_count <= '0;
+      sparse <= 1'b0;
+    end else if (count_valid[1]) begin
+      logic [WINDOW_W-1:0] next;
+      if (count_start[1]) begin
+        next = WINDOW_W'(lane_count);
+        for (int n = 1; n < SPAN; n++) count_history[n] <= '0;
+      end else begin
+        next = window_count + WINDOW_W'(lane_count) - WINDOW_W'(count_history[SPAN-1]);
+        for (int n = 1; n < SPAN; n++) count_history[n] <= count_history[n-1];
+      end
+      count_history[0] <= lane_count;
+      window_count <= next;
+      sparse <= next < WINDOW_W'(SPAN / 2 * LANES);
     end
   end
 
@@ -123,15 +176,17 @@ module crz_loop_error
 
   // Sum the pairs
   always_ff @(posedge clk) begin
-    logic signed [TIMING_ERROR_W-1:0] timing_sum;
-    logic signed [  GAIN_ERROR_W-1:0] gain_sum;
+    logic signed [SUM_W-1:0] timing_sum;
+    logic signed [GAIN_ERROR_W-1:0] gain_sum;
     timing_sum = '0;
     gain_sum   = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      timing_sum += TIMING_ERROR_W'(timing_pair[p]);
+      timing_sum += SUM_W'(timing_pair[p]);
       gain_sum += GAIN_ERROR_W'(gain_pair[p]);
     end
-    timing_error <= timing_sum;
+
+    // Double the slope of a sparse data field
+    timing_error <= sparse ? TIMING_ERROR_W'(timing_sum) <<< 1 : TIMING_ERROR_W'(timing_sum);
     gain_error   <= gain_sum;
   end
 

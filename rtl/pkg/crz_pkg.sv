@@ -40,7 +40,7 @@ package crz_pkg;
   localparam int signed LLR_MAX = 31;
   localparam int unsigned FREQ_W = 20;
   localparam int unsigned PHASE_ACC_W = 20;
-  localparam int unsigned TIMING_ERROR_W = 17;
+  localparam int unsigned TIMING_ERROR_W = 18;
   localparam int unsigned GAIN_ERROR_W = 18;
 
   // Noise-predictive soft detector

@@ -131,6 +131,8 @@ module tb_loops
   int give_ups;
   int timing_updates;
   int gain_updates;
+  int doubled_updates;
+  int sparse_sectors;
   int frozen_sectors;
   int resets;
   int large_steps;
@@ -230,13 +232,23 @@ module tb_loops
       int faded;
       bit gap;
       bit bank;
+      bit sparse;
       crz_retry_e retry;
 
       // Change the next sector's bank during the gap
       bank = 1'(n);
+      sparse = 0;
       if (n >= 2) begin
         crz_zone_t zone;
         zone = random_zone();
+
+        // Give one sector in three long runs read through a target with zero levels
+        sparse = $urandom_range(0, 2) == 0;
+        if (sparse) begin
+          zone.target.g[0] = TARGET_W'($urandom_range(1, 7));
+          zone.target.g[1] = '0;
+          zone.target.g[2] = -zone.target.g[0];
+        end
         for (int k = c; k < CLOCKS; k++) in_bank[k][bank] = zone;
       end
       c += 8 + int'($urandom_range(0, 6));
@@ -293,6 +305,23 @@ module tb_loops
       end
 
       // Decisions of the same sector after the detector latency
+      if (sparse) begin
+        int longest, run;
+        bit value;
+        longest = int'($urandom_range(2, 16));
+        run = 0;
+        value = 0;
+        sparse_sectors++;
+        for (int k = 0; k < length; k++)
+        for (int i = 0; i < LANES; i++) begin
+          if (run == 0) begin
+            value = !value;
+            run = int'($urandom_range(1, longest));
+          end
+          in_x[c+k+DEC_DELAY][i] = value;
+          run--;
+        end
+      end
       for (int k = 0; k < length; k++) begin
         int t;
         t = c + k + DEC_DELAY;
@@ -502,6 +531,8 @@ module tb_loops
   int dd_p[CLOCKS+8];
   int dd_i[CLOCKS+8];
   int dd_g[CLOCKS+8];
+  bit dd_doubled[CLOCKS+8];
+  int lane_counts[16];
 
   longint y_at[CLOCKS];
   longint q_at[CLOCKS];
@@ -638,6 +669,24 @@ module tb_loops
           any_erase |= in_erase[c][i];
         end
 
+        // Double the timing error when few lanes of the last 16 clocks carry a level
+        dd_doubled[c+5] = 0;
+        if (in_dec_valid[c]) begin
+          int count, window;
+          count = 0;
+          for (int i = 0; i < LANES; i++)
+            if ((i > 0 || first_usable) && (levels[i] != 0 || levels[i+1] != 0)) count++;
+          if (in_dec_start[c]) for (int m = 0; m < 16; m++) lane_counts[m] = 0;
+          for (int m = 15; m > 0; m--) lane_counts[m] = lane_counts[m-1];
+          lane_counts[0] = count;
+          window = 0;
+          for (int m = 0; m < 16; m++) window += lane_counts[m];
+          if (window < 8 * LANES) begin
+            timing_error *= 2;
+            dd_doubled[c+5] = 1;
+          end
+        end
+
         lane_index = in_dec_start[c] ? 0 : (last_dec_start < 0 ? 255
             : (c - last_dec_start > 255 ? 255 : c - last_dec_start));
         ready = end_known && have_start && (c - 1 - start_clock >= end_index)
@@ -674,6 +723,7 @@ module tb_loops
       if (apply_timing) begin
         next_integrator = clamp(integrator - dd_i[c], -(1 << 23), (1 << 23) - 1);
         timing_updates++;
+        if (dd_doubled[c]) doubled_updates++;
       end
       if (apply_gain) begin
         next_accumulator = clamp(accumulator - dd_g[c], 0, (1 << 20) - 1);
@@ -898,6 +948,7 @@ module tb_loops
 
       // Commit the clock
       if (flush) begin
+        for (int m = 0; m < 16; m++) lane_counts[m] = 0;
         phase_acc = 0;
         integrator = 0;
         remaining = 0;
@@ -1034,6 +1085,8 @@ module tb_loops
     give_ups = 0;
     timing_updates = 0;
     gain_updates = 0;
+    doubled_updates = 0;
+    sparse_sectors = 0;
     frozen_sectors = 0;
     resets = 0;
     large_steps = 0;
@@ -1054,6 +1107,8 @@ module tb_loops
         large_steps, resets, bare_sectors);
     $display("tb_loops: %0d fit clocks rejected, %0d flagged clocks cancelled", rejected_clocks,
              cancels);
+    $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled",
+             sparse_sectors, doubled_updates);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
@@ -1087,6 +1142,7 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
+        && doubled_updates >= 50 && timing_updates - doubled_updates >= 50
         && large_steps >= 5 && clipped_windows >= 1
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
