@@ -477,7 +477,23 @@ gives a gain value in units of 1/8 code:
 
 .. math::
 
-   T_w = 8 \, G(a_w) + \mathrm{gain.acq\_level} - L(M_w)
+   T_w = 8 \, G(a_w) + \mathrm{gain.acq\_level} - L_w
+
+L_w = L(M_w) for every window except the coarse window, whose level is read without its first
+group (lanes 0 to 3 of its first clock). SI1' and SQ1' are SI1 and SQ1 less the I and Q of that
+group, M1' is the magnitude that the CORDIC of "Windows" gives for (SI1', SQ1'), and
+
+.. math::
+
+   L_1 = L(M_1') + 93
+
+where 93 = round(1600 log10(8/7)) restores the scale of eight groups. The first transitions of
+the preamble follow erased track and have no neighbour of the opposite sign before them, so the
+first preamble clock reads about 1 dB above the rest of the preamble, and a coarse window that
+contains it reads about 24 units (3 codes) above the later windows in both builds. At 8 lanes the
+coarse window is the only window averaged, so the whole excess went into the gain load. The
+first group carries most of it. Leaving out one group rather than the whole first clock keeps the
+scatter of the 8-lane load at that of a full window.
 
 The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g values (up to
 32, the first 32 kept):
@@ -601,7 +617,7 @@ the phase of the last preamble clock by more than 0.125 T.
 
 The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. In
 ``loop_acquire`` the phase error at the last preamble clock is 0.03 to 0.05 T RMS per point,
-with 2 and 1 lock misses in 320 sectors at 8 lanes and none at 4 lanes, and the frequency error
+with 2 and 0 lock misses in 320 sectors at 8 lanes and none at 4 lanes, and the frequency error
 after the gap field is 50 to 90 ppm RMS in both builds, above the 57 ppm computed. The model's
 phase sweep (``make acq_phase``) gives 66 to 104 ppm at 8 lanes and 62 to 80 ppm at 4 lanes,
 with a mean that follows the folded third harmonic of the coarse window. The sweep over the full
@@ -753,8 +769,10 @@ difference d(a) (clock a-4), the table look-ups and C_r, S_r (a-3), the referenc
 the clock sums and ν(a) from ``next_data`` (a-1), the sums and the estimate (a), and the phase
 advance (a+1). The window pipeline has these stages after the group registers of clock a: clock
 sums (a+1), window sums and their negations (a+2), four CORDIC stages of two iterations each (a+3
-to a+6). The decision-directed pipeline has the levels L (t+1), the products (t+2), the lane
-differences and pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane
+to a+6). The sums without the first group are registered with the window sums and pass a
+second CORDIC that keeps x and y alone, so L_1 is ready in the same clock as L(M1). The
+decision-directed pipeline has the levels L (t+1), the products (t+2), the lane differences and
+pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane
 count n(t) is registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane
 sums.
 
@@ -899,7 +917,8 @@ Tests
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
        clock alone (2 to 6 per seed) and takes coarse windows with a weak group in a later clock
-       (4 to 8). Every seed has 361 to 616 doubled timing updates, and at least 50 are required.
+       (4 to 8). Every seed has 361 to 616 doubled timing updates (at least 50 are required) and
+       29 to 41 coarse gain values read without the first group (at least 5).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -20,6 +20,7 @@ module crz_loop_acq
   localparam int unsigned GROUP_SHIFT = GROUPS == 2 ? 1 : 0;
   localparam int unsigned WINDOW = 8 / GROUPS;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
+  localparam int unsigned TRIM_LEVEL = 93;
   localparam int unsigned LAST_COARSE = LANES == 8 ? 39 : 87;
   localparam int unsigned GAIN_SPAN = LANES == 8 ? 10 : 25;
   localparam int unsigned FIT_SPAN = LANES == 8 ? 40 : 80;
@@ -179,6 +180,14 @@ module crz_loop_acq
   logic [CLOCK_W-1:0] next_e;
   logic [CLOCK_W-1:0] next_r;
   logic [CLOCK_W-1:0] next_group_e[GROUPS];
+  logic signed [CLOCK_W-1:0] next_lead_i;
+  logic signed [CLOCK_W-1:0] next_lead_q;
+  logic signed [CLOCK_W-1:0] now_lead_i;
+  logic signed [CLOCK_W-1:0] now_lead_q;
+  logic signed [CLOCK_W-1:0] clock_lead_i;
+  logic signed [CLOCK_W-1:0] clock_lead_q;
+  logic signed [CLOCK_W-1:0] hist_lead_i[WINDOW];
+  logic signed [CLOCK_W-1:0] hist_lead_q[WINDOW];
   logic signed [CLOCK_W-1:0] now_i;
   logic signed [CLOCK_W-1:0] now_q;
   logic [CLOCK_W-1:0] now_e;
@@ -202,8 +211,13 @@ module crz_loop_acq
   logic [SUM_W-1:0] window_e;
   logic [SUM_W-1:0] window_r;
   logic window_like;
+  logic signed [SUM_W-1:0] trim_i;
+  logic signed [SUM_W-1:0] trim_q;
+  logic signed [SUM_W-1:0] trim_ni;
+  logic signed [SUM_W-1:0] trim_nq;
 
   cordic_t cordic[4];
+  cordic_t trim_cordic[4];
 
   logic [INDEX_W-1:0] index_reg;
   logic [INDEX_W-1:0] index_now;
@@ -301,6 +315,11 @@ module crz_loop_acq
   logic [5:0] log_mantissa;
   logic log_zero;
   logic [LOG_W-1:0] level;
+  logic [3:0] trim_exponent;
+  logic [5:0] trim_mantissa;
+  logic trim_zero;
+  logic [LOG_W-1:0] trim_level;
+  logic gain_coarse_pipe[6];
   logic signed [GAIN_SUM_W-1:0] gain_sum;
   logic [5:0] gain_count;
   logic gain_pending;
@@ -329,6 +348,8 @@ module crz_loop_acq
     next_q = '0;
     next_e = '0;
     next_r = '0;
+    next_lead_i = '0;
+    next_lead_q = '0;
     for (int g = 0; g < GROUPS; g++) begin
       logic signed [DIFF_W-1:0] w[4];
       logic signed [DIFF_W-1:0] diff02;
@@ -337,6 +358,10 @@ module crz_loop_acq
       diff02 = w[0] - w[2];
       diff31 = w[3] - w[1];
       next_group_e[g] = magnitude_of(diff02) + magnitude_of(diff31);
+      if (g == 0) begin
+        next_lead_i = CLOCK_W'(diff02);
+        next_lead_q = CLOCK_W'(diff31);
+      end
       next_i += CLOCK_W'(diff02);
       next_q += CLOCK_W'(diff31);
       next_e += next_group_e[g];
@@ -367,6 +392,10 @@ module crz_loop_acq
     clock_r <= now_r;
     now_group_e <= next_group_e;
     clock_group_e <= now_group_e;
+    now_lead_i <= next_lead_i;
+    now_lead_q <= next_lead_q;
+    clock_lead_i <= now_lead_i;
+    clock_lead_q <= now_lead_q;
   end
 
   // Slide the window sums over the last WINDOW clocks
@@ -378,6 +407,8 @@ module crz_loop_acq
         hist_e[n] <= '0;
         hist_r[n] <= '0;
         hist_group_e[n] <= '{default: '0};
+        hist_lead_i[n] <= '0;
+        hist_lead_q[n] <= '0;
       end
       window_i  <= '0;
       window_q  <= '0;
@@ -385,18 +416,26 @@ module crz_loop_acq
       window_nq <= '0;
       window_e  <= '0;
       window_r  <= '0;
+      trim_i    <= '0;
+      trim_q    <= '0;
+      trim_ni   <= '0;
+      trim_nq   <= '0;
     end else begin
       hist_i[0] <= clock_i;
       hist_q[0] <= clock_q;
       hist_e[0] <= clock_e;
       hist_r[0] <= clock_r;
       hist_group_e[0] <= clock_group_e;
+      hist_lead_i[0] <= clock_lead_i;
+      hist_lead_q[0] <= clock_lead_q;
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
         hist_q[n] <= hist_q[n-1];
         hist_e[n] <= hist_e[n-1];
         hist_r[n] <= hist_r[n-1];
         hist_group_e[n] <= hist_group_e[n-1];
+        hist_lead_i[n] <= hist_lead_i[n-1];
+        hist_lead_q[n] <= hist_lead_q[n-1];
       end
       window_i  <= window_i + SUM_W'(clock_i) - SUM_W'(hist_i[WINDOW-1]);
       window_q  <= window_q + SUM_W'(clock_q) - SUM_W'(hist_q[WINDOW-1]);
@@ -404,6 +443,16 @@ module crz_loop_acq
       window_nq <= window_nq - SUM_W'(clock_q) + SUM_W'(hist_q[WINDOW-1]);
       window_e  <= window_e + SUM_W'(clock_e) - SUM_W'(hist_e[WINDOW-1]);
       window_r  <= window_r + SUM_W'(clock_r) - SUM_W'(hist_r[WINDOW-1]);
+
+      // Leave the first group of the new window out of the trimmed sums
+      trim_i    <= window_i + SUM_W'(clock_i) - SUM_W'(hist_i[WINDOW-1])
+          - SUM_W'(hist_lead_i[WINDOW-2]);
+      trim_q    <= window_q + SUM_W'(clock_q) - SUM_W'(hist_q[WINDOW-1])
+          - SUM_W'(hist_lead_q[WINDOW-2]);
+      trim_ni   <= window_ni - SUM_W'(clock_i) + SUM_W'(hist_i[WINDOW-1])
+          + SUM_W'(hist_lead_i[WINDOW-2]);
+      trim_nq   <= window_nq - SUM_W'(clock_q) + SUM_W'(hist_q[WINDOW-1])
+          + SUM_W'(hist_lead_q[WINDOW-2]);
     end
   end
 
@@ -438,6 +487,22 @@ module crz_loop_acq
     end
     cordic[0] <= rotate(rotate(first_value, 0), 1);
     for (int s = 1; s < 4; s++) cordic[s] <= rotate(rotate(cordic[s-1], 2 * s), 2 * s + 1);
+  end
+
+  // Run the trimmed sums through a second CORDIC for their magnitude alone
+  always_ff @(posedge clk) begin
+    cordic_t first_value;
+    first_value.z = '0;
+    if (!trim_i[SUM_W-1]) begin
+      first_value.x = CORDIC_W'(trim_i) <<< 3;
+      first_value.y = CORDIC_W'(trim_q) <<< 3;
+    end else begin
+      first_value.x = CORDIC_W'(trim_ni) <<< 3;
+      first_value.y = CORDIC_W'(trim_nq) <<< 3;
+    end
+    trim_cordic[0] <= rotate(rotate(first_value, 0), 1);
+    for (int s = 1; s < 4; s++)
+      trim_cordic[s] <= rotate(rotate(trim_cordic[s-1], 2 * s), 2 * s + 1);
   end
 
   // Count clocks from the last sector start; the epoch tells sectors apart in the pipeline
@@ -852,8 +917,10 @@ module crz_loop_acq
       for (int n = 0; n < 6; n++) begin
         gain_window_pipe[n] <= 1'b0;
         gain_late_pipe[n] <= 1'b0;
+        gain_coarse_pipe[n] <= 1'b0;
       end
     end else begin
+      gain_coarse_pipe[0] <= coarse_found;
       gain_window_pipe[0] <= qualifies
           && (INDEX_W + 1)'(verdict_index) + (INDEX_W + 1)'(GAIN_DELAY) <= load_clock;
       gain_late_pipe[0] <= qualifies
@@ -862,6 +929,7 @@ module crz_loop_acq
       for (int n = 1; n < 6; n++) begin
         gain_window_pipe[n] <= gain_window_pipe[n-1];
         gain_late_pipe[n] <= gain_late_pipe[n-1];
+        gain_coarse_pipe[n] <= gain_coarse_pipe[n-1];
       end
     end
     gain_code_pipe[0] <= gain_hist[5];
@@ -882,11 +950,28 @@ module crz_loop_acq
     level <= log_zero ? '0 : EXPONENT_LOG[log_exponent] + LOG_W'(MANTISSA_LOG[log_mantissa]);
   end
 
+  always_ff @(posedge clk) begin
+    logic [10:0] magnitude;
+    logic [3:0] top;
+    magnitude = 11'(trim_cordic[3].x >>> 3);
+    top = '0;
+    for (int b = 0; b < 11; b++) if (magnitude[b]) top = 4'(b);
+    trim_zero <= magnitude == '0;
+    trim_exponent <= top;
+    trim_mantissa <= 6'((magnitude << (4'd10 - top)) >> 4);
+    trim_level <= trim_zero ? '0 : EXPONENT_LOG[trim_exponent] + LOG_W'(MANTISSA_LOG[trim_mantissa]);
+  end
+
   // Average the gain values and load once, or load a late window alone
   always_ff @(posedge clk) begin
     logic signed [GAIN_SUM_W-1:0] value;
+    logic [LOG_W:0] window_level;
+
+    // Read the coarse window without its first group, which follows erased track and reads high
+    window_level = gain_coarse_pipe[5] ? (LOG_W + 1)'(trim_level) + (LOG_W + 1)'(TRIM_LEVEL)
+        : (LOG_W + 1)'(level);
     value = (GAIN_SUM_W'(gain_code_pipe[5]) <<< 3)
-        + GAIN_SUM_W'(cfg.bank[sector_bank].gain.acq_level) - GAIN_SUM_W'(level);
+        + GAIN_SUM_W'(cfg.bank[sector_bank].gain.acq_level) - GAIN_SUM_W'(window_level);
     if (flush || start) begin
       gain_sum <= '0;
       gain_count <= '0;

@@ -132,6 +132,7 @@ module tb_loops
   int timing_updates;
   int gain_updates;
   int doubled_updates;
+  int trimmed_loads;
   int sparse_sectors;
   int frozen_sectors;
   int resets;
@@ -387,12 +388,13 @@ module tb_loops
     int sr;
   } window_t;
 
-  function automatic window_t window_sums(int last);
+  function automatic window_t window_sums(int last, bit trimmed = 0);
     window_t sums;
     sums = '{0, 0, 0, 0};
     for (int k = last - WINDOW + 1; k <= last; k++) begin
       for (int g = 0; g < LANES / 4; g++) begin
         int w0, w1, w2, w3;
+        if (trimmed && k == last - WINDOW + 1 && g == 0) continue;
         w0 = tapped(in_w[k][4*g]);
         w1 = tapped(in_w[k][4*g+1]);
         w2 = tapped(in_w[k][4*g+2]);
@@ -895,10 +897,20 @@ module tb_loops
         load_now = 0;
         code_now = 0;
         if (pend_main[c] || pend_late[c]) begin
+          int window_level;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
+          window_level = log_level(magnitude);
+
+          // Read the coarse window without its first group
+          if (pend_main[c] && last - start_clock == first_index) begin
+            sums = window_sums(last, 1);
+            cordic(sums.si, sums.sq, angle, magnitude);
+            window_level = log_level(magnitude) + 93;
+            trimmed_loads++;
+          end
           value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
-              - log_level(magnitude);
+              - window_level;
         end
         if (gain_pending && c - start_clock == gain_index) begin
           gain_pending = 0;
@@ -1086,6 +1098,7 @@ module tb_loops
     timing_updates = 0;
     gain_updates = 0;
     doubled_updates = 0;
+    trimmed_loads = 0;
     sparse_sectors = 0;
     frozen_sectors = 0;
     resets = 0;
@@ -1109,6 +1122,7 @@ module tb_loops
              cancels);
     $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled",
              sparse_sectors, doubled_updates);
+    $display("tb_loops: %0d coarse gain values read without the first group", trimmed_loads);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
@@ -1143,6 +1157,7 @@ module tb_loops
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && doubled_updates >= 50 && timing_updates - doubled_updates >= 50
+        && trimmed_loads >= 5
         && large_steps >= 5 && clipped_windows >= 1
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
