@@ -772,9 +772,8 @@ sums (a+1), window sums and their negations (a+2), four CORDIC stages of two ite
 to a+6). The sums without the first group are registered with the window sums and pass a
 second CORDIC that keeps x and y alone, so L_1 is ready in the same clock as L(M1). The
 decision-directed pipeline has the levels L (t+1), the products (t+2), the lane differences and
-pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane
-count n(t) is registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane
-sums.
+pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane count n(t) is
+registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane sums.
 
 Reset
 -----
