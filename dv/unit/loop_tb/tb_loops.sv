@@ -131,6 +131,9 @@ module tb_loops
   int give_ups;
   int timing_updates;
   int gain_updates;
+  int doubled_updates;
+  int trimmed_loads;
+  int sparse_sectors;
   int frozen_sectors;
   int resets;
   int large_steps;
@@ -230,13 +233,23 @@ module tb_loops
       int faded;
       bit gap;
       bit bank;
+      bit sparse;
       crz_retry_e retry;
 
       // Change the next sector's bank during the gap
       bank = 1'(n);
+      sparse = 0;
       if (n >= 2) begin
         crz_zone_t zone;
         zone = random_zone();
+
+        // Give one sector in three long runs read through a target with zero levels
+        sparse = $urandom_range(0, 2) == 0;
+        if (sparse) begin
+          zone.target.g[0] = TARGET_W'($urandom_range(1, 7));
+          zone.target.g[1] = '0;
+          zone.target.g[2] = -zone.target.g[0];
+        end
         for (int k = c; k < CLOCKS; k++) in_bank[k][bank] = zone;
       end
       c += 8 + int'($urandom_range(0, 6));
@@ -293,6 +306,23 @@ module tb_loops
       end
 
       // Decisions of the same sector after the detector latency
+      if (sparse) begin
+        int longest, run;
+        bit value;
+        longest = int'($urandom_range(2, 16));
+        run = 0;
+        value = 0;
+        sparse_sectors++;
+        for (int k = 0; k < length; k++)
+        for (int i = 0; i < LANES; i++) begin
+          if (run == 0) begin
+            value = !value;
+            run = int'($urandom_range(1, longest));
+          end
+          in_x[c+k+DEC_DELAY][i] = value;
+          run--;
+        end
+      end
       for (int k = 0; k < length; k++) begin
         int t;
         t = c + k + DEC_DELAY;
@@ -358,12 +388,13 @@ module tb_loops
     int sr;
   } window_t;
 
-  function automatic window_t window_sums(int last);
+  function automatic window_t window_sums(int last, bit trimmed = 0);
     window_t sums;
     sums = '{0, 0, 0, 0};
     for (int k = last - WINDOW + 1; k <= last; k++) begin
       for (int g = 0; g < LANES / 4; g++) begin
         int w0, w1, w2, w3;
+        if (trimmed && k == last - WINDOW + 1 && g == 0) continue;
         w0 = tapped(in_w[k][4*g]);
         w1 = tapped(in_w[k][4*g+1]);
         w2 = tapped(in_w[k][4*g+2]);
@@ -502,6 +533,8 @@ module tb_loops
   int dd_p[CLOCKS+8];
   int dd_i[CLOCKS+8];
   int dd_g[CLOCKS+8];
+  bit dd_doubled[CLOCKS+8];
+  int lane_counts[16];
 
   longint y_at[CLOCKS];
   longint q_at[CLOCKS];
@@ -638,6 +671,24 @@ module tb_loops
           any_erase |= in_erase[c][i];
         end
 
+        // Double the timing error when few lanes of the last 16 clocks carry a level
+        dd_doubled[c+5] = 0;
+        if (in_dec_valid[c]) begin
+          int count, window;
+          count = 0;
+          for (int i = 0; i < LANES; i++)
+            if ((i > 0 || first_usable) && (levels[i] != 0 || levels[i+1] != 0)) count++;
+          if (in_dec_start[c]) for (int m = 0; m < 16; m++) lane_counts[m] = 0;
+          for (int m = 15; m > 0; m--) lane_counts[m] = lane_counts[m-1];
+          lane_counts[0] = count;
+          window = 0;
+          for (int m = 0; m < 16; m++) window += lane_counts[m];
+          if (window < 8 * LANES) begin
+            timing_error *= 2;
+            dd_doubled[c+5] = 1;
+          end
+        end
+
         lane_index = in_dec_start[c] ? 0 : (last_dec_start < 0 ? 255
             : (c - last_dec_start > 255 ? 255 : c - last_dec_start));
         ready = end_known && have_start && (c - 1 - start_clock >= end_index)
@@ -674,6 +725,7 @@ module tb_loops
       if (apply_timing) begin
         next_integrator = clamp(integrator - dd_i[c], -(1 << 23), (1 << 23) - 1);
         timing_updates++;
+        if (dd_doubled[c]) doubled_updates++;
       end
       if (apply_gain) begin
         next_accumulator = clamp(accumulator - dd_g[c], 0, (1 << 20) - 1);
@@ -845,10 +897,20 @@ module tb_loops
         load_now = 0;
         code_now = 0;
         if (pend_main[c] || pend_late[c]) begin
+          int window_level;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
+          window_level = log_level(magnitude);
+
+          // Read the coarse window without its first group
+          if (pend_main[c] && last - start_clock == first_index) begin
+            sums = window_sums(last, 1);
+            cordic(sums.si, sums.sq, angle, magnitude);
+            window_level = log_level(magnitude) + 93;
+            trimmed_loads++;
+          end
           value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
-              - log_level(magnitude);
+              - window_level;
         end
         if (gain_pending && c - start_clock == gain_index) begin
           gain_pending = 0;
@@ -898,6 +960,7 @@ module tb_loops
 
       // Commit the clock
       if (flush) begin
+        for (int m = 0; m < 16; m++) lane_counts[m] = 0;
         phase_acc = 0;
         integrator = 0;
         remaining = 0;
@@ -1034,6 +1097,9 @@ module tb_loops
     give_ups = 0;
     timing_updates = 0;
     gain_updates = 0;
+    doubled_updates = 0;
+    trimmed_loads = 0;
+    sparse_sectors = 0;
     frozen_sectors = 0;
     resets = 0;
     large_steps = 0;
@@ -1054,6 +1120,9 @@ module tb_loops
         large_steps, resets, bare_sectors);
     $display("tb_loops: %0d fit clocks rejected, %0d flagged clocks cancelled", rejected_clocks,
              cancels);
+    $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled",
+             sparse_sectors, doubled_updates);
+    $display("tb_loops: %0d coarse gain values read without the first group", trimmed_loads);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
@@ -1087,6 +1156,8 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
+        && doubled_updates >= 50 && timing_updates - doubled_updates >= 50
+        && trimmed_loads >= 5
         && large_steps >= 5 && clipped_windows >= 1
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
