@@ -310,6 +310,8 @@ typedef struct {
   int16_t sum_e[CRZ_LOOP_RING];
   int16_t sum_r[CRZ_LOOP_RING];
   int16_t group_e[CRZ_LOOP_RING][CRZ_MAX_LANES / 4];
+  int16_t first_i[CRZ_LOOP_RING];
+  int16_t first_q[CRZ_LOOP_RING];
   uint8_t flagged[CRZ_LOOP_RING];
   int32_t applied_seen[CRZ_LOOP_RING];
   uint8_t gain_seen[CRZ_LOOP_RING];

@@ -24,6 +24,7 @@
 #define ADC_TOP 31
 #define ADC_BOTTOM (-32)
 #define RAIL_EXTENSION 6
+#define SEVEN_GROUPS_LEVEL 93
 #define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -427,6 +428,10 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
         w[i] = ADC_BOTTOM - RAIL_EXTENSION;
     }
     loops->group_e[slot][g] = (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
+    if (g == 0) {
+      loops->first_i[slot] = (int16_t)(w[0] - w[2]);
+      loops->first_q[slot] = (int16_t)(w[3] - w[1]);
+    }
     loops->sum_i[slot] += (int16_t)(w[0] - w[2]);
     loops->sum_q[slot] += (int16_t)(w[3] - w[1]);
     loops->sum_e[slot] += loops->group_e[slot][g];
@@ -590,8 +595,20 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
 
   /* gain values of the windows with one applied code */
   if (accepted && w.one_gain) {
-    int32_t value = 8 * loops->gain_seen[ring(clock - 4)] +
-                    (int32_t)cfg->bank[loops->start_bank].gain_acq_level - w.level;
+    int32_t level = w.level;
+    int32_t value;
+
+    /* read the coarse window without its first group, whose first transitions read high */
+    if (clock == loops->coarse_end) {
+      long first = clock - k->clocks + 1;
+      int32_t tau;
+
+      cordic(w.sum_i - loops->first_i[ring(first)], w.sum_q - loops->first_q[ring(first)], &tau,
+             &level);
+      level += SEVEN_GROUPS_LEVEL;
+    }
+    value = 8 * loops->gain_seen[ring(clock - 4)] +
+            (int32_t)cfg->bank[loops->start_bank].gain_acq_level - level;
 
     if (clock <= loops->gain_load - GAIN_LEAD) {
       if (loops->gain_count < GAIN_WINDOWS) {
