@@ -66,9 +66,10 @@ the targets one by one with `JOBS=2` gave `make test` 130 CPU-minutes, `make mut
   detection; gain and timing loops with feed-forward acquisition on the preamble (a coarse
   quadrature window for the zero-phase start, then a least-squares fit of phase and frequency
   refreshed every clock over the preamble and gap field, and a gain averaged over the early
-  windows and read against the applied code),
+  windows and read against the applied code, with the first group of the preamble left out),
   then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
-  with holds on defects; 10-tap equalizer per lane with factory taps and LMS
+  whose error is doubled while fewer than half of the lanes carry a level, with holds on
+  defects; 10-tap equalizer per lane with factory taps and LMS
   adaptation projected so that it holds a zone-chosen tap and the equalized main-sample amplitude; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
   format unit with two sync marks matched on transition bits, so that one error event of the
   target counts as two differences, a late window and a forced frame for a sector whose
