@@ -58,27 +58,26 @@ Targets missed
    * - Long-run gain wander under equalizer adaptation
      - The model's long runs with every loop closed and the main-sample amplitude held
        (``lms_long_run_8``, ``lms_long_run_4``, seed 1) keep the phase within 6 codes and the tap
-       energy within 0.03 dB. At 8 lanes (listed) the 512-bit average of the gain code moves by
-       4.00 codes in one of the 20 sectors, against the bound of 3. At 4 lanes the test now
-       passes at 3.00 codes, but ``make gain_settle ACQ_ARGS="--seed 2"`` reaches 4.00 there.
-       The movement is the gain loop settling from the acquired code to its
-       zero-forcing level and not the LMS (``make gain_settle``, :doc:`results`). Every sector
-       inherits about 183 from the sector before, which is the zero-forcing level (182.7 to
-       184.3 from the zero crossing of the gain error term). The acquisition loads 172 to 182 at
-       8 lanes, 6.5 codes below that level on average, and 178 to 183 at 4 lanes, 3.2 codes
-       below. In track mode the gain error term changes by 28.6 per code and clock at 8 lanes,
-       so with ``gain.trk_shift`` = 8 the loop closes the gap with a time constant of about
-       2,300 clocks (18,000 bits). At bit 8,192, where the test takes its reference, 2.6 codes
-       of the gap are left on average (1.7 at 4 lanes), and they are gone by the end of the
-       sector. The sector that fails acquired 172, read 179 at bit 8,192 and 183 at the end.
-       With the LMS off the figures are the same within 0.3 codes. An ``acq_level`` 52 units
-       higher at 8 lanes (4266) and 26 higher at 4 lanes (4240) puts the acquired code within
-       0.9 codes of the zero-forcing level on average and keeps every sector within the bound on
-       seeds 1 and 2 (at most 2 codes at 8 lanes and 3 at 4 lanes). The zone design of the
-       model uses 4214 for both builds, so the value would have to depend on the lane count.
-       The loops are left as they are for this, because the gap comes from the zone's
-       ``acq_level``. With the groups of the coarse window tested in its first clock alone the
-       8-lane test still moves by 4.00 codes, and the 4-lane test passes at 3.00.
+       energy within 0.03 dB, and the 512-bit average of the gain code moves by at most 3.00
+       codes in both builds. That is the bound of 3, so both tests pass without margin. The
+       movement is the gain loop settling from the acquired code to its zero-forcing level and
+       not the LMS (``make gain_settle``, :doc:`results`). Since the coarse gain value is read
+       without the first group of the window (:doc:`units/loops`), the acquisition lands 4.1
+       codes below that level at 8 lanes (6.5 before) and 3.1 codes below at 4 lanes. In track
+       mode the gain loop closes the gap with a time constant of about 18,000 bits, so the test
+       sees the part left at bit 8,192. Runs longer than the test exceed the bound: with 60
+       sectors ``build/acq_model/read_gain_settle`` moves by 4.00 codes at 4 lanes (3 sectors)
+       on seed 1, and by 5.00 codes at 4 lanes (3 sectors) and 3.16 at 8 lanes (1) on seed 2.
+       The remaining gap comes from the zone's ``acq_level``. Read on the steady preamble, past
+       its first transitions, the acquisition lands 3.1 codes below the zero-forcing level of
+       the zone's factory taps in both builds, so ``acq_level`` 4214 is 25 units low for that
+       level. The zero-forcing level is 183.3 against the zone's ``gain_default`` of 177, and
+       why the taps leave that gap has not been traced. The rail extension plays no part (no
+       sample of these windows reaches the rails), and the log tables and the noise move the
+       level by less than 0.1 code together. With ``acq_level`` 4239 both builds land within
+       1 code of the level on average, and no sector of 60 moves by more than 3.00 codes on
+       seeds 1 and 2. The value is a zone field, whose reset value and the model's zone design
+       have not been changed.
 
 Features incomplete
 -------------------
@@ -206,52 +205,32 @@ Failing or unexplained checks
    * - 8-lane acquisition after a gain step
      - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
        preamble placed on every sample of a clock and the sector read after one with another
-       gain error, 137 of 144 8-lane points meet every figure, and all 72 4-lane points do.
-       Three 8-lane points end the preamble with the phase 0.136 to 0.148 T off, all of them
-       read 9 to 12 dB away from the code they inherit. Three land the gain 1.1 to 1.5 dB high
-       with the preamble 1 or 3 samples after the clock edge, and three settling reads at an
-       unchanged gain with the preamble 3 samples after the edge miss by +1.1 to +1.4 dB. One
-       point locks but gives 3.27 % T RMS of jitter (-3 dB after +6 dB, +1000 ppm). None of
-       these causes has been traced.
+       gain error, 136 of 144 8-lane points meet every figure, and all 72 4-lane points do. The
+       model just before the coarse gain value was read without the first group of the window
+       met 141, so that change costs five points at 8 lanes and gains one. Four points end the
+       preamble with the phase 0.132 to 0.154 T off, all of them read 9 to 12 dB away from the
+       code they inherit. Four land the gain 1.1 to 1.4 dB off after a step of 9 to 12 dB, with
+       the 8-lane gain load resting on one window of seven groups. None of these causes has been
+       traced further.
    * - Noisy first clock of the coarse window at 8 lanes
      - Each group of the window's first clock must hold 5/8 of the mean group energy, so a
        first-clock group that reads low in the noise moves the coarse window, the gain load and
        the fit one clock later. A preamble read 12 dB low is the most exposed. How often this
        happens has not been counted.
-   * - Jitter over the longest k run at 8 lanes
-     - ``rd_k_run_8`` checks the lock at the end of the preamble and the jitter over the data
-       field of each sector. Its sector at -1000 ppm, whose data field repeats the longest zero
-       run of the modulation code (k = 16), gave 3.70 % T RMS of jitter against the 3 % target,
-       with a mean offset of -1.28 % T, the phase and gain locked and the sector good, and the
-       test was listed. With the deeper read-output FIFO the same sector gives 2.85 % (mean
-       -1.13 %) on seed 1 in ``make test``, and the test passes and is no longer listed. The
-       loops did not change between the two runs, and why the sector reads differently has not
-       been traced. The margin is small, and ``make acq_k_run`` on the read model still fails in 5
-       of its 7 cases. The sector at +1000 ppm gives 1.67 %, and ``rd_k_run_4`` passes (1.01 and 1.10 %).
-       The cause was traced on the read model (``make acq_k_run``, :doc:`results`). The repeated
-       data field holds 0.23 NRZ transitions per bit against 0.45 for random data, and 34 % of
-       its bits enter the timing error with a nonzero level against 79 %, so the detector slope
-       falls from about 820 to 230 per T and bit. The timing loop then runs at 0.28 of the gain
-       of its design, and it pulls in the frequency that the acquisition fit leaves over most of
-       the sector instead of a few hundred clocks. Neither the noise nor the repeated pattern is
-       the cause: noise-free reads spread as widely, the part of the jitter that repeats with the
-       302-bit block is 0.06 % T RMS and the part within a block 0.3 to 0.4 %. Sectors that
-       reach the data field with less than 50 ppm left give 0.7 to 1.6 % T RMS, and sectors with
-       75 ppm or more give 1.8 to 4.7 %, with 3.1 to 8.4 % over the first quarter of the data
-       field and 0.7 to 2.2 % over the last. The linear loop model with the measured slope gives
-       2.4 % T RMS over the data field for 100 ppm at 8 lanes, against 0.7 % at the design
-       slope. The sign of the offset plays no part, and at 4 lanes 1 sector in 20 also reaches
-       3 %, so ``rd_k_run_4`` passes on its draw of the residual. Faster shifts (kp 0, ki 4)
-       keep every k-run sector under 1.9 % but give random data 3.65 % T RMS at 8 lanes.
-       Doubling the timing error while fewer than half the lanes of the last 16 clocks carry a
-       level was tried on a copy of the loop model (not part of the repository). It keeps every
-       k-run sector under 2.6 % T RMS in both builds, noise-free reads included, and leaves the
-       random-data figures unchanged. On the same copy every point of the model acquisition
-       sweep and of the gain step sweep (both builds) and every 8-lane sector of the slip count
-       at -1000 and +1000 ppm give the same figures as the unchanged model (seed 1), and the
-       4-lane slip count at +1000 ppm gives those of :doc:`results`. It is not specified or
-       built, because the rest of the 4-lane slip count, ``make acq`` on the design and the unit
-       tests have not been run with it.
+   * - Jitter over the longest k run
+     - A data field that repeats the longest zero run of the modulation code (k = 16) holds 0.23
+       NRZ transitions per bit against 0.45 for random data, and 34 % of its bits enter the
+       timing error with a nonzero level against 79 %, so the detector slope falls from about
+       820 to 230 per T and bit. The timing loop then runs at 0.28 of the gain of its design and
+       pulls in the frequency that the acquisition fit leaves over most of the sector. The timing
+       error is now doubled while fewer than half the lanes of the last 16 ``dec`` clocks carry
+       a level (:doc:`units/loops`), which never happens on random data. ``make acq_k_run``
+       passes all 7 cases on seeds 1 and 2 (worst sector 2.83 % T RMS), but on seed 3 1 of 20
+       4-lane sectors at +1000 ppm reaches 3.09 % against the 3 % target. Before the doubling, 5
+       of the 7 cases failed on seed 1 (worst 4.69 %). Tripling the error instead kept every
+       k-run sector of seeds 1 to 3 under 2.64 % on a copy of the model, with 0.2 to 0.3 % T RMS
+       more over the k-run field at 23 dB, and it was not specified. ``rd_k_run_8`` and
+       ``rd_k_run_4`` read one sector per case on the design.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

@@ -1174,8 +1174,10 @@ every point. The 4-lane rule did not change.
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
 so its counts can differ by a point. The table gives the run on the present loops (rail
-extension, 4-lane ``GAIN_SPAN`` of 25, and the balance of the coarse window taken on each clock
-and on each group of its first clock), seed 1, against the acquisition target. The phase and
+extension, 4-lane ``GAIN_SPAN`` of 25, the balance of the coarse window taken on each clock
+and on each group of its first clock, the timing error doubled while few lanes carry a level,
+and the coarse gain value read without the first group of the window), seed 1, against the
+acquisition target. The phase and
 gain errors are the largest over the 8 lock samples of each point, and the drift is the largest
 of any later sample from the last preamble sample.
 
@@ -1191,11 +1193,11 @@ of any later sample from the last preamble sample.
      - 45 of 45
      - 45 of 45
    * - Largest phase error at the lock samples
-     - 0.125 T
+     - 0.099 T
      - 0.081 T
      - 0.125 T
    * - Largest gain error at the lock samples, locked points
-     - 0.8 dB
+     - 0.9 dB
      - 0.5 dB
      - 1 dB
    * - Sectors good
@@ -1203,16 +1205,20 @@ of any later sample from the last preamble sample.
      - 45 of 45
      - 45 of 45
    * - Slipped, largest drift
-     - 0, 0.173 T
-     - 0, 0.108 T
+     - 0, 0.160 T
+     - 0, 0.138 T
      - 0, 0.5 T
    * - Jitter over the data field
-     - 1.00 to 1.78 % T RMS
+     - 0.99 to 1.71 % T RMS
      - 0.92 to 1.64 % T RMS
      - under 3 %
 
-Every point meets the target. The 8-lane point at 0 ppm, 0 dB and initial phase +0.25 T ends
-the preamble with a phase error of 0.125 T, at the limit. With the groups tested in every clock
+Every point meets the target. The doubled timing error alone leaves every point as it was,
+because the sweep reads random data. The coarse gain value raises the 8-lane gain loads by
+about 3 codes and the 4-lane loads by a fraction of a code, so the figures of both builds change.
+Before that change the 8-lane point at 0 ppm, 0 dB and initial phase +0.25 T ended the preamble
+with a phase error of 0.125 T, at the limit, and it now ends with 0.070 T. With the groups tested
+in every clock
 of the window, the sweep missed one 8-lane point, a -6 dB sector read after a +6 dB one
 (-500 ppm, initial phase 0) and so 12 dB low at the code it inherits. A group of 4 energy units
 after the first clock of its first preamble window, against a window sum of 54, kept the
@@ -1412,6 +1418,25 @@ that failed reported ``SYNC_MISSED`` with both loops locked at the marks, which 
 error event of :doc:`known_issues`: one of the measured 8-lane sectors on the earlier loops, and
 three settling reads and no measured sector on the present ones.
 
+With the timing error doubled while few lanes carry a level and the coarse gain value read
+without the first group of the window, ``make acq_steps`` (seed 1) locks 136 of 144 points at
+8 lanes and 72 of 72 at 4 lanes, with every sector good and no slip. The model just before these
+two changes locked 141 of 144 at 8 lanes on the same seed. The doubling alone gives the same
+figures at every point, because the sweep reads random data, so the difference comes from the
+coarse gain value. Its 8-lane misses are these:
+
+* Two points missed before as well and end the preamble with the phase 0.136 and 0.154 T off
+  (-1000 ppm, +6 dB after -6 dB and -6 dB after +6 dB, initial phase 0).
+* Two new points end with the phase 0.132 and 0.144 T off (+1000 ppm, -6 dB after +6 dB and
+  +3 dB after -6 dB).
+* Four new points land the gain 1.1 to 1.4 dB off, all with the initial phase -0.45 T: +3 dB
+  after -6 dB at 0 ppm (-1.4 dB), -6 dB after +6 dB at -1000 ppm (+1.1 dB) and -3 dB after
+  +6 dB at 0 ppm on two preamble positions (+1.1 and +1.2 dB).
+
+The miss of the earlier model at 0 ppm, 0 dB after +6 dB (gain 2.0 dB high) is gone. Each of
+the new gain misses follows a step of 9 to 12 dB, and at 8 lanes its gain load still rests on
+one window, now of seven groups (:doc:`known_issues`).
+
 Sync search
 -----------
 
@@ -1475,7 +1500,10 @@ the loops closed from a cold start at 23 dB, and counts a slip when the true sam
 crosses half a bit from the bit on which it started (the definition in :doc:`verification`). It
 takes about 4 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and one at
 -1000 ppm of each build on the design against the model (``dv/top/rd_slips_8``,
-``rd_slips_4``). The table gives the present loops.
+``rd_slips_4``). The table gives the present loops, with the timing error doubled while few
+lanes carry a level and the coarse gain value read without the first group of the window (seed
+1, 35 minutes on a loaded machine). The loops before these two changes gave the same counts,
+with a worst 8-lane drift of 0.234 T at 0 ppm.
 
 .. list-table::
    :header-rows: 1
@@ -1497,7 +1525,7 @@ takes about 4 minutes on 2 jobs. ``make test`` runs one sector at +1000 ppm and 
      - 2,000
      - 0
      - 3
-     - 0.234
+     - 0.242
    * - 8
      - +1000
      - 2,000
@@ -1560,61 +1588,67 @@ of each data bit on the true offset of its two samples.
      - -1000
      - k run
      - 23
-     - 1.86
-     - 3.33
-     - 2
-     - 231
+     - 1.53
+     - 1.93
+     - 0
+     - 234
    * - 8
      - +1000
      - k run
      - 23
-     - 2.47
-     - 4.69
-     - 4
-     - 229
+     - 1.70
+     - 2.74
+     - 0
+     - 236
    * - 8
      - -1000
      - k run
      - noise off
-     - 1.84
-     - 3.54
-     - 2
-     - 211
+     - 1.12
+     - 1.98
+     - 0
+     - 154
    * - 8
      - -1000
      - random
      - 23
-     - 1.21
-     - 1.40
+     - 1.20
+     - 1.41
      - 0
-     - 823
+     - 833
    * - 4
      - -1000
      - k run
      - 23
-     - 1.80
-     - 3.36
-     - 1
-     - 242
+     - 1.46
+     - 1.96
+     - 0
+     - 248
    * - 4
      - +1000
      - k run
      - 23
-     - 1.56
-     - 3.29
-     - 1
-     - 243
+     - 1.35
+     - 1.88
+     - 0
+     - 248
    * - 4
      - -1000
      - random
      - 23
-     - 1.09
+     - 1.08
      - 1.35
      - 0
-     - 842
+     - 844
 
-The target fails in 5 of the 7 cases, every k-run case of both builds. Each row of
-``build/acq_k_run.log`` also gives the frequency left when the data field reaches ``adc`` and
+Every case meets the target on seed 1, with the timing error doubled while fewer than half the
+lanes carry a level and the coarse gain value read without the first group of the window.
+``ACQ_ARGS="--seed 2"`` also passes, and ``--seed 3`` fails one case, because 1 of the 20 4-lane
+sectors at +1000 ppm reaches 3.09 % (:doc:`known_issues`). The detector slope is that of e_t
+before the doubling. Before the doubling the target failed in 5 of the 7 cases on seed 1, every
+k-run case of both builds, with 1.56 to 2.47 % T RMS per case and worst sectors of 3.29 to
+4.69 %. With the doubling alone, seeds 2 and 3 each had one 8-lane sector over the target (3.23
+and 3.12 %). Each row of ``build/acq_k_run.log`` also gives the frequency left when the data field reaches ``adc`` and
 the jitter of the first and last quarter of the data field, which show the slow pull-in of that
 frequency (:doc:`known_issues`). You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are
@@ -1643,37 +1677,45 @@ builds.
      - At the end
    * - 8
      - on
-     - 4.00
-     - 1 of 20
-     - -6.49
-     - -2.56
-     - -0.09
+     - 3.00
+     - 0 of 20
+     - -4.11
+     - -1.71
+     - -0.16
    * - 8
      - off
-     - 4.00
-     - 1 of 20
-     - -6.47
-     - -2.55
-     - -0.32
+     - 3.00
+     - 0 of 20
+     - -4.41
+     - -1.93
+     - -0.44
    * - 4
      - on
      - 3.00
      - 0 of 20
-     - -3.24
-     - -1.65
-     - -0.01
+     - -3.07
+     - -1.57
+     - +0.01
    * - 4
      - off
      - 3.00
      - 0 of 20
-     - -3.38
-     - -1.76
-     - -0.18
+     - -3.20
+     - -1.69
+     - -0.11
 
-The target fails at 8 lanes. The gain code of every sector climbs from the acquired code to the
-zero-forcing level, so the drift measures how far below that level the acquisition lands
-(:doc:`known_issues`). You can pass another ``acq_level`` as the fifth argument of
-``build/acq_model/read_gain_settle 8 20 1 1``.
+The target is met in both builds, at its limit. The gain code of every sector climbs from the
+acquired code to the zero-forcing level, so the drift measures how far below that level the
+acquisition lands (:doc:`known_issues`). Before the coarse gain value was read without the first
+group of the window, the 8-lane acquisition landed 6.49 codes below the level (LMS on) and one
+sector drifted by 4.00 codes, and the 4-lane figures were within 0.2 codes of the present ones.
+
+Longer runs of the same binary exceed the limit. With 60 sectors, ``read_gain_settle 4 60 1 1``
+gives 3 sectors over 3 codes (worst 4.00) and seed 2 gives 3 at 4 lanes (worst 5.00) and 1 at
+8 lanes (3.16), with the acquired code 3.6 to 4.0 codes below the level. You can pass another
+``acq_level`` as the fifth argument of ``build/acq_model/read_gain_settle 8 20 1 1``. With 4239
+in place of the zone's 4214, the 60-sector runs land 0.2 to 1.0 codes below the level in both
+builds on seeds 1 and 2, and no sector moves by more than 3.00 codes.
 
 Gate-level simulation
 ---------------------

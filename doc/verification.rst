@@ -365,6 +365,54 @@ top-level testbenches do (``SLIPS_ARGS=--lead 0`` or ``ACQ_PHASE_ARGS=--lead 0``
 preamble). It takes about 11 CPU minutes, so about 6 minutes
 with its two jobs.
 
+The sweeps were checked against loop faults planted in a copy of the read model, one at a time
+(the copies are not part of the repository), on the model with the doubled timing error and
+before the change of the coarse gain value. A fault is caught when the target ends with a failed
+count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the loop model
+     - ``make acq_model``
+     - ``make acq_k_run``
+   * - Timing error never doubled
+     - passes
+     - caught (5 of 7 cases fail)
+   * - Timing error doubled while most lanes carry a level, and not otherwise
+     - caught (8 lanes)
+     - caught (6 of 7)
+   * - Sign of the proportional term
+     - caught (both builds)
+     - caught (7 of 7)
+   * - Sign of the fit frequency at the frequency load
+     - caught (both builds)
+     - caught (7 of 7)
+   * - Gain value of every window 240 units (3 dB) high
+     - caught (both builds)
+     - passes
+   * - Gain error term halved
+     - caught (8 lanes)
+     - passes
+   * - Frequency integrator one shift slower (ki + 1)
+     - passes
+     - passes
+   * - Lane counts of the doubling kept across a sector start
+     - passes
+     - passes
+   * - One sampling instant of the sweep set to NaN
+     - caught
+     - not applicable
+
+``make acq_k_run`` holds no gain check, so the two gain faults pass it, and ``make acq_model``
+reads random data, on which the doubling never acts. A slower frequency integrator still meets
+every target of both sweeps, because the loop keeps its margin with kp 1 and ki 7. The clearing
+of the lane counts at a sector start cannot show in either sweep, because the 2T preamble fills
+all 16 clocks with lanes that carry a level long before the first update. Such faults are caught
+only where the design is compared bit for bit with the model. The
+NaN instant passed ``make acq_model`` before the sweep treated a sample without a finite instant
+as a miss.
+
 ``make test`` holds a short run of the same check on the design, ``rd_slips_8`` and
 ``rd_slips_4``. Each writes two sectors and reads one at +1000 ppm and one at -1000 ppm from a
 cold start. The test fails on a slip, on a sector that is not ``GOOD`` and, as every read test
