@@ -1556,9 +1556,7 @@ No sector slips. With the groups tested in every clock of the coarse window, the
 energy units against a mean of 22, so its coarse window ended 4 clocks late, its phase was
 0.405 T off at the end of the preamble and it drifted by 0.495 T (7 unlocked sectors at that
 offset). With the groups tested in the first clock alone the sector ends the preamble 0.109 T
-off and drifts by 0.175 T. The 8-lane rows were measured on the present rule (23 minutes for
-the 6,000 8-lane sectors on a loaded machine). The 4-lane rule did not change, so its rows are
-those of the run before. You can repeat one sector with
+off and drifts by 0.175 T. You can repeat one sector with
 ``build/acq_model/read_slips 8 1000 1662 1 1 4`` after ``make slips``.
 
 Jitter over the longest k run
