@@ -400,11 +400,20 @@ with ``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=loops`` (and ``BLOCK=crz_rd
 fit was retimed with look-ahead registers. Before the retiming the 8-lane run gave -607 ps in
 ``u_loop_acq`` (75,982 cells, from the stage-D product into the frequency fit) and -575 ps in
 ``u_timing_loop`` (from the fit target into the applied phase). The rows below are from the
-present loops, with the rail extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25 and
-the energy balance of the coarse window on each clock and on the groups of its first clock. The
-8-lane run took 9.4 minutes and the 4-lane run 8.9 minutes, each at 1.8 GB peak in Yosys. The
-gain loop counts 43 cells in this group against 1,484 in the table above, and the difference
-has not been traced.
+present loops, with the rail extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25, the
+energy balance of the coarse window on each clock and on the groups of its first clock, the
+doubled timing error over sparse data and the coarse gain value read without the first group.
+The 8-lane run took 11 minutes at 1.9 GB peak in Yosys. Against the run before the last two
+changes, the 8-lane ``u_loop_acq`` moved from +417 to +395 ps and ``u_loop_error`` from 18,761 to
+18,862 cells, and no new path limits either unit.
+
+The gain loop row counts only its 43 registers. The flow keeps a unit as a module of its own only
+above ``SYNTH_MINIMUM_KEEP_SIZE`` (2,000 cells), and in this group the gain loop falls below it,
+so its logic is flattened into ``crz_core`` and its gates, which lose their unit name in
+technology mapping, are counted in the row of the core (4,520 cells in the 8-lane run). The
+1,484 cells of the table above were counted in an earlier run of the ``misc`` group, on a gain
+loop that still formed its own error (its worst path ends in a register ``difference`` that the
+present unit does not have). Neither figure is the size of the present gain loop.
 
 .. list-table::
    :header-rows: 1
@@ -416,23 +425,23 @@ has not been traced.
      - Worst path
    * - ``crz_rdc8``
      - ``u_loop_acq``
-     - 120,057
-     - +417
-     - ``u_loop_acq/stage_d_nu[9]`` to ``u_loop_acq/estimate[22]``
+     - 119,740
+     - +395
+     - ``u_loop_acq/sum_k[3]`` to ``u_loop_acq/frequency_fit[21]``
    * - ``crz_rdc8``
      - ``u_timing_loop``
-     - 3,362
-     - +518
-     - ``u_gate.out_bits[56]`` to ``u_timing_loop/applied[20]``
+     - 3,506
+     - +526
+     - ``u_gate.out_bits[56]`` to ``u_timing_loop/applied[15]``
    * - ``crz_rdc8``
      - ``u_gain_loop``
-     - 43
-     - +430
-     - ``u_loop_acq/gain_count[1]`` to ``u_gain_loop.accumulator[19]``
+     - 43 (registers only)
+     - +431
+     - ``u_loop_acq/gain_count[0]`` to ``u_gain_loop.accumulator[19]``
    * - ``crz_rdc8``
      - ``u_loop_error``
-     - 18,761
-     - +1,410
+     - 18,862
+     - +1,421
      - ``u_loop_acq/dec_index_reg[0]`` to ``u_loop_error/ki_pipe[0][1]``
    * - ``crz_rdc4``
      - ``u_loop_acq``
