@@ -14,16 +14,6 @@ Targets missed
 
    * - Target
      - Status and reason
-   * - Acquisition within the 160-bit preamble at 1000 ppm and 6 dB
-     - Missed by one point at 8 lanes. In the 45-point sweep (``make acq``) 44 points lock at 8
-       lanes and 45 at 4 lanes, every sector of both builds decodes and none slips. The miss
-       (+500 ppm, -6 dB, initial phase 0) locks its phase but ends the preamble with the gain
-       1.1 dB off, against the 1 dB criterion. It is read 12 dB low at the code it inherits, and
-       at 8 lanes the gain comes from the coarse window alone, whose error spreads from -0.6 to
-       +1.1 dB over the four such sectors of the sweep (:doc:`results`). The corner tests (``rd_acq_corners_8``,
-       ``rd_acq_corners_4``) lock the phase and the gain at all 4 points and decode every sector,
-       including the two +6 dB points that follow a -6 dB point, and the model sweep
-       (``make acq_model``) misses one other 8-lane point (:doc:`results`).
    * - Timing closure of the full design at 425 MHz
      - Measured before placement only, unit by unit, and laid out for three blocks. The full design
        does not fit in the machine's 24 GB, so each build is synthesized in groups of units with

@@ -937,14 +937,12 @@ and -0.45 T from the bit centre), with the loops of :doc:`units/loops` closed, a
 table below. A point is locked when the last 8 preamble samples lie within 0.125 T of a bit centre
 and the applied gain error is within 1 dB. The jitter is the RMS of the sampling offset over the
 data field with its mean removed. ``make test`` runs four corners of each build
-(``dv/top/rd_acq_corners_8``, ``rd_acq_corners_4``). The figures are those of the continuous-fit
-acquisition (a coarse window and a least-squares fit of phase and frequency refreshed every clock
-over the preamble and the gap field), with rail samples extended, the coarse window balanced on
-each group and the 4-lane gain load in a1 + 25, seed 1. The run took 22 minutes at 8 lanes and
-16 minutes at 4 lanes on a loaded machine. The 8-lane rows are the same as before these changes,
-and the 4-lane jitter moved by up to 0.67 % T RMS with every point still locked. A second run
-with ``make acq ACQ_ARGS=--reuse`` on the binaries that ``make test`` built for the read tests
-gave the same 30 rows and the same miss.
+(``dv/top/rd_acq_corners_8``, ``rd_acq_corners_4``). The figures are those of the present loops
+(continuous-fit acquisition with rail samples extended, the coarse window balanced on each
+group, the 4-lane gain load in a1 + 25, the coarse gain value read without the first group and
+the timing error doubled over sparse data), seed 1. Both builds were run at the same time with
+``make acq ACQ_ARGS="--builds 8 --reuse"`` and ``--builds 4 --reuse``, on the binaries that the
+read tests had just built, and took about 20 minutes on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -961,224 +959,226 @@ gave the same 30 rows and the same miss.
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.18 to 2.31
+     - 1.23 to 1.54
      - 0
    * - 8
      - -1000
-     - +0
-     - 3 of 3
-     - 3 of 3
-     - 1.14 to 1.36
-     - 0
-   * - 8
-     - -1000
-     - +6
-     - 3 of 3
-     - 3 of 3
-     - 1.05 to 1.26
-     - 0
-   * - 8
-     - -500
-     - -6
-     - 3 of 3
-     - 3 of 3
-     - 1.14 to 1.35
-     - 0
-   * - 8
-     - -500
-     - +0
-     - 3 of 3
-     - 3 of 3
-     - 1.04 to 1.52
-     - 0
-   * - 8
-     - -500
-     - +6
-     - 3 of 3
-     - 3 of 3
-     - 1.07 to 1.62
-     - 0
-   * - 8
-     - +0
-     - -6
-     - 3 of 3
-     - 3 of 3
-     - 1.11 to 1.52
-     - 0
-   * - 8
-     - +0
-     - +0
-     - 3 of 3
-     - 3 of 3
-     - 1.06 to 1.15
-     - 0
-   * - 8
-     - +0
-     - +6
-     - 3 of 3
-     - 3 of 3
-     - 1.14 to 1.53
-     - 0
-   * - 8
-     - +500
-     - -6
-     - 2 of 3
-     - 3 of 3
-     - 1.08 to 1.66
-     - 0
-   * - 8
-     - +500
-     - +0
-     - 3 of 3
-     - 3 of 3
-     - 1.14 to 1.60
-     - 0
-   * - 8
-     - +500
-     - +6
-     - 3 of 3
-     - 3 of 3
-     - 1.20 to 1.23
-     - 0
-   * - 8
-     - +1000
-     - -6
-     - 3 of 3
-     - 3 of 3
-     - 1.13 to 1.27
-     - 0
-   * - 8
-     - +1000
      - +0
      - 3 of 3
      - 3 of 3
      - 1.11 to 1.33
      - 0
    * - 8
+     - -1000
+     - +6
+     - 3 of 3
+     - 3 of 3
+     - 1.07 to 1.59
+     - 0
+   * - 8
+     - -500
+     - -6
+     - 3 of 3
+     - 3 of 3
+     - 1.08 to 1.67
+     - 0
+   * - 8
+     - -500
+     - +0
+     - 3 of 3
+     - 3 of 3
+     - 1.16 to 1.23
+     - 0
+   * - 8
+     - -500
+     - +6
+     - 3 of 3
+     - 3 of 3
+     - 1.11 to 1.29
+     - 0
+   * - 8
+     - +0
+     - -6
+     - 3 of 3
+     - 3 of 3
+     - 1.10 to 1.24
+     - 0
+   * - 8
+     - +0
+     - +0
+     - 3 of 3
+     - 3 of 3
+     - 1.12 to 1.35
+     - 0
+   * - 8
+     - +0
+     - +6
+     - 3 of 3
+     - 3 of 3
+     - 1.12 to 1.27
+     - 0
+   * - 8
+     - +500
+     - -6
+     - 3 of 3
+     - 3 of 3
+     - 1.27 to 1.91
+     - 0
+   * - 8
+     - +500
+     - +0
+     - 3 of 3
+     - 3 of 3
+     - 1.01 to 1.20
+     - 0
+   * - 8
+     - +500
+     - +6
+     - 3 of 3
+     - 3 of 3
+     - 1.30 to 1.95
+     - 0
+   * - 8
+     - +1000
+     - -6
+     - 3 of 3
+     - 3 of 3
+     - 1.16 to 2.06
+     - 0
+   * - 8
+     - +1000
+     - +0
+     - 3 of 3
+     - 3 of 3
+     - 1.07 to 1.85
+     - 0
+   * - 8
      - +1000
      - +6
      - 3 of 3
      - 3 of 3
-     - 1.09 to 1.34
+     - 1.10 to 1.28
      - 0
    * - 4
      - -1000
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.95 to 0.99
+     - 0.97 to 1.14
      - 0
    * - 4
      - -1000
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.91 to 0.96
+     - 0.97 to 1.08
      - 0
    * - 4
      - -1000
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.89 to 1.10
+     - 1.05 to 1.08
      - 0
    * - 4
      - -500
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.94 to 1.21
+     - 0.97 to 1.15
      - 0
    * - 4
      - -500
      - +0
      - 3 of 3
      - 3 of 3
-     - 1.00 to 1.14
+     - 0.95 to 1.06
      - 0
    * - 4
      - -500
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.98 to 1.15
+     - 0.89 to 0.99
      - 0
    * - 4
      - +0
      - -6
      - 3 of 3
      - 3 of 3
-     - 1.02 to 1.25
+     - 0.91 to 1.20
      - 0
    * - 4
      - +0
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.92 to 1.03
+     - 0.99 to 1.32
      - 0
    * - 4
      - +0
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.94 to 1.11
+     - 0.98 to 1.04
      - 0
    * - 4
      - +500
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.94 to 1.39
+     - 0.93 to 1.09
      - 0
    * - 4
      - +500
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.97 to 1.16
+     - 0.96 to 1.11
      - 0
    * - 4
      - +500
      - +6
      - 3 of 3
      - 3 of 3
-     - 1.11 to 1.37
+     - 0.97 to 1.02
      - 0
    * - 4
      - +1000
      - -6
      - 3 of 3
      - 3 of 3
-     - 0.99 to 1.11
+     - 1.00 to 1.48
      - 0
    * - 4
      - +1000
      - +0
      - 3 of 3
      - 3 of 3
-     - 0.92 to 1.55
+     - 1.00 to 1.11
      - 0
    * - 4
      - +1000
      - +6
      - 3 of 3
      - 3 of 3
-     - 0.95 to 1.10
+     - 0.97 to 1.27
      - 0
 
-The one point that misses at 8 lanes (+500 ppm, -6 dB, initial phase 0) locks its phase
-(-0.017 T) and decodes, but its gain is 1.1 dB off at the end of the preamble, the same figures as
-before the changes. It follows the point at 0 ppm and +6 dB, so it is read 12 dB low at the code
-it inherits, and its preamble starts on the clock edge. At 8 lanes the gain load comes from the
-coarse window alone. The other three 8-lane sectors read 12 dB low (-500, 0 and +1000 ppm, -6 dB,
-initial phase 0) end the preamble 0.0, -0.6 and +0.3 dB off, so the miss looks like the tail of
-the spread of one window rather than a bias. The 4-lane build averages 16 windows and lands the
-same sectors within 0.3 dB. A longer 8-lane average would move the new code past the last
-preamble samples. The miss has not been traced further. Every sector of both builds decodes, none
-slips, and the jitter stays between 0.89 and 2.31 % T RMS. The 8-lane sweep was run again with
-the groups of the coarse window tested in its first clock alone and gave the same figures at
-every point. The 4-lane rule did not change.
+Every point of both builds locks, every sector decodes and none slips. The jitter lies between
+1.01 and 2.06 % T RMS at 8 lanes and between 0.89 and 1.48 % at 4 lanes, and the gain error at
+the lock samples between -0.5 and +0.8 dB at 8 lanes and between -0.4 and +0.7 dB at 4 lanes.
+The 8-lane point that missed before (+500 ppm, -6 dB, initial phase 0) follows the point at 0 ppm
+and +6 dB, so it is read 12 dB low at the code it inherits. With the coarse gain value read
+without the first group it ends the preamble 0.4 dB off, against 1.1 dB before. The five 8-lane
+sectors read 12 dB low (-6 dB, initial phase 0) end it 0.0 to 0.8 dB off, against -0.6 to +1.1 dB
+before.
+
+The read tests of both builds passed on the same tree (``rd_k_run``, ``rd_slips``,
+``rd_acq_corners``, ``rd_live`` in both builds and ``rd_closed_minus1000_8``,
+``rd_closed_plus1000_8``, seed 1), with the loop codes equal to the model's in every clock. The
+k-run sectors of ``rd_k_run_8`` give 2.11 and 1.65 % T RMS at -1000 and +1000 ppm (2.85 and
+1.67 % before the doubling), and those of ``rd_k_run_4`` 1.27 and 1.19 %.
 
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,

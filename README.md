@@ -107,9 +107,9 @@ the flow, each with the make target that measured it.
 | Second-pass iterations, every sector failing its first pass, reset caps | 4 at 8 lanes, equal to the model; at 4 lanes the stopped passes run 2 to 7 layers beyond the model's, and one reports 15 iterations against 14 (listed) | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
 | Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
 | Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.43 dB with the loops closed (floating point 23.11 dB, fixed point 23.54 dB) | within 0.5 dB | `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 44 of 45 sweep points locked, 45 of 45 sectors good, no slip; the miss is a gain 1.1 dB off at +500 ppm, -6 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Acquisition in a 160-bit preamble, 4 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | 1.04 to 2.31 % T RMS at 8 lanes, 0.89 to 1.55 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
+| Acquisition in a 160-bit preamble, 8 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip; gain error at the lock samples -0.5 to +0.8 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Acquisition in a 160-bit preamble, 4 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip; gain error at the lock samples -0.4 to +0.7 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
+| Residual timing jitter | 1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
 | Jitter over the longest k run, read model, 20 cold-started sectors per case | seed 1: 1.53 and 1.70 % T RMS at -1000 and +1000 ppm (worst 2.74 %) at 8 lanes, 1.46 and 1.35 % (worst 1.96 %) at 4 lanes, random data 1.20 and 1.08 %; seed 3: 1 of 20 sectors at 3.09 % (4 lanes, +1000 ppm) | every sector under 3 % T RMS | `make acq_k_run` |
 | Gain drift over back-to-back sectors with the LMS, read model | 3.00 codes at both 8 and 4 lanes, 20 sectors (60 sectors: up to 5.00 codes) | within 3 codes | `make gain_settle` (`dv/unit/lms_long_run_8`, `lms_long_run_4`) |
 | Cycle slips, loops closed, cold start at 0 and +-1000 ppm | none in 12,000 sectors (2,000 per build and offset) | none | `make slips` |
