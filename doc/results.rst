@@ -403,14 +403,15 @@ fit was retimed with look-ahead registers. Before the retiming the 8-lane run ga
 present loops, with the rail extension of the acquisition tap, the 4-lane ``GAIN_SPAN`` of 25, the
 energy balance of the coarse window on each clock and on the groups of its first clock, the
 doubled timing error over sparse data and the coarse gain value read without the first group.
-The 8-lane run took 11 minutes at 1.9 GB peak in Yosys. Against the run before the last two
-changes, the 8-lane ``u_loop_acq`` moved from +417 to +395 ps and ``u_loop_error`` from 18,761 to
-18,862 cells, and no new path limits either unit.
+Each run took about 11 minutes at 1.9 GB peak in Yosys. Against the run before the last two
+changes, ``u_loop_acq`` moved from +417 to +395 ps at 8 lanes and from +362 to +410 ps at 4 lanes,
+and ``u_loop_error`` grew by about 100 and 190 cells, and no path through the new logic limits
+either unit.
 
 The gain loop row counts only its 43 registers. The flow keeps a unit as a module of its own only
 above ``SYNTH_MINIMUM_KEEP_SIZE`` (2,000 cells), and in this group the gain loop falls below it,
 so its logic is flattened into ``crz_core`` and its gates, which lose their unit name in
-technology mapping, are counted in the row of the core (4,520 cells in the 8-lane run). The
+technology mapping, are counted in the row of the core (4,520 and 4,635 cells). The
 1,484 cells of the table above were counted in an earlier run of the ``misc`` group, on a gain
 loop that still formed its own error (its worst path ends in a register ``difference`` that the
 present unit does not have). Neither figure is the size of the present gain loop.
@@ -445,24 +446,24 @@ present unit does not have). Neither figure is the size of the present gain loop
      - ``u_loop_acq/dec_index_reg[0]`` to ``u_loop_error/ki_pipe[0][1]``
    * - ``crz_rdc4``
      - ``u_loop_acq``
-     - 115,345
-     - +362
-     - ``u_format.out_bits[707]`` to ``u_loop_acq/phase_weight[11]``
+     - 117,367
+     - +410
+     - ``u_loop_acq/window_e[8]`` to ``u_loop_acq/landing_prior[15]``
    * - ``crz_rdc4``
      - ``u_timing_loop``
-     - 3,346
-     - +539
+     - 3,395
+     - +462
      - ``u_format.out_bits[707]`` to ``u_timing_loop/applied[21]``
    * - ``crz_rdc4``
      - ``u_gain_loop``
-     - 43
-     - +538
-     - ``u_loop_acq/gain_count[2]`` to ``u_gain_loop.accumulator[19]``
+     - 43 (registers only)
+     - +444
+     - ``u_loop_acq/gain_count[1]`` to ``u_gain_loop.accumulator[19]``
    * - ``crz_rdc4``
      - ``u_loop_error``
-     - 9,571
-     - +1,445
-     - ``u_loop_acq/dec_index_reg[0]`` to ``u_loop_error/ki_pipe[0][1]``
+     - 9,760
+     - +1,450
+     - ``u_loop_acq/dec_index_reg[2]`` to ``u_loop_error/ki_pipe[0][1]``
 
 The datapath group of ``crz_rdc8`` was synthesized again after the LMS projection
 (``make -C syn synth-units BLOCK=crz_rdc8 GROUPS=datapath``). ``u_equalizer`` has 229,123 cells

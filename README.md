@@ -120,7 +120,7 @@ the flow, each with the make target that measured it.
 | `crz_mgr_sched_syn` (sector manager scheduler) layout, ASAP7, 425 MHz | 2,339 cells, 193 um2, setup slack +30.6 ps (slow) and +497 ps (fast), hold slack +79 ps and +42 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_mgr_sched_syn` |
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
-| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops with the doubled timing error and the trimmed coarse gain: `u_loop_acq` +395 ps, `u_timing_loop` +526 ps, `u_gain_loop` +431 ps, `u_loop_error` +1,421 ps at 8 lanes (`GROUPS=loops`), and before those two changes +362 ps, +539 ps, +538 ps at 4 lanes; the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
+| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops with the doubled timing error and the trimmed coarse gain: `u_loop_acq` +395 ps, `u_timing_loop` +526 ps, `u_gain_loop` +431 ps, `u_loop_error` +1,421 ps at 8 lanes and +410 ps, +462 ps, +444 ps, +1,450 ps at 4 lanes (`GROUPS=loops`); the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
 | Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
 
 ## Area by unit
@@ -142,9 +142,9 @@ The results document describes the runs (section "Area by unit").
 | `u_gate` | 64 | 23 | 0 | 64 | 23 | 0 |
 | `u_status_merge` | 66 | 24 | 0 | 66 | 24 | 0 |
 | `u_frontend` | 29,000 | 3,396 | 0 | 17,360 | 2,140 | 0 |
-| `u_loop_acq` (`GROUPS=loops`, later run) | 119,740 | 12,938 | 0 | 115,345 | 12,534 | 0 |
+| `u_loop_acq` (`GROUPS=loops`, later run) | 119,740 | 12,938 | 0 | 117,367 | 12,765 | 0 |
 | `u_gain_loop` (`GROUPS=loops`, later run, registers only) | 43 | 16 | 0 | 43 | 16 | 0 |
-| `u_timing_loop` (`GROUPS=loops`, later run) | 3,506 | 376 | 0 | 3,346 | 364 | 0 |
+| `u_timing_loop` (`GROUPS=loops`, later run) | 3,506 | 376 | 0 | 3,395 | 363 | 0 |
 | `u_loop_error` | 18,499 | 2,151 | 0 | 9,557 | 1,122 | 0 |
 | `u_equalizer` | 189,352 | 21,294 | 0 | 96,889 | 10,988 | 0 |
 | `u_fdts` | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
