@@ -229,8 +229,10 @@ Failing or unexplained checks
        4-lane sectors at +1000 ppm reaches 3.09 % against the 3 % target. Before the doubling, 5
        of the 7 cases failed on seed 1 (worst 4.69 %). Tripling the error instead kept every
        k-run sector of seeds 1 to 3 under 2.64 % on a copy of the model, with 0.2 to 0.3 % T RMS
-       more over the k-run field at 23 dB, and it was not specified. ``rd_k_run_8`` and
-       ``rd_k_run_4`` read one sector per case on the design.
+       more over the k-run field at 23 dB, and it was not specified. On the design,
+       ``rd_k_run_8`` gives 2.11 and 1.65 % at -1000 and +1000 ppm (3.70 % at -1000 ppm before
+       the doubling) and ``rd_k_run_4`` 1.27 and 1.19 %, one sector each, so they sample the
+       spread of the model's 20-sector cases only thinly.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

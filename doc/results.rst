@@ -1652,6 +1652,15 @@ frequency (:doc:`known_issues`). You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are
 kp and ki for both modes.
 
+The same loops were run on the design in every whole-chip read test (``make test
+TEST_ARGS='^dv/top/rd_'``, seed 1, 56 tests). In no clock of the 44 tests on the read
+testbench did the gain or phase code differ from the read model. The tests of the live read-path
+testbench clock the channel at fixed codes and do not compare the loops. 54 tests passed, and the
+2 that failed are the listed failures of the decoder iterations. ``rd_k_run_8`` gives 2.11 and 1.65 % T RMS at -1000 and +1000 ppm, and
+``rd_k_run_4`` 1.27 and 1.19 %. ``rd_acq_corners_8`` and ``rd_acq_corners_4`` lock all four
+corners (worst jitter 1.67 and 1.13 %), and ``rd_slips_8`` and ``rd_slips_4`` neither slip nor
+lose a sector. The run took 42 minutes and 47 CPU minutes with 2 jobs.
+
 Gain settling over back-to-back sectors
 ---------------------------------------
 
