@@ -65,7 +65,9 @@ Targets missed
        without the first group of the window (:doc:`units/loops`), the acquisition lands 4.1
        codes below that level at 8 lanes (6.5 before) and 3.1 codes below at 4 lanes. In track
        mode the gain loop closes the gap with a time constant of about 18,000 bits, so the test
-       sees the part left at bit 8,192. Runs longer than the test exceed the bound: with 60
+       sees the part left at bit 8,192. Other draws exceed the bound. ``make gain_settle
+       ACQ_ARGS="--seed 2"`` fails all four of its runs, with 3.16 and 4.00 codes at 8 lanes (LMS
+       on and off) and 4.00 and 3.44 codes at 4 lanes, 1 or 2 sectors of 20 each. With 60
        sectors ``build/acq_model/read_gain_settle`` moves by 4.00 codes at 4 lanes (3 sectors)
        on seed 1, and by 5.00 codes at 4 lanes (3 sectors) and 3.16 at 8 lanes (1) on seed 2.
        The remaining gap comes from the zone's ``acq_level``. Read on the steady preamble, past
@@ -76,7 +78,7 @@ Targets missed
        sample of these windows reaches the rails), and the log tables and the noise move the
        level by less than 0.1 code together. With ``acq_level`` 4239 both builds land within
        1 code of the level on average, and no sector of 60 moves by more than 3.00 codes on
-       seeds 1 and 2. The value is a zone field, whose reset value and the model's zone design
+       seeds 1 and 2 with the LMS on or off. The value is a zone field, whose reset value and the model's zone design
        have not been changed.
 
 Features incomplete

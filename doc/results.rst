@@ -1717,12 +1717,14 @@ acquisition lands (:doc:`known_issues`). Before the coarse gain value was read w
 group of the window, the 8-lane acquisition landed 6.49 codes below the level (LMS on) and one
 sector drifted by 4.00 codes, and the 4-lane figures were within 0.2 codes of the present ones.
 
-Longer runs of the same binary exceed the limit. With 60 sectors, ``read_gain_settle 4 60 1 1``
+Other draws exceed the limit. ``make gain_settle ACQ_ARGS="--seed 2"`` fails all four runs, with
+a worst drift of 3.16 and 4.00 codes at 8 lanes (LMS on and off) and 4.00 and 3.44 codes at
+4 lanes, and 1 or 2 sectors of 20 over 3 codes in each. With 60 sectors, ``read_gain_settle 4 60 1 1``
 gives 3 sectors over 3 codes (worst 4.00) and seed 2 gives 3 at 4 lanes (worst 5.00) and 1 at
 8 lanes (3.16), with the acquired code 3.6 to 4.0 codes below the level. You can pass another
 ``acq_level`` as the fifth argument of ``build/acq_model/read_gain_settle 8 20 1 1``. With 4239
 in place of the zone's 4214, the 60-sector runs land 0.2 to 1.0 codes below the level in both
-builds on seeds 1 and 2, and no sector moves by more than 3.00 codes.
+builds on seeds 1 and 2, and no sector moves by more than 3.00 codes with the LMS on or off.
 
 Gate-level simulation
 ---------------------
