@@ -110,7 +110,7 @@ the flow, each with the make target that measured it.
 | Acquisition in a 160-bit preamble, 4 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
 | Residual timing jitter | 1.04 to 2.31 % T RMS at 8 lanes, 0.89 to 1.55 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
 | Jitter over the longest k run, read model, 20 cold-started sectors per case | seed 1: 1.53 and 1.70 % T RMS at -1000 and +1000 ppm (worst 2.74 %) at 8 lanes, 1.46 and 1.35 % (worst 1.96 %) at 4 lanes, random data 1.20 and 1.08 %; seed 3: 1 of 20 sectors at 3.09 % (4 lanes, +1000 ppm) | every sector under 3 % T RMS | `make acq_k_run` |
-| Gain drift over back-to-back sectors with the LMS, read model | 3.00 codes at both 8 and 4 lanes, 20 sectors (60 sectors: up to 5.00 codes) | within 3 codes | `make gain_settle` (`dv/unit/lms_long_run_8`, `lms_long_run_4`) |
+| Gain drift over back-to-back sectors with the LMS, read model | seed 1: 3.00 codes at both 8 and 4 lanes, 20 sectors; seed 2: 3.16 and 4.00 codes at 8 lanes, 4.00 and 3.44 at 4 lanes (LMS on and off) | within 3 codes | `make gain_settle` (`dv/unit/lms_long_run_8`, `lms_long_run_4`) |
 | Cycle slips, loops closed, cold start at 0 and +-1000 ppm | none in 12,000 sectors (2,000 per build and offset) | none | `make slips` |
 | Equalizer LMS from detuned taps (unit) | MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
 | Equalizer LMS at the top level, one sector's samples replayed | MSE 324.5 adapted against 326.2 with the factory taps and 437.9 with the detuned taps held; 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
