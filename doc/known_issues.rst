@@ -55,7 +55,9 @@ Targets missed
        without the first group of the window (:doc:`units/loops`), the acquisition lands 4.1
        codes below that level at 8 lanes (6.5 before) and 3.1 codes below at 4 lanes. In track
        mode the gain loop closes the gap with a time constant of about 18,000 bits, so the test
-       sees the part left at bit 8,192. Runs longer than the test exceed the bound: with 60
+       sees the part left at bit 8,192. Other draws exceed the bound. ``make gain_settle
+       ACQ_ARGS="--seed 2"`` fails all four of its runs, with 3.16 and 4.00 codes at 8 lanes (LMS
+       on and off) and 4.00 and 3.44 codes at 4 lanes, 1 or 2 sectors of 20 each. With 60
        sectors ``build/acq_model/read_gain_settle`` moves by 4.00 codes at 4 lanes (3 sectors)
        on seed 1, and by 5.00 codes at 4 lanes (3 sectors) and 3.16 at 8 lanes (1) on seed 2.
        The remaining gap comes from the zone's ``acq_level``. Read on the steady preamble, past
@@ -66,7 +68,7 @@ Targets missed
        sample of these windows reaches the rails), and the log tables and the noise move the
        level by less than 0.1 code together. With ``acq_level`` 4239 both builds land within
        1 code of the level on average, and no sector of 60 moves by more than 3.00 codes on
-       seeds 1 and 2. The value is a zone field, whose reset value and the model's zone design
+       seeds 1 and 2 with the LMS on or off. The value is a zone field, whose reset value and the model's zone design
        have not been changed.
 
 Features incomplete
@@ -219,8 +221,10 @@ Failing or unexplained checks
        4-lane sectors at +1000 ppm reaches 3.09 % against the 3 % target. Before the doubling, 5
        of the 7 cases failed on seed 1 (worst 4.69 %). Tripling the error instead kept every
        k-run sector of seeds 1 to 3 under 2.64 % on a copy of the model, with 0.2 to 0.3 % T RMS
-       more over the k-run field at 23 dB, and it was not specified. ``rd_k_run_8`` and
-       ``rd_k_run_4`` read one sector per case on the design.
+       more over the k-run field at 23 dB, and it was not specified. On the design,
+       ``rd_k_run_8`` gives 2.11 and 1.65 % at -1000 and +1000 ppm (3.70 % at -1000 ppm before
+       the doubling) and ``rd_k_run_4`` 1.27 and 1.19 %, one sector each, so they sample the
+       spread of the model's 20-sector cases only thinly.
    * - ``rd_lms_accuracy_8``
      - Passes (the design matches the model over 40 sectors), but its detector BER at 23 dB is
        2.72e-5 against 1.65e-5 in the accuracy sweep. The gap is not explained beyond the small

@@ -1662,6 +1662,15 @@ frequency (:doc:`known_issues`). You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are
 kp and ki for both modes.
 
+The same loops were run on the design in every whole-chip read test (``make test
+TEST_ARGS='^dv/top/rd_'``, seed 1, 56 tests). In no clock of the 44 tests on the read
+testbench did the gain or phase code differ from the read model. The tests of the live read-path
+testbench clock the channel at fixed codes and do not compare the loops. 54 tests passed, and the
+2 that failed are the listed failures of the decoder iterations. ``rd_k_run_8`` gives 2.11 and 1.65 % T RMS at -1000 and +1000 ppm, and
+``rd_k_run_4`` 1.27 and 1.19 %. ``rd_acq_corners_8`` and ``rd_acq_corners_4`` lock all four
+corners (worst jitter 1.67 and 1.13 %), and ``rd_slips_8`` and ``rd_slips_4`` neither slip nor
+lose a sector. The run took 42 minutes and 47 CPU minutes with 2 jobs.
+
 Gain settling over back-to-back sectors
 ---------------------------------------
 
@@ -1718,12 +1727,14 @@ acquisition lands (:doc:`known_issues`). Before the coarse gain value was read w
 group of the window, the 8-lane acquisition landed 6.49 codes below the level (LMS on) and one
 sector drifted by 4.00 codes, and the 4-lane figures were within 0.2 codes of the present ones.
 
-Longer runs of the same binary exceed the limit. With 60 sectors, ``read_gain_settle 4 60 1 1``
+Other draws exceed the limit. ``make gain_settle ACQ_ARGS="--seed 2"`` fails all four runs, with
+a worst drift of 3.16 and 4.00 codes at 8 lanes (LMS on and off) and 4.00 and 3.44 codes at
+4 lanes, and 1 or 2 sectors of 20 over 3 codes in each. With 60 sectors, ``read_gain_settle 4 60 1 1``
 gives 3 sectors over 3 codes (worst 4.00) and seed 2 gives 3 at 4 lanes (worst 5.00) and 1 at
 8 lanes (3.16), with the acquired code 3.6 to 4.0 codes below the level. You can pass another
 ``acq_level`` as the fifth argument of ``build/acq_model/read_gain_settle 8 20 1 1``. With 4239
 in place of the zone's 4214, the 60-sector runs land 0.2 to 1.0 codes below the level in both
-builds on seeds 1 and 2, and no sector moves by more than 3.00 codes.
+builds on seeds 1 and 2, and no sector moves by more than 3.00 codes with the LMS on or off.
 
 Gate-level simulation
 ---------------------
