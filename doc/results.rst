@@ -1175,12 +1175,6 @@ without the first group it ends the preamble 0.4 dB off, against 1.1 dB before. 
 sectors read 12 dB low (-6 dB, initial phase 0) end it 0.0 to 0.8 dB off, against -0.6 to +1.1 dB
 before.
 
-The read tests of both builds passed on the same tree (``rd_k_run``, ``rd_slips``,
-``rd_acq_corners``, ``rd_live`` in both builds and ``rd_closed_minus1000_8``,
-``rd_closed_plus1000_8``, seed 1), with the loop codes equal to the model's in every clock. The
-k-run sectors of ``rd_k_run_8`` give 2.11 and 1.65 % T RMS at -1000 and +1000 ppm (2.85 and
-1.67 % before the doubling), and those of ``rd_k_run_4`` 1.27 and 1.19 %.
-
 ``make acq_model`` runs the same points on the C read model alone, closed on the channel model
 (``dv/model/read_acq_sweep.c``), in about 20 seconds. Its noise draw differs from the testbench,
 so its counts can differ by a point. The table gives the run on the present loops (rail
