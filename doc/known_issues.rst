@@ -264,6 +264,19 @@ Failing or unexplained checks
        ``sync_max_distance`` = 4 on code bits. The marks are now matched on transition bits, where
        one error event counts as 2 differences. The rate has not been measured again with either
        change.
+   * - ``rd_frozen_retry_4`` (listed)
+     - With its sector put on the track from the write model, a different noise draw from the
+       design's write, the normal read before the retry ends with ``LOOP_FREQ`` at 56 where the
+       design's write gave 1, and the frozen-loops read that holds it misses phase lock by 0.175 T
+       and fails to decode. The design's loop codes equal the model's on every clock, so the
+       frozen retry depends on where the frequency integrator stops. ``rd_frozen_retry_8`` passes.
+   * - Design write ahead of a read
+     - Most whole-chip read tests put their sectors on the track from the write model
+       (``+model_write``, :doc:`verification` under "Seed length"), so the design's own write
+       path is followed by a read in ``e2e_back_to_back_8``, ``e2e_back_to_back_4``,
+       ``rd_k_run_8``, ``rd_k_run_4``, ``rd_deadline_4``, ``rd_redecode_erased_8`` and the reset
+       benches only. A write fault that the write benches miss but that a read of many sectors
+       would show is therefore less likely to be caught.
 
 Design limits
 -------------

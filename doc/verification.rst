@@ -125,9 +125,20 @@ Seed length
 ~~~~~~~~~~~
 
 A whole-chip seed costs about 9 CPU s of reset, zone load and drain, and about 5 CPU s for each
-sector at 8 lanes, half of it for the write. A test therefore reads the fewest sectors that
-show its case. The following tests were shortened, and each still checks every sector against
-the read model and the loop codes of every clock:
+sector at 8 lanes when the design writes the sector before reading it, half of it for the write.
+
+Read tests whose case lies on the read side put their sectors on the track from the write model
+instead (``+model_write``). Each sector gets the bits of ``crz_model_write_sector``, which the
+write and reset benches compare bit for bit with the design's write port, and the bits go onto the
+medium in the same lane-wide order and with the same spacing as the design's back-to-back write
+gates. No clock passes for the write, so these tests take about half the CPU time. The design's
+own write ahead of a read is still run by ``e2e_back_to_back_8``, ``e2e_back_to_back_4``,
+``rd_k_run_8`` and ``rd_k_run_4`` (which checks the runs of the written data field on the write
+port). ``rd_deadline_4`` and ``rd_redecode_erased_8`` also keep the design's write, so that their
+listed failures stay as :doc:`known_issues` records them.
+
+A test reads the fewest sectors that show its case. The following tests were shortened, and each
+still checks every sector against the read model and the loop codes of every clock:
 
 .. list-table::
    :header-rows: 1
@@ -145,12 +156,29 @@ the read model and the loop codes of every clock:
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
      - 2 (were 3)
      - The burst lies in sector 1, and sector 0 gives the clean reference
+   * - ``rd_status_lost_8``, ``rd_status_lost_4``
+     - 20 (were 22), 19 of them stalled (were 20)
+     - Under the stall the read output, the output register and the 16 queue entries owe 18
+       statuses, so the 19th gate is the first whose status is dropped. The one sector read after
+       the release shows that no further status is dropped
+   * - ``rd_overrun_8``, ``rd_overrun_4``
+     - 6 (were 7)
+     - The first five sectors are captured and delivered after the stall, and the sixth finds
+       every LLR slot held and reports ``OVERRUN``
+   * - ``rd_postamble_fall_8``
+     - 7 (were 8)
+     - Five cut gates are one more than the 4 sample slots, so the fifth needs a slot freed by a
+       cut sector, and the two full sectors after them need the slots back
 
-``rd_status_lost_8`` and ``rd_status_lost_4`` (22 sectors) must stall more gates than the
-descriptor queue owes, ``rd_postamble_fall_8`` cuts more gates than there are sample slots,
-``rd_throughput_8`` gives the back-to-back figure of five sectors, and ``rd_overrun_*`` and
-``rd_redecode_*`` need live sectors behind the stalled or retained one, so these keep their
-length.
+``rd_throughput_8`` gives the back-to-back figure of five sectors, and ``rd_redecode_*`` need
+live sectors behind the retained one (the re-decode command is written while the sixth gate is
+open), so these keep their length. ``rd_uncorrectable_pair_*`` waits 20,000 clocks after the
+refused re-decode at its end, about a quarter of its seed at 8 lanes. The wait stays, because a
+wrongly accepted re-decode must have time to deliver its status. ``wr_errors`` and
+``wr_errors_4`` spend their clocks on the error gates and on the full sector written after each
+one, which shows that the write path recovers, and the reset benches (``ctl_reset_busy_*``,
+``ctl_soft_reset_busy_*``) write and read the sectors whose reset they test, so these were left
+as they are.
 
 ``ldpc_decoder`` runs one seed (it ran seeds 1 and 2). Its ``+scenario=all`` hands the decoder a
 fixed list of jobs, from the noiseless and AWGN decodes through the erased burst, the caps, the
@@ -215,13 +243,13 @@ data.
      - An uncorrectable retained sector, a refused command with a wrong sequence number, and a
        re-decode with the extended caps while back-to-back live reads run
    * - ``rd_overrun_8``, ``rd_overrun_4``
-     - Read-data port stalled through seven gates, sectors captured before the stall delivered
+     - Read-data port stalled through six gates, sectors captured before the stall delivered
        after it, later ones ``OVERRUN``, none ``UNCORRECTABLE``
    * - ``rd_status_lost_8``, ``rd_status_lost_4``
-     - Read-data port stalled through 20 gates, then released. Every status that goes out must
+     - Read-data port stalled through 19 gates, then released. Every status that goes out must
        match the model, whose descriptor queue drops the same records, and every data packet must
        have its status. ``STAT_RD_STATUS_LOST`` must equal the model's drop count, and
-       ``IRQ_STATUS.RD_STATUS_LOST`` must be set and clear on a write of 1. Two more sectors are
+       ``IRQ_STATUS.RD_STATUS_LOST`` must be set and clear on a write of 1. One more sector is
        then read without a stall and must be ``GOOD`` with no further drop
    * - ``rd_erasure_spread_8``
      - A 128-bit dropout at 21.5 dB with no guard in the front end, so that its effect reaches
@@ -300,7 +328,7 @@ stage follows the same transition rule.
      - One sector at -800 ppm, -4 dB and 0.4 T read offset with an asperity (decay of 16 bits)
        from bit 24 of the preamble. The sector must decode without a slip
    * - ``rd_postamble_fall_8``
-     - Eight sectors, the first six with gates that fall 6, 14 or 22 bits into the postamble.
+     - Seven sectors, the first five with gates that fall 6, 14 or 22 bits into the postamble.
        The cut sectors must report ``GATE_ERROR`` and the last two ``GOOD``, which needs every
        sector framed
    * - ``rd_sync_late_8``

@@ -305,8 +305,8 @@ Every gate of a stall is owed a status, and the statuses wait in the descriptor 
 read-data port held low, the read output holds the sector whose packet has stopped, the output
 register holds the next final descriptor, and the queue holds 16 more. The status of every later
 gate is dropped as described in Records and descriptors, until the port takes data again. In
-``rd_status_lost_8`` and ``rd_status_lost_4``, 20 gates are read under the stall, and the
-statuses of the last two are dropped.
+``rd_status_lost_8`` and ``rd_status_lost_4``, 19 gates are read under the stall, and the
+status of the last one is dropped.
 
 When ``done_valid`` arrives, the sector's decisions are in its output slot. With
 ``syndrome_ok = 1`` the result is final. With ``syndrome_ok = 0`` after the first pass, a replay

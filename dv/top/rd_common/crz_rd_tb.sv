@@ -126,6 +126,7 @@ module crz_rd_tb;
   bit never_uncorrectable = 0;
   int gate_hold[int];
   bit check_each_gate = 0;
+  bit model_write = 0;
   int model_info[$];
   logic [31:0] control_bits = '0;
 
@@ -224,11 +225,53 @@ module crz_rd_tb;
   // Fixed payload of the next sectors written, random when empty
   int unsigned payload[$];
 
+  // Put sectors on the track from the write model, spaced as the design's back-to-back gates
+  // place them. This takes no clock, so tests whose case lies on the read side use it
+  // (+model_write) and leave the write path to the write and end-to-end tests.
+  task automatic write_track(int count);
+    int unsigned words[SECTOR_WORDS];
+    byte unsigned precomp_table[8];
+    byte unsigned nrz[SECTOR_BITS];
+    byte unsigned precomp[SECTOR_BITS];
+    byte unsigned chunk_nrz[8];
+    byte unsigned chunk_precomp[8];
+    longint position;
+
+    foreach (precomp_table[i]) precomp_table[i] = 0;
+    position = track_position.size() != 0 ? track_position[$] + longint'((WRITE_HOLD + 2) * LANES)
+                                          : (env.clock() + 2000) * LANES;
+    for (int s = 0; s < count; s++) begin
+      crz_tb_packet packet = new();
+      for (int w = 0; w < SECTOR_WORDS; w++)
+        packet.words.push_back(payload.size() == SECTOR_WORDS ? payload[w] : $urandom());
+      written.push_back(packet);
+      foreach (words[w]) words[w] = packet.words[w];
+      crz_model_write_sector(words, precomp_table, 0, nrz, precomp);
+
+      // Write in lane-wide chunks, in the order the design's write port gives the bits
+      for (int k = 0; k < SECTOR_BITS; k += LANES) begin
+        for (int i = 0; i < 8; i++) begin
+          chunk_nrz[i] = i < LANES && k + i < SECTOR_BITS ? nrz[k+i] : 8'd0;
+          chunk_precomp[i] = 0;
+        end
+        void'(crz_chan_write(env.afe.handle, int'(position) + k, LANES, chunk_nrz, chunk_precomp));
+      end
+      track_position.push_back(position);
+      position += longint'((WRITE_HOLD + 2) * LANES);
+    end
+    $display("wrote %0d sectors from the write model", count);
+  endtask
+
   // Write sectors back to back and record where each one lies on the track
   task automatic write_sectors(int count);
     int sectors_before = env.wr_monitor.sectors.size();
     int done_before = env.wr_source.done.size();
     longint rise;
+
+    if (model_write) begin
+      write_track(count);
+      return;
+    end
 
     for (int s = 0; s < count; s++) begin
       crz_tb_packet packet = new();
@@ -1587,6 +1630,7 @@ module crz_rd_tb;
              read_offset);
 
     check_each_gate = $test$plusargs("check_timing");
+    model_write = $test$plusargs("model_write");
     setup(scenario == "zone_switch" ? 2 : 1);
     set_offsets(ppm, gain_error_db, read_offset);
 
