@@ -131,7 +131,8 @@ Read tests whose case lies on the read side put their sectors on the track from 
 instead (``+model_write``). Each sector gets the bits of ``crz_model_write_sector``, which the
 write and reset benches compare bit for bit with the design's write port, and the bits go onto the
 medium in the same lane-wide order and with the same spacing as the design's back-to-back write
-gates. No clock passes for the write, so these tests take about half the CPU time. The design's
+gates. No clock passes for the write, so these seeds run about half the clocks and take 25 to
+70 % less CPU time (:doc:`results`, CI time). The design's
 own write ahead of a read is still run by ``e2e_back_to_back_8``, ``e2e_back_to_back_4``,
 ``rd_k_run_8`` and ``rd_k_run_4`` (which checks the runs of the written data field on the write
 port). ``rd_deadline_4`` and ``rd_redecode_erased_8`` also keep the design's write, so that their
@@ -171,8 +172,8 @@ still checks every sector against the read model and the loop codes of every clo
        cut sector, and the two full sectors after them need the slots back
 
 ``rd_throughput_8`` gives the back-to-back figure of five sectors, and ``rd_redecode_*`` need
-live sectors behind the retained one (the re-decode command is written while the sixth gate is
-open), so these keep their length. ``rd_uncorrectable_pair_*`` waits 20,000 clocks after the
+live sectors behind the retained one (the re-decode command is written while the fifth gate is
+open at 4 lanes and the sixth at 8 lanes), so these keep their length. ``rd_uncorrectable_pair_*`` waits 20,000 clocks after the
 refused re-decode at its end, about a quarter of its seed at 8 lanes. The wait stays, because a
 wrongly accepted re-decode must have time to deliver its status. ``wr_errors`` and
 ``wr_errors_4`` spend their clocks on the error gates and on the full sector written after each
