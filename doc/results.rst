@@ -2178,7 +2178,7 @@ Read seeds without the design's write
 sectors: ``rd_status_lost_*`` 20 with 19 stalled (were 22 and 20), ``rd_overrun_*`` 6 (were 7)
 and ``rd_postamble_fall_8`` 7 (were 8). The seeds were run on the two whole-chip binaries built
 with the coverage flags of ``make test``, two at a time, on the shared machine at a load average of
-15 to 26. The same binaries also ran six of the largest tests with the plusargs from before the
+15 to 26. The same binaries also ran seven of the largest tests with the plusargs from before the
 change, one at a time beside the others, which gives a comparison under the same load.
 
 .. list-table::
@@ -2209,6 +2209,11 @@ change, one at a time beside the others, which gives a comparison under the same
      - 77,000
      - 86
      - 41
+   * - ``rd_uncorrectable_pair_8``
+     - 79,000
+     - 56,000
+     - 98
+     - 58
    * - ``rd_deadline_8``
      - 53,500
      - 30,500
