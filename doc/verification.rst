@@ -47,6 +47,33 @@ Every simulation test is self-checking, runs with assertions on and from random 
 ``seeds`` file. A test passes only if it prints ``TEST PASSED`` and exits cleanly. Each test has a
 cycle watchdog, so a hang fails the test.
 
+``dv/bin/run_tests.py`` prints one result line for each test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counted as
+   * - ``PASS``
+     - every seed passed
+     - passed
+   * - ``FAIL``
+     - the build or a seed failed
+     - failed
+   * - ``KNOWN-FAIL``
+     - the test failed and is listed in ``dv/known_failures.txt``
+     - neither
+   * - ``PASS (listed)``
+     - the test passed although it is listed, and should be taken off the list
+     - passed, and named on a summary line
+   * - ``TIMEOUT``
+     - a seed ran past the wall-clock limit (``--timeout``, 900 s by default) and was killed
+     - failed
+
+A time-out is kept apart from a failure because it says something about the machine, not about
+the design. It fails ``make test`` all the same, and it never kills a planted fault.
+
 Tests whose file lists expand to the same sources and options share one Verilator binary, and
 they differ only in their ``plusargs``. The whole-chip tests of each build share one binary of the
 read testbench ``crz_rd_tb`` (file list ``dv/tb/chip_tb.f``). The control, reset and write tests
@@ -964,17 +991,20 @@ only to a copy of the tree. ``make mutants`` runs the rows of the units whose ow
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
 
-A row whose pattern names several tests stops at the first failure. The runner then builds the
-cheapest of those tests first, by the figures in ``dv/bin/costs.tsv``, and runs its seeds, also
-cheapest first, before it starts the next build. A row that the first test kills therefore
+A row whose pattern names several tests stops at the first failure. The runner then starts with
+the test that killed the row when ``dv/bin/costs.tsv`` was last recorded (``--record-costs``), and
+after it builds the cheapest of the other tests first, by the figures in the same file, and runs
+its seeds, also cheapest first, before it starts the next build. A test that times out does not
+stop the row, and the row counts as killed only when a test fails. A row that the first test kills therefore
 builds only one binary. A build that fails stops the row as well. A build or seed that cannot
 be started (a missing tool, for example) counts as failed and releases its place, so the other
 jobs of the run still finish.
 
 ``make test`` checks this behaviour first with ``dv/bin/check_runner.py``, which runs the runner
 on a few stand-in tests with a stand-in Verilator and takes a few seconds. It fails if a failing
-seed or build does not stop the run, if a listed failure does, or if the runner does not return
-within 60 s.
+seed or build does not stop the run, if a listed failure does, if a listed test that passes or
+a time-out is not reported as such, if ``--first`` does not run its test first, or if the runner
+does not return within 60 s.
 
 The table holds 31 rows, and none is waived or listed as a survivor. Rows M20 and M39 left it
 when their lines were removed from the RTL. M41 takes the place of M20 in the sync correlator. It

@@ -17,7 +17,7 @@ grep -q BAD_BUILD "$list" && { echo "%Error: planted build error"; exit 1; }
 cat > "$mdir/sim" <<'SIM'
 #!/bin/bash
 sleep 0.1
-case "$*" in *+fail*) echo "TEST FAILED"; exit 1;; esac
+case "$*" in *+fail*) echo "TEST FAILED"; exit 1;; *+hang*) sleep 30;; esac
 echo "TEST PASSED"
 SIM
 chmod +x "$mdir/sim"
@@ -75,6 +75,19 @@ def main():
             ("listed failure goes on", [("unit/a", ["+fail"], [1]), ("unit/b", [], [1])],
              ("dv/unit/a",), ["--jobs", "1", "--stop-on-fail"], fake, 0,
              ["KNOWN-FAIL dv/unit/a", "PASS       dv/unit/b", "1 passed, 0 failed"]),
+            ("listed test that passes is flagged", [("unit/a", [], [1]), ("unit/b", [], [1])],
+             ("dv/unit/a",), ["--jobs", "1"], fake, 0,
+             ["PASS (listed) dv/unit/a", "PASS       dv/unit/b",
+              "1 tests listed in dv/known_failures.txt passed", "2 passed, 0 failed"]),
+            ("time-out is not a failure", [("unit/a", [], [1]), ("unit/b", ["+hang"], [1]),
+                                           ("unit/c", [], [1])], (),
+             ["--jobs", "1", "--stop-on-fail", "--timeout", "2"], fake, 1,
+             ["PASS       dv/unit/a", "TIMEOUT    dv/unit/b", "PASS       dv/unit/c",
+              "2 passed, 1 failed"]),
+            ("named test runs first", [("unit/a", [], [1]), ("unit/b", ["+fail"], [1]),
+                                       ("unit/c", [], [1])], (),
+             ["--jobs", "1", "--stop-on-fail", "--first", "unit/b$"], fake, 1,
+             ["FAIL       dv/unit/b", "SKIPPED    dv/unit/a", "SKIPPED    dv/unit/c"]),
             ("missing tool returns", [("top/x", [], [1]), ("top/y", [], [1])], (),
              ["--jobs", "2", "--top-builds", "1", "--stop-on-fail"], no_tools, 1,
              ["FAIL       dv/top/x (build,", "0 passed, 2 failed"]),

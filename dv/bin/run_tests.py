@@ -118,6 +118,7 @@ class Job:
         self.seed = seed
         self.key = key
         self.priority = cost
+        self.first = False
         self.ready = kind == "build"
         self.waiting = []
 
@@ -163,7 +164,9 @@ class Runner:
                 print(f"tests: {test.relative_to(ROOT)} compiles the whole chip on its own, so it "
                       "costs a whole-chip build (use -f dv/tb/chip_tb.f)", flush=True)
             self.results[test] = {"seeds": seeds, "done": {}, "build": None, "key": key,
-                                  "start": None, "elapsed": 0.0}
+                                  "start": None, "elapsed": 0.0, "timed_out": []}
+            first = bool(self.opts.first) and re.search(
+                self.opts.first, str(test.relative_to(ROOT))) is not None
             if key not in builds:
                 default = 300 if top else 40
                 build = Job("build", self.cost(test, "build", default), test=test, key=key)
@@ -174,9 +177,11 @@ class Runner:
                 self.pending.append(build)
             build = builds[key]
             build.tests.append(test)
+            build.first = build.first or first
             for seed in seeds:
                 run = Job("run", self.cost(test, f"seed {seed}", 60 if top else 10), test=test,
                           seed=seed, key=key)
+                run.first = first
                 build.waiting.append(run)
                 build.priority = max(build.priority, build.cost + run.cost)
                 self.pending.append(run)
@@ -193,12 +198,13 @@ class Runner:
                     j.kind == "build" and j.top
                     and self.running_top_builds >= self.opts.top_builds)]
                 if ready:
-                    job = max(ready, key=lambda j: j.priority)
+                    job = max(ready, key=lambda j: (j.first, j.priority))
 
                     # Run the seeds of a built test before the next build, cheapest first, so
                     # that the first failure saves the most work
                     if self.opts.stop_on_fail:
-                        job = min(ready, key=lambda j: (j.kind == "build", j.priority))
+                        job = min(ready, key=lambda j: (not j.first, j.kind == "build",
+                                                        j.priority))
                     self.pending.remove(job)
                     if job.kind == "build" and job.top:
                         self.running_top_builds += 1
@@ -308,9 +314,14 @@ class Runner:
         with self.lock:
             self.measured[(str(job.test.relative_to(ROOT)), f"seed {job.seed}")] = cpu
             self.results[job.test]["done"][job.seed] = (ok, wall, cpu)
+            if code is None:
+                self.results[job.test]["timed_out"].append(job.seed)
             self.finish_test(job.test)
+
+            # Go on after a time-out, because a wall-clock limit says nothing about the design
+            # and a later test can still fail on it
             rel = str(job.test.relative_to(ROOT))
-            if not ok and self.opts.stop_on_fail and rel not in self.known:
+            if not ok and code is not None and self.opts.stop_on_fail and rel not in self.known:
                 self.stopped = True
             self.lock.notify_all()
 
@@ -335,13 +346,27 @@ class Runner:
         tag = "PASS" if good else ("KNOWN-FAIL" if rel in self.known else "FAIL")
         what = "build" if not built else f"{sum(results)}/{len(results)} seeds"
 
+        # Tell a wall-clock time-out from a failure, because only the testbench's own cycle
+        # watchdog judges the design
+        timed_out = state["timed_out"]
+        if tag == "FAIL" and built and timed_out and all(
+                state["done"][s][0] or s in timed_out for s in state["seeds"]):
+            tag = "TIMEOUT"
+            what += f", seed {' '.join(timed_out)} stopped after {self.opts.timeout} s"
+
+        # Flag a listed failure that now passes, so that it can be taken off the list
+        if good and rel in self.known:
+            tag = "PASS (listed)"
+
         # Judge a build-only test by its build alone, because a listed failure may build well
         if self.opts.build_only:
             tag = "BUILT" if built else "FAIL"
             what = "build only"
         state["tag"] = tag
         print(f"{tag:10s} {rel} ({what}, {cpu:.0f} CPU s)", flush=True)
-        if tag == "FAIL":
+        if tag == "PASS (listed)":
+            print(f"           {rel} passes, so take it off dv/known_failures.txt", flush=True)
+        if tag in ("FAIL", "TIMEOUT"):
             print(f"           log: {log_path.relative_to(ROOT)}", flush=True)
 
 
@@ -357,6 +382,8 @@ def main():
     parser.add_argument("--coverage-tests", default="",
                         help="with --coverage, build only the tests that match with coverage")
     parser.add_argument("--stop-on-fail", action="store_true")
+    parser.add_argument("--first", default="",
+                        help="build and run the tests that match this pattern before the others")
     parser.add_argument("--no-cache", action="store_true")
     parser.add_argument("--record-costs", action="store_true")
     parser.add_argument("--build-only", action="store_true",
@@ -388,14 +415,17 @@ def main():
         thread.join()
 
     # Count the results
-    passed = failed = known = skipped = 0
+    passed = failed = known = skipped = listed_passed = 0
     for test, state in runner.results.items():
         tag = state.get("tag")
         if tag in ("PASS", "BUILT"):
             passed += 1
+        elif tag == "PASS (listed)":
+            passed += 1
+            listed_passed += 1
         elif tag == "KNOWN-FAIL":
             known += 1
-        elif tag == "FAIL":
+        elif tag in ("FAIL", "TIMEOUT"):
             failed += 1
         elif any(not done[0] for done in state["done"].values()):
             # Report a test cut short by --stop-on-fail as failed, because one of its seeds failed
@@ -419,6 +449,8 @@ def main():
         print(f"{passed} built, {failed} failed to build")
         return 1 if failed else 0
     print(f"{known} known failures listed in dv/known_failures.txt")
+    if listed_passed:
+        print(f"{listed_passed} tests listed in dv/known_failures.txt passed")
     print(f"{passed} passed, {failed + skipped} failed")
     return 1 if failed or skipped else 0
 

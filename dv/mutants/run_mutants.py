@@ -63,9 +63,13 @@ def check_proof(row, proof):
     return row, "proved equivalent", 0.0
 
 
-def run_test(copy, pattern, env):
+def run_test(copy, pattern, env, killer):
     """Run the row's tests in the copy until the first failure, and time them."""
     cmd = ["python3", "dv/bin/run_tests.py", pattern, "--jobs", "1", "--stop-on-fail"]
+
+    # Start with the test that killed the row last time
+    if killer:
+        cmd += ["--first", f"^{re.escape(killer)}$"]
 
     # Build with the flags of make test, so ccache reuses its objects of every unchanged file
     if COVERAGE_TESTS:
@@ -86,6 +90,16 @@ def run_test(copy, pattern, env):
 
 LISTED_FAILURES = run_tests.read_list(ROOT / "dv" / "known_failures.txt")
 COVERAGE_TESTS = ""
+COSTS = run_tests.load_costs()
+KILLERS = {}
+
+
+def last_killer(row):
+    """Name the test that killed the row in the run that recorded the costs."""
+    for (name, what), _ in COSTS.items():
+        if name == f"dv/mutants/{row['id']}" and what.startswith("killed by "):
+            return what[len("killed by "):]
+    return None
 
 
 def run_one(row):
@@ -113,7 +127,7 @@ def run_one(row):
     # Share the compiler cache of the main tree, so only the changed C++ is compiled again
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    code, expired, output, usage = run_test(copy, row["test"], env)
+    code, expired, output, usage = run_test(copy, row["test"], env, last_killer(row))
     cpu = usage.ru_utime + usage.ru_stime
     if expired:
         return row, "wall-clock time-out", cpu
@@ -121,9 +135,13 @@ def run_one(row):
         return row, "does not build", cpu
     if "no tests found" in output:
         return row, "no test", cpu
-    if code != 0 and "\nFAIL " in output:
+    killer = re.search(r"^FAIL +(\S+) ", output, re.M)
+    if code != 0 and killer:
         shutil.rmtree(copy, ignore_errors=True)
+        KILLERS[row["id"]] = killer.group(1)
         return row, "killed", cpu
+    if "\nTIMEOUT " in output:
+        return row, "wall-clock time-out", cpu
     return row, "survived", cpu
 
 
@@ -150,8 +168,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
 
     # Start the costliest rows first
-    costs = run_tests.load_costs()
-    selected.sort(key=lambda r: -costs.get((f"dv/mutants/{r['id']}", "mutant"), 0.0))
+    selected.sort(key=lambda r: -COSTS.get((f"dv/mutants/{r['id']}", "mutant"), 0.0))
 
     start = time.time()
     measured = {}
@@ -168,6 +185,8 @@ def main():
             total_cpu += cpu
             if row["id"] not in equivalent:
                 measured[(f"dv/mutants/{row['id']}", "mutant")] = cpu
+            if row["id"] in KILLERS:
+                measured[(f"dv/mutants/{row['id']}", f"killed by {KILLERS[row['id']]}")] = cpu
             ok = outcome in ("killed", "proved equivalent") or (outcome == "survived"
                                                                 and row["id"] in waived)
             note = f" (waived: {waived[row['id']]})" if outcome == "survived" and ok else ""
@@ -185,7 +204,10 @@ def main():
             else:
                 failed += 1
     if "--record-costs" in sys.argv:
-        run_tests.save_costs({**run_tests.load_costs(), **measured})
+        kept = {key: value for key, value in run_tests.load_costs().items()
+                if not (key[1].startswith("killed by ") and key[0] in
+                        {f"dv/mutants/{row_id}" for row_id in KILLERS})}
+        run_tests.save_costs({**kept, **measured})
     print(f"mutants: {time.time() - start:.0f} s wall, {total_cpu / 60:.1f} CPU minutes")
     print(f"mutants: {proved} proved equivalent, listed in dv/mutants/equivalent.tsv")
     print(f"mutants: {known} known survivors listed in dv/mutants/known_survivors.tsv")
