@@ -2170,6 +2170,26 @@ Three build settings were tried on single tests and left out, each cold with the
      - build 103 against 105 CPU s, no change
      - the same
 
+Build and proof settings
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes below were measured one at a time on the shared machine (load average 9 to 15), with
+``/usr/bin/time`` around the command named in the last column and ``ccache`` empty or disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Before
+     - After
+     - Measured by
+   * - ``fdts`` proof: the vote and decision tasks on Bitwuzla instead of Yices, with the same
+       modes and depths
+     - 158 CPU s (``decision_a`` 55, ``decision_b`` 75, ``vote`` 8)
+     - 45 CPU s (``decision_a`` 6, ``decision_b`` 9, ``vote`` 3), every task passed
+     - ``sby -f fdts.sby`` with the tasks of ``make formal``, and each task alone on both solvers
+
 Coverage
 --------
 

@@ -1,14 +1,16 @@
+# Run the vote and decision tasks on Bitwuzla, which solves them in a third to a tenth of the CPU
+# time of Yices. The other tasks take about as long or longer on Bitwuzla.
 [tasks]
 thresholds planes
 planes0 planes
 planes1 planes
 planes2 planes
 planes3 planes
-vote
+vote bitwuzla
 pipeline
 decision_reset decision
-decision_a decision
-decision_b decision
+decision_a decision bitwuzla
+decision_b decision bitwuzla
 cover
 
 [options]
@@ -26,7 +28,8 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc yices
+bitwuzla: smtbmc bitwuzla
+~bitwuzla: smtbmc yices
 
 [script]
 thresholds: read_slang -G CHECK=0 --top crz_fdts_planes_formal crz_pkg.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_planes_formal.sv
