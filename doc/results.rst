@@ -2173,8 +2173,10 @@ Three build settings were tried on single tests and left out, each cold with the
 Build and proof settings
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The changes below were measured one at a time on the shared machine (load average 9 to 15), with
+The changes below were measured one at a time on the shared machine (load average 9 to 20), with
 ``/usr/bin/time`` around the command named in the last column and ``ccache`` empty or disabled.
+Where two settings are compared, both ran side by side in fresh clones with their own empty
+``CCACHE_DIR``, so that they saw the same load.
 
 .. list-table::
    :header-rows: 1
@@ -2189,6 +2191,65 @@ The changes below were measured one at a time on the shared machine (load averag
      - 158 CPU s (``decision_a`` 55, ``decision_b`` 75, ``vote`` 8)
      - 45 CPU s (``decision_a`` 6, ``decision_b`` 9, ``vote`` 3), every task passed
      - ``sby -f fdts.sby`` with the tasks of ``make formal``, and each task alone on both solvers
+
+A profile of the 8-lane whole-chip binary with coverage, built with one compiler call per
+generated file (``--output-groups 0``) so that each file could be timed, gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+   * - Verilator
+     - 79 s
+   * - Design and bench code at ``-O1`` (79 files, 100 MB)
+     - 665 s
+   * - One-time code without optimization (117 files, 66 MB)
+     - 208 s
+   * - The two precompiled headers
+     - 18 s
+   * - Verilator runtime and C models
+     - 33 s
+   * - Whole build (``--output-groups 0``)
+     - 1,008 s, against 1,044 s with the two default groups in the last full run
+   * - Seeds of ``ctl_gates_8``, ``rd_status_lost_8`` and ``rd_throughput_8``
+     - 28 s, 250 s and 74 s, all passed
+
+Three files hold the initial blocks of ``crz_rd_tb``, whose tasks Verilator inlines into a few
+coroutines (the largest has 48,000 lines). They take 268 CPU s at ``-O1``, and the largest alone
+172 to 181 s. Verilator cannot keep these tasks out of line, because they use the variables of the
+module (``no_inline_task`` is refused as impure). The coverage tables take 60 CPU s of the
+one-time code. The build passes no ``-g``, so ``-fno-var-tracking`` has nothing to remove, and
+``clang`` is not installed, so it was not tried.
+
+These settings were tried and left out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Change
+     - Result
+     - Measured by
+   * - The three bench files of the whole-chip binary compiled without optimization
+     - their compile 268 to 45 CPU s, but the seeds of ``ctl_gates_8`` 28 to 52 CPU s,
+       ``rd_status_lost_8`` 250 to 350 and ``rd_throughput_8`` 74 to 86, all passed. The binary
+       runs 36 seeds, so the saving is lost many times over
+     - the profiled build, its three objects compiled again, and the seed run on both binaries
+   * - Other options on the largest bench file
+     - ``-O1`` 166 CPU s, ``-fno-inline-functions-called-once`` 164, ``-fno-tree-sra`` 175,
+       ``-Og`` 97 (seeds not measured)
+     - the file compiled alone
+   * - Unit binaries at ``-Og``
+     - ``ldpc_decoder`` build and seed 274 + 25 against 210 + 101 CPU s at ``-O0``,
+       ``sd_replay_8`` 125 + 10 against 96 + 40. The manager and format binaries with their 36
+       tests took 708 CPU s against 667 (builds 420 against 255, seeds 288 against 410), also with
+       the bench files at ``-O0``
+     - ``run_tests.py --coverage`` in two clones side by side, and each build alone
+   * - ``mgr_slots`` bounded check on other engines (the depth of 15 kept)
+     - ``abc bmc3`` 153 CPU s, ``smtbmc bitwuzla`` 216 s, ``smtbmc yices`` and ``smtbmc
+       boolector`` stopped after 5 and 20 CPU-minutes
+     - ``sby`` of the task alone
 
 Coverage
 --------
