@@ -2188,9 +2188,26 @@ Where two settings are compared, both ran side by side in fresh clones with thei
      - Measured by
    * - ``fdts`` proof: the vote and decision tasks on Bitwuzla instead of Yices, with the same
        modes and depths
-     - 158 CPU s (``decision_a`` 55, ``decision_b`` 75, ``vote`` 8)
-     - 45 CPU s (``decision_a`` 6, ``decision_b`` 9, ``vote`` 3), every task passed
-     - ``sby -f fdts.sby`` with the tasks of ``make formal``, and each task alone on both solvers
+     - 158 CPU s (``decision_a`` 55, ``decision_b`` 75, ``vote`` 8), and 171 CPU s in the
+       side-by-side run
+     - 45 CPU s (``decision_a`` 6, ``decision_b`` 9, ``vote`` 3), and 49 CPU s side by side,
+       every task passed
+     - ``sby -f fdts.sby`` with the tasks of ``make formal``, each task alone on both solvers,
+       and both setups side by side
+
+``make formal`` took 527 CPU s before this change and 591 CPU s after it, in two runs at different
+loads (the second beside two test runs), with 8 passed and 0 failed both times. The whole target
+therefore does not show the saving, and the side-by-side run of the proof does. Its other proofs
+took, alone: ``mgr_slots`` 180 CPU s, ``fmt_mutant_m37`` 128 (of which 53 in Yosys before the
+solver), ``sd_pm`` 76, ``modcode`` 35, ``mgr_desc_order`` 34, ``control_banks`` 3 and
+``status_judge`` 1. SymbiYosys prints an "Elapsed process time" for each task that counts the
+tasks that run beside it, so the CI log overstates the proofs (1,882 s summed over the tasks
+of the last full run, against 68 CPU s measured for all of ``sd_pm``).
+
+A planted fault whose pattern names several tests now starts with the test that killed it when
+``dv/bin/costs.tsv`` was last recorded. The killers of the 13 such rows that ran (M05, M09, M10,
+M13, M14, M16, M21, M24, M26, M32, M33, M36 and M38) were recorded with ``--record-costs``. Their
+saving was not measured on a cold ``ccache``, and the figures of those lines come from a warm one.
 
 A profile of the 8-lane whole-chip binary with coverage, built with one compiler call per
 generated file (``--output-groups 0``) so that each file could be timed, gave these figures:
@@ -2246,6 +2263,17 @@ These settings were tried and left out:
        tests took 708 CPU s against 667 (builds 420 against 255, seeds 288 against 410), also with
        the bench files at ``-O0``
      - ``run_tests.py --coverage`` in two clones side by side, and each build alone
+   * - ``--output-groups 0`` for unit binaries, one compiler call per generated file, so that a
+       planted fault recompiles only the files that it changes
+     - the four manager and format binaries took 438 CPU s against 255 with ``ccache`` on, because
+       every call hashes the precompiled header. Without ``ccache`` the ``mgr_basic`` build was
+       81 to 89 CPU s against 78 to 80. The eight planted faults on these binaries took 269 CPU s
+       against 258, each clone with the ``ccache`` of its own test run
+     - ``run_tests.py --coverage`` on the 36 tests and ``run_mutants.py`` on M05, M13, M16, M21,
+       M26, M32, M38 and M41, in two clones side by side
+   * - Verilator on one thread (``--verilate-jobs 1``, the compile still at ``-j 2``)
+     - ``ldpc_decoder`` 64.2 CPU s against 64.3
+     - ``verilator`` without the build, both side by side
    * - ``mgr_slots`` bounded check on other engines (the depth of 15 kept)
      - ``abc bmc3`` 153 CPU s, ``smtbmc bitwuzla`` 216 s, ``smtbmc yices`` and ``smtbmc
        boolector`` stopped after 5 and 20 CPU-minutes
