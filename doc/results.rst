@@ -2260,13 +2260,16 @@ These settings were tried and left out:
    * - Unit binaries at ``-Og``
      - ``ldpc_decoder`` build and seed 274 + 25 against 210 + 101 CPU s at ``-O0``,
        ``sd_replay_8`` 125 + 10 against 96 + 40. The manager and format binaries with their 36
-       tests took 708 CPU s against 667 (builds 420 against 255, seeds 288 against 410), also with
-       the bench files at ``-O0``
-     - ``run_tests.py --coverage`` in two clones side by side, and each build alone
+       tests, at ``-Og`` with the bench files at ``-O0`` and one compiler call per file, took 708
+       CPU s against 667 at ``-O0`` with the default groups (builds 420 against 255, seeds 288
+       against 410). Against ``-O0`` with one call per file (next row) the builds took 420 against
+       438 and the seeds 288 against 463, so ``-Og`` may pay for these binaries. That needs the
+       bench files apart and was not measured with the default groups
+     - ``run_tests.py --coverage`` in clones side by side, and each build alone
    * - ``--output-groups 0`` for unit binaries, one compiler call per generated file, so that a
        planted fault recompiles only the files that it changes
-     - the four manager and format binaries took 438 CPU s against 255 with ``ccache`` on, because
-       every call hashes the precompiled header. Without ``ccache`` the ``mgr_basic`` build was
+     - the four manager and format binaries took 438 CPU s against 255 with ``ccache`` on (not
+       profiled, possibly ``ccache`` hashing the precompiled header for every call). Without ``ccache`` the ``mgr_basic`` build was
        81 to 89 CPU s against 78 to 80. The eight planted faults on these binaries took 269 CPU s
        against 258, each clone with the ``ccache`` of its own test run
      - ``run_tests.py --coverage`` on the 36 tests and ``run_mutants.py`` on M05, M13, M16, M21,
