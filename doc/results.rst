@@ -2320,6 +2320,118 @@ planted together in one copy, and the failure messages show which of them each t
      - ``rd_overrun_8``, 6 sectors
      - Fails: sector 5 reports ``GATE_ERROR`` and no sector reports ``OVERRUN``
 
+Build and proof settings
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes below were measured one at a time on the shared machine (load average 9 to 20), with
+``/usr/bin/time`` around the command named in the last column and ``ccache`` empty or disabled.
+Where two settings are compared, both ran side by side in fresh clones with their own empty
+``CCACHE_DIR``, so that they saw the same load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Before
+     - After
+     - Measured by
+   * - ``fdts`` proof: the vote and decision tasks on Bitwuzla instead of Yices, with the same
+       modes and depths
+     - 158 CPU s (``decision_a`` 55, ``decision_b`` 75, ``vote`` 8), and 171 CPU s in the
+       side-by-side run
+     - 45 CPU s (``decision_a`` 6, ``decision_b`` 9, ``vote`` 3), and 49 CPU s side by side,
+       every task passed
+     - ``sby -f fdts.sby`` with the tasks of ``make formal``, each task alone on both solvers,
+       and both setups side by side
+
+``make formal`` took 527 CPU s before this change and 591 CPU s after it, in two runs at different
+loads (the second beside two test runs), with 8 passed and 0 failed both times. The whole target
+therefore does not show the saving, and the side-by-side run of the proof does. Its other proofs
+took, alone: ``mgr_slots`` 180 CPU s, ``fmt_mutant_m37`` 128 (of which 53 in Yosys before the
+solver), ``sd_pm`` 76, ``modcode`` 35, ``mgr_desc_order`` 34, ``control_banks`` 3 and
+``status_judge`` 1. SymbiYosys prints an "Elapsed process time" for each task that counts the
+tasks that run beside it, so the CI log overstates the proofs (1,882 s summed over the tasks
+of the last full run, against 68 CPU s measured for all of ``sd_pm``).
+
+A planted fault whose pattern names several tests now starts with the test that killed it when
+``dv/bin/costs.tsv`` was last recorded. The killers of the 13 such rows that ran (M05, M09, M10,
+M13, M14, M16, M21, M24, M26, M32, M33, M36 and M38) were recorded with ``--record-costs``. Their
+saving was not measured on a cold ``ccache``, and the figures of those lines come from a warm one.
+
+A profile of the 8-lane whole-chip binary with coverage, built with one compiler call per
+generated file (``--output-groups 0``) so that each file could be timed, gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+   * - Verilator
+     - 79 s
+   * - Design and bench code at ``-O1`` (79 files, 100 MB)
+     - 665 s
+   * - One-time code without optimization (117 files, 66 MB)
+     - 208 s
+   * - The two precompiled headers
+     - 18 s
+   * - Verilator runtime and C models
+     - 33 s
+   * - Whole build (``--output-groups 0``)
+     - 1,008 s, against 1,044 s with the two default groups in the last full run
+   * - Seeds of ``ctl_gates_8``, ``rd_status_lost_8`` and ``rd_throughput_8``
+     - 28 s, 250 s and 74 s, all passed
+
+Three files hold the initial blocks of ``crz_rd_tb``, whose tasks Verilator inlines into a few
+coroutines (the largest has 48,000 lines). They take 268 CPU s at ``-O1``, and the largest alone
+172 to 181 s. Verilator cannot keep these tasks out of line, because they use the variables of the
+module (``no_inline_task`` is refused as impure). The coverage tables take 60 CPU s of the
+one-time code. The build passes no ``-g``, so ``-fno-var-tracking`` has nothing to remove, and
+``clang`` is not installed, so it was not tried.
+
+These settings were tried and left out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Change
+     - Result
+     - Measured by
+   * - The three bench files of the whole-chip binary compiled without optimization
+     - their compile 268 to 45 CPU s, but the seeds of ``ctl_gates_8`` 28 to 52 CPU s,
+       ``rd_status_lost_8`` 250 to 350 and ``rd_throughput_8`` 74 to 86, all passed. The binary
+       runs 36 seeds, so the saving is lost many times over
+     - the profiled build, its three objects compiled again, and the seed run on both binaries
+   * - Other options on the largest bench file
+     - ``-O1`` 166 CPU s, ``-fno-inline-functions-called-once`` 164, ``-fno-tree-sra`` 175,
+       ``-Og`` 97 (seeds not measured)
+     - the file compiled alone
+   * - Unit binaries at ``-Og``
+     - ``ldpc_decoder`` build and seed 274 + 25 against 210 + 101 CPU s at ``-O0``,
+       ``sd_replay_8`` 125 + 10 against 96 + 40. The manager and format binaries with their 36
+       tests, at ``-Og`` with the bench files at ``-O0`` and one compiler call per file, took 708
+       CPU s against 667 at ``-O0`` with the default groups (builds 420 against 255, seeds 288
+       against 410). Against ``-O0`` with one call per file (next row) the builds took 420 against
+       438 and the seeds 288 against 463, so ``-Og`` may pay for these binaries. That needs the
+       bench files apart and was not measured with the default groups
+     - ``run_tests.py --coverage`` in clones side by side, and each build alone
+   * - ``--output-groups 0`` for unit binaries, one compiler call per generated file, so that a
+       planted fault recompiles only the files that it changes
+     - the four manager and format binaries took 438 CPU s against 255 with ``ccache`` on (not
+       profiled, possibly ``ccache`` hashing the precompiled header for every call). Without ``ccache`` the ``mgr_basic`` build was
+       81 to 89 CPU s against 78 to 80. The eight planted faults on these binaries took 269 CPU s
+       against 258, each clone with the ``ccache`` of its own test run
+     - ``run_tests.py --coverage`` on the 36 tests and ``run_mutants.py`` on M05, M13, M16, M21,
+       M26, M32, M38 and M41, in two clones side by side
+   * - Verilator on one thread (``--verilate-jobs 1``, the compile still at ``-j 2``)
+     - ``ldpc_decoder`` 64.2 CPU s against 64.3
+     - ``verilator`` without the build, both side by side
+   * - ``mgr_slots`` bounded check on other engines (the depth of 15 kept)
+     - ``abc bmc3`` 153 CPU s, ``smtbmc bitwuzla`` 216 s, ``smtbmc yices`` and ``smtbmc
+       boolector`` stopped after 5 and 20 CPU-minutes
+     - ``sby`` of the task alone
+
 Coverage
 --------
 
