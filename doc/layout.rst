@@ -35,7 +35,8 @@ Pieces
 
 Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
 beside it gives its file list, macros, top parameters, core utilization or die size and placement
-density.
+density. A piece listed in ``SYNTH_PIECES`` instead has the ``synth-`` and ``gls-`` targets of a
+piece but is not laid out by ``make pnr``.
 A piece without a row of its own is laid out at 40 % utilization and a placement density of
 0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
 every interface signal out to a port of its own and adds no logic.
@@ -402,13 +403,15 @@ Note that ``control_zones`` cannot run on the netlist, because it reads signals 
 register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
 netlist does not keep.
 
-The manager pieces are placed behind the ports of their own sub-unit
-(``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
-sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
-is added there. The manager tests differ only in their plusargs, so a run builds the netlist
-once and takes that build for every test with the same file list. The writer netlist stands for
-both writers of the manager. The one-slot buffer
-and the decoder piece fit no unit test, so only their Icarus testbenches run.
+The manager pieces are placed behind the ports of their own sub-unit by an adapter that
+``syn/gls/stitch_units.py --piece`` writes from the piece wrapper before the tests are built
+(``_STITCH`` in ``syn/config.mk``). The script follows every wrapper port to the sub-unit port or
+interface signal that it is tied to, and it fails if a port is tied to anything else. It writes the
+adapter with the sub-unit's own RTL header and a copy of ``rtl/manager/manager.f`` without the
+sub-unit and the checker bound to it, both in ``build/gls/<piece>/adapter``. The manager tests
+differ only in their plusargs, so a run builds the netlist once and takes that build for every test
+with the same file list. The writer netlist stands for both writers of the manager. The one-slot
+buffer and the decoder piece fit no unit test, so only their Icarus testbenches run.
 
 Pieces still to be laid out
 ---------------------------
@@ -503,7 +506,8 @@ Gate-level results
    * - ``crz_mgr_sched_syn``
      - ``1_2_yosys.v``
      - 130 clocks, one job offered, passed
-     - ``mgr_basic`` seed 1 passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
      - ``make gls-crz_mgr_sched_syn``
    * - ``crz_mgr_erase_syn``
      - ``1_2_yosys.v``

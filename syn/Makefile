@@ -9,6 +9,7 @@ export TMPDIR := /tmp
 # Layout pieces and their parameters
 PIECE_TABLE_ONLY := 1
 include $(ROOT)/syn/config.mk
+PIECES := $(PNR_PIECES) $(filter-out $(PNR_PIECES),$(SYNTH_PIECES))
 
 # Full builds for synthesis: name, file list and macros
 SYNTH_BLOCKS := crz_rdc8 crz_rdc4
@@ -19,7 +20,7 @@ crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
 .PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
-	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(PNR_PIECES))
+	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
 	BLOCK=$(1) BLOCK_FLIST="$($(1)_FLIST)" MACROS="$($(1)_MACROS)" NUM_CORES=$(NUM_CORES)
@@ -128,7 +129,7 @@ synth-engine:
 
 # Synthesize one layout piece alone in its layout folder, where pnr-<piece> and gls-<piece> pick
 # up the netlist, and print its cell count
-$(addprefix synth-,$(PNR_PIECES)): synth-%:
+$(addprefix synth-,$(PIECES)): synth-%:
 	mkdir -p $(WORK)
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) synth
 	grep -hE '^ +[0-9]+ +[0-9.E+]+ +$*$$|Chip area for top module|Peak memory' \
@@ -208,6 +209,7 @@ GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-ini
 	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 gls_results = $(WORK)/$(1)/results/asap7/$(1)/base
+gls_adapter = $(if $($(1)_STITCH),-f $(GLS_WORK)/$(1)/adapter/files.f,$($(1)_ADAPTER))
 
 # Netlist of a piece: GLS_NETLIST if given (for example the 6_final.v of a layout run in another
 # tree), else the layout netlist, else the synthesis netlist
@@ -217,13 +219,13 @@ pick_netlist = if test -n "$(GLS_NETLIST)"; then netlist=$(GLS_NETLIST); test -f
 	netlist=$(call gls_results,$(1))/6_final.v; test -f $$netlist || \
 	netlist=$(call gls_results,$(1))/1_2_yosys.v; fi
 
-.PHONY: gls $(addprefix gls-,$(PNR_PIECES))
+.PHONY: gls $(addprefix gls-,$(PIECES))
 
-# Run every layout piece, one at a time, and fail if any piece fails or has no testbench
+# Run every piece, one at a time, and fail if any piece fails or has no testbench
 gls:
 	mkdir -p $(GLS_WORK)
 	rm -f $(GLS_WORK)/summary.txt
-	$(foreach piece,$(PNR_PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
+	$(foreach piece,$(PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
 		echo "gls $(piece) passed" >> $(GLS_WORK)/summary.txt; else \
 		echo "gls $(piece) FAILED" >> $(GLS_WORK)/summary.txt; fi;)
 	@echo "gls: gate-level results"
@@ -248,7 +250,7 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
 # neither exists, under the synthesis memory cap. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
 # paths carry timing only, which -gno-specify leaves out.
-$(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
+$(addprefix gls-,$(PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
 	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
@@ -267,10 +269,13 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 # Build each unit test of a piece on its netlist in Verilator and run every seed of the test with
 # its plusargs, or seed 1 when the test lists none, as the test runner does. The flops start from
 # random values, as in the unit runs. The unit's file list is swapped for
-# the files of it that stay (_UNIT_KEEP), if any.
+# the files of it that stay (_UNIT_KEEP), if any. The adapter of a piece with _STITCH is written
+# first from the piece wrapper.
 # A test whose file list equals that of a test built earlier in the same run takes that build,
 # because the manager tests differ only in their plusargs.
 gls-unit-%:
+	$(if $($*_STITCH),python3 $(ROOT)/syn/gls/stitch_units.py --piece $($*_FLIST) \
+		--files $($*_UNIT_RTL) --out $(GLS_WORK)/$*/adapter)
 	$(call pick_netlist,$*); \
 	built=""; \
 	for test in $($*_UNIT_TESTS); do \
@@ -284,7 +289,7 @@ gls-unit-%:
 	  if test -z "$$sim"; then \
 	    echo "gls-unit-$*: building $$name on $$netlist"; rm -f $$build/sim; \
 	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
-	      $($*_ADAPTER) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
+	      $(call gls_adapter,$*) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
 	      { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
 	    sim=$$build/sim; built="$$built $$name"; \
 	  fi; \

@@ -62,8 +62,9 @@ crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
 crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
 
 # The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
-# one of its three slots and one writer stands for both. They stay out of the list until their
-# synthesis gives their size.
+# one of its three slots and one writer stands for both. Pieces of SYNTH_PIECES have synth- and
+# gls- targets but are not laid out.
+SYNTH_PIECES := crz_mgr_llr_write_syn crz_mgr_llr_buffer_syn
 crz_mgr_llr_write_syn_FLIST := syn/wrappers/crz_mgr_llr_write_syn.f
 crz_mgr_llr_write_syn_PARAMS := LANES 8
 
@@ -72,29 +73,30 @@ crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 
 # Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
-# with the rest of the manager in RTL.
+# with the rest of the manager in RTL. A piece with _STITCH gets its adapter and file list written
+# from its wrapper when the tests are built (syn/gls/stitch_units.py --piece).
 MGR_UNIT_TESTS := $(addprefix dv/unit/mgr_,basic cap_zero deadline edf expire order overrun \
 	replay reset retain status_lost stopped)
 
 crz_mgr_slots_syn_GLS_TB := crz_gls_mgr_slots_tb.sv
 crz_mgr_slots_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_slots_syn_UNIT_RTL := rtl/manager/manager.f
-crz_mgr_slots_syn_ADAPTER := -f syn/gls/crz_mgr_slots_netlist.f
+crz_mgr_slots_syn_STITCH := 1
 
 crz_mgr_sched_syn_GLS_TB := crz_gls_mgr_sched_tb.sv
 crz_mgr_sched_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_sched_syn_UNIT_RTL := rtl/manager/manager.f
-crz_mgr_sched_syn_ADAPTER := -f syn/gls/crz_mgr_sched_netlist.f
+crz_mgr_sched_syn_STITCH := 1
 
 crz_mgr_erase_syn_GLS_TB := crz_gls_mgr_erase_tb.sv
 crz_mgr_erase_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_erase_syn_UNIT_RTL := rtl/manager/manager.f
-crz_mgr_erase_syn_ADAPTER := -f syn/gls/crz_mgr_erase_netlist.f
+crz_mgr_erase_syn_STITCH := 1
 
 crz_mgr_llr_write_syn_GLS_TB := crz_gls_mgr_llr_write_tb.sv
 crz_mgr_llr_write_syn_UNIT_TESTS := $(MGR_UNIT_TESTS)
 crz_mgr_llr_write_syn_UNIT_RTL := rtl/manager/manager.f
-crz_mgr_llr_write_syn_ADAPTER := -f syn/gls/crz_mgr_llr_write_netlist.f
+crz_mgr_llr_write_syn_STITCH := 1
 
 # The one-slot buffer fits no manager test, so only its Icarus testbench runs
 crz_mgr_llr_buffer_syn_GLS_TB := crz_gls_mgr_llr_buffer_tb.sv

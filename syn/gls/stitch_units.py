@@ -99,15 +99,7 @@ def reachable(modules, roots):
     return found
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--top", required=True, help="top module of the synthesized build")
-    parser.add_argument("--units", required=True, nargs="+", help="instance names below u_core")
-    parser.add_argument("--files", required=True, help="file list of the test, from the tree")
-    parser.add_argument("--out", required=True)
-    args = parser.parse_args()
-
+def stitch_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     modules = netlist_modules(pathlib.Path(args.netlist).read_text())
@@ -184,6 +176,144 @@ def main():
     (out / "files.f").write_text("\n".join(lines) + "\n")
     for path in sorted(dropped):
         print(f"stitch: left out {path.relative_to(ROOT)}")
+
+
+
+
+def header_ports(header):
+    """Port names of an ANSI module header, in order."""
+    depth = 0
+    for index in range(len(header) - 1, -1, -1):
+        if header[index] == ")":
+            depth += 1
+        elif header[index] == "(":
+            depth -= 1
+            if depth == 0:
+                break
+    chunks, depth, current = [], 0, ""
+    for char in header[index + 1:header.rindex(")")]:
+        depth += char in "([{"
+        depth -= char in ")]}"
+        if char == "," and depth == 0:
+            chunks.append(current)
+            current = ""
+        else:
+            current += char
+    chunks.append(current)
+    names = []
+    for chunk in chunks:
+        chunk = re.sub(r"(\s*\[[^\]]*\])*\s*$", "", chunk)
+        names.append(re.search(r"(\w+)$", chunk).group(1))
+    return names
+
+
+def matching_paren(text, start):
+    """Index of the parenthesis that closes the one at start."""
+    depth = 0
+    for index in range(start, len(text)):
+        depth += text[index] == "("
+        depth -= text[index] == ")"
+        if depth == 0:
+            return index
+    sys.exit("stitch: unbalanced parentheses")
+
+
+def stitch_piece(args):
+    entries = []
+    expand_list(args.files, entries, set())
+    sources = [entry for entry in entries if isinstance(entry, pathlib.Path)]
+    piece_entries = []
+    expand_list(args.piece, piece_entries, set())
+    known = sources + [entry for entry in piece_entries
+                       if isinstance(entry, pathlib.Path) and entry not in sources]
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Read the ports of the piece wrapper, which are the ports of its netlist
+    piece = pathlib.Path(args.piece).stem
+    header, wrapper = rtl_header(piece, known)
+    text = strip_comments(wrapper.read_text())
+    ports = header_ports(header)
+    body = text[text.index(header) + len(header):]
+
+    # Find the interface instances and the one RTL unit placed in the wrapper
+    interfaces = {}
+    units = []
+    instance = r"^\s*(\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?(\w+)\s*\("
+    for match in re.finditer(instance, body, flags=re.M):
+        kind, name = match.groups()
+        defined = [source for source in known
+                   if re.search(r"^\s*(interface|module)\s+" + re.escape(kind) + r"\b",
+                                source.read_text(), flags=re.M)]
+        if not defined:
+            sys.exit(f"stitch: {kind} in {piece} is defined in no source")
+        if re.search(r"^\s*interface\s+" + re.escape(kind) + r"\b", defined[0].read_text(),
+                     flags=re.M):
+            interfaces[name] = None
+        else:
+            end = matching_paren(body, match.end() - 1)
+            units.append((kind, body[match.end():end], defined[0]))
+    if len(units) != 1:
+        sys.exit(f"stitch: {piece} places {len(units)} RTL units, expected one")
+    unit, connections, path = units[0]
+
+    # Follow each wrapper port to the unit port or interface signal that it stands for
+    mapping = {}
+    for match in re.finditer(r"\.(\w+)\s*\(\s*(\w*)\s*\)", connections):
+        port, signal = match.groups()
+        if signal in interfaces:
+            interfaces[signal] = port
+        elif signal in ports:
+            mapping[signal] = port
+        else:
+            sys.exit(f"stitch: {unit} port {port} is tied to {signal or 'nothing'}, not a port")
+    for match in re.finditer(r"\bassign\s+([\w.]+)\s*=\s*([\w.]+)\s*;", body):
+        left, right = match.groups()
+        port, signal = (left, right) if left in ports else (right, left)
+        interface, _, member = signal.partition(".")
+        if port not in ports or interfaces.get(interface) is None or not member:
+            sys.exit(f"stitch: cannot follow assign {left} = {right} in {piece}")
+        mapping[port] = f"{interfaces[interface]}.{member}"
+    missing = [port for port in ports if port not in mapping]
+    if missing:
+        sys.exit(f"stitch: ports of {piece} reach no port of {unit}: {' '.join(missing)}")
+
+    # Write the unit module around the netlist
+    unit_header, _ = rtl_header(unit, sources)
+    width = max(len(port) for port in ports)
+    lines = [f"      .{port:<{width}} ({mapping[port]})" for port in ports]
+    adapter = (f"// Written by syn/gls/stitch_units.py from {wrapper.relative_to(ROOT)}\n\n"
+               f"{unit_header}\n\n  {piece} u_netlist (\n" + ",\n".join(lines)
+               + "\n  );\n\nendmodule\n")
+    (out / "adapter.sv").write_text(adapter)
+    print(f"stitch: {unit} is netlist module {piece} with {len(ports)} ports, "
+          f"{len(interfaces)} interfaces")
+
+    # Write the unit's file list without its RTL source and the checker bound to it
+    dropped = {path} | {source for source in sources
+                        if re.search(r"\bbind\s+" + re.escape(unit) + r"\b", source.read_text())}
+    lines = [str(entry) for entry in entries if entry not in dropped]
+    (out / "files.f").write_text("\n".join(lines + [str(out / "adapter.sv")]) + "\n")
+    for source in sorted(dropped):
+        print(f"stitch: left out {source.relative_to(ROOT)}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist")
+    parser.add_argument("--top", help="top module of the synthesized build")
+    parser.add_argument("--units", nargs="+", help="instance names below u_core")
+    parser.add_argument("--piece", help="file list of a layout piece, whose netlist takes the "
+                        "place of the one RTL unit in its wrapper")
+    parser.add_argument("--files", required=True, help="file list of the test, from the tree")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    if args.piece:
+        stitch_piece(args)
+    elif args.netlist and args.top and args.units:
+        stitch_top(args)
+    else:
+        parser.error("give --piece, or --netlist, --top and --units")
 
 
 if __name__ == "__main__":
