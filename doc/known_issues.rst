@@ -160,20 +160,16 @@ Features incomplete
        and the decoder piece run no unit test on their netlists, because no unit test has their
        reduced form, so they are checked by their Icarus testbenches alone.
    * - Gate-level simulation of the full builds
-     - No top-level test has passed on a netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
+     - No top-level test has run on a whole netlist of ``crz_rdc8`` or ``crz_rdc4``, because the
        full design is synthesized only in groups of units with the other units stubbed.
        ``make -C syn gls-top`` places unit netlists of one group under the RTL top of the 4-lane
-       chip testbench, runs the back-to-back write bench and one sector written and read back,
-       and checks the write path netlist from unknown state in Icarus (:doc:`layout`). It has
-       not been run on a synthesis netlist, because the ``misc`` group of ``crz_rdc4`` could not
-       be synthesized again in the time available. It has been run only on an elaborated write
-       path without mapped cells (``make -C syn gls-top-elab``). The earlier failure of the write path netlist in ``wr_back_to_back``
-       came from the write monitor, which read ``wr_enable`` at the first clock edge, before the
-       synchronous reset had taken hold. The monitor now waits for that edge. Only units with a
-       netlist module of their own can be taken, so ``u_gate`` and ``u_status_merge`` stay RTL,
-       and ``u_control`` stays RTL because the read testbench reads its zone bank by name. No
-       other group has been stitched, and the top-level reset check in Icarus cannot run on the
-       RTL top, because Icarus does not read its interface ports.
+       chip testbench (:doc:`layout`). With the mapped write path of the ``crz_rdc4`` ``misc``
+       group it passes the reset check from unknown state, the back-to-back write bench and one
+       sector written and read back, with seed 1 only. Only units with a netlist module of their
+       own can be taken, so ``u_gate``, ``u_status_merge`` and ``u_gain_loop`` stay RTL, and
+       ``u_control`` stays RTL because the read testbench reads its zone bank by name. The
+       reset check covers the write path alone, because Icarus does not read the interface
+       ports of the RTL top.
    * - Gate-level timing
      - The gate-level runs are at zero delay, because the flow writes no SDF. Timing rests on the
        static analysis of ``make pnr`` alone.

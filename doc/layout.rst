@@ -582,7 +582,8 @@ falling clock edges. The chip binary then makes two runs with seed ``GLS_TOP_SEE
        the read model and the written data
 
 Only a unit with a module of its own in the netlist can be taken. A unit below the keep size of
-2,000 cells (``u_gate``, ``u_status_merge``) is merged into ``crz_core`` by synthesis. The
+2,000 cells (``u_gate``, ``u_status_merge``, ``u_gain_loop``) is merged into ``crz_core`` by
+synthesis. The
 register block (``u_control``) cannot be taken either, because the read testbench reads its zone
 bank by hierarchical name.
 
@@ -605,15 +606,17 @@ cells, this checks the stitching, the flattened ports and the testbench, not the
      - four sectors, latency 5 clocks, passed (15.8 CPU s)
      - one sector, 123 bits corrected as in the model, passed (9.7 CPU s)
      - ``make -C syn gls-top-elab``
-   * - ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group
-     - not run
-     - not run
-     - not run
+   * - write path of the ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group
+     - 64 clocks, passed
+     - four sectors, latency 5 clocks, passed (14.4 CPU s)
+     - one sector, 117 bits corrected as in the model, loop codes equal to the model on 25,614
+       clocks, passed (8.4 CPU s)
      - ``make -C syn gls-top``
 
-The chip binary of the elaborated run took 491 s to build with two jobs. The synthesis netlist of
-the ``misc`` group was not made again, because no synthesis slot was free in the time available,
-so the write monitor change has not been tried on mapped cells.
+The ``misc`` group was synthesized for this run with ``make -C syn synth-units BLOCK=crz_rdc4
+GROUPS=misc SYNTH_MEMORY_CAP=9000000`` (34,493 cells in the write path, 1.8 GB peak in Yosys).
+The chip binary of the elaborated run took 491 s to build with two jobs, and that of the
+synthesis netlist took 1,259 s on the loaded machine.
 
 Write port at the first clock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -637,4 +640,5 @@ With the change, ``wr_back_to_back_4``, ``wr_status_lost_4``,
 ``ctl_reset_4`` and ``e2e_back_to_back_4`` pass
 (``python3 dv/bin/run_tests.py '^dv/top/(wr_back_to_back|wr_status_lost|ctl_reset|e2e_back_to_back)_4$'``),
 and the same binary passes the write run with seeds 2 and 3 and the read run of ``gls-top`` with
-seed 1, in 9.2 CPU seconds. It has not been run on a synthesis netlist.
+seed 1, in 9.2 CPU seconds. The write run also passes on the mapped write path of the ``misc``
+group (table above), where the port is driven by a cell behind its flop.
