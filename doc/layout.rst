@@ -117,8 +117,10 @@ datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
 Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
 the table, as ``make pnr-<piece>`` runs it. You can run that step by itself with
-``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report. The cells are the mapped standard
-cells of ``1_2_yosys.v``, without macros.
+``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report and
+then the cells and worst setup slack at WC before placement of each sub-unit in the wrapper
+(``make -C syn synth-report-<piece>`` alone). The cells are the mapped standard cells of
+``1_2_yosys.v``, without macros.
 
 .. list-table::
    :header-rows: 1
@@ -135,9 +137,19 @@ cells of ``1_2_yosys.v``, without macros.
    * - ``crz_mgr_erase_syn``
      - 18,026
      - 0
+   * - ``crz_mgr_llr_write_syn``
+     - 26,568
+     - 0
    * - ``crz_dec_issue_syn``
      - 21,019
      - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+
+The writer piece was synthesized with ``make -C syn synth-crz_mgr_llr_write_syn`` and
+``SYNTH_MEMORY_CAP=9000000``. Its worst setup path at WC before placement has +1,065.9 ps, from
+the ``llr_first`` port to an info address register (``a_info``), and Yosys peaked at 0.56 GB. It
+is under 40,000 cells, so it is in ``PNR_PIECES`` and is laid out whole. It has 3,149 pins, which
+at the default 40 % utilization leave about a quarter of the pin positions free, fewer than the
+third that the scheduler and erase engine dies keep. It has not been laid out yet.
 
 The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
 path from the slot table through the scheduler and back is timed in two parts, each with the port

@@ -128,13 +128,20 @@ synth-engine:
 		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
 
 # Synthesize one layout piece alone in its layout folder, where pnr-<piece> and gls-<piece> pick
-# up the netlist, and print its cell count
+# up the netlist, and print its cell count and worst setup slack
 $(addprefix synth-,$(PIECES)): synth-%:
 	mkdir -p $(WORK)
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) synth
 	grep -hE '^ +[0-9]+ +[0-9.E+]+ +$*$$|Chip area for top module|Peak memory' \
 		$(WORK)/$*/reports/asap7/$*/base/synth_stat.txt $(WORK)/$*/logs/asap7/$*/base/1_2_yosys.log \
 		| sed 's/^ */synth-$*: /'
+	$(MAKE) --no-print-directory synth-report-$*
+
+# Time a synthesized piece at the slow corner before placement, per sub-unit of its wrapper
+synth-report-%:
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl \
+		RUN_LOG_NAME_STEM=unit_report REPORT_KIND=units REPORT_ODB=1_synth.odb REPORT_SDC=1_synth.sdc
+	grep '^unit_report' $(WORK)/$*/logs/asap7/$*/base/unit_report.log | sed 's/^/synth-$*: /'
 
 # Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
 # 60,000 cells take 18 GB in routing.
