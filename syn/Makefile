@@ -9,7 +9,7 @@ export TMPDIR := /tmp
 # Layout pieces and their parameters
 PIECE_TABLE_ONLY := 1
 include $(ROOT)/syn/config.mk
-PIECES := $(PNR_PIECES) $(filter-out $(PNR_PIECES),$(SYNTH_PIECES))
+ALL_PIECES := $(PNR_PIECES) $(filter-out $(PNR_PIECES),$(SYNTH_PIECES))
 
 # Full builds for synthesis: name, file list and macros
 SYNTH_BLOCKS := crz_rdc8 crz_rdc4
@@ -20,7 +20,7 @@ crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
 .PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
-	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(PIECES))
+	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(ALL_PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
 	BLOCK=$(1) BLOCK_FLIST="$($(1)_FLIST)" MACROS="$($(1)_MACROS)" NUM_CORES=$(NUM_CORES)
@@ -129,7 +129,7 @@ synth-engine:
 
 # Synthesize one layout piece alone in its layout folder, where pnr-<piece> and gls-<piece> pick
 # up the netlist, and print its cell count and worst setup slack
-$(addprefix synth-,$(PIECES)): synth-%:
+$(addprefix synth-,$(ALL_PIECES)): synth-%:
 	mkdir -p $(WORK)
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) synth
 	grep -hE '^ +[0-9]+ +[0-9.E+]+ +$*$$|Chip area for top module|Peak memory' \
@@ -226,13 +226,13 @@ pick_netlist = if test -n "$(GLS_NETLIST)"; then netlist=$(GLS_NETLIST); test -f
 	netlist=$(call gls_results,$(1))/6_final.v; test -f $$netlist || \
 	netlist=$(call gls_results,$(1))/1_2_yosys.v; fi
 
-.PHONY: gls $(addprefix gls-,$(PIECES))
+.PHONY: gls $(addprefix gls-,$(ALL_PIECES))
 
 # Run every piece, one at a time, and fail if any piece fails or has no testbench
 gls:
 	mkdir -p $(GLS_WORK)
 	rm -f $(GLS_WORK)/summary.txt
-	$(foreach piece,$(PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
+	$(foreach piece,$(ALL_PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
 		echo "gls $(piece) passed" >> $(GLS_WORK)/summary.txt; else \
 		echo "gls $(piece) FAILED" >> $(GLS_WORK)/summary.txt; fi;)
 	@echo "gls: gate-level results"
@@ -257,7 +257,7 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
 # neither exists, under the synthesis memory cap. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
 # paths carry timing only, which -gno-specify leaves out.
-$(addprefix gls-,$(PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
+$(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
 	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
