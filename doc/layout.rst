@@ -526,6 +526,12 @@ Gate-level results
      - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
      - ``mgr_basic`` seed 1 passed
      - ``make gls-crz_mgr_erase_syn``
+   * - ``crz_mgr_llr_write_syn``
+     - ``1_2_yosys.v``
+     - 14,548 clocks, three frames written and compared, passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
+     - ``make gls-crz_mgr_llr_write_syn``
    * - ``crz_sd_acs_syn``
      - ``1_2_yosys.v``
      - 2,061 clocks, 1,974 compared, passed
