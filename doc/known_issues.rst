@@ -165,7 +165,10 @@ Features incomplete
        ``make -C syn gls-top`` places unit netlists of one group under the RTL top of the 4-lane
        chip testbench (:doc:`layout`). With the mapped write path of the ``crz_rdc4`` ``misc``
        group it passes the reset check from unknown state, the back-to-back write bench and one
-       sector written and read back, with seed 1 only. Only units with a netlist module of their
+       sector written and read back, with seed 1 only. The run with all seven units of that group
+       that can be taken did not finish its Verilator build in the time available, and no other
+       group has been run. The ``live`` group netlist holds stubs for the soft-detector engines,
+       so it cannot be run as it is synthesized. Only units with a netlist module of their
        own can be taken, so ``u_gate``, ``u_status_merge`` and ``u_gain_loop`` stay RTL, and
        ``u_control`` stays RTL because the read testbench reads its zone bank by name. The
        reset check covers the write path alone, because Icarus does not read the interface

@@ -631,6 +631,17 @@ cells, this checks the stitching, the flattened ports and the testbench, not the
        clocks, passed (8.4 CPU s)
      - ``make -C syn gls-top``
 
+A second run took every unit of the ``misc`` group that has a netlist module of its own
+(``GLS_TOP_UNITS="u_write_path u_read_output u_frontend u_loop_acq u_loop_error u_timing_loop
+u_format"``, 249,994 cells). The seven units were stitched and the reset check passed, but the
+Verilator conversion of the chip testbench had not ended after 31 minutes at 3.0 GB and was
+stopped, so its write and read runs were not made.
+
+No other group has been run. The ``datapath`` group of ``crz_rdc4`` got no synthesis slot in the
+time available, and the ``manager`` and ``decoder`` groups hold 321,908 and 625,876 cells in one
+unit each. The ``live`` group cannot be taken as it is synthesized, because its netlist holds the
+stubs of the soft-detector engines (``GROUP_live_PARTS``), not their logic.
+
 The ``misc`` group was synthesized for this run with ``make -C syn synth-units BLOCK=crz_rdc4
 GROUPS=misc SYNTH_MEMORY_CAP=9000000`` (34,493 cells in the write path, 1.8 GB peak in Yosys).
 The chip binary of the elaborated run took 491 s to build with two jobs, and that of the
