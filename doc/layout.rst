@@ -638,8 +638,8 @@ Verilator conversion of the chip testbench had not ended after 31 minutes at 3.0
 stopped, so its write and read runs were not made.
 
 No other group has been run. The ``datapath`` group of ``crz_rdc4`` got no synthesis slot in the
-time available, and the ``manager`` and ``decoder`` groups hold 321,908 and 625,876 cells in one
-unit each. The ``live`` group cannot be taken as it is synthesized, because its netlist holds the
+time available, and the ``manager`` and ``decoder`` groups were not tried, because each is one
+unit of several hundred thousand cells (321,908 and 625,876 at 8 lanes). The ``live`` group cannot be taken as it is synthesized, because its netlist holds the
 stubs of the soft-detector engines (``GROUP_live_PARTS``), not their logic.
 
 The ``misc`` group was synthesized for this run with ``make -C syn synth-units BLOCK=crz_rdc4
