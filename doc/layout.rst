@@ -524,7 +524,8 @@ Gate-level results
    * - ``crz_mgr_erase_syn``
      - ``1_2_yosys.v``
      - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
-     - ``mgr_basic`` seed 1 passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
      - ``make gls-crz_mgr_erase_syn``
    * - ``crz_mgr_llr_write_syn``
      - ``1_2_yosys.v``
@@ -543,6 +544,10 @@ Gate-level results
        passed
      - none
      - ``make gls-crz_dec_issue_syn``
+
+The manager rows of ``1_2_yosys.v`` come from the adapters that ``stitch_units.py`` writes, with
+netlists synthesized again from the present tree. The slot table, scheduler and erase engine give
+the same cell counts and Icarus figures as with the hand-written adapters before them.
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
