@@ -151,6 +151,10 @@ is under 40,000 cells, so it is in ``PNR_PIECES`` and is laid out whole. It has 
 at the default 40 % utilization leave about a quarter of the pin positions free, fewer than the
 third that the scheduler and erase engine dies keep. It has not been laid out yet.
 
+The one-slot buffer piece (``crz_mgr_llr_buffer_syn``) is listed in ``SYNTH_PIECES``, so
+``make pnr`` leaves it out. It has not been synthesized, so its size is not known and its
+gate-level testbench has not run on a netlist.
+
 The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
 path from the slot table through the scheduler and back is timed in two parts, each with the port
 budgets of the constraints below.
