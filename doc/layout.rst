@@ -140,6 +140,9 @@ then the cells and worst setup slack at WC before placement of each sub-unit in 
    * - ``crz_mgr_llr_write_syn``
      - 26,568
      - 0
+   * - ``crz_mgr_llr_buffer_syn``
+     - 24,427
+     - 55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``
    * - ``crz_dec_issue_syn``
      - 21,019
      - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
@@ -151,9 +154,12 @@ is under 40,000 cells, so it is in ``PNR_PIECES`` and is laid out whole. It has 
 at the default 40 % utilization leave about a quarter of the pin positions free, fewer than the
 third that the scheduler and erase engine dies keep. It has not been laid out yet.
 
-The one-slot buffer piece (``crz_mgr_llr_buffer_syn``) is listed in ``SYNTH_PIECES``, so
-``make pnr`` leaves it out. It has not been synthesized, so its size is not known and its
-gate-level testbench has not run on a netlist.
+The one-slot buffer piece synthesized to 24,427 cells and 61 macros
+(``make -C syn synth-crz_mgr_llr_buffer_syn``), so it is in ``PNR_PIECES`` as well. Its worst
+setup path at WC before placement fails by 389.7 ps, from the ``write_parity_slot`` input port
+to an address pin of a parity macro. The port delay of 30 % of the period is counted on that
+path, so the layout is expected to fail timing unless the steering logic is registered or the
+port budget is changed. It has not been laid out yet.
 
 The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
 path from the slot table through the scheduler and back is timed in two parts, each with the port
@@ -537,6 +543,11 @@ Gate-level results
      - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
        seed 1
      - ``make gls-crz_mgr_llr_write_syn``
+   * - ``crz_mgr_llr_buffer_syn``
+     - ``1_2_yosys.v``
+     - 604 clocks, 304 columns read back, no collision, passed
+     - none
+     - ``make gls-crz_mgr_llr_buffer_syn``
    * - ``crz_sd_acs_syn``
      - ``1_2_yosys.v``
      - 2,061 clocks, 1,974 compared, passed

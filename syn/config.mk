@@ -38,7 +38,7 @@ crz_fdts_syn_DENSITY := 0.45
 # of the eleven check-state slices, so its worst path (issue decision to an APP macro address) is
 # laid out whole.
 PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
-PNR_PIECES += crz_mgr_llr_write_syn
+PNR_PIECES += crz_mgr_llr_write_syn crz_mgr_llr_buffer_syn
 
 # The slot table brings 4,763 signals out to pins, which did not fit around the die at 40 % or at
 # 20 % utilization. At 17 % the pins fit, and the run stops in the hold repair of clock-tree
