@@ -186,6 +186,11 @@ Failing or unexplained checks
 
    * - Check
      - Reason
+   * - Setup slack of the LLR buffer piece before placement
+     - ``make -C syn synth-crz_mgr_llr_buffer_syn`` gives -389.7 ps at WC, from the
+       ``write_parity_slot`` input port through the slot steering to an address pin of a parity
+       macro. The piece is in ``PNR_PIECES`` because it has 24,427 cells, and it has not been
+       laid out.
    * - Second-pass iterations after the read-output fix
      - The read output used to take 1,276 clocks for the 1,024 words of a packet with the
        read-data port never stalled, because its 16-word FIFO was shorter than the 20-clock credit
