@@ -35,7 +35,8 @@ Pieces
 
 Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
 beside it gives its file list, macros, top parameters, core utilization or die size and placement
-density.
+density. A piece listed in ``SYNTH_PIECES`` instead has the ``synth-`` and ``gls-`` targets of a
+piece but is not laid out by ``make pnr``.
 A piece without a row of its own is laid out at 40 % utilization and a placement density of
 0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
 every interface signal out to a port of its own and adds no logic.
@@ -116,8 +117,10 @@ datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
 Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
 the table, as ``make pnr-<piece>`` runs it. You can run that step by itself with
-``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report. The cells are the mapped standard
-cells of ``1_2_yosys.v``, without macros.
+``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report and
+then the cells and worst setup slack at WC before placement of each sub-unit in the wrapper
+(``make -C syn synth-report-<piece>`` alone). The cells are the mapped standard cells of
+``1_2_yosys.v``, without macros.
 
 .. list-table::
    :header-rows: 1
@@ -134,9 +137,29 @@ cells of ``1_2_yosys.v``, without macros.
    * - ``crz_mgr_erase_syn``
      - 18,026
      - 0
+   * - ``crz_mgr_llr_write_syn``
+     - 26,568
+     - 0
+   * - ``crz_mgr_llr_buffer_syn``
+     - 24,427
+     - 55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``
    * - ``crz_dec_issue_syn``
      - 21,019
      - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+
+The writer piece was synthesized with ``make -C syn synth-crz_mgr_llr_write_syn`` and
+``SYNTH_MEMORY_CAP=9000000``. Its worst setup path at WC before placement has +1,065.9 ps, from
+the ``llr_first`` port to an info address register (``a_info``), and Yosys peaked at 0.56 GB. It
+is under 40,000 cells, so it is in ``PNR_PIECES`` and is laid out whole. It has 3,149 pins, which
+at the default 40 % utilization leave about a quarter of the pin positions free, fewer than the
+third that the scheduler and erase engine dies keep. It has not been laid out yet.
+
+The one-slot buffer piece synthesized to 24,427 cells and 61 macros
+(``make -C syn synth-crz_mgr_llr_buffer_syn``), so it is in ``PNR_PIECES`` as well. Its worst
+setup path at WC before placement fails by 389.7 ps, from the ``write_parity_slot`` input port
+to an address pin of a parity macro. The port delay of 30 % of the period is counted on that
+path, so the layout is expected to fail timing unless the steering logic is registered or the
+port budget is changed. It has not been laid out yet.
 
 The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
 path from the slot table through the scheduler and back is timed in two parts, each with the port
@@ -402,13 +425,15 @@ Note that ``control_zones`` cannot run on the netlist, because it reads signals 
 register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
 netlist does not keep.
 
-The manager pieces are placed behind the ports of their own sub-unit
-(``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
-sources that stay in RTL. Note that such a list must follow ``rtl/manager/manager.f`` when a file
-is added there. The manager tests differ only in their plusargs, so a run builds the netlist
-once and takes that build for every test with the same file list. The writer netlist stands for
-both writers of the manager. The one-slot buffer
-and the decoder piece fit no unit test, so only their Icarus testbenches run.
+The manager pieces are placed behind the ports of their own sub-unit by an adapter that
+``syn/gls/stitch_units.py --piece`` writes from the piece wrapper before the tests are built
+(``_STITCH`` in ``syn/config.mk``). The script follows every wrapper port to the sub-unit port or
+interface signal that it is tied to, and it fails if a port is tied to anything else. It writes the
+adapter with the sub-unit's own RTL header and a copy of ``rtl/manager/manager.f`` without the
+sub-unit and the checker bound to it, both in ``build/gls/<piece>/adapter``. The manager tests
+differ only in their plusargs, so a run builds the netlist once and takes that build for every test
+with the same file list. The writer netlist stands for both writers of the manager. The one-slot
+buffer and the decoder piece fit no unit test, so only their Icarus testbenches run.
 
 Pieces still to be laid out
 ---------------------------
@@ -503,13 +528,26 @@ Gate-level results
    * - ``crz_mgr_sched_syn``
      - ``1_2_yosys.v``
      - 130 clocks, one job offered, passed
-     - ``mgr_basic`` seed 1 passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
      - ``make gls-crz_mgr_sched_syn``
    * - ``crz_mgr_erase_syn``
      - ``1_2_yosys.v``
      - 7,595 clocks, 40 passes with 264 ranges and 296,217 erased codeword bits, passed
-     - ``mgr_basic`` seed 1 passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
      - ``make gls-crz_mgr_erase_syn``
+   * - ``crz_mgr_llr_write_syn``
+     - ``1_2_yosys.v``
+     - 14,548 clocks, three frames written and compared, passed
+     - the twelve manager tests passed, ``mgr_retain`` with seeds 1 to 5 and the others with
+       seed 1
+     - ``make gls-crz_mgr_llr_write_syn``
+   * - ``crz_mgr_llr_buffer_syn``
+     - ``1_2_yosys.v``
+     - 604 clocks, 304 columns read back, no collision, passed
+     - none
+     - ``make gls-crz_mgr_llr_buffer_syn``
    * - ``crz_sd_acs_syn``
      - ``1_2_yosys.v``
      - 2,061 clocks, 1,974 compared, passed
@@ -521,6 +559,10 @@ Gate-level results
        passed
      - none
      - ``make gls-crz_dec_issue_syn``
+
+The manager rows of ``1_2_yosys.v`` come from the adapters that ``stitch_units.py`` writes, with
+netlists synthesized again from the present tree. The slot table, scheduler and erase engine give
+the same cell counts and Icarus figures as with the hand-written adapters before them.
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
@@ -578,7 +620,8 @@ falling clock edges. The chip binary then makes two runs with seed ``GLS_TOP_SEE
        the read model and the written data
 
 Only a unit with a module of its own in the netlist can be taken. A unit below the keep size of
-2,000 cells (``u_gate``, ``u_status_merge``) is merged into ``crz_core`` by synthesis. The
+2,000 cells (``u_gate``, ``u_status_merge``, ``u_gain_loop``) is merged into ``crz_core`` by
+synthesis. The
 register block (``u_control``) cannot be taken either, because the read testbench reads its zone
 bank by hierarchical name.
 
@@ -601,15 +644,28 @@ cells, this checks the stitching, the flattened ports and the testbench, not the
      - four sectors, latency 5 clocks, passed (15.8 CPU s)
      - one sector, 123 bits corrected as in the model, passed (9.7 CPU s)
      - ``make -C syn gls-top-elab``
-   * - ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group
-     - not run
-     - not run
-     - not run
+   * - write path of the ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group
+     - 64 clocks, passed
+     - four sectors, latency 5 clocks, passed (14.4 CPU s)
+     - one sector, 117 bits corrected as in the model, loop codes equal to the model on 25,614
+       clocks, passed (8.4 CPU s)
      - ``make -C syn gls-top``
 
-The chip binary of the elaborated run took 491 s to build with two jobs. The synthesis netlist of
-the ``misc`` group was not made again, because no synthesis slot was free in the time available,
-so the write monitor change has not been tried on mapped cells.
+A second run took every unit of the ``misc`` group that has a netlist module of its own
+(``GLS_TOP_UNITS="u_write_path u_read_output u_frontend u_loop_acq u_loop_error u_timing_loop
+u_format"``, 249,994 cells). The seven units were stitched and the reset check passed, but the
+Verilator conversion of the chip testbench had not ended after 31 minutes at 3.0 GB and was
+stopped, so its write and read runs were not made.
+
+No other group has been run. The ``datapath`` group of ``crz_rdc4`` got no synthesis slot in the
+time available, and the ``manager`` and ``decoder`` groups were not tried, because each is one
+unit of several hundred thousand cells (321,908 and 625,876 at 8 lanes). The ``live`` group cannot be taken as it is synthesized, because its netlist holds the
+stubs of the soft-detector engines (``GROUP_live_PARTS``), not their logic.
+
+The ``misc`` group was synthesized for this run with ``make -C syn synth-units BLOCK=crz_rdc4
+GROUPS=misc SYNTH_MEMORY_CAP=9000000`` (34,493 cells in the write path, 1.8 GB peak in Yosys).
+The chip binary of the elaborated run took 491 s to build with two jobs, and that of the
+synthesis netlist took 1,259 s on the loaded machine.
 
 Write port at the first clock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -633,4 +689,5 @@ With the change, ``wr_back_to_back_4``, ``wr_status_lost_4``,
 ``ctl_reset_4`` and ``e2e_back_to_back_4`` pass
 (``python3 dv/bin/run_tests.py '^dv/top/(wr_back_to_back|wr_status_lost|ctl_reset|e2e_back_to_back)_4$'``),
 and the same binary passes the write run with seeds 2 and 3 and the read run of ``gls-top`` with
-seed 1, in 9.2 CPU seconds. It has not been run on a synthesis netlist.
+seed 1, in 9.2 CPU seconds. The write run also passes on the mapped write path of the ``misc``
+group (table above), where the port is driven by a cell behind its flop.
