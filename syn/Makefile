@@ -18,8 +18,11 @@ crz_rdc4_FLIST := rtl/crz_rdc4.f
 crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
+# Pieces that are synthesized and run at gate level, laid out or not
+ALL_PIECES := $(PNR_PIECES) $(SYNTH_PIECES)
+
 .PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
-	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(PNR_PIECES))
+	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(ALL_PIECES))
 
 flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)/$(1) \
 	BLOCK=$(1) BLOCK_FLIST="$($(1)_FLIST)" MACROS="$($(1)_MACROS)" NUM_CORES=$(NUM_CORES)
@@ -126,14 +129,17 @@ synth-engine:
 	grep -h 'Peak memory' $(ENGINE_LOGS)/1_2_yosys.log | tail -1 \
 		| sed 's/.*Peak memory: /unit_report engine yosys peak memory /' >> $(UNIT_TABLE)
 
-# Synthesize one layout piece alone in its layout folder, where pnr-<piece> and gls-<piece> pick
-# up the netlist, and print its cell count
-$(addprefix synth-,$(PNR_PIECES)): synth-%:
+# Synthesize one piece alone in its layout folder, where pnr-<piece> and gls-<piece> pick up the
+# netlist, and print its cell count and the worst setup slack at WC before placement
+$(addprefix synth-,$(ALL_PIECES)): synth-%:
 	mkdir -p $(WORK)
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) synth
 	grep -hE '^ +[0-9]+ +[0-9.E+]+ +$*$$|Chip area for top module|Peak memory' \
 		$(WORK)/$*/reports/asap7/$*/base/synth_stat.txt $(WORK)/$*/logs/asap7/$*/base/1_2_yosys.log \
 		| sed 's/^ */synth-$*: /'
+	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl \
+		RUN_LOG_NAME_STEM=unit_report REPORT_KIND=units REPORT_ODB=1_synth.odb REPORT_SDC=1_synth.sdc
+	grep '^unit_report' $(WORK)/$*/logs/asap7/$*/base/unit_report.log | sed 's/^unit_report/synth-$*:/'
 
 # Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
 # 60,000 cells take 18 GB in routing.
@@ -202,6 +208,31 @@ crz_sd_acs_syn_UNIT_RTL := rtl/soft/soft.f
 crz_sd_acs_syn_UNIT_KEEP := $(filter-out rtl/soft/crz_sd_acs.sv rtl/soft/crz_sd_acs_checker.sv, \
 	$(shell cat $(ROOT)/rtl/soft/soft.f))
 crz_sd_acs_syn_ADAPTER := syn/gls/crz_sd_acs_netlist.sv
+# Every engine of the live detector takes a SOVA netlist
+crz_sd_sova_syn_UNIT_TESTS := dv/unit/sd_live_8
+crz_sd_sova_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_sova_syn_UNIT_KEEP := $(filter-out rtl/soft/crz_sd_sova.sv,$(shell cat $(ROOT)/rtl/soft/soft.f))
+crz_sd_sova_syn_ADAPTER := syn/gls/crz_sd_sova_netlist.sv
+
+# Both loop benches run on each loop netlist with the other loops in RTL. The loop checker stays
+# out, because it binds into all three loops and reads their internal signals.
+LOOP_BENCH_FILES := $(shell cat $(ROOT)/dv/unit/loop_tb/loop_benches.f)
+loop_keep = $(subst -f rtl/loops/loops.f,$(filter-out $(1) rtl/loops/crz_loops_checker.sv, \
+	$(shell cat $(ROOT)/rtl/loops/loops.f)),$(LOOP_BENCH_FILES))
+LOOP_UNIT_TESTS := dv/unit/loop_acquire_8 dv/unit/loop_random_8
+crz_loop_acq_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
+crz_loop_acq_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
+crz_loop_acq_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_loop_acq.sv)
+crz_loop_acq_syn_ADAPTER := syn/gls/crz_loop_acq_netlist.sv
+crz_timing_loop_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
+crz_timing_loop_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
+crz_timing_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_timing_loop.sv)
+crz_timing_loop_syn_ADAPTER := syn/gls/crz_timing_loop_netlist.sv
+crz_gain_loop_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
+crz_gain_loop_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
+crz_gain_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_gain_loop.sv)
+crz_gain_loop_syn_ADAPTER := syn/gls/crz_gain_loop_netlist.sv
+
 GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
 	$(GLS_CELL_DIR)/dff.v $(ROOT)/syn/gls/asap7_dff_verilator.v
 GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
@@ -217,13 +248,13 @@ pick_netlist = if test -n "$(GLS_NETLIST)"; then netlist=$(GLS_NETLIST); test -f
 	netlist=$(call gls_results,$(1))/6_final.v; test -f $$netlist || \
 	netlist=$(call gls_results,$(1))/1_2_yosys.v; fi
 
-.PHONY: gls $(addprefix gls-,$(PNR_PIECES))
+.PHONY: gls $(addprefix gls-,$(ALL_PIECES))
 
-# Run every layout piece, one at a time, and fail if any piece fails or has no testbench
+# Run every piece, one at a time, and fail if any piece fails or has no testbench
 gls:
 	mkdir -p $(GLS_WORK)
 	rm -f $(GLS_WORK)/summary.txt
-	$(foreach piece,$(PNR_PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
+	$(foreach piece,$(ALL_PIECES),if $(MAKE) --no-print-directory gls-$(piece); then \
 		echo "gls $(piece) passed" >> $(GLS_WORK)/summary.txt; else \
 		echo "gls $(piece) FAILED" >> $(GLS_WORK)/summary.txt; fi;)
 	@echo "gls: gate-level results"
@@ -246,12 +277,19 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 	cc -O2 -I$(ROOT)/dv/model $^ -lm -o $@
 
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
-# neither exists, under the synthesis memory cap. Icarus prints a "sorry" for the ifnone edge paths of the SEQ cells; those
-# paths carry timing only, which -gno-specify leaves out.
-$(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
-	@test -n "$($*_GLS_TB)" || { echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
+# neither exists, under the synthesis memory cap. A piece runs its Icarus testbench, its unit
+# tests or both, and fails when it has neither.
+$(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
+	@test -n "$($*_GLS_TB)$($*_UNIT_TESTS)" || \
+		{ echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
+	$(if $($*_GLS_TB),$(MAKE) --no-print-directory gls-icarus-$*,@echo "gls-$*: no Icarus testbench")
+	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
+
+# Run the Icarus testbench of a piece from unknown state. Icarus prints a "sorry" for the ifnone
+# edge paths of the SEQ cells. Those paths carry timing only, which -gno-specify leaves out.
+gls-icarus-%:
 	mkdir -p $(GLS_WORK)/$*
 	$(if $($*_GLS_VECTORS),$($*_GLS_VECTORS) > $(GLS_WORK)/$*/vectors.txt)
 	$(call pick_netlist,$*); \
@@ -262,7 +300,6 @@ $(addprefix gls-,$(PNR_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 	vvp -n $(GLS_WORK)/$*/sim.vvp +vectors=$(GLS_WORK)/$*/vectors.txt +seed=$(GLS_SEED) \
 		| tee $(GLS_WORK)/$*/gls.log
 	grep -q '^GLS PASSED' $(GLS_WORK)/$*/gls.log
-	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
 
 # Build each unit test of a piece on its netlist in Verilator and run every seed of the test with
 # its plusargs, or seed 1 when the test lists none, as the test runner does. The flops start from

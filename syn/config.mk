@@ -71,6 +71,23 @@ crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
 crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 
+# Soft-detector SOVA and the loops. The SOVA has no lane parameter, and the acquisition
+# estimator keeps most of its cells at 4 lanes, so neither can be reduced in replication. They are
+# synthesized and checked at gate level here and stay out of PNR_PIECES while they are larger
+# than a piece can be.
+PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
+SYNTH_PIECES := crz_sd_sova_syn crz_loop_acq_syn
+
+crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
+
+crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
+crz_loop_acq_syn_PARAMS := LANES 8
+
+crz_timing_loop_syn_FLIST := syn/wrappers/crz_timing_loop_syn.f
+crz_timing_loop_syn_PARAMS := LANES 8
+
+crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
+
 # Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
 # with the rest of the manager in RTL.
 MGR_UNIT_TESTS := $(addprefix dv/unit/mgr_,basic cap_zero deadline edf expire order overrun \

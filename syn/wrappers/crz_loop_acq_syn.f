@@ -1,0 +1,5 @@
+-f rtl/crz_pkgif.f
+rtl/loops/crz_loop_fit_pkg.sv
+rtl/loops/crz_acq_est_if.sv
+rtl/loops/crz_loop_acq.sv
+syn/wrappers/crz_loop_acq_syn.sv
