@@ -97,6 +97,24 @@ every interface signal out to a port of its own and adds no logic.
      - the other APP and check-state slices (among them the wider last slice of each), the
        rotators, the check-node and update lanes, the syndrome, the sign RAM, the message buffer,
        the job pipeline and the output
+   * - ``crz_sd_sova_syn``
+     - reliability update of one soft-detector engine (``crz_sd_sova``)
+     - none
+     - nothing, because the SOVA has no lane parameter and every engine of both builds holds the
+       same one
+   * - ``crz_loop_acq_syn``
+     - preamble acquisition estimator (``crz_loop_acq``)
+     - ``LANES`` 8
+     - the loop error unit (``crz_loop_error``) and both loops, which are pieces of their own or
+       in no piece
+   * - ``crz_timing_loop_syn``
+     - timing loop (``crz_timing_loop``)
+     - ``LANES`` 8
+     - the estimator and the loop error unit
+   * - ``crz_gain_loop_syn``
+     - gain loop (``crz_gain_loop``)
+     - none
+     - the estimator and the loop error unit
 
 The sector manager holds 321,908 cells and 219 macros at 8 lanes before placement. Its slot count
 and the lifting size are package constants shared with other units, so it is laid out sub-unit by

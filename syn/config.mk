@@ -58,8 +58,12 @@ crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
 crz_mgr_erase_syn_DIE_SIZE := 136
 crz_mgr_erase_syn_DENSITY := 0.45
 
+# The first run at 40 % and 0.60 stopped in the hold repair of clock-tree synthesis, so the
+# second is spread out to leave room for hold buffers around the macros
 crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
 crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
+crz_dec_issue_syn_UTILIZATION := 30
+crz_dec_issue_syn_DENSITY := 0.50
 
 # The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
 # one of its three slots and one writer stands for both. They stay out of the list until their
