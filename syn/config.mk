@@ -58,12 +58,11 @@ crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
 crz_mgr_erase_syn_DIE_SIZE := 136
 crz_mgr_erase_syn_DENSITY := 0.45
 
-# The first run at 40 % and 0.60 stopped in the hold repair of clock-tree synthesis, so the
-# second is spread out to leave room for hold buffers around the macros
+# The issue piece feeds its macros' write data from input ports, and the first run stopped in the
+# hold repair of clock-tree synthesis at the buffer cap, so its repair runs without the cap
 crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
 crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
-crz_dec_issue_syn_UTILIZATION := 30
-crz_dec_issue_syn_DENSITY := 0.50
+crz_dec_issue_syn_UNCAPPED_REPAIR := 1
 
 # The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
 # one of its three slots and one writer stands for both. They stay out of the list until their
@@ -166,6 +165,12 @@ export CORE_UTILIZATION = $(or $($(BLOCK)_UTILIZATION),40)
 endif
 export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
 export SKIP_LAST_GASP = 1
+
+# Lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
+ifneq ($($(BLOCK)_UNCAPPED_REPAIR),)
+export PRE_CTS_TCL = $(SYN_DIR)repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)repair_buffers.tcl
+endif
 
 # Constant tables (modulation counts, code tables) become ROMs of up to 32 kbit that map to
 # logic. Every RAM above 4,096 bits sits behind a wrapper that picks a macro.
