@@ -134,12 +134,13 @@ synth-engine:
 $(addprefix synth-,$(ALL_PIECES)): synth-%:
 	mkdir -p $(WORK)
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) synth
-	grep -hE '^ +[0-9]+ +[0-9.E+]+ +$*$$|Chip area for top module|Peak memory' \
+	grep -hE '^ +[0-9]+ +[0-9.E+]+ +($*|cells)$$|Chip area for (top )?module|Peak memory' \
 		$(WORK)/$*/reports/asap7/$*/base/synth_stat.txt $(WORK)/$*/logs/asap7/$*/base/1_2_yosys.log \
 		| sed 's/^ */synth-$*: /'
 	ulimit -v $(SYNTH_MEMORY_CAP); $(call flow,$*) run RUN_SCRIPT=$(ROOT)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=unit_report REPORT_KIND=units REPORT_ODB=1_synth.odb REPORT_SDC=1_synth.sdc
-	grep '^unit_report' $(WORK)/$*/logs/asap7/$*/base/unit_report.log | sed 's/^unit_report/synth-$*:/'
+	grep '^unit_report' $(WORK)/$*/logs/asap7/$*/base/unit_report.log \
+		| sed 's/^unit_report:* */synth-$*: /'
 
 # Address-space limit in KiB of a layout run. Only one layout runs at a time, because about
 # 60,000 cells take 18 GB in routing.

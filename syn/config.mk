@@ -54,9 +54,12 @@ crz_mgr_sched_syn_PARAMS := LANES 8
 crz_mgr_sched_syn_DIE_SIZE := 52
 crz_mgr_sched_syn_DENSITY := 0.40
 
+# The erase engine's die is sized for its pins and leaves room for hold buffers, so its repair
+# runs without the buffer cap from the first run on
 crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
 crz_mgr_erase_syn_DIE_SIZE := 136
 crz_mgr_erase_syn_DENSITY := 0.45
+crz_mgr_erase_syn_UNCAPPED_REPAIR := 1
 
 # The issue piece feeds its macros' write data from input ports, and the first run stopped in the
 # hold repair of clock-tree synthesis at the buffer cap, so its repair runs without the cap
