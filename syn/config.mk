@@ -11,8 +11,8 @@ ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 # unless _TOP names another one.
 PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn crz_sd_acs_syn
 
-# Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size, and
-# placement density
+# Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size,
+# placement density, and timing repair without the buffer cap (_UNCAPPED_REPAIR)
 crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 
@@ -82,7 +82,7 @@ crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 # synthesized and checked at gate level here and stay out of PNR_PIECES while they are larger
 # than a piece can be.
 PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
-SYNTH_PIECES := crz_sd_sova_syn crz_loop_acq_syn
+SYNTH_PIECES += crz_sd_sova_syn crz_loop_acq_syn
 
 crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
 
