@@ -41,12 +41,21 @@ Targets missed
        clock-tree synthesis (worst hold slack -143 ps after 3,980 buffers). The minimum input delay
        of the constraints (5 % of the period) does not include the clock-tree latency at the
        capture flops. The scheduler piece passes (``make pnr-crz_mgr_sched_syn``, +30.6 ps). The
-       ACS and the other manager and decoder pieces (erase engine,
-       one LLR writer, the LLR buffer with one slot, decoder issue logic with one APP and one
-       check-state slice) are defined but not laid out. The writer and the one-slot buffer have not
-       been synthesized, so they are not in ``PNR_PIECES``. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
-       the remaining units have no layout piece. The decoder datapath cannot be reduced, because
-       ``LDPC_Z`` is a package constant rather than a parameter.
+       decoder issue piece (``make pnr-crz_dec_issue_syn``) failed in clock-tree synthesis twice.
+       In the first run hold repair stopped at the buffer cap (worst hold slack -260 ps after
+       4,905 buffers) on paths from the input port ``state_wdata`` into the check-state macros.
+       In the second, without the cap, 15,817 hold buffers (13 % of the cell area) closed hold,
+       and detailed placement could not place 138 of them. ERASE_RESULT The ACS and the LLR
+       pieces (one LLR writer, the LLR buffer with one slot) are defined but not laid out. The
+       writer and the one-slot buffer have not been synthesized, so they are not in
+       ``PNR_PIECES``. The timing and gain loops are pieces that have been synthesized and not
+       laid out (+541.8 ps and +1,254.6 ps at WC before placement, ``make -C syn
+       synth-crz_timing_loop_syn`` and ``synth-crz_gain_loop_syn``). The SOVA and the acquisition
+       estimator are pieces that stay out of ``PNR_PIECES``, because each is larger than 40,000
+       cells, cannot be reduced in replication and has no sub-units (:doc:`layout`). The other
+       manager sub-units, the decoder's 256-lane datapath, the loop error unit and the remaining
+       units have no layout piece. The decoder datapath cannot be reduced, because ``LDPC_Z`` is a
+       package constant rather than a parameter.
    * - CI time on a 2-core machine
      - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
        8-core machine with nothing else running) used 183 CPU-minutes (10,535 s user and 442 s

@@ -34,8 +34,8 @@ Pieces
 ------
 
 Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
-beside it gives its file list, macros, top parameters, core utilization or die size and placement
-density.
+beside it gives its file list, macros, top parameters, core utilization or die size, placement
+density and whether its timing repair runs without the buffer cap.
 A piece without a row of its own is laid out at 40 % utilization and a placement density of
 0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
 every interface signal out to a port of its own and adds no logic.
@@ -78,7 +78,7 @@ every interface signal out to a port of its own and adds no logic.
      - the rest of the manager
    * - ``crz_mgr_erase_syn``
      - sector manager erase engine (``crz_manager_erase``)
-     - die 136 um square, density 0.45
+     - die 136 um square, density 0.45, repair without buffer cap
      - the rest of the manager
    * - ``crz_mgr_llr_write_syn``
      - one channel LLR writer (``crz_manager_llr_write``)
@@ -93,7 +93,8 @@ every interface signal out to a port of its own and adds no logic.
      - LDPC issue logic (``crz_ldpc_issue``), the APP memory with one of its nine slices in every
        bank of both buffers (64 ``fakeram7_64x28``) and the check-state memory with one of its
        eleven slices (8 ``fakeregfile_32x46``)
-     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults)
+     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults), repair without buffer
+       cap
      - the other APP and check-state slices (among them the wider last slice of each), the
        rotators, the check-node and update lanes, the syndrome, the sign RAM, the message buffer,
        the job pipeline and the output
@@ -313,8 +314,31 @@ The failing endpoints are flops of the sector table (``sector_ranges``, ``sector
 ``sector_erased`` and others) that an input port feeds directly. Their hold check compares the
 minimum input delay of 5 % of the period (118 ps) with the clock-tree latency at the capture flop,
 which the port delay does not include. The run took 35 minutes and peaked at 0.8 GB. The piece
-had its two runs with lower utilization, so it stays at these figures. A piece whose inputs feed
-flops without logic between them can fail hold in the same way.
+had its two runs with lower utilization, so it stays at these figures.
+
+The decoder issue piece (``crz_dec_issue_syn``) did not pass either. Its first run, at 40 %
+utilization and a density of 0.60, was placed with 24,279 cells and 2,405 um2 and met setup, but
+clock-tree synthesis stopped in hold repair with RSZ-0060. Hold repair started from 3,875 failing
+endpoints, a worst slack of -313.1 ps and a total of -509.9 ns, and it stopped after 4,905 buffers
+at -260.2 ps and -247.2 ns. The worst endpoints are the write data pins (``wdata_in``) of the
+check-state macros, which the input port ``state_wdata`` feeds directly. The run took 18 minutes
+and peaked at 0.8 GB.
+
+Its second run lifted the buffer cap and resumed from the placement of the first run, which has
+the same RTL and settings. Hold repair then closed every endpoint (worst slack +0.001 ps) with
+15,817 hold buffers, which added 13.0 % to the cell area. The detailed placement that follows the
+repair could not place 138 of these buffers (DPL-0036), so the run stopped in clock-tree synthesis
+after 15 minutes at a peak of 0.7 GB. The piece has had its two runs, so it stays at these figures.
+
+A piece whose input ports feed flops or macro pins without logic between them fails hold in this
+way. The minimum input delay of the constraints (5 % of the period) is taken from an ideal clock
+and does not include the clock-tree latency at the capture flops and macros, so each such path
+needs buffers worth up to that latency. In the product the same pins are fed by flops on the same
+clock tree. A piece with ``_UNCAPPED_REPAIR`` in its row sources ``syn/repair_buffers.tcl`` before
+clock-tree synthesis and global routing, which gives the flow's timing repair
+``-max_buffer_percent 100`` in place of the default cap of 20 % of the instances. The margins and
+the constraints stay as they are. The erase engine runs with it from its first run on, because its
+die is sized for its pins and leaves room for the buffers.
 
 Gate-level runs
 ---------------
@@ -415,10 +439,18 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
        ``mgr_retain``, ``mgr_status_lost``, ``mgr_stopped``), with the rest of the manager in RTL
    * - ``crz_mgr_llr_buffer_syn``, ``crz_dec_issue_syn``
      - none
+   * - ``crz_sd_sova_syn``
+     - ``sd_live_8``, with the netlist in each of the six engines of the live detector
+   * - ``crz_loop_acq_syn``, ``crz_timing_loop_syn``, ``crz_gain_loop_syn``
+     - ``loop_acquire_8`` and ``loop_random_8``, with the other loops in RTL
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
 register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
-netlist does not keep.
+netlist does not keep. The loop checker is left out of every loop run, because it binds into all
+three loops and reads their internal signals.
+
+The SOVA and loop pieces have no Icarus testbench, so ``make gls-<piece>`` runs only their unit
+tests on the netlist.
 
 The manager pieces are placed behind the ports of their own sub-unit
 (``syn/gls/crz_mgr_*_netlist.sv``), and the file list beside each adapter names the manager
@@ -539,6 +571,16 @@ Gate-level results
        passed
      - none
      - ``make gls-crz_dec_issue_syn``
+   * - ``crz_timing_loop_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_timing_loop_syn``
+   * - ``crz_gain_loop_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_gain_loop_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
@@ -552,7 +594,9 @@ in another copy, the Icarus run, ``mgr_basic`` and ``mgr_cap_zero`` passed and `
 failed with five errors (grants refused, a missing stop, missing descriptors). The erase
 testbench, run on the RTL with its guard set to 7 instead of 8, reported 28 errors in 40 passes
 and failed. With the register block's ``pready`` flop fed from its own output, so that no reset
-reaches it, the Icarus run reported every clock after reset as unknown and failed.
+reaches it, the Icarus run reported every clock after reset as unknown and failed. With the D
+input of accumulator bit 10 tied to 0 in a copy of the gain loop netlist, ``loop_random_8`` failed
+at seed 1, and ``loop_acquire_8`` passed.
 
 Top-level run on unit netlists
 ------------------------------

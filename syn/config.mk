@@ -12,7 +12,8 @@ ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn crz_sd_acs_syn
 
 # Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size,
-# placement density, and timing repair without the buffer cap (_UNCAPPED_REPAIR)
+# placement density, timing repair without the buffer cap (_UNCAPPED_REPAIR), and mapping with
+# the area script (_ABC_AREA)
 crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 
@@ -84,7 +85,10 @@ crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
 SYNTH_PIECES += crz_sd_sova_syn crz_loop_acq_syn
 
+# The SOVA is mapped with the flow's area script, as in the unit runs, because the speed script
+# takes much longer on a block of this size
 crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
+crz_sd_sova_syn_ABC_AREA := 1
 
 crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
 crz_loop_acq_syn_PARAMS := LANES 8
@@ -167,6 +171,9 @@ else
 export CORE_UTILIZATION = $(or $($(BLOCK)_UTILIZATION),40)
 endif
 export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
+ifneq ($($(BLOCK)_ABC_AREA),)
+export ABC_AREA = $($(BLOCK)_ABC_AREA)
+endif
 export SKIP_LAST_GASP = 1
 
 # Lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
