@@ -85,12 +85,13 @@ crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
 SYNTH_PIECES += crz_sd_sova_syn crz_loop_acq_syn
 
-# The SOVA is mapped with the flow's area script, as in the unit runs, because the speed script
-# takes much longer on a block of this size
+# The SOVA and the estimator are mapped with the flow's area script, as in the unit runs, because
+# the speed script ran for over 15 minutes on the estimator without finishing
 crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
 crz_sd_sova_syn_ABC_AREA := 1
 
 crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
+crz_loop_acq_syn_ABC_AREA := 1
 crz_loop_acq_syn_PARAMS := LANES 8
 
 crz_timing_loop_syn_FLIST := syn/wrappers/crz_timing_loop_syn.f
