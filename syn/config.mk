@@ -86,7 +86,7 @@ PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
 SYNTH_PIECES += crz_sd_sova_syn crz_loop_acq_syn
 
 # The SOVA and the estimator are mapped with the flow's area script, as in the unit runs, because
-# the speed script ran for over 15 minutes on the estimator without finishing
+# mapping the estimator with the speed script had not finished after 12 minutes
 crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
 crz_sd_sova_syn_ABC_AREA := 1
 
