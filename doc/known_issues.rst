@@ -45,10 +45,10 @@ Targets missed
        In the first run hold repair stopped at the buffer cap (worst hold slack -260 ps after
        4,905 buffers) on paths from the input port ``state_wdata`` into the check-state macros.
        In the second, without the cap, 15,817 hold buffers (13 % of the cell area) closed hold,
-       and detailed placement could not place 138 of them. ERASE_RESULT The ACS and the LLR
-       pieces (one LLR writer, the LLR buffer with one slot) are defined but not laid out. The
-       writer and the one-slot buffer have not been synthesized, so they are not in
-       ``PNR_PIECES``. The timing and gain loops are pieces that have been synthesized and not
+       and detailed placement could not place 138 of them. The erase engine and the ACS have no
+       layout result yet. The LLR pieces (one LLR writer, the LLR buffer with one slot) are
+       defined but not laid out. The writer and the one-slot buffer have not been synthesized, so
+       they are not in ``PNR_PIECES``. The timing and gain loops are pieces that have been synthesized and not
        laid out (+541.8 ps and +1,254.6 ps at WC before placement, ``make -C syn
        synth-crz_timing_loop_syn`` and ``synth-crz_gain_loop_syn``). The SOVA and the acquisition
        estimator are pieces that stay out of ``PNR_PIECES``, because each is larger than 40,000
@@ -162,7 +162,12 @@ Features incomplete
        The FDTS layout and synthesis netlists, the register block and modulation synthesis
        netlists pass from X in Icarus, and ``fdts_random_8``, ``control_apb``, ``control_regs``
        and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
-       the netlist, because it reads signals inside the register block.
+       the netlist, because it reads signals inside the register block. The timing and gain loop
+       synthesis netlists pass ``loop_acquire_8`` and ``loop_random_8`` with the loop checker left
+       out. The SOVA synthesis netlist has not been run in
+       ``sd_live_8``, because its build did not get a memory slot in the time available. The
+       estimator has no netlist yet, and the decoder issue piece has no layout
+       netlist.
    * - Gate-level runs of the manager and decoder pieces
      - The manager pieces run the 8-lane manager tests on their netlists, and the 4-lane tests
        cannot run there, because the pieces are synthesized at 8 lanes. The one-slot LLR buffer

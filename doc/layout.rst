@@ -133,10 +133,24 @@ so the worst path of the decoder before placement, from the issue decision throu
 of one APP slice to a macro address pin, is laid out with the product's logic. The 256-lane
 datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
+The SOVA (``crz_sd_sova_syn``) synthesized alone to 103,566 cells. It has no lane parameter, and
+its 16 states are the trellis of the detector rather than a replication, so it cannot be reduced.
+It is one module without sub-units, so it cannot be laid out sub-unit by sub-unit either without a
+split of its RTL. The acquisition estimator (``crz_loop_acq_syn``) holds 120,057 cells at 8 lanes
+and 115,345 at 4 lanes in the unit runs, so a reduction in lanes leaves it far above 40,000 cells,
+and it too is one module without sub-units. Both pieces are therefore listed in ``SYNTH_PIECES``
+rather than ``PNR_PIECES``, so ``make -C syn synth-<piece>`` and ``make gls`` take them and
+``make pnr`` does not. The timing and gain loops are small enough to be laid out whole, each as a
+piece of its own, and neither has been laid out yet. The loop error unit (``crz_loop_error``) is
+in no piece. The SOVA and the estimator are mapped
+with the flow's area script (``_ABC_AREA``), as in the unit runs.
+
 Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
 the table, as ``make pnr-<piece>`` runs it. You can run that step by itself with
-``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report. The cells are the mapped standard
-cells of ``1_2_yosys.v``, without macros.
+``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report and
+the worst setup slack at WC before placement. The cells are the mapped standard cells of
+``1_2_yosys.v``, without macros. The slack was not printed when the four earlier pieces were
+synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -144,18 +158,41 @@ cells of ``1_2_yosys.v``, without macros.
    * - Piece
      - Cells after synthesis
      - Macros
+     - WC setup slack before placement
    * - ``crz_mgr_slots_syn``
      - 17,159
      - 0
+     - not printed
    * - ``crz_mgr_sched_syn``
      - 1,398
      - 0
+     - not printed
    * - ``crz_mgr_erase_syn``
      - 18,026
      - 0
+     - not printed
    * - ``crz_dec_issue_syn``
      - 21,019
      - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+     - not printed
+   * - ``crz_sd_sova_syn``
+     - 103,566
+     - 0
+     - +399.0 ps, from the port ``in_pm`` into ``group_rel9``
+   * - ``crz_timing_loop_syn``
+     - 2,383
+     - 0
+     - +541.8 ps, from the port ``timing_freeze`` into ``applied``
+   * - ``crz_gain_loop_syn``
+     - 566
+     - 0
+     - +1,254.6 ps, from the port ``est_gain_load`` into ``accumulator``
+
+The worst path of the SOVA piece starts at an input port, whose delay of 30 % of the period stands
+for the ACS metric flops that feed it in the engine, where the same path keeps +1,009 ps
+(:doc:`results`). The SOVA run took 6 minutes and peaked at 1.4 GB in Yosys. The estimator piece
+has not been synthesized. Its run with the speed script was stopped after 12 minutes in mapping,
+and its run with the area script did not get a synthesis slot in the time available.
 
 The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
 path from the slot table through the scheduler and back is timed in two parts, each with the port
@@ -338,7 +375,8 @@ clock tree. A piece with ``_UNCAPPED_REPAIR`` in its row sources ``syn/repair_bu
 clock-tree synthesis and global routing, which gives the flow's timing repair
 ``-max_buffer_percent 100`` in place of the default cap of 20 % of the instances. The margins and
 the constraints stay as they are. The erase engine runs with it from its first run on, because its
-die is sized for its pins and leaves room for the buffers.
+die is sized for its pins and leaves room for the buffers. The erase engine and the ACS have no
+layout result yet.
 
 Gate-level runs
 ---------------
@@ -465,7 +503,8 @@ Pieces still to be laid out
 
 The units below have been synthesized only before placement, unit by unit (README). They are
 listed in the order in which they are to be laid out, with the cells of the 8-lane build from
-``make -C syn synth-units BLOCK=crz_rdc8``. None of them is in ``PNR_PIECES`` yet.
+``make -C syn synth-units BLOCK=crz_rdc8``. None of them is in ``PNR_PIECES`` yet, apart from the
+timing and gain loops.
 
 .. list-table::
    :header-rows: 1
@@ -483,10 +522,12 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
      - needs a lifting-size parameter, or sub-units narrower than the 256-lane rotators
    * - soft-detector SOVA
      - 103,044 (one engine)
-     - reduced or sub-unit by sub-unit
+     - sub-unit by sub-unit, once its RTL is split into sub-units (``crz_sd_sova_syn`` is
+       synthesized only)
    * - timing and gain loops with the acquisition estimator
-     - 9,651, 1,501 and 6,087
-     - whole, once their RTL has settled
+     - 3,362, 43 and 120,057 (later run of the loops)
+     - the loops whole (``crz_timing_loop_syn``, ``crz_gain_loop_syn``), the estimator sub-unit by
+       sub-unit once its RTL is split (``crz_loop_acq_syn`` is synthesized only)
    * - front end, loop error, read output
      - 29,676, 18,461 and 24,740
      - whole
@@ -581,6 +622,17 @@ Gate-level results
      - no Icarus testbench
      - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
      - ``make gls-crz_gain_loop_syn``
+   * - ``crz_sd_sova_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - not run, because the build of ``sd_live_8`` with six SOVA netlists did not get a memory
+       slot in the time available
+     - ``make gls-crz_sd_sova_syn``
+   * - ``crz_loop_acq_syn``
+     - none
+     - no Icarus testbench
+     - not run, because the piece has not been synthesized
+     - ``make gls-crz_loop_acq_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With
 one XOR cell of a lane's plane tests changed to XNOR, ``fdts_random_8`` gave 114 errors. With the
