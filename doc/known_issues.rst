@@ -165,7 +165,7 @@ Features incomplete
        the netlist, because it reads signals inside the register block. The timing and gain loop
        synthesis netlists pass ``loop_acquire_8`` and ``loop_random_8`` with the loop checker left
        out. The SOVA synthesis netlist has not been run in
-       ``sd_live_8``, because its build did not get a memory slot in the time available. The
+       ``sd_live_8``, because its build could not end in the time available. The
        estimator has no netlist yet, and the decoder issue piece has no layout
        netlist.
    * - Gate-level runs of the manager and decoder pieces

@@ -625,8 +625,8 @@ Gate-level results
    * - ``crz_sd_sova_syn``
      - ``1_2_yosys.v``
      - no Icarus testbench
-     - not run, because the build of ``sd_live_8`` with six SOVA netlists did not get a memory
-       slot in the time available
+     - not run, because the build of ``sd_live_8`` with six SOVA netlists could not end in the
+       time available
      - ``make gls-crz_sd_sova_syn``
    * - ``crz_loop_acq_syn``
      - none
