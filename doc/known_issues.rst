@@ -52,7 +52,9 @@ Targets missed
        laid out (+541.8 ps and +1,254.6 ps at WC before placement, ``make -C syn
        synth-crz_timing_loop_syn`` and ``synth-crz_gain_loop_syn``). The SOVA and the acquisition
        estimator are pieces that stay out of ``PNR_PIECES``, because each is larger than 40,000
-       cells, cannot be reduced in replication and has no sub-units (:doc:`layout`). The other
+       cells, cannot be reduced in replication and has no sub-units (:doc:`layout`). The estimator
+       piece fails setup before placement by 181.1 ps (``make -C syn synth-crz_loop_acq_syn``) on
+       a path from a flop to an output port, which has 70 % of the period after the port budget. The other
        manager sub-units, the decoder's 256-lane datapath, the loop error unit and the remaining
        units have no layout piece. The decoder datapath cannot be reduced, because ``LDPC_Z`` is a
        package constant rather than a parameter.
@@ -164,10 +166,9 @@ Features incomplete
        and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
        the netlist, because it reads signals inside the register block. The timing and gain loop
        synthesis netlists pass ``loop_acquire_8`` and ``loop_random_8`` with the loop checker left
-       out. The SOVA synthesis netlist has not been run in
-       ``sd_live_8``, because its build could not end in the time available. The
-       estimator has no netlist yet, and the decoder issue piece has no layout
-       netlist.
+       out. The SOVA synthesis netlist has not been run in ``sd_live_8``, because its build could
+       not end in the time available. The estimator synthesis netlist has not been run in the loop
+       tests, and the decoder issue piece has no layout netlist.
    * - Gate-level runs of the manager and decoder pieces
      - The manager pieces run the 8-lane manager tests on their netlists, and the 4-lane tests
        cannot run there, because the pieces are synthesized at 8 lanes. The one-slot LLR buffer

@@ -179,6 +179,10 @@ synthesized.
      - 103,566
      - 0
      - +399.0 ps, from the port ``in_pm`` into ``group_rel9``
+   * - ``crz_loop_acq_syn``
+     - 117,705
+     - 0
+     - -181.1 ps, from ``gain_count`` to the port ``est_gain_value``
    * - ``crz_timing_loop_syn``
      - 2,383
      - 0
@@ -190,9 +194,12 @@ synthesized.
 
 The worst path of the SOVA piece starts at an input port, whose delay of 30 % of the period stands
 for the ACS metric flops that feed it in the engine, where the same path keeps +1,009 ps
-(:doc:`results`). The SOVA run took 6 minutes and peaked at 1.4 GB in Yosys. The estimator piece
-has not been synthesized. Its run with the speed script was stopped after 12 minutes in mapping,
-and its run with the area script did not get a synthesis slot in the time available.
+(:doc:`results`). The SOVA run took 6 minutes and peaked at 1.4 GB in Yosys. The estimator fails
+setup before placement. Its worst path runs from a flop to an output port, and the next worst
+(-157.2 ps) from the input port ``acq_flag`` into ``estimate``, so each has only the 70 % of the
+period that the port budgets leave. In the unit run of the loops, where these paths end and start
+at flops of the neighbouring units, the estimator keeps +417 ps. The run with the speed script
+was stopped after 12 minutes in mapping, and the row above is from the area script.
 
 The scheduler is mostly logic between the slot table's registers and its own. Laid out alone, a
 path from the slot table through the scheduler and back is timed in two parts, each with the port
@@ -629,9 +636,9 @@ Gate-level results
        time available
      - ``make gls-crz_sd_sova_syn``
    * - ``crz_loop_acq_syn``
-     - none
+     - ``1_2_yosys.v``
      - no Icarus testbench
-     - not run, because the piece has not been synthesized
+     - not run, because its synthesis ended too late
      - ``make gls-crz_loop_acq_syn``
 
 The checks were tried on edited copies of the FDTS netlist and vectors, which are not kept. With

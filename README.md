@@ -120,7 +120,7 @@ the flow, each with the make target that measured it.
 | `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
 | Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops with the present acquisition tap and coarse-window balance: `u_loop_acq` +417 ps, `u_timing_loop` +518 ps, `u_gain_loop` +430 ps at 8 lanes and +362 ps, +539 ps, +538 ps at 4 lanes (`GROUPS=loops`); the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
-| Layout pieces synthesized alone, ASAP7, 425 MHz, slow corner before placement | timing loop +541.8 ps (2,383 cells), gain loop +1,254.6 ps (566 cells), SOVA +399.0 ps (103,566 cells), each from an input port | no negative slack | `make -C syn synth-crz_timing_loop_syn` (`synth-crz_gain_loop_syn`, `synth-crz_sd_sova_syn`) |
+| Layout pieces synthesized alone, ASAP7, 425 MHz, slow corner before placement | timing loop +541.8 ps (2,383 cells), gain loop +1,254.6 ps (566 cells), SOVA +399.0 ps (103,566 cells), each from an input port; acquisition estimator -181.1 ps (117,705 cells) from a flop to an output port, which fails | no negative slack | `make -C syn synth-crz_timing_loop_syn` (`synth-crz_gain_loop_syn`, `synth-crz_sd_sova_syn`, `synth-crz_loop_acq_syn`) |
 | Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
 
 ## Area by unit
