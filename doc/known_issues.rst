@@ -31,12 +31,23 @@ Targets missed
        clock-tree synthesis (worst hold slack -143 ps after 3,980 buffers). The minimum input delay
        of the constraints (5 % of the period) does not include the clock-tree latency at the
        capture flops. The scheduler piece passes (``make pnr-crz_mgr_sched_syn``, +30.6 ps). The
-       ACS and the other manager and decoder pieces (erase engine,
-       one LLR writer, the LLR buffer with one slot, decoder issue logic with one APP and one
-       check-state slice) are defined but not laid out. The writer and the one-slot buffer have not
-       been synthesized, so they are not in ``PNR_PIECES``. The other manager sub-units, the decoder's 256-lane datapath, the SOVA, the loops and
-       the remaining units have no layout piece. The decoder datapath cannot be reduced, because
-       ``LDPC_Z`` is a package constant rather than a parameter.
+       decoder issue piece (``make pnr-crz_dec_issue_syn``) failed in clock-tree synthesis twice.
+       In the first run hold repair stopped at the buffer cap (worst hold slack -260 ps after
+       4,905 buffers) on paths from the input port ``state_wdata`` into the check-state macros.
+       In the second, without the cap, 15,817 hold buffers (13 % of the cell area) closed hold,
+       and detailed placement could not place 138 of them. The erase engine and the ACS have no
+       layout result yet. The LLR pieces (one LLR writer, the LLR buffer with one slot) are
+       defined but not laid out. The writer and the one-slot buffer have not been synthesized, so
+       they are not in ``PNR_PIECES``. The timing and gain loops are pieces that have been synthesized and not
+       laid out (+541.8 ps and +1,254.6 ps at WC before placement, ``make -C syn
+       synth-crz_timing_loop_syn`` and ``synth-crz_gain_loop_syn``). The SOVA and the acquisition
+       estimator are pieces that stay out of ``PNR_PIECES``, because each is larger than 40,000
+       cells, cannot be reduced in replication and has no sub-units (:doc:`layout`). The estimator
+       piece fails setup before placement by 181.1 ps (``make -C syn synth-crz_loop_acq_syn``) on
+       a path from a flop to an output port, which has 70 % of the period after the port budget. The other
+       manager sub-units, the decoder's 256-lane datapath, the loop error unit and the remaining
+       units have no layout piece. The decoder datapath cannot be reduced, because ``LDPC_Z`` is a
+       package constant rather than a parameter.
    * - CI time on a 2-core machine
      - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
        8-core machine with nothing else running) used 183 CPU-minutes (10,535 s user and 442 s
@@ -144,7 +155,11 @@ Features incomplete
        The FDTS layout and synthesis netlists, the register block and modulation synthesis
        netlists pass from X in Icarus, and ``fdts_random_8``, ``control_apb``, ``control_regs``
        and ``control_stats`` pass on their netlists in Verilator. ``control_zones`` cannot run on
-       the netlist, because it reads signals inside the register block.
+       the netlist, because it reads signals inside the register block. The timing and gain loop
+       synthesis netlists pass ``loop_acquire_8`` and ``loop_random_8`` with the loop checker left
+       out. The SOVA synthesis netlist has not been run in ``sd_live_8``, because its build could
+       not end in the time available. The estimator synthesis netlist has not been run in the loop
+       tests, and the decoder issue piece has no layout netlist.
    * - Gate-level runs of the manager and decoder pieces
      - The manager pieces run the 8-lane manager tests on their netlists, and the 4-lane tests
        cannot run there, because the pieces are synthesized at 8 lanes. The one-slot LLR buffer

@@ -34,8 +34,9 @@ Pieces
 ------
 
 Every piece is listed in ``PNR_PIECES`` in ``syn/config.mk``, and its row of the parameter table
-beside it gives its file list, macros, top parameters, core utilization or die size and placement
-density. A piece listed in ``SYNTH_PIECES`` instead has the ``synth-`` and ``gls-`` targets of a
+beside it gives its file list, macros, top parameters, core utilization or die size, placement
+density and whether its timing repair runs without the buffer cap.
+A piece listed in ``SYNTH_PIECES`` instead has the ``synth-`` and ``gls-`` targets of a
 piece but is not laid out by ``make pnr``.
 A piece without a row of its own is laid out at 40 % utilization and a placement density of
 0.60. Units with interface ports are laid out in a wrapper in ``syn/wrappers`` that brings
@@ -79,7 +80,7 @@ every interface signal out to a port of its own and adds no logic.
      - the rest of the manager
    * - ``crz_mgr_erase_syn``
      - sector manager erase engine (``crz_manager_erase``)
-     - die 136 um square, density 0.45
+     - die 136 um square, density 0.45, repair without buffer cap
      - the rest of the manager
    * - ``crz_mgr_llr_write_syn``
      - one channel LLR writer (``crz_manager_llr_write``)
@@ -94,10 +95,29 @@ every interface signal out to a port of its own and adds no logic.
      - LDPC issue logic (``crz_ldpc_issue``), the APP memory with one of its nine slices in every
        bank of both buffers (64 ``fakeram7_64x28``) and the check-state memory with one of its
        eleven slices (8 ``fakeregfile_32x46``)
-     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults)
+     - ``APP_WIDTH`` 224 and ``STATE_WIDTH`` 368 (the wrapper's defaults), repair without buffer
+       cap
      - the other APP and check-state slices (among them the wider last slice of each), the
        rotators, the check-node and update lanes, the syndrome, the sign RAM, the message buffer,
        the job pipeline and the output
+   * - ``crz_sd_sova_syn``
+     - reliability update of one soft-detector engine (``crz_sd_sova``)
+     - none
+     - nothing, because the SOVA has no lane parameter and every engine of both builds holds the
+       same one
+   * - ``crz_loop_acq_syn``
+     - preamble acquisition estimator (``crz_loop_acq``)
+     - ``LANES`` 8
+     - the loop error unit (``crz_loop_error``) and both loops, which are pieces of their own or
+       in no piece
+   * - ``crz_timing_loop_syn``
+     - timing loop (``crz_timing_loop``)
+     - ``LANES`` 8
+     - the estimator and the loop error unit
+   * - ``crz_gain_loop_syn``
+     - gain loop (``crz_gain_loop``)
+     - none
+     - the estimator and the loop error unit
 
 The sector manager holds 321,908 cells and 219 macros at 8 lanes before placement. Its slot count
 and the lifting size are package constants shared with other units, so it is laid out sub-unit by
@@ -115,12 +135,25 @@ so the worst path of the decoder before placement, from the issue decision throu
 of one APP slice to a macro address pin, is laid out with the product's logic. The 256-lane
 datapath cannot be reduced without a lifting-size parameter and is in no piece.
 
+The SOVA (``crz_sd_sova_syn``) synthesized alone to 103,566 cells. It has no lane parameter, and
+its 16 states are the trellis of the detector rather than a replication, so it cannot be reduced.
+It is one module without sub-units, so it cannot be laid out sub-unit by sub-unit either without a
+split of its RTL. The acquisition estimator (``crz_loop_acq_syn``) holds 120,057 cells at 8 lanes
+and 115,345 at 4 lanes in the unit runs, so a reduction in lanes leaves it far above 40,000 cells,
+and it too is one module without sub-units. Both pieces are therefore listed in ``SYNTH_PIECES``
+rather than ``PNR_PIECES``, so ``make -C syn synth-<piece>`` and ``make gls`` take them and
+``make pnr`` does not. The timing and gain loops are small enough to be laid out whole, each as a
+piece of its own, and neither has been laid out yet. The loop error unit (``crz_loop_error``) is
+in no piece. The SOVA and the estimator are mapped
+with the flow's area script (``_ABC_AREA``), as in the unit runs.
+
 Each manager and decoder piece was synthesized alone with the flow's ``synth`` step and its row of
 the table, as ``make pnr-<piece>`` runs it. You can run that step by itself with
 ``make -C syn synth-<piece>``, which prints the cell count and area of the synthesis report and
 then the cells and worst setup slack at WC before placement of each sub-unit in the wrapper
 (``make -C syn synth-report-<piece>`` alone). The cells are the mapped standard cells of
 ``1_2_yosys.v``, without macros.
+The slack was not printed when the four earlier pieces were synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -128,24 +161,56 @@ then the cells and worst setup slack at WC before placement of each sub-unit in 
    * - Piece
      - Cells after synthesis
      - Macros
+     - WC setup slack before placement
    * - ``crz_mgr_slots_syn``
      - 17,159
      - 0
+     - not printed
    * - ``crz_mgr_sched_syn``
      - 1,398
      - 0
+     - not printed
    * - ``crz_mgr_erase_syn``
      - 18,026
      - 0
+     - +1,336 ps
    * - ``crz_mgr_llr_write_syn``
      - 26,568
      - 0
+     - +1,065.9 ps
    * - ``crz_mgr_llr_buffer_syn``
      - 24,427
      - 55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``
+     - -389.7 ps
    * - ``crz_dec_issue_syn``
      - 21,019
      - 64 ``fakeram7_64x28``, 8 ``fakeregfile_32x46``
+     - not printed
+   * - ``crz_sd_sova_syn``
+     - 103,566
+     - 0
+     - +399.0 ps, from the port ``in_pm`` into ``group_rel9``
+   * - ``crz_loop_acq_syn``
+     - 117,705
+     - 0
+     - -181.1 ps, from ``gain_count`` to the port ``est_gain_value``
+   * - ``crz_timing_loop_syn``
+     - 2,383
+     - 0
+     - +541.8 ps, from the port ``timing_freeze`` into ``applied``
+   * - ``crz_gain_loop_syn``
+     - 566
+     - 0
+     - +1,254.6 ps, from the port ``est_gain_load`` into ``accumulator``
+
+The worst path of the SOVA piece starts at an input port, whose delay of 30 % of the period stands
+for the ACS metric flops that feed it in the engine, where the same path keeps +1,009 ps
+(:doc:`results`). The SOVA run took 6 minutes and peaked at 1.4 GB in Yosys. The estimator fails
+setup before placement. Its worst path runs from a flop to an output port, and the next worst
+(-157.2 ps) from the input port ``acq_flag`` into ``estimate``, so each has only the 70 % of the
+period that the port budgets leave. In the unit run of the loops, where these paths end and start
+at flops of the neighbouring units, the estimator keeps +417 ps. The run with the speed script
+was stopped after 12 minutes in mapping, and the row above is from the area script.
 
 The writer piece was synthesized with ``make -C syn synth-crz_mgr_llr_write_syn`` and
 ``SYNTH_MEMORY_CAP=9000000``. Its worst setup path at WC before placement has +1,065.9 ps, from
@@ -318,8 +383,32 @@ The failing endpoints are flops of the sector table (``sector_ranges``, ``sector
 ``sector_erased`` and others) that an input port feeds directly. Their hold check compares the
 minimum input delay of 5 % of the period (118 ps) with the clock-tree latency at the capture flop,
 which the port delay does not include. The run took 35 minutes and peaked at 0.8 GB. The piece
-had its two runs with lower utilization, so it stays at these figures. A piece whose inputs feed
-flops without logic between them can fail hold in the same way.
+had its two runs with lower utilization, so it stays at these figures.
+
+The decoder issue piece (``crz_dec_issue_syn``) did not pass either. Its first run, at 40 %
+utilization and a density of 0.60, was placed with 24,279 cells and 2,405 um2 and met setup, but
+clock-tree synthesis stopped in hold repair with RSZ-0060. Hold repair started from 3,875 failing
+endpoints, a worst slack of -313.1 ps and a total of -509.9 ns, and it stopped after 4,905 buffers
+at -260.2 ps and -247.2 ns. The worst endpoints are the write data pins (``wdata_in``) of the
+check-state macros, which the input port ``state_wdata`` feeds directly. The run took 18 minutes
+and peaked at 0.8 GB.
+
+Its second run lifted the buffer cap and resumed from the placement of the first run, which has
+the same RTL and settings. Hold repair then closed every endpoint (worst slack +0.001 ps) with
+15,817 hold buffers, which added 13.0 % to the cell area. The detailed placement that follows the
+repair could not place 138 of these buffers (DPL-0036), so the run stopped in clock-tree synthesis
+after 15 minutes at a peak of 0.7 GB. The piece has had its two runs, so it stays at these figures.
+
+A piece whose input ports feed flops or macro pins without logic between them fails hold in this
+way. The minimum input delay of the constraints (5 % of the period) is taken from an ideal clock
+and does not include the clock-tree latency at the capture flops and macros, so each such path
+needs buffers worth up to that latency. In the product the same pins are fed by flops on the same
+clock tree. A piece with ``_UNCAPPED_REPAIR`` in its row sources ``syn/repair_buffers.tcl`` before
+clock-tree synthesis and global routing, which gives the flow's timing repair
+``-max_buffer_percent 100`` in place of the default cap of 20 % of the instances. The margins and
+the constraints stay as they are. The erase engine runs with it from its first run on, because its
+die is sized for its pins and leaves room for the buffers. The erase engine and the ACS have no
+layout result yet.
 
 Gate-level runs
 ---------------
@@ -420,10 +509,18 @@ delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
        ``mgr_retain``, ``mgr_status_lost``, ``mgr_stopped``), with the rest of the manager in RTL
    * - ``crz_mgr_llr_buffer_syn``, ``crz_dec_issue_syn``
      - none
+   * - ``crz_sd_sova_syn``
+     - ``sd_live_8``, with the netlist in each of the six engines of the live detector
+   * - ``crz_loop_acq_syn``, ``crz_timing_loop_syn``, ``crz_gain_loop_syn``
+     - ``loop_acquire_8`` and ``loop_random_8``, with the other loops in RTL
 
 Note that ``control_zones`` cannot run on the netlist, because it reads signals inside the
 register block. The ACS checker is left out of the ACS runs, because it reads a flop that the
-netlist does not keep.
+netlist does not keep. The loop checker is left out of every loop run, because it binds into all
+three loops and reads their internal signals.
+
+The SOVA and loop pieces have no Icarus testbench, so ``make gls-<piece>`` runs only their unit
+tests on the netlist.
 
 The manager pieces are placed behind the ports of their own sub-unit by an adapter that
 ``syn/gls/stitch_units.py --piece`` writes from the piece wrapper before the tests are built
@@ -440,7 +537,8 @@ Pieces still to be laid out
 
 The units below have been synthesized only before placement, unit by unit (README). They are
 listed in the order in which they are to be laid out, with the cells of the 8-lane build from
-``make -C syn synth-units BLOCK=crz_rdc8``. None of them is in ``PNR_PIECES`` yet.
+``make -C syn synth-units BLOCK=crz_rdc8``. None of them is in ``PNR_PIECES`` yet, apart from the
+timing and gain loops.
 
 .. list-table::
    :header-rows: 1
@@ -458,10 +556,12 @@ listed in the order in which they are to be laid out, with the cells of the 8-la
      - needs a lifting-size parameter, or sub-units narrower than the 256-lane rotators
    * - soft-detector SOVA
      - 103,044 (one engine)
-     - reduced or sub-unit by sub-unit
+     - sub-unit by sub-unit, once its RTL is split into sub-units (``crz_sd_sova_syn`` is
+       synthesized only)
    * - timing and gain loops with the acquisition estimator
-     - 9,651, 1,501 and 6,087
-     - whole, once their RTL has settled
+     - 3,362, 43 and 120,057 (later run of the loops)
+     - the loops whole (``crz_timing_loop_syn``, ``crz_gain_loop_syn``), the estimator sub-unit by
+       sub-unit once its RTL is split (``crz_loop_acq_syn`` is synthesized only)
    * - front end, loop error, read output
      - 29,676, 18,461 and 24,740
      - whole
@@ -559,6 +659,27 @@ Gate-level results
        passed
      - none
      - ``make gls-crz_dec_issue_syn``
+   * - ``crz_timing_loop_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_timing_loop_syn``
+   * - ``crz_gain_loop_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - ``make gls-crz_gain_loop_syn``
+   * - ``crz_sd_sova_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - not run, because the build of ``sd_live_8`` with six SOVA netlists could not end in the
+       time available
+     - ``make gls-crz_sd_sova_syn``
+   * - ``crz_loop_acq_syn``
+     - ``1_2_yosys.v``
+     - no Icarus testbench
+     - not run, because its synthesis ended too late
+     - ``make gls-crz_loop_acq_syn``
 
 The manager rows of ``1_2_yosys.v`` come from the adapters that ``stitch_units.py`` writes, with
 netlists synthesized again from the present tree. The slot table, scheduler and erase engine give
@@ -576,7 +697,9 @@ in another copy, the Icarus run, ``mgr_basic`` and ``mgr_cap_zero`` passed and `
 failed with five errors (grants refused, a missing stop, missing descriptors). The erase
 testbench, run on the RTL with its guard set to 7 instead of 8, reported 28 errors in 40 passes
 and failed. With the register block's ``pready`` flop fed from its own output, so that no reset
-reaches it, the Icarus run reported every clock after reset as unknown and failed.
+reaches it, the Icarus run reported every clock after reset as unknown and failed. With the D
+input of accumulator bit 10 tied to 0 in a copy of the gain loop netlist, ``loop_random_8`` failed
+at seed 1, and ``loop_acquire_8`` passed.
 
 Top-level run on unit netlists
 ------------------------------

@@ -11,8 +11,9 @@ ALL_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 # unless _TOP names another one.
 PNR_PIECES := crz_mod_encoder crz_mod_decoder crz_control_syn crz_fdts_syn crz_sd_acs_syn
 
-# Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size, and
-# placement density
+# Piece parameters: file list, macros, top parameters (_PARAMS), utilization or die size,
+# placement density, timing repair without the buffer cap (_UNCAPPED_REPAIR), and mapping with
+# the area script (_ABC_AREA)
 crz_mod_encoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 crz_mod_decoder_FLIST := rtl/crz_pkgif.f rtl/modcode/modcode.f
 
@@ -55,12 +56,18 @@ crz_mgr_sched_syn_PARAMS := LANES 8
 crz_mgr_sched_syn_DIE_SIZE := 52
 crz_mgr_sched_syn_DENSITY := 0.40
 
+# The erase engine's die is sized for its pins and leaves room for hold buffers, so its repair
+# runs without the buffer cap from the first run on
 crz_mgr_erase_syn_FLIST := syn/wrappers/crz_mgr_erase_syn.f
 crz_mgr_erase_syn_DIE_SIZE := 136
 crz_mgr_erase_syn_DENSITY := 0.45
+crz_mgr_erase_syn_UNCAPPED_REPAIR := 1
 
+# The issue piece feeds its macros' write data from input ports, and the first run stopped in the
+# hold repair of clock-tree synthesis at the buffer cap, so its repair runs without the cap
 crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
 crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
+crz_dec_issue_syn_UNCAPPED_REPAIR := 1
 
 # The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
 # one of its three slots and one writer stands for both. Pieces of SYNTH_PIECES have synth- and
@@ -72,6 +79,27 @@ crz_mgr_llr_write_syn_PARAMS := LANES 8
 crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
 crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
+
+# Soft-detector SOVA and the loops. The SOVA has no lane parameter, and the acquisition
+# estimator keeps most of its cells at 4 lanes, so neither can be reduced in replication. They are
+# synthesized and checked at gate level here and stay out of PNR_PIECES while they are larger
+# than a piece can be.
+PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
+SYNTH_PIECES += crz_sd_sova_syn crz_loop_acq_syn
+
+# The SOVA and the estimator are mapped with the flow's area script, as in the unit runs, because
+# mapping the estimator with the speed script had not finished after 12 minutes
+crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
+crz_sd_sova_syn_ABC_AREA := 1
+
+crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
+crz_loop_acq_syn_ABC_AREA := 1
+crz_loop_acq_syn_PARAMS := LANES 8
+
+crz_timing_loop_syn_FLIST := syn/wrappers/crz_timing_loop_syn.f
+crz_timing_loop_syn_PARAMS := LANES 8
+
+crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 
 # Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
 # with the rest of the manager in RTL. A piece with _STITCH gets its adapter and file list written
@@ -147,7 +175,16 @@ else
 export CORE_UTILIZATION = $(or $($(BLOCK)_UTILIZATION),40)
 endif
 export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
+ifneq ($($(BLOCK)_ABC_AREA),)
+export ABC_AREA = $($(BLOCK)_ABC_AREA)
+endif
 export SKIP_LAST_GASP = 1
+
+# Lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
+ifneq ($($(BLOCK)_UNCAPPED_REPAIR),)
+export PRE_CTS_TCL = $(SYN_DIR)repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)repair_buffers.tcl
+endif
 
 # Constant tables (modulation counts, code tables) become ROMs of up to 32 kbit that map to
 # logic. Every RAM above 4,096 bits sits behind a wrapper that picks a macro.

@@ -122,6 +122,7 @@ the flow, each with the make target that measured it.
 | `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
 | Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops with the doubled timing error and the trimmed coarse gain: `u_loop_acq` +395 ps, `u_timing_loop` +526 ps, `u_gain_loop` +431 ps, `u_loop_error` +1,421 ps at 8 lanes and +410 ps, +462 ps, +444 ps, +1,450 ps at 4 lanes (`GROUPS=loops`); the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
 | Top-level test on a synthesized netlist, 4 lanes | ASAP7 write path of the `misc` group under the RTL top: reset from unknown state, four back-to-back sectors written and one sector read back pass (seed 1) | the synthesized netlist passes one top-level test | `make -C syn gls-top` |
+| Layout pieces synthesized alone, ASAP7, 425 MHz, slow corner before placement | timing loop +541.8 ps (2,383 cells), gain loop +1,254.6 ps (566 cells), SOVA +399.0 ps (103,566 cells), each from an input port; acquisition estimator -181.1 ps (117,705 cells) from a flop to an output port, which fails | no negative slack | `make -C syn synth-crz_timing_loop_syn` (`synth-crz_gain_loop_syn`, `synth-crz_sd_sova_syn`, `synth-crz_loop_acq_syn`) |
 | Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
 
 ## Area by unit
