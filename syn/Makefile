@@ -9,6 +9,8 @@ export TMPDIR := /tmp
 # Layout pieces and their parameters
 PIECE_TABLE_ONLY := 1
 include $(ROOT)/syn/config.mk
+
+# Pieces that are synthesized and run at gate level, laid out or not
 ALL_PIECES := $(PNR_PIECES) $(filter-out $(PNR_PIECES),$(SYNTH_PIECES))
 
 # Full builds for synthesis: name, file list and macros
@@ -19,8 +21,6 @@ crz_rdc4_FLIST := rtl/crz_rdc4.f
 crz_rdc4_MACROS := $(ALL_MACROS)
 crz_sd_engine_syn_FLIST := syn/wrappers/crz_sd_engine_syn.f
 
-# Pieces that are synthesized and run at gate level, laid out or not
-ALL_PIECES := $(PNR_PIECES) $(SYNTH_PIECES)
 
 .PHONY: synth synth-units synth-group synth-engine pnr $(addprefix synth-,$(SYNTH_BLOCKS)) \
 	$(addprefix pnr-,$(PNR_PIECES)) $(addprefix synth-,$(ALL_PIECES))

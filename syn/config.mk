@@ -72,7 +72,6 @@ crz_dec_issue_syn_UNCAPPED_REPAIR := 1
 # The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
 # one of its three slots and one writer stands for both. Pieces of SYNTH_PIECES have synth- and
 # gls- targets but are not laid out.
-SYNTH_PIECES += crz_mgr_llr_buffer_syn
 crz_mgr_llr_write_syn_FLIST := syn/wrappers/crz_mgr_llr_write_syn.f
 crz_mgr_llr_write_syn_PARAMS := LANES 8
 
