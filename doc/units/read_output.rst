@@ -74,7 +74,34 @@ the reset. Descriptors are not accepted while the reset lasts.
 Latency
 -------
 
-From the acceptance of a descriptor with data, the first word is offered about 8 clocks later (two
-column reads, the extraction stage and the modulation decoder). The sector's 1,024 words then
-take 1,024 clocks without backpressure, and the status follows 2 to 3 clocks after the last word
-is accepted.
+The table gives the timing of a sector with data when the read data port and the status port are
+always ready and no write status is waiting. Clocks count from the clock edge at which the read
+output accepts the descriptor, and every event is the clock edge at which it is sampled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Clock
+   * - Pair *t* started
+     - 6 + *t*
+   * - First word accepted (word 0)
+     - 25
+   * - Slot returned (``free_valid``)
+     - 1,003
+   * - Last word accepted (word 1,023)
+     - 1,048
+   * - Status valid at the read output
+     - 1,050
+   * - Status accepted at the chip's status port
+     - 1,051
+
+A word leaves 19 clocks after its pair is started. Most of that time is the modulation decoder,
+whose latency is 17 clocks (see :doc:`modulation`). The status follows the last word by 3 clocks at
+the chip's status port. The read output raises its own status valid in the clock after the last
+word is accepted, and the status merge adds one register.
+
+Under backpressure, a pair is started only while fewer than 24 of the pairs started so far have not
+yet left the read data port, and the slot is returned 3 clocks after pair 994 is started. The
+status still follows the last word by the same 3 clocks. The out_sector test checks the first
+word, the slot return, the packet length and the status clock against these figures.

@@ -394,6 +394,12 @@ module crz_read_output
           if (!extract_valid && decoded_count == WORD_IDX_W'(pair_index) && !step) begin
             if (aborted) begin
               state <= (pushed_count == 0) ? ST_FLUSH : ST_PAD;
+            end else if (fifo_empty) begin
+              // Send the status without passing through ST_FLUSH. The CRC and the received CRC
+              // are already registered, and without backpressure the last word has just left.
+              state         <= ST_STATUS;
+              status.valid  <= 1'b1;
+              status.status <= status_word;
             end else begin
               state <= ST_FLUSH;
             end

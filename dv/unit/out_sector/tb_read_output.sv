@@ -145,10 +145,79 @@ module tb_read_output;
     end
   end
 
-  // Random read-data backpressure
+  // Clock edges of the descriptor, the packet and the status
+  localparam int unsigned FULL_RATE_SECTORS = 3;
+  localparam longint FIRST_WORD_CLOCKS = 25;
+  localparam longint FREE_CLOCKS = 1003;
+  localparam longint STATUS_CLOCKS = 2;
+  longint desc_clock = -1;
+  longint first_clock = -1;
+  longint last_clock = -1;
+  longint free_clock = -1;
+  int     packets_seen = 0;
+  int     statuses_seen = 0;
+  logic   in_packet = 1'b0;
+  logic   status_shown = 1'b0;
+
+  // Count edges at the falling edge, so that no rising-edge process races with the count
+  longint edge_count = 0;
+  always @(negedge clk) edge_count++;
+
+  // Check the latencies of the sectors read at full rate
+  always @(posedge clk) begin
+    longint clock;
+
+    clock = edge_count;
+    if (rst_n) begin
+      if (desc.valid && desc.ready) desc_clock = clock;
+      if (desc.free_valid) free_clock = clock;
+      if (rd.tvalid && rd.tready && !in_packet) first_clock = clock;
+      if (rd.tvalid && rd.tready) in_packet = !rd.tlast;
+      if (rd.tvalid && rd.tready && rd.tlast) begin
+        last_clock = clock;
+        if (packets_seen < FULL_RATE_SECTORS) begin
+          $display("tb_read_output: packet %0d: first word %0d clocks after the descriptor, slot free after %0d, %0d words in %0d clocks",
+                   packets_seen, first_clock - desc_clock, free_clock - desc_clock, SECTOR_WORDS,
+                   clock - first_clock + 1);
+          if (first_clock - desc_clock != FIRST_WORD_CLOCKS) begin
+            $display("ERROR: packet %0d: first word %0d clocks after the descriptor, expected %0d",
+                     packets_seen, first_clock - desc_clock, FIRST_WORD_CLOCKS);
+            errors++;
+          end
+          if (free_clock - desc_clock != FREE_CLOCKS) begin
+            $display("ERROR: packet %0d: slot returned %0d clocks after the descriptor, expected %0d",
+                     packets_seen, free_clock - desc_clock, FREE_CLOCKS);
+            errors++;
+          end
+          if (clock - first_clock + 1 != SECTOR_WORDS) begin
+            $display("ERROR: packet %0d: %0d clocks for %0d words with tready high", packets_seen,
+                     clock - first_clock + 1, SECTOR_WORDS);
+            errors++;
+          end
+        end
+        packets_seen++;
+      end
+
+      // Require each packet's status in the clock after its last word
+      if (status.valid && !status_shown && statuses_seen < SECTORS &&
+          sectors[statuses_seen].has_data && !sectors[statuses_seen].abort) begin
+        $display("tb_read_output: status %0d offered %0d clocks after the last word", statuses_seen,
+                 clock - last_clock);
+        if (clock - last_clock != STATUS_CLOCKS) begin
+          $display("ERROR: status %0d offered %0d clocks after the last word, expected %0d",
+                   statuses_seen, clock - last_clock, STATUS_CLOCKS);
+          errors++;
+        end
+      end
+      status_shown = status.valid && !status.ready;
+      if (status.valid && status.ready) statuses_seen++;
+    end
+  end
+
+  // Read data at full rate for the first sectors, then random backpressure
   int ready_percent = 70;
   always @(negedge clk) begin
-    rd.tready     = ($urandom_range(99) < ready_percent);
+    rd.tready     = (packets_seen < FULL_RATE_SECTORS) || ($urandom_range(99) < ready_percent);
     status.ready  = ($urandom_range(99) < 80);
   end
 
