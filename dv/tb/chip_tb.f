@@ -7,6 +7,7 @@ dv/tb/crz_tb_if.sv
 dv/tb/crz_tb_pkg.sv
 dv/tb/crz_tb_dut.sv
 dv/top/rd_common/crz_rd_dpi_pkg.sv
+dv/top/rd_common/crz_rd_trace.sv
 dv/top/ctl_common/ctl_bench.sv
 dv/top/ctl_common/rst_bench.sv
 dv/top/wr_common/wr_back_to_back_bench.sv
