@@ -156,10 +156,16 @@ codeword bits from 222 on, and its parity bits form one run from 35,072 on, so a
 touches only a few columns. The engine finds the ends of both runs from the data bit positions
 with constant reciprocals of the block length (302) and the segment length (19), which are exact
 over the whole data field. It serves one slot at a time, channel LLR passes before a-priori
-passes and the lowest LLR slot first. A pass takes at most 9 clocks per range plus 3 clocks per
-column written. A sector with no ranges skips the pass. The job of a sector becomes ready, and a
-waiting replay may start, only when its pass has ended, and a sector is never closed at ``S``
-while the engine works on its slot.
+passes and the lowest LLR slot first. A sector with no ranges skips the pass. The job of a
+sector becomes ready, and a waiting replay may start, only when its pass has ended, and a sector
+is never closed at ``S`` while the engine works on its slot.
+
+The length of a pass is exact. From the clock edge that samples the start to the one that samples
+``done``, it takes 2 clocks, and each range adds 8 clocks, 3 clocks per column of its info run and
+of its parity run, and 1 more clock when it has a parity run. A column that two ranges touch is
+written once for each. A sector with ranges that fails its first pass goes through the engine
+three times before its second pass: after the live pass, on its a-priori slot after the first
+pass, and after the replay.
 
 The status reports ``erased_bits`` from the record, which counts the flagged data bits without
 the guard.
@@ -650,6 +656,11 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
        second until ``S - now`` lies between the need of no iteration and the need of one, so it
        must be sent without its extrinsic and must not be replayed.
      - Passes
+
+``mgr_erase_time`` drives the erase engine alone with 400 passes per seed (seeds 1 to 3) of up to
+16 sorted ranges, some of them up to 6,000 data bits long and some at the ends of the data field.
+It maps every data bit of the widened ranges to its codeword bit by the rule above and requires
+the columns written, in order, and the length of every pass to follow from that map. It passes.
 
 ``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
 ``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test
