@@ -187,22 +187,33 @@ Failing or unexplained checks
 
    * - Check
      - Reason
-   * - Second-pass iterations after the read-output fix
-     - The read output used to take 1,276 clocks for the 1,024 words of a packet with the
-       read-data port never stalled, because its 16-word FIFO was shorter than the 20-clock credit
-       round trip. The FIFO now holds 24 words, and every packet of ``rd_throughput_8``,
-       ``rd_throughput_4``, ``rd_deadline_8`` and ``rd_deadline_4`` takes 1,024 clocks (seed 1).
-       The status reaches the chip's status port 4 clocks after the last word in these tests,
-       against 2 to 3 in :doc:`units/read_output` (Latency). ``rd_deadline_8`` now passes, with the
-       design's stopped second passes within one layer of the model's.
-       ``rd_redecode_erased_8`` still fails (listed). Its second passes of sectors 1 and 2 stop
-       after 3 iterations where the model reports 4, the design's data equals the model's decoder
-       after 31 to 45 layers against the model's 52 and 51, and its packets take 1,427 to 1,527
-       clocks. ``rd_deadline_4`` now fails (listed). The design's stopped second passes run 2 to
-       7 layers beyond the model's, and sector 2 reports 15 iterations where the model reports 14.
-       The model starts each packet 8 clocks after the read output takes the sector, while the
-       design's pipeline (two column reads, the extraction stage and 17 decoder stages) puts its
-       first word about 24 clocks after. This has not been ruled out as the cause.
+   * - Stopped second passes against the model
+     - ``rd_redecode_erased_8`` and ``rd_deadline_4`` fail (listed), because the model starts
+       the second passes at other times than the design. The design follows
+       :doc:`units/sector_manager` in both, and the model is being changed. Every packet of
+       ``rd_throughput_8``, ``rd_throughput_4``, ``rd_deadline_8`` and ``rd_deadline_4`` takes
+       1,024 clocks, and every status reaches the chip's status port 3 clocks after the last word
+       (seed 1), as :doc:`units/read_output` (Latency) requires.
+
+       In ``rd_redecode_erased_8`` the second passes of sectors 1 and 2 stop after 3 iterations
+       where the model reports 4. Their data equals the model's decoder after 31 to 45 layers,
+       against the model's 52 and 51. The model leaves out the erase pass of the a-priori slot
+       before the replay and gives every range 20 clocks, while the design's passes over the
+       5 ranges of these sectors take 149 clocks each. The model's second passes therefore start
+       about 256 clocks (9 layers) before the design's. The packets of this test take 1,427 to 1,527
+       clocks because the read-data port is stalled at random 30 % of the time, and the model
+       follows the same stalls.
+
+       In ``rd_deadline_4`` sector 2 reports 15 iterations where the model reports 14, after
+       217 layers against the model's 210. The model times the live pass and the replay with the
+       largest latencies measured on the shared 4-lane soft detector (179 and 257 clocks), which
+       :doc:`units/soft_detector` gives as measured values and not as bounds. In this test the
+       design's first passes start 40 clocks and its second passes about 190 clocks before the
+       model's. The read output is not the cause, because the design returns the output slot
+       within 2 clocks of the model. These times were read from runs of both tests (seed 1) with
+       ``+trace_read``, which makes ``crz_rd_trace`` print every grant, job, stop, erase pass,
+       replay and packet with its clock, and with ``CRZ_MODEL_TRACE=1``, which does the same for
+       the model.
    * - 8-lane acquisition after a gain step
      - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
        preamble placed on every sample of a clock and the sector read after one with another
