@@ -29,9 +29,9 @@ data words. Pair 1,024 is the received CRC and is not sent.
 
 The data words go through a 24-word FIFO to the read data port. A pair is started only when the
 FIFO has room for it and for every pair still in the extraction stage and the decoders, so
-backpressure never loses a word. Without backpressure a pair's FIFO room is returned 20 clocks
-after the pair is started, and the FIFO is deeper than that round trip, so the port sends one word
-per clock. TLAST is set on word 1,024.
+backpressure never loses a word. Without backpressure a pair's FIFO room can be used again 20
+clocks after the pair is started, and the FIFO is deeper than that round trip, so the port sends
+one word per clock. TLAST is set on word 1,024.
 
 While the read data port is stalled, the FIFO fills and the column reads stop, so the slot being
 read and the slot behind it both stay allocated. The sector manager then holds the stop times of
