@@ -178,7 +178,9 @@ is gate order. The queue holds 16 entries. The head entry is moved to an output 
 offered on ``desc`` as soon as it is complete, so the output register is not one of the 16. A
 record without ``has_data`` is complete on arrival. A captured sector is complete when its final
 decode has finished. The entry of a captured sector is noted with its LLR slot when the record
-arrives, and the final decode is written into that entry.
+arrives, and the final decode is written into that entry. When that entry is at the head of the
+queue and the read output is idle, the read output accepts the descriptor 2 clocks after the clock
+edge that samples the final ``done_valid``.
 
 A record that arrives while the queue holds 16 entries is dropped, even when the head entry
 leaves the queue in the same clock. Its status is never sent and its sequence number is missing
@@ -379,6 +381,18 @@ the 8-lane build the replay is limited to ``LANES`` samples per clock, so the se
 1,352 clocks before ``S``. At the decoder's 442 clocks per iteration that is 3 iterations, the
 figure that ``rd_deadline_8`` must reach. When the first pass of a later sector holds the
 decoder, a second pass starts later and the stop at ``S`` shortens it further.
+
+In the 4-lane build the live and the replay frames share one soft detector, and its latency
+depends on how their windows meet in the engines (see :doc:`soft_detector`, Latency). It lies
+between the 118 clocks of an engine that starts window 301 at once, as on the 8-lane instances,
+and the largest values measured on the shared instance, 179 clocks for a live frame and 257 for
+a replay. A reference that times both passes with those largest values therefore gives the
+latest start of a second pass. The design can start it up to 200 clocks (61 + 139) sooner, so a
+second pass that is stopped at ``S`` completes between 0 and 7 layers more than such a reference
+predicts (200 clocks at 442 clocks per 15 layers), and it can report one iteration more. This
+holds only while the detector latencies stay within the measured range. In the log of
+``rd_deadline_4`` (seed 1, ``make test``) the three stopped second passes complete 5, 2 and 7
+layers more than the model.
 
 Reset caps
 ----------
