@@ -674,7 +674,8 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
 ``mgr_erase_time`` drives the erase engine alone with 400 passes per seed (seeds 1 to 3) of up to
 16 sorted ranges, some of them up to 6,000 data bits long and some at the ends of the data field.
 It maps every data bit of the widened ranges to its codeword bit by the rule above and requires
-the columns written, in order, and the length of every pass to follow from that map. It passes.
+the columns written, in order, the lanes zeroed in each of them and the length of every pass to
+follow from that map. It passes.
 
 ``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
 ``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test

@@ -72,12 +72,18 @@ module tb_erase_time;
     return PARITY_FIRST + PARITY_GROUP * ((BLOCK_CODEWORDS - 1) * b + s) + r - MOD_OUT_W;
   endfunction
 
-  // Columns written by one pass, in order, and its length in clocks
-  int expected_columns[$];
+  // Columns written by one pass, in order, with the run each one masks, and the pass length
+  typedef struct {
+    int column;
+    int low;
+    int high;
+  } write_t;
+
+  write_t expected_writes[$];
   int expected_clocks;
 
   task automatic plan_pass(input int count, input crz_erase_range_t ranges[ERASE_RANGES]);
-    expected_columns.delete();
+    expected_writes.delete();
     expected_clocks = 2;
     for (int r = 0; r < count; r++) begin
       int first = int'(ranges[r].first) < int'(GUARD) ? 0 : int'(ranges[r].first) - GUARD;
@@ -100,16 +106,38 @@ module tb_erase_time;
       expected_clocks += 8;
       if (info_low >= 0)
         for (int c = info_low / LDPC_Z; c <= info_high / LDPC_Z; c++) begin
-          expected_columns.push_back(c);
+          expected_writes.push_back('{c, info_low, info_high});
           expected_clocks += 3;
         end
       if (parity_low >= 0) begin
         for (int c = parity_low / LDPC_Z; c <= parity_high / LDPC_Z; c++) begin
-          expected_columns.push_back(c);
+          expected_writes.push_back('{c, parity_low, parity_high});
           expected_clocks += 3;
         end
         expected_clocks += 1;
       end
+    end
+  endtask
+
+  // Check the column of one write and that exactly the lanes of its run are zero
+  task automatic check_write(input int pass, input int index);
+    write_t want;
+    int wrong = 0;
+
+    if (index >= expected_writes.size()) return;
+    want = expected_writes[index];
+    if (int'(mem_col) != want.column) begin
+      $display("ERROR: pass %0d write %0d to column %0d, expected %0d", pass, index, mem_col,
+               want.column);
+      errors++;
+    end
+    for (int l = 0; l < int'(LDPC_Z); l++) begin
+      int j = LDPC_Z * want.column + l;
+      if ((mem_wdata[l] == '0) != (j >= want.low && j <= want.high)) wrong++;
+    end
+    if (wrong != 0) begin
+      $display("ERROR: pass %0d column %0d: %0d lanes masked wrongly", pass, want.column, wrong);
+      errors++;
     end
   endtask
 
@@ -133,7 +161,7 @@ module tb_erase_time;
     crz_erase_range_t ranges[ERASE_RANGES];
     int count;
     int clocks;
-    int columns[$];
+    int writes;
     int longest = 0;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -161,9 +189,9 @@ module tb_erase_time;
       @(negedge clk);
       start = 1'b0;
       clocks = 1;
-      columns.delete();
+      writes = 0;
       while (!done && clocks < 4000) begin
-        if (mem_en && mem_we) columns.push_back(int'(mem_col));
+        if (mem_en && mem_we) check_write(pass, writes++);
         @(negedge clk);
         clocks++;
       end
@@ -173,15 +201,15 @@ module tb_erase_time;
                  clocks, expected_clocks);
         errors++;
       end
-      if (columns != expected_columns) begin
-        $display("ERROR: pass %0d wrote %0d columns, expected %0d", pass, columns.size(),
-                 expected_columns.size());
+      if (writes != expected_writes.size()) begin
+        $display("ERROR: pass %0d wrote %0d columns, expected %0d", pass, writes,
+                 expected_writes.size());
         errors++;
       end
       if (clocks > longest) longest = clocks;
       if (pass % 100 == 0)
         $display("tb_erase_time: pass %0d, %0d ranges, %0d columns, %0d clocks", pass, count,
-                 columns.size(), clocks);
+                 writes, clocks);
       repeat ($urandom_range(3)) @(negedge clk);
     end
 
