@@ -170,6 +170,11 @@ iteration, 41 clocks between overlapped jobs, 201 clocks from the last iteration
 replay-end clocks of the model are estimates from the frame timing, so a decision that falls
 within a few tens of clocks of a rule's limit can differ from the design.
 
+Each erase pass is timed at the bound of the sector manager page, 9 clocks per range and 3 clocks
+per block column that the widened range touches. The model runs it after the live pass, on the
+a-priori slot before a replay can start, and after the replay, and it does not model two slots
+waiting for the one engine.
+
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
 output register holds it). A record that finds 16 entries is dropped and counted. The model's

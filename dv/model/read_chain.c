@@ -337,10 +337,31 @@ void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[
 
 /* Schedule of the sector manager, replay detector, decoder and read output */
 
-/* Erase pass: 8 clocks per range and 3 per column written, about four columns a range */
+/* Erase pass at its bound: 9 clocks per range and 3 per block column the widened range touches */
 static int erase_clocks(const crz_read_ranges *ranges)
 {
-  return ranges->count * (8 + 3 * 4);
+  uint8_t touched[CRZ_LDPC_COLS];
+  int clocks = 0;
+  int r;
+  int d;
+  int c;
+
+  for (r = 0; r < ranges->count && r < CRZ_ERASE_RANGES; r++) {
+    int first = ranges->first[r] - CRZ_ERASE_GUARD;
+    int last = ranges->last[r] + CRZ_ERASE_GUARD;
+
+    if (first < 0)
+      first = 0;
+    if (last > CRZ_DATA_BITS - 1)
+      last = CRZ_DATA_BITS - 1;
+    memset(touched, 0, sizeof(touched));
+    for (d = first; d <= last; d++)
+      touched[crz_model_data_to_codeword(d) / CRZ_LDPC_Z] = 1;
+    clocks += 9;
+    for (c = 0; c < CRZ_LDPC_COLS; c++)
+      clocks += 3 * touched[c];
+  }
+  return clocks;
 }
 
 static chain_entry *entry_at(crz_read_model *model, int index)
@@ -643,6 +664,7 @@ static void end_job(crz_read_model *model)
       (entry->stop == CHAIN_NEVER ||
        (long)model->now + timing->replay + timing->min_decode <= (long)entry->stop)) {
     entry->stage = STAGE_REPLAY_WAIT;
+    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
     return;
   }
   finish(model, entry);
@@ -735,7 +757,8 @@ static void schedule_step(crz_read_model *model)
     best = 0;
     cursor = model->out_next;
     while ((entry = next_waiting(model, &cursor)) != 0)
-      if (entry->stage == STAGE_REPLAY_WAIT && (best == 0 || entry->deadline < best->deadline))
+      if (entry->stage == STAGE_REPLAY_WAIT && model->now >= entry->ready &&
+          (best == 0 || entry->deadline < best->deadline))
         best = entry;
     if (best != 0) {
       if (best->stop != CHAIN_NEVER && (long)model->now + timing->replay + timing->min_decode > (long)best->stop)
