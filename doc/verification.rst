@@ -175,6 +175,43 @@ per block column that the widened range touches. The model runs it after the liv
 a-priori slot before a replay can start, and after the replay, and it does not model two slots
 waiting for the one engine.
 
+The model's read output follows :doc:`units/read_output` as below. That page gives no clock for
+each column read, for ``free_valid`` or for the hand-over from the final result to the read
+output, so those rows are the model's choice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Model clock
+     - Source
+   * - Descriptor taken
+     - The clock after the sector's final result
+     - Model's choice
+   * - Pair 0 started
+     - 2 clocks after the descriptor is taken (two column reads)
+     - :doc:`units/read_output`
+   * - Later pairs
+     - One per clock while the 24-word FIFO has room for the pairs in flight. The CRC pair
+       needs no room.
+     - :doc:`units/read_output`
+   * - Word offered on the port
+     - 18 clocks after its pair starts (17 in the modulation decoder, 1 into the FIFO)
+     - :doc:`units/modulation` and model's choice
+   * - FIFO room returned
+     - 2 clocks after the word is taken, which makes the round trip 20 clocks
+     - :doc:`units/read_output`
+   * - Output slot returned
+     - When pair 1,017, the first with a bit in block column 136, starts
+     - Model's choice
+   * - Status sent
+     - 3 clocks after the last word is taken, and the next descriptor is taken a clock later
+     - :doc:`units/read_output` (upper end of 2 to 3)
+
+The first word therefore leaves 20 clocks after the descriptor is taken, where the Latency section
+of :doc:`units/read_output` gives about 8. The two cannot both hold with a 17-clock modulation
+decoder, and the model follows the decoder latency and the 20-clock round trip.
+
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
 output register holds it). A record that finds 16 entries is dropped and counted. The model's

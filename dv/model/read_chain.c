@@ -37,9 +37,23 @@
 #define DEC_WRITE_BACK 4
 
 /* Read output pacing */
-#define OUT_LATENCY 8
-#define OUT_SLOT_FREE_WORD 1004
+#define OUT_FIFO_WORDS 24
+#define OUT_PAIRS (CRZ_SECTOR_WORDS + 1)
+#define OUT_COLUMN_READS 2
+#define OUT_MOD_DECODER 17
+#define OUT_ROUND_TRIP 20
 #define OUT_STATUS_DELAY 3
+
+/*
+ * A pair enters the FIFO after the extraction stage and the modulation decoder, and it can be
+ * offered on the port in the clock after. Its room comes back what is left of the 20-clock
+ * round trip after the word is taken.
+ */
+#define OUT_PAIR_TO_PORT (1 + OUT_MOD_DECODER)
+#define OUT_ROOM_RETURN (OUT_ROUND_TRIP - OUT_PAIR_TO_PORT)
+
+/* First pair with a bit in block column 136, the last column read from the slot */
+#define OUT_LAST_COLUMN_PAIR (CRZ_LDPC_Z * (CRZ_LDPC_INFO_COLS - 1) - CRZ_LDPC_SHORTEN) / (2 * CRZ_MOD_OUT_W)
 
 /* Descriptor queue of the sector manager, without the entries at the read output */
 #define DESC_ENTRIES 16
@@ -133,8 +147,14 @@ struct crz_read_model {
 
   /* read output */
   int out_next;
-  int out_words;
-  int out_wait;
+  int out_busy_sector;
+  int out_taken;
+  int out_started;
+  int out_accepted;
+  int out_returned;
+  int out_status;
+  int out_start_clock[OUT_PAIRS];
+  int out_accept_clock[CRZ_SECTOR_WORDS];
 
   /* records dropped at a full descriptor queue */
   int status_lost;
@@ -204,7 +224,7 @@ crz_read_model *crz_read_model_new(int lanes)
   model->kept = (chain_entry *)calloc(1, sizeof(chain_entry));
   model->redecode = (chain_entry *)calloc(1, sizeof(chain_entry));
   model->tready = 1;
-  model->out_words = -1;
+  model->out_busy_sector = 0;
   for (s = 0; s < CHAIN_LLR_SLOTS; s++)
     model->llr_free_clock[s] = INT_MIN;
   return model;
@@ -782,8 +802,8 @@ static void schedule_step(crz_read_model *model)
   }
 }
 
-/* Read output: descriptors in order, one word per clock while the port is ready */
-static void output_step(crz_read_model *model)
+/* Read output: descriptors in order, pairs paced by the FIFO room, one word per clock */
+static void output_take(crz_read_model *model)
 {
   chain_entry *entry;
 
@@ -796,26 +816,68 @@ static void output_step(crz_read_model *model)
     model->out_next++;
     return;
   }
-  if (model->out_words < 0) {
-    model->out_words = 0;
-    model->out_wait = OUT_LATENCY;
+
+  /* The descriptor leaves the manager's output register in the clock after the final result */
+  if (entry->sector.final_clock >= model->now)
+    return;
+  model->out_busy_sector = 1;
+  model->out_taken = model->now;
+  model->out_started = 0;
+  model->out_accepted = 0;
+  model->out_returned = 0;
+  model->out_status = CHAIN_NEVER;
+  chain_trace(model, "output takes seq %d", entry->sector.seq);
+}
+
+static void output_step(crz_read_model *model)
+{
+  chain_entry *entry;
+  int word;
+
+  if (!model->out_busy_sector) {
+    output_take(model);
     return;
   }
-  if (model->out_wait > 0) {
-    model->out_wait--;
-    return;
+  entry = entry_at(model, model->out_next);
+
+  /* return the room of words taken by the port */
+  while (model->out_returned < model->out_accepted &&
+         model->out_accept_clock[model->out_returned] + OUT_ROOM_RETURN <= model->now)
+    model->out_returned++;
+
+  /* start one pair after the first two column reads; the CRC pair never enters the FIFO */
+  if (model->out_started < OUT_PAIRS && model->now >= model->out_taken + OUT_COLUMN_READS &&
+      (model->out_started == CRZ_SECTOR_WORDS || model->out_started - model->out_returned < OUT_FIFO_WORDS)) {
+    model->out_start_clock[model->out_started] = model->now;
+    model->out_started++;
+    if (model->out_started == 1)
+      chain_trace(model, "output first pair seq %d", entry->sector.seq);
   }
-  if (model->out_words < CRZ_SECTOR_WORDS) {
-    if (model->tready)
-      model->out_words++;
-    if (model->out_words >= OUT_SLOT_FREE_WORD)
-      free_output(model, entry);
-    if (model->out_words == CRZ_SECTOR_WORDS)
-      model->out_wait = OUT_STATUS_DELAY;
-    return;
+
+  /* return the slot once its last column has been read */
+  if (model->out_started > OUT_LAST_COLUMN_PAIR && entry->out_slot >= 0)
+    free_output(model, entry);
+
+  /* send one word */
+  word = model->out_accepted;
+  if (word < CRZ_SECTOR_WORDS && word < model->out_started &&
+      model->out_start_clock[word] + OUT_PAIR_TO_PORT <= model->now && model->tready) {
+    model->out_accept_clock[word] = model->now;
+    model->out_accepted++;
+    if (word == 0)
+      chain_trace(model, "output first word seq %d", entry->sector.seq);
+    if (model->out_accepted == CRZ_SECTOR_WORDS) {
+      model->out_status = model->now + OUT_STATUS_DELAY;
+      chain_trace(model, "output last word seq %d", entry->sector.seq);
+    }
   }
-  model->out_words = -1;
-  model->out_next++;
+
+  /* send the status, then take the next descriptor in the clock after */
+  if (model->now >= model->out_status) {
+    chain_trace(model, "output status seq %d", entry->sector.seq);
+    model->out_busy_sector = 0;
+    model->out_next++;
+  }
 }
 
 /*
@@ -1120,7 +1182,7 @@ static void clear_schedule(crz_read_model *model, int abort_result)
   model->retained = 0;
   if (model->out_next > model->tail)
     model->out_next = model->tail;
-  model->out_words = -1;
+  model->out_busy_sector = 0;
 }
 
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
