@@ -212,6 +212,13 @@ The first word therefore leaves 20 clocks after the descriptor is taken, where t
 of :doc:`units/read_output` gives about 8. The two cannot both hold with a 17-clock modulation
 decoder, and the model follows the decoder latency and the 20-clock round trip.
 
+The testbench checks two port figures of every decoded sector, whatever the model says. A word
+must be taken in every clock with ``tready`` high from the first word of the packet to its last,
+because the FIFO is deeper than the round trip. The status must be offered on the status port 3
+to 4 clocks after the last word is taken, which is the read output's 2 to 3 clocks and one clock
+in the output register of the status merge. A sector whose status waits behind another status
+in the merge is only reported. The testbench prints the status figure of every sector.
+
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
 output register holds it). A record that finds 16 entries is dropped and counted. The model's

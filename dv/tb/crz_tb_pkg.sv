@@ -66,10 +66,12 @@ package crz_tb_pkg;
     int unsigned words[$];
     longint first_clock;
     longint last_clock;
+    longint ready_clocks;
 
     function new();
       first_clock = -1;
       last_clock  = -1;
+      ready_clocks = 0;
     endfunction
   endclass
 
@@ -77,6 +79,7 @@ package crz_tb_pkg;
   class crz_tb_status;
     crz_status_t status;
     longint clock;
+    longint offered;
   endclass
 
   // One sector seen on the write port
@@ -236,6 +239,8 @@ package crz_tb_pkg;
       forever begin
         @(posedge bus.clk);
         clock = crz_tb_clock();
+        if (bus.m_axis_rd_tready && (current.words.size() != 0 || bus.m_axis_rd_tvalid))
+          current.ready_clocks++;
         if (bus.m_axis_rd_tvalid && bus.m_axis_rd_tready) begin
           if (current.words.size() == 0) current.first_clock = clock;
           current.words.push_back(bus.m_axis_rd_tdata);
@@ -266,15 +271,19 @@ package crz_tb_pkg;
 
     task automatic run();
       crz_tb_status item;
+      longint offered = -1;
 
       forever begin
         @(posedge bus.clk);
         clock = crz_tb_clock();
+        if (bus.m_axis_st_tvalid && offered < 0) offered = clock;
         if (bus.m_axis_st_tvalid && bus.m_axis_st_tready) begin
           item = new();
           item.status = crz_status_t'(bus.m_axis_st_tdata);
           item.clock = clock;
+          item.offered = offered;
           statuses.push_back(item);
+          offered = -1;
         end
         @(negedge bus.clk);
         bus.m_axis_st_tready = $urandom_range(99) >= stall_percent;

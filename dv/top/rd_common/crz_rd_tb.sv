@@ -32,6 +32,12 @@ module crz_rd_tb;
   // pins, so its codes lead the design's by two clocks
   localparam int PIN_TO_ADC = 2;
 
+  // The read output sends a status 2 to 3 clocks after the last word is taken, and the status
+  // merge puts it on the port one clock after it takes it into its output register
+  localparam int MERGE_CLOCKS = 1;
+  localparam int STATUS_AFTER_LAST_MIN = 2 + MERGE_CLOCKS;
+  localparam int STATUS_AFTER_LAST_MAX = 3 + MERGE_CLOCKS;
+
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_REDECODE = 16'h0024;
@@ -510,6 +516,23 @@ module crz_rd_tb;
                      sector, got.local_iters, got.corrected_bits));
   endtask
 
+  // Check the clocks from the last word of a packet to its status on the port. A status of either
+  // direction that goes out in between holds the merge, so the sector is then only reported.
+  task automatic check_status_latency(int sector, longint last_word, longint offered);
+    longint after = offered - last_word;
+    bit held = 0;
+    string note = "";
+
+    foreach (env.status_sink.statuses[i])
+      if (env.status_sink.statuses[i].clock >= last_word && env.status_sink.statuses[i].clock < offered)
+        held = 1;
+    if (held) note = ", behind another status";
+    $display("sector %0d: status offered %0d clocks after the last word%s", sector, after, note);
+    if (!held && (after < STATUS_AFTER_LAST_MIN || after > STATUS_AFTER_LAST_MAX))
+      fail($sformatf("sector %0d: status offered %0d clocks after the last word, %0d to %0d required",
+                     sector, after, STATUS_AFTER_LAST_MIN, STATUS_AFTER_LAST_MAX));
+  endtask
+
   // Compare each read status and packet with the model, in gate order
   task automatic check_reads(int first, int count, int timeout_clocks);
     crz_tb_status statuses[$];
@@ -617,6 +640,12 @@ module crz_rd_tb;
         $display("sector %0d: data from clock %0d to %0d, status at clock %0d, model grant %0d final %0d",
                  sector, env.rd_sink.packets[packet].first_clock, env.rd_sink.packets[packet].last_clock,
                  statuses[s].clock, info[12], info[13]);
+        check_status_latency(sector, env.rd_sink.packets[packet].last_clock, statuses[s].offered);
+
+        // Check that a word went out in every clock with tready high once the packet had begun
+        if (env.rd_sink.packets[packet].ready_clocks != longint'(env.rd_sink.packets[packet].words.size()))
+          fail($sformatf("sector %0d: %0d words in %0d clocks with tready high", sector,
+                         env.rd_sink.packets[packet].words.size(), env.rd_sink.packets[packet].ready_clocks));
         packet++;
       end
     end
