@@ -170,47 +170,18 @@ iteration, 41 clocks between overlapped jobs, 201 clocks from the last iteration
 replay-end clocks of the model are estimates from the frame timing, so a decision that falls
 within a few tens of clocks of a rule's limit can differ from the design.
 
-Each erase pass is timed at the bound of the sector manager page, 9 clocks per range and 3 clocks
-per block column that the widened range touches. The model runs it after the live pass, on the
-a-priori slot before a replay can start, and after the replay, and it does not model two slots
-waiting for the one engine.
+Each erase pass takes the exact length given in :doc:`units/sector_manager` (Erasure pointers),
+computed from the block columns of each widened range. The model runs it after the live pass, on
+the a-priori slot before a replay can start, and after the replay. Passes share the one engine,
+each in the first free gap from its request on, but two passes that wait for the engine at once
+are not ordered by the engine's priority rule.
 
-The model's read output follows :doc:`units/read_output` as below. That page gives no clock for
-each column read, for ``free_valid`` or for the hand-over from the final result to the read
-output, so those rows are the model's choice.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Model clock
-     - Source
-   * - Descriptor taken
-     - The clock after the sector's final result
-     - Model's choice
-   * - Pair 0 started
-     - 2 clocks after the descriptor is taken (two column reads)
-     - :doc:`units/read_output`
-   * - Later pairs
-     - One per clock while the 24-word FIFO has room for the pairs in flight. The CRC pair
-       needs no room.
-     - :doc:`units/read_output`
-   * - Word offered on the port
-     - 18 clocks after its pair starts (17 in the modulation decoder, 1 into the FIFO)
-     - :doc:`units/modulation` and model's choice
-   * - FIFO room returned
-     - 2 clocks after the word is taken, which makes the round trip 20 clocks
-     - :doc:`units/read_output`
-   * - Output slot returned
-     - When pair 1,017, the first with a bit in block column 136, starts
-     - Model's choice
-   * - Status sent
-     - 3 clocks after the last word is taken, and the next descriptor is taken a clock later
-     - :doc:`units/read_output` (upper end of 2 to 3)
-
-The first word therefore leaves 20 clocks after the descriptor is taken, where the Latency section
-of :doc:`units/read_output` gives about 8. The two cannot both hold with a 17-clock modulation
-decoder, and the model follows the decoder latency and the 20-clock round trip.
+The model's read output follows the Latency table of :doc:`units/read_output`. It starts pair
+*t* 6 + *t* clocks after it takes the descriptor, while fewer than 24 started pairs have not left
+the port, and a word leaves 19 clocks after its pair starts. The slot is returned 3 clocks after
+pair 994 starts, and the status leaves the read output 2 clocks after the last word. The page
+does not give the clock at which a final descriptor is taken, and the model takes it in the clock
+after the sector's final result.
 
 The testbench checks two port figures of every decoded sector, whatever the model says. A word
 must be taken in every clock with ``tready`` high from the first word of the packet to its last,

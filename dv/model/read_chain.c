@@ -36,24 +36,19 @@
 /* Write-back of a layer begins this many clocks after its last edge is read */
 #define DEC_WRITE_BACK 4
 
-/* Read output pacing */
+/* Read output, in clocks from the one that takes the descriptor */
 #define OUT_FIFO_WORDS 24
 #define OUT_PAIRS (CRZ_SECTOR_WORDS + 1)
-#define OUT_COLUMN_READS 2
-#define OUT_MOD_DECODER 17
-#define OUT_ROUND_TRIP 20
-#define OUT_STATUS_DELAY 3
+#define OUT_FIRST_PAIR 6
+#define OUT_PAIR_TO_PORT 19
+#define OUT_STATUS_DELAY 2
 
-/*
- * A pair enters the FIFO after the extraction stage and the modulation decoder, and it can be
- * offered on the port in the clock after. Its room comes back what is left of the 20-clock
- * round trip after the word is taken.
- */
-#define OUT_PAIR_TO_PORT (1 + OUT_MOD_DECODER)
-#define OUT_ROOM_RETURN (OUT_ROUND_TRIP - OUT_PAIR_TO_PORT)
+/* Column 136 is read two columns ahead, when pair 994 starts, and free_valid follows 3 clocks later */
+#define OUT_LAST_COLUMN_PAIR 994
+#define OUT_SLOT_FREE_DELAY 3
 
-/* First pair with a bit in block column 136, the last column read from the slot */
-#define OUT_LAST_COLUMN_PAIR (CRZ_LDPC_Z * (CRZ_LDPC_INFO_COLS - 1) - CRZ_LDPC_SHORTEN) / (2 * CRZ_MOD_OUT_W)
+/* Erase passes reserved on the one engine */
+#define ERASE_RESERVED 16
 
 /* Descriptor queue of the sector manager, without the entries at the read output */
 #define DESC_ENTRIES 16
@@ -151,10 +146,12 @@ struct crz_read_model {
   int out_taken;
   int out_started;
   int out_accepted;
-  int out_returned;
   int out_status;
   int out_start_clock[OUT_PAIRS];
-  int out_accept_clock[CRZ_SECTOR_WORDS];
+
+  /* erase engine */
+  int erase_start[ERASE_RESERVED];
+  int erase_end[ERASE_RESERVED];
 
   /* records dropped at a full descriptor queue */
   int status_lost;
@@ -357,18 +354,21 @@ void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[
 
 /* Schedule of the sector manager, replay detector, decoder and read output */
 
-/* Erase pass at its bound: 9 clocks per range and 3 per block column the widened range touches */
-static int erase_clocks(const crz_read_ranges *ranges)
+/* Erase pass length: 2 clocks, and per range 8, 3 per column of each run and 1 for a parity run */
+static int erase_length(const crz_read_ranges *ranges)
 {
   uint8_t touched[CRZ_LDPC_COLS];
-  int clocks = 0;
+  int clocks = 2;
   int r;
   int d;
   int c;
 
+  if (ranges->count == 0)
+    return 0;
   for (r = 0; r < ranges->count && r < CRZ_ERASE_RANGES; r++) {
     int first = ranges->first[r] - CRZ_ERASE_GUARD;
     int last = ranges->last[r] + CRZ_ERASE_GUARD;
+    int parity = 0;
 
     if (first < 0)
       first = 0;
@@ -377,11 +377,51 @@ static int erase_clocks(const crz_read_ranges *ranges)
     memset(touched, 0, sizeof(touched));
     for (d = first; d <= last; d++)
       touched[crz_model_data_to_codeword(d) / CRZ_LDPC_Z] = 1;
-    clocks += 9;
-    for (c = 0; c < CRZ_LDPC_COLS; c++)
+    clocks += 8;
+    for (c = 0; c < CRZ_LDPC_COLS; c++) {
       clocks += 3 * touched[c];
+      if (c >= CRZ_LDPC_INFO_COLS && touched[c])
+        parity = 1;
+    }
+    clocks += parity;
   }
   return clocks;
+}
+
+/*
+ * Reserve the first gap on the erase engine from the request on, and give the clock the pass
+ * ends. The live pass is reserved ahead of its request, so a later request may fall before it.
+ */
+static int erase_pass(crz_read_model *model, int request, const crz_read_ranges *ranges)
+{
+  int length = erase_length(ranges);
+  int start = request;
+  int moved = 1;
+  int free_entry = -1;
+  int i;
+
+  if (length == 0)
+    return request;
+  while (moved) {
+    moved = 0;
+    for (i = 0; i < ERASE_RESERVED; i++) {
+      if (model->erase_end[i] <= model->now)
+        continue;
+      if (start < model->erase_end[i] && start + length > model->erase_start[i]) {
+        start = model->erase_end[i];
+        moved = 1;
+      }
+    }
+  }
+  for (i = 0; i < ERASE_RESERVED; i++)
+    if (model->erase_end[i] <= model->now && (free_entry < 0 || model->erase_end[i] < model->erase_end[free_entry]))
+      free_entry = i;
+  if (free_entry >= 0) {
+    model->erase_start[free_entry] = start;
+    model->erase_end[free_entry] = start + length;
+  }
+  chain_trace(model, "erase pass requested %d from %d to %d", request, start, start + length);
+  return start + length;
 }
 
 static chain_entry *entry_at(crz_read_model *model, int index)
@@ -684,7 +724,7 @@ static void end_job(crz_read_model *model)
       (entry->stop == CHAIN_NEVER ||
        (long)model->now + timing->replay + timing->min_decode <= (long)entry->stop)) {
     entry->stage = STAGE_REPLAY_WAIT;
-    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+    entry->ready = erase_pass(model, model->now, &entry->sector.ranges);
     return;
   }
   finish(model, entry);
@@ -747,7 +787,7 @@ static void schedule_step(crz_read_model *model)
     free_apriori(model, entry);
     entry->pass = 2;
     entry->stage = STAGE_LIVE;
-    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+    entry->ready = erase_pass(model, model->now, &entry->sector.ranges);
   }
 
   /* a stalled read-data port moves the times of ready jobs without an output slot */
@@ -824,7 +864,6 @@ static void output_take(crz_read_model *model)
   model->out_taken = model->now;
   model->out_started = 0;
   model->out_accepted = 0;
-  model->out_returned = 0;
   model->out_status = CHAIN_NEVER;
   chain_trace(model, "output takes seq %d", entry->sector.seq);
 }
@@ -840,14 +879,9 @@ static void output_step(crz_read_model *model)
   }
   entry = entry_at(model, model->out_next);
 
-  /* return the room of words taken by the port */
-  while (model->out_returned < model->out_accepted &&
-         model->out_accept_clock[model->out_returned] + OUT_ROOM_RETURN <= model->now)
-    model->out_returned++;
-
-  /* start one pair after the first two column reads; the CRC pair never enters the FIFO */
-  if (model->out_started < OUT_PAIRS && model->now >= model->out_taken + OUT_COLUMN_READS &&
-      (model->out_started == CRZ_SECTOR_WORDS || model->out_started - model->out_returned < OUT_FIFO_WORDS)) {
+  /* start one pair while fewer than 24 started pairs have not left the port */
+  if (model->out_started < OUT_PAIRS && model->now >= model->out_taken + OUT_FIRST_PAIR &&
+      model->out_started - model->out_accepted < OUT_FIFO_WORDS) {
     model->out_start_clock[model->out_started] = model->now;
     model->out_started++;
     if (model->out_started == 1)
@@ -855,14 +889,14 @@ static void output_step(crz_read_model *model)
   }
 
   /* return the slot once its last column has been read */
-  if (model->out_started > OUT_LAST_COLUMN_PAIR && entry->out_slot >= 0)
+  if (model->out_started > OUT_LAST_COLUMN_PAIR && entry->out_slot >= 0 &&
+      model->now >= model->out_start_clock[OUT_LAST_COLUMN_PAIR] + OUT_SLOT_FREE_DELAY)
     free_output(model, entry);
 
   /* send one word */
   word = model->out_accepted;
   if (word < CRZ_SECTOR_WORDS && word < model->out_started &&
       model->out_start_clock[word] + OUT_PAIR_TO_PORT <= model->now && model->tready) {
-    model->out_accept_clock[word] = model->now;
     model->out_accepted++;
     if (word == 0)
       chain_trace(model, "output first word seq %d", entry->sector.seq);
@@ -976,7 +1010,7 @@ static void redecode_step(crz_read_model *model)
   if (entry->stage == STAGE_REPLAY && model->now >= model->replay_end) {
     model->replay_entry = 0;
     entry->stage = STAGE_LIVE;
-    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+    entry->ready = erase_pass(model, model->now, &entry->sector.ranges);
   }
   if (entry->stage == STAGE_LIVE && entry->llr_slot >= 0 && model->now >= entry->ready)
     entry->stage = STAGE_READY;
@@ -1142,8 +1176,8 @@ static void close_gate(crz_read_model *model)
 
   entry->pass = 1;
   entry->stage = STAGE_LIVE;
-  entry->ready = grant + timing->frame_delay + timing->frame_clocks + timing->live_latency +
-                 erase_clocks(&sector->ranges);
+  entry->ready = erase_pass(model, grant + timing->frame_delay + timing->frame_clocks + timing->live_latency,
+                            &sector->ranges);
   entry->deadline = grant + timing->deadline;
   entry->stop = entry->deadline - timing->stop_margin;
 }
@@ -1175,6 +1209,7 @@ static void clear_schedule(crz_read_model *model, int abort_result)
     model->llr_free_clock[s] = INT_MIN;
   }
   memset(model->ap_busy, 0, sizeof(model->ap_busy));
+  memset(model->erase_end, 0, sizeof(model->erase_end));
   memset(model->out_busy, 0, sizeof(model->out_busy));
   model->replay_entry = 0;
   model->jobs = 0;
