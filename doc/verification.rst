@@ -185,9 +185,8 @@ after the sector's final result.
 
 The testbench checks two port figures of every decoded sector, whatever the model says. A word
 must be taken in every clock with ``tready`` high from the first word of the packet to its last,
-because the FIFO is deeper than the round trip. The status must be offered on the status port 3
-to 4 clocks after the last word is taken, which is the read output's 2 to 3 clocks and one clock
-in the output register of the status merge. A sector whose status waits behind another status
+because 24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered on the status port
+exactly 3 clocks after the last word is taken. A sector whose status waits behind another status
 in the merge is only reported. The testbench prints the status figure of every sector.
 
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the

@@ -32,11 +32,7 @@ module crz_rd_tb;
   // pins, so its codes lead the design's by two clocks
   localparam int PIN_TO_ADC = 2;
 
-  // The read output sends a status 2 to 3 clocks after the last word is taken, and the status
-  // merge puts it on the port one clock after it takes it into its output register
-  localparam int MERGE_CLOCKS = 1;
-  localparam int STATUS_AFTER_LAST_MIN = 2 + MERGE_CLOCKS;
-  localparam int STATUS_AFTER_LAST_MAX = 3 + MERGE_CLOCKS;
+  localparam int STATUS_AFTER_LAST = 3;
 
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
@@ -528,9 +524,9 @@ module crz_rd_tb;
         held = 1;
     if (held) note = ", behind another status";
     $display("sector %0d: status offered %0d clocks after the last word%s", sector, after, note);
-    if (!held && (after < STATUS_AFTER_LAST_MIN || after > STATUS_AFTER_LAST_MAX))
-      fail($sformatf("sector %0d: status offered %0d clocks after the last word, %0d to %0d required",
-                     sector, after, STATUS_AFTER_LAST_MIN, STATUS_AFTER_LAST_MAX));
+    if (!held && after != STATUS_AFTER_LAST)
+      fail($sformatf("sector %0d: status offered %0d clocks after the last word, %0d required",
+                     sector, after, STATUS_AFTER_LAST));
   endtask
 
   // Compare each read status and packet with the model, in gate order
