@@ -170,6 +170,25 @@ iteration, 41 clocks between overlapped jobs, 201 clocks from the last iteration
 replay-end clocks of the model are estimates from the frame timing, so a decision that falls
 within a few tens of clocks of a rule's limit can differ from the design.
 
+Each erase pass takes the exact length given in :doc:`units/sector_manager` (Erasure pointers),
+computed from the block columns of each widened range. The model runs it after the live pass, on
+the a-priori slot before a replay can start, and after the replay. Passes share the one engine,
+each in the first free gap from its request on, but two passes that wait for the engine at once
+are not ordered by the engine's priority rule.
+
+The model's read output follows the Latency table of :doc:`units/read_output`. It starts pair
+*t* 6 + *t* clocks after it takes the descriptor, while fewer than 24 started pairs have not left
+the port, and a word leaves 19 clocks after its pair starts. The slot is returned 3 clocks after
+pair 994 starts, and the status leaves the read output 2 clocks after the last word. The page
+does not give the clock at which a final descriptor is taken, and the model takes it in the clock
+after the sector's final result.
+
+The testbench checks two port figures of every decoded sector, whatever the model says. A word
+must be taken in every clock with ``tready`` high from the first word of the packet to its last,
+because 24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered on the status port
+exactly 3 clocks after the last word is taken. A sector whose status waits behind another status
+in the merge is only reported. The testbench prints the status figure of every sector.
+
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
 output register holds it). A record that finds 16 entries is dropped and counted. The model's
