@@ -179,15 +179,16 @@ are not ordered by the engine's priority rule.
 The model's read output follows the Latency table of :doc:`units/read_output`. It starts pair
 *t* 6 + *t* clocks after it takes the descriptor, while fewer than 24 started pairs have not left
 the port, and a word leaves 19 clocks after its pair starts. The slot is returned 3 clocks after
-pair 994 starts, and the status leaves the read output 2 clocks after the last word. The page
-does not give the clock at which a final descriptor is taken, and the model takes it in the clock
-after the sector's final result.
+pair 994 starts, and the status leaves the read output 2 clocks after the last word. A final
+descriptor is taken 2 clocks after the sector's last ``done_valid``, as
+:doc:`units/sector_manager` (Records and descriptors) gives.
 
-The testbench checks two port figures of every decoded sector, whatever the model says. A word
-must be taken in every clock with ``tready`` high from the first word of the packet to its last,
-because 24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered on the status port
-exactly 3 clocks after the last word is taken. A sector whose status waits behind another status
-in the merge is only reported. The testbench prints the status figure of every sector.
+The testbench checks two port figures of every decoded sector, whatever the model says. A word must
+be taken in every clock with ``tready`` high from the first word of the packet to its last, because
+24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered
+on the status port exactly 3 clocks after the last word is taken. A sector whose status waits
+behind another status in the merge is only reported. The testbench prints the status figure of
+every sector.
 
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
@@ -208,13 +209,16 @@ decoder page lets the model be run for the layers that the decoder completed. Fo
 ``corrected_bits`` must equal the model's, ``local_iters`` included. The testbench then runs the
 model's decoder on the same pass for every layer count up to one iteration past the model's own,
 and the design's ``corrected_bits`` and data must equal those of one run with the design's
-iteration count. It prints the matching layer counts beside the model's, so that you can see how
-far the design's stop lies from the model's. Set ``CRZ_MODEL_TRACE`` in the environment of a run to
-print the model's grant, job, stop, replay and output slot events with their clocks. A stopped
-sector that the design reports ``GOOD``, or one that the test allows to be uncorrectable, is
-checked by ``seq`` and by its result alone. Every other read status is compared field by field with
-the model, and its data word by word with the model and, for a ``GOOD`` sector, with the written
-data.
+iteration count. A stopped second pass of the 4-lane build is the exception that
+:doc:`units/sector_manager` (Worst-case schedule) allows. Its data must match the model's decoder
+at a layer count from the model's own to 7 more, and its ``local_iters`` must be the iteration
+count of that run, so it can exceed the model's by one. The testbench prints the matching layer
+counts beside the model's, so that you can see how far the design's stop lies from the model's. Set
+``CRZ_MODEL_TRACE`` in the environment of a run to print the model's grant, job, stop, replay and
+output slot events with their clocks. A stopped sector that the design reports ``GOOD``, or one
+that the test allows to be uncorrectable, is checked by ``seq`` and by its result alone. Every
+other read status is compared field by field with the model, and its data word by word with the
+model and, for a ``GOOD`` sector, with the written data.
 
 .. list-table:: Top-level tests of the detector-decoder iteration
    :header-rows: 1
@@ -256,7 +260,8 @@ data.
        drained at full rate and the loops closed. Every sector must get a second pass, and the
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
        8 lanes and 4 at 4 lanes. Each second pass is stopped, so its iteration count must equal
-       the model's, and its corrected bits and data must equal a run of the model's decoder
+       the model's (at 4 lanes, that of a run up to 7 layers longer), and its corrected bits and
+       data must equal a run of the model's decoder
 
 Sync mark figures
 -----------------

@@ -39,6 +39,7 @@
 /* Read output, in clocks from the one that takes the descriptor */
 #define OUT_FIFO_WORDS 24
 #define OUT_PAIRS (CRZ_SECTOR_WORDS + 1)
+#define OUT_TAKE_DELAY 2
 #define OUT_FIRST_PAIR 6
 #define OUT_PAIR_TO_PORT 19
 #define OUT_STATUS_DELAY 2
@@ -857,8 +858,7 @@ static void output_take(crz_read_model *model)
     return;
   }
 
-  /* The descriptor leaves the manager's output register in the clock after the final result */
-  if (entry->sector.final_clock >= model->now)
+  if (model->now < entry->sector.final_clock + OUT_TAKE_DELAY)
     return;
   model->out_busy_sector = 1;
   model->out_taken = model->now;

@@ -33,6 +33,7 @@ module crz_rd_tb;
   localparam int PIN_TO_ADC = 2;
 
   localparam int STATUS_AFTER_LAST = 3;
+  localparam int SHARED_EXTRA_LAYERS = 7;
 
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
@@ -479,12 +480,25 @@ module crz_rd_tb;
     int rerun[4];
     int unsigned rerun_words[1024];
     int own;
+    int allowed;
+    bit early_replay;
     string found = "";
+    bit in_range = 0;
+
+    // A 4-lane second pass can start up to 200 clocks before the model's, because the model
+    // times the shared soft detector with its largest measured latencies, so it may complete up
+    // to 7 layers more and report one iteration more
+    early_replay = LANES == 4 && want.global_iters == 2;
+    allowed = early_replay ? SHARED_EXTRA_LAYERS : 0;
 
     masked_got.corrected_bits = '0;
     masked_want.corrected_bits = '0;
+    if (early_replay) begin
+      masked_got.local_iters = '0;
+      masked_want.local_iters = '0;
+    end
     if (masked_got != masked_want)
-      fail($sformatf("sector %0d (stopped, clock %0d): status %016h, expected %016h apart from the corrected bits",
+      fail($sformatf("sector %0d (stopped, clock %0d): status %016h, expected %016h apart from the corrected bits and allowed iterations",
                      sector, clock, got, want));
 
     if (crz_read_rerun(model, -1, rerun, rerun_words) != 1) begin
@@ -503,13 +517,22 @@ module crz_rd_tb;
       if (same)
         foreach (env.rd_sink.packets[packet].words[w])
           if (w < SECTOR_WORDS && env.rd_sink.packets[packet].words[w] != rerun_words[w]) same = 0;
-      if (same) found = {found, $sformatf(" %0d", layers)};
+      if (same) begin
+        found = {found, $sformatf(" %0d", layers)};
+        if (layers >= own && layers <= own + allowed) in_range = 1;
+      end
     end
-    $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches%s",
-             sector, own, budget, found == "" ? " no layer count" : {" layers", found});
-    if (found == "")
+    if (found == "") found = " none";
+    $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches layers%s",
+             sector, own, budget, found);
+
+    // Require a match at some layer count, and for a 4-lane second pass within its allowance
+    if (found == " none")
       fail($sformatf("sector %0d (stopped): %0d iterations, %0d corrected bits and the data match the model's decoder at no layer count",
                      sector, got.local_iters, got.corrected_bits));
+    else if (early_replay && !in_range)
+      fail($sformatf("sector %0d (stopped): the design matches the model's decoder at no layer count from %0d to %0d",
+                     sector, own, own + allowed));
   endtask
 
   // Check the clocks from the last word of a packet to its status on the port. A status of either
