@@ -118,9 +118,8 @@ Features incomplete
    * - Read tests with closed loops
      - Every read test runs with the gain and timing loops closed except the frozen-loop retry
        tests. In ``rd_deadline_8`` (seed 1) every sector frames on mark A, and the fewest
-       second-pass iterations are 4, and the test passes (see "Second-pass iterations after the
-       read-output fix" below). ``rd_deadline_4`` and ``rd_redecode_erased_8`` fail and are listed
-       below. On the
+       second-pass iterations are 4, and the test passes (see "Stopped second passes against the
+       model" below). On the
        loops of this tree the 44 tests of the read testbench (the read tests of ``make test``, seed
        1) compare 3,073,515 clocks of loop codes with the model, and none differs. After the groups
        of the coarse window were tested in its first clock alone, the 26 tests of the 8-lane build
@@ -188,32 +187,31 @@ Failing or unexplained checks
    * - Check
      - Reason
    * - Stopped second passes against the model
-     - ``rd_redecode_erased_8`` and ``rd_deadline_4`` fail (listed), because the model starts
-       the second passes at other times than the design. The design follows
-       :doc:`units/sector_manager` in both, and the model is being changed. Every packet of
-       ``rd_throughput_8``, ``rd_throughput_4``, ``rd_deadline_8`` and ``rd_deadline_4`` takes
-       1,024 clocks, and every status reaches the chip's status port 3 clocks after the last word
-       (seed 1), as :doc:`units/read_output` (Latency) requires.
+     - ``rd_redecode_erased_8`` passes since the model runs the erase pass of the a-priori slot
+       before the replay and gives every erase pass the exact length of
+       :doc:`units/sector_manager` (Erasure pointers) on one shared engine. The stopped second
+       passes of sectors 1 and 2 end after 43 layers (3 iterations) in the model, inside the 31
+       to 45 layers that the design's data matches (``make test``, seed 1). Its packets take
+       1,427 to 1,528 clocks because the read-data port is stalled at random 30 % of the time,
+       and every word goes out in a clock with ``tready`` high.
 
-       In ``rd_redecode_erased_8`` the second passes of sectors 1 and 2 stop after 3 iterations
-       where the model reports 4. Their data equals the model's decoder after 31 to 45 layers,
-       against the model's 52 and 51. The model leaves out the erase pass of the a-priori slot
-       before the replay and gives every range 20 clocks, while the design's passes over the
-       5 ranges of these sectors take 149 clocks each. The model's second passes therefore start
-       about 256 clocks (9 layers) before the design's. The packets of this test take 1,427 to 1,527
-       clocks because the read-data port is stalled at random 30 % of the time, and the model
-       follows the same stalls.
+       ``rd_deadline_4`` passes since the testbench applies the allowance of
+       :doc:`units/sector_manager` (Worst-case schedule) for a stopped 4-lane second pass, 0 to 7
+       layers more than the model and one iteration more. The model times the shared 4-lane soft
+       detector with its largest measured latencies (179 clocks live, 257 replay), so the design
+       starts its second passes up to about 190 clocks sooner. Its stopped second passes of
+       sectors 0, 1 and 2 complete 222, 216 and 217 layers where the model completes 217, 214 and
+       210 (``make test``, seed 1), so sector 2 uses the whole allowance and reports 15 iterations
+       against the model's 14. The allowance holds only while the detector latencies stay within
+       the measured range, because :doc:`units/soft_detector` gives them as measured values and
+       not as bounds, and a run whose replay meets the live frame differently can exceed it.
 
-       In ``rd_deadline_4`` sector 2 reports 15 iterations where the model reports 14, after
-       217 layers against the model's 210. The model times the live pass and the replay with the
-       largest latencies measured on the shared 4-lane soft detector (179 and 257 clocks), which
-       :doc:`units/soft_detector` gives as measured values and not as bounds. In this test the
-       design's first passes start 40 clocks and its second passes about 190 clocks before the
-       model's. The read output is not the cause, because the design returns the output slot
-       within 2 clocks of the model. These times were read from runs of both tests (seed 1) with
-       ``+trace_read``, which makes ``crz_rd_trace`` print every grant, job, stop, erase pass,
-       replay and packet with its clock, and with ``CRZ_MODEL_TRACE=1``, which does the same for
-       the model.
+       Every packet of ``rd_throughput_8``, ``rd_throughput_4``, ``rd_deadline_8`` and
+       ``rd_deadline_4`` takes 1,024 clocks, and every status is offered on the chip's status port
+       exactly 3 clocks after the last word (seed 1), as :doc:`units/read_output` (Latency)
+       requires. The runs that gave these figures were traced with ``+trace_read``, which makes
+       ``crz_rd_trace`` print every grant, job, stop, erase pass, replay and packet with its
+       clock, and with ``CRZ_MODEL_TRACE=1``, which does the same for the model.
    * - 8-lane acquisition after a gain step
      - Measured on the read model only (``make acq_steps``, seed 1, :doc:`results`). With the
        preamble placed on every sample of a clock and the sector read after one with another

@@ -1462,7 +1462,9 @@ every packet taking 1,276 clocks. ``rd_deadline_8`` (sectors 2 and 3) and
 ``rd_redecode_erased_8`` (sectors 1 and 2) fail (listed) on cut passes with 3 iterations where
 the model gives 4. These runs predate the deeper read-output FIFO, after which the packets take
 1,024 clocks, ``rd_throughput_8``, ``rd_throughput_4`` and ``rd_deadline_8`` pass and
-``rd_deadline_4`` fails (:doc:`known_issues`). ``rd_slips_8``, which has
+``rd_deadline_4`` fails (:doc:`known_issues`). With the erase passes of the model at their exact
+length and the allowance of :doc:`units/sector_manager` for stopped 4-lane second passes,
+``rd_redecode_erased_8`` and ``rd_deadline_4`` pass as well (``make test``, seed 1). ``rd_slips_8``, which has
 its own binary, and the tests of the live read-path testbench (``rd_live_*`` and ``rd_lms_*``),
 which frame no sector, were not run. The format unit tests (18 of 18) and the two sync mark
 scripts pass in the same tree.

@@ -188,7 +188,12 @@ be taken in every clock with ``tready`` high from the first word of the packet t
 24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered
 on the status port exactly 3 clocks after the last word is taken. A sector whose status waits
 behind another status in the merge is only reported. The testbench prints the status figure of
-every sector.
+every sector. Each of these checks, and the allowance for 4-lane second passes below, was shown to
+fail on a planted fault in a copy of the tree, which is not kept. With one read-port bubble every
+64 clocks in the testbench wrapper, ``rd_throughput_8`` reports 1,024 words in 1,040 clocks with
+``tready`` high. With one more register in the status path of the wrapper, it reports every status
+5 clocks after the last word. With the model's 4-lane replay 257 clocks shorter, ``rd_deadline_4``
+finds sectors 1 and 2 below the allowed layer counts.
 
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
