@@ -226,6 +226,31 @@ iteration, 41 clocks between overlapped jobs, 201 clocks from the last iteration
 replay-end clocks of the model are estimates from the frame timing, so a decision that falls
 within a few tens of clocks of a rule's limit can differ from the design.
 
+Each erase pass takes the exact length given in :doc:`units/sector_manager` (Erasure pointers),
+computed from the block columns of each widened range. The model runs it after the live pass, on
+the a-priori slot before a replay can start, and after the replay. Passes share the one engine,
+each in the first free gap from its request on, but two passes that wait for the engine at once
+are not ordered by the engine's priority rule.
+
+The model's read output follows the Latency table of :doc:`units/read_output`. It starts pair
+*t* 6 + *t* clocks after it takes the descriptor, while fewer than 24 started pairs have not left
+the port, and a word leaves 19 clocks after its pair starts. The slot is returned 3 clocks after
+pair 994 starts, and the status leaves the read output 2 clocks after the last word. A final
+descriptor is taken 2 clocks after the sector's last ``done_valid``, as
+:doc:`units/sector_manager` (Records and descriptors) gives.
+
+The testbench checks two port figures of every decoded sector, whatever the model says. A word must
+be taken in every clock with ``tready`` high from the first word of the packet to its last, because
+24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered
+on the status port exactly 3 clocks after the last word is taken. A sector whose status waits
+behind another status in the merge is only reported. The testbench prints the status figure of
+every sector. Each of these checks, and the allowance for 4-lane second passes below, was shown to
+fail on a planted fault in a copy of the tree, which is not kept. With one read-port bubble every
+64 clocks in the testbench wrapper, ``rd_throughput_8`` reports 1,024 words in 1,040 clocks with
+``tready`` high. With one more register in the status path of the wrapper, it reports every status
+5 clocks after the last word. With the model's 4-lane replay 257 clocks shorter, ``rd_deadline_4``
+finds sectors 1 and 2 below the allowed layer counts.
+
 The model counts the entries of the manager's descriptor queue as the owed statuses, less the
 oldest one when it is final (the read output holds it) and the next one when both are final (the
 output register holds it). A record that finds 16 entries is dropped and counted. The model's
@@ -245,13 +270,17 @@ decoder page lets the model be run for the layers that the decoder completed. Fo
 ``corrected_bits`` must equal the model's, ``local_iters`` included. The testbench then runs the
 model's decoder on the same pass for every layer count up to one iteration past the model's own,
 and the design's ``corrected_bits`` and data must equal those of one run with the design's
-iteration count. It prints the matching layer counts beside the model's, so that you can see how
-far the design's stop lies from the model's. Set ``CRZ_MODEL_TRACE`` in the environment of a run to
-print the model's grant, job, stop, replay and output slot events with their clocks. A stopped
-sector that the design reports ``GOOD``, or one that the test allows to be uncorrectable, is
-checked by ``seq`` and by its result alone. Every other read status is compared field by field with
-the model, and its data word by word with the model and, for a ``GOOD`` sector, with the written
-data.
+iteration count. A stopped second pass of the 4-lane build is the exception that
+:doc:`units/sector_manager` (Worst-case schedule) allows. Its data must match the model's decoder
+at a layer count from the model's own to 7 more. Its ``local_iters`` must still equal the
+model's, although the sector manager page allows one iteration more (:doc:`known_issues`). The
+testbench prints the matching layer
+counts beside the model's, so that you can see how far the design's stop lies from the model's. Set
+``CRZ_MODEL_TRACE`` in the environment of a run to print the model's grant, job, stop, replay and
+output slot events with their clocks. A stopped sector that the design reports ``GOOD``, or one
+that the test allows to be uncorrectable, is checked by ``seq`` and by its result alone. Every
+other read status is compared field by field with the model, and its data word by word with the
+model and, for a ``GOOD`` sector, with the written data.
 
 .. list-table:: Top-level tests of the detector-decoder iteration
    :header-rows: 1
@@ -293,7 +322,8 @@ data.
        drained at full rate and the loops closed. Every sector must get a second pass, and the
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
        8 lanes and 4 at 4 lanes. Each second pass is stopped, so its iteration count must equal
-       the model's, and its corrected bits and data must equal a run of the model's decoder
+       the model's (at 4 lanes, that of a run up to 7 layers longer), and its corrected bits and
+       data must equal a run of the model's decoder
 
 Sync mark figures
 -----------------

@@ -156,10 +156,16 @@ codeword bits from 222 on, and its parity bits form one run from 35,072 on, so a
 touches only a few columns. The engine finds the ends of both runs from the data bit positions
 with constant reciprocals of the block length (302) and the segment length (19), which are exact
 over the whole data field. It serves one slot at a time, channel LLR passes before a-priori
-passes and the lowest LLR slot first. A pass takes at most 9 clocks per range plus 3 clocks per
-column written. A sector with no ranges skips the pass. The job of a sector becomes ready, and a
-waiting replay may start, only when its pass has ended, and a sector is never closed at ``S``
-while the engine works on its slot.
+passes and the lowest LLR slot first. A sector with no ranges skips the pass. The job of a
+sector becomes ready, and a waiting replay may start, only when its pass has ended, and a sector
+is never closed at ``S`` while the engine works on its slot.
+
+The length of a pass is exact. From the clock edge that samples the start to the one that samples
+``done``, it takes 2 clocks, and each range adds 8 clocks, 3 clocks per column of its info run and
+of its parity run, and 1 more clock when it has a parity run. A column that two ranges touch is
+written once for each. A sector with ranges that fails its first pass goes through the engine
+three times before its second pass: after the live pass, on its a-priori slot after the first
+pass, and after the replay.
 
 The status reports ``erased_bits`` from the record, which counts the flagged data bits without
 the guard.
@@ -172,7 +178,9 @@ is gate order. The queue holds 16 entries. The head entry is moved to an output 
 offered on ``desc`` as soon as it is complete, so the output register is not one of the 16. A
 record without ``has_data`` is complete on arrival. A captured sector is complete when its final
 decode has finished. The entry of a captured sector is noted with its LLR slot when the record
-arrives, and the final decode is written into that entry.
+arrives, and the final decode is written into that entry. When that entry is at the head of the
+queue and the read output is idle, the read output accepts the descriptor 2 clocks after the clock
+edge that samples the final ``done_valid``.
 
 A record that arrives while the queue holds 16 entries is dropped, even when the head entry
 leaves the queue in the same clock. Its status is never sent and its sequence number is missing
@@ -373,6 +381,18 @@ the 8-lane build the replay is limited to ``LANES`` samples per clock, so the se
 1,352 clocks before ``S``. At the decoder's 442 clocks per iteration that is 3 iterations, the
 figure that ``rd_deadline_8`` must reach. When the first pass of a later sector holds the
 decoder, a second pass starts later and the stop at ``S`` shortens it further.
+
+In the 4-lane build the live and the replay frames share one soft detector, and its latency
+depends on how their windows meet in the engines (see :doc:`soft_detector`, Latency). It lies
+between the 118 clocks of an engine that starts window 301 at once, as on the 8-lane instances,
+and the largest values measured on the shared instance, 179 clocks for a live frame and 257 for
+a replay. A reference that times both passes with those largest values therefore gives the
+latest start of a second pass. The design can start it up to 200 clocks (61 + 139) sooner, so a
+second pass that is stopped at ``S`` completes between 0 and 7 layers more than such a reference
+predicts (200 clocks at 442 clocks per 15 layers), and it can report one iteration more. This
+holds only while the detector latencies stay within the measured range. In the log of
+``rd_deadline_4`` (seed 1, ``make test``) the three stopped second passes complete 5, 2 and 7
+layers more than the model.
 
 Reset caps
 ----------
@@ -650,6 +670,12 @@ long. Run the tests with ``python3 dv/bin/run_tests.py mgr_``.
        second until ``S - now`` lies between the need of no iteration and the need of one, so it
        must be sent without its extrinsic and must not be replayed.
      - Passes
+
+``mgr_erase_time`` drives the erase engine alone with 400 passes per seed (seeds 1 to 3) of up to
+16 sorted ranges, some of them up to 6,000 data bits long and some at the ends of the data field.
+It maps every data bit of the widened ranges to its codeword bit by the rule above and requires
+the columns written, in order, the lanes zeroed in each of them and the length of every pass to
+follow from that map. It passes.
 
 ``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
 ``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test

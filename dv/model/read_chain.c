@@ -36,10 +36,20 @@
 /* Write-back of a layer begins this many clocks after its last edge is read */
 #define DEC_WRITE_BACK 4
 
-/* Read output pacing */
-#define OUT_LATENCY 8
-#define OUT_SLOT_FREE_WORD 1004
-#define OUT_STATUS_DELAY 3
+/* Read output, in clocks from the one that takes the descriptor */
+#define OUT_FIFO_WORDS 24
+#define OUT_PAIRS (CRZ_SECTOR_WORDS + 1)
+#define OUT_TAKE_DELAY 2
+#define OUT_FIRST_PAIR 6
+#define OUT_PAIR_TO_PORT 19
+#define OUT_STATUS_DELAY 2
+
+/* Column 136 is read two columns ahead, when pair 994 starts, and free_valid follows 3 clocks later */
+#define OUT_LAST_COLUMN_PAIR 994
+#define OUT_SLOT_FREE_DELAY 3
+
+/* Erase passes reserved on the one engine */
+#define ERASE_RESERVED 16
 
 /* Descriptor queue of the sector manager, without the entries at the read output */
 #define DESC_ENTRIES 16
@@ -133,8 +143,16 @@ struct crz_read_model {
 
   /* read output */
   int out_next;
-  int out_words;
-  int out_wait;
+  int out_busy_sector;
+  int out_taken;
+  int out_started;
+  int out_accepted;
+  int out_status;
+  int out_start_clock[OUT_PAIRS];
+
+  /* erase engine */
+  int erase_start[ERASE_RESERVED];
+  int erase_end[ERASE_RESERVED];
 
   /* records dropped at a full descriptor queue */
   int status_lost;
@@ -204,7 +222,7 @@ crz_read_model *crz_read_model_new(int lanes)
   model->kept = (chain_entry *)calloc(1, sizeof(chain_entry));
   model->redecode = (chain_entry *)calloc(1, sizeof(chain_entry));
   model->tready = 1;
-  model->out_words = -1;
+  model->out_busy_sector = 0;
   for (s = 0; s < CHAIN_LLR_SLOTS; s++)
     model->llr_free_clock[s] = INT_MIN;
   return model;
@@ -337,10 +355,74 @@ void crz_model_decode_frame(const int8_t y[CRZ_FRAME_BITS], const uint8_t erase[
 
 /* Schedule of the sector manager, replay detector, decoder and read output */
 
-/* Erase pass: 8 clocks per range and 3 per column written, about four columns a range */
-static int erase_clocks(const crz_read_ranges *ranges)
+/* Erase pass length: 2 clocks, and per range 8, 3 per column of each run and 1 for a parity run */
+static int erase_length(const crz_read_ranges *ranges)
 {
-  return ranges->count * (8 + 3 * 4);
+  uint8_t touched[CRZ_LDPC_COLS];
+  int clocks = 2;
+  int r;
+  int d;
+  int c;
+
+  if (ranges->count == 0)
+    return 0;
+  for (r = 0; r < ranges->count && r < CRZ_ERASE_RANGES; r++) {
+    int first = ranges->first[r] - CRZ_ERASE_GUARD;
+    int last = ranges->last[r] + CRZ_ERASE_GUARD;
+    int parity = 0;
+
+    if (first < 0)
+      first = 0;
+    if (last > CRZ_DATA_BITS - 1)
+      last = CRZ_DATA_BITS - 1;
+    memset(touched, 0, sizeof(touched));
+    for (d = first; d <= last; d++)
+      touched[crz_model_data_to_codeword(d) / CRZ_LDPC_Z] = 1;
+    clocks += 8;
+    for (c = 0; c < CRZ_LDPC_COLS; c++) {
+      clocks += 3 * touched[c];
+      if (c >= CRZ_LDPC_INFO_COLS && touched[c])
+        parity = 1;
+    }
+    clocks += parity;
+  }
+  return clocks;
+}
+
+/*
+ * Reserve the first gap on the erase engine from the request on, and give the clock the pass
+ * ends. The live pass is reserved ahead of its request, so a later request may fall before it.
+ */
+static int erase_pass(crz_read_model *model, int request, const crz_read_ranges *ranges)
+{
+  int length = erase_length(ranges);
+  int start = request;
+  int moved = 1;
+  int free_entry = -1;
+  int i;
+
+  if (length == 0)
+    return request;
+  while (moved) {
+    moved = 0;
+    for (i = 0; i < ERASE_RESERVED; i++) {
+      if (model->erase_end[i] <= model->now)
+        continue;
+      if (start < model->erase_end[i] && start + length > model->erase_start[i]) {
+        start = model->erase_end[i];
+        moved = 1;
+      }
+    }
+  }
+  for (i = 0; i < ERASE_RESERVED; i++)
+    if (model->erase_end[i] <= model->now && (free_entry < 0 || model->erase_end[i] < model->erase_end[free_entry]))
+      free_entry = i;
+  if (free_entry >= 0) {
+    model->erase_start[free_entry] = start;
+    model->erase_end[free_entry] = start + length;
+  }
+  chain_trace(model, "erase pass requested %d from %d to %d", request, start, start + length);
+  return start + length;
 }
 
 static chain_entry *entry_at(crz_read_model *model, int index)
@@ -643,6 +725,7 @@ static void end_job(crz_read_model *model)
       (entry->stop == CHAIN_NEVER ||
        (long)model->now + timing->replay + timing->min_decode <= (long)entry->stop)) {
     entry->stage = STAGE_REPLAY_WAIT;
+    entry->ready = erase_pass(model, model->now, &entry->sector.ranges);
     return;
   }
   finish(model, entry);
@@ -705,7 +788,7 @@ static void schedule_step(crz_read_model *model)
     free_apriori(model, entry);
     entry->pass = 2;
     entry->stage = STAGE_LIVE;
-    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+    entry->ready = erase_pass(model, model->now, &entry->sector.ranges);
   }
 
   /* a stalled read-data port moves the times of ready jobs without an output slot */
@@ -735,7 +818,8 @@ static void schedule_step(crz_read_model *model)
     best = 0;
     cursor = model->out_next;
     while ((entry = next_waiting(model, &cursor)) != 0)
-      if (entry->stage == STAGE_REPLAY_WAIT && (best == 0 || entry->deadline < best->deadline))
+      if (entry->stage == STAGE_REPLAY_WAIT && model->now >= entry->ready &&
+          (best == 0 || entry->deadline < best->deadline))
         best = entry;
     if (best != 0) {
       if (best->stop != CHAIN_NEVER && (long)model->now + timing->replay + timing->min_decode > (long)best->stop)
@@ -759,8 +843,8 @@ static void schedule_step(crz_read_model *model)
   }
 }
 
-/* Read output: descriptors in order, one word per clock while the port is ready */
-static void output_step(crz_read_model *model)
+/* Read output: descriptors in order, pairs paced by the FIFO room, one word per clock */
+static void output_take(crz_read_model *model)
 {
   chain_entry *entry;
 
@@ -773,26 +857,61 @@ static void output_step(crz_read_model *model)
     model->out_next++;
     return;
   }
-  if (model->out_words < 0) {
-    model->out_words = 0;
-    model->out_wait = OUT_LATENCY;
+
+  if (model->now < entry->sector.final_clock + OUT_TAKE_DELAY)
+    return;
+  model->out_busy_sector = 1;
+  model->out_taken = model->now;
+  model->out_started = 0;
+  model->out_accepted = 0;
+  model->out_status = CHAIN_NEVER;
+  chain_trace(model, "output takes seq %d", entry->sector.seq);
+}
+
+static void output_step(crz_read_model *model)
+{
+  chain_entry *entry;
+  int word;
+
+  if (!model->out_busy_sector) {
+    output_take(model);
     return;
   }
-  if (model->out_wait > 0) {
-    model->out_wait--;
-    return;
+  entry = entry_at(model, model->out_next);
+
+  /* start one pair while fewer than 24 started pairs have not left the port */
+  if (model->out_started < OUT_PAIRS && model->now >= model->out_taken + OUT_FIRST_PAIR &&
+      model->out_started - model->out_accepted < OUT_FIFO_WORDS) {
+    model->out_start_clock[model->out_started] = model->now;
+    model->out_started++;
+    if (model->out_started == 1)
+      chain_trace(model, "output first pair seq %d", entry->sector.seq);
   }
-  if (model->out_words < CRZ_SECTOR_WORDS) {
-    if (model->tready)
-      model->out_words++;
-    if (model->out_words >= OUT_SLOT_FREE_WORD)
-      free_output(model, entry);
-    if (model->out_words == CRZ_SECTOR_WORDS)
-      model->out_wait = OUT_STATUS_DELAY;
-    return;
+
+  /* return the slot once its last column has been read */
+  if (model->out_started > OUT_LAST_COLUMN_PAIR && entry->out_slot >= 0 &&
+      model->now >= model->out_start_clock[OUT_LAST_COLUMN_PAIR] + OUT_SLOT_FREE_DELAY)
+    free_output(model, entry);
+
+  /* send one word */
+  word = model->out_accepted;
+  if (word < CRZ_SECTOR_WORDS && word < model->out_started &&
+      model->out_start_clock[word] + OUT_PAIR_TO_PORT <= model->now && model->tready) {
+    model->out_accepted++;
+    if (word == 0)
+      chain_trace(model, "output first word seq %d", entry->sector.seq);
+    if (model->out_accepted == CRZ_SECTOR_WORDS) {
+      model->out_status = model->now + OUT_STATUS_DELAY;
+      chain_trace(model, "output last word seq %d", entry->sector.seq);
+    }
   }
-  model->out_words = -1;
-  model->out_next++;
+
+  /* send the status, then take the next descriptor in the clock after */
+  if (model->now >= model->out_status) {
+    chain_trace(model, "output status seq %d", entry->sector.seq);
+    model->out_busy_sector = 0;
+    model->out_next++;
+  }
 }
 
 /*
@@ -891,7 +1010,7 @@ static void redecode_step(crz_read_model *model)
   if (entry->stage == STAGE_REPLAY && model->now >= model->replay_end) {
     model->replay_entry = 0;
     entry->stage = STAGE_LIVE;
-    entry->ready = model->now + erase_clocks(&entry->sector.ranges);
+    entry->ready = erase_pass(model, model->now, &entry->sector.ranges);
   }
   if (entry->stage == STAGE_LIVE && entry->llr_slot >= 0 && model->now >= entry->ready)
     entry->stage = STAGE_READY;
@@ -1057,8 +1176,8 @@ static void close_gate(crz_read_model *model)
 
   entry->pass = 1;
   entry->stage = STAGE_LIVE;
-  entry->ready = grant + timing->frame_delay + timing->frame_clocks + timing->live_latency +
-                 erase_clocks(&sector->ranges);
+  entry->ready = erase_pass(model, grant + timing->frame_delay + timing->frame_clocks + timing->live_latency,
+                            &sector->ranges);
   entry->deadline = grant + timing->deadline;
   entry->stop = entry->deadline - timing->stop_margin;
 }
@@ -1090,6 +1209,7 @@ static void clear_schedule(crz_read_model *model, int abort_result)
     model->llr_free_clock[s] = INT_MIN;
   }
   memset(model->ap_busy, 0, sizeof(model->ap_busy));
+  memset(model->erase_end, 0, sizeof(model->erase_end));
   memset(model->out_busy, 0, sizeof(model->out_busy));
   model->replay_entry = 0;
   model->jobs = 0;
@@ -1097,7 +1217,7 @@ static void clear_schedule(crz_read_model *model, int abort_result)
   model->retained = 0;
   if (model->out_next > model->tail)
     model->out_next = model->tail;
-  model->out_words = -1;
+  model->out_busy_sector = 0;
 }
 
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,

@@ -32,6 +32,9 @@ module crz_rd_tb;
   // pins, so its codes lead the design's by two clocks
   localparam int PIN_TO_ADC = 2;
 
+  localparam int STATUS_AFTER_LAST = 3;
+  localparam int SHARED_EXTRA_LAYERS = 7;
+
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_REDECODE = 16'h0024;
@@ -526,7 +529,16 @@ module crz_rd_tb;
     int rerun[4];
     int unsigned rerun_words[1024];
     int own;
+    int allowed;
+    bit early_replay;
     string found = "";
+    bit in_range = 0;
+
+    // A 4-lane second pass can start up to 200 clocks before the model's, because the model
+    // times the shared soft detector with its largest measured latencies, so it may complete up
+    // to 7 layers more. The iteration count must still equal the model's.
+    early_replay = LANES == 4 && want.global_iters == 2;
+    allowed = early_replay ? SHARED_EXTRA_LAYERS : 0;
 
     masked_got.corrected_bits = '0;
     masked_want.corrected_bits = '0;
@@ -550,13 +562,39 @@ module crz_rd_tb;
       if (same)
         foreach (env.rd_sink.packets[packet].words[w])
           if (w < SECTOR_WORDS && env.rd_sink.packets[packet].words[w] != rerun_words[w]) same = 0;
-      if (same) found = {found, $sformatf(" %0d", layers)};
+      if (same) begin
+        found = {found, $sformatf(" %0d", layers)};
+        if (layers >= own && layers <= own + allowed) in_range = 1;
+      end
     end
-    $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches%s",
-             sector, own, budget, found == "" ? " no layer count" : {" layers", found});
-    if (found == "")
+    if (found == "") found = " none";
+    $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches layers%s",
+             sector, own, budget, found);
+
+    // Require a match at some layer count, and for a 4-lane second pass within its allowance
+    if (found == " none")
       fail($sformatf("sector %0d (stopped): %0d iterations, %0d corrected bits and the data match the model's decoder at no layer count",
                      sector, got.local_iters, got.corrected_bits));
+    else if (early_replay && !in_range)
+      fail($sformatf("sector %0d (stopped): the design matches the model's decoder at no layer count from %0d to %0d",
+                     sector, own, own + allowed));
+  endtask
+
+  // Check the clocks from the last word of a packet to its status on the port. A status of either
+  // direction that goes out in between holds the merge, so the sector is then only reported.
+  task automatic check_status_latency(int sector, longint last_word, longint offered);
+    longint after = offered - last_word;
+    bit held = 0;
+    string note = "";
+
+    foreach (env.status_sink.statuses[i])
+      if (env.status_sink.statuses[i].clock >= last_word && env.status_sink.statuses[i].clock < offered)
+        held = 1;
+    if (held) note = ", behind another status";
+    $display("sector %0d: status offered %0d clocks after the last word%s", sector, after, note);
+    if (!held && after != STATUS_AFTER_LAST)
+      fail($sformatf("sector %0d: status offered %0d clocks after the last word, %0d required",
+                     sector, after, STATUS_AFTER_LAST));
   endtask
 
   // Compare each read status and packet with the model, in gate order
@@ -666,6 +704,12 @@ module crz_rd_tb;
         $display("sector %0d: data from clock %0d to %0d, status at clock %0d, model grant %0d final %0d",
                  sector, env.rd_sink.packets[packet].first_clock, env.rd_sink.packets[packet].last_clock,
                  statuses[s].clock, info[12], info[13]);
+        check_status_latency(sector, env.rd_sink.packets[packet].last_clock, statuses[s].offered);
+
+        // Check that a word went out in every clock with tready high once the packet had begun
+        if (env.rd_sink.packets[packet].ready_clocks != longint'(env.rd_sink.packets[packet].words.size()))
+          fail($sformatf("sector %0d: %0d words in %0d clocks with tready high", sector,
+                         env.rd_sink.packets[packet].words.size(), env.rd_sink.packets[packet].ready_clocks));
         packet++;
       end
     end
