@@ -66,7 +66,9 @@ Soft reset
 A soft channel reset stops the column reads. Pairs already in the decoders are finished. If at
 least one word of the sector has entered the FIFO, the packet is padded with zero words up to word
 1,024, which carries TLAST, so the controller never sees a packet without its end. The sector's
-status then reports ``ABORTED``. If no word had entered the FIFO, only the ``ABORTED`` status is
+status then reports ``ABORTED``. This also holds when the reset begins in the clock in which the
+last pair leaves the modulation decoders, although no word is then missing. A reset that begins
+later leaves the status as judged. If no word had entered the FIFO, only the ``ABORTED`` status is
 sent. A status that is already waiting for ``tready`` when the reset begins is sent unchanged. The
 slot of an interrupted sector is not returned, because the sector manager frees every slot during
 the reset. Descriptors are not accepted while the reset lasts.

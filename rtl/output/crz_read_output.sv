@@ -394,9 +394,10 @@ module crz_read_output
           if (!extract_valid && decoded_count == WORD_IDX_W'(pair_index) && !step) begin
             if (aborted) begin
               state <= (pushed_count == 0) ? ST_FLUSH : ST_PAD;
-            end else if (fifo_empty) begin
+            end else if (fifo_empty && !cfg.chan_rst) begin
               // Send the status without passing through ST_FLUSH. The CRC and the received CRC
               // are already registered, and without backpressure the last word has just left.
+              // A reset in this clock sets aborted, so that case still goes through ST_FLUSH.
               state         <= ST_STATUS;
               status.valid  <= 1'b1;
               status.status <= status_word;

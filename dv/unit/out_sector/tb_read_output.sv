@@ -64,6 +64,7 @@ module tb_read_output;
     logic        syndrome_ok;
     logic        bad_crc;
     logic        abort;
+    logic        late_reset;
     crz_desc_t   desc;
   } sector_t;
 
@@ -292,6 +293,13 @@ module tb_read_output;
     end
   end
 
+  // Packets that the sectors before this one send
+  function automatic int packet_count(input int sector);
+    int count = 0;
+    for (int i = 0; i < sector; i++) count += int'(sectors[i].has_data);
+    return count;
+  endfunction
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -317,7 +325,8 @@ module tb_read_output;
       sectors[i].has_data    = (i % 4 != 3);
       sectors[i].syndrome_ok = (i % 5 != 2);
       sectors[i].bad_crc     = (i == 4);
-      sectors[i].abort       = (i == 8);
+      sectors[i].late_reset  = (i == 1);
+      sectors[i].abort       = (i == 8) || sectors[i].late_reset;
       sectors[i].slot        = 1'(i);
       for (int w = 0; w < SECTOR_WORDS; w++) sectors[i].data[w] = $urandom;
       sectors[i].desc = '0;
@@ -346,7 +355,15 @@ module tb_read_output;
         slot_busy[sectors[i].slot] = 1'b1;
       end
       send_desc(sectors[i].desc);
-      if (sectors[i].abort) begin
+      if (sectors[i].late_reset) begin
+        // Reset the channel in the clock in which the decoders drain after the last word
+        wait (packets_seen == packet_count(i) + 1);
+        @(negedge clk);
+        cfg.chan_rst = 1'b1;
+        repeat (CHAN_RESET_CLOCKS) @(negedge clk);
+        cfg.chan_rst = 1'b0;
+        slot_busy[sectors[i].slot] = 1'b0;
+      end else if (sectors[i].abort) begin
         // Reset the channel while the packet is on its way
         wait (data_sector == i && word_index >= 300);
         abort_at_word = word_index;
