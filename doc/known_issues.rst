@@ -190,7 +190,10 @@ Failing or unexplained checks
    * - Stopped second passes against the model
      - ``rd_redecode_erased_8`` and ``rd_deadline_4`` fail (listed), because the model starts
        the second passes at other times than the design. The design follows
-       :doc:`units/sector_manager` in both, and the model is being changed. Every packet of
+       :doc:`units/sector_manager` in both. The model now follows the read output's Latency
+       table and the exact erase pass length, and with it ``rd_deadline_4`` still fails in the
+       same way (seed 1). ``rd_redecode_erased_8`` has not yet been run with the new model.
+       Every packet of
        ``rd_throughput_8``, ``rd_throughput_4``, ``rd_deadline_8`` and ``rd_deadline_4`` takes
        1,024 clocks, and every status reaches the chip's status port 3 clocks after the last word
        (seed 1), as :doc:`units/read_output` (Latency) requires.
