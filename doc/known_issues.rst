@@ -192,7 +192,8 @@ Failing or unexplained checks
        the second passes at other times than the design. The design follows
        :doc:`units/sector_manager` in both. The model now follows the read output's Latency
        table and the exact erase pass length, and with it ``rd_deadline_4`` still fails in the
-       same way (seed 1). ``rd_redecode_erased_8`` has not yet been run with the new model.
+       same way (seed 1), while ``rd_redecode_erased_8`` passes and is off the list. The rest of
+       this row gives the causes as found before the model change.
        Every packet of
        ``rd_throughput_8``, ``rd_throughput_4``, ``rd_deadline_8`` and ``rd_deadline_4`` takes
        1,024 clocks, and every status reaches the chip's status port 3 clocks after the last word
