@@ -188,8 +188,8 @@ Failing or unexplained checks
    * - Check
      - Reason
    * - Stopped second passes against the model
-     - ``rd_redecode_erased_8`` and ``rd_deadline_4`` fail (listed), because the model starts
-       the second passes at other times than the design. The design follows
+     - ``rd_redecode_erased_8`` and ``rd_deadline_4`` failed because the model started the
+       second passes at other times than the design. The design follows
        :doc:`units/sector_manager` in both. The model now follows the read output's Latency
        table and the exact erase pass length, and with it ``rd_deadline_4`` still fails in the
        same way (seed 1), while ``rd_redecode_erased_8`` passes and is off the list. The rest of
