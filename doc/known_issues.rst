@@ -207,13 +207,14 @@ Failing or unexplained checks
 
        ``rd_deadline_4`` fails (listed). :doc:`units/sector_manager` (Worst-case schedule) allows a
        stopped 4-lane second pass 0 to 7 layers more than the model and one iteration more. The
-       testbench applies the layer range but keeps the exact check of the iteration count. The model times the shared 4-lane soft
-       detector with its largest measured latencies (179 clocks live, 257 replay), so the design
+       testbench applies the layer range but keeps the exact check of the iteration count. The
+       model times the shared 4-lane soft detector with its largest measured latencies (179
+       clocks live, 257 replay), so the design
        starts its second passes up to about 190 clocks sooner. Its stopped second passes of
        sectors 0, 1 and 2 complete 222, 216 and 217 layers where the model completes 217, 214 and
        210 (``make test``, seed 1), so sector 2 uses the whole layer range and reports 15 iterations
-       against the model's 14, which fails the test. The allowance holds only while the detector latencies stay within
-       the measured range, because :doc:`units/soft_detector` gives them as measured values and
+       against the model's 14, which fails the test. The allowance holds only while the detector
+       latencies stay within the measured range, because :doc:`units/soft_detector` gives them as measured values and
        not as bounds, and a run whose replay meets the live frame differently can exceed it.
 
        Every packet of ``rd_throughput_8``, ``rd_throughput_4``, ``rd_deadline_8`` and
