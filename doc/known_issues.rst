@@ -50,12 +50,12 @@ Targets missed
        package constant rather than a parameter.
    * - CI time on a 2-core machine
      - Missed. The last cold ``.ci/run`` (fresh clone, empty ``HOME``, cold ``ccache``, on the
-       8-core machine with nothing else running) used 183 CPU-minutes (10,535 s user and 442 s
-       system) in 30.5 minutes and ended with 211 passed and 0 failed, against the budget of 100.
-       On 2 cores that is at least 92 minutes of the 2-hour limit. An earlier measurement of the
-       targets one after the other with ``JOBS=2`` on the loaded machine gave 177. Most of it is
-       top-level seeds (53 CPU-minutes), unit builds (29), the two whole-chip builds (30), the
-       planted faults (22) and the proofs (13). No test, proof or planted fault was dropped.
+       8-core machine with one synthesis and one layout beside it) used 175 CPU-minutes (9,976 s
+       user and 528 s system) in 35.0 minutes and ended with 213 passed and 0 failed, against the
+       budget of 100. On 2 cores that is at least 88 minutes of the 2-hour limit. Most of it is
+       the test builds (74 CPU-minutes, of which the two whole-chip builds take 40), the seeds
+       (58, top level 42), the planted faults (20) and lint, elab, formal and coverage (23)
+       (:doc:`results`). No test, proof or planted fault was dropped.
    * - Long-run gain wander under equalizer adaptation
      - The model's long runs with every loop closed and the main-sample amplitude held
        (``lms_long_run_8``, ``lms_long_run_4``, seed 1) keep the phase within 6 codes and the tap

@@ -35,6 +35,12 @@ You can run some of the groups with ``GROUPS`` (for example ``GROUPS="datapath m
 the table of an earlier run by giving each run its own ``UNIT_TABLE``, because the target empties
 the table it writes.
 
+The ``misc`` group of ``crz_rdc8`` was run again on the present tree, after the read output's
+status change and the loop error's slope doubling. Every unit still passes: ``u_read_output``
+26,432 cells and +1,213 ps, ``u_loop_error`` 18,873 cells and +1,456 ps, ``u_write_path`` 34,542
+cells and +598 ps, ``u_format`` 56,032 cells and +867 ps, and ``u_loop_acq`` 122,447 cells and
++401 ps in this group (Yosys peak 1.9 GB). The table below keeps the figures of the earlier run.
+
 .. list-table::
    :header-rows: 1
 
@@ -1821,7 +1827,18 @@ CI time
 -------
 
 The last full ``.ci/run``, in a fresh clone with an empty ``HOME`` and a cold ``ccache`` on the
-8-core machine with nothing else running, ended with 211 passed and 0 failed (lint 4, test 159,
+8-core machine, ended with 213 passed and 0 failed (lint 4, test 161, coverage 7, mutants 31 with
+M37 proved equivalent, elab 2, formal 8), with ``rd_deadline_4`` and ``rd_frozen_retry_4`` listed.
+It took 35.0 minutes and used 175 CPU-minutes (9,976 s user and 528 s system,
+``/usr/bin/time -v``), against the budget of 100. One unit synthesis and one layout ran beside it.
+Its peak resident set was 5.1 GB. From the runner's logs, the test builds took 74 CPU-minutes (the
+two whole-chip builds 40 of them, 18 and 22), the seeds 58 (top level 42, units 16), the planted
+faults 20, and lint, elab, formal, coverage and the script checks 23. Against the run before, the
+read seeds taken from the write model saved 12 CPU-minutes of top-level seeds, and the whole-chip
+builds grew by 7 CPU-minutes with the read-path trace and the new port checks of the read
+testbench.
+
+The run before that, on the same machine with nothing else running, ended with 211 passed and 0 failed (lint 4, test 159,
 coverage 7, mutants 31 with M37 proved equivalent, elab 2, formal 8). It took 30.5 minutes and
 used 183 CPU-minutes (10,535 s user and 442 s system, ``/usr/bin/time -v``), against the budget of
 100. Its peak resident set was 5.1 GB. Where the 43 CPU-minutes above the run before went has not

@@ -49,10 +49,10 @@ runner starts the longest builds and seeds first. `make acq` (the full acquisiti
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
 CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
 OpenROAD flow and the gate-level benches. The last cold `.ci/run` (fresh clone, empty `HOME`, cold
-`ccache`, 8 cores) ended with 211 passed and 0 failed in 30.5 minutes and used 183 CPU-minutes
-(10,535 s user, 442 s system), over the budget of 100 that a 2-core machine sets. A measurement of
-the targets one by one with `JOBS=2` gave `make test` 130 CPU-minutes, `make mutants` 22,
-`make formal` 13, `make elab` 9 and `make lint` 2 (`doc/results.rst`, `doc/known_issues.rst`).
+`ccache`, 8 cores) ended with 213 passed and 0 failed in 35.0 minutes and used 175 CPU-minutes
+(9,976 s user, 528 s system), over the budget of 100 that a 2-core machine sets. The test builds
+took 74 of them, the seeds 58, the planted faults 20 and the other targets 23
+(`doc/results.rst`, `doc/known_issues.rst`).
 
 ## Features in this release
 
