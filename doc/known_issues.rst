@@ -270,8 +270,12 @@ Failing or unexplained checks
      - With its sector put on the track from the write model, a different noise draw from the
        design's write, the normal read before the retry ends with ``LOOP_FREQ`` at 56 where the
        design's write gave 1, and the frozen-loops read that holds it misses phase lock by 0.175 T
-       and fails to decode. The design's loop codes equal the model's on every clock, so the
-       frozen retry depends on where the frequency integrator stops. ``rd_frozen_retry_8`` passes.
+       and fails to decode. The design's loop codes equal the model's on every clock. In the
+       frozen read the phase error stays constant (0.00 % T RMS of jitter about a mean of
+       17.5 % T, drift 0.000 T, seed 1 in ``make test``), so the held frequency matches the track
+       and the miss is the held phase against the timing of the sector on that read. Whether the
+       test's expectation of phase lock with frozen loops holds for every placement of the sector
+       has not been worked out. ``rd_frozen_retry_8`` passes.
    * - Design write ahead of a read
      - Most whole-chip read tests put their sectors on the track from the write model
        (``+model_write``, :doc:`verification` under "Seed length"), so the design's own write
