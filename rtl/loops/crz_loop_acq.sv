@@ -79,6 +79,12 @@ module crz_loop_acq
     logic [ANGLE_W-1:0]         z;
   } cordic_t;
 
+  typedef struct packed {
+    logic       zero;
+    logic [3:0] exponent;
+    logic [5:0] mantissa;
+  } log_split_t;
+
   localparam logic [ANGLE_W-1:0] ATAN[8] = '{
       13'd1024,
       13'd605,
@@ -311,13 +317,9 @@ module crz_loop_acq
   logic gain_window_pipe[6];
   logic gain_late_pipe[6];
   logic [GAIN_CODE_W-1:0] gain_code_pipe[6];
-  logic [3:0] log_exponent;
-  logic [5:0] log_mantissa;
-  logic log_zero;
+  log_split_t log_part;
   logic [LOG_W-1:0] level;
-  logic [3:0] trim_exponent;
-  logic [5:0] trim_mantissa;
-  logic trim_zero;
+  log_split_t trim_part;
   logic [LOG_W-1:0] trim_level;
   logic gain_coarse_pipe[6];
   logic signed [GAIN_SUM_W-1:0] gain_sum;
@@ -474,33 +476,31 @@ module crz_loop_acq
     return next;
   endfunction
 
-  always_ff @(posedge clk) begin
-    cordic_t first_value;
-    if (!window_i[SUM_W-1]) begin
-      first_value.x = CORDIC_W'(window_i) <<< 3;
-      first_value.y = CORDIC_W'(window_q) <<< 3;
-      first_value.z = '0;
+  // Start from the sums or their negation, whichever lies in the right half plane
+  function automatic cordic_t cordic_start(logic signed [SUM_W-1:0] i, logic signed [SUM_W-1:0] q,
+                                           logic signed [SUM_W-1:0] ni,
+                                           logic signed [SUM_W-1:0] nq);
+    cordic_t value;
+    if (!i[SUM_W-1]) begin
+      value.x = CORDIC_W'(i) <<< 3;
+      value.y = CORDIC_W'(q) <<< 3;
+      value.z = '0;
     end else begin
-      first_value.x = CORDIC_W'(window_ni) <<< 3;
-      first_value.y = CORDIC_W'(window_nq) <<< 3;
-      first_value.z = ANGLE_W'(4096);
+      value.x = CORDIC_W'(ni) <<< 3;
+      value.y = CORDIC_W'(nq) <<< 3;
+      value.z = ANGLE_W'(4096);
     end
-    cordic[0] <= rotate(rotate(first_value, 0), 1);
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    cordic[0] <= rotate(rotate(cordic_start(window_i, window_q, window_ni, window_nq), 0), 1);
     for (int s = 1; s < 4; s++) cordic[s] <= rotate(rotate(cordic[s-1], 2 * s), 2 * s + 1);
   end
 
-  // Run the trimmed sums through a second CORDIC for their magnitude alone
+  // Run the trimmed sums through a second CORDIC, whose angle goes unused
   always_ff @(posedge clk) begin
-    cordic_t first_value;
-    first_value.z = '0;
-    if (!trim_i[SUM_W-1]) begin
-      first_value.x = CORDIC_W'(trim_i) <<< 3;
-      first_value.y = CORDIC_W'(trim_q) <<< 3;
-    end else begin
-      first_value.x = CORDIC_W'(trim_ni) <<< 3;
-      first_value.y = CORDIC_W'(trim_nq) <<< 3;
-    end
-    trim_cordic[0] <= rotate(rotate(first_value, 0), 1);
+    trim_cordic[0] <= rotate(rotate(cordic_start(trim_i, trim_q, trim_ni, trim_nq), 0), 1);
     for (int s = 1; s < 4; s++)
       trim_cordic[s] <= rotate(rotate(trim_cordic[s-1], 2 * s), 2 * s + 1);
   end
@@ -937,29 +937,28 @@ module crz_loop_acq
     if (coarse_found) gain_index <= load_clock[INDEX_W-1:0];
   end
 
-  // Take each window's magnitude to the log domain
-  always_ff @(posedge clk) begin
+  // Split a CORDIC magnitude into exponent and mantissa, then look both up
+  function automatic log_split_t log_split(logic signed [CORDIC_W-1:0] x);
     logic [10:0] magnitude;
-    logic [3:0] top;
-    magnitude = 11'(cordic[3].x >>> 3);
-    top = '0;
-    for (int b = 0; b < 11; b++) if (magnitude[b]) top = 4'(b);
-    log_zero <= magnitude == '0;
-    log_exponent <= top;
-    log_mantissa <= 6'((magnitude << (4'd10 - top)) >> 4);
-    level <= log_zero ? '0 : EXPONENT_LOG[log_exponent] + LOG_W'(MANTISSA_LOG[log_mantissa]);
-  end
+    log_split_t split;
+    magnitude = 11'(x >>> 3);
+    split.exponent = '0;
+    for (int b = 0; b < 11; b++) if (magnitude[b]) split.exponent = 4'(b);
+    split.zero = magnitude == '0;
+    split.mantissa = 6'((magnitude << (4'd10 - split.exponent)) >> 4);
+    return split;
+  endfunction
 
+  function automatic logic [LOG_W-1:0] log_level(log_split_t split);
+    return split.zero ? '0 : EXPONENT_LOG[split.exponent] + LOG_W'(MANTISSA_LOG[split.mantissa]);
+  endfunction
+
+  // Take each window's magnitude, and the trimmed coarse magnitude, to the log domain
   always_ff @(posedge clk) begin
-    logic [10:0] magnitude;
-    logic [3:0] top;
-    magnitude = 11'(trim_cordic[3].x >>> 3);
-    top = '0;
-    for (int b = 0; b < 11; b++) if (magnitude[b]) top = 4'(b);
-    trim_zero <= magnitude == '0;
-    trim_exponent <= top;
-    trim_mantissa <= 6'((magnitude << (4'd10 - top)) >> 4);
-    trim_level <= trim_zero ? '0 : EXPONENT_LOG[trim_exponent] + LOG_W'(MANTISSA_LOG[trim_mantissa]);
+    log_part <= log_split(cordic[3].x);
+    level <= log_level(log_part);
+    trim_part <= log_split(trim_cordic[3].x);
+    trim_level <= log_level(trim_part);
   end
 
   // Average the gain values and load once, or load a late window alone
