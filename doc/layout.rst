@@ -522,12 +522,14 @@ three loops and reads their internal signals.
 The SOVA and loop pieces have no Icarus testbench, so ``make gls-<piece>`` runs only their unit
 tests on the netlist.
 
-The manager pieces are placed behind the ports of their own sub-unit by an adapter that
-``syn/gls/stitch_units.py --piece`` writes from the piece wrapper before the tests are built
-(``_STITCH`` in ``syn/config.mk``). The script follows every wrapper port to the sub-unit port or
-interface signal that it is tied to, and it fails if a port is tied to anything else. It writes the
-adapter with the sub-unit's own RTL header and a copy of ``rtl/manager/manager.f`` without the
-sub-unit and the checker bound to it, both in ``build/gls/<piece>/adapter``. The manager tests
+The manager, ACS and SOVA pieces are placed behind the ports of their own unit by an adapter
+that ``syn/gls/stitch_units.py --piece`` writes from the piece wrapper before the tests are built
+(``_STITCH`` in ``syn/config.mk`` and ``syn/Makefile``). The script follows every wrapper port to
+the unit port or interface signal that it is tied to, and it fails if a port is tied to anything
+else. It writes the adapter with the unit's own RTL header and a copy of the unit's file list
+(``rtl/manager/manager.f`` or ``rtl/soft/soft.f``) without the unit and the checker bound to it,
+both in ``build/gls/<piece>/adapter``. The loop wrappers gather the zone banks in generate loops,
+which the script does not follow, so the loop pieces keep hand-written adapters. The manager tests
 differ only in their plusargs, so a run builds the netlist once and takes that build for every test
 with the same file list. The writer netlist stands for both writers of the manager. The one-slot
 buffer and the decoder piece fit no unit test, so only their Icarus testbenches run.

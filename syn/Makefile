@@ -211,14 +211,11 @@ crz_control_syn_ADAPTER := syn/gls/crz_control_netlist.sv
 # reads a flop that the netlist does not keep.
 crz_sd_acs_syn_UNIT_TESTS := dv/unit/sd_live_8
 crz_sd_acs_syn_UNIT_RTL := rtl/soft/soft.f
-crz_sd_acs_syn_UNIT_KEEP := $(filter-out rtl/soft/crz_sd_acs.sv rtl/soft/crz_sd_acs_checker.sv, \
-	$(shell cat $(ROOT)/rtl/soft/soft.f))
-crz_sd_acs_syn_ADAPTER := syn/gls/crz_sd_acs_netlist.sv
+crz_sd_acs_syn_STITCH := 1
 # Every engine of the live detector takes a SOVA netlist
 crz_sd_sova_syn_UNIT_TESTS := dv/unit/sd_live_8
 crz_sd_sova_syn_UNIT_RTL := rtl/soft/soft.f
-crz_sd_sova_syn_UNIT_KEEP := $(filter-out rtl/soft/crz_sd_sova.sv,$(shell cat $(ROOT)/rtl/soft/soft.f))
-crz_sd_sova_syn_ADAPTER := syn/gls/crz_sd_sova_netlist.sv
+crz_sd_sova_syn_STITCH := 1
 
 # Both loop benches run on each loop netlist with the other loops in RTL. The loop checker stays
 # out, because it binds into all three loops and reads their internal signals.
