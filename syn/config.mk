@@ -179,10 +179,17 @@ export ABC_AREA = $($(BLOCK)_ABC_AREA)
 endif
 export SKIP_LAST_GASP = 1
 
-# Lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
+# Time the ports against the piece's own clock tree once it is built (syn/constraint.sdc), and
+# lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
+export PRE_CTS_TCL = $(SYN_DIR)port_latency.tcl
 ifneq ($($(BLOCK)_UNCAPPED_REPAIR),)
-export PRE_CTS_TCL = $(SYN_DIR)repair_buffers.tcl
+export UNCAPPED_REPAIR = 1
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)repair_buffers.tcl
+endif
+
+# Port budgets of a piece whose port paths cross a unit boundary combinationally
+ifneq ($($(BLOCK)_PORT_BUDGETS),)
+export PORT_BUDGETS = $($(BLOCK)_PORT_BUDGETS)
 endif
 
 # Constant tables (modulation counts, code tables) become ROMs of up to 32 kbit that map to
