@@ -937,3 +937,33 @@ The bound checker ``crz_loops_checker`` asserts that the phase code never moves 
 PHASE_STEP_MAX codes in one clock (the wrap from 127 to 0 counts as one code), that F stays in
 -2^15..2^15-1, and that FI and GA keep their values through the update clock of a hold or an
 invalid ``dec`` clock, unless a start or an acquisition load falls in that clock.
+
+Known limits
+------------
+
+The folded third harmonic of the 2T preamble is not removed. It moves the coarse angle by up to
+0.015 T (0.0150 sin(2 pi tau) on the reference channel, ``make acq_phase``) and the level by
++-0.22 dB. Clocks taken before the coarse correction lands carry it and later clocks do not, so
+the fit is tilted. The coarse window also holds the first preamble bits, whose waveform lacks
+the transitions before them, and the model measures a mean phase error of about 0.008 T from
+that besides the fold.
+
+The gain code of the previous sector is kept until the gain load, so a sector at +6 dB after one
+at -6 dB reads its coarse window 12 dB high. The rail extension of 6 steps is the mean overshoot
+at the loading of the sweep zone. A zone that loads the ADC harder clips further and reads low
+again, and a sector read 12 dB low at 8 lanes takes its gain from the coarse window alone. After
+steps of 9 to 12 dB, ``make acq_steps`` misses 8 of 144 points at 8 lanes (:doc:`../known_issues`).
+Loading the zone default at the gate would move the coarse window and the gain load past the
+preamble when the gate opens on time.
+
+At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
+energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
+and the fit one clock later, and a preamble read 12 dB low is the most exposed.
+
+The reference zone's ``acq_level`` of 4214 is 25 units low for its factory taps, whose
+zero-forcing level is 183.3 against a ``gain_default`` of 177. The acquisition then lands 4.1
+codes (8 lanes) and 3.1 codes (4 lanes) below the zero-forcing level, and in track mode the gain
+loop closes that gap with a time constant of about 18,000 bits. ``lms_long_run`` sees the part
+that is left at bit 8,192, so its 3-code bound is met with no margin on seed 1 and missed on seed 2
+(``make gain_settle``). With ``acq_level`` 4239 both builds land within 1 code of the level. Why
+the taps leave that gap has not been traced.
