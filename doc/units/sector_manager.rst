@@ -751,3 +751,18 @@ Every property is also a concurrent assertion in ``crz_manager_slots_checker`` (
 jobs in ``crz_manager_scheduler_checker``), where it runs in every simulation with the real
 neighbours. There the bound is the deadline itself: a sector must free its LLR slot less than
 ``STOP_MARGIN`` clocks after its stop time.
+
+Operating limits
+----------------
+
+When the read-data port stays low from the middle of a data packet, the read output, the output
+register and the 16 queue entries hold the statuses of 18 gates. The status of every later gate
+is dropped with its sector and reported by ``IRQ_STATUS.RD_STATUS_LOST``.
+
+A re-decode runs only while no live sector holds an LLR slot. Under back-to-back reads it waits
+for a gap in the traffic, and every live grant restarts it.
+
+The allowance for a stopped 4-lane second pass (Worst-case schedule) was set from the detector
+latencies measured in the tests (179 clocks live, 257 replay). :doc:`soft_detector` gives these
+latencies as measured values and not as bounds, so a read whose replay meets the live frame
+differently can run past the allowance.
