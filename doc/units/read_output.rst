@@ -107,3 +107,10 @@ Under backpressure, a pair is started only while fewer than 24 of the pairs star
 yet left the read data port, and the slot is returned 3 clocks after pair 994 is started. The
 status still follows the last word by the same 3 clocks. The out_sector test checks the first
 word, the slot return, the packet length and the status clock against these figures.
+
+Operating limits
+----------------
+
+Column reads stop once the column queue and the read in flight reach 2, so the third entry of the
+column queue is never written. ``a_column_queue_never_full`` in the cover module asserts it, and
+the storage could be removed.
