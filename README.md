@@ -48,11 +48,10 @@ runner starts the longest builds and seeds first. `make acq` (the full acquisiti
 `make acq_model` (the same sweep on the C read model alone), `make acq_phase` (the estimator error
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
 CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
-OpenROAD flow and the gate-level benches. The last cold `.ci/run` (fresh clone, empty `HOME`, cold
-`ccache`, 8 cores) ended with 213 passed and 0 failed in 35.0 minutes and used 175 CPU-minutes
-(9,976 s user, 528 s system), over the budget of 100 that a 2-core machine sets. The test builds
-took 74 of them, the seeds 58, the planted faults 20 and the other targets 23
-(`doc/results.rst`, `doc/known_issues.rst`).
+OpenROAD flow and the gate-level benches. The last cold `.ci/run` measured on a quiet machine ran
+the tree at commit 16596ce on 8 cores, in a fresh clone with an empty `HOME` and nothing in
+`ccache`. It took 13.0 minutes and 75 CPU-minutes (68.9 user, 6.2 system): the test builds took
+30 CPU-minutes, the seeds 27 and the planted faults 10, and the rest went to the other targets.
 
 ## Features in this release
 
@@ -94,67 +93,59 @@ the runs behind the figures below are described in `doc/results.rst`.
 
 ## Measured results
 
-Figures measured in the testbench channel (user density 2.0, 23 dB SNR, target [3, 0, -3]) or by
-the flow, each with the make target that measured it.
+Figures measured in the testbench channel (user density 2.0, 23 dB SNR, target [3, 0, -3], seed
+1) or by the flow, each with the make target that measured it and the commit of the tree it was
+measured on. A figure marked stale was measured before a later change to what it measures and
+will be measured again. `doc/results.rst` gives the runs, the commits that changed each stale
+figure, and the figures not listed here.
 
-| Result | Figure | Target | Measured by |
-|---|---|---|---|
-| Back-to-back read sectors, 8 lanes, loops closed | 5 of 5 good, none dropped; each packet of 1,024 words takes 1,024 clocks | no dropped sector | `make test` (`dv/top/rd_throughput_8`) |
-| Back-to-back read sectors, 4 lanes, loops closed | 3 of 3 good, none dropped; each packet of 1,024 words takes 1,024 clocks | no dropped sector | `make test` (`dv/top/rd_throughput_4`) |
-| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`dv/top/rd_erasure_burst_8`, `rd_erasure_burst_4`) |
-| Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`dv/unit/ldpc_decoder`) |
-| Decoder job | 355 + 442 n clocks alone; back-to-back jobs of 4 iterations 1,809 clocks apart | little more than the iterations | `make test` (`dv/unit/ldpc_decoder`) |
-| Second-pass iterations, every sector failing its first pass, reset caps | 4 at 8 lanes, equal to the model; at 4 lanes the stopped passes run 2 to 7 layers beyond the model's, and one reports 15 iterations against 14 (listed) | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`dv/top/rd_deadline_8`, `rd_deadline_4`) |
-| Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`dv/unit/write_encode_time`) |
-| Fixed point against floating point at BER 1e-5 (Du 2.0, target [3, 0, -3], detector BER before the decoder, zones loaded as `doc/units/equalizer.rst` states) | 0.43 dB with the loops closed (floating point 23.11 dB, fixed point 23.54 dB) | within 0.5 dB | `make accuracy` (`dv/accuracy/accuracy.rst`) |
-| Acquisition in a 160-bit preamble, 8 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip; gain error at the lock samples -0.5 to +0.8 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Acquisition in a 160-bit preamble, 4 lanes | 45 of 45 sweep points locked, 45 of 45 sectors good, no slip; gain error at the lock samples -0.4 to +0.7 dB | every point locked and good, +-1000 ppm, +-6 dB | `make acq` |
-| Residual timing jitter | 1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes, at every point | under 3 % T RMS | `make acq` |
-| Jitter over the longest k run, read model, 20 cold-started sectors per case | seed 1: 1.53 and 1.70 % T RMS at -1000 and +1000 ppm (worst 2.74 %) at 8 lanes, 1.46 and 1.35 % (worst 1.96 %) at 4 lanes, random data 1.20 and 1.08 %; seed 3: 1 of 20 sectors at 3.09 % (4 lanes, +1000 ppm) | every sector under 3 % T RMS | `make acq_k_run` |
-| Gain drift over back-to-back sectors with the LMS, read model | seed 1: 3.00 codes at both 8 and 4 lanes, 20 sectors; seed 2: 3.16 and 4.00 codes at 8 lanes, 4.00 and 3.44 at 4 lanes (LMS on and off) | within 3 codes | `make gain_settle` (`dv/unit/lms_long_run_8`, `lms_long_run_4`) |
-| Cycle slips, loops closed, cold start at 0 and +-1000 ppm | none in 12,000 sectors (2,000 per build and offset) | none | `make slips` |
-| Equalizer LMS from detuned taps (unit) | MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held, noise variance 10 | below 12.5 | `make test` (`dv/unit/eq_lms_8`, `eq_lms_4`) |
-| Equalizer LMS at the top level, one sector's samples replayed | MSE 324.5 adapted against 326.2 with the factory taps and 437.9 with the detuned taps held; 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes) | within 0.5 dB of the factory MSE, fewer errors than the detuned taps | `make test` (`dv/top/rd_lms_converge_8`, `rd_lms_converge_4`) |
-| `crz_fdts_syn` (8-lane FDTS) layout, ASAP7, 425 MHz | 30,023 cells, 3,809 um2, setup slack +489 ps (slow) and +1,115 ps (fast), hold slack +50 ps and +17 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_fdts_syn` |
-| `crz_control_syn` (register block with its zone table) layout, ASAP7, 425 MHz | 24,935 cells, 3,236 um2 and four macros of 1,404 um2, setup slack +472 ps (slow) and +698 ps (fast), hold slack +81 ps and +6.5 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_control_syn` |
-| `crz_mgr_sched_syn` (sector manager scheduler) layout, ASAP7, 425 MHz | 2,339 cells, 193 um2, setup slack +30.6 ps (slow) and +497 ps (fast), hold slack +79 ps and +42 ps, every net routed, no DRC | no negative slack, no DRC | `make pnr-crz_mgr_sched_syn` |
-| `crz_mod_encoder` layout, ASAP7, 425 MHz | 2,652 cells, setup slack +1,197 ps (slow) and +1,430 ps (fast), hold slack +14 ps and +22 ps, no DRC | no negative slack | `make pnr-crz_mod_encoder` (earlier flow) |
-| `crz_mod_decoder` layout, ASAP7, 425 MHz | 2,572 cells, setup slack +1,110 ps (slow) and +1,374 ps (fast), hold slack +28 ps and +23 ps, every net routed, no DRC | no negative slack | `make pnr-crz_mod_decoder` (earlier flow) |
-| Unit synthesis, ASAP7, 425 MHz, slow corner before placement | every unit of both builds that was run passes; the loops with the doubled timing error and the trimmed coarse gain: `u_loop_acq` +395 ps, `u_timing_loop` +526 ps, `u_gain_loop` +431 ps, `u_loop_error` +1,421 ps at 8 lanes and +410 ps, +462 ps, +444 ps, +1,450 ps at 4 lanes (`GROUPS=loops`); the write path +598 ps (8 lanes) and +667 ps (4 lanes); the equalizer with the LMS projection +710 ps (229,123 cells) and the FDTS +1,004 ps at 8 lanes; the decoder +1,016 ps at 8 lanes and +964 ps at 4 lanes; other rows in `doc/results.rst` | no negative slack | `make -C syn synth-units BLOCK=crz_rdc8` (and `crz_rdc4`, `GROUPS=...`) |
-| Top-level test on a synthesized netlist, 4 lanes | ASAP7 write path of the `misc` group under the RTL top: reset from unknown state, four back-to-back sectors written and one sector read back pass (seed 1) | the synthesized netlist passes one top-level test | `make -C syn gls-top` |
-| Layout pieces synthesized alone, ASAP7, 425 MHz, slow corner before placement | timing loop +541.8 ps (2,383 cells), gain loop +1,254.6 ps (566 cells), SOVA +399.0 ps (103,566 cells), each from an input port; acquisition estimator -181.1 ps (117,705 cells) from a flop to an output port, which fails | no negative slack | `make -C syn synth-crz_timing_loop_syn` (`synth-crz_gain_loop_syn`, `synth-crz_sd_sova_syn`, `synth-crz_loop_acq_syn`) |
-| Write path cells | 34,865 (was 129,766) | what a 32-bit-per-clock encoder needs | `make -C syn synth-units BLOCK=crz_rdc8 GROUPS=misc` |
+| Result | Figure | Target | Measured by | Measured at |
+|---|---|---|---|---|
+| Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | `make test` (`rd_throughput_8`, `_4`) | 899506b, stale |
+| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`rd_erasure_burst_8`, `_4`) | 78ef451, stale |
+| Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`ldpc_decoder`) | ba7fe06, stale |
+| Second-pass iterations at the reset caps | 4 at 8 lanes. At 4 lanes one stopped pass reports 15 against the model's 14 (listed) | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 061a7c1, stale |
+| Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`write_encode_time`) | 04fb7dd |
+| Fixed point against floating point at BER 1e-5, loops closed | 0.43 dB (23.11 and 23.54 dB) | within 0.5 dB | `make accuracy` | 5de944c, stale |
+| Acquisition in a 160-bit preamble | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq` | 7dce26f, stale |
+| Residual timing jitter | 1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes | under 3 % T RMS | `make acq` | 7dce26f, stale |
+| Acquisition after a gain step, read model | 136 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | 01a2393 |
+| Jitter over the longest k run, read model | worst sector 2.74 % (8 lanes) and 1.96 % (4 lanes) on seed 1, one sector at 3.09 % on seed 3 | every sector under 3 % T RMS | `make acq_k_run` | 01a2393 |
+| Gain drift over back-to-back sectors, read model | 3.00 codes on seed 1, up to 4.00 codes on seed 2 | within 3 codes | `make gain_settle` | 01a2393 |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | 01a2393 |
+| Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | `make test` (`eq_lms_8`, `_4`) | 88d5cb1 |
+| Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager) | no negative slack | `make -C syn synth-units` | per unit, `doc/results.rst` |
+| Layout, earlier port constraints | `crz_fdts_syn`, `crz_control_syn`, `crz_mgr_sched_syn`, `crz_mod_encoder` and `crz_mod_decoder` pass. `crz_mgr_slots_syn` and `crz_dec_issue_syn` fail in clock-tree synthesis | no negative slack, no DRC | `make pnr-<piece>` | per piece, `doc/layout.rst` |
+| Top-level test on a synthesized netlist, 4 lanes | mapped write path of the `misc` group under the RTL top: reset from X, four sectors written and one read back pass | one top-level test passes | `make -C syn gls-top` | 114a02b |
+| CI, cold `.ci/run` | 13.0 minutes, 75 CPU-minutes on 8 cores | half an hour, 100 CPU-minutes | `.ci/run` | 16596ce |
 
 ## Area by unit
 
-The table gives the cells and the standard-cell area of every unit of `crz_core` in both builds,
-from the unit synthesis on ASAP7 before placement (`make -C syn synth-units BLOCK=crz_rdc8` and
-`BLOCK=crz_rdc4`, with `SYNTH_MEMORY_CAP=9000000`). Macros are counted apart with the area of
-their outlines. Each soft detector holds six engines, so the engine rows count six times per
-detector (twelve engines in `crz_rdc8`, six in `crz_rdc4`). They come from one engine
-synthesized in a wrapper that registers its ports, and those registers are in the row of the
-engine outside its ACS, BMU and SOVA. A later run of the 8-lane `datapath` group, after the LMS
-projection was added, gave the equalizer 229,123 cells and 27,885 um2.
-The results document describes the runs (section "Area by unit").
+Cells and standard-cell area of the units of `crz_core` in both builds, from the unit synthesis
+on ASAP7 before placement (`make -C syn synth-units BLOCK=crz_rdc8` and `BLOCK=crz_rdc4`, with
+`SYNTH_MEMORY_CAP=9000000`). Macros are counted apart with the area of their outlines. Each soft
+detector holds six engines, so the engine rows count six times per detector (twelve engines in
+`crz_rdc8`, six in `crz_rdc4`). A row marked stale was measured before a later change to its
+unit, and an empty area was not reported by its run (`doc/results.rst`, Synthesis by unit).
 
 | Unit | `crz_rdc8` cells | Cell area (um2) | Macros (area, um2) | `crz_rdc4` cells | Cell area (um2) | Macros (area, um2) |
 |---|---:|---:|---:|---:|---:|---:|
 | `crz_core` outside the units | 3,007 | 463 | 0 | 4,919 | 748 | 0 |
-| `u_control` | 18,115 | 2,796 | 4 (1,404) | 18,155 | 2,793 | 4 (1,404) |
+| `u_control` (stale) | 18,115 | 2,796 | 4 (1,404) | 18,155 | 2,793 | 4 (1,404) |
 | `u_gate` | 64 | 23 | 0 | 64 | 23 | 0 |
 | `u_status_merge` | 66 | 24 | 0 | 66 | 24 | 0 |
 | `u_frontend` | 29,000 | 3,396 | 0 | 17,360 | 2,140 | 0 |
-| `u_loop_acq` (`GROUPS=loops`, later run) | 119,740 | 12,938 | 0 | 117,367 | 12,765 | 0 |
-| `u_gain_loop` (`GROUPS=loops`, later run, registers only) | 43 | 16 | 0 | 43 | 16 | 0 |
-| `u_timing_loop` (`GROUPS=loops`, later run) | 3,506 | 376 | 0 | 3,395 | 363 | 0 |
-| `u_loop_error` | 18,499 | 2,151 | 0 | 9,557 | 1,122 | 0 |
-| `u_equalizer` | 189,352 | 21,294 | 0 | 96,889 | 10,988 | 0 |
+| `u_loop_acq` (stale) | 122,447 |  |  | 117,367 |  |  |
+| `u_gain_loop` (registers only) | 43 |  |  | 43 |  |  |
+| `u_timing_loop` | 3,506 |  |  | 3,395 |  |  |
+| `u_loop_error` | 18,873 |  |  | 9,760 |  |  |
+| `u_equalizer` (4 lanes stale) | 229,123 | 27,885 | 0 | 96,889 | 10,988 | 0 |
 | `u_fdts` | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
-| `u_format` | 55,420 | 7,483 | 0 | 45,315 | 6,224 | 0 |
-| `u_write_path` | 34,519 | 4,182 | 14 (3,613) | 34,440 | 4,173 | 14 (3,613) |
-| `u_read_output` | 24,714 | 3,220 | 2 (5,586) | 24,709 | 3,213 | 2 (5,586) |
-| `u_sector_manager` | 321,908 | 36,734 | 219 (179,561) | 280,474 | 33,017 | 215 (166,013) |
-| `u_decoder` | 625,876 | 73,766 | 734 (74,080) | 626,925 | 73,914 | 734 (74,080) |
+| `u_format` (4 lanes stale) | 56,032 |  |  | 45,315 | 6,224 | 0 |
+| `u_write_path` | 34,542 |  |  | 34,440 | 4,173 | 14 (3,613) |
+| `u_read_output` (4 lanes stale) | 26,432 |  |  | 24,709 | 3,213 | 2 (5,586) |
+| `u_sector_manager` (stale) | 321,908 | 36,734 | 219 (179,561) | 280,474 | 33,017 | 215 (166,013) |
+| `u_decoder` (stale) | 625,876 | 73,766 | 734 (74,080) | 626,925 | 73,914 | 734 (74,080) |
 | live detector without its engines | 3,481 | 467 | 0 | 4,298 | 626 | 0 |
 | replay detector without its engines | 3,790 | 501 | 0 | none |  |  |
 | one engine outside its ACS, BMU and SOVA | 39,768 | 5,954 | 0 | 38,976 | 5,863 | 0 |
