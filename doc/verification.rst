@@ -108,7 +108,7 @@ when ``+bench`` names them:
 A bench that is not selected keeps its clock stopped, so its design instance stays idle. Note
 that the idle instance still settles its combinational logic once at time zero from random
 initial state, and that settling can count toward line coverage. A bench that is built on its
-own, without the wrapper, runs as before.
+own, without the wrapper, runs alone.
 
 The soft-detector benches keep their own binaries. A shared binary contains a copy of the
 design's code for each bench, so a planted fault in the detector recompiles twice as much code.
@@ -158,15 +158,13 @@ Read tests whose case lies on the read side put their sectors on the track from 
 instead (``+model_write``). Each sector gets the bits of ``crz_model_write_sector``, which the
 write and reset benches compare bit for bit with the design's write port, and the bits go onto the
 medium in the same lane-wide order and with the same spacing as the design's back-to-back write
-gates. No clock passes for the write, so these seeds run about half the clocks and take 25 to
-70 % less CPU time (:doc:`results`, CI time). The design's
+gates. No clock passes for the write, so these seeds run about half the clocks. The design's
 own write ahead of a read is still run by ``e2e_back_to_back_8``, ``e2e_back_to_back_4``,
 ``rd_k_run_8`` and ``rd_k_run_4`` (which checks the runs of the written data field on the write
-port). ``rd_deadline_4`` and ``rd_redecode_erased_8`` also keep the design's write, so that their
-listed failures stay as :doc:`known_issues` records them.
+port), ``rd_deadline_4`` and ``rd_redecode_erased_8``.
 
-A test reads the fewest sectors that show its case. The following tests were shortened, and each
-still checks every sector against the read model and the loop codes of every clock:
+A test reads the fewest sectors that show its case. Each of the tests below reads the sectors
+given, and each checks every sector against the read model and the loop codes of every clock:
 
 .. list-table::
    :header-rows: 1
@@ -175,26 +173,26 @@ still checks every sector against the read model and the loop codes of every clo
      - Sectors
      - Why that many
    * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
-     - 2 (were 4)
+     - 2
      - The second sector is read back to back after the first, with the loop state carried over
        at the frequency offset
    * - ``e2e_back_to_back_8``, ``e2e_back_to_back_4``
-     - 2 (were 4 and 3)
+     - 2
      - The same, at 0 ppm and at the 4-lane offsets
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
-     - 2 (were 3)
+     - 2
      - The burst lies in sector 1, and sector 0 gives the clean reference
    * - ``rd_status_lost_8``, ``rd_status_lost_4``
-     - 20 (were 22), 19 of them stalled (were 20)
+     - 20, 19 of them stalled
      - Under the stall the read output, the output register and the 16 queue entries owe 18
        statuses, so the 19th gate is the first whose status is dropped. The one sector read after
        the release shows that no further status is dropped
    * - ``rd_overrun_8``, ``rd_overrun_4``
-     - 6 (were 7)
+     - 6
      - The first five sectors are captured and delivered after the stall, and the sixth finds
        every LLR slot held and reports ``OVERRUN``
    * - ``rd_postamble_fall_8``
-     - 7 (were 8)
+     - 7
      - Five cut gates are one more than the 4 sample slots, so the fifth needs a slot freed by a
        cut sector, and the two full sectors after them need the slots back
 
@@ -208,7 +206,7 @@ one, which shows that the write path recovers, and the reset benches (``ctl_rese
 ``ctl_soft_reset_busy_*``) write and read the sectors whose reset they test, so these were left
 as they are.
 
-``ldpc_decoder`` runs one seed (it ran seeds 1 and 2). Its ``+scenario=all`` hands the decoder a
+``ldpc_decoder`` runs one seed. Its ``+scenario=all`` hands the decoder a
 fixed list of jobs, from the noiseless and AWGN decodes through the erased burst, the caps, the
 overlapped and back-to-back jobs, the stops and both resets, and compares each job with the C
 reference. The seed draws only the noise and the position of the burst, so a second seed shows
@@ -496,8 +494,7 @@ every target of both sweeps, because the loop keeps its margin with kp 1 and ki 
 of the lane counts at a sector start cannot show in either sweep, because the 2T preamble fills
 all 16 clocks with lanes that carry a level long before the first update. Such faults are caught
 only where the design is compared bit for bit with the model. The
-NaN instant passed ``make acq_model`` before the sweep treated a sample without a finite instant
-as a miss.
+sweep counts a sample without a finite instant as a miss, so the NaN instant is caught.
 
 ``make test`` holds a short run of the same check on the design, ``rd_slips_8`` and
 ``rd_slips_4``. Each writes two sectors and reads one at +1000 ppm and one at -1000 ppm from a
@@ -932,8 +929,8 @@ come from later runs with ``python3 dv/bin/run_tests.py --coverage``, whose resu
 table below. Over their data, ``python3 dv/coverage/report.py`` with ``--tests`` set to the same
 tests passed all 7 checks, with 86 of 86 cover points hit, both assertions named here, 99.0 % of
 lines and 97.3 % of branches. These runs left out the 8-lane read tests other than
-``rd_overrun_8`` and ``rd_status_lost_8``, so they are not a ``make coverage`` run, and no full
-``make ci`` has been run since the new tests and the 4-lane coverage build were added.
+``rd_overrun_8`` and ``rd_status_lost_8``, so they are not a ``make coverage`` run. The figures
+of the last full run are in :doc:`results`.
 
 .. list-table::
    :header-rows: 1
