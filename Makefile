@@ -53,7 +53,7 @@ lint:
 
 # Generated-file and code-table checks, then the self-checking simulation tests
 SCRIPT_CHECKS := "dv/bin/check_generated.sh" "python3 dv/scripts/ldpc_check.py" \
-	"python3 dv/scripts/sync_mark_distances.py" "python3 dv/scripts/sync_distance.py" \
+	"python3 dv/scripts/sync_distance.py" \
 	"python3 dv/bin/check_runner.py"
 TOP_BUILDS ?= 2
 

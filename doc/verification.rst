@@ -337,10 +337,14 @@ patterns, the distance of each mark to its copies shifted by 1 to 8 bits, to the
 to the nearest other window, each on transition bits and on code bits, and the false-sync
 probabilities on random data. All 19 agree.
 
-The script also prints two figures that it does not compare with the page (the first is stated
-there and checked by ``dv/scripts/sync_mark_distances.py``). A false match needs fewer wrong
-decisions on transition bits than on code bits, because one wrong decision moves two transition
-bits.
+It then checks 10 bounds. The distances on transition bits must not fall below 12 (shifted
+copies), 17 (2T pattern), 8 (nearest window) and 3 (fewest wrong code bits for a false match),
+and the exact false-sync chance over 249 and 368 positions, ``1 - (1 - p)^n``, must not exceed
+4.8e-3 and 7.1e-3 at four decimals. All 10 hold.
+
+The script also prints the figures below, of which only the first row on transition bits is
+checked, as a bound. A false match needs fewer wrong decisions on transition bits than on code
+bits, because one wrong decision moves two transition bits.
 
 .. list-table:: Printed by ``python3 dv/scripts/sync_distance.py`` (run by ``make test``)
    :header-rows: 1

@@ -211,11 +211,11 @@ the nearest window of mark A ends 7 bits after mark B. Because the first match i
 taken, the window at bit 204 can only frame the sector when mark A has failed at bit 191, and the
 window at bit 390 only when mark B has also failed at bit 383.
 
-``make test`` checks every distance and false-sync figure of this section with two scripts.
-``dv/scripts/sync_mark_distances.py`` prints them and fails when one falls short of this page,
-and ``dv/scripts/sync_distance.py`` recomputes them from the field lengths and the marks alone
-and fails when one differs from this page at the precision given (:doc:`../verification`, Sync
-mark figures). You can run either script on its own with ``python3``.
+``make test`` checks every distance and false-sync figure of this section with
+``dv/scripts/sync_distance.py``. It recomputes them from the field lengths and the marks alone,
+and fails when one differs from this page at the precision given or falls short of the bounds
+given here (:doc:`../verification`, Sync mark figures). You can run it on its own with
+``python3``.
 
 Flagged preamble
 ~~~~~~~~~~~~~~~~

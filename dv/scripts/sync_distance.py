@@ -41,6 +41,15 @@ STATED = {
     "earliest detection": 7.1e-3,
 }
 
+# Least distances on transition bits that the page allows
+AT_LEAST = {
+    "shifted A": 12, "shifted B": 12, "2T A": 17, "2T B": 17,
+    "nearest A": 8, "nearest B": 8, "fewest A": 3, "fewest B": 3,
+}
+
+# Most that the exact false-sync chance, 1 - (1 - p)^n, may reach at four decimals
+AT_MOST = {"late window, longest": 4.8e-3, "earliest detection": 7.1e-3}
+
 
 def mark_bits(mark):
     return [(mark >> (MARK_BITS - 1 - i)) & 1 for i in range(MARK_BITS)]
@@ -188,6 +197,7 @@ def main():
                     if errors is not None and (fewest is None or errors < fewest[0]):
                         fewest = (errors, q)
             found[f"nearest {name}{suffix}"] = nearest if rule == "difference" else nearest[0]
+            found[f"fewest {name}{suffix}"] = fewest[0]
             print(f"  mark {name}: shifted by 1 to 8 bits {shifted}, 2T pattern "
                   f"{found[f'2T {name}{suffix}']}, nearest other window {nearest[0]} (end {nearest[1]})")
             print(f"  mark {name}: fewest code bit errors for a false match {fewest[0]} (end {fewest[1]})")
@@ -207,6 +217,13 @@ def main():
     print(f"random data: {one:.3e} per mark and position, {either:.3e} for either mark")
     print(f"  window A of {shortest} positions {shortest * either:.2e}, of {late_positions} "
           f"{late_positions * either:.2e}, of {earliest} (detection at T) {earliest * either:.2e}")
+
+    # Work out the exact chance over the same windows
+    position = 1 - (1 - one) ** 2
+    exact = {"late window, longest": 1 - (1 - position) ** late_positions,
+             "earliest detection": 1 - (1 - position) ** earliest}
+    print(f"  exact: {position:.3e} for either mark, window A of {late_positions} positions "
+          f"{exact['late window, longest']:.2e}, of {earliest} {exact['earliest detection']:.2e}")
 
     # Add up false sync on a preamble read with independent decision errors
     print("preamble read with independent code bit errors, positions up to the end of mark A")
@@ -234,7 +251,21 @@ def main():
             failures += 1
             print(f"MISMATCH {key}: page {stated}, computed {got}")
     print(f"sync distance check: {len(STATED) - failures} of {len(STATED)} figures agree")
-    return 1 if failures else 0
+
+    # Check the bounds of the page
+    bounds = 0
+    for key, least in AT_LEAST.items():
+        got = found[key][0] if isinstance(found[key], tuple) else found[key]
+        if got < least:
+            bounds += 1
+            print(f"BELOW {key}: page at least {least}, computed {got}")
+    for key, most in AT_MOST.items():
+        if round(exact[key], 4) > most:
+            bounds += 1
+            print(f"ABOVE {key}: page at most {most}, exact {exact[key]:.2e}")
+    checked = len(AT_LEAST) + len(AT_MOST)
+    print(f"sync distance check: {checked - bounds} of {checked} bounds hold")
+    return 1 if failures or bounds else 0
 
 
 if __name__ == "__main__":
