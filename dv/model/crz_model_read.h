@@ -354,6 +354,9 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
                     const crz_live_input *in, const uint8_t *flag, const crz_live_lanes *dec,
                     crz_live_output *out);
 
+/* Phase in 2^-20 T and level in 1/8 gain code of the estimator, from the I and Q sums of a window */
+void crz_loops_estimate(long sum_i, long sum_q, int32_t *tau, int32_t *level);
+
 typedef struct crz_live crz_live;
 
 /* Equalizer tap accumulators and LMS adaptation (read_lms.c) */

@@ -18,17 +18,6 @@
 #define PHASE_GAIN_ZONE 177
 #define PHASE_CODE_T (1.0 / 128.0)
 
-static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
-
-static const int level_exp[12] = {0,    482,  963,  1445, 1927, 2408,
-                                  2890, 3372, 3853, 4335, 4816, 5298};
-
-static const int level_mant[64] = {
-    0,   11,  21,  32,  42,  52,  62,  72,  82,  91,  101, 110, 119, 128, 137, 146,
-    155, 164, 172, 181, 189, 197, 205, 213, 221, 229, 237, 245, 252, 260, 267, 274,
-    282, 289, 296, 303, 310, 317, 324, 331, 337, 344, 351, 357, 364, 370, 376, 383,
-    389, 395, 401, 407, 413, 419, 425, 431, 437, 443, 448, 454, 460, 465, 471, 476};
-
 typedef struct {
   double tau;
   double level_db;
@@ -37,16 +26,6 @@ typedef struct {
 static double wrap_t(double value)
 {
   return value - floor(value + 0.5);
-}
-
-static long floor_shift(long value, int bits)
-{
-  return value >= 0 ? value >> bits : -((-value - 1) >> bits) - 1;
-}
-
-static long wrap16(long value)
-{
-  return ((value + 32768) & 65535) - 32768;
 }
 
 /* Spectral lines of the noise-free 2T readback at the fundamental and its odd harmonics */
@@ -101,52 +80,22 @@ static long tap_sample(double value)
   return code;
 }
 
-/* Bit-exact estimate of a window from the loops page: quantized sums, CORDIC, tables */
-static estimate exact_window(const double *w, long *tau_units)
+/* Bit-exact estimate of a window: quantized sums through the loop model's estimator */
+static estimate exact_window(const double *w)
 {
   long si = 0;
   long sq = 0;
-  long x;
-  long y;
-  long z;
-  long magnitude;
-  int level = 0;
+  int32_t tau;
+  int32_t level;
   estimate e;
   int g;
-  int i;
 
   for (g = 0; g < PHASE_GROUPS; g++) {
     si += tap_sample(w[4 * g]) - tap_sample(w[4 * g + 2]);
     sq += tap_sample(w[4 * g + 3]) - tap_sample(w[4 * g + 1]);
   }
-  if (si >= 0) {
-    x = 8 * si;
-    y = 8 * sq;
-    z = 0;
-  } else {
-    x = -8 * si;
-    y = -8 * sq;
-    z = 4096;
-  }
-  for (i = 0; i < 8; i++) {
-    long next_x = y >= 0 ? x + floor_shift(y, i) : x - floor_shift(y, i);
-    long next_y = y >= 0 ? y - floor_shift(x, i) : y + floor_shift(x, i);
-
-    z += y >= 0 ? cordic_atan[i] : -cordic_atan[i];
-    x = wrap16(next_x);
-    y = wrap16(next_y);
-    z &= 8191;
-  }
-  *tau_units = (z % 2048) * 512 - (1L << 19);
-  magnitude = floor_shift(x, 3);
-  if (magnitude > 0) {
-    int exponent = 0;
-
-    while ((magnitude >> (exponent + 1)) != 0)
-      exponent++;
-    level = level_exp[exponent] + level_mant[(magnitude * 64 >> exponent) - 64];
-  }
-  e.tau = (double)*tau_units / PHASE_UNITS;
+  crz_loops_estimate(si, sq, &tau, &level);
+  e.tau = (double)tau / PHASE_UNITS;
   e.level_db = level / 80.0;
   return e;
 }
@@ -175,6 +124,38 @@ static void sample_window(crz_chan *chan, double scale, double tau, double ppm, 
     sum += offset;
   }
   *mean_offset = sum / PHASE_WINDOW_SAMPLES;
+}
+
+/* Float estimate of a sampled window, its angle taken against the mean offset of the samples */
+static estimate folded_window(crz_chan *chan, double scale, double tau, double ppm, int lanes,
+                              int ramp_clock, int ramp_codes, int ramp_total)
+{
+  double w[PHASE_WINDOW_SAMPLES];
+  double mean;
+  estimate fold;
+
+  sample_window(chan, scale, tau, ppm, lanes, ramp_clock, ramp_codes, ramp_total, w, &mean);
+  fold = float_window(w);
+  fold.tau = wrap_t(fold.tau - mean);
+  return fold;
+}
+
+/* Reference channel with count NRZ bits written at the sweep position */
+static crz_chan *open_channel(double snr_db, int lanes, uint64_t seed, int count,
+                              const uint8_t *nrz)
+{
+  crz_chan_param param;
+  crz_chan *chan;
+
+  crz_chan_default(&param);
+  param.snr_db = snr_db;
+  chan = crz_chan_new(&param, PHASE_TRACK_BITS, lanes, seed);
+  if (chan == NULL) {
+    printf("TEST FAILED: channel did not open\n");
+    return NULL;
+  }
+  crz_chan_write_ptr(chan, PHASE_POSITION, count, nrz, NULL);
+  return chan;
 }
 
 
@@ -358,8 +339,7 @@ static int loop_sweep(int points)
 
   for (build = 0; build < 2; build++) {
     int lanes = build == 0 ? 8 : 4;
-    crz_chan_param param;
-    crz_chan *chan;
+    crz_chan *chan = open_channel(CRZ_CHAN_SNR_OFF, lanes, 1, 600, nrz);
     double worst[LOOP_WINDOWS][2] = {{0.0, 0.0}};
     double worst_u = 0.0;
     double worst_freq = 0.0;
@@ -372,13 +352,8 @@ static int loop_sweep(int points)
     int g;
     int p;
 
-    crz_chan_default(&param);
-    chan = crz_chan_new(&param, PHASE_TRACK_BITS, lanes, 1);
-    if (chan == NULL) {
-      printf("TEST FAILED: channel did not open\n");
+    if (chan == NULL)
       return 1;
-    }
-    crz_chan_write_ptr(chan, PHASE_POSITION, 600, nrz, NULL);
     for (f = 0; f < 5; f++) {
       for (g = 0; g < 3; g++) {
         for (p = 0; p < points; p++) {
@@ -448,19 +423,12 @@ static int loop_statistics(int buckets, int repeats, double snr_db)
 
   for (build = 0; build < 2; build++) {
     int lanes = build == 0 ? 8 : 4;
-    crz_chan_param param;
-    crz_chan *chan;
+    crz_chan *chan = open_channel(snr_db, lanes, 7, 600, nrz);
     int g;
     int b;
 
-    crz_chan_default(&param);
-    param.snr_db = snr_db;
-    chan = crz_chan_new(&param, PHASE_TRACK_BITS, lanes, 7);
-    if (chan == NULL) {
-      printf("TEST FAILED: channel did not open\n");
+    if (chan == NULL)
       return 1;
-    }
-    crz_chan_write_ptr(chan, PHASE_POSITION, 600, nrz, NULL);
     for (g = 0; g < 3; g++) {
       for (b = 0; b < buckets; b++) {
         double sum = 0.0;
@@ -510,7 +478,7 @@ static int static_sweep(int points)
 {
   static const double gains_db[3] = {-6.0, 0.0, 6.0};
   static const int ramp_totals[4] = {16, 32, 48, 64};
-  crz_chan_param param;
+  const crz_chan_param *param;
   crz_chan *chan;
   uint8_t code[CRZ_SECTOR_BITS];
   uint8_t nrz[CRZ_SECTOR_BITS];
@@ -530,21 +498,18 @@ static int static_sweep(int points)
   int g;
 
   /* write a sector's preamble and gap on the reference channel, noise off */
-  crz_chan_default(&param);
-  chan = crz_chan_new(&param, PHASE_TRACK_BITS, 8, 1);
-  if (chan == NULL) {
-    printf("TEST FAILED: channel did not open\n");
-    return 1;
-  }
   memset(data, 0, sizeof(data));
   crz_model_sector_code_bits(data, code);
   crz_model_precode(code, CRZ_PREAMBLE_BITS, nrz);
-  crz_chan_write_ptr(chan, PHASE_POSITION, CRZ_PREAMBLE_BITS, nrz, NULL);
+  chan = open_channel(CRZ_CHAN_SNR_OFF, 8, 1, CRZ_PREAMBLE_BITS, nrz);
+  if (chan == NULL)
+    return 1;
+  param = crz_chan_get_param(chan);
 
   /* measure the lines of the 2T pattern at the zone gain */
-  zone_scale = param.adc_scale * pow(10.0, (PHASE_GAIN_ZONE - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
+  zone_scale = param->adc_scale * pow(10.0, (PHASE_GAIN_ZONE - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
   harmonics(chan, zone_scale, line);
-  printf("phase sweep: Lorentzian, Du %.1f, gain code %d, %d points per T\n", param.user_density,
+  printf("phase sweep: Lorentzian, Du %.1f, gain code %d, %d points per T\n", param->user_density,
          PHASE_GAIN_ZONE, points);
   printf("phase sweep: fundamental %.3f LSB, third harmonic %.4f (%.2f %%), fifth %.5f\n",
          line[0], line[1], 100.0 * line[1] / line[0], line[2]);
@@ -561,13 +526,9 @@ static int static_sweep(int points)
     double tau = -0.5 + (double)p / points;
     double w[PHASE_WINDOW_SAMPLES];
     double mean;
-    estimate fold;
+    estimate fold = folded_window(chan, zone_scale, tau, 0.0, 8, 0, 0, 0);
     estimate exact[3];
-    long units;
 
-    sample_window(chan, zone_scale, tau, 0.0, 8, 0, 0, 0, w, &mean);
-    fold = float_window(w);
-    fold.tau = wrap_t(fold.tau - mean);
     fold.level_db -= 20.0 * log10(line[0]);
     if (fabs(fold.tau) > fabs(worst_fold))
       worst_fold = fold.tau;
@@ -578,7 +539,7 @@ static int static_sweep(int points)
       double reference = 20.0 * log10(16.0 * 1.6467602581 * line[0] * scale / zone_scale);
 
       sample_window(chan, scale, tau, 0.0, 8, 0, 0, 0, w, &mean);
-      exact[g] = exact_window(w, &units);
+      exact[g] = exact_window(w);
       exact[g].tau = wrap_t(exact[g].tau - mean);
       exact[g].level_db -= reference;
       level_mean[g] += exact[g].level_db / (points + 1);
@@ -608,13 +569,8 @@ static int static_sweep(int points)
     int sign;
 
     for (sign = -1; sign <= 1; sign += 2) {
-      double w[PHASE_WINDOW_SAMPLES];
-      double mean;
-      estimate fold;
+      estimate fold = folded_window(chan, zone_scale, tau, sign * 1000.0, 8, 0, 0, 0);
 
-      sample_window(chan, zone_scale, tau, sign * 1000.0, 8, 0, 0, 0, w, &mean);
-      fold = float_window(w);
-      fold.tau = wrap_t(fold.tau - mean);
       if (fabs(fold.tau) > fabs(worst_drift))
         worst_drift = fold.tau;
     }
@@ -638,13 +594,8 @@ static int static_sweep(int points)
 
         for (p = 0; p <= points; p++) {
           double tau = -0.5 + (double)p / points;
-          double w[PHASE_WINDOW_SAMPLES];
-          double mean;
-          estimate fold;
+          estimate fold = folded_window(chan, zone_scale, tau, 0.0, lanes, c, step, ramp_totals[t]);
 
-          sample_window(chan, zone_scale, tau, 0.0, lanes, c, step, ramp_totals[t], w, &mean);
-          fold = float_window(w);
-          fold.tau = wrap_t(fold.tau - mean);
           if (fabs(fold.tau) > fabs(worst)) {
             worst = fold.tau;
             worst_at = tau;

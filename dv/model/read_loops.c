@@ -268,6 +268,11 @@ static void cordic(long sum_i, long sum_q, int32_t *tau, int32_t *level)
   *level = magnitude_level(shift_down(x, 3));
 }
 
+void crz_loops_estimate(long sum_i, long sum_q, int32_t *tau, int32_t *level)
+{
+  cordic(sum_i, sum_q, tau, level);
+}
+
 typedef struct {
   long sum_i;
   long sum_q;
