@@ -115,7 +115,8 @@ def build_model(log_path, name="read_acq_sweep"):
     out.parent.mkdir(parents=True, exist_ok=True)
     root = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
                           text=True).stdout.strip()
-    sources = [f"dv/model/{name}.c"] + run_tests.read_list(ROOT / "dv/model/read_model.f")
+    sources = [f"dv/model/{name}.c", "dv/model/read_closed.c"]
+    sources += run_tests.read_list(ROOT / "dv/model/read_model.f")
     cmd = (["gcc", "-O2", f"-I{root}/include/vltstd", "-ffunction-sections",
             "-Wl,--gc-sections"] + sources + ["-lm", "-o", str(out)])
     with open(log_path, "w") as log:

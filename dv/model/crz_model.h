@@ -276,6 +276,31 @@ int crz_chan_check_snr(int seed);
 int crz_chan_check_afe(int seed);
 int crz_chan_check_medium(int seed);
 
+/*
+ * Closed read of a written sector (read_closed.c), in which the live model drives the AFE's codes
+ * and reads its adc. The caller sets lanes, the clock at which the gate opens (start), the gate
+ * clocks with adc valid and an instant array of capacity samples. The instant of each adc sample
+ * from the gate on is kept there, and samples counts them.
+ */
+typedef struct {
+  int lanes;
+  long start;
+  long valid_clocks;
+  double *instant;
+  long capacity;
+  long samples;
+  crz_chan *chan;
+  crz_live *live;
+  int8_t pipe[2][CRZ_MAX_LANES];
+} crz_closed_read;
+
+/* Write the sector at position and start the read with its first preamble sample at tau0 */
+int crz_closed_open(crz_closed_read *read, const crz_chan_param *param, int track_bits,
+                    uint64_t seed, int position, const uint8_t *nrz, int lead, double tau0);
+void crz_closed_clock(crz_closed_read *read, const crz_live_cfg *cfg, long clock,
+                      crz_live_output *out);
+void crz_closed_close(crz_closed_read *read);
+
 #ifdef __cplusplus
 }
 #endif

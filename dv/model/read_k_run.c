@@ -112,13 +112,11 @@ static int read_sector(const run_setup *setup, const crz_live_bank *zone_bank, r
   static long block_count[RUN_BLOCKS + 2];
   int lanes = setup->lanes;
   int gate_clocks = (CRZ_SECTOR_BITS + lanes - 1) / lanes + RUN_LEAD + 40;
-  long preamble_sample = (long)(RUN_START + RUN_LEAD - 2) * lanes;
-  int8_t pipe[2][CRZ_MAX_LANES];
+  crz_closed_read read = {.lanes = lanes, .start = RUN_START, .valid_clocks = gate_clocks - 40,
+                          .instant = instant, .capacity = RUN_SAMPLES};
   crz_live_bank bank = *zone_bank;
   crz_chan_param param;
   crz_live_cfg cfg;
-  crz_chan *chan;
-  crz_live *live;
   crz_rng rng;
   double tau0;
   double sum = 0.0;
@@ -150,16 +148,9 @@ static int read_sector(const run_setup *setup, const crz_live_bank *zone_bank, r
   param.snr_db = setup->snr;
   param.ppm = setup->ppm;
   param.gain_error_db = RUN_GAIN_ERROR_DB;
-  param.read_offset = tau0 - preamble_sample * setup->ppm * 1e-6;
-  chan = crz_chan_new(&param, RUN_TRACK_BITS, lanes, setup->seed);
-  live = crz_live_new(lanes);
-  if (chan == NULL || live == NULL) {
-    crz_chan_free(chan);
-    crz_live_free(live);
+  if (crz_closed_open(&read, &param, RUN_TRACK_BITS, setup->seed, RUN_POSITION, nrz, RUN_LEAD,
+                      tau0) != 0)
     return -1;
-  }
-  crz_chan_write_ptr(chan, RUN_POSITION, CRZ_SECTOR_BITS, nrz, NULL);
-  crz_chan_read_begin_ptr(chan, RUN_POSITION - preamble_sample);
 
   /* set the loop shifts of the run */
   bank.kp_acq_shift = bank.kp_trk_shift = (uint8_t)setup->kp;
@@ -169,24 +160,14 @@ static int read_sector(const run_setup *setup, const crz_live_bank *zone_bank, r
   memset(&cfg, 0, sizeof(cfg));
   cfg.bank[0] = bank;
   cfg.bank[1] = bank;
-  memset(pipe, 0, sizeof(pipe));
   memset(have_dec, 0, sizeof(have_dec));
 
   /* clock the model and the AFE, keeping instants by adc sample and decisions by dec sample */
   for (clock = 0; clock < RUN_START + gate_clocks; clock++) {
-    crz_live_input in;
     crz_live_output out;
-    int8_t adc[CRZ_MAX_LANES];
     long gate = clock - RUN_START;
 
-    memset(&in, 0, sizeof(in));
-    in.rst_n = clock >= 3;
-    in.valid = gate >= 0 && gate < gate_clocks - 40;
-    in.tag.start = gate == 0;
-    for (i = 0; i < lanes; i++)
-      in.adc[i] = in.valid ? pipe[0][i] : 0;
-    crz_live_step(live, &cfg, &in, &out);
-
+    crz_closed_clock(&read, &cfg, clock, &out);
     if (out.dec.valid && out.dec.tag.start)
       dec_start = clock;
 
@@ -202,17 +183,8 @@ static int read_sector(const run_setup *setup, const crz_live_bank *zone_bank, r
         have_dec[k] = 1;
       }
     }
-
-    crz_chan_clock_ptr(chan, out.gain_code, out.phase_code, NULL, adc);
-    memcpy(pipe[0], pipe[1], sizeof(pipe[0]));
-    memcpy(pipe[1], adc, sizeof(pipe[1]));
-    if (gate + 2 >= 0 && (gate + 3) * lanes <= RUN_SAMPLES)
-      for (i = 0; i < lanes; i++)
-        instant[(gate + 2) * lanes + i] =
-            crz_chan_instant_ptr(chan, crz_chan_samples_ptr(chan) - lanes + i);
   }
-  crz_chan_free(chan);
-  crz_live_free(live);
+  crz_closed_close(&read);
 
   /* mean and jitter over the data field */
   memset(profile, 0, sizeof(profile));

@@ -36,16 +36,14 @@ static int read_sector(int lanes, double ppm, const crz_live_bank *bank, uint64_
   static uint32_t words[CRZ_SECTOR_WORDS];
   static double instant[(CRZ_SECTOR_BITS / 4 + 64) * 4];
   int gate_clocks = (CRZ_SECTOR_BITS + lanes - 1) / lanes + gate_lead + 4;
-  long preamble_sample = (long)(SLIP_START + gate_lead - 2) * lanes;
   long reference = (long)gate_lead * lanes + CRZ_PREAMBLE_BITS - 1;
-  int8_t pipe[2][CRZ_MAX_LANES];
+  crz_closed_read read = {.lanes = lanes, .start = SLIP_START, .valid_clocks = gate_clocks,
+                          .instant = instant, .capacity = (long)gate_clocks * lanes};
   crz_chan_param param;
   crz_live_cfg cfg;
-  crz_chan *chan;
-  crz_live *live;
   crz_rng rng;
   double tau0;
-  long samples = 0;
+  long samples;
   long clock;
   long k;
   int i;
@@ -61,48 +59,21 @@ static int read_sector(int lanes, double ppm, const crz_live_bank *bank, uint64_
   param.user_density = SLIP_USER_DENSITY;
   param.snr_db = SLIP_SNR;
   param.ppm = ppm;
-  param.read_offset = tau0 - preamble_sample * ppm * 1e-6;
-  chan = crz_chan_new(&param, SLIP_TRACK_BITS, lanes, seed);
-  live = crz_live_new(lanes);
-  if (chan == NULL || live == NULL) {
-    crz_chan_free(chan);
-    crz_live_free(live);
+  if (crz_closed_open(&read, &param, SLIP_TRACK_BITS, seed, SLIP_POSITION, nrz, gate_lead,
+                      tau0) != 0)
     return -1;
-  }
-  crz_chan_write_ptr(chan, SLIP_POSITION, CRZ_SECTOR_BITS, nrz, NULL);
-  crz_chan_read_begin_ptr(chan, SLIP_POSITION - preamble_sample);
   memset(&cfg, 0, sizeof(cfg));
   cfg.bank[0] = *bank;
   cfg.bank[1] = *bank;
-  memset(pipe, 0, sizeof(pipe));
 
-  /* clock the model and the AFE: a code visible in clock n reaches adc in clock n + 4 */
+  /* clock the model and the AFE over the sector */
   for (clock = 0; clock < SLIP_START + gate_clocks; clock++) {
-    crz_live_input in;
     crz_live_output out;
-    int8_t adc[CRZ_MAX_LANES];
-    long gate = clock - SLIP_START;
 
-    memset(&in, 0, sizeof(in));
-    in.rst_n = clock >= 3;
-    in.valid = gate >= 0;
-    in.tag.start = gate == 0;
-    for (i = 0; i < lanes; i++)
-      in.adc[i] = in.valid ? pipe[0][i] : 0;
-    crz_live_step(live, &cfg, &in, &out);
-
-    crz_chan_clock_ptr(chan, out.gain_code, out.phase_code, NULL, adc);
-    memcpy(pipe[0], pipe[1], sizeof(pipe[0]));
-    memcpy(pipe[1], adc, sizeof(pipe[1]));
-    if (gate + 2 >= 0 && gate + 2 < gate_clocks) {
-      for (i = 0; i < lanes; i++)
-        instant[(gate + 2) * lanes + i] =
-            crz_chan_instant_ptr(chan, crz_chan_samples_ptr(chan) - lanes + i);
-      samples = (gate + 3) * lanes;
-    }
+    crz_closed_clock(&read, &cfg, clock, &out);
   }
-  crz_chan_free(chan);
-  crz_live_free(live);
+  samples = read.samples;
+  crz_closed_close(&read);
 
   /* lock at the end of the preamble */
   memset(result, 0, sizeof(*result));
