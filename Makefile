@@ -12,18 +12,41 @@ CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
 
+# Split the CPU time of make ci by target, from the bash times of the targets and the test
+# runner's line. A target without a time is named and left out of the split.
+CI_CPU_AWK := $$1 == "tests:" { for (i = 2; i < NF; i++) { if ($$i == "builds") builds = $$(i + 1); \
+	  if ($$i == "seeds") seeds = $$(i + 1) }; next } \
+	NF == 3 && $$2 ~ /^[0-9.]+$$/ && $$3 ~ /^[0-9.]+$$/ { cpu[$$1] = $$2 + $$3; user += $$2; sys += $$3; \
+	  list = list sprintf(", %s %.0f s", $$1, $$2 + $$3); next } \
+	{ missing = missing " " $$1 } \
+	END { print "cpu:" substr(list, 2); \
+	  printf "cpu: %.0f s in %s (%.0f s user, %.0f s system)\n", user + sys, \
+	    missing == "" ? "all" : "the targets measured", user, sys; \
+	  if (missing != "" || builds == "" || seeds == "") \
+	    print "cpu: no split by target, not measured:" missing (builds == "" ? " test runner line" : ""); \
+	  else printf "cpu: test builds %.0f s, seeds %.0f s, planted faults %.0f s, other targets %.0f s\n", \
+	    builds, seeds, cpu["mutants"], user + sys - builds - seeds - cpu["mutants"] }
+
 # Run every CI target and add up the counts. Elaboration and proofs are single-threaded, so they
-# run beside the simulation targets.
+# run beside the simulation targets. Each target runs under the bash time keyword, which gives
+# the user and system time of all the processes that it waits for.
 ci:
-	@$(MAKE) --no-print-directory elab > $(BUILD_DIR)/ci_elab.log 2>&1 & elab_pid=$$!; \
-	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal_pid=$$!; \
+	@TIMEFORMAT='%U %S'; \
+	{ time $(MAKE) --no-print-directory elab > $(BUILD_DIR)/ci_elab.log 2>&1; } \
+	  2> $(BUILD_DIR)/ci_elab.cpu & elab_pid=$$!; \
+	{ time $(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1; } \
+	  2> $(BUILD_DIR)/ci_formal.cpu & formal_pid=$$!; \
 	for t in lint test coverage mutants; do \
 	  echo "== make $$t"; \
-	  $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; \
+	  { time $(MAKE) --no-print-directory $$t 2>&1 | tee $(BUILD_DIR)/ci_$$t.log; } \
+	    2> $(BUILD_DIR)/ci_$$t.cpu; \
 	done; \
 	wait $$elab_pid; wait $$formal_pid; \
 	echo "== make elab"; cat $(BUILD_DIR)/ci_elab.log; \
 	echo "== make formal"; cat $(BUILD_DIR)/ci_formal.log; \
+	{ for t in $(CI_TARGETS); do echo "$$t $$(tail -n 1 $(BUILD_DIR)/ci_$$t.cpu 2> /dev/null)"; done; \
+	  grep -E '^tests: .* builds [0-9]+ CPU s' $(BUILD_DIR)/ci_test.log | tail -n 1; } \
+	  | awk '$(CI_CPU_AWK)'; \
 	pass=0; fail=0; \
 	for t in $(CI_TARGETS); do \
 	  line=$$(grep -E '[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci_$$t.log | tail -n 1); \

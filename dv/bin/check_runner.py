@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 """Test runner self-check"""
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 import tempfile
 
 HERE = pathlib.Path(__file__).resolve().parent
+CPU_LINE = re.compile(r"^tests: \d+ s wall, builds \d+ CPU s \(top level \d+\), seeds \d+ CPU s "
+                      r"\(top level \d+\), runner \d+ CPU s$", re.M)
 
 FAKE_VERILATOR = r"""#!/bin/bash
 while [ $# -gt 0 ]; do
@@ -97,6 +100,8 @@ def main():
             make_tree(root, tests, known)
             got, output = run(root, path, args)
             missing = [line for line in expected if line not in output]
+            if not CPU_LINE.search(output):
+                missing.append("tests: ... CPU s line")
             good = got == code and not missing
             print(f"runner: {name}: {'ok' if good else 'FAILED'}", flush=True)
             if not good:

@@ -6,6 +6,7 @@ import json
 import os
 import pathlib
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -134,6 +135,7 @@ class Runner:
         self.stopped = False
         self.results = {}
         self.measured = {}
+        self.spent = {"build": 0.0, "top build": 0.0, "seed": 0.0, "top seed": 0.0}
         self.env = dict(os.environ)
         cache = shutil.which("ccache")
         if cache and not opts.no_cache:
@@ -265,6 +267,8 @@ class Runner:
             if job.top:
                 self.running_top_builds -= 1
             self.measured[(str(job.test.relative_to(ROOT)), "build")] = cpu
+            self.spent["build"] += cpu
+            self.spent["top build"] += cpu if job.top else 0.0
             for test in job.tests:
                 self.results[test]["build"] = (ok, binary, log_path)
             for run in job.waiting:
@@ -313,6 +317,8 @@ class Runner:
                   f"({'pass' if ok else 'fail'}, {wall:.0f} s)", flush=True)
         with self.lock:
             self.measured[(str(job.test.relative_to(ROOT)), f"seed {job.seed}")] = cpu
+            self.spent["seed"] += cpu
+            self.spent["top seed"] += cpu if job.test.parent.name == "top" else 0.0
             self.results[job.test]["done"][job.seed] = (ok, wall, cpu)
             if code is None:
                 self.results[job.test]["timed_out"].append(job.seed)
@@ -443,8 +449,13 @@ def main():
         costs = load_costs()
         costs.update(runner.measured)
         save_costs(costs)
-    cpu = sum(runner.measured.values())
-    print(f"tests: {time.time() - start:.0f} s wall, {cpu / 60:.1f} CPU minutes")
+
+    # Give the CPU time of the builds and seeds from their rusage, and the runner's own
+    spent = runner.spent
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    print(f"tests: {time.time() - start:.0f} s wall, builds {spent['build']:.0f} CPU s (top level "
+          f"{spent['top build']:.0f}), seeds {spent['seed']:.0f} CPU s (top level "
+          f"{spent['top seed']:.0f}), runner {own.ru_utime + own.ru_stime:.0f} CPU s")
     if opts.build_only:
         print(f"{passed} built, {failed} failed to build")
         return 1 if failed else 0

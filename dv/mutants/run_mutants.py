@@ -4,6 +4,7 @@ import concurrent.futures
 import os
 import re
 import pathlib
+import resource
 import shutil
 import signal
 import subprocess
@@ -19,6 +20,7 @@ ROOT = run_tests.ROOT
 HERE = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
 TIMEOUT = 1200
+RUNNER_CPU = re.compile(r"^tests: .*builds (\d+) CPU s .*seeds (\d+) CPU s", re.M)
 
 
 def read_rows(name):
@@ -92,6 +94,8 @@ LISTED_FAILURES = run_tests.read_list(ROOT / "dv" / "known_failures.txt")
 COVERAGE_TESTS = ""
 COSTS = run_tests.load_costs()
 KILLERS = {}
+RAN = set()
+SPLITS = {}
 
 
 def last_killer(row):
@@ -127,8 +131,12 @@ def run_one(row):
     # Share the compiler cache of the main tree, so only the changed C++ is compiled again
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    RAN.add(row["id"])
     code, expired, output, usage = run_test(copy, row["test"], env, last_killer(row))
     cpu = usage.ru_utime + usage.ru_stime
+    split = RUNNER_CPU.search(output)
+    if split:
+        SPLITS[row["id"]] = (float(split.group(1)), float(split.group(2)))
     if expired:
         return row, "wall-clock time-out", cpu
     if "(build," in output:
@@ -172,7 +180,6 @@ def main():
 
     start = time.time()
     measured = {}
-    total_cpu = 0.0
     passed = failed = known = proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         # Take a row proved equivalent from its proof, which make formal runs
@@ -182,7 +189,6 @@ def main():
             return run_one(row)
 
         for row, outcome, cpu in pool.map(judge, selected):
-            total_cpu += cpu
             if row["id"] not in equivalent:
                 measured[(f"dv/mutants/{row['id']}", "mutant")] = cpu
             if row["id"] in KILLERS:
@@ -203,12 +209,24 @@ def main():
                 known += 1
             else:
                 failed += 1
+
+    # Split the CPU time into the test builds and seeds of the copies and the rest
+    builds = sum(split[0] for split in SPLITS.values())
+    seeds = sum(split[1] for split in SPLITS.values())
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    total = own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+    unsplit = len(RAN - set(SPLITS))
     if "--record-costs" in sys.argv:
         kept = {key: value for key, value in run_tests.load_costs().items()
                 if not (key[1].startswith("killed by ") and key[0] in
                         {f"dv/mutants/{row_id}" for row_id in KILLERS})}
         run_tests.save_costs({**kept, **measured})
-    print(f"mutants: {time.time() - start:.0f} s wall, {total_cpu / 60:.1f} CPU minutes")
+    print(f"mutants: {time.time() - start:.0f} s wall, builds {builds:.0f} CPU s, seeds "
+          f"{seeds:.0f} CPU s, copies and runners {total - builds - seeds:.0f} CPU s")
+    if unsplit:
+        print(f"mutants: {unsplit} rows ran without a CPU split from their runner, so their "
+              "builds and seeds count as copies and runners")
     print(f"mutants: {proved} proved equivalent, listed in dv/mutants/equivalent.tsv")
     print(f"mutants: {known} known survivors listed in dv/mutants/known_survivors.tsv")
     print(f"mutants: {passed} passed, {failed} failed")
