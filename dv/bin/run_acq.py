@@ -109,7 +109,7 @@ def run_sweep(args, label, sweep, lanes, log_path):
     return (rows, slips, pairs), problems
 
 
-def build_model(log_path, name="read_acq_sweep"):
+def build_model(log_path, name):
     """Compile a model sweep with the read model files that the tests compile."""
     out = ROOT / "build" / "acq_model" / name
     out.parent.mkdir(parents=True, exist_ok=True)
@@ -124,6 +124,23 @@ def build_model(log_path, name="read_acq_sweep"):
     return ok and os.access(out, os.X_OK), out
 
 
+def build_step(label, name, what):
+    """Build a model program for a sweep, or print the failure as the sweep's count."""
+    log_path = ROOT / "build" / f"{label}_build.log"
+    print(f"{label}: building {what}", flush=True)
+    ok, binary = build_model(log_path, name)
+    if not ok:
+        print(f"{label}: build failed (see {log_path.relative_to(ROOT)})")
+        print(f"{label}: 0 passed, 1 failed")
+    return binary if ok else None
+
+
+def finish(label, log_path, passed, failed):
+    print(f"{label}: rows of every sector in {log_path.relative_to(ROOT)}")
+    print(f"{label}: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def sweep_model(lanes, sweep, seed, binary):
     log_path = ROOT / "build" / f"acq_model_{lanes}.log"
     log_path.write_text("")
@@ -135,11 +152,8 @@ def sweep_model(lanes, sweep, seed, binary):
 def phase_sweep(points, repeats, lead):
     """Noise-free phase sweep of the estimator, then the closed acquisition with noise."""
     log_path = ROOT / "build" / "acq_phase.log"
-    print("acq_phase: building the phase sweep", flush=True)
-    ok, binary = build_model(ROOT / "build" / "acq_phase_build.log", "read_acq_phase")
-    if not ok:
-        print("acq_phase: build failed (see build/acq_phase_build.log)")
-        print("acq_phase: 0 passed, 1 failed")
+    binary = build_step("acq_phase", "read_acq_phase", "the phase sweep")
+    if not binary:
         return 1
 
     # Echo everything but the per-sector rows, which stay in the log
@@ -154,9 +168,7 @@ def phase_sweep(points, repeats, lead):
             passed |= line.strip() == "TEST PASSED"
         proc.wait()
     failed = proc.returncode != 0 or not passed
-    print(f"acq_phase: rows of every sector in {log_path.relative_to(ROOT)}")
-    print(f"acq_phase: {0 if failed else 1} passed, {1 if failed else 0} failed")
-    return 1 if failed else 0
+    return finish("acq_phase", log_path, int(not failed), int(failed))
 
 
 K_RUN_CASES = [(8, -1000, "k", 23), (8, 1000, "k", 23), (8, -1000, "k", 300),
@@ -167,11 +179,8 @@ K_RUN_CASES = [(8, -1000, "k", 23), (8, 1000, "k", 23), (8, -1000, "k", 300),
 def k_run_sweep(sectors, seed):
     """Jitter of cold-started sectors whose data field repeats the longest k run."""
     log_path = ROOT / "build" / "acq_k_run.log"
-    print("acq_k_run: building the k-run reads", flush=True)
-    ok, binary = build_model(ROOT / "build" / "acq_k_run_build.log", "read_k_run")
-    if not ok:
-        print("acq_k_run: build failed (see build/acq_k_run_build.log)")
-        print("acq_k_run: 0 passed, 1 failed")
+    binary = build_step("acq_k_run", "read_k_run", "the k-run reads")
+    if not binary:
         return 1
 
     # Run each case and judge every sector of it against the jitter target
@@ -195,19 +204,14 @@ def k_run_sweep(sectors, seed):
                       f"{len(rows)} sectors at or over 3 % T RMS", flush=True)
             else:
                 passed += 1
-    print(f"acq_k_run: rows of every sector in {log_path.relative_to(ROOT)}")
-    print(f"acq_k_run: {passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return finish("acq_k_run", log_path, passed, failed)
 
 
 def gain_settle(sectors, seed):
     """Gain code over back-to-back sectors against its zero-forcing level, LMS on and off."""
     log_path = ROOT / "build" / "gain_settle.log"
-    print("gain_settle: building the back-to-back reads", flush=True)
-    ok, binary = build_model(ROOT / "build" / "gain_settle_build.log", "read_gain_settle")
-    if not ok:
-        print("gain_settle: build failed (see build/gain_settle_build.log)")
-        print("gain_settle: 0 passed, 1 failed")
+    binary = build_step("gain_settle", "read_gain_settle", "the back-to-back reads")
+    if not binary:
         return 1
 
     # Run each build with the LMS on and off and judge the drift as lms_long_run does
@@ -231,9 +235,7 @@ def gain_settle(sectors, seed):
                           flush=True)
                 else:
                     passed += 1
-    print(f"gain_settle: rows of every sector in {log_path.relative_to(ROOT)}")
-    print(f"gain_settle: {passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return finish("gain_settle", log_path, passed, failed)
 
 
 def summary(result):
@@ -309,12 +311,8 @@ def main():
     # Build the model sweep once for both builds
     model_binary = None
     if opts.model:
-        log_path = ROOT / "build" / "acq_model_build.log"
-        print("acq: building the model sweep", flush=True)
-        ok, model_binary = build_model(log_path)
-        if not ok:
-            print(f"acq: model sweep build failed (see {log_path.relative_to(ROOT)})")
-            print("acq: 0 passed, 1 failed")
+        model_binary = build_step("acq", "read_acq_sweep", "the model sweep")
+        if not model_binary:
             return 1
 
     all_rows = []

@@ -42,11 +42,8 @@ def main():
     opts = parser.parse_args()
 
     # Build the model binary with the read model files that the tests compile
-    print("slips: building the model", flush=True)
-    ok, binary = run_acq.build_model(ROOT / "build" / "slips_build.log", "read_slips")
-    if not ok:
-        print("slips: build failed (see build/slips_build.log)")
-        print("slips: 0 passed, 1 failed")
+    binary = run_acq.build_step("slips", "read_slips", "the model")
+    if not binary:
         return 1
 
     # Cut every build and offset into slices and run two of them at a time
@@ -90,10 +87,8 @@ def main():
                   f"drift {row[5]} T")
     for problem in problems:
         print(f"slips: {problem}")
-    print(f"slips: rows of every sector in {log_path.relative_to(ROOT)}")
     failed = bool(problems) or total_slips > 0
-    print(f"slips: {0 if failed else 1} passed, {1 if failed else 0} failed")
-    return 1 if failed else 0
+    return run_acq.finish("slips", log_path, int(not failed), int(failed))
 
 
 if __name__ == "__main__":
