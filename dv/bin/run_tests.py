@@ -2,7 +2,6 @@
 """Build and run the self-checking simulation tests."""
 import argparse
 import hashlib
-import json
 import os
 import pathlib
 import re
@@ -93,10 +92,11 @@ def save_costs(costs):
     COSTS.write_text("\n".join(lines) + "\n")
 
 
-def execute(cmd, log, timeout, env=None):
-    """Run one command and return its exit code, wall seconds and CPU seconds."""
+def execute(cmd, log, timeout, env=None, cwd=ROOT):
+    """Run one command and return its exit code (None on a time-out), wall seconds and CPU
+    seconds."""
     start = time.time()
-    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=env,
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env,
                             start_new_session=True)
     timer = threading.Timer(timeout, lambda: os.killpg(proc.pid, signal.SIGKILL))
     timer.start()

@@ -6,10 +6,7 @@ import re
 import pathlib
 import resource
 import shutil
-import signal
-import subprocess
 import sys
-import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "bin"))
@@ -79,15 +76,8 @@ def run_test(copy, pattern, env, killer):
 
     log_path = copy / "mutant.log"
     with open(log_path, "wb") as log:
-        proc = subprocess.Popen(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                start_new_session=True)
-        timer = threading.Timer(TIMEOUT, lambda: os.killpg(proc.pid, signal.SIGKILL))
-        timer.start()
-        _, status, usage = os.wait4(proc.pid, 0)
-        proc.returncode = os.waitstatus_to_exitcode(status)
-        expired = not timer.is_alive()
-        timer.cancel()
-    return proc.returncode, expired, log_path.read_text(errors="replace"), usage
+        code, _, cpu = run_tests.execute(cmd, log, TIMEOUT, env, cwd=copy)
+    return code, log_path.read_text(errors="replace"), cpu
 
 
 LISTED_FAILURES = run_tests.read_list(ROOT / "dv" / "known_failures.txt")
@@ -132,12 +122,11 @@ def run_one(row):
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     RAN.add(row["id"])
-    code, expired, output, usage = run_test(copy, row["test"], env, last_killer(row))
-    cpu = usage.ru_utime + usage.ru_stime
+    code, output, cpu = run_test(copy, row["test"], env, last_killer(row))
     split = RUNNER_CPU.search(output)
     if split:
         SPLITS[row["id"]] = (float(split.group(1)), float(split.group(2)))
-    if expired:
+    if code is None:
         return row, "wall-clock time-out", cpu
     if "(build," in output:
         return row, "does not build", cpu
