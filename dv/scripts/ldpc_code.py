@@ -172,7 +172,7 @@ def edge_table(shift):
     return edges
 
 
-def sv_list(values, per_line=16, indent="      "):
+def value_list(values, per_line=16, indent="      "):
     text = [", ".join(str(v) for v in values[i:i + per_line])
             for i in range(0, len(values), per_line)]
     return (",\n" + indent).join(text)
@@ -209,31 +209,31 @@ def write_package(shift, edges, path):
     lines.append(f"  localparam int unsigned LDPC_MAX_DEGREE = {max(degree)};")
     lines.append("")
     lines.append("  // Layer schedule: base row, first edge and edge count of each layer")
-    lines.append(f"  localparam int unsigned LDPC_LAYER_ROW[LDPC_LAYERS] = '{{{sv_list(SCHEDULE)}}};")
-    lines.append(f"  localparam int unsigned LDPC_LAYER_FIRST[LDPC_LAYERS] = '{{{sv_list(first)}}};")
-    lines.append(f"  localparam int unsigned LDPC_LAYER_DEGREE[LDPC_LAYERS] = '{{{sv_list(degree)}}};")
+    lines.append(f"  localparam int unsigned LDPC_LAYER_ROW[LDPC_LAYERS] = '{{{value_list(SCHEDULE)}}};")
+    lines.append(f"  localparam int unsigned LDPC_LAYER_FIRST[LDPC_LAYERS] = '{{{value_list(first)}}};")
+    lines.append(f"  localparam int unsigned LDPC_LAYER_DEGREE[LDPC_LAYERS] = '{{{value_list(degree)}}};")
     lines.append("")
     lines.append("  // Edges in schedule order")
     for name, values in (("LDPC_EDGE_ROW", [e[0] for e in edges]),
                          ("LDPC_EDGE_COL", [e[1] for e in edges]),
                          ("LDPC_EDGE_SHIFT", [e[2] for e in edges])):
         lines.append(f"  localparam int unsigned {name}[LDPC_EDGES] = '{{")
-        lines.append("      " + sv_list(values))
+        lines.append("      " + value_list(values))
         lines.append("  };")
     lines.append("")
     lines.append("  // Other rows of each edge's column (-1 for none) and their shift relative to the edge")
     lines.append("  localparam int LDPC_EDGE_OTHER_ROW[LDPC_EDGES][2] = '{")
-    lines.append("      " + sv_list([f"'{{{a}, {b}}}" for a, b in other_row], 8))
+    lines.append("      " + value_list([f"'{{{a}, {b}}}" for a, b in other_row], 8))
     lines.append("  };")
     lines.append("  localparam int unsigned LDPC_EDGE_OTHER_SHIFT[LDPC_EDGES][2] = '{")
-    lines.append("      " + sv_list([f"'{{{a}, {b}}}" for a, b in other_shift], 8))
+    lines.append("      " + value_list([f"'{{{a}, {b}}}" for a, b in other_shift], 8))
     lines.append("  };")
     lines.append("")
     lines.append("  // Circulant shift of every block, -1 for a zero block")
     lines.append("  localparam int LDPC_SHIFT[crz_pkg::LDPC_ROWS][crz_pkg::LDPC_COLS] = '{")
     rows = []
     for r in range(ROWS):
-        rows.append("      '{\n          " + sv_list(shift[r], 16, "          ") + "\n      }")
+        rows.append("      '{\n          " + value_list(shift[r], 16, "          ") + "\n      }")
     lines.append(",\n".join(rows))
     lines.append("  };")
     lines.append("  // verilog_format: on")
@@ -241,12 +241,6 @@ def write_package(shift, edges, path):
     lines.append("")
     lines.append("endpackage")
     path.write_text("\n".join(lines) + "\n")
-
-
-def c_list(values, per_line=16, indent="    "):
-    text = [", ".join(str(v) for v in values[i:i + per_line])
-            for i in range(0, len(values), per_line)]
-    return (",\n" + indent).join(text)
 
 
 def write_header(shift, edges, path):
@@ -267,20 +261,20 @@ def write_header(shift, edges, path):
     lines.append("")
     lines.append("/* Base rows in layer schedule order */")
     lines.append("static const uint8_t crz_ldpc_layer_row[CRZ_LDPC_ROWS] = {")
-    lines.append("    " + c_list(SCHEDULE))
+    lines.append("    " + value_list(SCHEDULE, 16, "    "))
     lines.append("};")
     lines.append("")
     lines.append("/* Edges in schedule order: base row, block column and shift */")
     for name, index in (("crz_ldpc_edge_row", 0), ("crz_ldpc_edge_col", 1),
                         ("crz_ldpc_edge_shift", 2)):
         lines.append(f"static const uint16_t {name}[CRZ_LDPC_EDGES] = {{")
-        lines.append("    " + c_list([e[index] for e in edges]))
+        lines.append("    " + value_list([e[index] for e in edges], 16, "    "))
         lines.append("};")
     lines.append("")
     lines.append("/* Circulant shift of every block, -1 for a zero block */")
     lines.append("static const int16_t crz_ldpc_shift[CRZ_LDPC_ROWS][CRZ_LDPC_COLS] = {")
     for r in range(ROWS):
-        lines.append("    {" + c_list(shift[r], 16, "     ") + "},")
+        lines.append("    {" + value_list(shift[r], 16, "     ") + "},")
     lines.append("};")
     lines.append("")
     lines.append("#endif")
