@@ -135,6 +135,17 @@ def build_step(label, name, what):
     return binary if ok else None
 
 
+def run_case(binary, args, log, row_prefix, summary):
+    """Run one case of a model sweep and return its exit code, rows and last summary line."""
+    done = subprocess.run([str(binary), *map(str, args)], cwd=ROOT, capture_output=True,
+                          text=True)
+    log.write(done.stdout)
+    lines = done.stdout.splitlines()
+    totals = [line for line in lines if re.match(summary, line)]
+    return (done.returncode, [line for line in lines if line.startswith(row_prefix)],
+            totals[-1] if totals else None)
+
+
 def finish(label, log_path, passed, failed):
     print(f"{label}: rows of every sector in {log_path.relative_to(ROOT)}")
     print(f"{label}: {passed} passed, {failed} failed")
@@ -187,18 +198,13 @@ def k_run_sweep(sectors, seed):
     passed = failed = 0
     with open(log_path, "w") as log:
         for lanes, ppm, data, snr in K_RUN_CASES:
-            done = subprocess.run([str(binary), str(lanes), str(ppm), data, str(snr), "1", "6",
-                                   str(sectors), str(seed)], cwd=ROOT, capture_output=True,
-                                  text=True)
-            log.write(done.stdout)
-            rows = [line for line in done.stdout.splitlines() if line.startswith("k run row")]
+            code, rows, total = run_case(binary, [lanes, ppm, data, snr, 1, 6, sectors, seed], log,
+                                         "k run row", "k run: ")
             jitters = [re.search(r"jitter ([\d.]+) ", row) for row in rows]
             # a sector without a jitter figure counts as one over the target
             over = sum(not j or not float(j.group(1)) < 3.0 for j in jitters)
-            total = [line for line in done.stdout.splitlines() if line.startswith("k run: ")]
-            print(total[-1] if total else f"acq_k_run: {lanes} lanes {ppm} ppm: no summary",
-                  flush=True)
-            if done.returncode != 0 or len(rows) != sectors or over:
+            print(total or f"acq_k_run: {lanes} lanes {ppm} ppm: no summary", flush=True)
+            if code != 0 or len(rows) != sectors or over:
                 failed += 1
                 print(f"acq_k_run: {lanes} lanes, {ppm:+d} ppm, {data} data, {snr} dB: {over} of "
                       f"{len(rows)} sectors at or over 3 % T RMS", flush=True)
@@ -219,17 +225,11 @@ def gain_settle(sectors, seed):
     with open(log_path, "w") as log:
         for lanes in (8, 4):
             for lms in (1, 0):
-                done = subprocess.run([str(binary), str(lanes), str(sectors), str(seed), str(lms)],
-                                      cwd=ROOT, capture_output=True, text=True)
-                log.write(done.stdout)
-                rows = [line for line in done.stdout.splitlines()
-                        if line.startswith("settle row")]
-                total = [line for line in done.stdout.splitlines()
-                         if line.startswith("gain settle: ") and "worst" in line]
-                print(total[-1] if total else f"gain_settle: {lanes} lanes: no summary",
-                      flush=True)
-                over = re.search(r"(\d+) over", total[-1]) if total else None
-                if done.returncode != 0 or len(rows) != sectors or not over or int(over.group(1)):
+                code, rows, total = run_case(binary, [lanes, sectors, seed, lms], log,
+                                             "settle row", "gain settle: .*worst")
+                print(total or f"gain_settle: {lanes} lanes: no summary", flush=True)
+                over = re.search(r"(\d+) over", total) if total else None
+                if code != 0 or len(rows) != sectors or not over or int(over.group(1)):
                     failed += 1
                     print(f"gain_settle: {lanes} lanes, LMS {'on' if lms else 'off'}: failed",
                           flush=True)
