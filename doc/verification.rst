@@ -74,6 +74,16 @@ cycle watchdog, so a hang fails the test.
 A time-out is kept apart from a failure because it says something about the machine, not about
 the design. It fails ``make test`` all the same, and it never kills a planted fault.
 
+The runner takes the CPU time (user and system) of every build and seed from the rusage that
+``wait4`` returns for it, which includes every process that it waited for. Its last ``tests:``
+line gives the totals of the builds and of the seeds, each with its top-level share, and the
+runner's own time. ``run_mutants.py`` adds up the
+same figures over the copies it runs. ``make ci`` times each target with the bash ``time``
+keyword and prints three ``cpu:`` lines ahead of its ``N passed, N failed`` line. They give the
+time of each target, the total, and the split into test builds, seeds, planted faults and other
+targets. A target whose time is missing is named there, and no split is given for that run. A
+process that its parent never waits for is not counted.
+
 Tests whose file lists expand to the same sources and options share one Verilator binary, and
 they differ only in their ``plusargs``. The whole-chip tests of each build share one binary of the
 read testbench ``crz_rd_tb`` (file list ``dv/tb/chip_tb.f``). The control, reset and write tests
@@ -1114,8 +1124,8 @@ jobs of the run still finish.
 ``make test`` checks this behaviour first with ``dv/bin/check_runner.py``, which runs the runner
 on a few stand-in tests with a stand-in Verilator and takes a few seconds. It fails if a failing
 seed or build does not stop the run, if a listed failure does, if a listed test that passes or
-a time-out is not reported as such, if ``--first`` does not run its test first, or if the runner
-does not return within 60 s.
+a time-out is not reported as such, if ``--first`` does not run its test first, if the
+``tests:`` line of CPU time is missing, or if the runner does not return within 60 s.
 
 The table holds 31 rows, and none is waived or listed as a survivor. Rows M20 and M39 left it
 when their lines were removed from the RTL. M41 takes the place of M20 in the sync correlator. It
