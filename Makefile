@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
-	acq_steps acq_phase acq_k_run gain_settle accuracy slips
+	acq_steps acq_phase acq_k_run gain_settle accuracy slips sync_rate
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -165,6 +165,12 @@ SLIPS_ARGS ?=
 
 slips:
 	@python3 dv/bin/run_slips.py $(SLIPS_ARGS)
+
+# Sectors lost to framing with the loops closed at 23 and 24 dB, on the read model, outside CI
+SYNC_RATE_ARGS ?=
+
+sync_rate:
+	@python3 dv/bin/run_sync_rate.py $(SYNC_RATE_ARGS)
 
 # Synthesis of the full design, and layout and gate-level runs of the layout pieces
 synth:

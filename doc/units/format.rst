@@ -217,6 +217,318 @@ and ``dv/scripts/sync_distance.py`` recomputes them from the field lengths and t
 and fails when one differs from this page at the precision given (:doc:`../verification`, Sync
 mark figures). You can run either script on its own with ``python3``.
 
+Framing at the reference SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make sync_rate`` measures how often a sector is lost to framing with the loops closed. It reads
+10,000 cold-started sectors per build at 23 dB and at 24 dB through the read model (front end,
+equalizer, FDTS, gain and timing loops and the format stage), with random data, a random start
+phase, 0 ppm and the gate opened 4 clocks ahead of the preamble. Each sector is framed with the
+default sync registers and without a forced frame. A sector is lost when neither mark matches or
+when its frame lies away from the written position. The written position is found in the
+decisions from the data bits after mark B, because a start phase near half a bit can lock the
+timing loop on the neighbouring bit, and the marks then lie one bit off in the decisions as well.
+Such a sector is framed on its marks and is not lost. The target is no lost sector at the
+reference SNR, because the throughput target allows no dropped sector there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - SNR (dB)
+     - Sectors
+     - Framed on mark A
+     - Framed on mark B
+     - Lost to framing
+     - Locked one bit off
+     - Code bit error rate, marks and gap field
+     - Code bit error rate, data
+   * - 8 lanes
+     - 23
+     - 10,000
+     - 9,966
+     - 34
+     - 0
+     - 66
+     - 1.1e-02
+     - 1.8e-02
+   * - 8 lanes
+     - 24
+     - 10,000
+     - 9,992
+     - 8
+     - 0
+     - 52
+     - 5.8e-03
+     - 9.6e-03
+   * - 4 lanes
+     - 23
+     - 10,000
+     - 9,977
+     - 23
+     - 0
+     - 73
+     - 9.6e-03
+     - 1.7e-02
+   * - 4 lanes
+     - 24
+     - 10,000
+     - 9,996
+     - 4
+     - 0
+     - 56
+     - 5.3e-03
+     - 9.0e-03
+
+No sector was lost to framing in these runs, so the target is met. A run of 10,000 sectors
+without a loss bounds the lost-sector rate of one build at one SNR below 3e-4 (95 % confidence),
+and it cannot show a lower rate. Mark A missed in 34 (8 lanes) and 23 (4 lanes) of the sectors at
+23 dB, and mark B framed each of them at its written position.
+
+The table below gives the chance of a false match at each offset from a written mark, over the
+early and late margins of the default registers (-8 to +16 bits). For each end position, each of
+the 33 code bits that the window takes in is taken as wrong on its own, at the rate that
+``make sync_rate`` measured on that sector bit over all its sectors at 23 dB, and the data bits
+after mark B are taken as random. The figure is the chance that ``D(q) <= 4`` with the mark's
+transition pattern. The distance column gives ``D(q)`` of the written sector and the number of
+known transition bits, which falls below 32 where the window reaches into the data field. A
+window at a negative offset from mark A is searched before mark A, and a window at a positive
+offset only after mark A has failed at its own position. Every position in the mark B columns
+lies after the written mark A, so it is reached only when mark A has failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Mark A distance
+     - Mark A, 8 lanes
+     - Mark A, 4 lanes
+     - Mark B distance
+     - Mark B, 8 lanes
+     - Mark B, 4 lanes
+   * - -8
+     - 14 of 32
+     - 5.8e-13
+     - 1.0e-13
+     - 17 of 32
+     - 2.2e-14
+     - 8.3e-15
+   * - -7
+     - 15 of 32
+     - 4.3e-14
+     - 8.6e-15
+     - 17 of 32
+     - 2.9e-12
+     - 1.4e-12
+   * - -6
+     - 22 of 32
+     - 5.0e-14
+     - 1.5e-14
+     - 19 of 32
+     - 1.1e-14
+     - 4.1e-15
+   * - -5
+     - 13 of 32
+     - 1.2e-09
+     - 6.1e-10
+     - 19 of 32
+     - 3.8e-17
+     - 1.0e-17
+   * - -4
+     - 17 of 32
+     - 4.2e-13
+     - 8.4e-14
+     - 17 of 32
+     - 5.0e-17
+     - 2.1e-17
+   * - -3
+     - 17 of 32
+     - 6.0e-13
+     - 1.7e-13
+     - 15 of 32
+     - 4.9e-16
+     - 1.6e-16
+   * - -2
+     - 15 of 32
+     - 4.7e-10
+     - 2.5e-10
+     - 16 of 32
+     - 1.5e-16
+     - 6.1e-17
+   * - -1
+     - 20 of 32
+     - 2.9e-12
+     - 1.3e-12
+     - 16 of 32
+     - 2.1e-12
+     - 1.2e-12
+   * - +1
+     - 21 of 32
+     - 2.5e-13
+     - 8.2e-14
+     - 15 of 31
+     - 4.3e-12
+     - 3.4e-12
+   * - +2
+     - 14 of 32
+     - 1.1e-07
+     - 6.5e-08
+     - 14 of 30
+     - 1.7e-15
+     - 8.1e-16
+   * - +3
+     - 18 of 32
+     - 1.6e-12
+     - 5.7e-13
+     - 13 of 29
+     - 4.7e-13
+     - 2.8e-13
+   * - +4
+     - 17 of 32
+     - 7.6e-13
+     - 2.0e-13
+     - 14 of 28
+     - 1.2e-11
+     - 8.5e-12
+   * - +5
+     - 13 of 32
+     - 2.6e-08
+     - 1.7e-08
+     - 15 of 27
+     - 2.4e-13
+     - 1.5e-13
+   * - +6
+     - 20 of 32
+     - 3.7e-13
+     - 1.2e-13
+     - 14 of 26
+     - 3.1e-10
+     - 2.0e-10
+   * - +7
+     - 13 of 32
+     - 6.5e-13
+     - 2.0e-13
+     - 12 of 25
+     - 2.8e-09
+     - 3.2e-09
+   * - +8
+     - 13 of 32
+     - 4.6e-08
+     - 2.1e-08
+     - 12 of 24
+     - 4.5e-11
+     - 3.0e-11
+   * - +9
+     - 16 of 32
+     - 2.8e-11
+     - 1.1e-11
+     - 12 of 23
+     - 7.7e-12
+     - 5.6e-12
+   * - +10
+     - 17 of 32
+     - 1.1e-13
+     - 3.1e-14
+     - 12 of 22
+     - 5.8e-11
+     - 5.8e-11
+   * - +11
+     - 16 of 32
+     - 1.7e-10
+     - 8.2e-11
+     - 10 of 21
+     - 7.6e-10
+     - 8.0e-10
+   * - +12
+     - 16 of 32
+     - 1.7e-11
+     - 4.5e-12
+     - 10 of 20
+     - 2.2e-09
+     - 2.5e-09
+   * - +13
+     - 16 of 32
+     - 3.2e-15
+     - 5.4e-16
+     - 12 of 19
+     - 7.7e-10
+     - 7.8e-10
+   * - +14
+     - 19 of 32
+     - 9.4e-14
+     - 3.0e-14
+     - 9 of 18
+     - 8.2e-08
+     - 7.9e-08
+   * - +15
+     - 14 of 32
+     - 9.2e-12
+     - 2.5e-12
+     - 8 of 17
+     - 4.0e-09
+     - 3.9e-09
+   * - +16
+     - 14 of 32
+     - 4.1e-11
+     - 2.2e-11
+     - 9 of 16
+     - 1.9e-10
+     - 2.1e-10
+
+A bit on which the run saw no error counts as error-free, so the smallest figures are limited by
+the size of the run. The decision errors of the [3, 0, -3] target come in events that change two
+transition bits together, and the errors in the preamble before the timing correction lands are
+correlated, so these figures rank the positions and do not give a rate of lost sectors. The
+figures at 24 dB are one to three orders of magnitude lower. ``make sync_rate`` prints both, and
+``python3 dv/bin/run_sync_rate.py --from-log`` prints the tables again from the log of the last
+run. Summed over the other end positions of the widest window A, the chances are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - 8 lanes, 23 dB
+     - 8 lanes, 24 dB
+     - 4 lanes, 23 dB
+     - 4 lanes, 24 dB
+   * - Preamble, end 64 to 182
+     - 1.9e-04
+     - 1.8e-04
+     - 7.7e-05
+     - 7.2e-05
+   * - Gap field, end 208 to 374
+     - 7.5e-11
+     - 6.1e-15
+     - 2.9e-11
+     - 1.0e-15
+   * - Data, end 400 to 431
+     - 3.9e-04
+     - 3.8e-04
+     - 3.9e-04
+     - 3.8e-04
+   * - Mark B ending at 204 (nearest window)
+     - 6.0e-07
+     - 7.1e-08
+     - 2.2e-07
+     - 4.0e-08
+   * - Mark A ending at 390 (nearest window)
+     - 3.8e-09
+     - 4.5e-10
+     - 4.6e-09
+     - 4.9e-10
+   * - Every end 64 to 431 but the written marks
+     - 5.9e-04
+     - 5.7e-04
+     - 4.7e-04
+     - 4.6e-04
+sync_rate: rows of every sector in build/sync_rate.log
+sync_rate: 4 passed, 0 failed
+
+The preamble row takes the widest window A (detection at ``P = 32``) with the error rates of all
+sectors, but the sectors whose preamble is decided badly are detected late and search only from
+bit 183, so the row overstates the chance of a false match ahead of mark A. The data row is
+reached only when both marks have failed.
+
 Flagged preamble
 ~~~~~~~~~~~~~~~~
 
