@@ -163,7 +163,7 @@ gates. No clock passes for the write, so these seeds run about half the clocks a
 own write ahead of a read is still run by ``e2e_back_to_back_8``, ``e2e_back_to_back_4``,
 ``rd_k_run_8`` and ``rd_k_run_4`` (which checks the runs of the written data field on the write
 port). ``rd_deadline_4`` and ``rd_redecode_erased_8`` also keep the design's write, so that their
-listed failures stay as :doc:`known_issues` records them.
+stopped passes stay as :doc:`known_issues` and :doc:`units/sector_manager` record them.
 
 A test reads the fewest sectors that show its case. The following tests were shortened, and each
 still checks every sector against the read model and the loop codes of every clock:
@@ -174,8 +174,9 @@ still checks every sector against the read model and the loop codes of every clo
    * - Test
      - Sectors
      - Why that many
-   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
-     - 2 (were 4)
+   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_closed_plus1000_4``,
+       ``rd_closed_minus1000_4``
+     - 2 (the 8-lane tests were 4)
      - The second sector is read back to back after the first, with the loop state carried over
        at the frequency offset
    * - ``e2e_back_to_back_8``, ``e2e_back_to_back_4``
@@ -193,8 +194,8 @@ still checks every sector against the read model and the loop codes of every clo
      - 6 (were 7)
      - The first five sectors are captured and delivered after the stall, and the sixth finds
        every LLR slot held and reports ``OVERRUN``
-   * - ``rd_postamble_fall_8``
-     - 7 (were 8)
+   * - ``rd_postamble_fall_8``, ``rd_postamble_fall_4``
+     - 7 (the 8-lane test was 8)
      - Five cut gates are one more than the 4 sample slots, so the fifth needs a slot freed by a
        cut sector, and the two full sectors after them need the slots back
 
@@ -308,7 +309,7 @@ model and, for a ``GOOD`` sector, with the written data.
        have its status. ``STAT_RD_STATUS_LOST`` must equal the model's drop count, and
        ``IRQ_STATUS.RD_STATUS_LOST`` must be set and clear on a write of 1. One more sector is
        then read without a stall and must be ``GOOD`` with no further drop
-   * - ``rd_erasure_spread_8``
+   * - ``rd_erasure_spread_8``, ``rd_erasure_spread_4``
      - A 128-bit dropout at 21.5 dB with no guard in the front end, so that its effect reaches
        past the flagged samples. The first-pass iterations with and without the erasure pointers
        are printed, and the status (``corrected_bits`` included) must match the model with them
@@ -321,9 +322,15 @@ model and, for a ``GOOD`` sector, with the written data.
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
        drained at full rate and the loops closed. Every sector must get a second pass, and the
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
-       8 lanes and 4 at 4 lanes. Each second pass is stopped, so its iteration count must equal
-       the model's (at 4 lanes, that of a run up to 7 layers longer), and its corrected bits and
-       data must equal a run of the model's decoder
+       8 lanes and 4 at 4 lanes. Each second pass is stopped. At 8 lanes its iteration count
+       must equal the model's, and its corrected bits and data must equal a run of the model's
+       decoder. At 4 lanes the iteration count must lie in the range that
+       :doc:`units/sector_manager` (Worst-case schedule) gives for 0 to 7 layers more than the
+       model, and the model's decoder run for one of those layer counts with the design's
+       iteration count must give the whole status and the data exactly
+   * - ``rd_uncorrectable_8``, ``rd_uncorrectable_4``
+     - Three sectors, the middle one read at 20 dB. It must never be reported ``GOOD``, and the
+       sector behind it must decode
 
 Sync mark figures
 -----------------
@@ -385,18 +392,21 @@ stage follows the same transition rule.
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - One sector at -800 ppm, -4 dB and 0.4 T read offset with an asperity (decay of 16 bits)
        from bit 24 of the preamble. The sector must decode without a slip
-   * - ``rd_postamble_fall_8``
+   * - ``rd_postamble_fall_8``, ``rd_postamble_fall_4``
      - Seven sectors, the first five with gates that fall 6, 14 or 22 bits into the postamble.
        The cut sectors must report ``GATE_ERROR`` and the last two ``GOOD``, which needs every
        sector framed
-   * - ``rd_sync_late_8``
-     - Two sectors with ``sync_early`` and ``sync_late`` at 0, so each mark must match at its
-       nominal position
+   * - ``rd_sync_late_8``, ``rd_sync_late_4``
+     - Two sectors at 8 lanes and one at 4 lanes with ``sync_early`` and ``sync_late`` at 0, so
+       each mark must match at its nominal position
+   * - ``rd_zone_switch_8``, ``rd_zone_switch_4``
+     - Two back-to-back sectors, with zone 1 loaded into the other bank during the first. The
+       statuses must name zones 0 and 1
 
 Loop sweeps and slip count
 --------------------------
 
-The gain and timing loops are measured outside CI by six make targets on the C models, and
+The gain and timing loops are measured outside CI by seven make targets on the C models, and
 ``make acq`` runs the same acquisition sweep on the design. Every target prints a table and ends
 with a pass and fail count.
 
@@ -440,6 +450,12 @@ with a pass and fail count.
      - the live read model (front end, equalizer, FDTS and loops) closed on the channel at 23 dB,
        2,000 cold-started sectors per build at 0, +1000 and -1000 ppm, random data and start phase
      - no sector slips
+   * - ``make sync_rate``
+     - the same closed read model through the format stage, 10,000 cold-started sectors per
+       build at 23 and 24 dB, 0 ppm, random data and start phase, read up to bit 512 of the
+       sector (:doc:`units/format`, Framing at the reference SNR)
+     - no sector is lost to framing (both marks missed, or framed away from the written
+       position)
 
 A sector slips when the true sampling instant of any later sample, unwrapped and taken relative
 to the bit clock, lies more than 0.5 T away from where the last preamble sample sat. The sample
@@ -546,14 +562,17 @@ test log even when the test passes.
        after the one before, so every corner after the first follows a 12 dB step. The
        preamble starts half a clock
        before and after the clock edge in turn (gate samples 28 and 35 at 8 lanes, 14 and 17
-       at 4 lanes), where the gain load has the least room
+       at 4 lanes), where the gain load has the least room. Then three more sectors at
+       +1000 ppm are read back to back at -6, +6 and -6 dB, so the second acquires after a
+       12 dB step up and the third after a 12 dB step down, with no idle gap between the gates
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
    * - ``rd_slips_8``, ``rd_slips_4``
      - one cold-started sector at +1000 ppm and one at -1000 ppm
-   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``
-     - each of 4 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
+   * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_closed_plus1000_4``,
+       ``rd_closed_minus1000_4``
+     - each of 2 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
 
 Cover points
 ------------

@@ -389,10 +389,18 @@ and the largest values measured on the shared instance, 179 clocks for a live fr
 a replay. A reference that times both passes with those largest values therefore gives the
 latest start of a second pass. The design can start it up to 200 clocks (61 + 139) sooner, so a
 second pass that is stopped at ``S`` completes between 0 and 7 layers more than such a reference
-predicts (200 clocks at 442 clocks per 15 layers), and it can report one iteration more. This
-holds only while the detector latencies stay within the measured range. In the log of
-``rd_deadline_4`` (seed 1, ``make test``) the three stopped second passes complete 5, 2 and 7
-layers more than the model.
+predicts (200 clocks at 442 clocks per 15 layers). This holds only while the detector latencies
+stay within the measured range.
+
+The iteration count of such a pass follows from its own layer count by the rule of the decoder
+(:doc:`ldpc_decoder`, Stopping), layers divided by 15 and rounded up. When the reference
+stops after ``L`` layers, the pass therefore reports between ``ceil(L / 15)`` and
+``ceil((L + 7) / 15)`` iterations. It reports one iteration more than the reference only when
+``L`` is a multiple of 15 or leaves a remainder of 9 to 14. The corrected bits, the result and the
+data are those of the decoder run for the layer count that the pass completed. The status does
+not carry the layer count, so you can check a stopped pass by running the reference decoder for
+every layer count from ``L`` to ``L + 7`` that gives the reported iteration count. One of them
+must give the status and the data exactly.
 
 Reset caps
 ----------

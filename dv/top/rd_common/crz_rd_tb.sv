@@ -123,6 +123,7 @@ module crz_rd_tb;
   int gate_count = 0;
   bit require_good = 1;
   real sector_snr[int];
+  real sector_gain[int];
   int sector_retry[int];
   bit allow_uncorrectable[int];
   bit expect_uncorrectable[int];
@@ -342,6 +343,10 @@ module crz_rd_tb;
       if (s == noisy_sector) env.afe.set("snr_db", noisy_snr);
       else if (sector_snr.exists(s)) env.afe.set("snr_db", sector_snr[s]);
       else env.afe.set("snr_db", read_snr);
+      if (sector_gain.exists(s)) begin
+        env.afe.set("gain_error_db", sector_gain[s]);
+        gain_error_db = sector_gain[s];
+      end
       bus.rd_gate = 1;
       repeat (gate_hold.exists(s) ? gate_hold[s] : READ_HOLD) @(negedge clk);
       bus.rd_gate = 0;
@@ -529,16 +534,12 @@ module crz_rd_tb;
     int rerun[4];
     int unsigned rerun_words[1024];
     int own;
-    int allowed;
-    bit early_replay;
     string found = "";
-    bit in_range = 0;
 
-    // A 4-lane second pass can start up to 200 clocks before the model's, because the model
-    // times the shared soft detector with its largest measured latencies, so it may complete up
-    // to 7 layers more. The iteration count must still equal the model's.
-    early_replay = LANES == 4 && want.global_iters == 2;
-    allowed = early_replay ? SHARED_EXTRA_LAYERS : 0;
+    if (LANES == 4 && want.global_iters == 2) begin
+      check_shared_stop(sector, got, want, budget, packet, clock);
+      return;
+    end
 
     masked_got.corrected_bits = '0;
     masked_want.corrected_bits = '0;
@@ -554,30 +555,72 @@ module crz_rd_tb;
 
     // Try every layer count of the design's iterations
     for (int layers = 0; layers <= own + int'(LDPC_ROWS); layers++) begin
-      bit same = packet < env.rd_sink.packets.size();
-
       void'(crz_read_rerun(model, layers, rerun, rerun_words));
       if (rerun[0] != int'(got.local_iters) || rerun[2] != int'(got.corrected_bits) || rerun[1] != 0)
         continue;
-      if (same)
-        foreach (env.rd_sink.packets[packet].words[w])
-          if (w < SECTOR_WORDS && env.rd_sink.packets[packet].words[w] != rerun_words[w]) same = 0;
-      if (same) begin
-        found = {found, $sformatf(" %0d", layers)};
-        if (layers >= own && layers <= own + allowed) in_range = 1;
-      end
+      if (same_packet(packet, rerun_words)) found = {found, $sformatf(" %0d", layers)};
     end
     if (found == "") found = " none";
     $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design matches layers%s",
              sector, own, budget, found);
-
-    // Require a match at some layer count, and for a 4-lane second pass within its allowance
     if (found == " none")
       fail($sformatf("sector %0d (stopped): %0d iterations, %0d corrected bits and the data match the model's decoder at no layer count",
                      sector, got.local_iters, got.corrected_bits));
-    else if (early_replay && !in_range)
-      fail($sformatf("sector %0d (stopped): the design matches the model's decoder at no layer count from %0d to %0d",
-                     sector, own, own + allowed));
+  endtask
+
+  // Tell whether a packet holds exactly the given words
+  function automatic bit same_packet(int packet, input int unsigned words[1024]);
+    if (packet >= env.rd_sink.packets.size()) return 0;
+    if (env.rd_sink.packets[packet].words.size() != SECTOR_WORDS) return 0;
+    foreach (env.rd_sink.packets[packet].words[w])
+      if (env.rd_sink.packets[packet].words[w] != words[w]) return 0;
+    return 1;
+  endfunction
+
+  // A stopped 4-lane second pass completes 0 to SHARED_EXTRA_LAYERS layers more than the model,
+  // because the model times the shared soft detector with its largest measured latencies. Its
+  // iteration count must follow from a layer count in that range, and the model's decoder run
+  // for that many layers must give the design's status and data bit for bit.
+  task automatic check_shared_stop(int sector, crz_status_t got, crz_status_t want, int budget,
+                                   int packet, longint clock);
+    int rerun[4];
+    int unsigned rerun_words[1024];
+    int own;
+    int least;
+    int most;
+    string found = "";
+    string tried = "";
+
+    if (crz_read_rerun(model, -1, rerun, rerun_words) != 1) begin
+      fail($sformatf("sector %0d (stopped): the model kept no decoder pass", sector));
+      return;
+    end
+    own = rerun[3];
+    least = (own + int'(LDPC_ROWS) - 1) / int'(LDPC_ROWS);
+    most = (own + SHARED_EXTRA_LAYERS + int'(LDPC_ROWS) - 1) / int'(LDPC_ROWS);
+    if (int'(got.local_iters) < least || int'(got.local_iters) > most)
+      fail($sformatf("sector %0d (stopped, clock %0d): %0d iterations, %0d to %0d allowed for %0d to %0d layers",
+                     sector, clock, got.local_iters, least, most, own, own + SHARED_EXTRA_LAYERS));
+
+    // Run the model for each layer count in range that gives the design's iterations
+    for (int layers = own; layers <= own + SHARED_EXTRA_LAYERS; layers++) begin
+      crz_status_t expected = want;
+
+      if ((layers + int'(LDPC_ROWS) - 1) / int'(LDPC_ROWS) != int'(got.local_iters)) continue;
+      void'(crz_read_rerun(model, layers, rerun, rerun_words));
+      expected.local_iters = rerun[0];
+      expected.corrected_bits = rerun[2] > 65535 ? 16'hFFFF : rerun[2];
+      if (rerun[1] != 0) expected.result = RESULT_GOOD;
+      tried = {tried, $sformatf(" %0d (%016h)", layers, expected)};
+      if (got == expected && same_packet(packet, rerun_words))
+        found = {found, $sformatf(" %0d", layers)};
+    end
+    $display("sector %0d (stopped): model stops after %0d layers, %0d clocks after its iteration start, design reports %0d iterations and matches layers%s",
+             sector, own, budget, got.local_iters, found == "" ? " none" : found);
+    if (found == "")
+      fail($sformatf("sector %0d (stopped, clock %0d): status %016h and data match the model at no layer count from %0d to %0d with %0d iterations, tried%s",
+                     sector, clock, got, own, own + SHARED_EXTRA_LAYERS, got.local_iters,
+                     tried == "" ? " none" : tried));
   endtask
 
   // Check the clocks from the last word of a packet to its status on the port. A status of either
@@ -1519,9 +1562,31 @@ module crz_rd_tb;
                phase_locked ? "yes" : "no", 100.0 * jitter_rms,
                good ? (slipped ? "good, slipped" : "good") : "failed");
     end
+    if (sweep != "full") gain_step();
     check_loop_registers();
     $display("acquisition: %0d points, %0d missed, worst jitter %0.2f %% T RMS", points, misses,
              100.0 * worst);
+  endtask
+
+  // Three back-to-back sectors at +1000 ppm read at -6, +6 and -6 dB, so the second acquires
+  // after a step up and the third after a step down. Each gate is checked on its own.
+  task automatic gain_step();
+    real step_db[3] = '{-6.0, 6.0, -6.0};
+    int errors_before;
+    bit each_gate = check_each_gate;
+
+    write_sectors(3);
+    set_offsets(1000.0, step_db[0], read_offset);
+    foreach (step_db[i]) sector_gain[1+i] = step_db[i];
+    clear_reads();
+    errors_before = errors;
+    check_each_gate = 1;
+    read_sectors(1, 3);
+    check_each_gate = each_gate;
+    check_reads(1, 3, 400000);
+    sector_gain.delete();
+    $display("gain step: %0d lanes, +1000 ppm, sectors at -6, +6 and -6 dB back to back: %s",
+             LANES, errors == errors_before ? "every gate locked and decoded" : "FAILED");
   endtask
 
   // Longest zero run of the modulation code at +1000 and -1000 ppm
