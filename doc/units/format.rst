@@ -478,10 +478,11 @@ lies after the written mark A, so it is reached only when mark A has failed.
 A bit on which the run saw no error counts as error-free, so the smallest figures are limited by
 the size of the run. The decision errors of the [3, 0, -3] target come in events that change two
 transition bits together, and the errors in the preamble before the timing correction lands are
-correlated, so these figures rank the positions and do not give a rate of lost sectors. The
-figures at 24 dB are one to three orders of magnitude lower. ``make sync_rate`` prints both, and
-``python3 dv/bin/run_sync_rate.py --from-log`` prints the tables again from the log of the last
-run. Summed over the other end positions of the widest window A, the chances are as follows.
+correlated, so these figures rank the positions and do not give a rate of lost sectors. At 24 dB
+the figures of the offsets are at least one order of magnitude lower. ``make sync_rate`` prints
+both, and ``python3 dv/bin/run_sync_rate.py --from-log`` prints the tables again from the log of
+the last run. Summed over the other end positions of the widest window A, the chances are as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -521,8 +522,6 @@ run. Summed over the other end positions of the widest window A, the chances are
      - 5.7e-04
      - 4.7e-04
      - 4.6e-04
-sync_rate: rows of every sector in build/sync_rate.log
-sync_rate: 4 passed, 0 failed
 
 The preamble row takes the widest window A (detection at ``P = 32``) with the error rates of all
 sectors, but the sectors whose preamble is decided badly are detected late and search only from
