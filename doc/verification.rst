@@ -563,8 +563,9 @@ test log even when the test passes.
        preamble starts half a clock
        before and after the clock edge in turn (gate samples 28 and 35 at 8 lanes, 14 and 17
        at 4 lanes), where the gain load has the least room. Then three more sectors at
-       +1000 ppm are read back to back at -6, +6 and -6 dB, so the second acquires after a
-       12 dB step up and the third after a 12 dB step down, with no idle gap between the gates
+       +1000 ppm are read back to back at -6, +6 and -6 dB. The first follows the +6 dB corner
+       after an idle gap, and the second and third acquire after a 12 dB step up and a 12 dB
+       step down with no idle gap between the gates
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
