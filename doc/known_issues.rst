@@ -15,16 +15,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rd_deadline_4`` (``make test``)
-     - A stopped 4-lane second pass reports 15 iterations where the model reports 14 (sector 2,
-       seed 1). The model times the shared detector at its largest measured latencies, so the
-       design starts its second passes up to about 190 clocks sooner and completes up to 7 more
-       layers, which :doc:`units/sector_manager` allows but the testbench does not.
    * - ``rd_frozen_retry_4`` (``make test``)
      - With its sector written by the write model, the normal read ends with ``LOOP_FREQ`` at 56,
        and the frozen-loops retry that holds it misses phase lock by 0.175 T and does not decode.
        The loop codes equal the model's on every clock. Whether phase lock with frozen loops can
        be expected for every placement of the sector has not been worked out.
+   * - ``rd_acq_corners_8`` (``make test``)
+     - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, locks its gain
+       1.2 dB off against 1.0 dB (seed 1). The read model gives the same figure.
 
 Missed targets
 --------------
@@ -87,9 +85,9 @@ Checks not run or limited
    * - FDTS proof (``dv/formal/fdts``)
      - 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] only, because runs with free taps did
        not end in 20 minutes. ``fdts_planes`` and the bound checker cover the full widths.
-   * - Sync misses at 23 and 24 dB
-     - The rate has not been measured since the marks are matched on transition bits and searched
-       from the preamble detection.
+   * - Sync at the last position of the late window (``rd_sync_late_8``, ``rd_sync_late_4``)
+     - Both tests match the marks at their written positions with zero margins. Window A ends at
+       415 + ``sync_late``, so neither reads a match at the last position of the late window.
    * - Detector BER of ``rd_lms_accuracy_8``
      - The test passes, but its BER at 23 dB is 2.72e-5 against 1.65e-5 in ``make accuracy``. The
        gap is not explained beyond the 40 errors counted and the different channel seed.
