@@ -37,7 +37,7 @@ module crz_ldpc_app_mem
   // A narrower word keeps fewer macro slices, for a layout of one slice
   localparam int unsigned WORD_W = WIDTH;
   localparam int unsigned SLICE_W = APP_SLICE_W;
-  localparam int unsigned SLICES = WIDTH / SLICE_W;
+  localparam int unsigned SLICES = slice_count(WIDTH, SLICE_W);
   localparam int unsigned LAST_SLICE_W = WORD_W - (SLICES - 1) * SLICE_W;
 
   logic [ LDPC_BANKS-1:0]                                  queue_valid;

@@ -4,41 +4,44 @@ module crz_ldpc_app_mem_checker
   import crz_pkg::*;
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
-(
+#(
+    parameter int unsigned WIDTH  = LDPC_Z * APP_W,
+    parameter int unsigned SLICES = APP_SLICES
+) (
     input logic                                                   clk,
     input logic                                                   rst_n,
     input logic                                                   iter_buffer,
     input logic                                                   rd_en,
     input logic [LDPC_COL_W-1:0]                                  rd_col,
-    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  rd_data,
+    input logic [     WIDTH-1:0]                                  rd_data,
     input logic                                                   wr_en,
     input logic [LDPC_COL_W-1:0]                                  wr_col,
-    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  wr_data,
+    input logic [     WIDTH-1:0]                                  wr_data,
     input logic                                                   load_en,
     input logic                                                   load_buffer,
     input logic [LDPC_COL_W-1:0]                                  load_col,
-    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  load_data,
+    input logic [     WIDTH-1:0]                                  load_data,
     input logic                                                   out_en,
     input logic                                                   out_buffer,
     input logic [LDPC_COL_W-1:0]                                  out_col,
-    input logic [    LDPC_Z-1:0][     APP_W-1:0]                  out_data,
+    input logic [     WIDTH-1:0]                                  out_data,
     input logic [ LDPC_COLS-1:0]                                  pending,
     input logic [LDPC_BANKS-1:0]                                  bank_queued,
     input logic                                                   queues_empty,
     input logic [LDPC_BANKS-1:0]                                  queue_valid,
     input logic [LDPC_BANKS-1:0][LDPC_COL_W-1:0]                  engine_write_col,
-    input logic [LDPC_BANKS-1:0][APP_SLICES-1:0]                  queued_copy,
-    input logic [LDPC_BANKS-1:0][APP_SLICES-1:0][BANK_ADDR_W-1:0] read_addr_copy,
-    input logic [LDPC_BANKS-1:0][APP_SLICES-1:0][BANK_ADDR_W-1:0] write_addr_copy
+    input logic [LDPC_BANKS-1:0][    SLICES-1:0]                  queued_copy,
+    input logic [LDPC_BANKS-1:0][    SLICES-1:0][BANK_ADDR_W-1:0] read_addr_copy,
+    input logic [LDPC_BANKS-1:0][    SLICES-1:0][BANK_ADDR_W-1:0] write_addr_copy
 );
 
   // Follow the newest value of every word of both buffers
-  logic [LDPC_Z-1:0][APP_W-1:0] newest          [APP_BUFFERS][LDPC_COLS];
-  logic [LDPC_Z-1:0][APP_W-1:0] expected;
-  logic [LDPC_Z-1:0][APP_W-1:0] out_expected;
-  logic                         written_now;
-  logic                         overflow;
-  logic                         sweep_on_engine;
+  logic [WIDTH-1:0] newest          [APP_BUFFERS][LDPC_COLS];
+  logic [WIDTH-1:0] expected;
+  logic [WIDTH-1:0] out_expected;
+  logic             written_now;
+  logic             overflow;
+  logic             sweep_on_engine;
 
   always_ff @(posedge clk) begin
     if (wr_en) newest[iter_buffer][wr_col] <= wr_data;
@@ -99,7 +102,7 @@ module crz_ldpc_app_mem_checker
   else $error("crz_ldpc_app_mem: read of pending column %0d", rd_col);
   // Every slice copy of the bank controls must match the signal it was taken from
   for (genvar b = 0; b < LDPC_BANKS; b++) begin : g_bank_copy
-    for (genvar s = 0; s < APP_SLICES; s++) begin : g_slice_copy
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice_copy
       assert property (@(posedge clk) disable iff (!rst_n)
           queued_copy[b][s] == queue_valid[b]
           && read_addr_copy[b][s] == BANK_ADDR_W'(rd_col >> BANK_W)
@@ -118,7 +121,10 @@ module crz_ldpc_app_mem_checker
 endmodule
 
 `ifndef SYNTHESIS
-bind crz_ldpc_app_mem crz_ldpc_app_mem_checker app_mem_checker (
+bind crz_ldpc_app_mem crz_ldpc_app_mem_checker #(
+    .WIDTH (WIDTH),
+    .SLICES(SLICES)
+) app_mem_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .iter_buffer     (iter_buffer),

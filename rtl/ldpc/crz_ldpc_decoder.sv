@@ -4,7 +4,9 @@ module crz_ldpc_decoder
   import crz_pkg::*;
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
-(
+#(
+    parameter int unsigned Z = LDPC_Z
+) (
     input logic              clk,
     input logic              rst_n,
           crz_cfg_if.unit    cfg,
@@ -20,10 +22,17 @@ module crz_ldpc_decoder
     ENG_DRAIN
   } crz_engine_state_e;
 
-  localparam int unsigned APP_WORD_W = LDPC_Z * APP_W;
-  localparam int unsigned QFIFO_W = APP_WORD_W + LDPC_Z;
+  localparam int unsigned APP_WORD_W = Z * APP_W;
+  localparam int unsigned QFIFO_W = APP_WORD_W + Z;
   localparam int unsigned R_STAGES = 4;
   localparam int unsigned W_STAGES = 5;
+  localparam int unsigned SHORTEN = shorten_bits(Z);
+
+  // Rotation amount, split into a low and a high stage. The low bits of a shift from the table
+  // are the shift modulo Z, because Z is a power of two.
+  localparam int unsigned ROTATION_W = $clog2(Z);
+  localparam int unsigned LOW_LAST = ROTATION_W / 2 - 1;
+  localparam int unsigned HIGH_FIRST = ROTATION_W / 2;
 
   crz_engine_state_e state;
   logic dp_rst_n;
@@ -37,11 +46,11 @@ module crz_ldpc_decoder
   logic load_en;
   logic load_buffer;
   logic [LDPC_COL_W-1:0] load_col;
-  logic [LDPC_Z-1:0][APP_W-1:0] load_data;
+  logic [Z-1:0][APP_W-1:0] load_data;
   logic out_en;
   logic out_buffer;
   logic [LDPC_COL_W-1:0] out_col;
-  logic [LDPC_Z-1:0][APP_W-1:0] out_data;
+  logic [Z-1:0][APP_W-1:0] out_data;
   logic writing_out;
 
   // Issue side
@@ -51,7 +60,7 @@ module crz_ldpc_decoder
   logic issue_parity;
   logic [LDPC_COL_W-1:0] issue_col;
   logic [LDPC_COL_W-1:0] issue_col_next;
-  logic [SHIFT_W-1:0] issue_shift;
+  logic [ROTATION_W-1:0] issue_shift;
   logic issue_first;
   logic issue_last;
   logic issue_go;
@@ -62,23 +71,23 @@ module crz_ldpc_decoder
   logic [R_STAGES:1][EDGE_W-1:0] r_edge;
   logic [R_STAGES:1][LAYER_W-1:0] r_layer;
   logic [3:1][IDX_W-1:0] r_index;
-  logic [2:1][SHIFT_W-1:0] r_shift;
+  logic [2:1][ROTATION_W-1:0] r_shift;
   logic [3:1] r_first;
   logic [3:1] r_last;
   logic [3:1] r_parity;
-  logic [LDPC_Z-1:0][APP_W-1:0] app_rdata;
-  logic [LDPC_Z-1:0][APP_W-1:0] rotate_half;
-  logic [LDPC_Z-1:0][APP_W-1:0] rotate_half_q;
-  logic [LDPC_Z-1:0][APP_W-1:0] app_rotated;
-  logic [LDPC_Z-1:0][APP_W-1:0] app_rotated_q;
-  logic [LDPC_Z-1:0] qsign_rdata;
-  logic [LDPC_Z-1:0] qsign_r2;
-  logic [LDPC_Z-1:0] qsign_r3;
+  logic [Z-1:0][APP_W-1:0] app_rdata;
+  logic [Z-1:0][APP_W-1:0] rotate_half;
+  logic [Z-1:0][APP_W-1:0] rotate_half_q;
+  logic [Z-1:0][APP_W-1:0] app_rotated;
+  logic [Z-1:0][APP_W-1:0] app_rotated_q;
+  logic [Z-1:0] qsign_rdata;
+  logic [Z-1:0] qsign_r2;
+  logic [Z-1:0] qsign_r3;
 
   // Check state
-  crz_ldpc_chk_t [1:0][LDPC_Z-1:0] old_state;
-  crz_ldpc_chk_t [LDPC_Z-1:0] state_rdata;
-  crz_ldpc_chk_t [2:0][LDPC_Z-1:0] wb_state;
+  crz_ldpc_chk_t [1:0][Z-1:0] old_state;
+  crz_ldpc_chk_t [Z-1:0] state_rdata;
+  crz_ldpc_chk_t [2:0][Z-1:0] wb_state;
   logic [LDPC_LAYERS-1:0] layer_valid;
   logic state_fetch;
   logic state_capture;
@@ -86,11 +95,11 @@ module crz_ldpc_decoder
 
   // Layer datapath outputs
   logic q_valid;
-  logic [LDPC_Z-1:0][APP_W-1:0] q_data;
-  logic [LDPC_Z-1:0] q_sign;
-  logic [LDPC_Z-1:0] q_hd_old;
+  logic [Z-1:0][APP_W-1:0] q_data;
+  logic [Z-1:0] q_sign;
+  logic [Z-1:0] q_hd_old;
   logic final_valid;
-  crz_ldpc_chk_t [LDPC_Z-1:0] final_state;
+  crz_ldpc_chk_t [Z-1:0] final_state;
   logic [QFIFO_ADDR_W-1:0] qfifo_wptr;
   logic [QFIFO_ADDR_W-1:0] qfifo_rptr;
   logic [QFIFO_W-1:0] qfifo_rdata;
@@ -118,27 +127,27 @@ module crz_ldpc_decoder
   logic [W_STAGES-1:1][LAYER_W-1:0] w_layer;
   logic [3:1][LAYER_W-1:0] w_row;
   logic [W_STAGES-1:1][LDPC_COL_W-1:0] w_col;
-  logic [3:1][SHIFT_W-1:0] w_shift;
+  logic [3:1][ROTATION_W-1:0] w_shift;
   logic [3:1] w_first;
   logic [W_STAGES-1:1] w_last;
   logic [1:0] w_slot;
   logic [3:1][1:0] w_other_valid;
   logic [3:1][1:0][LAYER_W-1:0] w_other_row;
-  logic [2:1][1:0][SHIFT_W-1:0] w_other_shift;
-  logic [LDPC_Z-1:0][APP_W-1:0] update_app;
-  logic [LDPC_Z-1:0] update_hd;
-  logic [LDPC_Z-1:0] update_flip;
-  logic [LDPC_Z-1:0][APP_W-1:0] w2_app;
-  logic [LDPC_Z-1:0] w2_hd;
-  logic [LDPC_Z-1:0] w2_flip;
-  logic [LDPC_Z-1:0][APP_W-1:0] w2_rotated;
-  logic [LDPC_Z-1:0][APP_W-1:0] w3_app;
-  logic [LDPC_Z-1:0] w3_hd;
-  logic [1:0][LDPC_Z-1:0] w2_other_flip;
-  logic [1:0][LDPC_Z-1:0] w3_other_flip;
-  logic [LDPC_Z-1:0][APP_W-1:0] w3_rotated;
-  logic [LDPC_Z-1:0][APP_W-1:0] w4_app;
-  logic [LDPC_Z-1:0][APP_W-1:0] w4_forced;
+  logic [2:1][1:0][ROTATION_W-1:0] w_other_shift;
+  logic [Z-1:0][APP_W-1:0] update_app;
+  logic [Z-1:0] update_hd;
+  logic [Z-1:0] update_flip;
+  logic [Z-1:0][APP_W-1:0] w2_app;
+  logic [Z-1:0] w2_hd;
+  logic [Z-1:0] w2_flip;
+  logic [Z-1:0][APP_W-1:0] w2_rotated;
+  logic [Z-1:0][APP_W-1:0] w3_app;
+  logic [Z-1:0] w3_hd;
+  logic [1:0][Z-1:0] w2_other_flip;
+  logic [1:0][Z-1:0] w3_other_flip;
+  logic [Z-1:0][APP_W-1:0] w3_rotated;
+  logic [Z-1:0][APP_W-1:0] w4_app;
+  logic [Z-1:0][APP_W-1:0] w4_forced;
   logic kill_w3;
   logic all_zero;
   logic all_known;
@@ -152,10 +161,17 @@ module crz_ldpc_decoder
   logic queues_empty;
   logic pipes_empty;
 
+  // Refuse a lifting size whose shifts do not reduce modulo Z
+  if (Z < 8 || Z > LDPC_Z || LDPC_Z % Z != 0) begin : g_bad_z
+    $error("crz_ldpc_decoder: Z %0d must divide %0d and be at least 8", Z, LDPC_Z);
+  end
+
   assign dp_rst_n = rst_n && !cfg.chan_rst;
 
   // Load, write out and order the jobs
-  crz_ldpc_jobs u_jobs (
+  crz_ldpc_jobs #(
+      .Z(Z)
+  ) u_jobs (
       .clk               (clk),
       .rst_n             (dp_rst_n),
       .job               (job),
@@ -200,7 +216,9 @@ module crz_ldpc_decoder
   assign engine_done = (state == ENG_DRAIN) && pipes_empty && queues_empty;
 
   // Issue one circulant per clock
-  crz_ldpc_issue u_issue (
+  crz_ldpc_issue #(
+      .Z(Z)
+  ) u_issue (
       .clk           (clk),
       .rst_n         (dp_rst_n),
       .restart       (engine_start),
@@ -247,10 +265,11 @@ module crz_ldpc_decoder
 
   // Rotate the APP word into check order in two steps
   crz_ldpc_rotate #(
+      .Z        (Z),
       .W        (APP_W),
       .LEFT     (1'b1),
       .FIRST_BIT(0),
-      .LAST_BIT (3)
+      .LAST_BIT (LOW_LAST)
   ) u_read_rotate_low (
       .data_in (app_rdata),
       .amount  (r_shift[1]),
@@ -263,10 +282,11 @@ module crz_ldpc_decoder
   end
 
   crz_ldpc_rotate #(
+      .Z        (Z),
       .W        (APP_W),
       .LEFT     (1'b1),
-      .FIRST_BIT(4),
-      .LAST_BIT (7)
+      .FIRST_BIT(HIGH_FIRST),
+      .LAST_BIT (ROTATION_W - 1)
   ) u_read_rotate_high (
       .data_in (rotate_half_q),
       .amount  (r_shift[2]),
@@ -299,7 +319,7 @@ module crz_ldpc_decoder
   assign fetch_layer_next = (r_layer[1] == LAYER_W'(LDPC_LAYERS - 1)) ? '0 : r_layer[1] + 1'b1;
 
   crz_ldpc_state_ram #(
-      .WIDTH      (LDPC_Z * CHK_STATE_W),
+      .WIDTH      (Z * CHK_STATE_W),
       .SLICE_WIDTH(STATE_SLICE_W)
   ) u_state_ram (
       .clk             (clk),
@@ -314,7 +334,7 @@ module crz_ldpc_decoder
 
   crz_ram_1r1w #(
       .WORDS(LDPC_EDGES),
-      .WIDTH(LDPC_Z)
+      .WIDTH(Z)
   ) u_sign_ram (
       .clk  (clk),
       .re   (issue_go),
@@ -326,7 +346,9 @@ module crz_ldpc_decoder
   );
 
   // Form variable-to-check messages and the new check state
-  crz_ldpc_layer u_layer (
+  crz_ldpc_layer #(
+      .Z(Z)
+  ) u_layer (
       .clk        (clk),
       .rst_n      (dp_rst_n),
       .in_valid   (r_valid[3]),
@@ -436,13 +458,13 @@ module crz_ldpc_decoder
     w_layer <= {w_layer[W_STAGES-2:1], wb_layer};
     w_row   <= {w_row[2:1], LAYER_W'(LDPC_EDGE_ROW[wb_edge])};
     w_col   <= {w_col[W_STAGES-2:1], LDPC_COL_W'(LDPC_EDGE_COL[wb_edge])};
-    w_shift <= {w_shift[2:1], SHIFT_W'(LDPC_EDGE_SHIFT[wb_edge])};
+    w_shift <= {w_shift[2:1], ROTATION_W'(LDPC_EDGE_SHIFT[wb_edge])};
     w_first <= {w_first[2:1], wb_index == '0};
     w_last  <= {w_last[W_STAGES-2:1], wb_index == IDX_W'(LDPC_LAYER_DEGREE[wb_layer] - 1)};
     for (int o = 0; o < 2; o++) begin
       w_other_valid[1][o] <= LDPC_EDGE_OTHER_ROW[wb_edge][o] >= 0;
       w_other_row[1][o]   <= LAYER_W'(LDPC_EDGE_OTHER_ROW[wb_edge][o]);
-      w_other_shift[1][o] <= SHIFT_W'(LDPC_EDGE_OTHER_SHIFT[wb_edge][o]);
+      w_other_shift[1][o] <= ROTATION_W'(LDPC_EDGE_OTHER_SHIFT[wb_edge][o]);
     end
     w_other_valid[3:2] <= w_other_valid[2:1];
     w_other_row[3:2]   <= w_other_row[2:1];
@@ -450,7 +472,9 @@ module crz_ldpc_decoder
   end
 
   // Add the new check messages
-  crz_ldpc_update u_update (
+  crz_ldpc_update #(
+      .Z(Z)
+  ) u_update (
       .index (w_index),
       .state (wb_state[w_slot]),
       .q     (qfifo_rdata[APP_WORD_W-1:0]),
@@ -476,10 +500,11 @@ module crz_ldpc_decoder
 
   // Rotate back to column order and spread flips to the other rows
   crz_ldpc_rotate #(
+      .Z        (Z),
       .W        (APP_W),
       .LEFT     (1'b0),
       .FIRST_BIT(0),
-      .LAST_BIT (3)
+      .LAST_BIT (LOW_LAST)
   ) u_write_rotate_low (
       .data_in (w2_app),
       .amount  (w_shift[2]),
@@ -488,10 +513,11 @@ module crz_ldpc_decoder
 
   for (genvar o = 0; o < 2; o++) begin : g_other
     crz_ldpc_rotate #(
+        .Z        (Z),
         .W        (1),
         .LEFT     (1'b1),
         .FIRST_BIT(0),
-        .LAST_BIT (SHIFT_W - 1)
+        .LAST_BIT (ROTATION_W - 1)
     ) u_flip_rotate (
         .data_in (w2_flip),
         .amount  (w_other_shift[2][o]),
@@ -506,10 +532,11 @@ module crz_ldpc_decoder
   end
 
   crz_ldpc_rotate #(
+      .Z        (Z),
       .W        (APP_W),
       .LEFT     (1'b0),
-      .FIRST_BIT(4),
-      .LAST_BIT (7)
+      .FIRST_BIT(HIGH_FIRST),
+      .LAST_BIT (ROTATION_W - 1)
   ) u_write_rotate_high (
       .data_in (w3_app),
       .amount  (w_shift[3]),
@@ -523,7 +550,9 @@ module crz_ldpc_decoder
   // Track the syndrome of the current decisions
   assign kill_w3 = halt || verdict;
 
-  crz_ldpc_syndrome u_syndrome (
+  crz_ldpc_syndrome #(
+      .Z(Z)
+  ) u_syndrome (
       .clk        (clk),
       .rst_n      (dp_rst_n),
       .clear      (engine_start),
@@ -555,8 +584,8 @@ module crz_ldpc_decoder
   end
 
   // Keep the shortened bits at their known value
-  for (genvar i = 0; i < LDPC_Z; i++) begin : g_force
-    assign w4_forced[i] = (w_col[4] == '0 && i < SHORTEN_BITS) ? APP_W'(APP_MAX) : w4_app[i];
+  for (genvar i = 0; i < Z; i++) begin : g_force
+    assign w4_forced[i] = (w_col[4] == '0 && i < SHORTEN) ? APP_W'(APP_MAX) : w4_app[i];
   end
 
   assign app_wr_en   = w_valid[4] && !halt;
@@ -564,7 +593,9 @@ module crz_ldpc_decoder
   // Include the message stage so that no read of a stopped job reaches the next one
   assign pipes_empty = !(|r_valid) && !q_valid && !(|w_valid) && !wb_active;
 
-  crz_ldpc_app_mem u_app (
+  crz_ldpc_app_mem #(
+      .WIDTH(APP_WORD_W)
+  ) u_app (
       .clk          (clk),
       .rst_n        (dp_rst_n),
       .clear_pending(engine_start),

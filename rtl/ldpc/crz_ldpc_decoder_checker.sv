@@ -5,8 +5,11 @@ module crz_ldpc_decoder_checker
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
 #(
+    parameter int unsigned Z = LDPC_Z,
     parameter int unsigned STOP_BOUND = 64,
-    parameter int unsigned STOP_DONE_BOUND = 224
+    parameter int unsigned STOP_DONE_BOUND = 224,
+    localparam int unsigned ROTATION_W = $clog2(Z),
+    localparam int unsigned STATE_COPIES = slice_count(Z * CHK_STATE_W, STATE_SLICE_W)
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -23,17 +26,17 @@ module crz_ldpc_decoder_checker
     input logic         [  QFIFO_ADDR_W:0]              qfifo_count,
     input logic         [      EDGE_W-1:0]              issue_edge,
     input logic         [  LDPC_COL_W-1:0]              issue_col,
-    input logic         [     SHIFT_W-1:0]              issue_shift,
+    input logic         [  ROTATION_W-1:0]              issue_shift,
     input logic                                         issue_waits,
     input logic         [   LDPC_COLS-1:0]              pending,
     input logic                                         state_fetch,
     input logic         [     LAYER_W-1:0]              fetch_from_layer,
     input logic                                         state_write,
     input logic         [     LAYER_W-1:0]              state_write_layer,
-    input logic         [STATE_SLICES-1:0]              state_read_copy,
-    input logic         [STATE_SLICES-1:0][LAYER_W-1:0] state_read_layer_copy,
-    input logic         [STATE_SLICES-1:0]              state_write_copy,
-    input logic         [STATE_SLICES-1:0][LAYER_W-1:0] state_write_layer_copy
+    input logic         [STATE_COPIES-1:0]              state_read_copy,
+    input logic         [STATE_COPIES-1:0][LAYER_W-1:0] state_read_layer_copy,
+    input logic         [STATE_COPIES-1:0]              state_write_copy,
+    input logic         [STATE_COPIES-1:0][LAYER_W-1:0] state_write_layer_copy
 );
 
   logic [1:0] outstanding;
@@ -114,7 +117,7 @@ module crz_ldpc_decoder_checker
 
   property issue_lookup_matches;
     @(posedge clk) disable iff (!rst_n) issue_col == LDPC_COL_W'(LDPC_EDGE_COL[issue_edge])
-        && issue_shift == SHIFT_W'(LDPC_EDGE_SHIFT[issue_edge]);
+        && issue_shift == ROTATION_W'(LDPC_EDGE_SHIFT[issue_edge]);
   endproperty
 
   property issue_waits_matches;
@@ -125,7 +128,7 @@ module crz_ldpc_decoder_checker
   logic [LAYER_W-1:0] fetch_layer;
   assign fetch_layer = (fetch_from_layer == LAYER_W'(LDPC_LAYERS - 1)) ? '0 : fetch_from_layer + 1'b1;
 
-  for (genvar s = 0; s < STATE_SLICES; s++) begin : g_state_copy
+  for (genvar s = 0; s < STATE_COPIES; s++) begin : g_state_copy
     assert property (@(posedge clk) disable iff (!rst_n)
         state_read_copy[s] == state_fetch && state_read_layer_copy[s] == fetch_layer
         && state_write_copy[s] == state_write && state_write_layer_copy[s] == state_write_layer)
@@ -162,7 +165,9 @@ module crz_ldpc_decoder_checker
 endmodule
 
 `ifndef SYNTHESIS
-bind crz_ldpc_decoder crz_ldpc_decoder_checker decoder_checker (
+bind crz_ldpc_decoder crz_ldpc_decoder_checker #(
+    .Z(Z)
+) decoder_checker (
     .clk                   (clk),
     .rst_n                 (dp_rst_n),
     .req_valid             (job.req_valid),

@@ -4,7 +4,10 @@ module crz_ldpc_issue
   import crz_pkg::*;
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
-(
+#(
+    parameter  int unsigned Z          = LDPC_Z,
+    localparam int unsigned ROTATION_W = $clog2(Z)
+) (
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     restart,
@@ -25,7 +28,7 @@ module crz_ldpc_issue
     output logic                                     issue_parity,
     output logic [   LDPC_COL_W-1:0]                 issue_col,
     output logic [   LDPC_COL_W-1:0]                 issue_col_next,
-    output logic [      SHIFT_W-1:0]                 issue_shift,
+    output logic [   ROTATION_W-1:0]                 issue_shift,
     output logic                                     issue_first,
     output logic                                     issue_last
 );
@@ -33,7 +36,7 @@ module crz_ldpc_issue
   logic [LAYER_COUNT_W-1:0] issue_count;
   logic [       EDGE_W-1:0] ahead_edge;
   logic [   LDPC_COL_W-1:0] next_col;
-  logic [      SHIFT_W-1:0] next_shift;
+  logic [   ROTATION_W-1:0] next_shift;
   logic                     issue_waits;
   logic                     stay_waits;
   logic                     next_waits;
@@ -87,12 +90,12 @@ module crz_ldpc_issue
     if (!rst_n || restart) begin
       ahead_edge  <= EDGE_W'(2);
       next_col    <= LDPC_COL_W'(LDPC_EDGE_COL[1]);
-      next_shift  <= SHIFT_W'(LDPC_EDGE_SHIFT[1]);
-      issue_shift <= SHIFT_W'(LDPC_EDGE_SHIFT[0]);
+      next_shift  <= ROTATION_W'(LDPC_EDGE_SHIFT[1]);
+      issue_shift <= ROTATION_W'(LDPC_EDGE_SHIFT[0]);
     end else if (issue_go) begin
       ahead_edge  <= (ahead_edge == EDGE_W'(LDPC_EDGES - 1)) ? '0 : ahead_edge + 1'b1;
       next_col    <= LDPC_COL_W'(LDPC_EDGE_COL[ahead_edge]);
-      next_shift  <= SHIFT_W'(LDPC_EDGE_SHIFT[ahead_edge]);
+      next_shift  <= ROTATION_W'(LDPC_EDGE_SHIFT[ahead_edge]);
       issue_shift <= next_shift;
     end
   end

@@ -4,7 +4,9 @@ module crz_ldpc_jobs
   import crz_pkg::*;
   import crz_ldpc_code_pkg::*;
   import crz_ldpc_pkg::*;
-(
+#(
+    parameter int unsigned Z = LDPC_Z
+) (
     input  logic                                             clk,
     input  logic                                             rst_n,
            crz_dec_job_if.dec                                job,
@@ -22,12 +24,12 @@ module crz_ldpc_jobs
     output logic                                             load_en,
     output logic                                             load_buffer,
     output logic              [   LDPC_COL_W-1:0]            load_col,
-    output logic              [       LDPC_Z-1:0][APP_W-1:0] load_data,
+    output logic              [            Z-1:0][APP_W-1:0] load_data,
     output logic                                             out_en,
     output logic                                             out_buffer,
     output logic              [   LDPC_COL_W-1:0]            out_col,
     output logic                                             writing_out,
-    input  logic              [       LDPC_Z-1:0][APP_W-1:0] out_data
+    input  logic              [            Z-1:0][APP_W-1:0] out_data
 );
 
   typedef enum logic [2:0] {
@@ -40,6 +42,7 @@ module crz_ldpc_jobs
   } crz_job_phase_e;
 
   localparam int unsigned ENTRIES = APP_BUFFERS;
+  localparam int unsigned SHORTEN = shorten_bits(Z);
 
   // Jobs held, one per APP buffer
   crz_job_phase_e                                      phase             [ENTRIES];
@@ -80,7 +83,7 @@ module crz_ldpc_jobs
   logic           [LLR_RD_LATENCY-1:0]                 out_valid_pipe;
   logic           [LLR_RD_LATENCY-1:0]                 out_last_pipe;
   logic           [LLR_RD_LATENCY-1:0][LDPC_COL_W-1:0] out_col_pipe;
-  logic           [        LDPC_Z-1:0][     APP_W-1:0] out_app;
+  logic           [             Z-1:0][     APP_W-1:0] out_app;
   logic                                                count_valid;
   logic           [              15:0]                 corrected;
   logic           [    LDPC_COL_W-1:0]                 written_col;
@@ -219,10 +222,10 @@ module crz_ldpc_jobs
   assign out_finish  = count_valid;
 
   // Sign-extend channel LLRs, with the shortened bits fixed at zero
-  for (genvar i = 0; i < LDPC_Z; i++) begin : g_load
+  for (genvar i = 0; i < Z; i++) begin : g_load
     logic signed [LLR_W-1:0] channel;
     assign channel = llr_rd.data[i];
-    assign load_data[i] = (load_col_pipe[LLR_RD_LATENCY-1] == '0 && i < SHORTEN_BITS)
+    assign load_data[i] = (load_col_pipe[LLR_RD_LATENCY-1] == '0 && i < SHORTEN)
         ? APP_W'(APP_MAX) : APP_W'(channel);
   end
 
@@ -272,7 +275,9 @@ module crz_ldpc_jobs
   end
 
   // Write out decisions and extrinsic values
-  crz_ldpc_output u_output (
+  crz_ldpc_output #(
+      .Z(Z)
+  ) u_output (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (sweep_start && sweep_start_out),

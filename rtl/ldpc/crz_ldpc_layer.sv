@@ -3,37 +3,39 @@
 module crz_ldpc_layer
   import crz_pkg::*;
   import crz_ldpc_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  in_valid,
-    input  logic                                  in_first,
-    input  logic                                  in_last,
-    input  logic          [ IDX_W-1:0]            in_index,
-    input  logic                                  layer_valid,
-    input  crz_ldpc_chk_t [LDPC_Z-1:0]            old_state,
-    input  logic          [LDPC_Z-1:0]            old_qsign,
-    input  logic          [LDPC_Z-1:0][APP_W-1:0] app,
-    output logic                                  q_valid,
-    output logic          [LDPC_Z-1:0][APP_W-1:0] q,
-    output logic          [LDPC_Z-1:0]            q_sign,
-    output logic          [LDPC_Z-1:0]            hd_old,
-    output logic                                  final_valid,
-    output crz_ldpc_chk_t [LDPC_Z-1:0]            final_state
+#(
+    parameter int unsigned Z = LDPC_Z
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 in_valid,
+    input  logic                                 in_first,
+    input  logic                                 in_last,
+    input  logic          [IDX_W-1:0]            in_index,
+    input  logic                                 layer_valid,
+    input  crz_ldpc_chk_t [    Z-1:0]            old_state,
+    input  logic          [    Z-1:0]            old_qsign,
+    input  logic          [    Z-1:0][APP_W-1:0] app,
+    output logic                                 q_valid,
+    output logic          [    Z-1:0][APP_W-1:0] q,
+    output logic          [    Z-1:0]            q_sign,
+    output logic          [    Z-1:0]            hd_old,
+    output logic                                 final_valid,
+    output crz_ldpc_chk_t [    Z-1:0]            final_state
 );
 
-  logic                         q_first;
-  logic                         q_last;
-  logic [ IDX_W-1:0]            q_index;
-  logic [LDPC_Z-1:0][MAG_W-1:0] q_mag;
-  logic [LDPC_Z-1:0][MAG_W-1:0] min1;
-  logic [LDPC_Z-1:0][MAG_W-1:0] min2;
-  logic [LDPC_Z-1:0][IDX_W-1:0] min_index;
-  logic [LDPC_Z-1:0]            sign_product;
-  logic [LDPC_Z-1:0][MAG_W-1:0] next_min1;
-  logic [LDPC_Z-1:0][MAG_W-1:0] next_min2;
-  logic [LDPC_Z-1:0][IDX_W-1:0] next_index;
-  logic [LDPC_Z-1:0]            next_sign;
+  logic                        q_first;
+  logic                        q_last;
+  logic [IDX_W-1:0]            q_index;
+  logic [    Z-1:0][MAG_W-1:0] q_mag;
+  logic [    Z-1:0][MAG_W-1:0] min1;
+  logic [    Z-1:0][MAG_W-1:0] min2;
+  logic [    Z-1:0][IDX_W-1:0] min_index;
+  logic [    Z-1:0]            sign_product;
+  logic [    Z-1:0][MAG_W-1:0] next_min1;
+  logic [    Z-1:0][MAG_W-1:0] next_min2;
+  logic [    Z-1:0][IDX_W-1:0] next_index;
+  logic [    Z-1:0]            next_sign;
 
   function automatic logic [CHK_W-1:0] normalize(input logic [MAG_W-1:0] mag);
     logic [MAG_W+1:0] scaled;
@@ -44,7 +46,7 @@ module crz_ldpc_layer
   // Subtract the old check message
   localparam logic signed [APP_W:0] SUM_MAX = (APP_W + 1)'(APP_MAX);
 
-  for (genvar i = 0; i < LDPC_Z; i++) begin : g_lane
+  for (genvar i = 0; i < Z; i++) begin : g_lane
     logic signed [APP_W-1:0] app_value;
     logic        [CHK_W-1:0] old_mag;
     logic signed [  APP_W:0] old_message;

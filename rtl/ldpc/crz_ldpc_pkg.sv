@@ -28,7 +28,6 @@ package crz_ldpc_pkg;
   localparam int unsigned APP_BUFFERS = 2;
   localparam int unsigned EDGE_W = $clog2(LDPC_EDGES);
   localparam int unsigned LAYER_W = $clog2(LDPC_LAYERS);
-  localparam int unsigned SHIFT_W = $clog2(LDPC_Z);
   localparam int unsigned BANK_W = $clog2(LDPC_BANKS);
   localparam int unsigned BANK_WORDS = (LDPC_COLS + LDPC_BANKS - 1) / LDPC_BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
@@ -37,12 +36,19 @@ package crz_ldpc_pkg;
 
   // Macro slices with their own registered controls, eight macros each, the last one wider
   localparam int unsigned STATE_SLICE_W = 8 * 46;
-  localparam int unsigned STATE_SLICES = (LDPC_Z * CHK_STATE_W) / STATE_SLICE_W;
   localparam int unsigned APP_SLICE_W = 8 * 28;
   localparam int unsigned APP_SLICES = (LDPC_Z * APP_W) / APP_SLICE_W;
 
-  // Known zeros at the start of block column 0
-  localparam int unsigned SHORTEN_BITS = LDPC_SHORTEN;
+  // Known zeros at the start of block column 0 of a code lifted by z, the product's share of the
+  // column rounded down
+  function automatic int unsigned shorten_bits(input int unsigned z);
+    return LDPC_SHORTEN * z / LDPC_Z;
+  endfunction
+
+  // Macro slices of a word, at least one
+  function automatic int unsigned slice_count(input int unsigned width, input int unsigned slice);
+    return (width < slice) ? 1 : width / slice;
+  endfunction
 
   // Schedule length of one iteration in layers
   localparam int unsigned LAYER_COUNT_W = ITER_W + LAYER_W;

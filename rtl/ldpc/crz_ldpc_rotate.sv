@@ -1,17 +1,17 @@
 // Circulant rotator stage
 
 module crz_ldpc_rotate #(
+    parameter int unsigned Z = crz_pkg::LDPC_Z,
     parameter int unsigned W = 8,
     parameter bit LEFT = 1'b1,
     parameter int unsigned FIRST_BIT = 0,
     parameter int unsigned LAST_BIT = 7
 ) (
-    input logic [crz_pkg::LDPC_Z-1:0][W-1:0] data_in,
-    input logic [crz_ldpc_pkg::SHIFT_W-1:0] amount,
-    output logic [crz_pkg::LDPC_Z-1:0][W-1:0] data_out
+    input logic [Z-1:0][W-1:0] data_in,
+    input logic [$clog2(Z)-1:0] amount,
+    output logic [Z-1:0][W-1:0] data_out
 );
 
-  localparam int unsigned Z = crz_pkg::LDPC_Z;
   localparam int unsigned LEVELS = LAST_BIT - FIRST_BIT + 1;
 
   logic [LEVELS:0][Z-1:0][W-1:0] level;

@@ -19,7 +19,7 @@ module crz_ldpc_state_ram
 );
 
   // The last slice takes the remainder of the width
-  localparam int unsigned SLICES = WIDTH / SLICE_WIDTH;
+  localparam int unsigned SLICES = slice_count(WIDTH, SLICE_WIDTH);
   localparam int unsigned LAST_WIDTH = WIDTH - (SLICES - 1) * SLICE_WIDTH;
 
   logic [SLICES-1:0] read_copy;

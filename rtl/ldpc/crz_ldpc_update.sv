@@ -3,19 +3,21 @@
 module crz_ldpc_update
   import crz_pkg::*;
   import crz_ldpc_pkg::*;
-(
-    input  logic          [ IDX_W-1:0]            index,
-    input  crz_ldpc_chk_t [LDPC_Z-1:0]            state,
-    input  logic          [LDPC_Z-1:0][APP_W-1:0] q,
-    input  logic          [LDPC_Z-1:0]            hd_old,
-    output logic          [LDPC_Z-1:0][APP_W-1:0] app,
-    output logic          [LDPC_Z-1:0]            hd,
-    output logic          [LDPC_Z-1:0]            flip
+#(
+    parameter int unsigned Z = LDPC_Z
+) (
+    input  logic          [IDX_W-1:0]            index,
+    input  crz_ldpc_chk_t [    Z-1:0]            state,
+    input  logic          [    Z-1:0][APP_W-1:0] q,
+    input  logic          [    Z-1:0]            hd_old,
+    output logic          [    Z-1:0][APP_W-1:0] app,
+    output logic          [    Z-1:0]            hd,
+    output logic          [    Z-1:0]            flip
 );
 
   localparam logic signed [APP_W:0] SUM_MAX = (APP_W + 1)'(APP_MAX);
 
-  for (genvar i = 0; i < LDPC_Z; i++) begin : g_lane
+  for (genvar i = 0; i < Z; i++) begin : g_lane
     logic signed [APP_W-1:0] q_value;
     logic        [CHK_W-1:0] mag;
     logic signed [  APP_W:0] message;
