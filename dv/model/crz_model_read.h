@@ -466,6 +466,16 @@ typedef struct {
 } crz_ldpc_result;
 
 /*
+ * Lifting size of the code that the functions below use, the product's 256 by default. A
+ * reduced size z (a power of two from 8 to 256) keeps the base matrix and takes every shift
+ * modulo z, with CRZ_LDPC_SHORTEN * z / 256 known zeros. Arrays keep their full size and only the
+ * first 152 * z entries are used. Returns -1 and keeps the size for any other z.
+ */
+int crz_model_ldpc_set_z(int z);
+int crz_model_ldpc_z(void);
+int crz_model_ldpc_shorten(void);
+
+/*
  * Layered normalized min-sum decode of one job. llr holds the channel LLR buffer image (bits
  * 0..221 are taken as known zeros whatever it holds). cap is the iteration cap (0 counts as 1).
  * max_layers >= 0 ends the job after that many layer updates, as a stop does; -1 runs to the

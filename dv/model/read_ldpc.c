@@ -8,12 +8,39 @@
 
 #define P0_SHIFT 177
 
+/* Lifting size in use, the product's unless a reduced code was selected */
+static int lift = CRZ_LDPC_Z;
+
+int crz_model_ldpc_set_z(int z)
+{
+  if (z < 8 || z > CRZ_LDPC_Z || CRZ_LDPC_Z % z != 0)
+    return -1;
+  lift = z;
+  return 0;
+}
+
+int crz_model_ldpc_z(void)
+{
+  return lift;
+}
+
+int crz_model_ldpc_shorten(void)
+{
+  return CRZ_LDPC_SHORTEN * lift / CRZ_LDPC_Z;
+}
+
+/* Shift of a base-matrix block, taken modulo the lifting size */
+static int block_shift(int shift)
+{
+  return shift % lift;
+}
+
 static void rotate_xor(uint8_t *acc, const uint8_t *block, int shift)
 {
   int i;
 
-  for (i = 0; i < CRZ_LDPC_Z; i++)
-    acc[i] ^= block[(i + shift) % CRZ_LDPC_Z];
+  for (i = 0; i < lift; i++)
+    acc[i] ^= block[(i + block_shift(shift)) % lift];
 }
 
 int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N])
@@ -28,8 +55,8 @@ int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N])
     memset(check, 0, sizeof(check));
     for (c = 0; c < CRZ_LDPC_COLS; c++)
       if (crz_ldpc_shift[r][c] >= 0)
-        rotate_xor(check, codeword + CRZ_LDPC_Z * c, crz_ldpc_shift[r][c]);
-    for (i = 0; i < CRZ_LDPC_Z; i++)
+        rotate_xor(check, codeword + lift * c, crz_ldpc_shift[r][c]);
+    for (i = 0; i < lift; i++)
       weight += check[i] & 1u;
   }
   return weight;
@@ -38,7 +65,7 @@ int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N])
 void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N])
 {
   uint8_t syndrome[CRZ_LDPC_ROWS][CRZ_LDPC_Z];
-  uint8_t *parity = codeword + CRZ_LDPC_K;
+  uint8_t *parity = codeword + CRZ_LDPC_INFO_COLS * lift;
   uint8_t rotated[CRZ_LDPC_Z];
   int r;
   int c;
@@ -50,23 +77,23 @@ void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N])
   for (r = 0; r < CRZ_LDPC_ROWS; r++)
     for (c = 0; c < CRZ_LDPC_INFO_COLS; c++)
       if (crz_ldpc_shift[r][c] >= 0)
-        rotate_xor(syndrome[r], codeword + CRZ_LDPC_Z * c, crz_ldpc_shift[r][c]);
+        rotate_xor(syndrome[r], codeword + lift * c, crz_ldpc_shift[r][c]);
 
   /* parity blocks in the staircase order */
-  memset(parity, 0, CRZ_LDPC_PARITY);
+  memset(parity, 0, (size_t)CRZ_LDPC_ROWS * lift);
   for (r = 0; r < CRZ_LDPC_ROWS; r++)
-    for (i = 0; i < CRZ_LDPC_Z; i++)
+    for (i = 0; i < lift; i++)
       parity[i] ^= syndrome[r][i];
   memset(rotated, 0, sizeof(rotated));
   rotate_xor(rotated, parity, P0_SHIFT);
-  for (i = 0; i < CRZ_LDPC_Z; i++)
-    parity[CRZ_LDPC_Z + i] = (uint8_t)(syndrome[0][i] ^ rotated[i]);
+  for (i = 0; i < lift; i++)
+    parity[lift + i] = (uint8_t)(syndrome[0][i] ^ rotated[i]);
   for (j = 1; j <= 13; j++) {
-    for (i = 0; i < CRZ_LDPC_Z; i++) {
-      uint8_t bit = (uint8_t)(syndrome[j][i] ^ parity[CRZ_LDPC_Z * j + i]);
+    for (i = 0; i < lift; i++) {
+      uint8_t bit = (uint8_t)(syndrome[j][i] ^ parity[lift * j + i]);
       if (j == 7)
         bit ^= parity[i];
-      parity[CRZ_LDPC_Z * (j + 1) + i] = bit;
+      parity[lift * (j + 1) + i] = bit;
     }
   }
 }
@@ -100,7 +127,7 @@ static void column_table(column_rows *columns)
     for (r = 0; r < CRZ_LDPC_ROWS; r++) {
       if (crz_ldpc_shift[r][c] >= 0) {
         columns[c].row[columns[c].count] = r;
-        columns[c].shift[columns[c].count] = crz_ldpc_shift[r][c];
+        columns[c].shift[columns[c].count] = block_shift(crz_ldpc_shift[r][c]);
         columns[c].count++;
       }
     }
@@ -109,12 +136,12 @@ static void column_table(column_rows *columns)
 
 static void flip_checks(const column_rows *columns, uint8_t *syndrome, int *unsatisfied, int bit)
 {
-  const column_rows *column = &columns[bit / CRZ_LDPC_Z];
-  int position = bit % CRZ_LDPC_Z;
+  const column_rows *column = &columns[bit / lift];
+  int position = bit % lift;
   int n;
 
   for (n = 0; n < column->count; n++) {
-    int check = CRZ_LDPC_Z * column->row[n] + (position - column->shift[n] + CRZ_LDPC_Z) % CRZ_LDPC_Z;
+    int check = lift * column->row[n] + (position - column->shift[n] + lift) % lift;
     syndrome[check] ^= 1u;
     *unsatisfied += syndrome[check] ? 1 : -1;
   }
@@ -139,8 +166,8 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
   int16_t *app = (int16_t *)malloc(sizeof(int16_t) * CRZ_LDPC_N);
   int8_t *channel = (int8_t *)malloc(CRZ_LDPC_N);
   uint8_t *syndrome = (uint8_t *)calloc(CRZ_LDPC_PARITY, 1);
-  check_state *state = (check_state *)calloc((size_t)CRZ_LDPC_ROWS * CRZ_LDPC_Z, sizeof(check_state));
-  uint8_t *qsign = (uint8_t *)calloc((size_t)CRZ_LDPC_EDGES * CRZ_LDPC_Z, 1);
+  check_state *state = (check_state *)calloc((size_t)CRZ_LDPC_ROWS * lift, sizeof(check_state));
+  uint8_t *qsign = (uint8_t *)calloc((size_t)CRZ_LDPC_EDGES * lift, 1);
   uint8_t visited[CRZ_LDPC_ROWS];
   int layer_first[CRZ_LDPC_ROWS];
   int layer_degree[CRZ_LDPC_ROWS];
@@ -148,6 +175,8 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
   int layers = 0;
   int limit;
   int edge = 0;
+  int n = CRZ_LDPC_COLS * lift;
+  int shorten = crz_model_ldpc_shorten();
   int layer;
   int j;
 
@@ -170,9 +199,9 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
   memset(visited, 0, sizeof(visited));
 
   /* load the channel LLRs and the running syndrome */
-  for (j = 0; j < CRZ_LDPC_N; j++) {
-    channel[j] = (int8_t)(j < CRZ_LDPC_SHORTEN ? MSG_MAX : crz_model_sat_llr(llr[j]));
-    app[j] = (int16_t)(j < CRZ_LDPC_SHORTEN ? APP_MAX : channel[j]);
+  for (j = 0; j < n; j++) {
+    channel[j] = (int8_t)(j < shorten ? MSG_MAX : crz_model_sat_llr(llr[j]));
+    app[j] = (int16_t)(j < shorten ? APP_MAX : channel[j]);
     if (app[j] < 0)
       flip_checks(columns, syndrome, &unsatisfied, j);
   }
@@ -185,8 +214,8 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
     int i;
     int k;
 
-    for (i = 0; i < CRZ_LDPC_Z; i++) {
-      check_state *check = &state[row * CRZ_LDPC_Z + i];
+    for (i = 0; i < lift; i++) {
+      check_state *check = &state[row * lift + i];
       int q[MAX_DEGREE];
       int bit[MAX_DEGREE];
       int m1 = 0;
@@ -197,10 +226,10 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
       /* variable-to-check messages and the minimum search */
       for (k = 0; k < degree; k++) {
         int e = first + k;
-        int r_old = visited[index] ? old_message(check, qsign[e * CRZ_LDPC_Z + i], k) : 0;
+        int r_old = visited[index] ? old_message(check, qsign[e * lift + i], k) : 0;
         int m;
 
-        bit[k] = CRZ_LDPC_Z * crz_ldpc_edge_col[e] + (i + crz_ldpc_edge_shift[e]) % CRZ_LDPC_Z;
+        bit[k] = lift * crz_ldpc_edge_col[e] + (i + block_shift(crz_ldpc_edge_shift[e])) % lift;
         q[k] = crz_model_clamp(app[bit[k]] - r_old, -APP_MAX, APP_MAX);
         m = q[k] < 0 ? -q[k] : q[k];
         if (m > Q_MAGNITUDE_MAX)
@@ -223,14 +252,14 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
       check->idx = (uint8_t)idx;
       check->sign = (uint8_t)sign;
       for (k = 0; k < degree; k++)
-        qsign[(first + k) * CRZ_LDPC_Z + i] = (uint8_t)(q[k] < 0);
+        qsign[(first + k) * lift + i] = (uint8_t)(q[k] < 0);
 
       /* new messages and APP values */
       for (k = 0; k < degree; k++) {
         int before = app[bit[k]] < 0;
         int value = crz_model_clamp(q[k] + old_message(check, q[k] < 0, k), -APP_MAX, APP_MAX);
 
-        if (bit[k] < CRZ_LDPC_SHORTEN)
+        if (bit[k] < shorten)
           value = APP_MAX;
         app[bit[k]] = (int16_t)value;
         if ((value < 0) != before)
@@ -250,7 +279,7 @@ void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max
   result->iterations = (layers + CRZ_LDPC_ROWS - 1) / CRZ_LDPC_ROWS;
   result->syndrome_ok = layers >= CRZ_LDPC_ROWS && unsatisfied == 0;
   result->corrected_bits = 0;
-  for (j = 0; j < CRZ_LDPC_N; j++) {
+  for (j = 0; j < n; j++) {
     decision[j] = (uint8_t)(app[j] < 0);
     if (decision[j] != (channel[j] < 0))
       result->corrected_bits++;

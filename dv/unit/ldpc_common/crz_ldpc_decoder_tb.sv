@@ -1,10 +1,14 @@
 // LDPC decoder testbench
 
-module crz_ldpc_decoder_tb;
-
+module crz_ldpc_decoder_tb
   import crz_pkg::*;
+#(
+    parameter int unsigned Z = LDPC_Z,
+    parameter bit PROBES = 1'b1
+);
 
-  localparam int unsigned N = LDPC_N;
+  localparam int unsigned N = LDPC_COLS * Z;
+  localparam int SHORTEN = int'(crz_ldpc_pkg::shorten_bits(Z));
   localparam int unsigned SECTOR_CLOCKS = 4888;
   localparam int unsigned STOP_BOUND = 64;
   localparam int LOAD_CLOCKS = 160;
@@ -13,6 +17,9 @@ module crz_ldpc_decoder_tb;
   localparam int SWITCH_CLOCKS = 48;
   localparam int STOP_DONE_BOUND = 224;
 
+  import "DPI-C" function int tb_ldpc_set_z(input int z);
+  import "DPI-C" function int tb_ldpc_shorten();
+  import "DPI-C" function int crz_model_ldpc_set_z(input int z);
   import "DPI-C" function int tb_ldpc_prepare(
     input int  seed,
     input int  kind,
@@ -67,11 +74,23 @@ module crz_ldpc_decoder_tb;
 
   crz_cfg_if cfg (.clk(clk));
   crz_dec_job_if job (.clk(clk));
-  crz_llr_rd_if llr_rd (.clk(clk));
-  crz_col_wr_if #(.W(1)) hd (.clk(clk));
-  crz_col_wr_if #(.W(LLR_W)) ext (.clk(clk));
+  crz_llr_rd_if #(.Z(Z)) llr_rd (.clk(clk));
+  crz_col_wr_if #(
+      .W(1),
+      .Z(Z)
+  ) hd (
+      .clk(clk)
+  );
+  crz_col_wr_if #(
+      .W(LLR_W),
+      .Z(Z)
+  ) ext (
+      .clk(clk)
+  );
 
-  crz_ldpc_decoder dut (
+  crz_ldpc_decoder #(
+      .Z(Z)
+  ) dut (
       .clk   (clk),
       .rst_n (rst_n),
       .cfg   (cfg),
@@ -82,12 +101,12 @@ module crz_ldpc_decoder_tb;
   );
 
   // Channel LLR buffer with its two-clock read latency
-  logic signed [LLR_W-1:0] llr_mem[LLR_SLOTS][LDPC_COLS][LDPC_Z];
-  logic [LDPC_Z-1:0][LLR_W-1:0] llr_stage;
+  logic signed [LLR_W-1:0] llr_mem[LLR_SLOTS][LDPC_COLS][Z];
+  logic [Z-1:0][LLR_W-1:0] llr_stage;
 
   always @(posedge clk) begin
     if (llr_rd.en) begin
-      for (int i = 0; i < LDPC_Z; i++) llr_stage[i] <= llr_mem[llr_rd.slot][llr_rd.col][i];
+      for (int i = 0; i < Z; i++) llr_stage[i] <= llr_mem[llr_rd.slot][llr_rd.col][i];
     end
     llr_rd.data <= llr_stage;
   end
@@ -112,24 +131,44 @@ module crz_ldpc_decoder_tb;
   int first_hd_cycle;
   int last_done_cycle;
 
+  // Read a few signals inside the decoder, which a netlist build (PROBES = 0) does not keep
+  logic probe_halt;
+  int probe_state;
+  int probe_issued;
+  int probe_final;
+  int probe_written;
+
+  if (PROBES) begin : g_probe
+    assign probe_halt = dut.halt;
+    assign probe_state = int'(dut.state);
+    assign probe_issued = int'(dut.u_issue.issue_count);
+    assign probe_final = int'(dut.final_count);
+    assign probe_written = int'(dut.wb_started);
+  end else begin : g_no_probe
+    assign probe_halt = 1'b0;
+    assign probe_state = -1;
+    assign probe_issued = -1;
+    assign probe_final = -1;
+    assign probe_written = -1;
+  end
+
   // Note when the last layer of a job has been written, for the schedule figures
-  int last_layer_cycle;
+  int   last_layer_cycle;
   logic halt_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (dut.halt && !halt_seen) last_layer_cycle <= cycle;
-    halt_seen <= dut.halt;
+    if (probe_halt && !halt_seen) last_layer_cycle <= cycle;
+    halt_seen <= probe_halt;
   end
 
   always @(posedge clk) begin
     if (hd.valid) begin
       if (hd_columns == 0) first_hd_cycle <= cycle;
-      for (int i = 0; i < LDPC_Z; i++) got_hd[int'(hd.col)*LDPC_Z+i] = hd.data[i];
+      for (int i = 0; i < Z; i++) got_hd[int'(hd.col)*Z+i] = hd.data[i];
       hd_columns <= hd_columns + 1;
     end
     if (ext.valid) begin
-      for (int i = 0; i < LDPC_Z; i++)
-      got_ext[int'(ext.col)*LDPC_Z+i] = byte'($signed(ext.data[i]));
+      for (int i = 0; i < Z; i++) got_ext[int'(ext.col)*Z+i] = byte'($signed(ext.data[i]));
       ext_columns <= ext_columns + 1;
     end
   end
@@ -147,7 +186,7 @@ module crz_ldpc_decoder_tb;
       errors++;
     end
     for (int c = 0; c < LDPC_COLS; c++) begin
-      for (int i = 0; i < LDPC_Z; i++) llr_mem[slot][c][i] = LLR_W'(tb_ldpc_llr(c * LDPC_Z + i));
+      for (int i = 0; i < Z; i++) llr_mem[slot][c][i] = LLR_W'(tb_ldpc_llr(c * Z + i));
     end
     for (int j = 0; j < N; j++) expect_code[slot][j] = tb_ldpc_code_bit(j) != 0;
     slot_spec[slot] = spec;
@@ -176,12 +215,12 @@ module crz_ldpc_decoder_tb;
     int mismatches;
     int ext_mismatches;
     for (int c = 0; c < LDPC_COLS; c++) begin
-      for (int i = 0; i < LDPC_Z; i++) llr[c*LDPC_Z+i] = byte'(llr_mem[slot][c][i]);
+      for (int i = 0; i < Z; i++) llr[c*Z+i] = byte'(llr_mem[slot][c][i]);
     end
     void'(crz_ldpc_decode_dpi(llr, slot_spec[slot].cap, max_layers, decision, ext_model, info));
     mismatches = 0;
     ext_mismatches = 0;
-    for (int j = 0; j < int'(LDPC_INFO_COLS) * LDPC_Z; j++) begin
+    for (int j = 0; j < int'(LDPC_INFO_COLS) * Z; j++) begin
       if (got_hd[j] != (decision[j] != 0)) mismatches++;
     end
     if (slot_spec[slot].write_ext) begin
@@ -225,7 +264,7 @@ module crz_ldpc_decoder_tb;
         tb_ldpc_reference(spec.cap, layers);
         if (tb_ldpc_ref_layers() != layers) continue;
         mismatches = 0;
-        for (int j = 0; j < int'(LDPC_INFO_COLS) * LDPC_Z; j++) begin
+        for (int j = 0; j < int'(LDPC_INFO_COLS) * Z; j++) begin
           if (got_hd[j] != (tb_ldpc_ref_hd(j) != 0)) mismatches++;
         end
         if (mismatches == 0 && int'(done.corrected_bits) == tb_ldpc_ref_corrected()
@@ -244,7 +283,7 @@ module crz_ldpc_decoder_tb;
       if (use_model && matched != 0) compare_model(slot, done, matched < 0 ? 0 : matched);
       return;
     end
-    for (int j = 0; j < int'(LDPC_INFO_COLS) * LDPC_Z; j++) begin
+    for (int j = 0; j < int'(LDPC_INFO_COLS) * Z; j++) begin
       if (got_hd[j] != expect_hd[slot][j]) mismatches++;
       if (got_hd[j] != expect_code[slot][j]) code_mismatches++;
     end
@@ -266,10 +305,15 @@ module crz_ldpc_decoder_tb;
       errors++;
     end
     if (use_model) compare_model(slot, done, -1);
-    if (done.syndrome_ok && code_mismatches != 0) begin
+    // A reduced code can have codewords a few bits apart, so there the decoder may settle on
+    // another codeword. Its decisions are still held to both references above.
+    if (done.syndrome_ok && code_mismatches != 0 && Z == LDPC_Z) begin
       $display("ERROR: %s: syndrome_ok with %0d bits differing from the sent codeword", spec.name,
                code_mismatches);
       errors++;
+    end else if (done.syndrome_ok && code_mismatches != 0) begin
+      $display("  %s: decoded to another codeword of the reduced code, %0d bits from the sent one",
+               spec.name, code_mismatches);
     end
     if (done.llr_slot != 2'(slot)) begin
       $display("ERROR: %s: done.llr_slot %0d, expected %0d", spec.name, done.llr_slot, slot);
@@ -324,7 +368,7 @@ module crz_ldpc_decoder_tb;
       end
       @(negedge clk);
     end
-    done   = job.done;
+    done = job.done;
     clocks = cycle - start;
     last_done_cycle = cycle;
     job.stop <= 1'b0;
@@ -376,7 +420,7 @@ module crz_ldpc_decoder_tb;
   task automatic decode_scenarios();
     int clocks;
     int burst;
-    burst = LDPC_SHORTEN + int'($urandom_range(0, CODED_BITS - 128));
+    burst = SHORTEN + int'($urandom_range(0, int'(LDPC_INFO_COLS) * Z - SHORTEN - 128));
     run_job(0, spec_of(0, 0.0, 0, 10, 1'b0, -1, "noiseless"), clocks);
     run_job(1, spec_of(1, 5.0, 0, 20, 1'b0, -1, "awgn 5.0 dB"), clocks);
     run_job(2, spec_of(1, 4.2, 0, 20, 1'b1, -1, "awgn 4.2 dB, extrinsic"), clocks);
@@ -493,7 +537,8 @@ module crz_ldpc_decoder_tb;
       if (job.done_valid) begin
         int index;
         index = -1;
-        foreach (outstanding[k]) if (outstanding[k] % LLR_SLOTS == int'(job.done.llr_slot)) index = k;
+        foreach (outstanding[k])
+        if (outstanding[k] % LLR_SLOTS == int'(job.done.llr_slot)) index = k;
         if (index < 0) begin
           $display("ERROR: done_valid for LLR slot %0d, which holds no job", job.done.llr_slot);
           errors++;
@@ -504,7 +549,7 @@ module crz_ldpc_decoder_tb;
           outstanding.delete(index);
         end
         finished++;
-        hd_columns = 0;
+        hd_columns  = 0;
         ext_columns = 0;
       end
     end
@@ -556,8 +601,8 @@ module crz_ldpc_decoder_tb;
     for (int k = 1; k < 4; k++) begin
       gap = done_clock(done_at, k) - done_clock(done_at, k - 1);
       if (gap > mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS) begin
-        $display("ERROR: cap %0d job %0d clocks after the one before, %0d allowed", mixed[k],
-                 gap, mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS);
+        $display("ERROR: cap %0d job %0d clocks after the one before, %0d allowed", mixed[k], gap,
+                 mixed[k] * ITERATION_CLOCKS + SWITCH_CLOCKS);
         errors++;
       end
     end
@@ -627,8 +672,10 @@ module crz_ldpc_decoder_tb;
     run_job(1, spec_of(3, 0.0, 0, 10, 1'b0, -1, "random LLRs, cap 10"), clocks_10);
     $display("  one iteration takes %0d clocks, a 9-iteration job %0d clocks (sector %0d)",
              clocks_10 - clocks_9, clocks_9, SECTOR_CLOCKS);
-    $display("  the last layer of the cap 10 job was written %0d clocks before done_valid",
-             last_done_cycle - last_layer_cycle);
+    if (PROBES) begin
+      $display("  the last layer of the cap 10 job was written %0d clocks before done_valid",
+               last_done_cycle - last_layer_cycle);
+    end
     $display(
         "  iterations per sector time: %0.2f",
         real'(SECTOR_CLOCKS - (clocks_9 - 9 * (clocks_10 - clocks_9))) / real'(clocks_10 - clocks_9));
@@ -677,7 +724,17 @@ module crz_ldpc_decoder_tb;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "decode";
     use_model = $test$plusargs("model");
     void'($urandom(seed));
-    $display("crz_ldpc_decoder_tb: scenario %s, seed %0d", scenario, seed);
+    $display("crz_ldpc_decoder_tb: scenario %s, seed %0d, Z %0d", scenario, seed, Z);
+
+    // Select the same code in both references
+    if (tb_ldpc_set_z(
+            int'(Z)
+        ) != 0 || crz_model_ldpc_set_z(
+            int'(Z)
+        ) != 0 || tb_ldpc_shorten() != SHORTEN) begin
+      $display("TEST FAILED: the references refuse Z %0d", Z);
+      $finish;
+    end
     reset_all();
     if (scenario == "decode" || scenario == "all") begin
       decode_scenarios();
@@ -704,7 +761,7 @@ module crz_ldpc_decoder_tb;
     if (busy_clocks == JOB_TIMEOUT) begin
       $display(
           "TEST FAILED: no result after %0d clocks, engine %0d, issued %0d, final %0d, written %0d, halt %0d",
-          JOB_TIMEOUT, dut.state, dut.u_issue.issue_count, dut.final_count, dut.wb_started, dut.halt);
+          JOB_TIMEOUT, probe_state, probe_issued, probe_final, probe_written, probe_halt);
       $finish;
     end
   end

@@ -11,22 +11,26 @@
 extern "C" {
 #endif
 
-#define Z CRZ_LDPC_Z
-#define N (CRZ_LDPC_COLS * Z)
+#define Z_MAX CRZ_LDPC_Z
+#define N_MAX (CRZ_LDPC_COLS * Z_MAX)
 #define ROWS CRZ_LDPC_ROWS
 #define COLS CRZ_LDPC_COLS
 #define INFO_COLS CRZ_LDPC_INFO_COLS
-#define SHORTEN CRZ_LDPC_SHORTEN
 #define APP_MAX 127
 #define MAG_MAX 63
 #define CHK_MAX 31
 #define LLR_MAX 31
 #define MAX_DEGREE 32
 
-static uint8_t code_bits[N];
-static int8_t channel_llr[N];
-static uint8_t ref_hd[N];
-static int8_t ref_ext[N];
+/* Lifting size, shortened bits and code length of the code under test */
+static int lift = Z_MAX;
+static int shortened = CRZ_LDPC_SHORTEN;
+static int length = N_MAX;
+
+static uint8_t code_bits[N_MAX];
+static int8_t channel_llr[N_MAX];
+static uint8_t ref_hd[N_MAX];
+static int8_t ref_ext[N_MAX];
 static int ref_iters;
 static int ref_layers;
 static int ref_ok;
@@ -57,48 +61,59 @@ static void rng_seed(uint64_t seed) {
   for (int i = 0; i < 16; i++) rng_next();
 }
 
-static int rot_index(int i, int s) { return (i + s) % Z; }
+/* Take a reduced code: the same base matrix with every shift modulo z */
+int tb_ldpc_set_z(int z) {
+  if (z < 8 || z > Z_MAX || Z_MAX % z != 0) return -1;
+  lift = z;
+  shortened = CRZ_LDPC_SHORTEN * z / Z_MAX;
+  length = COLS * z;
+  return 0;
+}
+
+int tb_ldpc_shorten(void) { return shortened; }
+
+static int rot_index(int i, int s) { return (i + s % lift) % lift; }
 
 /* Encode by the documented rule */
 static void encode(uint8_t *word) {
-  static uint8_t syndrome[ROWS][Z];
-  static uint8_t parity[ROWS][Z];
+  static uint8_t syndrome[ROWS][Z_MAX];
+  static uint8_t parity[ROWS][Z_MAX];
   memset(syndrome, 0, sizeof syndrome);
   for (int r = 0; r < ROWS; r++)
     for (int c = 0; c < INFO_COLS; c++) {
       int s = crz_ldpc_shift[r][c];
       if (s < 0) continue;
-      for (int i = 0; i < Z; i++) syndrome[r][i] ^= word[c * Z + rot_index(i, s)];
+      for (int i = 0; i < lift; i++) syndrome[r][i] ^= word[c * lift + rot_index(i, s)];
     }
   int x = crz_ldpc_shift[0][INFO_COLS];
-  for (int i = 0; i < Z; i++) {
+  for (int i = 0; i < lift; i++) {
     uint8_t sum = 0;
     for (int r = 0; r < ROWS; r++) sum ^= syndrome[r][i];
     parity[0][i] = sum;
   }
-  for (int i = 0; i < Z; i++) parity[1][i] = syndrome[0][i] ^ parity[0][rot_index(i, x)];
+  for (int i = 0; i < lift; i++) parity[1][i] = syndrome[0][i] ^ parity[0][rot_index(i, x)];
   for (int j = 1; j < ROWS - 1; j++)
-    for (int i = 0; i < Z; i++) {
+    for (int i = 0; i < lift; i++) {
       parity[j + 1][i] = syndrome[j][i] ^ parity[j][i];
       if (j == 7) parity[j + 1][i] ^= parity[0][i];
     }
   for (int j = 0; j < ROWS; j++)
-    for (int i = 0; i < Z; i++) word[(INFO_COLS + j) * Z + i] = parity[j][i];
+    for (int i = 0; i < lift; i++) word[(INFO_COLS + j) * lift + i] = parity[j][i];
 }
 
 /* Syndrome weight of a word under the expanded matrix */
 static int syndrome_weight(const uint8_t *word) {
-  static uint8_t sum[ROWS][Z];
+  static uint8_t sum[ROWS][Z_MAX];
   memset(sum, 0, sizeof sum);
   for (int r = 0; r < ROWS; r++)
     for (int c = 0; c < COLS; c++) {
       int s = crz_ldpc_shift[r][c];
       if (s < 0) continue;
-      for (int i = 0; i < Z; i++) sum[r][i] ^= word[c * Z + rot_index(i, s)];
+      for (int i = 0; i < lift; i++) sum[r][i] ^= word[c * lift + rot_index(i, s)];
     }
   int weight = 0;
   for (int r = 0; r < ROWS; r++)
-    for (int i = 0; i < Z; i++) weight += sum[r][i];
+    for (int i = 0; i < lift; i++) weight += sum[r][i];
   return weight;
 }
 
@@ -110,12 +125,12 @@ static int clamp(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v)
 int tb_ldpc_prepare(int seed, int kind, double snr_db, int burst) {
   rng_seed((uint64_t)seed * 7919u + (uint64_t)kind * 104729u + (uint64_t)(snr_db * 100.0));
   memset(code_bits, 0, sizeof code_bits);
-  for (int j = SHORTEN; j < INFO_COLS * Z; j++) code_bits[j] = rng_next() & 1;
+  for (int j = shortened; j < INFO_COLS * lift; j++) code_bits[j] = rng_next() & 1;
   encode(code_bits);
   double rate = 34850.0 / 38690.0;
   double sigma = sqrt(1.0 / (2.0 * rate * pow(10.0, snr_db / 10.0)));
   double scale = 8.0 / (sigma * sigma);
-  for (int j = 0; j < N; j++) {
+  for (int j = 0; j < length; j++) {
     double x = code_bits[j] ? -1.0 : 1.0;
     int llr;
     if (kind == 0) {
@@ -141,9 +156,9 @@ typedef struct {
   uint8_t min1, min2, idx, sign;
 } check_state;
 
-static int8_t app[N];
-static check_state state[ROWS][Z];
-static uint8_t qsign[CRZ_LDPC_EDGES][Z];
+static int8_t app[N_MAX];
+static check_state state[ROWS][Z_MAX];
+static uint8_t qsign[CRZ_LDPC_EDGES][Z_MAX];
 static uint8_t layer_valid[ROWS];
 
 static int sat(int v, int m) { return clamp(v, -m, m); }
@@ -153,8 +168,8 @@ static int normalize(int m) {
 }
 
 static int hard_syndrome_zero(void) {
-  static uint8_t word[N];
-  for (int j = 0; j < N; j++) word[j] = app[j] < 0;
+  static uint8_t word[N_MAX];
+  for (int j = 0; j < length; j++) word[j] = app[j] < 0;
   return syndrome_weight(word) == 0;
 }
 
@@ -174,7 +189,7 @@ void tb_ldpc_reference(int cap, int max_layers) {
   if (cap == 0) cap = 1;
   int limit = cap * ROWS;
   if (max_layers > 0 && max_layers < limit) limit = max_layers;
-  for (int j = 0; j < N; j++) app[j] = j < SHORTEN ? APP_MAX : channel_llr[j];
+  for (int j = 0; j < length; j++) app[j] = j < shortened ? APP_MAX : channel_llr[j];
   memset(layer_valid, 0, sizeof layer_valid);
   int layers = 0;
   int ok = 0;
@@ -182,14 +197,14 @@ void tb_ldpc_reference(int cap, int max_layers) {
     int l = layers % ROWS;
     int base = first_edge[l];
     int d = degree[l];
-    for (int i = 0; i < Z; i++) {
+    for (int i = 0; i < lift; i++) {
       int q[MAX_DEGREE];
       int bit[MAX_DEGREE];
       check_state *st = &state[l][i];
       for (int k = 0; k < d; k++) {
         int c = crz_ldpc_edge_col[base + k];
         int s = crz_ldpc_edge_shift[base + k];
-        bit[k] = c * Z + rot_index(i, s);
+        bit[k] = c * lift + rot_index(i, s);
         int r_old = 0;
         if (layer_valid[l]) {
           int mag = (k == st->idx) ? st->min2 : st->min1;
@@ -223,7 +238,7 @@ void tb_ldpc_reference(int cap, int max_layers) {
         int mag = (k == idx) ? st->min2 : st->min1;
         int r_new = (sign ^ (q[k] < 0)) ? -mag : mag;
         int value = sat(q[k] + r_new, APP_MAX);
-        app[bit[k]] = (int8_t)(bit[k] < SHORTEN ? APP_MAX : value);
+        app[bit[k]] = (int8_t)(bit[k] < shortened ? APP_MAX : value);
       }
     }
     layer_valid[l] = 1;
@@ -237,8 +252,8 @@ void tb_ldpc_reference(int cap, int max_layers) {
   ref_iters = (layers + ROWS - 1) / ROWS;
   ref_ok = ok;
   ref_corrected = 0;
-  for (int j = 0; j < N; j++) {
-    int channel = j < SHORTEN ? LLR_MAX : channel_llr[j];
+  for (int j = 0; j < length; j++) {
+    int channel = j < shortened ? LLR_MAX : channel_llr[j];
     ref_hd[j] = app[j] < 0;
     ref_ext[j] = (int8_t)sat(app[j] - channel, LLR_MAX);
     ref_corrected += ref_hd[j] != (channel < 0);
