@@ -91,6 +91,41 @@ block column 137 and ``P14`` is block column 151. Row 14 is then satisfied witho
 self-check. An encoder that processes one circulant per clock needs 411 clocks for the
 information syndromes and 15 block operations for the parity.
 
+Reduced lifting size
+--------------------
+
+The decoder and its tests can also be built for a smaller circulant size ``Z``, to lay the
+decoder out whole and to run its unit tests quickly. Such a reduced code exists only for layout
+and unit tests. It is never written to the medium, and no sector format is defined for it.
+
+A reduced code keeps the base matrix, the layer schedule and the edge order of the table. Only
+the lifting changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - At lifting size ``Z``
+   * - ``Z``
+     - A power of two from 8 to 256
+   * - Circulant shift
+     - ``shift(r, c) mod Z``, for every entry of the table (zero blocks stay zero)
+   * - Codeword length ``n``
+     - ``152 Z``
+   * - Information bits ``k``
+     - ``137 Z``
+   * - Known zeros at the start of block column 0
+     - ``floor(222 Z / 256)``, for example 27 at ``Z = 32``
+   * - Parity shift ``x``
+     - ``177 mod Z``
+
+Everything else on this page holds with 256 replaced by ``Z``. The encoding rule is unchanged,
+because the three circulants of block column 137 still cancel in the sum of all rows. Because
+``Z`` divides 256, ``LDPC_EDGE_OTHER_SHIFT`` taken modulo ``Z`` is the relative shift of the
+reduced code, and a hardware rotator takes the low ``log2 Z`` bits of every table shift. The
+girth and spacing checks of the table apply to the product code only. A reduced code can have
+4-cycles, which changes how well it decodes but not what a bit-exact decoder computes.
+
 Table files
 -----------
 

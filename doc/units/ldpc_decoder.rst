@@ -242,9 +242,31 @@ decision is. The checkers assert that every copy equals the signal it stands for
 
 The issue decision, the edge look-ahead and the pending prediction sit in their own module
 (``crz_ldpc_issue``). The APP memory (``crz_ldpc_app_mem``) takes its word width as the parameter
-``WIDTH`` and the check-state memory (``crz_ldpc_state_ram``) as ``WIDTH``. The decoder uses the
-full widths (2,048 and 4,096 bits). A narrower width keeps fewer slices of the same form, which is
-how the layout piece with one slice of each is built (see the layout page).
+``WIDTH`` and the check-state memory (``crz_ldpc_state_ram``) as ``WIDTH``. The decoder passes
+``8 Z`` and ``16 Z`` bits (2,048 and 4,096 at the product size). A narrower width keeps fewer
+slices of the same form, and at least one.
+
+Reduced lifting size
+~~~~~~~~~~~~~~~~~~~~
+
+The decoder and every sub-unit that holds a lane per check take the lifting size as the
+parameter ``Z`` (default ``crz_pkg::LDPC_Z``, 256), and so do the ``llr_rd``, ``hd`` and ``ext``
+interfaces. At a smaller ``Z`` the decoder decodes the reduced code of the LDPC code page, which
+exists only to lay the decoder out whole and to run its unit tests fast. ``Z`` must be a power of
+two from 8 to 256, and elaboration stops with an error otherwise.
+
+Only the replication shrinks. The decoder keeps ``Z`` lanes, the rotators keep ``log2 Z`` levels
+split over the same two stages, and the memories keep their word counts with ``Z``-wide words.
+Every stage keeps its width per lane and its place in the pipeline, and the schedule, the edge
+table, the clock counts of this page and the job interface are the same at every ``Z``. The
+rotators take the low ``log2 Z`` bits of each table shift, which is the shift modulo ``Z``. The
+known zeros of block column 0 are the ``floor(222 Z / 256)`` lanes of the reduced code. The
+count of corrected bits keeps its four register stages, with fewer adders in each.
+
+At ``Z = 32`` the RAM wrappers build each APP bank of 38 words x 256 bits from ten 64 x 28
+macros, the check state (15 x 512 bits) from twelve 32 x 46 register files, the ``qsign`` memory
+(442 x 32 bits) from four 128 x 64 register files and the message buffer (64 x 288 bits) from
+five 64 x 64 register files.
 
 Pipeline
 ~~~~~~~~
@@ -409,6 +431,10 @@ sent.
        one waits and the younger one stopped during the older one's write-out, the younger job
        stopped while it waits (it ends first), and both jobs stopped with the younger one still
        loading. Every job is also compared with the project's bit-exact C model.
+   * - ``ldpc_decoder_z32``
+     - The same scenarios on the decoder built with ``Z = 32``, against the reference decoder and
+       the C model run on the reduced code, with the erasure burst placed in its shorter
+       information part
    * - ``ldpc_app_mem``
      - The APP memory alone under random reads, late write-backs and reads right behind a
        write in one buffer, with loads and write-out reads in the other and the buffers swapped
