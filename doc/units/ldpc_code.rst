@@ -115,7 +115,7 @@ the lifting changes:
    * - Information bits ``k``
      - ``137 Z``
    * - Known zeros at the start of block column 0
-     - ``floor(222 Z / 256)``, for example 27 at ``Z = 32``
+     - ``floor(222 Z / 256)``, for example 6 at ``Z = 8``
    * - Parity shift ``x``
      - ``177 mod Z``
 

@@ -263,10 +263,12 @@ rotators take the low ``log2 Z`` bits of each table shift, which is the shift mo
 known zeros of block column 0 are the ``floor(222 Z / 256)`` lanes of the reduced code. The
 count of corrected bits keeps its four register stages, with fewer adders in each.
 
-At ``Z = 32`` the RAM wrappers build each APP bank of 38 words x 256 bits from ten 64 x 28
-macros, the check state (15 x 512 bits) from twelve 32 x 46 register files, the ``qsign`` memory
-(442 x 32 bits) from four 128 x 64 register files and the message buffer (64 x 288 bits) from
-five 64 x 64 register files.
+The memories of the decoder are macros at every ``Z``, also where a reduced word would fit in
+the 4,096 bits that the RAM wrappers otherwise build from flops (``ALWAYS_MACRO``), so a reduced
+layout keeps the product's macro paths. At ``Z = 8`` the wrappers build each APP bank
+(38 x 64 bits) from three 64 x 25 macros, the check state (15 x 128 bits) from three 32 x 46
+register files, the ``qsign`` memory (442 x 8 bits) from four 128 x 64 register files and the
+message buffer (64 x 72 bits) from two 64 x 64 register files.
 
 Pipeline
 ~~~~~~~~
@@ -431,10 +433,12 @@ sent.
        one waits and the younger one stopped during the older one's write-out, the younger job
        stopped while it waits (it ends first), and both jobs stopped with the younger one still
        loading. Every job is also compared with the project's bit-exact C model.
-   * - ``ldpc_decoder_z32``
-     - The same scenarios on the decoder built with ``Z = 32``, against the reference decoder and
+   * - ``ldpc_decoder_z8``
+     - The same scenarios on the decoder built with ``Z = 8``, against the reference decoder and
        the C model run on the reduced code, with the erasure burst placed in its shorter
-       information part
+       information part. The reduced code has codewords a few bits apart, so a job that reports
+       ``syndrome_ok`` may return another codeword than the one sent. The testbench reports that
+       case and still requires the result of both references.
    * - ``ldpc_app_mem``
      - The APP memory alone under random reads, late write-backs and reads right behind a
        write in one buffer, with loads and write-out reads in the other and the buffers swapped

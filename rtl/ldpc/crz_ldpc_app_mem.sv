@@ -162,8 +162,9 @@ module crz_ldpc_app_mem
         end
 
         crz_ram_sp #(
-            .WORDS(BANK_WORDS),
-            .WIDTH(BITS)
+            .WORDS       (BANK_WORDS),
+            .WIDTH       (BITS),
+            .ALWAYS_MACRO(1'b1)
         ) u_bank (
             .clk  (clk),
             .en   (ram_en),

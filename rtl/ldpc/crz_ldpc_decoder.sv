@@ -333,8 +333,9 @@ module crz_ldpc_decoder
   );
 
   crz_ram_1r1w #(
-      .WORDS(LDPC_EDGES),
-      .WIDTH(Z)
+      .WORDS       (LDPC_EDGES),
+      .WIDTH       (Z),
+      .ALWAYS_MACRO(1'b1)
   ) u_sign_ram (
       .clk  (clk),
       .re   (issue_go),
@@ -385,8 +386,9 @@ module crz_ldpc_decoder
 
   // Hold messages until the layer's check state is complete
   crz_ram_1r1w #(
-      .WORDS(QFIFO_WORDS),
-      .WIDTH(QFIFO_W)
+      .WORDS       (QFIFO_WORDS),
+      .WIDTH       (QFIFO_W),
+      .ALWAYS_MACRO(1'b1)
   ) u_qfifo (
       .clk  (clk),
       .re   (wb_go),

@@ -53,8 +53,9 @@ module crz_ldpc_state_ram
     end
 
     crz_ram_1r1w #(
-        .WORDS(LDPC_LAYERS),
-        .WIDTH(BITS)
+        .WORDS       (LDPC_LAYERS),
+        .WIDTH       (BITS),
+        .ALWAYS_MACRO(1'b1)
     ) u_ram (
         .clk  (clk),
         .re   (read_copy[s]),

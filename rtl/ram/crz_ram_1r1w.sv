@@ -2,7 +2,8 @@
 
 module crz_ram_1r1w #(
     parameter int unsigned WORDS = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    parameter bit ALWAYS_MACRO = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     re,
@@ -64,7 +65,8 @@ module crz_ram_1r1w #(
     return best;
   endfunction
 
-  if (WORDS * WIDTH <= FLOP_BITS_MAX) begin : g_flop
+  // A memory that is a macro in the product keeps one when it is built narrower (ALWAYS_MACRO)
+  if (WORDS * WIDTH <= FLOP_BITS_MAX && !ALWAYS_MACRO) begin : g_flop
     logic [WIDTH-1:0] mem[WORDS];
 
     always_ff @(posedge clk) begin

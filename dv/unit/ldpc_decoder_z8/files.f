@@ -6,5 +6,5 @@ dv/unit/ldpc_common/crz_ldpc_decoder_tb.sv
 dv/unit/ldpc_common/ldpc_tb_ref.c
 dv/model/read_ldpc.c
 dv/model/read_layout.c
--GZ=32
+-GZ=8
 --top-module crz_ldpc_decoder_tb
