@@ -3,8 +3,7 @@
 module crz_ldpc_decoder_tb
   import crz_pkg::*;
 #(
-    parameter int unsigned Z = LDPC_Z,
-    parameter bit PROBES = 1'b1
+    parameter int unsigned Z = LDPC_Z
 );
 
   localparam int unsigned N = LDPC_COLS * Z;
@@ -131,26 +130,28 @@ module crz_ldpc_decoder_tb
   int first_hd_cycle;
   int last_done_cycle;
 
-  // Read a few signals inside the decoder, which a netlist build (PROBES = 0) does not keep
+  // Read a few signals inside the decoder, which a netlist build (CRZ_GLS_NETLIST) does not keep
   logic probe_halt;
   int probe_state;
   int probe_issued;
   int probe_final;
   int probe_written;
 
-  if (PROBES) begin : g_probe
-    assign probe_halt = dut.halt;
-    assign probe_state = int'(dut.state);
-    assign probe_issued = int'(dut.u_issue.issue_count);
-    assign probe_final = int'(dut.final_count);
-    assign probe_written = int'(dut.wb_started);
-  end else begin : g_no_probe
-    assign probe_halt = 1'b0;
-    assign probe_state = -1;
-    assign probe_issued = -1;
-    assign probe_final = -1;
-    assign probe_written = -1;
-  end
+`ifndef CRZ_GLS_NETLIST
+  localparam bit PROBES = 1'b1;
+  assign probe_halt = dut.halt;
+  assign probe_state = int'(dut.state);
+  assign probe_issued = int'(dut.u_issue.issue_count);
+  assign probe_final = int'(dut.final_count);
+  assign probe_written = int'(dut.wb_started);
+`else
+  localparam bit PROBES = 1'b0;
+  assign probe_halt = 1'b0;
+  assign probe_state = -1;
+  assign probe_issued = -1;
+  assign probe_final = -1;
+  assign probe_written = -1;
+`endif
 
   // Note when the last layer of a job has been written, for the schedule figures
   int   last_layer_cycle;
