@@ -1073,22 +1073,13 @@ header, never from the RTL. Pieces that fit a unit test also run it in Verilator
 of their unit in RTL. ``make -C syn gls-top`` places unit netlists under the RTL top of the chip
 testbench and runs a write and a read scenario on them.
 
-The decoder issue piece (``crz_dec_issue_syn``) has no unit test of its width, so its testbench
-stands in for the layer datapath. ``syn/gls/dec_issue_vectors.c`` prints the column, shift and
-last-of-layer flag of every edge in schedule order from the code header, and the testbench keeps
-its own copy of both APP buffers and of the check-state slice. It issues two iterations on each
-buffer and writes every column back a fixed number of clocks after its read (40 clocks on buffer
-0, 150 on buffer 1). On buffer 1 the layer and message counts are held open, so only the pending
-bits of the issue logic can hold a read back. The run fails on any of the following:
-
-- an issued column, shift or last flag that differs from the edge table,
-- a read that differs from the newest word written to its column,
-- a column that is read again before its write-back has arrived,
-- a count of issued edges, checked reads or written-back layers other than two iterations per
-  buffer,
-- a run on buffer 1 in which no read was ever held back,
-- a check-state layer that differs from the word written to it,
-- a word of a buffer that differs from the copy when the buffer is read back after its run.
+The decoder piece (``crz_ldpc_decoder_syn``) is the whole decoder at a lifting size of 8. Its
+netlist runs the reduced decoder test ``ldpc_decoder_z8`` in Verilator behind the decoder's own
+ports, against the reference decoder and the C model on the reduced code, with the testbench's
+probes of internal signals left out (``+define+CRZ_GLS_NETLIST``). Its reset check
+(``syn/gls/xstart_tb.py``) starts every flop and macro from X in Icarus, holds reset with every
+other input unknown and then checks ``job_req_ready``, ``job_done_valid``, ``llr_rd_en``,
+``hd_valid`` and ``ext_valid`` for 64 clocks.
 
 Planted faults
 --------------

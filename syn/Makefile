@@ -289,7 +289,21 @@ $(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
 	$(if $($*_GLS_TB),$(MAKE) --no-print-directory gls-icarus-$*,@echo "gls-$*: no Icarus testbench")
+	$(if $($*_XSTART_CHECK),$(MAKE) --no-print-directory gls-xstart-$*)
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
+
+# Start every flop and macro output of a piece netlist from X in Icarus, hold reset with the other
+# inputs unknown, and check that the outputs of _XSTART_CHECK are known in every clock after it
+gls-xstart-%:
+	mkdir -p $(GLS_WORK)/$*
+	$(call pick_netlist,$*); \
+	echo "gls-xstart-$*: netlist $$netlist"; \
+	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $$netlist --module $* \
+		--check $($*_XSTART_CHECK) --out $(GLS_WORK)/$*/xstart_tb.v && \
+	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*/xstart.vvp $(GLS_WORK)/$*/xstart_tb.v \
+		$$netlist $(GLS_CELLS) $(wildcard $(ROOT)/rtl/ram/sim/*.sv)
+	vvp -n $(GLS_WORK)/$*/xstart.vvp | tee $(GLS_WORK)/$*/xstart.log
+	grep -q '^GLS PASSED' $(GLS_WORK)/$*/xstart.log
 
 # Run the Icarus testbench of a piece from unknown state. Icarus prints a "sorry" for the ifnone
 # edge paths of the SEQ cells. Those paths carry timing only, which -gno-specify leaves out.
@@ -310,6 +324,7 @@ gls-icarus-%:
 # random values, as in the unit runs. The unit's file list is swapped for
 # the files of it that stay (_UNIT_KEEP), if any. The adapter of a piece with _STITCH is written
 # first from the piece wrapper.
+# Options of a piece's own (_UNIT_FLAGS) go on the command line after the test's file list.
 # A test whose file list equals that of a test built earlier in the same run takes that build,
 # because the manager tests differ only in their plusargs.
 gls-unit-%:
@@ -327,8 +342,8 @@ gls-unit-%:
 	  done; \
 	  if test -z "$$sim"; then \
 	    echo "gls-unit-$*: building $$name on $$netlist"; rm -f $$build/sim; \
-	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
-	      $(call gls_adapter,$*) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
+	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) $($*_UNIT_FLAGS) --Mdir $$build -o sim \
+	      -f $$build/files.f $(call gls_adapter,$*) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
 	      { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
 	    sim=$$build/sim; built="$$built $$name"; \
 	  fi; \

@@ -35,10 +35,8 @@ crz_fdts_syn_UTILIZATION := 25
 crz_fdts_syn_DENSITY := 0.45
 
 # Sector manager and LDPC decoder pieces. The manager is laid out sub-unit by sub-unit at its
-# full size. The decoder piece holds the issue logic with one of the nine APP macro slices and one
-# of the eleven check-state slices, so its worst path (issue decision to an APP macro address) is
-# laid out whole.
-PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_dec_issue_syn
+# full size, and the decoder whole at a reduced lifting size.
+PNR_PIECES += crz_mgr_slots_syn crz_mgr_sched_syn crz_mgr_erase_syn crz_ldpc_decoder_syn
 PNR_PIECES += crz_mgr_llr_write_syn crz_mgr_llr_buffer_syn
 
 # The slot table brings 4,763 signals out to pins, which did not fit around the die at 40 % or at
@@ -63,12 +61,6 @@ crz_mgr_erase_syn_DIE_SIZE := 136
 crz_mgr_erase_syn_DENSITY := 0.45
 crz_mgr_erase_syn_UNCAPPED_REPAIR := 1
 
-# The issue piece feeds its macros' write data from input ports, and the first run stopped in the
-# hold repair of clock-tree synthesis at the buffer cap, so its repair runs without the cap
-crz_dec_issue_syn_FLIST := syn/wrappers/crz_dec_issue_syn.f
-crz_dec_issue_syn_MACROS := fakeram7_64x28 fakeregfile_32x46
-crz_dec_issue_syn_UNCAPPED_REPAIR := 1
-
 # The LLR buffer with both writers synthesized to 107,164 cells, so the buffer is laid out with
 # one of its three slots and one writer stands for both. Pieces of SYNTH_PIECES have synth- and
 # gls- targets but are not laid out.
@@ -78,6 +70,19 @@ crz_mgr_llr_write_syn_PARAMS := LANES 8
 crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
 crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
+
+# The decoder is laid out whole at a lifting size of 8 instead of 256, because it synthesized to
+# 78,104 cells at 32 and 24,851 at 8. Every stage keeps its width and pipeline depth, and only the
+# lanes, rotator rows and macro columns shrink, so the piece leaves out 31 of every 32 lanes and
+# nothing else. Its memories stay macros as in the product: three 64x25 macros for each of the
+# eight APP banks, three 32x46 register files for the check state, four 128x64 for the message
+# signs and two 64x64 for the message buffer. The 33 macros take more area than the cells, so the
+# core is filled to 30 %.
+crz_ldpc_decoder_syn_FLIST := syn/wrappers/crz_ldpc_decoder_syn.f
+crz_ldpc_decoder_syn_PARAMS := Z 8
+crz_ldpc_decoder_syn_MACROS := fakeram7_64x25 fakeregfile_32x46 fakeregfile_128x64 \
+	fakeregfile_64x64
+crz_ldpc_decoder_syn_UTILIZATION := 30
 
 # Soft-detector SOVA and the loops. The SOVA has no lane parameter, and the acquisition
 # estimator keeps most of its cells at 4 lanes, so neither can be reduced in replication. They are
@@ -131,12 +136,13 @@ crz_mgr_llr_buffer_syn_GLS_TB := crz_gls_mgr_llr_buffer_tb.sv
 crz_mgr_llr_buffer_syn_GLS_DEFINES := -D GLS_SLOTS=1
 crz_mgr_llr_buffer_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeram7_256x256.sv
 
-# The edge table comes from the code header of the C model. The vector writer is built in the
-# command itself, because the gate-level rule builds only the writers that it lists.
-crz_dec_issue_syn_GLS_TB := crz_gls_dec_issue_tb.sv
-crz_dec_issue_syn_GLS_MODELS := rtl/ram/sim/fakeram7_64x28.sv rtl/ram/sim/fakeregfile_32x46.sv
-crz_dec_issue_syn_GLS_VECTORS = cc -O2 -I$(ROOT)/dv/model $(ROOT)/syn/gls/dec_issue_vectors.c \
-	-o $(GLS_WORK)/dec_issue_vectors && $(GLS_WORK)/dec_issue_vectors
+# The reduced decoder test runs on the decoder netlist with the testbench's probes of internal
+# signals turned off. The reset check starts every flop from X in Icarus.
+crz_ldpc_decoder_syn_UNIT_TESTS := dv/unit/ldpc_decoder_z8
+crz_ldpc_decoder_syn_UNIT_RTL := rtl/ldpc/ldpc.f
+crz_ldpc_decoder_syn_UNIT_FLAGS := +define+CRZ_GLS_NETLIST
+crz_ldpc_decoder_syn_STITCH := 1
+crz_ldpc_decoder_syn_XSTART_CHECK := job_req_ready job_done_valid llr_rd_en hd_valid ext_valid
 
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY
