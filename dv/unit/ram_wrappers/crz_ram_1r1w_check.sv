@@ -6,7 +6,8 @@ module crz_ram_1r1w_check #(
     parameter int unsigned CLOCKS = 20000,
     parameter string EXPECTED_MACRO = "flop",
     parameter int unsigned EXPECTED_ROWS = 1,
-    parameter int unsigned EXPECTED_COLS = 1
+    parameter int unsigned EXPECTED_COLS = 1,
+    parameter bit ALWAYS_MACRO = 1'b0
 ) (
     input  logic clk,
     output logic done,
@@ -33,8 +34,9 @@ module crz_ram_1r1w_check #(
   int                collisions;
 
   crz_ram_1r1w #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS       (WORDS),
+      .WIDTH       (WIDTH),
+      .ALWAYS_MACRO(ALWAYS_MACRO)
   ) u_ram (
       .clk  (clk),
       .re   (re),
@@ -46,7 +48,7 @@ module crz_ram_1r1w_check #(
   );
 
   // Check the macro choice against the tiling rule
-  if (WORDS * WIDTH > 4096) begin : g_shape
+  if (WORDS * WIDTH > 4096 || ALWAYS_MACRO) begin : g_shape
     initial begin
       string name;
       name = $sformatf("%0dx%0d", u_ram.g_macro.MACRO_WORDS, u_ram.g_macro.MACRO_WIDTH);

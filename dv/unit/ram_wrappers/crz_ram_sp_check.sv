@@ -6,7 +6,8 @@ module crz_ram_sp_check #(
     parameter int unsigned CLOCKS = 20000,
     parameter string EXPECTED_MACRO = "flop",
     parameter int unsigned EXPECTED_ROWS = 1,
-    parameter int unsigned EXPECTED_COLS = 1
+    parameter int unsigned EXPECTED_COLS = 1,
+    parameter bit ALWAYS_MACRO = 1'b0
 ) (
     input  logic clk,
     output logic done,
@@ -31,8 +32,9 @@ module crz_ram_sp_check #(
   int                shape_errors = 0;
 
   crz_ram_sp #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS       (WORDS),
+      .WIDTH       (WIDTH),
+      .ALWAYS_MACRO(ALWAYS_MACRO)
   ) u_ram (
       .clk  (clk),
       .en   (en),
@@ -43,7 +45,7 @@ module crz_ram_sp_check #(
   );
 
   // Check the macro choice against the tiling rule
-  if (WORDS * WIDTH > 4096) begin : g_shape
+  if (WORDS * WIDTH > 4096 || ALWAYS_MACRO) begin : g_shape
     initial begin
       string name;
       name = $sformatf("%0dx%0d", u_ram.g_macro.MACRO_WORDS, u_ram.g_macro.MACRO_WIDTH);

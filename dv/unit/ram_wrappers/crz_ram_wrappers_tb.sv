@@ -2,8 +2,8 @@
 
 module crz_ram_wrappers_tb;
 
-  localparam int unsigned SP_SHAPES = 8;
-  localparam int unsigned RF_SHAPES = 8;
+  localparam int unsigned SP_SHAPES = 9;
+  localparam int unsigned RF_SHAPES = 10;
 
   logic clk = 0;
   logic [SP_SHAPES-1:0] sp_done;
@@ -94,6 +94,19 @@ module crz_ram_wrappers_tb;
       .errors(sp_errors[7])
   );
 
+  // APP bank of the decoder at a lifting size of 8, a macro below the flop limit
+  crz_ram_sp_check #(
+      .WORDS         (38),
+      .WIDTH         (64),
+      .EXPECTED_MACRO("64x25"),
+      .EXPECTED_COLS (3),
+      .ALWAYS_MACRO  (1'b1)
+  ) u_sp_reduced (
+      .clk   (clk),
+      .done  (sp_done[8]),
+      .errors(sp_errors[8])
+  );
+
   // 1R1W shapes
   crz_ram_1r1w_check #(
       .WORDS(32),
@@ -173,6 +186,31 @@ module crz_ram_wrappers_tb;
       .clk   (clk),
       .done  (rf_done[7]),
       .errors(rf_errors[7])
+  );
+
+  // Check-state and message-sign memories of the decoder at a lifting size of 8
+  crz_ram_1r1w_check #(
+      .WORDS         (15),
+      .WIDTH         (128),
+      .EXPECTED_MACRO("32x46"),
+      .EXPECTED_COLS (3),
+      .ALWAYS_MACRO  (1'b1)
+  ) u_rf_reduced_state (
+      .clk   (clk),
+      .done  (rf_done[8]),
+      .errors(rf_errors[8])
+  );
+
+  crz_ram_1r1w_check #(
+      .WORDS         (442),
+      .WIDTH         (8),
+      .EXPECTED_MACRO("128x64"),
+      .EXPECTED_ROWS (4),
+      .ALWAYS_MACRO  (1'b1)
+  ) u_rf_reduced_sign (
+      .clk   (clk),
+      .done  (rf_done[9]),
+      .errors(rf_errors[9])
   );
 
   // Seed the generator and wait for every shape
