@@ -5,7 +5,9 @@ Every memory in the design is reached through one of two wrappers in
 ``rtl/ram/``. Both are parameterized by ``WORDS`` (at least 2) and ``WIDTH``
 and have no reset. An array of at most 4,096 bits is built from flops inside
 the wrapper. A larger array is tiled from ASAP7 macros, which are single-port
-or 1R1W and have no usable write mask.
+or 1R1W and have no usable write mask. With ``ALWAYS_MACRO`` set, a smaller
+array is tiled from macros too. The LDPC decoder sets it on its memories, so
+that a build at a reduced lifting size keeps the product's macros.
 
 Ports
 -----
@@ -92,7 +94,8 @@ undefined.
 Macro tiling
 ------------
 
-Above 4,096 bits the wrapper picks one macro shape for the whole array. For
+Above 4,096 bits, or at any size with ``ALWAYS_MACRO``, the wrapper picks one
+macro shape for the whole array. For
 every shape in the table it computes ``ceil(WORDS / depth) * ceil(WIDTH /
 width)`` macros and multiplies by the shape's footprint, which is the LEF size
 grown by the 2 um placement halo on each side. The shape with the smallest
@@ -205,8 +208,9 @@ macros, because the PDK views carry only timing.
 Test
 ----
 
-``dv/unit/ram_wrappers`` drives random reads and writes into 8 single-port and
-8 1R1W shapes for 20,000 clocks each, checks every read against a behavioural
+``dv/unit/ram_wrappers`` drives random reads and writes into 9 single-port and
+10 1R1W shapes for 20,000 clocks each (three of them the decoder's memories at
+a lifting size of 8, built with ``ALWAYS_MACRO``), checks every read against a behavioural
 array, and checks that each shape was tiled as the rule above predicts. Reads
 are biased towards a few addresses so that reads meet recent writes and, in
 the 1R1W case, writes to the same address in the same clock.
