@@ -19,7 +19,7 @@ module crz_ldpc_state_ram
 );
 
   // The last slice takes the remainder of the width
-  localparam int unsigned SLICES = WIDTH / SLICE_WIDTH;
+  localparam int unsigned SLICES = slice_count(WIDTH, SLICE_WIDTH);
   localparam int unsigned LAST_WIDTH = WIDTH - (SLICES - 1) * SLICE_WIDTH;
 
   logic [SLICES-1:0] read_copy;
@@ -53,8 +53,9 @@ module crz_ldpc_state_ram
     end
 
     crz_ram_1r1w #(
-        .WORDS(LDPC_LAYERS),
-        .WIDTH(BITS)
+        .WORDS       (LDPC_LAYERS),
+        .WIDTH       (BITS),
+        .ALWAYS_MACRO(1'b1)
     ) u_ram (
         .clk  (clk),
         .re   (read_copy[s]),
