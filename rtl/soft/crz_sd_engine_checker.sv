@@ -51,7 +51,7 @@ module crz_sd_engine_checker
 endmodule
 
 `ifndef SYNTHESIS
-bind crz_sd_engine crz_sd_engine_checker engine_checker (
+bind crz_sd_window crz_sd_engine_checker engine_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .alloc       (alloc),
