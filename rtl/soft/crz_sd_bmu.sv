@@ -3,7 +3,9 @@
 module crz_sd_bmu
   import crz_pkg::*;
   import crz_sd_pkg::*;
-(
+#(
+    parameter int unsigned SLICES = NP_PATTERNS
+) (
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  crz_sd_tag_t                                    in_tag,
@@ -122,30 +124,34 @@ module crz_sd_bmu
     end
   end
 
-  // Copy the taps as the window reaches stage 2
-  logic [NP_PATTERNS-1:0][NP_TAPS-1:0][NP_TAP_W-1:0] taps2;
-
-  always_ff @(posedge clk) begin
-    if (tag1.valid && tag1.start) begin
-      for (int p = 0; p < NP_PATTERNS; p++) begin
-        taps2[p] <= np1[p].taps;
-      end
-    end
-  end
-
-  // Multiply by the predictor taps
-  crz_sd_tag_t                         tag3;
-  logic signed [PROD_W-1:0]            prod_near3[2][BRANCHES/2];
-  logic signed [PROD_W-1:0]            prod_far3 [2][  BRANCHES];
-  logic signed [ ERR_W-1:0]            err_own3  [2][  PATTERNS];
-  logic        [       1:0]            erase3;
-  logic        [       1:0][LLR_W-1:0] apriori3;
+  // Carry the tag, erasures and a-priori values through the slice stages
+  crz_sd_tag_t                  tag3;
+  crz_sd_tag_t                  tag4;
+  crz_sd_tag_t                  tag5;
+  crz_sd_tag_t                  tag6;
+  crz_sd_tag_t                  tag7;
+  logic        [1:0]            erase3;
+  logic        [1:0]            erase4;
+  logic        [1:0]            erase5;
+  logic        [1:0]            erase6;
+  logic        [1:0][LLR_W-1:0] apriori3;
+  logic        [1:0][LLR_W-1:0] apriori4;
+  logic        [1:0][LLR_W-1:0] apriori5;
+  logic        [1:0][LLR_W-1:0] apriori6;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag3.valid <= 1'b0;
+      tag4.valid <= 1'b0;
+      tag5.valid <= 1'b0;
+      tag6.valid <= 1'b0;
+      tag7.valid <= 1'b0;
     end else begin
       tag3.valid <= tag2.valid;
+      tag4.valid <= tag3.valid;
+      tag5.valid <= tag4.valid;
+      tag6.valid <= tag5.valid;
+      tag7.valid <= tag6.valid;
     end
     tag3.start       <= tag2.start;
     tag3.finish      <= tag2.finish;
@@ -156,35 +162,6 @@ module crz_sd_bmu
     tag3.shift       <= tag2.shift;
     tag3.out_erase   <= tag2.out_erase;
     tag3.out_apriori <= tag2.out_apriori;
-    erase3           <= erase2;
-    apriori3         <= apriori2;
-    err_own3         <= err_own2;
-    for (int b = 0; b < 2; b++) begin
-      for (int u = 0; u < BRANCHES / 2; u++) begin
-        logic signed [NP_TAP_W-1:0] tap;
-        tap = taps2[u>>1][0];
-        prod_near3[b][u] <= PROD_W'(tap) * PROD_W'(err_masked2[1+b][u&7]);
-      end
-      for (int br = 0; br < BRANCHES; br++) begin
-        logic signed [NP_TAP_W-1:0] tap;
-        tap = taps2[br>>2][1];
-        prod_far3[b][br] <= PROD_W'(tap) * PROD_W'(err_masked2[b][br&7]);
-      end
-    end
-  end
-
-  // Whiten and limit the error
-  crz_sd_tag_t                                tag4;
-  logic        [1:0][BRANCHES-1:0][MAG_W-1:0] mag4;
-  logic        [1:0]                          erase4;
-  logic        [1:0][   LLR_W-1:0]            apriori4;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag4.valid <= 1'b0;
-    end else begin
-      tag4.valid <= tag3.valid;
-    end
     tag4.start       <= tag3.start;
     tag4.finish      <= tag3.finish;
     tag4.first_win   <= tag3.first_win;
@@ -194,35 +171,6 @@ module crz_sd_bmu
     tag4.shift       <= tag3.shift;
     tag4.out_erase   <= tag3.out_erase;
     tag4.out_apriori <= tag3.out_apriori;
-    erase4           <= erase3;
-    apriori4         <= apriori3;
-    for (int b = 0; b < 2; b++) begin
-      for (int br = 0; br < BRANCHES; br++) begin
-        logic signed [  PROD_W:0] sum;
-        logic signed [PRED_W-1:0] pred;
-        logic signed [PRED_W+1:0] white;
-        logic        [PRED_W+1:0] size;
-        sum   = (PROD_W + 1)'(prod_near3[b][br>>1]) + (PROD_W + 1)'(prod_far3[b][br]) + 19'sd64;
-        pred  = PRED_W'(sum >>> NP_TAP_FRAC);
-        white = (PRED_W + 2)'(err_own3[b][br>>2]) - (PRED_W + 2)'(pred);
-        size  = white[PRED_W+1] ? -white : white;
-        mag4[b][br] <= (size > (PRED_W + 2)'(MAG_CLAMP)) ? MAG_W'(MAG_CLAMP) : size[MAG_W-1:0];
-      end
-    end
-  end
-
-  // Square
-  crz_sd_tag_t                               tag5;
-  logic        [1:0][BRANCHES-1:0][SQ_W-1:0] square5;
-  logic        [1:0]                         erase5;
-  logic        [1:0][   LLR_W-1:0]           apriori5;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag5.valid <= 1'b0;
-    end else begin
-      tag5.valid <= tag4.valid;
-    end
     tag5.start       <= tag4.start;
     tag5.finish      <= tag4.finish;
     tag5.first_win   <= tag4.first_win;
@@ -232,42 +180,6 @@ module crz_sd_bmu
     tag5.shift       <= tag4.shift;
     tag5.out_erase   <= tag4.out_erase;
     tag5.out_apriori <= tag4.out_apriori;
-    erase5           <= erase4;
-    apriori5         <= apriori4;
-    for (int b = 0; b < 2; b++) begin
-      for (int br = 0; br < BRANCHES; br++) begin
-        square5[b][br] <= SQ_W'(mag4[b][br]) * SQ_W'(mag4[b][br]);
-      end
-    end
-  end
-
-  // Copy the weights and biases as the window reaches stages 5 and 6
-  logic [NP_PATTERNS-1:0][NP_WEIGHT_W-1:0] weight5;
-  logic [NP_PATTERNS-1:0][  NP_BIAS_W-1:0] bias6;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NP_PATTERNS; p++) begin
-      if (tag4.valid && tag4.start) begin
-        weight5[p] <= np1[p].weight;
-      end
-      if (tag5.valid && tag5.start) begin
-        bias6[p] <= np1[p].bias;
-      end
-    end
-  end
-
-  // Weight
-  crz_sd_tag_t                                tag6;
-  logic        [1:0][BRANCHES-1:0][WSQ_W-1:0] weighted6;
-  logic        [1:0]                          erase6;
-  logic        [1:0][   LLR_W-1:0]            apriori6;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag6.valid <= 1'b0;
-    end else begin
-      tag6.valid <= tag5.valid;
-    end
     tag6.start       <= tag5.start;
     tag6.finish      <= tag5.finish;
     tag6.first_win   <= tag5.first_win;
@@ -277,25 +189,6 @@ module crz_sd_bmu
     tag6.shift       <= tag5.shift;
     tag6.out_erase   <= tag5.out_erase;
     tag6.out_apriori <= tag5.out_apriori;
-    erase6           <= erase5;
-    apriori6         <= apriori5;
-    for (int b = 0; b < 2; b++) begin
-      for (int br = 0; br < BRANCHES; br++) begin
-        weighted6[b][br] <= WSQ_W'(square5[b][br]) * WSQ_W'(weight5[br>>2]);
-      end
-    end
-  end
-
-  // Add bias, a-priori cost and known-bit cost
-  crz_sd_tag_t                               tag7;
-  logic        [1:0][BRANCHES-1:0][BM_W-1:0] bm7;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag7.valid <= 1'b0;
-    end else begin
-      tag7.valid <= tag6.valid;
-    end
     tag7.start       <= tag6.start;
     tag7.finish      <= tag6.finish;
     tag7.first_win   <= tag6.first_win;
@@ -305,45 +198,108 @@ module crz_sd_bmu
     tag7.shift       <= tag6.shift;
     tag7.out_erase   <= tag6.out_erase;
     tag7.out_apriori <= tag6.out_apriori;
+    erase3           <= erase2;
+    erase4           <= erase3;
+    erase5           <= erase4;
+    erase6           <= erase5;
+    apriori3         <= apriori2;
+    apriori4         <= apriori3;
+    apriori5         <= apriori4;
+    apriori6         <= apriori5;
+  end
+
+  // Work out the a-priori and known-bit costs of each code and NRZ bit
+  logic [1:0][BM_W-1:0] cost_one;
+  logic [1:0][BM_W-1:0] cost_zero;
+  logic [1:0]           known_nrz;
+  logic [1:0]           known_code;
+  logic [1:0]           in_warmup;
+  logic [1:0]           in_postamble;
+
+  always_comb begin
     for (int b = 0; b < 2; b++) begin
       int                      pos;
       logic signed [LLR_W-1:0] apriori;
-      logic        [ BM_W-1:0] cost_one;
-      logic        [ BM_W-1:0] cost_zero;
-      logic                    known_nrz;
-      logic                    known_code;
       pos = 2 * int'(tag6.step) + b;
       apriori = apriori6[b];
       if (apriori == -32) begin
         apriori = -31;
       end
-      cost_one  = apriori[LLR_W-1] ? '0 : BM_W'(apriori) << tag6.shift;
-      cost_zero = apriori[LLR_W-1] ? BM_W'(-apriori) << tag6.shift : '0;
-      known_nrz = 1'b0;
+      cost_one[b]  = apriori[LLR_W-1] ? '0 : BM_W'(apriori) << tag6.shift;
+      cost_zero[b] = apriori[LLR_W-1] ? BM_W'(-apriori) << tag6.shift : '0;
+      known_nrz[b] = 1'b0;
       if (pos < WIN_WARMUP) begin
-        known_nrz = MARK_B_TAIL_NRZ[WIN_WARMUP-1-pos];
+        known_nrz[b] = MARK_B_TAIL_NRZ[WIN_WARMUP-1-pos];
       end
-      known_code = pos[0];
-      for (int br = 0; br < BRANCHES; br++) begin
-        logic [              CH_W-1:0] channel;
-        logic [              BM_W-1:0] metric;
-        logic                          code;
-        logic [WSQ_W-WEIGHT_SHIFT-1:0] scaled;
-        scaled  = weighted6[b][br][WSQ_W-1:WEIGHT_SHIFT];
-        channel = (scaled > (WSQ_W - WEIGHT_SHIFT)'(CH_CLAMP)) ? CH_W'(CH_CLAMP) : CH_W'(scaled);
-        channel = channel + CH_W'(bias6[br>>2]);
-        if (erase6[b]) begin
-          channel = '0;
+      known_code[b] = pos[0];
+      in_warmup[b] = tag6.first_win && pos < WIN_WARMUP;
+      in_postamble[b] = tag6.last_win && pos >= POSTAMBLE_START;
+    end
+  end
+
+  // Branch slices, one per predictor pattern
+  logic [1:0][BRANCHES-1:0][BM_W-1:0] bm7;
+
+  for (genvar p = 0; p < NP_PATTERNS; p++) begin : g_slice
+    if (p < SLICES) begin : g_on
+      localparam logic [2:0] PATTERN = 3'(p);
+
+      logic [1:0][               1:0][ERR_W-1:0] near_err;
+      logic [1:0][SLICE_BRANCHES-1:0][ERR_W-1:0] far_err;
+      logic [1:0][         ERR_W-1:0]            own_err;
+      logic [1:0][          BM_W-1:0]            cost;
+      logic [1:0]                                known;
+      logic [1:0][SLICE_BRANCHES-1:0][ BM_W-1:0] bm;
+
+      // Pick the errors of the pattern's branches and the costs of its bits
+      always_comb begin
+        for (int b = 0; b < 2; b++) begin
+          logic nrz;
+          logic code;
+          for (int u = 0; u < 2; u++) begin
+            near_err[b][u] = err_masked2[1+b][(2*p+u)%PATTERNS];
+          end
+          for (int k = 0; k < SLICE_BRANCHES; k++) begin
+            far_err[b][k] = err_masked2[b][(SLICE_BRANCHES*p+k)%PATTERNS];
+          end
+          own_err[b] = err_own2[b][p];
+          nrz = PATTERN[2];
+          code = PATTERN[2] ^ PATTERN[1];
+          cost[b] = code ? cost_one[b] : cost_zero[b];
+          known[b] = (in_warmup[b] && nrz != known_nrz[b]) ||
+              (in_postamble[b] && code != known_code[b]);
         end
-        code   = br[4] ^ br[3];
-        metric = BM_W'(channel) + (code ? cost_one : cost_zero);
-        if (tag6.first_win && pos < WIN_WARMUP && br[4] != known_nrz) begin
-          metric = BM_W'(KNOWN_COST);
+      end
+
+      crz_sd_bmu_slice u_slice (
+          .clk        (clk),
+          .np         (np1[p]),
+          .load_taps  (tag1.valid && tag1.start),
+          .load_weight(tag4.valid && tag4.start),
+          .load_bias  (tag5.valid && tag5.start),
+          .near_err   (near_err),
+          .far_err    (far_err),
+          .own_err    (own_err),
+          .erase      (erase6),
+          .cost       (cost),
+          .known      (known),
+          .bm         (bm)
+      );
+
+      always_comb begin
+        for (int b = 0; b < 2; b++) begin
+          for (int k = 0; k < SLICE_BRANCHES; k++) begin
+            bm7[b][SLICE_BRANCHES*p+k] = bm[b][k];
+          end
         end
-        if (tag6.last_win && pos >= POSTAMBLE_START && code != known_code) begin
-          metric = BM_W'(KNOWN_COST);
+      end
+    end else begin : g_off
+      always_comb begin
+        for (int b = 0; b < 2; b++) begin
+          for (int k = 0; k < SLICE_BRANCHES; k++) begin
+            bm7[b][SLICE_BRANCHES*p+k] = '0;
+          end
         end
-        bm7[b][br] <= metric;
       end
     end
   end

@@ -31,6 +31,7 @@ package crz_sd_pkg;
   localparam int unsigned STATE_W = 4;
   localparam int unsigned BRANCHES = 32;
   localparam int unsigned PATHS = 64;
+  localparam int unsigned SLICE_BRANCHES = BRANCHES / NP_PATTERNS;
   localparam int unsigned RE_DEPTH = 21;
 
   // Window geometry

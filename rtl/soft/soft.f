@@ -1,4 +1,5 @@
 rtl/soft/crz_sd_pkg.sv
+rtl/soft/crz_sd_bmu_slice.sv
 rtl/soft/crz_sd_bmu.sv
 rtl/soft/crz_sd_acs.sv
 rtl/soft/crz_sd_sova.sv
