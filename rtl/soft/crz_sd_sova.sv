@@ -3,7 +3,9 @@
 module crz_sd_sova
   import crz_pkg::*;
   import crz_sd_pkg::*;
-(
+#(
+    parameter int unsigned ROWS = SD_STATES
+) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  crz_sd_tag_t                            in_tag,
@@ -17,12 +19,10 @@ module crz_sd_sova
 
   localparam int unsigned GROUPS = SD_STATES / 4;
 
-  // Competitor distances
-  crz_sd_tag_t                                 tag9;
-  logic        [SD_STATES-1:0][3:0][REL_W-1:0] delta9;
-  logic        [SD_STATES-1:0][1:0]            survivor9;
-  logic        [   GROUPS-1:0][1:0]            group_best9;
-  logic signed [     PM_W-1:0]                 group_rel9  [GROUPS];
+  // Best state of each group
+  crz_sd_tag_t                   tag9;
+  logic        [GROUPS-1:0][1:0] group_best9;
+  logic signed [  PM_W-1:0]      group_rel9  [GROUPS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -39,16 +39,6 @@ module crz_sd_sova
     tag9.shift       <= in_tag.shift;
     tag9.out_erase   <= in_tag.out_erase;
     tag9.out_apriori <= in_tag.out_apriori;
-    survivor9        <= in_survivor;
-    for (int s = 0; s < SD_STATES; s++) begin
-      for (int q = 0; q < 4; q++) begin
-        logic [PM_W-1:0] gap;
-        logic [PM_W-1:0] scaled;
-        gap    = in_cand[4*s+q] - in_cand[4*s+int'(in_survivor[s])];
-        scaled = gap >> in_tag.shift;
-        delta9[s][q] <= (scaled > PM_W'(REL_MAX)) ? REL_W'(REL_MAX) : REL_W'(scaled);
-      end
-    end
     for (int g = 0; g < GROUPS; g++) begin
       logic        [     1:0] best;
       logic signed [PM_W-1:0] best_rel;
@@ -67,53 +57,42 @@ module crz_sd_sova
     end
   end
 
-  // Register exchange of decisions and reliabilities
+  // Register exchange, one row per state
   logic [SD_STATES-1:0][RE_DEPTH-1:0]            history;
   logic [SD_STATES-1:0][RE_DEPTH-1:0][REL_W-1:0] reliability;
-  logic [SD_STATES-1:0][RE_DEPTH-1:0]            next_history;
-  logic [SD_STATES-1:0][RE_DEPTH-1:0][REL_W-1:0] next_reliability;
-  logic [SD_STATES-1:0][         1:0]            leave_bit;
-  logic [SD_STATES-1:0][         1:0][REL_W-1:0] leave_rel;
+  logic [SD_STATES-1:0][         1:0]            leave_bit10;
+  logic [SD_STATES-1:0][         1:0][REL_W-1:0] leave_rel10;
 
-  always_comb begin
-    for (int s = 0; s < SD_STATES; s++) begin
-      logic [        3:0][RE_DEPTH-1:0] proposal;
-      logic [        1:0]               win;
-      logic [STATE_W-1:0]               origin;
-      win    = survivor9[s];
-      origin = STATE_W'(4 * (s % 4) + win);
-      for (int q = 0; q < 4; q++) begin
-        logic [STATE_W-1:0] from;
-        from = STATE_W'(4 * (s % 4) + q);
-        proposal[q][0] = s[0] ^ q[1];
-        proposal[q][1] = q[1] ^ q[0];
-        for (int i = 2; i < RE_DEPTH; i++) begin
-          proposal[q][i] = history[from][i-2];
-        end
-      end
-      for (int i = 0; i < RE_DEPTH; i++) begin
-        logic [REL_W-1:0] rel;
-        rel = (i < 2) ? REL_W'(REL_MAX) : reliability[origin][i-2];
-        for (int q = 0; q < 4; q++) begin
-          if (q != int'(win) && proposal[q][i] != proposal[win][i] && delta9[s][q] < rel) begin
-            rel = delta9[s][q];
-          end
-        end
-        next_history[s][i]     = proposal[win][i];
-        next_reliability[s][i] = rel;
-      end
-      leave_bit[s][0] = history[origin][RE_DEPTH-1];
-      leave_rel[s][0] = reliability[origin][RE_DEPTH-1];
-      leave_bit[s][1] = history[origin][RE_DEPTH-2];
-      leave_rel[s][1] = reliability[origin][RE_DEPTH-2];
+  for (genvar s = 0; s < SD_STATES; s++) begin : g_row
+    if (s < ROWS) begin : g_on
+      localparam int unsigned FIRST = 4 * (s % 4);
+      localparam logic [STATE_W-1:0] STATE = STATE_W'(s);
+
+      crz_sd_sova_row u_row (
+          .clk             (clk),
+          .update          (tag9.valid),
+          .in_shift        (in_tag.shift),
+          .in_cand         (in_cand[4*s+:4]),
+          .in_survivor     (in_survivor[s]),
+          .odd             (STATE[0]),
+          .from_history    (history[FIRST+:4]),
+          .from_reliability(reliability[FIRST+:4]),
+          .history         (history[s]),
+          .reliability     (reliability[s]),
+          .leave_bit       (leave_bit10[s]),
+          .leave_rel       (leave_rel10[s])
+      );
+    end else begin : g_off
+      assign history[s]     = '0;
+      assign reliability[s] = '0;
+      assign leave_bit10[s] = '0;
+      assign leave_rel10[s] = '0;
     end
   end
 
-  // Update the registers and pick the best state
-  crz_sd_tag_t                                 tag10;
-  logic        [SD_STATES-1:0][1:0]            leave_bit10;
-  logic        [SD_STATES-1:0][1:0][REL_W-1:0] leave_rel10;
-  logic        [  STATE_W-1:0]                 best10;
+  // Pick the best state
+  crz_sd_tag_t               tag10;
+  logic        [STATE_W-1:0] best10;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,12 +109,6 @@ module crz_sd_sova
     tag10.shift       <= tag9.shift;
     tag10.out_erase   <= tag9.out_erase;
     tag10.out_apriori <= tag9.out_apriori;
-    if (tag9.valid) begin
-      history     <= next_history;
-      reliability <= next_reliability;
-    end
-    leave_bit10 <= leave_bit;
-    leave_rel10 <= leave_rel;
     begin
       logic        [     1:0] group;
       logic signed [PM_W-1:0] best_rel;
