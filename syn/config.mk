@@ -28,6 +28,40 @@ crz_sd_acs_syn_FLIST := syn/wrappers/crz_sd_acs_syn.f
 crz_sd_acs_syn_UTILIZATION := 25
 crz_sd_acs_syn_DENSITY := 0.45
 
+# Soft-detector pieces. The branch metrics are laid out with SLICES of their eight pattern
+# slices and the SOVA with ROWS of its 16 state rows, and the window piece is the engine without
+# its BMU, ACS and SOVA. The dispatch and reorder pieces hold the replay source, which has the
+# a-priori values and the hold, without the engines.
+# The BMU, ACS and SOVA have no lane parameter, so the 4-lane build has its own window,
+# dispatch and reorder pieces only.
+SD_PIECES := crz_sd_bmu_syn crz_sd_sova_syn crz_sd_window_syn crz_sd_dispatch_syn \
+	crz_sd_reorder_syn crz_sd_window4_syn crz_sd_dispatch4_syn crz_sd_reorder4_syn
+SYNTH_PIECES += $(SD_PIECES)
+
+crz_sd_bmu_syn_FLIST := syn/wrappers/crz_sd_bmu_syn.f
+crz_sd_bmu_syn_PARAMS := SLICES 1
+
+crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
+crz_sd_sova_syn_PARAMS := ROWS 4
+
+crz_sd_window_syn_FLIST := syn/wrappers/crz_sd_window_syn.f
+crz_sd_window_syn_PARAMS := LANES 8 SHARED 0
+crz_sd_window4_syn_FLIST := syn/wrappers/crz_sd_window_syn.f
+crz_sd_window4_syn_TOP := crz_sd_window_syn
+crz_sd_window4_syn_PARAMS := LANES 4 SHARED 1
+
+crz_sd_dispatch_syn_FLIST := syn/wrappers/crz_sd_dispatch_syn.f
+crz_sd_dispatch_syn_PARAMS := LANES 8 SHARED 0 SOURCE 1 HOLD 1
+crz_sd_dispatch4_syn_FLIST := syn/wrappers/crz_sd_dispatch_syn.f
+crz_sd_dispatch4_syn_TOP := crz_sd_dispatch_syn
+crz_sd_dispatch4_syn_PARAMS := LANES 4 SHARED 1 SOURCE 1 HOLD 1
+
+crz_sd_reorder_syn_FLIST := syn/wrappers/crz_sd_reorder_syn.f
+crz_sd_reorder_syn_PARAMS := LANES 8 SHARED 0 SOURCE 1
+crz_sd_reorder4_syn_FLIST := syn/wrappers/crz_sd_reorder_syn.f
+crz_sd_reorder4_syn_TOP := crz_sd_reorder_syn
+crz_sd_reorder4_syn_PARAMS := LANES 4 SHARED 1 SOURCE 1
+
 # The FDTS stopped twice in detailed routing at about 6,000 violations with 40 % utilization and
 # 0.60 density. Its plane tests fan every product out to many compares, so the cells are spread.
 crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
@@ -79,18 +113,14 @@ crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
 crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
 
-# Soft-detector SOVA and the loops. The SOVA has no lane parameter, and the acquisition
-# estimator keeps most of its cells at 4 lanes, so neither can be reduced in replication. They are
-# synthesized and checked at gate level here and stay out of PNR_PIECES while they are larger
-# than a piece can be.
+# The loops. The acquisition estimator keeps most of its cells at 4 lanes, so it cannot be
+# reduced in replication. It is synthesized and checked at gate level here and stays out of
+# PNR_PIECES while it is larger than a piece can be.
 PNR_PIECES += crz_timing_loop_syn crz_gain_loop_syn
-SYNTH_PIECES += crz_sd_sova_syn crz_loop_acq_syn
+SYNTH_PIECES += crz_loop_acq_syn
 
-# The SOVA and the estimator are mapped with the flow's area script, as in the unit runs, because
-# mapping the estimator with the speed script had not finished after 12 minutes
-crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
-crz_sd_sova_syn_ABC_AREA := 1
-
+# The estimator is mapped with the flow's area script, as in the unit runs, because mapping it
+# with the speed script had not finished after 12 minutes
 crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
 crz_loop_acq_syn_ABC_AREA := 1
 crz_loop_acq_syn_PARAMS := LANES 8

@@ -3,7 +3,9 @@
 module crz_sd_sova_syn
   import crz_pkg::*;
   import crz_sd_pkg::*;
-(
+#(
+    parameter int unsigned ROWS = SD_STATES
+) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  crz_sd_tag_t                            in_tag,
@@ -15,7 +17,9 @@ module crz_sd_sova_syn
     output logic        [          1:0][REL_W-1:0] out_rel
 );
 
-  crz_sd_sova u_sova (
+  crz_sd_sova #(
+      .ROWS(ROWS)
+  ) u_sova (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_tag     (in_tag),
