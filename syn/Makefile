@@ -212,10 +212,46 @@ crz_control_syn_ADAPTER := syn/gls/crz_control_netlist.sv
 crz_sd_acs_syn_UNIT_TESTS := dv/unit/sd_live_8
 crz_sd_acs_syn_UNIT_RTL := rtl/soft/soft.f
 crz_sd_acs_syn_STITCH := 1
-# Every engine of the live detector takes a SOVA netlist
+# The BMU and SOVA pieces hold only some of their slices or rows, so in the live detector one
+# netlist copy of the slice or row (_STITCH_MODULE) takes the place of every slice or row of every
+# engine, and the rest of the BMU or SOVA stays RTL. Each whole piece netlist is released from
+# reset from unknown state in Icarus (_XSTART_OUTPUTS, bit 29 of a tag is its valid bit).
+crz_sd_bmu_syn_UNIT_TESTS := dv/unit/sd_live_8
+crz_sd_bmu_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_bmu_syn_STITCH_MODULE := crz_sd_bmu_slice
+crz_sd_bmu_syn_XSTART_OUTPUTS := out_tag[29]
 crz_sd_sova_syn_UNIT_TESTS := dv/unit/sd_live_8
 crz_sd_sova_syn_UNIT_RTL := rtl/soft/soft.f
-crz_sd_sova_syn_STITCH := 1
+crz_sd_sova_syn_STITCH_MODULE := crz_sd_sova_row
+crz_sd_sova_syn_XSTART_OUTPUTS := out_tag[29]
+
+# Every engine of the live or shared detector takes a window netlist, and the replay detector a
+# dispatch and a reorder netlist. The shared detector has two dispatch and two reorder
+# instances with different parameters, so its dispatch and reorder pieces get the reset check
+# only.
+SD_WINDOW_CONTROL := store_state half_state read_tag[29] acs_tag[29]
+crz_sd_window_syn_UNIT_TESTS := dv/unit/sd_live_8
+crz_sd_window_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_window_syn_STITCH := 1
+crz_sd_window_syn_XSTART_OUTPUTS := $(SD_WINDOW_CONTROL)
+crz_sd_window4_syn_UNIT_TESTS := dv/unit/sd_shared_4
+crz_sd_window4_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_window4_syn_STITCH := 1
+crz_sd_window4_syn_XSTART_OUTPUTS := $(SD_WINDOW_CONTROL)
+
+SD_DISPATCH_CONTROL := ready alloc cur_en prev_en prev_done cur_done conflict length_error
+crz_sd_dispatch_syn_UNIT_TESTS := dv/unit/sd_replay_8
+crz_sd_dispatch_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_dispatch_syn_STITCH := 1
+crz_sd_dispatch_syn_XSTART_OUTPUTS := $(SD_DISPATCH_CONTROL)
+crz_sd_dispatch4_syn_XSTART_OUTPUTS := $(SD_DISPATCH_CONTROL)
+
+SD_REORDER_CONTROL := rd_free out_valid out_first out_last
+crz_sd_reorder_syn_UNIT_TESTS := dv/unit/sd_replay_8
+crz_sd_reorder_syn_UNIT_RTL := rtl/soft/soft.f
+crz_sd_reorder_syn_STITCH := 1
+crz_sd_reorder_syn_XSTART_OUTPUTS := $(SD_REORDER_CONTROL)
+crz_sd_reorder4_syn_XSTART_OUTPUTS := $(SD_REORDER_CONTROL)
 
 # Both loop benches run on each loop netlist with the other loops in RTL. The loop checker stays
 # out, because it binds into all three loops and reads their internal signals.
@@ -242,7 +278,7 @@ GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-ini
 	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 gls_results = $(WORK)/$(1)/results/asap7/$(1)/base
-gls_adapter = $(if $($(1)_STITCH),-f $(GLS_WORK)/$(1)/adapter/files.f,$($(1)_ADAPTER))
+gls_adapter = $(if $($(1)_STITCH)$($(1)_STITCH_MODULE),-f $(GLS_WORK)/$(1)/adapter/files.f,$($(1)_ADAPTER))
 
 # Netlist of a piece: GLS_NETLIST if given (for example the 6_final.v of a layout run in another
 # tree), else the layout netlist, else the synthesis netlist
@@ -284,12 +320,13 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 # neither exists, under the synthesis memory cap. A piece runs its Icarus testbench, its unit
 # tests or both, and fails when it has neither.
 $(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
-	@test -n "$($*_GLS_TB)$($*_UNIT_TESTS)" || \
+	@test -n "$($*_GLS_TB)$($*_UNIT_TESTS)$($*_XSTART_OUTPUTS)" || \
 		{ echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
 	$(if $($*_GLS_TB),$(MAKE) --no-print-directory gls-icarus-$*,@echo "gls-$*: no Icarus testbench")
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
+	$(if $($*_XSTART_OUTPUTS),$(MAKE) --no-print-directory gls-xstart-$*)
 
 # Run the Icarus testbench of a piece from unknown state. Icarus prints a "sorry" for the ifnone
 # edge paths of the SEQ cells. Those paths carry timing only, which -gno-specify leaves out.
@@ -309,13 +346,16 @@ gls-icarus-%:
 # its plusargs, or seed 1 when the test lists none, as the test runner does. The flops start from
 # random values, as in the unit runs. The unit's file list is swapped for
 # the files of it that stay (_UNIT_KEEP), if any. The adapter of a piece with _STITCH is written
-# first from the piece wrapper.
+# first from the piece wrapper. A piece with _STITCH_MODULE gives one netlist copy of that
+# sub-module to every RTL instance of it instead, and the rest of the unit stays RTL.
 # A test whose file list equals that of a test built earlier in the same run takes that build,
 # because the manager tests differ only in their plusargs.
 gls-unit-%:
 	$(if $($*_STITCH),python3 $(ROOT)/syn/gls/stitch_units.py --piece $($*_FLIST) \
 		--files $($*_UNIT_RTL) --out $(GLS_WORK)/$*/adapter)
 	$(call pick_netlist,$*); \
+	$(if $($*_STITCH_MODULE),python3 $(ROOT)/syn/gls/stitch_units.py --netlist $$netlist \
+	  --module $($*_STITCH_MODULE) --files $($*_UNIT_RTL) --out $(GLS_WORK)/$*/adapter || exit 1;) \
 	built=""; \
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
@@ -328,7 +368,8 @@ gls-unit-%:
 	  if test -z "$$sim"; then \
 	    echo "gls-unit-$*: building $$name on $$netlist"; rm -f $$build/sim; \
 	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
-	      $(call gls_adapter,$*) $$netlist $(GLS_UNIT_CELLS)) > $$build/build.log 2>&1 || \
+	      $(call gls_adapter,$*) $(if $($*_STITCH_MODULE),,$$netlist) $(GLS_UNIT_CELLS)) \
+	      > $$build/build.log 2>&1 || \
 	      { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \
 	    sim=$$build/sim; built="$$built $$name"; \
 	  fi; \
@@ -342,6 +383,19 @@ gls-unit-%:
 	      echo "gls-unit-$*: $$name seed $$seed FAILED"; tail -20 $$build/seed_$$seed.log; exit 1; fi; \
 	  done; \
 	done
+
+# Release reset on the whole netlist of a piece from unknown state in Icarus, and check that the
+# outputs of _XSTART_OUTPUTS (a port or one bit of it) are known on every clock after that
+gls-xstart-%:
+	mkdir -p $(GLS_WORK)/$*
+	$(call pick_netlist,$*); \
+	echo "gls-xstart-$*: reset check of $$netlist in Icarus"; \
+	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $$netlist --module $(or $($*_TOP),$*) \
+		--check $($*_XSTART_OUTPUTS) --out $(GLS_WORK)/$*/xstart_tb.v && \
+	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*/xstart.vvp $(GLS_WORK)/$*/xstart_tb.v \
+		$$netlist $(GLS_CELLS)
+	vvp -n $(GLS_WORK)/$*/xstart.vvp | tee $(GLS_WORK)/$*/xstart.log
+	grep -q '^GLS PASSED' $(GLS_WORK)/$*/xstart.log
 
 # Top-level runs on unit netlists. The units of GLS_TOP_UNITS are taken from the netlist of one
 # synth-units group and placed under the RTL top of the 4-lane chip testbench, and every other

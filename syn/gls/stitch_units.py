@@ -179,6 +179,60 @@ def stitch_top(args):
 
 
 
+def stitch_module(args):
+    """Put one netlist copy of a sub-module of a piece in place of every RTL instance of it."""
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    modules = netlist_modules(pathlib.Path(args.netlist).read_text())
+    print(f"stitch: {len(modules)} modules in {args.netlist}")
+
+    entries = []
+    expand_list(args.files, entries, set())
+    sources = [entry for entry in entries if isinstance(entry, pathlib.Path)]
+
+    # Take the first copy in name order, which the front end names after its instance path
+    pattern = re.compile(r"^" + re.escape(args.module) + r"(\$.*)?$")
+    names = sorted(name for name in modules if pattern.match(name))
+    if not names:
+        sys.exit(f"stitch: {args.module} has no netlist module, so the synthesis flattened it")
+    name = names[0]
+    header, path = rtl_header(args.module, sources)
+    dropped = {path} | {source for source in sources
+                        if re.search(r"\bbind\s+" + re.escape(args.module) + r"\b",
+                                     source.read_text())}
+
+    # Connect every netlist port to the RTL port of the same name through a stream
+    ports = modules[name][1]
+    declared = port_declarations(modules[name][0])
+    wires = []
+    connections = []
+    for port in ports:
+        direction, width = declared[port]
+        if width == 1:
+            connections.append(f"      .\\{port} ({port})")
+        elif direction == "input":
+            connections.append(f"      .\\{port} ({{>>{{{port}}}}})")
+        else:
+            bits = "out_" + re.sub(r"\W", "_", port)
+            wires.append(f"  wire [{width - 1}:0] {bits};\n  assign {{>>{{{port}}}}} = {bits};")
+            connections.append(f"      .\\{port} ({bits})")
+    adapter = (f"// Written by syn/gls/stitch_units.py from {name}\n\n{header}\n\n"
+               + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n" + ",\n".join(connections)
+               + "\n  );\n\nendmodule\n")
+    (out / "adapter.sv").write_text(adapter)
+    kept = reachable(modules, [name])
+    with open(out / "units.v", "w") as handle:
+        for module in kept:
+            handle.write(modules[module][0] + "\n\n")
+    print(f"stitch: {args.module} is netlist module {name} with {len(ports)} ports, "
+          f"{len(names)} copies in the netlist, {len(kept)} netlist modules kept")
+
+    lines = [str(entry) for entry in entries if entry not in dropped]
+    lines += [str(out / "adapter.sv"), str(out / "units.v")]
+    (out / "files.f").write_text("\n".join(lines) + "\n")
+    for source in sorted(dropped):
+        print(f"stitch: left out {source.relative_to(ROOT)}")
+
 
 def header_ports(header):
     """Port names of an ANSI module header, in order."""
@@ -305,15 +359,19 @@ def main():
     parser.add_argument("--units", nargs="+", help="instance names below u_core")
     parser.add_argument("--piece", help="file list of a layout piece, whose netlist takes the "
                         "place of the one RTL unit in its wrapper")
+    parser.add_argument("--module", help="RTL module inside a piece whose netlist copy takes "
+                        "the place of each of its RTL instances")
     parser.add_argument("--files", required=True, help="file list of the test, from the tree")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    if args.piece:
+    if args.module and args.netlist:
+        stitch_module(args)
+    elif args.piece:
         stitch_piece(args)
     elif args.netlist and args.top and args.units:
         stitch_top(args)
     else:
-        parser.error("give --piece, or --netlist, --top and --units")
+        parser.error("give --piece, --netlist and --module, or --netlist, --top and --units")
 
 
 if __name__ == "__main__":

@@ -13,7 +13,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--module", required=True, help="netlist module, without the escape")
-    parser.add_argument("--check", nargs="+", required=True, help="outputs that must be 0 or 1")
+    parser.add_argument("--check", nargs="+", required=True,
+                        help="outputs, or bits of outputs (name[bit]), that must be 0 or 1")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -36,7 +37,9 @@ def main():
         if name.lstrip("\\") in listed and name.lstrip("\\") not in [port[2] for port in ports]:
             ports.append((direction, width, name.lstrip("\\")))
     names = [port[2] for port in ports]
-    missing = [name for name in args.check if name not in names]
+    # A checked output can name one bit of a port, such as the valid bit of a tag
+    checks = [re.fullmatch(r"(.+?)(?:\[(\d+)\])?", name).groups() for name in args.check]
+    missing = [name for name, _ in checks if name not in names]
     if missing:
         sys.exit(f"xstart: {args.module} has no output {' '.join(missing)}")
     if "clk" not in names or "rst_n" not in names:
@@ -57,7 +60,7 @@ def main():
     lines += ["  initial p_clk = 1'b0;", "  always #1.1765 p_clk = !p_clk;", ""]
 
     # Check the listed outputs at every falling edge once reset has ended
-    checked = ", ".join(signal(name) for name in args.check)
+    checked = ", ".join(signal(name) + (f"[{bit}]" if bit else "") for name, bit in checks)
     lines += ["  always @(negedge p_clk) begin",
               "    if (clocks >= 0) begin",
               "      clocks = clocks + 1;",
