@@ -371,6 +371,39 @@ engines, so the figures for that instance are measured values and not bounds. Wi
 frame offered on every clock, the shared instance took both streams at 4 samples per clock
 in the testbench.
 
+Structure
+---------
+
+Each engine (``crz_sd_engine``) contains four modules in a line, and the step tag travels with
+the data through all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``crz_sd_window``
+     - Window stores, window start, pair read-out, the delay of the erasures and a-priori values,
+       the output LLRs and the two output halves.
+   * - ``crz_sd_bmu``
+     - Noiseless levels, the errors of the four positions, the a-priori and known-bit costs and
+       the sum of the two bits of each radix-4 path. It holds one ``crz_sd_bmu_slice`` per
+       predictor pattern, which takes the four branches of that pattern through the taps,
+       whitening, square, weight and bias for both bits of the step.
+   * - ``crz_sd_acs``
+     - Add-compare-select of the 16 states.
+   * - ``crz_sd_sova``
+     - Best state of the step and the pair that leaves it. It holds one ``crz_sd_sova_row`` per
+       state, which keeps the state's competitor distances, its 21-entry register and its
+       leaving pair.
+
+``crz_sd_bmu`` has the parameter ``SLICES`` (8) and ``crz_sd_sova`` the parameter ``ROWS`` (16).
+A smaller value leaves out the last slices or rows, whose outputs then read as 0. This is used
+only to synthesize and lay out a piece of the unit, and the design always uses the full values.
+Each slice and row takes its pattern or state only through its ports, so every copy is the same
+module.
+
 Reset
 -----
 
@@ -387,7 +420,7 @@ The bound checkers assert the following properties in simulation:
 
 * the spread of the path metrics of every engine is at most 20,984 (``crz_sd_acs_checker``),
 * a store is allocated only when empty, written only while filling, and an output half is
-  freed only after it is complete (``crz_sd_engine_checker``),
+  freed only after it is complete (``crz_sd_engine_checker``, bound to ``crz_sd_window``),
 * ``live.ready`` is 1 whenever ``live.valid`` is 1 outside reset,
 * no live window finds its store in use,
 * no frame runs past sample 38,737 without ``last``,
