@@ -347,7 +347,8 @@ gls-icarus-%:
 # random values, as in the unit runs. The unit's file list is swapped for
 # the files of it that stay (_UNIT_KEEP), if any. The adapter of a piece with _STITCH is written
 # first from the piece wrapper. A piece with _STITCH_MODULE gives one netlist copy of that
-# sub-module to every RTL instance of it instead, and the rest of the unit stays RTL.
+# sub-module to every RTL instance of it instead, and the rest of the unit stays RTL. That copy is
+# verilated once as a hierarchical block.
 # A test whose file list equals that of a test built earlier in the same run takes that build,
 # because the manager tests differ only in their plusargs.
 gls-unit-%:
@@ -367,7 +368,8 @@ gls-unit-%:
 	  done; \
 	  if test -z "$$sim"; then \
 	    echo "gls-unit-$*: building $$name on $$netlist"; rm -f $$build/sim; \
-	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) --Mdir $$build -o sim -f $$build/files.f \
+	    (cd $(ROOT) && verilator $(GLS_VERILATOR_FLAGS) $(if $($*_STITCH_MODULE),--hierarchical) \
+	      --Mdir $$build -o sim -f $$build/files.f \
 	      $(call gls_adapter,$*) $(if $($*_STITCH_MODULE),,$$netlist) $(GLS_UNIT_CELLS)) \
 	      > $$build/build.log 2>&1 || \
 	      { echo "gls-unit-$*: $$name FAILED to build"; tail -20 $$build/build.log; exit 1; }; \

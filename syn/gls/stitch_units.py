@@ -216,8 +216,10 @@ def stitch_module(args):
             bits = "out_" + re.sub(r"\W", "_", port)
             wires.append(f"  wire [{width - 1}:0] {bits};\n  assign {{>>{{{port}}}}} = {bits};")
             connections.append(f"      .\\{port} ({bits})")
+    # Verilate the copy once as a hierarchical block, because every instance inlined took more
+    # than 9 GB for the eight BMU slices of six engines
     adapter = (f"// Written by syn/gls/stitch_units.py from {name}\n\n{header}\n\n"
-               + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n" + ",\n".join(connections)
+               + "  /*verilator hier_block*/\n\n" + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n" + ",\n".join(connections)
                + "\n  );\n\nendmodule\n")
     (out / "adapter.sv").write_text(adapter)
     kept = reachable(modules, [name])
