@@ -34,9 +34,9 @@ crz_sd_acs_syn_DENSITY := 0.45
 # a-priori values and the hold, without the engines.
 # The BMU, ACS and SOVA have no lane parameter, so the 4-lane build has its own window,
 # dispatch and reorder pieces only.
-PNR_PIECES += crz_sd_bmu_syn crz_sd_sova_syn
-SYNTH_PIECES += crz_sd_window_syn crz_sd_dispatch_syn crz_sd_reorder_syn crz_sd_window4_syn \
-	crz_sd_dispatch4_syn crz_sd_reorder4_syn
+PNR_PIECES += crz_sd_bmu_syn crz_sd_sova_syn crz_sd_window_syn
+SYNTH_PIECES += crz_sd_dispatch_syn crz_sd_reorder_syn crz_sd_window4_syn crz_sd_dispatch4_syn \
+	crz_sd_reorder4_syn
 
 # One slice synthesized to 17,432 cells and the rest of the BMU to 2,525, so two slices would come
 # too close to the cap
@@ -48,8 +48,11 @@ crz_sd_sova_syn_FLIST := syn/wrappers/crz_sd_sova_syn.f
 crz_sd_sova_syn_PARAMS := ROWS 4
 crz_sd_sova_syn_UTILIZATION := 30
 
+# The window piece synthesized to 39,760 cells with 7,610 flops, which hold its two window stores
+# and two LLR halves
 crz_sd_window_syn_FLIST := syn/wrappers/crz_sd_window_syn.f
 crz_sd_window_syn_PARAMS := LANES 8 SHARED 0
+crz_sd_window_syn_UTILIZATION := 35
 crz_sd_window4_syn_FLIST := syn/wrappers/crz_sd_window_syn.f
 crz_sd_window4_syn_TOP := crz_sd_window_syn
 crz_sd_window4_syn_PARAMS := LANES 4 SHARED 1
