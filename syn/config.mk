@@ -35,7 +35,8 @@ crz_sd_acs_syn_DENSITY := 0.45
 # The BMU, ACS and SOVA have no lane parameter, so the 4-lane build has its own window,
 # dispatch and reorder pieces only.
 PNR_PIECES += crz_sd_bmu_syn crz_sd_sova_syn crz_sd_window_syn crz_sd_dispatch_syn
-SYNTH_PIECES += crz_sd_reorder_syn crz_sd_window4_syn crz_sd_dispatch4_syn crz_sd_reorder4_syn
+PNR_PIECES += crz_sd_reorder_syn
+SYNTH_PIECES += crz_sd_window4_syn crz_sd_dispatch4_syn crz_sd_reorder4_syn
 
 # One slice synthesized to 17,432 cells and the rest of the BMU to 2,525, so two slices would come
 # too close to the cap
