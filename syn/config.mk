@@ -53,6 +53,8 @@ crz_sd_sova_syn_UTILIZATION := 30
 crz_sd_window_syn_FLIST := syn/wrappers/crz_sd_window_syn.f
 crz_sd_window_syn_PARAMS := LANES 8 SHARED 0
 crz_sd_window_syn_UTILIZATION := 35
+# The 4-lane window synthesized to 40,798 cells, above the cap, and has nothing to reduce in
+# replication, so it is not laid out
 crz_sd_window4_syn_FLIST := syn/wrappers/crz_sd_window_syn.f
 crz_sd_window4_syn_TOP := crz_sd_window_syn
 crz_sd_window4_syn_PARAMS := LANES 4 SHARED 1
