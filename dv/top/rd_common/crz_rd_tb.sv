@@ -33,6 +33,11 @@ module crz_rd_tb;
   localparam int PIN_TO_ADC = 2;
 
   localparam int STATUS_AFTER_LAST = 3;
+
+  // Last bit of mark B as written and the last position of window A without the late margin
+  localparam int MARK_B_END = SYNC_B_OFFSET + SYNC_BITS - 1;
+  localparam int WINDOW_A_END = MARK_B_END + SYNC_BITS;
+
   localparam int SHARED_EXTRA_LAYERS = 7;
 
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
@@ -229,6 +234,9 @@ module crz_rd_tb;
   // Fixed payload of the next sectors written, random when empty
   int unsigned payload[$];
 
+  // Write the 2T pattern over mark A of the next sectors written
+  bit mark_a_blank = 0;
+
   // Put sectors on the track from the write model, spaced as the design's back-to-back gates
   // place them. This takes no clock, so tests whose case lies on the read side use it
   // (+model_write) and leave the write path to the write and end-to-end tests.
@@ -251,6 +259,15 @@ module crz_rd_tb;
       written.push_back(packet);
       foreach (words[w]) words[w] = packet.words[w];
       crz_model_write_sector(words, precomp_table, 0, nrz, precomp);
+
+      // Continue the preamble through mark A. The mark has 16 ones like the pattern, so the NRZ
+      // level after it and every later bit stay as written.
+      if (mark_a_blank) begin
+        byte unsigned level = nrz[SYNC_A_OFFSET+SYNC_BITS-1];
+        for (int b = SYNC_A_OFFSET; b < SYNC_A_OFFSET + SYNC_BITS; b++) nrz[b] = nrz[b-4];
+        if (nrz[SYNC_A_OFFSET+SYNC_BITS-1] != level)
+          fail("the 2T pattern over mark A changes the NRZ level after it");
+      end
 
       // Write in lane-wide chunks, in the order the design's write port gives the bits
       for (int k = 0; k < SECTOR_BITS; k += LANES) begin
@@ -924,6 +941,13 @@ module crz_rd_tb;
       fail("asperity not accepted by the channel model");
     read_sectors(0, sectors);
     check_reads(0, sectors, 200000);
+
+    // Check that the asperity took mark A out of the middle sector
+    if (model_info.size() < 32)
+      fail($sformatf("%0d words of model framing, expected %0d", model_info.size(), 16 * sectors));
+    else if (model_info[16+4] >= 0 || model_info[16+5] < 0)
+      fail($sformatf("sector 1: model sync A %0d B %0d, expected mark B alone", model_info[16+4],
+                     model_info[16+5]));
   endtask
 
   task automatic sync_late();
@@ -933,6 +957,54 @@ module crz_rd_tb;
     write_sectors(sectors);
     read_sectors(0, sectors);
     check_reads(0, sectors, 200000);
+  endtask
+
+  // Mark B at the last position of window A and one past it, with mark A written over, so only
+  // mark B can frame either sector
+  task automatic sync_late_edge();
+    crz_tb_status statuses[$];
+    int late = int'(zone_image[0][27][15:8]);
+    int last = WINDOW_A_END + late;
+    int lead[2];
+    crz_result_e want[2] = '{RESULT_GOOD, RESULT_SYNC_MISSED};
+
+    lead[0] = last - MARK_B_END;
+    lead[1] = last - MARK_B_END + 1;
+    $display("sync late edge: sync_late %0d, window A ends at bit %0d, mark B ends at %0d and %0d",
+             late, last, MARK_B_END + lead[0], MARK_B_END + lead[1]);
+    mark_a_blank = 1;
+    write_sectors(2);
+    mark_a_blank = 0;
+
+    // Read each sector from the bit centre with its preamble lead and a gate long enough
+    require_good = 0;
+    for (int s = 0; s < 2; s++) begin
+      gate_hold[s] = (lead[s] + SECTOR_BITS + LANES - 1) / LANES + 4;
+      read_sectors(s, 1, -1, 0.0, 0.0, lead[s]);
+    end
+    check_reads(0, 2, 200000);
+
+    // Check the model's framing against the window rule
+    if (model_info.size() != 32) begin
+      fail($sformatf("%0d words of model framing, expected 32", model_info.size()));
+      return;
+    end
+    if (model_info[4] != -1 || model_info[5] != last || model_info[3] != last - FRAME_LEAD + 1)
+      fail($sformatf("sector 0: model sync A %0d B %0d frame %0d, expected -1, %0d and %0d",
+                     model_info[4], model_info[5], model_info[3], last, last - FRAME_LEAD + 1));
+    if (model_info[16+4] != -1 || model_info[16+5] != -1 || model_info[16+3] != -1)
+      fail($sformatf("sector 1: model sync A %0d B %0d frame %0d, expected no match",
+                     model_info[16+4], model_info[16+5], model_info[16+3]));
+
+    // Check the results the window rule gives
+    env.status_sink.select(0, statuses);
+    foreach (statuses[i]) begin
+      $display("sync late edge: sector %0d with mark B at bit %0d reports result %0d", i,
+               MARK_B_END + lead[i], statuses[i].status.result);
+      if (i < 2 && statuses[i].status.result != want[i])
+        fail($sformatf("sector %0d: result %0d, expected %0d", i, statuses[i].status.result,
+                       want[i]));
+    end
   endtask
 
   task automatic overrun();
@@ -1377,6 +1449,47 @@ module crz_rd_tb;
     end
   endtask
 
+  // Read gate that rises in the first clock after a hard reset, on the reset values of the banks
+  task automatic reset_first_gate();
+    crz_tb_status statuses[$];
+    int unsigned defaults[64];
+    longint start_clock;
+    longint release_clock;
+    real target;
+
+    write_sectors(1);
+    require_good = 0;
+    crz_model_zone_defaults(defaults);
+    for (int b = 0; b < 2; b++) void'(crz_read_set_zone(model, b, defaults, 0));
+
+    // Hold rst_n low until the gate's first sample is due
+    start_clock = env.clock() + 20;
+    env.afe.align(start_clock, real'(track_position[0] - longint'(LEAD_CLOCKS * LANES) - 10 * LANES));
+    @(negedge clk);
+    bus.rst_n = 0;
+    gate_count = 0;
+    target = real'(track_position[0] - longint'(LEAD_CLOCKS * LANES)) + 0.5 - real'(LANES) / 2.0;
+    do @(posedge clk); while (env.clock() < start_clock || crz_chan_next_instant(env.afe.handle) < target);
+
+    // Release rst_n and raise the gate at the same edge
+    @(negedge clk);
+    bus.rst_n = 1;
+    bus.rd_gate = 1;
+    release_clock = env.clock() + 1;
+    $display("reset first gate: rst_n and rd_gate high from clock %0d", release_clock);
+    repeat (READ_HOLD) @(negedge clk);
+    bus.rd_gate = 0;
+
+    check_reads(0, 1, 200000);
+    env.status_sink.select(0, statuses);
+    if (statuses.size() == 1) begin
+      $display("reset first gate: seq %0d result %0d", statuses[0].status.seq,
+               statuses[0].status.result);
+      if (statuses[0].status.seq != 0)
+        fail($sformatf("first gate after reset has seq %0d", statuses[0].status.seq));
+    end
+  endtask
+
   task automatic hard_reset();
     crz_tb_status statuses[$];
     int unsigned status_words[2];
@@ -1764,6 +1877,7 @@ module crz_rd_tb;
       "erasure_burst": erasure_burst();
       "asperity_sync_a": asperity_sync_a();
       "sync_late": sync_late();
+      "sync_late_edge": sync_late_edge();
       "overrun": overrun();
       "status_lost": status_lost();
       "replay": replay();
@@ -1776,6 +1890,7 @@ module crz_rd_tb;
       "deadline": deadline();
       "zone_switch": zone_switch();
       "hard_reset": hard_reset();
+      "reset_first_gate": reset_first_gate();
       "acquisition": acquisition();
       "k_run": k_run();
       "slips": slips();
