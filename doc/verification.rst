@@ -400,7 +400,8 @@ stage follows the same transition rule.
    * - ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4``
      - Three sectors at -500 ppm and +2 dB. A thermal asperity (amplitude 3, decay of 40 bits)
        starts 16 bits ahead of mark A of the middle sector, and the flagged bits erase mark A,
-       so that sector can only be framed on mark B
+       so that sector can only be framed on mark B. The test fails when the read model frames
+       the middle sector on mark A or finds no mark B
    * - ``rd_asperity_preamble_8``, ``rd_asperity_preamble_4``
      - One sector at -800 ppm, -4 dB and 0.4 T read offset with an asperity (decay of 16 bits)
        from bit 24 of the preamble. The sector must decode without a slip
@@ -411,9 +412,48 @@ stage follows the same transition rule.
    * - ``rd_sync_late_8``, ``rd_sync_late_4``
      - Two sectors at 8 lanes and one at 4 lanes with ``sync_early`` and ``sync_late`` at 0, so
        each mark must match at its nominal position
+   * - ``rd_sync_late_edge_8``, ``rd_sync_late_edge_4``
+     - Two sectors with the default ``sync_late`` of 16, each with the 2T pattern written over
+       mark A. The first is read with its preamble 48 gate samples after the gate rises, so that
+       mark B ends at bit 431, the last position of window A, and the second with 49, one past it.
+       The read model must frame the first on mark B at bit 431 and find no mark in the second.
+       The design must report the first ``GOOD`` and the second ``SYNC_MISSED``, and both
+       statuses, the data and the loop codes must equal the model's
    * - ``rd_zone_switch_8``, ``rd_zone_switch_4``
      - Two back-to-back sectors, with zone 1 loaded into the other bank during the first. The
        statuses must name zones 0 and 1
+
+Resets
+------
+
+The design has one clock domain and two resets, ``rst_n`` and the soft channel reset. Each is
+tested on its own, with traffic in flight, and with an access in the first clock after it ends.
+
+.. list-table:: Top-level tests of the resets
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``ctl_reset_8``, ``ctl_reset_4``
+     - ``rst_n`` during a write with a read gate overlapping it. An APB read in the first clock
+       after the reset, and both gates held high across it, which must give no status
+   * - ``ctl_reset_busy_8``, ``ctl_reset_busy_4``
+     - ``rst_n`` 700 clocks into the third of three read gates, with the packet of sector 0
+       stalled at half, sector 1 in the decoder and a write packet half accepted. An APB read and
+       a write-data handshake in the first clock after the reset
+   * - ``rd_hard_reset_8``, ``rd_hard_reset_4``
+     - ``rst_n`` in the middle of the fourth of four sectors while a read packet is half sent.
+       An APB read in the first clock after the reset, then a sector read with a new zone load
+   * - ``rd_reset_first_gate_8``, ``rd_reset_first_gate_4``
+     - A read gate that rises in the first clock after ``rst_n`` is released, on the reset
+       values of the zone banks. Its status must carry ``seq`` 0 and equal the model's, whose
+       banks hold the reset values
+   * - ``ctl_soft_reset_8``, ``ctl_soft_reset_4``
+     - Soft reset during a write and during a read. A write gate and an APB read in the first
+       clock after it
+   * - ``ctl_soft_reset_busy_8``, ``ctl_soft_reset_busy_4``
+     - The soft reset in place of ``rst_n`` in the case of ``ctl_reset_busy``. The owed gates
+       must be reported ``ABORTED`` in gate order
 
 Loop sweeps and slip count
 --------------------------
