@@ -85,9 +85,16 @@ Checks not run or limited
    * - FDTS proof (``dv/formal/fdts``)
      - 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] only, because runs with free taps did
        not end in 20 minutes. ``fdts_planes`` and the bound checker cover the full widths.
-   * - Sync at the last position of the late window (``rd_sync_late_8``, ``rd_sync_late_4``)
-     - Both tests match the marks at their written positions with zero margins. Window A ends at
-       415 + ``sync_late``, so neither reads a match at the last position of the late window.
+   * - Read gate in the first clock after a soft reset
+     - Tested in ``fmt_reset`` only. No top-level test raises a read gate in that clock.
+   * - Write gate in the first clock after ``rst_n``
+     - No top-level test. ``ctl_reset`` holds both gates across the reset instead.
+   * - Decoder full at a reset (``ctl_reset_busy_*``, ``ctl_soft_reset_busy_*``)
+     - Three sectors are in flight by construction, but no check shows that all three LLR slots
+       are held when the reset comes.
+   * - Framing after a gate in the first clock after ``rst_n`` (``rd_reset_first_gate_*``)
+     - The reset zone values give ``SYNC_MISSED`` in the design and the model, so framing and data
+       are not compared.
    * - Detector BER of ``rd_lms_accuracy_8``
      - The test passes, but its BER at 23 dB is 2.72e-5 against 1.65e-5 in ``make accuracy``. The
        gap is not explained beyond the 40 errors counted and the different channel seed.
