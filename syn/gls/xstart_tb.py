@@ -19,11 +19,10 @@ def main():
 
     # Read the port declarations of the module
     text = pathlib.Path(args.netlist).read_text()
-    start = text.find("module \\" + args.module + " ")
-    if start < 0:
-        start = text.find("module " + args.module + " ")
-    if start < 0:
+    found = re.search(r"^module\s+\\?" + re.escape(args.module) + r"\s*\(", text, flags=re.M)
+    if not found:
         sys.exit(f"xstart: no module {args.module} in {args.netlist}")
+    start = found.start()
     body = text[start:text.find("endmodule", start)]
     header = body[body.find("(") + 1:body.find(");")]
     listed = [port.strip().lstrip("\\") for port in header.split(",") if port.strip()]
