@@ -236,6 +236,56 @@ crz_gain_loop_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
 crz_gain_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_gain_loop.sv)
 crz_gain_loop_syn_ADAPTER := syn/gls/crz_gain_loop_netlist.sv
 
+# Unit tests of the datapath, format, output and write pieces. The loop error runs the loop
+# benches with the three loops in RTL, and the 5-lane equalizer runs both equalizer benches at
+# its own lane count from syn/gls/units.
+crz_gate_syn_UNIT_TESTS := dv/unit/gate_qual
+crz_gate_syn_UNIT_RTL := rtl/top/crz_gate.sv
+crz_gate_syn_ADAPTER := syn/gls/crz_gate_netlist.sv
+crz_status_merge_syn_UNIT_TESTS := dv/unit/out_merge
+crz_status_merge_syn_UNIT_RTL := rtl/top/crz_status_merge.sv
+crz_status_merge_syn_ADAPTER := syn/gls/crz_status_merge_netlist.sv
+crz_loop_error_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
+crz_loop_error_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
+crz_loop_error_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_loop_error.sv)
+crz_loop_error_syn_ADAPTER := syn/gls/crz_loop_error_netlist.sv
+crz_frontend_syn_UNIT_TESTS := dv/unit/fe_defect_8
+crz_frontend_syn_UNIT_RTL := rtl/frontend/frontend.f
+crz_frontend_syn_ADAPTER := syn/gls/crz_frontend_netlist.sv
+crz_frontend_syn_4_UNIT_TESTS := dv/unit/fe_defect_4
+crz_frontend_syn_4_UNIT_RTL := rtl/frontend/frontend.f
+crz_frontend_syn_4_ADAPTER := syn/gls/crz_frontend_netlist.sv
+crz_read_output_syn_UNIT_TESTS := dv/unit/out_sector
+crz_read_output_syn_UNIT_RTL := rtl/output/output.f
+crz_read_output_syn_STITCH := 1
+crz_write_path_syn_UNIT_TESTS := dv/unit/write_path
+crz_write_path_syn_UNIT_RTL := rtl/write/write.f
+crz_write_path_syn_UNIT_KEEP := rtl/write/crz_write_pkg.sv
+crz_write_path_syn_ADAPTER := syn/gls/crz_write_path_netlist.sv
+crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 mark_b_4 \
+	missed_4 random_4 reset_4 window_4)
+crz_format_syn_UNIT_RTL := rtl/format/format.f
+crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
+crz_equalizer_syn_UNIT_TESTS := syn/gls/units/eq_fir_5 syn/gls/units/eq_lms_5
+crz_equalizer_syn_UNIT_RTL := dv/unit/eq_tb/eq_benches.f
+crz_equalizer_syn_UNIT_KEEP := $(subst -f rtl/equalizer/equalizer.f,,$(shell cat \
+	$(ROOT)/dv/unit/eq_tb/eq_benches.f))
+crz_equalizer_syn_ADAPTER := syn/gls/crz_equalizer_netlist.sv
+
+# Control outputs that must be known after reset from unknown state (syn/gls/xstart_tb.py)
+crz_gate_syn_XSTART_OUTPUTS := zone_take rd_gate rd_start rd_ignore wr_gate wr_start wr_ignore \
+	overlap_event
+crz_status_merge_syn_XSTART_OUTPUTS := rd_status_ready wr_status_ready out_valid
+crz_loop_error_syn_XSTART_OUTPUTS := err_update err_hold
+crz_frontend_syn_XSTART_OUTPUTS := fe_valid ta_flag acq_flag events
+crz_frontend_syn_4_XSTART_OUTPUTS := $(crz_frontend_syn_XSTART_OUTPUTS)
+crz_read_output_syn_XSTART_OUTPUTS := desc_ready desc_free_valid rd_tvalid rd_tlast status_valid
+crz_write_path_syn_XSTART_OUTPUTS := wr_enable wr_nrz wr_precomp wr_tready status_valid \
+	release_bank_valid status_lost
+crz_format_syn_XSTART_OUTPUTS := acq_preamble acq_sync acq_sector_end frame_valid mgr_alloc_req \
+	mgr_rec_valid release_bank_valid
+crz_equalizer_syn_XSTART_OUTPUTS := eq_valid
+
 GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
 	$(GLS_CELL_DIR)/dff.v $(ROOT)/syn/gls/asap7_dff_verilator.v
 GLS_VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
@@ -281,15 +331,29 @@ $(ACS_VECTORS): $(ROOT)/syn/gls/acs_vectors.c $(ROOT)/dv/model/read_sova.c $(ROO
 	cc -O2 -I$(ROOT)/dv/model $^ -lm -o $@
 
 # Take the layout netlist if there is one, else the synthesis netlist, and synthesize only when
-# neither exists, under the synthesis memory cap. A piece runs its Icarus testbench, its unit
-# tests or both, and fails when it has neither.
+# neither exists, under the synthesis memory cap. A piece runs its Icarus testbench, its reset
+# check from unknown state, its unit tests or several of them, and fails when it has none.
 $(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VECTORS)
-	@test -n "$($*_GLS_TB)$($*_UNIT_TESTS)" || \
+	@test -n "$($*_GLS_TB)$($*_UNIT_TESTS)$($*_XSTART_OUTPUTS)" || \
 		{ echo "gls-$*: FAILED, no gate-level testbench for $*"; exit 1; }
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
 	$(if $($*_GLS_TB),$(MAKE) --no-print-directory gls-icarus-$*,@echo "gls-$*: no Icarus testbench")
+	$(if $($*_XSTART_OUTPUTS),$(MAKE) --no-print-directory gls-xstart-$*)
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
+
+# Hold reset with every other input unknown and no flop initialized, then check that the piece's
+# control outputs are 0 or 1 on each of the next 64 clocks
+gls-xstart-%:
+	mkdir -p $(GLS_WORK)/$*
+	$(call pick_netlist,$*); \
+	echo "gls-xstart-$*: netlist $$netlist"; \
+	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $$netlist --module $(or $($*_TOP),$*) \
+		--check $($*_XSTART_OUTPUTS) --out $(GLS_WORK)/$*/xstart_tb.v && \
+	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*/xstart.vvp $(GLS_WORK)/$*/xstart_tb.v \
+		$$netlist $(GLS_CELLS) $(wildcard $(ROOT)/rtl/ram/sim/*.sv)
+	vvp -n $(GLS_WORK)/$*/xstart.vvp | tee $(GLS_WORK)/$*/xstart.log
+	grep -q '^GLS PASSED' $(GLS_WORK)/$*/xstart.log
 
 # Run the Icarus testbench of a piece from unknown state. Icarus prints a "sorry" for the ifnone
 # edge paths of the SEQ cells. Those paths carry timing only, which -gno-specify leaves out.
@@ -319,7 +383,8 @@ gls-unit-%:
 	built=""; \
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
-	  sed 's|^-f $($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' $(ROOT)/$$test/files.f > $$build/files.f; \
+	  sed -e 's|^-f $($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' \
+	    -e 's|^$($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' $(ROOT)/$$test/files.f > $$build/files.f; \
 	  sim=""; \
 	  for other in $$built; do \
 	    cmp -s $(GLS_WORK)/$*/$$other/files.f $$build/files.f && { sim=$(GLS_WORK)/$*/$$other/sim; \

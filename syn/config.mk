@@ -100,6 +100,40 @@ crz_timing_loop_syn_PARAMS := LANES 8
 
 crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 
+# Datapath, format, output and write pieces. Each wrapper brings out the zone fields that its unit
+# reads and ties the others to 0. Pieces are added to PNR_PIECES once their synthesis is clean.
+SYNTH_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
+	crz_frontend_syn_4 crz_read_output_syn crz_write_path_syn crz_format_syn crz_equalizer_syn
+
+crz_gate_syn_FLIST := syn/wrappers/crz_gate_syn.f
+crz_status_merge_syn_FLIST := syn/wrappers/crz_status_merge_syn.f
+
+crz_loop_error_syn_FLIST := syn/wrappers/crz_loop_error_syn.f
+crz_loop_error_syn_PARAMS := LANES 8
+
+# The 4-lane front end is a piece of its own, because its pipeline is six clocks deeper (15
+# against 9) and its defect detector keeps more clocks of history
+crz_frontend_syn_FLIST := syn/wrappers/crz_frontend_syn.f
+crz_frontend_syn_PARAMS := LANES 8
+crz_frontend_syn_4_TOP := crz_frontend_syn
+crz_frontend_syn_4_FLIST := syn/wrappers/crz_frontend_syn.f
+crz_frontend_syn_4_PARAMS := LANES 4
+
+crz_read_output_syn_FLIST := syn/wrappers/crz_read_output_syn.f
+crz_read_output_syn_MACROS := $(ALL_MACROS)
+
+crz_write_path_syn_FLIST := syn/wrappers/crz_write_path_syn.f
+crz_write_path_syn_MACROS := $(ALL_MACROS)
+crz_write_path_syn_PARAMS := LANES 8
+
+crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
+crz_format_syn_MACROS := $(ALL_MACROS)
+crz_format_syn_PARAMS := LANES 4
+
+crz_equalizer_syn_FLIST := syn/wrappers/crz_equalizer_syn.f
+crz_equalizer_syn_PARAMS := LANES 5
+crz_equalizer_syn_ABC_AREA := 1
+
 # Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
 # with the rest of the manager in RTL. A piece with _STITCH gets its adapter and file list written
 # from its wrapper when the tests are built (syn/gls/stitch_units.py --piece).

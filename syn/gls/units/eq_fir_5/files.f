@@ -1,0 +1,2 @@
+-f dv/unit/eq_tb/eq_benches.f
+-GLANES=5
