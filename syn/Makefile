@@ -277,7 +277,9 @@ crz_gate_syn_XSTART_OUTPUTS := zone_take rd_gate rd_start rd_ignore wr_gate wr_s
 	overlap_event
 crz_status_merge_syn_XSTART_OUTPUTS := rd_status_ready wr_status_ready out_valid
 crz_loop_error_syn_XSTART_OUTPUTS := err_update err_hold
-crz_frontend_syn_XSTART_OUTPUTS := fe_valid ta_flag acq_flag events
+# The acquisition flag is left out, because it belongs to the sample two clocks before it, like
+# the erasure bits, and is unknown for one clock after reset when the samples in reset were
+crz_frontend_syn_XSTART_OUTPUTS := fe_valid ta_flag events
 crz_frontend_syn_4_XSTART_OUTPUTS := $(crz_frontend_syn_XSTART_OUTPUTS)
 crz_read_output_syn_XSTART_OUTPUTS := desc_ready desc_free_valid rd_tvalid rd_tlast status_valid
 crz_write_path_syn_XSTART_OUTPUTS := wr_enable wr_nrz wr_precomp wr_tready status_valid \
