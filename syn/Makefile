@@ -281,7 +281,8 @@ crz_loop_error_syn_XSTART_OUTPUTS := err_update err_hold
 # the erasure bits, and is unknown for one clock after reset when the samples in reset were
 crz_frontend_syn_XSTART_OUTPUTS := fe_valid ta_flag events
 crz_frontend_syn_4_XSTART_OUTPUTS := $(crz_frontend_syn_XSTART_OUTPUTS)
-crz_read_output_syn_XSTART_OUTPUTS := desc_ready desc_free_valid rd_tvalid rd_tlast status_valid
+# The read stream's tlast is a bit of the FIFO word, which has no reset, and counts only with tvalid
+crz_read_output_syn_XSTART_OUTPUTS := desc_ready desc_free_valid rd_tvalid status_valid
 crz_write_path_syn_XSTART_OUTPUTS := wr_enable wr_nrz wr_precomp wr_tready status_valid \
 	release_bank_valid status_lost
 crz_format_syn_XSTART_OUTPUTS := acq_preamble acq_sync acq_sector_end frame_valid mgr_alloc_req \

@@ -101,12 +101,17 @@ crz_timing_loop_syn_PARAMS := LANES 8
 crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 
 # Datapath, format, output and write pieces. Each wrapper brings out the zone fields that its unit
-# reads and ties the others to 0. Pieces are added to PNR_PIECES once their synthesis is clean.
-SYNTH_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
-	crz_frontend_syn_4 crz_read_output_syn crz_write_path_syn crz_format_syn crz_equalizer_syn
+# reads and ties the others to 0.
+PNR_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
+	crz_read_output_syn
+SYNTH_PIECES += crz_frontend_syn_4 crz_write_path_syn crz_format_syn crz_equalizer_syn
 
+# The gate and the status merge have a few hundred cells each, so their dies are sized for their
+# pins (the merge has 199)
 crz_gate_syn_FLIST := syn/wrappers/crz_gate_syn.f
+crz_gate_syn_DIE_SIZE := 20
 crz_status_merge_syn_FLIST := syn/wrappers/crz_status_merge_syn.f
+crz_status_merge_syn_DIE_SIZE := 20
 
 crz_loop_error_syn_FLIST := syn/wrappers/crz_loop_error_syn.f
 crz_loop_error_syn_PARAMS := LANES 8
@@ -119,8 +124,11 @@ crz_frontend_syn_4_TOP := crz_frontend_syn
 crz_frontend_syn_4_FLIST := syn/wrappers/crz_frontend_syn.f
 crz_frontend_syn_4_PARAMS := LANES 4
 
+# The two output buffers take two thirds of the read output's area, as the four zone-table macros
+# do in the register block, so it gets the register block's utilization
 crz_read_output_syn_FLIST := syn/wrappers/crz_read_output_syn.f
-crz_read_output_syn_MACROS := $(ALL_MACROS)
+crz_read_output_syn_MACROS := fakeram7_256x256
+crz_read_output_syn_UTILIZATION := 30
 
 crz_write_path_syn_FLIST := syn/wrappers/crz_write_path_syn.f
 crz_write_path_syn_MACROS := $(ALL_MACROS)
@@ -130,6 +138,10 @@ crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_MACROS := $(ALL_MACROS)
 crz_format_syn_PARAMS := LANES 4
 
+# The equalizer is synthesized at 5 lanes, the fewest at which the LMS still sums one full group
+# of four lanes and then adds two groups, as at 8 lanes. It has 173,234 cells there, 106,400 of
+# them in the LMS, whose projection does not depend on the lane count, so it is not laid out
+# until the LMS is split into sub-units. It is mapped with the area script, as in the unit runs.
 crz_equalizer_syn_FLIST := syn/wrappers/crz_equalizer_syn.f
 crz_equalizer_syn_PARAMS := LANES 5
 crz_equalizer_syn_ABC_AREA := 1
