@@ -262,8 +262,8 @@ crz_write_path_syn_UNIT_TESTS := dv/unit/write_path
 crz_write_path_syn_UNIT_RTL := rtl/write/write.f
 crz_write_path_syn_UNIT_KEEP := rtl/write/crz_write_pkg.sv
 crz_write_path_syn_ADAPTER := syn/gls/crz_write_path_netlist.sv
-crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 mark_b_4 \
-	missed_4 random_4 reset_4 window_4)
+crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_8 events_8 flagged_8 gates_8 mark_b_8 \
+	missed_8 random_8 reset_8 window_8)
 crz_format_syn_UNIT_RTL := rtl/format/format.f
 crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
 crz_equalizer_syn_UNIT_TESTS := syn/gls/units/eq_fir_5 syn/gls/units/eq_lms_5

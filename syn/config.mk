@@ -103,8 +103,8 @@ crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 # Datapath, format, output and write pieces. Each wrapper brings out the zone fields that its unit
 # reads and ties the others to 0.
 PNR_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
-	crz_read_output_syn
-SYNTH_PIECES += crz_frontend_syn_4 crz_write_path_syn crz_format_syn crz_equalizer_syn
+	crz_read_output_syn crz_write_path_syn
+SYNTH_PIECES += crz_frontend_syn_4 crz_format_syn crz_equalizer_syn
 
 # The gate and the status merge have a few hundred cells each, so their dies are sized for their
 # pins (the merge has 199)
@@ -130,13 +130,15 @@ crz_read_output_syn_FLIST := syn/wrappers/crz_read_output_syn.f
 crz_read_output_syn_MACROS := fakeram7_256x256
 crz_read_output_syn_UTILIZATION := 30
 
+# The write path's code and row RAMs take about half of its area
 crz_write_path_syn_FLIST := syn/wrappers/crz_write_path_syn.f
-crz_write_path_syn_MACROS := $(ALL_MACROS)
+crz_write_path_syn_MACROS := fakeram7_256x34 fakeregfile_32x46
 crz_write_path_syn_PARAMS := LANES 8
+crz_write_path_syn_UTILIZATION := 30
 
 crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_MACROS := $(ALL_MACROS)
-crz_format_syn_PARAMS := LANES 4
+crz_format_syn_PARAMS := LANES 8
 
 # The equalizer is synthesized at 5 lanes, the fewest at which the LMS still sums one full group
 # of four lanes and then adds two groups, as at 8 lanes. It has 173,234 cells there, 106,400 of
