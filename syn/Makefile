@@ -272,6 +272,17 @@ crz_equalizer_syn_UNIT_KEEP := $(subst -f rtl/equalizer/equalizer.f,,$(shell cat
 	$(ROOT)/dv/unit/eq_tb/eq_benches.f))
 crz_equalizer_syn_ADAPTER := syn/gls/crz_equalizer_netlist.sv
 
+# Chip tests on a piece netlist (make gls-chip-<piece>), with the rest of the chip in RTL. The chip
+# file list reaches the unit through nested lists, so it is expanded here without the unit's
+# sources and checker.
+chip_keep = $(shell cd $(ROOT) && python3 -c 'import sys; sys.path.insert(0, "syn/gls"); \
+	import stitch_units; entries = []; stitch_units.expand_list(sys.argv[1], entries, set()); \
+	print(" ".join(str(e) for e in entries if not str(e).endswith(tuple(sys.argv[2:]))))' $(1) $(2))
+crz_write_path_syn_CHIP_TESTS := $(addprefix dv/top/,wr_back_to_back_8 wr_status_lost_8 wr_errors)
+crz_write_path_syn_CHIP_RTL := dv/tb/chip_tb.f
+crz_write_path_syn_CHIP_KEEP = $(call chip_keep,dv/tb/chip_tb.f,rtl/write/crz_write_path.sv \
+	rtl/write/crz_write_path_checker.sv)
+
 # Control outputs that must be known after reset from unknown state (syn/gls/xstart_tb.py)
 crz_gate_syn_XSTART_OUTPUTS := zone_take rd_gate rd_start rd_ignore wr_gate wr_start wr_ignore \
 	overlap_event
@@ -387,7 +398,9 @@ gls-unit-%:
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \
 	  sed -e 's|^-f $($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' \
-	    -e 's|^$($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' $(ROOT)/$$test/files.f > $$build/files.f; \
+	    -e 's|^$($*_UNIT_RTL)$$|$(strip $($*_UNIT_KEEP))|' \
+	    $(if $($*_CHIP_RTL),-e 's|^-f $($*_CHIP_RTL)$$|$(strip $($*_CHIP_KEEP))|') \
+	    $(ROOT)/$$test/files.f > $$build/files.f; \
 	  sim=""; \
 	  for other in $$built; do \
 	    cmp -s $(GLS_WORK)/$*/$$other/files.f $$build/files.f && { sim=$(GLS_WORK)/$*/$$other/sim; \
@@ -410,6 +423,11 @@ gls-unit-%:
 	      echo "gls-unit-$*: $$name seed $$seed FAILED"; tail -20 $$build/seed_$$seed.log; exit 1; fi; \
 	  done; \
 	done
+
+# Run the chip tests of a piece on its netlist in place of its unit tests
+gls-chip-%:
+	@test -n "$($*_CHIP_TESTS)" || { echo "gls-chip-$*: FAILED, no chip tests for $*"; exit 1; }
+	$(MAKE) --no-print-directory gls-unit-$* $*_UNIT_TESTS="$($*_CHIP_TESTS)"
 
 # Top-level runs on unit netlists. The units of GLS_TOP_UNITS are taken from the netlist of one
 # synth-units group and placed under the RTL top of the 4-lane chip testbench, and every other

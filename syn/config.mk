@@ -103,8 +103,8 @@ crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 # Datapath, format, output and write pieces. Each wrapper brings out the zone fields that its unit
 # reads and ties the others to 0.
 PNR_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
-	crz_read_output_syn crz_write_path_syn
-SYNTH_PIECES += crz_frontend_syn_4 crz_format_syn crz_equalizer_syn
+	crz_frontend_syn_4 crz_read_output_syn crz_write_path_syn
+SYNTH_PIECES += crz_format_syn crz_equalizer_syn
 
 # The gate and the status merge have a few hundred cells each, so their dies are sized for their
 # pins (the merge has 199)
