@@ -106,12 +106,12 @@ PNR_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_
 	crz_frontend_syn_4 crz_read_output_syn crz_write_path_syn
 SYNTH_PIECES += crz_format_syn crz_equalizer_syn
 
-# The gate and the status merge have a few hundred cells each, so their dies are sized for their
-# pins (the merge has 199)
+# The gate and the status merge have a few hundred cells each, so each gets a small square die in
+# place of a utilization, with room for its pins (199 in the merge)
 crz_gate_syn_FLIST := syn/wrappers/crz_gate_syn.f
-crz_gate_syn_DIE_SIZE := 20
+crz_gate_syn_DIE_SIZE := 30
 crz_status_merge_syn_FLIST := syn/wrappers/crz_status_merge_syn.f
-crz_status_merge_syn_DIE_SIZE := 20
+crz_status_merge_syn_DIE_SIZE := 30
 
 crz_loop_error_syn_FLIST := syn/wrappers/crz_loop_error_syn.f
 crz_loop_error_syn_PARAMS := LANES 8
