@@ -266,6 +266,10 @@ crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_8 events_8 flagged_8
 	missed_8 random_8 reset_8 window_8)
 crz_format_syn_UNIT_RTL := rtl/format/format.f
 crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
+crz_format_syn_4_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 \
+	mark_b_4 missed_4 random_4 reset_4 window_4)
+crz_format_syn_4_UNIT_RTL := rtl/format/format.f
+crz_format_syn_4_ADAPTER := syn/gls/crz_format_netlist.sv
 crz_equalizer_syn_UNIT_TESTS := syn/gls/units/eq_fir_5 syn/gls/units/eq_lms_5
 crz_equalizer_syn_UNIT_RTL := dv/unit/eq_tb/eq_benches.f
 crz_equalizer_syn_UNIT_KEEP := $(subst -f rtl/equalizer/equalizer.f,,$(shell cat \
@@ -298,6 +302,7 @@ crz_write_path_syn_XSTART_OUTPUTS := wr_enable wr_nrz wr_precomp wr_tready statu
 	release_bank_valid status_lost
 crz_format_syn_XSTART_OUTPUTS := acq_preamble acq_sync acq_sector_end frame_valid mgr_alloc_req \
 	mgr_rec_valid release_bank_valid
+crz_format_syn_4_XSTART_OUTPUTS := $(crz_format_syn_XSTART_OUTPUTS)
 crz_equalizer_syn_XSTART_OUTPUTS := eq_valid
 
 GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \

@@ -104,7 +104,7 @@ crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 # reads and ties the others to 0.
 PNR_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
 	crz_frontend_syn_4 crz_read_output_syn crz_write_path_syn
-SYNTH_PIECES += crz_format_syn crz_equalizer_syn
+SYNTH_PIECES += crz_format_syn crz_format_syn_4 crz_equalizer_syn
 
 # The gate and the status merge have a few hundred cells each, so each gets a small square die in
 # place of a utilization, with room for its pins (199 in the merge)
@@ -141,6 +141,11 @@ crz_write_path_syn_UTILIZATION := 30
 # flops and read multiplexer. It is not laid out while it is larger than a piece can be.
 crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_PARAMS := LANES 8
+
+# The 4-lane format unit is synthesized apart, because its frame ring is 80 words deep
+crz_format_syn_4_TOP := crz_format_syn
+crz_format_syn_4_FLIST := syn/wrappers/crz_format_syn.f
+crz_format_syn_4_PARAMS := LANES 4
 
 # The equalizer is synthesized at 5 lanes, the fewest at which the LMS still sums one full group
 # of four lanes and then adds two groups, as at 8 lanes. It has 173,234 cells there, 106,400 of
