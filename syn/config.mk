@@ -142,7 +142,8 @@ crz_write_path_syn_UTILIZATION := 30
 crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_PARAMS := LANES 8
 
-# The 4-lane format unit is synthesized apart, because its frame ring is 80 words deep
+# The 4-lane format unit is synthesized apart, because its frame ring is 80 words deep. It has
+# 45,429 cells, 15,840 of them in the ring, so it is not laid out either.
 crz_format_syn_4_TOP := crz_format_syn
 crz_format_syn_4_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_4_PARAMS := LANES 4
