@@ -293,7 +293,8 @@ crz_gate_syn_XSTART_OUTPUTS := zone_take rd_gate rd_start rd_ignore wr_gate wr_s
 crz_status_merge_syn_XSTART_OUTPUTS := rd_status_ready wr_status_ready out_valid
 crz_loop_error_syn_XSTART_OUTPUTS := err_update err_hold
 # The acquisition flag is left out, because it belongs to the sample two clocks before it, like
-# the erasure bits, and is unknown for one clock after reset when the samples in reset were
+# the erasure bits, and stays unknown for one clock after reset when the samples in reset were
+# unknown
 crz_frontend_syn_XSTART_OUTPUTS := fe_valid ta_flag events
 crz_frontend_syn_4_XSTART_OUTPUTS := $(crz_frontend_syn_XSTART_OUTPUTS)
 # The read stream's tlast is a bit of the FIFO word, which has no reset, and counts only with tvalid
