@@ -144,6 +144,62 @@ crz_timing_loop_syn_PARAMS := LANES 8
 
 crz_gain_loop_syn_FLIST := syn/wrappers/crz_gain_loop_syn.f
 
+# Datapath, format, output and write pieces. Each wrapper brings out the zone fields that its unit
+# reads and ties the others to 0.
+PNR_PIECES += crz_gate_syn crz_status_merge_syn crz_loop_error_syn crz_frontend_syn \
+	crz_frontend_syn_4 crz_read_output_syn crz_write_path_syn
+SYNTH_PIECES += crz_format_syn crz_format_syn_4 crz_equalizer_syn
+
+# The gate and the status merge have a few hundred cells each, so each gets a small square die in
+# place of a utilization, with room for its pins (199 in the merge)
+crz_gate_syn_FLIST := syn/wrappers/crz_gate_syn.f
+crz_gate_syn_DIE_SIZE := 30
+crz_status_merge_syn_FLIST := syn/wrappers/crz_status_merge_syn.f
+crz_status_merge_syn_DIE_SIZE := 30
+
+crz_loop_error_syn_FLIST := syn/wrappers/crz_loop_error_syn.f
+crz_loop_error_syn_PARAMS := LANES 8
+
+# The 4-lane front end is a piece of its own, because its pipeline is six clocks deeper (15
+# against 9) and its defect detector keeps more clocks of history
+crz_frontend_syn_FLIST := syn/wrappers/crz_frontend_syn.f
+crz_frontend_syn_PARAMS := LANES 8
+crz_frontend_syn_4_TOP := crz_frontend_syn
+crz_frontend_syn_4_FLIST := syn/wrappers/crz_frontend_syn.f
+crz_frontend_syn_4_PARAMS := LANES 4
+
+# The two output buffers take two thirds of the read output's area, as the four zone-table macros
+# do in the register block, so it gets the register block's utilization
+crz_read_output_syn_FLIST := syn/wrappers/crz_read_output_syn.f
+crz_read_output_syn_MACROS := fakeram7_256x256
+crz_read_output_syn_UTILIZATION := 30
+
+# The write path's code and row RAMs take about half of its area
+crz_write_path_syn_FLIST := syn/wrappers/crz_write_path_syn.f
+crz_write_path_syn_MACROS := fakeram7_256x34 fakeregfile_32x46
+crz_write_path_syn_PARAMS := LANES 8
+crz_write_path_syn_UTILIZATION := 30
+
+# The format unit has 55,606 cells at 8 lanes and no macro, because the frame ring (44 words of
+# 72 bits) is below the 4,096-bit macro threshold of crz_ram_1r1w and maps to 17,530 cells of
+# flops and read multiplexer. It is not laid out while it is larger than a piece can be.
+crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
+crz_format_syn_PARAMS := LANES 8
+
+# The 4-lane format unit is synthesized apart, because its frame ring is 80 words deep. It has
+# 45,429 cells, 15,840 of them in the ring, so it is not laid out either.
+crz_format_syn_4_TOP := crz_format_syn
+crz_format_syn_4_FLIST := syn/wrappers/crz_format_syn.f
+crz_format_syn_4_PARAMS := LANES 4
+
+# The equalizer is synthesized at 5 lanes, the fewest at which the LMS still sums one full group
+# of four lanes and then adds two groups, as at 8 lanes. It has 173,234 cells there, 106,400 of
+# them in the LMS, whose projection does not depend on the lane count, so it is not laid out
+# until the LMS is split into sub-units. It is mapped with the area script, as in the unit runs.
+crz_equalizer_syn_FLIST := syn/wrappers/crz_equalizer_syn.f
+crz_equalizer_syn_PARAMS := LANES 5
+crz_equalizer_syn_ABC_AREA := 1
+
 # Gate-level testbenches of these pieces. Every 8-lane manager test runs on each manager netlist,
 # with the rest of the manager in RTL. A piece with _STITCH gets its adapter and file list written
 # from its wrapper when the tests are built (syn/gls/stitch_units.py --piece).
