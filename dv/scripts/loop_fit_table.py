@@ -11,6 +11,11 @@ BUILDS = ((8, 4, 28, 40), (4, 8, 225, 80))
 FIT_SHIFT = 24
 FIRST_K = 7
 LEAD = 6
+# Fit clocks end FIT_SPAN clocks after the coarse window, a clock whose offset reaches OUTLIER
+# is rejected, and the 12 low bits of the expected offset (CODE_STEP) are taken from it
+FIT_SPAN = {8: 40, 4: 80}
+OUTLIER = 2**18
+CODE_STEP = 2**12
 
 
 def round_half_away(value):
@@ -46,6 +51,56 @@ def tables():
     return ktab, quarter, r10, rg, fits
 
 
+def signed_width(bound):
+    """Bits of a two's complement value in -bound..bound."""
+    return math.ceil(math.log2(bound + 1)) + 1
+
+
+def fit_ranges(lanes, rows):
+    """Bounds of the fit values that the RTL keeps, from the outlier test and the tables.
+
+    Every observation is q = (y + e) >>> 6, where y is the estimate that predicts its clock and
+    e is the offset of an accepted clock less the 12 low bits of the expected offset, or 0 for a
+    rejected clock. An estimate is y = (sum of w_i q_i) >>> 18 with the weights w_i = A + B k_i,
+    so the bounds are carried forward clock by clock with the triangle inequality, and each
+    floor adds at most one unit.
+    """
+    used = FIT_SPAN[lanes] - LEAD
+    times = {n: n + LEAD for n in range(1, used + 1)}
+    error_top = OUTLIER - 1
+    error_bottom = OUTLIER - 1 + CODE_STEP - 1
+    observation = {}
+    estimate = {}
+    phase_sum = frequency_sum = sum_y = sum_k = 0
+    for n in range(1, used + 1):
+        ahead = estimate.get(n - LEAD, 0)
+        observation[n] = Fraction(ahead + error_bottom, 64) + 1
+        a, b, cf, df = rows[n]
+        phase = sum(abs(a + b * times[i]) * observation[i] for i in range(1, n + 1))
+        frequency = sum(abs(cf + df * times[i]) * observation[i] for i in range(1, n + 1))
+        estimate[n] = phase / 2**18 + 1
+        phase_sum = max(phase_sum, phase)
+        frequency_sum = max(frequency_sum, frequency)
+        sum_y = max(sum_y, sum(observation[i] for i in range(1, n + 1)))
+        sum_k = max(sum_k, sum(times[i] * observation[i] for i in range(1, n + 1)))
+    cancel = max(math.ceil(Fraction(error_bottom, 64)), math.ceil(Fraction(error_top, 64)))
+    weight = max(max(abs(r[0] + r[1] * (n + LEAD)), abs(r[2] + r[3] * (n + LEAD)))
+                 for n, r in enumerate(rows))
+    coefficient = max(abs(v) for r in rows for v in r)
+    ranges = {
+        "OBSERVATION": math.ceil(max(observation.values())),
+        "SUM_Y": math.ceil(sum_y),
+        "SUM_K": math.ceil(sum_k),
+        "CANCEL": cancel,
+        "CANCEL_K": cancel * FIT_SPAN[lanes],
+        "COEFFICIENT": coefficient,
+        "WEIGHT": weight,
+        "PHASE_SUM": math.ceil(phase_sum),
+        "FREQUENCY_SUM": math.ceil(frequency_sum),
+    }
+    return ranges
+
+
 def sv_array(name, width, signed, values):
     kind = "logic signed" if signed else "logic"
     lines = [f"  localparam {kind} [{width - 1}:0] {name}[{len(values)}] = '{{"]
@@ -66,9 +121,13 @@ def main():
     parser.add_argument("--header", help="also write the tables as a C header")
     args = parser.parse_args()
     ktab, quarter, r10, rg, fits = tables()
+    ranges = {}
     for lanes, _, _, n_max in BUILDS:
         a, b, cf, df = fits[lanes][n_max]
         print(f"lanes {lanes}: n {n_max} A {a} B {b} Cf {cf} Df {df}")
+        ranges[lanes] = fit_ranges(lanes, fits[lanes])
+        for name, bound in ranges[lanes].items():
+            print(f"lanes {lanes}: {name.lower()} within +-{bound}, {signed_width(bound)} bits")
 
     lines = [
         "// Acquisition fit tables",
@@ -92,6 +151,10 @@ def main():
         lines += sv_array(f"FIT{lanes}_B", 28, True, [r[1] for r in rows])
         lines += sv_array(f"FIT{lanes}_CF", 28, True, [r[2] for r in rows])
         lines += sv_array(f"FIT{lanes}_DF", 28, True, [r[3] for r in rows])
+    lines += ["", "  // Widths of the fit values, from the bounds that the generator derives"]
+    for lanes, _, _, _ in BUILDS:
+        for name, bound in ranges[lanes].items():
+            lines.append(f"  localparam int unsigned FIT{lanes}_{name}_W = {signed_width(bound)};")
     lines += ["", "endpackage", ""]
     out = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "loops" / "crz_loop_fit_pkg.sv"
     out.write_text("\n".join(lines))

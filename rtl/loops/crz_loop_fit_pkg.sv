@@ -1137,4 +1137,24 @@ package crz_loop_fit_pkg;
       28'd275
   };
 
+  // Widths of the fit values, from the bounds that the generator derives
+  localparam int unsigned FIT8_OBSERVATION_W = 17;
+  localparam int unsigned FIT8_SUM_Y_W = 21;
+  localparam int unsigned FIT8_SUM_K_W = 26;
+  localparam int unsigned FIT8_CANCEL_W = 14;
+  localparam int unsigned FIT8_CANCEL_K_W = 19;
+  localparam int unsigned FIT8_COEFFICIENT_W = 23;
+  localparam int unsigned FIT8_WEIGHT_W = 26;
+  localparam int unsigned FIT8_PHASE_SUM_W = 41;
+  localparam int unsigned FIT8_FREQUENCY_SUM_W = 36;
+  localparam int unsigned FIT4_OBSERVATION_W = 17;
+  localparam int unsigned FIT4_SUM_Y_W = 23;
+  localparam int unsigned FIT4_SUM_K_W = 28;
+  localparam int unsigned FIT4_CANCEL_W = 14;
+  localparam int unsigned FIT4_CANCEL_K_W = 20;
+  localparam int unsigned FIT4_COEFFICIENT_W = 23;
+  localparam int unsigned FIT4_WEIGHT_W = 25;
+  localparam int unsigned FIT4_PHASE_SUM_W = 42;
+  localparam int unsigned FIT4_FREQUENCY_SUM_W = 35;
+
 endpackage

@@ -6,7 +6,8 @@ module crz_loops_checker
     parameter int unsigned STATE_W  = 24,
     parameter int unsigned STEP_MAX = 16,
     parameter int unsigned AHEAD_N  = 1,
-    parameter int unsigned AHEAD_W  = 1
+    parameter int unsigned AHEAD_W  = 1,
+    parameter int unsigned RANGE_N  = 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -19,7 +20,10 @@ module crz_loops_checker
     input logic                           excused,
     input logic        [     AHEAD_N-1:0] ahead_check,
     input logic        [     AHEAD_W-1:0] ahead_value    [AHEAD_N],
-    input logic        [     AHEAD_W-1:0] ahead_reference[AHEAD_N]
+    input logic        [     AHEAD_W-1:0] ahead_reference[AHEAD_N],
+    input logic        [     RANGE_N-1:0] range_check,
+    input logic signed [              63:0] range_value    [RANGE_N],
+    input logic        [               6:0] range_width    [RANGE_N]
 );
 
   logic [PHASE_CODE_W-1:0] previous_phase;
@@ -60,6 +64,16 @@ module crz_loops_checker
     else $error("look-ahead register %0d differs from its value", i);
   end
 
+  // Every value held in fewer bits than its full width fits them
+  for (genvar i = 0; i < int'(RANGE_N); i++) begin : g_range
+    logic signed [63:0] top;
+    assign top = range_value[i] >>> (range_width[i] - 7'd1);
+    a_range :
+    assert property (@(posedge clk) disable iff (!rst_n || chan_rst)
+                     !range_check[i] || top == '0 || top == '1)
+    else $error("value %0d leaves its %0d bits", i, range_width[i]);
+  end
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -78,7 +92,10 @@ bind crz_timing_loop crz_loops_checker #(
     .excused        (est.start || est.freq_load),
     .ahead_check    ('0),
     .ahead_value    ('{default: '0}),
-    .ahead_reference('{default: '0})
+    .ahead_reference('{default: '0}),
+    .range_check    ('0),
+    .range_value    ('{default: '0}),
+    .range_width    ('{default: 7'd64})
 );
 
 bind crz_gain_loop crz_loops_checker #(
@@ -95,32 +112,36 @@ bind crz_gain_loop crz_loops_checker #(
     .excused        (est.start || est.gain_load),
     .ahead_check    ('0),
     .ahead_value    ('{default: '0}),
-    .ahead_reference('{default: '0})
+    .ahead_reference('{default: '0}),
+    .range_check    ('0),
+    .range_value    ('{default: '0}),
+    .range_width    ('{default: 7'd64})
 );
 
-bind crz_loop_acq crz_loops_checker #(
+bind crz_loop_acq_fit crz_loops_checker #(
     .STATE_W(1),
     .AHEAD_N(9),
-    .AHEAD_W(64)
+    .AHEAD_W(64),
+    .RANGE_N(9)
 ) u_loops_checker (
     .clk(clk),
-    .rst_n(rst_n),
-    .chan_rst(cfg.chan_rst),
+    .rst_n(!flush),
+    .chan_rst(1'b0),
     .phase_code('0),
     .freq('0),
     .integrator('0),
     .hold(1'b0),
     .update(1'b0),
     .excused(1'b1),
-    .ahead_check({start, !start, 1'b1, {6{fit_data}}}),
+    .ahead_check({start, !start, cancel_fit[1], {6{fit_data}}}),
     .ahead_value(
     '{
         64'(phase_y),
         64'(phase_k),
         64'(frequency_y),
         64'(frequency_k),
-        phase_weight,
-        frequency_weight,
+        64'(phase_weight),
+        64'(frequency_weight),
         64'(cancel_k),
         64'(landing_prior),
         64'(landing_prior_start)
@@ -135,9 +156,59 @@ bind crz_loop_acq crz_loops_checker #(
         64'(fit_a(fit_limit_of(fit_count))) + 64'(fit_b(fit_limit_of(fit_count))) * 64'(fit_time),
         64'(fit_cf(fit_limit_of(fit_count))) + 64'(fit_df(fit_limit_of(fit_count))) * 64'(fit_time),
         64'(cancel_q[1]) * 64'(cancel_time[1]),
-        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index))),
-        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index)))
+        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index), WINDOW)),
+        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index), WINDOW))
     }
-    )
+    ),
+    .range_check({
+        {8{fit_data}},
+        fit_data && stage_d_like && stage_d_nu < NU_W'(NU_LIMIT) && stage_d_nu > -NU_W'(NU_LIMIT)
+    }),
+    .range_value('{
+        (64'(stage_d_nu) + 64'(stage_d_base)) >>> 6,
+        64'(stage_d_guess),
+        64'(stage_d_guess) - 64'(observation),
+        64'(sum_y) + (cancel_fit[1] && clock_flag ? 64'(cancel_q[1]) : 64'sd0),
+        64'(sum_k) + (cancel_fit[1] && clock_flag ? 64'(cancel_k) : 64'sd0),
+        64'(base_y) + 64'(observation),
+        64'(base_k) + 64'(observation) * 64'(fit_time),
+        64'(phase_y) * 64'(base_y) + 64'(phase_k) * 64'(base_k)
+            + 64'(observation) * 64'(phase_weight),
+        64'(frequency_y) * 64'(base_y) + 64'(frequency_k) * 64'(base_k)
+            + 64'(observation) * 64'(frequency_weight)
+    }),
+    .range_width('{
+        7'(OBSERVATION_W),
+        7'(OBSERVATION_W),
+        7'(CANCEL_W),
+        7'(SUM_Y_W),
+        7'(SUM_K_W),
+        7'(SUM_Y_W),
+        7'(SUM_K_W),
+        7'(PHASE_SUM_W),
+        7'(FREQUENCY_SUM_W)
+    })
+);
+
+bind crz_loop_acq_gain crz_loops_checker #(
+    .STATE_W(1),
+    .AHEAD_N(1),
+    .AHEAD_W(GAIN_CODE_W)
+) u_loops_checker (
+    .clk(clk),
+    .rst_n(!flush),
+    .chan_rst(1'b0),
+    .phase_code('0),
+    .freq('0),
+    .integrator('0),
+    .hold(1'b0),
+    .update(1'b0),
+    .excused(1'b1),
+    .ahead_check(gain_pending && index_now == gain_index && gain_count != '0),
+    .ahead_value('{average_code}),
+    .ahead_reference('{average_of(gain_sum, gain_count)}),
+    .range_check('0),
+    .range_value('{default: '0}),
+    .range_width('{default: 7'd64})
 );
 `endif

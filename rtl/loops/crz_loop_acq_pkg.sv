@@ -1,0 +1,68 @@
+// Acquisition estimator types and helpers
+
+package crz_loop_acq_pkg;
+  import crz_pkg::*;
+
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned INDEX_MAX = 2 ** INDEX_W - 1;
+  localparam int unsigned DIFF_W = ADC_W + 2;
+  localparam int unsigned CLOCK_W = DIFF_W + 2;
+  localparam int unsigned SUM_W = 12;
+  localparam int unsigned CORDIC_W = 16;
+  localparam int unsigned ANGLE_W = 13;
+  localparam int unsigned APPLIED_W = 13;
+  localparam int unsigned U_W = 26;
+  localparam int unsigned F_W = 16;
+  localparam int unsigned PHASE_W = 32;
+  localparam int unsigned Q_W = 32;
+  localparam int unsigned NU_W = 38;
+  localparam logic signed [ADC_W-1:0] ADC_MAX = ADC_W'(2 ** (ADC_W - 1) - 1);
+  localparam logic signed [ADC_W-1:0] ADC_MIN = ADC_W'(-(2 ** (ADC_W - 1)));
+  localparam int signed RAIL_EXTRA = 6;
+
+  typedef struct packed {
+    logic signed [CORDIC_W-1:0] x;
+    logic signed [CORDIC_W-1:0] y;
+    logic [ANGLE_W-1:0]         z;
+  } cordic_t;
+
+  // Quadrature sums of one group of four samples
+  typedef struct packed {
+    logic signed [DIFF_W-1:0] i;
+    logic signed [DIFF_W-1:0] q;
+    logic [CLOCK_W-1:0]       e;
+    logic [CLOCK_W-1:0]       r;
+  } group_sum_t;
+
+  function automatic logic [CLOCK_W-1:0] magnitude_of(logic signed [DIFF_W-1:0] value);
+    return value[DIFF_W-1] ? CLOCK_W'(-value) : CLOCK_W'(value);
+  endfunction
+
+  // Move a rail sample past the rail by the mean overshoot of a preamble read 12 dB high,
+  // because a window that clips would read its level low.
+  function automatic logic signed [DIFF_W-1:0] extended(logic signed [ADC_W-1:0] sample);
+    if (sample == ADC_MAX) return DIFF_W'(ADC_MAX) + DIFF_W'(RAIL_EXTRA);
+    if (sample == ADC_MIN) return DIFF_W'(ADC_MIN) - DIFF_W'(RAIL_EXTRA);
+    return DIFF_W'(sample);
+  endfunction
+
+  function automatic group_sum_t group_sum(logic [3:0][ADC_W-1:0] data);
+    logic signed [DIFF_W-1:0] w[4];
+    group_sum_t sum;
+    for (int n = 0; n < 4; n++) w[n] = extended(data[n]);
+    sum.i = w[0] - w[2];
+    sum.q = w[3] - w[1];
+    sum.e = magnitude_of(sum.i) + magnitude_of(sum.q);
+    sum.r = magnitude_of(w[0] + w[2]) + magnitude_of(w[1] + w[3]);
+    return sum;
+  endfunction
+
+  // Zone frequency as phase from the coarse window centre to a clock
+  function automatic logic signed [PHASE_W-1:0] prior_phase(
+      logic signed [F_W-1:0] frequency, logic [INDEX_W:0] clocks, int unsigned window);
+    logic signed [PHASE_W-1:0] span;
+    span = PHASE_W'(2 * int'(clocks) + int'(window) - 1);
+    return (PHASE_W'(frequency) * span) >>> 1;
+  endfunction
+
+endpackage
