@@ -227,6 +227,22 @@ crz_loop_acq_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
 crz_loop_acq_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
 crz_loop_acq_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_loop_acq.sv)
 crz_loop_acq_syn_ADAPTER := syn/gls/crz_loop_acq_netlist.sv
+crz_loop_acq_syn_XSTART := est_start_frozen est_sector_frozen est_fit est_freq_load est_gain_load \
+	est_dd_ready est_dd_settled est_same_sector
+# Each estimator sub-unit runs the loop benches on its netlist with the rest of the estimator in
+# RTL. The window's gain_steady compares the gain codes of the last clocks, which are data, and is
+# read only under an accepted verdict, so its reset check leaves it out.
+$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)))
+$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_RTL := \
+	dv/unit/loop_tb/loop_benches.f))
+$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_KEEP := \
+	$(call loop_keep,rtl/loops/crz_loop_acq_$(sub).sv)))
+$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_ADAPTER := \
+	syn/gls/crz_loop_acq_$(sub)_netlist.sv))
+crz_loop_acq_window_syn_XSTART := window_like window_flagged window_balanced clock_flag
+crz_loop_acq_reference_syn_XSTART := stage_d_like
+crz_loop_acq_fit_syn_XSTART := fit freq_load
+crz_loop_acq_gain_syn_XSTART := gain_load
 crz_timing_loop_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
 crz_timing_loop_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
 crz_timing_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_timing_loop.sv)
@@ -289,7 +305,21 @@ $(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 	test -n "$(GLS_NETLIST)" || test -f $(call gls_results,$*)/6_final.v || \
 		test -f $(call gls_results,$*)/1_2_yosys.v || $(MAKE) --no-print-directory synth-$*
 	$(if $($*_GLS_TB),$(MAKE) --no-print-directory gls-icarus-$*,@echo "gls-$*: no Icarus testbench")
+	$(if $($*_XSTART),$(MAKE) --no-print-directory gls-xstart-$*)
 	$(if $($*_UNIT_TESTS),$(MAKE) --no-print-directory gls-unit-$*)
+
+# Reset check of a piece netlist from unknown state in Icarus: reset is held with every other
+# input unknown, and the outputs listed in _XSTART must be known in every clock after it
+gls-xstart-%:
+	mkdir -p $(GLS_WORK)/$*
+	$(call pick_netlist,$*); \
+	echo "gls-$*: reset check of $$netlist"; \
+	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $$netlist --module $* --check $($*_XSTART) \
+		--out $(GLS_WORK)/$*/xstart_tb.v && \
+	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*/xstart.vvp $(GLS_WORK)/$*/xstart_tb.v \
+		$$netlist $(GLS_CELLS)
+	vvp -n $(GLS_WORK)/$*/xstart.vvp | tee $(GLS_WORK)/$*/xstart.log
+	grep -q '^GLS PASSED' $(GLS_WORK)/$*/xstart.log
 
 # Run the Icarus testbench of a piece from unknown state. Icarus prints a "sorry" for the ifnone
 # edge paths of the SEQ cells. Those paths carry timing only, which -gno-specify leaves out.

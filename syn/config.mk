@@ -95,6 +95,26 @@ crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
 crz_loop_acq_syn_ABC_AREA := 1
 crz_loop_acq_syn_PARAMS := LANES 8
 
+# Sub-units of the acquisition estimator, mapped with the area script like the whole estimator
+SYNTH_PIECES += crz_loop_acq_window_syn crz_loop_acq_reference_syn crz_loop_acq_fit_syn
+SYNTH_PIECES += crz_loop_acq_gain_syn
+
+crz_loop_acq_window_syn_FLIST := syn/wrappers/crz_loop_acq_window_syn.f
+crz_loop_acq_window_syn_ABC_AREA := 1
+crz_loop_acq_window_syn_PARAMS := LANES 8
+
+crz_loop_acq_reference_syn_FLIST := syn/wrappers/crz_loop_acq_reference_syn.f
+crz_loop_acq_reference_syn_ABC_AREA := 1
+crz_loop_acq_reference_syn_PARAMS := LANES 8
+
+crz_loop_acq_fit_syn_FLIST := syn/wrappers/crz_loop_acq_fit_syn.f
+crz_loop_acq_fit_syn_ABC_AREA := 1
+crz_loop_acq_fit_syn_PARAMS := LANES 8
+
+crz_loop_acq_gain_syn_FLIST := syn/wrappers/crz_loop_acq_gain_syn.f
+crz_loop_acq_gain_syn_ABC_AREA := 1
+crz_loop_acq_gain_syn_PARAMS := LANES 8
+
 crz_timing_loop_syn_FLIST := syn/wrappers/crz_timing_loop_syn.f
 crz_timing_loop_syn_PARAMS := LANES 8
 
