@@ -253,7 +253,6 @@ module crz_loop_acq
       .fitting         (fitting),
       .clock_flag      (clock_flag),
       .index_last      (index_reg),
-      .index_now       (index_now),
       .first_index     (first_index),
       .fit_end         (fit_end),
       .verdict_index   (verdict_index),

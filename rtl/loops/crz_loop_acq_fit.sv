@@ -15,7 +15,6 @@ module crz_loop_acq_fit
     input  logic                               fitting,
     input  logic                               clock_flag,
     input  logic        [INDEX_W-1:0]          index_last,
-    input  logic        [INDEX_W-1:0]          index_now,
     input  logic        [INDEX_W-1:0]          first_index,
     input  logic        [INDEX_W-1:0]          fit_end,
     input  logic        [INDEX_W-1:0]          verdict_index,
@@ -71,6 +70,8 @@ module crz_loop_acq_fit
   logic signed [SUM_K_W-1:0] base_k;
   logic signed [PHASE_SUM_W-1:0] phase_sum;
   logic signed [FREQUENCY_SUM_W-1:0] frequency_sum;
+  logic [INDEX_W-1:0] index_next;
+  logic [INDEX_W-1:0] index_ahead;
   logic [INDEX_W-1:0] fit_time_ahead;
   logic [6:0] fit_limit_ahead;
   logic signed [COEFFICIENT_W-1:0] phase_y;
@@ -86,10 +87,11 @@ module crz_loop_acq_fit
 
   assign flush = !rst_n || chan_rst;
 
-  // Stage E: observation of this clock, running sums and the fit
-  assign fit_time = index_now - first_index;
-  assign fit_data = fitting && !start && index_now <= fit_end
-      && index_now >= first_index + INDEX_W'(FIT_DELAY);
+  // Stage E: observation of this clock, running sums and the fit. The clocks are counted from
+  // the index register, because every clock that uses the count is free of a start.
+  assign fit_time = index_next - first_index;
+  assign fit_data = fitting && !start && index_next <= fit_end
+      && index_next >= first_index + INDEX_W'(FIT_DELAY);
   assign fit_count = 7'(fit_time - INDEX_W'(FIT_DELAY - 1));
 
   // Take the observation modulo 2^MEASURED_W, which is exact because an accepted one fits
@@ -116,9 +118,11 @@ module crz_loop_acq_fit
     cancel_k <= CANCEL_K_W'(cancel_q[0]) * CANCEL_K_W'($signed({1'b0, cancel_time[0]}));
   end
 
-  // Look up the next clock's fit coefficients
-  assign fit_time_ahead = (index_now == INDEX_W'(INDEX_MAX) ? index_now : index_now + 1'b1)
-      - first_index;
+  // Look up the next clock's fit coefficients. A start is left out of the clock count, because
+  // the clock after a start is never a fit clock.
+  assign index_next = index_last == INDEX_W'(INDEX_MAX) ? index_last : index_last + 1'b1;
+  assign index_ahead = index_next == INDEX_W'(INDEX_MAX) ? index_next : index_next + 1'b1;
+  assign fit_time_ahead = index_ahead - first_index;
   assign fit_limit_ahead = fit_limit_of(7'(fit_time_ahead - INDEX_W'(FIT_DELAY - 1)));
 
   // The weights fold the observation's two products into one, so stage E multiplies the
@@ -199,19 +203,15 @@ module crz_loop_acq_fit
   endfunction
 
   // Phase target for the timing loop and the frequency handed over at the end of the fit
-  assign fit_clock = fitting && !start && index_now >= first_index + INDEX_W'(FIT_DELAY)
-      && index_now <= fit_end + 1'b1;
-  assign freq_clock = fit_clock && index_now == fit_end + 1'b1;
+  assign fit_clock = fitting && !start && index_next >= first_index + INDEX_W'(FIT_DELAY)
+      && index_next <= fit_end + 1'b1;
+  assign freq_clock = fit_clock && index_next == fit_end + 1'b1;
 
   // Compute the next clock's landing prior for every case and pick one. The start, the bank
   // and the coarse find arrive late in the clock, so they only choose among the products.
   always_ff @(posedge clk) begin
-    logic [INDEX_W-1:0] index_next;
-    logic [INDEX_W-1:0] index_ahead;
     logic signed [PHASE_W-1:0] zone_prior[2];
     logic signed [PHASE_W-1:0] zone_prior_start[2];
-    index_next  = index_last == INDEX_W'(INDEX_MAX) ? index_last : index_last + 1'b1;
-    index_ahead = index_next == INDEX_W'(INDEX_MAX) ? index_next : index_next + 1'b1;
     for (int b = 0; b < 2; b++) begin
       zone_prior[b] =
           prior_phase(bank_frequency[b], (INDEX_W + 1)'(6) - (INDEX_W + 1)'(first_index), WINDOW);

@@ -156,8 +156,8 @@ bind crz_loop_acq_fit crz_loops_checker #(
         64'(fit_a(fit_limit_of(fit_count))) + 64'(fit_b(fit_limit_of(fit_count))) * 64'(fit_time),
         64'(fit_cf(fit_limit_of(fit_count))) + 64'(fit_df(fit_limit_of(fit_count))) * 64'(fit_time),
         64'(cancel_q[1]) * 64'(cancel_time[1]),
-        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index), WINDOW)),
-        64'(prior_phase(sector_frequency, 9'(index_now) + 9'd5 - 9'(first_index), WINDOW))
+        64'(prior_phase(sector_frequency, 9'(index_next) + 9'd5 - 9'(first_index), WINDOW)),
+        64'(prior_phase(sector_frequency, 9'd5 - 9'(first_index), WINDOW))
     }
     ),
     .range_check({
