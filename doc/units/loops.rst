@@ -448,6 +448,93 @@ and the channel drifts by f(a) - F0 per clock. LAMBDA is the ratio of the noise 
 observation to the variance of a frequency offset of 1000 ppm, so an estimate from few clocks,
 whose scatter is larger than the offset that it corrects, is weighted toward F0 by its variance.
 
+Fit arithmetic
+--------------
+
+The fit keeps each value in the fewest bits that hold every value it can reach. Every
+observation has the form q = (y + e) >>> 6, where y is the estimate that predicted its clock (0
+until the first prediction lands) and e = ν - (ρ mod 4096) for an accepted clock or 0 for a
+rejected one. An accepted clock has |ν| < 2^18, so e lies in -2^18 - 4094 to 2^18 - 1. An
+estimate is y = (Σ w_i q_i) >>> 18 with the weights w_i = A(n) + B(n) k_i, so a bound on |q|
+gives a bound on |y| and, six clocks later, on the next observations. The table generator
+(``dv/scripts/loop_fit_table.py``) carries these bounds through the fit clocks of each build (34
+at 8 lanes, 74 at 4 lanes) with the triangle inequality, adds one unit for every shift that
+rounds down, and writes the widths into ``crz_loop_fit_pkg``. A cancelled clock changes the
+sums by the difference of two such observations, which the outlier limit keeps within 4,160.
+
+.. list-table:: Fit values, bounds and widths (bits, two's complement)
+   :header-rows: 1
+
+   * - Value
+     - Bound, 8 lanes
+     - Bits
+     - Bound, 4 lanes
+     - Bits
+     - Bits before
+   * - Observation q
+     - 36,475
+     - 17
+     - 65,505
+     - 17
+     - 32
+   * - Running sum S_y
+     - 617,004
+     - 21
+     - 2,302,571
+     - 23
+     - 40
+   * - Running sum S_k
+     - 17,840,973
+     - 26
+     - 129,374,017
+     - 28
+     - 48
+   * - Cancelled change of S_y
+     - 4,160
+     - 14
+     - 4,160
+     - 14
+     - 32
+   * - Cancelled change of S_k
+     - 166,400
+     - 19
+     - 332,800
+     - 20
+     - 48
+   * - Table coefficients A, B, C_f, D_f
+     - 2,882,429
+     - 23
+     - 3,508,660
+     - 23
+     - 28
+   * - Observation weights A + B k, C_f + D_f k
+     - 19,437,919
+     - 26
+     - 8,442,232
+     - 25
+     - 64
+   * - Phase sum A S_y + B S_k
+     - 6.76e11
+     - 41
+     - 1.14e12
+     - 42
+     - 64
+   * - Frequency sum C_f S_y + D_f S_k
+     - 1.89e10
+     - 36
+     - 1.67e10
+     - 35
+     - 64
+
+Each product and sum is formed modulo 2^W, where W is the width of the result that it feeds,
+because the low W bits of a result depend only on the low W bits of its operands. The same
+rule sizes the reference: the scaled coarse vector takes a 35-bit product (12-bit sums times the
+23-bit scale) and the turned reference 42-bit products, the 28 bits that it keeps and the 14 bits
+below them. These two widths hold every result that the 64-bit forms gave, so they need no
+bound. The bound checker asserts, in every fit clock, that each cut value fits its width when it
+is formed at 64 bits, and that every look-ahead register (the table coefficients, the weights and
+the landing priors) equals the value that it stands for.
+
 Following the fit
 -----------------
 
@@ -537,6 +624,41 @@ J_LAST + 3 otherwise. Decision-directed updates use only the ``dec`` clocks whos
 (counted from 0 at the ``dec`` clock with ``dec.tag.start``) is at least jD = (cF - s) + 12, so
 the loops never see samples taken before the last acquisition load landed. A sample keeps its
 index from ``adc`` to ``dec``.
+
+Estimator sub-units
+-------------------
+
+The estimator (``crz_loop_acq``) holds the clock index, the coarse-window search and the sector
+bookkeeping, and places four sub-units, which it connects by plain ports. Every sub-unit is
+also synthesized alone as a layout piece (``crz_loop_acq_<sub-unit>_syn``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Module
+     - Contents
+   * - window
+     - ``crz_loop_acq_window``
+     - group and clock sums, window sums with and without the first group, both CORDICs, clock
+       flags, the window tests and the applied phase and gain codes of each window
+   * - reference
+     - ``crz_loop_acq_reference``
+     - the coarse window's sums, θ1 and scaled vector SK, and the reference stages from ρ(a) to
+       ν(a)
+   * - fit
+     - ``crz_loop_acq_fit``
+     - observations, cancellation, running sums, estimates, landing priors, the target and the
+       frequency handed over
+   * - gain
+     - ``crz_loop_acq_gain``
+     - window levels, the gain values and their average, and the gain loads
+
+The average of the gain values is registered in the clock before the gain load, so the load
+takes it from a register. The last window that is averaged reaches the sum at least one clock
+before the load clock, so the registered average is the one that the load needs. The landing
+prior of the next clock is formed for a start (one product for each bank), a coarse find and
+neither, and the start, the bank and the coarse find only choose among these products.
 
 Timeline
 --------
