@@ -52,6 +52,18 @@ module crz_loop_acq_fit
       : FIT4_FREQUENCY_SUM_W;
   localparam int unsigned TABLE_W = 28;
 
+  // Product widths, each the full product or the sum that it feeds, whichever is narrower
+  localparam int unsigned PHASE_Y_W = min_width(COEFFICIENT_W + SUM_Y_W, PHASE_SUM_W);
+  localparam int unsigned PHASE_K_W = min_width(COEFFICIENT_W + SUM_K_W, PHASE_SUM_W);
+  localparam int unsigned PHASE_Q_W = min_width(OBSERVATION_W + WEIGHT_W, PHASE_SUM_W);
+  localparam int unsigned FREQUENCY_Y_W = min_width(COEFFICIENT_W + SUM_Y_W, FREQUENCY_SUM_W);
+  localparam int unsigned FREQUENCY_K_W = min_width(COEFFICIENT_W + SUM_K_W, FREQUENCY_SUM_W);
+  localparam int unsigned FREQUENCY_Q_W = min_width(OBSERVATION_W + WEIGHT_W, FREQUENCY_SUM_W);
+
+  function automatic int unsigned min_width(int unsigned a, int unsigned b);
+    return a < b ? a : b;
+  endfunction
+
   logic flush;
   logic signed [PHASE_W-1:0] estimate;
   logic signed [PHASE_W-1:0] frequency_fit;
@@ -115,7 +127,7 @@ module crz_loop_acq_fit
     cancel_time[0] <= fit_time;
     cancel_q[1] <= cancel_q[0];
     cancel_time[1] <= cancel_time[0];
-    cancel_k <= CANCEL_K_W'(cancel_q[0]) * CANCEL_K_W'($signed({1'b0, cancel_time[0]}));
+    cancel_k <= cancel_q[0] * $signed({1'b0, cancel_time[0]});
   end
 
   // Look up the next clock's fit coefficients. A start is left out of the clock count, because
@@ -132,18 +144,18 @@ module crz_loop_acq_fit
     logic signed [COEFFICIENT_W-1:0] row_b;
     logic signed [COEFFICIENT_W-1:0] row_cf;
     logic signed [COEFFICIENT_W-1:0] row_df;
-    logic signed [WEIGHT_W-1:0] time_ahead;
+    logic signed [INDEX_W:0] time_ahead;
     row_a = COEFFICIENT_W'(fit_a(fit_limit_ahead));
     row_b = COEFFICIENT_W'(fit_b(fit_limit_ahead));
     row_cf = COEFFICIENT_W'(fit_cf(fit_limit_ahead));
     row_df = COEFFICIENT_W'(fit_df(fit_limit_ahead));
-    time_ahead = WEIGHT_W'($signed({1'b0, fit_time_ahead}));
+    time_ahead = $signed({1'b0, fit_time_ahead});
     phase_y <= row_a;
     phase_k <= row_b;
     frequency_y <= row_cf;
     frequency_k <= row_df;
-    phase_weight <= WEIGHT_W'(row_a) + WEIGHT_W'(row_b) * time_ahead;
-    frequency_weight <= WEIGHT_W'(row_cf) + WEIGHT_W'(row_df) * time_ahead;
+    phase_weight <= WEIGHT_W'(row_a) + row_b * time_ahead;
+    frequency_weight <= WEIGHT_W'(row_cf) + row_df * time_ahead;
   end
 
   function automatic logic [6:0] fit_limit_of(logic [6:0] count);
@@ -160,15 +172,26 @@ module crz_loop_acq_fit
     end
   end
 
-  // Split the sums around the observation. Both are formed modulo 2^PHASE_SUM_W and
-  // 2^FREQUENCY_SUM_W, which is exact because neither true sum can leave its range.
+  // Split the sums around the observation. Every product is formed at its own width, and both
+  // sums modulo 2^PHASE_SUM_W and 2^FREQUENCY_SUM_W, which is exact because neither true sum can
+  // leave its range.
   always_comb begin
-    phase_sum = PHASE_SUM_W'(phase_y) * PHASE_SUM_W'(base_y)
-        + PHASE_SUM_W'(phase_k) * PHASE_SUM_W'(base_k)
-        + PHASE_SUM_W'(observation) * PHASE_SUM_W'(phase_weight);
-    frequency_sum = FREQUENCY_SUM_W'(frequency_y) * FREQUENCY_SUM_W'(base_y)
-        + FREQUENCY_SUM_W'(frequency_k) * FREQUENCY_SUM_W'(base_k)
-        + FREQUENCY_SUM_W'(observation) * FREQUENCY_SUM_W'(frequency_weight);
+    logic signed [PHASE_Y_W-1:0] phase_part_y;
+    logic signed [PHASE_K_W-1:0] phase_part_k;
+    logic signed [PHASE_Q_W-1:0] phase_part_q;
+    logic signed [FREQUENCY_Y_W-1:0] frequency_part_y;
+    logic signed [FREQUENCY_K_W-1:0] frequency_part_k;
+    logic signed [FREQUENCY_Q_W-1:0] frequency_part_q;
+    phase_part_y = phase_y * base_y;
+    phase_part_k = phase_k * base_k;
+    phase_part_q = observation * phase_weight;
+    frequency_part_y = frequency_y * base_y;
+    frequency_part_k = frequency_k * base_k;
+    frequency_part_q = observation * frequency_weight;
+    phase_sum = PHASE_SUM_W'(phase_part_y) + PHASE_SUM_W'(phase_part_k)
+        + PHASE_SUM_W'(phase_part_q);
+    frequency_sum = FREQUENCY_SUM_W'(frequency_part_y) + FREQUENCY_SUM_W'(frequency_part_k)
+        + FREQUENCY_SUM_W'(frequency_part_q);
   end
 
   always_ff @(posedge clk) begin
@@ -182,7 +205,7 @@ module crz_loop_acq_fit
       estimate_prev <= estimate;
       if (fit_data) begin
         sum_y <= base_y + SUM_Y_W'(observation);
-        sum_k <= base_k + SUM_K_W'(observation) * SUM_K_W'($signed({1'b0, fit_time}));
+        sum_k <= base_k + observation * $signed({1'b0, fit_time});
         estimate <= PHASE_W'(phase_sum >>> 18);
         frequency_fit <= PHASE_W'(frequency_sum >>> 18);
       end
