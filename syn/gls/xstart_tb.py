@@ -19,9 +19,8 @@ def main():
 
     # Read the port declarations of the module
     text = pathlib.Path(args.netlist).read_text()
-    start = text.find("module \\" + args.module + " ")
-    if start < 0:
-        start = text.find("module " + args.module + " ")
+    found = re.search(r"^module \\?" + re.escape(args.module) + r"\s*\(", text, flags=re.M)
+    start = found.start() if found else -1
     if start < 0:
         sys.exit(f"xstart: no module {args.module} in {args.netlist}")
     body = text[start:text.find("endmodule", start)]
