@@ -230,8 +230,10 @@ crz_loop_acq_syn_ADAPTER := syn/gls/crz_loop_acq_netlist.sv
 crz_loop_acq_syn_XSTART := est_start_frozen est_sector_frozen est_fit est_freq_load est_gain_load \
 	est_dd_ready est_dd_settled est_same_sector
 # Each estimator sub-unit runs the loop benches on its netlist with the rest of the estimator in
-# RTL. The window's gain_steady compares the gain codes of the last clocks, which are data, and is
-# read only under an accepted verdict, so its reset check leaves it out.
+# RTL. The reset check of the window leaves out its window tests (window_like, window_balanced,
+# gain_steady), which compare sliding sums and codes of the data. A sliding sum that takes in an
+# unknown sample never drops it in simulation, although the sum is exact C clocks later in
+# silicon, and the estimator reads these tests only under a verdict, which reset clears.
 $(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)))
 $(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_RTL := \
 	dv/unit/loop_tb/loop_benches.f))
@@ -239,7 +241,7 @@ $(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_KEEP
 	$(call loop_keep,rtl/loops/crz_loop_acq_$(sub).sv)))
 $(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_ADAPTER := \
 	syn/gls/crz_loop_acq_$(sub)_netlist.sv))
-crz_loop_acq_window_syn_XSTART := window_like window_flagged window_balanced clock_flag
+crz_loop_acq_window_syn_XSTART := window_flagged clock_flag
 crz_loop_acq_reference_syn_XSTART := stage_d_like
 crz_loop_acq_fit_syn_XSTART := fit freq_load
 crz_loop_acq_gain_syn_XSTART := gain_load
