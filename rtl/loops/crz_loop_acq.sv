@@ -224,7 +224,7 @@ module crz_loop_acq
       .start           (start),
       .coarse_found    (coarse_found),
       .next_data       (next_data),
-      .index_now       (index_now),
+      .index_last      (index_reg),
       .first_index     (first_index),
       .sector_frequency(sector_frequency),
       .applied_code    (est.applied_code),

@@ -13,7 +13,7 @@ module crz_loop_acq_reference
     input  logic                                     start,
     input  logic                                     coarse_found,
     input  logic        [      LANES-1:0][ADC_W-1:0] next_data,
-    input  logic        [    INDEX_W-1:0]            index_now,
+    input  logic        [    INDEX_W-1:0]            index_last,
     input  logic        [    INDEX_W-1:0]            first_index,
     input  logic signed [        F_W-1:0]            sector_frequency,
     input  logic        [  APPLIED_W-1:0]            applied_code,
@@ -154,13 +154,16 @@ module crz_loop_acq_reference
     end
   end
 
-  // Reference stage A: expected offset of the clock four clocks ahead
+  // Reference stage A: expected offset of the clock four clocks ahead. The clocks are counted
+  // from the index register, because the clock of a start is never read by a fit clock.
   always_ff @(posedge clk) begin
+    logic [INDEX_W-1:0] index_next;
     logic [INDEX_W:0] time_ahead;
     logic signed [PHASE_W-1:0] prior;
     logic signed [21:0] expected;
     logic signed [9:0] gain_step;
-    time_ahead = (INDEX_W + 1)'(index_now) + 4 - (INDEX_W + 1)'(first_index);
+    index_next = index_last == INDEX_W'(INDEX_MAX) ? index_last : index_last + 1'b1;
+    time_ahead = (INDEX_W + 1)'(index_next) + 4 - (INDEX_W + 1)'(first_index);
     prior = prior_phase(sector_frequency, time_ahead, WINDOW);
     expected = 22'($signed({applied_code, 13'b0}) - first_mean) + 22'(estimate_prev - prior);
     gain_step = 10'(gain_now) - 10'(first_gain);
