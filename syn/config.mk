@@ -95,7 +95,9 @@ crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
 crz_loop_acq_syn_ABC_AREA := 1
 crz_loop_acq_syn_PARAMS := LANES 8
 
-# Sub-units of the acquisition estimator, mapped with the area script like the whole estimator
+# Sub-units of the acquisition estimator, mapped with the area script like the whole estimator.
+# The reference is mapped with the speed script, because its products of the next clock's samples
+# missed setup by 33.5 ps with the area script.
 SYNTH_PIECES += crz_loop_acq_window_syn crz_loop_acq_reference_syn crz_loop_acq_fit_syn
 SYNTH_PIECES += crz_loop_acq_gain_syn
 
@@ -104,7 +106,6 @@ crz_loop_acq_window_syn_ABC_AREA := 1
 crz_loop_acq_window_syn_PARAMS := LANES 8
 
 crz_loop_acq_reference_syn_FLIST := syn/wrappers/crz_loop_acq_reference_syn.f
-crz_loop_acq_reference_syn_ABC_AREA := 1
 crz_loop_acq_reference_syn_PARAMS := LANES 8
 
 crz_loop_acq_fit_syn_FLIST := syn/wrappers/crz_loop_acq_fit_syn.f
