@@ -57,12 +57,17 @@ package crz_loop_acq_pkg;
     return sum;
   endfunction
 
-  // Zone frequency as phase from the coarse window centre to a clock
+  // Zone frequency as phase from the coarse window centre to a clock. The span is below 2^12, so
+  // the product is formed at its own width and cannot wrap.
+  localparam int unsigned SPAN_W = INDEX_W + 4;
+
   function automatic logic signed [PHASE_W-1:0] prior_phase(
       logic signed [F_W-1:0] frequency, logic [INDEX_W:0] clocks, int unsigned window);
-    logic signed [PHASE_W-1:0] span;
-    span = PHASE_W'(2 * int'(clocks) + int'(window) - 1);
-    return (PHASE_W'(frequency) * span) >>> 1;
+    logic signed [SPAN_W-1:0] span;
+    logic signed [F_W+SPAN_W-1:0] product;
+    span = $signed({2'b00, clocks, 1'b0}) + SPAN_W'(window - 1);
+    product = frequency * span;
+    return PHASE_W'(product >>> 1);
   endfunction
 
 endpackage
