@@ -96,8 +96,10 @@ crz_loop_acq_syn_ABC_AREA := 1
 crz_loop_acq_syn_PARAMS := LANES 8
 
 # Sub-units of the acquisition estimator, mapped with the area script like the whole estimator.
-# The reference is mapped with the speed script, because its products of the next clock's samples
-# missed setup by 33.5 ps with the area script.
+# An input that a register drives directly in the chip (the first alignment register of crz_core
+# for next_data, a register of another sub-unit or of the estimator for the rest) arrives 10 % of
+# the period after the clock edge, the clock-to-output delay with room for the wire between
+# pieces, because the far side holds no logic.
 SYNTH_PIECES += crz_loop_acq_window_syn crz_loop_acq_reference_syn crz_loop_acq_fit_syn
 SYNTH_PIECES += crz_loop_acq_gain_syn
 
@@ -106,11 +108,18 @@ crz_loop_acq_window_syn_ABC_AREA := 1
 crz_loop_acq_window_syn_PARAMS := LANES 8
 
 crz_loop_acq_reference_syn_FLIST := syn/wrappers/crz_loop_acq_reference_syn.f
+crz_loop_acq_reference_syn_ABC_AREA := 1
 crz_loop_acq_reference_syn_PARAMS := LANES 8
+crz_loop_acq_reference_syn_PORT_BUDGETS := next_data* in 0.10 estimate_prev* in 0.10 \
+	window_i* in 0.10 window_q* in 0.10 window_gain* in 0.10 window_angle* in 0.10 \
+	first_index* in 0.10 index_last* in 0.10 sector_frequency* in 0.10
 
 crz_loop_acq_fit_syn_FLIST := syn/wrappers/crz_loop_acq_fit_syn.f
 crz_loop_acq_fit_syn_ABC_AREA := 1
 crz_loop_acq_fit_syn_PARAMS := LANES 8
+crz_loop_acq_fit_syn_PORT_BUDGETS := stage_d_* in 0.10 first_phase* in 0.10 \
+	first_index* in 0.10 index_last* in 0.10 fit_end* in 0.10 verdict_index* in 0.10 \
+	sector_frequency* in 0.10
 
 crz_loop_acq_gain_syn_FLIST := syn/wrappers/crz_loop_acq_gain_syn.f
 crz_loop_acq_gain_syn_ABC_AREA := 1
