@@ -95,6 +95,15 @@ crz_loop_acq_syn_FLIST := syn/wrappers/crz_loop_acq_syn.f
 crz_loop_acq_syn_ABC_AREA := 1
 crz_loop_acq_syn_PARAMS := LANES 8
 
+# The gain value of the estimator reaches the accumulator of the gain loop in the same clock. The
+# period is split by the logic that each side holds on that path: 510 ps in the estimator (from
+# the start of the adc stream to est_gain_value, in the estimator piece) and 159 ps in the gain
+# loop (to the accumulator with its setup, in the gain loop piece), so the estimator takes 76 %
+# and the gain loop 24 %. The figures come from the piece syntheses, and the group synthesis of
+# the loops was not run for them.
+crz_loop_acq_syn_PORT_BUDGETS := est_gain_value* out 0.24
+crz_gain_loop_syn_PORT_BUDGETS := est_gain_value* in 0.76
+
 # Sub-units of the acquisition estimator, mapped with the area script like the whole estimator.
 # An input that a register drives directly in the chip (the first alignment register of crz_core
 # for next_data, a register of another sub-unit or of the estimator for the rest) arrives 10 % of
@@ -124,6 +133,7 @@ crz_loop_acq_fit_syn_PORT_BUDGETS := stage_d_* in 0.10 first_phase* in 0.10 \
 crz_loop_acq_gain_syn_FLIST := syn/wrappers/crz_loop_acq_gain_syn.f
 crz_loop_acq_gain_syn_ABC_AREA := 1
 crz_loop_acq_gain_syn_PARAMS := LANES 8
+crz_loop_acq_gain_syn_PORT_BUDGETS := gain_value* out 0.24
 
 crz_timing_loop_syn_FLIST := syn/wrappers/crz_timing_loop_syn.f
 crz_timing_loop_syn_PARAMS := LANES 8
