@@ -164,6 +164,13 @@ active in that clock (``active_bank`` flips, ``active_zone`` takes
 ``pending_zone`` and ``pending_valid`` falls). Either way the use count of the
 sector's bank goes up by one.
 
+Between read gates the gain loop returns the VGA code to the default of the bank
+that the next gate would take, or holds it for a frozen-loops retry (see
+:doc:`loops` under "Starting gain code"). It reads ``active_bank``,
+``pending_valid`` and ``retry`` through two registers in ``crz_core``. For the first
+sample of a sector to be read at its zone's code, the zone load must be complete
+and ``RETRY`` written at least 5 clocks before the read gate rises.
+
 ``zone.release_fmt`` (from the format unit) and ``zone.release_wr`` (from the
 write path) each end one sector's use of the bank that comes with the pulse.
 The count goes down by one per pulse. A bank is loaded only while its count is

@@ -90,9 +90,10 @@ codes, so you must scale them by the same factor. The reset values of the zone t
 code 128 and 3822.
 
 When the gain and timing loops are held for a measurement, the gain code must be held at
-``gain_default``. A frozen gain loop does not load ``gain_default`` at a sector start, so you
-clear ``CONTROL.GAIN_FREEZE`` over the first sector start, which loads it, and set it again
-before the acquisition's gain load (clock 17 after the start at 8 lanes, 21 at 4 lanes).
+``gain_default``. A frozen gain loop does not return to ``gain_default`` between sectors, so
+you clear ``CONTROL.GAIN_FREEZE`` over the gap before the first sector, which loads it, and set
+it again before the acquisition's gain load (clock 17 after the start at 8 lanes, 21 at 4
+lanes).
 
 Branch-metric scale
 ~~~~~~~~~~~~~~~~~~~

@@ -180,8 +180,8 @@ In a start clock s that is not frozen by RETRY_FROZEN:
   ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high. F0 names this value of F for
   the rest of the sector.
 * R is loaded with 0, unless ``timing_freeze`` is high.
-* GA keeps its value. The zone default gain is not loaded at the start, so every window of the
-  preamble is read at one known gain code (see "Gain start").
+* GA is loaded with the starting code of the sector (see "Starting gain code"). It already holds
+  that code unless the bank or the retry mode changed in the last clocks before the gate rose.
 * The acquisition of the previous sector is abandoned and a new one starts. Every acquisition
   load of the previous sector that is still due is cancelled, including one due in the start
   clock itself.
@@ -189,6 +189,65 @@ In a start clock s that is not frozen by RETRY_FROZEN:
 P is not loaded. A sector that starts with RETRY_FROZEN loads nothing, runs no acquisition and
 makes no decision-directed update, so it is read with the phase, frequency and gain left by the
 previous sector.
+
+Starting gain code
+------------------
+
+Every sector starts at the gain code of its zone, so a sector read after one with another gain
+error or in another zone starts no further off than its own gain error. The gain loop keeps a
+held code H next to GA. In every clock with ``adc.valid`` high, H is loaded with ``gain_code``.
+In every clock c in which ``adc.valid`` is low, and in every start clock, GA is loaded with
+
+.. math::
+
+   GA \leftarrow \begin{cases} H \cdot 4096 & r = \mathrm{RETRY\_FROZEN} \\
+   \mathrm{cfg.bank}[b]\mathrm{.gain.gain\_default} \cdot 4096 & \text{otherwise}
+   \end{cases}
+
+unless ``gain_freeze`` is high. In a start clock, b and r are ``adc.tag.bank`` and
+``adc.tag.retry``. In every other clock they are ``next_bank`` and ``next_retry``, the bank and
+the retry mode that a read gate would take (the pending bank if one is loaded, otherwise the
+active bank, and ``RETRY.MODE``), as they were two clocks earlier. This load takes the place of
+any gain load or decision-directed update of the clock, so the updates of the previous sector
+that arrive after its gate has fallen are dropped. A frozen-loops retry therefore starts with
+the code of the last gate clock of the sector before it, and a gain frozen by software keeps its
+code through the gap and the start.
+
+The timeline below counts clocks from g, the first clock in which the ``rd_gate`` pin is high,
+with s = g + 2 the start clock on ``adc``. The previous gate was last high in clock f - 1, and
+the gap of at least 8 clocks gives f <= g - 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Clock
+   * - Last sample of the previous sector on the ADC pins, its code visible
+     - f - 1, f - 3
+   * - First clock with ``adc.valid`` low, first starting-code load
+     - f + 2
+   * - Starting code visible, on the ADC pins
+     - f + 3, f + 5
+   * - Bank and retry mode that decide the first sample's code
+     - g - 5
+   * - Last load that reaches the first sample, the code visible
+     - g - 3, g - 2
+   * - First sample of the sector on the ADC pins, on ``adc``
+     - g, s
+   * - Bank and retry mode taken by the gate
+     - g + 1
+
+The return never reaches a sample of the previous sector, and it lands at least 3 clocks before
+the first sample of the next one, so the minimum gap of 8 clocks is enough. A zone switch
+between back-to-back sectors needs no change to the bank hand-over. The pending bank becomes
+visible to the gain loop as soon as its load is complete, which is normally during the previous
+sector, and the starting code of the new zone is on the pins from f + 5. To have the first
+sample read at the new zone's code, you must let the zone load complete (``ZONE_STATUS.LOADING``
+low) and write ``RETRY`` at least 5 clocks before the clock in which ``rd_gate`` rises. A later
+change still reaches GA. A change in clocks g - 4 to g - 1 reaches the samples of ``adc``
+clocks s to s + 3, and the load of the start clock reaches them from s + 5. The acquisition
+then reads its windows against the codes that were applied to them, as after a gain load, and
+the coarse window comes after the change.
 
 Acquisition tap
 ---------------
@@ -207,14 +266,16 @@ carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the 
 defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
 of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
 
-The rail extension keeps a preamble that clips from reading low. A sector that follows one
-with a gain error 12 dB apart is read 12 dB high at the code that it inherits, and its coarse
-window then holds samples up to 19 steps past the rail. Over the clipped samples of the model's
-corner sweep (``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean
-overshoot is 6.4 steps, counted with a copy of the channel model that records each sample before
-the ADC limits it (not part of the repository). Without the extension the gain of such a sector
-ends the preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). A window that stays within the
-rail is not changed.
+The rail extension keeps a preamble that clips from reading low. The figures below were
+measured when a sector still inherited the gain code of the sector before it, so that one read
+12 dB high after a sector with a gain error 12 dB apart. Its coarse window then held samples up
+to 19 steps past the rail. Over the clipped samples of the model's corner sweep
+(``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean overshoot was 6.4
+steps, counted with a copy of the channel model that records each sample before the ADC limits
+it (not part of the repository). Without the extension the gain of such a sector ended the
+preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). With the starting code of the zone a
+sector is read at most 6 dB high, and the extension has not been measured again. A window that
+stays within the rail is not changed.
 
 Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
 4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
@@ -365,8 +426,7 @@ clock a is
 
 R10 scales the reference by the gain change since the coarse window, so a gain load does not
 change the scale of the measurement. The energy limits of the window and the clock tests accept
-a preamble read 12 dB below its level, which happens when a sector follows one with a gain
-error 12 dB apart, because the gain code of the previous sector is kept until the gain load.
+a preamble read 12 dB below its level, twice the largest gain error from the starting code.
 
 Fit observations
 ----------------
@@ -513,7 +573,7 @@ A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones 
 28 codes per unit of readback (see :doc:`equalizer`), so the reference zone has
 ``gain_default`` 177, A = 16.3 and acq_level = 4214.
 
-Because the zone default is never loaded while a window is open, every window reads its samples
+The starting code is in place before the first sample, so every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
 ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
 a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
@@ -778,10 +838,12 @@ registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane 
 Reset
 -----
 
-``rst_n`` low or ``cfg.chan_rst`` high sets P, FI, R and U to 0, GA to 128 x 4,096, the mode to
-acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
+``rst_n`` low or ``cfg.chan_rst`` high sets P, FI, R and U to 0, GA to 128 x 4,096, H to 128,
+the mode to acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
 history of the previous ``dec`` clock, the lane counts of W and every pipeline valid bit are
-cleared.
+cleared. The two registers that delay ``next_bank`` and ``next_retry`` in ``crz_core`` are
+set to bank 0 and RETRY_NORMAL by ``rst_n`` alone, which is what the zone state holds after a
+reset, because a channel reset does not change the zone state.
 
 Lock criterion
 --------------
@@ -845,6 +907,14 @@ The decision-directed errors of both loops are formed once, by the error unit
      - error unit, both loops
      - error unit out, loops in
      - update and hold qualifiers, e_t with kp and ki, e_g with sh
+   * - ``sample_valid``
+     - gain
+     - in
+     - ``adc.valid``
+   * - ``next_bank``, ``next_retry``
+     - gain
+     - in
+     - bank and retry mode that a read gate would take, two clocks late
    * - ``gain_code``
      - gain
      - out
@@ -871,7 +941,7 @@ Zone fields
    * - ``gain.gain_default``
      - 8
      - 128
-     - gain code loaded when a sector has no coarse window
+     - starting gain code of a sector, also loaded when a sector has no coarse window
    * - ``gain.acq_shift``, ``gain.trk_shift``
      - 4
      - 4, 8

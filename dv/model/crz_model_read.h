@@ -228,6 +228,9 @@ typedef struct {
   int8_t adc[CRZ_MAX_LANES];
   uint8_t erase[CRZ_MAX_LANES];
   crz_live_tag tag;
+  /* bank and retry mode of the next read gate, as the gain loop sees them in this clock */
+  uint8_t next_bank;
+  uint8_t next_retry;
 } crz_live_input;
 
 typedef struct {
@@ -266,6 +269,7 @@ typedef struct {
   int32_t correction;
   int32_t applied;
   uint32_t gain;
+  uint8_t held_code;
   uint8_t track;
   uint8_t sector_frozen;
   long adc_starts;
@@ -608,6 +612,12 @@ int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CR
 crz_read_model *crz_read_model_new(int lanes);
 void crz_read_model_free(crz_read_model *model);
 void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zone *zone);
+
+/*
+ * Bank and retry mode that a read gate rising now would take, held until the next call. The gain
+ * loop returns to that bank's default, or to its held code for RETRY_FROZEN, between gates.
+ */
+void crz_read_model_set_next(crz_read_model *model, int bank, int retry);
 void crz_read_model_set_retained(crz_read_model *model, int retained);
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
                           int retry, const int8_t *adc, crz_live_output *out);
@@ -654,6 +664,7 @@ void crz_read_model_pop(crz_read_model *model);
 int crz_read_open(int lanes);
 void crz_read_close(int h);
 int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int zone);
+int crz_read_set_next(int h, int bank, int retry);
 int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int bank, int retry, const int8_t *adc);
 void crz_read_port(int h, int tready);
 void crz_read_hold(int h, int gain_freeze, int timing_freeze);

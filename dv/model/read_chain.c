@@ -112,6 +112,8 @@ struct crz_read_model {
   crz_live_cfg cfg;
   crz_read_zone zone[2];
   int32_t loops[3];
+  int next_bank;
+  int next_retry;
   int now;
   int tready;
 
@@ -244,6 +246,12 @@ void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zon
 {
   model->zone[bank & 1] = *zone;
   model->cfg.bank[bank & 1] = zone->live;
+}
+
+void crz_read_model_set_next(crz_read_model *model, int bank, int retry)
+{
+  model->next_bank = bank & 1;
+  model->next_retry = retry;
 }
 
 void crz_read_model_set_retained(crz_read_model *model, int retained)
@@ -1236,6 +1244,8 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
   in.tag.bank = (uint8_t)(bank & 1);
   in.tag.zone = model->zone[bank & 1].zone;
   in.tag.retry = (uint8_t)retry;
+  in.next_bank = (uint8_t)model->next_bank;
+  in.next_retry = (uint8_t)model->next_retry;
   for (i = 0; i < model->lanes; i++)
     in.adc[i] = adc[i];
   model->cfg.chan_rst = (uint8_t)chan_rst;
@@ -1389,6 +1399,14 @@ int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int
     return -1;
   crz_model_zone_unpack(words, zone, &image);
   crz_read_model_set_zone(chain_handles[h], bank, &image);
+  return 0;
+}
+
+int crz_read_set_next(int h, int bank, int retry)
+{
+  if (h < 0 || h >= CHAIN_HANDLES || chain_handles[h] == 0)
+    return -1;
+  crz_read_model_set_next(chain_handles[h], bank, retry);
   return 0;
 }
 

@@ -202,6 +202,7 @@ void crz_loops_reset(crz_loops *loops)
 {
   memset(loops, 0, sizeof(*loops));
   loops->gain = 128UL << 12;
+  loops->held_code = 128;
 
   /* the histories keep running through a reset, so they hold the reset codes */
   memset(loops->gain_seen, 128, sizeof(loops->gain_seen));
@@ -751,6 +752,17 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       next_gain = clamp_long((long)shift_wide((int64_t)loops->gain_late_value + 4, 3), 0, 255)
                   << 12;
   }
+
+  /* between sectors the code returns to the next sector's zone default, or to the held code */
+  if ((!in->valid || start) && !cfg->gain_freeze) {
+    int bank = start ? in->tag.bank & 1 : in->next_bank & 1;
+    int retry = start ? in->tag.retry : in->next_retry;
+
+    next_gain = (long)(retry == RETRY_FROZEN ? loops->held_code : cfg->bank[bank].gain_default)
+                << 12;
+  }
+  if (in->valid)
+    loops->held_code = out->gain_code;
 
   /* sector start */
   if (start) {

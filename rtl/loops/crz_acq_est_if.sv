@@ -65,6 +65,7 @@ interface crz_acq_est_if (
   );
   modport gain(
       input start,
+      input start_bank,
       input start_frozen,
       input gain_load,
       input gain_value,

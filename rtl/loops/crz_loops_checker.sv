@@ -92,7 +92,7 @@ bind crz_gain_loop crz_loops_checker #(
     .integrator     (accumulator),
     .hold           (term_hold),
     .update         (apply),
-    .excused        (est.start || est.gain_load),
+    .excused        (between || est.gain_load),
     .ahead_check    ('0),
     .ahead_value    ('{default: '0}),
     .ahead_reference('{default: '0})

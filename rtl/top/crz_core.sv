@@ -250,13 +250,32 @@ module crz_core
       .err  (loop_err)
   );
 
+  // Align the bank and retry mode of the next read gate with the samples
+  logic [1:0] next_bank_q;
+  crz_retry_e next_retry_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_bank_q  <= '0;
+      next_retry_q <= '{RETRY_NORMAL, RETRY_NORMAL};
+    end else begin
+      next_bank_q[0]  <= zone.pending_valid ? ~zone.active_bank : zone.active_bank;
+      next_bank_q[1]  <= next_bank_q[0];
+      next_retry_q[0] <= zone.retry;
+      next_retry_q[1] <= next_retry_q[0];
+    end
+  end
+
   crz_gain_loop u_gain_loop (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .est      (est),
-      .err      (loop_err),
-      .gain_code(afe_gain_code)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .est         (est),
+      .err         (loop_err),
+      .sample_valid(adc.valid),
+      .next_bank   (next_bank_q[1]),
+      .next_retry  (next_retry_q[1]),
+      .gain_code   (afe_gain_code)
   );
 
   crz_timing_loop #(

@@ -82,6 +82,7 @@ module rst_bench #(
         gate_count++;
       end
       crz_read_port(model, int'(bus.m_axis_rd_tready));
+      void'(crz_read_set_next(model, gate_count & 1, 0));
       void'(crz_read_clock(
           model, int'(bus.rst_n), int'(model_chan_rst), int'(valid), int'(start), gate_bank, 0, adc
       ));

@@ -11,6 +11,11 @@ package crz_rd_dpi_pkg;
     input int unsigned words[64],
     input int zone
   );
+  import "DPI-C" function int crz_read_set_next(
+    input int h,
+    input int bank,
+    input int retry
+  );
   import "DPI-C" function int crz_read_clock(
     input int h,
     input int rst_n,

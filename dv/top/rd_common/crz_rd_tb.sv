@@ -150,6 +150,7 @@ module crz_rd_tb;
         gate_count++;
       end
       crz_read_port(model, int'(bus.m_axis_rd_tready));
+      void'(crz_read_set_next(model, gate_count & 1, retry_mode));
       model_pending = crz_read_clock(
           model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, gate_retry, adc
       );

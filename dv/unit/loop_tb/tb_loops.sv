@@ -40,6 +40,8 @@ module tb_loops
   crz_loop_err_if err (.clk(clk));
   logic [LANES-1:0][ADC_W-1:0] next_data;
   logic [LANES-1:0] acq_flag;
+  logic next_bank;
+  crz_retry_e next_retry;
   logic [GAIN_CODE_W-1:0] gain_code;
   logic [PHASE_CODE_W-1:0] phase_code;
   logic signed [FREQ_W-1:0] freq;
@@ -70,12 +72,15 @@ module tb_loops
   );
 
   crz_gain_loop u_gain (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .est      (est),
-      .err      (err),
-      .gain_code(gain_code)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .est         (est),
+      .err         (err),
+      .sample_valid(adc.valid),
+      .next_bank   (next_bank),
+      .next_retry  (next_retry),
+      .gain_code   (gain_code)
   );
 
   crz_timing_loop #(
@@ -103,6 +108,8 @@ module tb_loops
   bit in_adc_start[CLOCKS];
   bit in_adc_bank[CLOCKS];
   crz_retry_e in_adc_retry[CLOCKS];
+  bit in_next_bank[CLOCKS];
+  crz_retry_e in_next_retry[CLOCKS];
   int in_w[CLOCKS][LANES];
   bit in_flag[CLOCKS][LANES];
   bit in_dec_valid[CLOCKS];
@@ -135,6 +142,8 @@ module tb_loops
   int trimmed_loads;
   int sparse_sectors;
   int frozen_sectors;
+  int zone_returns;
+  int held_returns;
   int resets;
   int large_steps;
   int sectors;
@@ -195,6 +204,8 @@ module tb_loops
       in_adc_start[k] = 0;
       in_adc_bank[k] = 0;
       in_adc_retry[k] = RETRY_NORMAL;
+      in_next_bank[k] = 0;
+      in_next_retry[k] = RETRY_NORMAL;
       in_dec_valid[k] = 0;
       in_dec_start[k] = 0;
       in_dec_bank[k] = 0;
@@ -273,6 +284,13 @@ module tb_loops
       // at 4 lanes, where a group is a clock, to keep that build's stimulus as it was.
       faded = LANES == 8 && $urandom_range(0, 3) == 0
           ? 4 * ((lead * LANES + skew + 3) / 4 + int'($urandom_range(1, 4))) : -8;
+
+      // Announce the next gate's bank and retry mode 0 to 10 clocks ahead of its start. The lead
+      // is not drawn, to keep the random stream of the other draws.
+      for (int k = c - (n * 7) % 11; k < CLOCKS; k++) begin
+        in_next_bank[k]  = bank;
+        in_next_retry[k] = retry;
+      end
 
       for (int k = 0; k < length; k++) begin
         in_adc_valid[c+k] = 1;
@@ -556,6 +574,7 @@ module tb_loops
 
   task automatic run_model();
     longint phase_acc, integrator, remaining, applied, accumulator;
+    int held_code;
     bit track;
     bit sector_frozen;
     bit sector_bank;
@@ -587,6 +606,7 @@ module tb_loops
     remaining = 0;
     applied = 0;
     accumulator = 128 * 4096;
+    held_code = 128;
     track = 0;
     sector_frozen = 0;
     sector_bank = 0;
@@ -944,6 +964,22 @@ module tb_loops
 
       if (fit_at[c]) y_visible = y_at[c];
 
+      // Between gates, return to the next sector's zone default or to the held code
+      if (!in_adc_valid[c] || start) begin
+        bit bank;
+        crz_retry_e retry;
+        longint code;
+        bank = start ? in_adc_bank[c] : in_next_bank[c];
+        retry = start ? in_adc_retry[c] : in_next_retry[c];
+        code = retry == RETRY_FROZEN ? held_code : in_bank[c][bank].gain.gain_default;
+        if (!flush && !in_gain_freeze[c] && code != accumulator / 4096) begin
+          if (retry == RETRY_FROZEN) held_returns++;
+          else zone_returns++;
+        end
+        next_accumulator = code * 4096;
+      end
+      if (in_adc_valid[c]) held_code = exp_gain[c];
+
       // Sector start
       if (start && !flush) begin
         zone = in_bank[c][in_adc_bank[c]];
@@ -966,6 +1002,7 @@ module tb_loops
         remaining = 0;
         applied = 0;
         accumulator = 128 * 4096;
+        held_code = 128;
         track = 0;
         sector_frozen = 0;
         sector_bank = 0;
@@ -1057,6 +1094,8 @@ module tb_loops
     adc.tag.start = in_adc_start[k];
     adc.tag.bank = in_adc_bank[k];
     adc.tag.retry = in_adc_retry[k];
+    next_bank = in_next_bank[k];
+    next_retry = in_next_retry[k];
     adc.erase = '0;
     for (int i = 0; i < LANES; i++) begin
       adc.data[i]  = ADC_W'(in_w[k][i]);
@@ -1101,6 +1140,8 @@ module tb_loops
     trimmed_loads = 0;
     sparse_sectors = 0;
     frozen_sectors = 0;
+    zone_returns = 0;
+    held_returns = 0;
     resets = 0;
     large_steps = 0;
     sectors = 0;
@@ -1123,6 +1164,8 @@ module tb_loops
     $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled",
              sparse_sectors, doubled_updates);
     $display("tb_loops: %0d coarse gain values read without the first group", trimmed_loads);
+    $display("tb_loops: %0d gain returns to a zone default, %0d to the held code", zone_returns,
+             held_returns);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
@@ -1157,7 +1200,7 @@ module tb_loops
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && doubled_updates >= 50 && timing_updates - doubled_updates >= 50
-        && trimmed_loads >= 5
+        && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && clipped_windows >= 1
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");

@@ -78,12 +78,15 @@ module tb_loops_acquire
   );
 
   crz_gain_loop u_gain (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .est      (est),
-      .err      (err),
-      .gain_code(gain_code)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .est         (est),
+      .err         (err),
+      .sample_valid(adc.valid),
+      .next_bank   (1'b0),
+      .next_retry  (RETRY_NORMAL),
+      .gain_code   (gain_code)
   );
 
   crz_timing_loop #(
