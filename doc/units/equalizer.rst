@@ -71,13 +71,14 @@ channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
 
    * - Zone value
      - Setting
-   * - ``gain.gain_default``
-     - 177 (4.9 dB above code 128, a gain of 1.758)
-   * - ``gain.acq_level``
-     - 4214, which is 3822 + 8 x 49 for the 49 codes of extra gain
    * - ``eq.taps``
-     - the least-squares design for a gain of 1.758, with the main cursor on t4 (about 200
-       to 220)
+     - the least-squares design for code 177 (4.9 dB above code 128, a gain of 1.758), with
+       the main cursor on t4 (about 200 to 220)
+   * - ``gain.gain_default``
+     - the zero-forcing level of the taps, 183 at 23 dB (see :doc:`loops` under "Zone gain
+       values")
+   * - ``gain.acq_level``
+     - the preamble level at ``gain_default``, 4241
    * - ``eq.held_tap``
      - 4, the main cursor of ``eq.taps``
    * - ``eq.amp``
@@ -87,7 +88,8 @@ channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
 Random data at 23 dB then peak at about 29 codes, inside the ADC range of -32..31. The
 front-end amplitude thresholds (``fe.ta_threshold``, ``fe.dropout_threshold``) are in ADC
 codes, so you must scale them by the same factor. The reset values of the zone table stay at
-code 128 and 3822.
+code 128 and 3822, the reference channel's preamble at code 128, because the reset taps are not
+a design for any channel.
 
 When the gain and timing loops are held for a measurement, the gain code must be held at
 ``gain_default``. A frozen gain loop does not return to ``gain_default`` between sectors, so

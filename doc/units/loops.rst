@@ -566,12 +566,10 @@ The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g 
 
 The coarse window always qualifies, so the load always takes place. (A window that qualifies
 later, up to an end of e_f, would be loaded alone in clock a_w + 10 if none had been averaged.) ``gain.acq_level`` comes from the bank in the tag
-of the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in
+of the sector start. It is the preamble magnitude that the zone expects at ``gain_default``, in
 the units of L: 1600 log10(M_ref). For a preamble of fundamental amplitude A ADC steps, M_ref is
 close to 16 x 1.647 x A. The reference channel (Lorentzian, Du = 2.0, ``adc_scale`` 16) has
-A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones load the ADC to
-28 codes per unit of readback (see :doc:`equalizer`), so the reference zone has
-``gain_default`` 177, A = 16.3 and acq_level = 4214.
+A = 9.29 at code 128, which gives the reset value 3822.
 
 The starting code is in place before the first sample, so every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
@@ -579,6 +577,36 @@ ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches 
 a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
 preamble samples lie in that clock or later also when the preamble starts up to LANES - 1 bits
 before a clock boundary, so every lock sample sees the new code. The gain load is dropped in a clock with ``gain_freeze`` high.
+
+Zone gain values
+~~~~~~~~~~~~~~~~
+
+The starting code, the acquisition and the decision-directed loop agree only when
+``gain_default`` and ``acq_level`` follow from the zone's taps and target:
+
+* ``gain_default`` is the zero-forcing level of the taps, the code at which e_g of random data
+  averages zero. e_g is linear in the gain, so the level is
+  128 + 200 log10(16 ΣL² / Σ y L), where y is the equalizer output at code 128 on the
+  noise-free channel, without rounding, and the sums run over the data field at the bit delay
+  that gives the largest Σ y L.
+* ``acq_level`` is L(M) of a full preamble window read at ``gain_default`` at the bit centres.
+
+The level of a window depends on its sampling phase, because the third harmonic of the 2T
+preamble folds onto the fundamental when it is sampled four times per period. On the loaded
+reference zone a window reads 22 units lower at the bit centres than its mean over all phases,
+and 38 units lower than half a bit away. The bit centres are taken because the timing loop
+leaves the sampling there, and a sector that follows another on the same track is read at that
+phase. A sector read at another phase loads a code up to 5 codes (0.5 dB) low.
+
+The least-squares taps of a zone are designed for the gain of its ADC loading, but at 23 dB
+their equalized response falls short of the target, because the design trades residual
+intersymbol interference against noise. The loaded reference zone is designed for code 177
+(28 codes per unit of readback, see :doc:`equalizer`), and its taps have their zero-forcing
+level at 183 (183.3 measured by ``make gain_settle``). The same design at 60 dB puts the level
+at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4241.
+With the earlier values of 177 and 4214 every sector was loaded about 4 codes below the level
+at which the decision-directed loop settles, and the loop took most of the sector to close the
+gap. The C model's zone design computes both values for every designed zone.
 
 Without a coarse window
 -----------------------

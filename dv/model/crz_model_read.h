@@ -348,6 +348,9 @@ typedef struct {
 /* Reset state: phase 0, frequency 0, gain code 128, acquire mode */
 void crz_loops_reset(crz_loops *loops);
 
+/* Level L(M) in 1/8 gain code of a window with these I and Q sums, as the estimator reads it */
+int crz_loops_level(long sum_i, long sum_q);
+
 /*
  * One clock. in is the adc interface of the clock, flag the raw defect flag of each of its
  * samples (valid low, erase, or the front end's asperity or dropout hit before widening), dec
@@ -562,16 +565,18 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS]);
 /*
  * Zone for the test channel at a user density and SNR: register defaults, with the factory
  * equalizer from the floating-point model's least-squares design toward target (0 or all zero
- * lets the design pick the target). Returns the design's delay (3 keeps every tap), or -1 when
+ * lets the design pick the target) and the gain default and acquisition level that follow from
+ * it. Returns the design's delay (3 keeps every tap), or -1 when
  * the design fails or its largest tap, the main cursor, is not t4.
  */
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                           uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
- * The same design for a zone that loads the ADC to 28 codes per unit of readback: gain_default
- * 177, acq_level 4214, amplitude thresholds scaled by 1.75, taps for a gain of 1.758 and
- * llr_shift 2 lower. Returns -1 also when the main cursor is not on t4.
+ * The same design for a zone that loads the ADC to 28 codes per unit of readback: amplitude
+ * thresholds scaled by 1.75, taps for a gain of 1.758 (code 177) and llr_shift 2 lower. Both
+ * designs set gain_default to the zero-forcing level of their taps and acq_level to the preamble
+ * level at that code. Returns -1 also when the main cursor is not on t4.
  */
 int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                                  uint32_t words[CRZ_ZONE_WORDS]);

@@ -1610,6 +1610,11 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 #define ZONE_AMP_PEAK 64.0
 #define ZONE_LOADED_GAIN 177
 #define ZONE_LOADED_CODES 28.0
+#define ZONE_POSITION 64
+#define ZONE_TRACK_BITS (ZONE_POSITION + CRZ_SECTOR_BITS + 64)
+#define ZONE_FIT_FIRST 400
+#define ZONE_FIT_BITS 8192
+#define ZONE_LEVEL_PHASES 4
 
 static uint32_t put_field(uint32_t word, int value, int low, int width)
 {
@@ -1695,11 +1700,125 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   return cursor == ZONE_CURSOR_TAP ? result.eq_delay : -1;
 }
 
+/*
+ * Gain default and acquisition level of a zone from its taps and target, on the noise-free
+ * channel of the design with a sector of random data. The default is the code at which the
+ * gain error e_g of the data field averages zero, and the level is the mean L(M) of full
+ * preamble windows read at that code near the bit centres.
+ */
+static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_WORDS])
+{
+  static uint8_t nrz[CRZ_SECTOR_BITS];
+  static uint8_t precomp[CRZ_SECTOR_BITS];
+  static uint32_t data[CRZ_SECTOR_WORDS];
+  static const uint8_t table[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  crz_float_cfg float_cfg;
+  crz_chan *chan;
+  crz_rng rng;
+  double readback[ZONE_FIT_BITS + 16];
+  double best = 0.0;
+  double best_square = 1.0;
+  double level_sum = 0.0;
+  double gain;
+  int taps[CRZ_EQ_TAPS];
+  int g[CRZ_TARGET_TAPS];
+  int levels = 0;
+  int code;
+  int delay;
+  int phase;
+  int i;
+  int m;
+
+  for (i = 0; i < CRZ_EQ_TAPS; i++)
+    taps[i] = signed_field(words[2 + i], 0, 10);
+  for (i = 0; i < CRZ_TARGET_TAPS; i++)
+    g[i] = signed_field(words[13], 4 * i, 4);
+
+  /* write one sector on the design's channel with the noise off */
+  crz_float_default(&float_cfg);
+  float_cfg.channel.user_density = user_density;
+  float_cfg.channel.snr_db = CRZ_CHAN_SNR_OFF;
+  chan = crz_chan_new(&float_cfg.channel, ZONE_TRACK_BITS, 8, (uint64_t)(uint32_t)seed + 29u);
+  crz_rng_seed(&rng, (uint64_t)(uint32_t)seed * 7919u + 3u);
+  for (i = 0; i < CRZ_SECTOR_WORDS; i++)
+    data[i] = (uint32_t)(crz_rng_next(&rng) >> 32);
+  crz_model_write_sector(data, table, 0, nrz, precomp);
+  crz_chan_write_ptr(chan, ZONE_POSITION, CRZ_SECTOR_BITS, nrz, NULL);
+
+  /* equalizer output at code 128 against the target levels, at the delay that matches best */
+  for (i = 0; i < ZONE_FIT_BITS + 16; i++)
+    readback[i] = float_cfg.channel.adc_scale *
+                  crz_chan_analog_ptr(chan, ZONE_POSITION + ZONE_FIT_FIRST - 8 + i + 0.5);
+  for (delay = -4; delay <= 8; delay++) {
+    double product = 0.0;
+    double square = 0.0;
+
+    for (m = 8; m < ZONE_FIT_BITS + 8; m++) {
+      int bit = ZONE_FIT_FIRST - 8 + m - delay;
+      double y = 0.0;
+      double level = 0.0;
+      int j;
+
+      for (j = 0; j < CRZ_EQ_TAPS; j++)
+        if (m + 3 - j >= 0 && m + 3 - j < ZONE_FIT_BITS + 16)
+          y += taps[j] * 4.0 * readback[m + 3 - j] / 128.0;
+      for (j = 0; j < CRZ_TARGET_TAPS; j++)
+        level += g[j] * (2.0 * nrz[bit - j] - 1.0);
+      product += y * level;
+      square += level * level;
+    }
+    if (product > best) {
+      best = product;
+      best_square = square;
+    }
+  }
+  gain = best > 0.0 ? 16.0 * best_square / best : 1.0;
+  code = crz_model_clamp((int)lround(CRZ_CHAN_GAIN_NOMINAL + 200.0 * log10(gain)), 0, 255);
+
+  /*
+   * Preamble windows at that code, eight groups of four samples after the first 32 bits, read
+   * within 1/16 T of the bit centres
+   */
+  gain = pow(10.0, (code - CRZ_CHAN_GAIN_NOMINAL) / 200.0) * float_cfg.channel.adc_scale;
+  for (phase = -ZONE_LEVEL_PHASES; phase <= ZONE_LEVEL_PHASES; phase++) {
+    double offset = phase / (16.0 * ZONE_LEVEL_PHASES);
+    int first;
+
+    for (first = 32; first + 32 <= 160; first += 4) {
+      long sum_i = 0;
+      long sum_q = 0;
+      int w[4];
+      int k;
+
+      for (k = 0; k < 32; k += 4) {
+        for (i = 0; i < 4; i++) {
+          int sample = crz_chan_quantize(
+              gain * crz_chan_analog_ptr(chan, ZONE_POSITION + first + k + i + 0.5 + offset));
+          w[i] = sample == 31 ? 37 : sample == -32 ? -38 : sample;
+        }
+        sum_i += w[0] - w[2];
+        sum_q += w[3] - w[1];
+      }
+      level_sum += crz_loops_level(sum_i, sum_q);
+      levels++;
+    }
+  }
+  crz_chan_free(chan);
+
+  words[14] = put_field(words[14], code, 0, 8);
+  words[14] = put_field(words[14], (int)lround(level_sum / levels), 16, 13);
+}
+
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                           uint32_t words[CRZ_ZONE_WORDS])
 {
+  int delay;
+
   crz_model_zone_defaults(words);
-  return design_taps(user_density, snr_db, target, seed, 1.0, words);
+  delay = design_taps(user_density, snr_db, target, seed, 1.0, words);
+  if (delay >= 0)
+    design_gain(user_density, seed, words);
+  return delay;
 }
 
 int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
@@ -1707,20 +1826,22 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
 {
   double gain = pow(10.0, (ZONE_LOADED_GAIN - CRZ_CHAN_GAIN_NOMINAL) * 0.1 / 20.0);
   double factor = ZONE_LOADED_CODES / CRZ_CHAN_ADC_SCALE;
+  int delay;
   int ta;
   int dropout;
 
   crz_model_zone_defaults(words);
 
-  /* gain code, acquisition level and amplitude thresholds for the loading */
+  /* amplitude thresholds for the loading */
   ta = (int)lround(field(words[0], 16, 8) * factor);
   dropout = (int)lround(field(words[0], 24, 8) * factor);
   words[0] = put_field(words[0], crz_model_clamp(ta, 0, 255), 16, 8);
   words[0] = put_field(words[0], crz_model_clamp(dropout, 0, 255), 24, 8);
-  words[14] = put_field(words[14], ZONE_LOADED_GAIN, 0, 8);
-  words[14] = put_field(words[14], field(words[14], 16, 13) + 8 * (ZONE_LOADED_GAIN - CRZ_CHAN_GAIN_NOMINAL), 16, 13);
 
   /* metrics at weight 64 in place of 255 keep the LLR scale with a shift 2 lower */
   words[25] = put_field(words[25], field(words[25], 0, 4) - 2, 0, 4);
-  return design_taps(user_density, snr_db, target, seed, gain, words);
+  delay = design_taps(user_density, snr_db, target, seed, gain, words);
+  if (delay >= 0)
+    design_gain(user_density, seed, words);
+  return delay;
 }

@@ -269,6 +269,15 @@ static void cordic(long sum_i, long sum_q, int32_t *tau, int32_t *level)
   *level = magnitude_level(shift_down(x, 3));
 }
 
+int crz_loops_level(long sum_i, long sum_q)
+{
+  int32_t tau;
+  int32_t level;
+
+  cordic(sum_i, sum_q, &tau, &level);
+  return level;
+}
+
 typedef struct {
   long sum_i;
   long sum_q;
