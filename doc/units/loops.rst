@@ -734,20 +734,62 @@ where y is ``dec.y``. Lane 0 is left out of e_t when it has no previous sample o
 is erased. e_t is positive when the sampling is late, and e_g is positive when the gain is too
 high. e_g is 18 bits signed.
 
-The timing error that reaches the loop is e_t or 2 e_t, chosen by the share of lanes that carry
-a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is
+The timing error that reaches the loop is e_t, 2 e_t or 3 e_t, chosen by the share of lanes
+that carry a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is
 the number of counted lanes. W(t) is the sum of n over the last 16 valid ``dec`` clocks up to and
 including t, in which a valid clock before the last ``dec.tag.start`` (counted from t, the start
 clock itself included) or before a reset counts as 0. A clock with an erased lane counts like any
-other. When W(t) < 8 LANES, the loop takes 2 e_t, and otherwise e_t. The result is 18 bits
-signed, and it is named e_t in the rest of this page.
+other. The loop takes
 
-The doubling is needed because the slope of e_t depends on the data. For random data 79 % of the
+.. math::
+
+   \begin{cases} \mathrm{clamp}(3 e_t, -2^{17}, 2^{17} - 1) & W(t) < 6 \, \mathrm{LANES} \\
+   2 e_t & 6 \, \mathrm{LANES} \le W(t) < 8 \, \mathrm{LANES} \\
+   e_t & \text{otherwise} \end{cases}
+
+The result is 18 bits signed, and it is named e_t in the rest of this page.
+
+The raise is needed because the slope of e_t depends on the data. For random data 79 % of the
 lanes carry a level, and over a data field that repeats the longest zero run of the modulation
-code (k = 16) only 34 %, so the slope falls to about 0.28 of the design value. At that slope the
-loop takes most of the sector to pull in the frequency that the fit leaves, and the jitter over
-such a field exceeds 3 % T RMS at 8 lanes (``make acq_k_run``). Over random data W stays far above
-the threshold, so the loop gain of random data is unchanged.
+code (k = 16) only 34 %, so the slope falls to about 0.28 of the design value (240 against 850
+per T and bit in ``make acq_k_run``). Such a field is tripled, which brings its slope to 0.84 of
+the design value. Over random data W stays far above both thresholds, so the loop gain of random
+data is unchanged.
+
+The table gives the phase margin and the crossover of the default shifts (kp 1, ki 6) from the
+loop gain of "Loop gains" with K_d scaled by the slope factor. A band edge is taken at the slope
+per counted lane of random data (1.27 times the design slope per unit of share), which is the
+largest seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data field
+     - Slope factor
+     - 8 lanes: margin, crossover
+     - 4 lanes: margin, crossover
+   * - Random data
+     - 1.0
+     - 50 degrees, 0.0037 per clock
+     - 59 degrees, 0.0019 per clock
+   * - Longest k run, tripled
+     - 3 x 0.28 = 0.84
+     - 54 degrees, 0.0032 per clock
+     - 60 degrees, 0.0016 per clock
+   * - Just below 3/8 of the lanes, tripled
+     - 3 x 0.375 x 1.27 = 1.43
+     - 36 degrees, 0.0053 per clock
+     - 52 degrees, 0.0027 per clock
+   * - Just below 1/2 of the lanes, doubled
+     - 2 x 0.5 x 1.27 = 1.27
+     - 41 degrees, 0.0048 per clock
+     - 55 degrees, 0.0024 per clock
+
+Tripling up to half of the lanes would give a slope factor of 1.9 at the upper band edge and a
+margin of 20 degrees at 8 lanes, so the tripling stops at 3/8. With the doubling alone the loop
+took most of a sector to pull in the frequency that the fit leaves over a k-run field, and one
+4-lane sector in 20 at +1000 ppm reached 3.09 % T RMS (seed 3). With the tripling the worst
+sector of ``make acq_k_run`` over seeds 1 to 5 is 2.72 % T RMS (8 lanes, +1000 ppm, seed 4).
 
 A ``dec`` clock t gives an update, applied in clock u = t+5, when all of these hold:
 
@@ -861,7 +903,7 @@ to a+6). The sums without the first group are registered with the window sums an
 second CORDIC that keeps x and y alone, so L_1 is ready in the same clock as L(M1). The
 decision-directed pipeline has the levels L (t+1), the products (t+2), the lane differences and
 pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane count n(t) is
-registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane sums.
+registered in t+2 and the tests of W(t) in t+3, so the factor is applied with the lane sums.
 
 Reset
 -----
@@ -1005,17 +1047,20 @@ Tests
        sector in four past the ADC rail), phase and drift or none at all, starting inside a
        clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
        in four, gap fields in half of them, random data, or in one sector in three long runs
-       read through a target of the form [g, 0, -g] so that the timing error is doubled in
-       part of the sector, flag bursts, a decision stream that
-       overlaps the next sector's start, erasure bursts, sync pulses, timing and gain freezes,
-       RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and ``freq`` are
+       read through a target of the form [g, 0, -g] so that the timing error is doubled or
+       tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
+       before the start, flag bursts, a decision stream that overlaps the next sector's start,
+       erasure bursts, sync pulses, timing and gain freezes, RETRY_FROZEN sectors and channel
+       resets. ``gain_code``, ``phase_code`` and ``freq`` are
        compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
-       clock alone (2 to 6 per seed) and takes coarse windows with a weak group in a later clock
-       (4 to 8). Every seed has 361 to 616 doubled timing updates (at least 50 are required) and
-       29 to 41 coarse gain values read without the first group (at least 5).
+       clock alone (5 to 7 per seed) and takes coarse windows with a weak group in a later
+       clock (4 or 5). Every seed has 220 to 492 doubled and 55 to 238 tripled timing updates
+       (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
+       and 2 to 6 to the held code (at least 5 and 1), and 29 to 41 coarse gain values read
+       without the first group (at least 5).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -10,6 +10,7 @@
 #define FREQ_LIMIT (1L << 15)
 #define INTEGRATOR_LIMIT (1L << 23)
 #define GAIN_LIMIT ((1L << 20) - 1)
+#define TIMING_ERROR_LIMIT (1L << 17)
 #define UPDATE_DELAY 5
 #define ACQUIRE_CLOCKS 100
 #define RETRY_FROZEN 3
@@ -474,6 +475,7 @@ static void dec_errors(crz_loops *loops, int lanes, const crz_live_bank *bank,
   long timing = 0;
   long gain = 0;
   int counted = 0;
+  long window;
   int i;
 
   /* decisions of the last lanes of the previous clock, or zeros */
@@ -501,8 +503,11 @@ static void dec_errors(crz_loops *loops, int lanes, const crz_live_bank *bank,
     gain += y * level - 16 * level * level;
   }
 
-  /* double the timing error while fewer than half the lanes carry a level */
-  if (level_window(loops, dec->tag.start, counted) < (long)CRZ_LOOP_LEVEL_CLOCKS / 2 * lanes)
+  /* raise the timing error while few lanes carry a level: tripled below 3/8, doubled below 1/2 */
+  window = level_window(loops, dec->tag.start, counted);
+  if (window < (long)CRZ_LOOP_LEVEL_CLOCKS * 3 / 8 * lanes)
+    timing = clamp_long(3 * timing, -TIMING_ERROR_LIMIT, TIMING_ERROR_LIMIT - 1);
+  else if (window < (long)CRZ_LOOP_LEVEL_CLOCKS / 2 * lanes)
     timing *= 2;
   update->timing_error = (int32_t)timing;
   update->gain_error = (int32_t)gain;

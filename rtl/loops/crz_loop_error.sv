@@ -25,6 +25,9 @@ module crz_loop_error
   localparam int unsigned SPAN = 16;
   localparam int unsigned WINDOW_W = $clog2(SPAN * LANES + 1);
   localparam int unsigned SUM_W = TIMING_ERROR_W - 1;
+  localparam int unsigned TRIPLE_W = SUM_W + 2;
+  localparam int signed ERROR_MAX = 2 ** (TIMING_ERROR_W - 1) - 1;
+  localparam int signed ERROR_MIN = -(2 ** (TIMING_ERROR_W - 1));
 
   crz_target_t target;
 
@@ -56,6 +59,7 @@ module crz_loop_error
   logic [COUNT_W-1:0] count_history[SPAN];
   logic [WINDOW_W-1:0] window_count;
   logic sparse;
+  logic sparser;
   logic signed [LANE_G_W+1:0] gain_pair[PAIRS];
 
   logic update_pipe[STAGES];
@@ -145,6 +149,7 @@ module crz_loop_error
       for (int n = 0; n < SPAN; n++) count_history[n] <= '0;
       window_count <= '0;
       sparse <= 1'b0;
+      sparser <= 1'b0;
     end else if (count_valid[1]) begin
       logic [WINDOW_W-1:0] next;
       if (count_start[1]) begin
@@ -157,6 +162,7 @@ module crz_loop_error
       count_history[0] <= lane_count;
       window_count <= next;
       sparse <= next < WINDOW_W'(SPAN / 2 * LANES);
+      sparser <= next < WINDOW_W'(SPAN * 3 / 8 * LANES);
     end
   end
 
@@ -178,6 +184,7 @@ module crz_loop_error
   always_ff @(posedge clk) begin
     logic signed [SUM_W-1:0] timing_sum;
     logic signed [GAIN_ERROR_W-1:0] gain_sum;
+    logic signed [TRIPLE_W-1:0] tripled;
     timing_sum = '0;
     gain_sum   = '0;
     for (int p = 0; p < PAIRS; p++) begin
@@ -185,8 +192,13 @@ module crz_loop_error
       gain_sum += GAIN_ERROR_W'(gain_pair[p]);
     end
 
-    // Double the slope of a sparse data field
-    timing_error <= sparse ? TIMING_ERROR_W'(timing_sum) <<< 1 : TIMING_ERROR_W'(timing_sum);
+    // Raise the slope of a sparse data field, tripled within the range of the error
+    tripled = TRIPLE_W'(timing_sum) + (TRIPLE_W'(timing_sum) <<< 1);
+    if (sparser)
+      timing_error <= tripled > TRIPLE_W'(ERROR_MAX) ? TIMING_ERROR_W'(ERROR_MAX)
+          : tripled < TRIPLE_W'(ERROR_MIN) ? TIMING_ERROR_W'(ERROR_MIN) : TIMING_ERROR_W'(tripled);
+    else if (sparse) timing_error <= TIMING_ERROR_W'(timing_sum) <<< 1;
+    else timing_error <= TIMING_ERROR_W'(timing_sum);
     gain_error   <= gain_sum;
   end
 

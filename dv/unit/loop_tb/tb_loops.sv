@@ -139,6 +139,7 @@ module tb_loops
   int timing_updates;
   int gain_updates;
   int doubled_updates;
+  int tripled_updates;
   int trimmed_loads;
   int sparse_sectors;
   int frozen_sectors;
@@ -552,6 +553,7 @@ module tb_loops
   int dd_i[CLOCKS+8];
   int dd_g[CLOCKS+8];
   bit dd_doubled[CLOCKS+8];
+  bit dd_tripled[CLOCKS+8];
   int lane_counts[16];
 
   longint y_at[CLOCKS];
@@ -691,8 +693,9 @@ module tb_loops
           any_erase |= in_erase[c][i];
         end
 
-        // Double the timing error when few lanes of the last 16 clocks carry a level
+        // Raise the timing error when few lanes of the last 16 clocks carry a level
         dd_doubled[c+5] = 0;
+        dd_tripled[c+5] = 0;
         if (in_dec_valid[c]) begin
           int count, window;
           count = 0;
@@ -703,7 +706,10 @@ module tb_loops
           lane_counts[0] = count;
           window = 0;
           for (int m = 0; m < 16; m++) window += lane_counts[m];
-          if (window < 8 * LANES) begin
+          if (window < 6 * LANES) begin
+            timing_error = clamp(3 * timing_error, -(1 << 17), (1 << 17) - 1);
+            dd_tripled[c+5] = 1;
+          end else if (window < 8 * LANES) begin
             timing_error *= 2;
             dd_doubled[c+5] = 1;
           end
@@ -746,6 +752,7 @@ module tb_loops
         next_integrator = clamp(integrator - dd_i[c], -(1 << 23), (1 << 23) - 1);
         timing_updates++;
         if (dd_doubled[c]) doubled_updates++;
+        if (dd_tripled[c]) tripled_updates++;
       end
       if (apply_gain) begin
         next_accumulator = clamp(accumulator - dd_g[c], 0, (1 << 20) - 1);
@@ -1137,6 +1144,7 @@ module tb_loops
     timing_updates = 0;
     gain_updates = 0;
     doubled_updates = 0;
+    tripled_updates = 0;
     trimmed_loads = 0;
     sparse_sectors = 0;
     frozen_sectors = 0;
@@ -1161,8 +1169,8 @@ module tb_loops
         large_steps, resets, bare_sectors);
     $display("tb_loops: %0d fit clocks rejected, %0d flagged clocks cancelled", rejected_clocks,
              cancels);
-    $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled",
-             sparse_sectors, doubled_updates);
+    $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled, %0d tripled",
+             sparse_sectors, doubled_updates, tripled_updates);
     $display("tb_loops: %0d coarse gain values read without the first group", trimmed_loads);
     $display("tb_loops: %0d gain returns to a zone default, %0d to the held code", zone_returns,
              held_returns);
@@ -1199,7 +1207,8 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
-        && doubled_updates >= 50 && timing_updates - doubled_updates >= 50
+        && doubled_updates >= 20 && tripled_updates >= 20
+        && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && clipped_windows >= 1
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
