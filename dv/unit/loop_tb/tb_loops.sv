@@ -23,80 +23,17 @@ module tb_loops
   localparam int FREQUENCY_RANGE = 1536 * LANES;
   localparam real PI = 3.14159265358979;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  int unsigned seed;
-
-  crz_cfg_if cfg (.clk(clk));
-  crz_sample_if #(
-      .LANES(LANES),
-      .W(ADC_W)
-  ) adc (
-      .clk(clk)
-  );
-  crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
-  crz_acq_if acq (.clk(clk));
-  crz_acq_est_if est (.clk(clk));
-  crz_loop_err_if err (.clk(clk));
-  logic [LANES-1:0][ADC_W-1:0] next_data;
-  logic [LANES-1:0] acq_flag;
-  logic next_bank;
-  crz_retry_e next_retry;
-  logic [GAIN_CODE_W-1:0] gain_code;
-  logic [PHASE_CODE_W-1:0] phase_code;
-  logic signed [FREQ_W-1:0] freq;
-
-  crz_loop_acq #(
-      .LANES(LANES)
-  ) u_acq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .adc      (adc),
-      .next_data(next_data),
-      .acq_flag (acq_flag),
-      .dec      (dec),
-      .est      (est)
-  );
-
-  crz_loop_error #(
-      .LANES(LANES)
-  ) u_error (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .dec  (dec),
-      .acq  (acq),
-      .est  (est),
-      .err  (err)
-  );
-
-  crz_gain_loop u_gain (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .est         (est),
-      .err         (err),
-      .sample_valid(adc.valid),
-      .next_bank   (next_bank),
-      .next_retry  (next_retry),
-      .gain_code   (gain_code)
-  );
-
-  crz_timing_loop #(
-      .LANES(LANES)
-  ) u_timing (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .est       (est),
-      .err       (err),
-      .phase_code(phase_code),
-      .freq      (freq)
-  );
+  `include "crz_loop_bench.svh"
 
   // Leave the clock stopped when +bench hands the run to another bench
   initial if (!$test$plusargs("bench=")) forever #1 clk = ~clk;
+
+  typedef struct {
+    bit valid;
+    bit start;
+    bit bank;
+    crz_retry_e retry;
+  } stream_t;
 
   // Stimulus, one entry per clock
   bit in_rst_n[CLOCKS];
@@ -104,18 +41,12 @@ module tb_loops
   bit in_gain_freeze[CLOCKS];
   bit in_timing_freeze[CLOCKS];
   crz_zone_t in_bank[CLOCKS][2];
-  bit in_adc_valid[CLOCKS];
-  bit in_adc_start[CLOCKS];
-  bit in_adc_bank[CLOCKS];
-  crz_retry_e in_adc_retry[CLOCKS];
+  stream_t in_adc[CLOCKS];
   bit in_next_bank[CLOCKS];
   crz_retry_e in_next_retry[CLOCKS];
   int in_w[CLOCKS][LANES];
   bit in_flag[CLOCKS][LANES];
-  bit in_dec_valid[CLOCKS];
-  bit in_dec_start[CLOCKS];
-  bit in_dec_bank[CLOCKS];
-  crz_retry_e in_dec_retry[CLOCKS];
+  stream_t in_dec[CLOCKS];
   bit in_x[CLOCKS][LANES];
   int in_y[CLOCKS][LANES];
   bit in_erase[CLOCKS][LANES];
@@ -192,6 +123,13 @@ module tb_loops
     return zone;
   endfunction
 
+  // Set flags from clock first on. The end is drawn again at every step, as the stimulus was
+  // first drawn, so that every seed keeps its sectors.
+  function automatic void mark_run(ref bit flags[CLOCKS], input int first, input int low,
+                                   input int high);
+    for (int k = first; k < first + int'($urandom_range(low, high)); k++) flags[k] = 1;
+  endfunction
+
   // Lay out sectors with preambles, defects, overlapping decision streams, freezes and resets
   task automatic build_stimulus();
     int c;
@@ -201,16 +139,10 @@ module tb_loops
       in_chan_rst[k] = 0;
       in_gain_freeze[k] = 0;
       in_timing_freeze[k] = 0;
-      in_adc_valid[k] = 0;
-      in_adc_start[k] = 0;
-      in_adc_bank[k] = 0;
-      in_adc_retry[k] = RETRY_NORMAL;
+      in_adc[k] = '{0, 0, 0, RETRY_NORMAL};
       in_next_bank[k] = 0;
       in_next_retry[k] = RETRY_NORMAL;
-      in_dec_valid[k] = 0;
-      in_dec_start[k] = 0;
-      in_dec_bank[k] = 0;
-      in_dec_retry[k] = RETRY_NORMAL;
+      in_dec[k] = '{0, 0, 0, RETRY_NORMAL};
       in_sync[k] = 0;
       for (int i = 0; i < LANES; i++) begin
         in_w[k][i] = int'($urandom_range(0, 4)) - 2;
@@ -294,10 +226,10 @@ module tb_loops
       end
 
       for (int k = 0; k < length; k++) begin
-        in_adc_valid[c+k] = 1;
-        in_adc_start[c+k] = k == 0;
-        in_adc_bank[c+k]  = bank;
-        in_adc_retry[c+k] = retry;
+        in_adc[c+k].valid = 1;
+        in_adc[c+k].start = k == 0;
+        in_adc[c+k].bank  = bank;
+        in_adc[c+k].retry = retry;
         for (int i = 0; i < LANES; i++) begin
           int  b;
           real value;
@@ -345,10 +277,10 @@ module tb_loops
       for (int k = 0; k < length; k++) begin
         int t;
         t = c + k + DEC_DELAY;
-        in_dec_valid[t] = 1;
-        in_dec_start[t] = k == 0;
-        in_dec_bank[t] = bank;
-        in_dec_retry[t] = retry;
+        in_dec[t].valid = 1;
+        in_dec[t].start = k == 0;
+        in_dec[t].bank = bank;
+        in_dec[t].retry = retry;
         for (int i = 0; i < LANES; i++) begin
           in_erase[t][i] = 0;
           in_y[t][i] = int'($urandom_range(0, 255)) - 128;
@@ -363,21 +295,10 @@ module tb_loops
       if ($urandom_range(0, 4) != 0) in_sync[c+DEC_DELAY+int'($urandom_range(20, 60))] = 1;
 
       // Freeze a loop for a while, or reset the channel
-      if ($urandom_range(0, 8) == 0) begin
-        int at;
-        at = c + int'($urandom_range(0, 80));
-        for (int k = at; k < at + int'($urandom_range(5, 60)); k++) in_timing_freeze[k] = 1;
-      end
-      if ($urandom_range(0, 8) == 0) begin
-        int at;
-        at = c + int'($urandom_range(0, 80));
-        for (int k = at; k < at + int'($urandom_range(5, 60)); k++) in_gain_freeze[k] = 1;
-      end
-      if ($urandom_range(0, 10) == 0) begin
-        int at;
-        at = c + int'($urandom_range(0, length));
-        for (int k = at; k < at + int'($urandom_range(1, 16)); k++) in_chan_rst[k] = 1;
-      end
+      if ($urandom_range(0, 8) == 0) mark_run(in_timing_freeze, c + int'($urandom_range(0, 80)), 5, 60);
+      if ($urandom_range(0, 8) == 0) mark_run(in_gain_freeze, c + int'($urandom_range(0, 80)), 5, 60);
+      if ($urandom_range(0, 10) == 0)
+        mark_run(in_chan_rst, c + int'($urandom_range(0, length)), 1, 16);
 
       c += length;
       n++;
@@ -407,28 +328,30 @@ module tb_loops
     int sr;
   } window_t;
 
+  // Add the I, Q, E and R terms of group g of clock k
+  function automatic void add_group(ref window_t sums, input int k, input int g);
+    int w0, w1, w2, w3;
+    w0 = tapped(in_w[k][4*g]);
+    w1 = tapped(in_w[k][4*g+1]);
+    w2 = tapped(in_w[k][4*g+2]);
+    w3 = tapped(in_w[k][4*g+3]);
+    sums.si += w0 - w2;
+    sums.sq += w3 - w1;
+    sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
+    sums.sr += (w0 + w2 < 0 ? -(w0 + w2) : w0 + w2) + (w1 + w3 < 0 ? -(w1 + w3) : w1 + w3);
+  endfunction
+
   function automatic window_t window_sums(int last, bit trimmed = 0);
     window_t sums;
     sums = '{0, 0, 0, 0};
-    for (int k = last - WINDOW + 1; k <= last; k++) begin
-      for (int g = 0; g < LANES / 4; g++) begin
-        int w0, w1, w2, w3;
-        if (trimmed && k == last - WINDOW + 1 && g == 0) continue;
-        w0 = tapped(in_w[k][4*g]);
-        w1 = tapped(in_w[k][4*g+1]);
-        w2 = tapped(in_w[k][4*g+2]);
-        w3 = tapped(in_w[k][4*g+3]);
-        sums.si += w0 - w2;
-        sums.sq += w3 - w1;
-        sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
-        sums.sr += (w0 + w2 < 0 ? -(w0 + w2) : w0 + w2) + (w1 + w3 < 0 ? -(w1 + w3) : w1 + w3);
-      end
-    end
+    for (int k = last - WINDOW + 1; k <= last; k++)
+    for (int g = 0; g < GROUPS; g++)
+      if (!(trimmed && k == last - WINDOW + 1 && g == 0)) add_group(sums, k, g);
     return sums;
   endfunction
 
   function automatic bit clock_flagged(int k);
-    if (!in_adc_valid[k]) return 1;
+    if (!in_adc[k].valid) return 1;
     for (int i = 0; i < LANES; i++) if (in_flag[k+2][i]) return 1;
     return 0;
   endfunction
@@ -445,17 +368,7 @@ module tb_loops
   function automatic window_t one_clock(int k);
     window_t sums;
     sums = '{0, 0, 0, 0};
-    for (int g = 0; g < GROUPS; g++) begin
-      int w0, w1, w2, w3;
-      w0 = tapped(in_w[k][4*g]);
-      w1 = tapped(in_w[k][4*g+1]);
-      w2 = tapped(in_w[k][4*g+2]);
-      w3 = tapped(in_w[k][4*g+3]);
-      sums.si += w0 - w2;
-      sums.sq += w3 - w1;
-      sums.se += (w0 > w2 ? w0 - w2 : w2 - w0) + (w1 > w3 ? w1 - w3 : w3 - w1);
-      sums.sr += (w0 + w2 < 0 ? -(w0 + w2) : w0 + w2) + (w1 + w3 < 0 ? -(w1 + w3) : w1 + w3);
-    end
+    for (int g = 0; g < GROUPS; g++) add_group(sums, k, g);
     return sums;
   endfunction
 
@@ -547,24 +460,33 @@ module tb_loops
     return exp_table[e] + int'($floor(1600.0 * $log10(1.0 + m / 64.0) + 0.5));
   endfunction
 
+  // Decision-directed update and gain-window value due in a clock
+  typedef struct {
+    bit valid;
+    int proportional;
+    int integral;
+    int gain;
+    bit doubled;
+    bit tripled;
+  } update_t;
+
+  typedef struct {
+    bit main;
+    bit late;
+    int window;
+    bit load;
+    int code;
+  } pending_t;
+
   longint applied_seen[CLOCKS];
-  bit dd_valid[CLOCKS+8];
-  int dd_p[CLOCKS+8];
-  int dd_i[CLOCKS+8];
-  int dd_g[CLOCKS+8];
-  bit dd_doubled[CLOCKS+8];
-  bit dd_tripled[CLOCKS+8];
+  update_t dd[CLOCKS+8];
   int lane_counts[16];
 
   longint y_at[CLOCKS];
   longint q_at[CLOCKS];
   longint qp_at[CLOCKS];
   bit fit_at[CLOCKS];
-  bit pend_main[CLOCKS+16];
-  bit pend_late[CLOCKS+16];
-  int pend_window[CLOCKS+16];
-  bit pend_load[CLOCKS+16];
-  int pend_code[CLOCKS+16];
+  pending_t pend[CLOCKS+16];
 
   function automatic longint gain_code_of(longint total);
     return longint'(clamp((total + 4) >>> 3, 0, 255));
@@ -574,35 +496,34 @@ module tb_loops
     return round_away(16384.0 * $pow(10.0, -real'(step) / 200.0));
   endfunction
 
-  task automatic run_model();
-    longint phase_acc, integrator, remaining, applied, accumulator;
-    int held_code;
-    bit track;
-    bit sector_frozen;
-    bit sector_bank;
-    bit have_start;
-    int start_clock;
-    int state;
-    int end_index;
-    bit end_known;
-    int adc_starts, dec_starts;
-    int last_dec_start;
-    int first_index, fit_end, gain_index;
-    longint first_phase, first_mean, first_gain, scaled_i, scaled_q;
-    longint sector_frequency;
-    longint sum_y, sum_k, y_visible, f_visible;
-    longint gain_sum;
-    int gain_count;
-    bit gain_pending, late_used;
+  // Reference state
+  longint phase_acc, integrator, remaining, applied, accumulator;
+  int held_code;
+  bit track;
+  bit sector_frozen;
+  bit sector_bank;
+  bit have_start;
+  int start_clock;
+  int state;
+  int end_index;
+  bit end_known;
+  int adc_starts, dec_starts;
+  int last_dec_start;
+  int first_index, fit_end, gain_index;
+  longint first_phase, first_mean, first_gain, scaled_i, scaled_q;
+  longint sector_frequency;
+  longint sum_y, sum_k, y_visible, f_visible;
+  struct {
+    longint sum;
+    int count;
+    bit pending;
+    bit late_used;
     int default_clock;
+  } gain_start;
 
-    for (int k = 0; k < CLOCKS + 8; k++) dd_valid[k] = 0;
-    for (int k = 0; k < CLOCKS + 16; k++) begin
-      pend_main[k] = 0;
-      pend_late[k] = 0;
-      pend_load[k] = 0;
-    end
-    for (int k = 0; k < CLOCKS; k++) fit_at[k] = 0;
+  // Put the reference in the state of a reset
+  function automatic void reset_reference();
+    for (int m = 0; m < 16; m++) lane_counts[m] = 0;
     phase_acc = 0;
     integrator = 0;
     remaining = 0;
@@ -613,16 +534,33 @@ module tb_loops
     sector_frozen = 0;
     sector_bank = 0;
     have_start = 0;
-    start_clock = 0;
     state = 0;
     end_known = 0;
-    end_index = 0;
     adc_starts = 0;
     dec_starts = 0;
     last_dec_start = -1;
     prev_usable = 0;
     prev_x = '{0, 0, 0};
     prev_y = 0;
+  endfunction
+
+  // Drop the acquisition in progress and every load still due after clock c
+  function automatic void forget_acquisition(int c);
+    for (int k = c + 1; k <= c + 8; k++) pend[k] = '{default: 0};
+    gain_start = '{sum: 0, count: 0, pending: 0, late_used: 0, default_clock: -1};
+    y_visible = 0;
+    sum_y = 0;
+    sum_k = 0;
+  endfunction
+
+  task automatic run_model();
+    foreach (dd[k]) dd[k].valid = 0;
+    foreach (pend[k]) pend[k] = '{default: 0};
+    foreach (fit_at[k]) fit_at[k] = 0;
+    reset_reference();
+    forget_acquisition(-1);
+    start_clock = 0;
+    end_index = 0;
     first_index = 0;
     fit_end = 0;
     gain_index = 0;
@@ -632,15 +570,7 @@ module tb_loops
     scaled_i = 0;
     scaled_q = 0;
     sector_frequency = 0;
-    sum_y = 0;
-    sum_k = 0;
-    y_visible = 0;
     f_visible = 0;
-    gain_sum = 0;
-    gain_count = 0;
-    gain_pending = 0;
-    late_used = 0;
-    default_clock = -1;
 
     for (int c = 0; c < CLOCKS; c++) begin
       bit flush;
@@ -661,7 +591,7 @@ module tb_loops
       applied_seen[c] = applied;
 
       flush = !in_rst_n[c] || in_chan_rst[c];
-      start = in_adc_valid[c] && in_adc_start[c];
+      start = in_adc[c].valid && in_adc[c].start;
 
       // Decision-directed error of this decision clock, applied five clocks later
       if (!flush) begin
@@ -676,9 +606,9 @@ module tb_loops
         longint timing_error, gain_error;
         int kp, ki, shift;
 
-        zone = in_bank[c][in_dec_bank[c]];
-        first_usable = prev_usable && !in_dec_start[c];
-        for (int m = 0; m < 3; m++) bits[m] = in_dec_start[c] ? 0 : prev_x[m];
+        zone = in_bank[c][in_dec[c].bank];
+        first_usable = prev_usable && !in_dec[c].start;
+        for (int m = 0; m < 3; m++) bits[m] = in_dec[c].start ? 0 : prev_x[m];
         for (int i = 0; i < LANES; i++) bits[i+3] = in_x[c][i];
         for (int j = 0; j <= LANES; j++) levels[j] = level_of(zone, bits, j + 2);
         samples[0] = first_usable ? prev_y : 0;
@@ -694,28 +624,28 @@ module tb_loops
         end
 
         // Raise the timing error when few lanes of the last 16 clocks carry a level
-        dd_doubled[c+5] = 0;
-        dd_tripled[c+5] = 0;
-        if (in_dec_valid[c]) begin
+        dd[c+5].doubled = 0;
+        dd[c+5].tripled = 0;
+        if (in_dec[c].valid) begin
           int count, window;
           count = 0;
           for (int i = 0; i < LANES; i++)
             if ((i > 0 || first_usable) && (levels[i] != 0 || levels[i+1] != 0)) count++;
-          if (in_dec_start[c]) for (int m = 0; m < 16; m++) lane_counts[m] = 0;
+          if (in_dec[c].start) for (int m = 0; m < 16; m++) lane_counts[m] = 0;
           for (int m = 15; m > 0; m--) lane_counts[m] = lane_counts[m-1];
           lane_counts[0] = count;
           window = 0;
           for (int m = 0; m < 16; m++) window += lane_counts[m];
           if (window < 6 * LANES) begin
             timing_error = clamp(3 * timing_error, -(1 << 17), (1 << 17) - 1);
-            dd_tripled[c+5] = 1;
+            dd[c+5].tripled = 1;
           end else if (window < 8 * LANES) begin
             timing_error *= 2;
-            dd_doubled[c+5] = 1;
+            dd[c+5].doubled = 1;
           end
         end
 
-        lane_index = in_dec_start[c] ? 0 : (last_dec_start < 0 ? 255
+        lane_index = in_dec[c].start ? 0 : (last_dec_start < 0 ? 255
             : (c - last_dec_start > 255 ? 255 : c - last_dec_start));
         ready = end_known && have_start && (c - 1 - start_clock >= end_index)
             && lane_index >= end_index + 12;
@@ -723,21 +653,21 @@ module tb_loops
         kp = track && settled ? zone.timing.kp_trk_shift : zone.timing.kp_acq_shift;
         ki = track && settled ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
         shift = track && settled ? zone.gain.trk_shift : zone.gain.acq_shift;
-        dd_valid[c+5] = in_dec_valid[c] && !any_erase && in_dec_retry[c] != RETRY_FROZEN && ready;
-        dd_p[c+5] = -floor_shift(timing_error * 8, kp);
-        dd_i[c+5] = floor_shift(timing_error * 128, ki);
-        dd_g[c+5] = floor_shift(gain_error * 16, shift);
+        dd[c+5].valid = in_dec[c].valid && !any_erase && in_dec[c].retry != RETRY_FROZEN && ready;
+        dd[c+5].proportional = -floor_shift(timing_error * 8, kp);
+        dd[c+5].integral = floor_shift(timing_error * 128, ki);
+        dd[c+5].gain = floor_shift(gain_error * 16, shift);
       end
 
-      frozen = in_timing_freeze[c] || (start ? in_adc_retry[c] == RETRY_FROZEN : sector_frozen);
-      apply_timing = dd_valid[c] && !flush && (adc_starts - dec_starts) % 8 == 0 && !start
+      frozen = in_timing_freeze[c] || (start ? in_adc[c].retry == RETRY_FROZEN : sector_frozen);
+      apply_timing = dd[c].valid && !flush && (adc_starts - dec_starts) % 8 == 0 && !start
           && !frozen;
-      apply_gain = dd_valid[c] && !flush && (adc_starts - dec_starts) % 8 == 0 && !start
+      apply_gain = dd[c].valid && !flush && (adc_starts - dec_starts) % 8 == 0 && !start
           && !in_gain_freeze[c];
 
       // Phase advance
       if (apply_timing) begin
-        increment = clamp(frequency + dd_p[c], -STEP, STEP);
+        increment = clamp(frequency + dd[c].proportional, -STEP, STEP);
         next_remaining = remaining;
       end else begin
         increment = clamp(frequency + remaining, -STEP, STEP);
@@ -749,13 +679,13 @@ module tb_loops
       next_accumulator = accumulator;
 
       if (apply_timing) begin
-        next_integrator = clamp(integrator - dd_i[c], -(1 << 23), (1 << 23) - 1);
+        next_integrator = clamp(integrator - dd[c].integral, -(1 << 23), (1 << 23) - 1);
         timing_updates++;
-        if (dd_doubled[c]) doubled_updates++;
-        if (dd_tripled[c]) tripled_updates++;
+        if (dd[c].doubled) doubled_updates++;
+        if (dd[c].tripled) tripled_updates++;
       end
       if (apply_gain) begin
-        next_accumulator = clamp(accumulator - dd_g[c], 0, (1 << 20) - 1);
+        next_accumulator = clamp(accumulator - dd[c].gain, 0, (1 << 20) - 1);
         gain_updates++;
       end
 
@@ -820,7 +750,7 @@ module tb_loops
           end_index = fit_end + 1;
           end_known = 1;
           gain_index = index + GAIN_SPAN;
-          gain_pending = 1;
+          gain_start.pending = 1;
           sum_y = 0;
           sum_k = 0;
           y_visible = 0;
@@ -834,13 +764,13 @@ module tb_loops
           end_index = LAST_INDEX + 3;
           end_known = 1;
           state = 3;
-          default_clock = c + 1;
+          gain_start.default_clock = c + 1;
           give_ups++;
         end
         if (accept && steady && state == 2 && index >= first_index) begin
-          if (index + 10 <= first_index + GAIN_SPAN) pend_main[c+6] = 1;
-          else if (index <= fit_end) pend_late[c+6] = 1;
-          pend_window[c+6] = last;
+          if (index + 10 <= first_index + GAIN_SPAN) pend[c+6].main = 1;
+          else if (index <= fit_end) pend[c+6].late = 1;
+          pend[c+6].window = last;
         end
       end
 
@@ -920,17 +850,17 @@ module tb_loops
         window_t sums;
         bit load_now;
         longint code_now;
-        last = pend_window[c];
+        last = pend[c].window;
         load_now = 0;
         code_now = 0;
-        if (pend_main[c] || pend_late[c]) begin
+        if (pend[c].main || pend[c].late) begin
           int window_level;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
           window_level = log_level(magnitude);
 
           // Read the coarse window without its first group
-          if (pend_main[c] && last - start_clock == first_index) begin
+          if (pend[c].main && last - start_clock == first_index) begin
             sums = window_sums(last, 1);
             cordic(sums.si, sums.sq, angle, magnitude);
             window_level = log_level(magnitude) + 93;
@@ -939,29 +869,29 @@ module tb_loops
           value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
               - window_level;
         end
-        if (gain_pending && c - start_clock == gain_index) begin
-          gain_pending = 0;
-          if (gain_count != 0) begin
+        if (gain_start.pending && c - start_clock == gain_index) begin
+          gain_start.pending = 0;
+          if (gain_start.count != 0) begin
             longint reciprocal;
-            reciprocal = round_away(32768.0 / real'(gain_count));
+            reciprocal = round_away(32768.0 / real'(gain_start.count));
             load_now = 1;
-            code_now = gain_code_of((gain_sum * reciprocal) >>> 15);
+            code_now = gain_code_of((gain_start.sum * reciprocal) >>> 15);
           end
-        end else if (pend_load[c]) begin
+        end else if (pend[c].load) begin
           load_now = 1;
-          code_now = pend_code[c];
-        end else if (c == default_clock) begin
+          code_now = pend[c].code;
+        end else if (c == gain_start.default_clock) begin
           load_now = 1;
           code_now = in_bank[c][sector_bank].gain.gain_default;
         end
-        if (pend_late[c] && gain_count == 0 && !late_used) begin
-          late_used = 1;
-          pend_load[c+2] = 1;
-          pend_code[c+2] = int'(gain_code_of(value));
+        if (pend[c].late && gain_start.count == 0 && !gain_start.late_used) begin
+          gain_start.late_used = 1;
+          pend[c+2].load = 1;
+          pend[c+2].code = int'(gain_code_of(value));
         end
-        if (pend_main[c] && gain_count < 32) begin
-          gain_sum += value;
-          gain_count++;
+        if (pend[c].main && gain_start.count < 32) begin
+          gain_start.sum += value;
+          gain_start.count++;
         end
         if (load_now) begin
           next_accumulator = code_now * 4096;
@@ -972,12 +902,12 @@ module tb_loops
       if (fit_at[c]) y_visible = y_at[c];
 
       // Between gates, return to the next sector's zone default or to the held code
-      if (!in_adc_valid[c] || start) begin
+      if (!in_adc[c].valid || start) begin
         bit bank;
         crz_retry_e retry;
         longint code;
-        bank = start ? in_adc_bank[c] : in_next_bank[c];
-        retry = start ? in_adc_retry[c] : in_next_retry[c];
+        bank = start ? in_adc[c].bank : in_next_bank[c];
+        retry = start ? in_adc[c].retry : in_next_retry[c];
         code = retry == RETRY_FROZEN ? held_code : in_bank[c][bank].gain.gain_default;
         if (!flush && !in_gain_freeze[c] && code != accumulator / 4096) begin
           if (retry == RETRY_FROZEN) held_returns++;
@@ -985,11 +915,11 @@ module tb_loops
         end
         next_accumulator = code * 4096;
       end
-      if (in_adc_valid[c]) held_code = exp_gain[c];
+      if (in_adc[c].valid) held_code = exp_gain[c];
 
       // Sector start
       if (start && !flush) begin
-        zone = in_bank[c][in_adc_bank[c]];
+        zone = in_bank[c][in_adc[c].bank];
         if (!frozen) begin
           next_integrator = longint'(
               clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15), (1 << 15) - 1)) * 256;
@@ -997,45 +927,15 @@ module tb_loops
         end
         sector_frequency = clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15),
                                  (1 << 15) - 1);
-        if (in_adc_retry[c] == RETRY_FROZEN) frozen_sectors++;
+        if (in_adc[c].retry == RETRY_FROZEN) frozen_sectors++;
         sectors++;
       end
 
       // Commit the clock
       if (flush) begin
-        for (int m = 0; m < 16; m++) lane_counts[m] = 0;
-        phase_acc = 0;
-        integrator = 0;
-        remaining = 0;
-        applied = 0;
-        accumulator = 128 * 4096;
-        held_code = 128;
-        track = 0;
-        sector_frozen = 0;
-        sector_bank = 0;
-        have_start = 0;
-        state = 0;
-        end_known = 0;
-        adc_starts = 0;
-        dec_starts = 0;
-        last_dec_start = -1;
-        prev_usable = 0;
-        prev_x = '{0, 0, 0};
-        prev_y = 0;
-        for (int k = c + 1; k <= c + 5; k++) dd_valid[k] = 0;
-        for (int k = c + 1; k <= c + 8; k++) begin
-          pend_main[k] = 0;
-          pend_late[k] = 0;
-          pend_load[k] = 0;
-        end
-        gain_sum = 0;
-        gain_count = 0;
-        gain_pending = 0;
-        late_used = 0;
-        default_clock = -1;
-        y_visible = 0;
-        sum_y = 0;
-        sum_k = 0;
+        reset_reference();
+        for (int k = c + 1; k <= c + 5; k++) dd[k].valid = 0;
+        forget_acquisition(c);
         if (in_rst_n[c]) resets++;
         continue;
       end
@@ -1049,33 +949,21 @@ module tb_loops
       if (start) begin
         have_start = 1;
         start_clock = c;
-        sector_frozen = in_adc_retry[c] == RETRY_FROZEN;
-        sector_bank = in_adc_bank[c];
+        sector_frozen = in_adc[c].retry == RETRY_FROZEN;
+        sector_bank = in_adc[c].bank;
         state = sector_frozen ? 0 : 1;
         end_known = 0;
-        for (int k = c + 1; k <= c + 8; k++) begin
-          pend_main[k] = 0;
-          pend_late[k] = 0;
-          pend_load[k] = 0;
-        end
-        gain_sum = 0;
-        gain_count = 0;
-        gain_pending = 0;
-        late_used = 0;
-        default_clock = -1;
-        y_visible = 0;
-        sum_y = 0;
-        sum_k = 0;
+        forget_acquisition(c);
       end
       adc_starts += int'(start);
-      if (in_dec_valid[c] && in_dec_start[c]) begin
+      if (in_dec[c].valid && in_dec[c].start) begin
         track = 0;
         dec_starts++;
         last_dec_start = c;
       end else if (in_sync[c]) begin
         track = 1;
       end
-      if (in_dec_valid[c]) begin
+      if (in_dec[c].valid) begin
         prev_x = '{in_x[c][LANES-3], in_x[c][LANES-2], in_x[c][LANES-1]};
         prev_y = in_y[c][LANES-1];
         prev_usable = !in_erase[c][LANES-1];
@@ -1096,11 +984,11 @@ module tb_loops
     cfg.bank[0] = in_bank[k][0];
     cfg.bank[1] = in_bank[k][1];
     rst_n = in_rst_n[k];
-    adc.valid = in_adc_valid[k];
+    adc.valid = in_adc[k].valid;
     adc.tag = '0;
-    adc.tag.start = in_adc_start[k];
-    adc.tag.bank = in_adc_bank[k];
-    adc.tag.retry = in_adc_retry[k];
+    adc.tag.start = in_adc[k].start;
+    adc.tag.bank = in_adc[k].bank;
+    adc.tag.retry = in_adc[k].retry;
     next_bank = in_next_bank[k];
     next_retry = in_next_retry[k];
     adc.erase = '0;
@@ -1109,11 +997,11 @@ module tb_loops
       next_data[i] = k + 1 < CLOCKS ? ADC_W'(in_w[k+1][i]) : '0;
       acq_flag[i]  = in_flag[k][i];
     end
-    dec.valid = in_dec_valid[k];
+    dec.valid = in_dec[k].valid;
     dec.tag = '0;
-    dec.tag.start = in_dec_start[k];
-    dec.tag.bank = in_dec_bank[k];
-    dec.tag.retry = in_dec_retry[k];
+    dec.tag.start = in_dec[k].start;
+    dec.tag.bank = in_dec[k].bank;
+    dec.tag.retry = in_dec[k].retry;
     for (int i = 0; i < LANES; i++) begin
       dec.x[i] = in_x[k][i];
       dec.y[i] = EQ_W'(in_y[k][i]);

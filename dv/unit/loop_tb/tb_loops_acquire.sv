@@ -31,75 +31,7 @@ module tb_loops_acquire
   localparam real PPM_MEAN_LIMIT = 60.0;
   localparam real PPM_RMS_LIMIT = 150.0;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  int unsigned seed;
-
-  crz_cfg_if cfg (.clk(clk));
-  crz_sample_if #(
-      .LANES(LANES),
-      .W(ADC_W)
-  ) adc (
-      .clk(clk)
-  );
-  crz_decision_if #(.LANES(LANES)) dec (.clk(clk));
-  crz_acq_if acq (.clk(clk));
-  crz_acq_est_if est (.clk(clk));
-  crz_loop_err_if err (.clk(clk));
-  logic [LANES-1:0][ADC_W-1:0] next_data;
-  logic [LANES-1:0] acq_flag;
-  logic [GAIN_CODE_W-1:0] gain_code;
-  logic [PHASE_CODE_W-1:0] phase_code;
-  logic signed [FREQ_W-1:0] freq;
-
-  crz_loop_acq #(
-      .LANES(LANES)
-  ) u_acq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .adc      (adc),
-      .next_data(next_data),
-      .acq_flag (acq_flag),
-      .dec      (dec),
-      .est      (est)
-  );
-
-  crz_loop_error #(
-      .LANES(LANES)
-  ) u_error (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .dec  (dec),
-      .acq  (acq),
-      .est  (est),
-      .err  (err)
-  );
-
-  crz_gain_loop u_gain (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .est         (est),
-      .err         (err),
-      .sample_valid(adc.valid),
-      .next_bank   (1'b0),
-      .next_retry  (RETRY_NORMAL),
-      .gain_code   (gain_code)
-  );
-
-  crz_timing_loop #(
-      .LANES(LANES)
-  ) u_timing (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .est       (est),
-      .err       (err),
-      .phase_code(phase_code),
-      .freq      (freq)
-  );
+  `include "crz_loop_bench.svh"
 
   // Run alone, or when +bench names this bench in a shared binary
   function automatic bit selected();
@@ -262,6 +194,8 @@ module tb_loops_acquire
     points = 0;
     noise_sigma = NOISE;
     rst_n = 1'b0;
+    next_bank = 1'b0;
+    next_retry = RETRY_NORMAL;
     cfg.chan_rst = 1'b0;
     cfg.glb = '0;
     cfg.bank[0] = '0;
