@@ -84,6 +84,7 @@ module crz_rd_tb;
   int loop_errors = 0;
   longint loop_clocks = 0;
   int model_codes[PIN_TO_ADC+1][2];
+  int gain_pairs[3][2];
   int reset_clocks = 0;
 
   // Sampling instants and applied gain codes of the last gate
@@ -160,10 +161,17 @@ module crz_rd_tb;
       for (int d = PIN_TO_ADC; d > 0; d--) model_codes[d] = model_codes[d-1];
       model_codes[0] = '{loop_state[0], loop_state[1]};
       reset_clocks = bus.rst_n ? reset_clocks + 1 : 0;
-      if (reset_clocks > PIN_TO_ADC + 2) begin
+
+      // Compare the phase code in every clock and the gain code of every gate sample. Between
+      // gates the gain code follows the next gate's bank, which the model holds only once the
+      // testbench has loaded that zone.
+      gain_pairs = '{'{int'(bus.afe_gain_code), model_codes[PIN_TO_ADC][0]}, gain_pairs[0],
+                     gain_pairs[1]};
+      if (reset_clocks > PIN_TO_ADC + 4) begin
+        bit gain_differs;
+        gain_differs = bus.rd_gate && gain_pairs[2][0] != gain_pairs[2][1];
         loop_clocks++;
-        if (int'(bus.afe_gain_code) != model_codes[PIN_TO_ADC][0] ||
-            int'(bus.afe_phase_code) != model_codes[PIN_TO_ADC][1]) begin
+        if (gain_differs || int'(bus.afe_phase_code) != model_codes[PIN_TO_ADC][1]) begin
           loop_errors++;
           if (loop_errors <= 10)
             fail($sformatf(
