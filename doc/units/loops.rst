@@ -159,26 +159,19 @@ phase applied to a window taken in the first clocks of a sector, before any code
 sector reached the samples, is in the same frame as the phase applied later.
 
 The accumulator holds (P, U and R keep their values, and no load or update of P, U, R or FI
-takes place) in every clock c in which the timing loop is frozen:
-
-.. math::
-
-   \mathrm{frozen}(c) = \mathrm{cfg.glb.timing\_freeze} \vee
-   \begin{cases} \mathrm{adc.tag.retry} = \mathrm{RETRY\_FROZEN} & \text{start in clock } c \\
-   \mathrm{sector\_frozen} & \text{otherwise} \end{cases}
-
-where a start is a clock with ``adc.valid`` and ``adc.tag.start`` high, and ``sector_frozen``
-is the retry test of the last start, kept until the next one. Outside a freeze the phase keeps
-advancing, also during a hold and between sectors.
+takes place) in every clock c in which ``cfg.glb.timing_freeze`` is high. Outside a freeze the
+phase keeps advancing, also during a hold, between sectors and in a frozen-loops retry. A start
+is a clock with ``adc.valid`` and ``adc.tag.start`` high, and ``sector_frozen`` is the retry
+test of the last start (``adc.tag.retry`` = RETRY_FROZEN), kept until the next one.
 
 Sector start
 ------------
 
-In a start clock s that is not frozen by RETRY_FROZEN:
+In a start clock s:
 
 * FI is loaded with clamp(``timing.freq_default``, -2^15, 2^15-1) x 256 from
-  ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high. F0 names this value of F for
-  the rest of the sector.
+  ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high or the start is a frozen-loops
+  retry. F0 names the value of F after the start for the rest of the sector.
 * R is loaded with 0, unless ``timing_freeze`` is high.
 * GA is loaded with the starting code of the sector (see "Starting gain code"). It already holds
   that code unless the bank or the retry mode changed in the last clocks before the gate rose.
@@ -186,9 +179,35 @@ In a start clock s that is not frozen by RETRY_FROZEN:
   load of the previous sector that is still due is cancelled, including one due in the start
   clock itself.
 
-P is not loaded. A sector that starts with RETRY_FROZEN loads nothing, runs no acquisition and
-makes no decision-directed update, so it is read with the phase, frequency and gain left by the
-previous sector.
+P is not loaded.
+
+Frozen-loops retry
+------------------
+
+A sector that starts with RETRY_FROZEN is read with the gain code and the frequency left by the
+sector before it, and with the phase of its own preamble. It is meant for a sector that a
+normal read lost because the decision-directed loops were pulled away in its data field, for
+example by a defect, and it is read again on a later revolution. The phase at which the previous
+read ended has no relation to the phase of the sector on that revolution, so the phase is never
+held. In such a sector:
+
+* GA starts at the held code H (see "Starting gain code"), and the gain load of the
+  acquisition, or the load of ``gain_default`` without a coarse window, is dropped.
+* FI is not loaded at the start, so F0 is the frequency left by the previous sector, and the
+  acquisition takes it in place of ``timing.freq_default``. The frequency load at the end of the
+  fit is dropped.
+* The acquisition otherwise runs as in a normal sector. The coarse window gives the zero-phase
+  start and the timing loop follows the fit targets, so the phase is locked at the end of the
+  preamble as in a normal read.
+* No decision-directed update is made. After the fit the phase advances by the held F alone.
+
+Because nothing tracks the phase in the data field, the phase drifts by the difference between
+the held frequency and that of the track, 0.039 T per ppm at the end of the data field, so the
+drift stays below 0.12 T when the held frequency is within 3 ppm of the track. The held
+values are those of the last read sector, so you must read a sector of the same track with
+normal loops, normally the failing read itself, just before the retry, and load no other zone
+between the two. The gain and the frequency can be read back in ``LOOP_CODES`` and
+``LOOP_FREQ`` before the retry, and they read the same after it.
 
 Starting gain code
 ------------------

@@ -1642,25 +1642,51 @@ module crz_rd_tb;
     if (!phase_locked || !gain_locked) $display("asperity in the preamble: not locked at its end");
   endtask
 
-  // Frozen-loops retry of a sector after a normal read of it
+  // Frozen-loops retry of a sector after a normal read of it. The retry keeps the gain code and
+  // the frequency of the normal read and takes its phase from its preamble, so it must lock like
+  // a normal read. Nothing tracks its data field, so the decode is required only when the held
+  // frequency is within 3 ppm of the track (0.12 T of drift at the end of the sector).
   task automatic frozen_retry();
     bit good;
     bit failed;
+    logic [31:0] freq_before;
+    logic [31:0] freq_after;
+    real held_ppm;
+    int steady;
 
-    // The phase does not advance during a frozen sector, so only a channel without a frequency
-    // offset can be read that way
     set_offsets(0.0, gain_error_db, read_offset);
     write_sectors(1);
     read_point(0, "normal read", good);
     if (!good) fail("normal read before the retry failed");
     check_loop_registers();
+    env.apb.read(REG_LOOP_FREQ, freq_before, failed);
+    if (failed) fail("LOOP_FREQ read reported PSLVERR");
+    held_ppm = -real'($signed(freq_before[15:0])) / (real'(LANES) * 1048576.0) * 1.0e6;
 
     env.apb.write(REG_RETRY, 32'd3, failed);
     if (failed) fail("RETRY write reported PSLVERR");
     retry_mode = 3;
     read_point(0, "frozen-loops retry", good);
-    if (!good) fail("frozen-loops retry failed");
     check_loop_registers();
+
+    // Check what the retry holds
+    if (!phase_locked)
+      fail($sformatf("frozen-loops retry: phase not locked at the end of the preamble (%0.3f T)",
+                     lock_phase_error));
+    steady = 1;
+    foreach (gate_gain[k]) if (gate_gain[k] != gate_gain[0]) steady = 0;
+    if (!steady) fail("frozen-loops retry: the gain code moved during the sector");
+    env.apb.read(REG_LOOP_FREQ, freq_after, failed);
+    if (failed) fail("LOOP_FREQ read reported PSLVERR");
+    if (freq_after != freq_before)
+      fail($sformatf("frozen-loops retry: LOOP_FREQ %0d after it, %0d before",
+                     $signed(freq_after[15:0]), $signed(freq_before[15:0])));
+    $display("frozen-loops retry: held frequency %0.2f ppm against a track at 0 ppm", held_ppm);
+    if (held_ppm <= 3.0 && held_ppm >= -3.0) begin
+      if (!good) fail("frozen-loops retry failed with the held frequency within 3 ppm");
+    end else begin
+      $display("frozen-loops retry: decode not required, sector %s", good ? "good" : "failed");
+    end
 
     env.apb.write(REG_RETRY, 32'd0, failed);
     retry_mode = 0;
