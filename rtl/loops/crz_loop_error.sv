@@ -51,6 +51,7 @@ module crz_loop_error
   logic [SQUARE_W-1:0] energy_term[LANES];
 
   logic signed [LANE_T_W+1:0] timing_pair[PAIRS];
+  logic signed [LANE_T_W+3:0] tripled_pair[PAIRS];
 
   logic first_enters;
   logic [1:0] count_valid;
@@ -175,7 +176,12 @@ module crz_loop_error
         timing_lane[n] = LANE_T_W'(late_term[2*p+n]) - LANE_T_W'(early_term[2*p+n]);
         gain_lane[n]   = LANE_G_W'(gain_term[2*p+n]) - (LANE_G_W'(energy_term[2*p+n]) <<< 4);
       end
-      timing_pair[p] <= (LANE_T_W + 2)'(timing_lane[0]) + (LANE_T_W + 2)'(timing_lane[1]);
+      begin
+        logic signed [LANE_T_W+1:0] pair;
+        pair = (LANE_T_W + 2)'(timing_lane[0]) + (LANE_T_W + 2)'(timing_lane[1]);
+        timing_pair[p]  <= pair;
+        tripled_pair[p] <= (LANE_T_W + 4)'(pair) + ((LANE_T_W + 4)'(pair) <<< 1);
+      end
       gain_pair[p]   <= (LANE_G_W + 2)'(gain_lane[0]) + (LANE_G_W + 2)'(gain_lane[1]);
     end
   end
@@ -186,14 +192,16 @@ module crz_loop_error
     logic signed [GAIN_ERROR_W-1:0] gain_sum;
     logic signed [TRIPLE_W-1:0] tripled;
     timing_sum = '0;
+    tripled = '0;
     gain_sum   = '0;
     for (int p = 0; p < PAIRS; p++) begin
       timing_sum += SUM_W'(timing_pair[p]);
+      tripled += TRIPLE_W'(tripled_pair[p]);
       gain_sum += GAIN_ERROR_W'(gain_pair[p]);
     end
 
-    // Raise the slope of a sparse data field, tripled within the range of the error
-    tripled = TRIPLE_W'(timing_sum) + (TRIPLE_W'(timing_sum) <<< 1);
+    // Raise the slope of a sparse data field, tripled within the range of the error. The pairs
+    // are tripled a stage earlier, so that no adder follows the sums in this stage.
     if (sparser)
       timing_error <= tripled > TRIPLE_W'(ERROR_MAX) ? TIMING_ERROR_W'(ERROR_MAX)
           : tripled < TRIPLE_W'(ERROR_MIN) ? TIMING_ERROR_W'(ERROR_MIN) : TIMING_ERROR_W'(tripled);
