@@ -171,7 +171,8 @@ In a start clock s:
 
 * FI is loaded with clamp(``timing.freq_default``, -2^15, 2^15-1) x 256 from
   ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high or the start is a frozen-loops
-  retry. F0 names the value of F after the start for the rest of the sector.
+  retry. F0 names that clamped value for the rest of the sector, and in a frozen-loops retry
+  the held F.
 * R is loaded with 0, unless ``timing_freeze`` is high.
 * GA is loaded with the starting code of the sector (see "Starting gain code"). It already holds
   that code unless the bank or the retry mode changed in the last clocks before the gate rose.
