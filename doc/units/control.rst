@@ -169,7 +169,8 @@ that the next gate would take, or holds it for a frozen-loops retry (see
 :doc:`loops` under "Starting gain code"). It reads ``active_bank``,
 ``pending_valid`` and ``retry`` through two registers in ``crz_core``. For the first
 sample of a sector to be read at its zone's code, the zone load must be complete
-and ``RETRY`` written at least 5 clocks before the read gate rises.
+5 clocks before the read gate rises, and the ``RETRY`` write must end 6 clocks
+before it.
 
 ``zone.release_fmt`` (from the format unit) and ``zone.release_wr`` (from the
 write path) each end one sector's use of the bank that comes with the pulse.

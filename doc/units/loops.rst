@@ -262,10 +262,10 @@ the first sample of the next one, so the minimum gap of 8 clocks is enough. A zo
 between back-to-back sectors needs no change to the bank hand-over. The pending bank becomes
 visible to the gain loop as soon as its load is complete, which is normally during the previous
 sector, and the starting code of the new zone is on the pins from f + 5. To have the first
-sample read at the new zone's code, you must let the zone load complete (``ZONE_STATUS.LOADING``
-low) and write ``RETRY`` at least 5 clocks before the clock in which ``rd_gate`` rises. A later
-change still reaches GA. A change in clocks g - 4 to g - 1 reaches the samples of ``adc``
-clocks s to s + 3, and the load of the start clock reaches them from s + 5. The acquisition
+sample read at the new zone's code, the zone load must be complete (``ZONE_STATUS.LOADING``
+low) and ``RETRY`` must hold the new mode by clock g - 5, so the ``RETRY`` write must end at least
+6 clocks before the clock in which ``rd_gate`` rises. A later change still reaches GA. A change in clocks g - 4 to g - 1 reaches the samples of ``adc``
+clocks s + 1 to s + 4, and the load of the start clock reaches them from s + 5. The acquisition
 then reads its windows against the codes that were applied to them, as after a gain load, and
 the coarse window comes after the change.
 
