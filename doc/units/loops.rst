@@ -159,36 +159,115 @@ phase applied to a window taken in the first clocks of a sector, before any code
 sector reached the samples, is in the same frame as the phase applied later.
 
 The accumulator holds (P, U and R keep their values, and no load or update of P, U, R or FI
-takes place) in every clock c in which the timing loop is frozen:
-
-.. math::
-
-   \mathrm{frozen}(c) = \mathrm{cfg.glb.timing\_freeze} \vee
-   \begin{cases} \mathrm{adc.tag.retry} = \mathrm{RETRY\_FROZEN} & \text{start in clock } c \\
-   \mathrm{sector\_frozen} & \text{otherwise} \end{cases}
-
-where a start is a clock with ``adc.valid`` and ``adc.tag.start`` high, and ``sector_frozen``
-is the retry test of the last start, kept until the next one. Outside a freeze the phase keeps
-advancing, also during a hold and between sectors.
+takes place) in every clock c in which ``cfg.glb.timing_freeze`` is high. Outside a freeze the
+phase keeps advancing, also during a hold, between sectors and in a frozen-loops retry. A start
+is a clock with ``adc.valid`` and ``adc.tag.start`` high, and ``sector_frozen`` is the retry
+test of the last start (``adc.tag.retry`` = RETRY_FROZEN), kept until the next one.
 
 Sector start
 ------------
 
-In a start clock s that is not frozen by RETRY_FROZEN:
+In a start clock s:
 
 * FI is loaded with clamp(``timing.freq_default``, -2^15, 2^15-1) x 256 from
-  ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high. F0 names this value of F for
-  the rest of the sector.
+  ``cfg.bank[adc.tag.bank]``, unless ``timing_freeze`` is high or the start is a frozen-loops
+  retry. F0 names that clamped value for the rest of the sector, and in a frozen-loops retry
+  the held F.
 * R is loaded with 0, unless ``timing_freeze`` is high.
-* GA keeps its value. The zone default gain is not loaded at the start, so every window of the
-  preamble is read at one known gain code (see "Gain start").
+* GA is loaded with the starting code of the sector (see "Starting gain code"). It already holds
+  that code unless the bank or the retry mode changed in the last clocks before the gate rose.
 * The acquisition of the previous sector is abandoned and a new one starts. Every acquisition
   load of the previous sector that is still due is cancelled, including one due in the start
   clock itself.
 
-P is not loaded. A sector that starts with RETRY_FROZEN loads nothing, runs no acquisition and
-makes no decision-directed update, so it is read with the phase, frequency and gain left by the
-previous sector.
+P is not loaded.
+
+Frozen-loops retry
+------------------
+
+A sector that starts with RETRY_FROZEN is read with the gain code and the frequency left by the
+sector before it, and with the phase of its own preamble. It is meant for a sector that a
+normal read lost because the decision-directed loops were pulled away in its data field, for
+example by a defect, and it is read again on a later revolution. The phase at which the previous
+read ended has no relation to the phase of the sector on that revolution, so the phase is never
+held. In such a sector:
+
+* GA starts at the held code H (see "Starting gain code"), and the gain load of the
+  acquisition, or the load of ``gain_default`` without a coarse window, is dropped.
+* FI is not loaded at the start, so F0 is the frequency left by the previous sector, and the
+  acquisition takes it in place of ``timing.freq_default``. The frequency load at the end of the
+  fit is dropped.
+* The acquisition otherwise runs as in a normal sector. The coarse window gives the zero-phase
+  start and the timing loop follows the fit targets, so the phase is locked at the end of the
+  preamble as in a normal read.
+* No decision-directed update is made. After the fit the phase advances by the held F alone.
+
+Because nothing tracks the phase in the data field, the phase drifts by the difference between
+the held frequency and that of the track, 0.039 T per ppm at the end of the data field, so the
+drift stays below 0.12 T when the held frequency is within 3 ppm of the track. The held
+values are those of the last read sector, so you must read a sector of the same track with
+normal loops, normally the failing read itself, just before the retry, and load no other zone
+between the two. The gain and the frequency can be read back in ``LOOP_CODES`` and
+``LOOP_FREQ`` before the retry, and they read the same after it.
+
+Starting gain code
+------------------
+
+Every sector starts at the gain code of its zone, so a sector read after one with another gain
+error or in another zone starts no further off than its own gain error. The gain loop keeps a
+held code H next to GA. In every clock with ``adc.valid`` high, H is loaded with ``gain_code``.
+In every clock c in which ``adc.valid`` is low, and in every start clock, GA is loaded with
+
+.. math::
+
+   GA \leftarrow \begin{cases} H \cdot 4096 & r = \mathrm{RETRY\_FROZEN} \\
+   \mathrm{cfg.bank}[b]\mathrm{.gain.gain\_default} \cdot 4096 & \text{otherwise}
+   \end{cases}
+
+unless ``gain_freeze`` is high. In a start clock, b and r are ``adc.tag.bank`` and
+``adc.tag.retry``. In every other clock they are ``next_bank`` and ``next_retry``, the bank and
+the retry mode that a read gate would take (the pending bank if one is loaded, otherwise the
+active bank, and ``RETRY.MODE``), as they were two clocks earlier. This load takes the place of
+any gain load or decision-directed update of the clock, so the updates of the previous sector
+that arrive after its gate has fallen are dropped. A frozen-loops retry therefore starts with
+the code of the last gate clock of the sector before it, and a gain frozen by software keeps its
+code through the gap and the start.
+
+The timeline below counts clocks from g, the first clock in which the ``rd_gate`` pin is high,
+with s = g + 2 the start clock on ``adc``. The previous gate was last high in clock f - 1, and
+the gap of at least 8 clocks gives f <= g - 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Clock
+   * - Last sample of the previous sector on the ADC pins, its code visible
+     - f - 1, f - 3
+   * - First clock with ``adc.valid`` low, first starting-code load
+     - f + 2
+   * - Starting code visible, on the ADC pins
+     - f + 3, f + 5
+   * - Bank and retry mode that decide the first sample's code
+     - g - 5
+   * - Last load that reaches the first sample, the code visible
+     - g - 3, g - 2
+   * - First sample of the sector on the ADC pins, on ``adc``
+     - g, s
+   * - Bank and retry mode taken by the gate
+     - g + 1
+
+The return never reaches a sample of the previous sector, and it lands at least 3 clocks before
+the first sample of the next one, so the minimum gap of 8 clocks is enough. A zone switch
+between back-to-back sectors needs no change to the bank hand-over. The pending bank becomes
+visible to the gain loop as soon as its load is complete, which is normally during the previous
+sector, and the starting code of the new zone is on the pins from f + 5. To have the first
+sample read at the new zone's code, the zone load must be complete (``ZONE_STATUS.LOADING``
+low) and ``RETRY`` must hold the new mode by clock g - 5, so the ``RETRY`` write must end at least
+6 clocks before the clock in which ``rd_gate`` rises. A later change still reaches GA. A change in clocks g - 4 to g - 1 reaches the samples of ``adc``
+clocks s + 1 to s + 4, and the load of the start clock reaches them from s + 5. The acquisition
+then reads its windows against the codes that were applied to them, as after a gain load, and
+the coarse window comes after the change.
 
 Acquisition tap
 ---------------
@@ -207,14 +286,16 @@ carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the 
 defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
 of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
 
-The rail extension keeps a preamble that clips from reading low. A sector that follows one
-with a gain error 12 dB apart is read 12 dB high at the code that it inherits, and its coarse
-window then holds samples up to 19 steps past the rail. Over the clipped samples of the model's
-corner sweep (``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean
-overshoot is 6.4 steps, counted with a copy of the channel model that records each sample before
-the ADC limits it (not part of the repository). Without the extension the gain of such a sector
-ends the preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). A window that stays within the
-rail is not changed.
+The rail extension keeps a preamble that clips from reading low. The figures below were
+measured when a sector still inherited the gain code of the sector before it, so that one read
+12 dB high after a sector with a gain error 12 dB apart. Its coarse window then held samples up
+to 19 steps past the rail. Over the clipped samples of the model's corner sweep
+(``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean overshoot was 6.4
+steps, counted with a copy of the channel model that records each sample before the ADC limits
+it (not part of the repository). Without the extension the gain of such a sector ended the
+preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). With the starting code of the zone a
+sector is read at most 6 dB high, and the extension has not been measured again. A window that
+stays within the rail is not changed.
 
 Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
 4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
@@ -365,8 +446,7 @@ clock a is
 
 R10 scales the reference by the gain change since the coarse window, so a gain load does not
 change the scale of the measurement. The energy limits of the window and the clock tests accept
-a preamble read 12 dB below its level, which happens when a sector follows one with a gain
-error 12 dB apart, because the gain code of the previous sector is kept until the gain load.
+a preamble read 12 dB below its level, twice the largest gain error from the starting code.
 
 Fit observations
 ----------------
@@ -593,19 +673,47 @@ The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g 
 
 The coarse window always qualifies, so the load always takes place. (A window that qualifies
 later, up to an end of e_f, would be loaded alone in clock a_w + 10 if none had been averaged.) ``gain.acq_level`` comes from the bank in the tag
-of the sector start. It is the preamble magnitude that the zone expects at its nominal gain, in
+of the sector start. It is the preamble magnitude that the zone expects at ``gain_default``, in
 the units of L: 1600 log10(M_ref). For a preamble of fundamental amplitude A ADC steps, M_ref is
 close to 16 x 1.647 x A. The reference channel (Lorentzian, Du = 2.0, ``adc_scale`` 16) has
-A = 9.29 and acq_level = 3822 at code 128, which is also the reset value. Zones load the ADC to
-28 codes per unit of readback (see :doc:`equalizer`), so the reference zone has
-``gain_default`` 177, A = 16.3 and acq_level = 4214.
+A = 9.29 at code 128, which gives the reset value 3822.
 
-Because the zone default is never loaded while a window is open, every window reads its samples
+The starting code is in place before the first sample, so every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
 ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
 a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
 preamble samples lie in that clock or later also when the preamble starts up to LANES - 1 bits
 before a clock boundary, so every lock sample sees the new code. The gain load is dropped in a clock with ``gain_freeze`` high.
+
+Zone gain values
+~~~~~~~~~~~~~~~~
+
+The starting code, the acquisition and the decision-directed loop agree only when
+``gain_default`` and ``acq_level`` follow from the zone's taps and target:
+
+* ``gain_default`` is the zero-forcing level of the taps, the code at which e_g of random data
+  averages zero. e_g is linear in the gain, so the level is
+  128 + 200 log10(16 ΣL² / Σ y L), where y is the equalizer output at code 128 on the
+  noise-free channel, without rounding, and the sums run over the data field at the bit delay
+  that gives the largest Σ y L.
+* ``acq_level`` is L(M) of a full preamble window read at ``gain_default`` at the bit centres.
+
+The level of a window depends on its sampling phase, because the third harmonic of the 2T
+preamble folds onto the fundamental when it is sampled four times per period. On the loaded
+reference zone a window reads 22 units lower at the bit centres than its mean over all phases,
+and 38 units lower than half a bit away. The bit centres are taken because the timing loop
+leaves the sampling there, and a sector that follows another on the same track is read at that
+phase. A sector read at another phase loads a code up to 5 codes (0.5 dB) low.
+
+The least-squares taps of a zone are designed for the gain of its ADC loading, but at 23 dB
+their equalized response falls short of the target, because the design trades residual
+intersymbol interference against noise. The loaded reference zone is designed for code 177
+(28 codes per unit of readback, see :doc:`equalizer`), and its taps have their zero-forcing
+level at 183 (183.3 measured by ``make gain_settle``). The same design at 60 dB puts the level
+at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4241.
+With the earlier values of 177 and 4214 every sector was loaded about 4 codes below the level
+at which the decision-directed loop settles, and the loop took most of the sector to close the
+gap. The C model's zone design computes both values for every designed zone.
 
 Without a coarse window
 -----------------------
@@ -768,20 +876,62 @@ where y is ``dec.y``. Lane 0 is left out of e_t when it has no previous sample o
 is erased. e_t is positive when the sampling is late, and e_g is positive when the gain is too
 high. e_g is 18 bits signed.
 
-The timing error that reaches the loop is e_t or 2 e_t, chosen by the share of lanes that carry
-a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is
+The timing error that reaches the loop is e_t, 2 e_t or 3 e_t, chosen by the share of lanes
+that carry a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is
 the number of counted lanes. W(t) is the sum of n over the last 16 valid ``dec`` clocks up to and
 including t, in which a valid clock before the last ``dec.tag.start`` (counted from t, the start
 clock itself included) or before a reset counts as 0. A clock with an erased lane counts like any
-other. When W(t) < 8 LANES, the loop takes 2 e_t, and otherwise e_t. The result is 18 bits
-signed, and it is named e_t in the rest of this page.
+other. The loop takes
 
-The doubling is needed because the slope of e_t depends on the data. For random data 79 % of the
+.. math::
+
+   \begin{cases} \mathrm{clamp}(3 e_t, -2^{17}, 2^{17} - 1) & W(t) < 6 \, \mathrm{LANES} \\
+   2 e_t & 6 \, \mathrm{LANES} \le W(t) < 8 \, \mathrm{LANES} \\
+   e_t & \text{otherwise} \end{cases}
+
+The result is 18 bits signed, and it is named e_t in the rest of this page.
+
+The raise is needed because the slope of e_t depends on the data. For random data 79 % of the
 lanes carry a level, and over a data field that repeats the longest zero run of the modulation
-code (k = 16) only 34 %, so the slope falls to about 0.28 of the design value. At that slope the
-loop takes most of the sector to pull in the frequency that the fit leaves, and the jitter over
-such a field exceeds 3 % T RMS at 8 lanes (``make acq_k_run``). Over random data W stays far above
-the threshold, so the loop gain of random data is unchanged.
+code (k = 16) only 34 %, so the slope falls to about 0.28 of the design value (240 against 850
+per T and bit in ``make acq_k_run``). Such a field is tripled, which brings its slope to 0.84 of
+the design value. Over random data W stays far above both thresholds, so the loop gain of random
+data is unchanged.
+
+The table gives the phase margin and the crossover of the default shifts (kp 1, ki 6) from the
+loop gain of "Loop gains" with K_d scaled by the slope factor. A band edge is taken at the slope
+per counted lane of random data (1.27 times the design slope per unit of share), which is the
+largest seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data field
+     - Slope factor
+     - 8 lanes: margin, crossover
+     - 4 lanes: margin, crossover
+   * - Random data
+     - 1.0
+     - 50 degrees, 0.0037 per clock
+     - 59 degrees, 0.0019 per clock
+   * - Longest k run, tripled
+     - 3 x 0.28 = 0.84
+     - 54 degrees, 0.0032 per clock
+     - 60 degrees, 0.0016 per clock
+   * - Just below 3/8 of the lanes, tripled
+     - 3 x 0.375 x 1.27 = 1.43
+     - 36 degrees, 0.0053 per clock
+     - 52 degrees, 0.0027 per clock
+   * - Just below 1/2 of the lanes, doubled
+     - 2 x 0.5 x 1.27 = 1.27
+     - 41 degrees, 0.0048 per clock
+     - 55 degrees, 0.0024 per clock
+
+Tripling up to half of the lanes would give a slope factor of 1.9 at the upper band edge and a
+margin of 20 degrees at 8 lanes, so the tripling stops at 3/8. With the doubling alone the loop
+took most of a sector to pull in the frequency that the fit leaves over a k-run field, and one
+4-lane sector in 20 at +1000 ppm reached 3.09 % T RMS (seed 3). With the tripling the worst
+sector of ``make acq_k_run`` over seeds 1 to 5 is 2.72 % T RMS (8 lanes, +1000 ppm, seed 4).
 
 A ``dec`` clock t gives an update, applied in clock u = t+5, when all of these hold:
 
@@ -895,15 +1045,17 @@ to a+6). The sums without the first group are registered with the window sums an
 second CORDIC that keeps x and y alone, so L_1 is ready in the same clock as L(M1). The
 decision-directed pipeline has the levels L (t+1), the products (t+2), the lane differences and
 pair sums (t+3), the lane sums (t+4) and the shifted terms (t+5). The lane count n(t) is
-registered in t+2 and W(t) in t+3, so the choice of 2 e_t is made with the lane sums.
+registered in t+2 and the tests of W(t) in t+3, so the factor is applied with the lane sums.
 
 Reset
 -----
 
-``rst_n`` low or ``cfg.chan_rst`` high sets P, FI, R and U to 0, GA to 128 x 4,096, the mode to
-acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
+``rst_n`` low or ``cfg.chan_rst`` high sets P, FI, R and U to 0, GA to 128 x 4,096, H to 128,
+the mode to acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
 history of the previous ``dec`` clock, the lane counts of W and every pipeline valid bit are
-cleared.
+cleared. The two registers that delay ``next_bank`` and ``next_retry`` in ``crz_core`` are
+set to bank 0 and RETRY_NORMAL by ``rst_n`` alone, which is what the zone state holds after a
+reset, because a channel reset does not change the zone state.
 
 Lock criterion
 --------------
@@ -967,6 +1119,14 @@ The decision-directed errors of both loops are formed once, by the error unit
      - error unit, both loops
      - error unit out, loops in
      - update and hold qualifiers, e_t with kp and ki, e_g with sh
+   * - ``sample_valid``
+     - gain
+     - in
+     - ``adc.valid``
+   * - ``next_bank``, ``next_retry``
+     - gain
+     - in
+     - bank and retry mode that a read gate would take, two clocks late
    * - ``gain_code``
      - gain
      - out
@@ -993,7 +1153,7 @@ Zone fields
    * - ``gain.gain_default``
      - 8
      - 128
-     - gain code loaded when a sector has no coarse window
+     - starting gain code of a sector, also loaded when a sector has no coarse window
    * - ``gain.acq_shift``, ``gain.trk_shift``
      - 4
      - 4, 8
@@ -1029,17 +1189,20 @@ Tests
        sector in four past the ADC rail), phase and drift or none at all, starting inside a
        clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
        in four, gap fields in half of them, random data, or in one sector in three long runs
-       read through a target of the form [g, 0, -g] so that the timing error is doubled in
-       part of the sector, flag bursts, a decision stream that
-       overlaps the next sector's start, erasure bursts, sync pulses, timing and gain freezes,
-       RETRY_FROZEN sectors and channel resets. ``gain_code``, ``phase_code`` and ``freq`` are
+       read through a target of the form [g, 0, -g] so that the timing error is doubled or
+       tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
+       before the start, flag bursts, a decision stream that overlaps the next sector's start,
+       erasure bursts, sync pulses, timing and gain freezes, RETRY_FROZEN sectors and channel
+       resets. ``gain_code``, ``phase_code`` and ``freq`` are
        compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
-       clock alone (2 to 6 per seed) and takes coarse windows with a weak group in a later clock
-       (4 to 8). Every seed has 361 to 616 doubled timing updates (at least 50 are required) and
-       29 to 41 coarse gain values read without the first group (at least 5).
+       clock alone (5 to 7 per seed) and takes coarse windows with a weak group in a later
+       clock (4 or 5). Every seed has 220 to 492 doubled and 55 to 238 tripled timing updates
+       (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
+       and 2 to 6 to the held code (at least 5 and 1), and 29 to 41 coarse gain values read
+       without the first group (at least 5).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

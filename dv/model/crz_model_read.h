@@ -228,6 +228,9 @@ typedef struct {
   int8_t adc[CRZ_MAX_LANES];
   uint8_t erase[CRZ_MAX_LANES];
   crz_live_tag tag;
+  /* bank and retry mode of the next read gate, as the gain loop sees them in this clock */
+  uint8_t next_bank;
+  uint8_t next_retry;
 } crz_live_input;
 
 typedef struct {
@@ -266,6 +269,7 @@ typedef struct {
   int32_t correction;
   int32_t applied;
   uint32_t gain;
+  uint8_t held_code;
   uint8_t track;
   uint8_t sector_frozen;
   long adc_starts;
@@ -343,6 +347,9 @@ typedef struct {
 
 /* Reset state: phase 0, frequency 0, gain code 128, acquire mode */
 void crz_loops_reset(crz_loops *loops);
+
+/* Level L(M) in 1/8 gain code of a window with these I and Q sums, as the estimator reads it */
+int crz_loops_level(long sum_i, long sum_q);
 
 /*
  * One clock. in is the adc interface of the clock, flag the raw defect flag of each of its
@@ -571,16 +578,18 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS]);
 /*
  * Zone for the test channel at a user density and SNR: register defaults, with the factory
  * equalizer from the floating-point model's least-squares design toward target (0 or all zero
- * lets the design pick the target). Returns the design's delay (3 keeps every tap), or -1 when
+ * lets the design pick the target) and the gain default and acquisition level that follow from
+ * it. Returns the design's delay (3 keeps every tap), or -1 when
  * the design fails or its largest tap, the main cursor, is not t4.
  */
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                           uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
- * The same design for a zone that loads the ADC to 28 codes per unit of readback: gain_default
- * 177, acq_level 4214, amplitude thresholds scaled by 1.75, taps for a gain of 1.758 and
- * llr_shift 2 lower. Returns -1 also when the main cursor is not on t4.
+ * The same design for a zone that loads the ADC to 28 codes per unit of readback: amplitude
+ * thresholds scaled by 1.75, taps for a gain of 1.758 (code 177) and llr_shift 2 lower. Both
+ * designs set gain_default to the zero-forcing level of their taps and acq_level to the preamble
+ * level at that code. Returns -1 also when the main cursor is not on t4.
  */
 int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                                  uint32_t words[CRZ_ZONE_WORDS]);
@@ -621,6 +630,12 @@ int crz_model_sector_words(const uint8_t codeword[CRZ_LDPC_N], uint32_t words[CR
 crz_read_model *crz_read_model_new(int lanes);
 void crz_read_model_free(crz_read_model *model);
 void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zone *zone);
+
+/*
+ * Bank and retry mode that a read gate rising now would take, held until the next call. The gain
+ * loop returns to that bank's default, or to its held code for RETRY_FROZEN, between gates.
+ */
+void crz_read_model_set_next(crz_read_model *model, int bank, int retry);
 void crz_read_model_set_retained(crz_read_model *model, int retained);
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
                           int retry, const int8_t *adc, crz_live_output *out);
@@ -667,6 +682,7 @@ void crz_read_model_pop(crz_read_model *model);
 int crz_read_open(int lanes);
 void crz_read_close(int h);
 int crz_read_set_zone(int h, int bank, const uint32_t words[CRZ_ZONE_WORDS], int zone);
+int crz_read_set_next(int h, int bank, int retry);
 int crz_read_clock(int h, int rst_n, int chan_rst, int valid, int start, int bank, int retry, const int8_t *adc);
 void crz_read_port(int h, int tready);
 void crz_read_hold(int h, int gain_freeze, int timing_freeze);

@@ -10,6 +10,7 @@
 #define FREQ_LIMIT (1L << 15)
 #define INTEGRATOR_LIMIT (1L << 23)
 #define GAIN_LIMIT ((1L << 20) - 1)
+#define TIMING_ERROR_LIMIT (1L << 17)
 #define UPDATE_DELAY 5
 #define ACQUIRE_CLOCKS 100
 #define RETRY_FROZEN 3
@@ -202,6 +203,7 @@ void crz_loops_reset(crz_loops *loops)
 {
   memset(loops, 0, sizeof(*loops));
   loops->gain = 128UL << 12;
+  loops->held_code = 128;
 
   /* the histories keep running through a reset, so they hold the reset codes */
   memset(loops->gain_seen, 128, sizeof(loops->gain_seen));
@@ -271,6 +273,15 @@ static void cordic(long sum_i, long sum_q, int32_t *tau, int32_t *level)
 void crz_loops_estimate(long sum_i, long sum_q, int32_t *tau, int32_t *level)
 {
   cordic(sum_i, sum_q, tau, level);
+}
+
+int crz_loops_level(long sum_i, long sum_q)
+{
+  int32_t tau;
+  int32_t level;
+
+  crz_loops_estimate(sum_i, sum_q, &tau, &level);
+  return level;
 }
 
 typedef struct {
@@ -469,6 +480,7 @@ static void dec_errors(crz_loops *loops, int lanes, const crz_live_bank *bank,
   long timing = 0;
   long gain = 0;
   int counted = 0;
+  long window;
   int i;
 
   /* decisions of the last lanes of the previous clock, or zeros */
@@ -496,8 +508,11 @@ static void dec_errors(crz_loops *loops, int lanes, const crz_live_bank *bank,
     gain += y * level - 16 * level * level;
   }
 
-  /* double the timing error while fewer than half the lanes carry a level */
-  if (level_window(loops, dec->tag.start, counted) < (long)CRZ_LOOP_LEVEL_CLOCKS / 2 * lanes)
+  /* raise the timing error while few lanes carry a level: tripled below 3/8, doubled below 1/2 */
+  window = level_window(loops, dec->tag.start, counted);
+  if (window < (long)CRZ_LOOP_LEVEL_CLOCKS * 3 / 8 * lanes)
+    timing = clamp_long(3 * timing, -TIMING_ERROR_LIMIT, TIMING_ERROR_LIMIT - 1);
+  else if (window < (long)CRZ_LOOP_LEVEL_CLOCKS / 2 * lanes)
     timing *= 2;
   update->timing_error = (int32_t)timing;
   update->gain_error = (int32_t)gain;
@@ -756,6 +771,17 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       next_gain = clamp_long((long)shift_wide((int64_t)loops->gain_late_value + 4, 3), 0, 255)
                   << 12;
   }
+
+  /* between sectors the code returns to the next sector's zone default, or to the held code */
+  if ((!in->valid || start) && !cfg->gain_freeze) {
+    int bank = start ? in->tag.bank & 1 : in->next_bank & 1;
+    int retry = start ? in->tag.retry : in->next_retry;
+
+    next_gain = (long)(retry == RETRY_FROZEN ? loops->held_code : cfg->bank[bank].gain_default)
+                << 12;
+  }
+  if (in->valid)
+    loops->held_code = out->gain_code;
 
   /* sector start */
   if (start) {

@@ -93,6 +93,7 @@ module crz_rd_tb;
   int loop_errors = 0;
   longint loop_clocks = 0;
   int model_codes[PIN_TO_ADC+1][2];
+  int gain_pairs[3][2];
   int reset_clocks = 0;
 
   // Sampling instants and applied gain codes of the last gate
@@ -163,6 +164,7 @@ module crz_rd_tb;
         gate_count++;
       end
       crz_read_port(model, int'(bus.m_axis_rd_tready));
+      void'(crz_read_set_next(model, gate_count & 1, retry_mode));
       model_pending = crz_read_clock(
           model, int'(bus.rst_n), int'(model_chan_rst), int'(valid), start, gate_bank, gate_retry, adc
       );
@@ -172,10 +174,17 @@ module crz_rd_tb;
       for (int d = PIN_TO_ADC; d > 0; d--) model_codes[d] = model_codes[d-1];
       model_codes[0] = '{loop_state[0], loop_state[1]};
       reset_clocks = bus.rst_n ? reset_clocks + 1 : 0;
-      if (reset_clocks > PIN_TO_ADC + 2) begin
+
+      // Compare the phase code in every clock and the gain code of every gate sample. Between
+      // gates the gain code follows the next gate's bank, which the model holds only once the
+      // testbench has loaded that zone.
+      gain_pairs = '{'{int'(bus.afe_gain_code), model_codes[PIN_TO_ADC][0]}, gain_pairs[0],
+                     gain_pairs[1]};
+      if (reset_clocks > PIN_TO_ADC + 4) begin
+        bit gain_differs;
+        gain_differs = bus.rd_gate && gain_pairs[2][0] != gain_pairs[2][1];
         loop_clocks++;
-        if (int'(bus.afe_gain_code) != model_codes[PIN_TO_ADC][0] ||
-            int'(bus.afe_phase_code) != model_codes[PIN_TO_ADC][1]) begin
+        if (gain_differs || int'(bus.afe_phase_code) != model_codes[PIN_TO_ADC][1]) begin
           loop_errors++;
           if (loop_errors <= 10)
             fail($sformatf(
@@ -2033,25 +2042,51 @@ module crz_rd_tb;
     if (!phase_locked || !gain_locked) $display("asperity in the preamble: not locked at its end");
   endtask
 
-  // Frozen-loops retry of a sector after a normal read of it
+  // Frozen-loops retry of a sector after a normal read of it. The retry keeps the gain code and
+  // the frequency of the normal read and takes its phase from its preamble, so it must lock like
+  // a normal read. Nothing tracks its data field, so the decode is required only when the held
+  // frequency is within 3 ppm of the track (0.12 T of drift at the end of the sector).
   task automatic frozen_retry();
     bit good;
     bit failed;
+    logic [31:0] freq_before;
+    logic [31:0] freq_after;
+    real held_ppm;
+    int steady;
 
-    // The phase does not advance during a frozen sector, so only a channel without a frequency
-    // offset can be read that way
     set_offsets(0.0, gain_error_db, read_offset);
     write_sectors(1);
     read_point(0, "normal read", good);
     if (!good) fail("normal read before the retry failed");
     check_loop_registers();
+    env.apb.read(REG_LOOP_FREQ, freq_before, failed);
+    if (failed) fail("LOOP_FREQ read reported PSLVERR");
+    held_ppm = -real'($signed(freq_before[15:0])) / (real'(LANES) * 1048576.0) * 1.0e6;
 
     env.apb.write(REG_RETRY, 32'd3, failed);
     if (failed) fail("RETRY write reported PSLVERR");
     retry_mode = 3;
     read_point(0, "frozen-loops retry", good);
-    if (!good) fail("frozen-loops retry failed");
     check_loop_registers();
+
+    // Check what the retry holds
+    if (!phase_locked)
+      fail($sformatf("frozen-loops retry: phase not locked at the end of the preamble (%0.3f T)",
+                     lock_phase_error));
+    steady = 1;
+    foreach (gate_gain[k]) if (gate_gain[k] != gate_gain[0]) steady = 0;
+    if (!steady) fail("frozen-loops retry: the gain code moved during the sector");
+    env.apb.read(REG_LOOP_FREQ, freq_after, failed);
+    if (failed) fail("LOOP_FREQ read reported PSLVERR");
+    if (freq_after != freq_before)
+      fail($sformatf("frozen-loops retry: LOOP_FREQ %0d after it, %0d before",
+                     $signed(freq_after[15:0]), $signed(freq_before[15:0])));
+    $display("frozen-loops retry: held frequency %0.2f ppm against a track at 0 ppm", held_ppm);
+    if (held_ppm <= 3.0 && held_ppm >= -3.0) begin
+      if (!good) fail("frozen-loops retry failed with the held frequency within 3 ppm");
+    end else begin
+      $display("frozen-loops retry: decode not required, sector %s", good ? "good" : "failed");
+    end
 
     env.apb.write(REG_RETRY, 32'd0, failed);
     retry_mode = 0;
