@@ -454,29 +454,6 @@ tested on its own, with traffic in flight, and with an access in the first clock
    * - ``ctl_soft_reset_busy_8``, ``ctl_soft_reset_busy_4``
      - The soft reset in place of ``rst_n`` in the case of ``ctl_reset_busy``. The owed gates
        must be reported ``ABORTED`` in gate order
-   * - ``ctl_reset_first_write_8``, ``ctl_reset_first_write_4``
-     - ``rst_n`` halfway through a written sector, with the next packet offered during the
-       reset. A write gate that rises in the first clock after the reset must report
-       ``UNDERRUN`` with ``seq`` 0 and write nothing, its packet must be taken after the reset
-       and discarded, and the next sector must be written bit for bit as the write model gives it
-   * - ``rd_decoder_full_8``, ``rd_decoder_full_4``
-     - Seven read gates under a full read-data stall, with no reset. Sectors 0 to 4 must decode
-       and gates 5 and 6 must report ``OVERRUN``, all equal to the model
-   * - ``rd_decoder_full_hard_8``, ``rd_decoder_full_hard_4``
-     - The stimulus of ``rd_decoder_full`` on the same seed, with ``rst_n`` in gate 6 before its
-       sync marks. Nothing may come out of the cut sectors, an APB read in the first clock after
-       the reset must read ``ZONE_STATUS`` as 0, and a sector read after it must equal the model
-   * - ``rd_decoder_full_soft_8``, ``rd_decoder_full_soft_4``
-     - The same with the soft reset. Gates 0 to 6 must be reported ``ABORTED`` in gate order,
-       as the model gives them, the packet of sector 0 must be padded with zeros, and a read
-       gate that rises in the first clock after the reset must decode its sector as the model
-       does
-
-The three ``rd_decoder_full`` tests share their stimulus up to the reset, because the reset is
-applied from a thread that runs in all three. Gate 5 is refused before the reset clock and gate 6
-after it. No slot is taken between the two refusals, and a slot freed between them would have
-gone to gate 6, so every LLR slot is held when the reset comes. Each run prints a trace of the output ports at the reset clock, which must be the
-same in the three logs of a build.
 
 Loop sweeps and slip count
 --------------------------

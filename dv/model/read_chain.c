@@ -1228,31 +1228,6 @@ static void clear_schedule(crz_read_model *model, int abort_result)
   model->out_busy_sector = 0;
 }
 
-/* Record a gate that the soft reset cuts before its decisions end. The format unit gives it
-   ABORTED with the next sequence number, after the entries already queued. */
-static void abort_gate(crz_read_model *model)
-{
-  chain_entry *entry;
-
-  if (model->tail - (model->out_next < model->head ? model->out_next : model->head) >= CHAIN_QUEUE)
-    return;
-  entry = entry_at(model, model->tail);
-  memset(entry, 0, sizeof(*entry));
-  entry->llr_slot = -1;
-  entry->ap_slot = -1;
-  entry->out_slot = -1;
-  entry->zone = model->zone[model->gate_bank & 1];
-  entry->retry = model->gate_retry;
-  entry->stage = STAGE_FINAL;
-  entry->sector.seq = model->seq & 0xFFFF;
-  entry->sector.zone = entry->zone.zone;
-  entry->sector.result = CRZ_RESULT_ABORTED;
-  entry->sector.final = 1;
-  entry->sector.final_clock = model->now;
-  model->seq++;
-  model->tail++;
-}
-
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
                           int retry, const int8_t *adc, crz_live_output *out)
 {
@@ -1288,8 +1263,6 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
     model->out_next = model->tail;
   } else if (chan_rst) {
     clear_schedule(model, CRZ_RESULT_ABORTED);
-    if (model->in_gate)
-      abort_gate(model);
   }
   if (!rst_n || chan_rst) {
     model->in_gate = 0;
