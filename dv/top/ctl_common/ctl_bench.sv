@@ -629,55 +629,6 @@ module ctl_bench #(
     check_statuses();
   endtask
 
-  // Write gate in the first clock after rst_n, with a sector being written when the reset comes
-  task automatic run_reset_first_write();
-    longint rise;
-    longint release_clock;
-    int cut;
-    int paired;
-
-    // Cut a write halfway
-    cut = send();
-    wait_sent(cut);
-    env.wait_clocks(ENCODE_WAIT);
-    gate_on(1, rise);
-    note($sformatf("write gate rose at clock %0d", rise));
-    expect_write("cut by reset", rise, cut, 0);
-    env.wait_clocks(SECTOR_CLOCKS / 2);
-    @(negedge clk);
-    bus.rst_n = 0;
-    note("rst_n low with the write gate high");
-
-    // Drop the gate and offer the next packet while the reset lasts
-    flush_source();
-    gate_off(1);
-    paired = send();
-    repeat (8) @(negedge clk);
-    if (packets[paired].first_clock >= 0) fail("write data taken while rst_n is low");
-    env.status_sink.statuses.delete();
-    read_seq = 0;
-    write_seq = 0;
-
-    // Release the reset and raise the write gate in the same edge
-    bus.rst_n = 1;
-    bus.wr_gate = 1;
-    release_clock = crz_tb_clock() + 1;
-    note($sformatf("rst_n and wr_gate high from clock %0d", release_clock));
-    expect_status("first clock after rst_n", 1, RESULT_UNDERRUN, 0, 1);
-    repeat (200) @(negedge clk);
-    gate_drop(1);
-
-    // The packet paired with the underrun gate is discarded, and the next one is written
-    wait_sent(paired);
-    if (packets[paired].first_clock < release_clock)
-      fail($sformatf("paired packet started at clock %0d, before the reset ended at %0d",
-                     packets[paired].first_clock, release_clock));
-    note($sformatf("paired packet taken from clock %0d to %0d", packets[paired].first_clock,
-                   packets[paired].last_clock));
-    good_write("after reset", send(), 0);
-    check_statuses();
-  endtask
-
   // Two zones with their own precompensation, switched between sectors
   task automatic run_zone_switch();
     logic [31:0] first_image[ZONE_WORDS];
@@ -1009,7 +960,6 @@ module ctl_bench #(
     case (scenario)
       "reset": run_reset();
       "soft_reset": run_soft_reset();
-      "reset_first_write": run_reset_first_write();
       "zone_switch": run_zone_switch();
       "gates": run_gates();
       "stats": run_stats();

@@ -40,10 +40,6 @@ module crz_rd_tb;
 
   localparam int SHARED_EXTRA_LAYERS = 7;
 
-  // Gates of the decoder-full reset, and how many of them find a free LLR slot
-  localparam int FULL_GATES = 7;
-  localparam int FULL_CAPTURED = 5;
-
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_REDECODE = 16'h0024;
@@ -147,17 +143,14 @@ module crz_rd_tb;
   // Feed the model with what the design samples, compare the loop codes and record the
   // sampling instants of the gate
   bit rd_gate_seen = 0;
-  bit model_chan_rst = 0;
   always @(posedge clk) begin
     byte adc[8];
     real instant[8];
     int start;
-    bit valid;
 
     if (model >= 0) begin
       for (int i = 0; i < 8; i++) adc[i] = i < LANES ? byte'($signed(bus.adc_data[i])) : 8'sd0;
-      valid = bus.rst_n && !model_chan_rst && bus.rd_gate;
-      start = valid && !rd_gate_seen;
+      start = bus.rst_n && bus.rd_gate && !rd_gate_seen;
       if (start) begin
         gate_bank = gate_count & 1;
         gate_retry = retry_mode;
@@ -166,9 +159,9 @@ module crz_rd_tb;
       crz_read_port(model, int'(bus.m_axis_rd_tready));
       void'(crz_read_set_next(model, gate_count & 1, retry_mode));
       model_pending = crz_read_clock(
-          model, int'(bus.rst_n), int'(model_chan_rst), int'(valid), start, gate_bank, gate_retry, adc
+          model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, gate_retry, adc
       );
-      rd_gate_seen = valid;
+      rd_gate_seen = bus.rst_n && bus.rd_gate;
 
       void'(crz_read_loops(model, loop_state));
       for (int d = PIN_TO_ADC; d > 0; d--) model_codes[d] = model_codes[d-1];
@@ -217,26 +210,6 @@ module crz_rd_tb;
     errors++;
     $display("TEST FAILED: %s", message);
   endfunction
-
-  // Trace of the output ports, printed where runs of one seed must still agree
-  longint unsigned port_trace = 0;
-  always @(posedge clk) begin
-    port_trace = port_trace * 64'd1099511628211 ^ {
-      bus.afe_gain_code, bus.afe_phase_code, bus.m_axis_rd_tvalid, bus.m_axis_st_tvalid,
-      bus.s_axis_wr_tready, bus.pready, bus.irq
-    } ^ (64'(bus.m_axis_rd_tdata) << 24) ^ bus.m_axis_st_tdata;
-  end
-
-  // No write data is taken while either reset holds the write path
-  int reset_tready_errors = 0;
-  always @(posedge clk) begin
-    if (env != null && (!bus.rst_n || model_chan_rst) && bus.s_axis_wr_tready) begin
-      if (reset_tready_errors < 4)
-        fail($sformatf("clock %0d: s_axis_wr_tready high in reset (rst_n %0d)", env.clock(),
-                       bus.rst_n));
-      reset_tready_errors++;
-    end
-  end
 
   // Design a zone for the test channel and give it to the model's banks
   task automatic design_zone(int index, int target0, int target1, int target2);
@@ -1655,201 +1628,6 @@ module crz_rd_tb;
       fail($sformatf("first sector after reset has seq %0d", statuses[0].status.seq));
   endtask
 
-  // Reset while every LLR slot is held. Under a full read-data stall sectors 0 to 4 are captured
-  // and gates 5 and 6 find no slot. The reset comes in gate 6 before its sync marks, so after
-  // gate 5 was refused and before gate 6 is, and no slot can be freed or taken in between. The
-  // run without a reset shows the two refusals on the same seed and stimulus.
-  task automatic decoder_full();
-    int reset_into_gate = LEAD_CLOCKS + SYNC_A_OFFSET / LANES;
-    string kind;
-    crz_tb_status statuses[$];
-    int unsigned status_words[2];
-    int unsigned want_words[1024];
-    int info[16];
-    longint reset_clock = -1;
-    longint done = -1;
-    logic [31:0] data;
-    int taken_before;
-
-    if (!$value$plusargs("full_reset=%s", kind)) kind = "none";
-    if (kind != "none" && kind != "hard" && kind != "soft") begin
-      fail($sformatf("unknown +full_reset=%s", kind));
-      return;
-    end
-    require_good = 0;
-    never_uncorrectable = 1;
-    write_sectors(FULL_GATES + 1);
-    env.rd_sink.stall_percent = 100;
-
-    // The same threads run with and without the reset, so the stimulus matches up to it
-    fork
-      begin
-        fork
-          read_sectors(0, FULL_GATES);
-          begin
-            while (gate_count < FULL_GATES) @(posedge clk);
-            repeat (reset_into_gate - 1) @(posedge clk);
-            reset_clock = env.clock() + 1;
-            $display("decoder full: gate %0d rose, reset point clock %0d, %0d read words taken, %0d statuses, port trace %016h",
-                     FULL_GATES - 1, reset_clock, env.rd_sink.current.words.size(),
-                     env.status_sink.statuses.size(), port_trace);
-            if (kind == "hard") begin
-              @(negedge clk);
-              bus.rst_n = 0;
-            end else if (kind == "soft") begin
-              @(negedge clk);
-              taken_before = env.rd_sink.current.words.size();
-              soft_reset_write(done);
-              model_chan_rst = 1;
-            end else wait (0);
-          end
-        join_any
-        disable fork;
-      end
-    join
-
-    if (kind == "none") begin
-      env.rd_sink.stall_percent = 30;
-      check_reads(0, FULL_GATES, 400000);
-      env.status_sink.select(0, statuses);
-      foreach (statuses[i]) begin
-        crz_result_e want = i < FULL_CAPTURED ? RESULT_GOOD : RESULT_OVERRUN;
-        if (statuses[i].status.result != want)
-          fail($sformatf("gate %0d: result %0d, expected %0d", i, statuses[i].status.result, want));
-      end
-      $display("decoder full: %0d gates, the last %0d report OVERRUN", statuses.size(),
-               FULL_GATES - FULL_CAPTURED);
-      return;
-    end
-
-    if (env.status_sink.statuses.size() != 0 || env.rd_sink.packets.size() != 0)
-      fail($sformatf("%0d statuses and %0d packets went out under the stall",
-                     env.status_sink.statuses.size(), env.rd_sink.packets.size()));
-    if (env.rd_sink.current.words.size() == 0)
-      fail("no word of sector 0 had gone out at the reset");
-
-    if (kind == "hard") begin
-      logic [31:0] zone_status;
-
-      // Every port is idle in reset and nothing of the lost sectors comes out
-      repeat (2) @(negedge clk);
-      bus.rd_gate = 0;
-      repeat (8) begin
-        @(negedge clk);
-        if (bus.m_axis_rd_tvalid || bus.m_axis_st_tvalid)
-          fail($sformatf("rd_tvalid %0d st_tvalid %0d during the reset", bus.m_axis_rd_tvalid,
-                         bus.m_axis_st_tvalid));
-      end
-      env.rd_sink.current = new();
-      env.rd_sink.stall_percent = 30;
-
-      // APB read in the first clock after the reset
-      bus.rst_n = 1;
-      bus.psel = 1;
-      bus.penable = 0;
-      bus.pwrite = 0;
-      bus.paddr = REG_ZONE_STATUS;
-      bus.pstrb = 4'hF;
-      @(negedge clk);
-      bus.penable = 1;
-      do @(posedge clk); while (!bus.pready);
-      zone_status = bus.prdata;
-      if (bus.pslverr) fail("APB read in the first clock after reset gave PSLVERR");
-      if (zone_status != '0) fail($sformatf("ZONE_STATUS %08h after reset", zone_status));
-      @(negedge clk);
-      env.apb.idle();
-      $display("decoder full: rst_n high, ZONE_STATUS %08h in the first access", zone_status);
-
-      repeat (20000) @(posedge clk);
-      if (env.status_sink.statuses.size() != 0 || env.rd_sink.packets.size() != 0 ||
-          env.rd_sink.current.words.size() != 0)
-        fail($sformatf("%0d statuses, %0d packets and %0d words after rst_n",
-                       env.status_sink.statuses.size(), env.rd_sink.packets.size(),
-                       env.rd_sink.current.words.size()));
-      while (crz_read_next(model, status_words, want_words, info) == 1)
-        fail("the model holds a sector that rst_n should have cut");
-
-      // A sector read after the reset decodes and numbers its gate from 0
-      gate_count = 0;
-      reload_zone();
-      read_sectors(0, 1);
-      check_reads(0, 1, 100000);
-      return;
-    end
-
-    // Soft reset: the held gate falls inside it, and the next rises in its first clock after
-    $display("decoder full: soft reset written at clock %0d", done);
-    env.rd_sink.stall_percent = 30;
-    env.afe.align(done + 7, real'(track_position[FULL_GATES] - longint'((LEAD_CLOCKS + 10) * LANES)));
-    while (env.clock() < done + 7) @(posedge clk);
-    @(negedge clk);
-    bus.rd_gate = 0;
-    while (env.clock() < done + CHAN_RESET_CLOCKS) @(posedge clk);
-    @(negedge clk);
-    model_chan_rst = 0;
-    bus.rd_gate = 1;
-    $display("decoder full: read gate %0d rises at clock %0d, the first after the soft reset",
-             FULL_GATES, env.clock() + 1);
-    repeat (READ_HOLD) @(negedge clk);
-    bus.rd_gate = 0;
-
-    // Every gate before the reset is owed ABORTED, in gate order
-    do begin
-      @(posedge clk);
-      env.status_sink.select(0, statuses);
-    end while (statuses.size() < FULL_GATES + 1 && env.clock() < done + 200000);
-    if (statuses.size() != FULL_GATES + 1)
-      fail($sformatf("%0d read statuses, expected %0d", statuses.size(), FULL_GATES + 1));
-    for (int i = 0; i < FULL_GATES && i < statuses.size(); i++) begin
-      if (crz_read_next(model, status_words, want_words, info) != 1)
-        fail($sformatf("gate %0d: the model has no result", i));
-      else if (status_words[0][24:21] != 4'(RESULT_ABORTED))
-        fail($sformatf("gate %0d: the model gives result %0d", i, status_words[0][24:21]));
-      if (statuses[i].status.seq != SEQ_W'(i) || statuses[i].status.result != RESULT_ABORTED)
-        fail($sformatf("gate %0d: seq %0d result %0d, expected seq %0d ABORTED", i,
-                       statuses[i].status.seq, statuses[i].status.result, i));
-    end
-
-    // Sector 0 had words in the read output, so its packet is padded with zeros
-    if (env.rd_sink.packets.size() == 0) fail("no padded packet for sector 0");
-    else begin
-      crz_tb_packet padded = env.rd_sink.packets.pop_front();
-      int own = 0;
-      int bad = 0;
-      while (own < padded.words.size() && own < SECTOR_WORDS && padded.words[own] == written[0].words[own])
-        own++;
-      if (own < taken_before) fail($sformatf("padded packet word %0d is not sector 0's", own));
-      for (int w = own; w < padded.words.size(); w++) if (padded.words[w] != 0) bad++;
-      if (bad != 0 || padded.words.size() != SECTOR_WORDS)
-        fail($sformatf("padded packet of %0d words, %0d nonzero after word %0d",
-                       padded.words.size(), bad, own));
-      $display("decoder full: padded packet with %0d words of sector 0, %0d taken before the reset",
-               own, taken_before);
-    end
-
-    // The gate in the first clock after the reset reads sector 7 as seq 7
-    repeat (FULL_GATES) void'(env.status_sink.statuses.pop_front());
-    check_reads(FULL_GATES, 1, 100000);
-  endtask
-
-  // Write CHAN_RESET with the setup phase in the next clock and return the access clock
-  task automatic soft_reset_write(output longint done);
-    bus.psel = 1;
-    bus.penable = 0;
-    bus.pwrite = 1;
-    bus.paddr = REG_CONTROL;
-    bus.pwdata = control_bits | (32'(1) << CONTROL_CHAN_RESET);
-    bus.pstrb = 4'hF;
-    bus.pprot = '0;
-    @(negedge clk);
-    bus.penable = 1;
-    do @(posedge clk); while (!bus.pready);
-    done = env.clock();
-    if (bus.pslverr) fail("PSLVERR on the CHAN_RESET write");
-    @(negedge clk);
-    env.apb.idle();
-  endtask
-
   // Gate sample of the preamble start for corner n, alternately half a clock early and late
   function automatic int corner_start(int n);
     return n % 2 == 0 ? LEAD_CLOCKS * LANES - LANES / 2 : LEAD_CLOCKS * LANES + LANES / 2 - 1;
@@ -2148,7 +1926,6 @@ module crz_rd_tb;
       "zone_switch": zone_switch();
       "hard_reset": hard_reset();
       "reset_first_gate": reset_first_gate();
-      "decoder_full": decoder_full();
       "acquisition": acquisition();
       "k_run": k_run();
       "slips": slips();

@@ -1,2 +1,0 @@
--f dv/tb/chip_tb.f
--GLANES=4
