@@ -357,62 +357,89 @@ GLS_TOP_NETLIST = \
 	$(WORK)/$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)/results/asap7/$(GLS_TOP_BUILD)/base/1_2_yosys.v
 GLS_TOP_RUN_write := +bench=wr_back_to_back
 GLS_TOP_RUN_read := +scenario=back_to_back +sectors=1
-GLS_TOP_XSTART_UNIT ?= u_write_path
-GLS_TOP_XSTART_OUTPUTS ?= wr_enable wr_nrz wr_precomp wr.tready status.valid release_bank_valid \
-	status_lost
+GLS_TOP_XSTART_UNITS ?= $(GLS_TOP_UNITS)
+# Outputs of each unit that must be known once reset has ended: valids, readies, strobes, flags
+# and status. A first or last flag counts as data, because it is read only with its valid. The
+# timing loop has none of these outputs, so its codes are checked.
+GLS_TOP_XSTART_u_write_path := wr_enable wr_nrz wr_precomp wr.tready status.valid \
+	release_bank_valid status_lost
+GLS_TOP_XSTART_u_frontend := fe.valid ta_flag acq_flag events
+GLS_TOP_XSTART_u_loop_acq := est.start est.start_bank est.start_frozen est.sector_frozen est.fit \
+	est.freq_load est.gain_load est.dd_ready est.dd_settled est.same_sector
+GLS_TOP_XSTART_u_timing_loop := phase_code freq est.applied_code
+GLS_TOP_XSTART_u_loop_error := err.update err.hold
+GLS_TOP_XSTART_u_equalizer := eq.valid
+GLS_TOP_XSTART_u_fdts := dec.valid
+GLS_TOP_XSTART_u_format := acq.preamble acq.sync acq.sector_end frame.valid mgr.alloc_req \
+	mgr.rec_valid release_bank_valid
+GLS_TOP_XSTART_u_read_output := rd.tvalid status.valid desc.ready desc.free_valid
+GLS_TOP_XSTART_u_sector_manager := fmt.alloc_ack fmt.alloc_ok replay.valid job.req_valid \
+	job.stop job.stop_slots desc.valid retain.retained retain.busy retain.refused status_lost
+GLS_TOP_XSTART_u_decoder := job.req_ready job.done_valid llr_rd.en hd.valid ext.valid
+GLS_TOP_XSTART_u_detector := live.ready replay.ready live_llr.valid replay_llr.valid
+# Optimization of the C++ of the chip build. -O0 compiles a large netlist in less time, and the
+# two runs then take longer.
+GLS_TOP_OPT ?= -O1
 GLS_TOP_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -MAKEFLAGS OPT_FAST=-O1 \
-	-MAKEFLAGS OPT_GLOBAL=-O1
+	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -MAKEFLAGS OPT_FAST=$(GLS_TOP_OPT) \
+	-MAKEFLAGS OPT_GLOBAL=$(GLS_TOP_OPT)
 
 .PHONY: gls-top
 
-# Stitch the unit netlists under the RTL top, check that reset alone clears one unit netlist in
-# Icarus, build the chip testbench on the netlists, and run the back-to-back write bench and one
-# sector written and read back
+# Stitch the unit netlists under the RTL top, check that reset alone clears every unit of
+# GLS_TOP_XSTART_UNITS in Icarus, build the chip testbench on the netlists, and run the
+# back-to-back write bench and one sector written and read back. The stubbed parts of a group
+# (GROUP_<group>_PARTS) are replaced by their RTL modules with the parameters of the build.
 gls-top:
 	@test -f $(GLS_TOP_NETLIST) || { echo "gls-top: FAILED, no netlist $(GLS_TOP_NETLIST)," \
 		"run make synth-units BLOCK=$(GLS_TOP_BUILD) GROUPS=$(GLS_TOP_GROUP) first"; exit 1; }
 	rm -rf $(GLS_TOP_WORK)
 	python3 $(ROOT)/syn/gls/stitch_units.py --netlist $(GLS_TOP_NETLIST) --top $(GLS_TOP_BUILD) \
-		--units $(GLS_TOP_UNITS) --files $(GLS_TOP_TEST)/files.f --out $(GLS_TOP_WORK)
-	@echo "gls-top: reset check of $(GLS_TOP_XSTART_UNIT) from unknown state in Icarus"
-	module=$$(awk '$$1 == "$(GLS_TOP_XSTART_UNIT)" {print $$2}' $(GLS_TOP_WORK)/modules.txt); \
-	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $(GLS_TOP_WORK)/units.v --module "$$module" \
-		--check $(GLS_TOP_XSTART_OUTPUTS) --out $(GLS_TOP_WORK)/xstart_tb.v
+		--units $(GLS_TOP_UNITS) --files $(GLS_TOP_TEST)/files.f --out $(GLS_TOP_WORK) \
+		$(if $(GROUP_$(GLS_TOP_GROUP)_PARTS),--rtl-parts $(GROUP_$(GLS_TOP_GROUP)_PARTS) \
+		--part-params $($(GLS_TOP_BUILD)_ENGINE_PARAMS))
+	@echo "gls-top: reset check of $(GLS_TOP_XSTART_UNITS) from unknown state in Icarus"
+	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $(GLS_TOP_WORK)/units.v \
+		--modules $(GLS_TOP_WORK)/modules.txt --out $(GLS_TOP_WORK)/xstart_tb.v \
+		$(foreach unit,$(GLS_TOP_XSTART_UNITS),--unit $(unit) $(GLS_TOP_XSTART_$(unit)))
 	iverilog -g2012 -gno-specify -o $(GLS_TOP_WORK)/xstart.vvp $(GLS_TOP_WORK)/xstart_tb.v \
 		$(GLS_TOP_WORK)/units.v $(GLS_CELLS) $(wildcard $(ROOT)/rtl/ram/sim/*.sv)
 	vvp -n $(GLS_TOP_WORK)/xstart.vvp | tee $(GLS_TOP_WORK)/xstart.log
 	@echo "gls-top: building the chip testbench with $(GLS_TOP_UNITS) from the netlist"
-	(cd $(ROOT) && verilator $(GLS_TOP_FLAGS) --Mdir $(GLS_TOP_WORK)/obj -o sim \
+	(cd $(ROOT) && /usr/bin/time -f "gls-top: build took %e s, largest process %M KiB" \
+		verilator $(GLS_TOP_FLAGS) --Mdir $(GLS_TOP_WORK)/obj -o sim \
 		-f $(GLS_TOP_WORK)/files.f $(GLS_UNIT_CELLS)) > $(GLS_TOP_WORK)/build.log 2>&1 || \
 		{ echo "gls-top: FAILED to build"; tail -20 $(GLS_TOP_WORK)/build.log; exit 1; }
+	@grep '^gls-top: build took' $(GLS_TOP_WORK)/build.log
 	@failed=0; if grep -q '^GLS PASSED' $(GLS_TOP_WORK)/xstart.log; then \
 	  echo "gls-top: reset check passed"; else echo "gls-top: reset check FAILED"; failed=1; fi; \
 	for run in write read; do \
 	  case $$run in write) args="$(GLS_TOP_RUN_write)";; read) args="$(GLS_TOP_RUN_read)";; esac; \
-	  echo "gls-top: $$run run ($$args), seed $(GLS_TOP_SEED)"; \
+	  echo "gls-top: $$run run ($$args), seed $(GLS_TOP_SEED)"; start=$$(date +%s); \
 	  (cd $(ROOT) && $(GLS_TOP_WORK)/obj/sim +verilator+seed+$(GLS_TOP_SEED) +verilator+rand+reset+2 \
 	    +seed=$(GLS_TOP_SEED) $$args) > $(GLS_TOP_WORK)/$$run.log 2>&1; code=$$?; \
 	  if [ $$code = 0 ] && grep -q 'TEST PASSED' $(GLS_TOP_WORK)/$$run.log && \
-	     ! grep -q 'TEST FAILED' $(GLS_TOP_WORK)/$$run.log; then echo "gls-top: $$run run passed"; \
+	     ! grep -q 'TEST FAILED' $(GLS_TOP_WORK)/$$run.log; then \
+	    echo "gls-top: $$run run passed in $$(( $$(date +%s) - start )) s"; \
 	  else echo "gls-top: $$run run FAILED"; tail -20 $(GLS_TOP_WORK)/$$run.log; failed=1; fi; \
 	done; test $$failed = 0
 
-# Check the top-level run itself without a synthesis run. The unit GLS_TOP_XSTART_UNIT is only
+# Check the top-level run itself without a synthesis run. The unit GLS_TOP_ELAB_UNIT is only
 # elaborated and lowered to processes, with the module names and flattened ports that synthesis
 # gives it, and gls-top runs on that netlist.
 GLS_ELAB_WORK = $(GLS_WORK)/elab-$(GLS_TOP_BUILD)
+GLS_TOP_ELAB_UNIT ?= u_write_path
 
 .PHONY: gls-top-elab
 
 gls-top-elab:
 	mkdir -p $(GLS_ELAB_WORK)
-	@echo "gls-top-elab: elaborating $(GLS_TOP_XSTART_UNIT) of $(GLS_TOP_BUILD)"
-	ulimit -v 2000000; BUILD=$(GLS_TOP_BUILD) UNIT=$(GLS_TOP_XSTART_UNIT) \
+	@echo "gls-top-elab: elaborating $(GLS_TOP_ELAB_UNIT) of $(GLS_TOP_BUILD)"
+	ulimit -v 2000000; BUILD=$(GLS_TOP_BUILD) UNIT=$(GLS_TOP_ELAB_UNIT) \
 		MACROS="$(ALL_MACROS)" PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 		SOURCES="$(shell python3 $(ROOT)/syn/flist.py $($(GLS_TOP_BUILD)_FLIST))" \
 		OUTPUT=$(GLS_ELAB_WORK)/units.v yosys -q -m slang -c $(ROOT)/syn/gls/elab_unit.tcl \
 		> $(GLS_ELAB_WORK)/yosys.log 2>&1 || { echo "gls-top-elab: FAILED"; \
 		tail -5 $(GLS_ELAB_WORK)/yosys.log; exit 1; }
-	$(MAKE) --no-print-directory gls-top GLS_TOP_UNITS=$(GLS_TOP_XSTART_UNIT) \
+	$(MAKE) --no-print-directory gls-top GLS_TOP_UNITS=$(GLS_TOP_ELAB_UNIT) \
 		GLS_TOP_NETLIST=$(GLS_ELAB_WORK)/units.v GLS_TOP_WORK=$(GLS_ELAB_WORK)/top

@@ -99,6 +99,40 @@ def reachable(modules, roots):
     return found
 
 
+def rtl_parts(modules, kept, args):
+    """Adapters that place the RTL module of every stubbed part under the stub's name."""
+    if not args.rtl_parts:
+        return {}
+    params = args.part_params or []
+    if len(params) % 2:
+        sys.exit("stitch: --part-params takes names and values in pairs")
+    overrides = ", ".join(f".{name}({value})" for name, value in zip(params[::2], params[1::2]))
+    parts = {}
+    for part in args.rtl_parts:
+        levels = [re.escape(level) + r"(?:\[\d+\])?" for level in part.split(".")]
+        pattern = re.compile(r"^(\w+)\$" + re.escape(args.top) + r"\.u_core\..*\."
+                             + r"\.".join(levels) + r"$")
+        for name in kept:
+            match = pattern.match(name)
+            if not match:
+                continue
+            ports = modules[name][1]
+            if any("." in port for port in ports):
+                sys.exit(f"stitch: stub {name} has interface ports, which are not supported")
+            declared = port_declarations(modules[name][0])
+            lines = [f"  {declared[port][0]} [{declared[port][1] - 1}:0] {port};" for port in ports]
+            connections = ",\n".join(f"      .{port}({port})" for port in ports)
+            parameters = f" #({overrides})" if overrides else ""
+            parts[name] = (f"module \\{name} ({', '.join(ports)});\n" + "\n".join(lines)
+                           + f"\n\n  {match.group(1)}{parameters} u_rtl (\n{connections}\n  );\n\n"
+                           "endmodule\n")
+            print(f"stitch: stub {name} replaced by RTL {match.group(1)}{parameters}")
+    if not parts:
+        sys.exit(f"stitch: no netlist module of {' '.join(args.rtl_parts)} below the units, "
+                 "so the stubs were merged into their unit")
+    return parts
+
+
 def stitch_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -154,8 +188,14 @@ def stitch_top(args):
         print(f"stitch: {unit} is {rtl}, netlist module {name} with {len(ports)} ports, "
               f"replaces {path.relative_to(ROOT)}")
 
-    # Write the unit modules with every module they instantiate, and leave the synthesized top out
+    # Put the RTL module back in place of each stubbed part, under the stub's name
     kept = reachable(modules, roots)
+    parts = rtl_parts(modules, kept, args)
+    for name, part in parts.items():
+        adapters.append(part)
+    kept = [name for name in kept if name not in parts]
+
+    # Write the unit modules with every module they instantiate, and leave the synthesized top out
     with open(out / "units.v", "w") as handle:
         for name in kept:
             handle.write(modules[name][0] + "\n\n")
@@ -303,6 +343,10 @@ def main():
     parser.add_argument("--netlist")
     parser.add_argument("--top", help="top module of the synthesized build")
     parser.add_argument("--units", nargs="+", help="instance names below u_core")
+    parser.add_argument("--rtl-parts", nargs="*", help="instance paths below a unit, such as "
+                        "g_engine.u_engine, whose stubs are replaced by their RTL modules")
+    parser.add_argument("--part-params", nargs="*", help="parameter names and values of the "
+                        "RTL parts, in pairs")
     parser.add_argument("--piece", help="file list of a layout piece, whose netlist takes the "
                         "place of the one RTL unit in its wrapper")
     parser.add_argument("--files", required=True, help="file list of the test, from the tree")
