@@ -101,6 +101,10 @@ foreach part $parts {
     if {[regexp "\\.u_core\\.(g_\\w+\\.)?(u_\\w+)\\.(.*\\.)?$pattern\$" $module -> - unit]
         && [lsearch -exact $::env(UNIT_STUBS) $unit] < 0} {
       stub_module $module $::env(OBJECTS_DIR)/stub_${unit}_part$count.v
+
+      # Keep the stub a module of its own, below the keep size, so that a gate-level run can
+      # put the RTL part back in its place
+      setattr -mod -set keep_hierarchy 1 =[string map {[ ? ] ?} $module]
       incr count
     }
   }
