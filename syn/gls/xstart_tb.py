@@ -125,7 +125,7 @@ def main():
               "    else $display(\"GLS FAILED\");",
               "    $finish;", "  end", "", "endmodule", ""]
     pathlib.Path(args.out).write_text("\n".join(lines))
-    print(f"xstart: {len(units)} units in {args.out}")
+    print(f"xstart: {len(units)} unit(s) in {args.out}")
 
 
 if __name__ == "__main__":
