@@ -343,18 +343,22 @@ gls-unit-%:
 	  done; \
 	done
 
-# Top-level runs on unit netlists. The units of GLS_TOP_UNITS are taken from the netlist of one
-# synth-units group and placed under the RTL top of the 4-lane chip testbench, and every other
-# unit stays RTL. The register block cannot be taken, because the read testbench reads its zone
-# bank by hierarchical name.
+# Top-level runs on unit netlists. Each unit of GLS_TOP_UNITS is taken from the netlist of the
+# first synth-units group of GLS_TOP_GROUP that synthesizes it, or from GLS_TOP_NETLIST if that
+# is given, and placed under the RTL top of the 4-lane chip testbench. Every other unit stays
+# RTL. The register block cannot be taken, because the read testbench reads its zone bank by
+# hierarchical name.
 GLS_TOP_BUILD ?= crz_rdc4
 GLS_TOP_GROUP ?= misc
 GLS_TOP_UNITS ?= u_write_path
 GLS_TOP_TEST := dv/top/wr_back_to_back_4
 GLS_TOP_SEED ?= 1
-GLS_TOP_WORK = $(GLS_WORK)/top-$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)
-GLS_TOP_NETLIST = \
-	$(WORK)/$(GLS_TOP_BUILD)-$(GLS_TOP_GROUP)/results/asap7/$(GLS_TOP_BUILD)/base/1_2_yosys.v
+GLS_TOP_WORK = $(GLS_WORK)/top-$(GLS_TOP_BUILD)-$(subst $(eval) ,-,$(strip $(GLS_TOP_GROUP)))
+GLS_TOP_NETLIST ?=
+unit_group = $(firstword $(foreach group,$(GLS_TOP_GROUP),$(if $(filter $(1),$(GROUP_$(group))),$(group))))
+unit_netlist = $(or $(GLS_TOP_NETLIST),$(if $(call unit_group,$(1)),$(WORK)/$(GLS_TOP_BUILD)-$(call \
+	unit_group,$(1))/results/asap7/$(GLS_TOP_BUILD)/base/1_2_yosys.v,none))
+GLS_TOP_PARTS = $(sort $(foreach group,$(GLS_TOP_GROUP),$(GROUP_$(group)_PARTS)))
 GLS_TOP_RUN_write := +bench=wr_back_to_back
 GLS_TOP_RUN_read := +scenario=back_to_back +sectors=1
 GLS_TOP_XSTART_UNITS ?= $(GLS_TOP_UNITS)
@@ -391,12 +395,14 @@ GLS_TOP_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial u
 # back-to-back write bench and one sector written and read back. The stubbed parts of a group
 # (GROUP_<group>_PARTS) are replaced by their RTL modules with the parameters of the build.
 gls-top:
-	@test -f $(GLS_TOP_NETLIST) || { echo "gls-top: FAILED, no netlist $(GLS_TOP_NETLIST)," \
-		"run make synth-units BLOCK=$(GLS_TOP_BUILD) GROUPS=$(GLS_TOP_GROUP) first"; exit 1; }
+	@$(foreach unit,$(GLS_TOP_UNITS),test -f $(call unit_netlist,$(unit)) || { echo "gls-top:" \
+		"FAILED, no netlist for $(unit) ($(call unit_netlist,$(unit))), run make synth-units" \
+		"BLOCK=$(GLS_TOP_BUILD) GROUPS=<group> first"; exit 1; };)
 	rm -rf $(GLS_TOP_WORK)
-	python3 $(ROOT)/syn/gls/stitch_units.py --netlist $(GLS_TOP_NETLIST) --top $(GLS_TOP_BUILD) \
-		--units $(GLS_TOP_UNITS) --files $(GLS_TOP_TEST)/files.f --out $(GLS_TOP_WORK) \
-		$(if $(GROUP_$(GLS_TOP_GROUP)_PARTS),--rtl-parts $(GROUP_$(GLS_TOP_GROUP)_PARTS) \
+	python3 $(ROOT)/syn/gls/stitch_units.py --top $(GLS_TOP_BUILD) \
+		--units $(foreach unit,$(GLS_TOP_UNITS),$(unit)=$(call unit_netlist,$(unit))) \
+		--files $(GLS_TOP_TEST)/files.f --out $(GLS_TOP_WORK) \
+		$(if $(GLS_TOP_PARTS),--rtl-parts $(GLS_TOP_PARTS) \
 		--part-params $($(GLS_TOP_BUILD)_ENGINE_PARAMS))
 	@echo "gls-top: reset check of $(GLS_TOP_XSTART_UNITS) from unknown state in Icarus"
 	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $(GLS_TOP_WORK)/units.v \

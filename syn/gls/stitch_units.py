@@ -136,8 +136,19 @@ def rtl_parts(modules, kept, args):
 def stitch_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    modules = netlist_modules(pathlib.Path(args.netlist).read_text())
-    print(f"stitch: {len(modules)} modules in {args.netlist}")
+
+    # Read the netlist of each unit, given as unit=netlist or by --netlist
+    netlists = {}
+    unit_netlist = {}
+    for entry in args.units:
+        unit, _, path = entry.partition("=")
+        path = path or args.netlist
+        if not path:
+            sys.exit(f"stitch: no netlist for {unit}")
+        if path not in netlists:
+            netlists[path] = netlist_modules(pathlib.Path(path).read_text())
+            print(f"stitch: {len(netlists[path])} modules in {path}")
+        unit_netlist[unit] = path
 
     entries = []
     expand_list(args.files, entries, set())
@@ -145,13 +156,15 @@ def stitch_top(args):
 
     # Find the netlist module of each unit, named by the front end after its instance path
     adapters = []
-    roots = []
     found = []
     dropped = set()
-    for unit in args.units:
+    kept = []
+    modules = {}
+    for unit, path in unit_netlist.items():
+        netlist = netlists[path]
         pattern = re.compile(r"^(\w+)\$" + re.escape(args.top) + r"\.u_core\.(?:g_\w+\.)?"
                              + re.escape(unit) + r"$")
-        names = [name for name in modules if pattern.match(name)]
+        names = [name for name in netlist if pattern.match(name)]
         if len(names) != 1:
             sys.exit(f"stitch: {unit} has {len(names)} netlist modules, expected one")
         name = names[0]
@@ -163,6 +176,15 @@ def stitch_top(args):
         for source in sources:
             if re.search(r"\bbind\s+" + re.escape(rtl) + r"\b", source.read_text()):
                 dropped.add(source)
+
+        # Take the unit's modules from its netlist. Their names hold the instance path, so the
+        # modules of units from different netlists never clash.
+        for module in reachable(netlist, [name]):
+            if module in modules and modules[module][0] != netlist[module][0]:
+                sys.exit(f"stitch: {module} differs between the netlists")
+            if module not in modules:
+                modules[module] = netlist[module]
+                kept.append(module)
 
         # Connect every netlist port to the RTL port or interface signal of the same name. The
         # front end flattens an unpacked array into one vector with element 0 at the top, which
@@ -183,13 +205,11 @@ def stitch_top(args):
                 connections.append(f"      .\\{port} ({bits})")
         adapters.append(f"{header}\n\n" + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n"
                         + ",\n".join(connections) + "\n  );\n\nendmodule\n")
-        roots.append(name)
         found.append(f"{unit} {name}")
         print(f"stitch: {unit} is {rtl}, netlist module {name} with {len(ports)} ports, "
               f"replaces {path.relative_to(ROOT)}")
 
     # Put the RTL module back in place of each stubbed part, under the stub's name
-    kept = reachable(modules, roots)
     parts = rtl_parts(modules, kept, args)
     for name, part in parts.items():
         adapters.append(part)
@@ -342,7 +362,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist")
     parser.add_argument("--top", help="top module of the synthesized build")
-    parser.add_argument("--units", nargs="+", help="instance names below u_core")
+    parser.add_argument("--units", nargs="+", help="instance names below u_core, each "
+                        "optionally followed by = and its netlist")
     parser.add_argument("--rtl-parts", nargs="*", help="instance paths below a unit, such as "
                         "g_engine.u_engine, whose stubs are replaced by their RTL modules")
     parser.add_argument("--part-params", nargs="*", help="parameter names and values of the "
@@ -354,10 +375,10 @@ def main():
     args = parser.parse_args()
     if args.piece:
         stitch_piece(args)
-    elif args.netlist and args.top and args.units:
+    elif args.top and args.units:
         stitch_top(args)
     else:
-        parser.error("give --piece, or --netlist, --top and --units")
+        parser.error("give --piece, or --top and --units")
 
 
 if __name__ == "__main__":
