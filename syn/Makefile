@@ -393,7 +393,8 @@ GLS_TOP_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial u
 # Stitch the unit netlists under the RTL top, check that reset alone clears every unit of
 # GLS_TOP_XSTART_UNITS in Icarus, build the chip testbench on the netlists, and run the
 # back-to-back write bench and one sector written and read back. The stubbed parts of a group
-# (GROUP_<group>_PARTS) are replaced by their RTL modules with the parameters of the build.
+# (GROUP_<group>_PARTS) are replaced by their RTL modules with the parameters of the build in the
+# chip runs, and stay stubs in the reset check, which then checks the logic around them only.
 gls-top:
 	@$(foreach unit,$(GLS_TOP_UNITS),test -f $(call unit_netlist,$(unit)) || { echo "gls-top:" \
 		"FAILED, no netlist for $(unit) ($(call unit_netlist,$(unit))), run make synth-units" \
@@ -409,7 +410,8 @@ gls-top:
 		--modules $(GLS_TOP_WORK)/modules.txt --out $(GLS_TOP_WORK)/xstart_tb.v \
 		$(foreach unit,$(GLS_TOP_XSTART_UNITS),--unit $(unit) $(GLS_TOP_XSTART_$(unit)))
 	iverilog -g2012 -gno-specify -o $(GLS_TOP_WORK)/xstart.vvp $(GLS_TOP_WORK)/xstart_tb.v \
-		$(GLS_TOP_WORK)/units.v $(GLS_CELLS) $(wildcard $(ROOT)/rtl/ram/sim/*.sv)
+		$(GLS_TOP_WORK)/units.v $(GLS_TOP_WORK)/stubs.v $(GLS_CELLS) \
+		$(wildcard $(ROOT)/rtl/ram/sim/*.sv)
 	vvp -n $(GLS_TOP_WORK)/xstart.vvp | tee $(GLS_TOP_WORK)/xstart.log
 	@echo "gls-top: building the chip testbench with $(GLS_TOP_UNITS) from the netlist"
 	(cd $(ROOT) && /usr/bin/time -f "gls-top: build took %e s, largest process %M KiB" \

@@ -222,6 +222,12 @@ def stitch_top(args):
     (out / "adapters.sv").write_text("// Unit netlists behind their RTL ports\n\n"
                                      + "\n".join(adapters))
     (out / "modules.txt").write_text("\n".join(found) + "\n")
+
+    # Keep the synthesized stubs of the parts for the reset check, because Icarus cannot read
+    # the RTL parts
+    with open(out / "stubs.v", "w") as handle:
+        for name in parts:
+            handle.write(modules[name][0] + "\n\n")
     print(f"stitch: {len(kept)} netlist modules kept")
 
     # Write the test's file list without the replaced sources
