@@ -393,24 +393,28 @@ GLS_TOP_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial u
 # Stitch the unit netlists under the RTL top, check that reset alone clears every unit of
 # GLS_TOP_XSTART_UNITS in Icarus, build the chip testbench on the netlists, and run the
 # back-to-back write bench and one sector written and read back. The stubbed parts of a group
-# (GROUP_<group>_PARTS) are replaced by their RTL modules with the parameters of the build in the
-# chip runs, and stay stubs in the reset check, which then checks the logic around them only.
+# (GROUP_<group>_PARTS) are replaced by their RTL modules with the parameters of the build. Icarus
+# cannot read those, so the reset check takes each part elaborated by Yosys instead.
 gls-top:
 	@$(foreach unit,$(GLS_TOP_UNITS),test -f $(call unit_netlist,$(unit)) || { echo "gls-top:" \
 		"FAILED, no netlist for $(unit) ($(call unit_netlist,$(unit))), run make synth-units" \
 		"BLOCK=$(GLS_TOP_BUILD) GROUPS=<group> first"; exit 1; };)
 	rm -rf $(GLS_TOP_WORK)
+	mkdir -p $(GLS_TOP_WORK)
+	$(foreach part,$(GLS_TOP_PARTS),$(call gls_elab,*$(subst .,*,$(part)),$(GLS_TOP_WORK)/part-$(part).v) \
+		|| { echo "gls-top: FAILED to elaborate $(part)"; exit 1; };)
 	python3 $(ROOT)/syn/gls/stitch_units.py --top $(GLS_TOP_BUILD) \
 		--units $(foreach unit,$(GLS_TOP_UNITS),$(unit)=$(call unit_netlist,$(unit))) \
 		--files $(GLS_TOP_TEST)/files.f --out $(GLS_TOP_WORK) \
 		$(if $(GLS_TOP_PARTS),--rtl-parts $(GLS_TOP_PARTS) \
-		--part-params $($(GLS_TOP_BUILD)_ENGINE_PARAMS))
+		--part-params $($(GLS_TOP_BUILD)_ENGINE_PARAMS) \
+		--part-models $(foreach part,$(GLS_TOP_PARTS),$(GLS_TOP_WORK)/part-$(part).v))
 	@echo "gls-top: reset check of $(GLS_TOP_XSTART_UNITS) from unknown state in Icarus"
 	python3 $(ROOT)/syn/gls/xstart_tb.py --netlist $(GLS_TOP_WORK)/units.v \
 		--modules $(GLS_TOP_WORK)/modules.txt --out $(GLS_TOP_WORK)/xstart_tb.v \
 		$(foreach unit,$(GLS_TOP_XSTART_UNITS),--unit $(unit) $(GLS_TOP_XSTART_$(unit)))
 	iverilog -g2012 -gno-specify -o $(GLS_TOP_WORK)/xstart.vvp $(GLS_TOP_WORK)/xstart_tb.v \
-		$(GLS_TOP_WORK)/units.v $(GLS_TOP_WORK)/stubs.v $(GLS_CELLS) \
+		$(GLS_TOP_WORK)/units.v $(GLS_TOP_WORK)/parts.v $(GLS_CELLS) \
 		$(wildcard $(ROOT)/rtl/ram/sim/*.sv)
 	vvp -n $(GLS_TOP_WORK)/xstart.vvp | tee $(GLS_TOP_WORK)/xstart.log
 	@echo "gls-top: building the chip testbench with $(GLS_TOP_UNITS) from the netlist"
@@ -438,16 +442,19 @@ gls-top:
 GLS_ELAB_WORK = $(GLS_WORK)/elab-$(GLS_TOP_BUILD)
 GLS_TOP_ELAB_UNIT ?= u_write_path
 
+# Elaborate the module of a unit or part of GLS_TOP_BUILD, named by a pattern below u_core, into
+# a netlist of processes
+gls_elab = ulimit -v 2000000; BUILD=$(GLS_TOP_BUILD) UNIT='$(1)' MACROS="$(ALL_MACROS)" \
+	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	SOURCES="$(shell python3 $(ROOT)/syn/flist.py $($(GLS_TOP_BUILD)_FLIST))" OUTPUT=$(2) \
+	yosys -q -m slang -c $(ROOT)/syn/gls/elab_unit.tcl > $(2).log 2>&1
+
 .PHONY: gls-top-elab
 
 gls-top-elab:
 	mkdir -p $(GLS_ELAB_WORK)
 	@echo "gls-top-elab: elaborating $(GLS_TOP_ELAB_UNIT) of $(GLS_TOP_BUILD)"
-	ulimit -v 2000000; BUILD=$(GLS_TOP_BUILD) UNIT=$(GLS_TOP_ELAB_UNIT) \
-		MACROS="$(ALL_MACROS)" PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-		SOURCES="$(shell python3 $(ROOT)/syn/flist.py $($(GLS_TOP_BUILD)_FLIST))" \
-		OUTPUT=$(GLS_ELAB_WORK)/units.v yosys -q -m slang -c $(ROOT)/syn/gls/elab_unit.tcl \
-		> $(GLS_ELAB_WORK)/yosys.log 2>&1 || { echo "gls-top-elab: FAILED"; \
-		tail -5 $(GLS_ELAB_WORK)/yosys.log; exit 1; }
+	$(call gls_elab,$(GLS_TOP_ELAB_UNIT),$(GLS_ELAB_WORK)/units.v) || \
+		{ echo "gls-top-elab: FAILED"; tail -5 $(GLS_ELAB_WORK)/units.v.log; exit 1; }
 	$(MAKE) --no-print-directory gls-top GLS_TOP_UNITS=$(GLS_TOP_ELAB_UNIT) \
 		GLS_TOP_NETLIST=$(GLS_ELAB_WORK)/units.v GLS_TOP_WORK=$(GLS_ELAB_WORK)/top

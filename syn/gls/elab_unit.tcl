@@ -21,7 +21,7 @@ if {$module eq ""} {
   exit 1
 }
 puts "elab_unit: $module"
-yosys hierarchy -top [string map {[ ? ] ?} $module]
+yosys hierarchy -top $module
 
 # Lower the processes and the cells that the netlist writer cannot print
 yosys proc

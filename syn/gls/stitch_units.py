@@ -223,11 +223,28 @@ def stitch_top(args):
                                      + "\n".join(adapters))
     (out / "modules.txt").write_text("\n".join(found) + "\n")
 
-    # Keep the synthesized stubs of the parts for the reset check, because Icarus cannot read
-    # the RTL parts
-    with open(out / "stubs.v", "w") as handle:
+    # Write the parts for the reset check from their elaborated models, because Icarus cannot
+    # read the RTL parts. Every stub takes the model of its part under its own name.
+    models = {}
+    for path in args.part_models or []:
+        models.update(netlist_modules(pathlib.Path(path).read_text()))
+    with open(out / "parts.v", "w") as handle:
+        for name in models:
+            handle.write(models[name][0] + "\n\n")
         for name in parts:
-            handle.write(modules[name][0] + "\n\n")
+            if name in models:
+                continue
+            rtl = name.split("$", 1)[0]
+            model = [model for model in models if model.split("$", 1)[0] == rtl
+                     and sorted(models[model][1]) == sorted(modules[name][1])]
+            if not model:
+                sys.exit(f"stitch: no elaborated model with the ports of {name}")
+            declared = port_declarations(modules[name][0])
+            ports = modules[name][1]
+            lines = [f"  {declared[port][0]} [{declared[port][1] - 1}:0] {port};" for port in ports]
+            connections = ",\n".join(f"      .{port}({port})" for port in ports)
+            handle.write(f"module \\{name} ({', '.join(ports)});\n" + "\n".join(lines)
+                         + f"\n\n  \\{model[0]} u_model (\n{connections}\n  );\n\nendmodule\n\n")
     print(f"stitch: {len(kept)} netlist modules kept")
 
     # Write the test's file list without the replaced sources
@@ -374,6 +391,8 @@ def main():
                         "g_engine.u_engine, whose stubs are replaced by their RTL modules")
     parser.add_argument("--part-params", nargs="*", help="parameter names and values of the "
                         "RTL parts, in pairs")
+    parser.add_argument("--part-models", nargs="*", help="elaborated netlists of the RTL parts, "
+                        "which stand in for them in the reset check")
     parser.add_argument("--piece", help="file list of a layout piece, whose netlist takes the "
                         "place of the one RTL unit in its wrapper")
     parser.add_argument("--files", required=True, help="file list of the test, from the tree")
