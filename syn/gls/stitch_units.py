@@ -99,11 +99,56 @@ def reachable(modules, roots):
     return found
 
 
+def rtl_parts(modules, kept, args):
+    """Adapters that place the RTL module of every stubbed part under the stub's name."""
+    if not args.rtl_parts:
+        return {}
+    params = args.part_params or []
+    if len(params) % 2:
+        sys.exit("stitch: --part-params takes names and values in pairs")
+    overrides = ", ".join(f".{name}({value})" for name, value in zip(params[::2], params[1::2]))
+    parts = {}
+    for part in args.rtl_parts:
+        levels = [re.escape(level) + r"(?:\[\d+\])?" for level in part.split(".")]
+        pattern = re.compile(r"^(\w+)\$" + re.escape(args.top) + r"\.u_core\..*\."
+                             + r"\.".join(levels) + r"$")
+        for name in kept:
+            match = pattern.match(name)
+            if not match:
+                continue
+            ports = modules[name][1]
+            if any("." in port for port in ports):
+                sys.exit(f"stitch: stub {name} has interface ports, which are not supported")
+            declared = port_declarations(modules[name][0])
+            lines = [f"  {declared[port][0]} [{declared[port][1] - 1}:0] {port};" for port in ports]
+            connections = ",\n".join(f"      .{port}({port})" for port in ports)
+            parameters = f" #({overrides})" if overrides else ""
+            parts[name] = (f"module \\{name} ({', '.join(ports)});\n" + "\n".join(lines)
+                           + f"\n\n  {match.group(1)}{parameters} u_rtl (\n{connections}\n  );\n\n"
+                           "endmodule\n")
+            print(f"stitch: stub {name} replaced by RTL {match.group(1)}{parameters}")
+    if not parts:
+        sys.exit(f"stitch: no netlist module of {' '.join(args.rtl_parts)} below the units, "
+                 "so the stubs were merged into their unit")
+    return parts
+
+
 def stitch_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    modules = netlist_modules(pathlib.Path(args.netlist).read_text())
-    print(f"stitch: {len(modules)} modules in {args.netlist}")
+
+    # Read the netlist of each unit, given as unit=netlist or by --netlist
+    netlists = {}
+    unit_netlist = {}
+    for entry in args.units:
+        unit, _, path = entry.partition("=")
+        path = path or args.netlist
+        if not path:
+            sys.exit(f"stitch: no netlist for {unit}")
+        if path not in netlists:
+            netlists[path] = netlist_modules(pathlib.Path(path).read_text())
+            print(f"stitch: {len(netlists[path])} modules in {path}")
+        unit_netlist[unit] = path
 
     entries = []
     expand_list(args.files, entries, set())
@@ -111,13 +156,15 @@ def stitch_top(args):
 
     # Find the netlist module of each unit, named by the front end after its instance path
     adapters = []
-    roots = []
     found = []
     dropped = set()
-    for unit in args.units:
+    kept = []
+    modules = {}
+    for unit, path in unit_netlist.items():
+        netlist = netlists[path]
         pattern = re.compile(r"^(\w+)\$" + re.escape(args.top) + r"\.u_core\.(?:g_\w+\.)?"
                              + re.escape(unit) + r"$")
-        names = [name for name in modules if pattern.match(name)]
+        names = [name for name in netlist if pattern.match(name)]
         if len(names) != 1:
             sys.exit(f"stitch: {unit} has {len(names)} netlist modules, expected one")
         name = names[0]
@@ -129,6 +176,15 @@ def stitch_top(args):
         for source in sources:
             if re.search(r"\bbind\s+" + re.escape(rtl) + r"\b", source.read_text()):
                 dropped.add(source)
+
+        # Take the unit's modules from its netlist. Their names hold the instance path, so the
+        # modules of units from different netlists never clash.
+        for module in reachable(netlist, [name]):
+            if module in modules and modules[module][0] != netlist[module][0]:
+                sys.exit(f"stitch: {module} differs between the netlists")
+            if module not in modules:
+                modules[module] = netlist[module]
+                kept.append(module)
 
         # Connect every netlist port to the RTL port or interface signal of the same name. The
         # front end flattens an unpacked array into one vector with element 0 at the top, which
@@ -149,19 +205,46 @@ def stitch_top(args):
                 connections.append(f"      .\\{port} ({bits})")
         adapters.append(f"{header}\n\n" + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n"
                         + ",\n".join(connections) + "\n  );\n\nendmodule\n")
-        roots.append(name)
         found.append(f"{unit} {name}")
         print(f"stitch: {unit} is {rtl}, netlist module {name} with {len(ports)} ports, "
               f"replaces {path.relative_to(ROOT)}")
 
+    # Put the RTL module back in place of each stubbed part, under the stub's name
+    parts = rtl_parts(modules, kept, args)
+    for name, part in parts.items():
+        adapters.append(part)
+    kept = [name for name in kept if name not in parts]
+
     # Write the unit modules with every module they instantiate, and leave the synthesized top out
-    kept = reachable(modules, roots)
     with open(out / "units.v", "w") as handle:
         for name in kept:
             handle.write(modules[name][0] + "\n\n")
     (out / "adapters.sv").write_text("// Unit netlists behind their RTL ports\n\n"
                                      + "\n".join(adapters))
     (out / "modules.txt").write_text("\n".join(found) + "\n")
+
+    # Write the parts for the reset check from their elaborated models, because Icarus cannot
+    # read the RTL parts. Every stub takes the model of its part under its own name.
+    models = {}
+    for path in args.part_models or []:
+        models.update(netlist_modules(pathlib.Path(path).read_text()))
+    with open(out / "parts.v", "w") as handle:
+        for name in models:
+            handle.write(models[name][0] + "\n\n")
+        for name in parts:
+            if name in models:
+                continue
+            rtl = name.split("$", 1)[0]
+            model = [model for model in models if model.split("$", 1)[0] == rtl
+                     and sorted(models[model][1]) == sorted(modules[name][1])]
+            if not model:
+                sys.exit(f"stitch: no elaborated model with the ports of {name}")
+            declared = port_declarations(modules[name][0])
+            ports = modules[name][1]
+            lines = [f"  {declared[port][0]} [{declared[port][1] - 1}:0] {port};" for port in ports]
+            connections = ",\n".join(f"      .{port}({port})" for port in ports)
+            handle.write(f"module \\{name} ({', '.join(ports)});\n" + "\n".join(lines)
+                         + f"\n\n  \\{model[0]} u_model (\n{connections}\n  );\n\nendmodule\n\n")
     print(f"stitch: {len(kept)} netlist modules kept")
 
     # Write the test's file list without the replaced sources
@@ -358,7 +441,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist")
     parser.add_argument("--top", help="top module of the synthesized build")
-    parser.add_argument("--units", nargs="+", help="instance names below u_core")
+    parser.add_argument("--units", nargs="+", help="instance names below u_core, each "
+                        "optionally followed by = and its netlist")
+    parser.add_argument("--rtl-parts", nargs="*", help="instance paths below a unit, such as "
+                        "g_engine.u_engine, whose stubs are replaced by their RTL modules")
+    parser.add_argument("--part-params", nargs="*", help="parameter names and values of the "
+                        "RTL parts, in pairs")
+    parser.add_argument("--part-models", nargs="*", help="elaborated netlists of the RTL parts, "
+                        "which stand in for them in the reset check")
     parser.add_argument("--piece", help="file list of a layout piece, whose netlist takes the "
                         "place of the one RTL unit in its wrapper")
     parser.add_argument("--module", help="RTL module inside a piece whose netlist copy takes "
@@ -370,10 +460,10 @@ def main():
         stitch_module(args)
     elif args.piece:
         stitch_piece(args)
-    elif args.netlist and args.top and args.units:
+    elif args.top and args.units:
         stitch_top(args)
     else:
-        parser.error("give --piece, --netlist and --module, or --netlist, --top and --units")
+        parser.error("give --piece, --netlist and --module, or --top and --units")
 
 
 if __name__ == "__main__":
