@@ -73,13 +73,38 @@ the skew within the tree and not for its whole insertion delay.
 
 A piece whose port paths cross a unit boundary combinationally in the chip gets its own budgets
 in ``_PORT_BUDGETS``, a list of port pattern, direction (``in`` or ``out``) and the far side's
-share of the period. The share is split by the logic that each side holds in the group synthesis
-(:doc:`results`), and ``syn/config.mk`` gives the reason beside each list. No piece has such a
-list yet.
+share of the period. ``syn/config.mk`` gives the reason beside each list. These are the
+exceptions to the 30 % budget:
 
-No result on this page has been measured under these constraints yet. The layout results below
-were measured with the earlier constraints, which timed the ports against the ideal ``clk`` with
-the same 30 % and 5 % budgets and no clock-tree latency. Before clock-tree synthesis the two
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Ports
+     - Far side's share
+     - Reason
+   * - ``crz_loop_acq_syn``, ``crz_loop_acq_gain_syn``
+     - ``est_gain_value`` (``gain_value`` in the gain piece), out
+     - 24 %
+     - The estimator's gain value reaches the gain loop's accumulator in the same clock. The
+       period is split by the logic on each side in the piece syntheses, 510 ps in the estimator
+       against 159 ps in the gain loop, so the estimator takes 76 %.
+   * - ``crz_gain_loop_syn``
+     - ``est_gain_value``, in
+     - 76 %
+     - The other side of the same path.
+   * - ``crz_loop_acq_reference_syn``, ``crz_loop_acq_fit_syn``
+     - every input that a register drives directly in the chip (for example ``next_data``,
+       ``first_index``, ``sector_frequency``), in
+     - 10 %
+     - The far side holds no logic, so the input arrives after the clock-to-output delay with
+       room for the wire between pieces.
+
+The group synthesis of the loops was not run for the split of ``est_gain_value``.
+
+No layout result on this page has been measured under these constraints yet. The earlier layout
+results were measured with constraints that timed the ports against the ideal ``clk`` with the
+same 30 % and 5 % budgets and no clock-tree latency. Before clock-tree synthesis the two
 constraint sets time the ports alike, so the synthesis figures hold under both.
 
 Sign-off check
@@ -113,150 +138,303 @@ corner, and the wall time and peak memory of the flow steps.
 Pieces
 ------
 
-The table lists every piece with its contents, what it leaves out, its synthesis and its layout
-result. Synthesis cells are the mapped standard cells of ``1_2_yosys.v`` without macros, and the
-slack is the worst setup slack at WC before placement (``make -C syn synth-<piece>``). The layout
-columns give the result of ``make pnr-<piece>``. Every figure was measured on the commit named,
-and the RTL of the piece has not changed since unless the row says so. A row is added for each new
-piece.
+The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its contents, what it
+leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
+``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
+both from ``make -C syn synth-<piece>``. The Layout column gives the result of
+``make pnr-<piece>`` under the present constraints, and reads "see Layout results" once a piece
+has one. A piece of ``SYNTH_PIECES`` is not laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 20 16 12 12 16 10
+   :widths: 16 24 20 12 16 12
 
    * - Piece
      - Contents
      - Left out or reduced
      - Cells after synthesis
      - WC slack before placement
-     - Layout (earlier constraints)
-     - Measured at
+     - Layout
    * - ``crz_mod_encoder``
      - modulation encoder
      - nothing
      - 2,373
      - not printed
-     - passed (earlier check)
-     - dfb558f, 15006c0
+     - not run under the present constraints
    * - ``crz_mod_decoder``
      - modulation decoder
      - nothing
      - 2,269
      - not printed
-     - passed (earlier check)
-     - ebbe661, 15006c0
+     - not run under the present constraints
    * - ``crz_control_syn``
      - register block with its zone table (four ``fakeram7_256x32``) and statistics
      - nothing, the block has no lane parameter
      - not printed
      - not printed
-     - passed
-     - 0a39db7
+     - not run under the present constraints
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 8
-     - nothing at 8 lanes
+     - nothing at 8 lanes. The 4-lane detector differs only in replication and has no piece
      - not printed
      - not printed
-     - passed
-     - 2283bd0
+     - not run under the present constraints
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
      - not printed
      - not printed
-     - not run
-     - 
-   * - ``crz_sd_sova_syn`` (``SYNTH_PIECES``)
-     - reliability update of one engine
-     - nothing, it has no lane parameter and no sub-units
-     - 103,566
-     - +399.0 ps, from the port ``in_pm``
-     - not laid out, over 40,000 cells
-     - 1cf3d64
+     - not run under the present constraints
+   * - ``crz_sd_bmu_syn``
+     - branch metrics of one engine with one pattern slice (``SLICES`` 1)
+     - seven of the eight slices
+     - 19,957
+     - +1,140.1 ps
+     - not run under the present constraints
+   * - ``crz_sd_sova_syn``
+     - SOVA of one engine with four state rows (``ROWS`` 4)
+     - 12 of the 16 rows
+     - 26,641
+     - +213.9 ps
+     - not run under the present constraints
+   * - ``crz_sd_window_syn``
+     - one engine without its BMU, ACS and SOVA: window stores, read-out and LLR halves, ``LANES`` 8
+     - nothing
+     - 39,760
+     - +975.4 ps
+     - not run under the present constraints
+   * - ``crz_sd_dispatch_syn``
+     - replay dispatch with the a-priori values and the hold, ``LANES`` 8
+     - the engines
+     - 1,955
+     - +1,154.8 ps
+     - not run under the present constraints
+   * - ``crz_sd_reorder_syn``
+     - replay reorder, ``LANES`` 8
+     - the engines
+     - 1,351
+     - +1,239.6 ps
+     - not run under the present constraints
+   * - ``crz_sd_window4_syn``
+     - window piece of the shared 4-lane detector, ``LANES`` 4
+     - nothing
+     - 40,798
+     - +1,028.9 ps
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+   * - ``crz_sd_dispatch4_syn``
+     - replay dispatch of the shared 4-lane detector
+     - the engines
+     - not synthesized
+     - not synthesized
+     - not laid out (``SYNTH_PIECES``)
+   * - ``crz_sd_reorder4_syn``
+     - replay reorder of the shared 4-lane detector
+     - the engines
+     - not synthesized
+     - not synthesized
+     - not laid out (``SYNTH_PIECES``)
    * - ``crz_mgr_slots_syn``
      - sector manager slot table, ``LANES`` 8
      - the rest of the manager
      - 17,159
      - not printed
-     - failed hold repair in clock-tree synthesis
-     - 9992659
+     - not run under the present constraints
    * - ``crz_mgr_sched_syn``
      - decoder job scheduler, ``LANES`` 8
      - the rest of the manager
      - 1,398
      - not printed
-     - passed
-     - 7db0c28
+     - not run under the present constraints
    * - ``crz_mgr_erase_syn``
      - erase engine
      - the rest of the manager
      - 18,026
      - +1,336 ps
-     - not run
-     - d4b556f
+     - not run under the present constraints
    * - ``crz_mgr_llr_write_syn``
      - one channel LLR writer, ``LANES`` 8
      - the second writer, the same module
      - 26,568
      - +1,065.9 ps, from the port ``llr_first``
-     - not run
-     - acfff75
+     - not run under the present constraints
    * - ``crz_mgr_llr_buffer_syn``
      - channel LLR buffer with one slot (55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``)
      - two of the three slots
      - 24,427
      - -389.7 ps, from the port ``write_parity_slot``
-     - not run
-     - 6973aa7
-   * - ``crz_dec_issue_syn``
-     - LDPC issue logic with one APP slice in every bank of both buffers (64 ``fakeram7_64x28``)
-       and one check-state slice (8 ``fakeregfile_32x46``)
-     - the other slices, the rotators, the check-node and update lanes, the syndrome, the sign
-       RAM, the message buffer, the job pipeline and the output
-     - 21,019
-     - not printed
-     - failed in clock-tree synthesis
-     - 13f95c1
-   * - ``crz_loop_acq_syn`` (``SYNTH_PIECES``)
-     - acquisition estimator, ``LANES`` 8
-     - the loop error unit and both loops
-     - 117,705
-     - -181.1 ps, to the port ``est_gain_value``
-     - not laid out, over 40,000 cells
-     - 73f4379, stale (822c0b4, 85f11e8, b096767)
+     - not run under the present constraints
+   * - ``crz_ldpc_decoder_syn``
+     - whole LDPC decoder at ``Z`` 8 with 33 macros (24 ``fakeram7_64x25``, 3 ``fakeregfile_32x46``,
+       4 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``)
+     - 31 of every 32 lanes, with the rotator rows and macro columns that go with them
+     - 24,851 (3,083 um2, macros 3,786 um2)
+     - +627.4 ps
+     - not run under the present constraints
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
      - 2,383
      - +541.8 ps, from the port ``timing_freeze``
-     - not run
-     - 1cf3d64
+     - not run under the present constraints
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
-     - 566
-     - +1,254.6 ps, from the port ``est_gain_load``
-     - not run
-     - 1cf3d64
+     - 566 (before the per-sector gain code)
+     - +1,254.6 ps, from the port ``est_gain_load`` (before the per-sector gain code)
+     - not run under the present constraints
+   * - ``crz_loop_acq_syn``
+     - whole acquisition estimator, ``LANES`` 8
+     - the loop error unit and both loops
+     - 106,345
+     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+   * - ``crz_loop_acq_window_syn``
+     - estimator window sub-unit, ``LANES`` 8
+     - the rest of the estimator
+     - 11,641
+     - +768.7 ps
+     - not run under the present constraints
+   * - ``crz_loop_acq_reference_syn``
+     - estimator reference sub-unit, ``LANES`` 8
+     - the rest of the estimator
+     - 34,234
+     - +404.4 ps
+     - not run under the present constraints
+   * - ``crz_loop_acq_fit_syn``
+     - estimator fit sub-unit, ``LANES`` 8
+     - the rest of the estimator
+     - 53,854
+     - -15.4 ps, from ``clock_flag`` to ``estimate``
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+   * - ``crz_loop_acq_gain_syn``
+     - estimator gain sub-unit, ``LANES`` 8
+     - the rest of the estimator
+     - 6,018
+     - +804.7 ps
+     - not run under the present constraints
+   * - ``crz_gate_syn``
+     - gate qualification
+     - nothing
+     - 288
+     - +748.3 ps
+     - not run under the present constraints
+   * - ``crz_status_merge_syn``
+     - status merge
+     - nothing
+     - 373
+     - +749.6 ps
+     - not run under the present constraints
+   * - ``crz_loop_error_syn``
+     - loop error unit, ``LANES`` 8
+     - nothing
+     - 11,524 (before the saturation step of the sum stage)
+     - +1,024.0 ps (before the saturation step)
+     - not run under the present constraints
+   * - ``crz_frontend_syn``
+     - front end, ``LANES`` 8
+     - nothing
+     - 19,943
+     - +502.9 ps
+     - not run under the present constraints
+   * - ``crz_frontend_syn_4``
+     - front end, ``LANES`` 4
+     - nothing. Its pipeline is 15 clocks deep against 9, so it differs from the 8-lane piece in
+       more than replication
+     - 12,109
+     - +721.8 ps
+     - not run under the present constraints
+   * - ``crz_read_output_syn``
+     - read output with its FIFO (2 ``fakeram7_256x256``), status judge, two modulation decoders and
+       CRC
+     - nothing
+     - 19,813
+     - +736.8 ps
+     - not run under the present constraints
+   * - ``crz_write_path_syn``
+     - write path, ``LANES`` 8, with 8 ``fakeram7_256x34`` and 6 ``fakeregfile_32x46``
+     - nothing
+     - 30,541
+     - +624.9 ps
+     - not run under the present constraints
+   * - ``crz_format_syn``
+     - format unit, ``LANES`` 8
+     - nothing
+     - 55,606
+     - +713.0 ps
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+   * - ``crz_format_syn_4``
+     - format unit, ``LANES`` 4
+     - nothing
+     - 45,429
+     - +654.3 ps
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+   * - ``crz_equalizer_syn``
+     - FIR and LMS with its projection, ``LANES`` 5
+     - 3 of the 8 lanes
+     - 173,234 (106,400 in the LMS)
+     - +638.0 ps
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells
 
-The sector manager is laid out sub-unit by sub-unit at its full size, because its slot count and
-the lifting size are package constants shared with other units. The LLR buffer with both writers
-synthesized to 107,164 cells and 183 macros, so the buffer is laid out with one slot and one
-writer stands for both. The decoder piece is reduced in the number of macro slices only, and every
-slice has its own registered controls and port choice, so the decoder's worst path before
-placement (issue decision to an APP macro address) is laid out with the product's logic. The SOVA
-and the estimator are mapped with the area script, as in the unit runs.
+The sector manager is laid out sub-unit by sub-unit at its full size, because its slot count is a
+package constant shared with other units. The LLR buffer with both writers synthesized to 107,164
+cells and 183 macros, so the buffer is laid out with one slot and one writer stands for both.
 
-The cores of the FDTS, ACS, slot table, scheduler and erase engine are set by their pins or
-fan-out (``syn/config.mk`` gives the reason in each row): the FDTS and ACS at 25 % utilization and a
-density of 0.45, the slot table at 17 %, and the scheduler and erase engine on square dies of 52
-and 136 um.
+The LDPC decoder is laid out whole at a lifting size of 8 in place of 256 (parameter ``Z``). It
+synthesized to 78,104 cells at ``Z`` 32 and 24,851 at 8. Every stage keeps its width and pipeline
+depth, and only the lanes, the rotator rows and the macro columns shrink, so the piece holds the
+product's logic on every path. Its memories stay macros as in the product, and the 33 macros take
+more area than the cells, so the core is filled to 30 %.
+
+The soft detector is laid out in five kinds of piece. The branch metrics are laid out with one
+of the eight pattern slices of ``crz_sd_bmu_slice`` (``SLICES``), because one slice synthesized to
+17,432 cells and the rest of the BMU to 2,525. The SOVA is laid out with four of its 16 state rows
+of ``crz_sd_sova_row`` (``ROWS``). The window piece is the engine without its BMU, ACS and SOVA,
+and ``crz_sd_engine`` itself only connects the four. The dispatch and reorder pieces hold the
+replay source (``SOURCE`` 1) without the engines. The BMU, ACS and SOVA have no lane parameter, so
+the 4-lane build has window, dispatch and reorder pieces of its own only. The 4-lane window has
+40,798 cells and nothing to reduce in replication, so it is synthesized only.
+
+The acquisition estimator is split into four sub-units below ``crz_loop_acq``, which keeps the
+ports, the clock index, the search state machine and the sector bookkeeping. The window, the
+reference and the gain pieces are in ``PNR_PIECES``. The fit stays in ``SYNTH_PIECES`` until it meets both
+the cell cap and setup, and the whole estimator is synthesized to check the paths between the
+sub-units. Every estimator piece, the SOVA and the equalizer are mapped with the area script, as
+in the unit runs.
+
+The cores of several pieces are set by their pins or fan-out, and ``syn/config.mk`` gives the
+reason in each row. The FDTS and ACS have 25 % utilization and a density of 0.45, the SOVA 30 %,
+the window 35 %, the slot table 17 %, and the decoder, read output and write path 30 %. The
+scheduler and erase engine are placed on square dies of 52 and 136 um, and the gate and status
+merge on dies of 30 um.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-These results were measured under the earlier constraints and will be replaced by runs under the
-present ones. Cells are the placed instances without filler cells, tap cells included.
+Cells are the placed instances without filler cells, tap cells included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC (ps)
+     - Hold WNS, WC and BC (ps)
+     - DRC, unrouted nets
+     - Measured at
+   * - none yet under the present constraints
+     -
+     -
+     -
+     -
+     -
+     -
+
+Measured under the earlier constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These results were measured with the earlier port constraints (Constraints above). They are the
+only layout figures for the register block and the FDTS until those pieces are run again.
 
 .. list-table::
    :header-rows: 1
@@ -309,48 +487,69 @@ The modulation blocks were checked before the unrouted-net count and the total n
 added to the check, so their rows give the router's DRC count and the worst slack of each corner
 only.
 
-Two pieces failed, both in clock-tree synthesis. In ``crz_mgr_slots_syn`` about 2,800 input ports
-feed flops directly, and hold repair stopped at the buffer cap with a worst hold slack of
--143.3 ps after 3,980 buffers. In ``crz_dec_issue_syn`` the input port ``state_wdata`` feeds the
-write data of the check-state macros. Its first run stopped at the buffer cap (-260.2 ps after
-4,905 buffers), and its run without the cap closed hold with 15,817 buffers (13.0 % of the cell
-area), of which detailed placement could not place 138. Under the earlier constraints the minimum
-input delay was taken from an ideal clock, so each such path needed buffers worth the clock-tree
-latency at its capture flop. The present constraints time these ports from the edge of the
-piece's own tree.
+``crz_mgr_slots_syn`` failed under the earlier constraints in clock-tree synthesis. About 2,800
+input ports feed flops directly, and hold repair stopped at the buffer cap with a worst hold slack
+of -143.3 ps after 3,980 buffers. The earlier constraints took the minimum input delay from an
+ideal clock, so each such path needed buffers worth the clock-tree latency at its capture flop.
+The present constraints time these ports from the edge of the piece's own tree.
 
 Gate-level runs
 ---------------
 
-Every piece has a testbench in ``syn/gls`` that Icarus runs at zero delay, because the flow writes
-no SDF. ``make gls`` runs every piece, and ``make gls-<piece>`` one. Each run takes the layout
-netlist ``6_final.v`` when one exists and the synthesis netlist ``1_2_yosys.v`` otherwise, and
-prints which one it took. You can give another netlist with ``GLS_NETLIST=<file>``, and the run
-fails if that file does not exist. The cells are the ASAP7 RVT Verilog models of the flow.
+Every piece runs at zero delay, because the flow writes no SDF. ``make gls`` runs every piece,
+and ``make gls-<piece>`` one. Each run takes the layout netlist ``6_final.v`` when one exists and
+the synthesis netlist ``1_2_yosys.v`` otherwise, and prints which one it took. You can give another
+netlist with ``GLS_NETLIST=<file>``, and the run fails if that file does not exist. The cells are
+the ASAP7 RVT Verilog models of the flow. A piece runs every check that it has of the three below,
+and fails when it has none.
 
-The testbench holds reset with every input but ``rst_n`` unknown and no flop initialized, so only
-the reset port can clear a flop. From the end of reset on, it checks at every falling clock edge
-that every control output is 0 or 1, and it compares the outputs with expected values written by
-a vector writer from the C models, independently of the RTL.
+The pieces of the first layouts have an Icarus testbench in ``syn/gls``. It holds reset with every
+input but ``rst_n`` unknown and no flop initialized, so only the reset port can clear a flop. From
+the end of reset on, it checks at every falling clock edge that every control output is 0 or 1,
+and it compares the outputs with expected values written by a vector writer from the C models,
+independently of the RTL.
+
+Every later piece gets the reset check from X instead. ``make -C syn gls-xstart-<piece>`` writes
+an Icarus testbench for the netlist with ``syn/gls/xstart_tb.py``, holds reset for 4 clocks with
+every other input unknown and no flop initialized, and then checks that every output named in
+``<piece>_XSTART_OUTPUTS`` (in ``syn/Makefile``) is 0 or 1 on each of the next 64 clocks.
+``make -C syn gls-<piece>`` runs it for every piece that has the list. An output is left out of the
+list only with a reason beside it:
+
+* the front end's ``acq_flag``, which belongs to the sample two clocks before it and stays unknown
+  for one clock when the samples in reset were unknown;
+* the read output's ``rd_tlast``, a bit of the FIFO word, which has no reset and counts only with
+  ``tvalid``;
+* the window tests of the estimator window (``window_like``, ``window_balanced``,
+  ``gain_steady``). A sliding sum that takes in an unknown sample never drops it in simulation,
+  although the sum is exact a window later in silicon, and the estimator reads these tests only
+  under a verdict, which reset clears.
 
 Each piece that fits a unit test also runs that test on its netlist in Verilator, with the
-netlist placed behind the unit's own ports by an adapter and every flop starting from a random
-value. The SEQ cells of the PDK are written with UDP tables, which Verilator does not read, so the
-flops are modelled at zero delay in ``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``.
-The adapters of the manager, ACS and SOVA pieces are written from the piece wrapper by
-``syn/gls/stitch_units.py --piece`` when the tests are built. The loop pieces keep hand-written
-adapters, because their wrappers gather the zone banks in generate loops that the script does
-not follow. A checker that reads signals inside its unit is left out of a netlist run (the ACS
-checker and the loop checker).
+netlist placed behind the unit's own ports by an adapter and the rest of the unit in RTL. Every
+flop starts from a random value. The SEQ cells of the PDK are written with UDP tables, which
+Verilator does not read, so the flops are modelled at zero delay in
+``syn/gls/asap7_dff_verilator.v`` and the flow's ``dff.v``. The adapters of the pieces with
+``_STITCH`` are written from the piece wrapper by ``syn/gls/stitch_units.py --piece`` when the
+tests are built. The BMU and SOVA pieces hold only some of their slices or rows, so one netlist
+copy of the slice or row (``_STITCH_MODULE``) takes the place of every slice or row of every
+engine. The loop pieces keep hand-written adapters, because their wrappers gather the zone banks
+in generate loops that the script does not follow. A checker that reads signals inside its unit
+is left out of a netlist run (the ACS checker and the loop checker).
+
+A piece can also run chip tests on its netlist with the rest of the chip in RTL.
+``make -C syn gls-chip-<piece>`` runs the tests of ``<piece>_CHIP_TESTS`` in the chip testbench.
+Only the write path has such tests so far (``wr_back_to_back_8``, ``wr_status_lost_8`` and
+``wr_errors``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 28 28 16
+   :widths: 16 12 24 32 16
 
    * - Piece
      - Netlist
      - Icarus run from X
-     - Unit tests on the netlist
+     - Unit or chip tests on the netlist
      - Measured at
    * - ``crz_mod_encoder``
      - ``1_2_yosys.v``
@@ -382,11 +581,36 @@ checker and the loop checker).
      - 2,061 clocks, 1,974 compared, passed
      - ``sd_live_8`` seeds 1 and 2 passed
      - 6d5c7fe
+   * - ``crz_sd_bmu_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``sd_live_8`` seeds 1 and 2 with the slice netlist in all 48 slices, passed
+     - not recorded
    * - ``crz_sd_sova_syn``
      - ``1_2_yosys.v``
-     - no Icarus testbench
-     - not run, the build of ``sd_live_8`` with six SOVA netlists did not end
-     - 
+     - reset check passed
+     - ``sd_live_8`` seeds 1 and 2 with the row netlist in all 96 rows, passed
+     - not recorded
+   * - ``crz_sd_window_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``sd_live_8`` seeds 1 and 2 with the netlist in all six engines, passed
+     - not recorded
+   * - ``crz_sd_dispatch_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``sd_replay_8`` seeds 1 and 2 passed
+     - not recorded
+   * - ``crz_sd_reorder_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``sd_replay_8`` seeds 1 and 2 passed
+     - not recorded
+   * - ``crz_sd_window4_syn``, ``crz_sd_dispatch4_syn``, ``crz_sd_reorder4_syn``
+     - none
+     - not run
+     - not run
+     -
    * - ``crz_mgr_slots_syn``
      - ``1_2_yosys.v``
      - 201 clocks, three grants and one refusal, passed
@@ -412,39 +636,113 @@ checker and the loop checker).
      - 604 clocks, 304 columns read back, no collision, passed
      - none fits the one-slot form
      - 6973aa7
-   * - ``crz_dec_issue_syn``
+   * - ``crz_ldpc_decoder_syn``
      - ``1_2_yosys.v``
-     - 3,439 clocks, 1,768 edges issued and read back, passed
-     - none fits the piece
-     - fec257f
+     - reset check passed
+     - ``ldpc_decoder_z8`` seed 1 passed, with the testbench's probes of internal signals turned off
+     - not recorded
    * - ``crz_timing_loop_syn``
      - ``1_2_yosys.v``
-     - no Icarus testbench
+     - no reset check
      - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
      - 1cf3d64
    * - ``crz_gain_loop_syn``
      - ``1_2_yosys.v``
-     - no Icarus testbench
-     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - no reset check
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed (before the
+       per-sector gain code)
      - 1cf3d64
    * - ``crz_loop_acq_syn``
      - ``1_2_yosys.v``
-     - no Icarus testbench
-     - not run
-     - 
+     - reset check passed
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_loop_acq_window_syn``
+     - ``1_2_yosys.v``
+     - reset check passed, without the window tests
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_loop_acq_reference_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_loop_acq_fit_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_loop_acq_gain_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_gate_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``gate_qual`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_status_merge_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``out_merge`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_loop_error_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed (before the
+       saturation step)
+     - not recorded
+   * - ``crz_frontend_syn``
+     - ``1_2_yosys.v``
+     - reset check passed, without ``acq_flag``
+     - ``fe_defect_8`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_frontend_syn_4``
+     - ``1_2_yosys.v``
+     - reset check passed, without ``acq_flag``
+     - ``fe_defect_4`` seeds 1 to 3 passed
+     - not recorded
+   * - ``crz_read_output_syn``
+     - ``1_2_yosys.v``
+     - reset check passed, without ``rd_tlast``
+     - ``out_sector`` seeds 1 and 2 passed
+     - not recorded
+   * - ``crz_write_path_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``write_path`` seeds 1 to 3 passed. Chip tests ``wr_back_to_back_8`` seeds 1 and 2,
+       ``wr_status_lost_8`` and ``wr_errors`` seed 1 passed
+     - not recorded
+   * - ``crz_format_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - the nine ``fmt_*_8`` tests passed
+     - not recorded
+   * - ``crz_format_syn_4``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - the nine ``fmt_*_4`` tests passed
+     - not recorded
+   * - ``crz_equalizer_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - ``eq_fir_5`` and ``eq_lms_5`` seeds 1 to 3 passed
+     - not recorded
 
 The twelve 8-lane manager tests are ``mgr_basic``, ``mgr_cap_zero``, ``mgr_deadline``,
 ``mgr_edf``, ``mgr_expire``, ``mgr_order``, ``mgr_overrun``, ``mgr_replay``, ``mgr_reset``,
-``mgr_retain`` (seeds 1 to 5), ``mgr_status_lost`` and ``mgr_stopped``, with the rest of the
-manager in RTL. The 4-lane manager tests cannot run on these netlists, which are synthesized at 8
-lanes, and ``control_zones`` cannot run on the register block netlist, because it reads signals
-inside the block.
+``mgr_retain`` (seeds 1 to 5), ``mgr_status_lost`` and ``mgr_stopped``. The 4-lane manager tests
+cannot run on these netlists, which are synthesized at 8 lanes, and ``control_zones`` cannot run
+on the register block netlist, because it reads signals inside the block. The shared 4-lane
+detector has two dispatch and two reorder instances with different parameters, so its dispatch
+and reorder pieces have the reset check only.
 
-Each check was shown to fail on an edited copy of a netlist or its vectors, which is not kept:
-an XOR cell changed to XNOR in the modulation decoder, the modulation encoder and the FDTS, an
-``out_valid`` or ``pready`` flop that no reset reaches, inverted expected decisions, a stop-time
-order bit of the slot table or a pending flop of the decoder piece tied to 0, and an accumulator
-bit of the gain loop tied to 0.
+The first checks were shown to fail on an edited copy of a netlist or its vectors, which is not
+kept: an XOR cell changed to XNOR in the modulation decoder, the modulation encoder and the FDTS,
+an ``out_valid`` or ``pready`` flop that no reset reaches, inverted expected decisions, a
+stop-time order bit of the slot table or a pending flop of the earlier decoder piece tied to 0,
+and an accumulator bit of the gain loop tied to 0.
 
 Top-level run on unit netlists
 ------------------------------
@@ -502,41 +800,21 @@ The run with all seven units of the ``misc`` group that have a netlist module of
 and was stopped. No other group has been run. The ``live`` group netlist holds the stubs of the
 soft-detector engines, so it cannot be run as it is synthesized.
 
-Pieces still to be laid out
----------------------------
+Units without a piece
+---------------------
 
-These units have been synthesized only in the unit runs of :doc:`results`, and have no piece
-yet. Their cells are those of the 8-lane build.
+These parts of the chip have no piece of their own. They have been synthesized only within their
+unit in the unit runs of :doc:`results`.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Cells before placement (unit run)
-     - Planned form
+   * - Part
+     - Reason
    * - sector manager: sample buffer, replay reader with the a-priori buffer, status and
        descriptor queue, retained slot
-     - part of 321,908 (whole unit)
-     - sub-unit by sub-unit, or the whole manager at a reduced lifting size
-   * - decoder layer datapath: rotators, check-node and update lanes, syndrome, sign RAM,
-       message buffer, job pipeline and output
-     - part of 625,876 (whole unit)
-     - the whole decoder at a reduced lifting size
-   * - acquisition estimator
-     - 122,447
-     - sub-unit by sub-unit once its RTL is split
-   * - SOVA
-     - 103,044 (one engine)
-     - sub-unit by sub-unit once its RTL is split
-   * - soft-detector BMU, dispatch and reorder
-     - 174,637 (one engine) and 3,481
-     - reduced or sub-unit by sub-unit, and whole
-   * - front end, loop error, read output
-     - 29,000, 18,873 and 26,432
-     - whole
-   * - equalizer with the LMS, format unit, write path
-     - 229,123, 56,032 and 34,542
-     - reduced in replication or sub-unit by sub-unit
-   * - gate qualification and status merge
-     - 64 and 66
-     - whole
+     - not split off yet. The manager's other sub-units have pieces.
+   * - live dispatch and reorder of the soft detector (``SOURCE`` 0)
+     - only the replay variants have pieces
+   * - 4-lane FDTS
+     - differs from the 8-lane piece only in replication
