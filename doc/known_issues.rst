@@ -33,20 +33,11 @@ Missed targets
 
    * - Target
      - Reason
-   * - Acquisition after a gain step, 8 lanes (``make acq_steps``)
-     - 136 of 144 points meet every figure (all 72 at 4 lanes). Four end the preamble 0.132 to
-       0.154 T off and four land the gain 1.1 to 1.4 dB off, all after a step of 9 to 12 dB. The
-       causes have not been traced (:doc:`units/loops`, Known limits).
-   * - Jitter over the longest k run (``make acq_k_run ACQ_ARGS="--seed 3"``)
-     - One 4-lane sector of 20 at +1000 ppm reaches 3.09 % T RMS against 3 %. Seeds 1 and 2 pass.
-       The slope of the timing error falls to about 0.28 of its design value over such a field
-       (:doc:`units/loops`, Decision-directed loops).
-   * - Gain drift within 3 codes (``make gain_settle ACQ_ARGS="--seed 2"``)
-     - All four runs fail (3.16 to 4.00 codes). Seed 1 passes at exactly 3.00 codes. The
-       acquisition lands below the zero-forcing level because the reference zone's
-       ``acq_level`` is low for its taps (:doc:`units/loops`, Known limits).
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
+   * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
+     - 6.11 codes. The CI setting (20 sectors, seed 1) passes with 5.05 codes at 8 lanes and 3.93
+       at 4 lanes.
 
 Features not built
 ------------------
@@ -63,9 +54,13 @@ Features not built
    * - Correction of the coarse-window bias
      - Not built. The model measures a mean error of about 0.008 T besides the fold.
    * - Gain load for a sector 12 dB away from the one before
-     - Only a fixed rail extension of 6 steps. A zone that loads the ADC harder than the sweep
-       zone clips further and reads low, and a sector read 12 dB low at 8 lanes rests on the
-       coarse window alone.
+     - Covered by the per-sector gain code, which returns to the next sector's zone default
+       between read gates, so a sector no longer starts from the code of the one before. The
+       rail-extension figures of :doc:`units/loops` were measured before this change.
+   * - Frozen-loops retry with the preamble's phase
+     - Specified as held gain and frequency with the phase taken from the preamble, but
+       ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design still holds the
+       phase (``rd_frozen_retry_4`` above).
    * - Gain load on a noisy first clock of the coarse window, 8 lanes
      - A first-clock group that reads low in the noise moves the coarse window, the gain load and
        the fit one clock later. How often this happens has not been counted.
@@ -93,8 +88,20 @@ Checks not run or limited
      - Three sectors are in flight by construction, but no check shows that all three LLR slots
        are held when the reset comes.
    * - Framing after a gate in the first clock after ``rst_n`` (``rd_reset_first_gate_*``)
-     - The reset zone values give ``SYNC_MISSED`` in the design and the model, so framing and data
-       are not compared.
+     - Cannot be reached with a loaded zone. ``rst_n`` returns both banks to their reset values, a
+       load needs a ``NEXT_ZONE`` write after the reset, and a gate during the load reports
+       ``ZONE_NOT_READY``. The test passes with the reset zone values.
+   * - Sparse-data band-edge margins of the timing loop
+     - The phase margins at 3/8 and 1/2 of the lanes carrying a level assume random data's slope
+       per lane and have not been measured.
+   * - Estimator error against the sampling phase (``make acq_phase``)
+     - Still scales its zone at gain code 177 (``PHASE_GAIN_ZONE``), not at the reference zone's
+       183.
+   * - LDPC decoder below ``Z`` 256 (``ldpc_decoder_z8``)
+     - A job that decodes to another codeword is reported and not counted as an error (seen once
+       at ``Z`` 32, 2 bits away). At full size it is still an error.
+   * - Gate qualification netlist (``gate_qual``)
+     - ``overlap_event`` is not checked, so a stuck overlap flop passes.
    * - Detector BER of ``rd_lms_accuracy_8``
      - The test passes, but its BER at 23 dB is 2.72e-5 against 1.65e-5 in ``make accuracy``. The
        gap is not explained beyond the 40 errors counted and the different channel seed.
@@ -109,10 +116,13 @@ Checks not run or limited
        ``misc`` group alone, on seed 1. The run with all seven units of that group did not finish
        its Verilator build, and no other group has been run.
    * - Gate-level runs of the pieces
-     - The SOVA netlist has not run in ``sd_live_8`` (the build did not end), and the estimator
-       netlist not in the loop tests. The 4-lane manager tests and ``control_zones`` cannot run
-       on the netlists, and the one-slot LLR buffer and the decoder issue piece run their Icarus
-       testbenches only.
+     - The 4-lane manager tests and ``control_zones`` cannot run on the netlists, and the one-slot
+       LLR buffer runs its Icarus testbench only. The BMU and SOVA runs place only the slice or
+       row netlist in ``sd_live_8``, so the rest of those pieces is checked by the reset check
+       alone. The 4-lane soft-detector pieces have not run.
+   * - Reset check of ``crz_loop_acq_window_syn``
+     - Leaves out ``window_like``, ``window_balanced`` and ``gain_steady``, because a sliding sum
+       never loses an unknown sample in simulation.
    * - Gate-level timing
      - Every gate-level run is at zero delay, because the flow writes no SDF.
 
@@ -137,29 +147,31 @@ Layout
    * - ``crz_mgr_slots_syn`` (``make pnr-crz_mgr_slots_syn``)
      - Failed hold repair in clock-tree synthesis at the buffer cap (-143 ps) under the earlier
        constraints, with about 2,800 input ports feeding flops directly.
-   * - ``crz_dec_issue_syn`` (``make pnr-crz_dec_issue_syn``)
-     - Failed in clock-tree synthesis under the earlier constraints. Hold repair needed 15,817
-       buffers, and 138 of them could not be placed.
    * - ``crz_mgr_llr_buffer_syn`` (``make -C syn synth-crz_mgr_llr_buffer_syn``)
      - -389.7 ps before placement, from the ``write_parity_slot`` port through the slot steering
        to a parity macro address. Not laid out.
    * - ``crz_loop_acq_syn`` (``make -C syn synth-crz_loop_acq_syn``)
-     - -181.1 ps before placement, from a flop to the port ``est_gain_value`` (measured at commit
-       73f4379, before the later estimator changes). At 117,705 cells it is too large for a piece
-       and has no sub-units, so it is not laid out.
-   * - ``crz_sd_sova_syn``
-     - 103,566 cells, no lane parameter and no sub-units, so it is synthesized only.
-   * - Pieces not yet laid out
-     - ``crz_sd_acs_syn``, ``crz_mgr_erase_syn``, ``crz_mgr_llr_write_syn``,
-       ``crz_timing_loop_syn`` and ``crz_gain_loop_syn`` are in ``PNR_PIECES`` and have no
-       layout result.
+     - -245.8 ps before placement, from ``acq_flag[5]`` to ``u_fit/estimate``. At 106,345 cells
+       the whole estimator is synthesized only, and its sub-units are the pieces.
+   * - ``crz_loop_acq_fit_syn`` (``make -C syn synth-crz_loop_acq_fit_syn``)
+     - 53,854 cells, above the 40,000-cell cap, and -15.4 ps before placement, from
+       ``clock_flag`` to ``estimate``. Synthesized only.
+   * - ``crz_sd_window4_syn`` (``make -C syn synth-crz_sd_window4_syn``)
+     - 40,798 cells, above the cap, with nothing to reduce in replication. Synthesized only. The
+       4-lane dispatch and reorder pieces have not been synthesized.
+   * - ``crz_equalizer_syn`` (``make -C syn synth-crz_equalizer_syn``)
+     - 173,234 cells at 5 lanes, about 106,000 of them in the LMS, whose projection does not
+       shrink with the lanes. Not laid out until the LMS is split.
+   * - ``crz_format_syn``, ``crz_format_syn_4``
+     - 55,606 and 45,429 cells, not laid out. The frame ring is below the 4,096-bit macro
+       threshold and maps to flops (17,530 cells at 8 lanes).
+   * - ``crz_loop_error_syn``
+     - The sum stage gained a saturation step after the piece was synthesized (11,524 cells,
+       +1,024.0 ps), and it has not been synthesized again.
    * - Units without a piece
-     - The rest of the sector manager, the decoder datapath (``LDPC_Z`` is a package constant),
-       the loop error unit and every other unit listed in :doc:`layout` (Pieces still to be laid
-       out).
-   * - Area of the acquisition estimator
-     - 122,447 cells at 8 lanes in the last ``misc`` group run, because each fit output takes three
-       wide look-ahead products. A narrower observation path has not been tried.
+     - The sample buffer, replay reader, status and descriptor queue and retained slot of the
+       sector manager, and the live dispatch and reorder of the soft detector (``SOURCE`` 0)
+       (:doc:`layout`, Units without a piece).
 
 Design limits
 -------------
