@@ -20,15 +20,18 @@ Targets
    "Sector with a 128-bit erasure burst", "decodes good in both builds", "decodes", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "78ef451, stale (1)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
-   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes one stopped pass reports 15 against the model's 14 (listed)", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "061a7c1, stale (1)"
+   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "not recorded"
    "Sector encoding time", "1,061 clocks", "about 1,100", "``make test`` (``write_encode_time``)", "04fb7dd, present"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.43 dB (floating point 23.11 dB, fixed point 23.54 dB)", "within 0.5 dB", "``make accuracy``", "5de944c, stale (3)"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.49 dB (floating point 23.11 dB, fixed point 23.60 dB)", "within 0.5 dB", "``make accuracy``", "58c751e, stale (3)"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.5 to +0.8 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "7dce26f, stale (1)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.4 to +0.7 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "7dce26f, stale (1)"
    "Residual timing jitter", "1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes", "under 3 % T RMS", "``make acq``", "7dce26f, stale (1)"
-   "Jitter over the longest k run, read model", "worst sector 2.74 % (8 lanes) and 1.96 % (4 lanes) on seed 1. On seed 3 one 4-lane sector of 20 reaches 3.09 %", "every sector under 3 % T RMS", "``make acq_k_run``", "01a2393 (4)"
-   "Gain drift over back-to-back sectors, read model", "seed 1: 3.00 codes in both builds, LMS on and off. Seed 2: 3.16 and 4.00 codes at 8 lanes, 4.00 and 3.44 at 4 lanes", "within 3 codes", "``make gain_settle``", "01a2393 (4)"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset)", "none", "``make slips``", "01a2393 (4)"
+   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.43 and 1.58 % T RMS (seed 1)", "every point", "``make acq_steps``", "not recorded"
+   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "not recorded"
+   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "not recorded"
+   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "not recorded"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "``make slips``", "not recorded"
+   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "not recorded"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10)", "below 12.5", "``make test`` (``eq_lms_8``, ``_4``)", "88d5cb1, present"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
    "CI, cold ``.ci/run``", "13.0 minutes, 75 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "``.ci/run``", "16596ce, present"
@@ -42,9 +45,11 @@ The stale figures were changed by these commits since they were measured:
 2. Decoder: the registered issue column (c701733), the registered slice controls (a5f9849) and
    the issue logic moved into a module of its own (43ec58d). None of them was meant to move a
    clock.
-3. The loop model of the read chain that the accuracy harness runs has changed many times since.
-4. The read model has changed since only in the schedule of the sector manager, the erase passes
-   and the read output, which these loop sweeps do not use for their loop figures.
+3. The loops: the per-sector gain code, the zone gain defaults and the higher timing-error gain
+   on sparse data. The accuracy has not been run since.
+
+The figures marked "not recorded" were measured on the present design, and the commit of each run
+was not recorded.
 
 Acquisition
 -----------
@@ -54,7 +59,7 @@ Acquisition
 and -0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within
 0.125 T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the
 sampling offset over the data field with its mean removed. Each row holds the three initial
-phases. Measured at 7dce26f (stale, note 1) with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
+phases. Measured at 7dce26f (stale, notes 1 and 3) with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
 ``--builds 4``.
 
 .. csv-table::
@@ -94,7 +99,7 @@ phases. Measured at 7dce26f (stale, note 1) with ``make acq ACQ_ARGS="--builds 8
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 01a2393 (note 4).
+later sample from the last preamble sample. Measured at 01a2393 (stale, note 3).
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target"
@@ -119,21 +124,13 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. Measured at 01a2393 (note 4).
+in ``make acq``.
 
 .. csv-table::
-   :header: "Lanes", "Points", "Meet every figure", "Sectors good", "Slipped"
+   :header: "Lanes", "Points", "Meet every figure", "Worst jitter (% T RMS)"
 
-   8, 144, 136, 144, 0
-   4, 72, 72, 72, 0
-
-The 8-lane misses are these:
-
-* Four points end the preamble with the phase 0.132 to 0.154 T off (-1000 ppm, +6 dB after -6 dB
-  and -6 dB after +6 dB, and +1000 ppm, -6 dB after +6 dB and +3 dB after -6 dB).
-* Four points land the gain 1.1 to 1.4 dB off, all with the initial phase -0.45 T: +3 dB after
-  -6 dB at 0 ppm (-1.4 dB), -6 dB after +6 dB at -1000 ppm (+1.1 dB) and -3 dB after +6 dB at
-  0 ppm on two preamble positions (+1.1 and +1.2 dB).
+   8, 144, 144, 2.43
+   4, 72, 72, 1.58
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -145,17 +142,7 @@ Cycle slips
 closed from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a
 bit from the bit on which it started (:doc:`verification`). ``make test`` runs one sector at
 +1000 ppm and one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``).
-Measured at 01a2393 (note 4).
-
-.. csv-table::
-   :header: "Lanes", "Offset (ppm)", "Sectors", "Slipped", "Unlocked at the preamble end", "Worst drift (T)"
-
-   8, -1000, "2,000", 0, 4, 0.243
-   8, 0, "2,000", 0, 3, 0.242
-   8, +1000, "2,000", 0, 6, 0.213
-   4, -1000, "2,000", 0, 0, 0.137
-   4, 0, "2,000", 0, 0, 0.133
-   4, +1000, "2,000", 0, 1, 0.209
+No sector of the 12,000 slipped, and the worst drift was 0.257 T.
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after
 ``make slips``.
@@ -168,21 +155,11 @@ error, each with a random start phase. The k-run sectors hold the user word of `
 every 16-bit slot, so that every codeword boundary without parity bits between its codewords
 holds the longest zero run of the code. A case passes when every sector stays under 3 % T RMS.
 The slope is the regression of the timing error of each data bit on the true offset of its two
-samples, before the doubling of :doc:`units/loops`. Measured at 01a2393 (note 4), seed 1.
+samples, before the doubling of :doc:`units/loops`.
 
-.. csv-table::
-   :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Jitter (% T RMS)", "Worst sector", "Sectors at 3 % or more", "Slope (per T and bit)"
-
-   8, -1000, k run, 23, 1.53, 1.93, 0, 234
-   8, +1000, k run, 23, 1.70, 2.74, 0, 236
-   8, -1000, k run, noise off, 1.12, 1.98, 0, 154
-   8, -1000, random, 23, 1.20, 1.41, 0, 833
-   4, -1000, k run, 23, 1.46, 1.96, 0, 248
-   4, +1000, k run, 23, 1.35, 1.88, 0, 248
-   4, -1000, random, 23, 1.08, 1.35, 0, 844
-
-``ACQ_ARGS="--seed 2"`` passes every case, and ``--seed 3`` fails one, because 1 of the 20 4-lane
-sectors at +1000 ppm reaches 3.09 % (:doc:`known_issues`). You can repeat one case with
+Seeds 1 to 5 (``ACQ_ARGS="--seed N"``) pass all seven cases each. The worst sector is 2.72 % T RMS
+(8 lanes, +1000 ppm, seed 4). The 4-lane case at +1000 ppm, which reached 3.09 % on seed 3 before
+the timing error was raised on sparse data, now reaches 2.49 %. You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are kp
 and ki for both modes.
 
@@ -193,23 +170,29 @@ Gain settling over back-to-back sectors
 the LMS of ``lms_long_run`` (``lms_shift`` 3, 0 ppm, 23 dB), once with the LMS on and once off.
 Each sector passes when the 512-bit average of the gain code stays within 3 codes of its value at
 bit 8,192. The zero-forcing level of a sector is the code at which a line fitted to the 512-bit
-means of the gain error crosses zero. Measured at 01a2393 (note 4), seed 1.
+means of the gain error crosses zero.
+
+Seeds 1 to 3 with 60 sectors, LMS on and off, in both builds, give 12 runs that pass. The worst
+drift is 3.00 codes, and none of the 720 sectors moves by more than 3 codes. The zone's gain
+default is now the zero-forcing level of its taps and its ``acq_level`` the preamble level at that
+code, which moves the reference zone from 177 and 4214 to 183 and 4241 (:doc:`units/loops`).
+
+The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
+the gain within 2.00 codes and the phase within 5.05 and 3.93 codes. With ``+seed=2
++sectors=60`` the 8-lane phase drifts 6.11 codes against 6 (:doc:`known_issues`).
+
+Sync rate
+---------
+
+``make sync_rate`` reads 10,000 sectors per build at 23 and 24 dB with the loops closed (seed 1,
+about 2.5 minutes) and counts the sectors lost to framing. None of the 40,000 was lost. Mark A was
+missed and the sector framed on mark B in these counts of sectors:
 
 .. csv-table::
-   :header: "Lanes", "LMS", "Worst drift (codes)", "Sectors over 3 codes", "Acquired code from the zero-forcing level (mean)", "At bit 8,192", "At the end"
+   :header: "SNR (dB)", "8 lanes", "4 lanes"
 
-   8, on, 3.00, 0 of 20, -4.11, -1.71, -0.16
-   8, off, 3.00, 0 of 20, -4.41, -1.93, -0.44
-   4, on, 3.00, 0 of 20, -3.07, -1.57, +0.01
-   4, off, 3.00, 0 of 20, -3.20, -1.69, -0.11
-
-``make gain_settle ACQ_ARGS="--seed 2"`` fails all four runs, with 1 or 2 sectors of 20 over 3
-codes in each (worst 3.16 and 4.00 codes at 8 lanes, LMS on and off, and 4.00 and 3.44 at 4
-lanes). With 60 sectors, seed 1 gives 3 sectors over 3 codes at 4 lanes (worst 4.00), and seed 2
-gives 3 at 4 lanes (worst 5.00) and 1 at 8 lanes (3.16). You can pass another ``acq_level`` as the
-fifth argument of ``build/acq_model/read_gain_settle 8 20 1 1``. With 4239 in place of the zone's
-4214, the 60-sector runs land 0.2 to 1.0 codes below the level in both builds on seeds 1 and 2,
-and no sector moves by more than 3.00 codes (:doc:`units/loops`, Known limits).
+   23, 34 of 10,000, 23 of 10,000
+   24, 8 of 10,000, 4 of 10,000
 
 Whole-chip read tests
 ---------------------
@@ -332,6 +315,42 @@ million cells and 240,769 um2.
 Every row of these tables meets 425 MHz at the slow corner before placement. The least slack
 is in the sector manager (+78 ps), on the path from a writer's output register through the slot
 steering to the write enable of a parity macro.
+
+Pieces
+~~~~~~
+
+The layout pieces are synthesized alone with ``make -C syn synth-<piece>``, at 425 MHz with the
+port budgets of :doc:`layout` (Constraints). These figures were measured on the present RTL of
+each piece, except the loop error, whose sum stage gained a saturation step afterwards. The whole
+estimator had 117,705 cells before its fit widths were sized, and its gain value now has +523.4 ps
+to ``est_gain_value``. The ``u_loop_acq`` rows above predate the split and are stale. What each
+piece holds and leaves out is listed in :doc:`layout` (Pieces).
+
+.. csv-table::
+   :header: "Piece", "Cells", "WC slack before placement (ps)"
+
+   "``crz_ldpc_decoder_syn``, ``Z`` 8", "24,851 and 33 macros (3,083 um2, macros 3,786 um2)", "+627.4"
+   "``crz_loop_acq_syn``, whole estimator", "106,345", "-245.8"
+   "``crz_loop_acq_window_syn``", "11,641", "+768.7"
+   "``crz_loop_acq_reference_syn``", "34,234", "+404.4"
+   "``crz_loop_acq_fit_syn``", "53,854", "-15.4"
+   "``crz_loop_acq_gain_syn``", "6,018", "+804.7"
+   "``crz_sd_bmu_syn``, ``SLICES`` 1", "19,957", "+1,140.1"
+   "``crz_sd_sova_syn``, ``ROWS`` 4", "26,641", "+213.9"
+   "``crz_sd_window_syn``, ``LANES`` 8", "39,760", "+975.4"
+   "``crz_sd_window4_syn``, ``LANES`` 4", "40,798", "+1,028.9"
+   "``crz_sd_dispatch_syn``", "1,955", "+1,154.8"
+   "``crz_sd_reorder_syn``", "1,351", "+1,239.6"
+   "``crz_gate_syn``", "288", "+748.3"
+   "``crz_status_merge_syn``", "373", "+749.6"
+   "``crz_loop_error_syn``", "11,524", "+1,024.0"
+   "``crz_frontend_syn``", "19,943", "+502.9"
+   "``crz_frontend_syn_4``", "12,109", "+721.8"
+   "``crz_read_output_syn``", "19,813 and 2 ``fakeram7_256x256``", "+736.8"
+   "``crz_write_path_syn``", "30,541, 8 ``fakeram7_256x34`` and 6 ``fakeregfile_32x46``", "+624.9"
+   "``crz_format_syn``", "55,606", "+713.0"
+   "``crz_format_syn_4``", "45,429", "+654.3"
+   "``crz_equalizer_syn``, ``LANES`` 5", "173,234 (106,400 in the LMS)", "+638.0"
 
 Write path
 ~~~~~~~~~~
