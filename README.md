@@ -105,7 +105,7 @@ figure, and the figures not listed here.
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | `make test` (`rd_throughput_8`, `_4`) | 899506b, stale |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`rd_erasure_burst_8`, `_4`) | 78ef451, stale |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`ldpc_decoder`) | ba7fe06, stale |
-| Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes, stopped passes within the model's range | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | not recorded |
+| Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | not recorded |
 | Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`write_encode_time`) | 04fb7dd |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.49 dB (23.11 and 23.60 dB) | within 0.5 dB | `make accuracy` | 58c751e, stale |
 | Acquisition in a 160-bit preamble | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq` | 7dce26f, stale |
