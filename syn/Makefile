@@ -289,6 +289,9 @@ crz_gain_loop_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
 crz_gain_loop_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
 crz_gain_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_gain_loop.sv)
 crz_gain_loop_syn_ADAPTER := syn/gls/crz_gain_loop_netlist.sv
+# The loops' codes are checked from unknown state, because they have no valid or strobe output
+crz_timing_loop_syn_XSTART_OUTPUTS := phase_code freq est_applied_code
+crz_gain_loop_syn_XSTART_OUTPUTS := gain_code est_gain_now
 
 # Unit tests of the datapath, format, output and write pieces. The loop error runs the loop
 # benches with the three loops in RTL, and the 5-lane equalizer runs both equalizer benches at
