@@ -1,6 +1,8 @@
 // Erasure pointer engine
 
-module crz_manager_erase (
+module crz_manager_erase #(
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -15,8 +17,8 @@ module crz_manager_erase (
     output logic done,
     output logic mem_en,
     output logic mem_we,
-    output logic [crz_pkg::LLR_SLOTS-1:0] llr_info_sel,
-    output logic [crz_pkg::LLR_SLOTS-1:0] llr_parity_sel,
+    output logic [SLOTS-1:0] llr_info_sel,
+    output logic [SLOTS-1:0] llr_parity_sel,
     output logic [crz_pkg::LDPC_COL_W-1:0] mem_col,
     output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_wdata,
     input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_rdata
@@ -124,7 +126,7 @@ module crz_manager_erase (
     end else begin
       mem_en <= access_next;
       mem_we <= state == ERASE_HOLD;
-      for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      for (int s = 0; s < int'(SLOTS); s++) begin
         llr_info_sel[s]   <= access_next && !ap && slot == 2'(s) && !parity_next;
         llr_parity_sel[s] <= access_next && !ap && slot == 2'(s) && parity_next;
       end

@@ -2,7 +2,9 @@
 
 module crz_manager_erase_checker
   import crz_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  clear,
@@ -13,8 +15,8 @@ module crz_manager_erase_checker
     input logic                  mem_en,
     input logic                  mem_we,
     input logic [LDPC_COL_W-1:0] mem_col,
-    input logic [ LLR_SLOTS-1:0] llr_info_sel,
-    input logic [ LLR_SLOTS-1:0] llr_parity_sel
+    input logic [ SLOTS-1:0] llr_info_sel,
+    input logic [ SLOTS-1:0] llr_parity_sel
 );
 
   default clocking cb @(posedge clk);
@@ -30,7 +32,7 @@ module crz_manager_erase_checker
   assert property (mem_we == writing)
   else $error("erase write strobe differs from the engine state");
 
-  for (genvar s = 0; s < int'(LLR_SLOTS); s++) begin : g_slot
+  for (genvar s = 0; s < int'(SLOTS); s++) begin : g_slot
     a_info_sel :
     assert property (llr_info_sel[s] ==
         (mem_en && !ap && slot == 2'(s) && mem_col < LDPC_COL_W'(LDPC_INFO_COLS)))
@@ -45,7 +47,9 @@ module crz_manager_erase_checker
 endmodule
 
 `ifndef SYNTHESIS
-bind crz_manager_erase crz_manager_erase_checker u_checker (
+bind crz_manager_erase crz_manager_erase_checker #(
+    .SLOTS(SLOTS)
+) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear         (clear),

@@ -4,7 +4,8 @@ module crz_manager_scheduler
   import crz_pkg::*;
   import crz_manager_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,22 +43,23 @@ module crz_manager_scheduler
   localparam logic signed [MARGIN_W-1:0] REPLAY_NEED = MARGIN_W'(REPLAY_CLOCKS + MIN_DECODE_CLOCKS);
 
   // An element of a signed packed array reads unsigned, so every margin compare casts it
-  logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_margin;
-  logic [LLR_SLOTS-1:0] first_fits;
+  logic [SLOTS-1:0][MARGIN_W-1:0] sector_margin;
+  logic [SLOTS-1:0] first_fits;
   logic signed [MARGIN_W-1:0] done_margin;
   logic ap_free_any;
   logic replay_busy;
+  logic [SLOTS-1:0] replaying;
   logic replay_pick_any;
   logic replay_drop;
   logic done_owned;
   logic ready_seen;
 
   // Scheduling
-  logic [LLR_SLOTS-1:0] ready;
-  logic [LLR_SLOTS-1:0] runnable;
+  logic [SLOTS-1:0] ready;
+  logic [SLOTS-1:0] runnable;
   logic expire_any;
   logic [1:0] expire_pick;
-  logic [LLR_SLOTS-1:0] pending;
+  logic [SLOTS-1:0] pending;
   logic oldest_any;
   logic [1:0] oldest;
   logic pick_any;
@@ -67,15 +69,15 @@ module crz_manager_scheduler
   logic redecode_ready;
 
   // Erase passes
-  logic [LLR_SLOTS-1:0] erase_need_llr;
-  logic [LLR_SLOTS-1:0] erase_need_ap;
+  logic [SLOTS-1:0] erase_need_llr;
+  logic [SLOTS-1:0] erase_need_ap;
   logic erase_pick_any;
 
   // Find the oldest sector without a final result
   always_comb begin
     oldest_any = 1'b0;
     oldest = '0;
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       pending[s] = sector_table.sector_busy[s] && sector_table.sector_state[s] != SECTOR_FINAL &&
           !sector_table.sector_discard[s] &&
           !sector_table.is_redecode[s];
@@ -94,7 +96,7 @@ module crz_manager_scheduler
     sector_table.pick = '0;
     out_free_any = sector_table.out_busy != '1;
     sector_table.out_free = sector_table.out_busy[0];
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       ready[s] = sector_table.sector_busy[s] && sector_table.sector_full[s] &&
           sector_table.sector_recorded[s] && !sector_table.sector_discard[s] &&
           !sector_table.sector_expired[s] && !sector_table.is_redecode[s] &&
@@ -122,7 +124,7 @@ module crz_manager_scheduler
 
   // Time left before each stop, and whether a first pass still leaves room for a replay
   always_comb begin
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       sector_margin[s] = sector_table.sector_expired[s] ? -MARGIN_W'(1) :
           MARGIN_W'($signed(sector_table.sector_left[s]));
       first_fits[s] = $signed(sector_margin[s]) >= $signed(sector_table.sector_need[s]);
@@ -166,7 +168,7 @@ module crz_manager_scheduler
   always_comb begin
     replay_pick_any = 1'b0;
     sector_table.replay_pick = '0;
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       if (sector_table.sector_busy[s] && sector_table.sector_state[s] == SECTOR_REPLAY_WAIT &&
           sector_table.sector_ap_clean[s] &&
           (!replay_pick_any || sector_table.stop_before[s][sector_table.replay_pick])) begin
@@ -185,7 +187,7 @@ module crz_manager_scheduler
   always_comb begin
     expire_any  = 1'b0;
     expire_pick = '0;
-    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+    for (int s = int'(SLOTS) - 1; s >= 0; s--) begin
       if (sector_table.sector_busy[s] && sector_table.sector_expired[s] &&
           sector_table.sector_full[s] && sector_table.sector_recorded[s] &&
           !sector_table.sector_discard[s] && !sector_table.erase_owned[s] &&
@@ -255,7 +257,8 @@ module crz_manager_scheduler
 
   // Stop jobs at their stop time, and a cancelled re-decode at once
   always_comb begin
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    job.stop_slots = '0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
       job.stop_slots[s] = sector_table.sector_busy[s] &&
           sector_table.sector_state[s] == SECTOR_RUNNING &&
           (sector_table.sector_expired[s] || (sector_table.is_redecode[s] &&
@@ -315,7 +318,7 @@ module crz_manager_scheduler
     erase_pick_any = 1'b0;
     erase_pick = '0;
     erase_pick_ap = 1'b0;
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       erase_need_llr[s] = sector_table.sector_busy[s] && sector_table.sector_full[s] &&
           sector_table.sector_recorded[s] &&
           !sector_table.sector_discard[s] && !sector_table.sector_clean[s] &&
@@ -328,14 +331,14 @@ module crz_manager_scheduler
           sector_table.sector_has_ap[s] && !sector_table.sector_ap_clean[s];
       sector_table.erase_owned[s] = erase_busy && erase_slot == 2'(s);
     end
-    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+    for (int s = int'(SLOTS) - 1; s >= 0; s--) begin
       if (erase_need_ap[s]) begin
         erase_pick_any = 1'b1;
         erase_pick = 2'(s);
         erase_pick_ap = 1'b1;
       end
     end
-    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+    for (int s = int'(SLOTS) - 1; s >= 0; s--) begin
       if (erase_need_llr[s]) begin
         erase_pick_any = 1'b1;
         erase_pick = 2'(s);
@@ -368,9 +371,12 @@ module crz_manager_scheduler
       replay_slot_q == sector_table.redecode_slot &&
       sector_table.sector_state[sector_table.redecode_slot] == SECTOR_REPLAY;
 
-  assign replay_busy = replay_start_q || replay_reader_busy ||
-      (|(sector_table.sector_busy & {sector_table.sector_state[2] == SECTOR_REPLAY,
-          sector_table.sector_state[1] == SECTOR_REPLAY,
-                        sector_table.sector_state[0] == SECTOR_REPLAY}));
+  always_comb begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      replaying[s] = sector_table.sector_busy[s] && sector_table.sector_state[s] == SECTOR_REPLAY;
+    end
+  end
+
+  assign replay_busy = replay_start_q || replay_reader_busy || (|replaying);
 
 endmodule

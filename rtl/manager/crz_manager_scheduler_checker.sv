@@ -1,6 +1,8 @@
 // Job scheduler checker
 
-module crz_manager_scheduler_checker (
+module crz_manager_scheduler_checker #(
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+) (
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                                              chan_rst,
@@ -12,7 +14,7 @@ module crz_manager_scheduler_checker (
     input logic                                              done_owned,
     input logic                                              alloc_req,
     input logic                  [crz_pkg::OUTPUT_SLOTS-1:0] out_busy,
-    input logic                  [   crz_pkg::LLR_SLOTS-1:0] sector_busy,
+    input logic                  [   SLOTS-1:0] sector_busy,
     input logic                                              free_llr_any,
     input logic                                              redecode_start,
     input logic                                              redecode_running,
@@ -22,7 +24,7 @@ module crz_manager_scheduler_checker (
     input logic                  [                      1:0] erase_slot
 );
 
-  logic [crz_pkg::LLR_SLOTS-1:0] dec_held;
+  logic [SLOTS-1:0] dec_held;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -55,7 +57,7 @@ module crz_manager_scheduler_checker (
   assert property (req_valid && req_ready |-> !dec_held[req.llr_slot])
   else $error("second job taken for an LLR slot that the decoder holds");
 
-  for (genvar s = 0; s < int'(crz_pkg::LLR_SLOTS); s++) begin : g_held
+  for (genvar s = 0; s < int'(SLOTS); s++) begin : g_held
     a_held_slot_busy :
     assert property (dec_held[s] |-> sector_busy[s])
     else $error("decoder holds a job of LLR slot %0d, which was freed", s);
@@ -86,7 +88,9 @@ module crz_manager_scheduler_checker (
 endmodule
 
 `ifndef SYNTHESIS
-bind crz_manager_scheduler crz_manager_scheduler_checker u_checker (
+bind crz_manager_scheduler crz_manager_scheduler_checker #(
+    .SLOTS(SLOTS)
+) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .chan_rst        (chan_rst),

@@ -4,7 +4,8 @@ module crz_manager_slots
   import crz_pkg::*;
   import crz_manager_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,12 @@ module crz_manager_slots
     input logic erase_ap,
     input logic redecode_drop,
     input logic redecode_drop_slot,
-    output logic [LLR_SLOTS-1:0][1:0] sector_sample,
-    output logic [LLR_SLOTS-1:0][DESC_W-1:0] sector_desc,
-    output logic [LLR_SLOTS-1:0][13:0] sector_erased,
-    output logic [LLR_SLOTS-1:0] sector_ap,
-    output crz_erase_range_t [LLR_SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges,
-    output logic [LLR_SLOTS-1:0][4:0] sector_range_count,
+    output logic [SLOTS-1:0][1:0] sector_sample,
+    output logic [SLOTS-1:0][DESC_W-1:0] sector_desc,
+    output logic [SLOTS-1:0][13:0] sector_erased,
+    output logic [SLOTS-1:0] sector_ap,
+    output crz_erase_range_t [SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges,
+    output logic [SLOTS-1:0][4:0] sector_range_count,
     output logic [1:0] replay_sample,
     output logic [1:0] capture_count
 );
@@ -53,19 +54,19 @@ module crz_manager_slots
 
   // Stop times and their next values
   logic [TIME_W-1:0] now;
-  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_stop;
-  logic [LLR_SLOTS-1:0] stop_hold;
-  logic [LLR_SLOTS-1:0][TIME_W-1:0] stop_next;
-  logic [LLR_SLOTS-1:0][TIME_W-1:0] left_next;
+  logic [SLOTS-1:0][TIME_W-1:0] sector_stop;
+  logic [SLOTS-1:0] stop_hold;
+  logic [SLOTS-1:0][TIME_W-1:0] stop_next;
+  logic [SLOTS-1:0][TIME_W-1:0] left_next;
 
   // Grants waiting for their record
-  logic [LLR_SLOTS-1:0][1:0] capture_slot;
+  logic [SLOTS-1:0][1:0] capture_slot;
 
   // Pick the lowest free slots
   always_comb begin
     sector_table.free_llr_any = 1'b0;
     sector_table.free_llr = '0;
-    for (int s = int'(LLR_SLOTS) - 1; s >= 0; s--) begin
+    for (int s = int'(SLOTS) - 1; s >= 0; s--) begin
       if (!sector_table.sector_busy[s]) begin
         sector_table.free_llr_any = 1'b1;
         sector_table.free_llr = 2'(s);
@@ -89,7 +90,7 @@ module crz_manager_slots
 
   // Hold the stop time of a waiting sector while the read port holds both output slots
   always_comb begin
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       stop_hold[s] = port_hold && sector_table.sector_busy[s] && sector_table.sector_full[s] &&
           sector_table.sector_recorded[s] && !sector_table.sector_discard[s] &&
           !sector_table.sector_expired[s] && !sector_table.is_redecode[s] &&
@@ -99,7 +100,7 @@ module crz_manager_slots
 
   // Form next stop times and the clocks left before them
   always_comb begin
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       stop_next[s] = sector_stop[s];
       left_next[s] = sector_table.sector_left[s] - TIME_W'(1);
       if (sector_table.grant && sector_table.free_llr == 2'(s)) begin
@@ -118,7 +119,7 @@ module crz_manager_slots
       now <= '0;
       order_next <= '0;
       sector_table.sector_busy <= '0;
-      sector_table.sector_state <= {LLR_SLOTS{SECTOR_WAIT}};
+      sector_table.sector_state <= {SLOTS{SECTOR_WAIT}};
       sector_sample <= '0;
       sector_stop <= '0;
       sector_table.sector_left <= '0;
@@ -133,7 +134,7 @@ module crz_manager_slots
       sector_desc <= '0;
       sector_erased <= '0;
       sector_table.sector_ctx <= '0;
-      sector_table.sector_need <= {LLR_SLOTS{first_need(RETRY_NORMAL, '0, '0, LANES)}};
+      sector_table.sector_need <= {SLOTS{first_need(RETRY_NORMAL, '0, '0, LANES)}};
       sector_table.sector_second <= '0;
       sector_table.sector_has_ap <= '0;
       sector_ap <= '0;
@@ -159,8 +160,8 @@ module crz_manager_slots
       fmt.alloc_ack <= fmt.alloc_req;
 
       // Compare next stop times a clock ahead of the sector_table.pick
-      for (int i = 0; i < int'(LLR_SLOTS); i++) begin
-        for (int j = 0; j < int'(LLR_SLOTS); j++) begin
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        for (int j = 0; j < int'(SLOTS); j++) begin
           sector_table.stop_before[i][j] <= $signed(stop_next[i] - stop_next[j]) < 0;
         end
       end
@@ -199,7 +200,7 @@ module crz_manager_slots
       end
 
       // Mark stop times that have passed
-      for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      for (int s = 0; s < int'(SLOTS); s++) begin
         if (sector_table.sector_busy[s] && !sector_table.is_redecode[s] && $signed(
                 now - sector_stop[s]
             ) >= 0) begin
@@ -241,8 +242,7 @@ module crz_manager_slots
         pop = fmt.rec_valid && fmt.rec_captured && capture_count != '0;
         add = sector_table.grant;
         if (pop) begin
-          capture_slot[0] <= capture_slot[1];
-          capture_slot[1] <= capture_slot[2];
+          for (int s = 0; s + 1 < int'(SLOTS); s++) capture_slot[s] <= capture_slot[s+1];
           if (add) capture_slot[capture_count-2'd1] <= sector_table.free_llr;
         end
         capture_count <= capture_count + 2'(add) - 2'(pop);

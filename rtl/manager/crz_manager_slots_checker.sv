@@ -4,7 +4,8 @@ module crz_manager_slots_checker
   import crz_pkg::*;
   import crz_manager_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,31 +13,31 @@ module crz_manager_slots_checker
     input logic alloc_req,
     input logic alloc_ack,
     input logic [crz_manager_pkg::TIME_W-1:0] now,
-    input logic [crz_pkg::LLR_SLOTS-1:0][crz_manager_pkg::TIME_W-1:0] sector_stop,
-    input logic [crz_pkg::LLR_SLOTS-1:0][crz_pkg::LLR_SLOTS-1:0] stop_before,
-    input logic [crz_pkg::LLR_SLOTS-1:0][crz_manager_pkg::TIME_W-1:0] sector_left,
-    input crz_pkg::crz_ctx_t [crz_pkg::LLR_SLOTS-1:0] sector_ctx,
-    input logic [crz_pkg::LLR_SLOTS-1:0][crz_manager_pkg::MARGIN_W-1:0] sector_need,
+    input logic [SLOTS-1:0][crz_manager_pkg::TIME_W-1:0] sector_stop,
+    input logic [SLOTS-1:0][SLOTS-1:0] stop_before,
+    input logic [SLOTS-1:0][crz_manager_pkg::TIME_W-1:0] sector_left,
+    input crz_pkg::crz_ctx_t [SLOTS-1:0] sector_ctx,
+    input logic [SLOTS-1:0][crz_manager_pkg::MARGIN_W-1:0] sector_need,
     input logic grant,
     input logic [1:0] free_llr,
     input logic [1:0] free_sample,
     input logic redecode_start,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_busy,
-    input logic [crz_pkg::LLR_SLOTS-1:0] is_redecode,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_discard,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_full,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_expired,
-    input logic [crz_pkg::LLR_SLOTS-1:0][1:0] sector_sample,
+    input logic [SLOTS-1:0] sector_busy,
+    input logic [SLOTS-1:0] is_redecode,
+    input logic [SLOTS-1:0] sector_discard,
+    input logic [SLOTS-1:0] sector_full,
+    input logic [SLOTS-1:0] sector_expired,
+    input logic [SLOTS-1:0][1:0] sector_sample,
     input logic [crz_pkg::SAMPLE_SLOTS-1:0] sample_busy,
     input logic retained_valid,
     input logic [1:0] retained_sample,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_has_out,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_out,
+    input logic [SLOTS-1:0] sector_has_out,
+    input logic [SLOTS-1:0] sector_out,
     input logic [crz_pkg::OUTPUT_SLOTS-1:0] out_busy,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_has_ap,
-    input logic [crz_pkg::LLR_SLOTS-1:0] sector_ap,
+    input logic [SLOTS-1:0] sector_has_ap,
+    input logic [SLOTS-1:0] sector_ap,
     input logic [crz_pkg::APRIORI_SLOTS-1:0] ap_busy,
-    input logic [crz_pkg::LLR_SLOTS-1:0][crz_manager_pkg::ORDER_W-1:0] sector_order,
+    input logic [SLOTS-1:0][crz_manager_pkg::ORDER_W-1:0] sector_order,
     input logic finish,
     input logic [1:0] finish_slot,
     input logic done_redecode,
@@ -49,14 +50,14 @@ module crz_manager_slots_checker
     input logic [1:0] capture_head
 );
 
-  logic [LLR_SLOTS-1:0] live;
-  logic [LLR_SLOTS-1:0] live_q;
-  logic [LLR_SLOTS-1:0] sample_holder;
-  logic [LLR_SLOTS-1:0] closed;
-  logic [LLR_SLOTS-1:0][2:0] capture_tag;
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] live_q;
+  logic [SLOTS-1:0] sample_holder;
+  logic [SLOTS-1:0] closed;
+  logic [SLOTS-1:0][2:0] capture_tag;
   logic [2:0] grant_count;
   logic [2:0] pair_count;
-  logic [LLR_SLOTS-1:0][9:0] late;
+  logic [SLOTS-1:0][9:0] late;
   logic [OUTPUT_SLOTS-1:0] out_final;
   logic pair;
 
@@ -68,7 +69,7 @@ module crz_manager_slots_checker
 
   // Ghost owners
   always_comb begin
-    for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
       live[s] = sector_busy[s] && !is_redecode[s];
       sample_holder[s] = live[s] && !sector_discard[s];
     end
@@ -95,7 +96,7 @@ module crz_manager_slots_checker
         capture_tag[free_llr] <= grant_count;
         grant_count <= grant_count + 3'd1;
       end
-      for (int s = 0; s < int'(LLR_SLOTS); s++) begin
+      for (int s = 0; s < int'(SLOTS); s++) begin
         if (live[s] && sector_expired[s]) begin
           if (late[s] != '1) late[s] <= late[s] + 10'd1;
         end else begin
@@ -124,7 +125,7 @@ module crz_manager_slots_checker
   assert property (redecode_start |-> !sector_busy[free_llr])
   else $error("re-decode took an LLR slot that is held");
 
-  for (genvar i = 0; i < int'(LLR_SLOTS); i++) begin : g_slot
+  for (genvar i = 0; i < int'(SLOTS); i++) begin : g_slot
 
     // Registered look-ahead of the scheduler
     a_left :
@@ -170,7 +171,7 @@ module crz_manager_slots_checker
     assert property (late[i] < 10'(STOP_MARGIN))
     else $error("sector in slot %0d held its LLR slot past its deadline", i);
 
-    for (genvar j = 0; j < int'(LLR_SLOTS); j++) begin : g_pair
+    for (genvar j = 0; j < int'(SLOTS); j++) begin : g_pair
       a_stop_before :
       assert property (stop_before[i][j] == ($signed(TIME_W'(sector_stop[i] - sector_stop[j])) < 0))
       else $error("stop-time order of slots %0d and %0d is stale", i, j);
@@ -208,7 +209,8 @@ endmodule
 
 `ifndef SYNTHESIS
 bind crz_manager_slots crz_manager_slots_checker #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .SLOTS(SLOTS)
 ) u_checker (
     .clk            (clk),
     .rst_n          (rst_n),

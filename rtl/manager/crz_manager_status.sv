@@ -3,7 +3,9 @@
 module crz_manager_status
   import crz_pkg::*;
   import crz_manager_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+) (
     input logic clk,
     input logic rst_n,
     input logic chan_rst,
@@ -23,10 +25,10 @@ module crz_manager_status
     input logic finish_data,
     input logic finish_second,
     input logic finish_retain,
-    input logic [LLR_SLOTS-1:0][DESC_W-1:0] sector_desc,
-    input crz_ctx_t [LLR_SLOTS-1:0] sector_ctx,
-    input logic [LLR_SLOTS-1:0] sector_out,
-    input logic [LLR_SLOTS-1:0][13:0] sector_erased,
+    input logic [SLOTS-1:0][DESC_W-1:0] sector_desc,
+    input crz_ctx_t [SLOTS-1:0] sector_ctx,
+    input logic [SLOTS-1:0] sector_out,
+    input logic [SLOTS-1:0][13:0] sector_erased,
     input logic [1:0] done_slot,
     input logic done_ok,
     input logic [ITER_W-1:0] done_iters,

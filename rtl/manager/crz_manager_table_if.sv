@@ -1,6 +1,8 @@
 // Slot table and scheduler bundle
 
-interface crz_manager_table_if;
+interface crz_manager_table_if #(
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+);
   import crz_pkg::*;
   import crz_manager_pkg::*;
 
@@ -8,25 +10,25 @@ interface crz_manager_table_if;
   logic grant;
   logic free_llr_any;
   logic [1:0] free_llr;
-  logic [LLR_SLOTS-1:0] sector_busy;
-  sector_state_e [LLR_SLOTS-1:0] sector_state;
-  logic [LLR_SLOTS-1:0][LLR_SLOTS-1:0] stop_before;
-  logic [LLR_SLOTS-1:0][TIME_W-1:0] sector_left;
-  logic [LLR_SLOTS-1:0][MARGIN_W-1:0] sector_need;
-  logic [LLR_SLOTS-1:0] sector_expired;
-  logic [LLR_SLOTS-1:0] sector_full;
-  logic [LLR_SLOTS-1:0] sector_recorded;
-  logic [LLR_SLOTS-1:0] sector_discard;
-  logic [LLR_SLOTS-1:0][ORDER_W-1:0] sector_order;
-  logic [LLR_SLOTS-1:0] sector_has_out;
-  logic [LLR_SLOTS-1:0] sector_out;
-  crz_ctx_t [LLR_SLOTS-1:0] sector_ctx;
-  logic [LLR_SLOTS-1:0] sector_second;
-  logic [LLR_SLOTS-1:0] sector_has_ap;
-  logic [LLR_SLOTS-1:0][ITER_W-1:0] sector_iters;
-  logic [LLR_SLOTS-1:0][15:0] sector_corrected;
-  logic [LLR_SLOTS-1:0] sector_clean;
-  logic [LLR_SLOTS-1:0] sector_ap_clean;
+  logic [SLOTS-1:0] sector_busy;
+  sector_state_e [SLOTS-1:0] sector_state;
+  logic [SLOTS-1:0][SLOTS-1:0] stop_before;
+  logic [SLOTS-1:0][TIME_W-1:0] sector_left;
+  logic [SLOTS-1:0][MARGIN_W-1:0] sector_need;
+  logic [SLOTS-1:0] sector_expired;
+  logic [SLOTS-1:0] sector_full;
+  logic [SLOTS-1:0] sector_recorded;
+  logic [SLOTS-1:0] sector_discard;
+  logic [SLOTS-1:0][ORDER_W-1:0] sector_order;
+  logic [SLOTS-1:0] sector_has_out;
+  logic [SLOTS-1:0] sector_out;
+  crz_ctx_t [SLOTS-1:0] sector_ctx;
+  logic [SLOTS-1:0] sector_second;
+  logic [SLOTS-1:0] sector_has_ap;
+  logic [SLOTS-1:0][ITER_W-1:0] sector_iters;
+  logic [SLOTS-1:0][15:0] sector_corrected;
+  logic [SLOTS-1:0] sector_clean;
+  logic [SLOTS-1:0] sector_ap_clean;
   logic [APRIORI_SLOTS-1:0] ap_busy;
   logic [OUTPUT_SLOTS-1:0] out_busy;
 
@@ -48,10 +50,10 @@ interface crz_manager_table_if;
   logic redecode_stop;
   logic [1:0] redecode_slot;
   logic redecode_cancel;
-  logic [LLR_SLOTS-1:0] is_redecode;
+  logic [SLOTS-1:0] is_redecode;
   logic finish;
   logic [1:0] finish_slot;
-  logic [LLR_SLOTS-1:0] erase_owned;
+  logic [SLOTS-1:0] erase_owned;
 
   modport slots(
       output grant,

@@ -4,7 +4,8 @@ module crz_sector_manager
   import crz_pkg::*;
   import crz_manager_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -24,15 +25,17 @@ module crz_sector_manager
 
   logic chan_rst;
 
-  crz_manager_table_if sector_table ();
+  crz_manager_table_if #(
+      .SLOTS(SLOTS)
+  ) sector_table ();
 
   // Sector table
-  logic [LLR_SLOTS-1:0][1:0] sector_sample;
-  logic [LLR_SLOTS-1:0][DESC_W-1:0] sector_desc;
-  logic [LLR_SLOTS-1:0][13:0] sector_erased;
-  logic [LLR_SLOTS-1:0] sector_ap;
-  crz_erase_range_t [LLR_SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges;
-  logic [LLR_SLOTS-1:0][4:0] sector_range_count;
+  logic [SLOTS-1:0][1:0] sector_sample;
+  logic [SLOTS-1:0][DESC_W-1:0] sector_desc;
+  logic [SLOTS-1:0][13:0] sector_erased;
+  logic [SLOTS-1:0] sector_ap;
+  crz_erase_range_t [SLOTS-1:0][ERASE_RANGES-1:0] sector_ranges;
+  logic [SLOTS-1:0][4:0] sector_range_count;
   logic [1:0] replay_sample;
   logic [1:0] capture_count;
 
@@ -96,8 +99,8 @@ module crz_sector_manager
   logic erase_done;
   logic erase_mem_en;
   logic erase_mem_we;
-  logic [LLR_SLOTS-1:0] erase_info_sel;
-  logic [LLR_SLOTS-1:0] erase_parity_sel;
+  logic [SLOTS-1:0] erase_info_sel;
+  logic [SLOTS-1:0] erase_parity_sel;
   logic [LDPC_COL_W-1:0] erase_mem_col;
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_mem_wdata;
   logic [LDPC_Z-1:0][LLR_W-1:0] erase_llr_rdata;
@@ -106,7 +109,8 @@ module crz_sector_manager
   assign chan_rst = cfg.chan_rst;
 
   crz_manager_slots #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .SLOTS(SLOTS)
   ) u_slots (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -145,7 +149,8 @@ module crz_sector_manager
   );
 
   crz_manager_scheduler #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .SLOTS(SLOTS)
   ) u_scheduler (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -179,7 +184,9 @@ module crz_sector_manager
       .erase_pick_ap     (erase_pick_ap)
   );
 
-  crz_manager_status u_status (
+  crz_manager_status #(
+      .SLOTS(SLOTS)
+  ) u_status (
       .clk                (clk),
       .rst_n              (rst_n),
       .chan_rst           (chan_rst),
@@ -217,7 +224,9 @@ module crz_sector_manager
       .status_lost        (status_lost)
   );
 
-  crz_manager_erase u_erase (
+  crz_manager_erase #(
+      .SLOTS(SLOTS)
+  ) u_erase (
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (chan_rst),
@@ -241,7 +250,8 @@ module crz_sector_manager
 
   // Write LLRs in codeword order and keep them for the decoder
   crz_manager_llr_store #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .SLOTS(SLOTS)
   ) u_llr_store (
       .clk             (clk),
       .rst_n           (rst_n),

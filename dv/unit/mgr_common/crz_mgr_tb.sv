@@ -1,7 +1,8 @@
 // Sector manager testbench
 
 module crz_mgr_tb #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
 );
   import crz_pkg::*;
 
@@ -68,7 +69,8 @@ module crz_mgr_tb #(
   logic status_lost;
 
   crz_sector_manager #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .SLOTS(SLOTS)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -98,7 +100,7 @@ module crz_mgr_tb #(
   sector_t     sector[int];
   int          desc_order[$];
   int          seq_next = 1;
-  int          llr_busy[3];
+  int          llr_busy[SLOTS];
   int          sample_used = 0;
   int          retained_seq = -1;
   // Stop times, moved while the read port holds both output slots with finished sectors
@@ -399,7 +401,7 @@ module crz_mgr_tb #(
     int free_llr;
     bit expect_ok;
     free_llr = 0;
-    for (int i = 0; i < 3; i++) if (llr_busy[i] == 0) free_llr++;
+    for (int i = 0; i < int'(SLOTS); i++) if (llr_busy[i] == 0) free_llr++;
     expect_ok = (free_llr > 0) && (sample_used + ((retained_seq >= 0) ? 1 : 0) < 4);
     if (ok != expect_ok) begin
       fail($sformatf("grant %0d, expected %0d (free LLR slots %0d, samples used %0d)", ok,
@@ -1326,7 +1328,7 @@ module crz_mgr_tb #(
       foreach (desc_order[i]) if (desc_order[i] == s) owed = 1;
       if (owed) sector[s].expect_aborted = 1;
     end
-    for (int i = 0; i < 3; i++) llr_busy[i] = 0;
+    for (int i = 0; i < int'(SLOTS); i++) llr_busy[i] = 0;
     sample_used = 0;
     retained_seq = -1;
     ready_since.delete();
@@ -1487,7 +1489,7 @@ module crz_mgr_tb #(
     retain.redecode_bank = 1'b0;
     retain.redecode_zone = '0;
     retain.redecode_retry = RETRY_NORMAL;
-    for (int i = 0; i < 3; i++) llr_busy[i] = 0;
+    for (int i = 0; i < int'(SLOTS); i++) llr_busy[i] = 0;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
