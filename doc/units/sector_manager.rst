@@ -118,9 +118,8 @@ A column read names ``llr_rd.slot`` and ``llr_rd.col`` with ``llr_rd.en`` high, 
 ``256 col + i``. Codeword bits 0 to 221 always read as +31. A slot is read only by the job that
 owns it, after its last LLR has been stored, so reads never meet writes.
 
-The buffer and its live and replay writers form one module (``crz_manager_llr_store``). Its
-parameter ``SLOTS`` (``LLR_SLOTS`` = 3 by default) sets the number of slots, so that a layout can
-be made with fewer of them.
+The buffer and its live and replay writers form one module (``crz_manager_llr_store``). The
+number of slots is the manager's parameter ``SLOTS`` (see Reduced size).
 
 The slot is full when the clock with ``last`` for that slot has been stored. The LLRs of a
 frame that was cut short by a falling gate are discarded, and its slot is freed at that ``last``.
@@ -542,6 +541,68 @@ descriptors are sent in order after ``chan_rst`` falls, followed by the records 
 unit sends for its own aborted gates. A ``desc.free_valid`` for an output slot that is not
 allocated is ignored.
 
+Reduced size
+------------
+
+The manager can be built smaller so that it can be laid out whole and its unit tests run fast.
+``crz_sector_manager`` takes the lifting size of the LDPC code as the parameter ``Z`` (default
+``crz_pkg::LDPC_Z``, 256) and the number of LLR slots as ``SLOTS`` (default ``LLR_SLOTS``, 3). A
+reduced manager exists only for layout and unit tests. No build of the chip places one, and it
+has no sector format of its own.
+
+At a smaller ``Z`` the manager stores the reduced code of :doc:`ldpc_code`. A column still has one
+lane per circulant row, so it holds ``Z`` LLRs, and the code keeps its 152 columns. The data field
+is the part of that codeword that is recorded, laid out as in the sector format with fewer blocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - At lifting size ``Z``
+     - At 256
+     - At 8
+   * - Known zeros ``z0``
+     - ``floor(222 Z / 256)``
+     - 222
+     - 6
+   * - Data field
+     - ``152 Z - z0`` bits
+     - 38,690
+     - 1,210
+   * - Blocks of 302 bits
+     - ``Z / 2``
+     - 128
+     - 4
+   * - Modulation code after the last block
+     - ``Z - z0`` bits
+     - 34
+     - 2
+   * - First parity codeword bit
+     - ``137 Z``
+     - 35,072
+     - 1,096
+   * - Frame
+     - ``24 + (152 Z - z0) + 24`` bits
+     - 38,738
+     - 1,258
+
+The map of Channel LLR buffer holds with these values in place of 222, 35,072 and the block
+count, and lane ``i`` of column ``col`` is codeword bit ``Z col + i``. Erasure ranges are clipped
+to the reduced data field. The C model follows the same map at the lifting size set by
+``crz_model_ldpc_set_z`` (``crz_model_data_bits``, ``crz_model_data_to_codeword``), and its
+schedule takes the slot count from ``crz_read_model_set_llr_slots``.
+
+Only the replication shrinks. Every stage keeps its width and pipeline depth, the slot numbers
+stay 2 bits wide, the sample buffer keeps the depth of a full frame, and the schedule keeps the
+clock counts of the full size (``DEADLINE_CLOCKS``, ``REPLAY_CLOCKS``, ``MIN_DECODE_CLOCKS`` and
+152 load clocks). The LLR and a-priori memories stay macros at every ``Z`` (``ALWAYS_MACRO`` of
+the RAM wrappers), so the reduced layout keeps the macro paths of the product.
+
+One difference is built only below ``Z = 4 LANES``. There a replay word can use up the whole
+column window of the a-priori reader, so the reader holds the next word while it fetches a
+column. At 256 the window is never short and the hold is not built. With fewer slots the bits of
+``job.stop_slots`` from ``SLOTS`` up are 0.
+
 Structure
 ---------
 
@@ -688,6 +749,14 @@ follow from that map. It passes.
 ``mgr_basic_4``, ``mgr_deadline_4``, ``mgr_replay_4``, ``mgr_edf_4``, ``mgr_stopped_4`` and
 ``mgr_cap_zero_4`` repeat six of the scenarios in the 4-lane build, and they pass. Each test
 runs one seed, except ``mgr_retain``, which runs seeds 1 to 5.
+
+``mgr_basic_z8``, ``mgr_deadline_z8``, ``mgr_replay_z8`` and ``mgr_retain_z8`` repeat four of the
+scenarios on the reduced manager with ``Z = 8`` and 2 LLR slots, 8 lanes and seed 1, and they
+pass. The testbench builds its position map for the reduced data field, scales the positions and
+lengths of its erasure ranges by ``Z / 256`` and keeps the schedule of the full size. A reduced
+frame replays in a few hundred clocks, so the re-decode of ``mgr_retain_z8`` is cut by live
+reads sent when its replay starts instead of 2,000 clocks after the command. Without the hold of
+the a-priori reader, ``mgr_replay_z8`` fails on the a-priori LLRs of its first replay.
 
 The proof in ``dv/formal/mgr_desc_order`` shows, without a depth bound (``abc pdr``) on a queue
 of 4 entries, that every descriptor leaves the queue exactly once, in the order it was pushed,

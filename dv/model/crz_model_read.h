@@ -66,6 +66,13 @@ extern "C" {
 
 /* Layout and position maps (read_layout.c) */
 
+/*
+ * The maps follow the lifting size of crz_model_ldpc_set_z. A reduced code of size z has a data
+ * field of 152 z - shorten bits with the block layout of the sector format cut to z / 2 blocks and
+ * the rest of the modulation code after them. At 256 this is the sector format.
+ */
+int crz_model_data_bits(void);
+
 /* Codeword bit (0..38,911) that carries data-field bit d (0..38,689), or -1 out of range. */
 int crz_model_data_to_codeword(int d);
 
@@ -622,6 +629,9 @@ crz_read_model *crz_read_model_new(int lanes);
 void crz_read_model_free(crz_read_model *model);
 void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zone *zone);
 void crz_read_model_set_retained(crz_read_model *model, int retained);
+
+/* LLR slots of the schedule, 3 by default. Returns -1 and keeps the count outside 1 to 3. */
+int crz_read_model_set_llr_slots(crz_read_model *model, int slots);
 void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int valid, int start, int bank,
                           int retry, const int8_t *adc, crz_live_output *out);
 

@@ -132,6 +132,7 @@ struct crz_read_model {
   int tail;
 
   /* shared resources */
+  int llr_slots;
   chain_entry *llr_owner[CHAIN_LLR_SLOTS];
   int llr_free_clock[CHAIN_LLR_SLOTS];
   int ap_busy[CHAIN_APRIORI_SLOTS];
@@ -223,6 +224,7 @@ crz_read_model *crz_read_model_new(int lanes)
   model->redecode = (chain_entry *)calloc(1, sizeof(chain_entry));
   model->tready = 1;
   model->out_busy_sector = 0;
+  model->llr_slots = CHAIN_LLR_SLOTS;
   for (s = 0; s < CHAIN_LLR_SLOTS; s++)
     model->llr_free_clock[s] = INT_MIN;
   return model;
@@ -244,6 +246,14 @@ void crz_read_model_set_zone(crz_read_model *model, int bank, const crz_read_zon
 {
   model->zone[bank & 1] = *zone;
   model->cfg.bank[bank & 1] = zone->live;
+}
+
+int crz_read_model_set_llr_slots(crz_read_model *model, int slots)
+{
+  if (slots < 1 || slots > CHAIN_LLR_SLOTS)
+    return -1;
+  model->llr_slots = slots;
+  return 0;
 }
 
 void crz_read_model_set_retained(crz_read_model *model, int retained)
@@ -272,8 +282,8 @@ static void pointer_mask(const crz_read_ranges *ranges, uint8_t *masked)
 
     if (first < 0)
       first = 0;
-    if (last > CRZ_DATA_BITS - 1)
-      last = CRZ_DATA_BITS - 1;
+    if (last > crz_model_data_bits() - 1)
+      last = crz_model_data_bits() - 1;
     for (d = first; d <= last; d++)
       masked[d] = 1;
   }
@@ -373,11 +383,11 @@ static int erase_length(const crz_read_ranges *ranges)
 
     if (first < 0)
       first = 0;
-    if (last > CRZ_DATA_BITS - 1)
-      last = CRZ_DATA_BITS - 1;
+    if (last > crz_model_data_bits() - 1)
+      last = crz_model_data_bits() - 1;
     memset(touched, 0, sizeof(touched));
     for (d = first; d <= last; d++)
-      touched[crz_model_data_to_codeword(d) / CRZ_LDPC_Z] = 1;
+      touched[crz_model_data_to_codeword(d) / crz_model_ldpc_z()] = 1;
     clocks += 8;
     for (c = 0; c < CRZ_LDPC_COLS; c++) {
       clocks += 3 * touched[c];
@@ -976,7 +986,7 @@ static int live_llr_held(crz_read_model *model)
 {
   int slot;
 
-  for (slot = 0; slot < CHAIN_LLR_SLOTS; slot++)
+  for (slot = 0; slot < model->llr_slots; slot++)
     if (model->llr_owner[slot] != 0 && model->llr_owner[slot] != model->redecode)
       return 1;
   return model->in_gate;
@@ -995,7 +1005,7 @@ static void redecode_step(crz_read_model *model)
   if (entry->stage == STAGE_LIVE && entry->llr_slot < 0) {
     if (live_llr_held(model) || model->replay_entry != 0)
       return;
-    for (slot = 0; slot < CHAIN_LLR_SLOTS; slot++)
+    for (slot = 0; slot < model->llr_slots; slot++)
       if (model->llr_owner[slot] == 0)
         break;
     model->llr_owner[slot] = entry;
@@ -1130,10 +1140,10 @@ static void close_gate(crz_read_model *model)
   cancel_redecode(model);
   if (slot >= 0)
     model->llr_free_clock[slot] = INT_MIN;
-  for (slot = 0; slot < CHAIN_LLR_SLOTS; slot++)
+  for (slot = 0; slot < model->llr_slots; slot++)
     if (model->llr_owner[slot] == 0 && model->llr_free_clock[slot] <= grant)
       break;
-  if (slot == CHAIN_LLR_SLOTS) {
+  if (slot == model->llr_slots) {
     sector->result = CRZ_RESULT_OVERRUN;
     return;
   }

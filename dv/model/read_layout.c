@@ -7,23 +7,28 @@
 static const uint32_t sync_mark_a = 0x31EE6C16u;
 static const uint32_t sync_mark_b = 0xC27B0352u;
 
+int crz_model_data_bits(void)
+{
+  return CRZ_LDPC_N / CRZ_LDPC_Z * crz_model_ldpc_z() - crz_model_ldpc_shorten();
+}
+
 int crz_model_data_to_codeword(int d)
 {
+  int lift = crz_model_ldpc_z();
+  int shorten = crz_model_ldpc_shorten();
+  int blocks = CRZ_BLOCKS * lift / CRZ_LDPC_Z;
   int block;
   int offset;
   int slot;
   int r;
   int m;
 
-  if (d < 0 || d >= CRZ_DATA_BITS)
+  if (d < 0 || d >= crz_model_data_bits())
     return -1;
 
-  /* tail codewords after the last block */
-  if (d >= CRZ_BLOCKS * CRZ_BLOCK_BITS) {
-    offset = d - CRZ_BLOCKS * CRZ_BLOCK_BITS;
-    m = CRZ_BLOCKS * CRZ_BLOCK_CODEWORDS + offset / CRZ_MOD_OUT_W;
-    return CRZ_LDPC_SHORTEN + m * CRZ_MOD_OUT_W + offset % CRZ_MOD_OUT_W;
-  }
+  /* modulation code after the last block, whole codewords at 256 and a few bits below */
+  if (d >= blocks * CRZ_BLOCK_BITS)
+    return shorten + blocks * CRZ_BLOCK_CODEWORDS * CRZ_MOD_OUT_W + d - blocks * CRZ_BLOCK_BITS;
 
   /* codeword or parity group inside a block */
   block = d / CRZ_BLOCK_BITS;
@@ -32,9 +37,10 @@ int crz_model_data_to_codeword(int d)
   r = offset % (CRZ_MOD_OUT_W + CRZ_PARITY_GROUP);
   if (r < CRZ_MOD_OUT_W) {
     m = block * CRZ_BLOCK_CODEWORDS + slot;
-    return CRZ_LDPC_SHORTEN + m * CRZ_MOD_OUT_W + r;
+    return shorten + m * CRZ_MOD_OUT_W + r;
   }
-  return CRZ_LDPC_K + 2 * ((CRZ_BLOCK_CODEWORDS - 1) * block + slot) + (r - CRZ_MOD_OUT_W);
+  return CRZ_LDPC_K / CRZ_LDPC_Z * lift + 2 * ((CRZ_BLOCK_CODEWORDS - 1) * block + slot) +
+         (r - CRZ_MOD_OUT_W);
 }
 
 void crz_model_codeword_map(int32_t codeword_to_data[CRZ_LDPC_N])
@@ -44,7 +50,7 @@ void crz_model_codeword_map(int32_t codeword_to_data[CRZ_LDPC_N])
 
   for (j = 0; j < CRZ_LDPC_N; j++)
     codeword_to_data[j] = -1;
-  for (d = 0; d < CRZ_DATA_BITS; d++)
+  for (d = 0; d < crz_model_data_bits(); d++)
     codeword_to_data[crz_model_data_to_codeword(d)] = d;
 }
 
@@ -54,9 +60,9 @@ void crz_model_data_to_llr_buffer(const int8_t data_llr[CRZ_DATA_BITS], int8_t c
   int d;
 
   /* read shortened bits as certain zeros */
-  for (j = 0; j < CRZ_LDPC_SHORTEN; j++)
+  for (j = 0; j < crz_model_ldpc_shorten(); j++)
     codeword_llr[j] = CRZ_LLR_MAX;
-  for (d = 0; d < CRZ_DATA_BITS; d++)
+  for (d = 0; d < crz_model_data_bits(); d++)
     codeword_llr[crz_model_data_to_codeword(d)] = data_llr[d];
 }
 
@@ -64,7 +70,7 @@ void crz_model_codeword_to_data(const uint8_t codeword[CRZ_LDPC_N], uint8_t data
 {
   int d;
 
-  for (d = 0; d < CRZ_DATA_BITS; d++)
+  for (d = 0; d < crz_model_data_bits(); d++)
     data[d] = codeword[crz_model_data_to_codeword(d)] & 1u;
 }
 

@@ -65,6 +65,56 @@ static int check_position_map(void)
   return failures;
 }
 
+/* Check the map of the reduced code at a lifting size of 8 against its written layout */
+static int check_reduced_map(void)
+{
+  int32_t *owner;
+  int failures = 0;
+  int parity = 0;
+  int info = 0;
+  int last;
+  int j;
+
+  if (crz_model_ldpc_set_z(8) != 0) {
+    printf("read model: reduced position map FAILED (lifting size 8 refused)\n");
+    return 1;
+  }
+
+  /* 6 known zeros, 1,096 info bits, 120 parity bits and 4 blocks of 302 data bits */
+  owner = (int32_t *)malloc(sizeof(int32_t) * CRZ_LDPC_N);
+  crz_model_codeword_map(owner);
+  for (j = 0; j < 152 * 8; j++) {
+    if (j < 6) {
+      if (owner[j] != -1)
+        failures++;
+    } else if (owner[j] < 0) {
+      failures++;
+    } else if (j < 137 * 8) {
+      info++;
+    } else {
+      parity++;
+    }
+  }
+  if (crz_model_data_bits() != 1210 || info != 1090 || parity != 120)
+    failures++;
+  if (crz_model_data_to_codeword(0) != 6 || crz_model_data_to_codeword(17) != 1096 ||
+      crz_model_data_to_codeword(19) != 23)
+    failures++;
+
+  /* last parity group of block 3, then the two tail bits of the modulation code */
+  last = 3 * CRZ_BLOCK_BITS + 14 * 19 + 17;
+  if (crz_model_data_to_codeword(last) != 1214 || crz_model_data_to_codeword(last + 1) != 1215)
+    failures++;
+  if (crz_model_data_to_codeword(1208) != 1094 || crz_model_data_to_codeword(1209) != 1095 ||
+      crz_model_data_to_codeword(1210) != -1)
+    failures++;
+
+  free(owner);
+  crz_model_ldpc_set_z(CRZ_LDPC_Z);
+  printf("read model: reduced position map %s\n", failures ? "FAILED" : "ok");
+  return failures;
+}
+
 static int check_crc(void)
 {
   static const uint8_t check_string[9] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
@@ -724,6 +774,7 @@ int crz_model_read_selfcheck(int seed)
 
   printf("read model: self-check, seed %d\n", seed);
   failures += check_position_map();
+  failures += check_reduced_map();
   failures += check_crc();
   failures += check_sova_ideal(seed);
   failures += check_sova_noisy(seed);

@@ -1,7 +1,8 @@
 // Erasure pointer engine
 
 module crz_manager_erase #(
-    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,16 +21,20 @@ module crz_manager_erase #(
     output logic [SLOTS-1:0] llr_info_sel,
     output logic [SLOTS-1:0] llr_parity_sel,
     output logic [crz_pkg::LDPC_COL_W-1:0] mem_col,
-    output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_wdata,
-    input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] mem_rdata
+    output logic [Z-1:0][crz_pkg::LLR_W-1:0] mem_wdata,
+    input logic [Z-1:0][crz_pkg::LLR_W-1:0] mem_rdata
 );
   import crz_pkg::*;
 
   localparam int unsigned GUARD = 8;
-  localparam int unsigned POS_MAX = DATA_BITS - 1;
-  localparam int unsigned TAIL_START = BLOCKS * BLOCK_BITS;
-  localparam int unsigned INFO_BASE = LDPC_SHORTEN;
-  localparam int unsigned PARITY_BASE = LDPC_INFO_COLS * LDPC_Z;
+  localparam int unsigned LANE_W = $clog2(Z);
+  localparam int unsigned SHORTEN = LDPC_SHORTEN * Z / LDPC_Z;
+  localparam int unsigned FIELD_BITS = LDPC_COLS * Z - SHORTEN;
+  localparam int unsigned FIELD_BLOCKS = BLOCKS * Z / LDPC_Z;
+  localparam int unsigned POS_MAX = FIELD_BITS - 1;
+  localparam int unsigned TAIL_START = FIELD_BLOCKS * BLOCK_BITS;
+  localparam int unsigned INFO_BASE = SHORTEN;
+  localparam int unsigned PARITY_BASE = LDPC_INFO_COLS * Z;
   localparam int unsigned SEGMENT = MOD_OUT_W + PARITY_GROUP;
   localparam int unsigned GROUPS = BLOCK_CODEWORDS - 1;
   // Reciprocals of the block and segment lengths, exact for every data bit position
@@ -71,8 +76,8 @@ module crz_manager_erase #(
   logic             [      EDGE_W-1:0]             run_last;
   logic                                            run_parity;
   logic             [  LDPC_COL_W-1:0]             column;
-  logic             [      LDPC_Z-1:0][ LLR_W-1:0] held;
-  logic             [      LDPC_Z-1:0]             lane_erase;
+  logic             [           Z-1:0][ LLR_W-1:0] held;
+  logic             [           Z-1:0]             lane_erase;
   logic                                            access_next;
   logic                                            parity_next;
 
@@ -81,18 +86,18 @@ module crz_manager_erase #(
   endfunction
 
   function automatic logic [EDGE_W-1:0] widen_end(input logic [EDGE_W-2:0] last);
-    return (EDGE_W'(last) + EDGE_W'(GUARD) >= EDGE_W'(POS_MAX)) ? EDGE_W'(DATA_BITS) :
+    return (EDGE_W'(last) + EDGE_W'(GUARD) >= EDGE_W'(POS_MAX)) ? EDGE_W'(FIELD_BITS) :
         EDGE_W'(last) + EDGE_W'(GUARD + 1);
   endfunction
 
   // Zero the lanes of this column that lie in the run
   always_comb begin
-    logic [7:0] low;
-    logic [7:0] high;
-    low  = (column == LDPC_COL_W'(run_first >> 8)) ? run_first[7:0] : 8'd0;
-    high = (column == LDPC_COL_W'(run_last >> 8)) ? run_last[7:0] : 8'd255;
-    for (int l = 0; l < int'(LDPC_Z); l++) begin
-      lane_erase[l] = (8'(l) >= low) && (8'(l) <= high);
+    logic [LANE_W-1:0] low;
+    logic [LANE_W-1:0] high;
+    low  = (column == LDPC_COL_W'(run_first >> LANE_W)) ? run_first[LANE_W-1:0] : '0;
+    high = (column == LDPC_COL_W'(run_last >> LANE_W)) ? run_last[LANE_W-1:0] : '1;
+    for (int l = 0; l < int'(Z); l++) begin
+      lane_erase[l] = (LANE_W'(l) >= low) && (LANE_W'(l) <= high);
       mem_wdata[l]  = lane_erase[l] ? '0 : held[l];
     end
   end
@@ -107,7 +112,7 @@ module crz_manager_erase #(
         parity_next = 1'b0;
       end
       ERASE_HOLD: access_next = 1'b1;
-      ERASE_WRITE: access_next = column != LDPC_COL_W'(run_last >> 8);
+      ERASE_WRITE: access_next = column != LDPC_COL_W'(run_last >> LANE_W);
       ERASE_NEXT: begin
         access_next = !run_parity && parity_rank[1] > parity_rank[0];
         parity_next = 1'b1;
@@ -214,9 +219,9 @@ module crz_manager_erase #(
                 codeword = EDGE_W'(edge_block[e]) * EDGE_W'(BLOCK_CODEWORDS) + EDGE_W'(edge_segment[e]);
                 group = EDGE_W'(edge_block[e]) * EDGE_W'(GROUPS) + EDGE_W'(edge_segment[e]);
                 if (edge_tail[e]) begin
-                  info_rank[e] <= EDGE_W'(BLOCKS * BLOCK_CODEWORDS * MOD_OUT_W) + edge_pos[e] -
+                  info_rank[e] <= EDGE_W'(FIELD_BLOCKS * BLOCK_CODEWORDS * MOD_OUT_W) + edge_pos[e] -
                       EDGE_W'(TAIL_START);
-                  parity_rank[e] <= EDGE_W'(LDPC_PARITY);
+                  parity_rank[e] <= EDGE_W'(LDPC_ROWS * Z);
                 end else if (edge_bit[e] >= 5'(MOD_OUT_W)) begin
                   info_rank[e] <= (codeword + EDGE_W'(1)) * EDGE_W'(MOD_OUT_W);
                   parity_rank[e] <= group * EDGE_W'(PARITY_GROUP) + EDGE_W'(edge_bit[e]) -
@@ -233,7 +238,7 @@ module crz_manager_erase #(
               run_parity <= 1'b0;
               run_first <= EDGE_W'(INFO_BASE) + info_rank[0];
               run_last <= EDGE_W'(INFO_BASE) + info_rank[1] - EDGE_W'(1);
-              column <= LDPC_COL_W'((EDGE_W'(INFO_BASE) + info_rank[0]) >> 8);
+              column <= LDPC_COL_W'((EDGE_W'(INFO_BASE) + info_rank[0]) >> LANE_W);
               state <= (info_rank[1] <= info_rank[0]) ? ERASE_NEXT : ERASE_READ;
             end
           endcase
@@ -246,7 +251,7 @@ module crz_manager_erase #(
           state <= ERASE_WRITE;
         end
         ERASE_WRITE: begin
-          if (column == LDPC_COL_W'(run_last >> 8)) begin
+          if (column == LDPC_COL_W'(run_last >> LANE_W)) begin
             state <= ERASE_NEXT;
           end else begin
             column <= column + LDPC_COL_W'(1);
@@ -260,7 +265,7 @@ module crz_manager_erase #(
             run_parity <= 1'b1;
             run_first <= EDGE_W'(PARITY_BASE) + parity_rank[0];
             run_last <= EDGE_W'(PARITY_BASE) + parity_rank[1] - EDGE_W'(1);
-            column <= LDPC_COL_W'((EDGE_W'(PARITY_BASE) + parity_rank[0]) >> 8);
+            column <= LDPC_COL_W'((EDGE_W'(PARITY_BASE) + parity_rank[0]) >> LANE_W);
             state <= ERASE_READ;
           end else if (range + 5'd1 < count) begin
             range <= range + 5'd1;

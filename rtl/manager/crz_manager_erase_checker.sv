@@ -15,8 +15,8 @@ module crz_manager_erase_checker
     input logic                  mem_en,
     input logic                  mem_we,
     input logic [LDPC_COL_W-1:0] mem_col,
-    input logic [ SLOTS-1:0] llr_info_sel,
-    input logic [ SLOTS-1:0] llr_parity_sel
+    input logic [     SLOTS-1:0] llr_info_sel,
+    input logic [     SLOTS-1:0] llr_parity_sel
 );
 
   default clocking cb @(posedge clk);

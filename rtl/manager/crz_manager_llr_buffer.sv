@@ -1,18 +1,19 @@
 // Channel LLR buffer
 
 module crz_manager_llr_buffer #(
-    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 ) (
     input logic clk,
     input logic rst_n,
     input logic [1:0] write_info_we,
     input logic [1:0][1:0] write_info_slot,
     input logic [1:0][7:0] write_info_col,
-    input logic [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_info_data,
+    input logic [1:0][Z-1:0][crz_pkg::LLR_W-1:0] write_info_data,
     input logic [1:0] write_parity_we,
     input logic [1:0][1:0] write_parity_slot,
     input logic [1:0][3:0] write_parity_col,
-    input logic [1:0][crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
+    input logic [1:0][Z-1:0][crz_pkg::LLR_W-1:0] write_parity_data,
     crz_llr_rd_if.rsp rd,
     input logic erase_en,
     input logic [SLOTS-1:0] erase_info_sel,
@@ -20,13 +21,13 @@ module crz_manager_llr_buffer #(
     input logic erase_we,
     input logic [1:0] erase_slot,
     input logic [crz_pkg::LDPC_COL_W-1:0] erase_col,
-    input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
-    output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
+    input logic [Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
+    output logic [Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
     output logic collision
 );
   import crz_pkg::*;
 
-  localparam int unsigned WORD_W = LDPC_Z * LLR_W;
+  localparam int unsigned WORD_W = Z * LLR_W;
   localparam int unsigned INFO_W = $clog2(LDPC_INFO_COLS);
   localparam int unsigned PARITY_W = $clog2(LDPC_ROWS);
 
@@ -126,8 +127,9 @@ module crz_manager_llr_buffer #(
 
   for (genvar s = 0; s < int'(SLOTS); s++) begin : g_slot
     crz_ram_sp #(
-        .WORDS(LDPC_INFO_COLS),
-        .WIDTH(WORD_W)
+        .WORDS       (LDPC_INFO_COLS),
+        .WIDTH       (WORD_W),
+        .ALWAYS_MACRO(1'b1)
     ) u_info (
         .clk  (clk),
         .en   (info_en[s]),
@@ -138,8 +140,9 @@ module crz_manager_llr_buffer #(
     );
 
     crz_ram_sp #(
-        .WORDS(LDPC_ROWS),
-        .WIDTH(WORD_W)
+        .WORDS       (LDPC_ROWS),
+        .WIDTH       (WORD_W),
+        .ALWAYS_MACRO(1'b1)
     ) u_parity (
         .clk  (clk),
         .en   (par_en[s]),

@@ -2,7 +2,8 @@
 
 module crz_manager_llr_store #(
     parameter int unsigned LANES = 8,
-    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 ) (
     input  logic                                                           clk,
     input  logic                                                           rst_n,
@@ -13,29 +14,30 @@ module crz_manager_llr_store #(
     output logic             [                    1:0]                     fill_done,
     output logic             [                    1:0][               1:0] fill_slot,
     input  logic                                                           erase_en,
-    input  logic             [            SLOTS-1:0]                     erase_info_sel,
-    input  logic             [            SLOTS-1:0]                     erase_parity_sel,
+    input  logic             [              SLOTS-1:0]                     erase_info_sel,
+    input  logic             [              SLOTS-1:0]                     erase_parity_sel,
     input  logic                                                           erase_we,
     input  logic             [                    1:0]                     erase_slot,
     input  logic             [crz_pkg::LDPC_COL_W-1:0]                     erase_col,
-    input  logic             [    crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
-    output logic             [    crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
+    input  logic             [                  Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
+    output logic             [                  Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
     output logic                                                           collision
 );
   import crz_pkg::*;
 
-  logic [1:0]                        info_we;
-  logic [1:0][       1:0]            info_slot;
-  logic [1:0][       7:0]            info_col;
-  logic [1:0][LDPC_Z-1:0][LLR_W-1:0] info_data;
-  logic [1:0]                        parity_we;
-  logic [1:0][       1:0]            parity_slot;
-  logic [1:0][       3:0]            parity_col;
-  logic [1:0][LDPC_Z-1:0][LLR_W-1:0] parity_data;
+  logic [1:0]                   info_we;
+  logic [1:0][  1:0]            info_slot;
+  logic [1:0][  7:0]            info_col;
+  logic [1:0][Z-1:0][LLR_W-1:0] info_data;
+  logic [1:0]                   parity_we;
+  logic [1:0][  1:0]            parity_slot;
+  logic [1:0][  3:0]            parity_col;
+  logic [1:0][Z-1:0][LLR_W-1:0] parity_data;
 
   // Write LLRs in codeword order
   crz_manager_llr_write #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .Z    (Z)
   ) u_live_write (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -54,7 +56,8 @@ module crz_manager_llr_store #(
   );
 
   crz_manager_llr_write #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .Z    (Z)
   ) u_replay_write (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -73,7 +76,8 @@ module crz_manager_llr_store #(
   );
 
   crz_manager_llr_buffer #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .Z    (Z)
   ) u_llr (
       .clk              (clk),
       .rst_n            (rst_n),

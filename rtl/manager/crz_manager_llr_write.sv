@@ -1,26 +1,30 @@
 // Channel LLR de-interleaving writer
 
 module crz_manager_llr_write #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 ) (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic                                                    clear,
-           crz_llr_if.dst                                           llr,
-    output logic                                                    info_we,
-    output logic          [                1:0]                     info_slot,
-    output logic          [                7:0]                     info_col,
-    output logic          [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] info_data,
-    output logic                                                    parity_we,
-    output logic          [                1:0]                     parity_slot,
-    output logic          [                3:0]                     parity_col,
-    output logic          [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] parity_data,
-    output logic                                                    done,
-    output logic          [                1:0]                     done_slot
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      clear,
+           crz_llr_if.dst                             llr,
+    output logic                                      info_we,
+    output logic          [  1:0]                     info_slot,
+    output logic          [  7:0]                     info_col,
+    output logic          [Z-1:0][crz_pkg::LLR_W-1:0] info_data,
+    output logic                                      parity_we,
+    output logic          [  1:0]                     parity_slot,
+    output logic          [  3:0]                     parity_col,
+    output logic          [Z-1:0][crz_pkg::LLR_W-1:0] parity_data,
+    output logic                                      done,
+    output logic          [  1:0]                     done_slot
 );
   import crz_pkg::*;
 
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned LANE_W = $clog2(Z);
+  localparam int unsigned FIELD_BITS = crz_manager_pkg::data_bits(Z);
+  localparam int unsigned FIELD_BLOCKS = crz_manager_pkg::data_blocks(Z);
   localparam int unsigned SEGMENT = MOD_OUT_W + PARITY_GROUP;
   localparam int unsigned PARITY_END = (BLOCK_CODEWORDS - 1) * SEGMENT;
   localparam logic [LLR_W-1:0] KNOWN_ZERO = LLR_W'(LLR_MAX);
@@ -71,12 +75,12 @@ module crz_manager_llr_write #(
   logic [COUNT_W-1:0]            par_count;
 
   // Stage three
-  logic [ LDPC_Z-1:0][LLR_W-1:0] info_stage;
-  logic [ LDPC_Z-1:0][LLR_W-1:0] par_stage;
-  logic [ LDPC_Z-1:0][LLR_W-1:0] info_merge;
-  logic [ LDPC_Z-1:0][LLR_W-1:0] par_merge;
-  logic [ LDPC_Z-1:0][LLR_W-1:0] info_column;
-  logic [ LDPC_Z-1:0][LLR_W-1:0] par_column;
+  logic [      Z-1:0][LLR_W-1:0] info_stage;
+  logic [      Z-1:0][LLR_W-1:0] par_stage;
+  logic [      Z-1:0][LLR_W-1:0] info_merge;
+  logic [      Z-1:0][LLR_W-1:0] par_merge;
+  logic [      Z-1:0][LLR_W-1:0] info_column;
+  logic [      Z-1:0][LLR_W-1:0] par_column;
   logic                          info_wrap;
   logic                          par_wrap;
   logic                          c_last;
@@ -93,8 +97,8 @@ module crz_manager_llr_write #(
         offset = offset - 10'(BLOCK_BITS);
         lane_block = block + 8'd1;
       end
-      lane_valid[i]  = (llr.first ? 16'(i) : data_count + 16'(i)) < 16'(DATA_BITS);
-      lane_parity[i] = (lane_block < 8'(BLOCKS)) && PARITY_MAP[9'(offset)];
+      lane_valid[i]  = (llr.first ? 16'(i) : data_count + 16'(i)) < 16'(FIELD_BITS);
+      lane_parity[i] = (lane_block < 8'(FIELD_BLOCKS)) && PARITY_MAP[9'(offset)];
     end
   end
 
@@ -151,8 +155,10 @@ module crz_manager_llr_write #(
     end
   end
 
-  assign info_pos = a_first ? 16'(LDPC_SHORTEN) : b_info_pos + 16'(b_info_count);
-  assign par_pos  = a_first ? 16'd0 : b_par_pos + 16'(b_par_count);
+  assign info_pos = a_first ? 16'(crz_manager_pkg::shorten_bits(
+      Z
+  )) : b_info_pos + 16'(b_info_count);
+  assign par_pos = a_first ? 16'd0 : b_par_pos + 16'(b_par_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -184,30 +190,30 @@ module crz_manager_llr_write #(
 
   // Merge into the column being filled
   always_comb begin
-    logic [7:0] info_low;
-    logic [7:0] par_low;
-    info_low = b_info_pos[7:0];
-    par_low = b_par_pos[7:0];
-    info_merge = b_first ? {LDPC_Z{KNOWN_ZERO}} : info_stage;
+    logic [LANE_W-1:0] info_low;
+    logic [LANE_W-1:0] par_low;
+    info_low = b_info_pos[LANE_W-1:0];
+    par_low = b_par_pos[LANE_W-1:0];
+    info_merge = b_first ? {Z{KNOWN_ZERO}} : info_stage;
     par_merge = par_stage;
     info_column = info_merge;
     par_column = par_merge;
-    for (int e = 0; e < int'(LDPC_Z); e++) begin
-      logic [7:0] info_k;
-      logic [7:0] par_k;
-      info_k = 8'(e) - info_low;
-      par_k  = 8'(e) - par_low;
+    for (int e = 0; e < int'(Z); e++) begin
+      logic [LANE_W-1:0] info_k;
+      logic [LANE_W-1:0] par_k;
+      info_k = LANE_W'(e) - info_low;
+      par_k  = LANE_W'(e) - par_low;
       if (b_valid && 9'(info_k) < 9'(b_info_count)) begin
         info_merge[e] = b_info[info_k[$clog2(LANES)-1:0]];
-        if (8'(e) >= info_low) info_column[e] = b_info[info_k[$clog2(LANES)-1:0]];
+        if (LANE_W'(e) >= info_low) info_column[e] = b_info[info_k[$clog2(LANES)-1:0]];
       end
       if (b_valid && 9'(par_k) < 9'(b_par_count)) begin
         par_merge[e] = b_par[par_k[$clog2(LANES)-1:0]];
-        if (8'(e) >= par_low) par_column[e] = b_par[par_k[$clog2(LANES)-1:0]];
+        if (LANE_W'(e) >= par_low) par_column[e] = b_par[par_k[$clog2(LANES)-1:0]];
       end
     end
-    info_wrap = b_valid && (9'(info_low) + 9'(b_info_count) >= 9'(LDPC_Z));
-    par_wrap  = b_valid && (9'(par_low) + 9'(b_par_count) >= 9'(LDPC_Z));
+    info_wrap = b_valid && (9'(info_low) + 9'(b_info_count) >= 9'(Z));
+    par_wrap  = b_valid && (9'(par_low) + 9'(b_par_count) >= 9'(Z));
   end
 
   always_ff @(posedge clk) begin
@@ -233,11 +239,11 @@ module crz_manager_llr_write #(
       end
       info_we <= info_wrap;
       info_slot <= b_slot;
-      info_col <= b_info_pos[15:8];
+      info_col <= 8'(b_info_pos >> LANE_W);
       info_data <= info_column;
       parity_we <= par_wrap;
       parity_slot <= b_slot;
-      parity_col <= 4'(b_par_pos[15:8]);
+      parity_col <= 4'(b_par_pos >> LANE_W);
       parity_data <= par_column;
       c_last <= b_last;
       c_slot <= b_slot;

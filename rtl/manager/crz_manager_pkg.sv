@@ -22,6 +22,23 @@ package crz_manager_pkg;
     SECTOR_FINAL
   } sector_state_e;
 
+  // Data field of the reduced code at lifting size z, equal to the sector format at 256
+  function automatic int unsigned shorten_bits(input int unsigned z);
+    return crz_pkg::LDPC_SHORTEN * z / crz_pkg::LDPC_Z;
+  endfunction
+
+  function automatic int unsigned data_bits(input int unsigned z);
+    return crz_pkg::LDPC_COLS * z - shorten_bits(z);
+  endfunction
+
+  function automatic int unsigned frame_bits(input int unsigned z);
+    return crz_pkg::FRAME_LEAD + data_bits(z) + crz_pkg::POSTAMBLE_BITS;
+  endfunction
+
+  function automatic int unsigned data_blocks(input int unsigned z);
+    return crz_pkg::BLOCKS * z / crz_pkg::LDPC_Z;
+  endfunction
+
   // Clocks of one replay pass
   function automatic int unsigned replay_clocks(input int unsigned lanes);
     return (crz_pkg::FRAME_BITS + lanes - 1) / lanes + 400;

@@ -1,7 +1,8 @@
 // Replay frame reader and a-priori buffer
 
 module crz_manager_replay #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,19 +23,26 @@ module crz_manager_replay #(
     input logic erase_we,
     input logic erase_slot,
     input logic [crz_pkg::LDPC_COL_W-1:0] erase_col,
-    input logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
-    output logic [crz_pkg::LDPC_Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
+    input logic [Z-1:0][crz_pkg::LLR_W-1:0] erase_wdata,
+    output logic [Z-1:0][crz_pkg::LLR_W-1:0] erase_rdata,
     output logic collision
 );
   import crz_pkg::*;
 
-  localparam int unsigned WORDS = (FRAME_BITS + LANES - 1) / LANES;
-  localparam int unsigned ADDR_W = $clog2(WORDS);
-  localparam int unsigned WORD_W = LDPC_Z * LLR_W;
+  localparam int unsigned ADDR_W = $clog2((FRAME_BITS + LANES - 1) / LANES);
+  localparam int unsigned FIELD_BITS = crz_manager_pkg::data_bits(Z);
+  localparam int unsigned FIELD_BLOCKS = crz_manager_pkg::data_blocks(Z);
+  localparam int unsigned FIELD_FRAME = crz_manager_pkg::frame_bits(Z);
+  localparam int unsigned WORDS = (FIELD_FRAME + LANES - 1) / LANES;
+  localparam int unsigned WORD_W = Z * LLR_W;
+  localparam int unsigned LANE_W = $clog2(Z);
   localparam int unsigned SEGMENT = MOD_OUT_W + PARITY_GROUP;
   localparam int unsigned PARITY_END = (BLOCK_CODEWORDS - 1) * SEGMENT;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
   localparam int unsigned FIFO_DEPTH = 4;
+
+  // Hold the issue while a column is fetched where a few words can use up a whole column
+  localparam bit REFILL_WAIT = Z < 4 * LANES;
 
   function automatic logic [BLOCK_BITS-1:0] parity_map();
     logic [BLOCK_BITS-1:0] map;
@@ -76,12 +84,12 @@ module crz_manager_replay #(
   logic signed [             16:0]                         data_base;
 
   // Column windows of the two streams
-  logic        [       LDPC_Z-1:0][     LLR_W-1:0]         info_cur;
-  logic        [       LDPC_Z-1:0][     LLR_W-1:0]         info_next;
-  logic        [       LDPC_Z-1:0][     LLR_W-1:0]         par_cur;
-  logic        [       LDPC_Z-1:0][     LLR_W-1:0]         par_next;
-  logic        [              7:0]                         info_ptr;
-  logic        [              7:0]                         par_ptr;
+  logic        [            Z-1:0][     LLR_W-1:0]         info_cur;
+  logic        [            Z-1:0][     LLR_W-1:0]         info_next;
+  logic        [            Z-1:0][     LLR_W-1:0]         par_cur;
+  logic        [            Z-1:0][     LLR_W-1:0]         par_next;
+  logic        [       LANE_W-1:0]                         info_ptr;
+  logic        [       LANE_W-1:0]                         par_ptr;
   logic        [   LDPC_COL_W-1:0]                         info_col;
   logic        [   LDPC_COL_W-1:0]                         par_col;
   logic                                                    info_need;
@@ -161,8 +169,9 @@ module crz_manager_replay #(
 
   for (genvar s = 0; s < int'(APRIORI_SLOTS); s++) begin : g_slot
     crz_ram_sp #(
-        .WORDS(LDPC_COLS),
-        .WIDTH(WORD_W)
+        .WORDS       (LDPC_COLS),
+        .WIDTH       (WORD_W),
+        .ALWAYS_MACRO(1'b1)
     ) u_ram (
         .clk  (clk),
         .en   (ap_en[s]),
@@ -181,7 +190,7 @@ module crz_manager_replay #(
       int offset;
       int lane_block;
       int data_bit;
-      logic [8:0] at;
+      logic [LANE_W:0] at;
       at = '0;
       offset = int'(phase) + i;
       lane_block = int'(block);
@@ -190,22 +199,25 @@ module crz_manager_replay #(
         lane_block = lane_block + 1;
       end
       data_bit = int'(data_base) + i;
-      lane_data[i] = (data_bit >= 0) && (data_bit < int'(DATA_BITS));
-      lane_parity[i] = lane_data[i] && (lane_block < int'(BLOCKS)) && PARITY_MAP[9'(offset)];
+      lane_data[i] = (data_bit >= 0) && (data_bit < int'(FIELD_BITS));
+      lane_parity[i] = lane_data[i] && (lane_block < int'(FIELD_BLOCKS)) && PARITY_MAP[9'(offset)];
       lane_apriori[i] = '0;
       if (lane_data[i] && lane_parity[i]) begin
-        at = 9'(par_ptr) + 9'(par_used);
-        if (!zero_ap) lane_apriori[i] = at[8] ? par_next[at[7:0]] : par_cur[at[7:0]];
+        at = (LANE_W + 1)'(par_ptr) + (LANE_W + 1)'(par_used);
+        if (!zero_ap)
+          lane_apriori[i] = at[LANE_W] ? par_next[at[LANE_W-1:0]] : par_cur[at[LANE_W-1:0]];
         par_used = par_used + COUNT_W'(1);
       end else if (lane_data[i]) begin
-        at = 9'(info_ptr) + 9'(info_used);
-        if (!zero_ap) lane_apriori[i] = at[8] ? info_next[at[7:0]] : info_cur[at[7:0]];
+        at = (LANE_W + 1)'(info_ptr) + (LANE_W + 1)'(info_used);
+        if (!zero_ap)
+          lane_apriori[i] = at[LANE_W] ? info_next[at[LANE_W-1:0]] : info_cur[at[LANE_W-1:0]];
         info_used = info_used + COUNT_W'(1);
       end
     end
   end
 
-  assign issue = running && !loading && (32'(fifo_count) + 32'(issued) < FIFO_DEPTH - 1);
+  assign issue = running && !loading && (32'(fifo_count) + 32'(issued) < FIFO_DEPTH - 1) &&
+      !(REFILL_WAIT && (info_need || par_need || fetch_valid));
   assign final_word = (word == ADDR_W'(WORDS - 1)) || cut;
   assign sample_en = issue;
   assign sample_addr = word;
@@ -258,7 +270,7 @@ module crz_manager_replay #(
         phase <= -11'(FRAME_LEAD);
         block <= '0;
         data_base <= -17'(FRAME_LEAD);
-        info_ptr <= 8'(LDPC_SHORTEN);
+        info_ptr <= LANE_W'(crz_manager_pkg::shorten_bits(Z));
         par_ptr <= '0;
         info_col <= '0;
         par_col <= LDPC_COL_W'(LDPC_INFO_COLS);
@@ -285,14 +297,14 @@ module crz_manager_replay #(
 
       // Issue one word and move the windows
       if (issue) begin
-        logic [8:0] info_end;
-        logic [8:0] par_end;
+        logic [LANE_W:0] info_end;
+        logic [LANE_W:0] par_end;
         issued_info.first <= word == '0;
         issued_info.last <= final_word;
         issued_info.apriori <= lane_apriori;
         issued_info.pad <= '0;
         for (int i = 0; i < LANES; i++) begin
-          issued_info.pad[i] <= (32'(word) * LANES + 32'(i)) >= FRAME_BITS;
+          issued_info.pad[i] <= (32'(word) * LANES + 32'(i)) >= FIELD_FRAME;
         end
         word <= word + ADDR_W'(1);
         data_base <= data_base + 17'(LANES);
@@ -302,16 +314,16 @@ module crz_manager_replay #(
         end else begin
           phase <= 11'(int'(phase) + int'(LANES));
         end
-        info_end = 9'(info_ptr) + 9'(info_used);
-        par_end  = 9'(par_ptr) + 9'(par_used);
-        info_ptr <= info_end[7:0];
-        par_ptr  <= par_end[7:0];
-        if (info_end[8]) begin
+        info_end = (LANE_W + 1)'(info_ptr) + (LANE_W + 1)'(info_used);
+        par_end  = (LANE_W + 1)'(par_ptr) + (LANE_W + 1)'(par_used);
+        info_ptr <= info_end[LANE_W-1:0];
+        par_ptr  <= par_end[LANE_W-1:0];
+        if (info_end[LANE_W]) begin
           info_cur  <= info_next;
           info_col  <= info_col + LDPC_COL_W'(1);
           info_need <= info_col + LDPC_COL_W'(2) < LDPC_COL_W'(LDPC_INFO_COLS);
         end
-        if (par_end[8]) begin
+        if (par_end[LANE_W]) begin
           par_cur  <= par_next;
           par_col  <= par_col + LDPC_COL_W'(1);
           par_need <= par_col + LDPC_COL_W'(2) < LDPC_COL_W'(LDPC_COLS);

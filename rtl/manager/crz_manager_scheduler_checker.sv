@@ -14,7 +14,7 @@ module crz_manager_scheduler_checker #(
     input logic                                              done_owned,
     input logic                                              alloc_req,
     input logic                  [crz_pkg::OUTPUT_SLOTS-1:0] out_busy,
-    input logic                  [   SLOTS-1:0] sector_busy,
+    input logic                  [                SLOTS-1:0] sector_busy,
     input logic                                              free_llr_any,
     input logic                                              redecode_start,
     input logic                                              redecode_running,

@@ -5,7 +5,8 @@ module crz_sector_manager
   import crz_manager_pkg::*;
 #(
     parameter int unsigned LANES = 8,
-    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -25,9 +26,7 @@ module crz_sector_manager
 
   logic chan_rst;
 
-  crz_manager_table_if #(
-      .SLOTS(SLOTS)
-  ) sector_table ();
+  crz_manager_table_if #(.SLOTS(SLOTS)) sector_table ();
 
   // Sector table
   logic [SLOTS-1:0][1:0] sector_sample;
@@ -102,9 +101,9 @@ module crz_sector_manager
   logic [SLOTS-1:0] erase_info_sel;
   logic [SLOTS-1:0] erase_parity_sel;
   logic [LDPC_COL_W-1:0] erase_mem_col;
-  logic [LDPC_Z-1:0][LLR_W-1:0] erase_mem_wdata;
-  logic [LDPC_Z-1:0][LLR_W-1:0] erase_llr_rdata;
-  logic [LDPC_Z-1:0][LLR_W-1:0] erase_ap_rdata;
+  logic [Z-1:0][LLR_W-1:0] erase_mem_wdata;
+  logic [Z-1:0][LLR_W-1:0] erase_llr_rdata;
+  logic [Z-1:0][LLR_W-1:0] erase_ap_rdata;
 
   assign chan_rst = cfg.chan_rst;
 
@@ -225,7 +224,8 @@ module crz_sector_manager
   );
 
   crz_manager_erase #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .Z    (Z)
   ) u_erase (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -251,7 +251,8 @@ module crz_sector_manager
   // Write LLRs in codeword order and keep them for the decoder
   crz_manager_llr_store #(
       .LANES(LANES),
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .Z    (Z)
   ) u_llr_store (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -288,7 +289,8 @@ module crz_sector_manager
   );
 
   crz_manager_replay #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .Z    (Z)
   ) u_replay (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -2,15 +2,27 @@
 
 module crz_mgr_tb #(
     parameter int unsigned LANES = 8,
-    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS
+    parameter int unsigned SLOTS = crz_pkg::LLR_SLOTS,
+    parameter int unsigned Z = crz_pkg::LDPC_Z
 );
   import crz_pkg::*;
 
-  localparam int unsigned FRAME_WORDS = (FRAME_BITS + LANES - 1) / LANES;
-  localparam int unsigned DATA_WORDS = (DATA_BITS + LANES - 1) / LANES;
+  // Data field of the code at lifting size Z, the sector format at 256
+  localparam int unsigned SHORTEN = 222 * Z / 256;
+  localparam int unsigned CODE_BITS = 152 * Z;
+  localparam int unsigned INFO_BITS = 137 * Z;
+  localparam int unsigned FIELD_BITS = CODE_BITS - SHORTEN;
+  localparam int unsigned FIELD_BLOCKS = Z / 2;
+  localparam int unsigned FIELD_FRAME = FRAME_LEAD + FIELD_BITS + POSTAMBLE_BITS;
+
+  localparam int unsigned FRAME_WORDS = (FIELD_FRAME + LANES - 1) / LANES;
+  localparam int unsigned DATA_WORDS = (FIELD_BITS + LANES - 1) / LANES;
+
+  // The schedule keeps the product's frame length at every Z
+  localparam int unsigned SCHEDULE_WORDS = (FRAME_BITS + LANES - 1) / LANES;
   localparam int DEADLINE_CLOCKS = (LANES == 8) ? 14600 : 29200;
   localparam int STOP_MARGIN = 600;
-  localparam int SECTOR_PERIOD = FRAME_WORDS + 53;
+  localparam int SECTOR_PERIOD = SCHEDULE_WORDS + 53;
   localparam int SD_LATENCY = 250;
   localparam int ITER_CLOCKS = 540;
   localparam int STOP_LATENCY = 300;
@@ -62,15 +74,21 @@ module crz_mgr_tb #(
   crz_llr_if #(.LANES(LANES)) replay_llr (.clk(clk));
   crz_frame_if #(.LANES(LANES)) replay (.clk(clk));
   crz_dec_job_if job (.clk(clk));
-  crz_llr_rd_if llr_rd (.clk(clk));
-  crz_col_wr_if #(.W(LLR_W)) ext (.clk(clk));
+  crz_llr_rd_if #(.Z(Z)) llr_rd (.clk(clk));
+  crz_col_wr_if #(
+      .W(LLR_W),
+      .Z(Z)
+  ) ext (
+      .clk(clk)
+  );
   crz_desc_if desc (.clk(clk));
   crz_retain_if retain (.clk(clk));
   logic status_lost;
 
   crz_sector_manager #(
       .LANES(LANES),
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .Z    (Z)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -152,23 +170,23 @@ module crz_mgr_tb #(
   logic signed [LLR_W-1:0] sector_ext[int][];
 
   // Independent position map: recording order to codeword bit
-  int          codeword_pos[DATA_BITS];
+  int          codeword_pos[FIELD_BITS];
 
   function automatic void build_map();
     int d, v, p;
     d = 0;
     v = 0;
     p = 0;
-    for (int b = 0; b < int'(BLOCKS); b++) begin
+    for (int b = 0; b < int'(FIELD_BLOCKS); b++) begin
       for (int s = 0; s < int'(BLOCK_CODEWORDS); s++) begin
-        for (int k = 0; k < int'(MOD_OUT_W); k++) codeword_pos[d++] = 222 + v++;
+        for (int k = 0; k < int'(MOD_OUT_W); k++) codeword_pos[d++] = SHORTEN + v++;
         if (s < int'(BLOCK_CODEWORDS) - 1) begin
-          for (int k = 0; k < int'(PARITY_GROUP); k++) codeword_pos[d++] = 35072 + p++;
+          for (int k = 0; k < int'(PARITY_GROUP); k++) codeword_pos[d++] = INFO_BITS + p++;
         end
       end
     end
-    while (d < int'(DATA_BITS)) codeword_pos[d++] = 222 + v++;
-    if (v != int'(CODED_BITS) || p != int'(LDPC_PARITY)) $fatal(1, "map totals wrong");
+    while (d < int'(FIELD_BITS)) codeword_pos[d++] = SHORTEN + v++;
+    if (v != int'(INFO_BITS - SHORTEN) || p != int'(LDPC_ROWS * Z)) $fatal(1, "map totals wrong");
   endfunction
 
   // Format model: request slots, send the frame and the record
@@ -248,7 +266,7 @@ module crz_mgr_tb #(
         frame.ctx.dec.cap_second = ITER_W'(cap2);
         frame.ctx.dec.cap_second_ext = ITER_W'(cap2);
         for (int i = 0; i < LANES; i++) begin
-          if (k * LANES + i < int'(FRAME_BITS)) begin
+          if (k * LANES + i < int'(FIELD_FRAME)) begin
             frame.y[i] = 8'($urandom());
             frame.erase[i] = 1'($urandom_range(0, 1));
           end else begin
@@ -286,22 +304,27 @@ module crz_mgr_tb #(
     end
   endtask
 
+  // Scale a product distance in data bits to the data field at Z
+  function automatic int unsigned scaled(int unsigned distance);
+    return (distance * Z + 255) / 256;
+  endfunction
+
   // Draw sorted, disjoint erasure ranges, sometimes none, sometimes at the ends of the data
   function automatic void make_ranges(int seq);
     int count, pos, first, last;
-    bit [DATA_BITS-1:0] zero_data;
+    bit [FIELD_BITS-1:0] zero_data;
     count = ($urandom_range(0, 3) == 0 || !ranges_enabled) ? 0 : int'($urandom_range(1, 16));
-    pos = ($urandom_range(0, 3) == 0) ? 0 : int'($urandom_range(0, 2000));
+    pos = ($urandom_range(0, 3) == 0) ? 0 : int'($urandom_range(0, scaled(2000)));
     range_first[seq] = {};
     range_last[seq] = {};
-    for (int i = 0; i < count && pos < int'(DATA_BITS); i++) begin
+    for (int i = 0; i < count && pos < int'(FIELD_BITS); i++) begin
       first = pos;
-      last = first + int'($urandom_range(0, (i == count - 1) ? 3000 : 160));
-      if (i == count - 1 && $urandom_range(0, 3) == 0) last = int'(DATA_BITS) - 1;
-      if (last >= int'(DATA_BITS)) last = int'(DATA_BITS) - 1;
+      last = first + int'($urandom_range(0, (i == count - 1) ? scaled(3000) : scaled(160)));
+      if (i == count - 1 && $urandom_range(0, 3) == 0) last = int'(FIELD_BITS) - 1;
+      if (last >= int'(FIELD_BITS)) last = int'(FIELD_BITS) - 1;
       range_first[seq].push_back(first);
       range_last[seq].push_back(last);
-      pos = last + 2 + int'($urandom_range(0, 2400));
+      pos = last + 2 + int'($urandom_range(0, scaled(2400)));
     end
     if (range_first[seq].size() != 0) ranged_sectors++;
 
@@ -309,11 +332,11 @@ module crz_mgr_tb #(
     zero_data = '0;
     foreach (range_first[seq][i]) begin
       for (int d = range_first[seq][i] - ERASE_GUARD; d <= range_last[seq][i] + ERASE_GUARD; d++) begin
-        if (d >= 0 && d < int'(DATA_BITS)) zero_data[d] = 1'b1;
+        if (d >= 0 && d < int'(FIELD_BITS)) zero_data[d] = 1'b1;
       end
     end
-    zero_cw[seq] = new[LDPC_N];
-    for (int d = 0; d < int'(DATA_BITS); d++) zero_cw[seq][codeword_pos[d]] = zero_data[d];
+    zero_cw[seq] = new[CODE_BITS];
+    for (int d = 0; d < int'(FIELD_BITS); d++) zero_cw[seq][codeword_pos[d]] = zero_data[d];
   endfunction
 
   // Records leave in gate order, as the format unit sends them
@@ -435,8 +458,8 @@ module crz_mgr_tb #(
           logic signed [LLR_W-1:0] values[];
           lj = llr_queue[pick];
           llr_queue.delete(pick);
-          values = new[DATA_BITS];
-          for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
+          values = new[FIELD_BITS];
+          for (int d = 0; d < int'(FIELD_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
           set_llr(lj.seq, values);
           for (int k = 0; k < lj.words; k++) begin
             live_llr.valid = 1'b1;
@@ -446,7 +469,7 @@ module crz_mgr_tb #(
             for (int i = 0; i < LANES; i++) begin
               int d;
               d = k * LANES + i;
-              live_llr.llr[i] = (d < int'(DATA_BITS)) ? values[d] : '0;
+              live_llr.llr[i] = (d < int'(FIELD_BITS)) ? values[d] : '0;
             end
             @(negedge clk);
             if (cfg.chan_rst) break;
@@ -588,14 +611,14 @@ module crz_mgr_tb #(
       // Write the extrinsic of every column
       if (req.write_ext) begin
         logic signed [LLR_W-1:0] extrinsic[];
-        extrinsic = new[LDPC_N];
+        extrinsic = new[CODE_BITS];
         for (int c = 0; c < int'(LDPC_COLS); c++) begin
           ext.valid = 1'b1;
           ext.slot = req.ap_slot;
           ext.col = LDPC_COL_W'(c);
-          for (int i = 0; i < int'(LDPC_Z); i++) begin
-            extrinsic[c*LDPC_Z+i] = LLR_W'($urandom_range(0, 62) - 31);
-            ext.data[i] = extrinsic[c*LDPC_Z+i];
+          for (int i = 0; i < int'(Z); i++) begin
+            extrinsic[c*Z+i] = LLR_W'($urandom_range(0, 62) - 31);
+            ext.data[i] = extrinsic[c*Z+i];
           end
           @(negedge clk);
         end
@@ -654,7 +677,7 @@ module crz_mgr_tb #(
   endfunction
 
   // Predict a replay that is dropped because its deadline is too close
-  localparam int REPLAY_CLOCKS = int'(FRAME_WORDS) + 400;
+  localparam int REPLAY_CLOCKS = int'(SCHEDULE_WORDS) + 400;
   localparam int MIN_DECODE_CLOCKS = 900;
   bit replay_busy_tb = 0;
 
@@ -767,9 +790,9 @@ module crz_mgr_tb #(
       logic signed [LLR_W-1:0] expect_apriori;
       f = k * LANES + i;
       d = f - int'(FRAME_LEAD);
-      expect_apriori = (d >= 0 && d < int'(DATA_BITS) && !zero_apriori) ?
+      expect_apriori = (d >= 0 && d < int'(FIELD_BITS) && !zero_apriori) ?
           sector_ext[seq][codeword_pos[d]] : '0;
-      if (d >= 0 && d < int'(DATA_BITS) && zero_cw.exists(seq) && zero_cw[seq][codeword_pos[d]]) begin
+      if (d >= 0 && d < int'(FIELD_BITS) && zero_cw.exists(seq) && zero_cw[seq][codeword_pos[d]]) begin
         expect_apriori = '0;
       end
       if ({replay.erase[i], replay.y[i]} != sector_frame[seq][k][i] ||
@@ -788,8 +811,8 @@ module crz_mgr_tb #(
   task automatic emit_replay(int seq, int slot);
     logic signed [LLR_W-1:0] values[];
     bit cut;
-    values = new[DATA_BITS];
-    for (int d = 0; d < int'(DATA_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
+    values = new[FIELD_BITS];
+    for (int d = 0; d < int'(FIELD_BITS); d++) values[d] = LLR_W'($urandom_range(0, 62) - 31);
     set_llr(seq, values);
     cut = 0;
     for (int k = 0; k < int'(DATA_WORDS); k++) begin
@@ -807,7 +830,7 @@ module crz_mgr_tb #(
       for (int i = 0; i < LANES; i++) begin
         int d;
         d = k * LANES + i;
-        replay_llr.llr[i] = (d < int'(DATA_BITS)) ? values[d] : '0;
+        replay_llr.llr[i] = (d < int'(FIELD_BITS)) ? values[d] : '0;
       end
       @(negedge clk);
       if (cfg.chan_rst || cut) break;
@@ -824,14 +847,14 @@ module crz_mgr_tb #(
   endtask
 
   function automatic void check_column(int seq, int c);
-    for (int i = 0; i < int'(LDPC_Z); i++) begin
+    for (int i = 0; i < int'(Z); i++) begin
       int pos;
       logic signed [LLR_W-1:0] expect_value;
-      pos = c * int'(LDPC_Z) + i;
-      if (pos < 222) expect_value = LLR_W'(31);
+      pos = c * int'(Z) + i;
+      if (pos < int'(SHORTEN)) expect_value = LLR_W'(31);
       else expect_value = 'x;
-      if (pos >= 222 && sector_llr.exists(seq)) expect_value = column_value(seq, pos);
-      if (pos >= 222 && zero_cw.exists(seq) && zero_cw[seq][pos]) expect_value = '0;
+      if (pos >= int'(SHORTEN) && sector_llr.exists(seq)) expect_value = column_value(seq, pos);
+      if (pos >= int'(SHORTEN) && zero_cw.exists(seq) && zero_cw[seq][pos]) expect_value = '0;
       if (llr_rd.data[i] !== expect_value) begin
         fail($sformatf("sector %0d codeword bit %0d: LLR %0d, expected %0d", seq, pos,
                        $signed(llr_rd.data[i]), expect_value));
@@ -847,8 +870,8 @@ module crz_mgr_tb #(
   // Place fresh LLRs at their codeword bits
   function automatic void set_llr(int seq, logic signed [LLR_W-1:0] values[]);
     logic signed [LLR_W-1:0] table_value[];
-    table_value = new[LDPC_N];
-    for (int d = 0; d < int'(DATA_BITS); d++) table_value[codeword_pos[d]] = values[d];
+    table_value = new[CODE_BITS];
+    for (int d = 0; d < int'(FIELD_BITS); d++) table_value[codeword_pos[d]] = values[d];
     sector_llr[seq] = values;
     inverse[seq] = table_value;
   endfunction
@@ -1421,7 +1444,16 @@ module crz_mgr_tb #(
     redecode_cut_allowed = 1;
     runs_before = redecode_runs;
     redecode_command(retained_seq, 1'b0);
-    repeat (2000) @(negedge clk);
+    if (Z == LDPC_Z) begin
+      repeat (2000) @(negedge clk);
+    end else begin
+
+      // Send at the start of the replay, because a reduced frame replays in a few hundred clocks
+      int start;
+      start = cycle;
+      while (!(replay_seq >= 0 && replay_redecode) && cycle < start + 20000) @(negedge clk);
+      if (replay_seq < 0) fail("re-decode replay never started");
+    end
     for (int n = 0; n < 3; n++) begin
       fork
         send_sector(1, 8, 0, SD_LATENCY, RETRY_NORMAL);
@@ -1464,6 +1496,10 @@ module crz_mgr_tb #(
     void'($value$plusargs("scenario=%s", scenario));
     void'($urandom(seed));
     $display("sector manager test, %0d lanes, scenario %s, seed %0d", LANES, scenario, seed);
+    if (Z != LDPC_Z || SLOTS != LLR_SLOTS) begin
+      $display("reduced manager: lifting size %0d, %0d LLR slots, data field %0d bits", Z, SLOTS,
+               FIELD_BITS);
+    end
     build_map();
     cfg.chan_rst = 1'b0;
     cfg.glb = '0;
