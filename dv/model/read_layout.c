@@ -7,6 +7,27 @@
 static const uint32_t sync_mark_a = 0x31EE6C16u;
 static const uint32_t sync_mark_b = 0xC27B0352u;
 
+/* Lifting size in use, the product's unless a reduced code was selected */
+static int lift = CRZ_LDPC_Z;
+
+int crz_model_ldpc_set_z(int z)
+{
+  if (z < 8 || z > CRZ_LDPC_Z || CRZ_LDPC_Z % z != 0)
+    return -1;
+  lift = z;
+  return 0;
+}
+
+int crz_model_ldpc_z(void)
+{
+  return lift;
+}
+
+int crz_model_ldpc_shorten(void)
+{
+  return CRZ_LDPC_SHORTEN * lift / CRZ_LDPC_Z;
+}
+
 int crz_model_data_bits(void)
 {
   return CRZ_LDPC_N / CRZ_LDPC_Z * crz_model_ldpc_z() - crz_model_ldpc_shorten();
@@ -14,7 +35,6 @@ int crz_model_data_bits(void)
 
 int crz_model_data_to_codeword(int d)
 {
-  int lift = crz_model_ldpc_z();
   int shorten = crz_model_ldpc_shorten();
   int blocks = CRZ_BLOCKS * lift / CRZ_LDPC_Z;
   int block;

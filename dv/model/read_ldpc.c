@@ -8,35 +8,15 @@
 
 #define P0_SHIFT 177
 
-/* Lifting size in use, the product's unless a reduced code was selected */
-static int lift = CRZ_LDPC_Z;
-
-int crz_model_ldpc_set_z(int z)
-{
-  if (z < 8 || z > CRZ_LDPC_Z || CRZ_LDPC_Z % z != 0)
-    return -1;
-  lift = z;
-  return 0;
-}
-
-int crz_model_ldpc_z(void)
-{
-  return lift;
-}
-
-int crz_model_ldpc_shorten(void)
-{
-  return CRZ_LDPC_SHORTEN * lift / CRZ_LDPC_Z;
-}
-
 /* Shift of a base-matrix block, taken modulo the lifting size */
 static int block_shift(int shift)
 {
-  return shift % lift;
+  return shift % crz_model_ldpc_z();
 }
 
 static void rotate_xor(uint8_t *acc, const uint8_t *block, int shift)
 {
+  int lift = crz_model_ldpc_z();
   int i;
 
   for (i = 0; i < lift; i++)
@@ -45,6 +25,7 @@ static void rotate_xor(uint8_t *acc, const uint8_t *block, int shift)
 
 int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N])
 {
+  int lift = crz_model_ldpc_z();
   uint8_t check[CRZ_LDPC_Z];
   int weight = 0;
   int r;
@@ -64,6 +45,7 @@ int crz_model_ldpc_syndrome_weight(const uint8_t codeword[CRZ_LDPC_N])
 
 void crz_model_ldpc_encode_ref(uint8_t codeword[CRZ_LDPC_N])
 {
+  int lift = crz_model_ldpc_z();
   uint8_t syndrome[CRZ_LDPC_ROWS][CRZ_LDPC_Z];
   uint8_t *parity = codeword + CRZ_LDPC_INFO_COLS * lift;
   uint8_t rotated[CRZ_LDPC_Z];
@@ -136,6 +118,7 @@ static void column_table(column_rows *columns)
 
 static void flip_checks(const column_rows *columns, uint8_t *syndrome, int *unsatisfied, int bit)
 {
+  int lift = crz_model_ldpc_z();
   const column_rows *column = &columns[bit / lift];
   int position = bit % lift;
   int n;
@@ -162,6 +145,7 @@ static int normalize(int magnitude)
 void crz_model_ldpc_decode_layers(const int8_t llr[CRZ_LDPC_N], int cap, int max_layers,
                                   uint8_t decision[CRZ_LDPC_N], int8_t ext[CRZ_LDPC_N], crz_ldpc_result *result)
 {
+  int lift = crz_model_ldpc_z();
   static column_rows columns[CRZ_LDPC_COLS];
   int16_t *app = (int16_t *)malloc(sizeof(int16_t) * CRZ_LDPC_N);
   int8_t *channel = (int8_t *)malloc(CRZ_LDPC_N);
