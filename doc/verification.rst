@@ -1112,6 +1112,15 @@ probes of internal signals left out (``+define+CRZ_GLS_NETLIST``). Its reset che
 other input unknown and then checks ``job_req_ready``, ``job_done_valid``, ``llr_rd_en``,
 ``hd_valid`` and ``ext_valid`` for 64 clocks.
 
+The manager piece (``crz_sector_manager_syn``) is the whole sector manager at a lifting size of 8
+with 2 LLR slots. It is synthesized and checked at gate level but not laid out (see
+:doc:`units/sector_manager`, Reduced size). Its synthesis netlist runs ``mgr_basic_z8``,
+``mgr_deadline_z8``, ``mgr_replay_z8`` and ``mgr_retain_z8`` in Verilator behind the manager's own
+ports, and its reset check holds reset from X and then checks the allocation answer, the replay
+and job handshakes, ``job_stop``, ``job_stop_slots``, ``desc_valid``, the retain outputs and
+``status_lost`` for 64 clocks. All four tests and the reset check pass on the netlist of the
+first synthesis run.
+
 Planted faults
 --------------
 

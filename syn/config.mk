@@ -84,6 +84,16 @@ crz_ldpc_decoder_syn_MACROS := fakeram7_64x25 fakeregfile_32x46 fakeregfile_128x
 	fakeregfile_64x64
 crz_ldpc_decoder_syn_UTILIZATION := 30
 
+# The sector manager whole at a lifting size of 8 and 2 LLR slots synthesized to 61,682 cells
+# with +396 ps of slack before placement, so it is not laid out yet and the sub-unit pieces stay.
+# Most of the rest is replication that Z and SLOTS do not reach: the 16 descriptor queue entries
+# (9,741 cells) and the 16 erasure ranges held for each slot, the retained slot and the erase
+# engine. The samples take 24 2048x39 macros and the LLR and a-priori buffers 28 64x25 macros.
+SYNTH_PIECES += crz_sector_manager_syn
+crz_sector_manager_syn_FLIST := syn/wrappers/crz_sector_manager_syn.f
+crz_sector_manager_syn_PARAMS := LANES 8 SLOTS 2 Z 8
+crz_sector_manager_syn_MACROS := fakeram7_2048x39 fakeram7_64x25
+
 # Soft-detector SOVA and the loops. The SOVA has no lane parameter, and the acquisition
 # estimator keeps most of its cells at 4 lanes, so neither can be reduced in replication. They are
 # synthesized and checked at gate level here and stay out of PNR_PIECES while they are larger
@@ -143,6 +153,15 @@ crz_ldpc_decoder_syn_UNIT_RTL := rtl/ldpc/ldpc.f
 crz_ldpc_decoder_syn_UNIT_FLAGS := +define+CRZ_GLS_NETLIST
 crz_ldpc_decoder_syn_STITCH := 1
 crz_ldpc_decoder_syn_XSTART_CHECK := job_req_ready job_done_valid llr_rd_en hd_valid ext_valid
+
+# The reduced manager tests run on the manager netlist behind the manager's own ports, and the
+# reset check starts every flop from X in Icarus
+crz_sector_manager_syn_UNIT_TESTS := $(addprefix dv/unit/mgr_,basic_z8 deadline_z8 replay_z8 \
+	retain_z8)
+crz_sector_manager_syn_UNIT_RTL := rtl/manager/manager.f
+crz_sector_manager_syn_STITCH := 1
+crz_sector_manager_syn_XSTART_CHECK := fmt_alloc_ack fmt_alloc_ok replay_valid job_req_valid \
+	job_stop job_stop_slots desc_valid retain_retained retain_busy retain_refused status_lost
 
 # Stop here when syn/Makefile reads the table
 ifndef PIECE_TABLE_ONLY

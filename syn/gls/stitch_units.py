@@ -267,7 +267,7 @@ def stitch_piece(args):
             mapping[signal] = port
         else:
             sys.exit(f"stitch: {unit} port {port} is tied to {signal or 'nothing'}, not a port")
-    for match in re.finditer(r"\bassign\s+([\w.]+)\s*=\s*([\w.]+)\s*;", body):
+    for match in re.finditer(r"\bassign\s+([\w.\[\]]+)\s*=\s*([\w.\[\]]+)\s*;", body):
         left, right = match.groups()
         port, signal = (left, right) if left in ports else (right, left)
         interface, _, member = signal.partition(".")
