@@ -23,8 +23,9 @@ module crz_manager_llr_write #(
 
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
   localparam int unsigned LANE_W = $clog2(Z);
-  localparam int unsigned FIELD_BITS = crz_manager_pkg::data_bits(Z);
-  localparam int unsigned FIELD_BLOCKS = crz_manager_pkg::data_blocks(Z);
+  localparam int unsigned SHORTEN = LDPC_SHORTEN * Z / LDPC_Z;
+  localparam int unsigned FIELD_BITS = LDPC_COLS * Z - SHORTEN;
+  localparam int unsigned FIELD_BLOCKS = BLOCKS * Z / LDPC_Z;
   localparam int unsigned SEGMENT = MOD_OUT_W + PARITY_GROUP;
   localparam int unsigned PARITY_END = (BLOCK_CODEWORDS - 1) * SEGMENT;
   localparam logic [LLR_W-1:0] KNOWN_ZERO = LLR_W'(LLR_MAX);
@@ -155,10 +156,8 @@ module crz_manager_llr_write #(
     end
   end
 
-  assign info_pos = a_first ? 16'(crz_manager_pkg::shorten_bits(
-      Z
-  )) : b_info_pos + 16'(b_info_count);
-  assign par_pos = a_first ? 16'd0 : b_par_pos + 16'(b_par_count);
+  assign info_pos = a_first ? 16'(SHORTEN) : b_info_pos + 16'(b_info_count);
+  assign par_pos  = a_first ? 16'd0 : b_par_pos + 16'(b_par_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
