@@ -16,10 +16,9 @@ Failing tests
    * - Test
      - Reason
    * - ``rd_frozen_retry_4`` (``make test``)
-     - With its sector written by the write model, the normal read ends with ``LOOP_FREQ`` at 56,
-       and the frozen-loops retry that holds it misses phase lock by 0.175 T and does not decode.
-       The loop codes equal the model's on every clock. Whether phase lock with frozen loops can
-       be expected for every placement of the sector has not been worked out.
+     - The specification takes a frozen-loops retry's phase from its own preamble, but
+       ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
+       the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
    * - ``rd_acq_corners_8`` (``make test``)
      - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, locks its gain
        1.2 dB off against 1.0 dB (seed 1). The read model gives the same figure.
@@ -111,10 +110,19 @@ Checks not run or limited
    * - Read status drop at the top level
      - Only the drop of ``OVERRUN`` records is reached at the top level. The drop of a captured
        sector is tested in ``mgr_status_lost`` alone.
-   * - Gate-level runs of the full builds
-     - None. ``make -C syn gls-top`` has run with the mapped write path of the ``crz_rdc4``
-       ``misc`` group alone, on seed 1. The run with all seven units of that group did not finish
-       its Verilator build, and no other group has been run.
+   * - Gate-level runs of the full builds (``make -C syn gls-top``)
+     - 11 mapped units of ``crz_rdc4`` in three runs, seed 1 only, on the RTL of 58c751e. The
+       sector manager (280,918 cells) and the decoder (629,942 cells) have not run at the top
+       level, and the register block, gate, status merge and gain loop have no module of their
+       own in the group netlists.
+   * - Front-end reset check at the top level (``make -C syn gls-top``, ``misc`` group)
+     - ``acq_flag`` of ``u_frontend`` is unknown for one clock after reset, because it is formed
+       from pipeline registers without reset. Its only consumer masks it while the samples are not
+       valid, and the front-end piece leaves it out of its own check for that reason.
+   * - Accuracy margin (``make accuracy``)
+     - The fixed-point chain crosses 1e-5 at 23.61 dB against 23.11 dB for floating point, a loss
+       of 0.50 dB, exactly at the target. A crossing moves by about 0.1 dB between runs with 100
+       errors a point.
    * - Gate-level runs of the pieces
      - The 4-lane manager tests and ``control_zones`` cannot run on the netlists, and the one-slot
        LLR buffer runs its Icarus testbench only. The BMU and SOVA runs place only the slice or
@@ -141,9 +149,15 @@ Layout
        a stub register.
    * - 4-lane equalizer with the LMS projection
      - Not synthesized since the projection was added.
-   * - Layout results under the present constraints
-     - None yet. Every layout result was measured with the earlier port constraints
-       (:doc:`layout`, Constraints).
+   * - Layout results under the present constraints (``make pnr-<piece>``)
+     - Seven pieces pass (:doc:`layout`, Layout results). ``crz_sd_acs_syn`` fails hold at the
+       fast corner by 42.8 ps (first attempt). ``crz_fdts_syn``, ``crz_control_syn`` and
+       ``crz_ldpc_decoder_syn`` were stopped by the out-of-memory killer in detailed routing while
+       other runs shared the machine, and every other piece of ``PNR_PIECES`` has not run.
+   * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
+     - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
+       is still laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the
+       16 erasure ranges kept per slot are not reduced by ``Z`` or the slot count.
    * - ``crz_mgr_slots_syn`` (``make pnr-crz_mgr_slots_syn``)
      - Failed hold repair in clock-tree synthesis at the buffer cap (-143 ps) under the earlier
        constraints, with about 2,800 input ports feeding flops directly.
@@ -168,9 +182,10 @@ Layout
    * - ``crz_loop_error_syn``
      - The sum stage gained a saturation step after the piece was synthesized (11,524 cells,
        +1,024.0 ps), and it has not been synthesized again.
-   * - Units without a piece
+   * - Units without a laid-out piece
      - The sample buffer, replay reader, status and descriptor queue and retained slot of the
-       sector manager, and the live dispatch and reorder of the soft detector (``SOURCE`` 0)
+       sector manager are only in the whole-manager piece, which is above the cap. The live
+       dispatch and reorder of the soft detector (``SOURCE`` 0) have no piece
        (:doc:`layout`, Units without a piece).
 
 Design limits
@@ -201,6 +216,8 @@ These are properties of the design, described on the unit pages.
      - :doc:`units/equalizer` (ADC loading)
    * - Decision loop round trip of 27 clocks (8 lanes) and 33 (4 lanes)
      - :doc:`units/loops`
+   * - A frozen-loops retry reads good only while the held frequency is within 3 ppm of the track
+     - :doc:`units/loops` (Frozen-loops retry)
    * - Fewer wrong decisions to a false sync next to the marks on transition bits
      - :doc:`units/format` (Late detection)
    * - Third entry of the read output column queue is never written
