@@ -20,18 +20,18 @@ Targets
    "Sector with a 128-bit erasure burst", "decodes good in both builds", "decodes", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "78ef451, stale (1)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
-   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "not recorded"
+   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "c8a6265"
    "Sector encoding time", "1,061 clocks", "about 1,100", "``make test`` (``write_encode_time``)", "04fb7dd, present"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.49 dB (floating point 23.11 dB, fixed point 23.60 dB)", "within 0.5 dB", "``make accuracy``", "58c751e, stale (3)"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "``make accuracy``", "e9718f5"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.5 to +0.8 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "7dce26f, stale (1)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.4 to +0.7 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "7dce26f, stale (1)"
    "Residual timing jitter", "1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes", "under 3 % T RMS", "``make acq``", "7dce26f, stale (1)"
-   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.43 and 1.58 % T RMS (seed 1)", "every point", "``make acq_steps``", "not recorded"
-   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "not recorded"
-   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "not recorded"
-   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "not recorded"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "``make slips``", "not recorded"
-   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "not recorded"
+   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.43 and 1.58 % T RMS (seed 1)", "every point", "``make acq_steps``", "c873492"
+   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "c873492"
+   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492"
+   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "``make slips``", "c873492"
+   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "0b0de93"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10)", "below 12.5", "``make test`` (``eq_lms_8``, ``_4``)", "88d5cb1, present"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
    "CI, cold ``.ci/run``", "13.0 minutes, 75 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "``.ci/run``", "16596ce, present"
@@ -46,10 +46,7 @@ The stale figures were changed by these commits since they were measured:
    the issue logic moved into a module of its own (43ec58d). None of them was meant to move a
    clock.
 3. The loops: the per-sector gain code, the zone gain defaults and the higher timing-error gain
-   on sparse data. The accuracy has not been run since.
-
-The figures marked "not recorded" were measured on the present design, and the commit of each run
-was not recorded.
+   on sparse data.
 
 Acquisition
 -----------

@@ -89,8 +89,7 @@ the tree at commit 16596ce on 8 cores, in a fresh clone with an empty `HOME` and
 
 The gain and timing loops are closed in every read test except the frozen-loop retry tests. The
 tests that still fail and the targets that are not met are listed in `doc/known_issues.rst`, and
-the runs behind the figures below are described in `doc/results.rst`. A figure marked "not recorded"
-was measured on the present design without a record of its commit.
+the runs behind the figures below are described in `doc/results.rst`.
 
 ## Measured results
 
@@ -105,21 +104,21 @@ figure, and the figures not listed here.
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | `make test` (`rd_throughput_8`, `_4`) | 899506b, stale |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`rd_erasure_burst_8`, `_4`) | 78ef451, stale |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`ldpc_decoder`) | ba7fe06, stale |
-| Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | not recorded |
+| Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | c8a6265 |
 | Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`write_encode_time`) | 04fb7dd |
-| Fixed point against floating point at BER 1e-5, loops closed | 0.49 dB (23.11 and 23.60 dB) | within 0.5 dB | `make accuracy` | 58c751e, stale |
+| Fixed point against floating point at BER 1e-5, loops closed | 0.50 dB (23.11 and 23.61 dB), at the target | within 0.5 dB | `make accuracy` | e9718f5 |
 | Acquisition in a 160-bit preamble | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq` | 7dce26f, stale |
 | Residual timing jitter | 1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes | under 3 % T RMS | `make acq` | 7dce26f, stale |
-| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | not recorded |
-| Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | `make acq_k_run` | not recorded |
-| Gain drift over back-to-back sectors, read model | seeds 1 to 3, 60 sectors: worst 3.00 codes, 0 of 720 sectors over | within 3 codes | `make gain_settle` | not recorded |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | not recorded |
-| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | `make sync_rate` | not recorded |
+| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | c873492 |
+| Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | `make acq_k_run` | c873492 |
+| Gain drift over back-to-back sectors, read model | seeds 1 to 3, 60 sectors: worst 3.00 codes, 0 of 720 sectors over | within 3 codes | `make gain_settle` | c873492 |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | c873492 |
+| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | `make sync_rate` | 0b0de93 |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | `make test` (`eq_lms_8`, `_4`) | 88d5cb1 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager) | no negative slack | `make -C syn synth-units` | per unit, `doc/results.rst` |
-| Layout, earlier port constraints | `crz_fdts_syn`, `crz_control_syn`, `crz_mgr_sched_syn`, `crz_mod_encoder` and `crz_mod_decoder` pass. `crz_mgr_slots_syn` fails in clock-tree synthesis | no negative slack, no DRC | `make pnr-<piece>` | per piece, `doc/layout.rst` |
-| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator: 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | `make -C syn synth-<piece>` | not recorded, `doc/results.rst` |
-| Top-level test on a synthesized netlist, 4 lanes | mapped write path of the `misc` group under the RTL top: reset from X, four sectors written and one read back pass | one top-level test passes | `make -C syn gls-top` | 114a02b |
+| Layout, present port constraints | 7 pieces pass (modulation encoder and decoder, timing and gain loops, soft-detector dispatch and reorder, estimator gain). `crz_sd_acs_syn` fails hold at the fast corner by 42.8 ps. The other pieces have no result under these constraints | no negative slack, no DRC | `make pnr-<piece>` | per piece, `doc/layout.rst` |
+| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator: 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | `make -C syn synth-<piece>` | per piece, `doc/layout.rst` |
+| Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | `make -C syn gls-top` | 58c751e |
 | CI, cold `.ci/run` | 13.0 minutes, 75 CPU-minutes on 8 cores | half an hour, 100 CPU-minutes | `.ci/run` | 16596ce |
 
 ## Area by unit
