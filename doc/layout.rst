@@ -160,31 +160,31 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing
      - 2,373
      - not printed
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_mod_decoder``
      - modulation decoder
      - nothing
      - 2,269
      - not printed
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_control_syn``
      - register block with its zone table (four ``fakeram7_256x32``) and statistics
      - nothing, the block has no lane parameter
      - not printed
      - not printed
-     - not run under the present constraints
+     - stopped in detailed routing by the out-of-memory killer
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 8
      - nothing at 8 lanes. The 4-lane detector differs only in replication and has no piece
      - not printed
      - not printed
-     - not run under the present constraints
+     - stopped in detailed routing by the out-of-memory killer
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
      - not printed
      - not printed
-     - not run under the present constraints
+     - failed, hold at the fast corner (Layout results)
    * - ``crz_sd_bmu_syn``
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
@@ -208,13 +208,13 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the engines
      - 1,955
      - +1,154.8 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_sd_reorder_syn``
      - replay reorder, ``LANES`` 8
      - the engines
      - 1,351
      - +1,239.6 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_sd_window4_syn``
      - window piece of the shared 4-lane detector, ``LANES`` 4
      - nothing
@@ -269,19 +269,19 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - 31 of every 32 lanes, with the rotator rows and macro columns that go with them
      - 24,851 (3,083 um2, macros 3,786 um2)
      - +627.4 ps
-     - not run under the present constraints
+     - stopped in detailed routing by the out-of-memory killer
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
      - 2,383
      - +541.8 ps, from the port ``timing_freeze``
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
      - 566 (before the per-sector gain code)
      - +1,254.6 ps, from the port ``est_gain_load`` (before the per-sector gain code)
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_loop_acq_syn``
      - whole acquisition estimator, ``LANES`` 8
      - the loop error unit and both loops
@@ -311,7 +311,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the rest of the estimator
      - 6,018
      - +804.7 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_gate_syn``
      - gate qualification
      - nothing
@@ -422,13 +422,91 @@ Cells are the placed instances without filler cells, tap cells included.
      - Hold WNS, WC and BC (ps)
      - DRC, unrouted nets
      - Measured at
-   * - none yet under the present constraints
-     -
-     -
-     -
-     -
-     -
-     -
+   * - ``crz_mod_encoder``
+     - 2,620
+     - 394.0
+     - +1,045.0, +1,263.7
+     - +31.3, +17.2
+     - 0, 0
+     - d60c25f
+   * - ``crz_mod_decoder``
+     - 2,537
+     - 398.6
+     - +1,178.4, +1,442.2
+     - +44.3, +23.3
+     - 0, 0
+     - d60c25f
+   * - ``crz_timing_loop_syn``
+     - 2,690
+     - 299.7
+     - +140.8, +871.0
+     - +86.3, +44.2
+     - 0, 0
+     - d60c25f
+   * - ``crz_gain_loop_syn``
+     - 773
+     - 82.5
+     - +362.3, +394.3
+     - +71.4, +43.0
+     - 0, 0
+     - 914eb11
+   * - ``crz_sd_dispatch_syn``
+     - 2,258
+     - 275.1
+     - +268.5, +531.4
+     - +85.0, +37.6
+     - 0, 0
+     - e1f0395
+   * - ``crz_sd_reorder_syn``
+     - 2,052
+     - 185.6
+     - +526.9, +697.6
+     - +116.4, +51.9
+     - 0, 0
+     - e1f0395
+   * - ``crz_sd_acs_syn`` (fails)
+     - 29,734
+     - 3,292.4
+     - +14.7, +664.5
+     - +91.2, -42.8 (total -33,817.4)
+     - 0, 0
+     - d60c25f
+   * - ``crz_loop_acq_gain_syn``
+     - 6,409
+     - 663.2
+     - +457.0, +657.0
+     - +29.4, +18.0
+     - 0, 0
+     - 914eb11
+
+The RTL of each piece above is unchanged between the commit named and the present tree. Each run
+took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
+(1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
+
+``crz_sd_acs_syn`` is the first run of the ACS under these constraints. It meets setup at both
+corners and hold at the slow one, and misses hold at the fast corner by 42.8 ps, with a total of
+-33,817 ps over many endpoints, which the flow's hold repair (run at the slow corner) leaves. The
+FDTS, the register block and the decoder at ``Z`` 8 were stopped by the kernel's out-of-memory
+killer in detailed routing, each while another layout and other builds shared the 23 GB of the
+machine, so they have no result under these constraints. After global routing they stood at
++256.3, +367.8 and +160.8 ps of setup slack and -26.1, -19.5 and -0.7 ps of hold slack at WC,
+before the repair that follows it. A piece of about 30,000 cells takes about 10 GB in detailed
+routing, so such pieces must be routed one at a time.
+
+The layout netlists were run at gate level with ``make -C syn gls-<piece>`` and, for the loops, the
+reset check of ``syn/gls/xstart_tb.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Runs on ``6_final.v``
+   * - ``crz_timing_loop_syn``, ``crz_gain_loop_syn``
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, reset check, passed
+   * - ``crz_mod_encoder``, ``crz_mod_decoder``
+     - Icarus testbench from unknown state, passed
+   * - ``crz_sd_dispatch_syn``, ``crz_sd_reorder_syn``
+     - ``sd_replay_8`` seeds 1 and 2, reset check, passed
 
 Measured under the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
