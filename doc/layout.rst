@@ -485,7 +485,7 @@ took 2 to 4 cores beside other work, and the flow's metrics give its wall time a
 
 ``crz_sd_acs_syn`` is the first run of the ACS under these constraints. It meets setup at both
 corners and hold at the slow one, and misses hold at the fast corner by 42.8 ps, with a total of
--33,817 ps over many endpoints, which the flow's hold repair (run at the slow corner) leaves. The
+-33,817 ps, so at least 790 endpoints fail. The cause has not been traced. The
 FDTS, the register block and the decoder at ``Z`` 8 were stopped by the kernel's out-of-memory
 killer in detailed routing, each while another layout and other builds shared the 23 GB of the
 machine, so they have no result under these constraints. After global routing they stood at
