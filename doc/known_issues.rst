@@ -22,6 +22,11 @@ Failing tests
    * - ``rd_acq_corners_8`` (``make test``)
      - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, locks its gain
        1.2 dB off against 1.0 dB (seed 1). The read model gives the same figure.
+   * - ``acc_closed`` (``make test``)
+     - The fixed chain at 20 dB reads a BER of 4.368e-3 against 4.367e-3 for floating point at
+       19.5 dB (4 sectors, seed 1), so the 0.5 dB check fails by one part in 4,000. It passed
+       on 16596ce, before this tree's loop changes, and which change moved it has not been
+       traced. ``make accuracy`` gives 0.50 dB at 1e-5.
 
 Missed targets
 --------------
