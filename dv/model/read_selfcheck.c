@@ -296,8 +296,8 @@ static int check_live_ideal(int seed, int lanes, int dc)
     }
     crz_live_step(live, &cfg, &in, &out);
 
-    /* the start keeps the gain code, so the reset code is still visible after it */
-    if (n == 21 && out.gain_code != 128)
+    /* the gap before the gate loads the zone default of the next bank, and the start keeps it */
+    if (n == 21 && out.gain_code != cfg.bank[0].gain_default)
       failures++;
 
     /* compare decisions and samples in bit order */
