@@ -39,6 +39,9 @@ Missed targets
      - Reason
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
+   * - CI within 100 CPU-minutes (``.ci/run``)
+     - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
+       targets 14.9), with the tests added in this tree.
    * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
      - 6.11 codes. The CI setting (20 sectors, seed 1) passes with 5.05 codes at 8 lanes and 3.93
        at 4 lanes.

@@ -34,7 +34,7 @@ Targets
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "0b0de93"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10)", "below 12.5", "``make test`` (``eq_lms_8``, ``_4``)", "88d5cb1, present"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
-   "CI, cold ``.ci/run``", "13.0 minutes, 75 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "``.ci/run``", "16596ce, present"
+   "CI, cold ``.ci/run``", "18.9 minutes, 111 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "``.ci/run``", "7696b57"
 
 The stale figures were changed by these commits since they were measured:
 
@@ -374,21 +374,37 @@ Gate-level and layout results are in :doc:`layout`.
 CI
 --
 
-The last cold ``.ci/run`` measured on a quiet machine ran the tree at 16596ce in a fresh clone on
-8 cores, with an empty ``HOME`` and nothing in ``ccache``. It took 13.0
-minutes and 75 CPU-minutes (68.9 user, 6.2 system). The test builds took 30 CPU-minutes, the seeds
-27 and the planted faults 10, and the rest went to lint, elab, formal and coverage. The later
-commits of this tree change only the layout constraints, which CI does not run.
+The last cold ``.ci/run`` ran the tree at 7696b57 in a fresh clone on 8 cores, with an empty
+``HOME`` and nothing in ``ccache``, while every other job on the machine was stopped. It took 18.9
+minutes. ``make ci`` counted 6,664 CPU seconds (111 CPU-minutes) in its targets, which is over the
+budget of 100, and ``/usr/bin/time`` of the whole run counted 6,271 s (5,750 user, 521 system),
+because it leaves out the proofs and elaboration that ``make ci`` runs in the background. The
+split that ``make ci`` prints:
+
+.. csv-table::
+   :header: "Part", "CPU seconds", "Of which top level"
+
+   "Test builds (49)", "2,790", "1,463"
+   "Test seeds", "1,915", "1,401"
+   "Planted faults (31)", "1,066", ""
+   "Lint, elab, formal, coverage and the script checks", "892", ""
+   "Total", "6,664", ""
+
+That run ended with 224 passed and 4 failed: ``acc_closed`` (now listed in :doc:`known_issues`),
+``rd_model_check`` (its self-check still expected the gain code of the reset after the gap, and
+now expects the zone default, as the loops page specifies), the generated-file check (the register
+page carried a sentence that its description did not), and coverage, which fails when a seed
+leaves no data. The three fixes were made after the run, and only ``rd_model_check``,
+``acc_closed`` and the generated-file check were run again. The tests added by this tree (the
+4-lane corner twins, the late-window edge, the first gate after a reset and the reduced-size
+decoder and manager tests) raise the CPU time from the 75 CPU-minutes measured at 16596ce, which
+was the figure of the last run before them.
 
 .. csv-table::
    :header: "Figure", "Value", "Target", "Measured at"
 
-   "Wall-clock time, 8 cores", "13.0 minutes", "half an hour", "16596ce, present"
-   "CPU time, user and system", "75 CPU-minutes", "100 CPU-minutes, so that a 2-core machine finishes within 2 hours", "16596ce, present"
-
-The counts per target were last recorded at d827007 (stale, note 1): 213 passed and 0 failed (lint
-4, test 161, coverage 7, mutants 31 with M37 proved equivalent, elab 2, formal 8), with
-``rd_deadline_4`` and ``rd_frozen_retry_4`` listed.
+   "Wall-clock time, 8 cores", "18.9 minutes", "half an hour", "7696b57"
+   "CPU time, user and system", "111 CPU-minutes (``make ci``)", "100 CPU-minutes, so that a 2-core machine finishes within 2 hours", "7696b57"
 
 Coverage and planted faults
 ---------------------------

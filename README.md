@@ -48,10 +48,11 @@ runner starts the longest builds and seeds first. `make acq` (the full acquisiti
 `make acq_model` (the same sweep on the C read model alone), `make acq_phase` (the estimator error
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
 CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
-OpenROAD flow and the gate-level benches. The last cold `.ci/run` measured on a quiet machine ran
-the tree at commit 16596ce on 8 cores, in a fresh clone with an empty `HOME` and nothing in
-`ccache`. It took 13.0 minutes and 75 CPU-minutes (68.9 user, 6.2 system): the test builds took
-30 CPU-minutes, the seeds 27 and the planted faults 10, and the rest went to the other targets.
+OpenROAD flow and the gate-level benches. The last cold `.ci/run` ran the tree at commit 7696b57 on 8 cores, in a fresh clone with an
+empty `HOME` and nothing in `ccache`, with every other job on the machine stopped. It took 18.9
+minutes and 111 CPU-minutes by the `cpu:` lines of `make ci` (test builds 46.5, seeds 31.9,
+planted faults 17.8, the other targets 14.9), over the budget of 100 CPU-minutes that a 2-core
+machine sets. Its four failures were fixed or listed afterwards (`doc/results.rst`, CI).
 
 ## Features in this release
 
@@ -119,7 +120,7 @@ figure, and the figures not listed here.
 | Layout, present port constraints | 7 pieces pass (modulation encoder and decoder, timing and gain loops, soft-detector dispatch and reorder, estimator gain). `crz_sd_acs_syn` fails hold at the fast corner by 42.8 ps. The other pieces have no result under these constraints | no negative slack, no DRC | `make pnr-<piece>` | per piece, `doc/layout.rst` |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator: 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | `make -C syn synth-<piece>` | per piece, `doc/layout.rst` |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | `make -C syn gls-top` | 58c751e |
-| CI, cold `.ci/run` | 13.0 minutes, 75 CPU-minutes on 8 cores | half an hour, 100 CPU-minutes | `.ci/run` | 16596ce |
+| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores (over budget) | half an hour, 100 CPU-minutes | `.ci/run` | 7696b57 |
 
 ## Area by unit
 
