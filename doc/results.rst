@@ -377,9 +377,9 @@ CI
 The last cold ``.ci/run`` ran the tree at 7696b57 in a fresh clone on 8 cores, with an empty
 ``HOME`` and nothing in ``ccache``, while every other job on the machine was stopped. It took 18.9
 minutes. ``make ci`` counted 6,664 CPU seconds (111 CPU-minutes) in its targets, which is over the
-budget of 100, and ``/usr/bin/time`` of the whole run counted 6,271 s (5,750 user, 521 system),
-because it leaves out the proofs and elaboration that ``make ci`` runs in the background. The
-split that ``make ci`` prints:
+budget of 100, and ``/usr/bin/time`` of the whole run counted 6,271 s (5,750 user, 521 system).
+The difference of 393 s between the two counts has not been traced. The split that ``make ci``
+prints:
 
 .. csv-table::
    :header: "Part", "CPU seconds", "Of which top level"
