@@ -20,8 +20,9 @@ Failing tests
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
        the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
    * - ``rd_acq_corners_8`` (``make test``)
-     - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, locks its gain
-       1.2 dB off against 1.0 dB (seed 1). The read model gives the same figure.
+     - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, ends its
+       preamble with the gain 1.1 dB off against 1.0 dB (seed 1), although it starts from the zone
+       default. The back-to-back steps and the 4-lane twin pass.
    * - ``acc_closed`` (``make test``)
      - The fixed chain at 20 dB reads a BER of 4.368e-3 against 4.367e-3 for floating point at
        19.5 dB (4 sectors, seed 1), so the 0.5 dB check fails by one part in 4,000. It passed
