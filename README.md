@@ -68,9 +68,12 @@ machine sets. Its four failures were fixed or listed afterwards (`doc/results.rs
   refreshed every clock over the preamble and gap field, and a gain averaged over the early
   windows and read against the applied code, with the first group of the preamble left out),
   then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
-  whose error is doubled while fewer than half of the lanes carry a level, with holds on
-  defects; 10-tap equalizer per lane with factory taps and LMS
-  adaptation projected so that it holds a zone-chosen tap and the equalized main-sample amplitude; FDTS/DF with tree depth 2; windowed 16-state NP-SOVA with 6 engines per instance;
+  whose error is doubled while fewer than half of the lanes carry a level and tripled below 3/8,
+  with holds on defects; a gain code that returns to the next sector's zone default between read
+  gates; 10-tap equalizer per lane with factory taps and LMS adaptation projected so that it holds
+  a zone-chosen tap and the equalized main-sample amplitude; FDTS/DF with tree depth 2; windowed
+  16-state NP-SOVA with 6 engines per instance, each engine built from branch-metric slices, an
+  ACS, SOVA rows and a window store;
   format unit with two sync marks matched on transition bits, so that one error event of the
   target counts as two differences, a late window and a forced frame for a sector whose
   preamble detection follows erased bits.
@@ -79,8 +82,9 @@ machine sets. Its four failures were fixed or listed afterwards (`doc/results.rs
   iteration caps, erasure pointers
   that zero the LLRs inside each flagged range, a read-stall rule under which a stalled read port
   never makes a sector uncorrectable, and re-decode of the retained sector at the lowest
-  priority; layered normalized min-sum LDPC decoder (our own code, Z = 256, rate 0.901) with two
-  APP buffers, so the load and write-out of one job overlap the iterations of the other; read
+  priority; layered normalized min-sum LDPC decoder (our own code, Z = 256, rate 0.901, with the
+  lifting size a parameter of the decoder and the sector manager for reduced-size layout and
+  tests) with two APP buffers, so the load and write-out of one job overlap the iterations of the other; read
   output with modulation decoding and CRC check. A read status that finds the manager's
   16-entry descriptor queue full is dropped with its sector, with a sticky interrupt cause and a
   statistics count.
@@ -88,7 +92,9 @@ machine sets. Its four failures were fixed or listed afterwards (`doc/results.rs
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
 
-The gain and timing loops are closed in every read test except the frozen-loop retry tests. The
+The gain and timing loops are closed in every read test except the frozen-loop retry tests. A
+frozen-loops retry still holds the phase of the read before, where the specification takes it
+from the sector's own preamble (`doc/known_issues.rst`). The
 tests that still fail and the targets that are not met are listed in `doc/known_issues.rst`, and
 the runs behind the figures below are described in `doc/results.rst`.
 
