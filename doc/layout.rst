@@ -50,26 +50,25 @@ Every piece is timed with ``syn/constraint.sdc``.
        1000 ppm (2.4 ps), rounded up
    * - Hold uncertainty
      - 10 ps
-   * - Port clock ``clk_ports``
-     - virtual, same period and uncertainties as ``clk``
    * - Input and output delay, maximum
-     - 30 % of the period after the ``clk_ports`` edge, on every port but the clock
+     - 30 % of the period after the far-side clock edge, on every port but the clock
    * - Input and output delay, minimum
-     - 5 % of the period after the ``clk_ports`` edge (118 ps, the clock-to-output delay of an
+     - 5 % of the period after the far-side clock edge (118 ps, the clock-to-output delay of an
        ASAP7 flop with a short wire)
    * - Corners
      - WC (slow) and BC (fast), setup and hold at both
 
 In the chip every port of a piece is launched or captured by a flop on the same clock tree as the
-piece's own flops. The ports are therefore timed against the virtual clock ``clk_ports``, which
-stands for that tree. Before clock-tree synthesis both clocks are ideal and have no latency.
-Right after clock-tree synthesis, ``syn/port_latency.tcl`` reads the clock latency of the
-piece's own tree and sets the smallest insertion delay as the early and the largest as the late
-source latency of ``clk_ports``. Every later repair and every sign-off check then times a port
-as if its far-side flop sat on the same tree, so the 30 % and 5 % budgets are measured from the
-edge at which that flop would see the clock. A hold check at an input that feeds a flop directly
-sees the far-side edge no earlier than the earliest flop of the tree, so hold repair makes up for
-the skew within the tree and not for its whole insertion delay.
+piece's own flops, so each port budget is taken from the edge at which such a flop sees the clock
+(``syn/port_delays.tcl``). Before clock-tree synthesis that is the ideal edge of ``clk``. Right
+after clock-tree synthesis, ``syn/port_latency.tcl`` finds the clock pins of the earliest and the
+latest flop of the piece's own tree and gives every port delay one of them as its reference pin:
+an input leaves the latest flop for its setup check and the earliest for its hold check, and an
+output is captured by the earliest flop for its setup check and the latest for its hold check.
+The reference pins are timed through the built tree at each corner, so a hold check at an input
+that feeds a flop directly sees the far-side edge no earlier than the earliest flop of the tree at
+that corner, and hold repair makes up for the skew within the tree and not for its insertion
+delay.
 
 A piece whose port paths cross a unit boundary combinationally in the chip gets its own budgets
 in ``_PORT_BUDGETS``, a list of port pattern, direction (``in`` or ``out``) and the far side's
@@ -102,10 +101,14 @@ exceptions to the 30 % budget:
 
 The group synthesis of the loops was not run for the split of ``est_gain_value``.
 
-No layout result on this page has been measured under these constraints yet. The earlier layout
-results were measured with constraints that timed the ports against the ideal ``clk`` with the
-same 30 % and 5 % budgets and no clock-tree latency. Before clock-tree synthesis the two
-constraint sets time the ports alike, so the synthesis figures hold under both.
+The layout results below were measured with a first form of this rule, which gave a virtual port
+clock the smallest and largest insertion delay of the tree as its source latency. That latency
+was measured at the slow corner and applied at both, while the fast corner's tree is about 2.5
+times faster, so at the fast corner those runs timed input hold optimistically and output hold
+pessimistically by the difference. The reference pins replace it. Only the rows marked as such
+were measured with the reference pins. The earliest layout results, in their own table, timed
+the ports against the ideal ``clk`` with no clock-tree latency. Before clock-tree synthesis every
+form times the ports alike, so the synthesis figures hold under all of them.
 
 Sign-off check
 --------------

@@ -344,6 +344,7 @@ export SKIP_LAST_GASP = 1
 # Time the ports against the piece's own clock tree once it is built (syn/constraint.sdc), and
 # lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
 export PRE_CTS_TCL = $(SYN_DIR)port_latency.tcl
+export PORT_DELAYS_TCL = $(SYN_DIR)port_delays.tcl
 ifneq ($($(BLOCK)_UNCAPPED_REPAIR),)
 export UNCAPPED_REPAIR = 1
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)repair_buffers.tcl

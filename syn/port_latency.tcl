@@ -1,8 +1,9 @@
-# Port clock latency from the built clock tree
+# Port budgets on the built clock tree
 
-# Measure the insertion delay of the piece's clock tree right after it is built, and give it to
-# the virtual port clock as its early and late source latency, so that the repair of clock-tree
-# synthesis and every later step time the ports against flops of the same tree
+# Find the earliest and the latest flop of the piece's own tree right after the tree is built, and
+# take every port budget from their clock pins, so that the repair of clock-tree synthesis and
+# every later step time each port against a flop of the same tree at each corner
+source [file join [file dirname [info script]] port_delays.tcl]
 rename clock_tree_synthesis piece_clock_tree_synthesis
 
 proc clock_tree_synthesis { args } {
@@ -10,24 +11,26 @@ proc clock_tree_synthesis { args } {
   set_propagated_clock [get_clocks clk]
   estimate_parasitics -placement
 
-  # Read the smallest and largest latency of the rise and fall edges
+  # Read the pins of the smallest and largest rising-edge latency
   with_output_to_variable latency_report { report_clock_latency -clock [get_clocks clk] }
-  set early {}
-  set late {}
+  set pins {}
   foreach line [split $latency_report "\n"] {
-    if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> low high]} {
-      lappend early $low
-      lappend late $high
+    if {[regexp {^\s*[-0-9.]+\s+network latency\s+(\S+)\s*$} $line -> pin]} {
+      lappend pins $pin
     }
   }
-  if {[llength $early] == 0} {
-    error "port_latency: no clock latency in the report of clock clk"
+  if {[llength $pins] < 2} {
+    error "port_latency: no clock latency pins in the report of clock clk"
   }
-  set early [tcl::mathfunc::min {*}$early]
-  set late [tcl::mathfunc::max {*}$late]
-  set_clock_latency -source -early $early [get_clocks clk_ports]
-  set_clock_latency -source -late $late [get_clocks clk_ports]
-  puts "port_latency: clk_ports source latency early $early ps, late $late ps"
+  set early_pin [lindex $pins 0]
+  set late_pin [lindex $pins 1]
+
+  # Replace the ideal-edge budgets
+  unset_input_delay -clock clk [all_inputs -no_clocks]
+  unset_output_delay -clock clk [all_outputs]
+  set clock_period [get_property [get_clocks clk] period]
+  crz_port_delays $clock_period $early_pin $late_pin
+  puts "port_latency: ports timed from $early_pin (earliest) and $late_pin (latest)"
 }
 
 # Lift the buffer cap of the repair as well where the piece asks for it
