@@ -486,9 +486,13 @@ The RTL of each piece above is unchanged between the commit named and the presen
 took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
 (1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
 
-``crz_sd_acs_syn`` is the first run of the ACS under these constraints. It meets setup at both
-corners and hold at the slow one, and misses hold at the fast corner by 42.8 ps, with a total of
--33,817 ps, so at least 790 endpoints fail. The cause has not been traced. The
+``crz_sd_acs_syn`` was run under the first form of the port rule. It meets setup at both corners
+and hold at the slow one, and misses hold at the fast corner by 42.8 ps, with a total of
+-33,817 ps, so at least 790 endpoints fail. The worst path runs from the flop of ``cand[752]``
+through its output buffer to the port, and the far-side capture edge of that form sits at the
+slow corner's latest insertion delay (339.6 ps) while the piece's own tree reaches that flop at
+about 112 ps at the fast corner. The reference pins remove that error. The ACS has not been run
+again. The
 FDTS, the register block and the decoder at ``Z`` 8 were stopped by the kernel's out-of-memory
 killer in detailed routing, each while another layout and other builds shared the 23 GB of the
 machine, so they have no result under these constraints. After global routing they stood at
