@@ -500,8 +500,9 @@ machine, so they have no result under these constraints. After global routing th
 before the repair that follows it. A piece of about 30,000 cells takes about 10 GB in detailed
 routing, so such pieces must be routed one at a time.
 
-The layout netlists were run at gate level with ``make -C syn gls-<piece>`` and, for the loops, the
-reset check of ``syn/gls/xstart_tb.py``:
+The layout netlists of the first form were run at gate level with ``make -C syn gls-<piece>`` and,
+for the loops, the reset check of ``syn/gls/xstart_tb.py``. The netlists of the reference-pin runs
+have not been run at gate level.
 
 .. list-table::
    :header-rows: 1
