@@ -159,13 +159,14 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized since the projection was added.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - Seven pieces pass under the first form of the port rule, which applied the slow corner's
-       insertion delay at the fast corner (:doc:`layout`, Layout results). ``crz_sd_acs_syn`` fails
-       output hold at the fast corner by 42.8 ps under that form and has not been run with the
-       reference pins. ``crz_fdts_syn``, ``crz_control_syn`` and ``crz_ldpc_decoder_syn`` were
-       stopped by the out-of-memory killer in detailed routing while other runs shared the
-       machine, and every other piece of ``PNR_PIECES`` has not been laid out under these
-       constraints.
+     - Six pieces pass with the reference pins (modulation encoder and decoder, timing and gain
+       loops, soft-detector dispatch and reorder), and the estimator's gain piece passes under the
+       first form of the port rule only (:doc:`layout`, Layout results). ``crz_sd_acs_syn`` fails
+       output hold at the fast corner by 42.8 ps under the first form, which applied the slow
+       corner's insertion delay at the fast corner, and has not been run with the reference pins.
+       ``crz_fdts_syn``, ``crz_control_syn`` and ``crz_ldpc_decoder_syn`` were stopped by the
+       out-of-memory killer in detailed routing while other runs shared the machine, and every
+       other piece of ``PNR_PIECES`` has not been laid out under these constraints.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is still laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the

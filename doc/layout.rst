@@ -431,58 +431,100 @@ Cells are the placed instances without filler cells, tap cells included.
      - +1,045.0, +1,263.7
      - +31.3, +17.2
      - 0, 0
-     - d60c25f
+     - d60c25f (first form)
    * - ``crz_mod_decoder``
      - 2,537
      - 398.6
      - +1,178.4, +1,442.2
      - +44.3, +23.3
      - 0, 0
-     - d60c25f
+     - d60c25f (first form)
    * - ``crz_timing_loop_syn``
      - 2,690
      - 299.7
      - +140.8, +871.0
      - +86.3, +44.2
      - 0, 0
-     - d60c25f
+     - d60c25f (first form)
    * - ``crz_gain_loop_syn``
      - 773
      - 82.5
      - +362.3, +394.3
      - +71.4, +43.0
      - 0, 0
-     - 914eb11
+     - 914eb11 (first form)
    * - ``crz_sd_dispatch_syn``
      - 2,258
      - 275.1
      - +268.5, +531.4
      - +85.0, +37.6
      - 0, 0
-     - e1f0395
+     - e1f0395 (first form)
    * - ``crz_sd_reorder_syn``
      - 2,052
      - 185.6
      - +526.9, +697.6
      - +116.4, +51.9
      - 0, 0
-     - e1f0395
+     - e1f0395 (first form)
    * - ``crz_sd_acs_syn`` (fails)
      - 29,734
      - 3,292.4
      - +14.7, +664.5
      - +91.2, -42.8 (total -33,817.4)
      - 0, 0
-     - d60c25f
+     - d60c25f (first form)
    * - ``crz_loop_acq_gain_syn``
      - 6,409
      - 663.2
      - +457.0, +657.0
      - +29.4, +18.0
      - 0, 0
-     - 914eb11
+     - 914eb11 (first form)
+   * - ``crz_gain_loop_syn``
+     - 773
+     - 82.5
+     - +376.6, +452.8
+     - +100.2, +43.0
+     - 0, 0
+     - 9c6fcf6
+   * - ``crz_timing_loop_syn``
+     - 2,690
+     - 299.7
+     - +154.1, +944.5
+     - +100.3, +44.2
+     - 0, 0
+     - 9c6fcf6
+   * - ``crz_sd_reorder_syn``
+     - 2,052
+     - 185.6
+     - +588.1, +757.9
+     - +120.8, +51.9
+     - 0, 0
+     - 9c6fcf6
+   * - ``crz_mod_encoder``
+     - 2,620
+     - 394.0
+     - +1,069.6, +1,365.3
+     - +44.4, +17.2
+     - 0, 0
+     - 9c6fcf6
+   * - ``crz_mod_decoder``
+     - 2,537
+     - 398.6
+     - +1,241.5, +1,439.6
+     - +53.3, +23.3
+     - 0, 0
+     - 9c6fcf6
+   * - ``crz_sd_dispatch_syn``
+     - 2,258
+     - 275.1
+     - +362.4, +625.5
+     - +85.0, +37.6
+     - 0, 0
+     - 9c6fcf6
 
-The RTL of each piece above is unchanged between the commit named and the present tree. Each run
+Rows marked "first form" were measured under the first form of the port rule described in Constraints. The RTL of each piece above is unchanged between the commit named and the present tree. Each run
 took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
 (1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
 
