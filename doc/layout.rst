@@ -55,20 +55,45 @@ Every piece is timed with ``syn/constraint.sdc``.
    * - Input and output delay, minimum
      - 5 % of the period after the far-side clock edge (118 ps, the clock-to-output delay of an
        ASAP7 flop with a short wire)
+   * - Input drive
+     - ``BUFx2_ASAP7_75t_R``, on every input but the clock
+   * - Output load
+     - 10 fF, 50 um of M4 at 0.19 fF/um to the next unit and its input pin
    * - Corners
      - WC (slow) and BC (fast), setup and hold at both
 
 In the chip every port of a piece is launched or captured by a flop on the same clock tree as the
 piece's own flops, so each port budget is taken from the edge at which such a flop sees the clock
 (``syn/port_delays.tcl``). Before clock-tree synthesis that is the ideal edge of ``clk``. Right
-after clock-tree synthesis, ``syn/port_latency.tcl`` finds the clock pins of the earliest and the
-latest flop of the piece's own tree and gives every port delay one of them as its reference pin:
-an input leaves the latest flop for its setup check and the earliest for its hold check, and an
-output is captured by the earliest flop for its setup check and the latest for its hold check.
-The reference pins are timed through the built tree at each corner, so a hold check at an input
-that feeds a flop directly sees the far-side edge no earlier than the earliest flop of the tree at
-that corner, and hold repair makes up for the skew within the tree and not for its insertion
-delay.
+after clock-tree synthesis, ``syn/port_latency.tcl`` reads the tree at each corner and gives every
+port delay one reference pin, the clock pin of the earliest flop at WC. OpenSTA keeps one
+reference pin per port and clock edge, so the other flop of each check is reached by a skew added
+to the budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Far-side flop
+     - Delay from the reference pin
+   * - Input setup
+     - latest
+     - 30 % of the period plus the late skew
+   * - Input hold
+     - earliest
+     - 5 % of the period less the early skew
+   * - Output setup
+     - earliest
+     - 30 % of the period plus the early skew
+   * - Output hold
+     - latest
+     - 5 % of the period less the late skew
+
+The late skew is the largest latency of the tree less the reference pin's, and the early skew the
+reference pin's less the smallest, each the largest over both corners. The reference pin itself is
+timed through the built tree at each corner, so every check is at least as hard as against its own
+flop, and hold repair makes up for the skew within the tree and not for its insertion delay. The
+layout log prints both skews and the pins (``port_latency:`` lines).
 
 A piece whose port paths cross a unit boundary combinationally in the chip gets its own budgets
 in ``_PORT_BUDGETS``, a list of port pattern, direction (``in`` or ``out``) and the far side's
@@ -101,14 +126,8 @@ exceptions to the 30 % budget:
 
 The group synthesis of the loops was not run for the split of ``est_gain_value``.
 
-The layout results below were measured with a first form of this rule, which gave a virtual port
-clock the smallest and largest insertion delay of the tree as its source latency. That latency
-was measured at the slow corner and applied at both, while the fast corner's tree is about 2.5
-times faster, so at the fast corner those runs timed input hold optimistically and output hold
-pessimistically by the difference. The reference pins replace it. Only the rows marked as such
-were measured with the reference pins. The earliest layout results, in their own table, timed
-the ports against the ideal ``clk`` with no clock-tree latency. Before clock-tree synthesis every
-form times the ports alike, so the synthesis figures hold under all of them.
+Before clock-tree synthesis the budgets do not depend on the tree, so the synthesis figures hold
+under this rule.
 
 Sign-off check
 --------------

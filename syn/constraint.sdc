@@ -19,4 +19,9 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # syn/port_latency.tcl applies again once the clock tree is built. The flow reads a copy of this file,
 # so config.mk names the budget file in PORT_DELAYS_TCL.
 source $::env(PORT_DELAYS_TCL)
-crz_port_delays $clk_period "" ""
+crz_port_delays $clk_period "" 0.0 0.0
+
+# Drive every input from an x2 buffer and load every output with the wire to the next unit and
+# its input pin: 50 um of M4 at 0.19 fF/um and a pin, 10 fF
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 10 [all_outputs]
