@@ -187,8 +187,11 @@ Gates
 -----
 
 The controller frames each sector with one assertion of ``rd_gate`` or ``wr_gate``. A gate must
-stay low for at least 8 clocks between sectors, and it stays high for the sector's length (4,888
-clocks at 8 lanes, 9,775 clocks at 4 lanes) or longer. On the read side, the first sample of the
+stay low for at least 8 clocks between sectors. A read gate stays high for the sector's length
+(4,888 clocks at 8 lanes, 9,775 clocks at 4 lanes) or longer. A write gate stays high for at least
+4,890 clocks at 8 lanes and 9,777 at 4 lanes, the sector's length plus 2, because ``wr_enable``
+rises 5 clocks after the gate and writing stops when the gate, seen 2 clocks behind the pin, is
+low (:doc:`units/write_path`, Write port timing). On the read side, the first sample of the
 sector window is lane 0 of the first clock in which ``rd_gate`` is high. The read path looks for
 the preamble and the sync marks inside the window, so the sector need not start at lane 0.
 
@@ -199,7 +202,7 @@ the preamble and the sync marks inside the window, so the sector need not start 
      - Outcome
    * - A gate rises while the other gate is high
      - The gate is ignored. It gets a status with result ``GATE_OVERLAP``, and the interrupt
-       cause ``GATE`` is set. If both gates rise in the same clock, the read gate is taken and
+       cause ``GATE_OVERLAP`` is set. If both gates rise in the same clock, the read gate is taken and
        the write gate is ignored.
    * - A gate rises while a requested zone load is not complete
      - The gate is ignored with result ``ZONE_NOT_READY``.
@@ -269,7 +272,9 @@ Every sector that is decoded (result ``GOOD`` or ``UNCORRECTABLE``) sends 1,024 
 on the last, in sector order, before its status. The data of an uncorrectable sector is the
 decoder's best estimate. Sectors without data (``SYNC_MISSED``, ``OVERRUN``, ``GATE_ERROR``,
 ``GATE_OVERLAP``, ``ZONE_NOT_READY``, ``ABORTED`` before any word was sent) send the status alone.
-The read data port sends one word per clock while ``tready`` is high. You may hold ``tready`` low
+The read data port sends one word per clock while ``tready`` is high, except in a packet cut by a
+soft reset. The read output finishes the words still in its decoders before it pads, and the port
+can pause for up to 3 clocks between the last decoded word and the first zero word. You may hold ``tready`` low
 for as long as you like, and the block then follows these rules:
 
 * A sector is reported ``UNCORRECTABLE`` only when it ran out of iterations or out of decoder time
@@ -298,10 +303,13 @@ A status is one 64-bit transfer.
    * - [15:0]
      - ``seq``
      - Sequence number of the gate. Read and write gates are numbered separately from 0 after
-       reset, every gate that gets a status taking the next number.
+       ``rst_n``, every gate that gets a status taking the next number. A soft channel reset does
+       not restart the numbering.
    * - [19:16]
      - ``zone``
-     - Zone whose parameters the sector used.
+     - Zone whose parameters the sector used. For an ignored gate (``GATE_OVERLAP``,
+       ``ZONE_NOT_READY``) the zone that the gate would have taken: the pending bank's zone if a
+       bank is loaded and pending, otherwise the active bank's.
    * - [20]
      - ``write``
      - 1 for a write gate, 0 for a read gate.
@@ -383,8 +391,10 @@ the replay pass and on a re-decode. The exact rule is given in :doc:`units/secto
 Re-decode of the retained sector
 --------------------------------
 
-When a read sector ends ``UNCORRECTABLE`` and no sector is retained, its samples are kept and its
-status has ``retained`` set. ``RETAIN_STATUS`` then shows ``RETAINED`` and the sector's ``SEQ``
+When the decode of a read sector does not converge (it runs out of iterations or of decoder
+time) and no sector is retained, its samples are kept and its status has ``retained`` set. A
+sector whose decode converged but whose CRC fails also ends ``UNCORRECTABLE``, and it is not
+retained. ``RETAIN_STATUS`` then shows ``RETAINED`` and the sector's ``SEQ``
 until you release it with ``RETAIN_RELEASE``. A later failure while a sector is retained reports
 ``retained`` = 0.
 
@@ -465,9 +475,9 @@ the preamble and the gap field, and the loops close on the decisions after it
 (:doc:`units/loops`). ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` hold them.
 
 ``afe_ta_flag`` is high in every clock in which a sample leaving the front end carries the
-asperity erasure flag, so it trails the ADC samples by the front-end latency of 9 clocks (8
-lanes) or 15 clocks (4 lanes). From ``adc_data`` to an FDTS decision takes 17 clocks at 8 lanes
-and 23 clocks at 4 lanes.
+asperity erasure flag. It trails the samples on ``adc_data`` by the front-end latency and the two
+alignment registers, 11 clocks at 8 lanes and 17 at 4 lanes. From ``adc_data`` to an FDTS
+decision takes 19 clocks at 8 lanes and 25 at 4 lanes.
 
 Configuration
 -------------

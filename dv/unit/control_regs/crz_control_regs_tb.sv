@@ -99,7 +99,9 @@ module crz_control_regs_tb;
     status.valid = 0;
     status.ready = 1;
     status.status = '0;
+    // Drive the live codes at the loops' reset values
     loop_state = '0;
+    loop_state.gain_code = 8'd128;
     events = '0;
     bus = new(apb);
     bus.init();

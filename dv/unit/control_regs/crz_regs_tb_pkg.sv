@@ -340,7 +340,7 @@ package crz_regs_tb_pkg;
       9: begin
         r.name = "LOOP_CODES";
         r.offset = 16'h0030;
-        r.reset = 32'h00000000;
+        r.reset = 32'h00000080;
         r.rw_mask = 32'h00000000;
         r.ro_mask = 32'h00007FFF;
         r.w1c_mask = 32'h00000000;
