@@ -939,6 +939,158 @@ module ctl_bench #(
     check_statuses();
   endtask
 
+  // Write STATS_CTRL and read one STAT register with its setup phase in the next clock
+  task automatic snapshot_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                               output longint access);
+    @(negedge clk);
+    bus.psel = 1;
+    bus.penable = 0;
+    bus.pwrite = 1;
+    bus.paddr = REG_STATS_CTRL;
+    bus.pwdata = 32'd1;
+    bus.pstrb = 4'hF;
+    bus.pprot = '0;
+    @(negedge clk);
+    bus.penable = 1;
+    @(posedge clk);
+    access = crz_tb_clock();
+    if (!bus.pready || bus.pslverr)
+      fail($sformatf("STATS_CTRL write: pready %0d pslverr %0d in its first access clock",
+                     bus.pready, bus.pslverr));
+
+    @(negedge clk);
+    bus.penable = 0;
+    bus.pwrite = 0;
+    bus.paddr = addr;
+    bus.pwdata = '0;
+    @(negedge clk);
+    bus.penable = 1;
+    @(posedge clk);
+    if (!bus.pready || bus.pslverr)
+      fail($sformatf("read of %04h: pready %0d pslverr %0d in its first access clock", addr,
+                     bus.pready, bus.pslverr));
+    data = bus.prdata;
+    @(negedge clk);
+    env.apb.idle();
+  endtask
+
+  // Read statuses, some dropped at the full descriptor queue, and write statuses, some dropped
+  // at the full write status queue, while the status port is stalled
+  task automatic lost_period(string name, ref longint counts[STAT_COUNTERS+2]);
+    longint period[STAT_COUNTERS];
+    longint hist[HIST_BINS];
+    logic [31:0] causes;
+    crz_tb_status got[$];
+    longint rise;
+    int first = env.status_sink.statuses.size();
+    int last;
+    int reads = 0;
+    int writes = 0;
+    int seen_reads = 0;
+    int seen_writes = 0;
+    int quiet_clocks = 0;
+
+    // Stall the port and raise every gate
+    env.status_sink.stall_percent = 100;
+    pulse(0, SECTOR_CLOCKS + 8, rise);
+    reads++;
+    for (int i = 0; i < 24; i++) begin
+      pulse(0, SHORT_READ, rise);
+      reads++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      pulse(1, 100, rise);
+      writes++;
+    end
+    env.wait_clocks(200);
+
+    // Release the port and wait until no status has come for 2,000 clocks
+    env.status_sink.stall_percent = 30;
+    last = env.status_sink.statuses.size();
+    while (quiet_clocks < 2000) begin
+      env.wait_clocks(1);
+      quiet_clocks++;
+      if (env.status_sink.statuses.size() != last) begin
+        last = env.status_sink.statuses.size();
+        quiet_clocks = 0;
+      end
+    end
+
+    // Count what reached the port and what was dropped
+    for (int i = first; i < last; i++)
+      if (env.status_sink.statuses[i].status.write) seen_writes++;
+      else seen_reads++;
+    count_statuses(first, last, period, hist, causes);
+    foreach (period[i]) counts[i] = period[i];
+    counts[STAT_COUNTERS] = writes - seen_writes;
+    counts[STAT_COUNTERS+1] = reads - seen_reads;
+    note($sformatf(
+         "%s: %0d read gates, %0d read statuses, %0d sync missed; %0d write gates, %0d write statuses",
+         name, reads, seen_reads, counts[3], writes, seen_writes));
+    if (counts[STAT_COUNTERS] <= 0 || counts[STAT_COUNTERS+1] <= 0)
+      fail($sformatf("%s: %0d write and %0d read statuses dropped, so the stall shows no loss",
+                     name, counts[STAT_COUNTERS], counts[STAT_COUNTERS+1]));
+  endtask
+
+  // Compare every STAT register but the defect count with the expected counts
+  task automatic stat_compare(string name, longint counts[STAT_COUNTERS+2]);
+    logic [31:0] data;
+    for (int i = 0; i < STAT_COUNTERS + 2; i++) begin
+      if (i == STAT_DEFECTS) continue;
+      reg_read(REG_STAT_BASE + APB_ADDR_W'(4 * i), data);
+      if (longint'(data) != counts[i])
+        fail($sformatf("%s: STAT register %04h reads %0d, expected %0d", name,
+                       REG_STAT_BASE + 4 * i, data, counts[i]));
+    end
+  endtask
+
+  // STAT reads set up in the clock after a snapshot, each first with a new count and then with
+  // the count of an empty period, so that the previous copy differs in both
+  task automatic run_stats_snapshot();
+    string registers[6] = '{
+        "STAT_READ_SECTORS",
+        "STAT_SYNC_MISSES",
+        "STAT_RD_STATUS_LOST",
+        "STAT_WRITE_SECTORS",
+        "STAT_WR_STATUS_LOST",
+        "STAT_UNDERRUNS"
+    };
+    int index[6] = '{0, 3, STAT_COUNTERS + 1, 5, STAT_COUNTERS, 6};
+    longint counts[STAT_COUNTERS+2];
+    longint empty[STAT_COUNTERS+2];
+    logic [31:0] data;
+    longint access;
+
+    load_zone(0, ZONE_DEFAULTS);
+    foreach (empty[i]) empty[i] = 0;
+
+    for (int pair = 0; pair < 3; pair++) begin
+      int fresh = 2 * pair;
+      int stale = 2 * pair + 1;
+      string name = $sformatf("period %0d", pair + 1);
+
+      lost_period(name, counts);
+
+      // New count in the read right after the snapshot
+      snapshot_read(REG_STAT_BASE + APB_ADDR_W'(4 * index[fresh]), data, access);
+      note($sformatf("%s: snapshot access clock %0d, %s reads %0d in the next clock, expected %0d",
+                     name, access, registers[fresh], data, counts[index[fresh]]));
+      if (longint'(data) != counts[index[fresh]])
+        fail($sformatf("%s: %s read right after the snapshot gives %0d, expected %0d", name,
+                       registers[fresh], data, counts[index[fresh]]));
+      stat_compare(name, counts);
+
+      // Empty period, whose previous copy holds the count above
+      snapshot_read(REG_STAT_BASE + APB_ADDR_W'(4 * index[stale]), data, access);
+      note($sformatf("%s: empty snapshot at clock %0d, %s reads %0d in the next clock, previous copy %0d",
+                     name, access, registers[stale], data, counts[index[stale]]));
+      if (data != 0)
+        fail($sformatf("%s: %s read right after an empty snapshot gives %0d, expected 0", name,
+                       registers[stale], data));
+      stat_compare($sformatf("%s, empty", name), empty);
+    end
+  endtask
+
   task run_bench(output int problems);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "none";
@@ -963,6 +1115,7 @@ module ctl_bench #(
       "zone_switch": run_zone_switch();
       "gates": run_gates();
       "stats": run_stats();
+      "stats_snapshot": run_stats_snapshot();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 

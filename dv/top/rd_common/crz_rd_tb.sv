@@ -39,6 +39,8 @@ module crz_rd_tb;
   localparam int WINDOW_A_END = MARK_B_END + SYNC_BITS;
 
   localparam int SHARED_EXTRA_LAYERS = 7;
+  localparam int PHASE_STEP_MAX = 2 * LANES;
+  localparam real ADC_SCALE = 16.0;
 
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
@@ -159,7 +161,8 @@ module crz_rd_tb;
       crz_read_port(model, int'(bus.m_axis_rd_tready));
       void'(crz_read_set_next(model, gate_count & 1, retry_mode));
       model_pending = crz_read_clock(
-          model, int'(bus.rst_n), 0, int'(bus.rst_n && bus.rd_gate), start, gate_bank, gate_retry, adc
+          model, int'(bus.rst_n), int'(model_chan_rst()), int'(bus.rst_n && bus.rd_gate), start,
+          gate_bank, gate_retry, adc
       );
       rd_gate_seen = bus.rst_n && bus.rd_gate;
 
@@ -204,6 +207,37 @@ module crz_rd_tb;
       end
       gain_history = '{int'(bus.afe_gain_code), gain_history[0], gain_history[1]};
     end
+  end
+
+  // The model takes a soft reset in the 16 clocks from the access clock of the CONTROL write,
+  // because its loop codes lead the design's by two clocks and the design's reset codes show
+  // from the second reset clock
+  longint chan_reset_access = -1;
+
+  function automatic bit model_chan_rst();
+    longint now = env == null ? 0 : env.clock();
+    return chan_reset_access >= 0 && now >= chan_reset_access &&
+        now < chan_reset_access + CHAN_RESET_CLOCKS;
+  endfunction
+
+  // Phase-code step at the AFE port in every clock. Only rst_n low excuses a step, in its clocks
+  // and the clock after them.
+  int phase_last = 0;
+  bit phase_excused = 1;
+  int phase_step_errors = 0;
+  always @(posedge clk) begin
+    int step;
+
+    step = (int'(bus.afe_phase_code) - phase_last + 192) % 128 - 64;
+    if (bus.rst_n === 1'b1 && !phase_excused && (step > PHASE_STEP_MAX || step < -PHASE_STEP_MAX))
+      begin
+      phase_step_errors++;
+      if (phase_step_errors <= 10)
+        fail($sformatf("clock %0d: phase code steps from %0d to %0d, more than %0d codes",
+                       crz_tb_clock(), phase_last, bus.afe_phase_code, PHASE_STEP_MAX));
+    end
+    phase_last = int'(bus.afe_phase_code);
+    phase_excused = bus.rst_n !== 1'b1;
   end
 
   function automatic void fail(string message);
@@ -1872,6 +1906,109 @@ module crz_rd_tb;
     if (!good) fail("normal read after the retry failed");
   endtask
 
+  // Write CONTROL with CHAN_RESET, setup and access phases in the next two clocks, and return
+  // the access clock
+  task automatic chan_reset(output longint access);
+    @(negedge clk);
+    chan_reset_access = env.clock() + 2;
+    bus.psel = 1;
+    bus.penable = 0;
+    bus.pwrite = 1;
+    bus.paddr = REG_CONTROL;
+    bus.pwdata = control_bits | (32'(1) << CONTROL_CHAN_RESET);
+    bus.pstrb = 4'hF;
+    bus.pprot = '0;
+    @(negedge clk);
+    bus.penable = 1;
+    @(posedge clk);
+    access = env.clock();
+    if (!bus.pready || bus.pslverr || access != chan_reset_access)
+      fail($sformatf("CONTROL write: pready %0d pslverr %0d at clock %0d, access clock %0d expected",
+                     bus.pready, bus.pslverr, access, chan_reset_access));
+    @(negedge clk);
+    env.apb.idle();
+  endtask
+
+  // Soft reset with the loops closed and the phase code half a bit from 0. The code walks home by
+  // at most 2 x LANES codes a clock and is 0 from reset clock 1 + 64 / (2 x LANES) to the end.
+  task automatic soft_reset_phase();
+    real offsets[6] = '{0.0, 0.3, 0.6, 0.15, 0.45, 0.75};
+    int zero_from = 1 + 64 / PHASE_STEP_MAX;
+    int start_code = -1;
+    int code;
+    longint access;
+    int s;
+
+    write_sectors($size(offsets) + 1);
+
+    // Read sectors at other offsets until the code ends between 32 and 96
+    for (s = 0; s < $size(offsets); s++) begin
+      set_offsets(ppm, gain_error_db, offsets[s]);
+      read_offset = offsets[s];
+      clear_reads();
+      read_sectors(s, 1);
+      check_reads(s, 1, 200000);
+      code = int'(bus.afe_phase_code);
+      $display("soft reset phase: sector %0d read at offset %0.2f T, phase code %0d", s,
+               offsets[s], code);
+      if (code >= 32 && code <= 96) break;
+    end
+    if (s == $size(offsets)) begin
+      fail("no sector left the phase code between 32 and 96");
+      return;
+    end
+
+    // Reset and follow the code through the 16 clocks and a few after them
+    chan_reset(access);
+    for (int n = 1; n <= CHAN_RESET_CLOCKS + 4; n++) begin
+      @(posedge clk);
+      code = int'(bus.afe_phase_code);
+      if (n == 1) start_code = code;
+      $display("soft reset phase: reset clock %0d, phase code %0d, gain code %0d", n, code,
+               bus.afe_gain_code);
+      if (n >= zero_from && code != 0)
+        fail($sformatf("reset clock %0d: phase code %0d, 0 expected from reset clock %0d", n,
+                       code, zero_from));
+      if (n >= 2 && n <= CHAN_RESET_CLOCKS && bus.afe_gain_code != GAIN_CODE_NOMINAL)
+        fail($sformatf("reset clock %0d: gain code %0d, expected %0d", n, bus.afe_gain_code,
+                       GAIN_CODE_NOMINAL));
+    end
+    $display("soft reset phase: %0d lanes, code %0d at reset clock 1, %0d step errors so far",
+             LANES, start_code, phase_step_errors);
+    if (start_code < 32 || start_code > 96)
+      fail($sformatf("phase code %0d in reset clock 1, not between 32 and 96", start_code));
+
+    // The next sector still reads GOOD
+    repeat (200) @(posedge clk);
+    clear_reads();
+    read_sectors($size(offsets), 1);
+    check_reads($size(offsets), 1, 200000);
+  endtask
+
+  // A clean sector read as written and one read with every ADC sample negated
+  task automatic polarity();
+    crz_tb_status statuses[$];
+    real scale[2] = '{ADC_SCALE, -ADC_SCALE};
+
+    write_sectors(2);
+    for (int s = 0; s < 2; s++) begin
+      env.afe.set("adc_scale", scale[s]);
+      read_sectors(s, 1, -1, 0.0, 0.0);
+    end
+    env.afe.set("adc_scale", ADC_SCALE);
+    check_reads(0, 2, 200000);
+
+    env.status_sink.select(0, statuses);
+    foreach (statuses[i]) begin
+      $display("polarity: sector %0d %s, result %0d, local iterations %0d, corrected bits %0d", i,
+               i == 0 ? "as written" : "negated", statuses[i].status.result,
+               statuses[i].status.local_iters, statuses[i].status.corrected_bits);
+      if (statuses[i].status.result != RESULT_GOOD || statuses[i].status.corrected_bits != 0)
+        fail($sformatf("sector %0d: result %0d with %0d corrected bits, GOOD with 0 expected", i,
+                       statuses[i].status.result, statuses[i].status.corrected_bits));
+    end
+  endtask
+
   initial begin
     model = -1;
 
@@ -1932,6 +2069,8 @@ module crz_rd_tb;
       "defect_timing": defect_timing();
       "asperity_preamble": asperity_preamble();
       "frozen_retry": frozen_retry();
+      "soft_reset_phase": soft_reset_phase();
+      "polarity": polarity();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
