@@ -355,6 +355,12 @@ typedef struct {
 /* Reset state: phase 0, frequency 0, gain code 128, acquire mode */
 void crz_loops_reset(crz_loops *loops);
 
+/*
+ * One clock of a soft reset: the reset state, but with the phase moved toward 0 by the shorter
+ * way by at most 2 x LANES codes
+ */
+void crz_loops_chan_reset(crz_loops *loops, int lanes);
+
 /* Level L(M) in 1/8 gain code of a window with these I and Q sums, as the estimator reads it */
 int crz_loops_level(long sum_i, long sum_q);
 

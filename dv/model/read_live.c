@@ -377,8 +377,15 @@ void crz_live_step(crz_live *live, const crz_live_cfg *cfg, const crz_live_input
 
   memset(out, 0, sizeof(*out));
   if (!in->rst_n || cfg->chan_rst) {
+    uint32_t phase = live->loops.phase;
+
     crz_live_reset(live);
+    if (in->rst_n) {
+      live->loops.phase = phase;
+      crz_loops_chan_reset(&live->loops, live->lanes);
+    }
     out->gain_code = (uint8_t)(live->loops.gain >> 12);
+    out->phase_code = (uint8_t)(live->loops.phase >> 13);
     live->clock++;
     return;
   }

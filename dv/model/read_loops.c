@@ -216,6 +216,17 @@ void crz_loops_reset(crz_loops *loops)
   loops->sync_clock = -1;
 }
 
+void crz_loops_chan_reset(crz_loops *loops, int lanes)
+{
+  const build_constants *k = constants_for(lanes);
+  long phase = (long)loops->phase;
+
+  /* walk the phase home by the shorter way, at most one step per clock */
+  phase -= clamp_long(wrap_bits(phase, PHASE_BITS), -k->step, k->step);
+  crz_loops_reset(loops);
+  loops->phase = (uint32_t)(phase & ((1L << PHASE_BITS) - 1));
+}
+
 /* Estimator */
 
 /* Level of a magnitude in 1/8 gain code */

@@ -186,13 +186,12 @@ static int check_sova_ideal(int seed)
   frame = (int8_t *)malloc(CRZ_FRAME_BITS);
   llr = (int8_t *)malloc(CRZ_DATA_BITS);
 
-  /* compare the known mark B tail with the precoder */
+  /* compare the known mark B tail with the sector's code bits */
   crz_model_sector_code_bits(erase, c);
-  crz_model_precode(c, CRZ_SECTOR_BITS, x);
   for (k = 0; k < CRZ_FRAME_LEAD; k++)
-    if (x[CRZ_FRAME_OFFSET + k] != ((0xADFD9Cu >> (23 - k)) & 1u))
+    if (c[CRZ_FRAME_OFFSET + k] != ((0x7B0352u >> (23 - k)) & 1u))
       failures++;
-  printf("read model: mark B tail NRZ %s\n", failures ? "FAILED" : "ok");
+  printf("read model: mark B tail code bits %s\n", failures ? "FAILED" : "ok");
 
   for (target = 0; target < 3; target++) {
     int wrong = 0;
@@ -228,6 +227,20 @@ static int check_sova_ideal(int seed)
     printf("read model: SOVA ideal target [%d %d %d]: %d sign errors, %d nonzero erased LLRs\n",
            param.g[0], param.g[1], param.g[2], wrong, erased_wrong);
     failures += wrong + erased_wrong;
+
+    /* read the same frame with the other signal polarity */
+    for (k = 0; k < CRZ_FRAME_BITS; k++)
+      frame[k] = (int8_t)-frame[k];
+    crz_model_sova_sector(frame, erase, 0, &param, llr);
+    wrong = 0;
+    for (k = 0; k < CRZ_DATA_BITS; k++) {
+      int code = c[CRZ_DATA_OFFSET + k];
+      if (!erase[CRZ_FRAME_LEAD + k] && ((code == 0 && llr[k] <= 0) || (code == 1 && llr[k] >= 0)))
+        wrong++;
+    }
+    printf("read model: SOVA ideal target [%d %d %d], other polarity: %d sign errors\n",
+           param.g[0], param.g[1], param.g[2], wrong);
+    failures += wrong;
   }
 
   free(c);

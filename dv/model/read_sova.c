@@ -9,7 +9,7 @@
 #define SD_HISTORY 21
 #define SD_RELIABILITY_MAX 63
 #define SD_FORCED_METRIC 4095
-#define SD_MARK_B_TAIL_NRZ 0xADFD9Cu
+#define SD_MARK_B_TAIL_CODE 0x7B0352u
 
 /* Floor of value / 2^shift, independent of the compiler's signed shift */
 static int floor_shift(int value, int shift)
@@ -95,7 +95,7 @@ int crz_model_sova_branch_metric(int window, int t, int branch, const int8_t *y,
 
   /* force branches that disagree with known bits */
   if (window == 0 && t < CRZ_SD_WARMUP) {
-    if (x[0] != (int)((SD_MARK_B_TAIL_NRZ >> (23 - t)) & 1u))
+    if (c != (int)((SD_MARK_B_TAIL_CODE >> (23 - t)) & 1u))
       return SD_FORCED_METRIC;
   }
   if (window == CRZ_SD_WINDOWS - 1 && t >= n - CRZ_SD_TAIL) {
