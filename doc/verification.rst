@@ -323,6 +323,10 @@ model and, for a ``GOOD`` sector, with the written data.
        are printed, and the status (``corrected_bits`` included) must match the model with them
    * - ``rd_erasure_burst_8``, ``rd_erasure_burst_4``
      - A 128-bit dropout in the data field of the second of two sectors
+   * - ``rd_polarity_8``, ``rd_polarity_4``
+     - Two noiseless sectors with the loops held at their reset codes and the samples on the bit
+       centres, the second read with every ADC sample negated. Both must be ``GOOD`` with
+       ``corrected_bits`` 0 and equal to the model
    * - ``rd_throughput_8``, ``rd_throughput_4``
      - Back-to-back sectors at the reference SNR with the read data drained at full rate. Every
        sector must be ``GOOD``, and every packet must take one clock per word
@@ -454,6 +458,24 @@ tested on its own, with traffic in flight, and with an access in the first clock
    * - ``ctl_soft_reset_busy_8``, ``ctl_soft_reset_busy_4``
      - The soft reset in place of ``rst_n`` in the case of ``ctl_reset_busy``. The owed gates
        must be reported ``ABORTED`` in gate order
+   * - ``rd_soft_reset_phase_8``, ``rd_soft_reset_phase_4``
+     - Soft reset with the loops closed, written once a sector has left the phase code between
+       32 and 96. The code must be 0 from reset clock 5 (8 lanes) or 9 (4 lanes) to the end of
+       the reset, the gain code 128 from reset clock 2, and the next sector must read ``GOOD``.
+       The read model takes the soft reset too, so the codes are compared with it in every clock
+   * - ``ctl_stats_snapshot_8``, ``ctl_stats_snapshot_4``
+     - Three periods of one blank read, 24 short reads and 8 write gates without data under a
+       stalled status port, so that both status queues drop. After each period a ``STAT`` read
+       is set up in the clock after the ``STATS_CTRL`` access clock and must give the count of the
+       statuses seen on the port, or the count of drops, and a second snapshot right after it must
+       read 0 in the same way. ``STAT_READ_SECTORS``, ``STAT_SYNC_MISSES``,
+       ``STAT_RD_STATUS_LOST``, ``STAT_WRITE_SECTORS``, ``STAT_WR_STATUS_LOST`` and
+       ``STAT_UNDERRUNS`` are read this way, and every other ``STAT`` register but
+       ``STAT_DEFECTS`` is read later and compared
+
+The whole-chip testbench also checks in every clock of every test that ``afe_phase_code`` moves
+by at most PHASE_STEP_MAX codes, the wrap counted as one code. Only ``rst_n`` low excuses a step,
+in its clocks and the clock after them.
 
 Loop sweeps and slip count
 --------------------------

@@ -1978,11 +1978,11 @@ module crz_rd_tb;
     if (start_code < 32 || start_code > 96)
       fail($sformatf("phase code %0d in reset clock 1, not between 32 and 96", start_code));
 
-    // The next sector still reads GOOD
+    // The next sector on the track, whose gate takes the next sequence number, still reads GOOD
     repeat (200) @(posedge clk);
     clear_reads();
-    read_sectors($size(offsets), 1);
-    check_reads($size(offsets), 1, 200000);
+    read_sectors(s + 1, 1);
+    check_reads(s + 1, 1, 200000);
   endtask
 
   // A clean sector read as written and one read with every ADC sample negated
