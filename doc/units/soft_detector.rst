@@ -185,19 +185,22 @@ and c = 0 branches of an otherwise equal pair is exactly L · 2^k.
 Known bits
 ----------
 
-Window 0 starts on the last 24 bits of sync mark B. Their NRZ values follow from the write
-precoder, which starts from x = 0 at the write-gate rise and runs over the preamble, mark A,
-the gap and mark B. For t = 0 to 23 of window 0, the known x(t) is bit 23 - t of 0xADFD9C
-(so x(0) = 1 and x(23) = 0).
+Window 0 starts on the last 24 bits of sync mark B, and window 302 ends on the postamble. Both
+fields are known as code bits. Their NRZ values are not known, because they depend on the
+polarity of the read signal, so the detector pins code bits only.
 
-The postamble is known only as code bits, because its NRZ polarity depends on the data. For
-t = 58 to 81 of window 302, the known code bit is c(t) = 0 for even t - 58 and 1 for odd
+For t = 0 to 23 of window 0, the known code bit c(t) is bit 23 - t of ``SYNC_MARK_B``. Bits 23
+to 0 of the mark are 0x7B0352, so c(0) = 0, c(1) = 1 and c(23) = 0. At t = 0 the code bit
+x(0) xor x(-1) is formed with the x(-1) of the branch, which is a bit of the free state before
+t = 0, as at every other position.
+
+For t = 58 to 81 of window 302, the known code bit is c(t) = 0 for even t - 58 and 1 for odd
 t - 58.
 
-At a known position, every branch that disagrees with the known bit (x(t) in window 0, c(t)
-in window 302) gets bm = 4,095 in place of its computed metric. Branches that agree keep
-their metric. The first window therefore settles on the true polarity of the mark, and the
-last window keeps both polarities of the postamble and lets the samples choose.
+At a known position, every branch whose code bit x(t) xor x(t-1) differs from the known code
+bit gets bm = 4,095 in place of its computed metric, also when the sample is erased. Branches
+that agree keep their metric. The true path of either read polarity therefore passes the known
+bits without a forced cost, and the samples choose between the two polarities.
 
 Add-compare-select
 ------------------
