@@ -208,18 +208,18 @@ module crz_sd_bmu
     apriori6         <= apriori5;
   end
 
-  // Work out the a-priori and known-bit costs of each code and NRZ bit
+  // Work out the a-priori and known-bit costs of each code bit
   logic [1:0][BM_W-1:0] cost_one;
   logic [1:0][BM_W-1:0] cost_zero;
-  logic [1:0]           known_nrz;
   logic [1:0]           known_code;
-  logic [1:0]           in_warmup;
-  logic [1:0]           in_postamble;
+  logic [1:0]           pinned;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       int                      pos;
       logic signed [LLR_W-1:0] apriori;
+      logic                    in_warmup;
+      logic                    in_postamble;
       pos = 2 * int'(tag6.step) + b;
       apriori = apriori6[b];
       if (apriori == -32) begin
@@ -227,13 +227,13 @@ module crz_sd_bmu
       end
       cost_one[b]  = apriori[LLR_W-1] ? '0 : BM_W'(apriori) << tag6.shift;
       cost_zero[b] = apriori[LLR_W-1] ? BM_W'(-apriori) << tag6.shift : '0;
-      known_nrz[b] = 1'b0;
-      if (pos < WIN_WARMUP) begin
-        known_nrz[b] = MARK_B_TAIL_NRZ[WIN_WARMUP-1-pos];
-      end
+      in_warmup    = tag6.first_win && pos < WIN_WARMUP;
+      in_postamble = tag6.last_win && pos >= POSTAMBLE_START;
       known_code[b] = pos[0];
-      in_warmup[b] = tag6.first_win && pos < WIN_WARMUP;
-      in_postamble[b] = tag6.last_win && pos >= POSTAMBLE_START;
+      if (in_warmup) begin
+        known_code[b] = MARK_B_TAIL_CODE[WIN_WARMUP-1-pos];
+      end
+      pinned[b] = in_warmup || in_postamble;
     end
   end
 
@@ -254,7 +254,6 @@ module crz_sd_bmu
       // Pick the errors of the pattern's branches and the costs of its bits
       always_comb begin
         for (int b = 0; b < 2; b++) begin
-          logic nrz;
           logic code;
           for (int u = 0; u < 2; u++) begin
             near_err[b][u] = err_masked2[1+b][(2*p+u)%PATTERNS];
@@ -263,11 +262,9 @@ module crz_sd_bmu
             far_err[b][k] = err_masked2[b][(SLICE_BRANCHES*p+k)%PATTERNS];
           end
           own_err[b] = err_own2[b][p];
-          nrz = PATTERN[2];
           code = PATTERN[2] ^ PATTERN[1];
           cost[b] = code ? cost_one[b] : cost_zero[b];
-          known[b] = (in_warmup[b] && nrz != known_nrz[b]) ||
-              (in_postamble[b] && code != known_code[b]);
+          known[b] = pinned[b] && code != known_code[b];
         end
       end
 

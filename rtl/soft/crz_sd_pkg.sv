@@ -49,8 +49,8 @@ package crz_sd_pkg;
   localparam int unsigned OVERLAP = WIN_WARMUP + WIN_TAIL;
   localparam int unsigned POSTAMBLE_START = WIN_WARMUP + 34;
 
-  // NRZ of the last 24 bits of sync mark B, bit 23 recorded first
-  localparam logic [WIN_WARMUP-1:0] MARK_B_TAIL_NRZ = 24'hADFD9C;
+  // Code bits of the last 24 bits of sync mark B, bit 23 recorded first
+  localparam logic [WIN_WARMUP-1:0] MARK_B_TAIL_CODE = SYNC_MARK_B[WIN_WARMUP-1:0];
 
   // Engine count and buffer states
   localparam int unsigned ENGINES = SD_ENGINES;
