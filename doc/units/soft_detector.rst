@@ -443,10 +443,12 @@ Verification
 
 The unit testbench drives whole frames into the detector, compares every LLR with the
 project's bit-exact model, and checks ``first``, ``last``, ``llr_slot`` and the zero lanes of the
-last clock. The live runs start with an ideal noiseless sector, whose LLR signs must also match
-the written code bits. The other sectors are noisy, with random targets and predictor tables,
-and one sector of each source has erased spans at both frame edges and a 160-bit burst. Replay
-sectors carry random a-priori LLRs, including -32. Every test below passed on the seeds listed.
+last clock. The live runs start with an ideal noiseless sector. Except in the reset test, they
+end with a second one that is read with the other polarity (every NRZ bit inverted, so every
+sample is negated). The LLR signs of the noiseless sectors must also match the written code
+bits. The other sectors are noisy, with random targets and predictor tables, and one sector of
+each source has erased spans at both frame edges and a 160-bit burst. Replay sectors carry
+random a-priori LLRs, including -32. Every test below passed on the seeds listed.
 
 .. list-table::
    :header-rows: 1
@@ -457,7 +459,7 @@ sectors carry random a-priori LLRs, including -32. Every test below passed on th
      - Seeds
    * - ``sd_live_8``
      - 8 lanes, live
-     - three sectors back to back with gaps of 8 to 30 clocks
+     - four sectors back to back with gaps of 8 to 30 clocks
      - 1, 2
    * - ``sd_replay_8``
      - 8 lanes, replay
@@ -465,7 +467,7 @@ sectors carry random a-priori LLRs, including -32. Every test below passed on th
      - 1, 2
    * - ``sd_shared_4``
      - 4 lanes, shared
-     - three live and three replay sectors at the same time
+     - four live and three replay sectors at the same time
      - 1
    * - ``sd_reset_8``
      - 8 lanes, live

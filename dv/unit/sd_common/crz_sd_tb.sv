@@ -25,10 +25,15 @@ module crz_sd_tb
 
   // Kinds of sector
   typedef enum int {
-    KIND_IDEAL  = 0,
-    KIND_NOISY  = 1,
-    KIND_ERASED = 2
+    KIND_IDEAL    = 0,
+    KIND_NOISY    = 1,
+    KIND_ERASED   = 2,
+    KIND_INVERTED = 3
   } kind_e;
+
+  function automatic bit noiseless(input kind_e kind);
+    return kind == KIND_IDEAL || kind == KIND_INVERTED;
+  endfunction
 
   logic clk = 1'b0;
   logic rst_n;
@@ -87,7 +92,7 @@ module crz_sd_tb
                                      output byte unsigned image[PARAM_BYTES]);
     int g[3];
     ctx = '0;
-    if (kind == KIND_IDEAL) begin
+    if (noiseless(kind)) begin
       g = '{2, 3, 1};
     end else begin
       do begin
@@ -105,7 +110,7 @@ module crz_sd_tb
       int tap1;
       int weight;
       int bias;
-      if (kind == KIND_IDEAL) begin
+      if (noiseless(kind)) begin
         tap0   = 0;
         tap1   = 0;
         weight = 64;
@@ -128,7 +133,7 @@ module crz_sd_tb
       image[5+4*p] = byte'(weight);
       image[6+4*p] = byte'(bias);
     end
-    ctx.sd.llr_shift = (kind == KIND_IDEAL) ? 4'd4 : 4'($urandom_range(0, 15));
+    ctx.sd.llr_shift = noiseless(kind) ? 4'd4 : 4'($urandom_range(0, 15));
     image[3+4*NP_PATTERNS] = byte'(ctx.sd.llr_shift);
     ctx.seq = SEQ_W'($urandom);
   endfunction
@@ -165,10 +170,17 @@ module crz_sd_tb
       sec_code[src][index][k] = byte'(x[FRAME_LEAD+k] ^ x[FRAME_LEAD+k-1]);
     end
 
+    // Read the other polarity: same code bits, every NRZ bit inverted
+    if (kind == KIND_INVERTED) begin
+      for (int f = 0; f < FRAME_BITS; f++) begin
+        x[f] = !x[f];
+      end
+    end
+
     // Form samples on the target
-    sigma = (kind == KIND_IDEAL) ? 0.0 : 6.0 + real'($urandom_range(0, 14));
-    prev2 = 1'b1;
-    prev1 = 1'b1;
+    sigma = noiseless(kind) ? 0.0 : 6.0 + real'($urandom_range(0, 14));
+    prev2 = kind != KIND_INVERTED;
+    prev1 = kind != KIND_INVERTED;
     for (int f = 0; f < FRAME_BITS; f++) begin
       int level;
       int sample;
@@ -327,7 +339,7 @@ module crz_sd_tb
         end
         errors++;
       end
-      if (bit_index < DATA_BITS && sec_kind[src][index] == KIND_IDEAL) begin
+      if (bit_index < DATA_BITS && noiseless(sec_kind[src][index])) begin
         if ((sec_code[src][index][bit_index] == 0) != (got > 0)) begin
           if (errors < 20) begin
             $display("ERROR source %0d sector %0d bit %0d: LLR %0d against code bit %0d", src,
@@ -395,7 +407,7 @@ module crz_sd_tb
     end
     void'($urandom(seed));
     errors = 0;
-    live_sectors = LIVE ? 3 : 0;
+    live_sectors = LIVE ? 4 : 0;
     replay_sectors = REPLAY ? 3 : 0;
     abort_sector = -1;
     if ($test$plusargs("abort")) begin
@@ -419,7 +431,14 @@ module crz_sd_tb
     // Prepare sectors
     $display("crz_sd_tb: LANES %0d LIVE %0d REPLAY %0d seed %0d", LANES, LIVE, REPLAY, seed);
     for (int i = 0; i < live_sectors; i++) begin
-      make_sector(0, (i == 0) ? KIND_IDEAL : ((i == 1) ? KIND_NOISY : KIND_ERASED));
+      kind_e kind;
+      case (i)
+        0: kind = KIND_IDEAL;
+        1: kind = KIND_NOISY;
+        2: kind = KIND_ERASED;
+        default: kind = KIND_INVERTED;
+      endcase
+      make_sector(0, kind);
     end
     for (int i = 0; i < replay_sectors; i++) begin
       make_sector(1, (i == 0) ? KIND_ERASED : KIND_NOISY);
