@@ -96,8 +96,9 @@ idle, and a run that names an unknown bench fails.
 Unit benches that test the same design configuration are built together in the same way. A
 wrapper module instantiates the benches of one family, and the ``-G`` parameters of the test's
 ``files.f`` set the configuration (``LANES``), so tests of different configurations keep their
-own binaries. The first bench of each family runs when no ``+bench`` is given, and the others run
-when ``+bench`` names them:
+own binaries. In the equalizer and loop families the first bench runs when no ``+bench`` is
+given, and the others run when ``+bench`` names them. Every control test names its bench, and a
+control run without a known bench fails:
 
 .. list-table::
    :header-rows: 1
@@ -114,6 +115,11 @@ when ``+bench`` names them:
      - ``dv/unit/loop_tb/loop_benches.f``
      - ``tb_loops``, ``tb_loops_acquire`` (``+bench=acquire``)
      - ``loop_random_*``, ``loop_acquire_*``
+   * - ``crz_control_benches``
+     - ``dv/unit/control_common/control_benches.f``
+     - ``crz_control_apb_tb``, ``crz_control_regs_tb``, ``crz_control_stats_tb``,
+       ``crz_control_zones_tb`` (``+bench=apb``, ``regs``, ``stats``, ``zones``)
+     - ``control_apb``, ``control_regs``, ``control_stats``, ``control_zones``
 
 A bench that is not selected keeps its clock stopped, so its design instance stays idle. Note
 that the idle instance still settles its combinational logic once at time zero from random

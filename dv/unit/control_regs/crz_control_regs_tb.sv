@@ -1,6 +1,8 @@
 // Register map check against the generated description
 
-module crz_control_regs_tb;
+module crz_control_regs_tb #(
+    parameter string BENCH = ""
+);
   import crz_pkg::*;
   import crz_regs_tb_pkg::*;
   import crz_control_tb_pkg::*;
@@ -11,7 +13,13 @@ module crz_control_regs_tb;
   crz_event_t events;
   logic irq;
 
-  always #1 clk = ~clk;
+  // Run alone, or when +bench names this bench in a shared binary
+  function automatic bit selected();
+    string name;
+    return BENCH == "" || ($value$plusargs("bench=%s", name) && name == BENCH);
+  endfunction
+
+  initial if (selected()) forever #1 clk = ~clk;
 
   crz_apb_if apb (.clk(clk));
   crz_cfg_if cfg (.clk(clk));
@@ -81,6 +89,8 @@ module crz_control_regs_tb;
     logic [31:0] value;
     bit error;
     int unmapped;
+
+    if (!selected()) wait (0);
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));

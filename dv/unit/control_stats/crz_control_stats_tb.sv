@@ -1,6 +1,8 @@
 // Statistics counters, snapshots and interrupt causes
 
-module crz_control_stats_tb;
+module crz_control_stats_tb #(
+    parameter string BENCH = ""
+);
   import crz_pkg::*;
   import crz_regs_tb_pkg::*;
   import crz_control_tb_pkg::*;
@@ -17,7 +19,13 @@ module crz_control_stats_tb;
   logic rd_status_lost;
   logic irq;
 
-  always #1 clk = ~clk;
+  // Run alone, or when +bench names this bench in a shared binary
+  function automatic bit selected();
+    string name;
+    return BENCH == "" || ($value$plusargs("bench=%s", name) && name == BENCH);
+  endfunction
+
+  initial if (selected()) forever #1 clk = ~clk;
 
   crz_apb_if apb (.clk(clk));
   crz_cfg_if cfg (.clk(clk));
@@ -260,6 +268,8 @@ module crz_control_stats_tb;
     logic [31:0] data;
     int enable_draw;
     logic [31:0] enable_value;
+
+    if (!selected()) wait (0);
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));

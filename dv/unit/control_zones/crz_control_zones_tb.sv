@@ -1,6 +1,8 @@
 // Zone table, bank loads and bank hand-over
 
-module crz_control_zones_tb;
+module crz_control_zones_tb #(
+    parameter string BENCH = ""
+);
   import crz_pkg::*;
   import crz_regs_tb_pkg::*;
   import crz_control_tb_pkg::*;
@@ -13,7 +15,13 @@ module crz_control_zones_tb;
   crz_event_t events;
   logic irq;
 
-  always #1 clk = ~clk;
+  // Run alone, or when +bench names this bench in a shared binary
+  function automatic bit selected();
+    string name;
+    return BENCH == "" || ($value$plusargs("bench=%s", name) && name == BENCH);
+  endfunction
+
+  initial if (selected()) forever #1 clk = ~clk;
 
   crz_apb_if apb (.clk(clk));
   crz_cfg_if cfg (.clk(clk));
@@ -299,6 +307,8 @@ module crz_control_zones_tb;
     int seed;
     bit error;
     logic [31:0] data;
+
+    if (!selected()) wait (0);
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
