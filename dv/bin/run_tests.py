@@ -28,6 +28,11 @@ VERILATOR_FLAGS = [
 # of the run and whose generated code is small.
 TOP_OPT = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 UNIT_OPT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+# A planted fault rebuilds its test in a copy of the tree, and ccache hands back the objects of
+# every generated file that the fault leaves unchanged. The -j 2 default packs the generated code
+# into two objects, so a fault recompiled half of it. Builds that a fault runs against pack it
+# into eight, which costs a few seconds more when cold and leaves about an eighth for the fault.
+FAULT_GROUPS = ["--output-groups", "8"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/exclusions.vlt",
                   "dv/bin/benches.vlt", "-f", "dv/coverage/covers.f"]
 
@@ -62,6 +67,19 @@ def model_only(test):
     """Tell whether a test compiles no RTL but the shared packages and interfaces."""
     shared = set(expand(ROOT / "rtl" / "crz_pkgif.f"))
     return not any(i.startswith("rtl/") and i not in shared for i in expand(test / "files.f"))
+
+
+def fault_patterns():
+    """Read the test pattern of every planted fault."""
+    path = ROOT / "dv" / "mutants" / "mutants.tsv"
+    if not path.exists():
+        return []
+    rows = [l.rstrip("\n").split("\t") for l in path.read_text().splitlines()
+            if l.strip() and not l.startswith("#")]
+    if not rows or "test" not in rows[0]:
+        return []
+    column = rows[0].index("test")
+    return [r[column] for r in rows[1:] if len(r) > column]
 
 
 def build_key(test, coverage):
@@ -157,6 +175,7 @@ class Runner:
 
     def plan(self, tests):
         builds = {}
+        faults = fault_patterns()
         for test in tests:
             key = build_key(test, self.covered(test))
             seeds = [] if self.opts.build_only else read_list(test / "seeds") or ["1"]
@@ -175,11 +194,14 @@ class Runner:
                 build.top = top
                 build.optimized = top or model_only(test)
                 build.tests = []
+                build.faulted = False
                 builds[key] = build
                 self.pending.append(build)
             build = builds[key]
             build.tests.append(test)
             build.first = build.first or first
+            build.faulted = build.faulted or any(
+                re.search(pattern, str(test.relative_to(ROOT))) for pattern in faults)
             for seed in seeds:
                 run = Job("run", self.cost(test, f"seed {seed}", 60 if top else 10), test=test,
                           seed=seed, key=key)
@@ -256,6 +278,7 @@ class Runner:
         binary = mdir / "sim"
         flags = VERILATOR_FLAGS + (TOP_OPT if job.optimized else UNIT_OPT)
         flags += COVERAGE_FLAGS if self.covered(job.test) else []
+        flags += FAULT_GROUPS if job.faulted else []
         cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "sim",
                "-f", str(job.test / "files.f")]
         with open(log_path, "wb") as log:

@@ -15,8 +15,10 @@ the mutant. A build error or a wall-clock time-out is not a kill; the testbench'
 watchdog is. `waivers.tsv` holds at most two surviving rows, each with its reason.
 
 `make mutants` passes `COVERAGE_TESTS` on, so each copy builds its test with the same flags as
-`make test`. The copies share the tree's `ccache`, and a fault recompiles only the generated files
-that it changes. Run `make test` first to get those hits.
+`make test`. The copies share the tree's `ccache`. Verilator packs the generated code of every
+build that a row names into eight objects instead of two (`FAULT_GROUPS` in `dv/bin/run_tests.py`),
+and a fault usually changes one fast and one slow file, so it recompiles about an eighth of the
+code. Run `make test` first to get those hits.
 
 A row proved equivalent to the design is listed in `equivalent.tsv` with the directory of its proof
 under `dv/formal`. `make formal` runs that proof, and `run_mutants.py` does not run the row's test.
