@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
-	acq_steps acq_phase acq_k_run gain_settle accuracy slips sync_rate
+	acq_steps acq_phase acq_k_run gain_settle accuracy slips sync_rate acq_defect acq_defect_model
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -176,6 +176,17 @@ acq_k_run:
 # Gain code over back-to-back sectors against its zero-forcing level, on the C read model
 gain_settle:
 	@python3 dv/bin/run_acq.py --gain-settle $(ACQ_ARGS)
+
+# 128-bit dropouts and asperities over the start of the preamble, the gate 0 to 32 bits early,
+# on the design (make acq_defect) or on the C read model (make acq_defect_model). Add
+# ACQ_DEFECT_ARGS="--stride 7" for a sample of the grid.
+ACQ_DEFECT_ARGS ?=
+
+acq_defect:
+	@python3 dv/bin/run_acq.py --defect $(ACQ_DEFECT_ARGS)
+
+acq_defect_model:
+	@python3 dv/bin/run_acq.py --defect --model $(ACQ_DEFECT_ARGS)
 
 # Estimator error against the sampling phase on the C models, noise-free and at 23 dB
 ACQ_PHASE_ARGS ?=

@@ -12,6 +12,10 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18}
+
+# Preamble defect grid: two kinds, starts 0 to 30, gate leads 0 to 32 bits, two offsets
+DEFECT_GRID = 2 * 31 * 33 * 2
+DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
@@ -238,6 +242,90 @@ def gain_settle(sectors, seed):
     return finish("gain_settle", log_path, passed, failed)
 
 
+def defect_sweep(builds, seeds, stride, model, max_clocks, reuse):
+    """128-bit defects over the start of the preamble, on the design or on the read model."""
+    label = "acq_defect"
+    expected = (DEFECT_GRID + stride - 1) // stride
+    binary = None
+    if model:
+        binary = build_step(label, "read_acq_sweep", "the model sweep")
+        if not binary:
+            return 1
+
+    passed = failed = 0
+    groups = {}
+    for lanes in builds:
+        log_path = ROOT / "build" / f"{label}_{'model_' if model else ''}{lanes}.log"
+        log_path.write_text("")
+
+        # Build the shared chip binary, or take it as it is
+        if not model:
+            test = ROOT / "dv" / "top" / f"rd_preamble_defect_{lanes}"
+            with open(log_path, "a") as log:
+                print(f"{label}: {'reusing' if reuse else 'building'} the binary of "
+                      f"crz_rdc{lanes}", flush=True)
+                ok, binary = existing_binary(test) if reuse else build_binary(test, log)
+            if not ok:
+                print(f"{label}: crz_rdc{lanes}: no binary (see {log_path.relative_to(ROOT)})")
+                failed += len(seeds)
+                continue
+
+        for seed in seeds:
+            what = f"{'model ' if model else 'crz_rdc'}{lanes}{' lanes' if model else ''}, seed {seed}"
+            if model:
+                args = [str(binary), str(lanes), "defect", str(seed), "-1", str(stride)]
+            else:
+                args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}",
+                        "+scenario=preamble_defect", "+sweep=full", f"+defect_stride={stride}",
+                        "+model_write", f"+max_clocks={max_clocks}"]
+            print(f"{label}: {what}, {expected} points", flush=True)
+
+            # Echo the missed points and the totals, and keep every row
+            rows = []
+            verdict = False
+            with open(log_path, "a") as log:
+                proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE,
+                                        stderr=subprocess.STDOUT, text=True)
+                for line in proc.stdout:
+                    log.write(line)
+                    line = line.rstrip("\n")
+                    match = DEFECT_ROW.match(line)
+                    if match:
+                        fields = [f.strip() for f in match.group(1).split("|")] + [match.group(2)]
+                        rows.append(fields)
+                        jitter = float(fields[8])
+                        if fields[9] != "good" or not jitter < 3.0:
+                            print(f"  missed: {line}", flush=True)
+                    elif line.startswith("preamble defects:"):
+                        print(f"  {line}", flush=True)
+                    verdict |= line == "TEST PASSED"
+                proc.wait()
+            for fields in rows:
+                key = (int(fields[0]), fields[1], int(fields[4]))
+                entry = groups.setdefault(key, [0, 0, 0, 0.0])
+                good = fields[9] == "good" and float(fields[8]) < 3.0
+                entry[0] += 1
+                entry[1] += good
+                entry[2] += fields[9] == "good, slipped"
+                entry[3] = max(entry[3], float(fields[8]))
+            if verdict and proc.returncode == 0 and len(rows) == expected:
+                passed += 1
+            else:
+                failed += 1
+                print(f"{label}: {what}: {len(rows)} of {expected} points reported, "
+                      f"{'no TEST PASSED line' if not verdict else 'exit code ' + str(proc.returncode)}",
+                      flush=True)
+
+    print("| Lanes | Defect | Offset (ppm) | Points | Good, no slip, under 3 % T | Slipped | "
+          "Worst jitter (% T RMS) |")
+    print("|---|---|---|---|---|---|---|")
+    for (lanes, kind, ppm), (count, good, slipped, worst) in sorted(
+            groups.items(), key=lambda item: (-item[0][0], item[0][1], item[0][2])):
+        print(f"| {lanes} | {kind} | {ppm:+d} | {count} | {good} | {slipped} | {worst:.2f} |")
+    return finish(label, ROOT / "build" / f"{label}_{'model_' if model else ''}<lanes>.log",
+                  passed, failed)
+
+
 def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
     rows, slips, _pairs = result
@@ -296,7 +384,20 @@ def main():
                         help="with --k-run or --gain-settle, sectors per case")
     parser.add_argument("--gain-settle", action="store_true",
                         help="gain code against its zero-forcing level over back-to-back sectors")
+    parser.add_argument("--defect", action="store_true",
+                        help="128-bit defects over the start of the preamble")
+    parser.add_argument("--seeds", default="1,2,3",
+                        help="with --defect, the seeds to run in each build")
+    parser.add_argument("--stride", type=int, default=1,
+                        help="with --defect, read every stride-th point of the grid")
     opts = parser.parse_args()
+    if opts.defect:
+        builds = [int(b) for b in opts.builds.split(",")]
+        seeds = [int(n) for n in opts.seeds.split(",")]
+        points = (DEFECT_GRID + max(opts.stride, 1) - 1) // max(opts.stride, 1)
+        # allow 12,000 clocks a point, about twice what a 4-lane point takes
+        clocks = max(opts.max_clocks, 12000 * points + 100000)
+        return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, clocks, opts.reuse)
     if opts.gain_settle:
         return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:

@@ -22,6 +22,11 @@
 #define COARSE_SAMPLES 32
 #define STEP_PAIRS 6
 #define READ_HOLD_MAX ((CRZ_SECTOR_BITS + 3) / 4 + 16)
+#define DEFECT_BITS 128
+#define DEFECT_LAST_START 30
+#define DEFECT_LAST_LEAD 32
+#define ASPERITY_CODES 30.0
+#define ASPERITY_DECAY (1 << 20)
 
 typedef struct {
   int lanes;
@@ -54,6 +59,9 @@ typedef struct {
 
   /* gate sample on which the preamble must start, or -1 for the nearest clock */
   int preamble_at;
+
+  /* track offset just past the lock samples, which also give the reference of the drift */
+  int lock_end;
 } sweep_state;
 
 typedef struct {
@@ -149,7 +157,9 @@ static void write_sector(sweep_state *state, crz_rng *rng)
 static void read_sector(sweep_state *state, double initial_phase)
 {
   int lanes = state->lanes;
-  int hold = (CRZ_SECTOR_BITS + lanes - 1) / lanes + SWEEP_LEAD_CLOCKS + 4;
+  int lead = state->preamble_at > SWEEP_LEAD_CLOCKS * lanes ? state->preamble_at
+                                                             : SWEEP_LEAD_CLOCKS * lanes;
+  int hold = (CRZ_SECTOR_BITS + lead + lanes - 1) / lanes + 4;
   double base = (double)(state->track_position - (SWEEP_LEAD_CLOCKS + 10) * lanes);
   double target = (double)(state->track_position - SWEEP_LEAD_CLOCKS * lanes) + 0.5 - lanes / 2.0;
   double shift;
@@ -230,7 +240,7 @@ static void measure_timing(const sweep_state *state, sweep_point *point)
     if (offset >= 0 && offset < CRZ_PREAMBLE_BITS)
       point->preamble_clipped += clipped;
 
-    if (offset >= CRZ_PREAMBLE_BITS - LOCK_SAMPLES && offset < CRZ_PREAMBLE_BITS) {
+    if (offset >= state->lock_end - LOCK_SAMPLES && offset < state->lock_end) {
       double gain_error = 0.1 * (state->gain[k / state->lanes] - state->gain_default) +
                           state->gain_error_db;
       lock_count++;
@@ -295,7 +305,8 @@ static int read_result(sweep_state *state, sweep_point *point)
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps] [seed] [point to trace]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect] [seed] [point to trace] "
+                  "[stride]\n");
 }
 
 /* Read the sector once at one offset and gain error, and measure it */
@@ -483,6 +494,81 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
   return misses;
 }
 
+/*
+ * A 128-bit dropout or asperity from preamble bit 0 to 30, with the gate opening 0 to 32 bits
+ * before the preamble, at -1000 and +1000 ppm and 0 dB. Each point reads the same sector at a
+ * random sampling phase. A stride above 1 takes every stride-th point of the grid.
+ */
+static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_point,
+                        int *failures, double *worst)
+{
+  static const double defect_ppm[2] = {-1000.0, 1000.0};
+  static const char *const kinds[2] = {"dropout", "asperity"};
+  double gain = pow(10.0, (state->gain_default - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
+  double level = ASPERITY_CODES / (CRZ_CHAN_ADC_SCALE * gain);
+  int points = 0;
+  int misses = 0;
+  int index = 0;
+  int kind;
+
+  /* a covered preamble acquires on the gap field, so lock and drift are taken at its end */
+  state->lock_end = CRZ_SYNC_B_OFFSET;
+  int start;
+  int lead;
+  int p;
+
+  for (kind = 0; kind < 2; kind++)
+    for (start = 0; start <= DEFECT_LAST_START; start++)
+      for (lead = 0; lead <= DEFECT_LAST_LEAD; lead++)
+        for (p = 0; p < 2; p++) {
+          sweep_point point;
+          char name[128];
+          double phase = crz_rng_uniform(rng) - 0.5;
+          int at = (int)state->track_position + start;
+
+          if (index++ % stride != 0)
+            continue;
+          snprintf(name, sizeof(name), "%d lanes, %s at preamble bit %d, gate %d bits early, "
+                   "%.0f ppm, initial phase %.2f T", state->lanes, kinds[kind], start, lead,
+                   defect_ppm[p], phase);
+
+          /* place the defect, a dropout or a flat asperity of 30 codes at gain_default */
+          crz_chan_clear_events(state->chan);
+          if (kind == 0)
+            crz_chan_add_defect(state->chan, at, DEFECT_BITS, 1.0);
+          else {
+            crz_chan_add_asperity(state->chan, at, level, ASPERITY_DECAY);
+            crz_chan_add_asperity(state->chan, at + DEFECT_BITS, -level, ASPERITY_DECAY);
+          }
+
+          state->trace = points + *failures == trace_point;
+          state->preamble_at = lead;
+          if (read_point(state, defect_ppm[p], 0.0, phase, &point) != 0) {
+            printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
+                   SWEEP_RESULT_CLOCKS);
+            (*failures)++;
+            continue;
+          }
+          points++;
+          if (point.jitter_rms > *worst)
+            *worst = point.jitter_rms;
+          print_point(name, &point);
+          misses += !point.good || point.slipped || !(point.jitter_rms < SWEEP_JITTER_TARGET);
+          printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %s\n",
+                 state->lanes, kinds[kind], start, lead, defect_ppm[p], phase,
+                 point.gain_locked ? "yes" : "no", point.phase_locked ? "yes" : "no",
+                 100.0 * point.jitter_rms,
+                 point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+          fflush(stdout);
+        }
+  crz_chan_clear_events(state->chan);
+  state->preamble_at = -1;
+  state->lock_end = CRZ_PREAMBLE_BITS;
+  printf("preamble defects: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * *worst);
+  return misses;
+}
+
 int main(int argc, char **argv)
 {
   static sweep_state state;
@@ -494,6 +580,7 @@ int main(int argc, char **argv)
   int misses;
   int failures = 0;
   int trace_point;
+  int stride;
   double worst = 0.0;
   int n;
 
@@ -503,12 +590,14 @@ int main(int argc, char **argv)
   }
   state.lanes = atoi(argv[1]);
   state.preamble_at = -1;
+  state.lock_end = CRZ_PREAMBLE_BITS;
   sweep = argc > 2 ? argv[2] : "corners";
   seed = argc > 3 ? atoi(argv[3]) : 1;
   trace_point = argc > 4 ? atoi(argv[4]) : -1;
-  if ((state.lanes != 8 && state.lanes != 4) ||
+  stride = argc > 5 ? atoi(argv[5]) : 1;
+  if ((state.lanes != 8 && state.lanes != 4) || stride < 1 ||
       (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
-       strcmp(sweep, "steps") != 0)) {
+       strcmp(sweep, "steps") != 0 && strcmp(sweep, "defect") != 0)) {
     usage();
     return 2;
   }
@@ -527,6 +616,12 @@ int main(int argc, char **argv)
     printf("TEST FAILED: zone design failed\n");
     return 1;
   }
+
+  /* defect detection of the filed case: ta_threshold 40, dropout 3 over 24 bits, guard 8 */
+  if (strcmp(sweep, "defect") == 0) {
+    zone[0] = (zone[0] & 0x0000FFFFu) | (40u << 16) | (3u << 24);
+    zone[1] = (zone[1] & ~0x1F1Fu) | 24u | (8u << 8);
+  }
   crz_read_set_zone(state.model, 0, zone, 0);
   crz_read_set_zone(state.model, 1, zone, 0);
   state.gain_default = (int)(zone[14] & 255);
@@ -543,6 +638,8 @@ int main(int argc, char **argv)
 
   if (strcmp(sweep, "steps") == 0)
     misses = step_sweep(&state, trace_point, &failures, &worst);
+  else if (strcmp(sweep, "defect") == 0)
+    misses = defect_sweep(&state, &rng, stride, trace_point, &failures, &worst);
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 

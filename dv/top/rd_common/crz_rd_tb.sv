@@ -40,6 +40,13 @@ module crz_rd_tb;
 
   localparam int SHARED_EXTRA_LAYERS = 7;
 
+  // Preamble defects: length, last start and gate lead in bits, and the asperity
+  localparam int DEFECT_BITS = 128;
+  localparam int DEFECT_LAST_START = 30;
+  localparam int DEFECT_LAST_LEAD = 32;
+  localparam real DEFECT_ASPERITY_CODES = 30.0;
+  localparam int DEFECT_DECAY = 1 << 20;
+
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_RETAIN_RELEASE = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_REDECODE = 16'h0024;
@@ -395,8 +402,10 @@ module crz_rd_tb;
   endtask
 
   // Lock at the end of the preamble, jitter over the data field and slips of the last gate of
-  // sector s. Bits from skip_first to skip_last (track positions) stay out of the jitter.
-  task automatic measure_timing(int s, int skip_first = -1, int skip_last = -1);
+  // sector s. Bits from skip_first to skip_last (track positions) stay out of the jitter. The
+  // lock samples, which also give the reference of the drift, end before track offset lock_end.
+  task automatic measure_timing(int s, int skip_first = -1, int skip_last = -1,
+                                int lock_end = PREAMBLE_BITS);
     longint sector_start = track_position[s];
     longint offset;
     real error;
@@ -426,7 +435,7 @@ module crz_rd_tb;
       if (offset == 0 && preamble_sample < 0) preamble_sample = k;
 
       // Phase and gain of the last preamble samples
-      if (offset >= PREAMBLE_BITS - LOCK_SAMPLES && offset < PREAMBLE_BITS) begin
+      if (offset >= lock_end - LOCK_SAMPLES && offset < lock_end) begin
         real gain_error = 0.1 * real'(gate_gain[k/LANES] - gain_default) + gain_error_db;
         lock_count++;
         if (error > LOCK_PHASE || error < -LOCK_PHASE) phase_locked = 0;
@@ -531,14 +540,14 @@ module crz_rd_tb;
 
   // Read one sector and report lock, jitter, slips and the decode
   task automatic read_point(int s, string name, output bit good, input real initial_phase = 9.0,
-                            input int preamble_at = -1);
+                            input int preamble_at = -1, input int lock_end = PREAMBLE_BITS);
     crz_tb_status statuses[$];
     int errors_before = errors;
 
     clear_reads();
     read_sectors(s, 1, -1, 0.0, initial_phase, preamble_at);
     check_reads(s, 1, 200000);
-    measure_timing(s);
+    measure_timing(s, -1, -1, lock_end);
     env.status_sink.select(0, statuses);
     good = errors == errors_before && statuses.size() == 1 &&
         statuses[0].status.result == RESULT_GOOD;
@@ -1820,6 +1829,108 @@ module crz_rd_tb;
     if (!phase_locked || !gain_locked) $display("asperity in the preamble: not locked at its end");
   endtask
 
+  // A 128-bit dropout or asperity that starts in the first 31 preamble bits, with the gate
+  // opening 0 to 32 bits before the preamble. The preamble left on either side is too short for
+  // a window, so the sector must acquire on the gap field. Lock and drift are taken at the end
+  // of the gap field. The points sweep reads a few cases that the design once lost, the full
+  // sweep every start, lead, kind and offset (every +defect_stride-th point).
+  task automatic preamble_defect();
+    string sweep;
+    string kinds[2] = '{"dropout", "asperity"};
+    real sweep_ppm[2] = '{-1000.0, 1000.0};
+    int point_kind[$];
+    int point_start[$];
+    int point_lead[$];
+    real point_ppm[$];
+    real level;
+    int stride;
+    int points = 0;
+    int misses = 0;
+    int index = 0;
+    real worst = 0.0;
+    bit good;
+
+    if (!$value$plusargs("sweep=%s", sweep)) sweep = "points";
+    if (!$value$plusargs("defect_stride=%d", stride) || stride < 1) stride = 1;
+
+    // List the points to read
+    if (sweep == "full") begin
+      for (int kind = 0; kind < 2; kind++)
+      for (int start = 0; start <= DEFECT_LAST_START; start++)
+      for (int lead = 0; lead <= DEFECT_LAST_LEAD; lead++)
+      for (int p = 0; p < 2; p++) begin
+        if (index++ % stride != 0) continue;
+        point_kind.push_back(kind);
+        point_start.push_back(start);
+        point_lead.push_back(lead);
+        point_ppm.push_back(sweep_ppm[p]);
+      end
+    end else if (LANES == 8) begin
+      point_kind = '{1, 0, 0};
+      point_start = '{10, 30, 13};
+      point_lead = '{28, 6, 7};
+      point_ppm = '{358.0, -110.0, 1000.0};
+    end else begin
+      point_kind = '{1, 0};
+      point_start = '{5, 23};
+      point_lead = '{24, 17};
+      point_ppm = '{1000.0, -1000.0};
+    end
+
+    // Detect the defects as the zone of the filed case does
+    set_field(0, 0, 16, 8, 40);
+    set_field(0, 0, 24, 8, 3);
+    set_field(0, 1, 0, 5, 24);
+    set_field(0, 1, 8, 5, 8);
+    reload_zone();
+    write_sectors(1);
+    level = DEFECT_ASPERITY_CODES / (16.0 * $pow(10.0, real'(gain_default - 128) / 200.0));
+
+    foreach (point_kind[n]) begin
+      real phase = real'($urandom_range(999)) / 1000.0 - 0.5;
+      int at = int'(track_position[0]) + point_start[n];
+      string name = $sformatf(
+          "%0d lanes, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
+          LANES,
+          kinds[point_kind[n]],
+          point_start[n],
+          point_lead[n],
+          point_ppm[n],
+          phase
+      );
+
+      // Place a dropout, or a flat asperity of 30 codes at gain_default from two long decays
+      crz_chan_clear_events(env.afe.handle);
+      if (point_kind[n] == 0) begin
+        if (crz_chan_add_defect(env.afe.handle, at, DEFECT_BITS, 1.0) != 0)
+          fail("defect not accepted by the channel model");
+      end else if (crz_chan_add_asperity(env.afe.handle, at, level, DEFECT_DECAY) != 0 ||
+                   crz_chan_add_asperity(env.afe.handle, at + DEFECT_BITS, -level, DEFECT_DECAY) != 0)
+        fail("asperity not accepted by the channel model");
+
+      set_offsets(point_ppm[n], 0.0, read_offset);
+      gain_error_db = 0.0;
+      gate_hold[0] = (point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4;
+      read_point(0, name, good, phase, point_lead[n], SYNC_B_OFFSET);
+      points++;
+      if (jitter_rms > worst) worst = jitter_rms;
+      if (!good || slipped || !(jitter_rms < JITTER_TARGET)) begin
+        misses++;
+        fail($sformatf("point %s missed: sector %s, jitter %0.2f %% T RMS, drift %0.3f T", name,
+                       good ? "good" : "not good", 100.0 * jitter_rms, worst_drift));
+      end
+      $display("defect row | %0d | %s | %0d | %0d | %0.0f | %0.2f | %s | %s | %0.2f | %s", LANES,
+               kinds[point_kind[n]], point_start[n], point_lead[n], point_ppm[n], phase,
+               gain_locked ? "yes" : "no", phase_locked ? "yes" : "no", 100.0 * jitter_rms,
+               good ? (slipped ? "good, slipped" : "good") : "failed");
+    end
+    crz_chan_clear_events(env.afe.handle);
+    gate_hold.delete();
+    check_loop_registers();
+    $display("preamble defects: %0d points, %0d missed, worst jitter %0.2f %% T RMS", points,
+             misses, 100.0 * worst);
+  endtask
+
   // Frozen-loops retry of a sector after a normal read of it. The retry keeps the gain code and
   // the frequency of the normal read and takes its phase from its preamble, so it must lock like
   // a normal read. Nothing tracks its data field, so the decode is required only when the held
@@ -1931,6 +2042,7 @@ module crz_rd_tb;
       "slips": slips();
       "defect_timing": defect_timing();
       "asperity_preamble": asperity_preamble();
+      "preamble_defect": preamble_defect();
       "frozen_retry": frozen_retry();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
