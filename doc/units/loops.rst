@@ -321,6 +321,21 @@ of these hold:
 #. None of its clocks is flagged. The last flag is known in clock a+2, so acceptance adds no
    clock to the path.
 #. It looks like the preamble: SE >= 3 SR and SE >= 24.
+#. Its groups agree in sign: 8 (|SI| + |SQ|) >= 7 SE.
+
+Because E_g = |I_g| + |Q_g|, the sum |SI| + |SQ| never exceeds SE, and it equals SE when the I
+of every group has one sign and the Q of every group has one sign. The groups of a 2T field are
+copies of each other at any sampling phase, so only noise takes a 2T window below the limit. A
+sync mark has no period of 4T, and its groups point in different directions, so a window over a
+mark can pass the pattern test and the balance test with a short sum vector. Such a window would
+set the zero-phase start from the mark, load the gain several dB high and scale every fit
+observation up by the same ratio. On an ideal PR4 channel ([3, 0, -3] at 2 ADC codes per unit,
+noise 0.5 codes, computed outside the repository), every window that holds 16 or more bits of
+mark A or mark B fails the sign test at every sampling phase and gate offset, and no window of a
+2T field fails it. A window with at most 12 mark bits at one of its ends can pass, and it reads
+up to 3 dB below a window of the field (4 dB in a preamble read 6 dB low). At the reference SNR
+and 6 dB low, about 2 % of the 2T windows fail the sign test, against 8 to 20 % for the balance
+test.
 
 Every window is sent through an 8-iteration CORDIC in vectoring mode. The angle z is counted in
 units of 1/8,192 turn (13 bits, modulo 8,192), and x and y are 16-bit signed.
@@ -470,9 +485,21 @@ contains the fit's prediction. The fit takes out the frequency that the zone exp
    \pi_0(a) = (F_0 \cdot (2 (a - a_1) + C - 1)) \ggg 1, \qquad
    q(a) = (o(a) + \pi_0(a)) \ggg 6
 
-A clock is rejected when it is flagged, when it does not look like the preamble, or when
-|ν(a)| >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
-the fit). A rejected clock takes the predicted value in place of its own:
+A clock is rejected when any of these holds:
+
+* It is flagged.
+* It does not look like the preamble.
+* It points away from its reference: σ(c(a)) XI(a) + σ(s(a)) XQ(a) <= 0, where σ(v) is 1 for
+  v >= 0 and -1 for v < 0.
+* |ν(a)| >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
+  the fit).
+
+The small-angle form reads a clock turned by half a turn from its reference as a small offset
+of the opposite sign, so a clock of a sync mark that happens to be inverted would pass the test
+of |ν| with a mirrored offset. A clock within 45 degrees of its reference always passes the
+direction test, and a clean clock at full level that passes the test of |ν| lies within about
+23 degrees of its reference.
+A rejected clock takes the predicted value in place of its own:
 
 .. math::
 
@@ -481,8 +508,8 @@ the fit). A rejected clock takes the predicted value in place of its own:
 so the fit treats it as lying on its own line. The flags of clock a arrive in clock a+2, so the
 estimate of clock a and of clock a+1 use the observation of a flagged clock, and from the
 estimate of clock a+2 on the clock counts as rejected. This cancelled load lands on two clocks of
-samples and is replaced by the next estimate. The pattern test and the test of |ν| are known in
-time and never reach the estimates.
+samples and is replaced by the next estimate. The pattern test, the direction test and the test
+of |ν| are known in time and never reach the estimates.
 
 Fit output
 ----------
