@@ -322,6 +322,10 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
 
+  /* the groups of a 2T field agree in sign, those of a sync mark do not */
+  if (8 * (labs(w->sum_i) + labs(w->sum_q)) < 7 * sum_e)
+    return 0;
+
   /* five eighths of the mean energy in every clock, and in every group of the first clock */
   for (c = end - k->clocks + 1; c <= end; c++) {
     int g;
@@ -390,8 +394,10 @@ static void fit_clock(crz_loops *loops, const build_constants *k, long a)
   int64_t observed = offset + coarse_step * 4096 - applied;
   int64_t zone = zone_phase(loops, k, a);
   int64_t rejected = shift_wide(prediction(loops, k, a) + zone, 6);
+  long toward = (c >= 0 ? 1 : -1) * loops->sum_i[ring(a)] +
+                (s >= 0 ? 1 : -1) * loops->sum_q[ring(a)];
   int pattern = loops->sum_e[ring(a)] >= 3 * loops->sum_r[ring(a)] &&
-                loops->sum_e[ring(a)] >= 3 * k->groups && offset < FIT_OUTLIER &&
+                loops->sum_e[ring(a)] >= 3 * k->groups && toward > 0 && offset < FIT_OUTLIER &&
                 offset > -FIT_OUTLIER;
   int64_t value = pattern ? shift_wide(observed + zone, 6) : rejected;
 

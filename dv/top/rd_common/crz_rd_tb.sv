@@ -1832,8 +1832,9 @@ module crz_rd_tb;
   // A 128-bit dropout or asperity that starts in the first 31 preamble bits, with the gate
   // opening 0 to 32 bits before the preamble. The preamble left on either side is too short for
   // a window, so the sector must acquire on the gap field. Lock and drift are taken at the end
-  // of the gap field. The points sweep reads a few cases that the design once lost, the full
-  // sweep every start, lead, kind and offset (every +defect_stride-th point).
+  // of the gap field. The points sweep reads a few cases that the design once lost, or the one
+  // that +defect_point gives, and the full sweep every start, lead, kind and offset (every
+  // +defect_stride-th point).
   task automatic preamble_defect();
     string sweep;
     string kinds[2] = '{"dropout", "asperity"};
@@ -1842,6 +1843,13 @@ module crz_rd_tb;
     int point_start[$];
     int point_lead[$];
     real point_ppm[$];
+    real point_phase[$];
+    string text;
+    int kind;
+    int start;
+    int lead;
+    real ppm_value;
+    real phase_value;
     real level;
     int stride;
     int points = 0;
@@ -1853,28 +1861,40 @@ module crz_rd_tb;
     if (!$value$plusargs("sweep=%s", sweep)) sweep = "points";
     if (!$value$plusargs("defect_stride=%d", stride) || stride < 1) stride = 1;
 
-    // List the points to read
+    // List the points to read, each with a random initial phase in the full sweep
     if (sweep == "full") begin
-      for (int kind = 0; kind < 2; kind++)
-      for (int start = 0; start <= DEFECT_LAST_START; start++)
-      for (int lead = 0; lead <= DEFECT_LAST_LEAD; lead++)
+      for (kind = 0; kind < 2; kind++)
+      for (start = 0; start <= DEFECT_LAST_START; start++)
+      for (lead = 0; lead <= DEFECT_LAST_LEAD; lead++)
       for (int p = 0; p < 2; p++) begin
         if (index++ % stride != 0) continue;
         point_kind.push_back(kind);
         point_start.push_back(start);
         point_lead.push_back(lead);
         point_ppm.push_back(sweep_ppm[p]);
+        point_phase.push_back(real'($urandom_range(999)) / 1000.0 - 0.5);
       end
+    end else if ($value$plusargs("defect_point=%s", text)) begin
+      // One point given as kind (0 dropout, 1 asperity), start, lead, ppm and initial phase
+      if ($sscanf(text, "%d,%d,%d,%f,%f", kind, start, lead, ppm_value, phase_value) != 5)
+        fail($sformatf("+defect_point=%s is not kind,start,lead,ppm,phase", text));
+      point_kind = '{kind};
+      point_start = '{start};
+      point_lead = '{lead};
+      point_ppm = '{ppm_value};
+      point_phase = '{phase_value};
     end else if (LANES == 8) begin
-      point_kind = '{1, 0, 0};
-      point_start = '{10, 30, 13};
-      point_lead = '{28, 6, 7};
-      point_ppm = '{358.0, -110.0, 1000.0};
+      point_kind = '{0, 1};
+      point_start = '{13, 5};
+      point_lead = '{7, 5};
+      point_ppm = '{1000.0, 1000.0};
+      point_phase = '{0.0, -0.10};
     end else begin
-      point_kind = '{1, 0};
-      point_start = '{5, 23};
-      point_lead = '{24, 17};
-      point_ppm = '{1000.0, -1000.0};
+      point_kind = '{0, 1};
+      point_start = '{14, 15};
+      point_lead = '{3, 16};
+      point_ppm = '{-1000.0, 1000.0};
+      point_phase = '{-0.23, 0.25};
     end
 
     // Detect the defects as the zone of the filed case does
@@ -1887,7 +1907,7 @@ module crz_rd_tb;
     level = DEFECT_ASPERITY_CODES / (16.0 * $pow(10.0, real'(gain_default - 128) / 200.0));
 
     foreach (point_kind[n]) begin
-      real phase = real'($urandom_range(999)) / 1000.0 - 0.5;
+      real phase = point_phase[n];
       int at = int'(track_position[0]) + point_start[n];
       string name = $sformatf(
           "%0d lanes, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
