@@ -7,7 +7,7 @@ SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
-	acq_steps acq_phase acq_k_run gain_settle accuracy slips sync_rate
+	acq_steps acq_swing acq_swing_model acq_phase acq_k_run gain_settle accuracy slips sync_rate
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -168,6 +168,14 @@ acq_model:
 # Gain lock after a step in gain error between two sectors, on the C read model
 acq_steps:
 	@python3 dv/bin/run_acq.py --model --sweep steps $(ACQ_ARGS)
+
+# Sectors alternating +6 and -6 dB on the ideal PR4 channel and the loaded Lorentzian, on the
+# design and on the C read model
+acq_swing:
+	@python3 dv/bin/run_acq.py --sweep swing $(ACQ_ARGS)
+
+acq_swing_model:
+	@python3 dv/bin/run_acq.py --model --sweep swing $(ACQ_ARGS)
 
 # Jitter over the longest k run of the modulation code, on the C read model
 acq_k_run:

@@ -11,12 +11,13 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18}
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
 STEP_ROW = re.compile(r"^step row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 STEP_PAIR = re.compile(r"^step pair \|(.*)$")
+SWING_ROW = re.compile(r"^swing row \|(.*)$")
 
 
 def existing_binary(test):
@@ -70,6 +71,7 @@ def run_sweep(args, label, sweep, lanes, log_path):
     slips = []
     steps = []
     pairs = []
+    swings = []
     problems = []
     passed = False
     with open(log_path, "a") as log:
@@ -78,8 +80,12 @@ def run_sweep(args, label, sweep, lanes, log_path):
         for line in proc.stdout:
             log.write(line)
             line = line.rstrip("\n")
-            if line.startswith(("point ", "acquisition:", "gain steps:")):
+            if line.startswith(("point ", "acquisition:", "gain steps:", "gain swing:",
+                                "swing row")):
                 print(f"  {line}", flush=True)
+            match = SWING_ROW.match(line)
+            if match:
+                swings.append([field.strip() for field in match.group(1).split("|")])
             match = ROW.match(line)
             if match:
                 rows.append(match.groups())
@@ -99,14 +105,14 @@ def run_sweep(args, label, sweep, lanes, log_path):
         proc.wait()
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
-    reported = len(steps) if sweep == "steps" else len(rows)
+    reported = {"steps": len(steps), "swing": len(swings)}.get(sweep, len(rows))
     # the step sweep takes one preamble position per lane
     expected = POINTS_PER_BUILD[sweep] * (lanes if sweep == "steps" else 1)
     if reported != expected:
         problems.append(f"{label}: {reported} points reported, {expected} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
-    return (rows, slips, pairs), problems
+    return (rows, slips, pairs if sweep != "swing" else swings), problems
 
 
 def build_model(log_path, name):
@@ -261,6 +267,26 @@ def summary(result):
     return lines
 
 
+def swing_summary(swings):
+    """Lock and gain error at the preamble end per channel, build, offset and gain error."""
+    groups = {}
+    for channel, lanes, ppm, gain, _phase, _lead, _gap, error, gain_lock, _phase_error, \
+            phase_lock, _jitter, _sector in swings:
+        entry = groups.setdefault((channel, int(lanes), int(ppm), gain), [0, 0, 0, []])
+        entry[0] += 1
+        entry[1] += gain_lock == "yes"
+        entry[2] += phase_lock == "yes"
+        entry[3].append(float(error))
+    lines = ["| Channel | Lanes | Offset (ppm) | Gain error (dB) | Points | Gain locked | "
+             "Phase locked | Gain error at the preamble end (dB), min | max |",
+             "|---|---|---|---|---|---|---|---|---|"]
+    for (channel, lanes, ppm, gain), (count, gain_locked, phase_locked, errors) in sorted(
+            groups.items(), key=lambda item: (item[0][0], -item[0][1], item[0][2], item[0][3])):
+        lines.append(f"| {channel} | {lanes} | {ppm:+d} | {gain} | {count} | {gain_locked} | "
+                     f"{phase_locked} | {min(errors):+.1f} | {max(errors):+.1f} |")
+    return lines
+
+
 def step_summary(pairs):
     """Gain lock after a step in gain error, per build and pair of sectors."""
     lines = ["| Lanes | Before (dB) | After (dB) | Points | Settled before | Clipped in the first "
@@ -337,6 +363,13 @@ def main():
             passed += 1
 
     # Print the pairs of a step sweep, or the points and the summary by offset and gain error
+    if opts.sweep == "swing":
+        for line in swing_summary(all_pairs):
+            print(line)
+        for problem in problems:
+            print(f"acq: {problem}")
+        print(f"acq: {passed} passed, {failed} failed")
+        return 1 if failed else 0
     if opts.sweep == "steps":
         for line in step_summary(all_pairs):
             print(line)

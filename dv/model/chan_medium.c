@@ -182,7 +182,12 @@ static void derive(crz_chan *chan)
   chan->span = (int)ceil(24.0 * chan->pw50);
   if (chan->span < 16)
     chan->span = 16;
-  chan->sigma_sample = crz_chan_sigma_for(p->snr_db, chan->pw50);
+  chan->sigma_sample = p->noise_rms > 0.0 ? p->noise_rms : crz_chan_sigma_for(p->snr_db, chan->pw50);
+}
+
+static double sinc(double u)
+{
+  return u == 0.0 ? 1.0 : sin(CHAN_PI * u) / (CHAN_PI * u);
 }
 
 /* Step response */
@@ -191,6 +196,15 @@ static double step_response(const crz_chan *chan, double t, double scale)
 {
   double u;
   double w;
+
+  /*
+   * Band-limited PR4: each transition reads 1 at the two bit centres after it and 0 at every
+   * other one, so bit k samples half of a(k) - a(k-2)
+   */
+  if (chan->param.shape == CRZ_SHAPE_PR4) {
+    u = t / scale;
+    return (sinc(u - 0.5) + sinc(u - 1.5)) / scale;
+  }
 
   /* keep the area constant, so a wider transition has a lower peak */
   if (chan->param.shape == CRZ_SHAPE_MR) {
@@ -596,6 +610,8 @@ int crz_chan_set(int h, const char *name, double value)
     p->adc_scale = value;
   else if (!strcmp(name, "read_offset"))
     p->read_offset = value;
+  else if (!strcmp(name, "noise_rms"))
+    p->noise_rms = value;
   else
     return -1;
   derive(chan);

@@ -58,6 +58,7 @@ double crz_rng_gauss(crz_rng *rng);
 
 #define CRZ_SHAPE_LORENTZIAN 0
 #define CRZ_SHAPE_MR 1
+#define CRZ_SHAPE_PR4 2
 
 typedef struct {
   double user_density;    /* Du */
@@ -74,6 +75,7 @@ typedef struct {
   double gain_error_db;   /* AFE gain error */
   double adc_scale;       /* ADC LSBs per unit readback at the nominal gain code */
   double read_offset;     /* sampling instant offset, in T */
+  double noise_rms;       /* per-sample RMS noise in readback units, in place of snr_db if > 0 */
 } crz_chan_param;
 
 typedef struct crz_chan crz_chan;

@@ -22,6 +22,14 @@
 #define COARSE_SAMPLES 32
 #define STEP_PAIRS 6
 #define READ_HOLD_MAX ((CRZ_SECTOR_BITS + 3) / 4 + 16)
+#define IDLE_CLOCKS 20
+#define SWING_PAIRS 16
+#define SWING_GAP 400
+#define SWING_LEAD_MAX 32
+#define PR4_ADC_SCALE 12.0
+#define PR4_NOISE_CODES 0.5
+#define PR4_GAIN_DEFAULT 128
+#define PR4_ACQ_LEVEL 4236
 
 typedef struct {
   int lanes;
@@ -54,6 +62,11 @@ typedef struct {
 
   /* gate sample on which the preamble must start, or -1 for the nearest clock */
   int preamble_at;
+
+  /* clocks with the gate low before the next read aligns the channel, and the last gap */
+  int idle_clocks;
+  long gate_fall;
+  long gap;
 } sweep_state;
 
 typedef struct {
@@ -155,7 +168,7 @@ static void read_sector(sweep_state *state, double initial_phase)
   double shift;
   int n;
 
-  for (n = 0; n < 20; n++)
+  for (n = 0; n < state->idle_clocks; n++)
     sweep_clock(state);
   crz_chan_read_begin(state->chan, base);
   for (;;) {
@@ -182,10 +195,12 @@ static void read_sector(sweep_state *state, double initial_phase)
 
   state->samples = 0;
   state->gate_clocks = 0;
+  state->gap = state->clock - state->gate_fall;
   state->gate = 1;
   for (n = 0; n < hold; n++)
     sweep_clock(state);
   state->gate = 0;
+  state->gate_fall = state->clock;
 }
 
 /* Lock at the end of the preamble, jitter over the data field and drift */
@@ -295,7 +310,7 @@ static int read_result(sweep_state *state, sweep_point *point)
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps] [seed] [point to trace]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|swing] [seed] [point to trace]\n");
 }
 
 /* Read the sector once at one offset and gain error, and measure it */
@@ -483,6 +498,144 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
   return misses;
 }
 
+/* Ideal PR4 zone: the designed zone with one tap of 256 on t3, held, at code 128 */
+static void pr4_zone(uint32_t zone[CRZ_ZONE_WORDS])
+{
+  int i;
+
+  for (i = 0; i < CRZ_EQ_TAPS; i++)
+    zone[2 + i] = i == 3 ? (256u | (64u << 16)) : 0u;
+  zone[12] = (zone[12] & ~0xF0u) | (3u << 4);
+  zone[14] = (zone[14] & ~0x1FFF00FFu) | ((uint32_t)PR4_ACQ_LEVEL << 16) | PR4_GAIN_DEFAULT;
+}
+
+/*
+ * Put the channel and the zone of one swing case in place: the ideal PR4 channel (channel 0)
+ * or the Lorentzian with the loaded reference zone (channel 1)
+ */
+static int swing_channel(sweep_state *state, int channel, int seed)
+{
+  static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  uint32_t zone[CRZ_ZONE_WORDS];
+  int delay;
+
+  if (channel == 0) {
+    delay = crz_model_design_zone(SWEEP_USER_DENSITY, SWEEP_SNR, target, seed, zone);
+    pr4_zone(zone);
+    crz_chan_set(state->chan, "shape", CRZ_SHAPE_PR4);
+    crz_chan_set(state->chan, "adc_scale", PR4_ADC_SCALE);
+    crz_chan_set(state->chan, "noise_rms", PR4_NOISE_CODES / PR4_ADC_SCALE);
+  } else {
+    delay = crz_model_design_zone_loaded(SWEEP_USER_DENSITY, SWEEP_SNR, target, seed, zone);
+    crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
+    crz_chan_set(state->chan, "adc_scale", CRZ_CHAN_ADC_SCALE);
+    crz_chan_set(state->chan, "noise_rms", 0.0);
+  }
+  if (delay < 0)
+    return -1;
+  crz_read_set_zone(state->model, 0, zone, 0);
+  crz_read_set_zone(state->model, 1, zone, 0);
+  state->gain_default = (int)(zone[14] & 255);
+  printf("swing channel %s: gain_default %d, acq_level %d\n", channel == 0 ? "PR4" : "Lorentzian",
+         state->gain_default, (int)((zone[14] >> 16) & 8191));
+  return 0;
+}
+
+/*
+ * Sectors at +6 and -6 dB in pairs, the -6 dB sector after an idle gap of SWING_GAP clocks, each
+ * with a random sampling phase and the gate 0 to SWING_LEAD_MAX bits before the preamble
+ */
+static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failures,
+                       double *worst)
+{
+  static const double swing_ppm[2] = {-1000.0, 1000.0};
+  static const double swing_gain[2] = {6.0, -6.0};
+  static const char *const channel_name[2] = {"PR4", "Lorentzian"};
+  crz_rng rng;
+  int points = 0;
+  int misses = 0;
+  int channel;
+  int p;
+  int n;
+  int s;
+
+  crz_rng_seed(&rng, (uint64_t)(uint32_t)seed * 104729u + 7u);
+  for (channel = 0; channel < 2; channel++) {
+    if (swing_channel(state, channel, seed) != 0) {
+      printf("TEST FAILED: zone design failed\n");
+      (*failures)++;
+      return 0;
+    }
+    for (p = 0; p < 2; p++) {
+      for (n = 0; n < SWING_PAIRS; n++) {
+        sweep_point pair[2];
+        double phase[2];
+        int lead[2];
+        long gap[2];
+        int r = 0;
+
+        /* read both sectors of the pair, then collect their results */
+        crz_chan_set(state->chan, "ppm", swing_ppm[p]);
+        for (s = 0; s < 2; s++) {
+          memset(&pair[s], 0, sizeof(pair[s]));
+          phase[s] = crz_rng_uniform(&rng) - 0.5;
+          lead[s] = (int)(crz_rng_next(&rng) % (SWING_LEAD_MAX + 1));
+          crz_chan_set(state->chan, "gain_error_db", swing_gain[s]);
+          state->gain_error_db = swing_gain[s];
+          state->preamble_at = lead[s];
+          state->idle_clocks = s == 0 ? IDLE_CLOCKS : SWING_GAP - SWEEP_LEAD_CLOCKS - 7;
+          state->trace = points + s + *failures == trace_point;
+
+          /*
+           * Drop the whole bits that the preamble slides leave in the offset. Otherwise the
+           * gate can rise before the codes of the new alignment reach the AFE.
+           */
+          state->read_offset -= floor(state->read_offset + 0.5);
+          crz_chan_set(state->chan, "read_offset", state->read_offset);
+          read_sector(state, phase[s]);
+          gap[s] = state->gap;
+          measure_timing(state, &pair[s]);
+        }
+        state->trace = 0;
+        state->idle_clocks = IDLE_CLOCKS;
+        state->preamble_at = -1;
+        for (s = 0; s < 2 && r == 0; s++)
+          r = read_result(state, &pair[s]);
+
+        for (s = 0; s < 2; s++) {
+          char name[160];
+
+          snprintf(name, sizeof(name), "%s, %d lanes, %.0f ppm, %+.0f dB, initial phase %.2f T, "
+                   "gate %d bits early, gap %ld clocks", channel_name[channel], state->lanes,
+                   swing_ppm[p], swing_gain[s], phase[s], lead[s], gap[s]);
+          if (r != 0) {
+            printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
+                   SWEEP_RESULT_CLOCKS);
+            (*failures)++;
+            continue;
+          }
+          points++;
+          if (pair[s].jitter_rms > *worst)
+            *worst = pair[s].jitter_rms;
+          print_point(name, &pair[s]);
+          misses += point_missed(&pair[s]);
+          printf("swing row | %s | %d | %.0f | %+.0f | %.2f | %d | %ld | %+.2f | %s | %+.3f | %s | "
+                 "%.2f | %s\n",
+                 channel_name[channel], state->lanes, swing_ppm[p], swing_gain[s], phase[s],
+                 lead[s], gap[s], pair[s].lock_gain_error, pair[s].gain_locked ? "yes" : "no",
+                 pair[s].lock_phase_error, pair[s].phase_locked ? "yes" : "no",
+                 100.0 * pair[s].jitter_rms,
+                 pair[s].good ? (pair[s].slipped ? "good, slipped" : "good") : "failed");
+        }
+        fflush(stdout);
+      }
+    }
+  }
+  printf("gain swing: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * *worst);
+  return misses;
+}
+
 int main(int argc, char **argv)
 {
   static sweep_state state;
@@ -503,12 +656,13 @@ int main(int argc, char **argv)
   }
   state.lanes = atoi(argv[1]);
   state.preamble_at = -1;
+  state.idle_clocks = IDLE_CLOCKS;
   sweep = argc > 2 ? argv[2] : "corners";
   seed = argc > 3 ? atoi(argv[3]) : 1;
   trace_point = argc > 4 ? atoi(argv[4]) : -1;
   if ((state.lanes != 8 && state.lanes != 4) ||
       (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
-       strcmp(sweep, "steps") != 0)) {
+       strcmp(sweep, "steps") != 0 && strcmp(sweep, "swing") != 0)) {
     usage();
     return 2;
   }
@@ -543,6 +697,8 @@ int main(int argc, char **argv)
 
   if (strcmp(sweep, "steps") == 0)
     misses = step_sweep(&state, trace_point, &failures, &worst);
+  else if (strcmp(sweep, "swing") == 0)
+    misses = swing_sweep(&state, seed, trace_point, &failures, &worst);
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 

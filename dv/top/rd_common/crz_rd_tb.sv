@@ -34,6 +34,17 @@ module crz_rd_tb;
 
   localparam int STATUS_AFTER_LAST = 3;
 
+  // Ideal PR4 channel at 2 ADC codes per target unit, read through one tap of 256 on t3
+  localparam real PR4_ADC_SCALE = 12.0;
+  localparam real PR4_NOISE_CODES = 0.5;
+  localparam int PR4_GAIN_DEFAULT = 128;
+  localparam int PR4_ACQ_LEVEL = 4236;
+
+  // Gain swing: idle clocks before each -6 dB sector, and pairs per channel and offset in the sweep
+  localparam int SWING_GAP = 400;
+  localparam int SWING_PAIRS = 16;
+  localparam int SWING_LEAD_MAX = 32;
+
   // Last bit of mark B as written and the last position of window A without the late margin
   localparam int MARK_B_END = SYNC_B_OFFSET + SYNC_BITS - 1;
   localparam int WINDOW_A_END = MARK_B_END + SYNC_BITS;
@@ -143,6 +154,9 @@ module crz_rd_tb;
   // Feed the model with what the design samples, compare the loop codes and record the
   // sampling instants of the gate
   bit rd_gate_seen = 0;
+  longint gate_rise_clock = 0;
+  longint gate_fall_clock = 0;
+  longint gate_fall_before = 0;
   always @(posedge clk) begin
     byte adc[8];
     real instant[8];
@@ -374,8 +388,10 @@ module crz_rd_tb;
         gain_error_db = sector_gain[s];
       end
       bus.rd_gate = 1;
+      gate_rise_clock = env.clock();
       repeat (gate_hold.exists(s) ? gate_hold[s] : READ_HOLD) @(negedge clk);
       bus.rd_gate = 0;
+      gate_fall_clock = env.clock();
       env.afe.set("snr_db", read_snr);
 
       // Measure every gate while the next one is still ahead
@@ -1646,6 +1662,10 @@ module crz_rd_tb;
     bit good;
 
     if (!$value$plusargs("sweep=%s", sweep)) sweep = "corners";
+    if (sweep == "swing") begin
+      gain_swing(1);
+      return;
+    end
     if (sweep == "full") begin
       ppm_points = '{-1000.0, -500.0, 0.0, 500.0, 1000.0};
       gain_points = '{-6.0, 0.0, 6.0};
@@ -1709,6 +1729,112 @@ module crz_rd_tb;
     sector_gain.delete();
     $display("gain step: %0d lanes, +1000 ppm, sectors at -6, +6 and -6 dB back to back: %s",
              LANES, errors == errors_before ? "every gate locked and decoded" : "FAILED");
+  endtask
+
+  // Put the ideal PR4 channel (pr4 set) or the Lorentzian with the loaded reference zone in place
+  task automatic swing_channel(bit pr4);
+    int target[3] = '{3, 0, -3};
+
+    if (pr4) begin
+      for (int t = 0; t < 10; t++) zone_image[0][2+t] = t == 3 ? (32'd64 << 16) | 32'd256 : '0;
+      set_field(0, 12, 4, 4, 3);
+      set_field(0, 14, 0, 8, PR4_GAIN_DEFAULT);
+      set_field(0, 14, 16, 13, PR4_ACQ_LEVEL);
+      env.afe.set("shape", 2.0);
+      env.afe.set("adc_scale", PR4_ADC_SCALE);
+      env.afe.set("noise_rms", PR4_NOISE_CODES / PR4_ADC_SCALE);
+    end else begin
+      if (crz_model_design_zone_loaded(USER_DENSITY, SNR_REF, target, seed, zone_words) < 0)
+        fail("loaded zone design failed");
+      foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
+      env.afe.set("shape", 0.0);
+      env.afe.set("adc_scale", 16.0);
+      env.afe.set("noise_rms", 0.0);
+    end
+    reload_zone();
+    gain_default = int'(zone_image[0][14][7:0]);
+    $display("gain swing: %s channel, gain_default %0d, acq_level %0d", pr4 ? "PR4" : "Lorentzian",
+             gain_default, zone_image[0][14][28:16]);
+  endtask
+
+  // Signed number with its sign written out
+  function automatic string signed_real(real value, int digits);
+    return {value >= 0.0 ? "+" : "", $sformatf($sformatf("%%0.%0df", digits), value)};
+  endfunction
+
+  // Read sector s at a gain error with the gate lead bits before its preamble, and check its lock
+  task automatic swing_read(string channel, int s, real offset_ppm, real gain_db, real phase,
+                            int lead);
+    string name;
+    int errors_before = errors;
+
+    // Drop whole bits of earlier preamble slides, so that the gate follows the new alignment
+    read_offset -= $floor(read_offset + 0.5);
+    set_offsets(offset_ppm, gain_db, read_offset);
+    gain_error_db = gain_db;
+    read_sectors(s, 1, -1, 0.0, phase, lead);
+    name = $sformatf("%s, %0d lanes, %0.0f ppm, %s dB, initial phase %0.2f T, gate %0d bits early, gap %0d clocks",
+                     channel, LANES, offset_ppm, signed_real(gain_db, 0), phase, lead,
+                     gate_rise_clock - gate_fall_before);
+    $display("swing row | %s | %0d | %0.0f | %s | %0.2f | %0d | %0d | %s | %s | %s | %s | %0.2f | %s",
+             channel, LANES, offset_ppm, signed_real(gain_db, 0), phase, lead,
+             gate_rise_clock - gate_fall_before, signed_real(lock_gain_error, 2),
+             gain_locked ? "yes" : "no", signed_real(lock_phase_error, 3),
+             phase_locked ? "yes" : "no", 100.0 * jitter_rms,
+             errors == errors_before ? "locked" : "missed");
+    if (errors != errors_before) fail($sformatf("point %s missed", name));
+  endtask
+
+  // Read a +6 dB sector, then a -6 dB one after an idle gap of SWING_GAP clocks
+  task automatic swing_pair(string channel, int s, real offset_ppm, real phase_up,
+                            int lead_up, real phase_down, int lead_down);
+    gate_fall_before = gate_fall_clock;
+    swing_read(channel, s, offset_ppm, 6.0, phase_up, lead_up);
+
+    // Call the read so that its gate rises SWING_GAP clocks after the last one fell
+    gate_fall_before = gate_fall_clock;
+    while (env.clock() < gate_fall_clock + SWING_GAP - 31) @(posedge clk);
+    swing_read(channel, s + 1, offset_ppm, -6.0, phase_down, lead_down);
+  endtask
+
+  // Sectors alternating +6 and -6 dB on the ideal PR4 channel and the loaded Lorentzian, each
+  // -6 dB sector after a +6 dB one and an idle gap. The test reads fixed points where the
+  // clipped coarse window reads high, and the sweep random phases, gate leads and offsets.
+  task automatic gain_swing(bit full);
+    real up_phase[3] = '{0.32, -0.29, 0.27};
+    real down_phase[3] = '{-0.20, 0.10, -0.30};
+    int up_lead[3] = '{10, 19, 21};
+    int down_lead[3] = '{24, 4, 10};
+    real pair_ppm[3] = '{-1000.0, 1000.0, -1000.0};
+    int pairs = 2 * SWING_PAIRS;
+    int sector = 0;
+
+    // The sweep reads the same two sectors in every pair, because the track holds about 100
+    check_each_gate = 1;
+    write_sectors(full ? 2 : 6);
+    for (int pr4 = 1; pr4 >= 0; pr4--) begin
+      string channel = pr4 ? "PR4" : "Lorentzian";
+      int first = sector;
+
+      swing_channel(pr4);
+      clear_reads();
+      if (full) begin
+        for (int n = 0; n < pairs; n++) begin
+          swing_pair(channel, 0, n < SWING_PAIRS ? -1000.0 : 1000.0,
+                     real'($urandom_range(999)) / 1000.0 - 0.5, $urandom_range(SWING_LEAD_MAX),
+                     real'($urandom_range(999)) / 1000.0 - 0.5, $urandom_range(SWING_LEAD_MAX));
+          sector += 2;
+        end
+      end else begin
+        for (int n = pr4 ? 0 : 2; n < (pr4 ? 2 : 3); n++) begin
+          swing_pair(channel, sector, pair_ppm[n], up_phase[n], up_lead[n], down_phase[n],
+                     down_lead[n]);
+          sector += 2;
+        end
+      end
+      check_reads(full ? 0 : first, sector - first, 400000);
+    end
+    $display("gain swing: %0d lanes, %0d sectors read", LANES, sector);
   endtask
 
   // Longest zero run of the modulation code at +1000 and -1000 ppm
@@ -1932,6 +2058,7 @@ module crz_rd_tb;
       "defect_timing": defect_timing();
       "asperity_preamble": asperity_preamble();
       "frozen_retry": frozen_retry();
+      "gain_swing": gain_swing(0);
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
