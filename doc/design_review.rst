@@ -187,9 +187,10 @@ These rows come from the review of the acquisition plan against the latency budg
    * - A +6 dB sector after a -6 dB sector is read 12 dB high at the inherited code, its coarse
        window clips the ADC, and the gain ends the preamble 1.2 to 1.7 dB high.
      - Major
-     - The estimator moves each rail sample 6 steps past the rail before the group sums, the
-       mean overshoot of such a preamble at the sweep zone's loading. A window that stays within
-       the rail is unchanged.
+     - The estimator takes each rail sample past the rail before the group sums. With the
+       per-sector gain code a preamble is read at most 6 dB high, and a rail sample is taken as
+       plus or minus 33 (:doc:`units/loops`, Acquisition tap). A window that stays within the
+       rail is unchanged.
      - ``rd_acq_corners_8`` and ``rd_acq_corners_4`` pass. ``loop_random_8`` and
        ``loop_random_4`` overload one sector in four past the rail and compare the codes every
        clock (4 or 5 clipped coarse windows per seed, seeds 1 to 3). A copy of the RTL without the extension

@@ -63,8 +63,7 @@ Features not built
      - Not built. The model measures a mean error of about 0.008 T besides the fold.
    * - Gain load for a sector 12 dB away from the one before
      - Covered by the per-sector gain code, which returns to the next sector's zone default
-       between read gates, so a sector no longer starts from the code of the one before. The
-       rail-extension figures of :doc:`units/loops` were measured before this change.
+       between read gates, so a sector no longer starts from the code of the one before.
    * - Frozen-loops retry with the preamble's phase
      - Specified as held gain and frequency with the phase taken from the preamble, but
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design still holds the

@@ -273,12 +273,12 @@ Acquisition tap
 ---------------
 
 The estimator reads the ADC samples w(k) of the ``adc`` interface (taken as 0 when
-``adc.valid`` is low). A sample on the rail is moved 6 steps beyond it before any other use, so
-31 is taken as 37 and -32 as -38. All other samples are taken as they are. The RTL forms the sums of a clock from the first alignment register
-(``next_data``), one clock before the samples are on ``adc``. The applied codes of ``adc``
-clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in clock c with its 13 low
-bits cleared (the phase of the code that the AFE applies) and G(a) is the ``gain_code`` visible
-in clock a-4.
+``adc.valid`` is low). A sample on a rail is taken as 33 (code 31) or -33 (code -32) before any
+other use, and all other samples are taken as they are. The RTL forms the sums of a clock from
+the first alignment register (``next_data``), one clock before the samples are on ``adc``. The
+applied codes of ``adc`` clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in
+clock c with its 13 low bits cleared (the phase of the code that the AFE applies) and G(a) is the
+``gain_code`` visible in clock a-4.
 
 Clock a is flagged when any of these holds: ``adc.valid`` is low in clock a, a bit of
 ``adc.erase`` is set in clock a, or a bit of ``acq_flag`` is set in clock a+2. ``acq_flag``
@@ -286,16 +286,15 @@ carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the 
 defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
 of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
 
-The rail extension keeps a preamble that clips from reading low. The figures below were
-measured when a sector still inherited the gain code of the sector before it, so that one read
-12 dB high after a sector with a gain error 12 dB apart. Its coarse window then held samples up
-to 19 steps past the rail. Over the clipped samples of the model's corner sweep
-(``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean overshoot was 6.4
-steps, counted with a copy of the channel model that records each sample before the ADC limits
-it (not part of the repository). Without the extension the gain of such a sector ended the
-preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). With the starting code of the zone a
-sector is read at most 6 dB high, and the extension has not been measured again. A window that
-stays within the rail is not changed.
+The rail values keep a preamble that clips from moving the gain load. Every sector starts at
+its zone's gain code, so a preamble is read at most 6 dB above the level that ``acq_level``
+expects. For a zone whose preamble has a fundamental amplitude of about 17 steps at
+``gain_default`` (``acq_level`` near 4240), the amplitude at +6 dB is about 34 steps. The samples
+that the ADC then gives as 31 lie between 30.5 and 34, and those it gives as -32 between -31.5
+and -34, and both have a mean magnitude close to 33 over the sampling phases. Taking each rail
+sample as plus or minus 33 therefore leaves a clipped window close to its true level at the +6
+dB corner, where a fixed step past each rail would read high and load a low code. A preamble
+read further above its level reads low, and one that stays within the rails is not changed.
 
 Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
 4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
@@ -1233,13 +1232,11 @@ the fit is tilted. The coarse window also holds the first preamble bits, whose w
 the transitions before them, and the model measures a mean phase error of about 0.008 T from
 that besides the fold.
 
-The gain code of the previous sector is kept until the gain load, so a sector at +6 dB after one
-at -6 dB reads its coarse window 12 dB high. The rail extension of 6 steps is the mean overshoot
-at the loading of the sweep zone. A zone that loads the ADC harder clips further and reads low
-again, and a sector read 12 dB low at 8 lanes takes its gain from the coarse window alone. After
-steps of 9 to 12 dB, ``make acq_steps`` misses 8 of 144 points at 8 lanes (:doc:`../known_issues`).
-Loading the zone default at the gate would move the coarse window and the gain load past the
-preamble when the gate opens on time.
+A preamble read more than about 6 dB above its level clips further than the rail values
+assume, so its coarse window reads low and the gain load lands high. Every sector starts at its
+zone's gain code, so this takes a gain error beyond the required range or a zone whose
+``acq_level`` puts the preamble well above 17 steps. At 8 lanes the gain load is taken from the
+coarse window alone.
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
