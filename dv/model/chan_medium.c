@@ -182,7 +182,8 @@ static void derive(crz_chan *chan)
   chan->span = (int)ceil(24.0 * chan->pw50);
   if (chan->span < 16)
     chan->span = 16;
-  chan->sigma_sample = p->noise_rms > 0.0 ? p->noise_rms : crz_chan_sigma_for(p->snr_db, chan->pw50);
+  chan->sigma_sample =
+      p->noise_rms > 0.0 ? p->noise_rms : crz_chan_sigma_for(p->snr_db, chan->pw50);
 }
 
 static double sinc(double u)

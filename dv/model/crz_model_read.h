@@ -358,6 +358,9 @@ void crz_loops_reset(crz_loops *loops);
 /* Level L(M) in 1/8 gain code of a window with these I and Q sums, as the estimator reads it */
 int crz_loops_level(long sum_i, long sum_q);
 
+/* ADC code as the acquisition tap reads it */
+int crz_loops_tap(int code);
+
 /*
  * One clock. in is the adc interface of the clock, flag the raw defect flag of each of its
  * samples (valid low, erase, or the front end's asperity or dropout hit before widening), dec
@@ -591,6 +594,13 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS]);
  */
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                           uint32_t words[CRZ_ZONE_WORDS]);
+
+/*
+ * Zone for the ideal PR4 channel at adc_scale ADC steps per unit of readback: the reference
+ * zone's other fields, one tap of 256 on t3 (held), gain_default 128 and the acquisition level
+ * of that readback. Returns -1 when the reference design fails.
+ */
+int crz_model_design_zone_pr4(double adc_scale, int seed, uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
  * The same design for a zone that loads the ADC to 28 codes per unit of readback: amplitude

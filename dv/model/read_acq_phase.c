@@ -68,16 +68,10 @@ static estimate float_window(const double *w)
   return e;
 }
 
-/* ADC code of a sample as the estimator reads it, with the rails moved 6 steps out */
+/* ADC code of a sample as the estimator reads it */
 static long tap_sample(double value)
 {
-  int code = crz_chan_quantize(value);
-
-  if (code == 31)
-    return 37;
-  if (code == -32)
-    return -38;
-  return code;
+  return crz_loops_tap(crz_chan_quantize(value));
 }
 
 /* Bit-exact estimate of a window: quantized sums through the loop model's estimator */

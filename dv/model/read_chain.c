@@ -1711,10 +1711,48 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
 }
 
 /*
+ * Acquisition level of a zone: the mean L(M) of preamble windows read at a gain code on the
+ * noise-free channel, quantized by the ADC and taken through the acquisition tap. The 25 windows
+ * of eight groups start at preamble bits 32, 36, ..., 128, and each is read at the nine sampling
+ * offsets k/9 T from the bit centres (k = -4 to 4).
+ */
+static int preamble_level(const crz_chan *chan, int code, double adc_scale)
+{
+  double gain = pow(10.0, (code - CRZ_CHAN_GAIN_NOMINAL) / 200.0) * adc_scale;
+  double level_sum = 0.0;
+  int levels = 0;
+  int phase;
+
+  for (phase = -ZONE_LEVEL_PHASES; phase <= ZONE_LEVEL_PHASES; phase++) {
+    double offset = phase / (2.0 * ZONE_LEVEL_PHASES + 1.0);
+    int first;
+
+    for (first = 32; first + 32 <= 160; first += 4) {
+      long sum_i = 0;
+      long sum_q = 0;
+      int w[4];
+      int k;
+      int i;
+
+      for (k = 0; k < 32; k += 4) {
+        for (i = 0; i < 4; i++)
+          w[i] = crz_loops_tap(crz_chan_quantize(
+              gain * crz_chan_analog_ptr(chan, ZONE_POSITION + first + k + i + 0.5 + offset)));
+        sum_i += w[0] - w[2];
+        sum_q += w[3] - w[1];
+      }
+      level_sum += crz_loops_level(sum_i, sum_q);
+      levels++;
+    }
+  }
+  return (int)lround(level_sum / levels);
+}
+
+/*
  * Gain default and acquisition level of a zone from its taps and target, on the noise-free
  * channel of the design with a sector of random data. The default is the code at which the
  * gain error e_g of the data field averages zero, and the level is the mean L(M) of full
- * preamble windows read at that code near the bit centres.
+ * preamble windows read at that code over the sampling phases.
  */
 static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_WORDS])
 {
@@ -1728,14 +1766,12 @@ static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_W
   double readback[ZONE_FIT_BITS + 16];
   double best = 0.0;
   double best_square = 1.0;
-  double level_sum = 0.0;
   double gain;
   int taps[CRZ_EQ_TAPS];
   int g[CRZ_TARGET_TAPS];
-  int levels = 0;
+  int level;
   int code;
   int delay;
-  int phase;
   int i;
   int m;
 
@@ -1785,38 +1821,11 @@ static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_W
   gain = best > 0.0 ? 16.0 * best_square / best : 1.0;
   code = crz_model_clamp((int)lround(CRZ_CHAN_GAIN_NOMINAL + 200.0 * log10(gain)), 0, 255);
 
-  /*
-   * Preamble windows at that code, eight groups of four samples after the first 32 bits, read
-   * within 1/16 T of the bit centres
-   */
-  gain = pow(10.0, (code - CRZ_CHAN_GAIN_NOMINAL) / 200.0) * float_cfg.channel.adc_scale;
-  for (phase = -ZONE_LEVEL_PHASES; phase <= ZONE_LEVEL_PHASES; phase++) {
-    double offset = phase / (16.0 * ZONE_LEVEL_PHASES);
-    int first;
-
-    for (first = 32; first + 32 <= 160; first += 4) {
-      long sum_i = 0;
-      long sum_q = 0;
-      int w[4];
-      int k;
-
-      for (k = 0; k < 32; k += 4) {
-        for (i = 0; i < 4; i++) {
-          int sample = crz_chan_quantize(
-              gain * crz_chan_analog_ptr(chan, ZONE_POSITION + first + k + i + 0.5 + offset));
-          w[i] = sample == 31 ? 37 : sample == -32 ? -38 : sample;
-        }
-        sum_i += w[0] - w[2];
-        sum_q += w[3] - w[1];
-      }
-      level_sum += crz_loops_level(sum_i, sum_q);
-      levels++;
-    }
-  }
+  level = preamble_level(chan, code, float_cfg.channel.adc_scale);
   crz_chan_free(chan);
 
   words[14] = put_field(words[14], code, 0, 8);
-  words[14] = put_field(words[14], (int)lround(level_sum / levels), 16, 13);
+  words[14] = put_field(words[14], level, 16, 13);
 }
 
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
@@ -1829,6 +1838,43 @@ int crz_model_design_zone(double user_density, double snr_db, const int target[C
   if (delay >= 0)
     design_gain(user_density, seed, words);
   return delay;
+}
+
+/* Zone for the ideal PR4 channel */
+int crz_model_design_zone_pr4(double adc_scale, int seed, uint32_t words[CRZ_ZONE_WORDS])
+{
+  static uint8_t nrz[CRZ_SECTOR_BITS];
+  static uint8_t precomp[CRZ_SECTOR_BITS];
+  static uint32_t data[CRZ_SECTOR_WORDS];
+  static const uint8_t table[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  crz_chan_param channel;
+  crz_chan *chan;
+  int delay;
+  int i;
+
+  delay = crz_model_design_zone(CRZ_CHAN_DU_REF, 23.0, target, seed, words);
+  if (delay < 0)
+    return delay;
+  for (i = 0; i < CRZ_EQ_TAPS; i++)
+    words[2 + i] = i == 3 ? put_field(put_field(0, 256, 0, 10), (int)ZONE_AMP_PEAK, 16, 8) : 0;
+  words[12] = put_field(words[12], 3, 4, 4);
+  words[14] = put_field(words[14], CRZ_CHAN_GAIN_NOMINAL, 0, 8);
+
+  /* write a sector on the noise-free PR4 channel and read its preamble level */
+  crz_chan_default(&channel);
+  channel.shape = CRZ_SHAPE_PR4;
+  channel.adc_scale = adc_scale;
+  chan = crz_chan_new(&channel, ZONE_TRACK_BITS, 8, (uint64_t)(uint32_t)seed + 29u);
+  if (chan == NULL)
+    return -1;
+  for (i = 0; i < CRZ_SECTOR_WORDS; i++)
+    data[i] = (uint32_t)i * 2654435761u;
+  crz_model_write_sector(data, table, 0, nrz, precomp);
+  crz_chan_write_ptr(chan, ZONE_POSITION, CRZ_SECTOR_BITS, nrz, NULL);
+  words[14] = put_field(words[14], preamble_level(chan, CRZ_CHAN_GAIN_NOMINAL, adc_scale), 16, 13);
+  crz_chan_free(chan);
+  return 0;
 }
 
 int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,

@@ -24,7 +24,7 @@
 #define FIT_OUTLIER (1L << 18)
 #define ADC_TOP 31
 #define ADC_BOTTOM (-32)
-#define RAIL_EXTENSION 6
+#define RAIL_LEVEL 33
 #define SEVEN_GROUPS_LEVEL 93
 #define TABLE_PI 3.14159265358979323846
 
@@ -217,6 +217,16 @@ void crz_loops_reset(crz_loops *loops)
 }
 
 /* Estimator */
+
+/* Sample as the acquisition tap takes it, with each rail read as plus or minus 33 */
+int crz_loops_tap(int code)
+{
+  if (code == ADC_TOP)
+    return RAIL_LEVEL;
+  if (code == ADC_BOTTOM)
+    return -RAIL_LEVEL;
+  return code;
+}
 
 /* Level of a magnitude in 1/8 gain code */
 static int magnitude_level(long magnitude)
@@ -436,13 +446,8 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
       loops->flagged[slot] = 1;
   for (g = 0; g < lanes / 4; g++) {
     int w[4];
-    for (i = 0; i < 4; i++) {
-      w[i] = in->valid ? in->adc[4 * g + i] : 0;
-      if (w[i] == ADC_TOP)
-        w[i] = ADC_TOP + RAIL_EXTENSION;
-      else if (w[i] == ADC_BOTTOM)
-        w[i] = ADC_BOTTOM - RAIL_EXTENSION;
-    }
+    for (i = 0; i < 4; i++)
+      w[i] = in->valid ? crz_loops_tap(in->adc[4 * g + i]) : 0;
     loops->group_e[slot][g] = (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
     if (g == 0) {
       loops->first_i[slot] = (int16_t)(w[0] - w[2]);
