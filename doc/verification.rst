@@ -458,8 +458,8 @@ tested on its own, with traffic in flight, and with an access in the first clock
 Loop sweeps and slip count
 --------------------------
 
-The gain and timing loops are measured outside CI by seven make targets on the C models, and
-``make acq`` runs the same acquisition sweep on the design. Every target prints a table and ends
+The gain and timing loops are measured outside CI by eight make targets on the C models, and
+``make acq`` and ``make acq_swing`` run the same acquisition sweeps on the design. Every target prints a table and ends
 with a pass and fail count.
 
 .. list-table::
@@ -481,6 +481,15 @@ with a pass and fail count.
        by +6, +3 and 0 dB, and +6 dB followed by -6, -3 and 0 dB) at -1000, 0 and +1000 ppm,
        with the preamble starting on every sample of a clock, 144 points at 8 lanes and 72 at
        4 lanes
+     - as ``make acq``
+   * - ``make acq_swing``
+     - ``rd_acq_corners_8`` and ``_4`` binaries, 128 sectors per build in pairs of a +6 dB sector
+       and a -6 dB sector whose gate rises 400 clocks after the first one falls, 32 pairs on each
+       channel below at -1000 and +1000 ppm, each sector at a random sampling phase with the
+       gate 0 to 32 bits before the preamble
+     - as ``make acq``
+   * - ``make acq_swing_model``
+     - the same pairs on the read model alone
      - as ``make acq``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
@@ -617,6 +626,11 @@ test log even when the test passes.
        +1000 ppm are read back to back at -6, +6 and -6 dB. The first follows the +6 dB corner
        after an idle gap, and the second and third acquire after a 12 dB step up and a 12 dB
        step down with no idle gap between the gates
+   * - ``rd_acq_swing_8``, ``rd_acq_swing_4``
+     - three pairs of a +6 dB sector and a -6 dB sector read 400 clocks after it, two pairs on
+       the ideal PR4 channel and one on the Lorentzian channel with the loaded reference zone.
+       The +6 dB sectors are read at 0.27 to 0.32 T from the bit centres, where a clipped coarse
+       window reads furthest from its level (table below)
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
@@ -625,6 +639,24 @@ test log even when the test passes.
    * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_closed_plus1000_4``,
        ``rd_closed_minus1000_4``
      - each of 2 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
+
+The swing tests and sweeps read two channels. Both use the target [3, 0, -3] and put the preamble
+peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the rails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Readback and noise
+     - Zone
+   * - Ideal PR4
+     - band-limited PR4, where each transition reads 1 at the two bit centres after it, at 12 ADC
+       steps per unit at code 128 (2 steps per target unit), with 0.5 steps RMS of noise
+     - the designed reference zone with one tap of 256 on t3 (held), ``gain_default`` 128 and
+       the ``acq_level`` of this readback (``crz_model_design_zone_pr4``)
+   * - Lorentzian
+     - the reference channel (Du = 2.0) at 23 dB, 1.23 steps RMS of noise at code 128
+     - the loaded reference zone (``gain_default`` 183)
 
 Cover points
 ------------

@@ -28,8 +28,6 @@
 #define SWING_LEAD_MAX 32
 #define PR4_ADC_SCALE 12.0
 #define PR4_NOISE_CODES 0.5
-#define PR4_GAIN_DEFAULT 128
-#define PR4_ACQ_LEVEL 4236
 
 typedef struct {
   int lanes;
@@ -498,17 +496,6 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
   return misses;
 }
 
-/* Ideal PR4 zone: the designed zone with one tap of 256 on t3, held, at code 128 */
-static void pr4_zone(uint32_t zone[CRZ_ZONE_WORDS])
-{
-  int i;
-
-  for (i = 0; i < CRZ_EQ_TAPS; i++)
-    zone[2 + i] = i == 3 ? (256u | (64u << 16)) : 0u;
-  zone[12] = (zone[12] & ~0xF0u) | (3u << 4);
-  zone[14] = (zone[14] & ~0x1FFF00FFu) | ((uint32_t)PR4_ACQ_LEVEL << 16) | PR4_GAIN_DEFAULT;
-}
-
 /*
  * Put the channel and the zone of one swing case in place: the ideal PR4 channel (channel 0)
  * or the Lorentzian with the loaded reference zone (channel 1)
@@ -520,8 +507,7 @@ static int swing_channel(sweep_state *state, int channel, int seed)
   int delay;
 
   if (channel == 0) {
-    delay = crz_model_design_zone(SWEEP_USER_DENSITY, SWEEP_SNR, target, seed, zone);
-    pr4_zone(zone);
+    delay = crz_model_design_zone_pr4(PR4_ADC_SCALE, seed, zone);
     crz_chan_set(state->chan, "shape", CRZ_SHAPE_PR4);
     crz_chan_set(state->chan, "adc_scale", PR4_ADC_SCALE);
     crz_chan_set(state->chan, "noise_rms", PR4_NOISE_CODES / PR4_ADC_SCALE);

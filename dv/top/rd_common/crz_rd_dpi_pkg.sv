@@ -97,6 +97,11 @@ package crz_rd_dpi_pkg;
     input int seed,
     output int unsigned words[64]
   );
+  import "DPI-C" function int crz_model_design_zone_pr4(
+    input real adc_scale,
+    input int seed,
+    output int unsigned words[64]
+  );
   import "DPI-C" function int crz_model_design_zone_loaded(
     input real user_density,
     input real snr_db,

@@ -37,8 +37,6 @@ module crz_rd_tb;
   // Ideal PR4 channel at 2 ADC codes per target unit, read through one tap of 256 on t3
   localparam real PR4_ADC_SCALE = 12.0;
   localparam real PR4_NOISE_CODES = 0.5;
-  localparam int PR4_GAIN_DEFAULT = 128;
-  localparam int PR4_ACQ_LEVEL = 4236;
 
   // Gain swing: idle clocks before each -6 dB sector, and pairs per channel and offset in the sweep
   localparam int SWING_GAP = 400;
@@ -1734,27 +1732,26 @@ module crz_rd_tb;
   // Put the ideal PR4 channel (pr4 set) or the Lorentzian with the loaded reference zone in place
   task automatic swing_channel(bit pr4);
     int target[3] = '{3, 0, -3};
+    string name = pr4 ? "PR4" : "Lorentzian";
 
     if (pr4) begin
-      for (int t = 0; t < 10; t++) zone_image[0][2+t] = t == 3 ? (32'd64 << 16) | 32'd256 : '0;
-      set_field(0, 12, 4, 4, 3);
-      set_field(0, 14, 0, 8, PR4_GAIN_DEFAULT);
-      set_field(0, 14, 16, 13, PR4_ACQ_LEVEL);
+      if (crz_model_design_zone_pr4(PR4_ADC_SCALE, seed, zone_words) < 0)
+        fail("PR4 zone design failed");
       env.afe.set("shape", 2.0);
       env.afe.set("adc_scale", PR4_ADC_SCALE);
       env.afe.set("noise_rms", PR4_NOISE_CODES / PR4_ADC_SCALE);
     end else begin
       if (crz_model_design_zone_loaded(USER_DENSITY, SNR_REF, target, seed, zone_words) < 0)
         fail("loaded zone design failed");
-      foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
       env.afe.set("shape", 0.0);
       env.afe.set("adc_scale", 16.0);
       env.afe.set("noise_rms", 0.0);
     end
+    foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
     reload_zone();
     gain_default = int'(zone_image[0][14][7:0]);
-    $display("gain swing: %s channel, gain_default %0d, acq_level %0d", pr4 ? "PR4" : "Lorentzian",
-             gain_default, zone_image[0][14][28:16]);
+    $display("gain swing: %s channel, gain_default %0d, acq_level %0d", name, gain_default,
+             zone_image[0][14][28:16]);
   endtask
 
   // Signed number with its sign written out
@@ -1793,7 +1790,7 @@ module crz_rd_tb;
 
     // Call the read so that its gate rises SWING_GAP clocks after the last one fell
     gate_fall_before = gate_fall_clock;
-    while (env.clock() < gate_fall_clock + SWING_GAP - 31) @(posedge clk);
+    while (env.clock() < gate_fall_clock + SWING_GAP - 29) @(posedge clk);
     swing_read(channel, s + 1, offset_ppm, -6.0, phase_down, lead_down);
   endtask
 
