@@ -273,12 +273,12 @@ Acquisition tap
 ---------------
 
 The estimator reads the ADC samples w(k) of the ``adc`` interface (taken as 0 when
-``adc.valid`` is low). A sample on the rail is moved 6 steps beyond it before any other use, so
-31 is taken as 37 and -32 as -38. All other samples are taken as they are. The RTL forms the sums of a clock from the first alignment register
-(``next_data``), one clock before the samples are on ``adc``. The applied codes of ``adc``
-clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in clock c with its 13 low
-bits cleared (the phase of the code that the AFE applies) and G(a) is the ``gain_code`` visible
-in clock a-4.
+``adc.valid`` is low). A sample on a rail is taken as 33 (code 31) or -33 (code -32) before any
+other use, and all other samples are taken as they are. The RTL forms the sums of a clock from
+the first alignment register (``next_data``), one clock before the samples are on ``adc``. The
+applied codes of ``adc`` clock a are Ua(a-4) and G(a), where Ua(c) is the value of U visible in
+clock c with its 13 low bits cleared (the phase of the code that the AFE applies) and G(a) is the
+``gain_code`` visible in clock a-4.
 
 Clock a is flagged when any of these holds: ``adc.valid`` is low in clock a, a bit of
 ``adc.erase`` is set in clock a, or a bit of ``acq_flag`` is set in clock a+2. ``acq_flag``
@@ -286,16 +286,15 @@ carries the front end's raw hits T(k) or D(k) (the thermal-asperity sum and the 
 defined for the front end, before widening) of the ``adc`` clock two clocks earlier. Every use
 of a flag in this page is a clock's own flag. No acquisition step waits for a look-ahead.
 
-The rail extension keeps a preamble that clips from reading low. The figures below were
-measured when a sector still inherited the gain code of the sector before it, so that one read
-12 dB high after a sector with a gain error 12 dB apart. Its coarse window then held samples up
-to 19 steps past the rail. Over the clipped samples of the model's corner sweep
-(``make acq_model ACQ_ARGS="--sweep corners"``, both builds, seed 1) the mean overshoot was 6.4
-steps, counted with a copy of the channel model that records each sample before the ADC limits
-it (not part of the repository). Without the extension the gain of such a sector ended the
-preamble 1.3 to 1.7 dB high in that sweep (seeds 1 to 3). With the starting code of the zone a
-sector is read at most 6 dB high, and the extension has not been measured again. A window that
-stays within the rail is not changed.
+The rail values keep a preamble that clips from moving the gain load. Every sector starts at
+its zone's gain code, so a preamble is read at most 6 dB above the level that ``acq_level``
+expects. For a zone whose preamble has a fundamental amplitude of about 17 steps at
+``gain_default`` (``acq_level`` near 4240), the amplitude at +6 dB is about 34 steps. The samples
+that the ADC then gives as 31 lie between 30.5 and 34, and those it gives as -32 between -31.5
+and -34, and both have a mean magnitude close to 33 over the sampling phases. Taking each rail
+sample as plus or minus 33 therefore leaves a clipped window close to its true level at the +6
+dB corner, where a fixed step past each rail would read high and load a low code. A preamble
+read further above its level reads low, and one that stays within the rails is not changed.
 
 Every clock is cut into groups of four lanes (lanes 4g to 4g+3). Because LANES is a multiple of
 4, each group starts at a bit index that is a multiple of 4 from the start of the read gate. The
@@ -723,24 +722,34 @@ The starting code, the acquisition and the decision-directed loop agree only whe
   128 + 200 log10(16 ΣL² / Σ y L), where y is the equalizer output at code 128 on the
   noise-free channel, without rounding, and the sums run over the data field at the bit delay
   that gives the largest Σ y L.
-* ``acq_level`` is L(M) of a full preamble window read at ``gain_default`` at the bit centres.
+* ``acq_level`` is the mean level of a full preamble window read at ``gain_default`` over all
+  sampling phases. It is computed on the noise-free channel, with the samples quantized by the
+  ADC and taken through the acquisition tap. The windows hold eight groups of four samples and
+  start at preamble bits 32, 36, ..., 128 (25 windows). Each is read at the nine sampling
+  offsets k/9 T from the bit centres (k = -4 to 4), and ``acq_level`` is the mean of the 225
+  values of L(M), rounded to the nearest integer.
 
 The level of a window depends on its sampling phase, because the third harmonic of the 2T
 preamble folds onto the fundamental when it is sampled four times per period. On the loaded
 reference zone a window reads 22 units lower at the bit centres than its mean over all phases,
-and 38 units lower than half a bit away. The bit centres are taken because the timing loop
-leaves the sampling there, and a sector that follows another on the same track is read at that
-phase. A sector read at another phase loads a code up to 5 codes (0.5 dB) low.
+and 16 units higher half a bit away. The mean is taken because a sector is read at any sampling
+phase. Its sampling is not related to that of the sector before it, and the phase drifts over
+the gap between the gates. A reference at the bit centres, where the level is lowest, made every
+other phase load a low code, by up to 5 codes (0.5 dB). At 8 lanes the gain load is the value
+of the coarse window alone, whose scatter at the reference SNR is about 0.4 dB RMS, and the
+one-sided offset took a sector at -6 dB past the 1 dB lock limit. With the mean, a sector read at
+the bit centres loads about 2 codes high and one read half a bit away about 2 codes low.
 
 The least-squares taps of a zone are designed for the gain of its ADC loading, but at 23 dB
 their equalized response falls short of the target, because the design trades residual
 intersymbol interference against noise. The loaded reference zone is designed for code 177
 (28 codes per unit of readback, see :doc:`equalizer`), and its taps have their zero-forcing
 level at 183 (183.3 measured by ``make gain_settle``). The same design at 60 dB puts the level
-at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4241.
-With the earlier values of 177 and 4214 every sector was loaded about 4 codes below the level
-at which the decision-directed loop settles, and the loop took most of the sector to close the
-gap. The C model's zone design computes both values for every designed zone.
+at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4259.
+A zone designed for the code of its loading rather than for its zero-forcing level (177 here)
+would have every sector loaded about 4 codes below the level at which the decision-directed
+loop settles, and the loop would take most of the sector to close the gap. The C model's zone
+design computes both values for every designed zone.
 
 Without a coarse window
 -----------------------
@@ -1260,22 +1269,13 @@ the fit is tilted. The coarse window also holds the first preamble bits, whose w
 the transitions before them, and the model measures a mean phase error of about 0.008 T from
 that besides the fold.
 
-The gain code of the previous sector is kept until the gain load, so a sector at +6 dB after one
-at -6 dB reads its coarse window 12 dB high. The rail extension of 6 steps is the mean overshoot
-at the loading of the sweep zone. A zone that loads the ADC harder clips further and reads low
-again, and a sector read 12 dB low at 8 lanes takes its gain from the coarse window alone. After
-steps of 9 to 12 dB, ``make acq_steps`` misses 8 of 144 points at 8 lanes (:doc:`../known_issues`).
-Loading the zone default at the gate would move the coarse window and the gain load past the
-preamble when the gate opens on time.
+A preamble read more than about 6 dB above its level clips further than the rail values
+assume, so its coarse window reads low and the gain load lands high. Every sector starts at its
+zone's gain code, so this takes a gain error beyond the required range or a zone whose
+``acq_level`` puts the preamble well above 17 steps. At 8 lanes the gain load is taken from the
+coarse window alone.
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
 and the fit one clock later, and a preamble read 12 dB low is the most exposed.
 
-The reference zone's ``acq_level`` of 4214 is 25 units low for its factory taps, whose
-zero-forcing level is 183.3 against a ``gain_default`` of 177. The acquisition then lands 4.1
-codes (8 lanes) and 3.1 codes (4 lanes) below the zero-forcing level, and in track mode the gain
-loop closes that gap with a time constant of about 18,000 bits. ``lms_long_run`` sees the part
-that is left at bit 8,192, so its 3-code bound is met with no margin on seed 1 and missed on seed 2
-(``make gain_settle``). With ``acq_level`` 4239 both builds land within 1 code of the level. Why
-the taps leave that gap has not been traced.
