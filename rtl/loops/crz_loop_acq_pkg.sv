@@ -18,7 +18,7 @@ package crz_loop_acq_pkg;
   localparam int unsigned NU_W = 38;
   localparam logic signed [ADC_W-1:0] ADC_MAX = ADC_W'(2 ** (ADC_W - 1) - 1);
   localparam logic signed [ADC_W-1:0] ADC_MIN = ADC_W'(-(2 ** (ADC_W - 1)));
-  localparam int signed RAIL_EXTRA = 6;
+  localparam int signed RAIL_LEVEL = 33;
 
   typedef struct packed {
     logic signed [CORDIC_W-1:0] x;
@@ -38,11 +38,11 @@ package crz_loop_acq_pkg;
     return value[DIFF_W-1] ? CLOCK_W'(-value) : CLOCK_W'(value);
   endfunction
 
-  // Move a rail sample past the rail by the mean overshoot of a preamble read 12 dB high,
-  // because a window that clips would read its level low.
+  // Take a rail sample at the mean magnitude of the clipped samples of a preamble read 6 dB
+  // high, so that a clipped window reads close to its true level.
   function automatic logic signed [DIFF_W-1:0] extended(logic signed [ADC_W-1:0] sample);
-    if (sample == ADC_MAX) return DIFF_W'(ADC_MAX) + DIFF_W'(RAIL_EXTRA);
-    if (sample == ADC_MIN) return DIFF_W'(ADC_MIN) - DIFF_W'(RAIL_EXTRA);
+    if (sample == ADC_MAX) return DIFF_W'(RAIL_LEVEL);
+    if (sample == ADC_MIN) return DIFF_W'(-RAIL_LEVEL);
     return DIFF_W'(sample);
   endfunction
 

@@ -100,9 +100,9 @@ module tb_loops
     return clamp(value, -32, 31);
   endfunction
 
-  // Sample as the estimator takes it, 6 steps past the rail when clipped
+  // Sample as the estimator takes it, plus or minus 33 on a rail
   function automatic int tapped(int value);
-    return value == 31 ? 37 : value == -32 ? -38 : value;
+    return value == 31 ? 33 : value == -32 ? -33 : value;
   endfunction
 
   // Build a random zone
