@@ -172,7 +172,7 @@ means of the gain error crosses zero.
 Seeds 1 to 3 with 60 sectors, LMS on and off, in both builds, give 12 runs that pass. The worst
 drift is 3.00 codes, and none of the 720 sectors moves by more than 3 codes. The zone's gain
 default is now the zero-forcing level of its taps and its ``acq_level`` the preamble level at that
-code, which moves the reference zone from 177 and 4214 to 183 and 4241 (:doc:`units/loops`).
+code, which puts the reference zone at 183 and 4259 (:doc:`units/loops`).
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 codes and the phase within 5.05 and 3.93 codes. With ``+seed=2

@@ -78,7 +78,7 @@ channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
      - the zero-forcing level of the taps, 183 at 23 dB (see :doc:`loops` under "Zone gain
        values")
    * - ``gain.acq_level``
-     - the preamble level at ``gain_default``, 4241
+     - the mean preamble level at ``gain_default`` over the sampling phases, 4259
    * - ``eq.held_tap``
      - 4, the main cursor of ``eq.taps``
    * - ``eq.amp``

@@ -695,24 +695,34 @@ The starting code, the acquisition and the decision-directed loop agree only whe
   128 + 200 log10(16 ΣL² / Σ y L), where y is the equalizer output at code 128 on the
   noise-free channel, without rounding, and the sums run over the data field at the bit delay
   that gives the largest Σ y L.
-* ``acq_level`` is L(M) of a full preamble window read at ``gain_default`` at the bit centres.
+* ``acq_level`` is the mean level of a full preamble window read at ``gain_default`` over all
+  sampling phases. It is computed on the noise-free channel, with the samples quantized by the
+  ADC and taken through the acquisition tap. The windows hold eight groups of four samples and
+  start at preamble bits 32, 36, ..., 128 (25 windows). Each is read at the nine sampling
+  offsets k/9 T from the bit centres (k = -4 to 4), and ``acq_level`` is the mean of the 225
+  values of L(M), rounded to the nearest integer.
 
 The level of a window depends on its sampling phase, because the third harmonic of the 2T
 preamble folds onto the fundamental when it is sampled four times per period. On the loaded
 reference zone a window reads 22 units lower at the bit centres than its mean over all phases,
-and 38 units lower than half a bit away. The bit centres are taken because the timing loop
-leaves the sampling there, and a sector that follows another on the same track is read at that
-phase. A sector read at another phase loads a code up to 5 codes (0.5 dB) low.
+and 16 units higher half a bit away. The mean is taken because a sector is read at any sampling
+phase. Its sampling is not related to that of the sector before it, and the phase drifts over
+the gap between the gates. A reference at the bit centres, where the level is lowest, made every
+other phase load a low code, by up to 5 codes (0.5 dB). At 8 lanes the gain load is the value
+of the coarse window alone, whose scatter at the reference SNR is about 0.4 dB RMS, and the
+one-sided offset took a sector at -6 dB past the 1 dB lock limit. With the mean, a sector read at
+the bit centres loads about 2 codes high and one read half a bit away about 2 codes low.
 
 The least-squares taps of a zone are designed for the gain of its ADC loading, but at 23 dB
 their equalized response falls short of the target, because the design trades residual
 intersymbol interference against noise. The loaded reference zone is designed for code 177
 (28 codes per unit of readback, see :doc:`equalizer`), and its taps have their zero-forcing
 level at 183 (183.3 measured by ``make gain_settle``). The same design at 60 dB puts the level
-at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4241.
-With the earlier values of 177 and 4214 every sector was loaded about 4 codes below the level
-at which the decision-directed loop settles, and the loop took most of the sector to close the
-gap. The C model's zone design computes both values for every designed zone.
+at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4259.
+A zone designed for the code of its loading rather than for its zero-forcing level (177 here)
+would have every sector loaded about 4 codes below the level at which the decision-directed
+loop settles, and the loop would take most of the sector to close the gap. The C model's zone
+design computes both values for every designed zone.
 
 Without a coarse window
 -----------------------
