@@ -1252,10 +1252,3 @@ At 8 lanes each group of the first clock of the coarse window must hold 5/8 of t
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
 and the fit one clock later, and a preamble read 12 dB low is the most exposed.
 
-The reference zone's ``acq_level`` of 4214 is 25 units low for its factory taps, whose
-zero-forcing level is 183.3 against a ``gain_default`` of 177. The acquisition then lands 4.1
-codes (8 lanes) and 3.1 codes (4 lanes) below the zero-forcing level, and in track mode the gain
-loop closes that gap with a time constant of about 18,000 bits. ``lms_long_run`` sees the part
-that is left at bit 8,192, so its 3-code bound is met with no margin on seed 1 and missed on seed 2
-(``make gain_settle``). With ``acq_level`` 4239 both builds land within 1 code of the level. Why
-the taps leave that gap has not been traced.
