@@ -1245,8 +1245,11 @@ that besides the fold.
 A preamble read more than about 6 dB above its level clips further than the rail values
 assume, so its coarse window reads low and the gain load lands high. Every sector starts at its
 zone's gain code, so this takes a gain error beyond the required range or a zone whose
-``acq_level`` puts the preamble well above 17 steps. At 8 lanes the gain load is taken from the
-coarse window alone.
+``acq_level`` puts the preamble well above 17 steps.
+
+At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
+(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.35 to 0.37 dB
+RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (+1.1 dB).
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
