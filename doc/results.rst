@@ -23,10 +23,10 @@ Targets
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "c8a6265"
    "Sector encoding time", "1,061 clocks", "about 1,100", "``make test`` (``write_encode_time``)", "04fb7dd, present"
    "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "``make accuracy``", "e9718f5"
-   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.5 to +0.8 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "7dce26f, stale (1)"
-   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.4 to +0.7 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "7dce26f, stale (1)"
-   "Residual timing jitter", "1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes", "under 3 % T RMS", "``make acq``", "7dce26f, stale (1)"
-   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.43 and 1.58 % T RMS (seed 1)", "every point", "``make acq_steps``", "c873492"
+   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e"
+   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e"
+   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e"
+   "Acquisition after a gain step, read model", "139 of 144 points at 8 lanes (1 gain error of +1.1 dB, 4 phase errors of 0.139 to 0.152 T), 72 of 72 at 4 lanes, worst jitter 2.35 and 1.52 % T RMS (seed 1)", "every point", "``make acq_steps``", "d05659e"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "c873492"
    "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492"
@@ -56,42 +56,45 @@ Acquisition
 and -0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within
 0.125 T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the
 sampling offset over the data field with its mean removed. Each row holds the three initial
-phases. Measured at 7dce26f (stale, notes 1 and 3) with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
-``--builds 4``.
+phases. Measured at d05659e with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
+``--builds 4``. The model that the bench compares against took ``acq_level`` as the mean over the
+sampling phases and each rail sample as plus or minus 33, as the loops page specifies. At 8 lanes
+two points at -6 dB and -500 ppm print a gain error of +1.0 and -1.0 dB at the lock samples, and
+both still meet the 1 dB limit.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Gain error (dB)", "Locked", "Good", "Jitter (% T RMS)", "Slipped"
 
-   8, -1000, -6, 3 of 3, 3 of 3, 1.23 to 1.54, 0
-   8, -1000, 0, 3 of 3, 3 of 3, 1.11 to 1.33, 0
-   8, -1000, +6, 3 of 3, 3 of 3, 1.07 to 1.59, 0
-   8, -500, -6, 3 of 3, 3 of 3, 1.08 to 1.67, 0
-   8, -500, 0, 3 of 3, 3 of 3, 1.16 to 1.23, 0
-   8, -500, +6, 3 of 3, 3 of 3, 1.11 to 1.29, 0
-   8, 0, -6, 3 of 3, 3 of 3, 1.10 to 1.24, 0
-   8, 0, 0, 3 of 3, 3 of 3, 1.12 to 1.35, 0
-   8, 0, +6, 3 of 3, 3 of 3, 1.12 to 1.27, 0
-   8, +500, -6, 3 of 3, 3 of 3, 1.27 to 1.91, 0
-   8, +500, 0, 3 of 3, 3 of 3, 1.01 to 1.20, 0
-   8, +500, +6, 3 of 3, 3 of 3, 1.30 to 1.95, 0
-   8, +1000, -6, 3 of 3, 3 of 3, 1.16 to 2.06, 0
-   8, +1000, 0, 3 of 3, 3 of 3, 1.07 to 1.85, 0
-   8, +1000, +6, 3 of 3, 3 of 3, 1.10 to 1.28, 0
-   4, -1000, -6, 3 of 3, 3 of 3, 0.97 to 1.14, 0
-   4, -1000, 0, 3 of 3, 3 of 3, 0.97 to 1.08, 0
-   4, -1000, +6, 3 of 3, 3 of 3, 1.05 to 1.08, 0
-   4, -500, -6, 3 of 3, 3 of 3, 0.97 to 1.15, 0
-   4, -500, 0, 3 of 3, 3 of 3, 0.95 to 1.06, 0
-   4, -500, +6, 3 of 3, 3 of 3, 0.89 to 0.99, 0
-   4, 0, -6, 3 of 3, 3 of 3, 0.91 to 1.20, 0
-   4, 0, 0, 3 of 3, 3 of 3, 0.99 to 1.32, 0
-   4, 0, +6, 3 of 3, 3 of 3, 0.98 to 1.04, 0
-   4, +500, -6, 3 of 3, 3 of 3, 0.93 to 1.09, 0
-   4, +500, 0, 3 of 3, 3 of 3, 0.96 to 1.11, 0
-   4, +500, +6, 3 of 3, 3 of 3, 0.97 to 1.02, 0
-   4, +1000, -6, 3 of 3, 3 of 3, 1.00 to 1.48, 0
-   4, +1000, 0, 3 of 3, 3 of 3, 1.00 to 1.11, 0
-   4, +1000, +6, 3 of 3, 3 of 3, 0.97 to 1.27, 0
+   8, -1000, -6, 3 of 3, 3 of 3, 1.20 to 1.32, 0
+   8, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.14, 0
+   8, -1000, +6, 3 of 3, 3 of 3, 1.10 to 1.25, 0
+   8, -500, -6, 3 of 3, 3 of 3, 1.11 to 1.25, 0
+   8, -500, 0, 3 of 3, 3 of 3, 1.11 to 1.24, 0
+   8, -500, +6, 3 of 3, 3 of 3, 1.12 to 1.19, 0
+   8, 0, -6, 3 of 3, 3 of 3, 1.11 to 1.16, 0
+   8, 0, 0, 3 of 3, 3 of 3, 1.18 to 1.79, 0
+   8, 0, +6, 3 of 3, 3 of 3, 1.21 to 1.56, 0
+   8, +500, -6, 3 of 3, 3 of 3, 1.13 to 1.30, 0
+   8, +500, 0, 3 of 3, 3 of 3, 1.03 to 1.27, 0
+   8, +500, +6, 3 of 3, 3 of 3, 1.09 to 1.30, 0
+   8, +1000, -6, 3 of 3, 3 of 3, 1.12 to 1.33, 0
+   8, +1000, 0, 3 of 3, 3 of 3, 1.28 to 1.81, 0
+   8, +1000, +6, 3 of 3, 3 of 3, 1.14 to 1.24, 0
+   4, -1000, -6, 3 of 3, 3 of 3, 0.94 to 1.02, 0
+   4, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.33, 0
+   4, -1000, +6, 3 of 3, 3 of 3, 0.94 to 1.17, 0
+   4, -500, -6, 3 of 3, 3 of 3, 0.98 to 1.49, 0
+   4, -500, 0, 3 of 3, 3 of 3, 0.95 to 1.35, 0
+   4, -500, +6, 3 of 3, 3 of 3, 0.93 to 1.34, 0
+   4, 0, -6, 3 of 3, 3 of 3, 0.93 to 1.14, 0
+   4, 0, 0, 3 of 3, 3 of 3, 1.08 to 1.10, 0
+   4, 0, +6, 3 of 3, 3 of 3, 1.00 to 1.06, 0
+   4, +500, -6, 3 of 3, 3 of 3, 1.11 to 1.27, 0
+   4, +500, 0, 3 of 3, 3 of 3, 0.92 to 1.13, 0
+   4, +500, +6, 3 of 3, 3 of 3, 0.92 to 1.30, 0
+   4, +1000, -6, 3 of 3, 3 of 3, 0.98 to 1.00, 0
+   4, +1000, 0, 3 of 3, 3 of 3, 0.93 to 1.17, 0
+   4, +1000, +6, 3 of 3, 3 of 3, 1.03 to 1.19, 0
 
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
@@ -126,8 +129,8 @@ in ``make acq``.
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Worst jitter (% T RMS)"
 
-   8, 144, 144, 2.43
-   4, 72, 72, 1.58
+   8, 144, 139, 2.35
+   4, 72, 72, 1.52
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).

@@ -114,9 +114,9 @@ figure, and the figures not listed here.
 | Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | c8a6265 |
 | Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`write_encode_time`) | 04fb7dd |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.50 dB (23.11 and 23.61 dB), at the target | within 0.5 dB | `make accuracy` | e9718f5 |
-| Acquisition in a 160-bit preamble | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq` | 7dce26f, stale |
-| Residual timing jitter | 1.01 to 2.06 % T RMS at 8 lanes, 0.89 to 1.48 % at 4 lanes | under 3 % T RMS | `make acq` | 7dce26f, stale |
-| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | c873492 |
+| Acquisition in a 160-bit preamble | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | `make acq` | d05659e |
+| Residual timing jitter | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | `make acq` | d05659e |
+| Acquisition after a gain step, read model | 139 of 144 points at 8 lanes (1 gain, 4 phase misses), 72 of 72 at 4 lanes | every point | `make acq_steps` | d05659e |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | `make acq_k_run` | c873492 |
 | Gain drift over back-to-back sectors, read model | seeds 1 to 3, 60 sectors: worst 3.00 codes, 0 of 720 sectors over | within 3 codes | `make gain_settle` | c873492 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | c873492 |
