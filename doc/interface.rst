@@ -97,7 +97,8 @@ Clock and reset
 
 The block has one clock domain. Because ``clk`` is derived from the interpolated sampling clock,
 its period moves with the phase code. The timing loop limits a phase-code change to
-PHASE_STEP_MAX = 2 x LANES codes per clock (16 at 8 lanes, 8 at 4 lanes), so the shortest clock
+PHASE_STEP_MAX = 2 x LANES codes per clock (16 at 8 lanes, 8 at 4 lanes) in every clock, a soft
+channel reset included, so the shortest clock
 period is 63/64 of the nominal period in both builds, further shortened by the largest frequency
 offset of 1000 ppm. That is 2.315 ns against 2.353 ns. The constraints in ``syn/`` carry
 this difference as clock uncertainty.
@@ -458,7 +459,18 @@ gain code is dB-linear with 0.1 dB per step around code 128. The phase code has 
 period and wraps. The phase code never changes by more than 2 x LANES steps in one clock (16 at 8
 lanes, 8 at 4 lanes), so a zero-phase start of 64 steps is spread over 4 or 8 clocks.
 
-After a hard or soft reset the gain code is 128 and the phase code is 0. At the start of a read
+A hard reset sets the gain code to 128 and the phase code to 0 at once, in the clock after
+``rst_n`` is sampled low. A soft reset walks the phase code to 0 instead, so that the step limit
+holds. Here reset clock 1 is the clock after the access clock of the ``CONTROL`` write, the first
+of the 16 clocks. From reset clock 2 on, the gain code is 128, and the phase code moves by the
+shorter way: codes 1 to 63 move down and codes 64 to 127 move up by PHASE_STEP_MAX codes per
+clock, and a code within PHASE_STEP_MAX codes of 0 (the wrap counted) moves to 0 in one clock. The
+phase code is therefore 0 from reset clock 5 (8 lanes) or 9 (4 lanes) at the latest and at the
+end of the 16 reset clocks. ``TIMING_FREEZE`` does not hold the walk, and ``rst_n`` low still
+clears the code at once. The rule on the phase accumulator is given in :doc:`units/loops`
+(Reset).
+
+At the start of a read
 sector the frequency register takes the zone's default frequency and the gain code is kept,
 unless the sector's retry mode freezes the loops. The acquisition then moves both codes during
 the preamble and the gap field, and the loops close on the decisions after it

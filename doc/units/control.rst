@@ -322,9 +322,12 @@ The counters themselves are not readable. A write of ``STATS_CTRL`` with
 ``SNAPSHOT`` set copies every counter to its ``STAT`` register and restarts
 it in one step. The copy holds every transfer and event up to the clock
 before the write's access clock. A transfer or event in the access clock, or
-later, counts in the new period, so nothing is lost or counted twice. The
-``STAT`` registers keep their values until the next snapshot and read 0 after
-reset.
+later, counts in the new period, so nothing is lost or counted twice.
+
+As for any register write, the snapshot takes effect at the end of the access
+clock. A ``STAT`` read whose setup clock is the clock after the write's access
+clock, or any later clock, returns the new copy. The ``STAT`` registers keep
+their values until the next snapshot and read 0 after reset.
 
 Assertions
 ----------

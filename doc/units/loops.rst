@@ -1050,12 +1050,24 @@ registered in t+2 and the tests of W(t) in t+3, so the factor is applied with th
 Reset
 -----
 
-``rst_n`` low or ``cfg.chan_rst`` high sets P, FI, R and U to 0, GA to 128 x 4,096, H to 128,
+``rst_n`` low or ``cfg.chan_rst`` high sets FI, R and U to 0, GA to 128 x 4,096, H to 128,
 the mode to acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
 history of the previous ``dec`` clock, the lane counts of W and every pipeline valid bit are
 cleared. The two registers that delay ``next_bank`` and ``next_retry`` in ``crz_core`` are
 set to bank 0 and RETRY_NORMAL by ``rst_n`` alone, which is what the zone state holds after a
 reset, because a channel reset does not change the zone state.
+
+``rst_n`` low sets P to 0. In a clock in which ``cfg.chan_rst`` is high and ``rst_n`` is high, P
+instead moves toward 0 by the shorter way, whatever the freezes:
+
+.. math::
+
+   P \leftarrow (P - \mathrm{clamp}(\mathrm{wrap20}(P), -\mathrm{STEP}, \mathrm{STEP})) \bmod 2^{20}
+
+P = 2^19 (half a bit period) therefore moves up. A phase code of 1 to 63 steps down and one of 64
+to 127 steps up by PHASE_STEP_MAX codes per clock, and a code within PHASE_STEP_MAX codes of 0
+goes to 0. P is 0 after at most 4 such clocks at 8 lanes and 8 at 4 lanes, well inside the 16
+clocks of a soft reset, and it stays 0 to the end of the reset.
 
 Lock criterion
 --------------
@@ -1219,7 +1231,9 @@ Checks
 ------
 
 The bound checker ``crz_loops_checker`` asserts that the phase code never moves by more than
-PHASE_STEP_MAX codes in one clock (the wrap from 127 to 0 counts as one code), that F stays in
+PHASE_STEP_MAX codes in one clock (the wrap from 127 to 0 counts as one code), in a soft reset
+as in any other clock. Only ``rst_n`` low excuses a step, in its clocks and the clock after them.
+It also asserts that F stays in
 -2^15..2^15-1, and that FI and GA keep their values through the update clock of a hold or an
 invalid ``dec`` clock, unless a start or an acquisition load falls in that clock.
 
