@@ -1205,7 +1205,7 @@ Tests
        tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
        before the start, flag bursts, a decision stream that overlaps the next sector's start,
        erasure bursts, sync pulses, timing and gain freezes, RETRY_FROZEN sectors and channel
-       resets. ``gain_code``, ``phase_code`` and ``freq`` are
+       resets with the phase walked home (at least one full step per seed). ``gain_code``, ``phase_code`` and ``freq`` are
        compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has

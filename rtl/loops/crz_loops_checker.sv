@@ -33,14 +33,14 @@ module crz_loops_checker
 
   always_ff @(posedge clk) begin
     previous_phase <= phase_code;
-    settled <= rst_n && !chan_rst;
+    settled <= rst_n;
   end
 
   assign phase_step = phase_code - previous_phase;
   assign phase_back = previous_phase - phase_code;
 
   // The gain loop binds constant phase and frequency, so these two hold trivially there
-  assert property (@(posedge clk) !settled || !rst_n || chan_rst
+  assert property (@(posedge clk) !settled || !rst_n
                    || phase_step <= PHASE_CODE_W'(STEP_MAX)
                    || phase_back <= PHASE_CODE_W'(STEP_MAX));
 

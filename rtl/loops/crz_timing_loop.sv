@@ -53,6 +53,8 @@ module crz_timing_loop
   logic signed [19:0] fit_step;
   logic signed [INC_W-1:0] fit_increment;
 
+  logic signed [PHASE_ACC_W-1:0] home_step;
+
   assign flush = !rst_n || cfg.chan_rst;
   assign frozen = cfg.glb.timing_freeze || (est.start ? est.start_frozen : est.sector_frozen);
   assign frequency = F_W'(integrator >>> 8);
@@ -89,10 +91,15 @@ module crz_timing_loop
   assign fit_increment = INC_W'(fit_step) > INC_W'(STEP) ? INC_W'(STEP)
       : INC_W'(fit_step) < -INC_W'(STEP) ? -INC_W'(STEP) : INC_W'(fit_step);
 
+  // Walk the phase home by the shorter way in a soft reset
+  assign home_step = $signed(phase) > PHASE_ACC_W'(STEP) ? PHASE_ACC_W'(STEP)
+      : $signed(phase) < -PHASE_ACC_W'(STEP) ? -PHASE_ACC_W'(STEP) : $signed(phase);
+
   // Update the loop state
   always_ff @(posedge clk) begin
     if (flush) begin
-      phase <= '0;
+      // Only rst_n may clear the phase at once, because clk follows the phase code
+      phase <= rst_n ? phase - home_step : '0;
       integrator <= '0;
       remaining <= '0;
       applied <= '0;

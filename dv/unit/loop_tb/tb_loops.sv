@@ -77,6 +77,7 @@ module tb_loops
   int zone_returns;
   int held_returns;
   int resets;
+  int home_steps;
   int large_steps;
   int sectors;
   int bare_sectors;
@@ -931,9 +932,14 @@ module tb_loops
         sectors++;
       end
 
-      // Commit the clock
+      // Commit the clock, walking the phase home in a channel reset
       if (flush) begin
+        longint home_step, home;
+        home_step = clamp(wrap(phase_acc, 20), -STEP, STEP);
+        home = (phase_acc - home_step) & 20'hFFFFF;
+        if (in_rst_n[c] && (home_step == STEP || home_step == -STEP)) home_steps++;
         reset_reference();
+        if (in_rst_n[c]) phase_acc = home;
         for (int k = c + 1; k <= c + 5; k++) dd[k].valid = 0;
         forget_acquisition(c);
         if (in_rst_n[c]) resets++;
@@ -1039,6 +1045,7 @@ module tb_loops
     zone_returns = 0;
     held_returns = 0;
     resets = 0;
+    home_steps = 0;
     large_steps = 0;
     sectors = 0;
     bare_sectors = 0;
@@ -1055,6 +1062,7 @@ module tb_loops
     $display(
         "tb_loops: %0d full-size phase steps, %0d channel reset clocks, %0d sectors without preamble",
         large_steps, resets, bare_sectors);
+    $display("tb_loops: %0d full-size phase steps toward 0 in a channel reset", home_steps);
     $display("tb_loops: %0d fit clocks rejected, %0d flagged clocks cancelled", rejected_clocks,
              cancels);
     $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled, %0d tripled",
@@ -1098,7 +1106,7 @@ module tb_loops
         && doubled_updates >= 20 && tripled_updates >= 20
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
-        && large_steps >= 5 && clipped_windows >= 1
+        && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
     else $display("TEST FAILED");
