@@ -381,7 +381,8 @@ reference models written from this page. They run with
    * - ``control_stats``
      - Every counter and the histogram across random snapshots under random
        traffic and backpressure, snapshots with traffic in the same clock,
-       saturation of ``STAT_CORRECTED_BITS``, interrupt causes, clear against
+       a read set up in the clock after each snapshot write (each ``STAT``
+       register in turn), saturation of ``STAT_CORRECTED_BITS``, interrupt causes, clear against
        set in one clock, ``irq``
      - 1 to 3
 

@@ -45,6 +45,7 @@ module crz_control_stats
   logic [COUNTERS-1:0][15:0] increment;
   logic [COUNTERS-1:0][COUNT_W-1:0] count;
   logic [COUNTERS-1:0][COUNT_W-1:0] shadow;
+  logic [COUNTERS-1:0][COUNT_W-1:0] visible;
   logic read_sector;
   logic decoded;
   logic [3:0] bin;
@@ -94,12 +95,17 @@ module crz_control_stats
     end
   end
 
-  // Select a shadow for the APB read
+  // Show the counters while a snapshot is pending
+  // The copy lands one clock after the write's access clock, but a read set up in that clock
+  // must already return it. Selecting before the index keeps the paddr path as it was.
+  assign visible = snapshot ? count : shadow;
+
+  // Select a STAT register for the APB read
   always_comb begin
     read_data = '0;
-    if (read_index < 6'(SCALARS)) read_data = shadow[read_index];
+    if (read_index < 6'(SCALARS)) read_data = visible[read_index];
     else if (read_index >= 6'(HIST_BASE) && read_index < 6'(HIST_BASE + BINS))
-      read_data = shadow[5'(SCALARS)+5'(read_index-6'(HIST_BASE))];
+      read_data = visible[5'(SCALARS)+5'(read_index-6'(HIST_BASE))];
   end
 
 endmodule

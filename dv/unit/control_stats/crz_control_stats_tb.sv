@@ -55,6 +55,7 @@ module crz_control_stats_tb;
   logic [13:0] irq_pending;
   logic [13:0] irq_enable_model;
   int snapshots_with_traffic = 0;
+  int snapshots = 0;
   int transfers = 0;
   int clear_collisions = 0;
   int rd_lost_pulses = 0;
@@ -239,19 +240,29 @@ module crz_control_stats_tb;
   end
 
   // Take a snapshot and compare every counter
+  // The first read is set up in the clock after the write's access clock, and the counter read
+  // first moves on with every snapshot so that each STAT register is read there.
   task automatic snapshot_and_check(string phase);
     bit error;
-    logic [31:0] data;
-    longint unsigned expected[COUNTERS];
-    bus.write(STATS_CTRL, 1, error);
+    bit read_error[COUNTERS];
+    logic [31:0] data[COUNTERS];
+    int first;
+    first = snapshots % int'(COUNTERS);
+    snapshots++;
+    bus.write(STATS_CTRL, 1, error, 1);
     if (error) fail("STATS_CTRL write gave PSLVERR");
-    expected = shadow;
-    for (int i = 0; i < COUNTERS; i++) begin
-      bus.read(stat_offset(i), data, error, 1'(draws.range(1)));
-      if (error || data !== 32'(expected[i]))
-        fail($sformatf("%s: counter %0d reads %h, expected %h", phase, i, data, expected[i]));
+    for (int n = 0; n < COUNTERS; n++) begin
+      int i;
+      i = (first + n) % int'(COUNTERS);
+      bus.read(stat_offset(i), data[i], read_error[i], 1'(draws.range(1)));
     end
     bus.idle();
+
+    // Compare once the model holds the new snapshot
+    for (int i = 0; i < COUNTERS; i++)
+      if (read_error[i] || data[i] !== 32'(shadow[i]))
+        fail($sformatf("%s: counter %0d reads %h, expected %h%s", phase, i, data[i], shadow[i],
+                       i == first ? " (read right after the snapshot)" : ""));
   endtask
 
   initial begin
