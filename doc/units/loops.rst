@@ -1229,7 +1229,9 @@ Tests
        clock (4 or 5). Every seed has 220 to 492 doubled and 55 to 238 tripled timing updates
        (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
        and 2 to 6 to the held code (at least 5 and 1), and 29 to 41 coarse gain values read
-       without the first group (at least 5).
+       without the first group (at least 5). The sign test keeps out 43 to 140 windows and the
+       direction test 49 to 204 fit clocks per seed (at least 10 of each), and every 4-lane seed
+       keeps 2 to 5 windows out of the coarse search by the sign test alone (at least 1).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

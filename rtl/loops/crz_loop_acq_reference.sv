@@ -47,6 +47,7 @@ module crz_loop_acq_reference
   logic signed [CLOCK_W-1:0] next_q;
   logic [CLOCK_W-1:0] next_e;
   logic [CLOCK_W-1:0] next_r;
+  logic signed [CLOCK_W+1:0] next_toward;
 
   logic coarse_pipe[5];
   logic signed [SUM_W-1:0] first_i;
@@ -208,10 +209,15 @@ module crz_loop_acq_reference
     stage_c_guess <= stage_b_guess;
   end
 
+  // Project the next clock's sums on the quadrant of the reference
+  assign next_toward = (stage_c_cos[REF_W-1] ? -(CLOCK_W + 2)'(next_i) : (CLOCK_W + 2)'(next_i))
+      + (stage_c_sin[REF_W-1] ? -(CLOCK_W + 2)'(next_q) : (CLOCK_W + 2)'(next_q));
+
   // Stage D: offset of the next clock's samples from the reference
   always_ff @(posedge clk) begin
     stage_d_nu <= NU_W'(next_q) * NU_W'(stage_c_cos) - NU_W'(next_i) * NU_W'(stage_c_sin);
-    stage_d_like <= (next_e >= next_r + (next_r << 1)) && (next_e >= CLOCK_W'(CLOCK_ENERGY_MIN));
+    stage_d_like <= (next_e >= next_r + (next_r << 1)) && (next_e >= CLOCK_W'(CLOCK_ENERGY_MIN))
+        && next_toward > 0;
     stage_d_base <= stage_c_base;
     stage_d_guess <= stage_c_guess;
   end

@@ -88,6 +88,11 @@ module crz_loop_acq_window
   logic signed [SUM_W-1:0] trim_q;
   logic signed [SUM_W-1:0] trim_ni;
   logic signed [SUM_W-1:0] trim_nq;
+  logic signed [SUM_W-1:0] next_window_i;
+  logic signed [SUM_W-1:0] next_window_q;
+  logic signed [SUM_W-1:0] next_window_ni;
+  logic signed [SUM_W-1:0] next_window_nq;
+  logic [SUM_W+2:0] window_spread;
 
   cordic_t cordic[4];
   cordic_t trim_cordic[4];
@@ -142,6 +147,11 @@ module crz_loop_acq_window
     clock_lead_q <= now_lead_q;
   end
 
+  assign next_window_i  = window_i + SUM_W'(clock_i) - SUM_W'(hist_i[WINDOW-1]);
+  assign next_window_q  = window_q + SUM_W'(clock_q) - SUM_W'(hist_q[WINDOW-1]);
+  assign next_window_ni = window_ni - SUM_W'(clock_i) + SUM_W'(hist_i[WINDOW-1]);
+  assign next_window_nq = window_nq - SUM_W'(clock_q) + SUM_W'(hist_q[WINDOW-1]);
+
   // Slide the window sums over the last WINDOW clocks
   always_ff @(posedge clk) begin
     if (flush) begin
@@ -164,6 +174,7 @@ module crz_loop_acq_window
       trim_q    <= '0;
       trim_ni   <= '0;
       trim_nq   <= '0;
+      window_spread <= '0;
     end else begin
       hist_i[0] <= clock_i;
       hist_q[0] <= clock_q;
@@ -181,10 +192,13 @@ module crz_loop_acq_window
         hist_lead_i[n] <= hist_lead_i[n-1];
         hist_lead_q[n] <= hist_lead_q[n-1];
       end
-      window_i  <= window_i + SUM_W'(clock_i) - SUM_W'(hist_i[WINDOW-1]);
-      window_q  <= window_q + SUM_W'(clock_q) - SUM_W'(hist_q[WINDOW-1]);
-      window_ni <= window_ni - SUM_W'(clock_i) + SUM_W'(hist_i[WINDOW-1]);
-      window_nq <= window_nq - SUM_W'(clock_q) + SUM_W'(hist_q[WINDOW-1]);
+      window_i  <= next_window_i;
+      window_q  <= next_window_q;
+      window_ni <= next_window_ni;
+      window_nq <= next_window_nq;
+      // Add the magnitudes of the new sums, taken from the sums or their negations
+      window_spread <= (SUM_W + 3)'(next_window_i[SUM_W-1] ? next_window_ni : next_window_i)
+          + (SUM_W + 3)'(next_window_q[SUM_W-1] ? next_window_nq : next_window_q);
       window_e  <= window_e + SUM_W'(clock_e) - SUM_W'(hist_e[WINDOW-1]);
       window_r  <= window_r + SUM_W'(clock_r) - SUM_W'(hist_r[WINDOW-1]);
 
@@ -200,7 +214,9 @@ module crz_loop_acq_window
     end
   end
 
-  assign window_like = (window_e >= window_r + (window_r << 1)) && (window_e >= SUM_W'(ENERGY_MIN));
+  // Test the pattern, and the signs of the groups against seven eighths of the energy
+  assign window_like = (window_e >= window_r + (window_r << 1)) && (window_e >= SUM_W'(ENERGY_MIN))
+      && (window_spread << 3) >= ((SUM_W + 3)'(window_e) << 3) - (SUM_W + 3)'(window_e);
 
   // Rotate into the right half plane, then run two CORDIC iterations per stage
   function automatic cordic_t rotate(cordic_t value, int unsigned i);

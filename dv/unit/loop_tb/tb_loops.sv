@@ -61,6 +61,9 @@ module tb_loops
   int first_loads;
   int clipped_windows;
   int group_rejects;
+  int sign_rejects;
+  int sign_coarse_rejects;
+  int direction_rejects;
   int late_weak_groups;
   int frequency_loads;
   int cancels;
@@ -356,12 +359,16 @@ module tb_loops
     return 0;
   endfunction
 
-  function automatic bit window_accepted(int last, int start);
+  function automatic bit signs_agree(window_t sums);
+    return 8 * ((sums.si < 0 ? -sums.si : sums.si) + (sums.sq < 0 ? -sums.sq : sums.sq)) >= 7 * sums.se;
+  endfunction
+
+  function automatic bit window_accepted(int last, int start, bit sign_test = 1);
     window_t sums;
     if (last - WINDOW + 1 < start) return 0;
     for (int k = last - WINDOW + 1; k <= last; k++) if (clock_flagged(k)) return 0;
     sums = window_sums(last);
-    return sums.se >= 3 * sums.sr && sums.se >= 24;
+    return sums.se >= 3 * sums.sr && sums.se >= 24 && (!sign_test || signs_agree(sums));
   endfunction
 
   // Sums of one clock
@@ -720,6 +727,11 @@ module tb_loops
             end
         end
         if (state == 1 && accept && steady && clock_balanced && !balanced) group_rejects++;
+        if (!accept && window_accepted(last, start_clock, 0)) begin
+          sign_rejects++;
+          if (state == 1 && steady && clock_balanced && balanced && index <= LAST_INDEX)
+            sign_coarse_rejects++;
+        end
         coarse = state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX;
         if (coarse && weak_later) late_weak_groups++;
         if (coarse) begin
@@ -780,7 +792,7 @@ module tb_loops
         int k, n, psi, step;
         longint prior, guess, rho, low, ratio, sine, cosine, cr, sr, ref_c, ref_s, nu, q;
         longint phase_sum, frequency_sum, ta, tb, tcf, tdf;
-        bit like, rejected;
+        bit like, toward, rejected;
         window_t one;
         k = c - start_clock - first_index;
         n = k - 6;
@@ -800,7 +812,9 @@ module tb_loops
         one = one_clock(c);
         nu = longint'(one.sq) * ref_c - longint'(one.si) * ref_s;
         like = one.se >= 3 * one.sr && one.se >= 3 * GROUPS;
-        rejected = !like || nu >= (1 << 18) || nu <= -(1 << 18);
+        toward = (ref_c < 0 ? -one.si : one.si) + (ref_s < 0 ? -one.sq : one.sq) > 0;
+        rejected = !like || !toward || nu >= (1 << 18) || nu <= -(1 << 18);
+        if (like && !toward && nu < (1 << 18) && nu > -(1 << 18)) direction_rejects++;
         q = rejected ? (guess >>> 6) : ((nu + guess - low) >>> 6);
         if (rejected) rejected_clocks++;
         q_at[c] = q;
@@ -1023,6 +1037,9 @@ module tb_loops
     first_loads = 0;
     clipped_windows = 0;
     group_rejects = 0;
+    sign_rejects = 0;
+    sign_coarse_rejects = 0;
+    direction_rejects = 0;
     late_weak_groups = 0;
     frequency_loads = 0;
     cancels = 0;
@@ -1066,6 +1083,9 @@ module tb_loops
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
              late_weak_groups);
+    $display("tb_loops: %0d windows kept out by the sign test, %0d of them coarse candidates",
+             sign_rejects, sign_coarse_rejects);
+    $display("tb_loops: %0d fit clocks kept out by the direction test", direction_rejects);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -1099,6 +1119,8 @@ module tb_loops
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && clipped_windows >= 1
+        && sign_rejects >= 10 && direction_rejects >= 10
+        && (LANES == 8 || sign_coarse_rejects >= 1)
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
     else $display("TEST FAILED");
