@@ -129,8 +129,11 @@ Second review
        (one eighth of T in either build), so the shortest period with a 1000 ppm offset is
        2.315 ns, carried as 40 ps of setup uncertainty in ``syn/constraint.sdc``.
      - The SDC uncertainty is in every layout run. The step limit is asserted in
-       ``crz_loops_checker`` and exercised by a moving code in ``loop_random_8``,
-       ``loop_random_4`` and every top-level read test with closed loops.
+       ``crz_loops_checker`` in every clock but those of ``rst_n``, soft channel resets included,
+       and exercised by a moving code in ``loop_random_8``, ``loop_random_4`` and every
+       top-level read test with closed loops. The top-level bench checks it on
+       ``afe_phase_code`` in every clock, and ``rd_soft_reset_phase_8`` and ``_4`` issue a soft
+       reset with the code between 32 and 96.
    * - The pending zone bank is refilled while the previous sector's tag is still in the live
        units, or a gate takes a half-loaded bank.
      - Major

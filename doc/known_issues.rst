@@ -23,6 +23,14 @@ Failing tests
      - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, ends its
        preamble with the gain 1.1 dB off against 1.0 dB (seed 1), although it starts from the zone
        default. The back-to-back steps and the 4-lane twin pass.
+   * - ``rd_preamble_defect_8`` and ``_4`` (``make test``)
+     - A 128-bit dropout or asperity that starts in the first 30 preamble bits is still lost at
+       some points. With the preamble covered, the coarse window now falls on the gap field, but
+       the fit then has about 10 clocks before ``FIT_LATEST``, and the frequency it hands over
+       leaves the decision-directed loop to slip (8 lanes: dropout over bits 13 to 140, gate 7
+       bits early, +1000 ppm, ``UNCORRECTABLE`` at 12.2 % T RMS; 4 lanes: asperity from bit 15,
+       gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 250 of
+       585 points at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1).
    * - ``acc_closed`` (``make test``)
      - The fixed chain at 20 dB reads a BER of 4.368e-3 against 4.367e-3 for floating point at
        19.5 dB (4 sectors, seed 1), so the 0.5 dB check fails by one part in 4,000. It passed
@@ -42,7 +50,22 @@ Missed targets
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
-       targets 14.9), with the tests added in this tree.
+       targets 14.9). The control benches now share one binary and the builds that planted faults
+       run against are split into eight objects, which saves an estimated 3 to 4 CPU-minutes, and
+       eight top-level tests were added. Most of the time is in the two chip builds, where each
+       of the 12 soft-detector engines is compiled on its own.
+   * - A 128-bit defect over the start of the preamble decodes (``make acq_defect``,
+       ``make acq_defect_model``)
+     - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
+       design (about 2.3 hours a seed and build) has not been run.
+   * - Acquisition after a gain step at 8 lanes, read model (``make acq_steps``)
+     - 141 of 144 points (seed 1). At 8 lanes the gain load comes from the coarse window alone,
+       32 samples, so the +-6 dB corners land within 1 dB by about 2.5 standard deviations, and
+       the phase misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
+   * - A clean sector at every acquisition point
+     - The read model loses one clean 8-lane sector of 68 in the defect sweep's clean check: gate
+       3 bits early, -1000 ppm, initial phase 0.39 T. The zero-phase start moves the sampling to
+       -0.33 T, the fit holds it there, and the sector is ``SYNC_MISSED`` at 30 % T RMS.
    * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
      - 6.11 codes. The CI setting (20 sectors, seed 1) passes with 5.05 codes at 8 lanes and 3.93
        at 4 lanes.
@@ -107,6 +130,27 @@ Checks not run or limited
    * - LDPC decoder below ``Z`` 256 (``ldpc_decoder_z8``)
      - A job that decodes to another codeword is reported and not counted as an error (seen once
        at ``Z`` 32, 2 bits away). At full size it is still an error.
+   * - STAT read right after a snapshot (``ctl_stats_snapshot_*``)
+     - Six STAT registers are read in the clock after the ``STATS_CTRL`` access. GOOD,
+       UNCORRECTABLE, OVERRUNS, ERASED_BITS, LOCAL_ITERS, SECOND_GLOBAL, CORRECTED_BITS and the
+       iteration histogram are not read there with a count other than 0, and STAT_DEFECTS is not
+       checked.
+   * - Pause of a read packet cut by a soft reset
+     - The interface gives up to 3 clocks, the largest pause seen. No test sweeps the reset
+       against the drain of the decoders to bound it.
+   * - Known bits in stimulus
+     - ``syn/gls/acs_vectors.c`` and the ``sd_short`` bench build their input frames from the NRZ
+       of the mark B tail in one polarity. Only the inputs use it, so their checks are not wrong,
+       but they read the other polarity nowhere.
+   * - Preamble detection of a negated read
+     - The format unit takes x(-1) = 0 for the first code bit of the window, so when the
+       preamble starts at bit 0 of the window a negated read can start its run one bit later and
+       move detection point P by one bit. Sync framing compares transition bits and is not
+       affected.
+   * - Windows at the edge of a sync mark
+     - The sign test rejects a window that holds 16 or more mark bits. A window with 12 or fewer
+       mark bits at one end can still pass and reads up to 3 dB low (4 dB with the preamble 6 dB
+       low), checked outside the repository on an ideal PR4 channel only.
    * - Gate qualification netlist (``gate_qual``)
      - ``overlap_event`` is not checked, so a stuck overlap flop passes.
    * - Detector BER of ``rd_lms_accuracy_8``
@@ -158,14 +202,12 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized since the projection was added.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - Six pieces pass with the reference pins (modulation encoder and decoder, timing and gain
-       loops, soft-detector dispatch and reorder), and the estimator's gain piece passes under the
-       first form of the port rule only (:doc:`layout`, Layout results). ``crz_sd_acs_syn`` fails
-       output hold at the fast corner by 42.8 ps under the first form, which applied the slow
-       corner's insertion delay at the fast corner, and has not been run with the reference pins.
-       ``crz_fdts_syn``, ``crz_control_syn`` and ``crz_ldpc_decoder_syn`` were stopped by the
-       out-of-memory killer in detailed routing while other runs shared the machine, and every
-       other piece of ``PNR_PIECES`` has not been laid out under these constraints.
+     - The modulation encoder and decoder pass (:doc:`layout`, Layout results). Every other piece
+       of ``PNR_PIECES`` has not been laid out under these constraints, and no piece whose RTL
+       changed with the soft-reset phase walk, the estimator's window and rail rules, the soft
+       detector's known bits or the STAT read (timing loop, estimator pieces, BMU, register block)
+       has been synthesized or laid out since. The earlier runs are in :doc:`layout`
+       under the earlier port constraints.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is still laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the

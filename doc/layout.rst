@@ -432,7 +432,47 @@ merge on dies of 30 um.
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells are the placed instances without filler cells, tap cells included.
+Cells are the placed instances without filler cells, tap cells included. The pieces below were
+laid out under the present constraints (one reference pin with the tree's skews, input drive and
+output load) with ``make pnr-<piece>``, on the tree named, with four cores each beside other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC (ps)
+     - Hold WNS, WC and BC (ps)
+     - DRC, unrouted nets
+     - Measured at
+   * - ``crz_mod_encoder``
+     - 2,624
+     - 395.2
+     - +1,037.9, +1,334.5
+     - +45.8, +22.0
+     - 0, 0
+     - 880b0af
+   * - ``crz_mod_decoder``
+     - 2,534
+     - 397.7
+     - +1,204.4, +1,421.5
+     - +54.3, +21.9
+     - 0, 0
+     - 880b0af
+
+Every other piece of ``PNR_PIECES`` has no result under the present constraints
+(:doc:`known_issues`, Layout). The layout netlists of these runs have not been run at gate level.
+
+Measured under earlier port constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The results below were measured before the present port constraints, with no input drive or output
+load, and are kept as the last figures of each piece. "First form" rows gave a virtual port clock
+the slow corner's smallest and largest insertion delay at both corners. The other rows set the
+maximum and minimum delays from the earliest and the latest flop as two reference pins, and
+OpenSTA kept only the second pin on each port, so input and output setup were timed optimistically
+by the piece's clock-tree skew.
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +583,8 @@ Cells are the placed instances without filler cells, tap cells included.
      - 0, 0
      - 9c6fcf6
 
-Rows marked "first form" were measured under the first form of the port rule described in Constraints. The RTL of each piece above is unchanged between the commit named and the present tree. Each run
+The timing loop and the estimator's gain piece have changed since these runs (the phase walk of a
+soft reset and the rail samples of the estimator), and the other pieces above have not. Each run
 took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
 (1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
 
@@ -552,18 +593,16 @@ and hold at the slow one, and misses hold at the fast corner by 42.8 ps, with a 
 -33,817 ps, so at least 790 endpoints fail. The worst path runs from the flop of ``cand[752]``
 through its output buffer to the port, and the far-side capture edge of that form sits at the
 slow corner's latest insertion delay (339.6 ps) while the piece's own tree reaches that flop at
-about 112 ps at the fast corner. The reference pins remove that error. The ACS has not been run
-again. The
+about 112 ps at the fast corner. The ACS has not been run again. The
 FDTS, the register block and the decoder at ``Z`` 8 were stopped by the kernel's out-of-memory
 killer in detailed routing, each while another layout and other builds shared the 23 GB of the
-machine, so they have no result under these constraints. After global routing they stood at
+machine. After global routing they stood at
 +256.3, +367.8 and +160.8 ps of setup slack and -26.1, -19.5 and -0.7 ps of hold slack at WC,
 before the repair that follows it. A piece of about 30,000 cells takes about 10 GB in detailed
 routing, so such pieces must be routed one at a time.
 
 The layout netlists of the first form were run at gate level with ``make -C syn gls-<piece>`` and,
-for the loops, the reset check of ``syn/gls/xstart_tb.py``. The netlists of the reference-pin runs
-have not been run at gate level.
+for the loops, the reset check of ``syn/gls/xstart_tb.py``.
 
 .. list-table::
    :header-rows: 1
@@ -577,11 +616,8 @@ have not been run at gate level.
    * - ``crz_sd_dispatch_syn``, ``crz_sd_reorder_syn``
      - ``sd_replay_8`` seeds 1 and 2, reset check, passed
 
-Measured under the earlier constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-These results were measured with the earlier port constraints (Constraints above). They are the
-only layout figures for the register block and the FDTS until those pieces are run again.
+The earliest results timed the ports against the ideal ``clk`` with no clock-tree latency. They
+are the only layout figures for the register block and the FDTS.
 
 .. list-table::
    :header-rows: 1

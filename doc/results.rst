@@ -23,12 +23,12 @@ Targets
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "c8a6265"
    "Sector encoding time", "1,061 clocks", "about 1,100", "``make test`` (``write_encode_time``)", "04fb7dd, present"
    "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "``make accuracy``", "e9718f5"
-   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e"
-   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e"
-   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e"
-   "Acquisition after a gain step, read model", "139 of 144 points at 8 lanes (1 gain error of +1.1 dB, 4 phase errors of 0.139 to 0.152 T), 72 of 72 at 4 lanes, worst jitter 2.35 and 1.52 % T RMS (seed 1)", "every point", "``make acq_steps``", "d05659e"
+   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
+   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
+   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e, stale (the window admission changed after it)"
+   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.53 % T RMS at 4 lanes (seed 1)", "every point", "``make acq_steps``", "bf8d428"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "c873492"
-   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492"
+   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492, stale. At bf8d428, seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "``make slips``", "c873492"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "0b0de93"
@@ -56,7 +56,7 @@ Acquisition
 and -0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within
 0.125 T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the
 sampling offset over the data field with its mean removed. Each row holds the three initial
-phases. Measured at d05659e with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
+phases. Measured at d05659e, before the window admission changed, with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
 ``--builds 4``. The model that the bench compares against took ``acq_level`` as the mean over the
 sampling phases and each rail sample as plus or minus 33, as the loops page specifies. At 8 lanes
 two points at -6 dB and -500 ppm print a gain error of +1.0 and -1.0 dB at the lock samples, and

@@ -41,14 +41,16 @@ Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) a
 ## Running the checks
 
 The test command is `make ci`, which runs the `lint`, `test`, `coverage`, `elab`, `formal` and
-`mutants` targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing
-and calls it. Each target can also be run alone, except that `make coverage` reads the data that
-`make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the
-runner starts the longest builds and seeds first. `make acq` (the full acquisition sweep),
-`make acq_model` (the same sweep on the C read model alone), `make acq_phase` (the estimator error
-against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside
-CI, as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the
-OpenROAD flow and the gate-level benches. The last cold `.ci/run` ran the tree at commit 7696b57 on 8 cores, in a fresh clone with an
+`mutants` targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing and
+calls it. Each target can also be run alone, except that `make coverage` reads the data
+that `make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the runner
+starts the longest builds and seeds first. `make acq` (the full acquisition sweep), `make acq_model`
+(the same sweep on the C read model alone), `make acq_defect` and `make acq_defect_model` (128-bit
+defects over the start of the preamble, on the design and on the read model), `make acq_swing` and
+`make acq_swing_model` (sectors alternating +6 and -6 dB), `make acq_phase` (the estimator error
+against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside CI,
+as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the OpenROAD
+flow and the gate-level benches. The last cold `.ci/run` ran the tree at commit 7696b57 on 8 cores, in a fresh clone with an
 empty `HOME` and nothing in `ccache`, with every other job on the machine stopped. It took 18.9
 minutes and 111 CPU-minutes by the `cpu:` lines of `make ci` (test builds 46.5, seeds 31.9,
 planted faults 17.8, the other targets 14.9), over the budget of 100 CPU-minutes that a 2-core
@@ -114,11 +116,12 @@ figure, and the figures not listed here.
 | Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | c8a6265 |
 | Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`write_encode_time`) | 04fb7dd |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.50 dB (23.11 and 23.61 dB), at the target | within 0.5 dB | `make accuracy` | e9718f5 |
-| Acquisition in a 160-bit preamble | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | `make acq` | d05659e |
-| Residual timing jitter | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | `make acq` | d05659e |
-| Acquisition after a gain step, read model | 139 of 144 points at 8 lanes (1 gain, 4 phase misses), 72 of 72 at 4 lanes | every point | `make acq_steps` | d05659e |
+| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq_model` | bf8d428 |
+| Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | `make acq` | d05659e, stale |
+| Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | `make acq` | d05659e, stale |
+| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | bf8d428 |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | `make acq_k_run` | c873492 |
-| Gain drift over back-to-back sectors, read model | seeds 1 to 3, 60 sectors: worst 3.00 codes, 0 of 720 sectors over | within 3 codes | `make gain_settle` | c873492 |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | `make gain_settle` | bf8d428 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | c873492 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | `make sync_rate` | 0b0de93 |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | `make test` (`eq_lms_8`, `_4`) | 88d5cb1 |
