@@ -19,10 +19,6 @@ Failing tests
      - The specification takes a frozen-loops retry's phase from its own preamble, but
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
        the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
-   * - ``rd_acq_corners_8`` (``make test``)
-     - The -6 dB sector read after the +6 dB corner at +1000 ppm, after an idle gap, ends its
-       preamble with the gain 1.1 dB off against 1.0 dB (seed 1), although it starts from the zone
-       default. The back-to-back steps and the 4-lane twin pass.
    * - ``rd_preamble_defect_8`` and ``_4`` (``make test``)
      - A 128-bit dropout or asperity that starts in the first 30 preamble bits is still lost at
        some points. With the preamble covered, the coarse window now falls on the gap field, but
