@@ -198,8 +198,10 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized since the projection was added.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - The modulation encoder and decoder pass (:doc:`layout`, Layout results). Every other piece
-       of ``PNR_PIECES`` has not been laid out under these constraints, and no piece whose RTL
+     - The modulation encoder and decoder and the gate qualification pass (:doc:`layout`, Layout
+       results). The decoder at ``Z`` 8 was stopped by the out-of-memory killer in detailed
+       routing for the third time, beside other builds. Every other piece of ``PNR_PIECES`` has
+       not been laid out under these constraints, and no piece whose RTL
        changed with the soft-reset phase walk, the estimator's window and rail rules, the soft
        detector's known bits or the STAT read (timing loop, estimator pieces, BMU, register block)
        has been synthesized or laid out since. The earlier runs are in :doc:`layout`

@@ -460,9 +460,19 @@ output load) with ``make pnr-<piece>``, on the tree named, with four cores each 
      - +54.3, +21.9
      - 0, 0
      - 880b0af
+   * - ``crz_gate_syn``
+     - 614
+     - 59.2
+     - +603.3, +767.4
+     - +72.1, +30.6
+     - 0, 0
+     - 880b0af
 
-Every other piece of ``PNR_PIECES`` has no result under the present constraints
-(:doc:`known_issues`, Layout). The layout netlists of these runs have not been run at gate level.
+The decoder at ``Z`` 8 was stopped by the kernel's out-of-memory killer in detailed routing, at 30 %
+of the first optimization pass with 6,811 violations and 11.8 GB, while the test suite ran beside
+it. Its clock-tree synthesis had met setup and repaired hold with 238 buffers. Every other piece
+of ``PNR_PIECES`` has no result under the present constraints (:doc:`known_issues`, Layout). The
+layout netlists of these runs have not been run at gate level.
 
 Measured under earlier port constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -126,7 +126,7 @@ figure, and the figures not listed here.
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | `make sync_rate` | 0b0de93 |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | `make test` (`eq_lms_8`, `_4`) | 88d5cb1 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager) | no negative slack | `make -C syn synth-units` | per unit, `doc/results.rst` |
-| Layout, ports timed from the piece's own clock tree | 6 pieces pass (modulation encoder and decoder, timing and gain loops, soft-detector dispatch and reorder). The other pieces have no result under these constraints (`doc/known_issues.rst`, Layout) | no negative slack, no DRC | `make pnr-<piece>` | 9c6fcf6 |
+| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 3 pieces pass (modulation encoder and decoder, gate qualification). The other pieces have no result under these constraints (`doc/known_issues.rst`, Layout) | no negative slack, no DRC | `make pnr-<piece>` | 880b0af |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator: 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | `make -C syn synth-<piece>` | per piece, `doc/layout.rst` |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | `make -C syn gls-top` | 58c751e |
 | CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores (over budget) | half an hour, 100 CPU-minutes | `.ci/run` | 7696b57 |
