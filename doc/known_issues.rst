@@ -27,6 +27,13 @@ Failing tests
        bits early, +1000 ppm, ``UNCORRECTABLE`` at 12.2 % T RMS; 4 lanes: asperity from bit 15,
        gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 250 of
        585 points at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1).
+   * - ``acc_held`` (``make test``)
+     - ``acq_level`` is now the mean window level over the sampling phases, which mends the -6 dB
+       gain corner but loads a sector read near the bit centres about 2 codes high
+       (``make gain_settle``: +3.9 codes at 8 lanes, +3.5 at 4 lanes from the zero-forcing level).
+       With the loops held after the gain load, the fixed chain at 20 dB reads a BER of 5.596e-3
+       against 4.367e-3 for floating point at 19.5 dB (seed 1). With the loops closed the AGC
+       removes the offset. ``make accuracy`` has not been run since.
    * - ``acc_closed`` (``make test``)
      - The fixed chain at 20 dB reads a BER of 4.368e-3 against 4.367e-3 for floating point at
        19.5 dB (4 sectors, seed 1), so the 0.5 dB check fails by one part in 4,000. It passed
