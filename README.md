@@ -50,11 +50,13 @@ defects over the start of the preamble, on the design and on the read model), `m
 `make acq_swing_model` (sectors alternating +6 and -6 dB), `make acq_phase` (the estimator error
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside CI,
 as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the OpenROAD
-flow and the gate-level benches. The last cold `.ci/run` ran the tree at commit 7696b57 on 8 cores, in a fresh clone with an
-empty `HOME` and nothing in `ccache`, with every other job on the machine stopped. It took 18.9
-minutes and 111 CPU-minutes by the `cpu:` lines of `make ci` (test builds 46.5, seeds 31.9,
-planted faults 17.8, the other targets 14.9), over the budget of 100 CPU-minutes that a 2-core
-machine sets. Its four failures were fixed or listed afterwards (`doc/results.rst`, CI).
+flow and the gate-level benches. The last cold `.ci/run` on a quiet machine ran the tree at commit 7696b57 on 8 cores,
+in a fresh clone with an empty `HOME` and nothing in `ccache`. It took 18.9 minutes and 111
+CPU-minutes by the `cpu:` lines of `make ci`, over the budget of 100 CPU-minutes that a 2-core
+machine sets. The tree at 025a90f ran cold in 50.0 minutes beside a layout and other builds, which
+inflate CPU time, so its 278 CPU-minutes are not a quiet-machine figure. It gave 234 passed and 2
+failed (`acc_held` and the coverage data it left out), and `acc_held` is listed since
+(`doc/known_issues.rst`).
 
 ## Features in this release
 
@@ -129,7 +131,7 @@ figure, and the figures not listed here.
 | Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 3 pieces pass (modulation encoder and decoder, gate qualification). The other pieces have no result under these constraints (`doc/known_issues.rst`, Layout) | no negative slack, no DRC | `make pnr-<piece>` | 880b0af |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator: 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | `make -C syn synth-<piece>` | per piece, `doc/layout.rst` |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | `make -C syn gls-top` | 58c751e |
-| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores (over budget) | half an hour, 100 CPU-minutes | `.ci/run` | 7696b57 |
+| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (over budget). 025a90f: 234 passed, 2 failed, on a loaded machine | half an hour, 100 CPU-minutes | `.ci/run` | 7696b57, 025a90f |
 
 ## Area by unit
 
