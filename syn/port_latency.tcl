@@ -43,7 +43,7 @@ proc crz_pin_latency {pin scene} {
 proc crz_tree_port_delays {} {
   # Take the earliest flop of the first corner as the reference
   set scenes [expr {[info exists ::env(CORNERS)] ? $::env(CORNERS) : [list ""]}]
-  lassign [crz_tree_latency [lindex $scenes 0]] reference_pin - late_pin -
+  set reference_pin [lindex [crz_tree_latency [lindex $scenes 0]] 0]
 
   # Measure both skews against the reference at every corner
   set late_skew 0.0

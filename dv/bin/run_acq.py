@@ -463,16 +463,11 @@ def main():
         else:
             passed += 1
 
-    # Print the pairs of a step sweep, or the points and the summary by offset and gain error
-    if opts.sweep == "swing":
-        for line in swing_summary(all_pairs):
-            print(line)
-        for problem in problems:
-            print(f"acq: {problem}")
-        print(f"acq: {passed} passed, {failed} failed")
-        return 1 if failed else 0
-    if opts.sweep == "steps":
-        for line in step_summary(all_pairs):
+    # Print the pairs of a step or swing sweep, or the points and the summary by offset and gain
+    # error
+    pair_summaries = {"steps": step_summary, "swing": swing_summary}
+    if opts.sweep in pair_summaries:
+        for line in pair_summaries[opts.sweep](all_pairs):
             print(line)
         for problem in problems:
             print(f"acq: {problem}")

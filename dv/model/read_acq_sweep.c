@@ -358,6 +358,21 @@ static void print_point(const char *name, const sweep_point *point)
          point->preamble_clipped);
 }
 
+/* Read one point and print it, or count a failure when the model gives no result */
+static int sweep_read(sweep_state *state, const char *name, double ppm, double gain_db,
+                      double phase, sweep_point *point, int *failures, double *worst)
+{
+  if (read_point(state, ppm, gain_db, phase, point) != 0) {
+    printf("TEST FAILED: point %s: no model result in %d clocks\n", name, SWEEP_RESULT_CLOCKS);
+    (*failures)++;
+    return -1;
+  }
+  if (point->jitter_rms > *worst)
+    *worst = point->jitter_rms;
+  print_point(name, point);
+  return 0;
+}
+
 /* Every offset, gain error and initial phase of the full or corner sweep */
 static int level_sweep(sweep_state *state, int full, int trace_point, int *failures,
                        double *worst)
@@ -394,16 +409,10 @@ static int level_sweep(sweep_state *state, int full, int trace_point, int *failu
         if (!full)
           state->preamble_at = points % 2 == 0 ? 4 * state->lanes - state->lanes / 2
                                                : 4 * state->lanes + state->lanes / 2 - 1;
-        if (read_point(state, ppm_points[p], gain_points[g], phase_points[o], &point) != 0) {
-          printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
-                 SWEEP_RESULT_CLOCKS);
-          (*failures)++;
+        if (sweep_read(state, name, ppm_points[p], gain_points[g], phase_points[o], &point,
+                       failures, worst) != 0)
           continue;
-        }
         points++;
-        if (point.jitter_rms > *worst)
-          *worst = point.jitter_rms;
-        print_point(name, &point);
         misses += point_missed(&point);
         printf("acq row | %d | %.0f | %.0f | %.2f | %s | %s | %.2f | %s\n", state->lanes,
                ppm_points[p], gain_points[g], phase_points[o], point.gain_locked ? "yes" : "no",
@@ -556,16 +565,9 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
 
           state->trace = points + *failures == trace_point;
           state->preamble_at = lead;
-          if (read_point(state, defect_ppm[p], 0.0, phase, &point) != 0) {
-            printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
-                   SWEEP_RESULT_CLOCKS);
-            (*failures)++;
+          if (sweep_read(state, name, defect_ppm[p], 0.0, phase, &point, failures, worst) != 0)
             continue;
-          }
           points++;
-          if (point.jitter_rms > *worst)
-            *worst = point.jitter_rms;
-          print_point(name, &point);
           misses += !point.good || point.slipped || !(point.jitter_rms < SWEEP_JITTER_TARGET);
           printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %s\n",
                  state->lanes, kinds[kind], start, lead, defect_ppm[p], phase,
