@@ -196,9 +196,9 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - not printed
      - stopped in detailed routing by the out-of-memory killer
    * - ``crz_fdts_syn``
-     - FDTS/DF detector, ``LANES`` 8
-     - nothing at 8 lanes. The 4-lane detector differs only in replication and has no piece
-     - not printed
+     - FDTS/DF detector, ``LANES`` 4
+     - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes)
+     - 27,370 (unit synthesis)
      - not printed
      - stopped in detailed routing by the out-of-memory killer
    * - ``crz_sd_acs_syn``

@@ -191,8 +191,8 @@ crz_mod_decoder_GLS_TB := crz_gls_mod_tb.sv
 crz_mod_decoder_GLS_DEFINES := -D GLS_MOD_DECODER
 crz_mod_decoder_GLS_VECTORS := $(MOD_VECTORS) decoder
 crz_fdts_syn_GLS_TB := crz_gls_fdts_tb.sv
-crz_fdts_syn_GLS_DEFINES := -D GLS_LANES=8
-crz_fdts_syn_GLS_VECTORS := $(FDTS_VECTORS) 8 $(GLS_SEED)
+crz_fdts_syn_GLS_DEFINES := -D GLS_LANES=4
+crz_fdts_syn_GLS_VECTORS := $(FDTS_VECTORS) 4 $(GLS_SEED)
 crz_control_syn_GLS_TB := crz_gls_control_tb.sv
 crz_control_syn_GLS_MODELS := rtl/ram/sim/fakeram7_256x32.sv
 crz_sd_acs_syn_GLS_TB := crz_gls_acs_tb.sv
@@ -200,7 +200,7 @@ crz_sd_acs_syn_GLS_VECTORS := $(ACS_VECTORS) $(GLS_SEED)
 
 # Unit tests that also run on the netlist, the file list of the unit that they leave out, and
 # the module that puts the netlist behind the unit's own ports
-crz_fdts_syn_UNIT_TESTS := dv/unit/fdts_random_8
+crz_fdts_syn_UNIT_TESTS := dv/unit/fdts_random_4
 crz_fdts_syn_UNIT_RTL := rtl/fdts/fdts.f
 crz_fdts_syn_ADAPTER := syn/gls/crz_fdts_netlist.sv
 # The zone unit test reads signals inside the register block, which the netlist does not keep

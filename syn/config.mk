@@ -23,10 +23,12 @@ crz_control_syn_UTILIZATION := 30
 crz_control_syn_DENSITY := 0.50
 
 # The ACS brings 2,212 signals out to pins and sends each path metric to four states, so it gets
-# the spread-out core that routed the FDTS
+# the spread-out core that routed the FDTS. Its hold repair at the fast corner needs more buffers
+# than the flow's cap of 20 % of the instances.
 crz_sd_acs_syn_FLIST := syn/wrappers/crz_sd_acs_syn.f
 crz_sd_acs_syn_UTILIZATION := 25
 crz_sd_acs_syn_DENSITY := 0.45
+crz_sd_acs_syn_UNCAPPED_REPAIR := 1
 
 # Soft-detector pieces. The branch metrics are laid out with SLICES of their eight pattern
 # slices and the SOVA with ROWS of its 16 state rows, and the window piece is the engine without
@@ -73,7 +75,10 @@ crz_sd_reorder4_syn_PARAMS := LANES 4 SHARED 1 SOURCE 1
 
 # The FDTS stopped twice in detailed routing at about 6,000 violations with 40 % utilization and
 # 0.60 density. Its plane tests fan every product out to many compares, so the cells are spread.
+# It has 49,023 cells at 8 lanes, above the cap, and the lanes differ only in replication, so the
+# piece is the 4-lane detector (27,370 cells in the unit synthesis).
 crz_fdts_syn_FLIST := syn/wrappers/crz_fdts_syn.f
+crz_fdts_syn_PARAMS := LANES 4
 crz_fdts_syn_UTILIZATION := 25
 crz_fdts_syn_DENSITY := 0.45
 
