@@ -10,7 +10,7 @@ from concurrent.futures import ThreadPoolExecutor
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
 import run_acq  # noqa: E402
-import sync_mark_distances as marks  # noqa: E402
+import sync_distance as marks  # noqa: E402
 
 ROOT = run_acq.ROOT
 SNRS = [23.0, 24.0]
@@ -19,8 +19,9 @@ ROW = re.compile(r"^sync row \|\s*(\d+)\s*\|\s*([\d.]+)\s*\|\s*(\d+)\s*\|\s*(fra
                  r"\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*([-+]\d+)\s*\|"
                  r"\s*([-+]\d+)\s*\|\s*(\d+)\s*\|\s*(\d+)\s*$")
 ERRORS = re.compile(r"^sync errors \|\s*(\d+)\s*\|\s*([\d.]+)\s*\|\s*(\d+)\s*\|(.*)$")
-MARK_A_END = marks.SYNC_A_OFFSET + marks.SYNC_BITS - 1
-MARK_B_END = marks.SYNC_B_OFFSET + marks.SYNC_BITS - 1
+MARK_A_END = marks.MARK_A_END
+MARK_B_END = marks.MARK_B_END
+DATA_START = marks.MARK_B_START + marks.MARK_BITS
 FIRST_POSITION = 64
 LAST_POSITION = 431
 SHOWN = 1e-12
@@ -50,10 +51,10 @@ def run_chunk(binary, lanes, snr, first, count, seed):
 def match_chance(code, reference, end, rates, limit):
     """Chance that the window ending at end lies within limit of the mark's transition pattern,
     each code bit being wrong on its own with its measured rate. Unknown bits are random data."""
-    first = end - marks.SYNC_BITS
+    first = end - marks.MARK_BITS
     rate = rates[first] if code[first] is not None else 0.0
     states = {(0, 0): 1.0 - rate, (1, 0): rate}
-    for i in range(marks.SYNC_BITS):
+    for i in range(marks.MARK_BITS):
         b = first + 1 + i
         known = code[b] is not None and code[b - 1] is not None
         rate = rates[b] if code[b] is not None else 0.0
@@ -73,8 +74,8 @@ def match_chance(code, reference, end, rates, limit):
 
 def position_table(errors, sectors, limit):
     """False-match chance of either mark at every other end position of the widest window A."""
-    code = marks.nominal_sector()
-    reference = {name: marks.reference_mark(code, end)
+    code = marks.written_sector(marks.NEAREST_LAST)
+    reference = {name: marks.window(code, end, "transition")
                  for name, end in (("A", MARK_A_END), ("B", MARK_B_END))}
     chances = {}
     for key, counts in errors.items():
@@ -99,8 +100,7 @@ def header(first, keys):
 
 def print_offsets(chances, keys, limit):
     """Distance and false-match chance of each mark at each offset of the search windows."""
-    code = marks.nominal_sector()
-    stream = marks.differential(code)
+    code = marks.written_sector(marks.NEAREST_LAST)
     reference = [k for k in keys if k[1] == REFERENCE_SNR]
     print()
     print(f"sync_rate: false match by offset from the written mark at {REFERENCE_SNR:.0f} dB, "
@@ -115,8 +115,8 @@ def print_offsets(chances, keys, limit):
             continue
         cells = [f"{offset:+d}"]
         for name, nominal in (("A", MARK_A_END), ("B", MARK_B_END)):
-            diff, known = marks.distance(stream, nominal + offset,
-                                         marks.reference_mark(code, nominal))
+            diff, known = marks.distance(marks.window(code, nominal + offset, "transition"),
+                                         marks.window(code, nominal, "transition"))
             cells.append(f"{diff} of {known}")
             cells += [f"{chances[(nominal + offset, name)][k]:.1e}" for k in reference]
         for index, cell in enumerate(cells):
@@ -167,11 +167,11 @@ def report(results, errors, problems, limit, log_path):
         lost = [row for row in rows if row[3] == "LOST"]
         away = len(lost) - missed
         shifted = sum(int(row[9]) != 0 for row in rows)
-        counts = errors.get((lanes, snr), [0] * (marks.DATA_OFFSET + 1))
-        field = sum(counts[marks.SYNC_A_OFFSET:marks.DATA_OFFSET])
-        data = sum(counts[marks.DATA_OFFSET:])
-        field_rate = field / max(1, len(rows) * (marks.DATA_OFFSET - marks.SYNC_A_OFFSET))
-        data_rate = data / max(1, len(rows) * (len(counts) - marks.DATA_OFFSET))
+        counts = errors.get((lanes, snr), [0] * (DATA_START + 1))
+        field = sum(counts[marks.MARK_A_START:DATA_START])
+        data = sum(counts[DATA_START:])
+        field_rate = field / max(1, len(rows) * (DATA_START - marks.MARK_A_START))
+        data_rate = data / max(1, len(rows) * (len(counts) - DATA_START))
         print(f"| {lanes} | {snr:.1f} | {len(rows)} | {on_a} | {on_b} | {missed} | {away} | "
               f"{shifted} | {field_rate:.2e} | {data_rate:.2e} |")
         for row in lost[:10]:
