@@ -6,6 +6,7 @@ import pathlib
 import re
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
@@ -154,6 +155,24 @@ def run_case(binary, args, log, row_prefix, summary):
     totals = [line for line in lines if re.match(summary, line)]
     return (done.returncode, [line for line in lines if line.startswith(row_prefix)],
             totals[-1] if totals else None)
+
+
+def slices(builds, values, sectors, chunk):
+    """Cut the sectors of every build and value into slices of at most chunk sectors."""
+    return [(lanes, value, first, min(chunk, sectors - first))
+            for lanes in (int(b) for b in builds.split(","))
+            for value in values
+            for first in range(0, sectors, chunk)]
+
+
+def run_slices(run_chunk, binary, work, extra, jobs, log):
+    """Run the slices jobs at a time and yield each result in order, with its output logged."""
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_chunk, binary, *piece, *extra) for piece in work]
+        for index, future in enumerate(futures):
+            result = future.result()
+            log.write(result[-1])
+            yield index, result
 
 
 def finish(label, log_path, passed, failed):

@@ -5,7 +5,6 @@ import pathlib
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_acq  # noqa: E402
@@ -47,22 +46,15 @@ def main():
         return 1
 
     # Cut every build and offset into slices and run two of them at a time
-    work = []
-    for lanes in [int(b) for b in opts.builds.split(",")]:
-        for ppm in OFFSETS:
-            for first in range(0, opts.sectors, opts.chunk):
-                work.append((lanes, ppm, first, min(opts.chunk, opts.sectors - first)))
+    work = run_acq.slices(opts.builds, OFFSETS, opts.sectors, opts.chunk)
     print(f"slips: {opts.sectors} sectors per build and offset, gate {opts.lead} clocks ahead of "
           f"the preamble, {len(work)} slices, {opts.jobs} jobs", flush=True)
     results = {}
     problems = []
     log_path = ROOT / "build" / "slips.log"
-    with open(log_path, "w") as log, ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_chunk, binary, lanes, ppm, first, count, opts.seed, opts.lead)
-                   for lanes, ppm, first, count in work]
-        for index, future in enumerate(futures):
-            lanes, ppm, rows, problem, text = future.result()
-            log.write(text)
+    with open(log_path, "w") as log:
+        for index, (lanes, ppm, rows, problem, _) in run_acq.run_slices(
+                run_chunk, binary, work, (opts.seed, opts.lead), opts.jobs, log):
             results.setdefault((lanes, ppm), []).extend(rows)
             if problem:
                 problems.append(problem)

@@ -5,7 +5,6 @@ import pathlib
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
@@ -232,30 +231,20 @@ def main():
         return report_log(log_path, opts.limit)
 
     # Build the model binary with the read model files that the tests compile
-    print("sync_rate: building the model", flush=True)
-    ok, binary = run_acq.build_model(ROOT / "build" / "sync_rate_build.log", "read_sync_rate")
-    if not ok:
-        print("sync_rate: build failed (see build/sync_rate_build.log)")
-        print("sync_rate: 0 passed, 1 failed")
+    binary = run_acq.build_step("sync_rate", "read_sync_rate", "the model")
+    if not binary:
         return 1
 
     # Cut every build and SNR into slices and run them two at a time
-    work = []
-    for lanes in [int(b) for b in opts.builds.split(",")]:
-        for snr in SNRS:
-            for first in range(0, opts.sectors, opts.chunk):
-                work.append((lanes, snr, first, min(opts.chunk, opts.sectors - first)))
+    work = run_acq.slices(opts.builds, SNRS, opts.sectors, opts.chunk)
     print(f"sync_rate: {opts.sectors} sectors per build and SNR, {len(work)} slices, "
           f"{opts.jobs} jobs", flush=True)
     results = {}
     errors = {}
     problems = []
-    with open(log_path, "w") as log, ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = [pool.submit(run_chunk, binary, lanes, snr, first, count, opts.seed)
-                   for lanes, snr, first, count in work]
-        for index, future in enumerate(futures):
-            lanes, snr, rows, counts, problem, text = future.result()
-            log.write(text)
+    with open(log_path, "w") as log:
+        for index, (lanes, snr, rows, counts, problem, _) in run_acq.run_slices(
+                run_chunk, binary, work, (opts.seed,), opts.jobs, log):
             results.setdefault((lanes, snr), []).extend(rows)
             if counts:
                 total = errors.setdefault((lanes, snr), [0] * len(counts))
