@@ -87,6 +87,27 @@ def rtl_header(module, sources):
     sys.exit(f"stitch: no RTL source defines {module}")
 
 
+def netlist_instance(modules, name):
+    """Body of an adapter module that places netlist module name behind the RTL ports of the
+    same names. The front end flattens an unpacked array into one vector with element 0 at the
+    top, which is the order of a left-to-right stream, so every vector port goes through one."""
+    declared = port_declarations(modules[name][0])
+    wires = []
+    connections = []
+    for port in modules[name][1]:
+        direction, width = declared[port]
+        if width == 1:
+            connections.append(f"      .\\{port} ({port})")
+        elif direction == "input":
+            connections.append(f"      .\\{port} ({{>>{{{port}}}}})")
+        else:
+            bits = "out_" + re.sub(r"\W", "_", port)
+            wires.append(f"  wire [{width - 1}:0] {bits};\n  assign {{>>{{{port}}}}} = {bits};")
+            connections.append(f"      .\\{port} ({bits})")
+    return ("\n".join(wires) + f"\n\n  \\{name} u_netlist (\n" + ",\n".join(connections)
+            + "\n  );\n\nendmodule\n")
+
+
 def reachable(modules, roots):
     found = []
     stack = list(roots)
@@ -186,25 +207,9 @@ def stitch_top(args):
                 modules[module] = netlist[module]
                 kept.append(module)
 
-        # Connect every netlist port to the RTL port or interface signal of the same name. The
-        # front end flattens an unpacked array into one vector with element 0 at the top, which
-        # is the order of a left-to-right stream, so every vector port goes through one.
+        # Connect every netlist port to the RTL port or interface signal of the same name
         ports = modules[name][1]
-        declared = port_declarations(modules[name][0])
-        wires = []
-        connections = []
-        for port in ports:
-            direction, width = declared[port]
-            if width == 1:
-                connections.append(f"      .\\{port} ({port})")
-            elif direction == "input":
-                connections.append(f"      .\\{port} ({{>>{{{port}}}}})")
-            else:
-                bits = "out_" + re.sub(r"\W", "_", port)
-                wires.append(f"  wire [{width - 1}:0] {bits};\n  assign {{>>{{{port}}}}} = {bits};")
-                connections.append(f"      .\\{port} ({bits})")
-        adapters.append(f"{header}\n\n" + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n"
-                        + ",\n".join(connections) + "\n  );\n\nendmodule\n")
+        adapters.append(f"{header}\n\n" + netlist_instance(modules, name))
         found.append(f"{unit} {name}")
         print(f"stitch: {unit} is {rtl}, netlist module {name} with {len(ports)} ports, "
               f"replaces {path.relative_to(ROOT)}")
@@ -284,26 +289,12 @@ def stitch_module(args):
                         if re.search(r"\bbind\s+" + re.escape(args.module) + r"\b",
                                      source.read_text())}
 
-    # Connect every netlist port to the RTL port of the same name through a stream
+    # Connect every netlist port to the RTL port of the same name. Verilate the copy once as a
+    # hierarchical block, because every instance inlined took more than 9 GB for the eight BMU
+    # slices of six engines.
     ports = modules[name][1]
-    declared = port_declarations(modules[name][0])
-    wires = []
-    connections = []
-    for port in ports:
-        direction, width = declared[port]
-        if width == 1:
-            connections.append(f"      .\\{port} ({port})")
-        elif direction == "input":
-            connections.append(f"      .\\{port} ({{>>{{{port}}}}})")
-        else:
-            bits = "out_" + re.sub(r"\W", "_", port)
-            wires.append(f"  wire [{width - 1}:0] {bits};\n  assign {{>>{{{port}}}}} = {bits};")
-            connections.append(f"      .\\{port} ({bits})")
-    # Verilate the copy once as a hierarchical block, because every instance inlined took more
-    # than 9 GB for the eight BMU slices of six engines
     adapter = (f"// Written by syn/gls/stitch_units.py from {name}\n\n{header}\n\n"
-               + "  /*verilator hier_block*/\n\n" + "\n".join(wires) + f"\n\n  \\{name} u_netlist (\n" + ",\n".join(connections)
-               + "\n  );\n\nendmodule\n")
+               + "  /*verilator hier_block*/\n\n" + netlist_instance(modules, name))
     (out / "adapter.sv").write_text(adapter)
     kept = reachable(modules, [name])
     with open(out / "units.v", "w") as handle:
