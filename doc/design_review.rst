@@ -5,7 +5,7 @@ The architecture was reviewed before design work by reviewers who worked concret
 it. A second set of cases was found later by reading the architecture and the requirements. Each row
 gives the failing case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test named here is in ``dv/``. Where the covering test does not exist or does not
-pass yet, the row says so, and the gap is also listed in :doc:`known_issues`.
+pass, the row says so, and the gap is also listed in :doc:`known_issues`.
 
 First review
 ------------
@@ -30,8 +30,8 @@ First review
        ``rd_deadline_8`` and ``rd_deadline_4`` (every sector failing its first pass, back to
        back, no overrun, statuses in order) and ``rd_retry_extended_8``. The 4-lane build gives
        4 and 14 iterations. The 8-lane build gives the second pass 3 iterations, the budget
-       that the architecture now states for that case, and ``rd_deadline_8`` checks it with
-       the loops closed.
+       that the architecture states for that case, and ``rd_deadline_8`` checks it with the
+       loops closed.
    * - A soft reset with a read packet half sent, the decoder full and a gate high left the
        packet without TLAST, dropped TVALID without a handshake, lost three statuses and let the
        high gate produce nothing.
@@ -182,7 +182,7 @@ These rows come from the review of the acquisition plan against the latency budg
    * - The zone default loaded in the start clock reaches ``adc`` in clock 5, so a window there
        mixes two gain codes and can be off by several dB.
      - Major
-     - The default is no longer loaded at the start. A window is read against the code applied
+     - The default is not loaded at the start. A window is read against the code applied
        to each of its clocks and is used only when one code was applied to all of them, the
        early windows are averaged, and one gain load lands on the last preamble clock.
      - ``loop_acquire_8`` and ``loop_acquire_4`` (mean gain error within 0.2 dB, 0.2 to 0.4 dB
@@ -215,7 +215,7 @@ These rows come from the review of the acquisition plan against the latency budg
        acq_steps``: 107 of 144 points locked).
      - Major
      - The balance is taken on each group of the window's first clock (64 E_g >= 5 SE) besides
-       each clock, which is the earlier rule at 4 lanes.
+       each clock, as at 4 lanes.
      - ``loop_random_8`` starts one preamble in three inside a clock and counts the windows
        that the group test keeps out and the clock test would pass (2 to 6 per seed). A copy of
        the RTL with the clock test alone fails ``loop_random_8``. ``make acq_steps``: see
@@ -233,26 +233,26 @@ These rows come from the review of the acquisition plan against the latency budg
        of the RTL that tests every group fails ``loop_random_8``.
    * - Windows near +-0.5 T were off by about 0.05 T.
      - Major
-     - The model's phase sweep (``make acq_phase``) traced it to the first correction still
-       landing during the lock samples, not to the estimator. The coarse correction now
+     - The model's phase sweep (``make acq_phase``) traced it to the first correction
+       landing during the lock samples, not to the estimator. The coarse correction
        completes 5 clocks before the preamble ends. The applied phase is read at the code that
        the AFE applies, and the target is rounded to the nearest code. The folded third harmonic
        (up to 0.015 T on the coarse angle) is not removed and is listed in
        :doc:`known_issues`.
-     - ``make acq_phase`` on the model. Not rerun on this design.
-   * - About one sector in 76 slips a cycle at 23.5 to 24 dB with the loops closed.
+     - ``make acq_phase``, on the model only.
+   * - About one sector in 76 slips a cycle at 23.5 to 24 dB with the loops closed. The
+       open-loop model of the timing loop with its round trip (27 and 33 clocks) leaves the
+       acquire shifts 14 degrees of phase margin at 8 lanes. With track shifts 2, 8, ``make
+       slips`` finds one slip from the shifts and one from a coarse window on erased track
+       (8 lanes, +1000 ppm), and ``rd_k_run_8`` slips at -1000 ppm.
      - Critical
-     - The open-loop model of the timing loop with its round trip (27 and 33 clocks) gives the
-       earlier acquire shifts 14 degrees of margin at 8 lanes. The new defaults (1, 6 to
-       acquire and to track) keep at least 50 degrees in both builds ("Loop gains" in
-       :doc:`units/loops`). The detector slope was measured on the read model (755 against 768
-       per bit period and lane computed).
-     - ``make slips`` (2,000 sectors per build and offset on the model): with track shifts 2, 8
-       one slip from the shifts and one from a coarse window on erased track at 8 lanes,
-       +1000 ppm, both fixed since (1, 6 to track, and a coarse window needs every clock at
-       five eighths of its mean energy). ``make slips`` not rerun after these fixes, and
-       ``rd_k_run_8``, which slipped at -1000 ppm with 2, 8, passes with 1, 6. ``make accuracy`` with
-       shifts 1, 6 and 2, 8: 0.42 dB loss, met.
+     - The shifts are 1, 6 to acquire and to track, which keep at least 50 degrees in both
+       builds ("Loop gains" in :doc:`units/loops`), and a coarse window needs every clock at
+       five eighths of its mean energy. The detector slope was measured on the read model (755
+       against 768 per bit period and lane computed).
+     - ``make slips`` (2,000 sectors per build and offset on the model) finds no slip
+       (:doc:`results`). ``rd_k_run_8`` passes. ``make accuracy`` meets its target with these
+       shifts (:doc:`results`).
 
 Defects in the acquisition fields
 ---------------------------------
@@ -274,9 +274,9 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
      - The slip belongs to the window design of the loops. The fit over the preamble and the
        gap field leaves flagged clocks out (:doc:`units/loops`), so the timing holds across the
        asperity. The erased bits leave too few mark A bits for a match, and mark B frames the
-       sector in window A. A scratch model run traced the miss that remained at 8 lanes to one
-       error event of the target inside mark B, and the marks are now matched on transition
-       bits, where such an event counts as 2 differences ("Sync search" in :doc:`units/format`).
+       sector in window A. At 8 lanes one error event of the target inside mark B can put
+       that mark beyond the limit too, so the marks are matched on transition bits, where such
+       an event counts as 2 differences ("Sync search" in :doc:`units/format`).
      - ``rd_asperity_sync_a_8`` and ``rd_asperity_sync_a_4`` pass, the asperity sector framed on
        mark B. ``fmt_window`` (mark B moved through the gap field with mark A erased) and
        ``fmt_flagged`` (an asperity across mark A that starts just after the detection) check
@@ -333,7 +333,7 @@ manager, the decoder and the model against the specification, and by the closed-
        decoder and the model, so the manager can ask for an extrinsic that leaves no room for
        the replay.
      - Minor
-     - The manager times a cap of 0 as a cap of 1, as the specification now states.
+     - The manager times a cap of 0 as a cap of 1, as the specification states.
      - ``mgr_cap_zero``, ``mgr_cap_zero_4``
    * - Planted fault M37, which holds the format unit's ``s1_valid`` high during reset, survived
        every format test. The extra word of zeros that it passes on after each reset could have
