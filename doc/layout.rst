@@ -593,8 +593,9 @@ by the piece's clock-tree skew.
      - 0, 0
      - 9c6fcf6
 
-The timing loop and the estimator's gain piece have changed since these runs (the phase walk of a
-soft reset and the rail samples of the estimator), and the other pieces above have not. Each run
+The rows of the timing loop and of the estimator's gain piece are stale, because their RTL has
+changed after these runs (the phase walk of a soft reset and the rail samples of the estimator).
+The other rows hold for the present RTL. Each run
 took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
 (1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
 
@@ -732,7 +733,7 @@ is left out of a netlist run (the ACS checker and the loop checker).
 
 A piece can also run chip tests on its netlist with the rest of the chip in RTL.
 ``make -C syn gls-chip-<piece>`` runs the tests of ``<piece>_CHIP_TESTS`` in the chip testbench.
-Only the write path has such tests so far (``wr_back_to_back_8``, ``wr_status_lost_8`` and
+Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` and
 ``wr_errors``).
 
 .. list-table::
@@ -942,21 +943,24 @@ Top-level run on unit netlists
 
 No top-level test can run on a netlist of a whole build, because the full builds are synthesized
 only group by group (:doc:`results`). ``make -C syn gls-top`` therefore runs the 4-lane chip
-testbench (``crz_rd_tb``) with the units named in ``GLS_TOP_UNITS`` taken from the netlist of one
-group and every other unit in RTL. The group must be synthesized first, for example with
-``make -C syn synth-units BLOCK=crz_rdc4 GROUPS=misc``.
+testbench (``crz_rd_tb``) with the units named in ``GLS_TOP_UNITS`` taken from synthesis netlists
+and every other unit in RTL. Each unit is taken from the first group of ``GLS_TOP_GROUP`` that
+synthesizes it, so one run can hold units of several groups, and each of those groups must be
+synthesized first, for example with ``make -C syn synth-units BLOCK=crz_rdc4 GROUPS=misc``. A part
+that a group stubs (the soft-detector engines of the ``live`` group) is put back as its RTL module
+with the parameters of the build.
 
 ``syn/gls/stitch_units.py`` finds the netlist module of each unit, which the slang front end names
 after the instance path and whose interface ports it flattens into plain ports, and wraps it in a
-module with the unit's RTL name and ports. Before the chip runs, the netlist of
-``GLS_TOP_XSTART_UNIT`` (by default the write path) is checked alone in Icarus: reset is held for
-four clocks with every other input unknown, then every input is set to 0, and the outputs in
-``GLS_TOP_XSTART_OUTPUTS`` must be 0 or 1 at each of the next 64 falling clock edges. The chip
-binary then makes a write run (``+bench=wr_back_to_back``, four sectors compared with the write
-model) and a read run (``+scenario=back_to_back +sectors=1``, one sector written through the chip
-and read back) with seed ``GLS_TOP_SEED``. The write monitor reads ``wr_enable`` as low until a
-clock edge has sampled ``rst_n`` low, because a netlist port shows the power-up state of its
-driving cell before that edge.
+module with the unit's RTL name and ports. Before the chip runs, the netlists of
+``GLS_TOP_XSTART_UNITS`` (by default every unit of the run) are checked in Icarus: reset is held
+for four clocks with every other input unknown, then every input is set to 0, and the outputs
+listed for each unit in ``syn/Makefile`` must be 0 or 1 at each of the next 64 falling clock
+edges. The chip binary then makes a write run (``+bench=wr_back_to_back``, four sectors compared
+with the write model) and a read run (``+scenario=back_to_back +sectors=1``, one sector written
+through the chip and read back) with seed ``GLS_TOP_SEED``. The write monitor reads ``wr_enable``
+as low until a clock edge has sampled ``rst_n`` low, because a netlist port shows the power-up
+state of its driving cell before that edge.
 
 Only a unit with a module of its own in the netlist can be taken. ``u_gate``, ``u_status_merge``
 and ``u_gain_loop`` are below the keep size of 2,000 cells and are merged into ``crz_core``, and
@@ -973,14 +977,13 @@ the stitching and the testbench without a synthesis run.
      - Read run
      - Measured by
      - Measured at
-   * - write path of the ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group (34,493
-       cells)
-     - 64 clocks, passed
-     - four sectors, passed
-     - one sector, 117 bits corrected as in the model, loop codes equal to the model on 25,614
-       clocks, passed
+   * - 11 units of the ASAP7 synthesis netlists of ``crz_rdc4`` in three runs: the loops, the
+       equalizer and FDTS, the front end, format, read output, write path and soft detector
+     - fails on the front end's ``acq_flag``, unknown for one clock (:doc:`known_issues`)
+     - four sectors, passed in each run
+     - one sector, passed in each run
      - ``make -C syn gls-top``
-     - 114a02b
+     - 58c751e
    * - write path of ``crz_rdc4``, elaborated only
      - 64 clocks, passed
      - four sectors, passed
@@ -988,10 +991,7 @@ the stitching and the testbench without a synthesis run.
      - ``make -C syn gls-top-elab``
      - 114a02b
 
-The run with all seven units of the ``misc`` group that have a netlist module of their own
-(249,994 cells) passed the reset check, but its Verilator build had not ended after 31 minutes
-and was stopped. No other group has been run. The ``live`` group netlist holds the stubs of the
-soft-detector engines, so it cannot be run as it is synthesized.
+The sector manager and the decoder have not run at the top level.
 
 Units without a piece
 ---------------------
