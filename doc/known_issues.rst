@@ -53,10 +53,11 @@ Missed targets
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
-       targets 14.9). The control benches now share one binary and the builds that planted faults
-       run against are split into eight objects, which saves an estimated 3 to 4 CPU-minutes, and
-       eight top-level tests were added. Most of the time is in the two chip builds, where each
-       of the 12 soft-detector engines is compiled on its own.
+       targets 14.9). That tree had neither the shared binary of the control benches nor the
+       planted-fault builds split into eight objects, an estimated 3 to 4 CPU-minutes less, nor
+       eight of the present top-level tests, and the present tree has not been timed on a quiet
+       machine. Most of the time is in the two chip builds, where each of the 12 soft-detector
+       engines is compiled on its own.
    * - A 128-bit defect over the start of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
@@ -87,9 +88,6 @@ Features not built
        table would depend on the density and need a zone field.
    * - Correction of the coarse-window bias
      - Not built. The model measures a mean error of about 0.008 T besides the fold.
-   * - Gain load for a sector 12 dB away from the one before
-     - Covered by the per-sector gain code, which returns to the next sector's zone default
-       between read gates, so a sector no longer starts from the code of the one before.
    * - Frozen-loops retry with the preamble's phase
      - Specified as held gain and frequency with the phase taken from the preamble, but
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design still holds the
@@ -203,7 +201,7 @@ Layout
        (``make -C syn synth-units``), so paths across a group boundary are timed only to or from
        a stub register.
    * - 4-lane equalizer with the LMS projection
-     - Not synthesized since the projection was added.
+     - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
      - The modulation encoder and decoder and the gate qualification pass (:doc:`layout`, Layout
        results). The decoder at ``Z`` 8 was stopped by the out-of-memory killer in detailed
@@ -211,11 +209,11 @@ Layout
        not been laid out under these constraints, and no piece whose RTL
        changed with the soft-reset phase walk, the estimator's window and rail rules, the soft
        detector's known bits or the STAT read (timing loop, estimator pieces, BMU, register block)
-       has been synthesized or laid out since. The earlier runs are in :doc:`layout`
-       under the earlier port constraints.
+       has been synthesized or laid out on its present RTL. The runs under the former port
+       constraints are in :doc:`layout`.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
-       is still laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the
+       is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the
        16 erasure ranges kept per slot are not reduced by ``Z`` or the slot count.
    * - ``crz_mgr_slots_syn`` (``make pnr-crz_mgr_slots_syn``)
      - Failed hold repair in clock-tree synthesis at the buffer cap (-143 ps) under the earlier
@@ -239,8 +237,8 @@ Layout
      - 55,606 and 45,429 cells, not laid out. The frame ring is below the 4,096-bit macro
        threshold and maps to flops (17,530 cells at 8 lanes).
    * - ``crz_loop_error_syn``
-     - The sum stage gained a saturation step after the piece was synthesized (11,524 cells,
-       +1,024.0 ps), and it has not been synthesized again.
+     - Synthesized without the saturation step of the sum stage (11,524 cells, +1,024.0 ps),
+       so the figure is stale.
    * - Units without a laid-out piece
      - The sample buffer, replay reader, status and descriptor queue and retained slot of the
        sector manager are only in the whole-manager piece, which is above the cap. The live
