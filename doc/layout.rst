@@ -163,7 +163,8 @@ Pieces
 The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its contents, what it
 leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
 ``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
-both from ``make -C syn synth-<piece>``. The Layout column gives the result of
+both from ``make -C syn synth-<piece>``. The slack is also the margin to the target of no negative
+slack. The Layout column gives the result of
 ``make pnr-<piece>`` under the present constraints, and reads "see Layout results" once a piece
 has one. A piece of ``SYNTH_PIECES`` is not laid out.
 
@@ -194,24 +195,27 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing, the block has no lane parameter
      - not printed
      - not printed
-     - stopped in detailed routing by the out-of-memory killer
+     - not run under the present constraints, stopped in detailed routing by the out-of-memory
+       killer under the former ones
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 8
      - nothing at 8 lanes. The 4-lane detector differs only in replication and has no piece
      - not printed
      - not printed
-     - stopped in detailed routing by the out-of-memory killer
+     - not run under the present constraints, stopped in detailed routing by the out-of-memory
+       killer under the former ones
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
      - not printed
      - not printed
-     - failed, hold at the fast corner (Layout results)
+     - not run under the present constraints, failed hold at the fast corner under the former
+       ones
    * - ``crz_sd_bmu_syn``
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
      - 19,957
-     - +1,140.1 ps
+     - +1,140.1 ps, stale (pinned mark B tail)
      - not run under the present constraints
    * - ``crz_sd_sova_syn``
      - SOVA of one engine with four state rows (``ROWS`` 4)
@@ -230,13 +234,13 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the engines
      - 1,955
      - +1,154.8 ps
-     - passed (Layout results)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_sd_reorder_syn``
      - replay reorder, ``LANES`` 8
      - the engines
      - 1,351
      - +1,239.6 ps
-     - passed (Layout results)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_sd_window4_syn``
      - window piece of the shared 4-lane detector, ``LANES`` 4
      - nothing
@@ -296,50 +300,50 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
      - 2,383
-     - +541.8 ps, from the port ``timing_freeze``
-     - passed (Layout results)
+     - +541.8 ps, from the port ``timing_freeze``, stale (phase walk of a soft reset)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
      - 566 (before the per-sector gain code)
      - +1,254.6 ps, from the port ``est_gain_load`` (before the per-sector gain code)
-     - passed (Layout results)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_loop_acq_syn``
      - whole acquisition estimator, ``LANES`` 8
      - the loop error unit and both loops
      - 106,345
-     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``
+     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``, stale (window and rail rules)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 11,641
-     - +768.7 ps
+     - +768.7 ps, stale (window and rail rules)
      - not run under the present constraints
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 34,234
-     - +404.4 ps
+     - +404.4 ps, stale (window and rail rules)
      - not run under the present constraints
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 53,854
-     - -15.4 ps, from ``clock_flag`` to ``estimate``
+     - -15.4 ps, from ``clock_flag`` to ``estimate``, stale (window and rail rules)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 6,018
-     - +804.7 ps
-     - passed (Layout results)
+     - +804.7 ps, stale (window and rail rules)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_gate_syn``
      - gate qualification
      - nothing
      - 288
      - +748.3 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_status_merge_syn``
      - status merge
      - nothing
@@ -435,6 +439,8 @@ Layout results
 Cells are the placed instances without filler cells, tap cells included. The pieces below were
 laid out under the present constraints (one reference pin with the tree's skews, input drive and
 output load) with ``make pnr-<piece>``, on the tree named, with four cores each beside other work.
+The target is no negative slack and no DRC violation, so each slack is also the margin. The least
+is +21.9 ps, the hold slack of the modulation decoder at the fast corner.
 
 .. list-table::
    :header-rows: 1
