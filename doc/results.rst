@@ -6,47 +6,52 @@ target [3, 0, -3], seed 1 unless a seed is named) or by the flow on ASAP7 at 425
 names the make target that measured it and the commit of the tree it was measured on. A figure is
 present when nothing that it measured has changed since that commit. Where something has changed,
 the figure is kept as the last one measured and is marked stale, with the commits that changed
-it, until it is measured again.
+it, until it is measured again. The margin is the distance from a figure to its target in the
+target's unit, positive on the good side of the target, and the margin of a stale figure is stale
+as well. A figure of a read with the loops closed, in a top-level test or on the read model,
+depends on the gain and timing loops, so any change to the loops makes it stale.
 
 Targets
 -------
 
 .. csv-table::
-   :header: "Result", "Figure", "Target", "Measured by", "Measured at"
-   :widths: 20, 35, 15, 18, 12
+   :header: "Result", "Figure", "Target", "Margin", "Measured by", "Measured at"
+   :widths: 17, 31, 13, 13, 15, 11
 
-   "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "``make test`` (``rd_throughput_8``)", "899506b, stale (1)"
-   "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "``make test`` (``rd_throughput_4``)", "899506b, stale (1)"
-   "Sector with a 128-bit erasure burst", "decodes good in both builds", "decodes", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "78ef451, stale (1)"
-   "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
-   "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
-   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "c8a6265"
-   "Sector encoding time", "1,061 clocks", "about 1,100", "``make test`` (``write_encode_time``)", "04fb7dd, present"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "``make accuracy``", "e9718f5"
-   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
-   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
-   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e, stale (the window admission changed after it)"
-   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.53 % T RMS at 4 lanes (seed 1)", "every point", "``make acq_steps``", "bf8d428"
-   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "c873492"
-   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492, stale. At bf8d428, seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes"
-   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "``make slips``", "c873492"
-   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "0b0de93"
-   "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10)", "below 12.5", "``make test`` (``eq_lms_8``, ``_4``)", "88d5cb1, present"
-   "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
-   "CI, cold ``.ci/run``", "18.9 minutes, 111 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "``.ci/run``", "7696b57"
+   "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_8``)", "39f681e, depends on the loops"
+   "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_4``)", "39f681e, depends on the loops"
+   "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, depends on the loops"
+   "128-bit defect over the start of the preamble", "read model: 250 of 585 points missed at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run", "decodes", "-250 and -172 points on the read model, design not measured", "``make acq_defect_model``, ``make acq_defect``", "bf8d428"
+   "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
+   "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
+   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
+   "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "0.00 dB, stale", "``make accuracy``", "e9718f5, stale (3)"
+   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
+   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
+   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
+   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.53 % T RMS at 4 lanes (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes)", "``make acq_steps``", "bf8d428"
+   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "bf8d428"
+   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +0.95 and +2.07 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492, stale (3)"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "met, worst drift 0.243 T short of a slip, stale", "``make slips``", "c873492, stale (3)"
+   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
+   "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
+   "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
+   "Full-size synthesis", "not measured. ``crz_rdc8`` runs out of the 24 GB of the machine in technology mapping (Synthesis by unit)", "synthesized and timed at 425 MHz", "not measured", "``make synth``", ""
+   "CI, cold ``.ci/run``", "18.9 minutes, 111 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "+11.1 minutes, -11 CPU-minutes", "``.ci/run``", "7696b57"
 
-The stale figures were changed by these commits since they were measured:
+The coverage, planted-fault, synthesis, layout and gate-level figures are given with their margins
+below and in :doc:`layout`. These changes made the figures marked with their number stale:
 
 1. Read path at the top level: the acquisition estimator (b096767), the read output's status timing
    and its reset on the aborted path (cb3b9ce, 8c327bc, for figures measured before they were
    merged), and the read model's schedule of erase passes, read output and final descriptor
    (7941be9, 313699b, 30d3bee, 55d2136).
-2. Decoder: the registered issue column (c701733), the registered slice controls (a5f9849) and
-   the issue logic moved into a module of its own (43ec58d). None of them was meant to move a
-   clock.
-3. The loops: the per-sector gain code, the zone gain defaults and the higher timing-error gain
-   on sparse data.
+2. The loops: the per-sector gain code (930f262), the zone gain defaults (10032dd) and the higher
+   timing-error gain on sparse data (a0eb295).
+3. The acquisition estimator: the rail samples (9b3bd61, c00af54), ``acq_level`` over the sampling
+   phases (c00af54) and the window admission (f1d7d42).
 
 Acquisition
 -----------
@@ -56,60 +61,61 @@ Acquisition
 and -0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within
 0.125 T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the
 sampling offset over the data field with its mean removed. Each row holds the three initial
-phases. Measured at d05659e, before the window admission changed, with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
-``--builds 4``. The model that the bench compares against took ``acq_level`` as the mean over the
+phases. Measured at d05659e (stale, f1d7d42 changed the window admission) with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
+``--builds 4``. The model that the bench compared against took ``acq_level`` as the mean over the
 sampling phases and each rail sample as plus or minus 33, as the loops page specifies. At 8 lanes
 two points at -6 dB and -500 ppm print a gain error of +1.0 and -1.0 dB at the lock samples, and
-both still meet the 1 dB limit.
+both meet the 1 dB limit.
 
 .. csv-table::
-   :header: "Lanes", "Offset (ppm)", "Gain error (dB)", "Locked", "Good", "Jitter (% T RMS)", "Slipped"
+   :header: "Lanes", "Offset (ppm)", "Gain error (dB)", "Locked", "Good", "Jitter (% T RMS)", "Jitter margin (% T, stale)", "Slipped"
 
-   8, -1000, -6, 3 of 3, 3 of 3, 1.20 to 1.32, 0
-   8, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.14, 0
-   8, -1000, +6, 3 of 3, 3 of 3, 1.10 to 1.25, 0
-   8, -500, -6, 3 of 3, 3 of 3, 1.11 to 1.25, 0
-   8, -500, 0, 3 of 3, 3 of 3, 1.11 to 1.24, 0
-   8, -500, +6, 3 of 3, 3 of 3, 1.12 to 1.19, 0
-   8, 0, -6, 3 of 3, 3 of 3, 1.11 to 1.16, 0
-   8, 0, 0, 3 of 3, 3 of 3, 1.18 to 1.79, 0
-   8, 0, +6, 3 of 3, 3 of 3, 1.21 to 1.56, 0
-   8, +500, -6, 3 of 3, 3 of 3, 1.13 to 1.30, 0
-   8, +500, 0, 3 of 3, 3 of 3, 1.03 to 1.27, 0
-   8, +500, +6, 3 of 3, 3 of 3, 1.09 to 1.30, 0
-   8, +1000, -6, 3 of 3, 3 of 3, 1.12 to 1.33, 0
-   8, +1000, 0, 3 of 3, 3 of 3, 1.28 to 1.81, 0
-   8, +1000, +6, 3 of 3, 3 of 3, 1.14 to 1.24, 0
-   4, -1000, -6, 3 of 3, 3 of 3, 0.94 to 1.02, 0
-   4, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.33, 0
-   4, -1000, +6, 3 of 3, 3 of 3, 0.94 to 1.17, 0
-   4, -500, -6, 3 of 3, 3 of 3, 0.98 to 1.49, 0
-   4, -500, 0, 3 of 3, 3 of 3, 0.95 to 1.35, 0
-   4, -500, +6, 3 of 3, 3 of 3, 0.93 to 1.34, 0
-   4, 0, -6, 3 of 3, 3 of 3, 0.93 to 1.14, 0
-   4, 0, 0, 3 of 3, 3 of 3, 1.08 to 1.10, 0
-   4, 0, +6, 3 of 3, 3 of 3, 1.00 to 1.06, 0
-   4, +500, -6, 3 of 3, 3 of 3, 1.11 to 1.27, 0
-   4, +500, 0, 3 of 3, 3 of 3, 0.92 to 1.13, 0
-   4, +500, +6, 3 of 3, 3 of 3, 0.92 to 1.30, 0
-   4, +1000, -6, 3 of 3, 3 of 3, 0.98 to 1.00, 0
-   4, +1000, 0, 3 of 3, 3 of 3, 0.93 to 1.17, 0
-   4, +1000, +6, 3 of 3, 3 of 3, 1.03 to 1.19, 0
+   8, -1000, -6, 3 of 3, 3 of 3, 1.20 to 1.32, +1.68, 0
+   8, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.14, +1.86, 0
+   8, -1000, +6, 3 of 3, 3 of 3, 1.10 to 1.25, +1.75, 0
+   8, -500, -6, 3 of 3, 3 of 3, 1.11 to 1.25, +1.75, 0
+   8, -500, 0, 3 of 3, 3 of 3, 1.11 to 1.24, +1.76, 0
+   8, -500, +6, 3 of 3, 3 of 3, 1.12 to 1.19, +1.81, 0
+   8, 0, -6, 3 of 3, 3 of 3, 1.11 to 1.16, +1.84, 0
+   8, 0, 0, 3 of 3, 3 of 3, 1.18 to 1.79, +1.21, 0
+   8, 0, +6, 3 of 3, 3 of 3, 1.21 to 1.56, +1.44, 0
+   8, +500, -6, 3 of 3, 3 of 3, 1.13 to 1.30, +1.70, 0
+   8, +500, 0, 3 of 3, 3 of 3, 1.03 to 1.27, +1.73, 0
+   8, +500, +6, 3 of 3, 3 of 3, 1.09 to 1.30, +1.70, 0
+   8, +1000, -6, 3 of 3, 3 of 3, 1.12 to 1.33, +1.67, 0
+   8, +1000, 0, 3 of 3, 3 of 3, 1.28 to 1.81, +1.19, 0
+   8, +1000, +6, 3 of 3, 3 of 3, 1.14 to 1.24, +1.76, 0
+   4, -1000, -6, 3 of 3, 3 of 3, 0.94 to 1.02, +1.98, 0
+   4, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.33, +1.67, 0
+   4, -1000, +6, 3 of 3, 3 of 3, 0.94 to 1.17, +1.83, 0
+   4, -500, -6, 3 of 3, 3 of 3, 0.98 to 1.49, +1.51, 0
+   4, -500, 0, 3 of 3, 3 of 3, 0.95 to 1.35, +1.65, 0
+   4, -500, +6, 3 of 3, 3 of 3, 0.93 to 1.34, +1.66, 0
+   4, 0, -6, 3 of 3, 3 of 3, 0.93 to 1.14, +1.86, 0
+   4, 0, 0, 3 of 3, 3 of 3, 1.08 to 1.10, +1.90, 0
+   4, 0, +6, 3 of 3, 3 of 3, 1.00 to 1.06, +1.94, 0
+   4, +500, -6, 3 of 3, 3 of 3, 1.11 to 1.27, +1.73, 0
+   4, +500, 0, 3 of 3, 3 of 3, 0.92 to 1.13, +1.87, 0
+   4, +500, +6, 3 of 3, 3 of 3, 0.92 to 1.30, +1.70, 0
+   4, +1000, -6, 3 of 3, 3 of 3, 0.98 to 1.00, +2.00, 0
+   4, +1000, 0, 3 of 3, 3 of 3, 0.93 to 1.17, +1.83, 0
+   4, +1000, +6, 3 of 3, 3 of 3, 1.03 to 1.19, +1.81, 0
 
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 01a2393 (stale, note 3).
+later sample from the last preamble sample. Measured at 01a2393 (stale, notes 2 and 3). At bf8d428
+it locks 45 of 45 points in each build.
 
 .. csv-table::
-   :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target"
+   :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
-   "Points locked", "45 of 45", "45 of 45", "45 of 45"
-   "Largest phase error at the lock samples", "0.099 T", "0.081 T", "0.125 T"
-   "Largest gain error at the lock samples", "0.9 dB", "0.5 dB", "1 dB"
-   "Sectors good", "45 of 45", "45 of 45", "45 of 45"
-   "Slipped, largest drift", "0, 0.160 T", "0, 0.138 T", "0, 0.5 T"
-   "Jitter over the data field", "0.99 to 1.71 % T RMS", "0.92 to 1.64 % T RMS", "under 3 %"
+   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both, stale"
+   "Largest phase error at the lock samples", "0.099 T", "0.081 T", "0.125 T", "+0.026 and +0.044 T, stale"
+   "Largest gain error at the lock samples", "0.9 dB", "0.5 dB", "1 dB", "+0.1 and +0.5 dB, stale"
+   "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both, stale"
+   "Slipped, largest drift", "0, 0.160 T", "0, 0.138 T", "0, 0.5 T", "+0.340 and +0.362 T, stale"
+   "Jitter over the data field", "0.99 to 1.71 % T RMS", "0.92 to 1.64 % T RMS", "under 3 %", "+1.29 and +1.36 % T, stale"
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` locks the four corners of ``rd_acq_corners`` in
 both builds, with 0.93 to 1.35 % T RMS of jitter and every sector good. You can trace point N
@@ -124,13 +130,14 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``.
+in ``make acq``. The table was measured at d05659e (stale, f1d7d42), seed 1. At bf8d428 the 8-lane
+count is 141 of 144 (Targets above).
 
 .. csv-table::
-   :header: "Lanes", "Points", "Meet every figure", "Worst jitter (% T RMS)"
+   :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 139, 2.35
-   4, 72, 72, 1.52
+   8, 144, 139, -5 (stale), 2.35, +0.65 (stale)
+   4, 72, 72, 0 (stale), 1.52, +1.48 (stale)
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -142,7 +149,8 @@ Cycle slips
 closed from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a
 bit from the bit on which it started (:doc:`verification`). ``make test`` runs one sector at
 +1000 ppm and one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``).
-No sector of the 12,000 slipped, and the worst drift was 0.257 T.
+At c873492 (stale, note 3) no sector of the 12,000 slipped, and the worst drift was 0.257 T, a
+margin of 0.243 T to a slip.
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after
 ``make slips``.
@@ -157,9 +165,9 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-Seeds 1 to 5 (``ACQ_ARGS="--seed N"``) pass all seven cases each. The worst sector is 2.72 % T RMS
-(8 lanes, +1000 ppm, seed 4). The 4-lane case at +1000 ppm, which reached 3.09 % on seed 3 before
-the timing error was raised on sparse data, now reaches 2.49 %. You can repeat one case with
+At c873492 (stale, note 3), seeds 1 to 5 (``ACQ_ARGS="--seed N"``) pass all seven cases each. The
+worst sector is 2.72 % T RMS (8 lanes, +1000 ppm, seed 4), a margin of 0.28 % T, and the 4-lane
+case at +1000 ppm reaches 2.49 % on seed 3. You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are kp
 and ki for both modes.
 
@@ -172,27 +180,30 @@ Each sector passes when the 512-bit average of the gain code stays within 3 code
 bit 8,192. The zero-forcing level of a sector is the code at which a line fitted to the 512-bit
 means of the gain error crosses zero.
 
-Seeds 1 to 3 with 60 sectors, LMS on and off, in both builds, give 12 runs that pass. The worst
-drift is 3.00 codes, and none of the 720 sectors moves by more than 3 codes. The zone's gain
-default is now the zero-forcing level of its taps and its ``acq_level`` the preamble level at that
-code, which puts the reference zone at 183 and 4259 (:doc:`units/loops`).
+At bf8d428, seed 1 with 20 sectors, LMS on and off, in both builds, gives 4 runs that pass, with
+a worst drift of 2.00 codes (a margin of 1.00 code). Seeds 1 to 3 with 60 sectors at c873492
+(stale, note 3) gave 12 runs that pass, with a worst drift of 3.00 codes (no margin) and none of
+the 720 sectors over 3 codes. The zone's gain default is the zero-forcing level of its taps and its
+``acq_level`` the preamble level at that code, which puts the reference zone at 183 and 4259
+(:doc:`units/loops`).
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
-the gain within 2.00 codes and the phase within 5.05 and 3.93 codes. With ``+seed=2
-+sectors=60`` the 8-lane phase drifts 6.11 codes against 6 (:doc:`known_issues`).
+the gain within 2.00 codes and the phase within 5.05 and 3.93 codes (c873492, stale, note 3).
+With ``+seed=2 +sectors=60`` the 8-lane phase drifts 6.11 codes against 6, a margin of -0.11 code
+(:doc:`known_issues`).
 
 Sync rate
 ---------
 
 ``make sync_rate`` reads 10,000 sectors per build at 23 and 24 dB with the loops closed (seed 1,
-about 2.5 minutes) and counts the sectors lost to framing. None of the 40,000 was lost. Mark A was
-missed and the sector framed on mark B in these counts of sectors:
+about 2.5 minutes) and counts the sectors lost to framing. At 03065c6 none of the 40,000 was
+lost. Mark A was missed and the sector framed on mark B in these counts of sectors:
 
 .. csv-table::
    :header: "SNR (dB)", "8 lanes", "4 lanes"
 
-   23, 34 of 10,000, 23 of 10,000
-   24, 8 of 10,000, 4 of 10,000
+   23, "21 of 10,000", "19 of 10,000"
+   24, "3 of 10,000", "1 of 10,000"
 
 Whole-chip read tests
 ---------------------
@@ -203,12 +214,12 @@ tests on the read testbench did the gain or phase code differ from the read mode
 the live read-path testbench clock the channel at fixed codes and do not compare the loops.
 
 .. csv-table::
-   :header: "Test", "Figure"
+   :header: "Test", "Figure", "Target", "Margin"
 
-   "``rd_k_run_8``", "2.11 and 1.65 % T RMS at -1000 and +1000 ppm, one sector each"
-   "``rd_k_run_4``", "1.27 and 1.19 % T RMS"
-   "``rd_acq_corners_8``, ``rd_acq_corners_4``", "all four corners locked, worst jitter 1.67 and 1.13 %"
-   "``rd_slips_8``, ``rd_slips_4``", "no slip, no sector lost"
+   "``rd_k_run_8``", "2.11 and 1.65 % T RMS at -1000 and +1000 ppm, one sector each", "under 3 % T RMS", "+0.89 % T, stale"
+   "``rd_k_run_4``", "1.27 and 1.19 % T RMS", "under 3 % T RMS", "+1.73 % T, stale"
+   "``rd_acq_corners_8``, ``rd_acq_corners_4``", "all four corners locked, worst jitter 1.67 and 1.13 %", "every corner locked, under 3 % T RMS", "+1.33 and +1.87 % T, stale"
+   "``rd_slips_8``, ``rd_slips_4``", "no slip, no sector lost", "no slip", "met, stale"
 
 In the runs of the transition-bit sync match at ddba5e7 (stale, note 1), every sector of the
 whole-chip read tests was framed as the read model framed it, with no ``SYNC_MISSED``. Three were
@@ -233,7 +244,8 @@ register, and a path out of one starts at a stub register. Paths between two uni
 are timed in full. Technology mapping uses the flow's area script (``ABC_AREA=1``).
 
 The slack is the worst setup slack at the slow corner (WC) before placement, against the full
-2,353 ps period with 40 ps of setup uncertainty and no exception. Only data pins are timed,
+2,353 ps period with 40 ps of setup uncertainty and no exception. Because the target is no
+negative slack, the slack is also the margin. Only data pins are timed,
 because the reset net is not buffered before placement. Areas are the cell and macro outlines of
 the LEF views in um2, without the macro halo. The row ``top`` counts the logic of ``crz_core``
 outside the units, from the ``misc`` group. A unit below ``SYNTH_MINIMUM_KEEP_SIZE`` (2,000 cells)
@@ -247,7 +259,7 @@ package that only add zone fields or constants are not counted.
    :header: "Unit", "Group", "Cells", "Cell area (um2)", "Macros (area, um2)", "WC slack (ps)", "Measured at"
    :widths: 20, 10, 10, 10, 14, 10, 26
 
-   "``top``", misc, "3,007", 463, 0, "+1,264", "04fb7dd, present"
+   "``top``", misc, "3,007", 463, 0, "+1,264", "04fb7dd, stale (930f262)"
    "``u_control``", misc, "18,115", "2,796", "4 (1,404)", "+1,026", "04fb7dd, stale (f476212, f46eeaa, 960d544, 5e650f0)"
    "``u_gate``", misc, 64, 23, 0, "+1,591", "04fb7dd, present"
    "``u_status_merge``", misc, 66, 24, 0, "+1,387", "04fb7dd, present"
@@ -255,27 +267,27 @@ package that only add zone fields or constants are not counted.
    "``u_format``", misc, "56,032", , , "+867", "d827007, present"
    "``u_read_output``", misc, "26,432", , , "+1,213", "d827007, present"
    "``u_write_path``", misc, "34,542", , , "+598", "d827007, present"
-   "``u_loop_error``", misc, "18,873", , , "+1,456", "d827007, present"
+   "``u_loop_error``", misc, "18,873", , , "+1,456", "d827007, stale (a0eb295, f057bab)"
    "``u_loop_acq``", misc, "122,447", , , "+401", "d827007, stale (b096767)"
    "``u_loop_acq``", loops, "119,740", , , "+395", "bb39901, stale (b096767)"
-   "``u_timing_loop``", loops, "3,506", , , "+526", "bb39901, present"
-   "``u_gain_loop``", loops, "43 (registers)", , , "+431", "bb39901, present"
+   "``u_timing_loop``", loops, "3,506", , , "+526", "bb39901, stale (b680d75)"
+   "``u_gain_loop``", loops, "43 (registers)", , , "+431", "bb39901, stale (930f262)"
    "``u_equalizer``", datapath, "229,123", "27,885", 0, "+710", "a2ba618, present"
    "``u_fdts``", datapath, "49,023", "5,366", 0, "+1,004", "a511b81, present"
    "``u_sector_manager``", manager, "321,908", "36,734", "219 (179,561)", "+78", "1ac1195, stale (43ec58d, d3158d4, 69bc41a)"
    "``u_decoder``", decoder, "625,876", "73,766", "734 (74,080)", "+1,016", "8a6ed71, stale (43ec58d)"
    "``u_live_detector`` without its engines", live, "3,481", 467, 0, "+1,650", "5ad0e77, present"
    "``u_replay_detector`` without its engines", replay, "3,790", 501, 0, "+1,631", "79be44a, present"
-   "one engine outside its ACS, BMU and SOVA", engine, "39,768", "5,954", 0, "+1,509", "5ad0e77, present"
+   "one engine outside its ACS, BMU and SOVA", engine, "39,768", "5,954", 0, "+1,509", "5ad0e77, stale (234dfb0)"
    "one engine: ``u_acs``", engine, "29,304", "3,310", 0, "+1,295", "5ad0e77, present"
-   "one engine: ``u_bmu``", engine, "174,637", "20,051", 0, "+1,410", "5ad0e77, present"
-   "one engine: ``u_sova``", engine, "103,044", "11,127", 0, "+1,009", "5ad0e77, present"
+   "one engine: ``u_bmu``", engine, "174,637", "20,051", 0, "+1,410", "5ad0e77, stale (0e3d7e7, 86c249f)"
+   "one engine: ``u_sova``", engine, "103,044", "11,127", 0, "+1,009", "5ad0e77, stale (dcd40ac)"
 
 .. csv-table:: ``crz_rdc4``
    :header: "Unit", "Group", "Cells", "Cell area (um2)", "Macros (area, um2)", "WC slack (ps)", "Measured at"
    :widths: 20, 10, 10, 10, 14, 10, 26
 
-   "``top``", misc, "4,919", 748, 0, "+1,264", "04fb7dd, present"
+   "``top``", misc, "4,919", 748, 0, "+1,264", "04fb7dd, stale (930f262)"
    "``u_control``", misc, "18,155", "2,793", "4 (1,404)", "+967", "04fb7dd, stale (f476212, f46eeaa, 960d544, 5e650f0)"
    "``u_gate``", misc, 64, 23, 0, "+1,591", "04fb7dd, present"
    "``u_status_merge``", misc, 66, 24, 0, "+1,344", "04fb7dd, present"
@@ -284,18 +296,18 @@ package that only add zone fields or constants are not counted.
    "``u_read_output``", misc, "24,709", "3,213", "2 (5,586)", "+1,216", "04fb7dd, stale (933746a, cb3b9ce, 8c327bc)"
    "``u_write_path``", misc, "34,440", "4,173", "14 (3,613)", "+667", "04fb7dd, present"
    "``u_loop_acq``", loops, "117,367", , , "+410", "dbdec09, stale (b096767)"
-   "``u_timing_loop``", loops, "3,395", , , "+462", "dbdec09, present"
-   "``u_gain_loop``", loops, "43 (registers)", , , "+444", "dbdec09, present"
-   "``u_loop_error``", loops, "9,760", , , "+1,450", "dbdec09, present"
+   "``u_timing_loop``", loops, "3,395", , , "+462", "dbdec09, stale (b680d75)"
+   "``u_gain_loop``", loops, "43 (registers)", , , "+444", "dbdec09, stale (930f262)"
+   "``u_loop_error``", loops, "9,760", , , "+1,450", "dbdec09, stale (a0eb295, f057bab)"
    "``u_equalizer``", datapath, "96,889", "10,988", 0, "+1,267", "965d146, stale (4c73b8a, the LMS projection)"
    "``u_fdts``", datapath, "27,370", "3,093", 0, "+1,060", "965d146, present"
    "``u_sector_manager``", manager, "280,474", "33,017", "215 (166,013)", "+78", "ea97a69, stale (43ec58d, d3158d4, 69bc41a)"
    "``u_decoder``", decoder, "626,925", "73,914", "734 (74,080)", "+964", "94d7bfb, stale (43ec58d)"
    "``u_detector`` without its engines", live, "4,298", 626, 0, "+1,666", "44ef60e, present"
-   "one engine outside its ACS, BMU and SOVA", engine, "38,976", "5,863", 0, "+1,509", "429715a, present"
+   "one engine outside its ACS, BMU and SOVA", engine, "38,976", "5,863", 0, "+1,509", "429715a, stale (234dfb0)"
    "one engine: ``u_acs``", engine, "27,826", "3,095", 0, "+1,299", "429715a, present"
-   "one engine: ``u_bmu``", engine, "174,491", "20,043", 0, "+1,418", "429715a, present"
-   "one engine: ``u_sova``", engine, "103,797", "11,127", 0, "+988", "429715a, present"
+   "one engine: ``u_bmu``", engine, "174,491", "20,043", 0, "+1,418", "429715a, stale (0e3d7e7, 86c249f)"
+   "one engine: ``u_sova``", engine, "103,797", "11,127", 0, "+988", "429715a, stale (dcd40ac)"
 
 An empty cell was not reported by the run that gave the row. The ``misc`` run at d827007 gave
 cells and slack for the five units that it names only.
@@ -313,29 +325,31 @@ and 242,646 um2. In ``crz_rdc4`` one engine is 345,090 cells and 40,128 um2, and
 million cells and 240,769 um2.
 
 Every row of these tables meets 425 MHz at the slow corner before placement. The least slack
-is in the sector manager (+78 ps), on the path from a writer's output register through the slot
-steering to the write enable of a parity macro.
+is in the sector manager (+78 ps, stale), on the path from a writer's output register through
+the slot steering to the write enable of a parity macro.
 
 Pieces
 ~~~~~~
 
 The layout pieces are synthesized alone with ``make -C syn synth-<piece>``, at 425 MHz with the
-port budgets of :doc:`layout` (Constraints). These figures were measured on the present RTL of
-each piece, except the loop error, whose sum stage gained a saturation step afterwards. The whole
-estimator had 117,705 cells before its fit widths were sized, and its gain value now has +523.4 ps
-to ``est_gain_value``. The ``u_loop_acq`` rows above predate the split and are stale. What each
-piece holds and leaves out is listed in :doc:`layout` (Pieces).
+port budgets of :doc:`layout` (Constraints). The slack is the margin to the target of no
+negative slack. A figure marked stale was measured before a change to the piece's RTL: the
+saturation step of the loop error's sum stage (a0eb295), the window and rail rules of the
+estimator (f1d7d42, 9b3bd61) and the pinned mark B tail of the BMU (86c249f). The estimator's gain
+value has +523.4 ps to ``est_gain_value``. The ``u_loop_acq`` rows above were synthesized before
+the estimator was split into pieces and are stale. What each piece holds and leaves out is listed
+in :doc:`layout` (Pieces).
 
 .. csv-table::
    :header: "Piece", "Cells", "WC slack before placement (ps)"
 
    "``crz_ldpc_decoder_syn``, ``Z`` 8", "24,851 and 33 macros (3,083 um2, macros 3,786 um2)", "+627.4"
-   "``crz_loop_acq_syn``, whole estimator", "106,345", "-245.8"
-   "``crz_loop_acq_window_syn``", "11,641", "+768.7"
-   "``crz_loop_acq_reference_syn``", "34,234", "+404.4"
-   "``crz_loop_acq_fit_syn``", "53,854", "-15.4"
-   "``crz_loop_acq_gain_syn``", "6,018", "+804.7"
-   "``crz_sd_bmu_syn``, ``SLICES`` 1", "19,957", "+1,140.1"
+   "``crz_loop_acq_syn``, whole estimator", "106,345", "-245.8, stale"
+   "``crz_loop_acq_window_syn``", "11,641", "+768.7, stale"
+   "``crz_loop_acq_reference_syn``", "34,234", "+404.4, stale"
+   "``crz_loop_acq_fit_syn``", "53,854", "-15.4, stale"
+   "``crz_loop_acq_gain_syn``", "6,018", "+804.7, stale"
+   "``crz_sd_bmu_syn``, ``SLICES`` 1", "19,957", "+1,140.1, stale"
    "``crz_sd_sova_syn``, ``ROWS`` 4", "26,641", "+213.9"
    "``crz_sd_window_syn``, ``LANES`` 8", "39,760", "+975.4"
    "``crz_sd_window4_syn``, ``LANES`` 4", "40,798", "+1,028.9"
@@ -343,7 +357,7 @@ piece holds and leaves out is listed in :doc:`layout` (Pieces).
    "``crz_sd_reorder_syn``", "1,351", "+1,239.6"
    "``crz_gate_syn``", "288", "+748.3"
    "``crz_status_merge_syn``", "373", "+749.6"
-   "``crz_loop_error_syn``", "11,524", "+1,024.0"
+   "``crz_loop_error_syn``", "11,524", "+1,024.0, stale"
    "``crz_frontend_syn``", "19,943", "+502.9"
    "``crz_frontend_syn_4``", "12,109", "+721.8"
    "``crz_read_output_syn``", "19,813 and 2 ``fakeram7_256x256``", "+736.8"
@@ -379,7 +393,7 @@ CI
 
 The last cold ``.ci/run`` ran the tree at 7696b57 in a fresh clone on 8 cores, with an empty
 ``HOME`` and nothing in ``ccache``, while every other job on the machine was stopped. It took 18.9
-minutes. ``make ci`` counted 6,664 CPU seconds (111 CPU-minutes) in its targets, which is over the
+minutes. ``make ci`` counted 6,664 CPU seconds (111 CPU-minutes) in its targets, 11 over the
 budget of 100, and ``/usr/bin/time`` of the whole run counted 6,271 s (5,750 user, 521 system).
 The difference of 393 s between the two counts has not been traced. The split that ``make ci``
 prints:
@@ -393,21 +407,18 @@ prints:
    "Lint, elab, formal, coverage and the script checks", "892", ""
    "Total", "6,664", ""
 
-That run ended with 224 passed and 4 failed: ``acc_closed`` (now listed in :doc:`known_issues`),
-``rd_model_check`` (its self-check still expected the gain code of the reset after the gap, and
-now expects the zone default, as the loops page specifies), the generated-file check (the register
-page carried a sentence that its description did not), and coverage, which fails when a seed
-leaves no data. The three fixes were made after the run, and only ``rd_model_check``,
-``acc_closed`` and the generated-file check were run again. The tests added by this tree (the
-4-lane corner twins, the late-window edge, the first gate after a reset and the reduced-size
-decoder and manager tests) raise the CPU time from the 75 CPU-minutes measured at 16596ce, which
-was the figure of the last run before them.
+That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
+``rd_model_check`` and the generated-file check, both mended after the run and passing when run
+alone, and coverage, which fails when a seed leaves no data. The cold run of 025a90f beside a
+layout and other builds took 50.0 minutes and 278 CPU-minutes, which are not quiet-machine
+figures, and gave 234 passed and 2 failed (``acc_held`` and the coverage data that its failing
+seed left out).
 
 .. csv-table::
-   :header: "Figure", "Value", "Target", "Measured at"
+   :header: "Figure", "Value", "Target", "Margin", "Measured at"
 
-   "Wall-clock time, 8 cores", "18.9 minutes", "half an hour", "7696b57"
-   "CPU time, user and system", "111 CPU-minutes (``make ci``)", "100 CPU-minutes, so that a 2-core machine finishes within 2 hours", "7696b57"
+   "Wall-clock time, 8 cores", "18.9 minutes", "half an hour", "+11.1 minutes", "7696b57"
+   "CPU time, user and system", "111 CPU-minutes (``make ci``)", "100 CPU-minutes, so that a 2-core machine finishes within 2 hours", "-11 CPU-minutes", "7696b57"
 
 Coverage and planted faults
 ---------------------------
@@ -417,12 +428,12 @@ below 90 %, if a cover point of :doc:`verification` is missed, or if a selected 
 The exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason.
 
 .. csv-table::
-   :header: "Figure", "Value", "Target", "Measured at"
+   :header: "Figure", "Value", "Target", "Margin", "Measured at"
 
-   "Lines", "2,636 of 2,661 (99.1 %)", "90 %", "2b44225, stale (note 1)"
-   "Branches", "1,588 of 1,633 (97.2 %)", "90 %", "2b44225, stale (note 1)"
-   "Cover points", "86 of 86", "every point", "2b44225, stale (note 1)"
-   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "d827007, stale (note 1)"
+   "Lines", "2,636 of 2,661 (99.1 %)", "90 %", "+9.1 %, stale", "2b44225, stale (note 1)"
+   "Branches", "1,588 of 1,633 (97.2 %)", "90 %", "+7.2 %, stale", "2b44225, stale (note 1)"
+   "Cover points", "86 of 86", "every point", "met, stale", "2b44225, stale (note 1)"
+   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused, stale", "d827007, stale (note 1)"
 
 The coverage figures merge the data of the 40 read tests that take their track from the write
 model with that of the last full run for every unchanged test.

@@ -26,7 +26,8 @@ and write precompensation), APB4 control with zone tables, and statistics.
 
 Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) and `crz_rdc4`
 (4 lanes, one shared instance). The specification is in `doc/` (reStructuredText), starting at
-`doc/index.rst`; the ports and registers are in `doc/interface.rst` and `doc/registers.rst`.
+`doc/index.rst`. The ports are specified in Interface specification and the registers in
+Register map.
 
 ## Layout
 
@@ -42,21 +43,25 @@ Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) a
 
 The test command is `make ci`, which runs the `lint`, `test`, `coverage`, `elab`, `formal` and
 `mutants` targets and ends with a line `N passed, N failed`. `.ci/run` installs what is missing and
-calls it. Each target can also be run alone, except that `make coverage` reads the data
-that `make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the runner
-starts the longest builds and seeds first. `make acq` (the full acquisition sweep), `make acq_model`
-(the same sweep on the C read model alone), `make acq_defect` and `make acq_defect_model` (128-bit
-defects over the start of the preamble, on the design and on the read model), `make acq_swing` and
-`make acq_swing_model` (sectors alternating +6 and -6 dB), `make acq_phase` (the estimator error
-against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside CI,
-as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the OpenROAD
-flow and the gate-level benches. The last cold `.ci/run` on a quiet machine ran the tree at commit 7696b57 on 8 cores,
-in a fresh clone with an empty `HOME` and nothing in `ccache`. It took 18.9 minutes and 111
-CPU-minutes by the `cpu:` lines of `make ci`, over the budget of 100 CPU-minutes that a 2-core
-machine sets. The tree at 025a90f ran cold in 50.0 minutes beside a layout and other builds, which
-inflate CPU time, so its 278 CPU-minutes are not a quiet-machine figure. It gave 234 passed and 2
-failed (`acc_held` and the coverage data it left out), and `acc_held` is listed since
-(`doc/known_issues.rst`).
+calls it. Each target can also be run alone, except that `make coverage` reads the data that
+`make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the
+runner starts the longest builds and seeds first.
+
+These targets run outside CI:
+
+| Target | Run |
+|---|---|
+| `make acq`, `make acq_model` | acquisition sweep of 45 points per build, on the design and on the C read model |
+| `make acq_steps` | gain steps between sectors, read model |
+| `make acq_swing`, `make acq_swing_model` | sectors alternating +6 and -6 dB |
+| `make acq_defect`, `make acq_defect_model` | 128-bit defects over the start of the preamble |
+| `make acq_phase` | estimator error against the sampling phase |
+| `make acq_k_run` | jitter over the longest k run, read model |
+| `make gain_settle` | gain code over back-to-back sectors, read model |
+| `make slips` | cycle slips of the closed loops, read model |
+| `make sync_rate` | sectors lost to framing, read model |
+| `make accuracy` | detector BER of the fixed-point chain against floating point |
+| `make synth`, `make -C syn synth-units`, `make pnr`, `make gls` | OpenROAD flow and gate-level benches |
 
 ## Features in this release
 
@@ -83,55 +88,60 @@ failed (`acc_held` and the coverage data it left out), and `acc_held` is listed 
   preamble detection follows erased bits.
 - Detector-decoder iteration: sector manager with sample, LLR and a-priori buffers,
   earliest-deadline jobs, deadline stop, replay and a second global iteration at the reset
-  iteration caps, erasure pointers
-  that zero the LLRs inside each flagged range, a read-stall rule under which a stalled read port
-  never makes a sector uncorrectable, and re-decode of the retained sector at the lowest
-  priority; layered normalized min-sum LDPC decoder (our own code, Z = 256, rate 0.901, with the
-  lifting size a parameter of the decoder and the sector manager for reduced-size layout and
-  tests) with two APP buffers, so the load and write-out of one job overlap the iterations of the other; read
-  output with modulation decoding and CRC check. A read status that finds the manager's
-  16-entry descriptor queue full is dropped with its sector, with a sticky interrupt cause and a
-  statistics count.
+  iteration caps, erasure pointers that zero the LLRs inside each flagged range, a read-stall rule
+  under which a stalled read port never makes a sector uncorrectable, and re-decode of the
+  retained sector at the lowest priority. Layered normalized min-sum LDPC decoder (our own code,
+  Z = 256, rate 0.901, with the lifting size a parameter of the decoder and the sector manager for
+  reduced-size layout and tests) with two APP buffers, so the load and write-out of one job overlap
+  the iterations of the other. Read output with modulation decoding and CRC check. A read status
+  that finds the manager's 16-entry descriptor queue full is dropped with its sector, with a
+  sticky interrupt cause and a statistics count.
 - APB4 control with 16 zones shadowed into two banks, live loop state and tap readback,
   statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
   generated from `sw/crz_regs.yaml`.
 
 The gain and timing loops are closed in every read test except the frozen-loop retry tests. A
-frozen-loops retry still holds the phase of the read before, where the specification takes it
-from the sector's own preamble (`doc/known_issues.rst`). The
-tests that still fail and the targets that are not met are listed in `doc/known_issues.rst`, and
-the runs behind the figures below are described in `doc/results.rst`.
+frozen-loops retry holds the phase of the read before, where the specification takes it from the
+sector's own preamble. The tests that fail and the targets that are not met are listed under
+Known issues in the specification, and the runs behind the figures below are described under
+Measured results.
 
 ## Measured results
 
 Figures measured in the testbench channel (user density 2.0, 23 dB SNR, target [3, 0, -3], seed
 1) or by the flow, each with the make target that measured it and the commit of the tree it was
-measured on. A figure marked stale was measured before a later change to what it measures and
-will be measured again. `doc/results.rst` gives the runs, the commits that changed each stale
-figure, and the figures not listed here.
+measured on. The margin is the distance from the figure to its target, positive on the good side.
+A figure marked stale was measured before a later change to what it measures and will be measured
+again, and its margin is stale with it. A figure of a read with the loops closed depends on the
+gain and timing loops and is stale after any change to them. Measured results in the specification gives
+the runs, the commits that made each figure stale, and the figures not listed here.
 
-| Result | Figure | Target | Measured by | Measured at |
-|---|---|---|---|---|
-| Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | `make test` (`rd_throughput_8`, `_4`) | 899506b, stale |
-| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | `make test` (`rd_erasure_burst_8`, `_4`) | 78ef451, stale |
-| Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | `make test` (`ldpc_decoder`) | ba7fe06, stale |
-| Second-pass iterations at the reset caps | 4 at 8 lanes (061a7c1, stale). At 4 lanes `rd_deadline_4` passes | 3 at 8 lanes, at least 4 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | c8a6265 |
-| Sector encoding time | 1,061 clocks | about 1,100 | `make test` (`write_encode_time`) | 04fb7dd |
-| Fixed point against floating point at BER 1e-5, loops closed | 0.50 dB (23.11 and 23.61 dB), at the target | within 0.5 dB | `make accuracy` | e9718f5 |
-| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq_model` | bf8d428 |
-| Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | `make acq` | d05659e, stale |
-| Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | `make acq` | d05659e, stale |
-| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | bf8d428 |
-| Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | `make acq_k_run` | c873492 |
-| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | `make gain_settle` | bf8d428 |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | c873492 |
-| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | `make sync_rate` | 0b0de93 |
-| Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | `make test` (`eq_lms_8`, `_4`) | 88d5cb1 |
-| Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager) | no negative slack | `make -C syn synth-units` | per unit, `doc/results.rst` |
-| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 3 pieces pass (modulation encoder and decoder, gate qualification). The other pieces have no result under these constraints (`doc/known_issues.rst`, Layout) | no negative slack, no DRC | `make pnr-<piece>` | 880b0af |
-| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator: 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | `make -C syn synth-<piece>` | per piece, `doc/layout.rst` |
-| Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | `make -C syn gls-top` | 58c751e |
-| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (over budget). 025a90f: 234 passed, 2 failed, on a loaded machine | half an hour, 100 CPU-minutes | `.ci/run` | 7696b57, 025a90f |
+| Result | Figure | Target | Margin | Measured by | Measured at |
+|---|---|---|---|---|---|
+| Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, depends on the loops |
+| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, depends on the loops |
+| 128-bit defect over the start of the preamble | read model: 250 of 585 points missed at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run | decodes | -250 and -172 points on the read model, design not measured | `make acq_defect_model`, `make acq_defect` | bf8d428 |
+| Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
+| Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
+| Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
+| Fixed point against floating point at BER 1e-5, loops closed | 0.50 dB (23.11 and 23.61 dB), at the target | within 0.5 dB | 0.00 dB, stale | `make accuracy` | e9718f5, stale |
+| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | met | `make acq_model` | bf8d428 |
+| Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, gain 0.0 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, stale | `make acq` | d05659e, stale |
+| Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
+| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -3 points (8 lanes), met (4 lanes) | `make acq_steps` | bf8d428 |
+| Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | +0.28 % T, stale | `make acq_k_run` | c873492, stale |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | +1.00 code | `make gain_settle` | bf8d428 |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
+| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
+| Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
+| Code coverage of `make test` | lines 99.1 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.2 % (branches), stale | `make coverage` | 2b44225, stale |
+| Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met, stale | `make mutants` | d827007, stale |
+| Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
+| Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
+| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 3 pieces pass (modulation encoder and decoder, gate qualification). The other pieces have no result under these constraints (Known issues, Layout) | no negative slack, no DRC | +21.9 ps (hold at the fast corner) on the 3 pieces, the others not measured | `make pnr-<piece>` | 880b0af |
+| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator (stale): 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | -245.8 ps (estimator), stale | `make -C syn synth-<piece>` | per piece, Layout |
+| Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
+| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine. 025a90f: 234 passed, 2 failed (`acc_held` and the coverage data it left out), 50.0 minutes and 278 CPU-minutes beside a layout and other builds | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes | `.ci/run` | 7696b57, 025a90f |
 
 ## Area by unit
 
@@ -140,19 +150,19 @@ on ASAP7 before placement (`make -C syn synth-units BLOCK=crz_rdc8` and `BLOCK=c
 `SYNTH_MEMORY_CAP=9000000`). Macros are counted apart with the area of their outlines. Each soft
 detector holds six engines, so the engine rows count six times per detector (twelve engines in
 `crz_rdc8`, six in `crz_rdc4`). A row marked stale was measured before a later change to its
-unit, and an empty area was not reported by its run (`doc/results.rst`, Synthesis by unit).
+unit, and an empty area was not reported by its run (Measured results, Synthesis by unit).
 
 | Unit | `crz_rdc8` cells | Cell area (um2) | Macros (area, um2) | `crz_rdc4` cells | Cell area (um2) | Macros (area, um2) |
 |---|---:|---:|---:|---:|---:|---:|
-| `crz_core` outside the units | 3,007 | 463 | 0 | 4,919 | 748 | 0 |
+| `crz_core` outside the units (stale) | 3,007 | 463 | 0 | 4,919 | 748 | 0 |
 | `u_control` (stale) | 18,115 | 2,796 | 4 (1,404) | 18,155 | 2,793 | 4 (1,404) |
 | `u_gate` | 64 | 23 | 0 | 64 | 23 | 0 |
 | `u_status_merge` | 66 | 24 | 0 | 66 | 24 | 0 |
 | `u_frontend` | 29,000 | 3,396 | 0 | 17,360 | 2,140 | 0 |
 | `u_loop_acq` (stale, before its split) | 122,447 |  |  | 117,367 |  |  |
-| `u_gain_loop` (registers only) | 43 |  |  | 43 |  |  |
-| `u_timing_loop` | 3,506 |  |  | 3,395 |  |  |
-| `u_loop_error` | 18,873 |  |  | 9,760 |  |  |
+| `u_gain_loop` (registers only, stale) | 43 |  |  | 43 |  |  |
+| `u_timing_loop` (stale) | 3,506 |  |  | 3,395 |  |  |
+| `u_loop_error` (stale) | 18,873 |  |  | 9,760 |  |  |
 | `u_equalizer` (4 lanes stale) | 229,123 | 27,885 | 0 | 96,889 | 10,988 | 0 |
 | `u_fdts` | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
 | `u_format` (4 lanes stale) | 56,032 |  |  | 45,315 | 6,224 | 0 |
@@ -162,10 +172,10 @@ unit, and an empty area was not reported by its run (`doc/results.rst`, Synthesi
 | `u_decoder` (stale) | 625,876 | 73,766 | 734 (74,080) | 626,925 | 73,914 | 734 (74,080) |
 | live detector without its engines | 3,481 | 467 | 0 | 4,298 | 626 | 0 |
 | replay detector without its engines | 3,790 | 501 | 0 | none |  |  |
-| one engine outside its ACS, BMU and SOVA | 39,768 | 5,954 | 0 | 38,976 | 5,863 | 0 |
+| one engine outside its ACS, BMU and SOVA (stale) | 39,768 | 5,954 | 0 | 38,976 | 5,863 | 0 |
 | one engine: `u_acs` | 29,304 | 3,310 | 0 | 27,826 | 3,095 | 0 |
-| one engine: `u_bmu` | 174,637 | 20,051 | 0 | 174,491 | 20,043 | 0 |
-| one engine: `u_sova` | 103,044 | 11,127 | 0 | 103,797 | 11,127 | 0 |
+| one engine: `u_bmu` (stale) | 174,637 | 20,051 | 0 | 174,491 | 20,043 | 0 |
+| one engine: `u_sova` (stale) | 103,044 | 11,127 | 0 | 103,797 | 11,127 | 0 |
 
 ## Checks
 
