@@ -1,15 +1,4 @@
-dv/model/read_layout.c
-dv/model/read_output.c
-dv/model/read_sova.c
-dv/model/read_live.c
-dv/model/read_lms.c
-dv/model/read_loops.c
-dv/model/read_format.c
-dv/model/read_ldpc.c
-dv/model/read_chain.c
-dv/model/wr_model.c
-dv/model/chan_medium.c
-dv/model/chan_float.c
+-f dv/model/read_model.f
 dv/model/read_selfcheck.c
 dv/top/rd_model_check/rd_model_check_tb.sv
 --top-module rd_model_check_tb
