@@ -480,8 +480,8 @@ it. Its clock-tree synthesis had met setup and repaired hold with 238 buffers. E
 of ``PNR_PIECES`` has no result under the present constraints (:doc:`known_issues`, Layout). The
 layout netlists of these runs have not been run at gate level.
 
-Measured under earlier port constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Results under the former port constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The results below were measured before the present port constraints, with no input drive or output
 load, and are kept as the last figures of each piece. "First form" rows gave a virtual port clock
@@ -687,9 +687,9 @@ The modulation blocks were checked before the unrouted-net count and the total n
 added to the check, so their rows give the router's DRC count and the worst slack of each corner
 only.
 
-``crz_mgr_slots_syn`` failed under the earlier constraints in clock-tree synthesis. About 2,800
+``crz_mgr_slots_syn`` failed under the former constraints in clock-tree synthesis. About 2,800
 input ports feed flops directly, and hold repair stopped at the buffer cap with a worst hold slack
-of -143.3 ps after 3,980 buffers. The earlier constraints took the minimum input delay from an
+of -143.3 ps after 3,980 buffers. The former constraints took the minimum input delay from an
 ideal clock, so each such path needed buffers worth the clock-tree latency at its capture flop.
 The present constraints time these ports from the edge of the piece's own tree.
 
@@ -1012,7 +1012,7 @@ unit in the unit runs of :doc:`results`.
      - Reason
    * - sector manager: sample buffer, replay reader with the a-priori buffer, status and
        descriptor queue, retained slot
-     - not split off yet. The manager's other sub-units have pieces.
+     - not split off. The manager's other sub-units have pieces.
    * - live dispatch and reorder of the soft detector (``SOURCE`` 0)
      - only the replay variants have pieces
    * - 4-lane FDTS
