@@ -70,9 +70,6 @@ Missed targets
      - The read model loses one clean 8-lane sector of 68 in the defect sweep's clean check: gate
        3 bits early, -1000 ppm, initial phase 0.39 T. The zero-phase start moves the sampling to
        -0.33 T, the fit holds it there, and the sector is ``SYNC_MISSED`` at 30 % T RMS.
-   * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
-     - 6.11 codes. The CI setting (20 sectors, seed 1) passes with 5.05 codes at 8 lanes and 3.93
-       at 4 lanes.
 
 Features not built
 ------------------
@@ -122,6 +119,9 @@ Checks not run or limited
      - Cannot be reached with a loaded zone. ``rst_n`` returns both banks to their reset values, a
        load needs a ``NEXT_ZONE`` write after the reset, and a gate during the load reports
        ``ZONE_NOT_READY``. The test passes with the reset zone values.
+   * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
+     - 5.92 codes at 39f681e, 0.08 code inside the limit, on one seed only. The CI setting (20
+       sectors, seed 1) gives 5.19 codes at 8 lanes and 3.88 at 4 lanes.
    * - Sparse-data band-edge margins of the timing loop
      - The phase margins at 3/8 and 1/2 of the lanes carrying a level assume random data's slope
        per lane and have not been measured.

@@ -33,7 +33,7 @@ Targets
    "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.53 % T RMS at 4 lanes (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes)", "``make acq_steps``", "bf8d428"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "bf8d428"
-   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +0.95 and +2.07 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492, stale (3)"
+   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.19 codes (8 lanes) and 3.88 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +0.81 and +2.12 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "39f681e, depends on the loops"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "met, worst drift 0.243 T short of a slip, stale", "``make slips``", "c873492, stale (3)"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
@@ -188,8 +188,8 @@ the 720 sectors over 3 codes. The zone's gain default is the zero-forcing level 
 (:doc:`units/loops`).
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
-the gain within 2.00 codes and the phase within 5.05 and 3.93 codes (c873492, stale, note 3).
-With ``+seed=2 +sectors=60`` the 8-lane phase drifts 6.11 codes against 6, a margin of -0.11 code
+the gain within 2.00 codes and the phase within 5.19 and 3.88 codes (39f681e). With ``+seed=2
++sectors=60`` the 8-lane phase drifts 5.92 codes against 6 (39f681e), a margin of +0.08 code
 (:doc:`known_issues`).
 
 Sync rate
