@@ -180,7 +180,8 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
-(Yosys) pass on both builds. `make formal` proves the modulation limits, the good-status rule, the
+(Yosys) pass on both builds, lint at 39f681e and elaboration and proofs in the CI run of 025a90f,
+whose RTL and proofs are those of 39f681e. `make formal` proves the modulation limits, the good-status rule, the
 zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
