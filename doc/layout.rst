@@ -163,7 +163,8 @@ Pieces
 The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its contents, what it
 leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
 ``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
-both from ``make -C syn synth-<piece>``. The Layout column gives the result of
+both from ``make -C syn synth-<piece>``. The slack is also the margin to the target of no negative
+slack. The Layout column gives the result of
 ``make pnr-<piece>`` under the present constraints, and reads "see Layout results" once a piece
 has one. A piece of ``SYNTH_PIECES`` is not laid out.
 
@@ -194,24 +195,27 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing, the block has no lane parameter
      - not printed
      - not printed
-     - stopped in detailed routing by the out-of-memory killer
+     - not run under the present constraints, stopped in detailed routing by the out-of-memory
+       killer under the former ones
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
      - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes)
      - 27,370 (unit synthesis)
      - not printed
-     - stopped in detailed routing by the out-of-memory killer
+     - not run under the present constraints, stopped in detailed routing by the out-of-memory
+       killer under the former ones
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
      - not printed
      - not printed
-     - failed, hold at the fast corner (Layout results)
+     - not run under the present constraints, failed hold at the fast corner under the former
+       ones
    * - ``crz_sd_bmu_syn``
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
      - 19,957
-     - +1,140.1 ps
+     - +1,140.1 ps, stale (pinned mark B tail)
      - not run under the present constraints
    * - ``crz_sd_sova_syn``
      - SOVA of one engine with four state rows (``ROWS`` 4)
@@ -230,13 +234,13 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the engines
      - 1,955
      - +1,154.8 ps
-     - passed (Layout results)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_sd_reorder_syn``
      - replay reorder, ``LANES`` 8
      - the engines
      - 1,351
      - +1,239.6 ps
-     - passed (Layout results)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_sd_window4_syn``
      - window piece of the shared 4-lane detector, ``LANES`` 4
      - nothing
@@ -296,50 +300,50 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
      - 2,383
-     - +541.8 ps, from the port ``timing_freeze``
-     - passed (Layout results)
+     - +541.8 ps, from the port ``timing_freeze``, stale (phase walk of a soft reset)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
      - 566 (before the per-sector gain code)
      - +1,254.6 ps, from the port ``est_gain_load`` (before the per-sector gain code)
-     - passed (Layout results)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_loop_acq_syn``
      - whole acquisition estimator, ``LANES`` 8
      - the loop error unit and both loops
      - 106,345
-     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``
+     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``, stale (window and rail rules)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 11,641
-     - +768.7 ps
+     - +768.7 ps, stale (window and rail rules)
      - not run under the present constraints
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 34,234
-     - +404.4 ps
+     - +404.4 ps, stale (window and rail rules)
      - not run under the present constraints
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 53,854
-     - -15.4 ps, from ``clock_flag`` to ``estimate``
+     - -15.4 ps, from ``clock_flag`` to ``estimate``, stale (window and rail rules)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 6,018
-     - +804.7 ps
-     - passed (Layout results)
+     - +804.7 ps, stale (window and rail rules)
+     - not run under the present constraints, passed under the former ones
    * - ``crz_gate_syn``
      - gate qualification
      - nothing
      - 288
      - +748.3 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_status_merge_syn``
      - status merge
      - nothing
@@ -435,6 +439,8 @@ Layout results
 Cells are the placed instances without filler cells, tap cells included. The pieces below were
 laid out under the present constraints (one reference pin with the tree's skews, input drive and
 output load) with ``make pnr-<piece>``, on the tree named, with four cores each beside other work.
+The target is no negative slack and no DRC violation, so each slack is also the margin. The least
+is +21.9 ps, the hold slack of the modulation decoder at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -474,8 +480,8 @@ it. Its clock-tree synthesis had met setup and repaired hold with 238 buffers. E
 of ``PNR_PIECES`` has no result under the present constraints (:doc:`known_issues`, Layout). The
 layout netlists of these runs have not been run at gate level.
 
-Measured under earlier port constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Results under the former port constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The results below were measured before the present port constraints, with no input drive or output
 load, and are kept as the last figures of each piece. "First form" rows gave a virtual port clock
@@ -593,8 +599,9 @@ by the piece's clock-tree skew.
      - 0, 0
      - 9c6fcf6
 
-The timing loop and the estimator's gain piece have changed since these runs (the phase walk of a
-soft reset and the rail samples of the estimator), and the other pieces above have not. Each run
+The rows of the timing loop and of the estimator's gain piece are stale, because their RTL has
+changed after these runs (the phase walk of a soft reset and the rail samples of the estimator).
+The other rows hold for the present RTL. Each run
 took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
 (1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
 
@@ -680,9 +687,9 @@ The modulation blocks were checked before the unrouted-net count and the total n
 added to the check, so their rows give the router's DRC count and the worst slack of each corner
 only.
 
-``crz_mgr_slots_syn`` failed under the earlier constraints in clock-tree synthesis. About 2,800
+``crz_mgr_slots_syn`` failed under the former constraints in clock-tree synthesis. About 2,800
 input ports feed flops directly, and hold repair stopped at the buffer cap with a worst hold slack
-of -143.3 ps after 3,980 buffers. The earlier constraints took the minimum input delay from an
+of -143.3 ps after 3,980 buffers. The former constraints took the minimum input delay from an
 ideal clock, so each such path needed buffers worth the clock-tree latency at its capture flop.
 The present constraints time these ports from the edge of the piece's own tree.
 
@@ -732,7 +739,7 @@ is left out of a netlist run (the ACS checker and the loop checker).
 
 A piece can also run chip tests on its netlist with the rest of the chip in RTL.
 ``make -C syn gls-chip-<piece>`` runs the tests of ``<piece>_CHIP_TESTS`` in the chip testbench.
-Only the write path has such tests so far (``wr_back_to_back_8``, ``wr_status_lost_8`` and
+Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` and
 ``wr_errors``).
 
 .. list-table::
@@ -942,21 +949,24 @@ Top-level run on unit netlists
 
 No top-level test can run on a netlist of a whole build, because the full builds are synthesized
 only group by group (:doc:`results`). ``make -C syn gls-top`` therefore runs the 4-lane chip
-testbench (``crz_rd_tb``) with the units named in ``GLS_TOP_UNITS`` taken from the netlist of one
-group and every other unit in RTL. The group must be synthesized first, for example with
-``make -C syn synth-units BLOCK=crz_rdc4 GROUPS=misc``.
+testbench (``crz_rd_tb``) with the units named in ``GLS_TOP_UNITS`` taken from synthesis netlists
+and every other unit in RTL. Each unit is taken from the first group of ``GLS_TOP_GROUP`` that
+synthesizes it, so one run can hold units of several groups, and each of those groups must be
+synthesized first, for example with ``make -C syn synth-units BLOCK=crz_rdc4 GROUPS=misc``. A part
+that a group stubs (the soft-detector engines of the ``live`` group) is put back as its RTL module
+with the parameters of the build.
 
 ``syn/gls/stitch_units.py`` finds the netlist module of each unit, which the slang front end names
 after the instance path and whose interface ports it flattens into plain ports, and wraps it in a
-module with the unit's RTL name and ports. Before the chip runs, the netlist of
-``GLS_TOP_XSTART_UNIT`` (by default the write path) is checked alone in Icarus: reset is held for
-four clocks with every other input unknown, then every input is set to 0, and the outputs in
-``GLS_TOP_XSTART_OUTPUTS`` must be 0 or 1 at each of the next 64 falling clock edges. The chip
-binary then makes a write run (``+bench=wr_back_to_back``, four sectors compared with the write
-model) and a read run (``+scenario=back_to_back +sectors=1``, one sector written through the chip
-and read back) with seed ``GLS_TOP_SEED``. The write monitor reads ``wr_enable`` as low until a
-clock edge has sampled ``rst_n`` low, because a netlist port shows the power-up state of its
-driving cell before that edge.
+module with the unit's RTL name and ports. Before the chip runs, the netlists of
+``GLS_TOP_XSTART_UNITS`` (by default every unit of the run) are checked in Icarus: reset is held
+for four clocks with every other input unknown, then every input is set to 0, and the outputs
+listed for each unit in ``syn/Makefile`` must be 0 or 1 at each of the next 64 falling clock
+edges. The chip binary then makes a write run (``+bench=wr_back_to_back``, four sectors compared
+with the write model) and a read run (``+scenario=back_to_back +sectors=1``, one sector written
+through the chip and read back) with seed ``GLS_TOP_SEED``. The write monitor reads ``wr_enable``
+as low until a clock edge has sampled ``rst_n`` low, because a netlist port shows the power-up
+state of its driving cell before that edge.
 
 Only a unit with a module of its own in the netlist can be taken. ``u_gate``, ``u_status_merge``
 and ``u_gain_loop`` are below the keep size of 2,000 cells and are merged into ``crz_core``, and
@@ -973,14 +983,13 @@ the stitching and the testbench without a synthesis run.
      - Read run
      - Measured by
      - Measured at
-   * - write path of the ASAP7 synthesis netlist of the ``crz_rdc4`` ``misc`` group (34,493
-       cells)
-     - 64 clocks, passed
-     - four sectors, passed
-     - one sector, 117 bits corrected as in the model, loop codes equal to the model on 25,614
-       clocks, passed
+   * - 11 units of the ASAP7 synthesis netlists of ``crz_rdc4`` in three runs: the loops, the
+       equalizer and FDTS, the front end, format, read output, write path and soft detector
+     - fails on the front end's ``acq_flag``, unknown for one clock (:doc:`known_issues`)
+     - four sectors, passed in each run
+     - one sector, passed in each run
      - ``make -C syn gls-top``
-     - 114a02b
+     - 58c751e
    * - write path of ``crz_rdc4``, elaborated only
      - 64 clocks, passed
      - four sectors, passed
@@ -988,10 +997,7 @@ the stitching and the testbench without a synthesis run.
      - ``make -C syn gls-top-elab``
      - 114a02b
 
-The run with all seven units of the ``misc`` group that have a netlist module of their own
-(249,994 cells) passed the reset check, but its Verilator build had not ended after 31 minutes
-and was stopped. No other group has been run. The ``live`` group netlist holds the stubs of the
-soft-detector engines, so it cannot be run as it is synthesized.
+The sector manager and the decoder have not run at the top level.
 
 Units without a piece
 ---------------------
@@ -1006,7 +1012,7 @@ unit in the unit runs of :doc:`results`.
      - Reason
    * - sector manager: sample buffer, replay reader with the a-priori buffer, status and
        descriptor queue, retained slot
-     - not split off yet. The manager's other sub-units have pieces.
+     - not split off. The manager's other sub-units have pieces.
    * - live dispatch and reorder of the soft detector (``SOURCE`` 0)
      - only the replay variants have pieces
    * - 4-lane FDTS
