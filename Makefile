@@ -6,7 +6,7 @@ BUILD_DIR := build
 SIM_MODELS := rtl/ram/sim_models.f
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
+.PHONY: all ci lint test elab formal mutants coverage synth pnr gls clean acq acq_model \
 	acq_steps acq_swing acq_swing_model acq_phase acq_k_run gain_settle accuracy slips sync_rate \
 	acq_defect acq_defect_model
 CI_TARGETS := lint test coverage elab formal mutants

@@ -116,7 +116,7 @@ def reachable(modules, roots):
         if name in found or name not in modules:
             continue
         found.append(name)
-        stack.extend(modules[name][2])
+        stack.extend(sorted(modules[name][2]))
     return found
 
 

@@ -2275,7 +2275,7 @@ module crz_rd_tb;
     if (!$value$plusargs("snr=%f", read_snr)) read_snr = SNR_REF;
     model = crz_read_open(LANES);
     $display("%s, %0d lanes, seed %0d, user density %0.2f, SNR %0.1f dB", scenario, LANES, seed,
-             USER_DENSITY, SNR_REF);
+             USER_DENSITY, read_snr);
 
     void'($value$plusargs("ppm=%f", ppm));
     void'($value$plusargs("gain_error_db=%f", gain_error_db));
