@@ -73,6 +73,9 @@ typedef struct {
 
   /* track offset just past the lock samples, which also give the reference of the drift */
   int lock_end;
+
+  /* gates that rose before the codes of their alignment reached the AFE */
+  int early_gates;
 } sweep_state;
 
 typedef struct {
@@ -174,16 +177,27 @@ static void read_sector(sweep_state *state, double initial_phase)
   double base = (double)(state->track_position - (SWEEP_LEAD_CLOCKS + 10) * lanes);
   double target = (double)(state->track_position - SWEEP_LEAD_CLOCKS * lanes) + 0.5 - lanes / 2.0;
   double shift;
+  int aligned;
   int n;
 
   for (n = 0; n < state->idle_clocks; n++)
     sweep_clock(state);
   crz_chan_read_begin(state->chan, base);
-  for (;;) {
+  for (aligned = 0;; aligned++) {
     model_clock(state);
     if (crz_chan_next_instant(state->chan) >= target)
       break;
     afe_clock(state);
+  }
+
+  /*
+   * The channel restarts its code pipeline at the alignment. A gate that rises sooner would
+   * sample its first clocks at a phase code that the loops never drove.
+   */
+  if (aligned < CRZ_CHAN_CODE_LATENCY) {
+    printf("TEST FAILED: gate rose %d clocks after the channel alignment, before the loop codes "
+           "reached the AFE\n", aligned);
+    state->early_gates++;
   }
 
   /* move the first sample of the gate to the requested offset */
@@ -209,6 +223,16 @@ static void read_sector(sweep_state *state, double initial_phase)
     sweep_clock(state);
   state->gate = 0;
   state->gate_fall = state->clock;
+}
+
+/*
+ * Drop the whole bits that earlier preamble slides left in the read offset. Otherwise the gate
+ * can rise before the codes of the new alignment reach the AFE.
+ */
+static void centre_offset(sweep_state *state)
+{
+  state->read_offset -= floor(state->read_offset + 0.5);
+  crz_chan_set(state->chan, "read_offset", state->read_offset);
 }
 
 /* Lock at the end of the preamble, jitter over the data field and drift */
@@ -565,6 +589,7 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
 
           state->trace = points + *failures == trace_point;
           state->preamble_at = lead;
+          centre_offset(state);
           if (sweep_read(state, name, defect_ppm[p], 0.0, phase, &point, failures, worst) != 0)
             continue;
           points++;
@@ -660,12 +685,7 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
           state->idle_clocks = s == 0 ? IDLE_CLOCKS : SWING_GAP - SWEEP_LEAD_CLOCKS - 7;
           state->trace = points + s + *failures == trace_point;
 
-          /*
-           * Drop the whole bits that the preamble slides leave in the offset. Otherwise the
-           * gate can rise before the codes of the new alignment reach the AFE.
-           */
-          state->read_offset -= floor(state->read_offset + 0.5);
-          crz_chan_set(state->chan, "read_offset", state->read_offset);
+          centre_offset(state);
           read_sector(state, phase[s]);
           gap[s] = state->gap;
           measure_timing(state, &pair[s]);
@@ -788,6 +808,7 @@ int main(int argc, char **argv)
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 
+  failures += state.early_gates;
   if (failures == 0 && misses == 0)
     printf("TEST PASSED\n");
   else
