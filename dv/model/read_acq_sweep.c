@@ -167,6 +167,16 @@ static void write_sector(sweep_state *state, crz_rng *rng)
   crz_chan_write(state->chan, (int)state->track_position, CRZ_SECTOR_BITS, nrz, NULL);
 }
 
+/*
+ * Drop the whole bits that earlier preamble slides left in the read offset. Otherwise the gate
+ * can rise before the codes of the new alignment reach the AFE.
+ */
+static void centre_offset(sweep_state *state)
+{
+  state->read_offset -= floor(state->read_offset + 0.5);
+  crz_chan_set(state->chan, "read_offset", state->read_offset);
+}
+
 /* Read the sector once, with the first gate sample at initial_phase from its bit centre */
 static void read_sector(sweep_state *state, double initial_phase)
 {
@@ -180,6 +190,8 @@ static void read_sector(sweep_state *state, double initial_phase)
   int aligned;
   int n;
 
+  if (state->preamble_at >= 0)
+    centre_offset(state);
   for (n = 0; n < state->idle_clocks; n++)
     sweep_clock(state);
   crz_chan_read_begin(state->chan, base);
@@ -223,16 +235,6 @@ static void read_sector(sweep_state *state, double initial_phase)
     sweep_clock(state);
   state->gate = 0;
   state->gate_fall = state->clock;
-}
-
-/*
- * Drop the whole bits that earlier preamble slides left in the read offset. Otherwise the gate
- * can rise before the codes of the new alignment reach the AFE.
- */
-static void centre_offset(sweep_state *state)
-{
-  state->read_offset -= floor(state->read_offset + 0.5);
-  crz_chan_set(state->chan, "read_offset", state->read_offset);
 }
 
 /* Lock at the end of the preamble, jitter over the data field and drift */
@@ -589,7 +591,6 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
 
           state->trace = points + *failures == trace_point;
           state->preamble_at = lead;
-          centre_offset(state);
           if (sweep_read(state, name, defect_ppm[p], 0.0, phase, &point, failures, worst) != 0)
             continue;
           points++;
@@ -684,8 +685,6 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
           state->preamble_at = lead[s];
           state->idle_clocks = s == 0 ? IDLE_CLOCKS : SWING_GAP - SWEEP_LEAD_CLOCKS - 7;
           state->trace = points + s + *failures == trace_point;
-
-          centre_offset(state);
           read_sector(state, phase[s]);
           gap[s] = state->gap;
           measure_timing(state, &pair[s]);
