@@ -546,6 +546,13 @@ with a pass and fail count.
      - no sector is lost to framing (both marks missed, or framed away from the written
        position)
 
+The acquisition sweeps of the read model (``make acq_model``, ``acq_steps``,
+``acq_swing_model`` and ``acq_defect_model``) align the channel again before every gate. A sweep
+fails when a gate would rise before the codes driven after the alignment reach the AFE, because
+its first clocks would then be sampled at a phase code that the loops never drove. The corner,
+step, swing and defect sweeps slide the track by whole bits to place the preamble, so each of
+their reads first drops the whole bits of earlier slides.
+
 A sector slips when the true sampling instant of any later sample, unwrapped and taken relative
 to the bit clock, lies more than 0.5 T away from where the last preamble sample sat. The sample
 has then moved into a neighbouring bit. The count runs from the last preamble sample to the end of
