@@ -62,13 +62,11 @@ Missed targets
      - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
        design (about 2.3 hours a seed and build) has not been run.
    * - Acquisition after a gain step at 8 lanes, read model (``make acq_steps``)
-     - 141 of 144 points (seed 1). At 8 lanes the gain load comes from the coarse window alone,
-       32 samples, so the +-6 dB corners land within 1 dB by about 2.5 standard deviations, and
-       the phase misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
-   * - A clean sector at every acquisition point
-     - The read model loses one clean 8-lane sector of 68 in the defect sweep's clean check: gate
-       3 bits early, -1000 ppm, initial phase 0.39 T. The zero-phase start moves the sampling to
-       -0.33 T, the fit holds it there, and the sector is ``SYNC_MISSED`` at 30 % T RMS.
+     - 141 of 144 points (seed 1). One sector loads its gain 1.1 dB off, one misses phase lock
+       by 0.030 T and one reads 3.12 % T RMS of jitter. At 8 lanes the gain load comes from the
+       coarse window alone, 32 samples, so the +-6 dB corners land within 1 dB by about 2.5
+       standard deviations, and the phase misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors
+       (``make acq_swing_model``).
    * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
      - 6.11 codes. The CI setting (20 sectors, seed 1) passes with 5.05 codes at 8 lanes and 3.93
        at 4 lanes.

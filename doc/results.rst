@@ -26,7 +26,7 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e, stale (the window admission changed after it)"
-   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.53 % T RMS at 4 lanes (seed 1)", "every point", "``make acq_steps``", "bf8d428"
+   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 3.12 % T RMS at 8 lanes and 1.54 % at 4 lanes (seed 1)", "every point", "``make acq_steps``", "c69c9a2"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "c873492"
    "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492, stale. At bf8d428, seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492"
@@ -129,8 +129,8 @@ in ``make acq``.
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Worst jitter (% T RMS)"
 
-   8, 144, 139, 2.35
-   4, 72, 72, 1.52
+   8, 144, 141, 3.12
+   4, 72, 72, 1.54
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).

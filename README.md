@@ -121,7 +121,7 @@ figure, and the figures not listed here.
 | Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | `make acq_model` | bf8d428 |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | `make acq` | d05659e, stale |
 | Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | `make acq` | d05659e, stale |
-| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | bf8d428 |
+| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | `make acq_steps` | c69c9a2 |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | `make acq_k_run` | c873492 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | `make gain_settle` | bf8d428 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors | none | `make slips` | c873492 |
