@@ -1291,7 +1291,7 @@ zone's gain code, so this takes a gain error beyond the required range or a zone
 ``acq_level`` puts the preamble well above 17 steps.
 
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
-(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.35 to 0.37 dB
+(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.33 to 0.40 dB
 RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (+1.1 dB).
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
