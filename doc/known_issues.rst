@@ -25,8 +25,8 @@ Failing tests
        the fit then has about 10 clocks before ``FIT_LATEST``, and the frequency it hands over
        leaves the decision-directed loop to slip (8 lanes: dropout over bits 13 to 140, gate 7
        bits early, +1000 ppm, ``UNCORRECTABLE`` at 12.2 % T RMS; 4 lanes: asperity from bit 15,
-       gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 250 of
-       585 points at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1).
+       gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 228 of
+       585 points at 8 lanes and 161 of 585 at 4 lanes (every seventh point, seed 1).
    * - ``acc_held`` (``make test``)
      - ``acq_level`` is now the mean window level over the sampling phases, which mends the -6 dB
        gain corner but loads a sector read near the bit centres about 2 codes high
