@@ -807,10 +807,10 @@ int main(int argc, char **argv)
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 
-  failures += state.early_gates;
-  if (failures == 0 && misses == 0)
+  if (failures == 0 && misses == 0 && state.early_gates == 0)
     printf("TEST PASSED\n");
   else
-    printf("TEST FAILED: %d points missed, %d without a result\n", misses, failures);
-  return failures == 0 && misses == 0 ? 0 : 1;
+    printf("TEST FAILED: %d points missed, %d without a result, %d gates ahead of their codes\n",
+           misses, failures, state.early_gates);
+  return failures == 0 && misses == 0 && state.early_gates == 0 ? 0 : 1;
 }
