@@ -25,8 +25,8 @@ Failing tests
        the fit then has about 10 clocks before ``FIT_LATEST``, and the frequency it hands over
        leaves the decision-directed loop to slip (8 lanes: dropout over bits 13 to 140, gate 7
        bits early, +1000 ppm, ``UNCORRECTABLE`` at 12.2 % T RMS; 4 lanes: asperity from bit 15,
-       gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 250 of
-       585 points at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1).
+       gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 228 of
+       585 points at 8 lanes and 161 of 585 at 4 lanes (every seventh point, seed 1).
    * - ``acc_held`` (``make test``)
      - ``acq_level`` is now the mean window level over the sampling phases, which mends the -6 dB
        gain corner but loads a sector read near the bit centres about 2 codes high
@@ -63,13 +63,11 @@ Missed targets
      - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
        design (about 2.3 hours a seed and build) has not been run.
    * - Acquisition after a gain step at 8 lanes, read model (``make acq_steps``)
-     - 141 of 144 points (seed 1). At 8 lanes the gain load comes from the coarse window alone,
-       32 samples, so the +-6 dB corners land within 1 dB by about 2.5 standard deviations, and
-       the phase misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
-   * - A clean sector at every acquisition point
-     - The read model loses one clean 8-lane sector of 68 in the defect sweep's clean check: gate
-       3 bits early, -1000 ppm, initial phase 0.39 T. The zero-phase start moves the sampling to
-       -0.33 T, the fit holds it there, and the sector is ``SYNC_MISSED`` at 30 % T RMS.
+     - 141 of 144 points (seed 1). One sector loads its gain 1.1 dB off, one misses phase lock
+       by 0.030 T and one reads 3.12 % T RMS of jitter. At 8 lanes the gain load comes from the
+       coarse window alone, 32 samples, so the +-6 dB corners land within 1 dB by about 2.5
+       standard deviations, and the phase misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors
+       (``make acq_swing_model``).
 
 Features not built
 ------------------

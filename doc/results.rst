@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_8``)", "39f681e, depends on the loops"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_4``)", "39f681e, depends on the loops"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, depends on the loops"
-   "128-bit defect over the start of the preamble", "read model: 250 of 585 points missed at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run", "decodes", "-250 and -172 points on the read model, design not measured", "``make acq_defect_model``, ``make acq_defect``", "bf8d428"
+   "128-bit defect over the start of the preamble", "read model: 228 of 585 points missed at 8 lanes and 161 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run", "decodes", "-228 and -161 points on the read model, design not measured", "``make acq_defect_model``, ``make acq_defect``", "2c7aefc"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
@@ -30,7 +30,7 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
-   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.53 % T RMS at 4 lanes (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes)", "``make acq_steps``", "bf8d428"
+   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 3.12 % T RMS at 8 lanes and 1.54 % at 4 lanes (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes)", "``make acq_steps``", "c69c9a2"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "bf8d428"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.19 codes (8 lanes) and 3.88 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +0.81 and +2.12 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "39f681e, depends on the loops"
@@ -130,14 +130,13 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at d05659e (stale, f1d7d42), seed 1. At bf8d428 the 8-lane
-count is 141 of 144 (Targets above).
+in ``make acq``. The table was measured at c69c9a2, seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 139, -5 (stale), 2.35, +0.65 (stale)
-   4, 72, 72, 0 (stale), 1.52, +1.48 (stale)
+   8, 144, 141, -3, 3.12, -0.12
+   4, 72, 72, 0, 1.54, +1.46
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).

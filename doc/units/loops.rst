@@ -1291,10 +1291,16 @@ zone's gain code, so this takes a gain error beyond the required range or a zone
 ``acq_level`` puts the preamble well above 17 steps.
 
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
-(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.35 to 0.37 dB
+(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.33 to 0.40 dB
 RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (+1.1 dB).
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
 and the fit one clock later, and a preamble read 12 dB low is the most exposed.
 
+The fit cannot pull back a coarse angle that is wrong by more than about a quarter bit. Every
+later clock then fails the test of |ν| or the direction test and takes its predicted value, so
+the fit keeps the phase of the coarse window and the sector is lost. A clean coarse window at
+the reference SNR stays inside this limit. A step of nearly half a bit in the sampling phase
+within the coarse window can exceed it. The loops never drive such a step, because the phase
+advances by F alone from the start clock to the first fit target.

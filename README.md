@@ -120,7 +120,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, depends on the loops |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, depends on the loops |
-| 128-bit defect over the start of the preamble | read model: 250 of 585 points missed at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run | decodes | -250 and -172 points on the read model, design not measured | `make acq_defect_model`, `make acq_defect` | bf8d428 |
+| 128-bit defect over the start of the preamble | read model: 228 of 585 points missed at 8 lanes and 161 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run | decodes | -228 and -161 points on the read model, design not measured | `make acq_defect_model`, `make acq_defect` | 2c7aefc |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
@@ -128,7 +128,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | met | `make acq_model` | bf8d428 |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, gain 0.0 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, stale | `make acq` | d05659e, stale |
 | Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
-| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -3 points (8 lanes), met (4 lanes) | `make acq_steps` | bf8d428 |
+| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -3 points (8 lanes), met (4 lanes) | `make acq_steps` | c69c9a2 |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | +0.28 % T, stale | `make acq_k_run` | c873492, stale |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | +1.00 code | `make gain_settle` | bf8d428 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
