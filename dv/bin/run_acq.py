@@ -6,6 +6,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import threading
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
@@ -13,8 +14,9 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128}
 
-# Preamble defect grid: two kinds, starts 0 to 30, gate leads 0 to 32 bits, two offsets
-DEFECT_GRID = 2 * 31 * 33 * 2
+# Preamble defect grid: two kinds, starts 0 to 159, gate leads 0 to 32 bits, two offsets
+DEFECT_GRID = 2 * 160 * 33 * 2
+DEFECT_BANDS = [(0, 30), (31, 60), (61, 90), (91, 129), (130, 159)]
 DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
@@ -248,18 +250,53 @@ def gain_settle(sectors, seed):
     return finish("gain_settle", log_path, passed, failed)
 
 
-def defect_sweep(builds, seeds, stride, model, max_clocks, reuse):
-    """128-bit defects over the start of the preamble, on the design or on the read model."""
+def defect_band(start):
+    return next(f"{low} to {high}" for low, high in DEFECT_BANDS if low <= start <= high)
+
+
+def defect_run(args, what, log, lock):
+    """Run one part of a defect sweep, echo its missed points and return its rows and verdict."""
+    rows = []
+    verdict = False
+    proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    for line in proc.stdout:
+        line = line.rstrip("\n")
+        with lock:
+            log.write(line + "\n")
+        match = DEFECT_ROW.match(line)
+        if match:
+            fields = [f.strip() for f in match.group(1).split("|")] + [match.group(2)]
+            rows.append(fields)
+            if fields[12] != "good" or not float(fields[8]) < 3.0:
+                with lock:
+                    print(f"  missed: {line}", flush=True)
+            if len(rows) % 500 == 0:
+                with lock:
+                    print(f"  {what}: {len(rows)} points read", flush=True)
+        elif line.startswith("preamble defects:"):
+            with lock:
+                print(f"  {what}: {line}", flush=True)
+        verdict |= line == "TEST PASSED"
+    proc.wait()
+    return rows, verdict, proc.returncode
+
+
+def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
+    """128-bit defects over the preamble, on the design or on the read model."""
     label = "acq_defect"
-    expected = (DEFECT_GRID + stride - 1) // stride
     binary = None
     if model:
         binary = build_step(label, "read_acq_sweep", "the model sweep")
         if not binary:
             return 1
 
+    # Share the points of the stride out among the jobs
+    expected = (DEFECT_GRID + stride - 1) // stride
+    jobs = min(jobs, expected)
     passed = failed = 0
     groups = {}
+    bands = {}
     for lanes in builds:
         log_path = ROOT / "build" / f"{label}_{'model_' if model else ''}{lanes}.log"
         log_path.write_text("")
@@ -278,48 +315,59 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse):
 
         for seed in seeds:
             what = f"{'model ' if model else 'crz_rdc'}{lanes}{' lanes' if model else ''}, seed {seed}"
-            if model:
-                args = [str(binary), str(lanes), "defect", str(seed), "-1", str(stride)]
-            else:
-                args = [str(binary), f"+verilator+seed+{seed}", f"+seed={seed}",
-                        "+scenario=preamble_defect", "+sweep=full", f"+defect_stride={stride}",
-                        "+model_write", f"+max_clocks={max_clocks}"]
-            print(f"{label}: {what}, {expected} points", flush=True)
+            commands = []
+            for part in range(jobs):
+                if model:
+                    commands.append([str(binary), str(lanes), "defect", str(seed), "-1",
+                                     str(stride), str(part), str(jobs)])
+                else:
+                    # allow 12,000 clocks a point, about twice what a 4-lane point takes
+                    clocks = max(max_clocks, 12000 * ((expected + jobs - 1) // jobs) + 100000)
+                    commands.append([str(binary), f"+verilator+seed+{seed}", f"+seed={seed}",
+                                     "+scenario=preamble_defect", "+sweep=full",
+                                     f"+defect_stride={stride}", f"+defect_part={part}",
+                                     f"+defect_parts={jobs}", "+model_write",
+                                     f"+max_clocks={clocks}"])
+            print(f"{label}: {what}, {expected} points in {len(commands)} jobs", flush=True)
 
-            # Echo the missed points and the totals, and keep every row
-            rows = []
-            verdict = False
+            # Run the parts side by side and keep every row
+            lock = threading.Lock()
+            results = [None] * len(commands)
             with open(log_path, "a") as log:
-                proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE,
-                                        stderr=subprocess.STDOUT, text=True)
-                for line in proc.stdout:
-                    log.write(line)
-                    line = line.rstrip("\n")
-                    match = DEFECT_ROW.match(line)
-                    if match:
-                        fields = [f.strip() for f in match.group(1).split("|")] + [match.group(2)]
-                        rows.append(fields)
-                        jitter = float(fields[8])
-                        if fields[9] != "good" or not jitter < 3.0:
-                            print(f"  missed: {line}", flush=True)
-                    elif line.startswith("preamble defects:"):
-                        print(f"  {line}", flush=True)
-                    verdict |= line == "TEST PASSED"
-                proc.wait()
+                def run(n):
+                    results[n] = defect_run(commands[n], f"{what}, part {n + 1}", log, lock)
+                threads = [threading.Thread(target=run, args=(n,)) for n in range(len(commands))]
+                for thread in threads:
+                    thread.start()
+                for thread in threads:
+                    thread.join()
+            rows = [row for part in results for row in part[0]]
             for fields in rows:
-                key = (int(fields[0]), fields[1], int(fields[4]))
-                entry = groups.setdefault(key, [0, 0, 0, 0.0])
-                good = fields[9] == "good" and float(fields[8]) < 3.0
+                start = int(fields[2])
+                good = fields[12] == "good" and float(fields[8]) < 3.0
+                entry = groups.setdefault((int(fields[0]), fields[1], int(fields[4])),
+                                          [0, 0, 0, 0.0])
                 entry[0] += 1
                 entry[1] += good
-                entry[2] += fields[9] == "good, slipped"
+                entry[2] += fields[12] == "good, slipped"
                 entry[3] = max(entry[3], float(fields[8]))
-            if verdict and proc.returncode == 0 and len(rows) == expected:
+                band = bands.setdefault((int(fields[0]), fields[1], defect_band(start)),
+                                        [0, 0, 0, 0, 0, 0, 0.0])
+                band[0] += 1
+                band[1] += good
+                band[2] += not good and int(fields[4]) < 0
+                band[3] += not good and int(fields[4]) > 0
+                band[4] += fields[12] == "good, slipped"
+                band[5] += fields[10] != "GOOD"
+                band[6] = max(band[6], float(fields[8]))
+            verdict = all(part[1] and part[2] == 0 for part in results)
+            if verdict and len(rows) == expected:
                 passed += 1
             else:
                 failed += 1
+                codes = ", ".join(str(part[2]) for part in results)
                 print(f"{label}: {what}: {len(rows)} of {expected} points reported, "
-                      f"{'no TEST PASSED line' if not verdict else 'exit code ' + str(proc.returncode)}",
+                      f"{'TEST PASSED in every part' if verdict else 'exit codes ' + codes}",
                       flush=True)
 
     print("| Lanes | Defect | Offset (ppm) | Points | Good, no slip, under 3 % T | Slipped | "
@@ -328,6 +376,16 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse):
     for (lanes, kind, ppm), (count, good, slipped, worst) in sorted(
             groups.items(), key=lambda item: (-item[0][0], item[0][1], item[0][2])):
         print(f"| {lanes} | {kind} | {ppm:+d} | {count} | {good} | {slipped} | {worst:.2f} |")
+    print()
+    print("| Lanes | Defect | Start (preamble bit) | Points | Good, no slip, under 3 % T | "
+          "Missed at -1000 ppm | Missed at +1000 ppm | Slipped | Not GOOD | "
+          "Worst jitter (% T RMS) |")
+    print("|---|---|---|---|---|---|---|---|---|---|")
+    order = [f"{low} to {high}" for low, high in DEFECT_BANDS]
+    for (lanes, kind, band), (count, good, minus, plus, slipped, bad, worst) in sorted(
+            bands.items(), key=lambda item: (-item[0][0], item[0][1], order.index(item[0][2]))):
+        print(f"| {lanes} | {kind} | {band} | {count} | {good} | {minus} | {plus} | {slipped} | "
+              f"{bad} | {worst:.2f} |")
     return finish(label, ROOT / "build" / f"{label}_{'model_' if model else ''}<lanes>.log",
                   passed, failed)
 
@@ -416,14 +474,20 @@ def main():
                         help="with --defect, the seeds to run in each build")
     parser.add_argument("--stride", type=int, default=1,
                         help="with --defect, read every stride-th point of the grid")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="with --defect, runs at a time that share the grid of each seed")
     opts = parser.parse_args()
     if opts.defect:
+        # an even stride would read the grid at one offset only
+        if opts.stride > 1 and opts.stride % 2 == 0:
+            print(f"acq_defect: stride {opts.stride} is even and reads -1000 ppm alone, "
+                  "give an odd stride")
+            print("acq_defect: 0 passed, 1 failed")
+            return 1
         builds = [int(b) for b in opts.builds.split(",")]
         seeds = [int(n) for n in opts.seeds.split(",")]
-        points = (DEFECT_GRID + max(opts.stride, 1) - 1) // max(opts.stride, 1)
-        # allow 12,000 clocks a point, about twice what a 4-lane point takes
-        clocks = max(opts.max_clocks, 12000 * points + 100000)
-        return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, clocks, opts.reuse)
+        return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, opts.max_clocks,
+                            opts.reuse, max(opts.jobs, 1))
     if opts.gain_settle:
         return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:

@@ -29,7 +29,7 @@
 #define PR4_ADC_SCALE 12.0
 #define PR4_NOISE_CODES 0.5
 #define DEFECT_BITS 128
-#define DEFECT_LAST_START 30
+#define DEFECT_LAST_START (CRZ_PREAMBLE_BITS - 1)
 #define DEFECT_LAST_LEAD 32
 #define ASPERITY_CODES 30.0
 #define ASPERITY_DECAY (1 << 20)
@@ -316,10 +316,30 @@ static int read_result(sweep_state *state, sweep_point *point)
   return 0;
 }
 
+static const char *result_name(int result)
+{
+  switch (result) {
+  case CRZ_RESULT_GOOD:
+    return "GOOD";
+  case CRZ_RESULT_UNCORRECTABLE:
+    return "UNCORRECTABLE";
+  case CRZ_RESULT_SYNC_MISSED:
+    return "SYNC_MISSED";
+  case CRZ_RESULT_OVERRUN:
+    return "OVERRUN";
+  case CRZ_RESULT_GATE_ERROR:
+    return "GATE_ERROR";
+  case CRZ_RESULT_ABORTED:
+    return "ABORTED";
+  default:
+    return "OTHER";
+  }
+}
+
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing] [seed] [point to trace] "
-                  "[stride]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing] [seed] "
+                  "[point to trace] [stride] [part] [parts]\n");
 }
 
 /* Read the sector once at one offset and gain error, and measure it */
@@ -517,12 +537,14 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
 }
 
 /*
- * A 128-bit dropout or asperity from preamble bit 0 to 30, with the gate opening 0 to 32 bits
- * before the preamble, at -1000 and +1000 ppm and 0 dB. Each point reads the same sector at a
- * random sampling phase. A stride above 1 takes every stride-th point of the grid.
+ * A 128-bit dropout or asperity from any preamble bit, so the last starts end in mark A or the
+ * gap field, with the gate opening 0 to 32 bits before the preamble, at -1000 and +1000 ppm and
+ * 0 dB. Each point reads the same sector at a random sampling phase, which depends on its place
+ * in the grid alone. A stride above 1 takes every stride-th point of the grid, and part p of
+ * parts reads every parts-th of those from the p-th on, so that runs side by side share them out.
  */
-static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_point,
-                        int *failures, double *worst)
+static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, int parts,
+                        int trace_point, int *failures, double *worst)
 {
   static const double defect_ppm[2] = {-1000.0, 1000.0};
   static const char *const kinds[2] = {"dropout", "asperity"};
@@ -548,8 +570,11 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
           double phase = crz_rng_uniform(rng) - 0.5;
           int at = (int)state->track_position + start;
 
-          if (index++ % stride != 0)
+          if (index % stride != 0 || index / stride % parts != part) {
+            index++;
             continue;
+          }
+          index++;
           snprintf(name, sizeof(name), "%d lanes, %s at preamble bit %d, gate %d bits early, "
                    "%.0f ppm, initial phase %.2f T", state->lanes, kinds[kind], start, lead,
                    defect_ppm[p], phase);
@@ -569,10 +594,11 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
             continue;
           points++;
           misses += !point.good || point.slipped || !(point.jitter_rms < SWEEP_JITTER_TARGET);
-          printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %s\n",
+          printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %.3f | %s | %d | "
+                 "%s\n",
                  state->lanes, kinds[kind], start, lead, defect_ppm[p], phase,
                  point.gain_locked ? "yes" : "no", point.phase_locked ? "yes" : "no",
-                 100.0 * point.jitter_rms,
+                 100.0 * point.jitter_rms, point.drift, result_name(point.result), point.freq,
                  point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
           fflush(stdout);
         }
@@ -722,6 +748,8 @@ int main(int argc, char **argv)
   int failures = 0;
   int trace_point;
   int stride;
+  int part;
+  int parts;
   double worst = 0.0;
   int n;
 
@@ -737,7 +765,10 @@ int main(int argc, char **argv)
   seed = argc > 3 ? atoi(argv[3]) : 1;
   trace_point = argc > 4 ? atoi(argv[4]) : -1;
   stride = argc > 5 ? atoi(argv[5]) : 1;
-  if ((state.lanes != 8 && state.lanes != 4) || stride < 1 ||
+  part = argc > 6 ? atoi(argv[6]) : 0;
+  parts = argc > 7 ? atoi(argv[7]) : 1;
+  if ((state.lanes != 8 && state.lanes != 4) || stride < 1 || parts < 1 || part < 0 ||
+      part >= parts ||
       (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
        strcmp(sweep, "steps") != 0 && strcmp(sweep, "defect") != 0 &&
        strcmp(sweep, "swing") != 0)) {
@@ -782,7 +813,7 @@ int main(int argc, char **argv)
   if (strcmp(sweep, "steps") == 0)
     misses = step_sweep(&state, trace_point, &failures, &worst);
   else if (strcmp(sweep, "defect") == 0)
-    misses = defect_sweep(&state, &rng, stride, trace_point, &failures, &worst);
+    misses = defect_sweep(&state, &rng, stride, part, parts, trace_point, &failures, &worst);
   else if (strcmp(sweep, "swing") == 0)
     misses = swing_sweep(&state, seed, trace_point, &failures, &worst);
   else
