@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls model clean acq acq_model \
 	acq_steps acq_swing acq_swing_model acq_phase acq_k_run gain_settle accuracy slips sync_rate \
-	acq_defect acq_defect_model
+	acq_defect acq_defect_model acq_gain_phase
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -178,6 +178,10 @@ acq_swing:
 acq_swing_model:
 	@python3 dv/bin/run_acq.py --model --sweep swing $(ACQ_ARGS)
 
+# Sectors at +6 and -6 dB with the first gate sample at fixed sampling phases, on the C read model
+acq_gain_phase:
+	@python3 dv/bin/run_acq.py --model --sweep gain_phase $(ACQ_ARGS)
+
 # Jitter over the longest k run of the modulation code, on the C read model
 acq_k_run:
 	@python3 dv/bin/run_acq.py --k-run $(ACQ_ARGS)
@@ -186,9 +190,10 @@ acq_k_run:
 gain_settle:
 	@python3 dv/bin/run_acq.py --gain-settle $(ACQ_ARGS)
 
-# 128-bit dropouts and asperities over the start of the preamble, the gate 0 to 32 bits early,
-# on the design (make acq_defect) or on the C read model (make acq_defect_model). Add
-# ACQ_DEFECT_ARGS="--stride 7" for a sample of the grid.
+# 128-bit dropouts and asperities starting on any preamble bit, the gate 0 to 32 bits early, on
+# the design (make acq_defect) or on the C read model (make acq_defect_model). Add
+# ACQ_DEFECT_ARGS="--stride 7" for a sample of the grid (an odd stride, so both offsets are
+# read) and "--jobs 2" to share each seed out over two runs.
 ACQ_DEFECT_ARGS ?=
 
 acq_defect:

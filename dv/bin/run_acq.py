@@ -12,12 +12,15 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128}
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128, "gain_phase": 96}
+PER_LANE_SWEEPS = ("steps", "gain_phase")
+MODEL_SWEEPS = ("steps", "gain_phase")
 
 # Preamble defect grid: two kinds, starts 0 to 159, gate leads 0 to 32 bits, two offsets
 DEFECT_GRID = 2 * 160 * 33 * 2
 DEFECT_BANDS = [(0, 30), (31, 60), (61, 90), (91, 129), (130, 159)]
 DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
+PHASE_ROW = re.compile(r"^phase row \|(.*)$")
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
@@ -87,9 +90,9 @@ def run_sweep(args, label, sweep, lanes, log_path):
             log.write(line)
             line = line.rstrip("\n")
             if line.startswith(("point ", "acquisition:", "gain steps:", "gain swing:",
-                                "swing row")):
+                                "gain phases:", "swing row")):
                 print(f"  {line}", flush=True)
-            match = SWING_ROW.match(line)
+            match = SWING_ROW.match(line) or PHASE_ROW.match(line)
             if match:
                 swings.append([field.strip() for field in match.group(1).split("|")])
             match = ROW.match(line)
@@ -111,14 +114,15 @@ def run_sweep(args, label, sweep, lanes, log_path):
         proc.wait()
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
-    reported = {"steps": len(steps), "swing": len(swings)}.get(sweep, len(rows))
-    # the step sweep takes one preamble position per lane
-    expected = POINTS_PER_BUILD[sweep] * (lanes if sweep == "steps" else 1)
+    reported = {"steps": len(steps), "swing": len(swings), "gain_phase": len(swings)}.get(
+        sweep, len(rows))
+    # the step and phase sweeps take one preamble position per lane
+    expected = POINTS_PER_BUILD[sweep] * (lanes if sweep in PER_LANE_SWEEPS else 1)
     if reported != expected:
         problems.append(f"{label}: {reported} points reported, {expected} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
-    return (rows, slips, pairs if sweep != "swing" else swings), problems
+    return (rows, slips, swings if sweep in ("swing", "gain_phase") else pairs), problems
 
 
 def build_model(log_path, name):
@@ -390,6 +394,28 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
                   passed, failed)
 
 
+def phase_summary(rows):
+    """Gain error at the lock samples per channel, build, gain error and sampling phase."""
+    groups = {}
+    for channel, lanes, gain, _ppm, phase, _sample, error, gain_lock, _phase_error, \
+            phase_lock, jitter, sector in rows:
+        entry = groups.setdefault((channel, int(lanes), gain, float(phase)), [0, 0, 0, []])
+        entry[0] += 1
+        entry[1] += gain_lock == "yes"
+        entry[2] += (gain_lock == "yes" and phase_lock == "yes" and sector == "good"
+                     and float(jitter) < 3.0)
+        entry[3].append(float(error))
+    lines = ["| Channel | Lanes | Gain error (dB) | Initial phase (T) | Points | Gain locked | "
+             "Locked, good, under 3 % T | Gain error at the lock samples (dB), mean | min | max |",
+             "|---|---|---|---|---|---|---|---|---|---|"]
+    for (channel, lanes, gain, phase), (count, gain_locked, locked, errors) in sorted(
+            groups.items(), key=lambda item: (item[0][0], -item[0][1], item[0][2], item[0][3])):
+        lines.append(f"| {channel} | {lanes} | {gain} | {phase:+.3f} | {count} | {gain_locked} | "
+                     f"{locked} | {sum(errors) / count:+.2f} | {min(errors):+.2f} | "
+                     f"{max(errors):+.2f} |")
+    return lines
+
+
 def summary(result):
     """Points locked, sectors good and the jitter range per build, offset and gain error."""
     rows, slips, _pairs = result
@@ -492,8 +518,8 @@ def main():
         return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:
         return k_run_sweep(opts.sectors, opts.seed)
-    if opts.sweep == "steps" and not opts.model:
-        print("acq: the gain step sweep runs on the read model alone (add --model)")
+    if opts.sweep in MODEL_SWEEPS and not opts.model:
+        print(f"acq: the {opts.sweep} sweep runs on the read model alone (add --model)")
         print("acq: 0 passed, 1 failed")
         return 1
     if opts.phase:
@@ -529,7 +555,7 @@ def main():
 
     # Print the pairs of a step or swing sweep, or the points and the summary by offset and gain
     # error
-    pair_summaries = {"steps": step_summary, "swing": swing_summary}
+    pair_summaries = {"steps": step_summary, "swing": swing_summary, "gain_phase": phase_summary}
     if opts.sweep in pair_summaries:
         for line in pair_summaries[opts.sweep](all_pairs):
             print(line)

@@ -26,6 +26,7 @@
 #define SWING_PAIRS 16
 #define SWING_GAP 400
 #define SWING_LEAD_MAX 32
+#define PHASE_STEPS 8
 #define PR4_ADC_SCALE 12.0
 #define PR4_NOISE_CODES 0.5
 #define DEFECT_BITS 128
@@ -73,6 +74,9 @@ typedef struct {
 
   /* track offset just past the lock samples, which also give the reference of the drift */
   int lock_end;
+
+  /* zone of the top-level tests on the reference channel */
+  uint32_t reference_zone[CRZ_ZONE_WORDS];
 } sweep_state;
 
 typedef struct {
@@ -338,7 +342,7 @@ static const char *result_name(int result)
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing] [seed] "
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing|gain_phase] [seed] "
                   "[point to trace] [stride] [part] [parts]\n");
 }
 
@@ -736,6 +740,84 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
   return misses;
 }
 
+/* Put the reference channel back with the zone of the top-level tests */
+static void reference_channel(sweep_state *state)
+{
+  crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
+  crz_chan_set(state->chan, "adc_scale", CRZ_CHAN_ADC_SCALE);
+  crz_chan_set(state->chan, "noise_rms", 0.0);
+  crz_read_set_zone(state->model, 0, state->reference_zone, 0);
+  crz_read_set_zone(state->model, 1, state->reference_zone, 0);
+  state->gain_default = (int)(state->reference_zone[14] & 255);
+  printf("phase channel reference: gain_default %d, acq_level %d\n", state->gain_default,
+         (int)((state->reference_zone[14] >> 16) & 8191));
+}
+
+/*
+ * Gain corners at fixed sampling phases: +6 and -6 dB at -1000 and +1000 ppm on the reference,
+ * PR4 and loaded Lorentzian channels, with the first gate sample at k/8 T from its bit centre
+ * (k = -3 to 4, so 0 is the bit centre and 0.5 half a bit away) and the preamble starting on
+ * every sample of a clock around its nominal place.
+ */
+static int gain_phase_sweep(sweep_state *state, int seed, int trace_point, int *failures,
+                            double *worst)
+{
+  static const char *const channel_name[3] = {"reference", "PR4", "Lorentzian"};
+  static const double phase_ppm[2] = {-1000.0, 1000.0};
+  static const double phase_gain[2] = {6.0, -6.0};
+  int points = 0;
+  int misses = 0;
+  int channel;
+  int g;
+  int p;
+  int k;
+  int n;
+
+  for (channel = 0; channel < 3; channel++) {
+    if (channel == 0)
+      reference_channel(state);
+    else if (swing_channel(state, channel - 1, seed) != 0) {
+      printf("TEST FAILED: zone design failed\n");
+      (*failures)++;
+      return misses;
+    }
+    for (g = 0; g < 2; g++)
+      for (p = 0; p < 2; p++)
+        for (k = -3; k <= 4; k++)
+          for (n = 0; n < state->lanes; n++) {
+            double phase = (double)k / PHASE_STEPS;
+            sweep_point point;
+            char name[160];
+
+            snprintf(name, sizeof(name), "%s, %d lanes, %.0f ppm, %+.0f dB, initial phase %.3f T, "
+                     "preamble from gate sample %d", channel_name[channel], state->lanes,
+                     phase_ppm[p], phase_gain[g], phase, 4 * state->lanes - state->lanes / 2 + n);
+            state->preamble_at = 4 * state->lanes - state->lanes / 2 + n;
+            state->trace = points + *failures == trace_point;
+            state->read_offset -= floor(state->read_offset + 0.5);
+            crz_chan_set(state->chan, "read_offset", state->read_offset);
+            if (sweep_read(state, name, phase_ppm[p], phase_gain[g], phase, &point, failures,
+                           worst) != 0)
+              continue;
+            points++;
+            misses += point_missed(&point);
+            printf("phase row | %s | %d | %+.0f | %.0f | %.3f | %d | %+.2f | %s | %+.3f | %s | "
+                   "%.2f | %s\n",
+                   channel_name[channel], state->lanes, phase_gain[g], phase_ppm[p], phase,
+                   point.preamble_sample, point.lock_gain_error,
+                   point.gain_locked ? "yes" : "no", point.lock_phase_error,
+                   point.phase_locked ? "yes" : "no", 100.0 * point.jitter_rms,
+                   point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+            fflush(stdout);
+          }
+  }
+  state->trace = 0;
+  state->preamble_at = -1;
+  printf("gain phases: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * *worst);
+  return misses;
+}
+
 int main(int argc, char **argv)
 {
   static sweep_state state;
@@ -771,7 +853,7 @@ int main(int argc, char **argv)
       part >= parts ||
       (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
        strcmp(sweep, "steps") != 0 && strcmp(sweep, "defect") != 0 &&
-       strcmp(sweep, "swing") != 0)) {
+       strcmp(sweep, "swing") != 0 && strcmp(sweep, "gain_phase") != 0)) {
     usage();
     return 2;
   }
@@ -798,6 +880,7 @@ int main(int argc, char **argv)
   }
   crz_read_set_zone(state.model, 0, zone, 0);
   crz_read_set_zone(state.model, 1, zone, 0);
+  memcpy(state.reference_zone, zone, sizeof(zone));
   state.gain_default = (int)(zone[14] & 255);
   state.code_gain = CRZ_CHAN_GAIN_NOMINAL;
   state.pin_gain = CRZ_CHAN_GAIN_NOMINAL;
@@ -816,6 +899,8 @@ int main(int argc, char **argv)
     misses = defect_sweep(&state, &rng, stride, part, parts, trace_point, &failures, &worst);
   else if (strcmp(sweep, "swing") == 0)
     misses = swing_sweep(&state, seed, trace_point, &failures, &worst);
+  else if (strcmp(sweep, "gain_phase") == 0)
+    misses = gain_phase_sweep(&state, seed, trace_point, &failures, &worst);
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 

@@ -46,8 +46,9 @@ calls it. Each target can also be run alone, except that `make coverage` reads t
 that `make test` leaves. Tests are built with Verilator through `ccache` when it is installed, and the runner
 starts the longest builds and seeds first. `make acq` (the full acquisition sweep), `make acq_model`
 (the same sweep on the C read model alone), `make acq_defect` and `make acq_defect_model` (128-bit
-defects over the start of the preamble, on the design and on the read model), `make acq_swing` and
-`make acq_swing_model` (sectors alternating +6 and -6 dB), `make acq_phase` (the estimator error
+defects starting on any preamble bit, on the design and on the read model), `make acq_swing` and
+`make acq_swing_model` (sectors alternating +6 and -6 dB), `make acq_gain_phase` (the +-6 dB
+corners at fixed sampling phases, on the read model), `make acq_phase` (the estimator error
 against the sampling phase), `make slips` (the cycle-slip count) and `make accuracy` run outside CI,
 as do `make synth`, `make -C syn synth-units`, `make pnr` and `make gls`, which run the OpenROAD
 flow and the gate-level benches. The last cold `.ci/run` on a quiet machine ran the tree at commit 7696b57 on 8 cores,
