@@ -486,9 +486,9 @@ in its clocks and the clock after them.
 Loop sweeps and slip count
 --------------------------
 
-The gain and timing loops are measured outside CI by eight make targets on the C models, and
-``make acq`` and ``make acq_swing`` run the same acquisition sweeps on the design. Every target prints a table and ends
-with a pass and fail count.
+The gain and timing loops are measured outside CI by ten make targets on the C models, and
+``make acq``, ``make acq_swing`` and ``make acq_defect`` run the same acquisition sweeps on the
+design. Every target prints a table and ends with a pass and fail count.
 
 .. list-table::
    :header-rows: 1
@@ -519,6 +519,25 @@ with a pass and fail count.
    * - ``make acq_swing_model``
      - the same pairs on the read model alone
      - as ``make acq``
+   * - ``make acq_gain_phase``
+     - the read model alone, one sector at +6 dB and one at -6 dB for each of -1000 and
+       +1000 ppm, first gate sample at k/8 T from its bit centre (k = -3 to 4, so 0 and 0.5 T
+       are among them) and preamble start on every sample of a clock (28 to 35 at 8 lanes, 14
+       to 17 at 4 lanes), on the reference channel and both swing channels below, 768 points at
+       8 lanes and 384 at 4 lanes. The table gives the gain error at the lock samples per
+       channel, build, gain error and phase
+     - as ``make acq``
+   * - ``make acq_defect``
+     - ``rd_preamble_defect_8`` and ``_4`` binaries, a 128-bit dropout or an asperity of 30 codes
+       starting on every preamble bit (0 to 159, so the last ones end in mark A or the gap
+       field), the gate 0 to 32 bits before the preamble, -1000 and +1000 ppm, 0 dB, each at a
+       random sampling phase, 21,120 points per build and seed (``--stride`` and ``--jobs``
+       below). Lock and drift are taken at the end of the gap field. The tables give the points
+       per offset and per band of start bits
+     - every point decodes ``GOOD`` without a slip and under 3 % T RMS of jitter
+   * - ``make acq_defect_model``
+     - the same grid on the read model alone
+     - as ``make acq_defect``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
        bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
@@ -545,6 +564,12 @@ with a pass and fail count.
        sector (:doc:`units/format`, Framing at the reference SNR)
      - no sector is lost to framing (both marks missed, or framed away from the written
        position)
+
+The defect grid is long, about 12 hours a build and seed on the design and 3 hours on the read
+model. ``ACQ_DEFECT_ARGS="--stride 5"`` reads every fifth point, and the stride must be odd, so
+that both offsets are read. ``--jobs 2`` shares the points of each seed out over two runs side by
+side. The sampling phase of a point depends on its place in the grid alone, but its noise
+depends on the points read before it in the same run.
 
 A sector slips when the true sampling instant of any later sample, unwrapped and taken relative
 to the bit clock, lies more than 0.5 T away from where the last preamble sample sat. The sample
@@ -659,6 +684,19 @@ test log even when the test passes.
        the ideal PR4 channel and one on the Lorentzian channel with the loaded reference zone.
        The +6 dB sectors are read at 0.27 to 0.32 T from the bit centres, where a clipped coarse
        window reads furthest from its level (table below)
+   * - ``rd_acq_gain_phase_8``, ``rd_acq_gain_phase_4``
+     - sectors at a gain corner, each read with the first gate sample at a fixed sampling phase
+       and the preamble start that ``+gain_point`` in its ``plusargs`` gives, on the reference
+       channel or either swing channel below. The 8-lane points are read half a bit from the bit
+       centres at +6 dB and on the bit centres at -6 dB, phases that the swing and corner tests
+       (0.1 to 0.32 T) do not read. The 4-lane point is a -6 dB sector at -0.25 T whose
+       preamble starts on the last sample of a clock (gate sample 17), where ``make
+       acq_gain_phase`` found the gain load landing after the first lock samples
+   * - ``rd_preamble_defect_8``, ``rd_preamble_defect_4``
+     - the points of the ``make acq_defect`` grid that its ``plusargs`` name in
+       ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
+       gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
+       the gap field
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)

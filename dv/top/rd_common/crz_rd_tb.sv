@@ -53,7 +53,7 @@ module crz_rd_tb;
 
   // Preamble defects: length, last start and gate lead in bits, and the asperity
   localparam int DEFECT_BITS = 128;
-  localparam int DEFECT_LAST_START = 30;
+  localparam int DEFECT_LAST_START = PREAMBLE_BITS - 1;
   localparam int DEFECT_LAST_LEAD = 32;
   localparam real DEFECT_ASPERITY_CODES = 30.0;
   localparam int DEFECT_DECAY = 1 << 20;
@@ -1877,6 +1877,67 @@ module crz_rd_tb;
     $display("gain swing: %0d lanes, %0d sectors read", LANES, sector);
   endtask
 
+  // Sectors at a gain corner read with the first gate sample at a fixed sampling phase. +gain_point
+  // gives the points, separated by semicolons, each as channel (0 Lorentzian with the loaded zone,
+  // 1 PR4, 2 the reference channel and zone), gain error in dB, ppm, initial phase and the gate
+  // sample of the preamble start.
+  task automatic gain_phase();
+    string names[3] = '{"Lorentzian", "PR4", "reference"};
+    logic [31:0] reference_zone[64] = zone_image[0];
+    string text;
+    int point_channel[$];
+    real point_gain[$];
+    real point_ppm[$];
+    real point_phase[$];
+    int point_lead[$];
+    int channel_code;
+    int lead;
+    real gain_db;
+    real ppm_value;
+    real phase;
+    int from = 0;
+    int channel = -1;
+
+    // Read the points
+    if (!$value$plusargs("gain_point=%s", text)) text = "";
+    for (int i = 0; i <= text.len() && text.len() > 0; i++) begin
+      if (i < text.len() && text[i] != ";") continue;
+      if ($sscanf(text.substr(from, i - 1), "%d,%f,%f,%f,%d", channel_code, gain_db, ppm_value,
+                  phase, lead) != 5 || channel_code < 0 || channel_code > 2)
+        fail($sformatf("+gain_point: %s is not channel,gain,ppm,phase,lead",
+                       text.substr(from, i - 1)));
+      else begin
+        point_channel.push_back(channel_code);
+        point_gain.push_back(gain_db);
+        point_ppm.push_back(ppm_value);
+        point_phase.push_back(phase);
+        point_lead.push_back(lead);
+      end
+      from = i + 1;
+    end
+    if (point_channel.size() == 0) fail("no gain point to read");
+
+    // Read each point as its own sector, switching the channel when it changes
+    check_each_gate = 1;
+    write_sectors(point_channel.size());
+    foreach (point_channel[n]) begin
+      if (point_channel[n] != channel && point_channel[n] == 2) begin
+        zone_image[0] = reference_zone;
+        reload_zone();
+        env.afe.set("shape", 0.0);
+        env.afe.set("adc_scale", ADC_SCALE);
+        env.afe.set("noise_rms", 0.0);
+        gain_default = int'(zone_image[0][14][7:0]);
+      end else if (point_channel[n] != channel) swing_channel(point_channel[n] == 1);
+      channel = point_channel[n];
+      clear_reads();
+      gate_fall_before = gate_fall_clock;
+      swing_read(names[channel], n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
+      check_reads(n, 1, 400000);
+    end
+    $display("gain phase: %0d lanes, %0d sectors read", LANES, point_channel.size());
+  endtask
+
   // Longest zero run of the modulation code at +1000 and -1000 ppm
   task automatic k_run();
     int unsigned best_word = 0;
@@ -1986,12 +2047,26 @@ module crz_rd_tb;
     if (!phase_locked || !gain_locked) $display("asperity in the preamble: not locked at its end");
   endtask
 
-  // A 128-bit dropout or asperity that starts in the first 31 preamble bits, with the gate
-  // opening 0 to 32 bits before the preamble. The preamble left on either side is too short for
-  // a window, so the sector must acquire on the gap field. Lock and drift are taken at the end
-  // of the gap field. The points sweep reads a few cases that the design once lost, or the one
-  // that +defect_point gives, and the full sweep every start, lead, kind and offset (every
-  // +defect_stride-th point).
+  // Status result by name, as the model sweep prints it
+  function automatic string result_name(int result);
+    case (result)
+      int'(RESULT_GOOD): return "GOOD";
+      int'(RESULT_UNCORRECTABLE): return "UNCORRECTABLE";
+      int'(RESULT_SYNC_MISSED): return "SYNC_MISSED";
+      int'(RESULT_OVERRUN): return "OVERRUN";
+      int'(RESULT_GATE_ERROR): return "GATE_ERROR";
+      int'(RESULT_ABORTED): return "ABORTED";
+      default: return "OTHER";
+    endcase
+  endfunction
+
+  // A 128-bit dropout or asperity that starts on any preamble bit, with the gate opening 0 to 32
+  // bits before the preamble. With an early start the preamble left on either side is too short
+  // for a window, so the sector must acquire on the gap field, and the last starts end in mark A
+  // or the gap field. Lock and drift are taken at the end of the gap field. The points sweep
+  // reads a few hard cases, or the one that +defect_point gives, and the full sweep every start,
+  // lead, kind and offset. With +defect_stride it takes every stride-th point, and with
+  // +defect_part and +defect_parts every parts-th of those, so that runs side by side share them.
   task automatic preamble_defect();
     string sweep;
     string kinds[2] = '{"dropout", "asperity"};
@@ -2009,6 +2084,12 @@ module crz_rd_tb;
     real phase_value;
     real level;
     int stride;
+    int part;
+    int parts;
+    logic [31:0] freq;
+    bit failed;
+    crz_tb_status statuses[$];
+    string result;
     int points = 0;
     int misses = 0;
     int index = 0;
@@ -2017,6 +2098,8 @@ module crz_rd_tb;
 
     if (!$value$plusargs("sweep=%s", sweep)) sweep = "points";
     if (!$value$plusargs("defect_stride=%d", stride) || stride < 1) stride = 1;
+    if (!$value$plusargs("defect_parts=%d", parts) || parts < 1) parts = 1;
+    if (!$value$plusargs("defect_part=%d", part) || part < 0 || part >= parts) part = 0;
 
     // List the points to read, each with a random initial phase in the full sweep
     if (sweep == "full") begin
@@ -2024,35 +2107,40 @@ module crz_rd_tb;
       for (start = 0; start <= DEFECT_LAST_START; start++)
       for (lead = 0; lead <= DEFECT_LAST_LEAD; lead++)
       for (int p = 0; p < 2; p++) begin
-        if (index++ % stride != 0) continue;
+        real drawn;
+
+        // Draw the phase of every point, so that it depends on its place in the grid alone
+        drawn = real'($urandom_range(999)) / 1000.0 - 0.5;
+        index++;
+        if ((index - 1) % stride != 0 || (index - 1) / stride % parts != part) continue;
         point_kind.push_back(kind);
         point_start.push_back(start);
         point_lead.push_back(lead);
         point_ppm.push_back(sweep_ppm[p]);
-        point_phase.push_back(real'($urandom_range(999)) / 1000.0 - 0.5);
+        point_phase.push_back(drawn);
       end
     end else if ($value$plusargs("defect_point=%s", text)) begin
-      // One point given as kind (0 dropout, 1 asperity), start, lead, ppm and initial phase
-      if ($sscanf(text, "%d,%d,%d,%f,%f", kind, start, lead, ppm_value, phase_value) != 5)
-        fail($sformatf("+defect_point=%s is not kind,start,lead,ppm,phase", text));
-      point_kind = '{kind};
-      point_start = '{start};
-      point_lead = '{lead};
-      point_ppm = '{ppm_value};
-      point_phase = '{phase_value};
-    end else if (LANES == 8) begin
-      point_kind = '{0, 1};
-      point_start = '{13, 5};
-      point_lead = '{7, 5};
-      point_ppm = '{1000.0, 1000.0};
-      point_phase = '{0.0, -0.10};
-    end else begin
-      point_kind = '{0, 1};
-      point_start = '{14, 15};
-      point_lead = '{3, 16};
-      point_ppm = '{-1000.0, 1000.0};
-      point_phase = '{-0.23, 0.25};
+      // Points separated by semicolons, each as kind (0 dropout, 1 asperity), start, lead, ppm
+      // and initial phase
+      int from = 0;
+
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i < text.len() && text[i] != ";") continue;
+        if ($sscanf(text.substr(from, i - 1), "%d,%d,%d,%f,%f", kind, start, lead, ppm_value,
+                    phase_value) != 5)
+          fail($sformatf("+defect_point: %s is not kind,start,lead,ppm,phase",
+                         text.substr(from, i - 1)));
+        else begin
+          point_kind.push_back(kind);
+          point_start.push_back(start);
+          point_lead.push_back(lead);
+          point_ppm.push_back(ppm_value);
+          point_phase.push_back(phase_value);
+        end
+        from = i + 1;
+      end
     end
+    if (point_kind.size() == 0) fail("no defect point to read");
 
     // Detect the defects as the zone of the filed case does
     set_field(0, 0, 16, 8, 40);
@@ -2085,6 +2173,8 @@ module crz_rd_tb;
                    crz_chan_add_asperity(env.afe.handle, at + DEFECT_BITS, -level, DEFECT_DECAY) != 0)
         fail("asperity not accepted by the channel model");
 
+      // Drop whole bits of earlier preamble slides, so that the gate follows the new alignment
+      read_offset -= $floor(read_offset + 0.5);
       set_offsets(point_ppm[n], 0.0, read_offset);
       gain_error_db = 0.0;
       gate_hold[0] = (point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4;
@@ -2096,9 +2186,15 @@ module crz_rd_tb;
         fail($sformatf("point %s missed: sector %s, jitter %0.2f %% T RMS, drift %0.3f T", name,
                        good ? "good" : "not good", 100.0 * jitter_rms, worst_drift));
       end
-      $display("defect row | %0d | %s | %0d | %0d | %0.0f | %0.2f | %s | %s | %0.2f | %s", LANES,
-               kinds[point_kind[n]], point_start[n], point_lead[n], point_ppm[n], phase,
+      // Give the status and the frequency register that the sector ended with
+      env.status_sink.select(0, statuses);
+      result = statuses.size() == 1 ? result_name(int'(statuses[0].status.result)) : "NONE";
+      env.apb.read(REG_LOOP_FREQ, freq, failed);
+      if (failed) fail("LOOP_FREQ read reported PSLVERR");
+      $display("defect row | %0d | %s | %0d | %0d | %0.0f | %0.2f | %s | %s | %0.2f | %0.3f | %s | %0d | %s",
+               LANES, kinds[point_kind[n]], point_start[n], point_lead[n], point_ppm[n], phase,
                gain_locked ? "yes" : "no", phase_locked ? "yes" : "no", 100.0 * jitter_rms,
+               worst_drift, result, $signed(freq[15:0]),
                good ? (slipped ? "good, slipped" : "good") : "failed");
     end
     crz_chan_clear_events(env.afe.handle);
@@ -2327,6 +2423,7 @@ module crz_rd_tb;
       "soft_reset_phase": soft_reset_phase();
       "polarity": polarity();
       "gain_swing": gain_swing(0);
+      "gain_phase": gain_phase();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
