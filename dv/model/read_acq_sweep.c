@@ -26,10 +26,11 @@
 #define SWING_PAIRS 16
 #define SWING_GAP 400
 #define SWING_LEAD_MAX 32
+#define PHASE_STEPS 8
 #define PR4_ADC_SCALE 12.0
 #define PR4_NOISE_CODES 0.5
 #define DEFECT_BITS 128
-#define DEFECT_LAST_START 30
+#define DEFECT_LAST_START (CRZ_PREAMBLE_BITS - 1)
 #define DEFECT_LAST_LEAD 32
 #define ASPERITY_CODES 30.0
 #define ASPERITY_DECAY (1 << 20)
@@ -76,6 +77,8 @@ typedef struct {
 
   /* gates that rose before the codes of their alignment reached the AFE */
   int early_gates;
+  /* zone of the top-level tests on the reference channel */
+  uint32_t reference_zone[CRZ_ZONE_WORDS];
 } sweep_state;
 
 typedef struct {
@@ -342,10 +345,30 @@ static int read_result(sweep_state *state, sweep_point *point)
   return 0;
 }
 
+static const char *result_name(int result)
+{
+  switch (result) {
+  case CRZ_RESULT_GOOD:
+    return "GOOD";
+  case CRZ_RESULT_UNCORRECTABLE:
+    return "UNCORRECTABLE";
+  case CRZ_RESULT_SYNC_MISSED:
+    return "SYNC_MISSED";
+  case CRZ_RESULT_OVERRUN:
+    return "OVERRUN";
+  case CRZ_RESULT_GATE_ERROR:
+    return "GATE_ERROR";
+  case CRZ_RESULT_ABORTED:
+    return "ABORTED";
+  default:
+    return "OTHER";
+  }
+}
+
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing] [seed] [point to trace] "
-                  "[stride]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing|gain_phase] [seed] "
+                  "[point to trace] [stride] [part] [parts]\n");
 }
 
 /* Read the sector once at one offset and gain error, and measure it */
@@ -543,12 +566,14 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
 }
 
 /*
- * A 128-bit dropout or asperity from preamble bit 0 to 30, with the gate opening 0 to 32 bits
- * before the preamble, at -1000 and +1000 ppm and 0 dB. Each point reads the same sector at a
- * random sampling phase. A stride above 1 takes every stride-th point of the grid.
+ * A 128-bit dropout or asperity from any preamble bit, so the last starts end in mark A or the
+ * gap field, with the gate opening 0 to 32 bits before the preamble, at -1000 and +1000 ppm and
+ * 0 dB. Each point reads the same sector at a random sampling phase, which depends on its place
+ * in the grid alone. A stride above 1 takes every stride-th point of the grid, and part p of
+ * parts reads every parts-th of those from the p-th on, so that runs side by side share them out.
  */
-static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_point,
-                        int *failures, double *worst)
+static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, int parts,
+                        int trace_point, int *failures, double *worst)
 {
   static const double defect_ppm[2] = {-1000.0, 1000.0};
   static const char *const kinds[2] = {"dropout", "asperity"};
@@ -574,8 +599,11 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
           double phase = crz_rng_uniform(rng) - 0.5;
           int at = (int)state->track_position + start;
 
-          if (index++ % stride != 0)
+          if (index % stride != 0 || index / stride % parts != part) {
+            index++;
             continue;
+          }
+          index++;
           snprintf(name, sizeof(name), "%d lanes, %s at preamble bit %d, gate %d bits early, "
                    "%.0f ppm, initial phase %.2f T", state->lanes, kinds[kind], start, lead,
                    defect_ppm[p], phase);
@@ -595,10 +623,11 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int trace_
             continue;
           points++;
           misses += !point.good || point.slipped || !(point.jitter_rms < SWEEP_JITTER_TARGET);
-          printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %s\n",
+          printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %.3f | %s | %d | "
+                 "%s\n",
                  state->lanes, kinds[kind], start, lead, defect_ppm[p], phase,
                  point.gain_locked ? "yes" : "no", point.phase_locked ? "yes" : "no",
-                 100.0 * point.jitter_rms,
+                 100.0 * point.jitter_rms, point.drift, result_name(point.result), point.freq,
                  point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
           fflush(stdout);
         }
@@ -729,6 +758,84 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
   return misses;
 }
 
+/* Put the reference channel back with the zone of the top-level tests */
+static void reference_channel(sweep_state *state)
+{
+  crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
+  crz_chan_set(state->chan, "adc_scale", CRZ_CHAN_ADC_SCALE);
+  crz_chan_set(state->chan, "noise_rms", 0.0);
+  crz_read_set_zone(state->model, 0, state->reference_zone, 0);
+  crz_read_set_zone(state->model, 1, state->reference_zone, 0);
+  state->gain_default = (int)(state->reference_zone[14] & 255);
+  printf("phase channel reference: gain_default %d, acq_level %d\n", state->gain_default,
+         (int)((state->reference_zone[14] >> 16) & 8191));
+}
+
+/*
+ * Gain corners at fixed sampling phases: +6 and -6 dB at -1000 and +1000 ppm on the reference,
+ * PR4 and loaded Lorentzian channels, with the first gate sample at k/8 T from its bit centre
+ * (k = -3 to 4, so 0 is the bit centre and 0.5 half a bit away) and the preamble starting on
+ * every sample of a clock around its nominal place.
+ */
+static int gain_phase_sweep(sweep_state *state, int seed, int trace_point, int *failures,
+                            double *worst)
+{
+  static const char *const channel_name[3] = {"reference", "PR4", "Lorentzian"};
+  static const double phase_ppm[2] = {-1000.0, 1000.0};
+  static const double phase_gain[2] = {6.0, -6.0};
+  int points = 0;
+  int misses = 0;
+  int channel;
+  int g;
+  int p;
+  int k;
+  int n;
+
+  for (channel = 0; channel < 3; channel++) {
+    if (channel == 0)
+      reference_channel(state);
+    else if (swing_channel(state, channel - 1, seed) != 0) {
+      printf("TEST FAILED: zone design failed\n");
+      (*failures)++;
+      return misses;
+    }
+    for (g = 0; g < 2; g++)
+      for (p = 0; p < 2; p++)
+        for (k = -3; k <= 4; k++)
+          for (n = 0; n < state->lanes; n++) {
+            double phase = (double)k / PHASE_STEPS;
+            sweep_point point;
+            char name[160];
+
+            snprintf(name, sizeof(name), "%s, %d lanes, %.0f ppm, %+.0f dB, initial phase %.3f T, "
+                     "preamble from gate sample %d", channel_name[channel], state->lanes,
+                     phase_ppm[p], phase_gain[g], phase, 4 * state->lanes - state->lanes / 2 + n);
+            state->preamble_at = 4 * state->lanes - state->lanes / 2 + n;
+            state->trace = points + *failures == trace_point;
+            state->read_offset -= floor(state->read_offset + 0.5);
+            crz_chan_set(state->chan, "read_offset", state->read_offset);
+            if (sweep_read(state, name, phase_ppm[p], phase_gain[g], phase, &point, failures,
+                           worst) != 0)
+              continue;
+            points++;
+            misses += point_missed(&point);
+            printf("phase row | %s | %d | %+.0f | %.0f | %.3f | %d | %+.2f | %s | %+.3f | %s | "
+                   "%.2f | %s\n",
+                   channel_name[channel], state->lanes, phase_gain[g], phase_ppm[p], phase,
+                   point.preamble_sample, point.lock_gain_error,
+                   point.gain_locked ? "yes" : "no", point.lock_phase_error,
+                   point.phase_locked ? "yes" : "no", 100.0 * point.jitter_rms,
+                   point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+            fflush(stdout);
+          }
+  }
+  state->trace = 0;
+  state->preamble_at = -1;
+  printf("gain phases: %d points, %d missed, worst jitter %.2f %% T RMS\n", points, misses,
+         100.0 * *worst);
+  return misses;
+}
+
 int main(int argc, char **argv)
 {
   static sweep_state state;
@@ -741,6 +848,8 @@ int main(int argc, char **argv)
   int failures = 0;
   int trace_point;
   int stride;
+  int part;
+  int parts;
   double worst = 0.0;
   int n;
 
@@ -756,10 +865,13 @@ int main(int argc, char **argv)
   seed = argc > 3 ? atoi(argv[3]) : 1;
   trace_point = argc > 4 ? atoi(argv[4]) : -1;
   stride = argc > 5 ? atoi(argv[5]) : 1;
-  if ((state.lanes != 8 && state.lanes != 4) || stride < 1 ||
+  part = argc > 6 ? atoi(argv[6]) : 0;
+  parts = argc > 7 ? atoi(argv[7]) : 1;
+  if ((state.lanes != 8 && state.lanes != 4) || stride < 1 || parts < 1 || part < 0 ||
+      part >= parts ||
       (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
        strcmp(sweep, "steps") != 0 && strcmp(sweep, "defect") != 0 &&
-       strcmp(sweep, "swing") != 0)) {
+       strcmp(sweep, "swing") != 0 && strcmp(sweep, "gain_phase") != 0)) {
     usage();
     return 2;
   }
@@ -786,6 +898,7 @@ int main(int argc, char **argv)
   }
   crz_read_set_zone(state.model, 0, zone, 0);
   crz_read_set_zone(state.model, 1, zone, 0);
+  memcpy(state.reference_zone, zone, sizeof(zone));
   state.gain_default = (int)(zone[14] & 255);
   state.code_gain = CRZ_CHAN_GAIN_NOMINAL;
   state.pin_gain = CRZ_CHAN_GAIN_NOMINAL;
@@ -801,9 +914,11 @@ int main(int argc, char **argv)
   if (strcmp(sweep, "steps") == 0)
     misses = step_sweep(&state, trace_point, &failures, &worst);
   else if (strcmp(sweep, "defect") == 0)
-    misses = defect_sweep(&state, &rng, stride, trace_point, &failures, &worst);
+    misses = defect_sweep(&state, &rng, stride, part, parts, trace_point, &failures, &worst);
   else if (strcmp(sweep, "swing") == 0)
     misses = swing_sweep(&state, seed, trace_point, &failures, &worst);
+  else if (strcmp(sweep, "gain_phase") == 0)
+    misses = gain_phase_sweep(&state, seed, trace_point, &failures, &worst);
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 

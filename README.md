@@ -54,7 +54,8 @@ These targets run outside CI:
 | `make acq`, `make acq_model` | acquisition sweep of 45 points per build, on the design and on the C read model |
 | `make acq_steps` | gain steps between sectors, read model |
 | `make acq_swing`, `make acq_swing_model` | sectors alternating +6 and -6 dB |
-| `make acq_defect`, `make acq_defect_model` | 128-bit defects over the start of the preamble |
+| `make acq_defect`, `make acq_defect_model` | 128-bit defects starting on any preamble bit, on the design and on the read model |
+| `make acq_gain_phase` | the +-6 dB corners at fixed sampling phases, read model |
 | `make acq_phase` | estimator error against the sampling phase |
 | `make acq_k_run` | jitter over the longest k run, read model |
 | `make gain_settle` | gain code over back-to-back sectors, read model |
