@@ -382,10 +382,12 @@ Coarse window
 The coarse window is the first accepted window whose end a1 has index j <= J_LAST, whose energy
 is balanced, and to all of whose clocks one gain code was applied (G(c) equal for its C clocks).
 The energy is balanced when every clock c of the window has 8 C XE(c) >= 5 SE and every group of
-its first clock has 64 E_g >= 5 SE. The coarse window is normally the window of the first C
-preamble clocks. If none is accepted, the sector has no acquisition (see "Without a coarse
-window"). The sums (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 of the coarse window are
-kept for the sector, together with
+its first clock has 64 E_g >= 5 SE. A window that ends after index FIT_LATEST - FIT_SPAN (7 at 8
+lanes, 15 at 4 lanes) must also be clean, that is, every one of its clocks must look like the
+preamble on its own. The coarse window is normally the window of the first C preamble clocks.
+If none is accepted, the sector has no acquisition (see "Without a coarse window"). The sums
+(SI1, SQ1), angle τ1, magnitude M1 and average Ū1 of the coarse window are kept for the sector,
+together with
 
 .. math::
 
@@ -402,6 +404,14 @@ preamble in 8, would land about 1.2 dB high. A test on every group of the window
 reject clean windows in which one group of four samples reads low in the noise, as it can in a
 preamble read 12 dB low, and the coarse window would come up to 4 clocks late. At 4 lanes
 a group is a clock, so both tests are the test on each clock.
+
+A later window is one whose fit is cut short by FIT_LATEST, which happens when a defect covers
+the preamble. The clean test keeps out a window that holds a few bits of a sync mark or the
+edge of the defect at one end. Such a window can pass the sign test with an angle that is off by
+up to about 0.15 T, and a fit of a few clocks that is anchored at that angle would hand over a
+frequency several hundred ppm away. An earlier window is not tested, because the first clock of a
+preamble that follows erased track often fails the clock test, and the fit over the whole preamble
+averages out the small error that this clock leaves.
 
 Because the window is judged on its own flags, an asperity that starts just after it does not
 stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").

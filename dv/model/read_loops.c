@@ -313,6 +313,7 @@ typedef struct {
   int32_t mean;
   int one_gain;
   int balanced;
+  int clocks_like;
 } window_result;
 
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
@@ -329,6 +330,7 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   w->sum_q = 0;
   w->one_gain = 1;
   w->balanced = 1;
+  w->clocks_like = 1;
   for (c = end - k->clocks + 1; c <= end; c++) {
     if (loops->flagged[ring(c)])
       return 0;
@@ -353,6 +355,9 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
 
     if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
       w->balanced = 0;
+    if (loops->sum_e[ring(c)] < 3 * loops->sum_r[ring(c)] ||
+        loops->sum_e[ring(c)] < 3 * k->groups)
+      w->clocks_like = 0;
     if (c == end - k->clocks + 1)
       for (g = 0; g < k->groups; g++)
         if (64L * loops->group_e[ring(c)][g] < 5L * sum_e)
@@ -607,7 +612,9 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
 
   /* coarse window: the first accepted one up to J_LAST */
   if (loops->coarse_end < 0) {
-    if (accepted && w.balanced && w.one_gain && j <= k->last_coarse) {
+    /* a window whose fit would be cut short needs every clock to look like the preamble */
+    if (accepted && w.balanced && w.one_gain && j <= k->last_coarse &&
+        (w.clocks_like || j + k->fit_span <= k->fit_latest)) {
       loops->coarse_end = clock;
       loops->fit_last = clock + k->fit_span < loops->start + k->fit_latest
                             ? clock + k->fit_span

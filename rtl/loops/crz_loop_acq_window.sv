@@ -20,6 +20,7 @@ module crz_loop_acq_window
     output logic                                     window_like,
     output logic                                     window_flagged,
     output logic                                     window_balanced,
+    output logic                                     window_clocks_like,
     output logic                                     gain_steady,
     output logic                                     clock_flag,
     output logic signed [        U_W-1:0]            window_mean,
@@ -34,6 +35,7 @@ module crz_loop_acq_window
   localparam int unsigned WINDOW = 8 / GROUPS;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
   localparam int unsigned ENERGY_MIN = 24;
+  localparam int unsigned CLOCK_ENERGY_MIN = 3 * GROUPS;
   localparam int unsigned FLAG_DEPTH = WINDOW - 1;
   localparam int unsigned U_DEPTH = WINDOW + 5;
   localparam int unsigned U_SUM_W = U_W + 3;
@@ -196,7 +198,9 @@ module crz_loop_acq_window
       window_q  <= next_window_q;
       window_ni <= next_window_ni;
       window_nq <= next_window_nq;
-      // Add the magnitudes of the new sums, taken from the sums or their negations
+      // Add the magnitudes of the new sums, taken from the sums or their negations. Their total
+      // never exceeds the window energy of at most 8 groups of 132 (below 2^11), so the spread
+      // times 8 fits in SUM_W + 3 bits.
       window_spread <= (SUM_W + 3)'(next_window_i[SUM_W-1] ? next_window_ni : next_window_i)
           + (SUM_W + 3)'(next_window_q[SUM_W-1] ? next_window_nq : next_window_q);
       window_e  <= window_e + SUM_W'(clock_e) - SUM_W'(hist_e[WINDOW-1]);
@@ -328,5 +332,18 @@ module crz_loop_acq_window
     window_balanced &= (SUM_W + 3)'(hist_group_e[WINDOW-1][g]) << (WINDOW_SHIFT + GROUP_SHIFT + 3)
           >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
+
+  // Test every clock of the window for the preamble pattern on its own
+  always_comb begin
+    window_clocks_like = 1'b1;
+    for (int n = 0; n < WINDOW; n++)
+    window_clocks_like &= (hist_e[n] >= hist_r[n] + (hist_r[n] << 1))
+          && (hist_e[n] >= CLOCK_W'(CLOCK_ENERGY_MIN));
+  end
+
+`ifndef SYNTHESIS
+  // Check the bound that keeps the sign test from wrapping
+  assert property (@(posedge clk) disable iff (flush) window_spread <= (SUM_W + 3)'(window_e));
+`endif
 
 endmodule

@@ -65,6 +65,7 @@ module tb_loops
   int sign_coarse_rejects;
   int direction_rejects;
   int late_weak_groups;
+  int unclean_rejects;
   int frequency_loads;
   int cancels;
   int rejected_clocks;
@@ -705,6 +706,7 @@ module tb_loops
         bit steady;
         bit balanced;
         bit clock_balanced;
+        bit clocks_like;
         bit weak_later;
         bit coarse;
         window_t sums;
@@ -715,12 +717,14 @@ module tb_loops
         steady = 1;
         balanced = 1;
         clock_balanced = 1;
+        clocks_like = 1;
         weak_later = 0;
         for (int k = last - WINDOW + 1; k <= last; k++) begin
           window_t one;
           one = one_clock(k);
           if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
           if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) clock_balanced = 0;
+          if (one.se < 3 * one.sr || one.se < 3 * GROUPS) clocks_like = 0;
           for (int g = 0; g < GROUPS; g++)
             if ((group_energy(k, g) << 6) < 5 * sums.se) begin
               if (k == last - WINDOW + 1) balanced = 0;
@@ -733,8 +737,12 @@ module tb_loops
           if (state == 1 && steady && clock_balanced && balanced && index <= LAST_INDEX)
             sign_coarse_rejects++;
         end
-        coarse = state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX;
+        coarse = state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
+            && (clocks_like || index + FIT_SPAN <= FIT_LATEST);
         if (coarse && weak_later) late_weak_groups++;
+        if (state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
+            && !coarse)
+          unclean_rejects++;
         if (coarse) begin
           int angle, magnitude, tau, e, m;
           bit clipped;
@@ -1047,6 +1055,7 @@ module tb_loops
     sign_coarse_rejects = 0;
     direction_rejects = 0;
     late_weak_groups = 0;
+    unclean_rejects = 0;
     frequency_loads = 0;
     cancels = 0;
     rejected_clocks = 0;
@@ -1094,6 +1103,7 @@ module tb_loops
     $display("tb_loops: %0d windows kept out by the sign test, %0d of them coarse candidates",
              sign_rejects, sign_coarse_rejects);
     $display("tb_loops: %0d fit clocks kept out by the direction test", direction_rejects);
+    $display("tb_loops: %0d late coarse candidates kept out by the clean test", unclean_rejects);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
