@@ -21,12 +21,14 @@ Failing tests
        the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
    * - ``rd_preamble_defect_8`` and ``_4`` (``make test``)
      - A 128-bit dropout or asperity that starts in the first 30 preamble bits is still lost at
-       some points. With the preamble covered, the coarse window now falls on the gap field, but
-       the fit then has about 10 clocks before ``FIT_LATEST``, and the frequency it hands over
-       leaves the decision-directed loop to slip (8 lanes: dropout over bits 13 to 140, gate 7
-       bits early, +1000 ppm, ``UNCORRECTABLE`` at 12.2 % T RMS; 4 lanes: asperity from bit 15,
-       gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 250 of
-       585 points at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1).
+       some points. The sector acquires on the gap field, and the fit of 10 to 20 clocks that is
+       anchored at its coarse window hands over a frequency about 270 ppm RMS from the track,
+       pulled toward F0 by the prior by about 70 ppm at +-1000 ppm (read model, seed 1). At 8
+       lanes the decision-directed loop pulls in up to about 340 ppm without a slip or a jitter
+       above 3 % T RMS. The first 8-lane point of the test (dropout over bits 13 to 140, gate 7
+       bits early, +1000 ppm) reads ``GOOD`` at 3.09 % T RMS with the clean-window test alone.
+       On the read model ``make acq_defect_model`` misses 128 of 585 points at 8 lanes and 56 of
+       585 at 4 lanes (every seventh point, seed 1).
    * - ``acc_held`` (``make test``)
      - ``acq_level`` is now the mean window level over the sampling phases, which mends the -6 dB
        gain corner but loads a sector read near the bit centres about 2 codes high

@@ -384,7 +384,8 @@ is balanced, and to all of whose clocks one gain code was applied (G(c) equal fo
 The energy is balanced when every clock c of the window has 8 C XE(c) >= 5 SE and every group of
 its first clock has 64 E_g >= 5 SE. A window that ends after index FIT_LATEST - FIT_SPAN (7 at 8
 lanes, 15 at 4 lanes) must also be clean, that is, every one of its clocks must look like the
-preamble on its own. The coarse window is normally the window of the first C preamble clocks.
+preamble on its own, and so must the clock just before it when that clock also lies after index
+FIT_LATEST - FIT_SPAN. The coarse window is normally the window of the first C preamble clocks.
 If none is accepted, the sector has no acquisition (see "Without a coarse window"). The sums
 (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 of the coarse window are kept for the sector,
 together with
@@ -409,9 +410,11 @@ A later window is one whose fit is cut short by FIT_LATEST, which happens when a
 the preamble. The clean test keeps out a window that holds a few bits of a sync mark or the
 edge of the defect at one end. Such a window can pass the sign test with an angle that is off by
 up to about 0.15 T, and a fit of a few clocks that is anchored at that angle would hand over a
-frequency several hundred ppm away. An earlier window is not tested, because the first clock of a
-preamble that follows erased track often fails the clock test, and the fit over the whole preamble
-averages out the small error that this clock leaves.
+frequency several hundred ppm away. The test of the clock before the window moves a coarse window
+on the gap field one clock away from the tail of mark A, which otherwise left the handed-over
+frequency about 100 ppm off in one direction in both builds. An earlier window is not tested,
+because the first clock of a preamble that follows erased track often fails the clock test, and
+the fit over the whole preamble averages out the small error that this clock leaves.
 
 Because the window is judged on its own flags, an asperity that starts just after it does not
 stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").
@@ -1262,7 +1265,9 @@ Tests
        and 2 to 6 to the held code (at least 5 and 1), and 29 to 41 coarse gain values read
        without the first group (at least 5). The sign test keeps out 43 to 140 windows and the
        direction test 49 to 204 fit clocks per seed (at least 10 of each), and every 4-lane seed
-       keeps 2 to 5 windows out of the coarse search by the sign test alone (at least 1).
+       keeps 2 to 5 windows out of the coarse search by the sign test alone (at least 1). The
+       clean test of a late coarse window keeps out 0 or 1 candidates per 4-lane seed and none
+       at 8 lanes, where only the read tests with a covered preamble reach it.
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -314,6 +314,7 @@ typedef struct {
   int one_gain;
   int balanced;
   int clocks_like;
+  int lead_like;
 } window_result;
 
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
@@ -363,6 +364,10 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
         if (64L * loops->group_e[ring(c)][g] < 5L * sum_e)
           w->balanced = 0;
   }
+  /* the clock before the window can still carry the tail of a sync mark */
+  c = end - k->clocks;
+  w->lead_like = loops->sum_e[ring(c)] >= 3 * loops->sum_r[ring(c)] &&
+                 loops->sum_e[ring(c)] >= 3 * k->groups;
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
@@ -612,9 +617,11 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
 
   /* coarse window: the first accepted one up to J_LAST */
   if (loops->coarse_end < 0) {
-    /* a window whose fit would be cut short needs every clock to look like the preamble */
+    /* a window whose fit would be cut short needs every clock to look like the preamble, and
+       so does the clock before it once that clock lies past the same index */
     if (accepted && w.balanced && w.one_gain && j <= k->last_coarse &&
-        (w.clocks_like || j + k->fit_span <= k->fit_latest)) {
+        (w.clocks_like || j + k->fit_span <= k->fit_latest) &&
+        (w.lead_like || j - k->clocks + k->fit_span <= k->fit_latest)) {
       loops->coarse_end = clock;
       loops->fit_last = clock + k->fit_span < loops->start + k->fit_latest
                             ? clock + k->fit_span

@@ -48,6 +48,7 @@ module crz_loop_acq
   logic window_flagged;
   logic window_balanced;
   logic window_clocks_like;
+  logic window_lead_like;
   logic gain_steady;
   logic clock_flag;
   logic signed [U_W-1:0] window_mean;
@@ -109,6 +110,7 @@ module crz_loop_acq
       .window_flagged (window_flagged),
       .window_balanced(window_balanced),
       .window_clocks_like(window_clocks_like),
+      .window_lead_like(window_lead_like),
       .gain_steady    (gain_steady),
       .clock_flag     (clock_flag),
       .window_mean    (window_mean),
@@ -156,10 +158,12 @@ module crz_loop_acq
       && !window_flagged && window_like;
 
   // A window whose fit would end before FIT_LATEST needs no clock test, so a clean preamble
-  // keeps its first window. A later one is anchored over a short fit and must be clean.
+  // keeps its first window. A later one is anchored over a short fit and must be clean, and so
+  // must the clock before it once that clock lies past the same index.
   assign coarse_found = state == ACQ_SEARCH && verdict_accept && window_balanced && gain_steady
       && verdict_index <= INDEX_W'(LAST_COARSE)
-      && (window_clocks_like || verdict_index <= INDEX_W'(FIT_LATEST - FIT_SPAN));
+      && (window_clocks_like || verdict_index <= INDEX_W'(FIT_LATEST - FIT_SPAN))
+      && (window_lead_like || verdict_index <= INDEX_W'(FIT_LATEST - FIT_SPAN + WINDOW));
   assign give_up = state == ACQ_SEARCH && verdict_current && !coarse_found
       && verdict_index >= INDEX_W'(LAST_COARSE);
 

@@ -21,6 +21,7 @@ module crz_loop_acq_window
     output logic                                     window_flagged,
     output logic                                     window_balanced,
     output logic                                     window_clocks_like,
+    output logic                                     window_lead_like,
     output logic                                     gain_steady,
     output logic                                     clock_flag,
     output logic signed [        U_W-1:0]            window_mean,
@@ -82,6 +83,8 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] hist_e[WINDOW];
   logic [CLOCK_W-1:0] hist_r[WINDOW];
   logic [CLOCK_W-1:0] hist_group_e[WINDOW][GROUPS];
+  logic [CLOCK_W-1:0] lead_e;
+  logic [CLOCK_W-1:0] lead_r;
   logic signed [SUM_W-1:0] window_ni;
   logic signed [SUM_W-1:0] window_nq;
   logic [SUM_W-1:0] window_e;
@@ -166,6 +169,8 @@ module crz_loop_acq_window
         hist_lead_i[n] <= '0;
         hist_lead_q[n] <= '0;
       end
+      lead_e <= '0;
+      lead_r <= '0;
       window_i  <= '0;
       window_q  <= '0;
       window_ni <= '0;
@@ -185,6 +190,8 @@ module crz_loop_acq_window
       hist_group_e[0] <= clock_group_e;
       hist_lead_i[0] <= clock_lead_i;
       hist_lead_q[0] <= clock_lead_q;
+      lead_e <= hist_e[WINDOW-1];
+      lead_r <= hist_r[WINDOW-1];
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
         hist_q[n] <= hist_q[n-1];
@@ -333,7 +340,11 @@ module crz_loop_acq_window
           >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
 
-  // Test every clock of the window for the preamble pattern on its own
+  // Test every clock of the window, and the clock before it, for the preamble pattern on its
+  // own. The clock before can still carry the tail of a sync mark that pulls the angle.
+  assign window_lead_like = (lead_e >= lead_r + (lead_r << 1))
+      && (lead_e >= CLOCK_W'(CLOCK_ENERGY_MIN));
+
   always_comb begin
     window_clocks_like = 1'b1;
     for (int n = 0; n < WINDOW; n++)

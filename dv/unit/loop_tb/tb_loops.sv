@@ -707,6 +707,7 @@ module tb_loops
         bit balanced;
         bit clock_balanced;
         bit clocks_like;
+        bit lead_like;
         bit weak_later;
         bit coarse;
         window_t sums;
@@ -719,6 +720,12 @@ module tb_loops
         clock_balanced = 1;
         clocks_like = 1;
         weak_later = 0;
+        lead_like = 1;
+        if (last - WINDOW >= 0) begin
+          window_t lead_clock;
+          lead_clock = one_clock(last - WINDOW);
+          if (lead_clock.se < 3 * lead_clock.sr || lead_clock.se < 3 * GROUPS) lead_like = 0;
+        end
         for (int k = last - WINDOW + 1; k <= last; k++) begin
           window_t one;
           one = one_clock(k);
@@ -738,7 +745,8 @@ module tb_loops
             sign_coarse_rejects++;
         end
         coarse = state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
-            && (clocks_like || index + FIT_SPAN <= FIT_LATEST);
+            && (clocks_like || index + FIT_SPAN <= FIT_LATEST)
+            && (lead_like || index - WINDOW + FIT_SPAN <= FIT_LATEST);
         if (coarse && weak_later) late_weak_groups++;
         if (state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
             && !coarse)
