@@ -1266,8 +1266,8 @@ Tests
        without the first group (at least 5). The sign test keeps out 43 to 140 windows and the
        direction test 49 to 204 fit clocks per seed (at least 10 of each), and every 4-lane seed
        keeps 2 to 5 windows out of the coarse search by the sign test alone (at least 1). The
-       clean test of a late coarse window keeps out 0 or 1 candidates per 4-lane seed and none
-       at 8 lanes, where only the read tests with a covered preamble reach it.
+       clean test of a late coarse window keeps out 0 to 3 candidates per seed, with no minimum
+       required.
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
