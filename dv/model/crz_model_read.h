@@ -210,6 +210,7 @@ typedef struct {
   uint8_t gain_acq_shift;
   uint8_t gain_trk_shift;
   uint16_t gain_acq_level;
+  uint8_t gain_acq_ripple;
   uint8_t kp_acq_shift;
   uint8_t ki_acq_shift;
   uint8_t kp_trk_shift;

@@ -1587,6 +1587,7 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
   image->live.gain_acq_shift = (uint8_t)field(words[14], 8, 4);
   image->live.gain_trk_shift = (uint8_t)field(words[14], 12, 4);
   image->live.gain_acq_level = (uint16_t)field(words[14], 16, 13);
+  image->live.gain_acq_ripple = (uint8_t)field(words[14], 29, 3);
   image->live.kp_acq_shift = (uint8_t)field(words[16], 0, 4);
   image->live.ki_acq_shift = (uint8_t)field(words[16], 4, 4);
   image->live.kp_trk_shift = (uint8_t)field(words[16], 8, 4);
@@ -1642,7 +1643,7 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[5] = 0x00000080u;
   words[12] = 0x00000048u;
   words[13] = 0x00000121u;
-  words[14] = 0x0EEE8480u;
+  words[14] = 0x4EEE8480u;
   words[16] = 0x00006161u;
   for (p = 0; p < CRZ_SD_PATTERNS; p++)
     words[17 + p] = 0x00400000u;

@@ -30,6 +30,7 @@ module crz_control_unpack
     params.gain.acq_shift = 4'd4;
     params.gain.trk_shift = 4'd8;
     params.gain.acq_level = 13'd3822;
+    params.gain.acq_ripple = 3'd2;
     params.timing.kp_acq_shift = 4'd1;
     params.timing.ki_acq_shift = 4'd6;
     params.timing.kp_trk_shift = 4'd1;
@@ -84,6 +85,7 @@ module crz_control_unpack
             bank[b].gain.acq_shift <= data[11:8];
             bank[b].gain.trk_shift <= data[15:12];
             bank[b].gain.acq_level <= data[28:16];
+            bank[b].gain.acq_ripple <= data[31:29];
           end
           6'd15:   bank[b].timing.freq_default <= data[FREQ_W-1:0];
           6'd16: begin

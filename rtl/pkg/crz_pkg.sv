@@ -176,6 +176,7 @@ package crz_pkg;
     logic [3:0]             acq_shift;
     logic [3:0]             trk_shift;
     logic [12:0]            acq_level;
+    logic [2:0]             acq_ripple;
   } crz_gain_param_t;
 
   typedef struct packed {
