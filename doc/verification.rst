@@ -681,7 +681,7 @@ peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the 
      - band-limited PR4, where each transition reads 1 at the two bit centres after it, at 12 ADC
        steps per unit at code 128 (2 steps per target unit), with 0.5 steps RMS of noise
      - the designed reference zone with one tap of 256 on t3 (held), ``gain_default`` 128 and
-       the ``acq_level`` of this readback (``crz_model_design_zone_pr4``)
+       the ``acq_ripple`` (0) and ``acq_level`` of this readback (``crz_model_design_zone_pr4``)
    * - Lorentzian
      - the reference channel (Du = 2.0) at 23 dB, 1.23 steps RMS of noise at code 128
      - the loaded reference zone (``gain_default`` 183)

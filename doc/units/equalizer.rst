@@ -77,8 +77,11 @@ channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
    * - ``gain.gain_default``
      - the zero-forcing level of the taps, 183 at 23 dB (see :doc:`loops` under "Zone gain
        values")
+   * - ``gain.acq_ripple``
+     - the level ripple of the preamble against the sampling phase, 2
    * - ``gain.acq_level``
-     - the mean preamble level at ``gain_default`` over the sampling phases, 4259
+     - the mean preamble level at ``gain_default`` over the sampling phases with the ripple
+       taken out, 4259
    * - ``eq.held_tap``
      - 4, the main cursor of ``eq.taps``
    * - ``eq.amp``

@@ -670,7 +670,7 @@ gives a gain value in units of 1/8 code:
 
 .. math::
 
-   T_w = 8 \, G(a_w) + \mathrm{gain.acq\_level} - L_w
+   T_w = 8 \, G(a_w) + \mathrm{gain.acq\_level} - L_w - \Delta(\tau_w)
 
 L_w = L(M_w) for every window except the coarse window, whose level is read without its first
 group (lanes 0 to 3 of its first clock). SI1' and SQ1' are SI1 and SQ1 less the I and Q of that
@@ -680,7 +680,19 @@ group, M1' is the magnitude that the CORDIC of "Windows" gives for (SI1', SQ1'),
 
    L_1 = L(M_1') + 93
 
-where 93 = round(1600 log10(8/7)) restores the scale of eight groups. The first transitions of
+where 93 = round(1600 log10(8/7)) restores the scale of eight groups.
+
+Δ(τ_w) takes out the ripple of the level against the sampling phase (see "Zone gain values").
+It is read from the angle τ_w of the full window, also for the coarse window. With
+k = (τ_w mod 2^20) >> 14 (bits 19:14 of τ_w, 64 steps per bit period) and
+ρ = ``gain.acq_ripple``:
+
+.. math::
+
+   \Delta(\tau_w) = (\rho \cdot \mathrm{CR}[k] + 4) \ggg 3, \qquad
+   \mathrm{CR}[k] = \mathrm{round}(64 \cos(2 \pi k / 64)), \quad k = 0..63
+
+so Δ is close to 8 ρ cos(2π τ_w / T), which is +8 ρ at the bit centres and -8 ρ half a bit away. The first transitions of
 the preamble follow erased track and have no neighbour of the opposite sign before them, so the
 first preamble clock reads about 1 dB above the rest of the preamble, and a coarse window that
 contains it reads about 24 units (3 codes) above the later windows in both builds. At 8 lanes the
@@ -715,30 +727,68 @@ Zone gain values
 ~~~~~~~~~~~~~~~~
 
 The starting code, the acquisition and the decision-directed loop agree only when
-``gain_default`` and ``acq_level`` follow from the zone's taps and target:
+``gain_default``, ``acq_ripple`` and ``acq_level`` follow from the zone's channel, taps and
+target:
 
 * ``gain_default`` is the zero-forcing level of the taps, the code at which e_g of random data
   averages zero. e_g is linear in the gain, so the level is
   128 + 200 log10(16 ΣL² / Σ y L), where y is the equalizer output at code 128 on the
   noise-free channel, without rounding, and the sums run over the data field at the bit delay
   that gives the largest Σ y L.
+* ``acq_ripple`` is the size of the level ripple against the sampling phase, in gain codes.
+  On the noise-free channel without ADC quantization, the windows below have the level
+  1600 log10(M) and the angle τ of their exact sums. c is the cosine term of the level against
+  τ, twice the mean of (1600 log10(M) - mean) cos(2π τ / T) over the 225 windows, and
+  ``acq_ripple`` is clamp(round(-c / 8), 0, 7).
 * ``acq_level`` is the mean level of a full preamble window read at ``gain_default`` over all
-  sampling phases. It is computed on the noise-free channel, with the samples quantized by the
-  ADC and taken through the acquisition tap. The windows hold eight groups of four samples and
-  start at preamble bits 32, 36, ..., 128 (25 windows). Each is read at the nine sampling
-  offsets k/9 T from the bit centres (k = -4 to 4), and ``acq_level`` is the mean of the 225
-  values of L(M), rounded to the nearest integer.
+  sampling phases, with the ripple taken out. It is computed on the noise-free channel, with the
+  samples quantized by the ADC and taken through the acquisition tap. The windows hold eight
+  groups of four samples and start at preamble bits 32, 36, ..., 128 (25 windows). Each is read at
+  the nine sampling offsets k/9 T from the bit centres (k = -4 to 4), and ``acq_level`` is the
+  mean of the 225 values of L(M) + Δ(τ), rounded to the nearest integer.
 
 The level of a window depends on its sampling phase, because the third harmonic of the 2T
-preamble folds onto the fundamental when it is sampled four times per period. On the loaded
-reference zone a window reads 22 units lower at the bit centres than its mean over all phases,
-and 16 units higher half a bit away. The mean is taken because a sector is read at any sampling
-phase. Its sampling is not related to that of the sector before it, and the phase drifts over
-the gap between the gates. A reference at the bit centres, where the level is lowest, made every
-other phase load a low code, by up to 5 codes (0.5 dB). At 8 lanes the gain load is the value
-of the coarse window alone, whose scatter at the reference SNR is about 0.4 dB RMS, and the
-one-sided offset took a sector at -6 dB past the 1 dB lock limit. With the mean, a sector read at
-the bit centres loads about 2 codes high and one read half a bit away about 2 codes low.
+preamble folds onto the fundamental when it is sampled four times per period. The sum vector
+then reads A1 e^{jα} + A3 e^{-j3α}, where α is the phase of the fundamental, and its magnitude
+follows 1 - (A3/A1) cos(4α) to first order. Four times the angle of the sum vector is the
+window's timing offset, so the level is low by about 695 A3/A1 units at τ = 0 (the bit centres)
+and high by as much half a bit away. The fifth harmonic folds the same way and is far smaller.
+A symmetric pulse gives no sine term.
+
+.. list-table:: Level ripple of a window against its angle (noise-free, no ADC quantization)
+   :header-rows: 1
+
+   * - Channel
+     - A3/A1
+     - Cosine term c
+     - ``acq_ripple``
+   * - Lorentzian, Du 1.5
+     - 0.062
+     - -45.3
+     - 6
+   * - Lorentzian, Du 2.0 (reference)
+     - 0.024
+     - -17.3
+     - 2
+   * - Lorentzian, Du 2.5
+     - 0.010
+     - -6.7
+     - 1
+   * - Lorentzian, Du 3.0
+     - 0.004
+     - -2.5
+     - 0
+   * - Ideal PR4
+     - 0
+     - 0.0
+     - 0
+
+The ripple is a property of the pulse shape, so the loaded and the unloaded zones of one density
+have the same term. The ADC quantization of a noise-free preamble adds a step pattern of up to 25
+units at a few phases, which the noise of a real read smooths out, so the term is taken without
+it. At the reference SNR the quantized windows give the same cosine term within 1.5 units. A
+term of the second harmonic of τ remains, 1.4 units on the reference channel and 9 at Du 1.5, and
+rounding ``acq_ripple`` to whole codes leaves at most 4 units (0.05 dB) of the first.
 
 The least-squares taps of a zone are designed for the gain of its ADC loading, but at 23 dB
 their equalized response falls short of the target, because the design trades residual
@@ -1210,6 +1260,10 @@ Zone fields
      - 13
      - 3822
      - expected preamble level for the zero-gain start
+   * - ``gain.acq_ripple``
+     - 3
+     - 2
+     - level ripple against the sampling phase, in gain codes
    * - ``timing.freq_default``
      - 20, signed
      - 0
@@ -1278,10 +1332,10 @@ invalid ``dec`` clock, unless a start or an acquisition load falls in that clock
 Known limits
 ------------
 
-The folded third harmonic of the 2T preamble is not removed. It moves the coarse angle by up to
-0.015 T (0.0150 sin(2 pi tau) on the reference channel, ``make acq_phase``) and the level by
-+-0.22 dB. Clocks taken before the coarse correction lands carry it and later clocks do not, so
-the fit is tilted. The coarse window also holds the first preamble bits, whose waveform lacks
+The folded third harmonic of the 2T preamble is taken out of the window level only (see "Zone
+gain values"). It still moves the coarse angle by up to 0.015 T (0.0150 sin(2 pi tau) on the
+reference channel, ``make acq_phase``). Clocks taken before the coarse correction lands carry it
+and later clocks do not, so the fit is tilted. The coarse window also holds the first preamble bits, whose waveform lacks
 the transitions before them, and the model measures a mean phase error of about 0.008 T from
 that besides the fold.
 
@@ -1289,6 +1343,14 @@ A preamble read more than about 6 dB above its level clips further than the rail
 assume, so its coarse window reads low and the gain load lands high. Every sector starts at its
 zone's gain code, so this takes a gain error beyond the required range or a zone whose
 ``acq_level`` puts the preamble well above 17 steps.
+
+The ripple term assumes that the peaks of the preamble are read as they are. At +6 dB the
+samples reach the rails mostly when the sampling lies near half a bit from the bit centres,
+where the samples fall on the peaks, and the term then adds to the low reading of the rails. On
+the loaded reference zone with 1.23 steps of noise, averaged over the noise and computed outside
+the repository, the gain load lands up to 7 codes (0.7 dB) high at +6 dB near half a bit and
+within 0.5 codes at the bit centres. From -6 to +3 dB it lands within 0.5 codes at every
+sampling phase, against up to 2.4 codes without the term.
 
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
 (``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.35 to 0.37 dB

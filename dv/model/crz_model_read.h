@@ -365,6 +365,9 @@ void crz_loops_chan_reset(crz_loops *loops, int lanes);
 /* Level L(M) in 1/8 gain code of a window with these I and Q sums, as the estimator reads it */
 int crz_loops_level(long sum_i, long sum_q);
 
+/* Level term, in 1/8 gain code, that takes a ripple of acq_ripple codes out of a window at phase tau */
+int crz_loops_ripple(int acq_ripple, int32_t tau);
+
 /* ADC code as the acquisition tap reads it */
 int crz_loops_tap(int code);
 

@@ -1626,6 +1626,7 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 #define ZONE_FIT_FIRST 400
 #define ZONE_FIT_BITS 8192
 #define ZONE_LEVEL_PHASES 4
+#define ZONE_LEVEL_WINDOWS 25
 
 static uint32_t put_field(uint32_t word, int value, int low, int width)
 {
@@ -1712,41 +1713,76 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
 }
 
 /*
- * Acquisition level of a zone: the mean L(M) of preamble windows read at a gain code on the
- * noise-free channel, quantized by the ADC and taken through the acquisition tap. The 25 windows
- * of eight groups start at preamble bits 32, 36, ..., 128, and each is read at the nine sampling
- * offsets k/9 T from the bit centres (k = -4 to 4).
+ * Level ripple and acquisition level of a zone at a gain code, on the noise-free channel. The 25
+ * windows of eight groups start at preamble bits 32, 36, ..., 128, and each is read at the nine
+ * sampling offsets k/9 T from the bit centres (k = -4 to 4). The ripple is the cosine term of the
+ * exact level against the exact window phase, in whole codes. The level is the mean of L(M) with
+ * that ripple taken out, from samples quantized by the ADC and taken through the acquisition tap.
  */
-static int preamble_level(const crz_chan *chan, int code, double adc_scale)
+static void preamble_level(const crz_chan *chan, int code, double adc_scale, int *ripple, int *level)
 {
   double gain = pow(10.0, (code - CRZ_CHAN_GAIN_NOMINAL) / 200.0) * adc_scale;
+  double exact[2 * ZONE_LEVEL_PHASES + 1][ZONE_LEVEL_WINDOWS];
+  double angle[2 * ZONE_LEVEL_PHASES + 1][ZONE_LEVEL_WINDOWS];
+  long sums[2 * ZONE_LEVEL_PHASES + 1][ZONE_LEVEL_WINDOWS][2];
+  double exact_mean = 0.0;
+  double cosine = 0.0;
   double level_sum = 0.0;
   int levels = 0;
   int phase;
+  int n;
 
-  for (phase = -ZONE_LEVEL_PHASES; phase <= ZONE_LEVEL_PHASES; phase++) {
-    double offset = phase / (2.0 * ZONE_LEVEL_PHASES + 1.0);
-    int first;
+  /* sums of every window, exact and as the tap reads them */
+  for (phase = 0; phase <= 2 * ZONE_LEVEL_PHASES; phase++) {
+    double offset = (phase - ZONE_LEVEL_PHASES) / (2.0 * ZONE_LEVEL_PHASES + 1.0);
 
-    for (first = 32; first + 32 <= 160; first += 4) {
+    for (n = 0; n < ZONE_LEVEL_WINDOWS; n++) {
+      int first = 32 + 4 * n;
+      double exact_i = 0.0;
+      double exact_q = 0.0;
       long sum_i = 0;
       long sum_q = 0;
+      double v[4];
       int w[4];
       int k;
       int i;
 
       for (k = 0; k < 32; k += 4) {
-        for (i = 0; i < 4; i++)
-          w[i] = crz_loops_tap(crz_chan_quantize(
-              gain * crz_chan_analog_ptr(chan, ZONE_POSITION + first + k + i + 0.5 + offset)));
+        for (i = 0; i < 4; i++) {
+          v[i] = gain * crz_chan_analog_ptr(chan, ZONE_POSITION + first + k + i + 0.5 + offset);
+          w[i] = crz_loops_tap(crz_chan_quantize(v[i]));
+        }
+        exact_i += v[0] - v[2];
+        exact_q += v[3] - v[1];
         sum_i += w[0] - w[2];
         sum_q += w[3] - w[1];
       }
-      level_sum += crz_loops_level(sum_i, sum_q);
+      exact[phase][n] = 1600.0 * log10(hypot(exact_i, exact_q));
+      /* four times the angle of the sum vector is the window phase plus half a bit */
+      angle[phase][n] = 4.0 * atan2(exact_q, exact_i);
+      exact_mean += exact[phase][n];
+      sums[phase][n][0] = sum_i;
+      sums[phase][n][1] = sum_q;
       levels++;
     }
   }
-  return (int)lround(level_sum / levels);
+
+  /* cosine term of the exact level against the window phase */
+  exact_mean /= levels;
+  for (phase = 0; phase <= 2 * ZONE_LEVEL_PHASES; phase++)
+    for (n = 0; n < ZONE_LEVEL_WINDOWS; n++)
+      cosine -= 2.0 * (exact[phase][n] - exact_mean) * cos(angle[phase][n]) / levels;
+  *ripple = crz_model_clamp((int)lround(-cosine / 8.0), 0, 7);
+
+  for (phase = 0; phase <= 2 * ZONE_LEVEL_PHASES; phase++)
+    for (n = 0; n < ZONE_LEVEL_WINDOWS; n++) {
+      int32_t tau;
+      int32_t window_level;
+
+      crz_loops_estimate(sums[phase][n][0], sums[phase][n][1], &tau, &window_level);
+      level_sum += window_level + crz_loops_ripple(*ripple, tau);
+    }
+  *level = (int)lround(level_sum / levels);
 }
 
 /*
@@ -1771,6 +1807,7 @@ static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_W
   int taps[CRZ_EQ_TAPS];
   int g[CRZ_TARGET_TAPS];
   int level;
+  int ripple;
   int code;
   int delay;
   int i;
@@ -1822,11 +1859,12 @@ static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_W
   gain = best > 0.0 ? 16.0 * best_square / best : 1.0;
   code = crz_model_clamp((int)lround(CRZ_CHAN_GAIN_NOMINAL + 200.0 * log10(gain)), 0, 255);
 
-  level = preamble_level(chan, code, float_cfg.channel.adc_scale);
+  preamble_level(chan, code, float_cfg.channel.adc_scale, &ripple, &level);
   crz_chan_free(chan);
 
   words[14] = put_field(words[14], code, 0, 8);
   words[14] = put_field(words[14], level, 16, 13);
+  words[14] = put_field(words[14], ripple, 29, 3);
 }
 
 int crz_model_design_zone(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
@@ -1852,6 +1890,8 @@ int crz_model_design_zone_pr4(double adc_scale, int seed, uint32_t words[CRZ_ZON
   crz_chan_param channel;
   crz_chan *chan;
   int delay;
+  int ripple;
+  int level;
   int i;
 
   delay = crz_model_design_zone(CRZ_CHAN_DU_REF, 23.0, target, seed, words);
@@ -1873,7 +1913,9 @@ int crz_model_design_zone_pr4(double adc_scale, int seed, uint32_t words[CRZ_ZON
     data[i] = (uint32_t)i * 2654435761u;
   crz_model_write_sector(data, table, 0, nrz, precomp);
   crz_chan_write_ptr(chan, ZONE_POSITION, CRZ_SECTOR_BITS, nrz, NULL);
-  words[14] = put_field(words[14], preamble_level(chan, CRZ_CHAN_GAIN_NOMINAL, adc_scale), 16, 13);
+  preamble_level(chan, CRZ_CHAN_GAIN_NOMINAL, adc_scale, &ripple, &level);
+  words[14] = put_field(words[14], level, 16, 13);
+  words[14] = put_field(words[14], ripple, 29, 3);
   crz_chan_free(chan);
   return 0;
 }

@@ -39,6 +39,13 @@ static const int level_mant[64] = {
     282, 289, 296, 303, 310, 317, 324, 331, 337, 344, 351, 357, 364, 370, 376, 383,
     389, 395, 401, 407, 413, 419, 425, 431, 437, 443, 448, 454, 460, 465, 471, 476};
 
+/* 64 cos(2 pi k / 64), rounded */
+static const int ripple_cos[64] = {
+    64,  64,  63,  61,  59,  56,  53,  49,  45,  41,  36,  30,  24,  19,  12,  6,
+    0,   -6,  -12, -19, -24, -30, -36, -41, -45, -49, -53, -56, -59, -61, -63, -64,
+    -64, -64, -63, -61, -59, -56, -53, -49, -45, -41, -36, -30, -24, -19, -12, -6,
+    0,   6,   12,  19,  24,  30,  36,  41,  45,  49,  53,  56,  59,  61,  63,  64};
+
 #define FIT_TABLE_MAX 80
 
 typedef struct {
@@ -303,6 +310,11 @@ int crz_loops_level(long sum_i, long sum_q)
 
   crz_loops_estimate(sum_i, sum_q, &tau, &level);
   return level;
+}
+
+int crz_loops_ripple(int acq_ripple, int32_t tau)
+{
+  return (int)shift_down((long)acq_ripple * ripple_cos[((uint32_t)tau >> 14) & 63] + 4, 3);
 }
 
 typedef struct {
@@ -649,6 +661,7 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
              &level);
       level += SEVEN_GROUPS_LEVEL;
     }
+    level += crz_loops_ripple(cfg->bank[loops->start_bank].gain_acq_ripple, w.tau);
     value = 8 * loops->gain_seen[ring(clock - 4)] +
             (int32_t)cfg->bank[loops->start_bank].gain_acq_level - level;
 

@@ -291,7 +291,9 @@ module crz_loop_acq
       .window_gain   (window_gain),
       .window_x      (window_x),
       .trim_x        (trim_x),
+      .angle_high    (window_angle[10:5]),
       .acq_level     (cfg.bank[sector_bank].gain.acq_level),
+      .acq_ripple    (cfg.bank[sector_bank].gain.acq_ripple),
       .gain_default  (cfg.bank[sector_bank].gain.gain_default),
       .gain_load     (est.gain_load),
       .gain_value    (est.gain_value)

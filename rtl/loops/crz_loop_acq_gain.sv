@@ -24,7 +24,9 @@ module crz_loop_acq_gain
     input  logic        [GAIN_CODE_W-1:0] window_gain,
     input  logic signed [   CORDIC_W-1:0] window_x,
     input  logic signed [   CORDIC_W-1:0] trim_x,
+    input  logic        [            5:0] angle_high,
     input  logic        [           12:0] acq_level,
+    input  logic        [            2:0] acq_ripple,
     input  logic        [GAIN_CODE_W-1:0] gain_default,
     output logic                          gain_load,
     output logic        [GAIN_CODE_W-1:0] gain_value
@@ -127,6 +129,18 @@ module crz_loop_acq_gain
       9'd476
   };
 
+  // 64 cos(2 pi k / 64), rounded
+  localparam logic signed [7:0] RIPPLE_COS[64] = '{
+      8'sd64, 8'sd64, 8'sd63, 8'sd61, 8'sd59, 8'sd56, 8'sd53, 8'sd49,
+      8'sd45, 8'sd41, 8'sd36, 8'sd30, 8'sd24, 8'sd19, 8'sd12, 8'sd6,
+      8'sd0, -8'sd6, -8'sd12, -8'sd19, -8'sd24, -8'sd30, -8'sd36, -8'sd41,
+      -8'sd45, -8'sd49, -8'sd53, -8'sd56, -8'sd59, -8'sd61, -8'sd63, -8'sd64,
+      -8'sd64, -8'sd64, -8'sd63, -8'sd61, -8'sd59, -8'sd56, -8'sd53, -8'sd49,
+      -8'sd45, -8'sd41, -8'sd36, -8'sd30, -8'sd24, -8'sd19, -8'sd12, -8'sd6,
+      8'sd0, 8'sd6, 8'sd12, 8'sd19, 8'sd24, 8'sd30, 8'sd36, 8'sd41,
+      8'sd45, 8'sd49, 8'sd53, 8'sd56, 8'sd59, 8'sd61, 8'sd63, 8'sd64
+  };
+
   logic flush;
   logic gain_window_pipe[PIPE_DEPTH];
   logic gain_late_pipe[PIPE_DEPTH];
@@ -136,6 +150,7 @@ module crz_loop_acq_gain
   logic [LOG_W-1:0] level;
   log_split_t trim_part;
   logic [LOG_W-1:0] trim_level;
+  logic signed [7:0] ripple_cos[2];
   logic signed [GAIN_SUM_W-1:0] gain_sum;
   logic [5:0] gain_count;
   logic [GAIN_CODE_W-1:0] average_code;
@@ -197,24 +212,31 @@ module crz_loop_acq_gain
     return split.zero ? '0 : EXPONENT_LOG[split.exponent] + LOG_W'(MANTISSA_LOG[split.mantissa]);
   endfunction
 
-  // Take each window's magnitude, and the trimmed coarse magnitude, to the log domain
+  // Take each window's magnitude, and the trimmed coarse magnitude, to the log domain, and look
+  // up the cosine of the window phase
   always_ff @(posedge clk) begin
     log_part <= log_split(window_x);
     level <= log_level(log_part);
     trim_part <= log_split(trim_x);
     trim_level <= log_level(trim_part);
+    ripple_cos[0] <= RIPPLE_COS[{~angle_high[5], angle_high[4:0]}];
+    ripple_cos[1] <= ripple_cos[0];
   end
 
   // Average the gain values and load once, or load a late window alone
   always_ff @(posedge clk) begin
     logic signed [GAIN_SUM_W-1:0] value;
     logic [LOG_W:0] window_level;
+    logic signed [11:0] ripple_level;
 
     // Read the coarse window without its first group, which follows erased track and reads high
     window_level = gain_coarse_pipe[PIPE_DEPTH-1]
         ? (LOG_W + 1)'(trim_level) + (LOG_W + 1)'(TRIM_LEVEL) : (LOG_W + 1)'(level);
+
+    // Take out the folded third harmonic, which reads low at the bit centres
+    ripple_level = (12'($signed({1'b0, acq_ripple})) * 12'(ripple_cos[1]) + 12'sd4) >>> 3;
     value = (GAIN_SUM_W'(gain_code_pipe[PIPE_DEPTH-1]) <<< 3) + GAIN_SUM_W'(acq_level)
-        - GAIN_SUM_W'(window_level);
+        - GAIN_SUM_W'(window_level) - GAIN_SUM_W'(ripple_level);
     if (flush || start) begin
       gain_sum <= '0;
       gain_count <= '0;

@@ -116,6 +116,8 @@ module tb_loops
     for (int m = 0; m < 3; m++) zone.target.g[m] = TARGET_W'($urandom_range(0, 15));
     zone.gain.gain_default = GAIN_CODE_W'($urandom_range(60, 200));
     zone.gain.acq_level = 13'($urandom_range(1500, 5200));
+    // Take the ripple from the low level bits to keep the random stream of the later fields
+    zone.gain.acq_ripple = zone.gain.acq_level[2:0];
     zone.gain.acq_shift = 4'($urandom_range(0, 10));
     zone.gain.trk_shift = 4'($urandom_range(2, 15));
     zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ? int'($urandom_range(0, 160000)) -
@@ -870,9 +872,16 @@ module tb_loops
         code_now = 0;
         if (pend[c].main || pend[c].late) begin
           int window_level;
+          int ripple_index;
+          longint ripple;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
           window_level = log_level(magnitude);
+
+          // Ripple term from the full window's phase, in 64 steps per bit period
+          ripple_index = (((angle % 2048) * 512 - (1 << 19)) >>> 14) & 63;
+          ripple = (longint'(in_bank[c][sector_bank].gain.acq_ripple)
+              * round_away(64.0 * $cos(2.0 * PI * real'(ripple_index) / 64.0)) + 4) >>> 3;
 
           // Read the coarse window without its first group
           if (pend[c].main && last - start_clock == first_index) begin
@@ -882,7 +891,7 @@ module tb_loops
             trimmed_loads++;
           end
           value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
-              - window_level;
+              - window_level - ripple;
         end
         if (gain_start.pending && c - start_clock == gain_index) begin
           gain_start.pending = 0;

@@ -201,6 +201,7 @@ module tb_loops_acquire
     cfg.bank[0] = '0;
     cfg.bank[0].gain.gain_default = GAIN_CODE_NOMINAL;
     cfg.bank[0].gain.acq_level = 13'd3822;
+    cfg.bank[0].gain.acq_ripple = 3'd0;
     cfg.bank[0].gain.acq_shift = 4'd4;
     cfg.bank[0].gain.trk_shift = 4'd8;
     cfg.bank[0].timing.kp_acq_shift = 4'd0;
