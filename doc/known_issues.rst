@@ -28,17 +28,12 @@ Failing tests
        gate 16 bits early, +1000 ppm). On the read model ``make acq_defect_model`` misses 250 of
        585 points at 8 lanes and 172 of 585 at 4 lanes (every seventh point, seed 1).
    * - ``acc_held`` (``make test``)
-     - ``acq_level`` is now the mean window level over the sampling phases, which mends the -6 dB
-       gain corner but loads a sector read near the bit centres about 2 codes high
-       (``make gain_settle``: +3.9 codes at 8 lanes, +3.5 at 4 lanes from the zero-forcing level).
-       With the loops held after the gain load, the fixed chain at 20 dB reads a BER of 5.596e-3
-       against 4.367e-3 for floating point at 19.5 dB (seed 1). With the loops closed the AGC
-       removes the offset. ``make accuracy`` has not been run since.
-   * - ``acc_closed`` (``make test``)
-     - The fixed chain at 20 dB reads a BER of 4.368e-3 against 4.367e-3 for floating point at
-       19.5 dB (4 sectors, seed 1), so the 0.5 dB check fails by one part in 4,000. It passed
-       on 16596ce, before this tree's loop changes, and which change moved it has not been
-       traced. ``make accuracy`` gives 0.50 dB at 1e-5.
+     - With the loops held after the gain load, each 8-lane sector keeps the gain that its coarse
+       window alone gives, whose scatter at 20 dB is about 3.8 codes RMS. The four sectors of
+       seed 1 load -4, +1, +10 and +7 codes from ``gain_default``, and the fixed chain reads a
+       BER of 4.652e-3 against 4.367e-3 for floating point at 19.5 dB. Over 40 sectors of the
+       same setup (``crz_accuracy --hold-loops --chain fixed --start 20 --points 1 --fixed-bits
+       1547600``) the loads have a mean of +0.9 codes and the BER is 3.921e-3.
 
 Missed targets
 --------------
@@ -61,10 +56,18 @@ Missed targets
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
        design (about 2.3 hours a seed and build) has not been run.
-   * - Acquisition after a gain step at 8 lanes, read model (``make acq_steps``)
-     - 141 of 144 points (seed 1). At 8 lanes the gain load comes from the coarse window alone,
-       32 samples, so the +-6 dB corners land within 1 dB by about 2.5 standard deviations, and
-       the phase misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
+   * - Acquisition after a gain step, read model (``make acq_steps``)
+     - 142 of 144 points at 8 lanes and 71 of 72 at 4 lanes (seed 1). Both 8-lane misses are
+       phase misses of 0.131 and 0.156 T, and the phase misses 0.125 T by up to 0.04 T in 1 to
+       2 % of sectors (``make acq_swing_model``). The 4-lane miss (+1000 ppm, -6 dB after +6 dB,
+       initial phase 0.25 T) starts 0.40 T from the bit centres, and its coarse window ends 2
+       clocks after the first full preamble window. Its gain load then reaches ``adc`` in the
+       last preamble clock, so four of the last 8 preamble samples are read at the starting code.
+   * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
+     - 125 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). Two 8-lane misses are
+       phase misses of 0.128 and 0.132 T. The third is a +6 dB sector read 0.42 T from the bit
+       centres with 12 of the 32 coarse samples on the rails, whose gain load lands 1.1 dB high
+       (:doc:`units/loops`, Known limits).
    * - A clean sector at every acquisition point
      - The read model loses one clean 8-lane sector of 68 in the defect sweep's clean check: gate
        3 bits early, -1000 ppm, initial phase 0.39 T. The zero-phase start moves the sampling to
@@ -82,9 +85,10 @@ Features not built
 
    * - Feature
      - Reason
-   * - Removal of the folded third harmonic of the 2T preamble
-     - Not built. It biases the coarse angle by up to 0.015 T (``make acq_phase``). A correction
-       table would depend on the density and need a zone field.
+   * - Removal of the folded third harmonic of the 2T preamble from the coarse angle
+     - Not built. It biases the coarse angle by up to 0.015 T (``make acq_phase``). The window
+       level is corrected with the zone's ``acq_ripple``, and the angle would need a term of its
+       own in the fit reference.
    * - Correction of the coarse-window bias
      - Not built. The model measures a mean error of about 0.008 T besides the fold.
    * - Gain load for a sector 12 dB away from the one before
