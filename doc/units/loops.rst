@@ -680,7 +680,13 @@ group, M1' is the magnitude that the CORDIC of "Windows" gives for (SI1', SQ1'),
 
    L_1 = L(M_1') + 93
 
-where 93 = round(1600 log10(8/7)) restores the scale of eight groups.
+where 93 = round(1600 log10(8/7)) restores the scale of eight groups. The first transitions of
+the preamble follow erased track and have no neighbour of the opposite sign before them, so the
+first preamble clock reads about 1 dB above the rest of the preamble, and a coarse window that
+contains it reads about 24 units (3 codes) above the later windows in both builds. At 8 lanes the
+coarse window is the only window averaged, so the whole excess went into the gain load. The
+first group carries most of it. Leaving out one group rather than the whole first clock keeps the
+scatter of the 8-lane load at that of a full window.
 
 Δ(τ_w) takes out the ripple of the level against the sampling phase (see "Zone gain values").
 It is read from the angle τ_w of the full window, also for the coarse window. With
@@ -692,13 +698,7 @@ k = (τ_w mod 2^20) >> 14 (bits 19:14 of τ_w, 64 steps per bit period) and
    \Delta(\tau_w) = (\rho \cdot \mathrm{CR}[k] + 4) \ggg 3, \qquad
    \mathrm{CR}[k] = \mathrm{round}(64 \cos(2 \pi k / 64)), \quad k = 0..63
 
-so Δ is close to 8 ρ cos(2π τ_w / T), which is +8 ρ at the bit centres and -8 ρ half a bit away. The first transitions of
-the preamble follow erased track and have no neighbour of the opposite sign before them, so the
-first preamble clock reads about 1 dB above the rest of the preamble, and a coarse window that
-contains it reads about 24 units (3 codes) above the later windows in both builds. At 8 lanes the
-coarse window is the only window averaged, so the whole excess went into the gain load. The
-first group carries most of it. Leaving out one group rather than the whole first clock keeps the
-scatter of the 8-lane load at that of a full window.
+so Δ is close to 8 ρ cos(2π τ_w / T), which is +8 ρ at the bit centres and -8 ρ half a bit away.
 
 The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g values (up to
 32, the first 32 kept):
@@ -784,7 +784,7 @@ A symmetric pulse gives no sine term.
      - 0
 
 The ripple is a property of the pulse shape, so the loaded and the unloaded zones of one density
-have the same term. The ADC quantization of a noise-free preamble adds a step pattern of up to 25
+have the same term. The ADC quantization of a noise-free preamble adds a step pattern of up to 35
 units at a few phases, which the noise of a real read smooths out, so the term is taken without
 it. At the reference SNR the quantized windows give the same cosine term within 1.5 units. A
 term of the second harmonic of τ remains, 1.4 units on the reference channel and 9 at Du 1.5, and
