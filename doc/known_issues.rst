@@ -44,6 +44,10 @@ Missed targets
 
    * - Target
      - Reason
+   * - Fixed point within 0.5 dB of floating point at 1e-5 (``make accuracy``)
+     - The fixed-point chain crosses 1e-5 at 23.63 dB against 23.11 dB for floating point, a loss
+       of 0.52 dB (e73465b). A crossing moves by about 0.1 dB between runs with 100 errors a
+       point.
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
@@ -178,10 +182,6 @@ Checks not run or limited
      - ``acq_flag`` of ``u_frontend`` is unknown for one clock after reset, because it is formed
        from pipeline registers without reset. Its only consumer masks it while the samples are not
        valid, and the front-end piece leaves it out of its own check for that reason.
-   * - Accuracy margin (``make accuracy``)
-     - The fixed-point chain crosses 1e-5 at 23.61 dB against 23.11 dB for floating point, a loss
-       of 0.50 dB, exactly at the target. A crossing moves by about 0.1 dB between runs with 100
-       errors a point.
    * - Gate-level runs of the pieces
      - The 4-lane manager tests and ``control_zones`` cannot run on the netlists, and the one-slot
        LLR buffer runs its Icarus testbench only. The BMU and SOVA runs place only the slice or

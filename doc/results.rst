@@ -22,7 +22,7 @@ Targets
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "``make test`` (``ldpc_decoder``)", "ba7fe06, stale (2)"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model (061a7c1, stale (1)). At 4 lanes the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210, and ``rd_deadline_4`` passes", "3 at 8 lanes, at least 4 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "c8a6265"
    "Sector encoding time", "1,061 clocks", "about 1,100", "``make test`` (``write_encode_time``)", "04fb7dd, present"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "``make accuracy``", "e9718f5"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.52 dB (floating point 23.11 dB, fixed point 23.63 dB), 0.02 dB over the target", "within 0.5 dB", "``make accuracy``", "e73465b"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e, stale (the window admission changed after it)"
