@@ -24,7 +24,9 @@ module crz_loop_acq_gain
     input  logic        [GAIN_CODE_W-1:0] window_gain,
     input  logic signed [   CORDIC_W-1:0] window_x,
     input  logic signed [   CORDIC_W-1:0] trim_x,
+    input  logic        [            5:0] angle_high,
     input  logic        [           12:0] acq_level,
+    input  logic        [            2:0] acq_ripple,
     input  logic        [GAIN_CODE_W-1:0] gain_default,
     output logic                          gain_load,
     output logic        [GAIN_CODE_W-1:0] gain_value
@@ -49,7 +51,9 @@ module crz_loop_acq_gain
       .window_gain(window_gain),
       .window_x(window_x),
       .trim_x(trim_x),
+      .angle_high(angle_high),
       .acq_level(acq_level),
+      .acq_ripple(acq_ripple),
       .gain_default(gain_default),
       .gain_load(gain_load),
       .gain_value(gain_value)
