@@ -699,6 +699,10 @@ k = (τ_w mod 2^20) >> 14 (bits 19:14 of τ_w, 64 steps per bit period) and
    \mathrm{CR}[k] = \mathrm{round}(64 \cos(2 \pi k / 64)), \quad k = 0..63
 
 so Δ is close to 8 ρ cos(2π τ_w / T), which is +8 ρ at the bit centres and -8 ρ half a bit away.
+Δ is 0 for a window that holds a sample on a rail (code 31 or -32 in any lane of its clocks).
+The rail samples of a preamble read high fall mostly near half a bit from the bit centres, where
+they cut the peaks and the window already reads low, so the term would move the load further
+from the true level.
 
 The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g values (up to
 32, the first 32 kept):
@@ -1344,13 +1348,12 @@ assume, so its coarse window reads low and the gain load lands high. Every secto
 zone's gain code, so this takes a gain error beyond the required range or a zone whose
 ``acq_level`` puts the preamble well above 17 steps.
 
-The ripple term assumes that the peaks of the preamble are read as they are. At +6 dB the
-samples reach the rails mostly when the sampling lies near half a bit from the bit centres,
-where the samples fall on the peaks, and the term then adds to the low reading of the rails. On
-the loaded reference zone with 1.23 steps of noise, averaged over the noise and computed outside
-the repository, the gain load lands up to 7 codes (0.7 dB) high at +6 dB near half a bit and
-within 0.5 codes at the bit centres. From -6 to +3 dB it lands within 0.5 codes at every
-sampling phase, against up to 2.4 codes without the term.
+A window with a rail sample is read without the ripple term, so it keeps the low reading of its
+clipped peaks. At +6 dB the samples reach the rails mostly when the sampling lies near half a
+bit from the bit centres, and there the gain load lands high by what the rail values leave of
+the clipping. In the model's gain swing sweep (``make acq_swing_model``, seed 1) the +6 dB
+sectors on the loaded Lorentzian channel end the preamble 0.1 dB low to 0.8 dB high at 8 lanes
+and up to 0.7 dB high at 4 lanes.
 
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
 (``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.35 to 0.37 dB

@@ -325,6 +325,7 @@ typedef struct {
   int32_t mean;
   int one_gain;
   int balanced;
+  int railed;
 } window_result;
 
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
@@ -341,9 +342,11 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   w->sum_q = 0;
   w->one_gain = 1;
   w->balanced = 1;
+  w->railed = 0;
   for (c = end - k->clocks + 1; c <= end; c++) {
     if (loops->flagged[ring(c)])
       return 0;
+    w->railed |= loops->railed[ring(c)];
     w->sum_i += loops->sum_i[ring(c)];
     w->sum_q += loops->sum_q[ring(c)];
     sum_e += loops->sum_e[ring(c)];
@@ -470,13 +473,17 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
   loops->sum_e[slot] = 0;
   loops->sum_r[slot] = 0;
   loops->flagged[slot] = 0;
+  loops->railed[slot] = 0;
   for (i = 0; i < lanes; i++)
     if (flag[i])
       loops->flagged[slot] = 1;
   for (g = 0; g < lanes / 4; g++) {
     int w[4];
-    for (i = 0; i < 4; i++)
+    for (i = 0; i < 4; i++) {
       w[i] = in->valid ? crz_loops_tap(in->adc[4 * g + i]) : 0;
+      if (w[i] == RAIL_LEVEL || w[i] == -RAIL_LEVEL)
+        loops->railed[slot] = 1;
+    }
     loops->group_e[slot][g] = (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
     if (g == 0) {
       loops->first_i[slot] = (int16_t)(w[0] - w[2]);
@@ -661,7 +668,9 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
              &level);
       level += SEVEN_GROUPS_LEVEL;
     }
-    level += crz_loops_ripple(cfg->bank[loops->start_bank].gain_acq_ripple, w.tau);
+    /* leave the ripple in a window with a rail sample, whose clipped peaks read low at any phase */
+    if (!w.railed)
+      level += crz_loops_ripple(cfg->bank[loops->start_bank].gain_acq_ripple, w.tau);
     value = 8 * loops->gain_seen[ring(clock - 4)] +
             (int32_t)cfg->bank[loops->start_bank].gain_acq_level - level;
 

@@ -54,6 +54,7 @@ module crz_loop_acq
   logic [ANGLE_W-3:0] window_angle;
   logic signed [CORDIC_W-1:0] window_x;
   logic signed [CORDIC_W-1:0] trim_x;
+  logic window_rail;
 
   logic verdict_current;
   logic verdict_accept;
@@ -113,7 +114,8 @@ module crz_loop_acq
       .window_gain    (window_gain),
       .window_angle   (window_angle),
       .window_x       (window_x),
-      .trim_x         (trim_x)
+      .trim_x         (trim_x),
+      .window_rail    (window_rail)
   );
 
   // Count clocks from the last sector start; the epoch tells sectors apart in the pipeline
@@ -292,6 +294,7 @@ module crz_loop_acq
       .window_x      (window_x),
       .trim_x        (trim_x),
       .angle_high    (window_angle[10:5]),
+      .window_rail   (window_rail),
       .acq_level     (cfg.bank[sector_bank].gain.acq_level),
       .acq_ripple    (cfg.bank[sector_bank].gain.acq_ripple),
       .gain_default  (cfg.bank[sector_bank].gain.gain_default),

@@ -25,6 +25,7 @@ module crz_loop_acq_gain
     input  logic signed [   CORDIC_W-1:0] window_x,
     input  logic signed [   CORDIC_W-1:0] trim_x,
     input  logic        [            5:0] angle_high,
+    input  logic                          window_rail,
     input  logic        [           12:0] acq_level,
     input  logic        [            2:0] acq_ripple,
     input  logic        [GAIN_CODE_W-1:0] gain_default,
@@ -151,6 +152,7 @@ module crz_loop_acq_gain
   log_split_t trim_part;
   logic [LOG_W-1:0] trim_level;
   logic signed [7:0] ripple_cos[2];
+  logic rail_pipe[2];
   logic signed [GAIN_SUM_W-1:0] gain_sum;
   logic [5:0] gain_count;
   logic [GAIN_CODE_W-1:0] average_code;
@@ -221,6 +223,8 @@ module crz_loop_acq_gain
     trim_level <= log_level(trim_part);
     ripple_cos[0] <= RIPPLE_COS[{~angle_high[5], angle_high[4:0]}];
     ripple_cos[1] <= ripple_cos[0];
+    rail_pipe[0] <= window_rail;
+    rail_pipe[1] <= rail_pipe[0];
   end
 
   // Average the gain values and load once, or load a late window alone
@@ -233,8 +237,10 @@ module crz_loop_acq_gain
     window_level = gain_coarse_pipe[PIPE_DEPTH-1]
         ? (LOG_W + 1)'(trim_level) + (LOG_W + 1)'(TRIM_LEVEL) : (LOG_W + 1)'(level);
 
-    // Take out the folded third harmonic, which reads low at the bit centres
+    // Take out the folded third harmonic, which reads low at the bit centres. A window with a
+    // rail sample keeps it, because its clipped peaks read low at any phase.
     ripple_level = (12'($signed({1'b0, acq_ripple})) * 12'(ripple_cos[1]) + 12'sd4) >>> 3;
+    if (rail_pipe[1]) ripple_level = '0;
     value = (GAIN_SUM_W'(gain_code_pipe[PIPE_DEPTH-1]) <<< 3) + GAIN_SUM_W'(acq_level)
         - GAIN_SUM_W'(window_level) - GAIN_SUM_W'(ripple_level);
     if (flush || start) begin

@@ -26,7 +26,8 @@ module crz_loop_acq_window
     output logic        [GAIN_CODE_W-1:0]            window_gain,
     output logic        [    ANGLE_W-3:0]            window_angle,
     output logic signed [   CORDIC_W-1:0]            window_x,
-    output logic signed [   CORDIC_W-1:0]            trim_x
+    output logic signed [   CORDIC_W-1:0]            trim_x,
+    output logic                                     window_rail
 );
 
   localparam int unsigned GROUPS = LANES / 4;
@@ -69,6 +70,11 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] now_e;
   logic [CLOCK_W-1:0] now_r;
   logic [CLOCK_W-1:0] now_group_e[GROUPS];
+  logic next_rail;
+  logic now_rail;
+  logic clock_rail;
+  logic hist_rail[WINDOW];
+  logic rail_pipe[4];
 
   logic signed [CLOCK_W-1:0] clock_i;
   logic signed [CLOCK_W-1:0] clock_q;
@@ -128,6 +134,9 @@ module crz_loop_acq_window
       next_e += sum.e;
       next_r += sum.r;
     end
+    next_rail = 1'b0;
+    for (int n = 0; n < LANES; n++)
+    next_rail |= $signed(next_data[n]) == ADC_MAX || $signed(next_data[n]) == ADC_MIN;
   end
 
   always_ff @(posedge clk) begin
@@ -145,6 +154,8 @@ module crz_loop_acq_window
     now_lead_q <= next_lead_q;
     clock_lead_i <= now_lead_i;
     clock_lead_q <= now_lead_q;
+    now_rail <= next_rail;
+    clock_rail <= now_rail;
   end
 
   assign next_window_i  = window_i + SUM_W'(clock_i) - SUM_W'(hist_i[WINDOW-1]);
@@ -163,6 +174,7 @@ module crz_loop_acq_window
         hist_group_e[n] <= '{default: '0};
         hist_lead_i[n] <= '0;
         hist_lead_q[n] <= '0;
+        hist_rail[n] <= 1'b0;
       end
       window_i  <= '0;
       window_q  <= '0;
@@ -183,6 +195,7 @@ module crz_loop_acq_window
       hist_group_e[0] <= clock_group_e;
       hist_lead_i[0] <= clock_lead_i;
       hist_lead_q[0] <= clock_lead_q;
+      hist_rail[0] <= clock_rail;
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
         hist_q[n] <= hist_q[n-1];
@@ -191,6 +204,7 @@ module crz_loop_acq_window
         hist_group_e[n] <= hist_group_e[n-1];
         hist_lead_i[n] <= hist_lead_i[n-1];
         hist_lead_q[n] <= hist_lead_q[n-1];
+        hist_rail[n] <= hist_rail[n-1];
       end
       window_i  <= next_window_i;
       window_q  <= next_window_q;
@@ -265,6 +279,17 @@ module crz_loop_acq_window
   assign window_angle = cordic[3].z[ANGLE_W-3:0];
   assign window_x = cordic[3].x;
   assign trim_x = trim_cordic[3].x;
+
+  // Mark a window with a rail sample, in step with the CORDIC
+  always_ff @(posedge clk) begin
+    logic railed;
+    railed = 1'b0;
+    for (int n = 0; n < WINDOW; n++) railed |= hist_rail[n];
+    rail_pipe[0] <= railed;
+    for (int s = 1; s < 4; s++) rail_pipe[s] <= rail_pipe[s-1];
+  end
+
+  assign window_rail = rail_pipe[3];
 
   // Bring the valid and erase bits to the clock in which the raw hits arrive
   always_ff @(posedge clk) begin

@@ -26,7 +26,8 @@ module crz_loop_acq_window
     output logic        [GAIN_CODE_W-1:0]            window_gain,
     output logic        [    ANGLE_W-3:0]            window_angle,
     output logic signed [   CORDIC_W-1:0]            window_x,
-    output logic signed [   CORDIC_W-1:0]            trim_x
+    output logic signed [   CORDIC_W-1:0]            trim_x,
+    output logic                                     window_rail
 );
 
   // The netlist is synthesized for one lane count, and the ports do not fit any other
@@ -51,7 +52,8 @@ module crz_loop_acq_window
       .window_gain(window_gain),
       .window_angle(window_angle),
       .window_x(window_x),
-      .trim_x(trim_x)
+      .trim_x(trim_x),
+      .window_rail(window_rail)
   );
 
 endmodule

@@ -26,7 +26,8 @@ module crz_loop_acq_window_syn
     output logic        [GAIN_CODE_W-1:0]            window_gain,
     output logic        [    ANGLE_W-3:0]            window_angle,
     output logic signed [   CORDIC_W-1:0]            window_x,
-    output logic signed [   CORDIC_W-1:0]            trim_x
+    output logic signed [   CORDIC_W-1:0]            trim_x,
+    output logic                                     window_rail
 );
 
   crz_loop_acq_window #(
@@ -52,7 +53,8 @@ module crz_loop_acq_window_syn
       .window_gain(window_gain),
       .window_angle(window_angle),
       .window_x(window_x),
-      .trim_x(trim_x)
+      .trim_x(trim_x),
+      .window_rail(window_rail)
   );
 
 endmodule

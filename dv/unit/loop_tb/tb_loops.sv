@@ -60,6 +60,7 @@ module tb_loops
   // Reference statistics
   int first_loads;
   int clipped_windows;
+  int railed_values;
   int group_rejects;
   int sign_rejects;
   int sign_coarse_rejects;
@@ -874,6 +875,7 @@ module tb_loops
           int window_level;
           int ripple_index;
           longint ripple;
+          bit railed;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
           window_level = log_level(magnitude);
@@ -882,6 +884,15 @@ module tb_loops
           ripple_index = (((angle % 2048) * 512 - (1 << 19)) >>> 14) & 63;
           ripple = (longint'(in_bank[c][sector_bank].gain.acq_ripple)
               * round_away(64.0 * $cos(2.0 * PI * real'(ripple_index) / 64.0)) + 4) >>> 3;
+
+          // Keep the ripple in a window with a rail sample
+          railed = 0;
+          for (int k = last - WINDOW + 1; k <= last; k++)
+            for (int i = 0; i < LANES; i++) railed |= in_w[k][i] == 31 || in_w[k][i] == -32;
+          if (railed) begin
+            ripple = 0;
+            railed_values++;
+          end
 
           // Read the coarse window without its first group
           if (pend[c].main && last - start_clock == first_index) begin
@@ -1051,6 +1062,7 @@ module tb_loops
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
     first_loads = 0;
     clipped_windows = 0;
+    railed_values = 0;
     group_rejects = 0;
     sign_rejects = 0;
     sign_coarse_rejects = 0;
@@ -1097,6 +1109,8 @@ module tb_loops
     $display("tb_loops: %0d gain returns to a zone default, %0d to the held code", zone_returns,
              held_returns);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
+    $display("tb_loops: %0d gain values without the ripple term for a rail sample",
+             railed_values);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
              late_weak_groups);
@@ -1136,6 +1150,7 @@ module tb_loops
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
+        && railed_values >= 1
         && sign_rejects >= 10 && direction_rejects >= 10
         && (LANES == 8 || sign_coarse_rejects >= 1)
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
