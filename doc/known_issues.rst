@@ -61,17 +61,14 @@ Missed targets
      - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
        design (about 2.3 hours a seed and build) has not been run.
    * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 142 of 144 points at 8 lanes and 71 of 72 at 4 lanes (seed 1). Both 8-lane misses are
+     - 142 of 144 points at 8 lanes and 72 of 72 at 4 lanes (seed 1). Both 8-lane misses are
        phase misses of 0.131 and 0.156 T, and the phase misses 0.125 T by up to 0.04 T in 1 to
-       2 % of sectors (``make acq_swing_model``). The 4-lane miss (+1000 ppm, -6 dB after +6 dB,
-       initial phase 0.25 T) starts 0.40 T from the bit centres, and its coarse window ends 2
-       clocks after the first full preamble window. Its gain load then reaches ``adc`` in the
-       last preamble clock, so four of the last 8 preamble samples are read at the starting code.
+       2 % of sectors (``make acq_swing_model``).
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 125 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). Two 8-lane misses are
-       phase misses of 0.128 and 0.132 T. The third is a +6 dB sector read 0.42 T from the bit
-       centres with 12 of the 32 coarse samples on the rails, whose gain load lands 1.1 dB high
-       (:doc:`units/loops`, Known limits).
+     - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). One 8-lane miss is a
+       phase miss of 0.128 T. The other is a -6 dB sector with no rail samples (+1000 ppm,
+       initial phase -0.27 T, gate 32 bits early) whose gain load lands 1.1 dB high. The 8-lane
+       load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
    * - A clean sector at every acquisition point
      - The read model loses one clean 8-lane sector of 68 in the defect sweep's clean check: gate
        3 bits early, -1000 ppm, initial phase 0.39 T. The zero-phase start moves the sampling to

@@ -26,9 +26,9 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "``make acq``", "d05659e, stale (the window admission changed after it)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "``make acq``", "d05659e, stale (the window admission changed after it)"
-   "Acquisition after a gain step, read model", "142 of 144 points at 8 lanes, 71 of 72 at 4 lanes, worst jitter 2.41 % T RMS at 8 lanes (seed 1)", "every point", "``make acq_steps``", "e73465b"
+   "Acquisition after a gain step, read model", "142 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.41 % T RMS at 8 lanes (seed 1)", "every point", "``make acq_steps``", "992458f"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "``make acq_k_run``", "c873492"
-   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492, stale. At e73465b, seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes"
+   "Gain drift over back-to-back sectors, read model", "seeds 1 to 3, 60 sectors, LMS on and off, both builds: 12 runs pass, worst 3.00 codes, 0 of 720 sectors over 3 codes", "within 3 codes", "``make gain_settle``", "c873492, stale. At 992458f, seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.05 codes (8 lanes) and 3.93 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "c873492"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "``make slips``", "c873492"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "``make sync_rate``", "0b0de93"
@@ -130,7 +130,7 @@ in ``make acq``.
    :header: "Lanes", "Points", "Meet every figure", "Worst jitter (% T RMS)"
 
    8, 144, 142, 2.41
-   4, 72, 71, 1.46
+   4, 72, 72, 1.46
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -177,7 +177,7 @@ drift is 3.00 codes, and none of the 720 sectors moves by more than 3 codes. The
 default is now the zero-forcing level of its taps and its ``acq_level`` the preamble level at that
 code, which puts the reference zone at 183 and 4259 (:doc:`units/loops`).
 
-At e73465b (seed 1, 20 sectors) the 4 runs pass with a worst drift of 2.00 codes. The gain code
+At 992458f (seed 1, 20 sectors) the 4 runs pass with a worst drift of 2.00 codes. The gain code
 that the acquisition loads lies on average -0.20 and -0.31 codes from the sector's zero-forcing
 level at 8 lanes (LMS on and off) and +1.67 and +1.44 codes at 4 lanes. The zero-forcing level of
 a sector with a flat gain error is poorly fitted (slopes of 2 to 8 per code in some 4-lane

@@ -1356,8 +1356,8 @@ sectors on the loaded Lorentzian channel end the preamble 0.1 dB low to 0.8 dB h
 and up to 0.7 dB high at 4 lanes.
 
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
-(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.35 to 0.37 dB
-RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (+1.1 dB).
+(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.34 to 0.35 dB
+RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (-1.4 dB, seed 2, +3 dB after -6 dB).
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
