@@ -26,7 +26,7 @@ Targets
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.50 dB (floating point 23.11 dB, fixed point 23.61 dB), at the target", "within 0.5 dB", "0.00 dB, stale", "``make accuracy``", "e9718f5, stale (3)"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.52 dB (floating point 23.11 dB, fixed point 23.63 dB)", "within 0.5 dB", "-0.02 dB", "``make accuracy``", "e73465b"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
@@ -185,6 +185,12 @@ a worst drift of 2.00 codes (a margin of 1.00 code). Seeds 1 to 3 with 60 sector
 the 720 sectors over 3 codes. The zone's gain default is the zero-forcing level of its taps and its
 ``acq_level`` the preamble level at that code, which puts the reference zone at 183 and 4259
 (:doc:`units/loops`).
+
+At 992458f (seed 1, 20 sectors) the 4 runs pass with a worst drift of 2.00 codes. The gain code
+that the acquisition loads lies on average -0.20 and -0.31 codes from the sector's zero-forcing
+level at 8 lanes (LMS on and off) and +1.67 and +1.44 codes at 4 lanes. The zero-forcing level of
+a sector with a flat gain error is poorly fitted (slopes of 2 to 8 per code in some 4-lane
+sectors), and the mean of the acquired codes of those runs is within 0.7 codes of 183.
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 codes and the phase within 5.19 and 3.88 codes (39f681e). With ``+seed=2

@@ -210,6 +210,7 @@ typedef struct {
   uint8_t gain_acq_shift;
   uint8_t gain_trk_shift;
   uint16_t gain_acq_level;
+  uint8_t gain_acq_ripple;
   uint8_t kp_acq_shift;
   uint8_t ki_acq_shift;
   uint8_t kp_trk_shift;
@@ -324,6 +325,7 @@ typedef struct {
   int16_t first_i[CRZ_LOOP_RING];
   int16_t first_q[CRZ_LOOP_RING];
   uint8_t flagged[CRZ_LOOP_RING];
+  uint8_t railed[CRZ_LOOP_RING];
   int32_t applied_seen[CRZ_LOOP_RING];
   uint8_t gain_seen[CRZ_LOOP_RING];
 
@@ -363,6 +365,9 @@ void crz_loops_chan_reset(crz_loops *loops, int lanes);
 
 /* Level L(M) in 1/8 gain code of a window with these I and Q sums, as the estimator reads it */
 int crz_loops_level(long sum_i, long sum_q);
+
+/* Level term, in 1/8 gain code, that takes a ripple of acq_ripple codes out of a window at phase tau */
+int crz_loops_ripple(int acq_ripple, int32_t tau);
 
 /* ADC code as the acquisition tap reads it */
 int crz_loops_tap(int code);

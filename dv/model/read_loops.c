@@ -39,6 +39,13 @@ static const int level_mant[64] = {
     282, 289, 296, 303, 310, 317, 324, 331, 337, 344, 351, 357, 364, 370, 376, 383,
     389, 395, 401, 407, 413, 419, 425, 431, 437, 443, 448, 454, 460, 465, 471, 476};
 
+/* 64 cos(2 pi k / 64), rounded */
+static const int ripple_cos[64] = {
+    64,  64,  63,  61,  59,  56,  53,  49,  45,  41,  36,  30,  24,  19,  12,  6,
+    0,   -6,  -12, -19, -24, -30, -36, -41, -45, -49, -53, -56, -59, -61, -63, -64,
+    -64, -64, -63, -61, -59, -56, -53, -49, -45, -41, -36, -30, -24, -19, -12, -6,
+    0,   6,   12,  19,  24,  30,  36,  41,  45,  49,  53,  56,  59,  61,  63,  64};
+
 #define FIT_TABLE_MAX 80
 
 typedef struct {
@@ -305,6 +312,11 @@ int crz_loops_level(long sum_i, long sum_q)
   return level;
 }
 
+int crz_loops_ripple(int acq_ripple, int32_t tau)
+{
+  return (int)shift_down((long)acq_ripple * ripple_cos[((uint32_t)tau >> 14) & 63] + 4, 3);
+}
+
 typedef struct {
   long sum_i;
   long sum_q;
@@ -315,6 +327,7 @@ typedef struct {
   int balanced;
   int clocks_like;
   int lead_like;
+  int railed;
 } window_result;
 
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
@@ -332,9 +345,11 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   w->one_gain = 1;
   w->balanced = 1;
   w->clocks_like = 1;
+  w->railed = 0;
   for (c = end - k->clocks + 1; c <= end; c++) {
     if (loops->flagged[ring(c)])
       return 0;
+    w->railed |= loops->railed[ring(c)];
     w->sum_i += loops->sum_i[ring(c)];
     w->sum_q += loops->sum_q[ring(c)];
     sum_e += loops->sum_e[ring(c)];
@@ -468,13 +483,17 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
   loops->sum_e[slot] = 0;
   loops->sum_r[slot] = 0;
   loops->flagged[slot] = 0;
+  loops->railed[slot] = 0;
   for (i = 0; i < lanes; i++)
     if (flag[i])
       loops->flagged[slot] = 1;
   for (g = 0; g < lanes / 4; g++) {
     int w[4];
-    for (i = 0; i < 4; i++)
+    for (i = 0; i < 4; i++) {
       w[i] = in->valid ? crz_loops_tap(in->adc[4 * g + i]) : 0;
+      if (w[i] == RAIL_LEVEL || w[i] == -RAIL_LEVEL)
+        loops->railed[slot] = 1;
+    }
     loops->group_e[slot][g] = (int16_t)(abs(w[0] - w[2]) + abs(w[1] - w[3]));
     if (g == 0) {
       loops->first_i[slot] = (int16_t)(w[0] - w[2]);
@@ -663,6 +682,9 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
              &level);
       level += SEVEN_GROUPS_LEVEL;
     }
+    /* leave the ripple in a window with a rail sample, whose clipped peaks read low at any phase */
+    if (!w.railed)
+      level += crz_loops_ripple(cfg->bank[loops->start_bank].gain_acq_ripple, w.tau);
     value = 8 * loops->gain_seen[ring(clock - 4)] +
             (int32_t)cfg->bank[loops->start_bank].gain_acq_level - level;
 

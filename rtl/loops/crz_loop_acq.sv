@@ -56,6 +56,7 @@ module crz_loop_acq
   logic [ANGLE_W-3:0] window_angle;
   logic signed [CORDIC_W-1:0] window_x;
   logic signed [CORDIC_W-1:0] trim_x;
+  logic window_rail;
 
   logic verdict_current;
   logic verdict_accept;
@@ -117,7 +118,8 @@ module crz_loop_acq
       .window_gain    (window_gain),
       .window_angle   (window_angle),
       .window_x       (window_x),
-      .trim_x         (trim_x)
+      .trim_x         (trim_x),
+      .window_rail    (window_rail)
   );
 
   // Count clocks from the last sector start; the epoch tells sectors apart in the pipeline
@@ -300,7 +302,10 @@ module crz_loop_acq
       .window_gain   (window_gain),
       .window_x      (window_x),
       .trim_x        (trim_x),
+      .angle_high    (window_angle[10:5]),
+      .window_rail   (window_rail),
       .acq_level     (cfg.bank[sector_bank].gain.acq_level),
+      .acq_ripple    (cfg.bank[sector_bank].gain.acq_ripple),
       .gain_default  (cfg.bank[sector_bank].gain.gain_default),
       .gain_load     (est.gain_load),
       .gain_value    (est.gain_value)

@@ -60,6 +60,7 @@ module tb_loops
   // Reference statistics
   int first_loads;
   int clipped_windows;
+  int railed_values;
   int group_rejects;
   int sign_rejects;
   int sign_coarse_rejects;
@@ -117,6 +118,8 @@ module tb_loops
     for (int m = 0; m < 3; m++) zone.target.g[m] = TARGET_W'($urandom_range(0, 15));
     zone.gain.gain_default = GAIN_CODE_W'($urandom_range(60, 200));
     zone.gain.acq_level = 13'($urandom_range(1500, 5200));
+    // Take the ripple from the low level bits to keep the random stream of the later fields
+    zone.gain.acq_ripple = zone.gain.acq_level[2:0];
     zone.gain.acq_shift = 4'($urandom_range(0, 10));
     zone.gain.trk_shift = 4'($urandom_range(2, 15));
     zone.timing.freq_default = FREQ_W'($urandom_range(0, 3) == 0 ? int'($urandom_range(0, 160000)) -
@@ -886,9 +889,26 @@ module tb_loops
         code_now = 0;
         if (pend[c].main || pend[c].late) begin
           int window_level;
+          int ripple_index;
+          longint ripple;
+          bit railed;
           sums = window_sums(last);
           cordic(sums.si, sums.sq, angle, magnitude);
           window_level = log_level(magnitude);
+
+          // Ripple term from the full window's phase, in 64 steps per bit period
+          ripple_index = (((angle % 2048) * 512 - (1 << 19)) >>> 14) & 63;
+          ripple = (longint'(in_bank[c][sector_bank].gain.acq_ripple)
+              * round_away(64.0 * $cos(2.0 * PI * real'(ripple_index) / 64.0)) + 4) >>> 3;
+
+          // Keep the ripple in a window with a rail sample
+          railed = 0;
+          for (int k = last - WINDOW + 1; k <= last; k++)
+            for (int i = 0; i < LANES; i++) railed |= in_w[k][i] == 31 || in_w[k][i] == -32;
+          if (railed) begin
+            ripple = 0;
+            railed_values++;
+          end
 
           // Read the coarse window without its first group
           if (pend[c].main && last - start_clock == first_index) begin
@@ -898,7 +918,7 @@ module tb_loops
             trimmed_loads++;
           end
           value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
-              - window_level;
+              - window_level - ripple;
         end
         if (gain_start.pending && c - start_clock == gain_index) begin
           gain_start.pending = 0;
@@ -1058,6 +1078,7 @@ module tb_loops
     $display("tb_loops: LANES %0d, seed %0d, %0d clocks", LANES, seed, CLOCKS);
     first_loads = 0;
     clipped_windows = 0;
+    railed_values = 0;
     group_rejects = 0;
     sign_rejects = 0;
     sign_coarse_rejects = 0;
@@ -1105,6 +1126,8 @@ module tb_loops
     $display("tb_loops: %0d gain returns to a zone default, %0d to the held code", zone_returns,
              held_returns);
     $display("tb_loops: %0d coarse windows with a sample on the rail", clipped_windows);
+    $display("tb_loops: %0d gain values without the ripple term for a rail sample",
+             railed_values);
     $display("tb_loops: %0d windows kept out by a weak group in a balanced clock", group_rejects);
     $display("tb_loops: %0d coarse windows with a weak group after the first clock",
              late_weak_groups);
@@ -1145,6 +1168,7 @@ module tb_loops
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
+        && railed_values >= 1
         && sign_rejects >= 10 && direction_rejects >= 10
         && (LANES == 8 || sign_coarse_rejects >= 1)
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))

@@ -125,7 +125,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
-| Fixed point against floating point at BER 1e-5, loops closed | 0.50 dB (23.11 and 23.61 dB), at the target | within 0.5 dB | 0.00 dB, stale | `make accuracy` | e9718f5, stale |
+| Fixed point against floating point at BER 1e-5, loops closed | 0.52 dB (23.11 and 23.63 dB) | within 0.5 dB | -0.02 dB | `make accuracy` | e73465b |
 | Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | met | `make acq_model` | bf8d428 |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, gain 0.0 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, stale | `make acq` | d05659e, stale |
 | Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
