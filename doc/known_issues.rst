@@ -64,13 +64,14 @@ Missed targets
      - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
        design (about 2.3 hours a seed and build) has not been run.
    * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 142 of 144 points at 8 lanes and 72 of 72 at 4 lanes (seed 1). Both 8-lane misses are
-       phase misses of 0.131 and 0.156 T, and the phase misses 0.125 T by up to 0.04 T in 1 to
-       2 % of sectors (``make acq_swing_model``).
+     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (seed 1). The 8-lane miss is a
+       phase miss of 0.132 T (-3 dB after +6 dB, +1000 ppm, initial phase -0.45 T), and the phase
+       misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
      - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). One 8-lane miss is a
-       phase miss of 0.128 T. The other is a -6 dB sector with no rail samples (+1000 ppm,
-       initial phase -0.27 T, gate 32 bits early) whose gain load lands 1.1 dB high. The 8-lane
+       phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a -6 dB sector
+       with no rail samples (+1000 ppm, initial phase -0.27 T, gate 32 bits early) whose gain load
+       lands 1.1 dB high. The 8-lane
        load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
 
 Features not built

@@ -30,9 +30,9 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
-   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 3.12 % T RMS at 8 lanes and 1.54 % at 4 lanes (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes)", "``make acq_steps``", "c69c9a2"
+   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.57 % T RMS at 8 lanes and 1.41 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_steps``", "2cf5746"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "bf8d428"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "2cf5746"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.19 codes (8 lanes) and 3.88 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +0.81 and +2.12 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "39f681e, depends on the loops"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "met, worst drift 0.243 T short of a slip, stale", "``make slips``", "c873492, stale (3)"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
@@ -104,18 +104,17 @@ both meet the 1 dB limit.
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 01a2393 (stale, notes 2 and 3). At bf8d428
-it locks 45 of 45 points in each build.
+later sample from the last preamble sample. Measured at 2cf5746, seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
-   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both, stale"
-   "Largest phase error at the lock samples", "0.099 T", "0.081 T", "0.125 T", "+0.026 and +0.044 T, stale"
-   "Largest gain error at the lock samples", "0.9 dB", "0.5 dB", "1 dB", "+0.1 and +0.5 dB, stale"
-   "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both, stale"
-   "Slipped, largest drift", "0, 0.160 T", "0, 0.138 T", "0, 0.5 T", "+0.340 and +0.362 T, stale"
-   "Jitter over the data field", "0.99 to 1.71 % T RMS", "0.92 to 1.64 % T RMS", "under 3 %", "+1.29 and +1.36 % T, stale"
+   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both"
+   "Largest phase error at the lock samples", "0.117 T", "0.078 T", "0.125 T", "+0.008 and +0.047 T"
+   "Largest gain error at the lock samples", "0.9 dB", "0.5 dB", "1 dB", "+0.1 and +0.5 dB"
+   "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
+   "Slipped, largest drift", "0, 0.133 T", "0, 0.106 T", "0, 0.5 T", "+0.367 and +0.394 T"
+   "Jitter over the data field", "1.04 to 2.13 % T RMS", "0.90 to 1.54 % T RMS", "under 3 %", "+0.87 and +1.46 % T"
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` locks the four corners of ``rd_acq_corners`` in
 both builds, with 0.93 to 1.35 % T RMS of jitter and every sector good. You can trace point N
@@ -130,13 +129,13 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at c69c9a2, seed 1.
+in ``make acq``. The table was measured at 2cf5746, seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 141, -3, 3.12, -0.12
-   4, 72, 72, 0, 1.54, +1.46
+   8, 144, 143, -1, 2.57, +0.43
+   4, 72, 72, 0, 1.41, +1.59
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).

@@ -126,12 +126,13 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.52 dB (23.11 and 23.63 dB) | within 0.5 dB | -0.02 dB | `make accuracy` | e73465b |
-| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip | every point, +-1000 ppm, +-6 dB | met | `make acq_model` | bf8d428 |
+| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip, worst jitter 2.13 % T RMS | every point, +-1000 ppm, +-6 dB | met, phase +0.008 T at 8 lanes | `make acq_model` | 2cf5746 |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, gain 0.0 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, stale | `make acq` | d05659e, stale |
 | Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
-| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -3 points (8 lanes), met (4 lanes) | `make acq_steps` | c69c9a2 |
+| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_steps` | 2cf5746 |
+| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 2cf5746 |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | +0.28 % T, stale | `make acq_k_run` | c873492, stale |
-| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | +1.00 code | `make gain_settle` | bf8d428 |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | +1.00 code | `make gain_settle` | 2cf5746 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
