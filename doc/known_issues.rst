@@ -73,6 +73,11 @@ Missed targets
        with no rail samples (+1000 ppm, initial phase -0.27 T, gate 32 bits early) whose gain load
        lands 1.1 dB high. The 8-lane
        load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
+   * - Gain corners at fixed sampling phases, read model (``make acq_gain_phase``)
+     - 749 of 768 points at 8 lanes and 384 of 384 at 4 lanes (seed 1). Of the 8-lane misses, 17
+       miss phase lock by 0.011 to 0.027 T, 13 of them with the first sample half a bit from the
+       bit centres, one reads 3.44 % T RMS of jitter (reference channel, +6 dB, -1000 ppm, 0.375
+       T) and one loads its gain 1.1 dB high (loaded Lorentzian, +6 dB, +1000 ppm, 0.375 T).
 
 Features not built
 ------------------

@@ -30,6 +30,7 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
+   "Gain corners at fixed sampling phases, read model", "749 of 768 points at 8 lanes (17 phase misses, one jitter of 3.44 % T RMS, one gain load 1.1 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-19 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "2cf5746"
    "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.57 % T RMS at 8 lanes and 1.41 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_steps``", "2cf5746"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "2cf5746"

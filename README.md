@@ -131,6 +131,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
 | Acquisition after a gain step, read model | 143 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_steps` | 2cf5746 |
 | Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 2cf5746 |
+| Gain corners at fixed sampling phases, +-6 dB on three channels, read model | 749 of 768 points at 8 lanes (17 phase misses, 13 of them half a bit from the bit centres, one jitter, one gain load 1.1 dB high), 384 of 384 at 4 lanes | every point | -19 points (8 lanes), met (4 lanes) | `make acq_gain_phase` | 2cf5746 |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | +0.28 % T, stale | `make acq_k_run` | c873492, stale |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | +1.00 code | `make gain_settle` | 2cf5746 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
