@@ -27,8 +27,7 @@ Failing tests
        lanes the decision-directed loop pulls in up to about 340 ppm without a slip or a jitter
        above 3 % T RMS. The first 8-lane point of the test (dropout over bits 13 to 140, gate 7
        bits early, +1000 ppm) reads ``GOOD`` at 3.09 % T RMS with the clean-window test alone.
-       On the read model ``make acq_defect_model`` misses 128 of 585 points at 8 lanes and 56 of
-       585 at 4 lanes (every seventh point, seed 1).
+       The read model's misses are under Missed targets.
    * - ``acc_held`` (``make test``)
      - With the loops held after the gain load, each 8-lane sector keeps the gain that its coarse
        window alone gives, whose scatter at 20 dB is about 3.8 codes RMS. The four sectors of
@@ -59,10 +58,12 @@ Missed targets
        eight of the present top-level tests, and the present tree has not been timed on a quiet
        machine. Most of the time is in the two chip builds, where each of the 12 soft-detector
        engines is compiled on its own.
-   * - A 128-bit defect over the start of the preamble decodes (``make acq_defect``,
+   * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
-     - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. The full sweep on the
-       design (about 2.3 hours a seed and build) has not been run.
+     - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. On the read model,
+       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 116 of
+       1,006 at 8 lanes and 49 of 1,006 at 4 lanes. The full grid has not been run on the design
+       (about 12 hours a build and seed) or on the read model (about 3 hours).
    * - Acquisition after a gain step, read model (``make acq_steps``)
      - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (seed 1). The 8-lane miss is a
        phase miss of 0.132 T (-3 dB after +6 dB, +1000 ppm, initial phase -0.45 T), and the phase

@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_8``)", "39f681e, depends on the loops"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_4``)", "39f681e, depends on the loops"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, depends on the loops"
-   "128-bit defect over the start of the preamble", "read model: 228 of 585 points missed at 8 lanes and 161 of 585 at 4 lanes (every seventh point, seed 1). The design sweep has not been run", "decodes", "-228 and -161 points on the read model, design not measured", "``make acq_defect_model``, ``make acq_defect``", "2c7aefc"
+   "128-bit defect over the preamble", "read model: 116 of 1,006 points missed at 8 lanes and 49 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), most of them with the defect over the first 30 bits. The design sweep has not been run", "decodes", "-116 and -49 points on the read model, design not measured", "``make acq_defect_model``, ``make acq_defect``", "2cf5746"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
