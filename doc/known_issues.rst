@@ -19,15 +19,16 @@ Failing tests
      - The specification takes a frozen-loops retry's phase from its own preamble, but
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
        the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
-   * - ``rd_preamble_defect_8`` and ``_4`` (``make test``)
+   * - ``rd_preamble_defect_8`` (``make test``)
      - A 128-bit dropout or asperity over the preamble is still lost at some points, most of them
-       with the defect over the first 30 bits. The sector then acquires on the gap field, and the fit of 10 to 20 clocks that is
-       anchored at its coarse window hands over a frequency about 270 ppm RMS from the track,
-       pulled toward F0 by the prior by about 70 ppm at +-1000 ppm (read model, seed 1). At 8
-       lanes the decision-directed loop pulls in up to about 340 ppm without a slip or a jitter
-       above 3 % T RMS. The first 8-lane point of the test (dropout over bits 13 to 140, gate 7
-       bits early, +1000 ppm) reads ``GOOD`` at 3.09 % T RMS with the clean-window test alone.
-       The read model's misses are under Missed targets.
+       with the defect over the first 30 bits. The sector then acquires on the gap field, and the
+       fit of 10 to 20 clocks that is anchored at its coarse window hands over a frequency about
+       270 ppm RMS from the track, pulled toward F0 by the prior by about 70 ppm at +-1000 ppm
+       (read model, seed 1). At 8 lanes the decision-directed loop pulls in up to about 340 ppm
+       without a slip or a jitter above 3 % T RMS. Of the test's four points, the dropout over
+       bits 13 to 140 with the gate 7 bits early at +1000 ppm slips and ends ``UNCORRECTABLE`` at
+       9.88 % T RMS (seed 1), and the other three read ``GOOD``. ``rd_preamble_defect_4`` passes
+       at its four points. The read model's misses are under Missed targets.
    * - ``acc_held`` (``make test``)
      - With the loops held after the gain load, each 8-lane sector keeps the gain that its coarse
        window alone gives, whose scatter at 20 dB is about 3.8 codes RMS. The four sectors of
@@ -60,7 +61,7 @@ Missed targets
        engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
-     - Missed at some points, as ``rd_preamble_defect_8`` and ``_4`` above. On the read model,
+     - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model,
        every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 116 of
        1,006 at 8 lanes and 49 of 1,006 at 4 lanes. The full grid has not been run on the design
        (about 12 hours a build and seed) or on the read model (about 3 hours).
