@@ -210,14 +210,17 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - The modulation encoder and decoder and the gate qualification pass (:doc:`layout`, Layout
-       results). The decoder at ``Z`` 8 was stopped by the out-of-memory killer in detailed
-       routing for the third time, beside other builds. Every other piece of ``PNR_PIECES`` has
-       not been laid out under these constraints, and no piece whose RTL
-       changed with the soft-reset phase walk, the estimator's window and rail rules, the soft
-       detector's known bits or the STAT read (timing loop, estimator pieces, BMU, register block)
-       has been synthesized or laid out on its present RTL. The runs under the former port
-       constraints are in :doc:`layout`.
+     - Eight pieces pass (:doc:`layout`, Layout results): the modulation encoder and decoder, the
+       gate qualification, the register block, the BMU, the status merge and the replay dispatch
+       and reorder. The register block was laid out before the ``acq_ripple`` field was added to
+       its zone unpacking. The decoder at ``Z`` 8 was stopped by the out-of-memory killer in
+       detailed routing for the third time, beside other builds. The other pieces of
+       ``PNR_PIECES`` have no result under these constraints: the SOVA, the loop error unit and
+       the write path were still routing when these figures were taken, and the timing and gain
+       loops, the estimator's window, reference and gain pieces, the front ends, the read output,
+       the ACS, the FDTS (now at 4 lanes) and the manager pieces have not been run. The BMU's layout
+       netlist cannot run its gate-level unit test, because the flow flattens the slice module
+       that the test places in every engine.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the

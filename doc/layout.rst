@@ -195,8 +195,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing, the block has no lane parameter
      - not printed
      - not printed
-     - not run under the present constraints, stopped in detailed routing by the out-of-memory
-       killer under the former ones
+     - passed (Layout results)
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
      - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes)
@@ -216,7 +215,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - seven of the eight slices
      - 19,957
      - +1,140.1 ps, stale (pinned mark B tail)
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_sd_sova_syn``
      - SOVA of one engine with four state rows (``ROWS`` 4)
      - 12 of the 16 rows
@@ -234,13 +233,13 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the engines
      - 1,955
      - +1,154.8 ps
-     - not run under the present constraints, passed under the former ones
+     - passed (Layout results)
    * - ``crz_sd_reorder_syn``
      - replay reorder, ``LANES`` 8
      - the engines
      - 1,351
      - +1,239.6 ps
-     - not run under the present constraints, passed under the former ones
+     - passed (Layout results)
    * - ``crz_sd_window4_syn``
      - window piece of the shared 4-lane detector, ``LANES`` 4
      - nothing
@@ -349,7 +348,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing
      - 373
      - +749.6 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_loop_error_syn``
      - loop error unit, ``LANES`` 8
      - nothing
@@ -438,9 +437,9 @@ Layout results
 
 Cells are the placed instances without filler cells, tap cells included. The pieces below were
 laid out under the present constraints (one reference pin with the tree's skews, input drive and
-output load) with ``make pnr-<piece>``, on the tree named, with four cores each beside other work.
-The target is no negative slack and no DRC violation, so each slack is also the margin. The least
-is +21.9 ps, the hold slack of the modulation decoder at the fast corner.
+output load) with ``make pnr-<piece>``, on the tree named, with 2 to 4 cores each beside other
+work. The target is no negative slack and no DRC violation, so each slack is also the margin. The
+least is +11.6 ps, the hold slack of the BMU at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -473,12 +472,76 @@ is +21.9 ps, the hold slack of the modulation decoder at the fast corner.
      - +72.1, +30.6
      - 0, 0
      - 880b0af
+   * - ``crz_control_syn``
+     - 24,193 and 4 macros
+     - 4,604.8 with the macros
+     - +439.4, +629.5
+     - +65.0, +33.2
+     - 0, 0
+     - 39f681e
+   * - ``crz_sd_dispatch_syn``
+     - 2,255
+     - 273.7
+     - +295.0, +581.1
+     - +85.0, +37.6
+     - 0, 0
+     - a4bd6d4
+   * - ``crz_sd_reorder_syn``
+     - 2,053
+     - 185.7
+     - +539.2, +733.1
+     - +119.7, +51.6
+     - 0, 0
+     - a4bd6d4
+   * - ``crz_sd_bmu_syn``
+     - 19,829
+     - 2,453.6
+     - +863.5, +1,379.4
+     - +36.8, +11.6
+     - 0, 0
+     - 39f681e
+   * - ``crz_status_merge_syn``
+     - 815
+     - 74.3
+     - +662.3, +792.3
+     - +114.0, +49.0
+     - 0, 0
+     - a4bd6d4
+
+The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The register
+block took 158 minutes and 9.6 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 6 to 16
+minutes and 1.4 GB at most. The register block was laid out before the zone field
+``gain.acq_ripple`` was added to its unpacking, so its row does not hold the three wires of that
+field. The other rows hold for the present RTL of their pieces, which differs from the tree named
+only in zone fields that the piece does not read.
 
 The decoder at ``Z`` 8 was stopped by the kernel's out-of-memory killer in detailed routing, at 30 %
 of the first optimization pass with 6,811 violations and 11.8 GB, while the test suite ran beside
 it. Its clock-tree synthesis had met setup and repaired hold with 238 buffers. Every other piece
-of ``PNR_PIECES`` has no result under the present constraints (:doc:`known_issues`, Layout). The
-layout netlists of these runs have not been run at gate level.
+of ``PNR_PIECES`` has no result under the present constraints (:doc:`known_issues`, Layout).
+
+The layout netlists of these runs were run at gate level with ``make -C syn gls-<piece>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Runs on ``6_final.v``
+     - Measured at
+   * - ``crz_control_syn``
+     - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
+       ``control_stats`` 1 to 3, passed
+     - 39f681e
+   * - ``crz_status_merge_syn``
+     - reset check, ``out_merge`` seeds 1 to 3, passed
+     - a4bd6d4
+   * - ``crz_sd_dispatch_syn``
+     - reset check, ``sd_replay_8`` seeds 1 and 2, passed
+     - a4bd6d4
+   * - ``crz_sd_bmu_syn``
+     - not run. The flow flattens the layout netlist, so it holds no module of the slice that the
+       unit test places in every slice of every engine, and ``stitch_units.py`` stops
+     - 39f681e
 
 Results under the former port constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1015,5 +1078,5 @@ unit in the unit runs of :doc:`results`.
      - not split off. The manager's other sub-units have pieces.
    * - live dispatch and reorder of the soft detector (``SOURCE`` 0)
      - only the replay variants have pieces
-   * - 4-lane FDTS
-     - differs from the 8-lane piece only in replication
+   * - 8-lane FDTS
+     - differs from the 4-lane piece only in replication
