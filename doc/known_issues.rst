@@ -215,10 +215,11 @@ Layout
        and reorder. The register block was laid out before the ``acq_ripple`` field was added to
        its zone unpacking. The decoder at ``Z`` 8 was stopped by the out-of-memory killer in
        detailed routing for the third time, beside other builds. The other pieces of
-       ``PNR_PIECES`` have no result under these constraints: the SOVA, the loop error unit and
-       the write path were still routing when these figures were taken, and the timing and gain
+       ``PNR_PIECES`` have no result under these constraints: the SOVA and the loop error unit
+       were still routing when these figures were taken, and the write path, the timing and gain
        loops, the estimator's window, reference and gain pieces, the front ends, the read output,
-       the ACS, the FDTS (now at 4 lanes) and the manager pieces have not been run. The BMU's layout
+       the ACS, the soft detector's window piece, the FDTS (at 4 lanes) and the manager pieces
+       have not been run. The BMU's layout
        netlist cannot run its gate-level unit test, because the flow flattens the slice module
        that the test places in every engine.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
