@@ -104,11 +104,11 @@ Branch-metric scale
 ~~~~~~~~~~~~~~~~~~~
 
 The soft detector's noise-predictive metric min((v² w) >> 10, 1023) + bias (see
-:doc:`soft_detector`) saturates at |v| = 64 LSB when the weight w is 255. At 16 LSB per target
+:doc:`soft_detector`) saturates at ``|v|`` = 64 LSB when the weight w is 255. At 16 LSB per target
 unit that is 4 target units, under 4 noise sigma at the accuracy point, so the metrics of
 the competing paths in an error event are clipped. Zones must give the pattern with the
 smallest residual variance the weight 64, and every other pattern 64 times the ratio of that
-variance to its own (at least 1). The clamp then lies at |v| = 128 LSB. The bias carries the
+variance to its own (at least 1). The clamp then lies at ``|v|`` = 128 LSB. The bias carries the
 log of the variance ratio on the same scale, 64 x (smallest variance) / 1024 per natural unit.
 Because the metrics are 4 times smaller than with weight 255, ``sd.llr_shift`` must be 2 lower
 (2 for the reference channel in place of 4) to keep the LLR scale of the decoder.
@@ -268,7 +268,7 @@ The sums over the lanes of clock t are
    \qquad G_P = G_{h-1} + G_{h+1}
 
 where m_i is the bit on lane i and h is the held tap of ``cfg.bank[dec.tag.bank]`` in clock t.
-All sums are exact. |G_j| is at most 2^19 and |G_P| at most 2^20, so every gradient fits in 22
+All sums are exact. ``|G_j|`` is at most 2^19 and ``|G_P|`` at most 2^20, so every gradient fits in 22
 bits signed (EQ_GRAD_W).
 
 Step and update

@@ -320,9 +320,9 @@ of these hold:
 #. None of its clocks is flagged. The last flag is known in clock a+2, so acceptance adds no
    clock to the path.
 #. It looks like the preamble: SE >= 3 SR and SE >= 24.
-#. Its groups agree in sign: 8 (|SI| + |SQ|) >= 7 SE.
+#. Its groups agree in sign: 8 (``|SI|`` + ``|SQ|``) >= 7 SE.
 
-Because E_g = |I_g| + |Q_g|, the sum |SI| + |SQ| never exceeds SE, and it equals SE when the I
+Because E_g = ``|I_g|`` + ``|Q_g|``, the sum ``|SI|`` + ``|SQ|`` never exceeds SE, and it equals SE when the I
 of every group has one sign and the Q of every group has one sign. The groups of a 2T field are
 copies of each other at any sampling phase, so only noise takes a 2T window below the limit. A
 sync mark has no period of 4T, and its groups point in different directions, so a window over a
@@ -439,7 +439,7 @@ the scaled coarse vector is
    SK_I = (SI_1 \cdot \mathrm{KTAB}[m]) \ggg (e + \log_2 G - 2), \qquad
    SK_Q = (SQ_1 \cdot \mathrm{KTAB}[m]) \ggg (e + \log_2 G - 2)
 
-A shift by a negative count is a shift left. SK has the length 2^24 / (π G |S1|), so that the
+A shift by a negative count is a shift left. SK has the length 2^24 / (π G ``|S1|``), so that the
 cross product of a clock sum with it comes out in phase units.
 
 For each ``adc`` clock a of the fit (a >= a_f = a1 + 7), the expected offset from the coarse
@@ -503,13 +503,13 @@ A clock is rejected when any of these holds:
 * It does not look like the preamble.
 * It points away from its reference: σ(c(a)) XI(a) + σ(s(a)) XQ(a) <= 0, where σ(v) is 1 for
   v >= 0 and -1 for v < 0.
-* |ν(a)| >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
+* ``|ν(a)|`` >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
   the fit).
 
 The small-angle form reads a clock turned by half a turn from its reference as a small offset
 of the opposite sign, so a clock of a sync mark that happens to be inverted would pass the test
-of |ν| with a mirrored offset. A clock within 45 degrees of its reference always passes the
-direction test, and a clean clock at full level that passes the test of |ν| lies within about
+of ``|ν|`` with a mirrored offset. A clock within 45 degrees of its reference always passes the
+direction test, and a clean clock at full level that passes the test of ``|ν|`` lies within about
 23 degrees of its reference.
 A rejected clock takes the predicted value in place of its own:
 
@@ -521,7 +521,7 @@ so the fit treats it as lying on its own line. The flags of clock a arrive in cl
 estimate of clock a and of clock a+1 use the observation of a flagged clock, and from the
 estimate of clock a+2 on the clock counts as rejected. This cancelled load lands on two clocks of
 samples and is replaced by the next estimate. The pattern test, the direction test and the test
-of |ν| are known in time and never reach the estimates.
+of ``|ν|`` are known in time and never reach the estimates.
 
 Fit output
 ----------
@@ -573,9 +573,9 @@ Fit arithmetic
 The fit keeps each value in the fewest bits that hold every value it can reach. Every
 observation has the form q = (y + e) >>> 6, where y is the estimate that predicted its clock (0
 until the first prediction lands) and e = ν - (ρ mod 4096) for an accepted clock or 0 for a
-rejected one. An accepted clock has |ν| < 2^18, so e lies in -2^18 - 4094 to 2^18 - 1. An
-estimate is y = (Σ w_i q_i) >>> 18 with the weights w_i = A(n) + B(n) k_i, so a bound on |q|
-gives a bound on |y| and, six clocks later, on the next observations. The table generator
+rejected one. An accepted clock has ``|ν|`` < 2^18, so e lies in -2^18 - 4094 to 2^18 - 1. An
+estimate is y = (Σ w_i q_i) >>> 18 with the weights w_i = A(n) + B(n) k_i, so a bound on ``|q|``
+gives a bound on ``|y|`` and, six clocks later, on the next observations. The table generator
 (``dv/scripts/loop_fit_table.py``) carries these bounds through the fit clocks of each build (34
 at 8 lanes, 74 at 4 lanes) with the triangle inequality, adds one unit for every shift that
 rounds down, and writes the widths into ``crz_loop_fit_pkg``. A cancelled clock changes the
@@ -1379,7 +1379,7 @@ energy. A first-clock group that reads low in the noise moves the coarse window,
 and the fit one clock later, and a preamble read 12 dB low is the most exposed.
 
 The fit cannot pull back a coarse angle that is wrong by more than about a quarter bit. Every
-later clock then fails the test of |ν| or the direction test and takes its predicted value, so
+later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so
 the fit keeps the phase of the coarse window and the sector is lost. A clean coarse window at
 the reference SNR stays inside this limit. A step of nearly half a bit in the sampling phase
 within the coarse window can exceed it. The loops never drive such a step, because the phase

@@ -165,14 +165,14 @@ division by a power of two), and clamp(v, lo, hi) limits v to the range.
      - 0 to 5,246, unsigned 13-bit
 
 Zones give the pattern with the smallest residual variance the weight 64, not 255, so the clamp
-of m lies at |v| = 128 (8 target units) and the metrics of competing paths are not clipped.
+of m lies at ``|v|`` = 128 (8 target units) and the metrics of competing paths are not clipped.
 The rule and its measurement are in :doc:`equalizer`, under Scaling.
 
 All three values e(t), e(t-1) and e(t-2) are taken with the bits of the same five-bit branch,
 so one bit position has 32 different branch metrics. Positions below 0 are those before the
 window start, even where the frame has samples there.
 
-The a-priori term uses the shift k = min(``llr_shift``, 7) and L = clamp(``apriori``(t),
+The a-priori term uses the shift k = min(``llr_shift``, 7) and L = clamp(``apriori(t)``,
 -31, 31), with L = 0 outside the data positions and on the live source:
 
 .. math::
