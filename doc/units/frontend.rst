@@ -50,7 +50,7 @@ Dropouts
 --------
 
 A dropout shows as a low envelope. A sample is low when it is valid and
-|w(k)| < ``dropout_threshold``. The dropout hit D(k) is set when the samples k-L to k are all
+``|w(k)|`` < ``dropout_threshold``. The dropout hit D(k) is set when the samples k-L to k are all
 low, with L = ``dropout_length``, so a hit needs a run of L+1 low samples. A threshold of 0
 disables the detector. Choose L above the longest run without transitions in the written
 stream, because such a run also reads back as low samples.
