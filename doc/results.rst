@@ -414,10 +414,11 @@ prints:
 
 That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
 ``rd_model_check`` and the generated-file check, both mended after the run and passing when run
-alone, and coverage, which fails when a seed leaves no data. The cold run of 025a90f beside a
-layout and other builds took 50.0 minutes and 278 CPU-minutes, which are not quiet-machine
-figures, and gave 234 passed and 2 failed (``acc_held`` and the coverage data that its failing
-seed left out).
+alone, and coverage, which fails when a seed leaves no data. The cold run of 2cf5746 beside three
+layouts and model sweeps took 51.3 minutes and 231 CPU-minutes (test builds 105, seeds 67,
+planted faults 25, other targets 34), which are not quiet-machine figures, and gave 239 passed
+and 0 failed, with ``acc_held``, ``rd_preamble_defect_8`` and ``rd_frozen_retry_4`` reported as
+listed failures.
 
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"

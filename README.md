@@ -144,7 +144,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 8 of the 28 pieces of `PNR_PIECES` pass: modulation encoder and decoder, gate qualification, register block (before the `acq_ripple` field), BMU, status merge, replay dispatch and reorder. The other pieces have no result under these constraints (Known issues, Layout) | no negative slack, no DRC | +11.6 ps (BMU hold at the fast corner), the others not measured | `make pnr-<piece>` | 880b0af, 39f681e, a4bd6d4 (Layout) |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator (stale): 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | -245.8 ps (estimator), stale | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
-| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine. 025a90f: 234 passed, 2 failed (`acc_held` and the coverage data it left out), 50.0 minutes and 278 CPU-minutes beside a layout and other builds | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes | `.ci/run` | 7696b57, 025a90f |
+| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine. 2cf5746: 239 passed, 0 failed, 51.3 minutes and 231 CPU-minutes beside three layouts and model sweeps | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, 2cf5746 |
 
 ## Area by unit
 
@@ -183,8 +183,7 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
-(Yosys) pass on both builds, lint at 39f681e and elaboration and proofs in the CI run of 025a90f,
-whose RTL and proofs are those of 39f681e. `make formal` proves the modulation limits, the good-status rule, the
+(Yosys) pass on both builds, lint, elaboration and proofs in the CI run of 2cf5746. `make formal` proves the modulation limits, the good-status rule, the
 zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
