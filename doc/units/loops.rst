@@ -1113,8 +1113,10 @@ both builds. The closed-loop bandwidth (-3 dB) is 0.0090 per clock at 8 lanes (a
 pair 2, 8 lets a residual of 294 ppm that the fit leaves in about one sector in 2,000 run to
 half a bit once the 100 acquire clocks are over (``make slips``, 8 lanes, +1000 ppm). In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
 phase error at 8 lanes and 0.031 T at 4 lanes with the acquire shifts. Taking a quarter bit as
-the edge of the detector's linear range, the loop pulls in about 600 ppm at 8 lanes and 800 ppm
-at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. The noise jitter is not computed
+the edge of the detector's linear range, the linear model pulls in about 600 ppm at 8 lanes and
+800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. In the read model's traces
+of sectors acquired on the gap field, the 8-lane loop pulled in only about 340 ppm without a slip
+or a jitter above 3 % T RMS, because the noise and the nonlinear detector take part of the range. The noise jitter is not computed
 here, because the detector noise depends on the equalized noise. It is measured over the data
 field by ``make acq``, and cycle slips are counted by ``make slips``.
 
