@@ -1116,7 +1116,7 @@ phase error at 8 lanes and 0.031 T at 4 lanes with the acquire shifts. Taking a 
 the edge of the detector's linear range, the linear model pulls in about 600 ppm at 8 lanes and
 800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. In the read model's traces
 of sectors acquired on the gap field, the 8-lane loop pulled in only about 340 ppm without a slip
-or a jitter above 3 % T RMS, because the noise and the nonlinear detector take part of the range. The noise jitter is not computed
+or a jitter above 3 % T RMS. The cause of the difference has not been traced. The noise jitter is not computed
 here, because the detector noise depends on the equalized noise. It is measured over the data
 field by ``make acq``, and cycle slips are counted by ``make slips``.
 
