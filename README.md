@@ -76,7 +76,8 @@ These targets run outside CI:
   detection; gain and timing loops with feed-forward acquisition on the preamble (a coarse
   quadrature window for the zero-phase start, then a least-squares fit of phase and frequency
   refreshed every clock over the preamble and gap field, and a gain averaged over the early
-  windows and read against the applied code, with the first group of the preamble left out),
+  windows and read against the applied code, with the first group of the preamble left out and
+  the folded third harmonic of the 2T pattern taken out of each window level by a zone term),
   then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
   whose error is doubled while fewer than half of the lanes carry a level and tripled below 3/8,
   with holds on defects; a gain code that returns to the next sector's zone default between read
