@@ -538,6 +538,9 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
    * - ``crz_sd_dispatch_syn``
      - reset check, ``sd_replay_8`` seeds 1 and 2, passed
      - a4bd6d4
+   * - ``crz_sd_reorder_syn``
+     - reset check, ``sd_replay_8`` seeds 1 and 2, passed
+     - a4bd6d4
    * - ``crz_sd_bmu_syn``
      - not run. The flow flattens the layout netlist, so it holds no module of the slice that the
        unit test places in every slice of every engine, and ``stitch_units.py`` stops
