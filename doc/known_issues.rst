@@ -210,14 +210,14 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - Eight pieces pass (:doc:`layout`, Layout results): the modulation encoder and decoder, the
-       gate qualification, the register block, the BMU, the status merge and the replay dispatch
-       and reorder. The register block was laid out before the ``acq_ripple`` field was added to
+     - Nine pieces pass (:doc:`layout`, Layout results): the modulation encoder and decoder, the
+       gate qualification, the register block, the BMU, the status merge, the replay dispatch
+       and reorder and the gain loop. The register block was laid out before the ``acq_ripple`` field was added to
        its zone unpacking. The decoder at ``Z`` 8 was stopped by the out-of-memory killer in
        detailed routing for the third time, beside other builds. The other pieces of
        ``PNR_PIECES`` have no result under these constraints: the SOVA and the loop error unit
-       were still routing when these figures were taken, and the write path, the timing and gain
-       loops, the estimator's window, reference and gain pieces, the front ends, the read output,
+       were still routing when these figures were taken, and the write path, the timing
+       loop, the estimator's window, reference and gain pieces, the front ends, the read output,
        the ACS, the soft detector's window piece, the FDTS (at 4 lanes) and the manager pieces
        have not been run. The BMU's layout
        netlist cannot run its gate-level unit test, because the flow flattens the slice module

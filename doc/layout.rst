@@ -306,7 +306,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the estimator and the loop error unit
      - 566 (before the per-sector gain code)
      - +1,254.6 ps, from the port ``est_gain_load`` (before the per-sector gain code)
-     - not run under the present constraints, passed under the former ones
+     - passed (Layout results)
    * - ``crz_loop_acq_syn``
      - whole acquisition estimator, ``LANES`` 8
      - the loop error unit and both loops
@@ -493,6 +493,13 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +119.7, +51.6
      - 0, 0
      - a4bd6d4
+   * - ``crz_gain_loop_syn``
+     - 773
+     - 81.9
+     - +364.5, +444.4
+     - +100.4, +43.1
+     - 0, 0
+     - a4bd6d4
    * - ``crz_sd_bmu_syn``
      - 19,829
      - 2,453.6
@@ -509,7 +516,7 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - a4bd6d4
 
 The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The register
-block took 158 minutes and 9.6 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 6 to 16
+block took 158 minutes and 9.6 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 16
 minutes and 1.4 GB at most. The register block was laid out before the zone field
 ``gain.acq_ripple`` was added to its unpacking, so its row does not hold the three wires of that
 field. The other rows hold for the present RTL of their pieces, which differs from the tree named
@@ -540,6 +547,9 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - a4bd6d4
    * - ``crz_sd_reorder_syn``
      - reset check, ``sd_replay_8`` seeds 1 and 2, passed
+     - a4bd6d4
+   * - ``crz_gain_loop_syn``
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - a4bd6d4
    * - ``crz_sd_bmu_syn``
      - not run. The flow flattens the layout netlist, so it holds no module of the slice that the

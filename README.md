@@ -142,7 +142,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met, stale | `make mutants` | d827007, stale |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
-| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 8 of the 28 pieces of `PNR_PIECES` pass: modulation encoder and decoder, gate qualification, register block (before the `acq_ripple` field), BMU, status merge, replay dispatch and reorder. The other pieces have no result under these constraints (Known issues, Layout) | no negative slack, no DRC | +11.6 ps (BMU hold at the fast corner), the others not measured | `make pnr-<piece>` | 880b0af, 39f681e, a4bd6d4 (Layout) |
+| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 9 of the 28 pieces of `PNR_PIECES` pass: modulation encoder and decoder, gate qualification, register block (before the `acq_ripple` field), BMU, status merge, replay dispatch and reorder, gain loop. The other pieces have no result under these constraints (Known issues, Layout) | no negative slack, no DRC | +11.6 ps (BMU hold at the fast corner), the others not measured | `make pnr-<piece>` | 880b0af, 39f681e, a4bd6d4 (Layout) |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator (stale): 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | -245.8 ps (estimator), stale | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
 | CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine. 2cf5746: 239 passed, 0 failed, 51.3 minutes and 231 CPU-minutes beside three layouts and model sweeps | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, 2cf5746 |
