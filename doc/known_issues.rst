@@ -113,6 +113,16 @@ Checks not run or limited
 
    * - Check
      - Reason
+   * - Defect sweep and ``rd_preamble_defect`` (``make acq_defect``, ``make acq_defect_model``)
+     - Phase lock at the end of the gap field is not judged on a defect point, and the drift is
+       taken from the end of the gap field, so a slip before mark B that the format unit then
+       frames on mark B is not counted as a slip. The read model and the testbench draw different
+       noise, so a point that the model misses rarely fails on the design.
+   * - Acquisition at a fixed sampling phase
+     - The random-phase tests (``rd_acq_corners``, ``rd_acq_swing``, ``make acq``) seldom read a
+       sector whose first sample lies half a bit from the bit centres, where ``make
+       acq_gain_phase`` finds most 8-lane phase-lock misses. Only the model sweep, the three
+       points of ``rd_acq_gain_phase_8`` and the one of ``rd_acq_gain_phase_4`` read fixed phases.
    * - Slot-table proof (``dv/formal/mgr_slots``)
      - Bounded at 15 clocks. ``abc pdr`` gave no result in 15 minutes. The proof assumes that the
        passes of a sector end before its stop time, which the deadline arithmetic ensures.
