@@ -330,6 +330,13 @@ typedef struct {
   int railed;
 } window_result;
 
+/* Clock c on its own looks like the preamble */
+static int clock_like(const crz_loops *loops, const build_constants *k, long c)
+{
+  return loops->sum_e[ring(c)] >= 3 * loops->sum_r[ring(c)] &&
+         loops->sum_e[ring(c)] >= 3 * k->groups;
+}
+
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
 static int window(const crz_loops *loops, const build_constants *k, long end, window_result *w)
 {
@@ -371,8 +378,7 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
 
     if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
       w->balanced = 0;
-    if (loops->sum_e[ring(c)] < 3 * loops->sum_r[ring(c)] ||
-        loops->sum_e[ring(c)] < 3 * k->groups)
+    if (!clock_like(loops, k, c))
       w->clocks_like = 0;
     if (c == end - k->clocks + 1)
       for (g = 0; g < k->groups; g++)
@@ -380,9 +386,7 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
           w->balanced = 0;
   }
   /* the clock before the window can still carry the tail of a sync mark */
-  c = end - k->clocks;
-  w->lead_like = loops->sum_e[ring(c)] >= 3 * loops->sum_r[ring(c)] &&
-                 loops->sum_e[ring(c)] >= 3 * k->groups;
+  w->lead_like = clock_like(loops, k, end - k->clocks);
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
@@ -442,8 +446,7 @@ static void fit_clock(crz_loops *loops, const build_constants *k, long a)
   int64_t rejected = shift_wide(prediction(loops, k, a) + zone, 6);
   long toward = (c >= 0 ? 1 : -1) * loops->sum_i[ring(a)] +
                 (s >= 0 ? 1 : -1) * loops->sum_q[ring(a)];
-  int pattern = loops->sum_e[ring(a)] >= 3 * loops->sum_r[ring(a)] &&
-                loops->sum_e[ring(a)] >= 3 * k->groups && toward > 0 && offset < FIT_OUTLIER &&
+  int pattern = clock_like(loops, k, a) && toward > 0 && offset < FIT_OUTLIER &&
                 offset > -FIT_OUTLIER;
   int64_t value = pattern ? shift_wide(observed + zone, 6) : rejected;
 

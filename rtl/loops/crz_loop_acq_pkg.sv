@@ -57,6 +57,12 @@ package crz_loop_acq_pkg;
     return sum;
   endfunction
 
+  // Test one clock of GROUPS groups for the preamble pattern on its own
+  function automatic logic clock_like(logic [CLOCK_W-1:0] e, logic [CLOCK_W-1:0] r,
+                                      int unsigned groups);
+    return e >= r + (r << 1) && e >= CLOCK_W'(3 * groups);
+  endfunction
+
   // Zone frequency as phase from the coarse window centre to a clock. The span is below 2^12, so
   // the product is formed at its own width and cannot wrap.
   localparam int unsigned SPAN_W = INDEX_W + 4;

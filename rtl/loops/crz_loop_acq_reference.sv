@@ -34,7 +34,6 @@ module crz_loop_acq_reference
   localparam int unsigned GROUPS = LANES / 4;
   localparam int unsigned GROUP_SHIFT = GROUPS == 2 ? 1 : 0;
   localparam int unsigned WINDOW = 8 / GROUPS;
-  localparam int unsigned CLOCK_ENERGY_MIN = 3 * GROUPS;
   localparam int unsigned NORM_W = 20;
   localparam int unsigned VECTOR_W = 25;
   localparam int unsigned TRIG_W = 18;
@@ -216,8 +215,7 @@ module crz_loop_acq_reference
   // Stage D: offset of the next clock's samples from the reference
   always_ff @(posedge clk) begin
     stage_d_nu <= NU_W'(next_q) * NU_W'(stage_c_cos) - NU_W'(next_i) * NU_W'(stage_c_sin);
-    stage_d_like <= (next_e >= next_r + (next_r << 1)) && (next_e >= CLOCK_W'(CLOCK_ENERGY_MIN))
-        && next_toward > 0;
+    stage_d_like <= clock_like(next_e, next_r, GROUPS) && next_toward > 0;
     stage_d_base <= stage_c_base;
     stage_d_guess <= stage_c_guess;
   end

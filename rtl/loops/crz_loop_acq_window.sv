@@ -37,7 +37,6 @@ module crz_loop_acq_window
   localparam int unsigned WINDOW = 8 / GROUPS;
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW);
   localparam int unsigned ENERGY_MIN = 24;
-  localparam int unsigned CLOCK_ENERGY_MIN = 3 * GROUPS;
   localparam int unsigned FLAG_DEPTH = WINDOW - 1;
   localparam int unsigned U_DEPTH = WINDOW + 5;
   localparam int unsigned U_SUM_W = U_W + 3;
@@ -89,8 +88,8 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] hist_e[WINDOW];
   logic [CLOCK_W-1:0] hist_r[WINDOW];
   logic [CLOCK_W-1:0] hist_group_e[WINDOW][GROUPS];
-  logic [CLOCK_W-1:0] lead_e;
-  logic [CLOCK_W-1:0] lead_r;
+  logic hist_like[WINDOW];
+  logic lead_like;
   logic signed [SUM_W-1:0] window_ni;
   logic signed [SUM_W-1:0] window_nq;
   logic [SUM_W-1:0] window_e;
@@ -180,9 +179,9 @@ module crz_loop_acq_window
         hist_lead_i[n] <= '0;
         hist_lead_q[n] <= '0;
         hist_rail[n] <= 1'b0;
+        hist_like[n] <= 1'b0;
       end
-      lead_e <= '0;
-      lead_r <= '0;
+      lead_like <= 1'b0;
       window_i  <= '0;
       window_q  <= '0;
       window_ni <= '0;
@@ -202,9 +201,9 @@ module crz_loop_acq_window
       hist_group_e[0] <= clock_group_e;
       hist_lead_i[0] <= clock_lead_i;
       hist_lead_q[0] <= clock_lead_q;
-      lead_e <= hist_e[WINDOW-1];
-      lead_r <= hist_r[WINDOW-1];
       hist_rail[0] <= clock_rail;
+      hist_like[0] <= clock_like(clock_e, clock_r, GROUPS);
+      lead_like <= hist_like[WINDOW-1];
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
         hist_q[n] <= hist_q[n-1];
@@ -214,6 +213,7 @@ module crz_loop_acq_window
         hist_lead_i[n] <= hist_lead_i[n-1];
         hist_lead_q[n] <= hist_lead_q[n-1];
         hist_rail[n] <= hist_rail[n-1];
+        hist_like[n] <= hist_like[n-1];
       end
       window_i  <= next_window_i;
       window_q  <= next_window_q;
@@ -365,16 +365,14 @@ module crz_loop_acq_window
           >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
 
-  // Test every clock of the window, and the clock before it, for the preamble pattern on its
-  // own. The clock before can still carry the tail of a sync mark that pulls the angle.
-  assign window_lead_like = (lead_e >= lead_r + (lead_r << 1))
-      && (lead_e >= CLOCK_W'(CLOCK_ENERGY_MIN));
+  // Pass every clock of the window, and the clock before it, through the preamble test of its
+  // own, taken once as the clock enters. The clock before can still carry the tail of a sync
+  // mark that pulls the angle.
+  assign window_lead_like = lead_like;
 
   always_comb begin
     window_clocks_like = 1'b1;
-    for (int n = 0; n < WINDOW; n++)
-    window_clocks_like &= (hist_e[n] >= hist_r[n] + (hist_r[n] << 1))
-          && (hist_e[n] >= CLOCK_W'(CLOCK_ENERGY_MIN));
+    for (int n = 0; n < WINDOW; n++) window_clocks_like &= hist_like[n];
   end
 
 `ifndef SYNTHESIS
