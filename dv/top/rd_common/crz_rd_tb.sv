@@ -264,6 +264,20 @@ module crz_rd_tb;
     $display("TEST FAILED: %s", message);
   endfunction
 
+  typedef string text_list_t[$];
+
+  // Split a plusarg list at its semicolons
+  function automatic text_list_t split_list(string text);
+    text_list_t items;
+    int from = 0;
+    for (int i = 0; i <= text.len() && text.len() > 0; i++) begin
+      if (i < text.len() && text[i] != ";") continue;
+      items.push_back(text.substr(from, i - 1));
+      from = i + 1;
+    end
+    return items;
+  endfunction
+
   // Design a zone for the test channel and give it to the model's banks
   task automatic design_zone(int index, int target0, int target1, int target2);
     int target[3];
@@ -1885,6 +1899,7 @@ module crz_rd_tb;
     string names[3] = '{"Lorentzian", "PR4", "reference"};
     logic [31:0] reference_zone[64] = zone_image[0];
     string text;
+    text_list_t items;
     int point_channel[$];
     real point_gain[$];
     real point_ppm[$];
@@ -1895,17 +1910,15 @@ module crz_rd_tb;
     real gain_db;
     real ppm_value;
     real phase;
-    int from = 0;
     int channel = -1;
 
     // Read the points
     if (!$value$plusargs("gain_point=%s", text)) text = "";
-    for (int i = 0; i <= text.len() && text.len() > 0; i++) begin
-      if (i < text.len() && text[i] != ";") continue;
-      if ($sscanf(text.substr(from, i - 1), "%d,%f,%f,%f,%d", channel_code, gain_db, ppm_value,
-                  phase, lead) != 5 || channel_code < 0 || channel_code > 2)
-        fail($sformatf("+gain_point: %s is not channel,gain,ppm,phase,lead",
-                       text.substr(from, i - 1)));
+    items = split_list(text);
+    foreach (items[n]) begin
+      if ($sscanf(items[n], "%d,%f,%f,%f,%d", channel_code, gain_db, ppm_value, phase, lead) != 5
+          || channel_code < 0 || channel_code > 2)
+        fail($sformatf("+gain_point: %s is not channel,gain,ppm,phase,lead", items[n]));
       else begin
         point_channel.push_back(channel_code);
         point_gain.push_back(gain_db);
@@ -1913,7 +1926,6 @@ module crz_rd_tb;
         point_phase.push_back(phase);
         point_lead.push_back(lead);
       end
-      from = i + 1;
     end
     if (point_channel.size() == 0) fail("no gain point to read");
 
@@ -2077,6 +2089,7 @@ module crz_rd_tb;
     real point_ppm[$];
     real point_phase[$];
     string text;
+    text_list_t items;
     int kind;
     int start;
     int lead;
@@ -2122,14 +2135,10 @@ module crz_rd_tb;
     end else if ($value$plusargs("defect_point=%s", text)) begin
       // Points separated by semicolons, each as kind (0 dropout, 1 asperity), start, lead, ppm
       // and initial phase
-      int from = 0;
-
-      for (int i = 0; i <= text.len(); i++) begin
-        if (i < text.len() && text[i] != ";") continue;
-        if ($sscanf(text.substr(from, i - 1), "%d,%d,%d,%f,%f", kind, start, lead, ppm_value,
-                    phase_value) != 5)
-          fail($sformatf("+defect_point: %s is not kind,start,lead,ppm,phase",
-                         text.substr(from, i - 1)));
+      items = split_list(text);
+      foreach (items[n]) begin
+        if ($sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value, phase_value) != 5)
+          fail($sformatf("+defect_point: %s is not kind,start,lead,ppm,phase", items[n]));
         else begin
           point_kind.push_back(kind);
           point_start.push_back(start);
@@ -2137,7 +2146,6 @@ module crz_rd_tb;
           point_ppm.push_back(ppm_value);
           point_phase.push_back(phase_value);
         end
-        from = i + 1;
       end
     end
     if (point_kind.size() == 0) fail("no defect point to read");
