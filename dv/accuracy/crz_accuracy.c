@@ -212,11 +212,13 @@ static void read_sector(acc_fixed *fixed)
 
     /*
      * A held gain loop still takes the acquisition's gain load, which lands at most 49 clocks
-     * (8 lanes) or 113 clocks (4 lanes) after the start. The freeze is released up to 60 or 120
-     * clocks after it, before the first decision-directed update can arrive.
+     * (8 lanes) or 113 clocks (4 lanes) after the start, so the freeze is set only 60 or 120
+     * clocks after it, before the first decision-directed update can arrive. It is cleared again
+     * when the gate falls, so that the gap returns the code to gain_default and the next sector
+     * starts there rather than at the code the last one was held at.
      */
     fixed->cfg.gain_freeze =
-        (uint8_t)(fixed->hold_loops && !(clock >= gate && clock < gate + ACC_GAIN_OPEN(fixed->lanes)));
+        (uint8_t)(fixed->hold_loops && clock >= gate + ACC_GAIN_OPEN(fixed->lanes) && clock < end);
     for (i = 0; i < fixed->lanes; i++)
       in.adc[i] = adc[i];
     crz_live_step(fixed->live, &fixed->cfg, &in, &out);
