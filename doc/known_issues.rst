@@ -29,13 +29,6 @@ Failing tests
        bits 13 to 140 with the gate 7 bits early at +1000 ppm slips and ends ``UNCORRECTABLE`` at
        9.88 % T RMS (seed 1), and the other three read ``GOOD``. ``rd_preamble_defect_4`` passes
        at its four points. The read model's misses are under Missed targets.
-   * - ``acc_held`` (``make test``)
-     - With the loops held after the gain load, each 8-lane sector keeps the gain that its coarse
-       window alone gives, whose scatter at 20 dB is about 3.8 codes RMS. The four sectors of
-       seed 1 load -4, +1, +10 and +7 codes from ``gain_default``, and the fixed chain reads a
-       BER of 4.652e-3 against 4.367e-3 for floating point at 19.5 dB. Over 40 sectors of the
-       same setup (``crz_accuracy --hold-loops --chain fixed --start 20 --points 1 --fixed-bits
-       1547600``) the loads have a mean of +0.9 codes and the BER is 3.921e-3.
 
 Missed targets
 --------------
@@ -47,9 +40,17 @@ Missed targets
    * - Target
      - Reason
    * - Fixed point within 0.5 dB of floating point at 1e-5 (``make accuracy``)
-     - The fixed-point chain crosses 1e-5 at 23.63 dB against 23.11 dB for floating point, a loss
-       of 0.52 dB (e73465b). A crossing moves by about 0.1 dB between runs with 100 errors a
-       point.
+     - With 1,000 errors a point the fixed-point chain crosses 1e-5 at 23.60 dB against 23.03 dB
+       for floating point, a loss of 0.57 dB, within 0.03 dB (Accuracy measurement,
+       Results). The gain level accounts for much of it. The fixed chain reads best well below
+       the zero-forcing level at which the decision-directed gain loop holds it, and with the
+       loops held and the code held 8 codes below ``gain_default`` it reads about 28 % fewer
+       errors at 23 dB, which is worth about 0.15 dB. The level that the gain loop drives to is
+       set by the decision-directed error and the equalizer's scale rules, not by the
+       acquisition. On a copy of the model, a second gain load at the end of the fit that
+       averages every window of the preamble and the gap field cut the scatter of the held code
+       from 3.9 to 1.5 codes RMS, but it lands nearer the zero-forcing level, and the chain read 7
+       to 13 % more errors with the loops held or closed, so it is not built.
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
