@@ -164,11 +164,14 @@ Checks not run or limited
      - ``syn/gls/acs_vectors.c`` and the ``sd_short`` bench build their input frames from the NRZ
        of the mark B tail in one polarity. Only the inputs use it, so their checks are not wrong,
        but they read the other polarity nowhere.
-   * - Preamble detection of a negated read
-     - The format unit takes x(-1) = 0 for the first code bit of the window, so when the
-       preamble starts at bit 0 of the window a negated read can start its run one bit later and
-       move detection point P by one bit. Sync framing compares transition bits and is not
-       affected.
+   * - Decisions at the start of a read sector
+     - The format unit leaves code bit 0 out of the preamble run and the sync search and places a
+       forced frame by the phase of the alternation, so neither depends on the read polarity.
+       Detection point P of an early gate can still move by one bit with the NRZ level of the
+       track ahead, because that level changes the first preamble code bit as read. The FDTS
+       starts every sector with x(-1) = x(-2) = 0 in its feedback, so its decisions of bits 0
+       and 1 are taken against an assumed level, and the forced frame of a preamble at bit 0
+       needs both of them right.
    * - Windows at the edge of a sync mark
      - The sign test rejects a window that holds 16 or more mark bits. A window with 12 or fewer
        mark bits at one end can still pass and reads up to 3 dB low (4 dB with the preamble 6 dB

@@ -9,8 +9,14 @@ manager one record per read gate, in gate order, that carries the gate's outcome
 
 The unit works on code bits, and the sync search on transition bits formed from them (see
 "Sync search"). With the decisions ``x(b)`` of one sector, the code bit is
-``c(b) = x(b) xor x(b-1)`` with ``x(-1) = 0``. Bit ``b`` counts from 0 at lane 0 of the
-clock that carries ``dec.tag.start``. The erasure flag of bit ``b`` is ``dec.erase`` of its lane.
+``c(b) = x(b) xor x(b-1)``. Bit ``b`` counts from 0 at lane 0 of the clock that carries
+``dec.tag.start``. The erasure flag of bit ``b`` is ``dec.erase`` of its lane.
+
+The first code bit of a sector, ``c(0)``, would need ``x(-1)``, the NRZ level before the gate,
+which the unit cannot know. It is formed with ``x(-1) = 0`` and then left out of the preamble
+run and the sync search. Every detection and framing decision therefore uses ``c(1)`` and later
+bits only, and you will get the same result from a read of either polarity and whatever level the
+track has ahead of the gate.
 
 Ports
 -----
@@ -52,8 +58,9 @@ Ports
 Preamble detection
 ------------------
 
-A bit ``b >= 1`` continues the preamble run when ``c(b) != c(b-1)`` and neither bit ``b`` nor
-bit ``b-1`` is erased. The run length is ``R(0) = 0`` and ``R(b) = R(b-1) + 1`` for a bit that
+A bit ``b >= 2`` continues the preamble run when ``c(b) != c(b-1)`` and neither bit ``b`` nor
+bit ``b-1`` is erased. Bit 1 never continues the run, because it would be compared with
+``c(0)``. The run length is ``R(0) = R(1) = 0`` and ``R(b) = R(b-1) + 1`` for a bit that
 continues the run, otherwise 0. With ``T = max(fmt.preamble_threshold, 1)``, the preamble is
 detected at the first bit ``P`` with ``P < 352`` and ``R(P) >= T``. Only one detection is made
 per sector, and no detection is made from bit 352 on. The decisions can be wrong in much of the
@@ -73,9 +80,9 @@ The marks are searched on transition bits ``s(b) = c(b) xor c(b-1)``, which equa
 ``x(b) xor x(b-2)``. The error event of the [3, 0, -3] target that flips alternate NRZ bits of a
 run inverts a whole run of code bits, and its noiseless samples differ from the written ones in
 two places only. Such an event changes exactly two transition bits, at the first flipped code bit
-and one past the last, however long the run is. A single wrong decision also changes two. The
-bit before bit 0 is taken as erased, so ``s(0)`` is always erased, and ``s(b)`` is erased when bit
-``b`` or bit ``b-1`` is erased.
+and one past the last, however long the run is. A single wrong decision also changes two. Code
+bit 0 and the bit before it are taken as erased, so ``s(0)`` and ``s(1)`` are always erased, and
+``s(b)`` is erased when bit ``b`` or bit ``b-1`` is erased.
 
 Each mark ``M`` is compared with its own transition pattern ``M'``, with
 ``M'[j] = M[j] xor M[j+1]`` for ``j < 31``. The bit ahead of a mark is the last bit of the
@@ -171,7 +178,7 @@ either mark matches random code bits at one position with probability 1.93e-5. T
 bits of random code bits are themselves independent and uniform, so these figures are the same in
 the transition domain as for a match on code bits. The false-sync probability of a late-detected
 sector on random data therefore rises from 0.9e-3 to 4.8e-3 at most, for ``P`` near 351. The
-longest window A still belongs to the earliest detection (``P = T``, 368 positions with
+longest window A still belongs to the earliest detection (``P = T + 1``, 367 positions with
 ``T = 32``), so the bound for any detected sector stays at 7.1e-3, as it was with the match on
 code bits.
 
@@ -563,15 +570,20 @@ last 24 bits of mark B.
    * - Mark B matched at ``qB`` (window A or B)
      - ``qB - 23``
    * - No match, ``tag.retry = RETRY_FORCE_SYNC``, preamble detected at ``P`` and not flagged
-     - ``P - T + 360``
+     - ``P - T - c(P - T) + 360``
    * - No match, ``tag.retry = RETRY_FORCE_SYNC``, no preamble detected or the detection flagged
      - ``360`` (the nominal first bit of the last 24 bits of mark B)
    * - No match, any other retry mode
      - none: the sector reports ``SYNC_MISSED``
 
-A forced frame of a detection that is not flagged is placed as if the detected run had started
-at the first preamble bit (``T`` as in the preamble detection), so it follows a sector whose
-gate opened early by the same number of bits.
+A forced frame of a detection that is not flagged is placed as if the preamble had started at
+the first bit of the detected run, ``P - T``, or one bit before it (``T`` as in the preamble
+detection), so it follows a sector whose gate opened early by the same number of bits. The
+preamble starts on a code bit of 0, so the start is taken as ``P - T`` when ``c(P - T) = 0`` and
+as ``P - T - 1`` otherwise. This phase of the alternation tells a preamble at bit 0, whose run
+can start at bit 1 at the earliest, from a preamble at bit 1. It also gives the same frame for
+either NRZ level of the track ahead of an early gate, although that level changes the first
+preamble code bit as read and can move ``P`` by one bit.
 
 ``acq.sync`` is asserted for one clock, 5 clocks after the ``dec`` clock that carries the matched
 end position, or, for a forced frame, the last position of the window that was searched. For a
@@ -804,9 +816,13 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
        after the gate or at the usual distance, a soft reset in the middle of a sector with an
        ignored gate owed a record, a decision sector that starts in the first clock after a soft
        reset that aborted its gate, then a normal sector
+   * - ``fmt_polarity``
+     - The preamble at bit 0, at bit 1 and at bit 6, with the track ahead at either NRZ level,
+       each read as written and negated, both marks 6 transition bits from a match and a forced
+       frame. The frame is expected at the written position (bit 360 plus the lead).
    * - ``fmt_random``
      - Random lead-in, preamble length, bit errors, 160-bit erasures, gate lengths, retry mode,
-       ignored gates and refusals, on several seeds
+       read polarity, ignored gates and refusals, on several seeds
    * - ``fmt_events``
      - One inverted run of 6, 8 or 10 code bits, as a [3, 0, -3] event of 3, 4 or 5 NRZ bits
        gives, at every third start position in each mark and at the last one, with the other mark

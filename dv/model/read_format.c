@@ -17,7 +17,7 @@ static const uint32_t sync_mark_b = 0xC27B0352u;
 
 /*
  * Compare transition bits s(b) = c(b) xor c(b-1). s(b) is left out when bit b or bit b-1 is
- * erased, and s(0) always, because the bit ahead of bit 0 counts as erased.
+ * erased, and s(0) and s(1) always, because c(0) takes in the level before the gate.
  */
 static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, uint32_t mark,
                       const crz_fmt_param *param)
@@ -30,7 +30,7 @@ static int mark_match(const uint8_t *c, const uint8_t *erase, int count, int q, 
     return 0;
   for (i = 0; i < 32; i++) {
     int b = q - 31 + i;
-    if (b < 1 || erase[b] || erase[b - 1])
+    if (b < 2 || erase[b] || erase[b - 1])
       continue;
     used++;
     if ((c[b] ^ c[b - 1]) != ((mark >> (31 - i)) & 1u))
@@ -109,12 +109,12 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   if (count > CRZ_FORMAT_MAX_BITS)
     count = CRZ_FORMAT_MAX_BITS;
 
-  /* code bits of the gate */
+  /* code bits of the gate, c[0] with x(-1) = 0 and used nowhere */
   for (b = 0; b < count; b++)
     c[b] = (uint8_t)((x[b] ^ (b > 0 ? x[b - 1] : 0)) & 1u);
 
-  /* preamble run */
-  for (b = 1; b < count && b < DETECT_LIMIT; b++) {
+  /* preamble run from bit 2, so that no bit leans on c[0] */
+  for (b = 2; b < count && b < DETECT_LIMIT; b++) {
     if (c[b] != c[b - 1] && !erase[b] && !erase[b - 1])
       run++;
     else
@@ -146,13 +146,13 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
     result->sync_b = search(c, erase, count, first, last, transitions(sync_mark_b), param);
   }
 
-  /* framing position */
+  /* framing position, a forced one on the preamble bit of code 0 at or just before the anchor */
   if (result->sync_a >= 0)
     result->frame_start = result->sync_a + 169;
   else if (result->sync_b >= 0)
     result->frame_start = result->sync_b - 23;
   else if (retry == CRZ_RETRY_FORCE_SYNC && result->preamble >= 0 && !flagged)
-    result->frame_start = result->preamble - threshold + FORCED_FRAME;
+    result->frame_start = result->preamble - threshold - c[result->preamble - threshold] + FORCED_FRAME;
   else if (retry == CRZ_RETRY_FORCE_SYNC)
     result->frame_start = FORCED_FRAME;
 

@@ -354,7 +354,9 @@ static int check_format(int seed)
   uint8_t *c;
   uint8_t *x;
   uint8_t *erase;
+  uint8_t *marks_erased;
   int count;
+  int lead;
   int shift = 3 + (int)(next_random(&random) % 40);
   int failures = 0;
   int k;
@@ -449,6 +451,28 @@ static int check_format(int seed)
   crz_model_format_sector(x, erase, shift + 20000, &param, 0, &result);
   if (result.result != CRZ_RESULT_GATE_ERROR || !result.captured_partial || result.has_data)
     failures++;
+
+  /* a forced frame of a preamble at bit 0 or 1 stays on the sector in both read polarities */
+  marks_erased = (uint8_t *)calloc(CRZ_SECTOR_BITS + 200, 1);
+  for (lead = 0; lead < 2; lead++) {
+    int negate;
+    for (k = 0; k < 32; k++) {
+      marks_erased[lead + CRZ_SYNC_A_OFFSET + k] = 1;
+      marks_erased[lead + CRZ_SYNC_B_OFFSET + k] = 1;
+    }
+    for (negate = 0; negate < 2; negate++) {
+      memset(x, 0, CRZ_SECTOR_BITS + 200);
+      crz_model_precode(c, CRZ_SECTOR_BITS, x + lead);
+      for (k = 0; k < CRZ_SECTOR_BITS + 200; k++)
+        x[k] ^= (uint8_t)negate;
+      crz_model_format_sector(x, marks_erased, CRZ_SECTOR_BITS + lead + 16, &param, CRZ_RETRY_FORCE_SYNC,
+                              &result);
+      if (result.frame_start != lead + 360 || result.result != CRZ_RESULT_GOOD)
+        failures++;
+    }
+    memset(marks_erased, 0, CRZ_SECTOR_BITS + 200);
+  }
+  free(marks_erased);
 
   /* no marks at all, with and without forced sync */
   memset(x, 0, CRZ_SECTOR_BITS + 200);

@@ -210,13 +210,13 @@ def main():
     late_first = max(MARK_A_END - opts.early, 95)
     late_positions = SEARCH_END + opts.late - late_first + 1
     shortest = SEARCH_END + opts.late - (351 + 32) + 1
-    earliest = SEARCH_END + opts.late - (opts.threshold + 32) + 1
+    earliest = SEARCH_END + opts.late - (opts.threshold + 1 + 32) + 1
     found["late window, shortest"] = shortest * either
     found["late window, longest"] = late_positions * either
     found["earliest detection"] = earliest * either
     print(f"random data: {one:.3e} per mark and position, {either:.3e} for either mark")
     print(f"  window A of {shortest} positions {shortest * either:.2e}, of {late_positions} "
-          f"{late_positions * either:.2e}, of {earliest} (detection at T) {earliest * either:.2e}")
+          f"{late_positions * either:.2e}, of {earliest} (detection at T + 1) {earliest * either:.2e}")
 
     # Work out the exact chance over the same windows
     position = 1 - (1 - one) ** 2

@@ -89,6 +89,7 @@ module crz_format #(
   logic                                             pre_found;
   logic             [       POS_W-1:0]              pre_pos;
   logic                                             pre_flagged;
+  logic                                             pre_anchor_code;
   logic                                             pre_expired;
   logic             [       LANES-1:0]              hit_a;
   logic             [       LANES-1:0]              hit_b;
@@ -96,6 +97,7 @@ module crz_format #(
   logic                                             nominal_has_a;
   logic signed      [      SPAN_W-1:0]              floor_a;
   logic             [       POS_W-1:0]              force_lead;
+  logic             [       POS_W-1:0]              force_lead_back;
   logic             [       POS_W-1:0]              force_first;
   logic signed      [      SPAN_W-1:0]              behind_low;
   logic                                             window_a_valid;
@@ -181,6 +183,8 @@ module crz_format #(
   assign acq.preamble = pre_found && !sector_orphan && !chan_rst;
 
   // Derive code bits
+  // Bit 0 is formed with x(-1) = 0 because the level before the gate is unknown. The preamble
+  // and sync units leave it out, so it decides nothing.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       if (i == 0) dec_code[i] = dec.x[0] ^ (dec.tag.start ? 1'b0 : x_last);
@@ -282,7 +286,8 @@ module crz_format #(
       .found        (pre_found),
       .expired      (pre_expired),
       .found_pos    (pre_pos),
-      .found_flagged(pre_flagged)
+      .found_flagged(pre_flagged),
+      .found_anchor_code(pre_anchor_code)
   );
 
   crz_format_sync #(
@@ -308,6 +313,7 @@ module crz_format #(
       nominal_has_a <= 1'b0;
       floor_a <= '0;
       force_lead <= '0;
+      force_lead_back <= '0;
       force_first <= '0;
       behind_low <= '0;
       window_a_valid <= 1'b0;
@@ -319,9 +325,11 @@ module crz_format #(
     end else begin
       nominal_valid <= 1'b0;
 
-      // Precompute the forced lead
+      // Precompute the forced lead of both anchor phases
       force_lead <= (fmt_param.preamble_threshold == '0) ? POS_W'(NOMINAL_FIRST - 1) :
           POS_W'(NOMINAL_FIRST) - POS_W'(fmt_param.preamble_threshold);
+      force_lead_back <= (fmt_param.preamble_threshold == '0) ? POS_W'(NOMINAL_FIRST - 2) :
+          POS_W'(NOMINAL_FIRST - 1) - POS_W'(fmt_param.preamble_threshold);
 
       // Precompute the earliest end of mark A
       behind_low <= (SPAN_W'(NOMINAL_A) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BEHIND_FIRST)) ?
@@ -335,10 +343,12 @@ module crz_format #(
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b1;
         floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
-        // Start a forced frame at the first bit of the detected run, because a gate that opened
-        // early shifts the whole sector by the same number of bits. A run after erased bits
-        // says nothing about the preamble start, so that frame stays at the nominal place.
-        force_first <= pre_flagged ? POS_W'(NOMINAL_FIRST) : pre_pos + force_lead;
+        // Start a forced frame at the preamble bit of code 0 at or just before the run's anchor,
+        // because a gate that opened early shifts the whole sector by the same number of bits.
+        // A run after erased bits says nothing about the preamble start, so that frame stays at
+        // the nominal place.
+        force_first <= pre_flagged ? POS_W'(NOMINAL_FIRST) :
+            pre_pos + (pre_anchor_code ? force_lead_back : force_lead);
       end else if (pre_expired && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b0;

@@ -15,6 +15,7 @@ module crz_format_preamble #(
     output logic                      found,
     output logic [crz_pkg::POS_W-1:0] found_pos,
     output logic                      found_flagged,
+    output logic                      found_anchor_code,
     output logic                      expired
 );
   import crz_pkg::*;
@@ -35,6 +36,7 @@ module crz_format_preamble #(
   logic                          stage_valid;
   logic                          stage_start;
   logic [POS_W-1:0]              stage_base;
+  logic [LANES-1:0]              stage_code;
   logic [LANES-1:0][COUNT_W-1:0] stage_trail;
   logic [LANES-1:0]              stage_all;
   logic [LANES-1:0]              stage_erased;
@@ -51,15 +53,19 @@ module crz_format_preamble #(
   logic                          any_hit;
   logic [POS_W-1:0]              hit_pos;
   logic                          hit_flagged;
+  logic                          hit_anchor_code;
   logic [POS_W-1:0]              last_pos;
 
   // Mark bits that continue the alternation
+  // Code bit 0 takes in the NRZ level before the gate, so bit 1 never continues a run and the
+  // run cannot move with the read polarity.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       if (i == 0) begin
         good[i] = !in_start && (in_code[0] != prev_code) && !in_erase[0] && !prev_erase;
       end else begin
-        good[i] = (in_code[i] != in_code[i-1]) && !in_erase[i] && !in_erase[i-1];
+        good[i] = !(in_start && i == 1) && (in_code[i] != in_code[i-1]) && !in_erase[i] &&
+            !in_erase[i-1];
       end
     end
   end
@@ -92,6 +98,7 @@ module crz_format_preamble #(
       stage_valid <= 1'b0;
       stage_start <= 1'b0;
       stage_base <= '0;
+      stage_code <= '0;
       stage_trail <= '0;
       stage_all <= '0;
       stage_erased <= '0;
@@ -102,6 +109,7 @@ module crz_format_preamble #(
         prev_code <= in_code[LANES-1];
         prev_erase <= in_erase[LANES-1];
         stage_base <= in_base;
+        stage_code <= in_code;
         stage_trail <= trail;
         stage_all <= all_good;
         stage_erased <= erased_up_to;
@@ -129,15 +137,18 @@ module crz_format_preamble #(
   end
 
   // Pick the first lane over the threshold
+  // The run alternates from its anchor bit P - T to P, so the anchor's code bit is c(P) xor T[0].
   always_comb begin
     any_hit = 1'b0;
     hit_pos = '0;
     hit_flagged = 1'b0;
+    hit_anchor_code = 1'b0;
     for (int i = LANES - 1; i >= 0; i--) begin
       if (lane_hit[i]) begin
         any_hit = 1'b1;
         hit_pos = stage_base + POS_W'(i);
         hit_flagged = erased_in || stage_erased[i];
+        hit_anchor_code = stage_code[i] ^ need[0];
       end
     end
   end
@@ -149,6 +160,7 @@ module crz_format_preamble #(
       found <= 1'b0;
       found_pos <= '0;
       found_flagged <= 1'b0;
+      found_anchor_code <= 1'b0;
       expired <= 1'b0;
       erased_seen <= 1'b0;
     end else begin
@@ -157,6 +169,7 @@ module crz_format_preamble #(
       if (any_hit) begin
         found_pos <= hit_pos;
         found_flagged <= hit_flagged;
+        found_anchor_code <= hit_anchor_code;
       end
       if (stage_valid) begin
         erased_seen <= erased_in || stage_erased[LANES-1];

@@ -50,8 +50,11 @@ module crz_format_sync #(
   logic [LANES-1:0][5:0] total_n;
 
   // Join history and this clock
+  // Code bit 0 depends on the NRZ level before the gate, so it counts as erased.
   assign span_code  = {in_code, hist_code};
-  assign span_erase = {in_erase, in_start ? {HIST{1'b1}} : hist_erase};
+  assign span_erase = {
+    in_erase[LANES-1:1], in_erase[0] || in_start, in_start ? {HIST{1'b1}} : hist_erase
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

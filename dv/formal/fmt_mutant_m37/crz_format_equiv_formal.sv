@@ -196,6 +196,7 @@ module crz_format_equiv_formal
     `CRZ_SAME(nominal_has_a)
     `CRZ_SAME(floor_a)
     `CRZ_SAME(force_lead)
+    `CRZ_SAME(force_lead_back)
     `CRZ_SAME(force_first)
     `CRZ_SAME(behind_low)
     `CRZ_SAME(window_a_valid)
@@ -239,11 +240,13 @@ module crz_format_equiv_formal
     `CRZ_SAME(u_preamble.prev_code)
     `CRZ_SAME(u_preamble.stage_start)
     `CRZ_SAME(u_preamble.stage_base)
+    `CRZ_SAME(u_preamble.stage_code)
     `CRZ_SAME(u_preamble.stage_erased)
     `CRZ_SAME(u_preamble.armed)
     `CRZ_SAME(u_preamble.found)
     `CRZ_SAME(u_preamble.found_pos)
     `CRZ_SAME(u_preamble.found_flagged)
+    `CRZ_SAME(u_preamble.found_anchor_code)
     `CRZ_SAME(u_preamble.expired)
     `CRZ_SAME(u_preamble.erased_seen)
     `CRZ_SAME(u_sync.hist_code)
@@ -319,7 +322,7 @@ module crz_format_equiv_formal
       assert (!u_gold.u_preamble.stage_start && !u_gold.u_preamble.armed);
       assert (u_gold.u_preamble.prev_code == 1'b0 && u_gold.u_preamble.stage_base == '0);
       assert (u_gold.u_preamble.stage_trail == '0 && u_gold.u_preamble.stage_all == '0);
-      assert (u_gold.u_preamble.stage_erased == '0);
+      assert (u_gold.u_preamble.stage_erased == '0 && u_gold.u_preamble.stage_code == '0);
       assert (u_gold.u_sync.hist_code == '0);
     end
     if (u_gold.s2_valid != u_mutant.s2_valid) begin

@@ -154,7 +154,9 @@ module crz_fmt_tb #(
     o.missed = 0;
     t = (p.preamble_threshold == 0) ? 1 : int'(p.preamble_threshold);
     run = 0;
-    for (int b = 1; b < DETECT_LIMIT && b < bits; b++) begin
+
+    // Start the run at bit 2, because code bit 0 depends on the level before the gate
+    for (int b = 2; b < DETECT_LIMIT && b < bits; b++) begin
       if (code[b] != code[b-1] && !erase[b] && !erase[b-1]) run++;
       else run = 0;
       if (run >= t) begin
@@ -208,7 +210,7 @@ module crz_fmt_tb #(
     end
     if (!o.framed && retry == RETRY_FORCE_SYNC) begin
       o.framed = 1;
-      o.first = (have_a && !o.flagged) ? o.preamble - t + 360 : 360;
+      o.first = (have_a && !o.flagged) ? o.preamble - t - int'(code[o.preamble-t]) + 360 : 360;
       o.decide_bit = high_b;
     end
     if (o.framed) o.close_bit = o.first + FRAME_BITS - 1;
@@ -221,7 +223,7 @@ module crz_fmt_tb #(
   endfunction
 
   // Transition bits s(b) = code[b] ^ code[b-1] against the mark's own transitions, with a code
-  // bit of 1 taken ahead of the mark. s(0) counts as erased.
+  // bit of 1 taken ahead of the mark. s(0) and s(1) count as erased.
   function automatic bit distance_ok(int q, logic [31:0] mark, crz_fmt_param_t p);
     int d, n;
     logic [31:0] pattern;
@@ -231,7 +233,7 @@ module crz_fmt_tb #(
     for (int i = 0; i < 32; i++) begin
       int b;
       b = q - 31 + i;
-      if (b < 1 || erase[b] || erase[b-1]) continue;
+      if (b < 2 || erase[b] || erase[b-1]) continue;
       n++;
       if ((code[b] ^ code[b-1]) != pattern[31-i]) d++;
     end
@@ -292,7 +294,8 @@ module crz_fmt_tb #(
 
   // Run one read gate over the sector in code/erase/sample
   task automatic run_sector(int gate_bits, crz_retry_e retry, bit bank, bit grant, int ignore_at,
-                            int reset_at, bit gate_now = 1'b0, int latency = GATE_LATENCY);
+                            int reset_at, bit gate_now = 1'b0, int latency = GATE_LATENCY,
+                            bit negate = 1'b0);
     outcome_t o;
     record_t r;
     crz_fmt_param_t p;
@@ -393,8 +396,8 @@ module crz_fmt_tb #(
       frame_expect_cycle0.push_back(dec_cycle[o.first/LANES] + FRAME_DELAY);
       frame_expect_ctx.push_back(ctx);
     end
-    // Drive the decisions
-    x_prev = 1'b0;
+    // Drive the decisions, negated from an NRZ level of 1 ahead of the gate if asked
+    x_prev = negate;
     for (int k = 0; k < clocks; k++) begin
       if (k == reset_at) break;
       dec.valid = 1'b1;
@@ -1160,6 +1163,49 @@ module crz_fmt_tb #(
     end
   endtask
 
+  task automatic sector_polarity();
+    int leads[3] = '{0, 1, 6};
+    outcome_t o;
+
+    set_banks(16, 16, 32, 4, 24);
+    $display("both marks spoiled, forced frame, read as written and negated");
+    for (int n = 0; n < 10; n++) begin
+      int lead, level, written;
+      bit negate;
+      lead = leads[(n+2)/4];
+      level = (n >= 2) ? (n / 2) % 2 : 0;
+      negate = 1'(n % 2);
+      written = lead + 360;
+      build_sector(lead, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+
+      // Hold the track ahead of the sector at one NRZ level. The write starts from level 0, so
+      // a track at level 1 turns the first preamble code bit into a 1 as read.
+      for (int i = 0; i < lead; i++) code[i] = (i == 0) ? 1'(level) : 1'b0;
+      if (lead > 0) code[lead] = 1'(level);
+
+      // Flip three code bits inside each mark, which is 6 transition bits apart from it
+      for (int i = 0; i < 3; i++) begin
+        code[lead+SYNC_A_OFFSET+8+6*i] ^= 1'b1;
+        code[lead+SYNC_B_OFFSET+8+6*i] ^= 1'b1;
+      end
+
+      // Check the case against the written sector before the unit sees it
+      o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + lead + 16);
+      if (o.framed) fail($sformatf("lead %0d: a spoiled mark still matches at bit %0d", lead,
+                                   o.decide_bit));
+      o = reference(bank_value[n%2].fmt, RETRY_FORCE_SYNC, SECTOR_BITS + lead + 16);
+      if (o.first != written) begin
+        fail($sformatf("lead %0d: reference frames bit %0d, written at bit %0d", lead, o.first,
+                       written));
+      end
+      $display("  lead %0d, level %0d, %s: detection at bit %0d, frame from bit %0d", lead, level,
+               negate ? "negated" : "as written", o.preamble, written);
+      run_sector(SECTOR_BITS + lead + 16, RETRY_FORCE_SYNC, 1'(n % 2), 1'b1, -1, -1, 1'b0,
+                 GATE_LATENCY, negate);
+      idle(12);
+    end
+  endtask
+
   task automatic sector_random(int count);
     $display("random sectors: %0d", count);
     for (int n = 0; n < count; n++) begin
@@ -1183,7 +1229,8 @@ module crz_fmt_tb #(
       if ($urandom_range(0, 5) == 0) ignored_gate(RESULT_GATE_OVERLAP);
       run_sector(bits, ($urandom_range(0, 3) == 0) ? RETRY_FORCE_SYNC : RETRY_NORMAL,
                  1'($urandom_range(0, 1)), 1'($urandom_range(0, 5) != 0), ($urandom_range(0, 5
-                 ) == 0) ? int'($urandom_range(0, 4000)) : -1, -1);
+                 ) == 0) ? int'($urandom_range(0, 4000)) : -1, -1, 1'b0, GATE_LATENCY, 1'(
+                 $urandom_range(0, 1)));
       gap = int'($urandom_range(8, 30));
       idle(gap);
     end
@@ -1322,6 +1369,7 @@ module crz_fmt_tb #(
       "mark_b":  sector_mark_b();
       "flagged": sector_flagged();
       "events":  sector_events();
+      "polarity": sector_polarity();
       default:   sector_random(24);
     endcase
 
