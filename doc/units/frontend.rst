@@ -95,8 +95,10 @@ lane of a ``dec`` clock t, with a(k) = 2 x(k) - 1 from ``dec.x``:
 
 where y_i is ``dec.y[i]``, G = [g0, g1, g2] is the target of the bank in ``dec.tag``, and lane
 0 takes a(k-1) and a(k-2) from lanes LANES-1 and LANES-2 of the previous ``dec`` clock (0 when
-that clock was not valid or reset was applied in it). A lane
-contributes e_i when ``dec.valid`` is high and ``dec.erase[i]`` is low, and 0 otherwise. Let E
+that clock was not valid or reset was applied in it). A lane contributes e_i when ``dec.valid``
+is high and ``dec.erase[i]`` is low, and 0 otherwise. Lanes 0 and 1 of the clock that carries
+``dec.tag.start`` also contribute 0, because their levels would take in NRZ bits from before the
+gate, whose values depend on the read polarity and the track ahead. Let E
 be the sum over the lanes and sigma the sign (-1, 0 or +1) of the sum of the ten factory taps
 ``cfg.bank[b].eq.taps``, which gives the direction in which an offset appears at the equalizer
 output. The loop integrates in a 28-bit signed accumulator A with 20 fraction bits:

@@ -338,7 +338,7 @@ static void offset_update(crz_live *live, const crz_live_cfg *cfg, const crz_liv
   if (!dec->valid || cfg->dc_freeze || dec->tag.retry == CRZ_RETRY_FROZEN)
     return;
 
-  /* decision-directed error over the lanes */
+  /* decision-directed error over the lanes, less the first two of a sector */
   for (i = 0; i < live->lanes; i++) {
     int a[3];
 
@@ -351,7 +351,7 @@ static void offset_update(crz_live *live, const crz_live_cfg *cfg, const crz_liv
         x = live->dec_out[ring_clock(live->clock - 1)].x[live->lanes + lane];
       a[j] = 2 * x - 1;
     }
-    if (!dec->erase[i])
+    if (!dec->erase[i] && !(dec->tag.start && i < 2))
       sum += dec->data[i] - 16 * (bank->target[0] * a[0] + bank->target[1] * a[1] + bank->target[2] * a[2]);
   }
   for (j = 0; j < CRZ_EQ_TAPS; j++)

@@ -42,6 +42,8 @@ module crz_fe_offset
   end
 
   // Subtract the ideal level from every unerased sample
+  // Lanes 0 and 1 of a sector's first clock are left out, because their levels would need NRZ
+  // bits from before the gate.
   always_ff @(posedge clk) begin
     logic [LANES+1:0] bits;
     logic signed [TAP_SUM_W-1:0] tap_sum;
@@ -54,7 +56,8 @@ module crz_fe_offset
         tap   = ERROR_W'($signed(target.g[m]));
         level = bits[i+2-m] ? level + tap : level - tap;
       end
-      error_r[i] <= (dec.valid && !dec.erase[i]) ? ERROR_W'($signed(dec.y[i])) - (level <<< 4) : '0;
+      error_r[i] <= (dec.valid && !dec.erase[i] && !(dec.tag.start && i < 2)) ?
+          ERROR_W'($signed(dec.y[i])) - (level <<< 4) : '0;
     end
     tap_sum = '0;
     for (int j = 0; j < EQ_TAPS; j++) tap_sum += TAP_SUM_W'($signed(factory_taps[j]));
