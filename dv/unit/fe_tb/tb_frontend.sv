@@ -21,6 +21,7 @@ module tb_frontend
   int unsigned ta_injected;
   int unsigned ta_start_flagged;
   int unsigned offset_moves;
+  int unsigned dec_starts;
   int unsigned saturated;
 
   crz_cfg_if cfg (.clk(clk));
@@ -72,6 +73,7 @@ module tb_frontend
   clock_t clocks[MAX_CLOCKS];
   longint accumulator;
   logic [1:0] previous_x;
+  logic previous_valid;
   logic ta_last_ref;
   logic dropout_last_ref;
   logic ta_state_active;
@@ -234,9 +236,16 @@ module tb_frontend
     int total = 0;
     int tap_sum = 0;
     int shift;
+    logic restart;
     logic [LANES+1:0] bits;
     dec.valid = ($urandom_range(0, 3) != 0);
     dec.tag = '0;
+
+    // Start a decision sector after an idle clock, and every 16th clock back to back. No draw
+    // is taken here, so the stimulus of the other checks stays as it was.
+    restart = (cycle % 16 == 0);
+    dec.tag.start = dec.valid && (!previous_valid || restart);
+    if (dec.tag.start) dec_starts++;
     dec.tag.bank = 1'($urandom);
     dec.tag.retry = ($urandom_range(0, 9) == 0) ? RETRY_FROZEN : RETRY_NORMAL;
     for (int i = 0; i < LANES; i++) begin
@@ -257,7 +266,9 @@ module tb_frontend
       for (int m = 0; m < 3; m++) begin
         level += (bits[i+2-m] ? 1 : -1) * int'($signed(zone.target.g[m]));
       end
-      if (!dec.erase[i]) total += int'($signed(dec.y[i])) - 16 * level;
+      if (!dec.erase[i] && !(dec.tag.start && i < 2)) begin
+        total += int'($signed(dec.y[i])) - 16 * level;
+      end
     end
     for (int j = 0; j < EQ_TAPS; j++) tap_sum += int'($signed(zone.eq.taps[j]));
     if (tap_sum < 0) total = -total;
@@ -266,6 +277,7 @@ module tb_frontend
     clocks[cycle].contribution = total * (1 << (17 - shift));
     clocks[cycle].contributes = dec.valid && !cfg.glb.dc_freeze && dec.tag.retry != RETRY_FROZEN;
     previous_x = (flush || !dec.valid) ? 2'b00 : {dec.x[LANES-1], dec.x[LANES-2]};
+    previous_valid = dec.valid && !flush;
   endtask
 
   // Drive one clock of ADC samples with optional defects
@@ -355,6 +367,8 @@ module tb_frontend
     ta_injected = 0;
     ta_start_flagged = 0;
     offset_moves = 0;
+    dec_starts = 0;
+    previous_valid = 1'b0;
     saturated = 0;
     accumulator = 0;
     previous_x = '0;
@@ -402,8 +416,9 @@ module tb_frontend
              dropout_flagged);
     $display("tb_frontend: %0d of %0d asperity onsets flagged, %0d offset moves, %0d saturated",
              ta_start_flagged, ta_injected, offset_moves, saturated);
+    $display("tb_frontend: %0d decision sector starts", dec_starts);
     if (errors == 0 && checked > 1000 && ta_flagged > 0 && dropout_flagged > 0
-        && ta_start_flagged == ta_injected && offset_moves > 0)
+        && ta_start_flagged == ta_injected && offset_moves > 0 && dec_starts > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
