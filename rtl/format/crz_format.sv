@@ -274,19 +274,19 @@ module crz_format #(
   crz_format_preamble #(
       .LANES(LANES)
   ) u_preamble (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (chan_rst),
-      .in_valid     (s1_valid),
-      .in_start     (s1_start),
-      .in_base      (s1_base),
-      .in_code      (s1_code),
-      .in_erase     (s1_erase),
-      .threshold    (fmt_param.preamble_threshold),
-      .found        (pre_found),
-      .expired      (pre_expired),
-      .found_pos    (pre_pos),
-      .found_flagged(pre_flagged),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (chan_rst),
+      .in_valid         (s1_valid),
+      .in_start         (s1_start),
+      .in_base          (s1_base),
+      .in_code          (s1_code),
+      .in_erase         (s1_erase),
+      .threshold        (fmt_param.preamble_threshold),
+      .found            (pre_found),
+      .expired          (pre_expired),
+      .found_pos        (pre_pos),
+      .found_flagged    (pre_flagged),
       .found_anchor_code(pre_anchor_code)
   );
 
