@@ -525,7 +525,10 @@ design. Every target prints a table and ends with a pass and fail count.
        are among them) and preamble start on every sample of a clock (28 to 35 at 8 lanes, 14
        to 17 at 4 lanes), on the reference channel and both swing channels below, 768 points at
        8 lanes and 384 at 4 lanes. The table gives the gain error at the lock samples per
-       channel, build, gain error and phase
+       channel, build, gain error and phase. With ``ACQ_ARGS="--dense-phases"`` the first gate
+       sample lies 0.40 to 0.50 T and -0.40 to -0.49 T from its bit centre in steps of 0.01 T
+       in place of the eighths (2,016 points at 8 lanes and 1,008 at 4 lanes), and a second
+       table gives the worst lock-sample phase per channel, build and corner
      - as ``make acq``
    * - ``make acq_defect``
      - ``rd_preamble_defect_8`` and ``_4`` binaries, a 128-bit dropout or an asperity of 30 codes
@@ -536,7 +539,10 @@ design. Every target prints a table and ends with a pass and fail count.
        per offset and per band of start bits
      - every point decodes ``GOOD`` without a slip and under 3 % T RMS of jitter
    * - ``make acq_defect_model``
-     - the same grid on the read model alone
+     - the same grid on the read model alone. With ``ACQ_DEFECT_ARGS="--channels all"`` the
+       grid is also read on both swing channels below, whose zones take the defect detection
+       of the reference zone in this sweep (``ta_threshold`` 40, ``dropout_threshold`` 3,
+       ``dropout_length`` 24, ``guard_bits`` 8). The tables are then given per channel
      - as ``make acq_defect``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
@@ -577,6 +583,22 @@ model. ``ACQ_DEFECT_ARGS="--stride 5"`` reads every fifth point, and the stride 
 that both offsets are read. ``--jobs 2`` shares the points of each seed out over two runs side by
 side. The sampling phase of a point depends on its place in the grid alone, but its noise
 depends on the points read before it in the same run.
+
+To reproduce one case, you can read a single point on the read model in each build, for example
+with ``make acq_model ACQ_ARGS="--point asperity,30,31,1000,0.1,pr4 --builds 8"``. The fields
+are the kind (``dropout``, ``asperity`` or ``none``), the sector bit on which the defect starts,
+the gate lead in bits, the offset in ppm, the distance of the first gate sample from its bit
+centre in T, the channel (``reference``, ``pr4`` or ``lorentzian``) and an optional gain error
+in dB. A point with a defect is read with the zone and the pass rule of ``make
+acq_defect_model``, and a point without one with those of ``make acq_gain_phase``. The output
+gives the coarse window as the ports show it, the gain loaded, the frequency handed over against
+that of the track and that of the gate end, the sampling phase of the lock samples and over both
+marks, the jitter and the result. The window end a1 is found from the gain step on the samples,
+in clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes, and from the first code step of the
+zero-phase start, on the samples from clock a1 + 12. A gain load equal to the starting code
+leaves no gain step, so the phase step is then taken. The codes of every gate clock are written
+to ``build/acq_point.log``. Note that a point read alone has other noise than the same point
+inside a sweep.
 
 A sector slips when the true sampling instant of any later sample, unwrapped and taken relative
 to the bit clock, lies more than 0.5 T away from where the last preamble sample sat. The sample

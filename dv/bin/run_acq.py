@@ -13,9 +13,15 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128, "gain_phase": 96}
-PER_LANE_SWEEPS = ("steps", "gain_phase")
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128, "gain_phase": 96,
+                    "gain_phase_dense": 252}
+PER_LANE_SWEEPS = ("steps", "gain_phase", "gain_phase_dense")
 MODEL_SWEEPS = ("steps", "gain_phase")
+PHASE_SWEEPS = ("gain_phase", "gain_phase_dense")
+
+# Channels of the model's defect sweep and the kinds of a single point
+DEFECT_CHANNELS = ("reference", "pr4", "lorentzian")
+POINT_KINDS = ("dropout", "asperity", "none")
 
 # Preamble defect grid: two kinds, starts 0 to 159, gate leads 0 to 32 bits, two offsets
 DEFECT_GRID = 2 * 160 * 33 * 2
@@ -115,15 +121,15 @@ def run_sweep(args, label, sweep, lanes, log_path):
         proc.wait()
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
-    reported = {"steps": len(steps), "swing": len(swings), "gain_phase": len(swings)}.get(
-        sweep, len(rows))
+    reported = {"steps": len(steps), "swing": len(swings), "gain_phase": len(swings),
+                "gain_phase_dense": len(swings)}.get(sweep, len(rows))
     # the step and phase sweeps take one preamble position per lane
     expected = POINTS_PER_BUILD[sweep] * (lanes if sweep in PER_LANE_SWEEPS else 1)
     if reported != expected:
         problems.append(f"{label}: {reported} points reported, {expected} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
-    return (rows, slips, swings if sweep in ("swing", "gain_phase") else pairs), problems
+    return (rows, slips, swings if sweep in ("swing",) + PHASE_SWEEPS else pairs), problems
 
 
 def build_model(log_path, name):
@@ -193,6 +199,59 @@ def sweep_model(lanes, sweep, seed, binary):
     print(f"acq: {sweep} sweep of the read model at {lanes} lanes", flush=True)
     return run_sweep([str(binary), str(lanes), sweep, str(seed)], f"model {lanes} lanes", sweep,
                      lanes, log_path)
+
+
+def point_fields(spec):
+    """The model's arguments of a point given as kind,start,lead,ppm,phase,channel[,gain dB]."""
+    fields = spec.split(",")
+    try:
+        int(fields[1]), int(fields[2]), float(fields[3]), float(fields[4])
+        if len(fields) == 7:
+            float(fields[6])
+    except (IndexError, ValueError):
+        return None
+    if len(fields) not in (6, 7) or fields[0] not in POINT_KINDS or \
+            fields[5] not in DEFECT_CHANNELS:
+        return None
+    return fields
+
+
+def point_model(spec, builds, seed):
+    """One point on the read model in each build, with the trace of its acquisition."""
+    label = "acq_point"
+    fields = point_fields(spec)
+    if not fields:
+        print(f"{label}: cannot read the point {spec!r}, give kind,start,lead,ppm,phase,channel "
+              f"with an optional gain error in dB (kinds {', '.join(POINT_KINDS)}, channels "
+              f"{', '.join(DEFECT_CHANNELS)})")
+        print(f"{label}: 0 passed, 1 failed")
+        return 1
+    binary = build_step(label, "read_acq_sweep", "the model sweep")
+    if not binary:
+        return 1
+
+    # Read the point in each build and echo all but the per-clock trace
+    log_path = ROOT / "build" / f"{label}.log"
+    passed = failed = 0
+    with open(log_path, "w") as log:
+        for lanes in builds:
+            print(f"{label}: {lanes} lanes, point {','.join(fields)}, seed {seed}", flush=True)
+            done = subprocess.run([str(binary), str(lanes), "point", str(seed), *fields], cwd=ROOT,
+                                  capture_output=True, text=True)
+            log.write(done.stdout + done.stderr)
+            lines = done.stdout.splitlines()
+            for line in lines:
+                if not line.startswith("trace:"):
+                    print(f"  {line}", flush=True)
+            if done.returncode == 0 and "TEST PASSED" in lines:
+                passed += 1
+            else:
+                failed += 1
+                if done.returncode not in (0, 1):
+                    print(f"{label}: {lanes} lanes: exit code {done.returncode}", flush=True)
+    print(f"{label}: per-clock trace in {log_path.relative_to(ROOT)}")
+    print(f"{label}: {passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def phase_sweep(points, repeats, lead):
@@ -305,7 +364,13 @@ def defect_run(args, what, log, lock):
     return rows, verdict, proc.returncode
 
 
-def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
+def defect_log(label, model, lanes, channel):
+    """Log of one build and channel of a defect sweep."""
+    name = f"{channel}_" if channel != "reference" else ""
+    return ROOT / "build" / f"{label}_{'model_' if model else ''}{name}{lanes}.log"
+
+
+def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels=("reference",)):
     """128-bit defects over the preamble, on the design or on the read model."""
     label = "acq_defect"
     binary = None
@@ -321,8 +386,9 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
     groups = {}
     bands = {}
     for lanes in builds:
-        log_path = ROOT / "build" / f"{label}_{'model_' if model else ''}{lanes}.log"
-        log_path.write_text("")
+        log_path = defect_log(label, model, lanes, "reference")
+        for channel in channels:
+            defect_log(label, model, lanes, channel).write_text("")
 
         # Build the shared chip binary, or take it as it is
         if not model:
@@ -336,13 +402,16 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
                 failed += len(seeds)
                 continue
 
-        for seed in seeds:
+        for channel, seed in [(channel, seed) for channel in channels for seed in seeds]:
             what = f"{'model ' if model else 'crz_rdc'}{lanes}{' lanes' if model else ''}, seed {seed}"
+            if channel != "reference":
+                what += f", {channel} channel"
             commands = []
             for part in range(jobs):
                 if model:
                     commands.append([str(binary), str(lanes), "defect", str(seed), "-1",
-                                     str(stride), str(part), str(jobs)])
+                                     str(stride), str(part), str(jobs)]
+                                    + ([channel] if channel != "reference" else []))
                 else:
                     # allow 12,000 clocks a point, about twice what a 4-lane point takes
                     clocks = max(max_clocks, 12000 * ((expected + jobs - 1) // jobs) + 100000)
@@ -356,7 +425,7 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
             # Run the parts side by side and keep every row
             lock = threading.Lock()
             results = [None] * len(commands)
-            with open(log_path, "a") as log:
+            with open(defect_log(label, model, lanes, channel), "a") as log:
                 def run(n):
                     results[n] = defect_run(commands[n], f"{what}, part {n + 1}", log, lock)
                 threads = [threading.Thread(target=run, args=(n,)) for n in range(len(commands))]
@@ -368,13 +437,13 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
             for fields in rows:
                 start = int(fields[2])
                 good = fields[12] == "good" and float(fields[8]) < 3.0
-                entry = groups.setdefault((int(fields[0]), fields[1], int(fields[4])),
+                entry = groups.setdefault((channel, int(fields[0]), fields[1], int(fields[4])),
                                           [0, 0, 0, 0.0])
                 entry[0] += 1
                 entry[1] += good
                 entry[2] += fields[12] == "good, slipped"
                 entry[3] = max(entry[3], float(fields[8]))
-                band = bands.setdefault((int(fields[0]), fields[1], defect_band(start)),
+                band = bands.setdefault((channel, int(fields[0]), fields[1], defect_band(start)),
                                         [0, 0, 0, 0, 0, 0, 0.0])
                 band[0] += 1
                 band[1] += good
@@ -393,22 +462,32 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
                       f"{'TEST PASSED in every part' if verdict else 'exit codes ' + codes}",
                       flush=True)
 
-    print("| Lanes | Defect | Offset (ppm) | Points | Good, no slip, under 3 % T | Slipped | "
-          "Worst jitter (% T RMS) |")
-    print("|---|---|---|---|---|---|---|")
-    for (lanes, kind, ppm), (count, good, slipped, worst) in sorted(
-            groups.items(), key=lambda item: (-item[0][0], item[0][1], item[0][2])):
-        print(f"| {lanes} | {kind} | {ppm:+d} | {count} | {good} | {slipped} | {worst:.2f} |")
-    print()
-    print("| Lanes | Defect | Start (preamble bit) | Points | Good, no slip, under 3 % T | "
-          "Missed at -1000 ppm | Missed at +1000 ppm | Slipped | Not GOOD | "
-          "Worst jitter (% T RMS) |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+    # Print the tables of each channel, headed by its name when another channel was read
     order = [f"{low} to {high}" for low, high in DEFECT_BANDS]
-    for (lanes, kind, band), (count, good, minus, plus, slipped, bad, worst) in sorted(
-            bands.items(), key=lambda item: (-item[0][0], item[0][1], order.index(item[0][2]))):
-        print(f"| {lanes} | {kind} | {band} | {count} | {good} | {minus} | {plus} | {slipped} | "
-              f"{bad} | {worst:.2f} |")
+    for channel in channels:
+        if channels != ("reference",):
+            print(f"{label}: {channel} channel, rows in "
+                  f"{defect_log(label, model, '<lanes>', channel).relative_to(ROOT)}")
+            print()
+        print("| Lanes | Defect | Offset (ppm) | Points | Good, no slip, under 3 % T | Slipped | "
+              "Worst jitter (% T RMS) |")
+        print("|---|---|---|---|---|---|---|")
+        for (_channel, lanes, kind, ppm), (count, good, slipped, worst) in sorted(
+                (item for item in groups.items() if item[0][0] == channel),
+                key=lambda item: (-item[0][1], item[0][2], item[0][3])):
+            print(f"| {lanes} | {kind} | {ppm:+d} | {count} | {good} | {slipped} | {worst:.2f} |")
+        print()
+        print("| Lanes | Defect | Start (preamble bit) | Points | Good, no slip, under 3 % T | "
+              "Missed at -1000 ppm | Missed at +1000 ppm | Slipped | Not GOOD | "
+              "Worst jitter (% T RMS) |")
+        print("|---|---|---|---|---|---|---|---|---|---|")
+        for (_channel, lanes, kind, band), (count, good, minus, plus, slipped, bad, worst) in sorted(
+                (item for item in bands.items() if item[0][0] == channel),
+                key=lambda item: (-item[0][1], item[0][2], order.index(item[0][3]))):
+            print(f"| {lanes} | {kind} | {band} | {count} | {good} | {minus} | {plus} | "
+                  f"{slipped} | {bad} | {worst:.2f} |")
+        if channel != channels[-1]:
+            print()
     return finish(label, ROOT / "build" / f"{label}_{'model_' if model else ''}<lanes>.log",
                   passed, failed)
 
@@ -433,6 +512,31 @@ def phase_summary(rows):
                      f"{locked} | {sum(errors) / count:+.2f} | {min(errors):+.2f} | "
                      f"{max(errors):+.2f} |")
     return lines
+
+
+def corner_summary(rows):
+    """Worst lock-sample phase per channel, build, gain error and offset."""
+    groups = {}
+    for channel, lanes, gain, ppm, phase, sample, _error, _gain_lock, phase_error, \
+            phase_lock, _jitter, _sector in rows:
+        entry = groups.setdefault((channel, int(lanes), gain, int(ppm)), [0, 0, None])
+        entry[0] += 1
+        entry[1] += phase_lock == "yes"
+        if entry[2] is None or abs(float(phase_error)) > abs(float(entry[2][0])):
+            entry[2] = (phase_error, phase, sample)
+    lines = ["| Channel | Lanes | Gain error (dB) | Offset (ppm) | Points | Phase locked | "
+             "Worst lock-sample phase (T) | Initial phase (T) | Preamble from gate sample |",
+             "|---|---|---|---|---|---|---|---|---|"]
+    for (channel, lanes, gain, ppm), (count, locked, (error, phase, sample)) in sorted(
+            groups.items(), key=lambda item: (item[0][0], -item[0][1], item[0][2], item[0][3])):
+        lines.append(f"| {channel} | {lanes} | {gain} | {ppm:+d} | {count} | {locked} | {error} | "
+                     f"{phase} | {sample} |")
+    return lines
+
+
+def dense_summary(rows):
+    """Gain error per phase, then the worst lock-sample phase per corner."""
+    return phase_summary(rows) + [""] + corner_summary(rows)
 
 
 def summary(result):
@@ -492,7 +596,8 @@ def step_summary(pairs):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--builds", default="8,4")
-    parser.add_argument("--sweep", choices=sorted(POINTS_PER_BUILD), default="full")
+    parser.add_argument("--sweep", choices=sorted(set(POINTS_PER_BUILD) - {"gain_phase_dense"}),
+                        default="full")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-clocks", type=int, default=4000000)
     parser.add_argument("--reuse", action="store_true",
@@ -521,7 +626,42 @@ def main():
                         help="with --defect, read every stride-th point of the grid")
     parser.add_argument("--jobs", type=int, default=1,
                         help="with --defect, runs at a time that share the grid of each seed")
+    parser.add_argument("--channels", default="reference",
+                        help="with --defect --model, the channels to read, from reference, pr4 "
+                        "(ideal PR4, noise 0.5 codes) and lorentzian (the loaded Lorentzian of "
+                        "the swing sweep), separated by commas, or all")
+    parser.add_argument("--point", metavar="KIND,START,LEAD,PPM,PHASE,CHANNEL[,GAIN]",
+                        help="with --model, read one point in each build and trace its "
+                        "acquisition: dropout, asperity or none from sector bit START, the gate "
+                        "LEAD bits early, the first sample PHASE T from its bit centre, a channel "
+                        "of --channels and an optional gain error in dB")
+    parser.add_argument("--dense-phases", action="store_true",
+                        help="with --sweep gain_phase, first samples 0.40 to 0.50 T and -0.40 to "
+                        "-0.49 T from the bit centre in steps of 0.01 T, and the worst "
+                        "lock-sample phase per corner")
     opts = parser.parse_args()
+    channels = DEFECT_CHANNELS if opts.channels == "all" else tuple(opts.channels.split(","))
+    if any(channel not in DEFECT_CHANNELS for channel in channels):
+        print(f"acq: unknown channel in {opts.channels!r}, give {', '.join(DEFECT_CHANNELS)} "
+              "or all")
+        print("acq: 0 passed, 1 failed")
+        return 1
+    if channels != ("reference",) and not (opts.defect and opts.model):
+        print("acq: --channels applies to the defect sweep of the read model alone "
+              "(make acq_defect_model)")
+        print("acq: 0 passed, 1 failed")
+        return 1
+    if opts.point is not None:
+        if not opts.model:
+            print("acq: a point is read on the read model alone (add --model)")
+            print("acq: 0 passed, 1 failed")
+            return 1
+        return point_model(opts.point, [int(b) for b in opts.builds.split(",")], opts.seed)
+    if opts.dense_phases and opts.sweep != "gain_phase":
+        print("acq: --dense-phases applies to the gain_phase sweep alone (make acq_gain_phase)")
+        print("acq: 0 passed, 1 failed")
+        return 1
+    sweep = "gain_phase_dense" if opts.dense_phases else opts.sweep
     if opts.defect:
         # an even stride would read the grid at one offset only
         if opts.stride > 1 and opts.stride % 2 == 0:
@@ -532,7 +672,7 @@ def main():
         builds = [int(b) for b in opts.builds.split(",")]
         seeds = [int(n) for n in opts.seeds.split(",")]
         return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, opts.max_clocks,
-                            opts.reuse, max(opts.jobs, 1))
+                            opts.reuse, max(opts.jobs, 1), channels)
     if opts.gain_settle:
         return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:
@@ -558,7 +698,7 @@ def main():
     passed = failed = 0
     for lanes in [int(b) for b in opts.builds.split(",")]:
         if opts.model:
-            result, build_problems = sweep_model(lanes, opts.sweep, opts.seed, model_binary)
+            result, build_problems = sweep_model(lanes, sweep, opts.seed, model_binary)
         else:
             result, build_problems = sweep_build(lanes, opts.sweep, opts.seed, opts.max_clocks,
                                                  opts.reuse)
@@ -574,9 +714,10 @@ def main():
 
     # Print the pairs of a step or swing sweep, or the points and the summary by offset and gain
     # error
-    pair_summaries = {"steps": step_summary, "swing": swing_summary, "gain_phase": phase_summary}
-    if opts.sweep in pair_summaries:
-        for line in pair_summaries[opts.sweep](all_pairs):
+    pair_summaries = {"steps": step_summary, "swing": swing_summary, "gain_phase": phase_summary,
+                      "gain_phase_dense": dense_summary}
+    if sweep in pair_summaries:
+        for line in pair_summaries[sweep](all_pairs):
             print(line)
         for problem in problems:
             print(f"acq: {problem}")

@@ -1,5 +1,6 @@
 /* Acquisition sweep of the read model */
 
+#include <limits.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -34,6 +35,8 @@
 #define DEFECT_LAST_LEAD 32
 #define ASPERITY_CODES 30.0
 #define ASPERITY_DECAY (1 << 20)
+#define FREQ_PER_PPM (1048576.0 * 1e-6)
+#define MARK_BITS 32
 
 typedef struct {
   int lanes;
@@ -79,6 +82,17 @@ typedef struct {
   int early_gates;
   /* zone of the top-level tests on the reference channel */
   uint32_t reference_zone[CRZ_ZONE_WORDS];
+
+  /* zone in both banks of the model */
+  uint32_t zone[CRZ_ZONE_WORDS];
+
+  /* ADC codes per unit of readback, and the defect fields of the filed case in swing zones */
+  double adc_scale;
+  int defect_zone;
+
+  /* phase code and frequency visible in each gate clock */
+  int phase_trace[READ_HOLD_MAX];
+  int freq_trace[READ_HOLD_MAX];
 } sweep_state;
 
 typedef struct {
@@ -98,6 +112,12 @@ typedef struct {
   int coarse_clipped;
   int preamble_clipped;
   int preamble_sample;
+  int frame_start;
+  int retained;
+  int global_iters;
+  int local_iters;
+  int erased_bits;
+  int corrected_bits;
 } sweep_point;
 
 /* Model half of a clock: the samples of the clock go in and the codes come out */
@@ -129,6 +149,8 @@ static void model_clock(sweep_state *state)
       printf("trace: adc clock %d, applied gain %d, timing error %.3f T, gain code %d, "
              "phase code %d, freq %d\n",
              state->gate_clocks, state->driven_gain[2], error, loops[0], loops[1], loops[2]);
+    state->phase_trace[state->gate_clocks] = loops[1];
+    state->freq_trace[state->gate_clocks] = loops[2];
     state->gain[state->gate_clocks++] = state->driven_gain[2];
   }
 }
@@ -340,6 +362,12 @@ static int read_result(sweep_state *state, sweep_point *point)
   point->sync_a = info[4];
   point->sync_b = info[5];
   point->freq = loops[2];
+  point->frame_start = info[3];
+  point->retained = (int)((status[0] >> 25) & 1);
+  point->global_iters = (int)((status[0] >> 26) & 3);
+  point->local_iters = (int)((status[0] >> 28) | ((status[1] & 3) << 4));
+  point->erased_bits = (int)((status[1] >> 2) & 0x3FFF);
+  point->corrected_bits = (int)(status[1] >> 16);
   point->good = point->result == CRZ_RESULT_GOOD &&
                 memcmp(words, state->words, sizeof(words)) == 0;
   return 0;
@@ -367,8 +395,11 @@ static const char *result_name(int result)
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing|gain_phase] [seed] "
-                  "[point to trace] [stride] [part] [parts]\n");
+  fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing|gain_phase|"
+                  "gain_phase_dense] [seed] [point to trace] [stride] [part] [parts] "
+                  "[reference|pr4|lorentzian]\n"
+                  "       read_acq_sweep lanes point seed dropout|asperity|none start lead ppm "
+                  "phase reference|pr4|lorentzian [gain dB]\n");
 }
 
 /* Read the sector once at one offset and gain error, and measure it */
@@ -565,6 +596,29 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
   return misses;
 }
 
+/* Set the defect detection of the filed case: ta_threshold 40, dropout 3 over 24 bits, guard 8 */
+static void defect_fields(uint32_t zone[CRZ_ZONE_WORDS])
+{
+  zone[0] = (zone[0] & 0x0000FFFFu) | (40u << 16) | (3u << 24);
+  zone[1] = (zone[1] & ~0x1F1Fu) | 24u | (8u << 8);
+}
+
+/* Place a dropout, or a flat asperity of 30 codes at gain_default, over 128 sector bits */
+static void place_defect(sweep_state *state, int kind, int start)
+{
+  double gain = pow(10.0, (state->gain_default - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
+  double level = ASPERITY_CODES / (state->adc_scale * gain);
+  int at = (int)state->track_position + start;
+
+  crz_chan_clear_events(state->chan);
+  if (kind == 0)
+    crz_chan_add_defect(state->chan, at, DEFECT_BITS, 1.0);
+  else if (kind == 1) {
+    crz_chan_add_asperity(state->chan, at, level, ASPERITY_DECAY);
+    crz_chan_add_asperity(state->chan, at + DEFECT_BITS, -level, ASPERITY_DECAY);
+  }
+}
+
 /*
  * A 128-bit dropout or asperity from any preamble bit, so the last starts end in mark A or the
  * gap field, with the gate opening 0 to 32 bits before the preamble, at -1000 and +1000 ppm and
@@ -577,8 +631,6 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
 {
   static const double defect_ppm[2] = {-1000.0, 1000.0};
   static const char *const kinds[2] = {"dropout", "asperity"};
-  double gain = pow(10.0, (state->gain_default - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
-  double level = ASPERITY_CODES / (CRZ_CHAN_ADC_SCALE * gain);
   int points = 0;
   int misses = 0;
   int index = 0;
@@ -597,7 +649,6 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
           sweep_point point;
           char name[128];
           double phase = crz_rng_uniform(rng) - 0.5;
-          int at = (int)state->track_position + start;
 
           if (index % stride != 0 || index / stride % parts != part) {
             index++;
@@ -608,15 +659,7 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
                    "%.0f ppm, initial phase %.2f T", state->lanes, kinds[kind], start, lead,
                    defect_ppm[p], phase);
 
-          /* place the defect, a dropout or a flat asperity of 30 codes at gain_default */
-          crz_chan_clear_events(state->chan);
-          if (kind == 0)
-            crz_chan_add_defect(state->chan, at, DEFECT_BITS, 1.0);
-          else {
-            crz_chan_add_asperity(state->chan, at, level, ASPERITY_DECAY);
-            crz_chan_add_asperity(state->chan, at + DEFECT_BITS, -level, ASPERITY_DECAY);
-          }
-
+          place_defect(state, kind, start);
           state->trace = points + *failures == trace_point;
           state->preamble_at = lead;
           if (sweep_read(state, name, defect_ppm[p], 0.0, phase, &point, failures, worst) != 0)
@@ -654,16 +697,21 @@ static int swing_channel(sweep_state *state, int channel, int seed)
     crz_chan_set(state->chan, "shape", CRZ_SHAPE_PR4);
     crz_chan_set(state->chan, "adc_scale", PR4_ADC_SCALE);
     crz_chan_set(state->chan, "noise_rms", PR4_NOISE_CODES / PR4_ADC_SCALE);
+    state->adc_scale = PR4_ADC_SCALE;
   } else {
     delay = crz_model_design_zone_loaded(SWEEP_USER_DENSITY, SWEEP_SNR, target, seed, zone);
     crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
     crz_chan_set(state->chan, "adc_scale", CRZ_CHAN_ADC_SCALE);
     crz_chan_set(state->chan, "noise_rms", 0.0);
+    state->adc_scale = CRZ_CHAN_ADC_SCALE;
   }
   if (delay < 0)
     return -1;
+  if (state->defect_zone)
+    defect_fields(zone);
   crz_read_set_zone(state->model, 0, zone, 0);
   crz_read_set_zone(state->model, 1, zone, 0);
+  memcpy(state->zone, zone, sizeof(state->zone));
   state->gain_default = (int)(zone[14] & 255);
   printf("swing channel %s: gain_default %d, acq_level %d\n", channel == 0 ? "PR4" : "Lorentzian",
          state->gain_default, (int)((zone[14] >> 16) & 8191));
@@ -764,8 +812,10 @@ static void reference_channel(sweep_state *state)
   crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
   crz_chan_set(state->chan, "adc_scale", CRZ_CHAN_ADC_SCALE);
   crz_chan_set(state->chan, "noise_rms", 0.0);
+  state->adc_scale = CRZ_CHAN_ADC_SCALE;
   crz_read_set_zone(state->model, 0, state->reference_zone, 0);
   crz_read_set_zone(state->model, 1, state->reference_zone, 0);
+  memcpy(state->zone, state->reference_zone, sizeof(state->zone));
   state->gain_default = (int)(state->reference_zone[14] & 255);
   printf("phase channel reference: gain_default %d, acq_level %d\n", state->gain_default,
          (int)((state->reference_zone[14] >> 16) & 8191));
@@ -775,14 +825,17 @@ static void reference_channel(sweep_state *state)
  * Gain corners at fixed sampling phases: +6 and -6 dB at -1000 and +1000 ppm on the reference,
  * PR4 and loaded Lorentzian channels, with the first gate sample at k/8 T from its bit centre
  * (k = -3 to 4, so 0 is the bit centre and 0.5 half a bit away) and the preamble starting on
- * every sample of a clock around its nominal place.
+ * every sample of a clock around its nominal place. The dense set takes 0.40 to 0.50 T and
+ * -0.40 to -0.49 T in steps of 0.01 T in place of the eighths.
  */
-static int gain_phase_sweep(sweep_state *state, int seed, int trace_point, int *failures,
-                            double *worst)
+static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_point,
+                            int *failures, double *worst)
 {
   static const char *const channel_name[3] = {"reference", "PR4", "Lorentzian"};
   static const double phase_ppm[2] = {-1000.0, 1000.0};
   static const double phase_gain[2] = {6.0, -6.0};
+  double phases[2 * PHASE_STEPS + 8];
+  int phase_count = 0;
   int points = 0;
   int misses = 0;
   int channel;
@@ -790,6 +843,17 @@ static int gain_phase_sweep(sweep_state *state, int seed, int trace_point, int *
   int p;
   int k;
   int n;
+
+  /* list the first-sample phases */
+  if (dense) {
+    for (k = -49; k <= -40; k++)
+      phases[phase_count++] = k / 100.0;
+    for (k = 40; k <= 50; k++)
+      phases[phase_count++] = k / 100.0;
+  } else {
+    for (k = -3; k <= 4; k++)
+      phases[phase_count++] = (double)k / PHASE_STEPS;
+  }
 
   for (channel = 0; channel < 3; channel++) {
     if (channel == 0)
@@ -801,9 +865,9 @@ static int gain_phase_sweep(sweep_state *state, int seed, int trace_point, int *
     }
     for (g = 0; g < 2; g++)
       for (p = 0; p < 2; p++)
-        for (k = -3; k <= 4; k++)
+        for (k = 0; k < phase_count; k++)
           for (n = 0; n < state->lanes; n++) {
-            double phase = (double)k / PHASE_STEPS;
+            double phase = phases[k];
             sweep_point point;
             char name[160];
 
@@ -836,6 +900,213 @@ static int gain_phase_sweep(sweep_state *state, int seed, int trace_point, int *
   return misses;
 }
 
+/* Channel of a name, 0 for the reference, 1 for ideal PR4 and 2 for the loaded Lorentzian */
+static int channel_index(const char *name)
+{
+  if (strcmp(name, "reference") == 0)
+    return 0;
+  if (strcmp(name, "pr4") == 0)
+    return 1;
+  if (strcmp(name, "lorentzian") == 0)
+    return 2;
+  return -1;
+}
+
+/* Leave the reference channel as main set it up, or put a swing channel in place */
+static int select_channel(sweep_state *state, int channel, int seed)
+{
+  return channel == 0 ? 0 : swing_channel(state, channel - 1, seed);
+}
+
+/* Gate clock of the first change in a per-clock trace, or -1 */
+static int first_change(const int *trace, int clocks)
+{
+  int k;
+
+  for (k = 1; k < clocks; k++)
+    if (trace[k] != trace[0])
+      return k;
+  return -1;
+}
+
+/* Sector bit of a gate sample, or INT_MIN without a finite instant */
+static int sector_bit(const sweep_state *state, int sample)
+{
+  double instant = sample >= 0 && sample < state->samples ? state->instant[sample] : NAN;
+
+  return isfinite(instant) ? (int)((long)floor(instant) - state->track_position) : INT_MIN;
+}
+
+/* Print the timing errors of the samples on sector bits first to last, and their mean */
+static void print_bits(const sweep_state *state, const char *what, int first, int last,
+                       int list)
+{
+  double sum = 0.0;
+  int count = 0;
+  int gate_clock = -1;
+  int k;
+
+  printf("%s, sector bits %d to %d:", what, first, last);
+  for (k = 0; k < state->samples; k++) {
+    int bit = sector_bit(state, k);
+    double error;
+
+    if (bit < first || bit > last)
+      continue;
+    error = crz_chan_timing_error(state->instant[k]);
+    if (gate_clock < 0)
+      gate_clock = k / state->lanes;
+    if (list)
+      printf(" %+.3f", error);
+    sum += error;
+    count++;
+  }
+  if (count == 0)
+    printf(" no samples in the gate\n");
+  else
+    printf("%s mean %+.3f T from gate clock %d\n", list ? " T," : "", sum / count, gate_clock);
+}
+
+/*
+ * Trace of the acquisition as the ports show it. The coarse window end a1 is found from the gain
+ * step on the samples (a1 + 15 at 8 lanes, a1 + 30 at 4 lanes) and from the first code step of
+ * the zero-phase start (on the samples from a1 + 12). A gain load equal to the starting code
+ * leaves no gain step, so the phase step is then taken.
+ */
+static void acquisition_trace(const sweep_state *state, const sweep_point *point, double ppm)
+{
+  int lanes = state->lanes;
+  int window = lanes == 8 ? 4 : 8;
+  int gain_delay = lanes == 8 ? 15 : 30;
+  int fit_span = lanes == 8 ? 40 : 80;
+  int fit_latest = lanes == 8 ? 47 : 95;
+  int j_last = lanes == 8 ? 39 : 87;
+  int clocks = state->gate_clocks;
+  int gain_step = first_change(state->gain, clocks);
+  int phase_step = first_change(state->phase_trace, clocks);
+  int freq_step = first_change(state->freq_trace, clocks);
+  int a1_gain = gain_step >= 0 ? gain_step - gain_delay : -1;
+  int a1_phase = phase_step >= 0 ? phase_step + 4 - 12 : -1;
+  int a1 = -1;
+  double track = -ppm * FREQ_PER_PPM * lanes;
+
+  /* locate the coarse window */
+  if (gain_step >= 0)
+    printf("coarse window: gain step on the samples of gate clock %d (code %d to %d), a1 = %d\n",
+           gain_step, state->gain[0], state->gain[gain_step], a1_gain);
+  else
+    printf("coarse window: no gain step on the samples of the gate\n");
+  if (phase_step >= 0)
+    printf("coarse window: first phase step on the samples of gate clock %d (code %d to %d), "
+           "a1 = %d\n", phase_step + 4, state->phase_trace[0], state->phase_trace[phase_step],
+           a1_phase);
+  if (a1_gain >= 0 && a1_gain <= j_last)
+    a1 = a1_gain;
+  else if (a1_phase >= 0 && a1_phase <= j_last)
+    a1 = a1_phase;
+  if (a1 < 0) {
+    printf("coarse window: none found by gate clock %d\n", j_last);
+  } else {
+    int first = a1 - window + 1 < 0 ? 0 : a1 - window + 1;
+
+    printf("coarse window: a1 = %d from the %s step, gate clocks %d to %d, sector bits %d to "
+           "%d\n", a1, a1 == a1_gain ? "gain" : "phase", first, a1,
+           sector_bit(state, first * lanes), sector_bit(state, (a1 + 1) * lanes - 1));
+  }
+
+  /* gain load against the level of the sector */
+  if (gain_step >= 0)
+    printf("gain load: code %d on the samples from gate clock %d, %+.1f dB from the sector "
+           "level (gain_default %d, gain error %+.1f dB)\n",
+           state->gain[gain_step], gain_step,
+           0.1 * (state->gain[gain_step] - state->gain_default) + state->gain_error_db,
+           state->gain_default, state->gain_error_db);
+
+  /* frequency handed over against the track */
+  if (a1 >= 0) {
+    int fit_end = a1 + fit_span < fit_latest ? a1 + fit_span : fit_latest;
+    int visible = fit_end + 2;
+
+    if (visible < clocks) {
+      int handed = state->freq_trace[visible];
+
+      printf("frequency: %d handed over in gate clock %d (fit end %d), %.0f for the track at "
+             "%+.0f ppm, %d at the gate end, %.0f ppm from the track and %.0f ppm from the "
+             "gate end\n", handed, visible, fit_end, track, ppm, point->freq,
+             fabs(handed - track) / (FREQ_PER_PPM * lanes),
+             fabs((double)(handed - point->freq)) / (FREQ_PER_PPM * lanes));
+    }
+  }
+  if (freq_step >= 0)
+    printf("frequency: first change in gate clock %d, from %d to %d\n", freq_step,
+           state->freq_trace[0], state->freq_trace[freq_step]);
+
+  /* sampling phase at the lock samples and over the marks */
+  print_bits(state, "lock samples at the preamble end", CRZ_PREAMBLE_BITS - LOCK_SAMPLES,
+             CRZ_PREAMBLE_BITS - 1, 1);
+  print_bits(state, "lock samples at the gap end", CRZ_SYNC_B_OFFSET - LOCK_SAMPLES,
+             CRZ_SYNC_B_OFFSET - 1, 1);
+  print_bits(state, "offset over mark A", CRZ_SYNC_A_OFFSET, CRZ_SYNC_A_OFFSET + MARK_BITS - 1,
+             0);
+  print_bits(state, "offset over mark B", CRZ_SYNC_B_OFFSET, CRZ_SYNC_B_OFFSET + MARK_BITS - 1,
+             0);
+  printf("lock: gain %+.2f dB, phase %+.3f T at the %s, jitter %.2f %% T RMS, drift %.3f T, "
+         "slip %s\n", point->lock_gain_error, point->lock_phase_error,
+         state->lock_end == CRZ_PREAMBLE_BITS ? "preamble end" : "gap end",
+         100.0 * point->jitter_rms, point->drift, point->slipped ? "YES" : "no");
+  printf("result: %s, frame start %d, sync A %d B %d, global_iters %d, local_iters %d, "
+         "erased_bits %d, corrected_bits %d, retained %d, data %s\n",
+         result_name(point->result), point->frame_start, point->sync_a, point->sync_b,
+         point->global_iters, point->local_iters, point->erased_bits, point->corrected_bits,
+         point->retained, point->good ? "as written" : "wrong or missing");
+}
+
+/*
+ * One point, for a filed case: a dropout, an asperity or no defect from sector bit start, the
+ * gate lead bits before the preamble, at an offset, gain error and initial phase. A point with a
+ * defect is read with the zone and the lock and pass rule of the defect sweep, and one without
+ * with those of the gain-phase sweep.
+ */
+static int point_read(sweep_state *state, int kind, int start, int lead, double ppm,
+                      double phase, int channel, double gain_db, int seed, int *failures)
+{
+  static const char *const kinds[3] = {"dropout", "asperity", "none"};
+  static const char *const channels[3] = {"reference", "PR4", "Lorentzian"};
+  sweep_point point;
+  char name[192];
+  double worst = 0.0;
+  double noise;
+
+  /* put the channel and the defect in place */
+  state->defect_zone = kind != 2;
+  if (select_channel(state, channel, seed) != 0) {
+    printf("TEST FAILED: zone design failed\n");
+    (*failures)++;
+    return 0;
+  }
+  noise = crz_chan_sigma_ptr(crz_chan_handle(state->chan)) * state->adc_scale *
+          pow(10.0, (state->gain_default - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
+  printf("point channel %s: gain_default %d, acq_ripple %d, ADC scale %.1f codes per unit at "
+         "code 128, noise %.2f codes RMS at gain_default\n", channels[channel], state->gain_default,
+         (int)(state->zone[14] >> 29) & 7, state->adc_scale, noise);
+  place_defect(state, kind, start);
+
+  /* read it with the per-clock trace */
+  snprintf(name, sizeof(name), "%s, %d lanes, %s at sector bit %d, gate %d bits early, "
+           "%+.0f ppm, %+.1f dB, initial phase %.3f T", channels[channel], state->lanes,
+           kinds[kind], start, lead, ppm, gain_db, phase);
+  state->lock_end = kind == 2 ? CRZ_PREAMBLE_BITS : CRZ_SYNC_B_OFFSET;
+  state->preamble_at = lead;
+  state->trace = 1;
+  if (sweep_read(state, name, ppm, gain_db, phase, &point, failures, &worst) != 0)
+    return 0;
+  acquisition_trace(state, &point, ppm);
+  crz_chan_clear_events(state->chan);
+  if (kind == 2)
+    return point_missed(&point);
+  return !point.good || point.slipped || !(point.jitter_rms < SWEEP_JITTER_TARGET);
+}
+
 int main(int argc, char **argv)
 {
   static sweep_state state;
@@ -850,6 +1121,8 @@ int main(int argc, char **argv)
   int stride;
   int part;
   int parts;
+  int channel = 0;
+  int kind = -1;
   double worst = 0.0;
   int n;
 
@@ -867,11 +1140,32 @@ int main(int argc, char **argv)
   stride = argc > 5 ? atoi(argv[5]) : 1;
   part = argc > 6 ? atoi(argv[6]) : 0;
   parts = argc > 7 ? atoi(argv[7]) : 1;
+  if (strcmp(sweep, "defect") == 0 && argc > 8)
+    channel = channel_index(argv[8]);
+
+  /* a point takes its own arguments after the seed */
+  if (strcmp(sweep, "point") == 0) {
+    static const char *const kind_names[3] = {"dropout", "asperity", "none"};
+
+    trace_point = -1;
+    stride = 1;
+    part = 0;
+    parts = 1;
+    for (n = 0; n < 3 && argc > 4; n++)
+      if (strcmp(argv[4], kind_names[n]) == 0)
+        kind = n;
+    channel = argc > 9 ? channel_index(argv[9]) : -1;
+    if (argc < 10 || argc > 11 || kind < 0) {
+      usage();
+      return 2;
+    }
+  }
   if ((state.lanes != 8 && state.lanes != 4) || stride < 1 || parts < 1 || part < 0 ||
-      part >= parts ||
+      part >= parts || channel < 0 ||
       (strcmp(sweep, "full") != 0 && strcmp(sweep, "corners") != 0 &&
        strcmp(sweep, "steps") != 0 && strcmp(sweep, "defect") != 0 &&
-       strcmp(sweep, "swing") != 0 && strcmp(sweep, "gain_phase") != 0)) {
+       strcmp(sweep, "swing") != 0 && strcmp(sweep, "gain_phase") != 0 &&
+       strcmp(sweep, "gain_phase_dense") != 0 && strcmp(sweep, "point") != 0)) {
     usage();
     return 2;
   }
@@ -891,15 +1185,15 @@ int main(int argc, char **argv)
     return 1;
   }
 
-  /* defect detection of the filed case: ta_threshold 40, dropout 3 over 24 bits, guard 8 */
-  if (strcmp(sweep, "defect") == 0) {
-    zone[0] = (zone[0] & 0x0000FFFFu) | (40u << 16) | (3u << 24);
-    zone[1] = (zone[1] & ~0x1F1Fu) | 24u | (8u << 8);
-  }
+  /* set the defect detection of the filed case */
+  if (strcmp(sweep, "defect") == 0 || (kind >= 0 && kind != 2))
+    defect_fields(zone);
   crz_read_set_zone(state.model, 0, zone, 0);
   crz_read_set_zone(state.model, 1, zone, 0);
   memcpy(state.reference_zone, zone, sizeof(zone));
+  memcpy(state.zone, zone, sizeof(zone));
   state.gain_default = (int)(zone[14] & 255);
+  state.adc_scale = CRZ_CHAN_ADC_SCALE;
   state.code_gain = CRZ_CHAN_GAIN_NOMINAL;
   state.pin_gain = CRZ_CHAN_GAIN_NOMINAL;
   for (n = 0; n < 3; n++)
@@ -913,12 +1207,22 @@ int main(int argc, char **argv)
 
   if (strcmp(sweep, "steps") == 0)
     misses = step_sweep(&state, trace_point, &failures, &worst);
-  else if (strcmp(sweep, "defect") == 0)
+  else if (strcmp(sweep, "defect") == 0) {
+    state.defect_zone = 1;
+    if (select_channel(&state, channel, seed) != 0) {
+      printf("TEST FAILED: zone design failed\n");
+      return 1;
+    }
     misses = defect_sweep(&state, &rng, stride, part, parts, trace_point, &failures, &worst);
+  } else if (strcmp(sweep, "point") == 0)
+    misses = point_read(&state, kind, atoi(argv[5]), atoi(argv[6]), atof(argv[7]),
+                        atof(argv[8]), channel, argc > 10 ? atof(argv[10]) : 0.0, seed,
+                        &failures);
   else if (strcmp(sweep, "swing") == 0)
     misses = swing_sweep(&state, seed, trace_point, &failures, &worst);
-  else if (strcmp(sweep, "gain_phase") == 0)
-    misses = gain_phase_sweep(&state, seed, trace_point, &failures, &worst);
+  else if (strcmp(sweep, "gain_phase") == 0 || strcmp(sweep, "gain_phase_dense") == 0)
+    misses = gain_phase_sweep(&state, seed, strcmp(sweep, "gain_phase_dense") == 0, trace_point,
+                              &failures, &worst);
   else
     misses = level_sweep(&state, strcmp(sweep, "full") == 0, trace_point, &failures, &worst);
 
