@@ -542,7 +542,10 @@ design. Every target prints a table and ends with a pass and fail count.
      - the same grid on the read model alone. With ``ACQ_DEFECT_ARGS="--channels all"`` the
        grid is also read on both swing channels below, whose zones take the defect detection
        of the reference zone in this sweep (``ta_threshold`` 40, ``dropout_threshold`` 3,
-       ``dropout_length`` 24, ``guard_bits`` 8). The tables are then given per channel
+       ``dropout_length`` 24, ``guard_bits`` 8). The loaded zone of the Lorentzian channel has
+       its amplitude thresholds scaled by 1.75 as its design scales them (``ta_threshold`` 70,
+       ``dropout_threshold`` 5), because at 40 the asperity detector trips in its data field.
+       The tables are then given per channel
      - as ``make acq_defect``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and

@@ -35,6 +35,7 @@
 #define DEFECT_LAST_LEAD 32
 #define ASPERITY_CODES 30.0
 #define ASPERITY_DECAY (1 << 20)
+#define LOADED_THRESHOLD_SCALE 1.75
 #define FREQ_PER_PPM (1048576.0 * 1e-6)
 #define MARK_BITS 32
 
@@ -597,9 +598,12 @@ static int step_sweep(sweep_state *state, int trace_point, int *failures, double
 }
 
 /* Set the defect detection of the filed case: ta_threshold 40, dropout 3 over 24 bits, guard 8 */
-static void defect_fields(uint32_t zone[CRZ_ZONE_WORDS])
+static void defect_fields(uint32_t zone[CRZ_ZONE_WORDS], double scale)
 {
-  zone[0] = (zone[0] & 0x0000FFFFu) | (40u << 16) | (3u << 24);
+  uint32_t asperity = (uint32_t)floor(40.0 * scale + 0.5);
+  uint32_t dropout = (uint32_t)floor(3.0 * scale + 0.5);
+
+  zone[0] = (zone[0] & 0x0000FFFFu) | (asperity << 16) | (dropout << 24);
   zone[1] = (zone[1] & ~0x1F1Fu) | 24u | (8u << 8);
 }
 
@@ -707,8 +711,13 @@ static int swing_channel(sweep_state *state, int channel, int seed)
   }
   if (delay < 0)
     return -1;
+  /*
+   * Scale the amplitude thresholds of the loaded zone as its design scales them (70 and 5). At
+   * ta_threshold 40 the asperity detector trips in the data field of this channel, and the
+   * erased bits fail the sector whatever the acquisition did.
+   */
   if (state->defect_zone)
-    defect_fields(zone);
+    defect_fields(zone, channel == 0 ? 1.0 : LOADED_THRESHOLD_SCALE);
   crz_read_set_zone(state->model, 0, zone, 0);
   crz_read_set_zone(state->model, 1, zone, 0);
   memcpy(state->zone, zone, sizeof(state->zone));
@@ -1087,8 +1096,9 @@ static int point_read(sweep_state *state, int kind, int start, int lead, double 
   noise = crz_chan_sigma_ptr(crz_chan_handle(state->chan)) * state->adc_scale *
           pow(10.0, (state->gain_default - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
   printf("point channel %s: gain_default %d, acq_ripple %d, ADC scale %.1f codes per unit at "
-         "code 128, noise %.2f codes RMS at gain_default\n", channels[channel], state->gain_default,
-         (int)(state->zone[14] >> 29) & 7, state->adc_scale, noise);
+         "code 128, noise %.2f codes RMS at gain_default, ta_threshold %d, dropout_threshold %d\n",
+         channels[channel], state->gain_default, (int)(state->zone[14] >> 29) & 7,
+         state->adc_scale, noise, (int)(state->zone[0] >> 16) & 255, (int)(state->zone[0] >> 24));
   place_defect(state, kind, start);
 
   /* read it with the per-clock trace */
@@ -1187,7 +1197,7 @@ int main(int argc, char **argv)
 
   /* set the defect detection of the filed case */
   if (strcmp(sweep, "defect") == 0 || (kind >= 0 && kind != 2))
-    defect_fields(zone);
+    defect_fields(zone, 1.0);
   crz_read_set_zone(state.model, 0, zone, 0);
   crz_read_set_zone(state.model, 1, zone, 0);
   memcpy(state.reference_zone, zone, sizeof(zone));
