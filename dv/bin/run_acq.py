@@ -488,7 +488,8 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels
                   f"{slipped} | {bad} | {worst:.2f} |")
         if channel != channels[-1]:
             print()
-    return finish(label, ROOT / "build" / f"{label}_{'model_' if model else ''}<lanes>.log",
+    return finish(label, defect_log(label, model, "<lanes>",
+                                    channels[0] if len(channels) == 1 else "<channel>"),
                   passed, failed)
 
 
