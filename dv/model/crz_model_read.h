@@ -326,6 +326,7 @@ typedef struct {
   int16_t first_q[CRZ_LOOP_RING];
   uint8_t flagged[CRZ_LOOP_RING];
   uint8_t railed[CRZ_LOOP_RING];
+  uint8_t shaped[CRZ_LOOP_RING];
   int32_t applied_seen[CRZ_LOOP_RING];
   uint8_t gain_seen[CRZ_LOOP_RING];
 

@@ -354,7 +354,7 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   w->clocks_like = 1;
   w->railed = 0;
   for (c = end - k->clocks + 1; c <= end; c++) {
-    if (loops->flagged[ring(c)])
+    if (loops->flagged[ring(c)] || !loops->shaped[ring(c)])
       return 0;
     w->railed |= loops->railed[ring(c)];
     w->sum_i += loops->sum_i[ring(c)];
@@ -487,11 +487,14 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
   loops->sum_r[slot] = 0;
   loops->flagged[slot] = 0;
   loops->railed[slot] = 0;
+  loops->shaped[slot] = 1;
   for (i = 0; i < lanes; i++)
     if (flag[i])
       loops->flagged[slot] = 1;
   for (g = 0; g < lanes / 4; g++) {
     int w[4];
+    int r;
+
     for (i = 0; i < 4; i++) {
       w[i] = in->valid ? crz_loops_tap(in->adc[4 * g + i]) : 0;
       if (w[i] == RAIL_LEVEL || w[i] == -RAIL_LEVEL)
@@ -505,7 +508,12 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
     loops->sum_i[slot] += (int16_t)(w[0] - w[2]);
     loops->sum_q[slot] += (int16_t)(w[3] - w[1]);
     loops->sum_e[slot] += loops->group_e[slot][g];
-    loops->sum_r[slot] += (int16_t)(abs(w[0] + w[2]) + abs(w[1] + w[3]));
+    r = abs(w[0] + w[2]) + abs(w[1] + w[3]);
+    loops->sum_r[slot] += (int16_t)r;
+
+    /* keep the 2T shape: E at least twice R */
+    if (loops->group_e[slot][g] < 2 * r)
+      loops->shaped[slot] = 0;
   }
 }
 

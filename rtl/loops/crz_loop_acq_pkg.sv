@@ -32,6 +32,7 @@ package crz_loop_acq_pkg;
     logic signed [DIFF_W-1:0] q;
     logic [CLOCK_W-1:0]       e;
     logic [CLOCK_W-1:0]       r;
+    logic                     shaped;
   } group_sum_t;
 
   function automatic logic [CLOCK_W-1:0] magnitude_of(logic signed [DIFF_W-1:0] value);
@@ -54,6 +55,10 @@ package crz_loop_acq_pkg;
     sum.q = w[3] - w[1];
     sum.e = magnitude_of(sum.i) + magnitude_of(sum.q);
     sum.r = magnitude_of(w[0] + w[2]) + magnitude_of(w[1] + w[3]);
+
+    // Pass a group whose R stays at noise against its E. A defect or a mark edge that starts in
+    // the group lifts R before any flag is raised.
+    sum.shaped = sum.e >= sum.r << 1;
     return sum;
   endfunction
 

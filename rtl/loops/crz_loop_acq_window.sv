@@ -59,6 +59,7 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] next_e;
   logic [CLOCK_W-1:0] next_r;
   logic [CLOCK_W-1:0] next_group_e[GROUPS];
+  logic next_shaped;
   logic signed [CLOCK_W-1:0] next_lead_i;
   logic signed [CLOCK_W-1:0] next_lead_q;
   logic signed [CLOCK_W-1:0] now_lead_i;
@@ -72,6 +73,7 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] now_e;
   logic [CLOCK_W-1:0] now_r;
   logic [CLOCK_W-1:0] now_group_e[GROUPS];
+  logic now_shaped;
   logic next_rail;
   logic now_rail;
   logic clock_rail;
@@ -83,12 +85,15 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] clock_e;
   logic [CLOCK_W-1:0] clock_r;
   logic [CLOCK_W-1:0] clock_group_e[GROUPS];
+  logic clock_shaped;
   logic signed [CLOCK_W-1:0] hist_i[WINDOW];
   logic signed [CLOCK_W-1:0] hist_q[WINDOW];
   logic [CLOCK_W-1:0] hist_e[WINDOW];
   logic [CLOCK_W-1:0] hist_r[WINDOW];
   logic [CLOCK_W-1:0] hist_group_e[WINDOW][GROUPS];
   logic hist_like[WINDOW];
+  logic hist_shaped[WINDOW];
+  logic window_shaped;
   logic lead_like;
   logic signed [SUM_W-1:0] window_ni;
   logic signed [SUM_W-1:0] window_nq;
@@ -125,10 +130,12 @@ module crz_loop_acq_window
     next_r = '0;
     next_lead_i = '0;
     next_lead_q = '0;
+    next_shaped = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       group_sum_t sum;
       sum = group_sum(next_data[4*g+:4]);
       next_group_e[g] = sum.e;
+      next_shaped &= sum.shaped;
       if (g == 0) begin
         next_lead_i = CLOCK_W'(sum.i);
         next_lead_q = CLOCK_W'(sum.q);
@@ -154,6 +161,8 @@ module crz_loop_acq_window
     clock_r <= now_r;
     now_group_e <= next_group_e;
     clock_group_e <= now_group_e;
+    now_shaped <= next_shaped;
+    clock_shaped <= now_shaped;
     now_lead_i <= next_lead_i;
     now_lead_q <= next_lead_q;
     clock_lead_i <= now_lead_i;
@@ -180,6 +189,7 @@ module crz_loop_acq_window
         hist_lead_q[n] <= '0;
         hist_rail[n] <= 1'b0;
         hist_like[n] <= 1'b0;
+        hist_shaped[n] <= 1'b0;
       end
       lead_like <= 1'b0;
       window_i  <= '0;
@@ -203,6 +213,7 @@ module crz_loop_acq_window
       hist_lead_q[0] <= clock_lead_q;
       hist_rail[0] <= clock_rail;
       hist_like[0] <= clock_like(clock_e, clock_r, GROUPS);
+      hist_shaped[0] <= clock_shaped;
       lead_like <= hist_like[WINDOW-1];
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
@@ -214,6 +225,7 @@ module crz_loop_acq_window
         hist_lead_q[n] <= hist_lead_q[n-1];
         hist_rail[n] <= hist_rail[n-1];
         hist_like[n] <= hist_like[n-1];
+        hist_shaped[n] <= hist_shaped[n-1];
       end
       window_i  <= next_window_i;
       window_q  <= next_window_q;
@@ -239,9 +251,16 @@ module crz_loop_acq_window
     end
   end
 
+  // Pass only a window whose every group keeps the 2T shape
+  always_comb begin
+    window_shaped = 1'b1;
+    for (int n = 0; n < WINDOW; n++) window_shaped &= hist_shaped[n];
+  end
+
   // Test the pattern, and the signs of the groups against seven eighths of the energy
   assign window_like = (window_e >= window_r + (window_r << 1)) && (window_e >= SUM_W'(ENERGY_MIN))
-      && (window_spread << 3) >= ((SUM_W + 3)'(window_e) << 3) - (SUM_W + 3)'(window_e);
+      && (window_spread << 3) >= ((SUM_W + 3)'(window_e) << 3) - (SUM_W + 3)'(window_e)
+      && window_shaped;
 
   // Rotate into the right half plane, then run two CORDIC iterations per stage
   function automatic cordic_t rotate(cordic_t value, int unsigned i);

@@ -64,6 +64,8 @@ module tb_loops
   int group_rejects;
   int sign_rejects;
   int sign_coarse_rejects;
+  int shape_rejects;
+  int shape_coarse_rejects;
   int direction_rejects;
   int late_weak_groups;
   int unclean_rejects;
@@ -183,6 +185,8 @@ module tb_loops
       real noise;
       real gap_phase;
       int faded;
+      int dropout;
+      int first_window;
       bit gap;
       bit bank;
       bit sparse;
@@ -226,6 +230,12 @@ module tb_loops
       faded = LANES == 8 && $urandom_range(0, 3) == 0
           ? 4 * ((lead * LANES + skew + 3) / 4 + int'($urandom_range(1, 4))) : -8;
 
+      // Drop 48 bits of one preamble in four to zero from one of the last 3 bits of the first
+      // window that can be accepted, which may hold up to 2 erased bits. The flags rise only at
+      // the 25th low sample, as the dropout hit does. The start is not drawn, to keep the random stream of the other draws.
+      first_window = (lead * LANES + skew + (skew > 2 ? LANES - 1 : 0)) / LANES * LANES;
+      dropout = preamble > 0 && n % 4 == 1 ? first_window + 29 + (n / 4) % 3 : -1;
+
       // Announce the next gate's bank and retry mode 0 to 10 clocks ahead of its start. The lead
       // is not drawn, to keep the random stream of the other draws.
       for (int k = c - (n * 7) % 11; k < CLOCKS; k++) begin
@@ -251,6 +261,10 @@ module tb_loops
                    && k < lead + preamble + SYNC_CLOCKS + GAP_CLOCKS)
             value = amplitude * $cos(1.5708 * real'(b) + gap_phase + drift * real'(b));
           else value = amplitude * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
+          if (dropout >= 0 && b >= dropout && b < dropout + 48) begin
+            value = 0.0;
+            if (b >= dropout + 24) in_flag[c+k+2][i] = 1'b1;
+          end
           value += noise * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
           in_w[c+k][i] = signed_sample(int'($rtoi(value + (value < 0 ? -0.5 : 0.5))));
         end
@@ -368,10 +382,22 @@ module tb_loops
     return 8 * ((sums.si < 0 ? -sums.si : sums.si) + (sums.sq < 0 ? -sums.sq : sums.sq)) >= 7 * sums.se;
   endfunction
 
-  function automatic bit window_accepted(int last, int start, bit sign_test = 1);
+  // Group g of clock k keeps the 2T shape: E at least twice R
+  function automatic bit group_shaped(int k, int g);
+    window_t sums;
+    sums = '{0, 0, 0, 0};
+    add_group(sums, k, g);
+    return sums.se >= 2 * sums.sr;
+  endfunction
+
+  function automatic bit window_accepted(int last, int start, bit sign_test = 1,
+                                         bit shape_test = 1);
     window_t sums;
     if (last - WINDOW + 1 < start) return 0;
     for (int k = last - WINDOW + 1; k <= last; k++) if (clock_flagged(k)) return 0;
+    if (shape_test)
+      for (int k = last - WINDOW + 1; k <= last; k++)
+      for (int g = 0; g < GROUPS; g++) if (!group_shaped(k, g)) return 0;
     sums = window_sums(last);
     return sums.se >= 3 * sums.sr && sums.se >= 24 && (!sign_test || signs_agree(sums));
   endfunction
@@ -706,17 +732,20 @@ module tb_loops
         int last;
         int index;
         bit accept;
+        bit unshaped_accept;
         bit steady;
         bit balanced;
         bit clock_balanced;
         bit clocks_like;
         bit lead_like;
         bit weak_later;
+        bit candidate;
         bit coarse;
         window_t sums;
         last = c - 2;
         index = last - start_clock;
         accept = window_accepted(last, start_clock);
+        unshaped_accept = window_accepted(last, start_clock, 1, 0);
         sums = window_sums(last);
         steady = 1;
         balanced = 1;
@@ -741,15 +770,22 @@ module tb_loops
               else weak_later = 1;
             end
         end
-        if (state == 1 && accept && steady && clock_balanced && !balanced) group_rejects++;
-        if (!accept && window_accepted(last, start_clock, 0)) begin
+        if (state == 1 && unshaped_accept && steady && clock_balanced && !balanced) group_rejects++;
+        if (!unshaped_accept && window_accepted(last, start_clock, 0, 0)) begin
           sign_rejects++;
           if (state == 1 && steady && clock_balanced && balanced && index <= LAST_INDEX)
             sign_coarse_rejects++;
         end
-        coarse = state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
+        candidate = state == 1 && clock_balanced && balanced && steady && index <= LAST_INDEX
             && (clocks_like || index + FIT_SPAN <= FIT_LATEST)
             && (lead_like || index - WINDOW + FIT_SPAN <= FIT_LATEST);
+        coarse = candidate && accept;
+        if (!accept && unshaped_accept) begin
+          shape_rejects++;
+          if (candidate || (steady && state == 2 && index >= first_index
+                            && index + 10 <= first_index + GAIN_SPAN))
+            shape_coarse_rejects++;
+        end
         if (coarse && weak_later) late_weak_groups++;
         if (state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
             && !coarse)
@@ -1082,6 +1118,8 @@ module tb_loops
     group_rejects = 0;
     sign_rejects = 0;
     sign_coarse_rejects = 0;
+    shape_rejects = 0;
+    shape_coarse_rejects = 0;
     direction_rejects = 0;
     late_weak_groups = 0;
     unclean_rejects = 0;
@@ -1133,6 +1171,8 @@ module tb_loops
              late_weak_groups);
     $display("tb_loops: %0d windows kept out by the sign test, %0d of them coarse candidates",
              sign_rejects, sign_coarse_rejects);
+    $display("tb_loops: %0d windows kept out by the shape test, %0d of them coarse or gain windows",
+             shape_rejects, shape_coarse_rejects);
     $display("tb_loops: %0d fit clocks kept out by the direction test", direction_rejects);
     $display("tb_loops: %0d late coarse candidates kept out by the clean test", unclean_rejects);
 
@@ -1170,6 +1210,7 @@ module tb_loops
         && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
         && railed_values >= 1
         && sign_rejects >= 10 && direction_rejects >= 10
+        && shape_rejects >= 10 && shape_coarse_rejects >= 1
         && (LANES == 8 || sign_coarse_rejects >= 1)
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");
