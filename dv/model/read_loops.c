@@ -330,11 +330,11 @@ typedef struct {
   int railed;
 } window_result;
 
-/* Clock c on its own looks like the preamble */
+/* Clock c on its own looks like the preamble, in every group */
 static int clock_like(const crz_loops *loops, const build_constants *k, long c)
 {
   return loops->sum_e[ring(c)] >= 3 * loops->sum_r[ring(c)] &&
-         loops->sum_e[ring(c)] >= 3 * k->groups;
+         loops->sum_e[ring(c)] >= 3 * k->groups && loops->shaped[ring(c)];
 }
 
 /* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */

@@ -46,6 +46,7 @@ module crz_loop_acq_reference
   logic signed [CLOCK_W-1:0] next_q;
   logic [CLOCK_W-1:0] next_e;
   logic [CLOCK_W-1:0] next_r;
+  logic next_shaped;
   logic signed [CLOCK_W+1:0] next_toward;
 
   logic coarse_pipe[5];
@@ -81,9 +82,11 @@ module crz_loop_acq_reference
     next_q = '0;
     next_e = '0;
     next_r = '0;
+    next_shaped = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       group_sum_t sum;
       sum = group_sum(next_data[4*g+:4]);
+      next_shaped &= sum.shaped;
       next_i += CLOCK_W'(sum.i);
       next_q += CLOCK_W'(sum.q);
       next_e += sum.e;
@@ -215,7 +218,7 @@ module crz_loop_acq_reference
   // Stage D: offset of the next clock's samples from the reference
   always_ff @(posedge clk) begin
     stage_d_nu <= NU_W'(next_q) * NU_W'(stage_c_cos) - NU_W'(next_i) * NU_W'(stage_c_sin);
-    stage_d_like <= clock_like(next_e, next_r, GROUPS) && next_toward > 0;
+    stage_d_like <= clock_like(next_e, next_r, GROUPS) && next_shaped && next_toward > 0;
     stage_d_base <= stage_c_base;
     stage_d_guess <= stage_c_guess;
   end

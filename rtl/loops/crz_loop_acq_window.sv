@@ -212,7 +212,7 @@ module crz_loop_acq_window
       hist_lead_i[0] <= clock_lead_i;
       hist_lead_q[0] <= clock_lead_q;
       hist_rail[0] <= clock_rail;
-      hist_like[0] <= clock_like(clock_e, clock_r, GROUPS);
+      hist_like[0] <= clock_like(clock_e, clock_r, GROUPS) && clock_shaped;
       hist_shaped[0] <= clock_shaped;
       lead_like <= hist_like[WINDOW-1];
       for (int n = 1; n < WINDOW; n++) begin

@@ -390,14 +390,18 @@ module tb_loops
     return sums.se >= 2 * sums.sr;
   endfunction
 
+  function automatic bit clock_shaped(int k);
+    for (int g = 0; g < GROUPS; g++) if (!group_shaped(k, g)) return 0;
+    return 1;
+  endfunction
+
   function automatic bit window_accepted(int last, int start, bit sign_test = 1,
                                          bit shape_test = 1);
     window_t sums;
     if (last - WINDOW + 1 < start) return 0;
     for (int k = last - WINDOW + 1; k <= last; k++) if (clock_flagged(k)) return 0;
     if (shape_test)
-      for (int k = last - WINDOW + 1; k <= last; k++)
-      for (int g = 0; g < GROUPS; g++) if (!group_shaped(k, g)) return 0;
+      for (int k = last - WINDOW + 1; k <= last; k++) if (!clock_shaped(k)) return 0;
     sums = window_sums(last);
     return sums.se >= 3 * sums.sr && sums.se >= 24 && (!sign_test || signs_agree(sums));
   endfunction
@@ -756,14 +760,16 @@ module tb_loops
         if (last - WINDOW >= 0) begin
           window_t lead_clock;
           lead_clock = one_clock(last - WINDOW);
-          if (lead_clock.se < 3 * lead_clock.sr || lead_clock.se < 3 * GROUPS) lead_like = 0;
+          if (lead_clock.se < 3 * lead_clock.sr || lead_clock.se < 3 * GROUPS
+              || !clock_shaped(last - WINDOW))
+            lead_like = 0;
         end
         for (int k = last - WINDOW + 1; k <= last; k++) begin
           window_t one;
           one = one_clock(k);
           if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
           if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) clock_balanced = 0;
-          if (one.se < 3 * one.sr || one.se < 3 * GROUPS) clocks_like = 0;
+          if (one.se < 3 * one.sr || one.se < 3 * GROUPS || !clock_shaped(k)) clocks_like = 0;
           for (int g = 0; g < GROUPS; g++)
             if ((group_energy(k, g) << 6) < 5 * sums.se) begin
               if (k == last - WINDOW + 1) balanced = 0;
@@ -867,7 +873,7 @@ module tb_loops
         ref_s = (scaled_i * sr + scaled_q * cr) >>> 14;
         one = one_clock(c);
         nu = longint'(one.sq) * ref_c - longint'(one.si) * ref_s;
-        like = one.se >= 3 * one.sr && one.se >= 3 * GROUPS;
+        like = one.se >= 3 * one.sr && one.se >= 3 * GROUPS && clock_shaped(c);
         toward = (ref_c < 0 ? -one.si : one.si) + (ref_s < 0 ? -one.sq : one.sq) > 0;
         rejected = !like || !toward || nu >= (1 << 18) || nu <= -(1 << 18);
         if (like && !toward && nu < (1 << 18) && nu > -(1 << 18)) direction_rejects++;
