@@ -170,9 +170,10 @@ Checks not run or limited
        move detection point P by one bit. Sync framing compares transition bits and is not
        affected.
    * - Windows at the edge of a sync mark
-     - The sign test rejects a window that holds 16 or more mark bits. A window with 12 or fewer
-       mark bits at one end can still pass and reads up to 3 dB low (4 dB with the preamble 6 dB
-       low), checked outside the repository on an ideal PR4 channel only.
+     - The sign test rejects a window that holds 16 or more mark bits and the shape test one with 7
+       to 12 bits of mark A. A window that ends in up to 6 bits of mark A still passes and reads up
+       to about 1 dB low, because those bits form groups of the 2T shape at another phase. This
+       was checked outside the repository on an ideal PR4 channel only.
    * - Gate qualification netlist (``gate_qual``)
      - ``overlap_event`` is not checked, so a stuck overlap flop passes.
    * - Detector BER of ``rd_lms_accuracy_8``

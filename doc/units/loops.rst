@@ -306,8 +306,9 @@ each group:
    I_g = w_0 - w_2, \quad Q_g = w_3 - w_1, \quad
    E_g = |w_0 - w_2| + |w_1 - w_3|, \quad R_g = |w_0 + w_2| + |w_1 + w_3|
 
-XI(a), XQ(a), XE(a) and XR(a) are the sums of I, Q, E and R over the G groups of clock a.
-Clock a looks like the preamble when XE(a) >= 3 XR(a) and XE(a) >= 3 G.
+A group keeps the 2T shape when E_g >= 2 R_g. XI(a), XQ(a), XE(a) and XR(a) are the sums of
+I, Q, E and R over the G groups of clock a. Clock a looks like the preamble when XE(a) >= 3 XR(a),
+XE(a) >= 3 G and every one of its groups keeps the 2T shape.
 
 Windows
 -------
@@ -321,6 +322,7 @@ of these hold:
    clock to the path.
 #. It looks like the preamble: SE >= 3 SR and SE >= 24.
 #. Its groups agree in sign: 8 (``|SI|`` + ``|SQ|``) >= 7 SE.
+#. Every group of its clocks keeps the 2T shape (see "Acquisition tap").
 
 Because E_g = ``|I_g|`` + ``|Q_g|``, the sum ``|SI|`` + ``|SQ|`` never exceeds SE, and it equals SE when the I
 of every group has one sign and the Q of every group has one sign. The groups of a 2T field are
@@ -331,10 +333,28 @@ set the zero-phase start from the mark, load the gain several dB high and scale 
 observation up by the same ratio. On an ideal PR4 channel ([3, 0, -3] at 2 ADC codes per unit,
 noise 0.5 codes, computed outside the repository), every window that holds 16 or more bits of
 mark A or mark B fails the sign test at every sampling phase and gate offset, and no window of a
-2T field fails it. A window with at most 12 mark bits at one of its ends can pass, and it reads
-up to 3 dB below a window of the field (4 dB in a preamble read 6 dB low). At the reference SNR
+2T field fails it. A window with at most 12 mark bits at one of its ends can pass the sign test
+alone (see the shape test below). At the reference SNR
 and 6 dB low, about 2 % of the 2T windows fail the sign test, against 8 to 20 % for the balance
 test.
+
+The shape test keeps out the first samples of a defect, which carry no flag. The dropout hit
+rises only at the ``dropout_length`` + 1-th low sample and the asperity hit only once the
+half-sum of eight samples passes ``ta_threshold``, so a window that ends in the first samples of
+a defect would otherwise be accepted with its level and angle taken partly from the defect. In a
+2T field w(k) + w(k-2) is noise, so R_g stays small against E_g. Two or more samples of a group
+read as zero give R_g = E_g, and a step of an asperity lifts R_g by the step for every sample
+that it covers. A single sample at the edge of a group can pass when it is small, and then it
+moves the window little. The test is taken on each group as its clock enters, so it adds no
+clock to the path. With the noise of 1.2 codes per sample and the preamble read 6 dB low (E_g of
+about 17 to 25), a group of the 2T field fails it with a probability of about 2e-4, which is
+about 0.15 % of the windows (computed outside the repository).
+
+The shape test does not see a change of phase between groups. On the ideal PR4 channel, the
+first mark A bits after the preamble continue it for a bit and then form groups of the 2T shape
+at another phase, so a window that ends in up to 6 bits of mark A passes both tests and reads up
+to about 1 dB low. A window with 7 to 12 mark bits now fails the shape test (computed outside the
+repository, noise 0.5 codes, 0 and -6 dB).
 
 Every window is sent through an 8-iteration CORDIC in vectoring mode. The angle z is counted in
 units of 1/8,192 turn (13 bits, modulo 8,192), and x and y are 16-bit signed.
@@ -398,7 +418,8 @@ together with
 
 The balance keeps out a window that still holds erased track from a gate that opened early,
 whose short sum vector would scale the fit wrongly and whose level would set the gain high.
-Erased track can only lead a window, so the groups are tested in its first clock alone. At 8
+Erased track from the gate leads the preamble, so the groups are tested in the first clock
+alone. A defect that starts inside the window is kept out by the shape test instead. At 8
 lanes a first clock whose second group alone holds preamble carries about two thirds of the mean
 clock energy and passes the test on clocks, and the gain of that window, with 7 groups of
 preamble in 8, would land about 1.2 dB high. A test on every group of the window would instead
@@ -412,9 +433,10 @@ edge of the defect at one end. Such a window can pass the sign test with an angl
 up to about 0.15 T, and a fit of a few clocks that is anchored at that angle would hand over a
 frequency several hundred ppm away. The test of the clock before the window moves a coarse window
 on the gap field one clock away from the tail of mark A, which otherwise left the handed-over
-frequency about 100 ppm off in one direction in both builds. An earlier window is not tested,
-because the first clock of a preamble that follows erased track often fails the clock test, and
-the fit over the whole preamble averages out the small error that this clock leaves.
+frequency about 100 ppm off in one direction in both builds. An earlier window is not given
+the clock test, because the first clock of a preamble that follows erased track often fails it,
+and the fit over the whole preamble averages out the small error that this clock leaves. Every
+window, early or late, must pass the shape test of its groups.
 
 Because the window is judged on its own flags, an asperity that starts just after it does not
 stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").
@@ -500,7 +522,7 @@ contains the fit's prediction. The fit takes out the frequency that the zone exp
 A clock is rejected when any of these holds:
 
 * It is flagged.
-* It does not look like the preamble.
+* It does not look like the preamble (including the shape test of each group).
 * It points away from its reference: σ(c(a)) XI(a) + σ(s(a)) XQ(a) <= 0, where σ(v) is 1 for
   v >= 0 and -1 for v < 0.
 * ``|ν(a)|`` >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
@@ -517,7 +539,8 @@ A rejected clock takes the predicted value in place of its own:
 
    q(a) = (o_p(a) + \pi_0(a)) \ggg 6
 
-so the fit treats it as lying on its own line. The flags of clock a arrive in clock a+2, so the
+so the fit treats it as lying on its own line. The shape test rejects the clock in which a
+defect starts, whose samples carry no flag yet. The flags of clock a arrive in clock a+2, so the
 estimate of clock a and of clock a+1 use the observation of a flagged clock, and from the
 estimate of clock a+2 on the clock counts as rejected. This cancelled load lands on two clocks of
 samples and is replaced by the next estimate. The pattern test, the direction test and the test
@@ -726,7 +749,9 @@ The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g 
    \mathrm{RG}[n_g]\right) \ggg 15\right) + 4\right) \ggg 3, 0, 255\right) \cdot 4096, \qquad
    \mathrm{RG}[n] = \mathrm{round}(2^{15} / n)
 
-The coarse window always qualifies, so the load always takes place. (A window that qualifies
+Every averaged window has passed the shape test (see "Windows"), so at 4 lanes a window that
+ends in the unflagged first samples of a dropout does not pull the average up. The coarse window
+always qualifies, so the load always takes place. (A window that qualifies
 later, up to an end of e_f, would be loaded alone in clock a_w + 10 if none had been averaged.) ``gain.acq_level`` comes from the bank in the tag
 of the sector start. It is the preamble magnitude that the zone expects at ``gain_default``, in
 the units of L: 1600 log10(M_ref). For a preamble of fundamental amplitude A ADC steps, M_ref is

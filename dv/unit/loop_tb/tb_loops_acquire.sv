@@ -9,6 +9,7 @@ module tb_loops_acquire
 
   localparam real PI = 3.14159265358979;
   localparam int GAP = 12;
+  localparam int WINDOW_CLOCKS = 32 / LANES;
   localparam int LENGTH = LANES == 8 ? 64 : 104;
   // The gate opens LEAD clocks before the preamble, as in the top-level testbench. Last preamble
   // clock, first moved phase code, gain code moved by the gain load
@@ -51,6 +52,8 @@ module tb_loops_acquire
   int lock_fails;
   int exact_moves;
   int sectors;
+  int dropout_at;
+  int dropout_checks;
   real sum_phase, sum_phase2, sum_gain, sum_gain2, sum_ppm, sum_ppm2;
 
   function automatic real gaussian();
@@ -69,6 +72,13 @@ module tb_loops_acquire
     return phase0 + ppm * 1.0e-6 * bit_index + unwrapped[code_clock] / 128.0;
   endfunction
 
+  // Bit of the sector read as a dropout, counted from the first preamble bit
+  function automatic int dropout_bit(int m, int start, int lane);
+    int b;
+    b = (m - start - LEAD) * LANES + lane;
+    return dropout_at >= 0 && b >= dropout_at && b < dropout_at + 128 ? b - dropout_at : -1;
+  endfunction
+
   function automatic int sample_of(int m, int start, int lane, real phase0, real ppm, real gain_db);
     int code_clock;
     real scale, t, value;
@@ -76,7 +86,7 @@ module tb_loops_acquire
     code_clock = m - 4 < 0 ? 0 : m - 4;
     scale = NOMINAL * $pow(10.0, ((gains[code_clock] - 128) * 0.1 + gain_db) / 20.0);
     t = real'((m - start) * LANES + lane) + 0.5 + offset_of(m, start, phase0, ppm, lane);
-    value = scale * $cos(PI / 2.0 * t);
+    value = dropout_bit(m, start, lane) >= 0 ? 0.0 : scale * $cos(PI / 2.0 * t);
     if (noise_sigma > 0.0) value += noise_sigma * scale / NOMINAL * gaussian();
     value = value < 0 ? value - 0.5 : value + 0.5;
     return int'($rtoi(value)) > 31 ? 31 : int'($rtoi(value)) < -32 ? -32 : int'($rtoi(value));
@@ -106,6 +116,7 @@ module tb_loops_acquire
     adc.tag = '0;
     adc.tag.start = first;
     for (int i = 0; i < LANES; i++) begin
+      acq_flag[i]  = valid && dropout_bit(clock - 2, start, i) >= 24;
       adc.data[i]  = valid ? ADC_W'(sample_of(clock, start, i, phase0, ppm, gain_db)) : '0;
       next_data[i] = ADC_W'(sample_of(clock + 1, start, i, phase0, ppm, gain_db));
     end
@@ -175,9 +186,50 @@ module tb_loops_acquire
     end
   endtask
 
+  // Read a sector whose preamble drops to zero from bit onset, with the flags raised only from
+  // the 25th low sample. The coarse window must hold no dropout sample, and at 4 lanes the
+  // average of the later windows must not pull the gain load up.
+  task automatic acquire_dropout(real phase0, int onset);
+    int  start;
+    int  fit_first;
+    int  coarse_end;
+    int  first_bit;
+    int  last_bit;
+    real gain_left;
+
+    cfg.bank[0].timing.freq_default = '0;
+    repeat (GAP) step(clock + 2, 0, 0, phase0, 0.0, 0.0);
+    dropout_at = onset;
+    start = clock + 1;
+    fit_first = -1;
+    for (int k = 0; k < LENGTH; k++) begin
+      step(start, 1, k == 0, phase0, 0.0, 0.0);
+      if (fit_first < 0 && est.fit) fit_first = k;
+    end
+    dropout_at = -1;
+
+    // Find the coarse window from the first fit clock, a1 + 7, and its bits from the preamble
+    coarse_end = fit_first - 7;
+    first_bit = (coarse_end - WINDOW_CLOCKS + 1 - LEAD) * LANES;
+    last_bit = (coarse_end + 1 - LEAD) * LANES - 1;
+    gain_left = (gains[start+PREAMBLE_LAST-4] - 128) * 0.1;
+    $display("acquire: dropout from preamble bit %0d: coarse window on bits %0d to %0d, gain %0.2f dB",
+             onset, first_bit, last_bit, gain_left);
+    if (fit_first < 0 || (last_bit >= onset && first_bit < onset + 128)) begin
+      $display("ERROR: coarse window holds dropout samples");
+      errors++;
+    end
+    if (onset >= 32 && (gain_left > 1.0 || gain_left < -1.0)) begin
+      $display("ERROR: gain load moved by the dropout");
+      errors++;
+    end
+    dropout_checks++;
+  endtask
+
   initial begin
     real ppms[5] = '{-1000.0, -500.0, 0.0, 500.0, 1000.0};
     real gains_db[3] = '{-6.0, 0.0, 6.0};
+    int onsets[4] = '{29, 30, 40, 48};
     int points;
 
     if (!selected()) wait (0);
@@ -191,6 +243,8 @@ module tb_loops_acquire
     lock_fails = 0;
     exact_moves = 0;
     sectors = 0;
+    dropout_at = -1;
+    dropout_checks = 0;
     points = 0;
     noise_sigma = NOISE;
     rst_n = 1'b0;
@@ -269,10 +323,15 @@ module tb_loops_acquire
       errors++;
     end
 
+    // Start a dropout in the last bits of the first full window, and after it
+    foreach (onsets[n])
+    for (int r = 0; r < 4; r++)
+    acquire_dropout(real'($urandom_range(0, 1000)) / 1000.0 - 0.5, onsets[n]);
+
     $display("tb_loops_acquire: %0d points, %0d lock failures in %0d sectors,", points,
              lock_fails, sectors);
     $display("tb_loops_acquire: %0d phase moves on time, %0d errors", exact_moves, errors);
-    if (errors == 0 && points == 15 && lock_fails <= LOCK_FAIL_LIMIT
+    if (errors == 0 && points == 15 && dropout_checks == 16 && lock_fails <= LOCK_FAIL_LIMIT
         && exact_moves >= sectors * 9 / 10)
       $display("TEST PASSED");
     else $display("TEST FAILED");
