@@ -1334,7 +1334,9 @@ Tests
      - About 45 sectors per seed with random zones, 2T preambles of random amplitude (one
        sector in four past the ADC rail), phase and drift or none at all, starting inside a
        clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
-       in four, gap fields in half of them, random data, or in one sector in three long runs
+       in four, 48 bits of one preamble in four dropped to zero from one of the last 3 bits of
+       its first acceptable window with the flags raised from the 25th low sample, gap fields in
+       half of them, random data, or in one sector in three long runs
        read through a target of the form [g, 0, -g] so that the timing error is doubled or
        tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
        before the start, flag bursts, a decision stream that overlaps the next sector's start,
@@ -1344,15 +1346,16 @@ Tests
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
-       clock alone (5 to 7 per seed) and takes coarse windows with a weak group in a later
-       clock (4 or 5). Every seed has 220 to 492 doubled and 55 to 238 tripled timing updates
+       clock alone (3 to 6 per seed) and takes coarse windows with a weak group in a later
+       clock (2 to 4). Every seed has 219 to 492 doubled and 55 to 238 tripled timing updates
        (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
-       and 2 to 6 to the held code (at least 5 and 1), and 29 to 41 coarse gain values read
-       without the first group (at least 5). The sign test keeps out 43 to 140 windows and the
-       direction test 49 to 204 fit clocks per seed (at least 10 of each), and every 4-lane seed
-       keeps 2 to 5 windows out of the coarse search by the sign test alone (at least 1). The
-       clean test of a late coarse window keeps out 0 to 3 candidates per seed, with no minimum
-       required.
+       and 2 to 6 to the held code (at least 5 and 1), and 29 to 40 coarse gain values read
+       without the first group (at least 5). The sign test keeps out 44 to 137 windows and the
+       direction test 34 to 211 fit clocks per seed (at least 10 of each), and every 4-lane seed
+       keeps 3 to 5 windows out of the coarse search by the sign test alone (at least 1). The
+       shape test alone keeps out 67 to 192 windows per seed (at least 10), 2 to 23 of them
+       coarse candidates or gain windows (at least 1). The clean test of a late coarse window
+       keeps out 1 to 10 candidates per seed, with no minimum required.
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
@@ -1362,7 +1365,11 @@ Tests
        the lock criterion at the last preamble clock (at most 2 misses in 320 sectors), the
        points by the RMS phase error there (0.06 T), the gain error (0.5 dB mean, 1 dB RMS) and
        the frequency error after the frequency load (60 ppm mean, 150 ppm RMS), and the codes
-       must move at the clocks of the timeline.
+       must move at the clocks of the timeline. Four sectors each at 0 ppm and 0 dB have the
+       preamble dropped to zero for 128 bits from bit 29, 30, 40 or 48, with the flags raised
+       from the 25th low sample. Their coarse window, found from the first fit clock (a1 + 7),
+       must hold no dropout sample, and after an onset past the first window the gain must end
+       the preamble within 1 dB.
      - passed, seeds 1 and 2 in both builds
 
 Checks
