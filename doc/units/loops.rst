@@ -334,9 +334,8 @@ observation up by the same ratio. On an ideal PR4 channel ([3, 0, -3] at 2 ADC c
 noise 0.5 codes, computed outside the repository), every window that holds 16 or more bits of
 mark A or mark B fails the sign test at every sampling phase and gate offset, and no window of a
 2T field fails it. A window with at most 12 mark bits at one of its ends can pass the sign test
-alone (see the shape test below). At the reference SNR
-and 6 dB low, about 2 % of the 2T windows fail the sign test, against 8 to 20 % for the balance
-test.
+(see the shape test below). At the reference SNR and 6 dB low, about 2 % of the 2T windows fail
+the sign test, against 8 to 20 % for the balance test.
 
 The shape test keeps out the first samples of a defect, which carry no flag. The dropout hit
 rises only at the ``dropout_length`` + 1-th low sample and the asperity hit only once the
@@ -346,14 +345,14 @@ a defect would otherwise be accepted with its level and angle taken partly from 
 read as zero give R_g = E_g, and a step of an asperity lifts R_g by the step for every sample
 that it covers. A single sample at the edge of a group can pass when it is small, and then it
 moves the window little. The test is taken on each group as its clock enters, so it adds no
-clock to the path. With the noise of 1.2 codes per sample and the preamble read 6 dB low (E_g of
-about 17 to 25), a group of the 2T field fails it with a probability of about 2e-4, which is
-about 0.15 % of the windows (computed outside the repository).
+clock to the path. For a sinusoidal 2T field with 1.2 codes of noise per sample read 6 dB low
+(E_g of about 17 to 25), a group fails it with a probability of about 2e-4, which is about 0.15 %
+of the windows, and at 0 dB no group in 400,000 fails it (computed outside the repository).
 
 The shape test does not see a change of phase between groups. On the ideal PR4 channel, the
 first mark A bits after the preamble continue it for a bit and then form groups of the 2T shape
 at another phase, so a window that ends in up to 6 bits of mark A passes both tests and reads up
-to about 1 dB low. A window with 7 to 12 mark bits now fails the shape test (computed outside the
+to about 1 dB low. A window with 7 to 12 mark bits fails the shape test (computed outside the
 repository, noise 0.5 codes, 0 and -6 dB).
 
 Every window is sent through an 8-iteration CORDIC in vectoring mode. The angle z is counted in
