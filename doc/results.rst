@@ -183,7 +183,7 @@ At bf8d428, seed 1 with 20 sectors, LMS on and off, in both builds, gives 4 runs
 a worst drift of 2.00 codes (a margin of 1.00 code). Seeds 1 to 3 with 60 sectors at c873492
 (stale, note 3) gave 12 runs that pass, with a worst drift of 3.00 codes (no margin) and none of
 the 720 sectors over 3 codes. The zone's gain default is the zero-forcing level of its taps and its
-``acq_level`` the preamble level at that code, which puts the reference zone at 183 and 4259
+``acq_level`` the preamble level at that code, which puts the reference zone at 177 and 4213
 (:doc:`units/loops`).
 
 At 992458f (seed 1, 20 sectors) the 4 runs pass with a worst drift of 2.00 codes. The gain code

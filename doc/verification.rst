@@ -729,7 +729,7 @@ peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the 
        the ``acq_ripple`` (0) and ``acq_level`` of this readback (``crz_model_design_zone_pr4``)
    * - Lorentzian
      - the reference channel (Du = 2.0) at 23 dB, 1.23 steps RMS of noise at code 128
-     - the loaded reference zone (``gain_default`` 183)
+     - the loaded reference zone (``gain_default`` 177)
 
 Cover points
 ------------

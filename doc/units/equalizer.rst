@@ -53,8 +53,8 @@ error terms and the sector manager's sample buffer all take y at this width and 
 none of them changes with the zone rules below. With [3, 0, -3] the outer level is 96, and the
 output saturates 31 LSB above it.
 
-Two zone rules set the scale of the path around the equalizer. They cost no hardware, and
-the accuracy target depends on both.
+Three zone rules set up the path around the equalizer. They cost no hardware, and the accuracy
+target depends on all three.
 
 ADC loading
 ~~~~~~~~~~~
@@ -72,23 +72,22 @@ channel (Lorentzian, Du = 2.0, target [3, 0, -3]) this means:
    * - Zone value
      - Setting
    * - ``eq.taps``
-     - the least-squares design for code 177 (4.9 dB above code 128, a gain of 1.758), with
-       the main cursor on t4 (about 200 to 220)
+     - the adapted design for code 177 (4.9 dB above code 128, a gain of 1.758, see Factory
+       taps), with the main cursor on t4 (about 265, and -84 on t3 and t5 at 23 dB)
    * - ``gain.gain_default``
-     - the zero-forcing level of the taps, 183 at 23 dB (see :doc:`loops` under "Zone gain
-       values")
+     - the zero-forcing level of the taps, 177 (see :doc:`loops` under "Zone gain values")
    * - ``gain.acq_ripple``
      - the level ripple of the preamble against the sampling phase, 2
    * - ``gain.acq_level``
      - the mean preamble level at ``gain_default`` over the sampling phases with the ripple
-       taken out, 4259
+       taken out, 4213
    * - ``eq.held_tap``
      - 4, the main cursor of ``eq.taps``
    * - ``eq.amp``
      - the amplitude vector of the design (see Constraints), about -3, -13, -28, 16, 64, 15,
        -28, -13, -3, -2 for t0 to t9
 
-Random data at 23 dB then peak at about 29 codes, inside the ADC range of -32..31. The
+Random data at 23 dB then reach about 30 codes at most, inside the ADC range of -32..31. The
 front-end amplitude thresholds (``fe.ta_threshold``, ``fe.dropout_threshold``) are in ADC
 codes, so you must scale them by the same factor. The reset values of the zone table stay at
 code 128 and 3822, the reference channel's preamble at code 128, because the reset taps are not
@@ -112,6 +111,58 @@ variance to its own (at least 1). The clamp then lies at ``|v|`` = 128 LSB. The 
 log of the variance ratio on the same scale, 64 x (smallest variance) / 1024 per natural unit.
 Because the metrics are 4 times smaller than with weight 255, ``sd.llr_shift`` must be 2 lower
 (2 for the reference channel in place of 4) to keep the LLR scale of the decoder.
+
+Factory taps
+~~~~~~~~~~~~
+
+The adaptation never moves t_h, the difference t_(h+1) - t_(h-1) or the amplitude M (see
+Constraints), so the factory taps fix these three quantities for the whole sector, and the LMS
+and the gain loop correct only the rest of the pulse. Zones must therefore take an adapted
+design: the taps that an LMS on every tap but the main cursor settles on while a zero-forcing AGC
+scales its input, with the AGC gain folded into the taps. The floating-point model's adaptive
+mode gives such a design, and ``crz_model_design_zone_loaded`` uses it. The zero-forcing level
+of these taps is the code they are designed for, 177 on the reference channel at 20, 23 and
+60 dB.
+
+A least-squares design must not be used. It shrinks the pulse against the noise, so its
+zero-forcing level lies above the design code (187 at 20 dB, 183 at 23 dB). The gain loop then
+raises the gain to that level and scales up the residual interference of the design with it,
+which the constrained LMS cannot remove. At 20 dB with the loops held at ``gain_default``, a
+least-squares fit of y to the written bits (on a copy of the accuracy harness) leaves 0.30,
+-0.32 and 0.25 target units on bits m+1, m-3 and m-4 with least-squares taps, and 0.13, -0.15
+and 0.06 with adapted ones. Because of that interference the detector reads best well below
+``gain_default`` with least-squares taps, where the smaller signal partly offsets it. The
+adapted taps leave more noise in y instead, so the output saturates more often, on 3.7 % of the
+samples at 23 dB with the loops closed, which costs about 0.1 dB (see the accuracy measurement's
+known limits).
+
+The table gives the detector BER at 20 dB with the loops held and the AFE gain code held at
+``gain_default`` + D in every gate, 40 sectors a point (``make accuracy ACCURACY_ARGS="--hold-loops
+--gain-offset D --chain fixed --start 20 --points 1 --errors 100000000 --fixed-bits 1546240"``).
+The least-squares row was measured with the same set-up before this rule, on a copy of the
+harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Factory taps
+     - D = -8
+     - D = -4
+     - D = 0
+     - D = +2
+     - D = +4
+   * - Least squares
+     - 2.784e-3
+     - 3.027e-3
+     - 3.606e-3
+     - 4.200e-3
+     - 4.905e-3
+   * - Adapted
+     - 3.232e-3
+     - 3.068e-3
+     - 3.109e-3
+     - 3.169e-3
+     - 3.316e-3
 
 Measurements
 ~~~~~~~~~~~~
@@ -157,14 +208,14 @@ about 30 % are within the spread.
      - 1.78e-5, 1.43e-5
      - 1.578, 1.542
 
-Saturation of the equalizer output is therefore not what costs the accuracy. Widening the
-output or lowering the level per target unit moves the BER by less than the spread. The ADC at
-16 codes per unit costs the floating-point chain alone a factor of 1.4 in BER, and the clipped
-branch metric costs the fixed chain most of the rest. The design keeps ``EQ_W`` = 8 and 16 LSB
-per target unit and sets the two zone rules instead. With both rules the fixed chain reaches
-8.5e-6 at 23.5 dB (201 errors), so it crosses 1e-5 near 23.41 dB against 23.09 dB for the
-floating-point chain, a loss of about 0.32 dB from one seed. The figure of record is the one
-that ``make accuracy`` reports once the models follow these rules.
+These runs used least-squares factory taps. Saturation of the equalizer output was therefore not
+what cost the accuracy there. Widening the output or lowering the level per target unit moves
+the BER by less than the spread. The ADC at 16 codes per unit costs the floating-point chain
+alone a factor of 1.4 in BER, and the clipped branch metric costs the fixed chain most of the
+rest. The design keeps ``EQ_W`` = 8 and 16 LSB per target unit and sets the first two zone
+rules instead. With both rules the fixed chain reaches 8.5e-6 at 23.5 dB (201 errors), so it crosses
+1e-5 near 23.41 dB against 23.09 dB for the floating-point chain, a loss of about 0.32 dB from
+one seed. The figure of record is the one that ``make accuracy`` reports.
 
 Taps and accumulators
 ---------------------
@@ -356,10 +407,11 @@ that tap. Scale u so that its largest magnitude lies between 64 and 127, because
 vectors round more coarsely. Only u_j for j in J and the sum u_P matter, because t_h never
 moves and the pair moves together.
 
-Holding t_h alone is not enough. The least-squares taps give the pulse less amplitude than the
-zero-forcing gain loop asks for, and the pair and the outer taps (t2 and t6 above all) still
-carry amplitude, so the LMS shrinks the pulse while the gain loop raises the gain. With the
-amplitude held, the LMS adapts only the shape of the pulse and the gain loop sets its size.
+Holding t_h alone is not enough. An LMS trades amplitude against noise and settles on less
+amplitude than the zero-forcing gain loop asks for, and the pair and the outer taps (t2 and t6
+above all) still carry amplitude, so the LMS would shrink the pulse while the gain loop raises
+the gain. With the amplitude held, the LMS adapts only the shape of the pulse and the gain loop
+sets its size.
 
 The projected gradient P is the gradient minus its component along u, in the space of the taps
 that move, with the pair counted as two taps (which is why its step takes one more bit of

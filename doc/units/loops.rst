@@ -807,16 +807,16 @@ it. At the reference SNR the quantized windows give the same cosine term within 
 term of the second harmonic of τ remains, 1.4 units on the reference channel and 9 at Du 1.5, and
 rounding ``acq_ripple`` to whole codes leaves at most 4 units (0.05 dB) of the first.
 
-The least-squares taps of a zone are designed for the gain of its ADC loading, but at 23 dB
-their equalized response falls short of the target, because the design trades residual
-intersymbol interference against noise. The loaded reference zone is designed for code 177
-(28 codes per unit of readback, see :doc:`equalizer`), and its taps have their zero-forcing
-level at 183 (183.3 measured by ``make gain_settle``). The same design at 60 dB puts the level
-at 177, and the unloaded zone's at 128 in place of 134. Its acquisition level at 183 is 4259.
-A zone designed for the code of its loading rather than for its zero-forcing level (177 here)
-would have every sector loaded about 4 codes below the level at which the decision-directed
-loop settles, and the loop would take most of the sector to close the gap. The C model's zone
-design computes both values for every designed zone.
+The factory taps of a loaded zone are the adapted design of the equalizer (see :doc:`equalizer`
+under "Factory taps"), whose equalized response meets the target at the code it is designed for.
+The loaded reference zone is designed for code 177 (28 codes per unit of readback), so its
+zero-forcing level is 177 (177.9 measured by ``make gain_settle``) and its acquisition level
+4213. Least-squares taps fall short of the target, because that design trades residual
+intersymbol interference against noise. The unloaded reference zone keeps them, and its level is
+134 in place of 128. A zone whose ``gain_default`` is the code of its design rather than the
+zero-forcing level of its taps would have every sector loaded below the level at which the
+decision-directed loop settles, and the loop would take most of the sector to close the gap. The
+C model's zone design computes both values for every designed zone.
 
 Without a coarse window
 -----------------------

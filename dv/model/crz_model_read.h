@@ -615,9 +615,11 @@ int crz_model_design_zone_pr4(double adc_scale, int seed, uint32_t words[CRZ_ZON
 
 /*
  * The same design for a zone that loads the ADC to 28 codes per unit of readback: amplitude
- * thresholds scaled by 1.75, taps for a gain of 1.758 (code 177) and llr_shift 2 lower. Both
- * designs set gain_default to the zero-forcing level of their taps and acq_level to the preamble
- * level at that code. Returns -1 also when the main cursor is not on t4.
+ * thresholds scaled by 1.75, taps for a gain of 1.758 (code 177) and llr_shift 2 lower. Its taps
+ * are those of the floating-point LMS under a zero-forcing AGC, where the reference design takes
+ * the least-squares ones. Both designs set gain_default to the zero-forcing level of their taps
+ * and acq_level to the preamble level at that code. Returns -1 also when the main cursor is not
+ * on t4.
  */
 int crz_model_design_zone_loaded(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
                                  uint32_t words[CRZ_ZONE_WORDS]);

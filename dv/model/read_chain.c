@@ -1655,11 +1655,13 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
 }
 
 /*
- * Least-squares factory taps for an AFE gain, with the main cursor on t4. Returns the design's
- * delay, or -1 when the design fails or puts its largest tap elsewhere.
+ * Factory taps for an AFE gain, with the main cursor on t4. With adapted clear they are the
+ * least-squares design, and with adapted set they are the taps that the floating-point LMS
+ * reaches with its main tap held under its zero-forcing AGC, the AGC gain folded in. Returns the
+ * design's delay, or -1 when the design fails or puts its largest tap elsewhere.
  */
 static int design_taps(double user_density, double snr_db, const int target[CRZ_TARGET_TAPS], int seed,
-                       double gain, uint32_t words[CRZ_ZONE_WORDS])
+                       double gain, int adapted, uint32_t words[CRZ_ZONE_WORDS])
 {
   crz_float_cfg cfg;
   crz_float_result result;
@@ -1677,6 +1679,7 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   cfg.train_bits = 20000;
   cfg.bits = 1000;
   cfg.seed = (uint64_t)seed;
+  cfg.adaptive = adapted;
   for (i = 0; i < CRZ_TARGET_TAPS; i++)
     cfg.target[i] = target != 0 ? target[i] : 0;
   if (crz_float_run(&cfg, &result) != 0)
@@ -1684,6 +1687,8 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
 
   /* tap j multiplies f(m + 3 - j), with f = 4 x ADC and ADC = adc_scale x gain x readback */
   scale = 16.0 * 128.0 / (4.0 * cfg.channel.adc_scale * gain);
+  if (adapted)
+    scale *= result.gain;
   for (i = 0; i < CRZ_EQ_TAPS; i++) {
     int j = i + 3 - result.eq_delay;
     double tap = scale * result.eq[i];
@@ -1873,7 +1878,7 @@ int crz_model_design_zone(double user_density, double snr_db, const int target[C
   int delay;
 
   crz_model_zone_defaults(words);
-  delay = design_taps(user_density, snr_db, target, seed, 1.0, words);
+  delay = design_taps(user_density, snr_db, target, seed, 1.0, 0, words);
   if (delay >= 0)
     design_gain(user_density, seed, words);
   return delay;
@@ -1939,7 +1944,13 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
 
   /* metrics at weight 64 in place of 255 keep the LLR scale with a shift 2 lower */
   words[25] = put_field(words[25], field(words[25], 0, 4) - 2, 0, 4);
-  delay = design_taps(user_density, snr_db, target, seed, gain, words);
+
+  /*
+   * Take the adapted taps, not the least-squares ones. The LMS keeps t4, t5 - t3 and the
+   * amplitude along the target at their factory values, so least-squares taps would carry
+   * their shrunk pulse and its residual interference through every sector.
+   */
+  delay = design_taps(user_density, snr_db, target, seed, gain, 1, words);
   if (delay >= 0)
     design_gain(user_density, seed, words);
   return delay;
