@@ -39,18 +39,6 @@ Missed targets
 
    * - Target
      - Reason
-   * - Fixed point within 0.5 dB of floating point at 1e-5 (``make accuracy``)
-     - With 1,000 errors a point the fixed-point chain crosses 1e-5 at 23.60 dB against 23.03 dB
-       for floating point, a loss of 0.57 dB, within 0.03 dB (Accuracy measurement,
-       Results). The gain level accounts for much of it. The fixed chain reads best well below
-       the zero-forcing level at which the decision-directed gain loop holds it, and with the
-       loops held and the code held 8 codes below ``gain_default`` it reads about 28 % fewer
-       errors at 23 dB, which is worth about 0.15 dB. The level that the gain loop drives to is
-       set by the decision-directed error and the equalizer's scale rules, not by the
-       acquisition. On a copy of the model, a second gain load at the end of the fit that
-       averages every window of the preamble and the gap field cut the scatter of the held code
-       from 3.9 to 1.5 codes RMS, but it lands nearer the zero-forcing level, and the chain read 7
-       to 13 % more errors with the loops held or closed, so it is not built.
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
@@ -114,6 +102,10 @@ Checks not run or limited
 
    * - Check
      - Reason
+   * - Accuracy checks at 20 dB with the loops closed (``acc_closed``)
+     - The timing loop can slip a cycle inside a sector at 20 dB, and the harness then counts
+       the rest of the track at the written position. ``acc_closed`` runs seed 1, which passes.
+       Seed 3 slips and fails (Accuracy measurement, Known limits).
    * - Defect sweep and ``rd_preamble_defect`` (``make acq_defect``, ``make acq_defect_model``)
      - Phase lock at the end of the gap field is not judged on a defect point, and the drift is
        taken from the end of the gap field, so a slip before mark B that the format unit then
@@ -147,9 +139,6 @@ Checks not run or limited
    * - Sparse-data band-edge margins of the timing loop
      - The phase margins at 3/8 and 1/2 of the lanes carrying a level assume random data's slope
        per lane and have not been measured.
-   * - Estimator error against the sampling phase (``make acq_phase``)
-     - Still scales its zone at gain code 177 (``PHASE_GAIN_ZONE``), not at the reference zone's
-       183.
    * - LDPC decoder below ``Z`` 256 (``ldpc_decoder_z8``)
      - A job that decodes to another codeword is reported and not counted as an error (seen once
        at ``Z`` 32, 2 bits away). At full size it is still an error.

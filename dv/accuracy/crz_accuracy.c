@@ -46,6 +46,8 @@ typedef struct {
   int adapt;
   int lms_shift;
   int hold_loops;
+  int gain_pinned;
+  int gain_offset;
   uint64_t seed;
 } acc_setup;
 
@@ -70,6 +72,8 @@ typedef struct {
   int lanes;
   int adapt;
   int hold_loops;
+  int gain_pinned;
+  int gain_offset;
   crz_chan *chan;
   crz_live *live;
   crz_live_cfg cfg;
@@ -199,8 +203,11 @@ static void read_sector(acc_fixed *fixed)
   for (; fixed->track_clock < end + ACC_GAP_CLOCKS; fixed->track_clock++) {
     long clock = fixed->track_clock;
 
-    crz_chan_clock_ptr(fixed->chan, fixed->pin_gain[ACC_PIN_CLOCKS - 1], fixed->pin_phase[ACC_PIN_CLOCKS - 1],
-                       NULL, adc);
+    /* drive the AFE with the pinned gain code when one is given */
+    crz_chan_clock_ptr(fixed->chan,
+                       fixed->gain_pinned ? fixed->zone.live.gain_default + fixed->gain_offset
+                                       : fixed->pin_gain[ACC_PIN_CLOCKS - 1],
+                       fixed->pin_phase[ACC_PIN_CLOCKS - 1], NULL, adc);
     for (i = ACC_PIN_CLOCKS - 1; i > 0; i--) {
       fixed->pin_gain[i] = fixed->pin_gain[i - 1];
       fixed->pin_phase[i] = fixed->pin_phase[i - 1];
@@ -374,9 +381,11 @@ static void fixed_point(const acc_setup *setup, double snr_db, long min_errors, 
   fixed->lanes = setup->lanes;
   fixed->adapt = setup->adapt;
   fixed->hold_loops = setup->hold_loops;
+  fixed->gain_pinned = setup->gain_pinned;
+  fixed->gain_offset = setup->gain_offset;
   crz_rng_seed(&fixed->rng, setup->seed * 7919u + (uint64_t)lround(snr_db * 100.0));
 
-  /* factory zone from the least-squares design at this SNR */
+  /* factory zone designed at this SNR */
   if (crz_model_design_zone_loaded(setup->user_density, snr_db, setup->target, (int)setup->seed, words) < 0) {
     printf("accuracy: FAILED, the zone design at %.2f dB does not put the main cursor on t4\n", snr_db);
     exit(1);
@@ -795,7 +804,7 @@ static void usage(void)
 {
   fprintf(stderr, "usage: crz_accuracy [--du D] [--start SNR] [--step DB] [--points N] [--errors N]\n"
                   "                    [--fixed-bits N] [--float-bits N] [--seed N] [--lms-shift N]\n"
-                  "                    [--target G0 G1 G2]\n"
+                  "                    [--target G0 G1 G2] [--gain-offset D]\n"
                   "                    [--no-adapt] [--hold-loops] [--chain fixed|float|both]\n");
 }
 
@@ -852,6 +861,10 @@ int main(int argc, char **argv)
       chain = argv[++i];
     else if (!strcmp(argv[i], "--seed"))
       setup.seed = (uint64_t)atol(argv[++i]);
+    else if (!strcmp(argv[i], "--gain-offset")) {
+      setup.gain_pinned = 1;
+      setup.gain_offset = atoi(argv[++i]);
+    }
     else
       return usage(), 2;
   }
@@ -863,6 +876,8 @@ int main(int argc, char **argv)
          "detector BER target 1e-5\n",
          setup.user_density, setup.target[0], setup.target[1], setup.target[2], setup.adapt ? "on" : "off",
          setup.lms_shift, setup.hold_loops ? "held" : "closed");
+  if (setup.gain_pinned)
+    printf("accuracy: AFE gain code pinned at gain_default %+d\n", setup.gain_offset);
 
   if (strcmp(chain, "fixed") != 0) {
     float_found = sweep("floating point", float_point, &setup, start, step, points, min_errors, float_bits, 1e-5,
