@@ -60,15 +60,15 @@ Missed targets
        misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
      - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). One 8-lane miss is a
-       phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a -6 dB sector
-       with no rail samples (+1000 ppm, initial phase -0.27 T, gate 32 bits early) whose gain load
-       lands 1.1 dB high. The 8-lane
-       load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
+       phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a +6 dB
+       sector with 9 rail samples in its first window (-1000 ppm, initial phase -0.47 T, gate 19
+       bits early) whose gain load lands 1.1 dB high. The 8-lane load is the value of the coarse
+       window alone (:doc:`units/loops`, Known limits).
    * - Gain corners at fixed sampling phases, read model (``make acq_gain_phase``)
-     - 749 of 768 points at 8 lanes and 384 of 384 at 4 lanes (seed 1). Of the 8-lane misses, 17
-       miss phase lock by 0.011 to 0.027 T, 13 of them with the first sample half a bit from the
+     - 750 of 768 points at 8 lanes and 384 of 384 at 4 lanes (seed 1). Of the 8-lane misses, 16
+       miss phase lock by 0.011 to 0.027 T, 14 of them with the first sample half a bit from the
        bit centres, one reads 3.44 % T RMS of jitter (reference channel, +6 dB, -1000 ppm, 0.375
-       T) and one loads its gain 1.1 dB high (loaded Lorentzian, +6 dB, +1000 ppm, 0.375 T).
+       T) and one loads its gain 1.4 dB high (loaded Lorentzian, +6 dB, +1000 ppm, 0.125 T).
 
 Features not built
 ------------------
@@ -134,8 +134,11 @@ Checks not run or limited
        load needs a ``NEXT_ZONE`` write after the reset, and a gate during the load reports
        ``ZONE_NOT_READY``. The test passes with the reset zone values.
    * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
-     - 5.92 codes at 39f681e, 0.08 code inside the limit, on one seed only. The CI setting (20
-       sectors, seed 1) gives 5.19 codes at 8 lanes and 3.88 at 4 lanes.
+     - One sector of the 60 drifts 6.67 codes at 2d879e2, 0.67 code over the limit, and the next
+       largest drift is 5.64 codes. With the least-squares factory taps, on a copy of the models,
+       the same run gives 6.25 codes (5.92 at 39f681e). With ``+seed=2`` the 4-lane build gives 4.97 codes, and with ``+seed=3`` the
+       8-lane build gives 5.48. The CI setting (20 sectors, seed 1) gives 4.77 codes at 8 lanes
+       and 4.43 at 4 lanes.
    * - Sparse-data band-edge margins of the timing loop
      - The phase margins at 3/8 and 1/2 of the lanes carrying a level assume random data's slope
        per lane and have not been measured.

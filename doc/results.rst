@@ -26,15 +26,15 @@ Targets
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.57 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.60 dB, 1,000 errors a point)", "within 0.5 dB", "-0.07 dB", "``make accuracy``", "4b79357"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB", "``make accuracy``", "2d879e2"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
    "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
-   "Gain corners at fixed sampling phases, read model", "749 of 768 points at 8 lanes (17 phase misses, one jitter of 3.44 % T RMS, one gain load 1.1 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-19 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "2cf5746"
+   "Gain corners at fixed sampling phases, read model", "750 of 768 points at 8 lanes (16 phase misses, one jitter of 3.44 % T RMS, one gain load 1.4 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-18 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "2d879e2"
    "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.57 % T RMS at 8 lanes and 1.41 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_steps``", "2cf5746"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "2cf5746"
-   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes, phase drift 5.19 codes (8 lanes) and 3.88 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +0.81 and +2.12 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "39f681e, depends on the loops"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "2d879e2"
+   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "met, worst drift 0.243 T short of a slip, stale", "``make slips``", "c873492, stale (3)"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
@@ -193,9 +193,9 @@ a sector with a flat gain error is poorly fitted (slopes of 2 to 8 per code in s
 sectors), and the mean of the acquired codes of those runs is within 0.7 codes of 183.
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
-the gain within 2.00 codes and the phase within 5.19 and 3.88 codes (39f681e). With ``+seed=2
-+sectors=60`` the 8-lane phase drifts 5.92 codes against 6 (39f681e), a margin of +0.08 code
-(:doc:`known_issues`).
+the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes (2d879e2). With
+``+seed=2 +sectors=60`` one 8-lane sector drifts 6.67 codes against 6 (2d879e2), 0.67 code over
+the limit (:doc:`known_issues`).
 
 Sync rate
 ---------

@@ -122,7 +122,7 @@ design: the taps that an LMS on every tap but the main cursor settles on while a
 scales its input, with the AGC gain folded into the taps. The floating-point model's adaptive
 mode gives such a design, and ``crz_model_design_zone_loaded`` uses it. The zero-forcing level
 of these taps is the code they are designed for, 177 on the reference channel at 20, 23 and
-60 dB.
+60 dB (176 with some design seeds).
 
 A least-squares design must not be used. It shrinks the pulse against the noise, so its
 zero-forcing level lies above the design code (187 at 20 dB, 183 at 23 dB). The gain loop then

@@ -1369,8 +1369,8 @@ A window with a rail sample is read without the ripple term, so it keeps the low
 clipped peaks. At +6 dB the samples reach the rails mostly when the sampling lies near half a
 bit from the bit centres, and there the gain load lands high by what the rail values leave of
 the clipping. In the model's gain swing sweep (``make acq_swing_model``, seed 1) the +6 dB
-sectors on the loaded Lorentzian channel end the preamble 0.1 dB low to 0.8 dB high at 8 lanes
-and up to 0.7 dB high at 4 lanes.
+sectors on the loaded Lorentzian channel end the preamble 0.3 dB low to 1.1 dB high at 8 lanes
+and 0.1 dB low to 0.5 dB high at 4 lanes.
 
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
 (``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.34 to 0.35 dB
