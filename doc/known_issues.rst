@@ -39,18 +39,6 @@ Missed targets
 
    * - Target
      - Reason
-   * - Fixed point within 0.5 dB of floating point at 1e-5 (``make accuracy``)
-     - With 1,000 errors a point the fixed-point chain crosses 1e-5 at 23.60 dB against 23.03 dB
-       for floating point, a loss of 0.57 dB, within 0.03 dB (Accuracy measurement,
-       Results). The gain level accounts for much of it. The fixed chain reads best well below
-       the zero-forcing level at which the decision-directed gain loop holds it, and with the
-       loops held and the code held 8 codes below ``gain_default`` it reads about 28 % fewer
-       errors at 23 dB, which is worth about 0.15 dB. The level that the gain loop drives to is
-       set by the decision-directed error and the equalizer's scale rules, not by the
-       acquisition. On a copy of the model, a second gain load at the end of the fit that
-       averages every window of the preamble and the gap field cut the scatter of the held code
-       from 3.9 to 1.5 codes RMS, but it lands nearer the zero-forcing level, and the chain read 7
-       to 13 % more errors with the loops held or closed, so it is not built.
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
@@ -72,15 +60,15 @@ Missed targets
        misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
      - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). One 8-lane miss is a
-       phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a -6 dB sector
-       with no rail samples (+1000 ppm, initial phase -0.27 T, gate 32 bits early) whose gain load
-       lands 1.1 dB high. The 8-lane
-       load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
+       phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a +6 dB
+       sector with 9 rail samples in its first window (-1000 ppm, initial phase -0.47 T, gate 19
+       bits early) whose gain load lands 1.1 dB high. The 8-lane load is the value of the coarse
+       window alone (:doc:`units/loops`, Known limits).
    * - Gain corners at fixed sampling phases, read model (``make acq_gain_phase``)
-     - 749 of 768 points at 8 lanes and 384 of 384 at 4 lanes (seed 1). Of the 8-lane misses, 17
-       miss phase lock by 0.011 to 0.027 T, 13 of them with the first sample half a bit from the
+     - 750 of 768 points at 8 lanes and 384 of 384 at 4 lanes (seed 1). Of the 8-lane misses, 16
+       miss phase lock by 0.011 to 0.027 T, 14 of them with the first sample half a bit from the
        bit centres, one reads 3.44 % T RMS of jitter (reference channel, +6 dB, -1000 ppm, 0.375
-       T) and one loads its gain 1.1 dB high (loaded Lorentzian, +6 dB, +1000 ppm, 0.375 T).
+       T) and one loads its gain 1.4 dB high (loaded Lorentzian, +6 dB, +1000 ppm, 0.125 T).
 
 Features not built
 ------------------
@@ -114,6 +102,10 @@ Checks not run or limited
 
    * - Check
      - Reason
+   * - Accuracy checks at 20 dB with the loops closed (``acc_closed``)
+     - The timing loop can slip a cycle inside a sector at 20 dB, and the harness then counts
+       the rest of the track at the written position. ``acc_closed`` runs seed 1, which passes.
+       Seed 3 slips and fails (Accuracy measurement, Known limits).
    * - Defect sweep and ``rd_preamble_defect`` (``make acq_defect``, ``make acq_defect_model``)
      - Phase lock at the end of the gap field is not judged on a defect point, and the drift is
        taken from the end of the gap field, so a slip before mark B that the format unit then
@@ -142,14 +134,14 @@ Checks not run or limited
        load needs a ``NEXT_ZONE`` write after the reset, and a gate during the load reports
        ``ZONE_NOT_READY``. The test passes with the reset zone values.
    * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
-     - 5.92 codes at 39f681e, 0.08 code inside the limit, on one seed only. The CI setting (20
-       sectors, seed 1) gives 5.19 codes at 8 lanes and 3.88 at 4 lanes.
+     - One sector of the 60 drifts 6.67 codes at 2d879e2, 0.67 code over the limit, and the next
+       largest drift is 5.64 codes. With the least-squares factory taps, on a copy of the models,
+       the same run gives 6.25 codes (5.92 at 39f681e). With ``+seed=2`` the 4-lane build gives 4.97 codes, and with ``+seed=3`` the
+       8-lane build gives 5.48. The CI setting (20 sectors, seed 1) gives 4.77 codes at 8 lanes
+       and 4.43 at 4 lanes.
    * - Sparse-data band-edge margins of the timing loop
      - The phase margins at 3/8 and 1/2 of the lanes carrying a level assume random data's slope
        per lane and have not been measured.
-   * - Estimator error against the sampling phase (``make acq_phase``)
-     - Still scales its zone at gain code 177 (``PHASE_GAIN_ZONE``), not at the reference zone's
-       183.
    * - LDPC decoder below ``Z`` 256 (``ldpc_decoder_z8``)
      - A job that decodes to another codeword is reported and not counted as an error (seen once
        at ``Z`` 32, 2 bits away). At full size it is still an error.
