@@ -20,15 +20,29 @@ Failing tests
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
        the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
    * - ``rd_preamble_defect_8`` (``make test``)
-     - A 128-bit dropout or asperity over the preamble is still lost at some points, most of them
-       with the defect over the first 30 bits. The sector then acquires on the gap field, and the
-       fit of 10 to 20 clocks that is anchored at its coarse window hands over a frequency about
-       270 ppm RMS from the track, pulled toward F0 by the prior by about 70 ppm at +-1000 ppm
-       (read model, seed 1). At 8 lanes the decision-directed loop pulls in up to about 340 ppm
-       without a slip or a jitter above 3 % T RMS. Of the test's four points, the dropout over
-       bits 13 to 140 with the gate 7 bits early at +1000 ppm slips and ends ``UNCORRECTABLE`` at
-       9.88 % T RMS (seed 1), and the other three read ``GOOD``. ``rd_preamble_defect_4`` passes
-       at its four points. The read model's misses are under Missed targets.
+     - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble is still
+       lost at some points. The sector then acquires on the gap field, and its fit of 10 to 20
+       clocks hands over a frequency about 250 ppm RMS from the track at 8 lanes and 240 ppm at
+       4 lanes (read model, seed 1). No fit over the gap field alone does much better, because a
+       clock observation there carries about 0.05 T RMS of noise, and the 8-lane
+       decision-directed loop pulls in only about 340 ppm without a slip or a jitter above 3 % T
+       RMS. Of the test's four points, the dropout over bits 13 to 140 with the gate 7 bits early
+       at +1000 ppm slips and ends ``UNCORRECTABLE`` at 9.73 % T RMS (seed 1), and the other three
+       read ``GOOD``. The read model's misses are under Missed targets.
+   * - ``rd_defect_start_4`` (``make test``)
+     - The same limit at 4 lanes: the dropout over bits 12 to 139 with the gate 32 bits early at
+       -1000 ppm (loaded Lorentzian) acquires on the gap field, slips by 1.20 T and ends
+       ``UNCORRECTABLE`` at 9.18 % T RMS (seed 1). The test's other cases read ``GOOD`` under
+       3 % T RMS.
+   * - ``rd_acq_half_bit_8`` (``make test``)
+     - At 8 lanes a sector whose first sample lies half a bit from the bit centres can end the
+       preamble just outside the 0.125 T lock limit at the +-1000 ppm corners: a half-bit
+       zero-phase start takes every clock of steps up to a1 + 11 at PHASE_STEP_MAX, and the fit's
+       correction of the drift since the window centre lands on or after the last preamble
+       samples. Seed 1 misses one of the test's points (loaded Lorentzian, +6 dB, -1000 ppm,
+       initial phase 0.50 T, gate 15 bits early) by 0.003 T. The sectors decode.
+
+Missed targets.
 
 Missed targets
 --------------
@@ -51,24 +65,26 @@ Missed targets
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model,
-       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 116 of
-       1,006 at 8 lanes and 49 of 1,006 at 4 lanes. The full grid has not been run on the design
+       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 107 of
+       1,006 at 8 lanes and 33 of 1,006 at 4 lanes (51fdc02). At 8 lanes 43 of the misses start
+       on preamble bits 0 to 30, where the sector acquires on the gap field, and 33 on bits 61 to
+       90, which have not been traced. The full grid has not been run on the design
        (about 12 hours a build and seed) or on the read model (about 3 hours).
-   * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (seed 1). The 8-lane miss is a
-       phase miss of 0.132 T (-3 dB after +6 dB, +1000 ppm, initial phase -0.45 T), and the phase
-       misses 0.125 T by up to 0.04 T in 1 to 2 % of sectors (``make acq_swing_model``).
+   * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
+     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (51fdc02, seed 1). The 8-lane miss
+       locks its phase 0.136 T from the bit centres (+1000 ppm, -6 dB, initial phase 0.25 T) and
+       decodes.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (seed 1). One 8-lane miss is a
-       phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a +6 dB
-       sector with 9 rail samples in its first window (-1000 ppm, initial phase -0.47 T, gate 19
-       bits early) whose gain load lands 1.1 dB high. The 8-lane load is the value of the coarse
-       window alone (:doc:`units/loops`, Known limits).
-   * - Gain corners at fixed sampling phases, read model (``make acq_gain_phase``)
-     - 750 of 768 points at 8 lanes and 384 of 384 at 4 lanes (seed 1). Of the 8-lane misses, 16
-       miss phase lock by 0.011 to 0.027 T, 14 of them with the first sample half a bit from the
-       bit centres, one reads 3.44 % T RMS of jitter (reference channel, +6 dB, -1000 ppm, 0.375
-       T) and one loads its gain 1.4 dB high (loaded Lorentzian, +6 dB, +1000 ppm, 0.125 T).
+     - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (51fdc02, seed 1). One 8-lane miss
+       is a phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a +6 dB
+       sector with rail samples in its first window whose gain load lands 1.1 dB high. The 8-lane
+       load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
+   * - Phase and gain lock at every sampling phase at the corners, read model (``make
+       acq_gain_phase``)
+     - 745 of 768 points at 8 lanes and 384 of 384 at 4 lanes (51fdc02, seed 1). Of the 8-lane
+       misses, 22 miss phase lock by 0.003 to 0.027 T, 15 of them with the first sample half a
+       bit from the bit centres, as ``rd_acq_half_bit_8`` above, and one loads its gain 1.1 dB high
+       (reference channel, -6 dB, -1000 ppm, 0.125 T).
 
 Features not built
 ------------------

@@ -21,19 +21,19 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_8``)", "39f681e, depends on the loops"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_4``)", "39f681e, depends on the loops"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, depends on the loops"
-   "128-bit defect over the preamble", "read model: 116 of 1,006 points missed at 8 lanes and 49 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), most of them with the defect over the first 30 bits. The design sweep has not been run", "decodes", "-116 and -49 points on the read model, design not measured", "``make acq_defect_model``, ``make acq_defect``", "2cf5746"
+   "128-bit defect over the preamble", "read model: 107 of 1,006 points missed at 8 lanes and 33 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). At 8 lanes 43 of the misses have the defect starting on preamble bits 0 to 30 and 33 on bits 61 to 90. The design sweep has not been run", "decodes", "-107 and -33 points on the read model, design not measured", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``, ``make acq_defect``", "51fdc02"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
    "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB", "``make accuracy``", "2d879e2"
-   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
-   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (f1d7d42)"
-   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (f1d7d42)"
-   "Gain corners at fixed sampling phases, read model", "750 of 768 points at 8 lanes (16 phase misses, one jitter of 3.44 % T RMS, one gain load 1.4 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-18 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "2d879e2"
-   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.57 % T RMS at 8 lanes and 1.41 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_steps``", "2cf5746"
+   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (3)"
+   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (3)"
+   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (3)"
+   "Gain corners at fixed sampling phases, read model", "745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them with the first sample half a bit from the bit centres, one gain load 1.1 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-23 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "51fdc02"
+   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS at 8 lanes and 1.44 % at 4 lanes (seed 1)", "every point", "met, +0.69 % T of jitter", "``make acq_steps``", "51fdc02"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes", "within 3 codes", "+1.00 code", "``make gain_settle``", "2d879e2"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 1.89 codes", "within 3 codes", "+1.11 codes", "``make gain_settle``", "51fdc02"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "met, worst drift 0.243 T short of a slip, stale", "``make slips``", "c873492, stale (3)"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
@@ -52,7 +52,7 @@ below and in :doc:`layout`. These changes made the figures marked with their num
 2. The loops: the per-sector gain code (930f262), the zone gain defaults (10032dd) and the higher
    timing-error gain on sparse data (a0eb295).
 3. The acquisition estimator: the rail samples (9b3bd61, c00af54), ``acq_level`` over the sampling
-   phases (c00af54) and the window admission (f1d7d42).
+   phases (c00af54), the window admission (f1d7d42) and the group shape test (819af4e).
 
 Acquisition
 -----------
@@ -105,17 +105,17 @@ both meet the 1 dB limit.
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 2cf5746, seed 1.
+later sample from the last preamble sample. Measured at 51fdc02, seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
-   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Largest phase error at the lock samples", "0.117 T", "0.078 T", "0.125 T", "+0.008 and +0.047 T"
-   "Largest gain error at the lock samples", "0.9 dB", "0.5 dB", "1 dB", "+0.1 and +0.5 dB"
+   "Points locked", "44 of 45", "45 of 45", "45 of 45", "-1 point and met"
+   "Largest phase error at the lock samples", "0.136 T (+1000 ppm, -6 dB, initial phase 0.25 T)", "0.062 T", "0.125 T", "-0.011 and +0.063 T"
+   "Largest gain error at the lock samples", "0.8 dB", "0.5 dB", "1 dB", "+0.2 and +0.5 dB"
    "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Slipped, largest drift", "0, 0.133 T", "0, 0.106 T", "0, 0.5 T", "+0.367 and +0.394 T"
-   "Jitter over the data field", "1.04 to 2.13 % T RMS", "0.90 to 1.54 % T RMS", "under 3 %", "+0.87 and +1.46 % T"
+   "Slipped, largest drift", "0, 0.160 T", "0, 0.091 T", "0, 0.5 T", "+0.340 and +0.409 T"
+   "Jitter over the data field", "0.97 to 1.91 % T RMS", "0.91 to 1.48 % T RMS", "under 3 %", "+1.09 and +1.52 % T"
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` locks the four corners of ``rd_acq_corners`` in
 both builds, with 0.93 to 1.35 % T RMS of jitter and every sector good. You can trace point N
@@ -130,13 +130,13 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 2cf5746, seed 1.
+in ``make acq``. The table was measured at 51fdc02, seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 143, -1, 2.57, +0.43
-   4, 72, 72, 0, 1.41, +1.59
+   8, 144, 144, 0, 2.31, +0.69
+   4, 72, 72, 0, 1.44, +1.56
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).

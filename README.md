@@ -122,19 +122,19 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, depends on the loops |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, depends on the loops |
-| 128-bit defect over the preamble | read model: 116 of 1,006 points missed at 8 lanes and 49 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), most of them with the defect over the first 30 bits. The design sweep has not been run | decodes | -116 and -49 points on the read model, design not measured | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`, `make acq_defect` | 2cf5746 |
+| 128-bit defect over the preamble | read model: 107 of 1,006 points missed at 8 lanes and 33 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), 43 of the 8-lane misses with the defect over the first 30 bits, where the sector acquires on the gap field. The design sweep has not been run | decodes | -107 and -33 points on the read model, design not measured | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`, `make acq_defect` | 51fdc02 |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
-| Fixed point against floating point at BER 1e-5, loops closed | 0.52 dB (23.11 and 23.63 dB) | within 0.5 dB | -0.02 dB | `make accuracy` | e73465b |
-| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked and good in each build, no slip, worst jitter 2.13 % T RMS | every point, +-1000 ppm, +-6 dB | met, phase +0.008 T at 8 lanes | `make acq_model` | 2cf5746 |
+| Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2 |
+| Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one phase lock of 0.136 T at +1000 ppm and -6 dB, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, worst jitter 1.91 % T RMS | every point, +-1000 ppm, +-6 dB | -1 point (8 lanes), met (4 lanes) | `make acq_model` | 51fdc02 |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, gain 0.0 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, stale | `make acq` | d05659e, stale |
 | Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
-| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_steps` | 2cf5746 |
-| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 2cf5746 |
-| Gain corners at fixed sampling phases, +-6 dB on three channels, read model | 749 of 768 points at 8 lanes (17 phase misses, 13 of them half a bit from the bit centres, one jitter, one gain load 1.1 dB high), 384 of 384 at 4 lanes | every point | -19 points (8 lanes), met (4 lanes) | `make acq_gain_phase` | 2cf5746 |
+| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | met | `make acq_steps` | 51fdc02 |
+| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 51fdc02 |
+| Gain corners at fixed sampling phases, +-6 dB on three channels, read model | 745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them half a bit from the bit centres, one gain load 1.1 dB high), 384 of 384 at 4 lanes | every point | -23 points (8 lanes), met (4 lanes) | `make acq_gain_phase` | 51fdc02 |
 | Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | +0.28 % T, stale | `make acq_k_run` | c873492, stale |
-| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 2.00 codes | within 3 codes | +1.00 code | `make gain_settle` | 2cf5746 |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 1.89 codes | within 3 codes | +1.11 codes | `make gain_settle` | 51fdc02 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
