@@ -193,11 +193,13 @@ gain_settle:
 # 128-bit dropouts and asperities starting on any preamble bit, the gate 0 to 32 bits early, on
 # the design (make acq_defect) or on the C read model (make acq_defect_model). Add
 # ACQ_DEFECT_ARGS="--stride 7" for a sample of the grid (an odd stride, so both offsets are
-# read) and "--jobs 2" to share each seed out over two runs.
+# read) and "--jobs 2" to share each seed out over two runs. DEFECT_CHANNEL picks the channel
+# of the design sweep: reference, lorentzian (the loaded Lorentzian) or pr4 (the ideal PR4).
 ACQ_DEFECT_ARGS ?=
+DEFECT_CHANNEL ?= reference
 
 acq_defect:
-	@python3 dv/bin/run_acq.py --defect $(ACQ_DEFECT_ARGS)
+	@python3 dv/bin/run_acq.py --defect --channel $(DEFECT_CHANNEL) $(ACQ_DEFECT_ARGS)
 
 acq_defect_model:
 	@python3 dv/bin/run_acq.py --defect --model $(ACQ_DEFECT_ARGS)

@@ -20,6 +20,7 @@ MODEL_SWEEPS = ("steps", "gain_phase")
 # Preamble defect grid: two kinds, starts 0 to 159, gate leads 0 to 32 bits, two offsets
 DEFECT_GRID = 2 * 160 * 33 * 2
 DEFECT_BANDS = [(0, 30), (31, 60), (61, 90), (91, 129), (130, 159)]
+DEFECT_CHANNELS = {"lorentzian": 0, "pr4": 1, "reference": 2}
 DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 PHASE_ROW = re.compile(r"^phase row \|(.*)$")
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
@@ -305,10 +306,15 @@ def defect_run(args, what, log, lock):
     return rows, verdict, proc.returncode
 
 
-def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
+def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channel="reference"):
     """128-bit defects over the preamble, on the design or on the read model."""
     label = "acq_defect"
     binary = None
+    suffix = "" if channel == "reference" else f"_{channel}"
+    if model and channel != "reference":
+        print(f"{label}: --channel {channel} is read on the design only, drop --model")
+        print(f"{label}: 0 passed, 1 failed")
+        return 1
     if model:
         binary = build_step(label, "read_acq_sweep", "the model sweep")
         if not binary:
@@ -321,7 +327,7 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
     groups = {}
     bands = {}
     for lanes in builds:
-        log_path = ROOT / "build" / f"{label}_{'model_' if model else ''}{lanes}.log"
+        log_path = ROOT / "build" / f"{label}_{'model_' if model else ''}{lanes}{suffix}.log"
         log_path.write_text("")
 
         # Build the shared chip binary, or take it as it is
@@ -337,7 +343,8 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
                 continue
 
         for seed in seeds:
-            what = f"{'model ' if model else 'crz_rdc'}{lanes}{' lanes' if model else ''}, seed {seed}"
+            what = (f"{'model ' if model else 'crz_rdc'}{lanes}{' lanes' if model else ''}, "
+                    f"{channel} channel, seed {seed}")
             commands = []
             for part in range(jobs):
                 if model:
@@ -349,7 +356,9 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
                     commands.append([str(binary), f"+verilator+seed+{seed}", f"+seed={seed}",
                                      "+scenario=preamble_defect", "+sweep=full",
                                      f"+defect_stride={stride}", f"+defect_part={part}",
-                                     f"+defect_parts={jobs}", "+model_write",
+                                     f"+defect_parts={jobs}",
+                                     f"+defect_channel={DEFECT_CHANNELS[channel]}",
+                                     "+model_write",
                                      f"+max_clocks={clocks}"])
             print(f"{label}: {what}, {expected} points in {len(commands)} jobs", flush=True)
 
@@ -409,7 +418,7 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs):
             bands.items(), key=lambda item: (-item[0][0], item[0][1], order.index(item[0][2]))):
         print(f"| {lanes} | {kind} | {band} | {count} | {good} | {minus} | {plus} | {slipped} | "
               f"{bad} | {worst:.2f} |")
-    return finish(label, ROOT / "build" / f"{label}_{'model_' if model else ''}<lanes>.log",
+    return finish(label, ROOT / "build" / f"{label}_{'model_' if model else ''}<lanes>{suffix}.log",
                   passed, failed)
 
 
@@ -521,6 +530,8 @@ def main():
                         help="with --defect, read every stride-th point of the grid")
     parser.add_argument("--jobs", type=int, default=1,
                         help="with --defect, runs at a time that share the grid of each seed")
+    parser.add_argument("--channel", choices=sorted(DEFECT_CHANNELS), default="reference",
+                        help="with --defect on the design, the channel and zone to read")
     opts = parser.parse_args()
     if opts.defect:
         # an even stride would read the grid at one offset only
@@ -532,7 +543,7 @@ def main():
         builds = [int(b) for b in opts.builds.split(",")]
         seeds = [int(n) for n in opts.seeds.split(",")]
         return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, opts.max_clocks,
-                            opts.reuse, max(opts.jobs, 1))
+                            opts.reuse, max(opts.jobs, 1), opts.channel)
     if opts.gain_settle:
         return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:

@@ -129,6 +129,7 @@ module crz_rd_tb;
 
   // Zone images and written sectors
   logic [31:0] zone_image[2][64];
+  logic [31:0] reference_zone[64];
 
   // Parameter bank 0 of the design, read once after reset
   crz_zone_t reset_bank;
@@ -933,6 +934,7 @@ module crz_rd_tb;
     model_zone(1, 0);
     load_zone(0);
     gain_default = int'(zone_image[0][14][7:0]);
+    reference_zone = zone_image[0];
   endtask
 
   // Scenarios
@@ -1891,13 +1893,24 @@ module crz_rd_tb;
     $display("gain swing: %0d lanes, %0d sectors read", LANES, sector);
   endtask
 
+  // Put channel 0 (Lorentzian with the loaded zone), 1 (ideal PR4) or 2 (reference) in place
+  task automatic select_channel(int channel);
+    if (channel == 2) begin
+      zone_image[0] = reference_zone;
+      reload_zone();
+      env.afe.set("shape", 0.0);
+      env.afe.set("adc_scale", ADC_SCALE);
+      env.afe.set("noise_rms", 0.0);
+      gain_default = int'(zone_image[0][14][7:0]);
+    end else swing_channel(channel == 1);
+  endtask
+
   // Sectors at a gain corner read with the first gate sample at a fixed sampling phase. +gain_point
   // gives the points, separated by semicolons, each as channel (0 Lorentzian with the loaded zone,
   // 1 PR4, 2 the reference channel and zone), gain error in dB, ppm, initial phase and the gate
   // sample of the preamble start.
   task automatic gain_phase();
     string names[3] = '{"Lorentzian", "PR4", "reference"};
-    logic [31:0] reference_zone[64] = zone_image[0];
     string text;
     text_list_t items;
     int point_channel[$];
@@ -1933,14 +1946,7 @@ module crz_rd_tb;
     check_each_gate = 1;
     write_sectors(point_channel.size());
     foreach (point_channel[n]) begin
-      if (point_channel[n] != channel && point_channel[n] == 2) begin
-        zone_image[0] = reference_zone;
-        reload_zone();
-        env.afe.set("shape", 0.0);
-        env.afe.set("adc_scale", ADC_SCALE);
-        env.afe.set("noise_rms", 0.0);
-        gain_default = int'(zone_image[0][14][7:0]);
-      end else if (point_channel[n] != channel) swing_channel(point_channel[n] == 1);
+      if (point_channel[n] != channel) select_channel(point_channel[n]);
       channel = point_channel[n];
       clear_reads();
       gate_fall_before = gate_fall_clock;
@@ -2072,6 +2078,22 @@ module crz_rd_tb;
     endcase
   endfunction
 
+  // Put a channel in place when asked, detect the defects as the zone of the filed case does, and
+  // give the channel level of an asperity of 30 codes at gain_default
+  task automatic defect_zone(int channel, bit change, output real level);
+    string names[3] = '{"Lorentzian", "PR4", "reference"};
+
+    if (change) select_channel(channel);
+    set_field(0, 0, 16, 8, 40);
+    set_field(0, 0, 24, 8, 3);
+    set_field(0, 1, 0, 5, 24);
+    set_field(0, 1, 8, 5, 8);
+    reload_zone();
+    level = DEFECT_ASPERITY_CODES / ((channel == 1 ? PR4_ADC_SCALE : ADC_SCALE) *
+                                     $pow(10.0, real'(gain_default - 128) / 200.0));
+    $display("preamble defects: %s channel, asperity level %0.3f", names[channel], level);
+  endtask
+
   // A 128-bit dropout or asperity that starts on any preamble bit, with the gate opening 0 to 32
   // bits before the preamble. With an early start the preamble left on either side is too short
   // for a window, so the sector must acquire on the gap field, and the last starts end in mark A
@@ -2079,10 +2101,17 @@ module crz_rd_tb;
   // reads a few hard cases, or the one that +defect_point gives, and the full sweep every start,
   // lead, kind and offset. With +defect_stride it takes every stride-th point, and with
   // +defect_part and +defect_parts every parts-th of those, so that runs side by side share them.
+  // +defect_channel picks the channel as +gain_point does (2, the reference, when not given), and
+  // a point of six fields gives its own channel first.
   task automatic preamble_defect();
     string sweep;
     string kinds[2] = '{"dropout", "asperity"};
+    string channel_names[3] = '{"Lorentzian", "PR4", "reference"};
     real sweep_ppm[2] = '{-1000.0, 1000.0};
+    int sweep_channel;
+    int channel = -1;
+    int fields;
+    int point_channel[$];
     int point_kind[$];
     int point_start[$];
     int point_lead[$];
@@ -2113,6 +2142,11 @@ module crz_rd_tb;
     if (!$value$plusargs("defect_stride=%d", stride) || stride < 1) stride = 1;
     if (!$value$plusargs("defect_parts=%d", parts) || parts < 1) parts = 1;
     if (!$value$plusargs("defect_part=%d", part) || part < 0 || part >= parts) part = 0;
+    if (!$value$plusargs("defect_channel=%d", sweep_channel)) sweep_channel = 2;
+    if (sweep_channel < 0 || sweep_channel > 2) begin
+      fail($sformatf("+defect_channel=%0d is not 0, 1 or 2", sweep_channel));
+      sweep_channel = 2;
+    end
 
     // List the points to read, each with a random initial phase in the full sweep
     if (sweep == "full") begin
@@ -2126,6 +2160,7 @@ module crz_rd_tb;
         drawn = real'($urandom_range(999)) / 1000.0 - 0.5;
         index++;
         if ((index - 1) % stride != 0 || (index - 1) / stride % parts != part) continue;
+        point_channel.push_back(sweep_channel);
         point_kind.push_back(kind);
         point_start.push_back(start);
         point_lead.push_back(lead);
@@ -2134,12 +2169,25 @@ module crz_rd_tb;
       end
     end else if ($value$plusargs("defect_point=%s", text)) begin
       // Points separated by semicolons, each as kind (0 dropout, 1 asperity), start, lead, ppm
-      // and initial phase
+      // and initial phase, after the channel when the point has six fields
       items = split_list(text);
       foreach (items[n]) begin
-        if ($sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value, phase_value) != 5)
-          fail($sformatf("+defect_point: %s is not kind,start,lead,ppm,phase", items[n]));
+        int read_fields;
+
+        fields = 1;
+        for (int i = 0; i < items[n].len(); i++) if (items[n][i] == ",") fields++;
+        if (fields == 6)
+          read_fields = $sscanf(items[n], "%d,%d,%d,%d,%f,%f", channel, kind, start, lead,
+                                ppm_value, phase_value) - 1;
         else begin
+          channel = sweep_channel;
+          read_fields = $sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value,
+                                phase_value);
+        end
+        if (read_fields != 5 || channel < 0 || channel > 2 || kind < 0 || kind > 1)
+          fail($sformatf("+defect_point: %s is not [channel,]kind,start,lead,ppm,phase", items[n]));
+        else begin
+          point_channel.push_back(channel);
           point_kind.push_back(kind);
           point_start.push_back(start);
           point_lead.push_back(lead);
@@ -2148,23 +2196,29 @@ module crz_rd_tb;
         end
       end
     end
-    if (point_kind.size() == 0) fail("no defect point to read");
+    if (point_kind.size() == 0) begin
+      fail("no defect point to read");
+      return;
+    end
 
-    // Detect the defects as the zone of the filed case does
-    set_field(0, 0, 16, 8, 40);
-    set_field(0, 0, 24, 8, 3);
-    set_field(0, 1, 0, 5, 24);
-    set_field(0, 1, 8, 5, 8);
-    reload_zone();
+    // Start on the reference channel as set up, or put the first point's channel in place
+    channel = point_channel[0];
+    defect_zone(channel, channel != 2, level);
     write_sectors(1);
-    level = DEFECT_ASPERITY_CODES / (16.0 * $pow(10.0, real'(gain_default - 128) / 200.0));
 
     foreach (point_kind[n]) begin
       real phase = point_phase[n];
       int at = int'(track_position[0]) + point_start[n];
-      string name = $sformatf(
-          "%0d lanes, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
+      string name;
+
+      if (point_channel[n] != channel) begin
+        channel = point_channel[n];
+        defect_zone(channel, 1, level);
+      end
+      name = $sformatf(
+          "%0d lanes, %s channel, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
           LANES,
+          channel_names[channel],
           kinds[point_kind[n]],
           point_start[n],
           point_lead[n],
