@@ -341,6 +341,11 @@ package crz_tb_pkg;
     longint align_clock;
     real align_position;
 
+    // With exact_scale set, each sample is exact_scale codes per unit of the target on the
+    // written NRZ bit at its instant, in place of the channel's readback
+    int exact_scale = 0;
+    int exact_target[3] = '{1, 2, 1};
+
     function new(crz_tb_vif vif, int unsigned lane_count, int seed);
       bus = vif;
       lanes = lane_count;
@@ -359,6 +364,20 @@ package crz_tb_pkg;
     function void align(longint at_clock, real position);
       align_clock = at_clock;
       align_position = position;
+    endfunction
+
+    // Replace the samples of the last clock by the target's response to the written bits
+    function void exact_samples(ref byte adc[8]);
+      real instant[8];
+
+      crz_chan_instants(handle, instant);
+      for (int i = 0; i < int'(lanes); i++) begin
+        int k = int'($floor(instant[i]));
+        int level = 0;
+        for (int j = 0; j < 3; j++)
+          level += exact_target[j] * (2 * crz_chan_bit(handle, k - j) - 1);
+        adc[i] = byte'(exact_scale * level);
+      end
     endfunction
 
     task automatic run();
@@ -382,6 +401,7 @@ package crz_tb_pkg;
         @(negedge bus.clk);
         if (clock + 1 == align_clock) crz_chan_read_begin(handle, align_position);
         crz_chan_clock(handle, int'(bus.afe_gain_code), int'(bus.afe_phase_code), adc);
+        if (exact_scale != 0) exact_samples(adc);
         for (int i = 0; i < MAX_LANES; i++) bus.adc_data[i] = i < lanes ? adc[i][ADC_W-1:0] : '0;
       end
     endtask

@@ -314,6 +314,9 @@ module crz_rd_tb;
   // Write the 2T pattern over mark A of the next sectors written
   bit mark_a_blank = 0;
 
+  // Code bits to invert in the next sectors written, as offsets into the sector
+  int flip_code_bits[$];
+
   // Put sectors on the track from the write model, spaced as the design's back-to-back gates
   // place them. This takes no clock, so tests whose case lies on the read side use it
   // (+model_write) and leave the write path to the write and end-to-end tests.
@@ -345,6 +348,10 @@ module crz_rd_tb;
         if (nrz[SYNC_A_OFFSET+SYNC_BITS-1] != level)
           fail("the 2T pattern over mark A changes the NRZ level after it");
       end
+
+      // Invert code bit b by inverting the NRZ from bit b on
+      foreach (flip_code_bits[f])
+        for (int b = flip_code_bits[f]; b < SECTOR_BITS; b++) nrz[b] ^= 8'd1;
 
       // Write in lane-wide chunks, in the order the design's write port gives the bits
       for (int k = 0; k < SECTOR_BITS; k += LANES) begin
@@ -2421,6 +2428,86 @@ module crz_rd_tb;
     end
   endtask
 
+  // Forced frames with both marks missed, read with the gate on the first preamble bit and one bit
+  // before it, each as written and with every ADC sample negated. The samples are the exact
+  // [1, 2, 1] response at 4 codes per unit and the loops are frozen, so every decision is right
+  // and a sector decodes only when its frame lies on the last 24 bits of mark B as written.
+  task automatic forced_frame();
+    int mark_offsets[3] = '{8, 16, 24};
+    int mark_b_offsets[3] = '{2, 4, 6};
+    int leads[4] = '{0, 0, 1, 1};
+    int signs[4] = '{1, -1, 1, -1};
+    crz_tb_status statuses[$];
+    int missed = 0;
+
+    if (!model_write) begin
+      fail("forced_frame writes its marks from the write model and needs +model_write");
+      return;
+    end
+
+    // Build the exact zone on the one designed for the target
+    design_zone(0, 1, 2, 1);
+    set_field(0, 13, 0, 4, 1);
+    set_field(0, 13, 4, 4, 2);
+    set_field(0, 13, 8, 4, 1);
+    for (int t = 0; t < 10; t++) set_field(0, 2 + t, 0, 10, t == 3 ? 128 : 0);
+    set_field(0, 12, 4, 4, 3);
+    set_field(0, 25, 0, 4, 0);
+
+    // Take the defect and sync fields at their reset values
+    set_field(0, 0, 0, 4, 8);
+    set_field(0, 0, 8, 8, 0);
+    set_field(0, 0, 16, 8, 255);
+    set_field(0, 0, 24, 8, 0);
+    set_field(0, 1, 0, 5, 16);
+    set_field(0, 1, 8, 5, 8);
+    set_field(0, 26, 0, 6, 4);
+    set_field(0, 26, 8, 6, 24);
+    set_field(0, 26, 16, 8, 32);
+    set_field(0, 27, 0, 8, 8);
+    set_field(0, 27, 8, 8, 16);
+    reload_zone();
+
+    // Freeze both loops and force the frame
+    control_bits |= CONTROL_HOLD_LOOPS;
+    reg_write(REG_CONTROL, control_bits);
+    crz_read_hold(model, 1, 1);
+    set_retry(RETRY_FORCE_SYNC);
+
+    // Flip three code bits inside each mark, two transition bits each, so neither mark matches
+    foreach (mark_offsets[i]) flip_code_bits.push_back(SYNC_A_OFFSET + mark_offsets[i]);
+    foreach (mark_b_offsets[i]) flip_code_bits.push_back(SYNC_B_OFFSET + mark_b_offsets[i]);
+    write_sectors($size(leads));
+    flip_code_bits.delete();
+
+    // Read each sector once, in order, so that its status sequence names it
+    foreach (leads[s]) begin
+      string name = $sformatf("%s, gate %0d bits before the preamble",
+                              signs[s] > 0 ? "as written" : "negated", leads[s]);
+
+      read_offset -= $floor(read_offset + 0.5);
+      set_offsets(0.0, 0.0, read_offset);
+      env.afe.exact_scale = 4 * signs[s];
+      clear_reads();
+      read_sectors(s, 1, -1, 0.0, 0.0, leads[s]);
+      check_reads(s, 1, 400000);
+      env.status_sink.select(0, statuses);
+      if (statuses.size() != 1) continue;
+      $display("forced frame row | %0d | %s | %0d | %s | %0d | %0d | %0d", LANES,
+               signs[s] > 0 ? "written" : "negated", leads[s],
+               result_name(int'(statuses[0].status.result)), statuses[0].status.global_iters,
+               statuses[0].status.local_iters, statuses[0].status.corrected_bits);
+      if (statuses[0].status.result != RESULT_GOOD) begin
+        missed++;
+        fail($sformatf("forced frame %s: %s, GOOD expected", name,
+                       result_name(int'(statuses[0].status.result))));
+      end
+    end
+    env.afe.exact_scale = 0;
+    set_retry(RETRY_NORMAL);
+    $display("forced frame: %0d lanes, %0d reads, %0d not GOOD", LANES, $size(leads), missed);
+  endtask
+
   initial begin
     model = -1;
 
@@ -2484,6 +2571,7 @@ module crz_rd_tb;
       "frozen_retry": frozen_retry();
       "soft_reset_phase": soft_reset_phase();
       "polarity": polarity();
+      "forced_frame": forced_frame();
       "gain_swing": gain_swing(0);
       "gain_phase": gain_phase();
       default: fail($sformatf("unknown scenario %s", scenario));
