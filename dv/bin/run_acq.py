@@ -524,14 +524,14 @@ def main():
                         help="gain code against its zero-forcing level over back-to-back sectors")
     parser.add_argument("--defect", action="store_true",
                         help="128-bit defects over the start of the preamble")
+    parser.add_argument("--channel", choices=sorted(DEFECT_CHANNELS), default="reference",
+                        help="with --defect on the design, the channel and zone to read")
     parser.add_argument("--seeds", default="1,2,3",
                         help="with --defect, the seeds to run in each build")
     parser.add_argument("--stride", type=int, default=1,
                         help="with --defect, read every stride-th point of the grid")
     parser.add_argument("--jobs", type=int, default=1,
                         help="with --defect, runs at a time that share the grid of each seed")
-    parser.add_argument("--channel", choices=sorted(DEFECT_CHANNELS), default="reference",
-                        help="with --defect on the design, the channel and zone to read")
     opts = parser.parse_args()
     if opts.defect:
         # an even stride would read the grid at one offset only
