@@ -432,6 +432,15 @@ stage follows the same transition rule.
    * - ``rd_zone_switch_8``, ``rd_zone_switch_4``
      - Two back-to-back sectors, with zone 1 loaded into the other bank during the first. The
        statuses must name zones 0 and 1
+   * - ``rd_forced_frame_8``, ``rd_forced_frame_4``
+     - Four sectors in ``RETRY_FORCE_SYNC`` with both loops frozen, each with code bits 8, 16
+       and 24 of mark A and 2, 4 and 6 of mark B inverted (distance 6, so neither mark
+       matches). The zone has the target [1, 2, 1], a single tap of 128 on t3,
+       ``sd.llr_shift`` 0 and the defect and sync fields at their reset values, and the AFE
+       gives the exact target response at 4 codes per unit in place of the channel's readback.
+       The preamble starts on gate sample 0 and then 1, each read once as written and once with
+       every ADC sample negated. Every read must be ``GOOD`` with the written data, which needs
+       the forced frame on the first of the last 24 bits of mark B in both polarities
 
 Resets
 ------
@@ -533,7 +542,8 @@ design. Every target prints a table and ends with a pass and fail count.
        field), the gate 0 to 32 bits before the preamble, -1000 and +1000 ppm, 0 dB, each at a
        random sampling phase, 21,120 points per build and seed (``--stride`` and ``--jobs``
        below). Lock and drift are taken at the end of the gap field. The tables give the points
-       per offset and per band of start bits
+       per offset and per band of start bits. ``DEFECT_CHANNEL`` names the channel (reference,
+       or lorentzian and pr4 as in the swing tests)
      - every point decodes ``GOOD`` without a slip and under 3 % T RMS of jitter
    * - ``make acq_defect_model``
      - the same grid on the read model alone
@@ -704,6 +714,14 @@ test log even when the test passes.
        ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
        gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
        the gap field
+   * - ``rd_defect_start_8``, ``rd_defect_start_4``
+     - five sectors judged as ``rd_preamble_defect``, each at an initial phase of 0 with the
+       defect zone of that test, in the same points in both builds (table below)
+   * - ``rd_acq_half_bit_8``, ``rd_acq_half_bit_4``
+     - eight ``+gain_point`` sectors whose first gate sample lies almost half a bit from its bit
+       centre, on the Lorentzian and the ideal PR4 channel below, each at -1000 and +1000 ppm:
+       -6 dB at 0.49 T with the gate 15 bits before the preamble, and +6 dB at 0.48 T with the
+       gate 27 bits before it. Every gate must meet the lock criterion
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
@@ -712,6 +730,43 @@ test log even when the test passes.
    * - ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_closed_plus1000_4``,
        ``rd_closed_minus1000_4``
      - each of 2 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
+
+The points of ``rd_defect_start`` are the following. The dropout keeps only the noise, and the
+asperity adds 30 ADC codes at ``gain_default`` to every sample it covers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Defect
+     - Sector bits
+     - Gate lead (bits)
+     - Offset (ppm)
+   * - Lorentzian
+     - dropout
+     - 29 to 156
+     - 8
+     - -1000
+   * - Lorentzian
+     - dropout
+     - 29 to 156
+     - 10
+     - +1000
+   * - Lorentzian
+     - dropout
+     - 8 to 135
+     - 31
+     - +1000
+   * - Lorentzian
+     - dropout
+     - 12 to 139
+     - 32
+     - -1000
+   * - Ideal PR4
+     - asperity
+     - 30 to 157
+     - 31
+     - +1000
 
 The swing tests and sweeps read two channels. Both use the target [3, 0, -3] and put the preamble
 peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the rails.
