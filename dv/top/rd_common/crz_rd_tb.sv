@@ -2118,6 +2118,7 @@ module crz_rd_tb;
     int sweep_channel;
     int channel = -1;
     int fields;
+    int step_clock;
     int point_channel[$];
     int point_kind[$];
     int point_start[$];
@@ -2265,6 +2266,13 @@ module crz_rd_tb;
                gain_locked ? "yes" : "no", phase_locked ? "yes" : "no", 100.0 * jitter_rms,
                worst_drift, result, $signed(freq[15:0]),
                good ? (slipped ? "good, slipped" : "good") : "failed");
+
+      // Give the first gate clock whose samples take a new gain code
+      step_clock = -1;
+      foreach (gate_gain[k]) if (step_clock < 0 && gate_gain[k] != gate_gain[0]) step_clock = k;
+      $display("defect gain: %s, gain code %0d to %0d on the samples of gate clock %0d",
+               name, gate_gain[0], step_clock < 0 ? gate_gain[0] : gate_gain[step_clock],
+               step_clock);
     end
     crz_chan_clear_events(env.afe.handle);
     gate_hold.delete();
