@@ -56,6 +56,13 @@ module crz_rd_tb;
   localparam int DEFECT_LAST_START = PREAMBLE_BITS - 1;
   localparam int DEFECT_LAST_LEAD = 32;
   localparam real DEFECT_ASPERITY_CODES = 30.0;
+  localparam real DEFECT_TA_THRESHOLD = 40.0;
+  localparam real DEFECT_DROPOUT_THRESHOLD = 3.0;
+
+  // The loaded Lorentzian puts 28 codes on a unit of readback where the reference channel puts 16,
+  // so its defect thresholds, which are in ADC codes, are scaled up by 1.75 as its zone design
+  // scales them
+  localparam real LOADED_THRESHOLD_SCALE = 28.0 / 16.0;
   localparam int DEFECT_DECAY = 1 << 20;
 
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
@@ -2089,16 +2096,20 @@ module crz_rd_tb;
   // give the channel level of an asperity of 30 codes at gain_default
   task automatic defect_zone(int channel, bit change, output real level);
     string names[3] = '{"Lorentzian", "PR4", "reference"};
+    real scale = channel == 0 ? LOADED_THRESHOLD_SCALE : 1.0;
+    int ta_threshold = int'($floor(DEFECT_TA_THRESHOLD * scale + 0.5));
+    int dropout_threshold = int'($floor(DEFECT_DROPOUT_THRESHOLD * scale + 0.5));
 
     if (change) select_channel(channel);
-    set_field(0, 0, 16, 8, 40);
-    set_field(0, 0, 24, 8, 3);
+    set_field(0, 0, 16, 8, ta_threshold);
+    set_field(0, 0, 24, 8, dropout_threshold);
     set_field(0, 1, 0, 5, 24);
     set_field(0, 1, 8, 5, 8);
     reload_zone();
     level = DEFECT_ASPERITY_CODES / ((channel == 1 ? PR4_ADC_SCALE : ADC_SCALE) *
                                      $pow(10.0, real'(gain_default - 128) / 200.0));
-    $display("preamble defects: %s channel, asperity level %0.3f", names[channel], level);
+    $display("preamble defects: %s channel, ta_threshold %0d, dropout_threshold %0d, asperity level %0.3f",
+             names[channel], ta_threshold, dropout_threshold, level);
   endtask
 
   // A 128-bit dropout or asperity that starts on any preamble bit, with the gate opening 0 to 32
@@ -2453,27 +2464,14 @@ module crz_rd_tb;
       return;
     end
 
-    // Build the exact zone on the one designed for the target
-    design_zone(0, 1, 2, 1);
+    // Build the exact zone on the reset values, which hold the defect and sync fields
+    crz_model_zone_defaults(zone_words);
+    foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
     set_field(0, 13, 0, 4, 1);
     set_field(0, 13, 4, 4, 2);
     set_field(0, 13, 8, 4, 1);
     for (int t = 0; t < 10; t++) set_field(0, 2 + t, 0, 10, t == 3 ? 128 : 0);
-    set_field(0, 12, 4, 4, 3);
     set_field(0, 25, 0, 4, 0);
-
-    // Take the defect and sync fields at their reset values
-    set_field(0, 0, 0, 4, 8);
-    set_field(0, 0, 8, 8, 0);
-    set_field(0, 0, 16, 8, 255);
-    set_field(0, 0, 24, 8, 0);
-    set_field(0, 1, 0, 5, 16);
-    set_field(0, 1, 8, 5, 8);
-    set_field(0, 26, 0, 6, 4);
-    set_field(0, 26, 8, 6, 24);
-    set_field(0, 26, 16, 8, 32);
-    set_field(0, 27, 0, 8, 8);
-    set_field(0, 27, 8, 8, 16);
     reload_zone();
 
     // Freeze both loops and force the frame
