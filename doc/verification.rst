@@ -732,7 +732,10 @@ test log even when the test passes.
      - each of 2 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
 
 The points of ``rd_defect_start`` are the following. The dropout keeps only the noise, and the
-asperity adds 30 ADC codes at ``gain_default`` to every sample it covers.
+asperity adds 30 ADC codes at ``gain_default`` to every sample it covers. The zone takes
+``ta_threshold`` 40, ``dropout_threshold`` 3, ``dropout_length`` 24 and ``guard_bits`` 8. On the
+Lorentzian both thresholds are scaled by 1.75 (to 70 and 5), as the design of its loaded zone
+scales its own, because that channel puts 28 codes on a unit of readback against 16.
 
 .. list-table::
    :header-rows: 1
