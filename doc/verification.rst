@@ -718,10 +718,13 @@ test log even when the test passes.
      - five sectors judged as ``rd_preamble_defect``, each at an initial phase of 0 with the
        defect zone of that test, in the same points in both builds (table below)
    * - ``rd_acq_half_bit_8``, ``rd_acq_half_bit_4``
-     - eight ``+gain_point`` sectors whose first gate sample lies almost half a bit from its bit
-       centre, on the Lorentzian and the ideal PR4 channel below, each at -1000 and +1000 ppm:
-       -6 dB at 0.49 T with the gate 15 bits before the preamble, and +6 dB at 0.48 T with the
-       gate 27 bits before it. Every gate must meet the lock criterion
+     - twelve ``+gain_point`` sectors whose first gate sample lies almost half a bit from its
+       bit centre, on the Lorentzian and the ideal PR4 channel below. On each channel -6 dB at
+       0.49 T with the gate 15 bits before the preamble and +6 dB at 0.48 T with the gate 27
+       bits before it are read at -1000 and +1000 ppm. Two more sectors per channel are read at
+       -1000 ppm: at -6 dB with 0.50 T and a lead of 27 bits and at +6 dB with 0.50 T and 15 bits
+       on the Lorentzian, and at -6 dB with -0.49 T and at +6 dB with 0.50 T, both with 27 bits,
+       on the ideal PR4. Every gate must meet the lock criterion
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
