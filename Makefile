@@ -194,7 +194,8 @@ gain_settle:
 # the design (make acq_defect) or on the C read model (make acq_defect_model). Add
 # ACQ_DEFECT_ARGS="--stride 7" for a sample of the grid (an odd stride, so both offsets are
 # read) and "--jobs 2" to share each seed out over two runs. DEFECT_CHANNEL picks the channel
-# of the design sweep: reference, lorentzian (the loaded Lorentzian) or pr4 (the ideal PR4).
+# of the design sweep: reference, lorentzian (the loaded Lorentzian), pr4 (the ideal PR4) or
+# narrow (the narrow Lorentzian).
 ACQ_DEFECT_ARGS ?=
 DEFECT_CHANNEL ?= reference
 

@@ -20,7 +20,7 @@ MODEL_SWEEPS = ("steps", "gain_phase")
 # Preamble defect grid: two kinds, starts 0 to 159, gate leads 0 to 32 bits, two offsets
 DEFECT_GRID = 2 * 160 * 33 * 2
 DEFECT_BANDS = [(0, 30), (31, 60), (61, 90), (91, 129), (130, 159)]
-DEFECT_CHANNELS = {"lorentzian": 0, "pr4": 1, "reference": 2}
+DEFECT_CHANNELS = {"lorentzian": 0, "pr4": 1, "reference": 2, "narrow": 3}
 DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 PHASE_ROW = re.compile(r"^phase row \|(.*)$")
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")

@@ -623,6 +623,16 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
                                  uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
+ * Zone with the given taps and target on the noise-free Lorentzian of a user density, read at
+ * adc_scale ADC steps per unit at code 128. The other fields keep their reset values, the held
+ * tap is the largest, and gain_default, acq_ripple and acq_level follow by the zone gain rule.
+ * Returns the held tap.
+ */
+int crz_model_design_zone_taps(double user_density, double adc_scale, const int taps[CRZ_EQ_TAPS],
+                               const int target[CRZ_TARGET_TAPS], int seed,
+                               uint32_t words[CRZ_ZONE_WORDS]);
+
+/*
  * Channel LLR buffer image of one detector pass. ext (codeword order) is the extrinsic of the
  * previous decoder pass, or 0 for a pass without a-priori input. Inside every erasure range,
  * widened by CRZ_ERASE_GUARD and clipped to the data field, the channel LLRs and the

@@ -1791,7 +1791,7 @@ static void preamble_level(const crz_chan *chan, int code, double adc_scale, int
  * gain error e_g of the data field averages zero, and the level is the mean L(M) of full
  * preamble windows read at that code over the sampling phases.
  */
-static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_WORDS])
+static void design_gain(double user_density, double adc_scale, int seed, uint32_t words[CRZ_ZONE_WORDS])
 {
   static uint8_t nrz[CRZ_SECTOR_BITS];
   static uint8_t precomp[CRZ_SECTOR_BITS];
@@ -1822,6 +1822,7 @@ static void design_gain(double user_density, int seed, uint32_t words[CRZ_ZONE_W
   crz_float_default(&float_cfg);
   float_cfg.channel.user_density = user_density;
   float_cfg.channel.snr_db = CRZ_CHAN_SNR_OFF;
+  float_cfg.channel.adc_scale = adc_scale;
   chan = crz_chan_new(&float_cfg.channel, ZONE_TRACK_BITS, 8, (uint64_t)(uint32_t)seed + 29u);
   crz_rng_seed(&rng, (uint64_t)(uint32_t)seed * 7919u + 3u);
   for (i = 0; i < CRZ_SECTOR_WORDS; i++)
@@ -1875,7 +1876,7 @@ int crz_model_design_zone(double user_density, double snr_db, const int target[C
   crz_model_zone_defaults(words);
   delay = design_taps(user_density, snr_db, target, seed, 1.0, words);
   if (delay >= 0)
-    design_gain(user_density, seed, words);
+    design_gain(user_density, CRZ_CHAN_ADC_SCALE, seed, words);
   return delay;
 }
 
@@ -1941,6 +1942,30 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
   words[25] = put_field(words[25], field(words[25], 0, 4) - 2, 0, 4);
   delay = design_taps(user_density, snr_db, target, seed, gain, words);
   if (delay >= 0)
-    design_gain(user_density, seed, words);
+    design_gain(user_density, CRZ_CHAN_ADC_SCALE, seed, words);
   return delay;
+}
+
+/* Zone for a channel whose taps are given, with the gain values of the taps on that channel */
+int crz_model_design_zone_taps(double user_density, double adc_scale, const int taps[CRZ_EQ_TAPS],
+                               const int target[CRZ_TARGET_TAPS], int seed,
+                               uint32_t words[CRZ_ZONE_WORDS])
+{
+  int largest = 0;
+  int cursor = 0;
+  int i;
+
+  crz_model_zone_defaults(words);
+  for (i = 0; i < CRZ_EQ_TAPS; i++) {
+    words[2 + i] = put_field(words[2 + i], taps[i], 0, 10);
+    if (abs(taps[i]) > largest) {
+      largest = abs(taps[i]);
+      cursor = i;
+    }
+  }
+  words[12] = put_field(words[12], cursor, 4, 4);
+  for (i = 0; i < CRZ_TARGET_TAPS; i++)
+    words[13] = put_field(words[13], target[i], 4 * i, 4);
+  design_gain(user_density, adc_scale, seed, words);
+  return cursor;
 }

@@ -109,5 +109,13 @@ package crz_rd_dpi_pkg;
     input int seed,
     output int unsigned words[64]
   );
+  import "DPI-C" function int crz_model_design_zone_taps(
+    input real user_density,
+    input real adc_scale,
+    input int taps[10],
+    input int target[3],
+    input int seed,
+    output int unsigned words[64]
+  );
 
 endpackage

@@ -38,6 +38,13 @@ module crz_rd_tb;
   localparam real PR4_ADC_SCALE = 12.0;
   localparam real PR4_NOISE_CODES = 0.5;
 
+  // Narrow Lorentzian, PW50 of 2.0 channel bits, with least-squares taps toward [3, 0, -3]
+  localparam real NARROW_DENSITY = 2.0 * 32768.0 / 38690.0;
+  localparam real NARROW_ADC_SCALE = 27.1;
+  localparam real NARROW_NOISE_CODES = 1.2;
+  localparam int NARROW_TAPS[10] = '{-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
+  localparam int NARROW = 3;
+
   // Gain swing: idle clocks before each -6 dB sector, and pairs per channel and offset in the sweep
   localparam int SWING_GAP = 400;
   localparam int SWING_PAIRS = 16;
@@ -1907,9 +1914,36 @@ module crz_rd_tb;
     $display("gain swing: %0d lanes, %0d sectors read", LANES, sector);
   endtask
 
-  // Put channel 0 (Lorentzian with the loaded zone), 1 (ideal PR4) or 2 (reference) in place
+  function automatic string channel_name(int channel);
+    string names[4] = '{"Lorentzian", "PR4", "reference", "narrow Lorentzian"};
+    return names[channel];
+  endfunction
+
+  // Put the narrow Lorentzian in place with its zone and its gain values by the zone gain rule
+  task automatic narrow_channel();
+    int target[3] = '{3, 0, -3};
+    int taps[10] = NARROW_TAPS;
+
+    if (crz_model_design_zone_taps(NARROW_DENSITY, NARROW_ADC_SCALE, taps, target, seed,
+                                   zone_words) != 4)
+      fail("narrow Lorentzian zone does not hold t4");
+    env.afe.set("user_density", NARROW_DENSITY);
+    env.afe.set("shape", 0.0);
+    env.afe.set("adc_scale", NARROW_ADC_SCALE);
+    env.afe.set("noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE);
+    foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
+    reload_zone();
+    gain_default = int'(zone_image[0][14][7:0]);
+    $display("narrow Lorentzian: gain_default %0d, acq_level %0d, acq_ripple %0d", gain_default,
+             zone_image[0][14][28:16], zone_image[0][14][31:29]);
+  endtask
+
+  // Put channel 0 (Lorentzian with the loaded zone), 1 (ideal PR4), 2 (reference) or 3 (narrow
+  // Lorentzian) in place
   task automatic select_channel(int channel);
-    if (channel == 2) begin
+    env.afe.set("user_density", USER_DENSITY);
+    if (channel == NARROW) narrow_channel();
+    else if (channel == 2) begin
       zone_image[0] = reference_zone;
       reload_zone();
       env.afe.set("shape", 0.0);
@@ -1921,10 +1955,9 @@ module crz_rd_tb;
 
   // Sectors at a gain corner read with the first gate sample at a fixed sampling phase. +gain_point
   // gives the points, separated by semicolons, each as channel (0 Lorentzian with the loaded zone,
-  // 1 PR4, 2 the reference channel and zone), gain error in dB, ppm, initial phase and the gate
-  // sample of the preamble start.
+  // 1 PR4, 2 the reference channel and zone, 3 the narrow Lorentzian), gain error in dB, ppm,
+  // initial phase and the gate sample of the preamble start.
   task automatic gain_phase();
-    string names[3] = '{"Lorentzian", "PR4", "reference"};
     string text;
     text_list_t items;
     int point_channel[$];
@@ -1944,7 +1977,7 @@ module crz_rd_tb;
     items = split_list(text);
     foreach (items[n]) begin
       if ($sscanf(items[n], "%d,%f,%f,%f,%d", channel_code, gain_db, ppm_value, phase, lead) != 5
-          || channel_code < 0 || channel_code > 2)
+          || channel_code < 0 || channel_code > NARROW)
         fail($sformatf("+gain_point: %s is not channel,gain,ppm,phase,lead", items[n]));
       else begin
         point_channel.push_back(channel_code);
@@ -1964,7 +1997,7 @@ module crz_rd_tb;
       channel = point_channel[n];
       clear_reads();
       gate_fall_before = gate_fall_clock;
-      swing_read(names[channel], n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
+      swing_read(channel_name(channel), n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
       check_reads(n, 1, 400000);
     end
     $display("gain phase: %0d lanes, %0d sectors read", LANES, point_channel.size());
@@ -2095,8 +2128,8 @@ module crz_rd_tb;
   // Put a channel in place when asked, detect the defects as the zone of the filed case does, and
   // give the channel level of an asperity of 30 codes at gain_default
   task automatic defect_zone(int channel, bit change, output real level);
-    string names[3] = '{"Lorentzian", "PR4", "reference"};
     real scale = channel == 0 ? LOADED_THRESHOLD_SCALE : 1.0;
+    real adc_scale = channel == 1 ? PR4_ADC_SCALE : channel == NARROW ? NARROW_ADC_SCALE : ADC_SCALE;
     int ta_threshold = int'($floor(DEFECT_TA_THRESHOLD * scale + 0.5));
     int dropout_threshold = int'($floor(DEFECT_DROPOUT_THRESHOLD * scale + 0.5));
 
@@ -2106,10 +2139,9 @@ module crz_rd_tb;
     set_field(0, 1, 0, 5, 24);
     set_field(0, 1, 8, 5, 8);
     reload_zone();
-    level = DEFECT_ASPERITY_CODES / ((channel == 1 ? PR4_ADC_SCALE : ADC_SCALE) *
-                                     $pow(10.0, real'(gain_default - 128) / 200.0));
+    level = DEFECT_ASPERITY_CODES / (adc_scale * $pow(10.0, real'(gain_default - 128) / 200.0));
     $display("preamble defects: %s channel, ta_threshold %0d, dropout_threshold %0d, asperity level %0.3f",
-             names[channel], ta_threshold, dropout_threshold, level);
+             channel_name(channel), ta_threshold, dropout_threshold, level);
   endtask
 
   // A 128-bit dropout or asperity that starts on any preamble bit, with the gate opening 0 to 32
@@ -2124,7 +2156,6 @@ module crz_rd_tb;
   task automatic preamble_defect();
     string sweep;
     string kinds[2] = '{"dropout", "asperity"};
-    string channel_names[3] = '{"Lorentzian", "PR4", "reference"};
     real sweep_ppm[2] = '{-1000.0, 1000.0};
     int sweep_channel;
     int channel = -1;
@@ -2162,8 +2193,8 @@ module crz_rd_tb;
     if (!$value$plusargs("defect_parts=%d", parts) || parts < 1) parts = 1;
     if (!$value$plusargs("defect_part=%d", part) || part < 0 || part >= parts) part = 0;
     if (!$value$plusargs("defect_channel=%d", sweep_channel)) sweep_channel = 2;
-    if (sweep_channel < 0 || sweep_channel > 2) begin
-      fail($sformatf("+defect_channel=%0d is not 0, 1 or 2", sweep_channel));
+    if (sweep_channel < 0 || sweep_channel > NARROW) begin
+      fail($sformatf("+defect_channel=%0d is not 0 to %0d", sweep_channel, NARROW));
       sweep_channel = 2;
     end
 
@@ -2203,7 +2234,7 @@ module crz_rd_tb;
           read_fields = $sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value,
                                 phase_value);
         end
-        if (read_fields != 5 || channel < 0 || channel > 2 || kind < 0 || kind > 1)
+        if (read_fields != 5 || channel < 0 || channel > NARROW || kind < 0 || kind > 1)
           fail($sformatf("+defect_point: %s is not [channel,]kind,start,lead,ppm,phase", items[n]));
         else begin
           point_channel.push_back(channel);
@@ -2237,7 +2268,7 @@ module crz_rd_tb;
       name = $sformatf(
           "%0d lanes, %s channel, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
           LANES,
-          channel_names[channel],
+          channel_name(channel),
           kinds[point_kind[n]],
           point_start[n],
           point_lead[n],
