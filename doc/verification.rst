@@ -774,8 +774,10 @@ scales its own, because that channel puts 28 codes on a unit of readback against
      - 31
      - +1000
 
-The swing tests and sweeps read two channels. Both use the target [3, 0, -3] and put the preamble
-peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the rails.
+The swing tests and sweeps read the ideal PR4 and the loaded Lorentzian. Both use the target
+[3, 0, -3] and put the preamble peak near 34 steps at +6 dB, so that a +6 dB coarse window holds
+samples on the rails. The gain-phase and defect tests and sweeps can also read the narrow
+Lorentzian, whose zone is built from fixed least-squares taps rather than designed.
 
 .. list-table::
    :header-rows: 1
@@ -791,6 +793,13 @@ peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the 
    * - Lorentzian
      - the reference channel (Du = 2.0) at 23 dB, 1.23 steps RMS of noise at code 128
      - the loaded reference zone (``gain_default`` 183)
+   * - Narrow Lorentzian
+     - Lorentzian with PW50 of 2.0 channel bits (Du = 1.694), 27.1 ADC steps per unit of
+       readback at code 128, with 1.2 steps RMS of noise
+     - the reset values with the taps -2, -1, -3, -79, 255, -79, -3, -1, -2, 0 (t4 held) and the
+       target [3, 0, -3]. ``gain_default`` (128), ``acq_ripple`` (4) and ``acq_level`` (4260)
+       follow from :doc:`units/loops` (Zone gain values) on this channel
+       (``crz_model_design_zone_taps``)
 
 Cover points
 ------------
