@@ -432,6 +432,15 @@ stage follows the same transition rule.
    * - ``rd_zone_switch_8``, ``rd_zone_switch_4``
      - Two back-to-back sectors, with zone 1 loaded into the other bank during the first. The
        statuses must name zones 0 and 1
+   * - ``rd_forced_frame_8``, ``rd_forced_frame_4``
+     - Four sectors in ``RETRY_FORCE_SYNC`` with both loops frozen, each with code bits 8, 16
+       and 24 of mark A and 2, 4 and 6 of mark B inverted (distance 6, so neither mark
+       matches). The zone has the target [1, 2, 1], a single tap of 128 on t3,
+       ``sd.llr_shift`` 0 and the defect and sync fields at their reset values, and the AFE
+       gives the exact target response at 4 codes per unit in place of the channel's readback.
+       The preamble starts on gate sample 0 and then 1, each read once as written and once with
+       every ADC sample negated. Every read must be ``GOOD`` with the written data, which needs
+       the forced frame on the first of the last 24 bits of mark B in both polarities
 
 Resets
 ------
@@ -523,12 +532,13 @@ design. Every target prints a table and ends with a pass and fail count.
      - the read model alone, one sector at +6 dB and one at -6 dB for each of -1000 and
        +1000 ppm, first gate sample at k/8 T from its bit centre (k = -3 to 4, so 0 and 0.5 T
        are among them) and preamble start on every sample of a clock (28 to 35 at 8 lanes, 14
-       to 17 at 4 lanes), on the reference channel and both swing channels below, 768 points at
-       8 lanes and 384 at 4 lanes. The table gives the gain error at the lock samples per
-       channel, build, gain error and phase. With ``ACQ_ARGS="--dense-phases"`` the first gate
-       sample lies 0.40 to 0.50 T and -0.40 to -0.49 T from its bit centre in steps of 0.01 T
-       in place of the eighths (2,016 points at 8 lanes and 1,008 at 4 lanes), and a second
-       table gives the worst lock-sample phase per channel, build and corner
+       to 17 at 4 lanes), on the reference channel, both swing channels and the narrow
+       Lorentzian below, 1,024 points at 8 lanes and 512 at 4 lanes. The table gives the gain
+       error at the lock samples per channel, build, gain error and phase. With
+       ``ACQ_ARGS="--dense-phases"`` the first gate sample lies 0.40 to 0.50 T and -0.40 to
+       -0.49 T from its bit centre in steps of 0.01 T in place of the eighths (2,688 points at
+       8 lanes and 1,344 at 4 lanes), and a second table gives the worst lock-sample phase per
+       channel, build and corner
      - as ``make acq``
    * - ``make acq_defect``
      - ``rd_preamble_defect_8`` and ``_4`` binaries, a 128-bit dropout or an asperity of 30 codes
@@ -536,16 +546,17 @@ design. Every target prints a table and ends with a pass and fail count.
        field), the gate 0 to 32 bits before the preamble, -1000 and +1000 ppm, 0 dB, each at a
        random sampling phase, 21,120 points per build and seed (``--stride`` and ``--jobs``
        below). Lock and drift are taken at the end of the gap field. The tables give the points
-       per offset and per band of start bits
+       per offset and per band of start bits, per channel when ``ACQ_DEFECT_ARGS`` names more
+       than the reference in ``--channels`` (pr4, lorentzian and narrow for the channels below,
+       or all)
      - every point decodes ``GOOD`` without a slip and under 3 % T RMS of jitter
    * - ``make acq_defect_model``
-     - the same grid on the read model alone. With ``ACQ_DEFECT_ARGS="--channels all"`` the
-       grid is also read on both swing channels below, whose zones take the defect detection
-       of the reference zone in this sweep (``ta_threshold`` 40, ``dropout_threshold`` 3,
-       ``dropout_length`` 24, ``guard_bits`` 8). The loaded zone of the Lorentzian channel has
-       its amplitude thresholds scaled by 1.75 as its design scales them (``ta_threshold`` 70,
-       ``dropout_threshold`` 5), because at 40 the asperity detector trips in its data field.
-       The tables are then given per channel
+     - the same grid on the read model alone. The zones of the channels below take the
+       defect detection of the reference zone in both sweeps (``ta_threshold`` 40,
+       ``dropout_threshold`` 3, ``dropout_length`` 24, ``guard_bits`` 8). The loaded zone of
+       the Lorentzian channel has its amplitude thresholds scaled by 1.75 as its design scales
+       them (``ta_threshold`` 70, ``dropout_threshold`` 5), because at 40 the asperity detector
+       trips in its data field
      - as ``make acq_defect``
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
@@ -591,8 +602,8 @@ To reproduce one case, you can read a single point on the read model in each bui
 with ``make acq_model ACQ_ARGS="--point asperity,30,31,1000,0.1,pr4 --builds 8"``. The fields
 are the kind (``dropout``, ``asperity`` or ``none``), the sector bit on which the defect starts,
 the gate lead in bits, the offset in ppm, the distance of the first gate sample from its bit
-centre in T, the channel (``reference``, ``pr4`` or ``lorentzian``) and an optional gain error
-in dB. A point with a defect is read with the zone and the pass rule of ``make
+centre in T, the channel (``reference``, ``pr4``, ``lorentzian`` or ``narrow``) and an optional
+gain error in dB. A point with a defect is read with the zone and the pass rule of ``make
 acq_defect_model``, and a point without one with those of ``make acq_gain_phase``. The output
 gives the coarse window as the ports show it, the gain loaded, the frequency handed over against
 that of the track and that of the gate end, the sampling phase of the lock samples and over both
@@ -729,6 +740,17 @@ test log even when the test passes.
        ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
        gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
        the gap field
+   * - ``rd_defect_start_8``, ``rd_defect_start_4``
+     - five sectors judged as ``rd_preamble_defect``, each at an initial phase of 0 with the
+       defect zone of that test, in the same points in both builds (table below)
+   * - ``rd_acq_half_bit_8``, ``rd_acq_half_bit_4``
+     - twelve ``+gain_point`` sectors whose first gate sample lies almost half a bit from its
+       bit centre, on the Lorentzian and the ideal PR4 channel below. On each channel -6 dB at
+       0.49 T with the gate 15 bits before the preamble and +6 dB at 0.48 T with the gate 27
+       bits before it are read at -1000 and +1000 ppm. Two more sectors per channel are read at
+       -1000 ppm: at -6 dB with 0.50 T and a lead of 27 bits and at +6 dB with 0.50 T and 15 bits
+       on the Lorentzian, and at -6 dB with -0.49 T and at +6 dB with 0.50 T, both with 27 bits,
+       on the ideal PR4. Every gate must meet the lock criterion
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
@@ -738,8 +760,50 @@ test log even when the test passes.
        ``rd_closed_minus1000_4``
      - each of 2 back-to-back sectors at +1000 or -1000 ppm (``+check_timing``)
 
-The swing tests and sweeps read two channels. Both use the target [3, 0, -3] and put the preamble
-peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the rails.
+The points of ``rd_defect_start`` are the following. The dropout keeps only the noise, and the
+asperity adds 30 ADC codes at ``gain_default`` to every sample it covers. The zone takes
+``ta_threshold`` 40, ``dropout_threshold`` 3, ``dropout_length`` 24 and ``guard_bits`` 8. On the
+Lorentzian both thresholds are scaled by 1.75 (to 70 and 5), as the design of its loaded zone
+scales its own, because that channel puts 28 codes on a unit of readback against 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Defect
+     - Sector bits
+     - Gate lead (bits)
+     - Offset (ppm)
+   * - Lorentzian
+     - dropout
+     - 29 to 156
+     - 8
+     - -1000
+   * - Lorentzian
+     - dropout
+     - 29 to 156
+     - 10
+     - +1000
+   * - Lorentzian
+     - dropout
+     - 8 to 135
+     - 31
+     - +1000
+   * - Lorentzian
+     - dropout
+     - 12 to 139
+     - 32
+     - -1000
+   * - Ideal PR4
+     - asperity
+     - 30 to 157
+     - 31
+     - +1000
+
+The swing tests and sweeps read the ideal PR4 and the loaded Lorentzian. Both use the target
+[3, 0, -3] and put the preamble peak near 34 steps at +6 dB, so that a +6 dB coarse window holds
+samples on the rails. The gain-phase and defect tests and sweeps can also read the narrow
+Lorentzian, whose zone is built from fixed least-squares taps rather than designed.
 
 .. list-table::
    :header-rows: 1
@@ -755,6 +819,13 @@ peak near 34 steps at +6 dB, so that a +6 dB coarse window holds samples on the 
    * - Lorentzian
      - the reference channel (Du = 2.0) at 23 dB, 1.23 steps RMS of noise at code 128
      - the loaded reference zone (``gain_default`` 177)
+   * - Narrow Lorentzian
+     - Lorentzian with PW50 of 2.0 channel bits (Du = 1.694), 27.1 ADC steps per unit of
+       readback at code 128, with 1.2 steps RMS of noise
+     - the reset values with the taps -2, -1, -3, -79, 255, -79, -3, -1, -2, 0 (t4 held) and the
+       target [3, 0, -3]. ``gain_default`` (128), ``acq_ripple`` (4) and ``acq_level`` (4260)
+       follow from :doc:`units/loops` (Zone gain values) on this channel
+       (``crz_model_design_zone_taps``)
 
 Cover points
 ------------

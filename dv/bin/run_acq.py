@@ -20,7 +20,8 @@ MODEL_SWEEPS = ("steps", "gain_phase")
 PHASE_SWEEPS = ("gain_phase", "gain_phase_dense")
 
 # Channels of the model's defect sweep and the kinds of a single point
-DEFECT_CHANNELS = ("reference", "pr4", "lorentzian")
+# Channels of the defect sweeps and their codes in the chip bench
+DEFECT_CHANNELS = {"reference": 2, "pr4": 1, "lorentzian": 0, "narrow": 3}
 POINT_KINDS = ("dropout", "asperity", "none")
 
 # Preamble defect grid: two kinds, starts 0 to 159, gate leads 0 to 32 bits, two offsets
@@ -418,7 +419,9 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels
                     commands.append([str(binary), f"+verilator+seed+{seed}", f"+seed={seed}",
                                      "+scenario=preamble_defect", "+sweep=full",
                                      f"+defect_stride={stride}", f"+defect_part={part}",
-                                     f"+defect_parts={jobs}", "+model_write",
+                                     f"+defect_parts={jobs}",
+                                     f"+defect_channel={DEFECT_CHANNELS[channel]}",
+                                     "+model_write",
                                      f"+max_clocks={clocks}"])
             print(f"{label}: {what}, {expected} points in {len(commands)} jobs", flush=True)
 
@@ -628,9 +631,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=1,
                         help="with --defect, runs at a time that share the grid of each seed")
     parser.add_argument("--channels", default="reference",
-                        help="with --defect --model, the channels to read, from reference, pr4 "
-                        "(ideal PR4, noise 0.5 codes) and lorentzian (the loaded Lorentzian of "
-                        "the swing sweep), separated by commas, or all")
+                        help="with --defect, the channels to read, from reference, pr4 (ideal PR4, "
+                        "noise 0.5 codes), lorentzian (the loaded Lorentzian of the swing sweep) "
+                        "and narrow (the narrow Lorentzian, PW50 2.0 T), separated by commas, or "
+                        "all")
     parser.add_argument("--point", metavar="KIND,START,LEAD,PPM,PHASE,CHANNEL[,GAIN]",
                         help="with --model, read one point in each build and trace its "
                         "acquisition: dropout, asperity or none from sector bit START, the gate "
@@ -641,15 +645,15 @@ def main():
                         "-0.49 T from the bit centre in steps of 0.01 T, and the worst "
                         "lock-sample phase per corner")
     opts = parser.parse_args()
-    channels = DEFECT_CHANNELS if opts.channels == "all" else tuple(opts.channels.split(","))
+    channels = tuple(DEFECT_CHANNELS) if opts.channels == "all" else tuple(opts.channels.split(","))
     if any(channel not in DEFECT_CHANNELS for channel in channels):
         print(f"acq: unknown channel in {opts.channels!r}, give {', '.join(DEFECT_CHANNELS)} "
               "or all")
         print("acq: 0 passed, 1 failed")
         return 1
-    if channels != ("reference",) and not (opts.defect and opts.model):
-        print("acq: --channels applies to the defect sweep of the read model alone "
-              "(make acq_defect_model)")
+    if channels != ("reference",) and not opts.defect:
+        print("acq: --channels applies to the defect sweeps alone (make acq_defect and "
+              "acq_defect_model)")
         print("acq: 0 passed, 1 failed")
         return 1
     if opts.point is not None:

@@ -30,6 +30,9 @@
 #define PHASE_STEPS 8
 #define PR4_ADC_SCALE 12.0
 #define PR4_NOISE_CODES 0.5
+#define NARROW_USER_DENSITY (2.0 * 32768.0 / 38690.0)
+#define NARROW_ADC_SCALE 27.1
+#define NARROW_NOISE_CODES 1.2
 #define DEFECT_BITS 128
 #define DEFECT_LAST_START (CRZ_PREAMBLE_BITS - 1)
 #define DEFECT_LAST_LEAD 32
@@ -398,9 +401,9 @@ static void usage(void)
 {
   fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing|gain_phase|"
                   "gain_phase_dense] [seed] [point to trace] [stride] [part] [parts] "
-                  "[reference|pr4|lorentzian]\n"
+                  "[reference|pr4|lorentzian|narrow]\n"
                   "       read_acq_sweep lanes point seed dropout|asperity|none start lead ppm "
-                  "phase reference|pr4|lorentzian [gain dB]\n");
+                  "phase reference|pr4|lorentzian|narrow [gain dB]\n");
 }
 
 /* Read the sector once at one offset and gain error, and measure it */
@@ -687,16 +690,28 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
 }
 
 /*
- * Put the channel and the zone of one swing case in place: the ideal PR4 channel (channel 0)
- * or the Lorentzian with the loaded reference zone (channel 1)
+ * Put the channel and the zone of one swing case in place: the ideal PR4 channel (channel 0),
+ * the Lorentzian with the loaded reference zone (channel 1) or the narrow Lorentzian with its
+ * fixed taps (channel 2)
  */
 static int swing_channel(sweep_state *state, int channel, int seed)
 {
+  static const char *const names[3] = {"PR4", "Lorentzian", "narrow Lorentzian"};
   static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  static const int narrow_taps[CRZ_EQ_TAPS] = {-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
   uint32_t zone[CRZ_ZONE_WORDS];
   int delay;
 
-  if (channel == 0) {
+  crz_chan_set(state->chan, "user_density", SWEEP_USER_DENSITY);
+  if (channel == 2) {
+    delay = crz_model_design_zone_taps(NARROW_USER_DENSITY, NARROW_ADC_SCALE, narrow_taps, target,
+                                       seed, zone) == 4 ? 0 : -1;
+    crz_chan_set(state->chan, "user_density", NARROW_USER_DENSITY);
+    crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
+    crz_chan_set(state->chan, "adc_scale", NARROW_ADC_SCALE);
+    crz_chan_set(state->chan, "noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE);
+    state->adc_scale = NARROW_ADC_SCALE;
+  } else if (channel == 0) {
     delay = crz_model_design_zone_pr4(PR4_ADC_SCALE, seed, zone);
     crz_chan_set(state->chan, "shape", CRZ_SHAPE_PR4);
     crz_chan_set(state->chan, "adc_scale", PR4_ADC_SCALE);
@@ -717,13 +732,13 @@ static int swing_channel(sweep_state *state, int channel, int seed)
    * erased bits fail the sector whatever the acquisition did.
    */
   if (state->defect_zone)
-    defect_fields(zone, channel == 0 ? 1.0 : LOADED_THRESHOLD_SCALE);
+    defect_fields(zone, channel == 1 ? LOADED_THRESHOLD_SCALE : 1.0);
   crz_read_set_zone(state->model, 0, zone, 0);
   crz_read_set_zone(state->model, 1, zone, 0);
   memcpy(state->zone, zone, sizeof(state->zone));
   state->gain_default = (int)(zone[14] & 255);
-  printf("swing channel %s: gain_default %d, acq_level %d\n", channel == 0 ? "PR4" : "Lorentzian",
-         state->gain_default, (int)((zone[14] >> 16) & 8191));
+  printf("swing channel %s: gain_default %d, acq_level %d, acq_ripple %d\n", names[channel],
+         state->gain_default, (int)((zone[14] >> 16) & 8191), (int)(zone[14] >> 29));
   return 0;
 }
 
@@ -818,6 +833,7 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
 /* Put the reference channel back with the zone of the top-level tests */
 static void reference_channel(sweep_state *state)
 {
+  crz_chan_set(state->chan, "user_density", SWEEP_USER_DENSITY);
   crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
   crz_chan_set(state->chan, "adc_scale", CRZ_CHAN_ADC_SCALE);
   crz_chan_set(state->chan, "noise_rms", 0.0);
@@ -832,15 +848,16 @@ static void reference_channel(sweep_state *state)
 
 /*
  * Gain corners at fixed sampling phases: +6 and -6 dB at -1000 and +1000 ppm on the reference,
- * PR4 and loaded Lorentzian channels, with the first gate sample at k/8 T from its bit centre
- * (k = -3 to 4, so 0 is the bit centre and 0.5 half a bit away) and the preamble starting on
- * every sample of a clock around its nominal place. The dense set takes 0.40 to 0.50 T and
- * -0.40 to -0.49 T in steps of 0.01 T in place of the eighths.
+ * PR4, loaded Lorentzian and narrow Lorentzian channels, with the first gate sample at k/8 T
+ * from its bit centre (k = -3 to 4, so 0 is the bit centre and 0.5 half a bit away) and the
+ * preamble starting on every sample of a clock around its nominal place. The dense set takes
+ * 0.40 to 0.50 T and -0.40 to -0.49 T in steps of 0.01 T in place of the eighths.
  */
 static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_point,
                             int *failures, double *worst)
 {
-  static const char *const channel_name[3] = {"reference", "PR4", "Lorentzian"};
+  static const char *const channel_name[4] = {"reference", "PR4", "Lorentzian",
+                                              "narrow Lorentzian"};
   static const double phase_ppm[2] = {-1000.0, 1000.0};
   static const double phase_gain[2] = {6.0, -6.0};
   double phases[2 * PHASE_STEPS + 8];
@@ -864,7 +881,7 @@ static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_p
       phases[phase_count++] = (double)k / PHASE_STEPS;
   }
 
-  for (channel = 0; channel < 3; channel++) {
+  for (channel = 0; channel < 4; channel++) {
     if (channel == 0)
       reference_channel(state);
     else if (swing_channel(state, channel - 1, seed) != 0) {
@@ -909,7 +926,10 @@ static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_p
   return misses;
 }
 
-/* Channel of a name, 0 for the reference, 1 for ideal PR4 and 2 for the loaded Lorentzian */
+/*
+ * Channel of a name, 0 for the reference, 1 for ideal PR4, 2 for the loaded Lorentzian and 3 for
+ * the narrow Lorentzian
+ */
 static int channel_index(const char *name)
 {
   if (strcmp(name, "reference") == 0)
@@ -918,6 +938,8 @@ static int channel_index(const char *name)
     return 1;
   if (strcmp(name, "lorentzian") == 0)
     return 2;
+  if (strcmp(name, "narrow") == 0)
+    return 3;
   return -1;
 }
 
@@ -1080,7 +1102,7 @@ static int point_read(sweep_state *state, int kind, int start, int lead, double 
                       double phase, int channel, double gain_db, int seed, int *failures)
 {
   static const char *const kinds[3] = {"dropout", "asperity", "none"};
-  static const char *const channels[3] = {"reference", "PR4", "Lorentzian"};
+  static const char *const channels[4] = {"reference", "PR4", "Lorentzian", "narrow Lorentzian"};
   sweep_point point;
   char name[192];
   double worst = 0.0;

@@ -38,6 +38,13 @@ module crz_rd_tb;
   localparam real PR4_ADC_SCALE = 12.0;
   localparam real PR4_NOISE_CODES = 0.5;
 
+  // Narrow Lorentzian, PW50 of 2.0 channel bits, with least-squares taps toward [3, 0, -3]
+  localparam real NARROW_DENSITY = 2.0 * 32768.0 / 38690.0;
+  localparam real NARROW_ADC_SCALE = 27.1;
+  localparam real NARROW_NOISE_CODES = 1.2;
+  localparam int NARROW_TAPS[10] = '{-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
+  localparam int NARROW = 3;
+
   // Gain swing: idle clocks before each -6 dB sector, and pairs per channel and offset in the sweep
   localparam int SWING_GAP = 400;
   localparam int SWING_PAIRS = 16;
@@ -56,6 +63,13 @@ module crz_rd_tb;
   localparam int DEFECT_LAST_START = PREAMBLE_BITS - 1;
   localparam int DEFECT_LAST_LEAD = 32;
   localparam real DEFECT_ASPERITY_CODES = 30.0;
+  localparam real DEFECT_TA_THRESHOLD = 40.0;
+  localparam real DEFECT_DROPOUT_THRESHOLD = 3.0;
+
+  // The loaded Lorentzian puts 28 codes on a unit of readback where the reference channel puts 16,
+  // so its defect thresholds, which are in ADC codes, are scaled up by 1.75 as its zone design
+  // scales them
+  localparam real LOADED_THRESHOLD_SCALE = 28.0 / 16.0;
   localparam int DEFECT_DECAY = 1 << 20;
 
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0014;
@@ -129,6 +143,7 @@ module crz_rd_tb;
 
   // Zone images and written sectors
   logic [31:0] zone_image[2][64];
+  logic [31:0] reference_zone[64];
 
   // Parameter bank 0 of the design, read once after reset
   crz_zone_t reset_bank;
@@ -313,6 +328,9 @@ module crz_rd_tb;
   // Write the 2T pattern over mark A of the next sectors written
   bit mark_a_blank = 0;
 
+  // Code bits to invert in the next sectors written, as offsets into the sector
+  int flip_code_bits[$];
+
   // Put sectors on the track from the write model, spaced as the design's back-to-back gates
   // place them. This takes no clock, so tests whose case lies on the read side use it
   // (+model_write) and leave the write path to the write and end-to-end tests.
@@ -344,6 +362,10 @@ module crz_rd_tb;
         if (nrz[SYNC_A_OFFSET+SYNC_BITS-1] != level)
           fail("the 2T pattern over mark A changes the NRZ level after it");
       end
+
+      // Invert code bit b by inverting the NRZ from bit b on
+      foreach (flip_code_bits[f])
+        for (int b = flip_code_bits[f]; b < SECTOR_BITS; b++) nrz[b] ^= 8'd1;
 
       // Write in lane-wide chunks, in the order the design's write port gives the bits
       for (int k = 0; k < SECTOR_BITS; k += LANES) begin
@@ -933,6 +955,7 @@ module crz_rd_tb;
     model_zone(1, 0);
     load_zone(0);
     gain_default = int'(zone_image[0][14][7:0]);
+    reference_zone = zone_image[0];
   endtask
 
   // Scenarios
@@ -1891,13 +1914,50 @@ module crz_rd_tb;
     $display("gain swing: %0d lanes, %0d sectors read", LANES, sector);
   endtask
 
+  function automatic string channel_name(int channel);
+    string names[4] = '{"Lorentzian", "PR4", "reference", "narrow Lorentzian"};
+    return names[channel];
+  endfunction
+
+  // Put the narrow Lorentzian in place with its zone and its gain values by the zone gain rule
+  task automatic narrow_channel();
+    int target[3] = '{3, 0, -3};
+    int taps[10] = NARROW_TAPS;
+
+    if (crz_model_design_zone_taps(NARROW_DENSITY, NARROW_ADC_SCALE, taps, target, seed,
+                                   zone_words) != 4)
+      fail("narrow Lorentzian zone does not hold t4");
+    env.afe.set("user_density", NARROW_DENSITY);
+    env.afe.set("shape", 0.0);
+    env.afe.set("adc_scale", NARROW_ADC_SCALE);
+    env.afe.set("noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE);
+    foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
+    reload_zone();
+    gain_default = int'(zone_image[0][14][7:0]);
+    $display("narrow Lorentzian: gain_default %0d, acq_level %0d, acq_ripple %0d", gain_default,
+             zone_image[0][14][28:16], zone_image[0][14][31:29]);
+  endtask
+
+  // Put channel 0 (Lorentzian with the loaded zone), 1 (ideal PR4), 2 (reference) or 3 (narrow
+  // Lorentzian) in place
+  task automatic select_channel(int channel);
+    env.afe.set("user_density", USER_DENSITY);
+    if (channel == NARROW) narrow_channel();
+    else if (channel == 2) begin
+      zone_image[0] = reference_zone;
+      reload_zone();
+      env.afe.set("shape", 0.0);
+      env.afe.set("adc_scale", ADC_SCALE);
+      env.afe.set("noise_rms", 0.0);
+      gain_default = int'(zone_image[0][14][7:0]);
+    end else swing_channel(channel == 1);
+  endtask
+
   // Sectors at a gain corner read with the first gate sample at a fixed sampling phase. +gain_point
   // gives the points, separated by semicolons, each as channel (0 Lorentzian with the loaded zone,
-  // 1 PR4, 2 the reference channel and zone), gain error in dB, ppm, initial phase and the gate
-  // sample of the preamble start.
+  // 1 PR4, 2 the reference channel and zone, 3 the narrow Lorentzian), gain error in dB, ppm,
+  // initial phase and the gate sample of the preamble start.
   task automatic gain_phase();
-    string names[3] = '{"Lorentzian", "PR4", "reference"};
-    logic [31:0] reference_zone[64] = zone_image[0];
     string text;
     text_list_t items;
     int point_channel[$];
@@ -1917,7 +1977,7 @@ module crz_rd_tb;
     items = split_list(text);
     foreach (items[n]) begin
       if ($sscanf(items[n], "%d,%f,%f,%f,%d", channel_code, gain_db, ppm_value, phase, lead) != 5
-          || channel_code < 0 || channel_code > 2)
+          || channel_code < 0 || channel_code > NARROW)
         fail($sformatf("+gain_point: %s is not channel,gain,ppm,phase,lead", items[n]));
       else begin
         point_channel.push_back(channel_code);
@@ -1933,18 +1993,11 @@ module crz_rd_tb;
     check_each_gate = 1;
     write_sectors(point_channel.size());
     foreach (point_channel[n]) begin
-      if (point_channel[n] != channel && point_channel[n] == 2) begin
-        zone_image[0] = reference_zone;
-        reload_zone();
-        env.afe.set("shape", 0.0);
-        env.afe.set("adc_scale", ADC_SCALE);
-        env.afe.set("noise_rms", 0.0);
-        gain_default = int'(zone_image[0][14][7:0]);
-      end else if (point_channel[n] != channel) swing_channel(point_channel[n] == 1);
+      if (point_channel[n] != channel) select_channel(point_channel[n]);
       channel = point_channel[n];
       clear_reads();
       gate_fall_before = gate_fall_clock;
-      swing_read(names[channel], n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
+      swing_read(channel_name(channel), n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
       check_reads(n, 1, 400000);
     end
     $display("gain phase: %0d lanes, %0d sectors read", LANES, point_channel.size());
@@ -2072,6 +2125,25 @@ module crz_rd_tb;
     endcase
   endfunction
 
+  // Put a channel in place when asked, detect the defects as the zone of the filed case does, and
+  // give the channel level of an asperity of 30 codes at gain_default
+  task automatic defect_zone(int channel, bit change, output real level);
+    real scale = channel == 0 ? LOADED_THRESHOLD_SCALE : 1.0;
+    real adc_scale = channel == 1 ? PR4_ADC_SCALE : channel == NARROW ? NARROW_ADC_SCALE : ADC_SCALE;
+    int ta_threshold = int'($floor(DEFECT_TA_THRESHOLD * scale + 0.5));
+    int dropout_threshold = int'($floor(DEFECT_DROPOUT_THRESHOLD * scale + 0.5));
+
+    if (change) select_channel(channel);
+    set_field(0, 0, 16, 8, ta_threshold);
+    set_field(0, 0, 24, 8, dropout_threshold);
+    set_field(0, 1, 0, 5, 24);
+    set_field(0, 1, 8, 5, 8);
+    reload_zone();
+    level = DEFECT_ASPERITY_CODES / (adc_scale * $pow(10.0, real'(gain_default - 128) / 200.0));
+    $display("preamble defects: %s channel, ta_threshold %0d, dropout_threshold %0d, asperity level %0.3f",
+             channel_name(channel), ta_threshold, dropout_threshold, level);
+  endtask
+
   // A 128-bit dropout or asperity that starts on any preamble bit, with the gate opening 0 to 32
   // bits before the preamble. With an early start the preamble left on either side is too short
   // for a window, so the sector must acquire on the gap field, and the last starts end in mark A
@@ -2079,10 +2151,17 @@ module crz_rd_tb;
   // reads a few hard cases, or the one that +defect_point gives, and the full sweep every start,
   // lead, kind and offset. With +defect_stride it takes every stride-th point, and with
   // +defect_part and +defect_parts every parts-th of those, so that runs side by side share them.
+  // +defect_channel picks the channel as +gain_point does (2, the reference, when not given), and
+  // a point of six fields gives its own channel first.
   task automatic preamble_defect();
     string sweep;
     string kinds[2] = '{"dropout", "asperity"};
     real sweep_ppm[2] = '{-1000.0, 1000.0};
+    int sweep_channel;
+    int channel = -1;
+    int fields;
+    int step_clock;
+    int point_channel[$];
     int point_kind[$];
     int point_start[$];
     int point_lead[$];
@@ -2113,6 +2192,11 @@ module crz_rd_tb;
     if (!$value$plusargs("defect_stride=%d", stride) || stride < 1) stride = 1;
     if (!$value$plusargs("defect_parts=%d", parts) || parts < 1) parts = 1;
     if (!$value$plusargs("defect_part=%d", part) || part < 0 || part >= parts) part = 0;
+    if (!$value$plusargs("defect_channel=%d", sweep_channel)) sweep_channel = 2;
+    if (sweep_channel < 0 || sweep_channel > NARROW) begin
+      fail($sformatf("+defect_channel=%0d is not 0 to %0d", sweep_channel, NARROW));
+      sweep_channel = 2;
+    end
 
     // List the points to read, each with a random initial phase in the full sweep
     if (sweep == "full") begin
@@ -2126,6 +2210,7 @@ module crz_rd_tb;
         drawn = real'($urandom_range(999)) / 1000.0 - 0.5;
         index++;
         if ((index - 1) % stride != 0 || (index - 1) / stride % parts != part) continue;
+        point_channel.push_back(sweep_channel);
         point_kind.push_back(kind);
         point_start.push_back(start);
         point_lead.push_back(lead);
@@ -2134,12 +2219,25 @@ module crz_rd_tb;
       end
     end else if ($value$plusargs("defect_point=%s", text)) begin
       // Points separated by semicolons, each as kind (0 dropout, 1 asperity), start, lead, ppm
-      // and initial phase
+      // and initial phase, after the channel when the point has six fields
       items = split_list(text);
       foreach (items[n]) begin
-        if ($sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value, phase_value) != 5)
-          fail($sformatf("+defect_point: %s is not kind,start,lead,ppm,phase", items[n]));
+        int read_fields;
+
+        fields = 1;
+        for (int i = 0; i < items[n].len(); i++) if (items[n][i] == ",") fields++;
+        if (fields == 6)
+          read_fields = $sscanf(items[n], "%d,%d,%d,%d,%f,%f", channel, kind, start, lead,
+                                ppm_value, phase_value) - 1;
         else begin
+          channel = sweep_channel;
+          read_fields = $sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value,
+                                phase_value);
+        end
+        if (read_fields != 5 || channel < 0 || channel > NARROW || kind < 0 || kind > 1)
+          fail($sformatf("+defect_point: %s is not [channel,]kind,start,lead,ppm,phase", items[n]));
+        else begin
+          point_channel.push_back(channel);
           point_kind.push_back(kind);
           point_start.push_back(start);
           point_lead.push_back(lead);
@@ -2148,23 +2246,29 @@ module crz_rd_tb;
         end
       end
     end
-    if (point_kind.size() == 0) fail("no defect point to read");
+    if (point_kind.size() == 0) begin
+      fail("no defect point to read");
+      return;
+    end
 
-    // Detect the defects as the zone of the filed case does
-    set_field(0, 0, 16, 8, 40);
-    set_field(0, 0, 24, 8, 3);
-    set_field(0, 1, 0, 5, 24);
-    set_field(0, 1, 8, 5, 8);
-    reload_zone();
+    // Start on the reference channel as set up, or put the first point's channel in place
+    channel = point_channel[0];
+    defect_zone(channel, channel != 2, level);
     write_sectors(1);
-    level = DEFECT_ASPERITY_CODES / (16.0 * $pow(10.0, real'(gain_default - 128) / 200.0));
 
     foreach (point_kind[n]) begin
       real phase = point_phase[n];
       int at = int'(track_position[0]) + point_start[n];
-      string name = $sformatf(
-          "%0d lanes, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
+      string name;
+
+      if (point_channel[n] != channel) begin
+        channel = point_channel[n];
+        defect_zone(channel, 1, level);
+      end
+      name = $sformatf(
+          "%0d lanes, %s channel, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
           LANES,
+          channel_name(channel),
           kinds[point_kind[n]],
           point_start[n],
           point_lead[n],
@@ -2204,6 +2308,13 @@ module crz_rd_tb;
                gain_locked ? "yes" : "no", phase_locked ? "yes" : "no", 100.0 * jitter_rms,
                worst_drift, result, $signed(freq[15:0]),
                good ? (slipped ? "good, slipped" : "good") : "failed");
+
+      // Give the first gate clock whose samples take a new gain code
+      step_clock = -1;
+      foreach (gate_gain[k]) if (step_clock < 0 && gate_gain[k] != gate_gain[0]) step_clock = k;
+      $display("defect gain: %s, gain code %0d to %0d on the samples of gate clock %0d",
+               name, gate_gain[0], step_clock < 0 ? gate_gain[0] : gate_gain[step_clock],
+               step_clock);
     end
     crz_chan_clear_events(env.afe.handle);
     gate_hold.delete();
@@ -2367,6 +2478,73 @@ module crz_rd_tb;
     end
   endtask
 
+  // Forced frames with both marks missed, read with the gate on the first preamble bit and one bit
+  // before it, each as written and with every ADC sample negated. The samples are the exact
+  // [1, 2, 1] response at 4 codes per unit and the loops are frozen, so every decision is right
+  // and a sector decodes only when its frame lies on the last 24 bits of mark B as written.
+  task automatic forced_frame();
+    int mark_offsets[3] = '{8, 16, 24};
+    int mark_b_offsets[3] = '{2, 4, 6};
+    int leads[4] = '{0, 0, 1, 1};
+    int signs[4] = '{1, -1, 1, -1};
+    crz_tb_status statuses[$];
+    int missed = 0;
+
+    if (!model_write) begin
+      fail("forced_frame writes its marks from the write model and needs +model_write");
+      return;
+    end
+
+    // Build the exact zone on the reset values, which hold the defect and sync fields
+    crz_model_zone_defaults(zone_words);
+    foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
+    set_field(0, 13, 0, 4, 1);
+    set_field(0, 13, 4, 4, 2);
+    set_field(0, 13, 8, 4, 1);
+    for (int t = 0; t < 10; t++) set_field(0, 2 + t, 0, 10, t == 3 ? 128 : 0);
+    set_field(0, 25, 0, 4, 0);
+    reload_zone();
+
+    // Freeze both loops and force the frame
+    control_bits |= CONTROL_HOLD_LOOPS;
+    reg_write(REG_CONTROL, control_bits);
+    crz_read_hold(model, 1, 1);
+    set_retry(RETRY_FORCE_SYNC);
+
+    // Flip three code bits inside each mark, two transition bits each, so neither mark matches
+    foreach (mark_offsets[i]) flip_code_bits.push_back(SYNC_A_OFFSET + mark_offsets[i]);
+    foreach (mark_b_offsets[i]) flip_code_bits.push_back(SYNC_B_OFFSET + mark_b_offsets[i]);
+    write_sectors($size(leads));
+    flip_code_bits.delete();
+
+    // Read each sector once, in order, so that its status sequence names it
+    foreach (leads[s]) begin
+      string name = $sformatf("%s, gate %0d bits before the preamble",
+                              signs[s] > 0 ? "as written" : "negated", leads[s]);
+
+      read_offset -= $floor(read_offset + 0.5);
+      set_offsets(0.0, 0.0, read_offset);
+      env.afe.exact_scale = 4 * signs[s];
+      clear_reads();
+      read_sectors(s, 1, -1, 0.0, 0.0, leads[s]);
+      check_reads(s, 1, 400000);
+      env.status_sink.select(0, statuses);
+      if (statuses.size() != 1) continue;
+      $display("forced frame row | %0d | %s | %0d | %s | %0d | %0d | %0d", LANES,
+               signs[s] > 0 ? "written" : "negated", leads[s],
+               result_name(int'(statuses[0].status.result)), statuses[0].status.global_iters,
+               statuses[0].status.local_iters, statuses[0].status.corrected_bits);
+      if (statuses[0].status.result != RESULT_GOOD) begin
+        missed++;
+        fail($sformatf("forced frame %s: %s, GOOD expected", name,
+                       result_name(int'(statuses[0].status.result))));
+      end
+    end
+    env.afe.exact_scale = 0;
+    set_retry(RETRY_NORMAL);
+    $display("forced frame: %0d lanes, %0d reads, %0d not GOOD", LANES, $size(leads), missed);
+  endtask
+
   initial begin
     model = -1;
 
@@ -2430,6 +2608,7 @@ module crz_rd_tb;
       "frozen_retry": frozen_retry();
       "soft_reset_phase": soft_reset_phase();
       "polarity": polarity();
+      "forced_frame": forced_frame();
       "gain_swing": gain_swing(0);
       "gain_phase": gain_phase();
       default: fail($sformatf("unknown scenario %s", scenario));
