@@ -741,16 +741,17 @@ test log even when the test passes.
        gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
        the gap field
    * - ``rd_defect_start_8``, ``rd_defect_start_4``
-     - five sectors judged as ``rd_preamble_defect``, each at an initial phase of 0 with the
-       defect zone of that test, in the same points in both builds (table below)
+     - eight sectors judged as ``rd_preamble_defect`` with the defect zone of that test, in the
+       same points in both builds (table below)
    * - ``rd_acq_half_bit_8``, ``rd_acq_half_bit_4``
-     - twelve ``+gain_point`` sectors whose first gate sample lies almost half a bit from its
-       bit centre, on the Lorentzian and the ideal PR4 channel below. On each channel -6 dB at
-       0.49 T with the gate 15 bits before the preamble and +6 dB at 0.48 T with the gate 27
-       bits before it are read at -1000 and +1000 ppm. Two more sectors per channel are read at
-       -1000 ppm: at -6 dB with 0.50 T and a lead of 27 bits and at +6 dB with 0.50 T and 15 bits
-       on the Lorentzian, and at -6 dB with -0.49 T and at +6 dB with 0.50 T, both with 27 bits,
-       on the ideal PR4. Every gate must meet the lock criterion
+     - ten ``+gain_point`` sectors whose first gate sample lies almost half a bit from its bit
+       centre, on the channels below. The narrow Lorentzian is read at -1000 ppm at -6 dB with
+       0.49 T and the gate 15 bits before the preamble, at +6 dB with 0.48 T and 27 bits, and at
+       -6 dB with -0.49 T and 27 bits. The loaded Lorentzian is read at -1000 ppm and +6 dB with
+       0.50 T and 15 bits. The ideal PR4 is read at -6 dB with 0.49 T and 15 bits and at +6 dB
+       with 0.48 T and 27 bits, each at -1000 and +1000 ppm, and at -1000 ppm at -6 dB with
+       -0.49 T and at +6 dB with 0.50 T, both with 27 bits. Every gate must meet the lock
+       criterion
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
@@ -763,8 +764,8 @@ test log even when the test passes.
 The points of ``rd_defect_start`` are the following. The dropout keeps only the noise, and the
 asperity adds 30 ADC codes at ``gain_default`` to every sample it covers. The zone takes
 ``ta_threshold`` 40, ``dropout_threshold`` 3, ``dropout_length`` 24 and ``guard_bits`` 8. On the
-Lorentzian both thresholds are scaled by 1.75 (to 70 and 5), as the design of its loaded zone
-scales its own, because that channel puts 28 codes on a unit of readback against 16.
+loaded Lorentzian both thresholds are scaled by 1.75 (to 70 and 5), as the design of its loaded
+zone scales them, because that channel puts 28 codes on a unit of readback against 16.
 
 .. list-table::
    :header-rows: 1
@@ -774,31 +775,55 @@ scales its own, because that channel puts 28 codes on a unit of readback against
      - Sector bits
      - Gate lead (bits)
      - Offset (ppm)
-   * - Lorentzian
+     - Initial phase (T)
+   * - Narrow Lorentzian
      - dropout
      - 29 to 156
      - 8
      - -1000
-   * - Lorentzian
+     - 0
+   * - Narrow Lorentzian
      - dropout
      - 29 to 156
      - 10
      - +1000
-   * - Lorentzian
+     - -0.10
+   * - Narrow Lorentzian
      - dropout
      - 8 to 135
      - 31
      - +1000
-   * - Lorentzian
+     - 0
+   * - Narrow Lorentzian
      - dropout
      - 12 to 139
      - 32
      - -1000
+     - 0
    * - Ideal PR4
      - asperity
      - 30 to 157
      - 31
      - +1000
+     - 0
+   * - Lorentzian
+     - dropout
+     - 29 to 156
+     - 8
+     - -1000
+     - 0
+   * - Lorentzian
+     - dropout
+     - 8 to 135
+     - 31
+     - +1000
+     - 0
+   * - Lorentzian
+     - dropout
+     - 12 to 139
+     - 32
+     - -1000
+     - 0
 
 The swing tests and sweeps read the ideal PR4 and the loaded Lorentzian. Both use the target
 [3, 0, -3] and put the preamble peak near 34 steps at +6 dB, so that a +6 dB coarse window holds
