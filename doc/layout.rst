@@ -221,7 +221,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - 12 of the 16 rows
      - 26,641
      - +213.9 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_sd_window_syn``
      - one engine without its BMU, ACS and SOVA: window stores, read-out and LLR halves, ``LANES`` 8
      - nothing
@@ -300,7 +300,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the estimator and the loop error unit
      - 2,383
      - +541.8 ps, from the port ``timing_freeze``, stale (phase walk of a soft reset)
-     - not run under the present constraints, passed under the former ones
+     - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
@@ -316,9 +316,9 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 11,641
-     - +768.7 ps, stale (window and rail rules)
-     - not run under the present constraints
+     - 12,473
+     - +774.6 ps
+     - passed (Layout results)
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -336,7 +336,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the rest of the estimator
      - 6,018
      - +804.7 ps, stale (window and rail rules)
-     - not run under the present constraints, passed under the former ones
+     - passed (Layout results)
    * - ``crz_gate_syn``
      - gate qualification
      - nothing
@@ -354,7 +354,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing
      - 11,524 (before the saturation step of the sum stage)
      - +1,024.0 ps (before the saturation step)
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_frontend_syn``
      - front end, ``LANES`` 8
      - nothing
@@ -472,13 +472,6 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +72.1, +30.6
      - 0, 0
      - 880b0af
-   * - ``crz_control_syn``
-     - 24,193 and 4 macros
-     - 4,604.8 with the macros
-     - +439.4, +629.5
-     - +65.0, +33.2
-     - 0, 0
-     - 39f681e
    * - ``crz_sd_dispatch_syn``
      - 2,255
      - 273.7
@@ -514,18 +507,59 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +114.0, +49.0
      - 0, 0
      - a4bd6d4
+   * - ``crz_control_syn``
+     - 23,896 and 4 macros
+     - 4,576.1
+     - +288.5, +671.7
+     - +71.8, +15.7
+     - 0, 0
+     - a8eb02e
+   * - ``crz_sd_sova_syn``
+     - 29,753
+     - 3,125.1
+     - +41.9, +866.6
+     - +52.7, +20.4
+     - 0, 0
+     - 70930c0
+   * - ``crz_loop_acq_window_syn``
+     - 13,268
+     - 1,582.2
+     - +548.6, +725.5
+     - +53.6, +21.8
+     - 0, 0
+     - a8eb02e
+   * - ``crz_loop_acq_gain_syn``
+     - 7,087
+     - 731.7
+     - +276.7, +704.7
+     - +54.7, +23.5
+     - 0, 0
+     - a8eb02e
+   * - ``crz_timing_loop_syn``
+     - 2,801
+     - 309.7
+     - +194.3, +950.3
+     - +96.4, +42.5
+     - 0, 0
+     - a8eb02e
+   * - ``crz_loop_error_syn``
+     - 13,083
+     - 1,667.0
+     - +649.2, +1,156.5
+     - +59.0, +24.5
+     - 0, 0
+     - 70930c0
 
-The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The register
-block took 158 minutes and 9.6 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 16
-minutes and 1.4 GB at most. The register block was laid out before the zone field
-``gain.acq_ripple`` was added to its unpacking, so its row does not hold the three wires of that
-field. The other rows hold for the present RTL of their pieces, which differs from the tree named
-only in zone fields that the piece does not read.
+The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
+156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
+and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
+most. Each row holds for the present RTL of its piece. The pieces measured at 70930c0, 39f681e,
+a4bd6d4 and 880b0af differ from the present tree only in units or zone fields that they do not
+contain or read.
 
-The decoder at ``Z`` 8 was stopped by the kernel's out-of-memory killer in detailed routing, at 30 %
-of the first optimization pass with 6,811 violations and 11.8 GB, while the test suite ran beside
-it. Its clock-tree synthesis had met setup and repaired hold with 238 buffers. Every other piece
-of ``PNR_PIECES`` has no result under the present constraints (:doc:`known_issues`, Layout).
+The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
+not been run under these constraints. Every other piece of ``PNR_PIECES`` without a row above has
+no result under the present constraints (:doc:`known_issues`, Layout).
 
 The layout netlists of these runs were run at gate level with ``make -C syn gls-<piece>``.
 
@@ -538,7 +572,13 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
    * - ``crz_control_syn``
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
-     - 39f681e
+     - a8eb02e
+   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_gain_syn``, ``crz_timing_loop_syn``
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - a8eb02e
+   * - ``crz_loop_error_syn``
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - 70930c0
    * - ``crz_status_merge_syn``
      - reset check, ``out_merge`` seeds 1 to 3, passed
      - a4bd6d4
@@ -551,10 +591,11 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
    * - ``crz_gain_loop_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - a4bd6d4
-   * - ``crz_sd_bmu_syn``
-     - not run. The flow flattens the layout netlist, so it holds no module of the slice that the
-       unit test places in every slice of every engine, and ``stitch_units.py`` stops
-     - 39f681e
+   * - ``crz_sd_bmu_syn``, ``crz_sd_sova_syn``
+     - not run. The flow flattens the layout netlist, so it holds no module of the slice or row
+       that the unit test places in every slice or row of every engine, and ``stitch_units.py``
+       stops
+     - 39f681e, 70930c0
 
 Results under the former port constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
