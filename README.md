@@ -74,7 +74,8 @@ These targets run outside CI:
   finds its 4-entry queue full is dropped with a sticky interrupt cause and a statistics count.
 - Read path: front end with DC offset loop, asymmetry correction and asperity and dropout
   detection; gain and timing loops with feed-forward acquisition on the preamble (a coarse
-  quadrature window for the zero-phase start, then a least-squares fit of phase and frequency
+  quadrature window for the zero-phase start, taken only from groups of four samples that keep
+  the 2T shape, then a least-squares fit of phase and frequency
   refreshed every clock over the preamble and gap field, and a gain averaged over the early
   windows and read against the applied code, with the first group of the preamble left out and
   the folded third harmonic of the 2T pattern taken out of each window level by a zone term),
@@ -87,7 +88,8 @@ These targets run outside CI:
   ACS, SOVA rows and a window store;
   format unit with two sync marks matched on transition bits, so that one error event of the
   target counts as two differences, a late window and a forced frame for a sector whose
-  preamble detection follows erased bits.
+  preamble detection follows erased bits, placed by the phase of the preamble alternation so that
+  it does not depend on the read polarity.
 - Detector-decoder iteration: sector manager with sample, LLR and a-priori buffers,
   earliest-deadline jobs, deadline stop, replay and a second global iteration at the reset
   iteration caps, erasure pointers that zero the LLRs inside each flagged range, a read-stall rule
