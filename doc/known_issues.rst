@@ -29,6 +29,24 @@ Failing tests
        RMS. Of the test's four points, the dropout over bits 13 to 140 with the gate 7 bits early
        at +1000 ppm slips and ends ``UNCORRECTABLE`` at 9.73 % T RMS (seed 1), and the other three
        read ``GOOD``. The read model's misses are under Missed targets.
+   * - ``rd_defect_start_8``, ``rd_defect_start_4`` (``make test``)
+     - The same limit. Every case of the narrow Lorentzian and the ideal PR4 channel reads
+       ``GOOD`` under 3 % T RMS in both builds, but one case of the loaded Lorentzian in each
+       build acquires on the gap field and reads ``GOOD`` above the jitter target: at 8 lanes the
+       dropout over bits 12 to 139 with the gate 32 bits early at -1000 ppm (3.59 % T RMS), at 4
+       lanes the dropout over bits 8 to 135 with the gate 31 bits early at +1000 ppm (3.06 % T
+       RMS), seed 1.
+   * - ``rd_acq_half_bit_8`` (``make test``)
+     - At 8 lanes a sector whose first sample lies half a bit from the bit centres can end the
+       preamble outside the 0.125 T lock limit at the -1000 ppm corners: a half-bit zero-phase
+       start takes every clock of steps up to a1 + 11 at PHASE_STEP_MAX, and the fit's correction
+       of the drift since the window centre lands on or after the last preamble samples. Seed 1
+       misses two of the test's ten points, the narrow Lorentzian at +6 dB with the first sample
+       0.48 T from a bit centre and the gate 27 bits early (-0.164 T), and the ideal PR4 channel at
+       -6 dB, 0.49 T and 15 bits early (-0.138 T). The sectors decode. ``rd_acq_half_bit_4``
+       passes.
+
+Missed targets.
    * - ``rd_defect_start_4`` (``make test``)
      - The same limit at 4 lanes: the dropout over bits 12 to 139 with the gate 32 bits early at
        -1000 ppm (loaded Lorentzian) acquires on the gap field, slips by 1.20 T and ends
