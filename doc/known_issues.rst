@@ -46,22 +46,6 @@ Failing tests
        -6 dB, 0.49 T and 15 bits early (-0.138 T). The sectors decode. ``rd_acq_half_bit_4``
        passes.
 
-Missed targets.
-   * - ``rd_defect_start_4`` (``make test``)
-     - The same limit at 4 lanes: the dropout over bits 12 to 139 with the gate 32 bits early at
-       -1000 ppm (loaded Lorentzian) acquires on the gap field, slips by 1.20 T and ends
-       ``UNCORRECTABLE`` at 9.18 % T RMS (seed 1). The test's other cases read ``GOOD`` under
-       3 % T RMS.
-   * - ``rd_acq_half_bit_8`` (``make test``)
-     - At 8 lanes a sector whose first sample lies half a bit from the bit centres can end the
-       preamble just outside the 0.125 T lock limit at the +-1000 ppm corners: a half-bit
-       zero-phase start takes every clock of steps up to a1 + 11 at PHASE_STEP_MAX, and the fit's
-       correction of the drift since the window centre lands on or after the last preamble
-       samples. Seed 1 misses one of the test's points (loaded Lorentzian, +6 dB, -1000 ppm,
-       initial phase 0.50 T, gate 15 bits early) by 0.003 T. The sectors decode.
-
-Missed targets.
-
 Missed targets
 --------------
 
