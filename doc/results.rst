@@ -268,8 +268,8 @@ package that only add zone fields or constants are not counted.
    "``u_control``", misc, "18,115", "2,796", "4 (1,404)", "+1,026", "04fb7dd, stale (f476212, f46eeaa, 960d544, 5e650f0)"
    "``u_gate``", misc, 64, 23, 0, "+1,591", "04fb7dd, present"
    "``u_status_merge``", misc, 66, 24, 0, "+1,387", "04fb7dd, present"
-   "``u_frontend``", misc, "29,000", "3,396", 0, "+1,260", "04fb7dd, present"
-   "``u_format``", misc, "56,032", , , "+867", "d827007, present"
+   "``u_frontend``", misc, "29,000", "3,396", 0, "+1,260", "04fb7dd, stale (b54635a)"
+   "``u_format``", misc, "56,032", , , "+867", "d827007, stale (10450a1)"
    "``u_read_output``", misc, "26,432", , , "+1,213", "d827007, present"
    "``u_write_path``", misc, "34,542", , , "+598", "d827007, present"
    "``u_loop_error``", misc, "18,873", , , "+1,456", "d827007, stale (a0eb295, f057bab)"
@@ -296,8 +296,8 @@ package that only add zone fields or constants are not counted.
    "``u_control``", misc, "18,155", "2,793", "4 (1,404)", "+967", "04fb7dd, stale (f476212, f46eeaa, 960d544, 5e650f0)"
    "``u_gate``", misc, 64, 23, 0, "+1,591", "04fb7dd, present"
    "``u_status_merge``", misc, 66, 24, 0, "+1,344", "04fb7dd, present"
-   "``u_frontend``", misc, "17,360", "2,140", 0, "+1,141", "04fb7dd, present"
-   "``u_format``", misc, "45,315", "6,224", 0, "+960", "04fb7dd, stale (f11b6ea, 19a7bd1)"
+   "``u_frontend``", misc, "17,360", "2,140", 0, "+1,141", "04fb7dd, stale (b54635a)"
+   "``u_format``", misc, "45,315", "6,224", 0, "+960", "04fb7dd, stale (f11b6ea, 19a7bd1, 10450a1)"
    "``u_read_output``", misc, "24,709", "3,213", "2 (5,586)", "+1,216", "04fb7dd, stale (933746a, cb3b9ce, 8c327bc)"
    "``u_write_path``", misc, "34,440", "4,173", "14 (3,613)", "+667", "04fb7dd, present"
    "``u_loop_acq``", loops, "117,367", , , "+410", "dbdec09, stale (b096767)"
@@ -414,11 +414,14 @@ prints:
 
 That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
 ``rd_model_check`` and the generated-file check, both mended after the run and passing when run
-alone, and coverage, which fails when a seed leaves no data. The cold run of 2cf5746 beside three
-layouts and model sweeps took 51.3 minutes and 231 CPU-minutes (test builds 105, seeds 67,
-planted faults 25, other targets 34), which are not quiet-machine figures, and gave 239 passed
-and 0 failed, with ``acc_held``, ``rd_preamble_defect_8`` and ``rd_frozen_retry_4`` reported as
-listed failures.
+alone, and coverage, which fails when a seed leaves no data. The cold run of 70ca53e beside two
+layouts took 51.1 minutes and 224 CPU-minutes (test builds 107, seeds 61, planted faults 24, other
+targets 32), which are not quiet-machine figures, and gave 244 passed and 2 failed:
+``rd_defect_start_8``, which was listed in ``dv/known_failures.txt`` after the run
+(:doc:`known_issues`), and coverage, which then had no data of that test and passes with 7 of 7
+on the same data once it is listed. ``rd_acq_half_bit_8``, ``rd_defect_start_4``,
+``rd_preamble_defect_8`` and ``rd_frozen_retry_4`` were reported as listed failures. Line and
+branch coverage were 99.0 % and 97.2 %, with 86 of 86 cover points hit.
 
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"
@@ -436,10 +439,9 @@ The exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason.
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"
 
-   "Lines", "2,636 of 2,661 (99.1 %)", "90 %", "+9.1 %, stale", "2b44225, stale (note 1)"
-   "Branches", "1,588 of 1,633 (97.2 %)", "90 %", "+7.2 %, stale", "2b44225, stale (note 1)"
-   "Cover points", "86 of 86", "every point", "met, stale", "2b44225, stale (note 1)"
-   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused, stale", "d827007, stale (note 1)"
+   "Lines", "2,802 of 2,829 (99.0 %)", "90 %", "+9.0 %", "70ca53e"
+   "Branches", "1,616 of 1,662 (97.2 %)", "90 %", "+7.2 %", "70ca53e"
+   "Cover points", "86 of 86", "every point", "met", "70ca53e"
+   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "70ca53e"
 
-The coverage figures merge the data of the 40 read tests that take their track from the write
-model with that of the last full run for every unchanged test.
+The coverage figures come from the data that the tests of the cold CI run of 70ca53e left.

@@ -140,14 +140,14 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
-| Code coverage of `make test` | lines 99.1 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.2 % (branches), stale | `make coverage` | 2b44225, stale |
-| Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met, stale | `make mutants` | d827007, stale |
+| Code coverage of `make test` | lines 99.0 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.0 % (lines), +7.2 % (branches) | `make coverage` | 70ca53e |
+| Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | 70ca53e |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
 | Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 9 of the 28 pieces of `PNR_PIECES` pass: modulation encoder and decoder, gate qualification, register block (before the `acq_ripple` field), BMU, status merge, replay dispatch and reorder, gain loop. The other pieces have no result under these constraints (Known issues, Layout) | no negative slack, no DRC | +11.6 ps (BMU hold at the fast corner), the others not measured | `make pnr-<piece>` | 880b0af, 39f681e, a4bd6d4 (Layout) |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Estimator (stale): 106,345 cells, -245.8 ps whole, fit piece -15.4 ps, other pieces positive. Soft-detector and other unit pieces: positive slack | no negative slack | -245.8 ps (estimator), stale | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
-| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine. 2cf5746: 239 passed, 0 failed, 51.3 minutes and 231 CPU-minutes beside three layouts and model sweeps | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, 2cf5746 |
+| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine. 70ca53e: 244 passed, 2 failed (`rd_defect_start_8`, listed after the run, and coverage, which passes 7 of 7 once it is listed), 51.1 minutes and 224 CPU-minutes beside two layouts | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, 70ca53e |
 
 ## Area by unit
 
@@ -186,7 +186,7 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
-(Yosys) pass on both builds, lint, elaboration and proofs in the CI run of 2cf5746. `make formal` proves the modulation limits, the good-status rule, the
+(Yosys) pass on both builds, lint, elaboration and proofs in the CI run of 70ca53e. `make formal` proves the modulation limits, the good-status rule, the
 zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
 FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
