@@ -360,14 +360,14 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing
      - 19,943
      - +502.9 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_frontend_syn_4``
      - front end, ``LANES`` 4
      - nothing. Its pipeline is 15 clocks deep against 9, so it differs from the 8-lane piece in
        more than replication
      - 12,109
      - +721.8 ps
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_read_output_syn``
      - read output with its FIFO (2 ``fakeram7_256x256``), status judge, two modulation decoders and
        CRC
@@ -549,6 +549,20 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +59.0, +24.5
      - 0, 0
      - 70930c0
+   * - ``crz_frontend_syn``
+     - 20,634
+     - 2,634.1
+     - +340.1, +989.1
+     - +42.7, +12.9
+     - 0, 0
+     - a8eb02e
+   * - ``crz_frontend_syn_4``
+     - 12,423
+     - 1,683.1
+     - +317.3, +997.6
+     - +44.5, +18.9
+     - 0, 0
+     - a8eb02e
 
 The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
 156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
@@ -579,6 +593,9 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 70930c0
+   * - ``crz_frontend_syn``, ``crz_frontend_syn_4``
+     - reset check, ``fe_defect_8`` and ``fe_defect_4`` seeds 1 to 3, passed
+     - a8eb02e
    * - ``crz_status_merge_syn``
      - reset check, ``out_merge`` seeds 1 to 3, passed
      - a4bd6d4
