@@ -269,7 +269,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the rest of the manager
      - 1,398
      - not printed
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_mgr_erase_syn``
      - erase engine
      - the rest of the manager
@@ -563,6 +563,13 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +44.5, +18.9
      - 0, 0
      - a8eb02e
+   * - ``crz_mgr_sched_syn``
+     - 2,364
+     - 196.9
+     - +42.6, +499.3
+     - +97.0, +42.3
+     - 0, 0
+     - 70930c0
 
 The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
 156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
@@ -596,6 +603,12 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
    * - ``crz_frontend_syn``, ``crz_frontend_syn_4``
      - reset check, ``fe_defect_8`` and ``fe_defect_4`` seeds 1 to 3, passed
      - a8eb02e
+   * - ``crz_mgr_sched_syn``
+     - Icarus testbench from unknown state, and the manager unit tests ``mgr_basic``,
+       ``mgr_cap_zero``, ``mgr_deadline``, ``mgr_edf``, ``mgr_expire``, ``mgr_order``,
+       ``mgr_overrun``, ``mgr_replay``, ``mgr_reset``, ``mgr_retain`` (seeds 1 to 5),
+       ``mgr_status_lost`` and ``mgr_stopped``, passed
+     - 70930c0
    * - ``crz_status_merge_syn``
      - reset check, ``out_merge`` seeds 1 to 3, passed
      - a4bd6d4
