@@ -27,9 +27,9 @@ Targets
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
    "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB", "``make accuracy``", "2d879e2"
-   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -1.0 to +1.0 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.0 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (3)"
-   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.4 dB", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain inside the 1 dB lock limit, stale", "``make acq``", "d05659e, stale (3)"
-   "Residual timing jitter", "1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes", "under 3 % T RMS", "+1.19 % T (8 lanes), +1.51 % T (4 lanes), stale", "``make acq``", "d05659e, stale (3)"
+   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits", "``make acq``", "70ca53e"
+   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
+   "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
    "Gain corners at fixed sampling phases, read model", "745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them with the first sample half a bit from the bit centres, one gain load 1.1 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-23 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "51fdc02"
    "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS at 8 lanes and 1.44 % at 4 lanes (seed 1)", "every point", "met, +0.69 % T of jitter", "``make acq_steps``", "51fdc02"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
@@ -62,45 +62,43 @@ Acquisition
 and -0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within
 0.125 T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the
 sampling offset over the data field with its mean removed. Each row holds the three initial
-phases. Measured at d05659e (stale, f1d7d42 changed the window admission) with ``make acq ACQ_ARGS="--builds 8 --reuse"`` and
-``--builds 4``. The model that the bench compared against took ``acq_level`` as the mean over the
-sampling phases and each rail sample as plus or minus 33, as the loops page specifies. At 8 lanes
-two points at -6 dB and -500 ppm print a gain error of +1.0 and -1.0 dB at the lock samples, and
-both meet the 1 dB limit.
+phases. Measured at 70ca53e with ``make acq``. At 8 lanes the gain error at the lock samples
+lies between -0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 lanes -0.5 to
++0.2 dB and 0.059 T.
 
 .. csv-table::
-   :header: "Lanes", "Offset (ppm)", "Gain error (dB)", "Locked", "Good", "Jitter (% T RMS)", "Jitter margin (% T, stale)", "Slipped"
+   :header: "Lanes", "Offset (ppm)", "Gain error (dB)", "Locked", "Good", "Jitter (% T RMS)", "Jitter margin (% T)", "Slipped"
 
-   8, -1000, -6, 3 of 3, 3 of 3, 1.20 to 1.32, +1.68, 0
-   8, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.14, +1.86, 0
-   8, -1000, +6, 3 of 3, 3 of 3, 1.10 to 1.25, +1.75, 0
-   8, -500, -6, 3 of 3, 3 of 3, 1.11 to 1.25, +1.75, 0
-   8, -500, 0, 3 of 3, 3 of 3, 1.11 to 1.24, +1.76, 0
-   8, -500, +6, 3 of 3, 3 of 3, 1.12 to 1.19, +1.81, 0
-   8, 0, -6, 3 of 3, 3 of 3, 1.11 to 1.16, +1.84, 0
-   8, 0, 0, 3 of 3, 3 of 3, 1.18 to 1.79, +1.21, 0
-   8, 0, +6, 3 of 3, 3 of 3, 1.21 to 1.56, +1.44, 0
-   8, +500, -6, 3 of 3, 3 of 3, 1.13 to 1.30, +1.70, 0
-   8, +500, 0, 3 of 3, 3 of 3, 1.03 to 1.27, +1.73, 0
-   8, +500, +6, 3 of 3, 3 of 3, 1.09 to 1.30, +1.70, 0
-   8, +1000, -6, 3 of 3, 3 of 3, 1.12 to 1.33, +1.67, 0
-   8, +1000, 0, 3 of 3, 3 of 3, 1.28 to 1.81, +1.19, 0
-   8, +1000, +6, 3 of 3, 3 of 3, 1.14 to 1.24, +1.76, 0
-   4, -1000, -6, 3 of 3, 3 of 3, 0.94 to 1.02, +1.98, 0
-   4, -1000, 0, 3 of 3, 3 of 3, 1.01 to 1.33, +1.67, 0
-   4, -1000, +6, 3 of 3, 3 of 3, 0.94 to 1.17, +1.83, 0
-   4, -500, -6, 3 of 3, 3 of 3, 0.98 to 1.49, +1.51, 0
-   4, -500, 0, 3 of 3, 3 of 3, 0.95 to 1.35, +1.65, 0
-   4, -500, +6, 3 of 3, 3 of 3, 0.93 to 1.34, +1.66, 0
-   4, 0, -6, 3 of 3, 3 of 3, 0.93 to 1.14, +1.86, 0
-   4, 0, 0, 3 of 3, 3 of 3, 1.08 to 1.10, +1.90, 0
-   4, 0, +6, 3 of 3, 3 of 3, 1.00 to 1.06, +1.94, 0
-   4, +500, -6, 3 of 3, 3 of 3, 1.11 to 1.27, +1.73, 0
-   4, +500, 0, 3 of 3, 3 of 3, 0.92 to 1.13, +1.87, 0
-   4, +500, +6, 3 of 3, 3 of 3, 0.92 to 1.30, +1.70, 0
-   4, +1000, -6, 3 of 3, 3 of 3, 0.98 to 1.00, +2.00, 0
-   4, +1000, 0, 3 of 3, 3 of 3, 0.93 to 1.17, +1.83, 0
-   4, +1000, +6, 3 of 3, 3 of 3, 1.03 to 1.19, +1.81, 0
+   8, -1000, -6, 3 of 3, 3 of 3, 1.19 to 1.34, +1.66, 0
+   8, -1000, 0, 3 of 3, 3 of 3, 1.10 to 1.15, +1.85, 0
+   8, -1000, +6, 3 of 3, 3 of 3, 1.08 to 1.67, +1.33, 0
+   8, -500, -6, 3 of 3, 3 of 3, 1.12 to 1.22, +1.78, 0
+   8, -500, 0, 3 of 3, 3 of 3, 1.10 to 1.36, +1.64, 0
+   8, -500, +6, 3 of 3, 3 of 3, 1.12 to 1.54, +1.46, 0
+   8, 0, -6, 3 of 3, 3 of 3, 1.31 to 1.31, +1.69, 0
+   8, 0, 0, 3 of 3, 3 of 3, 1.11 to 1.15, +1.85, 0
+   8, 0, +6, 3 of 3, 3 of 3, 1.14 to 1.33, +1.67, 0
+   8, +500, -6, 3 of 3, 3 of 3, 1.10 to 1.15, +1.85, 0
+   8, +500, 0, 3 of 3, 3 of 3, 1.01 to 1.24, +1.76, 0
+   8, +500, +6, 3 of 3, 3 of 3, 1.33 to 1.79, +1.21, 0
+   8, +1000, -6, 3 of 3, 3 of 3, 1.11 to 1.48, +1.52, 0
+   8, +1000, 0, 3 of 3, 3 of 3, 1.04 to 1.10, +1.90, 0
+   8, +1000, +6, 3 of 3, 3 of 3, 1.09 to 1.41, +1.59, 0
+   4, -1000, -6, 3 of 3, 3 of 3, 0.96 to 1.01, +1.99, 0
+   4, -1000, 0, 3 of 3, 3 of 3, 0.95 to 1.17, +1.83, 0
+   4, -1000, +6, 3 of 3, 3 of 3, 0.86 to 1.21, +1.79, 0
+   4, -500, -6, 3 of 3, 3 of 3, 0.99 to 1.06, +1.94, 0
+   4, -500, 0, 3 of 3, 3 of 3, 0.97 to 1.13, +1.87, 0
+   4, -500, +6, 3 of 3, 3 of 3, 0.84 to 1.03, +1.97, 0
+   4, 0, -6, 3 of 3, 3 of 3, 0.91 to 1.17, +1.83, 0
+   4, 0, 0, 3 of 3, 3 of 3, 0.94 to 1.15, +1.85, 0
+   4, 0, +6, 3 of 3, 3 of 3, 0.93 to 1.04, +1.96, 0
+   4, +500, -6, 3 of 3, 3 of 3, 1.05 to 1.24, +1.76, 0
+   4, +500, 0, 3 of 3, 3 of 3, 0.90 to 1.06, +1.94, 0
+   4, +500, +6, 3 of 3, 3 of 3, 0.98 to 1.06, +1.94, 0
+   4, +1000, -6, 3 of 3, 3 of 3, 0.98 to 1.06, +1.94, 0
+   4, +1000, 0, 3 of 3, 3 of 3, 0.97 to 1.18, +1.82, 0
+   4, +1000, +6, 3 of 3, 3 of 3, 0.92 to 1.42, +1.58, 0
 
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain

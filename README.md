@@ -130,8 +130,8 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2 |
 | Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one phase lock of 0.136 T at +1000 ppm and -6 dB, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, worst jitter 1.91 % T RMS | every point, +-1000 ppm, +-6 dB | -1 point (8 lanes), met (4 lanes) | `make acq_model` | 51fdc02 |
-| Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -1.0 to +1.0 dB (8 lanes) and -0.5 to +0.4 dB (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, gain 0.0 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, stale | `make acq` | d05659e, stale |
-| Residual timing jitter, design | 1.01 to 1.81 % T RMS at 8 lanes, 0.92 to 1.49 % at 4 lanes | under 3 % T RMS | +1.19 % T (8 lanes), +1.51 % T (4 lanes), stale | `make acq` | d05659e, stale |
+| Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
+| Residual timing jitter, design | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
 | Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | met | `make acq_steps` | 51fdc02 |
 | Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 51fdc02 |
 | Gain corners at fixed sampling phases, +-6 dB on three channels, read model | 745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them half a bit from the bit centres, one gain load 1.1 dB high), 384 of 384 at 4 lanes | every point | -23 points (8 lanes), met (4 lanes) | `make acq_gain_phase` | 51fdc02 |
