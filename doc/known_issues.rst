@@ -76,6 +76,14 @@ Missed targets
      - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (51fdc02, seed 1). The 8-lane miss
        locks its phase 0.136 T from the bit centres (+1000 ppm, -6 dB, initial phase 0.25 T) and
        decodes.
+   * - No cycle slip, read model (``make slips``)
+     - One of the 12,000 sectors slips (8 lanes, -1000 ppm, sector 754, +0.539 T at bit 304,
+       cf0b1c7), and 29 of the 6,000 8-lane sectors end the preamble outside the lock limit,
+       against none and 13 before the group shape test of the window. The shape test keeps out
+       the first window of a preamble that follows erased track, so the coarse window comes one
+       clock later in about a fifth of the 8-lane sectors, which leaves less time for a half-bit
+       start (``rd_acq_half_bit_8`` above). This was seen in the counts and has not been traced
+       sector by sector.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
      - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (51fdc02, seed 1). One 8-lane miss
        is a phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a +6 dB

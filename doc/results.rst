@@ -32,10 +32,10 @@ Targets
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
    "Gain corners at fixed sampling phases, read model", "745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them with the first sample half a bit from the bit centres, one gain load 1.1 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-23 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "51fdc02"
    "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS at 8 lanes and 1.44 % at 4 lanes (seed 1)", "every point", "met, +0.69 % T of jitter", "``make acq_steps``", "51fdc02"
-   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes on each seed. Worst sector 2.72 % (8 lanes, +1000 ppm, seed 4). At 4 lanes, +1000 ppm, seed 3 the worst sector is 2.49 %", "every sector under 3 % T RMS", "+0.28 % T, stale", "``make acq_k_run``", "c873492, stale (3)"
+   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.31 % T RMS. Seeds 2 to 5 were last run at c873492 (worst 2.72 %, stale)", "every sector under 3 % T RMS", "+0.69 % T (seed 1)", "``make acq_k_run``", "cf0b1c7"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 1.89 codes", "within 3 codes", "+1.11 codes", "``make gain_settle``", "51fdc02"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "none in 12,000 sectors (2,000 per build and offset), worst drift 0.257 T", "none", "met, worst drift 0.243 T short of a slip, stale", "``make slips``", "c873492, stale (3)"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes", "none", "-1 sector", "``make slips``", "cf0b1c7"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
@@ -146,8 +146,10 @@ Cycle slips
 closed from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a
 bit from the bit on which it started (:doc:`verification`). ``make test`` runs one sector at
 +1000 ppm and one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``).
-At c873492 (stale, note 3) no sector of the 12,000 slipped, and the worst drift was 0.257 T, a
-margin of 0.243 T to a slip.
+At cf0b1c7 one sector of the 12,000 slipped (8 lanes, -1000 ppm, sector 754, drift +0.539 T at
+bit 304), and 13, 3 and 13 of the 2,000 sectors at -1000, 0 and +1000 ppm of the 8-lane build
+ended the preamble outside the lock limit. The 4-lane build had no slip and no unlocked sector,
+with a worst drift of 0.174 T.
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after
 ``make slips``.
@@ -162,9 +164,9 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-At c873492 (stale, note 3), seeds 1 to 5 (``ACQ_ARGS="--seed N"``) pass all seven cases each. The
-worst sector is 2.72 % T RMS (8 lanes, +1000 ppm, seed 4), a margin of 0.28 % T, and the 4-lane
-case at +1000 ppm reaches 2.49 % on seed 3. You can repeat one case with
+At cf0b1c7, seed 1 passes all seven cases, with a worst sector of 2.31 % T RMS. Seeds 2 to 5
+(``ACQ_ARGS="--seed N"``) were last run at c873492 (stale, note 3), where they passed with a worst
+sector of 2.72 % T RMS (8 lanes, +1000 ppm, seed 4). You can repeat one case with
 ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are kp
 and ki for both modes.
 

@@ -135,9 +135,9 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | met | `make acq_steps` | 51fdc02 |
 | Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 51fdc02 |
 | Gain corners at fixed sampling phases, +-6 dB on three channels, read model | 745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them half a bit from the bit centres, one gain load 1.1 dB high), 384 of 384 at 4 lanes | every point | -23 points (8 lanes), met (4 lanes) | `make acq_gain_phase` | 51fdc02 |
-| Jitter over the longest k run, read model | seeds 1 to 5 pass, worst sector 2.72 % | every sector under 3 % T RMS | +0.28 % T, stale | `make acq_k_run` | c873492, stale |
+| Jitter over the longest k run, read model | seed 1 passes every case, worst sector 2.31 % (seeds 2 to 5 last run at c873492) | every sector under 3 % T RMS | +0.69 % T | `make acq_k_run` | cf0b1c7 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 1.89 codes | within 3 codes | +1.11 codes | `make gain_settle` | 51fdc02 |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | none in 12,000 sectors, worst drift 0.257 T | none | met, worst drift 0.243 T short of a slip, stale | `make slips` | c873492, stale |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | cf0b1c7 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.0 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.0 % (lines), +7.2 % (branches) | `make coverage` | 70ca53e |
