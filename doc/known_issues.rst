@@ -79,7 +79,7 @@ Missed targets
    * - No cycle slip, read model (``make slips``)
      - One of the 12,000 sectors slips (8 lanes, -1000 ppm, sector 754, +0.539 T at bit 304,
        cf0b1c7), and 29 of the 6,000 8-lane sectors end the preamble outside the lock limit,
-       against none and 13 before the group shape test of the window. The shape test keeps out
+       against none and 16 before the group shape test of the window. The shape test keeps out
        the first window of a preamble that follows erased track, so the coarse window comes one
        clock later in about a fifth of the 8-lane sectors, which leaves less time for a half-bit
        start (``rd_acq_half_bit_8`` above). This was seen in the counts and has not been traced
