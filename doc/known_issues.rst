@@ -243,18 +243,19 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - Nine pieces pass (:doc:`layout`, Layout results): the modulation encoder and decoder, the
-       gate qualification, the register block, the BMU, the status merge, the replay dispatch
-       and reorder and the gain loop. The register block was laid out before the ``acq_ripple`` field was added to
-       its zone unpacking. The decoder at ``Z`` 8 was stopped by the out-of-memory killer in
-       detailed routing for the third time, beside other builds. The other pieces of
-       ``PNR_PIECES`` have no result under these constraints: the SOVA and the loop error unit
-       were still routing when these figures were taken, and the write path, the timing
-       loop, the estimator's window, reference and gain pieces, the front ends, the read output,
-       the ACS, the soft detector's window piece, the FDTS (at 4 lanes) and the manager pieces
-       have not been run. The BMU's layout
-       netlist cannot run its gate-level unit test, because the flow flattens the slice module
-       that the test places in every engine.
+     - 18 of the 28 pieces pass (:doc:`layout`, Layout results), among them every piece whose RTL
+       changed since its last layout: the register block, the timing loop, the estimator's
+       window, reference and gain pieces and both front ends. The format unit is synthesized
+       only (over 40,000 cells) and was not synthesized again after its forced-frame change. The
+       write path was killed twice in detailed routing, once by the kernel's out-of-memory killer
+       at 10.2 GB beside other runs and once stopped to leave memory to the estimator's reference
+       piece, with 5,059 violations at 80 % of the first pass. The read output stopped at the
+       9 GB address-space cap of its run in detailed routing with 2,975 violations. The decoder
+       at ``Z`` 8 needs the machine to itself (about 12 GB) and was not run. The ACS, the FDTS
+       (at 4 lanes), the soft detector's window piece and the slot table, LLR writer and LLR
+       buffer pieces of the manager were not run under these constraints. The BMU and SOVA
+       layout netlists cannot run their gate-level unit test, because the flow flattens the
+       slice or row module that the test places in every engine.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the
@@ -281,8 +282,8 @@ Layout
      - 55,606 and 45,429 cells, not laid out. The frame ring is below the 4,096-bit macro
        threshold and maps to flops (17,530 cells at 8 lanes).
    * - ``crz_loop_error_syn``
-     - Synthesized without the saturation step of the sum stage (11,524 cells, +1,024.0 ps),
-       so the figure is stale.
+     - The synthesis figure (11,524 cells, +1,024.0 ps) was taken without the saturation step of
+       the sum stage and is stale. The piece is laid out with it (13,083 cells).
    * - Units without a laid-out piece
      - The sample buffer, replay reader, status and descriptor queue and retained slot of the
        sector manager are only in the whole-manager piece, which is above the cap. The live

@@ -324,7 +324,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the rest of the estimator
      - 34,234
      - +404.4 ps, stale (window and rail rules)
-     - not run under the present constraints
+     - passed (Layout results)
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -570,6 +570,13 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +97.0, +42.3
      - 0, 0
      - 70930c0
+   * - ``crz_loop_acq_reference_syn``
+     - 35,722
+     - 3,946.7
+     - +97.3, +1,096.1
+     - +46.3, +14.7
+     - 0, 0
+     - a8eb02e
 
 The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
 156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
@@ -594,7 +601,8 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
      - a8eb02e
-   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_gain_syn``, ``crz_timing_loop_syn``
+   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_reference_syn``, ``crz_loop_acq_gain_syn``,
+       ``crz_timing_loop_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - a8eb02e
    * - ``crz_loop_error_syn``
