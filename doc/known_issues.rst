@@ -251,9 +251,10 @@ Layout
        at 10.2 GB beside other runs and once stopped to leave memory to the estimator's reference
        piece, with 5,059 violations at 80 % of the first pass. The read output stopped at the
        9 GB address-space cap of its run in detailed routing with 2,975 violations. The decoder
-       at ``Z`` 8 needs the machine to itself (about 12 GB) and was not run. The ACS, the FDTS
-       (at 4 lanes), the soft detector's window piece and the slot table, LLR writer and LLR
-       buffer pieces of the manager were not run under these constraints. The BMU and SOVA
+       at ``Z`` 8 needs the machine to itself (about 12 GB) and was not run. The erase engine was
+       stopped unfinished in detailed routing, with 4,376 violations in the first optimization
+       pass. The ACS, the FDTS (at 4 lanes), the soft detector's window piece and the slot table,
+       LLR writer and LLR buffer pieces of the manager were not run under these constraints. The BMU and SOVA
        layout netlists cannot run their gate-level unit test, because the flow flattens the
        slice or row module that the test places in every engine.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
