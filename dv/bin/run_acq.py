@@ -19,8 +19,7 @@ PER_LANE_SWEEPS = ("steps", "gain_phase", "gain_phase_dense")
 MODEL_SWEEPS = ("steps", "gain_phase")
 PHASE_SWEEPS = ("gain_phase", "gain_phase_dense")
 
-# Channels of the model's defect sweep and the kinds of a single point
-# Channels of the defect sweeps and their codes in the chip bench
+# Channels of the defect sweeps with their codes in the chip bench, and the kinds of a single point
 DEFECT_CHANNELS = {"reference": 2, "pr4": 1, "lorentzian": 0, "narrow": 3}
 POINT_KINDS = ("dropout", "asperity", "none")
 

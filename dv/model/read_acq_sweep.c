@@ -397,6 +397,10 @@ static const char *result_name(int result)
   }
 }
 
+/* Names of the channels by the code of the defect, gain-phase and point sweeps, and of the defects */
+static const char *const channel_names[4] = {"reference", "PR4", "Lorentzian", "narrow Lorentzian"};
+static const char *const kind_names[3] = {"dropout", "asperity", "none"};
+
 static void usage(void)
 {
   fprintf(stderr, "usage: read_acq_sweep lanes [full|corners|steps|defect|swing|gain_phase|"
@@ -637,7 +641,6 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
                         int trace_point, int *failures, double *worst)
 {
   static const double defect_ppm[2] = {-1000.0, 1000.0};
-  static const char *const kinds[2] = {"dropout", "asperity"};
   int points = 0;
   int misses = 0;
   int index = 0;
@@ -663,7 +666,7 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
           }
           index++;
           snprintf(name, sizeof(name), "%d lanes, %s at preamble bit %d, gate %d bits early, "
-                   "%.0f ppm, initial phase %.2f T", state->lanes, kinds[kind], start, lead,
+                   "%.0f ppm, initial phase %.2f T", state->lanes, kind_names[kind], start, lead,
                    defect_ppm[p], phase);
 
           place_defect(state, kind, start);
@@ -675,7 +678,7 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
           misses += !point.good || point.slipped || !(point.jitter_rms < SWEEP_JITTER_TARGET);
           printf("defect row | %d | %s | %d | %d | %.0f | %.2f | %s | %s | %.2f | %.3f | %s | %d | "
                  "%s\n",
-                 state->lanes, kinds[kind], start, lead, defect_ppm[p], phase,
+                 state->lanes, kind_names[kind], start, lead, defect_ppm[p], phase,
                  point.gain_locked ? "yes" : "no", point.phase_locked ? "yes" : "no",
                  100.0 * point.jitter_rms, point.drift, result_name(point.result), point.freq,
                  point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
@@ -696,7 +699,6 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
  */
 static int swing_channel(sweep_state *state, int channel, int seed)
 {
-  static const char *const names[3] = {"PR4", "Lorentzian", "narrow Lorentzian"};
   static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
   static const int narrow_taps[CRZ_EQ_TAPS] = {-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
   uint32_t zone[CRZ_ZONE_WORDS];
@@ -737,8 +739,9 @@ static int swing_channel(sweep_state *state, int channel, int seed)
   crz_read_set_zone(state->model, 1, zone, 0);
   memcpy(state->zone, zone, sizeof(state->zone));
   state->gain_default = (int)(zone[14] & 255);
-  printf("swing channel %s: gain_default %d, acq_level %d, acq_ripple %d\n", names[channel],
-         state->gain_default, (int)((zone[14] >> 16) & 8191), (int)(zone[14] >> 29));
+  printf("swing channel %s: gain_default %d, acq_level %d, acq_ripple %d\n",
+         channel_names[channel + 1], state->gain_default, (int)((zone[14] >> 16) & 8191),
+         (int)(zone[14] >> 29));
   return 0;
 }
 
@@ -751,7 +754,6 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
 {
   static const double swing_ppm[2] = {-1000.0, 1000.0};
   static const double swing_gain[2] = {6.0, -6.0};
-  static const char *const channel_name[2] = {"PR4", "Lorentzian"};
   crz_rng rng;
   int points = 0;
   int misses = 0;
@@ -800,7 +802,7 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
           char name[160];
 
           snprintf(name, sizeof(name), "%s, %d lanes, %.0f ppm, %+.0f dB, initial phase %.2f T, "
-                   "gate %d bits early, gap %ld clocks", channel_name[channel], state->lanes,
+                   "gate %d bits early, gap %ld clocks", channel_names[channel + 1], state->lanes,
                    swing_ppm[p], swing_gain[s], phase[s], lead[s], gap[s]);
           if (r != 0) {
             printf("TEST FAILED: point %s: no model result in %d clocks\n", name,
@@ -815,7 +817,7 @@ static int swing_sweep(sweep_state *state, int seed, int trace_point, int *failu
           misses += point_missed(&pair[s]);
           printf("swing row | %s | %d | %.0f | %+.0f | %.2f | %d | %ld | %+.2f | %s | %+.3f | %s | "
                  "%.2f | %s\n",
-                 channel_name[channel], state->lanes, swing_ppm[p], swing_gain[s], phase[s],
+                 channel_names[channel + 1], state->lanes, swing_ppm[p], swing_gain[s], phase[s],
                  lead[s], gap[s], pair[s].lock_gain_error, pair[s].gain_locked ? "yes" : "no",
                  pair[s].lock_phase_error, pair[s].phase_locked ? "yes" : "no",
                  100.0 * pair[s].jitter_rms,
@@ -856,8 +858,6 @@ static void reference_channel(sweep_state *state)
 static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_point,
                             int *failures, double *worst)
 {
-  static const char *const channel_name[4] = {"reference", "PR4", "Lorentzian",
-                                              "narrow Lorentzian"};
   static const double phase_ppm[2] = {-1000.0, 1000.0};
   static const double phase_gain[2] = {6.0, -6.0};
   double phases[2 * PHASE_STEPS + 8];
@@ -898,7 +898,7 @@ static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_p
             char name[160];
 
             snprintf(name, sizeof(name), "%s, %d lanes, %.0f ppm, %+.0f dB, initial phase %.3f T, "
-                     "preamble from gate sample %d", channel_name[channel], state->lanes,
+                     "preamble from gate sample %d", channel_names[channel], state->lanes,
                      phase_ppm[p], phase_gain[g], phase, 4 * state->lanes - state->lanes / 2 + n);
             state->preamble_at = 4 * state->lanes - state->lanes / 2 + n;
             state->trace = points + *failures == trace_point;
@@ -911,7 +911,7 @@ static int gain_phase_sweep(sweep_state *state, int seed, int dense, int trace_p
             misses += point_missed(&point);
             printf("phase row | %s | %d | %+.0f | %.0f | %.3f | %d | %+.2f | %s | %+.3f | %s | "
                    "%.2f | %s\n",
-                   channel_name[channel], state->lanes, phase_gain[g], phase_ppm[p], phase,
+                   channel_names[channel], state->lanes, phase_gain[g], phase_ppm[p], phase,
                    point.preamble_sample, point.lock_gain_error,
                    point.gain_locked ? "yes" : "no", point.lock_phase_error,
                    point.phase_locked ? "yes" : "no", 100.0 * point.jitter_rms,
@@ -1101,8 +1101,6 @@ static void acquisition_trace(const sweep_state *state, const sweep_point *point
 static int point_read(sweep_state *state, int kind, int start, int lead, double ppm,
                       double phase, int channel, double gain_db, int seed, int *failures)
 {
-  static const char *const kinds[3] = {"dropout", "asperity", "none"};
-  static const char *const channels[4] = {"reference", "PR4", "Lorentzian", "narrow Lorentzian"};
   sweep_point point;
   char name[192];
   double worst = 0.0;
@@ -1119,14 +1117,14 @@ static int point_read(sweep_state *state, int kind, int start, int lead, double 
           pow(10.0, (state->gain_default - CRZ_CHAN_GAIN_NOMINAL) / 200.0);
   printf("point channel %s: gain_default %d, acq_ripple %d, ADC scale %.1f codes per unit at "
          "code 128, noise %.2f codes RMS at gain_default, ta_threshold %d, dropout_threshold %d\n",
-         channels[channel], state->gain_default, (int)(state->zone[14] >> 29) & 7,
+         channel_names[channel], state->gain_default, (int)(state->zone[14] >> 29) & 7,
          state->adc_scale, noise, (int)(state->zone[0] >> 16) & 255, (int)(state->zone[0] >> 24));
   place_defect(state, kind, start);
 
   /* read it with the per-clock trace */
   snprintf(name, sizeof(name), "%s, %d lanes, %s at sector bit %d, gate %d bits early, "
-           "%+.0f ppm, %+.1f dB, initial phase %.3f T", channels[channel], state->lanes,
-           kinds[kind], start, lead, ppm, gain_db, phase);
+           "%+.0f ppm, %+.1f dB, initial phase %.3f T", channel_names[channel], state->lanes,
+           kind_names[kind], start, lead, ppm, gain_db, phase);
   state->lock_end = kind == 2 ? CRZ_PREAMBLE_BITS : CRZ_SYNC_B_OFFSET;
   state->preamble_at = lead;
   state->trace = 1;
@@ -1177,7 +1175,6 @@ int main(int argc, char **argv)
 
   /* a point takes its own arguments after the seed */
   if (strcmp(sweep, "point") == 0) {
-    static const char *const kind_names[3] = {"dropout", "asperity", "none"};
 
     trace_point = -1;
     stride = 1;
