@@ -323,6 +323,20 @@ crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_8 events_8 flagged_8
 	missed_8 random_8 reset_8 window_8)
 crz_format_syn_UNIT_RTL := rtl/format/format.f
 crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
+# The format pieces run the same tests with the rest of the unit in RTL. The top piece's
+# netlist takes the RTL frame and erase sub-units in place of their stubs (_RTL_STUBS), with the
+# parameters that the unit gives them at 8 lanes (_STUB_PARAMS).
+crz_format_top_syn_UNIT_TESTS := $(crz_format_syn_UNIT_TESTS)
+crz_format_top_syn_UNIT_RTL := rtl/format/format.f
+crz_format_top_syn_UNIT_KEEP := rtl/format/crz_format_frame.sv rtl/format/crz_format_erase.sv
+crz_format_top_syn_ADAPTER := syn/gls/crz_format_netlist.sv
+crz_format_top_syn_RTL_STUBS := $(crz_format_top_syn_STUBS)
+crz_format_top_syn_STUB_PARAMS := LANES 8 DEPTH 44 ENTRY_W 4
+$(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_UNIT_TESTS := $(crz_format_syn_UNIT_TESTS)))
+$(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_UNIT_RTL := rtl/format/format.f))
+$(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_STITCH := 1))
+# The format checker reads the frame queue by name, so it stays out of the frame piece's runs
+crz_format_frame_syn_UNIT_DROP := rtl/format/crz_format_checker.sv
 crz_format_syn_4_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 \
 	mark_b_4 missed_4 random_4 reset_4 window_4)
 crz_format_syn_4_UNIT_RTL := rtl/format/format.f
@@ -361,6 +375,13 @@ crz_write_path_syn_XSTART_OUTPUTS := wr_enable wr_nrz wr_precomp wr_tready statu
 crz_format_syn_XSTART_OUTPUTS := acq_preamble acq_sync acq_sector_end frame_valid mgr_alloc_req \
 	mgr_rec_valid release_bank_valid
 crz_format_syn_4_XSTART_OUTPUTS := $(crz_format_syn_XSTART_OUTPUTS)
+# The top piece's frame_valid comes from the stub of the frame sub-unit, which has no reset, so it
+# is checked on the frame piece instead. The first and last flags and the erase summary count only
+# with their valid or done.
+crz_format_top_syn_XSTART_OUTPUTS := acq_preamble acq_sync acq_sector_end mgr_alloc_req \
+	mgr_rec_valid release_bank_valid
+crz_format_frame_syn_XSTART_OUTPUTS := frame_valid
+crz_format_erase_syn_XSTART_OUTPUTS := done
 crz_equalizer_syn_XSTART_OUTPUTS := eq_valid
 
 GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
@@ -453,15 +474,22 @@ gls-icarus-%:
 # first from the piece wrapper. A piece with _STITCH_MODULE gives one netlist copy of that
 # sub-module to every RTL instance of it instead, and the rest of the unit stays RTL. That copy is
 # verilated once as a hierarchical block.
+# A piece with _RTL_STUBS takes the RTL sub-units back in place of the stubs in its netlist, and
+# the checkers of _UNIT_DROP are left out of a piece with _STITCH.
 # Options of a piece's own (_UNIT_FLAGS) are added to the Verilator command line.
 # A test whose file list equals that of a test built earlier in the same run takes that build,
 # because the manager tests differ only in their plusargs.
 gls-unit-%:
 	$(if $($*_STITCH),python3 $(ROOT)/syn/gls/stitch_units.py --piece $($*_FLIST) \
-		--files $($*_UNIT_RTL) --out $(GLS_WORK)/$*/adapter)
+		--files $($*_UNIT_RTL) $(if $($*_UNIT_DROP),--drop $($*_UNIT_DROP)) \
+		--out $(GLS_WORK)/$*/adapter)
 	$(call pick_netlist,$*); \
 	$(if $($*_STITCH_MODULE),python3 $(ROOT)/syn/gls/stitch_units.py --netlist $$netlist \
 	  --module $($*_STITCH_MODULE) --files $($*_UNIT_RTL) --out $(GLS_WORK)/$*/adapter || exit 1;) \
+	$(if $($*_RTL_STUBS),python3 $(ROOT)/syn/gls/stitch_units.py --netlist $$netlist \
+	  --top $(or $($*_TOP),$*) --rtl-parts $($*_RTL_STUBS) --part-params $($*_STUB_PARAMS) \
+	  --files $(firstword $($*_UNIT_TESTS))/files.f --out $(GLS_WORK)/$*/stubs || exit 1; \
+	  netlist="$(GLS_WORK)/$*/stubs/units.v $(GLS_WORK)/$*/stubs/parts.sv";) \
 	built=""; \
 	for test in $($*_UNIT_TESTS); do \
 	  name=$$(basename $$test); build=$(GLS_WORK)/$*/$$name; mkdir -p $$build; \

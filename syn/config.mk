@@ -239,9 +239,30 @@ crz_write_path_syn_UTILIZATION := 30
 
 # The format unit has 55,606 cells at 8 lanes and no macro, because the frame ring (44 words of
 # 72 bits) is below the 4,096-bit macro threshold of crz_ram_1r1w and maps to 17,530 cells of
-# flops and read multiplexer. It is not laid out while it is larger than a piece can be.
+# flops and read multiplexer. It is synthesized whole and laid out in three pieces.
 crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_PARAMS := LANES 8
+
+# Format pieces at 8 lanes. The whole unit synthesized to 13,243 cells of its own logic, 1,412 in
+# the preamble detector, 7,373 in the sync correlators, 23,029 in the frame delay line with its
+# ring and 10,525 in the erasure range builder. The top piece keeps the unit's own logic with the
+# preamble and sync sub-units, because the sync hits reach the framing decision in the same clock,
+# and stubs the frame and erase sub-units (_STUBS, instance paths below the wrapper).
+# Every output of the frame and erase sub-units is a flop, and every input is a flop of the unit
+# or the unit's chan_rst, so no port path between the pieces is combinational and the 30 % budget
+# holds on every port.
+PNR_PIECES += crz_format_top_syn crz_format_frame_syn crz_format_erase_syn
+
+crz_format_top_syn_TOP := crz_format_syn
+crz_format_top_syn_FLIST := syn/wrappers/crz_format_syn.f
+crz_format_top_syn_PARAMS := LANES 8
+crz_format_top_syn_STUBS := u_format.u_frame u_format.u_erase
+
+crz_format_frame_syn_FLIST := syn/wrappers/crz_format_frame_syn.f
+crz_format_frame_syn_PARAMS := LANES 8
+
+crz_format_erase_syn_FLIST := syn/wrappers/crz_format_erase_syn.f
+crz_format_erase_syn_PARAMS := LANES 8
 
 # The 4-lane format unit is synthesized apart, because its frame ring is 80 words deep. It has
 # 45,429 cells, 15,840 of them in the ring, so it is not laid out either.
@@ -353,6 +374,14 @@ export PORT_DELAYS_TCL = $(SYN_DIR)port_delays.tcl
 ifneq ($($(BLOCK)_UNCAPPED_REPAIR),)
 export UNCAPPED_REPAIR = 1
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)repair_buffers.tcl
+endif
+
+# Replace the sub-units that another piece holds by stubs (syn/unit_stub.tcl), and leave the
+# stub cells out of the per-unit report
+ifneq ($($(BLOCK)_STUBS),)
+export PIECE_STUBS = $($(BLOCK)_STUBS)
+export UNIT_PART_STUBS = $($(BLOCK)_STUBS)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)unit_stub.tcl
 endif
 
 # Port budgets of a piece whose port paths cross a unit boundary combinationally

@@ -80,7 +80,11 @@ proc stub_module {module file} {
 }
 
 set listed [tee -q -s result.string select -list-mod "*.u_core.*"]
-foreach unit $::env(UNIT_STUBS) {
+set units {}
+if {[info exists ::env(UNIT_STUBS)]} {
+  set units $::env(UNIT_STUBS)
+}
+foreach unit $units {
   foreach module [split $listed "\n"] {
     if {[regexp "\\.u_core\\.(g_\\w+\\.)?$unit\$" $module]} {
       stub_module $module $::env(OBJECTS_DIR)/stub_$unit.v
@@ -99,13 +103,35 @@ foreach part $parts {
   set pattern [join [lmap level [split $part .] {format {%s(\[\d+\])?} $level}] {\.}]
   foreach module [split $listed "\n"] {
     if {[regexp "\\.u_core\\.(g_\\w+\\.)?(u_\\w+)\\.(.*\\.)?$pattern\$" $module -> - unit]
-        && [lsearch -exact $::env(UNIT_STUBS) $unit] < 0} {
+        && [lsearch -exact $units $unit] < 0} {
       stub_module $module $::env(OBJECTS_DIR)/stub_${unit}_part$count.v
 
       # Keep the stub a module of its own, below the keep size, so that a gate-level run can
       # put the RTL part back in its place
       setattr -mod -set keep_hierarchy 1 =[string map {[ ? ] ?} $module]
       incr count
+    }
+  }
+}
+
+# Replace each sub-unit of a layout piece that another piece holds, named by its instance path
+# below the piece's top (PIECE_STUBS, for example u_format.u_frame). The stub stays a module of
+# its own, so that a gate-level run can put the RTL sub-unit back in its place.
+if {[info exists ::env(PIECE_STUBS)]} {
+  set modules [split [tee -q -s result.string select -list-mod "*"] "\n"]
+  foreach path $::env(PIECE_STUBS) {
+    set suffix "\$$::env(DESIGN_NAME).$path"
+    set found 0
+    foreach module $modules {
+      if {[string equal [string range $module end-[expr {[string length $suffix] - 1}] end] \
+          $suffix]} {
+        stub_module $module $::env(OBJECTS_DIR)/stub_[string map {. _} $path].v
+        setattr -mod -set keep_hierarchy 1 =[string map {[ ? ] ?} $module]
+        incr found
+      }
+    }
+    if {$found != 1} {
+      error "unit_stub: $found modules at $path below $::env(DESIGN_NAME), expected one"
     }
   }
 }

@@ -419,19 +419,112 @@ def stitch_piece(args):
     print(f"stitch: {unit} is netlist module {piece} with {len(ports)} ports, "
           f"{len(interfaces)} interfaces")
 
-    # Write the unit's file list without its RTL source and the checker bound to it
+    # Write the unit's file list without its RTL source, the checker bound to it and any checker
+    # given with --drop that reads signals inside it from the unit above
     dropped = {path} | {source for source in sources
                         if re.search(r"\bbind\s+" + re.escape(unit) + r"\b", source.read_text())}
+    dropped |= {ROOT / source for source in args.drop or []}
     lines = [str(entry) for entry in entries if entry not in dropped]
     (out / "files.f").write_text("\n".join(lines + [str(out / "adapter.sv")]) + "\n")
     for source in sorted(dropped):
         print(f"stitch: left out {source.relative_to(ROOT)}")
 
 
+def escaped(name):
+    """Escaped identifier of a netlist name, with the blank that ends it."""
+    return "\\" + name + " "
+
+
+def parameter_overrides(header, params):
+    """Overrides of the given parameters that a module or interface header declares."""
+    declared = [(name, value) for name, value in params
+                if re.search(r"\b" + re.escape(name) + r"\s*=", header)]
+    return f" #({', '.join(f'.{name}({value})' for name, value in declared)})" if declared else ""
+
+
+def interface_header(kind, sources):
+    """Parameter list of an interface, or nothing when it has none."""
+    for path in sources:
+        text = strip_comments(path.read_text())
+        match = re.search(r"\binterface\s+" + re.escape(kind) + r"\b(.*?)\)\s*;", text, flags=re.S)
+        if match:
+            return match.group(0)
+    sys.exit(f"stitch: no RTL source defines interface {kind}")
+
+
+def stitch_stubs(args):
+    """Put the RTL sub-unit back in place of each stub of a piece netlist. A stub has the
+    flattened ports of its sub-unit, so an interface port is rebuilt from its members."""
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    modules = netlist_modules(pathlib.Path(args.netlist).read_text())
+    print(f"stitch: {len(modules)} modules in {args.netlist}")
+    params = args.part_params or []
+    if len(params) % 2:
+        sys.exit("stitch: --part-params takes names and values in pairs")
+    params = list(zip(params[::2], params[1::2]))
+
+    entries = []
+    expand_list(args.files, entries, set())
+    sources = [entry for entry in entries if isinstance(entry, pathlib.Path)]
+
+    # Find each stub, named by the front end after its RTL module and instance path
+    parts = {}
+    for part in args.rtl_parts:
+        suffix = "$" + args.top + "." + part
+        names = [name for name in modules if name.endswith(suffix)]
+        if len(names) != 1:
+            sys.exit(f"stitch: {part} has {len(names)} netlist modules, expected one stub")
+        name = names[0]
+        rtl = name[:-len(suffix)]
+        header, _ = rtl_header(rtl, sources)
+        rtl_ports = header_ports(header)
+        ports = modules[name][1]
+        declared = port_declarations(modules[name][0])
+
+        # Declare every flattened port and connect it to the RTL port or interface member
+        lines = [f"module {escaped(name)}({', '.join(escaped(port) for port in ports)});"]
+        lines += [f"  {declared[port][0]} [{declared[port][1] - 1}:0] {escaped(port)};"
+                  for port in ports]
+        interfaces = sorted({port.split(".")[0] for port in ports if "." in port})
+        for interface in interfaces:
+            kind = re.search(r"(\w+)(?:\.\w+)?\s+" + re.escape(interface) + r"\s*[,)]", header)
+            if not kind:
+                sys.exit(f"stitch: {rtl} has no interface port {interface}")
+            kind = kind.group(1)
+            overrides = parameter_overrides(interface_header(kind, sources), params)
+            lines.append(f"  {kind}{overrides} {interface} (.clk(clk));")
+        for port in ports:
+            if "." not in port:
+                continue
+            if declared[port][0] == "output":
+                lines.append(f"  assign {escaped(port)}= {port};")
+            else:
+                lines.append(f"  assign {port} = {escaped(port)};")
+        missing = [port for port in rtl_ports if port not in ports and port not in interfaces]
+        if missing:
+            sys.exit(f"stitch: ports of {rtl} missing on the stub {name}: {' '.join(missing)}")
+        connections = ",\n".join(
+            f"      .{port}({port if port in interfaces else escaped(port)})" for port in rtl_ports)
+        overrides = parameter_overrides(header, params)
+        lines.append(f"\n  {rtl}{overrides} u_rtl (\n{connections}\n  );\n\nendmodule\n")
+        parts[name] = "\n".join(lines)
+        print(f"stitch: stub {name} replaced by RTL {rtl}{overrides}")
+
+    # Write the netlist without the stubs, and the RTL sub-units under the stubs' names
+    with open(out / "units.v", "w") as handle:
+        for name, module in modules.items():
+            if name not in parts:
+                handle.write(module[0] + "\n\n")
+    (out / "parts.sv").write_text("// RTL sub-units in place of the stubs of a piece netlist\n\n"
+                                  + "\n".join(parts.values()))
+    print(f"stitch: {len(modules) - len(parts)} netlist modules kept")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist")
-    parser.add_argument("--top", help="top module of the synthesized build")
+    parser.add_argument("--top", help="top module of the synthesized build or piece")
     parser.add_argument("--units", nargs="+", help="instance names below u_core, each "
                         "optionally followed by = and its netlist")
     parser.add_argument("--rtl-parts", nargs="*", help="instance paths below a unit, such as "
@@ -444,17 +537,22 @@ def main():
                         "place of the one RTL unit in its wrapper")
     parser.add_argument("--module", help="RTL module inside a piece whose netlist copy takes "
                         "the place of each of its RTL instances")
+    parser.add_argument("--drop", nargs="*", help="sources left out of a piece's file list "
+                        "besides the unit and its own checker")
     parser.add_argument("--files", required=True, help="file list of the test, from the tree")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.module and args.netlist:
         stitch_module(args)
+    elif args.netlist and args.rtl_parts and args.top and not args.units:
+        stitch_stubs(args)
     elif args.piece:
         stitch_piece(args)
     elif args.top and args.units:
         stitch_top(args)
     else:
-        parser.error("give --piece, --netlist and --module, or --top and --units")
+        parser.error("give --piece, --netlist and --module, --netlist, --top and --rtl-parts, "
+                     "or --top and --units")
 
 
 if __name__ == "__main__":
