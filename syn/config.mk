@@ -118,6 +118,10 @@ crz_mgr_llr_write_syn_PARAMS := LANES 8
 crz_mgr_llr_buffer_syn_FLIST := syn/wrappers/crz_mgr_llr_buffer_syn.f
 crz_mgr_llr_buffer_syn_MACROS := fakeram7_64x28 fakeram7_256x256
 crz_mgr_llr_buffer_syn_PARAMS := SLOTS 1
+# Every write port is driven directly by a flop of a writer (crz_manager_llr_write), through the
+# store that only connects the two, so the writes arrive at 10 % of the period as the estimator
+# inputs do. The slot compare and the steering to the macro pins then have the rest.
+crz_mgr_llr_buffer_syn_PORT_BUDGETS := write_* in 0.10
 
 # The decoder is laid out whole at a lifting size of 8 instead of 256, because it synthesized to
 # 78,104 cells at 32 and 24,851 at 8. Every stage keeps its width and pipeline depth, and only the
