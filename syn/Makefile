@@ -320,7 +320,7 @@ crz_write_path_syn_UNIT_RTL := rtl/write/write.f
 crz_write_path_syn_UNIT_KEEP := rtl/write/crz_write_pkg.sv
 crz_write_path_syn_ADAPTER := syn/gls/crz_write_path_netlist.sv
 crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_8 events_8 flagged_8 gates_8 mark_b_8 \
-	missed_8 random_8 reset_8 window_8)
+	missed_8 polarity_8 random_8 reset_8 window_8)
 crz_format_syn_UNIT_RTL := rtl/format/format.f
 crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
 # The format pieces run the same tests with the rest of the unit in RTL. The top piece's
@@ -338,7 +338,7 @@ $(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_STITCH := 1))
 # The format checker reads the frame queue by name, so it stays out of the frame piece's runs
 crz_format_frame_syn_UNIT_DROP := rtl/format/crz_format_checker.sv
 crz_format_syn_4_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 \
-	mark_b_4 missed_4 random_4 reset_4 window_4)
+	mark_b_4 missed_4 polarity_4 random_4 reset_4 window_4)
 crz_format_syn_4_UNIT_RTL := rtl/format/format.f
 crz_format_syn_4_ADAPTER := syn/gls/crz_format_netlist.sv
 crz_equalizer_syn_UNIT_TESTS := syn/gls/units/eq_fir_5 syn/gls/units/eq_lms_5
