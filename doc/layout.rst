@@ -32,6 +32,10 @@ core utilization or die size, placement density, timing repair without the buffe
 (``_PORT_BUDGETS``). A piece without a row of its own is laid out at 40 % utilization and a
 placement density of 0.60. Units with interface ports are laid out in a wrapper in
 ``syn/wrappers`` that brings every interface signal out to a port of its own and adds no logic.
+A piece that keeps a unit's own logic but not all of its sub-units names the sub-units that other
+pieces hold in ``_STUBS``, by instance path below the wrapper (for example ``u_format.u_frame``).
+Synthesis replaces each of them by a stub that registers a fold of its inputs into each output
+(``syn/unit_stub.tcl``), and the stub cells are left out of the per-unit report.
 
 Constraints
 -----------
@@ -123,6 +127,11 @@ exceptions to the 30 % budget:
      - 10 %
      - The far side holds no logic, so the input arrives after the clock-to-output delay with
        room for the wire between pieces.
+   * - ``crz_mgr_llr_buffer_syn``
+     - ``write_*`` (the columns of both writers), in
+     - 10 %
+     - As above, because each write port is a flop of ``crz_manager_llr_write`` and the store
+       between the writers and the buffer only connects them.
 
 The group synthesis of the loops was not run for the split of ``est_gain_value``.
 
@@ -285,8 +294,8 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_mgr_llr_buffer_syn``
      - channel LLR buffer with one slot (55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``)
      - two of the three slots
-     - 24,427
-     - -389.7 ps, from the port ``write_parity_slot``
+     - 24,366
+     - -389.6 ps, from the port ``rd_col`` to the address of the parity macros
      - not run under the present constraints
    * - ``crz_ldpc_decoder_syn``
      - whole LDPC decoder at ``Z`` 8 with 33 macros (24 ``fakeram7_64x25``, 3 ``fakeregfile_32x46``,
@@ -329,7 +338,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
      - 53,854
-     - -15.4 ps, from ``clock_flag`` to ``estimate``, stale (window and rail rules)
+     - -26.8 ps, from ``clock_flag`` to ``estimate``
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8
@@ -384,9 +393,28 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_format_syn``
      - format unit, ``LANES`` 8
      - nothing
-     - 55,606
-     - +713.0 ps
-     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+     - 55,583
+     - +624.1 ps, from ``chan_rst`` to ``acq_preamble``
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells, laid out in the three pieces below
+   * - ``crz_format_top_syn``
+     - the format unit's own logic with the preamble detector and the sync correlators,
+       ``LANES`` 8
+     - the frame delay line and the erasure range builder, which are stubbed
+     - 21,858 and 1,002 stub cells
+     - +551.2 ps, from ``chan_rst`` to ``acq_preamble``
+     - not laid out yet
+   * - ``crz_format_frame_syn``
+     - frame delay line with its ring of 44 words, ``LANES`` 8
+     - the rest of the format unit
+     - 23,278
+     - +1,292.6 ps
+     - not laid out yet
+   * - ``crz_format_erase_syn``
+     - erasure range builder, ``LANES`` 8
+     - the rest of the format unit
+     - 10,834
+     - +912.6 ps
+     - not laid out yet
    * - ``crz_format_syn_4``
      - format unit, ``LANES`` 4
      - nothing
@@ -403,6 +431,12 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
 The sector manager is laid out sub-unit by sub-unit at its full size, because its slot count is a
 package constant shared with other units. The LLR buffer with both writers synthesized to 107,164
 cells and 183 macros, so the buffer is laid out with one slot and one writer stands for both.
+Before placement, every path of the LLR buffer to a parity macro address ends in one
+``AOI22x1`` cell that drives that address bit of all 55 parity macros without buffers, and that
+cell alone takes 1,754.5 ps at WC. The worst slack before placement is set by this net and not by
+a port budget. The paths from ``rd_col``, ``rd_en`` and ``rd_slot`` fail by 364.9 to 389.6 ps
+there, and the path from ``write_parity_slot`` has +71.3 ps. The net is buffered by the repair of
+placement, so only the layout can show whether the piece meets setup.
 
 The LDPC decoder is laid out whole at a lifting size of 8 in place of 256 (parameter ``Z``). It
 synthesized to 78,104 cells at ``Z`` 32 and 24,851 at 8. Every stage keeps its width and pipeline
@@ -425,6 +459,16 @@ reference and the gain pieces are in ``PNR_PIECES``. The fit stays in ``SYNTH_PI
 the cell cap and setup, and the whole estimator is synthesized to check the paths between the
 sub-units. Every estimator piece, the SOVA and the equalizer are mapped with the area script, as
 in the unit runs.
+
+The format unit is laid out in three pieces at 8 lanes, because it synthesized to 55,583 cells
+whole. Its own logic (13,243 cells), the preamble detector (1,412) and the sync correlators (7,373)
+form the top piece, ``crz_format_top_syn``, which is ``crz_format_syn`` with the frame and erase
+sub-units stubbed. The sync hits reach the framing decision in the same clock, so the correlators
+stay with the search. The frame delay line with its ring (23,029 cells) and the erasure range
+builder (10,525) are pieces of their own. Every output of the frame and erase sub-units is a flop,
+and every input is a flop of the unit or its ``chan_rst``, so no port path between the pieces is
+combinational and every port keeps the 30 % budget. The whole unit stays in ``SYNTH_PIECES`` to
+check the paths between the pieces. The 4-lane unit (45,429 cells) has no pieces yet.
 
 The cores of several pieces are set by their pins or fan-out, and ``syn/config.mk`` gives the
 reason in each row. The FDTS and ACS have 25 % utilization and a density of 0.45, the SOVA 30 %,
@@ -878,7 +922,9 @@ list only with a reason beside it:
 * the window tests of the estimator window (``window_like``, ``window_balanced``,
   ``gain_steady``). A sliding sum that takes in an unknown sample never drops it in simulation,
   although the sum is exact a window later in silicon, and the estimator reads these tests only
-  under a verdict, which reset clears.
+  under a verdict, which reset clears;
+* the top format piece's ``frame_valid``, which the stub of the frame sub-unit drives. The stub
+  has no reset, and the output is checked on the frame piece.
 
 Each piece that fits a unit test also runs that test on its netlist in Verilator, with the
 netlist placed behind the unit's own ports by an adapter and the rest of the unit in RTL. Every
@@ -890,7 +936,10 @@ tests are built. The BMU and SOVA pieces hold only some of their slices or rows,
 copy of the slice or row (``_STITCH_MODULE``) takes the place of every slice or row of every
 engine. The loop pieces keep hand-written adapters, because their wrappers gather the zone banks
 in generate loops that the script does not follow. A checker that reads signals inside its unit
-is left out of a netlist run (the ACS checker and the loop checker).
+is left out of a netlist run (the ACS checker, the loop checker, and the format checker in the
+runs of the frame piece). The top format piece's netlist takes the RTL frame and erase sub-units
+back in place of their stubs (``_RTL_STUBS``), so its unit tests run the unit's own logic, the
+preamble detector and the sync correlators from the netlist.
 
 A piece can also run chip tests on its netlist with the rest of the chip in RTL.
 ``make -C syn gls-chip-<piece>`` runs the tests of ``<piece>_CHIP_TESTS`` in the chip testbench.
@@ -1072,13 +1121,31 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_format_syn``
      - ``1_2_yosys.v``
      - reset check passed
-     - the nine ``fmt_*_8`` tests passed
+     - the nine ``fmt_*_8`` tests other than ``fmt_polarity_8`` passed, ``fmt_polarity_8``
+       not run
      - not recorded
    * - ``crz_format_syn_4``
      - ``1_2_yosys.v``
      - reset check passed
-     - the nine ``fmt_*_4`` tests passed
+     - the nine ``fmt_*_4`` tests other than ``fmt_polarity_4`` passed, ``fmt_polarity_4``
+       not run
      - not recorded
+   * - ``crz_format_top_syn``
+     - ``1_2_yosys.v``
+     - reset check passed, without ``frame_valid``
+     - the ten ``fmt_*_8`` tests passed (14 seeds), with the RTL frame and erase sub-units in
+       place of the stubs
+     - a4d8c65
+   * - ``crz_format_frame_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - the ten ``fmt_*_8`` tests passed (14 seeds), without the format checker
+     - a4d8c65
+   * - ``crz_format_erase_syn``
+     - ``1_2_yosys.v``
+     - reset check passed
+     - the ten ``fmt_*_8`` tests passed (14 seeds)
+     - a4d8c65
    * - ``crz_equalizer_syn``
      - ``1_2_yosys.v``
      - reset check passed

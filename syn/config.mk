@@ -241,7 +241,7 @@ crz_write_path_syn_MACROS := fakeram7_256x34 fakeregfile_32x46
 crz_write_path_syn_PARAMS := LANES 8
 crz_write_path_syn_UTILIZATION := 30
 
-# The format unit has 55,606 cells at 8 lanes and no macro, because the frame ring (44 words of
+# The format unit has 55,583 cells at 8 lanes and no macro, because the frame ring (44 words of
 # 72 bits) is below the 4,096-bit macro threshold of crz_ram_1r1w and maps to 17,530 cells of
 # flops and read multiplexer. It is synthesized whole and laid out in three pieces.
 crz_format_syn_FLIST := syn/wrappers/crz_format_syn.f
