@@ -1039,7 +1039,7 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - ``1_2_yosys.v``
      - 604 clocks, 304 columns read back, no collision, passed
      - none fits the one-slot form
-     - 6973aa7
+     - dc62583
    * - ``crz_ldpc_decoder_syn``
      - ``1_2_yosys.v``
      - reset check passed
