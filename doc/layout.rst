@@ -418,9 +418,28 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_format_syn_4``
      - format unit, ``LANES`` 4
      - nothing
-     - 45,429
-     - +654.3 ps
-     - not laid out (``SYNTH_PIECES``), over 40,000 cells
+     - 45,352
+     - +603.4 ps, from ``chan_rst`` to ``acq_preamble``
+     - not laid out (``SYNTH_PIECES``), over 40,000 cells, laid out in the three pieces below
+   * - ``crz_format_top4_syn``
+     - the format unit's own logic with the preamble detector and the sync correlators,
+       ``LANES`` 4
+     - the frame delay line and the erasure range builder, which are stubbed
+     - 17,583 and 945 stub cells
+     - +530.5 ps, from ``chan_rst`` to ``acq_preamble``
+     - not laid out yet
+   * - ``crz_format_frame4_syn``
+     - frame delay line with its ring of 80 words, ``LANES`` 4
+     - the rest of the format unit
+     - 21,249
+     - +1,250.6 ps
+     - not laid out yet
+   * - ``crz_format_erase4_syn``
+     - erasure range builder, ``LANES`` 4
+     - the rest of the format unit
+     - 6,721
+     - +1,024.6 ps
+     - not laid out yet
    * - ``crz_equalizer_syn``
      - FIR and LMS with its projection, ``LANES`` 5
      - 3 of the 8 lanes
@@ -468,7 +487,14 @@ stay with the search. The frame delay line with its ring (23,029 cells) and the 
 builder (10,525) are pieces of their own. Every output of the frame and erase sub-units is a flop,
 and every input is a flop of the unit or its ``chan_rst``, so no port path between the pieces is
 combinational and every port keeps the 30 % budget. The whole unit stays in ``SYNTH_PIECES`` to
-check the paths between the pieces. The 4-lane unit (45,429 cells) has no pieces yet.
+check the paths between the pieces.
+
+The 4-lane unit synthesized to 45,352 cells and is laid out in three pieces of its own, because
+its ring is 80 words deep against 44 and it differs from the 8-lane unit in more than replication.
+The pieces are split as at 8 lanes and take the same wrappers with ``LANES`` 4
+(``crz_format_top4_syn``, ``crz_format_frame4_syn`` and ``crz_format_erase4_syn``). The top piece
+holds 11,970 cells of the unit's own logic, 831 of the preamble detector and 4,267 of the sync
+correlators, the frame piece 21,810 with its ring, and the erase piece 6,473.
 
 The cores of several pieces are set by their pins or fan-out, and ``syn/config.mk`` gives the
 reason in each row. The FDTS and ACS have 25 % utilization and a density of 0.45, the SOVA 30 %,

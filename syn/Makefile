@@ -341,6 +341,18 @@ crz_format_syn_4_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged
 	mark_b_4 missed_4 polarity_4 random_4 reset_4 window_4)
 crz_format_syn_4_UNIT_RTL := rtl/format/format.f
 crz_format_syn_4_ADAPTER := syn/gls/crz_format_netlist.sv
+# The 4-lane pieces run the 4-lane tests in the same way, and the stubs of the top piece take the
+# 80-word ring that the unit sets at 4 lanes
+crz_format_top4_syn_UNIT_TESTS := $(crz_format_syn_4_UNIT_TESTS)
+crz_format_top4_syn_UNIT_RTL := rtl/format/format.f
+crz_format_top4_syn_UNIT_KEEP := $(crz_format_top_syn_UNIT_KEEP)
+crz_format_top4_syn_ADAPTER := syn/gls/crz_format_netlist.sv
+crz_format_top4_syn_RTL_STUBS := $(crz_format_top4_syn_STUBS)
+crz_format_top4_syn_STUB_PARAMS := LANES 4 DEPTH 80 ENTRY_W 4
+$(foreach sub,frame4 erase4,$(eval crz_format_$(sub)_syn_UNIT_TESTS := $(crz_format_syn_4_UNIT_TESTS)))
+$(foreach sub,frame4 erase4,$(eval crz_format_$(sub)_syn_UNIT_RTL := rtl/format/format.f))
+$(foreach sub,frame4 erase4,$(eval crz_format_$(sub)_syn_STITCH := 1))
+crz_format_frame4_syn_UNIT_DROP := $(crz_format_frame_syn_UNIT_DROP)
 crz_equalizer_syn_UNIT_TESTS := syn/gls/units/eq_fir_5 syn/gls/units/eq_lms_5
 crz_equalizer_syn_UNIT_RTL := dv/unit/eq_tb/eq_benches.f
 crz_equalizer_syn_UNIT_KEEP := $(subst -f rtl/equalizer/equalizer.f,,$(shell cat \
@@ -382,6 +394,9 @@ crz_format_top_syn_XSTART_OUTPUTS := acq_preamble acq_sync acq_sector_end mgr_al
 	mgr_rec_valid release_bank_valid
 crz_format_frame_syn_XSTART_OUTPUTS := frame_valid
 crz_format_erase_syn_XSTART_OUTPUTS := done
+crz_format_top4_syn_XSTART_OUTPUTS := $(crz_format_top_syn_XSTART_OUTPUTS)
+crz_format_frame4_syn_XSTART_OUTPUTS := frame_valid
+crz_format_erase4_syn_XSTART_OUTPUTS := done
 crz_equalizer_syn_XSTART_OUTPUTS := eq_valid
 
 GLS_UNIT_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \

@@ -269,10 +269,30 @@ crz_format_erase_syn_FLIST := syn/wrappers/crz_format_erase_syn.f
 crz_format_erase_syn_PARAMS := LANES 8
 
 # The 4-lane format unit is synthesized apart, because its frame ring is 80 words deep. It has
-# 45,429 cells, 15,840 of them in the ring, so it is not laid out either.
+# 45,352 cells, 15,890 of them in the ring, and is laid out in three pieces of its own.
 crz_format_syn_4_TOP := crz_format_syn
 crz_format_syn_4_FLIST := syn/wrappers/crz_format_syn.f
 crz_format_syn_4_PARAMS := LANES 4
+
+# Format pieces at 4 lanes, split as at 8 lanes. The whole unit synthesized to 11,970 cells of its
+# own logic, 831 in the preamble detector, 4,267 in the sync correlators, 21,810 in the frame
+# delay line with its 80-word ring and 6,473 in the erasure range builder. The 8-lane wrappers
+# take LANES 4, which sets the ring depth as the unit does. The port paths between the pieces
+# are registered at 4 lanes too, so the 30 % budget holds on every port.
+PNR_PIECES += crz_format_top4_syn crz_format_frame4_syn crz_format_erase4_syn
+
+crz_format_top4_syn_TOP := crz_format_syn
+crz_format_top4_syn_FLIST := syn/wrappers/crz_format_syn.f
+crz_format_top4_syn_PARAMS := LANES 4
+crz_format_top4_syn_STUBS := u_format.u_frame u_format.u_erase
+
+crz_format_frame4_syn_TOP := crz_format_frame_syn
+crz_format_frame4_syn_FLIST := syn/wrappers/crz_format_frame_syn.f
+crz_format_frame4_syn_PARAMS := LANES 4
+
+crz_format_erase4_syn_TOP := crz_format_erase_syn
+crz_format_erase4_syn_FLIST := syn/wrappers/crz_format_erase_syn.f
+crz_format_erase4_syn_PARAMS := LANES 4
 
 # The equalizer is synthesized at 5 lanes, the fewest at which the LMS still sums one full group
 # of four lanes and then adds two groups, as at 8 lanes. It has 173,234 cells there, 106,400 of
