@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls clean acq acq_model \
 	acq_steps acq_swing acq_swing_model acq_phase acq_k_run gain_settle accuracy slips sync_rate \
-	acq_defect acq_defect_model acq_gain_phase
+	acq_defect acq_defect_model acq_defect_compare acq_gain_phase
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -202,6 +202,10 @@ acq_defect:
 
 acq_defect_model:
 	@python3 dv/bin/run_acq.py --defect --model $(ACQ_DEFECT_ARGS)
+
+# Compare the figures that the last acq_defect and acq_defect_model runs left, point by point
+acq_defect_compare:
+	@python3 dv/bin/run_acq.py --defect --compare $(ACQ_DEFECT_ARGS)
 
 # Estimator error against the sampling phase on the C models, noise-free and at 23 dB
 ACQ_PHASE_ARGS ?=

@@ -558,6 +558,11 @@ design. Every target prints a table and ends with a pass and fail count.
        them (``ta_threshold`` 70, ``dropout_threshold`` 5), because at 40 the asperity detector
        trips in its data field
      - as ``make acq_defect``
+   * - ``make acq_defect_compare``
+     - the figures that the last ``make acq_defect`` and ``make acq_defect_model`` left, read with
+       the same ``ACQ_DEFECT_ARGS``
+     - every design point agrees with the lockstep model of its testbench, and every point that
+       both sweeps read gives the same figures on both sides
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
        bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
@@ -597,6 +602,26 @@ model. ``ACQ_DEFECT_ARGS="--stride 5"`` reads every fifth point, and the stride 
 that both offsets are read. ``--jobs 2`` shares the points of each seed out over two runs side by
 side. The sampling phase of a point depends on its place in the grid alone, but its noise
 depends on the points read before it in the same run.
+
+``make acq_defect_compare`` checks the design sweep against the read model in two ways and
+fails on any difference. Every design point is first compared with the lockstep model that its
+testbench feeds with the same ADC samples. The status of the sector (sequence, result, iterations,
+corrected and erased bits) must match, no bench line may report a loop code, register or status
+that differs from the model, and the run totals of differing loop-code clocks must be zero. The
+bench prints only the first ten differing clocks of a run, so a later one shows in the run total
+alone. Then the points that both sweeps read are compared figure by figure in the order of the
+defect row (initial phase, gain lock, phase lock, jitter, drift, result, ``LOOP_FREQ``, verdict),
+and each difference is given by build, kind, start bit, gate lead, offset, seed and sector with
+the model's value and the design's. Note that the two sweeps draw the initial phase with
+different generators, and the noise of a point depends on the points read before it in the same
+run. A point whose first difference is its phase was therefore read from other samples on the
+two sides. Last, the misses of each side are listed by cause. The design's coarse window is
+placed from its gain step (clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes) and counts as a
+window on the gap field when it starts after the preamble and ends at sector bit 192 or later. A
+step placed past the gap field is a tracking step after a gain load equal to the starting code,
+and such a point is listed without a window. Otherwise a point that misses with ``gain lock`` at
+no is put down to the gain load, one with ``phase lock`` at no to the lock, and the rest to the
+data field.
 
 To reproduce one case, you can read a single point on the read model in each build, for example
 with ``make acq_model ACQ_ARGS="--point asperity,30,31,1000,0.1,pr4 --builds 8"``. The fields

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Acquisition sweep of the read channel, one build at a time."""
 import argparse
+import json
 import os
 import pathlib
 import re
@@ -28,6 +29,27 @@ DEFECT_GRID = 2 * 160 * 33 * 2
 DEFECT_BANDS = [(0, 30), (31, 60), (61, 90), (91, 129), (130, 159)]
 DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 PHASE_ROW = re.compile(r"^phase row \|(.*)$")
+STATUS_LINE = re.compile(r"^sector (\d+): status seq (\d+) result (\d+) iters (\d+)/(\d+) "
+                         r"corrected (\d+) erased (\d+), model seq (\d+) result (\d+) iters "
+                         r"(\d+)/(\d+) corrected (\d+) erased (\d+)")
+GAIN_STEP = re.compile(r"^defect gain: .*gain code (\d+) to (\d+) on the samples of gate clock "
+                       r"(-?\d+)")
+LOOP_TOTAL = re.compile(r"^loop codes: (\d+) clocks compared with the model, (\d+) differ")
+MODEL_MISMATCH = re.compile(r"^TEST FAILED: (?!point ).*(model|expected [0-9a-f]{16})")
+
+# Printed figures of a defect row after its point, and of the status line of its sector
+ROW_FIGURES = ("phase", "gain lock", "phase lock", "jitter", "drift", "result", "LOOP_FREQ",
+               "verdict")
+STATUS_FIGURES = ("seq", "result", "global iterations", "local iterations", "corrected bits",
+                  "erased bits")
+
+# Sector bits of the fields that a coarse window can cover, the window's length in samples and
+# the defect's length in bits
+PREAMBLE_END = 159
+GAP_FIELD = (192, 351)
+COARSE_SAMPLES = 32
+DEFECT_BITS = 128
+GAIN_STEP_LAG = {8: 15, 4: 30}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
@@ -337,8 +359,16 @@ def defect_band(start):
 
 
 def defect_run(args, what, log, lock):
-    """Run one part of a defect sweep, echo its missed points and return its rows and verdict."""
+    """Run one part of a defect sweep, echo its missed points and return its rows and verdict.
+
+    Each row carries what the design run printed about its point besides the row: the status
+    line of its sector with the lockstep model's status, the bench's lines on a difference from
+    that model, and the gain step that places its coarse window.
+    """
     rows = []
+    extras = []
+    pending = []
+    loop = None
     verdict = False
     proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
@@ -346,10 +376,29 @@ def defect_run(args, what, log, lock):
         line = line.rstrip("\n")
         with lock:
             log.write(line + "\n")
+
+        # Gather the lines of a point until its row, and its gain step after it
+        match = STATUS_LINE.match(line)
+        if match:
+            pending.append(("status", [int(value) for value in match.groups()]))
+        elif MODEL_MISMATCH.match(line):
+            pending.append(("mismatch", line))
+        match = GAIN_STEP.match(line)
+        if match and extras:
+            extras[-1]["gain"] = [int(value) for value in match.groups()]
+        match = LOOP_TOTAL.match(line)
+        if match:
+            loop = [int(value) for value in match.groups()]
+
         match = DEFECT_ROW.match(line)
         if match:
             fields = [f.strip() for f in match.group(1).split("|")] + [match.group(2)]
             rows.append(fields)
+            statuses = [value for kind, value in pending if kind == "status"]
+            extras.append({"status": statuses[-1] if statuses else None,
+                           "mismatch": [value for kind, value in pending if kind == "mismatch"],
+                           "gain": None})
+            pending = []
             if fields[12] != "good" or not float(fields[8]) < 3.0:
                 with lock:
                     print(f"  missed: {line}", flush=True)
@@ -361,13 +410,19 @@ def defect_run(args, what, log, lock):
                 print(f"  {what}: {line}", flush=True)
         verdict |= line == "TEST PASSED"
     proc.wait()
-    return rows, verdict, proc.returncode
+    tail = {"loop": loop, "mismatch": [value for kind, value in pending if kind == "mismatch"]}
+    return rows, verdict, proc.returncode, extras, tail
 
 
 def defect_log(label, model, lanes, channel):
     """Log of one build and channel of a defect sweep."""
     name = f"{channel}_" if channel != "reference" else ""
     return ROOT / "build" / f"{label}_{'model_' if model else ''}{name}{lanes}.log"
+
+
+def defect_figures(model, lanes, channel):
+    """Figures of every point of one side, build and channel, for the comparison."""
+    return ROOT / "build" / f"acq_defect_figures_{'model' if model else 'design'}_{channel}_{lanes}.json"
 
 
 def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels=("reference",)):
@@ -389,6 +444,8 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels
         log_path = defect_log(label, model, lanes, "reference")
         for channel in channels:
             defect_log(label, model, lanes, channel).write_text("")
+            defect_figures(model, lanes, channel).write_text(
+                json.dumps({"stride": stride, "jobs": jobs}) + "\n")
 
         # Build the shared chip binary, or take it as it is
         if not model:
@@ -436,6 +493,15 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels
                 for thread in threads:
                     thread.join()
             rows = [row for part in results for row in part[0]]
+
+            # Keep the figures of every point and the run totals for the comparison
+            with open(defect_figures(model, lanes, channel), "a") as figures:
+                for number, part in enumerate(results):
+                    for fields, extra in zip(part[0], part[3]):
+                        figures.write(json.dumps({"seed": seed, "part": number, "row": fields,
+                                                  **extra}) + "\n")
+                    figures.write(json.dumps({"seed": seed, "part": number, "code": part[2],
+                                              "passed": part[1], **part[4]}) + "\n")
             for fields in rows:
                 start = int(fields[2])
                 good = fields[12] == "good" and float(fields[8]) < 3.0
@@ -493,6 +559,185 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels
     return finish(label, defect_log(label, model, "<lanes>",
                                     channels[0] if len(channels) == 1 else "<channel>"),
                   passed, failed)
+
+
+def load_figures(model, lanes, channel):
+    """Points and run totals of one side, or None when that sweep left no figures."""
+    path = defect_figures(model, lanes, channel)
+    if not path.exists():
+        return None
+    lines = [json.loads(line) for line in path.read_text().splitlines() if line.strip()]
+    if not lines or "stride" not in lines[0]:
+        return None
+    points = {}
+    runs = []
+    for entry in lines[1:]:
+        if "row" in entry:
+            row = entry["row"]
+            points[(entry["seed"], row[1], int(row[2]), int(row[3]), int(float(row[4])))] = entry
+        else:
+            runs.append(entry)
+    return {"stride": lines[0]["stride"], "points": points, "runs": runs}
+
+
+def same_figure(model_value, design_value):
+    """Printed figures match when their text does, or their numbers do (so -0.00 is 0.00)."""
+    if model_value == design_value:
+        return True
+    try:
+        return float(model_value) == float(design_value)
+    except (TypeError, ValueError):
+        return False
+
+
+def handover(lanes, key, sector):
+    seed, kind, start, lead, ppm = key
+    return (f"build {lanes}, {kind}, start {start}, lead {lead}, {ppm:+d} ppm, seed {seed}, "
+            f"sector {sector}")
+
+
+def coarse_window(lanes, lead, gain):
+    """Sector bits of the coarse window from the gain step on the samples, when it stepped.
+
+    A gain load equal to the starting code leaves no step, and the first step is then a later
+    tracking one, so a window placed past the gap field is not taken.
+    """
+    if not gain or gain[2] < 0:
+        return None
+    end = gain[2] - GAIN_STEP_LAG[lanes]
+    last = (end + 1) * lanes - 1 - lead
+    return (last - COARSE_SAMPLES + 1, last) if last <= GAP_FIELD[1] else None
+
+
+def miss_cause(lanes, key, entry):
+    """Why a point misses, as its printed figures show it."""
+    row = entry["row"]
+    window = coarse_window(lanes, key[3], entry.get("gain"))
+    if window and window[0] > PREAMBLE_END and window[1] >= GAP_FIELD[0]:
+        return "coarse window on the gap field", window
+    if row[6] != "yes":
+        return "gain load", window
+    if row[7] != "yes":
+        return "lock", window
+    return "locked, missed in the data field", window
+
+
+def window_note(key, window):
+    """Where the coarse window lies against the defect of the point."""
+    if not window:
+        return ", no gain step to place the window"
+    start = key[2]
+    overlap = window[0] <= start + DEFECT_BITS - 1 and window[1] >= start
+    return (f", window bits {window[0]} to {window[1]}"
+            + (" over the defect's start" if overlap and window[0] < start else
+               " inside the defect" if overlap else ""))
+
+
+def defect_compare(builds, channels):
+    """Compare the design sweep point by point with the model sweep and the lockstep model."""
+    label = "acq_defect_compare"
+    passed = failed = 0
+    for lanes in builds:
+        for channel in channels:
+            what = f"crz_rdc{lanes}, {channel} channel"
+            design = load_figures(False, lanes, channel)
+            model = load_figures(True, lanes, channel)
+            if design is None or model is None:
+                missing = " and ".join(name for name, side in (("make acq_defect", design),
+                                                               ("make acq_defect_model", model))
+                                       if side is None)
+                print(f"{label}: {what}: no figures of {missing}, run it with the same "
+                      "ACQ_DEFECT_ARGS first")
+                failed += 1
+                continue
+            if design["stride"] != model["stride"]:
+                print(f"{label}: {what}: stride {design['stride']} on the design and "
+                      f"{model['stride']} on the model, so the points differ")
+                failed += 1
+                continue
+            differences = 0
+            stimulus = 0
+
+            # Compare every design point with the lockstep model that read its samples
+            print(f"{label}: {what}: {len(design['points'])} design points against the lockstep "
+                  "model", flush=True)
+            for key, entry in sorted(design["points"].items()):
+                status = entry["status"]
+                if status is None:
+                    print(f"  lockstep: {handover(lanes, key, '?')}, status line: model none, "
+                          "design none")
+                    differences += 1
+                    continue
+                for name, design_value, model_value in zip(STATUS_FIGURES, status[1:7],
+                                                           status[7:13]):
+                    if design_value != model_value:
+                        print(f"  lockstep: {handover(lanes, key, status[0])}, {name}: model "
+                              f"{model_value}, design {design_value}")
+                        differences += 1
+                        break
+                for line in entry["mismatch"]:
+                    print(f"  lockstep: {handover(lanes, key, status[0])}, {line[13:]}")
+                    differences += 1
+            for run in design["runs"]:
+                loop = run.get("loop")
+                if loop is None or loop[1] != 0:
+                    print(f"  lockstep: build {lanes}, seed {run['seed']}, part {run['part'] + 1}: "
+                          + ("no loop-code total" if loop is None else
+                             f"{loop[1]} of {loop[0]} clocks of loop codes differ"))
+                    differences += 1
+                for line in run["mismatch"]:
+                    print(f"  lockstep: build {lanes}, seed {run['seed']}, part "
+                          f"{run['part'] + 1}, end of run, {line[13:]}")
+                    differences += 1
+
+            # Compare the printed figures of the same grid point on both sides
+            common = sorted(set(design["points"]) & set(model["points"]))
+            only = len(set(design["points"]) ^ set(model["points"]))
+            print(f"{label}: {what}: {len(common)} points on both sides, {only} on one side "
+                  "alone", flush=True)
+            for key in common:
+                design_row = design["points"][key]["row"]
+                model_row = model["points"][key]["row"]
+                for name, model_value, design_value in zip(ROW_FIGURES, model_row[5:],
+                                                           design_row[5:]):
+                    if not same_figure(model_value, design_value):
+                        print(f"  sweeps: {handover(lanes, key, 0)}, {name}: model {model_value}, "
+                              f"design {design_value}")
+                        differences += 1
+                        stimulus += name == "phase"
+                        break
+            differences += only
+            if stimulus:
+                print(f"{label}: {what}: {stimulus} points differ first in the initial phase, "
+                      "so the two sweeps read them at other sampling phases and noise")
+
+            # List the misses of both sides by cause, with the design's coarse window
+            for side, figures in (("design", design), ("model", model)):
+                causes = {}
+                for key, entry in sorted(figures["points"].items()):
+                    row = entry["row"]
+                    if row[12] == "good" and float(row[8]) < 3.0:
+                        continue
+                    cause, window = miss_cause(lanes, key, entry)
+                    causes.setdefault(cause, []).append((key, row, window))
+                total = sum(len(items) for items in causes.values())
+                print(f"{label}: {what}, {side}: {total} of {len(figures['points'])} points miss "
+                      "the requirement" + "".join(f", {len(items)} {cause}"
+                                                  for cause, items in sorted(causes.items())))
+                for cause, items in sorted(causes.items()):
+                    for key, row, window in items:
+                        place = window_note(key, window) if side == "design" else ""
+                        print(f"  {side} miss ({cause}): {handover(lanes, key, 0)}, phase "
+                              f"{row[5]}, gain lock {row[6]}, phase lock {row[7]}, jitter "
+                              f"{row[8]} % T, {row[10]}, LOOP_FREQ {row[11]}, {row[12]}{place}")
+
+            print(f"{label}: {what}: {differences} differences", flush=True)
+            if differences:
+                failed += 1
+            else:
+                passed += 1
+    print(f"{label}: {passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def phase_summary(rows):
@@ -629,6 +874,9 @@ def main():
                         help="with --defect, read every stride-th point of the grid")
     parser.add_argument("--jobs", type=int, default=1,
                         help="with --defect, runs at a time that share the grid of each seed")
+    parser.add_argument("--compare", action="store_true",
+                        help="with --defect, compare the figures that make acq_defect and "
+                        "acq_defect_model left, point by point, and list the misses by cause")
     parser.add_argument("--channels", default="reference",
                         help="with --defect, the channels to read, from reference, pr4 (ideal PR4, "
                         "noise 0.5 codes), lorentzian (the loaded Lorentzian of the swing sweep) "
@@ -675,6 +923,8 @@ def main():
             return 1
         builds = [int(b) for b in opts.builds.split(",")]
         seeds = [int(n) for n in opts.seeds.split(",")]
+        if opts.compare:
+            return defect_compare(builds, channels)
         return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, opts.max_clocks,
                             opts.reuse, max(opts.jobs, 1), channels)
     if opts.gain_settle:
