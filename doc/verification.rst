@@ -606,9 +606,9 @@ depends on the points read before it in the same run.
 ``make acq_defect_compare`` checks the design sweep against the read model in two ways and
 fails on any difference. Every design point is first compared with the lockstep model that its
 testbench feeds with the same ADC samples. The status of the sector (sequence, result, iterations,
-corrected and erased bits) must match, no bench line may report a loop code, register or status
-that differs from the model, and the run totals of differing loop-code clocks must be zero. The
-bench prints only the first ten differing clocks of a run, so a later one shows in the run total
+corrected and erased bits) must match. A pass cut at its stop time is matched by the bench over
+layer counts instead. No bench line may report a loop code, register or status that differs from
+the model, and the run totals of differing loop-code clocks must be zero. The bench prints only the first ten differing clocks of a run, so a later one shows in the run total
 alone. Then the points that both sweeps read are compared figure by figure in the order of the
 defect row (initial phase, gain lock, phase lock, jitter, drift, result, ``LOOP_FREQ``, verdict),
 and each difference is given by build, kind, start bit, gate lead, offset, seed and sector with
@@ -765,6 +765,13 @@ test log even when the test passes.
        ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
        gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
        the gap field
+   * - ``rd_defect_compare_8``, ``rd_defect_compare_4``
+     - three points of the ``make acq_defect`` grid judged as ``rd_preamble_defect``, a dropout
+       from sector bit 21 with the gate 31 bits early at +1000 ppm, an asperity from bit 140 with
+       the gate 12 bits early at -1000 ppm and a dropout from bit 60 with the gate 5 bits early at
+       +1000 ppm. At 8 lanes the coarse window of the first lies on the gap field. Every clock of
+       loop codes and the status and data of every sector must match the lockstep model, which is
+       the reduced form of ``make acq_defect_compare``
    * - ``rd_defect_start_8``, ``rd_defect_start_4``
      - eight sectors judged as ``rd_preamble_defect`` with the defect zone of that test, in the
        same points in both builds (table below)

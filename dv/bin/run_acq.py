@@ -31,7 +31,7 @@ DEFECT_ROW = re.compile(r"^defect row \|(.*)\|\s*(good|good, slipped|failed)\s*$
 PHASE_ROW = re.compile(r"^phase row \|(.*)$")
 STATUS_LINE = re.compile(r"^sector (\d+): status seq (\d+) result (\d+) iters (\d+)/(\d+) "
                          r"corrected (\d+) erased (\d+), model seq (\d+) result (\d+) iters "
-                         r"(\d+)/(\d+) corrected (\d+) erased (\d+)")
+                         r"(\d+)/(\d+) corrected (\d+) erased (\d+) stopped (\d+)")
 GAIN_STEP = re.compile(r"^defect gain: .*gain code (\d+) to (\d+) on the samples of gate clock "
                        r"(-?\d+)")
 LOOP_TOTAL = re.compile(r"^loop codes: (\d+) clocks compared with the model, (\d+) differ")
@@ -422,7 +422,8 @@ def defect_log(label, model, lanes, channel):
 
 def defect_figures(model, lanes, channel):
     """Figures of every point of one side, build and channel, for the comparison."""
-    return ROOT / "build" / f"acq_defect_figures_{'model' if model else 'design'}_{channel}_{lanes}.json"
+    side = "model" if model else "design"
+    return ROOT / "build" / f"acq_defect_figures_{side}_{channel}_{lanes}.json"
 
 
 def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels=("reference",)):
@@ -668,8 +669,12 @@ def defect_compare(builds, channels):
                           "design none")
                     differences += 1
                     continue
+                # A pass cut at its stop time is matched by the bench over layer counts, and
+                # only its lines tell a difference then
                 for name, design_value, model_value in zip(STATUS_FIGURES, status[1:7],
                                                            status[7:13]):
+                    if len(status) > 13 and status[13]:
+                        break
                     if design_value != model_value:
                         print(f"  lockstep: {handover(lanes, key, status[0])}, {name}: model "
                               f"{model_value}, design {design_value}")
