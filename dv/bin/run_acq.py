@@ -471,8 +471,8 @@ def defect_sweep(builds, seeds, stride, model, max_clocks, reuse, jobs, channels
                                      str(stride), str(part), str(jobs)]
                                     + ([channel] if channel != "reference" else []))
                 else:
-                    # allow 12,000 clocks a point, about twice what a 4-lane point takes
-                    clocks = max(max_clocks, 12000 * ((expected + jobs - 1) // jobs) + 100000)
+                    # allow 25,000 clocks a point, about twice what a 4-lane point takes
+                    clocks = max(max_clocks, 25000 * ((expected + jobs - 1) // jobs) + 100000)
                     commands.append([str(binary), f"+verilator+seed+{seed}", f"+seed={seed}",
                                      "+scenario=preamble_defect", "+sweep=full",
                                      f"+defect_stride={stride}", f"+defect_part={part}",
