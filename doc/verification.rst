@@ -769,7 +769,7 @@ test log even when the test passes.
      - three points of the ``make acq_defect`` grid judged as ``rd_preamble_defect``, a dropout
        from sector bit 21 with the gate 31 bits early at +1000 ppm, an asperity from bit 140 with
        the gate 12 bits early at -1000 ppm and a dropout from bit 60 with the gate 5 bits early at
-       +1000 ppm. At 8 lanes the coarse window of the first lies on the gap field. Every clock of
+       +1000 ppm. In both builds the coarse window of the first lies on the gap field. Every clock of
        loop codes and the status and data of every sector must match the lockstep model, which is
        the reduced form of ``make acq_defect_compare``
    * - ``rd_defect_start_8``, ``rd_defect_start_4``
