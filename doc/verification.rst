@@ -561,8 +561,8 @@ design. Every target prints a table and ends with a pass and fail count.
    * - ``make acq_defect_compare``
      - the figures that the last ``make acq_defect`` and ``make acq_defect_model`` left, read with
        the same ``ACQ_DEFECT_ARGS``
-     - every design point agrees with the lockstep model of its testbench, and every point that
-       both sweeps read gives the same figures on both sides
+     - every design point agrees with the lockstep model of its testbench, and both sweeps read
+       the same grid points
    * - ``make acq_phase``
      - the estimator against the sampling phase: steady windows without noise (float and
        bit-exact), windows that drift or straddle a phase ramp, and the loop model closed on the
@@ -603,19 +603,18 @@ that both offsets are read. ``--jobs 2`` shares the points of each seed out over
 side. The sampling phase of a point depends on its place in the grid alone, but its noise
 depends on the points read before it in the same run.
 
-``make acq_defect_compare`` checks the design sweep against the read model in two ways and
-fails on any difference. Every design point is first compared with the lockstep model that its
+``make acq_defect_compare`` checks the design sweep against the read model and fails on any
+difference. Every design point is compared with the lockstep model that its
 testbench feeds with the same ADC samples. The status of the sector (sequence, result, iterations,
 corrected and erased bits) must match. A pass cut at its stop time is matched by the bench over
 layer counts instead. No bench line may report a loop code, register or status that differs from
 the model, and the run totals of differing loop-code clocks must be zero. The bench prints only the first ten differing clocks of a run, so a later one shows in the run total
-alone. Then the points that both sweeps read are compared figure by figure in the order of the
-defect row (initial phase, gain lock, phase lock, jitter, drift, result, ``LOOP_FREQ``, verdict),
-and each difference is given by build, kind, start bit, gate lead, offset, seed and sector with
-the model's value and the design's. Note that the two sweeps draw the initial phase with
-different generators, and the noise of a point depends on the points read before it in the same
-run. A point whose first difference is its phase was therefore read from other samples on the
-two sides. Last, the misses of each side are listed by cause. The design's coarse window is
+alone. Both sweeps must also hold the same grid points. The points that both sweeps read are
+then set side by side in the order of the defect row (initial phase, gain lock, phase lock,
+jitter, drift, result, ``LOOP_FREQ``, verdict), with the first figure that differs. These lines
+never fail the check, because the two sweeps draw the initial phase with different generators and
+the noise of a point depends on the points read before it, so the two sides read other samples.
+Last, the misses of each side are listed by cause. The design's coarse window is
 placed from its gain step (clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes) and counts as a
 window on the gap field when it starts after the preamble and ends at sector bit 192 or later. A
 step placed past the gap field is a tracking step after a gain load equal to the starting code,

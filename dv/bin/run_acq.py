@@ -635,7 +635,7 @@ def window_note(key, window):
 
 
 def defect_compare(builds, channels):
-    """Compare the design sweep point by point with the model sweep and the lockstep model."""
+    """Check every design point against its lockstep model, and set the two sweeps side by side."""
     label = "acq_defect_compare"
     passed = failed = 0
     for lanes in builds:
@@ -657,6 +657,7 @@ def defect_compare(builds, channels):
                 failed += 1
                 continue
             differences = 0
+            apart = 0
             stimulus = 0
 
             # Compare every design point with the lockstep model that read its samples
@@ -695,7 +696,8 @@ def defect_compare(builds, channels):
                           f"{run['part'] + 1}, end of run, {line[13:]}")
                     differences += 1
 
-            # Compare the printed figures of the same grid point on both sides
+            # Show where the two sweeps read a grid point apart. Each side draws its own sampling
+            # phase and noise, so these lines are not a bit-exactness check and never fail.
             common = sorted(set(design["points"]) & set(model["points"]))
             only = len(set(design["points"]) ^ set(model["points"]))
             print(f"{label}: {what}: {len(common)} points on both sides, {only} on one side "
@@ -708,10 +710,12 @@ def defect_compare(builds, channels):
                     if not same_figure(model_value, design_value):
                         print(f"  sweeps: {handover(lanes, key, 0)}, {name}: model {model_value}, "
                               f"design {design_value}")
-                        differences += 1
+                        apart += 1
                         stimulus += name == "phase"
                         break
             differences += only
+            print(f"{label}: {what}: {apart} common points read apart by the two sweeps "
+                  "(not counted)", flush=True)
             if stimulus:
                 print(f"{label}: {what}: {stimulus} points differ first in the initial phase, "
                       "so the two sweeps read them at other sampling phases and noise")
