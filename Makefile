@@ -203,7 +203,7 @@ acq_defect:
 acq_defect_model:
 	@python3 dv/bin/run_acq.py --defect --model $(ACQ_DEFECT_ARGS)
 
-# Compare the figures that the last acq_defect and acq_defect_model runs left, point by point
+# Check the last acq_defect run against its lockstep model, beside the acq_defect_model figures
 acq_defect_compare:
 	@python3 dv/bin/run_acq.py --defect --compare $(ACQ_DEFECT_ARGS)
 
