@@ -41,6 +41,7 @@
 #define LOADED_THRESHOLD_SCALE 1.75
 #define FREQ_PER_PPM (1048576.0 * 1e-6)
 #define MARK_BITS 32
+#define HANDOVER_FROM 2
 
 typedef struct {
   int lanes;
@@ -75,6 +76,15 @@ typedef struct {
   long gap;
   int gate_clocks;
   int trace;
+
+  /* frequency register after the start load and its first new value, the frequency handed over */
+  int gate_freq;
+  int handed_freq;
+  int handed_clock;
+
+  /* phase code after the start load and the clock of its first step, the first fit target */
+  int gate_phase;
+  int first_step;
 
   /* gate sample on which the preamble must start, or -1 for the nearest clock */
   int preamble_at;
@@ -155,6 +165,19 @@ static void model_clock(sweep_state *state)
              state->gate_clocks, state->driven_gain[2], error, loops[0], loops[1], loops[2]);
     state->phase_trace[state->gate_clocks] = loops[1];
     state->freq_trace[state->gate_clocks] = loops[2];
+    if (state->gate_clocks <= HANDOVER_FROM) {
+      state->gate_freq = loops[2];
+      state->handed_clock = -1;
+      state->gate_phase = loops[1];
+      state->first_step = -1;
+    } else {
+      if (state->handed_clock < 0 && loops[2] != state->gate_freq) {
+        state->handed_freq = loops[2];
+        state->handed_clock = state->gate_clocks;
+      }
+      if (state->first_step < 0 && loops[1] != state->gate_phase)
+        state->first_step = state->gate_clocks;
+    }
     state->gain[state->gate_clocks++] = state->driven_gain[2];
   }
 }
@@ -682,6 +705,17 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
                  point.gain_locked ? "yes" : "no", point.phase_locked ? "yes" : "no",
                  100.0 * point.jitter_rms, point.drift, result_name(point.result), point.freq,
                  point.good ? (point.slipped ? "good, slipped" : "good") : "failed");
+
+          /* give the frequency handed over by the fit against the one that cancels the offset */
+          if (state->handed_clock < 0)
+            printf("handover row | %d | %s | %d | %d | %.0f | %d | none | %d | none\n",
+                   state->lanes, kind_names[kind], start, lead, defect_ppm[p], state->first_step,
+                   state->gate_freq);
+          else
+            printf("handover row | %d | %s | %d | %d | %.0f | %d | %d | %d | %.1f\n",
+                   state->lanes, kind_names[kind], start, lead, defect_ppm[p], state->first_step,
+                   state->handed_clock, state->handed_freq,
+                   -state->handed_freq / (state->lanes * 1.048576) - defect_ppm[p]);
           fflush(stdout);
         }
   crz_chan_clear_events(state->chan);
