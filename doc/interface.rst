@@ -484,7 +484,11 @@ At the start of a read
 sector the frequency register takes the zone's default frequency and the gain code is kept,
 unless the sector's retry mode freezes the loops. The acquisition then moves both codes during
 the preamble and the gap field, and the loops close on the decisions after it
-(:doc:`units/loops`). ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` hold them.
+(:doc:`units/loops`). ``CONTROL.GAIN_FREEZE`` and ``TIMING_FREEZE`` hold them. Every sector
+whose acquisition ends in a frequency load starts its data field with the integral gain of the
+timing loop raised above the zone's shifts, four times for the first 192 decision-directed
+updates and twice for the next 192, so that a frequency left by a short fit is pulled in early.
+The proportional gain and the gain loop keep the zone's shifts.
 
 ``afe_ta_flag`` is high in every clock in which a sample leaving the front end carries the
 asperity erasure flag. It trails the samples on ``adc_data`` by the front-end latency and the two

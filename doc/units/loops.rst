@@ -116,6 +116,9 @@ Loop state
    * - ``GA``
      - 20, unsigned
      - gain accumulator, 0..2^20-1; ``gain_code`` is GA[19:12]
+   * - ``NG``
+     - 9, unsigned
+     - timing updates left with a raised integral gain (see "Integral gear")
 
 F lies in -2^15..2^15-1 (at most 4 codes per clock, about 3,900 ppm at 8 lanes and 7,800 ppm
 at 4 lanes). The port ``freq`` and ``LOOP_FREQ`` show F. One unit of F is 2^-13 code per
@@ -1082,10 +1085,11 @@ In clock u the timing loop (unless it is frozen in clock u) applies
 .. math::
 
    p(u) = -((e_t \cdot 8) \ggg kp), \qquad
-   FI \leftarrow \mathrm{clamp}(FI - ((e_t \cdot 128) \ggg ki), -2^{23}, 2^{23} - 1)
+   FI \leftarrow \mathrm{clamp}(FI - ((e_t \cdot 128) \ggg \max(ki - g, 0)), -2^{23}, 2^{23} - 1)
 
 with kp = ``timing.kp_acq_shift`` or ``kp_trk_shift`` and ki = ``timing.ki_acq_shift`` or
-``ki_trk_shift``. The same clock's inc uses the old F. The gain loop (unless
+``ki_trk_shift``. The same clock's inc uses the old F. The gear g raises the integral gain at
+the start of the data field (see "Integral gear"). The gain loop (unless
 ``cfg.glb.gain_freeze`` is high in clock u) applies
 
 .. math::
@@ -1095,6 +1099,39 @@ with kp = ``timing.kp_acq_shift`` or ``kp_trk_shift`` and ki = ``timing.ki_acq_s
 with sh = ``gain.acq_shift`` or ``gain.trk_shift``. During a hold the integrators do not
 change and the phase keeps advancing by F, so an asperity or a dropout that is flagged never
 slips a cycle.
+
+Integral gear
+~~~~~~~~~~~~~
+
+Every sector whose fit ends in a frequency load starts its data field with a raised integral
+gain, so that the frequency that the fit leaves is pulled in before the phase error leaves the
+linear range of the detector. The timing loop keeps a count NG of updates. NG is set to 384 in
+the clock of the frequency load (unless the loop is frozen in that clock), drops by 1 in every
+clock in which FI takes a decision-directed update, and is set to 0 by a start clock, ``rst_n``
+and ``cfg.chan_rst``. The shift of an update applied in clock u is taken from NG as visible in
+clock u-1, the clock in which the scaled term is registered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NG in clock u-1
+     - g
+     - Integral gain
+   * - 193 to 384
+     - 2
+     - 4 times the zone's
+   * - 1 to 192
+     - 1
+     - 2 times the zone's
+   * - 0
+     - 0
+     - the zone's
+
+The proportional term keeps its shift, because a larger K_p leaves no margin within the 27-clock
+round trip at 8 lanes (16 degrees with kp 0). The gear applies to the acquire and track shifts
+alike. A sector without a coarse window and a frozen-loops retry have no frequency load, so they
+keep the zone's shifts. With the defaults the 384 geared updates span about 3,070 bits at 8
+lanes and 1,540 at 4 lanes of random data.
 
 Loop gains
 ~~~~~~~~~~
@@ -1121,7 +1158,10 @@ at fixed offsets gives 755 per bit period and lane in both builds.
    * - 0, 4 (earlier acquire default)
      - 14 degrees, 0.0075 per clock
      - 36 degrees, 0.0038 per clock
-   * - 1, 5 (earlier track default)
+   * - 1, 4 (first integral gear of the defaults)
+     - 35 degrees, 0.0039 per clock
+     - 35 degrees, 0.0022 per clock
+   * - 1, 5 (earlier track default, second integral gear)
      - 45 degrees, 0.0038 per clock
      - 50 degrees, 0.0020 per clock
    * - 1, 6 (acquire and track default)
@@ -1179,7 +1219,7 @@ registered in t+2 and the tests of W(t) in t+3, so the factor is applied with th
 Reset
 -----
 
-``rst_n`` low or ``cfg.chan_rst`` high sets FI, R and U to 0, GA to 128 x 4,096, H to 128,
+``rst_n`` low or ``cfg.chan_rst`` high sets FI, R, U and NG to 0, GA to 128 x 4,096, H to 128,
 the mode to acquire, ``sector_frozen`` to 0 and the start counts to 0, and abandons any acquisition. The
 history of the previous ``dec`` clock, the lane counts of W and every pipeline valid bit are
 cleared. The two registers that delay ``next_bank`` and ``next_retry`` in ``crz_core`` are
@@ -1354,7 +1394,8 @@ Tests
        keeps 3 to 5 windows out of the coarse search by the sign test alone (at least 1). The
        shape test alone keeps out 67 to 192 windows per seed (at least 10), 2 to 23 of them
        coarse candidates or gain windows (at least 1). The clean test of a late coarse window
-       keeps out 1 to 10 candidates per seed, with no minimum required.
+       keeps out 1 to 10 candidates per seed, with no minimum required. Each seed has 1,733 to
+       2,645 timing updates with a raised integral gain (at least 200).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

@@ -280,6 +280,8 @@ typedef struct {
   uint8_t held_code;
   uint8_t track;
   uint8_t sector_frozen;
+  int gear_left;
+  int gear_seen;
   long adc_starts;
   long dec_starts;
 

@@ -13,6 +13,8 @@
 #define TIMING_ERROR_LIMIT (1L << 17)
 #define UPDATE_DELAY 5
 #define ACQUIRE_CLOCKS 100
+#define GEAR_UPDATES 384
+#define GEAR_SECOND 192
 #define RETRY_FROZEN 3
 #define SYNC_BEHIND (-2)
 #define FIT_LEAD 6
@@ -737,6 +739,8 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   long proportional = 0;
   long increment;
   int64_t target = 0;
+  int gear = loops->gear_seen;
+  int gear_ki;
 
   /* registers visible in this clock */
   out->gain_code = (uint8_t)(loops->gain >> 12);
@@ -745,6 +749,10 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   loops->applied_seen[ring(clock)] = loops->applied;
   loops->gain_seen[ring(clock)] = out->gain_code;
   record_samples(loops, lanes, clock, in, flag);
+
+  /* integral gear: the design scales the integral term in the clock before it is applied */
+  loops->gear_seen = loops->gear_left;
+  gear_ki = gear > GEAR_SECOND ? 2 : gear > 0 ? 1 : 0;
 
   /* update asked for by this dec clock, before this clock's start is counted */
   memset(next, 0, sizeof(*next));
@@ -807,10 +815,14 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     }
     next_phase = (loops->phase + (unsigned long)increment) & ((1UL << PHASE_BITS) - 1);
     next_applied = wrap_bits(loops->applied + increment, 26);
-    if (apply)
+    if (apply) {
       next_integrator = clamp_long(loops->freq_integrator -
-                                       shift_down((long)due->timing_error * 128, due->ki),
+                                       shift_down((long)due->timing_error * 128,
+                                                  due->ki > gear_ki ? due->ki - gear_ki : 0),
                                    -INTEGRATOR_LIMIT, INTEGRATOR_LIMIT - 1);
+      if (loops->gear_left > 0)
+        loops->gear_left--;
+    }
   }
   next_gain = loops->gain;
   if (apply && !cfg->gain_freeze)
@@ -825,6 +837,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       next_integrator = clamp_long(loops->freq_zone - (long)loops->fit_freq, -k->freq_range,
                                    k->freq_range) * 256;
       next_correction = 0;
+      loops->gear_left = GEAR_UPDATES;
     }
     loops->measuring = 0;
   }
@@ -855,6 +868,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
   /* sector start */
   if (start) {
     loops->sector_frozen = in->tag.retry == RETRY_FROZEN;
+    loops->gear_left = 0;
     loops->measuring = 0;
     loops->gain_load = -1;
     loops->gain_late_load = -1;

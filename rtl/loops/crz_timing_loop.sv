@@ -24,6 +24,9 @@ module crz_timing_loop
   localparam int unsigned TERM_W = 26;
   localparam int unsigned PHASE_STEP_MAX = PHASE_STEP_PER_LANE * LANES;
   localparam int signed STEP = PHASE_STEP_MAX * 2 ** 13;
+  localparam int unsigned GEAR_W = 9;
+  localparam int unsigned GEAR_UPDATES = 384;
+  localparam int unsigned GEAR_SECOND = 192;
 
   logic flush;
   logic frozen;
@@ -55,6 +58,9 @@ module crz_timing_loop
 
   logic signed [PHASE_ACC_W-1:0] home_step;
 
+  logic [GEAR_W-1:0] gear_left;
+  logic [3:0] ki_geared;
+
   assign flush = !rst_n || cfg.chan_rst;
   assign frozen = cfg.glb.timing_freeze || (est.start ? est.start_frozen : est.sector_frozen);
   assign frequency = F_W'(integrator >>> 8);
@@ -64,6 +70,10 @@ module crz_timing_loop
   assign timing_error = err.timing_error;
   assign kp_shift = err.kp_shift;
   assign ki_shift = err.ki_shift;
+
+  // Raise the integral gain after the fit, four times and then twice
+  assign ki_geared = gear_left > GEAR_W'(GEAR_SECOND) ? (ki_shift > 4'd2 ? ki_shift - 4'd2 : 4'd0)
+      : gear_left != '0 ? (ki_shift > 4'd1 ? ki_shift - 4'd1 : 4'd0) : ki_shift;
 
   // Scale the phase error for the proportional path and the frequency integrator
   always_ff @(posedge clk) begin
@@ -75,7 +85,7 @@ module crz_timing_loop
       term_hold  <= hold;
     end
     proportional <= INC_W'(-((TERM_W'(timing_error) <<< 3) >>> kp_shift));
-    integral <= (TERM_W'(timing_error) <<< 7) >>> ki_shift;
+    integral <= (TERM_W'(timing_error) <<< 7) >>> ki_geared;
   end
 
   assign apply = term_valid && est.same_sector && !est.start && !frozen;
@@ -131,6 +141,13 @@ module crz_timing_loop
         end
       end
     end
+  end
+
+  // Count the updates left in the raised gain
+  always_ff @(posedge clk) begin
+    if (flush || est.start) gear_left <= '0;
+    else if (!frozen && est.fit && est.freq_load) gear_left <= GEAR_W'(GEAR_UPDATES);
+    else if (!frozen && !est.fit && apply && gear_left != '0) gear_left <= gear_left - 1'b1;
   end
 
   assign est.applied_code = applied[U_W-1:13];

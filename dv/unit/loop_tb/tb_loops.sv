@@ -14,6 +14,8 @@ module tb_loops
   localparam int FIT_SPAN = LANES == 8 ? 40 : 80;
   localparam int FIT_LATEST = LANES == 8 ? 47 : 95;
   localparam int FIT_MAX = LANES == 8 ? 40 : 80;
+  localparam int GEAR_UPDATES = 384;
+  localparam int GEAR_SECOND = 192;
   localparam longint LAMBDA = LANES == 8 ? 28 : 225;
   localparam int SYNC_CLOCKS = 32 / LANES;
   localparam int GAP_CLOCKS = 160 / LANES;
@@ -76,6 +78,8 @@ module tb_loops
   int give_ups;
   int timing_updates;
   int gain_updates;
+  int geared_sectors;
+  int geared_updates;
   int doubled_updates;
   int tripled_updates;
   int trimmed_loads;
@@ -506,7 +510,8 @@ module tb_loops
   typedef struct {
     bit valid;
     int proportional;
-    int integral;
+    longint timing_error;
+    int ki;
     int gain;
     bit doubled;
     bit tripled;
@@ -540,6 +545,7 @@ module tb_loops
 
   // Reference state
   longint phase_acc, integrator, remaining, applied, accumulator;
+  int gear_left, gear_seen;
   int held_code;
   bit track;
   bit sector_frozen;
@@ -570,6 +576,8 @@ module tb_loops
     integrator = 0;
     remaining = 0;
     applied = 0;
+    gear_left = 0;
+    gear_seen = 0;
     accumulator = 128 * 4096;
     held_code = 128;
     track = 0;
@@ -624,6 +632,9 @@ module tb_loops
       longint increment;
       longint next_phase, next_integrator, next_remaining, next_applied, next_accumulator;
       crz_zone_t zone;
+      int gear_used;
+      int ki_used;
+      bit following;
 
       // Outputs visible in this clock
       exp_phase[c] = int'(phase_acc >> 13);
@@ -631,6 +642,11 @@ module tb_loops
       exp_freq[c] = frequency;
       exp_gain[c] = int'(accumulator >> 12);
       applied_seen[c] = applied;
+
+      // The integral term of an update is scaled one clock before it is applied
+      gear_used = gear_seen;
+      gear_seen = gear_left;
+      following = 0;
 
       flush = !in_rst_n[c] || in_chan_rst[c];
       start = in_adc[c].valid && in_adc[c].start;
@@ -697,7 +713,8 @@ module tb_loops
         shift = track && settled ? zone.gain.trk_shift : zone.gain.acq_shift;
         dd[c+5].valid = in_dec[c].valid && !any_erase && in_dec[c].retry != RETRY_FROZEN && ready;
         dd[c+5].proportional = -floor_shift(timing_error * 8, kp);
-        dd[c+5].integral = floor_shift(timing_error * 128, ki);
+        dd[c+5].timing_error = timing_error;
+        dd[c+5].ki = ki;
         dd[c+5].gain = floor_shift(gain_error * 16, shift);
       end
 
@@ -721,7 +738,11 @@ module tb_loops
       next_accumulator = accumulator;
 
       if (apply_timing) begin
-        next_integrator = clamp(integrator - dd[c].integral, -(1 << 23), (1 << 23) - 1);
+        ki_used = gear_used > GEAR_SECOND ? (dd[c].ki > 2 ? dd[c].ki - 2 : 0)
+            : gear_used > 0 ? (dd[c].ki > 1 ? dd[c].ki - 1 : 0) : dd[c].ki;
+        next_integrator = clamp(integrator - floor_shift(dd[c].timing_error * 128, ki_used),
+                                -(1 << 23), (1 << 23) - 1);
+        if (gear_used != 0) geared_updates++;
         timing_updates++;
         if (dd[c].doubled) doubled_updates++;
         if (dd[c].tripled) tripled_updates++;
@@ -907,16 +928,22 @@ module tb_loops
         next_applied = wrap(applied + increment, 26);
         next_remaining = remaining;
         next_integrator = integrator;
+        following = 1;
         if (c - start_clock == fit_end + 1) begin
           next_integrator = longint'(clamp(sector_frequency - f_visible, -FREQUENCY_RANGE,
                                            FREQUENCY_RANGE)) * 256;
           next_remaining = 0;
           state = 3;
-          if (!frozen) frequency_loads++;
+          if (!frozen) begin
+            frequency_loads++;
+            gear_left = GEAR_UPDATES;
+            geared_sectors++;
+          end
         end
       end
 
       if (!frozen && (increment == STEP || increment == -STEP)) large_steps++;
+      if (apply_timing && !following && gear_left != 0) gear_left--;
 
       // Gain: the values of the windows that reached the log tables, and the loads
       if (!flush && !start && have_start) begin
@@ -1020,6 +1047,7 @@ module tb_loops
         end
         sector_frequency = clamp(longint'($signed(zone.timing.freq_default)), -(1 << 15),
                                  (1 << 15) - 1);
+        gear_left = 0;
         if (in_adc[c].retry == RETRY_FROZEN) frozen_sectors++;
         sectors++;
       end
@@ -1136,6 +1164,8 @@ module tb_loops
     give_ups = 0;
     timing_updates = 0;
     gain_updates = 0;
+    geared_sectors = 0;
+    geared_updates = 0;
     doubled_updates = 0;
     tripled_updates = 0;
     trimmed_loads = 0;
@@ -1181,6 +1211,8 @@ module tb_loops
              shape_rejects, shape_coarse_rejects);
     $display("tb_loops: %0d fit clocks kept out by the direction test", direction_rejects);
     $display("tb_loops: %0d late coarse candidates kept out by the clean test", unclean_rejects);
+    $display("tb_loops: %0d raised-gain starts, %0d timing updates with the raised gain",
+             geared_sectors, geared_updates);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -1210,6 +1242,7 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
+        && geared_updates >= 200
         && doubled_updates >= 20 && tripled_updates >= 20
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
