@@ -22,20 +22,13 @@ Failing tests
    * - ``rd_preamble_defect_8`` (``make test``)
      - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble is still
        lost at some points. The sector then acquires on the gap field, and its fit of 10 to 20
-       clocks hands over a frequency about 250 ppm RMS from the track at 8 lanes and 240 ppm at
-       4 lanes (read model, seed 1). No fit over the gap field alone does much better, because a
-       clock observation there carries about 0.05 T RMS of noise, and the 8-lane
-       decision-directed loop pulls in only about 340 ppm without a slip or a jitter above 3 % T
-       RMS. Of the test's four points, the dropout over bits 13 to 140 with the gate 7 bits early
-       at +1000 ppm slips and ends ``UNCORRECTABLE`` at 9.73 % T RMS (seed 1), and the other three
-       read ``GOOD``. The read model's misses are under Missed targets.
-   * - ``rd_defect_start_8``, ``rd_defect_start_4`` (``make test``)
-     - The same limit. Every case of the narrow Lorentzian and the ideal PR4 channel reads
-       ``GOOD`` under 3 % T RMS in both builds, but one case of the loaded Lorentzian in each
-       build acquires on the gap field and reads ``GOOD`` above the jitter target: at 8 lanes the
-       dropout over bits 12 to 139 with the gate 32 bits early at -1000 ppm (3.59 % T RMS), at 4
-       lanes the dropout over bits 8 to 135 with the gate 31 bits early at +1000 ppm (3.06 % T
-       RMS), seed 1.
+       clocks hands over a frequency about 250 ppm RMS from the track in both builds (read model,
+       seed 1). No fit over the gap field alone does much better, because a clock observation
+       there carries about 0.05 T RMS of noise. The integral gear of the timing loop pulls in
+       most sectors handed over up to about 450 ppm off, but few beyond. Of the test's four
+       points, the dropout over bits 13 to 140 with the gate 7 bits early at +1000 ppm reads
+       ``GOOD`` without a slip but at 3.39 % T RMS (seed 1), and the other three read ``GOOD`` under
+       3 % T. The read model's misses are under Missed targets.
    * - ``rd_acq_half_bit_8`` (``make test``)
      - At 8 lanes a sector whose first sample lies half a bit from the bit centres can end the
        preamble outside the 0.125 T lock limit at the -1000 ppm corners: a half-bit zero-phase
@@ -67,11 +60,13 @@ Missed targets
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model,
-       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 107 of
-       1,006 at 8 lanes and 33 of 1,006 at 4 lanes (51fdc02). At 8 lanes 43 of the misses start
-       on preamble bits 0 to 30, where the sector acquires on the gap field, and 33 on bits 61 to
-       90, which have not been traced. The full grid has not been run on the design
-       (about 12 hours a build and seed) or on the read model (about 3 hours).
+       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 73 of
+       1,006 at 8 lanes and 17 of 1,006 at 4 lanes (759bb0c). Of the points that acquire on the
+       gap field, 26 of 224 are missed at 8 lanes and 3 of 211 at 4 lanes, with the frequency
+       handed over 251 and 244 ppm RMS off. The other misses keep a coarse window in front of
+       the defect but fit over its rejected clocks, and a sector handed over more than 450 ppm
+       off is nearly always lost. The full grid has not been run on the design (about 12 hours
+       a build and seed) or on the read model (about 3 hours).
    * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
      - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (51fdc02, seed 1). The 8-lane miss
        locks its phase 0.136 T from the bit centres (+1000 ppm, -6 dB, initial phase 0.25 T) and

@@ -1178,9 +1178,12 @@ pair 2, 8 lets a residual of 294 ppm that the fit leaves in about one sector in 
 half a bit once the 100 acquire clocks are over (``make slips``, 8 lanes, +1000 ppm). In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
 phase error at 8 lanes and 0.031 T at 4 lanes with the acquire shifts. Taking a quarter bit as
 the edge of the detector's linear range, the linear model pulls in about 600 ppm at 8 lanes and
-800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. In the read model's traces
-of sectors acquired on the gap field, the 8-lane loop pulled in only about 340 ppm without a slip
-or a jitter above 3 % T RMS. The cause of the difference has not been traced. The noise jitter is not computed
+800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. The read model pulls in less, and the cause of
+the difference has not been traced. In its defect sweep (``make acq_defect_model
+ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``), where a covered preamble leaves the fit a few hundred
+ppm off, a sector handed over 300 to 450 ppm off is lost in 23 of 66 cases at 8 lanes and 3 of 69
+at 4 lanes with the integral gear, and one handed over more than 450 ppm off in 39 of 39 and 13
+of 25. The noise jitter is not computed
 here, because the detector noise depends on the equalized noise. It is measured over the data
 field by ``make acq``, and cycle slips are counted by ``make slips``.
 
