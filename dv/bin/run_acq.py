@@ -13,8 +13,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128, "gain_phase": 96,
-                    "gain_phase_dense": 252}
+POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128, "gain_phase": 128,
+                    "gain_phase_dense": 336}
 PER_LANE_SWEEPS = ("steps", "gain_phase", "gain_phase_dense")
 MODEL_SWEEPS = ("steps", "gain_phase")
 PHASE_SWEEPS = ("gain_phase", "gain_phase_dense")
