@@ -30,10 +30,12 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
-   "Gain corners at fixed sampling phases, read model", "745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them with the first sample half a bit from the bit centres, one gain load 1.1 dB high) and 384 of 384 at 4 lanes (seed 1)", "every point", "-23 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``", "51fdc02"
-   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS at 8 lanes and 1.44 % at 4 lanes (seed 1)", "every point", "met, +0.69 % T of jitter", "``make acq_steps``", "51fdc02"
-   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.31 % T RMS. Seeds 2 to 5 were last run at c873492 (worst 2.72 %, stale)", "every sector under 3 % T RMS", "+0.69 % T (seed 1)", "``make acq_k_run``", "cf0b1c7"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 1.89 codes", "within 3 codes", "+1.11 codes", "``make gain_settle``", "51fdc02"
+   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one phase lock of 0.136 T at +1000 ppm, -6 dB, initial phase 0.25 T, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.91 and 1.48 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.09 and +1.52 % T of jitter", "``make acq_model``", "c215ddc"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "994 of 1,024 points at 8 lanes (29 phase misses of 0.128 to 0.152 T, one gain load 1.1 dB high) and 512 of 512 at 4 lanes. First samples 0.40 to 0.50 T from the bit centres: 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). Every sector decodes, worst jitter 2.97 % T RMS (seed 1)", "every point", "-30 and -138 points (8 lanes), met and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "c215ddc"
+   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS at 8 lanes and 1.44 % at 4 lanes (seed 1)", "every point", "met, +0.69 % T of jitter", "``make acq_steps``", "c215ddc"
+   "Sectors alternating +6 and -6 dB, read model", "126 of 128 points at 8 lanes (one phase lock of 0.128 T, one sector at 3.09 % T RMS, both decode) and 128 of 128 at 4 lanes (seed 1)", "every point", "-2 points (8 lanes), met (4 lanes)", "``make acq_swing_model``", "c215ddc"
+   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.65 % T RMS (8 lanes, +1000 ppm, seed 4)", "every sector under 3 % T RMS", "+0.35 % T", "``make acq_k_run``", "c215ddc"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 3.00 codes (8 lanes, LMS on), 1.89 codes at 4 lanes", "within 3 codes", "0.00 codes (8 lanes), +1.11 codes (4 lanes)", "``make gain_settle``", "c215ddc"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes", "none", "-1 sector", "``make slips``", "cf0b1c7"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
@@ -103,7 +105,7 @@ lies between -0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 l
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 51fdc02, seed 1.
+later sample from the last preamble sample. Measured at c215ddc, seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
@@ -128,16 +130,80 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 51fdc02, seed 1.
+in ``make acq``. The table was measured at c215ddc, seed 1.
 
 .. csv-table::
-   :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
+   :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 144, 0, 2.31, +0.69
-   4, 72, 72, 0, 1.44, +1.56
+   8, 144, 144, 0, "-0.8 to +0.9", 2.31, +0.69
+   4, 72, 72, 0, "-0.6 to +0.4", 1.44, +1.56
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
+
+Gain swing between sectors
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make acq_swing_model`` reads 64 pairs of sectors per build on the C read model, each pair a
++6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
+Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
++1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
+preamble. A point is judged as in ``make acq``. Measured at c215ddc, seed 1.
+
+.. csv-table::
+   :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
+
+   PR4, 8, 64, 64, "-0.4 to +0.2", 0.120, 0.64
+   Lorentzian, 8, 64, 62, "-0.6 to +1.0", 0.128, 3.09
+   PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.50
+   Lorentzian, 4, 64, 64, "-0.4 to +0.5", 0.072, 1.50
+
+Both 8-lane misses are -6 dB sectors on the loaded Lorentzian. One locks its phase 0.128 T from
+the bit centres (-1000 ppm, initial phase -0.49 T, gate 22 bits early). The other locks within
+0.106 T but reaches 3.09 % T RMS of jitter over its data field (+1000 ppm, initial phase
+-0.23 T, gate 31 bits early). Both decode.
+
+Gain corners at fixed sampling phases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make acq_gain_phase`` reads one sector at +6 dB and one at -6 dB for each of -1000 and
++1000 ppm on the C read model, on the reference channel, ideal PR4, the loaded Lorentzian and the
+narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 to 4), and the
+preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
+4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
+-0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
+were measured at c215ddc, seed 1.
+
+.. csv-table::
+   :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
+
+   eighths, 8, "1,024", 994, -30, 29, 1, 0, 2.97
+   eighths, 4, 512, 512, 0, 0, 0, 0, 1.54
+   dense, 8, "2,688", "2,550", -138, 131, 7, 3, 2.25
+   dense, 4, "1,344", "1,338", -6, 0, 6, 0, 1.54
+
+Every sector of both sets decodes. The 8-lane misses are spread over the four channels (10, 6, 7
+and 7 of 256 eighths points on the reference, PR4, loaded Lorentzian and narrow Lorentzian
+channels, and 47, 26, 34 and 31 of 672 dense points).
+
+A phase miss locks the gain but ends the preamble 0.128 to 0.152 T from the bit centres in the
+eighths set and 0.126 to 0.194 T in the dense set. In 24 of the 29 eighths misses the first
+sample lies half a bit from its bit centre, and in 110 of the 131 dense misses it lies 0.48 T or
+more from it. The eighths gain miss loads its gain 1.1 dB high (reference channel, -6 dB,
+-1000 ppm, 0.125 T, gate sample 34).
+
+A gain miss of the dense set reads some of its lock samples at the zone's gain code, so it shows
+the full corner error of 6 dB there. At 4 lanes the phase still locks within 0.031 T. In the
+traced 4-lane point (reference, +6 dB, -1000 ppm, 0.45 T, gate sample 15) the gain code is
+written in clock 38 and reaches the samples in clock 42, one sample after the first lock sample.
+At 8 lanes 6 of the 7 gain misses also miss the phase by 0.24 to 0.49 T, and 3 of them slip and
+are framed on mark B. In the traced 8-lane point (reference, -6 dB, -1000 ppm, -0.47 T, gate
+sample 29) the sampling offset crosses half a bit in clock 9, the first phase code step comes in
+clock 19, and the gain code is written in clock 22 and reaches the samples in clock 26, after
+the last preamble sample in clock 23.
+
+You can trace point N of a set with ``build/acq_model/read_acq_sweep 8 gain_phase_dense 1 N``
+(or ``gain_phase``), where N counts the rows of the set in the order of the log.
 
 Cycle slips
 -----------
@@ -164,11 +230,23 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-At cf0b1c7, seed 1 passes all seven cases, with a worst sector of 2.31 % T RMS. Seeds 2 to 5
-(``ACQ_ARGS="--seed N"``) were last run at c873492 (stale, note 3), where they passed with a worst
-sector of 2.72 % T RMS (8 lanes, +1000 ppm, seed 4). You can repeat one case with
-``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the fifth and sixth arguments are kp
-and ki for both modes.
+The table gives the jitter of the worst sector of each case in % T RMS, measured at c215ddc
+with seeds 1 to 5 (``ACQ_ARGS="--seed N"``). Every case passes with every seed, and the worst
+sector is 2.65 % T RMS (8 lanes, +1000 ppm, seed 4), 0.35 % T under the target.
+
+.. csv-table::
+   :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Seed 1", "Seed 2", "Seed 3", "Seed 4", "Seed 5"
+
+   8, -1000, k run, 23, 1.96, 2.24, 2.21, 2.12, 2.38
+   8, +1000, k run, 23, 2.31, 2.55, 2.10, 2.65, 2.17
+   8, -1000, k run, noise-free, 1.51, 1.32, 1.42, 1.30, 1.67
+   8, -1000, random, 23, 1.46, 1.93, 1.63, 1.54, 1.87
+   4, -1000, k run, 23, 1.96, 2.60, 2.00, 1.90, 1.73
+   4, +1000, k run, 23, 1.96, 2.28, 1.87, 2.20, 1.96
+   4, -1000, random, 23, 1.38, 1.32, 1.50, 1.28, 1.17
+
+You can repeat one case with ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the
+fifth and sixth arguments are kp and ki for both modes.
 
 Gain settling over back-to-back sectors
 ---------------------------------------
@@ -179,18 +257,21 @@ Each sector passes when the 512-bit average of the gain code stays within 3 code
 bit 8,192. The zero-forcing level of a sector is the code at which a line fitted to the 512-bit
 means of the gain error crosses zero.
 
-At bf8d428, seed 1 with 20 sectors, LMS on and off, in both builds, gives 4 runs that pass, with
-a worst drift of 2.00 codes (a margin of 1.00 code). Seeds 1 to 3 with 60 sectors at c873492
-(stale, note 3) gave 12 runs that pass, with a worst drift of 3.00 codes (no margin) and none of
-the 720 sectors over 3 codes. The zone's gain default is the zero-forcing level of its taps and its
-``acq_level`` the preamble level at that code, which puts the reference zone at 177 and 4213
-(:doc:`units/loops`).
+The zone's gain default is the zero-forcing level of its taps and its ``acq_level`` the preamble
+level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The
+table was measured at c215ddc, seed 1, 20 sectors per run. The distance is the mean over the
+sectors of the code less the sector's zero-forcing level.
 
-At 992458f (seed 1, 20 sectors) the 4 runs pass with a worst drift of 2.00 codes. The gain code
-that the acquisition loads lies on average -0.20 and -0.31 codes from the sector's zero-forcing
-level at 8 lanes (LMS on and off) and +1.67 and +1.44 codes at 4 lanes. The zero-forcing level of
-a sector with a flat gain error is poorly fitted (slopes of 2 to 8 per code in some 4-lane
-sectors), and the mean of the acquired codes of those runs is within 0.7 codes of 183.
+.. csv-table::
+   :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code", "At bit 8,192", "At the sector end"
+
+   8, on, 3.00, 0.00, 0, -1.52, -1.06, -0.12
+   8, off, 2.00, +1.00, 0, -0.86, -0.55, +0.03
+   4, on, 1.89, +1.11, 0, +0.16, -0.17, +0.37
+   4, off, 1.00, +2.00, 0, +0.23, +0.06, +0.54
+
+The 3.00 codes at 8 lanes with the LMS on is sector 11, which acquires at 173, is at 175 at bit
+8,192 and ends at 178, against a zero-forcing level of 178.2. It meets the rule at its limit.
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes (2d879e2). With

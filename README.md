@@ -129,14 +129,14 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2 |
-| Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one phase lock of 0.136 T at +1000 ppm and -6 dB, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, worst jitter 1.91 % T RMS | every point, +-1000 ppm, +-6 dB | -1 point (8 lanes), met (4 lanes) | `make acq_model` | 51fdc02 |
+| Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one phase lock of 0.136 T at +1000 ppm and -6 dB, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, worst jitter 1.91 % T RMS (8 lanes) and 1.48 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | -1 point (8 lanes), met (4 lanes), +1.09 % T of jitter | `make acq_model` | c215ddc |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
 | Residual timing jitter, design | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
-| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes | every point | met | `make acq_steps` | 51fdc02 |
-| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase miss of 0.128 T, one gain load 1.1 dB high), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 51fdc02 |
-| Gain corners at fixed sampling phases, +-6 dB on three channels, read model | 745 of 768 points at 8 lanes (22 phase misses of 0.128 to 0.152 T, 15 of them half a bit from the bit centres, one gain load 1.1 dB high), 384 of 384 at 4 lanes | every point | -23 points (8 lanes), met (4 lanes) | `make acq_gain_phase` | 51fdc02 |
-| Jitter over the longest k run, read model | seed 1 passes every case, worst sector 2.31 % (seeds 2 to 5 last run at c873492) | every sector under 3 % T RMS | +0.69 % T | `make acq_k_run` | cf0b1c7 |
-| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: worst 1.89 codes | within 3 codes | +1.11 codes | `make gain_settle` | 51fdc02 |
+| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS | every point | met, +0.69 % T of jitter | `make acq_steps` | c215ddc |
+| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (one phase lock of 0.128 T, one sector at 3.09 % T RMS, both good), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | c215ddc |
+| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 994 of 1,024 points at 8 lanes (29 phase misses of 0.128 to 0.152 T, one gain load 1.1 dB high), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). Every sector decodes | every point | -30 and -138 points (8 lanes), met and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | c215ddc |
+| Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.65 % T RMS (8 lanes, +1000 ppm, seed 4) | every sector under 3 % T RMS | +0.35 % T | `make acq_k_run` | c215ddc |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 3.00 codes (8 lanes, LMS on) and 1.89 codes (4 lanes) | within 3 codes | 0.00 codes (8 lanes), +1.11 codes (4 lanes) | `make gain_settle` | c215ddc |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | cf0b1c7 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
