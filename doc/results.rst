@@ -37,7 +37,7 @@ Targets
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.65 % T RMS (8 lanes, +1000 ppm, seed 4)", "every sector under 3 % T RMS", "+0.35 % T", "``make acq_k_run``", "c215ddc"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 3.00 codes (8 lanes, LMS on), 1.89 codes at 4 lanes", "within 3 codes", "0.00 codes (8 lanes), +1.11 codes (4 lanes)", "``make gain_settle``", "c215ddc"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes", "none", "-1 sector", "``make slips``", "cf0b1c7"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "-1 sector", "``make slips``", "c215ddc"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
@@ -212,10 +212,19 @@ Cycle slips
 closed from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a
 bit from the bit on which it started (:doc:`verification`). ``make test`` runs one sector at
 +1000 ppm and one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``).
-At cf0b1c7 one sector of the 12,000 slipped (8 lanes, -1000 ppm, sector 754, drift +0.539 T at
-bit 304), and 13, 3 and 13 of the 2,000 sectors at -1000, 0 and +1000 ppm of the 8-lane build
-ended the preamble outside the lock limit. The 4-lane build had no slip and no unlocked sector,
-with a worst drift of 0.174 T.
+The table was measured at c215ddc, seed 1. One sector of the 12,000 slips (8 lanes, -1000 ppm,
+sector 754, drift +0.539 T at bit 304). An unlocked sector ends the preamble more than 0.125 T
+from the bit centres.
+
+.. csv-table::
+   :header: "Lanes", "Offset (ppm)", "Sectors", "Slipped", "Unlocked at the preamble end", "Worst drift (T)"
+
+   8, -1000, "2,000", 1, 13, 0.539
+   8, 0, "2,000", 0, 3, 0.219
+   8, +1000, "2,000", 0, 13, 0.231
+   4, -1000, "2,000", 0, 0, 0.150
+   4, 0, "2,000", 0, 0, 0.133
+   4, +1000, "2,000", 0, 0, 0.174
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after
 ``make slips``.

@@ -137,7 +137,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 994 of 1,024 points at 8 lanes (29 phase misses of 0.128 to 0.152 T, one gain load 1.1 dB high), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). Every sector decodes | every point | -30 and -138 points (8 lanes), met and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | c215ddc |
 | Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.65 % T RMS (8 lanes, +1000 ppm, seed 4) | every sector under 3 % T RMS | +0.35 % T | `make acq_k_run` | c215ddc |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 3.00 codes (8 lanes, LMS on) and 1.89 codes (4 lanes) | within 3 codes | 0.00 codes (8 lanes), +1.11 codes (4 lanes) | `make gain_settle` | c215ddc |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | cf0b1c7 |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | c215ddc |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.0 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.0 % (lines), +7.2 % (branches) | `make coverage` | 70ca53e |
