@@ -117,8 +117,10 @@ later sample from the last preamble sample. Measured at c215ddc, seed 1.
    "Slipped, largest drift", "0, 0.160 T", "0, 0.091 T", "0, 0.5 T", "+0.340 and +0.409 T"
    "Jitter over the data field", "0.97 to 1.91 % T RMS", "0.91 to 1.48 % T RMS", "under 3 %", "+1.09 and +1.52 % T"
 
-``make acq_model ACQ_ARGS="--sweep corners"`` locks the four corners of ``rd_acq_corners`` in
-both builds, with 0.93 to 1.35 % T RMS of jitter and every sector good. You can trace point N
+``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in
+both builds. At c215ddc (seed 1) every sector is good and the 4-lane corners lock with 1.01 to
+1.09 % T RMS of jitter. At 8 lanes the corner at -1000 ppm and -6 dB misses phase lock by less
+than 0.001 T (printed as -0.125 T), and the other three lock with 1.16 to 1.51 % T RMS. You can trace point N
 clock by clock with ``build/acq_model/read_acq_sweep 8 full 1 N`` (N = 9 x offset index + 3 x
 gain index + phase index).
 
