@@ -274,7 +274,7 @@ table was measured at c215ddc, seed 1, 20 sectors per run. The distance is the m
 sectors of the code less the sector's zero-forcing level.
 
 .. csv-table::
-   :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code", "At bit 8,192", "At the sector end"
+   :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code (codes)", "At bit 8,192", "At the sector end"
 
    8, on, 3.00, 0.00, 0, -1.52, -1.06, -0.12
    8, off, 2.00, +1.00, 0, -0.86, -0.55, +0.03
