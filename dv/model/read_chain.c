@@ -1654,6 +1654,27 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[28] = 0x080C0404u;
 }
 
+/* Write the taps, the held tap and the target of a zone, and return the held tap (the largest) */
+static int put_taps(const int taps[CRZ_EQ_TAPS], const int target[CRZ_TARGET_TAPS],
+                    uint32_t words[CRZ_ZONE_WORDS])
+{
+  int largest = 0;
+  int cursor = 0;
+  int i;
+
+  for (i = 0; i < CRZ_EQ_TAPS; i++) {
+    words[2 + i] = put_field(words[2 + i], taps[i], 0, 10);
+    if (abs(taps[i]) > largest) {
+      largest = abs(taps[i]);
+      cursor = i;
+    }
+  }
+  words[12] = put_field(words[12], cursor, 4, 4);
+  for (i = 0; i < CRZ_TARGET_TAPS; i++)
+    words[13] = put_field(words[13], target[i], 4 * i, 4);
+  return cursor;
+}
+
 /*
  * Factory taps for an AFE gain, with the main cursor on t4. With adapted clear they are the
  * least-squares design, and with adapted set they are the taps that the floating-point LMS
@@ -1668,8 +1689,8 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   double scale;
   double amp[CRZ_EQ_TAPS];
   double amp_peak = 0.0;
-  int largest = 0;
-  int cursor = 0;
+  int taps[CRZ_EQ_TAPS] = {0};
+  int cursor;
   int i;
 
   crz_float_default(&cfg);
@@ -1692,18 +1713,11 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   for (i = 0; i < CRZ_EQ_TAPS; i++) {
     int j = i + 3 - result.eq_delay;
     double tap = scale * result.eq[i];
-    int value = crz_model_clamp((int)(tap < 0 ? tap - 0.5 : tap + 0.5), -512, 511);
-    if (j < 0 || j >= CRZ_EQ_TAPS)
-      continue;
-    words[2 + j] = put_field(0, value, 0, 10);
-    if (abs(value) > largest) {
-      largest = abs(value);
-      cursor = j;
-    }
+
+    if (j >= 0 && j < CRZ_EQ_TAPS)
+      taps[j] = crz_model_clamp((int)(tap < 0 ? tap - 0.5 : tap + 0.5), -512, 511);
   }
-  words[13] = put_field(0, result.target[0], 0, 4);
-  words[13] = put_field(words[13], result.target[1], 4, 4);
-  words[13] = put_field(words[13], result.target[2], 8, 4);
+  cursor = put_taps(taps, result.target, words);
 
   /* amplitude vector of every tap with its largest magnitude at 64, and the main cursor as the held tap */
   for (i = 0; i < CRZ_EQ_TAPS; i++)
@@ -1713,7 +1727,6 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
       amp_peak = fabs(amp[i]);
   for (i = 0; i < CRZ_EQ_TAPS && amp_peak > 0.0; i++)
     words[2 + i] = put_field(words[2 + i], (int)lround(ZONE_AMP_PEAK * amp[i] / amp_peak), 16, 8);
-  words[12] = put_field(words[12], cursor, 4, 4);
   return cursor == ZONE_CURSOR_TAP ? result.eq_delay : -1;
 }
 
@@ -1962,21 +1975,10 @@ int crz_model_design_zone_taps(double user_density, double adc_scale, const int 
                                const int target[CRZ_TARGET_TAPS], int seed,
                                uint32_t words[CRZ_ZONE_WORDS])
 {
-  int largest = 0;
-  int cursor = 0;
-  int i;
+  int cursor;
 
   crz_model_zone_defaults(words);
-  for (i = 0; i < CRZ_EQ_TAPS; i++) {
-    words[2 + i] = put_field(words[2 + i], taps[i], 0, 10);
-    if (abs(taps[i]) > largest) {
-      largest = abs(taps[i]);
-      cursor = i;
-    }
-  }
-  words[12] = put_field(words[12], cursor, 4, 4);
-  for (i = 0; i < CRZ_TARGET_TAPS; i++)
-    words[13] = put_field(words[13], target[i], 4 * i, 4);
+  cursor = put_taps(taps, target, words);
   design_gain(user_density, adc_scale, seed, words);
   return cursor;
 }
