@@ -850,7 +850,7 @@ Lorentzian, whose zone is built from fixed least-squares taps rather than design
      - the reset values with the taps -2, -1, -3, -79, 255, -79, -3, -1, -2, 0 (t4 held) and the
        target [3, 0, -3]. ``gain_default`` (128), ``acq_ripple`` (4) and ``acq_level`` (4260)
        follow from :doc:`units/loops` (Zone gain values) on this channel
-       (``crz_model_design_zone_taps``)
+       (``crz_model_narrow_channel``)
 
 Cover points
 ------------

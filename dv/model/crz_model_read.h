@@ -626,14 +626,13 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
                                  uint32_t words[CRZ_ZONE_WORDS]);
 
 /*
- * Zone with the given taps and target on the noise-free Lorentzian of a user density, read at
- * adc_scale ADC steps per unit at code 128. The other fields keep their reset values, the held
- * tap is the largest, and gain_default, acq_ripple and acq_level follow by the zone gain rule.
- * Returns the held tap.
+ * Narrow Lorentzian (PW50 of 2.0 channel bits) on channel handle chan, with its zone: fixed taps
+ * toward [3, 0, -3] held on t4, the other fields at their reset values, and gain_default,
+ * acq_ripple and acq_level by the zone gain rule on the noise-free channel. Gives the channel's
+ * ADC steps per unit of readback, and returns -1 when a channel parameter is refused or the
+ * largest tap is not t4.
  */
-int crz_model_design_zone_taps(double user_density, double adc_scale, const int taps[CRZ_EQ_TAPS],
-                               const int target[CRZ_TARGET_TAPS], int seed,
-                               uint32_t words[CRZ_ZONE_WORDS]);
+int crz_model_narrow_channel(int chan, int seed, uint32_t words[CRZ_ZONE_WORDS], double *adc_scale);
 
 /*
  * Channel LLR buffer image of one detector pass. ext (codeword order) is the extrinsic of the

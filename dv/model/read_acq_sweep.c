@@ -30,9 +30,6 @@
 #define PHASE_STEPS 8
 #define PR4_ADC_SCALE 12.0
 #define PR4_NOISE_CODES 0.5
-#define NARROW_USER_DENSITY (2.0 * 32768.0 / 38690.0)
-#define NARROW_ADC_SCALE 27.1
-#define NARROW_NOISE_CODES 1.2
 #define DEFECT_BITS 128
 #define DEFECT_LAST_START (CRZ_PREAMBLE_BITS - 1)
 #define DEFECT_LAST_LEAD 32
@@ -700,19 +697,12 @@ static int defect_sweep(sweep_state *state, crz_rng *rng, int stride, int part, 
 static int swing_channel(sweep_state *state, int channel, int seed)
 {
   static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
-  static const int narrow_taps[CRZ_EQ_TAPS] = {-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
   uint32_t zone[CRZ_ZONE_WORDS];
   int delay;
 
   crz_chan_set(state->chan, "user_density", SWEEP_USER_DENSITY);
   if (channel == 2) {
-    delay = crz_model_design_zone_taps(NARROW_USER_DENSITY, NARROW_ADC_SCALE, narrow_taps, target,
-                                       seed, zone) == 4 ? 0 : -1;
-    crz_chan_set(state->chan, "user_density", NARROW_USER_DENSITY);
-    crz_chan_set(state->chan, "shape", CRZ_SHAPE_LORENTZIAN);
-    crz_chan_set(state->chan, "adc_scale", NARROW_ADC_SCALE);
-    crz_chan_set(state->chan, "noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE);
-    state->adc_scale = NARROW_ADC_SCALE;
+    delay = crz_model_narrow_channel(state->chan, seed, zone, &state->adc_scale);
   } else if (channel == 0) {
     delay = crz_model_design_zone_pr4(PR4_ADC_SCALE, seed, zone);
     crz_chan_set(state->chan, "shape", CRZ_SHAPE_PR4);

@@ -1628,6 +1628,11 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 #define ZONE_LEVEL_PHASES 4
 #define ZONE_LEVEL_WINDOWS 25
 
+/* Narrow Lorentzian */
+#define NARROW_USER_DENSITY (2.0 * 32768.0 / 38690.0)
+#define NARROW_ADC_SCALE 27.1
+#define NARROW_NOISE_CODES 1.2
+
 static uint32_t put_field(uint32_t word, int value, int low, int width)
 {
   uint32_t mask = ((1u << width) - 1u) << low;
@@ -1970,15 +1975,24 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
   return delay;
 }
 
-/* Zone for a channel whose taps are given, with the gain values of the taps on that channel */
-int crz_model_design_zone_taps(double user_density, double adc_scale, const int taps[CRZ_EQ_TAPS],
-                               const int target[CRZ_TARGET_TAPS], int seed,
-                               uint32_t words[CRZ_ZONE_WORDS])
+/* Narrow Lorentzian channel and its zone */
+int crz_model_narrow_channel(int chan, int seed, uint32_t words[CRZ_ZONE_WORDS], double *adc_scale)
 {
+  static const int taps[CRZ_EQ_TAPS] = {-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
+  static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
   int cursor;
 
+  /* zone with fixed taps and the gain values that follow from them */
   crz_model_zone_defaults(words);
   cursor = put_taps(taps, target, words);
-  design_gain(user_density, adc_scale, seed, words);
-  return cursor;
+  design_gain(NARROW_USER_DENSITY, NARROW_ADC_SCALE, seed, words);
+
+  /* put the channel in place */
+  *adc_scale = NARROW_ADC_SCALE;
+  if (crz_chan_set(chan, "user_density", NARROW_USER_DENSITY) != 0 ||
+      crz_chan_set(chan, "shape", CRZ_SHAPE_LORENTZIAN) != 0 ||
+      crz_chan_set(chan, "adc_scale", NARROW_ADC_SCALE) != 0 ||
+      crz_chan_set(chan, "noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE) != 0)
+    return -1;
+  return cursor == ZONE_CURSOR_TAP ? 0 : -1;
 }

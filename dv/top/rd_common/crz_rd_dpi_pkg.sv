@@ -109,13 +109,11 @@ package crz_rd_dpi_pkg;
     input int seed,
     output int unsigned words[64]
   );
-  import "DPI-C" function int crz_model_design_zone_taps(
-    input real user_density,
-    input real adc_scale,
-    input int taps[10],
-    input int target[3],
+  import "DPI-C" function int crz_model_narrow_channel(
+    input int chan,
     input int seed,
-    output int unsigned words[64]
+    output int unsigned words[64],
+    output real adc_scale
   );
 
 endpackage

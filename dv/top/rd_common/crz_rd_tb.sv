@@ -38,11 +38,6 @@ module crz_rd_tb;
   localparam real PR4_ADC_SCALE = 12.0;
   localparam real PR4_NOISE_CODES = 0.5;
 
-  // Narrow Lorentzian, PW50 of 2.0 channel bits, with least-squares taps toward [3, 0, -3]
-  localparam real NARROW_DENSITY = 2.0 * 32768.0 / 38690.0;
-  localparam real NARROW_ADC_SCALE = 27.1;
-  localparam real NARROW_NOISE_CODES = 1.2;
-  localparam int NARROW_TAPS[10] = '{-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
   localparam int NARROW = 3;
 
   // Gain swing: idle clocks before each -6 dB sector, and pairs per channel and offset in the sweep
@@ -140,6 +135,7 @@ module crz_rd_tb;
   real worst_drift;
   int preamble_sample;
   int gain_default = 128;
+  real narrow_adc_scale;
 
   // Zone images and written sectors
   logic [31:0] zone_image[2][64];
@@ -1921,16 +1917,8 @@ module crz_rd_tb;
 
   // Put the narrow Lorentzian in place with its zone and its gain values by the zone gain rule
   task automatic narrow_channel();
-    int target[3] = '{3, 0, -3};
-    int taps[10] = NARROW_TAPS;
-
-    if (crz_model_design_zone_taps(NARROW_DENSITY, NARROW_ADC_SCALE, taps, target, seed,
-                                   zone_words) != 4)
-      fail("narrow Lorentzian zone does not hold t4");
-    env.afe.set("user_density", NARROW_DENSITY);
-    env.afe.set("shape", 0.0);
-    env.afe.set("adc_scale", NARROW_ADC_SCALE);
-    env.afe.set("noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE);
+    if (crz_model_narrow_channel(env.afe.handle, seed, zone_words, narrow_adc_scale) != 0)
+      fail("narrow Lorentzian channel refused or its zone does not hold t4");
     foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
     reload_zone();
     gain_default = int'(zone_image[0][14][7:0]);
@@ -2129,11 +2117,12 @@ module crz_rd_tb;
   // give the channel level of an asperity of 30 codes at gain_default
   task automatic defect_zone(int channel, bit change, output real level);
     real scale = channel == 0 ? LOADED_THRESHOLD_SCALE : 1.0;
-    real adc_scale = channel == 1 ? PR4_ADC_SCALE : channel == NARROW ? NARROW_ADC_SCALE : ADC_SCALE;
+    real adc_scale;
     int ta_threshold = int'($floor(DEFECT_TA_THRESHOLD * scale + 0.5));
     int dropout_threshold = int'($floor(DEFECT_DROPOUT_THRESHOLD * scale + 0.5));
 
     if (change) select_channel(channel);
+    adc_scale = channel == 1 ? PR4_ADC_SCALE : channel == NARROW ? narrow_adc_scale : ADC_SCALE;
     set_field(0, 0, 16, 8, ta_threshold);
     set_field(0, 0, 24, 8, dropout_threshold);
     set_field(0, 1, 0, 5, 24);
