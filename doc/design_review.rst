@@ -1,9 +1,8 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who worked concrete cases through
-it. A second set of cases was found later by reading the architecture and the requirements. Each row
-gives the failing case, its severity, the fix or the reason for none, and the test or run that
+Each row below is a concrete case worked through the architecture, or found by reading the
+architecture against the requirements. A row gives the failing case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test named here is in ``dv/``. Where the covering test does not exist or does not
 pass, the row says so, and the gap is also listed in :doc:`known_issues`.
 
@@ -297,8 +296,8 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
 Found in verification
 ---------------------
 
-These cases were found by the slot-table proof, by the planted faults, by comparing the
-manager, the decoder and the model against the specification, and by the closed-loop read tests.
+These cases come from the slot-table proof, the planted faults, the comparison of the manager,
+the decoder and the model against the specification, and the closed-loop read tests.
 
 .. list-table::
    :header-rows: 1

@@ -220,8 +220,8 @@ refused re-decode at its end, about a quarter of its seed at 8 lanes. The wait s
 wrongly accepted re-decode must have time to deliver its status. ``wr_errors`` and
 ``wr_errors_4`` spend their clocks on the error gates and on the full sector written after each
 one, which shows that the write path recovers, and the reset benches (``ctl_reset_busy_*``,
-``ctl_soft_reset_busy_*``) write and read the sectors whose reset they test, so these were left
-as they are.
+``ctl_soft_reset_busy_*``) write and read the sectors whose reset they test, so these keep their
+length as well.
 
 ``ldpc_decoder`` runs one seed. Its ``+scenario=all`` hands the decoder a
 fixed list of jobs, from the noiseless and AWGN decodes through the erased burst, the caps, the
@@ -259,8 +259,8 @@ be taken in every clock with ``tready`` high from the first word of the packet t
 24 pairs in flight cover the 19 clocks from a pair's start to its word. The status must be offered
 on the status port exactly 3 clocks after the last word is taken. A sector whose status waits
 behind another status in the merge is only reported. The testbench prints the status figure of
-every sector. Each of these checks, and the allowance for 4-lane second passes below, was shown to
-fail on a planted fault in a copy of the tree, which is not kept. With one read-port bubble every
+every sector. Each of these checks, and the allowance for 4-lane second passes below, fails on a
+planted fault in a copy of the tree (the faulted copies are not kept). With one read-port bubble every
 64 clocks in the testbench wrapper, ``rd_throughput_8`` reports 1,024 words in 1,040 clocks with
 ``tready`` high. With one more register in the status path of the wrapper, it reports every status
 5 clocks after the last word. With the model's 4-lane replay 257 clocks shorter, ``rd_deadline_4``
@@ -624,10 +624,10 @@ top-level testbenches do (``SLIPS_ARGS=--lead 0`` or ``ACQ_PHASE_ARGS=--lead 0``
 preamble). It takes about 11 CPU minutes, so about 6 minutes
 with its two jobs.
 
-The sweeps were checked against loop faults planted in a copy of the read model, one at a time
-(the copies are not part of the repository), on the model with the doubled timing error and
-before the change of the coarse gain value. A fault is caught when the target ends with a failed
-count.
+The sweeps are checked against loop faults planted in a copy of the read model, one at a time
+(the copies are not part of the repository). A fault is caught when the target ends with a failed
+count. Note that the outcomes in the table come from a read model with another coarse gain value
+and have not been measured on the current model.
 
 .. list-table::
    :header-rows: 1
@@ -1219,17 +1219,16 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - The status port holds ``tready`` low against a valid status
      - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_8`` and 23 more
 
-The table was filled from the coverage data of a full ``make ci`` run, in which ``make test``
-built the unit tests, the 8-lane top-level tests and ``wr_errors`` with coverage. Failing seeds
-keep no data, so a point that only a listed failing test reaches shows no test. Over that data,
-``dv/coverage/report.py`` gave 99.0 % of lines and 97.3 % of branches, with 83 of the 88 points
-that the cover modules held then. The two points that could not occur became the assertions
-below. The rows of ``c_orphan_start``, ``c_no_data_record_slot_full`` and ``c_both_directions``
-come from later runs with ``python3 dv/bin/run_tests.py --coverage``, whose results are in the
-table below. Over their data, ``python3 dv/coverage/report.py`` with ``--tests`` set to the same
-tests passed all 7 checks, with 86 of 86 cover points hit, both assertions named here, 99.0 % of
-lines and 97.3 % of branches. These runs left out the 8-lane read tests other than
-``rd_overrun_8`` and ``rd_status_lost_8``, so they are not a ``make coverage`` run. The figures
+The test column comes from the coverage data of a full ``make ci`` run, in which ``make test``
+builds the unit tests, the 8-lane top-level tests and ``wr_errors`` with coverage. Failing seeds
+keep no data, so a point that only a listed failing test reaches shows no test. Two points that
+cannot occur are checked as the assertions below instead of being covered. The rows of
+``c_orphan_start``, ``c_no_data_record_slot_full`` and ``c_both_directions`` come from runs of
+``python3 dv/bin/run_tests.py --coverage`` over the tests in the table below. Over their data,
+``python3 dv/coverage/report.py`` with ``--tests`` set to the same tests passes all 7 checks,
+with 86 of 86 cover points hit, both assertions named here, 99.0 % of lines and 97.3 % of
+branches. These runs leave out the 8-lane read tests other than ``rd_overrun_8`` and
+``rd_status_lost_8``, so they are not a ``make coverage`` run. The figures
 of the last full run are in :doc:`results`.
 
 .. list-table::
@@ -1410,9 +1409,8 @@ seed or build does not stop the run, if a listed failure does, if a listed test 
 a time-out is not reported as such, if ``--first`` does not run its test first, if the
 ``tests:`` line of CPU time is missing, or if the runner does not return within 60 s.
 
-The table holds 31 rows, and none is waived or listed as a survivor. Rows M20 and M39 left it
-when their lines were removed from the RTL. M41 takes the place of M20 in the sync correlator. It
-turns the erasure of a transition bit from either of its code bits into both, so an erased run of
+The table holds 31 rows, and none is waived or listed as a survivor. The numbers M20 and M39 are
+not used. M41, in the sync correlator, turns the erasure of a transition bit from either of its code bits into both, so an erased run of
 ``m`` bits inside a mark removes ``m - 1`` transition bits instead of ``m + 1``, and
 ``fmt_mark_b_8`` fails on it at the erasure limit. M37 survives its tests and is proved
 equivalent to the design:

@@ -139,8 +139,8 @@ known limits).
 The table gives the detector BER at 20 dB with the loops held and the AFE gain code held at
 ``gain_default`` + D in every gate, 40 sectors a point (``make accuracy ACCURACY_ARGS="--hold-loops
 --gain-offset D --chain fixed --start 20 --points 1 --errors 100000000 --fixed-bits 1546240"``).
-The least-squares row was measured with the same set-up before this rule, on a copy of the
-harness.
+The least-squares row comes from the same set-up on a copy of the harness that writes the
+least-squares taps.
 
 .. list-table::
    :header-rows: 1
@@ -208,8 +208,8 @@ about 30 % are within the spread.
      - 1.78e-5, 1.43e-5
      - 1.578, 1.542
 
-These runs used least-squares factory taps. Saturation of the equalizer output was therefore not
-what cost the accuracy there. Widening the output or lowering the level per target unit moves
+These runs use least-squares factory taps, so saturation of the equalizer output is not what
+costs the accuracy there. Widening the output or lowering the level per target unit moves
 the BER by less than the spread. The ADC at 16 codes per unit costs the floating-point chain
 alone a factor of 1.4 in BER, and the clipped branch metric costs the fixed chain most of the
 rest. The design keeps ``EQ_W`` = 8 and 16 LSB per target unit and sets the first two zone

@@ -197,8 +197,8 @@ and ``dec.x`` must be 0. ``decision_a`` and ``decision_b`` start from any state 
 clock 4 clocks later (``skip 5``). A clock of a trace from reset at 4 clocks or later is reached in
 exactly 4 clocks from some state, and the two feedback decisions are then unconstrained, so this
 one check covers every later clock. Every task runs in ``make formal``. On a loaded machine the
-six tasks of ``dv/formal/fdts/tasks`` took 5 minutes 35 seconds with two solvers at a time
-(``sby -j 2``), and ``decision_b`` was the last to finish.
+six tasks of ``dv/formal/fdts/tasks`` take 5 minutes 35 seconds with two solvers at a time
+(``sby -j 2``), and ``decision_b`` finishes last.
 
 .. list-table::
    :header-rows: 1
@@ -225,9 +225,9 @@ six tasks of ``dv/formal/fdts/tasks`` took 5 minutes 35 seconds with two solvers
      - passed
 
 The two targets are those of the read tests' zones. The same check with 4-bit samples (-8 to 7)
-at [3, 0, -3] passed in a separate run of 12 minutes 48 seconds on a loaded machine. It is not
-in ``make formal``, which allows 900 seconds for all the tasks of the file. The following runs
-were stopped without a result:
+at [3, 0, -3] passes when run on its own, in 12 minutes 48 seconds on a loaded machine. It is
+not in ``make formal``, which allows 900 seconds for all the tasks of the file. The following
+checks give no result before they are stopped:
 
 .. list-table::
    :header-rows: 1

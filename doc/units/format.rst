@@ -179,8 +179,8 @@ bits of random code bits are themselves independent and uniform, so these figure
 the transition domain as for a match on code bits. The false-sync probability of a late-detected
 sector on random data therefore rises from 0.9e-3 to 4.8e-3 at most, for ``P`` near 351. The
 longest window A still belongs to the earliest detection (``P = T + 1``, 367 positions with
-``T = 32``), so the bound for any detected sector stays at 7.1e-3, as it was with the match on
-code bits.
+``T = 32``), so the bound for any detected sector is 7.1e-3, the same as for a match on code
+bits.
 
 Note that the bits around the marks are not random data. Their distances in the transition domain
 are given below, with the figures of a match on code bits for comparison. A window shifted by 1 to

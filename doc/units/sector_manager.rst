@@ -818,11 +818,11 @@ about 2 minutes of CPU time, and the ``cover`` task shows that three busy LLR sl
 request, that a grant meets a retained slot, that a replay starts while the decoder holds a job,
 that a re-decode job is cancelled by a grant, that a record without data meets its last LLR, and
 that an expired sector and a second pass close, all within 16 clocks.
-The unbounded engine (``abc pdr``) did not finish within 15 minutes, but in its runs it found the
-faults listed under Found in verification in :doc:`../design_review`. To show that 15 clocks
-reach them, each fix was taken out again on a copy of the RTL, and the bounded proof failed every
-time: at step 5 without the record fix, at step 11 without the erase ownership in the clock a
-pass starts, and at step 6 without both erase fixes.
+The unbounded engine (``abc pdr``) does not finish within 15 minutes, but it finds the faults
+listed under Found in verification in :doc:`../design_review`. The bound of 15 clocks reaches
+them. With a fix taken out on a copy of the RTL, the bounded proof fails at step 5 without the
+record fix, at step 11 without the erase ownership in the clock a pass starts, and at step 6
+without both erase fixes.
 
 Every property is also a concurrent assertion in ``crz_manager_slots_checker`` (the decoder's
 jobs in ``crz_manager_scheduler_checker``), where it runs in every simulation with the real
@@ -839,7 +839,7 @@ is dropped with its sector and reported by ``IRQ_STATUS.RD_STATUS_LOST``.
 A re-decode runs only while no live sector holds an LLR slot. Under back-to-back reads it waits
 for a gap in the traffic, and every live grant restarts it.
 
-The allowance for a stopped 4-lane second pass (Worst-case schedule) was set from the detector
+The allowance for a stopped 4-lane second pass (Worst-case schedule) is set from the detector
 latencies measured in the tests (179 clocks live, 257 replay). :doc:`soft_detector` gives these
 latencies as measured values and not as bounds, so a read whose replay meets the live frame
 differently can run past the allowance.

@@ -486,5 +486,5 @@ random a-priori LLRs, including -32. Every test below passed on the seeds listed
 The short frame tests also check that each short sector ends with exactly one ``last`` after
 the number of LLRs given under `Short frames`_, and they stop with a failure when the run does
 not end within 60,000 clocks. The latency of a short sector is not covered by the latency
-table. The largest measured values were 139 clocks on the 8-lane live instance, and 215 (live)
+table. The largest measured values are 139 clocks on the 8-lane live instance, and 215 (live)
 and 250 (replay) clocks on the shared instance.
