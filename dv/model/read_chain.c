@@ -1628,6 +1628,11 @@ void crz_model_zone_unpack(const uint32_t words[CRZ_ZONE_WORDS], int zone, crz_r
 #define ZONE_LEVEL_PHASES 4
 #define ZONE_LEVEL_WINDOWS 25
 
+/* Narrow Lorentzian */
+#define NARROW_USER_DENSITY (2.0 * 32768.0 / 38690.0)
+#define NARROW_ADC_SCALE 27.1
+#define NARROW_NOISE_CODES 1.2
+
 static uint32_t put_field(uint32_t word, int value, int low, int width)
 {
   uint32_t mask = ((1u << width) - 1u) << low;
@@ -1654,6 +1659,27 @@ void crz_model_zone_defaults(uint32_t words[CRZ_ZONE_WORDS])
   words[28] = 0x080C0404u;
 }
 
+/* Write the taps, the held tap and the target of a zone, and return the held tap (the largest) */
+static int put_taps(const int taps[CRZ_EQ_TAPS], const int target[CRZ_TARGET_TAPS],
+                    uint32_t words[CRZ_ZONE_WORDS])
+{
+  int largest = 0;
+  int cursor = 0;
+  int i;
+
+  for (i = 0; i < CRZ_EQ_TAPS; i++) {
+    words[2 + i] = put_field(words[2 + i], taps[i], 0, 10);
+    if (abs(taps[i]) > largest) {
+      largest = abs(taps[i]);
+      cursor = i;
+    }
+  }
+  words[12] = put_field(words[12], cursor, 4, 4);
+  for (i = 0; i < CRZ_TARGET_TAPS; i++)
+    words[13] = put_field(words[13], target[i], 4 * i, 4);
+  return cursor;
+}
+
 /*
  * Factory taps for an AFE gain, with the main cursor on t4. With adapted clear they are the
  * least-squares design, and with adapted set they are the taps that the floating-point LMS
@@ -1668,8 +1694,8 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   double scale;
   double amp[CRZ_EQ_TAPS];
   double amp_peak = 0.0;
-  int largest = 0;
-  int cursor = 0;
+  int taps[CRZ_EQ_TAPS] = {0};
+  int cursor;
   int i;
 
   crz_float_default(&cfg);
@@ -1692,18 +1718,11 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
   for (i = 0; i < CRZ_EQ_TAPS; i++) {
     int j = i + 3 - result.eq_delay;
     double tap = scale * result.eq[i];
-    int value = crz_model_clamp((int)(tap < 0 ? tap - 0.5 : tap + 0.5), -512, 511);
-    if (j < 0 || j >= CRZ_EQ_TAPS)
-      continue;
-    words[2 + j] = put_field(0, value, 0, 10);
-    if (abs(value) > largest) {
-      largest = abs(value);
-      cursor = j;
-    }
+
+    if (j >= 0 && j < CRZ_EQ_TAPS)
+      taps[j] = crz_model_clamp((int)(tap < 0 ? tap - 0.5 : tap + 0.5), -512, 511);
   }
-  words[13] = put_field(0, result.target[0], 0, 4);
-  words[13] = put_field(words[13], result.target[1], 4, 4);
-  words[13] = put_field(words[13], result.target[2], 8, 4);
+  cursor = put_taps(taps, result.target, words);
 
   /* amplitude vector of every tap with its largest magnitude at 64, and the main cursor as the held tap */
   for (i = 0; i < CRZ_EQ_TAPS; i++)
@@ -1713,7 +1732,6 @@ static int design_taps(double user_density, double snr_db, const int target[CRZ_
       amp_peak = fabs(amp[i]);
   for (i = 0; i < CRZ_EQ_TAPS && amp_peak > 0.0; i++)
     words[2 + i] = put_field(words[2 + i], (int)lround(ZONE_AMP_PEAK * amp[i] / amp_peak), 16, 8);
-  words[12] = put_field(words[12], cursor, 4, 4);
   return cursor == ZONE_CURSOR_TAP ? result.eq_delay : -1;
 }
 
@@ -1957,26 +1975,24 @@ int crz_model_design_zone_loaded(double user_density, double snr_db, const int t
   return delay;
 }
 
-/* Zone for a channel whose taps are given, with the gain values of the taps on that channel */
-int crz_model_design_zone_taps(double user_density, double adc_scale, const int taps[CRZ_EQ_TAPS],
-                               const int target[CRZ_TARGET_TAPS], int seed,
-                               uint32_t words[CRZ_ZONE_WORDS])
+/* Narrow Lorentzian channel and its zone */
+int crz_model_narrow_channel(int chan, int seed, uint32_t words[CRZ_ZONE_WORDS], double *adc_scale)
 {
-  int largest = 0;
-  int cursor = 0;
-  int i;
+  static const int taps[CRZ_EQ_TAPS] = {-2, -1, -3, -79, 255, -79, -3, -1, -2, 0};
+  static const int target[CRZ_TARGET_TAPS] = {3, 0, -3};
+  int cursor;
 
+  /* zone with fixed taps and the gain values that follow from them */
   crz_model_zone_defaults(words);
-  for (i = 0; i < CRZ_EQ_TAPS; i++) {
-    words[2 + i] = put_field(words[2 + i], taps[i], 0, 10);
-    if (abs(taps[i]) > largest) {
-      largest = abs(taps[i]);
-      cursor = i;
-    }
-  }
-  words[12] = put_field(words[12], cursor, 4, 4);
-  for (i = 0; i < CRZ_TARGET_TAPS; i++)
-    words[13] = put_field(words[13], target[i], 4 * i, 4);
-  design_gain(user_density, adc_scale, seed, words);
-  return cursor;
+  cursor = put_taps(taps, target, words);
+  design_gain(NARROW_USER_DENSITY, NARROW_ADC_SCALE, seed, words);
+
+  /* put the channel in place */
+  *adc_scale = NARROW_ADC_SCALE;
+  if (crz_chan_set(chan, "user_density", NARROW_USER_DENSITY) != 0 ||
+      crz_chan_set(chan, "shape", CRZ_SHAPE_LORENTZIAN) != 0 ||
+      crz_chan_set(chan, "adc_scale", NARROW_ADC_SCALE) != 0 ||
+      crz_chan_set(chan, "noise_rms", NARROW_NOISE_CODES / NARROW_ADC_SCALE) != 0)
+    return -1;
+  return cursor == ZONE_CURSOR_TAP ? 0 : -1;
 }
