@@ -38,6 +38,12 @@ Failing tests
        0.48 T from a bit centre and the gate 27 bits early (-0.164 T), and the ideal PR4 channel at
        -6 dB, 0.49 T and 15 bits early (-0.138 T). The sectors decode. ``rd_acq_half_bit_4``
        passes.
+   * - ``rd_defect_compare_4`` (``make test``)
+     - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
+       leaves no clean window in the preamble and acquires on the gap field. The frequency handed
+       over is too far off for the integral gear to pull in, and the data field slips
+       (``UNCORRECTABLE``, 20.2 % T RMS on 9d8233d). The lockstep model agrees with the design on
+       every point, and ``rd_defect_compare_8`` passes.
 
 Missed targets
 --------------
@@ -65,12 +71,12 @@ Missed targets
        gap field, 26 of 224 are missed at 8 lanes and 3 of 211 at 4 lanes, with the frequency
        handed over 251 and 244 ppm RMS off. The other misses keep a coarse window in front of
        the defect but fit over its rejected clocks, and a sector handed over more than 450 ppm
-       off is nearly always lost. The full grid has not been run on the design (about 12 hours
-       a build and seed) or on the read model (about 3 hours).
-   * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
-     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (51fdc02, seed 1). The 8-lane miss
-       locks its phase 0.136 T from the bit centres (+1000 ppm, -6 dB, initial phase 0.25 T) and
-       decodes.
+       off is nearly always lost. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``). The full grid has not been run on the design (about
+       12 hours a build and seed) or on the read model (about 3 hours).
+   * - Acquisition after a gain step, read model (``make acq_steps``)
+     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (730d720, seed 1). The 8-lane miss
+       locks its phase 0.147 T from the bit centres (0 dB after +6 dB, -1000 ppm, initial phase
+       -0.45 T), as the half-bit starts of ``rd_acq_half_bit_8`` above, and decodes.
    * - No cycle slip, read model (``make slips``)
      - One of the 12,000 sectors slips (8 lanes, -1000 ppm, sector 754, +0.539 T at bit 304,
        cf0b1c7), and 29 of the 6,000 8-lane sectors end the preamble outside the lock limit,
@@ -80,16 +86,27 @@ Missed targets
        start (``rd_acq_half_bit_8`` above). This was seen in the counts and has not been traced
        sector by sector.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (51fdc02, seed 1). One 8-lane miss
-       is a phase miss of 0.128 T (-6 dB, -1000 ppm, initial phase -0.49 T). The other is a +6 dB
-       sector with rail samples in its first window whose gain load lands 1.1 dB high. The 8-lane
-       load is the value of the coarse window alone (:doc:`units/loops`, Known limits).
+     - 124 of 128 points at 8 lanes and 127 of 128 at 4 lanes (730d720, seed 1), every sector
+       good, all on the loaded Lorentzian (:doc:`results`, Gain swing between sectors). Three
+       8-lane misses lock their phase 0.128 to 0.148 T from the bit centres, and one reaches
+       3.68 % T RMS of jitter in its data field. The 4-lane miss loads no gain in its preamble
+       (-6 dB, +1000 ppm, gate 2 bits early). Whether the integral gear adds to the 3.68 % sector
+       has not been traced.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - 745 of 768 points at 8 lanes and 384 of 384 at 4 lanes (51fdc02, seed 1). Of the 8-lane
-       misses, 22 miss phase lock by 0.003 to 0.027 T, 15 of them with the first sample half a
-       bit from the bit centres, as ``rd_acq_half_bit_8`` above, and one loads its gain 1.1 dB high
-       (reference channel, -6 dB, -1000 ppm, 0.125 T).
+     - STANDARD_ROW With the first sample 0.40 to 0.50 T from the bit
+       centres (``ACQ_ARGS="--dense-phases"``, c215ddc, before the integral gear), 2,550 of 2,688
+       points at 8 lanes (131 phase misses of 0.126 to 0.194 T, 110 of them 0.48 T or more from the
+       bit centres, and 7 gain loads after the lock samples, 3 of which slip and frame on mark B)
+       and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). The half-bit
+       start is as ``rd_acq_half_bit_8`` above. A late gain load comes from a coarse window found
+       late at +-6 dB near half a bit, because the pattern test or the balance test rejects the
+       first full windows there (seen in the traces of ``loop_acquire_8`` seed 1 and
+       ``loop_acquire_4`` seed 2 with the zero-phase start moved one clock earlier, not on the
+       present tree). A start from the coarse sums that moves most of a half-bit step before the
+       coarse angle is known gives 5 of 1,024 and 21 of 2,688 misses at 8 lanes on the read
+       model, but it moves ``loop_acquire_8`` seed 1 onto such a late window, where that test
+       fails, so the late window has to be mended first.
 
 Features not built
 ------------------

@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_8``)", "39f681e, depends on the loops"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_4``)", "39f681e, depends on the loops"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, depends on the loops"
-   "128-bit defect over the preamble", "read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1), 26 and 3 of them on points that acquire on the gap field. The design sweep has not been run", "decodes", "-73 and -17 points on the read model, design not measured", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``, ``make acq_defect``", "759bb0c"
+   "128-bit defect over the preamble", "read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1), 26 and 3 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``)", "decodes", "-73 and -17 points on the read model, -91 and -11 points on the design (stale)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``, ``make acq_defect``", "759bb0c"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
@@ -30,12 +30,12 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
-   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one phase lock of 0.136 T at +1000 ppm, -6 dB, initial phase 0.25 T, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.91 and 1.48 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.09 and +1.52 % T of jitter", "``make acq_model``", "c215ddc"
+   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.45 and 1.44 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, +1.55 and +1.56 % T of jitter", "``make acq_model``", "730d720"
    "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "994 of 1,024 points at 8 lanes (29 phase misses of 0.128 to 0.152 T, one gain load 1.1 dB high) and 512 of 512 at 4 lanes. First samples 0.40 to 0.50 T from the bit centres: 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). Every sector decodes, worst jitter 2.97 % T RMS (seed 1)", "every point", "-30 and -138 points (8 lanes), met and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "c215ddc"
-   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 2.31 % T RMS at 8 lanes and 1.44 % at 4 lanes (seed 1)", "every point", "met, +0.69 % T of jitter", "``make acq_steps``", "c215ddc"
-   "Sectors alternating +6 and -6 dB, read model", "126 of 128 points at 8 lanes (one phase lock of 0.128 T, one sector at 3.09 % T RMS, both decode) and 128 of 128 at 4 lanes (seed 1)", "every point", "-2 points (8 lanes), met (4 lanes)", "``make acq_swing_model``", "c215ddc"
-   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.65 % T RMS (8 lanes, +1000 ppm, seed 4)", "every sector under 3 % T RMS", "+0.35 % T", "``make acq_k_run``", "c215ddc"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 3.00 codes (8 lanes, LMS on), 1.89 codes at 4 lanes", "within 3 codes", "0.00 codes (8 lanes), +1.11 codes (4 lanes)", "``make gain_settle``", "c215ddc"
+   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.27 % T of jitter", "``make acq_steps``", "730d720"
+   "Sectors alternating +6 and -6 dB, read model", "124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all decode) and 127 of 128 at 4 lanes (one gain load after the preamble, sector good) (seed 1)", "every point", "-4 points (8 lanes), -1 point (4 lanes)", "``make acq_swing_model``", "730d720"
+   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T", "``make acq_k_run``", "730d720"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes)", "``make gain_settle``", "730d720"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "-1 sector", "``make slips``", "c215ddc"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
@@ -105,20 +105,20 @@ lies between -0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 l
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at c215ddc, seed 1.
+later sample from the last preamble sample. Measured at 730d720, seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
-   "Points locked", "44 of 45", "45 of 45", "45 of 45", "-1 point and met"
-   "Largest phase error at the lock samples", "0.136 T (+1000 ppm, -6 dB, initial phase 0.25 T)", "0.062 T", "0.125 T", "-0.011 and +0.063 T"
-   "Largest gain error at the lock samples", "0.8 dB", "0.5 dB", "1 dB", "+0.2 and +0.5 dB"
+   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both"
+   "Largest phase error at the lock samples", "0.118 T", "0.083 T", "0.125 T", "+0.007 and +0.042 T"
+   "Largest gain error at the lock samples", "1.0 dB", "0.5 dB", "1 dB", "0.0 and +0.5 dB"
    "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Slipped, largest drift", "0, 0.160 T", "0, 0.091 T", "0, 0.5 T", "+0.340 and +0.409 T"
-   "Jitter over the data field", "0.97 to 1.91 % T RMS", "0.91 to 1.48 % T RMS", "under 3 %", "+1.09 and +1.52 % T"
+   "Slipped, largest drift", "0, 0.162 T", "0, 0.117 T", "0, 0.5 T", "+0.338 and +0.383 T"
+   "Jitter over the data field", "1.04 to 1.45 % T RMS", "0.91 to 1.44 % T RMS", "under 3 %", "+1.55 and +1.56 % T"
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in
-both builds. At c215ddc (seed 1) every sector is good and the 4-lane corners lock with 1.01 to
+both builds. At c215ddc (seed 1), before the integral gear, every sector is good and the 4-lane corners lock with 1.01 to
 1.09 % T RMS of jitter. At 8 lanes the corner at -1000 ppm and -6 dB misses phase lock by less
 than 0.001 T (printed as -0.125 T), and the other three lock with 1.16 to 1.51 % T RMS. You can trace point N
 clock by clock with ``build/acq_model/read_acq_sweep 8 full 1 N`` (N = 9 x offset index + 3 x
@@ -132,13 +132,16 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at c215ddc, seed 1.
+in ``make acq``. The table was measured at 730d720, seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 144, 0, "-0.8 to +0.9", 2.31, +0.69
-   4, 72, 72, 0, "-0.6 to +0.4", 1.44, +1.56
+   8, 144, 143, -1, "-0.9 to +0.6", 1.73, +1.27
+   4, 72, 72, 0, "-0.5 to +0.4", 1.24, +1.76
+
+The 8-lane miss locks its phase 0.147 T from the bit centres (0 dB after +6 dB, -1000 ppm,
+initial phase -0.45 T) and decodes.
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -150,20 +153,23 @@ Gain swing between sectors
 +6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
 Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
 +1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
-preamble. A point is judged as in ``make acq``. Measured at c215ddc, seed 1.
+preamble. A point is judged as in ``make acq``. Measured at 730d720, seed 1.
 
 .. csv-table::
    :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
 
-   PR4, 8, 64, 64, "-0.4 to +0.2", 0.120, 0.64
-   Lorentzian, 8, 64, 62, "-0.6 to +1.0", 0.128, 3.09
-   PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.50
-   Lorentzian, 4, 64, 64, "-0.4 to +0.5", 0.072, 1.50
+   PR4, 8, 64, 64, "-0.4 to +0.2", 0.120, 0.57
+   Lorentzian, 8, 64, 60, "-0.6 to +0.8", 0.148, 3.68
+   PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.43
+   Lorentzian, 4, 64, 63, "-0.3 to +0.7, and -6.0 once", 0.072, 1.24
 
-Both 8-lane misses are -6 dB sectors on the loaded Lorentzian. One locks its phase 0.128 T from
-the bit centres (-1000 ppm, initial phase -0.49 T, gate 22 bits early). The other locks within
-0.106 T but reaches 3.09 % T RMS of jitter over its data field (+1000 ppm, initial phase
--0.23 T, gate 31 bits early). Both decode.
+Every miss is a -6 dB or +6 dB sector on the loaded Lorentzian, and every one decodes. At 8 lanes
+three lock their phase 0.128, 0.148 and 0.135 T from the bit centres (-1000 ppm and initial phase
+-0.49 T, -1000 ppm and 0.49 T, both -6 dB, and +1000 ppm, +6 dB and 0.42 T), and one locks within
+0.055 T but reaches 3.68 % T RMS of jitter over its data field (-6 dB, -1000 ppm, initial phase
+0.04 T, gate 12 bits early). At 4 lanes a -6 dB sector at +1000 ppm (initial phase 0.44 T, gate
+2 bits early) loads no gain in its preamble. Whether the integral gear of the timing loop adds to
+the 3.68 % sector has not been traced.
 
 Gain corners at fixed sampling phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,20 +247,20 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-The table gives the jitter of the worst sector of each case in % T RMS, measured at c215ddc
+The table gives the jitter of the worst sector of each case in % T RMS, measured at 730d720
 with seeds 1 to 5 (``ACQ_ARGS="--seed N"``). Every case passes with every seed, and the worst
-sector is 2.65 % T RMS (8 lanes, +1000 ppm, seed 4), 0.35 % T under the target.
+sector is 2.26 % T RMS, 0.74 % T under the target.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Seed 1", "Seed 2", "Seed 3", "Seed 4", "Seed 5"
 
-   8, -1000, k run, 23, 1.96, 2.24, 2.21, 2.12, 2.38
-   8, +1000, k run, 23, 2.31, 2.55, 2.10, 2.65, 2.17
-   8, -1000, k run, noise-free, 1.51, 1.32, 1.42, 1.30, 1.67
-   8, -1000, random, 23, 1.46, 1.93, 1.63, 1.54, 1.87
-   4, -1000, k run, 23, 1.96, 2.60, 2.00, 1.90, 1.73
-   4, +1000, k run, 23, 1.96, 2.28, 1.87, 2.20, 1.96
-   4, -1000, random, 23, 1.38, 1.32, 1.50, 1.28, 1.17
+   8, -1000, k run, 23, 1.90, 1.99, 2.00, 2.13, 2.22
+   8, +1000, k run, 23, 2.07, 2.26, 1.97, 2.18, 2.06
+   8, -1000, k run, noise-free, 1.01, 1.03, 1.04, 0.92, 1.17
+   8, -1000, random, 23, 1.37, 1.75, 1.46, 1.40, 1.65
+   4, -1000, k run, 23, 1.71, 2.26, 1.88, 1.79, 1.68
+   4, +1000, k run, 23, 1.76, 1.73, 1.75, 1.91, 1.81
+   4, -1000, random, 23, 1.22, 1.14, 1.30, 1.16, 1.09
 
 You can repeat one case with ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the
 fifth and sixth arguments are kp and ki for both modes.
@@ -270,19 +276,16 @@ means of the gain error crosses zero.
 
 The zone's gain default is the zero-forcing level of its taps and its ``acq_level`` the preamble
 level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The
-table was measured at c215ddc, seed 1, 20 sectors per run. The distance is the mean over the
+table was measured at 730d720, seed 1, 20 sectors per run. The distance is the mean over the
 sectors of the code less the sector's zero-forcing level.
 
 .. csv-table::
    :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code (codes)", "At bit 8,192", "At the sector end"
 
-   8, on, 3.00, 0.00, 0, -1.52, -1.06, -0.12
-   8, off, 2.00, +1.00, 0, -0.86, -0.55, +0.03
-   4, on, 1.89, +1.11, 0, +0.16, -0.17, +0.37
-   4, off, 1.00, +2.00, 0, +0.23, +0.06, +0.54
-
-The 3.00 codes at 8 lanes with the LMS on is sector 11, which acquires at 173, is at 175 at bit
-8,192 and ends at 178, against a zero-forcing level of 178.2. It meets the rule at its limit.
+   8, on, 2.00, +1.00, 0, -0.90, -0.72, +0.10
+   8, off, 2.00, +1.00, 0, -0.87, -0.52, +0.07
+   4, on, 1.45, +1.55, 0, -1.62, -1.94, -1.41
+   4, off, 1.00, +2.00, 0, +0.30, +0.13, +0.62
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes (2d879e2). With
