@@ -295,8 +295,8 @@ Layout
      - 55,606 and 45,429 cells, not laid out. The frame ring is below the 4,096-bit macro
        threshold and maps to flops (17,530 cells at 8 lanes).
    * - ``crz_loop_error_syn``
-     - The synthesis figure (11,524 cells, +1,024.0 ps) was taken without the saturation step of
-       the sum stage and is stale. The piece is laid out with it (13,083 cells).
+     - The synthesis figure (11,524 cells, +1,024.0 ps) leaves out the saturation step of the sum
+       stage and is stale. The laid-out piece holds it (13,083 cells).
    * - Units without a laid-out piece
      - The sample buffer, replay reader, status and descriptor queue and retained slot of the
        sector manager are only in the whole-manager piece, which is above the cap. The live

@@ -48,8 +48,7 @@ The coverage, planted-fault, synthesis, layout and gate-level figures are given 
 below and in :doc:`layout`. These changes made the figures marked with their number stale:
 
 1. Read path at the top level: the acquisition estimator (b096767), the read output's status timing
-   and its reset on the aborted path (cb3b9ce, 8c327bc, for figures measured before they were
-   merged), and the read model's schedule of erase passes, read output and final descriptor
+   and its reset on the aborted path (cb3b9ce, 8c327bc), and the read model's schedule of erase passes, read output and final descriptor
    (7941be9, 313699b, 30d3bee, 55d2136).
 2. The loops: the per-sector gain code (930f262), the zone gain defaults (10032dd) and the higher
    timing-error gain on sparse data (a0eb295).
@@ -436,8 +435,8 @@ port budgets of :doc:`layout` (Constraints). The slack is the margin to the targ
 negative slack. A figure marked stale was measured before a change to the piece's RTL: the
 saturation step of the loop error's sum stage (a0eb295), the window and rail rules of the
 estimator (f1d7d42, 9b3bd61) and the pinned mark B tail of the BMU (86c249f). The estimator's gain
-value has +523.4 ps to ``est_gain_value``. The ``u_loop_acq`` rows above were synthesized before
-the estimator was split into pieces and are stale. What each piece holds and leaves out is listed
+value has +523.4 ps to ``est_gain_value``. The ``u_loop_acq`` rows above come from the unsplit
+estimator and are stale. What each piece holds and leaves out is listed
 in :doc:`layout` (Pieces).
 
 .. csv-table::

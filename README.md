@@ -115,8 +115,8 @@ Measured results.
 Figures measured in the testbench channel (user density 2.0, 23 dB SNR, target [3, 0, -3], seed
 1) or by the flow, each with the make target that measured it and the commit of the tree it was
 measured on. The margin is the distance from the figure to its target, positive on the good side.
-A figure marked stale was measured before a later change to what it measures and will be measured
-again, and its margin is stale with it. A figure of a read with the loops closed depends on the
+A figure marked stale was measured before a later change to what it measures, and its margin is
+stale with it. A figure of a read with the loops closed depends on the
 gain and timing loops and is stale after any change to them. Measured results in the specification gives
 the runs, the commits that made each figure stale, and the figures not listed here.
 
