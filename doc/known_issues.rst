@@ -94,7 +94,11 @@ Missed targets
        has not been traced.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - STANDARD_ROW With the first sample 0.40 to 0.50 T from the bit
+     - 996 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (730d720, seed 1). Of the 8-lane
+       misses, 27 miss phase lock by 0.002 to 0.027 T, 24 of them with the first sample half a
+       bit from the bit centres, and one loads its gain 1.2 dB high (reference channel, -6 dB,
+       +1000 ppm, 0.125 T). The 4-lane miss loads no gain in its preamble (loaded Lorentzian,
+       +6 dB, -1000 ppm, 0.375 T). With the first sample 0.40 to 0.50 T from the bit
        centres (``ACQ_ARGS="--dense-phases"``, c215ddc, before the integral gear), 2,550 of 2,688
        points at 8 lanes (131 phase misses of 0.126 to 0.194 T, 110 of them 0.48 T or more from the
        bit centres, and 7 gain loads after the lock samples, 3 of which slip and frame on mark B)

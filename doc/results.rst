@@ -31,7 +31,7 @@ Targets
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
    "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.45 and 1.44 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, +1.55 and +1.56 % T of jitter", "``make acq_model``", "730d720"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "994 of 1,024 points at 8 lanes (29 phase misses of 0.128 to 0.152 T, one gain load 1.1 dB high) and 512 of 512 at 4 lanes. First samples 0.40 to 0.50 T from the bit centres: 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). Every sector decodes, worst jitter 2.97 % T RMS (seed 1)", "every point", "-30 and -138 points (8 lanes), met and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "c215ddc"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes and 1,338 of 1,344 at 4 lanes, c215ddc. Every sector decodes", "every point", "-28 and -138 points (8 lanes), -1 and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "730d720, c215ddc"
    "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.27 % T of jitter", "``make acq_steps``", "730d720"
    "Sectors alternating +6 and -6 dB, read model", "124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all decode) and 127 of 128 at 4 lanes (one gain load after the preamble, sector good) (seed 1)", "every point", "-4 points (8 lanes), -1 point (4 lanes)", "``make acq_swing_model``", "730d720"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T", "``make acq_k_run``", "730d720"
@@ -178,26 +178,27 @@ Gain corners at fixed sampling phases
 narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 to 4), and the
 preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
 4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
--0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
-were measured at c215ddc, seed 1.
+-0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. The eighths
+set was measured at 730d720 and the dense set at c215ddc, before the integral gear, seed 1.
 
 .. csv-table::
    :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
 
-   eighths, 8, "1,024", 994, -30, 29, 1, 0, 2.97
-   eighths, 4, 512, 512, 0, 0, 0, 0, 1.54
+   eighths, 8, "1,024", 996, -28, 27, 1, 0, 2.01
+   eighths, 4, 512, 511, -1, 0, 1, 0, 1.26
    dense, 8, "2,688", "2,550", -138, 131, 7, 3, 2.25
    dense, 4, "1,344", "1,338", -6, 0, 6, 0, 1.54
 
-Every sector of both sets decodes. The 8-lane misses are spread over the four channels (10, 6, 7
-and 7 of 256 eighths points on the reference, PR4, loaded Lorentzian and narrow Lorentzian
+Every sector of both sets decodes. The 8-lane misses are spread over the four channels (7, 6, 9
+and 6 of 256 eighths points on the reference, PR4, loaded Lorentzian and narrow Lorentzian
 channels, and 47, 26, 34 and 31 of 672 dense points).
 
-A phase miss locks the gain but ends the preamble 0.128 to 0.152 T from the bit centres in the
-eighths set and 0.126 to 0.194 T in the dense set. In 24 of the 29 eighths misses the first
+A phase miss locks the gain but ends the preamble 0.127 to 0.152 T from the bit centres in the
+eighths set and 0.126 to 0.194 T in the dense set. In 24 of the 27 eighths misses the first
 sample lies half a bit from its bit centre, and in 110 of the 131 dense misses it lies 0.48 T or
-more from it. The eighths gain miss loads its gain 1.1 dB high (reference channel, -6 dB,
--1000 ppm, 0.125 T, gate sample 34).
+more from it. The 8-lane eighths gain miss loads its gain 1.2 dB high (reference channel, -6 dB,
++1000 ppm, 0.125 T, gate sample 28). The 4-lane one loads no gain in its preamble (loaded
+Lorentzian, +6 dB, -1000 ppm, 0.375 T, gate sample 14).
 
 A gain miss of the dense set reads some of its lock samples at the zone's gain code, so it shows
 the full corner error of 6 dB there. At 4 lanes the phase still locks within 0.031 T. In the

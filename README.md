@@ -134,7 +134,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Residual timing jitter, design (stale, before the integral gear) | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
 | Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.27 % T of jitter | `make acq_steps` | 730d720 |
 | Sectors alternating +6 and -6 dB, read model | 124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all good), 127 of 128 at 4 lanes (one gain load after the preamble, sector good) | every point | -4 points (8 lanes), -1 point (4 lanes) | `make acq_swing_model` | 730d720 |
-| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 994 of 1,024 points at 8 lanes (29 phase misses of 0.128 to 0.152 T, one gain load 1.1 dB high), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). Every sector decodes | every point | -30 and -138 points (8 lanes), met and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | c215ddc |
+| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, 24 of them half a bit from the bit centres, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample), c215ddc. Every sector decodes | every point | -28 and -138 points (8 lanes), -1 and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 730d720, c215ddc |
 | Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2) | every sector under 3 % T RMS | +0.74 % T | `make acq_k_run` | 730d720 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes) and 1.45 codes (4 lanes) | within 3 codes | +1.00 codes (8 lanes), +1.55 codes (4 lanes) | `make gain_settle` | 730d720 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | c215ddc |
