@@ -237,6 +237,13 @@ Checks not run or limited
        LLR buffer runs its Icarus testbench only. The BMU and SOVA runs place only the slice or
        row netlist in ``sd_live_8``, so the rest of those pieces is checked by the reset check
        alone. The 4-lane soft-detector pieces have not run.
+   * - Reset check of the timing-loop layout netlist (``make gls-crz_timing_loop_syn``)
+     - Fails at 53515c3. Bits 1 to 7 of the frequency integrator and bit 5 of ``phase_code`` stay
+       unknown in Icarus for the 64 clocks after a reset from an unknown state, although the RTL
+       clears the integrator in every flush clock. The check passed on the layout before the
+       integral gear, and the unit tests pass on the same netlist from random initial values. It
+       has not been traced whether the netlist keeps state through the reset or the cell models
+       are pessimistic.
    * - Reset check of ``crz_loop_acq_window_syn``
      - Leaves out ``window_like``, ``window_balanced`` and ``gain_steady``, because a sliding sum
        never loses an unknown sample in simulation.

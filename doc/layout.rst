@@ -307,9 +307,9 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
-     - 2,383
-     - +541.8 ps, from the port ``timing_freeze``, stale (phase walk of a soft reset)
-     - passed (Layout results)
+     - 2,639
+     - +510.9 ps, from ``est_start`` to ``applied[20]``
+     - passed, reset check of the layout netlist failed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
@@ -606,12 +606,12 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - a8eb02e
    * - ``crz_timing_loop_syn``
-     - 2,801
-     - 309.7
-     - +194.3, +950.3
-     - +96.4, +42.5
+     - 2,879
+     - 323.7
+     - +174.4, +954.0
+     - +100.4, +44.6
      - 0, 0
-     - a8eb02e
+     - 53515c3
    * - ``crz_loop_error_syn``
      - 13,083
      - 1,667.0
@@ -671,10 +671,14 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
      - a8eb02e
-   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_reference_syn``, ``crz_loop_acq_gain_syn``,
-       ``crz_timing_loop_syn``
+   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_reference_syn``, ``crz_loop_acq_gain_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - a8eb02e
+   * - ``crz_timing_loop_syn``
+     - ``loop_acquire_8`` seeds 1 and 2 and ``loop_random_8`` seeds 1 to 3 passed. The reset check
+       failed: bits 1 to 7 of the frequency integrator and one bit of ``phase_code`` stay unknown
+       for the 64 clocks after a reset from an unknown state (:doc:`known_issues`)
+     - 53515c3
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 70930c0
