@@ -266,36 +266,46 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - 18 of the 28 pieces pass (:doc:`layout`, Layout results), among them every piece whose RTL
-       changed since its last layout: the register block, the timing loop, the estimator's
-       window, reference and gain pieces and both front ends. The format unit is synthesized
-       only (over 40,000 cells) and was not synthesized again after its forced-frame change. The
-       write path was killed twice in detailed routing, once by the kernel's out-of-memory killer
-       at 10.2 GB beside other runs and once stopped to leave memory to the estimator's reference
-       piece, with 5,059 violations at 80 % of the first pass. The read output stopped at the
-       9 GB address-space cap of its run in detailed routing with 2,975 violations. The decoder
-       at ``Z`` 8 needs the machine to itself (about 12 GB) and was not run. The erase engine was
-       stopped unfinished in detailed routing, with 4,376 violations in the first optimization
-       pass. The ACS, the FDTS (at 4 lanes), the soft detector's window piece and the slot table,
-       LLR writer and LLR buffer pieces of the manager were not run under these constraints. The BMU and SOVA
-       layout netlists cannot run their gate-level unit test, because the flow flattens the
-       slice or row module that the test places in every engine.
+     - 17 of the 34 pieces pass layout, sign-off and the gate-level run of their layout netlist
+       (:doc:`layout`, Layout results). The timing loop with its integral gear lays out with
+       0 DRC and positive slack at both corners but fails its reset check (below). The six format
+       pieces of both builds have no layout result. The 8-lane top, frame and erase pieces were in
+       the first pass of detailed routing with 925 to 4,120 violations when the run was stopped,
+       and the 4-lane pieces had not started. The write path has no layout result. Its runs
+       stopped in detailed routing, once on memory at 10.2 GB beside other runs, once with
+       5,059 violations at 80 % of the first pass, and once at 10 % of the first pass after two
+       hours beside other runs. The read output stopped at the 9 GB address-space cap of its run
+       in detailed routing with 2,975 violations, and its next run was stopped in global routing.
+       The erase engine stopped unfinished in detailed routing with 4,376 violations in the first
+       optimization pass. The decoder at ``Z`` 8 needs the machine to itself (about 12 GB) and has
+       not run. The ACS, the FDTS (at 4 lanes), the soft detector's window piece and the slot
+       table, LLR writer and LLR buffer pieces of the manager have not run under these
+       constraints. The BMU and SOVA layout netlists cannot run their gate-level unit test,
+       because the flow flattens the slice or row module that the test places in every engine.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the
        16 erasure ranges kept per slot are not reduced by ``Z`` or the slot count.
    * - ``crz_mgr_slots_syn`` (``make pnr-crz_mgr_slots_syn``)
-     - Failed hold repair in clock-tree synthesis at the buffer cap (-143 ps) under the earlier
-       constraints, with about 2,800 input ports feeding flops directly.
+     - Failed hold repair in clock-tree synthesis at the buffer cap (-143 ps) with port delays
+       from the ideal clock edge, before the ports were timed from a reference pin of the tree,
+       with about 2,800 input ports feeding flops directly. It has not run under the present
+       constraints.
    * - ``crz_mgr_llr_buffer_syn`` (``make -C syn synth-crz_mgr_llr_buffer_syn``)
-     - -389.7 ps before placement, from the ``write_parity_slot`` port through the slot steering
-       to a parity macro address. Not laid out.
+     - -389.6 ps before placement, from the ``rd_col`` port through one unbuffered cell that
+       drives an address bit of all 55 parity macros (1,754.5 ps at WC), with ``rd_en`` and
+       ``rd_slot`` close behind. The write ports take the 10 % budget, because a writer's flop
+       drives them directly. Placement repair should buffer that net, but the piece has not been
+       laid out to show it.
    * - ``crz_loop_acq_syn`` (``make -C syn synth-crz_loop_acq_syn``)
      - -245.8 ps before placement, from ``acq_flag[5]`` to ``u_fit/estimate``. At 106,345 cells
        the whole estimator is synthesized only, and its sub-units are the pieces.
    * - ``crz_loop_acq_fit_syn`` (``make -C syn synth-crz_loop_acq_fit_syn``)
-     - 53,854 cells, above the 40,000-cell cap, and -15.4 ps before placement, from
-       ``clock_flag`` to ``estimate``. Synthesized only.
+     - 53,854 cells, above the 40,000-cell cap, and -26.8 ps before placement, from
+       ``clock_flag`` through about 45 levels of the ``estimate`` adder to ``estimate[19]``.
+       ``clock_flag`` is an OR of the front end's ``acq_flag`` formed in the window sub-unit, so
+       the path crosses sub-units without a register and needs one or a split budget. The fit
+       is one module with no replication to reduce. Synthesized only.
    * - ``crz_sd_window4_syn`` (``make -C syn synth-crz_sd_window4_syn``)
      - 40,798 cells, above the cap, with nothing to reduce in replication. Synthesized only. The
        4-lane dispatch and reorder pieces have not been synthesized.
@@ -303,8 +313,9 @@ Layout
      - 173,234 cells at 5 lanes, about 106,000 of them in the LMS, whose projection does not
        shrink with the lanes. Not laid out until the LMS is split.
    * - ``crz_format_syn``, ``crz_format_syn_4``
-     - 55,606 and 45,429 cells, not laid out. The frame ring is below the 4,096-bit macro
-       threshold and maps to flops (17,530 cells at 8 lanes).
+     - 55,583 and 45,352 cells whole, so each build is laid out in three pieces (the unit's own
+       logic with preamble and sync, the frame delay line, the erasure range builder). The frame
+       ring is below the 4,096-bit macro threshold and maps to flops (17,530 cells at 8 lanes).
    * - ``crz_loop_error_syn``
      - The synthesis figure (11,524 cells, +1,024.0 ps) leaves out the saturation step of the sum
        stage and is stale. The laid-out piece holds it (13,083 cells).
