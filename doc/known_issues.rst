@@ -42,7 +42,7 @@ Failing tests
      - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
        leaves no clean window in the preamble and acquires on the gap field. The frequency handed
        over is too far off for the integral gear to pull in, and the data field slips
-       (``UNCORRECTABLE``, 20.2 % T RMS on 9d8233d). The lockstep model agrees with the design on
+       (``UNCORRECTABLE``, 11.48 % T RMS, seed 1). The lockstep model agrees with the design on
        every point, and ``rd_defect_compare_8`` passes.
 
 Missed targets
