@@ -58,11 +58,9 @@ Missed targets
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
    * - CI within 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
-       targets 14.9). That tree had neither the shared binary of the control benches nor the
-       planted-fault builds split into eight objects, an estimated 3 to 4 CPU-minutes less, nor
-       eight of the present top-level tests, and the present tree has not been timed on a quiet
-       machine. Most of the time is in the two chip builds, where each of the 12 soft-detector
-       engines is compiled on its own.
+       targets 14.9), the last run on a quiet machine. The present tree has more top-level tests
+       and has been timed only beside layouts (249 CPU-minutes at dc846b7). Most of the time is in
+       the two chip builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model,

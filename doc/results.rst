@@ -509,14 +509,15 @@ prints:
 
 That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
 ``rd_model_check`` and the generated-file check, both mended after the run and passing when run
-alone, and coverage, which fails when a seed leaves no data. The cold run of 70ca53e beside two
-layouts took 51.1 minutes and 224 CPU-minutes (test builds 107, seeds 61, planted faults 24, other
-targets 32), which are not quiet-machine figures, and gave 244 passed and 2 failed:
-``rd_defect_start_8``, which was listed in ``dv/known_failures.txt`` after the run
-(:doc:`known_issues`), and coverage, which then had no data of that test and passes with 7 of 7
-on the same data once it is listed. ``rd_acq_half_bit_8``, ``rd_defect_start_4``,
-``rd_preamble_defect_8`` and ``rd_frozen_retry_4`` were reported as listed failures. Line and
-branch coverage were 99.0 % and 97.2 %, with 86 of 86 cover points hit.
+alone, and coverage, which fails when a seed leaves no data.
+
+The last cold run, of dc846b7 in a fresh clone with an empty ``HOME`` and cold ``ccache``,
+ran beside four layouts and a model sweep, so its times are not quiet-machine figures. It took
+62.4 minutes and 249 CPU-minutes (test builds 114, seeds 70, planted faults 31, other targets 34)
+and gave 248 passed and 0 failed. ``rd_acq_half_bit_8``, ``rd_preamble_defect_8``,
+``rd_defect_compare_4`` and ``rd_frozen_retry_4`` were reported as listed failures. Line and
+branch coverage were 99.0 % and 97.2 %, with 86 of 86 cover points hit, and all 31 planted
+faults were killed or proved equivalent.
 
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"
