@@ -267,9 +267,12 @@ Layout
      - 17 of the 34 pieces pass layout, sign-off and the gate-level run of their layout netlist
        (:doc:`layout`, Layout results). The timing loop with its integral gear lays out with
        0 DRC and positive slack at both corners but fails its reset check (below). The six format
-       pieces of both builds have no layout result. The 8-lane top, frame and erase pieces were in
-       the first pass of detailed routing with 925 to 4,120 violations when the run was stopped,
-       and the 4-lane pieces had not started. The write path has no layout result. Its runs
+       pieces of both builds have no layout result. The 8-lane top piece was killed by the
+       out-of-memory killer at 6.9 GB in the first pass of detailed routing, beside a CI run
+       (2,838 violations at 80 % of the pass, +154.0 ps setup and +17.0 ps hold at WC after global
+       routing). The 8-lane frame and erase pieces had entered the first optimization pass with
+       about 6,300 violations each, the 4-lane top piece was in its flow and the 4-lane frame and
+       erase pieces had not started when the figures were taken. The write path has no layout result. Its runs
        stopped in detailed routing, once on memory at 10.2 GB beside other runs, once with
        5,059 violations at 80 % of the first pass, and once at 10 % of the first pass after two
        hours beside other runs. The read output stopped at the 9 GB address-space cap of its run
