@@ -402,19 +402,19 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the frame delay line and the erasure range builder, which are stubbed
      - 21,858 and 1,002 stub cells
      - +551.2 ps, from ``chan_rst`` to ``acq_preamble``
-     - not laid out yet
+     - no layout result (:doc:`known_issues`, Layout)
    * - ``crz_format_frame_syn``
      - frame delay line with its ring of 44 words, ``LANES`` 8
      - the rest of the format unit
      - 23,278
      - +1,292.6 ps
-     - not laid out yet
+     - no layout result (:doc:`known_issues`, Layout)
    * - ``crz_format_erase_syn``
      - erasure range builder, ``LANES`` 8
      - the rest of the format unit
      - 10,834
      - +912.6 ps
-     - not laid out yet
+     - no layout result (:doc:`known_issues`, Layout)
    * - ``crz_format_syn_4``
      - format unit, ``LANES`` 4
      - nothing
@@ -427,19 +427,19 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the frame delay line and the erasure range builder, which are stubbed
      - 17,583 and 945 stub cells
      - +530.5 ps, from ``chan_rst`` to ``acq_preamble``
-     - not laid out yet
+     - no layout result (:doc:`known_issues`, Layout)
    * - ``crz_format_frame4_syn``
      - frame delay line with its ring of 80 words, ``LANES`` 4
      - the rest of the format unit
      - 21,249
      - +1,250.6 ps
-     - not laid out yet
+     - no layout result (:doc:`known_issues`, Layout)
    * - ``crz_format_erase4_syn``
      - erasure range builder, ``LANES`` 4
      - the rest of the format unit
      - 6,721
      - +1,024.6 ps
-     - not laid out yet
+     - no layout result (:doc:`known_issues`, Layout)
    * - ``crz_equalizer_syn``
      - FIR and LMS with its projection, ``LANES`` 5
      - 3 of the 8 lanes
