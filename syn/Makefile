@@ -323,36 +323,32 @@ crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_8 events_8 flagged_8
 	missed_8 polarity_8 random_8 reset_8 window_8)
 crz_format_syn_UNIT_RTL := rtl/format/format.f
 crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
-# The format pieces run the same tests with the rest of the unit in RTL. The top piece's
-# netlist takes the RTL frame and erase sub-units in place of their stubs (_RTL_STUBS), with the
-# parameters that the unit gives them at 8 lanes (_STUB_PARAMS).
-crz_format_top_syn_UNIT_TESTS := $(crz_format_syn_UNIT_TESTS)
-crz_format_top_syn_UNIT_RTL := rtl/format/format.f
-crz_format_top_syn_UNIT_KEEP := rtl/format/crz_format_frame.sv rtl/format/crz_format_erase.sv
-crz_format_top_syn_ADAPTER := syn/gls/crz_format_netlist.sv
-crz_format_top_syn_RTL_STUBS := $(crz_format_top_syn_STUBS)
-crz_format_top_syn_STUB_PARAMS := LANES 8 DEPTH 44 ENTRY_W 4
-$(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_UNIT_TESTS := $(crz_format_syn_UNIT_TESTS)))
-$(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_UNIT_RTL := rtl/format/format.f))
-$(foreach sub,frame erase,$(eval crz_format_$(sub)_syn_STITCH := 1))
-# The format checker reads the frame queue by name, so it stays out of the frame piece's runs
-crz_format_frame_syn_UNIT_DROP := rtl/format/crz_format_checker.sv
 crz_format_syn_4_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 \
 	mark_b_4 missed_4 polarity_4 random_4 reset_4 window_4)
 crz_format_syn_4_UNIT_RTL := rtl/format/format.f
 crz_format_syn_4_ADAPTER := syn/gls/crz_format_netlist.sv
-# The 4-lane pieces run the 4-lane tests in the same way, and the stubs of the top piece take the
-# 80-word ring that the unit sets at 4 lanes
-crz_format_top4_syn_UNIT_TESTS := $(crz_format_syn_4_UNIT_TESTS)
-crz_format_top4_syn_UNIT_RTL := rtl/format/format.f
-crz_format_top4_syn_UNIT_KEEP := $(crz_format_top_syn_UNIT_KEEP)
-crz_format_top4_syn_ADAPTER := syn/gls/crz_format_netlist.sv
-crz_format_top4_syn_RTL_STUBS := $(crz_format_top4_syn_STUBS)
-crz_format_top4_syn_STUB_PARAMS := LANES 4 DEPTH 80 ENTRY_W 4
-$(foreach sub,frame4 erase4,$(eval crz_format_$(sub)_syn_UNIT_TESTS := $(crz_format_syn_4_UNIT_TESTS)))
-$(foreach sub,frame4 erase4,$(eval crz_format_$(sub)_syn_UNIT_RTL := rtl/format/format.f))
-$(foreach sub,frame4 erase4,$(eval crz_format_$(sub)_syn_STITCH := 1))
-crz_format_frame4_syn_UNIT_DROP := $(crz_format_frame_syn_UNIT_DROP)
+# The format pieces run the unit's tests with the rest of the unit in RTL. The top piece's
+# netlist takes the RTL frame and erase sub-units in place of their stubs (_RTL_STUBS), with the
+# parameters that the unit gives them (_STUB_PARAMS), 44 ring words at 8 lanes and 80 at 4. The
+# format checker reads the frame queue by name, so it stays out of the frame piece's runs.
+# Arguments: piece suffix, unit tests, stub parameters
+define format_pieces
+crz_format_top$(1)_syn_UNIT_TESTS := $(2)
+crz_format_top$(1)_syn_UNIT_RTL := rtl/format/format.f
+crz_format_top$(1)_syn_UNIT_KEEP := rtl/format/crz_format_frame.sv rtl/format/crz_format_erase.sv
+crz_format_top$(1)_syn_ADAPTER := syn/gls/crz_format_netlist.sv
+crz_format_top$(1)_syn_RTL_STUBS := $$(crz_format_top$(1)_syn_STUBS)
+crz_format_top$(1)_syn_STUB_PARAMS := $(3)
+crz_format_frame$(1)_syn_UNIT_DROP := rtl/format/crz_format_checker.sv
+crz_format_frame$(1)_syn_UNIT_TESTS := $(2)
+crz_format_frame$(1)_syn_UNIT_RTL := rtl/format/format.f
+crz_format_frame$(1)_syn_STITCH := 1
+crz_format_erase$(1)_syn_UNIT_TESTS := $(2)
+crz_format_erase$(1)_syn_UNIT_RTL := rtl/format/format.f
+crz_format_erase$(1)_syn_STITCH := 1
+endef
+$(eval $(call format_pieces,,$(crz_format_syn_UNIT_TESTS),LANES 8 DEPTH 44 ENTRY_W 4))
+$(eval $(call format_pieces,4,$(crz_format_syn_4_UNIT_TESTS),LANES 4 DEPTH 80 ENTRY_W 4))
 crz_equalizer_syn_UNIT_TESTS := syn/gls/units/eq_fir_5 syn/gls/units/eq_lms_5
 crz_equalizer_syn_UNIT_RTL := dv/unit/eq_tb/eq_benches.f
 crz_equalizer_syn_UNIT_KEEP := $(subst -f rtl/equalizer/equalizer.f,,$(shell cat \
