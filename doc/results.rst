@@ -27,9 +27,9 @@ Targets
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
    "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB", "``make accuracy``", "2d879e2"
-   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits", "``make acq``", "70ca53e"
-   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
-   "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
+   "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
+   "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
+   "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.45 and 1.44 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, +1.55 and +1.56 % T of jitter", "``make acq_model``", "730d720"
    "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes and 1,338 of 1,344 at 4 lanes, c215ddc. Every sector decodes", "every point", "-28 and -138 points (8 lanes), -1 and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "730d720, c215ddc"
    "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.27 % T of jitter", "``make acq_steps``", "730d720"

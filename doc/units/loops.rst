@@ -1172,7 +1172,7 @@ at fixed offsets gives 755 per bit period and lane in both builds.
      - 70 degrees, 0.0009 per clock
 
 The crossover is given in cycles per clock. The defaults keep a margin of at least 45 degrees in
-both builds. The closed-loop bandwidth (-3 dB) is 0.0090 per clock at 8 lanes (about 3.8 MHz at
+both builds, and 35 degrees in the first 192 updates of the integral gear. The closed-loop bandwidth (-3 dB) is 0.0090 per clock at 8 lanes (about 3.8 MHz at
 425 MHz) and 0.0037 at 4 lanes. The track shifts equal the acquire shifts, because the slower
 pair 2, 8 lets a residual of 294 ppm that the fit leaves in about one sector in 2,000 run to
 half a bit once the 100 acquire clocks are over (``make slips``, 8 lanes, +1000 ppm). In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
