@@ -291,6 +291,10 @@ crz_gain_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_gain_loop.sv)
 crz_gain_loop_syn_ADAPTER := syn/gls/crz_gain_loop_netlist.sv
 # The loops' codes are checked from unknown state, because they have no valid or strobe output
 crz_timing_loop_syn_XSTART_OUTPUTS := phase_code freq est_applied_code
+# Synthesis merges the timing loop's clear into the update logic, and in some flops of the
+# integrator and the phase the mapped clear ANDs q with its own inverse, which Icarus leaves
+# unknown from X. The reset proof decides for this piece, and the Icarus run is reported beside it.
+crz_timing_loop_syn_XSTART_PROOF := 1
 crz_gain_loop_syn_XSTART_OUTPUTS := gain_code est_gain_now
 
 # Unit tests of the datapath, format, output and write pieces. The loop error runs the loop
@@ -452,7 +456,8 @@ $(addprefix gls-,$(ALL_PIECES)): gls-%: $(MOD_VECTORS) $(FDTS_VECTORS) $(ACS_VEC
 	$(if $($*_XSTART_OUTPUTS),$(MAKE) --no-print-directory gls-xstart-$*)
 
 # Hold reset with every other input unknown and no flop initialized, then check that the piece's
-# control outputs are 0 or 1 on each of the next 64 clocks
+# control outputs are 0 or 1 on each of the next 64 clocks. For a piece with _XSTART_PROOF the
+# reset proof below must pass, and it settles any output that Icarus leaves unknown.
 gls-xstart-%:
 	mkdir -p $(GLS_WORK)/$*
 	$(call pick_netlist,$*); \
@@ -462,7 +467,25 @@ gls-xstart-%:
 	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*/xstart.vvp $(GLS_WORK)/$*/xstart_tb.v \
 		$$netlist $(GLS_CELLS) $(wildcard $(ROOT)/rtl/ram/sim/*.sv)
 	vvp -n $(GLS_WORK)/$*/xstart.vvp | tee $(GLS_WORK)/$*/xstart.log
-	grep -q '^GLS PASSED' $(GLS_WORK)/$*/xstart.log
+	$(if $($*_XSTART_PROOF),rm -f $(GLS_WORK)/$*/proof.log; $(MAKE) --no-print-directory \
+		gls-proof-$* && grep -q '^reset-proof: .*PASSED$$' $(GLS_WORK)/$*/proof.log)
+	grep -q '^GLS PASSED' $(GLS_WORK)/$*/xstart.log $(if $($*_XSTART_PROOF),|| echo \
+		"gls-xstart-$*: the unknown outputs of the Icarus run are settled by the reset proof")
+
+# Prove on the netlist that two copies, started from any states and held in reset with any inputs,
+# agree in every flop and output after the reset and one clock of common inputs. The cells take
+# their logic from the liberty functions of the PDK.
+GLS_PROOF_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+	AO_RVT_TT_nldm_211120.lib.gz OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz \
+	INVBUF_RVT_TT_nldm_220122.lib.gz SEQ_RVT_TT_nldm_220123.lib)
+
+gls-proof-%:
+	mkdir -p $(GLS_WORK)/$*
+	$(call pick_netlist,$*); \
+	echo "gls-proof-$*: netlist $$netlist"; \
+	python3 $(ROOT)/syn/gls/reset_proof.py --netlist $$netlist --module $(or $($*_TOP),$*) \
+		--liberty $(GLS_PROOF_LIBS) --out $(GLS_WORK)/$*/proof > $(GLS_WORK)/$*/proof.log 2>&1; \
+	status=$$?; cat $(GLS_WORK)/$*/proof.log; exit $$status
 
 # Run the Icarus testbench of a piece from unknown state. Icarus prints a "sorry" for the ifnone
 # edge paths of the SEQ cells. Those paths carry timing only, which -gno-specify leaves out.
