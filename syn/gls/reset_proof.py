@@ -27,6 +27,9 @@ def main():
     parser.add_argument("--liberty", nargs="+", required=True,
                         help="cell libraries whose functions give the cells their logic")
     parser.add_argument("--reset-clocks", type=int, default=RESET_CLOCKS)
+    parser.add_argument("--run-clocks", type=int, default=1,
+                        help="clocks of common inputs after reset, one for each stage of flops "
+                        "without reset")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -80,12 +83,12 @@ def main():
     lines += ["  assign differ = |apart;", "", "endmodule", ""]
     (out / "harness.v").write_text("\n".join(lines))
 
-    # Prove that the copies agree in every flop and output once reset and one clock have passed
-    steps = args.reset_clocks + 2
+    # Prove that the copies agree in every flop and output once reset and the run clocks have passed
+    steps = args.reset_clocks + args.run_clocks + 1
     held = " ".join(f"-set-at {step} rst_n 0" for step in range(1, args.reset_clocks + 1))
     released = " ".join(f"-set-at {step} rst_n 1" for step in range(args.reset_clocks + 1, steps + 1))
-    print(f"reset-proof: {args.reset_clocks} reset clocks from any state and inputs, then one "
-          "clock of common inputs")
+    print(f"reset-proof: {args.reset_clocks} reset clocks from any state and inputs, then "
+          f"{args.run_clocks} clocks of common inputs")
     code, log = yosys(
         f"read_verilog {out / 'flat.v'} {out / 'harness.v'}; hierarchy -check -top crz_reset_proof; "
         f"proc; flatten; opt_clean; sat -seq {steps} {held} {released} -prove-skip {steps - 1} "
