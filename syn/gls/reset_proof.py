@@ -88,7 +88,7 @@ def main():
     held = " ".join(f"-set-at {step} rst_n 0" for step in range(1, args.reset_clocks + 1))
     released = " ".join(f"-set-at {step} rst_n 1" for step in range(args.reset_clocks + 1, steps + 1))
     print(f"reset-proof: {args.reset_clocks} reset clocks from any state and inputs, then "
-          f"{args.run_clocks} clocks of common inputs")
+          f"{args.run_clocks} clock{'s' if args.run_clocks != 1 else ''} of common inputs")
     code, log = yosys(
         f"read_verilog {out / 'flat.v'} {out / 'harness.v'}; hierarchy -check -top crz_reset_proof; "
         f"proc; flatten; opt_clean; sat -seq {steps} {held} {released} -prove-skip {steps - 1} "
