@@ -235,13 +235,14 @@ Checks not run or limited
        LLR buffer runs its Icarus testbench only. The BMU and SOVA runs place only the slice or
        row netlist in ``sd_live_8``, so the rest of those pieces is checked by the reset check
        alone. The 4-lane soft-detector pieces have not run.
-   * - Reset check of the timing-loop layout netlist (``make gls-crz_timing_loop_syn``)
-     - Fails at 53515c3. Bits 1 to 7 of the frequency integrator and bit 5 of ``phase_code`` stay
-       unknown in Icarus for the 64 clocks after a reset from an unknown state, although the RTL
-       clears the integrator in every flush clock. The check passed on the layout before the
-       integral gear, and the unit tests pass on the same netlist from random initial values. It
-       has not been traced whether the netlist keeps state through the reset or the cell models
-       are pessimistic.
+   * - Reset check of the timing loop (``make -C syn gls-xstart-crz_timing_loop_syn``)
+     - The Icarus run from X leaves ``integrator[1]`` to ``integrator[7]`` and ``phase[16]``
+       unknown after reset, so bit 3 of ``phase_code`` is unknown on all 64 clocks. Synthesis
+       clears these flops through a term that ANDs the flop's output with its inverse, which
+       three-valued simulation cannot settle (:doc:`layout`, Gate-level runs). The reset proof of
+       the same netlist passes and decides the check for this piece. The top-level reset check of
+       ``make -C syn gls-top`` has no proof beside it and has not been run on the timing loop
+       since the integral gear.
    * - Reset check of ``crz_loop_acq_window_syn``
      - Leaves out ``window_like``, ``window_balanced`` and ``gain_steady``, because a sliding sum
        never loses an unknown sample in simulation.
@@ -264,10 +265,9 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - 17 of the 34 pieces pass layout, sign-off and the gate-level run of their layout netlist
-       (:doc:`layout`, Layout results). The timing loop with its integral gear lays out with
-       0 DRC and positive slack at both corners but fails its reset check (below). The six format
-       pieces of both builds have no layout result. The 8-lane top piece was killed by the
+     - 18 of the 34 pieces pass layout, sign-off and the gate-level run of their layout netlist
+       (:doc:`layout`, Layout results). The six format pieces of both builds have no layout
+       result. The 8-lane top piece was killed by the
        out-of-memory killer at 6.9 GB in the first pass of detailed routing, beside a CI run
        (2,838 violations at 80 % of the pass, +154.0 ps setup and +17.0 ps hold at WC after global
        routing). The 8-lane frame and erase pieces had entered the first optimization pass with

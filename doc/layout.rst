@@ -309,7 +309,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - the estimator and the loop error unit
      - 2,639
      - +510.9 ps, from ``est_start`` to ``applied[20]``
-     - passed, reset check of the layout netlist failed (Layout results)
+     - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
@@ -675,10 +675,10 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - a8eb02e
    * - ``crz_timing_loop_syn``
-     - ``loop_acquire_8`` seeds 1 and 2 and ``loop_random_8`` seeds 1 to 3 passed. The reset check
-       failed: bits 1 to 7 of the frequency integrator and one bit of ``phase_code`` stay unknown
-       for the 64 clocks after a reset from an unknown state (:doc:`known_issues`)
-     - 53515c3
+     - reset check by the reset proof (148 flops), ``loop_acquire_8`` seeds 1 and 2,
+       ``loop_random_8`` seeds 1 to 3, passed. The Icarus run leaves bit 3 of ``phase_code``
+       unknown on all 64 clocks (Gate-level runs)
+     - 86ca27b
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 70930c0
@@ -956,6 +956,22 @@ list only with a reason beside it:
 * the top format piece's ``frame_valid``, which the stub of the frame sub-unit drives. The stub
   has no reset, and the output is checked on the frame piece.
 
+Three-valued simulation cannot settle a cone in which a flop's output and its inverse meet in one
+cell, and synthesis can map a synchronous clear that way. In the timing loop's synthesis and
+layout netlists, reset leaves the flop's output and its inverse as the two inputs of one AND term
+at the D pin of ``integrator[1]`` to ``integrator[7]`` and ``phase[16]``. The term is 0 for
+either value of the flop, but it stays X in Icarus, and bit 3 of ``phase_code`` stays unknown.
+A piece with ``<piece>_XSTART_PROOF`` therefore also runs the reset proof (``make -C syn
+gls-proof-<piece>``), which must pass and which settles any output that Icarus leaves unknown.
+``syn/gls/reset_proof.py`` gives each cell the function of its liberty view, places two copies
+of the flattened netlist that start from any states and see different inputs in reset, and proves
+with the Yosys SAT solver that after the 4 reset clocks and one clock of common inputs the copies
+agree in every flop and output. From then on they agree on every clock, so no output depends on
+the state before reset. Only the timing loop sets the flag. The proof fails when a copy of that
+netlist keeps ``integrator[1]`` through reset, and names that flop. It is not a reset check for
+every piece, because a data flop without reset, such as a queue word, never agrees between the
+copies.
+
 Each piece that fits a unit test also runs that test on its netlist in Verilator, with the
 netlist placed behind the unit's own ports by an adapter and the rest of the unit in RTL. Every
 flop starts from a random value. The SEQ cells of the PDK are written with UDP tables, which
@@ -1077,9 +1093,9 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - not recorded
    * - ``crz_timing_loop_syn``
      - ``1_2_yosys.v``
-     - no reset check
+     - reset check by the reset proof passed, Icarus run with bit 3 of ``phase_code`` unknown
      - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
-     - 1cf3d64
+     - 86ca27b
    * - ``crz_gain_loop_syn``
      - ``1_2_yosys.v``
      - no reset check
