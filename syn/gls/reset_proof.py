@@ -86,12 +86,14 @@ def main():
     # Prove that the copies agree in every flop and output once reset and the run clocks have passed
     steps = args.reset_clocks + args.run_clocks + 1
     held = " ".join(f"-set-at {step} rst_n 0" for step in range(1, args.reset_clocks + 1))
-    released = " ".join(f"-set-at {step} rst_n 1" for step in range(args.reset_clocks + 1, steps + 1))
+    released = " ".join(f"-set-at {step} rst_n 1"
+                        for step in range(args.reset_clocks + 1, steps + 1))
     print(f"reset-proof: {args.reset_clocks} reset clocks from any state and inputs, then "
           f"{args.run_clocks} clock{'s' if args.run_clocks != 1 else ''} of common inputs")
     code, log = yosys(
-        f"read_verilog {out / 'flat.v'} {out / 'harness.v'}; hierarchy -check -top crz_reset_proof; "
-        f"proc; flatten; opt_clean; sat -seq {steps} {held} {released} -prove-skip {steps - 1} "
+        f"read_verilog {out / 'flat.v'} {out / 'harness.v'}; "
+        f"hierarchy -check -top crz_reset_proof; proc; flatten; opt_clean; "
+        f"sat -seq {steps} {held} {released} -prove-skip {steps - 1} "
         f"-prove differ 0 -show-inputs -show apart", out / "sat.log")
     if "SAT proof finished - no model found: SUCCESS!" in log and code == 0:
         print(f"reset-proof: every flop and output agrees in step {steps}, PASSED")
