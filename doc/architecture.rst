@@ -63,6 +63,11 @@ Units
      - Zero-forcing AGC
    * - ``crz_timing_loop``
      - Phase detector, second-order loop, zero-phase start
+   * - ``crz_loop_acq``
+     - Feed-forward acquisition on the preamble: coarse window, least-squares fit of phase and
+       frequency, gain estimate
+   * - ``crz_loop_error``
+     - Decision-directed timing and gain errors for both loops, track-mode flag
    * - ``crz_format``
      - Preamble detection, sync search, framing, erasure ranges
    * - ``crz_soft_detector``
