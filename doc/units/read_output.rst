@@ -31,7 +31,7 @@ The data words go through a 24-word FIFO to the read data port. A pair is starte
 FIFO has room for it and for every pair still in the extraction stage and the decoders, so
 backpressure never loses a word. Without backpressure a pair's FIFO room can be used again 20
 clocks after the pair is started, and the FIFO is deeper than that round trip, so the port sends
-one word per clock. TLAST is set on word 1,024.
+one word per clock. TLAST is set on word 1,023, the last of the sector.
 
 While the read data port is stalled, the FIFO fills and the column reads stop, so the slot being
 read and the slot behind it both stay allocated. The sector manager then holds the stop times of
@@ -65,7 +65,7 @@ Soft reset
 
 A soft channel reset stops the column reads. Pairs already in the decoders are finished. If at
 least one word of the sector has entered the FIFO, the packet is padded with zero words up to word
-1,024, which carries TLAST, so the controller never sees a packet without its end. The sector's
+1,023, which carries TLAST, so the controller never sees a packet without its end. The sector's
 status then reports ``ABORTED``. This also holds when the reset begins in the clock in which the
 last pair leaves the modulation decoders, although no word is then missing. A reset that begins
 later leaves the status as judged. If no word had entered the FIFO, only the ``ABORTED`` status is
