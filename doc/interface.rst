@@ -120,7 +120,8 @@ links are not reset, their protocol is kept:
 * Write data is discarded up to the next TLAST only if a write packet was partly accepted when
   the reset began. A packet that had not started is kept for the next write gate.
 * A gate that is high when the soft reset ends is ignored, without a status, until it falls.
-* ``s_axis_wr_tready`` is low during the 16 clocks.
+* ``s_axis_wr_tready`` is low during the 16 clocks and for up to 19 clocks after them
+  (:doc:`units/write_path`, Data input and buffer).
 
 Sector format
 -------------
