@@ -5,8 +5,8 @@ Cierzo-RDC connects to the analog front end (AFE) on one side and to the disk co
 other. It is delivered as two top modules with flat ports: ``crz_rdc8`` takes eight samples per
 clock (3.4 GS/s at 425 MHz) and ``crz_rdc4`` takes four (1.7 GS/s). Both have the same ports
 except for the widths that scale with the lane count (``LANES`` below). Everything that is seen
-at these ports and in the registers is specified here. The unit pages under ``units/`` describe
-how the block reaches that behaviour.
+at these ports and in the registers is specified here. The unit pages describe how the block
+reaches that behaviour.
 
 Ports
 -----
