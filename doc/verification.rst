@@ -1,9 +1,8 @@
 Verification
 ============
 
-The design is checked against reference models that were written from this specification by
-engineers who did not read the RTL. Where a model and the RTL disagree, the specification decides
-which one is fixed.
+The design is checked against reference models written from this specification. Where a model
+and the RTL disagree, the specification decides which one is changed.
 
 Reference models
 ----------------
@@ -395,7 +394,7 @@ correction lands are not, so these rows only compare the two rules.
 mark, which inverts 6, 8 or 10 code bits and changes 2 transition bits (1 when the run ends on
 the last bit of the mark). The expected framing comes from the testbench's reference of the
 transition rule, and each case also checks that a match on code bits would miss the mark, so the
-test fails on a unit that still matches on code bits. ``rd_model_check`` runs the same events
+test fails on a unit that matches on code bits. ``rd_model_check`` runs the same events
 through the read model's format stage.
 
 The whole-chip tests below read sectors whose marks are hard to find, with the loops closed.
@@ -645,13 +644,12 @@ the gate. A correction that lands after that sample moves the instant as well an
 the 0.5 T. ``make acq``, ``make acq_model``, ``make slips`` and the top-level read tests all count a
 slip this way. ``make slips`` and ``make acq_phase`` open each gate 4 clocks ahead of the preamble, as the
 top-level testbenches do (``SLIPS_ARGS=--lead 0`` or ``ACQ_PHASE_ARGS=--lead 0`` opens it on the
-preamble). It takes about 11 CPU minutes, so about 6 minutes
-with its two jobs.
+preamble). ``make slips`` takes about 11 CPU minutes, or about 6 minutes with its two jobs.
 
 The sweeps are checked against loop faults planted in a copy of the read model, one at a time
 (the copies are not part of the repository). A fault is caught when the target ends with a failed
-count. Note that the outcomes in the table come from a read model with another coarse gain value
-and have not been measured on the current model.
+count. Note that the outcomes in the table were measured on a read model with another coarse gain
+value, not on the model of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1250,9 +1248,9 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - The status port holds ``tready`` low against a valid status
      - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_8`` and 23 more
 
-The test column comes from the coverage data of a full ``make ci`` run, in which ``make test``
-builds the unit tests, the 8-lane top-level tests and ``wr_errors`` with coverage. Failing seeds
-keep no data, so a point that only a listed failing test reaches shows no test. Two points that
+The test column comes from the coverage data of a ``make ci`` run in which only the unit tests,
+the 8-lane top-level tests and ``wr_errors`` were built with coverage, so it names no 4-lane
+top-level test. Failing seeds keep no data, so a point that only a listed failing test reaches shows no test. Two points that
 cannot occur are checked as the assertions below instead of being covered. The rows of
 ``c_orphan_start``, ``c_no_data_record_slot_full`` and ``c_both_directions`` come from runs of
 ``python3 dv/bin/run_tests.py --coverage`` over the tests in the table below. Over their data,
@@ -1414,8 +1412,8 @@ with 2 LLR slots. It is synthesized and checked at gate level but not laid out (
 ``mgr_deadline_z8``, ``mgr_replay_z8`` and ``mgr_retain_z8`` in Verilator behind the manager's own
 ports, and its reset check holds reset from X and then checks the allocation answer, the replay
 and job handshakes, ``job_stop``, ``job_stop_slots``, ``desc_valid``, the retain outputs and
-``status_lost`` for 64 clocks. All four tests and the reset check pass on the netlist of the
-first synthesis run.
+``status_lost`` for 64 clocks. All four tests and the reset check passed on the one synthesis
+netlist of the piece that has been checked.
 
 Planted faults
 --------------

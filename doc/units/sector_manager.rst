@@ -544,7 +544,7 @@ allocated is ignored.
 Reduced size
 ------------
 
-The manager can be built smaller so that it can be laid out whole and its unit tests run fast.
+The manager can be built smaller for synthesis, gate-level runs and fast unit tests.
 ``crz_sector_manager`` takes the lifting size of the LDPC code as the parameter ``Z`` (default
 ``crz_pkg::LDPC_Z``, 256) and the number of LLR slots as ``SLOTS`` (default ``LLR_SLOTS``, 3). A
 reduced manager exists only for layout and unit tests. No build of the chip places one, and it
