@@ -363,7 +363,7 @@ probabilities on random data. All 19 agree.
 
 It then checks 10 bounds. The distances on transition bits must not fall below 12 (shifted
 copies), 17 (2T pattern), 8 (nearest window) and 3 (fewest wrong code bits for a false match),
-and the exact false-sync chance over 249 and 368 positions, ``1 - (1 - p)^n``, must not exceed
+and the exact false-sync chance over 249 and 367 positions, ``1 - (1 - p)^n``, must not exceed
 4.8e-3 and 7.1e-3 at four decimals. All 10 hold.
 
 The script also prints the figures below, of which only the first row on transition bits is
