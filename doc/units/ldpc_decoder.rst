@@ -340,23 +340,18 @@ allows 48 clocks over the iterations.
    * - Stop line to ``done_valid``, the other job being written out
      - 383 at most
 
-.. list-table:: Measured in the decoder testbench (``make test`` runs ``dv/unit/ldpc_decoder``)
+The decoder testbench (``ldpc_decoder``) prints the figures below. The iteration,
+job and sector-time figures are given in :doc:`../results`.
+
+.. list-table:: Further figures of the decoder testbench
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Clocks per iteration (cap 10 job minus cap 9 job)
-     - 442
-   * - Job with a cap of 9 in an empty decoder, from acceptance to ``done_valid``
-     - 4,333 clocks
-   * - Back-to-back jobs with a cap of 4, clocks between ``done_valid`` pulses
-     - 1,809 (41 over the iterations)
    * - Last layer written to ``done_valid``
      - 161 clocks
    * - Stop line to ``done_valid`` with the other job in write-out
      - 228 clocks
-   * - Iterations per large-build sector time (4,888 clocks)
-     - 10.26
    * - First ``hd`` column after ``stop`` in the iterate phase
      - 25 and 34 clocks in the two single-job stops, 64 allowed
 
