@@ -238,66 +238,17 @@ timing loop on the neighbouring bit, and the marks then lie one bit off in the d
 Such a sector is framed on its marks and is not lost. The target is no lost sector at the
 reference SNR, because the throughput target allows no dropped sector there.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - SNR (dB)
-     - Sectors
-     - Framed on mark A
-     - Framed on mark B
-     - Lost to framing
-     - Locked one bit off
-     - Code bit error rate, marks and gap field
-     - Code bit error rate, data
-   * - 8 lanes
-     - 23
-     - 10,000
-     - 9,966
-     - 34
-     - 0
-     - 66
-     - 1.1e-02
-     - 1.8e-02
-   * - 8 lanes
-     - 24
-     - 10,000
-     - 9,992
-     - 8
-     - 0
-     - 52
-     - 5.8e-03
-     - 9.6e-03
-   * - 4 lanes
-     - 23
-     - 10,000
-     - 9,977
-     - 23
-     - 0
-     - 73
-     - 9.6e-03
-     - 1.7e-02
-   * - 4 lanes
-     - 24
-     - 10,000
-     - 9,996
-     - 4
-     - 0
-     - 56
-     - 5.3e-03
-     - 9.0e-03
-
-No sector was lost to framing in these runs, so the target is met. A run of 10,000 sectors
+The counts of the last run are given in :doc:`../results` (Sync rate). A run of 10,000 sectors
 without a loss bounds the lost-sector rate of one build at one SNR below 3e-4 (95 % confidence),
-and it cannot show a lower rate. Mark A missed in 34 (8 lanes) and 23 (4 lanes) of the sectors at
-23 dB, and mark B framed each of them at its written position.
+and it cannot show a lower rate.
 
 The table below gives the chance of a false match at each offset from a written mark, over the
 early and late margins of the default registers (-8 to +16 bits). For each end position, each of
 the 33 code bits that the window takes in is taken as wrong on its own, at the rate that
-``make sync_rate`` measured on that sector bit over all its sectors at 23 dB, and the data bits
-after mark B are taken as random. The figure is the chance that ``D(q) <= 4`` with the mark's
-transition pattern. The distance column gives ``D(q)`` of the written sector and the number of
+``make sync_rate`` measured on that sector bit over all its sectors at 23 dB at 0b0de93, and the
+data bits after mark B are taken as random. The figures are stale, because the loops have
+changed after 0b0de93, and they serve only to rank the offsets. The figure is the chance that
+``D(q) <= 4`` with the mark's transition pattern. The distance column gives ``D(q)`` of the written sector and the number of
 known transition bits, which falls below 32 where the window reaches into the data field. A
 window at a negative offset from mark A is searched before mark A, and a window at a positive
 offset only after mark A has failed at its own position. Every position in the mark B columns
