@@ -660,12 +660,8 @@ it stands for.
 Every margin compare reads the margin as signed, so an expired sector (margin -1) never queues
 or starts a replay.
 
-Implementation status and tests
--------------------------------
-
-Everything on this page is built. The decoder in this release takes the next job only while it
-writes out the current one, so the offer rule for several jobs is exercised with one job in the
-decoder at a time.
+Tests
+-----
 
 The tests drive the manager from behavioural models of the format unit, the soft detectors, the
 decoder and the read output. The decoder model reads all 152 columns of every job and compares
