@@ -1,9 +1,9 @@
 LDPC code
 =========
 
-The sector is protected by a quasi-cyclic LDPC code of our own design. Its parity-check matrix
-``H`` is built from a base matrix of 15 rows and 152 block columns, in which every entry is
-either a zero block or a 256 x 256 circulant permutation. Block columns 0 to 136 carry
+The sector is protected by a quasi-cyclic LDPC code designed for this channel. Its parity-check
+matrix ``H`` is built from a base matrix of 15 rows and 152 block columns, in which every entry
+is either a zero block or a 256 x 256 circulant permutation. Block columns 0 to 136 carry
 information and block columns 137 to 151 carry parity, so that ``n = 38,912`` and
 ``k = 35,072``. The first 222 codeword bits are known zeros that are never recorded, and the
 code is used at rate 34,850 / 38,690 = 0.9007.
