@@ -126,7 +126,7 @@ Second review
      - The interface states that ``clk`` is the interpolated sampling clock divided by
        ``LANES``. The timing loop limits the phase-code change to 2 x ``LANES`` codes per clock
        (one eighth of T in either build), so the shortest period with a 1000 ppm offset is
-       2.315 ns, carried as 40 ps of setup uncertainty in ``syn/constraint.sdc``.
+       2.314 ns, carried as 40 ps of setup uncertainty in ``syn/constraint.sdc``.
      - The SDC uncertainty is in every layout run. The step limit is asserted in
        ``crz_loops_checker`` in every clock but those of ``rst_n``, soft channel resets included,
        and exercised by a moving code in ``loop_random_8``, ``loop_random_4`` and every

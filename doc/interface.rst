@@ -98,10 +98,9 @@ Clock and reset
 The block has one clock domain. Because ``clk`` is derived from the interpolated sampling clock,
 its period moves with the phase code. The timing loop limits a phase-code change to
 PHASE_STEP_MAX = 2 x LANES codes per clock (16 at 8 lanes, 8 at 4 lanes) in every clock, a soft
-channel reset included, so the shortest clock
-period is 63/64 of the nominal period in both builds, further shortened by the largest frequency
-offset of 1000 ppm. That is 2.315 ns against 2.353 ns. The constraints in ``syn/`` carry
-this difference as clock uncertainty.
+channel reset included. The shortest clock period is therefore 63/64 of the nominal period in
+both builds, shortened further by the largest frequency offset of 1000 ppm to 2.314 ns against
+2.353 ns. The constraints in ``syn/`` carry this difference as 40 ps of clock uncertainty.
 
 ``rst_n`` resets every control register. Ports return to their idle values in the clock after
 ``rst_n`` is sampled low: ``wr_enable`` low, every ``tvalid`` low, ``pready`` low, ``irq`` low,
@@ -218,8 +217,8 @@ the preamble and the sync marks inside the window, so the sector need not start 
 On the write side, ``wr_enable`` rises 5 clocks after the first clock in which ``wr_gate`` is
 high, with the first preamble bit on lane 0 of ``wr_nrz``. It stays high for 4,888 clocks at 8
 lanes and 9,775 clocks at 4 lanes. In the last of these clocks only the lanes that still carry
-sector bits (lanes 0 and 1 at 8 lanes, lanes 0 and 1 at 4 lanes) carry data, and the other lanes
-carry NRZ 0 with code 0. When the write gate falls early, ``wr_enable`` and every bit and code
+sector bits (lanes 0 and 1 in either build) carry data, and the other lanes carry NRZ 0 with
+code 0. When the write gate falls early, ``wr_enable`` and every bit and code
 are 0 from about 3 clocks after the pin falls.
 
 Every gate that is not ignored by a reset produces exactly one status transfer, with the two
@@ -465,10 +464,9 @@ Where requests meet on one resource inside the block, the outcome is fixed as fo
 AFE interface timing
 --------------------
 
-The AFE applies a new gain or phase code to the samples that it delivers two clocks later. The
-gain code is dB-linear with 0.1 dB per step around code 128. The phase code has 128 steps per bit
-period and wraps. The phase code never changes by more than 2 x LANES steps in one clock (16 at 8
-lanes, 8 at 4 lanes), so a zero-phase start of 64 steps is spread over 4 or 8 clocks.
+The AFE applies a new gain or phase code to the samples that it delivers two clocks later.
+Because the phase code never changes by more than PHASE_STEP_MAX codes in one clock (Clock and
+reset), a zero-phase start of 64 codes is spread over 4 or 8 clocks.
 
 A hard reset sets the gain code to 128 and the phase code to 0 at once, in the clock after
 ``rst_n`` is sampled low. A soft reset walks the phase code to 0 instead, so that the step limit
