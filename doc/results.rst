@@ -18,15 +18,15 @@ Targets
    :header: "Result", "Figure", "Target", "Margin", "Measured by", "Measured at"
    :widths: 17, 31, 13, 13, 15, 11
 
-   "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_8``)", "39f681e, depends on the loops"
-   "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met", "``make test`` (``rd_throughput_4``)", "39f681e, depends on the loops"
-   "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, depends on the loops"
+   "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
+   "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
+   "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
    "128-bit defect over the preamble", "read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1), 26 and 3 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``)", "decodes", "-73 and -17 points on the read model, -91 and -11 points on the design (stale)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``, ``make acq_defect``", "759bb0c"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
-   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, depends on the loops"
+   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes, stale", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, stale (759bb0c)"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
-   "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB", "``make accuracy``", "2d879e2"
+   "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB, stale", "``make accuracy``", "2d879e2, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
@@ -36,9 +36,9 @@ Targets
    "Sectors alternating +6 and -6 dB, read model", "124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all decode) and 127 of 128 at 4 lanes (one gain load after the preamble, sector good) (seed 1)", "every point", "-4 points (8 lanes), -1 point (4 lanes)", "``make acq_swing_model``", "730d720"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T", "``make acq_k_run``", "730d720"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes)", "``make gain_settle``", "730d720"
-   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "-1 sector", "``make slips``", "c215ddc"
-   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
+   "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "-1 sector, stale", "``make slips``", "c215ddc, stale (759bb0c)"
+   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
    "Full-size synthesis", "not measured. ``crz_rdc8`` runs out of the 24 GB of the machine in technology mapping (Synthesis by unit)", "synthesized and timed at 425 MHz", "not measured", "``make synth``", ""

@@ -122,13 +122,13 @@ the runs, the commits that made each figure stale, and the figures not listed he
 
 | Result | Figure | Target | Margin | Measured by | Measured at |
 |---|---|---|---|---|---|
-| Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, depends on the loops |
-| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, depends on the loops |
+| Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, stale (759bb0c) |
+| Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, stale (759bb0c) |
 | 128-bit defect over the preamble | read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), 26 and 3 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``) | decodes | -73 and -17 points on the read model, -91 and -11 points on the design (stale) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`, `make acq_defect` | 759bb0c |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
-| Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
+| Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
-| Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2 |
+| Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2, stale (759bb0c) |
 | Acquisition in a 160-bit preamble, read model | 45 of 45 points locked in each build, every sector good, no slip, worst jitter 1.45 % T RMS (8 lanes) and 1.44 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | met, +1.55 % T of jitter | `make acq_model` | 730d720 |
 | Acquisition in a 160-bit preamble, design (stale, before the integral gear) | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
 | Residual timing jitter, design (stale, before the integral gear) | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
@@ -137,8 +137,8 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, 24 of them half a bit from the bit centres, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample), c215ddc. Every sector decodes | every point | -28 and -138 points (8 lanes), -1 and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 730d720, c215ddc |
 | Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2) | every sector under 3 % T RMS | +0.74 % T | `make acq_k_run` | 730d720 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes) and 1.45 codes (4 lanes) | within 3 codes | +1.00 codes (8 lanes), +1.55 codes (4 lanes) | `make gain_settle` | 730d720 |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | c215ddc |
-| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | c215ddc, stale (759bb0c) |
+| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, stale (759bb0c) |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.0 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.0 % (lines), +7.2 % (branches) | `make coverage` | dc846b7 |
 | Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | dc846b7 |
