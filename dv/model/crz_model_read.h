@@ -302,6 +302,10 @@ typedef struct {
   int64_t scaled_i;
   int64_t scaled_q;
 
+  /* phase turn toward the nearer bit centre from the coarse sums, and its clock */
+  long turn_clock;
+  int32_t turn;
+
   /* fit sums, the frequency estimate and the prediction o_p by adc clock */
   int64_t fit_sum;
   int64_t fit_moment;
@@ -328,7 +332,7 @@ typedef struct {
   int16_t first_q[CRZ_LOOP_RING];
   uint8_t flagged[CRZ_LOOP_RING];
   uint8_t railed[CRZ_LOOP_RING];
-  uint8_t shaped[CRZ_LOOP_RING];
+  uint8_t unshaped[CRZ_LOOP_RING];
   int32_t applied_seen[CRZ_LOOP_RING];
   uint8_t gain_seen[CRZ_LOOP_RING];
 

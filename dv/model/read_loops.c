@@ -28,6 +28,8 @@
 #define ADC_BOTTOM (-32)
 #define RAIL_LEVEL 33
 #define SEVEN_GROUPS_LEVEL 93
+#define TURN_DELAY 3
+#define TURN_UNIT (1L << 17)
 #define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -60,6 +62,7 @@ typedef struct {
   int fit_latest;
   int prior;
   int table_size;
+  int turn_limit;
   long step;
   long freq_range;
   int64_t fit_a[FIT_TABLE_MAX + 1];
@@ -194,6 +197,7 @@ static void build_tables(void)
     k->fit_latest = lanes == 8 ? 47 : 95;
     k->prior = lanes == 8 ? 28 : 225;
     k->table_size = lanes == 8 ? 40 : 80;
+    k->turn_limit = lanes == 8 ? 4 : 0;
     k->step = (2L * lanes) << 13;
     k->freq_range = 1536L * lanes;
     fit_tables(k);
@@ -221,6 +225,7 @@ void crz_loops_reset(crz_loops *loops)
   loops->coarse_end = -1;
   loops->gain_load = -1;
   loops->gain_late_load = -1;
+  loops->turn_clock = -1;
   loops->dec_start = -1;
   loops->sync_clock = -1;
 }
@@ -326,6 +331,8 @@ typedef struct {
   int32_t level;
   int32_t mean;
   int one_gain;
+  int shaped;
+  int nearly_shaped;
   int balanced;
   int clocks_like;
   int lead_like;
@@ -336,15 +343,17 @@ typedef struct {
 static int clock_like(const crz_loops *loops, const build_constants *k, long c)
 {
   return loops->sum_e[ring(c)] >= 3 * loops->sum_r[ring(c)] &&
-         loops->sum_e[ring(c)] >= 3 * k->groups && loops->shaped[ring(c)];
+         loops->sum_e[ring(c)] >= 3 * k->groups && !loops->unshaped[ring(c)];
 }
 
-/* Window of clocks end - C + 1 .. end, judged on its own flags: accepted, with its estimates */
+/* Window of clocks end - C + 1 .. end, judged on its own flags: accepted but for the shape test,
+   with its estimates and its shape results */
 static int window(const crz_loops *loops, const build_constants *k, long end, window_result *w)
 {
   long sum_e = 0;
   long sum_r = 0;
   long applied = 0;
+  int unshaped = 0;
   long c;
 
   if (end - k->clocks + 1 < loops->start)
@@ -356,8 +365,9 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   w->clocks_like = 1;
   w->railed = 0;
   for (c = end - k->clocks + 1; c <= end; c++) {
-    if (loops->flagged[ring(c)] || !loops->shaped[ring(c)])
+    if (loops->flagged[ring(c)])
       return 0;
+    unshaped += loops->unshaped[ring(c)];
     w->railed |= loops->railed[ring(c)];
     w->sum_i += loops->sum_i[ring(c)];
     w->sum_q += loops->sum_q[ring(c)];
@@ -370,6 +380,11 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   if (sum_e < 3 * sum_r || sum_e < 24)
     return 0;
 
+  /* every group keeps the 2T shape, or all but one group between the first and last clocks */
+  w->shaped = unshaped == 0;
+  w->nearly_shaped = unshaped <= 1 && !loops->unshaped[ring(end)] &&
+                     !loops->unshaped[ring(end - k->clocks + 1)];
+
   /* the groups of a 2T field agree in sign, those of a sync mark do not */
   if (8 * (labs(w->sum_i) + labs(w->sum_q)) < 7 * sum_e)
     return 0;
@@ -380,7 +395,8 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
 
     if (8L * k->clocks * loops->sum_e[ring(c)] < 5L * sum_e)
       w->balanced = 0;
-    if (!clock_like(loops, k, c))
+    /* the end clocks alone, where a sync mark or a defect edge would show */
+    if ((c == end - k->clocks + 1 || c == end) && !clock_like(loops, k, c))
       w->clocks_like = 0;
     if (c == end - k->clocks + 1)
       for (g = 0; g < k->groups; g++)
@@ -392,6 +408,25 @@ static int window(const crz_loops *loops, const build_constants *k, long end, wi
   cordic(w->sum_i, w->sum_q, &w->tau, &w->level);
   w->mean = (int32_t)shift_down(applied, k->clock_shift);
   return 1;
+}
+
+/* Eighths of a bit toward the nearer bit centre from the ratio of the coarse sums, in phase units */
+static int32_t coarse_turn(const build_constants *k, long sum_i, long sum_q)
+{
+  static const long bound[4] = {105, 68, 39, 13};
+  long a = labs(sum_i);
+  long b = labs(sum_q);
+  int eighths = 0;
+  int past;
+  int n;
+
+  for (n = 0; n < k->turn_limit; n++)
+    if (128 * a <= bound[n] * b || 128 * b <= bound[n] * a)
+      eighths++;
+
+  /* the folded angle lies past 45 degrees, so the window's timing offset is positive */
+  past = (sum_i >= 0 ? sum_q >= 0 : sum_q <= 0) ? b > a : b < a;
+  return (int32_t)((past ? -eighths : eighths) * TURN_UNIT);
 }
 
 /* Reference scale of the fit from the coarse sums */
@@ -489,7 +524,7 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
   loops->sum_r[slot] = 0;
   loops->flagged[slot] = 0;
   loops->railed[slot] = 0;
-  loops->shaped[slot] = 1;
+  loops->unshaped[slot] = 0;
   for (i = 0; i < lanes; i++)
     if (flag[i])
       loops->flagged[slot] = 1;
@@ -515,7 +550,7 @@ static void record_samples(crz_loops *loops, int lanes, long clock, const crz_li
 
     /* keep the 2T shape: E at least twice R */
     if (loops->group_e[slot][g] < 2 * r)
-      loops->shaped[slot] = 0;
+      loops->unshaped[slot]++;
   }
 }
 
@@ -649,9 +684,9 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
 
   /* coarse window: the first accepted one up to J_LAST */
   if (loops->coarse_end < 0) {
-    /* a window whose fit would be cut short needs every clock to look like the preamble, and
-       so does the clock before it once that clock lies past the same index */
-    if (accepted && w.balanced && w.one_gain && j <= k->last_coarse &&
+    /* a window whose fit would be cut short needs its first and last clocks to look like the
+       preamble, and so does the clock before it once that clock lies past the same index */
+    if (accepted && w.nearly_shaped && w.balanced && w.one_gain && j <= k->last_coarse &&
         (w.clocks_like || j + k->fit_span <= k->fit_latest) &&
         (w.lead_like || j - k->clocks + k->fit_span <= k->fit_latest)) {
       loops->coarse_end = clock;
@@ -663,6 +698,8 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
       loops->coarse_phase = (int32_t)wrap_bits((long)w.tau - w.mean, PHASE_BITS);
       loops->coarse_gain = loops->gain_seen[ring(clock - 4)];
       scale_coarse(loops, k, w.sum_i, w.sum_q);
+      loops->turn = coarse_turn(k, w.sum_i, w.sum_q);
+      loops->turn_clock = clock + TURN_DELAY;
       loops->fit_sum = 0;
       loops->fit_moment = 0;
       loops->gain_sum = 0;
@@ -681,8 +718,8 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
   if (loops->coarse_end < 0)
     return;
 
-  /* gain values of the windows with one applied code */
-  if (accepted && w.one_gain) {
+  /* gain values of the windows with one applied code, each later window with every group shaped */
+  if (accepted && w.one_gain && (clock == loops->coarse_end || w.shaped)) {
     int32_t level = w.level;
     int32_t value;
 
@@ -810,8 +847,11 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     } else if (apply) {
       increment = clamp_long(freq + proportional, -k->step, k->step);
     } else {
-      increment = clamp_long(freq + loops->correction, -k->step, k->step);
-      next_correction = freq + loops->correction - increment;
+      /* the turn from the coarse sums takes the place of R in its clock */
+      long pending = clock == loops->turn_clock && !start ? loops->turn : loops->correction;
+
+      increment = clamp_long(freq + pending, -k->step, k->step);
+      next_correction = freq + pending - increment;
     }
     next_phase = (loops->phase + (unsigned long)increment) & ((1UL << PHASE_BITS) - 1);
     next_applied = wrap_bits(loops->applied + increment, 26);
@@ -872,6 +912,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     loops->measuring = 0;
     loops->gain_load = -1;
     loops->gain_late_load = -1;
+    loops->turn_clock = -1;
     if (!loops->sector_frozen) {
       if (!cfg->timing_freeze) {
         next_integrator = clamp_long(start_bank->freq_default, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;

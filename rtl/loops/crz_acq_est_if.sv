@@ -7,6 +7,8 @@ interface crz_acq_est_if (
   logic        start_bank;
   logic        start_frozen;
   logic        sector_frozen;
+  logic        coarse_step;
+  logic [ 3:0] coarse_turn;
   logic        fit;
   logic [19:0] fit_target;
   logic        freq_load;
@@ -24,6 +26,8 @@ interface crz_acq_est_if (
       output start_bank,
       output start_frozen,
       output sector_frozen,
+      output coarse_step,
+      output coarse_turn,
       output fit,
       output fit_target,
       output freq_load,
@@ -56,6 +60,8 @@ interface crz_acq_est_if (
       input start_bank,
       input start_frozen,
       input sector_frozen,
+      input coarse_step,
+      input coarse_turn,
       input fit,
       input fit_target,
       input freq_load,

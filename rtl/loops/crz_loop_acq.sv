@@ -45,6 +45,9 @@ module crz_loop_acq
   logic signed [SUM_W-1:0] window_i;
   logic signed [SUM_W-1:0] window_q;
   logic window_like;
+  logic window_shaped;
+  logic window_nearly_shaped;
+  logic signed [3:0] window_turn;
   logic window_flagged;
   logic window_balanced;
   logic window_clocks_like;
@@ -59,6 +62,7 @@ module crz_loop_acq
   logic window_rail;
 
   logic verdict_current;
+  logic verdict_window;
   logic verdict_accept;
   logic [INDEX_W-1:0] verdict_index;
 
@@ -108,6 +112,9 @@ module crz_loop_acq
       .window_i       (window_i),
       .window_q       (window_q),
       .window_like    (window_like),
+      .window_shaped  (window_shaped),
+      .window_nearly_shaped(window_nearly_shaped),
+      .window_turn    (window_turn),
       .window_flagged (window_flagged),
       .window_balanced(window_balanced),
       .window_clocks_like(window_clocks_like),
@@ -156,13 +163,15 @@ module crz_loop_acq
   // Judge the window that ended two clocks ago, on its own flags
   assign verdict_current = seen_pipe[1] && epoch_pipe[1] == epoch_now && !start;
   assign verdict_index = index_pipe[1];
-  assign verdict_accept = verdict_current && verdict_index >= INDEX_W'(WINDOW - 1)
+  assign verdict_window = verdict_current && verdict_index >= INDEX_W'(WINDOW - 1)
       && !window_flagged && window_like;
+  assign verdict_accept = verdict_window && window_shaped;
 
   // A window whose fit would end before FIT_LATEST needs no clock test, so a clean preamble
   // keeps its first window. A later one is anchored over a short fit and must be clean, and so
   // must the clock before it once that clock lies past the same index.
-  assign coarse_found = state == ACQ_SEARCH && verdict_accept && window_balanced && gain_steady
+  assign coarse_found = state == ACQ_SEARCH && verdict_window && window_nearly_shaped
+      && window_balanced && gain_steady
       && verdict_index <= INDEX_W'(LAST_COARSE)
       && (window_clocks_like || verdict_index <= INDEX_W'(FIT_LATEST - FIT_SPAN))
       && (window_lead_like || verdict_index <= INDEX_W'(FIT_LATEST - FIT_SPAN + WINDOW));
@@ -224,6 +233,13 @@ module crz_loop_acq
 
 
   assign fitting = state == ACQ_FIT;
+
+  // Hand the turn of the coarse sums to the timing loop in the clock after the find
+  always_ff @(posedge clk) begin
+    if (flush) est.coarse_step <= 1'b0;
+    else est.coarse_step <= coarse_found;
+    if (coarse_found) est.coarse_turn <= window_turn;
+  end
 
   // Fit reference, fit and gain
   crz_loop_acq_reference #(

@@ -172,8 +172,8 @@ module crz_loop_acq_gain
     logic [INDEX_W:0] load_clock;
     first_now = (INDEX_W + 1)'(coarse_found ? verdict_index : first_index);
     load_clock = first_now + (INDEX_W + 1)'(GAIN_SPAN);
-    qualifies = verdict_accept && gain_steady && (coarse_found || fitting)
-        && (INDEX_W + 1)'(verdict_index) >= first_now;
+    qualifies = coarse_found || (verdict_accept && gain_steady && fitting
+        && (INDEX_W + 1)'(verdict_index) >= first_now);
     if (flush || start) begin
       for (int n = 0; n < PIPE_DEPTH; n++) begin
         gain_window_pipe[n] <= 1'b0;

@@ -18,6 +18,9 @@ module crz_loop_acq_window
     output logic signed [      SUM_W-1:0]            window_i,
     output logic signed [      SUM_W-1:0]            window_q,
     output logic                                     window_like,
+    output logic                                     window_shaped,
+    output logic                                     window_nearly_shaped,
+    output logic signed [                3:0]        window_turn,
     output logic                                     window_flagged,
     output logic                                     window_balanced,
     output logic                                     window_clocks_like,
@@ -41,6 +44,11 @@ module crz_loop_acq_window
   localparam int unsigned U_DEPTH = WINDOW + 5;
   localparam int unsigned U_SUM_W = U_W + 3;
   localparam int unsigned G_DEPTH = WINDOW + 5;
+  localparam int TURN_LIMIT = LANES == 8 ? 4 : 0;
+  localparam int unsigned RATIO_W = SUM_W + 7;
+
+  // 128 tan(45 - 90 (k - 0.5) / 8 degrees): the ratio below which a turn of k eighths is taken
+  localparam int unsigned TURN_BOUND[4] = '{105, 68, 39, 13};
 
   localparam logic [ANGLE_W-1:0] ATAN[8] = '{
       13'd1024,
@@ -59,7 +67,7 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] next_e;
   logic [CLOCK_W-1:0] next_r;
   logic [CLOCK_W-1:0] next_group_e[GROUPS];
-  logic next_shaped;
+  logic [1:0] next_unshaped;
   logic signed [CLOCK_W-1:0] next_lead_i;
   logic signed [CLOCK_W-1:0] next_lead_q;
   logic signed [CLOCK_W-1:0] now_lead_i;
@@ -73,7 +81,7 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] now_e;
   logic [CLOCK_W-1:0] now_r;
   logic [CLOCK_W-1:0] now_group_e[GROUPS];
-  logic now_shaped;
+  logic [1:0] now_unshaped;
   logic next_rail;
   logic now_rail;
   logic clock_rail;
@@ -85,15 +93,14 @@ module crz_loop_acq_window
   logic [CLOCK_W-1:0] clock_e;
   logic [CLOCK_W-1:0] clock_r;
   logic [CLOCK_W-1:0] clock_group_e[GROUPS];
-  logic clock_shaped;
+  logic [1:0] clock_unshaped;
   logic signed [CLOCK_W-1:0] hist_i[WINDOW];
   logic signed [CLOCK_W-1:0] hist_q[WINDOW];
   logic [CLOCK_W-1:0] hist_e[WINDOW];
   logic [CLOCK_W-1:0] hist_r[WINDOW];
   logic [CLOCK_W-1:0] hist_group_e[WINDOW][GROUPS];
   logic hist_like[WINDOW];
-  logic hist_shaped[WINDOW];
-  logic window_shaped;
+  logic [1:0] hist_unshaped[WINDOW];
   logic lead_like;
   logic signed [SUM_W-1:0] window_ni;
   logic signed [SUM_W-1:0] window_nq;
@@ -130,12 +137,12 @@ module crz_loop_acq_window
     next_r = '0;
     next_lead_i = '0;
     next_lead_q = '0;
-    next_shaped = 1'b1;
+    next_unshaped = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_sum_t sum;
       sum = group_sum(next_data[4*g+:4]);
       next_group_e[g] = sum.e;
-      next_shaped &= sum.shaped;
+      next_unshaped += 2'(!sum.shaped);
       if (g == 0) begin
         next_lead_i = CLOCK_W'(sum.i);
         next_lead_q = CLOCK_W'(sum.q);
@@ -161,8 +168,8 @@ module crz_loop_acq_window
     clock_r <= now_r;
     now_group_e <= next_group_e;
     clock_group_e <= now_group_e;
-    now_shaped <= next_shaped;
-    clock_shaped <= now_shaped;
+    now_unshaped <= next_unshaped;
+    clock_unshaped <= now_unshaped;
     now_lead_i <= next_lead_i;
     now_lead_q <= next_lead_q;
     clock_lead_i <= now_lead_i;
@@ -189,7 +196,7 @@ module crz_loop_acq_window
         hist_lead_q[n] <= '0;
         hist_rail[n] <= 1'b0;
         hist_like[n] <= 1'b0;
-        hist_shaped[n] <= 1'b0;
+        hist_unshaped[n] <= '0;
       end
       lead_like <= 1'b0;
       window_i  <= '0;
@@ -212,8 +219,8 @@ module crz_loop_acq_window
       hist_lead_i[0] <= clock_lead_i;
       hist_lead_q[0] <= clock_lead_q;
       hist_rail[0] <= clock_rail;
-      hist_like[0] <= clock_like(clock_e, clock_r, GROUPS) && clock_shaped;
-      hist_shaped[0] <= clock_shaped;
+      hist_like[0] <= clock_like(clock_e, clock_r, GROUPS) && clock_unshaped == '0;
+      hist_unshaped[0] <= clock_unshaped;
       lead_like <= hist_like[WINDOW-1];
       for (int n = 1; n < WINDOW; n++) begin
         hist_i[n] <= hist_i[n-1];
@@ -225,7 +232,7 @@ module crz_loop_acq_window
         hist_lead_q[n] <= hist_lead_q[n-1];
         hist_rail[n] <= hist_rail[n-1];
         hist_like[n] <= hist_like[n-1];
-        hist_shaped[n] <= hist_shaped[n-1];
+        hist_unshaped[n] <= hist_unshaped[n-1];
       end
       window_i  <= next_window_i;
       window_q  <= next_window_q;
@@ -251,16 +258,41 @@ module crz_loop_acq_window
     end
   end
 
-  // Pass only a window whose every group keeps the 2T shape
+  // Count the groups that lose the 2T shape. A coarse window may hold one of them between its
+  // end clocks, where erased track, a defect or a sync mark would show, so that a group weakened
+  // by noise does not hold the coarse window back by a whole window length.
   always_comb begin
-    window_shaped = 1'b1;
-    for (int n = 0; n < WINDOW; n++) window_shaped &= hist_shaped[n];
+    logic [3:0] inner;
+    logic ends;
+    inner = '0;
+    for (int n = 1; n < WINDOW - 1; n++) inner += 4'(hist_unshaped[n]);
+    ends = hist_unshaped[0] == '0 && hist_unshaped[WINDOW-1] == '0;
+    window_shaped = ends && inner == '0;
+    window_nearly_shaped = ends && inner <= 4'd1;
   end
 
   // Test the pattern, and the signs of the groups against seven eighths of the energy
   assign window_like = (window_e >= window_r + (window_r << 1)) && (window_e >= SUM_W'(ENERGY_MIN))
-      && (window_spread << 3) >= ((SUM_W + 3)'(window_e) << 3) - (SUM_W + 3)'(window_e)
-      && window_shaped;
+      && (window_spread << 3) >= ((SUM_W + 3)'(window_e) << 3) - (SUM_W + 3)'(window_e);
+
+  // Turn toward the nearer bit centre in eighths of a bit, from the ratio of the sums
+  always_comb begin
+    logic [RATIO_W-1:0] size_i;
+    logic [RATIO_W-1:0] size_q;
+    logic [2:0] eighths;
+    logic late;
+    size_i = RATIO_W'(window_i[SUM_W-1] ? window_ni : window_i);
+    size_q = RATIO_W'(window_q[SUM_W-1] ? window_nq : window_q);
+    eighths = '0;
+    for (int k = 0; k < TURN_LIMIT; k++)
+    if ((size_i << 7) <= size_q * RATIO_W'(TURN_BOUND[k])
+        || (size_q << 7) <= size_i * RATIO_W'(TURN_BOUND[k]))
+      eighths += 1'b1;
+
+    // The folded angle lies past 45 degrees, so the sampling is late
+    late = (window_i[SUM_W-1] ? window_q <= 0 : window_q >= 0) ? size_q > size_i : size_q < size_i;
+    window_turn = late ? -$signed({1'b0, eighths}) : $signed({1'b0, eighths});
+  end
 
   // Rotate into the right half plane, then run two CORDIC iterations per stage
   function automatic cordic_t rotate(cordic_t value, int unsigned i);
@@ -384,15 +416,12 @@ module crz_loop_acq_window
           >= (SUM_W + 3)'(window_e) + ((SUM_W + 3)'(window_e) << 2);
   end
 
-  // Pass every clock of the window, and the clock before it, through the preamble test of its
-  // own, taken once as the clock enters. The clock before can still carry the tail of a sync
-  // mark that pulls the angle.
+  // Pass the end clocks of the window, and the clock before it, through the preamble test of
+  // their own, taken once as each clock enters. A sync mark or a defect is longer than a window,
+  // so it always covers an end clock of a window that it enters. The clock before can still
+  // carry the tail of a sync mark that pulls the angle.
   assign window_lead_like = lead_like;
-
-  always_comb begin
-    window_clocks_like = 1'b1;
-    for (int n = 0; n < WINDOW; n++) window_clocks_like &= hist_like[n];
-  end
+  assign window_clocks_like = hist_like[0] && hist_like[WINDOW-1];
 
 `ifndef SYNTHESIS
   // Check the bound that keeps the sign test from wrapping

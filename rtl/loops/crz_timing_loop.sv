@@ -49,6 +49,7 @@ module crz_timing_loop
   logic term_hold;
   logic apply;
 
+  logic signed [R_W-1:0] pending;
   logic signed [INC_W-1:0] target;
   logic signed [INC_W-1:0] increment;
   logic signed [R_W-1:0] excess;
@@ -90,8 +91,12 @@ module crz_timing_loop
 
   assign apply = term_valid && est.same_sector && !est.start && !frozen;
 
+  // Take the turn of the coarse sums in place of the pending correction in its clock
+  assign pending = est.coarse_step && !est.start ? R_W'($signed(est.coarse_turn)) <<< 17
+      : remaining;
+
   // Move the phase by the frequency plus the proportional term or the pending correction
-  assign target = INC_W'(frequency) + (apply ? proportional : INC_W'(remaining));
+  assign target = INC_W'(frequency) + (apply ? proportional : INC_W'(pending));
   assign increment = target > INC_W'(STEP) ? INC_W'(STEP)
       : target < -INC_W'(STEP) ? -INC_W'(STEP) : target;
   assign excess = R_W'(target - increment);

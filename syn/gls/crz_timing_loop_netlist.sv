@@ -30,6 +30,8 @@ module crz_timing_loop
       .est_start_bank   (est.start_bank),
       .est_start_frozen (est.start_frozen),
       .est_sector_frozen(est.sector_frozen),
+      .est_coarse_step  (est.coarse_step),
+      .est_coarse_turn  (est.coarse_turn),
       .est_fit          (est.fit),
       .est_fit_target   (est.fit_target),
       .est_freq_load    (est.freq_load),

@@ -25,6 +25,8 @@ module crz_loop_acq_syn
     output logic                                     est_start_bank,
     output logic                                     est_start_frozen,
     output logic                                     est_sector_frozen,
+    output logic                                     est_coarse_step,
+    output logic                  [           3:0]   est_coarse_turn,
     output logic                                     est_fit,
     output logic              [     19:0]            est_fit_target,
     output logic                                     est_freq_load,
@@ -90,6 +92,8 @@ module crz_loop_acq_syn
   assign est_start_bank    = est.start_bank;
   assign est_start_frozen  = est.start_frozen;
   assign est_sector_frozen = est.sector_frozen;
+  assign est_coarse_step   = est.coarse_step;
+  assign est_coarse_turn   = est.coarse_turn;
   assign est_fit           = est.fit;
   assign est_fit_target    = est.fit_target;
   assign est_freq_load     = est.freq_load;

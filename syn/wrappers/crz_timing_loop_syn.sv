@@ -14,6 +14,8 @@ module crz_timing_loop_syn
     input  logic                                   est_start_bank,
     input  logic                                   est_start_frozen,
     input  logic                                   est_sector_frozen,
+    input  logic                                   est_coarse_step,
+    input  logic              [               3:0] est_coarse_turn,
     input  logic                                   est_fit,
     input  logic              [              19:0] est_fit_target,
     input  logic                                   est_freq_load,
@@ -48,6 +50,8 @@ module crz_timing_loop_syn
   assign est.start_bank    = est_start_bank;
   assign est.start_frozen  = est_start_frozen;
   assign est.sector_frozen = est_sector_frozen;
+  assign est.coarse_step   = est_coarse_step;
+  assign est.coarse_turn   = est_coarse_turn;
   assign est.fit           = est_fit;
   assign est.fit_target    = est_fit_target;
   assign est.freq_load     = est_freq_load;

@@ -68,6 +68,9 @@ module tb_loops
   int sign_coarse_rejects;
   int shape_rejects;
   int shape_coarse_rejects;
+  int nearly_shaped_coarse;
+  int inner_unclean_coarse;
+  int turned_sectors;
   int direction_rejects;
   int late_weak_groups;
   int unclean_rejects;
@@ -189,6 +192,7 @@ module tb_loops
       real noise;
       real gap_phase;
       int faded;
+      int lifted;
       int dropout;
       int first_window;
       bit gap;
@@ -240,6 +244,10 @@ module tb_loops
       first_window = (lead * LANES + skew + (skew > 2 ? LANES - 1 : 0)) / LANES * LANES;
       dropout = preamble > 0 && n % 4 == 1 ? first_window + 29 + (n / 4) % 3 : -1;
 
+      // Lift one group of the second clock of that window by the amplitude in one preamble in
+      // four, so that the group loses the 2T shape between the end clocks. Its place is not drawn.
+      lifted = preamble > 0 && n % 4 == 3 ? first_window + LANES + 4 * ((n / 4) % GROUPS) : -8;
+
       // Announce the next gate's bank and retry mode 0 to 10 clocks ahead of its start. The lead
       // is not drawn, to keep the random stream of the other draws.
       for (int k = c - (n * 7) % 11; k < CLOCKS; k++) begin
@@ -260,6 +268,7 @@ module tb_loops
           else if (b < (lead + preamble) * LANES + skew) begin
             value = amplitude * $cos(1.5708 * real'(b) + phase + drift * real'(b));
             if (b >= faded && b < faded + 4) value *= 0.4;
+            if (b >= lifted && b < lifted + 4) value += amplitude;
           end
           else if (gap && k >= lead + preamble + SYNC_CLOCKS
                    && k < lead + preamble + SYNC_CLOCKS + GAP_CLOCKS)
@@ -399,15 +408,46 @@ module tb_loops
     return 1;
   endfunction
 
+  // Groups of the window that lose the shape, with those of the end clocks counted twice
+  function automatic int unshaped_groups(int last);
+    int count;
+    count = 0;
+    for (int k = last - WINDOW + 1; k <= last; k++)
+    for (int g = 0; g < GROUPS; g++)
+      if (!group_shaped(k, g)) count += k == last || k == last - WINDOW + 1 ? 2 : 1;
+    return count;
+  endfunction
+
+  // Shape test: 0 none, 1 every group, 2 every group but one between the end clocks
   function automatic bit window_accepted(int last, int start, bit sign_test = 1,
-                                         bit shape_test = 1);
+                                         int shape_test = 1);
     window_t sums;
     if (last - WINDOW + 1 < start) return 0;
     for (int k = last - WINDOW + 1; k <= last; k++) if (clock_flagged(k)) return 0;
-    if (shape_test)
-      for (int k = last - WINDOW + 1; k <= last; k++) if (!clock_shaped(k)) return 0;
+    if (shape_test != 0 && unshaped_groups(last) > shape_test - 1) return 0;
     sums = window_sums(last);
     return sums.se >= 3 * sums.sr && sums.se >= 24 && (!sign_test || signs_agree(sums));
+  endfunction
+
+  // Eighths of a bit toward the nearer bit centre from the coarse sums, in phase units
+  function automatic longint coarse_turn(window_t sums);
+    int bounds[4] = '{105, 68, 39, 13};
+    longint minor, major;
+    int eighths;
+    bit late;
+    minor = sums.si < 0 ? -sums.si : sums.si;
+    major = sums.sq < 0 ? -sums.sq : sums.sq;
+    late = (sums.si >= 0) == (sums.sq >= 0) || sums.sq == 0 ? major > minor : major < minor;
+    if (minor > major) begin
+      longint swap;
+      swap = minor;
+      minor = major;
+      major = swap;
+    end
+    eighths = 0;
+    if (LANES == 8)
+      foreach (bounds[n]) if (128 * minor <= bounds[n] * major) eighths++;
+    return (late ? -eighths : eighths) * (longint'(1) << 17);
   endfunction
 
   // Sums of one clock
@@ -559,6 +599,8 @@ module tb_loops
   int last_dec_start;
   int first_index, fit_end, gain_index;
   longint first_phase, first_mean, first_gain, scaled_i, scaled_q;
+  int turn_at;
+  longint turn_value;
   longint sector_frequency;
   longint sum_y, sum_k, y_visible, f_visible;
   struct {
@@ -601,6 +643,7 @@ module tb_loops
     y_visible = 0;
     sum_y = 0;
     sum_k = 0;
+    turn_at = -1;
   endfunction
 
   task automatic run_model();
@@ -729,8 +772,12 @@ module tb_loops
         increment = clamp(frequency + dd[c].proportional, -STEP, STEP);
         next_remaining = remaining;
       end else begin
-        increment = clamp(frequency + remaining, -STEP, STEP);
-        next_remaining = frequency + remaining - increment;
+        longint pending;
+
+        // The turn of the coarse sums takes the place of the pending correction in its clock
+        pending = c == turn_at && !start ? turn_value : remaining;
+        increment = clamp(frequency + pending, -STEP, STEP);
+        next_remaining = frequency + pending - increment;
       end
       next_phase = (phase_acc + increment) & 20'hFFFFF;
       next_applied = wrap(applied + increment, 26);
@@ -757,11 +804,13 @@ module tb_loops
         int last;
         int index;
         bit accept;
+        bit nearly_accept;
         bit unshaped_accept;
         bit steady;
         bit balanced;
         bit clock_balanced;
         bit clocks_like;
+        bit inner_like;
         bit lead_like;
         bit weak_later;
         bit candidate;
@@ -770,12 +819,14 @@ module tb_loops
         last = c - 2;
         index = last - start_clock;
         accept = window_accepted(last, start_clock);
+        nearly_accept = window_accepted(last, start_clock, 1, 2);
         unshaped_accept = window_accepted(last, start_clock, 1, 0);
         sums = window_sums(last);
         steady = 1;
         balanced = 1;
         clock_balanced = 1;
         clocks_like = 1;
+        inner_like = 1;
         weak_later = 0;
         lead_like = 1;
         if (last - WINDOW >= 0) begin
@@ -790,7 +841,10 @@ module tb_loops
           one = one_clock(k);
           if (exp_gain[k-4] != exp_gain[last-4]) steady = 0;
           if ((one.se << (WINDOW_SHIFT + 3)) < 5 * sums.se) clock_balanced = 0;
-          if (one.se < 3 * one.sr || one.se < 3 * GROUPS || !clock_shaped(k)) clocks_like = 0;
+          if (one.se < 3 * one.sr || one.se < 3 * GROUPS || !clock_shaped(k)) begin
+            if (k == last || k == last - WINDOW + 1) clocks_like = 0;
+            else inner_like = 0;
+          end
           for (int g = 0; g < GROUPS; g++)
             if ((group_energy(k, g) << 6) < 5 * sums.se) begin
               if (k == last - WINDOW + 1) balanced = 0;
@@ -806,15 +860,17 @@ module tb_loops
         candidate = state == 1 && clock_balanced && balanced && steady && index <= LAST_INDEX
             && (clocks_like || index + FIT_SPAN <= FIT_LATEST)
             && (lead_like || index - WINDOW + FIT_SPAN <= FIT_LATEST);
-        coarse = candidate && accept;
+        coarse = candidate && nearly_accept;
         if (!accept && unshaped_accept) begin
           shape_rejects++;
-          if (candidate || (steady && state == 2 && index >= first_index
-                            && index + 10 <= first_index + GAIN_SPAN))
+          if ((candidate && !nearly_accept) || (steady && state == 2 && index >= first_index
+                                                && index + 10 <= first_index + GAIN_SPAN))
             shape_coarse_rejects++;
         end
+        if (coarse && !accept) nearly_shaped_coarse++;
+        if (coarse && index + FIT_SPAN > FIT_LATEST && !inner_like) inner_unclean_coarse++;
         if (coarse && weak_later) late_weak_groups++;
-        if (state == 1 && accept && clock_balanced && balanced && steady && index <= LAST_INDEX
+        if (state == 1 && nearly_accept && clock_balanced && balanced && steady && index <= LAST_INDEX
             && !coarse)
           unclean_rejects++;
         if (coarse) begin
@@ -826,6 +882,9 @@ module tb_loops
           sum = 0;
           for (int k = last - WINDOW + 1; k <= last; k++) sum += (applied_seen[k-4] >>> 13) <<< 13;
           first_index = index;
+          turn_at = c + 1;
+          turn_value = coarse_turn(sums);
+          if (turn_value != 0) turned_sectors++;
           first_mean = wrap(sum >>> WINDOW_SHIFT, 26);
           first_gain = exp_gain[last-4];
           first_phase = wrap(longint'(tau) - first_mean, 20);
@@ -862,7 +921,7 @@ module tb_loops
           gain_start.default_clock = c + 1;
           give_ups++;
         end
-        if (accept && steady && state == 2 && index >= first_index) begin
+        if ((accept || coarse) && steady && state == 2 && index >= first_index) begin
           if (index + 10 <= first_index + GAIN_SPAN) pend[c+6].main = 1;
           else if (index <= fit_end) pend[c+6].late = 1;
           pend[c+6].window = last;
@@ -1154,6 +1213,9 @@ module tb_loops
     sign_coarse_rejects = 0;
     shape_rejects = 0;
     shape_coarse_rejects = 0;
+    nearly_shaped_coarse = 0;
+    inner_unclean_coarse = 0;
+    turned_sectors = 0;
     direction_rejects = 0;
     late_weak_groups = 0;
     unclean_rejects = 0;
@@ -1209,6 +1271,10 @@ module tb_loops
              sign_rejects, sign_coarse_rejects);
     $display("tb_loops: %0d windows kept out by the shape test, %0d of them coarse or gain windows",
              shape_rejects, shape_coarse_rejects);
+    $display("tb_loops: %0d coarse windows with one group out of shape", nearly_shaped_coarse);
+    $display("tb_loops: %0d late coarse windows with an inner clock unlike the preamble",
+             inner_unclean_coarse);
+    $display("tb_loops: %0d coarse windows that turn the phase before the fit", turned_sectors);
     $display("tb_loops: %0d fit clocks kept out by the direction test", direction_rejects);
     $display("tb_loops: %0d late coarse candidates kept out by the clean test", unclean_rejects);
     $display("tb_loops: %0d raised-gain starts, %0d timing updates with the raised gain",
@@ -1249,7 +1315,8 @@ module tb_loops
         && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
         && railed_values >= 1
         && sign_rejects >= 10 && direction_rejects >= 10
-        && shape_rejects >= 10 && shape_coarse_rejects >= 1
+        && shape_rejects >= 10 && shape_coarse_rejects >= 1 && nearly_shaped_coarse >= 1
+        && (LANES == 4 || (turned_sectors >= 10 && inner_unclean_coarse >= 1))
         && (LANES == 8 || sign_coarse_rejects >= 1)
         && (LANES == 4 || (group_rejects >= 1 && late_weak_groups >= 1)))
       $display("TEST PASSED");

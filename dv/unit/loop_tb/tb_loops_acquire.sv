@@ -12,9 +12,11 @@ module tb_loops_acquire
   localparam int WINDOW_CLOCKS = 32 / LANES;
   localparam int LENGTH = LANES == 8 ? 64 : 104;
   // The gate opens LEAD clocks before the preamble, as in the top-level testbench. Last preamble
-  // clock, first moved phase code, gain code moved by the gain load
+  // clock, first moved phase code after a turn from the coarse sums and after the first fit
+  // target, gain code moved by the gain load
   localparam int LEAD = 4;
   localparam int PREAMBLE_LAST = LEAD + (LANES == 8 ? 19 : 39);
+  localparam int TURN_MOVES = LEAD + (LANES == 8 ? 7 : 15);
   localparam int PHASE_MOVES = LEAD + (LANES == 8 ? 11 : 15);
   localparam int GAIN_MOVES = LEAD + (LANES == 8 ? 14 : 33);
   localparam real NOMINAL = 9.29;
@@ -174,11 +176,12 @@ module tb_loops_acquire
     sum_ppm2 += ppm_left * ppm_left;
 
     // The corrections move the codes exactly when the timeline says
-    if (!stored && phase_first >= 0 && phase_first < PHASE_MOVES) begin
-      $display("ERROR: first phase move at %0d, expected %0d", phase_first, PHASE_MOVES);
+    if (!stored && phase_first >= 0 && phase_first < TURN_MOVES) begin
+      $display("ERROR: first phase move at %0d, expected %0d or %0d", phase_first, TURN_MOVES,
+               PHASE_MOVES);
       errors++;
     end
-    if (stored || phase_first == PHASE_MOVES) exact_moves++;
+    if (stored || phase_first == TURN_MOVES || phase_first == PHASE_MOVES) exact_moves++;
     // The gain load follows the first fit clock by a fixed count, wherever the window was found
     if (gain_first >= 0 && gain_first != fit_first + GAIN_MOVES - PHASE_MOVES + 1) begin
       $display("ERROR: first gain move at %0d, first fit clock %0d", gain_first, fit_first);
