@@ -29,15 +29,6 @@ Failing tests
        points, the dropout over bits 13 to 140 with the gate 7 bits early at +1000 ppm reads
        ``GOOD`` without a slip but at 3.39 % T RMS (seed 1), and the other three read ``GOOD`` under
        3 % T. The read model's misses are under Missed targets.
-   * - ``rd_acq_half_bit_8`` (``make test``)
-     - At 8 lanes a sector whose first sample lies half a bit from the bit centres can end the
-       preamble outside the 0.125 T lock limit at the -1000 ppm corners: a half-bit zero-phase
-       start takes every clock of steps up to a1 + 11 at PHASE_STEP_MAX, and the fit's correction
-       of the drift since the window centre lands on or after the last preamble samples. Seed 1
-       misses two of the test's ten points, the narrow Lorentzian at +6 dB with the first sample
-       0.48 T from a bit centre and the gate 27 bits early (-0.164 T), and the ideal PR4 channel at
-       -6 dB, 0.49 T and 15 bits early (-0.138 T). The sectors decode. ``rd_acq_half_bit_4``
-       passes.
    * - ``rd_defect_compare_4`` (``make test``)
      - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
        leaves no clean window in the preamble and acquires on the gap field. The frequency handed
@@ -71,44 +62,31 @@ Missed targets
        the defect but fit over its rejected clocks, and a sector handed over more than 450 ppm
        off is nearly always lost. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``). The full grid has not been run on the design (about
        12 hours a build and seed) or on the read model (about 3 hours).
-   * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (730d720, seed 1). The 8-lane miss
-       locks its phase 0.147 T from the bit centres (0 dB after +6 dB, -1000 ppm, initial phase
-       -0.45 T), as the half-bit starts of ``rd_acq_half_bit_8`` above, and decodes.
-   * - No cycle slip, read model (``make slips``)
-     - One of the 12,000 sectors slips (8 lanes, -1000 ppm, sector 754, +0.539 T at bit 304,
-       cf0b1c7), and 29 of the 6,000 8-lane sectors end the preamble outside the lock limit,
-       against none and 16 before the group shape test of the window. The shape test keeps out
-       the first window of a preamble that follows erased track, so the coarse window comes one
-       clock later in about a fifth of the 8-lane sectors, which leaves less time for a half-bit
-       start (``rd_acq_half_bit_8`` above). This was seen in the counts and has not been traced
-       sector by sector.
+   * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
+     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (38c6f45, seed 1). The 8-lane miss
+       reads its coarse window 1.1 dB high (-500 ppm, +6 dB, initial phase 0, gate 33 bits
+       early) and decodes. Its coarse window is the one that the tree before the turn from the
+       coarse sums also took, and the point passed there with other noise. Seeds 2 to 4 miss no
+       8-lane point.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 124 of 128 points at 8 lanes and 127 of 128 at 4 lanes (730d720, seed 1), every sector
-       good, all on the loaded Lorentzian (:doc:`results`, Gain swing between sectors). Three
-       8-lane misses lock their phase 0.128 to 0.148 T from the bit centres, and one reaches
-       3.68 % T RMS of jitter in its data field. The 4-lane miss loads no gain in its preamble
-       (-6 dB, +1000 ppm, gate 2 bits early). Whether the integral gear adds to the 3.68 % sector
-       has not been traced.
+     - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (38c6f45, seed 1), every sector
+       good. Both misses are on the loaded Lorentzian at -1000 ppm and lock their phase 0.133 T
+       (+6 dB, 0.27 T) and -0.164 T (-6 dB, 0.49 T) from the bit centres. In the second the turn
+       and the first fit target leave less than 0.06 T, and the rest is drift that the fit has not
+       corrected by the lock samples.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - 996 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (730d720, seed 1). Of the 8-lane
-       misses, 27 miss phase lock by 0.002 to 0.027 T, 24 of them with the first sample half a
-       bit from the bit centres, and one loads its gain 1.2 dB high (reference channel, -6 dB,
-       +1000 ppm, 0.125 T). The 4-lane miss loads no gain in its preamble (loaded Lorentzian,
-       +6 dB, -1000 ppm, 0.375 T). With the first sample 0.40 to 0.50 T from the bit
-       centres (``ACQ_ARGS="--dense-phases"``, c215ddc, before the integral gear), 2,550 of 2,688
-       points at 8 lanes (131 phase misses of 0.126 to 0.194 T, 110 of them 0.48 T or more from the
-       bit centres, and 7 gain loads after the lock samples, 3 of which slip and frame on mark B)
-       and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample). The half-bit
-       start is as ``rd_acq_half_bit_8`` above. A late gain load comes from a coarse window found
-       late at +-6 dB near half a bit, because the pattern test or the balance test rejects the
-       first full windows there (seen in the traces of ``loop_acquire_8`` seed 1 and
-       ``loop_acquire_4`` seed 2 with the zero-phase start moved one clock earlier, not on the
-       present tree). A start from the coarse sums that moves most of a half-bit step before the
-       coarse angle is known gives 5 of 1,024 and 21 of 2,688 misses at 8 lanes on the read
-       model, but it moves ``loop_acquire_8`` seed 1 onto such a late window, where that test
-       fails, so the late window has to be mended first.
+     - 1,020 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (38c6f45, seed 1). Three 8-lane
+       misses lock their phase 0.128 to 0.136 T from the bit centres, all on the reference channel
+       at +6 dB with the first sample 0.375 or 0.5 T from its bit centre, and one loads its gain
+       1.3 dB high (loaded Lorentzian, +6 dB, -1000 ppm, 0 T). The 4-lane miss loads no gain in
+       its preamble (loaded Lorentzian, +6 dB, -1000 ppm, 0.375 T, gate sample 14), because the
+       first full preamble group after the gate loses the 2T shape at +6 dB and the coarse window
+       comes one clock after the last one whose gain load reaches the lock samples. With the first sample 0.40 to 0.50 T from the
+       bit centres (``ACQ_ARGS="--dense-phases"``), 2,668 of 2,688 points at 8 lanes (12 phase
+       misses of 0.125 to 0.173 T and 9 gain loads after the lock samples, one sector missing
+       both) and 1,341 of 1,344 at 4 lanes (3 gain loads after the lock samples), all on the
+       reference channel and the loaded Lorentzian. No sector slips, and every sector decodes.
 
 Features not built
 ------------------

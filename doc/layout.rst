@@ -307,9 +307,10 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
-     - 2,639
-     - +510.9 ps, from ``est_start`` to ``applied[20]``
-     - passed, reset check of the layout netlist failed (Layout results)
+     - 2,755
+     - +618.5 ps, from ``timing_freeze`` to ``applied[21]``
+     - passed before the turn from the coarse sums (stale), reset check of the layout netlist
+       failed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
@@ -325,9 +326,9 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 12,473
-     - +774.6 ps
-     - passed (Layout results)
+     - 13,943
+     - +697.5 ps, from ``next_data[23]`` to ``now_e[7]``
+     - passed before the turn from the coarse sums (stale, Layout results)
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -343,9 +344,9 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 6,018
-     - +804.7 ps, stale (window and rail rules)
-     - passed (Layout results)
+     - 6,414
+     - +444.6 ps, from the port ``acq_ripple[2]`` to ``gain_sum[19]``
+     - passed before the turn from the coarse sums (stale, Layout results)
    * - ``crz_gate_syn``
      - gate qualification
      - nothing

@@ -30,14 +30,14 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
-   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.45 and 1.44 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, +1.55 and +1.56 % T of jitter", "``make acq_model``", "730d720"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes and 1,338 of 1,344 at 4 lanes, c215ddc. Every sector decodes", "every point", "-28 and -138 points (8 lanes), -1 and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "730d720, c215ddc"
-   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.27 % T of jitter", "``make acq_steps``", "730d720"
-   "Sectors alternating +6 and -6 dB, read model", "124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all decode) and 127 of 128 at 4 lanes (one gain load after the preamble, sector good) (seed 1)", "every point", "-4 points (8 lanes), -1 point (4 lanes)", "``make acq_swing_model``", "730d720"
+   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one gain lock of -1.1 dB, -500 ppm, +6 dB, initial phase 0, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.59 and 1.44 % T RMS (seed 1). Seeds 2 to 4 miss no point at 8 lanes and one at 4 lanes", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.41 % T of jitter", "``make acq_model``", "38c6f45"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,020 of 1,024 points at 8 lanes (3 phase misses of 0.128 to 0.136 T, one gain load 1.3 dB high), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,668 of 2,688 at 8 lanes and 1,341 of 1,344 at 4 lanes. Every sector decodes", "every point", "-4 and -20 points (8 lanes), -1 and -3 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "38c6f45"
+   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes and 72 of 72 at 4 lanes, worst jitter 1.67 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "met, +1.33 % T of jitter", "``make acq_steps``", "38c6f45"
+   "Sectors alternating +6 and -6 dB, read model", "126 of 128 points at 8 lanes (phase locks of 0.133 and 0.164 T, both decode) and 128 of 128 at 4 lanes, worst jitter 1.67 % T RMS (seed 1)", "every point", "-2 points (8 lanes), met (4 lanes)", "``make acq_swing_model``", "38c6f45"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T", "``make acq_k_run``", "730d720"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes)", "``make gain_settle``", "730d720"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "-1 sector", "``make slips``", "c215ddc"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "38c6f45"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "03065c6, depends on the loops"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
@@ -53,7 +53,8 @@ below and in :doc:`layout`. These changes made the figures marked with their num
 2. The loops: the per-sector gain code (930f262), the zone gain defaults (10032dd) and the higher
    timing-error gain on sparse data (a0eb295).
 3. The acquisition estimator: the rail samples (9b3bd61, c00af54), ``acq_level`` over the sampling
-   phases (c00af54), the window admission (f1d7d42) and the group shape test (819af4e).
+   phases (c00af54), the window admission (f1d7d42), the group shape test (819af4e), and the
+   turn from the coarse sums with the eased shape and clean tests of the coarse window (38c6f45).
 
 Acquisition
 -----------
@@ -104,17 +105,24 @@ lies between -0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 l
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 730d720, seed 1.
+later sample from the last preamble sample. Measured at 38c6f45, seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
-   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Largest phase error at the lock samples", "0.118 T", "0.083 T", "0.125 T", "+0.007 and +0.042 T"
-   "Largest gain error at the lock samples", "1.0 dB", "0.5 dB", "1 dB", "0.0 and +0.5 dB"
+   "Points locked", "44 of 45", "45 of 45", "45 of 45", "-1 and met"
+   "Largest phase error at the lock samples", "0.121 T", "0.083 T", "0.125 T", "+0.004 and +0.042 T"
+   "Largest gain error at the lock samples", "1.1 dB", "0.5 dB", "1 dB", "-0.1 and +0.5 dB"
    "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Slipped, largest drift", "0, 0.162 T", "0, 0.117 T", "0, 0.5 T", "+0.338 and +0.383 T"
-   "Jitter over the data field", "1.04 to 1.45 % T RMS", "0.91 to 1.44 % T RMS", "under 3 %", "+1.55 and +1.56 % T"
+   "Slipped, largest drift", "0, 0.168 T", "0, 0.117 T", "0, 0.5 T", "+0.332 and +0.383 T"
+   "Jitter over the data field", "1.01 to 1.59 % T RMS", "0.91 to 1.44 % T RMS", "under 3 %", "+1.41 and +1.56 % T"
+
+The 8-lane miss (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) takes the same coarse
+window as before the turn from the coarse sums (the first window after the clock that holds the
+last erased sample) and reads it 1.1 dB high. Its noise differs from the earlier tree, because
+the noise of a point depends on the points read before it. With ``ACQ_ARGS="--seed N"`` for seeds
+2 to 4, no 8-lane point is missed and one 4-lane point is missed (seed 4), against one and one
+before the turn.
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in
 both builds. At c215ddc (seed 1), before the integral gear, every sector is good and the 4-lane corners lock with 1.01 to
@@ -131,16 +139,15 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 730d720, seed 1.
+in ``make acq``. The table was measured at 38c6f45, seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 143, -1, "-0.9 to +0.6", 1.73, +1.27
+   8, 144, 144, 0, "-0.9 to +1.0", 1.67, +1.33
    4, 72, 72, 0, "-0.5 to +0.4", 1.24, +1.76
 
-The 8-lane miss locks its phase 0.147 T from the bit centres (0 dB after +6 dB, -1000 ppm,
-initial phase -0.45 T) and decodes.
+The largest phase error at the lock samples is 0.109 T at 8 lanes and 0.059 T at 4 lanes.
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -152,23 +159,22 @@ Gain swing between sectors
 +6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
 Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
 +1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
-preamble. A point is judged as in ``make acq``. Measured at 730d720, seed 1.
+preamble. A point is judged as in ``make acq``. Measured at 38c6f45, seed 1.
 
 .. csv-table::
    :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
 
-   PR4, 8, 64, 64, "-0.4 to +0.2", 0.120, 0.57
-   Lorentzian, 8, 64, 60, "-0.6 to +0.8", 0.148, 3.68
+   PR4, 8, 64, 64, "-0.4 to +0.2", 0.047, 0.57
+   Lorentzian, 8, 64, 62, "-0.6 to +1.0", 0.164, 1.67
    PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.43
-   Lorentzian, 4, 64, 63, "-0.3 to +0.7, and -6.0 once", 0.072, 1.24
+   Lorentzian, 4, 64, 64, "-0.3 to +0.7", 0.072, 1.24
 
-Every miss is a -6 dB or +6 dB sector on the loaded Lorentzian, and every one decodes. At 8 lanes
-three lock their phase 0.128, 0.148 and 0.135 T from the bit centres (-1000 ppm and initial phase
--0.49 T, -1000 ppm and 0.49 T, both -6 dB, and +1000 ppm, +6 dB and 0.42 T), and one locks within
-0.055 T but reaches 3.68 % T RMS of jitter over its data field (-6 dB, -1000 ppm, initial phase
-0.04 T, gate 12 bits early). At 4 lanes a -6 dB sector at +1000 ppm (initial phase 0.44 T, gate
-2 bits early) loads no gain in its preamble. Whether the integral gear of the timing loop adds to
-the 3.68 % sector has not been traced.
+Both misses are 8-lane sectors at -1000 ppm on the loaded Lorentzian, and both decode. One locks
+its phase 0.133 T from the bit centres (+6 dB, initial phase 0.27 T, gate 20 bits early), the
+other -0.164 T (-6 dB, initial phase 0.49 T, gate 17 bits early). In the second, the coarse window
+is the first full preamble window (a1 = 6), its turn is half a bit and the fit target of clock
+a1 + 7 leaves less than 0.06 T, so the miss comes from the drift that the fit has not corrected
+by the lock samples.
 
 Gain corners at fixed sampling phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -178,37 +184,34 @@ Gain corners at fixed sampling phases
 narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 to 4), and the
 preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
 4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
--0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. The eighths
-set was measured at 730d720 and the dense set at c215ddc, before the integral gear, seed 1.
+-0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
+were measured at 38c6f45, seed 1.
 
 .. csv-table::
    :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
 
-   eighths, 8, "1,024", 996, -28, 27, 1, 0, 2.01
+   eighths, 8, "1,024", "1,020", -4, 3, 1, 0, 1.68
    eighths, 4, 512, 511, -1, 0, 1, 0, 1.26
-   dense, 8, "2,688", "2,550", -138, 131, 7, 3, 2.25
-   dense, 4, "1,344", "1,338", -6, 0, 6, 0, 1.54
+   dense, 8, "2,688", "2,668", -20, 12, 9, 0, 2.06
+   dense, 4, "1,344", "1,341", -3, 0, 3, 0, 1.58
 
-Every sector of both sets decodes. The 8-lane misses are spread over the four channels (7, 6, 9
-and 6 of 256 eighths points on the reference, PR4, loaded Lorentzian and narrow Lorentzian
-channels, and 47, 26, 34 and 31 of 672 dense points).
+Every sector of both sets decodes. Every 8-lane miss is on the reference channel or the loaded
+Lorentzian (3 and 1 of 256 eighths points, 13 and 7 of 672 dense points), and the PR4 and narrow
+Lorentzian corners lock every point within 0.087 T.
 
-A phase miss locks the gain but ends the preamble 0.127 to 0.152 T from the bit centres in the
-eighths set and 0.126 to 0.194 T in the dense set. In 24 of the 27 eighths misses the first
-sample lies half a bit from its bit centre, and in 110 of the 131 dense misses it lies 0.48 T or
-more from it. The 8-lane eighths gain miss loads its gain 1.2 dB high (reference channel, -6 dB,
-+1000 ppm, 0.125 T, gate sample 28). The 4-lane one loads no gain in its preamble (loaded
-Lorentzian, +6 dB, -1000 ppm, 0.375 T, gate sample 14).
+A phase miss locks the gain but ends the preamble 0.128 to 0.136 T from the bit centres in the
+eighths set and 0.125 to 0.173 T in the dense set. The three eighths phase misses are reference
+sectors at +6 dB with the first sample 0.375 or 0.5 T from its bit centre. The 8-lane eighths
+gain miss loads its gain 1.3 dB high (loaded Lorentzian, +6 dB, -1000 ppm, 0 T, gate sample 31).
+The 4-lane one loads no gain in its preamble (loaded Lorentzian, +6 dB, -1000 ppm, 0.375 T, gate
+sample 14). There the first full preamble group after the gate loses the 2T shape at +6 dB, so the
+coarse window is the one that starts a clock later (a1 = 12), and its gain load reaches the
+samples of clock 42, after the first lock samples in clock 41.
 
 A gain miss of the dense set reads some of its lock samples at the zone's gain code, so it shows
-the full corner error of 6 dB there. At 4 lanes the phase still locks within 0.031 T. In the
-traced 4-lane point (reference, +6 dB, -1000 ppm, 0.45 T, gate sample 15) the gain code is
-written in clock 38 and reaches the samples in clock 42, one sample after the first lock sample.
-At 8 lanes 6 of the 7 gain misses also miss the phase by 0.24 to 0.49 T, and 3 of them slip and
-are framed on mark B. In the traced 8-lane point (reference, -6 dB, -1000 ppm, -0.47 T, gate
-sample 29) the sampling offset crosses half a bit in clock 9, the first phase code step comes in
-clock 19, and the gain code is written in clock 22 and reaches the samples in clock 26, after
-the last preamble sample in clock 23.
+the full corner error of 6 dB there. The 9 gain misses at 8 lanes and 3 at 4 lanes are first
+samples 0.43 to 0.49 T from the bit centres, and at 8 lanes one of them also misses the phase
+(0.137 T). No point of either set slips.
 
 You can trace point N of a set with ``build/acq_model/read_acq_sweep 8 gain_phase_dense 1 N``
 (or ``gain_phase``), where N counts the rows of the set in the order of the log.
@@ -220,19 +223,18 @@ Cycle slips
 closed from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a
 bit from the bit on which it started (:doc:`verification`). ``make test`` runs one sector at
 +1000 ppm and one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``).
-The table was measured at c215ddc, seed 1. One sector of the 12,000 slips (8 lanes, -1000 ppm,
-sector 754, drift +0.539 T at bit 304). An unlocked sector ends the preamble more than 0.125 T
-from the bit centres.
+The table was measured at 38c6f45, seed 1. No sector of the 12,000 slips. An unlocked sector
+ends the preamble more than 0.125 T from the bit centres.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Sectors", "Slipped", "Unlocked at the preamble end", "Worst drift (T)"
 
-   8, -1000, "2,000", 1, 13, 0.539
-   8, 0, "2,000", 0, 3, 0.219
-   8, +1000, "2,000", 0, 13, 0.231
-   4, -1000, "2,000", 0, 0, 0.150
+   8, -1000, "2,000", 0, 2, 0.242
+   8, 0, "2,000", 0, 2, 0.195
+   8, +1000, "2,000", 0, 4, 0.200
+   4, -1000, "2,000", 0, 0, 0.148
    4, 0, "2,000", 0, 0, 0.133
-   4, +1000, "2,000", 0, 0, 0.174
+   4, +1000, "2,000", 0, 0, 0.172
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after
 ``make slips``.
@@ -445,10 +447,10 @@ in :doc:`layout` (Pieces).
 
    "``crz_ldpc_decoder_syn``, ``Z`` 8", "24,851 and 33 macros (3,083 um2, macros 3,786 um2)", "+627.4"
    "``crz_loop_acq_syn``, whole estimator", "106,345", "-245.8, stale"
-   "``crz_loop_acq_window_syn``", "11,641", "+768.7, stale"
+   "``crz_loop_acq_window_syn``", "13,943", "+697.5"
    "``crz_loop_acq_reference_syn``", "34,234", "+404.4, stale"
    "``crz_loop_acq_fit_syn``", "53,854", "-15.4, stale"
-   "``crz_loop_acq_gain_syn``", "6,018", "+804.7, stale"
+   "``crz_loop_acq_gain_syn``", "6,414", "+444.6"
    "``crz_sd_bmu_syn``, ``SLICES`` 1", "19,957", "+1,140.1, stale"
    "``crz_sd_sova_syn``, ``ROWS`` 4", "26,641", "+213.9"
    "``crz_sd_window_syn``, ``LANES`` 8", "39,760", "+975.4"

@@ -633,7 +633,8 @@ gives the coarse window as the ports show it, the gain loaded, the frequency han
 that of the track and that of the gate end, the sampling phase of the lock samples and over both
 marks, the jitter and the result. The window end a1 is found from the gain step on the samples,
 in clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes, and from the first code step of the
-zero-phase start, on the samples from clock a1 + 12. A gain load equal to the starting code
+zero-phase start, on the samples from clock a1 + 8 at 8 lanes (the turn from the coarse sums, or
+a1 + 12 when the turn is 0) and a1 + 12 at 4 lanes. A gain load equal to the starting code
 leaves no gain step, so the phase step is then taken. The codes of every gate clock are written
 to ``build/acq_point.log``. Note that a point read alone has other noise than the same point
 inside a sweep.

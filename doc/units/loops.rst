@@ -4,7 +4,8 @@ Gain and timing loops
 The gain loop (``crz_gain_loop``) drives the VGA gain code and the timing loop
 (``crz_timing_loop``) drives the phase-interpolator code of the AFE. Each sector starts with a
 feed-forward acquisition computed by the acquisition estimator (``crz_loop_acq``) from nearly raw
-ADC samples. A coarse window on the first preamble clocks gives a zero-phase start. From then on,
+ADC samples. A coarse window on the first preamble clocks gives a zero-phase start, which at 8
+lanes begins with a turn read from the ratio of its sums. From then on,
 every clock refreshes a least-squares fit of phase and frequency over all accepted clocks of the
 preamble and the 2T gap field, and the phase code follows the fit, carried forward to the clock in
 which its samples are taken. The gain is read from every early window against the gain code that
@@ -80,6 +81,10 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - largest phase-code change in one clock, 2 x LANES codes
      - 16
      - 8
+   * - ``TURN_MAX``
+     - largest turn from the coarse sums, in eighths of a bit
+     - 4
+     - 0
    * - ``STEP``
      - PHASE_STEP_MAX x 2^13, the largest phase change in one clock in units
      - 131,072
@@ -150,6 +155,9 @@ and R does not change. In every other clock:
 
    \mathrm{inc}(c) = \mathrm{clamp}(F + R, -\mathrm{STEP}, \mathrm{STEP}), \qquad
    R \leftarrow F + R - \mathrm{inc}(c)
+
+except that in the turn clock of a sector (see "Turn from the coarse sums") the turn t1 takes the
+place of the visible R in both expressions, unless the clock is a start.
 
 In all cases
 
@@ -325,7 +333,8 @@ of these hold:
    clock to the path.
 #. It looks like the preamble: SE >= 3 SR and SE >= 24.
 #. Its groups agree in sign: 8 (``|SI|`` + ``|SQ|``) >= 7 SE.
-#. Every group of its clocks keeps the 2T shape (see "Acquisition tap").
+#. Every group of its clocks keeps the 2T shape (see "Acquisition tap"). The coarse window
+   alone may hold one group between its end clocks that does not (see "Coarse window").
 
 Because E_g = ``|I_g|`` + ``|Q_g|``, the sum ``|SI|`` + ``|SQ|`` never exceeds SE, and it equals SE when the I
 of every group has one sign and the Q of every group has one sign. The groups of a 2T field are
@@ -340,7 +349,8 @@ mark A or mark B fails the sign test at every sampling phase and gate offset, an
 (see the shape test below). At the reference SNR and 6 dB low, about 2 % of the 2T windows fail
 the sign test, against 8 to 20 % for the balance test.
 
-The shape test keeps out the first samples of a defect, which carry no flag. The dropout hit
+The shape test keeps out the first samples of a defect, which carry no flag, and the erased
+track before the preamble. The dropout hit
 rises only at the ``dropout_length`` + 1-th low sample and the asperity hit only once the
 half-sum of eight samples passes ``ta_threshold``, so a window that ends in the first samples of
 a defect would otherwise be accepted with its level and angle taken partly from the defect. In a
@@ -401,13 +411,16 @@ with the values taken as signed 26-bit numbers.
 Coarse window
 -------------
 
-The coarse window is the first accepted window whose end a1 has index j <= J_LAST, whose energy
-is balanced, and to all of whose clocks one gain code was applied (G(c) equal for its C clocks).
-The energy is balanced when every clock c of the window has 8 C XE(c) >= 5 SE and every group of
-its first clock has 64 E_g >= 5 SE. A window that ends after index FIT_LATEST - FIT_SPAN (7 at 8
-lanes, 15 at 4 lanes) must also be clean, that is, every one of its clocks must look like the
-preamble on its own, and so must the clock just before it when that clock also lies after index
-FIT_LATEST - FIT_SPAN. The coarse window is normally the window of the first C preamble clocks.
+The coarse window is the first window up to J_LAST (end a1 with index j <= J_LAST) that meets
+the tests of "Windows", with the shape test eased as below, whose energy is balanced, and to all
+of whose clocks one gain code was applied (G(c) equal for its C clocks). The energy is balanced
+when every clock c of the window has 8 C XE(c) >= 5 SE and every group of its first clock has
+64 E_g >= 5 SE. For the coarse window, at most one group of the clocks between the first and the
+last may fail the shape test. A window that ends after index FIT_LATEST - FIT_SPAN (7 at 8
+lanes, 15 at 4 lanes) must also be clean, that is, its first and its last clock must each look
+like the preamble on its own, and so must the clock just before it when that clock also lies
+after index FIT_LATEST - FIT_SPAN. The coarse window is normally the window of the first C
+preamble clocks.
 If none is accepted, the sector has no acquisition (see "Without a coarse window"). The sums
 (SI1, SQ1), angle τ1, magnitude M1 and average Ū1 of the coarse window are kept for the sector,
 together with
@@ -429,6 +442,15 @@ reject clean windows in which one group of four samples reads low in the noise, 
 preamble read 12 dB low, and the coarse window would come up to 4 clocks late. At 4 lanes
 a group is a clock, so both tests are the test on each clock.
 
+The shape test is eased between the end clocks for the same reason. A group that fails it in
+the noise would otherwise keep out every window that holds it, which is C clocks of candidates,
+and at 8 lanes near half a bit from the bit centres the coarse window then comes too late for
+the gain load to reach the lock samples. Erased track, the first samples of a defect and the
+first bits of a sync mark all show in an end clock, so the end clocks keep the full test. A group
+of erased track in the first clock is not eased, because one erased sample in a group turns the
+coarse angle by a few hundredths of a bit (0.03 T in a traced sector of ``make
+acq_gain_phase``).
+
 A later window is one whose fit is cut short by FIT_LATEST, which happens when a defect covers
 the preamble. The clean test keeps out a window that holds a few bits of a sync mark or the
 edge of the defect at one end. Such a window can pass the sign test with an angle that is off by
@@ -437,8 +459,46 @@ frequency several hundred ppm away. The test of the clock before the window move
 on the gap field one clock away from the tail of mark A, which otherwise left the handed-over
 frequency about 100 ppm off in one direction in both builds. An earlier window is not given
 the clock test, because the first clock of a preamble that follows erased track often fails it,
-and the fit over the whole preamble averages out the small error that this clock leaves. Every
-window, early or late, must pass the shape test of its groups.
+and the fit over the whole preamble averages out the small error that this clock leaves. A sync
+mark and a defect are each at least as long as a window, so one that reaches a clock between the
+end clocks also covers an end clock, and the clean test takes the end clocks alone. The clocks
+between them are not tested on their own, because a single clock that reads weak in the noise
+would otherwise move the coarse window by a window length. In a traced sector of ``make
+acq_gain_phase`` (6 dB low, half a bit, the gate 34 bits early) one clock with XE below 3 XR moved
+it past the last clock whose gain load reaches the lock samples.
+
+Turn from the coarse sums
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CORDIC result of the coarse window is ready only in clock a1 + 6, and a half-bit correction
+then takes 4 clocks at PHASE_STEP_MAX at 8 lanes and 8 clocks at 4 lanes. At 8 lanes the sums of
+the coarse window, which are registered in clock a1 + 2, give a first turn that the timing loop
+applies before the fit. With a = ``|SI1|``, b = ``|SQ1|`` and the bounds 105, 68, 39 and 13
+(128 tan(45° - 11.25° (n - 0.5)) for n = 1 to 4, rounded), n1 is the number of the first
+TURN_MAX bounds B for which
+
+.. math::
+
+   128 \, a \le B \, b \quad \text{or} \quad 128 \, b \le B \, a
+
+so n1 is the number of eighths of a bit, rounded, by which τ1 lies from the nearer bit centre.
+The sign follows τ1. The window is past the centre when b > a with SQ1 of the sign of SI1
+(SQ1 >= 0 for SI1 >= 0, SQ1 <= 0 for SI1 < 0), or when b < a otherwise. The turn is
+
+.. math::
+
+   t_1 = \mp n_1 \cdot 2^{17}
+
+negative when the window is past the centre. It is taken in clock a1 + 3 in place of R (see
+"Phase advance"), so the phase advance moves it at up to STEP per clock, which at 8 lanes is one
+eighth of a bit, in clocks a1 + 3 to a1 + 6. Whatever R still holds in the fit clocks is not
+applied, and the frequency load clears it. The turn is not taken in a start clock or in a clock
+in which the timing loop is frozen. At 4 lanes TURN_MAX is 0, so t1 = 0, which equals R in that
+clock.
+
+The first target of the fit, in clock a1 + 7, is absolute, so it takes the rest of the correction
+whatever the turn did, at most one step for the rounding of n1. Near half a bit the direction of
+the turn does not matter, because a turn of half a bit either way lands on a bit centre.
 
 Because the window is judged on its own flags, an asperity that starts just after it does not
 stop the acquisition. Its clocks are flagged and leave the fit (see "Fit observations").
@@ -693,8 +753,9 @@ and the phase advance follows it at up to STEP per clock. A target reached in cl
 code in clock c+1 and on ``adc`` in clock c+5, so each estimate replaces the correction still in
 flight by the fit carried forward to the clock in which it lands. The term 4096 is half a code,
 so that the code, which drops the 13 low bits of P, is the one nearest the target. The first
-target is the zero-phase start from the coarse window: a correction of half a bit has its last
-code step in clock a1 + 11 at 8 lanes and a1 + 15 at 4 lanes.
+target completes the zero-phase start from the coarse window. At 8 lanes the turn has moved the
+code in clocks a1 + 4 to a1 + 7, and the rest, at most one step, is on the code in clock a1 + 8.
+At 4 lanes a correction of half a bit has its last code step in clock a1 + 15.
 
 In clock e_f + 1 (the frequency load), FI is loaded with clamp(F0 - f(e_f), -FA, FA) x 256 and
 R with 0, after which the phase advances by F. The fit loads are dropped in a clock
@@ -751,8 +812,10 @@ The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g 
    \mathrm{RG}[n_g]\right) \ggg 15\right) + 4\right) \ggg 3, 0, 255\right) \cdot 4096, \qquad
    \mathrm{RG}[n] = \mathrm{round}(2^{15} / n)
 
-Every averaged window has passed the shape test (see "Windows"), so at 4 lanes a window that
-ends in the unflagged first samples of a dropout does not pull the average up. The coarse window
+Every averaged window after the coarse window has passed the full shape test (see "Windows"), so
+at 4 lanes a window that ends in the unflagged first samples of a dropout does not pull the
+average up. The coarse window may hold one group that fails the test between its end clocks,
+which moves its level by at most one group in eight. The coarse window
 always qualifies, so the load always takes place. (A window that qualifies
 later, up to an end of e_f, would be loaded alone in clock a_w + 10 if none had been averaged.) ``gain.acq_level`` comes from the bank in the tag
 of the sector start. It is the preamble magnitude that the zone expects at ``gain_default``, in
@@ -879,7 +942,8 @@ also synthesized alone as a layout piece (``crz_loop_acq_<sub-unit>_syn``).
    * - window
      - ``crz_loop_acq_window``
      - group and clock sums, window sums with and without the first group, both CORDICs, clock
-       flags, the window tests and the applied phase and gain codes of each window
+       flags, the window tests, the turn from the window sums and the applied phase and gain
+       codes of each window
    * - reference
      - ``crz_loop_acq_reference``
      - the coarse window's sums, θ1 and scaled vector SK, and the reference stages from ρ(a) to
@@ -919,6 +983,9 @@ later.
    * - Coarse window accepted, its sums registered
      - 5
      - 9
+   * - Turn from the coarse sums taken, its codes visible
+     - 6, 7 to 10
+     - none
    * - Scaled coarse vector SK
      - 8
      - 12
@@ -929,7 +996,7 @@ later.
      - 10
      - 14
    * - First moved phase code, last step of half a bit
-     - 11, 14
+     - 7, 10 (11 for the rest of a rounded turn)
      - 15, 22
    * - Last clock whose estimate lands in the preamble (a + 6 = end)
      - 13
@@ -976,8 +1043,9 @@ the phase of the last preamble clock by more than 0.125 T.
      - 56 ppm
 
 The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. In
-``loop_acquire`` the phase error at the last preamble clock is 0.03 to 0.05 T RMS per point,
-with 2 and 0 lock misses in 320 sectors at 8 lanes and none at 4 lanes, and the frequency error
+``loop_acquire`` the phase error at the last preamble clock is 0.028 to 0.055 T RMS per point
+at 8 lanes and 0.015 to 0.036 T at 4 lanes, with 1 lock miss in 320 sectors in each 8-lane
+seed and none at 4 lanes, and the frequency error
 after the gap field is 50 to 90 ppm RMS in both builds, above the 57 ppm computed. The model's
 phase sweep (``make acq_phase``) gives 66 to 104 ppm at 8 lanes and 62 to 80 ppm at 4 lanes,
 with a mean that follows the folded third harmonic of the coarse window. The sweep over the full
@@ -1376,8 +1444,9 @@ Tests
      - About 45 sectors per seed with random zones, 2T preambles of random amplitude (one
        sector in four past the ADC rail), phase and drift or none at all, starting inside a
        clock in one sector in three, one early preamble group faded to 0.4 in one 8-lane sector
-       in four, 48 bits of one preamble in four dropped to zero from one of the last 3 bits of
-       its first acceptable window with the flags raised from the 25th low sample, gap fields in
+       in four, one group of the second clock of the first acceptable window lifted by the
+       preamble amplitude in one preamble in four, 48 bits of one preamble in four dropped to
+       zero from one of the last 3 bits of its first acceptable window with the flags raised from the 25th low sample, gap fields in
        half of them, random data, or in one sector in three long runs
        read through a target of the form [g, 0, -g] so that the timing error is doubled or
        tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
@@ -1395,10 +1464,14 @@ Tests
        without the first group (at least 5). The sign test keeps out 44 to 137 windows and the
        direction test 34 to 211 fit clocks per seed (at least 10 of each), and every 4-lane seed
        keeps 3 to 5 windows out of the coarse search by the sign test alone (at least 1). The
-       shape test alone keeps out 67 to 192 windows per seed (at least 10), 2 to 23 of them
-       coarse candidates or gain windows (at least 1). The clean test of a late coarse window
-       keeps out 1 to 10 candidates per seed, with no minimum required. Each seed has 1,733 to
-       2,645 timing updates with a raised integral gain (at least 200).
+       shape test alone keeps out 74 to 197 windows per seed (at least 10), 2 to 27 of them
+       coarse candidates or gain windows (at least 1), and every seed takes 2 to 6 coarse
+       windows with one group out of shape between the end clocks (at least 1). The clean test
+       of a late coarse window keeps out 1 to 10 candidates per seed, with no minimum required,
+       and each 8-lane seed takes 1 or 2 late coarse windows with an inner clock that fails the
+       clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 25 to
+       33 sectors (at least 10). Each seed has 1,733 to 2,645 timing updates with a raised
+       integral gain (at least 200).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
@@ -1450,6 +1523,17 @@ and 0.1 dB low to 0.5 dB high at 4 lanes.
 At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
 (``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.34 to 0.35 dB
 RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (-1.4 dB, seed 2, +3 dB after -6 dB).
+
+At 8 lanes the turn from the coarse sums and the first fit target complete a half-bit start by
+clock a1 + 8, but the drift since the window centre is still corrected by the fit alone, and a
+coarse window that comes late still loads its gain late. In the model's gain corner sweep with
+the first sample 0.40 to 0.50 T from the bit centres (``make acq_gain_phase
+ACQ_ARGS="--dense-phases"``, seed 1), 12 of the 2,688 8-lane sectors end the preamble 0.125 to
+0.173 T from the bit centres and 9 load their gain after the lock samples, all on the reference
+channel and the loaded Lorentzian. At 4 lanes a preamble read 6 dB high can clip its first full
+group after the gate out of the 2T shape, which moves the coarse window one clock later (traced
+in one sector of the eighths set), and 3 of the 1,344 dense sectors, all at +6 dB, load their
+gain after the first lock samples.
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load

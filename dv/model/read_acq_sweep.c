@@ -1041,7 +1041,10 @@ static void acquisition_trace(const sweep_state *state, const sweep_point *point
   int phase_step = first_change(state->phase_trace, clocks);
   int freq_step = first_change(state->freq_trace, clocks);
   int a1_gain = gain_step >= 0 ? gain_step - gain_delay : -1;
-  int a1_phase = phase_step >= 0 ? phase_step + 4 - 12 : -1;
+  /* the first phase step is the turn from the coarse sums at 8 lanes, and the first fit target
+     at 4 lanes or after a turn of 0 */
+  int phase_delay = lanes == 8 ? 8 : 12;
+  int a1_phase = phase_step >= 0 ? phase_step + 4 - phase_delay : -1;
   int a1 = -1;
   double track = -ppm * FREQ_PER_PPM * lanes;
 
@@ -1053,8 +1056,8 @@ static void acquisition_trace(const sweep_state *state, const sweep_point *point
     printf("coarse window: no gain step on the samples of the gate\n");
   if (phase_step >= 0)
     printf("coarse window: first phase step on the samples of gate clock %d (code %d to %d), "
-           "a1 = %d\n", phase_step + 4, state->phase_trace[0], state->phase_trace[phase_step],
-           a1_phase);
+           "a1 = %d%s\n", phase_step + 4, state->phase_trace[0], state->phase_trace[phase_step],
+           a1_phase, lanes == 8 ? " (4 less when the coarse sums gave no turn)" : "");
   if (a1_gain >= 0 && a1_gain <= j_last)
     a1 = a1_gain;
   else if (a1_phase >= 0 && a1_phase <= j_last)

@@ -74,8 +74,9 @@ These targets run outside CI:
   finds its 4-entry queue full is dropped with a sticky interrupt cause and a statistics count.
 - Read path: front end with DC offset loop, asymmetry correction and asperity and dropout
   detection; gain and timing loops with feed-forward acquisition on the preamble (a coarse
-  quadrature window for the zero-phase start, taken only from groups of four samples that keep
-  the 2T shape, then a least-squares fit of phase and frequency
+  quadrature window for the zero-phase start, whose end clocks keep the 2T shape in every group of
+  four samples and whose sums turn the phase toward the nearer bit centre at 8 lanes before its
+  angle is known, then a least-squares fit of phase and frequency
   refreshed every clock over the preamble and gap field, and a gain averaged over the early
   windows and read against the applied code, with the first group of the preamble left out and
   the folded third harmonic of the 2T pattern taken out of each window level by a zone term),
@@ -129,23 +130,23 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2 |
-| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked in each build, every sector good, no slip, worst jitter 1.45 % T RMS (8 lanes) and 1.44 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | met, +1.55 % T of jitter | `make acq_model` | 730d720 |
+| Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one gain lock of -1.1 dB, sector good) and 45 of 45 at 4 lanes, no slip, worst jitter 1.59 % T RMS (8 lanes) and 1.44 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | -1 point (8 lanes), met (4 lanes), +1.41 % T of jitter | `make acq_model` | 38c6f45 |
 | Acquisition in a 160-bit preamble, design (stale, before the integral gear) | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
 | Residual timing jitter, design (stale, before the integral gear) | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
-| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.27 % T of jitter | `make acq_steps` | 730d720 |
-| Sectors alternating +6 and -6 dB, read model | 124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all good), 127 of 128 at 4 lanes (one gain load after the preamble, sector good) | every point | -4 points (8 lanes), -1 point (4 lanes) | `make acq_swing_model` | 730d720 |
-| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, 24 of them half a bit from the bit centres, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample), c215ddc. Every sector decodes | every point | -28 and -138 points (8 lanes), -1 and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 730d720, c215ddc |
+| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.67 % T RMS | every point | met, +1.33 % T of jitter | `make acq_steps` | 38c6f45 |
+| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (phase locks of 0.133 and 0.164 T, both good), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 38c6f45 |
+| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,020 of 1,024 points at 8 lanes (3 phase misses of 0.128 to 0.136 T, one gain load 1.3 dB high), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,668 of 2,688 at 8 lanes (12 phase misses, 9 gain loads after the lock samples, no slip) and 1,341 of 1,344 at 4 lanes (3 gain loads after the lock samples). Every sector decodes | every point | -4 and -20 points (8 lanes), -1 and -3 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 38c6f45 |
 | Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2) | every sector under 3 % T RMS | +0.74 % T | `make acq_k_run` | 730d720 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes) and 1.45 codes (4 lanes) | within 3 codes | +1.00 codes (8 lanes), +1.55 codes (4 lanes) | `make gain_settle` | 730d720 |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | 1 in 12,000 sectors (8 lanes, -1000 ppm), 29 of the 6,000 8-lane sectors unlocked at the preamble end | none | -1 sector | `make slips` | c215ddc |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 38c6f45 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, depends on the loops |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.0 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.0 % (lines), +7.2 % (branches) | `make coverage` | dc846b7 |
 | Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | dc846b7 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
-| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 17 of the 34 pieces of `PNR_PIECES` pass layout, sign-off and gate level on their layout netlist: modulation encoder and decoder, gate qualification, register block, BMU, SOVA, status merge, replay dispatch and reorder, gain loop, loop error unit, the estimator's window, reference and gain pieces, both front ends and the scheduler. The timing loop lays out clean (+174.4 ps setup WC, +44.6 ps hold BC) but fails its reset check. The six format pieces, the write path, read output, erase engine, decoder, ACS, FDTS, soft-detector window and three manager pieces have no layout result (Known issues, Layout) | no negative slack, no DRC, every piece | -17 pieces; +11.6 ps least slack of the passing pieces (BMU hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 53515c3 (Layout) |
-| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Format pieces: 6,721 to 23,278 cells, +530.5 ps least (4-lane top piece). Timing loop 2,639 cells, +510.9 ps. Estimator fit piece 53,854 cells, -26.8 ps; LLR buffer with one slot -389.6 ps; whole estimator (stale) 106,345 cells, -245.8 ps. Other unit pieces: positive slack | no negative slack | -389.6 ps (LLR buffer) | `make -C syn synth-<piece>` | per piece, Layout |
+| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 17 of the 34 pieces of `PNR_PIECES` pass layout, sign-off and gate level on their layout netlist: modulation encoder and decoder, gate qualification, register block, BMU, SOVA, status merge, replay dispatch and reorder, gain loop, loop error unit, the estimator's window, reference and gain pieces, both front ends and the scheduler. The timing loop lays out clean (+174.4 ps setup WC, +44.6 ps hold BC) but fails its reset check. The layouts of the timing loop and of the estimator's window and gain pieces are stale since the turn from the coarse sums (38c6f45). The six format pieces, the write path, read output, erase engine, decoder, ACS, FDTS, soft-detector window and three manager pieces have no layout result (Known issues, Layout) | no negative slack, no DRC, every piece | -17 pieces; +11.6 ps least slack of the passing pieces (BMU hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 53515c3 (Layout) |
+| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Format pieces: 6,721 to 23,278 cells, +530.5 ps least (4-lane top piece). Timing loop 2,755 cells, +618.5 ps. Estimator fit piece 53,854 cells, -26.8 ps; LLR buffer with one slot -389.6 ps; whole estimator (stale) 106,345 cells, -245.8 ps. Other unit pieces: positive slack | no negative slack | -389.6 ps (LLR buffer) | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
 | CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (7696b57). dc846b7: 248 passed, 0 failed, 62.4 minutes and 249 CPU-minutes beside four layouts | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, dc846b7 |
 
