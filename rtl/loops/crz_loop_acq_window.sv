@@ -280,7 +280,7 @@ module crz_loop_acq_window
     logic [RATIO_W-1:0] size_i;
     logic [RATIO_W-1:0] size_q;
     logic [2:0] eighths;
-    logic late;
+    logic past;
     size_i = RATIO_W'(window_i[SUM_W-1] ? window_ni : window_i);
     size_q = RATIO_W'(window_q[SUM_W-1] ? window_nq : window_q);
     eighths = '0;
@@ -289,9 +289,9 @@ module crz_loop_acq_window
         || (size_q << 7) <= size_i * RATIO_W'(TURN_BOUND[k]))
       eighths += 1'b1;
 
-    // The folded angle lies past 45 degrees, so the sampling is late
-    late = (window_i[SUM_W-1] ? window_q <= 0 : window_q >= 0) ? size_q > size_i : size_q < size_i;
-    window_turn = late ? -$signed({1'b0, eighths}) : $signed({1'b0, eighths});
+    // A folded angle past 45 degrees puts the window past the bit centre
+    past = (window_i[SUM_W-1] ? window_q <= 0 : window_q >= 0) ? size_q > size_i : size_q < size_i;
+    window_turn = past ? -$signed({1'b0, eighths}) : $signed({1'b0, eighths});
   end
 
   // Rotate into the right half plane, then run two CORDIC iterations per stage
@@ -417,8 +417,8 @@ module crz_loop_acq_window
   end
 
   // Pass the end clocks of the window, and the clock before it, through the preamble test of
-  // their own, taken once as each clock enters. A sync mark or a defect is longer than a window,
-  // so it always covers an end clock of a window that it enters. The clock before can still
+  // their own, taken once as each clock enters. A sync mark or a defect is at least as long as a
+  // window, so it reaches an end clock of every window that it enters. The clock before can still
   // carry the tail of a sync mark that pulls the angle.
   assign window_lead_like = lead_like;
   assign window_clocks_like = hist_like[0] && hist_like[WINDOW-1];

@@ -434,10 +434,10 @@ module tb_loops
     int bounds[4] = '{105, 68, 39, 13};
     longint minor, major;
     int eighths;
-    bit late;
+    bit past;
     minor = sums.si < 0 ? -sums.si : sums.si;
     major = sums.sq < 0 ? -sums.sq : sums.sq;
-    late = (sums.si >= 0) == (sums.sq >= 0) || sums.sq == 0 ? major > minor : major < minor;
+    past = (sums.si >= 0) == (sums.sq >= 0) || sums.sq == 0 ? major > minor : major < minor;
     if (minor > major) begin
       longint swap;
       swap = minor;
@@ -447,7 +447,7 @@ module tb_loops
     eighths = 0;
     if (LANES == 8)
       foreach (bounds[n]) if (128 * minor <= bounds[n] * major) eighths++;
-    return (late ? -eighths : eighths) * (longint'(1) << 17);
+    return (past ? -eighths : eighths) * (longint'(1) << 17);
   endfunction
 
   // Sums of one clock
