@@ -60,7 +60,10 @@ Missed targets
        gap field, 26 of 224 are missed at 8 lanes and 3 of 211 at 4 lanes, with the frequency
        handed over 251 and 244 ppm RMS off. The other misses keep a coarse window in front of
        the defect but fit over its rejected clocks, and a sector handed over more than 450 ppm
-       off is nearly always lost. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``). The full grid has not been run on the design (about
+       off is nearly always lost. At 38c6f45, with the turn from the coarse sums, the same
+       sweep misses 84 and 19 points (seed 1), and at 8 lanes seeds 2 and 3 miss 87 and 67 of
+       1,006 against 74 and 85 without the turn, so the turn leaves the count within the scatter
+       between seeds. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``). The full grid has not been run on the design (about
        12 hours a build and seed) or on the read model (about 3 hours).
    * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
      - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (38c6f45, seed 1). The 8-lane miss
