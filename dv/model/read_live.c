@@ -284,6 +284,45 @@ static int fdts_decide(const int8_t g[CRZ_TARGET_TAPS], const int r[3], int x1, 
   return best[1] >= best[0];
 }
 
+/* Track level ahead of a sector: the level of the best of the sixteen paths over samples d to
+   d + 2, and on a tie the sign of the first nonzero sample of the clock's window */
+static int fdts_level(const crz_live *live, const int8_t g[CRZ_TARGET_TAPS], long d)
+{
+  long best[2] = {0, 0};
+  int found[2] = {0, 0};
+  int path;
+  int t;
+  int i;
+
+  for (path = 0; path < 16; path++) {
+    int level = (path >> 3) & 1;
+    int a[5];
+    long metric = 0;
+
+    a[0] = 2 * level - 1;
+    a[1] = a[0];
+    a[2] = (path & 4) ? 1 : -1;
+    a[3] = (path & 2) ? 1 : -1;
+    a[4] = (path & 1) ? 1 : -1;
+    for (t = 0; t < 3; t++) {
+      long error = eq_sample(live, d + t) - 16 * (g[0] * a[t + 2] + g[1] * a[t + 1] + g[2] * a[t]);
+      metric -= error * error;
+    }
+    if (!found[level] || metric > best[level]) {
+      best[level] = metric;
+      found[level] = 1;
+    }
+  }
+  if (best[1] != best[0])
+    return best[1] > best[0];
+  for (i = 0; i < live->lanes + 2; i++) {
+    int r = eq_sample(live, d + i);
+    if (r != 0)
+      return r > 0;
+  }
+  return 0;
+}
+
 static void fdts_output(crz_live *live, crz_live_lanes *out)
 {
   long c = live->clock - FDTS_LAT;
@@ -303,10 +342,11 @@ static void fdts_output(crz_live *live, crz_live_lanes *out)
     return;
   }
 
-  /* clear the feedback at a sector start */
+  /* start a sector from the level chosen for the track ahead of it */
   if (in->tag.start) {
-    live->feedback[0] = 0;
-    live->feedback[1] = 0;
+    int level = fdts_level(live, live->eq_target[slot], c * live->lanes);
+    live->feedback[0] = (uint8_t)level;
+    live->feedback[1] = (uint8_t)level;
   }
   for (i = 0; i < live->lanes; i++) {
     long d = c * live->lanes + i;

@@ -14,6 +14,7 @@ module crz_fdts
 
   localparam int unsigned PROD_W = 12;
   localparam int unsigned K_W = 14;
+  localparam int unsigned SUM_W = PROD_W + 2;
 
   typedef logic [TARGET_TAPS-1:0][PROD_W-1:0] sample_products_t;
 
@@ -39,9 +40,15 @@ module crz_fdts
   logic valid_s3;
 
   logic [3:0][15:0][K_W-1:0] threshold;
+  logic [7:0][7:0][K_W-1:0] level_threshold;
   logic [LANES-1:0][3:0] hypothesis;
   logic [LANES-1:0][3:0] hypothesis_s3;
   logic [LANES-1:0] decision;
+
+  logic [3:0][SUM_W-1:0] level_sum_s2;
+  logic [LANES+1:0][EQ_W-1:0] level_window;
+  logic level;
+  logic level_s3;
 
   logic valid_out;
   logic [LANES-1:0] x_out;
@@ -85,9 +92,10 @@ module crz_fdts
   crz_fdts_const #(
       .K_W(K_W)
   ) u_const (
-      .clk      (clk),
-      .target   (target_in),
-      .threshold(threshold)
+      .clk            (clk),
+      .target         (target_in),
+      .threshold      (threshold),
+      .level_threshold(level_threshold)
   );
 
   // Hold one clock for the look-ahead samples
@@ -96,6 +104,16 @@ module crz_fdts
     sample_s2  <= sample_s1;
     erase_s2   <= erase_s1;
     tag_s2     <= tag_s1;
+  end
+
+  // Sum the products of samples 0 to 2 for the level test (every build has at least 3 lanes)
+  always_ff @(posedge clk) begin
+    level_sum_s2[0] <= SUM_W'($signed(product_s1[0][1])) + SUM_W'($signed(product_s1[0][2])) +
+        SUM_W'($signed(product_s1[1][2]));
+    level_sum_s2[1] <= SUM_W'($signed(product_s1[0][0])) + SUM_W'($signed(product_s1[1][1])) +
+        SUM_W'($signed(product_s1[2][2]));
+    level_sum_s2[2] <= SUM_W'($signed(product_s1[1][0])) + SUM_W'($signed(product_s1[2][1]));
+    level_sum_s2[3] <= SUM_W'($signed(product_s1[2][0]));
   end
 
   // Evaluate the four feedback hypotheses per lane
@@ -120,8 +138,27 @@ module crz_fdts
     );
   end
 
+  // Choose the track level ahead of the clock from its first samples
+  always_comb begin
+    for (int i = 0; i < LANES; i++) level_window[i] = sample_s2[i];
+    level_window[LANES]   = sample_s1[0];
+    level_window[LANES+1] = sample_s1[1];
+  end
+
+  crz_fdts_level #(
+      .LANES(LANES),
+      .SUM_W(SUM_W),
+      .K_W  (K_W)
+  ) u_level (
+      .sum      (level_sum_s2),
+      .threshold(level_threshold),
+      .window   (level_window),
+      .level    (level)
+  );
+
   always_ff @(posedge clk) begin
     hypothesis_s3 <= hypothesis;
+    level_s3      <= level;
     sample_s3     <= sample_s2;
     erase_s3      <= erase_s2;
     tag_s3        <= tag_s2;
@@ -130,7 +167,7 @@ module crz_fdts
   // Resolve the feedback across the lanes
   always_comb begin
     logic [1:0] history;
-    history = (valid_s3 && tag_s3.start) ? 2'b00 : {x_out[LANES-1], x_out[LANES-2]};
+    history = (valid_s3 && tag_s3.start) ? {2{level_s3}} : {x_out[LANES-1], x_out[LANES-2]};
     for (int i = 0; i < LANES; i++) begin
       decision[i] = hypothesis_s3[i][history];
       history = {decision[i], history[1]};

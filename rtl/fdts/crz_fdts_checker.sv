@@ -24,6 +24,8 @@ module crz_fdts_checker
   crz_target_t target_history[LATENCY];
   logic [LANES-1:0] previous_x;
   logic [LANES-1:0] expected;
+  logic sign_level;
+  logic start_level;
   logic armed;
 
   // Decide one root bit by comparing all eight path metrics
@@ -72,6 +74,53 @@ module crz_fdts_checker
     return best_one <= best_zero;
   endfunction
 
+  // Choose the level ahead of a sector over the sixteen paths of its first three samples
+  function automatic logic brute_level(input logic signed [EQ_W-1:0] r0,
+                                       input logic signed [EQ_W-1:0] r1,
+                                       input logic signed [EQ_W-1:0] r2, input crz_target_t g,
+                                       input logic first_sign);
+    logic [DIST_W-1:0] best_high;
+    logic [DIST_W-1:0] best_low;
+    logic signed [5:0] g0;
+    logic signed [5:0] g1;
+    logic signed [5:0] g2;
+    best_high = '1;
+    best_low = '1;
+    g0 = 6'($signed(g.g[0]));
+    g1 = 6'($signed(g.g[1]));
+    g2 = 6'($signed(g.g[2]));
+    for (int p = 0; p < 16; p++) begin
+      logic signed [5:0] a[5];
+      logic signed [5:0] level[3];
+      logic signed [10:0] miss[3];
+      logic [DIST_W-1:0] distance;
+      a[0] = p[3] ? 6'sd1 : -6'sd1;
+      a[1] = a[0];
+      a[2] = p[2] ? 6'sd1 : -6'sd1;
+      a[3] = p[1] ? 6'sd1 : -6'sd1;
+      a[4] = p[0] ? 6'sd1 : -6'sd1;
+      distance = '0;
+      for (int t = 0; t < 3; t++) begin
+        level[t] = g0 * a[t+2] + g1 * a[t+1] + g2 * a[t];
+      end
+      miss[0] = 11'(r0) - 11'(level[0]) * 11'sd16;
+      miss[1] = 11'(r1) - 11'(level[1]) * 11'sd16;
+      miss[2] = 11'(r2) - 11'(level[2]) * 11'sd16;
+      for (int t = 0; t < 3; t++) begin
+        logic signed [DIST_W-1:0] wide;
+        wide = DIST_W'(miss[t]);
+        distance = distance + DIST_W'(wide * wide);
+      end
+      if (p[3]) begin
+        if (distance < best_high) best_high = distance;
+      end else begin
+        if (distance < best_low) best_low = distance;
+      end
+    end
+    if (best_high == best_low) return first_sign;
+    return best_high < best_low;
+  endfunction
+
   assign flush = !rst_n || chan_rst;
 
   // Keep the samples and targets of the last four clocks
@@ -89,10 +138,32 @@ module crz_fdts_checker
     else previous_x <= dec_x;
   end
 
+  // Take the sign of the first nonzero sample of the start window
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    sign_level = 1'b0;
+    for (int i = 0; i < LANES + 2; i++) begin
+      logic signed [EQ_W-1:0] r;
+      if (i < LANES) r = $signed(sample_history[LATENCY-1][i]);
+      else r = $signed(sample_history[LATENCY-2][i-LANES]);
+      if (!found && r != '0) begin
+        sign_level = r > 0;
+        found = 1'b1;
+      end
+    end
+  end
+
+  assign start_level = brute_level($signed(sample_history[LATENCY-1][0]),
+                                   $signed(sample_history[LATENCY-1][1]),
+                                   $signed(sample_history[LATENCY-1][2]),
+                                   target_history[LATENCY-1], sign_level);
+
   // Recompute every decision from the unit's own feedback
   always_comb begin
     logic [1:0] history;
-    history = (dec_valid && dec_start) ? 2'b00 : {previous_x[LANES-1], previous_x[LANES-2]};
+    history = (dec_valid && dec_start) ? {2{start_level}} :
+        {previous_x[LANES-1], previous_x[LANES-2]};
     for (int i = 0; i < LANES; i++) begin
       logic signed [EQ_W-1:0] r[3];
       for (int t = 0; t < 3; t++) begin

@@ -7,7 +7,8 @@ module crz_fdts_const
 ) (
     input  logic                             clk,
     input  crz_target_t                      target,
-    output logic        [3:0][15:0][K_W-1:0] threshold
+    output logic        [3:0][15:0][K_W-1:0] threshold,
+    output logic        [ 7:0][7:0][K_W-1:0] level_threshold
 );
 
   localparam int unsigned SQUARE_W = 10;
@@ -61,6 +62,17 @@ module crz_fdts_const
         logic signed [K_W-1:0] difference;
         difference = $signed({2'b00, energy[h][4+plane/4]}) - $signed({2'b00, energy[h][plane%4]});
         threshold[h][plane] <= difference <<< 2;
+      end
+    end
+  end
+
+  // Pair every path behind level one with every path behind level zero
+  always_ff @(posedge clk) begin
+    for (int high = 0; high < 8; high++) begin
+      for (int low = 0; low < 8; low++) begin
+        logic signed [K_W-1:0] difference;
+        difference = $signed({2'b00, energy[3][high]}) - $signed({2'b00, energy[0][low]});
+        level_threshold[high][low] <= difference <<< 2;
       end
     end
   end

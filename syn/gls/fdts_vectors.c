@@ -99,6 +99,43 @@ static int decide(const int g[3], const int r[3], int older, int oldest)
   return best[1] >= best[0];
 }
 
+/* Level of the track ahead of a sector: the level of the best of the sixteen paths over the first
+   three samples, and on a tie the sign of the first nonzero sample of the window */
+static int start_level(const int g[3], const int window[MAX_LANES + 2])
+{
+  long best[2] = {0, 0};
+  int found[2] = {0, 0};
+  int path;
+  int t;
+  int i;
+
+  for (path = 0; path < 16; path++) {
+    int level = (path >> 3) & 1;
+    int a[5];
+    long metric = 0;
+
+    a[0] = level ? 1 : -1;
+    a[1] = a[0];
+    a[2] = (path & 4) ? 1 : -1;
+    a[3] = (path & 2) ? 1 : -1;
+    a[4] = (path & 1) ? 1 : -1;
+    for (t = 0; t < 3; t++) {
+      long error = window[t] - 16 * (g[0] * a[t + 2] + g[1] * a[t + 1] + g[2] * a[t]);
+      metric -= error * error;
+    }
+    if (!found[level] || metric > best[level]) {
+      best[level] = metric;
+      found[level] = 1;
+    }
+  }
+  if (best[1] != best[0])
+    return best[1] > best[0];
+  for (i = 0; i < lanes + 2; i++)
+    if (window[i] != 0)
+      return window[i] > 0;
+  return 0;
+}
+
 /* Drive one clock with the current targets */
 static clock_in *drive(int rst_n, int chan_rst, int valid, int start, int bank, int target[2][3])
 {
@@ -127,7 +164,8 @@ static clock_in *drive(int rst_n, int chan_rst, int valid, int start, int bank, 
 static void run_sector(int kind, int bank, int length, int reset_inside, int target[2][3])
 {
   const int *g = target[bank];
-  int history[2] = {-1, -1};
+  int level = (draw() & 1) ? 1 : -1;
+  int history[2] = {level, level};
   int reset_at = reset_inside ? 2 + draw_range(0, length - 4) : -1;
   int n;
   int i;
@@ -166,6 +204,7 @@ static void expect_outputs(void)
     const clock_in *ahead = &in[t + 1];
     const clock_out *previous = &out[t + LATENCY - 1];
     clock_out *result = &out[t + LATENCY];
+    int window[MAX_LANES + 2];
     int older;
     int oldest;
 
@@ -177,21 +216,20 @@ static void expect_outputs(void)
     if (!result->valid)
       continue;
 
+    for (i = 0; i < lanes + 2; i++) {
+      if (i < lanes)
+        window[i] = root->data[i];
+      else
+        window[i] = ahead->valid ? ahead->data[i - lanes] : 0;
+    }
     older = previous->valid ? previous->x[lanes - 1] : 0;
     oldest = previous->valid ? previous->x[lanes - 2] : 0;
     if (root->start) {
-      older = 0;
-      oldest = 0;
+      older = start_level(root->target[root->bank], window);
+      oldest = older;
     }
     for (i = 0; i < lanes; i++) {
-      int r[3];
-      for (k = 0; k < 3; k++) {
-        if (i + k < lanes)
-          r[k] = root->data[i + k];
-        else
-          r[k] = ahead->valid ? ahead->data[i + k - lanes] : 0;
-      }
-      result->x[i] = decide(root->target[root->bank], r, older, oldest);
+      result->x[i] = decide(root->target[root->bank], &window[i], older, oldest);
       oldest = older;
       older = result->x[i];
     }
