@@ -26,6 +26,8 @@ module crz_fdts_planes_formal
   crz_target_t target_held;
   logic [3:0][15:0][K_W-1:0] threshold;
   logic [3:0][15:0][K_W-1:0] reference_threshold;
+  logic [7:0][7:0][K_W-1:0] level_threshold;
+  logic [7:0][7:0][K_W-1:0] reference_level_threshold;
   logic [3:0][15:0] wins;
   logic [3:0][15:0] expected;
   logic signed [METRIC_W-1:0] energy[4][8];
@@ -82,14 +84,20 @@ module crz_fdts_planes_formal
         expected[h][plane] = metric[h][4+plane/4] >= metric[h][plane%4];
       end
     end
+    for (int high = 0; high < 8; high++) begin
+      for (int low = 0; low < 8; low++) begin
+        reference_level_threshold[high][low] = K_W'((energy[3][high] - energy[0][low]) <<< 2);
+      end
+    end
   end
 
   crz_fdts_const #(
       .K_W(K_W)
   ) u_const (
-      .clk      (clk),
-      .target   (target),
-      .threshold(threshold)
+      .clk            (clk),
+      .target         (target),
+      .threshold      (threshold),
+      .level_threshold(level_threshold)
   );
 
   crz_fdts_planes #(
@@ -114,6 +122,7 @@ module crz_fdts_planes_formal
 
   always_comb begin
     if (CHECK == 0 && age >= 2'd2) assert (threshold == reference_threshold);
+    if (CHECK == 0 && age >= 2'd2) assert (level_threshold == reference_level_threshold);
     if (CHECK == 1) assert (wins[HISTORY] == expected[HISTORY]);
   end
 

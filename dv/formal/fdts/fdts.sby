@@ -40,11 +40,11 @@ planes3: read_slang -G CHECK=1 -G HISTORY=3 --top crz_fdts_planes_formal crz_pkg
 planes: prep -top crz_fdts_planes_formal
 vote: read_slang --top crz_fdts_vote_formal crz_fdts_vote.sv crz_fdts_vote_formal.sv
 vote: prep -top crz_fdts_vote_formal
-pipeline: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
+pipeline: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
 pipeline: prep -top crz_fdts_formal
-decision_reset: read_slang -G FROM_RESET=1 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
-decision_a: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD03 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
-decision_b: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD12 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_reset: read_slang -G FROM_RESET=1 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_a: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD03 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_b: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD12 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
 decision: prep -top crz_fdts_decision_formal
 decision: flatten
 decision: opt -full
@@ -52,7 +52,7 @@ decision: wreduce
 decision: opt -full
 decision: wreduce
 decision: opt_clean
-cover: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
+cover: read_slang --top crz_fdts_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_formal.sv
 cover: prep -top crz_fdts_formal
 
 [files]
@@ -63,6 +63,7 @@ cover: prep -top crz_fdts_formal
 ../../../rtl/fdts/crz_fdts_const.sv
 ../../../rtl/fdts/crz_fdts_planes.sv
 ../../../rtl/fdts/crz_fdts_vote.sv
+../../../rtl/fdts/crz_fdts_level.sv
 ../../../rtl/fdts/crz_fdts_lane.sv
 ../../../rtl/fdts/crz_fdts.sv
 ../../../rtl/fdts/crz_fdts_checker.sv

@@ -6,6 +6,8 @@ module tb_fdts_planes
 
   localparam int unsigned PROD_W = 12;
   localparam int unsigned K_W = 14;
+  localparam int unsigned SUM_W = 14;
+  localparam int unsigned LANES = 8;
   localparam int unsigned SAMPLES_PER_TARGET = 48;
 
   logic clk = 1'b0;
@@ -13,17 +15,35 @@ module tb_fdts_planes
   int unsigned errors;
   int unsigned checked;
   int unsigned ties;
+  int unsigned level_checked;
+  int unsigned level_ties;
   crz_target_t target;
   logic [3:0][15:0][K_W-1:0] threshold;
+  logic [7:0][7:0][K_W-1:0] level_threshold;
   logic [2:0][2:0][PROD_W-1:0] product;
   logic [3:0] hypothesis;
+  logic [3:0][SUM_W-1:0] level_sum;
+  logic [LANES+1:0][EQ_W-1:0] window;
+  logic level;
 
   crz_fdts_const #(
       .K_W(K_W)
   ) u_const (
-      .clk      (clk),
-      .target   (target),
-      .threshold(threshold)
+      .clk            (clk),
+      .target         (target),
+      .threshold      (threshold),
+      .level_threshold(level_threshold)
+  );
+
+  crz_fdts_level #(
+      .LANES(LANES),
+      .SUM_W(SUM_W),
+      .K_W  (K_W)
+  ) u_level (
+      .sum      (level_sum),
+      .threshold(level_threshold),
+      .window   (window),
+      .level    (level)
   );
 
   crz_fdts_lane #(
@@ -65,14 +85,66 @@ module tb_fdts_planes
     tie = best_one == best_zero;
   endtask
 
-  // Apply one sample triple and compare all four hypotheses
-  task automatic check_samples(int r[3]);
-    for (int t = 0; t < 3; t++) begin
-      for (int m = 0; m < 3; m++) begin
-        product[t][m] = PROD_W'(int'($signed(target.g[m])) * r[t]);
+  // Choose the level ahead of a sector from the sixteen paths, then the sign of the window
+  task automatic brute_level(int r[3], crz_target_t g, output bit level, output bit tie);
+    longint best[2];
+    int a[5];
+    best = '{64'h7fffffffffff, 64'h7fffffffffff};
+    for (int p = 0; p < 16; p++) begin
+      longint distance = 0;
+      a[0] = p[3] ? 1 : -1;
+      a[1] = a[0];
+      a[2] = p[2] ? 1 : -1;
+      a[3] = p[1] ? 1 : -1;
+      a[4] = p[0] ? 1 : -1;
+      for (int t = 0; t < 3; t++) begin
+        int level = 0;
+        for (int m = 0; m < 3; m++) level += int'($signed(g.g[m])) * a[t+2-m];
+        distance += longint'(r[t] - 16 * level) * longint'(r[t] - 16 * level);
+      end
+      if (distance < best[p[3]]) best[p[3]] = distance;
+    end
+    tie = best[1] == best[0];
+    level = best[1] < best[0];
+    if (tie) begin
+      for (int i = LANES + 1; i >= 0; i--) begin
+        if (window[i] != '0) level = !window[i][EQ_W-1];
       end
     end
+  endtask
+
+  // Apply one sample triple and compare all four hypotheses and the level
+  task automatic check_samples(int r[3]);
+    int g[3];
+    for (int m = 0; m < 3; m++) g[m] = int'($signed(target.g[m]));
+    for (int t = 0; t < 3; t++) begin
+      for (int m = 0; m < 3; m++) begin
+        product[t][m] = PROD_W'(g[m] * r[t]);
+      end
+    end
+    level_sum[0] = SUM_W'(g[1] * r[0] + g[2] * r[0] + g[2] * r[1]);
+    level_sum[1] = SUM_W'(g[0] * r[0] + g[1] * r[1] + g[2] * r[2]);
+    level_sum[2] = SUM_W'(g[0] * r[1] + g[1] * r[2]);
+    level_sum[3] = SUM_W'(g[0] * r[2]);
+    for (int i = 0; i < LANES + 2; i++) begin
+      if (i < 3) window[i] = EQ_W'(r[i]);
+      else window[i] = $urandom_range(0, 3) == 0 ? EQ_W'($urandom) : '0;
+    end
     #1;
+    begin
+      bit expected_level;
+      bit tie;
+      brute_level(r, target, expected_level, tie);
+      level_checked++;
+      if (tie) level_ties++;
+      if (level !== expected_level) begin
+        if (errors < 10) begin
+          $display("ERROR target %0d %0d %0d samples %0d %0d %0d: level %b, expected %b", g[0],
+                   g[1], g[2], r[0], r[1], r[2], level, expected_level);
+        end
+        errors++;
+      end
+    end
     for (int h = 0; h < 4; h++) begin
       bit decision;
       bit tie;
@@ -124,7 +196,9 @@ module tb_fdts_planes
     end
 
     $display("tb_fdts_planes: %0d checks, %0d ties, %0d errors", checked, ties, errors);
-    if (errors == 0 && checked == 4096 * SAMPLES_PER_TARGET * 4 && ties > 0)
+    $display("tb_fdts_planes: %0d level checks, %0d level ties", level_checked, level_ties);
+    if (errors == 0 && checked == 4096 * SAMPLES_PER_TARGET * 4 && ties > 0 &&
+        level_checked == 4096 * SAMPLES_PER_TARGET && level_ties > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

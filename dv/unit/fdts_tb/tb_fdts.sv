@@ -8,6 +8,7 @@ module tb_fdts
 
   localparam int unsigned LATENCY = 4;
   localparam int unsigned SECTORS = 60;
+  localparam int unsigned START_CASES = 360;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -51,12 +52,27 @@ module tb_fdts
   stimulus_t driven[$];
   logic [LANES-1:0] reference_x_last;
   logic reference_valid_last;
+  bit ambiguous_start;
+  int unsigned ambiguous_sectors;
+
+  // Decisions and reference ties of the sector being read, for the start tests
+  logic [LANES-1:0] captured[$];
+  bit capturing;
+  bit tie_seen;
+  bit level_tie_seen;
+  bit zero_window_seen;
+  int unsigned level_ties;
+  int unsigned zero_windows;
+  int unsigned start_cases;
+  int unsigned start_noisy;
+  int unsigned start_agree;
+  int unsigned start_tied;
 
   always #1 clk = ~clk;
 
   // Decide one root bit from the eight path metrics
   function automatic bit max_metric(int r0, int r1, int r2, logic signed [3:0] g[3], bit older,
-                                    bit oldest);
+                                    bit oldest, output bit tie);
     int best_one = -(1 << 30);
     int best_zero = -(1 << 30);
     int a[5];
@@ -76,7 +92,35 @@ module tb_fdts
       if (p[2]) best_one = (metric > best_one) ? metric : best_one;
       else best_zero = (metric > best_zero) ? metric : best_zero;
     end
+    tie = best_one == best_zero;
     return best_one >= best_zero;
+  endfunction
+
+  // Choose the track level ahead of a sector from the sixteen paths over its first samples
+  function automatic bit start_level(int window[LANES+2], logic signed [3:0] g[3],
+                                     output bit tie);
+    int best[2];
+    best = '{-(1 << 30), -(1 << 30)};
+    for (int p = 0; p < 16; p++) begin
+      int a[5];
+      int metric = 0;
+      a[0] = p[3] ? 1 : -1;
+      a[1] = a[0];
+      a[2] = p[2] ? 1 : -1;
+      a[3] = p[1] ? 1 : -1;
+      a[4] = p[0] ? 1 : -1;
+      for (int t = 0; t < 3; t++) begin
+        int level = 16 * (int'(g[0]) * a[t+2] + int'(g[1]) * a[t+1] + int'(g[2]) * a[t]);
+        metric -= (window[t] - level) * (window[t] - level);
+      end
+      if (metric > best[p[3]]) best[p[3]] = metric;
+    end
+    tie = best[1] == best[0];
+    if (!tie) return best[1] > best[0];
+    foreach (window[i]) begin
+      if (window[i] != 0) return window[i] > 0;
+    end
+    return 1'b0;
   endfunction
 
   // Compare the unit's output with the reference for the clock LATENCY back
@@ -96,22 +140,30 @@ module tb_fdts
     end
     expect_x = '0;
     if (expect_valid) begin
+      int window[LANES+2];
+      bit tie;
+      for (int i = 0; i < LANES + 2; i++) begin
+        if (i < LANES) window[i] = root.valid ? int'($signed(root.data[i])) : 0;
+        else window[i] = ahead.valid ? int'($signed(ahead.data[i-LANES])) : 0;
+      end
       older  = reference_valid_last ? reference_x_last[LANES-1] : 1'b0;
       oldest = reference_valid_last ? reference_x_last[LANES-2] : 1'b0;
       if (root.tag.start) begin
-        older  = 1'b0;
-        oldest = 1'b0;
+        older = start_level(window, root.g, tie);
+        oldest = older;
+        ambiguous_start = tie;
+        if (tie) level_tie_seen = 1'b1;
+        zero_window_seen = 1'b1;
+        foreach (window[i]) if (window[i] != 0) zero_window_seen = 1'b0;
+        if (tie && root.bits_known) ambiguous_sectors++;
       end
       for (int i = 0; i < LANES; i++) begin
-        int r[3];
-        for (int t = 0; t < 3; t++) begin
-          if (i + t < LANES) r[t] = root.valid ? int'($signed(root.data[i+t])) : 0;
-          else r[t] = ahead.valid ? int'($signed(ahead.data[i+t-LANES])) : 0;
-        end
-        expect_x[i] = max_metric(r[0], r[1], r[2], root.g, older, oldest);
+        expect_x[i] = max_metric(window[i], window[i+1], window[i+2], root.g, older, oldest, tie);
+        if (tie) tie_seen = 1'b1;
         oldest = older;
         older = expect_x[i];
       end
+      if (capturing) captured.push_back(dec.x);
     end
     if (dec.valid !== expect_valid) begin
       $display("ERROR cycle %0d: dec.valid %b, expected %b", cycle, dec.valid, expect_valid);
@@ -127,8 +179,9 @@ module tb_fdts
         $display("ERROR cycle %0d: sample, erase or tag misaligned", cycle);
         errors++;
       end
-      // Skip the last two bits of a sector, which look ahead into zeros
-      if (root.bits_known) begin
+      // Skip the last two bits of a sector, which look ahead into zeros, and a sector whose first
+      // samples fit both track levels
+      if (root.bits_known && !ambiguous_start) begin
         logic [LANES-1:0] mask;
         mask = ahead.valid ? '1 : {2'b00, {(LANES - 2) {1'b1}}};
         noiseless_checked++;
@@ -191,7 +244,9 @@ module tb_fdts
   task automatic run_sector(int kind, logic bank, int clocks, bit reset_inside);
     int history  [2];
     int reset_at;
-    history  = '{-1, -1};
+    int level;
+    level = $urandom_range(0, 1) ? 1 : -1;
+    history = '{level, level};
     reset_at = reset_inside ? 2 + int'($urandom_range(0, clocks - 4)) : -1;
     for (int n = 0; n < clocks; n++) begin
       logic [LANES-1:0][EQ_W-1:0] data;
@@ -225,6 +280,177 @@ module tb_fdts
     end
   endtask
 
+  // Read one sector after a track level, gate lead bits early, and return its decisions
+  task automatic read_sector(int bits[], int level, int lead, int scale, int noise[], int sign,
+                             output logic [LANES-1:0] decisions[$], output bit tie,
+                             output bit level_tie, output bit zero_window);
+    int clocks;
+    int nrz[$];
+    logic signed [3:0] g[3];
+    for (int m = 0; m < 3; m++) g[m] = $signed(cfg.bank[0].target.g[m]);
+    clocks = (bits.size() + lead) / LANES;
+    nrz = '{level, level};
+    for (int k = 0; k < clocks * LANES; k++) nrz.push_back(k < lead ? level : bits[k-lead]);
+    captured.delete();
+    tie_seen = 1'b0;
+    level_tie_seen = 1'b0;
+    capturing = 1'b1;
+    for (int n = 0; n < clocks; n++) begin
+      logic [LANES-1:0][EQ_W-1:0] data;
+      for (int i = 0; i < LANES; i++) begin
+        int k;
+        int value;
+        k = n * LANES + i + 2;
+        value = 0;
+        for (int m = 0; m < 3; m++) value += scale * int'(g[m]) * (nrz[k-m] ? 1 : -1);
+        data[i] = EQ_W'(value + sign * noise[n*LANES+i]);
+      end
+      step(1'b1, n == 0, 1'b0, 1'b0, data, '0, '0, 1'b0);
+    end
+    repeat (GATE_GAP_MIN + LATENCY) step(1'b0, 1'b0, 1'b0, 1'b0, '0, '0, '0, 1'b0);
+    capturing = 1'b0;
+    decisions = captured;
+    tie = tie_seen;
+    level_tie = level_tie_seen;
+    zero_window = zero_window_seen;
+  endtask
+
+  // Read sectors after either track level in either polarity and compare their code bits
+  task automatic run_start_reads(int cases);
+    int taps[6][3];
+    taps = '{'{1, 2, 1}, '{3, 0, -3}, '{2, 1, -3}, '{1, 0, -1}, '{2, 3, 1}, '{3, 2, -2}};
+    for (int c = 0; c < cases; c++) begin
+      int bits[];
+      int noise[];
+      int lead;
+      int length;
+      int kind;
+      logic [LANES-1:0] decisions[4][$];
+      bit tie[4];
+      bit level_tie[4];
+      bit zero_window[4];
+      int polarity[4];
+      int level[4];
+      logic [LANES-1:0] written[4][$];
+      for (int m = 0; m < 3; m++) cfg.bank[0].target.g[m] = 4'(taps[c%6][m]);
+      lead = (c / 6) % 2;
+      kind = (c / 12) % 3;
+      length = LANES * (4 + int'($urandom_range(0, 6))) - lead;
+      bits = new[length];
+      noise = new[length + lead + LANES];
+
+      // Draw a preamble of two periods, then random data, and noise for the noisy reads. The
+      // third kind reads small random samples alone, which often tie the level test.
+      for (int k = 0; k < length; k++) begin
+        bits[k] = k < 8 ? ((k + 1) / 2) % 2 : int'($urandom_range(0, 1));
+      end
+      foreach (noise[k]) begin
+        case (kind)
+          0: noise[k] = 0;
+          1: noise[k] = int'($urandom_range(0, 30)) - 15;
+          default: noise[k] = int'($urandom_range(0, 4)) - 2;
+        endcase
+      end
+
+      // Read as written after NRZ 0, negated, inverted after NRZ 0, and negated
+      polarity = '{0, 1, 1, 0};
+      level = '{0, 1, 0, 1};
+      for (int v = 0; v < 4; v++) begin
+        int nrz[];
+        nrz = new[length];
+        foreach (bits[k]) nrz[k] = bits[k] ^ polarity[v];
+        read_sector(nrz, level[v], lead, kind == 2 ? 0 : 16, noise, polarity[v] ? -1 : 1,
+                    decisions[v], tie[v], level_tie[v], zero_window[v]);
+        for (int n = 0; n < decisions[v].size(); n++) begin
+          logic [LANES-1:0] word;
+          for (int i = 0; i < LANES; i++) begin
+            int k;
+            k = n * LANES + i;
+            word[i] = k < lead ? 1'(level[v]) : 1'(bits[k-lead] ^ polarity[v]);
+          end
+          written[v].push_back(word);
+        end
+      end
+      start_cases++;
+      check_start_reads(c, kind, lead, length, decisions, written, tie, level_tie, zero_window);
+    end
+  endtask
+
+  // Return one tap of the bank 0 target
+  function automatic int tap(int m);
+    logic signed [3:0] value;
+    value = cfg.bank[0].target.g[m];
+    return int'(value);
+  endfunction
+
+  // Check the four reads of one sector
+  task automatic check_start_reads(int c, int kind, int lead, int length,
+                                   logic [LANES-1:0] decisions[4][$],
+                                   logic [LANES-1:0] written[4][$], bit tie[4],
+                                   bit level_tie[4], bit zero_window[4]);
+    bit agree;
+    for (int v = 0; v < 4; v++) begin
+      if (decisions[v].size() != written[v].size()) begin
+        $display("ERROR start case %0d read %0d: %0d clocks, expected %0d", c, v,
+                 decisions[v].size(), written[v].size());
+        errors++;
+        return;
+      end
+    end
+
+    // Noiseless reads return the written NRZ up to the last two bits
+    if (kind == 0) begin
+      for (int v = 0; v < 4; v++) begin
+        for (int k = 0; k < lead + length - 2; k++) begin
+          if (decisions[v][k/LANES][k%LANES] !== written[v][k/LANES][k%LANES]) begin
+            $display("ERROR start case %0d read %0d (g %0d %0d %0d, lead %0d): bit %0d is %b, written %b",
+                     c, v, tap(0), tap(1), tap(2), lead, k, decisions[v][k/LANES][k%LANES],
+                     written[v][k/LANES][k%LANES]);
+            errors++;
+            break;
+          end
+        end
+      end
+      return;
+    end
+
+    // A negated read gives the complement unless the decision rule met a tie or the first window
+    // is all zero, which is its own negation
+    for (int v = 0; v < 4; v += 2) begin
+      if (tie[v] || tie[v+1]) begin
+        start_tied++;
+        continue;
+      end
+      if (zero_window[v]) begin
+        zero_windows++;
+        continue;
+      end
+      if (level_tie[v]) level_ties++;
+      for (int n = 0; n < decisions[v].size(); n++) begin
+        if (decisions[v+1][n] !== ~decisions[v][n]) begin
+          $display("ERROR start case %0d reads %0d and %0d: clock %0d %b and %b, not complements",
+                   c, v, v + 1, n, decisions[v][n], decisions[v+1][n]);
+          errors++;
+          break;
+        end
+      end
+    end
+
+    if (kind == 2) return;
+
+    // Count the noisy sectors whose four reads give the same code bits from the first written bit
+    start_noisy++;
+    agree = 1'b1;
+    for (int k = lead + 1; k < lead + length; k++) begin
+      bit code[4];
+      for (int v = 0; v < 4; v++) begin
+        code[v] = decisions[v][k/LANES][k%LANES] ^ decisions[v][(k-1)/LANES][(k-1)%LANES];
+      end
+      if (code[1] != code[0] || code[2] != code[0] || code[3] != code[0]) agree = 1'b0;
+    end
+    if (agree) start_agree++;
+  endtask
+
   initial begin
     int kinds[3];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -249,6 +475,23 @@ module tb_fdts
     repeat (4) step(1'b0, 1'b0, 1'b0, 1'b0, '0, '0, '0, 1'b0);
     rst_n = 1'b1;
 
+    if ($test$plusargs("start_reads")) begin
+      for (int part = 0; part < START_CASES / 36; part++) begin
+        run_start_reads(36);
+        $display("tb_fdts: %0d sectors read four ways, %0d clocks checked", start_cases, checked);
+      end
+      repeat (LATENCY + 8) step(1'b0, 1'b0, 1'b0, 1'b0, '0, '0, '0, 1'b0);
+      $display("tb_fdts: %0d noisy sectors, %0d with the same code bits in all four reads",
+               start_noisy, start_agree);
+      $display("tb_fdts: %0d negated pairs left out for a tie of the decision rule", start_tied);
+      $display("tb_fdts: %0d negated pairs checked after a tie of the level test", level_ties);
+      $display("tb_fdts: %0d negated pairs left out for an all-zero first window", zero_windows);
+      $display("tb_fdts: %0d clocks compared, %0d errors", checked, errors);
+      if (errors == 0 && checked > 1000 && start_cases == START_CASES) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
     // Sectors of random, noiseless and noisy samples with gaps between them
     for (int s = 0; s < SECTORS; s++) begin
       int   kind;
@@ -271,6 +514,8 @@ module tb_fdts
     $display("tb_fdts: %0d random, %0d noiseless, %0d noisy sectors", kinds[0], kinds[1], kinds[2]);
     $display("tb_fdts: %0d clocks compared, %0d noiseless clocks, %0d errors", checked,
              noiseless_checked, errors);
+    $display("tb_fdts: %0d noiseless sectors fit both track levels in their first samples",
+             ambiguous_sectors);
     if (errors == 0 && checked > 1000 && noiseless_checked > 100) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
