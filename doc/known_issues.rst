@@ -198,13 +198,13 @@ Checks not run or limited
        of the mark B tail in one polarity. Only the inputs use it, so their checks are not wrong,
        but they read the other polarity nowhere.
    * - Decisions at the start of a read sector
-     - The format unit leaves code bit 0 out of the preamble run and the sync search and places a
-       forced frame by the phase of the alternation, so neither depends on the read polarity.
-       Detection point P of an early gate can still move by one bit with the NRZ level of the
-       track ahead, because that level changes the first preamble code bit as read. The FDTS
-       starts every sector with x(-1) = x(-2) = 0 in its feedback, so its decisions of bits 0
-       and 1 are taken against an assumed level, and the forced frame of a preamble at bit 0
-       needs both of them right.
+     - The FDTS chooses the track level ahead of a sector from samples 0 to 2 and assumes
+       x(-1) = x(-2). A gate that rises inside the preamble, where those two bits can differ,
+       starts from the nearer level, and its decisions of bits 0 and 1 can be wrong. This case
+       has not been tested. A read and its negation decide the same code bits except where a
+       decision metric ties or the start window is all zero (:doc:`units/fdts`, Sector start).
+       ``fdts_start_8`` and ``fdts_start_4`` leave such pairs out and count them, up to 2 of the
+       480 negated pairs of a seed.
    * - Windows at the edge of a sync mark
      - The sign test rejects a window that holds 16 or more mark bits and the shape test one with 7
        to 12 bits of mark A. A window that ends in up to 6 bits of mark A still passes and reads up

@@ -912,6 +912,8 @@ are the only layout figures for the register block and the FDTS.
      - ebbe661
 
 The total negative slack is 0 at every corner of the FDTS, the register block and the scheduler.
+The FDTS rows of this table and of the gate-level table below are stale, because the unit has
+chosen the track level of a sector start since a9e9c7c.
 The modulation blocks were checked before the unrouted-net count and the total negative slack were
 added to the check, so their rows give the router's DRC count and the worst slack of each corner
 only.

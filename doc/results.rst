@@ -373,7 +373,7 @@ package that only add zone fields or constants are not counted.
    "``u_timing_loop``", loops, "3,506", , , "+526", "bb39901, stale (b680d75)"
    "``u_gain_loop``", loops, "43 (registers)", , , "+431", "bb39901, stale (930f262)"
    "``u_equalizer``", datapath, "229,123", "27,885", 0, "+710", "a2ba618, present"
-   "``u_fdts``", datapath, "49,023", "5,366", 0, "+1,004", "a511b81, present"
+   "``u_fdts``", datapath, "49,023", "5,366", 0, "+1,004", "a511b81, stale (a9e9c7c)"
    "``u_sector_manager``", manager, "321,908", "36,734", "219 (179,561)", "+78", "1ac1195, stale (43ec58d, d3158d4, 69bc41a)"
    "``u_decoder``", decoder, "625,876", "73,766", "734 (74,080)", "+1,016", "8a6ed71, stale (43ec58d)"
    "``u_live_detector`` without its engines", live, "3,481", 467, 0, "+1,650", "5ad0e77, present"
@@ -400,7 +400,7 @@ package that only add zone fields or constants are not counted.
    "``u_gain_loop``", loops, "43 (registers)", , , "+444", "dbdec09, stale (930f262)"
    "``u_loop_error``", loops, "9,760", , , "+1,450", "dbdec09, stale (a0eb295, f057bab)"
    "``u_equalizer``", datapath, "96,889", "10,988", 0, "+1,267", "965d146, stale (4c73b8a, the LMS projection)"
-   "``u_fdts``", datapath, "27,370", "3,093", 0, "+1,060", "965d146, present"
+   "``u_fdts``", datapath, "27,370", "3,093", 0, "+1,060", "965d146, stale (a9e9c7c)"
    "``u_sector_manager``", manager, "280,474", "33,017", "215 (166,013)", "+78", "ea97a69, stale (43ec58d, d3158d4, 69bc41a)"
    "``u_decoder``", decoder, "626,925", "73,914", "734 (74,080)", "+964", "94d7bfb, stale (43ec58d)"
    "``u_detector`` without its engines", live, "4,298", 626, 0, "+1,666", "44ef60e, present"

@@ -1327,7 +1327,8 @@ when the proof is listed in ``dv/known_failures.txt``.
    * - ``modcode``
      - The modulation encoder's output stream never violates its k, I and MTR limits
    * - ``fdts``
-     - The FDTS/DF decision equals the maximum-metric path decision
+     - The FDTS/DF decision equals the maximum-metric path decision, and the track level of a
+       sector start is the level of the maximum-metric path over its first three samples
    * - ``sd_pm``
      - Normalized path metrics never overflow
    * - ``status_judge``

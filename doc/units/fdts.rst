@@ -71,7 +71,41 @@ Feedback across the lanes
 Each lane evaluates the rule for all four values of the feedback pair
 h = (x(d-1), x(d-2)). A chain of 4-to-1 multiplexers across the lanes then picks each lane's
 result with the decisions of the two bits before it. Lane 0 takes lanes LANES-1 and LANES-2 of
-the previous clock.
+the previous clock, or the track level L of the next section for both in the first clock of a
+sector.
+
+Sector start
+------------
+
+Up to the read gate the track holds one NRZ level of unknown sign, and the first two samples of a
+sector carry its interference. In the first valid clock of a sector (``eq.valid`` and
+``eq.tag.start``) the unit takes x(-1) = x(-2) = L and chooses L from r(0), r(1) and r(2). For
+each level it finds the best metric over the eight paths (a(0), a(1), a(2)) with
+a(-1) = a(-2) = 2L - 1, as in the decision rule, and L is the level whose best metric is larger.
+When the two are equal, L is 1 if the first nonzero sample of r(0) to r(LANES+1) is positive and
+0 if it is negative. These are the clock's own samples and the first two of the next clock. If
+all of them are 0, L is 0.
+
+The hardware uses the signal-space form again. A path i behind level 1 and a path j behind
+level 0 give
+
+.. math::
+
+   F_{ij} = Z + \delta_0 A + \delta_1 B + \delta_2 C, \quad
+   Z = (g_1 + g_2)\,r(0) + g_2 r(1), \quad
+   K_{ij} = 4\,(E_1(i) - E_0(j))
+
+with A, B and C of the decision rule at d = 0, delta_t = (a_i(t) - a_j(t))/2, and E_L(p) the
+energy of path p (the sum of s(t) squared over t = 0 to 2) with a(-1) = a(-2) = 2L - 1. Level 1 has the larger best
+metric when the OR over i of the AND over j of (F_ij >= K_ij) holds, and level 0 when the OR over
+j of the AND over i of (F_ij <= K_ij) holds. Both hold only on a tie. The 27 distinct forms and
+the 64 thresholds are shared by both tests.
+
+Negating the samples negates every path and swaps the two levels, and the tie break follows the
+sign of a sample, so a negated read chooses the other level. Its decisions are then the
+complements of the first read's, and every code bit x(k) xor x(k-1) is the same, with two
+exceptions. A decision that meets a tie goes to x = 1 in both reads, and a window of zero samples
+is its own negation and gives L = 0 in both.
 
 Arithmetic
 ----------
@@ -104,6 +138,15 @@ magnitudes is at most 7.
    * - F - K
      - -13,056 to 13,056
      - 15
+   * - Z, A, B and C of the level test
+     - -3,048 to 3,072
+     - 14
+   * - level forms F
+     - -9,216 to 9,216
+     - 16
+   * - level thresholds K
+     - -6,912 to 6,912
+     - 14
 
 Tap g0 is field ``g[0]`` (bits 3..0), g1 is ``g[1]`` and g2 is ``g[2]``.
 
@@ -112,8 +155,7 @@ Sector edges and invalid clocks
 
 The samples of a clock with ``eq.valid`` low are taken as 0, both as roots and as look-ahead
 samples. The last two bits of a sector therefore see zeros after them. The decisions of a clock
-with ``eq.valid`` low are output as 0. The two decisions before the first valid clock of a
-sector (``eq.valid`` and ``eq.tag.start``) are taken as 0.
+with ``eq.valid`` low are output as 0.
 
 The target is taken from the bank named by the tag of the clock in which a sample enters. The
 bank does not change inside a sector, and samples outside it are zero, so every decision of a
@@ -143,9 +185,12 @@ after the sample enters it. A sample on lane i of ``eq`` in clock n gives, in cl
 
 The pipeline has four stages. The first forms the products g r of each arriving sample. The
 second waits for the next clock's first two samples, because the last two lanes look ahead into
-it. The third forms the nine linear forms and the 64 plane tests and reduces them to four
-hypothesis bits per lane. The fourth runs the multiplexer chain. The constants K are computed
-from the target in two stages that run beside the first two.
+it, and adds the products of samples 0 to 2 into Z, A, B and C of the level test. The third
+forms the nine linear forms and the 64 plane tests and reduces them to four hypothesis bits per
+lane. Beside them it forms the 27 level forms, runs the 128 level tests and the tie break, and
+registers L. The fourth runs the multiplexer chain, whose start multiplexer selects L in place
+of the previous clock's decisions, so the level adds no logic to the chain. The constants K of
+both kinds are computed from the target in two stages that run beside the first two.
 
 Reset
 -----
@@ -178,8 +223,10 @@ Checks
 
 The bound checker ``crz_fdts_checker`` recomputes every decision by brute force over the eight
 path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
-decisions that the unit actually gave for the two bits before. It compares them with ``dec.x``
-on every valid clock, and it also checks that ``dec.x`` is 0 between sectors. The assertions are
+decisions that the unit actually gave for the two bits before. In the first clock of a sector it
+takes the level from a brute-force search over the sixteen paths (L, a(0), a(1), a(2)) with the
+tie break above. It compares its decisions with ``dec.x`` on every valid clock, and it also
+checks that ``dec.x`` is 0 between sectors. The assertions are
 clocked single expressions, so the same checker runs in Verilator and in SymbiYosys.
 
 Whole-decision proof
@@ -196,9 +243,10 @@ first two samples, the target and the two decisions before it. The proof therefo
 and ``dec.x`` must be 0. ``decision_a`` and ``decision_b`` start from any state and check only the
 clock 4 clocks later (``skip 5``). A clock of a trace from reset at 4 clocks or later is reached in
 exactly 4 clocks from some state, and the two feedback decisions are then unconstrained, so this
-one check covers every later clock. Every task runs in ``make formal``. On a loaded machine the
-six tasks of ``dv/formal/fdts/tasks`` take 5 minutes 35 seconds with two solvers at a time
-(``sby -j 2``), and ``decision_b`` finishes last.
+one check covers every later clock. ``start`` is free in every clock, so the check covers the
+level test of a sector start. Every task runs in ``make formal``. On a loaded machine the six
+tasks of ``dv/formal/fdts/tasks`` take 1 minute 43 seconds with two solvers at a time
+(``sby -j 2``), and ``thresholds`` finishes last.
 
 .. list-table::
    :header-rows: 1
@@ -246,7 +294,7 @@ checks give no result before they are stopped:
      - 20 minutes
 
 A copy of the unit with the two feedback bits swapped in the multiplexer chain fails
-``decision_a`` at once. A copy whose plane tests use ``>`` in place of ``>=`` passes it, so ties
+``decision_a`` at once, and so does a copy whose level test sends a tie to level 1. A copy whose plane tests use ``>`` in place of ``>=`` passes it, so ties
 at that target and sample width never change the vote. A bank change between sectors and the
 full sample and tap ranges are covered by the simulation tests and the SVA below only.
 
@@ -262,19 +310,28 @@ that chain is closed in simulation by ``fdts_planes`` only.
      - What it covers
      - Result
    * - ``dv/unit/fdts_random_8``, ``fdts_random_4``
-     - 60 sectors per seed with random, noiseless and noisy samples, random legal and
-       out-of-range targets, random erasure bits, a channel reset in mid-sector, and both
-       banks. Decisions, samples, erasure bits, tags and the latency are compared with a
-       testbench reference, and noiseless sectors must return the written bits.
+     - 60 sectors per seed with random, noiseless and noisy samples, each after a random track
+       level, random legal and out-of-range targets, random erasure bits, a channel reset in
+       mid-sector, and both banks. Decisions, samples, erasure bits, tags and the latency are
+       compared with a testbench reference, and noiseless sectors must return the written bits
+       unless their first three samples fit both levels.
+     - passed, seeds 1 to 3
+   * - ``dv/unit/fdts_start_8``, ``fdts_start_4``
+     - 360 sectors per seed on six targets ([1, 2, 1], [3, 0, -3], [2, 1, -3], [1, 0, -1],
+       [2, 3, 1], [3, 2, -2]), with the gate on the first preamble bit and one bit early. Each
+       sector is read as written and inverted, each after a track at NRZ 0 and at NRZ 1.
+       Noiseless reads must return the written NRZ. Reads with noise of up to 15 and reads of
+       small random samples must give complementary decisions for a negated read, except where
+       the reference meets a decision tie or the first window is all zero, which are counted.
      - passed, seeds 1 to 3
    * - ``dv/unit/fdts_planes``
      - The plane logic and the thresholds for all 4,096 signed 4-bit targets, 48 sample triples
        each (including full-scale and noiseless levels), and all four feedback pairs, against
-       the brute-force decision.
+       the brute-force decision. The level test on the same triples with a random window.
      - passed, seeds 1 and 2
    * - ``dv/formal/fdts`` task ``thresholds``
-     - The 64 thresholds equal four times the energy difference of their two paths, computed
-       from the path levels, for every target.
+     - The 64 thresholds of the decision rule and the 64 of the level test equal four times the
+       energy difference of their two paths, computed from the path levels, for every target.
      - passed
    * - ``dv/formal/fdts`` tasks ``planes0`` to ``planes3``
      - Fed with thresholds of four times the energy difference, each plane test of one

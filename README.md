@@ -170,7 +170,7 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 | `u_timing_loop` (stale) | 3,506 |  |  | 3,395 |  |  |
 | `u_loop_error` (stale) | 18,873 |  |  | 9,760 |  |  |
 | `u_equalizer` (4 lanes stale) | 229,123 | 27,885 | 0 | 96,889 | 10,988 | 0 |
-| `u_fdts` | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
+| `u_fdts` (stale) | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
 | `u_format` (4 lanes stale) | 56,032 |  |  | 45,315 | 6,224 | 0 |
 | `u_write_path` | 34,542 |  |  | 34,440 | 4,173 | 14 (3,613) |
 | `u_read_output` (4 lanes stale) | 26,432 |  |  | 24,709 | 3,213 | 2 (5,586) |
