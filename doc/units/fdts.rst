@@ -96,10 +96,10 @@ level 0 give
    K_{ij} = 4\,(E_1(i) - E_0(j))
 
 with A, B and C of the decision rule at d = 0, delta_t = (a_i(t) - a_j(t))/2, and E_L(p) the
-energy of path p (the sum of s(t) squared over t = 0 to 2) with a(-1) = a(-2) = 2L - 1. Level 1 has the larger best
-metric when the OR over i of the AND over j of (F_ij >= K_ij) holds, and level 0 when the OR over
-j of the AND over i of (F_ij <= K_ij) holds. Both hold only on a tie. The 27 distinct forms and
-the 64 thresholds are shared by both tests.
+energy of path p (the sum of s(t) squared over t = 0 to 2) with a(-1) = a(-2) = 2L - 1. Level 1
+has the larger best metric when the OR over i of the AND over j of (F_ij >= K_ij) holds, and
+level 0 when the OR over j of the AND over i of (F_ij <= K_ij) holds. Both hold only on a tie.
+The 27 distinct forms and the 64 thresholds are shared by both tests.
 
 Negating the samples negates every path and swaps the two levels, and the tie break follows the
 sign of a sample, so a negated read chooses the other level. Its decisions are then the
@@ -294,8 +294,9 @@ checks give no result before they are stopped:
      - 20 minutes
 
 A copy of the unit with the two feedback bits swapped in the multiplexer chain fails
-``decision_a`` at once, and so does a copy whose level test sends a tie to level 1. A copy whose plane tests use ``>`` in place of ``>=`` passes it, so ties
-at that target and sample width never change the vote. A bank change between sectors and the
+``decision_a`` at once, and so does a copy whose level test sends a tie to level 1. A copy whose
+plane tests use ``>`` in place of ``>=`` passes it, so ties at that target and sample width never
+change the vote. A bank change between sectors and the
 full sample and tap ranges are covered by the simulation tests and the SVA below only.
 
 The older tasks split the property into three steps: the unit's thresholds are the reference
