@@ -284,11 +284,13 @@ static int fdts_decide(const int8_t g[CRZ_TARGET_TAPS], const int r[3], int x1, 
   return best[1] >= best[0];
 }
 
-/* Track level ahead of a sector: the level of the best of the sixteen paths over samples d to
-   d + 2, and on a tie the sign of the first nonzero sample of the clock's window */
+/* Track level ahead of a sector: 0 when the flat path is the best behind both levels, else the
+   level of the best of the sixteen paths over samples d to d + 2, and on a tie the sign of the
+   first nonzero sample of the clock's window */
 static int fdts_level(const crz_live *live, const int8_t g[CRZ_TARGET_TAPS], long d)
 {
   long best[2] = {0, 0};
+  long flat[2] = {0, 0};
   int found[2] = {0, 0};
   int path;
   int t;
@@ -308,11 +310,15 @@ static int fdts_level(const crz_live *live, const int8_t g[CRZ_TARGET_TAPS], lon
       long error = eq_sample(live, d + t) - 16 * (g[0] * a[t + 2] + g[1] * a[t + 1] + g[2] * a[t]);
       metric -= error * error;
     }
+    if ((path & 7) == (level ? 7 : 0))
+      flat[level] = metric;
     if (!found[level] || metric > best[level]) {
       best[level] = metric;
       found[level] = 1;
     }
   }
+  if (flat[0] == best[0] && flat[1] == best[1])
+    return 0;
   if (best[1] != best[0])
     return best[1] > best[0];
   for (i = 0; i < live->lanes + 2; i++) {

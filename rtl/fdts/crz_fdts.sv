@@ -41,6 +41,7 @@ module crz_fdts
 
   logic [3:0][15:0][K_W-1:0] threshold;
   logic [7:0][7:0][K_W-1:0] level_threshold;
+  logic [7:1][K_W-1:0] flat_threshold;
   logic [LANES-1:0][3:0] hypothesis;
   logic [LANES-1:0][3:0] hypothesis_s3;
   logic [LANES-1:0] decision;
@@ -95,7 +96,8 @@ module crz_fdts
       .clk            (clk),
       .target         (target_in),
       .threshold      (threshold),
-      .level_threshold(level_threshold)
+      .level_threshold(level_threshold),
+      .flat_threshold (flat_threshold)
   );
 
   // Hold one clock for the look-ahead samples
@@ -150,10 +152,11 @@ module crz_fdts
       .SUM_W(SUM_W),
       .K_W  (K_W)
   ) u_level (
-      .sum      (level_sum_s2),
-      .threshold(level_threshold),
-      .window   (level_window),
-      .level    (level)
+      .sum           (level_sum_s2),
+      .threshold     (level_threshold),
+      .flat_threshold(flat_threshold),
+      .window        (level_window),
+      .level         (level)
   );
 
   always_ff @(posedge clk) begin

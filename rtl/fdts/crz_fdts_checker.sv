@@ -81,6 +81,9 @@ module crz_fdts_checker
                                        input logic first_sign);
     logic [DIST_W-1:0] best_high;
     logic [DIST_W-1:0] best_low;
+    logic [DIST_W-1:0] distance_of[16];
+    logic high_flat;
+    logic low_flat;
     logic signed [5:0] g0;
     logic signed [5:0] g1;
     logic signed [5:0] g2;
@@ -111,12 +114,16 @@ module crz_fdts_checker
         wide = DIST_W'(miss[t]);
         distance = distance + DIST_W'(wide * wide);
       end
+      distance_of[p] = distance;
       if (p[3]) begin
         if (distance < best_high) best_high = distance;
       end else begin
         if (distance < best_low) best_low = distance;
       end
     end
+    high_flat = distance_of[15] == best_high;
+    low_flat = distance_of[0] == best_low;
+    if (high_flat && low_flat) return 1'b0;
     if (best_high == best_low) return first_sign;
     return best_high < best_low;
   endfunction

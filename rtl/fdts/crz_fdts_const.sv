@@ -8,7 +8,8 @@ module crz_fdts_const
     input  logic                             clk,
     input  crz_target_t                      target,
     output logic        [3:0][15:0][K_W-1:0] threshold,
-    output logic        [ 7:0][7:0][K_W-1:0] level_threshold
+    output logic        [ 7:0][7:0][K_W-1:0] level_threshold,
+    output logic        [      7:1][K_W-1:0] flat_threshold
 );
 
   localparam int unsigned SQUARE_W = 10;
@@ -74,6 +75,15 @@ module crz_fdts_const
         difference = $signed({2'b00, energy[3][high]}) - $signed({2'b00, energy[0][low]});
         level_threshold[high][low] <= difference <<< 2;
       end
+    end
+  end
+
+  // Pair the flat path behind level one with each path that leaves it
+  always_ff @(posedge clk) begin
+    for (int change = 1; change < 8; change++) begin
+      logic signed [K_W-1:0] difference;
+      difference = $signed({2'b00, energy[3][7]}) - $signed({2'b00, energy[3][7^change]});
+      flat_threshold[change] <= difference <<< 2;
     end
   end
 

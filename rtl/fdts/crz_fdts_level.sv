@@ -9,6 +9,7 @@ module crz_fdts_level
 ) (
     input  logic [      3:0][SUM_W-1:0]          sum,
     input  logic [      7:0][    7:0][K_W-1:0] threshold,
+    input  logic [      7:1][K_W-1:0]          flat_threshold,
     input  logic [LANES+1:0][ EQ_W-1:0]          window,
     output logic                                 level
 );
@@ -20,6 +21,8 @@ module crz_fdts_level
   logic [7:0][7:0] low_wins;
   logic high_best;
   logic low_best;
+  logic high_flat;
+  logic low_flat;
   logic sign_level;
 
   // Build the 27 plane forms, indexed by delta + 1
@@ -74,6 +77,23 @@ module crz_fdts_level
     end
   end
 
+  // Test whether the flat path is the best behind each level
+  always_comb begin
+    high_flat = 1'b1;
+    low_flat  = 1'b1;
+    for (int change = 1; change < 8; change++) begin
+      logic signed [FORM_W-1:0] flat_form;
+      logic signed [FORM_W-1:0] bound;
+      flat_form = '0;
+      if (change[2]) flat_form = flat_form + FORM_W'($signed(sum[1]));
+      if (change[1]) flat_form = flat_form + FORM_W'($signed(sum[2]));
+      if (change[0]) flat_form = flat_form + FORM_W'($signed(sum[3]));
+      bound = FORM_W'($signed(flat_threshold[change]));
+      high_flat &= flat_form >= bound;
+      low_flat &= flat_form <= -bound;
+    end
+  end
+
   // Break a tie on the sign of the first nonzero sample. A fixed level here would let a negated
   // read keep the same level and decide other code bits.
   always_comb begin
@@ -88,6 +108,8 @@ module crz_fdts_level
     end
   end
 
-  assign level = high_best && (!low_best || sign_level);
+  // Start from level zero when both levels fit a flat track, which tells nothing of the level.
+  // A guess there would miss the first transition half the time on a DC-free target.
+  assign level = !(high_flat && low_flat) && high_best && (!low_best || sign_level);
 
 endmodule

@@ -99,11 +99,13 @@ static int decide(const int g[3], const int r[3], int older, int oldest)
   return best[1] >= best[0];
 }
 
-/* Level of the track ahead of a sector: the level of the best of the sixteen paths over the first
-   three samples, and on a tie the sign of the first nonzero sample of the window */
+/* Level of the track ahead of a sector: 0 when the flat path is the best behind both levels, else
+   the level of the best of the sixteen paths over the first three samples, and on a tie the sign
+   of the first nonzero sample of the window */
 static int start_level(const int g[3], const int window[MAX_LANES + 2])
 {
   long best[2] = {0, 0};
+  long flat[2] = {0, 0};
   int found[2] = {0, 0};
   int path;
   int t;
@@ -123,11 +125,15 @@ static int start_level(const int g[3], const int window[MAX_LANES + 2])
       long error = window[t] - 16 * (g[0] * a[t + 2] + g[1] * a[t + 1] + g[2] * a[t]);
       metric -= error * error;
     }
+    if ((path & 7) == (level ? 7 : 0))
+      flat[level] = metric;
     if (!found[level] || metric > best[level]) {
       best[level] = metric;
       found[level] = 1;
     }
   }
+  if (flat[0] == best[0] && flat[1] == best[1])
+    return 0;
   if (best[1] != best[0])
     return best[1] > best[0];
   for (i = 0; i < lanes + 2; i++)

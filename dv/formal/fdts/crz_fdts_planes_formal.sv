@@ -28,6 +28,8 @@ module crz_fdts_planes_formal
   logic [3:0][15:0][K_W-1:0] reference_threshold;
   logic [7:0][7:0][K_W-1:0] level_threshold;
   logic [7:0][7:0][K_W-1:0] reference_level_threshold;
+  logic [7:1][K_W-1:0] flat_threshold;
+  logic [7:1][K_W-1:0] reference_flat_threshold;
   logic [3:0][15:0] wins;
   logic [3:0][15:0] expected;
   logic signed [METRIC_W-1:0] energy[4][8];
@@ -89,6 +91,9 @@ module crz_fdts_planes_formal
         reference_level_threshold[high][low] = K_W'((energy[3][high] - energy[0][low]) <<< 2);
       end
     end
+    for (int change = 1; change < 8; change++) begin
+      reference_flat_threshold[change] = K_W'((energy[3][7] - energy[3][7^change]) <<< 2);
+    end
   end
 
   crz_fdts_const #(
@@ -97,7 +102,8 @@ module crz_fdts_planes_formal
       .clk            (clk),
       .target         (target),
       .threshold      (threshold),
-      .level_threshold(level_threshold)
+      .level_threshold(level_threshold),
+      .flat_threshold (flat_threshold)
   );
 
   crz_fdts_planes #(
@@ -123,6 +129,7 @@ module crz_fdts_planes_formal
   always_comb begin
     if (CHECK == 0 && age >= 2'd2) assert (threshold == reference_threshold);
     if (CHECK == 0 && age >= 2'd2) assert (level_threshold == reference_level_threshold);
+    if (CHECK == 0 && age >= 2'd2) assert (flat_threshold == reference_flat_threshold);
     if (CHECK == 1) assert (wins[HISTORY] == expected[HISTORY]);
   end
 

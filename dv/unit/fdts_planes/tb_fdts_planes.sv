@@ -17,9 +17,11 @@ module tb_fdts_planes
   int unsigned ties;
   int unsigned level_checked;
   int unsigned level_ties;
+  int unsigned flat_count;
   crz_target_t target;
   logic [3:0][15:0][K_W-1:0] threshold;
   logic [7:0][7:0][K_W-1:0] level_threshold;
+  logic [7:1][K_W-1:0] flat_threshold;
   logic [2:0][2:0][PROD_W-1:0] product;
   logic [3:0] hypothesis;
   logic [3:0][SUM_W-1:0] level_sum;
@@ -32,7 +34,8 @@ module tb_fdts_planes
       .clk            (clk),
       .target         (target),
       .threshold      (threshold),
-      .level_threshold(level_threshold)
+      .level_threshold(level_threshold),
+      .flat_threshold (flat_threshold)
   );
 
   crz_fdts_level #(
@@ -40,10 +43,11 @@ module tb_fdts_planes
       .SUM_W(SUM_W),
       .K_W  (K_W)
   ) u_level (
-      .sum      (level_sum),
-      .threshold(level_threshold),
-      .window   (window),
-      .level    (level)
+      .sum           (level_sum),
+      .threshold     (level_threshold),
+      .flat_threshold(flat_threshold),
+      .window        (window),
+      .level         (level)
   );
 
   crz_fdts_lane #(
@@ -88,6 +92,7 @@ module tb_fdts_planes
   // Choose the level ahead of a sector from the sixteen paths, then the sign of the window
   task automatic brute_level(int r[3], crz_target_t g, output bit level, output bit tie);
     longint best[2];
+    longint flat[2];
     int a[5];
     best = '{64'h7fffffffffff, 64'h7fffffffffff};
     for (int p = 0; p < 16; p++) begin
@@ -102,11 +107,15 @@ module tb_fdts_planes
         for (int m = 0; m < 3; m++) level += int'($signed(g.g[m])) * a[t+2-m];
         distance += longint'(r[t] - 16 * level) * longint'(r[t] - 16 * level);
       end
+      if (p[2:0] == (p[3] ? 3'b111 : 3'b000)) flat[p[3]] = distance;
       if (distance < best[p[3]]) best[p[3]] = distance;
     end
     tie = best[1] == best[0];
     level = best[1] < best[0];
-    if (tie) begin
+    if (flat[1] == best[1] && flat[0] == best[0]) begin
+      level = 1'b0;
+      flat_count++;
+    end else if (tie) begin
       for (int i = LANES + 1; i >= 0; i--) begin
         if (window[i] != '0) level = !window[i][EQ_W-1];
       end
@@ -169,6 +178,9 @@ module tb_fdts_planes
     errors = 0;
     checked = 0;
     ties = 0;
+    level_checked = 0;
+    level_ties = 0;
+    flat_count = 0;
 
     // Sweep every signed 4-bit target
     for (int code = 0; code < 4096; code++) begin
@@ -196,9 +208,10 @@ module tb_fdts_planes
     end
 
     $display("tb_fdts_planes: %0d checks, %0d ties, %0d errors", checked, ties, errors);
-    $display("tb_fdts_planes: %0d level checks, %0d level ties", level_checked, level_ties);
+    $display("tb_fdts_planes: %0d level checks, %0d level ties, %0d flat windows", level_checked,
+             level_ties, flat_count);
     if (errors == 0 && checked == 4096 * SAMPLES_PER_TARGET * 4 && ties > 0 &&
-        level_checked == 4096 * SAMPLES_PER_TARGET && level_ties > 0)
+        level_checked == 4096 * SAMPLES_PER_TARGET && level_ties > 0 && flat_count > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

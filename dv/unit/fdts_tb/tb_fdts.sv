@@ -61,6 +61,8 @@ module tb_fdts
   bit tie_seen;
   bit level_tie_seen;
   bit zero_window_seen;
+  bit flat_window_seen;
+  int unsigned flat_windows;
   int unsigned level_ties;
   int unsigned zero_windows;
   int unsigned start_cases;
@@ -98,8 +100,9 @@ module tb_fdts
 
   // Choose the track level ahead of a sector from the sixteen paths over its first samples
   function automatic bit start_level(int window[LANES+2], logic signed [3:0] g[3],
-                                     output bit tie);
+                                     output bit tie, output bit flat);
     int best[2];
+    int flat_metric[2];
     best = '{-(1 << 30), -(1 << 30)};
     for (int p = 0; p < 16; p++) begin
       int a[5];
@@ -113,9 +116,12 @@ module tb_fdts
         int level = 16 * (int'(g[0]) * a[t+2] + int'(g[1]) * a[t+1] + int'(g[2]) * a[t]);
         metric -= (window[t] - level) * (window[t] - level);
       end
+      if (p[2:0] == (p[3] ? 3'b111 : 3'b000)) flat_metric[p[3]] = metric;
       if (metric > best[p[3]]) best[p[3]] = metric;
     end
-    tie = best[1] == best[0];
+    tie  = best[1] == best[0];
+    flat = flat_metric[1] == best[1] && flat_metric[0] == best[0];
+    if (flat) return 1'b0;
     if (!tie) return best[1] > best[0];
     foreach (window[i]) begin
       if (window[i] != 0) return window[i] > 0;
@@ -149,13 +155,15 @@ module tb_fdts
       older  = reference_valid_last ? reference_x_last[LANES-1] : 1'b0;
       oldest = reference_valid_last ? reference_x_last[LANES-2] : 1'b0;
       if (root.tag.start) begin
-        older = start_level(window, root.g, tie);
+        bit flat;
+        older = start_level(window, root.g, tie, flat);
         oldest = older;
-        ambiguous_start = tie;
+        ambiguous_start = tie || flat;
         if (tie) level_tie_seen = 1'b1;
+        if (flat) flat_window_seen = 1'b1;
         zero_window_seen = 1'b1;
         foreach (window[i]) if (window[i] != 0) zero_window_seen = 1'b0;
-        if (tie && root.bits_known) ambiguous_sectors++;
+        if ((tie || flat) && root.bits_known) ambiguous_sectors++;
       end
       for (int i = 0; i < LANES; i++) begin
         expect_x[i] = max_metric(window[i], window[i+1], window[i+2], root.g, older, oldest, tie);
@@ -283,7 +291,8 @@ module tb_fdts
   // Read one sector after a track level, gate lead bits early, and return its decisions
   task automatic read_sector(int bits[], int level, int lead, int scale, int noise[], int sign,
                              output logic [LANES-1:0] decisions[$], output bit tie,
-                             output bit level_tie, output bit zero_window);
+                             output bit level_tie, output bit zero_window,
+                             output bit flat_window);
     int clocks;
     int nrz[$];
     logic signed [3:0] g[3];
@@ -294,6 +303,7 @@ module tb_fdts
     captured.delete();
     tie_seen = 1'b0;
     level_tie_seen = 1'b0;
+    flat_window_seen = 1'b0;
     capturing = 1'b1;
     for (int n = 0; n < clocks; n++) begin
       logic [LANES-1:0][EQ_W-1:0] data;
@@ -313,6 +323,7 @@ module tb_fdts
     tie = tie_seen;
     level_tie = level_tie_seen;
     zero_window = zero_window_seen;
+    flat_window = flat_window_seen;
   endtask
 
   // Read sectors after either track level in either polarity and compare their code bits
@@ -329,6 +340,7 @@ module tb_fdts
       bit tie[4];
       bit level_tie[4];
       bit zero_window[4];
+      bit flat_window[4];
       int polarity[4];
       int level[4];
       logic [LANES-1:0] written[4][$];
@@ -360,7 +372,7 @@ module tb_fdts
         nrz = new[length];
         foreach (bits[k]) nrz[k] = bits[k] ^ polarity[v];
         read_sector(nrz, level[v], lead, kind == 2 ? 0 : 16, noise, polarity[v] ? -1 : 1,
-                    decisions[v], tie[v], level_tie[v], zero_window[v]);
+                    decisions[v], tie[v], level_tie[v], zero_window[v], flat_window[v]);
         for (int n = 0; n < decisions[v].size(); n++) begin
           logic [LANES-1:0] word;
           for (int i = 0; i < LANES; i++) begin
@@ -372,7 +384,8 @@ module tb_fdts
         end
       end
       start_cases++;
-      check_start_reads(c, kind, lead, length, decisions, written, tie, level_tie, zero_window);
+      check_start_reads(c, kind, lead, length, decisions, written, tie, level_tie, zero_window,
+                        flat_window);
     end
   endtask
 
@@ -387,7 +400,7 @@ module tb_fdts
   task automatic check_start_reads(int c, int kind, int lead, int length,
                                    logic [LANES-1:0] decisions[4][$],
                                    logic [LANES-1:0] written[4][$], bit tie[4],
-                                   bit level_tie[4], bit zero_window[4]);
+                                   bit level_tie[4], bit zero_window[4], bit flat_window[4]);
     bit agree;
     for (int v = 0; v < 4; v++) begin
       if (decisions[v].size() != written[v].size()) begin
@@ -414,8 +427,8 @@ module tb_fdts
       return;
     end
 
-    // A negated read gives the complement unless the decision rule met a tie or the first window
-    // is all zero, which is its own negation
+    // A negated read gives the complement unless the decision rule met a tie, or the first window
+    // is all zero or fits a flat track at both levels, where both reads start from level zero
     for (int v = 0; v < 4; v += 2) begin
       if (tie[v] || tie[v+1]) begin
         start_tied++;
@@ -423,6 +436,10 @@ module tb_fdts
       end
       if (zero_window[v]) begin
         zero_windows++;
+        continue;
+      end
+      if (flat_window[v]) begin
+        flat_windows++;
         continue;
       end
       if (level_tie[v]) level_ties++;
@@ -461,6 +478,15 @@ module tb_fdts
     errors = 0;
     checked = 0;
     noiseless_checked = 0;
+    ambiguous_sectors = 0;
+    start_cases = 0;
+    start_noisy = 0;
+    start_agree = 0;
+    start_tied = 0;
+    level_ties = 0;
+    zero_windows = 0;
+    flat_windows = 0;
+    capturing = 1'b0;
     eq.valid = 1'b0;
     eq.data = '0;
     eq.erase = '0;
@@ -486,6 +512,7 @@ module tb_fdts
       $display("tb_fdts: %0d negated pairs left out for a tie of the decision rule", start_tied);
       $display("tb_fdts: %0d negated pairs checked after a tie of the level test", level_ties);
       $display("tb_fdts: %0d negated pairs left out for an all-zero first window", zero_windows);
+      $display("tb_fdts: %0d negated pairs left out for a flat first window", flat_windows);
       $display("tb_fdts: %0d clocks compared, %0d errors", checked, errors);
       if (errors == 0 && checked > 1000 && start_cases == START_CASES) $display("TEST PASSED");
       else $display("TEST FAILED");
@@ -514,7 +541,7 @@ module tb_fdts
     $display("tb_fdts: %0d random, %0d noiseless, %0d noisy sectors", kinds[0], kinds[1], kinds[2]);
     $display("tb_fdts: %0d clocks compared, %0d noiseless clocks, %0d errors", checked,
              noiseless_checked, errors);
-    $display("tb_fdts: %0d noiseless sectors fit both track levels in their first samples",
+    $display("tb_fdts: %0d noiseless sectors whose first samples do not tell the track level",
              ambiguous_sectors);
     if (errors == 0 && checked > 1000 && noiseless_checked > 100) $display("TEST PASSED");
     else $display("TEST FAILED");
