@@ -86,6 +86,13 @@ When the two are equal, L is 1 if the first nonzero sample of r(0) to r(LANES+1)
 0 if it is negative. These are the clock's own samples and the first two of the next clock. If
 all of them are 0, L is 0.
 
+One case is decided before that comparison. When the flat path, with a(0) = a(1) = a(2) equal
+to the level, has a metric at least as large as every other path behind level 1 and also behind
+level 0, the window fits a track without transitions at either level, and L is 0. On a DC-free
+target (g0 + g1 + g2 = 0, such as [3, 0, -3]) such a track reads zero at both levels, so the
+samples hold no level. A choice by the noise would then miss the first transitions of the
+preamble on half of the early gates, where L = 0 keeps every sector after a track at NRZ 0 exact.
+
 The hardware uses the signal-space form again. A path i behind level 1 and a path j behind
 level 0 give
 
@@ -99,13 +106,17 @@ with A, B and C of the decision rule at d = 0, delta_t = (a_i(t) - a_j(t))/2, an
 energy of path p (the sum of s(t) squared over t = 0 to 2) with a(-1) = a(-2) = 2L - 1. Level 1
 has the larger best metric when the OR over i of the AND over j of (F_ij >= K_ij) holds, and
 level 0 when the OR over j of the AND over i of (F_ij <= K_ij) holds. Both hold only on a tie.
-The 27 distinct forms and the 64 thresholds are shared by both tests.
+The 27 distinct forms and the 64 thresholds are shared by both tests. The flat test compares the
+flat path behind level 1 with each path p that leaves it in the bits delta (delta_t = 1 where
+a_p(t) = -1), with the form delta_0 A + delta_1 B + delta_2 C and the threshold
+4 (E_1(flat) - E_1(p)). Level 1 is flat when every form is at least its threshold, and level 0
+when every form is at most the negated threshold.
 
 Negating the samples negates every path and swaps the two levels, and the tie break follows the
 sign of a sample, so a negated read chooses the other level. Its decisions are then the
-complements of the first read's, and every code bit x(k) xor x(k-1) is the same, with two
-exceptions. A decision that meets a tie goes to x = 1 in both reads, and a window of zero samples
-is its own negation and gives L = 0 in both.
+complements of the first read's, and every code bit x(k) xor x(k-1) is the same, with three
+exceptions. A decision that meets a tie goes to x = 1 in both reads, a window of zero samples is
+its own negation, and a flat window gives L = 0 in both reads.
 
 Arithmetic
 ----------
@@ -147,6 +158,9 @@ magnitudes is at most 7.
    * - level thresholds K
      - -6,912 to 6,912
      - 14
+   * - flat forms
+     - -6,096 to 6,144
+     - 16
 
 Tap g0 is field ``g[0]`` (bits 3..0), g1 is ``g[1]`` and g2 is ``g[2]``.
 
@@ -187,10 +201,11 @@ The pipeline has four stages. The first forms the products g r of each arriving 
 second waits for the next clock's first two samples, because the last two lanes look ahead into
 it, and adds the products of samples 0 to 2 into Z, A, B and C of the level test. The third
 forms the nine linear forms and the 64 plane tests and reduces them to four hypothesis bits per
-lane. Beside them it forms the 27 level forms, runs the 128 level tests and the tie break, and
-registers L. The fourth runs the multiplexer chain, whose start multiplexer selects L in place
-of the previous clock's decisions, so the level adds no logic to the chain. The constants K of
-both kinds are computed from the target in two stages that run beside the first two.
+lane. Beside them it forms the 27 level forms and the 7 flat forms, runs the 128 level tests, the
+14 flat tests and the tie break, and registers L. The fourth runs the multiplexer chain, whose
+start multiplexer selects L in place of the previous clock's decisions, so the level adds no
+logic to the chain. The constants K of every kind are computed from the target in two stages
+that run beside the first two.
 
 Reset
 -----
@@ -225,9 +240,9 @@ The bound checker ``crz_fdts_checker`` recomputes every decision by brute force 
 path metrics, using the samples that entered 4 clocks earlier, the next clock's samples and the
 decisions that the unit actually gave for the two bits before. In the first clock of a sector it
 takes the level from a brute-force search over the sixteen paths (L, a(0), a(1), a(2)) with the
-tie break above. It compares its decisions with ``dec.x`` on every valid clock, and it also
-checks that ``dec.x`` is 0 between sectors. The assertions are
-clocked single expressions, so the same checker runs in Verilator and in SymbiYosys.
+flat rule and the tie break above. It compares its decisions with ``dec.x`` on every valid
+clock, and it also checks that ``dec.x`` is 0 between sectors. The assertions are clocked single
+expressions, so the same checker runs in Verilator and in SymbiYosys.
 
 Whole-decision proof
 ^^^^^^^^^^^^^^^^^^^^
@@ -245,7 +260,7 @@ clock 4 clocks later (``skip 5``). A clock of a trace from reset at 4 clocks or 
 exactly 4 clocks from some state, and the two feedback decisions are then unconstrained, so this
 one check covers every later clock. ``start`` is free in every clock, so the check covers the
 level test of a sector start. Every task runs in ``make formal``. On a loaded machine the six
-tasks of ``dv/formal/fdts/tasks`` take 1 minute 43 seconds with two solvers at a time
+tasks of ``dv/formal/fdts/tasks`` take 1 minute 45 seconds with two solvers at a time
 (``sby -j 2``), and ``thresholds`` finishes last.
 
 .. list-table::
@@ -294,7 +309,8 @@ checks give no result before they are stopped:
      - 20 minutes
 
 A copy of the unit with the two feedback bits swapped in the multiplexer chain fails
-``decision_a`` at once, and so does a copy whose level test sends a tie to level 1. A copy whose
+``decision_a`` at once, and so do a copy whose level test sends a tie to level 1 and a copy
+without the flat rule. A copy whose
 plane tests use ``>`` in place of ``>=`` passes it, so ties at that target and sample width never
 change the vote. A bank change between sectors and the
 full sample and tap ranges are covered by the simulation tests and the SVA below only.
@@ -323,15 +339,17 @@ that chain is closed in simulation by ``fdts_planes`` only.
        sector is read as written and inverted, each after a track at NRZ 0 and at NRZ 1.
        Noiseless reads must return the written NRZ. Reads with noise of up to 15 and reads of
        small random samples must give complementary decisions for a negated read, except where
-       the reference meets a decision tie or the first window is all zero, which are counted.
+       the reference meets a decision tie or the first window is all zero or flat, which are
+       counted.
      - passed, seeds 1 to 3
    * - ``dv/unit/fdts_planes``
      - The plane logic and the thresholds for all 4,096 signed 4-bit targets, 48 sample triples
        each (including full-scale and noiseless levels), and all four feedback pairs, against
-       the brute-force decision. The level test on the same triples with a random window.
+       the brute-force decision. The level test, with its flat rule and tie break, on the same
+       triples with a random window.
      - passed, seeds 1 and 2
    * - ``dv/formal/fdts`` task ``thresholds``
-     - The 64 thresholds of the decision rule and the 64 of the level test equal four times the
+     - The 64 thresholds of the decision rule and the 71 of the level test equal four times the
        energy difference of their two paths, computed from the path levels, for every target.
      - passed
    * - ``dv/formal/fdts`` tasks ``planes0`` to ``planes3``
