@@ -208,9 +208,8 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
      - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes, stale)
-     - 26,176, stale (flat test of the sector start)
-     - +354.6 ps, from ``eq_tag`` through the bank select to the squared target levels, stale
-       (flat test of the sector start)
+     - 27,669
+     - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels
      - not run under the present constraints, stopped in detailed routing by the out-of-memory
        killer under the former ones
    * - ``crz_sd_acs_syn``
