@@ -207,9 +207,9 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - passed (Layout results)
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
-     - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes)
-     - 27,370 (unit synthesis)
-     - not printed
+     - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes, stale)
+     - 27,669
+     - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels
      - not run under the present constraints, stopped in detailed routing by the out-of-memory
        killer under the former ones
    * - ``crz_sd_acs_syn``
@@ -912,6 +912,8 @@ are the only layout figures for the register block and the FDTS.
      - ebbe661
 
 The total negative slack is 0 at every corner of the FDTS, the register block and the scheduler.
+The FDTS rows of this table and of the gate-level table below are stale, because the unit has
+chosen the track level of a sector start since a9e9c7c.
 The modulation blocks were checked before the unrouted-net count and the total negative slack were
 added to the check, so their rows give the router's DRC count and the worst slack of each corner
 only.
