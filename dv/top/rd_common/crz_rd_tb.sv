@@ -1985,9 +1985,14 @@ module crz_rd_tb;
       channel = point_channel[n];
       clear_reads();
       gate_fall_before = gate_fall_clock;
+
+      // Keep the gate open to the end of the postamble for a long lead
+      if ((point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4 > READ_HOLD)
+        gate_hold[n] = (point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4;
       swing_read(channel_name(channel), n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
       check_reads(n, 1, 400000);
     end
+    gate_hold.delete();
     $display("gain phase: %0d lanes, %0d sectors read", LANES, point_channel.size());
   endtask
 
