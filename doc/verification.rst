@@ -783,6 +783,18 @@ test log even when the test passes.
        with 0.48 T and 27 bits, each at -1000 and +1000 ppm, and at -1000 ppm at -6 dB with
        -0.49 T and at +6 dB with 0.50 T, both with 27 bits. Every gate must meet the lock
        criterion
+   * - ``rd_acq_late_window_8``, ``rd_acq_late_window_4``
+     - four ``+gain_point`` sectors whose coarse window can come late or whose zero-phase start
+       begins about half a bit out. The narrow Lorentzian is read at -6 dB, at -1000 ppm with
+       0.49 T and the gate 15 bits before the preamble, at +1000 ppm with 0.50 T and 23 bits,
+       and at -1000 ppm with 0.50 T and 27 bits. The ideal PR4 is read at +1.96 dB and
+       -1000 ppm with 0.39 T and 44 bits. Every gate must meet the lock criterion. A gate whose
+       preamble starts further in than the default hold allows is held until the postamble
+       has been read
+   * - ``rd_defect_grid_8``, ``rd_defect_grid_4``
+     - ten sectors judged as ``rd_preamble_defect``, with defects that start on preamble bits
+       13 to 40 on the ideal PR4 and the narrow Lorentzian, in the same points in both builds
+       (table below). They are a reduced form of ``make acq_defect`` on those channels
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
@@ -855,6 +867,80 @@ zone scales them, because that channel puts 28 codes on a unit of readback again
      - 32
      - -1000
      - 0
+
+The points of ``rd_defect_grid`` take the same defects and zone. At 8 lanes the read model
+loses the first, second and sixth when each is read alone (``make acq_model`` with
+``ACQ_ARGS="--point ..."``, seed 1, 1ed0f64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Defect
+     - Sector bits
+     - Gate lead (bits)
+     - Offset (ppm)
+     - Initial phase (T)
+   * - Narrow Lorentzian
+     - dropout
+     - 13 to 140
+     - 7
+     - +1000
+     - 0.30
+   * - Narrow Lorentzian
+     - asperity
+     - 21 to 148
+     - 15
+     - +1000
+     - 0.30
+   * - Narrow Lorentzian
+     - dropout
+     - 29 to 156
+     - 23
+     - +1000
+     - 0.30
+   * - Narrow Lorentzian
+     - asperity
+     - 30 to 157
+     - 7
+     - -1000
+     - 0.30
+   * - Narrow Lorentzian
+     - dropout
+     - 21 to 148
+     - 15
+     - -1000
+     - 0
+   * - Narrow Lorentzian
+     - asperity
+     - 40 to 167
+     - 15
+     - +1000
+     - -0.45
+   * - Ideal PR4
+     - dropout
+     - 13 to 140
+     - 7
+     - +1000
+     - 0
+   * - Ideal PR4
+     - dropout
+     - 21 to 148
+     - 31
+     - +1000
+     - 0
+   * - Ideal PR4
+     - asperity
+     - 29 to 156
+     - 15
+     - -1000
+     - 0
+   * - Ideal PR4
+     - dropout
+     - 40 to 167
+     - 31
+     - +1000
+     - 0.30
 
 The swing tests and sweeps read the ideal PR4 and the loaded Lorentzian. Both use the target
 [3, 0, -3] and put the preamble peak near 34 steps at +6 dB, so that a +6 dB coarse window holds
