@@ -272,12 +272,19 @@ package crz_tb_pkg;
     task automatic run();
       crz_tb_status item;
       longint offered = -1;
+      bit reset_taken = 0;
+      bit valid;
 
       forever begin
         @(posedge bus.clk);
         clock = crz_tb_clock();
-        if (bus.m_axis_st_tvalid && offered < 0) offered = clock;
-        if (bus.m_axis_st_tvalid && bus.m_axis_st_tready) begin
+
+        // Read tvalid as low until a clock edge has sampled rst_n low. Before that the flop holds
+        // its power-up value, which would otherwise count as the offer of the first status.
+        valid = bus.m_axis_st_tvalid && reset_taken;
+        if (!bus.rst_n) reset_taken = 1;
+        if (valid && offered < 0) offered = clock;
+        if (valid && bus.m_axis_st_tready) begin
           item = new();
           item.status = crz_status_t'(bus.m_axis_st_tdata);
           item.clock = clock;
