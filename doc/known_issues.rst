@@ -44,6 +44,13 @@ Failing tests
        over is too far off for the integral gear to pull in, and the data field slips
        (``UNCORRECTABLE``, 11.48 % T RMS, seed 1). The lockstep model agrees with the design on
        every point, and ``rd_defect_compare_8`` passes.
+   * - ``rd_defect_grid_8`` (``make test``)
+     - Seed 5 loses the asperity over sector bits 40 to 167 on the narrow Lorentzian, with the
+       gate 15 bits early at +1000 ppm and the first sample -0.45 T from its bit centre. The
+       sector reads ``GOOD``, but at 3.03 % T RMS with 0.297 T of drift. The other nine points
+       of seed 5 and all ten of seed 1 read ``GOOD`` without a slip and under 3 % T, and
+       ``rd_defect_grid_4`` passes both seeds. Over seeds 1 to 8 this is the only point missed
+       in either build.
 
 Missed targets
 --------------

@@ -794,7 +794,8 @@ test log even when the test passes.
    * - ``rd_defect_grid_8``, ``rd_defect_grid_4``
      - ten sectors judged as ``rd_preamble_defect``, with defects that start on preamble bits
        13 to 40 on the ideal PR4 and the narrow Lorentzian, in the same points in both builds
-       (table below). They are a reduced form of ``make acq_defect`` on those channels
+       (table below), on seeds 1 and 5. They are a reduced form of ``make acq_defect`` on those
+       channels
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
