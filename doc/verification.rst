@@ -441,6 +441,14 @@ stage follows the same transition rule.
        The preamble starts on gate sample 0 and then 1, each read once as written and once with
        every ADC sample negated. Every read must be ``GOOD`` with the written data, which needs
        the forced frame on the first of the last 24 bits of mark B in both polarities
+   * - ``rd_forced_level_8``, ``rd_forced_level_4``
+     - Eight sectors as in ``rd_forced_frame_8``, each read once with its NRZ as written or
+       inverted after a track held at NRZ 0 or NRZ 1 up to the first preamble bit, with the gate on
+       that bit and then one bit before it. The AFE takes every track bit ahead of the sector at
+       the held level, and the test checks the first four gate samples against the [1, 2, 1]
+       response of the preamble NRZ and that level. Every read must be ``GOOD`` with the written
+       data and no corrected bit, which needs the forced frame on the first of the last 24 bits of
+       mark B. The test prints a row per read with its result, iterations and corrected bits
 
 Resets
 ------

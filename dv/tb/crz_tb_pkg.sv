@@ -346,6 +346,13 @@ package crz_tb_pkg;
     int exact_scale = 0;
     int exact_target[3] = '{1, 2, 1};
 
+    // With exact_first at a track bit, every bit before it is taken at NRZ level exact_level, and
+    // that bit and every later one are inverted when exact_invert is set. The first two samples of
+    // a sector then carry the interference of the level that the track held up to it.
+    longint exact_first = -1;
+    bit exact_level = 0;
+    bit exact_invert = 0;
+
     function new(crz_tb_vif vif, int unsigned lane_count, int seed);
       bus = vif;
       lanes = lane_count;
@@ -366,6 +373,13 @@ package crz_tb_pkg;
       align_position = position;
     endfunction
 
+    // NRZ bit of the exact samples at a track position
+    function int exact_bit(int position);
+      if (exact_first < 0) return crz_chan_bit(handle, position);
+      if (longint'(position) < exact_first) return int'(exact_level);
+      return crz_chan_bit(handle, position) ^ int'(exact_invert);
+    endfunction
+
     // Replace the samples of the last clock by the target's response to the written bits
     function void exact_samples(ref byte adc[8]);
       real instant[8];
@@ -375,7 +389,7 @@ package crz_tb_pkg;
         int k = int'($floor(instant[i]));
         int level = 0;
         for (int j = 0; j < 3; j++)
-          level += exact_target[j] * (2 * crz_chan_bit(handle, k - j) - 1);
+          level += exact_target[j] * (2 * exact_bit(k - j) - 1);
         adc[i] = byte'(exact_scale * level);
       end
     endfunction

@@ -122,6 +122,7 @@ module crz_rd_tb;
   // Sampling instants and applied gain codes of the last gate
   real gate_instant[$];
   int gate_gain[$];
+  int gate_samples[$];
   int gain_history[3] = '{128, 128, 128};
 
   // Timing result of the last gate
@@ -230,9 +231,11 @@ module crz_rd_tb;
         if (start) begin
           gate_instant.delete();
           gate_gain.delete();
+          gate_samples.delete();
         end
         crz_chan_instants(env.afe.handle, instant);
         for (int i = 0; i < LANES; i++) gate_instant.push_back(instant[i]);
+        for (int i = 0; i < LANES; i++) gate_samples.push_back(int'(adc[i]));
         gate_gain.push_back(gain_history[1]);
       end
       gain_history = '{int'(bus.afe_gain_code), gain_history[0], gain_history[1]};
@@ -2467,22 +2470,10 @@ module crz_rd_tb;
     end
   endtask
 
-  // Forced frames with both marks missed, read with the gate on the first preamble bit and one bit
-  // before it, each as written and with every ADC sample negated. The samples are the exact
-  // [1, 2, 1] response at 4 codes per unit and the loops are frozen, so every decision is right
-  // and a sector decodes only when its frame lies on the last 24 bits of mark B as written.
-  task automatic forced_frame();
+  // Exact zone, frozen loops and RETRY_FORCE_SYNC, then sectors with both marks missed
+  task automatic forced_setup(int count);
     int mark_offsets[3] = '{8, 16, 24};
     int mark_b_offsets[3] = '{2, 4, 6};
-    int leads[4] = '{0, 0, 1, 1};
-    int signs[4] = '{1, -1, 1, -1};
-    crz_tb_status statuses[$];
-    int missed = 0;
-
-    if (!model_write) begin
-      fail("forced_frame writes its marks from the write model and needs +model_write");
-      return;
-    end
 
     // Build the exact zone on the reset values, which hold the defect and sync fields
     crz_model_zone_defaults(zone_words);
@@ -2503,8 +2494,25 @@ module crz_rd_tb;
     // Flip three code bits inside each mark, two transition bits each, so neither mark matches
     foreach (mark_offsets[i]) flip_code_bits.push_back(SYNC_A_OFFSET + mark_offsets[i]);
     foreach (mark_b_offsets[i]) flip_code_bits.push_back(SYNC_B_OFFSET + mark_b_offsets[i]);
-    write_sectors($size(leads));
+    write_sectors(count);
     flip_code_bits.delete();
+  endtask
+
+  // Forced frames with both marks missed, read with the gate on the first preamble bit and one bit
+  // before it, each as written and with every ADC sample negated. The samples are the exact
+  // [1, 2, 1] response at 4 codes per unit and the loops are frozen, so every decision is right
+  // and a sector decodes only when its frame lies on the last 24 bits of mark B as written.
+  task automatic forced_frame();
+    int leads[4] = '{0, 0, 1, 1};
+    int signs[4] = '{1, -1, 1, -1};
+    crz_tb_status statuses[$];
+    int missed = 0;
+
+    if (!model_write) begin
+      fail("forced_frame writes its marks from the write model and needs +model_write");
+      return;
+    end
+    forced_setup($size(leads));
 
     // Read each sector once, in order, so that its status sequence names it
     foreach (leads[s]) begin
@@ -2532,6 +2540,97 @@ module crz_rd_tb;
     env.afe.exact_scale = 0;
     set_retry(RETRY_NORMAL);
     $display("forced frame: %0d lanes, %0d reads, %0d not GOOD", LANES, $size(leads), missed);
+  endtask
+
+  // Forced frames after a track held at NRZ 0 or 1 up to the sector, with the sector's NRZ as
+  // written or inverted, and the gate on the first preamble bit and one bit before it. With every
+  // decision right, a sector decodes to its written data with no corrected bit only when its frame
+  // starts on the first of the last 24 bits of mark B, because a frame one bit off carries about
+  // half of its codeword bits wrong.
+  task automatic forced_level();
+    int leads[2] = '{0, 1};
+    bit inverts[4] = '{0, 1, 1, 0};
+    bit levels[4] = '{0, 1, 0, 1};
+    int reads = $size(leads) * $size(levels);
+    crz_tb_status statuses[$];
+    int missed = 0;
+
+    if (!model_write) begin
+      fail("forced_level writes its marks from the write model and needs +model_write");
+      return;
+    end
+    forced_setup(reads);
+    env.afe.exact_scale = 4;
+    $display({"forced level row | lanes | NRZ | track level | gate lead | result | iterations ",
+              "| corrected bits"});
+
+    // Read each sector once, in order, so that its status sequence names it
+    for (int s = 0; s < reads; s++) begin
+      int lead = leads[s / $size(levels)];
+      bit invert = inverts[s % $size(levels)];
+      bit level = levels[s % $size(levels)];
+      string nrz_name = "written";
+      string name;
+
+      if (invert) nrz_name = "inverted";
+      name = $sformatf("%s NRZ after NRZ %0d, gate %0d bits before the preamble", nrz_name, level,
+                       lead);
+
+      // Hold the track at the level up to the sector
+      read_offset -= $floor(read_offset + 0.5);
+      set_offsets(0.0, 0.0, read_offset);
+      env.afe.exact_first = track_position[s];
+      env.afe.exact_level = level;
+      env.afe.exact_invert = invert;
+      clear_reads();
+      read_sectors(s, 1, -1, 0.0, 0.0, lead);
+
+      // Check the first gate samples against the preamble NRZ (0, 1, 1, 0 from its first bit)
+      if (gate_instant.size() < 4 ||
+          longint'($floor(gate_instant[0])) != track_position[s] - longint'(lead)) begin
+        fail($sformatf("forced level %s: first gate sample not on bit %0d of the track", name,
+                       track_position[s] - longint'(lead)));
+      end else begin
+        for (int i = 0; i < 4; i++) begin
+          int want = 0;
+          for (int j = 0; j < 3; j++) begin
+            int bit_index = i - lead - j;
+            int nrz = bit_index < 0 ? int'(level) : ((bit_index + 1) / 2 % 2) ^ int'(invert);
+            want += env.afe.exact_target[j] * (2 * nrz - 1);
+          end
+          want *= env.afe.exact_scale;
+          if (gate_samples[i] != want)
+            fail($sformatf("forced level %s: gate sample %0d is %0d, expected %0d", name, i,
+                           gate_samples[i], want));
+        end
+      end
+      check_reads(s, 1, 400000);
+
+      // Require GOOD with every channel decision right
+      env.status_sink.select(0, statuses);
+      if (statuses.size() != 1) begin
+        missed++;
+        continue;
+      end
+      $display("forced level row | %0d | %s | %0d | %0d | %s | %0d/%0d | %0d", LANES, nrz_name,
+               level, lead,
+               result_name(int'(statuses[0].status.result)), statuses[0].status.global_iters,
+               statuses[0].status.local_iters, statuses[0].status.corrected_bits);
+      if (statuses[0].status.result != RESULT_GOOD) begin
+        missed++;
+        fail($sformatf("forced level %s: %s, GOOD expected", name,
+                       result_name(int'(statuses[0].status.result))));
+      end else if (statuses[0].status.corrected_bits != 0) begin
+        missed++;
+        fail($sformatf("forced level %s: GOOD with %0d corrected bits, frame or decisions off",
+                       name, statuses[0].status.corrected_bits));
+      end
+    end
+    env.afe.exact_scale = 0;
+    env.afe.exact_first = -1;
+    set_retry(RETRY_NORMAL);
+    $display("forced level: %0d lanes, %0d reads, %0d not GOOD or off the frame", LANES, reads,
+             missed);
   endtask
 
   initial begin
@@ -2598,6 +2697,7 @@ module crz_rd_tb;
       "soft_reset_phase": soft_reset_phase();
       "polarity": polarity();
       "forced_frame": forced_frame();
+      "forced_level": forced_level();
       "gain_swing": gain_swing(0);
       "gain_phase": gain_phase();
       default: fail($sformatf("unknown scenario %s", scenario));
