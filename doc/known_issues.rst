@@ -44,6 +44,13 @@ Failing tests
        over is too far off for the integral gear to pull in, and the data field slips
        (``UNCORRECTABLE``, 11.48 % T RMS, seed 1). The lockstep model agrees with the design on
        every point, and ``rd_defect_compare_8`` passes.
+   * - ``rd_forced_level_8``, ``rd_forced_level_4`` (``make test``)
+     - A forced frame still depends on the NRZ level of the track ahead of the gate. The sector
+       read with its NRZ as written after a track at NRZ 1, with the gate on its first preamble
+       bit, ends ``UNCORRECTABLE`` with 2 global and 4 local iterations (56 corrected bits at 8
+       lanes, 55 at 4 lanes, seed 1), and the read model frames it at bit 362 in place of 360.
+       The FDTS starts every sector with both feedback decisions at 0 (Decisions at the start of
+       a read sector, below). The other seven reads of each build are ``GOOD``.
 
 Missed targets
 --------------
