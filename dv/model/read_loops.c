@@ -23,7 +23,7 @@
 #define GAIN_WINDOWS 32
 #define GAIN_LEAD 10
 #define NO_WINDOW_LOAD 3
-#define FIT_OUTLIER (1L << 18)
+#define FIT_OUTLIER (3L << 17)
 #define ADC_TOP 31
 #define ADC_BOTTOM (-32)
 #define RAIL_LEVEL 33

@@ -14,7 +14,7 @@ LEAD = 6
 # Fit clocks end FIT_SPAN clocks after the coarse window, a clock whose offset reaches OUTLIER
 # is rejected, and the 12 low bits of the expected offset (CODE_STEP) are taken from it
 FIT_SPAN = {8: 40, 4: 80}
-OUTLIER = 2**18
+OUTLIER = 3 * 2**17
 CODE_STEP = 2**12
 
 

@@ -37,7 +37,7 @@ module crz_loop_acq_fit
   localparam int unsigned FIT_MAX = LANES == 8 ? 40 : 80;
   localparam int unsigned FIT_DELAY = 7;
   localparam int signed FREQUENCY_RANGE = 1536 * LANES;
-  localparam int signed NU_LIMIT = 2 ** 18;
+  localparam int signed NU_LIMIT = 3 * 2 ** 17;
   localparam int unsigned HALF_CODE = 2 ** 12;
   localparam int unsigned OBSERVATION_W = LANES == 8 ? FIT8_OBSERVATION_W : FIT4_OBSERVATION_W;
   localparam int unsigned MEASURED_W = OBSERVATION_W + 6;

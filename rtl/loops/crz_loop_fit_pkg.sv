@@ -1147,14 +1147,14 @@ package crz_loop_fit_pkg;
   localparam int unsigned FIT8_WEIGHT_W = 26;
   localparam int unsigned FIT8_PHASE_SUM_W = 41;
   localparam int unsigned FIT8_FREQUENCY_SUM_W = 36;
-  localparam int unsigned FIT4_OBSERVATION_W = 17;
+  localparam int unsigned FIT4_OBSERVATION_W = 18;
   localparam int unsigned FIT4_SUM_Y_W = 23;
-  localparam int unsigned FIT4_SUM_K_W = 28;
+  localparam int unsigned FIT4_SUM_K_W = 29;
   localparam int unsigned FIT4_CANCEL_W = 14;
   localparam int unsigned FIT4_CANCEL_K_W = 20;
   localparam int unsigned FIT4_COEFFICIENT_W = 23;
   localparam int unsigned FIT4_WEIGHT_W = 25;
   localparam int unsigned FIT4_PHASE_SUM_W = 42;
-  localparam int unsigned FIT4_FREQUENCY_SUM_W = 35;
+  localparam int unsigned FIT4_FREQUENCY_SUM_W = 36;
 
 endpackage

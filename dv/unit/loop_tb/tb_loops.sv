@@ -323,7 +323,7 @@ module tb_loops
       // Freeze a loop for a while, or reset the channel
       if ($urandom_range(0, 8) == 0) mark_run(in_timing_freeze, c + int'($urandom_range(0, 80)), 5, 60);
       if ($urandom_range(0, 8) == 0) mark_run(in_gain_freeze, c + int'($urandom_range(0, 80)), 5, 60);
-      if ($urandom_range(0, 10) == 0)
+      if ($urandom_range(0, 5) == 0)
         mark_run(in_chan_rst, c + int'($urandom_range(0, length)), 1, 16);
 
       c += length;
@@ -896,8 +896,8 @@ module tb_loops
         nu = longint'(one.sq) * ref_c - longint'(one.si) * ref_s;
         like = one.se >= 3 * one.sr && one.se >= 3 * GROUPS && clock_shaped(c);
         toward = (ref_c < 0 ? -one.si : one.si) + (ref_s < 0 ? -one.sq : one.sq) > 0;
-        rejected = !like || !toward || nu >= (1 << 18) || nu <= -(1 << 18);
-        if (like && !toward && nu < (1 << 18) && nu > -(1 << 18)) direction_rejects++;
+        rejected = !like || !toward || nu >= (3 << 17) || nu <= -(3 << 17);
+        if (like && !toward && nu < (3 << 17) && nu > -(3 << 17)) direction_rejects++;
         q = rejected ? (guess >>> 6) : ((nu + guess - low) >>> 6);
         if (rejected) rejected_clocks++;
         q_at[c] = q;
