@@ -63,14 +63,20 @@ Missed targets
        the two chip builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
-     - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model,
-       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 73 of
-       1,006 at 8 lanes and 17 of 1,006 at 4 lanes (759bb0c). Of the points that acquire on the
-       gap field, 26 of 224 are missed at 8 lanes and 3 of 211 at 4 lanes, with the frequency
-       handed over 251 and 244 ppm RMS off. The other misses keep a coarse window in front of
-       the defect but fit over its rejected clocks, and a sector handed over more than 450 ppm
-       off is nearly always lost. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``). The full grid has not been run on the design (about
-       12 hours a build and seed) or on the read model (about 3 hours).
+     - Missed at some points. On the read model, every 21st point of the grid
+       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 37 of 1,006 at 8 lanes and 7 of 1,006
+       at 4 lanes (d6ee9b3). Of the points that acquire on the gap field, 22 of 226 are missed at
+       8 lanes and 6 of 210 at 4 lanes, with the frequency handed over 252 and 256 ppm RMS off,
+       because no fit over the gap field alone does much better than about 230 ppm. The other
+       misses keep a coarse window in front of the defect. A sector handed over more than 450 ppm
+       off is lost in 25 of 32 cases at 8 lanes and 6 of 28 at 4 lanes. The asperity from
+       preamble bit 144 with the gate 6 bits early at -1000 ppm (8 lanes) is missed at d6ee9b3 and
+       read good before it, and has not been traced. On the design at 9d8233d, before the integral
+       gear and the 3/8-bit limit of the fit, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``)
+       misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed
+       1), and the lockstep model agrees with the design on every point (``make
+       acq_defect_compare``). The full grid has not been run on the design (about 12 hours a build
+       and seed) or on the read model (about 3 hours).
    * - Acquisition after a gain step, read model (``make acq_steps``)
      - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (730d720, seed 1). The 8-lane miss
        locks its phase 0.147 T from the bit centres (0 dB after +6 dB, -1000 ppm, initial phase

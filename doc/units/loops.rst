@@ -527,14 +527,19 @@ A clock is rejected when any of these holds:
 * It does not look like the preamble (including the shape test of each group).
 * It points away from its reference: σ(c(a)) XI(a) + σ(s(a)) XQ(a) <= 0, where σ(v) is 1 for
   v >= 0 and -1 for v < 0.
-* ``|ν(a)|`` >= 2^18 (a quarter bit, which no clean preamble clock reaches once the reference follows
-  the fit).
+* ``|ν(a)|`` >= 3 x 2^17 (3/8 bit).
 
 The small-angle form reads a clock turned by half a turn from its reference as a small offset
 of the opposite sign, so a clock of a sync mark that happens to be inverted would pass the test
 of ``|ν|`` with a mirrored offset. A clock within 45 degrees of its reference always passes the
 direction test, and a clean clock at full level that passes the test of ``|ν|`` lies within about
-23 degrees of its reference.
+36 degrees of its reference.
+
+The limit is set for a defect over the preamble. The fit crosses the defect's rejected clocks
+on its early line, which carries little more than the zone frequency, so at 1000 ppm the first
+clocks after the defect can lie 0.2 to 0.3 T from their reference. Under a quarter-bit limit most
+of them would be rejected, the fit would keep the early line through the gap field, and mark B
+would be read off its phase. No clean clock reaches 3/8 bit once the reference follows the fit.
 A rejected clock takes the predicted value in place of its own:
 
 .. math::
@@ -598,13 +603,13 @@ Fit arithmetic
 The fit keeps each value in the fewest bits that hold every value it can reach. Every
 observation has the form q = (y + e) >>> 6, where y is the estimate that predicted its clock (0
 until the first prediction lands) and e = ν - (ρ mod 4096) for an accepted clock or 0 for a
-rejected one. An accepted clock has ``|ν|`` < 2^18, so e lies in -2^18 - 4094 to 2^18 - 1. An
-estimate is y = (Σ w_i q_i) >>> 18 with the weights w_i = A(n) + B(n) k_i, so a bound on ``|q|``
+rejected one. An accepted clock has ``|ν|`` < 3 x 2^17, so e lies in -3 x 2^17 - 4094 to
+3 x 2^17 - 1. An estimate is y = (Σ w_i q_i) >>> 18 with the weights w_i = A(n) + B(n) k_i, so a bound on ``|q|``
 gives a bound on ``|y|`` and, six clocks later, on the next observations. The table generator
 (``dv/scripts/loop_fit_table.py``) carries these bounds through the fit clocks of each build (34
 at 8 lanes, 74 at 4 lanes) with the triangle inequality, adds one unit for every shift that
 rounds down, and writes the widths into ``crz_loop_fit_pkg``. A cancelled clock changes the
-sums by the difference of two such observations, which the outlier limit keeps within 4,160.
+sums by the difference of two such observations, which the outlier limit keeps within 6,208.
 
 .. list-table:: Fit values, bounds and widths (bits, two's complement)
    :header-rows: 1
@@ -616,33 +621,33 @@ sums by the difference of two such observations, which the outlier limit keeps w
      - Bits
      - Bits before
    * - Observation q
-     - 36,475
+     - 54,427
      - 17
-     - 65,505
-     - 17
+     - 97,746
+     - 18
      - 32
    * - Running sum S_y
-     - 617,004
+     - 920,688
      - 21
-     - 2,302,571
+     - 3,435,877
      - 23
      - 40
    * - Running sum S_k
-     - 17,840,973
+     - 26,622,159
      - 26
-     - 129,374,017
-     - 28
+     - 193,050,849
+     - 29
      - 48
    * - Cancelled change of S_y
-     - 4,160
+     - 6,208
      - 14
-     - 4,160
+     - 6,208
      - 14
      - 32
    * - Cancelled change of S_k
-     - 166,400
+     - 248,320
      - 19
-     - 332,800
+     - 496,640
      - 20
      - 48
    * - Table coefficients A, B, C_f, D_f
@@ -658,16 +663,16 @@ sums by the difference of two such observations, which the outlier limit keeps w
      - 25
      - 64
    * - Phase sum A S_y + B S_k
-     - 6.76e11
+     - 1.01e12
      - 41
-     - 1.14e12
+     - 1.70e12
      - 42
      - 64
    * - Frequency sum C_f S_y + D_f S_k
-     - 1.89e10
+     - 2.82e10
      - 36
-     - 1.67e10
-     - 35
+     - 2.50e10
+     - 36
      - 64
 
 Each product and sum is formed modulo 2^W, where W is the width of the result that it feeds,
@@ -1181,9 +1186,9 @@ the edge of the detector's linear range, the linear model pulls in about 600 ppm
 800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. The read model pulls in less, and the cause of
 the difference has not been traced. In its defect sweep (``make acq_defect_model
 ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``), where a covered preamble leaves the fit a few hundred
-ppm off, a sector handed over 300 to 450 ppm off is lost in 23 of 66 cases at 8 lanes and 3 of 69
-at 4 lanes with the integral gear, and one handed over more than 450 ppm off in 39 of 39 and 13
-of 25. The noise jitter is not computed
+ppm off, a sector handed over 300 to 450 ppm off is lost in 13 of 131 cases at 8 lanes and 1 of
+75 at 4 lanes with the integral gear, and one handed over more than 450 ppm off in 25 of 32 and 6
+of 28. The noise jitter is not computed
 here, because the detector noise depends on the equalized noise. It is measured over the data
 field by ``make acq``, and cycle slips are counted by ``make slips``.
 
@@ -1388,17 +1393,18 @@ Tests
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
-       clock alone (3 to 6 per seed) and takes coarse windows with a weak group in a later
-       clock (2 to 4). Every seed has 219 to 492 doubled and 55 to 238 tripled timing updates
-       (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
-       and 2 to 6 to the held code (at least 5 and 1), and 29 to 40 coarse gain values read
-       without the first group (at least 5). The sign test keeps out 44 to 137 windows and the
-       direction test 34 to 211 fit clocks per seed (at least 10 of each), and every 4-lane seed
-       keeps 3 to 5 windows out of the coarse search by the sign test alone (at least 1). The
-       shape test alone keeps out 67 to 192 windows per seed (at least 10), 2 to 23 of them
+       clock alone (2 to 8 per seed) and takes coarse windows with a weak group in a later
+       clock (1 to 5). Every seed has 117 to 351 doubled and 37 to 148 tripled timing updates
+       (at least 20 of each are required), 68 to 82 returns of the gain code to a zone default
+       and 2 to 6 to the held code (at least 5 and 1), and 30 to 36 coarse gain values read
+       without the first group (at least 5). The sign test keeps out 47 to 107 windows and the
+       direction test 11 to 204 fit clocks per seed (at least 10 of each), and every 4-lane seed
+       keeps 1 to 5 windows out of the coarse search by the sign test alone (at least 1). The
+       shape test alone keeps out 66 to 183 windows per seed (at least 10), 1 to 24 of them
        coarse candidates or gain windows (at least 1). The clean test of a late coarse window
-       keeps out 1 to 10 candidates per seed, with no minimum required. Each seed has 1,733 to
-       2,645 timing updates with a raised integral gain (at least 200).
+       keeps out 2 to 7 candidates per seed, with no minimum required. Each seed has 1,073 to
+       2,135 timing updates with a raised integral gain (at least 200) and 4 to 24 full phase
+       steps toward 0 in a channel reset (at least 1).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).

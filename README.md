@@ -124,7 +124,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, depends on the loops |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, depends on the loops |
-| 128-bit defect over the preamble | read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), 26 and 3 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``) | decodes | -73 and -17 points on the read model, -91 and -11 points on the design (stale) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`, `make acq_defect` | 759bb0c |
+| 128-bit defect over the preamble | read model: 37 of 1,006 points missed at 8 lanes and 7 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), 22 and 6 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``) | decodes | -37 and -7 points on the read model, -91 and -11 points on the design (stale) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`, `make acq_defect` | d6ee9b3, 9d8233d (design) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
