@@ -78,9 +78,12 @@ Missed targets
        acq_defect_compare``). The full grid has not been run on the design (about 12 hours a build
        and seed) or on the read model (about 3 hours).
    * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (730d720, seed 1). The 8-lane miss
-       locks its phase 0.147 T from the bit centres (0 dB after +6 dB, -1000 ppm, initial phase
-       -0.45 T), as the half-bit starts of ``rd_acq_half_bit_8`` above, and decodes.
+     - 141 of 144 points at 8 lanes and 72 of 72 at 4 lanes (d6ee9b3, seed 1), against 143 of 144
+       before the fit limit was raised to 3/8 bit. Two 8-lane misses lock their phase 0.153 T
+       from the bit centres (+3 dB after -6 dB and -6 dB after +6 dB, -1000 ppm, initial phase
+       -0.45 T), as the half-bit starts of ``rd_acq_half_bit_8`` above, and one 0.133 T (+3 dB
+       after -6 dB, 0 ppm, initial phase 0). Every sector decodes. Whether the wider limit admits
+       the clocks that move these locks has not been traced.
    * - No cycle slip, read model (``make slips``)
      - One of the 12,000 sectors slips (8 lanes, -1000 ppm, sector 754, +0.539 T at bit 304,
        cf0b1c7), and 29 of the 6,000 8-lane sectors end the preamble outside the lock limit,
@@ -90,12 +93,10 @@ Missed targets
        start (``rd_acq_half_bit_8`` above). This was seen in the counts and has not been traced
        sector by sector.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 124 of 128 points at 8 lanes and 127 of 128 at 4 lanes (730d720, seed 1), every sector
-       good, all on the loaded Lorentzian (:doc:`results`, Gain swing between sectors). Three
-       8-lane misses lock their phase 0.128 to 0.148 T from the bit centres, and one reaches
-       3.68 % T RMS of jitter in its data field. The 4-lane miss loads no gain in its preamble
-       (-6 dB, +1000 ppm, gate 2 bits early). Whether the integral gear adds to the 3.68 % sector
-       has not been traced.
+     - 125 of 128 points at 8 lanes and 128 of 128 at 4 lanes (d6ee9b3, seed 1), every sector
+       good, all on the Lorentzian (:doc:`results`, Gain swing between sectors). The three
+       8-lane misses lock their phase 0.128, 0.135 and 0.220 T from the bit centres, two of them
+       at -1000 ppm and -6 dB with the first sample 0.39 and 0.49 T from a bit centre.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
      - 996 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (730d720, seed 1). Of the 8-lane

@@ -30,10 +30,10 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits", "``make acq``", "70ca53e"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes)", "``make acq``", "70ca53e"
-   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.45 and 1.44 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, +1.55 and +1.56 % T of jitter", "``make acq_model``", "730d720"
+   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.45 and 1.20 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, +1.55 and +1.80 % T of jitter", "``make acq_model``", "d6ee9b3"
    "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes and 1,338 of 1,344 at 4 lanes, c215ddc. Every sector decodes", "every point", "-28 and -138 points (8 lanes), -1 and -6 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "730d720, c215ddc"
-   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.27 % T of jitter", "``make acq_steps``", "730d720"
-   "Sectors alternating +6 and -6 dB, read model", "124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all decode) and 127 of 128 at 4 lanes (one gain load after the preamble, sector good) (seed 1)", "every point", "-4 points (8 lanes), -1 point (4 lanes)", "``make acq_swing_model``", "730d720"
+   "Acquisition after a gain step, read model", "141 of 144 points at 8 lanes (phase locks of 0.153 T twice, +3 dB after -6 dB and -6 dB after +6 dB at -1000 ppm and initial phase -0.45 T, and 0.133 T, +3 dB after -6 dB at 0 ppm, sectors good), 72 of 72 at 4 lanes, worst jitter 1.81 % T RMS at 8 lanes and 1.23 % at 4 lanes (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes), +1.19 % T of jitter", "``make acq_steps``", "d6ee9b3"
+   "Sectors alternating +6 and -6 dB, read model", "125 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.220 T, all decode) and 128 of 128 at 4 lanes, worst jitter 1.94 and 1.37 % T RMS (seed 1)", "every point", "-3 points (8 lanes), met (4 lanes)", "``make acq_swing_model``", "d6ee9b3"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T", "``make acq_k_run``", "730d720"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes)", "``make gain_settle``", "730d720"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, depends on the loops"

@@ -1215,7 +1215,7 @@ Latency
 
 The fit pipeline of ``adc`` clock a has these stages: the expected offset ρ(a) and the gain
 difference d(a) (clock a-4), the table look-ups and C_r, S_r (a-3), the reference vector (a-2),
-the clock sums and ν(a) from ``next_data`` (a-1), the sums and the estimate (a), and the phase
+the clock sums, ν(a) and every rejection test of the clock from ``next_data`` (a-1), the sums and the estimate (a), and the phase
 advance (a+1). The window pipeline has these stages after the group registers of clock a: clock
 sums (a+1), window sums and their negations (a+2), four CORDIC stages of two iterations each (a+3
 to a+6). The sums without the first group are registered with the window sums and pass a

@@ -37,7 +37,6 @@ module crz_loop_acq_fit
   localparam int unsigned FIT_MAX = LANES == 8 ? 40 : 80;
   localparam int unsigned FIT_DELAY = 7;
   localparam int signed FREQUENCY_RANGE = 1536 * LANES;
-  localparam int signed NU_LIMIT = 3 * 2 ** 17;
   localparam int unsigned HALF_CODE = 2 ** 12;
   localparam int unsigned OBSERVATION_W = LANES == 8 ? FIT8_OBSERVATION_W : FIT4_OBSERVATION_W;
   localparam int unsigned MEASURED_W = OBSERVATION_W + 6;
@@ -109,10 +108,8 @@ module crz_loop_acq_fit
   // Take the observation modulo 2^MEASURED_W, which is exact because an accepted one fits
   always_comb begin
     logic signed [OBSERVATION_W-1:0] measured;
-    logic rejected;
     measured = OBSERVATION_W'((MEASURED_W'(stage_d_nu) + MEASURED_W'(stage_d_base)) >>> 6);
-    rejected = !stage_d_like || stage_d_nu >= NU_W'(NU_LIMIT) || stage_d_nu <= -NU_W'(NU_LIMIT);
-    observation = rejected ? OBSERVATION_W'(stage_d_guess) : measured;
+    observation = stage_d_like ? measured : OBSERVATION_W'(stage_d_guess);
   end
 
   always_ff @(posedge clk) begin

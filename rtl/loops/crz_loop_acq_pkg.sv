@@ -20,6 +20,9 @@ package crz_loop_acq_pkg;
   localparam logic signed [ADC_W-1:0] ADC_MIN = ADC_W'(-(2 ** (ADC_W - 1)));
   localparam int signed RAIL_LEVEL = 33;
 
+  // Largest offset of an accepted fit clock, 3/8 bit
+  localparam int signed NU_LIMIT = 3 * 2 ** 17;
+
   typedef struct packed {
     logic signed [CORDIC_W-1:0] x;
     logic signed [CORDIC_W-1:0] y;

@@ -215,10 +215,14 @@ module crz_loop_acq_reference
   assign next_toward = (stage_c_cos[REF_W-1] ? -(CLOCK_W + 2)'(next_i) : (CLOCK_W + 2)'(next_i))
       + (stage_c_sin[REF_W-1] ? -(CLOCK_W + 2)'(next_q) : (CLOCK_W + 2)'(next_q));
 
-  // Stage D: offset of the next clock's samples from the reference
+  // Stage D: offset of the next clock's samples from the reference. The offset limit is tested
+  // here and not in the fit, which has no slack for it.
   always_ff @(posedge clk) begin
-    stage_d_nu <= NU_W'(next_q) * NU_W'(stage_c_cos) - NU_W'(next_i) * NU_W'(stage_c_sin);
-    stage_d_like <= clock_like(next_e, next_r, GROUPS) && next_shaped && next_toward > 0;
+    logic signed [NU_W-1:0] nu;
+    nu = NU_W'(next_q) * NU_W'(stage_c_cos) - NU_W'(next_i) * NU_W'(stage_c_sin);
+    stage_d_nu <= nu;
+    stage_d_like <= clock_like(next_e, next_r, GROUPS) && next_shaped && next_toward > 0
+        && nu < NU_W'(NU_LIMIT) && nu > -NU_W'(NU_LIMIT);
     stage_d_base <= stage_c_base;
     stage_d_guess <= stage_c_guess;
   end

@@ -129,11 +129,11 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, depends on the loops |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2 |
-| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked in each build, every sector good, no slip, worst jitter 1.45 % T RMS (8 lanes) and 1.44 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | met, +1.55 % T of jitter | `make acq_model` | 730d720 |
+| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked in each build, every sector good, no slip, worst jitter 1.45 % T RMS (8 lanes) and 1.20 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | met, +1.55 % T of jitter | `make acq_model` | d6ee9b3 |
 | Acquisition in a 160-bit preamble, design (stale, before the integral gear) | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
 | Residual timing jitter, design (stale, before the integral gear) | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
-| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one phase lock of 0.147 T, 0 dB after +6 dB, -1000 ppm, initial phase -0.45 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.73 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.27 % T of jitter | `make acq_steps` | 730d720 |
-| Sectors alternating +6 and -6 dB, read model | 124 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.148 T, one sector at 3.68 % T RMS, all good), 127 of 128 at 4 lanes (one gain load after the preamble, sector good) | every point | -4 points (8 lanes), -1 point (4 lanes) | `make acq_swing_model` | 730d720 |
+| Acquisition after a gain step, read model | 141 of 144 points at 8 lanes (phase locks of 0.133 to 0.153 T, sectors good), 72 of 72 at 4 lanes, worst jitter 1.81 % T RMS | every point | -3 points (8 lanes), met (4 lanes), +1.19 % T of jitter | `make acq_steps` | d6ee9b3 |
+| Sectors alternating +6 and -6 dB, read model | 125 of 128 points at 8 lanes (phase locks of 0.128, 0.135 and 0.220 T, all good), 128 of 128 at 4 lanes, worst jitter 1.94 % T RMS | every point | -3 points (8 lanes), met (4 lanes) | `make acq_swing_model` | d6ee9b3 |
 | Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 996 of 1,024 points at 8 lanes (27 phase misses of 0.127 to 0.152 T, 24 of them half a bit from the bit centres, one gain load 1.2 dB high), 511 of 512 at 4 lanes (one gain load after the preamble), 730d720. With the first sample 0.40 to 0.50 T from the bit centres, 2,550 of 2,688 at 8 lanes (131 phase misses, 7 gain loads after the lock samples, 3 of them slipped) and 1,338 of 1,344 at 4 lanes (6 gain loads after the first lock sample), c215ddc. Every sector decodes | every point | -28 and -138 points (8 lanes), -1 and -6 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 730d720, c215ddc |
 | Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2) | every sector under 3 % T RMS | +0.74 % T | `make acq_k_run` | 730d720 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes) and 1.45 codes (4 lanes) | within 3 codes | +1.00 codes (8 lanes), +1.55 codes (4 lanes) | `make gain_settle` | 730d720 |
