@@ -309,11 +309,13 @@ Layout
      - -245.8 ps before placement, from ``acq_flag[5]`` to ``u_fit/estimate``. At 106,345 cells
        the whole estimator is synthesized only, and its sub-units are the pieces.
    * - ``crz_loop_acq_fit_syn`` (``make -C syn synth-crz_loop_acq_fit_syn``)
-     - 53,854 cells, above the 40,000-cell cap, and -26.8 ps before placement, from
-       ``clock_flag`` through about 45 levels of the ``estimate`` adder to ``estimate[19]``.
-       ``clock_flag`` is an OR of the front end's ``acq_flag`` formed in the window sub-unit, so
-       the path crosses sub-units without a register and needs one or a split budget. The fit
-       is one module with no replication to reduce. Synthesized only.
+     - 54,260 cells, above the 40,000-cell cap, and -35.4 ps before placement, from
+       ``clock_flag`` through the ``estimate`` adder to ``estimate[21]`` (95151b2). The tree
+       before the 3/8-bit fit limit gives 53,854 cells and -26.8 ps on the same path, whose logic
+       the limit does not change, so the 8.6 ps is taken to come from the mapping and has not
+       been traced. ``clock_flag`` is an OR of the front end's ``acq_flag`` formed in the window
+       sub-unit, so the path crosses sub-units without a register and needs one or a split
+       budget. The fit is one module with no replication to reduce. Synthesized only.
    * - ``crz_sd_window4_syn`` (``make -C syn synth-crz_sd_window4_syn``)
      - 40,798 cells, above the cap, with nothing to reduce in replication. Synthesized only. The
        4-lane dispatch and reorder pieces have not been synthesized.

@@ -331,14 +331,14 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 34,234
-     - +404.4 ps, stale (window and rail rules)
-     - passed (Layout results)
+     - 34,523
+     - +363.8 ps
+     - passed on the reference before its offset test (Layout results), not run since
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 53,854
-     - -26.8 ps, from ``clock_flag`` to ``estimate``
+     - 54,260
+     - -35.4 ps, from ``clock_flag`` to ``estimate``
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8

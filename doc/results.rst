@@ -446,8 +446,8 @@ in :doc:`layout` (Pieces).
    "``crz_ldpc_decoder_syn``, ``Z`` 8", "24,851 and 33 macros (3,083 um2, macros 3,786 um2)", "+627.4"
    "``crz_loop_acq_syn``, whole estimator", "106,345", "-245.8, stale"
    "``crz_loop_acq_window_syn``", "11,641", "+768.7, stale"
-   "``crz_loop_acq_reference_syn``", "34,234", "+404.4, stale"
-   "``crz_loop_acq_fit_syn``", "53,854", "-15.4, stale"
+   "``crz_loop_acq_reference_syn``", "34,523", "+363.8"
+   "``crz_loop_acq_fit_syn``", "54,260", "-35.4"
    "``crz_loop_acq_gain_syn``", "6,018", "+804.7, stale"
    "``crz_sd_bmu_syn``, ``SLICES`` 1", "19,957", "+1,140.1, stale"
    "``crz_sd_sova_syn``, ``ROWS`` 4", "26,641", "+213.9"
