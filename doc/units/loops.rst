@@ -1461,7 +1461,7 @@ At 8 lanes each group of the first clock of the coarse window must hold 5/8 of t
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
 and the fit one clock later, and a preamble read 12 dB low is the most exposed.
 
-The fit cannot pull back a coarse angle that is wrong by more than about a quarter bit. Every
+The fit cannot pull back a coarse angle that is wrong by more than about 3/8 bit. Every
 later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so
 the fit keeps the phase of the coarse window and the sector is lost. A clean coarse window at
 the reference SNR stays inside this limit. A step of nearly half a bit in the sampling phase
