@@ -151,9 +151,9 @@ Checks not run or limited
      - 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] only, because runs with free taps did
        not end in 20 minutes. ``fdts_planes`` and the bound checker cover the full widths.
    * - Read gate in the first clock after a soft reset
-     - Tested in ``fmt_reset`` only. No top-level test raises a read gate in that clock.
+     - Tested in ``fmt_reset_*`` only. No top-level test raises a read gate in that clock.
    * - Write gate in the first clock after ``rst_n``
-     - No top-level test. ``ctl_reset`` holds both gates across the reset instead.
+     - No top-level test. ``ctl_reset_*`` holds both gates across the reset instead.
    * - Decoder full at a reset (``ctl_reset_busy_*``, ``ctl_soft_reset_busy_*``)
      - Three sectors are in flight by construction, but no check shows that all three LLR slots
        are held when the reset comes.
@@ -190,7 +190,7 @@ Checks not run or limited
        (:doc:`units/fdts`, Sector start). On a DC-free target, which both read-test zones use,
        a gate that rises more than two bits ahead of the first transition sees a flat window,
        and the sector starts from NRZ 0. After a track at NRZ 1 the feedback then misses the
-       first transitions of the preamble, as it did for every gate before the level test, and a
+       first transitions of the preamble, and a
        forced frame of such a sector can move. The level is not in those samples, and a guess
        by the noise moved the forced frame of ``rd_retry_modes_4`` on 10 of seeds 1 to 12. No
        test reads an early gate after a track at NRZ 1. The level test also assumes
@@ -282,7 +282,7 @@ Layout
        16 erasure ranges kept per slot are not reduced by ``Z`` or the slot count.
    * - ``crz_mgr_slots_syn`` (``make pnr-crz_mgr_slots_syn``)
      - Failed hold repair in clock-tree synthesis at the buffer cap (-143 ps) with port delays
-       from the ideal clock edge, before the ports were timed from a reference pin of the tree,
+       from the ideal clock edge under the former port constraints,
        with about 2,800 input ports feeding flops directly. It has not run under the present
        constraints.
    * - ``crz_mgr_llr_buffer_syn`` (``make -C syn synth-crz_mgr_llr_buffer_syn``)

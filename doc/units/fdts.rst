@@ -315,10 +315,11 @@ plane tests use ``>`` in place of ``>=`` passes it, so ties at that target and s
 change the vote. A bank change between sectors and the
 full sample and tap ranges are covered by the simulation tests and the SVA below only.
 
-The older tasks split the property into three steps: the unit's thresholds are the reference
-thresholds, the plane tests on them are the pairwise metric comparisons, and the vote over the
-comparisons is the maximum-metric decision. The plane step has not completed in the solver, so
-that chain is closed in simulation by ``fdts_planes`` only.
+The tasks ``thresholds``, ``planes0`` to ``planes3`` and ``vote`` split the property into three
+steps: the unit's thresholds are the reference thresholds, the plane tests on them are the pairwise
+metric comparisons, and the vote over the comparisons is the maximum-metric decision. The plane
+step has not completed in the solver, so that chain is closed in simulation by ``fdts_planes``
+only.
 
 .. list-table::
    :header-rows: 1

@@ -1228,13 +1228,13 @@ at fixed offsets gives 755 per bit period and lane in both builds.
    * - Shifts (kp, ki)
      - 8 lanes: margin, crossover
      - 4 lanes: margin, crossover
-   * - 0, 4 (earlier acquire default)
+   * - 0, 4
      - 14 degrees, 0.0075 per clock
      - 36 degrees, 0.0038 per clock
-   * - 1, 4 (first integral gear of the defaults)
+   * - 1, 4 (first 192 updates of the integral gear)
      - 35 degrees, 0.0039 per clock
      - 35 degrees, 0.0022 per clock
-   * - 1, 5 (earlier track default, second integral gear)
+   * - 1, 5 (next 192 updates of the integral gear)
      - 45 degrees, 0.0038 per clock
      - 50 degrees, 0.0020 per clock
    * - 1, 6 (acquire and track default)
