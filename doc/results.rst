@@ -21,7 +21,8 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
-   "128-bit defect over the preamble", "read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1), 26 and 3 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``)", "decodes", "-73 and -17 points on the read model, -91 and -11 points on the design (stale)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``, ``make acq_defect``", "759bb0c"
+   "128-bit defect over the preamble, read model", "73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1), 26 and 3 of them on points that acquire on the gap field", "decodes", "-73 and -17 points, stale", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "759bb0c, stale (a9e9c7c, 38c6f45, d6ee9b3)"
+   "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes, stale", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, stale (759bb0c)"
@@ -30,43 +31,33 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
-   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one gain lock of -1.1 dB, -500 ppm, +6 dB, initial phase 0, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.59 and 1.44 % T RMS (seed 1). Seeds 2 to 4 miss no point at 8 lanes and one at 4 lanes", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.41 % T of jitter", "``make acq_model``", "38c6f45"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,020 of 1,024 points at 8 lanes (3 phase misses of 0.128 to 0.136 T, one gain load 1.3 dB high), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,668 of 2,688 at 8 lanes and 1,341 of 1,344 at 4 lanes. Every sector decodes", "every point", "-4 and -20 points (8 lanes), -1 and -3 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "38c6f45"
-   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes and 72 of 72 at 4 lanes, worst jitter 1.67 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "met, +1.33 % T of jitter", "``make acq_steps``", "38c6f45"
-   "Sectors alternating +6 and -6 dB, read model", "126 of 128 points at 8 lanes (phase locks of 0.133 and 0.164 T, both decode) and 128 of 128 at 4 lanes, worst jitter 1.67 % T RMS (seed 1)", "every point", "-2 points (8 lanes), met (4 lanes)", "``make acq_swing_model``", "38c6f45"
+   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one gain lock of -1.1 dB, -500 ppm, +6 dB, initial phase 0, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.59 and 1.44 % T RMS (seed 1). Seeds 2 to 4 miss no point at 8 lanes and one at 4 lanes", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.41 % T of jitter, stale", "``make acq_model``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,020 of 1,024 points at 8 lanes (3 phase misses of 0.128 to 0.136 T, one gain load 1.3 dB high), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,668 of 2,688 at 8 lanes and 1,341 of 1,344 at 4 lanes. Every sector decodes", "every point", "-4 and -20 points (8 lanes), -1 and -3 points (4 lanes), stale", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
+   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes and 72 of 72 at 4 lanes, worst jitter 1.67 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "met, +1.33 % T of jitter, stale", "``make acq_steps``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
+   "Sectors alternating +6 and -6 dB, read model", "126 of 128 points at 8 lanes (phase locks of 0.133 and 0.164 T, both decode) and 128 of 128 at 4 lanes, worst jitter 1.67 % T RMS (seed 1)", "every point", "-2 points (8 lanes), met (4 lanes), stale", "``make acq_swing_model``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
    "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T, stale", "``make acq_k_run``", "730d720, stale (38c6f45)"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes), stale", "``make gain_settle``", "730d720, stale (38c6f45)"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "1 in 12,000 sectors (2,000 per build and offset): 8 lanes, -1000 ppm, sector 754 slips at bit 304. 29 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "-1 sector, stale", "``make slips``", "c215ddc, stale (759bb0c)"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met, stale", "``make slips``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
-   "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (1)"
+   "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (b096767, cb3b9ce, 8c327bc, 7941be9, 313699b, 30d3bee, 55d2136)"
    "Full-size synthesis", "not measured. ``crz_rdc8`` runs out of the 24 GB of the machine in technology mapping (Synthesis by unit)", "synthesized and timed at 425 MHz", "not measured", "``make synth``", ""
    "CI, cold ``.ci/run``", "18.9 minutes, 111 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "+11.1 minutes, -11 CPU-minutes", "``.ci/run``", "7696b57"
 
 The coverage, planted-fault, synthesis, layout and gate-level figures are given with their margins
-below and in :doc:`layout`. These changes made the figures marked with their number stale:
-
-1. Read path at the top level: the acquisition estimator (b096767), the read output's status timing
-   and its reset on the aborted path (cb3b9ce, 8c327bc), and the read model's schedule of erase passes, read output and final descriptor
-   (7941be9, 313699b, 30d3bee, 55d2136).
-2. The loops: the per-sector gain code (930f262), the zone gain defaults (10032dd) and the higher
-   timing-error gain on sparse data (a0eb295).
-3. The acquisition estimator: the rail samples (9b3bd61, c00af54), ``acq_level`` over the sampling
-   phases (c00af54), the window admission (f1d7d42), the group shape test (819af4e), and the
-   turn from the coarse sums with the eased shape and clean tests of the coarse window (38c6f45).
+below and in :doc:`layout`.
 
 Acquisition
 -----------
 
 ``make acq`` reads one sector of each build at 23 dB for every combination of frequency offset
-(-1000, -500, 0, +500 and +1000 ppm), gain error (-6, 0 and +6 dB) and initial phase (0, +0.25
-and -0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within
-0.125 T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the
-sampling offset over the data field with its mean removed. Each row holds the three initial
-phases. Measured at 70ca53e with ``make acq``. At 8 lanes the gain error at the lock samples
-lies between -0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 lanes -0.5 to
-+0.2 dB and 0.059 T.
+(-1000, -500, 0, +500 and +1000 ppm), gain error (-6, 0 and +6 dB) and initial phase (0, +0.25 and
+-0.45 T), with the loops closed. A point is locked when the last 8 preamble samples lie within 0.125
+T of a bit centre and the applied gain error is within 1 dB. The jitter is the RMS of the sampling
+offset over the data field with its mean removed. Each row holds the three initial phases. The table
+was measured at 70ca53e, stale (759bb0c). At 8 lanes the gain error at the lock samples lies between
+-0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 lanes -0.5 to +0.2 dB and 0.059 T.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Gain error (dB)", "Locked", "Good", "Jitter (% T RMS)", "Jitter margin (% T)", "Slipped"
@@ -105,7 +96,8 @@ lies between -0.8 and +0.7 dB and the phase error is at most 0.102 T, and at 4 l
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. Measured at 38c6f45, seed 1.
+later sample from the last preamble sample. The table was measured at 38c6f45, stale (a9e9c7c,
+d6ee9b3), with seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
@@ -117,19 +109,17 @@ later sample from the last preamble sample. Measured at 38c6f45, seed 1.
    "Slipped, largest drift", "0, 0.168 T", "0, 0.117 T", "0, 0.5 T", "+0.332 and +0.383 T"
    "Jitter over the data field", "1.01 to 1.59 % T RMS", "0.91 to 1.44 % T RMS", "under 3 %", "+1.41 and +1.56 % T"
 
-The 8-lane miss (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) takes the same coarse
-window as before the turn from the coarse sums (the first window after the clock that holds the
-last erased sample) and reads it 1.1 dB high. Its noise differs from the earlier tree, because
-the noise of a point depends on the points read before it. With ``ACQ_ARGS="--seed N"`` for seeds
-2 to 4, no 8-lane point is missed and one 4-lane point is missed (seed 4), against one and one
-before the turn.
+The 8-lane miss (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) takes the first coarse
+window after the clock that holds the last erased sample and reads its gain 1.1 dB high. With
+``ACQ_ARGS="--seed N"`` for seeds 2 to 4, no 8-lane point is missed and one 4-lane point is missed
+(seed 4).
 
-``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in
-both builds. At c215ddc (seed 1), before the integral gear, every sector is good and the 4-lane corners lock with 1.01 to
-1.09 % T RMS of jitter. At 8 lanes the corner at -1000 ppm and -6 dB misses phase lock by less
-than 0.001 T (printed as -0.125 T), and the other three lock with 1.16 to 1.51 % T RMS. You can trace point N
-clock by clock with ``build/acq_model/read_acq_sweep 8 full 1 N`` (N = 9 x offset index + 3 x
-gain index + phase index).
+``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in both
+builds. At c215ddc, stale (759bb0c), with seed 1, every sector is good and the 4-lane corners lock
+with 1.01 to 1.09 % T RMS of jitter. At 8 lanes the corner at -1000 ppm and -6 dB misses phase lock
+by less than 0.001 T (printed as -0.125 T), and the other three lock with 1.16 to 1.51 % T RMS. You
+can trace point N clock by clock with ``build/acq_model/read_acq_sweep 8 full 1 N`` (N = 9 x offset
+index + 3 x gain index + phase index).
 
 Gain steps between sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -139,7 +129,7 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 38c6f45, seed 1.
+in ``make acq``. The table was measured at 38c6f45, stale (a9e9c7c, d6ee9b3), with seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
@@ -159,7 +149,8 @@ Gain swing between sectors
 +6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
 Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
 +1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
-preamble. A point is judged as in ``make acq``. Measured at 38c6f45, seed 1.
+preamble. A point is judged as in ``make acq``. The table was measured at 38c6f45, stale
+(a9e9c7c, d6ee9b3), with seed 1.
 
 .. csv-table::
    :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
@@ -185,7 +176,7 @@ narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 
 preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
 4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
 -0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
-were measured at 38c6f45, seed 1.
+were measured at 38c6f45, stale (a9e9c7c, d6ee9b3), with seed 1.
 
 .. csv-table::
    :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
@@ -219,12 +210,12 @@ You can trace point N of a set with ``build/acq_model/read_acq_sweep 8 gain_phas
 Cycle slips
 -----------
 
-``make slips`` reads 2,000 sectors per build and offset on the C read model with the loops
-closed from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a
-bit from the bit on which it started (:doc:`verification`). ``make test`` runs one sector at
-+1000 ppm and one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``).
-The table was measured at 38c6f45, seed 1. No sector of the 12,000 slips. An unlocked sector
-ends the preamble more than 0.125 T from the bit centres.
+``make slips`` reads 2,000 sectors per build and offset on the C read model with the loops closed
+from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a bit from
+the bit on which it started (:doc:`verification`). ``make test`` runs one sector at +1000 ppm and
+one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``). The table was
+measured at 38c6f45, stale (a9e9c7c, d6ee9b3), with seed 1. No sector of the 12,000 slips. An
+unlocked sector ends the preamble more than 0.125 T from the bit centres.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Sectors", "Slipped", "Unlocked at the preamble end", "Worst drift (T)"
@@ -249,9 +240,9 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-The table gives the jitter of the worst sector of each case in % T RMS, measured at 730d720
-with seeds 1 to 5 (``ACQ_ARGS="--seed N"``). Every case passes with every seed, and the worst
-sector is 2.26 % T RMS, 0.74 % T under the target.
+The table gives the jitter of the worst sector of each case in % T RMS, measured at 730d720, stale
+(38c6f45), with seeds 1 to 5 (``ACQ_ARGS="--seed N"``). Every case passes with every seed, and the
+worst sector is 2.26 % T RMS, 0.74 % T under the target.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Seed 1", "Seed 2", "Seed 3", "Seed 4", "Seed 5"
@@ -277,9 +268,9 @@ bit 8,192. The zero-forcing level of a sector is the code at which a line fitted
 means of the gain error crosses zero.
 
 The zone's gain default is the zero-forcing level of its taps and its ``acq_level`` the preamble
-level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The
-table was measured at 730d720, seed 1, 20 sectors per run. The distance is the mean over the
-sectors of the code less the sector's zero-forcing level.
+level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The table
+was measured at 730d720, stale (38c6f45), with seed 1 and 20 sectors per run. The distance is the
+mean over the sectors of the code less the sector's zero-forcing level.
 
 .. csv-table::
    :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code (codes)", "At bit 8,192", "At the sector end"
@@ -290,16 +281,16 @@ sectors of the code less the sector's zero-forcing level.
    4, off, 1.00, +2.00, 0, +0.30, +0.13, +0.62
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
-the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes (2d879e2). With
-``+seed=2 +sectors=60`` one 8-lane sector drifts 6.67 codes against 6 (2d879e2), 0.67 code over
-the limit (:doc:`known_issues`).
+the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes. With
+``+seed=2 +sectors=60`` one 8-lane sector drifts 6.67 codes against 6, 0.67 code over the limit
+(:doc:`known_issues`). Both runs were made at 2d879e2, stale (759bb0c).
 
 Sync rate
 ---------
 
 ``make sync_rate`` reads 10,000 sectors per build at 23 and 24 dB with the loops closed (seed 1,
-about 2.5 minutes) and counts the sectors lost to framing. At 03065c6 none of the 40,000 was
-lost. Mark A was missed and the sector framed on mark B in these counts of sectors:
+about 2.5 minutes) and counts the sectors lost to framing. At 03065c6, stale (759bb0c), none of
+the 40,000 was lost. Mark A was missed and the sector framed on mark B in these counts of sectors:
 
 .. csv-table::
    :header: "SNR (dB)", "8 lanes", "4 lanes"
@@ -310,10 +301,11 @@ lost. Mark A was missed and the sector framed on mark B in these counts of secto
 Whole-chip read tests
 ---------------------
 
-``make test TEST_ARGS='^dv/top/rd_'`` ran 56 read tests at 78ef451 (stale, note 1). 54 passed,
-and the 2 that failed were listed failures of the second-pass iterations. In no clock of the 44
-tests on the read testbench did the gain or phase code differ from the read model. The tests of
-the live read-path testbench clock the channel at fixed codes and do not compare the loops.
+``make test TEST_ARGS='^dv/top/rd_'`` ran 56 read tests at 78ef451, stale (b096767, cb3b9ce,
+8c327bc, 7941be9, 313699b, 30d3bee, 55d2136). 54 passed, and the 2 that failed were listed failures
+of the second-pass iterations. In no clock of the 44 tests on the read testbench did the gain or
+phase code differ from the read model. The tests of the live read-path testbench clock the channel
+at fixed codes and do not compare the loops.
 
 .. csv-table::
    :header: "Test", "Figure", "Target", "Margin"
@@ -323,11 +315,11 @@ the live read-path testbench clock the channel at fixed codes and do not compare
    "``rd_acq_corners_8``, ``rd_acq_corners_4``", "all four corners locked, worst jitter 1.67 and 1.13 %", "every corner locked, under 3 % T RMS", "+1.33 and +1.87 % T, stale"
    "``rd_slips_8``, ``rd_slips_4``", "no slip, no sector lost", "no slip", "met, stale"
 
-In the runs of the transition-bit sync match at ddba5e7 (stale, note 1), every sector of the
-whole-chip read tests was framed as the read model framed it, with no ``SYNC_MISSED``. Three were
-framed on mark B (the asperity sectors of ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4`` and
-``rd_asperity_preamble_8``), the forced frames of ``rd_retry_modes_8`` and ``rd_retry_modes_4``
-were placed as specified, and the rest were framed on mark A.
+At ddba5e7, stale (b096767, a9e9c7c, 4901e06), every sector of the whole-chip read tests was framed
+as the read model framed it, with no ``SYNC_MISSED``. Three were framed on mark B (the asperity
+sectors of ``rd_asperity_sync_a_8``, ``rd_asperity_sync_a_4`` and ``rd_asperity_preamble_8``), the
+forced frames of ``rd_retry_modes_8`` and ``rd_retry_modes_4`` were placed as specified, and the
+rest were framed on mark A.
 
 Synthesis by unit
 -----------------
@@ -401,7 +393,7 @@ package that only add zone fields or constants are not counted.
    "``u_timing_loop``", loops, "3,395", , , "+462", "dbdec09, stale (b680d75)"
    "``u_gain_loop``", loops, "43 (registers)", , , "+444", "dbdec09, stale (930f262)"
    "``u_loop_error``", loops, "9,760", , , "+1,450", "dbdec09, stale (a0eb295, f057bab)"
-   "``u_equalizer``", datapath, "96,889", "10,988", 0, "+1,267", "965d146, stale (4c73b8a, the LMS projection)"
+   "``u_equalizer``", datapath, "96,889", "10,988", 0, "+1,267", "965d146, stale (4c73b8a)"
    "``u_fdts``", datapath, "27,370", "3,093", 0, "+1,060", "965d146, stale (a9e9c7c)"
    "``u_sector_manager``", manager, "280,474", "33,017", "215 (166,013)", "+78", "ea97a69, stale (43ec58d, d3158d4, 69bc41a)"
    "``u_decoder``", decoder, "626,925", "73,914", "734 (74,080)", "+964", "94d7bfb, stale (43ec58d)"
@@ -471,7 +463,7 @@ in :doc:`layout` (Pieces).
 Write path
 ~~~~~~~~~~
 
-The write path was measured alone at 04fb7dd (present) with ``make -C syn synth-group
+The write path was measured alone at 04fb7dd with ``make -C syn synth-group
 BLOCK=crz_rdc8 GROUP=write GROUP_write=u_write_path SYNTH_MEMORY_CAP=9000000``, with the cells of
 each module from the Yosys statistics of the same run. The LDPC encoder adds one circulant per
 clock to a syndrome row held in a row RAM, which also holds the solved parity.
@@ -493,12 +485,12 @@ Gate-level and layout results are in :doc:`layout`.
 CI
 --
 
-The last cold ``.ci/run`` ran the tree at 7696b57 in a fresh clone on 8 cores, with an empty
-``HOME`` and nothing in ``ccache``, while every other job on the machine was stopped. It took 18.9
-minutes. ``make ci`` counted 6,664 CPU seconds (111 CPU-minutes) in its targets, 11 over the
-budget of 100, and ``/usr/bin/time`` of the whole run counted 6,271 s (5,750 user, 521 system).
-The difference of 393 s between the two counts has not been traced. The split that ``make ci``
-prints:
+The last cold ``.ci/run`` on an idle machine ran the tree at 7696b57 in a fresh clone on 8 cores,
+with an empty ``HOME`` and nothing in ``ccache``, while every other job on the machine was stopped.
+It took 18.9 minutes. ``make ci`` counted 6,664 CPU seconds (111 CPU-minutes) in its targets, 11
+over the budget of 100, and ``/usr/bin/time`` of the whole run counted 6,271 s (5,750 user, 521
+system). The difference of 393 s between the two counts has not been traced. The split that
+``make ci`` prints:
 
 .. csv-table::
    :header: "Part", "CPU seconds", "Of which top level"
@@ -510,10 +502,9 @@ prints:
    "Total", "6,664", ""
 
 That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
-``rd_model_check`` and the generated-file check, both mended after the run and passing when run
-alone, and coverage, which fails when a seed leaves no data.
+``rd_model_check``, the generated-file check and coverage.
 
-The last cold run, of dc846b7 in a fresh clone with an empty ``HOME`` and cold ``ccache``,
+The latest cold run, of dc846b7 in a fresh clone with an empty ``HOME`` and cold ``ccache``,
 ran beside four layouts and a model sweep, so its times are not quiet-machine figures. It took
 62.4 minutes and 249 CPU-minutes (test builds 114, seeds 70, planted faults 31, other targets 34)
 and gave 248 passed and 0 failed. ``rd_acq_half_bit_8``, ``rd_preamble_defect_8``,
