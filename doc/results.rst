@@ -426,39 +426,9 @@ Pieces
 ~~~~~~
 
 The layout pieces are synthesized alone with ``make -C syn synth-<piece>``, at 425 MHz with the
-port budgets of :doc:`layout` (Constraints). The slack is the margin to the target of no
-negative slack. A figure marked stale was measured before a change to the piece's RTL: the
-saturation step of the loop error's sum stage (a0eb295), the window and rail rules of the
-estimator (f1d7d42, 9b3bd61) and the pinned mark B tail of the BMU (86c249f). The estimator's gain
-value has +523.4 ps to ``est_gain_value``. The ``u_loop_acq`` rows above come from the unsplit
-estimator and are stale. What each piece holds and leaves out is listed
-in :doc:`layout` (Pieces).
-
-.. csv-table::
-   :header: "Piece", "Cells", "WC slack before placement (ps)"
-
-   "``crz_ldpc_decoder_syn``, ``Z`` 8", "24,851 and 33 macros (3,083 um2, macros 3,786 um2)", "+627.4"
-   "``crz_loop_acq_syn``, whole estimator", "106,345", "-245.8, stale"
-   "``crz_loop_acq_window_syn``", "13,943", "+697.5"
-   "``crz_loop_acq_reference_syn``", "34,234", "+404.4, stale"
-   "``crz_loop_acq_fit_syn``", "53,854", "-15.4, stale"
-   "``crz_loop_acq_gain_syn``", "6,414", "+444.6"
-   "``crz_sd_bmu_syn``, ``SLICES`` 1", "19,957", "+1,140.1, stale"
-   "``crz_sd_sova_syn``, ``ROWS`` 4", "26,641", "+213.9"
-   "``crz_sd_window_syn``, ``LANES`` 8", "39,760", "+975.4"
-   "``crz_sd_window4_syn``, ``LANES`` 4", "40,798", "+1,028.9"
-   "``crz_sd_dispatch_syn``", "1,955", "+1,154.8"
-   "``crz_sd_reorder_syn``", "1,351", "+1,239.6"
-   "``crz_gate_syn``", "288", "+748.3"
-   "``crz_status_merge_syn``", "373", "+749.6"
-   "``crz_loop_error_syn``", "11,524", "+1,024.0, stale"
-   "``crz_frontend_syn``", "19,943", "+502.9"
-   "``crz_frontend_syn_4``", "12,109", "+721.8"
-   "``crz_read_output_syn``", "19,813 and 2 ``fakeram7_256x256``", "+736.8"
-   "``crz_write_path_syn``", "30,541, 8 ``fakeram7_256x34`` and 6 ``fakeregfile_32x46``", "+624.9"
-   "``crz_format_syn``", "55,606", "+713.0"
-   "``crz_format_syn_4``", "45,429", "+654.3"
-   "``crz_equalizer_syn``, ``LANES`` 5", "173,234 (106,400 in the LMS)", "+638.0"
+port budgets of :doc:`layout` (Constraints). Their cells and slack before placement are given with
+their contents in :doc:`layout` (Pieces). The ``u_loop_acq`` rows above come from the estimator
+before it was split into its four sub-units.
 
 Write path
 ~~~~~~~~~~
