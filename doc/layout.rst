@@ -174,8 +174,8 @@ leaves out, its synthesis and its layout. Synthesis cells are the mapped standar
 ``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
 both from ``make -C syn synth-<piece>``. The slack is also the margin to the target of no negative
 slack. The Layout column gives the result of
-``make pnr-<piece>`` under the present constraints, and reads "see Layout results" once a piece
-has one. A piece of ``SYNTH_PIECES`` is not laid out.
+``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
+of ``SYNTH_PIECES`` is not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +217,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - nothing, every engine holds the same ACS
      - not printed
      - not printed
-     - not run under the present constraints, failed hold at the fast corner under the former
-       ones
+     - not run under the present constraints
    * - ``crz_sd_bmu_syn``
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
@@ -303,7 +302,7 @@ has one. A piece of ``SYNTH_PIECES`` is not laid out.
      - 31 of every 32 lanes, with the rotator rows and macro columns that go with them
      - 24,851 (3,083 um2, macros 3,786 um2)
      - +627.4 ps
-     - stopped in detailed routing by the out-of-memory killer
+     - not run under the present constraints
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
@@ -656,8 +655,8 @@ a4bd6d4 and 880b0af differ from the present tree only in units or zone fields th
 contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
-not been run under these constraints. Every other piece of ``PNR_PIECES`` without a row above has
-no result under the present constraints (:doc:`known_issues`, Layout).
+not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
+above has no result under the present constraints (:doc:`known_issues`, Layout).
 
 The layout netlists of these runs were run at gate level with ``make -C syn gls-<piece>``.
 
@@ -708,221 +707,6 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
        that the unit test places in every slice or row of every engine, and ``stitch_units.py``
        stops
      - 39f681e, 70930c0
-
-Results under the former port constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The results below were measured before the present port constraints, with no input drive or output
-load, and are kept as the last figures of each piece. "First form" rows gave a virtual port clock
-the slow corner's smallest and largest insertion delay at both corners. The other rows set the
-maximum and minimum delays from the earliest and the latest flop as two reference pins, and
-OpenSTA kept only the second pin on each port, so input and output setup were timed optimistically
-by the piece's clock-tree skew.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Piece
-     - Cells
-     - Area (um2)
-     - Setup WNS, WC and BC (ps)
-     - Hold WNS, WC and BC (ps)
-     - DRC, unrouted nets
-     - Measured at
-   * - ``crz_mod_encoder``
-     - 2,620
-     - 394.0
-     - +1,045.0, +1,263.7
-     - +31.3, +17.2
-     - 0, 0
-     - d60c25f (first form)
-   * - ``crz_mod_decoder``
-     - 2,537
-     - 398.6
-     - +1,178.4, +1,442.2
-     - +44.3, +23.3
-     - 0, 0
-     - d60c25f (first form)
-   * - ``crz_timing_loop_syn``
-     - 2,690
-     - 299.7
-     - +140.8, +871.0
-     - +86.3, +44.2
-     - 0, 0
-     - d60c25f (first form)
-   * - ``crz_gain_loop_syn``
-     - 773
-     - 82.5
-     - +362.3, +394.3
-     - +71.4, +43.0
-     - 0, 0
-     - 914eb11 (first form)
-   * - ``crz_sd_dispatch_syn``
-     - 2,258
-     - 275.1
-     - +268.5, +531.4
-     - +85.0, +37.6
-     - 0, 0
-     - e1f0395 (first form)
-   * - ``crz_sd_reorder_syn``
-     - 2,052
-     - 185.6
-     - +526.9, +697.6
-     - +116.4, +51.9
-     - 0, 0
-     - e1f0395 (first form)
-   * - ``crz_sd_acs_syn`` (fails)
-     - 29,734
-     - 3,292.4
-     - +14.7, +664.5
-     - +91.2, -42.8 (total -33,817.4)
-     - 0, 0
-     - d60c25f (first form)
-   * - ``crz_loop_acq_gain_syn``
-     - 6,409
-     - 663.2
-     - +457.0, +657.0
-     - +29.4, +18.0
-     - 0, 0
-     - 914eb11 (first form)
-   * - ``crz_gain_loop_syn``
-     - 773
-     - 82.5
-     - +376.6, +452.8
-     - +100.2, +43.0
-     - 0, 0
-     - 9c6fcf6
-   * - ``crz_timing_loop_syn``
-     - 2,690
-     - 299.7
-     - +154.1, +944.5
-     - +100.3, +44.2
-     - 0, 0
-     - 9c6fcf6
-   * - ``crz_sd_reorder_syn``
-     - 2,052
-     - 185.6
-     - +588.1, +757.9
-     - +120.8, +51.9
-     - 0, 0
-     - 9c6fcf6
-   * - ``crz_mod_encoder``
-     - 2,620
-     - 394.0
-     - +1,069.6, +1,365.3
-     - +44.4, +17.2
-     - 0, 0
-     - 9c6fcf6
-   * - ``crz_mod_decoder``
-     - 2,537
-     - 398.6
-     - +1,241.5, +1,439.6
-     - +53.3, +23.3
-     - 0, 0
-     - 9c6fcf6
-   * - ``crz_sd_dispatch_syn``
-     - 2,258
-     - 275.1
-     - +362.4, +625.5
-     - +85.0, +37.6
-     - 0, 0
-     - 9c6fcf6
-
-The rows of the timing loop and of the estimator's gain piece are stale, because their RTL has
-changed after these runs (the phase walk of a soft reset and the rail samples of the estimator).
-The other rows hold for the present RTL. Each run
-took 2 to 4 cores beside other work, and the flow's metrics give its wall time and peak memory
-(1.2 to 2.2 GB for the small pieces, 10.4 GB for the ACS).
-
-``crz_sd_acs_syn`` was run under the first form of the port rule. It meets setup at both corners
-and hold at the slow one, and misses hold at the fast corner by 42.8 ps, with a total of
--33,817 ps, so at least 790 endpoints fail. The worst path runs from the flop of ``cand[752]``
-through its output buffer to the port, and the far-side capture edge of that form sits at the
-slow corner's latest insertion delay (339.6 ps) while the piece's own tree reaches that flop at
-about 112 ps at the fast corner. The ACS has not been run again. The
-FDTS, the register block and the decoder at ``Z`` 8 were stopped by the kernel's out-of-memory
-killer in detailed routing, each while another layout and other builds shared the 23 GB of the
-machine. After global routing they stood at
-+256.3, +367.8 and +160.8 ps of setup slack and -26.1, -19.5 and -0.7 ps of hold slack at WC,
-before the repair that follows it. A piece of about 30,000 cells takes about 10 GB in detailed
-routing, so such pieces must be routed one at a time.
-
-The layout netlists of the first form were run at gate level with ``make -C syn gls-<piece>`` and,
-for the loops, the reset check of ``syn/gls/xstart_tb.py``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Piece
-     - Runs on ``6_final.v``
-   * - ``crz_timing_loop_syn``, ``crz_gain_loop_syn``
-     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, reset check, passed
-   * - ``crz_mod_encoder``, ``crz_mod_decoder``
-     - Icarus testbench from unknown state, passed
-   * - ``crz_sd_dispatch_syn``, ``crz_sd_reorder_syn``
-     - ``sd_replay_8`` seeds 1 and 2, reset check, passed
-
-The earliest results timed the ports against the ideal ``clk`` with no clock-tree latency. They
-are the only layout figures for the register block and the FDTS.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Piece
-     - Cells
-     - Area (um2)
-     - Setup WNS, WC and BC (ps)
-     - Hold WNS, WC and BC (ps)
-     - DRC, unrouted nets
-     - Measured at
-   * - ``crz_fdts_syn``
-     - 30,023
-     - 3,809
-     - +489.4, +1,115.3
-     - +49.5, +17.2
-     - 0, 0
-     - 2283bd0
-   * - ``crz_control_syn``
-     - 24,935 and 4 macros
-     - 3,236 and 1,404 of macros
-     - +472.1, +698.4
-     - +81.1, +6.5
-     - 0, 0
-     - 0a39db7
-   * - ``crz_mgr_sched_syn``
-     - 2,339
-     - 193
-     - +30.6, +496.6
-     - +79.0, +41.7
-     - 0, 0
-     - 7db0c28
-   * - ``crz_mod_encoder``
-     - 2,652
-     - not recorded
-     - +1,197, +1,430
-     - +14, +22
-     - 0, not counted
-     - dfb558f
-   * - ``crz_mod_decoder``
-     - 2,572
-     - not recorded
-     - +1,110, +1,374
-     - +28, +23
-     - 0, not counted
-     - ebbe661
-
-The total negative slack is 0 at every corner of the FDTS, the register block and the scheduler.
-The FDTS rows of this table and of the gate-level table below are stale, because the unit has
-chosen the track level of a sector start since a9e9c7c.
-The modulation blocks were checked before the unrouted-net count and the total negative slack were
-added to the check, so their rows give the router's DRC count and the worst slack of each corner
-only.
-
-``crz_mgr_slots_syn`` failed under the former constraints in clock-tree synthesis. About 2,800
-input ports feed flops directly, and hold repair stopped at the buffer cap with a worst hold slack
-of -143.3 ps after 3,980 buffers. The former constraints took the minimum input delay from an
-ideal clock, so each such path needed buffers worth the clock-tree latency at its capture flop.
-The present constraints time these ports from the edge of the piece's own tree.
 
 Gate-level runs
 ---------------
@@ -1017,7 +801,7 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - ``6_final.v``, ``1_2_yosys.v``
      - 4,476 clocks, 3,590 compared, no decision error, passed on both
      - ``fdts_random_8`` seeds 1 to 3 passed on both
-     - 2283bd0
+     - 2283bd0, stale (a9e9c7c)
    * - ``crz_control_syn``
      - ``6_final.v``
      - 161 clocks, no unknown control clock, passed
