@@ -222,7 +222,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
      - 19,957
-     - +1,140.1 ps, stale (pinned mark B tail)
+     - +1,140.1 ps, stale (86c249f)
      - passed (Layout results)
    * - ``crz_sd_sova_syn``
      - SOVA of one engine with four state rows (``ROWS`` 4)
@@ -312,14 +312,15 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
-     - 566 (before the per-sector gain code)
-     - +1,254.6 ps, from the port ``est_gain_load`` (before the per-sector gain code)
+     - 566, stale (930f262)
+     - +1,254.6 ps, from the port ``est_gain_load``, stale (930f262)
      - passed (Layout results)
    * - ``crz_loop_acq_syn``
      - whole acquisition estimator, ``LANES`` 8
      - the loop error unit and both loops
      - 106,345
-     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``, stale (window and rail rules)
+     - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``, and +523.4 ps to the port
+       ``est_gain_value``, stale (9b3bd61, f1d7d42)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
@@ -332,7 +333,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the rest of the estimator
      - 34,523
      - +363.8 ps
-     - passed on the reference before its offset test (Layout results), not run since
+     - passed (Layout results), stale (95151b2)
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -360,8 +361,8 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_error_syn``
      - loop error unit, ``LANES`` 8
      - nothing
-     - 11,524 (before the saturation step of the sum stage)
-     - +1,024.0 ps (before the saturation step)
+     - 11,524, stale (a0eb295, f057bab)
+     - +1,024.0 ps, stale (a0eb295, f057bab)
      - passed (Layout results)
    * - ``crz_frontend_syn``
      - front end, ``LANES`` 8
@@ -806,12 +807,12 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - ``6_final.v``
      - 161 clocks, no unknown control clock, passed
      - not run
-     - 0a39db7
+     - 0a39db7, stale (2b97093)
    * - ``crz_control_syn``
      - ``1_2_yosys.v``
      - 161 clocks, 11 register accesses, passed
      - ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2, ``control_stats`` 1 to 3 passed
-     - 0a39db7
+     - 0a39db7, stale (2b97093)
    * - ``crz_sd_acs_syn``
      - ``1_2_yosys.v``
      - 2,061 clocks, 1,974 compared, passed
@@ -885,9 +886,8 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_gain_loop_syn``
      - ``1_2_yosys.v``
      - no reset check
-     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed (before the
-       per-sector gain code)
-     - 1cf3d64
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - 1cf3d64, stale (930f262)
    * - ``crz_loop_acq_syn``
      - ``1_2_yosys.v``
      - reset check passed
@@ -926,9 +926,8 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_loop_error_syn``
      - ``1_2_yosys.v``
      - reset check passed
-     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed (before the
-       saturation step)
-     - not recorded
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - not recorded, stale (a0eb295, f057bab)
    * - ``crz_frontend_syn``
      - ``1_2_yosys.v``
      - reset check passed, without ``acq_flag``
