@@ -521,6 +521,7 @@ gls-unit-%:
 	$(if $($*_STITCH_MODULE),python3 $(ROOT)/syn/gls/stitch_units.py --netlist $$netlist \
 	  --module $($*_STITCH_MODULE) --files $($*_UNIT_RTL) --out $(GLS_WORK)/$*/adapter || exit 1;) \
 	$(if $($*_RTL_STUBS),python3 $(ROOT)/syn/gls/stitch_units.py --netlist $$netlist \
+	  --synthesis $$(dirname $$netlist)/1_2_yosys.v \
 	  --top $(or $($*_TOP),$*) --rtl-parts $($*_RTL_STUBS) --part-params $($*_STUB_PARAMS) \
 	  --files $(firstword $($*_UNIT_TESTS))/files.f --out $(GLS_WORK)/$*/stubs || exit 1; \
 	  netlist="$(GLS_WORK)/$*/stubs/units.v $(GLS_WORK)/$*/stubs/parts.sv";) \

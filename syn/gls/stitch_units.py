@@ -5,6 +5,8 @@ import pathlib
 import re
 import sys
 
+import flat_stubs
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
 
@@ -457,8 +459,19 @@ def stitch_stubs(args):
     flattened ports of its sub-unit, so an interface port is rebuilt from its members."""
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    modules = netlist_modules(pathlib.Path(args.netlist).read_text())
+    text = pathlib.Path(args.netlist).read_text()
+    modules = netlist_modules(text)
     print(f"stitch: {len(modules)} modules in {args.netlist}")
+
+    # Take the stubs of a flattened layout netlist from the synthesis netlist of the same run
+    layout = None
+    if len(modules) == 1:
+        if not args.synthesis or not pathlib.Path(args.synthesis).is_file():
+            sys.exit(f"stitch: FAILED, {args.netlist} is flat, and its synthesis netlist "
+                     f"{args.synthesis} is not there")
+        layout = text
+        modules = netlist_modules(pathlib.Path(args.synthesis).read_text())
+        print(f"stitch: stubs taken from {len(modules)} modules in {args.synthesis}")
     params = args.part_params or []
     if len(params) % 2:
         sys.exit("stitch: --part-params takes names and values in pairs")
@@ -470,12 +483,14 @@ def stitch_stubs(args):
 
     # Find each stub, named by the front end after its RTL module and instance path
     parts = {}
+    paths = {}
     for part in args.rtl_parts:
         suffix = "$" + args.top + "." + part
         names = [name for name in modules if name.endswith(suffix)]
         if len(names) != 1:
             sys.exit(f"stitch: {part} has {len(names)} netlist modules, expected one stub")
         name = names[0]
+        paths[part.replace(".", "/")] = name
         rtl = name[:-len(suffix)]
         header, _ = rtl_header(rtl, sources)
         rtl_ports = header_ports(header)
@@ -513,12 +528,19 @@ def stitch_stubs(args):
 
     # Write the netlist without the stubs, and the RTL sub-units under the stubs' names
     with open(out / "units.v", "w") as handle:
-        for name, module in modules.items():
-            if name not in parts:
-                handle.write(module[0] + "\n\n")
+        if layout:
+            parsed = {name: flat_stubs.parse_module(module[0]) for name, module in modules.items()}
+            text, flops, moved = flat_stubs.bind(layout, parsed, args.top, paths)
+            handle.write(text)
+            print(f"stitch: {flops} stub flops cut from the layout netlist, {moved} loads moved "
+                  "to the output bit that they read")
+        else:
+            for name, module in modules.items():
+                if name not in parts:
+                    handle.write(module[0] + "\n\n")
+            print(f"stitch: {len(modules) - len(parts)} netlist modules kept")
     (out / "parts.sv").write_text("// RTL sub-units in place of the stubs of a piece netlist\n\n"
                                   + "\n".join(parts.values()))
-    print(f"stitch: {len(modules) - len(parts)} netlist modules kept")
 
 
 def main():
@@ -539,6 +561,8 @@ def main():
                         "the place of each of its RTL instances")
     parser.add_argument("--drop", nargs="*", help="sources left out of a piece's file list "
                         "besides the unit and its own checker")
+    parser.add_argument("--synthesis", help="synthesis netlist of a flattened layout netlist, "
+                        "which keeps the stubs as modules")
     parser.add_argument("--files", required=True, help="file list of the test, from the tree")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
