@@ -109,19 +109,25 @@ class Flat:
         self.stub_kind = {}
         self.visit(top, "")
         self.loads = {}
+        self.drivers = {}
         for name, (kind, pins) in self.cells.items():
             for pin, node in pins.items():
-                if pin not in OUTPUT_PINS:
+                if pin in OUTPUT_PINS:
+                    self.drivers[self.find(node)] = (name, pin)
+                else:
                     self.loads.setdefault(self.find(node), []).append((name, pin))
         self.stub_inputs = {}
         for key, node in self.stub_bits.items():
             if modules[self.stub_kind[key[0]]][1].get(key[1]) == "input":
                 self.stub_inputs.setdefault(self.find(node), []).append(key)
         self.outputs = {}
+        self.inputs = {}
         for port, direction in modules[top][1].items():
-            if direction == "output":
-                for bit in port_bits(modules[top], port):
+            for bit in port_bits(modules[top], port):
+                if direction == "output":
                     self.outputs.setdefault(self.find(("",) + bit), []).append(bit)
+                else:
+                    self.inputs[self.find(("",) + bit)] = bit
 
     def find(self, node):
         if node[1].startswith("1'"):
@@ -160,6 +166,27 @@ class Flat:
                 self.cells[path] = (kind, {pin: (prefix,) + bits[0] for pin, bits in pins.items()
                                            if bits})
 
+    def source(self, node, stub_outputs):
+        """Driver of a net through buffers and inverters, with its parity."""
+        root, parity = self.find(node), 0
+        while True:
+            if root[1].startswith("1'"):
+                return ("const", int(root[1][2:]) ^ parity), 0
+            if root in stub_outputs:
+                return ("stub",) + stub_outputs[root], parity
+            if root in self.inputs:
+                return ("port",) + self.inputs[root], parity
+            if root not in self.drivers:
+                return ("undriven",), parity
+            name, pin = self.drivers[root]
+            kind, pins = self.cells[name]
+            if kind.startswith("TIE"):
+                return ("const", int(kind.startswith("TIEHI")) ^ parity), 0
+            if not (is_buffer(kind) or is_inverter(kind)):
+                return (name, pin), parity
+            root = self.find([node for pin, node in pins.items() if pin not in OUTPUT_PINS][0])
+            parity ^= is_inverter(kind)
+
     def walk(self, node, parity, found):
         """Record every terminal below a net through buffers and inverters, with its parity."""
         root = self.find(node)
@@ -176,26 +203,34 @@ class Flat:
             found[("stub",) + key] = parity
 
 
-def stub_flops(modules, stub):
-    """Input bit and output bits of every flop of a stub module."""
+def stub_cells(modules, stub):
+    """Cells of a stub module other than buffers and inverters, the input bit that each cell pin
+    takes from a stub port, and the output bits of every flop."""
     flat = Flat(modules, stub, set())
+    inputs = {}
+    for port, direction in modules[stub][1].items():
+        if direction == "input" and port != "clk":
+            for bit in port_bits(modules[stub], port):
+                inputs[flat.find(("",) + bit)] = bit
+    pins = {}
     flops = {}
-    for name, (kind, pins) in flat.cells.items():
-        if "CLK" not in pins:
-            continue
-        inputs = [(port, bit[1]) for port, direction in modules[stub][1].items()
-                  if direction == "input" and port != "clk"
-                  for bit in port_bits(modules[stub], port)
-                  if flat.find(("",) + bit) == flat.find(pins["D"])]
-        if len(inputs) != 1:
-            fail(f"flop {name} of {stub} takes {len(inputs)} input bits, expected one")
-        found = {}
-        flat.walk(pins["Q"], 0, found)
-        outputs = {key[1:]: parity for key, parity in found.items() if key[0] == "port"}
-        if any(outputs.values()) or len(outputs) != len(found):
-            fail(f"flop {name} of {stub} reaches more than its output ports")
-        flops[name] = (inputs[0], sorted(outputs, key=str))
-    return flops
+    for name, (kind, cell_pins) in flat.cells.items():
+        for pin, node in cell_pins.items():
+            if pin not in OUTPUT_PINS and flat.find(node) in inputs:
+                pins[(name, pin)] = inputs[flat.find(node)]
+        if "CLK" in cell_pins:
+            found = {}
+            flat.walk(cell_pins["Q"], 0, found)
+            outputs = [key[1:] for key, parity in found.items() if key[0] == "port" and not parity]
+            if len(outputs) != len(found):
+                fail(f"flop {name} of {stub} reaches more than its output ports")
+            flops[name] = outputs
+    missing = set(inputs.values()) - set(pins.values())
+    if missing:
+        fail(f"inputs of {stub} reach no cell: {sorted(missing, key=str)[:3]}")
+    logic = {name for name, (kind, _) in flat.cells.items()
+             if not (is_buffer(kind) or is_inverter(kind))}
+    return logic, pins, flops
 
 
 def net_text(bit):
@@ -207,8 +242,9 @@ def net_text(bit):
 
 
 def bind(layout, modules, top, stubs):
-    """Cut the flops of every stub out of a flattened netlist and place the stub module in their
-    place on the same boundary nets. Returns the netlist text with the stub instances."""
+    """Cut the cells of every stub out of a flattened netlist and place the stub module on the
+    nets at their boundary. Returns the new netlist text and the counts of cells cut and loads
+    moved."""
     widths, directions, cells, _ = parse_module(layout)
     loads = {}
     for name, (kind, pins, _) in cells.items():
@@ -221,21 +257,27 @@ def bind(layout, modules, top, stubs):
     if directions.get("clk") != "input":
         fail("the netlist has no clk port for the stubs")
 
-    # Find the stub flops of the layout and what each stands for in the synthesis netlist
+    # Find the stub cells of the layout and what each stands for in the synthesis netlist
     flat = Flat(modules, top, set(stubs.values()))
+    cut = set()
+    stub_pins = {}
     flops = {}
     for path, kind in stubs.items():
-        own = stub_flops(modules, kind)
-        for name, (kind_name, pins, _) in cells.items():
-            if not name.startswith(path + "/"):
-                continue
-            if kind_name.startswith("TIE"):
-                continue
-            if "Q" not in pins or name[len(path) + 1:] not in own:
-                fail(f"{name} ({kind_name}) is no flop of the stub {kind}")
-            flops[name] = (path,) + own[name[len(path) + 1:]]
-        print(f"stitch: {path} has {sum(f[0] == path for f in flops.values())} flops in the "
-              f"layout and {len(own)} in the stub")
+        own, pins, own_flops = stub_cells(modules, kind)
+        prefix = path + "/"
+        for name, (kind_name, _, _) in cells.items():
+            if name.startswith(prefix) and not (kind_name.startswith("TIE") or is_buffer(kind_name)
+                                                or is_inverter(kind_name)):
+                if name[len(prefix):] not in own:
+                    fail(f"{name} ({kind_name}) is no cell of the stub {kind}")
+                cut.add(name)
+        missing = sorted(name for name in own if prefix + name not in cut)
+        if missing:
+            fail(f"{len(missing)} cells of the stub {kind} are not in the layout, {missing[0]} first")
+        stub_pins.update({(prefix + name, pin): (path,) + bit for (name, pin), bit in pins.items()})
+        flops.update({prefix + name: (path, outputs) for name, outputs in own_flops.items()})
+        print(f"stitch: {path} has {len(own)} cells in the layout, {len(own_flops)} of them flops, "
+              f"on {len(pins)} input bits")
 
     # Give every load of a stub output in the synthesis netlist its output bit and parity
     expected = {}
@@ -261,11 +303,10 @@ def bind(layout, modules, top, stubs):
         for name, pin in loads.get(net, []):
             kind, pins, _ = cells[name]
             below = None
-            if name in flops:
-                path, (port, index), _ = flops[name]
-                if pin != "D":
-                    fail(f"stub output reaches {name} pin {pin}")
-                sub = {lookup(("stub", path, port, index), parity)}
+            if (name, pin) in stub_pins:
+                sub = {lookup(("stub",) + stub_pins[(name, pin)], parity)}
+            elif name in cut:
+                fail(f"stub output reaches {name} pin {pin}")
             elif is_buffer(kind) or is_inverter(kind):
                 output = [bits[0] for pin, bits in pins.items() if pin in OUTPUT_PINS][0]
                 sub, below = label(output, parity ^ is_inverter(kind))
@@ -309,7 +350,7 @@ def bind(layout, modules, top, stubs):
             else:
                 move(below[1])
 
-    for name, (path, _, aliases) in sorted(flops.items()):
+    for name, (path, aliases) in sorted(flops.items()):
         net = cells[name][1]["Q"][0]
         sub, children = label(net, 0)
         stray = sub - {(path,) + alias for alias in aliases}
@@ -333,26 +374,54 @@ def bind(layout, modules, top, stubs):
             fail(f"{key} has {len(expected[key])} loads in the synthesis netlist and "
                  f"{len(reached[key])} in the layout (missing {missing[:3]}, extra {extra[:3]})")
 
-    # Take each stub input from the D net of its flop, once
-    inputs = {}
-    for name, (path, (port, index), _) in flops.items():
-        key = (path, port, index)
-        if key in inputs:
-            fail(f"{key} feeds two flops")
-        inputs[key] = rewired.get((name, "D"), cells[name][1]["D"][0])
-    for path, kind in stubs.items():
-        for port, direction in modules[kind][1].items():
-            for bit in port_bits(modules[kind], port):
-                key = (path, port, bit[1])
-                if port == "clk":
-                    inputs[key] = ("clk", None)
-                elif direction == "input" and key not in inputs:
-                    fail(f"no flop of the layout takes stub input {port}[{bit[1]}] of {path}")
+    # Take each stub input from the net at its cell pin, and check that the net has the driver
+    # that the synthesis netlist gives the input
+    bound = {}
+    for (name, pin), key in stub_pins.items():
+        bound.setdefault(key, set()).add(rewired.get((name, pin), cells[name][1][pin][0]))
+    stitched = {net: (key, 0) for key, net in drivers.items()}
+    stitched.update({net: (key, 1) for key, net in inverted.items()})
+    stub_outputs = {flat.find(node): key for key, node in flat.stub_bits.items() if key in expected}
+    layout_drivers = {bits[0]: (name, pin) for name, (_, pins, _) in cells.items()
+                      for pin, bits in pins.items() if pin in OUTPUT_PINS and bits}
 
-    # Write the netlist without the stub flops and with the moved loads
+    def source(net):
+        parity = 0
+        while True:
+            if net in stitched:
+                return ("stub",) + stitched[net][0], parity ^ stitched[net][1]
+            if directions.get(net[0]) == "input":
+                return ("port",) + net, parity
+            if net not in layout_drivers:
+                return ("undriven",), parity
+            name, pin = layout_drivers[net]
+            kind, pins, _ = cells[name]
+            if kind.startswith("TIE"):
+                return ("const", int(kind.startswith("TIEHI")) ^ parity), 0
+            if not (is_buffer(kind) or is_inverter(kind)):
+                return (name, pin), parity
+            net = [bits[0] for pin, bits in pins.items() if pin not in OUTPUT_PINS][0]
+            parity ^= is_inverter(kind)
+
+    inputs = {}
+    for key, node in flat.stub_bits.items():
+        if key in expected:
+            continue
+        if key[1] == "clk":
+            inputs[key] = ("clk", None)
+            continue
+        nets = bound.get(key, set())
+        if len(nets) != 1:
+            fail(f"stub input {key} is found on {len(nets)} nets of the layout, expected one")
+        inputs[key] = next(iter(nets))
+        if source(inputs[key]) != flat.source(node, stub_outputs):
+            fail(f"stub input {key} is driven by {source(inputs[key])} in the layout and by "
+                 f"{flat.source(node, stub_outputs)} in the synthesis netlist")
+
+    # Write the netlist without the stub cells and with the moved loads
     edits = []
     for name, (kind, pins, span) in cells.items():
-        if name in flops:
+        if name in cut:
             edits.append((span, ""))
         elif any((name, pin) in rewired for pin in pins):
             text = layout[span[0]:span[1]]
@@ -389,4 +458,4 @@ def bind(layout, modules, top, stubs):
         pieces.append(f" {net_text((kind, None))} {net_text(('stitch/' + path, None))} (\n"
                       + ",\n".join(connections) + ");\n")
         print(f"stitch: {kind} placed on the boundary nets of {path}")
-    return "".join(pieces) + layout[end:], len(flops), len(rewired)
+    return "".join(pieces) + layout[end:], len(cut), len(rewired)

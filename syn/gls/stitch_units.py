@@ -532,7 +532,7 @@ def stitch_stubs(args):
             parsed = {name: flat_stubs.parse_module(module[0]) for name, module in modules.items()}
             text, flops, moved = flat_stubs.bind(layout, parsed, args.top, paths)
             handle.write(text)
-            print(f"stitch: {flops} stub flops cut from the layout netlist, {moved} loads moved "
+            print(f"stitch: {flops} stub cells cut from the layout netlist, {moved} loads moved "
                   "to the output bit that they read")
         else:
             for name, module in modules.items():
