@@ -509,7 +509,8 @@ gls-icarus-%:
 # sub-module to every RTL instance of it instead, and the rest of the unit stays RTL. That copy is
 # verilated once as a hierarchical block.
 # A piece with _RTL_STUBS takes the RTL sub-units back in place of the stubs in its netlist, and
-# the checkers of _UNIT_DROP are left out of a piece with _STITCH.
+# the checkers of _UNIT_DROP are left out of a piece with _STITCH. A layout netlist is flat, so
+# its stubs are read from the synthesis netlist 1_2_yosys.v, which must be in the same folder.
 # Options of a piece's own (_UNIT_FLAGS) are added to the Verilator command line.
 # A test whose file list equals that of a test built earlier in the same run takes that build,
 # because the manager tests differ only in their plusargs.

@@ -527,18 +527,18 @@ def stitch_stubs(args):
         print(f"stitch: stub {name} replaced by RTL {rtl}{overrides}")
 
     # Write the netlist without the stubs, and the RTL sub-units under the stubs' names
-    with open(out / "units.v", "w") as handle:
-        if layout:
-            parsed = {name: flat_stubs.parse_module(module[0]) for name, module in modules.items()}
-            text, flops, moved = flat_stubs.bind(layout, parsed, args.top, paths)
-            handle.write(text)
-            print(f"stitch: {flops} stub cells cut from the layout netlist, {moved} loads moved "
-                  "to the output bit that they read")
-        else:
+    if layout:
+        parsed = {name: flat_stubs.parse_module(module[0]) for name, module in modules.items()}
+        text, cut, moved = flat_stubs.bind(layout, parsed, args.top, paths)
+        (out / "units.v").write_text(text)
+        print(f"stitch: {cut} stub cells cut from the layout netlist, {moved} loads moved to the "
+              "output bit that they read")
+    else:
+        with open(out / "units.v", "w") as handle:
             for name, module in modules.items():
                 if name not in parts:
                     handle.write(module[0] + "\n\n")
-            print(f"stitch: {len(modules) - len(parts)} netlist modules kept")
+        print(f"stitch: {len(modules) - len(parts)} netlist modules kept")
     (out / "parts.sv").write_text("// RTL sub-units in place of the stubs of a piece netlist\n\n"
                                   + "\n".join(parts.values()))
 
