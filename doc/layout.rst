@@ -987,6 +987,20 @@ runs of the frame piece). The top format piece's netlist takes the RTL frame and
 back in place of their stubs (``_RTL_STUBS``), so its unit tests run the unit's own logic, the
 preamble detector and the sync correlators from the netlist.
 
+The layout netlist of a top format piece is flattened by OpenROAD, so the stubs have no modules of
+their own in it. ``syn/gls/stitch_units.py`` then reads each stub from the synthesis netlist
+``1_2_yosys.v`` in the same folder, which must also be there when you give ``GLS_NETLIST``. The
+stub cells (``u_format/u_frame/...`` and ``u_format/u_erase/...``) are cut out of the layout
+netlist, and the RTL sub-unit is placed on the nets at their boundary. A stub input is taken from
+the net at the stub cell pin that reads it, and that net must have the driver that the input has
+in the synthesis netlist, followed through buffers and inverters. Synthesis merges the stub flops
+that fold the same inputs, so one flop can drive several outputs (the 8-lane erase stub drives its
+537 output bits from 34 flops). Each load below such a flop is therefore moved to the output bit
+that it reads in the synthesis netlist. The run stops before the build unless every stub input is
+found on exactly one net and every load of a stub output in the synthesis netlist is found below
+the same output in the layout, with the same polarity. A load that the layout flow has cloned or
+renamed on such a net also stops the run.
+
 A piece can also run chip tests on its netlist with the rest of the chip in RTL.
 ``make -C syn gls-chip-<piece>`` runs the tests of ``<piece>_CHIP_TESTS`` in the chip testbench.
 Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` and
@@ -1182,6 +1196,18 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - the ten ``fmt_*_8`` tests passed (14 seeds), with the RTL frame and erase sub-units in
        place of the stubs
      - a4d8c65
+   * - ``crz_format_top_syn``
+     - ``6_final.v``
+     - reset check passed, without ``frame_valid``
+     - the ten ``fmt_*_8`` tests passed (14 seeds), with the RTL frame and erase sub-units placed
+       on the boundary nets of the 478 stub flops
+     - 6015c6a
+   * - ``crz_format_top4_syn``
+     - ``1_2_yosys.v``
+     - reset check passed, without ``frame_valid``
+     - the ten ``fmt_*_4`` tests passed (13 seeds), with the RTL frame and erase sub-units in
+       place of the stubs
+     - 6015c6a
    * - ``crz_format_frame_syn``
      - ``1_2_yosys.v``
      - reset check passed
@@ -1210,7 +1236,11 @@ The first checks were shown to fail on an edited copy of a netlist or its vector
 kept: an XOR cell changed to XNOR in the modulation decoder, the modulation encoder and the FDTS,
 an ``out_valid`` or ``pready`` flop that no reset reaches, inverted expected decisions, a
 stop-time order bit of the slot table or a pending flop of the earlier decoder piece tied to 0,
-and an accumulator bit of the gain loop tied to 0.
+and an accumulator bit of the gain loop tied to 0. The stitch of the top format piece stops on a
+copy of the 8-lane layout netlist in which the D nets of the frame stub flops of ``in_y[0]`` and
+``in_y[1]`` are swapped, and on one in which the Q nets of the erase stub flops of
+``erased_bits[2]`` and ``erased_bits[3]`` are swapped. With those two erase outputs swapped in the
+stitched netlist instead, ``fmt_erase_8`` seed 1 fails with two record errors.
 
 Top-level run on unit netlists
 ------------------------------
