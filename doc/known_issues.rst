@@ -36,12 +36,13 @@ Failing tests
        (``UNCORRECTABLE``, 11.48 % T RMS, seed 1). The lockstep model agrees with the design on
        every point, and ``rd_defect_compare_8`` passes.
    * - ``rd_defect_grid_8`` (``make test``)
-     - Seed 5 loses the asperity over sector bits 40 to 167 on the narrow Lorentzian, with the
-       gate 15 bits early at +1000 ppm and the first sample -0.45 T from its bit centre. The
-       sector reads ``GOOD``, but at 3.03 % T RMS with 0.297 T of drift. The other nine points
-       of seed 5 and all ten of seed 1 read ``GOOD`` without a slip and under 3 % T, and
-       ``rd_defect_grid_4`` passes both seeds. Over seeds 1 to 8 this is the only point missed
-       in either build.
+     - Seed 5 loses the dropout over sector bits 21 to 148 on the narrow Lorentzian, with the
+       gate 15 bits early at -1000 ppm and the first sample on a bit centre. Gain and phase lock
+       at the preamble end (-0.1 dB, -0.015 T) and ``LOOP_FREQ`` reads 8,397, but the data field
+       slips (4.2 T of drift, 17.14 % T RMS) and the sector ends ``UNCORRECTABLE``. The other
+       nine points of seed 5 and all ten of seed 1 read ``GOOD`` without a slip and under 3 % T,
+       and ``rd_defect_grid_4`` passes both seeds. The cause has not been traced.
+
 
 Missed targets
 --------------
