@@ -62,42 +62,43 @@ Missed targets
        the two chip builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
-     - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model,
-       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 73 of
-       1,006 at 8 lanes and 17 of 1,006 at 4 lanes (759bb0c). Of the points that acquire on the
-       gap field, 26 of 224 are missed at 8 lanes and 3 of 211 at 4 lanes, with the frequency
-       handed over 251 and 244 ppm RMS off. The other misses keep a coarse window in front of
-       the defect but fit over its rejected clocks, and a sector handed over more than 450 ppm
-       off is nearly always lost. At 38c6f45, with the turn from the coarse sums, the same
-       sweep misses 84 and 19 points (seed 1), and at 8 lanes seeds 2 and 3 miss 87 and 67 of
-       1,006 against 74 and 85 without the turn, so the turn leaves the count within the scatter
-       between seeds. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``). The full grid has not been run on the design (about
-       12 hours a build and seed) or on the read model (about 3 hours).
+     - Missed at some points, as ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and
+       ``rd_defect_grid_8`` above. On the read model, every 21st point of the grid
+       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 41 of 1,006 at 8 lanes and 1 of 1,006
+       at 4 lanes (479a1af). 15 of the 8-lane misses and the 4-lane miss slip and end
+       ``UNCORRECTABLE``, and the other 26 decode with 3.01 to 5.34 % T RMS of jitter. Many of the
+       8-lane misses read a settled frequency within 50 ppm of the track, so not every loss comes
+       from the frequency handed over. A fit over the gap field alone hands over about 230 ppm
+       RMS at best, and no second pass over the clean preamble clocks on either side of a defect
+       is built. On the design at 9d8233d, stale (759bb0c), every 63rd point
+       (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of
+       the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on
+       every point (``make acq_defect_compare``). The full grid has not been run on the design
+       (about 12 hours a build and seed) or on the read model (about 3 hours).
    * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
-     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (38c6f45, seed 1). The 8-lane miss
-       reads its coarse window 1.1 dB high (-500 ppm, +6 dB, initial phase 0, gate 33 bits
-       early) and decodes. Its coarse window is the one that the tree before the turn from the
-       coarse sums also took, and the point passed there with other noise. Seeds 2 to 4 miss no
-       8-lane point.
+     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (479a1af, seed 1). The 8-lane miss
+       (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) ends the preamble with a gain error
+       of -1.1 dB and decodes.
+   * - Acquisition after a gain step, read model (``make acq_steps``)
+     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (479a1af, seed 1). The 8-lane miss
+       (+1000 ppm, 0 dB after +6 dB, initial phase 0.25 T) ends the preamble with a gain error of
+       -1.1 dB and decodes.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 126 of 128 points at 8 lanes and 128 of 128 at 4 lanes (38c6f45, seed 1), every sector
-       good. Both misses are on the loaded Lorentzian at -1000 ppm and lock their phase 0.133 T
-       (+6 dB, 0.27 T) and -0.164 T (-6 dB, 0.49 T) from the bit centres. In the second the turn
-       and the first fit target leave less than 0.06 T, and the rest is drift that the fit has not
-       corrected by the lock samples.
+     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (479a1af, seed 1), every sector
+       good. The miss is on the loaded Lorentzian at -1000 ppm and +6 dB and locks its phase
+       0.133 T from the bit centres.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - 1,020 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (38c6f45, seed 1). Three 8-lane
-       misses lock their phase 0.128 to 0.136 T from the bit centres, all on the reference channel
-       at +6 dB with the first sample 0.375 or 0.5 T from its bit centre, and one loads its gain
-       1.3 dB high (loaded Lorentzian, +6 dB, -1000 ppm, 0 T). The 4-lane miss loads no gain in
-       its preamble (loaded Lorentzian, +6 dB, -1000 ppm, 0.375 T, gate sample 14), because the
-       first full preamble group after the gate loses the 2T shape at +6 dB and the coarse window
-       comes one clock after the last one whose gain load reaches the lock samples. With the first sample 0.40 to 0.50 T from the
-       bit centres (``ACQ_ARGS="--dense-phases"``), 2,668 of 2,688 points at 8 lanes (12 phase
-       misses of 0.125 to 0.173 T and 9 gain loads after the lock samples, one sector missing
-       both) and 1,341 of 1,344 at 4 lanes (3 gain loads after the lock samples), all on the
-       reference channel and the loaded Lorentzian. No sector slips, and every sector decodes.
+     - 1,022 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (479a1af, seed 1). The two 8-lane
+       misses lock their phase 0.128 T from the bit centres (+1000 ppm, -6 dB). The 4-lane miss
+       loads no gain in its preamble (reference channel, +1000 ppm, -6 dB, -0.375 T, gate sample
+       15). With the first sample 0.40 to 0.50 T from the bit centres (``ACQ_ARGS="--dense-phases"``),
+       2,671 of 2,688 points at 8 lanes (11 phase misses of 0.125 to 0.173 T and 6 gain loads
+       after the lock samples) and 1,340 of 1,344 at 4 lanes (4 gain loads after the lock samples),
+       all on the reference channel and the loaded Lorentzian. No sector slips, and every sector
+       decodes. A group of the first full preamble clock that loses the 2T shape still moves the
+       coarse window a whole window later, because the end clocks of a coarse window keep the full
+       shape test.
 
 Features not built
 ------------------

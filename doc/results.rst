@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
-   "128-bit defect over the preamble, read model", "73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1), 26 and 3 of them on points that acquire on the gap field", "decodes", "-73 and -17 points, stale", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "759bb0c, stale (a9e9c7c, 38c6f45, d6ee9b3)"
+   "128-bit defect over the preamble, read model", "41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). 15 of the 8-lane misses and the 4-lane miss slip, the other 26 decode over 3 % T RMS", "decodes", "-41 and -1 points", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "479a1af"
    "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
@@ -31,12 +31,12 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
-   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one gain lock of -1.1 dB, -500 ppm, +6 dB, initial phase 0, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.59 and 1.44 % T RMS (seed 1). Seeds 2 to 4 miss no point at 8 lanes and one at 4 lanes", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.41 % T of jitter, stale", "``make acq_model``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,020 of 1,024 points at 8 lanes (3 phase misses of 0.128 to 0.136 T, one gain load 1.3 dB high), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,668 of 2,688 at 8 lanes and 1,341 of 1,344 at 4 lanes. Every sector decodes", "every point", "-4 and -20 points (8 lanes), -1 and -3 points (4 lanes), stale", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
-   "Acquisition after a gain step, read model", "144 of 144 points at 8 lanes and 72 of 72 at 4 lanes, worst jitter 1.67 % T RMS at 8 lanes and 1.24 % at 4 lanes (seed 1)", "every point", "met, +1.33 % T of jitter, stale", "``make acq_steps``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
-   "Sectors alternating +6 and -6 dB, read model", "126 of 128 points at 8 lanes (phase locks of 0.133 and 0.164 T, both decode) and 128 of 128 at 4 lanes, worst jitter 1.67 % T RMS (seed 1)", "every point", "-2 points (8 lanes), met (4 lanes), stale", "``make acq_swing_model``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
-   "Jitter over the longest k run, read model", "seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2)", "every sector under 3 % T RMS", "+0.74 % T, stale", "``make acq_k_run``", "730d720, stale (38c6f45)"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes), stale", "``make gain_settle``", "730d720, stale (38c6f45)"
+   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one gain lock of -1.1 dB, -500 ppm, +6 dB, initial phase 0, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.59 and 1.26 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.41 % T of jitter", "``make acq_model``", "479a1af"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,022 of 1,024 points at 8 lanes (2 phase misses of 0.128 T), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,671 of 2,688 at 8 lanes and 1,340 of 1,344 at 4 lanes. Every sector decodes", "every point", "-2 and -17 points (8 lanes), -1 and -4 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "479a1af"
+   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one gain lock of -1.1 dB, +1000 ppm, 0 dB after +6 dB, initial phase 0.25 T, sector good) and 72 of 72 at 4 lanes, worst jitter 1.75 % T RMS at 8 lanes and 1.23 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.25 % T of jitter", "``make acq_steps``", "479a1af"
+   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one phase lock of 0.133 T, sector good) and 128 of 128 at 4 lanes, worst jitter 1.72 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "479a1af"
+   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.06 % T RMS", "every sector under 3 % T RMS", "+0.94 % T", "``make acq_k_run``", "479a1af"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes)", "``make gain_settle``", "479a1af"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met, stale", "``make slips``", "38c6f45, stale (a9e9c7c, d6ee9b3)"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
@@ -96,23 +96,21 @@ was measured at 70ca53e, stale (759bb0c). At 8 lanes the gain error at the lock 
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. The table was measured at 38c6f45, stale (a9e9c7c,
-d6ee9b3), with seed 1.
+later sample from the last preamble sample. The table was measured at 479a1af with seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
    "Points locked", "44 of 45", "45 of 45", "45 of 45", "-1 and met"
-   "Largest phase error at the lock samples", "0.121 T", "0.083 T", "0.125 T", "+0.004 and +0.042 T"
+   "Largest phase error at the lock samples", "0.121 T", "0.062 T", "0.125 T", "+0.004 and +0.063 T"
    "Largest gain error at the lock samples", "1.1 dB", "0.5 dB", "1 dB", "-0.1 and +0.5 dB"
    "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Slipped, largest drift", "0, 0.168 T", "0, 0.117 T", "0, 0.5 T", "+0.332 and +0.383 T"
-   "Jitter over the data field", "1.01 to 1.59 % T RMS", "0.91 to 1.44 % T RMS", "under 3 %", "+1.41 and +1.56 % T"
+   "Slipped, largest drift", "0, 0.161 T", "0, 0.091 T", "0, 0.5 T", "+0.339 and +0.409 T"
+   "Jitter over the data field", "1.00 to 1.59 % T RMS", "0.84 to 1.26 % T RMS", "under 3 %", "+1.41 and +1.74 % T"
 
 The 8-lane miss (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) takes the first coarse
-window after the clock that holds the last erased sample and reads its gain 1.1 dB high. With
-``ACQ_ARGS="--seed N"`` for seeds 2 to 4, no 8-lane point is missed and one 4-lane point is missed
-(seed 4).
+window after the clock that holds the last erased sample and ends the preamble with a gain error
+of -1.1 dB.
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in both
 builds. At c215ddc, stale (759bb0c), with seed 1, every sector is good and the 4-lane corners lock
@@ -129,15 +127,17 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 38c6f45, stale (a9e9c7c, d6ee9b3), with seed 1.
+in ``make acq``. The table was measured at 479a1af with seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 144, 0, "-0.9 to +1.0", 1.67, +1.33
-   4, 72, 72, 0, "-0.5 to +0.4", 1.24, +1.76
+   8, 144, 143, -1, "-1.1 to +1.0", 1.75, +1.25
+   4, 72, 72, 0, "-0.5 to +0.4", 1.23, +1.77
 
-The largest phase error at the lock samples is 0.109 T at 8 lanes and 0.059 T at 4 lanes.
+The largest phase error at the lock samples is 0.125 T at 8 lanes and 0.062 T at 4 lanes. The
+8-lane miss (+1000 ppm, 0 dB after +6 dB, initial phase 0.25 T) ends the preamble with a gain
+error of -1.1 dB and decodes.
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -149,23 +149,18 @@ Gain swing between sectors
 +6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
 Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
 +1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
-preamble. A point is judged as in ``make acq``. The table was measured at 38c6f45, stale
-(a9e9c7c, d6ee9b3), with seed 1.
+preamble. A point is judged as in ``make acq``. The table was measured at 479a1af with seed 1.
 
 .. csv-table::
    :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
 
    PR4, 8, 64, 64, "-0.4 to +0.2", 0.047, 0.57
-   Lorentzian, 8, 64, 62, "-0.6 to +1.0", 0.164, 1.67
-   PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.43
-   Lorentzian, 4, 64, 64, "-0.3 to +0.7", 0.072, 1.24
+   Lorentzian, 8, 64, 63, "-0.6 to +0.8", 0.133, 1.72
+   PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.46
+   Lorentzian, 4, 64, 64, "-0.4 to +0.6", 0.063, 1.24
 
-Both misses are 8-lane sectors at -1000 ppm on the loaded Lorentzian, and both decode. One locks
-its phase 0.133 T from the bit centres (+6 dB, initial phase 0.27 T, gate 20 bits early), the
-other -0.164 T (-6 dB, initial phase 0.49 T, gate 17 bits early). In the second, the coarse window
-is the first full preamble window (a1 = 6), its turn is half a bit and the fit target of clock
-a1 + 7 leaves less than 0.06 T, so the miss comes from the drift that the fit has not corrected
-by the lock samples.
+The miss is an 8-lane sector at -1000 ppm on the loaded Lorentzian (+6 dB, initial phase 0.27 T,
+gate 20 bits early) that locks its phase 0.133 T from the bit centres and decodes.
 
 Gain corners at fixed sampling phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -176,33 +171,26 @@ narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 
 preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
 4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
 -0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
-were measured at 38c6f45, stale (a9e9c7c, d6ee9b3), with seed 1.
+were measured at 479a1af with seed 1.
 
 .. csv-table::
    :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
 
-   eighths, 8, "1,024", "1,020", -4, 3, 1, 0, 1.68
-   eighths, 4, 512, 511, -1, 0, 1, 0, 1.26
-   dense, 8, "2,688", "2,668", -20, 12, 9, 0, 2.06
-   dense, 4, "1,344", "1,341", -3, 0, 3, 0, 1.58
+   eighths, 8, "1,024", "1,022", -2, 2, 0, 0, 2.02
+   eighths, 4, 512, 511, -1, 0, 1, 0, 1.34
+   dense, 8, "2,688", "2,671", -17, 11, 6, 0, 1.85
+   dense, 4, "1,344", "1,340", -4, 0, 4, 0, 1.56
 
-Every sector of both sets decodes. Every 8-lane miss is on the reference channel or the loaded
-Lorentzian (3 and 1 of 256 eighths points, 13 and 7 of 672 dense points), and the PR4 and narrow
-Lorentzian corners lock every point within 0.087 T.
+Every sector of both sets decodes and none slips. Every miss is on the reference channel or the
+loaded Lorentzian, and the PR4 and narrow Lorentzian corners lock every point within 0.097 T.
 
-A phase miss locks the gain but ends the preamble 0.128 to 0.136 T from the bit centres in the
-eighths set and 0.125 to 0.173 T in the dense set. The three eighths phase misses are reference
-sectors at +6 dB with the first sample 0.375 or 0.5 T from its bit centre. The 8-lane eighths
-gain miss loads its gain 1.3 dB high (loaded Lorentzian, +6 dB, -1000 ppm, 0 T, gate sample 31).
-The 4-lane one loads no gain in its preamble (loaded Lorentzian, +6 dB, -1000 ppm, 0.375 T, gate
-sample 14). There the first full preamble group after the gate loses the 2T shape at +6 dB, so the
-coarse window is the one that starts a clock later (a1 = 12), and its gain load reaches the
-samples of clock 42, after the first lock samples in clock 41.
-
-A gain miss of the dense set reads some of its lock samples at the zone's gain code, so it shows
-the full corner error of 6 dB there. The 9 gain misses at 8 lanes and 3 at 4 lanes are first
-samples 0.43 to 0.49 T from the bit centres, and at 8 lanes one of them also misses the phase
-(0.137 T). No point of either set slips.
+The two 8-lane phase misses of the eighths set lock the gain and end the preamble 0.128 T from the
+bit centres (+1000 ppm, -6 dB, first sample -0.375 T on the reference channel and -0.125 T on the
+loaded Lorentzian). The 4-lane miss loads no gain in its preamble (reference channel, +1000 ppm,
+-6 dB, -0.375 T, gate sample 15), because its coarse window comes too late for the gain load to
+reach the lock samples. The phase misses of the dense set end the preamble 0.125 to 0.173 T from
+the bit centres, and a gain miss of the dense set reads some of its lock samples at the zone's gain
+code, so it shows the full corner error of 6 dB there.
 
 You can trace point N of a set with ``build/acq_model/read_acq_sweep 8 gain_phase_dense 1 N``
 (or ``gain_phase``), where N counts the rows of the set in the order of the log.
@@ -240,20 +228,20 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-The table gives the jitter of the worst sector of each case in % T RMS, measured at 730d720, stale
-(38c6f45), with seeds 1 to 5 (``ACQ_ARGS="--seed N"``). Every case passes with every seed, and the
-worst sector is 2.26 % T RMS, 0.74 % T under the target.
+The table gives the jitter of the worst sector of each case in % T RMS, measured at 479a1af with
+seed 1. Every case passes, and the worst sector is 2.06 % T RMS, 0.94 % T under the target. Other
+seeds are read with ``ACQ_ARGS="--seed N"``.
 
 .. csv-table::
-   :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Seed 1", "Seed 2", "Seed 3", "Seed 4", "Seed 5"
+   :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Worst sector (% T RMS)"
 
-   8, -1000, k run, 23, 1.90, 1.99, 2.00, 2.13, 2.22
-   8, +1000, k run, 23, 2.07, 2.26, 1.97, 2.18, 2.06
-   8, -1000, k run, noise-free, 1.01, 1.03, 1.04, 0.92, 1.17
-   8, -1000, random, 23, 1.37, 1.75, 1.46, 1.40, 1.65
-   4, -1000, k run, 23, 1.71, 2.26, 1.88, 1.79, 1.68
-   4, +1000, k run, 23, 1.76, 1.73, 1.75, 1.91, 1.81
-   4, -1000, random, 23, 1.22, 1.14, 1.30, 1.16, 1.09
+   8, -1000, k run, 23, 1.91
+   8, +1000, k run, 23, 2.06
+   8, -1000, k run, noise-free, 1.06
+   8, -1000, random, 23, 1.27
+   4, -1000, k run, 23, 1.72
+   4, +1000, k run, 23, 1.74
+   4, -1000, random, 23, 1.22
 
 You can repeat one case with ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the
 fifth and sixth arguments are kp and ki for both modes.
@@ -269,7 +257,7 @@ means of the gain error crosses zero.
 
 The zone's gain default is the zero-forcing level of its taps and its ``acq_level`` the preamble
 level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The table
-was measured at 730d720, stale (38c6f45), with seed 1 and 20 sectors per run. The distance is the
+was measured at 479a1af with seed 1 and 20 sectors per run. The distance is the
 mean over the sectors of the code less the sector's zero-forcing level.
 
 .. csv-table::
@@ -277,8 +265,8 @@ mean over the sectors of the code less the sector's zero-forcing level.
 
    8, on, 2.00, +1.00, 0, -0.90, -0.72, +0.10
    8, off, 2.00, +1.00, 0, -0.87, -0.52, +0.07
-   4, on, 1.45, +1.55, 0, -1.62, -1.94, -1.41
-   4, off, 1.00, +2.00, 0, +0.30, +0.13, +0.62
+   4, on, 1.45, +1.55, 0, +0.29, -0.08, +0.43
+   4, off, 1.00, +2.00, 0, +0.19, +0.02, +0.50
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes. With

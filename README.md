@@ -125,19 +125,19 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, stale (759bb0c) |
-| 128-bit defect over the preamble | read model: 73 of 1,006 points missed at 8 lanes and 17 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1), 26 and 3 of them on points that acquire on the gap field. On the design at 9d8233d, before the integral gear, every 63rd point (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point (``make acq_defect_compare``) | decodes | -73 and -17 points on the read model, -91 and -11 points on the design (stale) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`, `make acq_defect` | 759bb0c |
+| 128-bit defect over the preamble, read model | 41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1); 16 of them slip | decodes | -41 and -1 points | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 479a1af |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2, stale (759bb0c) |
-| Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one gain lock of -1.1 dB, sector good) and 45 of 45 at 4 lanes, no slip, worst jitter 1.59 % T RMS (8 lanes) and 1.44 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | -1 point (8 lanes), met (4 lanes), +1.41 % T of jitter | `make acq_model` | 38c6f45 |
+| Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one gain lock of -1.1 dB, sector good) and 45 of 45 at 4 lanes, no slip, worst jitter 1.59 % T RMS (8 lanes) and 1.26 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | -1 point (8 lanes), met (4 lanes), +1.41 % T of jitter | `make acq_model` | 479a1af |
 | Acquisition in a 160-bit preamble, design (stale, before the integral gear) | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
 | Residual timing jitter, design (stale, before the integral gear) | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
-| Acquisition after a gain step, read model | 144 of 144 points at 8 lanes, 72 of 72 at 4 lanes, worst jitter 1.67 % T RMS | every point | met, +1.33 % T of jitter | `make acq_steps` | 38c6f45 |
-| Sectors alternating +6 and -6 dB, read model | 126 of 128 points at 8 lanes (phase locks of 0.133 and 0.164 T, both good), 128 of 128 at 4 lanes | every point | -2 points (8 lanes), met (4 lanes) | `make acq_swing_model` | 38c6f45 |
-| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,020 of 1,024 points at 8 lanes (3 phase misses of 0.128 to 0.136 T, one gain load 1.3 dB high), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,668 of 2,688 at 8 lanes (12 phase misses, 9 gain loads after the lock samples, no slip) and 1,341 of 1,344 at 4 lanes (3 gain loads after the lock samples). Every sector decodes | every point | -4 and -20 points (8 lanes), -1 and -3 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 38c6f45 |
-| Jitter over the longest k run, read model | seeds 1 to 5, every case passes, worst sector 2.26 % T RMS (seed 2) | every sector under 3 % T RMS | +0.74 % T | `make acq_k_run` | 730d720, stale (38c6f45) |
-| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes) and 1.45 codes (4 lanes) | within 3 codes | +1.00 codes (8 lanes), +1.55 codes (4 lanes) | `make gain_settle` | 730d720, stale (38c6f45) |
+| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one gain lock of -1.1 dB, sector good), 72 of 72 at 4 lanes, worst jitter 1.75 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.25 % T of jitter | `make acq_steps` | 479a1af |
+| Sectors alternating +6 and -6 dB, read model | 127 of 128 points at 8 lanes (one phase lock of 0.133 T, sector good), 128 of 128 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_swing_model` | 479a1af |
+| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,022 of 1,024 points at 8 lanes (two phase locks of 0.128 T), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,671 of 2,688 at 8 lanes (11 phase misses, 6 gain loads after the lock samples) and 1,340 of 1,344 at 4 lanes (4 gain loads after the lock samples). No slip, every sector decodes | every point | -2 and -17 points (8 lanes), -1 and -4 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 479a1af |
+| Jitter over the longest k run, read model | seed 1, every case passes, worst sector 2.06 % T RMS | every sector under 3 % T RMS | +0.94 % T | `make acq_k_run` | 479a1af |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes) and 1.45 codes (4 lanes) | within 3 codes | +1.00 codes (8 lanes), +1.55 codes (4 lanes) | `make gain_settle` | 479a1af |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 38c6f45 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, stale (759bb0c) |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
