@@ -210,8 +210,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes, stale)
      - 27,669
      - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels
-     - not run under the present constraints, stopped in detailed routing by the out-of-memory
-       killer under the former ones
+     - stopped in the first pass of detailed routing (:doc:`known_issues`, Layout)
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
@@ -308,7 +307,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the estimator and the loop error unit
      - 2,755
      - +618.5 ps, from ``timing_freeze`` to ``applied[21]``
-     - passed before the turn from the coarse sums (stale, Layout results)
+     - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
@@ -345,7 +344,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the rest of the estimator
      - 6,414
      - +444.6 ps, from the port ``acq_ripple[2]`` to ``gain_sum[19]``
-     - passed before the turn from the coarse sums (stale, Layout results)
+     - passed (Layout results)
    * - ``crz_gate_syn``
      - gate qualification
      - nothing
@@ -402,7 +401,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the frame delay line and the erasure range builder, which are stubbed
      - 21,858 and 1,002 stub cells
      - +551.2 ps, from ``chan_rst`` to ``acq_preamble``
-     - no layout result (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_format_frame_syn``
      - frame delay line with its ring of 44 words, ``LANES`` 8
      - the rest of the format unit
@@ -414,7 +413,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the rest of the format unit
      - 10,834
      - +912.6 ps
-     - no layout result (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_format_syn_4``
      - format unit, ``LANES`` 4
      - nothing
@@ -439,7 +438,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the rest of the format unit
      - 6,721
      - +1,024.6 ps
-     - no layout result (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_equalizer_syn``
      - FIR and LMS with its projection, ``LANES`` 5
      - 3 of the 8 lanes
@@ -599,19 +598,40 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - a8eb02e
    * - ``crz_loop_acq_gain_syn``
-     - 7,087
-     - 731.7
-     - +276.7, +704.7
-     - +54.7, +23.5
+     - 6,824
+     - 709.9
+     - +296.0, +698.6
+     - +54.0, +21.1
      - 0, 0
-     - a8eb02e
+     - 1cda792
    * - ``crz_timing_loop_syn``
-     - 2,879
-     - 323.7
-     - +174.4, +954.0
-     - +100.4, +44.6
+     - 2,964
+     - 336.4
+     - +249.0, +976.0
+     - +89.7, +39.6
      - 0, 0
-     - 53515c3
+     - 1cda792
+   * - ``crz_format_top_syn``
+     - 24,029
+     - 3,199.3
+     - +192.1, +710.6
+     - +51.7, +18.3
+     - 0, 0
+     - 1ed0f64
+   * - ``crz_format_erase_syn``
+     - 10,897
+     - 1,281.2
+     - +713.5, +1,175.9
+     - +95.0, +41.4
+     - 0, 0
+     - 1ed0f64
+   * - ``crz_format_erase4_syn``
+     - 6,869
+     - 840.0
+     - +915.4, +1,282.6
+     - +92.5, +40.6
+     - 0, 0
+     - 1ed0f64
    * - ``crz_loop_error_syn``
      - 13,083
      - 1,667.0
@@ -651,9 +671,13 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
 The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
 156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
 and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
-most. Each row holds for the present RTL of its piece. The pieces measured at 70930c0, 39f681e,
-a4bd6d4 and 880b0af differ from the present tree only in units or zone fields that they do not
-contain or read.
+most. The 8-lane format top piece took 213 minutes and 8.0 GB, the 8-lane and 4-lane erase pieces
+166 and 106 minutes and 4.5 and 3.9 GB, and the timing loop and the estimator's gain piece 25 and
+32 minutes, at 2 to 4 cores each with three or four layouts and the test runs beside them. Each
+row holds for the present RTL of its piece, except the estimator's window piece, whose RTL changed
+in 38c6f45 (stale), and its reference piece, whose RTL changed in 95151b2 (stale). The pieces
+measured at 70930c0, 39f681e, a4bd6d4 and 880b0af differ from the present tree only in units or
+zone fields that they do not contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
 not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
@@ -671,14 +695,16 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
      - a8eb02e
-   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_reference_syn``, ``crz_loop_acq_gain_syn``
+   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_reference_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - a8eb02e
+     - a8eb02e, stale (38c6f45, 95151b2)
+   * - ``crz_loop_acq_gain_syn``
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - 1cda792
    * - ``crz_timing_loop_syn``
-     - reset check by the reset proof (148 flops), ``loop_acquire_8`` seeds 1 and 2,
-       ``loop_random_8`` seeds 1 to 3, passed. The Icarus run leaves bit 3 of ``phase_code``
-       unknown on all 64 clocks (Gate-level runs)
-     - 86ca27b
+     - reset check, Icarus with 0 unknown control clocks and the reset proof (148 flops),
+       ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - 1cda792
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 70930c0
@@ -1003,6 +1029,16 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - reset check passed
      - the ten ``fmt_*_8`` tests passed (14 seeds)
      - a4d8c65
+   * - ``crz_format_erase_syn``
+     - ``6_final.v``
+     - reset check passed
+     - the ten ``fmt_*_8`` tests passed (14 seeds)
+     - 1ed0f64
+   * - ``crz_format_erase4_syn``
+     - ``6_final.v``
+     - reset check passed
+     - the ten ``fmt_*_4`` tests passed (13 seeds)
+     - 1ed0f64
    * - ``crz_equalizer_syn``
      - ``1_2_yosys.v``
      - reset check passed
