@@ -39,9 +39,14 @@ Failing tests
      - Seed 5 loses the dropout over sector bits 21 to 148 on the narrow Lorentzian, with the
        gate 15 bits early at -1000 ppm and the first sample on a bit centre. Gain and phase lock
        at the preamble end (-0.1 dB, -0.015 T) and ``LOOP_FREQ`` reads 8,397, but the data field
-       slips (4.2 T of drift, 17.14 % T RMS) and the sector ends ``UNCORRECTABLE``. The other
-       nine points of seed 5 and all ten of seed 1 read ``GOOD`` without a slip and under 3 % T,
-       and ``rd_defect_grid_4`` passes both seeds. The cause has not been traced.
+       slips (4.2 T of drift, 17.14 % T RMS) and the sector ends ``UNCORRECTABLE``. The coarse
+       window falls on the gap field (a1 = 30), and the fit, cut at FIT_LATEST after 8 accepted
+       gap-field clocks, loads a frequency of 4,448 where the track needs about 8,389, 470 ppm
+       short. The integral gear raises it by about 1,380 before the phase error passes 0.25 T,
+       and the loop slips four times before it pulls in. ``LOOP_FREQ`` is read after the sector.
+       The lockstep model agrees with the design on every clock, so the loss is the algorithm's.
+       The other nine points of seed 5 and all ten of seed 1 read ``GOOD`` without a slip and
+       under 3 % T, and ``rd_defect_grid_4`` passes both seeds.
 
 
 Missed targets
@@ -66,11 +71,12 @@ Missed targets
        ``rd_defect_grid_8`` above. On the read model, every 21st point of the grid
        (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 41 of 1,006 at 8 lanes and 1 of 1,006
        at 4 lanes (479a1af). 15 of the 8-lane misses and the 4-lane miss slip and end
-       ``UNCORRECTABLE``, and the other 26 decode with 3.01 to 5.34 % T RMS of jitter. Many of the
-       8-lane misses read a settled frequency within 50 ppm of the track, so not every loss comes
-       from the frequency handed over. A fit over the gap field alone hands over about 230 ppm
-       RMS at best, and no second pass over the clean preamble clocks on either side of a defect
-       is built. On the design at 9d8233d, stale (759bb0c), every 63rd point
+       ``UNCORRECTABLE``, and the other 26 decode with 3.01 to 5.34 % T RMS of jitter. The
+       frequency that the sweep prints is read at the end of the sector, after any pull-in, so it
+       does not show the frequency handed over. A fit over the gap field alone hands over about
+       230 ppm RMS at best, a sector handed over more than about 450 ppm off is nearly always
+       lost, and no second pass over the clean preamble clocks on either side of a defect is
+       built. On the design at 9d8233d, stale (759bb0c), every 63rd point
        (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of
        the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on
        every point (``make acq_defect_compare``). The full grid has not been run on the design
