@@ -237,13 +237,11 @@ Checks not run or limited
        row netlist in ``sd_live_8``, so the rest of those pieces is checked by the reset check
        alone. The 4-lane soft-detector pieces have not run.
    * - Reset check of the timing loop (``make -C syn gls-xstart-crz_timing_loop_syn``)
-     - The Icarus run from X leaves ``integrator[1]`` to ``integrator[7]`` and ``phase[16]``
-       unknown after reset, so bit 3 of ``phase_code`` is unknown on all 64 clocks. Synthesis
-       clears these flops through a term that ANDs the flop's output with its inverse, which
-       three-valued simulation cannot settle (:doc:`layout`, Gate-level runs). The reset proof of
-       the same netlist passes and decides the check for this piece. The top-level reset check of
-       ``make -C syn gls-top`` has no proof beside it and has not been run on the timing loop
-       since the integral gear.
+     - The present layout netlist passes the Icarus run with no unknown control clock, and the
+       reset proof passes beside it. Synthesis can clear an integrator or phase flop of this piece
+       through a term that ANDs the flop's output with its inverse, which three-valued simulation
+       cannot settle (:doc:`layout`, Gate-level runs), so the piece keeps the proof. The top-level reset check of ``make -C syn gls-top`` has no proof beside it and
+       has not been run on the present netlist.
    * - Reset check of ``crz_loop_acq_window_syn``
      - Leaves out ``window_like``, ``window_balanced`` and ``gain_steady``, because a sliding sum
        never loses an unknown sample in simulation.
@@ -266,24 +264,26 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - 18 of the 34 pieces pass layout, sign-off and the gate-level run of their layout netlist
-       (:doc:`layout`, Layout results). The six format pieces of both builds have no layout
-       result. The 8-lane top piece was killed by the
-       out-of-memory killer at 6.9 GB in the first pass of detailed routing, beside a CI run
-       (2,838 violations at 80 % of the pass, +154.0 ps setup and +17.0 ps hold at WC after global
-       routing). The 8-lane frame and erase pieces had entered the first optimization pass with
-       about 6,300 violations each, the 4-lane top piece was in its flow and the 4-lane frame and
-       erase pieces had not started when the figures were taken. The write path has no layout result. Its runs
-       stopped in detailed routing, once on memory at 10.2 GB beside other runs, once with
-       5,059 violations at 80 % of the first pass, and once at 10 % of the first pass after two
-       hours beside other runs. The read output stopped at the 9 GB address-space cap of its run
-       in detailed routing with 2,975 violations, and its next run was stopped in global routing.
-       The erase engine stopped unfinished in detailed routing with 4,376 violations in the first
-       optimization pass. The decoder at ``Z`` 8 needs the machine to itself (about 12 GB) and has
-       not run. The ACS, the FDTS (at 4 lanes), the soft detector's window piece and the slot
-       table, LLR writer and LLR buffer pieces of the manager have not run under these
-       constraints. The BMU and SOVA layout netlists cannot run their gate-level unit test,
-       because the flow flattens the slice or row module that the test places in every engine.
+     - 19 of the 34 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
+       results), and the gate-level table there gives the runs of their layout netlists. The BMU
+       and SOVA layout netlists run the reset check only, because the flow flattens the slice or
+       row module that their unit test places in every engine. The estimator's window and
+       reference pieces passed before their RTL changed (38c6f45 and 95151b2) and have not been
+       laid out since. Three format pieces have no layout result. ``crz_format_frame_syn`` was
+       stopped in the second pass of detailed routing (6,306 violations after the first pass,
+       4,826 at 30 % of the second, +723.1 ps setup at WC after global routing, 8.3 GB), to give
+       the memory to a CI run, and ``crz_format_top4_syn`` and ``crz_format_frame4_syn`` did not
+       run. The FDTS at 4 lanes was stopped at 90 % of the first pass of detailed routing (3,863
+       violations, +325.0 ps setup at WC after global routing, 9.7 GB). The write path has no
+       layout result. Its runs stopped in detailed routing, once on memory at 10.2 GB beside
+       other runs, once with 5,059 violations at 80 % of the first pass, and once at 10 % of the
+       first pass after two hours beside other runs. The read output stopped at the 9 GB
+       address-space cap of its run in detailed routing with 2,975 violations, and its next run
+       was stopped in global routing. The erase engine stopped unfinished in detailed routing with
+       4,376 violations in the first optimization pass. The decoder at ``Z`` 8 needs the machine
+       to itself (about 12 GB) and has not run. The ACS, the soft detector's window piece and the
+       slot table, LLR writer and LLR buffer pieces of the manager have not run under these
+       constraints.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the

@@ -407,7 +407,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the rest of the format unit
      - 23,278
      - +1,292.6 ps
-     - no layout result (:doc:`known_issues`, Layout)
+     - stopped in detailed routing (:doc:`known_issues`, Layout)
    * - ``crz_format_erase_syn``
      - erasure range builder, ``LANES`` 8
      - the rest of the format unit
