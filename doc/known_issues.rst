@@ -264,12 +264,11 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - 19 of the 34 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
+     - 20 of the 34 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
        results), and the gate-level table there gives the runs of their layout netlists. The BMU
        and SOVA layout netlists run the reset check only, because the flow flattens the slice or
-       row module that their unit test places in every engine. The estimator's window and
-       reference pieces passed before their RTL changed (38c6f45 and 95151b2) and have not been
-       laid out since. Three format pieces have no layout result. ``crz_format_frame_syn`` was
+       row module that their unit test places in every engine. The estimator's reference piece
+       passed before its RTL changed (95151b2) and has not been laid out since. Three format pieces have no layout result. ``crz_format_frame_syn`` was
        stopped in the second pass of detailed routing (6,306 violations after the first pass,
        4,826 at 30 % of the second, +723.1 ps setup at WC after global routing, 8.3 GB), to give
        the memory to a CI run, and ``crz_format_top4_syn`` and ``crz_format_frame4_syn`` did not

@@ -326,7 +326,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the rest of the estimator
      - 13,943
      - +697.5 ps, from ``next_data[23]`` to ``now_e[7]``
-     - passed before the turn from the coarse sums (stale, Layout results)
+     - passed (Layout results)
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -591,12 +591,12 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - 70930c0
    * - ``crz_loop_acq_window_syn``
-     - 13,268
-     - 1,582.2
-     - +548.6, +725.5
-     - +53.6, +21.8
+     - 14,781
+     - 1,711.9
+     - +248.0, +723.6
+     - +53.5, +22.0
      - 0, 0
-     - a8eb02e
+     - 1cda792
    * - ``crz_loop_acq_gain_syn``
      - 6,824
      - 709.9
@@ -673,9 +673,9 @@ The pieces were run at 2 or 3 cores each, two or three at a time, beside test ru
 and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
 most. The 8-lane format top piece took 213 minutes and 8.0 GB, the 8-lane and 4-lane erase pieces
 166 and 106 minutes and 4.5 and 3.9 GB, and the timing loop and the estimator's gain piece 25 and
-32 minutes, at 2 to 4 cores each with three or four layouts and the test runs beside them. Each
-row holds for the present RTL of its piece, except the estimator's window piece, whose RTL changed
-in 38c6f45 (stale), and its reference piece, whose RTL changed in 95151b2 (stale). The pieces
+32 minutes, and the estimator's window piece 67 minutes and 4.8 GB, at 2 to 4 cores each with
+three or four layouts and the test runs beside them. Each row holds for the present RTL of its
+piece, except the estimator's reference piece, whose RTL changed in 95151b2 (stale). The pieces
 measured at 70930c0, 39f681e, a4bd6d4 and 880b0af differ from the present tree only in units or
 zone fields that they do not contain or read.
 
@@ -695,10 +695,10 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
      - a8eb02e
-   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_reference_syn``
+   * - ``crz_loop_acq_reference_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - a8eb02e, stale (38c6f45, 95151b2)
-   * - ``crz_loop_acq_gain_syn``
+     - a8eb02e, stale (95151b2)
+   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_gain_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 1cda792
    * - ``crz_timing_loop_syn``
