@@ -27,7 +27,7 @@ Failing tests
        there carries about 0.05 T RMS of noise. The integral gear of the timing loop pulls in
        most sectors handed over up to about 450 ppm off, but few beyond. Of the test's four
        points, the dropout over bits 13 to 140 with the gate 7 bits early at +1000 ppm reads
-       ``GOOD`` without a slip but at 3.39 % T RMS (seed 1), and the other three read ``GOOD`` under
+       ``GOOD`` without a slip but at 3.12 % T RMS (seed 1), and the other three read ``GOOD`` under
        3 % T. The read model's misses are under Missed targets.
    * - ``rd_defect_compare_4`` (``make test``)
      - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
