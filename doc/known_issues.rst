@@ -63,7 +63,7 @@ Missed targets
    * - CI within 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
        targets 14.9), the last run on a quiet machine. The present tree has more top-level tests
-       and has been timed only beside layouts (249 CPU-minutes at dc846b7). Most of the time is in
+       and has been timed only beside layouts (219 CPU-minutes at ca9a550). Most of the time is in
        the two chip builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)

@@ -462,12 +462,12 @@ system). The difference of 393 s between the two counts has not been traced. The
 That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
 ``rd_model_check``, the generated-file check and coverage.
 
-The latest cold run, of dc846b7 in a fresh clone with an empty ``HOME`` and cold ``ccache``,
-ran beside four layouts and a model sweep, so its times are not quiet-machine figures. It took
-62.4 minutes and 249 CPU-minutes (test builds 114, seeds 70, planted faults 31, other targets 34)
-and gave 248 passed and 0 failed. ``rd_acq_half_bit_8``, ``rd_preamble_defect_8``,
+The latest run, of ca9a550 in a fresh clone with an empty ``HOME`` except for the ``ccache`` of an
+interrupted run of the same tree, ran beside one layout, so its times are not quiet-machine
+figures. It took 52.7 minutes and 219 CPU-minutes (test builds 100, seeds 75, planted faults 25)
+and gave 256 passed and 0 failed. ``rd_preamble_defect_8``, ``rd_defect_grid_8``,
 ``rd_defect_compare_4`` and ``rd_frozen_retry_4`` were reported as listed failures. Line and
-branch coverage were 99.0 % and 97.2 %, with 86 of 86 cover points hit, and all 31 planted
+branch coverage were 99.1 % and 97.3 %, with 86 of 86 cover points hit, and all 31 planted
 faults were killed or proved equivalent.
 
 .. csv-table::
@@ -486,9 +486,9 @@ The exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason.
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"
 
-   "Lines", "2,802 of 2,829 (99.0 %)", "90 %", "+9.0 %", "70ca53e"
-   "Branches", "1,616 of 1,662 (97.2 %)", "90 %", "+7.2 %", "70ca53e"
-   "Cover points", "86 of 86", "every point", "met", "70ca53e"
-   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "70ca53e"
+   "Lines", "2,888 of 2,915 (99.1 %)", "90 %", "+9.1 %", "ca9a550"
+   "Branches", "1,659 of 1,705 (97.3 %)", "90 %", "+7.3 %", "ca9a550"
+   "Cover points", "86 of 86", "every point", "met", "ca9a550"
+   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "ca9a550"
 
-The coverage figures come from the data that the tests of the cold CI run of 70ca53e left.
+The coverage figures come from the data that the tests of the CI run of ca9a550 left.

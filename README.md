@@ -141,14 +141,14 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 479a1af |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, stale (759bb0c) |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
-| Code coverage of `make test` | lines 99.0 %, branches 97.2 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.0 % (lines), +7.2 % (branches) | `make coverage` | dc846b7 |
-| Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | dc846b7 |
+| Code coverage of `make test` | lines 99.1 %, branches 97.3 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.3 % (branches) | `make coverage` | ca9a550 |
+| Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | ca9a550 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
 | Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 20 of the 34 pieces of `PNR_PIECES` pass layout and sign-off with their present RTL: modulation encoder and decoder, gate qualification, register block, BMU, SOVA, status merge, replay dispatch and reorder, timing and gain loops, loop error unit, the estimator's window and gain pieces, both front ends, the scheduler and the 8-lane format top and erase and 4-lane format erase pieces. The estimator's reference piece passed before its RTL changed. The 8-lane format frame piece and the FDTS were stopped in detailed routing, and the 4-lane format top and frame pieces, the write path, read output, erase engine, decoder, ACS, soft-detector window and three manager pieces have no layout result (Known issues, Layout) | no negative slack, no DRC, every piece | -14 pieces; +11.6 ps least slack of the passing pieces (BMU hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 1ed0f64, 1cda792 (Layout) |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Format pieces: 6,721 to 23,278 cells, +530.5 ps least (4-lane top piece). Timing loop 2,755 cells, +618.5 ps. Estimator fit piece 53,854 cells, -26.8 ps; LLR buffer with one slot -389.6 ps; whole estimator (stale) 106,345 cells, -245.8 ps. Other unit pieces: positive slack | no negative slack | -389.6 ps (LLR buffer) | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
-| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (7696b57). dc846b7: 248 passed, 0 failed, 62.4 minutes and 249 CPU-minutes beside four layouts | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, dc846b7 |
+| CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (7696b57). ca9a550: 256 passed, 0 failed, 52.7 minutes and 219 CPU-minutes beside one layout | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, ca9a550 |
 
 ## Area by unit
 
