@@ -28,6 +28,36 @@ module crz_fdts_checker
   logic start_level;
   logic armed;
 
+  // Squared distance of the first three samples from one path of five bits, oldest first
+  function automatic logic [DIST_W-1:0] path_distance(input logic signed [EQ_W-1:0] r0,
+                                                      input logic signed [EQ_W-1:0] r1,
+                                                      input logic signed [EQ_W-1:0] r2,
+                                                      input crz_target_t g,
+                                                      input logic [4:0] path);
+    logic signed [5:0] a[5];
+    logic signed [5:0] level[3];
+    logic signed [10:0] miss[3];
+    logic [DIST_W-1:0] distance;
+    logic signed [5:0] g0;
+    logic signed [5:0] g1;
+    logic signed [5:0] g2;
+    g0 = 6'($signed(g.g[0]));
+    g1 = 6'($signed(g.g[1]));
+    g2 = 6'($signed(g.g[2]));
+    for (int t = 0; t < 5; t++) a[t] = path[4-t] ? 6'sd1 : -6'sd1;
+    for (int t = 0; t < 3; t++) level[t] = g0 * a[t+2] + g1 * a[t+1] + g2 * a[t];
+    miss[0] = 11'(r0) - 11'(level[0]) * 11'sd16;
+    miss[1] = 11'(r1) - 11'(level[1]) * 11'sd16;
+    miss[2] = 11'(r2) - 11'(level[2]) * 11'sd16;
+    distance = '0;
+    for (int t = 0; t < 3; t++) begin
+      logic signed [DIST_W-1:0] wide;
+      wide = DIST_W'(miss[t]);
+      distance = distance + DIST_W'(wide * wide);
+    end
+    return distance;
+  endfunction
+
   // Decide one root bit by comparing all eight path metrics
   function automatic logic brute_force(input logic signed [EQ_W-1:0] r0,
                                        input logic signed [EQ_W-1:0] r1,
@@ -35,36 +65,11 @@ module crz_fdts_checker
                                        input logic older, input logic oldest);
     logic [DIST_W-1:0] best_one;
     logic [DIST_W-1:0] best_zero;
-    logic signed [5:0] g0;
-    logic signed [5:0] g1;
-    logic signed [5:0] g2;
     best_one = '1;
     best_zero = '1;
-    g0 = 6'($signed(g.g[0]));
-    g1 = 6'($signed(g.g[1]));
-    g2 = 6'($signed(g.g[2]));
     for (int p = 0; p < 8; p++) begin
-      logic signed [5:0] a[5];
-      logic signed [5:0] level[3];
-      logic signed [10:0] miss[3];
       logic [DIST_W-1:0] distance;
-      a[0] = oldest ? 6'sd1 : -6'sd1;
-      a[1] = older ? 6'sd1 : -6'sd1;
-      a[2] = p[2] ? 6'sd1 : -6'sd1;
-      a[3] = p[1] ? 6'sd1 : -6'sd1;
-      a[4] = p[0] ? 6'sd1 : -6'sd1;
-      distance = '0;
-      for (int t = 0; t < 3; t++) begin
-        level[t] = g0 * a[t+2] + g1 * a[t+1] + g2 * a[t];
-      end
-      miss[0] = 11'(r0) - 11'(level[0]) * 11'sd16;
-      miss[1] = 11'(r1) - 11'(level[1]) * 11'sd16;
-      miss[2] = 11'(r2) - 11'(level[2]) * 11'sd16;
-      for (int t = 0; t < 3; t++) begin
-        logic signed [DIST_W-1:0] wide;
-        wide = DIST_W'(miss[t]);
-        distance = distance + DIST_W'(wide * wide);
-      end
+      distance = path_distance(r0, r1, r2, g, {oldest, older, 3'(p)});
       if (p[2]) begin
         if (distance < best_one) best_one = distance;
       end else begin
@@ -84,41 +89,14 @@ module crz_fdts_checker
     logic [DIST_W-1:0] distance_of[16];
     logic high_flat;
     logic low_flat;
-    logic signed [5:0] g0;
-    logic signed [5:0] g1;
-    logic signed [5:0] g2;
     best_high = '1;
     best_low = '1;
-    g0 = 6'($signed(g.g[0]));
-    g1 = 6'($signed(g.g[1]));
-    g2 = 6'($signed(g.g[2]));
     for (int p = 0; p < 16; p++) begin
-      logic signed [5:0] a[5];
-      logic signed [5:0] level[3];
-      logic signed [10:0] miss[3];
-      logic [DIST_W-1:0] distance;
-      a[0] = p[3] ? 6'sd1 : -6'sd1;
-      a[1] = a[0];
-      a[2] = p[2] ? 6'sd1 : -6'sd1;
-      a[3] = p[1] ? 6'sd1 : -6'sd1;
-      a[4] = p[0] ? 6'sd1 : -6'sd1;
-      distance = '0;
-      for (int t = 0; t < 3; t++) begin
-        level[t] = g0 * a[t+2] + g1 * a[t+1] + g2 * a[t];
-      end
-      miss[0] = 11'(r0) - 11'(level[0]) * 11'sd16;
-      miss[1] = 11'(r1) - 11'(level[1]) * 11'sd16;
-      miss[2] = 11'(r2) - 11'(level[2]) * 11'sd16;
-      for (int t = 0; t < 3; t++) begin
-        logic signed [DIST_W-1:0] wide;
-        wide = DIST_W'(miss[t]);
-        distance = distance + DIST_W'(wide * wide);
-      end
-      distance_of[p] = distance;
+      distance_of[p] = path_distance(r0, r1, r2, g, {p[3], 4'(p)});
       if (p[3]) begin
-        if (distance < best_high) best_high = distance;
+        if (distance_of[p] < best_high) best_high = distance_of[p];
       end else begin
-        if (distance < best_low) best_low = distance;
+        if (distance_of[p] < best_low) best_low = distance_of[p];
       end
     end
     high_flat = distance_of[15] == best_high;
