@@ -25,9 +25,8 @@ and write precompensation), APB4 control with zone tables, and statistics.
 ```
 
 Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) and `crz_rdc4`
-(4 lanes, one shared instance). The specification is in `doc/` (reStructuredText), starting at
-`doc/index.rst`. The ports are specified in Interface specification and the registers in
-Register map.
+(4 lanes, one shared instance). The specification is in `doc/` (reStructuredText). The ports
+are specified in Interface specification and the registers in Register map.
 
 ## Layout
 
@@ -55,6 +54,7 @@ These targets run outside CI:
 | `make acq_steps` | gain steps between sectors, read model |
 | `make acq_swing`, `make acq_swing_model` | sectors alternating +6 and -6 dB |
 | `make acq_defect`, `make acq_defect_model` | 128-bit defects starting on any preamble bit, on the design and on the read model |
+| `make acq_defect_compare` | the last design defect sweep against its lockstep model |
 | `make acq_gain_phase` | the +-6 dB corners at fixed sampling phases, read model |
 | `make acq_phase` | estimator error against the sampling phase |
 | `make acq_k_run` | jitter over the longest k run, read model |
@@ -72,44 +72,51 @@ These targets run outside CI:
   its output), the systematic QC-LDPC encoder, a two-slot sector buffer with gate and packet
   pairing, serializer, NRZI precoder and pattern-dependent precompensation. A write status that
   finds its 4-entry queue full is dropped with a sticky interrupt cause and a statistics count.
-- Read path: front end with DC offset loop, asymmetry correction and asperity and dropout
-  detection; gain and timing loops with feed-forward acquisition on the preamble (a coarse
-  quadrature window for the zero-phase start, whose end clocks keep the 2T shape in every group of
-  four samples and whose sums turn the phase toward the nearer bit centre at 8 lanes before its
-  angle is known, then a least-squares fit of phase and frequency
-  refreshed every clock over the preamble and gap field, and a gain averaged over the early
-  windows and read against the applied code, with the first group of the preamble left out and
-  the folded third harmonic of the 2T pattern taken out of each window level by a zone term),
-  then a zero-forcing AGC and a Mueller-Muller second-order timing loop on FDTS/DF decisions,
-  whose error is doubled while fewer than half of the lanes carry a level and tripled below 3/8,
-  with holds on defects; a gain code that returns to the next sector's zone default between read
-  gates; 10-tap equalizer per lane with factory taps and LMS adaptation projected so that it holds
-  a zone-chosen tap and the equalized main-sample amplitude; FDTS/DF with tree depth 2; windowed
-  16-state NP-SOVA with 6 engines per instance, each engine built from branch-metric slices, an
-  ACS, SOVA rows and a window store;
-  format unit with two sync marks matched on transition bits, so that one error event of the
-  target counts as two differences, a late window and a forced frame for a sector whose
-  preamble detection follows erased bits, placed by the phase of the preamble alternation so that
-  it does not depend on the read polarity.
+- Front end with a DC offset loop, asymmetry correction and asperity and dropout detection.
+- Gain and timing loops with feed-forward acquisition on the preamble. A coarse quadrature window
+  gives the zero-phase start. Its end clocks must keep the 2T shape in every group of four
+  samples, and at 8 lanes its sums turn the phase toward the nearer bit centre before its angle
+  is known. A least-squares fit of phase and frequency then runs every clock over the preamble
+  and the gap field. The gain is averaged over the early windows and read against the applied
+  code, with the first group of the preamble left out and the folded third harmonic of the 2T
+  pattern taken out of each window level by a zone term.
+- Decision-directed tracking after the acquisition: a zero-forcing AGC and a Mueller-Muller
+  second-order timing loop on FDTS/DF decisions, both held on defects. The timing error is
+  doubled while fewer than half of the lanes carry a level and tripled below 3/8, and the integral
+  gain is raised for the first 384 updates of a data field that follows a frequency load. Between
+  read gates the gain code returns to the next sector's zone default.
+- 10-tap equalizer per lane with factory taps and LMS adaptation, projected so that it holds a
+  zone-chosen tap and the equalized main-sample amplitude.
+- FDTS/DF with tree depth 2, and a windowed 16-state NP-SOVA with 6 engines per instance. Each
+  engine is built from branch-metric slices, an ACS, SOVA rows and a window store.
+- Format unit with two sync marks matched on transition bits, so that one error event of the
+  target counts as two differences, and a late window. A forced frame is placed by the phase of
+  the preamble alternation, so that it does not depend on the read polarity, and at the nominal
+  position when the preamble detection follows erased bits.
 - Detector-decoder iteration: sector manager with sample, LLR and a-priori buffers,
   earliest-deadline jobs, deadline stop, replay and a second global iteration at the reset
   iteration caps, erasure pointers that zero the LLRs inside each flagged range, a read-stall rule
   under which a stalled read port never makes a sector uncorrectable, and re-decode of the
-  retained sector at the lowest priority. Layered normalized min-sum LDPC decoder (our own code,
-  Z = 256, rate 0.901, with the lifting size a parameter of the decoder and the sector manager for
-  reduced-size layout and tests) with two APP buffers, so the load and write-out of one job overlap
-  the iterations of the other. Read output with modulation decoding and CRC check. A read status
-  that finds the manager's 16-entry descriptor queue full is dropped with its sector, with a
-  sticky interrupt cause and a statistics count.
+  retained sector at the lowest priority.
+- Layered normalized min-sum LDPC decoder of the project's own code (Z = 256, rate 0.901) with two
+  APP buffers, so the load and write-out of one job overlap the iterations of the other. The
+  lifting size is a parameter of the decoder and the sector manager for reduced-size layout and
+  tests.
+- Read output with modulation decoding and CRC check. A read status that finds the manager's
+  16-entry descriptor queue full is dropped with its sector, with a sticky interrupt cause and a
+  statistics count.
 - APB4 control with 16 zones shadowed into two banks, live loop state and tap readback,
-  statistics with snapshot-and-clear, and an interrupt. The register header is `sw/crz_regs.h`,
-  generated from `sw/crz_regs.yaml`.
+  statistics with snapshot-and-clear, and an interrupt. The register header `sw/crz_regs.h` is
+  generated by `sw/gen_regs.py` from `sw/crz_regs.yaml`, which also writes the Register map page
+  of the specification and the register package of the testbenches.
 
-The gain and timing loops are closed in every read test except the frozen-loop retry tests. A
-frozen-loops retry holds the phase of the read before, where the specification takes it from the
-sector's own preamble. The tests that fail and the targets that are not met are listed under
-Known issues in the specification, and the runs behind the figures below are described under
-Measured results.
+Verification (Tests by feature) names the tests of each feature. The gain and timing loops are
+closed in every whole-chip read test except those that hold or freeze them on purpose (the
+polarity, forced-frame and frozen-loops retry tests), and the live read-path tests (`rd_live_*`,
+`rd_lms_*`) run the front end, equalizer and FDTS at fixed codes. A frozen-loops retry holds the
+phase of the read before, where the specification takes it from the sector's own preamble. The
+tests that fail and the targets that are not met are listed under Known issues in the
+specification, and the runs behind the figures below are described under Measured results.
 
 ## Measured results
 
@@ -125,14 +132,15 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, stale (759bb0c) |
-| 128-bit defect over the preamble, read model | 41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1); 16 of them slip | decodes | -41 and -1 points | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 479a1af |
+| 128-bit defect over the preamble, read model | 41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). 15 of the 8-lane misses and the 4-lane miss slip | decodes | -41 and -1 points | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 479a1af |
+| 128-bit defect over the preamble, design | every 63rd point of the grid misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point | decodes | -91 and -11 points | `make acq_defect ACQ_DEFECT_ARGS="--stride 63"`, `make acq_defect_compare` | 9d8233d, stale (759bb0c) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2, stale (759bb0c) |
 | Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one gain lock of -1.1 dB, sector good) and 45 of 45 at 4 lanes, no slip, worst jitter 1.59 % T RMS (8 lanes) and 1.26 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | -1 point (8 lanes), met (4 lanes), +1.41 % T of jitter | `make acq_model` | 479a1af |
-| Acquisition in a 160-bit preamble, design (stale, before the integral gear) | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T inside the 0.125 T limit | `make acq` | 70ca53e |
-| Residual timing jitter, design (stale, before the integral gear) | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e |
+| Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T (8 lanes) and 0.066 T (4 lanes) inside the 0.125 T limit | `make acq` | 70ca53e, stale (759bb0c) |
+| Residual timing jitter, design | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e, stale (759bb0c) |
 | Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one gain lock of -1.1 dB, sector good), 72 of 72 at 4 lanes, worst jitter 1.75 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.25 % T of jitter | `make acq_steps` | 479a1af |
 | Sectors alternating +6 and -6 dB, read model | 127 of 128 points at 8 lanes (one phase lock of 0.133 T, sector good), 128 of 128 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_swing_model` | 479a1af |
 | Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,022 of 1,024 points at 8 lanes (two phase locks of 0.128 T), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,671 of 2,688 at 8 lanes (11 phase misses, 6 gain loads after the lock samples) and 1,340 of 1,344 at 4 lanes (4 gain loads after the lock samples). No slip, every sector decodes | every point | -2 and -17 points (8 lanes), -1 and -4 points (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 479a1af |
@@ -143,10 +151,11 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.1 %, branches 97.3 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.3 % (branches) | `make coverage` | ca9a550 |
 | Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | ca9a550 |
+| Invariants | 8 of 8 proofs of `make formal` pass (Checks) | each invariant proved | met, at the sizes and depths given under Checks | `make formal` | ca9a550 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
 | Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 20 of the 34 pieces of `PNR_PIECES` pass layout and sign-off with their present RTL: modulation encoder and decoder, gate qualification, register block, BMU, SOVA, status merge, replay dispatch and reorder, timing and gain loops, loop error unit, the estimator's window and gain pieces, both front ends, the scheduler and the 8-lane format top and erase and 4-lane format erase pieces. The estimator's reference piece passed before its RTL changed. The 8-lane format frame piece and the FDTS were stopped in detailed routing, and the 4-lane format top and frame pieces, the write path, read output, erase engine, decoder, ACS, soft-detector window and three manager pieces have no layout result (Known issues, Layout) | no negative slack, no DRC, every piece | -14 pieces; +11.6 ps least slack of the passing pieces (BMU hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 1ed0f64, 1cda792 (Layout) |
-| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Format pieces: 6,721 to 23,278 cells, +530.5 ps least (4-lane top piece). Timing loop 2,755 cells, +618.5 ps. Estimator fit piece 53,854 cells, -26.8 ps; LLR buffer with one slot -389.6 ps; whole estimator (stale) 106,345 cells, -245.8 ps. Other unit pieces: positive slack | no negative slack | -389.6 ps (LLR buffer) | `make -C syn synth-<piece>` | per piece, Layout |
+| Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Format pieces: 6,721 to 23,278 cells, +530.5 ps least (4-lane top piece). Timing loop 2,755 cells, +618.5 ps. Estimator fit piece 54,260 cells, -35.4 ps; LLR buffer with one slot -389.6 ps; whole estimator (stale) 106,345 cells, -245.8 ps. Other unit pieces: positive slack | no negative slack | -389.6 ps (LLR buffer) | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
 | CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (7696b57). ca9a550: 256 passed, 0 failed, 52.7 minutes and 219 CPU-minutes beside one layout | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, ca9a550 |
 
@@ -165,14 +174,14 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 | `u_control` (stale) | 18,115 | 2,796 | 4 (1,404) | 18,155 | 2,793 | 4 (1,404) |
 | `u_gate` | 64 | 23 | 0 | 64 | 23 | 0 |
 | `u_status_merge` | 66 | 24 | 0 | 66 | 24 | 0 |
-| `u_frontend` | 29,000 | 3,396 | 0 | 17,360 | 2,140 | 0 |
+| `u_frontend` (stale) | 29,000 | 3,396 | 0 | 17,360 | 2,140 | 0 |
 | `u_loop_acq` (stale, before its split) | 122,447 |  |  | 117,367 |  |  |
 | `u_gain_loop` (registers only, stale) | 43 |  |  | 43 |  |  |
 | `u_timing_loop` (stale) | 3,506 |  |  | 3,395 |  |  |
 | `u_loop_error` (stale) | 18,873 |  |  | 9,760 |  |  |
 | `u_equalizer` (4 lanes stale) | 229,123 | 27,885 | 0 | 96,889 | 10,988 | 0 |
 | `u_fdts` (stale) | 49,023 | 5,366 | 0 | 27,370 | 3,093 | 0 |
-| `u_format` (4 lanes stale) | 56,032 |  |  | 45,315 | 6,224 | 0 |
+| `u_format` (stale) | 56,032 |  |  | 45,315 | 6,224 | 0 |
 | `u_write_path` | 34,542 |  |  | 34,440 | 4,173 | 14 (3,613) |
 | `u_read_output` (4 lanes stale) | 26,432 |  |  | 24,709 | 3,213 | 2 (5,586) |
 | `u_sector_manager` (stale) | 321,908 | 36,734 | 219 (179,561) | 280,474 | 33,017 | 215 (166,013) |
@@ -187,9 +196,10 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 ## Checks
 
 `make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
-(Yosys) pass on both builds, lint, elaboration and proofs in the CI run of 70ca53e. `make formal` proves the modulation limits, the good-status rule, the
-zone bank rules, the descriptor order, the path-metric spread at reduced widths, and the whole
-FDTS/DF decision (planes, vote and pipeline) against the brute-force maximum-metric reference for
+(Yosys) pass on both builds, and `make formal` passes, in the CI run of ca9a550. It proves the
+modulation limits, the good-status rule, the zone bank rules, the descriptor order and the
+path-metric spread at reduced widths. It proves the whole FDTS/DF decision of the 4-lane unit
+(plane tests, vote, feedback and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
 manager's slot table to a depth of 15 clocks. It also proves, by induction over both lane counts,
 that the format unit with planted fault M37 drives the same outputs as the original in every clock
