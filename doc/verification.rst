@@ -228,6 +228,114 @@ overlapped and back-to-back jobs, the stops and both resets, and compares each j
 reference. The seed draws only the noise and the position of the burst, so a second seed shows
 no further case. Each seed costs about 100 CPU s at ``-O0``.
 
+Tests by feature
+----------------
+
+Every feature of the release has its RTL in the folder named below and is covered by the tests
+and proofs in the last column. The unit pages describe what each unit test checks, and the
+sections of this page describe the top-level tests. A test named for one build stands for its
+pair where both exist (``_8`` and ``_4``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Feature
+     - RTL
+     - Tests and proofs
+   * - Write path: CRC-32, modulation encoder, LDPC encoder, sector buffer with gate and packet
+       pairing, serializer, NRZI precoder and precompensation
+     - ``rtl/write``, ``rtl/modcode``
+     - ``write_crc``, ``mod_exhaustive``, ``write_path``, ``write_path_4``,
+       ``write_encode_time``, ``wr_back_to_back_8``, ``wr_errors``, ``wr_errors_4``,
+       ``ctl_zone_switch_8`` (precompensation of each zone), proof ``modcode``
+   * - Write status dropped at a full queue
+     - ``rtl/write``, ``rtl/control``
+     - ``write_path``, ``write_path_4``, ``wr_status_lost_8``
+   * - Front end: offset loop, asymmetry correction, asperity and dropout detection
+     - ``rtl/frontend``
+     - ``fe_defect_8``, ``rd_live_8``, ``rd_defect_timing_8``
+   * - Acquisition on the preamble: coarse window, zero-phase start, fit and gain load
+     - ``rtl/loops`` (``crz_loop_acq``)
+     - ``loop_random_8``, ``loop_acquire_8``, ``rd_acq_corners_8``, ``rd_acq_swing_8``,
+       ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
+       ``rd_asperity_preamble_8``, ``rd_defect_start_8``, ``rd_defect_grid_8``,
+       ``rd_defect_compare_8``, ``rd_preamble_defect_8``
+   * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
+       tripled error and the integral gear, holds on defects, gain code between gates
+     - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
+     - ``loop_random_8``, ``rd_closed_plus1000_8``, ``rd_closed_minus1000_8``, ``rd_k_run_8``,
+       ``rd_slips_8``, ``rd_soft_reset_phase_8``, ``rd_defect_timing_8``
+   * - Frozen-loops retry
+     - ``rtl/loops``, ``rtl/frontend``, ``rtl/equalizer``
+     - ``loop_random_8``, ``rd_frozen_retry_8``, ``rd_retry_modes_8``. The design holds the
+       phase of the read before (Known issues)
+   * - Equalizer: factory load, freeze and projected LMS
+     - ``rtl/equalizer``
+     - ``eq_fir_8``, ``eq_lms_8``, ``rd_lms_converge_8``, ``rd_lms_freeze_8``,
+       ``rd_lms_defect_8``, ``rd_lms_live_8``, ``rd_lms_accuracy_8``
+   * - FDTS/DF with tree depth 2 and the track level of a sector start
+     - ``rtl/fdts``
+     - ``fdts_random_8``, ``fdts_start_8``, ``fdts_planes``, ``rd_forced_level_8``, proof
+       ``fdts``
+   * - Soft detector: windowed NP-SOVA engines, live and replay instances, the shared 4-lane
+       instance
+     - ``rtl/soft``
+     - ``sd_live_8``, ``sd_replay_8``, ``sd_reset_8``, ``sd_shared_4``, ``sd_short_8``, proof
+       ``sd_pm``
+   * - Format unit: preamble detection, sync search on transition bits, late window, forced
+       frames, erasure ranges
+     - ``rtl/format``
+     - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_mark_b_8``, ``fmt_window_8``,
+       ``fmt_events_8``, ``fmt_flagged_8``, ``fmt_erase_8``, ``fmt_polarity_8``,
+       ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``, ``rd_asperity_sync_a_8``,
+       ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
+       ``fmt_mutant_m37``
+   * - Sector manager: buffers, earliest-deadline jobs, deadline stop, replay, erasure pointers,
+       read-stall rule, retained sector and re-decode
+     - ``rtl/manager``
+     - ``mgr_basic``, ``mgr_basic_4``, ``mgr_cap_zero``, ``mgr_cap_zero_4``, ``mgr_deadline``,
+       ``mgr_deadline_4``, ``mgr_edf``, ``mgr_edf_4``, ``mgr_erase_time``, ``mgr_expire``,
+       ``mgr_order``, ``mgr_overrun``, ``mgr_replay``, ``mgr_replay_4``, ``mgr_reset``,
+       ``mgr_retain``, ``mgr_stopped``, ``mgr_stopped_4``, ``mgr_basic_z8``,
+       ``mgr_deadline_z8``, ``mgr_replay_z8``, ``mgr_retain_z8``, ``rd_replay_8``,
+       ``rd_deadline_8``, ``rd_retry_extended_8``, ``rd_redecode_8``, ``rd_redecode_erased_8``,
+       ``rd_uncorrectable_8``, ``rd_uncorrectable_pair_8``, ``rd_overrun_8``,
+       ``rd_erasure_spread_8``, ``rd_erasure_burst_8``, proofs ``mgr_slots`` and
+       ``mgr_desc_order``
+   * - Read status dropped at a full descriptor queue
+     - ``rtl/manager``
+     - ``mgr_status_lost``, ``rd_status_lost_8``
+   * - LDPC decoder with two APP buffers and a lifting-size parameter
+     - ``rtl/ldpc``
+     - ``ldpc_decoder``, ``ldpc_decoder_z8``, ``ldpc_app_mem``
+   * - Read output: modulation decoding, CRC check and the good-status rule
+     - ``rtl/output``
+     - ``out_sector``, ``mod_exhaustive``, ``rd_throughput_8``, ``rd_polarity_8``, proof
+       ``status_judge``
+   * - Gate qualification and status merge
+     - ``rtl/top``
+     - ``gate_qual``, ``out_merge``, ``ctl_gates_8``
+   * - Control: APB4 registers, zone banks, loop-state and tap readback, statistics, interrupt
+     - ``rtl/control``
+     - ``control_apb``, ``control_regs``, ``control_stats``, ``control_zones``, ``ctl_stats_8``,
+       ``ctl_stats_snapshot_8``, ``ctl_zone_switch_8``, ``rd_zone_switch_8``, proof
+       ``control_banks``
+   * - Hard and soft resets
+     - every folder
+     - ``ctl_reset_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_8``, ``ctl_soft_reset_busy_8``,
+       ``rd_hard_reset_8``, ``rd_reset_first_gate_8``, ``rd_soft_reset_phase_8``
+   * - RAM wrappers and macro tiling
+     - ``rtl/ram``
+     - ``ram_wrappers``
+   * - Both builds end to end
+     - ``rtl/top``
+     - ``e2e_back_to_back_8``, ``e2e_back_to_back_4``
+   * - Channel, write and read models, accuracy set-up
+     - ``dv/model``
+     - ``chan_snr``, ``chan_float``, ``chan_env_8``, ``chan_wr_model``, ``rd_model_check``,
+       ``lms_long_run_8``, ``acc_held``, ``acc_closed``
+
 Read model schedule
 -------------------
 
@@ -1285,7 +1393,7 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - ``mgr_basic``, ``mgr_basic_4`` and ``rd_postamble_fall_8``
    * - ``crz_manager_slots_cover.c_no_data_record_slot_full``
      - Slot table
-     - A captured sector's no-data record arrives after its slot has filled (the case of planted fault M07)
+     - A captured sector's no-data record arrives after its slot has filled
      - ``mgr_basic`` and ``mgr_basic_4``
    * - ``crz_ldpc_decoder_cover.c_early_stop``
      - LDPC decoder
@@ -1344,36 +1452,14 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - The status port holds ``tready`` low against a valid status
      - ``ctl_gates_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_8`` and 23 more
 
-The test column comes from the coverage data of a ``make ci`` run in which only the unit tests,
-the 8-lane top-level tests and ``wr_errors`` were built with coverage, so it names no 4-lane
-top-level test. Failing seeds keep no data, so a point that only a listed failing test reaches shows no test. Two points that
-cannot occur are checked as the assertions below instead of being covered. The rows of
-``c_orphan_start``, ``c_no_data_record_slot_full`` and ``c_both_directions`` come from runs of
-``python3 dv/bin/run_tests.py --coverage`` over the tests in the table below. Over their data,
-``python3 dv/coverage/report.py`` with ``--tests`` set to the same tests passes all 7 checks,
-with 86 of 86 cover points hit, both assertions named here, 99.0 % of lines and 97.3 % of
-branches. These runs leave out the 8-lane read tests other than ``rd_overrun_8`` and
-``rd_status_lost_8``, so they are not a ``make coverage`` run. The figures
-of the last full run are in :doc:`results`.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Tests built with coverage
-     - Result
-     - CPU time
-   * - Every unit test (``^dv/unit/``)
-     - 71 passed, 2 listed failures (``lms_long_run_4``, ``lms_long_run_8``)
-     - 30.5 CPU minutes, most binaries already built
-   * - ``rd_replay_4``, ``rd_redecode_4``, ``rd_deadline_4``
-     - 3 passed
-     - 9.6 CPU minutes, of which 472 CPU s for the one binary
-   * - ``rd_overrun_8``, ``rd_status_lost_8``
-     - 2 passed
-     - 12.3 CPU minutes, of which 528 CPU s for the one binary
-   * - ``ctl_*_8``, ``wr_*_8``, ``wr_errors`` (10 tests)
-     - 10 passed
-     - 13.1 CPU minutes, of which 507 CPU s for the one binary
+The test column was recorded at 5d9b0e4. It comes from the coverage data of a ``make ci`` run in
+which only the unit tests, the 8-lane top-level tests and ``wr_errors`` were built with coverage,
+so it names no 4-lane top-level test. The rows of ``c_orphan_start``,
+``c_no_data_record_slot_full`` and ``c_both_directions`` come from runs of ``python3
+dv/bin/run_tests.py --coverage`` that included every unit test. Failing seeds keep no data, so a
+point that only a listed failing test reaches shows no test. Two points that cannot occur are
+checked as the assertions below instead of being covered. The figures of the last ``make
+coverage`` run are in :doc:`results` (Coverage and planted faults).
 
 Cases that cannot occur
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1535,8 +1621,8 @@ seed or build does not stop the run, if a listed failure does, if a listed test 
 a time-out is not reported as such, if ``--first`` does not run its test first, if the
 ``tests:`` line of CPU time is missing, or if the runner does not return within 60 s.
 
-The table holds 31 rows, and none is waived or listed as a survivor. The numbers M20 and M39 are
-not used. M41, in the sync correlator, turns the erasure of a transition bit from either of its code bits into both, so an erased run of
+The table holds 31 rows, and none is waived or listed as a survivor. A number missing from the
+sequence belongs to a row that left the table because its line is gone. M41, in the sync correlator, turns the erasure of a transition bit from either of its code bits into both, so an erased run of
 ``m`` bits inside a mark removes ``m - 1`` transition bits instead of ``m + 1``, and
 ``fmt_mark_b_8`` fails on it at the erasure limit. M37 survives its tests and is proved
 equivalent to the design:
