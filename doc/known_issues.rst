@@ -60,11 +60,12 @@ Missed targets
      - Reason
    * - Full design placed, routed and timed at 425 MHz (``make pnr``)
      - Laid out piece by piece only, and not every piece passes or has run (Layout below).
-   * - CI within 100 CPU-minutes (``.ci/run``)
+   * - CI within half an hour and 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
        targets 14.9), the last run on a quiet machine. The present tree has more top-level tests
-       and has been timed only beside layouts (219 CPU-minutes at ca9a550). Most of the time is in
-       the two chip builds, where each of the 12 soft-detector engines is compiled on its own.
+       and has been timed only beside layouts (52.7 minutes and 219 CPU-minutes at ca9a550), so
+       neither of its figures is known on a quiet machine. Most of the time is in the two chip
+       builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and
@@ -122,9 +123,8 @@ Features not built
    * - Correction of the coarse-window bias
      - Not built. The model measures a mean error of about 0.008 T besides the fold.
    * - Frozen-loops retry with the preamble's phase
-     - Specified as held gain and frequency with the phase taken from the preamble, but
-       ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design still holds the
-       phase (``rd_frozen_retry_4`` above).
+     - Specified as held gain and frequency with the phase taken from the preamble. Not built
+       (``rd_frozen_retry_4`` above).
    * - Gain load on a noisy first clock of the coarse window, 8 lanes
      - A first-clock group that reads low in the noise moves the coarse window, the gain load and
        the fit one clock later. How often this happens has not been counted.
@@ -155,6 +155,10 @@ Checks not run or limited
    * - Slot-table proof (``dv/formal/mgr_slots``)
      - Bounded at 15 clocks. ``abc pdr`` gave no result in 15 minutes. The proof assumes that the
        passes of a sector end before its stop time, which the deadline arithmetic ensures.
+   * - Path-metric proof (``dv/formal/sd_pm``)
+     - Run at reduced widths only (6-bit path metrics, step metrics of at most 10), which keep
+       the margin below half the modulo range of the full widths. It has not been run at the
+       full widths.
    * - FDTS proof (``dv/formal/fdts``)
      - 3-bit samples at the targets [3, 0, -3] and [2, 1, -3] only, because runs with free taps did
        not end in 20 minutes. ``fdts_planes`` and the bound checker cover the full widths.
@@ -170,11 +174,11 @@ Checks not run or limited
        load needs a ``NEXT_ZONE`` write after the reset, and a gate during the load reports
        ``ZONE_NOT_READY``. The test passes with the reset zone values.
    * - Phase drift within 6 codes over 60 sectors (``lms_long_run_8 +seed=2 +sectors=60``)
-     - One sector of the 60 drifts 6.67 codes at 2d879e2, 0.67 code over the limit, and the next
-       largest drift is 5.64 codes. With the least-squares factory taps, on a copy of the models,
-       the same run gives 6.25 codes (5.92 at 39f681e). With ``+seed=2`` the 4-lane build gives 4.97 codes, and with ``+seed=3`` the
-       8-lane build gives 5.48. The CI setting (20 sectors, seed 1) gives 4.77 codes at 8 lanes
-       and 4.43 at 4 lanes.
+     - One sector of the 60 drifts 6.67 codes at 2d879e2, stale (759bb0c), 0.67 code over the
+       limit, and the next largest drift is 5.64 codes. With the least-squares factory taps, on a
+       copy of the models, the same run gives 6.25 codes (5.92 at 39f681e). With ``+seed=2`` the
+       4-lane build gives 4.97 codes, and with ``+seed=3`` the 8-lane build gives 5.48. The CI
+       setting (20 sectors, seed 1) gives 4.77 codes at 8 lanes and 4.43 at 4 lanes.
    * - Sparse-data band-edge margins of the timing loop
      - The phase margins at 3/8 and 1/2 of the lanes carrying a level assume random data's slope
        per lane and have not been measured.
@@ -214,8 +218,9 @@ Checks not run or limited
    * - Gate qualification netlist (``gate_qual``)
      - ``overlap_event`` is not checked, so a stuck overlap flop passes.
    * - Detector BER of ``rd_lms_accuracy_8``
-     - The test passes, but its BER at 23 dB is 2.72e-5 against 1.65e-5 in ``make accuracy``. The
-       gap is not explained beyond the 40 errors counted and the different channel seed.
+     - The test passes, but its detector BER at 23 dB lies above that of the fixed-point chain
+       in ``make accuracy`` (Accuracy measurement, Known limits). The gap is not explained beyond
+       the few errors counted and the different channel seed.
    * - Design write ahead of a read
      - Most read tests take their track from the write model (:doc:`verification`, Seed length),
        so a write fault that only a read of many sectors would show is less likely to be caught.
