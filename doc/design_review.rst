@@ -27,10 +27,10 @@ First review
      - ``mgr_deadline``, ``mgr_deadline_4``, ``mgr_order``, ``mgr_replay``, ``mgr_replay_4``,
        ``mgr_edf`` (unit level), ``ldpc_decoder`` (overlapped jobs), and at the top level
        ``rd_deadline_8`` and ``rd_deadline_4`` (every sector failing its first pass, back to
-       back, no overrun, statuses in order) and ``rd_retry_extended_8``. The 4-lane build gives
-       4 and 14 iterations. The 8-lane build gives the second pass 3 iterations, the budget
-       that the architecture states for that case, and ``rd_deadline_8`` checks it with the
-       loops closed.
+       back, no overrun, statuses in order) and ``rd_retry_extended_8``. With the loops closed,
+       ``rd_deadline_8`` requires the second pass to get at least the 3 iterations that the
+       architecture budgets for this case, and ``rd_deadline_4`` at least 4. The counts are in
+       :doc:`results`.
    * - A soft reset with a read packet half sent, the decoder full and a gate high left the
        packet without TLAST, dropped TVALID without a handshake, lost three statuses and let the
        high gate produce nothing.
@@ -61,7 +61,7 @@ First review
      - The bank travels as a tag with the samples through the live units. Each sector's context
        carries the parameters that replay, decoder and output need.
      - ``control_zones``, ``control_banks`` proof, ``ctl_zone_switch_8``, ``ctl_zone_switch_4``
-       (write side), ``rd_zone_switch_8`` (read side).
+       (write side), ``rd_zone_switch_8``, ``rd_zone_switch_4`` (read side).
    * - Sectors M and M+1 both fail. M's retained samples are replaced by M+1's and then
        overwritten, possibly under a re-decode.
      - Major
@@ -70,8 +70,9 @@ First review
        is refused on a mismatch.
      - ``mgr_retain`` (two uncorrectable sectors with traffic, a re-decode of the first, a
        wrong sequence number) and ``rd_redecode_8`` (re-decode under back-to-back live reads, a
-       wrong sequence number refused, no live sector lost). No top-level test has two
-       consecutive uncorrectable sectors.
+       wrong sequence number refused, no live sector lost), ``rd_uncorrectable_pair_8`` and
+       ``rd_uncorrectable_pair_4`` (two uncorrectable sectors in a row, only the first retained,
+       a re-decode of the second refused).
    * - Two block columns sharing one double-width APP word lose an update when layer 3 reads the
        word before layer 2 writes it back.
      - Major
@@ -226,8 +227,8 @@ These rows come from the review of the acquisition plan against the latency budg
        +1000 ppm, sector 1662).
      - Major
      - Erased track can only lead a window, so the groups are tested in its first clock alone.
-     - ``make acq_model`` locks 45 of 45 points at 8 lanes, and sector 1662 drifts by 0.175 T
-       (:doc:`results`). ``loop_random_8`` fades one early preamble group in one sector in four
+     - ``make acq_model`` and ``make slips``, whose figures are in :doc:`results`.
+       ``loop_random_8`` fades one early preamble group in one sector in four
        and takes 4 to 8 coarse windows per seed with a weak group after the first clock. A copy
        of the RTL that tests every group fails ``loop_random_8``.
    * - Windows near +-0.5 T were off by about 0.05 T.
