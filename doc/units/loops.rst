@@ -1521,24 +1521,21 @@ zone's gain code, so this takes a gain error beyond the required range or a zone
 A window with a rail sample is read without the ripple term, so it keeps the low reading of its
 clipped peaks. At +6 dB the samples reach the rails mostly when the sampling lies near half a
 bit from the bit centres, and there the gain load lands high by what the rail values leave of
-the clipping. In the model's gain swing sweep (``make acq_swing_model``, seed 1) the +6 dB
-sectors on the loaded Lorentzian channel end the preamble 0.3 dB low to 1.1 dB high at 8 lanes
-and 0.1 dB low to 0.5 dB high at 4 lanes.
+the clipping. The gain errors of the model's gain swing sweep (``make acq_swing_model``) are
+given in :doc:`../results` (Gain swing between sectors).
 
-At 8 lanes the gain load is the value of the coarse window alone. In the model's gain step sweep
-(``make acq_steps``, seeds 1 to 3) the gain error at the end of the preamble is 0.34 to 0.35 dB
-RMS at 8 lanes, and 1 of 432 points misses the 1 dB limit (-1.4 dB, seed 2, +3 dB after -6 dB).
+At 8 lanes the gain load is the value of the coarse window alone, so the gain error at the end of
+the preamble spreads wider than at 4 lanes. The model's gain step sweep (``make acq_steps``)
+gives it in :doc:`../results` (Gain steps between sectors).
 
 At 8 lanes the turn from the coarse sums and the first fit target complete a half-bit start by
 clock a1 + 8, but the drift since the window centre is still corrected by the fit alone, and a
-coarse window that comes late still loads its gain late. In the model's gain corner sweep with
-the first sample 0.40 to 0.50 T from the bit centres (``make acq_gain_phase
-ACQ_ARGS="--dense-phases"``, seed 1), 12 of the 2,688 8-lane sectors end the preamble 0.125 to
-0.173 T from the bit centres and 9 load their gain after the lock samples, all on the reference
-channel and the loaded Lorentzian. At 4 lanes a preamble read 6 dB high can clip its first full
-group after the gate out of the 2T shape, which moves the coarse window one clock later (traced
-in one sector of the eighths set), and 3 of the 1,344 dense sectors, all at +6 dB, load their
-gain after the first lock samples.
+coarse window that comes late still loads its gain late. At 4 lanes a preamble read 6 dB high
+can clip its first full group after the gate out of the 2T shape, which moves the coarse window
+one clock later (traced in one sector of the eighths set). The sectors of the model's gain corner
+sweep with the first sample 0.40 to 0.50 T from the bit centres (``make acq_gain_phase
+ACQ_ARGS="--dense-phases"``) that miss phase lock or load their gain after the lock samples are
+counted in :doc:`../results` (Gain corners at fixed sampling phases).
 
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
