@@ -25,7 +25,9 @@ and returns corrected data to the disk controller. It also contains the matching
    units/sector_manager
    units/ldpc_decoder
    units/read_output
+   channel
    verification
+   accuracy
    layout
    results
    design_review

@@ -196,7 +196,7 @@ default, best delay) toward an integer target, and detects with a 16-state Viter
 metric uses a data-dependent 2-tap noise predictor and a variance per pattern of the three
 newest bits, trained on known data. With prediction off it is the plain Viterbi detector for
 the target. The error rate counts code bits c(k) = x(k) xor x(k-1). When no target is given,
-every zero-sum integer target with g0 > 0 and a sum of |g| at most 7 is tried, and the one with
+every zero-sum integer target with g0 > 0 and a sum of tap magnitudes of at most 7 is tried, and the one with
 the largest target energy over equalized error is kept.
 
 With ``adaptive`` set, the model also runs its own loops, all in floating point and all driven
@@ -261,6 +261,16 @@ Checks
        two-clock code latency, the phase wrap and a phase ramp through it, the gain code,
        frequency offsets of +1000, -1000 and -500 ppm, gain errors of +6 and -6 dB and the
        gain code that cancels one, and the timing error.
+   * - ``dv/unit/chan_env_8``, ``chan_env_4``
+     - The testbench environment without a DUT: one sector built by the write model is played on
+       the write port, the write monitor and the stored track must hold its bits, and every
+       sample of a read window aligned to the first written bit must equal the readback at its
+       expected instant.
+   * - ``dv/unit/chan_wr_model``
+     - The write model on its own: the CRC check value, the precoder, the modulation code (the
+       count of valid words, the examples of the modulation page, every round trip and the run
+       limits of a random coded stream), the LDPC parity, the sector layout against the read
+       model's own position map, and the rules of the write status queue.
    * - ``dv/unit/chan_float``
      - No error on a noiseless channel, an error rate that falls from 16 to 20 to 24 dB, noise
        prediction better than the plain detector at 20 dB, and the adaptive mode at 20 dB with a

@@ -7,7 +7,7 @@ loops) fed with the 6-bit ADC samples of the AFE model, followed by the bit-exac
 soft detector. Its detector BER counts the hard decisions of the soft detector on the code bits of
 the data field, before the decoder. The floating-point chain is ``chan_float.c`` in its adaptive
 mode, with its own LMS equalizer, AGC, timing loop and 16-state noise-predictive Viterbi
-detector (see ``dv/model/channel.rst``). Both chains read the data fields of sectors written by
+detector (:doc:`channel`, Floating-point channel). Both chains read the data fields of sectors written by
 the write model, so the data carry the modulation code and the parity, and both use the same
 target.
 
@@ -68,13 +68,13 @@ when the loss is above 0.5 dB.
 Setup of the fixed chain
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-At every SNR the zone is set up as firmware would do it, following the scaling rules of the
-equalizer specification:
+At every SNR the zone is set up as firmware would do it, following the scaling rules of
+:doc:`units/equalizer` (Scaling):
 
 #. The zone comes from ``crz_model_design_zone_loaded`` at that SNR. It loads the ADC to 28
    codes per unit of readback (``gain_default`` 177, ``acq_level`` 4213, amplitude thresholds
    scaled by 1.75, ``llr_shift`` 2), and its factory taps are the adapted design for a gain of
-   1.758 with the main cursor on t4 (equalizer specification, Factory taps). A design whose
+   1.758 with the main cursor on t4 (:doc:`units/equalizer`, Factory taps). A design whose
    largest tap is elsewhere stops the run.
 #. The target is the one the floating-point model picks at 23 dB, scaled up as far as the 4-bit
    taps and the detector levels allow. At Du = 2.0 this is [3, 0, -3].
@@ -89,8 +89,8 @@ equalizer specification:
 With ``--hold-loops`` the timing loop is frozen throughout. The gain loop is frozen from clock
 60 (8 lanes) or 120 (4 lanes) of each gate to the end of the gate, so that the acquisition's gain
 load, read from the preamble, sets the gain code, which then stays there. The first
-decision-directed update comes after that clock. The freeze is cleared over the gap, as the
-equalizer specification requires for a held measurement (ADC loading), so that every sector
+decision-directed update comes after that clock. The freeze is cleared over the gap, as
+:doc:`units/equalizer` (ADC loading) requires for a held measurement, so that every sector
 starts at ``gain_default``. A freeze that is kept over the gap starts each sector at the code the
 one before it was held at. The start clock then moves the code to ``gain_default`` on the samples
 of the fifth preamble clock, the first full preamble window carries two codes and is not a coarse
@@ -110,7 +110,8 @@ Each point below was run on its own with 1,000 errors, LMS on with ``lms_shift``
 80000000"``, and with ``--chain float`` and ``--float-bits`` for the floating-point chain. A point
 ends at its error count or at its bit limit, whichever comes first. The errors come in pairs and
 short bursts, so the uncertainty of a BER is taken as that of half its error count, and the
-uncertainty of a crossing follows from the two points around it.
+uncertainty of a crossing follows from the two points around it. The points were measured at
+2d879e2, stale (759bb0c).
 
 .. list-table::
    :header-rows: 1
@@ -132,13 +133,13 @@ uncertainty of a crossing follows from the two points around it.
 
 The floating-point chain also read 3.650e-5 at 22.5 dB (1,022 errors). The format model framed
 every fixed-point sector at its written position. With 100 errors a point the crossing moves by
-about 0.1 dB between runs. The held mode has not been swept at these SNRs since its freeze was
-cleared over the gap.
+about 0.1 dB between runs. The held mode, with its freeze cleared over the gap, has not been
+swept at these SNRs.
 
 Fixed-point scaling
 ~~~~~~~~~~~~~~~~~~~
 
-Before the scaling rules, with the ADC at 16 codes per unit and weight 255, the fixed chain
+Without the scaling rules, with the ADC at 16 codes per unit and weight 255, the fixed chain
 crossed at 23.67 dB, 0.58 dB behind. These single changes were measured on a copy of the models
 outside the repository, with the loops held, 200 errors a point and the same data and noise
 for every row.
@@ -151,7 +152,7 @@ for every row.
      - BER at 23.5 dB
    * - None
      - 3.99e-5
-     - 1.46e-5 (an earlier run, 400 errors)
+     - 1.46e-5 (a separate run, 400 errors)
    * - Equalizer output saturating at ±255 or ±511 (9 or 10 bits)
      - 3.87e-5 (the same decisions for both)
      - 1.50e-5
@@ -164,7 +165,7 @@ for every row.
 
 A wider equalizer output therefore buys nothing, and the 8-bit saturation is not the cause.
 The clipped branch metric of the soft detector is, together with the loading of the 6-bit ADC.
-The zone rules of the equalizer specification (Scaling) fix both, and the sweep above uses them.
+The zone rules of :doc:`units/equalizer` (Scaling) fix both, and the sweep above uses them.
 
 Known limits
 ------------
@@ -183,9 +184,8 @@ Known limits
   the held check passes (3.089e-3 against 3.973e-3) and the closed one fails on such a slip
   (2.588e-1). The other seeds were run on the binary of ``acc_closed`` with ``+seed=N`` and
   ``+hold_loops=0`` or ``1``.
-* No sector is lost to framing at 23 and 24 dB with the loops closed (``make sync_rate``, 0 in
-  40,000). Mark A is missed and the sector framed on mark B in 34 of 10,000 sectors at 23 dB (8
-  lanes) and 23 (4 lanes), and in 8 and 4 at 24 dB.
+* No sector is lost to framing at 23 and 24 dB with the loops closed, and a few are framed on
+  mark B (``make sync_rate``, :doc:`results`, Sync rate).
 * The RTL match of the fixed chain rests on the lockstep tests (``dv/top/rd_live_*`` and
   ``dv/top/rd_lms_*``), which compare every output of the live units with the same model each
   clock. ``dv/top/rd_lms_accuracy_8`` does this at the set-up of the sweep (23 dB, loaded zone,
