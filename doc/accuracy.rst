@@ -4,12 +4,12 @@ Accuracy measurement
 The accuracy target compares two chains on the same testbench channel. The fixed-point chain is
 the bit-exact live model (front end, equalizer with its LMS adaptation, FDTS/DF, gain and timing
 loops) fed with the 6-bit ADC samples of the AFE model, followed by the bit-exact model of the
-soft detector. Its detector BER counts the hard decisions of the soft detector on the code bits of
-the data field, before the decoder. The floating-point chain is ``chan_float.c`` in its adaptive
-mode, with its own LMS equalizer, AGC, timing loop and 16-state noise-predictive Viterbi
-detector (:doc:`channel`, Floating-point channel). Both chains read the data fields of sectors written by
-the write model, so the data carry the modulation code and the parity, and both use the same
-target.
+soft detector. Its detector BER counts the hard decisions of the soft detector on the code bits
+of the data field, before the decoder. The floating-point chain is ``dv/model/chan_float.c`` in
+its adaptive mode, with its own LMS equalizer, AGC, timing loop and 16-state noise-predictive
+Viterbi detector (:doc:`channel`, Floating-point channel). Both chains read the data fields of
+sectors written by the write model, so the data carry the modulation code and the parity, and
+both use the same target.
 
 The user density is Du = 2.0 and the step response is Lorentzian. The SNR follows the channel
 definition, with no jitter, no nonlinearity and no AFE offsets.

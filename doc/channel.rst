@@ -6,7 +6,7 @@ holds one long track of NRZ bits, written by the write path (or directly by a te
 back by an AFE model that follows the gain and phase codes of the DUT. The head and medium
 follow *The Role of SP in Data-Storage*, sections "Communication Channel Model for the
 Read/Write Process", "Media Noise", "Nonlinearity" and "Performance Comparison". The code is
-in ``chan_medium.c``, and ``crz_model.h`` declares it.
+in ``dv/model/chan_medium.c``, and ``crz_model.h`` declares it.
 
 Time is counted in code-bit periods T. Bit k of the track occupies the interval k to k + 1,
 and its transition (where x(k) differs from x(k-1)) is nominally at time k. Every bit that has
@@ -190,7 +190,7 @@ position. A 128-bit defect of depth 1 is a full dropout.
 Floating-point channel
 ----------------------
 
-``chan_float.c`` is the accuracy reference. It records random NRZ bits on the same medium,
+``dv/model/chan_float.c`` is the accuracy reference. It records random NRZ bits on the same medium,
 samples them at the bit centres without quantization, designs a least-squares FIR (10 taps by
 default, best delay) toward an integer target, and detects with a 16-state Viterbi whose branch
 metric uses a data-dependent 2-tap noise predictor and a variance per pattern of the three
