@@ -45,8 +45,8 @@ Targets
    "Full-size synthesis", "not measured. ``crz_rdc8`` runs out of the 24 GB of the machine in technology mapping (Synthesis by unit)", "synthesized and timed at 425 MHz", "not measured", "``make synth``", ""
    "CI, cold ``.ci/run``", "18.9 minutes, 111 CPU-minutes on 8 cores", "half an hour, 100 CPU-minutes", "+11.1 minutes, -11 CPU-minutes", "``.ci/run``", "7696b57"
 
-The coverage, planted-fault, synthesis, layout and gate-level figures are given with their margins
-below and in :doc:`layout`.
+The coverage, planted-fault, proof, synthesis, layout and gate-level figures are given with their
+margins below and in :doc:`layout`.
 
 Acquisition
 -----------
@@ -490,5 +490,7 @@ The exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason.
    "Branches", "1,659 of 1,705 (97.3 %)", "90 %", "+7.3 %", "ca9a550"
    "Cover points", "86 of 86", "every point", "met", "ca9a550"
    "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "ca9a550"
+   "Proofs (``make formal``)", "8 of 8 pass, at the sizes and depths of :doc:`verification` (Proofs)", "every invariant proved", "met at those sizes and depths", "ca9a550"
 
-The coverage figures come from the data that the tests of the CI run of ca9a550 left.
+The coverage figures come from the data that the tests of the CI run of ca9a550 left. That run
+ended with 0 failed and no proof is a listed failure, so every proof passed in it.
