@@ -133,8 +133,8 @@ least-squares fit of y to the written bits (on a copy of the accuracy harness) l
 and 0.06 with adapted ones. Because of that interference the detector reads best well below
 ``gain_default`` with least-squares taps, where the smaller signal partly offsets it. The
 adapted taps leave more noise in y instead, so the output saturates more often, on 3.7 % of the
-samples at 23 dB with the loops closed, which costs about 0.1 dB (see the accuracy measurement's
-known limits).
+samples at 23 dB with the loops closed, which costs about 0.1 dB (:doc:`../accuracy`,
+Known limits).
 
 The table gives the detector BER at 20 dB with the loops held and the AFE gain code held at
 ``gain_default`` + D in every gate, 40 sectors a point (``make accuracy ACCURACY_ARGS="--hold-loops
