@@ -365,8 +365,8 @@ only.
      - passed
    * - ``dv/formal/fdts`` task ``pipeline``
      - The whole unit with 4 lanes and full widths, random reset, valid and start inputs,
-       against the checker, as a bounded check of 12 clocks. It is replaced by the
-       ``decision`` tasks and is not run in ``make formal``.
+       against the checker, as a bounded check of 12 clocks. The ``decision`` tasks
+       take its place, so it is not run in ``make formal``.
      - not finished, stopped after 30 minutes
    * - ``dv/formal/fdts`` tasks ``decision_reset``, ``decision_a``, ``decision_b``
      - The whole decision, as described above.
