@@ -85,7 +85,8 @@ codeword continue in the opposite interleaves of the next.
      - 8 zeros at the end of an even interleave followed by 7 at the start of an odd interleave
 
 These limits are reached by some pairs of codewords, so they are exact. The limits of the written
-data field, where parity bits sit between codewords, are given in :doc:`write_path` (Limits of the written data field).
+data field, where parity bits sit between codewords, are given in :doc:`write_path` (Limits of
+the written data field).
 
 Implementation
 --------------
