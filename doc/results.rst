@@ -25,7 +25,7 @@ Targets
    "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
-   "Second-pass iterations at the reset caps, every sector failing its first pass", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes, stale", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, stale (759bb0c)"
+   "Second-pass iterations before the stop time, every sector failing its first pass (first-pass cap 4, second-pass cap 63)", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes, stale", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, stale (759bb0c)"
    "Sector encoding time", "1,061 clocks", "about 1,100", "+39 clocks", "``make test`` (``write_encode_time``)", "39f681e"
    "Fixed point against floating point at BER 1e-5, loops closed", "0.23 dB within 0.03 dB (floating point 23.03 dB, fixed point 23.26 dB, 1,000 errors a point)", "within 0.5 dB", "+0.27 dB, stale", "``make accuracy``", "2d879e2, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"

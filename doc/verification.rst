@@ -445,7 +445,8 @@ model and, for a ``GOOD`` sector, with the written data.
        sector must be ``GOOD``, and every packet must take one clock per word
    * - ``rd_deadline_8``, ``rd_deadline_4``
      - Every sector fails its first pass of 4 iterations and never converges, with the read data
-       drained at full rate and the loops closed. Every sector must get a second pass, and the
+       drained at full rate and the loops closed. The second-pass cap is 63, so only the stop
+       time ends the second pass. Every sector must get a second pass, and the
        fewest second-pass iterations before the stop time is printed and must be at least 3 at
        8 lanes and 4 at 4 lanes. Each second pass is stopped. At 8 lanes its iteration count
        must equal the model's, and its corrected bits and data must equal a run of the model's

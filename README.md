@@ -135,7 +135,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | 128-bit defect over the preamble, read model | 41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). 15 of the 8-lane misses and the 4-lane miss slip | decodes | -41 and -1 points | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 479a1af |
 | 128-bit defect over the preamble, design | every 63rd point of the grid misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point | decodes | -91 and -11 points | `make acq_defect ACQ_DEFECT_ARGS="--stride 63"`, `make acq_defect_compare` | 9d8233d, stale (759bb0c) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
-| Second-pass iterations at the reset caps | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
+| Second-pass iterations before the stop time, first-pass cap 4, second-pass cap 63 | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2, stale (759bb0c) |
 | Acquisition in a 160-bit preamble, read model | 44 of 45 points locked at 8 lanes (one gain lock of -1.1 dB, sector good) and 45 of 45 at 4 lanes, no slip, worst jitter 1.59 % T RMS (8 lanes) and 1.26 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | -1 point (8 lanes), met (4 lanes), +1.41 % T of jitter | `make acq_model` | 479a1af |
