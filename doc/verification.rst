@@ -231,8 +231,8 @@ no further case. Each seed costs about 100 CPU s at ``-O0``.
 Tests by feature
 ----------------
 
-Every feature of the release has its RTL in the folder named below and is covered by the tests
-and proofs in the last column. The unit pages describe what each unit test checks, and the
+Every feature of the release has its source in the folder named below and is covered by the
+tests and proofs in the last column. The unit pages describe what each unit test checks, and the
 sections of this page describe the top-level tests. A test named for one build stands for its
 pair where both exist (``_8`` and ``_4``).
 
@@ -241,7 +241,7 @@ pair where both exist (``_8`` and ``_4``).
    :widths: 30 14 56
 
    * - Feature
-     - RTL
+     - Source
      - Tests and proofs
    * - Write path: CRC-32, modulation encoder, LDPC encoder, sector buffer with gate and packet
        pairing, serializer, NRZI precoder and precompensation
