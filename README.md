@@ -64,6 +64,14 @@ These targets run outside CI:
 | `make accuracy` | detector BER of the fixed-point chain against floating point |
 | `make synth`, `make -C syn synth-units`, `make pnr`, `make gls` | OpenROAD flow and gate-level benches |
 
+`make pnr` lays out the design piece by piece from one config (`syn/config.mk`) and one SDC
+(`syn/constraint.sdc`), because a build holds several million cells. A unit of up to 40,000 cells
+is laid out whole. A larger unit is laid out at reduced replication (the FDTS at 4 lanes, the BMU
+with one of its eight pattern slices, the SOVA with four of its 16 state rows, the channel LLR
+buffer with one of its three slots, the LDPC decoder at a lifting size of 8) or sub-unit by
+sub-unit (the sector manager, the acquisition estimator, the soft-detector engine and the format
+unit). Layout in the specification lists the pieces and what each leaves out.
+
 ## Features in this release
 
 - Both builds, `crz_rdc8` and `crz_rdc4`, from one tree, with every unit of the architecture
