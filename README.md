@@ -28,7 +28,7 @@ Two tops share one RTL tree: `crz_rdc8` (8 lanes, two soft-detector instances) a
 (4 lanes, one shared instance). The specification is in `doc/` (reStructuredText). The ports
 are specified in Interface specification and the registers in Register map.
 
-## Layout
+## Repository layout
 
 | Folder | Contents |
 |---|---|
@@ -36,7 +36,7 @@ are specified in Interface specification and the registers in Register map.
 | `dv/` | testbenches, C reference models, proofs (`dv/formal`), planted faults (`dv/mutants`) |
 | `doc/` | specification and user guide |
 | `syn/` | OpenROAD flow configuration and constraints |
-| `sw/` | register header |
+| `sw/` | register description, its generator and the register header |
 
 ## Running the checks
 
