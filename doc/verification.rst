@@ -158,6 +158,8 @@ line that names it.
      - read output, status merge, gate qualification
    * - ``dv/unit/chan_*``
      - channel model checks (SNR scaling, AFE, floating-point model)
+   * - ``dv/unit/acc_*``, ``lms_long_run_*``
+     - accuracy checks and long closed-loop runs of the read model (:doc:`accuracy`, Checks)
    * - ``dv/top/wr_*``, ``ctl_*``
      - top-level write path, resets, zones, gates and statistics
    * - ``dv/top/rd_*``, ``e2e_*``
