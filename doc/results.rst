@@ -490,7 +490,9 @@ The exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason.
    "Branches", "1,659 of 1,705 (97.3 %)", "90 %", "+7.3 %", "ca9a550"
    "Cover points", "86 of 86", "every point", "met", "ca9a550"
    "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "ca9a550"
+   "Lint and elaboration (``make lint``, ``make elab``)", "4 of 4 lint runs and 2 of 2 elaborations pass", "no warning without a waiver, no latch, loop or bad driver", "met", "ca9a550"
    "Proofs (``make formal``)", "8 of 8 pass, at the sizes and depths of :doc:`verification` (Proofs)", "every invariant proved", "met at those sizes and depths", "ca9a550"
 
 The coverage figures come from the data that the tests of the CI run of ca9a550 left. That run
-ended with 0 failed and no proof is a listed failure, so every proof passed in it.
+ended with 0 failed, and no proof is a listed failure, so every lint run, elaboration and proof
+passed in it.

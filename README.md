@@ -160,6 +160,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Code coverage of `make test` | lines 99.1 %, branches 97.3 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.3 % (branches) | `make coverage` | ca9a550 |
 | Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | ca9a550 |
 | Invariants | 8 of 8 proofs of `make formal` pass (Checks) | each invariant proved | met, at the sizes and depths given under Checks | `make formal` | ca9a550 |
+| Lint and elaboration | 4 of 4 lint runs (Verilator `-Wall` and slang on both builds) and 2 of 2 Yosys elaborations pass | no warning without a waiver, no latch, combinational loop, undriven or multiply driven net | met | `make lint`, `make elab` | ca9a550 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
 | Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 20 of the 34 pieces of `PNR_PIECES` pass layout and sign-off with their present RTL: modulation encoder and decoder, gate qualification, register block, BMU, SOVA, status merge, replay dispatch and reorder, timing and gain loops, loop error unit, the estimator's window and gain pieces, both front ends, the scheduler and the 8-lane format top and erase and 4-lane format erase pieces. The estimator's reference piece passed before its RTL changed. The 8-lane format frame piece and the FDTS were stopped in detailed routing, and the 4-lane format top and frame pieces, the write path, read output, erase engine, decoder, ACS, soft-detector window and three manager pieces have no layout result (Known issues, Layout) | no negative slack, no DRC, every piece | -14 pieces; +11.6 ps least slack of the passing pieces (BMU hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 1ed0f64, 1cda792 (Layout) |
