@@ -204,8 +204,8 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 
 ## Checks
 
-`make lint` (Verilator `-Wall` with the waivers in `rtl/lint.vlt`, and slang) and `make elab`
-(Yosys) pass on both builds, and `make formal` passes, in the CI run of ca9a550. It proves the
+`make lint` runs Verilator `-Wall`, with the waivers in `rtl/lint.vlt`, and slang on both
+builds, and `make elab` elaborates both in Yosys. `make formal` proves the
 modulation limits, the good-status rule, the zone bank rules, the descriptor order and the
 path-metric spread at reduced widths. It proves the whole FDTS/DF decision of the 4-lane unit
 (plane tests, vote, feedback and pipeline) against the brute-force maximum-metric reference for
