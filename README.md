@@ -205,9 +205,9 @@ unit, and an empty area was not reported by its run (Measured results, Synthesis
 ## Checks
 
 `make lint` runs Verilator `-Wall`, with the waivers in `rtl/lint.vlt`, and slang on both
-builds, and `make elab` elaborates both in Yosys. `make formal` proves the
-modulation limits, the good-status rule, the zone bank rules, the descriptor order and the
-path-metric spread at reduced widths. It proves the whole FDTS/DF decision of the 4-lane unit
+builds, and `make elab` elaborates both in Yosys. `make formal` proves the modulation limits, the
+good-status rule, the zone bank rules, the descriptor order and the path-metric spread at reduced
+widths. It proves the whole FDTS/DF decision of the 4-lane unit
 (plane tests, vote, feedback and pipeline) against the brute-force maximum-metric reference for
 3-bit samples at two fixed targets, and the ownership, release and order rules of the sector
 manager's slot table to a depth of 15 clocks. It also proves, by induction over both lane counts,
