@@ -292,7 +292,10 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
      - ``fmt_flagged_8`` and ``fmt_flagged_4`` (erased spans over the start, middle and end of
        the preamble, erased gate leads, forced frames). ``rd_asperity_preamble_8`` and
        ``rd_asperity_preamble_4`` pass on the continuous fit, framed on mark B at 8 lanes and on
-       mark A at 4 lanes.
+       mark A at 4 lanes. The fix does not hold at every defect position: a fit over the gap
+       field can hand over a frequency that the loop does not pull in, so
+       ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and ``rd_defect_grid_8`` fail and the
+       defect sweeps miss points (:doc:`known_issues`).
 
 Found in verification
 ---------------------
