@@ -1609,6 +1609,13 @@ only to a copy of the tree. ``make mutants`` runs the rows of the units whose ow
 against each row's test. A row is killed when its test fails on the mutant. You can run one row with
 ``python3 dv/mutants/run_mutants.py M37``.
 
+``dv/mutants/draw.py`` draws the lines with ``shuf`` from the RTL of the units, half from control
+logic and half from datapath logic, and gives each line the first operator of a fixed list that
+applies to it. The table was committed before any run, and a later draw only adds rows. A row
+leaves the table only when it does not build or its line is gone. A build error or a wall-clock
+time-out never kills a row, but the cycle watchdog of its testbench does. At most two surviving
+rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``.
+
 A row whose pattern names several tests stops at the first failure. The runner then starts with
 the test that killed the row when ``dv/bin/costs.tsv`` was last recorded (``--record-costs``), and
 after it builds the cheapest of the other tests first, by the figures in the same file, and runs
