@@ -1612,8 +1612,8 @@ against each row's test. A row is killed when its test fails on the mutant. You 
 ``dv/mutants/draw.py`` draws the lines with ``shuf`` from the RTL of the units, half from control
 logic and half from datapath logic, and gives each line the first operator of a fixed list that
 applies to it. The table was committed before any run, and a later draw only adds rows. A row
-leaves the table only when it does not build or its line is gone. A build error or a wall-clock
-time-out never kills a row, but the cycle watchdog of its testbench does. At most two surviving
+leaves the table only when it does not build or its line is gone. A build error never kills a
+row, but the cycle watchdog of its testbench does. At most two surviving
 rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``.
 
 A row whose pattern names several tests stops at the first failure. The runner then starts with
