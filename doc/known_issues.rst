@@ -310,8 +310,7 @@ Layout
        sub-unit, so the path crosses sub-units without a register and needs one or a split
        budget. The fit is one module with no replication to reduce. Synthesized only.
    * - ``crz_sd_window4_syn`` (``make -C syn synth-crz_sd_window4_syn``)
-     - 40,798 cells, above the cap, with nothing to reduce in replication. Synthesized only. The
-       4-lane dispatch and reorder pieces have not been synthesized.
+     - 40,798 cells, above the cap, with nothing to reduce in replication. Synthesized only.
    * - ``crz_equalizer_syn`` (``make -C syn synth-crz_equalizer_syn``)
      - 173,234 cells at 5 lanes, about 106,000 of them in the LMS, whose projection does not
        shrink with the lanes. Not laid out until the LMS is split.
@@ -319,9 +318,6 @@ Layout
      - 55,583 and 45,352 cells whole, so each build is laid out in three pieces (the unit's own
        logic with preamble and sync, the frame delay line, the erasure range builder). The frame
        ring is below the 4,096-bit macro threshold and maps to flops (17,530 cells at 8 lanes).
-   * - ``crz_loop_error_syn``
-     - The synthesis figure (11,524 cells, +1,024.0 ps) leaves out the saturation step of the sum
-       stage and is stale. The laid-out piece holds it (13,083 cells).
    * - Units without a laid-out piece
      - The sample buffer, replay reader, status and descriptor queue and retained slot of the
        sector manager are only in the whole-manager piece, which is above the cap. The live

@@ -172,8 +172,9 @@ Pieces
 The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its contents, what it
 leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
 ``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
-both from ``make -C syn synth-<piece>``. The slack is also the margin to the target of no negative
-slack. The Layout column gives the result of
+both from ``make -C syn synth-<piece>``. The area in parentheses is the standard-cell area of the
+same run, and a commit in parentheses names the synthesized tree. The slack is also the margin to
+the target of no negative slack. The Layout column gives the result of
 ``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
 of ``SYNTH_PIECES`` is not laid out.
 
@@ -190,20 +191,20 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_mod_encoder``
      - modulation encoder
      - nothing
-     - 2,373
-     - not printed
+     - 2,373 (379.4 um2)
+     - +1,144.7 ps, from the port ``in_word[2]`` to ``stage_rest[269]`` (912e748)
      - passed (Layout results)
    * - ``crz_mod_decoder``
      - modulation decoder
      - nothing
-     - 2,269
-     - not printed
+     - 2,269 (382.1 um2)
+     - +1,243.0 ps, from ``stage_state[3]`` to the port ``out_word[10]`` (912e748)
      - passed (Layout results)
    * - ``crz_control_syn``
      - register block with its zone table (four ``fakeram7_256x32``) and statistics
      - nothing, the block has no lane parameter
-     - not printed
-     - not printed
+     - 21,727 (2,981.8 um2, macros 1,404.5 um2)
+     - +864.7 ps, from the port ``paddr[2]`` to ``apb.prdata[9]`` (912e748)
      - passed (Layout results)
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
@@ -214,14 +215,14 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
-     - not printed
-     - not printed
+     - 24,414 (2,928.0 um2)
+     - +547.3 ps, from the port ``in_bm[238]`` to ``pm[68]`` (912e748)
      - not run under the present constraints
    * - ``crz_sd_bmu_syn``
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
-     - 19,957
-     - +1,140.1 ps, stale (86c249f)
+     - 19,259 (2,436.2 um2)
+     - +1,087.9 ps, from ``err_masked2[0][73]`` to ``prod_far3[0][70]`` of the slice (912e748)
      - passed (Layout results)
    * - ``crz_sd_sova_syn``
      - SOVA of one engine with four state rows (``ROWS`` 4)
@@ -256,38 +257,38 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_sd_dispatch4_syn``
      - replay dispatch of the shared 4-lane detector
      - the engines
-     - not synthesized
-     - not synthesized
+     - 1,853 (253.3 um2)
+     - +437.2 ps, from the port ``store_state[2]`` to the port ``conflict`` (912e748)
      - not laid out (``SYNTH_PIECES``)
    * - ``crz_sd_reorder4_syn``
      - replay reorder of the shared 4-lane detector
      - the engines
-     - not synthesized
-     - not synthesized
+     - 485 (53.6 um2)
+     - +582.5 ps, from the port ``half_last[7]`` to the port ``rd_free`` (912e748)
      - not laid out (``SYNTH_PIECES``)
    * - ``crz_mgr_slots_syn``
      - sector manager slot table, ``LANES`` 8
      - the rest of the manager
-     - 17,159
-     - not printed
+     - 17,159 (2,486.5 um2)
+     - +906.8 ps, from the port ``retained_sample[1]`` to ``sector_table.stop_before[3]`` (912e748)
      - not run under the present constraints
    * - ``crz_mgr_sched_syn``
      - decoder job scheduler, ``LANES`` 8
      - the rest of the manager
-     - 1,398
-     - not printed
+     - 1,382 (142.8 um2)
+     - +598.3 ps, from the port ``sector_state[1]`` to ``job.req[6]`` (912e748)
      - passed (Layout results)
    * - ``crz_mgr_erase_syn``
      - erase engine
      - the rest of the manager
-     - 18,026
-     - +1,336 ps
+     - 18,026 (2,286.7 um2)
+     - +1,326.0 ps, from the port ``start`` to ``slot[0]`` (912e748)
      - not run under the present constraints
    * - ``crz_mgr_llr_write_syn``
      - one channel LLR writer, ``LANES`` 8
      - the second writer, the same module
-     - 26,568
-     - +1,065.9 ps, from the port ``llr_first``
+     - 26,568 (4,227.7 um2)
+     - +1,034.8 ps, from the port ``llr_first`` to ``a_info[5]`` (912e748)
      - not run under the present constraints
    * - ``crz_mgr_llr_buffer_syn``
      - channel LLR buffer with one slot (55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``)
@@ -305,14 +306,15 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
-     - 2,755
-     - +618.5 ps, from ``timing_freeze`` to ``applied[21]``
+     - 2,756 (326.6 um2)
+     - +618.5 ps, from the port ``timing_freeze`` to ``applied[21]`` (912e748)
      - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
      - the estimator and the loop error unit
-     - 566, stale (930f262)
-     - +1,254.6 ps, from the port ``est_gain_load``, stale (930f262)
+     - 694 (82.9 um2)
+     - +311.4 ps, from the port ``est_gain_value[6]``, which arrives at 76 % of the period, to
+       ``accumulator[18]`` (912e748)
      - passed (Layout results)
    * - ``crz_loop_acq_syn``
      - whole acquisition estimator, ``LANES`` 8
@@ -360,21 +362,21 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_error_syn``
      - loop error unit, ``LANES`` 8
      - nothing
-     - 11,524, stale (a0eb295, f057bab)
-     - +1,024.0 ps, stale (a0eb295, f057bab)
+     - 12,636 (1,634.0 um2)
+     - +971.2 ps, from the port ``dec_tag[7]`` to ``level[0][4]`` (912e748)
      - passed (Layout results)
    * - ``crz_frontend_syn``
      - front end, ``LANES`` 8
      - nothing
-     - 19,943
-     - +502.9 ps
+     - 19,864 (2,581.3 um2)
+     - +661.8 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748)
      - passed (Layout results)
    * - ``crz_frontend_syn_4``
      - front end, ``LANES`` 4
      - nothing. Its pipeline is 15 clocks deep against 9, so it differs from the 8-lane piece in
        more than replication
-     - 12,109
-     - +721.8 ps
+     - 11,763 (1,630.7 um2)
+     - +572.2 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748)
      - passed (Layout results)
    * - ``crz_read_output_syn``
      - read output with its FIFO (2 ``fakeram7_256x256``), status judge, two modulation decoders and
