@@ -465,9 +465,19 @@ random a-priori LLRs, including -32. Every test below passed on the seeds listed
      - 8 lanes, replay
      - three sectors with random valid gaps and backpressure
      - 1, 2
+   * - ``sd_replay_zero_8``
+     - 8 lanes, replay
+     - four sectors with zero a-priori input (ideal, noisy, erased and read with the other
+       polarity), each checked against the model's live pass of the same frame
+     - 1, 2
    * - ``sd_shared_4``
      - 4 lanes, shared
      - four live and three replay sectors at the same time
+     - 1
+   * - ``sd_shared_zero_4``
+     - 4 lanes, shared
+     - the four live sectors sent again on the replay source with zero a-priori input, whose
+       LLRs must equal those of the live pass
      - 1
    * - ``sd_reset_8``
      - 8 lanes, live

@@ -191,7 +191,7 @@ module crz_sd_tb
       if (sample < -128) sample = -128;
       y_frame[f] = byte'(sample);
       erase_frame[f] = 0;
-      apriori_frame[f] = (src == 1) ? byte'(int'($urandom_range(0, 63)) - 32) : 8'sd0;
+      apriori_frame[f] = (src == 1 && !zero_apriori) ? byte'(int'($urandom_range(0, 63)) - 32) : 8'sd0;
       prev2 = prev1;
       prev1 = x[f];
     end
@@ -216,7 +216,9 @@ module crz_sd_tb
       end
     end
 
-    crz_model_sova_sector_image(y_frame, erase_frame, apriori_frame, src, image, expect_llr);
+    // A replay with zero a-priori input must give the LLRs of the live pass
+    crz_model_sova_sector_image(y_frame, erase_frame, apriori_frame, zero_apriori ? 0 : src, image,
+                                expect_llr);
 
     sec_y[src][index] = y_frame;
     sec_erase[src][index] = erase_frame;
@@ -227,6 +229,23 @@ module crz_sd_tb
     sec_ctx[src][index] = ctx;
     $display("[%0t] source %0d sector %0d: kind %0d, llr_shift %0d", $time, src, index, kind,
              ctx.sd.llr_shift);
+  endtask
+
+  // Queue a live sector again on the replay source, with zero a-priori input
+  task automatic copy_live_sector(input int index);
+    int copy;
+    copy = sec_count[1];
+    sec_count[1]++;
+    sec_y[1][copy] = sec_y[0][index];
+    sec_erase[1][copy] = sec_erase[0][index];
+    foreach (sec_apriori[1][copy][f]) sec_apriori[1][copy][f] = 8'sd0;
+    sec_code[1][copy] = sec_code[0][index];
+    sec_expect[1][copy] = sec_expect[0][index];
+    sec_image[1][copy] = sec_image[0][index];
+    sec_kind[1][copy] = sec_kind[0][index];
+    sec_ctx[1][copy] = sec_ctx[0][index];
+    $display("[%0t] source 1 sector %0d: live sector %0d again, zero a-priori input", $time, copy,
+             index);
   endtask
 
   // Drive frames of one source
@@ -389,6 +408,7 @@ module crz_sd_tb
   int live_sectors;
   int replay_sectors;
   int abort_sector;
+  bit zero_apriori;
 
   task automatic run_source(input int src, input int count);
     for (int i = 0; i < count; i++) begin
@@ -414,6 +434,8 @@ module crz_sd_tb
       abort_sector = 1;
       live_sectors = 3;
     end
+    zero_apriori = $test$plusargs("zero_apriori");
+    if (zero_apriori && REPLAY) replay_sectors = 4;
     sec_count = '{0, 0};
     mon_sector = '{0, 0};
     mon_done = '{0, 0};
@@ -441,7 +463,9 @@ module crz_sd_tb
       make_sector(0, kind);
     end
     for (int i = 0; i < replay_sectors; i++) begin
-      make_sector(1, (i == 0) ? KIND_ERASED : KIND_NOISY);
+      if (!zero_apriori) make_sector(1, (i == 0) ? KIND_ERASED : KIND_NOISY);
+      else if (LIVE) copy_live_sector(i);
+      else make_sector(1, kind_e'(i));
     end
 
     repeat (4) @(posedge clk);
@@ -474,6 +498,13 @@ module crz_sd_tb
       end
     end
     $display("worst latency: live %0d, replay %0d clocks", worst_latency[0], worst_latency[1]);
+    if (zero_apriori) begin
+      $display("zero a-priori: %0d replay sectors checked against the live pass", mon_done[1]);
+      if (!REPLAY || mon_done[1] != 4) begin
+        $display("ERROR: the zero a-priori run needs four replay sectors");
+        errors++;
+      end
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
