@@ -45,7 +45,11 @@ First review
        (masking after either reset), ``ctl_soft_reset_8``, ``ctl_soft_reset_4``, ``ctl_reset_8``,
        ``ctl_reset_4``, and ``ctl_soft_reset_busy_8``, ``ctl_soft_reset_busy_4``,
        ``ctl_reset_busy_8``, ``ctl_reset_busy_4`` (top level, three sectors in flight, a read
-       packet stalled half way and a write packet half accepted).
+       packet stalled half way and a write packet half accepted, the third gate held high across
+       the reset, an APB access and a write-data handshake in the first clock after it, then
+       three sectors read). No top-level test raises a read gate in the first clock after a soft
+       reset, and no test checks that the decoder is full when the reset comes
+       (:doc:`known_issues`).
    * - A 128-bit asperity with guard bands covers the only sync mark on every revolution, and a
        preamble phase measured on flagged samples loads a large frequency error.
      - Major
@@ -86,7 +90,10 @@ First review
      - The postamble is 24 bits. Each sample slot holds samples from the last 24 bits of sync
        mark B through the postamble, and the trellis starts and ends on those known bits.
      - ``sd_live_8`` and ``sd_replay_8`` (both sector edges, erased edges, against the model).
-       ``rd_redecode_8`` re-decodes with zero a-priori input and matches the model bit for bit.
+       ``sd_replay_zero_8`` and ``sd_shared_zero_4`` replay sectors with zero a-priori input and
+       require every LLR, first and last windows included, to equal the live pass of the same
+       frame. ``rd_redecode_8`` and ``rd_uncorrectable_pair_8`` match the model's status and data
+       for a re-decode, which runs with zero a-priori input.
 
 Second review
 -------------
@@ -166,8 +173,8 @@ These rows come from the review of the acquisition plan against the latency budg
        end (clock 14 with the preamble on ``adc`` from the start clock). See "Timeline" in
        :doc:`units/loops`.
      - ``loop_acquire_8`` and ``loop_acquire_4`` check the clock of the first moved code and the
-       lock of the last preamble clock in every sector (2 and 1 misses of 320 sectors at 8 lanes,
-       none at 4 lanes, seeds 1 and 2). ``rd_acq_corners_8`` and ``rd_acq_corners_4`` lock the
+       lock of the last preamble clock in every sector (no miss of 320 sectors in seed 1 and one in
+       seed 2 at 8 lanes, none at 4 lanes). ``rd_acq_corners_8`` and ``rd_acq_corners_4`` lock the
        phase and the gain at every corner and decode every sector. The 45-point sweep is given
        by ``make acq`` (:doc:`results`).
    * - A frequency from two windows inside the preamble scatters by about 750 ppm and fails one
@@ -177,16 +184,49 @@ These rows come from the review of the acquisition plan against the latency budg
        with a prior on the frequency, sets the code that reaches the samples 6 clocks after the
        newest clock. It runs on over the gap field and hands its frequency to the loop.
      - ``loop_random_8`` and ``loop_random_4`` compare the codes with a reference written from
-       the page in every clock (seeds 1 to 3). ``loop_acquire_8`` and ``loop_acquire_4`` give 50
-       to 90 ppm RMS of frequency error after the gap field.
+       the page in every clock (seeds 1 to 3). ``loop_acquire_8`` and ``loop_acquire_4`` give 54
+       to 98 and 45 to 90 ppm RMS of frequency error after the gap field (seeds 1 and 2).
+   * - At -6 dB and +1000 ppm, with 45 degrees of phase margin and a 27-clock round trip, each
+       100 ppm of frequency left after acquisition costs about 0.6 % T RMS of jitter over the
+       data field, and a residual of 1,100 ppm peaks near 0.42 T.
+     - Major
+     - The fit runs on over the gap field and hands its frequency to the timing loop, which then
+       starts with 45 to 98 ppm RMS left in ``loop_acquire``. The round trip stays at 27 and 33 clocks. The integral
+       gain is raised for the first 384 updates after the frequency load ("Integral gear" in
+       :doc:`units/loops`).
+     - ``make acq`` gives the jitter of every point, the -6 dB, +1000 ppm points included, and
+       ``make slips`` counts slips over 2,000 cold-started sectors per build and offset
+       (:doc:`results`). ``loop_acquire_8`` and ``loop_acquire_4`` hold the frequency error after
+       the gap field within 60 ppm mean and 150 ppm RMS per point. ``rd_acq_corners_8`` and
+       ``rd_acq_corners_4`` read the -6 dB, +1000 ppm corner against the 3 % T RMS limit. A
+       sector whose preamble is lost to a defect acquires on the gap field alone and hands over a
+       larger residual, which the loop does not always pull in, so ``rd_preamble_defect_8``,
+       ``rd_defect_compare_4`` and ``rd_defect_grid_8`` fail (:doc:`known_issues`).
+   * - A sector at +1000 ppm followed by a read in the same zone on another track at -1000 ppm
+       starts 2,000 ppm off when the frequency is carried from one sector to the next.
+     - Major
+     - Nothing is carried. Every sector start loads the frequency integrator from the zone's
+       ``timing.freq_default`` ("Sector start" in :doc:`units/loops`), and the sector acquires
+       on its own preamble.
+     - ``rd_slips_8`` and ``rd_slips_4`` read a sector at +1000 ppm and then one at -1000 ppm in
+       the same zone, and ``rd_acq_corners_8`` and ``rd_acq_corners_4`` read the -1000 ppm
+       corners before the +1000 ppm ones. Each gate must lock, stay under 3 % T RMS and not
+       slip, and the loop codes must equal the read model in every clock. ``make acq``, ``make
+       acq_model`` and ``make slips`` start every point cold.
    * - The zone default loaded in the start clock reaches ``adc`` in clock 5, so a window there
        mixes two gain codes and can be off by several dB.
      - Major
      - The default is not loaded at the start. A window is read against the code applied
        to each of its clocks and is used only when one code was applied to all of them, the
        early windows are averaged, and one gain load lands on the last preamble clock.
-     - ``loop_acquire_8`` and ``loop_acquire_4`` (mean gain error within 0.2 dB, 0.2 to 0.4 dB
-       RMS, the sweep alternating -6, 0 and +6 dB from sector to sector).
+     - ``loop_acquire_8`` and ``loop_acquire_4`` read 20 sectors in a row at each gain error,
+       12 clocks apart, so every -6 dB sector after the first follows another -6 dB sector. Each
+       point must keep its mean gain error at the last preamble clock within 0.5 dB and its RMS
+       within 1 dB, and the gain load must move the code a fixed count of clocks after the first
+       fit clock. Seeds 1 and 2 give mean errors of -0.17 to +0.17 dB and 0.16 to 0.44 dB RMS.
+       ``rd_acq_corners_8`` and ``rd_acq_corners_4`` read -6, +6 and
+       -6 dB sectors back to back with no idle gap. ``make acq`` gives the gain error at the lock
+       samples at +-6 dB (:doc:`results`).
    * - A +6 dB sector after a -6 dB sector is read 12 dB high at the inherited code, its coarse
        window clips the ADC, and the gain ends the preamble 1.2 to 1.7 dB high.
      - Major
@@ -278,9 +318,9 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
        that mark beyond the limit too, so the marks are matched on transition bits, where such
        an event counts as 2 differences ("Sync search" in :doc:`units/format`).
      - ``rd_asperity_sync_a_8`` and ``rd_asperity_sync_a_4`` pass, the asperity sector framed on
-       mark B. ``fmt_window`` (mark B moved through the gap field with mark A erased) and
-       ``fmt_flagged`` (an asperity across mark A that starts just after the detection) check
-       the framing at unit level.
+       mark B. ``fmt_window_8`` and ``fmt_window_4`` (mark B moved through the gap field with mark A
+       erased) and ``fmt_flagged_8`` and ``fmt_flagged_4`` (an asperity across mark A that starts
+       just after the detection) check the framing at unit level.
    * - An asperity over the preamble leaves no clean window for the coarse acquisition, and the
        run that the format unit detects after it says nothing about where the preamble started.
      - Major

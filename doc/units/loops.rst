@@ -1049,9 +1049,10 @@ the phase of the last preamble clock by more than 0.125 T.
 
 The -6 dB gain error costs 8 % of the noise ratio through the ADC quantization. In
 ``loop_acquire`` the phase error at the last preamble clock is 0.028 to 0.055 T RMS per point
-at 8 lanes and 0.015 to 0.036 T at 4 lanes, with 1 lock miss in 320 sectors in each 8-lane
-seed and none at 4 lanes, and the frequency error
-after the gap field is 50 to 90 ppm RMS in both builds, above the 57 ppm computed. The model's
+at 8 lanes and 0.015 to 0.036 T at 4 lanes. At 8 lanes seed 1 misses no lock in 320 sectors
+and seed 2 one (-500 ppm, +6 dB, gain 1.2 dB high), and none is missed at 4 lanes. The frequency
+error after the gap field is 54 to 98 ppm RMS at 8 lanes and 45 to 90 ppm at 4 lanes, above the
+57 ppm computed. The model's
 phase sweep (``make acq_phase``) gives 66 to 104 ppm at 8 lanes and 62 to 80 ppm at 4 lanes,
 with a mean that follows the folded third harmonic of the coarse window. The sweep over the full
 channel is given by ``make acq`` and the slip count by ``make slips``.
