@@ -64,8 +64,14 @@ First review
      - Major
      - The bank travels as a tag with the samples through the live units. Each sector's context
        carries the parameters that replay, decoder and output need.
-     - ``control_zones``, ``control_banks`` proof, ``ctl_zone_switch_8``, ``ctl_zone_switch_4``
-       (write side), ``rd_zone_switch_8``, ``rd_zone_switch_4`` (read side).
+     - ``control_zones``, ``control_banks`` proof, ``ctl_zone_switch_8`` and ``ctl_zone_switch_4``
+       (write side, a zone table rewritten under a sector changes only sectors after the next
+       load), ``rd_zone_switch_8`` and ``rd_zone_switch_4`` (two back-to-back sectors in zones
+       with different targets and predictor tables, both equal to the model).
+       ``rd_zone_switch_replay_8`` and ``rd_zone_switch_replay_4`` read three sectors in zones
+       0, 1 and 0. The first fails its first pass and is replayed after bank 0 has been reloaded
+       with a zone 0 that was rewritten under it (other target and predictors, second-pass cap
+       1), and its status, second-pass iterations included, must equal the model's.
    * - Sectors M and M+1 both fail. M's retained samples are replaced by M+1's and then
        overwritten, possibly under a re-decode.
      - Major

@@ -209,6 +209,10 @@ given, and each checks every sector against the read model and the loop codes of
      - 6
      - The first five sectors are captured and delivered after the stall, and the sixth finds
        every LLR slot held and reports ``OVERRUN``
+   * - ``rd_zone_switch_replay_8``, ``rd_zone_switch_replay_4``
+     - 3
+     - Sector 0 is replayed, sector 1 takes the other bank so that bank 0 can be reloaded, and
+       sector 2 reads the reloaded bank
    * - ``rd_postamble_fall_8``, ``rd_postamble_fall_4``
      - 7
      - Five cut gates are one more than the 4 sample slots, so the fifth needs a slot freed by a
@@ -283,8 +287,8 @@ pair where both exist (``_8`` and ``_4``).
    * - Soft detector: windowed NP-SOVA engines, live and replay instances, the shared 4-lane
        instance
      - ``rtl/soft``
-     - ``sd_live_8``, ``sd_replay_8``, ``sd_reset_8``, ``sd_shared_4``, ``sd_short_8``, proof
-       ``sd_pm``
+     - ``sd_live_8``, ``sd_replay_8``, ``sd_replay_zero_8``, ``sd_reset_8``, ``sd_shared_4``,
+       ``sd_shared_zero_4``, ``sd_short_8``, proof ``sd_pm``
    * - Format unit: preamble detection, sync search on transition bits, late window, forced
        frames, erasure ranges
      - ``rtl/format``
@@ -321,8 +325,8 @@ pair where both exist (``_8`` and ``_4``).
    * - Control: APB4 registers, zone banks, loop-state and tap readback, statistics, interrupt
      - ``rtl/control``
      - ``control_apb``, ``control_regs``, ``control_stats``, ``control_zones``, ``ctl_stats_8``,
-       ``ctl_stats_snapshot_8``, ``ctl_zone_switch_8``, ``rd_zone_switch_8``, proof
-       ``control_banks``
+       ``ctl_stats_snapshot_8``, ``ctl_zone_switch_8``, ``rd_zone_switch_8``,
+       ``rd_zone_switch_replay_8``, proof ``control_banks``
    * - Hard and soft resets
      - every folder
      - ``ctl_reset_8``, ``ctl_reset_busy_8``, ``ctl_soft_reset_8``, ``ctl_soft_reset_busy_8``,
@@ -542,6 +546,14 @@ stage follows the same transition rule.
    * - ``rd_zone_switch_8``, ``rd_zone_switch_4``
      - Two back-to-back sectors, with zone 1 loaded into the other bank during the first. The
        statuses must name zones 0 and 1
+   * - ``rd_zone_switch_replay_8``, ``rd_zone_switch_replay_4``
+     - Three back-to-back sectors in zones 0, 1 and 0. The first is read at 20 dB, so it fails
+       its first pass and must be replayed. While it is read, zone 0 is rewritten in the table
+       with the target, predictors and equalizer of zone 1 and a second-pass cap of 1. Once the
+       second sector has taken bank 1, bank 0 is reloaded with the new zone 0, which must end
+       fewer than ``cap_first`` x 442 clocks after the first gate fell, so before the first
+       sector's replay can start. Every status and packet must equal the model, whose first
+       sector keeps the zone it was read with, and the third sector must read ``GOOD``
    * - ``rd_forced_frame_8``, ``rd_forced_frame_4``
      - Four sectors in ``RETRY_FORCE_SYNC`` with both loops frozen, each with code bits 8, 16
        and 24 of mark A and 2, 4 and 6 of mark B inverted (distance 6, so neither mark

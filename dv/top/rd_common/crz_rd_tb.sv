@@ -139,7 +139,7 @@ module crz_rd_tb;
   real narrow_adc_scale;
 
   // Zone images and written sectors
-  logic [31:0] zone_image[2][64];
+  logic [31:0] zone_image[3][64];
   logic [31:0] reference_zone[64];
 
   // Parameter bank 0 of the design, read once after reset
@@ -1551,6 +1551,84 @@ module crz_rd_tb;
     end
   endtask
 
+  // Write a zone image into the table of another zone
+  task automatic write_table(int zone, int image);
+    bit failed;
+    for (int w = 0; w < ZONE_WORDS; w++) begin
+      env.apb.write(REG_ZONE_TABLE + APB_ADDR_W'('h100 * zone + 4 * w), zone_image[image][w], failed);
+      if (failed) fail($sformatf("zone %0d table write reported PSLVERR", zone));
+    end
+  endtask
+
+  // Request a zone and wait until its bank is loaded
+  task automatic next_zone(int zone);
+    logic [31:0] status;
+    bit failed;
+    env.apb.write(REG_NEXT_ZONE, 32'(zone), failed);
+    if (failed) fail("NEXT_ZONE write reported PSLVERR");
+    do env.apb.read(REG_ZONE_STATUS, status, failed); while (status[ZONE_STATUS_LOADING]);
+  endtask
+
+  // Sector 0 needs a replay, and bank 0 is reloaded for sector 2 before that replay runs. Zone 0
+  // is rewritten while sector 0 still reads it, with the target, predictors and equalizer of
+  // zone 1 and a second-pass cap of 1, so a replay or second pass that took its parameters from
+  // the bank instead of its own context would differ from the model.
+  task automatic zone_switch_replay();
+    crz_tb_status statuses[$];
+    longint fall_before_reload = -1;
+    longint reloaded = -1;
+    int cap_first = int'(zone_image[0][28][5:0]);
+
+    foreach (zone_image[1][w]) zone_image[2][w] = zone_image[1][w];
+    set_field(2, 28, 8, 6, 1);
+    write_table(1, 1);
+    model_zone(0, 0);
+    model_zone(1, 1);
+    sector_snr[0] = 20.0;
+    write_sectors(3);
+    fork
+      read_sectors(0, 3);
+      begin
+        // Load zone 1 for sector 1, then rewrite zone 0 under sector 0
+        while (!bus.rd_gate) @(posedge clk);
+        next_zone(1);
+        write_table(0, 2);
+        $display("zone switch: zone 1 loaded and zone 0 rewritten by clock %0d, gate %0d open",
+                 env.clock(), gate_count - 1);
+        if (!bus.rd_gate || gate_count != 1) fail("zone 0 was not rewritten during sector 0");
+
+        // Reload bank 0 with the new zone 0 once sector 1 has taken bank 1
+        while (gate_count < 2) @(posedge clk);
+        fall_before_reload = gate_fall_clock;
+        repeat (200) @(posedge clk);
+        foreach (zone_words[w]) zone_words[w] = zone_image[2][w];
+        void'(crz_read_set_zone(model, 0, zone_words, 0));
+        next_zone(0);
+        reloaded = env.clock();
+        $display("zone switch: bank 0 reloaded at clock %0d, %0d clocks after sector 0's gate fell",
+                 reloaded, reloaded - fall_before_reload);
+        if (!bus.rd_gate || gate_count != 2) fail("bank 0 was not reloaded during sector 1");
+      end
+    join
+    check_reads(0, 3, 400000);
+
+    // A replay needs a first pass that ran to its cap, which ends at least cap x 442 clocks
+    // after the sector's LLRs, so after its gate fell
+    if (reloaded < 0 || reloaded - fall_before_reload >= longint'(cap_first * 442))
+      fail($sformatf("bank 0 reloaded %0d clocks after sector 0's gate, not before its replay",
+                     reloaded - fall_before_reload));
+    env.status_sink.select(0, statuses);
+    if (statuses.size() == 3) begin
+      $display("zone switch: zones %0d %0d %0d, sector 0 after %0d global iterations",
+               statuses[0].status.zone, statuses[1].status.zone, statuses[2].status.zone,
+               statuses[0].status.global_iters);
+      if (statuses[0].status.zone != 0 || statuses[1].status.zone != 1 ||
+          statuses[2].status.zone != 0)
+        fail("zones of the three sectors are not 0, 1 and 0");
+      if (statuses[0].status.global_iters != 2) fail("sector 0 was not replayed");
+    end
+  endtask
+
   // Read gate that rises in the first clock after a hard reset, on the reset values of the banks
   task automatic reset_first_gate();
     crz_tb_status statuses[$];
@@ -2660,7 +2738,7 @@ module crz_rd_tb;
 
     check_each_gate = $test$plusargs("check_timing");
     model_write = $test$plusargs("model_write");
-    setup(scenario == "zone_switch" ? 2 : 1);
+    setup(scenario == "zone_switch" || scenario == "zone_switch_replay" ? 2 : 1);
     set_offsets(ppm, gain_error_db, read_offset);
 
     // Hold the gain and timing loops at their reset codes when the test checks decoding alone
@@ -2690,6 +2768,7 @@ module crz_rd_tb;
       "erasure_spread": erasure_spread();
       "deadline": deadline();
       "zone_switch": zone_switch();
+      "zone_switch_replay": zone_switch_replay();
       "hard_reset": hard_reset();
       "reset_first_gate": reset_first_gate();
       "acquisition": acquisition();
