@@ -118,8 +118,19 @@ complements of the first read's, and every code bit x(k) xor x(k-1) is the same,
 exceptions. A decision that meets a tie goes to x = 1 in both reads, a window of zero samples is
 its own negation, and a flat window gives L = 0 in both reads.
 
-Arithmetic
-----------
+Restart clock
+^^^^^^^^^^^^^
+
+A sector whose start stays open is output with x = 0 in every lane up to the clock in which the
+level is chosen. If that clock is not the first clock of the sector, ``dec.restart`` is 1 in it,
+and its decisions can jump from 0 to the chosen level at lane 0. You must then read every NRZ bit
+before lane 0 of that clock, x(-1), x(-2) and any older one counted from lane 0, as ``dec.x[0]``
+of the same clock, in place of the previous clock's decisions. Lanes 0 and 1 are the lanes that
+look back across the clock edge, so the code bit of lane 0 is 0 and lane 1 sees a track level of
+``dec.x[0]`` two bits back. ``dec.restart`` is 0 in every other clock, including the first clock
+of a sector (marked by ``dec.tag.start``) and every clock with ``dec.valid`` low. A sector has at
+most one clock with ``dec.restart``.
+
 
 All arithmetic is exact, so no rounding or saturation occurs inside the unit. The widths cover
 every signed 4-bit target, including targets outside the zone rule that the sum of the tap
@@ -196,6 +207,9 @@ after the sample enters it. A sample on lane i of ``eq`` in clock n gives, in cl
      - ``eq.erase[i]`` of clock n, and-ed with ``eq.valid``
    * - ``dec.tag``
      - ``eq.tag`` of clock n
+   * - ``dec.restart``
+     - 1 when clock n closes an open start and is not the first clock of its sector
+       (Restart clock)
 
 The pipeline has four stages. The first forms the products g r of each arriving sample. The
 second waits for the next clock's first two samples, because the last two lanes look ahead into

@@ -206,5 +206,6 @@ module crz_fdts
   assign dec.y     = y_out;
   assign dec.erase = erase_out;
   assign dec.tag   = tag_out;
+  assign dec.restart = 1'b0;
 
 endmodule
