@@ -177,13 +177,14 @@ typedef struct {
   uint8_t retry;
 } crz_live_tag;
 
-/* One clock of a sample or decision stream; x is used on the decision stream only */
+/* One clock of a sample or decision stream; x and restart are used on the decision stream only */
 typedef struct {
   uint8_t valid;
   int16_t data[CRZ_MAX_LANES];
   uint8_t erase[CRZ_MAX_LANES];
   uint8_t x[CRZ_MAX_LANES];
   crz_live_tag tag;
+  uint8_t restart;
 } crz_live_lanes;
 
 /* Sync search fields of a zone (read by the format unit and, for acq.sync, the loop model) */

@@ -45,6 +45,7 @@ struct crz_live {
   /* decisions */
   crz_live_lanes dec_out[RING_CLOCKS];
   uint8_t feedback[2];
+  uint8_t start_open;
 
   /* loops */
   int32_t offset_acc;
@@ -254,7 +255,7 @@ static int eq_sample(const crz_live *live, long m)
   return live->eq_out[slot].data[m - c * live->lanes];
 }
 
-/* Maximum-metric decision of depth-2 FDTS, ties to x = 1 */
+/* Maximum-metric decision of depth-2 FDTS, ties to the previous bit x1 */
 static int fdts_decide(const int8_t g[CRZ_TARGET_TAPS], const int r[3], int x1, int x2)
 {
   long best[2] = {0, 0};
@@ -281,12 +282,14 @@ static int fdts_decide(const int8_t g[CRZ_TARGET_TAPS], const int r[3], int x1, 
       found[(path >> 2) & 1] = 1;
     }
   }
-  return best[1] >= best[0];
+  if (best[1] == best[0])
+    return x1;
+  return best[1] > best[0];
 }
 
-/* Track level ahead of a sector: 0 when the flat path is the best behind both levels, else the
-   level of the best of the sixteen paths over samples d to d + 2, and on a tie the sign of the
-   first nonzero sample of the clock's window */
+/* Track level ahead of a sector: the level of the best of the sixteen paths over samples d to
+   d + 2, and on a tie the sign of the first nonzero sample of the clock's window. Returns -1, an
+   open start, when the flat path is the best behind both levels or the window is all zero. */
 static int fdts_level(const crz_live *live, const int8_t g[CRZ_TARGET_TAPS], long d)
 {
   long best[2] = {0, 0};
@@ -318,15 +321,35 @@ static int fdts_level(const crz_live *live, const int8_t g[CRZ_TARGET_TAPS], lon
     }
   }
   if (flat[0] == best[0] && flat[1] == best[1])
-    return 0;
-  if (best[1] != best[0])
-    return best[1] > best[0];
+    return -1;
   for (i = 0; i < live->lanes + 2; i++) {
     int r = eq_sample(live, d + i);
     if (r != 0)
-      return r > 0;
+      return best[1] != best[0] ? best[1] > best[0] : r > 0;
   }
-  return 0;
+  return -1;
+}
+
+/* Level told by the first sample of samples d to d + count - 1 whose magnitude reaches 16 |g|, g the
+   first nonzero tap: after a flat track at level L the first transition reads -32 g a(L). A zero
+   target takes the first nonzero sample. Returns -1 when no sample reaches it. */
+static int fdts_scan(const crz_live *live, const int8_t g[CRZ_TARGET_TAPS], long d, int count)
+{
+  int first = 0;
+  int bound;
+  int m;
+  int k;
+
+  for (m = CRZ_TARGET_TAPS - 1; m >= 0; m--)
+    if (g[m] != 0)
+      first = g[m];
+  bound = first == 0 ? 1 : 16 * abs(first);
+  for (k = 0; k < count; k++) {
+    int r = eq_sample(live, d + k);
+    if (r >= bound || r <= -bound)
+      return (r < 0) != (first < 0);
+  }
+  return -1;
 }
 
 static void fdts_output(crz_live *live, crz_live_lanes *out)
@@ -348,11 +371,28 @@ static void fdts_output(crz_live *live, crz_live_lanes *out)
     return;
   }
 
-  /* start a sector from the level chosen for the track ahead of it */
-  if (in->tag.start) {
-    int level = fdts_level(live, live->eq_target[slot], c * live->lanes);
-    live->feedback[0] = (uint8_t)level;
-    live->feedback[1] = (uint8_t)level;
+  /* start from the level of the window, or keep the start open until a transition shows */
+  {
+    const crz_live_lanes *next = &live->eq_out[ring_clock(c + 1)];
+    int open = live->start_open;
+    int level = 0;
+    int scan;
+
+    if (in->tag.start) {
+      level = fdts_level(live, live->eq_target[slot], c * live->lanes);
+      open = level < 0;
+    }
+    scan = fdts_scan(live, live->eq_target[slot], c * live->lanes,
+                     (next->valid && next->tag.start) ? live->lanes : 2 * live->lanes);
+    if (open && scan >= 0) {
+      level = scan;
+      out->restart = (uint8_t)!in->tag.start;
+    }
+    live->start_open = (uint8_t)(open && scan < 0);
+    if (in->tag.start || open) {
+      live->feedback[0] = (uint8_t)level;
+      live->feedback[1] = (uint8_t)level;
+    }
   }
   for (i = 0; i < live->lanes; i++) {
     long d = c * live->lanes + i;
@@ -365,9 +405,13 @@ static void fdts_output(crz_live *live, crz_live_lanes *out)
     x = fdts_decide(live->eq_target[slot], r, live->feedback[0], live->feedback[1]);
     live->feedback[1] = live->feedback[0];
     live->feedback[0] = (uint8_t)x;
-    out->x[i] = (uint8_t)x;
+    out->x[i] = (uint8_t)(live->start_open ? 0 : x);
     out->data[i] = in->data[i];
     out->erase[i] = (uint8_t)(in->erase[i] && in->valid);
+  }
+  if (live->start_open) {
+    live->feedback[0] = 0;
+    live->feedback[1] = 0;
   }
 }
 

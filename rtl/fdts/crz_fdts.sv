@@ -49,7 +49,25 @@ module crz_fdts
   logic [3:0][SUM_W-1:0] level_sum_s2;
   logic [LANES+1:0][EQ_W-1:0] level_window;
   logic level;
+  logic level_open;
   logic level_s3;
+
+  logic [EQ_W-1:0] scan_threshold;
+  logic scan_invert;
+  logic scan_found;
+  logic scan_level;
+  logic next_found;
+  logic scan_found_s2;
+  logic scan_level_s2;
+  logic start_open;
+  logic start_here;
+  logic open_before;
+  logic found;
+  logic found_level;
+  logic use_level_s3;
+  logic flat_s3;
+  logic restart_s3;
+  logic restart_out;
 
   logic valid_out;
   logic [LANES-1:0] x_out;
@@ -97,7 +115,9 @@ module crz_fdts
       .target         (target_in),
       .threshold      (threshold),
       .level_threshold(level_threshold),
-      .flat_threshold (flat_threshold)
+      .flat_threshold (flat_threshold),
+      .scan_threshold (scan_threshold),
+      .scan_invert    (scan_invert)
   );
 
   // Hold one clock for the look-ahead samples
@@ -156,12 +176,52 @@ module crz_fdts
       .threshold     (level_threshold),
       .flat_threshold(flat_threshold),
       .window        (level_window),
-      .level         (level)
+      .level         (level),
+      .open          (level_open)
   );
+
+  // Scan the clock in stage 1 for its first sample at half a first transition. The next clock's
+  // scan is needed while this clock is in stage 2, one clock before the feedback uses it.
+  always_comb begin
+    scan_found = 1'b0;
+    scan_level = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      logic signed [EQ_W:0] sample;
+      logic signed [EQ_W:0] bound;
+      sample = (EQ_W + 1)'($signed(sample_s1[i]));
+      bound  = $signed({1'b0, scan_threshold});
+      if (!scan_found && (sample >= bound || sample <= -bound)) begin
+        scan_level = sample[EQ_W] ^ scan_invert;
+        scan_found = 1'b1;
+      end
+    end
+  end
+
+  // Ignore the next clock when it starts another sector
+  assign next_found = scan_found && !(valid_s1 && tag_s1.start);
+
+  always_ff @(posedge clk) begin
+    scan_found_s2 <= scan_found;
+    scan_level_s2 <= scan_level;
+  end
+
+  // Take the level from this clock's scan or the next one's while the start is open
+  assign start_here = valid_s2 && tag_s2.start;
+  assign open_before = start_here ? level_open : start_open;
+  assign found = scan_found_s2 || next_found;
+  assign found_level = scan_found_s2 ? scan_level_s2 : scan_level;
+
+  always_ff @(posedge clk) begin
+    if (flush) start_open <= 1'b0;
+    else if (valid_s2) start_open <= open_before && !found;
+  end
 
   always_ff @(posedge clk) begin
     hypothesis_s3 <= hypothesis;
-    level_s3      <= level;
+    level_s3      <= open_before ? found_level : level;
+    use_level_s3  <= valid_s2 && (tag_s2.start || open_before);
+    flat_s3       <= valid_s2 && open_before && !found;
+    restart_s3    <= valid_s2 && !tag_s2.start && open_before && found;
     sample_s3     <= sample_s2;
     erase_s3      <= erase_s2;
     tag_s3        <= tag_s2;
@@ -170,7 +230,7 @@ module crz_fdts
   // Resolve the feedback across the lanes
   always_comb begin
     logic [1:0] history;
-    history = (valid_s3 && tag_s3.start) ? {2{level_s3}} : {x_out[LANES-1], x_out[LANES-2]};
+    history = use_level_s3 ? {2{level_s3}} : {x_out[LANES-1], x_out[LANES-2]};
     for (int i = 0; i < LANES; i++) begin
       decision[i] = hypothesis_s3[i][history];
       history = {decision[i], history[1]};
@@ -183,14 +243,16 @@ module crz_fdts
       valid_s1  <= 1'b0;
       valid_s2  <= 1'b0;
       valid_s3  <= 1'b0;
-      valid_out <= 1'b0;
-      x_out     <= '0;
+      valid_out   <= 1'b0;
+      x_out       <= '0;
+      restart_out <= 1'b0;
     end else begin
-      valid_s1  <= eq.valid;
-      valid_s2  <= valid_s1;
-      valid_s3  <= valid_s2;
-      valid_out <= valid_s3;
-      x_out     <= valid_s3 ? decision : '0;
+      valid_s1    <= eq.valid;
+      valid_s2    <= valid_s1;
+      valid_s3    <= valid_s2;
+      valid_out   <= valid_s3;
+      x_out       <= (valid_s3 && !flat_s3) ? decision : '0;
+      restart_out <= valid_s3 && restart_s3;
     end
   end
 
@@ -206,6 +268,6 @@ module crz_fdts
   assign dec.y     = y_out;
   assign dec.erase = erase_out;
   assign dec.tag   = tag_out;
-  assign dec.restart = 1'b0;
+  assign dec.restart = restart_out;
 
 endmodule

@@ -12,8 +12,12 @@ module crz_fdts_checker
     input logic                              eq_valid,
     input logic        [LANES-1:0][EQ_W-1:0] eq_data,
     input logic                              dec_valid,
+    input logic                              eq_start,
     input logic        [LANES-1:0]           dec_x,
-    input logic                              dec_start
+    input logic                              dec_start,
+    input logic                              dec_restart,
+    // The unit's open-start flag, checked on every clock like the feedback decisions
+    input logic                              unit_open
 );
 
   localparam int unsigned LATENCY = 4;
@@ -22,11 +26,22 @@ module crz_fdts_checker
   logic flush;
   logic [LANES-1:0][EQ_W-1:0] sample_history[LATENCY];
   crz_target_t target_history[LATENCY];
+  logic valid_history[LATENCY];
+  logic start_history[LATENCY];
   logic [LANES-1:0] previous_x;
   logic [LANES-1:0] expected;
+  logic expected_restart;
+  logic expected_open;
   logic sign_level;
-  logic start_level;
+  logic [1:0] start_choice;
+  logic open_before;
+  logic scan_hit;
+  logic scan_level;
   logic armed;
+  logic open_q1;
+  logic open_q2;
+  logic flush_q1;
+  logic flush_q2;
 
   // Squared distance of the first three samples from one path of five bits, oldest first
   function automatic logic [DIST_W-1:0] path_distance(input logic signed [EQ_W-1:0] r0,
@@ -76,14 +91,17 @@ module crz_fdts_checker
         if (distance < best_zero) best_zero = distance;
       end
     end
-    return best_one <= best_zero;
+    if (best_one == best_zero) return older;
+    return best_one < best_zero;
   endfunction
 
-  // Choose the level ahead of a sector over the sixteen paths of its first three samples
-  function automatic logic brute_level(input logic signed [EQ_W-1:0] r0,
-                                       input logic signed [EQ_W-1:0] r1,
-                                       input logic signed [EQ_W-1:0] r2, input crz_target_t g,
-                                       input logic first_sign);
+  // Choose the level ahead of a sector over the sixteen paths of its first three samples, as
+  // {open, level}
+  function automatic logic [1:0] brute_level(input logic signed [EQ_W-1:0] r0,
+                                             input logic signed [EQ_W-1:0] r1,
+                                             input logic signed [EQ_W-1:0] r2,
+                                             input crz_target_t g, input logic first_sign,
+                                             input logic all_zero);
     logic [DIST_W-1:0] best_high;
     logic [DIST_W-1:0] best_low;
     logic [DIST_W-1:0] distance_of[16];
@@ -101,21 +119,54 @@ module crz_fdts_checker
     end
     high_flat = distance_of[15] == best_high;
     low_flat = distance_of[0] == best_low;
-    if (high_flat && low_flat) return 1'b0;
-    if (best_high == best_low) return first_sign;
-    return best_high < best_low;
+    if ((high_flat && low_flat) || all_zero) return 2'b10;
+    if (best_high == best_low) return {1'b0, first_sign};
+    return {1'b0, best_high < best_low};
+  endfunction
+
+  // Magnitude of the first nonzero tap times 16, or 1 for a zero target
+  function automatic int scan_bound(input crz_target_t g);
+    for (int m = 0; m < 3; m++) begin
+      int tap;
+      tap = int'($signed(g.g[m]));
+      if (tap != 0) return 16 * (tap < 0 ? -tap : tap);
+    end
+    return 1;
+  endfunction
+
+  // Level told by a sample at the scan bound: the first change after a flat track at level L
+  // reads -32 g a(L), with g the first nonzero tap
+  function automatic logic scan_sign(input crz_target_t g, input int r);
+    for (int m = 0; m < 3; m++) begin
+      int tap;
+      tap = int'($signed(g.g[m]));
+      if (tap != 0) return (r < 0) != (tap < 0);
+    end
+    return r < 0;
   endfunction
 
   assign flush = !rst_n || chan_rst;
 
-  // Keep the samples and targets of the last four clocks
+  // Keep the samples, targets and tags of the last four clocks
   always_ff @(posedge clk) begin
     sample_history[0] <= eq_valid ? eq_data : '0;
     target_history[0] <= target;
+    valid_history[0]  <= eq_valid;
+    start_history[0]  <= eq_start;
     for (int n = 1; n < LATENCY; n++) begin
       sample_history[n] <= sample_history[n-1];
       target_history[n] <= target_history[n-1];
+      valid_history[n]  <= valid_history[n-1];
+      start_history[n]  <= start_history[n-1];
     end
+  end
+
+  // Keep the unit's open flag before and after the clock being checked
+  always_ff @(posedge clk) begin
+    open_q1  <= unit_open;
+    open_q2  <= open_q1;
+    flush_q1 <= flush;
+    flush_q2 <= flush_q1;
   end
 
   always_ff @(posedge clk) begin
@@ -137,18 +188,52 @@ module crz_fdts_checker
         found = 1'b1;
       end
     end
+    start_choice = brute_level($signed(sample_history[LATENCY-1][0]),
+                               $signed(sample_history[LATENCY-1][1]),
+                               $signed(sample_history[LATENCY-1][2]),
+                               target_history[LATENCY-1], sign_level, !found);
   end
 
-  assign start_level = brute_level($signed(sample_history[LATENCY-1][0]),
-                                   $signed(sample_history[LATENCY-1][1]),
-                                   $signed(sample_history[LATENCY-1][2]),
-                                   target_history[LATENCY-1], sign_level);
+  // Scan this clock and the next one of the same sector for the first transition
+  always_comb begin
+    int bound;
+    bound = scan_bound(target_history[LATENCY-1]);
+    scan_hit = 1'b0;
+    scan_level = 1'b0;
+    for (int k = 0; k < 2 * LANES; k++) begin
+      int r;
+      logic usable;
+      if (k < LANES) begin
+        r = int'($signed(sample_history[LATENCY-1][k]));
+        usable = 1'b1;
+      end else begin
+        r = int'($signed(sample_history[LATENCY-2][k-LANES]));
+        usable = !(valid_history[LATENCY-2] && start_history[LATENCY-2]);
+      end
+      if (!scan_hit && usable && (r >= bound || r <= -bound)) begin
+        scan_hit = 1'b1;
+        scan_level = scan_sign(target_history[LATENCY-1], r);
+      end
+    end
+  end
 
   // Recompute every decision from the unit's own feedback
   always_comb begin
     logic [1:0] history;
-    history = (dec_valid && dec_start) ? {2{start_level}} :
-        {previous_x[LANES-1], previous_x[LANES-2]};
+    open_before = dec_start ? start_choice[1] : open_q2;
+    expected_restart = 1'b0;
+    expected_open = 1'b0;
+    if (open_before && scan_hit) begin
+      history = {2{scan_level}};
+      expected_restart = !dec_start;
+    end else if (open_before) begin
+      history = 2'b00;
+      expected_open = 1'b1;
+    end else if (dec_valid && dec_start) begin
+      history = {2{start_choice[0]}};
+    end else begin
+      history = {previous_x[LANES-1], previous_x[LANES-2]};
+    end
     for (int i = 0; i < LANES; i++) begin
       logic signed [EQ_W-1:0] r[3];
       for (int t = 0; t < 3; t++) begin
@@ -159,6 +244,7 @@ module crz_fdts_checker
           brute_force(r[0], r[1], r[2], target_history[LATENCY-1], history[1], history[0]);
       history = {dec_x[i], history[1]};
     end
+    if (expected_open) expected = '0;
   end
 
   assign armed = dec_valid && !flush;
@@ -166,8 +252,17 @@ module crz_fdts_checker
   // Decision equals the maximum-metric path
   assert property (@(posedge clk) !armed || dec_x == expected);
 
+  // Restart and open flag follow the start rule
+  assert property (@(posedge clk) !armed || dec_restart == expected_restart);
+  assert property (@(posedge clk) !armed || open_q1 == expected_open);
+
+  // Open flag clears on a flush and holds over clocks without samples. Both wait for rst_n, because
+  // the delayed copies hold no value before the first clock of a reset.
+  assert property (@(posedge clk) !rst_n || !flush_q1 || !unit_open);
+  assert property (@(posedge clk) !rst_n || dec_valid || flush_q1 || flush_q2 || open_q1 == open_q2);
+
   // Outputs stay quiet between sectors
-  assert property (@(posedge clk) flush || dec_valid || dec_x == '0);
+  assert property (@(posedge clk) flush || dec_valid || (dec_x == '0 && !dec_restart));
 
 endmodule
 
@@ -175,14 +270,17 @@ endmodule
 bind crz_fdts crz_fdts_checker #(
     .LANES(LANES)
 ) u_fdts_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .chan_rst (cfg.chan_rst),
-    .target   (cfg.bank[eq.tag.bank].target),
-    .eq_valid (eq.valid),
-    .eq_data  (eq.data),
-    .dec_valid(dec.valid),
-    .dec_x    (dec.x),
-    .dec_start(dec.tag.start)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .chan_rst   (cfg.chan_rst),
+    .target     (cfg.bank[eq.tag.bank].target),
+    .eq_valid   (eq.valid),
+    .eq_data    (eq.data),
+    .eq_start   (eq.tag.start),
+    .dec_valid  (dec.valid),
+    .dec_x      (dec.x),
+    .dec_start  (dec.tag.start),
+    .dec_restart(dec.restart),
+    .unit_open  (start_open)
 );
 `endif

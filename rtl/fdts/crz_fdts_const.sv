@@ -9,7 +9,9 @@ module crz_fdts_const
     input  crz_target_t                      target,
     output logic        [3:0][15:0][K_W-1:0] threshold,
     output logic        [ 7:0][7:0][K_W-1:0] level_threshold,
-    output logic        [      7:1][K_W-1:0] flat_threshold
+    output logic        [      7:1][K_W-1:0] flat_threshold,
+    output logic        [ EQ_W-1:0]          scan_threshold,
+    output logic                             scan_invert
 );
 
   localparam int unsigned SQUARE_W = 10;
@@ -75,6 +77,24 @@ module crz_fdts_const
         difference = $signed({2'b00, energy[3][high]}) - $signed({2'b00, energy[0][low]});
         level_threshold[high][low] <= difference <<< 2;
       end
+    end
+  end
+
+  // Find the first nonzero tap for the transition scan. A zero target gets a threshold of 1, so
+  // that a zero sample, which is its own negation, never sets the level.
+  always_ff @(posedge clk) begin
+    if (g0 != '0) begin
+      scan_threshold <= EQ_W'(g0 < 0 ? -g0 : g0) << 4;
+      scan_invert    <= g0 < 0;
+    end else if (g1 != '0) begin
+      scan_threshold <= EQ_W'(g1 < 0 ? -g1 : g1) << 4;
+      scan_invert    <= g1 < 0;
+    end else if (g2 != '0) begin
+      scan_threshold <= EQ_W'(g2 < 0 ? -g2 : g2) << 4;
+      scan_invert    <= g2 < 0;
+    end else begin
+      scan_threshold <= EQ_W'(1);
+      scan_invert    <= 1'b0;
     end
   end
 

@@ -11,7 +11,8 @@ module crz_fdts_level
     input  logic [      7:0][    7:0][K_W-1:0] threshold,
     input  logic [      7:1][K_W-1:0]          flat_threshold,
     input  logic [LANES+1:0][ EQ_W-1:0]          window,
-    output logic                                 level
+    output logic                                 level,
+    output logic                                 open
 );
 
   localparam int unsigned FORM_W = K_W + 2;
@@ -24,6 +25,7 @@ module crz_fdts_level
   logic high_flat;
   logic low_flat;
   logic sign_level;
+  logic nonzero_window;
 
   // Build the 27 plane forms, indexed by delta + 1
   always_comb begin
@@ -94,22 +96,22 @@ module crz_fdts_level
     end
   end
 
-  // Break a tie on the sign of the first nonzero sample. A fixed level here would let a negated
-  // read keep the same level and decide other code bits.
+  // Break a tie on the sign of the first nonzero sample
   always_comb begin
-    logic found;
-    found = 1'b0;
+    nonzero_window = 1'b0;
     sign_level = 1'b0;
     for (int i = 0; i < LANES + 2; i++) begin
-      if (!found && window[i] != '0) begin
+      if (!nonzero_window && window[i] != '0) begin
         sign_level = !window[i][EQ_W-1];
-        found = 1'b1;
+        nonzero_window = 1'b1;
       end
     end
   end
 
-  // Start from level zero when both levels fit a flat track, which tells nothing of the level.
-  // A guess there would miss the first transition half the time on a DC-free target.
-  assign level = !(high_flat && low_flat) && high_best && (!low_best || sign_level);
+  assign level = high_best && (!low_best || sign_level);
+
+  // Keep the start open when both levels fit a flat track or every sample is zero. Such a window
+  // holds no level, so any choice would differ between a read and its negation.
+  assign open = (high_flat && low_flat) || !nonzero_window;
 
 endmodule

@@ -18,6 +18,9 @@ module tb_fdts_planes
   int unsigned level_checked;
   int unsigned level_ties;
   int unsigned flat_count;
+  int unsigned open_count;
+  logic [EQ_W-1:0] scan_threshold;
+  logic scan_invert;
   crz_target_t target;
   logic [3:0][15:0][K_W-1:0] threshold;
   logic [7:0][7:0][K_W-1:0] level_threshold;
@@ -27,6 +30,7 @@ module tb_fdts_planes
   logic [3:0][SUM_W-1:0] level_sum;
   logic [LANES+1:0][EQ_W-1:0] window;
   logic level;
+  logic open;
 
   crz_fdts_const #(
       .K_W(K_W)
@@ -35,7 +39,9 @@ module tb_fdts_planes
       .target         (target),
       .threshold      (threshold),
       .level_threshold(level_threshold),
-      .flat_threshold (flat_threshold)
+      .flat_threshold (flat_threshold),
+      .scan_threshold (scan_threshold),
+      .scan_invert    (scan_invert)
   );
 
   crz_fdts_level #(
@@ -47,7 +53,8 @@ module tb_fdts_planes
       .threshold     (level_threshold),
       .flat_threshold(flat_threshold),
       .window        (window),
-      .level         (level)
+      .level         (level),
+      .open          (open)
   );
 
   crz_fdts_lane #(
@@ -85,12 +92,14 @@ module tb_fdts_planes
       if (p[2] && distance < best_one) best_one = distance;
       if (!p[2] && distance < best_zero) best_zero = distance;
     end
-    decision = best_one <= best_zero;
     tie = best_one == best_zero;
+    decision = tie ? older : best_one < best_zero;
   endtask
 
-  // Choose the level ahead of a sector from the sixteen paths, then the sign of the window
-  task automatic brute_level(int r[3], crz_target_t g, output bit level, output bit tie);
+  // Choose the level ahead of a sector from the sixteen paths, then the sign of the window, or
+  // leave it open
+  task automatic brute_level(int r[3], crz_target_t g, output bit level, output bit tie,
+                             output bit open);
     longint best[2];
     longint flat[2];
     int a[5];
@@ -112,18 +121,39 @@ module tb_fdts_planes
     end
     tie = best[1] == best[0];
     level = best[1] < best[0];
-    if (flat[1] == best[1] && flat[0] == best[0]) begin
-      level = 1'b0;
-      flat_count++;
-    end else if (tie) begin
-      for (int i = LANES + 1; i >= 0; i--) begin
-        if (window[i] != '0) level = !window[i][EQ_W-1];
+    open = 1'b1;
+    for (int i = LANES + 1; i >= 0; i--) begin
+      if (window[i] != '0) begin
+        if (tie) level = !window[i][EQ_W-1];
+        open = 1'b0;
       end
+    end
+    if (flat[1] == best[1] && flat[0] == best[0]) begin
+      open = 1'b1;
+      flat_count++;
+    end
+    if (open) open_count++;
+  endtask
+
+  // Compare the scan threshold and sign with the first nonzero tap
+  task automatic check_scan();
+    int first;
+    int bound;
+    first = 0;
+    for (int m = 2; m >= 0; m--) if ($signed(target.g[m]) != 0) first = int'($signed(target.g[m]));
+    bound = first == 0 ? 1 : 16 * (first < 0 ? -first : first);
+    if (int'(scan_threshold) != bound || scan_invert != (first < 0)) begin
+      if (errors < 10) begin
+        $display("ERROR target %0d %0d %0d: scan threshold %0d invert %b, expected %0d %b",
+                 $signed(target.g[0]), $signed(target.g[1]), $signed(target.g[2]),
+                 scan_threshold, scan_invert, bound, first < 0);
+      end
+      errors++;
     end
   endtask
 
   // Apply one sample triple and compare all four hypotheses and the level
-  task automatic check_samples(int r[3]);
+  task automatic check_samples(int r[3], bit quiet_window);
     int g[3];
     for (int m = 0; m < 3; m++) g[m] = int'($signed(target.g[m]));
     for (int t = 0; t < 3; t++) begin
@@ -137,19 +167,22 @@ module tb_fdts_planes
     level_sum[3] = SUM_W'(g[0] * r[2]);
     for (int i = 0; i < LANES + 2; i++) begin
       if (i < 3) window[i] = EQ_W'(r[i]);
+      else if (quiet_window) window[i] = '0;
       else window[i] = $urandom_range(0, 3) == 0 ? EQ_W'($urandom) : '0;
     end
     #1;
     begin
       bit expected_level;
+      bit expected_open;
       bit tie;
-      brute_level(r, target, expected_level, tie);
+      brute_level(r, target, expected_level, tie, expected_open);
       level_checked++;
       if (tie) level_ties++;
-      if (level !== expected_level) begin
+      if (open !== expected_open || (!expected_open && level !== expected_level)) begin
         if (errors < 10) begin
-          $display("ERROR target %0d %0d %0d samples %0d %0d %0d: level %b, expected %b", g[0],
-                   g[1], g[2], r[0], r[1], r[2], level, expected_level);
+          $display("ERROR target %0d %0d %0d samples %0d %0d %0d: level %b open %b, expected %b %b",
+                   g[0], g[1], g[2], r[0], r[1], r[2], level, open, expected_level,
+                   expected_open);
         end
         errors++;
       end
@@ -181,6 +214,7 @@ module tb_fdts_planes
     level_checked = 0;
     level_ties = 0;
     flat_count = 0;
+    open_count = 0;
 
     // Sweep every signed 4-bit target
     for (int code = 0; code < 4096; code++) begin
@@ -189,6 +223,7 @@ module tb_fdts_planes
         #1 clk = 1'b1;
         #1 clk = 1'b0;
       end
+      check_scan();
       for (int n = 0; n < int'(SAMPLES_PER_TARGET); n++) begin
         int r[3];
         for (int t = 0; t < 3; t++) begin
@@ -200,18 +235,20 @@ module tb_fdts_planes
             2: r[t] = 16 * (int'($urandom_range(0, 14)) - 7);
             default: r[t] = int'($urandom_range(0, 255)) - 128;
           endcase
+          if (n == 0) r[t] = 0;
         end
-        check_samples(r);
+        check_samples(r, n == 0);
       end
       if (code % 1024 == 1023)
         $display("tb_fdts_planes: %0d targets, %0d checks", code + 1, checked);
     end
 
     $display("tb_fdts_planes: %0d checks, %0d ties, %0d errors", checked, ties, errors);
-    $display("tb_fdts_planes: %0d level checks, %0d level ties, %0d flat windows", level_checked,
-             level_ties, flat_count);
+    $display("tb_fdts_planes: %0d level checks, %0d level ties, %0d flat windows, %0d open",
+             level_checked, level_ties, flat_count, open_count);
     if (errors == 0 && checked == 4096 * SAMPLES_PER_TARGET * 4 && ties > 0 &&
-        level_checked == 4096 * SAMPLES_PER_TARGET && level_ties > 0 && flat_count > 0)
+        level_checked == 4096 * SAMPLES_PER_TARGET && level_ties > 0 && flat_count > 0 &&
+        open_count > flat_count)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -8,7 +8,9 @@ module tb_fdts
 
   localparam int unsigned LATENCY = 4;
   localparam int unsigned SECTORS = 60;
-  localparam int unsigned START_CASES = 360;
+  localparam int unsigned START_TARGETS = 6;
+  localparam int unsigned START_LEADS = 33;
+  localparam int unsigned START_CASES = START_TARGETS * START_LEADS * 3;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -52,11 +54,16 @@ module tb_fdts
   stimulus_t driven[$];
   logic [LANES-1:0] reference_x_last;
   logic reference_valid_last;
+  bit reference_open;
   bit ambiguous_start;
   int unsigned ambiguous_sectors;
+  int unsigned open_sectors;
+  int unsigned restarts;
 
-  // Decisions and reference ties of the sector being read, for the start tests
+  // Decisions of the sector being read, for the start tests
   logic [LANES-1:0] captured[$];
+  bit captured_restart[$];
+  bit captured_open[$];
   bit capturing;
   bit tie_seen;
   bit level_tie_seen;
@@ -65,10 +72,12 @@ module tb_fdts
   int unsigned flat_windows;
   int unsigned level_ties;
   int unsigned zero_windows;
+  int unsigned decision_ties;
   int unsigned start_cases;
   int unsigned start_noisy;
   int unsigned start_agree;
-  int unsigned start_tied;
+  int unsigned start_pairs;
+  int unsigned open_reads;
 
   always #1 clk = ~clk;
 
@@ -95,7 +104,7 @@ module tb_fdts
       else best_zero = (metric > best_zero) ? metric : best_zero;
     end
     tie = best_one == best_zero;
-    return best_one >= best_zero;
+    return tie ? older : best_one > best_zero;
   endfunction
 
   // Choose the track level ahead of a sector from the sixteen paths over its first samples
@@ -121,11 +130,28 @@ module tb_fdts
     end
     tie  = best[1] == best[0];
     flat = flat_metric[1] == best[1] && flat_metric[0] == best[0];
-    if (flat) return 1'b0;
     if (!tie) return best[1] > best[0];
     foreach (window[i]) begin
       if (window[i] != 0) return window[i] > 0;
     end
+    return 1'b0;
+  endfunction
+
+  // Find the first sample of a transition after a flat track, and the level it tells
+  function automatic bit scan_level(int samples[2*LANES], int count, logic signed [3:0] g[3],
+                                    output bit level);
+    int first;
+    int bound;
+    first = 0;
+    for (int m = 2; m >= 0; m--) if (g[m] != 0) first = int'(g[m]);
+    bound = first == 0 ? 1 : 16 * (first < 0 ? -first : first);
+    for (int k = 0; k < count; k++) begin
+      if (samples[k] >= bound || samples[k] <= -bound) begin
+        level = (samples[k] < 0) != (first < 0);
+        return 1'b1;
+      end
+    end
+    level = 1'b0;
     return 1'b0;
   endfunction
 
@@ -135,6 +161,8 @@ module tb_fdts
     stimulus_t ahead;
     logic expect_valid;
     logic [LANES-1:0] expect_x;
+    logic expect_restart;
+    bit expect_open;
     bit older;
     bit oldest;
     if (driven.size() < LATENCY) return;
@@ -145,51 +173,87 @@ module tb_fdts
       if (driven[driven.size()-LATENCY+k].flush) expect_valid = 1'b0;
     end
     expect_x = '0;
+    expect_restart = 1'b0;
+    expect_open = 1'b0;
     if (expect_valid) begin
       int window[LANES+2];
+      int samples[2*LANES];
+      int scan_count;
       bit tie;
+      bit open;
+      bit level;
+      bit found;
       for (int i = 0; i < LANES + 2; i++) begin
         if (i < LANES) window[i] = root.valid ? int'($signed(root.data[i])) : 0;
         else window[i] = ahead.valid ? int'($signed(ahead.data[i-LANES])) : 0;
       end
+      for (int k = 0; k < 2 * LANES; k++) begin
+        if (k < LANES) samples[k] = int'($signed(root.data[k]));
+        else samples[k] = ahead.valid ? int'($signed(ahead.data[k-LANES])) : 0;
+      end
+      scan_count = (ahead.valid && ahead.tag.start) ? LANES : 2 * LANES;
+      found = scan_level(samples, scan_count, root.g, level);
       older  = reference_valid_last ? reference_x_last[LANES-1] : 1'b0;
       oldest = reference_valid_last ? reference_x_last[LANES-2] : 1'b0;
+      open = reference_open;
       if (root.tag.start) begin
         bit flat;
         older = start_level(window, root.g, tie, flat);
         oldest = older;
-        ambiguous_start = tie || flat;
-        if (tie) level_tie_seen = 1'b1;
-        if (flat) flat_window_seen = 1'b1;
         zero_window_seen = 1'b1;
         foreach (window[i]) if (window[i] != 0) zero_window_seen = 1'b0;
-        if ((tie || flat) && root.bits_known) ambiguous_sectors++;
+        open = flat || zero_window_seen;
+        ambiguous_start = tie && !open;
+        if (tie) level_tie_seen = 1'b1;
+        if (flat) flat_window_seen = 1'b1;
+        if (open) open_sectors++;
+        if (ambiguous_start && root.bits_known) ambiguous_sectors++;
       end
+      if (open && found) begin
+        older = level;
+        oldest = level;
+        expect_restart = !root.tag.start;
+        if (expect_restart) restarts++;
+      end
+      expect_open = open && !found;
       for (int i = 0; i < LANES; i++) begin
         expect_x[i] = max_metric(window[i], window[i+1], window[i+2], root.g, older, oldest, tie);
-        if (tie) tie_seen = 1'b1;
+        if (tie && !expect_open) tie_seen = 1'b1;
         oldest = older;
         older = expect_x[i];
       end
-      if (capturing) captured.push_back(dec.x);
+      if (expect_open) expect_x = '0;
+      reference_open = expect_open;
+      if (capturing) begin
+        captured.push_back(dec.x);
+        captured_restart.push_back(dec.restart);
+        captured_open.push_back(expect_open);
+      end
+    end else if (!root.valid) begin
+      for (int k = 0; k < LATENCY; k++) begin
+        if (driven[driven.size()-LATENCY+k].flush) reference_open = 1'b0;
+      end
+    end else begin
+      reference_open = 1'b0;
     end
     if (dec.valid !== expect_valid) begin
       $display("ERROR cycle %0d: dec.valid %b, expected %b", cycle, dec.valid, expect_valid);
       errors++;
     end else if (expect_valid) begin
       checked++;
-      if (dec.x !== expect_x) begin
-        $display("ERROR cycle %0d: dec.x %b, expected %b (g %0d %0d %0d)", cycle, dec.x, expect_x,
-                 root.g[0], root.g[1], root.g[2]);
+      if (dec.x !== expect_x || dec.restart !== expect_restart) begin
+        $display("ERROR cycle %0d: dec.x %b restart %b, expected %b restart %b (g %0d %0d %0d)",
+                 cycle, dec.x, dec.restart, expect_x, expect_restart, root.g[0], root.g[1],
+                 root.g[2]);
         errors++;
       end
       if (dec.y !== root.data || dec.erase !== root.erase || dec.tag !== root.tag) begin
         $display("ERROR cycle %0d: sample, erase or tag misaligned", cycle);
         errors++;
       end
-      // Skip the last two bits of a sector, which look ahead into zeros, and a sector whose first
-      // samples fit both track levels
-      if (root.bits_known && !ambiguous_start) begin
+      // Skip the last two bits of a sector, which look ahead into zeros, a clock of an open start,
+      // which is output as 0, and a sector whose first samples tie the level test
+      if (root.bits_known && !ambiguous_start && !expect_open) begin
         logic [LANES-1:0] mask;
         mask = ahead.valid ? '1 : {2'b00, {(LANES - 2) {1'b1}}};
         noiseless_checked++;
@@ -198,6 +262,10 @@ module tb_fdts
           errors++;
         end
       end
+    end
+    if (!expect_valid && dec.valid === 1'b0 && dec.restart !== 1'b0) begin
+      $display("ERROR cycle %0d: restart %b outside a sector", cycle, dec.restart);
+      errors++;
     end
     reference_valid_last = expect_valid;
     reference_x_last = expect_x;
@@ -245,6 +313,20 @@ module tb_fdts
     end while (legal && (sum > 7 || $signed(
         t.g[0]
     ) == 0));
+
+    // Make a third of the legal targets DC-free, whose flat tracks read zero
+    if (legal && $urandom_range(0, 2) == 0) begin
+      do begin
+        t.g[0] = 4'(int'($urandom_range(1, 3)) * ($urandom_range(0, 1) ? 1 : -1));
+        t.g[1] = 4'(int'($urandom_range(0, 6)) - 3);
+        t.g[2] = 4'(-int'($signed(t.g[0])) - int'($signed(t.g[1])));
+        sum = 0;
+        for (int m = 0; m < 3; m++) begin
+          int g = int'($signed(t.g[m]));
+          sum += (g < 0) ? -g : g;
+        end
+      end while (sum > 7);
+    end
     cfg.bank[bank].target = t;
   endtask
 
@@ -253,29 +335,36 @@ module tb_fdts
     int history  [2];
     int reset_at;
     int level;
+    int lead;
+    int gap_at;
     level = $urandom_range(0, 1) ? 1 : -1;
     history = '{level, level};
     reset_at = reset_inside ? 2 + int'($urandom_range(0, clocks - 4)) : -1;
+
+    // Hold the track level for up to three clocks after the gate, and drop the samples of one
+    // clock near the start of some sectors
+    lead = $urandom_range(0, 1) ? int'($urandom_range(0, 3 * LANES)) : 0;
+    gap_at = $urandom_range(0, 3) == 0 ? int'($urandom_range(1, 4)) : -1;
     for (int n = 0; n < clocks; n++) begin
       logic [LANES-1:0][EQ_W-1:0] data;
       logic [LANES-1:0] erase;
       logic [LANES-1:0] bits;
       for (int i = 0; i < LANES; i++) begin
-        int level;
+        int ideal;
         int noise;
         int value;
-        bits[i] = 1'($urandom);
-        level = 16 * (int'($signed(cfg.bank[bank].target.g[0])) * (bits[i] ? 1 : -1) +
+        bits[i] = (n * LANES + i < lead) ? 1'(level > 0) : 1'($urandom);
+        ideal = 16 * (int'($signed(cfg.bank[bank].target.g[0])) * (bits[i] ? 1 : -1) +
                       int'($signed(cfg.bank[bank].target.g[1])) * history[1] +
                       int'($signed(cfg.bank[bank].target.g[2])) * history[0]);
         history[0] = history[1];
         history[1] = bits[i] ? 1 : -1;
         case (kind)
           0: value = int'($urandom_range(0, 255)) - 128;
-          1: value = level;
+          1: value = ideal;
           default: begin
             noise = int'($urandom_range(0, 48)) - 24;
-            value = level + noise;
+            value = ideal + noise;
           end
         endcase
         if (value > 127) value = 127;
@@ -283,27 +372,30 @@ module tb_fdts
         data[i]  = EQ_W'(value);
         erase[i] = ($urandom_range(0, 15) == 0);
       end
-      step(1'b1, n == 0, n >= reset_at && n < reset_at + int'(CHAN_RESET_CLOCKS) && reset_at >= 0,
-           bank, data, erase, bits, kind == 1 && reset_at < 0);
+      step(n != gap_at, n == 0,
+           n >= reset_at && n < reset_at + int'(CHAN_RESET_CLOCKS) && reset_at >= 0, bank, data,
+           erase, bits, kind == 1 && reset_at < 0 && gap_at < 0);
     end
   endtask
 
   // Read one sector after a track level, gate lead bits early, and return its decisions
-  task automatic read_sector(int bits[], int level, int lead, int scale, int noise[], int sign,
-                             output logic [LANES-1:0] decisions[$], output bit tie,
+  task automatic read_sector(int bits[], int level, int lead, int clocks, int scale, int noise[],
+                             int sign, output logic [LANES-1:0] decisions[$],
+                             output bit restart[$], output bit open[$], output bit tie,
                              output bit level_tie, output bit zero_window,
                              output bit flat_window);
-    int clocks;
     int nrz[$];
     logic signed [3:0] g[3];
     for (int m = 0; m < 3; m++) g[m] = $signed(cfg.bank[0].target.g[m]);
-    clocks = (bits.size() + lead) / LANES;
     nrz = '{level, level};
     for (int k = 0; k < clocks * LANES; k++) nrz.push_back(k < lead ? level : bits[k-lead]);
     captured.delete();
+    captured_restart.delete();
+    captured_open.delete();
     tie_seen = 1'b0;
     level_tie_seen = 1'b0;
     flat_window_seen = 1'b0;
+    zero_window_seen = 1'b0;
     capturing = 1'b1;
     for (int n = 0; n < clocks; n++) begin
       logic [LANES-1:0][EQ_W-1:0] data;
@@ -320,36 +412,42 @@ module tb_fdts
     repeat (GATE_GAP_MIN + LATENCY) step(1'b0, 1'b0, 1'b0, 1'b0, '0, '0, '0, 1'b0);
     capturing = 1'b0;
     decisions = captured;
+    restart = captured_restart;
+    open = captured_open;
     tie = tie_seen;
     level_tie = level_tie_seen;
     zero_window = zero_window_seen;
     flat_window = flat_window_seen;
   endtask
 
-  // Read sectors after either track level in either polarity and compare their code bits
-  task automatic run_start_reads(int cases);
-    int taps[6][3];
+  // Read sectors after either track level in either polarity, with the first transition 0 to 33
+  // bits after the gate, and compare them
+  task automatic run_start_reads(int first, int cases);
+    int taps[START_TARGETS][3];
     taps = '{'{1, 2, 1}, '{3, 0, -3}, '{2, 1, -3}, '{1, 0, -1}, '{2, 3, 1}, '{3, 2, -2}};
-    for (int c = 0; c < cases; c++) begin
+    for (int c = first; c < first + cases; c++) begin
       int bits[];
       int noise[];
       int lead;
       int length;
+      int clocks;
       int kind;
       logic [LANES-1:0] decisions[4][$];
+      bit restart[4][$];
+      bit open[4][$];
       bit tie[4];
       bit level_tie[4];
       bit zero_window[4];
       bit flat_window[4];
       int polarity[4];
       int level[4];
-      logic [LANES-1:0] written[4][$];
-      for (int m = 0; m < 3; m++) cfg.bank[0].target.g[m] = 4'(taps[c%6][m]);
-      lead = (c / 6) % 2;
-      kind = (c / 12) % 3;
-      length = LANES * (4 + int'($urandom_range(0, 6))) - lead;
+      for (int m = 0; m < 3; m++) cfg.bank[0].target.g[m] = 4'(taps[c%START_TARGETS][m]);
+      lead = (c / START_TARGETS) % START_LEADS;
+      kind = c / (START_TARGETS * START_LEADS);
+      clocks = (lead + LANES - 1) / LANES + 4 + int'($urandom_range(0, 6));
+      length = clocks * LANES - lead;
       bits = new[length];
-      noise = new[length + lead + LANES];
+      noise = new[clocks * LANES];
 
       // Draw a preamble of two periods, then random data, and noise for the noisy reads. The
       // third kind reads small random samples alone, which often tie the level test.
@@ -371,21 +469,13 @@ module tb_fdts
         int nrz[];
         nrz = new[length];
         foreach (bits[k]) nrz[k] = bits[k] ^ polarity[v];
-        read_sector(nrz, level[v], lead, kind == 2 ? 0 : 16, noise, polarity[v] ? -1 : 1,
-                    decisions[v], tie[v], level_tie[v], zero_window[v], flat_window[v]);
-        for (int n = 0; n < decisions[v].size(); n++) begin
-          logic [LANES-1:0] word;
-          for (int i = 0; i < LANES; i++) begin
-            int k;
-            k = n * LANES + i;
-            word[i] = k < lead ? 1'(level[v]) : 1'(bits[k-lead] ^ polarity[v]);
-          end
-          written[v].push_back(word);
-        end
+        read_sector(nrz, level[v], lead, clocks, kind == 2 ? 0 : 16, noise, polarity[v] ? -1 : 1,
+                    decisions[v], restart[v], open[v], tie[v], level_tie[v], zero_window[v],
+                    flat_window[v]);
       end
       start_cases++;
-      check_start_reads(c, kind, lead, length, decisions, written, tie, level_tie, zero_window,
-                        flat_window);
+      check_start_reads(c, kind, lead, bits, polarity, level, decisions, restart, open, tie,
+                        level_tie, zero_window, flat_window);
     end
   endtask
 
@@ -396,73 +486,94 @@ module tb_fdts
     return int'(value);
   endfunction
 
+  // Return code bit k of a read, taking the level before a restart clock from its lane 0
+  function automatic bit code_bit(logic [LANES-1:0] decisions[$], bit restart[$], int k);
+    bit previous;
+    if (k % LANES == 0 && restart[k/LANES]) previous = decisions[k/LANES][0];
+    else previous = decisions[(k-1)/LANES][(k-1)%LANES];
+    return decisions[k/LANES][k%LANES] ^ previous;
+  endfunction
+
   // Check the four reads of one sector
-  task automatic check_start_reads(int c, int kind, int lead, int length,
-                                   logic [LANES-1:0] decisions[4][$],
-                                   logic [LANES-1:0] written[4][$], bit tie[4],
+  task automatic check_start_reads(int c, int kind, int lead, int bits[], int polarity[4],
+                                   int level[4], logic [LANES-1:0] decisions[4][$],
+                                   bit restart[4][$], bit open[4][$], bit tie[4],
                                    bit level_tie[4], bit zero_window[4], bit flat_window[4]);
+    int bit_count;
     bit agree;
+    bit_count = lead + bits.size();
     for (int v = 0; v < 4; v++) begin
-      if (decisions[v].size() != written[v].size()) begin
+      if (decisions[v].size() * LANES != bit_count) begin
         $display("ERROR start case %0d read %0d: %0d clocks, expected %0d", c, v,
-                 decisions[v].size(), written[v].size());
+                 decisions[v].size(), bit_count / LANES);
         errors++;
         return;
       end
+      if (open[v].size() > 0 && open[v][0]) open_reads++;
     end
 
-    // Noiseless reads return the written NRZ up to the last two bits
+    // Noiseless reads return the written NRZ up to the last two bits, and 0 while the start is open
     if (kind == 0) begin
       for (int v = 0; v < 4; v++) begin
-        for (int k = 0; k < lead + length - 2; k++) begin
-          if (decisions[v][k/LANES][k%LANES] !== written[v][k/LANES][k%LANES]) begin
-            $display("ERROR start case %0d read %0d (g %0d %0d %0d, lead %0d): bit %0d is %b, written %b",
+        for (int k = 0; k < bit_count - 2; k++) begin
+          bit written;
+          bit expected;
+          written = k < lead ? 1'(level[v]) : 1'(bits[k-lead] ^ polarity[v]);
+          expected = open[v][k/LANES] ? 1'b0 : written;
+          if (open[v][k/LANES] && written != 1'(level[v])) begin
+            $display("ERROR start case %0d read %0d (g %0d %0d %0d, lead %0d): clock %0d left open over a transition",
+                     c, v, tap(0), tap(1), tap(2), lead, k / LANES);
+            errors++;
+            break;
+          end
+          if (decisions[v][k/LANES][k%LANES] !== expected) begin
+            $display("ERROR start case %0d read %0d (g %0d %0d %0d, lead %0d): bit %0d is %b, expected %b",
                      c, v, tap(0), tap(1), tap(2), lead, k, decisions[v][k/LANES][k%LANES],
-                     written[v][k/LANES][k%LANES]);
+                     expected);
             errors++;
             break;
           end
         end
       end
-      return;
     end
 
-    // A negated read gives the complement unless the decision rule met a tie, or the first window
-    // is all zero or fits a flat track at both levels, where both reads start from level zero
+    // A negated read gives the same restart clock, 0 while the start is open and the complement
+    // after it, so every code bit is the same
     for (int v = 0; v < 4; v += 2) begin
-      if (tie[v] || tie[v+1]) begin
-        start_tied++;
-        continue;
-      end
-      if (zero_window[v]) begin
-        zero_windows++;
-        continue;
-      end
-      if (flat_window[v]) begin
-        flat_windows++;
-        continue;
-      end
+      start_pairs++;
+      if (tie[v] || tie[v+1]) decision_ties++;
+      if (zero_window[v]) zero_windows++;
+      if (flat_window[v]) flat_windows++;
       if (level_tie[v]) level_ties++;
       for (int n = 0; n < decisions[v].size(); n++) begin
-        if (decisions[v+1][n] !== ~decisions[v][n]) begin
-          $display("ERROR start case %0d reads %0d and %0d: clock %0d %b and %b, not complements",
-                   c, v, v + 1, n, decisions[v][n], decisions[v+1][n]);
+        logic [LANES-1:0] expected;
+        expected = open[v][n] ? '0 : ~decisions[v][n];
+        if (decisions[v+1][n] !== expected || restart[v+1][n] !== restart[v][n] ||
+            open[v+1][n] !== open[v][n]) begin
+          $display("ERROR start case %0d reads %0d and %0d (g %0d %0d %0d, lead %0d): clock %0d x %b and %b, restart %b and %b",
+                   c, v, v + 1, tap(0), tap(1), tap(2), lead, n, decisions[v][n],
+                   decisions[v+1][n], restart[v][n], restart[v+1][n]);
+          errors++;
+          break;
+        end
+      end
+      for (int k = 1; k < bit_count; k++) begin
+        if (code_bit(decisions[v], restart[v], k) != code_bit(decisions[v+1], restart[v+1], k)) begin
+          $display("ERROR start case %0d reads %0d and %0d: code bit %0d differs", c, v, v + 1, k);
           errors++;
           break;
         end
       end
     end
 
-    if (kind == 2) return;
+    if (kind != 1) return;
 
     // Count the noisy sectors whose four reads give the same code bits from the first written bit
     start_noisy++;
     agree = 1'b1;
-    for (int k = lead + 1; k < lead + length; k++) begin
+    for (int k = lead + 1; k < bit_count; k++) begin
       bit code[4];
-      for (int v = 0; v < 4; v++) begin
-        code[v] = decisions[v][k/LANES][k%LANES] ^ decisions[v][(k-1)/LANES][(k-1)%LANES];
-      end
+      for (int v = 0; v < 4; v++) code[v] = code_bit(decisions[v], restart[v], k);
       if (code[1] != code[0] || code[2] != code[0] || code[3] != code[0]) agree = 1'b0;
     end
     if (agree) start_agree++;
@@ -482,10 +593,15 @@ module tb_fdts
     start_cases = 0;
     start_noisy = 0;
     start_agree = 0;
-    start_tied = 0;
+    start_pairs = 0;
+    open_reads = 0;
+    open_sectors = 0;
+    restarts = 0;
+    decision_ties = 0;
     level_ties = 0;
     zero_windows = 0;
     flat_windows = 0;
+    reference_open = 1'b0;
     capturing = 1'b0;
     eq.valid = 1'b0;
     eq.data = '0;
@@ -502,19 +618,22 @@ module tb_fdts
     rst_n = 1'b1;
 
     if ($test$plusargs("start_reads")) begin
-      for (int part = 0; part < START_CASES / 36; part++) begin
-        run_start_reads(36);
+      for (int part = 0; part < 3 * START_TARGETS; part++) begin
+        run_start_reads(part * START_LEADS, START_LEADS);
         $display("tb_fdts: %0d sectors read four ways, %0d clocks checked", start_cases, checked);
       end
       repeat (LATENCY + 8) step(1'b0, 1'b0, 1'b0, 1'b0, '0, '0, '0, 1'b0);
+      $display("tb_fdts: %0d negated pairs checked, %0d reads with an open start, %0d restarts",
+               start_pairs, open_reads, restarts);
+      $display("tb_fdts: pairs with a decision tie %0d, a level tie %0d, an all-zero window %0d, a flat window %0d",
+               decision_ties, level_ties, zero_windows, flat_windows);
       $display("tb_fdts: %0d noisy sectors, %0d with the same code bits in all four reads",
                start_noisy, start_agree);
-      $display("tb_fdts: %0d negated pairs left out for a tie of the decision rule", start_tied);
-      $display("tb_fdts: %0d negated pairs checked after a tie of the level test", level_ties);
-      $display("tb_fdts: %0d negated pairs left out for an all-zero first window", zero_windows);
-      $display("tb_fdts: %0d negated pairs left out for a flat first window", flat_windows);
       $display("tb_fdts: %0d clocks compared, %0d errors", checked, errors);
-      if (errors == 0 && checked > 1000 && start_cases == START_CASES) $display("TEST PASSED");
+      if (errors == 0 && checked > 1000 && start_cases == START_CASES &&
+          start_pairs == 2 * START_CASES && restarts > 0 && decision_ties > 0 && zero_windows > 0 &&
+          flat_windows > 0)
+        $display("TEST PASSED");
       else $display("TEST FAILED");
       $finish;
     end
@@ -541,8 +660,9 @@ module tb_fdts
     $display("tb_fdts: %0d random, %0d noiseless, %0d noisy sectors", kinds[0], kinds[1], kinds[2]);
     $display("tb_fdts: %0d clocks compared, %0d noiseless clocks, %0d errors", checked,
              noiseless_checked, errors);
-    $display("tb_fdts: %0d noiseless sectors whose first samples do not tell the track level",
+    $display("tb_fdts: %0d noiseless sectors whose first samples tie the level test",
              ambiguous_sectors);
+    $display("tb_fdts: %0d sectors with an open start, %0d restarts", open_sectors, restarts);
     if (errors == 0 && checked > 1000 && noiseless_checked > 100) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
