@@ -31,7 +31,8 @@ module crz_fdts
       .dec_x    (dec.x),
       .dec_y    (dec.y),
       .dec_erase(dec.erase),
-      .dec_tag  (dec.tag)
+      .dec_tag  (dec.tag),
+      .dec_restart(dec.restart)
   );
 
 endmodule

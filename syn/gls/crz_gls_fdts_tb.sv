@@ -28,6 +28,7 @@ module crz_gls_fdts_tb;
   wire    [LANES*EQ_W-1:0] dec_y;
   wire    [     LANES-1:0] dec_erase;
   wire    [     TAG_W-1:0] dec_tag;
+  wire                     dec_restart;
 
   reg                      in_rst_n        [MAX_CLOCKS];
   reg                      in_chan_rst     [MAX_CLOCKS];
@@ -41,6 +42,7 @@ module crz_gls_fdts_tb;
   reg     [          63:0] expect_y        [MAX_CLOCKS];
   reg     [           7:0] expect_erase    [MAX_CLOCKS];
   reg     [     TAG_W-1:0] expect_tag      [MAX_CLOCKS];
+  reg                      expect_restart  [MAX_CLOCKS];
   integer                  clock_count;
 
   integer                  checked_clocks;
@@ -64,31 +66,34 @@ module crz_gls_fdts_tb;
       .dec_x    (dec_x),
       .dec_y    (dec_y),
       .dec_erase(dec_erase),
-      .dec_tag  (dec_tag)
+      .dec_tag  (dec_tag),
+      .dec_restart(dec_restart)
   );
 
   // Check the outputs of one clock against the model
   task check_outputs(input integer index);
     begin
       checked_clocks = checked_clocks + 1;
-      if (^{dec_valid, dec_x} === 1'bx) begin
-        note_error(unknown_control, $sformatf("clock %0d: dec_valid %b, dec_x %b", index,
-                                              dec_valid, dec_x));
+      if (^{dec_valid, dec_x, dec_restart} === 1'bx) begin
+        note_error(unknown_control, $sformatf("clock %0d: dec_valid %b, dec_x %b, dec_restart %b",
+                                              index, dec_valid, dec_x, dec_restart));
       end else if (dec_valid !== expect_valid[index]) begin
         note_error(valid_errors, $sformatf("clock %0d: dec_valid %b, expected %b", index,
                                            dec_valid, expect_valid[index]));
       end else if (dec_valid) begin
         compared = compared + 1;
-        if (dec_x !== expect_x[index][LANES-1:0])
-          note_error(decision_errors, $sformatf("clock %0d: dec_x %b, expected %b", index, dec_x,
-                                                expect_x[index][LANES-1:0]));
+        if (dec_x !== expect_x[index][LANES-1:0] || dec_restart !== expect_restart[index])
+          note_error(decision_errors, $sformatf("clock %0d: dec_x %b restart %b, expected %b %b",
+                                                index, dec_x, dec_restart,
+                                                expect_x[index][LANES-1:0],
+                                                expect_restart[index]));
         if (dec_y !== expect_y[index][LANES*EQ_W-1:0] ||
             dec_erase !== expect_erase[index][LANES-1:0] || dec_tag !== expect_tag[index])
           note_error(copy_errors, $sformatf("clock %0d: sample, erasure or tag copy differs",
                                             index));
-      end else if (dec_x !== {LANES{1'b0}}) begin
-        note_error(idle_errors, $sformatf("clock %0d: dec_x %b while dec_valid is low", index,
-                                          dec_x));
+      end else if (dec_x !== {LANES{1'b0}} || dec_restart !== 1'b0) begin
+        note_error(idle_errors, $sformatf("clock %0d: dec_x %b restart %b while dec_valid is low",
+                                          index, dec_x, dec_restart));
       end
     end
   endtask
@@ -132,11 +137,11 @@ module crz_gls_fdts_tb;
     // Read the model vectors
     open_vectors(file);
     clock_count = 0;
-    fields = 12;
-    while (fields == 12 && clock_count < MAX_CLOCKS) begin
+    fields = 13;
+    while (fields == 13 && clock_count < MAX_CLOCKS) begin
       fields = $fscanf(
           file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           in_rst_n[clock_count],
           in_chan_rst[clock_count],
           in_valid[clock_count],
@@ -148,11 +153,12 @@ module crz_gls_fdts_tb;
           expect_x[clock_count],
           expect_y[clock_count],
           expect_erase[clock_count],
-          expect_tag[clock_count]
+          expect_tag[clock_count],
+          expect_restart[clock_count]
       );
-      if (fields == 12) clock_count = clock_count + 1;
+      if (fields == 13) clock_count = clock_count + 1;
     end
-    close_vectors(file, clock_count, fields, 12);
+    close_vectors(file, clock_count, fields, 13);
     $display("gls: %0d lanes, %0d clocks of vectors", LANES, clock_count);
 
     // Check every clock after the first reset edge, then drive the next one

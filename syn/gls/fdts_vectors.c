@@ -28,6 +28,7 @@ typedef struct {
 typedef struct {
   int valid;
   int x[MAX_LANES];
+  int restart;
 } clock_out;
 
 static uint64_t state;
@@ -67,9 +68,18 @@ static void pick_target(int target[3], int legal)
       sum += abs(target[m]);
     }
   } while (legal && (sum > 7 || target[0] == 0));
+
+  /* a third of the legal targets are DC-free, whose flat tracks read zero */
+  if (legal && draw_range(0, 2) == 0) {
+    do {
+      target[0] = draw_range(1, 3) * ((draw() & 1) ? 1 : -1);
+      target[1] = draw_range(-3, 3);
+      target[2] = -target[0] - target[1];
+    } while (abs(target[0]) + abs(target[1]) + abs(target[2]) > 7);
+  }
 }
 
-/* Maximum-metric decision over the eight look-ahead paths, ties to x = 1 */
+/* Maximum-metric decision over the eight look-ahead paths, ties to the previous bit */
 static int decide(const int g[3], const int r[3], int older, int oldest)
 {
   long best[2] = {0, 0};
@@ -96,12 +106,14 @@ static int decide(const int g[3], const int r[3], int older, int oldest)
       found[root] = 1;
     }
   }
-  return best[1] >= best[0];
+  if (best[1] == best[0])
+    return older;
+  return best[1] > best[0];
 }
 
-/* Level of the track ahead of a sector: 0 when the flat path is the best behind both levels, else
-   the level of the best of the sixteen paths over the first three samples, and on a tie the sign
-   of the first nonzero sample of the window */
+/* Level of the track ahead of a sector: the level of the best of the sixteen paths over the first
+   three samples, and on a tie the sign of the first nonzero sample of the window. -1 leaves the
+   start open, when the flat path is the best behind both levels or the window is all zero. */
 static int start_level(const int g[3], const int window[MAX_LANES + 2])
 {
   long best[2] = {0, 0};
@@ -133,13 +145,25 @@ static int start_level(const int g[3], const int window[MAX_LANES + 2])
     }
   }
   if (flat[0] == best[0] && flat[1] == best[1])
-    return 0;
-  if (best[1] != best[0])
-    return best[1] > best[0];
+    return -1;
   for (i = 0; i < lanes + 2; i++)
     if (window[i] != 0)
-      return window[i] > 0;
-  return 0;
+      return best[1] != best[0] ? best[1] > best[0] : window[i] > 0;
+  return -1;
+}
+
+/* Level told by the first of the samples whose magnitude reaches 16 times the first nonzero tap,
+   or -1 when none does */
+static int scan_level(const int g[3], const int *samples, int count)
+{
+  int first = g[0] != 0 ? g[0] : (g[1] != 0 ? g[1] : g[2]);
+  int bound = first == 0 ? 1 : 16 * abs(first);
+  int k;
+
+  for (k = 0; k < count; k++)
+    if (samples[k] >= bound || samples[k] <= -bound)
+      return (samples[k] < 0) != (first < 0);
+  return -1;
 }
 
 /* Drive one clock with the current targets */
@@ -173,15 +197,17 @@ static void run_sector(int kind, int bank, int length, int reset_inside, int tar
   int level = (draw() & 1) ? 1 : -1;
   int history[2] = {level, level};
   int reset_at = reset_inside ? 2 + draw_range(0, length - 4) : -1;
+  int lead = (draw() & 1) ? draw_range(0, 3 * lanes) : 0;
+  int gap_at = draw_range(0, 3) == 0 ? draw_range(1, 4) : -1;
   int n;
   int i;
 
   for (n = 0; n < length; n++) {
     int flush = reset_at >= 0 && n >= reset_at && n < reset_at + CHAN_RESET_CLOCKS;
-    clock_in *c = drive(1, flush, 1, n == 0, bank, target);
+    clock_in *c = drive(1, flush, n != gap_at, n == 0, bank, target);
 
     for (i = 0; i < lanes; i++) {
-      int bit = (int)(draw() & 1);
+      int bit = n * lanes + i < lead ? level > 0 : (int)(draw() & 1);
       int level = 16 * (g[0] * (bit ? 1 : -1) + g[1] * history[1] + g[2] * history[0]);
       int value;
 
@@ -201,6 +227,7 @@ static void run_sector(int kind, int bank, int length, int reset_inside, int tar
 /* Work out the outputs that each clock shows at its falling edge */
 static void expect_outputs(void)
 {
+  int open = 0;
   int t;
   int k;
   int i;
@@ -210,32 +237,50 @@ static void expect_outputs(void)
     const clock_in *ahead = &in[t + 1];
     const clock_out *previous = &out[t + LATENCY - 1];
     clock_out *result = &out[t + LATENCY];
-    int window[MAX_LANES + 2];
+    const int *g = root->target[root->bank];
+    int samples[2 * MAX_LANES + 2];
+    int flushed = 0;
     int older;
     int oldest;
+    int scan;
 
-    result->valid = root->valid;
     for (k = 0; k < LATENCY; k++)
       if (!in[t + k].rst_n || in[t + k].chan_rst)
-        result->valid = 0;
+        flushed = 1;
+    result->valid = root->valid && !flushed;
+    result->restart = 0;
     memset(result->x, 0, sizeof(result->x));
-    if (!result->valid)
+    if (!result->valid) {
+      if (root->valid || flushed)
+        open = 0;
       continue;
+    }
 
-    for (i = 0; i < lanes + 2; i++) {
+    /* samples of this clock and the next, zero when not valid */
+    for (i = 0; i < 2 * lanes + 2; i++) {
       if (i < lanes)
-        window[i] = root->data[i];
+        samples[i] = root->data[i];
       else
-        window[i] = ahead->valid ? ahead->data[i - lanes] : 0;
+        samples[i] = (ahead->valid && i < 2 * lanes) ? ahead->data[i - lanes] : 0;
     }
     older = previous->valid ? previous->x[lanes - 1] : 0;
     oldest = previous->valid ? previous->x[lanes - 2] : 0;
     if (root->start) {
-      older = start_level(root->target[root->bank], window);
+      older = start_level(g, samples);
+      open = older < 0;
       oldest = older;
     }
+    scan = scan_level(g, samples, (ahead->valid && ahead->start) ? lanes : 2 * lanes);
+    if (open && scan >= 0) {
+      older = scan;
+      oldest = scan;
+      result->restart = !root->start;
+      open = 0;
+    }
+    if (open)
+      continue;
     for (i = 0; i < lanes; i++) {
-      result->x[i] = decide(root->target[root->bank], &window[i], older, oldest);
+      result->x[i] = decide(g, &samples[i], older, oldest);
       oldest = older;
       older = result->x[i];
     }
@@ -272,11 +317,11 @@ static void write_vectors(void)
            (unsigned long long)pack(targets, 6, 4), (unsigned long long)pack(c->data, lanes, 8),
            (unsigned long long)pack(c->erase, lanes, 1));
     if (o->valid && root != NULL)
-      printf(" 1 %02llx %016llx %02llx %03x\n", (unsigned long long)pack(o->x, lanes, 1),
+      printf(" 1 %02llx %016llx %02llx %03x %d\n", (unsigned long long)pack(o->x, lanes, 1),
              (unsigned long long)pack(root->data, lanes, 8),
-             (unsigned long long)pack(root->erase, lanes, 1), root->tag);
+             (unsigned long long)pack(root->erase, lanes, 1), root->tag, o->restart);
     else
-      printf(" 0 00 0 0 0\n");
+      printf(" 0 00 0 0 0 0\n");
   }
 }
 

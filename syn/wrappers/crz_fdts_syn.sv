@@ -17,7 +17,8 @@ module crz_fdts_syn
     output logic [LANES-1:0]           dec_x,
     output logic [LANES-1:0][EQ_W-1:0] dec_y,
     output logic [LANES-1:0]           dec_erase,
-    output crz_tag_t                   dec_tag
+    output crz_tag_t                   dec_tag,
+    output logic                       dec_restart
 );
 
   crz_cfg_if cfg (.clk(clk));
@@ -54,5 +55,6 @@ module crz_fdts_syn
   assign dec_y     = dec.y;
   assign dec_erase = dec.erase;
   assign dec_tag   = dec.tag;
+  assign dec_restart = dec.restart;
 
 endmodule

@@ -4,8 +4,9 @@ module crz_fdts_decision_formal
   import crz_pkg::*;
 #(
     parameter int unsigned LANES    = 4,
-    // Samples are drawn from this many bits and sign-extended to EQ_W
+    // Samples are drawn from this many bits, sign-extended to EQ_W and shifted left
     parameter int unsigned SAMPLE_W = EQ_W,
+    parameter int unsigned SAMPLE_SHIFT = 0,
     // Target taps are drawn from this many bits and sign-extended to TARGET_W
     parameter int unsigned TAP_W    = TARGET_W,
     // 1 starts every trace in reset, 0 leaves the first state free
@@ -47,7 +48,7 @@ module crz_fdts_decision_formal
 
   // Widen the narrow samples and taps
   always_comb begin
-    for (int i = 0; i < LANES; i++) data[i] = EQ_W'($signed(sample[i]));
+    for (int i = 0; i < LANES; i++) data[i] = EQ_W'($signed(sample[i])) << SAMPLE_SHIFT;
     for (int m = 0; m < TARGET_TAPS; m++) begin
       target_zero.g[m] = TARGET_W'($signed(taps_zero[m]));
       target_one.g[m]  = TARGET_W'($signed(taps_one[m]));
@@ -84,15 +85,18 @@ module crz_fdts_decision_formal
   crz_fdts_checker #(
       .LANES(LANES)
   ) u_checker (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .chan_rst (chan_rst),
-      .target   (bank ? target_one : target_zero),
-      .eq_valid (valid),
-      .eq_data  (data),
-      .dec_valid(dec.valid),
-      .dec_x    (dec.x),
-      .dec_start(dec.tag.start)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .chan_rst   (chan_rst),
+      .target     (bank ? target_one : target_zero),
+      .eq_valid   (valid),
+      .eq_data    (data),
+      .eq_start   (start),
+      .dec_valid  (dec.valid),
+      .dec_x      (dec.x),
+      .dec_start  (dec.tag.start),
+      .dec_restart(dec.restart),
+      .unit_open  (dut.start_open)
   );
 
   // Start in reset, or from any state

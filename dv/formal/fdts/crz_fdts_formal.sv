@@ -63,19 +63,23 @@ module crz_fdts_formal
   crz_fdts_checker #(
       .LANES(LANES)
   ) u_checker (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .chan_rst (chan_rst),
-      .target   (bank ? target_one : target_zero),
-      .eq_valid (valid),
-      .eq_data  (data),
-      .dec_valid(dec.valid),
-      .dec_x    (dec.x),
-      .dec_start(dec.tag.start)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .chan_rst   (chan_rst),
+      .target     (bank ? target_one : target_zero),
+      .eq_valid   (valid),
+      .eq_data    (data),
+      .eq_start   (start),
+      .dec_valid  (dec.valid),
+      .dec_x      (dec.x),
+      .dec_start  (dec.tag.start),
+      .dec_restart(dec.restart),
+      .unit_open  (dut.start_open)
   );
 
-  // Show that decisions of both values are reached
+  // Show that decisions of both values and a restart are reached
   cover property (@(posedge clk) rst_n && dec.valid && dec.x[0] && !dec.x[LANES-1]);
+  cover property (@(posedge clk) rst_n && dec.valid && dec.restart);
 
   // Start every trace in reset
   initial started = 1'b0;

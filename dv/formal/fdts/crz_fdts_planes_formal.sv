@@ -30,6 +30,11 @@ module crz_fdts_planes_formal
   logic [7:0][7:0][K_W-1:0] reference_level_threshold;
   logic [7:1][K_W-1:0] flat_threshold;
   logic [7:1][K_W-1:0] reference_flat_threshold;
+  logic [EQ_W-1:0] scan_threshold;
+  logic [EQ_W-1:0] reference_scan_threshold;
+  logic scan_invert;
+  logic reference_scan_invert;
+  logic scan_seen;
   logic [3:0][15:0] wins;
   logic [3:0][15:0] expected;
   logic signed [METRIC_W-1:0] energy[4][8];
@@ -83,7 +88,8 @@ module crz_fdts_planes_formal
     for (int h = 0; h < 4; h++) begin
       for (int plane = 0; plane < 16; plane++) begin
         reference_threshold[h][plane] = K_W'((energy[h][4+plane/4] - energy[h][plane%4]) <<< 2);
-        expected[h][plane] = metric[h][4+plane/4] >= metric[h][plane%4];
+        if (h[1]) expected[h][plane] = metric[h][4+plane/4] >= metric[h][plane%4];
+        else expected[h][plane] = metric[h][4+plane/4] > metric[h][plane%4];
       end
     end
     for (int high = 0; high < 8; high++) begin
@@ -96,6 +102,22 @@ module crz_fdts_planes_formal
     end
   end
 
+  // Reference scan threshold, 16 times the magnitude of the first nonzero tap
+  always_comb begin
+    reference_scan_threshold = EQ_W'(1);
+    reference_scan_invert = 1'b0;
+    scan_seen = 1'b0;
+    for (int m = 0; m < 3; m++) begin
+      logic signed [5:0] tap;
+      tap = 6'($signed(target.g[m]));
+      if (!scan_seen && tap != 0) begin
+        reference_scan_threshold = EQ_W'((tap < 0 ? -tap : tap) * 16);
+        reference_scan_invert = tap < 0;
+        scan_seen = 1'b1;
+      end
+    end
+  end
+
   crz_fdts_const #(
       .K_W(K_W)
   ) u_const (
@@ -103,7 +125,9 @@ module crz_fdts_planes_formal
       .target         (target),
       .threshold      (threshold),
       .level_threshold(level_threshold),
-      .flat_threshold (flat_threshold)
+      .flat_threshold (flat_threshold),
+      .scan_threshold (scan_threshold),
+      .scan_invert    (scan_invert)
   );
 
   crz_fdts_planes #(
@@ -130,6 +154,8 @@ module crz_fdts_planes_formal
     if (CHECK == 0 && age >= 2'd2) assert (threshold == reference_threshold);
     if (CHECK == 0 && age >= 2'd2) assert (level_threshold == reference_level_threshold);
     if (CHECK == 0 && age >= 2'd2) assert (flat_threshold == reference_flat_threshold);
+    if (CHECK == 0 && age >= 2'd1) assert (scan_threshold == reference_scan_threshold);
+    if (CHECK == 0 && age >= 2'd1) assert (scan_invert == reference_scan_invert);
     if (CHECK == 1) assert (wins[HISTORY] == expected[HISTORY]);
   end
 

@@ -9,13 +9,14 @@ module crz_fdts_vote_formal (
   logic [3:0] hypothesis;
   logic [3:0] expected;
 
-  // Feed the vote the pairwise comparisons of eight free metrics
+  // Feed the vote the pairwise comparisons of eight free metrics, strict behind x(d-1) = 0
   always_comb begin
     for (int h = 0; h < 4; h++) begin
       logic signed [7:0] best_one;
       logic signed [7:0] best_zero;
       for (int plane = 0; plane < 16; plane++) begin
-        wins[h][plane] = $signed(metric[h][4+plane/4]) >= $signed(metric[h][plane%4]);
+        if (h[1]) wins[h][plane] = $signed(metric[h][4+plane/4]) >= $signed(metric[h][plane%4]);
+        else wins[h][plane] = $signed(metric[h][4+plane/4]) > $signed(metric[h][plane%4]);
       end
       best_one  = $signed(metric[h][4]);
       best_zero = $signed(metric[h][0]);
@@ -23,7 +24,7 @@ module crz_fdts_vote_formal (
         if ($signed(metric[h][4+p]) > best_one) best_one = $signed(metric[h][4+p]);
         if ($signed(metric[h][p]) > best_zero) best_zero = $signed(metric[h][p]);
       end
-      expected[h] = best_one >= best_zero;
+      expected[h] = (best_one == best_zero) ? h[1] : best_one > best_zero;
     end
   end
 
@@ -32,7 +33,7 @@ module crz_fdts_vote_formal (
       .hypothesis(hypothesis)
   );
 
-  // The OR of ANDs is the maximum-metric decision with ties to one
+  // The OR of ANDs is the maximum-metric decision with ties to the previous bit
   always @(posedge clk) begin
     assert (hypothesis == expected);
   end

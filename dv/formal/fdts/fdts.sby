@@ -11,6 +11,8 @@ pipeline
 decision_reset decision
 decision_a decision bitwuzla
 decision_b decision bitwuzla
+decision_c decision bitwuzla
+decision_d decision bitwuzla
 cover
 
 [options]
@@ -24,6 +26,8 @@ decision: mode bmc
 decision: depth 6
 decision_a: skip 5
 decision_b: skip 5
+decision_c: skip 5
+decision_d: skip 5
 cover: mode cover
 cover: depth 8
 
@@ -45,6 +49,8 @@ pipeline: prep -top crz_fdts_formal
 decision_reset: read_slang -G FROM_RESET=1 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
 decision_a: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD03 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
 decision_b: read_slang -G SAMPLE_W=3 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD12 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_c: read_slang -G SAMPLE_W=3 -G SAMPLE_SHIFT=4 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD03 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
+decision_d: read_slang -G SAMPLE_W=3 -G SAMPLE_SHIFT=4 -G FROM_RESET=0 -G FIX_TARGET=1 -G TARGET=12'hD12 --top crz_fdts_decision_formal crz_pkg.sv crz_sample_if.sv crz_decision_if.sv crz_cfg_if.sv crz_fdts_const.sv crz_fdts_planes.sv crz_fdts_vote.sv crz_fdts_level.sv crz_fdts_lane.sv crz_fdts.sv crz_fdts_checker.sv crz_fdts_decision_formal.sv
 decision: prep -top crz_fdts_decision_formal
 decision: flatten
 decision: opt -full
