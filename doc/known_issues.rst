@@ -198,18 +198,16 @@ Checks not run or limited
        of the mark B tail in one polarity. Only the inputs use it, so their checks are not wrong,
        but they read the other polarity nowhere.
    * - Decisions at the start of a read sector
-     - The FDTS chooses the track level ahead of a sector from samples 0 to 2
-       (:doc:`units/fdts`, Sector start). On a DC-free target, which both read-test zones use,
-       a gate that rises more than two bits ahead of the first transition sees a flat window,
-       and the sector starts from NRZ 0. After a track at NRZ 1 the feedback then misses the
-       first transitions of the preamble, and a
-       forced frame of such a sector can move. The level is not in those samples, and a guess
-       by the noise moved the forced frame of ``rd_retry_modes_4`` on 10 of seeds 1 to 12. No
-       test reads an early gate after a track at NRZ 1. The level test also assumes
-       x(-1) = x(-2), so a gate that rises inside the preamble starts from the nearer level.
-       This has not been tested. A read and its negation decide the same code bits except where
-       a decision metric ties or the start window is all zero or flat. ``fdts_start_8`` and
-       ``fdts_start_4`` leave such pairs out and count them.
+     - The FDTS chooses the track level ahead of a sector from samples 0 to 2, or from the first
+       transition when its start stays open (:doc:`units/fdts`, Sector start). The level test
+       assumes x(-1) = x(-2), so a gate that rises inside the preamble starts from the nearer
+       level. This has not been tested. An open start takes its level from the first sample that
+       reaches the scan bound, so noise of that size ahead of the first transition (48 on
+       [3, 0, -3]) sets a level by chance. The scan reads the level as on a DC-free target. On
+       another target the start opens only on a window of zero samples or one that noise makes
+       fit both levels, and the first sample at the bound can then belong to the flat track. Its
+       sign gives the wrong level when g0 + g1 + g2 has the sign of the first nonzero tap. No test
+       reads such a sector after a flat track.
    * - Windows at the edge of a sync mark
      - The sign test rejects a window that holds 16 or more mark bits and the shape test one with 7
        to 12 bits of mark A. A window that ends in up to 6 bits of mark A still passes and reads up

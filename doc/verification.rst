@@ -1523,7 +1523,8 @@ when the proof is listed in ``dv/known_failures.txt``.
      - The modulation encoder's output stream never violates its k, I and MTR limits
    * - ``fdts``
      - The FDTS/DF decision equals the maximum-metric path decision, and the track level of a
-       sector start is the level of the maximum-metric path over its first three samples
+       sector start is the level of the maximum-metric path over its first three samples or, when
+       the start stays open, the level told by its first transition
    * - ``sd_pm``
      - Normalized path metrics never overflow
    * - ``status_judge``
