@@ -180,8 +180,8 @@ module crz_fdts
       .open          (level_open)
   );
 
-  // Scan the clock in stage 1 for its first sample at half a first transition. The next clock's
-  // scan is needed while this clock is in stage 2, one clock before the feedback uses it.
+  // Scan each clock in stage 1 for its first sample at half the size of a first transition. The
+  // open start needs the next clock's scan while it decides this one, a clock ahead of the chain.
   always_comb begin
     scan_found = 1'b0;
     scan_level = 1'b0;
@@ -240,9 +240,9 @@ module crz_fdts
   // Pipeline valid bits
   always_ff @(posedge clk) begin
     if (flush) begin
-      valid_s1  <= 1'b0;
-      valid_s2  <= 1'b0;
-      valid_s3  <= 1'b0;
+      valid_s1    <= 1'b0;
+      valid_s2    <= 1'b0;
+      valid_s3    <= 1'b0;
       valid_out   <= 1'b0;
       x_out       <= '0;
       restart_out <= 1'b0;
@@ -263,11 +263,11 @@ module crz_fdts
     tag_out   <= tag_s3;
   end
 
-  assign dec.valid = valid_out;
-  assign dec.x     = x_out;
-  assign dec.y     = y_out;
-  assign dec.erase = erase_out;
-  assign dec.tag   = tag_out;
+  assign dec.valid   = valid_out;
+  assign dec.x       = x_out;
+  assign dec.y       = y_out;
+  assign dec.erase   = erase_out;
+  assign dec.tag     = tag_out;
   assign dec.restart = restart_out;
 
 endmodule

@@ -19,19 +19,19 @@ module crz_fdts
 
   // The netlist is synthesized for one lane count, and the ports do not fit any other
   crz_fdts_syn u_netlist (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .chan_rst (cfg.chan_rst),
-      .target   (target),
-      .eq_valid (eq.valid),
-      .eq_data  (eq.data),
-      .eq_erase (eq.erase),
-      .eq_tag   (eq.tag),
-      .dec_valid(dec.valid),
-      .dec_x    (dec.x),
-      .dec_y    (dec.y),
-      .dec_erase(dec.erase),
-      .dec_tag  (dec.tag),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .chan_rst   (cfg.chan_rst),
+      .target     (target),
+      .eq_valid   (eq.valid),
+      .eq_data    (eq.data),
+      .eq_erase   (eq.erase),
+      .eq_tag     (eq.tag),
+      .dec_valid  (dec.valid),
+      .dec_x      (dec.x),
+      .dec_y      (dec.y),
+      .dec_erase  (dec.erase),
+      .dec_tag    (dec.tag),
       .dec_restart(dec.restart)
   );
 

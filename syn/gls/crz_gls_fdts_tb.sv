@@ -54,19 +54,19 @@ module crz_gls_fdts_tb;
   integer                  idle_errors;
 
   crz_fdts_syn u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .chan_rst (chan_rst),
-      .target   (target),
-      .eq_valid (eq_valid),
-      .eq_data  (eq_data),
-      .eq_erase (eq_erase),
-      .eq_tag   (eq_tag),
-      .dec_valid(dec_valid),
-      .dec_x    (dec_x),
-      .dec_y    (dec_y),
-      .dec_erase(dec_erase),
-      .dec_tag  (dec_tag),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .chan_rst   (chan_rst),
+      .target     (target),
+      .eq_valid   (eq_valid),
+      .eq_data    (eq_data),
+      .eq_erase   (eq_erase),
+      .eq_tag     (eq_tag),
+      .dec_valid  (dec_valid),
+      .dec_x      (dec_x),
+      .dec_y      (dec_y),
+      .dec_erase  (dec_erase),
+      .dec_tag    (dec_tag),
       .dec_restart(dec_restart)
   );
 

@@ -50,11 +50,11 @@ module crz_fdts_syn
       .dec  (dec)
   );
 
-  assign dec_valid = dec.valid;
-  assign dec_x     = dec.x;
-  assign dec_y     = dec.y;
-  assign dec_erase = dec.erase;
-  assign dec_tag   = dec.tag;
+  assign dec_valid   = dec.valid;
+  assign dec_x       = dec.x;
+  assign dec_y       = dec.y;
+  assign dec_erase   = dec.erase;
+  assign dec_tag     = dec.tag;
   assign dec_restart = dec.restart;
 
 endmodule
