@@ -65,8 +65,8 @@ K depends on the target and on the two feedback bits. The decision is
 
 with i over the four paths with a(d) = +1 and j over the four with a(d) = -1. The OR of ANDs
 equals the maximum-metric decision with this tie rule for every input and every 4-bit target, so
-your model can compute either form. Each feedback pair has its own thresholds anyway, so the
-choice of comparison costs no logic.
+your model can compute either form. F and K are integers, so the hardware stores K_ij + 1 as the
+threshold behind x(d-1) = 0 and uses F >= threshold in every plane test.
 
 Feedback across the lanes
 -------------------------
@@ -307,7 +307,7 @@ free in every clock, so the check covers the level test and the open start. The 
 ``decision_a`` and ``decision_b`` never reach the scan bound of their targets (48 and 32), and
 those of ``decision_c`` and ``decision_d``, multiples of 16, reach it and also meet decision ties.
 Every task runs in ``make formal``. On a loaded machine the eight tasks of
-``dv/formal/fdts/tasks`` take 1 minute 31 seconds with two solvers at a time (``sby -j 2``).
+``dv/formal/fdts/tasks`` take 36 seconds with two solvers at a time (``sby -j 2``).
 
 .. list-table::
    :header-rows: 1
@@ -426,13 +426,13 @@ only.
        target.
      - passed, seeds 1 and 2
    * - ``dv/formal/fdts`` task ``thresholds``
-     - The 64 thresholds of the decision rule and the 71 of the level test equal four times the
-       energy difference of their two paths, computed from the path levels, and the scan bound
-       and sign follow the first nonzero tap, for every target.
+     - The 64 thresholds of the decision rule (plus 1 behind x(d-1) = 0) and the 71 of the level
+       test equal four times the energy difference of their two paths, computed from the path
+       levels, and the scan bound and sign follow the first nonzero tap, for every target.
      - passed
    * - ``dv/formal/fdts`` tasks ``planes0`` to ``planes3``
-     - Fed with thresholds of four times the energy difference, each plane test of one
-       feedback pair equals the comparison of the two path metrics, for any value of the nine
+     - Fed with thresholds of four times the energy difference (plus 1 behind x(d-1) = 0), each
+       plane test of one feedback pair equals the comparison of the two path metrics, for any value of the nine
        tap products and any path energies. The metric leaves out the square of the samples,
        which every path shares.
      - not finished, stopped after 20 minutes each

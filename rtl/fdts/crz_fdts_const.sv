@@ -58,13 +58,14 @@ module crz_fdts_const
     end
   end
 
-  // Take four times the energy difference of each root-differing pair
+  // Take four times the energy difference of each root-differing pair. Add 1 behind x(d-1) = 0,
+  // where a tie must go to 0, so that every plane test can use the same >= comparison.
   always_ff @(posedge clk) begin
     for (int h = 0; h < 4; h++) begin
       for (int plane = 0; plane < 16; plane++) begin
         logic signed [K_W-1:0] difference;
         difference = $signed({2'b00, energy[h][4+plane/4]}) - $signed({2'b00, energy[h][plane%4]});
-        threshold[h][plane] <= difference <<< 2;
+        threshold[h][plane] <= (difference <<< 2) + K_W'(h < 2);
       end
     end
   end

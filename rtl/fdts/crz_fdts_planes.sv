@@ -39,18 +39,15 @@ module crz_fdts_planes #(
     end
   end
 
-  // Test every plane against its threshold. A tie goes to the previous bit x(d-1), which is h[1],
-  // so that a negated read, whose feedback is complemented, gives the complement.
+  // Test every plane against its threshold
   always_comb begin
     for (int h = 0; h < 4; h++) begin
       for (int plane = 0; plane < 16; plane++) begin
         logic [1:0] d1;
         logic [1:0] d2;
-        logic signed [FORM_W-1:0] bound;
         d1 = 2'd1 + 2'(plane[3]) - 2'(plane[1]);
         d2 = 2'd1 + 2'(plane[2]) - 2'(plane[0]);
-        bound = FORM_W'($signed(threshold[h][plane]));
-        wins[h][plane] = h[1] ? form[d1][d2] >= bound : form[d1][d2] > bound;
+        wins[h][plane] = form[d1][d2] >= FORM_W'($signed(threshold[h][plane]));
       end
     end
   end

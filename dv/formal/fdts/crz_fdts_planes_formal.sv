@@ -87,7 +87,9 @@ module crz_fdts_planes_formal
   always_comb begin
     for (int h = 0; h < 4; h++) begin
       for (int plane = 0; plane < 16; plane++) begin
-        reference_threshold[h][plane] = K_W'((energy[h][4+plane/4] - energy[h][plane%4]) <<< 2);
+        // A tie behind x(d-1) = 0 goes to 0, so that threshold is one higher
+        reference_threshold[h][plane] =
+            K_W'(((energy[h][4+plane/4] - energy[h][plane%4]) <<< 2) + METRIC_W'(h < 2));
         if (h[1]) expected[h][plane] = metric[h][4+plane/4] >= metric[h][plane%4];
         else expected[h][plane] = metric[h][4+plane/4] > metric[h][plane%4];
       end
