@@ -294,7 +294,7 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/format``
      - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_mark_b_8``, ``fmt_window_8``,
        ``fmt_events_8``, ``fmt_flagged_8``, ``fmt_erase_8``, ``fmt_polarity_8``,
-       ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``, ``rd_asperity_sync_a_8``,
+       ``fmt_restart_8``, ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``, ``rd_asperity_sync_a_8``,
        ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
        ``fmt_mutant_m37``
    * - Sector manager: buffers, earliest-deadline jobs, deadline stop, replay, erasure pointers,
@@ -1342,6 +1342,10 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - Format unit
      - A soft reset arrives while a sector is captured
      - ``ctl_soft_reset_busy_8``, ``fmt_reset_4`` and ``fmt_reset_8``
+   * - ``crz_format_cover.c_restart``
+     - Format unit
+     - A decision clock carries ``dec.restart``
+     - ``fmt_restart_4`` and ``fmt_restart_8``
    * - ``crz_sector_manager_cover.c_alloc_granted``
      - Sector manager
      - The format unit is granted slots

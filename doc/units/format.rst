@@ -18,6 +18,11 @@ run and the sync search. Every detection and framing decision therefore uses ``c
 bits only, and you will get the same result from a read of either polarity and whatever level the
 track has ahead of the gate.
 
+A clock that carries ``dec.restart`` (:doc:`fdts`, Restart clock) can jump at lane 0 from the
+decisions of an open start to the track level. In such a clock the unit takes ``dec.x[0]`` as the
+level before lane 0, so the code bit of lane 0 is 0. That is the true code bit, because the FDTS
+closes the start in a clock without a transition.
+
 Ports
 -----
 
@@ -771,6 +776,12 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
      - The preamble at bit 0, at bit 1 and at bit 6, with the track ahead at either NRZ level,
        each read as written and negated, both marks 6 transition bits from a match and a forced
        frame. The frame is expected at the written position (bit 360 plus the lead).
+   * - ``fmt_restart``
+     - Leads of 0 to 32 bits over a track at either NRZ level, read as written and negated, with
+       the decisions held at 0 up to a clock that carries ``dec.restart`` and jumps to the track
+       level, as from an FDTS whose start stays open. Both marks are 6 transition bits from a
+       match, the frame is forced, and the preamble threshold is 2, 1 and 32. At a threshold of
+       2 or 1 a code bit of 1 at the jump would start a detection there.
    * - ``fmt_random``
      - Random lead-in, preamble length, bit errors, 160-bit erasures, gate lengths, retry mode,
        read polarity, ignored gates and refusals, on several seeds

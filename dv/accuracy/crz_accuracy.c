@@ -90,6 +90,7 @@ typedef struct {
   double trace_energy[ACC_MAX_CLOCKS];
   uint8_t x[ACC_MAX_BITS];
   uint8_t erase[ACC_MAX_BITS];
+  uint8_t restart[ACC_MAX_BITS];
   int8_t y[ACC_MAX_BITS];
   int count;
   acc_noise noise;
@@ -248,6 +249,7 @@ static void read_sector(acc_fixed *fixed)
     for (i = 0; i < fixed->lanes && fixed->count < ACC_MAX_BITS; i++) {
       fixed->x[fixed->count] = out.dec.x[i];
       fixed->erase[fixed->count] = out.dec.erase[i];
+      fixed->restart[fixed->count] = (uint8_t)(i == 0 && out.dec.restart);
       fixed->y[fixed->count] = (int8_t)out.dec.data[i];
       fixed->count++;
     }
@@ -340,7 +342,8 @@ static void count_errors(acc_fixed *fixed, acc_point *point)
   int d;
 
   /* frame by the format model and check it against the written position */
-  crz_model_format_sector(fixed->x, fixed->erase, fixed->count, &fixed->zone.fmt, 0, &format);
+  crz_model_format_sector(fixed->x, fixed->erase, fixed->restart, fixed->count, &fixed->zone.fmt, 0,
+                          &format);
   if (format.frame_start != expected)
     point->frame_misses++;
   memcpy(frame_y, fixed->y + expected, CRZ_FRAME_BITS);

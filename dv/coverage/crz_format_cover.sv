@@ -12,7 +12,8 @@ module crz_format_cover (
     input logic preamble_expired,
     input logic gate_fell,
     input logic orphan,
-    input logic capturing
+    input logic capturing,
+    input logic restart
 );
 
   default clocking cb @(posedge clk);
@@ -41,6 +42,10 @@ module crz_format_cover (
   c_soft_reset_mid_sector :
   cover property (chan_rst && capturing);
 
+  // Open start closed after the first clock
+  c_restart :
+  cover property (restart);
+
 endmodule
 
 bind crz_format crz_format_cover u_format_cover (
@@ -55,5 +60,6 @@ bind crz_format crz_format_cover u_format_cover (
     .preamble_expired(pre_expired && !sector_orphan),
     .gate_fell       (gate_fell),
     .orphan          (s4_start && sector_orphan),
-    .capturing       (state == SECTOR_CAPTURE)
+    .capturing       (state == SECTOR_CAPTURE),
+    .restart         (dec.valid && dec.restart)
 );

@@ -184,6 +184,7 @@ typedef struct {
   uint8_t erase[CRZ_MAX_LANES];
   uint8_t x[CRZ_MAX_LANES];
   crz_live_tag tag;
+  uint8_t restart;
 } crz_live_lanes;
 
 /* Sync search fields of a zone (read by the format unit and, for acq.sync, the loop model) */
@@ -354,6 +355,7 @@ typedef struct {
   /* sync search of the dec sector, for acq.sync */
   uint8_t sync_x[CRZ_LOOP_SYNC_BITS];
   uint8_t sync_erase[CRZ_LOOP_SYNC_BITS];
+  uint8_t sync_restart[CRZ_LOOP_SYNC_BITS];
   int sync_count;
   uint8_t sync_open;
   uint8_t sync_retry;
@@ -488,11 +490,12 @@ typedef struct {
 
 /*
  * One read gate from its decisions x(b) and erasure bits, b = 0 at lane 0 of the start clock,
- * count bits in all. Slot refusal (OVERRUN) is the manager's and is not modelled here. The frame
- * of a completed sector is sector bits F .. F + 38,737.
+ * count bits in all. restart(b) is 1 at lane 0 of the clock that carries dec.restart, and the
+ * pointer may be NULL when no clock does. Slot refusal (OVERRUN) is the manager's and is not
+ * modelled here. The frame of a completed sector is sector bits F .. F + 38,737.
  */
-void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, const crz_fmt_param *param,
-                             int retry, crz_fmt_result *result);
+void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, const uint8_t *restart, int count,
+                             const crz_fmt_param *param, int retry, crz_fmt_result *result);
 
 /* LDPC code and decoder (read_ldpc.c) */
 

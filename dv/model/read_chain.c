@@ -125,6 +125,7 @@ struct crz_read_model {
   int gate_clock;
   uint8_t *x;
   uint8_t *erase;
+  uint8_t *restart;
   int8_t *y;
 
   /* descriptors in gate order; entries from head to tail are not yet popped */
@@ -220,6 +221,7 @@ crz_read_model *crz_read_model_new(int lanes)
   model->live = crz_live_new(lanes);
   model->x = (uint8_t *)malloc(CRZ_FORMAT_MAX_BITS);
   model->erase = (uint8_t *)malloc(CRZ_FORMAT_MAX_BITS);
+  model->restart = (uint8_t *)malloc(CRZ_FORMAT_MAX_BITS);
   model->y = (int8_t *)malloc(CRZ_FORMAT_MAX_BITS);
   model->queue = (chain_entry *)calloc(CHAIN_QUEUE, sizeof(chain_entry));
   model->kept = (chain_entry *)calloc(1, sizeof(chain_entry));
@@ -237,6 +239,7 @@ void crz_read_model_free(crz_read_model *model)
   crz_live_free(model->live);
   free(model->x);
   free(model->erase);
+  free(model->restart);
   free(model->y);
   free(model->queue);
   free(model->kept);
@@ -1102,7 +1105,8 @@ static void close_gate(crz_read_model *model)
 
   /* drop a record that finds the descriptor queue full, and its sector with it */
   if (desc_queued(model) >= DESC_ENTRIES) {
-    crz_model_format_sector(model->x, model->erase, model->count, &zone->fmt, model->gate_retry, &format);
+    crz_model_format_sector(model->x, model->erase, model->restart, model->count, &zone->fmt,
+                            model->gate_retry, &format);
     if (format.has_data) {
       slot = model->redecode->llr_slot;
       cancel_redecode(model);
@@ -1129,7 +1133,8 @@ static void close_gate(crz_read_model *model)
   model->tail++;
 
   /* framing */
-  crz_model_format_sector(model->x, model->erase, model->count, &zone->fmt, model->gate_retry, &format);
+  crz_model_format_sector(model->x, model->erase, model->restart, model->count, &zone->fmt,
+                            model->gate_retry, &format);
   sector->frame_start = format.frame_start;
   sector->sync_a = format.sync_a;
   sector->sync_b = format.sync_b;
@@ -1291,6 +1296,7 @@ void crz_read_model_clock(crz_read_model *model, int rst_n, int chan_rst, int va
     for (i = 0; i < model->lanes && model->count < CRZ_FORMAT_MAX_BITS; i++) {
       model->x[model->count] = out->dec.x[i];
       model->erase[model->count] = out->dec.erase[i];
+      model->restart[model->count] = (uint8_t)(i == 0 && out->dec.restart);
       model->y[model->count] = (int8_t)out->dec.data[i];
       model->count++;
     }

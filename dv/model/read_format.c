@@ -85,8 +85,8 @@ static int min_int(int a, int b)
   return a < b ? a : b;
 }
 
-void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, const crz_fmt_param *param,
-                             int retry, crz_fmt_result *result)
+void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, const uint8_t *restart, int count,
+                             const crz_fmt_param *param, int retry, crz_fmt_result *result)
 {
   static uint8_t c[CRZ_FORMAT_MAX_BITS];
   int threshold = param->preamble_threshold > 1 ? param->preamble_threshold : 1;
@@ -112,6 +112,12 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, int count, 
   /* code bits of the gate, c[0] with x(-1) = 0 and used nowhere */
   for (b = 0; b < count; b++)
     c[b] = (uint8_t)((x[b] ^ (b > 0 ? x[b - 1] : 0)) & 1u);
+
+  /* a restart clock reads x[0] as the level before lane 0 */
+  if (restart)
+    for (b = 0; b < count; b++)
+      if (restart[b])
+        c[b] = 0;
 
   /* preamble run from bit 2, so that no bit leans on c[0] */
   for (b = 2; b < count && b < DETECT_LIMIT; b++) {

@@ -647,10 +647,11 @@ static void sync_search(crz_loops *loops, int lanes, long clock, const crz_live_
   for (i = 0; i < lanes && loops->sync_count < CRZ_LOOP_SYNC_BITS; i++) {
     loops->sync_x[loops->sync_count] = dec->x[i];
     loops->sync_erase[loops->sync_count] = dec->erase[i];
+    loops->sync_restart[loops->sync_count] = (uint8_t)(i == 0 && dec->restart);
     loops->sync_count++;
   }
 
-  crz_model_format_sector(loops->sync_x, loops->sync_erase, loops->sync_count,
+  crz_model_format_sector(loops->sync_x, loops->sync_erase, loops->sync_restart, loops->sync_count,
                           &loops->sync_param, loops->sync_retry, &result);
   if (result.sync_a >= 0)
     q = result.sync_a;

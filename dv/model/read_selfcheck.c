@@ -379,7 +379,7 @@ static int check_format(int seed)
   param.preamble_threshold = 40;
 
   /* nominal sector behind a few idle bits */
-  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
   if (result.preamble != shift + 40 || result.sync_a != shift + 191 || result.frame_start != shift + 360 ||
       result.result != CRZ_RESULT_GOOD || !result.has_data || result.range_count != 0)
     failures++;
@@ -395,7 +395,7 @@ static int check_format(int seed)
         erase[other + k] = 1;
       for (k = 0; k < run; k++)
         x[start + 7 + 2 * k] ^= 1;
-      crz_model_format_sector(x, erase, count, &param, 0, &result);
+      crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
       if ((mark ? result.sync_b : result.sync_a) != end || result.frame_start != shift + 360)
         failures++;
       for (k = 0; k < run; k++)
@@ -407,24 +407,24 @@ static int check_format(int seed)
   /* mark A erased, so mark B frames the sector */
   for (k = 0; k < 32; k++)
     erase[shift + CRZ_SYNC_A_OFFSET + k] = 1;
-  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
   if (result.sync_a != -1 || result.sync_b != shift + 383 || result.frame_start != shift + 360)
     failures++;
 
   /* both marks erased, so only a forced frame follows the detection */
   for (k = 0; k < 32; k++)
     erase[shift + CRZ_SYNC_B_OFFSET + k] = 1;
-  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
   if (result.sync_a != -1 || result.sync_b != -1 || result.frame_start != -1 ||
       result.result != CRZ_RESULT_SYNC_MISSED)
     failures++;
-  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
   if (result.preamble != shift + 40 || result.frame_start != shift + 360 || result.result != CRZ_RESULT_GOOD)
     failures++;
 
   /* a lower threshold detects earlier, and the forced frame stays on the sector */
   param.preamble_threshold = 8;
-  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
   if (result.preamble != shift + 8 || result.frame_start != shift + 360)
     failures++;
   param.preamble_threshold = 40;
@@ -432,7 +432,7 @@ static int check_format(int seed)
   /* erased preamble bits ahead of the run flag the detection, so a forced frame goes to 360 */
   for (k = 20; k <= 60; k++)
     erase[shift + k] = 1;
-  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
   if (result.preamble != shift + 101 || result.sync_a != -1 || result.sync_b != -1 ||
       result.frame_start != 360 || result.result != CRZ_RESULT_GOOD)
     failures++;
@@ -442,13 +442,13 @@ static int check_format(int seed)
   for (run = 0; run < 20; run++)
     for (k = 0; k < 3; k++)
       erase[shift + CRZ_DATA_OFFSET + 100 * run + k] = 1;
-  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
   if (result.range_count != 16 || result.erased_bits != 60 || result.range_first[14] != 1400 ||
       result.range_last[14] != 1402 || result.range_first[15] != 1500 || result.range_last[15] != 1902)
     failures++;
 
   /* gate falls inside the frame */
-  crz_model_format_sector(x, erase, shift + 20000, &param, 0, &result);
+  crz_model_format_sector(x, erase, NULL, shift + 20000, &param, 0, &result);
   if (result.result != CRZ_RESULT_GATE_ERROR || !result.captured_partial || result.has_data)
     failures++;
 
@@ -465,7 +465,7 @@ static int check_format(int seed)
       crz_model_precode(c, CRZ_SECTOR_BITS, x + lead);
       for (k = 0; k < CRZ_SECTOR_BITS + 200; k++)
         x[k] ^= (uint8_t)negate;
-      crz_model_format_sector(x, marks_erased, CRZ_SECTOR_BITS + lead + 16, &param, CRZ_RETRY_FORCE_SYNC,
+      crz_model_format_sector(x, marks_erased, NULL, CRZ_SECTOR_BITS + lead + 16, &param, CRZ_RETRY_FORCE_SYNC,
                               &result);
       if (result.frame_start != lead + 360 || result.result != CRZ_RESULT_GOOD)
         failures++;
@@ -476,10 +476,10 @@ static int check_format(int seed)
 
   /* no marks at all, with and without forced sync */
   memset(x, 0, CRZ_SECTOR_BITS + 200);
-  crz_model_format_sector(x, erase, count, &param, 0, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
   if (result.result != CRZ_RESULT_SYNC_MISSED || result.preamble != -1)
     failures++;
-  crz_model_format_sector(x, erase, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
+  crz_model_format_sector(x, erase, NULL, count, &param, CRZ_RETRY_FORCE_SYNC, &result);
   if (result.frame_start != 360)
     failures++;
 

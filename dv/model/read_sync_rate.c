@@ -73,6 +73,7 @@ static int read_sector(int lanes, double snr, const crz_read_zone *zone, uint64_
   long preamble_sample = (long)(SYNC_START + gate_lead - 2) * lanes;
   uint8_t x[CRZ_FORMAT_MAX_BITS];
   uint8_t erase[CRZ_FORMAT_MAX_BITS];
+  uint8_t restart[CRZ_FORMAT_MAX_BITS];
   int8_t pipe[2][CRZ_MAX_LANES];
   crz_chan_param param;
   crz_live_cfg cfg;
@@ -136,6 +137,7 @@ static int read_sector(int lanes, double snr, const crz_read_zone *zone, uint64_
       for (i = 0; i < lanes && count < CRZ_FORMAT_MAX_BITS; i++) {
         x[count] = out.dec.x[i];
         erase[count] = out.dec.erase[i];
+        restart[count] = (uint8_t)(i == 0 && out.dec.restart);
         count++;
       }
   }
@@ -155,7 +157,7 @@ static int read_sector(int lanes, double snr, const crz_read_zone *zone, uint64_
                                   SYNC_READ_BITS - SYNC_MAX_SHIFT - 1);
 
   /* frame the bits as the format unit does, with no forced frame */
-  crz_model_format_sector(x, erase, count, &zone->fmt, 0, &result->format);
+  crz_model_format_sector(x, erase, restart, count, &zone->fmt, 0, &result->format);
   result->written_frame = lead_bits + result->data_shift + CRZ_FRAME_OFFSET;
   result->lost = result->format.frame_start != result->written_frame;
 

@@ -190,6 +190,10 @@ module crz_format #(
       if (i == 0) dec_code[i] = dec.x[0] ^ (dec.tag.start ? 1'b0 : x_last);
       else dec_code[i] = dec.x[i] ^ dec.x[i-1];
     end
+
+    // Clear bit 0 of a restart clock. Its decisions can jump from the open-start output to the
+    // track level at lane 0, and the level before lane 0 is then x[0] itself.
+    if (dec.restart) dec_code[0] = 1'b0;
   end
 
   assign dec_base = dec.tag.start ? '0 : base_count;

@@ -23,6 +23,7 @@ module crz_format_syn
     input  logic             [           LANES-1:0][EQ_W-1:0] dec_y,
     input  logic             [                     LANES-1:0] dec_erase,
     input  crz_tag_t                                          dec_tag,
+    input  logic                                              dec_restart,
     output logic                                              acq_preamble,
     output logic                                              acq_sync,
     output logic                                              acq_sector_end,
@@ -83,6 +84,7 @@ module crz_format_syn
   assign dec.y                  = dec_y;
   assign dec.erase              = dec_erase;
   assign dec.tag                = dec_tag;
+  assign dec.restart            = dec_restart;
   assign frame.ready            = frame_ready;
   assign mgr.alloc_ack          = mgr_alloc_ack;
   assign mgr.alloc_ok           = mgr_alloc_ok;

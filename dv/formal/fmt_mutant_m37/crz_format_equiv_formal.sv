@@ -30,6 +30,7 @@ module crz_format_equiv_formal
     input logic        [LANES-1:0][EQ_W-1:0] dec_y,
     input logic        [LANES-1:0]           dec_erase,
     input crz_tag_t                          dec_tag,
+    input logic                              dec_restart,
     input logic                              frame_ready,
     input logic                              alloc_ack,
     input logic                              alloc_ok,
@@ -73,6 +74,7 @@ module crz_format_equiv_formal
   assign dec.y = dec_y;
   assign dec.erase = dec_erase;
   assign dec.tag = dec_tag;
+  assign dec.restart = dec_restart;
   assign frame_gold.ready = frame_ready;
   assign frame_mutant.ready = frame_ready;
   assign mgr_gold.alloc_ack = alloc_ack;

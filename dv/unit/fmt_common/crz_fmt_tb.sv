@@ -292,10 +292,11 @@ module crz_fmt_tb #(
     gate.ignore = 1'b0;
   endtask
 
-  // Run one read gate over the sector in code/erase/sample
+  // Run one read gate over the sector in code/erase/sample. Ahead of restart_clock the
+  // decisions are held at 0, as from an FDTS whose start is still open.
   task automatic run_sector(int gate_bits, crz_retry_e retry, bit bank, bit grant, int ignore_at,
                             int reset_at, bit gate_now = 1'b0, int latency = GATE_LATENCY,
-                            bit negate = 1'b0);
+                            bit negate = 1'b0, int restart_clock = -1);
     outcome_t o;
     record_t r;
     crz_fmt_param_t p;
@@ -405,11 +406,12 @@ module crz_fmt_tb #(
       dec.tag.bank = bank;
       dec.tag.zone = ZONE_W'(zone);
       dec.tag.retry = retry;
+      dec.restart = (k == restart_clock);
       for (int i = 0; i < LANES; i++) begin
         int b;
         b = k * LANES + i;
         x_prev = code[b] ^ x_prev;
-        dec.x[i] = x_prev;
+        dec.x[i] = (k < restart_clock) ? 1'b0 : x_prev;
         dec.erase[i] = erase[b];
         dec.y[i] = sample[b];
       end
@@ -435,6 +437,7 @@ module crz_fmt_tb #(
     end
     dec.valid = 1'b0;
     dec.tag.start = 1'b0;
+    dec.restart = 1'b0;
 
     sector_count++;
   endtask
@@ -1206,6 +1209,63 @@ module crz_fmt_tb #(
     end
   endtask
 
+  // Read a flat start through an FDTS that keeps its start open. The decisions stay 0 up to the
+  // clock before the scan that sees the first transition, and that clock carries dec.restart.
+  // With a preamble threshold of 1 or 2 a code bit of 1 at the jump would start a detection
+  // there. A threshold of 1 can detect the flat-to-preamble edge itself, so its forced frame
+  // need not lie on the written bit.
+  task automatic sector_restart();
+    int leads[11] = '{0, 1, 2, 3, 7, 10, 15, 18, 21, 28, 32};
+    int thresholds[3] = '{2, 1, 32};
+    int restarts;
+    outcome_t o;
+
+    restarts = 0;
+    for (int t = 0; t < 3; t++) begin
+      set_banks(16, 16, thresholds[t], 4, 24);
+      $display("flat starts, preamble threshold %0d, both marks spoiled, forced frame",
+               thresholds[t]);
+      for (int n = 0; n < 44; n++) begin
+        int lead, level, written, first, restart_clock;
+        bit negate;
+        if (thresholds[t] == 1 && n % 4 != 2) continue;
+        lead = leads[n/4];
+        level = (n / 2) % 2;
+        negate = 1'(n % 2);
+        written = lead + 360;
+        build_sector(lead, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+
+        // Hold the track ahead of the sector at one NRZ level, as in the polarity scenario
+        for (int i = 0; i < lead; i++) code[i] = (i == 0) ? 1'(level) : 1'b0;
+        if (lead > 0) code[lead] = 1'(level);
+        for (int i = 0; i < 3; i++) begin
+          code[lead+SYNC_A_OFFSET+8+6*i] ^= 1'b1;
+          code[lead+SYNC_B_OFFSET+8+6*i] ^= 1'b1;
+        end
+
+        // Find the first transition after bit 0 and the clock whose scan reaches it
+        first = 1;
+        while (!code[first]) first++;
+        restart_clock = (first - 2) / int'(LANES) - 1;
+        if (restart_clock < 1) restart_clock = -1;
+        else restarts++;
+
+        o = reference(bank_value[n%2].fmt, RETRY_FORCE_SYNC, SECTOR_BITS + lead + 16);
+        if (thresholds[t] > 1 && o.first != written) begin
+          fail($sformatf("lead %0d: reference frames bit %0d, written at bit %0d", lead, o.first,
+                         written));
+        end
+        $display("  lead %0d, level %0d, %s: transition at bit %0d, restart clock %0d, frame from bit %0d",
+                 lead, level, negate ? "negated" : "as written", first, restart_clock, o.first);
+        run_sector(SECTOR_BITS + lead + 16, RETRY_FORCE_SYNC, 1'(n % 2), 1'b1, -1, -1, 1'b0,
+                   GATE_LATENCY, negate, restart_clock);
+        idle(12);
+      end
+    end
+    if (restarts == 0) fail("no sector had a restart clock");
+    $display("%0d sectors with a restart clock", restarts);
+  endtask
+
   task automatic sector_random(int count);
     $display("random sectors: %0d", count);
     for (int n = 0; n < count; n++) begin
@@ -1345,6 +1405,7 @@ module crz_fmt_tb #(
     dec.y = '0;
     dec.erase = '0;
     dec.tag = '0;
+    dec.restart = 1'b0;
     frame.ready = 1'b1;
     cfg.chan_rst = 1'b0;
     cfg.glb = '0;
@@ -1370,6 +1431,7 @@ module crz_fmt_tb #(
       "flagged": sector_flagged();
       "events":  sector_events();
       "polarity": sector_polarity();
+      "restart": sector_restart();
       default:   sector_random(24);
     endcase
 
