@@ -1262,6 +1262,10 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - Front end
      - The offset loop holds on a frozen decision
      - ``fe_defect_4``, ``fe_defect_8``, ``rd_frozen_retry_8`` and 2 more
+   * - ``crz_frontend_cover.c_offset_restart``
+     - Front end
+     - The offset loop takes a restart clock
+     - ``fe_defect_4`` and ``fe_defect_8``
    * - ``crz_eq_lms_cover.c_lms_adapt``
      - Equalizer LMS
      - An LMS step updates the taps

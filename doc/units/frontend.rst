@@ -98,7 +98,10 @@ where y_i is ``dec.y[i]``, G = [g0, g1, g2] is the target of the bank in ``dec.t
 that clock was not valid or reset was applied in it). A lane contributes e_i when ``dec.valid``
 is high and ``dec.erase[i]`` is low, and 0 otherwise. Lanes 0 and 1 of the clock that carries
 ``dec.tag.start`` also contribute 0, because their levels would take in NRZ bits from before the
-gate, whose values depend on the read polarity and the track ahead. Let E
+gate, whose values depend on the read polarity and the track ahead. In a clock that carries
+``dec.restart`` (:doc:`fdts`, Restart clock), lanes 0 and 1 take a(k-1) and a(k-2) from
+``dec.x[0]`` of the same clock instead of the previous clock, because the decisions can jump
+there from the open-start output to the track level. Let E
 be the sum over the lanes and sigma the sign (-1, 0 or +1) of the sum of the ten factory taps
 ``cfg.bank[b].eq.taps``, which gives the direction in which an offset appears at the equalizer
 output. The loop integrates in a 28-bit signed accumulator A with 20 fraction bits:
@@ -178,8 +181,8 @@ Tests
      - 30 sectors per seed with random zone parameters (guard bands above 16 included),
        injected asperities (a baseline jump of 20 to 32 steps with a stepwise decay) and
        dropouts (20 to 148 bits at one eighth of the amplitude), full-scale sectors, ADC
-       erasure bits, a random decision stream with freezes and frozen retries, and a channel
-       reset in mid-sector. ``fe.data``, ``fe.erase``, ``fe.valid``, ``fe.tag``, ``ta_flag``,
+       erasure bits, a random decision stream with freezes, frozen retries and a restart clock
+       in every 16 clocks, and a channel reset in mid-sector. ``fe.data``, ``fe.erase``, ``fe.valid``, ``fe.tag``, ``ta_flag``,
        ``events`` and ``dc_offset`` are compared every clock with a testbench reference
        written from this page, and the first sample of every injected asperity must be
        flagged.

@@ -6,7 +6,8 @@ module crz_frontend_cover (
     input logic ta_event,
     input logic dropout_event,
     input logic erased,
-    input logic dc_frozen
+    input logic dc_frozen,
+    input logic restart
 );
 
   default clocking cb @(posedge clk);
@@ -25,6 +26,10 @@ module crz_frontend_cover (
   c_dc_frozen :
   cover property (dc_frozen);
 
+  // Offset loop across a restart clock
+  c_offset_restart :
+  cover property (restart);
+
 endmodule
 
 bind crz_frontend crz_frontend_cover u_frontend_cover (
@@ -33,5 +38,7 @@ bind crz_frontend crz_frontend_cover u_frontend_cover (
     .ta_event     (events.ta_event),
     .dropout_event(events.dropout_event),
     .erased       (fe.valid && (|fe.erase)),
-    .dc_frozen    (dec.valid && (cfg.glb.dc_freeze || dec.tag.retry == crz_pkg::RETRY_FROZEN))
+    .dc_frozen    (dec.valid && (cfg.glb.dc_freeze || dec.tag.retry == crz_pkg::RETRY_FROZEN)),
+    .restart      (dec.valid && dec.restart && !cfg.glb.dc_freeze
+                   && dec.tag.retry != crz_pkg::RETRY_FROZEN)
 );

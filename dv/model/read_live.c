@@ -393,6 +393,8 @@ static void offset_update(crz_live *live, const crz_live_cfg *cfg, const crz_liv
       int x;
       if (lane >= 0)
         x = dec->x[lane];
+      else if (dec->restart)
+        x = dec->x[0];
       else
         x = live->dec_out[ring_clock(live->clock - 1)].x[live->lanes + lane];
       a[j] = 2 * x - 1;

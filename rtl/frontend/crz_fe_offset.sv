@@ -43,11 +43,12 @@ module crz_fe_offset
 
   // Subtract the ideal level from every unerased sample
   // Lanes 0 and 1 of a sector's first clock are left out, because their levels would need NRZ
-  // bits from before the gate.
+  // bits from before the gate. In a restart clock they take x[0] as both bits before lane 0,
+  // because the decisions can jump to the track level there.
   always_ff @(posedge clk) begin
     logic [LANES+1:0] bits;
     logic signed [TAP_SUM_W-1:0] tap_sum;
-    bits = {dec.x, previous_x[1], previous_x[0]};
+    bits = {dec.x, dec.restart ? {2{dec.x[0]}} : previous_x};
     for (int i = 0; i < LANES; i++) begin
       logic signed [ERROR_W-1:0] level;
       level = '0;

@@ -45,6 +45,7 @@ module crz_frontend
       .dec_y       (dec.y),
       .dec_erase   (dec.erase),
       .dec_tag     (dec.tag),
+      .dec_restart (dec.restart),
       .fe_valid    (fe.valid),
       .fe_data     (fe.data),
       .fe_erase    (fe.erase),

@@ -21,6 +21,7 @@ module crz_frontend_syn
     input  logic          [            LANES-1:0][EQ_W-1:0] dec_y,
     input  logic          [                 LANES-1:0] dec_erase,
     input  crz_tag_t                                   dec_tag,
+    input  logic                                       dec_restart,
     output logic                                       fe_valid,
     output logic          [            LANES-1:0][FE_W-1:0] fe_data,
     output logic          [                 LANES-1:0] fe_erase,
@@ -69,6 +70,7 @@ module crz_frontend_syn
   assign dec.y     = dec_y;
   assign dec.erase = dec_erase;
   assign dec.tag   = dec_tag;
+  assign dec.restart = dec_restart;
 
   crz_frontend #(
       .LANES(LANES)

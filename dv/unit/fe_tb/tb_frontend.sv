@@ -22,6 +22,7 @@ module tb_frontend
   int unsigned ta_start_flagged;
   int unsigned offset_moves;
   int unsigned dec_starts;
+  int unsigned dec_restarts;
   int unsigned saturated;
 
   crz_cfg_if cfg (.clk(clk));
@@ -236,16 +237,19 @@ module tb_frontend
     int total = 0;
     int tap_sum = 0;
     int shift;
-    logic restart;
+    logic back_to_back;
     logic [LANES+1:0] bits;
     dec.valid = ($urandom_range(0, 3) != 0);
     dec.tag = '0;
 
-    // Start a decision sector after an idle clock, and every 16th clock back to back. No draw
-    // is taken here, so the stimulus of the other checks stays as it was.
-    restart = (cycle % 16 == 0);
-    dec.tag.start = dec.valid && (!previous_valid || restart);
+    // Start a decision sector after an idle clock, and every 16th clock back to back. Mark a
+    // restart clock 7 clocks after each 16th. No draw is taken here, so the stimulus of the other
+    // checks stays as it was.
+    back_to_back = (cycle % 16 == 0);
+    dec.tag.start = dec.valid && (!previous_valid || back_to_back);
+    dec.restart = dec.valid && !dec.tag.start && (cycle % 16 == 7);
     if (dec.tag.start) dec_starts++;
+    if (dec.restart && !flush) dec_restarts++;
     dec.tag.bank = 1'($urandom);
     dec.tag.retry = ($urandom_range(0, 9) == 0) ? RETRY_FROZEN : RETRY_NORMAL;
     for (int i = 0; i < LANES; i++) begin
@@ -260,7 +264,7 @@ module tb_frontend
     end
     cfg.glb.dc_freeze = ($urandom_range(0, 9) == 0);
     zone = cfg.bank[dec.tag.bank];
-    bits = {dec.x, previous_x[1], previous_x[0]};
+    bits = {dec.x, dec.restart ? {2{dec.x[0]}} : previous_x};
     for (int i = 0; i < LANES; i++) begin
       int level = 0;
       for (int m = 0; m < 3; m++) begin
@@ -368,6 +372,7 @@ module tb_frontend
     ta_start_flagged = 0;
     offset_moves = 0;
     dec_starts = 0;
+    dec_restarts = 0;
     previous_valid = 1'b0;
     saturated = 0;
     accumulator = 0;
@@ -416,9 +421,11 @@ module tb_frontend
              dropout_flagged);
     $display("tb_frontend: %0d of %0d asperity onsets flagged, %0d offset moves, %0d saturated",
              ta_start_flagged, ta_injected, offset_moves, saturated);
-    $display("tb_frontend: %0d decision sector starts", dec_starts);
+    $display("tb_frontend: %0d decision sector starts, %0d restart clocks", dec_starts,
+             dec_restarts);
     if (errors == 0 && checked > 1000 && ta_flagged > 0 && dropout_flagged > 0
-        && ta_start_flagged == ta_injected && offset_moves > 0 && dec_starts > 0)
+        && ta_start_flagged == ta_injected && offset_moves > 0 && dec_starts > 0
+        && dec_restarts > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
