@@ -253,11 +253,11 @@ crz_sd_reorder_syn_STITCH := 1
 crz_sd_reorder_syn_XSTART_OUTPUTS := $(SD_REORDER_CONTROL)
 crz_sd_reorder4_syn_XSTART_OUTPUTS := $(SD_REORDER_CONTROL)
 
-# Both loop benches run on each loop netlist with the other loops in RTL. The loop checker stays
-# out, because it binds into all three loops and reads their internal signals.
+# Both loop benches run on each loop netlist with the other loops in RTL. The loop checkers stay
+# out, because they bind into the loops and read their internal signals.
 LOOP_BENCH_FILES := $(shell cat $(ROOT)/dv/unit/loop_tb/loop_benches.f)
-loop_keep = $(subst -f rtl/loops/loops.f,$(filter-out $(1) rtl/loops/crz_loops_checker.sv, \
-	$(shell cat $(ROOT)/rtl/loops/loops.f)),$(LOOP_BENCH_FILES))
+loop_keep = $(subst -f rtl/loops/loops.f,$(filter-out $(1) rtl/loops/crz_loops_checker.sv \
+	rtl/loops/crz_loop_error_checker.sv,$(shell cat $(ROOT)/rtl/loops/loops.f)),$(LOOP_BENCH_FILES))
 LOOP_UNIT_TESTS := dv/unit/loop_acquire_8 dv/unit/loop_random_8
 crz_loop_acq_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
 crz_loop_acq_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f

@@ -929,7 +929,8 @@ The acquisition ends in clock cF, which is e_f + 1 when a coarse window was acce
 J_LAST + 3 otherwise. Decision-directed updates use only the ``dec`` clocks whose index j
 (counted from 0 at the ``dec`` clock with ``dec.tag.start``) is at least jD = (cF - s) + 12, so
 the loops never see samples taken before the last acquisition load landed. A sample keeps its
-index from ``adc`` to ``dec``.
+index from ``adc`` to ``dec``. A clock with ``dec.restart`` does not reset the index, because it
+continues its sector.
 
 Estimator sub-units
 -------------------
@@ -1079,6 +1080,14 @@ or clock t carries ``dec.tag.start``, and lane 0 then has no previous sample. Th
 where y is ``dec.y``. Lane 0 is left out of e_t when it has no previous sample or that sample
 is erased. e_t is positive when the sampling is late, and e_g is positive when the gain is too
 high. e_g is 18 bits signed.
+
+The unit does not read ``dec.restart`` (:doc:`fdts`, Restart clock). Lanes 0 and 1 of a restart
+clock are formed with the previous clock's decisions, so their errors and their share of W below
+can differ from those of the track level. No update takes them in, because the restart clock
+lies at least 16 valid clocks ahead of the first clock with ``dd_ready``, which is ``dec`` clock
+54 at 8 lanes and 100 at 4 lanes at the earliest. This holds for a restart clock up to ``dec``
+clock 38 at 8 lanes and 84 at 4 lanes, that is, for a first transition within about 320 bits of
+the gate. ``crz_loop_error_checker`` asserts it in every simulation.
 
 The timing error that reaches the loop is e_t, 2 e_t or 3 e_t, chosen by the share of lanes
 that carry a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is

@@ -11,3 +11,4 @@ rtl/loops/crz_loop_error.sv
 rtl/loops/crz_gain_loop.sv
 rtl/loops/crz_timing_loop.sv
 rtl/loops/crz_loops_checker.sv
+rtl/loops/crz_loop_error_checker.sv

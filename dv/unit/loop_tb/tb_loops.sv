@@ -49,6 +49,7 @@ module tb_loops
   int in_w[CLOCKS][LANES];
   bit in_flag[CLOCKS][LANES];
   stream_t in_dec[CLOCKS];
+  bit in_restart[CLOCKS];
   bit in_x[CLOCKS][LANES];
   int in_y[CLOCKS][LANES];
   bit in_erase[CLOCKS][LANES];
@@ -87,6 +88,7 @@ module tb_loops
   int tripled_updates;
   int trimmed_loads;
   int sparse_sectors;
+  int restart_clocks;
   int frozen_sectors;
   int zone_returns;
   int held_returns;
@@ -160,6 +162,7 @@ module tb_loops
       in_next_bank[k] = 0;
       in_next_retry[k] = RETRY_NORMAL;
       in_dec[k] = '{0, 0, 0, RETRY_NORMAL};
+      in_restart[k] = 0;
       in_sync[k] = 0;
       for (int i = 0; i < LANES; i++) begin
         in_w[k][i] = int'($urandom_range(0, 4)) - 2;
@@ -316,6 +319,10 @@ module tb_loops
         in_dec[t].start = k == 0;
         in_dec[t].bank = bank;
         in_dec[t].retry = retry;
+
+        // Close an open FDTS start in the third clock, as after a gate two clocks early
+        in_restart[t] = k == 2;
+        if (k == 2) restart_clocks++;
         for (int i = 0; i < LANES; i++) begin
           in_erase[t][i] = 0;
           in_y[t][i] = int'($urandom_range(0, 255)) - 128;
@@ -1187,6 +1194,7 @@ module tb_loops
     dec.tag.start = in_dec[k].start;
     dec.tag.bank = in_dec[k].bank;
     dec.tag.retry = in_dec[k].retry;
+    dec.restart = in_restart[k];
     for (int i = 0; i < LANES; i++) begin
       dec.x[i] = in_x[k][i];
       dec.y[i] = EQ_W'(in_y[k][i]);
@@ -1232,6 +1240,7 @@ module tb_loops
     tripled_updates = 0;
     trimmed_loads = 0;
     sparse_sectors = 0;
+    restart_clocks = 0;
     frozen_sectors = 0;
     zone_returns = 0;
     held_returns = 0;
@@ -1258,6 +1267,7 @@ module tb_loops
              cancels);
     $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled, %0d tripled",
              sparse_sectors, doubled_updates, tripled_updates);
+    $display("tb_loops: %0d restart clocks", restart_clocks);
     $display("tb_loops: %0d coarse gain values read without the first group", trimmed_loads);
     $display("tb_loops: %0d gain returns to a zone default, %0d to the held code", zone_returns,
              held_returns);
@@ -1313,7 +1323,7 @@ module tb_loops
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
-        && railed_values >= 1
+        && railed_values >= 1 && restart_clocks >= 1
         && sign_rejects >= 10 && direction_rejects >= 10
         && shape_rejects >= 10 && shape_coarse_rejects >= 1 && nearly_shaped_coarse >= 1
         && (LANES == 4 || (turned_sectors >= 10 && inner_unclean_coarse >= 1))

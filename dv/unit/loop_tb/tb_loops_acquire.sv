@@ -277,6 +277,7 @@ module tb_loops_acquire
     dec.y = '0;
     dec.erase = '0;
     dec.tag = '0;
+    dec.restart = 1'b0;
     acq.preamble = 1'b0;
     acq.sync = 1'b0;
     acq.sector_end = 1'b0;
