@@ -293,6 +293,13 @@ where y_i is ``dec.y[i]`` and G is ``cfg.bank[dec.tag.bank].target`` in clock t.
 decisions are taken as x = 0 (a = -1) when the previous clock had ``dec.valid`` low or reset
 applied. e_i lies in -512..511 (11 bits signed) for every 4-bit target.
 
+The unit does not read ``dec.restart`` (:doc:`fdts`, Restart clock), so lanes 0 and 1 of a
+restart clock are formed with the previous clock's decisions. They never take part, because
+their windows reach into the previous clock, which is unusable while it lies in the first 160
+bits of the sector. This holds for a restart clock up to clock 20 at 8 lanes and 40 at 4 lanes,
+that is, for a first transition within 168 bits of the gate, or later where the samples
+around it are erased. ``crz_equalizer_checker`` asserts that such lanes carry no weight.
+
 Lane selection
 ~~~~~~~~~~~~~~
 

@@ -10,6 +10,7 @@ module crz_equalizer_checker
     input logic                                       eq_adapt,
     input logic                                       load,
     input logic                                       apply,
+    input logic                                       restart,
     input logic        [     LANES-1:0]               weight,
     input logic signed [EQ_ERROR_W-1:0]               error_s1    [  LANES],
     input logic        [ EQ_HELD_W-1:0]               held_s8,
@@ -103,6 +104,12 @@ module crz_equalizer_checker
     assert property (@(posedge clk) disable iff (flush) !weight[lane] |=> error_s1[lane] == '0);
   end
 
+  // Lanes 0 and 1 of a restart clock are read with the previous clock's decisions, so they must
+  // carry no weight. The preamble skip keeps them out while the restart lies in the preamble.
+  a_restart_unweighted :
+  assert property (@(posedge clk) disable iff (flush) restart |-> !weight[0] && !weight[1])
+  else $error("a restart clock weights lane 0 or 1");
+
   // Without an update or a load every accumulator holds
   assert property (@(posedge clk) disable iff (flush) !apply && !load |=> accumulators == $past(
       accumulators
@@ -131,6 +138,7 @@ bind crz_eq_lms crz_equalizer_checker #(
     .eq_adapt    (cfg.glb.eq_adapt),
     .load        (load),
     .apply       (apply),
+    .restart     (dec.valid && dec.restart),
     .weight      (weight),
     .error_s1    (error_s1),
     .held_s8     (held_s8),

@@ -69,6 +69,7 @@ module tb_eq_lms
     logic [LANES-1:0] erase;
     logic [LANES-1:0] bits;
     crz_tag_t tag;
+    logic restart;
     logic usable[LANES];
     int tap[EQ_TAPS];
   } clock_t;
@@ -98,6 +99,7 @@ module tb_eq_lms
   int unsigned adapted;
   int unsigned frozen_clocks;
   int unsigned excluded_lanes;
+  int unsigned restart_clocks;
   int unsigned railed;
   int unsigned frozen_sectors;
   int unsigned projected;
@@ -359,7 +361,7 @@ module tb_eq_lms
   // Drive one clock, check what the design shows in it and advance the model
   task automatic step(logic valid, logic start, logic flush, logic bank, crz_retry_e retry,
                       logic eq_adapt, int sample[LANES], logic [LANES-1:0] erase,
-                      logic [LANES-1:0] bits);
+                      logic [LANES-1:0] bits, logic restart = 1'b0);
     clock_t s;
     int n;
     @(negedge clk);
@@ -372,6 +374,8 @@ module tb_eq_lms
     dec.erase = eq_erase_line[FILTER_LATENCY-1];
     dec.tag = eq_tag_line[FILTER_LATENCY-1];
     dec.x = (n >= ALIGN) ? history[n-ALIGN].bits : '0;
+    dec.restart = dec.valid && n >= ALIGN && history[n-ALIGN].restart;
+    if (dec.restart) restart_clocks++;
     if (!dec.valid) begin
       dec.x = '0;
       dec.y = '0;
@@ -412,6 +416,7 @@ module tb_eq_lms
     s.erase = valid ? erase : '0;
     s.bits = bits;
     s.tag = fe.tag;
+    s.restart = restart;
     for (int j = 0; j < EQ_TAPS; j++) begin
       s.tap[j] = s.load ? int'($signed(cfg.bank[bank].eq.taps[j])) : tap_of(acc[j]);
     end
@@ -481,7 +486,9 @@ module tb_eq_lms
         erase[i]  = (burst_at >= 0 && n >= burst_at && n < burst_at + burst_clocks) || stray;
       end
       bits = LANES'($urandom);
-      step(1'b1, n == 0, flush, bank, retry, eq_adapt, sample, erase, bits);
+
+      // Close an open FDTS start in the fourth clock, inside the preamble skip
+      step(1'b1, n == 0, flush, bank, retry, eq_adapt, sample, erase, bits, n == 3);
     end
   endtask
 
@@ -598,6 +605,7 @@ module tb_eq_lms
     adapted = 0;
     frozen_clocks = 0;
     excluded_lanes = 0;
+    restart_clocks = 0;
     railed = 0;
     frozen_sectors = 0;
     projected = 0;
@@ -630,6 +638,7 @@ module tb_eq_lms
     dec.y = '0;
     dec.erase = '0;
     dec.tag = '0;
+    dec.restart = 1'b0;
     cfg.glb = '0;
     cfg.chan_rst = 1'b0;
     cfg.bank[0] = '0;
@@ -668,9 +677,10 @@ module tb_eq_lms
              frozen_clocks, excluded_lanes, frozen_sectors, errors);
     $display("tb_eq_lms: %0d projected steps, %0d updates checked against the amplitude bound",
              projected, amplitude_checked);
+    $display("tb_eq_lms: %0d restart clocks", restart_clocks);
     if (errors == 0 && compared > 5000 && adapted > 100 && railed > 0 && frozen_clocks > 100
         && excluded_lanes > 100 && frozen_sectors > 0 && measured > 1000 && projected > 1000
-        && amplitude_checked > 1000)
+        && amplitude_checked > 1000 && restart_clocks > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

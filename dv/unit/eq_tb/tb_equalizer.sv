@@ -176,6 +176,7 @@ module tb_equalizer
     dec.y = '0;
     dec.erase = '0;
     dec.tag = '0;
+    dec.restart = 1'b0;
     cfg.glb = '0;
     cfg.chan_rst = 1'b0;
     cfg.bank[0] = '0;
