@@ -177,7 +177,7 @@ typedef struct {
   uint8_t retry;
 } crz_live_tag;
 
-/* One clock of a sample or decision stream; x is used on the decision stream only */
+/* One clock of a sample or decision stream; x and restart are used on the decision stream only */
 typedef struct {
   uint8_t valid;
   int16_t data[CRZ_MAX_LANES];
