@@ -294,8 +294,8 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/format``
      - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_mark_b_8``, ``fmt_window_8``,
        ``fmt_events_8``, ``fmt_flagged_8``, ``fmt_erase_8``, ``fmt_polarity_8``,
-       ``fmt_restart_8``, ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``, ``rd_asperity_sync_a_8``,
-       ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
+       ``fmt_restart_8``, ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``,
+       ``rd_asperity_sync_a_8``, ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
        ``fmt_mutant_m37``
    * - Sector manager: buffers, earliest-deadline jobs, deadline stop, replay, erasure pointers,
        read-stall rule, retained sector and re-decode

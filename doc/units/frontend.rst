@@ -182,7 +182,8 @@ Tests
        injected asperities (a baseline jump of 20 to 32 steps with a stepwise decay) and
        dropouts (20 to 148 bits at one eighth of the amplitude), full-scale sectors, ADC
        erasure bits, a random decision stream with freezes, frozen retries and a restart clock
-       in every 16 clocks, and a channel reset in mid-sector. ``fe.data``, ``fe.erase``, ``fe.valid``, ``fe.tag``, ``ta_flag``,
-       ``events`` and ``dc_offset`` are compared every clock with a testbench reference
+       in every 16 clocks, and a channel reset in mid-sector. ``fe.data``, ``fe.erase``,
+       ``fe.valid``, ``fe.tag``, ``ta_flag``, ``events`` and ``dc_offset`` are compared every
+       clock with a testbench reference
        written from this page, and the first sample of every injected asperity must be
        flagged.

@@ -465,8 +465,8 @@ static int check_format(int seed)
       crz_model_precode(c, CRZ_SECTOR_BITS, x + lead);
       for (k = 0; k < CRZ_SECTOR_BITS + 200; k++)
         x[k] ^= (uint8_t)negate;
-      crz_model_format_sector(x, marks_erased, NULL, CRZ_SECTOR_BITS + lead + 16, &param, CRZ_RETRY_FORCE_SYNC,
-                              &result);
+      crz_model_format_sector(x, marks_erased, NULL, CRZ_SECTOR_BITS + lead + 16, &param,
+                              CRZ_RETRY_FORCE_SYNC, &result);
       if (result.frame_start != lead + 360 || result.result != CRZ_RESULT_GOOD)
         failures++;
     }

@@ -1255,7 +1255,7 @@ module crz_fmt_tb #(
           fail($sformatf("lead %0d: reference frames bit %0d, written at bit %0d", lead, o.first,
                          written));
         end
-        $display("  lead %0d, level %0d, %s: transition at bit %0d, restart clock %0d, frame from bit %0d",
+        $display("  lead %0d, level %0d, %s: transition at bit %0d, restart clock %0d, frame %0d",
                  lead, level, negate ? "negated" : "as written", first, restart_clock, o.first);
         run_sector(SECTOR_BITS + lead + 16, RETRY_FORCE_SYNC, 1'(n % 2), 1'b1, -1, -1, 1'b0,
                    GATE_LATENCY, negate, restart_clock);
