@@ -294,8 +294,8 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/format``
      - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_mark_b_8``, ``fmt_window_8``,
        ``fmt_events_8``, ``fmt_flagged_8``, ``fmt_erase_8``, ``fmt_polarity_8``,
-       ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``, ``rd_asperity_sync_a_8``,
-       ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
+       ``fmt_restart_8``, ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``,
+       ``rd_asperity_sync_a_8``, ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
        ``fmt_mutant_m37``
    * - Sector manager: buffers, earliest-deadline jobs, deadline stop, replay, erasure pointers,
        read-stall rule, retained sector and re-decode
@@ -1262,6 +1262,10 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - Front end
      - The offset loop holds on a frozen decision
      - ``fe_defect_4``, ``fe_defect_8``, ``rd_frozen_retry_8`` and 2 more
+   * - ``crz_frontend_cover.c_offset_restart``
+     - Front end
+     - The offset loop takes a restart clock
+     - ``fe_defect_4`` and ``fe_defect_8``
    * - ``crz_eq_lms_cover.c_lms_adapt``
      - Equalizer LMS
      - An LMS step updates the taps
@@ -1342,6 +1346,10 @@ such as the shared soft-detector instance and its dispatch between live and repl
      - Format unit
      - A soft reset arrives while a sector is captured
      - ``ctl_soft_reset_busy_8``, ``fmt_reset_4`` and ``fmt_reset_8``
+   * - ``crz_format_cover.c_restart``
+     - Format unit
+     - A decision clock carries ``dec.restart``
+     - ``fmt_restart_4`` and ``fmt_restart_8``
    * - ``crz_sector_manager_cover.c_alloc_granted``
      - Sector manager
      - The format unit is granted slots
