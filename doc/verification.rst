@@ -282,8 +282,8 @@ pair where both exist (``_8`` and ``_4``).
        ``rd_lms_defect_8``, ``rd_lms_live_8``, ``rd_lms_accuracy_8``
    * - FDTS/DF with tree depth 2 and the track level of a sector start
      - ``rtl/fdts``
-     - ``fdts_random_8``, ``fdts_start_8``, ``fdts_planes``, ``rd_forced_level_8``, proof
-       ``fdts``
+     - ``fdts_random_8``, ``fdts_start_8``, ``fdts_planes``, ``rd_forced_level_8``,
+       ``rd_early_gate_forced_8``, proof ``fdts``
    * - Soft detector: windowed NP-SOVA engines, live and replay instances, the shared 4-lane
        instance
      - ``rtl/soft``
@@ -295,8 +295,8 @@ pair where both exist (``_8`` and ``_4``).
      - ``fmt_random_8``, ``fmt_gates_8``, ``fmt_missed_8``, ``fmt_mark_b_8``, ``fmt_window_8``,
        ``fmt_events_8``, ``fmt_flagged_8``, ``fmt_erase_8``, ``fmt_polarity_8``,
        ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``, ``rd_asperity_sync_a_8``,
-       ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_postamble_fall_8``, proof
-       ``fmt_mutant_m37``
+       ``rd_forced_frame_8``, ``rd_forced_level_8``, ``rd_early_gate_forced_8``,
+       ``rd_postamble_fall_8``, proof ``fmt_mutant_m37``
    * - Sector manager: buffers, earliest-deadline jobs, deadline stop, replay, erasure pointers,
        read-stall rule, retained sector and re-decode
      - ``rtl/manager``
@@ -571,6 +571,17 @@ stage follows the same transition rule.
        response of the preamble NRZ and that level. Every read must be ``GOOD`` with the written
        data and no corrected bit, which needs the forced frame on the first of the last 24 bits of
        mark B. The test prints a row per read with its result, iterations and corrected bits
+   * - ``rd_early_gate_forced_8``, ``rd_early_gate_forced_4``
+     - The reads of ``rd_forced_level_8`` on the ideal PR4 channel, with the gate 0, 1, 2, 3, 7,
+       10, 15, 18, 20, 21, 22, 28 and 32 bits before the first preamble bit (52 sectors). The zone
+       has the target [3, 0, -3], a single tap of 256 on t3, ``gain_default`` 128 and the
+       ``acq_level`` and ``acq_ripple`` of ``crz_model_design_zone_pr4``, and the AFE gives the
+       exact target response at 2 codes per unit. Because the target is DC-free, the held track
+       reads zero at either level, and the level shows first in the samples of the first preamble
+       transition. The test checks every gate sample up to the fourth preamble bit. Every read
+       must be ``GOOD`` with the written data and no corrected bit, and the read model must frame
+       it on the first of the last 24 bits of mark B. You can read other leads with
+       ``+gate_leads``, separated by semicolons
 
 Resets
 ------

@@ -2553,20 +2553,41 @@ module crz_rd_tb;
     end
   endtask
 
-  // Exact zone, frozen loops and RETRY_FORCE_SYNC, then sectors with both marks missed
-  task automatic forced_setup(int count);
+  // Exact zone, frozen loops and RETRY_FORCE_SYNC, then sectors with both marks missed. The zone
+  // holds the [1, 2, 1] target, or the ideal PR4 channel when pr4 is set.
+  task automatic forced_setup(int count, bit pr4 = 0);
     int mark_offsets[3] = '{8, 16, 24};
     int mark_b_offsets[3] = '{2, 4, 6};
+    int unsigned designed[64];
 
     // Build the exact zone on the reset values, which hold the defect and sync fields
     crz_model_zone_defaults(zone_words);
     foreach (zone_words[w]) zone_image[0][w] = zone_words[w];
-    set_field(0, 13, 0, 4, 1);
-    set_field(0, 13, 4, 4, 2);
-    set_field(0, 13, 8, 4, 1);
-    for (int t = 0; t < 10; t++) set_field(0, 2 + t, 0, 10, t == 3 ? 128 : 0);
+    if (pr4) begin
+      // Set the target [3, 0, -3] and one held tap of 256 on t3
+      set_field(0, 13, 0, 4, 3);
+      set_field(0, 13, 4, 4, 0);
+      set_field(0, 13, 8, 4, -3);
+      for (int t = 0; t < 10; t++) set_field(0, 2 + t, 0, 10, t == 3 ? 256 : 0);
+      set_field(0, 12, 4, 4, 3);
+
+      // Take acq_level and acq_ripple from the zone designed on the PR4 readback
+      if (crz_model_design_zone_pr4(PR4_ADC_SCALE, seed, designed) < 0)
+        fail("PR4 zone design failed");
+      set_field(0, 14, 0, 8, 128);
+      set_field(0, 14, 16, 13, int'(designed[14][28:16]));
+      set_field(0, 14, 29, 3, int'(designed[14][31:29]));
+      $display("PR4 zone: gain_default %0d, acq_level %0d, acq_ripple %0d",
+               zone_image[0][14][7:0], zone_image[0][14][28:16], zone_image[0][14][31:29]);
+    end else begin
+      set_field(0, 13, 0, 4, 1);
+      set_field(0, 13, 4, 4, 2);
+      set_field(0, 13, 8, 4, 1);
+      for (int t = 0; t < 10; t++) set_field(0, 2 + t, 0, 10, t == 3 ? 128 : 0);
+    end
     set_field(0, 25, 0, 4, 0);
     reload_zone();
+    gain_default = int'(zone_image[0][14][7:0]);
 
     // Freeze both loops and force the frame
     control_bits |= CONTROL_HOLD_LOOPS;
@@ -2631,27 +2652,67 @@ module crz_rd_tb;
   // starts on the first of the last 24 bits of mark B, because a frame one bit off carries about
   // half of its codeword bits wrong.
   task automatic forced_level();
-    int leads[2] = '{0, 1};
+    int leads[$] = '{0, 1};
+    forced_reads("forced level", leads, 0);
+  endtask
+
+  // The same reads on the ideal PR4 channel, with the gate up to 32 bits ahead of the preamble.
+  // The target is DC-free, so the held track reads zero at either level and the samples ahead of
+  // the first preamble transition do not tell the level.
+  task automatic early_gate_forced();
+    int leads[$] = '{0, 1, 2, 3, 7, 10, 15, 18, 20, 21, 22, 28, 32};
+    text_list_t items;
+    string text;
+
+    if ($value$plusargs("gate_leads=%s", text)) begin
+      leads.delete();
+      items = split_list(text);
+      foreach (items[n]) begin
+        int lead;
+        if ($sscanf(items[n], "%d", lead) != 1 || lead < 0 || lead > 32)
+          fail($sformatf("+gate_leads: %s is not a lead of 0 to 32 bits", items[n]));
+        else leads.push_back(lead);
+      end
+    end
+    forced_reads("early gate forced", leads, 1);
+  endtask
+
+  // Read one sector per gate lead, NRZ and track level, in order, so that its status sequence
+  // names it
+  task automatic forced_reads(string label, int leads[$], bit pr4);
     bit inverts[4] = '{0, 1, 1, 0};
     bit levels[4] = '{0, 1, 0, 1};
-    int reads = $size(leads) * $size(levels);
+    int reads = leads.size() * $size(levels);
     crz_tb_status statuses[$];
     int missed = 0;
 
     if (!model_write) begin
-      fail("forced_level writes its marks from the write model and needs +model_write");
+      fail($sformatf("%s writes its marks from the write model and needs +model_write", label));
       return;
     end
-    forced_setup(reads);
-    env.afe.exact_scale = 4;
-    $display({"forced level row | lanes | NRZ | track level | gate lead | result | iterations ",
-              "| corrected bits"});
+    if (reads == 0) begin
+      fail($sformatf("%s: no gate lead to read", label));
+      return;
+    end
+    forced_setup(reads, pr4);
+    if (pr4) begin
+      env.afe.exact_scale = 2;
+      env.afe.exact_target = '{3, 0, -3};
+    end else begin
+      env.afe.exact_scale = 4;
+      env.afe.exact_target = '{1, 2, 1};
+    end
+    $display({label, " row | lanes | NRZ | track level | gate lead | result | iterations ",
+              "| corrected bits | model frame | expected frame"});
 
-    // Read each sector once, in order, so that its status sequence names it
     for (int s = 0; s < reads; s++) begin
       int lead = leads[s / $size(levels)];
       bit invert = inverts[s % $size(levels)];
       bit level = levels[s % $size(levels)];
+      int frame = int'(MARK_B_END) - int'(FRAME_LEAD) + 1 + lead;
+      int model_frame;
+      int info_before;
+      bit off;
       string nrz_name = "written";
       string name;
 
@@ -2668,13 +2729,13 @@ module crz_rd_tb;
       clear_reads();
       read_sectors(s, 1, -1, 0.0, 0.0, lead);
 
-      // Check the first gate samples against the preamble NRZ (0, 1, 1, 0 from its first bit)
-      if (gate_instant.size() < 4 ||
+      // Check the held level and the first preamble samples (NRZ 0, 1, 1, 0 from the first bit)
+      if (gate_instant.size() < lead + 4 ||
           longint'($floor(gate_instant[0])) != track_position[s] - longint'(lead)) begin
-        fail($sformatf("forced level %s: first gate sample not on bit %0d of the track", name,
+        fail($sformatf("%s %s: first gate sample not on bit %0d of the track", label, name,
                        track_position[s] - longint'(lead)));
       end else begin
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < lead + 4; i++) begin
           int want = 0;
           for (int j = 0; j < 3; j++) begin
             int bit_index = i - lead - j;
@@ -2683,36 +2744,42 @@ module crz_rd_tb;
           end
           want *= env.afe.exact_scale;
           if (gate_samples[i] != want)
-            fail($sformatf("forced level %s: gate sample %0d is %0d, expected %0d", name, i,
+            fail($sformatf("%s %s: gate sample %0d is %0d, expected %0d", label, name, i,
                            gate_samples[i], want));
         end
       end
+      info_before = model_info.size();
       check_reads(s, 1, 400000);
 
-      // Require GOOD with every channel decision right
+      // Require GOOD with every channel decision right, and the model framed as written
       env.status_sink.select(0, statuses);
-      if (statuses.size() != 1) begin
+      if (statuses.size() != 1 || model_info.size() != info_before + 16) begin
         missed++;
         continue;
       end
-      $display("forced level row | %0d | %s | %0d | %0d | %s | %0d/%0d | %0d", LANES, nrz_name,
-               level, lead,
-               result_name(int'(statuses[0].status.result)), statuses[0].status.global_iters,
-               statuses[0].status.local_iters, statuses[0].status.corrected_bits);
-      if (statuses[0].status.result != RESULT_GOOD) begin
-        missed++;
-        fail($sformatf("forced level %s: %s, GOOD expected", name,
+      model_frame = model_info[info_before+3];
+      $display("%s row | %0d | %s | %0d | %0d | %s | %0d/%0d | %0d | %0d | %0d", label, LANES,
+               nrz_name, level, lead, result_name(int'(statuses[0].status.result)),
+               statuses[0].status.global_iters, statuses[0].status.local_iters,
+               statuses[0].status.corrected_bits, model_frame, frame);
+      off = 1;
+      if (statuses[0].status.result != RESULT_GOOD)
+        fail($sformatf("%s %s: %s, GOOD expected", label, name,
                        result_name(int'(statuses[0].status.result))));
-      end else if (statuses[0].status.corrected_bits != 0) begin
-        missed++;
-        fail($sformatf("forced level %s: GOOD with %0d corrected bits, frame or decisions off",
+      else if (statuses[0].status.corrected_bits != 0)
+        fail($sformatf("%s %s: GOOD with %0d corrected bits, frame or decisions off", label,
                        name, statuses[0].status.corrected_bits));
-      end
+      else if (model_frame != frame)
+        fail($sformatf("%s %s: model frames at sector bit %0d, expected %0d", label, name,
+                       model_frame, frame));
+      else off = 0;
+      missed += off;
     end
     env.afe.exact_scale = 0;
     env.afe.exact_first = -1;
+    env.afe.exact_target = '{1, 2, 1};
     set_retry(RETRY_NORMAL);
-    $display("forced level: %0d lanes, %0d reads, %0d not GOOD or off the frame", LANES, reads,
+    $display("%s: %0d lanes, %0d reads, %0d not GOOD or off the frame", label, LANES, reads,
              missed);
   endtask
 
@@ -2782,6 +2849,7 @@ module crz_rd_tb;
       "polarity": polarity();
       "forced_frame": forced_frame();
       "forced_level": forced_level();
+      "early_gate_forced": early_gate_forced();
       "gain_swing": gain_swing(0);
       "gain_phase": gain_phase();
       default: fail($sformatf("unknown scenario %s", scenario));
