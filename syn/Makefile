@@ -200,7 +200,7 @@ crz_sd_acs_syn_GLS_VECTORS := $(ACS_VECTORS) $(GLS_SEED)
 
 # Unit tests that also run on the netlist, the file list of the unit that they leave out, and
 # the module that puts the netlist behind the unit's own ports
-crz_fdts_syn_UNIT_TESTS := dv/unit/fdts_random_4
+crz_fdts_syn_UNIT_TESTS := dv/unit/fdts_random_4 dv/unit/fdts_start_4
 crz_fdts_syn_UNIT_RTL := rtl/fdts/fdts.f
 crz_fdts_syn_ADAPTER := syn/gls/crz_fdts_netlist.sv
 # The zone unit test reads signals inside the register block, which the netlist does not keep
@@ -324,11 +324,11 @@ crz_write_path_syn_UNIT_RTL := rtl/write/write.f
 crz_write_path_syn_UNIT_KEEP := rtl/write/crz_write_pkg.sv
 crz_write_path_syn_ADAPTER := syn/gls/crz_write_path_netlist.sv
 crz_format_syn_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_8 events_8 flagged_8 gates_8 mark_b_8 \
-	missed_8 polarity_8 random_8 reset_8 window_8)
+	missed_8 polarity_8 random_8 reset_8 restart_8 window_8)
 crz_format_syn_UNIT_RTL := rtl/format/format.f
 crz_format_syn_ADAPTER := syn/gls/crz_format_netlist.sv
 crz_format_syn_4_UNIT_TESTS := $(addprefix dv/unit/fmt_,erase_4 events_4 flagged_4 gates_4 \
-	mark_b_4 missed_4 polarity_4 random_4 reset_4 window_4)
+	mark_b_4 missed_4 polarity_4 random_4 reset_4 restart_4 window_4)
 crz_format_syn_4_UNIT_RTL := rtl/format/format.f
 crz_format_syn_4_ADAPTER := syn/gls/crz_format_netlist.sv
 # The format pieces run the unit's tests with the rest of the unit in RTL. The top piece's
