@@ -267,25 +267,35 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - 20 of the 34 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
+     - 22 of the 34 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
        results), and the gate-level table there gives the runs of their layout netlists. The BMU
        and SOVA layout netlists run the reset check only, because the flow flattens the slice or
-       row module that their unit test places in every engine. The estimator's reference piece
-       passed before its RTL changed (95151b2) and has not been laid out since. Three format pieces have no layout result. ``crz_format_frame_syn`` was
-       stopped in the second pass of detailed routing (6,306 violations after the first pass,
-       4,826 at 30 % of the second, +723.1 ps setup at WC after global routing, 8.3 GB), to give
-       the memory to a CI run, and ``crz_format_top4_syn`` and ``crz_format_frame4_syn`` did not
-       run. The FDTS at 4 lanes was stopped at 90 % of the first pass of detailed routing (3,863
-       violations, +325.0 ps setup at WC after global routing, 9.7 GB). The write path has no
-       layout result. Its runs stopped in detailed routing, once on memory at 10.2 GB beside
-       other runs, once with 5,059 violations at 80 % of the first pass, and once at 10 % of the
-       first pass after two hours beside other runs. The read output stopped at the 9 GB
-       address-space cap of its run in detailed routing with 2,975 violations, and its next run
-       was stopped in global routing. The erase engine stopped unfinished in detailed routing with
-       4,376 violations in the first optimization pass. The decoder at ``Z`` 8 needs the machine
-       to itself (about 12 GB) and has not run. The ACS, the soft detector's window piece and the
-       slot table, LLR writer and LLR buffer pieces of the manager have not run under these
-       constraints.
+       row module that their unit test places in every engine. Of the format pieces, only the
+       8-lane top piece's layout netlist has run ``fmt_restart_8``, and none has run
+       ``fmt_restart_4``.
+
+       Two pieces passed before their RTL changed and have not been laid out since. The
+       estimator's reference piece passed at a8eb02e, and its RTL changed in 95151b2. The 4-lane
+       front end passed at a8eb02e, and its offset loop changed in 36e7277. Its layout at 54d7440
+       (``make pnr-crz_frontend_syn_4``) has not finished.
+
+       The FDTS at 4 lanes (``make pnr-crz_fdts_syn``) has no finished layout under the present
+       constraints, and its layout at 14e2687 has not finished. Its earlier run was stopped at
+       90 % of the first pass of detailed routing (3,863 violations, +325.0 ps setup at WC after
+       global routing, 9.7 GB). The last finished layout of the piece, at 2283bd0, was made under
+       the former port constraints.
+
+       The write path has no layout result (``make pnr-crz_write_path_syn``). Its runs stopped in
+       detailed routing, once on memory at 10.2 GB beside other runs, once with 5,059 violations
+       at 80 % of the first pass, and once at 10 % of the first pass after two hours beside other
+       runs. The read output (``make pnr-crz_read_output_syn``) stopped at the 9 GB address-space
+       cap of its run in detailed routing with 2,975 violations, and its next run was stopped in
+       global routing. The erase engine (``make pnr-crz_mgr_erase_syn``) stopped unfinished in
+       detailed routing with 4,376 violations in the first optimization pass. The decoder at
+       ``Z`` 8 needs the machine to itself (about 12 GB) and has not run. The ACS, the soft
+       detector's window piece and the slot table, LLR writer and LLR buffer pieces of the manager
+       have not run under these constraints. None of these pieces has a finished layout under the
+       present constraints.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the

@@ -173,8 +173,11 @@ The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its cont
 leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
 ``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
 both from ``make -C syn synth-<piece>``. The area in parentheses is the standard-cell area of the
-same run, and a commit in parentheses names the synthesized tree. The slack is also the margin to
-the target of no negative slack. The Layout column gives the result of
+same run, and a commit in parentheses names the synthesized tree. A piece that was laid out again
+takes its cells and area from the synthesis step of ``make pnr-<piece>`` (``synth_stat.txt`` in
+its flow folder). That step does not time the netlist, so the slack of such a row is from an
+earlier ``synth-<piece>`` run, marked stale with the commit that changed the RTL since where there
+is one. The slack is also the margin to the target of no negative slack. The Layout column gives the result of
 ``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
 of ``SYNTH_PIECES`` is not laid out.
 
@@ -209,9 +212,10 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
      - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes, stale)
-     - 27,669
-     - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels
-     - stopped in the first pass of detailed routing (:doc:`known_issues`, Layout)
+     - 28,363 (3,674.1 um2, 14e2687, ``make pnr-crz_fdts_syn``)
+     - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels, stale
+       (2c5ee0c)
+     - no finished layout under the present constraints (:doc:`known_issues`, Layout)
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
@@ -368,16 +372,18 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_frontend_syn``
      - front end, ``LANES`` 8
      - nothing
-     - 19,864 (2,581.3 um2)
-     - +661.8 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748)
+     - 20,051 (2,605.9 um2, 54d7440, ``make pnr-crz_frontend_syn``)
+     - +661.8 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748), stale
+       (36e7277)
      - passed (Layout results)
    * - ``crz_frontend_syn_4``
      - front end, ``LANES`` 4
      - nothing. Its pipeline is 15 clocks deep against 9, so it differs from the 8-lane piece in
        more than replication
      - 11,763 (1,630.7 um2)
-     - +572.2 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748)
-     - passed (Layout results)
+     - +572.2 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748), stale
+       (36e7277)
+     - passed before its RTL changed (Layout results)
    * - ``crz_read_output_syn``
      - read output with its FIFO (2 ``fakeram7_256x256``), status judge, two modulation decoders and
        CRC
@@ -401,15 +407,16 @@ of ``SYNTH_PIECES`` is not laid out.
      - the format unit's own logic with the preamble detector and the sync correlators,
        ``LANES`` 8
      - the frame delay line and the erasure range builder, which are stubbed
-     - 21,858 and 1,002 stub cells
-     - +551.2 ps, from ``chan_rst`` to ``acq_preamble``
+     - 21,731 and 1,002 stub cells (3,064.6 um2 with the stubs, 54d7440,
+       ``make pnr-crz_format_top_syn``)
+     - +551.2 ps, from ``chan_rst`` to ``acq_preamble``, stale (4df7c6a)
      - passed (Layout results)
    * - ``crz_format_frame_syn``
      - frame delay line with its ring of 44 words, ``LANES`` 8
      - the rest of the format unit
-     - 23,278
+     - 23,278 (3,294.7 um2, b425748, ``make pnr-crz_format_frame_syn``)
      - +1,292.6 ps
-     - stopped in detailed routing (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_format_erase_syn``
      - erasure range builder, ``LANES`` 8
      - the rest of the format unit
@@ -426,15 +433,16 @@ of ``SYNTH_PIECES`` is not laid out.
      - the format unit's own logic with the preamble detector and the sync correlators,
        ``LANES`` 4
      - the frame delay line and the erasure range builder, which are stubbed
-     - 17,583 and 945 stub cells
-     - +530.5 ps, from ``chan_rst`` to ``acq_preamble``
-     - no layout result (:doc:`known_issues`, Layout)
+     - 17,500 and 945 stub cells (2,481.8 um2 with the stubs, 54d7440,
+       ``make pnr-crz_format_top4_syn``)
+     - +530.5 ps, from ``chan_rst`` to ``acq_preamble``, stale (4df7c6a)
+     - passed (Layout results)
    * - ``crz_format_frame4_syn``
      - frame delay line with its ring of 80 words, ``LANES`` 4
      - the rest of the format unit
-     - 21,249
+     - 21,249 (3,042.8 um2, b425748, ``make pnr-crz_format_frame4_syn``)
      - +1,250.6 ps
-     - no layout result (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_format_erase4_syn``
      - erasure range builder, ``LANES`` 4
      - the rest of the format unit
@@ -510,7 +518,7 @@ Cells are the placed instances without filler cells, tap cells included. The pie
 laid out under the present constraints (one reference pin with the tree's skews, input drive and
 output load) with ``make pnr-<piece>``, on the tree named, with 2 to 4 cores each beside other
 work. The target is no negative slack and no DRC violation, so each slack is also the margin. The
-least is +11.6 ps, the hold slack of the BMU at the fast corner.
+least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -614,12 +622,33 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - 1cda792
    * - ``crz_format_top_syn``
-     - 24,029
-     - 3,199.3
-     - +192.1, +710.6
-     - +51.7, +18.3
+     - 23,927
+     - 3,184.5
+     - +252.6, +687.0
+     - +51.1, +19.4
      - 0, 0
-     - 1ed0f64
+     - 54d7440
+   * - ``crz_format_frame_syn``
+     - 23,157
+     - 3,355.9
+     - +760.6, +1,183.1
+     - +83.2, +32.2
+     - 0, 0
+     - b425748
+   * - ``crz_format_top4_syn``
+     - 19,660
+     - 2,588.4
+     - +485.2, +734.4
+     - +42.2, +15.4
+     - 0, 0
+     - 54d7440
+   * - ``crz_format_frame4_syn``
+     - 21,729
+     - 3,134
+     - +696.6, +1,164.9
+     - +80.7, +30.8
+     - 0, 0
+     - b425748
    * - ``crz_format_erase_syn``
      - 10,897
      - 1,281.2
@@ -642,19 +671,19 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - 70930c0
    * - ``crz_frontend_syn``
-     - 20,634
-     - 2,634.1
-     - +340.1, +989.1
-     - +42.7, +12.9
+     - 20,824
+     - 2,662.4
+     - +341.0, +976.8
+     - +34.4, +11.3
      - 0, 0
-     - a8eb02e
+     - 54d7440
    * - ``crz_frontend_syn_4``
      - 12,423
      - 1,683.1
      - +317.3, +997.6
      - +44.5, +18.9
      - 0, 0
-     - a8eb02e
+     - a8eb02e, stale (36e7277)
    * - ``crz_mgr_sched_syn``
      - 2,364
      - 196.9
@@ -668,18 +697,24 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +97.3, +1,096.1
      - +46.3, +14.7
      - 0, 0
-     - a8eb02e
+     - a8eb02e, stale (95151b2)
 
-The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
+The pieces were run at 2 to 4 cores each, two to four at a time, beside test runs. The SOVA took
 156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
 and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
-most. The 8-lane format top piece took 213 minutes and 8.0 GB, the 8-lane and 4-lane erase pieces
-166 and 106 minutes and 4.5 and 3.9 GB, and the timing loop and the estimator's gain piece 25 and
-32 minutes, and the estimator's window piece 67 minutes and 4.8 GB, at 2 to 4 cores each with
-three or four layouts and the test runs beside them. Each row holds for the present RTL of its
-piece, except the estimator's reference piece, whose RTL changed in 95151b2 (stale). The pieces
-measured at 70930c0, 39f681e, a4bd6d4 and 880b0af differ from the present tree only in units or
-zone fields that they do not contain or read.
+most. The 8-lane and 4-lane erase pieces took 166 and 106 minutes and 4.5 and 3.9 GB, the timing
+loop and the estimator's gain piece 25 and 32 minutes, and the estimator's window piece 67 minutes
+and 4.8 GB. The 8-lane and 4-lane format top pieces took 42 and 46 minutes and 7.8 and 6.4 GB at
+3 cores, the 8-lane frame piece 50 minutes and 8.3 GB at 3 cores, the 4-lane frame piece
+73 minutes and 7.0 GB at 2 cores and the 8-lane front end 42 minutes and 6.3 GB at 2 cores, with
+``PNR_MEMORY_CAP`` set to 10 or 11 GB. These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece
+was resumed from global routing after its first detailed routing stopped with the machine short of
+memory, so its time leaves out that attempt.
+
+Each row holds for the present RTL of its piece, except the two marked stale: the estimator's
+reference piece, whose RTL changed in 95151b2, and the 4-lane front end, whose offset loop changed
+in 36e7277. Every other row was measured on a tree that differs from the present one only in
+units, zone fields or interface fields that its piece does not contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
 not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
@@ -710,9 +745,27 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 70930c0
-   * - ``crz_frontend_syn``, ``crz_frontend_syn_4``
-     - reset check, ``fe_defect_8`` and ``fe_defect_4`` seeds 1 to 3, passed
-     - a8eb02e
+   * - ``crz_frontend_syn``
+     - reset check, ``fe_defect_8`` seeds 1 to 3, passed
+     - 54d7440
+   * - ``crz_frontend_syn_4``
+     - reset check, ``fe_defect_4`` seeds 1 to 3, passed
+     - a8eb02e, stale (36e7277)
+   * - ``crz_format_top_syn``
+     - reset check, and the eleven ``fmt_*_8`` tests (15 seeds), passed
+     - 54d7440, tests at a415a06
+   * - ``crz_format_top4_syn``
+     - reset check, and the ``fmt_*_4`` tests other than ``fmt_restart_4`` (ten tests, 13 seeds),
+       passed
+     - 54d7440
+   * - ``crz_format_frame_syn``, ``crz_format_frame4_syn``
+     - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
+       ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
+     - b425748
+   * - ``crz_format_erase_syn``, ``crz_format_erase4_syn``
+     - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
+       ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
+     - 1ed0f64
    * - ``crz_mgr_sched_syn``
      - Icarus testbench from unknown state, and the manager unit tests ``mgr_basic``,
        ``mgr_cap_zero``, ``mgr_deadline``, ``mgr_edf``, ``mgr_expire``, ``mgr_order``,
@@ -975,6 +1028,11 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - reset check passed, without ``acq_flag``
      - ``fe_defect_8`` seeds 1 to 3 passed
      - not recorded
+   * - ``crz_frontend_syn``
+     - ``6_final.v``
+     - reset check passed (64 clocks), without ``acq_flag``
+     - ``fe_defect_8`` seeds 1 to 3 passed
+     - 54d7440
    * - ``crz_frontend_syn_4``
      - ``1_2_yosys.v``
      - reset check passed, without ``acq_flag``
@@ -1011,21 +1069,39 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - a4d8c65
    * - ``crz_format_top_syn``
      - ``6_final.v``
-     - reset check passed, without ``frame_valid``
-     - the ten ``fmt_*_8`` tests passed (14 seeds), with the RTL frame and erase sub-units placed
-       on the boundary nets of the 478 stub flops
-     - 6015c6a
+     - reset check passed (64 clocks), without ``frame_valid``
+     - the eleven ``fmt_*_8`` tests passed (15 seeds), with the RTL frame and erase sub-units
+       placed on the boundary nets of the 478 stub flops
+     - 54d7440, tests at a415a06
    * - ``crz_format_top4_syn``
      - ``1_2_yosys.v``
      - reset check passed, without ``frame_valid``
      - the ten ``fmt_*_4`` tests passed (13 seeds), with the RTL frame and erase sub-units in
        place of the stubs
      - 6015c6a
+   * - ``crz_format_top4_syn``
+     - ``6_final.v``
+     - reset check passed (64 clocks), without ``frame_valid``
+     - the ``fmt_*_4`` tests other than ``fmt_restart_4`` passed (ten tests, 13 seeds), with the
+       RTL frame and erase sub-units placed on the boundary nets of the 438 stub cells
+     - 54d7440
    * - ``crz_format_frame_syn``
      - ``1_2_yosys.v``
      - reset check passed
      - the ten ``fmt_*_8`` tests passed (14 seeds), without the format checker
      - a4d8c65
+   * - ``crz_format_frame_syn``
+     - ``6_final.v``
+     - reset check of ``frame_valid`` passed (64 clocks)
+     - the ``fmt_*_8`` tests other than ``fmt_restart_8`` passed (ten tests, 14 seeds), without the
+       format checker
+     - b425748
+   * - ``crz_format_frame4_syn``
+     - ``6_final.v``
+     - reset check of ``frame_valid`` passed (64 clocks)
+     - the ``fmt_*_4`` tests other than ``fmt_restart_4`` passed (ten tests, 13 seeds), without the
+       format checker
+     - b425748
    * - ``crz_format_erase_syn``
      - ``1_2_yosys.v``
      - reset check passed
