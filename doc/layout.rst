@@ -215,7 +215,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - 28,363 (3,674.1 um2, 14e2687, ``make pnr-crz_fdts_syn``)
      - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels, stale
        (2c5ee0c)
-     - no finished layout under the present constraints (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
@@ -593,6 +593,13 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - +71.8, +15.7
      - 0, 0
      - a8eb02e
+   * - ``crz_fdts_syn``
+     - 29,121
+     - 3,695.2
+     - +347.5, +1,008.5
+     - +55.3, +19.8
+     - 0, 0
+     - 14e2687
    * - ``crz_sd_sova_syn``
      - 29,753
      - 3,125.1
@@ -706,8 +713,8 @@ most. The 8-lane and 4-lane erase pieces took 166 and 106 minutes and 4.5 and 3.
 loop and the estimator's gain piece 25 and 32 minutes, and the estimator's window piece 67 minutes
 and 4.8 GB. The 8-lane and 4-lane format top pieces took 42 and 46 minutes and 7.8 and 6.4 GB at
 3 cores, the 8-lane frame piece 50 minutes and 8.3 GB at 3 cores, the 4-lane frame piece
-73 minutes and 7.0 GB at 2 cores and the 8-lane front end 42 minutes and 6.3 GB at 2 cores, with
-``PNR_MEMORY_CAP`` set to 10 or 11 GB. These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece
+73 minutes and 7.0 GB at 2 cores, the 8-lane front end 42 minutes and 6.3 GB at 2 cores, and the
+FDTS 64 minutes and 11.0 GB at 3 cores, with ``PNR_MEMORY_CAP`` set to 10 to 12 GB. These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece
 was resumed from global routing after its first detailed routing stopped with the machine short of
 memory, so its time leaves out that attempt.
 
@@ -732,6 +739,10 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
      - a8eb02e
+   * - ``crz_fdts_syn``
+     - Icarus testbench from unknown state, ``fdts_random_4`` and ``fdts_start_4`` seeds 1 to 3,
+       passed
+     - 14e2687, ``fdts_start_4`` at a415a06
    * - ``crz_loop_acq_reference_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - a8eb02e, stale (95151b2)
@@ -755,9 +766,8 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - reset check, and the eleven ``fmt_*_8`` tests (15 seeds), passed
      - 54d7440, tests at a415a06
    * - ``crz_format_top4_syn``
-     - reset check, and the ``fmt_*_4`` tests other than ``fmt_restart_4`` (ten tests, 13 seeds),
-       passed
-     - 54d7440
+     - reset check, and the eleven ``fmt_*_4`` tests (14 seeds), passed
+     - 54d7440, tests at a415a06
    * - ``crz_format_frame_syn``, ``crz_format_frame4_syn``
      - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
        ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
@@ -894,10 +904,15 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - none
      - 15006c0
    * - ``crz_fdts_syn``
-     - ``6_final.v``, ``1_2_yosys.v``
-     - 4,476 clocks, 3,590 compared, no decision error, passed on both
-     - ``fdts_random_8`` seeds 1 to 3 passed on both
+     - ``1_2_yosys.v``
+     - 4,476 clocks, 3,590 compared, no decision error, passed
+     - ``fdts_random_8`` seeds 1 to 3 passed
      - 2283bd0, stale (a9e9c7c)
+   * - ``crz_fdts_syn``
+     - ``6_final.v``
+     - 4,500 clocks, 3,579 compared, no unknown control and no decision error, passed
+     - ``fdts_random_4`` and ``fdts_start_4`` seeds 1 to 3 passed
+     - 14e2687, ``fdts_start_4`` at a415a06
    * - ``crz_control_syn``
      - ``6_final.v``
      - 161 clocks, no unknown control clock, passed
@@ -1082,9 +1097,9 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_format_top4_syn``
      - ``6_final.v``
      - reset check passed (64 clocks), without ``frame_valid``
-     - the ``fmt_*_4`` tests other than ``fmt_restart_4`` passed (ten tests, 13 seeds), with the
-       RTL frame and erase sub-units placed on the boundary nets of the 438 stub cells
-     - 54d7440
+     - the eleven ``fmt_*_4`` tests passed (14 seeds), with the RTL frame and erase sub-units
+       placed on the boundary nets of the 438 stub cells
+     - 54d7440, tests at a415a06
    * - ``crz_format_frame_syn``
      - ``1_2_yosys.v``
      - reset check passed
