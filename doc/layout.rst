@@ -380,10 +380,10 @@ of ``SYNTH_PIECES`` is not laid out.
      - front end, ``LANES`` 4
      - nothing. Its pipeline is 15 clocks deep against 9, so it differs from the 8-lane piece in
        more than replication
-     - 11,763 (1,630.7 um2)
+     - 11,738 (1,633.6 um2, 54d7440, ``make pnr-crz_frontend_syn_4``)
      - +572.2 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748), stale
        (36e7277)
-     - passed before its RTL changed (Layout results)
+     - passed (Layout results)
    * - ``crz_read_output_syn``
      - read output with its FIFO (2 ``fakeram7_256x256``), status judge, two modulation decoders and
        CRC
@@ -685,12 +685,12 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - 54d7440
    * - ``crz_frontend_syn_4``
-     - 12,423
-     - 1,683.1
-     - +317.3, +997.6
-     - +44.5, +18.9
+     - 12,426
+     - 1,686.2
+     - +416.5, +1,027.4
+     - +45.8, +16.0
      - 0, 0
-     - a8eb02e, stale (36e7277)
+     - 54d7440
    * - ``crz_mgr_sched_syn``
      - 2,364
      - 196.9
@@ -713,15 +713,15 @@ most. The 8-lane and 4-lane erase pieces took 166 and 106 minutes and 4.5 and 3.
 loop and the estimator's gain piece 25 and 32 minutes, and the estimator's window piece 67 minutes
 and 4.8 GB. The 8-lane and 4-lane format top pieces took 42 and 46 minutes and 7.8 and 6.4 GB at
 3 cores, the 8-lane frame piece 50 minutes and 8.3 GB at 3 cores, the 4-lane frame piece
-73 minutes and 7.0 GB at 2 cores, the 8-lane front end 42 minutes and 6.3 GB at 2 cores, and the
-FDTS 64 minutes and 11.0 GB at 3 cores, with ``PNR_MEMORY_CAP`` set to 10 to 12 GB. These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece
+73 minutes and 7.0 GB at 2 cores, the 8-lane and 4-lane front ends 42 and 32 minutes and 6.3 and
+4.3 GB at 2 cores, and the FDTS 64 minutes and 11.0 GB at 3 cores, with ``PNR_MEMORY_CAP`` set to
+10 to 12 GB. These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece
 was resumed from global routing after its first detailed routing stopped with the machine short of
 memory, so its time leaves out that attempt.
 
-Each row holds for the present RTL of its piece, except the two marked stale: the estimator's
-reference piece, whose RTL changed in 95151b2, and the 4-lane front end, whose offset loop changed
-in 36e7277. Every other row was measured on a tree that differs from the present one only in
-units, zone fields or interface fields that its piece does not contain or read.
+Each row holds for the present RTL of its piece, except that of the estimator's reference piece,
+whose RTL changed in 95151b2 (stale). Every other row was measured on a tree that differs from the present one only in
+units, fields or constants that its piece does not contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
 not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
@@ -761,7 +761,7 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - 54d7440
    * - ``crz_frontend_syn_4``
      - reset check, ``fe_defect_4`` seeds 1 to 3, passed
-     - a8eb02e, stale (36e7277)
+     - 54d7440
    * - ``crz_format_top_syn``
      - reset check, and the eleven ``fmt_*_8`` tests (15 seeds), passed
      - 54d7440, tests at a415a06
@@ -1053,6 +1053,11 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - reset check passed, without ``acq_flag``
      - ``fe_defect_4`` seeds 1 to 3 passed
      - not recorded
+   * - ``crz_frontend_syn_4``
+     - ``6_final.v``
+     - reset check passed (64 clocks), without ``acq_flag``
+     - ``fe_defect_4`` seeds 1 to 3 passed
+     - 54d7440
    * - ``crz_read_output_syn``
      - ``1_2_yosys.v``
      - reset check passed, without ``rd_tlast``
