@@ -711,17 +711,17 @@ The pieces were run at 2 to 4 cores each, two to four at a time, beside test run
 and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
 most. The 8-lane and 4-lane erase pieces took 166 and 106 minutes and 4.5 and 3.9 GB, the timing
 loop and the estimator's gain piece 25 and 32 minutes, and the estimator's window piece 67 minutes
-and 4.8 GB. The 8-lane and 4-lane format top pieces took 42 and 46 minutes and 7.8 and 6.4 GB at
-3 cores, the 8-lane frame piece 50 minutes and 8.3 GB at 3 cores, the 4-lane frame piece
-73 minutes and 7.0 GB at 2 cores, the 8-lane and 4-lane front ends 42 and 32 minutes and 6.3 and
-4.3 GB at 2 cores, and the FDTS 64 minutes and 11.0 GB at 3 cores, with ``PNR_MEMORY_CAP`` set to
-10 to 12 GB. These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece
-was resumed from global routing after its first detailed routing stopped with the machine short of
+and 4.8 GB. The 8-lane and 4-lane format top pieces took 42 and 46 minutes and 7.8 and 6.4 GB at 3
+cores, the 8-lane frame piece 50 minutes and 8.3 GB at 3 cores, the 4-lane frame piece 73 minutes
+and 7.0 GB at 2 cores, the 8-lane and 4-lane front ends 42 and 32 minutes and 6.3 and 4.3 GB at 2
+cores, and the FDTS 64 minutes and 11.0 GB at 3 cores, with ``PNR_MEMORY_CAP`` set to 10 to 12 GB.
+These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece was
+resumed from global routing after its first detailed routing stopped with the machine short of
 memory, so its time leaves out that attempt.
 
 Each row holds for the present RTL of its piece, except that of the estimator's reference piece,
-whose RTL changed in 95151b2 (stale). Every other row was measured on a tree that differs from the present one only in
-units, fields or constants that its piece does not contain or read.
+whose RTL changed in 95151b2 (stale). Every other row was measured on a tree that differs from the
+present one only in units, fields or constants that its piece does not contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
 not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
