@@ -171,14 +171,14 @@ Pieces
 
 The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its contents, what it
 leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
-``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
-both from ``make -C syn synth-<piece>``. The area in parentheses is the standard-cell area of the
-same run, and a commit in parentheses names the synthesized tree. A piece that was laid out again
-takes its cells and area from the synthesis step of ``make pnr-<piece>`` (``synth_stat.txt`` in
-its flow folder). That step does not time the netlist, so the slack of such a row is from an
-earlier ``synth-<piece>`` run, marked stale with the commit that changed the RTL since where there
-is one. The slack is also the margin to the target of no negative slack. The Layout column gives the result of
-``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
+``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement, both
+from ``make -C syn synth-<piece>``. The area in parentheses is the standard-cell area of the same
+run, and a commit in parentheses names the synthesized tree. A piece that was laid out again takes
+its cells and area from the synthesis step of ``make pnr-<piece>`` (``synth_stat.txt`` in its flow
+folder). That step does not time the netlist, so the slack of such a row is from an earlier
+``synth-<piece>`` run, marked stale with the commit that changed the RTL since where there is one.
+The slack is also the margin to the target of no negative slack. The Layout column gives the result
+of ``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
 of ``SYNTH_PIECES`` is not laid out.
 
 .. list-table::
