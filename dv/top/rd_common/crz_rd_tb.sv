@@ -1927,10 +1927,10 @@ module crz_rd_tb;
     set_offsets(offset_ppm, gain_db, read_offset);
     gain_error_db = gain_db;
     read_sectors(s, 1, -1, 0.0, phase, lead);
-    name = $sformatf("%s, %0d lanes, %0.0f ppm, %s dB, initial phase %0.2f T, gate %0d bits early, gap %0d clocks",
+    name = $sformatf("%s, %0d lanes, %0.0f ppm, %s dB, initial phase %0.3f T, gate %0d bits early, gap %0d clocks",
                      channel, LANES, offset_ppm, signed_real(gain_db, 0), phase, lead,
                      gate_rise_clock - gate_fall_before);
-    $display("swing row | %s | %0d | %0.0f | %s | %0.2f | %0d | %0d | %s | %s | %s | %s | %0.2f | %s",
+    $display("swing row | %s | %0d | %0.0f | %s | %0.3f | %0d | %0d | %s | %s | %s | %s | %0.2f | %s",
              channel, LANES, offset_ppm, signed_real(gain_db, 0), phase, lead,
              gate_rise_clock - gate_fall_before, signed_real(lock_gain_error, 2),
              gain_locked ? "yes" : "no", signed_real(lock_phase_error, 3),
@@ -2022,6 +2022,26 @@ module crz_rd_tb;
     end else swing_channel(channel == 1);
   endtask
 
+  // Print the sampling offset every 16 bits through the preamble of sector s and the gate clock
+  // of the first gain step, from the last gate
+  function automatic void preamble_offsets(int s);
+    string text = "";
+    int next_bit = 0;
+    int step_clock = -1;
+
+    foreach (gate_instant[k]) begin
+      longint offset = longint'($floor(gate_instant[k])) - track_position[s];
+      if (offset >= next_bit && next_bit <= PREAMBLE_BITS) begin
+        text = {text, $sformatf(" %0d:%s", offset,
+                                signed_real(crz_chan_timing_error(gate_instant[k]), 3))};
+        next_bit = int'(offset) + 16;
+      end
+    end
+    foreach (gate_gain[k]) if (step_clock < 0 && gate_gain[k] != gate_gain[0]) step_clock = k;
+    $display("preamble offsets of sector %0d (bit:T):%s, first gain step on the samples of gate clock %0d",
+             s, text, step_clock);
+  endfunction
+
   // Sectors at a gain corner read with the first gate sample at a fixed sampling phase. +gain_point
   // gives the points, separated by semicolons, each as channel (0 Lorentzian with the loaded zone,
   // 1 PR4, 2 the reference channel and zone, 3 the narrow Lorentzian), gain error in dB, ppm,
@@ -2071,6 +2091,7 @@ module crz_rd_tb;
       if ((point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4 > READ_HOLD)
         gate_hold[n] = (point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4;
       swing_read(channel_name(channel), n, point_ppm[n], point_gain[n], point_phase[n], point_lead[n]);
+      preamble_offsets(n);
       check_reads(n, 1, 400000);
     end
     gate_hold.delete();
@@ -2341,7 +2362,7 @@ module crz_rd_tb;
         defect_zone(channel, 1, level);
       end
       name = $sformatf(
-          "%0d lanes, %s channel, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.2f T",
+          "%0d lanes, %s channel, %s at preamble bit %0d, gate %0d bits early, %0.0f ppm, initial phase %0.3f T",
           LANES,
           channel_name(channel),
           kinds[point_kind[n]],
