@@ -265,8 +265,9 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/loops`` (``crz_loop_acq``)
      - ``loop_random_8``, ``loop_acquire_8``, ``rd_acq_corners_8``, ``rd_acq_swing_8``,
        ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
-       ``rd_asperity_preamble_8``, ``rd_defect_start_8``, ``rd_defect_grid_8``,
-       ``rd_defect_compare_8``, ``rd_preamble_defect_8``
+       ``rd_acq_turn_8``, ``rd_asperity_preamble_8``, ``rd_defect_start_8``,
+       ``rd_defect_grid_8``, ``rd_defect_points_8``, ``rd_defect_compare_8``,
+       ``rd_preamble_defect_8``
    * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
        tripled error and the integral gear, holds on defects, gain code between gates
      - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
@@ -926,6 +927,19 @@ test log even when the test passes.
        13 to 40 on the ideal PR4 and the narrow Lorentzian, in the same points in both builds
        (table below), on seeds 1 and 5. They are a reduced form of ``make acq_defect`` on those
        channels
+   * - ``rd_defect_points_8``, ``rd_defect_points_4``
+     - two sectors judged as ``rd_preamble_defect`` on the narrow Lorentzian, with the zone of
+       ``rd_defect_start`` and a 128-bit dropout over sector bits 21 to 148, which leaves no clean
+       32-bit window in the preamble. The first is read with the gate 15 bits early at -1000 ppm
+       and the first sample on its bit centre, the second with the gate 31 bits early at
+       +1000 ppm and the first sample +0.334 T from its bit centre. Each of seeds 1 to 3 draws its
+       own data and noise
+   * - ``rd_acq_turn_8``, ``rd_acq_turn_4``
+     - ten ``+gain_point`` sectors on the narrow Lorentzian with the gate 5 bits before the
+       preamble. Seven are read at -6 dB and +1000 ppm with the first sample +0.45, +0.47,
+       +0.494, +0.50, -0.45, -0.47 and -0.494 T from its bit centre. Three are read at
+       +0.494 T, at -6 dB and -1000 ppm, at +6 dB and +1000 ppm, and at +6 dB and -1000 ppm.
+       Every gate must meet the lock criterion
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
