@@ -260,6 +260,7 @@ typedef struct {
 #define CRZ_LOOP_RING 64
 #define CRZ_LOOP_SYNC_BITS 1024
 #define CRZ_LOOP_LEVEL_CLOCKS 16
+#define CRZ_LOOP_STORE 16
 
 typedef struct {
   uint8_t ok;
@@ -314,6 +315,21 @@ typedef struct {
   int64_t fit_observed[CRZ_LOOP_RING];
   int64_t fit_rejected[CRZ_LOOP_RING];
   uint8_t fit_counted[CRZ_LOOP_RING];
+
+  /* second fit pass: clean clocks since the start with their channel phase, energy and clock,
+     and the sums over the accepted clocks */
+  int32_t store_phase[CRZ_LOOP_STORE];
+  int16_t store_energy[CRZ_LOOP_STORE];
+  long store_clock[CRZ_LOOP_STORE];
+  int store_count;
+  long coarse_energy;
+  int64_t refit_count;
+  int64_t refit_time;
+  int64_t refit_square;
+  int64_t refit_sum;
+  int64_t refit_moment;
+  long refit_load;
+  int32_t refit_value;
 
   /* gain start: sum and count of the window values, load clock, single late window */
   int64_t gain_sum;

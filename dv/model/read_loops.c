@@ -30,6 +30,7 @@
 #define SEVEN_GROUPS_LEVEL 93
 #define TURN_DELAY 3
 #define TURN_UNIT (1L << 17)
+#define REFIT_DELAY 13
 #define TABLE_PI 3.14159265358979323846
 
 static const int cordic_atan[8] = {1024, 605, 319, 162, 81, 41, 20, 10};
@@ -63,6 +64,8 @@ typedef struct {
   int prior;
   int table_size;
   int turn_limit;
+  int store_size;
+  int store_last;
   long step;
   long freq_range;
   int64_t fit_a[FIT_TABLE_MAX + 1];
@@ -77,6 +80,7 @@ static int32_t table_cos[1024];
 static int32_t table_sin[1024];
 static int32_t table_gain[256];
 static int32_t table_reciprocal[GAIN_WINDOWS + 1];
+static int32_t table_inverse[256];
 static build_constants build_table[2];
 static int tables_ready;
 
@@ -183,6 +187,8 @@ static void build_tables(void)
     table_gain[i + 128] = round_away(16384.0 * pow(10.0, -i / 200.0));
   for (i = 1; i <= GAIN_WINDOWS; i++)
     table_reciprocal[i] = round_away(32768.0 / i);
+  for (i = 0; i < 256; i++)
+    table_inverse[i] = round_away(65536.0 / (256 + i));
 
   for (b = 0; b < 2; b++) {
     build_constants *k = &build_table[b];
@@ -198,6 +204,8 @@ static void build_tables(void)
     k->prior = lanes == 8 ? 28 : 225;
     k->table_size = lanes == 8 ? 40 : 80;
     k->turn_limit = lanes == 8 ? 4 : 0;
+    k->store_size = lanes == 8 ? 8 : 16;
+    k->store_last = k->last_coarse - 2 * k->clocks - 1;
     k->step = (2L * lanes) << 13;
     k->freq_range = 1536L * lanes;
     fit_tables(k);
@@ -226,6 +234,7 @@ void crz_loops_reset(crz_loops *loops)
   loops->gain_load = -1;
   loops->gain_late_load = -1;
   loops->turn_clock = -1;
+  loops->refit_load = -1;
   loops->dec_start = -1;
   loops->sync_clock = -1;
 }
@@ -461,6 +470,103 @@ static int64_t prediction(const crz_loops *loops, const build_constants *k, long
   return loops->predicted[ring(a)];
 }
 
+/* Add one clock to the sums of the second fit pass */
+static void refit_add(crz_loops *loops, int64_t time, int64_t value)
+{
+  loops->refit_count++;
+  loops->refit_time += time;
+  loops->refit_square += time * time;
+  loops->refit_sum += value;
+  loops->refit_moment += time * value;
+}
+
+/* Clock c looks like the preamble on its own and its groups agree in sign */
+static int clean_clock(const crz_loops *loops, const build_constants *k, long c)
+{
+  int slot = ring(c);
+
+  return !loops->flagged[slot] && clock_like(loops, k, c) &&
+         8 * (labs(loops->sum_i[slot]) + labs(loops->sum_q[slot])) >= 7L * loops->sum_e[slot];
+}
+
+/* Phase of the channel in clock c, from the angle of its own sums less the applied phase */
+static int32_t channel_phase(const crz_loops *loops, long c)
+{
+  int32_t tau;
+  int32_t level;
+
+  cordic(loops->sum_i[ring(c)], loops->sum_q[ring(c)], &tau, &level);
+  return (int32_t)wrap_bits((long)(tau - applied_code(loops, c - 4)), PHASE_BITS);
+}
+
+/* Observation of a clock from its channel phase, taken within half a bit of the zone line */
+static int64_t angle_value(const crz_loops *loops, const build_constants *k, int32_t phase, long c)
+{
+  return shift_wide(
+      wrap_bits((long)(phase - loops->coarse_phase + zone_phase(loops, k, c)), PHASE_BITS), 6);
+}
+
+/* The clock holds five eighths of the mean clock energy of the coarse window */
+static int strong_clock(const crz_loops *loops, const build_constants *k, long energy)
+{
+  return 8L * k->clocks * energy >= 5L * loops->coarse_energy;
+}
+
+/* Keep the first clean clocks of the sector with the phase of the channel in them */
+static void keep_clock(crz_loops *loops, const build_constants *k, long c)
+{
+  if (loops->store_count >= k->store_size || c - loops->start > k->store_last ||
+      !clean_clock(loops, k, c))
+    return;
+  loops->store_phase[loops->store_count] = channel_phase(loops, c);
+  loops->store_energy[loops->store_count] = loops->sum_e[ring(c)];
+  loops->store_clock[loops->store_count] = c;
+  loops->store_count++;
+}
+
+/* Add a clean clock between the coarse window and the first fit clock */
+static void bridge_clock(crz_loops *loops, const build_constants *k, long c)
+{
+  if (clean_clock(loops, k, c) && strong_clock(loops, k, loops->sum_e[ring(c)]))
+    refit_add(loops, c - loops->coarse_end, angle_value(loops, k, channel_phase(loops, c), c));
+}
+
+/*
+ * Frequency of the second fit pass over the coarse window, the clocks after it and the stored
+ * clocks before mark A, which are taken one per clock from the first fit clock on
+ */
+static void refit_finish(crz_loops *loops, const build_constants *k)
+{
+  int64_t denominator;
+  int64_t numerator;
+  int64_t frequency;
+  int exponent = 0;
+  int mantissa;
+  int i;
+
+  /* replay the stored clocks against the coarse window */
+  for (i = 0; i < loops->store_count; i++) {
+    long c = loops->store_clock[i];
+
+    if (loops->coarse_end + FIT_START + i > loops->fit_last)
+      break;
+    if (c <= loops->coarse_end - 2 * k->clocks - 1 &&
+        strong_clock(loops, k, loops->store_energy[i]))
+      refit_add(loops, c - loops->coarse_end, angle_value(loops, k, loops->store_phase[i], c));
+  }
+
+  /* slope with the prior on the zone frequency, through a table of reciprocals */
+  denominator = loops->refit_count * (loops->refit_square + k->prior) -
+                loops->refit_time * loops->refit_time;
+  numerator = loops->refit_count * loops->refit_moment - loops->refit_time * loops->refit_sum;
+  while ((denominator >> (exponent + 1)) != 0)
+    exponent++;
+  mantissa = (int)(((denominator << 8) >> exponent) - 256);
+  frequency = shift_wide(numerator * table_inverse[mantissa], exponent + 2);
+  loops->refit_value = (int32_t)clamp_long(loops->freq_zone - (long)frequency, -k->freq_range,
+                                           k->freq_range);
+}
+
 /* Observation of adc clock a against the reference, then the estimate that it completes */
 static void fit_clock(crz_loops *loops, const build_constants *k, long a)
 {
@@ -486,6 +592,10 @@ static void fit_clock(crz_loops *loops, const build_constants *k, long a)
   int pattern = clock_like(loops, k, a) && toward > 0 && offset < FIT_OUTLIER &&
                 offset > -FIT_OUTLIER;
   int64_t value = pattern ? shift_wide(observed + zone, 6) : rejected;
+
+  /* the second pass takes the accepted clocks alone */
+  if (pattern && !loops->flagged[ring(a)])
+    refit_add(loops, time, value);
 
   /* add this clock as it looks now */
   loops->fit_sum += value;
@@ -674,6 +784,23 @@ static void sync_search(crz_loops *loops, int lanes, long clock, const crz_live_
 
 /* One clock */
 
+/* Start the second pass with the coarse window as C clocks on the zone line */
+static void refit_start(crz_loops *loops, const build_constants *k, long clock)
+{
+  long c;
+
+  loops->refit_count = 0;
+  loops->refit_time = 0;
+  loops->refit_square = 0;
+  loops->refit_sum = 0;
+  loops->refit_moment = 0;
+  loops->coarse_energy = 0;
+  for (c = clock - k->clocks + 1; c <= clock; c++) {
+    refit_add(loops, c - clock, 0);
+    loops->coarse_energy += loops->sum_e[ring(c)];
+  }
+}
+
 /* Windows and fit of the acquisition for the adc clock of this step */
 static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_live_cfg *cfg,
                           long clock)
@@ -681,6 +808,8 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
   long j = clock - loops->start;
   window_result w;
   int accepted = window(loops, k, clock, &w);
+
+  keep_clock(loops, k, clock);
 
   /* coarse window: the first accepted one up to J_LAST */
   if (loops->coarse_end < 0) {
@@ -702,6 +831,7 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
       loops->turn_clock = clock + TURN_DELAY;
       loops->fit_sum = 0;
       loops->fit_moment = 0;
+      refit_start(loops, k, clock);
       loops->gain_sum = 0;
       loops->gain_count = 0;
       loops->gain_load = clock + k->gain_span;
@@ -748,6 +878,10 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
       loops->gain_late_value = value;
     }
   }
+
+  /* the second pass takes the clocks between the coarse window and the first fit clock */
+  if (clock > loops->coarse_end && clock < loops->coarse_end + FIT_START)
+    bridge_clock(loops, k, clock);
 
   /* fit observation and estimate */
   if (clock >= loops->coarse_end + FIT_START && clock <= loops->fit_last)
@@ -879,7 +1013,19 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       next_correction = 0;
       loops->gear_left = GEAR_UPDATES;
     }
+    refit_finish(loops, k);
+    loops->refit_load = loops->fit_last + REFIT_DELAY;
     loops->measuring = 0;
+  }
+
+  /* frequency of the second pass, with the phase that the first frequency left since its load */
+  if (!start && clock == loops->refit_load) {
+    if (!frozen) {
+      next_integrator = (long)loops->refit_value * 256;
+      next_correction = (loops->refit_value - freq) * (REFIT_DELAY - 1);
+      loops->gear_left = GEAR_UPDATES;
+    }
+    loops->refit_load = -1;
   }
 
   /* gain loads: the average of the early windows, or one late window, or the zone default */
@@ -913,6 +1059,8 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
     loops->gain_load = -1;
     loops->gain_late_load = -1;
     loops->turn_clock = -1;
+    loops->refit_load = -1;
+    loops->store_count = 0;
     if (!loops->sector_frozen) {
       if (!cfg->timing_freeze) {
         next_integrator = clamp_long(start_bank->freq_default, -FREQ_LIMIT, FREQ_LIMIT - 1) * 256;
@@ -925,6 +1073,7 @@ void crz_loops_step(crz_loops *loops, int lanes, long clock, const crz_live_cfg 
       loops->acq_end = -1;
       loops->coarse_end = -1;
       memset(loops->fit_counted, 0, sizeof(loops->fit_counted));
+      keep_clock(loops, k, clock);
     }
   }
 

@@ -45,10 +45,11 @@ def tables():
     quarter = [round_half_away(Fraction(2**14 * math.sin(2 * math.pi * i / 1024))) for i in range(257)]
     r10 = [round_half_away(Fraction(2**14 * 10 ** (-d / 200))) for d in range(-128, 128)]
     rg = [0] + [round_half_away(Fraction(2**15, n)) for n in range(1, 33)]
+    inverse = [round_half_away(Fraction(2**16, 256 + m)) for m in range(256)]
     fits = {}
     for lanes, window, prior, n_max in BUILDS:
         fits[lanes] = [(0, 0, 0, 0)] + [fit_row(window, prior, n) for n in range(1, n_max + 1)]
-    return ktab, quarter, r10, rg, fits
+    return ktab, quarter, r10, rg, inverse, fits
 
 
 def signed_width(bound):
@@ -120,7 +121,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--header", help="also write the tables as a C header")
     args = parser.parse_args()
-    ktab, quarter, r10, rg, fits = tables()
+    ktab, quarter, r10, rg, inverse, fits = tables()
     ranges = {}
     for lanes, _, _, n_max in BUILDS:
         a, b, cf, df = fits[lanes][n_max]
@@ -144,6 +145,8 @@ def main():
     lines += sv_array("FIT_GAIN_RATIO", 17, False, r10)
     lines += ["", "  // Reciprocal of the window count, 2^15 / n"]
     lines += sv_array("FIT_RECIPROCAL", 16, False, rg)
+    lines += ["", "  // Reciprocal of the second-pass determinant, 2^16 / (256 + m)"]
+    lines += sv_array("FIT_INVERSE", 9, False, inverse)
     for lanes, _, _, _ in BUILDS:
         rows = fits[lanes]
         lines += ["", f"  // Least-squares coefficients at {lanes} lanes, by fit clock count"]
@@ -172,6 +175,7 @@ def main():
         text += c_array("crz_fit_quarter", quarter)
         text += c_array("crz_fit_gain_ratio", r10)
         text += c_array("crz_fit_reciprocal", rg)
+        text += c_array("crz_fit_inverse", inverse)
         for lanes, _, _, _ in BUILDS:
             for i, name in enumerate(("a", "b", "cf", "df")):
                 text += c_array(f"crz_fit{lanes}_{name}", [r[i] for r in fits[lanes]])
