@@ -270,17 +270,18 @@ crz_loop_acq_syn_XSTART_OUTPUTS := est_start_frozen est_sector_frozen est_fit es
 # gain_steady), which compare sliding sums and codes of the data. A sliding sum that takes in an
 # unknown sample never drops it in simulation, although the sum is exact C clocks later in
 # silicon, and the estimator reads these tests only under a verdict, which reset clears.
-$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)))
-$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_RTL := \
+$(foreach sub,window reference fit gain refit,$(eval crz_loop_acq_$(sub)_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)))
+$(foreach sub,window reference fit gain refit,$(eval crz_loop_acq_$(sub)_syn_UNIT_RTL := \
 	dv/unit/loop_tb/loop_benches.f))
-$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_UNIT_KEEP := \
+$(foreach sub,window reference fit gain refit,$(eval crz_loop_acq_$(sub)_syn_UNIT_KEEP := \
 	$(call loop_keep,rtl/loops/crz_loop_acq_$(sub).sv)))
-$(foreach sub,window reference fit gain,$(eval crz_loop_acq_$(sub)_syn_ADAPTER := \
+$(foreach sub,window reference fit gain refit,$(eval crz_loop_acq_$(sub)_syn_ADAPTER := \
 	syn/gls/crz_loop_acq_$(sub)_netlist.sv))
 crz_loop_acq_window_syn_XSTART_OUTPUTS := window_flagged clock_flag
 crz_loop_acq_reference_syn_XSTART_OUTPUTS := stage_d_like
 crz_loop_acq_fit_syn_XSTART_OUTPUTS := fit freq_load
 crz_loop_acq_gain_syn_XSTART_OUTPUTS := gain_load
+crz_loop_acq_refit_syn_XSTART_OUTPUTS := refit_load
 crz_timing_loop_syn_UNIT_TESTS := $(LOOP_UNIT_TESTS)
 crz_timing_loop_syn_UNIT_RTL := dv/unit/loop_tb/loop_benches.f
 crz_timing_loop_syn_UNIT_KEEP := $(call loop_keep,rtl/loops/crz_timing_loop.sv)

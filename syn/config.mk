@@ -175,6 +175,7 @@ crz_gain_loop_syn_PORT_BUDGETS := est_gain_value* in 0.76
 # The window, the reference and the gain synthesize to 11,641, 34,523 and 6,018 cells with
 # positive setup slack and are laid out. The fit stays synthesized only until it meets both limits.
 PNR_PIECES += crz_loop_acq_window_syn crz_loop_acq_reference_syn crz_loop_acq_gain_syn
+PNR_PIECES += crz_loop_acq_refit_syn
 SYNTH_PIECES += crz_loop_acq_fit_syn
 
 crz_loop_acq_window_syn_FLIST := syn/wrappers/crz_loop_acq_window_syn.f
@@ -199,6 +200,12 @@ crz_loop_acq_gain_syn_FLIST := syn/wrappers/crz_loop_acq_gain_syn.f
 crz_loop_acq_gain_syn_ABC_AREA := 1
 crz_loop_acq_gain_syn_PARAMS := LANES 8
 crz_loop_acq_gain_syn_PORT_BUDGETS := gain_value* out 0.24
+
+crz_loop_acq_refit_syn_FLIST := syn/wrappers/crz_loop_acq_refit_syn.f
+crz_loop_acq_refit_syn_ABC_AREA := 1
+crz_loop_acq_refit_syn_PARAMS := LANES 8
+crz_loop_acq_refit_syn_PORT_BUDGETS := next_data* in 0.10 stage_d_* in 0.10 first_phase* in 0.10 \
+	first_index* in 0.10 index_last* in 0.10 fit_end* in 0.10 sector_frequency* in 0.10
 
 crz_timing_loop_syn_FLIST := syn/wrappers/crz_timing_loop_syn.f
 crz_timing_loop_syn_PARAMS := LANES 8

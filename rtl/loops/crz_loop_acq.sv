@@ -93,6 +93,11 @@ module crz_loop_acq
   logic sector_bank;
   logic sector_frozen;
 
+  logic fit_freq_load;
+  logic [15:0] fit_freq_value;
+  logic refit_load;
+  logic [15:0] refit_value;
+
   assign flush = !rst_n || cfg.chan_rst;
   assign start = adc.valid && adc.tag.start;
 
@@ -294,9 +299,38 @@ module crz_loop_acq
       .estimate_prev   (estimate_prev),
       .fit             (est.fit),
       .fit_target      (est.fit_target),
-      .freq_load       (est.freq_load),
-      .freq_value      (est.freq_value)
+      .freq_load       (fit_freq_load),
+      .freq_value      (fit_freq_value)
   );
+
+  crz_loop_acq_refit #(
+      .LANES(LANES)
+  ) u_refit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .chan_rst        (cfg.chan_rst),
+      .start           (start),
+      .start_frozen    (start && adc.tag.retry == RETRY_FROZEN),
+      .coarse_found    (coarse_found),
+      .fitting         (fitting),
+      .clock_flag      (clock_flag),
+      .next_data       (next_data),
+      .index_last      (index_reg),
+      .first_index     (first_index),
+      .fit_end         (fit_end),
+      .applied_code    (est.applied_code),
+      .sector_frequency(sector_frequency),
+      .first_phase     (first_phase),
+      .stage_d_nu      (stage_d_nu),
+      .stage_d_like    (stage_d_like),
+      .stage_d_base    (stage_d_base),
+      .refit_load      (refit_load),
+      .refit_value     (refit_value)
+  );
+
+  // Hand over the fit's frequency when it ends, then the second pass's in its place
+  assign est.freq_load = fit_freq_load || refit_load;
+  assign est.freq_value = refit_load ? refit_value : fit_freq_value;
 
   crz_loop_acq_gain #(
       .LANES(LANES)

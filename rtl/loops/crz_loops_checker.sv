@@ -190,6 +190,46 @@ bind crz_loop_acq_fit crz_loops_checker #(
     })
 );
 
+bind crz_loop_acq_refit crz_loops_checker #(
+    .STATE_W(1),
+    .AHEAD_N(2),
+    .AHEAD_W(64),
+    .RANGE_N(4)
+) u_loops_checker (
+    .clk(clk),
+    .rst_n(!flush),
+    .chan_rst(1'b0),
+    .phase_code('0),
+    .freq('0),
+    .integrator('0),
+    .hold(1'b0),
+    .update(1'b0),
+    .excused(1'b1),
+    .ahead_check({stage_valid[1], stage_valid[1]}),
+    .ahead_value('{64'(denominator), 64'(numerator)}),
+    .ahead_reference('{
+        64'(sum_count) * (64'(sum_square) + 64'(PRIOR)) - 64'(sum_time) * 64'(sum_time),
+        64'(sum_count) * 64'(sum_moment) - 64'(sum_time) * 64'(sum_value)
+    }),
+    .range_check({{2{coarse_seen}}, stage_valid[1], stage_valid[3]}),
+    .range_value('{
+        64'(sum_value) + (replay_term.valid ? 64'(replay_term.value) : 64'sd0)
+            + (bridge_term.valid ? 64'(bridge_term.value) : 64'sd0)
+            + (fit_add && !clock_flag ? 64'(fit_add_value) : 64'sd0),
+        64'(sum_moment) + (replay_term.valid ? 64'(replay_term.moment) : 64'sd0)
+            + (bridge_term.valid ? 64'(bridge_term.moment) : 64'sd0)
+            + (fit_add && !clock_flag ? 64'(fit_moment) : 64'sd0),
+        64'(sum_count) * (64'(sum_square) + 64'(PRIOR)),
+        64'(numerator_pipe[1]) * 64'(inverse)
+    }),
+    .range_width('{
+        7'(VALUE_SUM_W),
+        7'(MOMENT_SUM_W),
+        7'(DENOMINATOR_W),
+        7'(SLOPE_W)
+    })
+);
+
 bind crz_loop_acq_gain crz_loops_checker #(
     .STATE_W(1),
     .AHEAD_N(1),

@@ -27,6 +27,7 @@ module crz_timing_loop
   localparam int unsigned GEAR_W = 9;
   localparam int unsigned GEAR_UPDATES = 384;
   localparam int unsigned GEAR_SECOND = 192;
+  localparam int unsigned REFIT_CLOCKS = 12;
 
   logic flush;
   logic frozen;
@@ -138,7 +139,12 @@ module crz_timing_loop
         phase <= phase + PHASE_ACC_W'(increment);
         applied <= applied + U_W'(increment);
         if (!apply) remaining <= excess;
-        if (apply) begin
+        // A load after the fit comes from the second pass, REFIT_CLOCKS clocks after the first
+        // load. It also makes up the phase that the first frequency left in those clocks.
+        if (est.freq_load) begin
+          integrator <= FI_W'($signed(est.freq_value)) <<< 8;
+          remaining  <= (R_W'($signed(est.freq_value)) - R_W'(frequency)) * R_W'(REFIT_CLOCKS);
+        end else if (apply) begin
           logic signed [TERM_W-1:0] next;
           next = TERM_W'(integrator) - integral;
           integrator <= next > TERM_W'(2 ** (FI_W - 1) - 1) ? FI_W'(2 ** (FI_W - 1) - 1)
@@ -151,7 +157,7 @@ module crz_timing_loop
   // Count the updates left in the raised gain
   always_ff @(posedge clk) begin
     if (flush || est.start) gear_left <= '0;
-    else if (!frozen && est.fit && est.freq_load) gear_left <= GEAR_W'(GEAR_UPDATES);
+    else if (!frozen && est.freq_load) gear_left <= GEAR_W'(GEAR_UPDATES);
     else if (!frozen && !est.fit && apply && gear_left != '0) gear_left <= gear_left - 1'b1;
   end
 

@@ -6,6 +6,7 @@ rtl/loops/crz_loop_acq_window.sv
 rtl/loops/crz_loop_acq_reference.sv
 rtl/loops/crz_loop_acq_fit.sv
 rtl/loops/crz_loop_acq_gain.sv
+rtl/loops/crz_loop_acq_refit.sv
 rtl/loops/crz_loop_acq.sv
 rtl/loops/crz_loop_error.sv
 rtl/loops/crz_gain_loop.sv

@@ -6,5 +6,6 @@ rtl/loops/crz_loop_acq_window.sv
 rtl/loops/crz_loop_acq_reference.sv
 rtl/loops/crz_loop_acq_fit.sv
 rtl/loops/crz_loop_acq_gain.sv
+rtl/loops/crz_loop_acq_refit.sv
 rtl/loops/crz_loop_acq.sv
 syn/wrappers/crz_loop_acq_syn.sv

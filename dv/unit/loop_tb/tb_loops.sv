@@ -23,6 +23,9 @@ module tb_loops
   localparam int DEC_DELAY = LANES == 8 ? 17 : 23;
   localparam int STEP = 2 * LANES * 8192;
   localparam int FREQUENCY_RANGE = 1536 * LANES;
+  localparam int STORE_SIZE = LANES == 8 ? 8 : 16;
+  localparam int STORE_LAST = LAST_INDEX - 2 * WINDOW - 1;
+  localparam int REFIT_DELAY = 13;
   localparam real PI = 3.14159265358979;
 
   `include "crz_loop_bench.svh"
@@ -95,6 +98,10 @@ module tb_loops
   int large_steps;
   int sectors;
   int bare_sectors;
+  int stored_clocks;
+  int replayed_clocks;
+  int bridged_clocks;
+  int refit_loads;
 
   function automatic int clamp(longint value, longint low, longint high);
     return int'(value < low ? low : value > high ? high : value);
@@ -603,6 +610,16 @@ module tb_loops
   longint turn_value;
   longint sector_frequency;
   longint sum_y, sum_k, y_visible, f_visible;
+
+  // Second fit pass: the clean clocks of the sector and the sums over the accepted clocks
+  longint store_phase[STORE_SIZE];
+  int store_energy[STORE_SIZE];
+  int store_index[STORE_SIZE];
+  int store_count;
+  longint coarse_energy;
+  longint refit_count, refit_time, refit_square, refit_sum, refit_moment;
+  int refit_at;
+  bit bridge_on;
   struct {
     longint sum;
     int count;
@@ -644,6 +661,66 @@ module tb_loops
     sum_y = 0;
     sum_k = 0;
     turn_at = -1;
+    refit_at = -1;
+    store_count = 0;
+    bridge_on = 0;
+  endfunction
+
+  // The clock looks like the preamble on its own, its groups agree in sign, and it is not flagged
+  function automatic bit clean_clock(int k);
+    window_t one;
+    one = one_clock(k);
+    return !clock_flagged(k) && one.se >= 3 * one.sr && one.se >= 3 * GROUPS && clock_shaped(k)
+        && signs_agree(one);
+  endfunction
+
+  // Phase of the channel in clock k, the angle of its own sums less the applied phase
+  task automatic channel_phase(input int k, output longint phase);
+    window_t one;
+    int angle, magnitude;
+    longint tau, code;
+    one = one_clock(k);
+    cordic(one.si, one.sq, angle, magnitude);
+    tau = (angle % 2048) * 512 - (1 << 19);
+    code = k >= 4 ? (applied_seen[k-4] >>> 13) <<< 13 : 0;
+    phase = wrap(tau - code, 20);
+  endtask
+
+  // Observation of clock index j from its channel phase, within half a bit of the zone line
+  function automatic longint angle_value(longint phase, int j);
+    longint zone;
+    zone = (sector_frequency * (2 * (j - first_index) + WINDOW - 1)) >>> 1;
+    return wrap(phase - first_phase + zone, 20) >>> 6;
+  endfunction
+
+  function automatic void refit_add(longint k, longint q);
+    refit_count++;
+    refit_time += k;
+    refit_square += k * k;
+    refit_sum += q;
+    refit_moment += k * q;
+  endfunction
+
+  // Replay the stored clocks before mark A, then solve for the slope through the reciprocal table
+  function automatic longint refit_finish();
+    longint denominator, numerator, frequency, inverse;
+    int e, m;
+    for (int i = 0; i < store_count; i++) begin
+      if (first_index + 7 + i > fit_end) break;
+      if (store_index[i] > first_index - 2 * WINDOW - 1
+          || (store_energy[i] << (WINDOW_SHIFT + 3)) < 5 * coarse_energy)
+        continue;
+      refit_add(store_index[i] - first_index, angle_value(store_phase[i], store_index[i]));
+      replayed_clocks++;
+    end
+    denominator = refit_count * (refit_square + LAMBDA) - refit_time * refit_time;
+    numerator = refit_count * refit_moment - refit_time * refit_sum;
+    e = 0;
+    while (denominator >> (e + 1) != 0) e++;
+    m = int'(((denominator << 8) >> e) - 256);
+    inverse = round_away(65536.0 / real'(256 + m));
+    frequency = (numerator * inverse) >>> (e + 2);
+    return clamp(sector_frequency - frequency, -FREQUENCY_RANGE, FREQUENCY_RANGE);
   endfunction
 
   task automatic run_model();
@@ -902,6 +979,19 @@ module tb_loops
           end
           fit_end = index + FIT_SPAN > FIT_LATEST ? FIT_LATEST : index + FIT_SPAN;
           end_index = fit_end + 1;
+          refit_count = 0;
+          refit_time = 0;
+          refit_square = 0;
+          refit_sum = 0;
+          refit_moment = 0;
+          coarse_energy = 0;
+          bridge_on = 1;
+          for (int k = last - WINDOW + 1; k <= last; k++) begin
+            window_t one;
+            one = one_clock(k);
+            refit_add(k - last, 0);
+            coarse_energy += one.se;
+          end
           end_known = 1;
           gain_index = index + GAIN_SPAN;
           gain_start.pending = 1;
@@ -925,6 +1015,19 @@ module tb_loops
           if (index + 10 <= first_index + GAIN_SPAN) pend[c+6].main = 1;
           else if (index <= fit_end) pend[c+6].late = 1;
           pend[c+6].window = last;
+        end
+      end
+
+      // Take the clocks between the coarse window and the first fit clock, six clocks late
+      if (!flush && !start && have_start && bridge_on && c - 6 - start_clock > first_index
+          && c - 6 - start_clock < first_index + 7 && clean_clock(c - 6)) begin
+        window_t one;
+        longint phase;
+        one = one_clock(c - 6);
+        if ((one.se << (WINDOW_SHIFT + 3)) >= 5 * coarse_energy) begin
+          channel_phase(c - 6, phase);
+          refit_add(c - 6 - start_clock - first_index, angle_value(phase, c - 6 - start_clock));
+          bridged_clocks++;
         end
       end
 
@@ -959,6 +1062,7 @@ module tb_loops
         if (like && !toward && nu < (3 << 17) && nu > -(3 << 17)) direction_rejects++;
         q = rejected ? (guess >>> 6) : ((nu + guess - low) >>> 6);
         if (rejected) rejected_clocks++;
+        if (!rejected && !clock_flagged(c)) refit_add(k, q);
         q_at[c] = q;
         qp_at[c] = guess >>> 6;
         fit_at[c] = 1;
@@ -998,6 +1102,19 @@ module tb_loops
             gear_left = GEAR_UPDATES;
             geared_sectors++;
           end
+          refit_at = c + REFIT_DELAY - 1;
+        end
+      end
+
+      // Hand over the frequency of the second pass in place of the fit's
+      if (!flush && !start && c == refit_at) begin
+        longint refit_frequency;
+        refit_frequency = refit_finish();
+        next_integrator = refit_frequency * 256;
+        next_remaining = (refit_frequency - frequency) * (REFIT_DELAY - 1);
+        if (!frozen) begin
+          refit_loads++;
+          gear_left = GEAR_UPDATES;
         end
       end
 
@@ -1140,6 +1257,19 @@ module tb_loops
         end_known = 0;
         forget_acquisition(c);
       end
+
+      // Keep the clean clocks of the sector for the second pass
+      if (have_start && state != 0 && c - start_clock <= STORE_LAST && store_count < STORE_SIZE
+          && clean_clock(c)) begin
+        window_t one;
+        one = one_clock(c);
+        channel_phase(c, store_phase[store_count]);
+        store_energy[store_count] = one.se;
+        store_index[store_count] = c - start_clock;
+        store_count++;
+        stored_clocks++;
+      end
+
       adc_starts += int'(start);
       if (in_dec[c].valid && in_dec[c].start) begin
         track = 0;
@@ -1240,6 +1370,10 @@ module tb_loops
     large_steps = 0;
     sectors = 0;
     bare_sectors = 0;
+    stored_clocks = 0;
+    replayed_clocks = 0;
+    bridged_clocks = 0;
+    refit_loads = 0;
     errors = 0;
 
     build_stimulus();
@@ -1279,6 +1413,8 @@ module tb_loops
     $display("tb_loops: %0d late coarse candidates kept out by the clean test", unclean_rejects);
     $display("tb_loops: %0d raised-gain starts, %0d timing updates with the raised gain",
              geared_sectors, geared_updates);
+    $display("tb_loops: %0d clocks stored, %0d replayed, %0d bridged, %0d second-pass loads",
+             stored_clocks, replayed_clocks, bridged_clocks, refit_loads);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -1308,7 +1444,8 @@ module tb_loops
         && rejected_clocks >= 1 && gain_loads >= 5
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
-        && geared_updates >= 200
+        && geared_updates >= 200 && refit_loads >= 3 && replayed_clocks >= 1
+        && bridged_clocks >= 10
         && doubled_updates >= 20 && tripled_updates >= 20
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
