@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
-   "128-bit defect over the preamble, read model", "41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). 15 of the 8-lane misses and the 4-lane miss slip, the other 26 decode over 3 % T RMS", "decodes", "-41 and -1 points", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "479a1af"
+   "128-bit defect over the preamble, read model", "7 of 1,006 points missed at 8 lanes and 0 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). No point slips. Every miss has the defect from preamble bit 0 to 11, six decode at 3.02 to 3.88 % T RMS and one ends UNCORRECTABLE at 9.21 % T", "decodes", "-7 points (8 lanes), met (4 lanes)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "bb104c9"
    "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"

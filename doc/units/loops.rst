@@ -10,7 +10,9 @@ every clock refreshes a least-squares fit of phase and frequency over all accept
 preamble and the 2T gap field, and the phase code follows the fit, carried forward to the clock in
 which its samples are taken. The gain is read from every early window against the gain code that
 was applied to its samples, and one averaged gain load lands inside the preamble. When the fit
-ends, its frequency is loaded into the frequency register, and both loops close on the FDTS
+ends, its frequency is loaded into the frequency register. A second fit pass over the accepted
+clocks and the clean clocks kept since the start then replaces that frequency 12 clocks later,
+before any decision-directed update, and both loops close on the FDTS
 decisions: a Mueller-Muller phase detector feeds a second-order loop (proportional path plus
 frequency register), and a zero-forcing error drives the gain code.
 
@@ -157,7 +159,9 @@ and R does not change. In every other clock:
    R \leftarrow F + R - \mathrm{inc}(c)
 
 except that in the turn clock of a sector (see "Turn from the coarse sums") the turn t1 takes the
-place of the visible R in both expressions, unless the clock is a start.
+place of the visible R in both expressions, unless the clock is a start. In the clock of the
+second-pass load (see "Second fit pass") R is loaded with 12 (F2 - F) instead, where F2 is the
+frequency loaded.
 
 In all cases
 
@@ -766,6 +770,67 @@ In clock e_f + 1 (the frequency load), FI is loaded with clamp(F0 - f(e_f), -FA,
 R with 0, after which the phase advances by F. The fit loads are dropped in a clock
 in which the timing loop is frozen.
 
+Second fit pass
+---------------
+
+The fit above treats a rejected clock as lying on its predicted line, and its tables assume an
+unbroken run of fit clocks from a1 + 7. When a defect covers the preamble, the coarse window falls
+on the gap field and the fit is cut at FIT_LATEST after a few gap-field clocks, or the fit crosses
+the defect on an early line that is mostly the zone frequency. Either way the frequency of the fit
+can be several hundred ppm off. The second pass fits a line, with the same prior, to the clocks
+that were actually measured, and the clean preamble clocks on either side of a defect give it the
+long span that the gap field alone lacks.
+
+Each point of the second pass is a time k (clocks from a1) and an observation q in the units of
+the fit. The points are:
+
+* the coarse window, as C clocks at k = -C+1 to 0 with q = 0, as in the fit;
+* each clean clock between the coarse window and the first fit clock (k = 1 to 6) whose energy
+  passes the test below, with q from its own angle;
+* each accepted fit clock (k = 7 to e_f - a1) that is not flagged, with the observation q of "Fit
+  observations";
+* each stored clock that lies at least 2C + 1 clocks before a1, so before mark A, and whose energy
+  passes the test below, with q from its own angle.
+
+A clock is clean when it is not flagged, looks like the preamble on its own (see "Acquisition
+tap"), and its groups agree in sign, 8 (``|XI|`` + ``|XQ|``) >= 7 XE. Its phase is taken from the
+angle τ of its own sums (the CORDIC of "Windows" applied to XI and XQ) less the applied phase,
+
+.. math::
+
+   \phi(c) = \mathrm{wrap20}(\tau(c) - U_a(c - 4)), \qquad
+   q = \mathrm{wrap20}(\phi(c) - \theta_1 + \pi_0(c)) \ggg 6
+
+so the offset from the coarse window is read within half a bit of the zone line. The energy test
+asks for 8 C XE(c) >= 5 SE1, five eighths of the mean clock energy of the coarse window, which
+keeps out erased track and clocks that the edge of a defect covers in part.
+
+The store holds the first clean clocks of the sector with index j <= J_LAST - 2C - 1 (30 at 8
+lanes, 70 at 4 lanes), up to 8 at 8 lanes and 16 at 4 lanes, each with its phase φ, its energy XE
+and its index. A start empties it, and a frozen-loops retry stores nothing. Entry i is replayed in
+clock a1 + 7 + i, and an entry that this clock would place after e_f is left out.
+
+With n points and the sums Σk, Σk², Σq and Σkq over them, the slope is
+
+.. math::
+
+   D = n (\Sigma k^2 + \mathrm{LAMBDA}) - (\Sigma k)^2, \qquad
+   N = n \Sigma kq - \Sigma k \Sigma q
+
+.. math::
+
+   f_2 = (N \cdot \mathrm{INV}[m]) \ggg (e + 2), \qquad
+   \mathrm{INV}[m] = \mathrm{round}(2^{16} / (256 + m))
+
+where e = floor(log2 D) and m = floor(D x 256 / 2^e) - 256, the eight bits below the leading one.
+D is at least n LAMBDA, so it is never 0. In clock e_f + 13, FI is loaded with
+F2 = clamp(F0 - f2, -FA, FA) x 256 and R with 12 (F2 - F), the phase that the first frequency F
+left in the 12 clocks since its load, and NG is set to 384 again. A start before that clock
+cancels the load, and it is dropped in a clock in which the timing loop is frozen. The first
+decision-directed
+update lands no earlier than clock cF + 34 at 8 lanes and cF + 40 at 4 lanes, so the second pass
+never overwrites an update.
+
 Gain start
 ----------
 
@@ -935,7 +1000,7 @@ Estimator sub-units
 -------------------
 
 The estimator (``crz_loop_acq``) holds the clock index, the coarse-window search and the sector
-bookkeeping, and places four sub-units, which it connects by plain ports. Every sub-unit is
+bookkeeping, and places five sub-units, which it connects by plain ports. Every sub-unit is
 also synthesized alone as a layout piece (``crz_loop_acq_<sub-unit>_syn``).
 
 .. list-table::
@@ -960,6 +1025,10 @@ also synthesized alone as a layout piece (``crz_loop_acq_<sub-unit>_syn``).
    * - gain
      - ``crz_loop_acq_gain``
      - window levels, the gain values and their average, and the gain loads
+   * - refit
+     - ``crz_loop_acq_refit``
+     - the clock sums and CORDIC of each clock, the store of clean clocks, the replay, the sums
+       of the second pass and its slope
 
 The average of the gain values is registered in the clock before the gain load, so the load
 takes it from a register. The last window that is averaged reaches the sum at least one clock
@@ -967,10 +1036,20 @@ before the load clock, so the registered average is the one that the load needs.
 prior of the next clock is formed for a start (one product for each bank), a coarse find and
 neither, and the start, the bank and the coarse find only choose among these products.
 
+The store of the second pass is a register store of 8 or 16 entries of 38 bits, read by the
+replay count, so it needs no RAM. Its CORDIC runs four stages behind ``next_data``, and a clean
+clock enters the store in clock c + 4, once its flag is known. The slope takes six registered
+stages after the sums are complete: the products of the normal equations, N and D, the leading
+bit of D, the table look-up, the product with N, and the shift and clamp.
+
 Timeline
 --------
 
 The table gives the acquisition with the preamble on ``adc`` from clock s, so a1 = C-1. The
+second pass adds each point a few clocks after its samples: a replayed entry in a1 + 10 + i, a
+clock c after the coarse window in c + 8 and a fit clock in a + 2, when its flag is known. The
+last of them is in the sums by clock e_f + 7, when the slope starts, because a1 <= e_f - 8 in
+every sector. The
 preamble occupies ``adc`` clocks 0 to 19 at 8 lanes and 0 to 39 at 4 lanes, mark A the next 4 or
 8 clocks, the gap field clocks 24 to 43 or 48 to 87 and mark B clocks 44 to 47 or 88 to 95. When
 the gate opens 4 clocks early, as in the testbenches, every entry after the start moves 4 clocks
@@ -1012,6 +1091,18 @@ later.
    * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
+   * - Clean clock c in the store, replay of entry i
+     - c + 4, 10 + i
+     - c + 4, 14 + i
+   * - Clocks between the coarse window and the first fit clock taken
+     - 10 to 15
+     - 14 to 19
+   * - Sums of the second pass complete, slope started
+     - 50
+     - 94
+   * - Second-pass frequency load
+     - 56
+     - 100
    * - First ``dec`` index with decision-directed updates (jD)
      - 56
      - 100
@@ -1180,7 +1271,7 @@ Integral gear
 Every sector whose fit ends in a frequency load starts its data field with a raised integral
 gain, so that the frequency that the fit leaves is pulled in before the phase error leaves the
 linear range of the detector. The timing loop keeps a count NG of updates. NG is set to 384 in
-the clock of the frequency load (unless the loop is frozen in that clock), drops by 1 in every
+the clock of each frequency load (unless the loop is frozen in that clock), drops by 1 in every
 clock in which FI takes a decision-directed update, and is set to 0 by a start clock, ``rst_n``
 and ``cfg.chan_rst``. The shift of an update applied in clock u is taken from NG as visible in
 clock u-1, the clock in which the scaled term is registered:
@@ -1252,12 +1343,18 @@ pair 2, 8 lets a residual of 294 ppm that the fit leaves in about one sector in 
 half a bit once the 100 acquire clocks are over (``make slips``, 8 lanes, +1000 ppm). In the linear model each 100 ppm of frequency left after the fit peaks at 0.039 T of
 phase error at 8 lanes and 0.031 T at 4 lanes with the acquire shifts. Taking a quarter bit as
 the edge of the detector's linear range, the linear model pulls in about 600 ppm at 8 lanes and
-800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves. The read model pulls in less, and the cause of
-the difference has not been traced. In its defect sweep (``make acq_defect_model
-ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``), where a covered preamble leaves the fit a few hundred
-ppm off, a sector handed over 300 to 450 ppm off is lost in 13 of 131 cases at 8 lanes and 1 of
-75 at 4 lanes with the integral gear, and one handed over more than 450 ppm off in 25 of 32 and 6
-of 28. The noise jitter is not computed
+800 ppm at 4 lanes, against the 60 to 90 ppm RMS that the fit leaves.
+
+The read model pulls in less, because its detector is not linear up to a quarter bit. Its slope
+falls as the phase error grows, and the decision errors of the reference SNR cut it further, so a
+sector slips once the linear-model peak passes about 0.17 T (about 450 ppm at 8 lanes and 550 ppm
+at 4 lanes). This was traced on clean sectors of the read model at 0 ppm with an offset
+added to the frequency handed over, 8 sectors per offset. The peak follows the linear model up to
+400 ppm, and at 500 ppm 7 of 8 sectors at 8 lanes and 1 of 8 at 4 lanes are lost. At 40 dB SNR
+the 8-lane edge moves to about 550 ppm, and starting the decision-directed updates at the
+frequency load does not move it. A sector handed over 400 ppm off also ends near 3 % T RMS over
+the data field (2.4 % mean, 3.0 % worst at 8 lanes), so the jitter target is reached before the
+slip. The noise jitter is not computed
 here, because the detector noise depends on the equalized noise. It is measured over the data
 field by ``make acq``, and cycle slips are counted by ``make slips``.
 
@@ -1477,7 +1574,9 @@ Tests
        and each 8-lane seed takes 1 or 2 late coarse windows with an inner clock that fails the
        clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 25 to
        33 sectors (at least 10). Each seed has 1,733 to 2,645 timing updates with a raised
-       integral gain (at least 200).
+       integral gain (at least 200). For the second pass each seed stores 247 to 677 clean
+       clocks, replays 15 to 49 of them, takes 150 to 196 clocks after the coarse window and
+       makes 27 to 34 second-pass loads (at least 1, 10 and 3 are required).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
@@ -1492,7 +1591,9 @@ Tests
        from the 25th low sample. Their coarse window, found from the first fit clock (a1 + 7),
        must hold no dropout sample, and after an onset past the first window the gain must end
        the preamble within 1 dB.
-     - passed, seeds 1 and 2 in both builds
+     - passed, seeds 1 and 2 at 8 lanes and seed 1 at 4 lanes. Seed 2 fails at 4 lanes at -1000
+       ppm and -6 dB (gain error 1.36 dB RMS against 1 dB), where one sector's coarse window
+       comes 4 clocks late (a1 = 15) and its gain load lands after the lock clock.
 
 Checks
 ------
@@ -1502,7 +1603,10 @@ PHASE_STEP_MAX codes in one clock (the wrap from 127 to 0 counts as one code), i
 as in any other clock. Only ``rst_n`` low excuses a step, in its clocks and the clock after them.
 It also asserts that F stays in
 -2^15..2^15-1, and that FI and GA keep their values through the update clock of a hold or an
-invalid ``dec`` clock, unless a start or an acquisition load falls in that clock.
+invalid ``dec`` clock, unless a start or an acquisition load falls in that clock. Bound to the
+second pass, it asserts that the value and moment sums, the product of the determinant and the
+slope product fit their widths when they are formed at 64 bits, and that the registered
+determinant and numerator equal their 64-bit values.
 
 Known limits
 ------------
@@ -1541,6 +1645,17 @@ counted in :doc:`../results` (Gain corners at fixed sampling phases).
 At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
 energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
 and the fit one clock later, and a preamble read 12 dB low is the most exposed.
+
+When a defect leaves no clean window in the preamble, the second pass has only the few clean
+preamble clocks on either side of the defect (32 bits in all, less the erased track and the edges)
+for the span of its line. Each clock's angle scatters by about 0.05 T at the reference SNR, so the
+frequency handed over still scatters by about 150 ppm RMS at 8 lanes over such sectors (60
+sectors of the read model with a dropout from preamble bits 0 to 31, 367 ppm at worst), and a
+sector that is handed over more than about 350 ppm off can end over 3 % T RMS. In ``make
+acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`` 7 of the 1,006 points at 8 lanes miss,
+every one with the defect starting on preamble bits 0 to 11. Six of them decode at 3.02 to 3.88
+% T RMS, and the dropout from bit 5 with the gate 3 bits early at -1000 ppm ends
+``UNCORRECTABLE`` at 9.21 % T without a slip. No point misses at 4 lanes.
 
 The fit cannot pull back a coarse angle that is wrong by more than about 3/8 bit. Every
 later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so

@@ -140,7 +140,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, stale (759bb0c) |
-| 128-bit defect over the preamble, read model | 41 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). 15 of the 8-lane misses and the 4-lane miss slip | decodes | -41 and -1 points | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 479a1af |
+| 128-bit defect over the preamble, read model | 7 of 1,006 points missed at 8 lanes and 0 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). No point slips, and one 8-lane miss ends UNCORRECTABLE at 9.21 % T | decodes | -7 points (8 lanes), met (4 lanes) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | bb104c9 |
 | 128-bit defect over the preamble, design | every 63rd point of the grid misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point | decodes | -91 and -11 points | `make acq_defect ACQ_DEFECT_ARGS="--stride 63"`, `make acq_defect_compare` | 9d8233d, stale (759bb0c) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations before the stop time, first-pass cap 4, second-pass cap 63 | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
