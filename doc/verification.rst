@@ -745,7 +745,7 @@ jitter, drift, result, ``LOOP_FREQ``, verdict), with the first figure that diffe
 never fail the check, because the two sweeps draw the initial phase with different generators and
 the noise of a point depends on the points read before it, so the two sides read other samples.
 Last, the misses of each side are listed by cause. The design's coarse window is
-placed from its gain step (clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes) and counts as a
+placed from its gain step (clock a1 + 13 at 8 lanes and a1 + 26 at 4 lanes) and counts as a
 window on the gap field when it starts after the preamble and ends at sector bit 192 or later. A
 step placed past the gap field is a tracking step after a gain load equal to the starting code,
 and such a point is listed without a window. Otherwise a point that misses with ``gain lock`` at
@@ -762,7 +762,7 @@ acq_defect_model``, and a point without one with those of ``make acq_gain_phase`
 gives the coarse window as the ports show it, the gain loaded, the frequency handed over against
 that of the track and that of the gate end, the sampling phase of the lock samples and over both
 marks, the jitter and the result. The window end a1 is found from the gain step on the samples,
-in clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes, and from the first code step of the
+in clock a1 + 13 at 8 lanes and a1 + 26 at 4 lanes, and from the first code step of the
 zero-phase start, on the samples from clock a1 + 8 at 8 lanes (the turn from the coarse sums, or
 a1 + 12 when the turn is 0) and a1 + 12 at 4 lanes. A gain load equal to the starting code
 leaves no gain step, so the phase step is then taken. The codes of every gate clock are written

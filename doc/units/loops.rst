@@ -59,8 +59,12 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - 87
    * - ``GAIN_SPAN``
      - clocks from the coarse window end to the gain load
+     - 8
+     - 21
+   * - ``GAIN_LEAD``
+     - clocks from the end of the last averaged window to the gain load
+     - 8
      - 10
-     - 25
    * - ``FIT_SPAN``
      - clocks from the coarse window end to the last fit clock
      - 40
@@ -769,8 +773,8 @@ in which the timing loop is frozen.
 Gain start
 ----------
 
-Each accepted window whose end lies from a1 to a_g - 10 and to which one gain code was applied
-gives a gain value in units of 1/8 code:
+Each accepted window whose end lies from a1 to a_g - GAIN_LEAD and to which one gain code was
+applied gives a gain value in units of 1/8 code:
 
 .. math::
 
@@ -809,7 +813,7 @@ they cut the peaks and the window already reads low, so the term would move the 
 from the true level.
 
 The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g values (up to
-32, the first 32 kept):
+32, the first 32 kept), which at 8 lanes is the value of the coarse window alone:
 
 .. math::
 
@@ -830,10 +834,12 @@ A = 9.29 at code 128, which gives the reset value 3822.
 
 The starting code is in place before the first sample, so every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
-ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
-a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
-preamble samples lie in that clock or later also when the preamble starts up to LANES - 1 bits
-before a clock boundary, so every lock sample sees the new code. The gain load is dropped in a clock with ``gain_freeze`` high.
+ending in clocks a1 to a1 + 11 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
+a1 + 13 and a1 + 26. When the coarse window is the first full preamble window, the first lock
+sample lies in clock a1 + 15 or later at 8 lanes and a1 + 30 or later at 4 lanes, also when the
+preamble starts up to LANES - 1 bits before a clock boundary. A coarse window that comes up to 2
+clocks late at 8 lanes, or 4 clocks late at 4 lanes, therefore still loads the gain of every
+lock sample. The gain load is dropped in a clock with ``gain_freeze`` high.
 
 Zone gain values
 ~~~~~~~~~~~~~~~~
@@ -961,9 +967,13 @@ also synthesized alone as a layout piece (``crz_loop_acq_<sub-unit>_syn``).
      - ``crz_loop_acq_gain``
      - window levels, the gain values and their average, and the gain loads
 
-The average of the gain values is registered in the clock before the gain load, so the load
-takes it from a register. The last window that is averaged reaches the sum at least one clock
-before the load clock, so the registered average is the one that the load needs. The landing
+At 4 lanes the average of the gain values is registered in the clock before the gain load, so
+the load takes it from a register. The last window that is averaged reaches the sum at least one
+clock before the load clock, so the registered average is the one that the load needs. At 8 lanes
+the gain code of the coarse window is registered in the clock in which its value is formed, one
+clock before the load, and the load takes that register without the sum and the average. The
+window level and the ripple term are registered in clock a_w + 6 and the value in clock a_w + 7.
+The landing
 prior of the next clock is formed for a start (one product for each bank), a coarse find and
 neither, and the start, the bank and the coarse find only choose among these products.
 
@@ -1007,8 +1017,8 @@ later.
      - 13
      - 33
    * - Gain load, new code, its samples on ``adc``
-     - 13, 14, 18
-     - 32, 33, 37
+     - 11, 12, 16
+     - 28, 29, 33
    * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
@@ -1530,17 +1540,22 @@ the preamble spreads wider than at 4 lanes. The model's gain step sweep (``make 
 gives it in :doc:`../results` (Gain steps between sectors).
 
 At 8 lanes the turn from the coarse sums and the first fit target complete a half-bit start by
-clock a1 + 8, but the drift since the window centre is still corrected by the fit alone, and a
-coarse window that comes late still loads its gain late. At 4 lanes a preamble read 6 dB high
-can clip its first full group after the gate out of the 2T shape, which moves the coarse window
-one clock later (traced in one sector of the eighths set). The sectors of the model's gain corner
-sweep with the first sample 0.40 to 0.50 T from the bit centres (``make acq_gain_phase
-ACQ_ARGS="--dense-phases"``) that miss phase lock or load their gain after the lock samples are
-counted in :doc:`../results` (Gain corners at fixed sampling phases).
+clock a1 + 8, and the drift since the window centre is corrected by the fit alone. The lock
+samples of a preamble whose coarse window is its first full window lie in clocks a1 + 15 and
+a1 + 16, so their phase comes from the estimates of clocks a1 + 9 and a1 + 10, after three or
+four fit clocks. Such a short fit, carried forward by six clocks, leaves the noise of a few clock
+observations on the lock samples and pulls the drift toward F0. Some sectors on the reference
+channel and the loaded Lorentzian therefore miss phase lock at the +-1000 ppm corners, most of
+them near half a bit, and they are counted in :doc:`../results` (Gain corners at fixed sampling
+phases). A coarse window that comes late leaves fewer fit clocks before the lock samples.
 
-At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
-energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
-and the fit one clock later, and a preamble read 12 dB low is the most exposed.
+A coarse window that comes more than 2 clocks late at 8 lanes, or more than 4 clocks late at 4
+lanes, still loads its gain after the first lock samples. At 8 lanes each group of the first
+clock of the coarse window must hold 5/8 of the mean group energy, and every group of both end
+clocks must keep the 2T shape. A first-clock group that reads low or loses the shape in the
+noise moves the coarse window, the gain load and the fit one clock later. A preamble read 12 dB
+low is the most exposed. At 4 lanes a preamble read 6 dB high can clip its first full group after
+the gate out of the 2T shape, which also moves the coarse window one clock later.
 
 The fit cannot pull back a coarse angle that is wrong by more than about 3/8 bit. Every
 later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so

@@ -49,7 +49,7 @@ PREAMBLE_END = 159
 GAP_FIELD = (192, 351)
 COARSE_SAMPLES = 32
 DEFECT_BITS = 128
-GAIN_STEP_LAG = {8: 15, 4: 30}
+GAIN_STEP_LAG = {8: 13, 4: 26}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")

@@ -1024,7 +1024,7 @@ static void print_bits(const sweep_state *state, const char *what, int first, in
 
 /*
  * Trace of the acquisition as the ports show it. The coarse window end a1 is found from the gain
- * step on the samples (a1 + 15 at 8 lanes, a1 + 30 at 4 lanes) and from the first code step of
+ * step on the samples (a1 + 13 at 8 lanes, a1 + 26 at 4 lanes) and from the first code step of
  * the zero-phase start (on the samples from a1 + 12). A gain load equal to the starting code
  * leaves no gain step, so the phase step is then taken.
  */
@@ -1032,7 +1032,7 @@ static void acquisition_trace(const sweep_state *state, const sweep_point *point
 {
   int lanes = state->lanes;
   int window = lanes == 8 ? 4 : 8;
-  int gain_delay = lanes == 8 ? 15 : 30;
+  int gain_delay = lanes == 8 ? 13 : 26;
   int fit_span = lanes == 8 ? 40 : 80;
   int fit_latest = lanes == 8 ? 47 : 95;
   int j_last = lanes == 8 ? 39 : 87;

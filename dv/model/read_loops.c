@@ -22,6 +22,8 @@
 #define FIT_LANDING 12
 #define GAIN_WINDOWS 32
 #define GAIN_LEAD 10
+/* the 8-lane load takes the coarse window's code from its own register, without the average */
+#define COARSE_GAIN_LEAD 8
 #define NO_WINDOW_LOAD 3
 #define FIT_OUTLIER (3L << 17)
 #define ADC_TOP 31
@@ -58,6 +60,7 @@ typedef struct {
   int clock_shift;
   int last_coarse;
   int gain_span;
+  int gain_lead;
   int fit_span;
   int fit_latest;
   int prior;
@@ -192,7 +195,8 @@ static void build_tables(void)
     k->clocks = 32 / lanes;
     k->clock_shift = lanes == 8 ? 2 : 3;
     k->last_coarse = lanes == 8 ? 39 : 87;
-    k->gain_span = lanes == 8 ? 10 : 25;
+    k->gain_span = lanes == 8 ? 8 : 21;
+    k->gain_lead = lanes == 8 ? COARSE_GAIN_LEAD : GAIN_LEAD;
     k->fit_span = lanes == 8 ? 40 : 80;
     k->fit_latest = lanes == 8 ? 47 : 95;
     k->prior = lanes == 8 ? 28 : 225;
@@ -738,7 +742,7 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
     value = 8 * loops->gain_seen[ring(clock - 4)] +
             (int32_t)cfg->bank[loops->start_bank].gain_acq_level - level;
 
-    if (clock <= loops->gain_load - GAIN_LEAD) {
+    if (clock <= loops->gain_load - k->gain_lead) {
       if (loops->gain_count < GAIN_WINDOWS) {
         loops->gain_sum += value;
         loops->gain_count++;
