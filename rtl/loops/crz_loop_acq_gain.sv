@@ -34,8 +34,8 @@ module crz_loop_acq_gain
 );
 
   localparam int unsigned TRIM_LEVEL = 93;
-  localparam int unsigned GAIN_SPAN = LANES == 8 ? 10 : 25;
-  localparam int unsigned GAIN_DELAY = 10;
+  localparam int unsigned GAIN_SPAN = LANES == 8 ? 8 : 21;
+  localparam int unsigned GAIN_DELAY = LANES == 8 ? 8 : 10;
   localparam int unsigned GAIN_WINDOWS_MAX = 32;
   localparam int unsigned LOG_W = 13;
   localparam int unsigned GAIN_SUM_W = 21;
@@ -147,15 +147,14 @@ module crz_loop_acq_gain
   logic gain_late_pipe[PIPE_DEPTH];
   logic gain_coarse_pipe[PIPE_DEPTH];
   logic [GAIN_CODE_W-1:0] gain_code_pipe[PIPE_DEPTH];
-  log_split_t log_part;
   logic [LOG_W-1:0] level;
-  log_split_t trim_part;
   logic [LOG_W-1:0] trim_level;
-  logic signed [7:0] ripple_cos[2];
-  logic rail_pipe[2];
+  logic signed [11:0] ripple_level;
+  logic signed [GAIN_SUM_W-1:0] window_value;
   logic signed [GAIN_SUM_W-1:0] gain_sum;
   logic [5:0] gain_count;
   logic [GAIN_CODE_W-1:0] average_code;
+  logic [GAIN_CODE_W-1:0] coarse_code;
   logic gain_pending;
   logic [INDEX_W-1:0] gain_index;
   logic gain_late_used;
@@ -214,35 +213,37 @@ module crz_loop_acq_gain
     return split.zero ? '0 : EXPONENT_LOG[split.exponent] + LOG_W'(MANTISSA_LOG[split.mantissa]);
   endfunction
 
-  // Take each window's magnitude, and the trimmed coarse magnitude, to the log domain, and look
-  // up the cosine of the window phase
+  // Take each window's magnitude, and the trimmed coarse magnitude, to the log domain
   always_ff @(posedge clk) begin
-    log_part <= log_split(window_x);
-    level <= log_level(log_part);
-    trim_part <= log_split(trim_x);
-    trim_level <= log_level(trim_part);
-    ripple_cos[0] <= RIPPLE_COS[{~angle_high[5], angle_high[4:0]}];
-    ripple_cos[1] <= ripple_cos[0];
-    rail_pipe[0] <= window_rail;
-    rail_pipe[1] <= rail_pipe[0];
+    level <= log_level(log_split(window_x));
+    trim_level <= log_level(log_split(trim_x));
+  end
+
+  // Take out the folded third harmonic, which reads low at the bit centres. A window with a rail
+  // sample keeps it, because its clipped peaks read low at any phase.
+  always_ff @(posedge clk) begin
+    logic signed [7:0] ripple_cos;
+    ripple_cos = RIPPLE_COS[{~angle_high[5], angle_high[4:0]}];
+    if (window_rail) ripple_level <= '0;
+    else ripple_level <= (12'($signed({1'b0, acq_ripple})) * 12'(ripple_cos) + 12'sd4) >>> 3;
+  end
+
+  // Form the gain value of each window, and the code of the coarse window alone
+  always_ff @(posedge clk) begin
+    logic signed [GAIN_SUM_W-1:0] value;
+    logic [LOG_W:0] window_level;
+
+    // Read the coarse window without its first group, which follows erased track and reads high
+    window_level = gain_coarse_pipe[PIPE_DEPTH-2]
+        ? (LOG_W + 1)'(trim_level) + (LOG_W + 1)'(TRIM_LEVEL) : (LOG_W + 1)'(level);
+    value = (GAIN_SUM_W'(gain_code_pipe[PIPE_DEPTH-2]) <<< 3) + GAIN_SUM_W'(acq_level)
+        - GAIN_SUM_W'(window_level) - GAIN_SUM_W'(ripple_level);
+    window_value <= value;
+    if (gain_coarse_pipe[PIPE_DEPTH-2]) coarse_code <= gain_code_of(AVERAGE_W'(value));
   end
 
   // Average the gain values and load once, or load a late window alone
   always_ff @(posedge clk) begin
-    logic signed [GAIN_SUM_W-1:0] value;
-    logic [LOG_W:0] window_level;
-    logic signed [11:0] ripple_level;
-
-    // Read the coarse window without its first group, which follows erased track and reads high
-    window_level = gain_coarse_pipe[PIPE_DEPTH-1]
-        ? (LOG_W + 1)'(trim_level) + (LOG_W + 1)'(TRIM_LEVEL) : (LOG_W + 1)'(level);
-
-    // Take out the folded third harmonic, which reads low at the bit centres. A window with a
-    // rail sample keeps it, because its clipped peaks read low at any phase.
-    ripple_level = (12'($signed({1'b0, acq_ripple})) * 12'(ripple_cos[1]) + 12'sd4) >>> 3;
-    if (rail_pipe[1]) ripple_level = '0;
-    value = (GAIN_SUM_W'(gain_code_pipe[PIPE_DEPTH-1]) <<< 3) + GAIN_SUM_W'(acq_level)
-        - GAIN_SUM_W'(window_level) - GAIN_SUM_W'(ripple_level);
     if (flush || start) begin
       gain_sum <= '0;
       gain_count <= '0;
@@ -254,14 +255,14 @@ module crz_loop_acq_gain
       if (coarse_found) gain_pending <= 1'b1;
       if (gain_pending && index_now == gain_index) gain_pending <= 1'b0;
       if (gain_window_pipe[PIPE_DEPTH-1] && gain_count < 6'(GAIN_WINDOWS_MAX)) begin
-        gain_sum   <= gain_sum + value;
+        gain_sum   <= gain_sum + window_value;
         gain_count <= gain_count + 1'b1;
       end
       gain_late_load[0] <= 1'b0;
       if (gain_late_pipe[PIPE_DEPTH-1] && gain_count == '0 && !gain_late_used) begin
         gain_late_used <= 1'b1;
         gain_late_load[0] <= 1'b1;
-        gain_late_value[0] <= gain_code_of(AVERAGE_W'(value));
+        gain_late_value[0] <= gain_code_of(AVERAGE_W'(window_value));
       end
       gain_late_load[1]  <= gain_late_load[0];
       gain_late_value[1] <= gain_late_value[0];
@@ -294,9 +295,9 @@ module crz_loop_acq_gain
     gain_load  = 1'b0;
     gain_value = gain_default;
     if (!start) begin
-      if (gain_pending && index_now == gain_index && gain_count != '0) begin
+      if (gain_pending && index_now == gain_index && (LANES == 8 || gain_count != '0)) begin
         gain_load  = 1'b1;
-        gain_value = average_code;
+        gain_value = LANES == 8 ? coarse_code : average_code;
       end else if (gain_late_load[1]) begin
         gain_load  = 1'b1;
         gain_value = gain_late_value[1];

@@ -204,9 +204,10 @@ bind crz_loop_acq_gain crz_loops_checker #(
     .hold(1'b0),
     .update(1'b0),
     .excused(1'b1),
-    .ahead_check(gain_pending && index_now == gain_index && gain_count != '0),
-    .ahead_value('{average_code}),
-    .ahead_reference('{average_of(gain_sum, gain_count)}),
+    .ahead_check(gain_pending && index_now == gain_index && (LANES == 8 || gain_count != '0)),
+    .ahead_value('{LANES == 8 ? coarse_code : average_code}),
+    .ahead_reference('{LANES == 8 ? gain_code_of(AVERAGE_W'(window_value))
+        : average_of(gain_sum, gain_count)}),
     .range_check('0),
     .range_value('{default: '0}),
     .range_width('{default: 7'd64})

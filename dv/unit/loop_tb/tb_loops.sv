@@ -10,7 +10,8 @@ module tb_loops
   localparam int WINDOW = 32 / LANES;
   localparam int GROUPS = LANES / 4;
   localparam int LAST_INDEX = LANES == 8 ? 39 : 87;
-  localparam int GAIN_SPAN = LANES == 8 ? 10 : 25;
+  localparam int GAIN_SPAN = LANES == 8 ? 8 : 21;
+  localparam int GAIN_LEAD = LANES == 8 ? 8 : 10;
   localparam int FIT_SPAN = LANES == 8 ? 40 : 80;
   localparam int FIT_LATEST = LANES == 8 ? 47 : 95;
   localparam int FIT_MAX = LANES == 8 ? 40 : 80;
@@ -233,6 +234,9 @@ module tb_loops
       noise = 1.5 * real'($urandom_range(0, 1000)) / 1000.0;
       gap = $urandom_range(0, 1) == 0;
       gap_phase = phase + 1.5708 * real'($urandom_range(0, 3));
+      // Turn the gap field of one 8-lane sector in four by half a period, so that its fit clocks
+      // point away from their reference. The turn is not drawn, to keep the random stream.
+      if (LANES == 8 && n % 4 == 2) gap_phase = phase + 3.1416;
       // Fade one early preamble group to 0.4 in one 8-lane sector in four. The draw is skipped
       // at 4 lanes, where a group is a clock, to keep that build's stimulus as it was.
       faded = LANES == 8 && $urandom_range(0, 3) == 0
@@ -864,7 +868,7 @@ module tb_loops
         if (!accept && unshaped_accept) begin
           shape_rejects++;
           if ((candidate && !nearly_accept) || (steady && state == 2 && index >= first_index
-                                                && index + 10 <= first_index + GAIN_SPAN))
+                                                && index + GAIN_LEAD <= first_index + GAIN_SPAN))
             shape_coarse_rejects++;
         end
         if (coarse && !accept) nearly_shaped_coarse++;
@@ -922,7 +926,7 @@ module tb_loops
           give_ups++;
         end
         if ((accept || coarse) && steady && state == 2 && index >= first_index) begin
-          if (index + 10 <= first_index + GAIN_SPAN) pend[c+6].main = 1;
+          if (index + GAIN_LEAD <= first_index + GAIN_SPAN) pend[c+6].main = 1;
           else if (index <= fit_end) pend[c+6].late = 1;
           pend[c+6].window = last;
         end
@@ -1048,6 +1052,11 @@ module tb_loops
           value = 8 * longint'(exp_gain[last-4]) + longint'(in_bank[c][sector_bank].gain.acq_level)
               - window_level - ripple;
         end
+        // At 8 lanes the coarse window's value is loaded in the clock in which it reaches the sum
+        if (LANES == 8 && pend[c].main && gain_start.count < 32) begin
+          gain_start.sum += value;
+          gain_start.count++;
+        end
         if (gain_start.pending && c - start_clock == gain_index) begin
           gain_start.pending = 0;
           if (gain_start.count != 0) begin
@@ -1068,7 +1077,7 @@ module tb_loops
           pend[c+2].load = 1;
           pend[c+2].code = int'(gain_code_of(value));
         end
-        if (pend[c].main && gain_start.count < 32) begin
+        if (LANES == 4 && pend[c].main && gain_start.count < 32) begin
           gain_start.sum += value;
           gain_start.count++;
         end

@@ -18,7 +18,7 @@ module tb_loops_acquire
   localparam int PREAMBLE_LAST = LEAD + (LANES == 8 ? 19 : 39);
   localparam int TURN_MOVES = LEAD + (LANES == 8 ? 7 : 15);
   localparam int PHASE_MOVES = LEAD + (LANES == 8 ? 11 : 15);
-  localparam int GAIN_MOVES = LEAD + (LANES == 8 ? 14 : 33);
+  localparam int GAIN_MOVES = LEAD + (LANES == 8 ? 12 : 29);
   localparam real NOMINAL = 9.29;
   // Noise of the reference channel at the ADC, in steps at the nominal gain
   localparam real NOISE = 1.23;
