@@ -83,29 +83,28 @@ Missed targets
        every point (``make acq_defect_compare``). The full grid has not been run on the design
        (about 12 hours a build and seed) or on the read model (about 3 hours).
    * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
-     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (479a1af, seed 1). The 8-lane miss
-       (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) ends the preamble with a gain error
-       of -1.1 dB and decodes.
+     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (5f8b04a, seed 1). The 8-lane miss
+       (+1000 ppm, -6 dB, initial phase 0.25 T) ends the preamble 0.152 T from the bit centres
+       and decodes.
    * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (479a1af, seed 1). The 8-lane miss
-       (+1000 ppm, 0 dB after +6 dB, initial phase 0.25 T) ends the preamble with a gain error of
-       -1.1 dB and decodes.
+     - 140 of 144 points at 8 lanes and 72 of 72 at 4 lanes (5f8b04a, seed 1). The four 8-lane
+       misses lock their gain, end the preamble 0.128 to 0.142 T from the bit centres and decode.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (479a1af, seed 1), every sector
+     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (5f8b04a, seed 1), every sector
        good. The miss is on the loaded Lorentzian at -1000 ppm and +6 dB and locks its phase
        0.133 T from the bit centres.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - 1,022 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (479a1af, seed 1). The two 8-lane
-       misses lock their phase 0.128 T from the bit centres (+1000 ppm, -6 dB). The 4-lane miss
-       loads no gain in its preamble (reference channel, +1000 ppm, -6 dB, -0.375 T, gate sample
-       15). With the first sample 0.40 to 0.50 T from the bit centres (``ACQ_ARGS="--dense-phases"``),
-       2,671 of 2,688 points at 8 lanes (11 phase misses of 0.125 to 0.173 T and 6 gain loads
-       after the lock samples) and 1,340 of 1,344 at 4 lanes (4 gain loads after the lock samples),
-       all on the reference channel and the loaded Lorentzian. No sector slips, and every sector
-       decodes. A group of the first full preamble clock that loses the 2T shape still moves the
-       coarse window a whole window later, because the end clocks of a coarse window keep the full
-       shape test.
+     - 1,019 of 1,024 points at 8 lanes and 512 of 512 at 4 lanes (5f8b04a, seed 1). The 8-lane
+       misses are 4 phase locks of 0.128 to 0.136 T and one gain lock of 1.1 dB. With the first
+       sample 0.40 to 0.50 T from the bit centres (``ACQ_ARGS="--dense-phases"``), 2,669 of 2,688
+       points at 8 lanes (17 phase misses of 0.125 to 0.182 T and 2 gain locks of 1.1 dB) and
+       1,344 of 1,344 at 4 lanes, all on the reference channel and the loaded Lorentzian. Every
+       gain load reaches the lock samples, no sector slips, and every sector decodes. The 8-lane
+       phase on the lock samples comes from the first three or four fit clocks and scatters by
+       0.047 T on the reference channel, and the 8-lane gain load is the value of one window. A
+       group of the first full preamble clock that loses the 2T shape still moves the coarse
+       window one clock later, because the end clocks of a coarse window keep the full shape test.
 
 Features not built
 ------------------
@@ -126,8 +125,11 @@ Features not built
      - Specified as held gain and frequency with the phase taken from the preamble. Not built
        (``rd_frozen_retry_4`` above).
    * - Gain load on a noisy first clock of the coarse window, 8 lanes
-     - A first-clock group that reads low in the noise moves the coarse window, the gain load and
-       the fit one clock later. How often this happens has not been counted.
+     - A first-clock group that reads low or loses the 2T shape in the noise moves the coarse
+       window, the gain load and the fit one clock later. The gain load still reaches the lock
+       samples when the window comes up to 2 clocks late. In the dense set of ``make
+       acq_gain_phase`` at 479a1af the coarse window came one clock late at about 3 % of the 8-lane
+       points, counted with an instrumented copy of the read model outside the repository.
 
 Checks not run or limited
 -------------------------

@@ -31,12 +31,12 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
-   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one gain lock of -1.1 dB, -500 ppm, +6 dB, initial phase 0, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.59 and 1.26 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.41 % T of jitter", "``make acq_model``", "479a1af"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,022 of 1,024 points at 8 lanes (2 phase misses of 0.128 T), 511 of 512 at 4 lanes (one gain load after the preamble). With the first sample 0.40 to 0.50 T from the bit centres, 2,671 of 2,688 at 8 lanes and 1,340 of 1,344 at 4 lanes. Every sector decodes", "every point", "-2 and -17 points (8 lanes), -1 and -4 points (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "479a1af"
-   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one gain lock of -1.1 dB, +1000 ppm, 0 dB after +6 dB, initial phase 0.25 T, sector good) and 72 of 72 at 4 lanes, worst jitter 1.75 % T RMS at 8 lanes and 1.23 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.25 % T of jitter", "``make acq_steps``", "479a1af"
-   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one phase lock of 0.133 T, sector good) and 128 of 128 at 4 lanes, worst jitter 1.72 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "479a1af"
-   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.06 % T RMS", "every sector under 3 % T RMS", "+0.94 % T", "``make acq_k_run``", "479a1af"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes (8 lanes), 1.45 codes at 4 lanes", "within 3 codes", "+1.00 codes (8 lanes), +1.55 codes (4 lanes)", "``make gain_settle``", "479a1af"
+   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one phase lock of 0.152 T, +1000 ppm, -6 dB, initial phase 0.25 T, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.81 and 1.26 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.19 % T of jitter", "``make acq_model``", "5f8b04a"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,019 of 1,024 points at 8 lanes (4 phase misses of 0.128 to 0.136 T and one gain lock of 1.1 dB), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,669 of 2,688 at 8 lanes (17 phase misses and 2 gain locks of 1.1 dB) and 1,344 of 1,344 at 4 lanes. Every sector decodes", "every point", "-5 and -19 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "5f8b04a"
+   "Acquisition after a gain step, read model", "140 of 144 points at 8 lanes (4 phase locks of 0.128 to 0.142 T, sectors good) and 72 of 72 at 4 lanes, worst jitter 1.61 % T RMS at 8 lanes and 1.21 % at 4 lanes (seed 1)", "every point", "-4 points (8 lanes), met (4 lanes), +1.39 % T of jitter", "``make acq_steps``", "5f8b04a"
+   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one phase lock of 0.133 T, sector good) and 128 of 128 at 4 lanes, worst jitter 1.71 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "5f8b04a"
+   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.05 % T RMS", "every sector under 3 % T RMS", "+0.95 % T", "``make acq_k_run``", "5f8b04a"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "5f8b04a"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "479a1af"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
@@ -96,21 +96,21 @@ was measured at 70ca53e, stale (759bb0c). At 8 lanes the gain error at the lock 
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. The table was measured at 479a1af with seed 1.
+later sample from the last preamble sample. The table was measured at 5f8b04a with seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
    "Points locked", "44 of 45", "45 of 45", "45 of 45", "-1 and met"
-   "Largest phase error at the lock samples", "0.121 T", "0.062 T", "0.125 T", "+0.004 and +0.063 T"
-   "Largest gain error at the lock samples", "1.1 dB", "0.5 dB", "1 dB", "-0.1 and +0.5 dB"
+   "Largest phase error at the lock samples", "0.152 T", "0.082 T", "0.125 T", "-0.027 and +0.043 T"
+   "Largest gain error at the lock samples", "0.8 dB", "0.6 dB", "1 dB", "+0.2 and +0.4 dB"
    "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Slipped, largest drift", "0, 0.161 T", "0, 0.091 T", "0, 0.5 T", "+0.339 and +0.409 T"
-   "Jitter over the data field", "1.00 to 1.59 % T RMS", "0.84 to 1.26 % T RMS", "under 3 %", "+1.41 and +1.74 % T"
+   "Slipped, largest drift", "0, 0.170 T", "0, 0.119 T", "0, 0.5 T", "+0.330 and +0.381 T"
+   "Jitter over the data field", "1.02 to 1.81 % T RMS", "0.84 to 1.26 % T RMS", "under 3 %", "+1.19 and +1.74 % T"
 
-The 8-lane miss (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) takes the first coarse
-window after the clock that holds the last erased sample and ends the preamble with a gain error
-of -1.1 dB.
+The 8-lane miss (+1000 ppm, -6 dB, initial phase 0.25 T) loads its gain within 0.1 dB and ends
+the preamble 0.152 T from the bit centres. The point that missed gain lock at 479a1af (-500 ppm,
++6 dB, initial phase 0) now locks at -0.2 dB.
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in both
 builds. At c215ddc, stale (759bb0c), with seed 1, every sector is good and the 4-lane corners lock
@@ -127,17 +127,18 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 479a1af with seed 1.
+in ``make acq``. The table was measured at 5f8b04a with seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 143, -1, "-1.1 to +1.0", 1.75, +1.25
-   4, 72, 72, 0, "-0.5 to +0.4", 1.23, +1.77
+   8, 144, 140, -4, "-0.9 to +0.7", 1.61, +1.39
+   4, 72, 72, 0, "-0.6 to +0.5", 1.21, +1.79
 
-The largest phase error at the lock samples is 0.125 T at 8 lanes and 0.062 T at 4 lanes. The
-8-lane miss (+1000 ppm, 0 dB after +6 dB, initial phase 0.25 T) ends the preamble with a gain
-error of -1.1 dB and decodes.
+The largest phase error at the lock samples is 0.142 T at 8 lanes and 0.078 T at 4 lanes. The
+four 8-lane misses lock their gain and end the preamble 0.128 to 0.142 T from the bit centres
+(+1000 ppm, 0 dB after -6 dB, initial phase -0.45 T. 0 ppm, -6 dB after +6 dB, -0.45 T.
++1000 ppm, -6 dB after +6 dB, 0.25 T and -0.45 T), and every sector decodes.
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -149,15 +150,15 @@ Gain swing between sectors
 +6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
 Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
 +1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
-preamble. A point is judged as in ``make acq``. The table was measured at 479a1af with seed 1.
+preamble. A point is judged as in ``make acq``. The table was measured at 5f8b04a with seed 1.
 
 .. csv-table::
    :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
 
-   PR4, 8, 64, 64, "-0.4 to +0.2", 0.047, 0.57
-   Lorentzian, 8, 64, 63, "-0.6 to +0.8", 0.133, 1.72
-   PR4, 4, 64, 64, "-0.3 to +0.2", 0.040, 0.46
-   Lorentzian, 4, 64, 64, "-0.4 to +0.6", 0.063, 1.24
+   PR4, 8, 64, 64, "-0.4 to +0.2", 0.057, 0.57
+   Lorentzian, 8, 64, 63, "-0.6 to +0.8", 0.133, 1.71
+   PR4, 4, 64, 64, "-0.3 to +0.2", 0.047, 0.42
+   Lorentzian, 4, 64, 64, "-0.3 to +0.6", 0.074, 1.25
 
 The miss is an 8-lane sector at -1000 ppm on the loaded Lorentzian (+6 dB, initial phase 0.27 T,
 gate 20 bits early) that locks its phase 0.133 T from the bit centres and decodes.
@@ -171,26 +172,28 @@ narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 
 preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
 4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
 -0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
-were measured at 479a1af with seed 1.
+were measured at 5f8b04a with seed 1.
 
 .. csv-table::
    :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
 
-   eighths, 8, "1,024", "1,022", -2, 2, 0, 0, 2.02
-   eighths, 4, 512, 511, -1, 0, 1, 0, 1.34
-   dense, 8, "2,688", "2,671", -17, 11, 6, 0, 1.85
-   dense, 4, "1,344", "1,340", -4, 0, 4, 0, 1.56
+   eighths, 8, "1,024", "1,019", -5, 4, 1, 0, 2.03
+   eighths, 4, 512, 512, 0, 0, 0, 0, 1.44
+   dense, 8, "2,688", "2,669", -19, 17, 2, 0, 1.94
+   dense, 4, "1,344", "1,344", 0, 0, 0, 0, 1.35
 
 Every sector of both sets decodes and none slips. Every miss is on the reference channel or the
-loaded Lorentzian, and the PR4 and narrow Lorentzian corners lock every point within 0.097 T.
-
-The two 8-lane phase misses of the eighths set lock the gain and end the preamble 0.128 T from the
-bit centres (+1000 ppm, -6 dB, first sample -0.375 T on the reference channel and -0.125 T on the
-loaded Lorentzian). The 4-lane miss loads no gain in its preamble (reference channel, +1000 ppm,
--6 dB, -0.375 T, gate sample 15), because its coarse window comes too late for the gain load to
-reach the lock samples. The phase misses of the dense set end the preamble 0.125 to 0.173 T from
-the bit centres, and a gain miss of the dense set reads some of its lock samples at the zone's gain
-code, so it shows the full corner error of 6 dB there.
+loaded Lorentzian. Every gain load reaches the lock samples. The phase misses end the preamble
+0.128 to 0.136 T (eighths) and 0.125 to 0.182 T (dense) from the bit centres with the gain
+locked, and the three gain misses load a code 1.1 dB from the sector level from a coarse window
+that is the first full preamble window. On the reference channel the largest offset of the lock
+samples scatters by 0.047 T (standard deviation over the 672 dense points at 8 lanes), with a
+mean of about 0.02 T in the direction of the drift, so about one 8-lane point in 100 on these two
+channels misses phase lock near the +-1000 ppm corners. The counts differ from those of 479a1af
+because the noise of a point depends on the points read before it. A point read alone, for example
+``make acq_model ACQ_ARGS="--point none,0,30,1000,-0.47,reference,-6 --builds 8"`` with seeds 1
+to 5, gives the same lock samples at both commits, because the earlier gain load reaches the
+samples only after the fit clocks whose estimates land on the lock samples.
 
 You can trace point N of a set with ``build/acq_model/read_acq_sweep 8 gain_phase_dense 1 N``
 (or ``gain_phase``), where N counts the rows of the set in the order of the log.
@@ -228,20 +231,20 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-The table gives the jitter of the worst sector of each case in % T RMS, measured at 479a1af with
-seed 1. Every case passes, and the worst sector is 2.06 % T RMS, 0.94 % T under the target. Other
+The table gives the jitter of the worst sector of each case in % T RMS, measured at 5f8b04a with
+seed 1. Every case passes, and the worst sector is 2.05 % T RMS, 0.95 % T under the target. Other
 seeds are read with ``ACQ_ARGS="--seed N"``.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Worst sector (% T RMS)"
 
-   8, -1000, k run, 23, 1.91
-   8, +1000, k run, 23, 2.06
-   8, -1000, k run, noise-free, 1.06
-   8, -1000, random, 23, 1.27
-   4, -1000, k run, 23, 1.72
-   4, +1000, k run, 23, 1.74
-   4, -1000, random, 23, 1.22
+   8, -1000, k run, 23, 1.89
+   8, +1000, k run, 23, 2.05
+   8, -1000, k run, noise-free, 1.08
+   8, -1000, random, 23, 1.28
+   4, -1000, k run, 23, 1.76
+   4, +1000, k run, 23, 1.76
+   4, -1000, random, 23, 1.20
 
 You can repeat one case with ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the
 fifth and sixth arguments are kp and ki for both modes.
@@ -257,16 +260,16 @@ means of the gain error crosses zero.
 
 The zone's gain default is the zero-forcing level of its taps and its ``acq_level`` the preamble
 level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The table
-was measured at 479a1af with seed 1 and 20 sectors per run. The distance is the
+was measured at 5f8b04a with seed 1 and 20 sectors per run. The distance is the
 mean over the sectors of the code less the sector's zero-forcing level.
 
 .. csv-table::
    :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code (codes)", "At bit 8,192", "At the sector end"
 
-   8, on, 2.00, +1.00, 0, -0.90, -0.72, +0.10
-   8, off, 2.00, +1.00, 0, -0.87, -0.52, +0.07
-   4, on, 1.45, +1.55, 0, +0.29, -0.08, +0.43
-   4, off, 1.00, +2.00, 0, +0.19, +0.02, +0.50
+   8, on, 2.00, +1.00, 0, -1.23, -0.76, +0.10
+   8, off, 2.00, +1.00, 0, -0.97, -0.52, +0.09
+   4, on, 2.00, +1.00, 0, +0.12, -0.05, +0.54
+   4, off, 2.00, +1.00, 0, -0.21, -0.11, +0.51
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes. With

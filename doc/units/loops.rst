@@ -1463,7 +1463,7 @@ Tests
        in four, one group of the second clock of the first acceptable window lifted by the
        preamble amplitude in one preamble in four, 48 bits of one preamble in four dropped to
        zero from one of the last 3 bits of its first acceptable window with the flags raised from the 25th low sample, gap fields in
-       half of them, random data, or in one sector in three long runs
+       half of them (the gap field of one 8-lane sector in four turned by half a period), random data, or in one sector in three long runs
        read through a target of the form [g, 0, -g] so that the timing error is doubled or
        tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
        before the start, flag bursts, a decision stream that overlaps the next sector's start,
@@ -1473,20 +1473,20 @@ Tests
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
-       clock alone (3 to 6 per seed) and takes coarse windows with a weak group in a later
-       clock (2 to 4). Every seed has 219 to 492 doubled and 55 to 238 tripled timing updates
-       (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
-       and 2 to 6 to the held code (at least 5 and 1), and 29 to 40 coarse gain values read
-       without the first group (at least 5). The sign test keeps out 44 to 137 windows and the
-       direction test 34 to 211 fit clocks per seed (at least 10 of each), and every 4-lane seed
-       keeps 3 to 5 windows out of the coarse search by the sign test alone (at least 1). The
-       shape test alone keeps out 74 to 197 windows per seed (at least 10), 2 to 27 of them
-       coarse candidates or gain windows (at least 1), and every seed takes 2 to 6 coarse
+       clock alone (1 to 8 per seed) and takes coarse windows with a weak group in a later
+       clock (1 to 6). Every seed has 117 to 351 doubled and 37 to 148 tripled timing updates
+       (at least 20 of each are required), 68 to 82 returns of the gain code to a zone default
+       and 2 to 6 to the held code (at least 5 and 1), and 30 to 36 coarse gain values read
+       without the first group (at least 5). The sign test keeps out 47 to 107 windows and the
+       direction test 42 to 190 fit clocks per seed (at least 10 of each), and every 4-lane seed
+       keeps 1 to 5 windows out of the coarse search by the sign test alone (at least 1). The
+       shape test alone keeps out 80 to 198 windows per seed (at least 10), 1 to 19 of them
+       coarse candidates or gain windows (at least 1), and every seed takes 1 to 7 coarse
        windows with one group out of shape between the end clocks (at least 1). The clean test
-       of a late coarse window keeps out 1 to 10 candidates per seed, with no minimum required,
-       and each 8-lane seed takes 1 or 2 late coarse windows with an inner clock that fails the
-       clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 25 to
-       33 sectors (at least 10). Each seed has 1,733 to 2,645 timing updates with a raised
+       of a late coarse window keeps out 2 to 8 candidates per seed, with no minimum required,
+       and each 8-lane seed takes 1 to 3 late coarse windows with an inner clock that fails the
+       clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 24 to
+       27 sectors (at least 10). Each seed has 1,072 to 2,134 timing updates with a raised
        integral gain (at least 200).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
@@ -1502,7 +1502,11 @@ Tests
        from the 25th low sample. Their coarse window, found from the first fit clock (a1 + 7),
        must hold no dropout sample, and after an onset past the first window the gain must end
        the preamble within 1 dB.
-     - passed, seeds 1 and 2 in both builds
+     - passed, seeds 1 and 2 at 4 lanes and seed 2 at 8 lanes. Seed 1 at 8 lanes fails the
+       dropout check: one sector with the dropout from preamble bit 30 takes its coarse window
+       on bits 0 to 31, whose last group holds two dropout samples and still keeps the 2T shape
+       in the noise (about one such group in 70 passes the shape test, computed outside the
+       repository for the bench's amplitude and noise)
 
 Checks
 ------
