@@ -1501,7 +1501,11 @@ Tests
        preamble dropped to zero for 128 bits from bit 29, 30, 40 or 48, with the flags raised
        from the 25th low sample. Their coarse window, found from the first fit clock (a1 + 7),
        must hold no dropout sample, and after an onset past the first window the gain must end
-       the preamble within 1 dB.
+       the preamble within 1 dB. Eight sectors at 0 ppm, four at +6 dB and four at -6 dB, have
+       the first group of each of their first 2 preamble clocks (8 lanes) or first 4 clocks (4
+       lanes) lifted by the preamble amplitude, so that the coarse window comes that many clocks
+       late. The window must end where the lifted groups put it, and the gain must end the
+       preamble within 1 dB.
      - passed, seeds 1 and 2 at 4 lanes and seed 2 at 8 lanes. Seed 1 at 8 lanes fails the
        dropout check: one sector with the dropout from preamble bit 30 takes its coarse window
        on bits 0 to 31, whose last group holds two dropout samples and still keeps the 2T shape

@@ -56,6 +56,8 @@ module tb_loops_acquire
   int sectors;
   int dropout_at;
   int dropout_checks;
+  int lifted_clocks;
+  int late_checks;
   real sum_phase, sum_phase2, sum_gain, sum_gain2, sum_ppm, sum_ppm2;
 
   function automatic real gaussian();
@@ -89,6 +91,7 @@ module tb_loops_acquire
     scale = NOMINAL * $pow(10.0, ((gains[code_clock] - 128) * 0.1 + gain_db) / 20.0);
     t = real'((m - start) * LANES + lane) + 0.5 + offset_of(m, start, phase0, ppm, lane);
     value = dropout_bit(m, start, lane) >= 0 ? 0.0 : scale * $cos(PI / 2.0 * t);
+    if (m - start - LEAD < lifted_clocks && lane < 4) value += scale;
     if (noise_sigma > 0.0) value += noise_sigma * scale / NOMINAL * gaussian();
     value = value < 0 ? value - 0.5 : value + 0.5;
     return int'($rtoi(value)) > 31 ? 31 : int'($rtoi(value)) < -32 ? -32 : int'($rtoi(value));
@@ -229,6 +232,42 @@ module tb_loops_acquire
     dropout_checks++;
   endtask
 
+  // Read a sector whose first preamble clocks each hold a group lifted out of the 2T shape, so
+  // that the coarse window comes 2 clocks late at 8 lanes and 4 at 4 lanes. The gain load must
+  // still reach the last preamble clock.
+  task automatic acquire_late(real phase0, real gain_db);
+    int  start;
+    int  fit_first;
+    int  coarse_end;
+    real gain_left;
+
+    cfg.bank[0].timing.freq_default = '0;
+    repeat (GAP) step(clock + 2, 0, 0, phase0, 0.0, gain_db);
+    lifted_clocks = LANES == 8 ? 2 : 4;
+    start = clock + 1;
+    fit_first = -1;
+    for (int k = 0; k < LENGTH; k++) begin
+      step(start, 1, k == 0, phase0, 0.0, gain_db);
+      if (fit_first < 0 && est.fit) fit_first = k;
+    end
+    lifted_clocks = 0;
+
+    // Find the coarse window from the first fit clock, a1 + 7
+    coarse_end = fit_first - 7;
+    gain_left = (gains[start+PREAMBLE_LAST-4] - 128) * 0.1 + gain_db;
+    $display("acquire: late window at %0.0f dB: coarse window ends in clock %0d, gain %0.2f dB",
+             gain_db, coarse_end, gain_left);
+    if (fit_first < 0 || coarse_end != LEAD + WINDOW_CLOCKS - 1 + (LANES == 8 ? 2 : 4)) begin
+      $display("ERROR: coarse window not moved by the lifted groups");
+      errors++;
+    end
+    if (gain_left > 1.0 || gain_left < -1.0) begin
+      $display("ERROR: gain load after the last preamble clock");
+      errors++;
+    end
+    late_checks++;
+  endtask
+
   initial begin
     real ppms[5] = '{-1000.0, -500.0, 0.0, 500.0, 1000.0};
     real gains_db[3] = '{-6.0, 0.0, 6.0};
@@ -248,6 +287,8 @@ module tb_loops_acquire
     sectors = 0;
     dropout_at = -1;
     dropout_checks = 0;
+    lifted_clocks = 0;
+    late_checks = 0;
     points = 0;
     noise_sigma = NOISE;
     rst_n = 1'b0;
@@ -331,10 +372,17 @@ module tb_loops_acquire
     for (int r = 0; r < 4; r++)
     acquire_dropout(real'($urandom_range(0, 1000)) / 1000.0 - 0.5, onsets[n]);
 
+    // Come late by the lifted groups at both gain corners
+    foreach (gains_db[g])
+    if (gains_db[g] != 0.0)
+    for (int r = 0; r < 4; r++)
+    acquire_late(real'($urandom_range(0, 1000)) / 1000.0 - 0.5, gains_db[g]);
+
     $display("tb_loops_acquire: %0d points, %0d lock failures in %0d sectors,", points,
              lock_fails, sectors);
     $display("tb_loops_acquire: %0d phase moves on time, %0d errors", exact_moves, errors);
-    if (errors == 0 && points == 15 && dropout_checks == 16 && lock_fails <= LOCK_FAIL_LIMIT
+    if (errors == 0 && points == 15 && dropout_checks == 16 && late_checks == 8
+        && lock_fails <= LOCK_FAIL_LIMIT
         && exact_moves >= sectors * 9 / 10)
       $display("TEST PASSED");
     else $display("TEST FAILED");
