@@ -249,12 +249,15 @@ These rows come from the review of the acquisition plan against the latency budg
        the old code (the model's full sweep missed up to 11 points per seed, all at initial
        phase 0, gain off by 6.5 or 11.4 dB).
      - Major
-     - ``GAIN_SPAN`` at 4 lanes is 25, so the 16 windows ending a1 to a1 + 15 are averaged and
-       the new code reaches ``adc`` in a1 + 30.
-     - ``make acq_model`` (seeds 1 to 5): every 4-lane point locks phase and gain. The model's
-       gain step sweep (``make acq_steps``), which places the preamble at every sample of a
-       clock, locks all 72 points at 4 lanes. ``loop_acquire_4`` checks the clock of the gain
-       load.
+     - ``GAIN_SPAN`` at 4 lanes is 21, so the 12 windows ending a1 to a1 + 11 are averaged and
+       the new code reaches ``adc`` in a1 + 26, 4 clocks before the first lock sample. At 8 lanes
+       the coarse window's code is loaded in a1 + 8 from its own register and reaches ``adc`` in
+       a1 + 13, 2 clocks before the first lock sample.
+     - ``make acq_model`` and the model's gain step sweep (``make acq_steps``), which places the
+       preamble at every sample of a clock, lock every 4-lane point, and every gain load of
+       ``make acq_gain_phase`` reaches the lock samples in both builds (:doc:`results`).
+       ``loop_acquire_8`` and ``loop_acquire_4`` check the clock of the gain load and read
+       sectors whose coarse window comes 2 and 4 clocks late.
    * - At 8 lanes a preamble that starts with the second group of a clock left that clock at
        about two thirds of the mean clock energy, the balance test on clocks accepted it, and
        the gain, read from that coarse window alone, landed about 1.2 dB high (``make
