@@ -61,8 +61,12 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - 87
    * - ``GAIN_SPAN``
      - clocks from the coarse window end to the gain load
+     - 8
+     - 21
+   * - ``GAIN_LEAD``
+     - clocks from the end of the last averaged window to the gain load
+     - 8
      - 10
-     - 25
    * - ``FIT_SPAN``
      - clocks from the coarse window end to the last fit clock
      - 40
@@ -834,8 +838,8 @@ never overwrites an update.
 Gain start
 ----------
 
-Each accepted window whose end lies from a1 to a_g - 10 and to which one gain code was applied
-gives a gain value in units of 1/8 code:
+Each accepted window whose end lies from a1 to a_g - GAIN_LEAD and to which one gain code was
+applied gives a gain value in units of 1/8 code:
 
 .. math::
 
@@ -874,7 +878,7 @@ they cut the peaks and the window already reads low, so the term would move the 
 from the true level.
 
 The gain load is in clock a_g = a1 + GAIN_SPAN. It loads the average of the n_g values (up to
-32, the first 32 kept):
+32, the first 32 kept), which at 8 lanes is the value of the coarse window alone:
 
 .. math::
 
@@ -895,10 +899,12 @@ A = 9.29 at code 128, which gives the reset value 3822.
 
 The starting code is in place before the first sample, so every window reads its samples
 against the code that was applied to them. The coarse window alone (8 lanes) and the windows
-ending in clocks a1 to a1 + 15 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
-a1 + 15 and a1 + 30. When the coarse window is the first full preamble window, the last 8
-preamble samples lie in that clock or later also when the preamble starts up to LANES - 1 bits
-before a clock boundary, so every lock sample sees the new code. The gain load is dropped in a clock with ``gain_freeze`` high.
+ending in clocks a1 to a1 + 11 (4 lanes) are averaged, and the new code reaches ``adc`` in clock
+a1 + 13 and a1 + 26. When the coarse window is the first full preamble window, the first lock
+sample lies in clock a1 + 15 or later at 8 lanes and a1 + 30 or later at 4 lanes, also when the
+preamble starts up to LANES - 1 bits before a clock boundary. A coarse window that comes up to 2
+clocks late at 8 lanes, or 4 clocks late at 4 lanes, therefore still loads the gain of every
+lock sample. The gain load is dropped in a clock with ``gain_freeze`` high.
 
 Zone gain values
 ~~~~~~~~~~~~~~~~
@@ -1031,9 +1037,13 @@ also synthesized alone as a layout piece (``crz_loop_acq_<sub-unit>_syn``).
      - the clock sums and CORDIC of each clock, the store of clean clocks, the replay, the sums
        of the second pass and its slope
 
-The average of the gain values is registered in the clock before the gain load, so the load
-takes it from a register. The last window that is averaged reaches the sum at least one clock
-before the load clock, so the registered average is the one that the load needs. The landing
+At 4 lanes the average of the gain values is registered in the clock before the gain load, so
+the load takes it from a register. The last window that is averaged reaches the sum at least one
+clock before the load clock, so the registered average is the one that the load needs. At 8 lanes
+the gain code of the coarse window is registered in the clock in which its value is formed, one
+clock before the load, and the load takes that register without the sum and the average. The
+window level and the ripple term are registered in clock a_w + 6 and the value in clock a_w + 7.
+The landing
 prior of the next clock is formed for a start (one product for each bank), a coarse find and
 neither, and the start, the bank and the coarse find only choose among these products.
 
@@ -1087,8 +1097,8 @@ later.
      - 13
      - 33
    * - Gain load, new code, its samples on ``adc``
-     - 13, 14, 18
-     - 32, 33, 37
+     - 11, 12, 16
+     - 28, 29, 33
    * - Last fit clock e_f, frequency load
      - 43, 44
      - 87, 88
@@ -1559,7 +1569,7 @@ Tests
        in four, one group of the second clock of the first acceptable window lifted by the
        preamble amplitude in one preamble in four, 48 bits of one preamble in four dropped to
        zero from one of the last 3 bits of its first acceptable window with the flags raised from the 25th low sample, gap fields in
-       half of them, random data, or in one sector in three long runs
+       half of them (the gap field of one 8-lane sector in four turned by half a period), random data, or in one sector in three long runs
        read through a target of the form [g, 0, -g] so that the timing error is doubled or
        tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
        before the start, flag bursts, a decision stream that overlaps the next sector's start,
@@ -1569,20 +1579,20 @@ Tests
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
-       clock alone (3 to 6 per seed) and takes coarse windows with a weak group in a later
-       clock (2 to 4). Every seed has 219 to 492 doubled and 55 to 238 tripled timing updates
-       (at least 20 of each are required), 62 to 84 returns of the gain code to a zone default
-       and 2 to 6 to the held code (at least 5 and 1), and 29 to 40 coarse gain values read
-       without the first group (at least 5). The sign test keeps out 44 to 137 windows and the
-       direction test 34 to 211 fit clocks per seed (at least 10 of each), and every 4-lane seed
-       keeps 3 to 5 windows out of the coarse search by the sign test alone (at least 1). The
-       shape test alone keeps out 74 to 197 windows per seed (at least 10), 2 to 27 of them
-       coarse candidates or gain windows (at least 1), and every seed takes 2 to 6 coarse
+       clock alone (1 to 8 per seed) and takes coarse windows with a weak group in a later
+       clock (1 to 6). Every seed has 117 to 351 doubled and 37 to 148 tripled timing updates
+       (at least 20 of each are required), 68 to 82 returns of the gain code to a zone default
+       and 2 to 6 to the held code (at least 5 and 1), and 30 to 36 coarse gain values read
+       without the first group (at least 5). The sign test keeps out 47 to 107 windows and the
+       direction test 42 to 190 fit clocks per seed (at least 10 of each), and every 4-lane seed
+       keeps 1 to 5 windows out of the coarse search by the sign test alone (at least 1). The
+       shape test alone keeps out 80 to 198 windows per seed (at least 10), 1 to 19 of them
+       coarse candidates or gain windows (at least 1), and every seed takes 1 to 7 coarse
        windows with one group out of shape between the end clocks (at least 1). The clean test
-       of a late coarse window keeps out 1 to 10 candidates per seed, with no minimum required,
-       and each 8-lane seed takes 1 or 2 late coarse windows with an inner clock that fails the
-       clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 25 to
-       33 sectors (at least 10). Each seed has 1,733 to 2,645 timing updates with a raised
+       of a late coarse window keeps out 2 to 8 candidates per seed, with no minimum required,
+       and each 8-lane seed takes 1 to 3 late coarse windows with an inner clock that fails the
+       clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 24 to
+       27 sectors (at least 10). Each seed has 1,072 to 2,134 timing updates with a raised
        integral gain (at least 200). For the second pass each seed stores 247 to 677 clean
        clocks, replays 15 to 49 of them, takes 150 to 196 clocks after the coarse window and
        makes 27 to 34 second-pass loads (at least 1, 10 and 3 are required).
@@ -1599,10 +1609,16 @@ Tests
        preamble dropped to zero for 128 bits from bit 29, 30, 40 or 48, with the flags raised
        from the 25th low sample. Their coarse window, found from the first fit clock (a1 + 7),
        must hold no dropout sample, and after an onset past the first window the gain must end
-       the preamble within 1 dB.
-     - passed, seeds 1 and 2 at 8 lanes and seed 1 at 4 lanes. Seed 2 fails at 4 lanes at -1000
-       ppm and -6 dB (gain error 1.36 dB RMS against 1 dB), where one sector's coarse window
-       comes 4 clocks late (a1 = 15) and its gain load lands after the lock clock.
+       the preamble within 1 dB. Eight sectors at 0 ppm, four at +6 dB and four at -6 dB, have
+       the first group of each of their first 2 preamble clocks (8 lanes) or first 4 clocks (4
+       lanes) lifted by the preamble amplitude, so that the coarse window comes that many clocks
+       late. The window must end where the lifted groups put it, and the gain must end the
+       preamble within 1 dB.
+     - passed, seeds 1 and 2 at 4 lanes and seed 2 at 8 lanes. Seed 1 at 8 lanes fails the
+       dropout check: one sector with the dropout from preamble bit 30 takes its coarse window
+       on bits 0 to 31, whose last group holds two dropout samples and still keeps the 2T shape
+       in the noise (about one such group in 70 passes the shape test, computed outside the
+       repository for the bench's amplitude and noise)
 
 Checks
 ------
@@ -1643,17 +1659,22 @@ the preamble spreads wider than at 4 lanes. The model's gain step sweep (``make 
 gives it in :doc:`../results` (Gain steps between sectors).
 
 At 8 lanes the turn from the coarse sums and the first fit target complete a half-bit start by
-clock a1 + 8, but the drift since the window centre is still corrected by the fit alone, and a
-coarse window that comes late still loads its gain late. At 4 lanes a preamble read 6 dB high
-can clip its first full group after the gate out of the 2T shape, which moves the coarse window
-one clock later (traced in one sector of the eighths set). The sectors of the model's gain corner
-sweep with the first sample 0.40 to 0.50 T from the bit centres (``make acq_gain_phase
-ACQ_ARGS="--dense-phases"``) that miss phase lock or load their gain after the lock samples are
-counted in :doc:`../results` (Gain corners at fixed sampling phases).
+clock a1 + 8, and the drift since the window centre is corrected by the fit alone. The lock
+samples of a preamble whose coarse window is its first full window lie in clocks a1 + 15 and
+a1 + 16, so their phase comes from the estimates of clocks a1 + 9 and a1 + 10, after three or
+four fit clocks. Such a short fit, carried forward by six clocks, leaves the noise of a few clock
+observations on the lock samples and pulls the drift toward F0. Some sectors on the reference
+channel and the loaded Lorentzian therefore miss phase lock at the +-1000 ppm corners, most of
+them near half a bit, and they are counted in :doc:`../results` (Gain corners at fixed sampling
+phases). A coarse window that comes late leaves fewer fit clocks before the lock samples.
 
-At 8 lanes each group of the first clock of the coarse window must hold 5/8 of the mean group
-energy. A first-clock group that reads low in the noise moves the coarse window, the gain load
-and the fit one clock later, and a preamble read 12 dB low is the most exposed.
+A coarse window that comes more than 2 clocks late at 8 lanes, or more than 4 clocks late at 4
+lanes, still loads its gain after the first lock samples. At 8 lanes each group of the first
+clock of the coarse window must hold 5/8 of the mean group energy, and every group of both end
+clocks must keep the 2T shape. A first-clock group that reads low or loses the shape in the
+noise moves the coarse window, the gain load and the fit one clock later. A preamble read 12 dB
+low is the most exposed. At 4 lanes a preamble read 6 dB high can clip its first full group after
+the gate out of the 2T shape, which also moves the coarse window one clock later.
 
 When a defect leaves no clean window in the preamble, the second pass has only the few clean
 preamble clocks on either side of the defect (32 bits in all, less the erased track and the edges)
