@@ -38,7 +38,7 @@ Targets
    "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.05 % T RMS", "every sector under 3 % T RMS", "+0.95 % T", "``make acq_k_run``", "5f8b04a"
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "5f8b04a"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "479a1af"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "7c23245"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (b096767, cb3b9ce, 8c327bc, 7941be9, 313699b, 30d3bee, 55d2136)"
@@ -205,17 +205,17 @@ Cycle slips
 from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a bit from
 the bit on which it started (:doc:`verification`). ``make test`` runs one sector at +1000 ppm and
 one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``). The table was
-measured at 479a1af with seed 1. No sector of the 12,000 slips. An
+measured at 7c23245 with seed 1. No sector of the 12,000 slips. An
 unlocked sector ends the preamble more than 0.125 T from the bit centres.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Sectors", "Slipped", "Unlocked at the preamble end", "Worst drift (T)"
 
-   8, -1000, "2,000", 0, 2, 0.241
+   8, -1000, "2,000", 0, 2, 0.242
    8, 0, "2,000", 0, 2, 0.195
    8, +1000, "2,000", 0, 4, 0.200
-   4, -1000, "2,000", 0, 0, 0.145
-   4, 0, "2,000", 0, 0, 0.133
+   4, -1000, "2,000", 0, 0, 0.142
+   4, 0, "2,000", 0, 0, 0.125
    4, +1000, "2,000", 0, 0, 0.172
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after

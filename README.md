@@ -154,7 +154,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,019 of 1,024 points at 8 lanes (4 phase locks of 0.128 to 0.136 T, one gain lock of 1.1 dB), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,669 of 2,688 at 8 lanes (17 phase misses, 2 gain locks of 1.1 dB) and 1,344 of 1,344 at 4 lanes. Every gain load reaches the lock samples. No slip, every sector decodes | every point | -5 and -19 points (8 lanes), met (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 5f8b04a |
 | Jitter over the longest k run, read model | seed 1, every case passes, worst sector 2.05 % T RMS | every sector under 3 % T RMS | +0.95 % T | `make acq_k_run` | 5f8b04a |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds | within 3 codes | +1.00 codes | `make gain_settle` | 5f8b04a |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 479a1af |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 7c23245 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, stale (759bb0c) |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.1 %, branches 97.3 %, 86 of 86 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.3 % (branches) | `make coverage` | ca9a550 |
