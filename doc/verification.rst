@@ -265,8 +265,9 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/loops`` (``crz_loop_acq``)
      - ``loop_random_8``, ``loop_acquire_8``, ``rd_acq_corners_8``, ``rd_acq_swing_8``,
        ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
-       ``rd_asperity_preamble_8``, ``rd_defect_start_8``, ``rd_defect_grid_8``,
-       ``rd_defect_compare_8``, ``rd_preamble_defect_8``
+       ``rd_acq_turn_8``, ``rd_asperity_preamble_8``, ``rd_defect_start_8``,
+       ``rd_defect_grid_8``, ``rd_defect_points_8``, ``rd_defect_compare_8``,
+       ``rd_preamble_defect_8``
    * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
        tripled error and the integral gear, holds on defects, gain code between gates
      - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
@@ -756,7 +757,7 @@ jitter, drift, result, ``LOOP_FREQ``, verdict), with the first figure that diffe
 never fail the check, because the two sweeps draw the initial phase with different generators and
 the noise of a point depends on the points read before it, so the two sides read other samples.
 Last, the misses of each side are listed by cause. The design's coarse window is
-placed from its gain step (clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes) and counts as a
+placed from its gain step (clock a1 + 13 at 8 lanes and a1 + 26 at 4 lanes) and counts as a
 window on the gap field when it starts after the preamble and ends at sector bit 192 or later. A
 step placed past the gap field is a tracking step after a gain load equal to the starting code,
 and such a point is listed without a window. Otherwise a point that misses with ``gain lock`` at
@@ -773,7 +774,7 @@ acq_defect_model``, and a point without one with those of ``make acq_gain_phase`
 gives the coarse window as the ports show it, the gain loaded, the frequency handed over against
 that of the track and that of the gate end, the sampling phase of the lock samples and over both
 marks, the jitter and the result. The window end a1 is found from the gain step on the samples,
-in clock a1 + 15 at 8 lanes and a1 + 30 at 4 lanes, and from the first code step of the
+in clock a1 + 13 at 8 lanes and a1 + 26 at 4 lanes, and from the first code step of the
 zero-phase start, on the samples from clock a1 + 8 at 8 lanes (the turn from the coarse sums, or
 a1 + 12 when the turn is 0) and a1 + 12 at 4 lanes. A gain load equal to the starting code
 leaves no gain step, so the phase step is then taken. The codes of every gate clock are written
@@ -937,6 +938,19 @@ test log even when the test passes.
        13 to 40 on the ideal PR4 and the narrow Lorentzian, in the same points in both builds
        (table below), on seeds 1 and 5. They are a reduced form of ``make acq_defect`` on those
        channels
+   * - ``rd_defect_points_8``, ``rd_defect_points_4``
+     - two sectors judged as ``rd_preamble_defect`` on the narrow Lorentzian, with the zone of
+       ``rd_defect_start`` and a 128-bit dropout over sector bits 21 to 148, which leaves no clean
+       32-bit window in the preamble. The first is read with the gate 15 bits early at -1000 ppm
+       and the first sample on its bit centre, the second with the gate 31 bits early at
+       +1000 ppm and the first sample +0.334 T from its bit centre. Each of seeds 1 to 3 draws its
+       own data and noise
+   * - ``rd_acq_turn_8``, ``rd_acq_turn_4``
+     - ten ``+gain_point`` sectors on the narrow Lorentzian with the gate 5 bits before the
+       preamble. Seven are read at -6 dB and +1000 ppm with the first sample +0.45, +0.47,
+       +0.494, +0.50, -0.45, -0.47 and -0.494 T from its bit centre. Three are read at
+       +0.494 T, at -6 dB and -1000 ppm, at +6 dB and +1000 ppm, and at +6 dB and -1000 ppm.
+       Every gate must meet the lock criterion
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
