@@ -70,41 +70,40 @@ Missed targets
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and
        ``rd_defect_grid_8`` above. On the read model, every 21st point of the grid
-       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 41 of 1,006 at 8 lanes and 1 of 1,006
-       at 4 lanes (479a1af). 15 of the 8-lane misses and the 4-lane miss slip and end
-       ``UNCORRECTABLE``, and the other 26 decode with 3.01 to 5.34 % T RMS of jitter. The
-       frequency that the sweep prints is read at the end of the sector, after any pull-in, so it
-       does not show the frequency handed over. A fit over the gap field alone hands over about
-       230 ppm RMS at best, a sector handed over more than about 450 ppm off is nearly always
-       lost, and no second pass over the clean preamble clocks on either side of a defect is
-       built. On the design at 9d8233d, stale (759bb0c), every 63rd point
+       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 5 of 1,006 at 8 lanes and 2 of 1,006
+       at 4 lanes (575c4f3), every one with the defect starting on preamble bits 3 to 18. The
+       8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T)
+       and ends ``UNCORRECTABLE`` at 9.79 % T RMS. The 4-lane asperity from bit 18 with the gate
+       27 bits early at -1000 ppm keeps its loops locked (0.98 % T RMS, drift 0.050 T), but mark A
+       is missed and the sector is framed on a mark B matched 201 bits early, so it ends
+       ``UNCORRECTABLE``. The other five misses decode at 3.09 to 3.20 % T RMS. The frequency that
+       the sweep prints is read at the end of the sector, after any pull-in, so it does not show
+       the frequency handed over. On the design at 9d8233d, stale (759bb0c), every 63rd point
        (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of
        the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on
        every point (``make acq_defect_compare``). The full grid has not been run on the design
        (about 12 hours a build and seed) or on the read model (about 3 hours).
-   * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
-     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (5f8b04a, seed 1). The 8-lane miss
-       (+1000 ppm, -6 dB, initial phase 0.25 T) ends the preamble 0.152 T from the bit centres
-       and decodes.
    * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 140 of 144 points at 8 lanes and 72 of 72 at 4 lanes (5f8b04a, seed 1). The four 8-lane
-       misses lock their gain, end the preamble 0.128 to 0.142 T from the bit centres and decode.
+     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (575c4f3, seed 1). The 8-lane miss
+       (+1000 ppm, -6 dB after +6 dB, initial phase 0.25 T) locks its gain, ends the preamble
+       0.128 T from the bit centres and decodes.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (5f8b04a, seed 1), every sector
-       good. The miss is on the loaded Lorentzian at -1000 ppm and +6 dB and locks its phase
-       0.133 T from the bit centres.
+     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (575c4f3, seed 1), every sector
+       good. The miss is the -6 dB sector of a pair on the loaded Lorentzian at +1000 ppm, which
+       ends the preamble 1.2 dB high with its phase locked.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - 1,019 of 1,024 points at 8 lanes and 512 of 512 at 4 lanes (5f8b04a, seed 1). The 8-lane
-       misses are 4 phase locks of 0.128 to 0.136 T and one gain lock of 1.1 dB. With the first
-       sample 0.40 to 0.50 T from the bit centres (``ACQ_ARGS="--dense-phases"``), 2,669 of 2,688
-       points at 8 lanes (17 phase misses of 0.125 to 0.182 T and 2 gain locks of 1.1 dB) and
-       1,344 of 1,344 at 4 lanes, all on the reference channel and the loaded Lorentzian. Every
-       gain load reaches the lock samples, no sector slips, and every sector decodes. The 8-lane
-       phase on the lock samples comes from the first three or four fit clocks and scatters by
-       0.047 T on the reference channel, and the 8-lane gain load is the value of one window. A
-       group of the first full preamble clock that loses the 2T shape still moves the coarse
-       window one clock later, because the end clocks of a coarse window keep the full shape test.
+     - 1,021 of 1,024 points at 8 lanes and 512 of 512 at 4 lanes (575c4f3, seed 1). The 8-lane
+       misses are 3 phase locks of 0.136 to 0.144 T. With the first sample 0.40 to 0.50 T from the
+       bit centres (``ACQ_ARGS="--dense-phases"``), 2,676 of 2,688 points at 8 lanes (12 phase
+       misses of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes, all on the reference channel and
+       the loaded Lorentzian. Every point locks its gain, no sector slips, and every sector
+       decodes. The 8-lane phase on the lock samples comes from the first three or four fit
+       clocks and scatters by 0.049 T on the reference channel, and the 8-lane gain load is the
+       value of one window. Five 8-lane points end with a gain error of exactly 1.0 dB, on the
+       limit. A group of the first full preamble clock that loses the 2T shape still moves the
+       coarse window one clock later, because the end clocks of a coarse window keep the full
+       shape test.
 
 Features not built
 ------------------

@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
-   "128-bit defect over the preamble, read model", "7 of 1,006 points missed at 8 lanes and 0 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). No point slips. Every miss has the defect from preamble bit 0 to 11, six decode at 3.02 to 3.88 % T RMS and one ends UNCORRECTABLE at 9.21 % T", "decodes", "-7 points (8 lanes), met (4 lanes)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "bb104c9"
+   "128-bit defect over the preamble, read model", "5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). Every miss has the defect from preamble bit 3 to 18. Five decode at 3.09 to 3.20 % T RMS. The 8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and the 4-lane asperity from bit 18 with the gate 27 bits early at -1000 ppm misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip", "every point good, no slip, under 3 % T RMS", "-5 points (8 lanes), -2 points (4 lanes)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "575c4f3"
    "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
@@ -31,14 +31,14 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
-   "Acquisition in a 160-bit preamble, read model", "44 of 45 points at 8 lanes (one phase lock of 0.152 T, +1000 ppm, -6 dB, initial phase 0.25 T, sector good) and 45 of 45 at 4 lanes, every sector good, no slip, jitter at most 1.81 and 1.26 % T RMS (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "-1 point (8 lanes), met (4 lanes), +1.19 % T of jitter", "``make acq_model``", "5f8b04a"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,019 of 1,024 points at 8 lanes (4 phase misses of 0.128 to 0.136 T and one gain lock of 1.1 dB), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,669 of 2,688 at 8 lanes (17 phase misses and 2 gain locks of 1.1 dB) and 1,344 of 1,344 at 4 lanes. Every sector decodes", "every point", "-5 and -19 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "5f8b04a"
-   "Acquisition after a gain step, read model", "140 of 144 points at 8 lanes (4 phase locks of 0.128 to 0.142 T, sectors good) and 72 of 72 at 4 lanes, worst jitter 1.61 % T RMS at 8 lanes and 1.21 % at 4 lanes (seed 1)", "every point", "-4 points (8 lanes), met (4 lanes), +1.39 % T of jitter", "``make acq_steps``", "5f8b04a"
-   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one phase lock of 0.133 T, sector good) and 128 of 128 at 4 lanes, worst jitter 1.71 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "5f8b04a"
-   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.05 % T RMS", "every sector under 3 % T RMS", "+0.95 % T", "``make acq_k_run``", "5f8b04a"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "5f8b04a"
+   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.52 % T RMS at 8 lanes and 1.22 % at 4 lanes (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, with one 8-lane gain error of 1.0 dB on the limit, +1.48 % T of jitter", "``make acq_model``", "575c4f3"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,021 of 1,024 points at 8 lanes (3 phase misses of 0.136 to 0.144 T), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,676 of 2,688 at 8 lanes (12 phase misses of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes. Every point locks its gain and every sector decodes", "every point", "-3 and -12 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "575c4f3"
+   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.128 T, sector good) and 72 of 72 at 4 lanes, worst jitter 1.56 % T RMS at 8 lanes and 1.29 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.44 % T of jitter", "``make acq_steps``", "575c4f3"
+   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one gain lock of 1.2 dB, sector good) and 128 of 128 at 4 lanes, worst jitter 1.74 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "575c4f3"
+   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.05 % T RMS", "every sector under 3 % T RMS", "+0.95 % T", "``make acq_k_run``", "575c4f3"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "575c4f3"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "7c23245"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "575c4f3"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (b096767, cb3b9ce, 8c327bc, 7941be9, 313699b, 30d3bee, 55d2136)"
@@ -96,21 +96,22 @@ was measured at 70ca53e, stale (759bb0c). At 8 lanes the gain error at the lock 
 ``make acq_model`` runs the same points on the C read model alone in about 20 seconds. Its
 noise draw differs from the testbench, so its counts can differ by a point. The phase and gain
 errors are the largest over the 8 lock samples of each point, and the drift is the largest of any
-later sample from the last preamble sample. The table was measured at 5f8b04a with seed 1.
+later sample from the last preamble sample. The table was measured at 575c4f3 with seed 1.
 
 .. csv-table::
    :header: "Figure (``make acq_model``)", "8 lanes", "4 lanes", "Target", "Margin, 8 and 4 lanes"
 
-   "Points locked", "44 of 45", "45 of 45", "45 of 45", "-1 and met"
-   "Largest phase error at the lock samples", "0.152 T", "0.082 T", "0.125 T", "-0.027 and +0.043 T"
-   "Largest gain error at the lock samples", "0.8 dB", "0.6 dB", "1 dB", "+0.2 and +0.4 dB"
+   "Points locked", "45 of 45", "45 of 45", "45 of 45", "met in both"
+   "Largest phase error at the lock samples", "0.121 T", "0.081 T", "0.125 T", "+0.004 and +0.044 T"
+   "Largest gain error at the lock samples", "1.0 dB", "0.6 dB", "1 dB", "0.0 (on the limit) and +0.4 dB"
    "Sectors good", "45 of 45", "45 of 45", "45 of 45", "met in both"
-   "Slipped, largest drift", "0, 0.170 T", "0, 0.119 T", "0, 0.5 T", "+0.330 and +0.381 T"
-   "Jitter over the data field", "1.02 to 1.81 % T RMS", "0.84 to 1.26 % T RMS", "under 3 %", "+1.19 and +1.74 % T"
+   "Slipped, largest drift", "0, 0.173 T", "0, 0.117 T", "0, 0.5 T", "+0.327 and +0.383 T"
+   "Jitter over the data field", "1.05 to 1.52 % T RMS", "0.89 to 1.22 % T RMS", "under 3 %", "+1.48 and +1.78 % T"
 
-The 8-lane miss (+1000 ppm, -6 dB, initial phase 0.25 T) loads its gain within 0.1 dB and ends
-the preamble 0.152 T from the bit centres. The point that missed gain lock at 479a1af (-500 ppm,
-+6 dB, initial phase 0) now locks at -0.2 dB.
+Every point locks in both builds. Two 8-lane points come nearest a limit. At -1000 ppm, -6 dB and
+initial phase 0 the preamble ends 0.121 T from the bit centres. At -500 ppm, 0 dB and initial
+phase -0.45 T the gain code is loaded 10 steps (1.0 dB) above the sector level, which lies on the
+lock limit and counts as locked.
 
 ``make acq_model ACQ_ARGS="--sweep corners"`` reads the four corners of ``rd_acq_corners`` in both
 builds. At c215ddc, stale (759bb0c), with seed 1, every sector is good and the 4-lane corners lock
@@ -127,18 +128,18 @@ that it starts with a gain code that is off by the step. The pairs are -6 dB fol
 and 0 dB, and +6 dB followed by -6, -3 and 0 dB, each at -1000, 0 and +1000 ppm. The track is
 slid so that the preamble starts once on every sample from half a clock before to half a clock
 after the gate's clock edge (24 points per pair at 8 lanes, 12 at 4 lanes). A point is judged as
-in ``make acq``. The table was measured at 5f8b04a with seed 1.
+in ``make acq``. The table was measured at 575c4f3 with seed 1.
 
 .. csv-table::
    :header: "Lanes", "Points", "Meet every figure", "Margin (points)", "Gain error at the preamble end (dB)", "Worst jitter (% T RMS)", "Jitter margin (% T)"
 
-   8, 144, 140, -4, "-0.9 to +0.7", 1.61, +1.39
-   4, 72, 72, 0, "-0.6 to +0.5", 1.21, +1.79
+   8, 144, 143, -1, "-0.8 to +0.7", 1.56, +1.44
+   4, 72, 72, 0, "-0.5 to +0.5", 1.29, +1.71
 
-The largest phase error at the lock samples is 0.142 T at 8 lanes and 0.078 T at 4 lanes. The
-four 8-lane misses lock their gain and end the preamble 0.128 to 0.142 T from the bit centres
-(+1000 ppm, 0 dB after -6 dB, initial phase -0.45 T. 0 ppm, -6 dB after +6 dB, -0.45 T.
-+1000 ppm, -6 dB after +6 dB, 0.25 T and -0.45 T), and every sector decodes.
+The largest phase error at the lock samples is 0.128 T at 8 lanes and 0.066 T at 4 lanes. The
+8-lane miss (+1000 ppm, -6 dB after +6 dB, initial phase 0.25 T, preamble from gate sample 31)
+locks its gain at 0.0 dB and ends the preamble 0.128 T from the bit centres. Every sector
+decodes and none slips.
 
 You can trace point N with ``build/acq_model/read_acq_sweep 8 steps 1 N`` (N = 3 x LANES x pair
 index + LANES x offset index + position index).
@@ -150,18 +151,19 @@ Gain swing between sectors
 +6 dB sector followed by a -6 dB sector whose gate rises 400 clocks after the first gate falls.
 Half the pairs are read on the ideal PR4 channel and half on the loaded Lorentzian, at -1000 and
 +1000 ppm, each sector at a random sampling phase with the gate 0 to 32 bits ahead of the
-preamble. A point is judged as in ``make acq``. The table was measured at 5f8b04a with seed 1.
+preamble. A point is judged as in ``make acq``. The table was measured at 575c4f3 with seed 1.
 
 .. csv-table::
    :header: "Channel", "Lanes", "Points", "Meet every figure", "Gain error at the preamble end (dB)", "Largest phase error (T)", "Worst jitter (% T RMS)"
 
-   PR4, 8, 64, 64, "-0.4 to +0.2", 0.057, 0.57
-   Lorentzian, 8, 64, 63, "-0.6 to +0.8", 0.133, 1.71
-   PR4, 4, 64, 64, "-0.3 to +0.2", 0.047, 0.42
-   Lorentzian, 4, 64, 64, "-0.3 to +0.6", 0.074, 1.25
+   PR4, 8, 64, 64, "-0.4 to +0.2", 0.048, 0.56
+   Lorentzian, 8, 64, 63, "-0.4 to +1.2", 0.118, 1.74
+   PR4, 4, 64, 64, "-0.3 to +0.2", 0.047, 0.41
+   Lorentzian, 4, 64, 64, "-0.3 to +0.6", 0.065, 1.25
 
-The miss is an 8-lane sector at -1000 ppm on the loaded Lorentzian (+6 dB, initial phase 0.27 T,
-gate 20 bits early) that locks its phase 0.133 T from the bit centres and decodes.
+The miss is the -6 dB sector of an 8-lane pair at +1000 ppm on the loaded Lorentzian (initial
+phase -0.27 T, gate 32 bits early). It ends the preamble 1.2 dB high with its phase 0.004 T from
+the bit centres, and it decodes.
 
 Gain corners at fixed sampling phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -172,28 +174,25 @@ narrow Lorentzian. The first gate sample lies k/8 T from its bit centre (k = -3 
 preamble starts once on every sample of a clock (gate samples 28 to 35 at 8 lanes and 14 to 17 at
 4 lanes). With ``ACQ_ARGS="--dense-phases"`` the first sample lies 0.40 to 0.50 T and -0.40 to
 -0.49 T from its bit centre in steps of 0.01 T. A point is judged as in ``make acq``. Both sets
-were measured at 5f8b04a with seed 1.
+were measured at 575c4f3 with seed 1.
 
 .. csv-table::
    :header: "Phases", "Lanes", "Points", "Meet every figure", "Margin (points)", "Phase misses", "Gain misses", "Slipped", "Worst jitter (% T RMS)"
 
-   eighths, 8, "1,024", "1,019", -5, 4, 1, 0, 2.03
-   eighths, 4, 512, 512, 0, 0, 0, 0, 1.44
-   dense, 8, "2,688", "2,669", -19, 17, 2, 0, 1.94
-   dense, 4, "1,344", "1,344", 0, 0, 0, 0, 1.35
+   eighths, 8, "1,024", "1,021", -3, 3, 0, 0, 1.76
+   eighths, 4, 512, 512, 0, 0, 0, 0, 1.42
+   dense, 8, "2,688", "2,676", -12, 12, 0, 0, 1.88
+   dense, 4, "1,344", "1,344", 0, 0, 0, 0, 1.33
 
-Every sector of both sets decodes and none slips. Every miss is on the reference channel or the
-loaded Lorentzian. Every gain load reaches the lock samples. The phase misses end the preamble
-0.128 to 0.136 T (eighths) and 0.125 to 0.182 T (dense) from the bit centres with the gain
-locked, and the three gain misses load a code 1.1 dB from the sector level from a coarse window
-that is the first full preamble window. On the reference channel the largest offset of the lock
-samples scatters by 0.047 T (standard deviation over the 672 dense points at 8 lanes), with a
-mean of about 0.02 T in the direction of the drift, so about one 8-lane point in 100 on these two
-channels misses phase lock near the +-1000 ppm corners. The counts differ from those of 479a1af
-because the noise of a point depends on the points read before it. A point read alone, for example
-``make acq_model ACQ_ARGS="--point none,0,30,1000,-0.47,reference,-6 --builds 8"`` with seeds 1
-to 5, gives the same lock samples at both commits, because the earlier gain load reaches the
-samples only after the fit clocks whose estimates land on the lock samples.
+Every sector of both sets decodes and none slips. Every point locks its gain, so every gain load
+reaches the lock samples, and the gain error at the lock samples reaches 1.0 dB, on the lock
+limit, at one 8-lane point of the eighths and four of the dense set. Every miss is an 8-lane phase
+miss on the reference channel or the loaded Lorentzian, with the preamble ending 0.136 to 0.144 T
+(eighths) and 0.128 to 0.173 T (dense) from the bit centres. On the reference channel the largest
+offset of the lock samples scatters by 0.049 T (standard deviation over the 672 dense points at 8
+lanes), with a mean of 0.021 T in the direction of the drift, so about one 8-lane point in 100 on
+these two channels misses phase lock near the +-1000 ppm corners. The noise of a point depends on
+the points read before it.
 
 You can trace point N of a set with ``build/acq_model/read_acq_sweep 8 gain_phase_dense 1 N``
 (or ``gain_phase``), where N counts the rows of the set in the order of the log.
@@ -205,18 +204,18 @@ Cycle slips
 from a cold start at 23 dB, and counts a slip when the true sampling offset crosses half a bit from
 the bit on which it started (:doc:`verification`). ``make test`` runs one sector at +1000 ppm and
 one at -1000 ppm of each build on the design (``rd_slips_8``, ``rd_slips_4``). The table was
-measured at 7c23245 with seed 1. No sector of the 12,000 slips. An
+measured at 575c4f3 with seed 1. No sector of the 12,000 slips. An
 unlocked sector ends the preamble more than 0.125 T from the bit centres.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Sectors", "Slipped", "Unlocked at the preamble end", "Worst drift (T)"
 
-   8, -1000, "2,000", 0, 2, 0.242
-   8, 0, "2,000", 0, 2, 0.195
-   8, +1000, "2,000", 0, 4, 0.200
-   4, -1000, "2,000", 0, 0, 0.142
+   8, -1000, "2,000", 0, 2, 0.226
+   8, 0, "2,000", 0, 2, 0.188
+   8, +1000, "2,000", 0, 4, 0.191
+   4, -1000, "2,000", 0, 0, 0.141
    4, 0, "2,000", 0, 0, 0.125
-   4, +1000, "2,000", 0, 0, 0.172
+   4, +1000, "2,000", 0, 0, 0.168
 
 You can repeat one sector with ``build/acq_model/read_slips 8 1000 <sector> 1 1 4`` after
 ``make slips``.
@@ -231,20 +230,20 @@ holds the longest zero run of the code. A case passes when every sector stays un
 The slope is the regression of the timing error of each data bit on the true offset of its two
 samples, before the doubling of :doc:`units/loops`.
 
-The table gives the jitter of the worst sector of each case in % T RMS, measured at 5f8b04a with
+The table gives the jitter of the worst sector of each case in % T RMS, measured at 575c4f3 with
 seed 1. Every case passes, and the worst sector is 2.05 % T RMS, 0.95 % T under the target. Other
 seeds are read with ``ACQ_ARGS="--seed N"``.
 
 .. csv-table::
    :header: "Lanes", "Offset (ppm)", "Data", "SNR (dB)", "Worst sector (% T RMS)"
 
-   8, -1000, k run, 23, 1.89
+   8, -1000, k run, 23, 1.97
    8, +1000, k run, 23, 2.05
-   8, -1000, k run, noise-free, 1.08
-   8, -1000, random, 23, 1.28
-   4, -1000, k run, 23, 1.76
-   4, +1000, k run, 23, 1.76
-   4, -1000, random, 23, 1.20
+   8, -1000, k run, noise-free, 1.03
+   8, -1000, random, 23, 1.27
+   4, -1000, k run, 23, 1.77
+   4, +1000, k run, 23, 1.77
+   4, -1000, random, 23, 1.24
 
 You can repeat one case with ``build/acq_model/read_k_run 8 -1000 k 23 1 6 20 1``, where the
 fifth and sixth arguments are kp and ki for both modes.
@@ -260,16 +259,16 @@ means of the gain error crosses zero.
 
 The zone's gain default is the zero-forcing level of its taps and its ``acq_level`` the preamble
 level at that code, which puts the reference zone at 177 and 4213 (:doc:`units/loops`). The table
-was measured at 5f8b04a with seed 1 and 20 sectors per run. The distance is the
+was measured at 575c4f3 with seed 1 and 20 sectors per run. The distance is the
 mean over the sectors of the code less the sector's zero-forcing level.
 
 .. csv-table::
    :header: "Lanes", "LMS", "Worst drift (codes)", "Margin (codes)", "Sectors over 3 codes", "Distance of the acquired code (codes)", "At bit 8,192", "At the sector end"
 
-   8, on, 2.00, +1.00, 0, -1.23, -0.76, +0.10
-   8, off, 2.00, +1.00, 0, -0.97, -0.52, +0.09
-   4, on, 2.00, +1.00, 0, +0.12, -0.05, +0.54
-   4, off, 2.00, +1.00, 0, -0.21, -0.11, +0.51
+   8, on, 2.00, +1.00, 0, -1.67, -0.83, +0.21
+   8, off, 2.00, +1.00, 0, -1.16, -0.72, +0.03
+   4, on, 2.00, +1.00, 0, -0.07, -0.19, +0.39
+   4, off, 2.00, +1.00, 0, -0.17, -0.14, +0.49
 
 The long runs ``lms_long_run_8`` and ``lms_long_run_4`` (``make test``, seed 1, 20 sectors) keep
 the gain within 2.00 and 1.89 codes and the phase within 4.77 and 4.43 codes. With
