@@ -1681,11 +1681,8 @@ preamble clocks on either side of the defect (32 bits in all, less the erased tr
 for the span of its line. Each clock's angle scatters by about 0.05 T at the reference SNR, so the
 frequency handed over still scatters by about 150 ppm RMS at 8 lanes over such sectors (60
 sectors of the read model with a dropout from preamble bits 0 to 31, 367 ppm at worst), and a
-sector that is handed over more than about 350 ppm off can end over 3 % T RMS. In ``make
-acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"`` 7 of the 1,006 points at 8 lanes miss,
-every one with the defect starting on preamble bits 0 to 11. Six of them decode at 3.02 to 3.88
-% T RMS, and the dropout from bit 5 with the gate 3 bits early at -1000 ppm ends
-``UNCORRECTABLE`` at 9.21 % T without a slip. No point misses at 4 lanes.
+sector that is handed over more than about 350 ppm off can end over 3 % T RMS. The points that
+``make acq_defect_model`` misses are given in :doc:`../results`.
 
 The fit cannot pull back a coarse angle that is wrong by more than about 3/8 bit. Every
 later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so
