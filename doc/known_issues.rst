@@ -18,17 +18,28 @@ Failing tests
    * - ``rd_frozen_retry_4`` (``make test``)
      - The specification takes a frozen-loops retry's phase from its own preamble, but
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
-       the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
+       the read before, misses lock by 0.167 T and ends ``UNCORRECTABLE`` with 821 corrected bits
+       (seed 1).
    * - ``rd_preamble_defect_8`` (``make test``)
-     - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble is still
-       lost at some points. The sector then acquires on the gap field, and its fit of 10 to 20
-       clocks hands over a frequency about 250 ppm RMS from the track in both builds (read model,
-       seed 1). No fit over the gap field alone does much better, because a clock observation
-       there carries about 0.05 T RMS of noise. The integral gear of the timing loop pulls in
-       most sectors handed over up to about 450 ppm off, but few beyond. Of the test's four
-       points, the dropout over bits 13 to 140 with the gate 7 bits early at +1000 ppm reads
-       ``GOOD`` without a slip but at 3.12 % T RMS (seed 1), and the other three read ``GOOD`` under
-       3 % T. The read model's misses are under Missed targets.
+     - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble acquires
+       on the gap field. The second fit pass adds the few clean preamble clocks on either side of
+       the defect, but its frequency still scatters by about 150 ppm RMS over such sectors, and
+       two +1000 ppm points read ``GOOD`` without a slip over the 3 % T target: the dropout from
+       bit 13 with the gate 7 bits early at 3.25 % T RMS, and the asperity from bit 5 with the
+       gate 5 bits early at 3.57 % T RMS (seed 1), which read 1.18 % T before the second pass.
+       The read model's misses are under Missed targets.
+   * - ``rd_acq_corners_8`` (``make test``)
+     - The first sector of the gain-step sequence (+1000 ppm, -6 dB after the previous sector)
+       ends its preamble with a gain error of -1.1 dB on seed 1, against the 1 dB lock limit. Its
+       phase locks (0.022 T) and the sector reads ``GOOD``. At 8 lanes the gain load is the value
+       of one coarse window, and its scatter reaches 1.1 dB at a few points of the read-model
+       sweeps as well (Missed targets). The test passed on seeds 1 to 15 before the FDTS open
+       start and fails seeds 1 and 5 after it (+1.1 dB on seed 5). How the start decisions move
+       this sector's gain has not been traced. The lockstep model agrees with the design on
+       every clock.
+
+
+Missed targets.
    * - ``rd_defect_compare_4`` (``make test``)
      - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
        leaves no clean window in the preamble and acquires on the gap field. The frequency handed
