@@ -28,8 +28,9 @@ leaves the netlist where ``make pnr-<piece>`` and ``make gls-<piece>`` pick it u
 
 Each piece has a row of parameters in ``syn/config.mk``: file list, macros, top parameters,
 core utilization or die size, placement density, timing repair without the buffer cap
-(``_UNCAPPED_REPAIR``), mapping with the area script (``_ABC_AREA``) and port budgets
-(``_PORT_BUDGETS``). A piece without a row of its own is laid out at 40 % utilization and a
+(``_UNCAPPED_REPAIR``), mapping with the area script (``_ABC_AREA``), port budgets
+(``_PORT_BUDGETS``), a setup margin in ps that timing repair works to (``_SETUP_MARGIN``) and the
+flow's last repair pass after detailed routing (``_LAST_GASP``). Every other piece skips that pass. A piece without a row of its own is laid out at 40 % utilization and a
 placement density of 0.60. Units with interface ports are laid out in a wrapper in
 ``syn/wrappers`` that brings every interface signal out to a port of its own and adds no logic.
 A piece that keeps a unit's own logic but not all of its sub-units names the sub-units that other

@@ -185,6 +185,10 @@ crz_loop_acq_window_syn_PARAMS := LANES 8
 crz_loop_acq_reference_syn_FLIST := syn/wrappers/crz_loop_acq_reference_syn.f
 crz_loop_acq_reference_syn_ABC_AREA := 1
 crz_loop_acq_reference_syn_PARAMS := LANES 8
+# Its path from next_data to stage_d_like came out of repair 3.5 ps short once global routing
+# gave the wires, so repair works to a margin of its own and runs its last pass
+crz_loop_acq_reference_syn_SETUP_MARGIN := 30
+crz_loop_acq_reference_syn_LAST_GASP := 1
 crz_loop_acq_reference_syn_PORT_BUDGETS := next_data* in 0.10 estimate_prev* in 0.10 \
 	window_i* in 0.10 window_q* in 0.10 window_gain* in 0.10 window_angle* in 0.10 \
 	first_index* in 0.10 index_last* in 0.10 sector_frequency* in 0.10
@@ -396,7 +400,10 @@ export PLACE_DENSITY = $(or $($(BLOCK)_DENSITY),0.60)
 ifneq ($($(BLOCK)_ABC_AREA),)
 export ABC_AREA = $($(BLOCK)_ABC_AREA)
 endif
-export SKIP_LAST_GASP = 1
+export SKIP_LAST_GASP = $(if $($(BLOCK)_LAST_GASP),0,1)
+ifneq ($($(BLOCK)_SETUP_MARGIN),)
+export SETUP_SLACK_MARGIN = $($(BLOCK)_SETUP_MARGIN)
+endif
 
 # Time the ports against the piece's own clock tree once it is built (syn/constraint.sdc), and
 # lift the buffer cap of timing repair for a piece that sets _UNCAPPED_REPAIR
