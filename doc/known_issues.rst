@@ -18,17 +18,28 @@ Failing tests
    * - ``rd_frozen_retry_4`` (``make test``)
      - The specification takes a frozen-loops retry's phase from its own preamble, but
        ``crz_loop_acq`` runs no acquisition for ``RETRY_FROZEN``, so the design holds the phase of
-       the read before and misses lock by 0.175 T (held frequency -13.6 ppm, seed 1).
+       the read before, misses lock by 0.167 T and ends ``UNCORRECTABLE`` with 821 corrected bits
+       (seed 1).
    * - ``rd_preamble_defect_8`` (``make test``)
-     - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble is still
-       lost at some points. The sector then acquires on the gap field, and its fit of 10 to 20
-       clocks hands over a frequency about 250 ppm RMS from the track in both builds (read model,
-       seed 1). No fit over the gap field alone does much better, because a clock observation
-       there carries about 0.05 T RMS of noise. The integral gear of the timing loop pulls in
-       most sectors handed over up to about 450 ppm off, but few beyond. Of the test's four
-       points, the dropout over bits 13 to 140 with the gate 7 bits early at +1000 ppm reads
-       ``GOOD`` without a slip but at 3.12 % T RMS (seed 1), and the other three read ``GOOD`` under
-       3 % T. The read model's misses are under Missed targets.
+     - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble acquires
+       on the gap field. The second fit pass adds the few clean preamble clocks on either side of
+       the defect, but its frequency still scatters by about 150 ppm RMS over such sectors, and
+       two +1000 ppm points read ``GOOD`` without a slip over the 3 % T target: the dropout from
+       bit 13 with the gate 7 bits early at 3.25 % T RMS, and the asperity from bit 5 with the
+       gate 5 bits early at 3.57 % T RMS (seed 1), which read 1.18 % T before the second pass.
+       The read model's misses are under Missed targets.
+   * - ``rd_acq_corners_8`` (``make test``)
+     - The first sector of the gain-step sequence (+1000 ppm, -6 dB after the previous sector)
+       ends its preamble with a gain error of -1.1 dB on seed 1, against the 1 dB lock limit. Its
+       phase locks (0.022 T) and the sector reads ``GOOD``. At 8 lanes the gain load is the value
+       of one coarse window, and its scatter reaches 1.1 dB at a few points of the read-model
+       sweeps as well (Missed targets). The test passed on seeds 1 to 15 before the FDTS open
+       start and fails seeds 1 and 5 after it (+1.1 dB on seed 5). How the start decisions move
+       this sector's gain has not been traced. The lockstep model agrees with the design on
+       every clock.
+
+
+Missed targets.
    * - ``rd_defect_compare_4`` (``make test``)
      - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
        leaves no clean window in the preamble and acquires on the gap field. The frequency handed
@@ -70,41 +81,39 @@ Missed targets
        ``make acq_defect_model``)
      - Missed at some points, as ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and
        ``rd_defect_grid_8`` above. On the read model, every 21st point of the grid
-       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 41 of 1,006 at 8 lanes and 1 of 1,006
-       at 4 lanes (479a1af). 15 of the 8-lane misses and the 4-lane miss slip and end
-       ``UNCORRECTABLE``, and the other 26 decode with 3.01 to 5.34 % T RMS of jitter. The
-       frequency that the sweep prints is read at the end of the sector, after any pull-in, so it
-       does not show the frequency handed over. A fit over the gap field alone hands over about
-       230 ppm RMS at best, a sector handed over more than about 450 ppm off is nearly always
-       lost, and no second pass over the clean preamble clocks on either side of a defect is
-       built. On the design at 9d8233d, stale (759bb0c), every 63rd point
+       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 5 of 1,006 at 8 lanes and 2 of 1,006
+       at 4 lanes (575c4f3), every one with the defect starting on preamble bits 3 to 18. The
+       8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T)
+       and ends ``UNCORRECTABLE`` at 9.79 % T RMS. The 4-lane asperity from bit 18 with the gate
+       27 bits early at -1000 ppm keeps its loops locked (0.98 % T RMS, drift 0.050 T), but mark A
+       is missed and the sector is framed on a mark B matched 201 bits early, so it ends
+       ``UNCORRECTABLE``. The other five misses decode at 3.09 to 3.20 % T RMS. The frequency that
+       the sweep prints is read at the end of the sector, after any pull-in, so it does not show
+       the frequency handed over. On the design at 9d8233d, stale (759bb0c), every 63rd point
        (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of
        the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on
        every point (``make acq_defect_compare``). The full grid has not been run on the design
        (about 12 hours a build and seed) or on the read model (about 3 hours).
-   * - Acquisition in a 160-bit preamble, read model (``make acq_model``)
-     - 44 of 45 points at 8 lanes and 45 of 45 at 4 lanes (479a1af, seed 1). The 8-lane miss
-       (-500 ppm, +6 dB, initial phase 0, gate 33 bits early) ends the preamble with a gain error
-       of -1.1 dB and decodes.
    * - Acquisition after a gain step, read model (``make acq_steps``)
-     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (479a1af, seed 1). The 8-lane miss
-       (+1000 ppm, 0 dB after +6 dB, initial phase 0.25 T) ends the preamble with a gain error of
-       -1.1 dB and decodes.
+     - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (575c4f3, seed 1). The 8-lane miss
+       (+1000 ppm, -6 dB after +6 dB, initial phase 0.25 T) locks its gain, ends the preamble
+       0.128 T from the bit centres and decodes.
    * - Gain swing between +6 and -6 dB, read model (``make acq_swing_model``)
-     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (479a1af, seed 1), every sector
-       good. The miss is on the loaded Lorentzian at -1000 ppm and +6 dB and locks its phase
-       0.133 T from the bit centres.
+     - 127 of 128 points at 8 lanes and 128 of 128 at 4 lanes (575c4f3, seed 1), every sector
+       good. The miss is the -6 dB sector of a pair on the loaded Lorentzian at +1000 ppm, which
+       ends the preamble 1.2 dB high with its phase locked.
    * - Phase and gain lock at every sampling phase at the corners, read model (``make
        acq_gain_phase``)
-     - 1,022 of 1,024 points at 8 lanes and 511 of 512 at 4 lanes (479a1af, seed 1). The two 8-lane
-       misses lock their phase 0.128 T from the bit centres (+1000 ppm, -6 dB). The 4-lane miss
-       loads no gain in its preamble (reference channel, +1000 ppm, -6 dB, -0.375 T, gate sample
-       15). With the first sample 0.40 to 0.50 T from the bit centres (``ACQ_ARGS="--dense-phases"``),
-       2,671 of 2,688 points at 8 lanes (11 phase misses of 0.125 to 0.173 T and 6 gain loads
-       after the lock samples) and 1,340 of 1,344 at 4 lanes (4 gain loads after the lock samples),
-       all on the reference channel and the loaded Lorentzian. No sector slips, and every sector
-       decodes. A group of the first full preamble clock that loses the 2T shape still moves the
-       coarse window a whole window later, because the end clocks of a coarse window keep the full
+     - 1,021 of 1,024 points at 8 lanes and 512 of 512 at 4 lanes (575c4f3, seed 1). The 8-lane
+       misses are 3 phase locks of 0.136 to 0.144 T. With the first sample 0.40 to 0.50 T from the
+       bit centres (``ACQ_ARGS="--dense-phases"``), 2,676 of 2,688 points at 8 lanes (12 phase
+       misses of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes, all on the reference channel and
+       the loaded Lorentzian. Every point locks its gain, no sector slips, and every sector
+       decodes. The 8-lane phase on the lock samples comes from the first three or four fit
+       clocks and scatters by 0.049 T on the reference channel, and the 8-lane gain load is the
+       value of one window. Five 8-lane points end with a gain error of exactly 1.0 dB, on the
+       limit. A group of the first full preamble clock that loses the 2T shape still moves the
+       coarse window one clock later, because the end clocks of a coarse window keep the full
        shape test.
 
 Features not built
@@ -126,8 +135,11 @@ Features not built
      - Specified as held gain and frequency with the phase taken from the preamble. Not built
        (``rd_frozen_retry_4`` above).
    * - Gain load on a noisy first clock of the coarse window, 8 lanes
-     - A first-clock group that reads low in the noise moves the coarse window, the gain load and
-       the fit one clock later. How often this happens has not been counted.
+     - A first-clock group that reads low or loses the 2T shape in the noise moves the coarse
+       window, the gain load and the fit one clock later. The gain load still reaches the lock
+       samples when the window comes up to 2 clocks late. In the dense set of ``make
+       acq_gain_phase`` at 479a1af the coarse window came one clock late at about 3 % of the 8-lane
+       points, counted with an instrumented copy of the read model outside the repository.
 
 Checks not run or limited
 -------------------------
@@ -349,6 +361,11 @@ These are properties of the design, described on the unit pages.
      - :doc:`units/sector_manager` (Operating limits)
    * - Write status queue of 4
      - :doc:`units/write_path` (Status queue)
+   * - The LMS and the loop error unit leave ``dec.restart`` unread, which holds only for a first
+       transition within 168 bits (LMS) and about 320 bits (loop error) of the read gate. A
+       longer flat track ahead of the preamble fires their checkers.
+     - :doc:`units/equalizer` (Error), :doc:`units/loops` (Decision-directed
+       loops)
    * - ``s_axis_wr_tready`` low for up to 19 clocks after a soft reset
      - :doc:`units/write_path` (Data input and buffer)
    * - Reset zone values do not load the ADC for the accuracy, so software must program every
