@@ -279,14 +279,11 @@ Layout
    * - 4-lane equalizer with the LMS projection
      - Not synthesized with the projection, so its ``crz_rdc4`` unit row is stale.
    * - Layout results under the present constraints (``make pnr-<piece>``)
-     - 24 of the 34 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
+     - 26 of the 35 pieces pass layout and sign-off with their present RTL (:doc:`layout`, Layout
        results), and the gate-level table there gives the runs of their layout netlists. The BMU
        and SOVA layout netlists run the reset check only, because the flow flattens the slice or
        row module that their unit test places in every engine. The layout netlists of the format
        frame and erase pieces have not run ``fmt_restart_8`` and ``fmt_restart_4``.
-
-       The estimator's reference piece (``make pnr-crz_loop_acq_reference_syn``) passed at
-       a8eb02e, and its RTL changed in 95151b2. It has not been laid out since.
 
        The write path has no layout result (``make pnr-crz_write_path_syn``). Its runs stopped in
        detailed routing, once on memory at 10.2 GB beside other runs, once with 5,059 violations

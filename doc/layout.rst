@@ -122,7 +122,7 @@ exceptions to the 30 % budget:
      - ``est_gain_value``, in
      - 76 %
      - The other side of the same path.
-   * - ``crz_loop_acq_reference_syn``, ``crz_loop_acq_fit_syn``
+   * - ``crz_loop_acq_reference_syn``, ``crz_loop_acq_fit_syn``, ``crz_loop_acq_refit_syn``
      - every input that a register drives directly in the chip (for example ``next_data``,
        ``first_index``, ``sector_frequency``), in
      - 10 %
@@ -311,8 +311,8 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
-     - 2,756 (326.6 um2)
-     - +618.5 ps, from the port ``timing_freeze`` to ``applied[21]`` (912e748)
+     - 2,879 (337.9 um2, 575c4f3, ``make pnr-crz_timing_loop_syn``)
+     - +618.5 ps, from the port ``timing_freeze`` to ``applied[21]`` (912e748), stale (d4a486d)
      - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
@@ -326,7 +326,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the loop error unit and both loops
      - 106,345
      - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``, and +523.4 ps to the port
-       ``est_gain_value``, stale (9b3bd61, f1d7d42)
+       ``est_gain_value``, stale (9b3bd61, f1d7d42, d4a486d, 7c23245)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
@@ -337,9 +337,9 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 34,523
+     - 34,523 (3,894.2 um2, 575c4f3, ``make pnr-crz_loop_acq_reference_syn``)
      - +363.8 ps
-     - passed (Layout results), stale (95151b2)
+     - passed (Layout results)
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -349,8 +349,14 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 6,414
-     - +444.6 ps, from the port ``acq_ripple[2]`` to ``gain_sum[19]``
+     - 2,117 (241.8 um2, 575c4f3, ``make pnr-crz_loop_acq_gain_syn``)
+     - +444.6 ps, from the port ``acq_ripple[2]`` to ``gain_sum[19]``, stale (7c23245)
+     - passed (Layout results)
+   * - ``crz_loop_acq_refit_syn``
+     - estimator refit sub-unit (the second fit pass), ``LANES`` 8
+     - the rest of the estimator
+     - 21,241 (2,637.0 um2, 1406a48, ``make pnr-crz_loop_acq_refit_syn``)
+     - not timed before placement
      - passed (Layout results)
    * - ``crz_gate_syn``
      - gate qualification
@@ -482,12 +488,12 @@ replay source (``SOURCE`` 1) without the engines. The BMU, ACS and SOVA have no 
 the 4-lane build has window, dispatch and reorder pieces of its own only. The 4-lane window has
 40,798 cells and nothing to reduce in replication, so it is synthesized only.
 
-The acquisition estimator is split into four sub-units below ``crz_loop_acq``, which keeps the
-ports, the clock index, the search state machine and the sector bookkeeping. The window, the
-reference and the gain pieces are in ``PNR_PIECES``. The fit stays in ``SYNTH_PIECES`` until it meets both
+The acquisition estimator is split into five sub-units below ``crz_loop_acq``, which keeps the
+ports, the clock index, the search state machine and the sector bookkeeping. The window, reference,
+gain and refit pieces are in ``PNR_PIECES``. The fit stays in ``SYNTH_PIECES`` until it meets both
 the cell cap and setup, and the whole estimator is synthesized to check the paths between the
-sub-units. Every estimator piece, the SOVA and the equalizer are mapped with the area script, as
-in the unit runs.
+sub-units. Every estimator piece, the SOVA and the equalizer are mapped with the area script, as in
+the unit runs.
 
 The format unit is laid out in three pieces at 8 lanes, because it synthesized to 55,583 cells
 whole. Its own logic (13,243 cells), the preamble detector (1,412) and the sync correlators (7,373)
@@ -616,19 +622,26 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - 1cda792
    * - ``crz_loop_acq_gain_syn``
-     - 6,824
-     - 709.9
-     - +296.0, +698.6
-     - +54.0, +21.1
+     - 2,399
+     - 261.2
+     - +381.1, +668.9
+     - +55.5, +26.9
      - 0, 0
-     - 1cda792
+     - 575c4f3
+   * - ``crz_loop_acq_refit_syn``
+     - 21,991
+     - 2,682.0
+     - +349.4, +741.8
+     - +55.2, +21.7
+     - 0, 0
+     - 1406a48
    * - ``crz_timing_loop_syn``
-     - 2,964
-     - 336.4
-     - +249.0, +976.0
-     - +89.7, +39.6
+     - 3,109
+     - 349.8
+     - +250.5, +985.8
+     - +90.8, +40.2
      - 0, 0
-     - 1cda792
+     - 575c4f3
    * - ``crz_format_top_syn``
      - 23,927
      - 3,184.5
@@ -700,29 +713,104 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - 70930c0
    * - ``crz_loop_acq_reference_syn``
-     - 35,722
-     - 3,946.7
-     - +97.3, +1,096.1
-     - +46.3, +14.7
+     - 35,438
+     - 3,930.5
+     - +96.2, +1,118.7
+     - +46.6, +13.7
      - 0, 0
-     - a8eb02e, stale (95151b2)
+     - 8b2d368
 
-The pieces were run at 2 to 4 cores each, two to four at a time, beside test runs. The SOVA took
-156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
-and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
-most. The 8-lane and 4-lane erase pieces took 166 and 106 minutes and 4.5 and 3.9 GB, the timing
-loop and the estimator's gain piece 25 and 32 minutes, and the estimator's window piece 67 minutes
-and 4.8 GB. The 8-lane and 4-lane format top pieces took 42 and 46 minutes and 7.8 and 6.4 GB at 3
-cores, the 8-lane frame piece 50 minutes and 8.3 GB at 3 cores, the 4-lane frame piece 73 minutes
-and 7.0 GB at 2 cores, the 8-lane and 4-lane front ends 42 and 32 minutes and 6.3 and 4.3 GB at 2
-cores, and the FDTS 64 minutes and 11.0 GB at 3 cores, with ``PNR_MEMORY_CAP`` set to 10 to 12 GB.
-These times are the flow steps that ``syn/check_pnr.py`` adds up. The 8-lane frame piece was
-resumed from global routing after its first detailed routing stopped with the machine short of
-memory, so its time leaves out that attempt.
+The pieces were run two to four at a time beside test runs. The table gives the flow steps of
+each run as ``syn/check_pnr.py`` adds them up, with the cores where they were recorded. The runs
+with their cores recorded had ``PNR_MEMORY_CAP`` set to 8 to 12 GB. The small pieces (modulation
+encoder and decoder, gate qualification, status merge, replay dispatch and reorder, gain loop and
+scheduler) took 5 to 35 minutes and 4.0 GB at most.
 
-Each row holds for the present RTL of its piece, except that of the estimator's reference piece,
-whose RTL changed in 95151b2 (stale). Every other row was measured on a tree that differs from the
-present one only in units, fields or constants that its piece does not contain or read.
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Flow steps (minutes)
+     - Peak memory (GB)
+     - Cores
+   * - ``crz_sd_sova_syn``
+     - 156
+     - 8.8
+     - not recorded
+   * - ``crz_sd_bmu_syn``
+     - 118
+     - 6.1
+     - not recorded
+   * - ``crz_control_syn``
+     - 83
+     - 9.8
+     - not recorded
+   * - ``crz_loop_error_syn``
+     - 82
+     - 4.3
+     - not recorded
+   * - ``crz_format_erase_syn``
+     - 166
+     - 4.5
+     - not recorded
+   * - ``crz_format_erase4_syn``
+     - 106
+     - 3.9
+     - not recorded
+   * - ``crz_loop_acq_window_syn``
+     - 67
+     - 4.8
+     - not recorded
+   * - ``crz_format_top_syn``
+     - 42
+     - 7.8
+     - 3
+   * - ``crz_format_top4_syn``
+     - 46
+     - 6.4
+     - 3
+   * - ``crz_format_frame_syn``
+     - 50
+     - 8.3
+     - 3
+   * - ``crz_format_frame4_syn``
+     - 73
+     - 7.0
+     - 2
+   * - ``crz_frontend_syn``
+     - 42
+     - 6.3
+     - 2
+   * - ``crz_frontend_syn_4``
+     - 32
+     - 4.3
+     - 2
+   * - ``crz_fdts_syn``
+     - 64
+     - 11.0
+     - 3
+   * - ``crz_loop_acq_reference_syn``
+     - 43
+     - 9.3
+     - 3
+   * - ``crz_loop_acq_refit_syn``
+     - 38
+     - 6.1
+     - 2
+   * - ``crz_timing_loop_syn``
+     - 9
+     - 3.4
+     - 2
+   * - ``crz_loop_acq_gain_syn``
+     - 4
+     - 1.4
+     - 2
+
+The 8-lane frame piece was resumed from global routing after its first detailed routing stopped
+with the machine short of memory, so its time leaves out that attempt.
+
+Each row holds for the present RTL of its piece. A row measured on an earlier tree differs from
+the present one only in units, fields or constants that its piece does not contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
 not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
@@ -746,14 +834,21 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - 14e2687, ``fdts_start_4`` at a415a06
    * - ``crz_loop_acq_reference_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - a8eb02e, stale (95151b2)
-   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_gain_syn``
+     - 8b2d368
+   * - ``crz_loop_acq_window_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 1cda792
+   * - ``crz_loop_acq_gain_syn``
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - 575c4f3
+   * - ``crz_loop_acq_refit_syn``
+     - reset check of ``refit_load``, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1
+       to 3, passed
+     - 1406a48
    * - ``crz_timing_loop_syn``
      - reset check, Icarus with 0 unknown control clocks and the reset proof (148 flops),
        ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - 1cda792
+     - 575c4f3
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 70930c0
@@ -1024,6 +1119,11 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - reset check passed
      - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
      - not recorded
+   * - ``crz_loop_acq_refit_syn``
+     - ``6_final.v``
+     - reset check of ``refit_load`` passed (64 clocks)
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - 1406a48
    * - ``crz_gate_syn``
      - ``1_2_yosys.v``
      - reset check passed

@@ -418,7 +418,7 @@ Pieces
 The layout pieces are synthesized alone with ``make -C syn synth-<piece>``, at 425 MHz with the
 port budgets of :doc:`layout` (Constraints). Their cells and slack before placement are given with
 their contents in :doc:`layout` (Pieces). The ``u_loop_acq`` rows above come from the estimator
-before it was split into its four sub-units.
+before it was split into its sub-units.
 
 Write path
 ~~~~~~~~~~
