@@ -582,10 +582,16 @@ static void dec_errors(crz_loops *loops, int lanes, const crz_live_bank *bank,
   long window;
   int i;
 
-  /* decisions of the last lanes of the previous clock, or zeros */
+  /* decisions of the last lanes of the previous clock, x[0] in a restart clock, or zeros */
   has_before = loops->previous_valid && !dec->tag.start;
-  for (i = 0; i < 3; i++)
-    x[i] = has_before ? loops->previous_x[i] : 0;
+  for (i = 0; i < 3; i++) {
+    if (dec->tag.start)
+      x[i] = 0;
+    else if (dec->restart)
+      x[i] = dec->x[0];
+    else
+      x[i] = has_before ? loops->previous_x[i] : 0;
+  }
   for (i = 0; i < lanes; i++)
     x[3 + i] = dec->x[i];
   y_before = loops->previous_y;

@@ -95,11 +95,13 @@ module crz_loop_error
   end
 
   // Form the target levels of every bit and the one before lane 0
+  // A restart clock takes x[0] as every bit before lane 0, because its decisions can jump there
+  // from the open-start output to the track level.
   always_ff @(posedge clk) begin
     logic [LANES+2:0] bits;
     logic first_usable;
     first_usable = previous_usable && !dec.tag.start;
-    bits = {dec.x, dec.tag.start ? 3'b000 : previous_x};
+    bits = {dec.x, dec.tag.start ? 3'b000 : dec.restart ? {3{dec.x[0]}} : previous_x};
     for (int i = 0; i <= LANES; i++) begin
       logic signed [LEVEL_W-1:0] sum;
       sum = '0;

@@ -1,46 +1,61 @@
 // Loop error checker
 
-module crz_loop_error_checker #(
-    parameter int unsigned SPAN = 16
+module crz_loop_error_checker
+  import crz_pkg::*;
+#(
+    parameter int unsigned LEVEL_W = 6
 ) (
-    input logic clk,
-    input logic flush,
-    input logic valid,
-    input logic start,
-    input logic restart,
-    input logic update
+    input logic                      clk,
+    input logic                      flush,
+    input logic                      restart,
+    input logic        [        1:0] x,
+    input crz_target_t               target,
+    input logic                      first_enters,
+    input logic signed [LEVEL_W-1:0] level_before,
+    input logic signed [LEVEL_W-1:0] level_first,
+    input logic signed [LEVEL_W-1:0] level_second
 );
 
-  localparam int unsigned COUNT_W = $clog2(SPAN + 1);
+  logic checking;
+  int flat_level;
+  int second_level;
 
-  logic [COUNT_W-1:0] since_restart;
-
-  // Count the valid clocks of the sector back to its restart clock
+  // Form the levels of a track that stood at x[0] before lane 0
   always_ff @(posedge clk) begin
-    if (flush || (valid && start)) since_restart <= COUNT_W'(SPAN);
-    else if (valid && restart) since_restart <= COUNT_W'(1);
-    else if (valid && since_restart < COUNT_W'(SPAN)) since_restart <= since_restart + 1'b1;
+    int level_sum;
+    int level_tail;
+    level_sum  = 0;
+    level_tail = 0;
+    for (int m = 0; m < TARGET_TAPS; m++) level_sum += int'($signed(target.g[m]));
+    for (int m = 1; m < TARGET_TAPS; m++) level_tail += int'($signed(target.g[m]));
+    checking <= !flush && restart;
+    flat_level <= x[0] ? level_sum : -level_sum;
+    second_level <= (x[1] ? int'($signed(target.g[0])) : -int'($signed(target.g[0])))
+        + (x[0] ? level_tail : -level_tail);
   end
 
-  // The unit reads the restart lanes with the previous clock's decisions. This holds only while
-  // no update takes in the restart clock, either through its own errors or through the lane
-  // count of the sparse window.
-  a_restart_before_update :
+  // Check the levels that reach back across the edge of a restart clock
+  a_restart_levels :
   assert property (@(posedge clk) disable iff (flush)
-                   update |-> !restart && since_restart >= COUNT_W'(SPAN))
-  else $error("an update takes in a restart clock");
+                   checking |-> int'(level_first) == flat_level
+                   && int'(level_second) == second_level
+                   && (!first_enters || int'(level_before) == flat_level))
+  else $error("a restart clock reads bits before lane 0 other than x[0]");
 
 endmodule
 
 `ifndef SYNTHESIS
 bind crz_loop_error crz_loop_error_checker #(
-    .SPAN(SPAN)
+    .LEVEL_W(LEVEL_W)
 ) u_error_checker (
-    .clk    (clk),
-    .flush  (flush),
-    .valid  (dec.valid),
-    .start  (dec.tag.start),
-    .restart(dec.restart),
-    .update (dec.valid && !(|dec.erase) && dec.tag.retry != crz_pkg::RETRY_FROZEN && dd_ready)
+    .clk         (clk),
+    .flush       (flush),
+    .restart     (dec.valid && dec.restart),
+    .x           (dec.x[1:0]),
+    .target      (target),
+    .first_enters(first_enters),
+    .level_before(level[0]),
+    .level_first (level[1]),
+    .level_second(level[2])
 );
 `endif

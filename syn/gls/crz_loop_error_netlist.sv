@@ -37,6 +37,7 @@ module crz_loop_error
       .dec_y            (dec.y),
       .dec_erase        (dec.erase),
       .dec_tag          (dec.tag),
+      .dec_restart      (dec.restart),
       .acq_preamble     (acq.preamble),
       .acq_sync         (acq.sync),
       .acq_sector_end   (acq.sector_end),

@@ -16,6 +16,7 @@ module crz_loop_error_syn
     input  logic              [LANES-1:0][EQ_W-1:0]  dec_y,
     input  logic              [           LANES-1:0] dec_erase,
     input  crz_tag_t                                 dec_tag,
+    input  logic                                     dec_restart,
     input  logic                                     acq_preamble,
     input  logic                                     acq_sync,
     input  logic                                     acq_sector_end,
@@ -64,6 +65,7 @@ module crz_loop_error_syn
   assign dec.y              = dec_y;
   assign dec.erase          = dec_erase;
   assign dec.tag            = dec_tag;
+  assign dec.restart        = dec_restart;
 
   assign acq.preamble       = acq_preamble;
   assign acq.sync           = acq_sync;

@@ -89,6 +89,7 @@ module tb_loops
   int trimmed_loads;
   int sparse_sectors;
   int restart_clocks;
+  int restart_updates;
   int frozen_sectors;
   int zone_returns;
   int held_returns;
@@ -186,6 +187,7 @@ module tb_loops
     n = 0;
     while (c < CLOCKS - 400) begin
       int length;
+      int restart_at;
       int lead;
       int skew;
       int preamble;
@@ -312,6 +314,7 @@ module tb_loops
           run--;
         end
       end
+      restart_at = LANES == 8 ? 48 + (length - 70) / 2 : 92 + (length - 100) / 2;
       for (int k = 0; k < length; k++) begin
         int t;
         t = c + k + DEC_DELAY;
@@ -320,9 +323,10 @@ module tb_loops
         in_dec[t].bank = bank;
         in_dec[t].retry = retry;
 
-        // Close an open FDTS start in the third clock, as after a gate two clocks early
-        in_restart[t] = k == 2;
-        if (k == 2) restart_clocks++;
+        // Close an open FDTS start late, where the decision-directed loops can already update.
+        // Its place is not drawn, to keep the random stream of the other draws.
+        in_restart[t] = k == restart_at;
+        if (k == restart_at) restart_clocks++;
         for (int i = 0; i < LANES; i++) begin
           in_erase[t][i] = 0;
           in_y[t][i] = int'($urandom_range(0, 255)) - 128;
@@ -716,7 +720,8 @@ module tb_loops
 
         zone = in_bank[c][in_dec[c].bank];
         first_usable = prev_usable && !in_dec[c].start;
-        for (int m = 0; m < 3; m++) bits[m] = in_dec[c].start ? 0 : prev_x[m];
+        for (int m = 0; m < 3; m++)
+          bits[m] = in_dec[c].start ? 0 : in_restart[c] ? int'(in_x[c][0]) : prev_x[m];
         for (int i = 0; i < LANES; i++) bits[i+3] = in_x[c][i];
         for (int j = 0; j <= LANES; j++) levels[j] = level_of(zone, bits, j + 2);
         samples[0] = first_usable ? prev_y : 0;
@@ -762,6 +767,7 @@ module tb_loops
         ki = track && settled ? zone.timing.ki_trk_shift : zone.timing.ki_acq_shift;
         shift = track && settled ? zone.gain.trk_shift : zone.gain.acq_shift;
         dd[c+5].valid = in_dec[c].valid && !any_erase && in_dec[c].retry != RETRY_FROZEN && ready;
+        if (dd[c+5].valid && in_restart[c]) restart_updates++;
         dd[c+5].proportional = -floor_shift(timing_error * 8, kp);
         dd[c+5].timing_error = timing_error;
         dd[c+5].ki = ki;
@@ -1241,6 +1247,7 @@ module tb_loops
     trimmed_loads = 0;
     sparse_sectors = 0;
     restart_clocks = 0;
+    restart_updates = 0;
     frozen_sectors = 0;
     zone_returns = 0;
     held_returns = 0;
@@ -1267,7 +1274,8 @@ module tb_loops
              cancels);
     $display("tb_loops: %0d sectors of sparse decisions, %0d timing updates doubled, %0d tripled",
              sparse_sectors, doubled_updates, tripled_updates);
-    $display("tb_loops: %0d restart clocks", restart_clocks);
+    $display("tb_loops: %0d restart clocks, %0d of them in an update", restart_clocks,
+             restart_updates);
     $display("tb_loops: %0d coarse gain values read without the first group", trimmed_loads);
     $display("tb_loops: %0d gain returns to a zone default, %0d to the held code", zone_returns,
              held_returns);
@@ -1323,7 +1331,7 @@ module tb_loops
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
         && large_steps >= 5 && home_steps >= 1 && clipped_windows >= 1
-        && railed_values >= 1 && restart_clocks >= 1
+        && railed_values >= 1 && restart_clocks >= 1 && restart_updates >= 1
         && sign_rejects >= 10 && direction_rejects >= 10
         && shape_rejects >= 10 && shape_coarse_rejects >= 1 && nearly_shaped_coarse >= 1
         && (LANES == 4 || (turned_sectors >= 10 && inner_unclean_coarse >= 1))
