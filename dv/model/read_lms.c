@@ -80,6 +80,8 @@ static int decision(const crz_lms *lms, const crz_live_lanes *dec, int i, int ba
 {
   if (i - back >= 0)
     return dec->x[i - back];
+  if (dec->restart)
+    return dec->x[0];
   return lms->previous_x[back - i - 1];
 }
 

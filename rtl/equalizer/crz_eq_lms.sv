@@ -204,9 +204,11 @@ module crz_eq_lms
   end
 
   // Subtract the target terms in a balanced pair of adds
+  // A restart clock takes x[0] as both bits before lane 0, because its decisions can jump there
+  // from the open-start output to the track level.
   always_ff @(posedge clk) begin
     logic [LANES+1:0] bits;
-    bits = {dec.x, previous_x[1], previous_x[0]};
+    bits = {dec.x, dec.restart ? {2{dec.x[0]}} : previous_x};
     for (int i = 0; i < LANES; i++) begin
       logic signed [EQ_ERROR_W-1:0] term[TARGET_TAPS];
       logic signed [EQ_ERROR_W-1:0] equalized;

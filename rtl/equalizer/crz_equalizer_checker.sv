@@ -11,6 +11,9 @@ module crz_equalizer_checker
     input logic                                       load,
     input logic                                       apply,
     input logic                                       restart,
+    input logic        [         1:0]                 x,
+    input logic        [         1:0][      EQ_W-1:0] y,
+    input crz_target_t                                target,
     input logic        [     LANES-1:0]               weight,
     input logic signed [EQ_ERROR_W-1:0]               error_s1    [  LANES],
     input logic        [ EQ_HELD_W-1:0]               held_s8,
@@ -40,6 +43,8 @@ module crz_equalizer_checker
   logic signed [WIDE_W-1:0] pair_difference_before;
   longint amplitude_change;
   longint bound;
+  logic [1:0] restart_weight;
+  int restart_error[2];
 
   // Bring the amplitude vector to the update clock
   always_ff @(posedge clk) begin
@@ -104,11 +109,31 @@ module crz_equalizer_checker
     assert property (@(posedge clk) disable iff (flush) !weight[lane] |=> error_s1[lane] == '0);
   end
 
-  // Lanes 0 and 1 of a restart clock are read with the previous clock's decisions, so they must
-  // carry no weight. The preamble skip keeps them out while the restart lies in the preamble.
-  a_restart_unweighted :
-  assert property (@(posedge clk) disable iff (flush) restart |-> !weight[0] && !weight[1])
-  else $error("a restart clock weights lane 0 or 1");
+  // Form the errors of lanes 0 and 1 over a track that stood at x[0] before lane 0
+  always_ff @(posedge clk) begin
+    int level_sum;
+    int level_tail;
+    int first_level;
+    int second_level;
+    level_sum  = 0;
+    level_tail = 0;
+    for (int m = 0; m < TARGET_TAPS; m++) level_sum += int'($signed(target.g[m]));
+    for (int m = 1; m < TARGET_TAPS; m++) level_tail += int'($signed(target.g[m]));
+    first_level = x[0] ? level_sum : -level_sum;
+    second_level = (x[1] ? int'($signed(target.g[0])) : -int'($signed(target.g[0])))
+        + (x[0] ? level_tail : -level_tail);
+    restart_weight <= (!flush && restart) ? weight[1:0] : 2'b00;
+    restart_error[0] <= int'($signed(y[0])) - first_level * (1 << TARGET_SHIFT);
+    restart_error[1] <= int'($signed(y[1])) - second_level * (1 << TARGET_SHIFT);
+  end
+
+  // Check the errors that reach back across the edge of a restart clock
+  for (genvar lane = 0; lane < 2; lane++) begin : g_restart
+    a_restart_error :
+    assert property (@(posedge clk) disable iff (flush)
+                     restart_weight[lane] |-> int'(error_s1[lane]) == restart_error[lane])
+    else $error("lane %0d of a restart clock reads bits before lane 0 other than x[0]", lane);
+  end
 
   // Without an update or a load every accumulator holds
   assert property (@(posedge clk) disable iff (flush) !apply && !load |=> accumulators == $past(
@@ -139,6 +164,9 @@ bind crz_eq_lms crz_equalizer_checker #(
     .load        (load),
     .apply       (apply),
     .restart     (dec.valid && dec.restart),
+    .x           (dec.x[1:0]),
+    .y           (dec.y[1:0]),
+    .target      (target),
     .weight      (weight),
     .error_s1    (error_s1),
     .held_s8     (held_s8),

@@ -100,6 +100,7 @@ module tb_eq_lms
   int unsigned frozen_clocks;
   int unsigned excluded_lanes;
   int unsigned restart_clocks;
+  int unsigned restart_weighted;
   int unsigned railed;
   int unsigned frozen_sectors;
   int unsigned projected;
@@ -239,7 +240,7 @@ module tb_eq_lms
 
     // Error and lane selection of the dec clock
     target = cfg.bank[dec.tag.bank].target;
-    bits   = {dec.x, previous_ok ? previous_bits : 2'b00};
+    bits   = {dec.x, dec.restart ? {2{dec.x[0]}} : previous_ok ? previous_bits : 2'b00};
     for (int i = 0; i < LANES; i++) begin
       weight[i] = dec.valid && dec.tag.retry != RETRY_FROZEN;
       for (int o = i - 6; o <= i + 3; o++) begin
@@ -255,6 +256,7 @@ module tb_eq_lms
         measured++;
       end
     end
+    if (dec.restart && (weight[0] || weight[1])) restart_weighted++;
     previous_ok = dec.valid && !now.flush;
     previous_bits = {dec.x[LANES-1], dec.x[LANES-2]};
 
@@ -460,7 +462,7 @@ module tb_eq_lms
     logic bank = 1'($urandom);
     bit wild = (index % 4 == 1);
     crz_retry_e retry = (index % 5 == 3) ? RETRY_FROZEN : RETRY_NORMAL;
-    int clocks = SKIP_CLOCKS + 20 + int'($urandom_range(0, 120));
+    int clocks = 3 * SKIP_CLOCKS + 20 + int'($urandom_range(0, 120));
     int reset_draw = SKIP_CLOCKS + int'($urandom_range(0, 20));
     int burst_draw = SKIP_CLOCKS + int'($urandom_range(0, 10));
     int reset_at = (index % 7 == 5) ? reset_draw : -1;
@@ -487,8 +489,8 @@ module tb_eq_lms
       end
       bits = LANES'($urandom);
 
-      // Close an open FDTS start in the fourth clock, inside the preamble skip
-      step(1'b1, n == 0, flush, bank, retry, eq_adapt, sample, erase, bits, n == 3);
+      // Close an open FDTS start 20 clocks before the end, well past the preamble skip
+      step(1'b1, n == 0, flush, bank, retry, eq_adapt, sample, erase, bits, n == clocks - 20);
     end
   endtask
 
@@ -606,6 +608,7 @@ module tb_eq_lms
     frozen_clocks = 0;
     excluded_lanes = 0;
     restart_clocks = 0;
+    restart_weighted = 0;
     railed = 0;
     frozen_sectors = 0;
     projected = 0;
@@ -677,10 +680,11 @@ module tb_eq_lms
              frozen_clocks, excluded_lanes, frozen_sectors, errors);
     $display("tb_eq_lms: %0d projected steps, %0d updates checked against the amplitude bound",
              projected, amplitude_checked);
-    $display("tb_eq_lms: %0d restart clocks", restart_clocks);
+    $display("tb_eq_lms: %0d restart clocks, %0d with lane 0 or 1 selected", restart_clocks,
+             restart_weighted);
     if (errors == 0 && compared > 5000 && adapted > 100 && railed > 0 && frozen_clocks > 100
         && excluded_lanes > 100 && frozen_sectors > 0 && measured > 1000 && projected > 1000
-        && amplitude_checked > 1000 && restart_clocks > 0)
+        && amplitude_checked > 1000 && restart_clocks > 0 && restart_weighted > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
