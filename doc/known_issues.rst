@@ -348,11 +348,6 @@ These are properties of the design, described on the unit pages.
      - :doc:`units/sector_manager` (Operating limits)
    * - Write status queue of 4
      - :doc:`units/write_path` (Status queue)
-   * - The LMS and the loop error unit leave ``dec.restart`` unread, which holds only for a first
-       transition within 168 bits (LMS) and about 320 bits (loop error) of the read gate. A
-       longer flat track ahead of the preamble fires their checkers.
-     - :doc:`units/equalizer` (Error), :doc:`units/loops` (Decision-directed
-       loops)
    * - ``s_axis_wr_tready`` low for up to 19 clocks after a soft reset
      - :doc:`units/write_path` (Data input and buffer)
    * - Reset zone values do not load the ADC for the accuracy, so software must program every

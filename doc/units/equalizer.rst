@@ -291,14 +291,10 @@ For lane i of the ``dec`` clock t, with a(k) = 2 x(k) - 1 from ``dec.x``:
 where y_i is ``dec.y[i]`` and G is ``cfg.bank[dec.tag.bank].target`` in clock t. Lanes 0 and
 1 take a(m-1) and a(m-2) from lanes LANES-1 and LANES-2 of the previous clock. Those
 decisions are taken as x = 0 (a = -1) when the previous clock had ``dec.valid`` low or reset
-applied. e_i lies in -512..511 (11 bits signed) for every 4-bit target.
-
-The unit does not read ``dec.restart`` (:doc:`fdts`, Restart clock), so lanes 0 and 1 of a
-restart clock are formed with the previous clock's decisions. They never take part, because
-their windows reach into the previous clock, which is unusable while it lies in the first 160
-bits of the sector. This holds for a restart clock up to clock 20 at 8 lanes and 40 at 4 lanes,
-that is, for a first transition within 168 bits of the gate, or later where the samples
-around it are erased. ``crz_equalizer_checker`` asserts that such lanes carry no weight.
+applied. In a clock that carries ``dec.restart`` (:doc:`fdts`, Restart clock), both are taken
+as ``dec.x[0]`` of the same clock instead, because the decisions can jump there from the
+open-start output to the track level. e_i lies in -512..511 (11 bits signed) for every 4-bit
+target.
 
 Lane selection
 ~~~~~~~~~~~~~~
@@ -609,6 +605,8 @@ The bound checker ``crz_equalizer_checker`` asserts, with reset as the disable c
 - a ``dec`` clock whose lanes all have w_i = 0 (a flagged span, a frozen retry or the gap)
   leaves the accumulators unchanged in the clock of its update
 - a lane with w_i = 0 contributes an error of 0
+- in a clock that carries ``dec.restart``, lanes 0 and 1 with w_i = 1 carry the error formed
+  with ``dec.x[0]`` as both decisions before lane 0
 - in an update clock, the held tap of the step does not change, the difference of its two
   neighbours changes only when one of them saturates, and M changes by less than the bound
   of Constraints unless an accumulator saturates.
@@ -631,7 +629,9 @@ Tests
      - Short sectors with random targets, step sizes, factory taps, held taps (0 to 15),
        amplitude vectors (a third of them 0), erasure bursts, freezes, frozen retries, banks,
        channel resets and gaps, with the true bits fed back as decisions at the stated
-       alignment. The change of M at every update is checked against the rounding bound. The ``taps`` output and every output sample are
+       alignment. Every short sector has a restart clock 20 clocks before its end (clock 60 or
+       later at 8 lanes and 120 or later at 4 lanes), and at least one of them must select lane
+       0 or 1. The change of M at every update is checked against the rounding bound. The ``taps`` output and every output sample are
        compared each clock with a testbench model written from this page. Each seed ends with a
        sector whose gradient has one sign, which drives the adapted taps into saturation at
        different times for t3 and t5, and a convergence sector (below).

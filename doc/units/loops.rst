@@ -1070,7 +1070,12 @@ a(k) = 2 x(k) - 1 and the target G = [g0, g1, g2] of ``cfg.bank[dec.tag.bank].ta
 
 The decisions x(k-1) to x(k-3) and the sample y(k-1) of lanes before lane 0 come from the last
 lanes of the previous ``dec`` clock. The decisions are taken as 0 when that clock was not valid
-or clock t carries ``dec.tag.start``, and lane 0 then has no previous sample. The errors are
+or clock t carries ``dec.tag.start``, and lane 0 then has no previous sample. In a clock that
+carries ``dec.restart`` (:doc:`fdts`, Restart clock), every decision before lane 0 (x(-1) to
+x(-3), counted from lane 0) is taken as ``dec.x[0]`` of the same clock, because the decisions
+can jump there from the open-start output to the track level. y(k-1) of lane 0 still comes from the previous
+clock. ``crz_loop_error_checker`` asserts the rule on the levels of lanes 0 and 1 in every
+simulation. The errors are
 
 .. math::
 
@@ -1080,14 +1085,6 @@ or clock t carries ``dec.tag.start``, and lane 0 then has no previous sample. Th
 where y is ``dec.y``. Lane 0 is left out of e_t when it has no previous sample or that sample
 is erased. e_t is positive when the sampling is late, and e_g is positive when the gain is too
 high. e_g is 18 bits signed.
-
-The unit does not read ``dec.restart`` (:doc:`fdts`, Restart clock). Lanes 0 and 1 of a restart
-clock are formed with the previous clock's decisions, so their errors and their share of W below
-can differ from those of the track level. No update takes them in, because the restart clock
-lies at least 16 valid clocks ahead of the first clock with ``dd_ready``, which is ``dec`` clock
-54 at 8 lanes and 100 at 4 lanes at the earliest. This holds for a restart clock up to ``dec``
-clock 38 at 8 lanes and 84 at 4 lanes, that is, for a first transition within about 320 bits of
-the gate. ``crz_loop_error_checker`` asserts it in every simulation.
 
 The timing error that reaches the loop is e_t, 2 e_t or 3 e_t, chosen by the share of lanes
 that carry a level. A lane of clock t is counted when it enters e_t and L(k) or L(k-1) is not 0, and n(t) is
@@ -1466,8 +1463,9 @@ Tests
        read through a target of the form [g, 0, -g] so that the timing error is doubled or
        tripled in part of the sector, next-gate banks and retry modes announced 0 to 10 clocks
        before the start, flag bursts, a decision stream that overlaps the next sector's start,
-       erasure bursts, sync pulses, timing and gain freezes, RETRY_FROZEN sectors and channel
-       resets with the phase walked home (at least one full step per seed). ``gain_code``, ``phase_code`` and ``freq`` are
+       a restart clock in every sector (``dec`` clock 48 to 123 at 8 lanes and 92 to 167 at 4
+       lanes), erasure bursts, sync pulses, timing and gain freezes, RETRY_FROZEN sectors and
+       channel resets with the phase walked home (at least one full step per seed). ``gain_code``, ``phase_code`` and ``freq`` are
        compared every clock with a testbench reference.
      - passed, seeds 1 to 3 in both builds (every coarse window, fit clock, rejection,
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
@@ -1486,7 +1484,8 @@ Tests
        and each 8-lane seed takes 1 or 2 late coarse windows with an inner clock that fails the
        clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 25 to
        33 sectors (at least 10). Each seed has 1,733 to 2,645 timing updates with a raised
-       integral gain (at least 200).
+       integral gain (at least 200). In every seed 27 to 32 of the 42 to 49 restart clocks are
+       taken into an update (at least 1).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
