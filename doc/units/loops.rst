@@ -1578,11 +1578,11 @@ Tests
        cancelled flag, gain load and frequency load of the page is reached, and each seed has
        clipped coarse windows). Each 8-lane seed keeps out windows by a weak group of the first
        clock alone (1 to 8 per seed) and takes coarse windows with a weak group in a later
-       clock (1 to 6). Every seed has 117 to 351 doubled and 37 to 148 tripled timing updates
+       clock (1 to 6). Every seed has 117 to 343 doubled and 37 to 157 tripled timing updates
        (at least 20 of each are required), 68 to 82 returns of the gain code to a zone default
        and 2 to 6 to the held code (at least 5 and 1), and 30 to 36 coarse gain values read
        without the first group (at least 5). The sign test keeps out 47 to 107 windows and the
-       direction test 42 to 190 fit clocks per seed (at least 10 of each), and every 4-lane seed
+       direction test 42 to 191 fit clocks per seed (at least 10 of each), and every 4-lane seed
        keeps 1 to 5 windows out of the coarse search by the sign test alone (at least 1). The
        shape test alone keeps out 80 to 198 windows per seed (at least 10), 1 to 19 of them
        coarse candidates or gain windows (at least 1), and every seed takes 1 to 7 coarse
@@ -1593,8 +1593,8 @@ Tests
        27 sectors (at least 10). Each seed has 1,072 to 2,134 timing updates with a raised
        integral gain (at least 200). For the second pass each seed stores 247 to 677 clean
        clocks, replays 15 to 49 of them, takes 150 to 196 clocks after the coarse window and
-       makes 27 to 34 second-pass loads (at least 1, 10 and 3 are required). In every seed 27 to 32 of the 42 to 49 restart clocks are
-       taken into an update (at least 1).
+       makes 27 to 34 second-pass loads (at least 1, 10 and 3 are required). In every seed 27 to
+       32 of the 42 to 49 restart clocks are taken into an update (at least 1).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
        gain follow the codes with the AFE latency, with 1.23 LSB of noise (the reference SNR).
