@@ -373,8 +373,8 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_error_syn``
      - loop error unit, ``LANES`` 8
      - nothing
-     - 12,636 (1,634.0 um2)
-     - +971.2 ps, from the port ``dec_tag[7]`` to ``level[0][4]`` (912e748)
+     - 12,458 (1,612.6 um2, 158d94b, ``make pnr-crz_loop_error_syn``)
+     - +971.2 ps, from the port ``dec_tag[7]`` to ``level[0][4]`` (912e748), stale (ad12426)
      - passed (Layout results)
    * - ``crz_frontend_syn``
      - front end, ``LANES`` 8
@@ -460,7 +460,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - FIR and LMS with its projection, ``LANES`` 5
      - 3 of the 8 lanes
      - 173,234 (106,400 in the LMS)
-     - +638.0 ps
+     - +638.0 ps, stale (c2191ea)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
 
 The sector manager is laid out sub-unit by sub-unit at its full size, because its slot count is a
@@ -685,12 +685,12 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - 1ed0f64
    * - ``crz_loop_error_syn``
-     - 13,083
-     - 1,667.0
-     - +649.2, +1,156.5
-     - +59.0, +24.5
+     - 12,898
+     - 1,644.6
+     - +646.6, +1,156.2
+     - +54.9, +20.7
      - 0, 0
-     - 70930c0
+     - 158d94b
    * - ``crz_frontend_syn``
      - 20,824
      - 2,662.4
@@ -746,9 +746,9 @@ scheduler) took 5 to 35 minutes and 4.0 GB at most.
      - 9.8
      - not recorded
    * - ``crz_loop_error_syn``
-     - 82
-     - 4.3
-     - not recorded
+     - 16
+     - 4.4
+     - 3
    * - ``crz_format_erase_syn``
      - 166
      - 4.5
@@ -851,7 +851,7 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - 575c4f3
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - 70930c0
+     - 158d94b
    * - ``crz_frontend_syn``
      - reset check, ``fe_defect_8`` seeds 1 to 3, passed
      - 54d7440
