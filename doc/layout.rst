@@ -122,7 +122,7 @@ exceptions to the 30 % budget:
      - ``est_gain_value``, in
      - 76 %
      - The other side of the same path.
-   * - ``crz_loop_acq_reference_syn``, ``crz_loop_acq_fit_syn``
+   * - ``crz_loop_acq_reference_syn``, ``crz_loop_acq_fit_syn``, ``crz_loop_acq_refit_syn``
      - every input that a register drives directly in the chip (for example ``next_data``,
        ``first_index``, ``sector_frequency``), in
      - 10 %
@@ -172,11 +172,14 @@ Pieces
 
 The table lists every piece of ``PNR_PIECES`` and ``SYNTH_PIECES`` with its contents, what it
 leaves out, its synthesis and its layout. Synthesis cells are the mapped standard cells of
-``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement,
-both from ``make -C syn synth-<piece>``. The area in parentheses is the standard-cell area of the
-same run, and a commit in parentheses names the synthesized tree. The slack is also the margin to
-the target of no negative slack. The Layout column gives the result of
-``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
+``1_2_yosys.v`` without macros, and the slack is the worst setup slack at WC before placement, both
+from ``make -C syn synth-<piece>``. The area in parentheses is the standard-cell area of the same
+run, and a commit in parentheses names the synthesized tree. A piece that was laid out again takes
+its cells and area from the synthesis step of ``make pnr-<piece>`` (``synth_stat.txt`` in its flow
+folder). That step does not time the netlist, so the slack of such a row is from an earlier
+``synth-<piece>`` run, marked stale with the commit that changed the RTL since where there is one.
+The slack is also the margin to the target of no negative slack. The Layout column gives the result
+of ``make pnr-<piece>`` under the present constraints, whose figures are in Layout results. A piece
 of ``SYNTH_PIECES`` is not laid out.
 
 .. list-table::
@@ -210,9 +213,10 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_fdts_syn``
      - FDTS/DF detector, ``LANES`` 4
      - 4 of the 8 lanes, which differ only in replication (49,023 cells at 8 lanes, stale)
-     - 27,669
-     - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels
-     - stopped in the first pass of detailed routing (:doc:`known_issues`, Layout)
+     - 28,363 (3,674.1 um2, 14e2687, ``make pnr-crz_fdts_syn``)
+     - +388.2 ps, from ``eq_tag`` through the bank select to the squared target levels, stale
+       (2c5ee0c)
+     - passed (Layout results)
    * - ``crz_sd_acs_syn``
      - add-compare-select of one soft-detector engine
      - nothing, every engine holds the same ACS
@@ -307,8 +311,8 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_timing_loop_syn``
      - timing loop, ``LANES`` 8
      - the estimator and the loop error unit
-     - 2,756 (326.6 um2)
-     - +618.5 ps, from the port ``timing_freeze`` to ``applied[21]`` (912e748)
+     - 2,879 (337.9 um2, 575c4f3, ``make pnr-crz_timing_loop_syn``)
+     - +618.5 ps, from the port ``timing_freeze`` to ``applied[21]`` (912e748), stale (d4a486d)
      - passed (Layout results)
    * - ``crz_gain_loop_syn``
      - gain loop
@@ -322,7 +326,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the loop error unit and both loops
      - 106,345
      - -245.8 ps, from ``acq_flag[5]`` to ``u_fit/estimate``, and +523.4 ps to the port
-       ``est_gain_value``, stale (9b3bd61, f1d7d42)
+       ``est_gain_value``, stale (9b3bd61, f1d7d42, d4a486d, 7c23245)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
    * - ``crz_loop_acq_window_syn``
      - estimator window sub-unit, ``LANES`` 8
@@ -333,9 +337,9 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_reference_syn``
      - estimator reference sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 34,523
+     - 34,523 (3,894.2 um2, 575c4f3, ``make pnr-crz_loop_acq_reference_syn``)
      - +363.8 ps
-     - passed (Layout results), stale (95151b2)
+     - passed (Layout results)
    * - ``crz_loop_acq_fit_syn``
      - estimator fit sub-unit, ``LANES`` 8
      - the rest of the estimator
@@ -345,8 +349,14 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_gain_syn``
      - estimator gain sub-unit, ``LANES`` 8
      - the rest of the estimator
-     - 6,414
-     - +444.6 ps, from the port ``acq_ripple[2]`` to ``gain_sum[19]``
+     - 2,117 (241.8 um2, 575c4f3, ``make pnr-crz_loop_acq_gain_syn``)
+     - +444.6 ps, from the port ``acq_ripple[2]`` to ``gain_sum[19]``, stale (7c23245)
+     - passed (Layout results)
+   * - ``crz_loop_acq_refit_syn``
+     - estimator refit sub-unit (the second fit pass), ``LANES`` 8
+     - the rest of the estimator
+     - 21,241 (2,637.0 um2, 1406a48, ``make pnr-crz_loop_acq_refit_syn``)
+     - not timed before placement
      - passed (Layout results)
    * - ``crz_gate_syn``
      - gate qualification
@@ -363,21 +373,23 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_error_syn``
      - loop error unit, ``LANES`` 8
      - nothing
-     - 12,636 (1,634.0 um2)
-     - +971.2 ps, from the port ``dec_tag[7]`` to ``level[0][4]`` (912e748)
+     - 12,458 (1,612.6 um2, 158d94b, ``make pnr-crz_loop_error_syn``)
+     - +971.2 ps, from the port ``dec_tag[7]`` to ``level[0][4]`` (912e748), stale (ad12426)
      - passed (Layout results)
    * - ``crz_frontend_syn``
      - front end, ``LANES`` 8
      - nothing
-     - 19,864 (2,581.3 um2)
-     - +661.8 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748)
+     - 20,051 (2,605.9 um2, 54d7440, ``make pnr-crz_frontend_syn``)
+     - +661.8 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748), stale
+       (36e7277)
      - passed (Layout results)
    * - ``crz_frontend_syn_4``
      - front end, ``LANES`` 4
      - nothing. Its pipeline is 15 clocks deep against 9, so it differs from the 8-lane piece in
        more than replication
-     - 11,763 (1,630.7 um2)
-     - +572.2 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748)
+     - 11,738 (1,633.6 um2, 54d7440, ``make pnr-crz_frontend_syn_4``)
+     - +572.2 ps, from the port ``dec_tag[7]`` to ``u_offset/sign_r[0]`` (912e748), stale
+       (36e7277)
      - passed (Layout results)
    * - ``crz_read_output_syn``
      - read output with its FIFO (2 ``fakeram7_256x256``), status judge, two modulation decoders and
@@ -402,15 +414,16 @@ of ``SYNTH_PIECES`` is not laid out.
      - the format unit's own logic with the preamble detector and the sync correlators,
        ``LANES`` 8
      - the frame delay line and the erasure range builder, which are stubbed
-     - 21,858 and 1,002 stub cells
-     - +551.2 ps, from ``chan_rst`` to ``acq_preamble``
+     - 21,731 and 1,002 stub cells (3,064.6 um2 with the stubs, 54d7440,
+       ``make pnr-crz_format_top_syn``)
+     - +551.2 ps, from ``chan_rst`` to ``acq_preamble``, stale (4df7c6a)
      - passed (Layout results)
    * - ``crz_format_frame_syn``
      - frame delay line with its ring of 44 words, ``LANES`` 8
      - the rest of the format unit
-     - 23,278
+     - 23,278 (3,294.7 um2, b425748, ``make pnr-crz_format_frame_syn``)
      - +1,292.6 ps
-     - stopped in detailed routing (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_format_erase_syn``
      - erasure range builder, ``LANES`` 8
      - the rest of the format unit
@@ -427,15 +440,16 @@ of ``SYNTH_PIECES`` is not laid out.
      - the format unit's own logic with the preamble detector and the sync correlators,
        ``LANES`` 4
      - the frame delay line and the erasure range builder, which are stubbed
-     - 17,583 and 945 stub cells
-     - +530.5 ps, from ``chan_rst`` to ``acq_preamble``
-     - no layout result (:doc:`known_issues`, Layout)
+     - 17,500 and 945 stub cells (2,481.8 um2 with the stubs, 54d7440,
+       ``make pnr-crz_format_top4_syn``)
+     - +530.5 ps, from ``chan_rst`` to ``acq_preamble``, stale (4df7c6a)
+     - passed (Layout results)
    * - ``crz_format_frame4_syn``
      - frame delay line with its ring of 80 words, ``LANES`` 4
      - the rest of the format unit
-     - 21,249
+     - 21,249 (3,042.8 um2, b425748, ``make pnr-crz_format_frame4_syn``)
      - +1,250.6 ps
-     - no layout result (:doc:`known_issues`, Layout)
+     - passed (Layout results)
    * - ``crz_format_erase4_syn``
      - erasure range builder, ``LANES`` 4
      - the rest of the format unit
@@ -446,7 +460,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - FIR and LMS with its projection, ``LANES`` 5
      - 3 of the 8 lanes
      - 173,234 (106,400 in the LMS)
-     - +638.0 ps
+     - +638.0 ps, stale (c2191ea)
      - not laid out (``SYNTH_PIECES``), over 40,000 cells
 
 The sector manager is laid out sub-unit by sub-unit at its full size, because its slot count is a
@@ -474,12 +488,12 @@ replay source (``SOURCE`` 1) without the engines. The BMU, ACS and SOVA have no 
 the 4-lane build has window, dispatch and reorder pieces of its own only. The 4-lane window has
 40,798 cells and nothing to reduce in replication, so it is synthesized only.
 
-The acquisition estimator is split into four sub-units below ``crz_loop_acq``, which keeps the
-ports, the clock index, the search state machine and the sector bookkeeping. The window, the
-reference and the gain pieces are in ``PNR_PIECES``. The fit stays in ``SYNTH_PIECES`` until it meets both
+The acquisition estimator is split into five sub-units below ``crz_loop_acq``, which keeps the
+ports, the clock index, the search state machine and the sector bookkeeping. The window, reference,
+gain and refit pieces are in ``PNR_PIECES``. The fit stays in ``SYNTH_PIECES`` until it meets both
 the cell cap and setup, and the whole estimator is synthesized to check the paths between the
-sub-units. Every estimator piece, the SOVA and the equalizer are mapped with the area script, as
-in the unit runs.
+sub-units. Every estimator piece, the SOVA and the equalizer are mapped with the area script, as in
+the unit runs.
 
 The format unit is laid out in three pieces at 8 lanes, because it synthesized to 55,583 cells
 whole. Its own logic (13,243 cells), the preamble detector (1,412) and the sync correlators (7,373)
@@ -511,7 +525,7 @@ Cells are the placed instances without filler cells, tap cells included. The pie
 laid out under the present constraints (one reference pin with the tree's skews, input drive and
 output load) with ``make pnr-<piece>``, on the tree named, with 2 to 4 cores each beside other
 work. The target is no negative slack and no DRC violation, so each slack is also the margin. The
-least is +11.6 ps, the hold slack of the BMU at the fast corner.
+least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +600,13 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - +71.8, +15.7
      - 0, 0
      - a8eb02e
+   * - ``crz_fdts_syn``
+     - 29,121
+     - 3,695.2
+     - +347.5, +1,008.5
+     - +55.3, +19.8
+     - 0, 0
+     - 14e2687
    * - ``crz_sd_sova_syn``
      - 29,753
      - 3,125.1
@@ -601,26 +622,54 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - 1cda792
    * - ``crz_loop_acq_gain_syn``
-     - 6,824
-     - 709.9
-     - +296.0, +698.6
-     - +54.0, +21.1
+     - 2,399
+     - 261.2
+     - +381.1, +668.9
+     - +55.5, +26.9
      - 0, 0
-     - 1cda792
+     - 575c4f3
+   * - ``crz_loop_acq_refit_syn``
+     - 21,991
+     - 2,682.0
+     - +349.4, +741.8
+     - +55.2, +21.7
+     - 0, 0
+     - 1406a48
    * - ``crz_timing_loop_syn``
-     - 2,964
-     - 336.4
-     - +249.0, +976.0
-     - +89.7, +39.6
+     - 3,109
+     - 349.8
+     - +250.5, +985.8
+     - +90.8, +40.2
      - 0, 0
-     - 1cda792
+     - 575c4f3
    * - ``crz_format_top_syn``
-     - 24,029
-     - 3,199.3
-     - +192.1, +710.6
-     - +51.7, +18.3
+     - 23,927
+     - 3,184.5
+     - +252.6, +687.0
+     - +51.1, +19.4
      - 0, 0
-     - 1ed0f64
+     - 54d7440
+   * - ``crz_format_frame_syn``
+     - 23,157
+     - 3,355.9
+     - +760.6, +1,183.1
+     - +83.2, +32.2
+     - 0, 0
+     - b425748
+   * - ``crz_format_top4_syn``
+     - 19,660
+     - 2,588.4
+     - +485.2, +734.4
+     - +42.2, +15.4
+     - 0, 0
+     - 54d7440
+   * - ``crz_format_frame4_syn``
+     - 21,729
+     - 3,134
+     - +696.6, +1,164.9
+     - +80.7, +30.8
+     - 0, 0
+     - b425748
    * - ``crz_format_erase_syn``
      - 10,897
      - 1,281.2
@@ -636,26 +685,26 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - 1ed0f64
    * - ``crz_loop_error_syn``
-     - 13,083
-     - 1,667.0
-     - +649.2, +1,156.5
-     - +59.0, +24.5
+     - 12,898
+     - 1,644.6
+     - +646.6, +1,156.2
+     - +54.9, +20.7
      - 0, 0
-     - 70930c0
+     - 158d94b
    * - ``crz_frontend_syn``
-     - 20,634
-     - 2,634.1
-     - +340.1, +989.1
-     - +42.7, +12.9
+     - 20,824
+     - 2,662.4
+     - +341.0, +976.8
+     - +34.4, +11.3
      - 0, 0
-     - a8eb02e
+     - 54d7440
    * - ``crz_frontend_syn_4``
-     - 12,423
-     - 1,683.1
-     - +317.3, +997.6
-     - +44.5, +18.9
+     - 12,426
+     - 1,686.2
+     - +416.5, +1,027.4
+     - +45.8, +16.0
      - 0, 0
-     - a8eb02e
+     - 54d7440
    * - ``crz_mgr_sched_syn``
      - 2,364
      - 196.9
@@ -664,23 +713,104 @@ least is +11.6 ps, the hold slack of the BMU at the fast corner.
      - 0, 0
      - 70930c0
    * - ``crz_loop_acq_reference_syn``
-     - 35,722
-     - 3,946.7
-     - +97.3, +1,096.1
-     - +46.3, +14.7
+     - 35,438
+     - 3,930.5
+     - +96.2, +1,118.7
+     - +46.6, +13.7
      - 0, 0
-     - a8eb02e
+     - 8b2d368
 
-The pieces were run at 2 or 3 cores each, two or three at a time, beside test runs. The SOVA took
-156 minutes and 8.8 GB, the register block 83 minutes and 9.8 GB, the loop error unit 82 minutes
-and 4.3 GB, the BMU 118 minutes and 6.1 GB, and the small pieces 5 to 35 minutes and 4.0 GB at
-most. The 8-lane format top piece took 213 minutes and 8.0 GB, the 8-lane and 4-lane erase pieces
-166 and 106 minutes and 4.5 and 3.9 GB, and the timing loop and the estimator's gain piece 25 and
-32 minutes, and the estimator's window piece 67 minutes and 4.8 GB, at 2 to 4 cores each with
-three or four layouts and the test runs beside them. Each row holds for the present RTL of its
-piece, except the estimator's reference piece, whose RTL changed in 95151b2 (stale). The pieces
-measured at 70930c0, 39f681e, a4bd6d4 and 880b0af differ from the present tree only in units or
-zone fields that they do not contain or read.
+The pieces were run two to four at a time beside test runs. The table gives the flow steps of
+each run as ``syn/check_pnr.py`` adds them up, with the cores where they were recorded. The runs
+with their cores recorded had ``PNR_MEMORY_CAP`` set to 8 to 12 GB. The small pieces (modulation
+encoder and decoder, gate qualification, status merge, replay dispatch and reorder, gain loop and
+scheduler) took 5 to 35 minutes and 4.0 GB at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Flow steps (minutes)
+     - Peak memory (GB)
+     - Cores
+   * - ``crz_sd_sova_syn``
+     - 156
+     - 8.8
+     - not recorded
+   * - ``crz_sd_bmu_syn``
+     - 118
+     - 6.1
+     - not recorded
+   * - ``crz_control_syn``
+     - 83
+     - 9.8
+     - not recorded
+   * - ``crz_loop_error_syn``
+     - 16
+     - 4.4
+     - 3
+   * - ``crz_format_erase_syn``
+     - 166
+     - 4.5
+     - not recorded
+   * - ``crz_format_erase4_syn``
+     - 106
+     - 3.9
+     - not recorded
+   * - ``crz_loop_acq_window_syn``
+     - 67
+     - 4.8
+     - not recorded
+   * - ``crz_format_top_syn``
+     - 42
+     - 7.8
+     - 3
+   * - ``crz_format_top4_syn``
+     - 46
+     - 6.4
+     - 3
+   * - ``crz_format_frame_syn``
+     - 50
+     - 8.3
+     - 3
+   * - ``crz_format_frame4_syn``
+     - 73
+     - 7.0
+     - 2
+   * - ``crz_frontend_syn``
+     - 42
+     - 6.3
+     - 2
+   * - ``crz_frontend_syn_4``
+     - 32
+     - 4.3
+     - 2
+   * - ``crz_fdts_syn``
+     - 64
+     - 11.0
+     - 3
+   * - ``crz_loop_acq_reference_syn``
+     - 43
+     - 9.3
+     - 3
+   * - ``crz_loop_acq_refit_syn``
+     - 38
+     - 6.1
+     - 2
+   * - ``crz_timing_loop_syn``
+     - 9
+     - 3.4
+     - 2
+   * - ``crz_loop_acq_gain_syn``
+     - 4
+     - 1.4
+     - 2
+
+The 8-lane frame piece was resumed from global routing after its first detailed routing stopped
+with the machine short of memory, so its time leaves out that attempt.
+
+Each row holds for the present RTL of its piece. A row measured on an earlier tree differs from
+the present one only in units, fields or constants that its piece does not contain or read.
 
 The decoder at ``Z`` 8 needs about 12 GB in detailed routing and the machine to itself, and has
 not been run under the present constraints. Every other piece of ``PNR_PIECES`` without a row
@@ -698,22 +828,50 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - Icarus testbench from unknown state, ``control_apb`` seeds 1 to 3, ``control_regs`` 1 and 2,
        ``control_stats`` 1 to 3, passed
      - a8eb02e
+   * - ``crz_fdts_syn``
+     - Icarus testbench from unknown state, ``fdts_random_4`` and ``fdts_start_4`` seeds 1 to 3,
+       passed
+     - 14e2687, ``fdts_start_4`` at a415a06
    * - ``crz_loop_acq_reference_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - a8eb02e, stale (95151b2)
-   * - ``crz_loop_acq_window_syn``, ``crz_loop_acq_gain_syn``
+     - 8b2d368
+   * - ``crz_loop_acq_window_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 1cda792
+   * - ``crz_loop_acq_gain_syn``
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - 575c4f3
+   * - ``crz_loop_acq_refit_syn``
+     - reset check of ``refit_load``, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1
+       to 3, passed
+     - 1406a48
    * - ``crz_timing_loop_syn``
      - reset check, Icarus with 0 unknown control clocks and the reset proof (148 flops),
        ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - 1cda792
+     - 575c4f3
    * - ``crz_loop_error_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - 70930c0
-   * - ``crz_frontend_syn``, ``crz_frontend_syn_4``
-     - reset check, ``fe_defect_8`` and ``fe_defect_4`` seeds 1 to 3, passed
-     - a8eb02e
+     - 158d94b
+   * - ``crz_frontend_syn``
+     - reset check, ``fe_defect_8`` seeds 1 to 3, passed
+     - 54d7440
+   * - ``crz_frontend_syn_4``
+     - reset check, ``fe_defect_4`` seeds 1 to 3, passed
+     - 54d7440
+   * - ``crz_format_top_syn``
+     - reset check, and the eleven ``fmt_*_8`` tests (15 seeds), passed
+     - 54d7440, tests at a415a06
+   * - ``crz_format_top4_syn``
+     - reset check, and the eleven ``fmt_*_4`` tests (14 seeds), passed
+     - 54d7440, tests at a415a06
+   * - ``crz_format_frame_syn``, ``crz_format_frame4_syn``
+     - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
+       ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
+     - b425748
+   * - ``crz_format_erase_syn``, ``crz_format_erase4_syn``
+     - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
+       ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
+     - 1ed0f64
    * - ``crz_mgr_sched_syn``
      - Icarus testbench from unknown state, and the manager unit tests ``mgr_basic``,
        ``mgr_cap_zero``, ``mgr_deadline``, ``mgr_edf``, ``mgr_expire``, ``mgr_order``,
@@ -842,10 +1000,15 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - none
      - 15006c0
    * - ``crz_fdts_syn``
-     - ``6_final.v``, ``1_2_yosys.v``
-     - 4,476 clocks, 3,590 compared, no decision error, passed on both
-     - ``fdts_random_8`` seeds 1 to 3 passed on both
+     - ``1_2_yosys.v``
+     - 4,476 clocks, 3,590 compared, no decision error, passed
+     - ``fdts_random_8`` seeds 1 to 3 passed
      - 2283bd0, stale (a9e9c7c)
+   * - ``crz_fdts_syn``
+     - ``6_final.v``
+     - 4,500 clocks, 3,579 compared, no unknown control and no decision error, passed
+     - ``fdts_random_4`` and ``fdts_start_4`` seeds 1 to 3 passed
+     - 14e2687, ``fdts_start_4`` at a415a06
    * - ``crz_control_syn``
      - ``6_final.v``
      - 161 clocks, no unknown control clock, passed
@@ -956,6 +1119,11 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - reset check passed
      - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
      - not recorded
+   * - ``crz_loop_acq_refit_syn``
+     - ``6_final.v``
+     - reset check of ``refit_load`` passed (64 clocks)
+     - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
+     - 1406a48
    * - ``crz_gate_syn``
      - ``1_2_yosys.v``
      - reset check passed
@@ -976,11 +1144,21 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - reset check passed, without ``acq_flag``
      - ``fe_defect_8`` seeds 1 to 3 passed
      - not recorded
+   * - ``crz_frontend_syn``
+     - ``6_final.v``
+     - reset check passed (64 clocks), without ``acq_flag``
+     - ``fe_defect_8`` seeds 1 to 3 passed
+     - 54d7440
    * - ``crz_frontend_syn_4``
      - ``1_2_yosys.v``
      - reset check passed, without ``acq_flag``
      - ``fe_defect_4`` seeds 1 to 3 passed
      - not recorded
+   * - ``crz_frontend_syn_4``
+     - ``6_final.v``
+     - reset check passed (64 clocks), without ``acq_flag``
+     - ``fe_defect_4`` seeds 1 to 3 passed
+     - 54d7440
    * - ``crz_read_output_syn``
      - ``1_2_yosys.v``
      - reset check passed, without ``rd_tlast``
@@ -1012,21 +1190,39 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - a4d8c65
    * - ``crz_format_top_syn``
      - ``6_final.v``
-     - reset check passed, without ``frame_valid``
-     - the ten ``fmt_*_8`` tests passed (14 seeds), with the RTL frame and erase sub-units placed
-       on the boundary nets of the 478 stub flops
-     - 6015c6a
+     - reset check passed (64 clocks), without ``frame_valid``
+     - the eleven ``fmt_*_8`` tests passed (15 seeds), with the RTL frame and erase sub-units
+       placed on the boundary nets of the 478 stub flops
+     - 54d7440, tests at a415a06
    * - ``crz_format_top4_syn``
      - ``1_2_yosys.v``
      - reset check passed, without ``frame_valid``
      - the ten ``fmt_*_4`` tests passed (13 seeds), with the RTL frame and erase sub-units in
        place of the stubs
      - 6015c6a
+   * - ``crz_format_top4_syn``
+     - ``6_final.v``
+     - reset check passed (64 clocks), without ``frame_valid``
+     - the eleven ``fmt_*_4`` tests passed (14 seeds), with the RTL frame and erase sub-units
+       placed on the boundary nets of the 438 stub cells
+     - 54d7440, tests at a415a06
    * - ``crz_format_frame_syn``
      - ``1_2_yosys.v``
      - reset check passed
      - the ten ``fmt_*_8`` tests passed (14 seeds), without the format checker
      - a4d8c65
+   * - ``crz_format_frame_syn``
+     - ``6_final.v``
+     - reset check of ``frame_valid`` passed (64 clocks)
+     - the ``fmt_*_8`` tests other than ``fmt_restart_8`` passed (ten tests, 14 seeds), without the
+       format checker
+     - b425748
+   * - ``crz_format_frame4_syn``
+     - ``6_final.v``
+     - reset check of ``frame_valid`` passed (64 clocks)
+     - the ``fmt_*_4`` tests other than ``fmt_restart_4`` passed (ten tests, 13 seeds), without the
+       format checker
+     - b425748
    * - ``crz_format_erase_syn``
      - ``1_2_yosys.v``
      - reset check passed
