@@ -313,7 +313,8 @@ Layout
        laid out to show it.
    * - ``crz_loop_acq_syn`` (``make -C syn synth-crz_loop_acq_syn``)
      - -245.8 ps before placement, from ``acq_flag[5]`` to ``u_fit/estimate``. At 106,345 cells
-       the whole estimator is synthesized only, and its sub-units are the pieces.
+       the whole estimator is synthesized only, and its sub-units are the pieces. Both figures are of
+       the tree before the second fit pass and the earlier gain load, and were not measured again.
    * - ``crz_loop_acq_fit_syn`` (``make -C syn synth-crz_loop_acq_fit_syn``)
      - 54,260 cells, above the 40,000-cell cap, and -35.4 ps before placement, from
        ``clock_flag`` through the ``estimate`` adder to ``estimate[21]`` (95151b2). The tree

@@ -172,8 +172,8 @@ crz_gain_loop_syn_PORT_BUDGETS := est_gain_value* in 0.76
 # for next_data, a register of another sub-unit or of the estimator for the rest) arrives 10 % of
 # the period after the clock edge, the clock-to-output delay with room for the wire between
 # pieces, because the far side holds no logic.
-# The window, the reference and the gain synthesize to 11,641, 34,523 and 6,018 cells with
-# positive setup slack and are laid out. The fit stays synthesized only until it meets both limits.
+# The window, the reference, the gain and the second-pass store are laid out. The fit stays
+# synthesized only until it meets both limits.
 PNR_PIECES += crz_loop_acq_window_syn crz_loop_acq_reference_syn crz_loop_acq_gain_syn
 PNR_PIECES += crz_loop_acq_refit_syn
 SYNTH_PIECES += crz_loop_acq_fit_syn
