@@ -283,7 +283,7 @@ Layout
        results), and the gate-level table there gives the runs of their layout netlists. The BMU
        and SOVA layout netlists run the reset check only, because the flow flattens the slice or
        row module that their unit test places in every engine. The layout netlists of the format
-       frame and erase pieces have not run ``fmt_restart_8`` and ``fmt_restart_4``.
+       erase pieces have not run ``fmt_restart_8`` and ``fmt_restart_4``.
 
        The write path has no layout result (``make pnr-crz_write_path_syn``). Its runs stopped in
        detailed routing, once on memory at 10.2 GB beside other runs, once with 5,059 violations

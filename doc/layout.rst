@@ -865,9 +865,8 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - reset check, and the eleven ``fmt_*_4`` tests (14 seeds), passed
      - 54d7440, tests at a415a06
    * - ``crz_format_frame_syn``, ``crz_format_frame4_syn``
-     - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
-       ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
-     - b425748
+     - reset check, and the eleven ``fmt_*_8`` and ``fmt_*_4`` tests (15 and 14 seeds), passed
+     - b425748, tests at 449c28f
    * - ``crz_format_erase_syn``, ``crz_format_erase4_syn``
      - reset check, and the ``fmt_*_8`` and ``fmt_*_4`` tests other than ``fmt_restart_8`` and
        ``fmt_restart_4`` (ten tests each, 14 and 13 seeds), passed
@@ -1214,15 +1213,13 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_format_frame_syn``
      - ``6_final.v``
      - reset check of ``frame_valid`` passed (64 clocks)
-     - the ``fmt_*_8`` tests other than ``fmt_restart_8`` passed (ten tests, 14 seeds), without the
-       format checker
-     - b425748
+     - the eleven ``fmt_*_8`` tests passed (15 seeds), without the format checker
+     - b425748, tests at 449c28f
    * - ``crz_format_frame4_syn``
      - ``6_final.v``
      - reset check of ``frame_valid`` passed (64 clocks)
-     - the ``fmt_*_4`` tests other than ``fmt_restart_4`` passed (ten tests, 13 seeds), without the
-       format checker
-     - b425748
+     - the eleven ``fmt_*_4`` tests passed (14 seeds), without the format checker
+     - b425748, tests at 449c28f
    * - ``crz_format_erase_syn``
      - ``1_2_yosys.v``
      - reset check passed
