@@ -620,7 +620,7 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - +248.0, +723.6
      - +53.5, +22.0
      - 0, 0
-     - 1cda792
+     - 1cda792, again at 5d495af with the same figures
    * - ``crz_loop_acq_gain_syn``
      - 2,399
      - 261.2
@@ -837,7 +837,7 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - 8b2d368
    * - ``crz_loop_acq_window_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
-     - 1cda792
+     - 1cda792, 5d495af
    * - ``crz_loop_acq_gain_syn``
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 575c4f3
