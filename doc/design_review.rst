@@ -205,9 +205,10 @@ These rows come from the review of the acquisition plan against the latency budg
        (:doc:`results`). ``loop_acquire_8`` and ``loop_acquire_4`` hold the frequency error after
        the gap field within 60 ppm mean and 150 ppm RMS per point. ``rd_acq_corners_8`` and
        ``rd_acq_corners_4`` read the -6 dB, +1000 ppm corner against the 3 % T RMS limit. A
-       sector whose preamble is lost to a defect acquires on the gap field alone and hands over a
-       larger residual, which the loop does not always pull in, so ``rd_preamble_defect_8``,
-       ``rd_defect_compare_4`` and ``rd_defect_grid_8`` fail (:doc:`known_issues`).
+       sector whose preamble is lost to a defect acquires on the gap field and the few clean
+       preamble clocks, and hands over a larger residual, which the loop does not always pull in
+       under 3 % T, so ``rd_preamble_defect_8`` fails (:doc:`known_issues`).
+       ``rd_defect_points_8``, ``rd_defect_grid_8`` and ``rd_defect_compare_4`` pass.
    * - A sector at +1000 ppm followed by a read in the same zone on another track at -1000 ppm
        starts 2,000 ppm off when the frequency is carried from one sector to the next.
      - Major
@@ -341,10 +342,10 @@ These rows cover a thermal asperity in the preamble or across mark A with the lo
      - ``fmt_flagged_8`` and ``fmt_flagged_4`` (erased spans over the start, middle and end of
        the preamble, erased gate leads, forced frames). ``rd_asperity_preamble_8`` and
        ``rd_asperity_preamble_4`` pass on the continuous fit, framed on mark B at 8 lanes and on
-       mark A at 4 lanes. The fix does not hold at every defect position: a fit over the gap
-       field can hand over a frequency that the loop does not pull in, so
-       ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and ``rd_defect_grid_8`` fail and the
-       defect sweeps miss points (:doc:`known_issues`).
+       mark A at 4 lanes. The fix does not hold at every defect position: the second fit pass
+       over the gap field and the clean preamble clocks can hand over a frequency that the loop
+       does not pull in under 3 % T, so ``rd_preamble_defect_8`` fails and the defect sweeps
+       miss points (:doc:`known_issues`).
 
 Found in verification
 ---------------------

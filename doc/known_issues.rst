@@ -39,27 +39,6 @@ Failing tests
        every clock.
 
 
-Missed targets.
-   * - ``rd_defect_compare_4`` (``make test``)
-     - Its first point, a dropout from sector bit 21 with the gate 31 bits early at +1000 ppm,
-       leaves no clean window in the preamble and acquires on the gap field. The frequency handed
-       over is too far off for the integral gear to pull in, and the data field slips
-       (``UNCORRECTABLE``, 11.48 % T RMS, seed 1). The lockstep model agrees with the design on
-       every point, and ``rd_defect_compare_8`` passes.
-   * - ``rd_defect_grid_8`` (``make test``)
-     - Seed 5 loses the dropout over sector bits 21 to 148 on the narrow Lorentzian, with the
-       gate 15 bits early at -1000 ppm and the first sample on a bit centre. Gain and phase lock
-       at the preamble end (-0.1 dB, -0.015 T) and ``LOOP_FREQ`` reads 8,397, but the data field
-       slips (4.2 T of drift, 17.14 % T RMS) and the sector ends ``UNCORRECTABLE``. The coarse
-       window falls on the gap field (a1 = 30), and the fit, cut at FIT_LATEST after 8 accepted
-       gap-field clocks, loads a frequency of 4,448 where the track needs about 8,389, 470 ppm
-       short. The integral gear raises it by about 1,380 before the phase error passes 0.25 T,
-       and the loop slips four times before it pulls in. ``LOOP_FREQ`` is read after the sector.
-       The lockstep model agrees with the design on every clock, so the loss is the algorithm's.
-       The other nine points of seed 5 and all ten of seed 1 read ``GOOD`` without a slip and
-       under 3 % T, and ``rd_defect_grid_4`` passes both seeds.
-
-
 Missed targets
 --------------
 
@@ -74,13 +53,12 @@ Missed targets
    * - CI within half an hour and 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
        targets 14.9), the last run on a quiet machine. The present tree has more top-level tests
-       and has been timed only beside layouts (52.7 minutes and 219 CPU-minutes at ca9a550), so
-       neither of its figures is known on a quiet machine. Most of the time is in the two chip
+       and has been timed only beside layouts (35.6 minutes and 165 CPU-minutes at 63fe943, cold),
+       so neither of its figures is known on a quiet machine. Most of the time is in the two chip
        builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
-     - Missed at some points, as ``rd_preamble_defect_8``, ``rd_defect_compare_4`` and
-       ``rd_defect_grid_8`` above. On the read model, every 21st point of the grid
+     - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model, every 21st point of the grid
        (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 5 of 1,006 at 8 lanes and 2 of 1,006
        at 4 lanes (575c4f3), every one with the defect starting on preamble bits 3 to 18. The
        8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T)
