@@ -87,7 +87,9 @@ unit). Layout in the specification lists the pieces and what each leaves out.
   is known. A least-squares fit of phase and frequency then runs every clock over the preamble
   and the gap field. The gain is averaged over the early windows and read against the applied
   code, with the first group of the preamble left out and the folded third harmonic of the 2T
-  pattern taken out of each window level by a zone term.
+  pattern taken out of each window level by a zone term. A second fit pass over the clean preamble clocks
+  kept since the gate and the accepted fit clocks hands over the frequency of a sector whose
+  preamble is partly lost to a defect.
 - Decision-directed tracking after the acquisition: a zero-forcing AGC and a Mueller-Muller
   second-order timing loop on FDTS/DF decisions, both held on defects. The timing error is
   doubled while fewer than half of the lanes carry a level and tripled below 3/8, and the integral
@@ -95,7 +97,11 @@ unit). Layout in the specification lists the pieces and what each leaves out.
   read gates the gain code returns to the next sector's zone default.
 - 10-tap equalizer per lane with factory taps and LMS adaptation, projected so that it holds a
   zone-chosen tap and the equalized main-sample amplitude.
-- FDTS/DF with tree depth 2, and a windowed 16-state NP-SOVA with 6 engines per instance. Each
+- FDTS/DF with tree depth 2. Over a flat track ahead of the preamble its start stays open until
+  the first transition shows the track level, so no decision depends on a level assumed before
+  the gate, and the clock in which the level is chosen is marked for the units that look back
+  across the clock edge.
+- A windowed 16-state NP-SOVA with 6 engines per instance. Each
   engine is built from branch-metric slices, an ACS, SOVA rows and a window store.
 - Format unit with two sync marks matched on transition bits, so that one error event of the
   target counts as two differences, and a late window. A forced frame is placed by the phase of
