@@ -29,6 +29,33 @@ package crz_loop_acq_pkg;
     logic [ANGLE_W-1:0]         z;
   } cordic_t;
 
+  // CORDIC angle steps, atan(2^-i) in units of 2^-13 turn
+  localparam logic [ANGLE_W-1:0] ATAN[8] = '{
+      13'd1024,
+      13'd605,
+      13'd319,
+      13'd162,
+      13'd81,
+      13'd41,
+      13'd20,
+      13'd10
+  };
+
+  // Take one CORDIC iteration toward y = 0
+  function automatic cordic_t rotate(cordic_t value, int unsigned i);
+    cordic_t next;
+    if (!value.y[CORDIC_W-1]) begin
+      next.x = value.x + (value.y >>> i);
+      next.y = value.y - (value.x >>> i);
+      next.z = value.z + ATAN[i];
+    end else begin
+      next.x = value.x - (value.y >>> i);
+      next.y = value.y + (value.x >>> i);
+      next.z = value.z - ATAN[i];
+    end
+    return next;
+  endfunction
+
   // Quadrature sums of one group of four samples
   typedef struct packed {
     logic signed [DIFF_W-1:0] i;

@@ -61,17 +61,6 @@ module crz_loop_acq_refit
   localparam int unsigned SLOPE_W = NUMERATOR_W + INVERSE_W;
   localparam int unsigned ENERGY_W = CLOCK_W + 6;
 
-  localparam logic [ANGLE_W-1:0] ATAN[8] = '{
-      13'd1024,
-      13'd605,
-      13'd319,
-      13'd162,
-      13'd81,
-      13'd41,
-      13'd20,
-      13'd10
-  };
-
   typedef struct packed {
     logic signed [19:0] phase;
     logic [CLOCK_W-1:0] energy;
@@ -224,21 +213,7 @@ module crz_loop_acq_refit
     end
   end
 
-  // Rotate into the right half plane, then run two CORDIC iterations per stage
-  function automatic cordic_t rotate(cordic_t state, int unsigned i);
-    cordic_t next;
-    if (!state.y[CORDIC_W-1]) begin
-      next.x = state.x + (state.y >>> i);
-      next.y = state.y - (state.x >>> i);
-      next.z = state.z + ATAN[i];
-    end else begin
-      next.x = state.x - (state.y >>> i);
-      next.y = state.y + (state.x >>> i);
-      next.z = state.z - ATAN[i];
-    end
-    return next;
-  endfunction
-
+  // Start from the sums or their negation, whichever lies in the right half plane
   function automatic cordic_t cordic_start(logic signed [CLOCK_W-1:0] i,
                                            logic signed [CLOCK_W-1:0] q);
     cordic_t state;

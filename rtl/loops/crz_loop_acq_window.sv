@@ -50,17 +50,6 @@ module crz_loop_acq_window
   // 128 tan(45 - 90 (k - 0.5) / 8 degrees): the ratio below which a turn of k eighths is taken
   localparam int unsigned TURN_BOUND[4] = '{105, 68, 39, 13};
 
-  localparam logic [ANGLE_W-1:0] ATAN[8] = '{
-      13'd1024,
-      13'd605,
-      13'd319,
-      13'd162,
-      13'd81,
-      13'd41,
-      13'd20,
-      13'd10
-  };
-
   logic flush;
   logic signed [CLOCK_W-1:0] next_i;
   logic signed [CLOCK_W-1:0] next_q;
@@ -293,21 +282,6 @@ module crz_loop_acq_window
     past = (window_i[SUM_W-1] ? window_q <= 0 : window_q >= 0) ? size_q > size_i : size_q < size_i;
     window_turn = past ? -$signed({1'b0, eighths}) : $signed({1'b0, eighths});
   end
-
-  // Rotate into the right half plane, then run two CORDIC iterations per stage
-  function automatic cordic_t rotate(cordic_t value, int unsigned i);
-    cordic_t next;
-    if (!value.y[CORDIC_W-1]) begin
-      next.x = value.x + (value.y >>> i);
-      next.y = value.y - (value.x >>> i);
-      next.z = value.z + ATAN[i];
-    end else begin
-      next.x = value.x - (value.y >>> i);
-      next.y = value.y + (value.x >>> i);
-      next.z = value.z - ATAN[i];
-    end
-    return next;
-  endfunction
 
   // Start from the sums or their negation, whichever lies in the right half plane
   function automatic cordic_t cordic_start(logic signed [SUM_W-1:0] i, logic signed [SUM_W-1:0] q,
