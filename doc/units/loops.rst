@@ -99,6 +99,14 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - largest loaded frequency, 1,536 x LANES (about 1,465 ppm)
      - 12,288
      - 6,144
+   * - ``MARK_MERGE``
+     - longest clean stretch inside an unclean run of the second pass
+     - 0
+     - 2
+   * - ``MARK_CLEAR``
+     - clocks that a second-pass clock keeps clear of the unclean clocks after it
+     - 2
+     - 4
 
 The phase-step limit is 2 codes per bit in both builds. The AFE model and the checker take
 PHASE_STEP_MAX from this table.
@@ -789,12 +797,14 @@ Each point of the second pass is a time k (clocks from a1) and an observation q 
 the fit. The points are:
 
 * the coarse window, as C clocks at k = -C+1 to 0 with q = 0, as in the fit;
-* each clean clock between the coarse window and the first fit clock (k = 1 to 6) whose energy
-  passes the test below, with q from its own angle;
+* each clean clock c between the coarse window and the first fit clock (k = 1 to 6) whose energy
+  passes the test below, when every clock from a1 + 1 to c + MARK_CLEAR - 1 is clean, with q
+  from its own angle;
 * each accepted fit clock (k = 7 to e_f - a1) that is not flagged, with the observation q of "Fit
   observations";
-* each stored clock that lies at least 2C + 1 clocks before a1, so before mark A, and whose energy
-  passes the test below, with q from its own angle.
+* each stored clock j that lies at least 2C + 1 clocks before a1 and at least MARK_CLEAR clocks
+  before the last unclean run (j + MARK_CLEAR <= jM, see below), and whose energy passes the
+  test below, with q from its own angle.
 
 A clock is clean when it is not flagged, looks like the preamble on its own (see "Acquisition
 tap"), and its groups agree in sign, 8 (``|XI|`` + ``|XQ|``) >= 7 XE. Its phase is taken from the
@@ -808,6 +818,25 @@ angle τ of its own sums (the CORDIC of "Windows" applied to XI and XQ) less the
 so the offset from the coarse window is read within half a bit of the zone line. The energy test
 asks for 8 C XE(c) >= 5 SE1, five eighths of the mean clock energy of the coarse window, which
 keeps out erased track and clocks that the edge of a defect covers in part.
+
+The unclean runs are found on the clocks with index 0 to a1 - C, the clocks ahead of the coarse
+window. A run starts at an unclean clock that follows more than MARK_MERGE clean clocks (or the
+start), and it takes in every later unclean clock that follows at most MARK_MERGE clean clocks.
+It counts once it holds two unclean clocks. jM is the first index of the last run that counts,
+and when no run counts, the stored clocks are bounded by a1 alone.
+
+When the coarse window lies on the gap field, the last run that counts is mark A, or a defect
+that covers mark A. The first six bits of mark A continue the 2T pattern, so the clock that holds
+the last preamble bits and the first bits of the mark passes the clean test. The longer runs of
+the mark reach it through the pulse tails, and its angle is read far off the line. At 4 lanes a
+single group of the mark can also keep the 2T shape at another phase, so clean clocks appear
+inside the mark and in its last bits, and the merge keeps them inside the run. MARK_CLEAR then
+keeps the clocks that hold bits of the mark out of the line, wherever the coarse window lies and
+in whatever lane the preamble ends. A single unclean clock, as the noise gives, starts no run,
+so a gap-field clock rejected in the noise does not move jM past the mark. The clocks after the
+coarse window are checked from the other side. When the window ends just before mark A, the last
+preamble clock fails the check of the clocks after it, and the clean clocks of the mark and of
+its tail come after an unclean clock.
 
 The store holds the first clean clocks of the sector with index j <= J_LAST - 2C - 1 (30 at 8
 lanes, 70 at 4 lanes), up to 8 at 8 lanes and 16 at 4 lanes, each with its phase φ, its energy XE
@@ -1049,7 +1078,10 @@ neither, and the start, the bank and the coarse find only choose among these pro
 
 The store of the second pass is a register store of 8 or 16 entries of 38 bits, read by the
 replay count, so it needs no RAM. Its CORDIC runs four stages behind ``next_data``, and a clean
-clock enters the store in clock c + 4, once its flag is known. The slope takes six registered
+clock enters the store in clock c + 4, once its flag is known. The search for the last unclean
+run takes the clean test of each clock C - 2 clocks later still, so that it reaches clock a1 - C
+in the clock of the coarse find and stops there. A bridge clock is taken in clock c + 8, when the
+clean tests of clocks c + 1 to c + 3 are known. The slope takes six registered
 stages after the sums are complete: the products of the normal equations, N and D, the leading
 bit of D, the table look-up, the product with N, and the shift and clamp.
 
@@ -1592,8 +1624,10 @@ Tests
        clock test (at least 1). Each 8-lane seed turns the phase from the coarse sums in 24 to
        27 sectors (at least 10). Each seed has 1,072 to 2,134 timing updates with a raised
        integral gain (at least 200). For the second pass each seed stores 247 to 677 clean
-       clocks, replays 15 to 49 of them, takes 150 to 196 clocks after the coarse window and
-       makes 27 to 34 second-pass loads (at least 1, 10 and 3 are required). In every seed 27 to
+       clocks, replays 10 to 31 of them, takes 128 to 182 clocks after the coarse window and
+       makes 27 to 34 second-pass loads (at least 1, 10 and 3 are required). Near an unclean run
+       each seed keeps 5 to 19 stored clocks and 14 to 41 clocks after the coarse window out of
+       the second pass (at least 1 of each). In every seed 27 to
        32 of the 42 to 49 restart clocks are taken into an update (at least 1).
    * - ``dv/unit/loop_acquire_8``, ``loop_acquire_4``
      - The estimator and both loops against a sampled 2T pattern whose sampling instant and
@@ -1682,6 +1716,13 @@ frequency handed over still scatters by about 150 ppm RMS at 8 lanes over such s
 sectors of the read model with a dropout from preamble bits 0 to 31, 367 ppm at worst), and a
 sector that is handed over more than about 350 ppm off can end over 3 % T RMS. The points that
 ``make acq_defect_model`` misses are given in :doc:`../results`.
+
+The second pass keeps a clean clock that holds the last samples of a defect or of the erased
+track before the preamble, and the clean clock just before a defect. Such a clock reads slightly
+off, but it is often the only clean clock on its side of the defect, and the span that the line
+would lose without it costs more than its error. The first fit takes every clock of mark A and
+of its tail that passes its own tests, in every sector, and these clocks reach the second pass as
+fit clocks.
 
 The fit cannot pull back a coarse angle that is wrong by more than about 3/8 bit. Every
 later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so

@@ -262,6 +262,7 @@ typedef struct {
 #define CRZ_LOOP_SYNC_BITS 1024
 #define CRZ_LOOP_LEVEL_CLOCKS 16
 #define CRZ_LOOP_STORE 16
+#define CRZ_LOOP_CLEAN_CLOCKS 128
 
 typedef struct {
   uint8_t ok;
@@ -323,6 +324,7 @@ typedef struct {
   int16_t store_energy[CRZ_LOOP_STORE];
   long store_clock[CRZ_LOOP_STORE];
   int store_count;
+  uint8_t clean_seen[CRZ_LOOP_CLEAN_CLOCKS];
   long coarse_energy;
   int64_t refit_count;
   int64_t refit_time;

@@ -69,6 +69,8 @@ typedef struct {
   int turn_limit;
   int store_size;
   int store_last;
+  int mark_merge;
+  int mark_clear;
   long step;
   long freq_range;
   int64_t fit_a[FIT_TABLE_MAX + 1];
@@ -210,6 +212,8 @@ static void build_tables(void)
     k->turn_limit = lanes == 8 ? 4 : 0;
     k->store_size = lanes == 8 ? 8 : 16;
     k->store_last = k->last_coarse - 2 * k->clocks - 1;
+    k->mark_merge = lanes == 8 ? 0 : 2;
+    k->mark_clear = lanes == 8 ? 2 : 4;
     k->step = (2L * lanes) << 13;
     k->freq_range = 1536L * lanes;
     fit_tables(k);
@@ -519,8 +523,11 @@ static int strong_clock(const crz_loops *loops, const build_constants *k, long e
 /* Keep the first clean clocks of the sector with the phase of the channel in them */
 static void keep_clock(crz_loops *loops, const build_constants *k, long c)
 {
-  if (loops->store_count >= k->store_size || c - loops->start > k->store_last ||
-      !clean_clock(loops, k, c))
+  int clean = clean_clock(loops, k, c);
+
+  if (c - loops->start < CRZ_LOOP_CLEAN_CLOCKS)
+    loops->clean_seen[c - loops->start] = (uint8_t)clean;
+  if (loops->store_count >= k->store_size || c - loops->start > k->store_last || !clean)
     return;
   loops->store_phase[loops->store_count] = channel_phase(loops, c);
   loops->store_energy[loops->store_count] = loops->sum_e[ring(c)];
@@ -528,11 +535,54 @@ static void keep_clock(crz_loops *loops, const build_constants *k, long c)
   loops->store_count++;
 }
 
-/* Add a clean clock between the coarse window and the first fit clock */
+/*
+ * Add a clean clock between the coarse window and the first fit clock once the clocks after it
+ * are known. Every clock from the window to mark_clear - 1 clocks past it must be clean, so a
+ * window that ends just before mark A adds no clock of the mark or of its tail.
+ */
 static void bridge_clock(crz_loops *loops, const build_constants *k, long c)
 {
-  if (clean_clock(loops, k, c) && strong_clock(loops, k, loops->sum_e[ring(c)]))
+  long x;
+
+  for (x = loops->coarse_end + 1; x < c + k->mark_clear; x++)
+    if (!clean_clock(loops, k, x))
+      return;
+  if (strong_clock(loops, k, loops->sum_e[ring(c)]))
     refit_add(loops, c - loops->coarse_end, angle_value(loops, k, channel_phase(loops, c), c));
+}
+
+/*
+ * First index of the last run of unclean clocks ahead of the coarse window, or -1. A run holds
+ * at least two unclean clocks, and clean stretches of up to mark_merge clocks inside it do not
+ * end it. Mark A always gives such a run, and the clean clocks inside mark A at 4 lanes stay
+ * within it. A single unclean clock in the noise does not start one.
+ */
+static long mark_first(const crz_loops *loops, const build_constants *k)
+{
+  long last = loops->coarse_end - loops->start - k->clocks;
+  long first = -1;
+  long mark = -1;
+  int count = 0;
+  int clean_run = k->mark_merge + 1;
+  long j;
+
+  for (j = 0; j <= last && j < CRZ_LOOP_CLEAN_CLOCKS; j++) {
+    if (loops->clean_seen[j]) {
+      if (clean_run <= k->mark_merge)
+        clean_run++;
+      continue;
+    }
+    if (clean_run > k->mark_merge) {
+      first = j;
+      count = 0;
+    }
+    if (count < 2)
+      count++;
+    clean_run = 0;
+    if (count >= 2)
+      mark = first;
+  }
+  return mark;
 }
 
 /*
@@ -541,6 +591,7 @@ static void bridge_clock(crz_loops *loops, const build_constants *k, long c)
  */
 static void refit_finish(crz_loops *loops, const build_constants *k)
 {
+  long mark = mark_first(loops, k);
   int64_t denominator;
   int64_t numerator;
   int64_t frequency;
@@ -548,13 +599,14 @@ static void refit_finish(crz_loops *loops, const build_constants *k)
   int mantissa;
   int i;
 
-  /* replay the stored clocks against the coarse window */
+  /* replay the stored clocks that end well before the last unclean run */
   for (i = 0; i < loops->store_count; i++) {
     long c = loops->store_clock[i];
 
     if (loops->coarse_end + FIT_START + i > loops->fit_last)
       break;
     if (c <= loops->coarse_end - 2 * k->clocks - 1 &&
+        (mark < 0 || c - loops->start + k->mark_clear <= mark) &&
         strong_clock(loops, k, loops->store_energy[i]))
       refit_add(loops, c - loops->coarse_end, angle_value(loops, k, loops->store_phase[i], c));
   }
@@ -891,8 +943,9 @@ static void acquire_clock(crz_loops *loops, const build_constants *k, const crz_
   }
 
   /* the second pass takes the clocks between the coarse window and the first fit clock */
-  if (clock > loops->coarse_end && clock < loops->coarse_end + FIT_START)
-    bridge_clock(loops, k, clock);
+  if (clock - k->mark_clear + 1 > loops->coarse_end &&
+      clock - k->mark_clear + 1 < loops->coarse_end + FIT_START)
+    bridge_clock(loops, k, clock - k->mark_clear + 1);
 
   /* fit observation and estimate */
   if (clock >= loops->coarse_end + FIT_START && clock <= loops->fit_last)

@@ -43,6 +43,9 @@ module crz_loop_acq_refit
   localparam int unsigned OBSERVATION_W = LANES == 8 ? FIT8_OBSERVATION_W : FIT4_OBSERVATION_W;
   localparam int unsigned APPLIED_DEPTH = 8;
   localparam logic signed [20:0] CENTRE_OFFSET = 21'(WINDOW - 1);
+  localparam int unsigned MARK_MERGE = LANES == 8 ? 0 : 2;
+  localparam int unsigned MARK_CLEAR = LANES == 8 ? 2 : 4;
+  localparam int unsigned MARK_DELAY = WINDOW - 2;
 
   // Widths of the sums and of the slope, from at most 52 (8 lanes) or 104 (4 lanes) clocks of
   // |k| up to 47 or 95 and observations of OBSERVATION_W bits
@@ -114,6 +117,17 @@ module crz_loop_acq_refit
 
   entry_t store[STORE_SIZE];
   logic [SLOT_W-1:0] store_count;
+
+  logic late_live[MARK_DELAY];
+  logic late_clean[MARK_DELAY];
+  logic [INDEX_W-1:0] late_index[MARK_DELAY];
+  logic [1:0] clean_run;
+  logic [1:0] run_count;
+  logic [INDEX_W-1:0] run_first;
+  logic mark_found;
+  logic [INDEX_W-1:0] mark_index;
+  logic bridge_clear;
+  logic bridge_follow;
 
   logic [INDEX_W-1:0] replay_slot;
   logic replay_read;
@@ -285,6 +299,50 @@ module crz_loop_acq_refit
     end
   end
 
+  // Delay the clean test of each clock until the coarse window is known, so the clocks of the
+  // window itself never reach the search below
+  always_ff @(posedge clk) begin
+    if (flush || start) begin
+      late_live <= '{default: 1'b0};
+    end else begin
+      late_live[0] <= clock_live[3];
+      for (int n = 1; n < MARK_DELAY; n++) late_live[n] <= late_live[n-1];
+    end
+    late_clean[0] <= clock_clean[3];
+    late_index[0] <= clock_index[3];
+    for (int n = 1; n < MARK_DELAY; n++) begin
+      late_clean[n] <= late_clean[n-1];
+      late_index[n] <= late_index[n-1];
+    end
+  end
+
+  // Find the last run of at least two unclean clocks ahead of the coarse window. Clean stretches
+  // of up to MARK_MERGE clocks stay inside a run, so the clean clocks inside mark A at 4 lanes do
+  // not split it, and a single unclean clock in the noise starts no run.
+  always_ff @(posedge clk) begin
+    if (flush || start) begin
+      clean_run <= 2'(MARK_MERGE + 1);
+      run_count <= '0;
+      mark_found <= 1'b0;
+    end else if (late_live[MARK_DELAY-1] && !coarse_seen) begin
+      if (late_clean[MARK_DELAY-1]) begin
+        if (clean_run <= 2'(MARK_MERGE)) clean_run <= clean_run + 1'b1;
+      end else begin
+        logic opens;
+        logic [1:0] count;
+        opens = clean_run > 2'(MARK_MERGE);
+        count = opens ? 2'd1 : run_count == 2'd2 ? 2'd2 : run_count + 1'b1;
+        clean_run <= '0;
+        run_count <= count;
+        if (opens) run_first <= late_index[MARK_DELAY-1];
+        if (count == 2'd2) begin
+          mark_found <= 1'b1;
+          mark_index <= opens ? late_index[MARK_DELAY-1] : run_first;
+        end
+      end
+    end
+  end
+
   // Hold every clean clock for two clocks more, until the coarse phase of the clocks after the
   // coarse window is known
   always_ff @(posedge clk) begin
@@ -333,8 +391,22 @@ module crz_loop_acq_refit
     return term;
   endfunction
 
-  // Take a stored entry that lies before mark A, and a recent clock between the coarse window and
-  // the first fit clock, each with five eighths of the mean clock energy of the coarse window
+  // Drop the bridge clocks from the first unclean clock after the coarse window on
+  always_ff @(posedge clk) begin
+    if (flush || start) bridge_clear <= 1'b1;
+    else if (coarse_seen && recent[1].index > first_index && !recent_valid[1]) bridge_clear <= 1'b0;
+  end
+
+  // Check the clocks that follow a bridge clock, up to MARK_CLEAR - 1 of them
+  always_comb begin
+    bridge_follow = recent_valid[0];
+    if (MARK_CLEAR > 2) bridge_follow &= clock_kept;
+    if (MARK_CLEAR > 3) bridge_follow &= clock_live[2] && clock_clean[2];
+  end
+
+  // Take a stored entry that ends MARK_CLEAR clocks before the last unclean run, and a recent
+  // clock between the coarse window and the first fit clock, each with five eighths of the mean
+  // clock energy of the coarse window
   always_ff @(posedge clk) begin
     if (flush || start) begin
       replay_point.valid <= 1'b0;
@@ -344,10 +416,13 @@ module crz_loop_acq_refit
     end else begin
       replay_point <= point_of(replay_entry, replay_valid
           && (INDEX_W + 1)'(replay_entry.index) + (INDEX_W + 1)'(2 * WINDOW + 1)
-              <= (INDEX_W + 1)'(first_index));
+              <= (INDEX_W + 1)'(first_index)
+          && (!mark_found || (INDEX_W + 1)'(replay_entry.index) + (INDEX_W + 1)'(MARK_CLEAR)
+              <= (INDEX_W + 1)'(mark_index)));
       bridge_point <= point_of(recent[1], recent_valid[1] && coarse_seen
           && recent[1].index > first_index
-          && recent[1].index < first_index + INDEX_W'(FIT_DELAY));
+          && recent[1].index < first_index + INDEX_W'(FIT_DELAY)
+          && bridge_clear && bridge_follow);
       replay_term <= term_of(replay_point);
       bridge_term <= term_of(bridge_point);
     end

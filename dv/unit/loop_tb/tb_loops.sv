@@ -27,6 +27,8 @@ module tb_loops
   localparam int STORE_SIZE = LANES == 8 ? 8 : 16;
   localparam int STORE_LAST = LAST_INDEX - 2 * WINDOW - 1;
   localparam int REFIT_DELAY = 13;
+  localparam int MARK_MERGE = LANES == 8 ? 0 : 2;
+  localparam int MARK_CLEAR = LANES == 8 ? 2 : 4;
   localparam real PI = 3.14159265358979;
 
   `include "crz_loop_bench.svh"
@@ -104,6 +106,8 @@ module tb_loops
   int bare_sectors;
   int stored_clocks;
   int replayed_clocks;
+  int held_replays;
+  int held_bridges;
   int bridged_clocks;
   int refit_loads;
 
@@ -716,15 +720,44 @@ module tb_loops
     refit_moment += k * q;
   endfunction
 
+  // First index of the last run of at least two unclean clocks ahead of the coarse window, with
+  // clean stretches of up to MARK_MERGE clocks inside a run, or -1
+  function automatic int last_unclean_run();
+    int first, count, clean_run, found;
+    found = -1;
+    first = -1;
+    count = 0;
+    clean_run = MARK_MERGE + 1;
+    for (int j = 0; j <= first_index - WINDOW; j++) begin
+      if (clean_clock(start_clock + j)) begin
+        clean_run++;
+      end else begin
+        if (clean_run > MARK_MERGE) begin
+          first = j;
+          count = 0;
+        end
+        count++;
+        clean_run = 0;
+        if (count >= 2) found = first;
+      end
+    end
+    return found;
+  endfunction
+
   // Replay the stored clocks before mark A, then solve for the slope through the reciprocal table
   function automatic longint refit_finish();
     longint denominator, numerator, frequency, inverse;
-    int e, m;
+    int e, m, mark;
+    mark = last_unclean_run();
     for (int i = 0; i < store_count; i++) begin
       if (first_index + 7 + i > fit_end) break;
       if (store_index[i] > first_index - 2 * WINDOW - 1
           || (store_energy[i] << (WINDOW_SHIFT + 3)) < 5 * coarse_energy)
         continue;
+      if (mark >= 0 && store_index[i] + MARK_CLEAR > mark) begin
+        held_replays++;
+        continue;
+      end
       refit_add(store_index[i] - first_index, angle_value(store_phase[i], store_index[i]));
       replayed_clocks++;
     end
@@ -1035,13 +1068,19 @@ module tb_loops
         end
       end
 
-      // Take the clocks between the coarse window and the first fit clock, six clocks late
+      // Take the clocks between the coarse window and the first fit clock, six clocks late, while
+      // every clock from the window to MARK_CLEAR - 1 clocks past them is clean
       if (!flush && !start && have_start && bridge_on && c - 6 - start_clock > first_index
           && c - 6 - start_clock < first_index + 7 && clean_clock(c - 6)) begin
         window_t one;
         longint phase;
+        bit clear;
+        clear = 1;
+        for (int k = start_clock + first_index + 1; k < c - 6 + MARK_CLEAR; k++)
+          clear &= clean_clock(k);
         one = one_clock(c - 6);
-        if ((one.se << (WINDOW_SHIFT + 3)) >= 5 * coarse_energy) begin
+        if (!clear && (one.se << (WINDOW_SHIFT + 3)) >= 5 * coarse_energy) held_bridges++;
+        if (clear && (one.se << (WINDOW_SHIFT + 3)) >= 5 * coarse_energy) begin
           channel_phase(c - 6, phase);
           refit_add(c - 6 - start_clock - first_index, angle_value(phase, c - 6 - start_clock));
           bridged_clocks++;
@@ -1397,6 +1436,8 @@ module tb_loops
     bare_sectors = 0;
     stored_clocks = 0;
     replayed_clocks = 0;
+    held_replays = 0;
+    held_bridges = 0;
     bridged_clocks = 0;
     refit_loads = 0;
     errors = 0;
@@ -1442,6 +1483,8 @@ module tb_loops
              geared_sectors, geared_updates);
     $display("tb_loops: %0d clocks stored, %0d replayed, %0d bridged, %0d second-pass loads",
              stored_clocks, replayed_clocks, bridged_clocks, refit_loads);
+    $display("tb_loops: %0d stored and %0d bridge clocks kept out near an unclean run",
+             held_replays, held_bridges);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
@@ -1472,7 +1515,7 @@ module tb_loops
         && give_ups >= 1
         && timing_updates >= 200 && gain_updates >= 200 && frozen_sectors >= 1
         && geared_updates >= 200 && refit_loads >= 3 && replayed_clocks >= 1
-        && bridged_clocks >= 10
+        && bridged_clocks >= 10 && held_replays >= 1 && held_bridges >= 1
         && doubled_updates >= 20 && tripled_updates >= 20
         && timing_updates - doubled_updates - tripled_updates >= 50
         && trimmed_loads >= 5 && zone_returns >= 5 && held_returns >= 1
