@@ -472,15 +472,17 @@ The format unit searches the marks on transition bits (:doc:`units/format`, Sync
 distances and false-sync bounds stated there are recomputed by ``dv/scripts/sync_distance.py``,
 which builds the written sector from the field lengths and the two marks and shares no code with
 the format models. ``make test`` runs it among its script checks, and it fails when a figure
-differs from the page at the precision the page gives. It checks 19 figures: the two transition
+differs from the page at the precision the page gives. It checks 20 figures: the two transition
 patterns, the distance of each mark to its copies shifted by 1 to 8 bits, to the 2T pattern and
-to the nearest other window, each on transition bits and on code bits, and the false-sync
-probabilities on random data. All 19 agree.
+to the nearest other window in its range, each on transition bits and on code bits, the number
+of positions in each range, and the false-sync probabilities on random data. The positions come
+from its own statement of the window rule, taken for every detection bit from ``T + 1`` to 351
+and without a detection. All 20 agree.
 
 It then checks 10 bounds. The distances on transition bits must not fall below 12 (shifted
 copies), 17 (2T pattern), 8 (nearest window) and 3 (fewest wrong code bits for a false match),
-and the exact false-sync chance over 249 and 367 positions, ``1 - (1 - p)^n``, must not exceed
-4.8e-3 and 7.1e-3 at four decimals. All 10 hold.
+and the exact false-sync chance, ``1 - (1 - p)^n``, must not exceed 4.8e-3 after a late detection
+and 7.1e-3 after any detection at four decimals. All 10 hold, with 1.10e-3 for both.
 
 The script also prints the figures below, of which only the first row on transition bits is
 checked, as a bound. A false match needs fewer wrong decisions on transition bits than on code
@@ -492,16 +494,17 @@ bits, because one wrong decision moves two transition bits.
    * - Figure
      - Transition bits
      - Code bits
-   * - Fewest wrong code bits for a false match at any other window, data bits taken as agreeing
-     - 3 (mark A ending at bit 390, mark B at bit 204)
-     - 7 (mark A), 8 (mark B)
-   * - False sync per sector on the preamble, code bit error rate 1e-2, windows from bit 64 to
-       the end of mark A, both marks
-     - 1.5e-11
-     - 7.9e-14
+   * - Fewest wrong code bits for a false match at any other window in the mark's range, data
+       bits taken as agreeing
+     - 5 (mark A ending at bit 193), 4 (mark B ending at bit 390)
+     - 10 (mark A), 8 (mark B)
+   * - False sync per sector on the preamble, code bit error rate 1e-2, every searched window
+       that ends before the end of mark A
+     - 4.3e-12
+     - 1.2e-19
    * - The same at an error rate of 1e-1
-     - 5.2e-6
-     - 1.1e-6
+     - 1.2e-6
+     - 2.7e-9
 
 The errors of the preamble rows are taken as independent, which decisions before the timing
 correction lands are not, so these rows only compare the two rules.

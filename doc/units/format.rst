@@ -129,68 +129,71 @@ the first transition bit of a mark takes in the bit ahead of it. It forms the tr
 that history and the lanes of the current clock ahead of the counters of eight bits, so the
 distances take as many clocks as on code bits and the ``acq.sync`` timing below holds.
 
-The windows are placed as follows, with ``early = fmt.sync_early`` and ``late = fmt.sync_late``:
+Each mark is taken only at the end positions where a sector can hold it, from ``early`` bits
+before its written end to one mark length and ``late`` bits after it, with
+``early = fmt.sync_early`` and ``late = fmt.sync_late``. The written ends are bit 191 for mark A
+and bit 383 for mark B. The windows are placed as follows:
 
 .. list-table::
    :header-rows: 1
 
    * - Window
-     - Marks
+     - Mark
      - First position
      - Last position
    * - A, preamble detected
-     - A and B
-     - ``min(P + 32, max(191 - early, 95))``
+     - A
+     - ``max(191 - early, 95)``
+     - ``223 + late``
+   * - A, preamble detected
+     - B
+     - ``max(383 - early, 95)``
      - ``415 + late``
    * - B, no preamble detected
      - B
      - ``max(383 - early, 360)``
      - ``415 + late``
 
-Window A is searched from the detection up to the nominal end of mark B plus one mark length and
-the late margin, so the sector is framed wherever its marks lie after the run. The run that was
-detected can start late in the preamble or lie in the gap field, and decision errors inside it
-do not matter. The first position at which either mark matches is taken, and mark A wins when
-both match at one position. A detected sector has no window B. Without a detection, window B
-looks for mark B alone over the same span after bit 360, which is the first position the unit
-can still search once detection has expired at bit 351. A window whose first position lies after
-its last position contains no position and ends without a match.
+Window A is searched once the preamble is detected, over the positions of both marks in order.
+The first position at which a mark matches inside its own range is taken, and mark A wins when
+both match at one position. The run that was detected can start late in the preamble or lie in
+the gap field, and decision errors inside it do not matter, because the ranges do not depend on
+``P``. A match of mark B that ends in the preamble or in mark A is therefore never taken. A
+detected sector has no window B. Without a detection, window B looks for mark B
+alone from bit 360 at the earliest, which is the first position the unit can still search once
+detection has expired at bit 351. A window whose first position lies after its last position
+contains no position and ends without a match.
 
 Late detection
 ~~~~~~~~~~~~~~
 
 The decisions in the preamble are often wrong until the first timing correction lands, so the
-run can be detected late, after mark A has passed (``P + 32 > 191 - early``). Window A then
-starts at the earliest end of mark A that the early margin allows, ``191 - early``, and not at
-``P + 32``, so mark A is still searched behind the detection. The unit counts the mark distances
-at every position from ``max(191 - early, 95)`` on, also before the detection, and keeps the
-first match. The window never starts before bit 95, because the first frame bit of a mark B
-match there (bit 72) is the oldest bit that the frame delay line of either build still holds at
-the last detection. For a detection at or before ``159 - early`` the window is the same as
-without this rule.
+run can be detected late, after mark A has passed (``P + 32 > 191 - early``). The unit therefore
+counts the mark distances at every position of both ranges, also before the detection, and keeps
+the first match. A match ahead of the detection is taken when the detection is made. The ranges
+never start before bit 95, because the first frame bit of a mark B match there (bit 72) is the
+oldest bit that the frame delay line of either build still holds at the last detection.
 
-When both marks match in a late-detected sector, the earlier position is taken as in every
-window, which is mark A for a sector whose marks are where the format puts them. Both marks then
-give the same ``F``. A match behind the detection is taken even when mark B fails later, and a
-false match of either mark in the preamble or gap field before ``P + 32`` frames the sector
-there.
+When a defect erases the preamble, the loops acquire on the gap field (see "Flagged preamble"),
+and the end of the preamble and mark A are read before the first timing correction. Mark A then
+usually fails, and these decisions can come within the distance limit of a mark at some position.
+Because mark B is taken only in its own range, they can frame the sector only on a false mark A
+inside the range of mark A. Otherwise mark B, read after the loops have acquired, frames the
+sector at its written place.
 
-Window A of a late detection holds ``225 + early + late`` positions (249 with the default
-register values) instead of ``384 + late - P``. With the defaults, a detection is late from
-``P = 152`` on, and the window grows from 49 to 248 positions (``P`` from 351 down to 152) to
-249. A random 32-bit word lies within 4 bit errors of a given mark with probability 9.65e-6, so
-either mark matches random code bits at one position with probability 1.93e-5. The transition
-bits of random code bits are themselves independent and uniform, so these figures are the same in
-the transition domain as for a match on code bits. The false-sync probability of a late-detected
-sector on random data therefore rises from 0.9e-3 to 4.8e-3 at most, for ``P`` near 351. The
-longest window A still belongs to the earliest detection (``P = T + 1``, 367 positions with
-``T = 32``), so the bound for any detected sector is 7.1e-3, the same as for a match on code
-bits.
+With the default register values, each range holds 57 positions (``early + late + 33``), so a
+detected sector compares 114 positions and a sector without a detection 57, wherever the run was
+detected. A random 32-bit word lies within 4 bit errors of a given mark with probability 9.65e-6.
+The transition bits of random code bits are themselves independent and uniform, so this figure is
+the same in the transition domain as for a match on code bits. The false-sync probability on
+random data is therefore 1.10e-3 for a detected sector and 5.5e-4 without a detection.
+``make test`` fails when the exact chance, ``1 - (1 - p)^n``, exceeds 4.8e-3 after a late
+detection or 7.1e-3 after any detection.
 
 Note that the bits around the marks are not random data. Their distances in the transition domain
 are given below, with the figures of a match on code bits for comparison. A window shifted by 1 to
 8 bits in the written sector counts the data bits after mark B as unknown, and so does the
-nearest window, which is any other end position from bit 31 to bit 447 with at least 24 known
+nearest window, which is any other end position in the mark's own range with at least 24 known
 bits.
 
 .. list-table::
@@ -208,20 +211,19 @@ bits.
      - 17
      - 17
      - 16, 16
-   * - Nearest other window
-     - 10 (end 390)
-     - 8 (end 204)
-     - 11, 12
-   * - Fewest wrong code bits for a match at another window
-     - 3 (end 390)
-     - 3 (end 204)
-     - 7, 8
+   * - Nearest other window in the mark's range
+     - 13 (end 186)
+     - 12 (end 390)
+     - 14, 12
+   * - Fewest wrong code bits for a match at another window in the mark's range
+     - 5 (end 193)
+     - 4 (end 390)
+     - 10, 8
 
-The margin against a false match near the marks is therefore smaller than with a match on code
-bits. The nearest window of mark B covers the end of mark A and the start of the gap field, and
-the nearest window of mark A ends 7 bits after mark B. Because the first match in a window is
-taken, the window at bit 204 can only frame the sector when mark A has failed at bit 191, and the
-window at bit 390 only when mark B has also failed at bit 383.
+A false match needs fewer wrong decisions on transition bits than on code bits, because one wrong
+decision moves two transition bits. The nearest windows in both ranges are shifted copies of the
+mark. The window of mark A at bit 193 is reached only when mark A has failed at bit 191, and the
+window of mark B at bit 390 only when mark B has also failed at bit 383.
 
 ``make test`` checks every distance and false-sync figure of this section with
 ``dv/scripts/sync_distance.py``. It recomputes them from the field lengths and the marks alone,
@@ -250,10 +252,9 @@ and it cannot show a lower rate.
 The table below gives the chance of a false match at each offset from a written mark, over the
 early and late margins of the default registers (-8 to +16 bits). For each end position, each of
 the 33 code bits that the window takes in is taken as wrong on its own, at the rate that
-``make sync_rate`` measured on that sector bit over all its sectors at 23 dB at 0b0de93, and the
-data bits after mark B are taken as random. The figures are stale, because the loops have
-changed after 0b0de93, and they serve only to rank the offsets. The figure is the chance that
-``D(q) <= 4`` with the mark's transition pattern. The distance column gives ``D(q)`` of the written sector and the number of
+``make sync_rate`` measured on that sector bit over all its sectors at 23 dB, and the data bits
+after mark B are taken as random. The figure is the chance that ``D(q) <= 4`` with the mark's
+transition pattern. The distance column gives ``D(q)`` of the written sector and the number of
 known transition bits, which falls below 32 where the window reaches into the data field. A
 window at a negative offset from mark A is searched before mark A, and a window at a positive
 offset only after mark A has failed at its own position. Every position in the mark B columns
@@ -271,225 +272,209 @@ lies after the written mark A, so it is reached only when mark A has failed.
      - Mark B, 4 lanes
    * - -8
      - 14 of 32
-     - 5.8e-13
-     - 1.0e-13
+     - 4.6e-14
+     - 5.9e-15
      - 17 of 32
-     - 2.2e-14
-     - 8.3e-15
+     - 1.3e-16
+     - 1.5e-15
    * - -7
      - 15 of 32
-     - 4.3e-14
-     - 8.6e-15
+     - 4.0e-15
+     - 6.1e-16
      - 17 of 32
-     - 2.9e-12
-     - 1.4e-12
+     - 9.6e-14
+     - 2.7e-13
    * - -6
      - 22 of 32
-     - 5.0e-14
-     - 1.5e-14
+     - 6.1e-15
+     - 1.4e-15
      - 19 of 32
-     - 1.1e-14
-     - 4.1e-15
+     - 8.1e-16
+     - 9.0e-16
    * - -5
      - 13 of 32
-     - 1.2e-09
-     - 6.1e-10
+     - 2.2e-10
+     - 1.1e-10
      - 19 of 32
-     - 3.8e-17
-     - 1.0e-17
+     - 7.9e-19
+     - 1.6e-18
    * - -4
      - 17 of 32
-     - 4.2e-13
-     - 8.4e-14
+     - 5.0e-14
+     - 9.7e-15
      - 17 of 32
-     - 5.0e-17
-     - 2.1e-17
+     - 3.6e-19
+     - 3.7e-18
    * - -3
      - 17 of 32
-     - 6.0e-13
-     - 1.7e-13
+     - 1.2e-13
+     - 3.2e-14
      - 15 of 32
-     - 4.9e-16
-     - 1.6e-16
+     - 8.0e-18
+     - 4.5e-17
    * - -2
      - 15 of 32
-     - 4.7e-10
-     - 2.5e-10
+     - 1.3e-10
+     - 7.7e-11
      - 16 of 32
-     - 1.5e-16
-     - 6.1e-17
+     - 9.8e-18
+     - 1.1e-17
    * - -1
      - 20 of 32
-     - 2.9e-12
-     - 1.3e-12
+     - 3.8e-13
+     - 2.1e-13
      - 16 of 32
-     - 2.1e-12
-     - 1.2e-12
+     - 3.7e-13
+     - 4.7e-13
    * - +1
      - 21 of 32
-     - 2.5e-13
-     - 8.2e-14
+     - 3.1e-14
+     - 1.2e-14
      - 15 of 31
-     - 4.3e-12
-     - 3.4e-12
+     - 6.5e-13
+     - 1.0e-12
    * - +2
      - 14 of 32
-     - 1.1e-07
-     - 6.5e-08
+     - 4.2e-08
+     - 3.9e-08
      - 14 of 30
-     - 1.7e-15
-     - 8.1e-16
+     - 1.3e-16
+     - 1.3e-16
    * - +3
      - 18 of 32
-     - 1.6e-12
-     - 5.7e-13
+     - 2.1e-13
+     - 2.4e-13
      - 13 of 29
-     - 4.7e-13
-     - 2.8e-13
+     - 1.1e-13
+     - 1.2e-13
    * - +4
      - 17 of 32
-     - 7.6e-13
-     - 2.0e-13
+     - 6.7e-14
+     - 6.7e-14
      - 14 of 28
-     - 1.2e-11
-     - 8.5e-12
+     - 3.2e-12
+     - 3.7e-12
    * - +5
      - 13 of 32
-     - 2.6e-08
-     - 1.7e-08
+     - 9.2e-09
+     - 9.6e-09
      - 15 of 27
-     - 2.4e-13
-     - 1.5e-13
+     - 5.2e-14
+     - 8.2e-14
    * - +6
      - 20 of 32
-     - 3.7e-13
-     - 1.2e-13
+     - 4.7e-14
+     - 2.2e-14
      - 14 of 26
-     - 3.1e-10
-     - 2.0e-10
+     - 1.1e-10
+     - 1.1e-10
    * - +7
      - 13 of 32
-     - 6.5e-13
-     - 2.0e-13
+     - 1.5e-13
+     - 1.0e-13
      - 12 of 25
-     - 2.8e-09
-     - 3.2e-09
+     - 9.3e-10
+     - 1.7e-09
    * - +8
      - 13 of 32
-     - 4.6e-08
-     - 2.1e-08
+     - 1.3e-08
+     - 1.2e-08
      - 12 of 24
-     - 4.5e-11
-     - 3.0e-11
+     - 9.8e-12
+     - 1.2e-11
    * - +9
      - 16 of 32
-     - 2.8e-11
-     - 1.1e-11
+     - 7.1e-12
+     - 3.9e-12
      - 12 of 23
-     - 7.7e-12
-     - 5.6e-12
+     - 2.0e-12
+     - 3.1e-12
    * - +10
      - 17 of 32
-     - 1.1e-13
-     - 3.1e-14
+     - 4.4e-15
+     - 9.4e-15
      - 12 of 22
-     - 5.8e-11
-     - 5.8e-11
+     - 1.6e-11
+     - 2.6e-11
    * - +11
      - 16 of 32
-     - 1.7e-10
-     - 8.2e-11
+     - 2.1e-11
+     - 2.1e-11
      - 10 of 21
-     - 7.6e-10
-     - 8.0e-10
+     - 2.8e-10
+     - 4.2e-10
    * - +12
      - 16 of 32
-     - 1.7e-11
-     - 4.5e-12
+     - 1.7e-12
+     - 7.2e-13
      - 10 of 20
-     - 2.2e-09
-     - 2.5e-09
+     - 1.0e-09
+     - 1.5e-09
    * - +13
      - 16 of 32
-     - 3.2e-15
-     - 5.4e-16
+     - 1.4e-16
+     - 4.9e-17
      - 12 of 19
-     - 7.7e-10
-     - 7.8e-10
+     - 2.7e-10
+     - 3.6e-10
    * - +14
      - 19 of 32
-     - 9.4e-14
-     - 3.0e-14
+     - 2.2e-14
+     - 9.8e-15
      - 9 of 18
-     - 8.2e-08
-     - 7.9e-08
+     - 4.6e-08
+     - 5.0e-08
    * - +15
      - 14 of 32
-     - 9.2e-12
-     - 2.5e-12
+     - 1.0e-12
+     - 8.7e-13
      - 8 of 17
-     - 4.0e-09
-     - 3.9e-09
+     - 1.8e-09
+     - 2.6e-09
    * - +16
      - 14 of 32
-     - 4.1e-11
-     - 2.2e-11
+     - 1.2e-11
+     - 7.6e-12
      - 9 of 16
-     - 1.9e-10
-     - 2.1e-10
+     - 6.1e-11
+     - 1.0e-10
 
 A bit on which the run saw no error counts as error-free, so the smallest figures are limited by
 the size of the run. The decision errors of the [3, 0, -3] target come in events that change two
 transition bits together, and the errors in the preamble before the timing correction lands are
 correlated, so these figures rank the positions and do not give a rate of lost sectors. At 24 dB
-the figures of the offsets are at least one order of magnitude lower. ``make sync_rate`` prints
+the figure of every offset is at most a fifth of its figure at 23 dB. ``make sync_rate`` prints
 both, and ``python3 dv/bin/run_sync_rate.py --from-log`` prints the tables again from the log of
-the last run. Summed over the other end positions of the widest window A, the chances are as
-follows.
+the last run. Summed over the searched end positions past the offsets of the table, and over
+every searched end position, the chances are as follows.
 
 .. list-table::
    :header-rows: 1
 
-   * - Windows
+   * - Positions
      - 8 lanes, 23 dB
      - 8 lanes, 24 dB
      - 4 lanes, 23 dB
      - 4 lanes, 24 dB
-   * - Preamble, end 64 to 182
-     - 1.9e-04
+   * - Mark A, gap field, end 208 to 239
+     - 7.3e-17
+     - 5.0e-20
+     - 9.2e-17
+     - 1.5e-18
+   * - Mark B, data, end 400 to 431
      - 1.8e-04
-     - 7.7e-05
-     - 7.2e-05
-   * - Gap field, end 208 to 374
-     - 7.5e-11
-     - 6.1e-15
-     - 2.9e-11
-     - 1.0e-15
-   * - Data, end 400 to 431
-     - 3.9e-04
-     - 3.8e-04
-     - 3.9e-04
-     - 3.8e-04
-   * - Mark B ending at 204 (nearest window)
-     - 6.0e-07
-     - 7.1e-08
-     - 2.2e-07
-     - 4.0e-08
-   * - Mark A ending at 390 (nearest window)
-     - 3.8e-09
-     - 4.5e-10
-     - 4.6e-09
-     - 4.9e-10
-   * - Every end 64 to 431 but the written marks
-     - 5.9e-04
-     - 5.7e-04
-     - 4.7e-04
-     - 4.6e-04
+     - 1.8e-04
+     - 1.8e-04
+     - 1.8e-04
+   * - Every searched end but the written marks
+     - 1.8e-04
+     - 1.8e-04
+     - 1.8e-04
+     - 1.8e-04
 
-The preamble row takes the widest window A (detection at ``P = 32``) with the error rates of all
-sectors, but the sectors whose preamble is decided badly are detected late and search only from
-bit 183, so the row overstates the chance of a false match ahead of mark A. The data row is
-reached only when both marks have failed.
+The windows of mark A past offset +16 lie mostly on the 2T pattern of the gap field, so a false
+match there needs many wrong decisions. The data row is reached only when both marks have failed, and it gives nearly
+all of the sum.
 
 Flagged preamble
 ~~~~~~~~~~~~~~~~
@@ -745,11 +730,14 @@ the ``acq`` pulses. Every test runs in both builds (``fmt_<name>_8`` and ``fmt_<
    * - Test
      - Cases
    * - ``fmt_window``
-     - Mark A at the first position of window A and around it, mark B at the last position of
-       window A and one past it, runs that start late in the preamble, decision errors and
-       one-bit slips inside the run, runs detected in the gap field with mark A behind the
-       detection, at both ends of its early margin and corrupted, and mark B moved through the
-       gap field with mark A erased
+     - The whole sector at the early margin and one and two bits past it, mark B at the last
+       position of window A and one past it, runs that start late in the preamble, decision
+       errors and one-bit slips inside the run, runs detected in the gap field with mark A behind
+       the detection, at both ends of its early margin and corrupted, a copy of mark B in the gap
+       field and one over the end of the preamble and mark A behind such a detection, mark B
+       moved through the gap field with mark A erased, and a copy of mark A at the late end of
+       its range and one bit past it. The testbench checks the expected frame of the copies and
+       of the early margin on its own, besides comparing the unit with its model.
    * - ``fmt_missed``
      - Both marks corrupted, in normal and forced-sync mode, and a sector with no preamble
        detection framed by mark B from the gate

@@ -21,8 +21,9 @@ ERRORS = re.compile(r"^sync errors \|\s*(\d+)\s*\|\s*([\d.]+)\s*\|\s*(\d+)\s*\|(
 MARK_A_END = marks.MARK_A_END
 MARK_B_END = marks.MARK_B_END
 DATA_START = marks.MARK_B_START + marks.MARK_BITS
-FIRST_POSITION = 64
-LAST_POSITION = 431
+EARLY = 8
+LATE = 16
+SEARCHED = marks.searched(marks.MARK_A_END, EARLY, LATE)
 SHOWN = 1e-12
 
 
@@ -72,7 +73,8 @@ def match_chance(code, reference, end, rates, limit):
 
 
 def position_table(errors, sectors, limit):
-    """False-match chance of either mark at every other end position of the widest window A."""
+    """False-match chance of each mark at every other end position that a detected sector
+    searches for it, with the default sync registers."""
     code = marks.written_sector(marks.NEAREST_LAST)
     reference = {name: marks.window(code, end, "transition")
                  for name, end in (("A", MARK_A_END), ("B", MARK_B_END))}
@@ -80,12 +82,11 @@ def position_table(errors, sectors, limit):
     for key, counts in errors.items():
         rates = [count / sectors[key] for count in counts]
         rates += [0.5] * (len(code) - len(rates))
-        for end in range(FIRST_POSITION, LAST_POSITION + 1):
-            for name in ("A", "B"):
-                if end == (MARK_A_END if name == "A" else MARK_B_END):
-                    continue
-                chances.setdefault((end, name), {})[key] = match_chance(
-                    code, reference[name], end, rates, limit)
+        for end, name in SEARCHED:
+            if end == (MARK_A_END if name == "A" else MARK_B_END):
+                continue
+            chances.setdefault((end, name), {})[key] = match_chance(
+                code, reference[name], end, rates, limit)
     return chances
 
 
@@ -123,24 +124,19 @@ def print_offsets(chances, keys, limit):
 
 
 def print_regions(chances, keys):
-    """Sum of the false-match chances of both marks over the other end positions, by field."""
-    near = set()
-    for nominal in (MARK_A_END, MARK_B_END):
-        near |= set(range(nominal - 8, nominal + 17))
-    regions = [("Preamble, end 64 to 182", range(FIRST_POSITION, MARK_A_END - 8)),
-               ("Gap field, end 208 to 374", range(MARK_A_END + 17, MARK_B_END - 8)),
-               ("Data, end 400 to 431", range(MARK_B_END + 17, LAST_POSITION + 1)),
-               ("Mark B ending at 204 (nearest window)", [204]),
-               ("Mark A ending at 390 (nearest window)", [390]),
-               ("Every end 64 to 431 but the written marks",
-                range(FIRST_POSITION, LAST_POSITION + 1))]
+    """Sum of the false-match chances over the searched end positions past the offset table."""
+    last = max(end for end, _ in SEARCHED)
+    far_a = range(MARK_A_END + 17, last - (MARK_B_END - MARK_A_END) + 1)
+    far_b = range(MARK_B_END + 17, last + 1)
+    regions = [(f"Mark A, gap field, end {far_a[0]} to {far_a[-1]}", far_a, "A"),
+               (f"Mark B, data, end {far_b[0]} to {far_b[-1]}", far_b, "B"),
+               ("Every searched end but the written marks", range(last + 1), None)]
     print()
-    print("sync_rate: false match of either mark summed over the other end positions")
+    print("sync_rate: false match summed over the searched end positions")
     print()
-    header(["Windows"], keys)
-    for title, ends in regions:
+    header(["Positions"], keys)
+    for title, ends, only in regions:
         cells = [title]
-        only = title[5] if title.startswith("Mark ") else None
         for key in keys:
             total = sum(value[key] for (end, name), value in chances.items()
                         if end in ends and only in (None, name))

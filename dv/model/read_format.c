@@ -13,7 +13,8 @@ static const uint32_t sync_mark_b = 0xC27B0352u;
 #define WINDOW_B_FIRST 360
 #define FORCED_FRAME 360
 #define MARK_A_END 191
-#define WINDOW_A_FLOOR 95
+#define MARK_B_END 383
+#define RANGE_FLOOR 95
 
 /*
  * Compare transition bits s(b) = c(b) xor c(b-1). s(b) is left out when bit b or bit b-1 is
@@ -56,25 +57,6 @@ static int search(const uint8_t *c, const uint8_t *erase, int count, int first, 
   return -1;
 }
 
-/* First position in first..last where mark A or mark B matches, A taking a tie */
-static int search_either(const uint8_t *c, const uint8_t *erase, int count, int first, int last,
-                         const crz_fmt_param *param, int *is_b)
-{
-  int q;
-
-  for (q = first; q <= last; q++) {
-    if (mark_match(c, erase, count, q, transitions(sync_mark_a), param)) {
-      *is_b = 0;
-      return q;
-    }
-    if (mark_match(c, erase, count, q, transitions(sync_mark_b), param)) {
-      *is_b = 1;
-      return q;
-    }
-  }
-  return -1;
-}
-
 static int max_int(int a, int b)
 {
   return a > b ? a : b;
@@ -83,6 +65,28 @@ static int max_int(int a, int b)
 static int min_int(int a, int b)
 {
   return a < b ? a : b;
+}
+
+/*
+ * First end position where mark A matches inside first_a..last_a or mark B inside
+ * first_b..last_b, A taking a tie
+ */
+static int search_either(const uint8_t *c, const uint8_t *erase, int count, int first_a, int last_a,
+                         int first_b, int last_b, const crz_fmt_param *param, int *is_b)
+{
+  int q;
+
+  for (q = min_int(first_a, first_b); q <= max_int(last_a, last_b); q++) {
+    if (q >= first_a && q <= last_a && mark_match(c, erase, count, q, transitions(sync_mark_a), param)) {
+      *is_b = 0;
+      return q;
+    }
+    if (q >= first_b && q <= last_b && mark_match(c, erase, count, q, transitions(sync_mark_b), param)) {
+      *is_b = 1;
+      return q;
+    }
+  }
+  return -1;
 }
 
 void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, const uint8_t *restart, int count,
@@ -95,6 +99,7 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, const uint8
   int q;
   int first;
   int last;
+  int early;
   int close;
   int b;
   int d;
@@ -136,19 +141,23 @@ void crz_model_format_sector(const uint8_t *x, const uint8_t *erase, const uint8
     if (erase[b])
       flagged = 1;
 
-  /* window A with either mark after a detection, otherwise window B with mark B */
+  /*
+   * window A with either mark after a detection, otherwise window B with mark B. Each mark is
+   * taken only from its written end - early to + 32 + late, also behind a late detection.
+   */
+  early = param->sync_early;
   last = SEARCH_END + param->sync_late;
   result->window_b_last = last;
   if (result->preamble >= 0) {
-    /* a late detection still searches mark A behind the run */
-    first = min_int(result->preamble + 32, max_int(MARK_A_END - param->sync_early, WINDOW_A_FLOOR));
-    q = search_either(c, erase, count, first, last, param, &is_b);
+    q = search_either(c, erase, count, max_int(MARK_A_END - early, RANGE_FLOOR),
+                      last - (MARK_B_END - MARK_A_END), max_int(MARK_B_END - early, RANGE_FLOOR), last,
+                      param, &is_b);
     if (q >= 0 && is_b)
       result->sync_b = q;
     else
       result->sync_a = q;
   } else {
-    first = max_int(383 - param->sync_early, WINDOW_B_FIRST);
+    first = max_int(MARK_B_END - early, WINDOW_B_FIRST);
     result->sync_b = search(c, erase, count, first, last, transitions(sync_mark_b), param);
   }
 

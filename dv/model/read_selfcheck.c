@@ -355,6 +355,7 @@ static int check_format(int seed)
   uint8_t *x;
   uint8_t *erase;
   uint8_t *marks_erased;
+  uint8_t *copy;
   int count;
   int lead;
   int shift = 3 + (int)(next_random(&random) % 40);
@@ -410,6 +411,25 @@ static int check_format(int seed)
   crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
   if (result.sync_a != -1 || result.sync_b != shift + 383 || result.frame_start != shift + 360)
     failures++;
+
+  /* a copy of mark B over a broken preamble and most of mark A, behind a late detection */
+  memset(erase, 0, CRZ_SECTOR_BITS + 200);
+  copy = (uint8_t *)malloc(CRZ_SECTOR_BITS);
+  memcpy(copy, c, CRZ_SECTOR_BITS);
+  for (k = 0; k < CRZ_SYNC_A_OFFSET; k++)
+    copy[k] = (uint8_t)(k % 5 == 4 ? copy[k - 1] : next_random(&random) & 1u);
+  for (k = 0; k < 32; k++)
+    copy[CRZ_SYNC_A_OFFSET - 10 + k] = c[CRZ_SYNC_B_OFFSET + k];
+  memset(x, 0, CRZ_SECTOR_BITS + 200);
+  crz_model_precode(copy, CRZ_SECTOR_BITS, x + shift);
+  crz_model_format_sector(x, erase, NULL, count, &param, 0, &result);
+  if (result.preamble <= shift + 191 || result.sync_a != -1 || result.sync_b != shift + 383 ||
+      result.frame_start != shift + 360)
+    failures++;
+  crz_model_precode(c, CRZ_SECTOR_BITS, x + shift);
+  free(copy);
+  for (k = 0; k < 32; k++)
+    erase[shift + CRZ_SYNC_A_OFFSET + k] = 1;
 
   /* both marks erased, so only a forced frame follows the detection */
   for (k = 0; k < 32; k++)

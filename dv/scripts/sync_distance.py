@@ -14,6 +14,9 @@ MARK_B_START = PREAMBLE_BITS + MARK_BITS + GAP_BITS
 MARK_A_END = MARK_A_START + MARK_BITS - 1
 MARK_B_END = MARK_B_START + MARK_BITS - 1
 SEARCH_END = 415
+RANGE_FLOOR = 95
+BLIND_FIRST = 360
+DETECT_LAST = 351
 NEAREST_LAST = 447
 NEAREST_KNOWN = 24
 UNKNOWN = None
@@ -30,15 +33,16 @@ STATED = {
     "2T B": 17,
     "2T A, code bits": 16,
     "2T B, code bits": 16,
-    "nearest A": (10, 390),
-    "nearest B": (8, 204),
-    "nearest A, code bits": 11,
+    "nearest A": (13, 186),
+    "nearest B": (12, 390),
+    "nearest A, code bits": 14,
     "nearest B, code bits": 12,
+    "range A": 57,
+    "range B": 57,
+    "range B, no detection": 57,
     "one mark, one position": 9.65e-6,
-    "either mark, one position": 1.93e-5,
-    "late window, shortest": 0.9e-3,
-    "late window, longest": 4.8e-3,
-    "earliest detection": 7.1e-3,
+    "detected sector": 1.10e-3,
+    "no detection": 5.5e-4,
 }
 
 # Least distances on transition bits that the page allows
@@ -47,8 +51,20 @@ AT_LEAST = {
     "nearest A": 8, "nearest B": 8, "fewest A": 3, "fewest B": 3,
 }
 
-# Most that the exact false-sync chance, 1 - (1 - p)^n, may reach at four decimals
-AT_MOST = {"late window, longest": 4.8e-3, "earliest detection": 7.1e-3}
+# Most that the exact false-sync chance, 1 - (1 - p)^n, may reach at four decimals, for a
+# detection after mark A has passed and for a detection at any bit
+AT_MOST = {"late detection": 4.8e-3, "any detection": 7.1e-3}
+
+
+def searched(preamble, early, late):
+    """End positions and marks that the format unit compares for a detection at bit preamble,
+    or without a detection when preamble is None."""
+    last = SEARCH_END + late
+    if preamble is None:
+        return [(q, "B") for q in range(max(MARK_B_END - early, BLIND_FIRST), last + 1)]
+    span_a = range(max(MARK_A_END - early, RANGE_FLOOR), last - (MARK_B_END - MARK_A_END) + 1)
+    span_b = range(max(MARK_B_END - early, RANGE_FLOOR), last + 1)
+    return [(q, "A") for q in span_a] + [(q, "B") for q in span_b]
 
 
 def mark_bits(mark):
@@ -186,55 +202,66 @@ def main():
 
             nearest = None
             fewest = None
-            for q in range(MARK_BITS - 1, NEAREST_LAST + 1):
+            span = [q for q, which in searched(opts.threshold + 1, opts.early, opts.late)
+                    if which == name]
+            for q in span:
                 if q == end:
                     continue
                 d, n = distance(window(code, q, rule), ref)
                 if n >= NEAREST_KNOWN and (nearest is None or d < nearest[0]):
                     nearest = (d, q)
-                if n >= NEAREST_KNOWN and q >= MARK_BITS:
+                if n >= NEAREST_KNOWN:
                     errors = fewest_errors(code, q, ref, opts.limit, rule)
                     if errors is not None and (fewest is None or errors < fewest[0]):
                         fewest = (errors, q)
             found[f"nearest {name}{suffix}"] = nearest if rule == "difference" else nearest[0]
             found[f"fewest {name}{suffix}"] = fewest[0]
             print(f"  mark {name}: shifted by 1 to 8 bits {shifted}, 2T pattern "
-                  f"{found[f'2T {name}{suffix}']}, nearest other window {nearest[0]} (end {nearest[1]})")
-            print(f"  mark {name}: fewest code bit errors for a false match {fewest[0]} (end {fewest[1]})")
+                  f"{found[f'2T {name}{suffix}']}, nearest other window in its range {nearest[0]} "
+                  f"(end {nearest[1]})")
+            print(f"  mark {name}: fewest code bit errors for a false match in its range "
+                  f"{fewest[0]} (end {fewest[1]})")
 
-    # Bound false sync on random data by a union over window A
+    # Count the positions that each detection searches
+    blind = searched(None, opts.early, opts.late)
+    detections = {p: searched(p, opts.early, opts.late)
+                  for p in range(opts.threshold + 1, DETECT_LAST + 1)}
+    late_first = MARK_A_END - opts.early - MARK_BITS + 1
+    late = [len(v) for p, v in detections.items() if p >= late_first]
+    any_detection = [len(v) for v in detections.values()]
+    found["range A"] = sum(which == "A" for _, which in detections[opts.threshold + 1])
+    found["range B"] = sum(which == "B" for _, which in detections[opts.threshold + 1])
+    found["range B, no detection"] = len(blind)
+    print(f"positions searched: mark A {found['range A']}, mark B {found['range B']} after a "
+          f"detection at any bit ({min(any_detection)} to {max(any_detection)} in all), "
+          f"mark B {len(blind)} without a detection")
+
+    # Bound false sync on random data by a union over the searched positions
     one = within(MARK_BITS, opts.limit)
-    either = 2 * one
     found["one mark, one position"] = one
-    found["either mark, one position"] = either
-    late_first = max(MARK_A_END - opts.early, 95)
-    late_positions = SEARCH_END + opts.late - late_first + 1
-    shortest = SEARCH_END + opts.late - (351 + 32) + 1
-    earliest = SEARCH_END + opts.late - (opts.threshold + 1 + 32) + 1
-    found["late window, shortest"] = shortest * either
-    found["late window, longest"] = late_positions * either
-    found["earliest detection"] = earliest * either
-    print(f"random data: {one:.3e} per mark and position, {either:.3e} for either mark")
-    print(f"  window A of {shortest} positions {shortest * either:.2e}, of {late_positions} "
-          f"{late_positions * either:.2e}, of {earliest} (detection at T + 1) {earliest * either:.2e}")
+    found["detected sector"] = max(any_detection) * one
+    found["no detection"] = len(blind) * one
+    print(f"random data: {one:.3e} per mark and position, {max(any_detection) * one:.2e} for a "
+          f"detected sector, {len(blind) * one:.2e} without a detection")
 
-    # Work out the exact chance over the same windows
-    position = 1 - (1 - one) ** 2
-    exact = {"late window, longest": 1 - (1 - position) ** late_positions,
-             "earliest detection": 1 - (1 - position) ** earliest}
-    print(f"  exact: {position:.3e} for either mark, window A of {late_positions} positions "
-          f"{exact['late window, longest']:.2e}, of {earliest} {exact['earliest detection']:.2e}")
+    # Work out the exact chance over the same positions
+    exact = {"late detection": 1 - (1 - one) ** max(late),
+             "any detection": 1 - (1 - one) ** max(any_detection)}
+    print(f"  exact: {exact['late detection']:.2e} after a late detection (P from {late_first}), "
+          f"{exact['any detection']:.2e} after any detection")
 
     # Add up false sync on a preamble read with independent decision errors
-    print("preamble read with independent code bit errors, positions up to the end of mark A")
+    print("preamble read with independent code bit errors, positions searched before the end of "
+          "mark A")
     for rate in (1e-3, 1e-2, 1e-1):
         row = []
         for rule in ("difference", "code"):
             total = 0.0
             for name, mark, end in marks:
                 ref = reference(mark, rule)
-                for q in range(opts.threshold + 32, MARK_A_END):
-                    total += match_chance(code, q, ref, opts.limit, rule, rate)
+                for q, which in detections[opts.threshold + 1]:
+                    if which == name and q < MARK_A_END:
+                        total += match_chance(code, q, ref, opts.limit, rule, rate)
             row.append(total)
         print(f"  error rate {rate:g}: {row[0]:.2e} per sector on transition bits, "
               f"{row[1]:.2e} on code bits")

@@ -30,8 +30,8 @@ module crz_format #(
   localparam int unsigned BLIND_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
   localparam int unsigned NOMINAL_FIRST = NOMINAL_B - (FRAME_LEAD - 1);
   localparam int unsigned NOMINAL_A = NOMINAL_B - GAP_BITS - SYNC_BITS;
-  // Keep a match behind a late detection inside the frame delay line of either build
-  localparam int unsigned BEHIND_FIRST = 95;
+  // Keep every match inside the frame delay line of either build
+  localparam int unsigned RANGE_FLOOR = 95;
   localparam logic [POS_W-1:0] BASE_MAX = POS_W'(2 ** POS_W - 2 * LANES);
 
   typedef enum logic [2:0] {
@@ -95,22 +95,25 @@ module crz_format #(
   logic             [       LANES-1:0]              hit_b;
   logic                                             nominal_valid;
   logic                                             nominal_has_a;
-  logic signed      [      SPAN_W-1:0]              floor_a;
   logic             [       POS_W-1:0]              force_lead;
   logic             [       POS_W-1:0]              force_lead_back;
   logic             [       POS_W-1:0]              force_first;
-  logic signed      [      SPAN_W-1:0]              behind_low;
+  logic signed      [      SPAN_W-1:0]              mark_a_low;
+  logic signed      [      SPAN_W-1:0]              mark_a_high;
+  logic signed      [      SPAN_W-1:0]              mark_b_low;
+  logic signed      [      SPAN_W-1:0]              mark_b_high;
+  logic signed      [      SPAN_W-1:0]              blind_low;
+  logic             [       LANES-1:0]              range_a;
+  logic             [       LANES-1:0]              range_b;
+  logic             [       LANES-1:0]              range_blind;
   logic                                             window_a_valid;
   logic                                             window_b_valid;
-  logic signed      [      SPAN_W-1:0]              low_a;
-  logic signed      [      SPAN_W-1:0]              high_a;
-  logic signed      [      SPAN_W-1:0]              low_b;
   logic signed      [      SPAN_W-1:0]              high_b;
 
   // Search decision
   sector_state_e                                    state;
-  logic             [       LANES-1:0]              in_a;
-  logic             [       LANES-1:0]              in_b;
+  logic             [       LANES-1:0]              take_a;
+  logic             [       LANES-1:0]              take_b;
   logic             [       LANES-1:0]              match;
   logic                                             match_any;
   logic                                             match_is_a;
@@ -315,16 +318,16 @@ module crz_format #(
     if (!rst_n || chan_rst) begin
       nominal_valid <= 1'b0;
       nominal_has_a <= 1'b0;
-      floor_a <= '0;
       force_lead <= '0;
       force_lead_back <= '0;
       force_first <= '0;
-      behind_low <= '0;
+      mark_a_low <= '0;
+      mark_a_high <= '0;
+      mark_b_low <= '0;
+      mark_b_high <= '0;
+      blind_low <= '0;
       window_a_valid <= 1'b0;
       window_b_valid <= 1'b0;
-      low_a <= '0;
-      high_a <= '0;
-      low_b <= '0;
       high_b <= '0;
     end else begin
       nominal_valid <= 1'b0;
@@ -335,9 +338,17 @@ module crz_format #(
       force_lead_back <= (fmt_param.preamble_threshold == '0) ? POS_W'(NOMINAL_FIRST - 2) :
           POS_W'(NOMINAL_FIRST - 1) - POS_W'(fmt_param.preamble_threshold);
 
-      // Precompute the earliest end of mark A
-      behind_low <= (SPAN_W'(NOMINAL_A) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BEHIND_FIRST)) ?
-          SPAN_W'(NOMINAL_A) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BEHIND_FIRST);
+      // Precompute the end positions that each mark can take
+      // The floors are chosen by comparing sync_early itself, because the unsigned difference
+      // wraps for an early margin past the nominal end of mark A.
+      mark_a_low <= (int'(fmt_param.sync_early) < int'(NOMINAL_A - RANGE_FLOOR)) ?
+          SPAN_W'(NOMINAL_A) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(RANGE_FLOOR);
+      mark_a_high <= SPAN_W'(NOMINAL_A + SYNC_BITS) + SPAN_W'(fmt_param.sync_late);
+      mark_b_low <= (int'(fmt_param.sync_early) < int'(NOMINAL_B - RANGE_FLOOR)) ?
+          SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(RANGE_FLOOR);
+      mark_b_high <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
+      blind_low <= (int'(fmt_param.sync_early) < int'(NOMINAL_B - BLIND_FIRST)) ?
+          SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BLIND_FIRST);
 
       if (s3_start) begin
         window_a_valid <= 1'b0;
@@ -346,7 +357,6 @@ module crz_format #(
       if (pre_found && !sector_orphan) begin
         nominal_valid <= 1'b1;
         nominal_has_a <= 1'b1;
-        floor_a <= SPAN_W'(pre_pos) + SPAN_W'(SYNC_BITS);
         // Start a forced frame at the preamble bit of code 0 at or just before the run's anchor,
         // because a gate that opened early shifts the whole sector by the same number of bits.
         // A run after erased bits says nothing about the preamble start, so that frame stays at
@@ -363,15 +373,25 @@ module crz_format #(
       if (nominal_valid) begin
         window_a_valid <= nominal_has_a;
         window_b_valid <= 1'b1;
-        low_a <= (floor_a < behind_low) ? floor_a : behind_low;
-        high_a <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
         high_b <= SPAN_W'(SEARCH_LAST) + SPAN_W'(fmt_param.sync_late);
-        if (nominal_has_a) begin
-          low_b <= SPAN_W'(SEARCH_LAST + 1) + SPAN_W'(fmt_param.sync_late);
-        end else begin
-          low_b <= (SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) > SPAN_W'(BLIND_FIRST)) ?
-              SPAN_W'(NOMINAL_B) - SPAN_W'(fmt_param.sync_early) : SPAN_W'(BLIND_FIRST);
-        end
+      end
+    end
+  end
+
+  // Flag the lanes of each mark's range one clock ahead, from s3_base, to keep the range compares
+  // out of the framing path
+  always_ff @(posedge clk) begin
+    if (!rst_n || chan_rst) begin
+      range_a <= '0;
+      range_b <= '0;
+      range_blind <= '0;
+    end else begin
+      for (int i = 0; i < LANES; i++) begin
+        logic signed [SPAN_W-1:0] position;
+        position = SPAN_W'(s3_base) + SPAN_W'(i);
+        range_a[i] <= (position >= mark_a_low) && (position <= mark_a_high);
+        range_b[i] <= (position >= mark_b_low) && (position <= mark_b_high);
+        range_blind[i] <= position >= blind_low;
       end
     end
   end
@@ -379,11 +399,10 @@ module crz_format #(
   // Find the first match inside a window
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      logic signed [SPAN_W-1:0] position;
-      position = SPAN_W'(s4_base) + SPAN_W'(i);
-      in_a[i]  = window_a_valid && (position >= low_a) && (position <= high_a);
-      in_b[i]  = window_b_valid && (position >= low_b) && (position <= high_b);
-      match[i] = ((hit_a[i] || hit_b[i]) && in_a[i]) || (hit_b[i] && in_b[i]);
+      take_a[i] = hit_a[i] && range_a[i];
+      take_b[i] = hit_b[i] && range_b[i];
+      match[i]  = (window_a_valid && (take_a[i] || take_b[i])) ||
+          (window_b_valid && take_b[i] && range_blind[i]);
     end
   end
 
@@ -394,7 +413,7 @@ module crz_format #(
     for (int i = LANES - 1; i >= 0; i--) begin
       if (match[i]) begin
         match_any  = 1'b1;
-        match_is_a = hit_a[i] && in_a[i];
+        match_is_a = window_a_valid && take_a[i];
         match_pos  = s4_base + POS_W'(i);
       end
     end
@@ -406,12 +425,10 @@ module crz_format #(
     behind_is_a = 1'b0;
     behind_pos  = '0;
     for (int i = LANES - 1; i >= 0; i--) begin
-      logic signed [SPAN_W-1:0] position;
-      position = SPAN_W'(s4_base) + SPAN_W'(i);
-      in_behind[i] = !window_a_valid && !window_b_valid && (position >= behind_low);
-      if ((hit_a[i] || hit_b[i]) && in_behind[i]) begin
+      in_behind[i] = !window_a_valid && !window_b_valid && (take_a[i] || take_b[i]);
+      if (in_behind[i]) begin
         behind_any  = 1'b1;
-        behind_is_a = hit_a[i];
+        behind_is_a = take_a[i];
         behind_pos  = s4_base + POS_W'(i);
       end
     end

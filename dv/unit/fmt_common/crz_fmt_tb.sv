@@ -145,7 +145,7 @@ module crz_fmt_tb #(
 
   function automatic outcome_t reference(crz_fmt_param_t p, crz_retry_e retry, int bits);
     outcome_t o;
-    int t, run, eb, low_a, high_a, low_b, high_b, behind;
+    int t, run, eb, low_a, high_a, low_b, high_b, first, blind;
     bit have_a;
     o.preamble = -1;
     o.flagged = 0;
@@ -167,39 +167,35 @@ module crz_fmt_tb #(
     have_a = o.preamble >= 0;
     for (int b = 0; b < o.preamble; b++) if (erase[b]) o.flagged = 1;
     eb = 383;
-    if (have_a) begin
-      // Reach back to the earliest end of mark A
-      behind = (191 - int'(p.sync_early) > 95) ? 191 - int'(p.sync_early) : 95;
-      low_a  = (o.preamble + 32 < behind) ? o.preamble + 32 : behind;
-      high_a = 415 + int'(p.sync_late);
-      low_b  = high_a + 1;
-      high_b = high_a;
-    end else begin
-      low_b  = (eb - int'(p.sync_early) > 360) ? eb - int'(p.sync_early) : 360;
-      high_b = 415 + int'(p.sync_late);
-      low_a  = 1;
-      high_a = 0;
-    end
-    for (int q = low_a; q <= high_a; q++) begin
-      if (distance_ok(q, SYNC_MARK_A, p)) begin
+
+    // Take each mark only where the margins allow it, from its written end - early to + 32 + late
+    low_a  = (191 - int'(p.sync_early) > 95) ? 191 - int'(p.sync_early) : 95;
+    high_a = 223 + int'(p.sync_late);
+    low_b  = (eb - int'(p.sync_early) > 95) ? eb - int'(p.sync_early) : 95;
+    high_b = 415 + int'(p.sync_late);
+    blind  = (eb - int'(p.sync_early) > 360) ? eb - int'(p.sync_early) : 360;
+    first  = (low_a < low_b) ? low_a : low_b;
+    for (int q = first; have_a && q <= high_b; q++) begin
+      if (q >= low_a && q <= high_a && distance_ok(q, SYNC_MARK_A, p)) begin
         o.framed = 1;
         o.first = q + 169;
         o.decide_bit = q;
         break;
       end
-      if (distance_ok(q, SYNC_MARK_B, p)) begin
+      if (q >= low_b && distance_ok(q, SYNC_MARK_B, p)) begin
         o.framed = 1;
         o.first = q - 23;
         o.decide_bit = q;
         break;
       end
     end
+
     // Decide a match behind the detection one clock after the detected bit
     if (o.framed && have_a && o.decide_bit / LANES <= o.preamble / LANES) begin
       o.decide_bit = (o.preamble / LANES + 1) * LANES;
     end
-    if (!o.framed) begin
-      for (int q = low_b; q <= high_b; q++) begin
+    if (!o.framed && !have_a) begin
+      for (int q = blind; q <= high_b; q++) begin
         if (distance_ok(q, SYNC_MARK_B, p)) begin
           o.framed = 1;
           o.first = q - 23;
@@ -625,9 +621,18 @@ module crz_fmt_tb #(
     int early, late;
     early = int'(bank_value[0].fmt.sync_early);
     late  = int'(bank_value[0].fmt.sync_late);
-    $display("mark A at the first position of window A and around it");
-    for (int length = 15; length <= 19; length++) begin
+    $display("whole sector at the early margin and around it");
+    for (int shift = -2; shift <= 2; shift++) begin
+      outcome_t o;
+      int length;
+      length = PREAMBLE_BITS - early + shift;
       build_sector(0, length, 0, SECTOR_BITS + 64);
+      o = reference(bank_value[length%2].fmt, RETRY_NORMAL,
+                    SECTOR_BITS + length - PREAMBLE_BITS + 16);
+      if (o.framed != (length >= PREAMBLE_BITS - early)) begin
+        fail($sformatf("sector %0d bits early: reference framed %0d", PREAMBLE_BITS - length,
+                       o.framed));
+      end
       run_sector(SECTOR_BITS + length - PREAMBLE_BITS + 16, RETRY_NORMAL, 1'(length % 2), 1'b1, -1,
                  -1);
       idle(10);
@@ -677,7 +682,7 @@ module crz_fmt_tb #(
       idle(10);
     end
     $display("mark A behind a run detected late");
-    for (int n = 0; n < 10; n++) begin
+    for (int n = 0; n < 11; n++) begin
       int gap_break, a_end;
       outcome_t o;
       build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
@@ -716,14 +721,21 @@ module crz_fmt_tb #(
         end
       end
 
-      // Leave only a copy of mark B in the gap field behind the detection
-      if (n == 6) begin
+      // Put a copy of mark B in the gap field, or over the end of the preamble and most of
+      // mark A, behind the detection. Mark B must still frame the sector at its own place.
+      if (n == 6 || n == 10) begin
         for (int i = 0; i < 12; i++) code[SYNC_A_OFFSET+2*i] ^= 1'b1;
-        for (int i = 0; i < SYNC_BITS; i++) code[a_end+20+i] = SYNC_MARK_B[SYNC_BITS-1-i];
+        for (int i = 0; i < SYNC_BITS; i++) begin
+          code[((n == 6) ? a_end + 20 : a_end - 41)+i] = SYNC_MARK_B[SYNC_BITS-1-i];
+        end
       end
       o = reference(bank_value[n%2].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
       $display("  case %0d: detection at bit %0d, %s, decided at bit %0d", n, o.preamble,
                o.framed ? $sformatf("frame from bit %0d", o.first) : "no match", o.decide_bit);
+      if ((n == 6 || n == 10) && !(o.framed && o.first == 360 && o.preamble > a_end)) begin
+        fail($sformatf("case %0d: reference frames %0d at bit %0d after a detection at bit %0d",
+                       n, o.framed, o.first, o.preamble));
+      end
       run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'(n % 2), 1'b1, -1, -1);
       idle(10);
     end
@@ -748,6 +760,21 @@ module crz_fmt_tb #(
       end
       for (int i = SYNC_A_OFFSET - 40; i < SYNC_A_OFFSET + SYNC_BITS + 40; i++) erase[i] = 1'b1;
       run_sector(SECTOR_BITS + delta + 16, RETRY_NORMAL, 1'b1, 1'b1, -1, -1);
+      idle(10);
+    end
+    $display("copy of mark A at the late end of its range and one past it, mark A spoiled");
+    for (int delta = late + SYNC_BITS - 1; delta <= late + SYNC_BITS + 1; delta++) begin
+      outcome_t o;
+      int a_end;
+      build_sector(0, PREAMBLE_BITS, 0, SECTOR_BITS + 64);
+      a_end = SYNC_A_OFFSET + SYNC_BITS - 1;
+      for (int i = 0; i < 12; i++) code[SYNC_A_OFFSET+2*i] ^= 1'b1;
+      for (int i = 0; i < SYNC_BITS; i++) code[a_end+delta-31+i] = SYNC_MARK_A[SYNC_BITS-1-i];
+      o = reference(bank_value[0].fmt, RETRY_NORMAL, SECTOR_BITS + 16);
+      if (o.first != ((delta <= late + SYNC_BITS) ? a_end + delta + 169 : 360)) begin
+        fail($sformatf("mark A copy %0d bits late: reference frames at bit %0d", delta, o.first));
+      end
+      run_sector(SECTOR_BITS + 16, RETRY_NORMAL, 1'b0, 1'b1, -1, -1);
       idle(10);
     end
   endtask
