@@ -63,9 +63,13 @@ Missed targets
        at 4 lanes (575c4f3), every one with the defect starting on preamble bits 3 to 18. The
        8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T)
        and ends ``UNCORRECTABLE`` at 9.79 % T RMS. The 4-lane asperity from bit 18 with the gate
-       27 bits early at -1000 ppm keeps its loops locked (0.98 % T RMS, drift 0.050 T), but mark A
-       is missed and the sector is framed on a mark B matched 201 bits early, so it ends
-       ``UNCORRECTABLE``. The other five misses decode at 3.09 to 3.20 % T RMS. The frequency that
+       27 bits early at -1000 ppm was framed on a false mark B, which the mark ranges of the format
+       unit now rule out (:doc:`units/format`, Sync search), and this form of the sweep has not
+       been run again. The other five misses decode at 3.09 to 3.20 % T RMS. At 7af1743, with
+       ``ACQ_DEFECT_ARGS="--stride 21 --seeds 1 --jobs 2 --channels reference,pr4"``, the sweep
+       misses 2 of 1,006 points at 8 lanes on the reference channel (an asperity from bit 1 that
+       slips and ends ``UNCORRECTABLE``, and one from bit 7 at 3.22 % T RMS) and none at 4 lanes
+       or on the PR4 channel. The frequency that
        the sweep prints is read at the end of the sector, after any pull-in, so it does not show
        the frequency handed over. On the design at 9d8233d, stale (759bb0c), every 63rd point
        (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of

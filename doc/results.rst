@@ -21,8 +21,8 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
-   "128-bit defect over the preamble, read model", "5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). Every miss has the defect from preamble bit 3 to 18. Five decode at 3.09 to 3.20 % T RMS. The 8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and the 4-lane asperity from bit 18 with the gate 27 bits early at -1000 ppm misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip", "every point good, no slip, under 3 % T RMS", "-5 points (8 lanes), -2 points (4 lanes)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "575c4f3"
-   "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c)"
+   "128-bit defect over the preamble, read model", "5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). Every miss has the defect from preamble bit 3 to 18. Five decode at 3.09 to 3.20 % T RMS. The 8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and the 4-lane asperity from bit 18 with the gate 27 bits early at -1000 ppm misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip", "every point good, no slip, under 3 % T RMS", "-5 points (8 lanes), -2 points (4 lanes), stale", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "575c4f3, stale (7af1743)"
+   "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c, 7af1743)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Second-pass iterations before the stop time, every sector failing its first pass (first-pass cap 4, second-pass cap 63)", "4 at 8 lanes, equal to the model. At 4 lanes 15, and the stopped passes complete 222, 216 and 217 layers against the model's 217, 214 and 210", "3 at 8 lanes, at least 4 at 4 lanes", "+1 iteration at 8 lanes, +11 at 4 lanes, stale", "``make test`` (``rd_deadline_8``, ``_4``)", "39f681e, stale (759bb0c)"
@@ -39,7 +39,7 @@ Targets
    "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "575c4f3"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
    "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "575c4f3"
-   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met, stale", "``make sync_rate``", "03065c6, stale (759bb0c)"
+   "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "7af1743"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (b096767, cb3b9ce, 8c327bc, 7941be9, 313699b, 30d3bee, 55d2136)"
    "Full-size synthesis", "not measured. ``crz_rdc8`` runs out of the 24 GB of the machine in technology mapping (Synthesis by unit)", "synthesized and timed at 425 MHz", "not measured", "``make synth``", ""
@@ -279,14 +279,14 @@ Sync rate
 ---------
 
 ``make sync_rate`` reads 10,000 sectors per build at 23 and 24 dB with the loops closed (seed 1,
-about 2.5 minutes) and counts the sectors lost to framing. At 03065c6, stale (759bb0c), none of
-the 40,000 was lost. Mark A was missed and the sector framed on mark B in these counts of sectors:
+about 4 CPU-minutes) and counts the sectors lost to framing. At 7af1743, none of the 40,000 was
+lost. Mark A was missed and the sector framed on mark B in these counts of sectors:
 
 .. csv-table::
    :header: "SNR (dB)", "8 lanes", "4 lanes"
 
-   23, "21 of 10,000", "19 of 10,000"
-   24, "3 of 10,000", "1 of 10,000"
+   23, "22 of 10,000", "24 of 10,000"
+   24, "3 of 10,000", "3 of 10,000"
 
 Whole-chip read tests
 ---------------------

@@ -146,8 +146,8 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, stale (759bb0c) |
-| 128-bit defect over the preamble, read model | 5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). One 8-lane miss slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and one 4-lane miss misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip. The other five decode at 3.09 to 3.20 % T RMS | every point good, no slip, under 3 % T RMS | -5 points (8 lanes), -2 points (4 lanes) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 575c4f3 |
-| 128-bit defect over the preamble, design | every 63rd point of the grid misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point | decodes | -91 and -11 points | `make acq_defect ACQ_DEFECT_ARGS="--stride 63"`, `make acq_defect_compare` | 9d8233d, stale (759bb0c) |
+| 128-bit defect over the preamble, read model | 5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). One 8-lane miss slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and one 4-lane miss misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip. The other five decode at 3.09 to 3.20 % T RMS | every point good, no slip, under 3 % T RMS | -5 points (8 lanes), -2 points (4 lanes), stale | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 575c4f3, stale (7af1743) |
+| 128-bit defect over the preamble, design | every 63rd point of the grid misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point | decodes | -91 and -11 points | `make acq_defect ACQ_DEFECT_ARGS="--stride 63"`, `make acq_defect_compare` | 9d8233d, stale (759bb0c, 7af1743) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations before the stop time, first-pass cap 4, second-pass cap 63 | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
@@ -161,7 +161,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Jitter over the longest k run, read model | seed 1, every case passes, worst sector 2.05 % T RMS | every sector under 3 % T RMS | +0.95 % T | `make acq_k_run` | 575c4f3 |
 | Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds | within 3 codes | +1.00 codes | `make gain_settle` | 575c4f3 |
 | Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 575c4f3 |
-| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 03065c6, stale (759bb0c) |
+| Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 7af1743 |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.1 %, branches 97.4 %, 88 of 88 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.4 % (branches) | `make coverage` | 63fe943 |
 | Planted faults | 31 rows, 30 killed, M37 proved equivalent, none waived | every fault killed, at most two waived | met | `make mutants` | 63fe943 |
