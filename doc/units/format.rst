@@ -159,10 +159,10 @@ The first position at which a mark matches inside its own range is taken, and ma
 both match at one position. The run that was detected can start late in the preamble or lie in
 the gap field, and decision errors inside it do not matter, because the ranges do not depend on
 ``P``. A match of mark B that ends in the preamble or in mark A is therefore never taken. A
-detected sector has no window B. Without a detection, window B looks for mark B
-alone from bit 360 at the earliest, which is the first position the unit can still search once
-detection has expired at bit 351. A window whose first position lies after its last position
-contains no position and ends without a match.
+detected sector has no window B. Without a detection, window B looks for mark B alone from bit
+360 at the earliest, which is the first position the unit can still search once detection has
+expired at bit 351. A window whose first position lies after its last position contains no
+position and ends without a match.
 
 Late detection
 ~~~~~~~~~~~~~~
