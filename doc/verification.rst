@@ -904,8 +904,10 @@ test log even when the test passes.
    * - ``rd_preamble_defect_8``, ``rd_preamble_defect_4``
      - the points of the ``make acq_defect`` grid that its ``plusargs`` name in
        ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
-       gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
-       the gap field
+       gates are judged on decode, frame, slip and jitter, with lock and drift taken at the end
+       of the gap field. The lockstep model, whose status and data the sector has matched, must
+       frame it on the gate sample that took the first of the last 24 bits of mark B as written,
+       and a ``GOOD`` sector must carry the written data
    * - ``rd_defect_compare_8``, ``rd_defect_compare_4``
      - three points of the ``make acq_defect`` grid judged as ``rd_preamble_defect``, a dropout
        from sector bit 21 with the gate 31 bits early at +1000 ppm, an asperity from bit 140 with

@@ -2283,6 +2283,11 @@ module crz_rd_tb;
     int index = 0;
     real worst = 0.0;
     bit good;
+    int info_before;
+    int frame;
+    int written_frame;
+    bit data_right;
+    string data_note;
 
     if (!$value$plusargs("sweep=%s", sweep)) sweep = "points";
     if (!$value$plusargs("defect_stride=%d", stride) || stride < 1) stride = 1;
@@ -2386,17 +2391,49 @@ module crz_rd_tb;
       set_offsets(point_ppm[n], 0.0, read_offset);
       gain_error_db = 0.0;
       gate_hold[0] = (point_lead[n] + SECTOR_BITS + LANES - 1) / LANES + 4;
+      info_before = model_info.size();
       read_point(0, name, good, phase, point_lead[n], SYNC_B_OFFSET);
       points++;
       if (jitter_rms > worst) worst = jitter_rms;
-      if (!good || slipped || !(jitter_rms < JITTER_TARGET)) begin
-        misses++;
-        fail($sformatf("point %s missed: sector %s, jitter %0.2f %% T RMS, drift %0.3f T", name,
-                       good ? "good" : "not good", 100.0 * jitter_rms, worst_drift));
-      end
-      // Give the status and the frequency register that the sector ended with
       env.status_sink.select(0, statuses);
       result = statuses.size() == 1 ? result_name(int'(statuses[0].status.result)) : "NONE";
+
+      // Take the frame from the model, which the status and data have just matched, and hold it
+      // to the gate sample of the first of the last 24 bits of mark B as written. The sample is
+      // looked up rather than counted from the lead, because a start near half a bit can lock the
+      // loops on the neighbouring bit, and the marks are then read one sample off.
+      written_frame = -1;
+      foreach (gate_instant[k])
+        if (written_frame < 0 && longint'($floor(gate_instant[k])) ==
+            track_position[0] + longint'(MARK_B_END - int'(FRAME_LEAD) + 1))
+          written_frame = k;
+      frame = model_info.size() == info_before + 16 ? model_info[info_before+3] : -1;
+
+      // Compare a GOOD sector with the written data here. check_reads looks the written sector up
+      // by status sequence, and every read after the first has a sequence past the one sector.
+      data_right = 1;
+      if (good) begin
+        if (env.rd_sink.packets.size() != 1 || env.rd_sink.packets[0].words.size() != SECTOR_WORDS)
+          data_right = 0;
+        else
+          foreach (env.rd_sink.packets[0].words[w])
+            if (env.rd_sink.packets[0].words[w] != written[0].words[w]) data_right = 0;
+      end
+      if (!good) data_note = "not checked";
+      else if (data_right) data_note = "as written";
+      else data_note = "NOT as written";
+      $display("defect frame: %s, %s, frame %0d, written frame %0d, data %s", name, result, frame,
+               written_frame, data_note);
+
+      if (!good || slipped || !(jitter_rms < JITTER_TARGET) || frame != written_frame || !data_right)
+        begin
+        misses++;
+        fail($sformatf("point %s missed: sector %s, jitter %0.2f %% T RMS, drift %0.3f T, frame %0d (written %0d), data %s",
+                       name, result, 100.0 * jitter_rms, worst_drift, frame, written_frame,
+                       data_note));
+      end
+
+      // Give the frequency register that the sector ended with
       env.apb.read(REG_LOOP_FREQ, freq, failed);
       if (failed) fail("LOOP_FREQ read reported PSLVERR");
       $display("defect row | %0d | %s | %0d | %0d | %0.0f | %0.2f | %s | %s | %0.2f | %0.3f | %s | %0d | %s",
