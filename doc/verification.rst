@@ -267,7 +267,7 @@ pair where both exist (``_8`` and ``_4``).
        ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
        ``rd_acq_turn_8``, ``rd_asperity_preamble_8``, ``rd_defect_start_8``,
        ``rd_defect_grid_8``, ``rd_defect_points_8``, ``rd_defect_compare_8``,
-       ``rd_preamble_defect_8``
+       ``rd_defect_mark_8``, ``rd_preamble_defect_8``
    * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
        tripled error and the integral gear, holds on defects, gain code between gates
      - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
@@ -947,6 +947,14 @@ test log even when the test passes.
        and the first sample on its bit centre, the second with the gate 31 bits early at
        +1000 ppm and the first sample +0.334 T from its bit centre. Each of seeds 1 to 3 draws its
        own data and noise
+   * - ``rd_defect_mark_8``
+     - six sectors judged as ``rd_preamble_defect`` on the narrow Lorentzian at +1000 ppm, with
+       the zone of ``rd_defect_start``. The first three carry an asperity over sector bits 5 to
+       132 with the gate 5 bits early, read with the first sample -0.33, -0.38 and -0.44 T from
+       its bit centre. The last three carry a dropout over the same bits with the gate 13 bits
+       early, read at +0.27, -0.37 and -0.25 T. Either defect leaves 27 clean preamble bits after
+       it, and at either lead the last preamble clock also holds the first 3 bits of mark A.
+       Seed 18
    * - ``rd_acq_turn_8``, ``rd_acq_turn_4``
      - ten ``+gain_point`` sectors on the narrow Lorentzian with the gate 5 bits before the
        preamble. Seven are read at -6 dB and +1000 ppm with the first sample +0.45, +0.47,
