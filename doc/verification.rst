@@ -265,9 +265,9 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/loops`` (``crz_loop_acq``)
      - ``loop_random_8``, ``loop_acquire_8``, ``rd_acq_corners_8``, ``rd_acq_swing_8``,
        ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
-       ``rd_acq_turn_8``, ``rd_asperity_preamble_8``, ``rd_defect_start_8``,
-       ``rd_defect_grid_8``, ``rd_defect_points_8``, ``rd_defect_compare_8``,
-       ``rd_preamble_defect_8``
+       ``rd_acq_turn_8``, ``rd_acq_corner_points_8``, ``rd_asperity_preamble_8``,
+       ``rd_defect_start_8``, ``rd_defect_grid_8``, ``rd_defect_points_8``,
+       ``rd_defect_compare_8``, ``rd_preamble_defect_8``
    * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
        tripled error and the integral gear, holds on defects, gain code between gates
      - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
@@ -951,6 +951,14 @@ test log even when the test passes.
        +0.494, +0.50, -0.45, -0.47 and -0.494 T from its bit centre. Three are read at
        +0.494 T, at -6 dB and -1000 ppm, at +6 dB and +1000 ppm, and at +6 dB and -1000 ppm.
        Every gate must meet the lock criterion
+   * - ``rd_acq_corner_points_8``, ``rd_acq_corner_points_4``
+     - eleven ``+gain_point`` sectors on the narrow Lorentzian at -6 dB whose first gate sample
+       lies almost half a bit from its bit centre, on seed 6. Six are read at +1000 ppm, with
+       +0.474, +0.484, +0.489 and +0.499 T and the gate 5 bits before the preamble, then +0.475
+       and +0.485 T with 13 bits. Then come +0.494 T with 5 bits, +0.495 T with 13 bits, +0.48 T
+       with 7 bits and -0.481 T with 20 bits, all at +1000 ppm, and -0.495 T with 21 bits at
+       -1000 ppm. Every gate must meet the lock criterion. The noise of a sector depends on the
+       sectors read before it, so the order of the list is kept as it is
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
