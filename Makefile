@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab formal mutants coverage synth pnr gls clean acq acq_model \
 	acq_steps acq_swing acq_swing_model acq_phase acq_k_run gain_settle accuracy slips sync_rate \
-	acq_defect acq_defect_model acq_defect_compare acq_gain_phase
+	acq_defect acq_defect_model acq_defect_compare acq_gain_phase acq_corner_points
 CI_TARGETS := lint test coverage elab formal mutants
 
 all: lint test elab
@@ -181,6 +181,13 @@ acq_swing_model:
 # Sectors at +6 and -6 dB with the first gate sample at fixed sampling phases, on the C read model
 acq_gain_phase:
 	@python3 dv/bin/run_acq.py --model --sweep gain_phase $(ACQ_ARGS)
+
+# Narrow Lorentzian sectors at -6 dB started near half a bit, on the design in both builds.
+# CORNER_SEEDS takes numbers and ranges.
+CORNER_SEEDS ?= 1-20
+
+acq_corner_points:
+	@python3 dv/bin/run_acq.py --sweep corner_points --seeds $(CORNER_SEEDS) $(ACQ_ARGS)
 
 # Jitter over the longest k run of the modulation code, on the C read model
 acq_k_run:

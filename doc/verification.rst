@@ -639,7 +639,8 @@ Loop sweeps and slip count
 
 The gain and timing loops are measured outside CI by ten make targets on the C models, and
 ``make acq``, ``make acq_swing`` and ``make acq_defect`` run the same acquisition sweeps on the
-design. Every target prints a table and ends with a pass and fail count.
+design. ``make acq_corner_points`` reads fixed points on the design alone. Every target prints
+a table and ends with a pass and fail count.
 
 .. list-table::
    :header-rows: 1
@@ -682,6 +683,12 @@ design. Every target prints a table and ends with a pass and fail count.
        8 lanes and 1,344 at 4 lanes), and a second table gives the worst lock-sample phase per
        channel, build and corner
      - as ``make acq``
+   * - ``make acq_corner_points``
+     - ``rd_acq_corners_8`` and ``_4`` binaries, the sectors of ``rd_acq_corner_points`` in the
+       same order, one run per seed on seeds 1 to 20 (``CORNER_SEEDS`` takes other seeds and
+       ranges, such as ``1-40``). The table gives each sector with its seed
+     - every sector meets the lock criterion, decodes and stays under 3 % T RMS of jitter
+       without a slip
    * - ``make acq_defect``
      - ``rd_preamble_defect_8`` and ``_4`` binaries, a 128-bit dropout or an asperity of 30 codes
        starting on every preamble bit (0 to 159, so the last ones end in mark A or the gap

@@ -14,8 +14,14 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
+
+# Corner points of the chip test, read in both builds on every seed of the sweep
+CORNER_TEST = ROOT / "dv" / "top" / "rd_acq_corner_points_8"
+CORNER_POINTS = next((line.split("=", 1)[1] for line in run_tests.read_list(CORNER_TEST / "plusargs")
+                      if line.startswith("+gain_point=")), "")
+
 POINTS_PER_BUILD = {"full": 45, "corners": 4, "steps": 18, "swing": 128, "gain_phase": 128,
-                    "gain_phase_dense": 336}
+                    "gain_phase_dense": 336, "corner_points": len(CORNER_POINTS.split(";"))}
 PER_LANE_SWEEPS = ("steps", "gain_phase", "gain_phase_dense")
 MODEL_SWEEPS = ("steps", "gain_phase")
 PHASE_SWEEPS = ("gain_phase", "gain_phase_dense")
@@ -53,6 +59,8 @@ GAIN_STEP_LAG = {8: 13, 4: 26}
 POINT = re.compile(r"^point (\d+) lanes, (-?\d+) ppm, (-?\d+) dB, .*slip\s+(YES|no)")
 ROW = re.compile(r"^acq row \|\s*(\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?\d+)\s*\|\s*(-?[\d.]+)\s*\|"
                  r"\s*(\w+)\s*\|\s*(\w+)\s*\|\s*([\d.]+)\s*\|\s*(.+?)\s*$")
+POINT_FAILURE = re.compile(r"TEST FAILED: (\d+ errors$|(point .* missed|sector \d+: "
+                           r"(phase not locked|gain not locked|cycle slip|jitter)))")
 STEP_ROW = re.compile(r"^step row \|(.*)\|\s*(good|good, slipped|failed)\s*$")
 STEP_PAIR = re.compile(r"^step pair \|(.*)$")
 SWING_ROW = re.compile(r"^swing row \|(.*)$")
@@ -144,14 +152,79 @@ def run_sweep(args, label, sweep, lanes, log_path):
     if proc.returncode not in (0, 1) or (proc.returncode == 1 and not problems):
         problems.append(f"{label}: exit code {proc.returncode}")
     reported = {"steps": len(steps), "swing": len(swings), "gain_phase": len(swings),
-                "gain_phase_dense": len(swings)}.get(sweep, len(rows))
+                "gain_phase_dense": len(swings), "corner_points": len(swings)}.get(sweep, len(rows))
     # the step and phase sweeps take one preamble position per lane
     expected = POINTS_PER_BUILD[sweep] * (lanes if sweep in PER_LANE_SWEEPS else 1)
     if reported != expected:
         problems.append(f"{label}: {reported} points reported, {expected} expected")
     if not passed and not problems:
         problems.append(f"{label}: no TEST PASSED line")
-    return (rows, slips, swings if sweep in ("swing",) + PHASE_SWEEPS else pairs), problems
+    return (rows, slips, swings if sweep in ("swing", "corner_points") + PHASE_SWEEPS else pairs), \
+        problems
+
+
+def seed_list(text):
+    """Seeds given as numbers and ranges separated by commas, such as 1-20,31."""
+    seeds = []
+    for item in text.split(","):
+        first, _, last = item.partition("-")
+        seeds += range(int(first), int(last or first) + 1)
+    return seeds
+
+
+def corner_points(builds, seeds, max_clocks, reuse):
+    """The points of rd_acq_corner_points in every build and seed, on the design."""
+    rows = []
+    problems = []
+    if not CORNER_POINTS:
+        builds = []
+        problems.append(f"no +gain_point in {(CORNER_TEST / 'plusargs').relative_to(ROOT)}")
+    for lanes in builds:
+        test = ROOT / "dv" / "top" / f"rd_acq_corners_{lanes}"
+        log_path = ROOT / "build" / f"acq_corner_points_{lanes}.log"
+        log_path.parent.mkdir(parents=True, exist_ok=True)
+
+        # Build the shared chip binary, or take it as it is
+        with open(log_path, "w") as log:
+            print(f"acq: {'reusing' if reuse else 'building'} the binary of crz_rdc{lanes}",
+                  flush=True)
+            ok, binary = existing_binary(test) if reuse else build_binary(test, log)
+        if not ok:
+            problems.append(f"crz_rdc{lanes}: no binary (see {log_path.relative_to(ROOT)})")
+            continue
+
+        # Read every point on each seed, in the order of the list
+        for seed in seeds:
+            print(f"acq: corner points of crz_rdc{lanes}, seed {seed}", flush=True)
+            args = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+                    f"+seed={seed}", "+scenario=gain_phase", "+model_write",
+                    f"+gain_point={CORNER_POINTS}", f"+max_clocks={max_clocks}"]
+            result, run_problems = run_sweep(args, f"crz_rdc{lanes} seed {seed}",
+                                             "corner_points", lanes, log_path)
+            rows += [[str(seed)] + row for row in result[2]]
+
+            # Keep the failures that no point row accounts for, such as a decode or model mismatch
+            problems += [problem for problem in run_problems if not POINT_FAILURE.search(problem)]
+
+    # Print every point, then count the points that meet the lock criterion
+    lines = ["| Seed | Channel | Lanes | Offset (ppm) | Gain error (dB) | Initial phase (T) | "
+             "Gate lead (bits) | Gain error at the lock samples (dB) | Phase error (T) | "
+             "Jitter (% T RMS) | Verdict |",
+             "|---|---|---|---|---|---|---|---|---|---|---|"]
+    passed = failed = 0
+    for seed, channel, lanes, ppm, gain, phase, lead, _gap, error, _gain_lock, phase_error, \
+            _phase_lock, jitter, verdict in rows:
+        lines.append(f"| {seed} | {channel} | {lanes} | {ppm} | {gain} | {phase} | {lead} | "
+                     f"{error} | {phase_error} | {jitter} | {verdict} |")
+        passed += verdict == "locked"
+        failed += verdict != "locked"
+    for line in lines:
+        print(line)
+    for problem in problems:
+        print(f"acq: {problem}")
+    failed += len(problems)
+    print(f"acq: {passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def build_model(log_path, name):
@@ -878,7 +951,8 @@ def main():
     parser.add_argument("--defect", action="store_true",
                         help="128-bit defects over the start of the preamble")
     parser.add_argument("--seeds", default="1,2,3",
-                        help="with --defect, the seeds to run in each build")
+                        help="with --defect, the seeds to run in each build, and with --sweep "
+                        "corner_points also ranges (1-20)")
     parser.add_argument("--stride", type=int, default=1,
                         help="with --defect, read every stride-th point of the grid")
     parser.add_argument("--jobs", type=int, default=1,
@@ -936,6 +1010,13 @@ def main():
             return defect_compare(builds, channels)
         return defect_sweep(builds, seeds, max(opts.stride, 1), opts.model, opts.max_clocks,
                             opts.reuse, max(opts.jobs, 1), channels)
+    if opts.sweep == "corner_points":
+        if opts.model:
+            print("acq: the corner_points sweep runs on the design alone (drop --model)")
+            print("acq: 0 passed, 1 failed")
+            return 1
+        return corner_points([int(b) for b in opts.builds.split(",")],
+                             seed_list(opts.seeds), opts.max_clocks, opts.reuse)
     if opts.gain_settle:
         return gain_settle(opts.sectors, opts.seed)
     if opts.k_run:

@@ -56,6 +56,7 @@ These targets run outside CI:
 | `make acq_defect`, `make acq_defect_model` | 128-bit defects starting on any preamble bit, on the design and on the read model |
 | `make acq_defect_compare` | the last design defect sweep against its lockstep model |
 | `make acq_gain_phase` | the +-6 dB corners at fixed sampling phases, read model |
+| `make acq_corner_points` | narrow Lorentzian sectors at -6 dB started near half a bit, on the design |
 | `make acq_phase` | estimator error against the sampling phase |
 | `make acq_k_run` | jitter over the longest k run, read model |
 | `make gain_settle` | gain code over back-to-back sectors, read model |
