@@ -29,6 +29,10 @@ crz_sd_acs_syn_FLIST := syn/wrappers/crz_sd_acs_syn.f
 crz_sd_acs_syn_UTILIZATION := 25
 crz_sd_acs_syn_DENSITY := 0.45
 crz_sd_acs_syn_UNCAPPED_REPAIR := 1
+# Its path metric compares came out of repair 11 ps short after global routing, so repair works
+# to a margin and runs its last pass as the estimator's reference piece does
+crz_sd_acs_syn_SETUP_MARGIN := 30
+crz_sd_acs_syn_LAST_GASP := 1
 
 # Soft-detector pieces. The branch metrics are laid out with SLICES of their eight pattern
 # slices and the SOVA with ROWS of its 16 state rows, and the window piece is the engine without
