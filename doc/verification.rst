@@ -265,9 +265,9 @@ pair where both exist (``_8`` and ``_4``).
      - ``rtl/loops`` (``crz_loop_acq``)
      - ``loop_random_8``, ``loop_acquire_8``, ``rd_acq_corners_8``, ``rd_acq_swing_8``,
        ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
-       ``rd_acq_turn_8``, ``rd_asperity_preamble_8``, ``rd_defect_start_8``,
-       ``rd_defect_grid_8``, ``rd_defect_points_8``, ``rd_defect_compare_8``,
-       ``rd_preamble_defect_8``
+       ``rd_acq_turn_8``, ``rd_acq_corner_points_8``, ``rd_asperity_preamble_8``,
+       ``rd_defect_start_8``, ``rd_defect_grid_8``, ``rd_defect_points_8``,
+       ``rd_defect_compare_8``, ``rd_defect_mark_8``, ``rd_preamble_defect_8``
    * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
        tripled error and the integral gear, holds on defects, gain code between gates
      - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
@@ -472,15 +472,17 @@ The format unit searches the marks on transition bits (:doc:`units/format`, Sync
 distances and false-sync bounds stated there are recomputed by ``dv/scripts/sync_distance.py``,
 which builds the written sector from the field lengths and the two marks and shares no code with
 the format models. ``make test`` runs it among its script checks, and it fails when a figure
-differs from the page at the precision the page gives. It checks 19 figures: the two transition
+differs from the page at the precision the page gives. It checks 20 figures: the two transition
 patterns, the distance of each mark to its copies shifted by 1 to 8 bits, to the 2T pattern and
-to the nearest other window, each on transition bits and on code bits, and the false-sync
-probabilities on random data. All 19 agree.
+to the nearest other window in its range, each on transition bits and on code bits, the number
+of positions in each range, and the false-sync probabilities on random data. The positions come
+from its own statement of the window rule, taken for every detection bit from ``T + 1`` to 351
+and without a detection. All 20 agree.
 
 It then checks 10 bounds. The distances on transition bits must not fall below 12 (shifted
 copies), 17 (2T pattern), 8 (nearest window) and 3 (fewest wrong code bits for a false match),
-and the exact false-sync chance over 249 and 367 positions, ``1 - (1 - p)^n``, must not exceed
-4.8e-3 and 7.1e-3 at four decimals. All 10 hold.
+and the exact false-sync chance, ``1 - (1 - p)^n``, must not exceed 4.8e-3 after a late detection
+and 7.1e-3 after any detection at four decimals. All 10 hold, with 1.10e-3 for both.
 
 The script also prints the figures below, of which only the first row on transition bits is
 checked, as a bound. A false match needs fewer wrong decisions on transition bits than on code
@@ -492,16 +494,17 @@ bits, because one wrong decision moves two transition bits.
    * - Figure
      - Transition bits
      - Code bits
-   * - Fewest wrong code bits for a false match at any other window, data bits taken as agreeing
-     - 3 (mark A ending at bit 390, mark B at bit 204)
-     - 7 (mark A), 8 (mark B)
-   * - False sync per sector on the preamble, code bit error rate 1e-2, windows from bit 64 to
-       the end of mark A, both marks
-     - 1.5e-11
-     - 7.9e-14
+   * - Fewest wrong code bits for a false match at any other window in the mark's range, data
+       bits taken as agreeing
+     - 5 (mark A ending at bit 193), 4 (mark B ending at bit 390)
+     - 10 (mark A), 8 (mark B)
+   * - False sync per sector on the preamble, code bit error rate 1e-2, every searched window
+       that ends before the end of mark A
+     - 4.3e-12
+     - 1.2e-19
    * - The same at an error rate of 1e-1
-     - 5.2e-6
-     - 1.1e-6
+     - 1.2e-6
+     - 2.7e-9
 
 The errors of the preamble rows are taken as independent, which decisions before the timing
 correction lands are not, so these rows only compare the two rules.
@@ -639,7 +642,8 @@ Loop sweeps and slip count
 
 The gain and timing loops are measured outside CI by ten make targets on the C models, and
 ``make acq``, ``make acq_swing`` and ``make acq_defect`` run the same acquisition sweeps on the
-design. Every target prints a table and ends with a pass and fail count.
+design. ``make acq_corner_points`` reads fixed points on the design alone. Every target prints
+a table and ends with a pass and fail count.
 
 .. list-table::
    :header-rows: 1
@@ -682,6 +686,12 @@ design. Every target prints a table and ends with a pass and fail count.
        8 lanes and 1,344 at 4 lanes), and a second table gives the worst lock-sample phase per
        channel, build and corner
      - as ``make acq``
+   * - ``make acq_corner_points``
+     - ``rd_acq_corners_8`` and ``_4`` binaries, the sectors of ``rd_acq_corner_points`` in the
+       same order, one run per seed on seeds 1 to 20 (``CORNER_SEEDS`` takes other seeds and
+       ranges, such as ``1-40``). The table gives each sector with its seed
+     - every sector meets the lock criterion, decodes and stays under 3 % T RMS of jitter
+       without a slip
    * - ``make acq_defect``
      - ``rd_preamble_defect_8`` and ``_4`` binaries, a 128-bit dropout or an asperity of 30 codes
        starting on every preamble bit (0 to 159, so the last ones end in mark A or the gap
@@ -904,8 +914,10 @@ test log even when the test passes.
    * - ``rd_preamble_defect_8``, ``rd_preamble_defect_4``
      - the points of the ``make acq_defect`` grid that its ``plusargs`` name in
        ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
-       gates are judged on decode, slip and jitter only, with lock and drift taken at the end of
-       the gap field
+       gates are judged on decode, frame, slip and jitter, with lock and drift taken at the end
+       of the gap field. The lockstep model, whose status and data the sector has matched, must
+       frame it on the gate sample that took the first of the last 24 bits of mark B as written,
+       and a ``GOOD`` sector must carry the written data
    * - ``rd_defect_compare_8``, ``rd_defect_compare_4``
      - three points of the ``make acq_defect`` grid judged as ``rd_preamble_defect``, a dropout
        from sector bit 21 with the gate 31 bits early at +1000 ppm, an asperity from bit 140 with
@@ -945,12 +957,28 @@ test log even when the test passes.
        and the first sample on its bit centre, the second with the gate 31 bits early at
        +1000 ppm and the first sample +0.334 T from its bit centre. Each of seeds 1 to 3 draws its
        own data and noise
+   * - ``rd_defect_mark_8``
+     - six sectors judged as ``rd_preamble_defect`` on the narrow Lorentzian at +1000 ppm, with
+       the zone of ``rd_defect_start``. The first three carry an asperity over sector bits 5 to
+       132 with the gate 5 bits early, read with the first sample -0.33, -0.38 and -0.44 T from
+       its bit centre. The last three carry a dropout over the same bits with the gate 13 bits
+       early, read at +0.27, -0.37 and -0.25 T. Either defect leaves 27 clean preamble bits after
+       it, and at either lead the last preamble clock also holds the first 3 bits of mark A.
+       Seed 18
    * - ``rd_acq_turn_8``, ``rd_acq_turn_4``
      - ten ``+gain_point`` sectors on the narrow Lorentzian with the gate 5 bits before the
        preamble. Seven are read at -6 dB and +1000 ppm with the first sample +0.45, +0.47,
        +0.494, +0.50, -0.45, -0.47 and -0.494 T from its bit centre. Three are read at
        +0.494 T, at -6 dB and -1000 ppm, at +6 dB and +1000 ppm, and at +6 dB and -1000 ppm.
        Every gate must meet the lock criterion
+   * - ``rd_acq_corner_points_8``, ``rd_acq_corner_points_4``
+     - eleven ``+gain_point`` sectors on the narrow Lorentzian at -6 dB whose first gate sample
+       lies almost half a bit from its bit centre, on seed 6. Six are read at +1000 ppm, with
+       +0.474, +0.484, +0.489 and +0.499 T and the gate 5 bits before the preamble, then +0.475
+       and +0.485 T with 13 bits. Then come +0.494 T with 5 bits, +0.495 T with 13 bits, +0.48 T
+       with 7 bits and -0.481 T with 20 bits, all at +1000 ppm, and -0.495 T with 21 bits at
+       -1000 ppm. Every gate must meet the lock criterion. The noise of a sector depends on the
+       sectors read before it, so the order of the list is kept as it is
    * - ``rd_k_run_8``, ``rd_k_run_4``
      - a sector whose data field repeats the longest zero run of the modulation code, read at
        +1000 and -1000 ppm with a gain error of -3 dB (8 lanes) or +3 dB (4 lanes)
