@@ -107,6 +107,10 @@ accumulator counts 2^13 units per code, so one bit period T is 2^20 units.
      - clocks that a second-pass clock keeps clear of the unclean clocks after it
      - 2
      - 4
+   * - ``MARK_SPAN``
+     - longest unclean run of the second pass that is taken as mark A alone
+     - 9
+     - 18
 
 The phase-step limit is 2 codes per bit in both builds. The AFE model and the checker take
 PHASE_STEP_MAX from this table.
@@ -803,8 +807,9 @@ the fit. The points are:
 * each accepted fit clock (k = 7 to e_f - a1) that is not flagged, with the observation q of "Fit
   observations";
 * each stored clock j that lies at least 2C + 1 clocks before a1 and at least MARK_CLEAR clocks
-  before the last unclean run (j + MARK_CLEAR <= jM, see below), and whose energy passes the
-  test below, with q from its own angle.
+  before the last unclean run (j + MARK_CLEAR <= jM, see below), or anywhere before that run
+  (j < jM) when the run holds more than MARK_SPAN clocks, and whose energy passes the test below,
+  with q from its own angle.
 
 A clock is clean when it is not flagged, looks like the preamble on its own (see "Acquisition
 tap"), and its groups agree in sign, 8 (``|XI|`` + ``|XQ|``) >= 7 XE. Its phase is taken from the
@@ -822,8 +827,9 @@ keeps out erased track and clocks that the edge of a defect covers in part.
 The unclean runs are found on the clocks with index 0 to a1 - C, the clocks ahead of the coarse
 window. A run starts at an unclean clock that follows more than MARK_MERGE clean clocks (or the
 start), and it takes in every later unclean clock that follows at most MARK_MERGE clean clocks.
-It counts once it holds two unclean clocks. jM is the first index of the last run that counts,
-and when no run counts, the stored clocks are bounded by a1 alone.
+It counts once it holds two unclean clocks. jM is the first index of the last run that counts
+and jE the index of its last unclean clock, and when no run counts, the stored clocks are bounded
+by a1 alone.
 
 When the coarse window lies on the gap field, the last run that counts is mark A, or a defect
 that covers mark A. The first six bits of mark A continue the 2T pattern, so the clock that holds
@@ -837,6 +843,12 @@ so a gap-field clock rejected in the noise does not move jM past the mark. The c
 coarse window are checked from the other side. When the window ends just before mark A, the last
 preamble clock fails the check of the clocks after it, and the clean clocks of the mark and of
 its tail come after an unclean clock.
+
+Mark A touches at most 5 clocks at 8 lanes and 9 at 4 lanes. A run with jE - jM >= MARK_SPAN spans
+at least twice as many clocks, so it holds a defect that runs into the mark, and jM is the first
+clock of the defect, not of the mark. The clean clock before such a run holds preamble bits, or the
+first bits of the defect as before any other defect, so it is replayed, and only the clocks of the
+run stay out. This clock is often the only clean preamble clock on its side of the defect.
 
 The store holds the first clean clocks of the sector with index j <= J_LAST - 2C - 1 (30 at 8
 lanes, 70 at 4 lanes), up to 8 at 8 lanes and 16 at 4 lanes, each with its phase φ, its energy XE
@@ -1080,7 +1092,8 @@ The store of the second pass is a register store of 8 or 16 entries of 38 bits, 
 replay count, so it needs no RAM. Its CORDIC runs four stages behind ``next_data``, and a clean
 clock enters the store in clock c + 4, once its flag is known. The search for the last unclean
 run takes the clean test of each clock C - 2 clocks later still, so that it reaches clock a1 - C
-in the clock of the coarse find and stops there. A bridge clock is taken in clock c + 8, when the
+in the clock of the coarse find and stops there. The bound that MARK_CLEAR and MARK_SPAN give is
+registered one clock later, well before the first replayed entry. A bridge clock is taken in clock c + 8, when the
 clean tests of clocks c + 1 to c + 3 are known. The slope takes six registered
 stages after the sums are complete: the products of the normal equations, N and D, the leading
 bit of D, the table look-up, the product with N, and the shift and clamp.
@@ -1723,6 +1736,11 @@ off, but it is often the only clean clock on its side of the defect, and the spa
 would lose without it costs more than its error. The first fit takes every clock of mark A and
 of its tail that passes its own tests, in every sector, and these clocks reach the second pass as
 fit clocks.
+
+A defect that starts inside the first six bits of mark A and runs on into the gap field gives an
+unclean run longer than MARK_SPAN that starts inside the mark, so the clean clock before it, which
+holds the first bits of the mark, is replayed. The preamble defects that the sweeps read start on
+preamble bits 0 to 159 and never give such a run.
 
 The fit cannot pull back a coarse angle that is wrong by more than about 3/8 bit. Every
 later clock then fails the test of ``|ν|`` or the direction test and takes its predicted value, so

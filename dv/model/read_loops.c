@@ -71,6 +71,7 @@ typedef struct {
   int store_last;
   int mark_merge;
   int mark_clear;
+  int mark_span;
   long step;
   long freq_range;
   int64_t fit_a[FIT_TABLE_MAX + 1];
@@ -214,6 +215,7 @@ static void build_tables(void)
     k->store_last = k->last_coarse - 2 * k->clocks - 1;
     k->mark_merge = lanes == 8 ? 0 : 2;
     k->mark_clear = lanes == 8 ? 2 : 4;
+    k->mark_span = lanes == 8 ? 9 : 18;
     k->step = (2L * lanes) << 13;
     k->freq_range = 1536L * lanes;
     fit_tables(k);
@@ -552,12 +554,13 @@ static void bridge_clock(crz_loops *loops, const build_constants *k, long c)
 }
 
 /*
- * First index of the last run of unclean clocks ahead of the coarse window, or -1. A run holds
- * at least two unclean clocks, and clean stretches of up to mark_merge clocks inside it do not
- * end it. Mark A always gives such a run, and the clean clocks inside mark A at 4 lanes stay
- * within it. A single unclean clock in the noise does not start one.
+ * First index of the last run of unclean clocks ahead of the coarse window, or -1, and the index
+ * of its last unclean clock. A run holds at least two unclean clocks, and clean stretches of up
+ * to mark_merge clocks inside it do not end it. Mark A always gives such a run, and the clean
+ * clocks inside mark A at 4 lanes stay within it. A single unclean clock in the noise does not
+ * start one.
  */
-static long mark_first(const crz_loops *loops, const build_constants *k)
+static long mark_first(const crz_loops *loops, const build_constants *k, long *mark_last)
 {
   long last = loops->coarse_end - loops->start - k->clocks;
   long first = -1;
@@ -579,8 +582,10 @@ static long mark_first(const crz_loops *loops, const build_constants *k)
     if (count < 2)
       count++;
     clean_run = 0;
-    if (count >= 2)
+    if (count >= 2) {
       mark = first;
+      *mark_last = j;
+    }
   }
   return mark;
 }
@@ -591,13 +596,19 @@ static long mark_first(const crz_loops *loops, const build_constants *k)
  */
 static void refit_finish(crz_loops *loops, const build_constants *k)
 {
-  long mark = mark_first(loops, k);
+  long mark_last = -1;
+  long mark = mark_first(loops, k, &mark_last);
+  int clear = k->mark_clear;
   int64_t denominator;
   int64_t numerator;
   int64_t frequency;
   int exponent = 0;
   int mantissa;
   int i;
+
+  /* a run of more than mark_span clocks holds a defect too, so only its own clocks stay out */
+  if (mark >= 0 && mark_last - mark >= k->mark_span)
+    clear = 1;
 
   /* replay the stored clocks that end well before the last unclean run */
   for (i = 0; i < loops->store_count; i++) {
@@ -606,7 +617,7 @@ static void refit_finish(crz_loops *loops, const build_constants *k)
     if (loops->coarse_end + FIT_START + i > loops->fit_last)
       break;
     if (c <= loops->coarse_end - 2 * k->clocks - 1 &&
-        (mark < 0 || c - loops->start + k->mark_clear <= mark) &&
+        (mark < 0 || c - loops->start + clear <= mark) &&
         strong_clock(loops, k, loops->store_energy[i]))
       refit_add(loops, c - loops->coarse_end, angle_value(loops, k, loops->store_phase[i], c));
   }

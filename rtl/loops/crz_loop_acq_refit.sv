@@ -45,6 +45,7 @@ module crz_loop_acq_refit
   localparam logic signed [20:0] CENTRE_OFFSET = 21'(WINDOW - 1);
   localparam int unsigned MARK_MERGE = LANES == 8 ? 0 : 2;
   localparam int unsigned MARK_CLEAR = LANES == 8 ? 2 : 4;
+  localparam int unsigned MARK_SPAN = LANES == 8 ? 9 : 18;
   localparam int unsigned MARK_DELAY = WINDOW - 2;
 
   // Widths of the sums and of the slope, from at most 52 (8 lanes) or 104 (4 lanes) clocks of
@@ -126,6 +127,8 @@ module crz_loop_acq_refit
   logic [INDEX_W-1:0] run_first;
   logic mark_found;
   logic [INDEX_W-1:0] mark_index;
+  logic [INDEX_W-1:0] mark_last;
+  logic [INDEX_W:0] mark_limit;
   logic bridge_clear;
   logic bridge_follow;
 
@@ -338,9 +341,17 @@ module crz_loop_acq_refit
         if (count == 2'd2) begin
           mark_found <= 1'b1;
           mark_index <= opens ? late_index[MARK_DELAY-1] : run_first;
+          mark_last <= late_index[MARK_DELAY-1];
         end
       end
     end
+  end
+
+  // A run of more than MARK_SPAN clocks holds a defect as well as mark A, so only the clocks
+  // inside it are kept out
+  always_ff @(posedge clk) begin
+    mark_limit <= (INDEX_W + 1)'(mark_index)
+        + (mark_last - mark_index >= INDEX_W'(MARK_SPAN) ? (INDEX_W + 1)'(MARK_CLEAR - 1) : '0);
   end
 
   // Hold every clean clock for two clocks more, until the coarse phase of the clocks after the
@@ -418,7 +429,7 @@ module crz_loop_acq_refit
           && (INDEX_W + 1)'(replay_entry.index) + (INDEX_W + 1)'(2 * WINDOW + 1)
               <= (INDEX_W + 1)'(first_index)
           && (!mark_found || (INDEX_W + 1)'(replay_entry.index) + (INDEX_W + 1)'(MARK_CLEAR)
-              <= (INDEX_W + 1)'(mark_index)));
+              <= mark_limit));
       bridge_point <= point_of(recent[1], recent_valid[1] && coarse_seen
           && recent[1].index > first_index
           && recent[1].index < first_index + INDEX_W'(FIT_DELAY)

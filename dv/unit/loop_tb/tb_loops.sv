@@ -29,6 +29,7 @@ module tb_loops
   localparam int REFIT_DELAY = 13;
   localparam int MARK_MERGE = LANES == 8 ? 0 : 2;
   localparam int MARK_CLEAR = LANES == 8 ? 2 : 4;
+  localparam int MARK_SPAN = LANES == 8 ? 9 : 18;
   localparam real PI = 3.14159265358979;
 
   `include "crz_loop_bench.svh"
@@ -108,6 +109,7 @@ module tb_loops
   int replayed_clocks;
   int held_replays;
   int held_bridges;
+  int long_runs;
   int bridged_clocks;
   int refit_loads;
 
@@ -721,9 +723,10 @@ module tb_loops
   endfunction
 
   // First index of the last run of at least two unclean clocks ahead of the coarse window, with
-  // clean stretches of up to MARK_MERGE clocks inside a run, or -1
-  function automatic int last_unclean_run();
+  // clean stretches of up to MARK_MERGE clocks inside a run, or -1, and its last unclean clock
+  function automatic int last_unclean_run(output int found_last);
     int first, count, clean_run, found;
+    found_last = -1;
     found = -1;
     first = -1;
     count = 0;
@@ -738,7 +741,10 @@ module tb_loops
         end
         count++;
         clean_run = 0;
-        if (count >= 2) found = first;
+        if (count >= 2) begin
+          found = first;
+          found_last = j;
+        end
       end
     end
     return found;
@@ -747,14 +753,16 @@ module tb_loops
   // Replay the stored clocks before mark A, then solve for the slope through the reciprocal table
   function automatic longint refit_finish();
     longint denominator, numerator, frequency, inverse;
-    int e, m, mark;
-    mark = last_unclean_run();
+    int e, m, mark, mark_last, clear;
+    mark = last_unclean_run(mark_last);
+    clear = mark >= 0 && mark_last - mark >= MARK_SPAN ? 1 : MARK_CLEAR;
+    if (clear == 1) long_runs++;
     for (int i = 0; i < store_count; i++) begin
       if (first_index + 7 + i > fit_end) break;
       if (store_index[i] > first_index - 2 * WINDOW - 1
           || (store_energy[i] << (WINDOW_SHIFT + 3)) < 5 * coarse_energy)
         continue;
-      if (mark >= 0 && store_index[i] + MARK_CLEAR > mark) begin
+      if (mark >= 0 && store_index[i] + clear > mark) begin
         held_replays++;
         continue;
       end
@@ -1438,6 +1446,7 @@ module tb_loops
     replayed_clocks = 0;
     held_replays = 0;
     held_bridges = 0;
+    long_runs = 0;
     bridged_clocks = 0;
     refit_loads = 0;
     errors = 0;
@@ -1485,6 +1494,7 @@ module tb_loops
              stored_clocks, replayed_clocks, bridged_clocks, refit_loads);
     $display("tb_loops: %0d stored and %0d bridge clocks kept out near an unclean run",
              held_replays, held_bridges);
+    $display("tb_loops: %0d sectors with an unclean run longer than mark A", long_runs);
 
     drive(0);
     for (int k = 0; k < CLOCKS - 1; k++) begin
