@@ -23,11 +23,15 @@ Failing tests
    * - ``rd_preamble_defect_8`` (``make test``)
      - A 128-bit dropout or asperity that leaves no clean 32-bit window in the preamble acquires
        on the gap field. The second fit pass adds the few clean preamble clocks on either side of
-       the defect, but its frequency still scatters by about 150 ppm RMS over such sectors, and
-       two +1000 ppm points read ``GOOD`` without a slip over the 3 % T target: the dropout from
-       bit 13 with the gate 7 bits early at 3.25 % T RMS, and the asperity from bit 5 with the
-       gate 5 bits early at 3.57 % T RMS (seed 1), which read 1.18 % T before the second pass.
-       The read model's misses are under Missed targets.
+       the defect, but its frequency still scatters by about 150 ppm RMS over such sectors. On
+       seed 1 the dropout from bit 13 with the gate 7 bits early at +1000 ppm slips (drift
+       1.05 T, 11.2 % T RMS, not ``GOOD``). Its only clean preamble clocks are the first one
+       after the gate and the one just before the first unclean clock of mark A. The second pass
+       keeps the latter out, because that clock can hold the first bits of the mark, and the
+       former reads 0.156 T below the 1000 ppm line through the coarse window and the fit clocks,
+       so the pass loads the FA clamp. With both clocks it loaded about 1,400 ppm and read ``GOOD`` at 3.25 % T RMS, and
+       without either it would load about 1,310 ppm. The asperity from bit 5 with the gate 5
+       bits early reads 1.18 % T RMS. The read model's misses are under Missed targets.
    * - ``rd_acq_corners_8`` (``make test``)
      - The first sector of the gain-step sequence (+1000 ppm, -6 dB after the previous sector)
        ends its preamble with a gain error of -1.1 dB on seed 1, against the 1 dB lock limit. Its

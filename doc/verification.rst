@@ -267,7 +267,8 @@ pair where both exist (``_8`` and ``_4``).
        ``rd_acq_gain_phase_8``, ``rd_acq_half_bit_8``, ``rd_acq_late_window_8``,
        ``rd_acq_turn_8``, ``rd_acq_corner_points_8``, ``rd_asperity_preamble_8``,
        ``rd_defect_start_8``, ``rd_defect_grid_8``, ``rd_defect_points_8``,
-       ``rd_defect_compare_8``, ``rd_defect_mark_8``, ``rd_preamble_defect_8``
+       ``rd_defect_compare_8``, ``rd_defect_mark_8``, ``rd_defect_merge_8``,
+       ``rd_preamble_defect_8``
    * - Decision-directed loops: zero-forcing AGC, second-order timing loop with the doubled and
        tripled error and the integral gear, holds on defects, gain code between gates
      - ``rtl/loops`` (``crz_loop_error``, ``crz_gain_loop``, ``crz_timing_loop``)
@@ -965,6 +966,13 @@ test log even when the test passes.
        early, read at +0.27, -0.37 and -0.25 T. Either defect leaves 27 clean preamble bits after
        it, and at either lead the last preamble clock also holds the first 3 bits of mark A.
        Seed 18
+   * - ``rd_defect_merge_8``, ``rd_defect_merge_4``
+     - eleven sectors judged as ``rd_preamble_defect`` on the narrow Lorentzian at +1000 ppm, with
+       the zone of ``rd_defect_start``, each with an asperity over sector bits 15 to 142 and the
+       gate 31 bits early, read with the first sample -0.45, -0.38, -0.30, -0.20, -0.10, 0, 0.10,
+       0.20, 0.30, 0.40 and 0.48 T from its bit centre. A single clean preamble clock is left before
+       the asperity, and in most of these sectors the unclean clocks of the asperity run on into
+       those of mark A. Seed 8
    * - ``rd_acq_turn_8``, ``rd_acq_turn_4``
      - ten ``+gain_point`` sectors on the narrow Lorentzian with the gate 5 bits before the
        preamble. Seven are read at -6 dB and +1000 ppm with the first sample +0.45, +0.47,
