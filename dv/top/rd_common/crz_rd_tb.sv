@@ -330,6 +330,10 @@ module crz_rd_tb;
   // Code bits to invert in the next sectors written, as offsets into the sector
   int flip_code_bits[$];
 
+  // Code words to write over the next sectors written, each by the sector bit it ends on
+  int over_end[$];
+  logic [31:0] over_word[$];
+
   // Put sectors on the track from the write model, spaced as the design's back-to-back gates
   // place them. This takes no clock, so tests whose case lies on the read side use it
   // (+model_write) and leave the write path to the write and end-to-end tests.
@@ -360,6 +364,19 @@ module crz_rd_tb;
         for (int b = SYNC_A_OFFSET; b < SYNC_A_OFFSET + SYNC_BITS; b++) nrz[b] = nrz[b-4];
         if (nrz[SYNC_A_OFFSET+SYNC_BITS-1] != level)
           fail("the 2T pattern over mark A changes the NRZ level after it");
+      end
+
+      // Put each word on the code bits that end at its bit, earliest bit first. An even count of
+      // ones in the word and in the bits it replaces leaves the NRZ level after it as written.
+      foreach (over_end[o]) begin
+        byte unsigned level = nrz[over_end[o]];
+        for (int i = 0; i < 32; i++) begin
+          int b = over_end[o] - 31 + i;
+          nrz[b] = nrz[b-1] ^ 8'(over_word[o][31-i]);
+        end
+        if (nrz[over_end[o]] != level)
+          fail($sformatf("word %08h ending on bit %0d changes the NRZ level after it",
+                         over_word[o], over_end[o]));
       end
 
       // Invert code bit b by inverting the NRZ from bit b on
@@ -2251,7 +2268,7 @@ module crz_rd_tb;
   // a point of six fields gives its own channel first.
   task automatic preamble_defect();
     string sweep;
-    string kinds[2] = '{"dropout", "asperity"};
+    string kinds[3] = '{"dropout", "asperity", "no defect"};
     real sweep_ppm[2] = '{-1000.0, 1000.0};
     int sweep_channel;
     int channel = -1;
@@ -2319,8 +2336,8 @@ module crz_rd_tb;
         point_phase.push_back(drawn);
       end
     end else if ($value$plusargs("defect_point=%s", text)) begin
-      // Points separated by semicolons, each as kind (0 dropout, 1 asperity), start, lead, ppm
-      // and initial phase, after the channel when the point has six fields
+      // Points separated by semicolons, each as kind (0 dropout, 1 asperity, 2 none), start,
+      // lead, ppm and initial phase, after the channel when the point has six fields
       items = split_list(text);
       foreach (items[n]) begin
         int read_fields;
@@ -2335,7 +2352,7 @@ module crz_rd_tb;
           read_fields = $sscanf(items[n], "%d,%d,%d,%f,%f", kind, start, lead, ppm_value,
                                 phase_value);
         end
-        if (read_fields != 5 || channel < 0 || channel > NARROW || kind < 0 || kind > 1)
+        if (read_fields != 5 || channel < 0 || channel > NARROW || kind < 0 || kind > 2)
           fail($sformatf("+defect_point: %s is not [channel,]kind,start,lead,ppm,phase", items[n]));
         else begin
           point_channel.push_back(channel);
@@ -2382,9 +2399,11 @@ module crz_rd_tb;
       if (point_kind[n] == 0) begin
         if (crz_chan_add_defect(env.afe.handle, at, DEFECT_BITS, 1.0) != 0)
           fail("defect not accepted by the channel model");
-      end else if (crz_chan_add_asperity(env.afe.handle, at, level, DEFECT_DECAY) != 0 ||
-                   crz_chan_add_asperity(env.afe.handle, at + DEFECT_BITS, -level, DEFECT_DECAY) != 0)
-        fail("asperity not accepted by the channel model");
+      end else if (point_kind[n] == 1) begin
+        if (crz_chan_add_asperity(env.afe.handle, at, level, DEFECT_DECAY) != 0 ||
+            crz_chan_add_asperity(env.afe.handle, at + DEFECT_BITS, -level, DEFECT_DECAY) != 0)
+          fail("asperity not accepted by the channel model");
+      end
 
       // Drop whole bits of earlier preamble slides, so that the gate follows the new alignment
       read_offset -= $floor(read_offset + 0.5);
@@ -2422,8 +2441,10 @@ module crz_rd_tb;
       if (!good) data_note = "not checked";
       else if (data_right) data_note = "as written";
       else data_note = "NOT as written";
-      $display("defect frame: %s, %s, frame %0d, written frame %0d, data %s", name, result, frame,
-               written_frame, data_note);
+      $display("defect frame: %s, %s, frame %0d, written frame %0d, model sync A %0d B %0d, data %s",
+               name, result, frame, written_frame,
+               model_info.size() == info_before + 16 ? model_info[info_before+4] : -1,
+               model_info.size() == info_before + 16 ? model_info[info_before+5] : -1, data_note);
 
       if (!good || slipped || !(jitter_rms < JITTER_TARGET) || frame != written_frame || !data_right)
         begin
@@ -2842,6 +2863,9 @@ module crz_rd_tb;
   endtask
 
   initial begin
+    string text;
+    text_list_t items;
+
     model = -1;
 
     // Leave the ports to the bench that +bench names
@@ -2863,6 +2887,26 @@ module crz_rd_tb;
 
     check_each_gate = $test$plusargs("check_timing");
     model_write = $test$plusargs("model_write");
+
+    // Take the code words to write over the sectors, as end bit and hex word, bit 31 first
+    if ($value$plusargs("write_over=%s", text)) begin
+      items = split_list(text);
+      foreach (items[n]) begin
+        int last;
+        logic [31:0] word;
+
+        if ($sscanf(items[n], "%d:%h", last, word) != 2 || last < 32 || last >= SECTOR_BITS)
+          fail($sformatf("+write_over: %s is not end:word with the end 32 to %0d", items[n],
+                         SECTOR_BITS - 1));
+        else begin
+          over_end.push_back(last);
+          over_word.push_back(word);
+          $display("write over: code word %08h ending on sector bit %0d", word, last);
+        end
+      end
+      if (over_end.size() == 0) fail("+write_over gives no word");
+      if (!model_write) fail("+write_over needs +model_write");
+    end
     setup(scenario == "zone_switch" || scenario == "zone_switch_replay" ? 2 : 1);
     set_offsets(ppm, gain_error_db, read_offset);
 
