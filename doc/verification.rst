@@ -175,7 +175,11 @@ Read tests whose case lies on the read side put their sectors on the track from 
 instead (``+model_write``). Each sector gets the bits of ``crz_model_write_sector``, which the
 write and reset benches compare bit for bit with the design's write port, and the bits go onto the
 medium in the same lane-wide order and with the same spacing as the design's back-to-back write
-gates. No clock passes for the write, so these seeds run about half the clocks. The design's
+gates. No clock passes for the write, so these seeds run about half the clocks. Such a test can
+also write 32-bit code words over the sector with ``+write_over``, a list of ``end:word`` pairs
+separated by semicolons, where ``end`` is the sector bit of the last code bit and bit 31 of the
+hexadecimal word is the earliest bit, as in a sync mark. The word and the bits that it replaces
+must hold an even count of ones, so that the NRZ level after the word stays as written. The design's
 own write ahead of a read is still run by ``e2e_back_to_back_8``, ``e2e_back_to_back_4``,
 ``rd_k_run_8`` and ``rd_k_run_4`` (which checks the runs of the written data field on the write
 port), ``rd_deadline_4`` and ``rd_redecode_erased_8``.
@@ -297,7 +301,8 @@ pair where both exist (``_8`` and ``_4``).
        ``fmt_events_8``, ``fmt_flagged_8``, ``fmt_erase_8``, ``fmt_polarity_8``,
        ``fmt_restart_8``, ``fmt_reset_8``, ``rd_sync_late_8``, ``rd_sync_late_edge_8``,
        ``rd_asperity_sync_a_8``, ``rd_forced_frame_8``, ``rd_forced_level_8``,
-       ``rd_early_gate_forced_8``, ``rd_postamble_fall_8``, proof ``fmt_mutant_m37``
+       ``rd_early_gate_forced_8``, ``rd_postamble_fall_8``, ``rd_defect_frame_8``, proof
+       ``fmt_mutant_m37``
    * - Sector manager: buffers, earliest-deadline jobs, deadline stop, replay, erasure pointers,
        read-stall rule, retained sector and re-decode
      - ``rtl/manager``
@@ -913,8 +918,8 @@ test log even when the test passes.
        acq_gain_phase`` found the gain load landing after the first lock samples
    * - ``rd_preamble_defect_8``, ``rd_preamble_defect_4``
      - the points of the ``make acq_defect`` grid that its ``plusargs`` name in
-       ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble. These
-       gates are judged on decode, frame, slip and jitter, with lock and drift taken at the end
+       ``+defect_point``, each a sector with a 128-bit dropout or asperity in its preamble, or
+       without a defect for a point of kind 2. These gates are judged on decode, frame, slip and jitter, with lock and drift taken at the end
        of the gap field. The lockstep model, whose status and data the sector has matched, must
        frame it on the gate sample that took the first of the last 24 bits of mark B as written,
        and a ``GOOD`` sector must carry the written data
@@ -965,6 +970,15 @@ test log even when the test passes.
        early, read at +0.27, -0.37 and -0.25 T. Either defect leaves 27 clean preamble bits after
        it, and at either lead the last preamble clock also holds the first 3 bits of mark A.
        Seed 18
+   * - ``rd_defect_frame_8``, ``rd_defect_frame_4``
+     - three sectors judged as ``rd_preamble_defect`` on the ideal PR4 at +1000 ppm with the gate
+       2 bits early and the first sample on its bit centre. The sector is written with a copy of
+       mark B in place of mark A and a second copy ending on gap-field bit 343 (``+write_over``),
+       so that mark B matches twice outside its own range whatever the noise. The first sector has
+       a dropout over sector bits 21 to 148, so its preamble run is detected on the gap field
+       after the copy over mark A has been read. The second has a dropout over bits 100 to 227,
+       which erases the first copy after the loops have acquired on the preamble, and the third
+       has no defect. Each must be framed on mark B as written. Seed 1
    * - ``rd_acq_turn_8``, ``rd_acq_turn_4``
      - ten ``+gain_point`` sectors on the narrow Lorentzian with the gate 5 bits before the
        preamble. Seven are read at -6 dB and +1000 ppm with the first sample +0.45, +0.47,

@@ -1,0 +1,2 @@
+-f dv/tb/chip_tb.f
+-GLANES=4
