@@ -31,12 +31,14 @@ Failing tests
    * - ``rd_acq_corners_8`` (``make test``)
      - The first sector of the gain-step sequence (+1000 ppm, -6 dB after the previous sector)
        ends its preamble with a gain error of -1.1 dB on seed 1, against the 1 dB lock limit. Its
-       phase locks (0.022 T) and the sector reads ``GOOD``. At 8 lanes the gain load is the value
-       of one coarse window, and its scatter reaches 1.1 dB at a few points of the read-model
-       sweeps as well (Missed targets). The test passed on seeds 1 to 15 before the FDTS open
-       start and fails seeds 1 and 5 after it (+1.1 dB on seed 5). How the start decisions move
-       this sector's gain has not been traced. The lockstep model agrees with the design on
-       every clock.
+       phase locks (0.022 T) and the sector reads ``GOOD``. Seeds 2 to 15 pass. At 8 lanes the
+       gain load is the value of the coarse window alone, which reads 11 codes below the code
+       that cancels the gain error in this sector (load 183, gain_default 134), while the windows
+       ending 3 to 12 clocks after it read within 5 codes of it. The sector starts at the phase code
+       that the timing loop of the sector before it left, so a change to that loop moves the
+       sampling phase of the coarse window and can move the load by a few codes across the
+       limit. The scatter of the load reaches 1.1 dB at a few points of the read-model sweeps as
+       well (Missed targets). The lockstep model agrees with the design on every clock.
 
 
 Missed targets
