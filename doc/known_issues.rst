@@ -44,6 +44,14 @@ Failing tests
        limit. The scatter of the load reaches 1.1 dB at a few points of the read-model sweeps as
        well (Missed targets). The lockstep model agrees with the design on every clock.
 
+   * - ``rd_acq_corner_points_8`` (``make test``)
+     - On seed 6 the sixth of eleven sectors on the narrow Lorentzian at -6 dB (+1000 ppm, first
+       sample +0.485 T from its bit centre, gate 13 bits early) ends its preamble 0.136 T from the
+       bit centres, gain locked (-0.3 dB) and ``GOOD``. The same point read alone locks at
+       0.031 T, so this is the tail of the 8-lane lock phase under Missed targets. The five
+       points of the test that a customer measured lock on every seed read (1 to 80, worst
+       0.114 T), and the test's eleven sectors read on seeds 1 to 20 at 1cd5397 lock in 219 of 220
+       at 8 lanes. The full ``make acq_corner_points`` has not been run.
 
 Missed targets
 --------------
@@ -64,24 +72,49 @@ Missed targets
        builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)
-     - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model, every 21st point of the grid
-       (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1"``) misses 5 of 1,006 at 8 lanes and 2 of 1,006
-       at 4 lanes (575c4f3), every one with the defect starting on preamble bits 3 to 18. The
-       8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T)
-       and ends ``UNCORRECTABLE`` at 9.79 % T RMS. The 4-lane asperity from bit 18 with the gate
-       27 bits early at -1000 ppm was framed on a false mark B, which the mark ranges of the format
-       unit now rule out (:doc:`units/format`, Sync search), and this form of the sweep has not
-       been run again. The other five misses decode at 3.09 to 3.20 % T RMS. At 7af1743, with
-       ``ACQ_DEFECT_ARGS="--stride 21 --seeds 1 --jobs 2 --channels reference,pr4"``, the sweep
-       misses 2 of 1,006 points at 8 lanes on the reference channel (an asperity from bit 1 that
-       slips and ends ``UNCORRECTABLE``, and one from bit 7 at 3.22 % T RMS) and none at 4 lanes
-       or on the PR4 channel. The frequency that
-       the sweep prints is read at the end of the sector, after any pull-in, so it does not show
-       the frequency handed over. On the design at 9d8233d, stale (759bb0c), every 63rd point
-       (``ACQ_DEFECT_ARGS="--stride 63"``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of
-       the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on
-       every point (``make acq_defect_compare``). The full grid has not been run on the design
-       (about 12 hours a build and seed) or on the read model (about 3 hours).
+     - Missed at some points, as ``rd_preamble_defect_8`` above. On the read model at 7bb1609,
+       every 21st point of the grid (``ACQ_DEFECT_ARGS="--stride 21 --seeds 1 --jobs 2"``) misses
+       1 of 1,006 at 8 lanes and 1 of 1,006 at 4 lanes on the reference channel and none on the
+       narrow Lorentzian (``--channels narrow``), and no point slips. The 8-lane miss is an
+       asperity from bit 106 with the gate 21 bits early at -1000 ppm. It covers mark A, so mark B
+       must frame the sector alone, and the decisions over mark B carry three error events with
+       the loops locked (1.16 % T RMS), so the sector ends ``SYNC_MISSED``. Mark B alone misses
+       in about 1e-4 to 7e-4 of such sectors at 23 dB, going by the distances of the data field,
+       and ``make sync_rate`` does not count this case, because there both marks must fail. The
+       4-lane miss, a dropout from bit 5 with the gate 3 bits early at -1000 ppm, decodes at
+       3.71 % T RMS. The noise of a point depends on the points read before it in the same run,
+       so a change to the loops or the sharing of the grid moves the misses between points.
+
+       The customer's points D (asperity from bit 5, gate 5 bits early) and E (dropout from bit
+       5, gate 13 bits early) at +1000 ppm on the narrow Lorentzian read ``GOOD`` on the read
+       model in all 48 seeds of each build (worst 1.98 % T RMS at 8 lanes). No 4-lane chip test
+       of this cause fails on the tree before the mend: 188 chip reads of 4-lane points that miss
+       on the read model all read ``GOOD`` with the chip testbench's noise, so
+       ``rd_defect_mark_8`` has no 4-lane counterpart. A 4-lane sector at -1000 ppm on the narrow
+       Lorentzian (``run_acq.py --model --builds 4 --point dropout,5,21,-1000,0.225,narrow
+       --seed 6``) slips and ends ``UNCORRECTABLE`` at 29.6 % T RMS at 7bb1609. The first fit
+       hands over the right frequency (4193 against 4194), but the second pass replays the first
+       clean clock of the sector, which holds the bit before the preamble and the first preamble
+       bits and reads about half a bit off the line, and loads a frequency far off. Outside the
+       fixed point, traced on the tree before the mark A rule, the same kind of runaway appears
+       at two 8-lane points at -1000 ppm of three seeds of the stride-21 sweep, and 17 of 1,782
+       4-lane points with the defect from preamble bits 0 to 8 miss, all at -1000 ppm. Rules that
+       drop such clocks from the store (both neighbours clean, or the first clean clock skipped)
+       mend the sector but miss more points of the sweep, so none is built. The likely mend is an
+       outlier test of each replayed clock against the line, which needs the replay to run after
+       the fit ends.
+
+       The first fit takes every clock of mark A that passes its own tests, in every sector.
+       Traced sweeps of the read model (about 1,450 8-lane and 540 4-lane defect points) found
+       107 and 24 such clocks, +0.134 T and +0.42 T off on average, and leaving them out of the
+       second pass would lower its frequency error from 86 to 84 ppm RMS (8 lanes) and from 82
+       to 80 ppm RMS (4 lanes). This is not mended.
+
+       On the design at 9d8233d, stale (759bb0c, 7af1743, 7bb1609), every 63rd point
+       (``ACQ_DEFECT_ARGS="--stride 63"``) missed 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of
+       the 328 points read at 4 lanes (seed 1). The design sweep has not been run on the present
+       tree, and the full grid has not been run on the design (about 12 hours a build and seed)
+       or on the read model (about 3 hours).
    * - Acquisition after a gain step, read model (``make acq_steps``)
      - 143 of 144 points at 8 lanes and 72 of 72 at 4 lanes (575c4f3, seed 1). The 8-lane miss
        (+1000 ppm, -6 dB after +6 dB, initial phase 0.25 T) locks its gain, ends the preamble
@@ -103,6 +136,19 @@ Missed targets
        limit. A group of the first full preamble clock that loses the 2T shape still moves the
        coarse window one clock later, because the end clocks of a coarse window keep the full
        shape test.
+
+       Measured on an instrumented copy of the read model: a least-squares line without a prior
+       through every preamble clock up to the estimates of a1 + 9 and a1 + 10 still leaves 0.045 T
+       RMS on the lock samples, so 0.3 to 0.5 % of 8-lane sectors at the corners miss whatever the
+       fit does with those clocks. One clock less of fit latency would remove about 85 % of the
+       misses, but the fit piece already misses 425 MHz by 35 ps into its estimate. Adding the
+       clocks between the coarse window and a1 + 7 to the fit removes about 30 %. A correction of
+       the folded third harmonic in the estimator's angles and a second 8-lane gain load that
+       averages two windows were built and measured outside the tree. Together, and the second
+       load alone, they moved the sweeps' misses between points without lowering their count
+       (``make acq_model`` 44 of 45, ``make acq_gain_phase`` 1,020 of 1,024), so they are not
+       taken. Read on 256 paired points with the same noise, the second load lowers the 8-lane
+       gain error from 0.353 to 0.326 dB RMS and leaves the lock phase unchanged.
 
 Features not built
 ------------------

@@ -21,7 +21,7 @@ Targets
    "Back-to-back read sectors, 8 lanes, loops closed", "5 of 5 good, none dropped, every packet of 1,024 words in 1,024 clocks, every status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_8``)", "39f681e, stale (759bb0c)"
    "Back-to-back read sectors, 4 lanes, loops closed", "3 of 3 good, none dropped, 1,024 clocks per packet, status 3 clocks after the last word", "no dropped sector", "met, stale", "``make test`` (``rd_throughput_4``)", "39f681e, stale (759bb0c)"
    "Sector with a 128-bit erasure burst", "decodes good in both builds (144 and 143 erased bits)", "decodes", "met, stale", "``make test`` (``rd_erasure_burst_8``, ``_4``)", "39f681e, stale (759bb0c)"
-   "128-bit defect over the preamble, read model", "5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, reference channel, seed 1). Every miss has the defect from preamble bit 3 to 18. Five decode at 3.09 to 3.20 % T RMS. The 8-lane dropout from bit 5 with the gate 13 bits early at +1000 ppm slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and the 4-lane asperity from bit 18 with the gate 27 bits early at -1000 ppm misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip", "every point good, no slip, under 3 % T RMS", "-5 points (8 lanes), -2 points (4 lanes), stale", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1""``", "575c4f3, stale (7af1743)"
+   "128-bit defect over the preamble, read model", "every 21st point of the grid of defects starting on any preamble bit, seed 1, read as two runs that share the grid: 1 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes on the reference channel, and none of 1,006 in either build on the narrow Lorentzian. No point slips. The 8-lane miss is an asperity from bit 106 with the gate 21 bits early at -1000 ppm, which covers mark A. Its loops lock (1.16 % T RMS), but the decisions over mark B carry three error events, so it ends SYNC_MISSED. The 4-lane miss, a dropout from bit 5 with the gate 3 bits early at -1000 ppm, decodes at 3.71 % T RMS", "every point good, no slip, under 3 % T RMS", "-1 point in each build (reference channel), met (narrow Lorentzian)", "``make acq_defect_model ACQ_DEFECT_ARGS=""--stride 21 --seeds 1 --jobs 2""``, and with ``--channels narrow``", "7bb1609"
    "128-bit defect over the preamble, design", "every 63rd point (``ACQ_DEFECT_ARGS=""--stride 63""``) misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point", "decodes", "-91 and -11 points, stale", "``make acq_defect``, ``make acq_defect_compare``", "9d8233d, stale (759bb0c, 7af1743)"
    "Decoder iteration", "442 clocks, 10.26 iterations per 4,888-clock sector time", "at least 9", "+1.26 iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
    "Decoder job", "355 + 442 n clocks alone, back-to-back jobs of 4 iterations 1,809 clocks apart", "little more than the iterations", "41 clocks per job beyond the iterations", "``make test`` (``ldpc_decoder``)", "39f681e"
@@ -31,14 +31,14 @@ Targets
    "Acquisition in a 160-bit preamble, 8 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error at the lock samples -0.8 to +0.7 dB, phase error at most 0.102 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.2 dB of gain and 0.023 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Acquisition in a 160-bit preamble, 4 lanes", "45 of 45 points locked, 45 of 45 sectors good, no slip, gain error -0.5 to +0.2 dB, phase error at most 0.059 T", "every point, +-1000 ppm, +-6 dB", "every point, 0.5 dB of gain and 0.066 T of phase inside the lock limits, stale", "``make acq``", "70ca53e, stale (759bb0c)"
    "Residual timing jitter", "1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes", "under 3 % T RMS", "+1.21 % T (8 lanes), +1.58 % T (4 lanes), stale", "``make acq``", "70ca53e, stale (759bb0c)"
-   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.52 % T RMS at 8 lanes and 1.22 % at 4 lanes (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, with one 8-lane gain error of 1.0 dB on the limit, +1.48 % T of jitter", "``make acq_model``", "575c4f3"
-   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,021 of 1,024 points at 8 lanes (3 phase misses of 0.136 to 0.144 T), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,676 of 2,688 at 8 lanes (12 phase misses of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes. Every point locks its gain and every sector decodes", "every point", "-3 and -12 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "575c4f3"
-   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.128 T, sector good) and 72 of 72 at 4 lanes, worst jitter 1.56 % T RMS at 8 lanes and 1.29 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.44 % T of jitter", "``make acq_steps``", "575c4f3"
-   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one gain lock of 1.2 dB, sector good) and 128 of 128 at 4 lanes, worst jitter 1.74 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "575c4f3"
-   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.05 % T RMS", "every sector under 3 % T RMS", "+0.95 % T", "``make acq_k_run``", "575c4f3"
-   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "575c4f3"
+   "Acquisition in a 160-bit preamble, read model", "45 of 45 points in each build, every sector good, no slip, jitter at most 1.52 % T RMS at 8 lanes and 1.22 % at 4 lanes (seed 1)", "every point, +-1000 ppm, +-6 dB, under 3 % T RMS", "met, with one 8-lane gain error of 1.0 dB on the limit, +1.48 % T of jitter", "``make acq_model``", "575c4f3, 7bb1609"
+   "Gain corners at fixed sampling phases, +-6 dB on four channels, read model", "1,021 of 1,024 points at 8 lanes (3 phase misses of 0.136 to 0.144 T), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,676 of 2,688 at 8 lanes (12 phase misses of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes. Every point locks its gain and every sector decodes", "every point", "-3 and -12 points (8 lanes), met (4 lanes)", "``make acq_gain_phase``, ``ACQ_ARGS=""--dense-phases""``", "575c4f3, and 7bb1609 without the dense set"
+   "Acquisition after a gain step, read model", "143 of 144 points at 8 lanes (one phase lock of 0.128 T, sector good) and 72 of 72 at 4 lanes, worst jitter 1.56 % T RMS at 8 lanes and 1.29 % at 4 lanes (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes), +1.44 % T of jitter", "``make acq_steps``", "575c4f3, 7bb1609"
+   "Sectors alternating +6 and -6 dB, read model", "127 of 128 points at 8 lanes (one gain lock of 1.2 dB, sector good) and 128 of 128 at 4 lanes, worst jitter 1.74 % T RMS (seed 1)", "every point", "-1 point (8 lanes), met (4 lanes)", "``make acq_swing_model``", "575c4f3, 7bb1609"
+   "Jitter over the longest k run, read model", "seed 1, every case passes, worst sector 2.05 % T RMS", "every sector under 3 % T RMS", "+0.95 % T", "``make acq_k_run``", "575c4f3, 7bb1609"
+   "Gain drift over back-to-back sectors, read model", "seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds", "within 3 codes", "+1.00 codes", "``make gain_settle``", "575c4f3, 7bb1609"
    "Long run with every loop closed, 20 sectors", "gain drift 2.00 codes (8 lanes) and 1.89 codes (4 lanes), phase drift 4.77 codes (8 lanes) and 4.43 codes (4 lanes), seed 1", "3 codes of gain, 6 codes of phase", "+1.00 code of gain, +1.23 and +1.57 codes of phase, stale", "``make test`` (``lms_long_run_8``, ``_4``)", "2d879e2, stale (759bb0c)"
-   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "575c4f3"
+   "Cycle slips, cold start at 0 and +-1000 ppm, read model", "0 in 12,000 sectors (2,000 per build and offset). 8 sectors unlocked at the preamble end at 8 lanes, none at 4 lanes (seed 1)", "none", "met", "``make slips``", "575c4f3, 7bb1609"
    "Sectors lost to framing, loops closed, 23 and 24 dB", "0 in 40,000 (10,000 per build and SNR, seed 1)", "none", "met", "``make sync_rate``", "7af1743"
    "Equalizer LMS from detuned taps", "MSE 10.25 to 10.82 after adaptation against 23.1 to 80.3 with the detuned taps held (noise variance 10), seeds 1 to 3", "below 12.5", "+1.68", "``make test`` (``eq_lms_8``, ``_4``)", "39f681e"
    "Equalizer LMS at the top level, one sector replayed", "MSE 324.5 adapted, 326.2 with the factory taps, 437.9 with the detuned taps held. 48 detector errors against 108 (8 lanes), 22 against 104 (4 lanes)", "within 0.5 dB of the factory MSE, fewer errors than detuned", "+0.52 dB of MSE, 60 and 82 errors fewer, stale", "``make test`` (``rd_lms_converge_8``, ``_4``)", "3569017, stale (b096767, cb3b9ce, 8c327bc, 7941be9, 313699b, 30d3bee, 55d2136)"

@@ -147,21 +147,21 @@ the runs, the commits that made each figure stale, and the figures not listed he
 |---|---|---|---|---|---|
 | Back-to-back read sectors, loops closed | 5 of 5 good at 8 lanes, 3 of 3 at 4 lanes, none dropped, 1,024 clocks per packet | no dropped sector | met | `make test` (`rd_throughput_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector with a 128-bit erasure burst | decodes good in both builds | decodes | met | `make test` (`rd_erasure_burst_8`, `_4`) | 39f681e, stale (759bb0c) |
-| 128-bit defect over the preamble, read model | 5 of 1,006 points missed at 8 lanes and 2 of 1,006 at 4 lanes (every 21st point of the grid of defects starting on any preamble bit, seed 1). One 8-lane miss slips (drift 1.18 T) and ends UNCORRECTABLE at 9.79 % T, and one 4-lane miss misses mark A, is framed on a mark B matched 201 bits early and ends UNCORRECTABLE at 0.98 % T without a slip. The other five decode at 3.09 to 3.20 % T RMS | every point good, no slip, under 3 % T RMS | -5 points (8 lanes), -2 points (4 lanes), stale | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1"` | 575c4f3, stale (7af1743) |
+| 128-bit defect over the preamble, read model | every 21st point of the grid of defects starting on any preamble bit, seed 1, read as two runs that share the grid: 1 of 1,006 points missed at 8 lanes and 1 of 1,006 at 4 lanes on the reference channel, none of 1,006 in either build on the narrow Lorentzian, no slip. The 8-lane miss is an asperity over mark A (from bit 106, gate 21 bits early, -1000 ppm) whose loops lock (1.16 % T RMS) but whose decisions over mark B carry three error events, so no mark is found. The 4-lane miss (dropout from bit 5, gate 3 bits early, -1000 ppm) decodes at 3.71 % T RMS | every point good, no slip, under 3 % T RMS | -1 point in each build (reference channel), met (narrow Lorentzian) | `make acq_defect_model ACQ_DEFECT_ARGS="--stride 21 --seeds 1 --jobs 2"`, and with `--channels narrow` | 7bb1609 |
 | 128-bit defect over the preamble, design | every 63rd point of the grid misses 91 of 1,008 at 8 lanes (seeds 1 to 3) and 11 of the 328 points read at 4 lanes (seed 1), and the lockstep model agrees with the design on every point | decodes | -91 and -11 points | `make acq_defect ACQ_DEFECT_ARGS="--stride 63"`, `make acq_defect_compare` | 9d8233d, stale (759bb0c, 7af1743) |
 | Decoder iteration | 442 clocks, 10.26 iterations per 4,888-clock sector time | at least 9 | +1.26 iterations | `make test` (`ldpc_decoder`) | 39f681e |
 | Second-pass iterations before the stop time, first-pass cap 4, second-pass cap 63 | 4 at 8 lanes, 15 at 4 lanes | 3 at 8 lanes, at least 4 at 4 lanes | +1 iteration at 8 lanes, +11 at 4 lanes | `make test` (`rd_deadline_8`, `_4`) | 39f681e, stale (759bb0c) |
 | Sector encoding time | 1,061 clocks | about 1,100 | +39 clocks | `make test` (`write_encode_time`) | 39f681e |
 | Fixed point against floating point at BER 1e-5, loops closed | 0.23 dB within 0.03 dB (23.03 and 23.26 dB, 1,000 errors a point) | within 0.5 dB | +0.27 dB | `make accuracy` | 2d879e2, stale (759bb0c) |
-| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked in each build, every sector good, no slip, worst jitter 1.52 % T RMS (8 lanes) and 1.22 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | met, with one 8-lane gain error of 1.0 dB on the limit, +1.48 % T of jitter | `make acq_model` | 575c4f3 |
+| Acquisition in a 160-bit preamble, read model | 45 of 45 points locked in each build, every sector good, no slip, worst jitter 1.52 % T RMS (8 lanes) and 1.22 % (4 lanes) | every point, +-1000 ppm, +-6 dB, under 3 % T RMS | met, with one 8-lane gain error of 1.0 dB on the limit, +1.48 % T of jitter | `make acq_model` | 575c4f3, 7bb1609 |
 | Acquisition in a 160-bit preamble, design | 45 of 45 points locked and good in each build, no slip, gain error at the lock samples -0.8 to +0.7 dB (8 lanes) and -0.5 to +0.2 dB (4 lanes), phase error at most 0.102 T (8 lanes) and 0.059 T (4 lanes) | every point, +-1000 ppm, +-6 dB | every point, 0.2 dB (8 lanes) and 0.5 dB (4 lanes) inside the 1 dB lock limit, 0.023 T (8 lanes) and 0.066 T (4 lanes) inside the 0.125 T limit | `make acq` | 70ca53e, stale (759bb0c) |
 | Residual timing jitter, design | 1.01 to 1.79 % T RMS at 8 lanes, 0.84 to 1.42 % at 4 lanes | under 3 % T RMS | +1.21 % T (8 lanes), +1.58 % T (4 lanes) | `make acq` | 70ca53e, stale (759bb0c) |
-| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one phase lock of 0.128 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.56 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.44 % T of jitter | `make acq_steps` | 575c4f3 |
-| Sectors alternating +6 and -6 dB, read model | 127 of 128 points at 8 lanes (one gain lock of 1.2 dB, sector good), 128 of 128 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_swing_model` | 575c4f3 |
-| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,021 of 1,024 points at 8 lanes (3 phase locks of 0.136 to 0.144 T), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,676 of 2,688 at 8 lanes (12 phase locks of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes. Every point locks its gain, none slips and every sector decodes | every point | -3 and -12 points (8 lanes), met (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 575c4f3 |
-| Jitter over the longest k run, read model | seed 1, every case passes, worst sector 2.05 % T RMS | every sector under 3 % T RMS | +0.95 % T | `make acq_k_run` | 575c4f3 |
-| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds | within 3 codes | +1.00 codes | `make gain_settle` | 575c4f3 |
-| Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 575c4f3 |
+| Acquisition after a gain step, read model | 143 of 144 points at 8 lanes (one phase lock of 0.128 T, sector good), 72 of 72 at 4 lanes, worst jitter 1.56 % T RMS | every point | -1 point (8 lanes), met (4 lanes), +1.44 % T of jitter | `make acq_steps` | 575c4f3, 7bb1609 |
+| Sectors alternating +6 and -6 dB, read model | 127 of 128 points at 8 lanes (one gain lock of 1.2 dB, sector good), 128 of 128 at 4 lanes | every point | -1 point (8 lanes), met (4 lanes) | `make acq_swing_model` | 575c4f3, 7bb1609 |
+| Gain corners at fixed sampling phases, +-6 dB on four channels, read model | 1,021 of 1,024 points at 8 lanes (3 phase locks of 0.136 to 0.144 T), 512 of 512 at 4 lanes. With the first sample 0.40 to 0.50 T from the bit centres, 2,676 of 2,688 at 8 lanes (12 phase locks of 0.128 to 0.173 T) and 1,344 of 1,344 at 4 lanes. Every point locks its gain, none slips and every sector decodes | every point | -3 and -12 points (8 lanes), met (4 lanes) | `make acq_gain_phase`, `ACQ_ARGS="--dense-phases"` | 575c4f3, and 7bb1609 without the dense set |
+| Jitter over the longest k run, read model | seed 1, every case passes, worst sector 2.05 % T RMS | every sector under 3 % T RMS | +0.95 % T | `make acq_k_run` | 575c4f3, 7bb1609 |
+| Gain drift over back-to-back sectors, read model | seed 1, 20 sectors, LMS on and off, both builds: 4 runs pass, worst 2.00 codes in both builds | within 3 codes | +1.00 codes | `make gain_settle` | 575c4f3, 7bb1609 |
+| Cycle slips, cold start at 0 and +-1000 ppm, read model | 0 in 12,000 sectors, 8 of the 6,000 8-lane sectors unlocked at the preamble end | none | met | `make slips` | 575c4f3, 7bb1609 |
 | Sectors lost to framing at 23 and 24 dB, loops closed | 0 in 40,000 | none | met | `make sync_rate` | 7af1743 |
 | Equalizer LMS from detuned taps | MSE 10.25 to 10.82 against 23.1 to 80.3 with the taps held | below 12.5 | +1.68 | `make test` (`eq_lms_8`, `_4`) | 39f681e |
 | Code coverage of `make test` | lines 99.1 %, branches 97.4 %, 88 of 88 cover points | 90 % of lines and of branches, every cover point | +9.1 % (lines), +7.4 % (branches) | `make coverage` | 63fe943 |
