@@ -326,10 +326,16 @@ Layout
        cap of its run in detailed routing with 2,975 violations, and its next run was stopped in
        global routing. The erase engine (``make pnr-crz_mgr_erase_syn``) stopped unfinished in
        detailed routing with 4,376 violations in the first optimization pass. The decoder at
-       ``Z`` 8 needs the machine to itself (about 12 GB) and has not run. The ACS, the soft
-       detector's window piece and the slot table, LLR writer and LLR buffer pieces of the manager
-       have not run under these constraints. None of these pieces has a finished layout under the
-       present constraints.
+       ``Z`` 8 needs the machine to itself (about 12 GB) and has not run. The ACS
+       (``make pnr-crz_sd_acs_syn``) came out of global routing at -11.4 ps of setup slack at the
+       slow corner without a repair margin, and at +28.8 ps with the 30 ps margin and the last
+       repair pass that ``syn/config.mk`` now gives it (0660193). Both runs were stopped in the
+       first optimization pass of detailed routing, with 6,666 and 6,769 violations left after the
+       first pass, the second once by the out-of-memory killer beside other runs. The LLR writer
+       (``make pnr-crz_mgr_llr_write_syn``) was stopped in detailed routing with 7,617 violations
+       after the first pass. The soft detector's window piece and the slot table and LLR buffer
+       pieces of the manager have not run under these constraints. None of these pieces has a
+       finished layout under the present constraints.
    * - ``crz_sector_manager_syn`` (``make -C syn synth-crz_sector_manager_syn``)
      - The whole manager at ``Z`` 8 and 2 LLR slots is 61,682 cells, above the cap, so the manager
        is laid out sub-unit by sub-unit. The 16-entry descriptor queue (9,741 cells) and the

@@ -222,7 +222,8 @@ of ``SYNTH_PIECES`` is not laid out.
      - nothing, every engine holds the same ACS
      - 24,414 (2,928.0 um2)
      - +547.3 ps, from the port ``in_bm[238]`` to ``pm[68]`` (912e748)
-     - not run under the present constraints
+     - not finished, stopped in detailed routing at +28.8 ps after global routing (0660193,
+       Known issues)
    * - ``crz_sd_bmu_syn``
      - branch metrics of one engine with one pattern slice (``SLICES`` 1)
      - seven of the eight slices
@@ -294,7 +295,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the second writer, the same module
      - 26,568 (4,227.7 um2)
      - +1,034.8 ps, from the port ``llr_first`` to ``a_info[5]`` (912e748)
-     - not run under the present constraints
+     - not finished, stopped in detailed routing (9482427, Known issues)
    * - ``crz_mgr_llr_buffer_syn``
      - channel LLR buffer with one slot (55 ``fakeram7_64x28``, 6 ``fakeram7_256x256``)
      - two of the three slots
@@ -355,7 +356,7 @@ of ``SYNTH_PIECES`` is not laid out.
    * - ``crz_loop_acq_refit_syn``
      - estimator refit sub-unit (the second fit pass), ``LANES`` 8
      - the rest of the estimator
-     - 21,241 (2,637.0 um2, 1406a48, ``make pnr-crz_loop_acq_refit_syn``)
+     - 21,558 (2,678.9 um2, 7bb1609, ``make pnr-crz_loop_acq_refit_syn``)
      - not timed before placement
      - passed (Layout results)
    * - ``crz_gate_syn``
@@ -440,8 +441,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the format unit's own logic with the preamble detector and the sync correlators,
        ``LANES`` 4
      - the frame delay line and the erasure range builder, which are stubbed
-     - 17,500 and 945 stub cells (2,481.8 um2 with the stubs, 54d7440,
-       ``make pnr-crz_format_top4_syn``)
+     - 17,487 with the stub cells (2,439.0 um2, 0660193, ``make pnr-crz_format_top4_syn``)
      - +530.5 ps, from ``chan_rst`` to ``acq_preamble``, stale (4df7c6a)
      - passed (Layout results)
    * - ``crz_format_frame4_syn``
@@ -629,12 +629,12 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - 575c4f3
    * - ``crz_loop_acq_refit_syn``
-     - 21,991
-     - 2,682.0
-     - +349.4, +741.8
-     - +55.2, +21.7
+     - 22,323
+     - 2,731.2
+     - +333.7, +782.8
+     - +49.5, +19.0
      - 0, 0
-     - 1406a48
+     - 7bb1609
    * - ``crz_timing_loop_syn``
      - 3,109
      - 349.8
@@ -657,12 +657,12 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - b425748
    * - ``crz_format_top4_syn``
-     - 19,660
-     - 2,588.4
-     - +485.2, +734.4
-     - +42.2, +15.4
+     - 18,421
+     - 2,533.3
+     - +519.2, +678.2
+     - +46.2, +14.4
      - 0, 0
-     - 54d7440
+     - 0660193
    * - ``crz_format_frame4_syn``
      - 21,729
      - 3,134
@@ -766,9 +766,9 @@ scheduler) took 5 to 35 minutes and 4.0 GB at most.
      - 7.8
      - 3
    * - ``crz_format_top4_syn``
-     - 46
-     - 6.4
-     - 3
+     - 160
+     - 6.2
+     - 2
    * - ``crz_format_frame_syn``
      - 50
      - 8.3
@@ -794,9 +794,9 @@ scheduler) took 5 to 35 minutes and 4.0 GB at most.
      - 9.3
      - 3
    * - ``crz_loop_acq_refit_syn``
-     - 38
-     - 6.1
-     - 2
+     - 96
+     - 6.4
+     - 3
    * - ``crz_timing_loop_syn``
      - 9
      - 3.4
@@ -842,9 +842,8 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
      - 575c4f3
    * - ``crz_loop_acq_refit_syn``
-     - reset check of ``refit_load``, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1
-       to 3, passed
-     - 1406a48
+     - reset check, ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
+     - 7bb1609
    * - ``crz_timing_loop_syn``
      - reset check, Icarus with 0 unknown control clocks and the reset proof (148 flops),
        ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3, passed
@@ -862,8 +861,8 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - reset check, and the eleven ``fmt_*_8`` tests (15 seeds), passed
      - 54d7440, tests at a415a06
    * - ``crz_format_top4_syn``
-     - reset check, and the eleven ``fmt_*_4`` tests (14 seeds), passed
-     - 54d7440, tests at a415a06
+     - reset check, and the twelve ``fmt_*_4`` tests (14 seeds), passed
+     - 0660193
    * - ``crz_format_frame_syn``, ``crz_format_frame4_syn``
      - reset check, and the eleven ``fmt_*_8`` and ``fmt_*_4`` tests (15 and 14 seeds), passed
      - b425748, tests at 449c28f
@@ -1120,9 +1119,9 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
      - not recorded
    * - ``crz_loop_acq_refit_syn``
      - ``6_final.v``
-     - reset check of ``refit_load`` passed (64 clocks)
+     - reset check passed (64 clocks, no unknown control clock)
      - ``loop_acquire_8`` seeds 1 and 2, ``loop_random_8`` seeds 1 to 3 passed
-     - 1406a48
+     - 7bb1609
    * - ``crz_gate_syn``
      - ``1_2_yosys.v``
      - reset check passed
@@ -1202,9 +1201,9 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_format_top4_syn``
      - ``6_final.v``
      - reset check passed (64 clocks), without ``frame_valid``
-     - the eleven ``fmt_*_4`` tests passed (14 seeds), with the RTL frame and erase sub-units
-       placed on the boundary nets of the 438 stub cells
-     - 54d7440, tests at a415a06
+     - the twelve ``fmt_*_4`` tests passed (14 seeds), with the RTL frame and erase sub-units
+       placed on the boundary nets of the stub cells
+     - 0660193
    * - ``crz_format_frame_syn``
      - ``1_2_yosys.v``
      - reset check passed
