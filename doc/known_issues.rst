@@ -67,8 +67,8 @@ Missed targets
    * - CI within half an hour and 100 CPU-minutes (``.ci/run``)
      - 111 CPU-minutes on 7696b57 (test builds 46.5, seeds 31.9, planted faults 17.8, other
        targets 14.9), the last run on a quiet machine. The present tree has more top-level tests
-       and has been timed only beside layouts (35.6 minutes and 165 CPU-minutes at 63fe943, cold),
-       so neither of its figures is known on a quiet machine. Most of the time is in the two chip
+       and has been timed only beside layouts (57.9 minutes and 270 CPU-minutes at 46e4a79, cold,
+       beside two to three layouts), so neither of its figures is known on a quiet machine. Most of the time is in the two chip
        builds, where each of the 12 soft-detector engines is compiled on its own.
    * - A 128-bit defect over any part of the preamble decodes (``make acq_defect``,
        ``make acq_defect_model``)

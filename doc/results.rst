@@ -464,12 +464,14 @@ system). The difference of 393 s between the two counts has not been traced. The
 That run ended with 224 passed and 4 failed: ``acc_closed`` (:doc:`known_issues`),
 ``rd_model_check``, the generated-file check and coverage.
 
-The latest run, of 63fe943 in a fresh clone with an empty ``HOME`` and a cold ``ccache``, ran
-beside one layout of two cores, so its times are not quiet-machine figures. It took 35.6 minutes
-and 165 CPU-minutes (test builds 79, seeds 59, planted faults 16) and gave 269 passed and 0
-failed. ``rd_frozen_retry_4``, ``rd_acq_corners_8`` and ``rd_preamble_defect_8`` were reported as
-listed failures. Line and branch coverage were 99.1 % and 97.4 %, with 88 of 88 cover points hit,
-and all 31 planted faults were killed or proved equivalent.
+The latest run, of 46e4a79 in a fresh clone with an empty ``HOME`` and a cold ``ccache``, ran
+beside two to three layouts, so its times are not quiet-machine figures. It took 57.9 minutes
+and 270 CPU-minutes (test builds 119, seeds 94, planted faults 28) and gave 275 passed and 0
+failed. ``rd_frozen_retry_4``, ``rd_acq_corners_8``, ``rd_acq_corner_points_8`` and
+``rd_preamble_defect_8`` were reported as listed failures, and ``rd_defect_mark_8``, then still
+listed, passed. Line and branch coverage were 99.1 % (3,082 of 3,109) and 97.3 % (1,735 of
+1,784), with 88 of 88 cover points hit, all 31 planted faults were killed or proved equivalent,
+and the 8 proofs and 2 elaborations passed.
 
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"
@@ -487,13 +489,13 @@ The exclusions are in ``dv/coverage/exclusions.vlt``, each with its reason.
 .. csv-table::
    :header: "Figure", "Value", "Target", "Margin", "Measured at"
 
-   "Lines", "3,042 of 3,069 (99.1 %)", "90 %", "+9.1 %", "63fe943"
-   "Branches", "1,714 of 1,759 (97.4 %)", "90 %", "+7.4 %", "63fe943"
-   "Cover points", "88 of 88", "every point", "met", "63fe943"
-   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "63fe943"
-   "Lint and elaboration (``make lint``, ``make elab``)", "4 of 4 lint runs and 2 of 2 elaborations pass", "no warning without a waiver, no latch, loop or bad driver", "met", "63fe943"
-   "Proofs (``make formal``)", "8 of 8 pass, at the sizes and depths of :doc:`verification` (Proofs)", "every invariant proved", "met at those sizes and depths", "63fe943"
+   "Lines", "3,082 of 3,109 (99.1 %)", "90 %", "+9.1 %", "46e4a79"
+   "Branches", "1,735 of 1,784 (97.3 %)", "90 %", "+7.3 %", "46e4a79"
+   "Cover points", "88 of 88", "every point", "met", "46e4a79"
+   "Planted faults", "31 rows, 30 killed, M37 proved equivalent by ``fmt_mutant_m37``", "every fault killed, at most two waived", "met, both waivers unused", "46e4a79"
+   "Lint and elaboration (``make lint``, ``make elab``)", "4 of 4 lint runs and 2 of 2 elaborations pass", "no warning without a waiver, no latch, loop or bad driver", "met", "46e4a79"
+   "Proofs (``make formal``)", "8 of 8 pass, at the sizes and depths of :doc:`verification` (Proofs)", "every invariant proved", "met at those sizes and depths", "46e4a79"
 
-The coverage figures come from the data that the tests of the CI run of 63fe943 left. That run
+The coverage figures come from the data that the tests of the CI run of 46e4a79 left. That run
 ended with 0 failed, and no proof is a listed failure, so every lint run, elaboration and proof
 passed in it.
