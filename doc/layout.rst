@@ -415,8 +415,7 @@ of ``SYNTH_PIECES`` is not laid out.
      - the format unit's own logic with the preamble detector and the sync correlators,
        ``LANES`` 8
      - the frame delay line and the erasure range builder, which are stubbed
-     - 21,731 and 1,002 stub cells (3,064.6 um2 with the stubs, 54d7440,
-       ``make pnr-crz_format_top_syn``)
+     - 21,708 with the stub cells (2,973.7 um2, 0660193, ``make pnr-crz_format_top_syn``)
      - +551.2 ps, from ``chan_rst`` to ``acq_preamble``, stale (4df7c6a)
      - passed (Layout results)
    * - ``crz_format_frame_syn``
@@ -643,12 +642,12 @@ least is +11.3 ps, the hold slack of the 8-lane front end at the fast corner.
      - 0, 0
      - 575c4f3
    * - ``crz_format_top_syn``
-     - 23,927
-     - 3,184.5
-     - +252.6, +687.0
-     - +51.1, +19.4
+     - 22,605
+     - 3,072.6
+     - +480.0, +715.0
+     - +42.1, +16.3
      - 0, 0
-     - 54d7440
+     - 0660193
    * - ``crz_format_frame_syn``
      - 23,157
      - 3,355.9
@@ -762,8 +761,8 @@ scheduler) took 5 to 35 minutes and 4.0 GB at most.
      - 4.8
      - not recorded
    * - ``crz_format_top_syn``
-     - 42
-     - 7.8
+     - 93
+     - 7.5
      - 3
    * - ``crz_format_top4_syn``
      - 160
@@ -858,8 +857,8 @@ The layout netlists of these runs were run at gate level with ``make -C syn gls-
      - reset check, ``fe_defect_4`` seeds 1 to 3, passed
      - 54d7440
    * - ``crz_format_top_syn``
-     - reset check, and the eleven ``fmt_*_8`` tests (15 seeds), passed
-     - 54d7440, tests at a415a06
+     - reset check, and the twelve ``fmt_*_8`` tests (15 seeds), passed
+     - 0660193
    * - ``crz_format_top4_syn``
      - reset check, and the twelve ``fmt_*_4`` tests (14 seeds), passed
      - 0660193
@@ -1189,9 +1188,9 @@ Only the write path has such tests (``wr_back_to_back_8``, ``wr_status_lost_8`` 
    * - ``crz_format_top_syn``
      - ``6_final.v``
      - reset check passed (64 clocks), without ``frame_valid``
-     - the eleven ``fmt_*_8`` tests passed (15 seeds), with the RTL frame and erase sub-units
-       placed on the boundary nets of the 478 stub flops
-     - 54d7440, tests at a415a06
+     - the twelve ``fmt_*_8`` tests passed (15 seeds), with the RTL frame and erase sub-units
+       placed on the boundary nets of the stub flops
+     - 0660193
    * - ``crz_format_top4_syn``
      - ``1_2_yosys.v``
      - reset check passed, without ``frame_valid``

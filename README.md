@@ -170,7 +170,7 @@ the runs, the commits that made each figure stale, and the figures not listed he
 | Lint and elaboration | 4 of 4 lint runs (Verilator `-Wall` and slang on both builds) and 2 of 2 Yosys elaborations pass | no warning without a waiver, no latch, combinational loop, undriven or multiply driven net | met | `make lint`, `make elab` | 46e4a79 |
 | Unit synthesis, slow corner before placement | every unit run meets 425 MHz, least slack +78 ps (sector manager, stale) | no negative slack | +78 ps, stale | `make -C syn synth-units` | per unit, Measured results |
 | Full-size synthesis | not measured. `crz_rdc8` runs out of the 24 GB of the machine in technology mapping | synthesized and timed at 425 MHz | not measured | `make synth` | |
-| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 26 of the 35 pieces of `PNR_PIECES` pass layout and sign-off with their present RTL: modulation encoder and decoder, gate qualification, register block, FDTS, BMU, SOVA, status merge, replay dispatch and reorder, timing and gain loops, loop error unit, the estimator's window, reference, gain and refit pieces, both front ends, the scheduler, and the format top, frame and erase pieces of both builds. The write path, read output, erase engine, decoder, ACS, soft-detector window and three manager pieces have no layout result (Known issues, Layout) | no negative slack, no DRC, every piece | -9 pieces; +11.3 ps least slack of the passing pieces (8-lane front-end hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 1ed0f64, 1cda792, b425748, 54d7440, 14e2687, 1406a48, 575c4f3, 8b2d368, 158d94b (Layout) |
+| Layout, ports timed from one reference pin with the tree's skews, with input drive and output load | 26 of the 35 pieces of `PNR_PIECES` pass layout and sign-off with their present RTL: modulation encoder and decoder, gate qualification, register block, FDTS, BMU, SOVA, status merge, replay dispatch and reorder, timing and gain loops, loop error unit, the estimator's window, reference, gain and refit pieces, both front ends, the scheduler, and the format top, frame and erase pieces of both builds. The write path, read output, erase engine, decoder, ACS, soft-detector window and three manager pieces have no layout result. The ACS and the LLR writer ran and were stopped in detailed routing (Known issues, Layout) | no negative slack, no DRC, every piece | -9 pieces; +11.3 ps least slack of the passing pieces (8-lane front-end hold at the fast corner) | `make pnr-<piece>`, `make -C syn gls-<piece>` | 880b0af, 39f681e, a4bd6d4, 70930c0, a8eb02e, 1ed0f64, 1cda792, b425748, 54d7440, 14e2687, 575c4f3, 8b2d368, 158d94b, 0660193, 7bb1609 (Layout) |
 | Piece synthesis, slow corner before placement | LDPC decoder at Z 8: 24,851 cells, +627.4 ps. Format pieces: 6,721 to 23,278 cells, +530.5 ps least (4-lane top piece, stale since 4df7c6a). The 16 pieces synthesized again at 912e748 hold 485 to 26,568 cells with +311.4 ps least (gain loop, from the estimator's gain port), and the timing loop had 2,756 cells and +618.5 ps before d4a486d. The estimator fit piece has 54,260 cells and -35.4 ps, the LLR buffer with one slot -389.6 ps, and the whole estimator (stale) 106,345 cells and -245.8 ps. Other unit pieces: positive slack | no negative slack | -389.6 ps (LLR buffer) | `make -C syn synth-<piece>` | per piece, Layout |
 | Top-level test on a synthesized netlist, 4 lanes | 11 mapped units in three runs (loops, equalizer and FDTS, front end, format, read output, write path and detector): four sectors written and one read back pass in each. The reset check fails on the front end's `acq_flag` for one clock | one top-level test passes, every control output known after reset | tests met, reset check missed by one clock | `make -C syn gls-top` | 58c751e |
 | CI, cold `.ci/run` | 18.9 minutes, 111 CPU-minutes on 8 cores, quiet machine (7696b57). 46e4a79: 275 passed, 0 failed, 57.9 minutes and 270 CPU-minutes, cold, beside two to three layouts | half an hour, 100 CPU-minutes | +11.1 minutes, -11 CPU-minutes (quiet machine, 7696b57) | `.ci/run` | 7696b57, 46e4a79 |
