@@ -2301,6 +2301,8 @@ module crz_rd_tb;
     real worst = 0.0;
     bit good;
     int info_before;
+    int sync_a;
+    int sync_b;
     int frame;
     int written_frame;
     bit data_right;
@@ -2426,7 +2428,14 @@ module crz_rd_tb;
         if (written_frame < 0 && longint'($floor(gate_instant[k])) ==
             track_position[0] + longint'(MARK_B_END - int'(FRAME_LEAD) + 1))
           written_frame = k;
-      frame = model_info.size() == info_before + 16 ? model_info[info_before+3] : -1;
+      frame = -1;
+      sync_a = -1;
+      sync_b = -1;
+      if (model_info.size() == info_before + 16) begin
+        frame = model_info[info_before+3];
+        sync_a = model_info[info_before+4];
+        sync_b = model_info[info_before+5];
+      end
 
       // Compare a GOOD sector with the written data here. check_reads looks the written sector up
       // by status sequence, and every read after the first has a sequence past the one sector.
@@ -2442,9 +2451,7 @@ module crz_rd_tb;
       else if (data_right) data_note = "as written";
       else data_note = "NOT as written";
       $display("defect frame: %s, %s, frame %0d, written frame %0d, model sync A %0d B %0d, data %s",
-               name, result, frame, written_frame,
-               model_info.size() == info_before + 16 ? model_info[info_before+4] : -1,
-               model_info.size() == info_before + 16 ? model_info[info_before+5] : -1, data_note);
+               name, result, frame, written_frame, sync_a, sync_b, data_note);
 
       if (!good || slipped || !(jitter_rms < JITTER_TARGET) || frame != written_frame || !data_right)
         begin
